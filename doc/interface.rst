@@ -1,0 +1,548 @@
+.. ============================================================================
+.. interface.rst : ports, registers and memory formats
+.. ============================================================================
+
+==================================
+Shannonbridge-GC interface
+==================================
+
+1 Design
+========
+
+Shannonbridge-GC marks the live objects of a managed heap held in device
+memory. One instance (``sbg_top``) has an AXI4 master for memory, an AXI4-Lite
+register port, one interrupt and two ring links. Four instances are joined in a
+unidirectional ring (instance 0 drives instance 1, and instance 3 drives
+instance 0) and trace one heap together. The heap is divided into 1 MiB
+regions, and a region belongs to the instance whose ``instance_id_i`` equals
+the region index modulo four. An instance marks and scans only objects whose
+header lies in its own regions and forwards every other reference to its owner
+over the ring.
+
+A job marks every object below top-at-mark-start (TAMS) that is reachable from
+the roots and the SATB entries given to the four instances. It leaves one mark
+bit per 16-byte granule in the bitmap, a 32-bit live-byte count per region in
+the live-byte table, and one completion record per instance.
+
+2 Ports
+=======
+
+2.1 Clock, reset and straps
+---------------------------
+
+The instance has one clock and one active-low reset. The table below lists
+them with the strap and the interrupt.
+
+=================  ===  =====  ==================================================
+Port               Dir  Width  Description
+=================  ===  =====  ==================================================
+clk_i              in   1      Clock, 575 MHz
+rst_ni             in   1      Asynchronous reset, active low
+instance_id_i      in   2      Instance number, static while out of reset
+irq_o              out  1      Interrupt, active high, level
+=================  ===  =====  ==================================================
+
+2.2 Register port
+-----------------
+
+The register port is an AXI4-Lite slave with 12-bit addresses and 32-bit data.
+Its five channels are independent. ``awprot`` and ``arprot`` are ignored. A
+write with a partial strobe updates only the strobed bytes.
+
+====================  ===  =====
+Port                  Dir  Width
+====================  ===  =====
+s_axil_aw{valid,...}  in   awaddr 12, awprot 3
+s_axil_w{valid,...}   in   wdata 32, wstrb 4
+s_axil_b{valid,...}   out  bresp 2
+s_axil_ar{valid,...}  in   araddr 12, arprot 3
+s_axil_r{valid,...}   out  rdata 32, rresp 2
+====================  ===  =====
+
+2.3 Memory port
+---------------
+
+The memory port is an AXI4 master with 48-bit addresses, 256-bit data and
+5-bit IDs. The R channel carries a poison bit in ``m_axi_ruser_i``.
+
+=====================  ===  ======================================================
+Signal group           Dir  Use
+=====================  ===  ======================================================
+m_axi_ar*              out  Reads. ``arid`` is a read tag (0 to 31). ``arlen`` is
+                            0 (32 bytes) or 1 (64 bytes), ``arsize`` 5,
+                            ``arburst`` INCR. The address is aligned to the
+                            transfer size.
+m_axi_r*               in   Read data, returned in any order across IDs and in
+                            order within an ID. ``rready`` is high outside reset.
+m_axi_aw*, m_axi_w*    out  Writes, all with ID 0, ``awlen`` 0 or 1, ``awsize``
+                            5, INCR, aligned to the transfer size. At most 8
+                            writes are outstanding.
+m_axi_b*               in   Write responses. ``bready`` is high outside reset.
+=====================  ===  ======================================================
+
+``awcache`` and ``arcache`` are 0011 (normal, bufferable), and ``awprot`` and
+``arprot`` are 000. A read is not issued while a write to the same 64-byte line
+is outstanding, so a read always sees every earlier write of the same instance.
+An R beat with ``rresp`` SLVERR (10) or DECERR (11), or with ``ruser`` set, is a
+read fault. A B response with SLVERR or DECERR is a write fault.
+
+2.4 Ring links
+--------------
+
+Each instance has an ingress link from the previous instance and an egress
+link to the next one. The table below gives the signals of one link as seen at
+the sender.
+
+==============  ==============  =====  ===============================================
+Sender port     Receiver port   Width  Description
+==============  ==============  =====  ===============================================
+ring_out_valid  ring_in_valid   1      A message is transferred this cycle
+ring_out_msg    ring_in_msg     72     Message (section 7)
+ring_out_up     ring_in_up      1      Level, sender out of reset
+ring_out_credit ring_in_credit  1      Pulse from receiver, one buffer slot freed
+ring_out_link_up ring_in_link_up 1     Level from receiver, link usable
+==============  ==============  =====  ===============================================
+
+2.5 Activity outputs
+--------------------
+
+Three outputs let a testbench or a performance monitor follow the work of an
+instance. They have no effect on the block.
+
+=================  ===  =========================================================
+Port               Dir  Description
+=================  ===  =========================================================
+obs_mark_o         out  Pulse for each granule whose mark was newly set
+obs_work_idle_o    out  Level, the instance's work count is zero
+obs_term_o         out  Pulse when instance 0 declares termination, or when
+                        another instance receives DONE
+=================  ===  =========================================================
+
+3 Clock and reset
+=================
+
+Every flop of an instance resets asynchronously when ``rst_ni`` falls. The
+release is synchronized to ``clk_i`` through two flops, so the instance leaves
+reset two to three cycles after ``rst_ni`` rises. The ring outputs are driven by
+flops whose reset is applied synchronously two cycles after ``rst_ni`` falls,
+so a neighbour never samples a partly cleared message. The clock must run while
+``rst_ni`` is low.
+
+While an instance is in reset, none of its ports accepts a transfer:
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready`` and
+``m_axi_bready`` are low, no valid is driven, and both ring link-up and sender-up
+levels are low. The AXI4 fabric port of the instance shares its reset. A reset
+of one instance does not reset its neighbours. Section 8.5 gives its effect on
+a job in progress.
+
+4 Registers
+===========
+
+The registers are listed below. Reset values are zero unless given. Reading a
+write-only field returns zero. An access to an unlisted offset returns SLVERR
+and has no effect.
+
+======  ================  ======  ========================================================
+Offset  Name              Access  Fields
+======  ================  ======  ========================================================
+0x000   ID                RO      Block identifier 0x5B6C0100
+0x004   INSTANCE          RO      [1:0] instance_id_i
+0x008   STATUS            RO      [0] job active, [1] aborting, [2] egress link up,
+                                  [3] ingress link up, [4] completion pending,
+                                  [15:8] tag of the current or last job
+0x00C   CTRL              WO      [0] abort the current job (write 1)
+0x010   JOB_BASE_LO       RW      Job ring base [31:6] (bits 5:0 read zero)
+0x014   JOB_BASE_HI       RW      Job ring base [47:32] in bits 15:0
+0x018   JOB_SIZE          RW      [3:0] log2 of the job ring's slot count (0 to 15)
+0x01C   JOB_PROD          RW      Job ring producer index (doorbell)
+0x020   JOB_CONS          RW      Job ring consumer index (section 8.1)
+0x024   CPL_BASE_LO       RW      Completion ring base [31:5]
+0x028   CPL_BASE_HI       RW      Completion ring base [47:32] in bits 15:0
+0x02C   CPL_SIZE          RW      [3:0] log2 of the completion ring's slot count
+0x030   CPL_PROD          RO      Completion ring producer index
+0x034   CPL_CONS          RW      Completion ring consumer index
+0x040   SATB_BASE_LO      RW      SATB ring base [31:4]
+0x044   SATB_BASE_HI      RW      SATB ring base [47:32] in bits 15:0
+0x048   SATB_SIZE         RW      [3:0] log2 of the SATB ring's slot count
+0x04C   SATB_PROD         RW      SATB ring producer index
+0x050   SATB_CONS         RO      SATB ring consumer index, cleared at job load
+0x054   SATB_CTRL         RW      [0] closed
+0x058   SATB_WIN_LO       RW      SATB buffer window base [31:4]
+0x05C   SATB_WIN_HI       RW      SATB buffer window base [47:32] in bits 15:0
+0x060   SATB_WINSZ_LO     RW      SATB buffer window size in bytes [31:4]
+0x064   SATB_WINSZ_HI     RW      SATB buffer window size [47:32] in bits 15:0
+0x070   IRQ_STATUS        RW1C    [0] completion written
+0x074   IRQ_ENABLE        RW      [0] completion interrupt enable
+0x080   CNT_OBJECTS       RO      Objects marked by the current or last job
+0x084   CNT_BYTES_LO      RO      Bytes marked [31:0]
+0x088   CNT_BYTES_HI      RO      Bytes marked [63:32]
+0x08C   CNT_SPILLS        RO      Spill blocks written
+0x090   CNT_BAD_REFS      RO      Bad references counted
+0x094   FAULT_LO          RO      First fault address [31:0]
+0x098   FAULT_HI          RO      First fault address [63:32]
+0x09C   LAST_STATUS       RO      [7:0] status of the last completed job, [8] bitmap valid
+======  ================  ======  ========================================================
+
+``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. Ring
+indices are free-running 32-bit counters, and the slot of index ``i`` is
+``i mod 2^SIZE``. The host configures the rings while no job is pending and
+must not change a ring's base or size while it holds entries.
+
+5 Memory formats
+================
+
+All words are little-endian. Addresses named "device" are AXI addresses.
+Heap offsets are byte offsets from the heap base.
+
+5.1 Job ring and descriptor
+---------------------------
+
+The job ring holds 64-byte descriptors at ``JOB_BASE + 64 * (index mod 2^JOB_SIZE)``.
+The host writes a descriptor and then advances JOB_PROD. The fields of a
+descriptor are listed below.
+
+=====  ========  ==================================================================
+Word   Bits      Field
+=====  ========  ==================================================================
+0      63:0      Heap host-virtual base
+1      47:0      Heap device base
+1      48        Compressed references (1) or 64-bit references (0)
+1      63:49     Reserved, must be zero
+2      40:0      Heap limit in bytes (heap size), bits 63:41 must be zero
+3      40:0      TAMS as a heap offset, bits 63:41 must be zero
+4      47:0      Bitmap device base, bits 63:48 must be zero
+5      47:0      Live-byte table device base, bits 63:48 must be zero
+6      47:0      Spill area device base
+6      63:48     Spill area size in 64-byte blocks
+7      47:0      Root array device base
+7      63:48     Root count
+=====  ========  ==================================================================
+
+A descriptor is rejected with status BAD_DESC when any of these rules fails:
+
+* the heap limit is nonzero, at most 2^40 and a multiple of 16;
+* TAMS is at most the heap limit and a multiple of 16;
+* both heap bases are multiples of 16;
+* the heap device base plus the limit is at most 2^48, and the host-virtual
+  base plus the limit is at most 2^64;
+* the bitmap and live-byte table bases are multiples of 64, and each range
+  (section 5.3 and 5.4) ends at or below 2^48;
+* the spill base is a multiple of 64, the spill size is nonzero, and the spill
+  area ends at or below 2^48;
+* the root base is a multiple of the reference size, and the root array ends
+  at or below 2^48;
+* every reserved bit is zero.
+
+A job may have a root count of zero. A larger root set than 65,535 entries can
+be passed through the SATB ring.
+
+5.2 Objects
+-----------
+
+Every object starts at a 16-byte aligned heap offset with an 8-byte header
+word. Bits 40:0 of the header hold the heap offset of the object's type
+descriptor, and bits 63:41 are flags that the block ignores. An array has a
+length word at byte 8, whose bits 31:0 hold the element count, and its
+elements start at byte 16.
+
+A type descriptor is 16 bytes at a 16-byte aligned heap offset. Word 0 is
+described below, and word 1 is a 64-bit reference bitmap or the heap offset of
+an offset list.
+
+=====  ===========================================================================
+Bits   Field
+=====  ===========================================================================
+7:0    Code, 0xC5 for a valid descriptor
+9:8    Kind: 0 instance, 1 reference array, 2 primitive array, 3 invalid
+10     Instance only: word 1 is an offset list offset (1) or a reference bitmap (0)
+13:12  Primitive array only: log2 of the element size in bytes
+31:16  Instance only: object size in 16-byte granules, nonzero
+63:32  Reserved, ignored
+=====  ===========================================================================
+
+The size of an object in bytes is:
+
+* instance: 16 times the granule count;
+* reference array: 16 plus the element count times the slot size, rounded up
+  to a multiple of 16;
+* primitive array: 16 plus the element count shifted left by the element size,
+  rounded up to a multiple of 16.
+
+A slot is 8 bytes with 64-bit references and 4 bytes with compressed
+references, naturally aligned. For an instance with a reference bitmap, bit
+``i`` names the slot at byte ``i`` times the slot size. Bits naming slots at or
+beyond the object's size are ignored. An offset list is 64-byte aligned; its
+first 32-bit word is the entry count (0 to 4,095) and each following 32-bit
+word is the byte offset of a slot from the object start. Entries at or beyond
+the object's size are ignored. Every element of a reference array is a slot.
+
+A header is invalid, and the reference to it is a bad reference, when the
+descriptor offset is not a multiple of 16 or its descriptor does not lie wholly
+below the heap limit, when the code is not 0xC5 or the kind is 3, when an
+instance has a granule count of zero or an offset list that is not 64-byte
+aligned or does not lie below the heap limit, or when the object does not end at
+or below TAMS.
+
+5.3 Bitmap
+----------
+
+Bit ``g mod 8`` of the byte at ``bitmap base + g / 8`` is the mark of the
+granule at heap offset ``16 g``. Only the granule of an object's header is
+marked. The bitmap range is ``ceil(limit / 8192) * 64`` bytes. The host clears
+the bitmap below TAMS before the job starts. The block writes whole 64-byte
+lines, and a line covers 8 KiB of heap, which lies in one region and so belongs
+to one instance.
+
+5.4 Live-byte table
+-------------------
+
+The 32-bit word at ``live base + 4 r`` counts the bytes of marked objects whose
+header lies in region ``r`` (heap offset bits 40:20). The block adds to the
+value that the host left there and saturates at 0xFFFFFFFF. The range is
+``ceil(limit / 2^20) * 4`` bytes rounded up to 64. Writes carry a 4-byte
+strobe, so instances never overwrite each other's words.
+
+5.5 Root array and SATB ring
+----------------------------
+
+The root array holds ``root count`` references in the job's format (8 or 4
+bytes each). The SATB ring holds 16-byte entries at
+``SATB_BASE + 16 * (index mod 2^SATB_SIZE)``. Word 0 bits 47:0 give the device
+address of a buffer, and word 1 bits 31:0 its reference count. A buffer must
+be aligned to the reference size and lie wholly inside the SATB window, or the
+job aborts with BAD_SATB. References in roots and SATB buffers are treated
+alike.
+
+The host hands over a buffer by writing the entry and then advancing
+SATB_PROD. At the remark pause it sets SATB_CTRL.closed. The instance is
+drained of SATB work once the ring is closed and SATB_CONS equals SATB_PROD
+with every buffer read. The host clears ``closed`` and sets SATB_PROD equal to
+the new job's start (zero, since SATB_CONS is cleared at job load) before it
+rings the doorbell.
+
+5.6 Spill area
+--------------
+
+The spill area is a stack of 64-byte blocks, each holding eight 64-bit mark
+stack entries. Its contents are private to the instance and have no meaning to
+the host.
+
+5.7 Completion ring and record
+------------------------------
+
+The completion record of job ``i`` is written at
+``CPL_BASE + 32 * (CPL_PROD mod 2^CPL_SIZE)``, after which CPL_PROD advances.
+When ``CPL_PROD - CPL_CONS`` equals the ring size, the record waits until the
+host advances CPL_CONS. The fields are listed below.
+
+=====  ======  ===============================================================
+Word   Bits    Field
+=====  ======  ===============================================================
+0      7:0     Status (section 5.8)
+0      8       Bitmap valid, set when the status is OK
+0      23:16   Job tag
+0      63:32   Bad references counted
+1      31:0    Objects marked
+1      63:32   Spill blocks written
+2      63:0    Bytes marked
+3      63:0    Fault address (section 5.8)
+=====  ======  ===============================================================
+
+5.8 Status codes
+----------------
+
+The status of a job is one of the codes below. Every status other than OK
+leaves the bitmap and live-byte table invalid.
+
+=====  ============  =======================================================  ===============
+Code   Name          Cause                                                     Fault address
+=====  ============  =======================================================  ===============
+0x00   OK            Termination                                              First bad reference, else 0
+0x01   BAD_DESC      Descriptor rejected (section 5.1)                        Descriptor address
+0x02   DESC_FAULT    Read fault on the descriptor fetch                       Descriptor address
+0x03   AXI_ERROR     SLVERR or DECERR on any other read or write              Device address
+0x04   POISON        Poisoned read data                                       Device address
+0x05   RANGE_FAULT   A request outside its range (never expected)             Device address
+0x06   SPILL_FULL    The spill area is full                                   Spill base
+0x07   BAD_SATB     A SATB buffer outside its window or misaligned           SATB entry address
+0x08   HOST_ABORT    CTRL abort                                               0
+0x09   REMOTE_ABORT  ABORT message from another instance                      0
+=====  ============  =======================================================  ===============
+
+6 Marking rules
+===============
+
+6.1 Reference decoding
+----------------------
+
+A reference from a root, a SATB buffer or a slot is decoded as follows.
+
+* Null (all zero) is dropped.
+* With 64-bit references, the heap offset is the reference minus the
+  host-virtual base, computed over 64 bits. A borrow, or any of bits 63:40 of
+  the difference set, makes it a bad reference.
+* With compressed references, the heap offset is the 32-bit reference shifted
+  left by 3.
+* An offset at or above the heap limit, or with any of bits 3:0 set, is a bad
+  reference.
+* An offset at or above TAMS is live by rule and is dropped without a count.
+* Otherwise the owner is offset bits 21:20 and the granule is offset bits 39:4.
+
+A bad reference increments CNT_BAD_REFS, and the first one of a job is kept in
+FAULT. It is never followed. For a bad reference found in decoding the
+recorded value is the reference as read (a compressed one zero-extended). For
+a reference to an invalid header it is the reference rebuilt in the job's
+format from the object's heap offset.
+
+6.2 Marking and scanning
+------------------------
+
+The owner tests and sets the object's mark. A mark that was already set ends
+the reference. A newly set mark puts the object on the owner's mark stack, and
+the object is scanned once: its header and type descriptor are read, the
+object is checked (section 5.2), its size is added to its region's live-byte
+count, CNT_OBJECTS and CNT_BYTES, and every slot is decoded as a reference.
+When the header is invalid, the mark is cleared again before the job ends, no
+size is counted, and the object is not scanned. Because a later reference can
+mark the same object again, a reference to an invalid header is counted at
+least once and at most once per reference to it.
+
+A reference array is scanned in chunks of 256 elements.
+
+6.3 Counting
+------------
+
+CNT_OBJECTS and CNT_BYTES count the valid objects marked by this instance.
+CNT_SPILLS counts spill blocks written. CNT_BAD_REFS counts bad references
+found by this instance's decoding and header checks. All counters clear at job
+load and keep their value after the job.
+
+7 Ring protocol
+===============
+
+7.1 Link
+--------
+
+A receiver holds ``link_up`` low while it is in reset or while the sender's
+``up`` is low. While ``link_up`` is low it empties its input buffer, and the
+sender clears its credit count. When both sides are up, the receiver raises
+``link_up`` and returns one credit pulse for each slot of its buffer (8 slots).
+The sender sends a message only when it holds a credit. At most one message
+crosses a link per cycle, and a link delivers messages in order.
+
+7.2 Messages
+------------
+
+A message is 72 bits. The fields are listed below.
+
+=======  =======================================================================
+Bits     Field
+=======  =======================================================================
+71:69    Type: 1 REF, 2 START, 3 TOKEN, 4 DONE, 5 ABORT
+68:67    Source instance
+66:65    Destination instance (REF), else the originator
+64       Flag: START second pass, TOKEN black
+63:56    Job tag
+55:0     Body: REF granule in bits 35:0, TOKEN count in bits 47:0 (two's
+         complement)
+=======  =======================================================================
+
+An instance forwards a message addressed to another instance ahead of its own
+messages, and sends one of its own only when it holds at least two credits.
+REF messages addressed to it go to its mark-bit unit and never wait on its
+egress link. A REF whose tag is not the current job's is dropped.
+
+7.3 Job start, termination and abort
+------------------------------------
+
+The job tag is bits 7:0 of the job's sequence index in the job ring, so the
+four instances agree on it without reading the descriptor. Instance 0 sends
+START when it has loaded the job, each other instance forwards it once it has
+loaded the same tag, and when START returns, instance 0 sends it round once
+more with the flag set. An instance sends REF messages only after the second
+pass, but marks locally from job load.
+
+Every instance counts REF messages sent (when one enters its egress queue)
+minus those received. Instance 0 starts a token when it is passive. An instance
+is passive when its work count is zero, its egress queue is empty, its roots
+are read, its SATB ring is closed and drained, and no read is outstanding, and
+each of these has held for the work counter's full latency. An instance
+forwards the token only when passive, adding its count and blackening it if it
+has received a REF since it last forwarded the token. Instance 0 declares
+termination when the token returns white with a zero sum while it is white and
+passive, and sends DONE round the ring. Each instance then writes back its
+bitmap lines and live-byte entries, waits for every write response, and writes
+its completion record.
+
+An instance that aborts a job sends ABORT with the tag. Every instance that
+receives it aborts that job, or records the tag if it has not loaded the job,
+and forwards it; the originator removes it. A START for a recorded tag is
+turned into ABORT.
+
+8 Job life cycle
+================
+
+8.1 Doorbell and load
+---------------------
+
+While JOB_CONS differs from JOB_PROD and no job is active, the instance reads
+the descriptor at JOB_CONS, checks it and loads it. Loading clears the bitmap
+cache, the descriptor cache, the live-byte entries, the counters and
+SATB_CONS. JOB_CONS advances when the job's completion record has been
+written. JOB_CONS is writable only while no job is active and no completion is
+pending; a write at another time is ignored. After a reset the host writes the
+next job's sequence index to JOB_CONS (and JOB_PROD) before the first doorbell,
+so the tag matches the other instances.
+
+8.2 Completion
+--------------
+
+After termination the completion record is written only when every write-back
+write has its response, and IRQ_STATUS bit 0 is set only after the record's own
+write response.
+
+8.3 Faults
+----------
+
+A read or write fault, poisoned data, a range fault, a full spill area or a bad
+SATB buffer aborts the job with the status of section 5.8. A bad descriptor or
+a descriptor fault completes the job at once with its status, sends ABORT, and
+makes no other memory access.
+
+8.4 Abort
+---------
+
+On an abort the instance stops issuing requests, sends every W beat of writes
+already accepted, discards dirty bitmap lines, live-byte entries, its stack and
+queued ring traffic, returns ring credits as buffers empty, and waits for every
+outstanding read and write response and for its egress credits to return (or
+its egress link to go down). It then writes its completion record. The record
+is written within 256 cycles after the last outstanding response arrives.
+
+8.5 Reset of one instance
+-------------------------
+
+A reset of one instance takes down both of its links, clears its registers
+(JOB_CONS included), and drops its share of any job. The other instances keep
+running but the job can no longer terminate, so the host aborts it on them
+through CTRL. Once the instance leaves reset, its links come up again with
+full credits, the host programs its rings and JOB_CONS, and the next job runs
+normally on all four.
+
+9 Ordering and conflicts
+========================
+
+Where two requests meet on one address or resource, the outcome is given below.
+
+==========================================  =====================================================
+Case                                        Outcome
+==========================================  =====================================================
+Two references to one granule at once       Exactly one newly set mark, one scan
+Local and ring request in the same cycle    Order free, same outcome
+Several bad references in one job           Any one of them may be the first recorded
+Register write while a job is active        Takes effect at once, except JOB_CONS (section 8.1)
+Abort command and termination together      The first to reach the job unit decides the status
+Read of a line with a write outstanding     The read waits for the write response
+SATB_PROD advanced after close              Entries up to SATB_PROD at drain time are read
+Bad reference and an abort fault            The fault address is the abort's
+==========================================  =====================================================
