@@ -1,0 +1,33 @@
+# ============================================================================
+# synth.mk : synthesis and timing of the whole instance
+# ============================================================================
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR       = $(PLATFORM_DIR)/lib/NLDM
+SYNTH_DIR     = build/synth
+
+SLOW_LIBS  = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+             $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
+             $(LIB_DIR)/fakeram_256x64.lib \
+             $(LIB_DIR)/fakeregfile_64x64.lib
+
+.PHONY: synth
+
+synth:
+	mkdir -p $(SYNTH_DIR)
+	gatesyn --top sbg_top \
+	  $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  --sdc syn/sbg_top.sdc \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	  --threads $(shell nproc) --same-polarity \
+	  -o $(SYNTH_DIR)/sbg_top.v \
+	  $(shell sed -e 's/^-f //' rtl/sbg_top.f | xargs -I{} sh -c 'case {} in *.f) cat {};; *) echo {};; esac') \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
+	gatesyn counts $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) --top sbg_top \
+	  $(SYNTH_DIR)/sbg_top.v > $(SYNTH_DIR)/counts.rpt
+	grep -iE 'slack|wns|tns|cells|area' $(SYNTH_DIR)/synth.log | tail -n 20
+	tail -n 5 $(SYNTH_DIR)/counts.rpt
