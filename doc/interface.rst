@@ -93,15 +93,15 @@ Each instance has an ingress link from the previous instance and an egress
 link to the next one. The table below gives the signals of one link as seen at
 the sender.
 
-==============  ==============  =====  ===============================================
-Sender port     Receiver port   Width  Description
-==============  ==============  =====  ===============================================
-ring_out_valid  ring_in_valid   1      A message is transferred this cycle
-ring_out_msg    ring_in_msg     72     Message (section 7)
-ring_out_up     ring_in_up      1      Level, sender out of reset
-ring_out_credit ring_in_credit  1      Pulse from receiver, one buffer slot freed
-ring_out_link_up ring_in_link_up 1     Level from receiver, link usable
-==============  ==============  =====  ===============================================
+==================  ==================  =====  ==========================================
+Sender port         Receiver port       Width  Description
+==================  ==================  =====  ==========================================
+ring_out_valid      ring_in_valid       1      A message is transferred this cycle
+ring_out_msg        ring_in_msg         72     Message (section 7)
+ring_out_up         ring_in_up          1      Level, sender out of reset
+ring_out_credit     ring_in_credit      1      Pulse from receiver, one buffer slot freed
+ring_out_link_up    ring_in_link_up     1      Level from receiver, link usable
+==================  ==================  =====  ==========================================
 
 2.5 Activity outputs
 --------------------
@@ -364,7 +364,7 @@ Code   Name          Cause                                                     F
 0x04   POISON        Poisoned read data                                       Device address
 0x05   RANGE_FAULT   A request outside its range (never expected)             Device address
 0x06   SPILL_FULL    The spill area is full                                   Spill base
-0x07   BAD_SATB     A SATB buffer outside its window or misaligned           SATB entry address
+0x07   BAD_SATB      A SATB buffer outside its window or misaligned           SATB entry address
 0x08   HOST_ABORT    CTRL abort                                               0
 0x09   REMOTE_ABORT  ABORT message from another instance                      0
 =====  ============  =======================================================  ===============

@@ -1,0 +1,72 @@
+# ============================================================================
+# Makefile : lint, tests, checks and flows of Shannonbridge-GC
+# ============================================================================
+
+MACRO_MODELS = rtl/models/fakeram7_256x256.sv \
+               rtl/models/fakeram_256x64.sv \
+               rtl/models/fakeregfile_64x64.sv
+
+include tools/tools.mk
+
+PYTHON ?= python3
+JOBS   ?= $(shell nproc)
+RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS)
+CASES   = $(basename $(notdir $(wildcard dv/tests/cases/*.json)))
+
+.PHONY: all ci check lint elab test cases model formal mutants perf synth clean
+
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Per-landing checks
+# ----------------------------------------------------------------------------
+
+lint:
+	$(RUN) dv/lists/lint.list
+
+elab:
+	$(RUN) dv/lists/elab.list
+
+cases: $(addprefix build/cases/,$(addsuffix /case.txt,$(CASES)))
+
+build/cases/%/case.txt: dv/tests/cases/%.json dv/model/sbg_gen.py dv/model/sbg_model.py dv/model/sbg_heap.py
+	$(PYTHON) dv/model/sbg_gen.py $< $(dir $@)
+
+test: cases
+	$(RUN) dv/lists/test.list
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS)
+
+ci:
+	bash .ci/run
+
+# ----------------------------------------------------------------------------
+# Outside the per-landing checks
+# ----------------------------------------------------------------------------
+
+model:
+	$(RUN) dv/lists/model.list
+
+formal:
+	$(RUN) dv/lists/formal.list
+
+perf: build/cases/bench4m/case.txt build/cases/bench64m/case.txt
+	$(RUN) dv/lists/perf.list
+
+synth:
+	$(MAKE) -f tools/synth.mk synth
+
+clean:
+	rm -rf build
+
+# ----------------------------------------------------------------------------
+# The command that CI runs
+# ----------------------------------------------------------------------------
+
+check:
+	-$(MAKE) lint
+	-$(MAKE) elab
+	-$(MAKE) test
+	-$(MAKE) mutants
+	$(PYTHON) dv/summary.py build/results lint elab test mutants

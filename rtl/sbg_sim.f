@@ -1,0 +1,2 @@
+-f rtl/models.f
+-f rtl/sbg_top.f
