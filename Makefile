@@ -11,7 +11,7 @@ include tools/tools.mk
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS)
-CASES   = $(basename $(notdir $(wildcard dv/tests/cases/*.json)))
+CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
 .PHONY: all ci check lint elab test cases model formal mutants perf synth clean
 

@@ -1,0 +1,356 @@
+.. ============================================================================
+.. verification.rst : reference model, test cases and test plan
+.. ============================================================================
+
+==================================
+Shannonbridge-GC verification
+==================================
+
+1 Design
+========
+
+Expected results come from a transaction-level reference model written in
+Python and NumPy from the interface specification alone. A case spec in
+``dv/tests/cases/`` names a heap, its roots and SATB buffers and one or more
+jobs. The case generator builds the heap image, runs the model on every job and
+writes a case folder, which the top-level testbench loads into its memory and
+host models. The testbench compares the completion records with the expected
+values and the bitmap and live-byte table bit for bit.
+
+The files are listed below.
+
+=============================  ==============================================================
+File                           Contents
+=============================  ==============================================================
+``dv/model/sbg_model.py``      Reference marker: descriptor checks, decoding, marking, counts
+``dv/model/sbg_heap.py``       Memory image, heap builder, random and directed heap generators
+``dv/model/sbg_gen.py``        Case generator: case spec in, case folder out
+``dv/model/test_model.py``     Self-tests of the model on hand-computed heaps
+``dv/tests/cases/*.json``      Case specs
+=============================  ==============================================================
+
+A case folder is built with
+``python3 dv/model/sbg_gen.py dv/tests/cases/<name>.json build/cases/<name>``,
+and the model self-tests run with ``python3 -m pytest -q dv/model``. NumPy and
+pytest are the only packages beyond the Python standard library.
+
+2 Reference model
+=================
+
+2.1 Inputs and results
+----------------------
+
+The model marks one job at a time. Its inputs are the memory image (sparse
+64-bit words), the four descriptors as written into the job rings, the address
+of each descriptor, the SATB buffers handed to each instance with their ring
+entry addresses, and the SATB window. Root arrays and SATB buffers are read
+from the memory image, in the job's reference format. The results are listed
+below.
+
+=====================  =====================================================================
+Result                 Content
+=====================  =====================================================================
+Status                 Per instance: OK, BAD_DESC, BAD_SATB or REMOTE_ABORT
+Objects, bytes         Per instance: valid objects marked in its regions and their bytes
+Bad references         Per instance: lowest and highest count allowed
+Fault values           Per instance: the set of values the fault address may hold
+Bitmap                 Every word of the bitmap range after the job
+Live-byte table        Every word of the live-byte range after the job
+=====================  =====================================================================
+
+The model is a worklist over NumPy arrays. Each round decodes a batch of
+references, tests and sets their marks, checks the newly marked objects, and
+gathers every slot of the valid ones into the next batch. Chunking of
+reference arrays, the ring, caches, the stack and its spill area leave no trace
+in the result, so the model has none of them.
+
+2.2 Decoding
+------------
+
+A reference is decoded by the instance that read it: the instance that was
+given the root or SATB buffer, or the owner of the object whose slot holds it.
+The rules are applied in the order below.
+
+======  ===========================================================================
+Step    Rule
+======  ===========================================================================
+1       Zero is dropped without a count
+2       64-bit: offset = reference - host-virtual base over 64 bits, bad on a borrow
+        or when any of bits 63:40 of the difference is set
+2       Compressed: offset = 32-bit reference shifted left by 3
+3       Bad when the offset is at or above the heap limit or any of bits 3:0 is set
+4       Dropped without a count when the offset is at or above TAMS
+5       Owner = offset bits 21:20, granule = offset bits 39:4
+======  ===========================================================================
+
+A bad reference adds one to the decoding instance's count, and its value as
+read (a compressed one zero-extended) joins that instance's fault set.
+
+2.3 Marking and object checks
+-----------------------------
+
+A granule whose mark is set, either before the job or by an earlier reference,
+ends the reference. The mark of a new granule is set only when its header is
+valid. A header is invalid when any of these holds:
+
+* the descriptor offset (header bits 40:0) is not a multiple of 16, or the
+  16-byte descriptor does not end at or below the heap limit;
+* the code is not 0xC5, or the kind is 3;
+* an instance has a granule count of zero;
+* an instance with an offset list names a list that is not 64-byte aligned, or
+  whose count word and entries do not end at or below the heap limit;
+* the object does not end at or below TAMS.
+
+Header bits 63:41, descriptor bits 63:32 and the fields that belong to another
+kind are ignored. A valid object's size is added to its owner's objects and
+bytes and to the live-byte word of its region, and its slots are gathered:
+bitmap bits and offset-list entries at or past the object size are ignored,
+and every element of a reference array is a slot.
+
+The sizes are computed as in the table below (slot size 8 bytes with 64-bit
+references, 4 bytes compressed).
+
+================  ==========================================================
+Kind              Size in bytes
+================  ==========================================================
+Instance          16 x granule count
+Reference array   16 + length x slot size, rounded up to a multiple of 16
+Primitive array   16 + (length << element size code), rounded up to 16
+================  ==========================================================
+
+A reference to an invalid header can mark the object again after its mark is
+cleared, so the model counts each such reference once and each invalid header
+at least once. For every instance, the low bound of the bad-reference count is
+the decoding count plus the number of distinct invalid headers it owns that
+were referenced, and the high bound is the decoding count plus every reference
+to those headers. The header's offset rebuilt in the job's format joins the
+owner's fault set.
+
+2.4 Bitmap and live-byte table
+------------------------------
+
+The expected bitmap is the bitmap in memory at job start with the new marks
+set. Bits at and above TAMS, and lines that no object touches, keep their value.
+The expected live-byte word of a region is its value at job start plus the bytes
+of its valid objects, saturated at 0xFFFFFFFF. Words of the table past the last
+region keep their value.
+
+2.5 Aborted jobs
+----------------
+
+A descriptor that fails any rule of the descriptor check gives BAD_DESC on its
+instance, with the descriptor address as the only fault value and zero counts,
+and REMOTE_ABORT on the other three. A SATB buffer that is misaligned or leaves
+the window gives BAD_SATB on its instance with the ring entry address as the
+fault value, and REMOTE_ABORT on the others. After an abort the bitmap and
+live-byte table are not predicted, and the counts of the aborting instances are
+predicted only when the job has no roots and no SATB buffers.
+
+2.6 Limits
+----------
+
+The model holds the heap as one dense array, so it refuses a heap limit above
+1 GiB. It also refuses an offset list with a count above 4,095 or an entry that
+is not a multiple of the slot size, and four descriptors that disagree on the
+heap, the bitmap or the table. The specification defines none of these, and the
+generators never produce them.
+
+3 Heap builder and generators
+=============================
+
+3.1 Memory map
+--------------
+
+Cases place their data at the device addresses below. The job, completion and
+SATB rings lie at 0xF000_0000_0000 and above, where the testbench keeps them.
+
+===================  ====================  ======================================
+Range                Device address        Notes
+===================  ====================  ======================================
+Heap                 0x0010_0000_0000      Host-virtual base 0x7F3A_0000_0000
+Bitmap               0x0020_0000_0000
+Live-byte table      0x0021_0000_0000
+Spill area           0x0030_0000_0000      16 MiB per instance, 4,096 blocks used
+Root arrays          0x0040_0000_0000      16 MiB per instance, 1 MiB per job
+SATB window          0x0050_0000_0000      256 MiB, 16 MiB per instance
+===================  ====================  ======================================
+
+Type descriptors and offset lists take the first 16 KiB of the heap, so no
+object lies at offset zero, which a compressed reference cannot name.
+
+3.2 Heap generators
+-------------------
+
+The builder places instances with a reference bitmap or an offset list,
+reference arrays and primitive arrays at a chosen region or offset, and writes
+references in either format. The generators below use it, each on a fixed seed.
+
+==================  ==========================================================================
+Generator           Heap
+==================  ==========================================================================
+``random``          Mixed objects in a given number of regions: ten instance types (some with
+                    bitmap bits or list entries past their size), reference arrays up to 700
+                    elements, primitive arrays, 10% null slots; optional TAMS through an
+                    object, invalid headers, bad slots and SATB buffers
+``bench``           Every region filled with instances of 32, 48 and 64 bytes holding two,
+                    three and four references on average, a quarter of them to other owners,
+                    and roots spread over the four instances
+``explicit``        Types, objects, roots and SATB buffers listed one by one in the case spec
+``cycles``          Self-references, a two-cycle, a cycle through every owner, a local cycle,
+                    an offset-list object pointing at itself, an unreachable cycle
+``long_array``      Reference arrays of given lengths over leaves in every region
+``same_object``     Many objects of instances 0 to 2 referencing two objects of instance 3
+``spill``           A wide array of instance 0 over nodes with two children each, and arrays
+                    of the other instances pointing into instance 0
+``last_remote``     One chain through the four owners ending in an object of instance 0
+``satb``            A heap reached mostly through SATB buffers
+==================  ==========================================================================
+
+4 Case specs and case folders
+=============================
+
+4.1 Case spec
+-------------
+
+A case spec is a JSON object with the fields below.
+
+===============  =============================================================================
+Field            Meaning
+===============  =============================================================================
+description      One line copied into ``case.txt``
+mode             64 or 32 (compressed references)
+heap             ``recipe`` (a generator of section 3.2), ``seed`` and generator parameters
+jobs             List of job blocks, run back to back on the same heap and bitmap
+ci               False for cases that the per-landing tests skip
+===============  =============================================================================
+
+Every job block takes the optional fields below.
+
+===============  =============================================================================
+Field            Meaning
+===============  =============================================================================
+roots            ``all`` (default), ``none``, or a fraction of each instance's roots
+satb             ``all`` (default) or ``none``
+tams             TAMS of this job, in place of the heap's
+clear_bitmap     Zero the bitmap range before the job (default true)
+clear_live       Zero the live-byte range before the job (default true)
+live_seed        Region to initial live-byte value, poked before the job
+bad_desc         List of descriptor word overrides: instance, word and value
+inject           List of read faults: kind and device address or object name and byte
+expect           Per instance, completion values that replace the model's (inject cases)
+spill_blocks     Spill area size in blocks
+root_offset      Bytes added to every root array base (4 puts a compressed array off a word)
+===============  =============================================================================
+
+4.2 Case folder
+---------------
+
+The generator writes the files below. Numbers are hexadecimal without a prefix,
+and ``#`` starts a comment.
+
+==================  ==========================================================================
+File                Contents
+==================  ==========================================================================
+``mem.hex``         Initial memory: one ``<address> <word>`` line per nonzero 64-bit word
+``case.txt``        Host program: SATB window, then per job block the host writes, the four
+                    descriptors, SATB buffers, injected faults, expected completions and the
+                    check file
+``check_<n>.hex``   Every word of the bitmap and live-byte ranges after job block n (an OK
+                    job only)
+==================  ==========================================================================
+
+The commands of ``case.txt`` are listed below.
+
+===================================================  =============================================
+Command                                              Meaning
+===================================================  =============================================
+``satb_win <base> <size>``                           SATB window of every instance
+``job``                                              Starts a job block
+``zero <base> <bytes>``, ``poke <addr> <word>``      Host writes before the doorbells
+``desc <inst> <w0> ... <w7>``                        Descriptor of one instance
+``satb <inst> <addr> <count>``                       SATB buffer handed over after the doorbells
+``inject <kind> <addr>``                             Every read of the 32-byte beat returns slverr,
+                                                     decerr or poison
+``expect <inst> <status> <objects> <bytes> <min>``   Completion record of one instance, with the
+``<max>``                                            bad-reference count between min and max
+``fault <inst> <value>``                             One acceptable fault address (none: zero)
+``check <file>``                                     Memory compared after the block
+``end``                                              Runs the block and checks it
+===================================================  =============================================
+
+The job blocks of a case use sequence indices 0, 1, 2 and so on, so the fault
+address of a rejected descriptor is its job ring slot for that index. The host
+closes every SATB ring after the block's buffers have been handed over.
+
+5 Cases
+=======
+
+The cases are listed below with the behaviour each one covers.
+
+==================  ====  ====================================================================
+Case                Mode  Covers
+==================  ====  ====================================================================
+small_64            64    A small mixed heap end to end through all four instances: bitmap and
+                          offset-list instances, short reference arrays, primitive arrays
+small_32            32    The same with compressed references
+cycles              64    Self-references, cycles through one and through all four owners,
+                          duplicate roots on several instances, an unreachable cycle left
+                          unmarked
+long_array_64       64    Reference arrays of 0, 1, 256, 257, 771 and 2,000 elements, with chunk
+                          boundaries at byte 16 or 48 of a line, elements that name the array
+                          itself, nulls and duplicates
+long_array_32       32    The same with compressed references
+same_object         64    900 objects of instances 0 to 2 and 40 of instance 3 referencing two
+                          objects of instance 3 that share a line, so REF messages for the same
+                          granule arrive from two instances in consecutive cycles with local
+                          requests between
+spill               64    A 3,000-element array and 6,000 children owned by instance 0, pushing
+                          its stack past the spill mark while 1,800 references arrive from the
+                          other instances
+back_to_back        64    Three jobs on one heap and bitmap: a full job, a job with a lower TAMS
+                          adding to the live-byte values left by the first, and a job with
+                          seeded live-byte values that saturate, so state left in a cache by one
+                          job shows in the next one's bitmap or table
+last_remote         64    The last object scanned holds the only cross-owner reference still
+                          to follow, so termination must wait for its REF
+bad_refs            64    References past the limit, at the limit, below the base, 2^40 away
+                          both ways, misaligned by 4 and 8, at and above TAMS; every kind of
+                          invalid header, an object ending 16 bytes past TAMS, one ending at
+                          TAMS, a descriptor ending at the limit, ignored reserved fields;
+                          invalid headers referenced several times
+bad_refs_32         32    Compressed references past the limit, above 2^34 and misaligned, every
+                          kind of invalid header rebuilt as a compressed fault value, root arrays
+                          and SATB buffers that start 4 bytes into a word
+satb                64    341 SATB buffers, 300 of them on instance 1, so its 256-entry ring
+                          wraps; null entries
+random_1            64    Random mixed heap in 8 regions
+random_2            32    Random mixed heap, TAMS through an object, invalid headers, SATB
+random_3            64    Random mixed heap in 16 regions, TAMS through an object, invalid
+                          headers, bad slots, SATB
+bad_desc            64    Rejected descriptors (TAMS past the limit, a reserved bit, a bitmap
+                          past 2^48, a heap end past 2^64) on instances 2, 0, 3 and 1, BAD_DESC
+                          on that instance and REMOTE_ABORT on the others, and a clean job after
+                          each rejected one
+bench4m             64    Throughput heap: 4 MiB, one region per instance, about 82,000 objects
+                          marked
+bench64m            64    The same kind of heap at 64 MiB, about 1.3 million objects marked
+==================  ==========================================================================
+
+The aborted jobs of bad_desc have no roots, because the work that the other
+instances do before the ABORT reaches them is not predictable. bench4m and
+bench64m are not part of the per-landing tests. Building bench64m takes about
+7 s and writes a 160 MB ``mem.hex``.
+
+6 Model self-tests
+==================
+
+The self-tests build tiny heaps with the heap builder and compare the model
+against results worked out by hand. They cover each decoding step of section
+2.2 (null, borrow, bits 63:40, the limit, alignment, TAMS, compressed shift,
+owner), each invalid-header rule of section 2.3 with its boundary case, slots
+past the object size in bitmaps and offset lists, the sizes of every kind, a
+600-element array, a mark set before the job, the bad-reference bounds,
+live-byte saturation, SATB decoding and the SATB window, and every descriptor
+rule with the boundary values that must pass. Four random heaps are also marked
+by a second, per-reference marker written in the test file, and both must agree
+on every mark and count.

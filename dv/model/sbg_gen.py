@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+# ============================================================================
+# sbg_gen.py : builds a test case folder from a case spec
+# ============================================================================
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import sbg_heap as sh
+import sbg_model as sm
+
+# ----------------------------------------------------------------------------
+# Testbench memory map
+# ----------------------------------------------------------------------------
+
+JOB_RING_BASE  = 0xF000_0000_0000
+SATB_RING_BASE = 0xF000_0020_0000
+RING_STRIDE    = 0x1_0000
+JOB_SLOTS      = 16
+SATB_SLOTS     = 256
+DEVICE_TOP     = 0xF000_0000_0000
+
+INJECT_KINDS = ("slverr", "decerr", "poison")
+
+
+def desc_addr(inst, seq):
+    return JOB_RING_BASE + inst * RING_STRIDE + 64 * (seq % JOB_SLOTS)
+
+
+def satb_entry_addr(inst, index):
+    return SATB_RING_BASE + inst * RING_STRIDE + 16 * (index % SATB_SLOTS)
+
+
+# ----------------------------------------------------------------------------
+# Hex output
+# ----------------------------------------------------------------------------
+
+HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+
+
+def hex_lines(addrs, values):
+    """'<addr> <word>' lines, twelve and sixteen digits, built without a Python loop."""
+    addrs = np.asarray(addrs, dtype=np.uint64)
+    values = np.asarray(values, dtype=np.uint64)
+    out = np.empty((len(addrs), 30), dtype=np.uint8)
+    for i in range(12):
+        out[:, i] = HEX_DIGITS[(addrs >> np.uint64(4 * (11 - i))) & np.uint64(15)]
+    out[:, 12] = ord(" ")
+    for i in range(16):
+        out[:, 13 + i] = HEX_DIGITS[(values >> np.uint64(4 * (15 - i))) & np.uint64(15)]
+    out[:, 29] = ord("\n")
+    return out.tobytes()
+
+
+def write_hex(path, title, addrs, values):
+    with open(path, "wb") as f:
+        f.write(("# %s\n" % title).encode())
+        f.write(hex_lines(addrs, values))
+
+
+def h(value):
+    return "%x" % value
+
+
+# ----------------------------------------------------------------------------
+# Scenario from the spec
+# ----------------------------------------------------------------------------
+
+def build_scenario(spec):
+    heap_spec = dict(spec["heap"])
+    recipe = heap_spec.pop("recipe")
+    compressed = {64: False, 32: True}[spec["mode"]]
+    seed = heap_spec.pop("seed", 1)
+    if recipe == "explicit":
+        return sh.explicit_heap(heap_spec, compressed)
+    if recipe == "random":
+        return sh.random_heap(seed, compressed=compressed, **heap_spec)
+    if recipe == "bench":
+        return sh.bench_heap(seed, heap_spec.pop("heap_mib") << 20, compressed=compressed, **heap_spec)
+    builders = {
+        "cycles":      lambda: sh.cycles_heap(compressed),
+        "long_array":  lambda: sh.long_array_heap(seed, compressed, **heap_spec),
+        "same_object": lambda: sh.same_object_heap(seed, compressed, **heap_spec),
+        "spill":       lambda: sh.spill_heap(seed, compressed, **heap_spec),
+        "last_remote": lambda: sh.last_remote_heap(compressed, **heap_spec),
+        "satb":        lambda: sh.satb_heap(seed, compressed, **heap_spec),
+    }
+    return builders[recipe]()
+
+
+def root_set(scenario, job_spec):
+    """Roots per instance for one job: all, none, or a leading fraction of each list."""
+    choice = job_spec.get("roots", "all")
+    if choice == "all":
+        return scenario.roots
+    if choice == "none":
+        return {i: [] for i in range(sh.NUM_INSTANCES)}
+    fraction = float(choice)
+    return {i: r[:int(len(r) * fraction)] for i, r in scenario.roots.items()}
+
+
+def satb_set(scenario, job_spec):
+    if job_spec.get("satb", "all") == "none":
+        return {i: [] for i in range(sh.NUM_INSTANCES)}
+    return scenario.satb
+
+
+# ----------------------------------------------------------------------------
+# Case
+# ----------------------------------------------------------------------------
+
+class CaseWriter:
+    def __init__(self, spec, outdir, name):
+        self.spec = spec
+        self.outdir = outdir
+        self.name = name
+        self.scenario = build_scenario(spec)
+        self.heap = self.scenario.heap
+        self.mem = self.heap.mem
+        self.lines = ["# case %s" % name]
+        if "description" in spec:
+            self.lines.append("# %s" % spec["description"])
+        self.lines.append("satb_win %s %s" % (h(sh.SATB_WIN_BASE), h(sh.SATB_WIN_SIZE)))
+        self.satb_next = {i: sh.SATB_WIN_BASE + i * sh.SATB_STRIDE for i in range(sh.NUM_INSTANCES)}
+        self.jobs = []
+        self.results = []
+
+    def place_refs(self, addr, refs):
+        ref_bytes = self.heap.slot_bytes
+        for i, value in enumerate(refs):
+            if ref_bytes == 8:
+                self.mem.write(addr + 8 * i, value)
+            else:
+                self.mem.write32(addr + 4 * i, value)
+
+    def descriptor(self, inst, seq, job_spec, roots):
+        heap = self.heap
+        tams = sh.parse_int(job_spec.get("tams", heap.tams))
+        root_base = sh.ROOT_BASE + inst * sh.ROOT_STRIDE + seq * sh.ROOT_JOB + job_spec.get("root_offset", 0)
+        assert len(roots) <= 0xFFFF
+        self.place_refs(root_base, roots)
+        spill_blocks = job_spec.get("spill_blocks", sh.SPILL_BLOCKS)
+        words = [
+            heap.va,
+            heap.pa | (int(heap.compressed) << 48),
+            heap.limit,
+            tams,
+            sh.BITMAP_BASE,
+            sh.LIVE_BASE,
+            (sh.SPILL_BASE + inst * sh.SPILL_STRIDE) | (spill_blocks << 48),
+            root_base | (len(roots) << 48),
+        ]
+        for change in job_spec.get("bad_desc", []):
+            if change["instance"] == inst:
+                words[change["word"]] = sh.parse_int(change["value"]) & sh.MASK64
+        return words
+
+    def prepare(self):
+        """Places roots and SATB buffers of every job, so mem.hex holds them all."""
+        for seq, job_spec in enumerate(self.spec.get("jobs", [{}])):
+            assert seq < sh.ROOT_STRIDE // sh.ROOT_JOB, "too many job blocks"
+            roots = root_set(self.scenario, job_spec)
+            descs = [self.descriptor(i, seq, job_spec, roots[i]) for i in range(sh.NUM_INSTANCES)]
+            satb = {}
+            for inst, buffers in satb_set(self.scenario, job_spec).items():
+                satb[inst] = []
+                for index, refs in enumerate(buffers):
+                    addr = self.satb_next[inst]
+                    self.place_refs(addr, refs)
+                    self.satb_next[inst] = addr + len(refs) * self.heap.slot_bytes
+                    satb[inst].append(sm.SatbBuffer(satb_entry_addr(inst, index), addr, len(refs)))
+            job = sm.Job(descs=descs, desc_addrs=[desc_addr(i, seq) for i in range(sh.NUM_INSTANCES)],
+                         satb=satb, satb_window=(sh.SATB_WIN_BASE, sh.SATB_WIN_SIZE))
+            self.jobs.append((seq, job_spec, job))
+
+    def host_writes(self, job_spec, d):
+        """zero and poke lines before the doorbells, applied to the model memory too."""
+        lines = []
+        if job_spec.get("clear_bitmap", True):
+            lines.append("zero %s %s" % (h(d.bitmap), h(d.bitmap_bytes)))
+            self.mem.zero(d.bitmap, d.bitmap_bytes)
+        if job_spec.get("clear_live", True):
+            lines.append("zero %s %s" % (h(d.live), h(d.live_bytes)))
+            self.mem.zero(d.live, d.live_bytes)
+        for region, value in job_spec.get("live_seed", {}).items():
+            addr = d.live + 4 * int(region)
+            self.mem.write32(addr, sh.parse_int(value))
+            lines.append("poke %s %s" % (h(addr & ~7), h(self.mem.read(addr & ~7))))
+        return lines
+
+    def run(self):
+        os.makedirs(self.outdir, exist_ok=True)
+        self.prepare()
+        addrs, values = self.mem.nonzero()
+        assert not len(addrs) or int(addrs[-1]) < DEVICE_TOP
+        write_hex(os.path.join(self.outdir, "mem.hex"), "initial memory of case %s" % self.name,
+                  addrs, values)
+
+        unknown = False
+        for seq, job_spec, job in self.jobs:
+            # host writes use an accepted descriptor's ranges
+            descs = [sm.Descriptor.from_words(w) for w in job.descs]
+            d = next((x for x in descs if not x.errors()), descs[0])
+            self.lines.append("job")
+            self.lines += self.host_writes(job_spec, d)
+            if unknown and not (job_spec.get("clear_bitmap", True) and job_spec.get("clear_live", True)):
+                raise sm.ModelError("job %d keeps a bitmap or table left by an aborted job" % seq)
+
+            for inst, words in enumerate(job.descs):
+                self.lines.append("desc %d %s" % (inst, " ".join(h(w) for w in words)))
+            for inst in range(sh.NUM_INSTANCES):
+                for buf in job.satb.get(inst, []):
+                    self.lines.append("satb %d %s %s" % (inst, h(buf.addr), h(buf.count)))
+            for inject in job_spec.get("inject", []):
+                assert inject["kind"] in INJECT_KINDS
+                self.lines.append("inject %s %s" % (inject["kind"], h(self.inject_addr(inject))))
+
+            result = sm.run_job(self.mem, job)
+            idle = not any(sm.Descriptor.from_words(w).root_count for w in job.descs) \
+                and not any(job.satb.values())
+            for cpl in result.completions:
+                if idle and cpl.status == sm.STATUS_REMOTE_ABORT:
+                    cpl.exact = True
+            self.results.append(result)
+            overrides = job_spec.get("expect", {})
+            for inst, cpl in enumerate(result.completions):
+                if str(inst) in overrides:
+                    cpl = override(cpl, overrides[str(inst)])
+                elif not cpl.exact or job_spec.get("inject"):
+                    raise sm.ModelError("job %d instance %d: counts are not predictable, "
+                                        "give them under expect" % (seq, inst))
+                self.lines.append("expect %d %s %s %s %s %s" % (
+                    inst, h(cpl.status), h(cpl.objects), h(cpl.bytes), h(cpl.bad_min), h(cpl.bad_max)))
+                for value in sorted(cpl.faults):
+                    self.lines.append("fault %d %s" % (inst, h(value)))
+
+            ok = all(c.status == sm.STATUS_OK for c in result.completions) and not job_spec.get("inject")
+            if ok:
+                self.write_check(seq, result)
+            unknown = not ok
+            self.lines.append("end")
+
+        with open(os.path.join(self.outdir, "case.txt"), "w") as f:
+            f.write("\n".join(self.lines) + "\n")
+
+    def write_check(self, seq, result):
+        name = "check_%d.hex" % seq
+        addrs, values = [], []
+        for base, words in (result.bitmap, result.live):
+            addrs.append(np.uint64(base) + np.arange(len(words), dtype=np.uint64) * np.uint64(8))
+            values.append(words)
+            self.write_words(base, words)
+        write_hex(os.path.join(self.outdir, name), "bitmap and live-byte table after job %d" % seq,
+                  np.concatenate(addrs), np.concatenate(values))
+        self.lines.append("check %s" % name)
+
+    def write_words(self, base, words):
+        index = np.nonzero(words)[0]
+        self.mem.zero(base, 8 * len(words))
+        for i in index.tolist():
+            self.mem.write(base + 8 * i, int(words[i]))
+
+    def inject_addr(self, inject):
+        if "addr" in inject:
+            return sh.parse_int(inject["addr"]) & ~31
+        offset = self.scenario.names[inject["object"]] + sh.parse_int(inject.get("byte", 0))
+        return (self.heap.pa + offset) & ~31
+
+
+def override(cpl, fields):
+    cpl = sm.Completion(status=cpl.status, objects=cpl.objects, bytes=cpl.bytes, bad_min=cpl.bad_min,
+                        bad_max=cpl.bad_max, faults=set(cpl.faults), exact=True)
+    for key in ("status", "objects", "bytes", "bad_min", "bad_max"):
+        if key in fields:
+            setattr(cpl, key, sh.parse_int(fields[key]))
+    if "faults" in fields:
+        cpl.faults = {sh.parse_int(v) for v in fields["faults"]}
+    return cpl
+
+
+# ----------------------------------------------------------------------------
+# Command line
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description="Build a test case folder from a case spec.")
+    parser.add_argument("spec", help="case spec (JSON)")
+    parser.add_argument("outdir", help="case folder to write")
+    args = parser.parse_args()
+
+    with open(args.spec) as f:
+        spec = json.load(f)
+    name = os.path.splitext(os.path.basename(args.spec))[0]
+    writer = CaseWriter(spec, args.outdir, name)
+    writer.run()
+    for seq, result in enumerate(writer.results):
+        summary = " ".join("%d:%x/%d/%d" % (i, c.status, c.objects, c.bytes)
+                           for i, c in enumerate(result.completions))
+        print("%s job %d: %s" % (name, seq, summary))
+
+
+if __name__ == "__main__":
+    main()

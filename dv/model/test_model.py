@@ -1,0 +1,521 @@
+# ============================================================================
+# test_model.py : self-tests of the reference marker
+# ============================================================================
+
+import os
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import sbg_heap as sh
+import sbg_model as sm
+
+VA      = sh.HEAP_VA
+MIB     = 1 << 20
+BITMAP  = 0x0000_0020_0000_0000
+LIVE    = 0x0000_0021_0000_0000
+ROOTS   = 0x0000_0040_0000_0000
+SATB    = 0x0000_0050_0000_0000
+JOBRING = 0xF000_0000_0000
+
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+
+def descriptor(heap, inst, root_count):
+    return [heap.va,
+            heap.pa | (int(heap.compressed) << 48),
+            heap.limit,
+            heap.tams,
+            BITMAP,
+            LIVE,
+            (0x30_0000_0000 + inst * 0x10_0000) | (16 << 48),
+            (ROOTS + inst * 0x1000) | (root_count << 48)]
+
+
+def write_refs(heap, addr, refs):
+    for i, value in enumerate(refs):
+        if heap.compressed:
+            heap.mem.write32(addr + 4 * i, value)
+        else:
+            heap.mem.write(addr + 8 * i, value)
+
+
+def run(heap, roots, satb=None, patch=None):
+    """roots and satb map an instance to raw reference values."""
+    descs = []
+    for inst in range(4):
+        refs = roots.get(inst, [])
+        write_refs(heap, ROOTS + inst * 0x1000, refs)
+        descs.append(descriptor(heap, inst, len(refs)))
+    for inst, word, value in patch or []:
+        descs[inst][word] = value
+    buffers = {}
+    for inst, lists in (satb or {}).items():
+        addr = SATB + inst * 0x1000
+        buffers[inst] = []
+        for index, refs in enumerate(lists):
+            write_refs(heap, addr, refs)
+            buffers[inst].append(sm.SatbBuffer(0xF000_0020_0000 + inst * 0x1_0000 + 16 * index,
+                                               addr, len(refs)))
+            addr += heap.slot_bytes * len(refs)
+    job = sm.Job(descs=descs, desc_addrs=[JOBRING + i * 0x1_0000 for i in range(4)],
+                 satb=buffers, satb_window=(SATB, 0x10000))
+    return sm.run_job(heap.mem, job)
+
+
+def marks(result):
+    """Heap offsets whose mark is set in the expected bitmap."""
+    bits = np.unpackbits(result.bitmap[1].view(np.uint8), bitorder="little")
+    return [16 * int(g) for g in np.nonzero(bits)[0]]
+
+
+def live(result, region):
+    return int(result.live[1].view(np.uint32)[region])
+
+
+def counts(result, inst):
+    c = result.completions[inst]
+    return (c.status, c.objects, c.bytes, c.bad_min, c.bad_max)
+
+
+def new_heap(regions=4, compressed=False, tams=None):
+    heap = sh.Heap(regions * MIB, compressed=compressed)
+    if tams is not None:
+        heap.tams = tams
+    return heap
+
+
+def leaf(heap, at):
+    return heap.instance(heap.add_instance_type(1), 0, at=at)
+
+
+# ----------------------------------------------------------------------------
+# Reference decoding
+# ----------------------------------------------------------------------------
+
+def test_null_is_dropped():
+    heap = new_heap()
+    result = run(heap, {0: [0, 0]})
+    assert counts(result, 0) == (0, 0, 0, 0, 0)
+    assert marks(result) == []
+
+
+def test_borrow_and_high_bits_are_bad():
+    heap = new_heap()
+    leaf(heap, 0x4000)
+    refs = [VA - 16, VA + (1 << 40) + 0x4000, (VA + 0x4000) | (1 << 63), VA - (1 << 40) + 0x4000]
+    result = run(heap, {2: refs})
+    assert counts(result, 2) == (0, 0, 0, 4, 4)
+    assert result.completions[2].faults == set(refs)
+    assert marks(result) == []
+
+
+def test_limit_and_alignment():
+    heap = new_heap()
+    leaf(heap, 0x4000)
+    last = leaf(heap, heap.limit - 16)
+    refs = [VA + heap.limit, VA + heap.limit + 16, VA + 0x4008, VA + 0x4004, VA + 0x4001, VA + last]
+    result = run(heap, {1: refs})
+    assert counts(result, 1) == (0, 0, 0, 5, 5)
+    # the last granule is owned by instance 3 (region 3)
+    assert counts(result, 3) == (0, 1, 16, 0, 0)
+    assert marks(result) == [heap.limit - 16]
+
+
+def test_at_and_above_tams_dropped_without_count():
+    heap = new_heap(tams=0x200000)
+    leaf(heap, 0x200000)
+    leaf(heap, 0x250000)
+    result = run(heap, {0: [VA + 0x200000, VA + 0x250000, VA + heap.limit - 16]})
+    assert [counts(result, i) for i in range(4)] == [(0, 0, 0, 0, 0)] * 4
+    assert marks(result) == []
+
+
+def test_compressed_decoding():
+    heap = new_heap(compressed=True)
+    leaf(heap, 0x4000)
+    result = run(heap, {0: [0x800, 0x801, 0xFFFF_FFFF, 0x8_0000]})
+    # 0x801 is misaligned, 0xffffffff and 0x80000 (offset 4 MiB) are past the limit
+    assert counts(result, 0) == (0, 1, 16, 3, 3)
+    assert result.completions[0].faults == {0x801, 0xFFFF_FFFF, 0x8_0000}
+    assert marks(result) == [0x4000]
+
+
+def test_owner_is_region_modulo_four():
+    heap = new_heap(regions=8)
+    pair = heap.add_instance_type(2)
+    heap.instance(pair, 5, at=0x500000)
+    result = run(heap, {3: [VA + 0x500000]})
+    assert counts(result, 1) == (0, 1, 32, 0, 0)
+    assert counts(result, 3) == (0, 0, 0, 0, 0)
+    assert live(result, 5) == 32 and live(result, 1) == 0
+    bitmap = result.bitmap[1].view(np.uint8)
+    assert bitmap[0x50000 // 8] == 1 and int(bitmap.sum()) == 1
+
+
+# ----------------------------------------------------------------------------
+# Objects and slots
+# ----------------------------------------------------------------------------
+
+def test_reference_bitmap_ignores_slots_past_size():
+    heap = new_heap()
+    node = heap.add_instance_type(2, slots=[1, 3, 5])
+    a = heap.instance(node, 0, at=0x4000)
+    targets = [leaf(heap, at) for at in (0x5000, 0x5010, 0x5020)]
+    heap.point(a, 8, targets[0])
+    heap.point(a, 24, targets[1])
+    heap.point(a, 40, targets[2])
+    result = run(heap, {0: [VA + a]})
+    assert marks(result) == [0x4000, 0x5000, 0x5010]
+    assert counts(result, 0) == (0, 3, 64, 0, 0)
+
+
+def test_reference_bitmap_bit_zero_is_the_header_slot():
+    heap = new_heap(compressed=True)
+    node = heap.add_instance_type(2, slots=[2, 7, 8])
+    a = heap.instance(node, 0, at=0x4000)
+    targets = [leaf(heap, at) for at in (0x5000, 0x5010, 0x5020)]
+    heap.point(a, 8, targets[0])
+    heap.point(a, 28, targets[1])
+    heap.point(a, 32, targets[2])
+    result = run(heap, {0: [0x4000 >> 3]})
+    assert marks(result) == [0x4000, 0x5000, 0x5010]
+
+
+def test_offset_list_entries_past_size_ignored():
+    heap = new_heap()
+    node = heap.add_instance_type(3, offsets=[40, 16, 48, 8])
+    a = heap.instance(node, 0, at=0x4000)
+    for byte, at in ((40, 0x5000), (16, 0x5010), (48, 0x5020), (8, 0x5030)):
+        heap.point(a, byte, leaf(heap, at))
+    result = run(heap, {0: [VA + a]})
+    assert marks(result) == [0x4000, 0x5000, 0x5010, 0x5030]
+    assert counts(result, 0) == (0, 4, 48 + 3 * 16, 0, 0)
+
+
+def test_object_sizes():
+    heap = new_heap(compressed=True)
+    objs = [heap.ref_array(0, length=3, at=0x4000),      # 16 + 12 -> 32
+            heap.prim_array(0, 1, 5, at=0x4100),          # 16 + 10 -> 32
+            heap.prim_array(0, 0, 0, at=0x4200),          # 16
+            heap.prim_array(0, 3, 17, at=0x4300),         # 16 + 136 -> 160
+            heap.ref_array(0, length=0, at=0x4400)]       # 16
+    result = run(heap, {0: [o >> 3 for o in objs]})
+    assert counts(result, 0) == (0, 5, 32 + 32 + 16 + 160 + 16, 0, 0)
+    assert live(result, 0) == 256
+
+    heap = new_heap()
+    heap.ref_array(1, length=3, at=0x100000)             # 16 + 24 -> 48
+    result = run(heap, {0: [VA + 0x100000]})
+    assert counts(result, 1) == (0, 1, 48, 0, 0)
+
+
+def test_long_array_every_element_scanned():
+    heap = new_heap()
+    leaves = [leaf(heap, 0x100000 + 16 * i) for i in range(600)]
+    array = heap.ref_array(2, refs=leaves, at=0x200010)
+    result = run(heap, {0: [VA + array]})
+    assert counts(result, 0) == (0, 0, 0, 0, 0)
+    assert counts(result, 1) == (0, 600, 600 * 16, 0, 0)
+    assert counts(result, 2) == (0, 1, 16 + 600 * 8, 0, 0)
+    assert marks(result) == [0x100000 + 16 * i for i in range(600)] + [0x200010]
+
+
+def test_reserved_fields_and_header_flags_ignored():
+    heap = new_heap()
+    desc = heap.add_type_raw(0xDEAD_BEEF_0002_30C5, 0x2)
+    a = 0x4000
+    heap.write64(a, desc | (0x7F_FFFF << 41))
+    heap.point(a, 8, leaf(heap, 0x5000))
+    result = run(heap, {0: [VA + a]})
+    assert marks(result) == [0x4000, 0x5000]
+    assert counts(result, 0) == (0, 2, 48, 0, 0)
+
+
+# ----------------------------------------------------------------------------
+# Invalid headers
+# ----------------------------------------------------------------------------
+
+def test_invalid_headers_leave_no_mark():
+    heap = new_heap(tams=0x380000)
+    good = heap.add_instance_type(2)
+    bad_code = heap.add_type_raw(0x0002_00C4, 0)
+    bad_kind = heap.add_type_raw(0x0002_03C5, 0)
+    no_size = heap.add_type_raw(0x0000_00C5, 0)
+    list_odd = heap.add_type_raw(0x0002_04C5, 0x20)
+    list_out = heap.add_type_raw(0x0002_04C5, heap.limit)
+    heap.write64(heap.limit - 16, 0x0002_00C5)             # a valid descriptor ending at the limit
+    headers = {0x10000: good + 8,                           # misaligned descriptor offset
+               0x10020: heap.limit,                         # descriptor past the limit
+               0x10040: bad_code,
+               0x10060: bad_kind,
+               0x10080: no_size,
+               0x100A0: list_odd,
+               0x100C0: list_out,
+               0x37FFF0: good}                              # ends 16 bytes past TAMS
+    for at, value in headers.items():
+        heap.write64(at, value)
+    ok_at_limit = 0x10100
+    heap.write64(ok_at_limit, heap.limit - 16)
+    ok_at_tams = 0x37FFC0
+    heap.write64(ok_at_tams, good)
+
+    refs = [VA + at for at in headers] + [VA + 0x10040, VA + 0x10040, VA + ok_at_limit, VA + ok_at_tams]
+    result = run(heap, {1: refs})
+    # the first seven lie in region 0, the TAMS one in region 3
+    assert counts(result, 0) == (0, 1, 32, 7, 9)
+    assert counts(result, 3) == (0, 1, 32, 1, 1)
+    assert counts(result, 1) == (0, 0, 0, 0, 0)
+    assert result.completions[0].faults == {VA + at for at in headers if at < 0x100000}
+    assert result.completions[3].faults == {VA + 0x37FFF0}
+    assert marks(result) == [ok_at_limit, ok_at_tams]
+
+
+def test_invalid_header_fault_rebuilt_compressed():
+    heap = new_heap(compressed=True)
+    heap.write64(0x100000, heap.add_type_raw(0x0002_03C5, 0))
+    result = run(heap, {0: [0x100000 >> 3]})
+    assert counts(result, 1) == (0, 0, 0, 1, 1)
+    assert result.completions[1].faults == {0x100000 >> 3}
+
+
+def test_bad_count_bounds_follow_references():
+    heap = new_heap()
+    bad = heap.add_type_raw(0x0002_00C4, 0)
+    heap.write64(0x300000, bad)
+    node = heap.add_instance_type(2, slots=[1, 2, 3])
+    a = heap.instance(node, 0, at=0x4000)
+    heap.point(a, 8, 0x300000)
+    heap.point(a, 16, 0x300000)
+    heap.point(a, 24, 0x300000)
+    result = run(heap, {0: [VA + a], 2: [VA + 0x300000]})
+    assert counts(result, 3) == (0, 0, 0, 1, 4)
+    assert counts(result, 0) == (0, 1, 32, 0, 0)
+
+
+# ----------------------------------------------------------------------------
+# Marking, bitmap and live bytes
+# ----------------------------------------------------------------------------
+
+def test_cycles_and_duplicates_scan_once():
+    heap = new_heap()
+    node = heap.add_instance_type(2, slots=[1])
+    a = heap.instance(node, 0, at=0x4000)
+    b = heap.instance(node, 1, at=0x100000)
+    heap.point(a, 8, b)
+    heap.point(b, 8, a)
+    result = run(heap, {0: [VA + a, VA + a], 3: [VA + b]})
+    assert counts(result, 0) == (0, 1, 32, 0, 0)
+    assert counts(result, 1) == (0, 1, 32, 0, 0)
+    assert marks(result) == [0x4000, 0x100000]
+
+
+def test_preset_mark_ends_reference():
+    heap = new_heap()
+    node = heap.add_instance_type(2, slots=[1])
+    a = heap.instance(node, 0, at=0x4000)
+    heap.point(a, 8, leaf(heap, 0x5000))
+    heap.mem.write(BITMAP + 0x400 // 8, 1)
+    result = run(heap, {0: [VA + a]})
+    assert counts(result, 0) == (0, 0, 0, 0, 0)
+    assert marks(result) == [0x4000]
+
+
+def test_live_bytes_add_to_table_and_saturate():
+    heap = new_heap()
+    pair = heap.add_instance_type(2)
+    heap.instance(pair, 0, at=0x4000)
+    heap.instance(pair, 1, at=0x100000)
+    heap.mem.write(LIVE, 0x0000_0064_FFFF_FFF0)             # regions 0 and 1
+    heap.mem.write(LIVE + 8, 0x0000_0000_0000_0007)         # region 2
+    result = run(heap, {0: [VA + 0x4000, VA + 0x100000]})
+    assert live(result, 0) == 0xFFFF_FFFF
+    assert live(result, 1) == 0x64 + 32
+    assert live(result, 2) == 7
+    assert counts(result, 0) == (0, 1, 32, 0, 0)
+
+
+def test_satb_refs_decoded_by_their_instance():
+    heap = new_heap()
+    leaf(heap, 0x4000)
+    result = run(heap, {}, satb={2: [[VA + 0x4000, 0], [VA + 0x4008]]})
+    assert counts(result, 2) == (0, 0, 0, 1, 1)
+    assert counts(result, 0) == (0, 1, 16, 0, 0)
+
+
+def test_satb_buffer_outside_window():
+    heap = new_heap()
+    job_descs = [descriptor(heap, i, 0) for i in range(4)]
+    buffers = {1: [sm.SatbBuffer(0xF000_0021_0000, SATB, 1),
+                   sm.SatbBuffer(0xF000_0021_0010, SATB + 0xFFF8, 2)]}
+    job = sm.Job(descs=job_descs, desc_addrs=[0] * 4, satb=buffers, satb_window=(SATB, 0x10000))
+    result = sm.run_job(heap.mem, job)
+    assert [c.status for c in result.completions] == [9, 7, 9, 9]
+    assert result.completions[1].faults == {0xF000_0021_0010}
+
+
+# ----------------------------------------------------------------------------
+# Descriptor checks
+# ----------------------------------------------------------------------------
+
+PA = sh.HEAP_PA
+BAD_DESCRIPTORS = {
+    "zero limit":              [(2, 0)],
+    "limit above 1 TiB":       [(2, (1 << 40) + 16)],
+    "limit misaligned":        [(2, 0x400008)],
+    "limit reserved bit":      [(2, (1 << 41) | 0x400000)],
+    "tams past limit":         [(3, 0x400010)],
+    "tams misaligned":         [(3, 0x200008)],
+    "tams reserved bit":       [(3, (1 << 63) | 0x200000)],
+    "va misaligned":           [(0, VA + 8)],
+    "pa misaligned":           [(1, PA + 8)],
+    "word 1 reserved bit":     [(1, PA | (1 << 49))],
+    "pa end past 2^48":        [(1, 0xFFFF_FFE0_0000)],
+    "va end past 2^64":        [(0, 0xFFFF_FFFF_FFE0_0000)],
+    "bitmap misaligned":       [(4, BITMAP + 32)],
+    "bitmap past 2^48":        [(4, (1 << 48) - 0x4000)],
+    "bitmap reserved bit":     [(4, BITMAP | (1 << 48))],
+    "live misaligned":         [(5, LIVE + 16)],
+    "live past 2^48":          [(2, 64 * MIB), (3, 64 * MIB), (5, (1 << 48) - 0x40)],
+    "live reserved bit":       [(5, LIVE | (1 << 63))],
+    "spill misaligned":        [(6, (0x30_0000_0000 + 8) | (16 << 48))],
+    "spill size zero":         [(6, 0x30_0000_0000)],
+    "spill past 2^48":         [(6, ((1 << 48) - 0x400) | (17 << 48))],
+    "root misaligned":         [(7, (ROOTS + 4) | (1 << 48))],
+    "root past 2^48":          [(7, ((1 << 48) - 8) | (2 << 48))],
+}
+
+
+@pytest.mark.parametrize("rule", sorted(BAD_DESCRIPTORS))
+def test_rejected_descriptor(rule):
+    heap = new_heap()
+    leaf(heap, 0x4000)
+    patch = [(2, word, value) for word, value in BAD_DESCRIPTORS[rule]]
+    result = run(heap, {0: [VA + 0x4000]}, patch=patch)
+    assert [c.status for c in result.completions] == [9, 9, 1, 9]
+    assert result.completions[2].faults == {JOBRING + 2 * 0x1_0000}
+    assert not result.completions[0].exact
+
+
+def test_descriptor_boundaries_accepted():
+    heap = new_heap()
+    leaf(heap, 0x4000)
+    patch = [(i, 4, (1 << 48) - 0x8000) for i in range(4)]         # bitmap ends at 2^48
+    patch += [(i, 5, (1 << 48) - 0x40) for i in range(4)]          # table ends at 2^48
+    result = run(heap, {0: [VA + 0x4000]}, patch=patch)
+    assert counts(result, 0) == (0, 1, 16, 0, 0)
+
+    heap = new_heap(compressed=True)
+    leaf(heap, 0x4000)
+    result = run(heap, {0: [0x800]}, patch=[(0, 7, (ROOTS + 4) | (1 << 48))])
+    assert result.completions[0].status == 0
+
+
+# ----------------------------------------------------------------------------
+# Cross-check against a per-reference marker
+# ----------------------------------------------------------------------------
+
+def slow_marker(mem, descs, satb):
+    """One reference at a time, straight from the rules, for random heaps only."""
+    d = sm.Descriptor.from_words(descs[0])
+    s = d.ref_bytes
+
+    def rd64(off):
+        return mem.read(d.pa + off)
+
+    def rd32(off):
+        return mem.read32(d.pa + off)
+
+    def rdref(addr):
+        return mem.read(addr) if s == 8 else mem.read32(addr)
+
+    work = []
+    for inst, words in enumerate(descs):
+        dd = sm.Descriptor.from_words(words)
+        work += [(rdref(dd.root + s * i), inst) for i in range(dd.root_count)]
+        for buf in satb.get(inst, []):
+            work += [(rdref(buf.addr + s * i), inst) for i in range(buf.count)]
+
+    marked, objects, nbytes, bad = set(), [0] * 4, [0] * 4, [0] * 4
+    invalid_refs = {}
+    while work:
+        ref, inst = work.pop()
+        if ref == 0:
+            continue
+        if s == 4:
+            off = ref << 3
+        else:
+            if ref < d.va or (ref - d.va) >> 40:
+                bad[inst] += 1
+                continue
+            off = ref - d.va
+        if off >= d.limit or off % 16:
+            bad[inst] += 1
+            continue
+        if off >= d.tams or off in marked:
+            continue
+        desc = rd64(off) & sh.MASK41
+        size = None
+        if desc % 16 == 0 and desc + 16 <= d.limit:
+            w0, w1 = rd64(desc), rd64(desc + 8)
+            kind = (w0 >> 8) & 3
+            if w0 & 0xFF == 0xC5 and kind != 3:
+                if kind == 0:
+                    granules = (w0 >> 16) & 0xFFFF
+                    listed = (w0 >> 10) & 1
+                    size = 16 * granules or None
+                    if listed and (w1 % 64 or w1 >= d.limit or w1 + 4 + 4 * rd32(w1) > d.limit):
+                        size = None
+                else:
+                    elem = s if kind == 1 else 1 << ((w0 >> 12) & 3)
+                    size = -(-(16 + (rd64(off + 8) & sh.MASK32) * elem) // 16) * 16
+        if size is None or off + size > d.tams:
+            invalid_refs[off] = invalid_refs.get(off, 0) + 1
+            continue
+        marked.add(off)
+        owner = (off >> 20) & 3
+        objects[owner] += 1
+        nbytes[owner] += size
+        if kind == 0 and not listed:
+            slots = [i * s for i in range(64) if (w1 >> i) & 1 and i * s < size]
+        elif kind == 0:
+            slots = [rd32(w1 + 4 + 4 * j) for j in range(rd32(w1))]
+            slots = [b for b in slots if b < size]
+        elif kind == 1:
+            slots = [16 + j * s for j in range(rd64(off + 8) & sh.MASK32)]
+        else:
+            slots = []
+        work += [(rd64(off + b) if s == 8 else rd32(off + b), owner) for b in slots]
+    return marked, objects, nbytes, bad, invalid_refs
+
+
+@pytest.mark.parametrize("seed,compressed,tams_fraction", [(11, False, 1.0), (12, True, 0.8),
+                                                            (13, False, 0.6), (14, True, 1.0)])
+def test_matches_per_reference_marker(seed, compressed, tams_fraction):
+    scenario = sh.random_heap(seed, regions=8, objects=700, compressed=compressed,
+                              tams_fraction=tams_fraction, satb_buffers=10, long_arrays=0.05,
+                              bad_slots=0.02, invalid_headers=0.03)
+    heap = scenario.heap
+    result = run(heap, scenario.roots, satb=scenario.satb)
+
+    descs = [descriptor(heap, i, len(scenario.roots[i])) for i in range(4)]
+    satb = {}
+    for inst, lists in scenario.satb.items():
+        addr, satb[inst] = SATB + inst * 0x1000, []
+        for refs in lists:
+            satb[inst].append(sm.SatbBuffer(0, addr, len(refs)))
+            addr += heap.slot_bytes * len(refs)
+    marked, objects, nbytes, bad, invalid_refs = slow_marker(heap.mem, descs, satb)
+
+    assert marks(result) == sorted(marked)
+    for inst in range(4):
+        c = result.completions[inst]
+        owned = [n for off, n in invalid_refs.items() if (off >> 20) & 3 == inst]
+        assert (c.objects, c.bytes) == (objects[inst], nbytes[inst])
+        assert c.bad_min == bad[inst] + len(owned)
+        assert c.bad_max == bad[inst] + sum(owned)
