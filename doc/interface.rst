@@ -257,7 +257,7 @@ Bits   Field
 10     Instance only: word 1 is an offset list offset (1) or a reference bitmap (0)
 13:12  Primitive array only: log2 of the element size in bytes
 31:16  Instance only: object size in 16-byte granules, nonzero
-63:32  Reserved, ignored
+63:32  Reserved, ignored (bits 11, 14 and 15 are ignored too)
 =====  ===========================================================================
 
 The size of an object in bytes is:
@@ -271,17 +271,21 @@ The size of an object in bytes is:
 A slot is 8 bytes with 64-bit references and 4 bytes with compressed
 references, naturally aligned. For an instance with a reference bitmap, bit
 ``i`` names the slot at byte ``i`` times the slot size. Bits naming slots at or
-beyond the object's size are ignored. An offset list is 64-byte aligned; its
-first 32-bit word is the entry count (0 to 4,095) and each following 32-bit
-word is the byte offset of a slot from the object start. Entries at or beyond
-the object's size are ignored. Every element of a reference array is a slot.
+beyond the object's size are ignored. An offset list is 64-byte aligned. Its
+first 32-bit word is the entry count (0 to 4,095), and each following 32-bit
+word is the byte offset of a slot from the object start, a multiple of the
+slot size (low bits are ignored). Entries at or beyond the object's size are
+ignored. Bit 0 of a reference bitmap names the header word itself, so a type
+must leave it clear. Every element of a reference array is a slot.
 
 A header is invalid, and the reference to it is a bad reference, when the
 descriptor offset is not a multiple of 16 or its descriptor does not lie wholly
 below the heap limit, when the code is not 0xC5 or the kind is 3, when an
-instance has a granule count of zero or an offset list that is not 64-byte
-aligned or does not lie below the heap limit, or when the object does not end at
-or below TAMS.
+instance has a granule count of zero, or an offset list that is not 64-byte
+aligned, has a count above 4,095, or does not lie wholly below the heap limit
+(count word and entries), or when the object does not end at or below TAMS.
+A mark already set in the bitmap when the job starts counts as marked, so a
+reference to that granule ends there.
 
 5.3 Bitmap
 ----------
@@ -415,7 +419,8 @@ A reference array is scanned in chunks of 256 elements.
 CNT_OBJECTS and CNT_BYTES count the valid objects marked by this instance.
 CNT_SPILLS counts spill blocks written. CNT_BAD_REFS counts bad references
 found by this instance's decoding and header checks. All counters clear at job
-load and keep their value after the job.
+load, and also when a descriptor is rejected or its fetch faults, and keep
+their value after the job.
 
 7 Ring protocol
 ===============
