@@ -2,6 +2,9 @@
 // sbg_pkg.sv : shared types, formats and configuration
 // ============================================================================
 
+// The package also serves the testbench and the register header, so some
+// constants have no user in the RTL.
+/* verilator lint_off UNUSEDPARAM */
 package sbg_pkg;
 
   // --------------------------------------------------------------------------
@@ -357,3 +360,4 @@ package sbg_pkg;
   typedef logic [1:0] work_delta_t;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

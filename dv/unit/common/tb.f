@@ -1,0 +1,3 @@
+rtl/common/sbg_fifo.sv
+rtl/common/sbg_rr_arb.sv
+dv/unit/common/tb_common.sv

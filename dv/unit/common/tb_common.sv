@@ -1,0 +1,167 @@
+// ============================================================================
+// tb_common.sv : FIFO and round-robin arbiter unit test
+// ============================================================================
+
+module tb_common;
+
+  localparam int unsigned Depth = 3;
+  localparam int unsigned Clients = 5;
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned Watchdog = 30000;
+
+  typedef logic [15:0] word_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // FIFO
+  // ==========================================================================
+
+  logic                        clear;
+  logic                        in_valid;
+  word_t                       in_data;
+  logic                        in_ready;
+  logic                        out_valid;
+  word_t                       out_data;
+  logic                        out_ready;
+  logic  [$clog2(Depth+1)-1:0] count;
+
+  sbg_fifo #(
+      .T    (word_t),
+      .Depth(Depth)
+  ) u_fifo (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .clear_i    (clear),
+      .in_valid_i (in_valid),
+      .in_data_i  (in_data),
+      .in_ready_o (in_ready),
+      .out_valid_o(out_valid),
+      .out_data_o (out_data),
+      .out_ready_i(out_ready),
+      .count_o    (count)
+  );
+
+  // ==========================================================================
+  // Arbiter
+  // ==========================================================================
+
+  logic [Clients-1:0] req;
+  logic               ack;
+  logic [Clients-1:0] gnt;
+
+  sbg_rr_arb #(
+      .N(Clients)
+  ) u_arb (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (req),
+      .ack_i (ack),
+      .gnt_o (gnt)
+  );
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  word_t       model     [      $];
+  word_t       next_word;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned pushes;
+  int unsigned pops;
+  int unsigned waiting   [Clients];
+  int unsigned grants    [Clients];
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "watchdog expired");
+    if (rst_n) begin
+      // FIFO: compare with a queue model
+      if (count != model.size()) fail("count differs from model");
+      if (in_ready != (model.size() < Depth)) fail("in_ready wrong");
+      if (out_valid != (model.size() != 0)) fail("out_valid wrong");
+      if (out_valid && out_data != model[0]) fail("out_data wrong");
+      if (clear) begin
+        model.delete();
+      end else begin
+        if (out_valid && out_ready) begin
+          void'(model.pop_front());
+          pops++;
+        end
+        if (in_valid && in_ready) begin
+          model.push_back(in_data);
+          pushes++;
+          next_word <= next_word + 1'b1;
+        end
+      end
+      clear     <= ($urandom % 500) == 0;
+      in_valid  <= ($urandom % 100) < 60;
+      in_data   <= (in_valid && in_ready) ? next_word + 1'b1 : next_word;
+      out_ready <= ($urandom % 100) < 55;
+
+      // arbiter: one-hot grant to a requester, no requester waits past N grants
+      if (req != '0 && !$onehot(gnt)) fail("grant not one-hot");
+      if ((gnt & ~req) != '0) fail("grant without request");
+      for (int c = 0; c < Clients; c++) begin
+        if (req[c] && !(ack && gnt[c])) waiting[c] += ack ? 1 : 0;
+        else waiting[c] = 0;
+        if (waiting[c] > Clients) fail($sformatf("requester %0d starved", c));
+        if (ack && gnt[c]) grants[c]++;
+      end
+      for (int c = 0; c < Clients; c++) begin
+        if (!req[c] || (ack && gnt[c])) req[c] <= ($urandom % 100) < 50;
+      end
+      ack <= ($urandom % 100) < 70;
+    end else begin
+      for (int c = 0; c < Clients; c++) waiting[c] = 0;
+    end
+  end
+
+  initial begin
+    cycle     = 0;
+    errors    = 0;
+    pushes    = 0;
+    pops      = 0;
+    next_word = '0;
+    clear     = 1'b0;
+    in_valid  = 1'b0;
+    in_data   = '0;
+    out_ready = 1'b0;
+    req       = '0;
+    ack       = 1'b0;
+    for (int c = 0; c < Clients; c++) begin
+      waiting[c] = 0;
+      grants[c]  = 0;
+    end
+    repeat (3) @(negedge clk);
+    rst_n    = 1'b1;
+    in_valid = 1'b1;
+    req      = '1;
+    ack      = 1'b1;
+    repeat (Cycles / 2) @(negedge clk);
+
+    // reset in mid-traffic
+    rst_n = 1'b0;
+    model.delete();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (Cycles / 2) @(negedge clk);
+
+    $display("fifo pushes %0d pops %0d, grants %0d %0d %0d %0d %0d", pushes, pops, grants[0],
+             grants[1], grants[2], grants[3], grants[4]);
+    if (pushes < Cycles / 4) fail("too few pushes");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

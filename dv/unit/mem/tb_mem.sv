@@ -1,0 +1,933 @@
+// ============================================================================
+// tb_mem.sv : memory request unit testbench
+// ============================================================================
+
+module tb_mem;
+  import sbg_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int unsigned WindowLines = 16;
+  localparam int unsigned WindowBeats = 2 * WindowLines + 1;
+  localparam int unsigned WindowShift = 16;
+  localparam int unsigned IdOutside = 63;
+  localparam int unsigned IdsInUse = 48;
+  localparam int unsigned Watchdog = 60000;
+  localparam int unsigned RequestAge = 5000;
+  localparam int unsigned ThroughputWindow = 1000;
+
+  // client classes
+  localparam mem_range_e RdRange[NumRdClients] = '{
+      RngJobRing,
+      RngRoot,
+      RngHeap,
+      RngBitmap,
+      RngSpill,
+      RngLive
+  };
+  localparam mem_range_e WrRange[NumWrClients] = '{RngCplRing, RngBitmap, RngSpill, RngLive};
+
+  typedef logic [DataWidth-1:0] beat_t;
+
+  typedef enum int {
+    PhaseRandom,
+    PhaseThroughput,
+    PhaseAbort,
+    PhaseDrain
+  } phase_e;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  mem_range_t  [   NumRanges-1:0] ranges;
+  logic                           job_load;
+  logic                           job_abort;
+  logic        [NumRdClients-1:0] rd_req_valid;
+  mem_rd_req_t [NumRdClients-1:0] rd_req;
+  logic        [NumRdClients-1:0] rd_req_ready;
+  logic        [NumRdClients-1:0] rd_rsp_valid;
+  mem_rd_rsp_t                    rd_rsp;
+  logic        [NumRdClients-1:0] rd_rsp_ready;
+  logic        [NumWrClients-1:0] wr_req_valid;
+  mem_wr_req_t [NumWrClients-1:0] wr_req;
+  logic        [NumWrClients-1:0] wr_req_ready;
+  logic                           rd_idle;
+  logic                           wr_idle;
+  logic                           fault_valid;
+  mem_fault_t                     fault;
+
+  logic                           awvalid;
+  logic                           awready;
+  logic        [  AxiIdWidth-1:0] awid;
+  addr_t                          awaddr;
+  logic        [             7:0] awlen;
+  logic        [             2:0] awsize;
+  logic        [             1:0] awburst;
+  logic        [             3:0] awcache;
+  logic        [             2:0] awprot;
+  logic                           wvalid;
+  logic                           wready;
+  beat_t                          wdata;
+  logic        [   StrbWidth-1:0] wstrb;
+  logic                           wlast;
+  logic                           bvalid;
+  logic                           bready;
+  logic        [  AxiIdWidth-1:0] bid;
+  logic        [             1:0] bresp;
+  logic                           arvalid;
+  logic                           arready;
+  logic        [  AxiIdWidth-1:0] arid;
+  addr_t                          araddr;
+  logic        [             7:0] arlen;
+  logic        [             2:0] arsize;
+  logic        [             1:0] arburst;
+  logic        [             3:0] arcache;
+  logic        [             2:0] arprot;
+  logic                           rvalid;
+  logic                           rready;
+  logic        [  AxiIdWidth-1:0] rid;
+  beat_t                          rdata;
+  logic        [             1:0] rresp;
+  logic                           rlast;
+  logic                           ruser;
+
+  sbg_mem u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ranges_i       (ranges),
+      .job_load_i     (job_load),
+      .job_abort_i    (job_abort),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_i       (rd_req),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_rsp_valid_o (rd_rsp_valid),
+      .rd_rsp_o       (rd_rsp),
+      .rd_rsp_ready_i (rd_rsp_ready),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_i       (wr_req),
+      .wr_req_ready_o (wr_req_ready),
+      .rd_idle_o      (rd_idle),
+      .wr_idle_o      (wr_idle),
+      .fault_valid_o  (fault_valid),
+      .fault_o        (fault),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast),
+      .m_axi_ruser_i  (ruser)
+  );
+
+  // ==========================================================================
+  // Address map
+  // ==========================================================================
+
+  function automatic addr_t range_base(int r);
+    return addr_t'(r + 1) << WindowShift;
+  endfunction
+
+  // Limits end half a line past the window, so a line at the end is outside
+  // while a beat there is inside.
+  function automatic addr_t range_limit(int r);
+    return range_base(r) + addr_t'(WindowBeats * 32);
+  endfunction
+
+  function automatic int beat_index(addr_t addr);
+    return int'((addr & ((addr_t'(1) << WindowShift) - 1)) >> 5);
+  endfunction
+
+  function automatic int range_of(addr_t addr);
+    return int'(addr >> WindowShift) - 1;
+  endfunction
+
+  function automatic logic addr_known(addr_t addr);
+    return (range_of(addr) >= 0) && (range_of(addr) < NumRanges) &&
+        (addr >= range_base(range_of(addr))) && (addr < range_limit(range_of(addr)));
+  endfunction
+
+  // read errors on fixed beats of the heap and root windows
+  function automatic logic [1:0] beat_resp(addr_t addr);
+    int r = range_of(addr);
+    int k = beat_index(addr);
+    if (r == RngHeap || r == RngRoot) begin
+      if (k == 26) return 2'b10;
+      if (k == 30) return 2'b11;
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic logic beat_poison(addr_t addr);
+    int r = range_of(addr);
+    return (r == RngHeap || r == RngRoot) && (beat_index(addr) == 29);
+  endfunction
+
+  function automatic logic [1:0] write_resp(addr_t addr);
+    int r = range_of(addr);
+    if (beat_index(addr) == 26) begin
+      if (r == RngCplRing) return 2'b10;
+      if (r == RngLive) return 2'b11;
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic beat_t initial_beat(int r, int k);
+    return {8{32'(r * 1000 + k) ^ 32'h5A5A_0000}};
+  endfunction
+
+  // ==========================================================================
+  // Memory: slave contents and reference history
+  // ==========================================================================
+
+  beat_t memory [NumRanges][WindowBeats];
+  beat_t history[NumRanges][WindowBeats] [$];
+
+  function automatic beat_t merge(beat_t old_data, beat_t new_data, logic [StrbWidth-1:0] strb);
+    beat_t result = old_data;
+    for (int b = 0; b < StrbWidth; b++) begin
+      if (strb[b]) result[8*b+:8] = new_data[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  task automatic resync_history();
+    for (int r = 0; r < NumRanges; r++) begin
+      for (int k = 0; k < WindowBeats; k++) begin
+        history[r][k].delete();
+        history[r][k].push_back(memory[r][k]);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  int unsigned                    cycle;
+  int unsigned                    errors;
+  phase_e                         phase;
+  logic                           traffic;
+  int unsigned                    read_rate;
+  int unsigned                    write_rate;
+  int unsigned                    outside_rate;
+  logic                           stress;
+  logic        [NumRdClients-1:0] read_mask;
+
+  // outstanding reads per client and id
+  logic                           open_valid   [NumRdClients] [64];
+  addr_t                          open_addr    [NumRdClients] [64];
+  logic                           open_line    [NumRdClients] [64];
+  logic                           open_beat    [NumRdClients] [64];
+  int                             open_floor   [NumRdClients] [64] [2];
+  int unsigned                    open_time    [NumRdClients] [64];
+  int unsigned                    open_count   [NumRdClients];
+
+  // expected faults: kind, address, write
+  typedef struct packed {
+    mem_fault_e kind;
+    addr_t      addr;
+    logic       write;
+  } fault_key_t;
+
+  fault_key_t expected_faults[$];
+  int unsigned fault_seen[4];
+  int unsigned fault_expected[4];
+
+  // coverage counters
+  int unsigned reads_done;
+  int unsigned writes_done;
+  int unsigned raw_holds;
+  int unsigned cap_hits;
+  int unsigned ar_count;
+  int unsigned beat_count;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // ==========================================================================
+  // AXI slave state
+  // ==========================================================================
+
+  typedef struct {
+    logic [AxiIdWidth-1:0] id;
+    addr_t                 addr;
+    logic                  line;
+    int unsigned           ready_at;
+    beat_t                 data[2];
+  } read_txn_t;
+
+  typedef struct {
+    addr_t                addr;
+    logic                 line;
+    int unsigned          beats;
+    beat_t                data[2];
+    logic [StrbWidth-1:0] strb[2];
+    int unsigned          ready_at;
+  } write_txn_t;
+
+  read_txn_t   reads_pending [ $];
+  logic        tag_busy      [32];
+  logic        r_active;
+  read_txn_t   r_txn;
+  int unsigned r_beat;
+  write_txn_t  aw_queue      [ $];
+  write_txn_t  b_queue       [ $];
+  int unsigned writes_open;
+  int unsigned latency_min;
+  int unsigned latency_span;
+  int unsigned ready_percent;
+
+  // ==========================================================================
+  // Reset of the test state
+  // ==========================================================================
+
+  task automatic clear_state();
+    for (int c = 0; c < NumRdClients; c++) begin
+      open_count[c] = 0;
+      for (int i = 0; i < 64; i++) open_valid[c][i] = 1'b0;
+    end
+    for (int t = 0; t < 32; t++) tag_busy[t] = 1'b0;
+    reads_pending.delete();
+    aw_queue.delete();
+    b_queue.delete();
+    expected_faults.delete();
+    r_active    = 1'b0;
+    writes_open = 0;
+    resync_history();
+  endtask
+
+  // ==========================================================================
+  // Request generation
+  // ==========================================================================
+
+  function automatic logic chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // A request outside its range: past the limit, below the base, a line
+  // straddling the limit, or an unknown class.
+  function automatic void outside_request(input int r, output mem_range_e rng, output addr_t addr,
+                                          output logic line);
+    int pick = $urandom % 4;
+    rng  = mem_range_e'(r);
+    line = chance(50);
+    case (pick)
+      0: addr = range_limit(r) + 32 * ($urandom % 2) + 64;
+      1: addr = range_base(r) - 64;
+      2: begin
+        addr = range_base(r) + addr_t'(2 * WindowLines * 32);
+        line = 1'b1;
+      end
+      default: begin
+        addr = range_base(r);
+        rng  = mem_range_e'(NumRanges + ($urandom % 3));
+      end
+    endcase
+    if (line) addr[5:0] = '0;
+  endfunction
+
+  function automatic void inside_request(input int r, output addr_t addr, output logic line);
+    line = chance(50);
+    if (stress) line = 1'b0;
+    if (line) addr = range_base(r) + addr_t'(64 * ($urandom % WindowLines));
+    else addr = range_base(r) + addr_t'(32 * ($urandom % WindowBeats));
+  endfunction
+
+  // ==========================================================================
+  // Clients and checks, one step per clock edge
+  // ==========================================================================
+
+  task automatic step_read_clients();
+    // responses delivered in the cycle that ends now
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (rd_rsp_valid[c] && rd_rsp_ready[c]) begin
+        int    id = int'(rd_rsp.id);
+        int    k;
+        int    r;
+        addr_t beat_addr;
+        logic  found;
+        beat_count++;
+        if (job_abort) fail("response during abort");
+        if (!open_valid[c][id]) begin
+          fail($sformatf("client %0d: response for id %0d not open", c, id));
+          continue;
+        end
+        if (rd_rsp.beat != open_beat[c][id]) fail("beat out of order");
+        if (rd_rsp.last != (rd_rsp.beat == open_line[c][id])) fail("last flag wrong");
+        beat_addr = open_addr[c][id] + (rd_rsp.beat ? 32 : 0);
+        r = range_of(beat_addr);
+        k = beat_index(beat_addr);
+        found = 1'b0;
+        for (int v = open_floor[c][id][rd_rsp.beat]; v < history[r][k].size(); v++) begin
+          if (history[r][k][v] == rd_rsp.data) found = 1'b1;
+        end
+        if (!found)
+          fail($sformatf("client %0d id %0d: stale or wrong data at %h", c, id, beat_addr));
+        begin
+          logic exp_err = 1'b0;
+          logic exp_poison = 1'b0;
+          for (int b = 0; b <= int'(open_line[c][id]); b++) begin
+            exp_err |= beat_resp(open_addr[c][id] + 32 * b) != 2'b00;
+            exp_poison |= beat_poison(open_addr[c][id] + 32 * b);
+          end
+          if (rd_rsp.err != exp_err || rd_rsp.poison != exp_poison)
+            fail("err or poison flag wrong");
+        end
+        open_beat[c][id] = 1'b1;
+        if (rd_rsp.last) begin
+          open_valid[c][id] = 1'b0;
+          open_count[c]--;
+          reads_done++;
+        end
+      end
+    end
+
+    // requests accepted in the cycle that ends now
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (rd_req_valid[c] && rd_req_ready[c]) begin
+        int id = int'(rd_req[c].id);
+        if (job_abort) begin
+          // dropped by the unit
+        end else if (id == IdOutside) begin
+          expected_faults.push_back('{kind: FaultRange, addr: rd_req[c].addr, write: 1'b0});
+          fault_expected[FaultRange]++;
+        end else begin
+          open_valid[c][id] = 1'b1;
+          open_addr[c][id]  = rd_req[c].addr;
+          open_line[c][id]  = rd_req[c].line;
+          open_beat[c][id]  = 1'b0;
+          open_time[c][id]  = cycle;
+          for (int b = 0; b <= int'(rd_req[c].line); b++) begin
+            addr_t a = rd_req[c].addr + 32 * b;
+            open_floor[c][id][b] = history[range_of(a)][beat_index(a)].size() - 1;
+          end
+          open_count[c]++;
+        end
+        rd_req_valid[c] <= 1'b0;
+      end else if (rd_req_valid[c] && job_abort) begin
+        fail($sformatf("read client %0d not taken during abort", c));
+      end
+    end
+
+    // new requests
+    for (int c = 0; c < NumRdClients; c++) begin
+      logic busy = rd_req_valid[c] && !rd_req_ready[c];
+      if (!busy && traffic && read_mask[c] && chance(read_rate)) begin
+        mem_rd_req_t req;
+        int          id;
+        int          tries = 0;
+        req = '0;
+        if (chance(outside_rate)) begin
+          outside_request(RdRange[c], req.rng, req.addr, req.line);
+          id = IdOutside;
+        end else begin
+          req.rng = RdRange[c];
+          inside_request(RdRange[c], req.addr, req.line);
+          do begin
+            id = $urandom % IdsInUse;
+            tries++;
+          end while (open_valid[c][id] && tries < 200);
+          if (open_valid[c][id]) continue;
+        end
+        req.id = client_id_t'(id);
+        rd_req[c]       <= req;
+        rd_req_valid[c] <= 1'b1;
+      end else if (!busy) begin
+        rd_req_valid[c] <= 1'b0;
+      end
+      rd_rsp_ready[c] <= stress ? 1'b1 : chance(90);
+    end
+  endtask
+
+  task automatic step_write_clients();
+    for (int c = 0; c < NumWrClients; c++) begin
+      if (wr_req_valid[c] && wr_req_ready[c]) begin
+        if (job_abort) begin
+          // dropped by the unit
+        end else if (!addr_known(
+                wr_req[c].addr
+            ) || wr_req[c].rng != WrRange[c] || (wr_req[c].line && !addr_known(
+                wr_req[c].addr + 32
+            ))) begin
+          expected_faults.push_back('{kind: FaultRange, addr: wr_req[c].addr, write: 1'b1});
+          fault_expected[FaultRange]++;
+        end else begin
+          for (int b = 0; b <= int'(wr_req[c].line); b++) begin
+            addr_t a = wr_req[c].addr + 32 * b;
+            int    r = range_of(a);
+            int    k = beat_index(a);
+            history[r][k].push_back(merge(
+                                    history[r][k][$],
+                                    wr_req[c].data[DataWidth*b+:DataWidth],
+                                    wr_req[c].strb[StrbWidth*b+:StrbWidth]
+                                    ));
+          end
+          writes_done++;
+        end
+        wr_req_valid[c] <= 1'b0;
+      end else if (wr_req_valid[c] && job_abort) begin
+        fail($sformatf("write client %0d not taken during abort", c));
+      end
+    end
+
+    for (int c = 0; c < NumWrClients; c++) begin
+      logic busy = wr_req_valid[c] && !wr_req_ready[c];
+      if (!busy && traffic && chance(write_rate)) begin
+        mem_wr_req_t req;
+        req     = '0;
+        req.rng = WrRange[c];
+        if (chance(outside_rate)) begin
+          outside_request(WrRange[c], req.rng, req.addr, req.line);
+        end else begin
+          inside_request(WrRange[c], req.addr, req.line);
+        end
+        for (int w = 0; w < 2 * DataWidth / 32; w++) req.data[32*w+:32] = $urandom;
+        if (c == WrLive) begin
+          req.strb = '0;
+          req.strb[4*($urandom%8)+:4] = 4'hF;
+        end else begin
+          req.strb = {$urandom, $urandom};
+          if (chance(50)) req.strb = '1;
+        end
+        if (!req.line) req.strb[2*StrbWidth-1:StrbWidth] = '0;
+        wr_req[c]       <= req;
+        wr_req_valid[c] <= 1'b1;
+      end else if (!busy) begin
+        wr_req_valid[c] <= 1'b0;
+      end
+    end
+  endtask
+
+  task automatic step_faults();
+    if (fault_valid) begin
+      int match = -1;
+      fault_seen[fault.kind]++;
+      foreach (expected_faults[i]) begin
+        if (match < 0 && expected_faults[i].kind == fault.kind &&
+            expected_faults[i].addr == fault.addr && expected_faults[i].write == fault.write) begin
+          match = i;
+        end
+      end
+      if (match < 0)
+        fail($sformatf(
+             "unexpected fault %s at %h write %0d", fault.kind.name(), fault.addr, fault.write));
+      else expected_faults.delete(match);
+    end
+  endtask
+
+  // ==========================================================================
+  // AXI slave
+  // ==========================================================================
+
+  task automatic step_slave();
+    // AR
+    if (arvalid && arready) begin
+      read_txn_t txn;
+      ar_count++;
+      if (arlen > 1 || arsize != 3'd5 || arburst != 2'b01 || arcache != 4'b0011 || arprot != '0)
+        fail("AR attributes");
+      if (araddr[4:0] != '0 || (arlen == 1 && araddr[5])) fail("AR misaligned");
+      if (!addr_known(araddr) || (arlen == 1 && !addr_known(araddr + 32)))
+        fail($sformatf("AR outside every range: %h", araddr));
+      else if (tag_busy[arid]) fail($sformatf("AR tag %0d already in use", arid));
+      else begin
+        txn.id       = arid;
+        txn.addr     = araddr;
+        txn.line     = arlen[0];
+        txn.ready_at = cycle + latency_min + ($urandom % latency_span);
+        for (int b = 0; b <= int'(arlen[0]); b++) begin
+          txn.data[b] = memory[range_of(araddr+32*b)][beat_index(araddr+32*b)];
+        end
+        tag_busy[arid] = 1'b1;
+        reads_pending.push_back(txn);
+      end
+    end
+    arready <= chance(ready_percent);
+
+    // R
+    if (rvalid && rready) begin
+      if (rlast) begin
+        tag_busy[r_txn.id] = 1'b0;
+        r_active = 1'b0;
+      end else begin
+        r_beat++;
+      end
+    end
+    if (!r_active) begin
+      int pick = -1;
+      int seen = 0;
+      foreach (reads_pending[i]) begin
+        if (reads_pending[i].ready_at <= cycle) begin
+          seen++;
+          if (($urandom % seen) == 0) pick = i;
+        end
+      end
+      if (pick >= 0) begin
+        r_txn    = reads_pending[pick];
+        r_beat   = 0;
+        r_active = 1'b1;
+        reads_pending.delete(pick);
+      end
+    end
+    if (r_active && (rvalid && !rready)) begin
+      // hold the beat
+    end else if (r_active && (stress || chance(85))) begin
+      addr_t a = r_txn.addr + 32 * r_beat;
+      rvalid <= 1'b1;
+      rid    <= r_txn.id;
+      rdata  <= r_txn.data[r_beat];
+      rresp  <= beat_resp(a);
+      ruser  <= beat_poison(a);
+      rlast  <= (r_beat == int'(r_txn.line));
+      if (beat_resp(a) != 2'b00 || beat_poison(a)) begin
+        mem_fault_e kind = beat_resp(
+            a
+        ) == 2'b10 ? FaultSlvErr : beat_resp(
+            a
+        ) == 2'b11 ? FaultDecErr : FaultPoison;
+        expected_faults.push_back('{kind: kind, addr: r_txn.addr, write: 1'b0});
+        fault_expected[kind]++;
+      end
+    end else begin
+      rvalid <= 1'b0;
+    end
+
+    // AW
+    if (awvalid && awready) begin
+      write_txn_t txn;
+      if (awid != '0 || awlen > 1 || awsize != 3'd5 || awburst != 2'b01 || awcache != 4'b0011 ||
+          awprot != '0)
+        fail("AW attributes");
+      if (!addr_known(awaddr) || (awlen == 1 && !addr_known(awaddr + 32)))
+        fail($sformatf("AW outside every range: %h", awaddr));
+      txn.addr  = awaddr;
+      txn.line  = awlen[0];
+      txn.beats = 0;
+      aw_queue.push_back(txn);
+      writes_open++;
+      if (writes_open > max_writes()) fail("more than MaxWrites writes outstanding");
+    end
+    awready <= chance(ready_percent);
+
+    // W
+    if (wvalid && wready) begin
+      if (aw_queue.size() == 0) fail("W beat without AW");
+      else begin
+        aw_queue[0].data[aw_queue[0].beats] = wdata;
+        aw_queue[0].strb[aw_queue[0].beats] = wstrb;
+        if (wlast != (aw_queue[0].beats == int'(aw_queue[0].line))) fail("wlast wrong");
+        if (wlast) begin
+          write_txn_t txn = aw_queue.pop_front();
+          txn.ready_at = cycle + latency_min / 2 + ($urandom % latency_span);
+          b_queue.push_back(txn);
+        end else begin
+          aw_queue[0].beats++;
+        end
+      end
+    end
+    wready <= (aw_queue.size() != 0 || (awvalid && awready)) && chance(ready_percent);
+
+    // B
+    if (bvalid && bready) begin
+      write_txn_t txn = b_queue.pop_front();
+      for (int b = 0; b <= int'(txn.line); b++) begin
+        addr_t a = txn.addr + 32 * b;
+        memory[range_of(a)][beat_index(a)] =
+            merge(memory[range_of(a)][beat_index(a)], txn.data[b], txn.strb[b]);
+      end
+      if (write_resp(txn.addr) != 2'b00) begin
+        mem_fault_e kind = write_resp(txn.addr) == 2'b10 ? FaultSlvErr : FaultDecErr;
+        expected_faults.push_back('{kind: kind, addr: txn.addr, write: 1'b1});
+        fault_expected[kind]++;
+      end
+      writes_open--;
+    end
+    if (bvalid && !bready) begin
+      // hold the response
+    end else if (b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
+      bvalid <= 1'b1;
+      bid    <= '0;
+      bresp  <= write_resp(b_queue[0].addr);
+    end else begin
+      bvalid <= 1'b0;
+    end
+  endtask
+
+  function automatic int unsigned max_writes();
+    return SbgDefaultCfg.MaxWrites;
+  endfunction
+
+  // ==========================================================================
+  // Per-cycle monitors
+  // ==========================================================================
+
+  task automatic step_monitors();
+    if (u_dut.u_rd.scan_ingest_count_q > SbgDefaultCfg.ScanIngestTagCap)
+      fail("scan and ingest over cap");
+    if (u_dut.u_rd.scan_ingest_count_q == SbgDefaultCfg.ScanIngestTagCap) cap_hits++;
+    if (u_dut.u_rd.s2_valid_q && u_dut.u_rd.s2_hold) raw_holds++;
+    if (job_abort && (rd_rsp_valid != '0)) fail("response valid during abort");
+    for (int c = 0; c < NumRdClients; c++) begin
+      for (int i = 0; i < 64; i++) begin
+        if (open_valid[c][i] && (cycle - open_time[c][i]) > RequestAge) begin
+          fail($sformatf("client %0d id %0d waits too long", c, i));
+          open_valid[c][i] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      step_faults();
+      step_write_clients();
+      step_read_clients();
+      step_slave();
+      step_monitors();
+    end
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "watchdog expired");
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drive_idle();
+    rd_req_valid = '0;
+    wr_req_valid = '0;
+    rd_rsp_ready = '0;
+    arready      = 1'b0;
+    awready      = 1'b0;
+    wready       = 1'b0;
+    rvalid       = 1'b0;
+    bvalid       = 1'b0;
+    rd_req       = '0;
+    wr_req       = '0;
+    rid          = '0;
+    rdata        = '0;
+    rresp        = '0;
+    rlast        = 1'b0;
+    ruser        = 1'b0;
+    bid          = '0;
+    bresp        = '0;
+  endtask
+
+  task automatic wait_quiet(string label);
+    int unsigned limit;
+    limit   = cycle + 8000;
+    traffic = 1'b0;
+    while ((!rd_idle || !wr_idle || (rd_req_valid != '0) || (wr_req_valid != '0) ||
+            reads_pending.size() != 0 || b_queue.size() != 0 || r_active) && cycle < limit) begin
+      @(posedge clk);
+    end
+    wait_cycles(4);
+    if (!rd_idle || !wr_idle) fail($sformatf("%s: unit not idle", label));
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (open_count[c] != 0 && !job_abort)
+        fail($sformatf("%s: client %0d has reads open", label, c));
+    end
+  endtask
+
+  task automatic reset_cycle(int unsigned low_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    drive_idle();
+    job_abort = 1'b0;
+    job_load  = 1'b0;
+    repeat (low_cycles) @(negedge clk);
+    clear_state();
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    cycle         = 0;
+    errors        = 0;
+    traffic       = 1'b0;
+    stress        = 1'b0;
+    read_mask     = '1;
+    read_rate     = 40;
+    write_rate    = 20;
+    outside_rate  = 2;
+    latency_min   = 8;
+    latency_span  = 80;
+    ready_percent = 70;
+    reads_done    = 0;
+    writes_done   = 0;
+    raw_holds     = 0;
+    cap_hits      = 0;
+    for (int k = 0; k < 4; k++) begin
+      fault_seen[k]     = 0;
+      fault_expected[k] = 0;
+    end
+    for (int r = 0; r < NumRanges; r++) begin
+      ranges[r].base  = range_base(r);
+      ranges[r].limit = {1'b0, range_limit(r)};
+      for (int k = 0; k < WindowBeats; k++) memory[r][k] = initial_beat(r, k);
+    end
+    job_abort = 1'b0;
+    job_load  = 1'b0;
+    drive_idle();
+    clear_state();
+
+    // random traffic, with a request in the first cycle after reset
+    repeat (4) @(negedge clk);
+    phase               = PhaseRandom;
+    traffic             = 1'b1;
+    rd_req_valid[RdJob] = 1'b1;
+    rd_req[RdJob]       = '{rng: RngJobRing, addr: range_base(RngJobRing), line: 1'b1, id: 6'd1};
+    wr_req_valid[WrJob] = 1'b1;
+    wr_req[WrJob]       = '0;
+    wr_req[WrJob].rng   = RngCplRing;
+    wr_req[WrJob].addr  = range_base(RngCplRing);
+    wr_req[WrJob].strb  = '1;
+    rst_n               = 1'b1;
+    wait_cycles(6000);
+
+    // scan and ingest alone, to reach their tag cap
+    read_mask    = '0;
+    read_mask[RdScan]   = 1'b1;
+    read_mask[RdIngest] = 1'b1;
+    read_mask[RdMark]   = 1'b1;
+    read_rate    = 100;
+    write_rate   = 5;
+    latency_min  = 150;
+    latency_span = 50;
+    wait_cycles(2000);
+    wait_quiet("cap");
+
+    // throughput: 32-byte reads, no backpressure, fixed latency
+    read_mask     = '1;
+    phase         = PhaseThroughput;
+    stress        = 1'b1;
+    read_rate     = 100;
+    write_rate    = 0;
+    outside_rate  = 0;
+    latency_min   = 16;
+    latency_span  = 1;
+    ready_percent = 100;
+    traffic       = 1'b1;
+    wait_cycles(300);
+    begin
+      int unsigned ar_start;
+      int unsigned beat_start;
+      ar_start   = ar_count;
+      beat_start = beat_count;
+      wait_cycles(ThroughputWindow);
+      $display("throughput: %0d AR and %0d response beats in %0d cycles", ar_count - ar_start,
+               beat_count - beat_start, ThroughputWindow);
+      if ((ar_count - ar_start) < ThroughputWindow * 95 / 100) fail("AR rate below one per cycle");
+      if ((beat_count - beat_start) < ThroughputWindow * 95 / 100)
+        fail("delivery rate below one per cycle");
+    end
+    wait_quiet("throughput");
+
+    // abort under traffic
+    phase         = PhaseAbort;
+    stress        = 1'b0;
+    read_rate     = 50;
+    write_rate    = 30;
+    outside_rate  = 2;
+    latency_min   = 8;
+    latency_span  = 80;
+    ready_percent = 60;
+    traffic       = 1'b1;
+    wait_cycles(500);
+    @(negedge clk);
+    job_abort = 1'b1;
+    wait_cycles(400);
+    begin
+      int unsigned limit;
+      limit = cycle + 8000;
+      while ((!rd_idle || !wr_idle || reads_pending.size() != 0 || b_queue.size() != 0 ||
+              r_active) && cycle < limit) begin
+        @(posedge clk);
+      end
+    end
+    if (!rd_idle || !wr_idle) fail("abort: unit did not drain");
+    if (aw_queue.size() != 0) fail("abort: AW without all W beats");
+    traffic = 1'b0;
+    wait_cycles(4);
+    @(negedge clk);
+    job_load  = 1'b1;
+    job_abort = 1'b0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      open_count[c] = 0;
+      for (int i = 0; i < 64; i++) open_valid[c][i] = 1'b0;
+    end
+    resync_history();
+    expected_faults.delete();
+    @(negedge clk);
+    job_load = 1'b0;
+
+    // random traffic with a reset in the middle
+    phase = PhaseRandom;
+    traffic = 1'b1;
+    wait_cycles(3000);
+    reset_cycle(5);
+    rd_req_valid[RdStack] = 1'b1;
+    rd_req[RdStack]       = '{rng: RngSpill, addr: range_base(RngSpill), line: 1'b1, id: 6'd2};
+    traffic               = 1'b1;
+    wait_cycles(4000);
+
+    phase = PhaseDrain;
+    wait_quiet("drain");
+    if (expected_faults.size() > 8)
+      fail($sformatf("%0d faults never reported", expected_faults.size()));
+
+    $display("reads %0d, writes %0d, read-after-write holds %0d, cycles at tag cap %0d",
+             reads_done, writes_done, raw_holds, cap_hits);
+    $display("faults seen: slverr %0d decerr %0d poison %0d range %0d", fault_seen[FaultSlvErr],
+             fault_seen[FaultDecErr], fault_seen[FaultPoison], fault_seen[FaultRange]);
+    for (int k = 0; k < 4; k++) begin
+      if (fault_seen[k] == 0) fail($sformatf("fault kind %0d never seen", k));
+    end
+    if (raw_holds == 0) fail("no read-after-write hold exercised");
+    if (cap_hits == 0) fail("scan and ingest cap never reached");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,421 @@
+// ============================================================================
+// fv_mem.sv : formal harness of the memory request unit
+// ============================================================================
+
+module fv_mem
+  import sbg_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           job_load_i,
+    input logic                           job_abort_i,
+    input logic        [NumRdClients-1:0] rd_req_valid_in,
+    input mem_rd_req_t [NumRdClients-1:0] rd_req_in,
+    input logic        [NumRdClients-1:0] rd_rsp_ready_i,
+    input logic        [NumWrClients-1:0] wr_req_valid_in,
+    input mem_wr_req_t [NumWrClients-1:0] wr_req_in,
+    input logic                           m_axi_awready_i,
+    input logic                           m_axi_wready_i,
+    input logic                           m_axi_bvalid_i,
+    input logic        [  AxiIdWidth-1:0] m_axi_bid_i,
+    input logic        [             1:0] m_axi_bresp_i,
+    input logic                           m_axi_arready_i,
+    input logic                           m_axi_rvalid_i,
+    input logic        [  AxiIdWidth-1:0] m_axi_rid_i,
+    input logic        [   DataWidth-1:0] m_axi_rdata_i,
+    input logic        [             1:0] m_axi_rresp_i,
+    input logic                           m_axi_rlast_i,
+    input logic                           m_axi_ruser_i,
+    input addr_t                          sym_addr_in,
+    input logic                           sym_line_i,
+    input logic        [             2:0] sym_client_i,
+    input client_id_t                     sym_id_in
+);
+
+  // Four tags and two writes keep the state space small. The properties do
+  // not depend on the sizes.
+  localparam sbg_cfg_t FvCfg = '{
+      NumInstances: 4,
+      ReadTags: 4,
+      MaxWrites: 2,
+      ScanIngestTagCap: 2,
+      RingDepth: 8,
+      EgressDepth: 16,
+      BitmapSets: 32,
+      BitmapWays: 4,
+      Mshrs: 8,
+      PoolEntries: 32,
+      LiveEntries: 16,
+      StackEntries: 512,
+      StackHighMark: 496,
+      StackLowMark: 16,
+      DescEntries: 64,
+      ScanObjects: 24,
+      ChunkSlots: 256,
+      WorkWidth: 36
+  };
+
+  localparam int unsigned SmallBits = 16;
+  localparam int unsigned ReadDriven = 3;
+  localparam int unsigned WriteDriven = 2;
+  localparam int unsigned IdBits = 2;
+  localparam int unsigned Tags = FvCfg.ReadTags;
+  localparam int unsigned CountWidth = 5;
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  mem_range_t  [   NumRanges-1:0] ranges_i;
+  mem_rd_req_t [NumRdClients-1:0] rd_req_i;
+  logic        [NumRdClients-1:0] rd_req_valid_i;
+  logic        [NumWrClients-1:0] wr_req_valid_i;
+  mem_wr_req_t [NumWrClients-1:0] wr_req_i;
+  addr_t                          sym_addr_i;
+  client_id_t                     sym_id_i;
+  logic        [NumRdClients-1:0] rd_req_ready;
+  logic        [NumRdClients-1:0] rd_rsp_valid;
+  mem_rd_rsp_t                    rd_rsp;
+  logic        [NumWrClients-1:0] wr_req_ready;
+  logic                           rd_idle;
+  logic                           wr_idle;
+  logic                           fault_valid;
+  mem_fault_t                     fault;
+
+  logic                           awvalid;
+  logic        [  AxiIdWidth-1:0] awid;
+  addr_t                          awaddr;
+  logic        [             7:0] awlen;
+  logic                           wvalid;
+  logic                           wlast;
+  logic                           bready;
+  logic                           arvalid;
+  logic        [  AxiIdWidth-1:0] arid;
+  addr_t                          araddr;
+  logic        [             7:0] arlen;
+  logic                           rready;
+
+  sbg_mem #(
+      .Cfg(FvCfg)
+  ) u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ranges_i       (ranges_i),
+      .job_load_i     (job_load_i),
+      .job_abort_i    (job_abort_i),
+      .rd_req_valid_i (rd_req_valid_i),
+      .rd_req_i       (rd_req_i),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_rsp_valid_o (rd_rsp_valid),
+      .rd_rsp_o       (rd_rsp),
+      .rd_rsp_ready_i (rd_rsp_ready_i),
+      .wr_req_valid_i (wr_req_valid_i),
+      .wr_req_i       (wr_req_i),
+      .wr_req_ready_o (wr_req_ready),
+      .rd_idle_o      (rd_idle),
+      .wr_idle_o      (wr_idle),
+      .fault_valid_o  (fault_valid),
+      .fault_o        (fault),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (),
+      .m_axi_awburst_o(),
+      .m_axi_awcache_o(),
+      .m_axi_awprot_o (),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (),
+      .m_axi_wstrb_o  (),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (bready),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (),
+      .m_axi_arburst_o(),
+      .m_axi_arcache_o(),
+      .m_axi_arprot_o (),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (rready),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_ruser_i  (m_axi_ruser_i)
+  );
+
+  // ==========================================================================
+  // Reset and constants
+  // ==========================================================================
+
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    past_valid <= 1'b1;
+  end
+
+  always_comb begin
+    if (!past_valid) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  addr_t            sym_addr_q;
+  logic             sym_line_q;
+  logic       [2:0] sym_client_q;
+  client_id_t       sym_id_q;
+
+  always_ff @(posedge clk_i) begin
+    sym_addr_q   <= sym_addr_in;
+    sym_line_q   <= sym_line_i;
+    sym_client_q <= sym_client_i;
+    sym_id_q     <= sym_id_in;
+  end
+
+  always_comb begin
+    if (past_valid) begin
+      assume (sym_addr_in == sym_addr_q);
+      assume (sym_line_i == sym_line_q);
+      assume (sym_client_i == sym_client_q);
+      assume (sym_id_in == sym_id_q);
+    end
+    assume (sym_client_i < 3'(ReadDriven));
+  end
+
+  // Ranges are constants here, so the solver compares against constants. The
+  // range check is proven for any ranges by the guard proof. Each range ends
+  // half a line past a line boundary.
+  function automatic mem_range_t fixed_range(int r);
+    mem_range_t range;
+    range.base  = addr_t'(r + 1) << 12;
+    range.limit = {1'b0, range.base} + 49'h420;
+    return range;
+  endfunction
+
+  // Request addresses are cut to 16 bits, which covers every range and
+  // addresses above and below each one. Three read clients (job, ingest and
+  // scanner, so the tag cap is in play) and two write clients are driven,
+  // with ids of two bits.
+
+  always_comb begin
+    for (int r = 0; r < NumRanges; r++) begin
+      ranges_i[r] = fixed_range(r);
+    end
+    rd_req_i   = rd_req_in;
+    wr_req_i   = wr_req_in;
+    sym_addr_i = addr_t'(sym_addr_in[SmallBits-1:0]);
+    sym_id_i   = client_id_t'(sym_id_in[IdBits-1:0]);
+    for (int c = 0; c < NumRdClients; c++) begin
+      rd_req_i[c].addr  = addr_t'(rd_req_in[c].addr[SmallBits-1:0]);
+      rd_req_i[c].id    = client_id_t'(rd_req_in[c].id[IdBits-1:0]);
+      rd_req_valid_i[c] = rd_req_valid_in[c] && (c < ReadDriven);
+    end
+    for (int c = 0; c < NumWrClients; c++) begin
+      wr_req_i[c].addr  = addr_t'(wr_req_in[c].addr[SmallBits-1:0]);
+      wr_req_valid_i[c] = wr_req_valid_in[c] && (c < WriteDriven);
+    end
+  end
+
+  // ==========================================================================
+  // Memory model obligations
+  // ==========================================================================
+
+  logic   [Tags-1:0] open_q;
+  logic   [Tags-1:0] open_line_q;
+  logic   [Tags-1:0] open_beat_q;
+  logic              ar_fire;
+  logic              r_fire;
+  logic              aw_fire;
+  logic              w_end;
+  logic              b_fire;
+  logic   [     1:0] r_tag;
+  count_t            aw_open_q;
+  count_t            w_done_q;
+
+  assign ar_fire = arvalid && m_axi_arready_i;
+  assign r_fire  = m_axi_rvalid_i && rready;
+  assign aw_fire = awvalid && m_axi_awready_i;
+  assign w_end   = wvalid && m_axi_wready_i && wlast;
+  assign b_fire  = m_axi_bvalid_i && bready;
+  assign r_tag   = m_axi_rid_i[1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= '0;
+      open_line_q <= '0;
+      open_beat_q <= '0;
+      aw_open_q   <= '0;
+      w_done_q    <= '0;
+    end else begin
+      if (ar_fire) begin
+        open_q[arid[1:0]]      <= 1'b1;
+        open_line_q[arid[1:0]] <= arlen[0];
+        open_beat_q[arid[1:0]] <= 1'b0;
+      end
+      if (r_fire) begin
+        open_beat_q[r_tag] <= 1'b1;
+        if (m_axi_rlast_i) begin
+          open_q[r_tag] <= 1'b0;
+        end
+      end
+      aw_open_q <= aw_open_q + count_t'(aw_fire) - count_t'(b_fire);
+      w_done_q  <= w_done_q + count_t'(w_end) - count_t'(b_fire);
+    end
+  end
+
+  // R only for open tags, in beat order; B only after the last W beat
+  always_comb begin
+    if (m_axi_rvalid_i) begin
+      assume (m_axi_rid_i < AxiIdWidth'(Tags));
+      assume (open_q[r_tag]);
+      assume (m_axi_rlast_i == (open_beat_q[r_tag] == open_line_q[r_tag]));
+    end
+    if (m_axi_bvalid_i) begin
+      assume (w_done_q != '0);
+      assume (m_axi_bid_i == '0);
+    end
+  end
+
+  // ==========================================================================
+  // Property 1: no address leaves the range of its request
+  // ==========================================================================
+
+  // Every AR or AW of the symbolic address and size is matched by an earlier,
+  // distinct accepted request of that address and size inside its range.
+  function automatic logic in_range(mem_range_e rng, addr_t addr, logic line);
+    logic [AddrWidth:0] last_byte;
+    last_byte = {1'b0, addr} + (line ? 49'd63 : 49'd31);
+    return (rng < mem_range_e'(NumRanges)) && (addr[4:0] == '0) && !(line && addr[5]) &&
+           (ranges_i[rng].base <= addr) &&
+           (last_byte < ranges_i[rng].limit);
+  endfunction
+
+  count_t rd_good_q;
+  count_t ar_sym_q;
+  count_t wr_good_q;
+  count_t aw_sym_q;
+  count_t rd_good_add;
+  count_t wr_good_add;
+
+  always_comb begin
+    rd_good_add = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (rd_req_valid_i[c] && rd_req_ready[c] && !job_abort_i &&
+          (rd_req_i[c].addr == sym_addr_i) && (rd_req_i[c].line == sym_line_i) &&
+          in_range(
+              rd_req_i[c].rng, rd_req_i[c].addr, rd_req_i[c].line
+          )) begin
+        rd_good_add = rd_good_add + 1'b1;
+      end
+    end
+    wr_good_add = '0;
+    for (int c = 0; c < NumWrClients; c++) begin
+      if (wr_req_valid_i[c] && wr_req_ready[c] && !job_abort_i &&
+          (wr_req_i[c].addr == sym_addr_i) && (wr_req_i[c].line == sym_line_i) &&
+          in_range(
+              wr_req_i[c].rng, wr_req_i[c].addr, wr_req_i[c].line
+          )) begin
+        wr_good_add = wr_good_add + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_good_q <= '0;
+      ar_sym_q  <= '0;
+      wr_good_q <= '0;
+      aw_sym_q  <= '0;
+    end else begin
+      rd_good_q <= rd_good_q + rd_good_add;
+      wr_good_q <= wr_good_q + wr_good_add;
+      if (ar_fire && (araddr == sym_addr_i) && (arlen[0] == sym_line_i)) begin
+        ar_sym_q <= ar_sym_q + 1'b1;
+      end
+      if (aw_fire && (awaddr == sym_addr_i) && (awlen[0] == sym_line_i)) begin
+        aw_sym_q <= aw_sym_q + 1'b1;
+      end
+    end
+  end
+
+`ifdef FV_RANGE
+  always_comb begin
+    if (rst_ni && past_valid) begin
+      if (ar_fire && (araddr == sym_addr_i) && (arlen[0] == sym_line_i)) begin
+        assert (ar_sym_q < rd_good_q);
+      end
+      if (aw_fire && (awaddr == sym_addr_i) && (awlen[0] == sym_line_i)) begin
+        assert (aw_sym_q < wr_good_q);
+      end
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Property 2: tags, responses and outstanding writes
+  // ==========================================================================
+
+  // Requests of the symbolic client and id still without their last beat
+  count_t sym_open_q;
+  logic   sym_accept;
+  logic   sym_deliver;
+
+  always_comb begin
+    sym_accept = 1'b0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if ((3'(c) == sym_client_i) && rd_req_valid_i[c] && rd_req_ready[c] && !job_abort_i &&
+          (rd_req_i[c].id == sym_id_i)) begin
+        sym_accept = 1'b1;
+      end
+    end
+    sym_deliver = rd_rsp_valid[sym_client_i] && rd_rsp_ready_i[sym_client_i] &&
+                  (rd_rsp.id == sym_id_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sym_open_q <= '0;
+    end else begin
+      sym_open_q <= sym_open_q + count_t'(sym_accept) - count_t'(sym_deliver && rd_rsp.last);
+    end
+  end
+
+`ifdef FV_TAGS
+  always_comb begin
+    if (rst_ni && past_valid) begin
+      if (arvalid) begin
+        assert (!open_q[arid[1:0]]);
+        assert (arid < AxiIdWidth'(Tags));
+      end
+    end
+  end
+`endif
+
+`ifdef FV_RESPONSES
+  always_comb begin
+    if (rst_ni && past_valid) begin
+      assert ((rd_rsp_valid & (rd_rsp_valid - 1'b1)) == '0);
+      if (sym_deliver) begin
+        assert (sym_open_q != '0);
+      end
+    end
+  end
+`endif
+
+`ifdef FV_WRITES
+  always_comb begin
+    if (rst_ni && past_valid) begin
+      assert (aw_open_q <= count_t'(FvCfg.MaxWrites));
+    end
+  end
+`endif
+
+endmodule

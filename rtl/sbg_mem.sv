@@ -1,0 +1,221 @@
+// ============================================================================
+// sbg_mem.sv : memory request unit, AXI4 master
+// ============================================================================
+
+module sbg_mem
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t Cfg      = SbgDefaultCfg,
+    parameter type      rd_req_t = mem_rd_req_t,
+    parameter type      rd_rsp_t = mem_rd_rsp_t,
+    parameter type      wr_req_t = mem_wr_req_t
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input mem_range_t [NumRanges-1:0] ranges_i,
+    input logic                       job_load_i,
+    input logic                       job_abort_i,
+
+    // read clients
+    input  logic    [NumRdClients-1:0] rd_req_valid_i,
+    input  rd_req_t [NumRdClients-1:0] rd_req_i,
+    output logic    [NumRdClients-1:0] rd_req_ready_o,
+    output logic    [NumRdClients-1:0] rd_rsp_valid_o,
+    output rd_rsp_t                    rd_rsp_o,
+    input  logic    [NumRdClients-1:0] rd_rsp_ready_i,
+
+    // write clients
+    input  logic    [NumWrClients-1:0] wr_req_valid_i,
+    input  wr_req_t [NumWrClients-1:0] wr_req_i,
+    output logic    [NumWrClients-1:0] wr_req_ready_o,
+
+    // status
+    output logic       rd_idle_o,
+    output logic       wr_idle_o,
+    output logic       fault_valid_o,
+    output mem_fault_t fault_o,
+
+    // AXI4 master
+    output logic                   m_axi_awvalid_o,
+    input  logic                   m_axi_awready_i,
+    output logic  [AxiIdWidth-1:0] m_axi_awid_o,
+    output addr_t                  m_axi_awaddr_o,
+    output logic  [           7:0] m_axi_awlen_o,
+    output logic  [           2:0] m_axi_awsize_o,
+    output logic  [           1:0] m_axi_awburst_o,
+    output logic  [           3:0] m_axi_awcache_o,
+    output logic  [           2:0] m_axi_awprot_o,
+    output logic                   m_axi_wvalid_o,
+    input  logic                   m_axi_wready_i,
+    output logic  [ DataWidth-1:0] m_axi_wdata_o,
+    output logic  [ StrbWidth-1:0] m_axi_wstrb_o,
+    output logic                   m_axi_wlast_o,
+    input  logic                   m_axi_bvalid_i,
+    output logic                   m_axi_bready_o,
+    input  logic  [AxiIdWidth-1:0] m_axi_bid_i,
+    input  logic  [           1:0] m_axi_bresp_i,
+    output logic                   m_axi_arvalid_o,
+    input  logic                   m_axi_arready_i,
+    output logic  [AxiIdWidth-1:0] m_axi_arid_o,
+    output addr_t                  m_axi_araddr_o,
+    output logic  [           7:0] m_axi_arlen_o,
+    output logic  [           2:0] m_axi_arsize_o,
+    output logic  [           1:0] m_axi_arburst_o,
+    output logic  [           3:0] m_axi_arcache_o,
+    output logic  [           2:0] m_axi_arprot_o,
+    input  logic                   m_axi_rvalid_i,
+    output logic                   m_axi_rready_o,
+    input  logic  [AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic  [ DataWidth-1:0] m_axi_rdata_i,
+    input  logic  [           1:0] m_axi_rresp_i,
+    input  logic                   m_axi_rlast_i,
+    input  logic                   m_axi_ruser_i
+);
+
+  // Writes are tracked from acceptance to response: up to MaxWrites issued,
+  // two queued and two in the range check.
+  localparam int unsigned TrackEntries = Cfg.MaxWrites + 4;
+  localparam int unsigned LineLsb = 6;
+
+  logic       [TrackEntries-1:0]                        track_valid;
+  logic       [TrackEntries-1:0][AddrWidth-LineLsb-1:0] track_line;
+
+  logic                                                 rd_range_fault;
+  addr_t                                                rd_range_fault_addr;
+  logic                                                 rd_data_fault;
+  mem_fault_e                                           rd_data_fault_kind;
+  addr_t                                                rd_data_fault_addr;
+  logic                                                 wr_range_fault;
+  addr_t                                                wr_range_fault_addr;
+  logic                                                 wr_resp_fault;
+  mem_fault_e                                           wr_resp_fault_kind;
+  addr_t                                                wr_resp_fault_addr;
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+
+  sbg_mem_rd #(
+      .Cfg         (Cfg),
+      .rd_req_t    (rd_req_t),
+      .rd_rsp_t    (rd_rsp_t),
+      .TrackEntries(TrackEntries)
+  ) u_rd (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ranges_i          (ranges_i),
+      .job_load_i        (job_load_i),
+      .job_abort_i       (job_abort_i),
+      .rd_req_valid_i    (rd_req_valid_i),
+      .rd_req_i          (rd_req_i),
+      .rd_req_ready_o    (rd_req_ready_o),
+      .rd_rsp_valid_o    (rd_rsp_valid_o),
+      .rd_rsp_o          (rd_rsp_o),
+      .rd_rsp_ready_i    (rd_rsp_ready_i),
+      .track_valid_i     (track_valid),
+      .track_line_i      (track_line),
+      .m_axi_arvalid_o   (m_axi_arvalid_o),
+      .m_axi_arready_i   (m_axi_arready_i),
+      .m_axi_arid_o      (m_axi_arid_o),
+      .m_axi_araddr_o    (m_axi_araddr_o),
+      .m_axi_arlen_o     (m_axi_arlen_o),
+      .m_axi_arsize_o    (m_axi_arsize_o),
+      .m_axi_arburst_o   (m_axi_arburst_o),
+      .m_axi_arcache_o   (m_axi_arcache_o),
+      .m_axi_arprot_o    (m_axi_arprot_o),
+      .m_axi_rvalid_i    (m_axi_rvalid_i),
+      .m_axi_rready_o    (m_axi_rready_o),
+      .m_axi_rid_i       (m_axi_rid_i),
+      .m_axi_rdata_i     (m_axi_rdata_i),
+      .m_axi_rresp_i     (m_axi_rresp_i),
+      .m_axi_rlast_i     (m_axi_rlast_i),
+      .m_axi_ruser_i     (m_axi_ruser_i),
+      .idle_o            (rd_idle_o),
+      .range_fault_o     (rd_range_fault),
+      .range_fault_addr_o(rd_range_fault_addr),
+      .data_fault_o      (rd_data_fault),
+      .data_fault_kind_o (rd_data_fault_kind),
+      .data_fault_addr_o (rd_data_fault_addr)
+  );
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+
+  sbg_mem_wr #(
+      .Cfg         (Cfg),
+      .wr_req_t    (wr_req_t),
+      .TrackEntries(TrackEntries)
+  ) u_wr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ranges_i          (ranges_i),
+      .job_abort_i       (job_abort_i),
+      .wr_req_valid_i    (wr_req_valid_i),
+      .wr_req_i          (wr_req_i),
+      .wr_req_ready_o    (wr_req_ready_o),
+      .track_valid_o     (track_valid),
+      .track_line_o      (track_line),
+      .m_axi_awvalid_o   (m_axi_awvalid_o),
+      .m_axi_awready_i   (m_axi_awready_i),
+      .m_axi_awid_o      (m_axi_awid_o),
+      .m_axi_awaddr_o    (m_axi_awaddr_o),
+      .m_axi_awlen_o     (m_axi_awlen_o),
+      .m_axi_awsize_o    (m_axi_awsize_o),
+      .m_axi_awburst_o   (m_axi_awburst_o),
+      .m_axi_awcache_o   (m_axi_awcache_o),
+      .m_axi_awprot_o    (m_axi_awprot_o),
+      .m_axi_wvalid_o    (m_axi_wvalid_o),
+      .m_axi_wready_i    (m_axi_wready_i),
+      .m_axi_wdata_o     (m_axi_wdata_o),
+      .m_axi_wstrb_o     (m_axi_wstrb_o),
+      .m_axi_wlast_o     (m_axi_wlast_o),
+      .m_axi_bvalid_i    (m_axi_bvalid_i),
+      .m_axi_bready_o    (m_axi_bready_o),
+      .m_axi_bid_i       (m_axi_bid_i),
+      .m_axi_bresp_i     (m_axi_bresp_i),
+      .idle_o            (wr_idle_o),
+      .range_fault_o     (wr_range_fault),
+      .range_fault_addr_o(wr_range_fault_addr),
+      .resp_fault_o      (wr_resp_fault),
+      .resp_fault_kind_o (wr_resp_fault_kind),
+      .resp_fault_addr_o (wr_resp_fault_addr)
+  );
+
+  // ==========================================================================
+  // Faults
+  // ==========================================================================
+
+  // One report per cycle. Simultaneous faults all abort the job, so the ones
+  // not reported here change nothing.
+  logic       fault_valid_q;
+  mem_fault_t fault_q;
+  mem_fault_t fault_d;
+
+  always_comb begin
+    fault_d = '{kind: FaultRange, addr: wr_range_fault_addr, write: 1'b1};
+    if (rd_data_fault) begin
+      fault_d = '{kind: rd_data_fault_kind, addr: rd_data_fault_addr, write: 1'b0};
+    end else if (wr_resp_fault) begin
+      fault_d = '{kind: wr_resp_fault_kind, addr: wr_resp_fault_addr, write: 1'b1};
+    end else if (rd_range_fault) begin
+      fault_d = '{kind: FaultRange, addr: rd_range_fault_addr, write: 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_q <= 1'b0;
+      fault_q       <= '0;
+    end else if (job_load_i) begin
+      fault_valid_q <= 1'b0;
+    end else begin
+      fault_valid_q <= rd_data_fault || wr_resp_fault || rd_range_fault || wr_range_fault;
+      fault_q       <= fault_d;
+    end
+  end
+
+  assign fault_valid_o = fault_valid_q;
+  assign fault_o       = fault_q;
+
+endmodule

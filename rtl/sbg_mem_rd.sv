@@ -1,0 +1,814 @@
+// ============================================================================
+// sbg_mem_rd.sv : read tags, AR issue and read data buffer
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_mem_rd
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t    Cfg          = SbgDefaultCfg,
+    parameter type         rd_req_t     = mem_rd_req_t,
+    parameter type         rd_rsp_t     = mem_rd_rsp_t,
+    parameter int unsigned TrackEntries = 12
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input mem_range_t [NumRanges-1:0] ranges_i,
+    input logic                       job_load_i,
+    input logic                       job_abort_i,
+
+    // clients
+    input  logic    [NumRdClients-1:0] rd_req_valid_i,
+    input  rd_req_t [NumRdClients-1:0] rd_req_i,
+    output logic    [NumRdClients-1:0] rd_req_ready_o,
+    output logic    [NumRdClients-1:0] rd_rsp_valid_o,
+    output rd_rsp_t                    rd_rsp_o,
+    input  logic    [NumRdClients-1:0] rd_rsp_ready_i,
+
+    // writes in flight, for the read-after-write hold
+    input logic [TrackEntries-1:0]                track_valid_i,
+    input logic [TrackEntries-1:0][AddrWidth-7:0] track_line_i,
+
+    // AXI read channels
+    output logic                   m_axi_arvalid_o,
+    input  logic                   m_axi_arready_i,
+    output logic  [AxiIdWidth-1:0] m_axi_arid_o,
+    output addr_t                  m_axi_araddr_o,
+    output logic  [           7:0] m_axi_arlen_o,
+    output logic  [           2:0] m_axi_arsize_o,
+    output logic  [           1:0] m_axi_arburst_o,
+    output logic  [           3:0] m_axi_arcache_o,
+    output logic  [           2:0] m_axi_arprot_o,
+    input  logic                   m_axi_rvalid_i,
+    output logic                   m_axi_rready_o,
+    input  logic  [AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic  [ DataWidth-1:0] m_axi_rdata_i,
+    input  logic  [           1:0] m_axi_rresp_i,
+    input  logic                   m_axi_rlast_i,
+    input  logic                   m_axi_ruser_i,
+
+    // status and faults
+    output logic       idle_o,
+    output logic       range_fault_o,
+    output addr_t      range_fault_addr_o,
+    output logic       data_fault_o,
+    output mem_fault_e data_fault_kind_o,
+    output addr_t      data_fault_addr_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Sizes and types
+  // ==========================================================================
+
+  localparam int unsigned Tags = Cfg.ReadTags;
+  localparam int unsigned TagIndexWidth = $clog2(Tags);
+  localparam int unsigned ClientWidth = $clog2(NumRdClients);
+  localparam int unsigned CountWidth = $clog2(Tags + 1);
+  localparam int unsigned BufferWords = 2 * Tags;
+  localparam int unsigned BufferAddrWidth = $clog2(BufferWords);
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned LineLsb = 6;
+  localparam int unsigned BeatLsb = 5;
+
+  localparam logic [2:0] BeatSize = 3'd5;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheBufferable = 4'b0011;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  typedef logic [TagIndexWidth-1:0] tag_t;
+  typedef logic [ClientWidth-1:0] client_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [AddrWidth-LineLsb-1:0] line_addr_t;
+  typedef logic [AddrWidth-BeatLsb-1:0] beat_addr_t;
+
+  typedef struct packed {
+    tag_t  tag;
+    addr_t addr;
+    logic  line;
+  } ar_entry_t;
+
+  typedef struct packed {
+    client_t client;
+    rd_rsp_t rsp;
+  } out_entry_t;
+
+  localparam count_t ScanIngestCap = count_t'(Cfg.ScanIngestTagCap);
+
+  function automatic logic is_scan_ingest(client_t client);
+    return (client == client_t'(RdScan)) || (client == client_t'(RdIngest));
+  endfunction
+
+  function automatic tag_t tag_index(logic [Tags-1:0] onehot);
+    tag_t index = '0;
+    for (int i = 0; i < Tags; i++) begin
+      if (onehot[i]) begin
+        index = index | tag_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic client_t client_index(logic [NumRdClients-1:0] onehot);
+    client_t index = '0;
+    for (int i = 0; i < NumRdClients; i++) begin
+      if (onehot[i]) begin
+        index = index | client_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // ==========================================================================
+  // Tag table
+  // ==========================================================================
+
+  logic       [        Tags-1:0]           in_use_q;
+  logic       [        Tags-1:0]           alloc_vec;
+  logic       [        Tags-1:0]           free_vec;
+  client_t    [        Tags-1:0]           tag_client_q;
+  client_id_t [        Tags-1:0]           tag_id_q;
+  logic       [        Tags-1:0]           tag_line_q;
+  logic       [        Tags-1:0]           tag_beat_q;
+  logic       [        Tags-1:0]           tag_err_q;
+  logic       [        Tags-1:0]           tag_poison_q;
+  logic       [NumRdClients-1:0][Tags-1:0] complete_q;
+  count_t                                  scan_ingest_count_q;
+
+  // first free tag
+  logic                                    any_free;
+  tag_t                                    free_tag;
+
+  always_comb begin
+    any_free = 1'b0;
+    free_tag = '0;
+    for (int i = Tags - 1; i >= 0; i--) begin
+      if (!in_use_q[i]) begin
+        any_free = 1'b1;
+        free_tag = tag_t'(i);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Accept
+  // ==========================================================================
+
+  logic    [NumRdClients-1:0] eligible;
+  logic    [NumRdClients-1:0] accept_gnt;
+  logic                       s1_ready;
+  logic                       accept;
+  rd_req_t                    accept_req;
+  client_t                    accept_client;
+
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      eligible[c] = rd_req_valid_i[c] && any_free &&
+          (!is_scan_ingest(client_t'(c)) || (scan_ingest_count_q < ScanIngestCap));
+    end
+  end
+
+  sbg_rr_arb #(
+      .N(NumRdClients)
+  ) u_accept_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (eligible),
+      .ack_i (accept),
+      .gnt_o (accept_gnt)
+  );
+
+  assign accept = s1_ready && !job_abort_i && (eligible != '0);
+
+  // Requests are taken and dropped during an abort so that no client stalls.
+  assign rd_req_ready_o = job_abort_i ? '1 : (accept_gnt & {NumRdClients{s1_ready}});
+
+  always_comb begin
+    accept_req = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (accept_gnt[c]) begin
+        accept_req = accept_req | rd_req_i[c];
+      end
+    end
+    accept_client = client_index(accept_gnt);
+  end
+
+  // ==========================================================================
+  // Stage 1: range and write compare
+  // ==========================================================================
+
+  logic                          s1_valid_q;
+  tag_t                          s1_tag_q;
+  mem_range_e                    s1_rng_q;
+  addr_t                         s1_addr_q;
+  logic                          s1_line_q;
+  logic                          s1_advance;
+
+  logic                          s2_valid_q;
+  tag_t                          s2_tag_q;
+  addr_t                         s2_addr_q;
+  logic                          s2_line_q;
+  logic       [TrackEntries-1:0] s2_hazard_q;
+  logic                          s2_leave;
+
+  assign s1_ready   = !s1_valid_q || s1_advance;
+  assign s1_advance = s1_valid_q && (!s2_valid_q || s2_leave);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (accept) begin
+      s1_valid_q <= 1'b1;
+    end else if (s1_advance) begin
+      s1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      s1_tag_q  <= free_tag;
+      s1_rng_q  <= accept_req.rng;
+      s1_addr_q <= accept_req.addr;
+      s1_line_q <= accept_req.line;
+    end
+  end
+
+  logic [TrackEntries-1:0] s1_hazard;
+
+  always_comb begin
+    for (int e = 0; e < TrackEntries; e++) begin
+      s1_hazard[e] = track_valid_i[e] && (track_line_i[e] == line_addr_t'(s1_addr_q >> LineLsb));
+    end
+  end
+
+  logic range_ok;
+
+  sbg_mem_guard u_guard (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .ranges_i(ranges_i),
+      .load_i  (s1_advance),
+      .rng_i   (s1_rng_q),
+      .addr_i  (s1_addr_q),
+      .line_i  (s1_line_q),
+      .ok_o    (range_ok)
+  );
+
+  // ==========================================================================
+  // Stage 2: hold, drop or issue
+  // ==========================================================================
+
+  logic ar_push_ready;
+  logic s2_hold;
+  logic s2_drop;
+  logic s2_issue;
+
+  assign s2_hold  = (s2_hazard_q & track_valid_i) != '0;
+  assign s2_drop  = s2_valid_q && (job_abort_i || !range_ok);
+  assign s2_issue = s2_valid_q && !job_abort_i && range_ok && !s2_hold && ar_push_ready;
+  assign s2_leave = s2_drop || s2_issue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q  <= 1'b0;
+      s2_hazard_q <= '0;
+    end else begin
+      if (s1_advance) begin
+        s2_valid_q <= 1'b1;
+      end else if (s2_leave) begin
+        s2_valid_q <= 1'b0;
+      end
+      s2_hazard_q <= s1_advance ? s1_hazard : (s2_hazard_q & track_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_advance) begin
+      s2_tag_q  <= s1_tag_q;
+      s2_addr_q <= s1_addr_q;
+      s2_line_q <= s1_line_q;
+    end
+  end
+
+  assign range_fault_o      = s2_valid_q && !job_abort_i && !range_ok;
+  assign range_fault_addr_o = s2_addr_q;
+
+  // ==========================================================================
+  // AR queue
+  // ==========================================================================
+
+  ar_entry_t ar_push;
+  ar_entry_t ar_head;
+  logic      ar_head_valid;
+  logic      ar_pop;
+  logic      ar_drop;
+  logic      ar_hold_q;
+
+  assign ar_push = '{tag: s2_tag_q, addr: s2_addr_q, line: s2_line_q};
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the queue count is not needed
+  sbg_fifo #(
+      .T    (ar_entry_t),
+      .Depth(2)
+  ) u_ar_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (s2_issue),
+      .in_data_i  (ar_push),
+      .in_ready_o (ar_push_ready),
+      .out_valid_o(ar_head_valid),
+      .out_data_o (ar_head),
+      .out_ready_i(ar_pop),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // An AR already presented stays valid through an abort, as AXI requires.
+  assign m_axi_arvalid_o = ar_head_valid && (ar_hold_q || !job_abort_i);
+  assign ar_drop         = ar_head_valid && job_abort_i && !ar_hold_q;
+  assign ar_pop          = (m_axi_arvalid_o && m_axi_arready_i) || ar_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q <= 1'b0;
+    end else begin
+      ar_hold_q <= m_axi_arvalid_o && !m_axi_arready_i;
+    end
+  end
+
+  assign m_axi_arid_o    = AxiIdWidth'(ar_head.tag);
+  assign m_axi_araddr_o  = ar_head.addr;
+  assign m_axi_arlen_o   = {7'd0, ar_head.line};
+  assign m_axi_arsize_o  = BeatSize;
+  assign m_axi_arburst_o = BurstIncr;
+  assign m_axi_arcache_o = CacheBufferable;
+  assign m_axi_arprot_o  = '0;
+
+  // ==========================================================================
+  // Request addresses for fault reports
+  // ==========================================================================
+
+  beat_addr_t fault_beat_addr;
+  logic       r_fault;
+
+  logic       r_valid_q;
+  tag_t       r_tag_q;
+
+  sbg_ram_1r1w #(
+      .Words(Tags),
+      .Width(AddrWidth - BeatLsb)
+  ) u_addr_ram (
+      .clk_i  (clk_i),
+      .re_i   (r_fault),
+      .raddr_i(r_tag_q),
+      .rdata_o(fault_beat_addr),
+      .we_i   (s1_valid_q),
+      .waddr_i(s1_tag_q),
+      .wdata_i(beat_addr_t'(s1_addr_q >> BeatLsb))
+  );
+
+  // ==========================================================================
+  // R channel
+  // ==========================================================================
+
+  logic                    rready_q;
+  logic    [DataWidth-1:0] r_data_q;
+  logic    [          1:0] r_resp_q;
+  logic                    r_user_q;
+  logic                    r_beat;
+  logic                    r_last;
+  client_t                 r_client;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q  <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      rready_q  <= 1'b1;
+      r_valid_q <= m_axi_rvalid_i && rready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i && rready_q) begin
+      r_tag_q  <= tag_t'(m_axi_rid_i);
+      r_data_q <= m_axi_rdata_i;
+      r_resp_q <= m_axi_rresp_i;
+      r_user_q <= m_axi_ruser_i;
+    end
+  end
+
+  assign m_axi_rready_o = rready_q;
+  assign r_beat         = tag_beat_q[r_tag_q];
+  assign r_last         = r_beat == tag_line_q[r_tag_q];
+  assign r_client       = tag_client_q[r_tag_q];
+  assign r_fault        = r_valid_q && (r_resp_q[1] || r_user_q);
+
+  // fault kind, address read next cycle
+  logic       data_fault_q;
+  mem_fault_e data_fault_kind_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_fault_q      <= 1'b0;
+      data_fault_kind_q <= FaultSlvErr;
+    end else begin
+      data_fault_q <= r_fault;
+      if (r_fault) begin
+        data_fault_kind_q <= !r_resp_q[1] ? FaultPoison :
+                             (r_resp_q == RespSlvErr) ? FaultSlvErr : FaultDecErr;
+      end
+    end
+  end
+
+  assign data_fault_o      = data_fault_q;
+  assign data_fault_kind_o = data_fault_kind_q;
+  assign data_fault_addr_o = {fault_beat_addr, BeatLsb'(0)};
+
+  // ==========================================================================
+  // Read data buffer
+  // ==========================================================================
+
+  logic                       buffer_read;
+  logic [BufferAddrWidth-1:0] buffer_raddr;
+  logic [      DataWidth-1:0] buffer_rdata;
+
+  sbg_ram_1r1w #(
+      .Words(BufferWords),
+      .Width(DataWidth)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .re_i   (buffer_read),
+      .raddr_i(buffer_raddr),
+      .rdata_o(buffer_rdata),
+      .we_i   (r_valid_q),
+      .waddr_i({r_tag_q, r_beat}),
+      .wdata_i(r_data_q)
+  );
+
+  // ==========================================================================
+  // Delivery: select a complete tag
+  // ==========================================================================
+
+  logic                                pending_q;
+  tag_t                                pending_tag_q;
+  logic       [      NumRdClients-1:0] client_req;
+  logic       [      NumRdClients-1:0] client_gnt;
+  logic       [              Tags-1:0] tag_req;
+  logic       [              Tags-1:0] tag_gnt;
+  tag_t                                sel_tag;
+  client_t                             sel_client;
+  logic                                room;
+  logic                                pick;
+  logic                                second;
+  logic                                deliver_free;
+  tag_t                                deliver_tag;
+
+  logic                                d1_valid_q;
+  client_t                             d1_client_q;
+  client_id_t                          d1_id_q;
+  logic                                d1_beat_q;
+  logic                                d1_last_q;
+  logic                                d1_err_q;
+  logic                                d1_poison_q;
+
+  logic       [$clog2(OutDepth+1)-1:0] out_count;
+
+  assign room = (32'(out_count) + 32'(d1_valid_q)) < OutDepth;
+
+  // During an abort, complete tags are swept and freed without a read.
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      client_req[c] = !pending_q && (room || job_abort_i) && (complete_q[c] != '0) &&
+                      (rd_rsp_ready_i[c] || job_abort_i);
+    end
+  end
+
+  sbg_rr_arb #(
+      .N(NumRdClients)
+  ) u_client_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (client_req),
+      .ack_i (pick),
+      .gnt_o (client_gnt)
+  );
+
+  always_comb begin
+    tag_req = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (client_gnt[c]) begin
+        tag_req = tag_req | complete_q[c];
+      end
+    end
+  end
+
+  sbg_rr_arb #(
+      .N(Tags)
+  ) u_tag_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (tag_req),
+      .ack_i (pick),
+      .gnt_o (tag_gnt)
+  );
+
+  assign pick         = client_req != '0;
+  assign sel_tag      = tag_index(tag_gnt);
+  assign sel_client   = client_index(client_gnt);
+  assign second       = pending_q && (room || job_abort_i);
+
+  assign buffer_read  = !job_abort_i && (second || pick);
+  assign buffer_raddr = second ? {pending_tag_q, 1'b1} : {sel_tag, 1'b0};
+
+  assign deliver_free = second || (pick && (job_abort_i || !tag_line_q[sel_tag]));
+  assign deliver_tag  = second ? pending_tag_q : sel_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q     <= 1'b0;
+      pending_tag_q <= '0;
+      d1_valid_q    <= 1'b0;
+    end else begin
+      if (second) begin
+        pending_q <= 1'b0;
+      end else if (pick && !job_abort_i && tag_line_q[sel_tag]) begin
+        pending_q     <= 1'b1;
+        pending_tag_q <= sel_tag;
+      end
+      d1_valid_q <= buffer_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buffer_read) begin
+      d1_client_q <= tag_client_q[deliver_tag];
+      d1_id_q     <= tag_id_q[deliver_tag];
+      d1_beat_q   <= second;
+      d1_last_q   <= second || !tag_line_q[deliver_tag];
+      d1_err_q    <= tag_err_q[deliver_tag];
+      d1_poison_q <= tag_poison_q[deliver_tag];
+    end
+  end
+
+  // ==========================================================================
+  // Delivery: output skid
+  // ==========================================================================
+
+  out_entry_t d1_entry;
+  out_entry_t out_head;
+  logic       out_valid;
+  logic       out_ready;
+  logic       out_push_ready;
+
+  always_comb begin
+    d1_entry            = '0;
+    d1_entry.client     = d1_client_q;
+    d1_entry.rsp.data   = buffer_rdata;
+    d1_entry.rsp.id     = d1_id_q;
+    d1_entry.rsp.beat   = d1_beat_q;
+    d1_entry.rsp.last   = d1_last_q;
+    d1_entry.rsp.err    = d1_err_q;
+    d1_entry.rsp.poison = d1_poison_q;
+  end
+
+  sbg_fifo #(
+      .T    (out_entry_t),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (job_abort_i || job_load_i),
+      .in_valid_i (d1_valid_q && !job_abort_i),
+      .in_data_i  (d1_entry),
+      .in_ready_o (out_push_ready),
+      .out_valid_o(out_valid),
+      .out_data_o (out_head),
+      .out_ready_i(out_ready),
+      .count_o    (out_count)
+  );
+
+  always_comb begin
+    rd_rsp_valid_o = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      rd_rsp_valid_o[c] = out_valid && !job_abort_i && (out_head.client == client_t'(c));
+    end
+  end
+
+  assign rd_rsp_o  = out_head.rsp;
+  assign out_ready = rd_rsp_ready_i[out_head.client];
+
+  // ==========================================================================
+  // Tag table update
+  // ==========================================================================
+
+  logic   [Tags-1:0] scan_ingest_vec;
+  count_t            scan_ingest_alloc;
+  count_t            scan_ingest_free;
+
+  always_comb begin
+    alloc_vec = '0;
+    free_vec  = '0;
+    if (accept) begin
+      alloc_vec[free_tag] = 1'b1;
+    end
+    if (deliver_free) begin
+      free_vec[deliver_tag] = 1'b1;
+    end
+    if (s2_drop) begin
+      free_vec[s2_tag_q] = 1'b1;
+    end
+    if (ar_drop) begin
+      free_vec[ar_head.tag] = 1'b1;
+    end
+    for (int i = 0; i < Tags; i++) begin
+      scan_ingest_vec[i] = is_scan_ingest(tag_client_q[i]);
+    end
+    scan_ingest_alloc = count_t'(accept && is_scan_ingest(accept_client));
+    scan_ingest_free  = count_t'(deliver_free && scan_ingest_vec[deliver_tag]) +
+               count_t'(s2_drop && scan_ingest_vec[s2_tag_q]) +
+               count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q            <= '0;
+      scan_ingest_count_q <= '0;
+      tag_client_q        <= '0;
+      tag_line_q          <= '0;
+      tag_beat_q          <= '0;
+      tag_err_q           <= '0;
+      tag_poison_q        <= '0;
+      complete_q          <= '0;
+    end else begin
+      in_use_q <= (in_use_q | alloc_vec) & ~free_vec;
+      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc - scan_ingest_free;
+
+      if (accept) begin
+        tag_client_q[free_tag] <= accept_client;
+        tag_line_q[free_tag]   <= accept_req.line;
+        tag_beat_q[free_tag]   <= 1'b0;
+        tag_err_q[free_tag]    <= 1'b0;
+        tag_poison_q[free_tag] <= 1'b0;
+      end
+
+      if (r_valid_q) begin
+        tag_beat_q[r_tag_q] <= 1'b1;
+        if (r_resp_q[1]) begin
+          tag_err_q[r_tag_q] <= 1'b1;
+        end
+        if (r_user_q) begin
+          tag_poison_q[r_tag_q] <= 1'b1;
+        end
+        if (r_last) begin
+          complete_q[r_client][r_tag_q] <= 1'b1;
+        end
+      end
+
+      if (pick) begin
+        complete_q[sel_client][sel_tag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      tag_id_q[free_tag] <= accept_req.id;
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  assign idle_o = (in_use_q == '0) && !out_valid && !d1_valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // range class of the request in stage 2, for the checks only
+  mem_range_e               s2_rng_check_q;
+  logic       [AddrWidth:0] s2_end_check;
+
+  always_ff @(posedge clk_i) begin
+    if (s1_advance) begin
+      s2_rng_check_q <= s1_rng_q;
+    end
+  end
+
+  assign s2_end_check = {1'b0, s2_addr_q} + (s2_line_q ? 49'd64 : 49'd32);
+
+  a_issue_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_issue |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
+                                (ranges_i[s2_rng_check_q].base <= s2_addr_q) &&
+                                (s2_end_check <= ranges_i[s2_rng_check_q].limit)));
+
+  logic [Tags-1:0] ar_open_q;
+  logic            r_rlast_q;
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i && rready_q) begin
+      r_rlast_q <= m_axi_rlast_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_open_q <= '0;
+    end else begin
+      if (m_axi_arvalid_o && m_axi_arready_i) begin
+        ar_open_q[ar_head.tag] <= 1'b1;
+      end
+      if (r_valid_q && r_last) begin
+        ar_open_q[r_tag_q] <= 1'b0;
+      end
+    end
+  end
+
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (m_axi_arvalid_o && !m_axi_arready_i)
+                   |=> (m_axi_arvalid_o && $stable(
+      m_axi_araddr_o
+  ) && $stable(
+      m_axi_arid_o
+  ) && $stable(
+      m_axi_arlen_o
+  )));
+
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (out_valid && !out_ready && !job_abort_i && !job_load_i)
+                   |=> (rd_rsp_valid_o == $past(
+      rd_rsp_valid_o
+  ) && $stable(
+      rd_rsp_o
+  )));
+
+  a_ar_tag_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axi_arvalid_o |-> in_use_q[ar_head.tag]);
+
+  a_ar_tag_not_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axi_arvalid_o |-> !ar_open_q[ar_head.tag]);
+
+  a_r_tag_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> ar_open_q[r_tag_q]);
+
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((alloc_vec & in_use_q) == '0));
+
+  a_free_in_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((free_vec & ~in_use_q) == '0));
+
+  a_scan_ingest_cap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_ingest_count_q <= ScanIngestCap);
+
+  a_scan_ingest_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(scan_ingest_count_q) == $countones(
+      in_use_q & scan_ingest_vec
+  ));
+
+  a_out_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (d1_valid_q && !job_abort_i) |-> out_push_ready);
+
+  a_no_rsp_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |-> (rd_rsp_valid_o == '0));
+
+  // requests open per client and id, for the response check
+  logic [NumRdClients-1:0][(1<<ClientIdWidth)-1:0][15:0] open_count_q;
+  logic                                                  rsp_fire;
+
+  assign rsp_fire = out_valid && out_ready && !job_abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_count_q <= '0;
+    end else begin
+      if (accept) begin
+        open_count_q[accept_client][accept_req.id] <=
+            open_count_q[accept_client][accept_req.id] + 1'b1;
+      end
+      if (rsp_fire && out_head.rsp.last) begin
+        open_count_q[out_head.client][out_head.rsp.id] <=
+            open_count_q[out_head.client][out_head.rsp.id] - 1'b1;
+      end
+    end
+  end
+
+  a_rsp_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_fire |-> (open_count_q[out_head.client][out_head.rsp.id] != '0));
+
+  a_rlast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> (r_rlast_q == r_last));
+
+`endif
+
+endmodule
