@@ -314,6 +314,7 @@ module sbg_top
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .ctx_i              (job_ctx),
+    .ranges_i           (job_ranges),
     .satb_cfg_i         (satb_cfg),
     .satb_cons_o        (satb_cons),
     .job_load_i         (job_load),

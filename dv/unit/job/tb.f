@@ -1,0 +1,7 @@
+rtl/sbg_pkg.sv
+rtl/sbg_job_add.sv
+rtl/sbg_job_check.sv
+rtl/sbg_job_regs.sv
+rtl/sbg_job_count.sv
+rtl/sbg_job.sv
+dv/unit/job/tb_job.sv

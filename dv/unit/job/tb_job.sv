@@ -1,0 +1,1250 @@
+// ============================================================================
+// tb_job.sv : job and register unit testbench
+// ============================================================================
+
+module tb_job;
+  import sbg_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+
+  localparam time ClockPeriod = 10ns;
+  localparam int unsigned Watchdog = 400_000;
+
+  logic clk;
+  logic rst_n;
+  int   errors;
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "watchdog expired");
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%s", msg);
+  endtask
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                        awvalid;
+  logic                        awready;
+  logic        [         11:0] awaddr;
+  logic                        wvalid;
+  logic                        wready;
+  logic        [         31:0] wdata;
+  logic        [          3:0] wstrb;
+  logic                        bvalid;
+  logic                        bready;
+  logic        [          1:0] bresp;
+  logic                        arvalid;
+  logic                        arready;
+  logic        [         11:0] araddr;
+  logic                        rvalid;
+  logic                        rready;
+  logic        [         31:0] rdata;
+  logic        [          1:0] rresp;
+
+  job_ctx_t                    ctx;
+  mem_range_t  [NumRanges-1:0] ranges;
+  satb_cfg_t                   satb_cfg;
+  logic        [         31:0] satb_cons;
+  logic                        job_load;
+  logic                        job_active;
+  logic                        job_abort;
+  logic                        job_flush;
+
+  logic                        rd_req_valid;
+  mem_rd_req_t                 rd_req;
+  logic                        rd_req_ready;
+  logic                        rd_rsp_valid;
+  mem_rd_rsp_t                 rd_rsp;
+  logic                        rd_rsp_ready;
+  logic                        wr_req_valid;
+  mem_wr_req_t                 wr_req;
+  logic                        wr_req_ready;
+  logic                        mem_rd_idle;
+  logic                        mem_wr_idle;
+  logic                        mem_fault_valid;
+  mem_fault_t                  mem_fault;
+
+  logic                        term_done;
+  logic                        term_abort;
+  logic                        abort_drained;
+  logic                        abort_req;
+  logic                        mark_flush_done;
+  logic                        live_flush_done;
+  logic                        filter_bad_valid;
+  ref_t                        filter_bad_ref;
+  logic                        scan_bad_valid;
+  ref_t                        scan_bad_ref;
+  logic                        live_stat_valid;
+  logic        [         35:0] live_stat_bytes;
+  logic                        stack_spill;
+  logic                        stack_overflow;
+  logic                        satb_fault_valid;
+  addr_t                       satb_fault_addr;
+  logic                        irq;
+
+  localparam inst_t InstanceId = 2'd2;
+
+  sbg_job u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .instance_id_i     (InstanceId),
+      .s_axil_awvalid_i  (awvalid),
+      .s_axil_awready_o  (awready),
+      .s_axil_awaddr_i   (awaddr),
+      .s_axil_awprot_i   (3'd0),
+      .s_axil_wvalid_i   (wvalid),
+      .s_axil_wready_o   (wready),
+      .s_axil_wdata_i    (wdata),
+      .s_axil_wstrb_i    (wstrb),
+      .s_axil_bvalid_o   (bvalid),
+      .s_axil_bready_i   (bready),
+      .s_axil_bresp_o    (bresp),
+      .s_axil_arvalid_i  (arvalid),
+      .s_axil_arready_o  (arready),
+      .s_axil_araddr_i   (araddr),
+      .s_axil_arprot_i   (3'd0),
+      .s_axil_rvalid_o   (rvalid),
+      .s_axil_rready_i   (rready),
+      .s_axil_rdata_o    (rdata),
+      .s_axil_rresp_o    (rresp),
+      .ctx_o             (ctx),
+      .ranges_o          (ranges),
+      .satb_cfg_o        (satb_cfg),
+      .satb_cons_i       (satb_cons),
+      .job_load_o        (job_load),
+      .job_active_o      (job_active),
+      .job_abort_o       (job_abort),
+      .job_flush_o       (job_flush),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_o          (rd_req),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_rsp_valid_i    (rd_rsp_valid),
+      .rd_rsp_i          (rd_rsp),
+      .rd_rsp_ready_o    (rd_rsp_ready),
+      .wr_req_valid_o    (wr_req_valid),
+      .wr_req_o          (wr_req),
+      .wr_req_ready_i    (wr_req_ready),
+      .mem_rd_idle_i     (mem_rd_idle),
+      .mem_wr_idle_i     (mem_wr_idle),
+      .mem_fault_valid_i (mem_fault_valid),
+      .mem_fault_i       (mem_fault),
+      .term_done_i       (term_done),
+      .term_abort_i      (term_abort),
+      .abort_drained_i   (abort_drained),
+      .abort_req_o       (abort_req),
+      .mark_flush_done_i (mark_flush_done),
+      .live_flush_done_i (live_flush_done),
+      .filter_bad_valid_i(filter_bad_valid),
+      .filter_bad_ref_i  (filter_bad_ref),
+      .scan_bad_valid_i  (scan_bad_valid),
+      .scan_bad_ref_i    (scan_bad_ref),
+      .live_stat_valid_i (live_stat_valid),
+      .live_stat_bytes_i (live_stat_bytes),
+      .stack_spill_i     (stack_spill),
+      .stack_overflow_i  (stack_overflow),
+      .satb_fault_valid_i(satb_fault_valid),
+      .satb_fault_addr_i (satb_fault_addr),
+      .irq_o             (irq)
+  );
+
+  // ==========================================================================
+  // Register port driver
+  // ==========================================================================
+
+  // Inputs change at the falling edge and outputs are sampled just after it,
+  // so every handshake is decided before the rising edge that completes it.
+  int lite_stall = 3;
+
+  task automatic lite_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp);
+    fork
+      begin
+        repeat ($urandom % lite_stall) @(negedge clk);
+        @(negedge clk);
+        awvalid = 1'b1;
+        awaddr  = addr;
+        #100ps;
+        while (!awready) begin
+          @(negedge clk);
+          #100ps;
+        end
+        @(negedge clk);
+        awvalid = 1'b0;
+        awaddr  = 12'($urandom);
+      end
+      begin
+        repeat ($urandom % lite_stall) @(negedge clk);
+        @(negedge clk);
+        wvalid = 1'b1;
+        wdata  = data;
+        wstrb  = strb;
+        #100ps;
+        while (!wready) begin
+          @(negedge clk);
+          #100ps;
+        end
+        @(negedge clk);
+        wvalid = 1'b0;
+        wdata  = $urandom;
+      end
+    join
+    forever begin
+      @(negedge clk);
+      bready = ($urandom % 3) != 0;
+      #100ps;
+      if (bvalid && bready) break;
+    end
+    resp = bresp;
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic lite_read(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    repeat ($urandom % lite_stall) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = addr;
+    #100ps;
+    while (!arready) begin
+      @(negedge clk);
+      #100ps;
+    end
+    @(negedge clk);
+    arvalid = 1'b0;
+    forever begin
+      rready = ($urandom % 3) != 0;
+      #100ps;
+      if (rvalid && rready) break;
+      @(negedge clk);
+    end
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    lite_write(addr, data, 4'hF, resp);
+    if (resp != 2'b00) fail($sformatf("write 0x%03x: resp %0d", addr, resp));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    lite_read(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("read 0x%03x: resp %0d", addr, resp));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value);
+    logic [31:0] data;
+    rd(addr, data);
+    if (data !== value)
+      fail($sformatf("reg 0x%03x: got 0x%08x, expected 0x%08x", addr, data, value));
+  endtask
+
+  // ==========================================================================
+  // Memory responder
+  // ==========================================================================
+
+  logic [63:0] mem[addr_t];
+
+  int rd_ready_pct = 70;
+  int wr_ready_pct = 70;
+  int rd_fault_beat = -1;
+  logic rd_fault_poison;
+  int rd_outstanding;
+  int wr_outstanding;
+  int record_writes;
+  int record_resp_cycle;
+  int record_accept_cycle;
+  int max_latency = 20;
+
+  function automatic logic [63:0] mem_word(input addr_t addr);
+    return mem.exists(addr) ? mem[addr] : 64'h0;
+  endfunction
+
+  initial begin
+    rd_req_ready = 1'b0;
+    rd_rsp_valid = 1'b0;
+    rd_rsp       = '0;
+    wr_req_ready = 1'b0;
+    mem_rd_idle  = 1'b1;
+    mem_wr_idle  = 1'b1;
+  end
+
+  // reads: one at a time from this client, both beats in order
+  always begin
+    @(negedge clk);
+    rd_req_ready = rst_n && (($urandom % 100) < rd_ready_pct);
+    #100ps;
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      automatic addr_t base = rd_req.addr;
+      automatic int    fault_beat = rd_fault_beat;
+      if (rd_req.rng != RngJobRing || !rd_req.line || base[5:0] != 0)
+        fail($sformatf("bad read request %p", rd_req));
+      if (!rd_rsp_ready) fail("response ready low");
+      rd_outstanding++;
+      mem_rd_idle = 1'b0;
+      @(negedge clk);
+      rd_req_ready = 1'b0;
+      repeat ($urandom % max_latency) @(negedge clk);
+      for (int beat = 0; beat < 2; beat++) begin
+        rd_rsp_valid = rst_n;
+        rd_rsp.id    = '0;
+        rd_rsp.beat  = beat[0];
+        rd_rsp.last  = (beat == 1);
+        rd_rsp.err   = (fault_beat == beat) && !rd_fault_poison;
+        rd_rsp.poison = (fault_beat == beat) && rd_fault_poison;
+        for (int word = 0; word < 4; word++) begin
+          rd_rsp.data[word*64+:64] = mem_word(base + addr_t'(beat * 32 + word * 8));
+        end
+        @(negedge clk);
+      end
+      rd_rsp_valid = 1'b0;
+      rd_outstanding--;
+      mem_rd_idle = (rd_outstanding == 0);
+    end
+  end
+
+  // writes: the record lands at once, its response after a delay
+  always begin
+    @(negedge clk);
+    wr_req_ready = rst_n && (($urandom % 100) < wr_ready_pct);
+    #100ps;
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      if (wr_req.rng != RngCplRing || wr_req.line || wr_req.addr[4:0] != 0
+          || wr_req.strb != {32'h0, 32'hFFFF_FFFF})
+        fail("bad completion write request");
+      for (int word = 0; word < 4; word++)
+      mem[wr_req.addr+addr_t'(word*8)] = wr_req.data[word*64+:64];
+      record_writes++;
+      record_accept_cycle = cycle;
+      wr_outstanding++;
+      fork
+        begin
+          @(negedge clk);
+          mem_wr_idle = 1'b0;
+          repeat (2 + $urandom % max_latency) @(negedge clk);
+          wr_outstanding--;
+          mem_wr_idle = (wr_outstanding == 0);
+          record_resp_cycle = cycle;
+        end
+      join_none
+    end
+  end
+
+  // ==========================================================================
+  // Unit stimulus
+  // ==========================================================================
+
+  int flush_delay = 10;
+  int drain_delay = 10;
+
+  initial begin
+    awvalid = 0;
+    awaddr = 0;
+    wvalid = 0;
+    wdata = 0;
+    wstrb = 0;
+    bready = 0;
+    arvalid = 0;
+    araddr = 0;
+    rready = 0;
+    satb_cons = 32'h1234_0000;
+    term_done = 0;
+    term_abort = 0;
+    abort_drained = 0;
+    mark_flush_done = 0;
+    live_flush_done = 0;
+    filter_bad_valid = 0;
+    filter_bad_ref = 0;
+    scan_bad_valid = 0;
+    scan_bad_ref = 0;
+    live_stat_valid = 0;
+    live_stat_bytes = 0;
+    stack_spill = 0;
+    stack_overflow = 0;
+    satb_fault_valid = 0;
+    satb_fault_addr = 0;
+    mem_fault_valid = 0;
+    mem_fault = '0;
+  end
+
+  // flush completes some cycles after the pulse, cleared at load
+  always @(posedge clk) begin
+    if (job_load) begin
+      mark_flush_done <= 1'b0;
+      live_flush_done <= 1'b0;
+    end else if (job_flush) begin
+      fork
+        begin
+          repeat (1 + $urandom % flush_delay) @(posedge clk);
+          mark_flush_done <= 1'b1;
+        end
+        begin
+          repeat (1 + $urandom % flush_delay) @(posedge clk);
+          live_flush_done <= 1'b1;
+        end
+      join_none
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!job_abort) abort_drained <= 1'b0;
+    else if (($urandom % drain_delay) == 0) abort_drained <= 1'b1;
+  end
+
+  // the job ends and the interrupt rises only once the record's response is in
+  logic irq_prev;
+  logic active_prev;
+
+  always @(negedge clk) begin
+    #200ps;
+    if (rst_n) begin
+      if (irq && !irq_prev && wr_outstanding != 0) fail("interrupt before the record's response");
+      if (!job_active && active_prev && wr_outstanding != 0)
+        fail("job ended before the record's response");
+    end
+    if (rst_n && wr_req_valid && job_active && !job_abort) begin
+      if (!(mark_flush_done && live_flush_done && mem_wr_idle))
+        fail("record offered before the flush is done");
+    end
+    if (rst_n && wr_req_valid && job_abort && !(mem_rd_idle && mem_wr_idle && abort_drained))
+      fail("record offered before the abort drained");
+    irq_prev    = irq;
+    active_prev = job_active;
+  end
+
+  // pulses seen by the checks
+  int abort_req_count;
+  int load_count;
+  int flush_count;
+
+  always @(posedge clk) begin
+    if (rst_n && abort_req) abort_req_count <= abort_req_count + 1;
+    if (rst_n && job_load) load_count <= load_count + 1;
+    if (rst_n && job_flush) flush_count <= flush_count + 1;
+  end
+
+  // ==========================================================================
+  // Descriptor reference
+  // ==========================================================================
+
+  typedef logic [7:0][63:0] desc_t;
+
+  function automatic logic desc_ok(input desc_t desc);
+    logic [64:0] va_end;
+    logic [64:0] pa_end;
+    logic [64:0] bitmap_end;
+    logic [64:0] live_end;
+    logic [64:0] spill_end;
+    logic [64:0] root_end;
+    logic [63:0] limit;
+    logic [63:0] tams;
+    logic        compressed;
+    logic [63:0] two48;
+    two48      = 64'h1 << 48;
+    limit      = desc[2];
+    tams       = desc[3];
+    compressed = desc[1][48];
+    va_end     = 65'(desc[0]) + 65'(limit);
+    pa_end     = 65'(desc[1][47:0]) + 65'(limit);
+    bitmap_end = 65'(desc[4][47:0]) + 65'((limit + 8191) / 8192 * 64);
+    live_end   = 65'(desc[5][47:0]) + 65'(((limit + 64'hFFFFF) / 64'h100000 * 4 + 63) / 64 * 64);
+    spill_end  = 65'(desc[6][47:0]) + 65'(desc[6][63:48]) * 64;
+    root_end   = 65'(desc[7][47:0]) + 65'(desc[7][63:48]) * (compressed ? 4 : 8);
+    if (limit == 0 || limit > (64'h1 << 40) || limit % 16 != 0) return 0;
+    if (tams > limit || tams % 16 != 0) return 0;
+    if (desc[0] % 16 != 0 || desc[1][47:0] % 16 != 0) return 0;
+    if (pa_end > 65'(two48) || va_end > (65'h1 << 64)) return 0;
+    if (desc[4][47:0] % 64 != 0 || desc[5][47:0] % 64 != 0) return 0;
+    if (bitmap_end > 65'(two48) || live_end > 65'(two48)) return 0;
+    if (desc[6][47:0] % 64 != 0 || desc[6][63:48] == 0 || spill_end > 65'(two48)) return 0;
+    if (desc[7][47:0] % (compressed ? 4 : 8) != 0 || root_end > 65'(two48)) return 0;
+    if (desc[1][63:49] != 0 || desc[2][63:41] != 0 || desc[3][63:41] != 0
+        || desc[4][63:48] != 0 || desc[5][63:48] != 0)
+      return 0;
+    return 1;
+  endfunction
+
+  function automatic desc_t good_desc();
+    desc_t desc;
+    desc[0] = 64'h0000_7F00_0000_0000;
+    desc[1] = 64'h0000_0010_0000_0000;
+    desc[2] = 64'h0000_0000_0400_0000;
+    desc[3] = 64'h0000_0000_0200_0000;
+    desc[4] = 64'h0000_0020_0000_0000;
+    desc[5] = 64'h0000_0021_0000_0000;
+    desc[6] = {16'd64, 48'h0000_0022_0000};
+    desc[7] = {16'd100, 48'h0000_0023_0008};
+    return desc;
+  endfunction
+
+  // ==========================================================================
+  // Job helpers
+  // ==========================================================================
+
+  localparam addr_t JobBase = 48'h0000_0001_0000;
+  localparam addr_t CplBase = 48'h0000_0002_0000;
+
+  logic [31:0] job_index;
+  logic [31:0] cpl_index;
+  int          cpl_size_log2;
+
+  task automatic setup_rings(input int job_log2, input int cpl_log2);
+    wr(RegJobBaseLo, JobBase[31:0]);
+    wr(RegJobBaseHi, 32'(JobBase[47:32]));
+    wr(RegJobSize, 32'(job_log2));
+    wr(RegCplBaseLo, CplBase[31:0]);
+    wr(RegCplBaseHi, 32'(CplBase[47:32]));
+    wr(RegCplSize, 32'(cpl_log2));
+    cpl_size_log2 = cpl_log2;
+  endtask
+
+  function automatic addr_t job_slot_addr(input logic [31:0] index);
+    logic [31:0] size;
+    size = 32'(u_dut.u_regs.job_size_q);
+    return JobBase + addr_t'((index % (32'd1 << size)) * 64);
+  endfunction
+
+  function automatic addr_t cpl_slot_addr(input logic [31:0] index);
+    return CplBase + addr_t'((index % (32'd1 << cpl_size_log2)) * 32);
+  endfunction
+
+  task automatic post_job(input desc_t desc);
+    addr_t slot;
+    slot = job_slot_addr(job_index);
+    for (int word = 0; word < 8; word++) mem[slot+addr_t'(word*8)] = desc[word];
+    job_index++;
+    wr(RegJobProd, job_index);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_idle_record(input int limit_cycles);
+    int start;
+    start = cycle;
+    while (u_dut.state_q.name() != "StIdle" || u_dut.job_cons != u_dut.job_prod) begin
+      @(negedge clk);
+      if (cycle - start > limit_cycles) begin
+        fail("job did not complete");
+        break;
+      end
+    end
+  endtask
+
+  bit consume = 1;
+
+  task automatic check_record(input job_status_e status, input logic [7:0] tag,
+                              input logic [63:0] fault, input logic check_fault);
+    addr_t        addr;
+    logic  [63:0] word0;
+    addr  = cpl_slot_addr(cpl_index);
+    word0 = mem_word(addr);
+    if (word0[7:0] !== status)
+      fail($sformatf("record %0d status 0x%02x, expected 0x%02x", cpl_index, word0[7:0], status));
+    if (word0[8] !== (status == StatusOk)) fail("record bitmap valid");
+    if (word0[23:16] !== tag)
+      fail($sformatf("record tag 0x%02x, expected 0x%02x", word0[23:16], tag));
+    if (word0[15:9] != 0 || word0[31:24] != 0) fail("record reserved bits");
+    if (check_fault && mem_word(addr + 24) !== fault)
+      fail($sformatf("record fault 0x%016x, expected 0x%016x", mem_word(addr + 24), fault));
+    cpl_index++;
+    if (consume) wr(RegCplCons, cpl_index);
+  endtask
+
+  // Runs one loaded job to termination with some counted events.
+  int exp_bad;
+  int exp_objects;
+  logic [63:0] exp_bytes;
+  int exp_spills;
+  logic [63:0] exp_first_bad;
+
+  task automatic drive_events(input int count);
+    for (int event_index = 0; event_index < count; event_index++) begin
+      @(negedge clk);
+      filter_bad_valid = ($urandom % 4) == 0;
+      scan_bad_valid   = ($urandom % 4) == 0;
+      filter_bad_ref   = {$urandom, $urandom};
+      scan_bad_ref     = {$urandom, $urandom};
+      live_stat_valid  = ($urandom % 2) == 0;
+      live_stat_bytes  = {$urandom, $urandom} & 36'hF_FFFF_FFF0;
+      stack_spill      = ($urandom % 5) == 0;
+      if (exp_bad == 0 && filter_bad_valid) exp_first_bad = filter_bad_ref;
+      else if (exp_bad == 0 && scan_bad_valid) exp_first_bad = scan_bad_ref;
+      exp_bad += int'(filter_bad_valid) + int'(scan_bad_valid);
+      exp_objects += int'(live_stat_valid);
+      exp_bytes += live_stat_valid ? 64'(live_stat_bytes) : 64'd0;
+      exp_spills += int'(stack_spill);
+    end
+    @(negedge clk);
+    filter_bad_valid = 0;
+    scan_bad_valid   = 0;
+    live_stat_valid  = 0;
+    stack_spill      = 0;
+  endtask
+
+  task automatic wait_load(output logic loaded);
+    int start;
+    start  = cycle;
+    loaded = 0;
+    while (cycle - start < 200) begin
+      @(negedge clk);
+      if (job_active) begin
+        loaded = 1;
+        break;
+      end
+      if (u_dut.state_q.name() == "StRecord") break;
+    end
+  endtask
+
+  task automatic pulse(ref logic sig);
+    @(negedge clk);
+    sig = 1'b1;
+    @(negedge clk);
+    sig = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic test_reset_values();
+    logic [31:0] data;
+    expect_reg(RegId, BlockId);
+    expect_reg(RegInstance, 32'(InstanceId));
+    expect_reg(RegStatus, 32'h0);
+    for (int offset = 12'h010; offset <= 12'h09C; offset += 4) begin
+      logic [1:0] resp;
+      lite_read(12'(offset), data, resp);
+      if (offset == RegSatbCons) begin
+        if (data !== satb_cons) fail("SATB_CONS passthrough");
+      end else if (resp == 2'b00 && data !== 0) begin
+        fail($sformatf("reset value of 0x%03x is 0x%08x", offset, data));
+      end
+    end
+    if (irq !== 1'b0) fail("irq after reset");
+  endtask
+
+  // A read is served while a write waits for its data, and W may lead AW.
+  task automatic test_channels();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = RegIrqEnable;
+    #100ps;
+    while (!awready) begin
+      @(negedge clk);
+      #100ps;
+    end
+    @(negedge clk);
+    awvalid = 1'b0;
+    lite_read(RegId, data, resp);
+    if (data !== BlockId || resp !== 2'b00) fail("read while a write is pending");
+    expect_reg(RegIrqEnable, 0);
+    wvalid = 1'b1;
+    wdata  = 32'h1;
+    wstrb  = 4'hF;
+    #100ps;
+    while (!wready) begin
+      @(negedge clk);
+      #100ps;
+    end
+    @(negedge clk);
+    wvalid = 1'b0;
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    expect_reg(RegIrqEnable, 1);
+    // data first, address later
+    @(negedge clk);
+    wvalid = 1'b1;
+    wdata  = 32'h0;
+    wstrb  = 4'hF;
+    #100ps;
+    while (!wready) begin
+      @(negedge clk);
+      #100ps;
+    end
+    @(negedge clk);
+    wvalid = 1'b0;
+    wait_cycles(5);
+    if (bvalid) fail("write answered without its address");
+    awvalid = 1'b1;
+    awaddr  = RegIrqEnable;
+    #100ps;
+    while (!awready) begin
+      @(negedge clk);
+      #100ps;
+    end
+    @(negedge clk);
+    awvalid = 1'b0;
+    bready  = 1'b1;
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    expect_reg(RegIrqEnable, 0);
+  endtask
+
+  task automatic test_decode();
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [11:0] unmapped[8] = '{
+        12'h038,
+        12'h03C,
+        12'h068,
+        12'h06C,
+        12'h078,
+        12'h0A0,
+        12'hFFC,
+        12'h012
+    };
+    foreach (unmapped[i]) begin
+      lite_read(unmapped[i], data, resp);
+      if (resp != 2'b10) fail($sformatf("read 0x%03x: expected SLVERR", unmapped[i]));
+      lite_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, resp);
+      if (resp != 2'b10) fail($sformatf("write 0x%03x: expected SLVERR", unmapped[i]));
+    end
+    // writes to read-only registers are accepted and ignored
+    lite_write(RegId, 32'h0, 4'hF, resp);
+    if (resp != 2'b00) fail("write to ID");
+    expect_reg(RegId, BlockId);
+    lite_write(RegCplProd, 32'h55, 4'hF, resp);
+    expect_reg(RegCplProd, 32'h0);
+    // CTRL reads zero
+    expect_reg(RegCtrl, 32'h0);
+  endtask
+
+  task automatic test_rw();
+    logic [1:0] resp;
+    logic [11:0] addrs[13] = '{
+        RegJobBaseLo,
+        RegJobBaseHi,
+        RegJobSize,
+        RegCplBaseLo,
+        RegCplBaseHi,
+        RegCplSize,
+        RegSatbBaseLo,
+        RegSatbBaseHi,
+        RegSatbSize,
+        RegSatbProd,
+        RegSatbCtrl,
+        RegSatbWinLo,
+        RegIrqEnable
+    };
+    logic [31:0] masks[13] = '{
+        32'hFFFF_FFC0,
+        32'h0000_FFFF,
+        32'hF,
+        32'hFFFF_FFE0,
+        32'h0000_FFFF,
+        32'hF,
+        32'hFFFF_FFF0,
+        32'h0000_FFFF,
+        32'hF,
+        32'hFFFF_FFFF,
+        32'h1,
+        32'hFFFF_FFF0,
+        32'h1
+    };
+    for (int i = 0; i < 13; i++) begin
+      logic [31:0] value;
+      value = $urandom;
+      wr(addrs[i], value);
+      expect_reg(addrs[i], value & masks[i]);
+      // partial strobe keeps the other bytes
+      lite_write(addrs[i], ~value, 4'b0101, resp);
+      expect_reg(addrs[i], ((value & 32'hFF00_FF00) | (~value & 32'h00FF_00FF)) & masks[i]);
+      wr(addrs[i], 0);
+    end
+    wr(RegSatbWinSzLo, 32'hDEAD_BEEF);
+    wr(RegSatbWinSzHi, 32'h0001_2345);
+    expect_reg(RegSatbWinSzLo, 32'hDEAD_BEE0);
+    expect_reg(RegSatbWinSzHi, 32'h0000_2345);
+    wr(RegSatbWinHi, 32'h0000_0077);
+    wr(RegSatbWinLo, 32'h1000_0010);
+    wait_cycles(8);
+    if (ranges[RngSatbBuf].base !== 48'h0077_1000_0000) fail("window base range");
+    // end 0x23BC_EEAD_BEF0, widened to 0x23BC_EEAD_BF00 with edge bits 01 and 11
+    if (ranges[RngSatbBuf].limit !== 49'h23BC_EEAD_BF07) fail("window limit range");
+    wr(RegSatbBaseLo, 32'h0000_0110);
+    wr(RegSatbSize, 3);
+    wr(RegSatbProd, 7);
+    wr(RegSatbCtrl, 1);
+    wait_cycles(4);
+    if (satb_cfg.ring_base !== 48'h110 || satb_cfg.ring_log2 !== 3 || satb_cfg.prod !== 7
+        || !satb_cfg.closed)
+      fail("SATB configuration output");
+    if (ranges[RngSatbRing].base !== 48'h100 || ranges[RngSatbRing].limit !== 49'h100 + 49'd160)
+      fail($sformatf("SATB ring range %p", ranges[RngSatbRing]));
+    wr(RegSatbCtrl, 0);
+    wr(RegSatbProd, 0);
+    wr(RegSatbBaseLo, 0);
+    wr(RegSatbSize, 0);
+  endtask
+
+  // Posts one descriptor, checks the outcome against the reference and, when
+  // it loads, runs it to termination with events.
+  task automatic run_desc(input desc_t desc, input string name);
+    logic        loaded;
+    logic        expect_ok;
+    logic  [7:0] tag;
+    int          aborts_before;
+    addr_t       slot;
+    expect_ok     = desc_ok(desc);
+    tag           = job_index[7:0];
+    slot          = job_slot_addr(job_index);
+    aborts_before = abort_req_count;
+    post_job(desc);
+    wait_load(loaded);
+    if (loaded !== expect_ok) begin
+      fail($sformatf("%s: loaded %0d, reference %0d", name, loaded, expect_ok));
+    end
+    if (ctx.tag !== tag) fail($sformatf("%s: context tag", name));
+    if (loaded) begin
+      if (ctx.heap_limit !== desc[2][40:0] || ctx.root_count !== desc[7][63:48]
+          || ctx.compressed !== desc[1][48] || ctx.seq !== job_index - 1)
+        fail($sformatf("%s: context fields", name));
+      if (ranges[RngHeap].base !== desc[1][47:0]
+          || ranges[RngHeap].limit !== 49'(desc[1][47:0]) + 49'(desc[2]))
+        fail($sformatf("%s: heap range", name));
+      if (ranges[RngBitmap].limit !== 49'(desc[4][47:0]) + 49'((desc[2] + 8191) / 8192 * 64))
+        fail($sformatf("%s: bitmap range", name));
+      if (ranges[RngSpill].limit !== 49'(desc[6][47:0]) + 49'(desc[6][63:48]) * 64)
+        fail($sformatf("%s: spill range", name));
+      exp_bad = 0;
+      exp_objects = 0;
+      exp_bytes = 0;
+      exp_spills = 0;
+      exp_first_bad = 0;
+      drive_events(20 + $urandom % 30);
+      pulse(term_done);
+      wait_idle_record(2000);
+      expect_reg(RegCntBadRefs, 32'(exp_bad));
+      expect_reg(RegCntObjects, 32'(exp_objects));
+      expect_reg(RegCntBytesLo, exp_bytes[31:0]);
+      expect_reg(RegCntBytesHi, exp_bytes[63:32]);
+      expect_reg(RegCntSpills, 32'(exp_spills));
+      begin
+        addr_t addr;
+        addr = cpl_slot_addr(cpl_index);
+        if (mem_word(addr) [63:32] !== 32'(exp_bad)) fail("record bad refs");
+        if (mem_word(addr + 8) !== {32'(exp_spills), 32'(exp_objects)}) fail("record objects");
+        if (mem_word(addr + 16) !== exp_bytes) fail("record bytes");
+      end
+      check_record(StatusOk, tag, exp_first_bad, 1);
+      expect_reg(RegLastStatus, 32'h100);
+    end else begin
+      wait_idle_record(2000);
+      if (abort_req_count != aborts_before + 1) fail($sformatf("%s: no abort request", name));
+      check_record(StatusBadDesc, tag, 64'(slot), 1);
+      expect_reg(RegLastStatus, 32'(StatusBadDesc));
+    end
+  endtask
+
+  task automatic test_descriptors();
+    desc_t base;
+    desc_t desc;
+    logic [63:0] two40;
+    logic [63:0] two48;
+    two40 = 64'h1 << 40;
+    two48 = 64'h1 << 48;
+    base  = good_desc();
+    run_desc(base, "good");
+
+    desc = base;
+    desc[1][48] = 1;
+    desc[7][2] = 1;
+    run_desc(desc, "compressed root 4-aligned");
+    desc = base;
+    desc[7][2] = 1;
+    run_desc(desc, "root misaligned 64-bit");
+    desc = base;
+    desc[7][1] = 1;
+    desc[1][48] = 1;
+    run_desc(desc, "root misaligned compressed");
+    desc = base;
+    desc[2] = 0;
+    desc[3] = 0;
+    run_desc(desc, "limit zero");
+    desc = base;
+    desc[2] = 16;
+    desc[3] = 16;
+    run_desc(desc, "limit 16");
+    desc = base;
+    desc[2] = 24;
+    desc[3] = 0;
+    run_desc(desc, "limit misaligned");
+    desc = base;
+    desc[2] = two40;
+    desc[3] = two40;
+    desc[1][47:0] = 48'h0000_1000_0000;
+    run_desc(desc, "limit 1 TiB");
+    desc = base;
+    desc[2] = two40 + 16;
+    desc[3] = 0;
+    desc[1][47:0] = 48'h0000_1000_0000;
+    run_desc(desc, "limit past 1 TiB");
+    desc = base;
+    desc[3] = desc[2] + 16;
+    run_desc(desc, "TAMS past limit");
+    desc = base;
+    desc[3] = desc[2];
+    run_desc(desc, "TAMS at limit");
+    desc = base;
+    desc[3] = 8;
+    run_desc(desc, "TAMS misaligned");
+    desc = base;
+    desc[0][3] = 1;
+    run_desc(desc, "VA misaligned");
+    desc = base;
+    desc[1][2] = 1;
+    run_desc(desc, "PA misaligned");
+    desc = base;
+    desc[1][47:0] = 48'(two48 - desc[2]);
+    run_desc(desc, "heap ends at 2^48");
+    desc = base;
+    desc[1][47:0] = 48'(two48 - desc[2] + 16);
+    run_desc(desc, "heap past 2^48");
+    desc = base;
+    desc[0] = 64'h0 - desc[2];
+    run_desc(desc, "VA ends at 2^64");
+    desc = base;
+    desc[0] = 64'h0 - desc[2] + 16;
+    run_desc(desc, "VA past 2^64");
+    desc = base;
+    desc[4] = 64'(two48 - 64'h2_0000);
+    desc[2] = 64'h400_0000;
+    desc[3] = 0;
+    run_desc(desc, "bitmap ends at 2^48");
+    desc = base;
+    desc[4] = 64'(two48 - 64'h1_0000);
+    desc[2] = 64'h400_0010;
+    desc[3] = 0;
+    run_desc(desc, "bitmap past 2^48");
+    desc = base;
+    desc[4][5] = 1;
+    run_desc(desc, "bitmap misaligned");
+    desc = base;
+    desc[4][48] = 1;
+    run_desc(desc, "bitmap reserved");
+    desc = base;
+    desc[5] = 64'(two48 - 64'h100);
+    run_desc(desc, "live ends at 2^48");
+    desc = base;
+    desc[5] = 64'(two48 - 64'hC0);
+    run_desc(desc, "live past 2^48");
+    desc = base;
+    desc[5][63] = 1;
+    run_desc(desc, "live reserved");
+    desc = base;
+    desc[6][63:48] = 0;
+    run_desc(desc, "spill empty");
+    desc = base;
+    desc[6] = {16'd4, 48'(two48 - 256)};
+    run_desc(desc, "spill ends at 2^48");
+    desc = base;
+    desc[6] = {16'd5, 48'(two48 - 256)};
+    run_desc(desc, "spill past 2^48");
+    desc = base;
+    desc[6][3] = 1;
+    run_desc(desc, "spill misaligned");
+    desc = base;
+    desc[7] = {16'd32, 48'(two48 - 256)};
+    run_desc(desc, "root ends at 2^48");
+    desc = base;
+    desc[7] = {16'd33, 48'(two48 - 256)};
+    run_desc(desc, "root past 2^48");
+    desc = base;
+    desc[7] = {16'd0, 48'h0000_0023_0008};
+    run_desc(desc, "no roots");
+    desc = base;
+    desc[1][49] = 1;
+    run_desc(desc, "flag reserved");
+    desc = base;
+    desc[2][41] = 1;
+    run_desc(desc, "limit reserved");
+    desc = base;
+    desc[3][63] = 1;
+    run_desc(desc, "TAMS reserved");
+    for (int trial = 0; trial < 30; trial++) begin
+      desc = base;
+      desc[$urandom%8] ^= 64'h1 << ($urandom % 64);
+      run_desc(desc, $sformatf("random flip %0d", trial));
+    end
+  endtask
+
+  task automatic test_desc_fault();
+    logic  [7:0] tag;
+    addr_t       slot;
+    for (int trial = 0; trial < 4; trial++) begin
+      int aborts_before;
+      tag             = job_index[7:0];
+      slot            = job_slot_addr(job_index);
+      rd_fault_beat   = trial % 2;
+      rd_fault_poison = trial >= 2;
+      aborts_before   = abort_req_count;
+      post_job(good_desc());
+      wait_idle_record(2000);
+      rd_fault_beat = -1;
+      if (abort_req_count != aborts_before + 1) fail("descriptor fault: no abort request");
+      check_record(StatusDescFault, tag, 64'(slot), 1);
+    end
+  endtask
+
+  // One loaded job ended by an abort cause.
+  task automatic run_abort(input int cause);
+    logic               loaded;
+    logic        [ 7:0] tag;
+    int                 aborts_before;
+    job_status_e        status;
+    logic        [63:0] fault;
+    desc_t              desc;
+    desc = good_desc();
+    tag  = job_index[7:0];
+    post_job(desc);
+    wait_load(loaded);
+    if (!loaded) begin
+      fail("abort test: job did not load");
+      return;
+    end
+    exp_bad = 0;
+    exp_objects = 0;
+    exp_bytes = 0;
+    exp_spills = 0;
+    drive_events(5);
+    aborts_before = abort_req_count;
+    fault = 0;
+    case (cause)
+      0: begin
+        wr(RegCtrl, 1);
+        status = StatusHostAbort;
+      end
+      1: begin
+        pulse(term_abort);
+        status = StatusRemoteAbort;
+      end
+      2, 3, 4, 5: begin
+        @(negedge clk);
+        mem_fault_valid = 1;
+        mem_fault.kind = mem_fault_e'(cause - 2);
+        mem_fault.addr = {$urandom, $urandom};
+        mem_fault.write = cause[0];
+        fault = 64'(mem_fault.addr);
+        status = (cause == 4) ? StatusPoison : (cause == 5) ? StatusRangeFault : StatusAxiError;
+        @(negedge clk);
+        mem_fault_valid = 0;
+      end
+      6: begin
+        pulse(stack_overflow);
+        status = StatusSpillFull;
+        fault  = 64'(desc[6][47:0]);
+      end
+      default: begin
+        satb_fault_addr = {$urandom, $urandom};
+        fault           = 64'(satb_fault_addr);
+        pulse(satb_fault_valid);
+        status = StatusBadSatb;
+      end
+    endcase
+    // a later cause or DONE does not change the outcome
+    wait_cycles(2);
+    if (!job_abort) fail("job_abort not raised");
+    pulse(term_done);
+    pulse(stack_overflow);
+    wait_idle_record(5000);
+    if (abort_req_count != aborts_before + ((cause == 1) ? 0 : 1))
+      fail($sformatf("abort cause %0d: abort request count", cause));
+    check_record(status, tag, fault, 1);
+    if (!job_abort) fail("job_abort dropped before the next load");
+  endtask
+
+  task automatic test_aborts();
+    for (int cause = 0; cause < 8; cause++) run_abort(cause);
+    // the next job clears the abort level
+    run_desc(good_desc(), "after abort");
+  endtask
+
+  task automatic test_ring_full();
+    logic loaded;
+    logic [31:0] data;
+    // two-slot completion ring, not drained by the host
+    wr(RegCplSize, 1);
+    cpl_size_log2 = 1;
+    wr(RegCplCons, cpl_index);
+    for (int job = 0; job < 3; job++) begin
+      post_job(good_desc());
+      wait_load(loaded);
+      pulse(term_done);
+      if (job < 2) wait_idle_record(2000);
+    end
+    wait_cycles(200);
+    if (u_dut.state_q.name() != "StRecord") fail("record not held on a full ring");
+    rd(RegStatus, data);
+    if (!data[4]) fail("STATUS completion pending");
+    consume = 0;
+    for (int job = 0; job < 2; job++) check_record(StatusOk, 8'(job_index - 3 + job), 0, 0);
+    consume = 1;
+    cpl_index -= 1;
+    wr(RegCplCons, cpl_index);
+    wait_idle_record(2000);
+    cpl_index += 1;
+    check_record(StatusOk, 8'(job_index - 1), 0, 0);
+    wr(RegCplSize, 4);
+    cpl_size_log2 = 4;
+  endtask
+
+  task automatic test_irq();
+    logic loaded;
+    wr(RegIrqStatus, 1);
+    wr(RegIrqEnable, 1);
+    if (irq) fail("irq before completion");
+    max_latency = 60;
+    post_job(good_desc());
+    wait_load(loaded);
+    pulse(term_done);
+    while (u_dut.state_q.name() != "StRecordWait") @(negedge clk);
+    while (u_dut.state_q.name() == "StRecordWait") begin
+      if (irq) fail("irq before the record's write response");
+      @(negedge clk);
+    end
+    wait_cycles(2);
+    if (!irq) fail("irq not raised");
+    if (record_resp_cycle > cycle) fail("irq ahead of the write response");
+    check_record(StatusOk, 8'(job_index - 1), 0, 0);
+    wr(RegIrqEnable, 0);
+    wait_cycles(2);
+    if (irq) fail("irq with enable clear");
+    expect_reg(RegIrqStatus, 1);
+    wr(RegIrqStatus, 0);
+    expect_reg(RegIrqStatus, 1);
+    wr(RegIrqStatus, 1);
+    expect_reg(RegIrqStatus, 0);
+    max_latency = 20;
+  endtask
+
+  task automatic test_cons_rules();
+    logic loaded;
+    // ignored while active
+    post_job(good_desc());
+    wait_load(loaded);
+    wr(RegJobCons, 32'h77);
+    expect_reg(RegJobCons, job_index - 1);
+    pulse(term_done);
+    wait_idle_record(2000);
+    check_record(StatusOk, 8'(job_index - 1), 0, 0);
+    expect_reg(RegJobCons, job_index);
+    // taken while idle, and the tag follows it
+    job_index = 32'h0000_01F0;
+    wr(RegJobCons, job_index);
+    wr(RegJobProd, job_index);
+    expect_reg(RegJobCons, job_index);
+    run_desc(good_desc(), "after JOB_CONS write");
+    if (ctx.tag !== 8'hF0 || ctx.seq !== 32'h1F0) fail("tag after JOB_CONS write");
+  endtask
+
+  task automatic test_reset_mid_job();
+    logic loaded;
+    post_job(good_desc());
+    wait_load(loaded);
+    drive_events(5);
+    fork
+      begin
+        logic [1:0] resp;
+        lite_write(RegIrqEnable, 1, 4'hF, resp);
+      end
+      begin
+        wait_cycles(1);
+        @(negedge clk);
+        rst_n = 0;
+      end
+    join_any
+    disable fork;
+    awvalid = 0;
+    wvalid  = 0;
+    arvalid = 0;
+    bready  = 0;
+    rready  = 0;
+    wait_cycles(3);
+    if (awready || wready || arready || bvalid || rvalid) fail("register port active in reset");
+    if (rd_req_valid || wr_req_valid || job_active || irq) fail("outputs active in reset");
+    @(negedge clk);
+    rst_n   = 1;
+    // an access in the first cycle after reset
+    arvalid = 1;
+    araddr  = RegJobCons;
+    rready  = 1;
+    while (!(arvalid && arready)) begin
+      @(negedge clk);
+      #100ps;
+    end
+    @(negedge clk);
+    arvalid = 0;
+    while (!rvalid) @(negedge clk);
+    if (rdata !== 0 || rresp !== 0) fail("JOB_CONS after reset");
+    @(negedge clk);
+    rready = 0;
+    expect_reg(RegIrqEnable, 0);
+    expect_reg(RegCplProd, 0);
+    job_index = 0;
+    cpl_index = 0;
+    mem.delete();
+    setup_rings(3, 4);
+    run_desc(good_desc(), "after reset");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    errors    = 0;
+    cycle     = 0;
+    job_index = 0;
+    cpl_index = 0;
+    rst_n     = 0;
+    wait_cycles(5);
+    rst_n = 1;
+    wait_cycles(2);
+
+    test_reset_values();
+    test_decode();
+    test_channels();
+    test_rw();
+    setup_rings(3, 4);
+    test_descriptors();
+    test_desc_fault();
+    test_aborts();
+    test_ring_full();
+    test_irq();
+    test_cons_rules();
+    lite_stall   = 1;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    run_desc(good_desc(), "no backpressure");
+    lite_stall = 4;
+    test_reset_mid_job();
+
+    $display("jobs posted %0d, records checked %0d, cycles %0d", load_count, cpl_index, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,166 @@
+// ============================================================================
+// fv_job_check.sv : descriptor check against the rule list
+// ============================================================================
+
+module fv_job_check
+  import sbg_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [7:0][63:0] desc_i,
+    input logic             start_i
+);
+
+  // ==========================================================================
+  // Reset and stimulus
+  // ==========================================================================
+
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge clk_i) past_valid <= 1'b1;
+
+  always_comb begin
+    if (!past_valid) assume (!rst_ni);
+  end
+
+  // the descriptor is taken when the check starts and held until it ends
+  logic [ 7:0][63:0] desc_q;
+  logic              busy_q;
+  logic              done;
+  logic              ok;
+  logic [48:0]       heap_end;
+  logic [48:0]       bitmap_end;
+  logic [48:0]       live_end;
+  logic [48:0]       spill_end;
+  logic [48:0]       root_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      desc_q <= '0;
+    end else begin
+      if (start_i) begin
+        busy_q <= 1'b1;
+      end else if (done) begin
+        busy_q <= 1'b0;
+      end
+      if (!busy_q) begin
+        desc_q <= desc_i;
+      end
+    end
+  end
+
+  always_comb begin
+    if (busy_q) assume (!start_i);
+  end
+
+  sbg_job_check u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .desc_i      (start_i ? desc_i : desc_q),
+      .start_i     (start_i),
+      .done_o      (done),
+      .ok_o        (ok),
+      .heap_end_o  (heap_end),
+      .bitmap_end_o(bitmap_end),
+      .live_end_o  (live_end),
+      .spill_end_o (spill_end),
+      .root_end_o  (root_end)
+  );
+
+  // ==========================================================================
+  // Rule list, written out in full-width arithmetic
+  // ==========================================================================
+
+  localparam logic [95:0] Space48 = 96'h1 << 48;
+  localparam logic [95:0] Space64 = 96'h1 << 64;
+
+  function automatic logic [95:0] wide(input logic [63:0] value);
+    return {32'd0, value};
+  endfunction
+
+  function automatic logic [95:0] ceil_div(input logic [95:0] value, input logic [95:0] unit);
+    return (value + unit - 1) / unit;
+  endfunction
+
+  logic [63:0] limit;
+  logic [63:0] tams;
+  logic        compressed;
+  logic [95:0] ref_bytes;
+  logic [95:0] bitmap_bytes;
+  logic [95:0] live_bytes;
+  logic [95:0] spill_bytes;
+  logic [95:0] root_bytes;
+  logic        rule_limit;
+  logic        rule_tams;
+  logic        rule_bases;
+  logic        rule_heap_end;
+  logic        rule_tables;
+  logic        rule_spill;
+  logic        rule_root;
+  logic        rule_reserved;
+  logic        expect_ok;
+
+  assign limit = desc_q[2];
+  assign tams = desc_q[3];
+  assign compressed = desc_q[1][48];
+  assign ref_bytes = compressed ? 96'd4 : 96'd8;
+  assign bitmap_bytes = ceil_div(wide(limit), 96'd8192) * 96'd64;
+  assign live_bytes = ceil_div(ceil_div(wide(limit), 96'h10_0000) * 96'd4, 96'd64) * 96'd64;
+  assign spill_bytes = wide(64'(desc_q[6][63:48])) * 96'd64;
+  assign root_bytes = wide(64'(desc_q[7][63:48])) * ref_bytes;
+
+  assign rule_limit = (limit != 0) && (limit <= 64'h100_0000_0000) && (limit % 16 == 0);
+  assign rule_tams = (tams <= limit) && (tams % 16 == 0);
+  assign rule_bases = (desc_q[0] % 16 == 0) && (desc_q[1][47:0] % 16 == 0);
+  assign rule_heap_end = (wide(
+      64'(desc_q[1][47:0])
+  ) + wide(
+      limit
+  ) <= Space48) && (wide(
+      desc_q[0]
+  ) + wide(
+      limit
+  ) <= Space64);
+  assign rule_tables = (desc_q[4][47:0] % 64 == 0) && (desc_q[5][47:0] % 64 == 0) && (wide(
+      64'(desc_q[4][47:0])
+  ) + bitmap_bytes <= Space48) && (wide(
+      64'(desc_q[5][47:0])
+  ) + live_bytes <= Space48);
+  assign rule_spill = (desc_q[6][47:0] % 64 == 0) && (desc_q[6][63:48] != 0) && (wide(
+      64'(desc_q[6][47:0])
+  ) + spill_bytes <= Space48);
+  assign rule_root = (wide(
+      64'(desc_q[7][47:0])
+  ) % ref_bytes == 0) && (wide(
+      64'(desc_q[7][47:0])
+  ) + root_bytes <= Space48);
+  assign rule_reserved = (desc_q[1][63:49] == 0) && (desc_q[2][63:41] == 0)
+                         && (desc_q[3][63:41] == 0) && (desc_q[4][63:48] == 0)
+                         && (desc_q[5][63:48] == 0);
+  assign expect_ok     = rule_limit && rule_tams && rule_bases && rule_heap_end && rule_tables
+                         && rule_spill && rule_root && rule_reserved;
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_ni && past_valid && done) begin
+      assert (busy_q);
+      assert (ok == expect_ok);
+      if (expect_ok) begin
+        assert (wide(64'(heap_end)) == wide(64'(desc_q[1][47:0])) + wide(limit));
+        assert (wide(64'(bitmap_end)) == wide(64'(desc_q[4][47:0])) + bitmap_bytes);
+        assert (wide(64'(live_end)) == wide(64'(desc_q[5][47:0])) + live_bytes);
+        assert (wide(64'(spill_end)) == wide(64'(desc_q[6][47:0])) + spill_bytes);
+        assert (wide(
+            64'(root_end)
+        ) == ceil_div(
+            wide(64'(desc_q[7][47:0])) + root_bytes, 96'd64
+        ) * 96'd64);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+# Every job unit read lies in the job ring range and every write in the
+# completion ring range, and the completion record is offered only after the
+# flush is reported done with the writes idle, or after the abort drain.
+# Bounded at 32 cycles, enough for a register write, the fetch, the check,
+# a job and its record.
+
+[options]
+mode bmc
+depth 32
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL sbg_pkg.sv sbg_job_add.sv sbg_job_check.sv sbg_job_regs.sv sbg_job_count.sv sbg_job.sv fv_job.sv --top fv_job
+prep -top fv_job
+async2sync
+
+[files]
+rtl/sbg_pkg.sv
+rtl/sbg_job_add.sv
+rtl/sbg_job_check.sv
+rtl/sbg_job_regs.sv
+rtl/sbg_job_count.sv
+rtl/sbg_job.sv
+formal/job/fv_job.sv

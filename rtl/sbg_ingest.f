@@ -1,0 +1,2 @@
+rtl/sbg_ingest_stream.sv
+rtl/sbg_ingest.sv

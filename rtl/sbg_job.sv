@@ -1,0 +1,808 @@
+// ============================================================================
+// sbg_job.sv : job, register and completion unit
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+/* verilator lint_off UNUSEDPARAM */  // Cfg is carried for the common parameter list
+/* verilator lint_off UNUSEDSIGNAL */  // prot, response id and fault direction carry nothing here
+module sbg_job
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t Cfg      = SbgDefaultCfg,
+    parameter type      rd_req_t = mem_rd_req_t,
+    parameter type      rd_rsp_t = mem_rd_rsp_t,
+    parameter type      wr_req_t = mem_wr_req_t
+) (
+    input logic  clk_i,
+    input logic  rst_ni,
+    input inst_t instance_id_i,
+
+    // register port
+    input  logic                     s_axil_awvalid_i,
+    output logic                     s_axil_awready_o,
+    input  logic [LiteAddrWidth-1:0] s_axil_awaddr_i,
+    input  logic [              2:0] s_axil_awprot_i,
+    input  logic                     s_axil_wvalid_i,
+    output logic                     s_axil_wready_o,
+    input  logic [LiteDataWidth-1:0] s_axil_wdata_i,
+    input  logic [              3:0] s_axil_wstrb_i,
+    output logic                     s_axil_bvalid_o,
+    input  logic                     s_axil_bready_i,
+    output logic [              1:0] s_axil_bresp_o,
+    input  logic                     s_axil_arvalid_i,
+    output logic                     s_axil_arready_o,
+    input  logic [LiteAddrWidth-1:0] s_axil_araddr_i,
+    input  logic [              2:0] s_axil_arprot_i,
+    output logic                     s_axil_rvalid_o,
+    input  logic                     s_axil_rready_i,
+    output logic [LiteDataWidth-1:0] s_axil_rdata_o,
+    output logic [              1:0] s_axil_rresp_o,
+
+    // job context
+    output job_ctx_t                   ctx_o,
+    output mem_range_t [NumRanges-1:0] ranges_o,
+    output satb_cfg_t                  satb_cfg_o,
+    input  logic       [         31:0] satb_cons_i,
+    output logic                       job_load_o,
+    output logic                       job_active_o,
+    output logic                       job_abort_o,
+    output logic                       job_flush_o,
+
+    // memory client
+    output logic       rd_req_valid_o,
+    output rd_req_t    rd_req_o,
+    input  logic       rd_req_ready_i,
+    input  logic       rd_rsp_valid_i,
+    input  rd_rsp_t    rd_rsp_i,
+    output logic       rd_rsp_ready_o,
+    output logic       wr_req_valid_o,
+    output wr_req_t    wr_req_o,
+    input  logic       wr_req_ready_i,
+    input  logic       mem_rd_idle_i,
+    input  logic       mem_wr_idle_i,
+    input  logic       mem_fault_valid_i,
+    input  mem_fault_t mem_fault_i,
+
+    // termination and abort
+    input  logic term_done_i,
+    input  logic term_abort_i,
+    input  logic abort_drained_i,
+    output logic abort_req_o,
+    input  logic mark_flush_done_i,
+    input  logic live_flush_done_i,
+
+    // events
+    input logic         filter_bad_valid_i,
+    input ref_t         filter_bad_ref_i,
+    input logic         scan_bad_valid_i,
+    input ref_t         scan_bad_ref_i,
+    input logic         live_stat_valid_i,
+    input logic  [35:0] live_stat_bytes_i,
+    input logic         stack_spill_i,
+    input logic         stack_overflow_i,
+    input logic         satb_fault_valid_i,
+    input addr_t        satb_fault_addr_i,
+
+    output logic irq_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_on UNUSEDPARAM */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Constants and states
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned SizeWidth = 4;
+  localparam int unsigned SlotWidth = 15;
+  localparam int unsigned SettleDelay = 3;
+  localparam int unsigned DescWords = 8;
+  localparam int unsigned BeatWords = DataWidth / 64;
+
+  typedef logic [AddrWidth:0] limit_t;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StFetch,
+    StFetchData,
+    StCheck,
+    StRun,
+    StFlush,
+    StAbort,
+    StRecord,
+    StRecordWait
+  } job_state_e;
+
+  job_state_e         state_q;
+  job_state_e         state_d;
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+
+  addr_t              job_base;
+  logic        [ 3:0] job_size;
+  logic        [31:0] job_prod;
+  logic        [31:0] job_cons;
+  addr_t              cpl_base;
+  logic        [ 3:0] cpl_size;
+  logic        [31:0] cpl_prod;
+  logic        [31:0] cpl_cons;
+  satb_cfg_t          satb_cfg;
+  addr_t              satb_win_base;
+  addr_t              satb_win_size;
+  logic               ring_write;
+  logic               host_abort;
+  logic               finish;
+  job_status_e        status_q;
+  logic               bitmap_valid;
+  logic        [31:0] cnt_objects;
+  logic        [63:0] cnt_bytes;
+  logic        [31:0] cnt_spills;
+  logic        [31:0] cnt_bad_refs;
+  logic        [63:0] fault_addr;
+  job_ctx_t           ctx_q;
+  logic               active_q;
+  logic               abort_q;
+
+  sbg_job_regs u_regs (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .instance_id_i        (instance_id_i),
+      .s_axil_awvalid_i     (s_axil_awvalid_i),
+      .s_axil_awready_o     (s_axil_awready_o),
+      .s_axil_awaddr_i      (s_axil_awaddr_i),
+      .s_axil_wvalid_i      (s_axil_wvalid_i),
+      .s_axil_wready_o      (s_axil_wready_o),
+      .s_axil_wdata_i       (s_axil_wdata_i),
+      .s_axil_wstrb_i       (s_axil_wstrb_i),
+      .s_axil_bvalid_o      (s_axil_bvalid_o),
+      .s_axil_bready_i      (s_axil_bready_i),
+      .s_axil_bresp_o       (s_axil_bresp_o),
+      .s_axil_arvalid_i     (s_axil_arvalid_i),
+      .s_axil_arready_o     (s_axil_arready_o),
+      .s_axil_araddr_i      (s_axil_araddr_i),
+      .s_axil_rvalid_o      (s_axil_rvalid_o),
+      .s_axil_rready_i      (s_axil_rready_i),
+      .s_axil_rdata_o       (s_axil_rdata_o),
+      .s_axil_rresp_o       (s_axil_rresp_o),
+      .job_idle_i           (state_q == StIdle),
+      .job_active_i         (active_q),
+      .job_abort_i          (abort_q),
+      .cpl_pending_i        (state_q inside {StFlush, StAbort, StRecord, StRecordWait}),
+      .tag_i                (ctx_q.tag),
+      .cnt_objects_i        (cnt_objects),
+      .cnt_bytes_i          (cnt_bytes),
+      .cnt_spills_i         (cnt_spills),
+      .cnt_bad_refs_i       (cnt_bad_refs),
+      .fault_addr_i         (fault_addr),
+      .satb_cons_i          (satb_cons_i),
+      .finish_i             (finish),
+      .finish_status_i      (status_q),
+      .finish_bitmap_valid_i(bitmap_valid),
+      .job_base_o           (job_base),
+      .job_size_o           (job_size),
+      .job_prod_o           (job_prod),
+      .job_cons_o           (job_cons),
+      .cpl_base_o           (cpl_base),
+      .cpl_size_o           (cpl_size),
+      .cpl_prod_o           (cpl_prod),
+      .cpl_cons_o           (cpl_cons),
+      .satb_cfg_o           (satb_cfg),
+      .satb_win_base_o      (satb_win_base),
+      .satb_win_size_o      (satb_win_size),
+      .ring_write_o         (ring_write),
+      .host_abort_o         (host_abort),
+      .irq_o                (irq_o)
+  );
+
+  assign satb_cfg_o = satb_cfg;
+
+  // --------------------------------------------------------------------------
+  // Ring snapshot and slot addresses
+  // --------------------------------------------------------------------------
+
+  // The ring bases and sizes are copied while idle and frozen from the fetch
+  // to the completion, so a request address and the range that the guard
+  // checks it against always come from the same values.
+  addr_t                 snap_job_base_q;
+  logic  [SizeWidth-1:0] snap_job_size_q;
+  addr_t                 snap_cpl_base_q;
+  logic  [SizeWidth-1:0] snap_cpl_size_q;
+  logic  [          1:0] settle_q;
+  logic  [SlotWidth-1:0] job_slot;
+  logic  [SlotWidth-1:0] cpl_slot;
+  /* verilator lint_off UNUSEDSIGNAL */  // a slot address never carries past 2^48
+  logic  [  AddrWidth:0] job_slot_sum;
+  logic  [  AddrWidth:0] cpl_slot_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [  AddrWidth:0] job_ring_end;
+  logic  [  AddrWidth:0] cpl_ring_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_job_base_q <= '0;
+      snap_job_size_q <= '0;
+      snap_cpl_base_q <= '0;
+      snap_cpl_size_q <= '0;
+      settle_q        <= 2'(SettleDelay);
+    end else begin
+      if (state_q == StIdle) begin
+        snap_job_base_q <= job_base;
+        snap_job_size_q <= job_size;
+        snap_cpl_base_q <= cpl_base;
+        snap_cpl_size_q <= cpl_size;
+      end
+      if (ring_write || finish) begin
+        settle_q <= 2'(SettleDelay);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 2'd1;
+      end
+    end
+  end
+
+  function automatic logic [SlotWidth-1:0] slot_of(input logic [SlotWidth-1:0] index,
+                                                   input logic [SizeWidth-1:0] size);
+    return index & ~({SlotWidth{1'b1}} << size);
+  endfunction
+
+  assign job_slot = slot_of(job_cons[SlotWidth-1:0], snap_job_size_q);
+  assign cpl_slot = slot_of(cpl_prod[SlotWidth-1:0], snap_cpl_size_q);
+
+  sbg_job_add #(
+      .Width(AddrWidth)
+  ) u_job_slot (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (snap_job_base_q),
+      .b_i   (AddrWidth'({job_slot, 6'd0})),
+      .sum_o (job_slot_sum)
+  );
+
+  sbg_job_add #(
+      .Width(AddrWidth)
+  ) u_cpl_slot (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (snap_cpl_base_q),
+      .b_i   (AddrWidth'({cpl_slot, 5'd0})),
+      .sum_o (cpl_slot_sum)
+  );
+
+  sbg_job_add #(
+      .Width(AddrWidth)
+  ) u_job_ring_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (snap_job_base_q),
+      .b_i   (AddrWidth'(64'd64 << snap_job_size_q)),
+      .sum_o (job_ring_end)
+  );
+
+  sbg_job_add #(
+      .Width(AddrWidth)
+  ) u_cpl_ring_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (snap_cpl_base_q),
+      .b_i   (AddrWidth'(64'd32 << snap_cpl_size_q)),
+      .sum_o (cpl_ring_end)
+  );
+
+  // --------------------------------------------------------------------------
+  // SATB ranges
+  // --------------------------------------------------------------------------
+
+  // Entries are fetched as aligned 32-byte beats, so the ring range is widened
+  // to 32-byte boundaries.
+  localparam int unsigned SatbSpanWidth = 21;
+
+  logic [SatbSpanWidth-1:0] satb_span;
+  logic [      AddrWidth:0] satb_ring_end;
+  logic [      AddrWidth:0] satb_win_end;
+
+  assign satb_span = ((SatbSpanWidth'(16) << satb_cfg.ring_log2)
+                      + SatbSpanWidth'({satb_cfg.ring_base[4], 4'd0}) + SatbSpanWidth'(31))
+                     & ~SatbSpanWidth'(31);
+
+  sbg_job_add #(
+      .Width(AddrWidth)
+  ) u_satb_ring_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   ({satb_cfg.ring_base[AddrWidth-1:5], 5'd0}),
+      .b_i   (AddrWidth'(satb_span)),
+      .sum_o (satb_ring_end)
+  );
+
+  sbg_job_add #(
+      .Width(AddrWidth)
+  ) u_satb_win_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (satb_win_base),
+      .b_i   (satb_win_size),
+      .sum_o (satb_win_end)
+  );
+
+  // Buffers are read in whole lines, so the window range is widened to line
+  // boundaries for the guard. Bits 5:4 of the exact base and end ride in
+  // limit bits 3:0, which no line-sized request can tell apart from zero, and
+  // the ingest unit takes them back out to check buffers against the exact
+  // window.
+  /* verilator lint_off UNUSEDSIGNAL */  // the rounded end has no low bits or carry
+  logic [AddrWidth+1:0] satb_win_up;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  AddrWidth:0] satb_win_pad;
+  logic [          1:0] satb_win_base_bits_q;
+  logic [          1:0] satb_win_end_bits_q;
+  logic [  AddrWidth:0] satb_win_limit;
+
+  assign satb_win_pad = (satb_win_end[5:4] == 2'b00) ? '0
+                        : (AddrWidth + 1)'(7'd64 - {1'b0, satb_win_end[5:4], 4'd0});
+
+  sbg_job_add #(
+      .Width(AddrWidth + 1)
+  ) u_satb_win_up (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .a_i   (satb_win_end),
+      .b_i   (satb_win_pad),
+      .sum_o (satb_win_up)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      satb_win_base_bits_q <= '0;
+      satb_win_end_bits_q  <= '0;
+    end else begin
+      satb_win_base_bits_q <= satb_win_base[5:4];
+      satb_win_end_bits_q  <= satb_win_end[5:4];
+    end
+  end
+
+  assign satb_win_limit = {
+    satb_win_up[AddrWidth:6], 2'b00, satb_win_base_bits_q, satb_win_end_bits_q
+  };
+
+  // --------------------------------------------------------------------------
+  // Completion ring space
+  // --------------------------------------------------------------------------
+
+  logic [31:0] cpl_used_q;
+  logic        cpl_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_used_q <= '0;
+      cpl_full_q <= 1'b0;
+    end else begin
+      cpl_used_q <= cpl_prod - cpl_cons;
+      cpl_full_q <= (cpl_used_q >= (32'd1 << snap_cpl_size_q));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Descriptor fetch and check
+  // --------------------------------------------------------------------------
+
+  logic  [DescWords-1:0][63:0] desc_q;
+  logic                        fetch_fault_q;
+  logic                        check_start;
+  logic                        check_start_q;
+  logic                        check_done;
+  logic                        check_ok;
+  logic  [  AddrWidth:0]       heap_end;
+  logic  [  AddrWidth:0]       bitmap_end;
+  logic  [  AddrWidth:0]       live_end;
+  logic  [  AddrWidth:0]       spill_end;
+  logic  [  AddrWidth:0]       root_end;
+  addr_t                       desc_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StFetchData && rd_rsp_valid_i) begin
+      for (int word = 0; word < BeatWords; word++) begin
+        desc_q[int'(rd_rsp_i.beat)*BeatWords+word] <= rd_rsp_i.data[word*64+:64];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_fault_q <= 1'b0;
+      desc_addr_q   <= '0;
+    end else begin
+      if (state_q == StIdle) begin
+        fetch_fault_q <= 1'b0;
+        desc_addr_q   <= job_slot_sum[AddrWidth-1:0];
+      end else if (state_q == StFetchData && rd_rsp_valid_i) begin
+        fetch_fault_q <= fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison;
+      end
+    end
+  end
+
+  assign check_start = (state_q == StFetchData) && rd_rsp_valid_i && rd_rsp_i.last
+                       && !(fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison);
+
+  sbg_job_check u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .desc_i      (desc_q),
+      .start_i     (state_q == StCheck && check_start_q),
+      .done_o      (check_done),
+      .ok_o        (check_ok),
+      .heap_end_o  (heap_end),
+      .bitmap_end_o(bitmap_end),
+      .live_end_o  (live_end),
+      .spill_end_o (spill_end),
+      .root_end_o  (root_end)
+  );
+
+  // the descriptor register is written at the end of the last beat, so the
+  // check starts one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_start_q <= 1'b0;
+    end else begin
+      check_start_q <= check_start;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Abort causes
+  // --------------------------------------------------------------------------
+
+  logic               host_abort_pending_q;
+  logic               cause_valid;
+  logic               cause_local;
+  job_status_e        cause_status;
+  logic        [63:0] cause_addr;
+
+  always_comb begin
+    cause_valid  = 1'b0;
+    cause_local  = 1'b1;
+    cause_status = StatusOk;
+    cause_addr   = '0;
+    if (mem_fault_valid_i) begin
+      cause_valid = 1'b1;
+      cause_addr  = 64'(mem_fault_i.addr);
+      unique case (mem_fault_i.kind)
+        FaultPoison: cause_status = StatusPoison;
+        FaultRange:  cause_status = StatusRangeFault;
+        default:     cause_status = StatusAxiError;
+      endcase
+    end else if (state_q == StRun) begin
+      if (stack_overflow_i) begin
+        cause_valid  = 1'b1;
+        cause_status = StatusSpillFull;
+        cause_addr   = 64'(ctx_q.spill_base);
+      end else if (satb_fault_valid_i) begin
+        cause_valid  = 1'b1;
+        cause_status = StatusBadSatb;
+        cause_addr   = 64'(satb_fault_addr_i);
+      end else if (host_abort || host_abort_pending_q) begin
+        cause_valid  = 1'b1;
+        cause_status = StatusHostAbort;
+      end else if (term_abort_i) begin
+        cause_valid  = 1'b1;
+        cause_local  = 1'b0;
+        cause_status = StatusRemoteAbort;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Drain conditions
+  // --------------------------------------------------------------------------
+
+  // Each condition must hold for two cycles in a row, counted from the cycle
+  // after the flush pulse, which covers a unit whose level lags its last
+  // accepted request by one cycle.
+  logic flush_ready;
+  logic flush_ready_q;
+  logic drain_ready;
+  logic drain_ready_q;
+  logic record_wait_q;
+
+  assign flush_ready = mark_flush_done_i && live_flush_done_i && mem_wr_idle_i;
+  assign drain_ready = mem_rd_idle_i && mem_wr_idle_i && abort_drained_i;
+
+  // --------------------------------------------------------------------------
+  // Job state
+  // --------------------------------------------------------------------------
+
+  logic fetch_start;
+  logic load;
+  logic reject;
+  logic abort_enter;
+  logic record_fire;
+
+  assign fetch_start = (state_q == StIdle) && (job_cons != job_prod) && (settle_q == '0)
+                       && !ring_write;
+  assign load = (state_q == StCheck) && check_done && check_ok;
+  assign reject      = ((state_q == StCheck) && check_done && !check_ok)
+                       || ((state_q == StFetchData) && rd_rsp_valid_i && rd_rsp_i.last
+                           && (fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison));
+  assign abort_enter = cause_valid && (state_q inside {StRun, StFlush});
+  assign record_fire = wr_req_valid_o && wr_req_ready_i;
+  assign finish = (state_q == StRecordWait) && record_wait_q && mem_wr_idle_i;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StIdle:       if (fetch_start) state_d = StFetch;
+      StFetch:      if (rd_req_ready_i) state_d = StFetchData;
+      StFetchData: begin
+        if (reject) state_d = StRecord;
+        else if (check_start) state_d = StCheck;
+      end
+      StCheck: begin
+        if (load) state_d = StRun;
+        else if (reject) state_d = StRecord;
+      end
+      StRun: begin
+        if (abort_enter) state_d = StAbort;
+        else if (term_done_i) state_d = StFlush;
+      end
+      StFlush: begin
+        if (abort_enter) state_d = StAbort;
+        else if (flush_ready && flush_ready_q) state_d = StRecord;
+      end
+      StAbort:      if (drain_ready && drain_ready_q) state_d = StRecord;
+      StRecord:     if (record_fire) state_d = StRecordWait;
+      StRecordWait: if (finish) state_d = StIdle;
+      default:      state_d = StIdle;
+    endcase
+  end
+
+  logic abort_req_q;
+  logic flush_q;
+  logic load_q;
+  logic record_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q              <= StIdle;
+      status_q             <= StatusOk;
+      active_q             <= 1'b0;
+      abort_q              <= 1'b0;
+      abort_req_q          <= 1'b0;
+      flush_q              <= 1'b0;
+      load_q               <= 1'b0;
+      host_abort_pending_q <= 1'b0;
+      flush_ready_q        <= 1'b0;
+      drain_ready_q        <= 1'b0;
+      record_wait_q        <= 1'b0;
+      record_valid_q       <= 1'b0;
+    end else begin
+      state_q       <= state_d;
+      abort_req_q   <= 1'b0;
+      flush_q       <= 1'b0;
+      load_q        <= 1'b0;
+      flush_ready_q <= flush_ready && (state_q == StFlush) && !flush_q;
+      drain_ready_q <= drain_ready && (state_q == StAbort);
+      record_wait_q <= (state_q == StRecordWait);
+
+      // held while the ring is full, then offered until taken
+      if (record_fire) begin
+        record_valid_q <= 1'b0;
+      end else if ((state_q == StRecord) && !cpl_full_q) begin
+        record_valid_q <= 1'b1;
+      end
+
+      // a host abort during the fetch is kept and applied once the job loads
+      if (state_q inside {StFetch, StFetchData, StCheck} && host_abort) begin
+        host_abort_pending_q <= 1'b1;
+      end else if (state_q inside {StIdle, StRun}) begin
+        host_abort_pending_q <= 1'b0;
+      end
+
+      if (fetch_start) begin
+        status_q <= StatusOk;
+      end
+
+      if (load) begin
+        load_q   <= 1'b1;
+        active_q <= 1'b1;
+        abort_q  <= 1'b0;
+      end
+
+      if (reject) begin
+        abort_req_q <= 1'b1;
+        status_q    <= (state_q == StCheck) ? StatusBadDesc : StatusDescFault;
+      end
+
+      if (abort_enter) begin
+        abort_q     <= 1'b1;
+        abort_req_q <= cause_local;
+        status_q    <= cause_status;
+      end
+
+      if ((state_q == StRun) && !abort_enter && term_done_i) begin
+        flush_q <= 1'b1;
+      end
+
+      if (finish) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign bitmap_valid = (status_q == StatusOk);
+  assign job_load_o   = load_q;
+  assign job_active_o = active_q;
+  assign job_abort_o  = abort_q;
+  assign job_flush_o  = flush_q;
+  assign abort_req_o  = abort_req_q;
+
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+
+  logic        fault_write;
+  logic [63:0] fault_write_addr;
+
+  assign fault_write      = reject || abort_enter;
+  assign fault_write_addr = reject ? 64'(desc_addr_q) : cause_addr;
+
+  sbg_job_count u_count (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (fetch_start),
+      .enable_i          (state_q inside {StRun, StFlush, StAbort}),
+      .filter_bad_valid_i(filter_bad_valid_i),
+      .filter_bad_ref_i  (filter_bad_ref_i),
+      .scan_bad_valid_i  (scan_bad_valid_i),
+      .scan_bad_ref_i    (scan_bad_ref_i),
+      .live_stat_valid_i (live_stat_valid_i),
+      .live_stat_bytes_i (live_stat_bytes_i),
+      .stack_spill_i     (stack_spill_i),
+      .fault_valid_i     (fault_write),
+      .fault_addr_i      (fault_write_addr),
+      .objects_o         (cnt_objects),
+      .bytes_o           (cnt_bytes),
+      .spills_o          (cnt_spills),
+      .bad_refs_o        (cnt_bad_refs),
+      .fault_addr_o      (fault_addr)
+  );
+
+  // --------------------------------------------------------------------------
+  // Job context and ranges
+  // --------------------------------------------------------------------------
+
+  mem_range_t [NumRanges-1:0] job_ranges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q        <= '0;
+      job_ranges_q <= '0;
+    end else begin
+      if (fetch_start) begin
+        ctx_q.tag <= job_cons[TagWidth-1:0];
+        ctx_q.seq <= job_cons;
+      end
+      if (load) begin
+        ctx_q.compressed              <= desc_q[DescWordHeapPa][DescFlagCompressed];
+        ctx_q.heap_va_base            <= desc_q[DescWordHeapVa];
+        ctx_q.heap_pa_base            <= desc_q[DescWordHeapPa][AddrWidth-1:0];
+        ctx_q.heap_limit              <= desc_q[DescWordLimit][OffsetWidth-1:0];
+        ctx_q.tams                    <= desc_q[DescWordTams][OffsetWidth-1:0];
+        ctx_q.bitmap_base             <= desc_q[DescWordBitmap][AddrWidth-1:0];
+        ctx_q.live_base               <= desc_q[DescWordLive][AddrWidth-1:0];
+        ctx_q.spill_base              <= desc_q[DescWordSpill][AddrWidth-1:0];
+        ctx_q.spill_blocks            <= desc_q[DescWordSpill][63:AddrWidth];
+        ctx_q.root_base               <= desc_q[DescWordRoot][AddrWidth-1:0];
+        ctx_q.root_count              <= desc_q[DescWordRoot][63:AddrWidth];
+
+        job_ranges_q[RngHeap].base    <= desc_q[DescWordHeapPa][AddrWidth-1:0];
+        job_ranges_q[RngHeap].limit   <= heap_end;
+        job_ranges_q[RngBitmap].base  <= desc_q[DescWordBitmap][AddrWidth-1:0];
+        job_ranges_q[RngBitmap].limit <= bitmap_end;
+        job_ranges_q[RngLive].base    <= desc_q[DescWordLive][AddrWidth-1:0];
+        job_ranges_q[RngLive].limit   <= live_end;
+        job_ranges_q[RngSpill].base   <= desc_q[DescWordSpill][AddrWidth-1:0];
+        job_ranges_q[RngSpill].limit  <= spill_end;
+        // root lines are read whole, so the range covers them
+        job_ranges_q[RngRoot].base    <= {desc_q[DescWordRoot][AddrWidth-1:6], 6'd0};
+        job_ranges_q[RngRoot].limit   <= root_end;
+      end
+    end
+  end
+
+  assign ctx_o = ctx_q;
+
+  always_comb begin
+    ranges_o                    = job_ranges_q;
+    ranges_o[RngJobRing].base   = snap_job_base_q;
+    ranges_o[RngJobRing].limit  = job_ring_end;
+    ranges_o[RngCplRing].base   = snap_cpl_base_q;
+    ranges_o[RngCplRing].limit  = cpl_ring_end;
+    ranges_o[RngSatbRing].base  = {satb_cfg.ring_base[AddrWidth-1:5], 5'd0};
+    ranges_o[RngSatbRing].limit = satb_ring_end;
+    ranges_o[RngSatbBuf].base   = {satb_win_base[AddrWidth-1:6], 6'd0};
+    ranges_o[RngSatbBuf].limit  = satb_win_limit;
+  end
+
+  // --------------------------------------------------------------------------
+  // Memory requests
+  // --------------------------------------------------------------------------
+
+  cpl_record_t record;
+
+  always_comb begin
+    record              = '0;
+    record.status       = status_q;
+    record.bitmap_valid = bitmap_valid;
+    record.tag          = ctx_q.tag;
+    record.bad_refs     = cnt_bad_refs;
+    record.objects      = cnt_objects;
+    record.spills       = cnt_spills;
+    record.bytes        = cnt_bytes;
+    record.fault_addr   = fault_addr;
+  end
+
+  always_comb begin
+    rd_req_o      = '0;
+    rd_req_o.rng  = RngJobRing;
+    rd_req_o.addr = desc_addr_q;
+    rd_req_o.line = 1'b1;
+    rd_req_o.id   = '0;
+
+    wr_req_o      = '0;
+    wr_req_o.rng  = RngCplRing;
+    wr_req_o.addr = cpl_slot_sum[AddrWidth-1:0];
+    wr_req_o.line = 1'b0;
+    wr_req_o.data = {{DataWidth{1'b0}}, record};
+    wr_req_o.strb = {{StrbWidth{1'b0}}, {StrbWidth{1'b1}}};
+  end
+
+  assign rd_req_valid_o = (state_q == StFetch);
+  assign rd_rsp_ready_o = 1'b1;
+  assign wr_req_valid_o = record_valid_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_rd_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
+      rd_req_o
+  )));
+
+  a_wr_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (wr_req_valid_o && !wr_req_ready_i) |=> (wr_req_valid_o && $stable(
+      wr_req_o
+  )));
+
+  a_rd_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o |-> (rd_req_o.rng == RngJobRing)
+                   && (rd_req_o.addr >= ranges_o[RngJobRing].base)
+                   && ((limit_t'(rd_req_o.addr) + limit_t'(LineBytes)) <= ranges_o[RngJobRing].limit));
+
+  a_wr_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req_valid_o |-> (wr_req_o.rng == RngCplRing)
+                   && (wr_req_o.addr >= ranges_o[RngCplRing].base)
+                   && ((limit_t'(wr_req_o.addr) + limit_t'(32)) <= ranges_o[RngCplRing].limit));
+
+  a_record_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req_valid_o && status_q == StatusOk && !abort_q
+                   |-> mark_flush_done_i && live_flush_done_i && mem_wr_idle_i);
+
+  a_record_after_abort_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req_valid_o && abort_q |-> mem_rd_idle_i && mem_wr_idle_i);
+
+  a_load_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_load_o |=> !job_load_o);
+
+  a_active_no_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_load_o |-> $past(!active_q));
+`endif
+
+endmodule

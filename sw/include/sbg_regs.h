@@ -1,0 +1,166 @@
+/* ============================================================================
+ * sbg_regs.h : Shannonbridge-GC registers and memory formats
+ * ============================================================================
+ */
+
+#ifndef SBG_REGS_H
+#define SBG_REGS_H
+
+#include <stdint.h>
+
+/* ----------------------------------------------------------------------------
+ * Register offsets
+ * ----------------------------------------------------------------------------
+ */
+
+#define SBG_REG_ID               0x000u
+#define SBG_REG_INSTANCE         0x004u
+#define SBG_REG_STATUS           0x008u
+#define SBG_REG_CTRL             0x00Cu
+#define SBG_REG_JOB_BASE_LO      0x010u
+#define SBG_REG_JOB_BASE_HI      0x014u
+#define SBG_REG_JOB_SIZE         0x018u
+#define SBG_REG_JOB_PROD         0x01Cu
+#define SBG_REG_JOB_CONS         0x020u
+#define SBG_REG_CPL_BASE_LO      0x024u
+#define SBG_REG_CPL_BASE_HI      0x028u
+#define SBG_REG_CPL_SIZE         0x02Cu
+#define SBG_REG_CPL_PROD         0x030u
+#define SBG_REG_CPL_CONS         0x034u
+#define SBG_REG_SATB_BASE_LO     0x040u
+#define SBG_REG_SATB_BASE_HI     0x044u
+#define SBG_REG_SATB_SIZE        0x048u
+#define SBG_REG_SATB_PROD        0x04Cu
+#define SBG_REG_SATB_CONS        0x050u
+#define SBG_REG_SATB_CTRL        0x054u
+#define SBG_REG_SATB_WIN_LO      0x058u
+#define SBG_REG_SATB_WIN_HI      0x05Cu
+#define SBG_REG_SATB_WINSZ_LO    0x060u
+#define SBG_REG_SATB_WINSZ_HI    0x064u
+#define SBG_REG_IRQ_STATUS       0x070u
+#define SBG_REG_IRQ_ENABLE       0x074u
+#define SBG_REG_CNT_OBJECTS      0x080u
+#define SBG_REG_CNT_BYTES_LO     0x084u
+#define SBG_REG_CNT_BYTES_HI     0x088u
+#define SBG_REG_CNT_SPILLS       0x08Cu
+#define SBG_REG_CNT_BAD_REFS     0x090u
+#define SBG_REG_FAULT_LO         0x094u
+#define SBG_REG_FAULT_HI         0x098u
+#define SBG_REG_LAST_STATUS      0x09Cu
+
+#define SBG_BLOCK_ID             0x5B6C0100u
+
+/* ----------------------------------------------------------------------------
+ * Register fields
+ * ----------------------------------------------------------------------------
+ */
+
+/* INSTANCE */
+#define SBG_INSTANCE_ID_MASK          0x00000003u
+
+/* STATUS */
+#define SBG_STATUS_ACTIVE             (1u << 0)
+#define SBG_STATUS_ABORTING           (1u << 1)
+#define SBG_STATUS_EGRESS_UP          (1u << 2)
+#define SBG_STATUS_INGRESS_UP         (1u << 3)
+#define SBG_STATUS_CPL_PENDING        (1u << 4)
+#define SBG_STATUS_TAG_SHIFT          8u
+#define SBG_STATUS_TAG_MASK           0x0000FF00u
+
+/* CTRL */
+#define SBG_CTRL_ABORT                (1u << 0)
+
+/* ring bases: low words hold address bits 31 down to the alignment */
+#define SBG_JOB_BASE_LO_MASK          0xFFFFFFC0u
+#define SBG_CPL_BASE_LO_MASK          0xFFFFFFE0u
+#define SBG_SATB_BASE_LO_MASK         0xFFFFFFF0u
+#define SBG_SATB_WIN_LO_MASK          0xFFFFFFF0u
+#define SBG_SATB_WINSZ_LO_MASK        0xFFFFFFF0u
+#define SBG_BASE_HI_MASK              0x0000FFFFu
+
+/* JOB_SIZE, CPL_SIZE, SATB_SIZE: log2 of the slot count */
+#define SBG_RING_SIZE_MASK            0x0000000Fu
+
+/* SATB_CTRL */
+#define SBG_SATB_CTRL_CLOSED          (1u << 0)
+
+/* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
+#define SBG_IRQ_COMPLETION            (1u << 0)
+
+/* LAST_STATUS */
+#define SBG_LAST_STATUS_CODE_MASK     0x000000FFu
+#define SBG_LAST_STATUS_BITMAP_VALID  (1u << 8)
+
+/* ----------------------------------------------------------------------------
+ * Status codes
+ * ----------------------------------------------------------------------------
+ */
+
+#define SBG_STATUS_OK                 0x00u
+#define SBG_STATUS_BAD_DESC           0x01u
+#define SBG_STATUS_DESC_FAULT         0x02u
+#define SBG_STATUS_AXI_ERROR          0x03u
+#define SBG_STATUS_POISON             0x04u
+#define SBG_STATUS_RANGE_FAULT        0x05u
+#define SBG_STATUS_SPILL_FULL         0x06u
+#define SBG_STATUS_BAD_SATB           0x07u
+#define SBG_STATUS_HOST_ABORT         0x08u
+#define SBG_STATUS_REMOTE_ABORT       0x09u
+
+/* ----------------------------------------------------------------------------
+ * Job descriptor (64 bytes, little-endian words)
+ * ----------------------------------------------------------------------------
+ */
+
+#define SBG_DESC_BYTES                64u
+#define SBG_DESC_ADDR_MASK            0x0000FFFFFFFFFFFFull
+#define SBG_DESC_COMPRESSED           (1ull << 48)
+#define SBG_DESC_COUNT_SHIFT          48u
+#define SBG_DESC_OFFSET_MASK          0x000001FFFFFFFFFFull
+#define SBG_HEAP_LIMIT_MAX            (1ull << 40)
+
+struct sbg_desc {
+  uint64_t heap_va_base;   /* word 0: heap host-virtual base */
+  uint64_t heap_pa_base;   /* word 1: device base [47:0], compressed [48] */
+  uint64_t heap_limit;     /* word 2: heap size in bytes [40:0] */
+  uint64_t tams;           /* word 3: TAMS as a heap offset [40:0] */
+  uint64_t bitmap_base;    /* word 4: bitmap device base [47:0] */
+  uint64_t live_base;      /* word 5: live-byte table device base [47:0] */
+  uint64_t spill;          /* word 6: base [47:0], size in 64-byte blocks [63:48] */
+  uint64_t roots;          /* word 7: base [47:0], root count [63:48] */
+};
+
+/* ----------------------------------------------------------------------------
+ * SATB ring entry (16 bytes)
+ * ----------------------------------------------------------------------------
+ */
+
+#define SBG_SATB_ENTRY_BYTES          16u
+
+struct sbg_satb_entry {
+  uint64_t buffer;         /* device address of the buffer [47:0] */
+  uint64_t count;          /* reference count [31:0] */
+};
+
+/* ----------------------------------------------------------------------------
+ * Completion record (32 bytes)
+ * ----------------------------------------------------------------------------
+ */
+
+#define SBG_CPL_BYTES                 32u
+#define SBG_CPL_STATUS_MASK           0x00000000000000FFull
+#define SBG_CPL_BITMAP_VALID          (1ull << 8)
+#define SBG_CPL_TAG_SHIFT             16u
+#define SBG_CPL_TAG_MASK              0x0000000000FF0000ull
+#define SBG_CPL_BAD_REFS_SHIFT        32u
+#define SBG_CPL_OBJECTS_MASK          0x00000000FFFFFFFFull
+#define SBG_CPL_SPILLS_SHIFT          32u
+
+struct sbg_cpl {
+  uint64_t status;         /* status [7:0], bitmap valid [8], tag [23:16], bad refs [63:32] */
+  uint64_t counts;         /* objects [31:0], spill blocks [63:32] */
+  uint64_t bytes;          /* bytes marked */
+  uint64_t fault_addr;     /* fault address */
+};
+
+#endif /* SBG_REGS_H */
