@@ -33,7 +33,7 @@ build/cases/%/case.txt: dv/tests/cases/%.json dv/model/sbg_gen.py dv/model/sbg_m
 	$(PYTHON) dv/model/sbg_gen.py $< $(dir $@)
 
 test: cases
-	$(RUN) dv/lists/test.list
+	$(RUN) dv/lists/test.list $(if $(ONLY),--only $(ONLY))
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS)
@@ -46,6 +46,7 @@ ci:
 # ----------------------------------------------------------------------------
 
 model:
+	command -v rumur > /dev/null || apt-get install -y rumur
 	$(RUN) dv/lists/model.list
 
 formal:

@@ -480,8 +480,7 @@ module sbg_mem_rd
   // During an abort, complete tags are swept and freed without a read.
   always_comb begin
     for (int c = 0; c < NumRdClients; c++) begin
-      client_req[c] = !pending_q && (room || job_abort_i) && (complete_q[c] != '0) &&
-                      (rd_rsp_ready_i[c] || job_abort_i);
+      client_req[c] = !pending_q && (room || job_abort_i) && (complete_q[c] != '0);
     end
   end
 
