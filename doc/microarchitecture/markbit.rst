@@ -1,0 +1,307 @@
+.. ============================================================================
+.. markbit.rst : mark-bit unit microarchitecture
+.. ============================================================================
+
+=============
+Mark-bit unit
+=============
+
+1 Design
+========
+
+The mark-bit unit (``sbg_markbit``) tests and sets the mark of a granule in a
+write-back cache of the bitmap. Each request carries a 36-bit granule index
+(heap offset bits 39:4) and comes from one of three inputs: ring ingress
+(``ring``), the reference filter (``local``) and the scanner's clears
+(``clear``). A mark found clear is set and pushed onto the mark stack as an
+object entry (kind ``EntryObject``, chunk 0). A mark found set, and every
+completed clear, counts one on ``work_dec_o``.
+
+The cache holds 128 lines of 64 bytes, ``Cfg.BitmapWays`` (4) ways by
+``Cfg.BitmapSets`` (32) sets, so one region of 1 MiB fits exactly. A line
+covers 8 KiB of heap, or 512 granules. The set index is granule bits 13:9
+(heap offset bits 17:13) and the tag is the rest of the line number, granule
+bits 35:14. The line of a granule is stored at ``bitmap_base + (granule >> 9)
+* 64``. The unit is built from the four modules below.
+
+===================  ===============================================================
+Module               Contents
+===================  ===============================================================
+sbg_markbit          Input selection, lookup and test-and-set pipeline, data RAM,
+                     push queue, flush walk
+sbg_markbit_tags     Tag, valid, dirty and lock flops
+sbg_markbit_miss     MSHRs, replay pool, read requests, fill buffer
+sbg_markbit_wb       Write-back buffer and 64-byte line writes
+===================  ===============================================================
+
+1.1 Storage
+-----------
+
+The arrays are listed below. Only the line data is in a RAM, and every other
+array is in flops so that a lookup never waits on a RAM read.
+
+=====================  ===========  ======================================================
+Array                  Size         Use
+=====================  ===========  ======================================================
+Line data              256 x 256    One ``sbg_ram_sp`` (fakeram7_256x256), two words a
+                                    line, address ``{set, way, granule bit 8}``
+Tags                   128 x 22     Flops, tag per way
+Valid, dirty, locked   128 x 3      Flops, one bit each per way
+MSHRs                  8 x 38       Line, way, state and waiting count (``Cfg.Mshrs``)
+Replay pool            32 x 15      Waiting requests as MSHR index and bit index
+                                    (``Cfg.PoolEntries``)
+Fill buffer            512          One returned line
+Write-back buffer      512          One victim or flushed line
+Push queue             4 x 64       Newly set marks waiting for the stack
+=====================  ===========  ======================================================
+
+1.2 Pipeline
+------------
+
+Every operation takes the same five stages, shown below. Stage 4 never stalls,
+and stage 2 is the only stage that holds an operation back.
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+0      Select one source: fill, replay, flush walk, then ring, local, clear
+1      Compare the line with the four tags of its set and with every MSHR
+2      Hit: read the word. Miss: join or allocate an MSHR. Victim, flush and
+       fill beats
+3      Test the bit in the word read (or forwarded), set or clear it
+4      Write the word back, set the dirty bit, push, count, fill the
+       write-back buffer
+=====  =====================================================================
+
+The RAM has one port, and a write in stage 4 takes it before a read in stage
+2. A request therefore reads only when no older request is writing, and the
+only older request that can still write its word after the read is the one in
+stage 3. Stage 3 compares its word address with the write in stage 4 and takes
+the written word when they match. This is the whole forwarding window, so a
+request sees every older set bit and two requests for one granule produce one
+newly set mark. Marks found already set and clears of a clear bit write
+nothing, so a stream of them runs at one per cycle. A stream of newly set
+marks on hits runs at one every two cycles.
+
+2 Requests
+==========
+
+2.1 Admission
+-------------
+
+An input request enters stage 1 only when the resources it may need are free,
+so a miss never waits in stage 2 for an MSHR, a pool entry or a way. Fills and
+replays would otherwise queue behind a stalled miss and never free what it
+waits for. A request is admitted when all of the following hold:
+
+* no fill, replay or flush walk wants stage 1 in this cycle;
+* free MSHRs and free pool entries each exceed the input requests in stages 1
+  and 2;
+* the unlocked ways of its set exceed the input requests in stages 1 and 2
+  that fall in the same set.
+
+Among the inputs, ring ingress goes first, then the filter, then the clears.
+During ``job_abort_i`` every ready output is high and requests are dropped.
+
+2.2 Lookup
+----------
+
+Stage 1 compares the line with the tags of its set and the lines of all MSHRs,
+using the flops as they stand in that cycle. Stage 2 can change those flops in
+the same cycle, so stage 1 is patched with what stage 2 does:
+
+* a line that stage 2 allocates becomes an MSHR match, so a second miss to
+  one line in the next cycle joins the first one's MSHR;
+* a way that stage 2 chooses as a victim no longer hits;
+* a line whose fill passes stage 2 hits in its way;
+* an MSHR that stage 2 frees no longer matches.
+
+Stage 2 then acts on the lookup as shown below.
+
+====================  ====================================================
+Lookup                Action in stage 2
+====================  ====================================================
+Hit                   Read the word (waits for a stage 4 write or push room)
+MSHR match            Join: take a pool entry, leave the pipeline
+Miss                  Allocate an MSHR and a pool entry, lock a way, leave
+                      the pipeline, and start the victim if the way is valid
+====================  ====================================================
+
+A mark can only be read into stage 3 while the push queue has a slot for
+every mark in stages 3 and 4 and one more, so the push in stage 4 always
+fits.
+
+2.3 Misses and replay
+---------------------
+
+A miss picks an unlocked invalid way if there is one, else the first unlocked
+way after a rotating pointer. The way is locked until the MSHR is freed. The
+MSHR issues a 64-byte read (range ``RngBitmap``, id the MSHR index) through a
+two-cycle address adder. A read waits while the write-back buffer is busy at
+the time of the allocation, because that buffer may hold the same line, and
+the memory unit orders a read behind a write only once the write has been
+handed to it.
+
+The two beats of the response fill the fill buffer, and ``rd_rsp_ready_o`` is
+low while the buffer is full. The fill goes down the pipeline ahead of all
+other sources. Its first beat sets the tag valid and marks the MSHR done in
+stage 2, and both beats are written in stage 4. A request can join an MSHR
+until that moment, and later ones hit.
+
+Pool entries of a done MSHR replay one per cycle through the whole pipeline.
+The way stays locked while any entry of its MSHR waits, so a replay always
+hits, and the MSHR is freed in stage 2 by its last replay. Duplicates in the
+pool therefore yield one newly set mark and already-set results for the rest.
+
+2.4 Victims
+-----------
+
+The victim's tag is invalidated in the cycle it is chosen, so no later request
+can hit it. Every victim, clean or dirty, then occupies stage 2 for two beats
+and reads both words through the pipeline behind every older request, with
+the same forwarding. Each beat is stored into the write-back buffer in stage
+4. The dirty bit is tested when the second beat is in stage 4, after every
+older write to the line. A dirty line becomes a 64-byte write with full
+strobes, and a clean one releases the buffer. The dirty bit is cleared only
+there, never by the fill that follows. A victim can only start while the
+buffer is free, and the buffer is released when the memory unit accepts the
+write.
+
+3 Flush, abort and load
+=======================
+
+``flush_i`` stops input admission. Once the pipeline is empty and every MSHR
+is free, a walk visits all 128 ways and sends each valid dirty way down the
+pipeline like a victim without invalidating it. ``flush_done_o`` rises when
+the walk is over, the pipeline is empty and the last write has been accepted,
+and it stays high until the next ``job_load_i``.
+
+``job_abort_i`` and ``job_load_i`` clear the valid, dirty and lock bits, the
+pipeline, MSHRs, pool, fill buffer, write-back buffer, push queue and flush
+state. Nothing is written back. During an abort no read or write request is
+raised and the read response and input ready outputs stay high.
+
+4 Outputs
+=========
+
+Each operation leaves stage 4 with the results below.
+
+======================  =============================  =========================
+Result                  Output                         Count
+======================  =============================  =========================
+Mark newly set          Push of ``{EntryObject, 0,     ``obs_mark_o`` pulse
+                        granule}``
+Mark already set        None                           ``work_dec_o`` = 1
+Clear (set or not)      None                           ``work_dec_o`` = 1
+======================  =============================  =========================
+
+5 Verification
+==============
+
+5.1 Pipeline model
+------------------
+
+The Murphi model ``model/markbit.m`` follows the pipeline cycle by cycle with
+the tag array, MSHRs, replay pool, forwarding, victims, fills, the write-back
+buffer, a memory that answers in any order and holds a read behind a write of
+its line, stack backpressure and the flush. Each rule is one clock with the
+environment's choices (a new request, which read returns, whether the
+outstanding write lands, whether the stack takes an entry). A ghost bitmap is
+updated in stage 3 and checked against every bit stage 3 reads. The model
+checks the properties below.
+
+* Every bit reported newly set is held by memory, a write in flight, the
+  write-back buffer, a RAM way holding its line or the write in stage 4.
+* After the flush, memory equals the ghost bitmap.
+* Every request gets exactly one result, and a mark is reported newly set
+  only when the ghost bit is clear.
+* A line that is invalid is dirty only while its eviction is in progress.
+* No state is stuck. A finished job starts over, so a state whose every
+  successor is itself is reported as a deadlock. Livelock is not checked.
+
+Covers show that a cleared granule is marked again, dirty lines are written
+back and lines are evicted with a hit to them in flight. The model runs one
+set of two ways, three lines, two granules per line in two words, two MSHRs,
+three pool entries, a two-entry push queue, two marks and one clear. It explores
+443,317 states in under a minute. Three marks without a clear (209,689 states)
+and two sets of one way with three marks and a clear (1,761,439 states) were
+also run with no error. Three marks and a clear in the first configuration, or
+four marks, do not finish in five minutes, and two sets of two ways were not
+run because evicting in one set then takes five lines. The model leaves out
+abort, load, read errors, the address arithmetic and the input priority (it
+has one input).
+
+5.2 Findings
+------------
+
+The points below were found with the model or settled while writing it.
+
+* Reserving one way per request in flight across all sets stopped a second
+  request to a set with one unlocked way, so the model never saw a join. The
+  reservation counts only requests in the same set.
+* A request may join an MSHR whose fill has already been selected but has not
+  passed stage 2. Only a join after that point is an error.
+* Without the stage 1 compare against the line allocating in stage 2, two
+  misses to one line in consecutive cycles allocate two MSHRs, and stage 3
+  reads a stale bit.
+* Without forwarding from stage 4, two replays of one granule in consecutive
+  cycles both report it newly set.
+* Removing the stage 1 compare against the victim changes nothing, because a
+  victim holds stage 2 for its two beats and the request in stage 1 looks up
+  again. The compare is kept because it is cheap and guards a later change
+  to the victim timing.
+* Resource stalls in stage 2 can deadlock fills and replays behind a miss, so
+  resources are checked at admission instead.
+
+Each counterexample is a directed case in the testbench.
+
+5.3 Proofs
+----------
+
+The harness ``formal/markbit/fv_markbit.sv`` runs two sets of two ways, two
+MSHRs and four pool entries over five lines, with up to four requests on any
+inputs, any stack and memory backpressure and any response order. A symbolic
+granule is watched. The RAM wrapper is replaced by ``fv_ram_sp.sv``, which
+keeps one bit position of each word, and the symbolic granule is fixed to that
+bit position within its word. Memory answers with zeros except for the
+symbolic bit, and a write lands when it is accepted. The proofs are listed
+below.
+
+======================  =====  ============================================================
+Proof                   Depth  Property
+======================  =====  ============================================================
+no_double_mark.sby      24     Reports of the symbolic granule never exceed one plus its
+                               clears, no result comes without an open request, memory
+                               sees only whole bitmap lines
+no_lost_mark.sby        24     Once reported (and never cleared) the symbolic mark is held
+                               in memory, a RAM way owning its line, the stage 4 write or
+                               the full write-back buffer, and after the flush it is in
+                               memory
+reach.sby               24     A newly set mark of the symbolic granule is reached (at
+                               cycle 19), so neither proof is vacuous
+======================  =====  ============================================================
+
+Both proofs are bounded. The first newly set mark can appear 19 cycles after
+reset, so these depths cover a miss, joins, the fill, the replays and the
+first writes around it. A flush after a mark needs more than 30 cycles and an
+eviction with a refill more still, and each cycle past 22 doubles the solver's
+time, so those paths are left to the model and the testbench. With the yices
+engine no_double_mark takes about 8 minutes and no_lost_mark about 29. The same
+properties run in simulation as assertions at the end of ``sbg_markbit``, on a
+watched granule taken as the first one newly set after a load.
+
+5.4 Testbench
+-------------
+
+The testbench ``dv/unit/markbit/tb_markbit.sv`` runs the full configuration
+against a memory with random latency, out-of-order responses and write
+backpressure, which holds a response while a write of its line is in flight.
+Requests go to nine lines in each of three sets, with a third of them repeats
+of recent granules, so lines are evicted constantly, clean and dirty. A
+scoreboard checks that each granule is reported newly set at most once until
+it is cleared, that every request is answered, and after each flush that
+memory holds exactly the expected marks. It runs the directed cases from the
+model, random traffic with the stack held off, slow memory, clears followed by
+marks of the same granules, the same bitmap after a completed job, an abort in
+mid-traffic and a reset in mid-traffic, each followed by a clean job, and a
+ring request waiting in the first cycle after reset.

@@ -1,0 +1,423 @@
+// ============================================================================
+// fv_markbit.sv : mark-bit unit proof harness
+// ============================================================================
+
+module fv_markbit
+  import sbg_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     flush_i,
+    input logic     ring_valid_i,
+    input granule_t ring_granule_i,
+    input logic     local_valid_i,
+    input granule_t local_granule_i,
+    input logic     clear_valid_i,
+    input granule_t clear_granule_i,
+    input logic     push_ready_i,
+    input logic     rd_req_ready_i,
+    input logic     wr_req_ready_i,
+    input logic     rsp_pick_i,
+    input logic     rsp_id_i
+);
+
+  // --------------------------------------------------------------------------
+  // Small configuration
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned Lines = 5;
+  localparam int unsigned LineBitWidth = 9;
+  localparam int unsigned LineWidth = GranuleWidth - LineBitWidth;
+  localparam int unsigned Mshrs = 2;
+  localparam int unsigned SymBit = 37;
+  localparam int unsigned MaxRequests = 4;
+
+  localparam sbg_cfg_t FvCfg = '{
+      NumInstances: 4,
+      ReadTags: 32,
+      MaxWrites: 8,
+      ScanIngestTagCap: 22,
+      RingDepth: 8,
+      EgressDepth: 16,
+      BitmapSets: 2,
+      BitmapWays: 2,
+      Mshrs: Mshrs,
+      PoolEntries: 4,
+      LiveEntries: 16,
+      StackEntries: 512,
+      StackHighMark: 496,
+      StackLowMark: 16,
+      DescEntries: 64,
+      ScanObjects: 24,
+      ChunkSlots: 256,
+      WorkWidth: 36
+  };
+
+  typedef logic [LineWidth-1:0] line_t;
+
+  // --------------------------------------------------------------------------
+  // Reset and the symbolic granule
+  // --------------------------------------------------------------------------
+
+  logic     past_valid = 1'b0;
+  granule_t sym;
+  logic     mem_init;
+
+  // sym and mem_init have no reset and keep their first value
+  always_ff @(posedge clk_i) begin
+    past_valid <= 1'b1;
+    sym        <= sym;
+    mem_init   <= mem_init;
+  end
+
+  always_comb begin
+    if (!past_valid)
+      assume (!rst_ni);
+      else assume (rst_ni);
+    assume (sym[GranuleWidth-1:LineBitWidth] < line_t'(Lines));
+    // the RAM abstraction keeps this bit position only
+    assume (sym[7:0] == 8'(SymBit));
+  end
+
+  function automatic line_t line_of(granule_t g);
+    return g[GranuleWidth-1:LineBitWidth];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+
+  job_ctx_t     ctx;
+  logic         flush_done;
+  logic         ring_ready;
+  logic         local_ready;
+  logic         clear_ready;
+  logic         push_valid;
+  stack_entry_t push_entry;
+  logic         rd_req_valid;
+  mem_rd_req_t  rd_req;
+  logic         rd_rsp_valid;
+  mem_rd_rsp_t  rd_rsp;
+  logic         rd_rsp_ready;
+  logic         wr_req_valid;
+  mem_wr_req_t  wr_req;
+  work_delta_t  work_dec;
+  logic         obs_mark;
+
+  always_comb begin
+    ctx = '0;
+  end
+
+  sbg_markbit #(
+      .Cfg     (FvCfg),
+      .rd_req_t(mem_rd_req_t),
+      .rd_rsp_t(mem_rd_rsp_t),
+      .wr_req_t(mem_wr_req_t)
+  ) u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctx_i          (ctx),
+      .job_load_i     (1'b0),
+      .job_abort_i    (1'b0),
+      .flush_i        (flush_i),
+      .flush_done_o   (flush_done),
+      .ring_valid_i   (ring_valid_i),
+      .ring_granule_i (ring_granule_i),
+      .ring_ready_o   (ring_ready),
+      .local_valid_i  (local_valid_i),
+      .local_granule_i(local_granule_i),
+      .local_ready_o  (local_ready),
+      .clear_valid_i  (clear_valid_i),
+      .clear_granule_i(clear_granule_i),
+      .clear_ready_o  (clear_ready),
+      .push_valid_o   (push_valid),
+      .push_entry_o   (push_entry),
+      .push_ready_i   (push_ready_i),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_o       (rd_req),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_rsp_valid_i (rd_rsp_valid),
+      .rd_rsp_i       (rd_rsp),
+      .rd_rsp_ready_o (rd_rsp_ready),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_o       (wr_req),
+      .wr_req_ready_i (wr_req_ready_i),
+      .work_dec_o     (work_dec),
+      .obs_mark_o     (obs_mark)
+  );
+
+  // --------------------------------------------------------------------------
+  // Request environment
+  // --------------------------------------------------------------------------
+
+  logic           ring_hold_q;
+  granule_t       ring_q;
+  logic           local_hold_q;
+  granule_t       local_q;
+  logic           clear_hold_q;
+  granule_t       clear_q;
+  logic           flushed_q;
+  logic     [5:0] open_q;
+  logic           ring_fire;
+  logic           local_fire;
+  logic           clear_fire;
+  logic           push_fire;
+  logic     [1:0] taken;
+  logic     [1:0] done;
+  logic     [1:0] offered;
+  logic     [3:0] offered_q;
+
+  assign ring_fire = ring_valid_i && ring_ready;
+  assign local_fire = local_valid_i && local_ready;
+  assign clear_fire = clear_valid_i && clear_ready;
+  assign push_fire = push_valid && push_ready_i;
+  assign taken = 2'(ring_fire) + 2'(local_fire) + 2'(clear_fire);
+  assign done = 2'(obs_mark) + work_dec;
+  assign offered    = 2'(ring_valid_i && !ring_hold_q) + 2'(local_valid_i && !local_hold_q) +
+      2'(clear_valid_i && !clear_hold_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_hold_q  <= 1'b0;
+      local_hold_q <= 1'b0;
+      clear_hold_q <= 1'b0;
+      flushed_q    <= 1'b0;
+      open_q       <= '0;
+      offered_q    <= '0;
+    end else begin
+      offered_q    <= offered_q + 4'(offered);
+      ring_hold_q  <= ring_valid_i && !ring_ready;
+      local_hold_q <= local_valid_i && !local_ready;
+      clear_hold_q <= clear_valid_i && !clear_ready;
+      if (flush_i) flushed_q <= 1'b1;
+      open_q <= open_q + 6'(taken) - 6'(done);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ring_q  <= ring_granule_i;
+    local_q <= local_granule_i;
+    clear_q <= clear_granule_i;
+  end
+
+  always_comb begin
+    if (past_valid && rst_ni) begin
+      assume (line_of(ring_granule_i) < line_t'(Lines));
+      assume (line_of(local_granule_i) < line_t'(Lines));
+      assume (line_of(clear_granule_i) < line_t'(Lines));
+      if (ring_hold_q) assume (ring_valid_i && ring_granule_i == ring_q);
+      if (local_hold_q) assume (local_valid_i && local_granule_i == local_q);
+      if (clear_hold_q) assume (clear_valid_i && clear_granule_i == clear_q);
+`ifdef KEEP_SYMBOLIC
+      // the symbolic granule is never cleared, so its final value is known
+      assume (!clear_valid_i || clear_granule_i != sym);
+      assume (!local_valid_i);
+`endif
+      // flush once every request has its result, and nothing after it
+      if (flush_i) assume (!flushed_q && open_q == '0 && !push_valid);
+      if (flush_i || flushed_q) assume (!ring_valid_i && !local_valid_i && !clear_valid_i);
+      // a short burst of requests, so the proof reaches its flush
+      assume (offered_q + 4'(offered) <= 4'(MaxRequests));
+
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Memory: the symbolic granule's bit, every other bit free
+  // --------------------------------------------------------------------------
+
+  // Reads are answered in any order with both beats back to back, and a
+  // write lands when it is accepted.
+  logic  read_open_q[Mshrs];
+  line_t read_line_q[Mshrs];
+  logic  beat_two_q;
+  logic  beat_id_q;
+  logic  mem_bit_q;
+  logic  rsp_id;
+  logic  rsp_beat;
+  logic  rd_fire;
+  logic  wr_fire;
+  line_t rd_line;
+  line_t wr_line;
+
+  assign rd_fire  = rd_req_valid && rd_req_ready_i;
+  assign wr_fire  = wr_req_valid && wr_req_ready_i;
+  assign rd_line  = line_t'(rd_req.addr >> 6);
+  assign wr_line  = line_t'(wr_req.addr >> 6);
+
+  assign rsp_id   = beat_two_q ? beat_id_q : rsp_id_i;
+  assign rsp_beat = beat_two_q;
+
+  always_comb begin
+    rd_rsp_valid = beat_two_q || (rsp_pick_i && read_open_q[rsp_id_i]);
+    rd_rsp = '0;
+    if ((rsp_beat == sym[8]) && (read_line_q[rsp_id] == line_of(sym))) begin
+      rd_rsp.data[sym[7:0]] = mem_bit_q;
+    end
+    rd_rsp.id   = client_id_t'(rsp_id);
+    rd_rsp.beat = rsp_beat;
+    rd_rsp.last = rsp_beat;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Mshrs; i++) read_open_q[i] <= 1'b0;
+      beat_two_q <= 1'b0;
+      beat_id_q  <= 1'b0;
+    end else begin
+      if (rd_rsp_valid && rd_rsp_ready) begin
+        if (!beat_two_q) begin
+          beat_two_q <= 1'b1;
+          beat_id_q  <= rsp_id;
+        end else begin
+          beat_two_q          <= 1'b0;
+          read_open_q[rsp_id] <= 1'b0;
+        end
+      end
+      if (rd_fire) begin
+        read_open_q[rd_req.id[0]] <= 1'b1;
+        read_line_q[rd_req.id[0]] <= rd_line;
+      end
+    end
+  end
+
+  // memory starts with a free value for the symbolic bit
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mem_bit_q <= mem_init;
+    end else if (wr_fire && wr_line == line_of(sym)) begin
+      mem_bit_q <= wr_req.data[sym[8:0]];
+    end
+  end
+
+  always_comb begin
+    if (past_valid && rst_ni) begin
+      if (beat_two_q) assume (rsp_id_i == beat_id_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reports of the symbolic granule
+  // --------------------------------------------------------------------------
+
+  logic [3:0] reports_q;
+  logic [3:0] clears_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reports_q <= '0;
+      clears_q  <= '0;
+    end else begin
+      if (push_fire && push_entry.granule == sym) reports_q <= reports_q + 1'b1;
+      if (clear_fire && clear_granule_i == sym) clears_q <= clears_q + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Where the symbolic mark is held
+  // --------------------------------------------------------------------------
+
+  // The RAM way a fill last wrote tells which line that way's data belongs
+  // to, whether its tag is valid or it is a victim still being read out.
+  localparam int unsigned Sets = 2;
+  localparam int unsigned Ways = 2;
+
+  // encodings of the unit's operation kinds and buffer states
+  localparam logic [2:0] KindMark = 3'd0;
+  localparam logic [2:0] KindFill = 3'd2;
+  localparam logic [1:0] BufferFull = 2'd2;
+
+  logic  owner_valid_q[Sets][Ways];
+  line_t owner_line_q [Sets][Ways];
+  logic  held;
+  logic  held_ram;
+  logic  held_write;
+  logic  held_wb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int st = 0; st < Sets; st++) begin
+        for (int w = 0; w < Ways; w++) owner_valid_q[st][w] <= 1'b0;
+      end
+    end else if (u_dut.s4_valid_q && u_dut.s4_write_q && 3'(u_dut.s4_kind_q) == KindFill) begin
+      owner_valid_q[u_dut.s4_set][u_dut.s4_way] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.s4_valid_q && u_dut.s4_write_q && 3'(u_dut.s4_kind_q) == KindFill) begin
+      owner_line_q[u_dut.s4_set][u_dut.s4_way] <= line_of(u_dut.s4_granule_q);
+    end
+  end
+
+  always_comb begin
+    held_ram = 1'b0;
+    for (int st = 0; st < Sets; st++) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (owner_valid_q[st][w] && owner_line_q[st][w] == line_of(
+                sym
+            ) && u_dut.u_ram.storage_q[{1'(st), 1'(w), sym[8]}]) begin
+          held_ram = 1'b1;
+        end
+      end
+    end
+    held_write = u_dut.s4_valid_q && u_dut.s4_write_q && 3'(u_dut.s4_kind_q) == KindMark &&
+        line_of(u_dut.s4_granule_q) == line_of(sym) && u_dut.s4_addr_q[0] == sym[8] &&
+        u_dut.s4_data_q[SymBit];
+    held_wb = 2'(u_dut.u_wb.state_q) == BufferFull && u_dut.u_wb.line_q == line_of(sym) &&
+        u_dut.u_wb.data_q[sym[8]][SymBit];
+    held = mem_bit_q || held_ram || held_write || held_wb;
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (past_valid && rst_ni) begin
+      // never newly set twice without a clear in between
+      assert (reports_q <= 4'(!mem_init) + clears_q);
+      // requests are answered once each
+      assert (!(open_q == '0 && done != '0));
+      // every write is one whole bitmap line
+      if (wr_req_valid) assert (wr_req.line && wr_req.strb == '1 && wr_req.rng == RngBitmap);
+      if (rd_req_valid) assert (rd_req.line && rd_req.rng == RngBitmap);
+`ifdef KEEP_SYMBOLIC
+      // a reported mark is held in memory, the cache, a write or the buffer
+      if (reports_q != '0) assert (held);
+      // once the flush is done it is in memory
+      if (flush_done && (reports_q != '0)) assert (mem_bit_q);
+`endif
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reachability
+  // --------------------------------------------------------------------------
+
+  logic written_q;
+  logic refilled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q  <= 1'b0;
+      refilled_q <= 1'b0;
+    end else begin
+      if (wr_fire && wr_line == line_of(sym) && reports_q != '0) written_q <= 1'b1;
+      if (rd_fire && rd_line == line_of(sym) && written_q) refilled_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (past_valid && rst_ni) begin
+      cover (reports_q != '0);
+`ifdef DEEP_COVERS
+      cover (reports_q == 4'd2);
+      cover (flush_done && reports_q != '0);
+      cover (written_q && !flush_done);
+      cover (refilled_q);
+`endif
+    end
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+# A granule is never reported newly set twice unless it was cleared in
+# between, every request is answered once, and memory sees only whole
+# bitmap lines. Two sets of two ways, two MSHRs, four pool entries, five
+# lines, up to four requests, any latency, order and backpressure, and the
+# RAM reduced to the symbolic bit position. Bounded proof of 24 cycles from
+# reset; the first mark can be reported at cycle 19.
+
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
+prep -top fv_markbit
+async2sync
+
+[files]
+rtl/sbg_pkg.sv
+rtl/common/sbg_fifo.sv
+formal/markbit/fv_ram_sp.sv
+rtl/sbg_markbit_miss.sv
+rtl/sbg_markbit_wb.sv
+rtl/sbg_markbit_tags.sv
+rtl/sbg_markbit.sv
+formal/markbit/fv_markbit.sv

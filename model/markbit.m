@@ -1,0 +1,897 @@
+-- ============================================================================
+-- markbit.m : mark-bit pipeline, cycle by cycle
+-- ============================================================================
+
+-- ----------------------------------------------------------------------------
+-- Sizes
+-- ----------------------------------------------------------------------------
+
+const
+  SETS     : 1;   -- cache sets
+  WAYS     : 2;   -- ways per set
+  LINES    : 3;   -- bitmap lines in the heap (set = line mod SETS)
+  WPL      : 2;   -- RAM words per line
+  GPW      : 1;   -- granules per RAM word
+  MSHRS    : 2;
+  POOL     : 3;
+  PUSHQ    : 2;   -- push queue in front of the stack
+  MARKS    : 2;   -- mark requests offered by the inputs
+  CLEARS   : 1;   -- clear requests offered by the inputs
+
+  -- set to 0 to remove a fix; the victim compare alone fails nothing,
+  -- because a victim holds stage 2 while stage 1 looks up again
+  FIX_VICTIM_CMP : 1;  -- stage 1 compared with the victim of stage 2
+  FIX_ALLOC_CMP  : 1;  -- stage 1 compared with the line allocating in stage 2
+  FIX_FORWARD    : 1;  -- stage 3 forwarded from the write in stage 4
+
+  GPL : WPL * GPW;
+  NG  : LINES * GPL;
+  NLOC: SETS * WAYS;
+
+type
+  set_t   : 0 .. SETS - 1;
+  way_t   : 0 .. WAYS - 1;
+  line_t  : 0 .. LINES - 1;
+  gbit_t  : 0 .. GPL - 1;
+  word_t  : 0 .. WPL - 1;
+  wbit_t  : 0 .. GPW - 1;
+  mshr_t  : 0 .. MSHRS - 1;
+  pool_t  : 0 .. POOL - 1;
+  ptr_t   : 0 .. NLOC;
+  pushq_t : 0 .. PUSHQ;
+  cnt_t   : 0 .. 8;
+
+  word_data_t : array [wbit_t] of boolean;
+  line_data_t : array [word_t] of word_data_t;
+
+  op_kind_t : enum { OpMark, OpClear, OpFill, OpVictim, OpFlush };
+
+  -- one pipeline stage register
+  op_t : record
+    valid  : boolean;
+    kind   : op_kind_t;
+    line   : line_t;
+    gbit   : gbit_t;      -- requests
+    replay : boolean;     -- requests
+    pidx   : pool_t;      -- replays
+    set    : set_t;
+    way    : way_t;       -- hit way, fill way, victim way
+    beat   : word_t;      -- multi-beat operations
+    hit    : boolean;     -- stage 2 lookup result
+    mhit   : boolean;     -- stage 2 MSHR match
+    midx   : mshr_t;
+    resv   : boolean;     -- write-back buffer reserved (flush)
+    data   : word_data_t; -- stages 3 and 4
+    write  : boolean;     -- stage 4 writes the RAM
+    fresh  : boolean;     -- stage 4 newly set mark
+  end;
+
+  mshr_state_t : enum { MWaitWb, MReady, MReq, MData, MFillIssued, MFilled };
+
+  mshr_entry_t : record
+    valid : boolean;
+    line  : line_t;
+    way   : way_t;
+    state : mshr_state_t;
+    data  : line_data_t;
+  end;
+
+  pool_entry_t : record
+    valid  : boolean;
+    mshr   : mshr_t;
+    gbit   : gbit_t;
+    is_clr : boolean;
+    issued : boolean;
+  end;
+
+  wb_state_t : enum { WbFree, WbReserved, WbFull };
+
+  flush_state_t : enum { FlIdle, FlWalk, FlDrain, FlDone };
+
+var
+  -- tag array
+  tag_valid : array [set_t] of array [way_t] of boolean;
+  tag_line  : array [set_t] of array [way_t] of line_t;
+  dirty     : array [set_t] of array [way_t] of boolean;
+  locked    : array [set_t] of array [way_t] of boolean;
+  ram       : array [set_t] of array [way_t] of line_data_t;
+
+  -- pipeline
+  s1 : op_t;
+  s2 : op_t;
+  s3 : op_t;
+  s4 : op_t;
+
+  mshr : array [mshr_t] of mshr_entry_t;
+  pool : array [pool_t] of pool_entry_t;
+
+  -- write-back buffer
+  wb_state : wb_state_t;
+  wb_line  : line_t;
+  wb_data  : line_data_t;
+
+  -- memory and its one outstanding write
+  mem      : array [line_t] of line_data_t;
+  mw_valid : boolean;
+  mw_line  : line_t;
+  mw_data  : line_data_t;
+
+  pushq : pushq_t;
+
+  -- input port, held until accepted
+  in_valid : boolean;
+  in_clear : boolean;
+  in_line  : line_t;
+  in_gbit  : gbit_t;
+  marks_left  : 0 .. MARKS;
+  clears_left : 0 .. CLEARS;
+
+  flush_state : flush_state_t;
+  flush_ptr   : ptr_t;
+
+  -- ghost state
+  ghost       : array [line_t] of array [gbit_t] of boolean;
+  ram_has     : array [set_t] of array [way_t] of boolean;
+  ram_line    : array [set_t] of array [way_t] of line_t;
+  outstanding : cnt_t;
+  was_cleared : array [line_t] of array [gbit_t] of boolean;
+  remarked    : boolean;
+  evicted_hit : boolean;
+
+-- ----------------------------------------------------------------------------
+-- Helpers
+-- ----------------------------------------------------------------------------
+
+function SetOf(l : line_t) : set_t;
+begin
+  return l % SETS;
+end;
+
+function WordOf(b : gbit_t) : word_t;
+begin
+  return b / GPW;
+end;
+
+function BitOf(b : gbit_t) : wbit_t;
+begin
+  return b % GPW;
+end;
+
+procedure ClearOp(var o : op_t);
+begin
+  undefine o;
+  o.valid := false;
+end;
+
+function IsReq(o : op_t) : boolean;
+begin
+  return o.valid & (o.kind = OpMark | o.kind = OpClear);
+end;
+
+function IsExt(o : op_t) : boolean;
+begin
+  return IsReq(o) & !o.replay;
+end;
+
+function Writes(o : op_t) : boolean;
+begin
+  return o.valid & o.write;
+end;
+
+function FreeMshrs() : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for m : mshr_t do
+    if !mshr[m].valid then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function FreePool() : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for p : pool_t do
+    if !pool[p].valid then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function UnlockedWays(s : set_t) : cnt_t;
+var n : cnt_t;
+begin
+  n := 0;
+  for w : way_t do
+    if !locked[s][w] then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- a set bit is held by memory, a write in flight, the write-back buffer,
+-- a RAM way holding the line, or the write in stage 4
+function Held(l : line_t; b : gbit_t) : boolean;
+begin
+  if mem[l][WordOf(b)][BitOf(b)] then return true; endif;
+  if mw_valid & mw_line = l then
+    if mw_data[WordOf(b)][BitOf(b)] then return true; endif;
+  endif;
+  if wb_state != WbFree & wb_line = l then
+    if !isundefined(wb_data[WordOf(b)][BitOf(b)]) then
+      if wb_data[WordOf(b)][BitOf(b)] then return true; endif;
+    endif;
+  endif;
+  for s : set_t do
+    for w : way_t do
+      if ram_has[s][w] & ram_line[s][w] = l then
+        if ram[s][w][WordOf(b)][BitOf(b)] then return true; endif;
+      endif;
+    endfor;
+  endfor;
+  if IsReq(s4) & s4.write & s4.line = l & WordOf(s4.gbit) = WordOf(b) then
+    if s4.data[BitOf(b)] then return true; endif;
+  endif;
+  return false;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Stage 1 lookup against the tag flops and MSHRs
+-- ----------------------------------------------------------------------------
+
+procedure Lookup(var o : op_t);
+var s : set_t;
+begin
+  s := SetOf(o.line);
+  o.set := s;
+  o.hit := false;
+  o.mhit := false;
+  for w : way_t do
+    if tag_valid[s][w] & tag_line[s][w] = o.line then
+      o.hit := true;
+      o.way := w;
+    endif;
+  endfor;
+  for m : mshr_t do
+    if mshr[m].valid & mshr[m].line = o.line then
+      o.mhit := true;
+      o.midx := m;
+    endif;
+  endfor;
+end;
+
+-- ----------------------------------------------------------------------------
+-- One clock cycle
+-- ----------------------------------------------------------------------------
+
+procedure Cycle(req : 0 .. 2 * NG; mem_pick : 0 .. MSHRS; mem_wr_done : boolean;
+                stack_ready : boolean);
+var
+  o1 : op_t;
+  o2 : op_t;
+  o3 : op_t;
+  o4 : op_t;
+  n  : op_t;
+  s1_next : op_t;
+  s2_next : op_t;
+  s3_next : op_t;
+  s4_next : op_t;
+  s2_done : boolean;
+  -- stage 2 events seen by stage 1
+  ev_alloc      : boolean;
+  ev_alloc_line : line_t;
+  ev_alloc_mshr : mshr_t;
+  ev_inval      : boolean;
+  ev_inval_set  : set_t;
+  ev_inval_way  : way_t;
+  ev_fill       : boolean;
+  ev_fill_line  : line_t;
+  ev_fill_way   : way_t;
+  ev_free       : boolean;
+  ev_free_mshr  : mshr_t;
+  found   : boolean;
+  m       : mshr_t;
+  p       : pool_t;
+  vw      : way_t;
+  others  : boolean;
+  bit     : boolean;
+  credit  : 0 .. 8;
+  ext     : 0 .. 2;
+  same    : 0 .. 2;
+  s1_free : boolean;
+  fs      : set_t;
+  fw      : way_t;
+begin
+  o1 := s1;
+  o2 := s2;
+  o3 := s3;
+  o4 := s4;
+  ClearOp(s2_next);
+  ClearOp(s3_next);
+  ClearOp(s4_next);
+  ev_alloc := false;
+  ev_inval := false;
+  ev_fill := false;
+  ev_free := false;
+  undefine ev_alloc_line;
+  undefine ev_alloc_mshr;
+  undefine ev_inval_set;
+  undefine ev_inval_way;
+  undefine ev_fill_line;
+  undefine ev_fill_way;
+  undefine ev_free_mshr;
+
+  -- stage 1 lookup on the flops of this cycle
+  if IsReq(o1) then
+    Lookup(o1);
+  endif;
+
+  -- MSHRs held behind a write-back wake up once the buffer is free
+  if wb_state = WbFree then
+    for i : mshr_t do
+      if mshr[i].valid & mshr[i].state = MWaitWb then
+        mshr[i].state := MReady;
+      endif;
+    endfor;
+  endif;
+
+  -- ---- stage 4: RAM write, dirty, write-back buffer, push
+  if o4.valid then
+    if o4.write then
+      ram[o4.set][o4.way][o4.beat] := o4.data;
+      if o4.kind = OpFill then
+        ram_has[o4.set][o4.way] := true;
+        ram_line[o4.set][o4.way] := o4.line;
+      else
+        dirty[o4.set][o4.way] := true;
+      endif;
+    endif;
+    if o4.kind = OpMark & o4.fresh then
+      assert pushq < PUSHQ "push queue overflow";
+      pushq := pushq + 1;
+    endif;
+    if o4.kind = OpVictim | o4.kind = OpFlush then
+      assert wb_state = WbReserved "victim without a reserved buffer";
+      wb_data[o4.beat] := o4.data;
+      if o4.beat = WPL - 1 then
+        if dirty[o4.set][o4.way] then
+          wb_state := WbFull;
+          dirty[o4.set][o4.way] := false;
+        else
+          wb_state := WbFree;
+          undefine wb_line;
+          undefine wb_data;
+        endif;
+      endif;
+    endif;
+  endif;
+
+  -- ---- stage 3: test and modify, forwarding from stage 4
+  if o3.valid then
+    n := o3;
+    if FIX_FORWARD = 1 & Writes(o4) & o4.set = o3.set & o4.way = o3.way & o4.beat = o3.beat then
+      n.data := o4.data;
+    endif;
+    n.write := false;
+    n.fresh := false;
+    if n.kind = OpMark | n.kind = OpClear then
+      bit := n.data[BitOf(n.gbit)];
+      assert bit = ghost[n.line][n.gbit] "stage 3 read a stale mark bit";
+      if n.kind = OpMark then
+        if !bit then
+          n.data[BitOf(n.gbit)] := true;
+          n.write := true;
+          n.fresh := true;
+          ghost[n.line][n.gbit] := true;
+          if was_cleared[n.line][n.gbit] then remarked := true; endif;
+        endif;
+      else
+        if bit then
+          n.data[BitOf(n.gbit)] := false;
+          n.write := true;
+          ghost[n.line][n.gbit] := false;
+          was_cleared[n.line][n.gbit] := true;
+        endif;
+      endif;
+      assert outstanding > 0 "result without a request";
+      outstanding := outstanding - 1;
+    elsif n.kind = OpFill then
+      n.write := true;
+    endif;
+    s4_next := n;
+  endif;
+
+  -- ---- stage 2: hit, join, allocate, victim and fill beats
+  s2_done := true;
+  if o2.valid then
+    credit := pushq;
+    if o3.valid & o3.kind = OpMark then credit := credit + 1; endif;
+    if o4.valid & o4.kind = OpMark then credit := credit + 1; endif;
+
+    if IsReq(o2) & o2.hit then
+      if Writes(o4) | credit + 1 > PUSHQ then
+        s2_done := false;
+      else
+        n := o2;
+        n.beat := WordOf(o2.gbit);
+        n.data := ram[o2.set][o2.way][n.beat];
+        s3_next := n;
+        if o2.replay then
+          m := pool[o2.pidx].mshr;
+          pool[o2.pidx].valid := false;
+          undefine pool[o2.pidx].mshr;
+          undefine pool[o2.pidx].gbit;
+          undefine pool[o2.pidx].is_clr;
+          undefine pool[o2.pidx].issued;
+          others := false;
+          for i : pool_t do
+            if pool[i].valid & pool[i].mshr = m then others := true; endif;
+          endfor;
+          if !others then
+            locked[SetOf(mshr[m].line)][mshr[m].way] := false;
+            undefine mshr[m];
+            mshr[m].valid := false;
+            ev_free := true;
+            ev_free_mshr := m;
+          endif;
+        endif;
+      endif;
+
+    elsif IsReq(o2) & o2.mhit then
+      assert !o2.replay "replay missed";
+      assert mshr[o2.midx].state != MFilled "join after the fill";
+      found := false;
+      for i : pool_t do
+        if !found & !pool[i].valid then
+          found := true;
+          p := i;
+        endif;
+      endfor;
+      assert found "pool full at join";
+      pool[p].valid := true;
+      pool[p].mshr := o2.midx;
+      pool[p].gbit := o2.gbit;
+      pool[p].is_clr := (o2.kind = OpClear);
+      pool[p].issued := false;
+
+    elsif IsReq(o2) then
+      assert !o2.replay "replay missed";
+      -- victim: an invalid unlocked way first, else the lowest unlocked way
+      found := false;
+      for i : way_t do
+        if !found & !locked[o2.set][i] & !tag_valid[o2.set][i] then
+          found := true;
+          vw := i;
+        endif;
+      endfor;
+      for i : way_t do
+        if !found & !locked[o2.set][i] then
+          found := true;
+          vw := i;
+        endif;
+      endfor;
+      assert found "no unlocked way at allocation";
+      if tag_valid[o2.set][vw] & wb_state != WbFree then
+        s2_done := false;
+      else
+        found := false;
+        for i : mshr_t do
+          if !found & !mshr[i].valid then
+            found := true;
+            m := i;
+          endif;
+        endfor;
+        assert found "no MSHR at allocation";
+        found := false;
+        for i : pool_t do
+          if !found & !pool[i].valid then
+            found := true;
+            p := i;
+          endif;
+        endfor;
+        assert found "pool full at allocation";
+        mshr[m].valid := true;
+        mshr[m].line := o2.line;
+        mshr[m].way := vw;
+        if wb_state = WbFree then
+          mshr[m].state := MReady;
+        else
+          mshr[m].state := MWaitWb;
+        endif;
+        pool[p].valid := true;
+        pool[p].mshr := m;
+        pool[p].gbit := o2.gbit;
+        pool[p].is_clr := (o2.kind = OpClear);
+        pool[p].issued := false;
+        locked[o2.set][vw] := true;
+        ev_alloc := true;
+        ev_alloc_line := o2.line;
+        ev_alloc_mshr := m;
+        if tag_valid[o2.set][vw] then
+          -- every victim, clean or dirty, goes down the pipeline
+          ClearOp(n);
+          n.valid := true;
+          n.kind := OpVictim;
+          n.line := tag_line[o2.set][vw];
+          n.set := o2.set;
+          n.way := vw;
+          n.beat := 0;
+          n.resv := true;
+          tag_valid[o2.set][vw] := false;
+          undefine tag_line[o2.set][vw];
+          wb_state := WbReserved;
+          wb_line := n.line;
+          ev_inval := true;
+          ev_inval_set := o2.set;
+          ev_inval_way := vw;
+          s2_next := n;
+          s2_done := false;
+          if (IsReq(o3) & o3.line = n.line) | (IsReq(o4) & o4.line = n.line) then
+            evicted_hit := true;
+          endif;
+        endif;
+      endif;
+
+    elsif o2.kind = OpVictim | o2.kind = OpFlush then
+      if !o2.resv & wb_state != WbFree then
+        s2_done := false;
+      elsif Writes(o4) then
+        s2_done := false;
+      else
+        n := o2;
+        if !o2.resv then
+          wb_state := WbReserved;
+          wb_line := o2.line;
+          n.resv := true;
+        endif;
+        n.data := ram[o2.set][o2.way][o2.beat];
+        s3_next := n;
+        if o2.beat < WPL - 1 then
+          n.beat := o2.beat + 1;
+          undefine n.data;
+          s2_next := n;
+          s2_done := false;
+        endif;
+      endif;
+
+    elsif o2.kind = OpFill then
+      n := o2;
+      n.data := mshr[o2.midx].data[o2.beat];
+      s3_next := n;
+      if o2.beat = 0 then
+        tag_valid[o2.set][o2.way] := true;
+        tag_line[o2.set][o2.way] := o2.line;
+        mshr[o2.midx].state := MFilled;
+        ev_fill := true;
+        ev_fill_line := o2.line;
+        ev_fill_way := o2.way;
+      endif;
+      if o2.beat < WPL - 1 then
+        n.beat := o2.beat + 1;
+        undefine n.data;
+        s2_next := n;
+        s2_done := false;
+      else
+        undefine mshr[o2.midx].data;
+      endif;
+    endif;
+
+    if !s2_done & !s2_next.valid then
+      s2_next := o2;
+    endif;
+  endif;
+
+  -- ---- stage 1 to stage 2, with the stage 2 events of this cycle
+  s1_free := true;
+  ClearOp(s1_next);
+  if o1.valid then
+    if s2_done then
+      n := o1;
+      if IsReq(n) then
+        if FIX_ALLOC_CMP = 1 & ev_alloc & n.line = ev_alloc_line then
+          n.mhit := true;
+          n.midx := ev_alloc_mshr;
+        endif;
+        if FIX_VICTIM_CMP = 1 & ev_inval & n.hit & n.set = ev_inval_set & n.way = ev_inval_way then
+          n.hit := false;
+          undefine n.way;
+        endif;
+        if ev_fill & n.line = ev_fill_line then
+          n.hit := true;
+          n.way := ev_fill_way;
+        endif;
+        if ev_free & n.mhit & n.midx = ev_free_mshr then
+          n.mhit := false;
+          undefine n.midx;
+        endif;
+        if !n.hit then undefine n.way; endif;
+        if !n.mhit then undefine n.midx; endif;
+        if n.replay & !n.hit then
+          error "replay lookup missed";
+        endif;
+      elsif n.kind = OpFlush then
+        n.line := tag_line[n.set][n.way];
+      endif;
+      s2_next := n;
+    else
+      s1_free := false;
+      s1_next := o1;
+    endif;
+  endif;
+
+  -- ---- stage 0: fill, replay, flush walk, input
+  if s1_free then
+    found := false;
+    for i : mshr_t do
+      if !found & mshr[i].valid & mshr[i].state = MData then
+        found := true;
+        ClearOp(n);
+        n.valid := true;
+        n.kind := OpFill;
+        n.line := mshr[i].line;
+        n.set := SetOf(mshr[i].line);
+        n.way := mshr[i].way;
+        n.midx := i;
+        n.beat := 0;
+        mshr[i].state := MFillIssued;
+        s1_next := n;
+      endif;
+    endfor;
+    for i : pool_t do
+      if !found & pool[i].valid & !pool[i].issued then
+        if mshr[pool[i].mshr].state = MFilled then
+          found := true;
+          ClearOp(n);
+          n.valid := true;
+          if pool[i].is_clr then n.kind := OpClear; else n.kind := OpMark; endif;
+          n.line := mshr[pool[i].mshr].line;
+          n.gbit := pool[i].gbit;
+          n.replay := true;
+          n.pidx := i;
+          pool[i].issued := true;
+          s1_next := n;
+        endif;
+      endif;
+    endfor;
+    if !found & flush_state = FlWalk & flush_ptr < NLOC then
+      fs := flush_ptr / WAYS;
+      fw := flush_ptr % WAYS;
+      if tag_valid[fs][fw] & dirty[fs][fw] then
+        found := true;
+        ClearOp(n);
+        n.valid := true;
+        n.kind := OpFlush;
+        n.set := fs;
+        n.way := fw;
+        n.beat := 0;
+        n.resv := false;
+        s1_next := n;
+      endif;
+      flush_ptr := flush_ptr + 1;
+    endif;
+    if !found & in_valid & flush_state = FlIdle then
+      -- reserve for every request ahead that may still allocate
+      ext := 0;
+      if IsExt(o1) then ext := ext + 1; endif;
+      if IsExt(o2) then ext := ext + 1; endif;
+      same := 0;
+      if IsExt(o1) & SetOf(o1.line) = SetOf(in_line) then same := same + 1; endif;
+      if IsExt(o2) & SetOf(o2.line) = SetOf(in_line) then same := same + 1; endif;
+      if FreeMshrs() >= 1 + ext & FreePool() >= 1 + ext & UnlockedWays(SetOf(in_line)) >= 1 + same then
+        found := true;
+        ClearOp(n);
+        n.valid := true;
+        if in_clear then n.kind := OpClear; else n.kind := OpMark; endif;
+        n.line := in_line;
+        n.gbit := in_gbit;
+        n.replay := false;
+        in_valid := false;
+        undefine in_clear;
+        undefine in_line;
+        undefine in_gbit;
+        outstanding := outstanding + 1;
+        s1_next := n;
+      endif;
+    endif;
+  endif;
+
+  s1 := s1_next;
+  s2 := s2_next;
+  s3 := s3_next;
+  s4 := s4_next;
+
+  -- ---- memory: write hand-over, write completion, read issue and return
+  if mem_wr_done & mw_valid then
+    mem[mw_line] := mw_data;
+    mw_valid := false;
+    undefine mw_line;
+    undefine mw_data;
+  endif;
+  if wb_state = WbFull & !mw_valid then
+    mw_valid := true;
+    mw_line := wb_line;
+    mw_data := wb_data;
+    wb_state := WbFree;
+    undefine wb_line;
+    undefine wb_data;
+  endif;
+  if mem_pick < MSHRS then
+    if mshr[mem_pick].valid & mshr[mem_pick].state = MReq then
+      -- a read waits while a write to its line is outstanding
+      if !(mw_valid & mw_line = mshr[mem_pick].line) then
+        mshr[mem_pick].data := mem[mshr[mem_pick].line];
+        mshr[mem_pick].state := MData;
+      endif;
+    endif;
+  endif;
+  found := false;
+  for i : mshr_t do
+    if !found & mshr[i].valid & mshr[i].state = MReady then
+      found := true;
+      mshr[i].state := MReq;
+    endif;
+  endfor;
+
+  -- ---- stack drain
+  if stack_ready & pushq > 0 then
+    pushq := pushq - 1;
+  endif;
+
+  -- ---- flush control
+  if flush_state = FlIdle & marks_left = 0 & clears_left = 0 & !in_valid & outstanding = 0 then
+    flush_state := FlWalk;
+    flush_ptr := 0;
+  elsif flush_state = FlWalk & flush_ptr = NLOC then
+    flush_state := FlDrain;
+  elsif flush_state = FlDrain & !s1.valid & !s2.valid & !s3.valid & !s4.valid & wb_state = WbFree then
+    flush_state := FlDone;
+  endif;
+
+  -- ---- next input request
+  if !in_valid & req > 0 then
+    if req <= NG & marks_left > 0 then
+      in_valid := true;
+      in_clear := false;
+      in_line := (req - 1) / GPL;
+      in_gbit := (req - 1) % GPL;
+      marks_left := marks_left - 1;
+    elsif req > NG & clears_left > 0 then
+      in_valid := true;
+      in_clear := true;
+      in_line := (req - NG - 1) / GPL;
+      in_gbit := (req - NG - 1) % GPL;
+      clears_left := clears_left - 1;
+    endif;
+  endif;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Start state and rules
+-- ----------------------------------------------------------------------------
+
+procedure Reset();
+begin
+  for s : set_t do
+    for w : way_t do
+      tag_valid[s][w] := false;
+      undefine tag_line[s][w];
+      dirty[s][w] := false;
+      locked[s][w] := false;
+      for d : word_t do
+        for b : wbit_t do
+          ram[s][w][d][b] := false;
+        endfor;
+      endfor;
+      ram_has[s][w] := false;
+      undefine ram_line[s][w];
+    endfor;
+  endfor;
+  ClearOp(s1);
+  ClearOp(s2);
+  ClearOp(s3);
+  ClearOp(s4);
+  for m : mshr_t do
+    undefine mshr[m];
+    mshr[m].valid := false;
+  endfor;
+  for p : pool_t do
+    undefine pool[p];
+    pool[p].valid := false;
+  endfor;
+  wb_state := WbFree;
+  undefine wb_line;
+  undefine wb_data;
+  for l : line_t do
+    for d : word_t do
+      for b : wbit_t do
+        mem[l][d][b] := false;
+      endfor;
+    endfor;
+    for g : gbit_t do
+      ghost[l][g] := false;
+      was_cleared[l][g] := false;
+    endfor;
+  endfor;
+  mw_valid := false;
+  undefine mw_line;
+  undefine mw_data;
+  pushq := 0;
+  in_valid := false;
+  undefine in_clear;
+  undefine in_line;
+  undefine in_gbit;
+  marks_left := MARKS;
+  clears_left := CLEARS;
+  flush_state := FlIdle;
+  flush_ptr := 0;
+  outstanding := 0;
+  remarked := false;
+  evicted_hit := false;
+end;
+
+startstate "reset"
+begin
+  Reset();
+end;
+
+ruleset req : 0 .. 2 * NG; mem_pick : 0 .. MSHRS; mem_wr_done : boolean;
+        stack_ready : boolean do
+  -- choices that change nothing are left out to keep the rule count down
+  rule "cycle"
+    (flush_state != FlDone | mw_valid)
+    & (req = 0 | (!in_valid & ((req <= NG & marks_left > 0) | (req > NG & clears_left > 0))))
+    & (mem_pick = MSHRS | (mshr[mem_pick].valid & mshr[mem_pick].state = MReq))
+    & (!mem_wr_done | mw_valid)
+    & (!stack_ready | pushq > 0)
+  ==>
+  begin
+    Cycle(req, mem_pick, mem_wr_done, stack_ready);
+  end;
+endruleset;
+
+-- a finished job starts over, so a state with no way forward is a deadlock
+rule "next job"
+  flush_state = FlDone & !mw_valid
+==>
+begin
+  Reset();
+end;
+
+-- ----------------------------------------------------------------------------
+-- Properties
+-- ----------------------------------------------------------------------------
+
+invariant "no set bit lost"
+  forall l : line_t do
+    forall b : gbit_t do
+      ghost[l][b] -> Held(l, b)
+    endforall
+  endforall;
+
+invariant "memory holds every mark after the flush"
+  (flush_state = FlDone & !mw_valid) ->
+    forall l : line_t do
+      forall b : gbit_t do
+        mem[l][WordOf(b)][BitOf(b)] = ghost[l][b]
+      endforall
+    endforall;
+
+invariant "every request answered at the end"
+  flush_state = FlDone -> (outstanding = 0 & pushq <= PUSHQ);
+
+invariant "an invalid line is never dirty outside its eviction"
+  forall s : set_t do
+    forall w : way_t do
+      (!tag_valid[s][w] & dirty[s][w]) ->
+        (wb_state = WbReserved | exists m : mshr_t do
+           mshr[m].valid & SetOf(mshr[m].line) = s & mshr[m].way = w endexists)
+    endforall
+  endforall;
+
+cover "a cleared granule is newly set again"
+  remarked;
+
+cover "a dirty line is written back"
+  mw_valid;
+
+cover "a line is evicted with a hit to it in flight"
+  evicted_hit;

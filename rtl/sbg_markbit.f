@@ -1,0 +1,4 @@
+rtl/sbg_markbit_miss.sv
+rtl/sbg_markbit_wb.sv
+rtl/sbg_markbit_tags.sv
+rtl/sbg_markbit.sv

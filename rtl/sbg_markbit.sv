@@ -1,0 +1,963 @@
+// ============================================================================
+// sbg_markbit.sv : bitmap cache with test-and-set pipeline
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_markbit
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t Cfg      = SbgDefaultCfg,
+    parameter type      rd_req_t = mem_rd_req_t,
+    parameter type      rd_rsp_t = mem_rd_rsp_t,
+    parameter type      wr_req_t = mem_wr_req_t
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the bitmap base is used
+    input  job_ctx_t     ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         job_load_i,
+    input  logic         job_abort_i,
+    input  logic         flush_i,
+    output logic         flush_done_o,
+    input  logic         ring_valid_i,
+    input  granule_t     ring_granule_i,
+    output logic         ring_ready_o,
+    input  logic         local_valid_i,
+    input  granule_t     local_granule_i,
+    output logic         local_ready_o,
+    input  logic         clear_valid_i,
+    input  granule_t     clear_granule_i,
+    output logic         clear_ready_o,
+    output logic         push_valid_o,
+    output stack_entry_t push_entry_o,
+    input  logic         push_ready_i,
+    output logic         rd_req_valid_o,
+    output rd_req_t      rd_req_o,
+    input  logic         rd_req_ready_i,
+    input  logic         rd_rsp_valid_i,
+    input  rd_rsp_t      rd_rsp_i,
+    output logic         rd_rsp_ready_o,
+    output logic         wr_req_valid_o,
+    output wr_req_t      wr_req_o,
+    input  logic         wr_req_ready_i,
+    output work_delta_t  work_dec_o,
+    output logic         obs_mark_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Sizes and types
+  // ==========================================================================
+
+  localparam int unsigned Sets = Cfg.BitmapSets;
+  localparam int unsigned Ways = Cfg.BitmapWays;
+  localparam int unsigned Mshrs = Cfg.Mshrs;
+  localparam int unsigned SetWidth = $clog2(Sets);
+  localparam int unsigned WayWidth = $clog2(Ways);
+  localparam int unsigned MshrWidth = $clog2(Mshrs);
+  localparam int unsigned PoolWidth = $clog2(Cfg.PoolEntries);
+  localparam int unsigned LineBitWidth = 9;
+  localparam int unsigned WordBitWidth = 8;
+  localparam int unsigned LineWidth = GranuleWidth - LineBitWidth;
+  localparam int unsigned LineTagWidth = LineWidth - SetWidth;
+  localparam int unsigned WordsPerLine = 2;
+  localparam int unsigned RamWords = Sets * Ways * WordsPerLine;
+  localparam int unsigned RamAddrWidth = SetWidth + WayWidth + 1;
+  localparam int unsigned Locations = Sets * Ways;
+  localparam int unsigned LocWidth = SetWidth + WayWidth;
+  localparam int unsigned PushDepth = 4;
+  localparam int unsigned PushCountWidth = $clog2(PushDepth + 1);
+  localparam int unsigned InFlightWidth = 2;
+
+  typedef logic [LineWidth-1:0] line_t;
+  typedef logic [LineTagWidth-1:0] line_tag_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [Ways-1:0] way_vec_t;
+  typedef logic [MshrWidth-1:0] mshr_id_t;
+  typedef logic [PoolWidth-1:0] pool_id_t;
+  typedef logic [LineBitWidth-1:0] line_bit_t;
+  typedef logic [RamAddrWidth-1:0] ram_addr_t;
+  typedef logic [DataWidth-1:0] word_t;
+  typedef logic [LocWidth-1:0] loc_t;
+  typedef logic [InFlightWidth-1:0] in_flight_t;
+
+  typedef enum logic [2:0] {
+    OpMark   = 3'd0,
+    OpClear  = 3'd1,
+    OpFill   = 3'd2,
+    OpVictim = 3'd3,
+    OpFlush  = 3'd4
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e  kind;
+    logic      replay;
+    pool_id_t  pool;
+    mshr_id_t  mshr;
+    line_t     line;
+    line_bit_t bit_index;
+    way_t      way;
+  } op_t;
+
+  typedef enum logic [2:0] {
+    FlushIdle  = 3'd0,
+    FlushDrain = 3'd1,
+    FlushWalk  = 3'd2,
+    FlushWait  = 3'd3,
+    FlushDone  = 3'd4
+  } flush_state_e;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // each helper takes one field of its argument
+  function automatic set_t set_of(line_t line);
+    return line[SetWidth-1:0];
+  endfunction
+
+  function automatic line_tag_t tag_of(line_t line);
+    return line[LineWidth-1:SetWidth];
+  endfunction
+
+  function automatic line_t line_of(granule_t granule);
+    return granule[GranuleWidth-1:LineBitWidth];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic is_request(op_kind_e kind);
+    return (kind == OpMark) || (kind == OpClear);
+  endfunction
+
+  function automatic way_t way_index(way_vec_t vec);
+    way_t index;
+    index = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (vec[w]) index = way_t'(w);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [WayWidth:0] way_count(way_vec_t vec);
+    logic [WayWidth:0] count;
+    count = '0;
+    for (int w = 0; w < Ways; w++) begin
+      count = count + (WayWidth + 1)'(vec[w]);
+    end
+    return count;
+  endfunction
+
+  logic clear;
+  assign clear = job_load_i || job_abort_i;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // ---- tag array
+  way_vec_t                          s1_tag_hit;
+  way_vec_t                          s2_valid;
+  way_vec_t                          s2_locked;
+  line_tag_t                         s2_tags         [ Ways];
+  way_vec_t                          ring_unlocked;
+  way_vec_t                          local_unlocked;
+  way_vec_t                          clear_unlocked;
+  way_t                              victim_ptr_q;
+
+  // ---- pipeline registers
+  logic                              s1_valid_q;
+  op_t                               s1_op_q;
+  logic                              s2_valid_q;
+  op_t                               s2_op_q;
+  logic                              s2_hit_q;
+  way_t                              s2_way_q;
+  logic                              s2_mhit_q;
+  mshr_id_t                          s2_mshr_q;
+  logic                              s2_beat_q;
+  logic                              s2_resv_q;
+  logic                              s3_valid_q;
+  op_kind_e                          s3_kind_q;
+  line_t                             s3_line_q;
+  line_bit_t                         s3_bit_q;
+  ram_addr_t                         s3_addr_q;
+  logic                              s4_valid_q;
+  op_kind_e                          s4_kind_q;
+  logic                              s4_write_q;
+  logic                              s4_fresh_q;
+  ram_addr_t                         s4_addr_q;
+  word_t                             s4_data_q;
+  granule_t                          s4_granule_q;
+
+  // ---- miss handling
+  logic                              alloc;
+  logic                              join_wait;
+  logic                              retire;
+  logic                              freed;
+  mshr_id_t                          freed_mshr;
+  mshr_id_t                          alloc_mshr;
+  logic                              filled;
+  logic                              fill_release;
+  logic         [         Mshrs-1:0] mshr_valid;
+  line_t                             mshr_line       [Mshrs];
+  way_t                              mshr_way        [Mshrs];
+  logic         [       MshrWidth:0] mshr_free;
+  logic         [       PoolWidth:0] pool_free;
+  logic                              miss_empty;
+  logic                              replay_valid;
+  pool_id_t                          replay_pool;
+  line_t                             replay_line;
+  line_bit_t                         replay_bit;
+  logic                              replay_clear;
+  logic                              replay_take;
+  logic                              fill_valid;
+  mshr_id_t                          fill_mshr;
+  line_t                             fill_line;
+  way_t                              fill_way;
+  logic                              fill_take;
+  logic         [   2*DataWidth-1:0] fill_data;
+
+  // ---- write-back buffer
+  logic                              wb_busy;
+  logic                              wb_reserve;
+  line_t                             wb_reserve_line;
+  logic                              wb_beat;
+  logic                              wb_beat_dirty;
+
+  // ---- flush walk
+  flush_state_e                      flush_state_q;
+  loc_t                              flush_ptr_q;
+
+  // ---- RAM port
+  logic                              s2_read;
+  ram_addr_t                         s2_addr;
+  word_t                             ram_rdata;
+
+  // ---- push queue
+  logic                              push_in_valid;
+  stack_entry_t                      push_in_entry;
+  logic         [PushCountWidth-1:0] push_count;
+
+  // ==========================================================================
+  // Stage 0: source selection and admission
+  // ==========================================================================
+
+  logic                              s1_free;
+  logic                              s1_advance;
+  logic                              pipe_empty;
+  logic                              flush_walk;
+  set_t                              flush_set;
+  way_t                              flush_way;
+  logic                              flush_dirty;
+  line_tag_t                         flush_tag;
+  logic                              flush_take;
+  logic                              flush_step;
+  in_flight_t                        ext_ahead;
+  logic                              ext_room;
+  logic                              ring_fits;
+  logic                              local_fits;
+  logic                              clear_fits;
+  logic                              ring_take;
+  logic                              local_take;
+  logic                              clear_take;
+  logic                              internal_busy;
+
+  assign s1_free = !s1_valid_q || s1_advance;
+  assign pipe_empty = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+
+  assign flush_walk = flush_state_q == FlushWalk;
+  assign flush_set = flush_ptr_q[LocWidth-1:WayWidth];
+  assign flush_way = flush_ptr_q[WayWidth-1:0];
+
+  assign fill_take = s1_free && fill_valid;
+  assign replay_take = s1_free && !fill_valid && replay_valid;
+  assign flush_take = s1_free && !fill_valid && !replay_valid && flush_walk && flush_dirty;
+  assign flush_step = flush_walk && (flush_take || !flush_dirty);
+
+  assign internal_busy = fill_valid || replay_valid || (flush_state_q != FlushIdle);
+
+  // Requests ahead in stages 1 and 2 may still allocate, so each one keeps
+  // an MSHR, a pool entry and, in its own set, a way in reserve.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and replay flag are used
+  function automatic logic ext_in(logic valid, op_t op);
+    return valid && is_request(op.kind) && !op.replay;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic in_flight_t ext_same_set(granule_t granule);
+    in_flight_t count;
+    count = '0;
+    if (ext_in(s1_valid_q, s1_op_q) && set_of(s1_op_q.line) == set_of(line_of(granule))) begin
+      count = count + 1'b1;
+    end
+    if (ext_in(s2_valid_q, s2_op_q) && set_of(s2_op_q.line) == set_of(line_of(granule))) begin
+      count = count + 1'b1;
+    end
+    return count;
+  endfunction
+
+  function automatic logic set_fits(granule_t granule, way_vec_t unlocked);
+    return way_count(unlocked) > (WayWidth + 1)'(ext_same_set(granule));
+  endfunction
+
+  assign ext_ahead = in_flight_t'(ext_in(
+      s1_valid_q, s1_op_q
+  )) + in_flight_t'(ext_in(
+      s2_valid_q, s2_op_q
+  ));
+  assign ext_room = s1_free && !internal_busy && !clear &&
+      (mshr_free > (MshrWidth + 1)'(ext_ahead)) && (pool_free > (PoolWidth + 1)'(ext_ahead));
+
+  assign ring_fits = set_fits(ring_granule_i, ring_unlocked);
+  assign local_fits = set_fits(local_granule_i, local_unlocked);
+  assign clear_fits = set_fits(clear_granule_i, clear_unlocked);
+
+  // ring first, then the filter, then the scanner's clears
+  assign ring_take = ext_room && ring_valid_i && ring_fits;
+  assign local_take = ext_room && !ring_valid_i && local_valid_i && local_fits;
+  assign clear_take = ext_room && !ring_valid_i && !local_valid_i && clear_valid_i && clear_fits;
+
+  assign ring_ready_o = job_abort_i || ring_take;
+  assign local_ready_o = job_abort_i || local_take;
+  assign clear_ready_o = job_abort_i || clear_take;
+
+  op_t s0_op;
+
+  always_comb begin
+    s0_op = '0;
+    if (fill_valid) begin
+      s0_op.kind = OpFill;
+      s0_op.mshr = fill_mshr;
+      s0_op.line = fill_line;
+      s0_op.way  = fill_way;
+    end else if (replay_valid) begin
+      s0_op.kind      = replay_clear ? OpClear : OpMark;
+      s0_op.replay    = 1'b1;
+      s0_op.pool      = replay_pool;
+      s0_op.line      = replay_line;
+      s0_op.bit_index = replay_bit;
+    end else if (flush_walk) begin
+      s0_op.kind = OpFlush;
+      s0_op.line = {flush_tag, flush_set};
+      s0_op.way  = flush_way;
+    end else if (ring_valid_i) begin
+      s0_op.kind      = OpMark;
+      s0_op.line      = line_of(ring_granule_i);
+      s0_op.bit_index = ring_granule_i[LineBitWidth-1:0];
+    end else if (local_valid_i) begin
+      s0_op.kind      = OpMark;
+      s0_op.line      = line_of(local_granule_i);
+      s0_op.bit_index = local_granule_i[LineBitWidth-1:0];
+    end else begin
+      s0_op.kind      = OpClear;
+      s0_op.line      = line_of(clear_granule_i);
+      s0_op.bit_index = clear_granule_i[LineBitWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (clear) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_free) begin
+      s1_valid_q <= fill_take || replay_take || flush_take || ring_take || local_take || clear_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_free) s1_op_q <= s0_op;
+  end
+
+  // ==========================================================================
+  // Stage 1: tag and MSHR compare
+  // ==========================================================================
+
+  set_t                 s1_set;
+  way_vec_t             s1_hit_vec;
+  logic     [Mshrs-1:0] s1_mshr_vec;
+  logic                 s1_same_line;
+  logic                 s1_same_set;
+
+  // stage 2 events of this cycle
+  logic                 ev_alloc;
+  logic                 ev_victim;
+  way_t                 victim_way;
+  logic                 ev_fill;
+
+  assign s1_set = set_of(s1_op_q.line);
+  assign s1_same_line = s2_valid_q && (s2_op_q.line == s1_op_q.line);
+  assign s1_same_set = s2_valid_q && (set_of(s2_op_q.line) == s1_set);
+
+  // The lookup uses the flops of this cycle, so it is patched with whatever
+  // stage 2 changes in the same cycle: a line it allocates joins the new
+  // MSHR, its victim misses and a line it fills hits.
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s1_hit_vec[w] = s1_tag_hit[w];
+    end
+    for (int m = 0; m < Mshrs; m++) begin
+      s1_mshr_vec[m] = mshr_valid[m] && (mshr_line[m] == s1_op_q.line);
+    end
+    if (ev_alloc && s1_same_line) begin
+      s1_mshr_vec = '0;
+      s1_mshr_vec[alloc_mshr] = 1'b1;
+    end
+    if (ev_victim && s1_same_set) begin
+      s1_hit_vec[victim_way] = 1'b0;
+    end
+    if (ev_fill && s1_same_line) begin
+      s1_hit_vec = '0;
+      s1_hit_vec[s2_op_q.way] = 1'b1;
+    end
+    if (freed) begin
+      s1_mshr_vec[freed_mshr] = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: hit, join, allocate, victim and fill beats
+  // ==========================================================================
+
+  set_t                        s2_set;
+  logic                        s2_request;
+  logic                        s2_is_mark;
+  logic                        ram_busy;
+  logic                        credit_ok;
+  way_vec_t                    s2_unlocked;
+  way_vec_t                    s2_empty;
+  way_vec_t                    s2_rotated;
+  logic                        victim_valid;
+  logic                        s2_stall;
+  logic                        s2_leave;
+  logic                        s2_next_beat;
+  way_t                        s2_ram_way;
+  logic                        s2_ram_word;
+  logic     [PushCountWidth:0] credit_used;
+
+  assign s2_set = set_of(s2_op_q.line);
+  assign s2_request = is_request(s2_op_q.kind);
+  assign s2_is_mark = s2_op_q.kind == OpMark;
+  assign ram_busy = s4_valid_q && s4_write_q;
+
+  // A newly set mark must find room in the push queue once it reaches
+  // stage 4, so every mark in stages 3 and 4 holds a slot.
+  assign credit_used = (PushCountWidth + 1)'(push_count) +
+      (PushCountWidth + 1)'(s3_valid_q && (s3_kind_q == OpMark)) +
+      (PushCountWidth + 1)'(s4_valid_q && (s4_kind_q == OpMark));
+  assign credit_ok = credit_used < (PushCountWidth + 1)'(PushDepth);
+
+  // ---- victim choice: an empty way first, else round robin
+  always_comb begin
+    s2_unlocked = ~s2_locked;
+    s2_empty = s2_unlocked & ~s2_valid;
+    s2_rotated = '0;
+    for (int w = 0; w < Ways; w++) begin
+      s2_rotated[w] = s2_unlocked[way_t'(way_t'(w)+victim_ptr_q)];
+    end
+    if (s2_empty != '0) begin
+      victim_way = way_index(s2_empty);
+    end else begin
+      victim_way = way_index(s2_rotated) + victim_ptr_q;
+    end
+  end
+
+  assign victim_valid = s2_valid[victim_way];
+
+  always_comb begin
+    s2_stall     = 1'b0;
+    s2_read      = 1'b0;
+    s2_leave     = 1'b0;
+    s2_next_beat = 1'b0;
+    ev_alloc     = 1'b0;
+    ev_victim    = 1'b0;
+    ev_fill      = 1'b0;
+    join_wait    = 1'b0;
+    retire       = 1'b0;
+    wb_reserve   = 1'b0;
+    if (s2_valid_q) begin
+      if (s2_request && s2_hit_q) begin
+        s2_stall = ram_busy || (s2_is_mark && !credit_ok);
+        s2_read  = !s2_stall;
+        s2_leave = !s2_stall;
+        retire   = !s2_stall && s2_op_q.replay;
+      end else if (s2_request && s2_mhit_q) begin
+        join_wait = 1'b1;
+        s2_leave  = 1'b1;
+      end else if (s2_request) begin
+        s2_stall   = victim_valid && wb_busy;
+        ev_alloc   = !s2_stall;
+        ev_victim  = !s2_stall && victim_valid;
+        wb_reserve = ev_victim;
+        s2_leave   = !s2_stall && !victim_valid;
+      end else if (s2_op_q.kind == OpFill) begin
+        ev_fill      = !s2_beat_q;
+        s2_next_beat = !s2_beat_q;
+        s2_leave     = s2_beat_q;
+      end else begin
+        s2_stall     = ram_busy || (!s2_resv_q && wb_busy);
+        s2_read      = !s2_stall;
+        wb_reserve   = !s2_stall && !s2_resv_q;
+        s2_next_beat = !s2_stall && !s2_beat_q;
+        s2_leave     = !s2_stall && s2_beat_q;
+      end
+    end
+  end
+
+  assign s1_advance = s1_valid_q && (!s2_valid_q || s2_leave);
+  assign alloc = ev_alloc;
+  assign filled = ev_fill;
+
+  assign s2_ram_way = (s2_request) ? s2_way_q : s2_op_q.way;
+  assign s2_ram_word = (s2_request) ? s2_op_q.bit_index[WordBitWidth] : s2_beat_q;
+  assign s2_addr = {s2_set, s2_ram_way, s2_ram_word};
+
+  // a victim's line is rebuilt from its tag
+  assign wb_reserve_line = (s2_request) ? {s2_tags[victim_way], s2_set} : s2_op_q.line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (clear) begin
+      s2_valid_q <= 1'b0;
+    end else if (s1_advance) begin
+      s2_valid_q <= 1'b1;
+    end else if (s2_leave) begin
+      s2_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_advance) begin
+      s2_op_q   <= s1_op_q;
+      s2_hit_q  <= s1_hit_vec != '0;
+      s2_way_q  <= way_index(s1_hit_vec);
+      s2_mhit_q <= s1_mshr_vec != '0;
+      s2_mshr_q <= '0;
+      for (int m = Mshrs - 1; m >= 0; m--) begin
+        if (s1_mshr_vec[m]) s2_mshr_q <= mshr_id_t'(m);
+      end
+      s2_beat_q <= 1'b0;
+      s2_resv_q <= 1'b0;
+    end else if (ev_victim) begin
+      s2_op_q.kind <= OpVictim;
+      s2_op_q.line <= wb_reserve_line;
+      s2_op_q.way  <= victim_way;
+      s2_beat_q    <= 1'b0;
+      s2_resv_q    <= 1'b1;
+    end else if (s2_next_beat) begin
+      s2_beat_q <= 1'b1;
+      s2_resv_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Tag, dirty and lock flops
+  // ==========================================================================
+
+  set_t s4_set;
+  way_t s4_way;
+  logic s4_last_beat;
+  set_t freed_set;
+
+  assign s4_set = s4_addr_q[RamAddrWidth-1-:SetWidth];
+  assign s4_way = s4_addr_q[WayWidth:1];
+  assign s4_last_beat = s4_addr_q[0];
+  assign freed_set = set_of(mshr_line[freed_mshr]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_ptr_q <= '0;
+    end else if (clear) begin
+      victim_ptr_q <= '0;
+    end else if (ev_alloc) begin
+      victim_ptr_q <= victim_ptr_q + 1'b1;
+    end
+  end
+
+  sbg_markbit_tags #(
+      .Sets        (Sets),
+      .Ways        (Ways),
+      .LineTagWidth(LineTagWidth)
+  ) u_tags (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear),
+      .lookup_set_i    (s1_set),
+      .lookup_tag_i    (tag_of(s1_op_q.line)),
+      .lookup_hit_o    (s1_tag_hit),
+      .s2_set_i        (s2_set),
+      .s2_valid_o      (s2_valid),
+      .s2_locked_o     (s2_locked),
+      .s2_tag_o        (s2_tags),
+      .lock_i          (ev_alloc),
+      .invalidate_i    (ev_victim),
+      .lock_way_i      (victim_way),
+      .fill_i          (ev_fill),
+      .fill_way_i      (s2_op_q.way),
+      .fill_tag_i      (tag_of(s2_op_q.line)),
+      .unlock_i        (freed),
+      .unlock_set_i    (freed_set),
+      .unlock_way_i    (mshr_way[freed_mshr]),
+      .s4_set_i        (s4_set),
+      .s4_way_i        (s4_way),
+      .dirty_set_i     (s4_valid_q && s4_write_q && is_request(s4_kind_q)),
+      .dirty_clear_i   (wb_beat && s4_last_beat),
+      .s4_dirty_o      (wb_beat_dirty),
+      .ring_set_i      (set_of(line_of(ring_granule_i))),
+      .local_set_i     (set_of(line_of(local_granule_i))),
+      .clear_set_i     (set_of(line_of(clear_granule_i))),
+      .ring_unlocked_o (ring_unlocked),
+      .local_unlocked_o(local_unlocked),
+      .clear_unlocked_o(clear_unlocked),
+      .flush_set_i     (flush_set),
+      .flush_way_i     (flush_way),
+      .flush_dirty_o   (flush_dirty),
+      .flush_tag_o     (flush_tag)
+  );
+
+  // ==========================================================================
+  // Bitmap data RAM
+  // ==========================================================================
+
+  sbg_ram_sp #(
+      .Words(RamWords),
+      .Width(DataWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (s2_read || ram_busy),
+      .we_i   (ram_busy),
+      .addr_i (ram_busy ? s4_addr_q : s2_addr),
+      .wdata_i(s4_data_q),
+      .rdata_o(ram_rdata)
+  );
+
+  // ==========================================================================
+  // Stage 3: test and modify
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else if (clear) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_read || (s2_valid_q && (s2_op_q.kind == OpFill));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_kind_q <= s2_op_q.kind;
+    s3_line_q <= s2_op_q.line;
+    s3_bit_q  <= s2_op_q.bit_index;
+    s3_addr_q <= s2_addr;
+  end
+
+  // Writes go ahead of reads on the RAM port, so only the one request in
+  // stage 4 can still be writing a word that stage 3 read.
+  word_t s3_word;
+  word_t s3_mask;
+  logic  s3_forward;
+  logic  s3_bit;
+  logic  s3_fresh;
+  logic  s3_write;
+  word_t s3_result;
+
+  assign s3_forward = s4_valid_q && s4_write_q && (s4_addr_q == s3_addr_q);
+  assign s3_mask = word_t'(1) << s3_bit_q[WordBitWidth-1:0];
+
+  always_comb begin
+    if (s3_kind_q == OpFill) begin
+      s3_word = s3_addr_q[0] ? fill_data[DataWidth+:DataWidth] : fill_data[0+:DataWidth];
+    end else if (s3_forward) begin
+      s3_word = s4_data_q;
+    end else begin
+      s3_word = ram_rdata;
+    end
+    s3_bit    = s3_word[s3_bit_q[WordBitWidth-1:0]];
+    s3_fresh  = (s3_kind_q == OpMark) && !s3_bit;
+    s3_write  = s3_fresh || ((s3_kind_q == OpClear) && s3_bit) || (s3_kind_q == OpFill);
+    s3_result = s3_word;
+    if (s3_kind_q == OpMark) s3_result = s3_word | s3_mask;
+    if (s3_kind_q == OpClear) s3_result = s3_word & ~s3_mask;
+  end
+
+  assign fill_release = s3_valid_q && (s3_kind_q == OpFill) && s3_addr_q[0];
+
+  // ==========================================================================
+  // Stage 4: write, push, count, write-back
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_write_q <= 1'b0;
+      s4_fresh_q <= 1'b0;
+    end else if (clear) begin
+      s4_valid_q <= 1'b0;
+      s4_write_q <= 1'b0;
+      s4_fresh_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s4_write_q <= s3_valid_q && s3_write;
+      s4_fresh_q <= s3_valid_q && s3_fresh;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_kind_q    <= s3_kind_q;
+    s4_addr_q    <= s3_addr_q;
+    s4_data_q    <= s3_result;
+    s4_granule_q <= {s3_line_q, s3_bit_q};
+  end
+
+  assign wb_beat = s4_valid_q && ((s4_kind_q == OpVictim) || (s4_kind_q == OpFlush));
+
+  always_comb begin
+    push_in_entry         = '0;
+    push_in_entry.kind    = EntryObject;
+    push_in_entry.granule = s4_granule_q;
+  end
+
+  assign push_in_valid = s4_valid_q && s4_fresh_q;
+  assign obs_mark_o = push_in_valid;
+  assign work_dec_o = work_delta_t'(s4_valid_q && is_request(s4_kind_q) && !s4_fresh_q);
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the queue is sized by credit, never full
+  sbg_fifo #(
+      .T    (stack_entry_t),
+      .Depth(PushDepth)
+  ) u_push_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .in_valid_i (push_in_valid),
+      .in_data_i  (push_in_entry),
+      .in_ready_o (),
+      .out_valid_o(push_valid_o),
+      .out_data_o (push_entry_o),
+      .out_ready_i(push_ready_i),
+      .count_o    (push_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Miss handling and write-back
+  // ==========================================================================
+
+  sbg_markbit_miss #(
+      .Cfg         (Cfg),
+      .rd_req_t    (rd_req_t),
+      .rd_rsp_t    (rd_rsp_t),
+      .LineWidth   (LineWidth),
+      .LineBitWidth(LineBitWidth),
+      .WayWidth    (WayWidth)
+  ) u_miss (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .abort_i       (job_abort_i),
+      .bitmap_base_i (ctx_i.bitmap_base),
+      .alloc_i       (alloc),
+      .alloc_line_i  (s2_op_q.line),
+      .alloc_way_i   (victim_way),
+      .alloc_wait_i  (wb_busy),
+      .alloc_mshr_o  (alloc_mshr),
+      .join_i        (join_wait),
+      .join_mshr_i   (s2_mshr_q),
+      .wait_bit_i    (s2_op_q.bit_index),
+      .wait_clear_i  (s2_op_q.kind == OpClear),
+      .retire_i      (retire),
+      .retire_pool_i (s2_op_q.pool),
+      .freed_o       (freed),
+      .freed_mshr_o  (freed_mshr),
+      .filled_i      (filled),
+      .filled_mshr_i (s2_op_q.mshr),
+      .fill_release_i(fill_release),
+      .wb_busy_i     (wb_busy),
+      .mshr_valid_o  (mshr_valid),
+      .mshr_line_o   (mshr_line),
+      .mshr_way_o    (mshr_way),
+      .mshr_free_o   (mshr_free),
+      .pool_free_o   (pool_free),
+      .empty_o       (miss_empty),
+      .replay_valid_o(replay_valid),
+      .replay_pool_o (replay_pool),
+      .replay_line_o (replay_line),
+      .replay_bit_o  (replay_bit),
+      .replay_clear_o(replay_clear),
+      .replay_take_i (replay_take),
+      .fill_valid_o  (fill_valid),
+      .fill_mshr_o   (fill_mshr),
+      .fill_line_o   (fill_line),
+      .fill_way_o    (fill_way),
+      .fill_take_i   (fill_take),
+      .fill_data_o   (fill_data),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_o      (rd_req_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .rd_rsp_ready_o(rd_rsp_ready_o)
+  );
+
+  sbg_markbit_wb #(
+      .wr_req_t (wr_req_t),
+      .LineWidth(LineWidth)
+  ) u_wb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .abort_i       (job_abort_i),
+      .bitmap_base_i (ctx_i.bitmap_base),
+      .reserve_i     (wb_reserve),
+      .reserve_line_i(wb_reserve_line),
+      .beat_valid_i  (wb_beat),
+      .beat_word_i   (s4_last_beat),
+      .beat_data_i   (s4_data_q),
+      .beat_dirty_i  (wb_beat_dirty),
+      .busy_o        (wb_busy),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_o      (wr_req_o),
+      .wr_req_ready_i(wr_req_ready_i)
+  );
+
+  // ==========================================================================
+  // Flush
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_state_q <= FlushIdle;
+      flush_ptr_q   <= '0;
+    end else if (clear) begin
+      flush_state_q <= FlushIdle;
+      flush_ptr_q   <= '0;
+    end else begin
+      unique case (flush_state_q)
+        FlushIdle: begin
+          if (flush_i) flush_state_q <= FlushDrain;
+        end
+        FlushDrain: begin
+          if (pipe_empty && miss_empty) flush_state_q <= FlushWalk;
+        end
+        FlushWalk: begin
+          if (flush_step) begin
+            flush_ptr_q <= flush_ptr_q + 1'b1;
+            if (flush_ptr_q == loc_t'(Locations - 1)) flush_state_q <= FlushWait;
+          end
+        end
+        FlushWait: begin
+          if (pipe_empty && !wb_busy) flush_state_q <= FlushDone;
+        end
+        FlushDone: begin
+        end
+        default: begin
+          flush_state_q <= FlushIdle;
+        end
+      endcase
+    end
+  end
+
+  assign flush_done_o = flush_state_q == FlushDone;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // ---- pipeline invariants
+  a_replay_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   (s2_valid_q && s2_request && s2_op_q.replay) |-> s2_hit_q);
+
+  a_one_hit_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) s1_valid_q |-> $onehot0(
+      s1_hit_vec
+  ));
+
+  a_one_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) s1_valid_q |-> $onehot0(
+      s1_mshr_vec
+  ));
+
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   push_in_valid |-> (push_count < PushCountWidth'(PushDepth)));
+
+  a_no_read_under_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) !(s2_read && ram_busy));
+
+  a_flush_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   (flush_state_q != FlushIdle) |-> !(ring_take || local_take || clear_take));
+
+  a_flush_done_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (flush_done_o && !job_load_i) |=> flush_done_o);
+
+  // ---- push handshake
+  a_push_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   (push_valid_o && !push_ready_i) |=> (push_valid_o && $stable(
+      push_entry_o
+  )));
+
+  // ---- watched granule: the first one newly set after a load
+  logic     watch_valid_q;
+  granule_t watch_q;
+  logic     watch_set_q;
+  logic     watch_cached_q;
+  logic     watch_fresh;
+  logic     watch_cleared;
+  logic     watch_line_beat;
+  logic     watch_line_write;
+
+  assign watch_fresh = push_in_valid && watch_valid_q && (s4_granule_q == watch_q);
+  assign watch_cleared = s4_valid_q && s4_write_q && (s4_kind_q == OpClear) && watch_valid_q &&
+      (s4_granule_q == watch_q);
+  assign watch_line_beat = wb_beat && watch_valid_q && (s4_granule_q[GranuleWidth-1:LineBitWidth] ==
+      line_of(
+      watch_q
+  )) && (s4_addr_q[0] == watch_q[WordBitWidth]);
+  assign watch_line_write = wr_req_valid_o && wr_req_ready_i && watch_valid_q &&
+      (wr_req_o.addr == (ctx_i.bitmap_base + (addr_t'(line_of(
+      watch_q
+  )) << $clog2(
+      LineBytes
+  ))));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_valid_q  <= 1'b0;
+      watch_set_q    <= 1'b0;
+      watch_cached_q <= 1'b0;
+    end else if (clear) begin
+      watch_valid_q  <= 1'b0;
+      watch_set_q    <= 1'b0;
+      watch_cached_q <= 1'b0;
+    end else begin
+      if (push_in_valid && !watch_valid_q) begin
+        watch_valid_q  <= 1'b1;
+        watch_q        <= s4_granule_q;
+        watch_set_q    <= 1'b1;
+        watch_cached_q <= 1'b1;
+      end
+      if (watch_fresh) begin
+        watch_set_q    <= 1'b1;
+        watch_cached_q <= 1'b1;
+      end
+      if (watch_cleared) watch_set_q <= 1'b0;
+      if (watch_line_write) watch_cached_q <= 1'b0;
+    end
+  end
+
+  a_never_marked_twice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) watch_fresh |-> !watch_set_q);
+
+  // a victim holding the only copy of the watched bit carries it out
+  a_victim_keeps_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   (watch_line_beat && watch_set_q && watch_cached_q) |->
+                   (s4_data_q[watch_q[WordBitWidth-1:0]] && wb_beat_dirty));
+`endif
+
+endmodule

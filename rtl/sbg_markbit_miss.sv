@@ -1,0 +1,408 @@
+// ============================================================================
+// sbg_markbit_miss.sv : bitmap MSHRs, replay pool and line fills
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_markbit_miss
+  import sbg_pkg::*;
+#(
+    parameter  sbg_cfg_t    Cfg          = SbgDefaultCfg,
+    parameter  type         rd_req_t     = mem_rd_req_t,
+    parameter  type         rd_rsp_t     = mem_rd_rsp_t,
+    parameter  int unsigned LineWidth    = 27,
+    parameter  int unsigned LineBitWidth = 9,
+    parameter  int unsigned WayWidth     = 2,
+    localparam int unsigned MshrWidth    = $clog2(Cfg.Mshrs),
+    localparam int unsigned PoolWidth    = $clog2(Cfg.PoolEntries)
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic                       abort_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the base is line aligned
+    input  addr_t                      bitmap_base_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // allocation, join and replay retire from lookup stage 2
+    input  logic                       alloc_i,
+    input  logic    [   LineWidth-1:0] alloc_line_i,
+    input  logic    [    WayWidth-1:0] alloc_way_i,
+    input  logic                       alloc_wait_i,
+    output logic    [   MshrWidth-1:0] alloc_mshr_o,
+    input  logic                       join_i,
+    input  logic    [   MshrWidth-1:0] join_mshr_i,
+    input  logic    [LineBitWidth-1:0] wait_bit_i,
+    input  logic                       wait_clear_i,
+    input  logic                       retire_i,
+    input  logic    [   PoolWidth-1:0] retire_pool_i,
+    output logic                       freed_o,
+    output logic    [   MshrWidth-1:0] freed_mshr_o,
+    input  logic                       filled_i,
+    input  logic    [   MshrWidth-1:0] filled_mshr_i,
+    input  logic                       fill_release_i,
+    input  logic                       wb_busy_i,
+    // state seen by lookup stage 1 and admission
+    output logic    [   Cfg.Mshrs-1:0] mshr_valid_o,
+    output logic    [   LineWidth-1:0] mshr_line_o   [Cfg.Mshrs],
+    output logic    [    WayWidth-1:0] mshr_way_o    [Cfg.Mshrs],
+    output logic    [     MshrWidth:0] mshr_free_o,
+    output logic    [     PoolWidth:0] pool_free_o,
+    output logic                       empty_o,
+    // replay and fill sources for stage 0
+    output logic                       replay_valid_o,
+    output logic    [   PoolWidth-1:0] replay_pool_o,
+    output logic    [   LineWidth-1:0] replay_line_o,
+    output logic    [LineBitWidth-1:0] replay_bit_o,
+    output logic                       replay_clear_o,
+    input  logic                       replay_take_i,
+    output logic                       fill_valid_o,
+    output logic    [   MshrWidth-1:0] fill_mshr_o,
+    output logic    [   LineWidth-1:0] fill_line_o,
+    output logic    [    WayWidth-1:0] fill_way_o,
+    input  logic                       fill_take_i,
+    output logic    [ 2*DataWidth-1:0] fill_data_o,
+    // memory reads
+    output logic                       rd_req_valid_o,
+    output rd_req_t                    rd_req_o,
+    input  logic                       rd_req_ready_i,
+    input  logic                       rd_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // faults are handled by the memory unit
+    input  rd_rsp_t                    rd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                       rd_rsp_ready_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Sizes and types
+  // ==========================================================================
+
+  localparam int unsigned Mshrs = Cfg.Mshrs;
+  localparam int unsigned PoolEntries = Cfg.PoolEntries;
+  localparam int unsigned LineLsb = $clog2(LineBytes);
+  localparam int unsigned LowWidth = 21;
+  localparam int unsigned HighWidth = AddrWidth - LineLsb - LowWidth;
+  localparam int unsigned CountWidth = PoolWidth + 1;
+
+  typedef logic [LineWidth-1:0] line_t;
+  typedef logic [MshrWidth-1:0] mshr_id_t;
+  typedef logic [PoolWidth-1:0] pool_id_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    MshrFree  = 3'd0,
+    MshrWait  = 3'd1,
+    MshrReady = 3'd2,
+    MshrRead  = 3'd3,
+    MshrFill  = 3'd4,
+    MshrDone  = 3'd5
+  } mshr_state_e;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    issued;
+    mshr_id_t                mshr;
+    logic [LineBitWidth-1:0] bit_index;
+    logic                    clear;
+  } pool_entry_t;
+
+  // ==========================================================================
+  // MSHR table
+  // ==========================================================================
+
+  mshr_state_e                state_q     [Mshrs];
+  line_t                      line_q      [Mshrs];
+  logic        [WayWidth-1:0] way_q       [Mshrs];
+  count_t                     waiters_q   [Mshrs];
+  logic        [ MshrWidth:0] mshr_free_q;
+
+  logic        [   Mshrs-1:0] free_vec;
+  logic        [   Mshrs-1:0] ready_vec;
+  logic        [   Mshrs-1:0] waiting_vec;
+  mshr_id_t                   free_id;
+  mshr_id_t                   ready_id;
+  logic                       read_pick;
+  mshr_id_t                   retire_mshr;
+  logic                       last_waiter;
+  logic                       rsp_fire;
+  mshr_id_t                   rsp_mshr;
+
+  always_comb begin
+    free_vec  = '0;
+    ready_vec = '0;
+    for (int m = 0; m < Mshrs; m++) begin
+      free_vec[m]     = state_q[m] == MshrFree;
+      ready_vec[m]    = state_q[m] == MshrReady;
+      mshr_valid_o[m] = state_q[m] != MshrFree;
+      mshr_line_o[m]  = line_q[m];
+      mshr_way_o[m]   = way_q[m];
+      waiting_vec[m]  = state_q[m] == MshrWait;
+    end
+  end
+
+  always_comb begin
+    free_id  = '0;
+    ready_id = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (free_vec[m]) free_id = mshr_id_t'(m);
+      if (ready_vec[m]) ready_id = mshr_id_t'(m);
+    end
+  end
+
+  assign alloc_mshr_o = free_id;
+  assign mshr_free_o  = mshr_free_q;
+
+  // ---- replay retire and MSHR release
+  pool_entry_t pool_q[PoolEntries];
+
+  assign retire_mshr  = pool_q[retire_pool_i].mshr;
+  assign last_waiter  = retire_i && (waiters_q[retire_mshr] == count_t'(1));
+  assign freed_o      = last_waiter;
+  assign freed_mshr_o = retire_mshr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < Mshrs; m++) begin
+        state_q[m]   <= MshrFree;
+        waiters_q[m] <= '0;
+      end
+      mshr_free_q <= (MshrWidth + 1)'(Mshrs);
+    end else if (clear_i) begin
+      for (int m = 0; m < Mshrs; m++) begin
+        state_q[m]   <= MshrFree;
+        waiters_q[m] <= '0;
+      end
+      mshr_free_q <= (MshrWidth + 1)'(Mshrs);
+    end else begin
+      // held reads leave once the write-back buffer has handed its line over
+      if (!wb_busy_i) begin
+        for (int m = 0; m < Mshrs; m++) begin
+          if (waiting_vec[m]) state_q[m] <= MshrReady;
+        end
+      end
+      if (read_pick) state_q[ready_id] <= MshrRead;
+      if (rsp_fire && rd_rsp_i.last) state_q[rsp_mshr] <= MshrFill;
+      if (filled_i) state_q[filled_mshr_i] <= MshrDone;
+      if (alloc_i) begin
+        state_q[free_id]   <= alloc_wait_i ? MshrWait : MshrReady;
+        waiters_q[free_id] <= count_t'(1);
+      end
+      if (join_i) waiters_q[join_mshr_i] <= waiters_q[join_mshr_i] + count_t'(1);
+      if (retire_i) waiters_q[retire_mshr] <= waiters_q[retire_mshr] - count_t'(1);
+      if (last_waiter) state_q[retire_mshr] <= MshrFree;
+      if (alloc_i && !last_waiter) mshr_free_q <= mshr_free_q - 1'b1;
+      if (last_waiter && !alloc_i) mshr_free_q <= mshr_free_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      line_q[free_id] <= alloc_line_i;
+      way_q[free_id]  <= alloc_way_i;
+    end
+  end
+
+  assign empty_o = free_vec == '1;
+
+  // ==========================================================================
+  // Replay pool
+  // ==========================================================================
+
+  logic     [PoolEntries-1:0] pool_free_vec;
+  logic     [PoolEntries-1:0] pool_ready_vec;
+  pool_id_t                   pool_free_id;
+  pool_id_t                   pool_ready_id;
+  logic     [    PoolWidth:0] pool_free_q;
+  logic                       pool_take;
+
+  always_comb begin
+    for (int p = 0; p < PoolEntries; p++) begin
+      pool_free_vec[p] = !pool_q[p].valid;
+      pool_ready_vec[p] = pool_q[p].valid && !pool_q[p].issued &&
+                          (state_q[pool_q[p].mshr] == MshrDone);
+    end
+  end
+
+  always_comb begin
+    pool_free_id  = '0;
+    pool_ready_id = '0;
+    for (int p = PoolEntries - 1; p >= 0; p--) begin
+      if (pool_free_vec[p]) pool_free_id = pool_id_t'(p);
+      if (pool_ready_vec[p]) pool_ready_id = pool_id_t'(p);
+    end
+  end
+
+  assign pool_take      = alloc_i || join_i;
+  assign pool_free_o    = pool_free_q;
+
+  assign replay_valid_o = pool_ready_vec != '0;
+  assign replay_pool_o  = pool_ready_id;
+  assign replay_line_o  = line_q[pool_q[pool_ready_id].mshr];
+  assign replay_bit_o   = pool_q[pool_ready_id].bit_index;
+  assign replay_clear_o = pool_q[pool_ready_id].clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < PoolEntries; p++) begin
+        pool_q[p] <= '0;
+      end
+      pool_free_q <= (PoolWidth + 1)'(PoolEntries);
+    end else if (clear_i) begin
+      for (int p = 0; p < PoolEntries; p++) begin
+        pool_q[p] <= '0;
+      end
+      pool_free_q <= (PoolWidth + 1)'(PoolEntries);
+    end else begin
+      if (replay_take_i) pool_q[pool_ready_id].issued <= 1'b1;
+      if (retire_i) pool_q[retire_pool_i].valid <= 1'b0;
+      if (pool_take) begin
+        pool_q[pool_free_id].valid     <= 1'b1;
+        pool_q[pool_free_id].issued    <= 1'b0;
+        pool_q[pool_free_id].mshr      <= alloc_i ? free_id : join_mshr_i;
+        pool_q[pool_free_id].bit_index <= wait_bit_i;
+        pool_q[pool_free_id].clear     <= wait_clear_i;
+      end
+      if (pool_take && !retire_i) pool_free_q <= pool_free_q - 1'b1;
+      if (retire_i && !pool_take) pool_free_q <= pool_free_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Read requests
+  // ==========================================================================
+
+  // The line address is base + line * 64, added in two halves over two
+  // cycles to stay within one clock.
+  logic                     pick_valid_q;
+  mshr_id_t                 pick_mshr_q;
+  logic     [   LowWidth:0] pick_low_q;
+  logic     [HighWidth-1:0] pick_high_line_q;
+  logic                     req_valid_q;
+  mshr_id_t                 req_mshr_q;
+  addr_t                    req_addr_q;
+  logic                     req_free;
+  logic                     pick_free;
+  line_t                    pick_line;
+
+  assign req_free  = !req_valid_q || rd_req_ready_i;
+  assign pick_free = !pick_valid_q || req_free;
+  assign read_pick = pick_free && (ready_vec != '0) && !abort_i;
+  assign pick_line = line_q[ready_id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      req_valid_q  <= 1'b0;
+    end else if (clear_i) begin
+      pick_valid_q <= 1'b0;
+      req_valid_q  <= 1'b0;
+    end else begin
+      if (pick_free) pick_valid_q <= read_pick;
+      if (req_free) req_valid_q <= pick_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_pick) begin
+      pick_mshr_q <= ready_id;
+      pick_low_q <= {1'b0, bitmap_base_i[LineLsb+:LowWidth]} + {1'b0, pick_line[LowWidth-1:0]};
+      pick_high_line_q <= HighWidth'(pick_line[LineWidth-1:LowWidth]);
+    end
+    if (req_free && pick_valid_q) begin
+      req_mshr_q <= pick_mshr_q;
+      req_addr_q <= {
+        bitmap_base_i[AddrWidth-1-:HighWidth] + pick_high_line_q + HighWidth'(pick_low_q[LowWidth]),
+        pick_low_q[LowWidth-1:0],
+        LineLsb'(0)
+      };
+    end
+  end
+
+  always_comb begin
+    rd_req_o      = '0;
+    rd_req_o.rng  = RngBitmap;
+    rd_req_o.addr = req_addr_q;
+    rd_req_o.line = 1'b1;
+    rd_req_o.id   = client_id_t'(req_mshr_q);
+  end
+
+  assign rd_req_valid_o = req_valid_q && !abort_i;
+
+  // ==========================================================================
+  // Fill buffer
+  // ==========================================================================
+
+  logic                     fill_full_q;
+  logic                     fill_issued_q;
+  mshr_id_t                 fill_mshr_q;
+  logic     [DataWidth-1:0] fill_data_q   [2];
+
+  assign rd_rsp_ready_o = !fill_full_q || abort_i;
+  assign rsp_fire       = rd_rsp_valid_i && rd_rsp_ready_o && !abort_i;
+  assign rsp_mshr       = mshr_id_t'(rd_rsp_i.id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_full_q   <= 1'b0;
+      fill_issued_q <= 1'b0;
+    end else if (clear_i) begin
+      fill_full_q   <= 1'b0;
+      fill_issued_q <= 1'b0;
+    end else begin
+      if (rsp_fire && rd_rsp_i.last) begin
+        fill_full_q   <= 1'b1;
+        fill_issued_q <= 1'b0;
+      end
+      if (fill_take_i) fill_issued_q <= 1'b1;
+      if (fill_release_i) fill_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_fire) begin
+      fill_data_q[rd_rsp_i.beat] <= rd_rsp_i.data;
+      fill_mshr_q                <= rsp_mshr;
+    end
+  end
+
+  assign fill_valid_o = fill_full_q && !fill_issued_q;
+  assign fill_mshr_o  = fill_mshr_q;
+  assign fill_line_o  = line_q[fill_mshr_q];
+  assign fill_way_o   = way_q[fill_mshr_q];
+  assign fill_data_o  = {fill_data_q[1], fill_data_q[0]};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_alloc_has_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) alloc_i |-> (free_vec != '0));
+
+  a_wait_has_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   pool_take |-> (pool_free_vec != '0));
+
+  a_join_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   join_i |-> (state_q[join_mshr_i] inside {MshrWait, MshrReady, MshrRead, MshrFill}));
+
+  a_retire_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   retire_i |-> (pool_q[retire_pool_i].valid && pool_q[retire_pool_i].issued));
+
+  a_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || abort_i)
+                   rsp_fire |-> (state_q[rsp_mshr] == MshrRead));
+
+  a_fill_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   filled_i |-> (state_q[filled_mshr_i] == MshrFill));
+
+  a_rd_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || abort_i)
+                   (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
+      rd_req_o
+  )));
+`endif
+
+endmodule

@@ -1,0 +1,135 @@
+// ============================================================================
+// sbg_markbit_tags.sv : bitmap cache tag, valid, dirty and lock flops
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_markbit_tags #(
+    parameter  int unsigned Sets         = 32,
+    parameter  int unsigned Ways         = 4,
+    parameter  int unsigned LineTagWidth = 22,
+    localparam int unsigned SetWidth     = $clog2(Sets),
+    localparam int unsigned WayWidth     = $clog2(Ways)
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_i,
+    // stage 1 lookup
+    input  logic [    SetWidth-1:0] lookup_set_i,
+    input  logic [LineTagWidth-1:0] lookup_tag_i,
+    output logic [        Ways-1:0] lookup_hit_o,
+    // stage 2 view and updates
+    input  logic [    SetWidth-1:0] s2_set_i,
+    output logic [        Ways-1:0] s2_valid_o,
+    output logic [        Ways-1:0] s2_locked_o,
+    output logic [LineTagWidth-1:0] s2_tag_o        [Ways],
+    input  logic                    lock_i,
+    input  logic                    invalidate_i,
+    input  logic [    WayWidth-1:0] lock_way_i,
+    input  logic                    fill_i,
+    input  logic [    WayWidth-1:0] fill_way_i,
+    input  logic [LineTagWidth-1:0] fill_tag_i,
+    input  logic                    unlock_i,
+    input  logic [    SetWidth-1:0] unlock_set_i,
+    input  logic [    WayWidth-1:0] unlock_way_i,
+    // stage 4 dirty bit
+    input  logic [    SetWidth-1:0] s4_set_i,
+    input  logic [    WayWidth-1:0] s4_way_i,
+    input  logic                    dirty_set_i,
+    input  logic                    dirty_clear_i,
+    output logic                    s4_dirty_o,
+    // admission and flush walk
+    input  logic [    SetWidth-1:0] ring_set_i,
+    input  logic [    SetWidth-1:0] local_set_i,
+    input  logic [    SetWidth-1:0] clear_set_i,
+    output logic [        Ways-1:0] ring_unlocked_o,
+    output logic [        Ways-1:0] local_unlocked_o,
+    output logic [        Ways-1:0] clear_unlocked_o,
+    input  logic [    SetWidth-1:0] flush_set_i,
+    input  logic [    WayWidth-1:0] flush_way_i,
+    output logic                    flush_dirty_o,
+    output logic [LineTagWidth-1:0] flush_tag_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  typedef logic [Ways-1:0] way_vec_t;
+  typedef logic [LineTagWidth-1:0] line_tag_t;
+
+  line_tag_t tag_q   [Sets] [Ways];
+  way_vec_t  valid_q [Sets];
+  way_vec_t  dirty_q [Sets];
+  way_vec_t  locked_q[Sets];
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      lookup_hit_o[w] = valid_q[lookup_set_i][w] && (tag_q[lookup_set_i][w] == lookup_tag_i);
+      s2_tag_o[w]     = tag_q[s2_set_i][w];
+    end
+  end
+
+  assign s2_valid_o       = valid_q[s2_set_i];
+  assign s2_locked_o      = locked_q[s2_set_i];
+  assign s4_dirty_o       = dirty_q[s4_set_i][s4_way_i];
+  assign ring_unlocked_o  = ~locked_q[ring_set_i];
+  assign local_unlocked_o = ~locked_q[local_set_i];
+  assign clear_unlocked_o = ~locked_q[clear_set_i];
+  assign flush_dirty_o    = valid_q[flush_set_i][flush_way_i] && dirty_q[flush_set_i][flush_way_i];
+  assign flush_tag_o      = tag_q[flush_set_i][flush_way_i];
+
+  // ==========================================================================
+  // Updates
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < Sets; s++) begin
+        valid_q[s]  <= '0;
+        dirty_q[s]  <= '0;
+        locked_q[s] <= '0;
+      end
+    end else if (clear_i) begin
+      for (int s = 0; s < Sets; s++) begin
+        valid_q[s]  <= '0;
+        dirty_q[s]  <= '0;
+        locked_q[s] <= '0;
+      end
+    end else begin
+      if (lock_i) locked_q[s2_set_i][lock_way_i] <= 1'b1;
+      if (invalidate_i) valid_q[s2_set_i][lock_way_i] <= 1'b0;
+      if (fill_i) valid_q[s2_set_i][fill_way_i] <= 1'b1;
+      if (unlock_i) locked_q[unlock_set_i][unlock_way_i] <= 1'b0;
+      if (dirty_set_i) dirty_q[s4_set_i][s4_way_i] <= 1'b1;
+      if (dirty_clear_i) dirty_q[s4_set_i][s4_way_i] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_i) tag_q[s2_set_i][fill_way_i] <= fill_tag_i;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_lock_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   lock_i |-> !locked_q[s2_set_i][lock_way_i]);
+
+  a_fill_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   fill_i |-> (locked_q[s2_set_i][fill_way_i] && !valid_q[s2_set_i][fill_way_i]));
+
+  a_unlock_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   unlock_i |-> locked_q[unlock_set_i][unlock_way_i]);
+
+  a_dirty_one_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   !(dirty_set_i && dirty_clear_i));
+`endif
+
+endmodule
