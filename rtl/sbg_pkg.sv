@@ -46,7 +46,7 @@ package sbg_pkg;
     LiveEntries:      16,
     StackEntries:     512,
     StackHighMark:    496,
-    StackLowMark:     16,
+    StackLowMark:     80,
     DescEntries:      64,
     ScanObjects:      24,
     ChunkSlots:       256,

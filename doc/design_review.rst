@@ -1,0 +1,199 @@
+.. ============================================================================
+.. design_review.rst : faults found in the plan and their fixes
+.. ============================================================================
+
+==================================
+Shannonbridge-GC design review
+==================================
+
+1 Review of the plan
+====================
+
+The plan was reviewed before design work by reviewers who had taken no part in
+it. Each worked concrete cases through the plan, and a second review later
+added six cases. Every finding below was checked against the plan, and the
+plan was changed where the finding held. The last column names the test, proof
+or run that covers the case. Tests are rows of the test lists in ``dv/lists``
+and run under ``make test``, proofs under ``make formal``, models under
+``make model``, measurements under ``make perf`` and timing under
+``make synth``.
+
+2 First review
+==============
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - A job leaves valid, dirty bitmap lines, live-byte entries and
+       descriptors in the caches. The next job hits a stale mark and never
+       scans a live object, or an aborted job's dirty lines land in the next
+       job's bitmap.
+     - High
+     - Every job load clears the bitmap cache, descriptor cache, MSHRs, pool
+       and live-byte entries. An abort drops dirty lines unwritten.
+     - ``top_back_to_back`` (two jobs on one heap and bitmap),
+       ``top_bad_desc`` (aborted jobs followed by clean ones)
+   * - 2
+     - A fill of spill block k is outstanding when the stack reaches the high
+       watermark and spills to block k. AXI does not order the write behind
+       the read, so entries are lost or duplicated.
+     - High
+     - No spill is issued while a fill is outstanding, and a fill's eight
+       slots are reserved in the occupancy when it is issued.
+     - ``unit_stack`` (pushes past the high watermark with a fill
+       outstanding), ``formal_stack_multiset``, ``top_spill``
+   * - 3
+     - One instance is held in reset mid-job. The others are aborted and wait
+       forever for egress credits that the reset instance never returns.
+     - High
+     - The abort's credit wait ends when credits are back or the egress link
+       is down, and an ABORT that cannot be sent on a down link is dropped.
+     - ``unit_ring`` (one node reset in mid-traffic)
+   * - 4
+     - One instance's descriptor fetch fails or its descriptor is rejected. It
+       cannot send ABORT because the tag is in the descriptor, and START
+       waits at its ingress forever.
+     - High
+     - The job tag is the job's sequence index. A failed or rejected
+       descriptor sends ABORT, START and TOKEN are held in registers, and a
+       START for an aborted tag becomes ABORT.
+     - ``top_bad_desc``, ``unit_job``
+   * - 5
+     - A 64-bit reference 2^40 above or below the host-virtual base aliases
+       into the heap, and a bitmap base near the top of the address space
+       wraps to low memory.
+     - High
+     - The filter keeps the full 64-bit difference and checks the borrow and
+       bits 63:40 against a 41-bit limit. The descriptor check rejects ranges
+       past 2^48 and a heap end past 2^64.
+     - ``unit_filter``, ``formal_filter_filter``, ``unit_job``,
+       ``formal_job_desc_check``, ``top_bad_refs``, ``top_bad_refs_32``
+   * - 6
+     - The last object puts a REF in the egress queue and retires. The token
+       leaves first, and termination is declared with the referenced object
+       unmarked.
+     - High
+     - A REF counts as sent when it enters the egress queue, and passive also
+       requires the egress queue to be empty.
+     - ``model_ring``, ``unit_ring``, ``top_last_remote``
+   * - 7
+     - A hit to dirty line V is between its RAM read and write when V is
+       chosen as a victim. Its bit misses the write-back copy and lands in the
+       way that now holds another line.
+     - High
+     - The victim's tag is invalidated when it is chosen, and the victim is
+       read out through the same pipeline behind every older request.
+     - ``model_markbit``, ``formal_markbit_no_lost_mark``, ``unit_markbit``
+   * - 8
+     - Requests for g, x and g reach the mark-bit pipeline in consecutive
+       cycles, and forwarding from the write stage only sees x, so g is pushed
+       twice.
+     - High
+     - Every request in the read-to-write window is compared with all older
+       requests and takes the youngest match, or stalls.
+     - ``model_markbit``, ``unit_markbit``, ``top_same_object``
+   * - 9
+     - Two misses to one line in consecutive cycles allocate two copies of
+       the line, and one write-back loses the other's bit.
+     - High
+     - Two-stage lookup, with the first stage compared against the line
+       allocating in the second.
+     - ``model_markbit``, ``unit_markbit``
+   * - 10
+     - The last object's live-byte read holds a tag for up to 250 cycles after
+       the last work item, so termination lands past 200 cycles.
+     - Medium
+     - The live-byte entry is allocated and read when the object is popped,
+       and the object retires only once that read is back.
+     - ``perf_bench4m`` (termination latency)
+   * - 11
+     - Bitmap misses were left out of the throughput budget, and 8 MSHRs
+       cannot carry a heap much larger than the caches at the target rate.
+     - Medium
+     - The benchmark heap is 4 MiB, one region per instance. A 64 MiB heap is
+       run and reported with no target.
+     - ``perf_bench4m``, ``perf_bench64m``
+   * - 12
+     - The work counter and the live-byte match-select-add path take about
+       2 ns against 1.74 ns.
+     - Medium
+     - The counter registers its delta and zero flag. The live-byte match is
+       registered with the add in the next cycle and a same-entry bypass.
+     - ``make synth``
+   * - 13
+     - The 512-entry stack is about eight times what its fill latency needs.
+     - Medium
+     - None. The requirements fix the stack at 512 entries.
+     - None needed
+
+3 Second review
+===============
+
+The cases of the second review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - A clean victim is dropped while a hit to it is between its RAM read
+       and write, and a younger request that matched the victim in the first
+       lookup stage writes after the victim is read out.
+     - High
+     - Every victim, clean or dirty, goes down the pipeline and its dirty bit
+       is tested after all older writes. The first stage is compared with the
+       victim being invalidated and a match is treated as a miss.
+     - ``model_markbit``, ``unit_markbit``
+   * - R2
+     - A last SATB entry or root enters the filter, and the ingest unit looks
+       idle one cycle before the registered work count shows the entry, so a
+       white token with a zero sum passes.
+     - High
+     - Every term of passive must hold for the counter's full latency before
+       it counts.
+     - ``unit_ring``
+   * - R3
+     - Only the sender of a link is reset. Credits returned during the reset
+       are lost and the sender restarts with none.
+     - High
+     - The link has a sender-up level. When it falls the receiver drops
+       link-up and empties its buffer, and when it rises the receiver returns
+       its full depth.
+     - ``unit_ring``
+   * - R4
+     - After one instance alone is reset, its consumer index is 0 while the
+       others use the next sequence index, so the START barrier never
+       completes.
+     - High
+     - JOB_CONS is writable while no job is active, and the host sets it to
+       the next job's sequence index after a reset.
+     - ``unit_job``
+   * - R5
+     - An asynchronous reset of one instance clears its ring outputs at an
+       arbitrary point in the cycle, and its release is not synchronized.
+     - Medium
+     - The reset is released through a two-flop synchronizer, and the ring
+       output flops use a reset that is asserted and released synchronously.
+     - ``unit_ring`` (reset in mid-traffic)
+   * - R6
+     - A slot points into the middle of a live object at a word that decodes
+       as a header with an invalid descriptor. The granule stays marked in a
+       bitmap reported as valid.
+     - High
+     - The scanner sends a clear for that granule through the mark-bit
+       pipeline, and the object's work item retires when the clear is done.
+     - ``top_bad_refs``, ``unit_scanner``, ``unit_markbit``

@@ -1,0 +1,157 @@
+.. ============================================================================
+.. livebytes.rst : live-byte accumulator microarchitecture
+.. ============================================================================
+
+======================
+Live-byte accumulator
+======================
+
+1 Design
+========
+
+The live-byte accumulator (``sbg_livebytes``) adds the size of every valid
+object to the 32-bit count of its region in the live-byte table. It holds
+``Cfg.LiveEntries`` (16) fully associative write-combining entries, so the
+table is read once when a region comes in and written once when it leaves.
+
+The scanner names a region twice for each object entry it pops. The allocation
+(``alloc``) comes at the pop, so the region's count is read alongside the
+object's header. The add (``add``) comes after the first chunk has been
+scanned, with the size in bytes and ``ok`` set for a valid object. An
+allocation pins its entry and the add releases the pin, so an entry is never
+evicted while an object that names it is still in the scanner.
+
+1.1 Entry
+---------
+
+Each entry holds the fields below, all in flops.
+
+===========  =====  ==============================================================
+Field        Bits   Meaning
+===========  =====  ==============================================================
+valid        1      Entry in use
+region       20     Region index (heap offset bits 40:20)
+count        32     Table word once read, else the sum of adds since allocation
+pins         8      Allocations not yet added
+held         8      Counted adds waiting for the read (not yet retired)
+need_read    1      Table read not yet issued
+reading      1      Table read issued, response outstanding
+dirty        1      A counted add has been applied since allocation
+===========  =====  ==============================================================
+
+An allocation hit stalls while ``pins + held`` would overflow, which never
+happens with a scanner window of 24 objects.
+
+2 Allocation
+============
+
+An allocation compares its region with every valid entry in the cycle it
+arrives. A hit increments the pins. A miss takes a victim, preferring a free
+entry, and otherwise picks round-robin among entries with no pins and no read
+needed or outstanding. A dirty victim's region and count go into a two-entry
+write-back queue. The entry then takes the new region with a zero count, one
+pin and ``need_read`` set. ``alloc_ready_o`` is low while no victim is free or
+the queue is full.
+
+A read is issued for the lowest entry with ``need_read`` and takes two cycles
+to form the 48-bit address (``live_base + 4 * region`` rounded down to the
+32-byte beat). The read id is the entry index.
+
+A read is issued only while the write-back queue and both write address stages
+are empty. The memory unit holds a read of a line behind writes it has already
+taken, but it cannot see a write-back still queued here, so a region evicted
+and allocated again would otherwise read its old count.
+
+3 Update pipeline
+=================
+
+Adds and read responses share a two-stage pipeline. Stage 0 matches the add's
+region against the entries (or takes the entry index from the response id) and
+registers the entry index, the value and the entry's count. Stage 1 adds the
+value to the count, saturates at 0xFFFFFFFF and writes the entry. A match,
+select and add in one cycle would not meet 575 MHz.
+
+When stage 1 writes the entry that stage 0 is reading, stage 0 takes the stage 1
+sum instead of the stored count, so back-to-back updates of one entry lose
+nothing. A read response has priority over an add in stage 0 (``add_ready_o``
+is low for that cycle), and ``rd_rsp_ready_o`` is always high.
+
+The count starts at zero when an entry is allocated. Adds that arrive before the
+read returns are summed into it, and the response adds the table word to that
+sum. For values that are never negative, saturating each sum in turn gives the
+same result as saturating the total, so the order of adds and response does not
+matter.
+
+The table below gives what stage 1 does for each kind of update.
+
+================  ================================================================
+Update            Stage 1
+================  ================================================================
+add, ok = 1       Count plus bytes, dirty set, one pin released, ``stat_valid_o``
+                  with the bytes. Retired now if the count has been read, else
+                  held.
+add, ok = 0       One pin released
+read response     Count plus table word, ``reading`` cleared, held adds retired
+================  ================================================================
+
+Retirements are summed in a backlog counter that drives ``work_dec_o`` with at
+most three per cycle, one cycle later. A late decrement only delays
+termination. It can never make the work count reach zero early.
+
+4 Flush, abort and load
+=======================
+
+``flush_i`` starts a flush. Each cycle the lowest valid entry with no pins and
+no read needed or outstanding leaves the table. A dirty entry goes through the
+write-back queue and a clean one is dropped. ``flush_done_o`` rises once no
+entry is valid, the write-back queue and address stages are empty and stage 1
+is idle, and it stays high until the next ``job_load_i``.
+
+A write-back is a one-beat write of 32 bytes to the beat holding the region's
+word, with the strobe covering only that word's 4 bytes, so other instances'
+words in the same beat are untouched.
+
+``job_abort_i`` drops every entry, queue and pipeline stage without writing,
+keeps ``alloc_ready_o``, ``add_ready_o`` and ``rd_rsp_ready_o`` high and raises
+no request. ``job_load_i`` clears the same state and ``flush_done_o``.
+
+5 Verification
+==============
+
+The proofs in ``formal/livebytes`` run two entries and four
+regions that share one beat of the table, so evictions and write-backs happen
+within a few cycles. One region is checked. Regions differ only in their word
+of the beat, so it stands for all of them, and the other words read as zero.
+The checked word starts with a free value, and a read takes its data when the
+memory accepts it, so a read that overtakes a queued write-back sees the old
+count. One add, chosen freely, carries a free byte count and every other add
+carries zero. The three proofs are listed below.
+
+===============  ====================================================  ==========
+Proof            Property                                              Depth
+===============  ====================================================  ==========
+no_add_lost.sby  After the flush the checked word equals its start     15 cycles
+                 value plus the watched add if it was counted there,
+                 saturated
+work.sby         After the flush the work decrements equal the         16 cycles
+                 counted adds, and they never run ahead of them
+evict.sby        No eviction picks an entry that is pinned or has a    Unbounded
+                 read needed or outstanding, and no read is issued
+                 while a write-back is queued
+===============  ====================================================  ==========
+
+The bounded proofs reach an allocation, a read, adds on either side of the
+response and a flush, but not an eviction followed by the same region's return,
+which takes about 25 cycles. Those sequences are covered by ``evict.sby``
+and by the testbench. Sums of several nonzero adds in different orders are also
+left to simulation, because they make the solver prove adder reassociation. The
+proofs leave out abort, load and read faults.
+
+The testbench ``dv/unit/livebytes/tb_livebytes.sv`` runs the full configuration
+with a scanner model that keeps 24 objects in flight over 40 regions (six of
+them hot, twelve sharing beats), a memory model with random latency and
+backpressure that takes read data at acceptance, and a scoreboard of expected
+counts, decrements and statistics. It covers saturation from large adds and
+from table words near 0xFFFFFFFF, evictions whose write-back waits while the
+region returns, an abort in mid-traffic and a reset in mid-traffic, each
+followed by a clean job.

@@ -1,0 +1,216 @@
+.. ============================================================================
+.. stack.rst : mark stack microarchitecture
+.. ============================================================================
+
+==========
+Mark stack
+==========
+
+1 Design
+========
+
+The mark stack (``sbg_stack``) holds the work of the marking engine as 64-bit
+entries (``stack_entry_t``). It takes object entries from the mark-bit unit and
+continuations from the scanner, and hands one entry per cycle to the scanner.
+The order of entries does not matter to marking, so only the multiset of
+entries must be kept. The stack keeps them in stack order all the same, because
+depth-first order keeps the stack short.
+
+The storage is a deque in three levels, listed from the top:
+
+* a top buffer of 8 flop slots and a pop register (``sbg_stack_top``), where
+  pushes and pops take place;
+* a circular deque of ``Cfg.StackEntries`` entries (512) in two single-port
+  RAMs of 256 by 64 bits, interleaved by entry parity, so entry ``i`` is word
+  ``i >> 1`` of bank ``i & 1``;
+* the spill area in memory, a stack of 64-byte blocks of eight entries each.
+
+The top buffer drains into the top of the RAM deque and is refilled from it.
+Spills take eight entries from the bottom of the deque, and fills put eight
+entries back below the bottom.
+
+1.1 Ports
+---------
+
+The ports are those of ``u_stack`` in ``sbg_top``. The table below lists them
+by group.
+
+=====================  ===  ==========================================================
+Port                   Dir  Description
+=====================  ===  ==========================================================
+push_*                 in   Object entries from the mark-bit unit
+cont_*                 in   Continuations from the scanner
+pop_*                  out  Entries to the scanner, held stable until taken
+rd_req_*, rd_rsp_*     out  Fill reads of one 64-byte line (range ``RngSpill``)
+wr_req_*               out  Spill writes of one 64-byte line (range ``RngSpill``)
+spill_o                out  Pulse per spill block accepted by the memory unit
+overflow_o             out  Pulse once when a spill is needed and the area is full
+=====================  ===  ==========================================================
+
+2 Top buffer
+============
+
+The top buffer is a circular buffer of 8 slots with a bottom pointer and a
+count. Pushes and the pop register use its top end, and drains and refills use
+its bottom end, so the two ends never meet while the buffer holds three or more
+entries.
+
+``push_ready_o`` is high while one slot is free and ``cont_ready_o`` while two
+are free, so both inputs can be taken in one cycle. Both readies come from
+registers and the job clear. Slots of a refill read in flight are counted as taken. The pop
+register is loaded from the top slot whenever it is empty or being taken, which
+keeps ``pop_entry_o`` stable while ``pop_valid_o`` waits for ``pop_ready_i``.
+
+The buffer is kept between its two marks by the RAM deque. The table below
+gives them.
+
+===========  =====  ==========================================================
+Mark         Value  Action
+===========  =====  ==========================================================
+Drain        6      Two slots from the bottom are written to the RAM top
+Refill       4      Two entries from the RAM top are read into the bottom
+===========  =====  ==========================================================
+
+A refill is issued only while the buffer holds at most 4 entries, counting the
+pop register and reads in flight, so the data always finds two free slots when
+it returns one cycle later, with room for two pushes in that cycle.
+
+3 RAM schedule
+==============
+
+Each bank serves one access per cycle. Every access moves a pair of entries,
+one per bank, because consecutive entries sit in different banks. The table
+below gives the order in which the pair of banks is granted.
+
+========  ====================  ==================================================
+Priority  Access                Reason
+========  ====================  ==================================================
+1         Fill write            The memory unit waits with the beat (one half of
+                                a beat per cycle, ``rd_rsp_ready_o`` on the second)
+2         Spill read            Frees eight RAM entries once read
+3         Refill or drain       Keeps the top buffer between its marks
+========  ====================  ==================================================
+
+A stream of one push per cycle needs half of the RAM cycles for drains, and a
+spill of eight entries takes four more cycles per eight pushes, so one push per
+cycle is sustained while spilling. The same holds for one pop per cycle with
+refills and fills. Two pushes in every cycle are taken into the buffer until it
+fills, and then at the RAM's rate.
+
+4 Spill
+=======
+
+A spill starts when the RAM entries, fill reservations and spill entries not yet
+read (``ram_used``) reach ``Cfg.StackHighMark``, the deque holds at least eight
+entries, no spill is in progress and no fill is outstanding. The bottom pointer
+moves up by eight at once, and the eight entries are read in four cycles into a
+64-byte buffer. They stay counted in ``ram_used`` until read, so a drain cannot
+overwrite them. The block is written at ``spill_base + 64 * blocks`` with a full
+strobe, and ``blocks`` counts up and ``spill_o`` pulses when the memory unit
+takes the write.
+
+A spill is never started while a fill is outstanding, including a fill request
+not yet taken. AXI does not order a write behind a read of the same line, so a
+spill into the block being filled could lose or repeat its entries. A fill is
+not issued while a spill is in progress either, so the two strictly alternate.
+
+When a spill is needed and ``blocks`` equals ``ctx_i.spill_blocks``,
+``overflow_o`` pulses once for the job, which then aborts with SPILL_FULL.
+Nothing is dropped. The deque fills to its capacity, the top buffer fills, and
+then pushes wait.
+
+5 Fill
+======
+
+A fill is issued when the level (deque entries, fill reservations, top buffer,
+pop register and refill reads in flight) is at most ``Cfg.StackLowMark``, the
+spill area holds a block, fewer than four fills are outstanding, and the deque
+has eight free entries. The fill reads block ``blocks - 1`` and ``blocks``
+counts down at once. Its eight entries are reserved in ``ram_used`` below the
+reservations already made, so fills land below the bottom in issue order.
+
+The read carries the fill slot (0 to 3) as its id. Each beat is written in two
+cycles of two entries at ``base + 4 * beat + 2 * half``, so responses of
+different fills may come in any order. The bottom pointer moves down over the
+oldest fill once its four half beats are written, and the entries join the
+deque. A fill's block keeps the order in which the spill read its entries, so
+the stack order survives a spill and fill.
+
+6 Sizes and marks
+=================
+
+The sizes and marks are listed below with their reasons.
+
+==================  =======  ============================================================
+Item                Value    Reason
+==================  =======  ============================================================
+Deque               512      Fixed by the requirements (two 256 by 64 macros)
+Top buffer          8        Two pushes and a pop per cycle with pair transfers
+Fills outstanding   4        32 entries per round trip, 0.13 to 0.25 entries per cycle
+StackHighMark       496      16 entries of headroom for a spill in progress
+StackLowMark        80       See below
+==================  =======  ============================================================
+
+A fill returns 130 to 250 cycles after it is issued. The scanner holds at most
+``Cfg.ScanObjects`` (24) objects, and each needs a header read of about 130
+cycles before its slot is free again, so it pops at most 24 entries at once and
+then about one entry per 5.5 cycles (0.18 per cycle). In 250 cycles that is
+24 + 45 = 69 entries, so a low mark of 80 lets the first fill arrive before a
+steady pop stream empties the stack. Further fills are issued as the level keeps
+falling, and each adds its eight reserved entries to the level, so the number of
+fills in flight follows the pop rate. Four fills carry 0.13 entries per cycle at
+the longest round trip, twice the target rate of 0.06 objects per cycle. At the
+scanner's full rate and the longest round trip they fall short, and a stack
+that has drained to the spill area empties slowly while the scanner waits.
+
+``sbg_pkg`` currently sets ``StackLowMark`` to 16. With that value the stack can
+run empty for up to about 200 cycles after it drains to the spill area, which
+costs throughput but not correctness.
+
+7 Job load and abort
+====================
+
+``job_load_i`` clears every pointer, count and request, and so does
+``job_abort_i`` for as long as it is high. During an abort the push inputs and
+``rd_rsp_ready_o`` are held high and their entries dropped, ``pop_valid_o`` is
+low, and no request is raised. A spill write that was waiting for the memory
+unit is withdrawn when the abort starts, since the memory unit takes no new
+work at abort.
+
+8 Verification
+==============
+
+The proofs in ``formal/stack`` run a configuration of 16 entries
+with a high mark of 8, a low mark of 12 and three spill blocks, so a fill can
+follow a spill within a few cycles. One push, chosen freely, carries a 1 in bit
+0 and every other push a 0. The stack never looks at the bits of an entry, so
+this stands for every entry. The harness follows the watched entry through the
+top buffer, the pop register, refill data, the RAM deque, the spill buffer, an
+abstract spill memory and fills in flight. The memory takes requests with free
+backpressure, answers fills in any order after any delay, and returns data
+read at response time. The proofs are listed below.
+
+============  ==========================================================  ==========
+Proof         Property                                                    Depth
+============  ==========================================================  ==========
+multiset.sby  The watched entry is held in exactly one place from its     30 cycles
+              push to its pop and in none before or after, together
+              with the properties of ``order.sby``
+order.sby     No spill write is raised and no spill starts while a fill   50 cycles
+              is outstanding, ``ram_used`` stays within the deque, the
+              top buffer never overflows, requests stay inside the spill
+              area, and a fill id is never reused while outstanding
+============  ==========================================================  ==========
+
+The proofs leave out job load, abort and faults. The order and capacity rules
+also run as concurrent assertions in ``sbg_stack`` and ``sbg_stack_top``, and
+``a_entries_kept`` checks in simulation that the entries held (top buffer, pop
+register, refill reads, deque, fill reservations, spill in progress and spill
+blocks) change only by pushes and pops.
+
+The testbench ``dv/unit/stack/tb_stack.sv`` runs the full configuration
+against a memory model with random latency (130 to 500 cycles), out-of-order
+responses and random backpressure, and keeps a multiset scoreboard. It covers
+mixed traffic with spills and fills, pushes past the high mark while fills are
+outstanding, a full spill area, an abort with spill writes waiting, and a reset
+in mid-traffic.

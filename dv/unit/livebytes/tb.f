@@ -1,0 +1,5 @@
+rtl/sbg_pkg.sv
+rtl/common/sbg_fifo.sv
+rtl/common/sbg_rr_arb.sv
+rtl/sbg_livebytes.sv
+dv/unit/livebytes/tb_livebytes.sv

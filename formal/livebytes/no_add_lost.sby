@@ -1,0 +1,24 @@
+# Live-byte accumulator, two entries, four regions in one table beat.
+# No add is lost: after the flush the word of the checked region equals its
+# start value plus the watched add, saturated at 0xFFFFFFFF. Bounded proof,
+# depth 15 cycles from reset.
+
+[options]
+mode bmc
+depth 15
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D CHECK_TABLE sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_livebytes.sv fv_livebytes.sv --top fv_livebytes
+prep -top fv_livebytes
+async2sync
+setundef -anyseq
+
+[files]
+rtl/sbg_pkg.sv
+rtl/common/sbg_fifo.sv
+rtl/common/sbg_rr_arb.sv
+rtl/sbg_livebytes.sv
+formal/livebytes/fv_livebytes.sv

@@ -1,0 +1,23 @@
+# Live-byte accumulator, two entries, four regions in one table beat.
+# Work decrements equal the counted adds after the flush and never run ahead
+# of them. Bounded proof, depth 16 cycles from reset.
+
+[options]
+mode bmc
+depth 16
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D CHECK_WORK sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_livebytes.sv fv_livebytes.sv --top fv_livebytes
+prep -top fv_livebytes
+async2sync
+setundef -anyseq
+
+[files]
+rtl/sbg_pkg.sv
+rtl/common/sbg_fifo.sv
+rtl/common/sbg_rr_arb.sv
+rtl/sbg_livebytes.sv
+formal/livebytes/fv_livebytes.sv

@@ -1,0 +1,372 @@
+// ============================================================================
+// fv_stack.sv : mark stack proof harness
+// ============================================================================
+
+module fv_stack
+  import sbg_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       push_valid_i,
+    input logic       push_watch_i,
+    input logic       cont_valid_i,
+    input logic       cont_watch_i,
+    input logic       pop_ready_i,
+    input logic       rd_req_ready_i,
+    input logic       wr_req_ready_i,
+    input logic       rsp_start_i,
+    input logic [1:0] rsp_pick_i
+);
+
+  // --------------------------------------------------------------------------
+  // Small configuration
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned Entries = 16;
+  localparam int unsigned Blocks = 3;
+  localparam int unsigned TopDepth = 8;
+  localparam int unsigned BlockEntries = 8;
+  localparam int unsigned FillSlots = 4;
+
+  localparam sbg_cfg_t FvCfg = '{
+      NumInstances: 4,
+      ReadTags: 32,
+      MaxWrites: 8,
+      ScanIngestTagCap: 22,
+      RingDepth: 8,
+      EgressDepth: 16,
+      BitmapSets: 32,
+      BitmapWays: 4,
+      Mshrs: 8,
+      PoolEntries: 32,
+      LiveEntries: 16,
+      StackEntries: Entries,
+      StackHighMark: 8,
+      StackLowMark: 12,
+      DescEntries: 64,
+      ScanObjects: 24,
+      ChunkSlots: 256,
+      WorkWidth: 36
+  };
+
+  localparam addr_t SpillBase = 48'h0000_0000_1000;
+
+  // --------------------------------------------------------------------------
+  // Reset and entry values
+  // --------------------------------------------------------------------------
+
+  // The stack never looks at an entry's bits, so one bit lane is enough. One
+  // push, chosen freely, carries a 1 (the watched entry), every other push a
+  // 0, and the watched entry must be held in exactly one place until popped.
+  logic               past_valid = 1'b0;
+  logic               push_bit;
+  logic               cont_bit;
+  stack_entry_t       push_entry;
+  stack_entry_t       cont_entry;
+  logic         [1:0] watch_q;
+
+  typedef enum logic [1:0] {
+    WatchBefore = 2'd0,
+    WatchHeld   = 2'd1,
+    WatchAfter  = 2'd2
+  } watch_e;
+
+  assign push_bit   = push_watch_i && (watch_q == WatchBefore);
+  assign cont_bit   = cont_watch_i && !push_watch_i && (watch_q == WatchBefore);
+  assign push_entry = stack_entry_t'(push_bit);
+  assign cont_entry = stack_entry_t'(cont_bit);
+
+  always_ff @(posedge clk_i) begin
+    past_valid <= 1'b1;
+  end
+
+  always_comb begin
+    if (!past_valid)
+      assume (!rst_ni);
+      else assume (rst_ni);
+  end
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+
+  job_ctx_t     ctx;
+  logic         push_ready;
+  logic         cont_ready;
+  logic         pop_valid;
+  stack_entry_t pop_entry;
+  logic         rd_req_valid;
+  mem_rd_req_t  rd_req;
+  logic         rd_rsp_valid;
+  mem_rd_rsp_t  rd_rsp;
+  logic         rd_rsp_ready;
+  logic         wr_req_valid;
+  mem_wr_req_t  wr_req;
+  logic         spill;
+  logic         overflow;
+
+  always_comb begin
+    ctx              = '0;
+    ctx.spill_base   = SpillBase;
+    ctx.spill_blocks = 16'(Blocks);
+  end
+
+  sbg_stack #(
+      .Cfg     (FvCfg),
+      .rd_req_t(mem_rd_req_t),
+      .rd_rsp_t(mem_rd_rsp_t),
+      .wr_req_t(mem_wr_req_t)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_i         (ctx),
+      .job_load_i    (1'b0),
+      .job_abort_i   (1'b0),
+      .push_valid_i  (push_valid_i),
+      .push_entry_i  (push_entry),
+      .push_ready_o  (push_ready),
+      .cont_valid_i  (cont_valid_i),
+      .cont_entry_i  (cont_entry),
+      .cont_ready_o  (cont_ready),
+      .pop_valid_o   (pop_valid),
+      .pop_entry_o   (pop_entry),
+      .pop_ready_i   (pop_ready_i),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_o      (rd_req),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_rsp_valid_i(rd_rsp_valid),
+      .rd_rsp_i      (rd_rsp),
+      .rd_rsp_ready_o(rd_rsp_ready),
+      .wr_req_valid_o(wr_req_valid),
+      .wr_req_o      (wr_req),
+      .wr_req_ready_i(wr_req_ready_i),
+      .spill_o       (spill),
+      .overflow_o    (overflow)
+  );
+
+  // --------------------------------------------------------------------------
+  // Abstract spill memory
+  // --------------------------------------------------------------------------
+
+  // Each word records only the bit lane.
+  logic [BlockEntries-1:0] mem_sym    [   Blocks];
+  logic [   FillSlots-1:0] out_valid;
+  logic [             1:0] out_block  [FillSlots];
+  logic                    rsp_active;
+  logic [             1:0] rsp_id;
+  logic                    rsp_beat;
+  logic [             1:0] wr_block;
+  logic [             1:0] rd_block;
+
+  assign wr_block = 2'((wr_req.addr - SpillBase) >> 6);
+  assign rd_block = 2'((rd_req.addr - SpillBase) >> 6);
+
+  always_comb begin
+    rd_rsp       = '0;
+    rd_rsp.id    = client_id_t'(rsp_id);
+    rd_rsp.beat  = rsp_beat;
+    rd_rsp.last  = rsp_beat;
+    rd_rsp_valid = rsp_active;
+    for (int e = 0; e < 4; e++) begin
+      rd_rsp.data[e*64+:64] = stack_entry_t'(mem_sym[out_block[rsp_id]][{rsp_beat, 2'(e)}]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid  <= '0;
+      rsp_active <= 1'b0;
+      rsp_id     <= '0;
+      rsp_beat   <= 1'b0;
+      for (int b = 0; b < Blocks; b++) begin
+        mem_sym[b] <= '0;
+      end
+    end else begin
+      if (wr_req_valid && wr_req_ready_i) begin
+        for (int e = 0; e < BlockEntries; e++) begin
+          mem_sym[wr_block][e] <= wr_req.data[e*64];
+        end
+      end
+      if (rd_req_valid && rd_req_ready_i) begin
+        out_valid[rd_req.id[1:0]] <= 1'b1;
+        out_block[rd_req.id[1:0]] <= rd_block;
+      end
+      if (rsp_active && rd_rsp_ready) begin
+        rsp_beat <= !rsp_beat;
+        if (rsp_beat) begin
+          rsp_active        <= 1'b0;
+          out_valid[rsp_id] <= 1'b0;
+        end
+      end else if (!rsp_active && rsp_start_i && out_valid[rsp_pick_i]) begin
+        rsp_active <= 1'b1;
+        rsp_id     <= rsp_pick_i;
+        rsp_beat   <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // RAM shadow
+  // --------------------------------------------------------------------------
+
+  logic [Entries-1:0] ram_sym;
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < 2; b++) begin
+      if (u_dut.bank_req[b] && u_dut.bank_we[b]) begin
+        ram_sym[{u_dut.bank_addr[b], 1'(b)}] <= u_dut.bank_wdata[b][0];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entries held anywhere
+  // --------------------------------------------------------------------------
+
+  // Every place an entry can be is listed once as a held bit and a marked
+  // bit, and the two vectors are counted.
+  localparam int unsigned Places = TopDepth + 3 + Entries + BlockEntries + 2 + BlockEntries +
+                                   Blocks * BlockEntries + FillSlots * BlockEntries;
+  logic [1:0] fill_block[FillSlots];
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.fill_issue) begin
+      fill_block[u_dut.fill_tail_q] <= 2'(u_dut.blocks_q - 16'd1);
+    end
+  end
+
+  logic        [Places-1:0] held;
+  logic        [Places-1:0] marked;
+  logic        [       3:0] stored_pairs;
+  logic                     spill_active;
+  logic        [       1:0] fill_id;
+  logic        [       3:0] fill_index;
+  logic        [       3:0] offset;
+  logic        [       2:0] slot;
+  logic        [       2:0] written;
+  int unsigned              place;
+
+  always_comb begin
+    held   = '0;
+    marked = '0;
+    place  = 0;
+
+    // top buffer, pop register and landing refill
+    for (int j = 0; j < TopDepth; j++) begin
+      slot          = u_dut.u_top.bottom_q + 3'(j);
+      held[place]   = 4'(j) < u_dut.u_top.count_q;
+      marked[place] = u_dut.u_top.slot_q[slot][0];
+      place++;
+    end
+    held[place]   = pop_valid;
+    marked[place] = pop_entry[0];
+    place++;
+    held[place]   = u_dut.refill_num_q != 2'd0;
+    marked[place] = u_dut.land_entry[0][0];
+    place++;
+    held[place]   = u_dut.refill_num_q == 2'd2;
+    marked[place] = u_dut.land_entry[1][0];
+    place++;
+
+    // RAM deque
+    for (int i = 0; i < Entries; i++) begin
+      offset        = 4'(i) - u_dut.bottom_q;
+      held[place]   = 5'(offset) < 5'(u_dut.ram_count_q);
+      marked[place] = ram_sym[i];
+      place++;
+    end
+
+    // spill in progress: unread in RAM, in the read register, in the buffer
+    spill_active = (u_dut.spill_unread_q != '0) || u_dut.spill_read_q || u_dut.spill_write_q;
+    stored_pairs = 4'((4'(BlockEntries) - u_dut.spill_unread_q) >> 1) - 4'(u_dut.spill_read_q);
+    for (int j = 0; j < BlockEntries; j++) begin
+      held[place]   = spill_active && (4'(j) < u_dut.spill_unread_q);
+      marked[place] = ram_sym[4'(u_dut.spill_index_q+4'(j))];
+      place++;
+    end
+    for (int b = 0; b < 2; b++) begin
+      held[place]   = spill_active && u_dut.spill_read_q;
+      marked[place] = u_dut.bank_rdata[b][0];
+      place++;
+    end
+    for (int j = 0; j < BlockEntries; j++) begin
+      held[place]   = spill_active && (4'(j) < {stored_pairs[2:0], 1'b0});
+      marked[place] = u_dut.spill_buffer_q[j][0];
+      place++;
+    end
+
+    // spill area
+    for (int b = 0; b < Blocks; b++) begin
+      for (int e = 0; e < BlockEntries; e++) begin
+        held[place]   = 16'(b) < u_dut.blocks_q;
+        marked[place] = mem_sym[b][e];
+        place++;
+      end
+    end
+
+    // fills: written part in RAM, the rest still in the spill area
+    for (int k = 0; k < FillSlots; k++) begin
+      fill_id = u_dut.fill_head_q + 2'(k);
+      written = u_dut.fill_quarters_q[fill_id];
+      for (int e = 0; e < BlockEntries; e++) begin
+        fill_index = 4'(u_dut.fill_base_q[fill_id] + 4'(e));
+        held[place] = 3'(k) < 3'(u_dut.fills_q);
+        marked[place] = (4'(e) < {written, 1'b0}) ? ram_sym[fill_index] :
+                        mem_sym[fill_block[fill_id]][e];
+        place++;
+      end
+    end
+  end
+
+  logic [Places-1:0] found;
+  logic              push_fire;
+  logic              cont_fire;
+  logic              pop_fire;
+
+  assign found     = held & marked;
+  assign push_fire = push_valid_i && push_ready;
+  assign cont_fire = cont_valid_i && cont_ready;
+  assign pop_fire  = pop_valid && pop_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q <= WatchBefore;
+    end else if ((push_fire && push_bit) || (cont_fire && cont_bit)) begin
+      watch_q <= WatchHeld;
+    end else if (pop_fire && pop_entry[0]) begin
+      watch_q <= WatchAfter;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    if (past_valid && rst_ni) begin
+`ifdef CHECK_MULTISET
+      // the watched entry is held exactly once between its push and its pop
+      if (watch_q == WatchHeld)
+        assert ((found != '0) && ((found & (found - 1'b1)) == '0));
+        else assert (found == '0);
+      assert (!(pop_fire && pop_entry[0] && (watch_q != WatchHeld)));
+`endif
+
+`ifdef CHECK_ORDER
+      // no spill write while any fill is outstanding
+      assert (!(wr_req_valid && ((out_valid != '0) || rd_req_valid || rsp_active)));
+      assert (!(u_dut.spill_commit && (u_dut.fills_q != '0)));
+
+      // occupancy within capacity
+      assert (32'(u_dut.ram_used) <= Entries);
+      assert (32'(u_dut.u_top.count_q) + 32'(u_dut.refill_num_q) <= TopDepth);
+
+      // requests stay inside the spill area
+      assert (!(wr_req_valid && (wr_block >= 2'(Blocks))));
+      assert (!(rd_req_valid && (rd_block >= 2'(Blocks))));
+      assert (!(rd_req_valid && out_valid[rd_req.id[1:0]]));
+`endif
+    end
+  end
+
+endmodule

@@ -1,0 +1,642 @@
+// ============================================================================
+// sbg_livebytes.sv : live-byte write-combining accumulator
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_livebytes
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t Cfg      = SbgDefaultCfg,
+    parameter type      rd_req_t = mem_rd_req_t,
+    parameter type      rd_rsp_t = mem_rd_rsp_t,
+    parameter type      wr_req_t = mem_wr_req_t
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the live-byte table base is used
+    input  job_ctx_t           ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               job_load_i,
+    input  logic               job_abort_i,
+    input  logic               flush_i,
+    output logic               flush_done_o,
+    input  logic               alloc_valid_i,
+    input  region_t            alloc_region_i,
+    output logic               alloc_ready_o,
+    input  logic               add_valid_i,
+    input  region_t            add_region_i,
+    input  logic        [35:0] add_bytes_i,
+    input  logic               add_ok_i,
+    output logic               add_ready_o,
+    output logic               rd_req_valid_o,
+    output rd_req_t            rd_req_o,
+    input  logic               rd_req_ready_i,
+    input  logic               rd_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // read faults are handled by the memory unit
+    input  rd_rsp_t            rd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic               rd_rsp_ready_o,
+    output logic               wr_req_valid_o,
+    output wr_req_t            wr_req_o,
+    input  logic               wr_req_ready_i,
+    output logic               stat_valid_o,
+    output logic        [35:0] stat_bytes_o,
+    output work_delta_t        work_dec_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned Entries = Cfg.LiveEntries;
+  localparam int unsigned IdWidth = $clog2(Entries);
+  localparam int unsigned CountWidth = 32;
+  localparam int unsigned BytesWidth = 36;
+  localparam int unsigned PinWidth = 8;
+  localparam int unsigned BacklogWidth = PinWidth + IdWidth + 1;
+  localparam int unsigned BeatWords = DataWidth / CountWidth;
+  localparam int unsigned WordSelWidth = $clog2(BeatWords);
+  localparam int unsigned BeatLsb = $clog2(DataWidth / 8);
+  localparam int unsigned SumWidth = 22;
+  localparam int unsigned LowWidth = SumWidth - BeatLsb;
+  localparam int unsigned WriteDepth = 2;
+
+  typedef logic [IdWidth-1:0] id_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [PinWidth-1:0] pin_t;
+  typedef logic [BacklogWidth-1:0] backlog_t;
+  typedef logic [WordSelWidth-1:0] word_sel_t;
+
+  localparam pin_t PinMax = '1;
+  localparam work_delta_t DecMax = '1;
+
+  typedef struct packed {
+    region_t region;
+    count_t  count;
+  } writeback_t;
+
+  logic clear;
+  assign clear = job_load_i || job_abort_i;
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+
+  logic    [Entries-1:0] valid_q;
+  region_t               region_q     [Entries];
+  count_t                count_q      [Entries];
+  pin_t                  pins_q       [Entries];
+  pin_t                  held_q       [Entries];
+  logic    [Entries-1:0] need_read_q;
+  logic    [Entries-1:0] reading_q;
+  logic    [Entries-1:0] dirty_q;
+  logic                  flushing_q;
+  logic                  flush_done_q;
+
+  logic    [Entries-1:0] busy;
+  logic    [Entries-1:0] evictable;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_state
+    assign busy[i]      = (pins_q[i] != '0) || need_read_q[i] || reading_q[i];
+    assign evictable[i] = !valid_q[i] || !busy[i];
+  end
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+
+  logic       [Entries-1:0] alloc_match;
+  logic                     alloc_hit;
+  id_t                      hit_id;
+  logic                     hit_room;
+  logic       [Entries-1:0] free_onehot;
+  logic       [Entries-1:0] rr_grant;
+  logic       [Entries-1:0] victim_onehot;
+  id_t                      victim_id;
+  logic                     victim_found;
+  logic                     victim_dirty;
+  logic                     alloc_fire;
+  logic                     alloc_hit_fire;
+  logic                     alloc_miss_fire;
+  logic                     wb_in_valid;
+  writeback_t               wb_in;
+  logic                     wb_in_ready;
+
+  always_comb begin
+    alloc_match = '0;
+    hit_id      = '0;
+    for (int i = 0; i < Entries; i++) begin
+      alloc_match[i] = valid_q[i] && (region_q[i] == alloc_region_i);
+      if (alloc_match[i]) begin
+        hit_id = id_t'(i);
+      end
+    end
+  end
+
+  assign alloc_hit = (alloc_match != '0);
+  assign hit_room  = (pins_q[hit_id] + held_q[hit_id]) != PinMax;
+
+  always_comb begin
+    free_onehot = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_onehot    = '0;
+        free_onehot[i] = 1'b1;
+      end
+    end
+  end
+
+  sbg_rr_arb #(
+      .N(Entries)
+  ) u_victim_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (evictable & valid_q),
+      .ack_i (alloc_miss_fire && (free_onehot == '0)),
+      .gnt_o (rr_grant)
+  );
+
+  assign victim_onehot = (free_onehot != '0) ? free_onehot : rr_grant;
+  assign victim_found  = (victim_onehot != '0);
+
+  always_comb begin
+    victim_id = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (victim_onehot[i]) begin
+        victim_id = id_t'(i);
+      end
+    end
+  end
+
+  assign victim_dirty = valid_q[victim_id] && dirty_q[victim_id];
+
+  assign alloc_ready_o   = clear || (!flushing_q && (alloc_hit ? hit_room :
+                                                     (victim_found &&
+                                                      (!victim_dirty || wb_in_ready))));
+  assign alloc_fire = alloc_valid_i && alloc_ready_o && !clear;
+  assign alloc_hit_fire = alloc_fire && alloc_hit;
+  assign alloc_miss_fire = alloc_fire && !alloc_hit;
+
+  // ==========================================================================
+  // Flush
+  // ==========================================================================
+
+  logic [Entries-1:0] flush_onehot;
+  id_t                flush_id;
+  logic               flush_take;
+
+  always_comb begin
+    flush_onehot = '0;
+    flush_id     = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (valid_q[i] && !busy[i]) begin
+        flush_onehot    = '0;
+        flush_onehot[i] = 1'b1;
+        flush_id        = id_t'(i);
+      end
+    end
+  end
+
+  assign flush_take   = flushing_q && (flush_onehot != '0) && (!dirty_q[flush_id] || wb_in_ready);
+
+  // write-back source: an evicted victim or a flushed entry
+  assign wb_in_valid  = (alloc_miss_fire && victim_dirty) || (flush_take && dirty_q[flush_id]);
+  assign wb_in.region = flushing_q ? region_q[flush_id] : region_q[victim_id];
+  assign wb_in.count  = flushing_q ? count_q[flush_id] : count_q[victim_id];
+
+  // ==========================================================================
+  // Update pipeline
+  // ==========================================================================
+
+  // Stage 0 registers the entry match and its count, and stage 1 adds. A read
+  // return takes stage 0 ahead of an add and merges the memory word with the
+  // adds collected while the read was outstanding.
+  logic                    add_fire;
+  logic                    rsp_fire;
+  logic   [   Entries-1:0] add_match;
+  id_t                     add_id;
+  id_t                     rsp_id;
+  count_t                  rsp_word;
+  count_t [ BeatWords-1:0] beat_words;
+  id_t                     s0_id;
+
+  logic                    s1_valid_q;
+  logic                    s1_read_q;
+  logic                    s1_ok_q;
+  id_t                     s1_id_q;
+  logic   [BytesWidth-1:0] s1_value_q;
+  count_t                  s1_base_q;
+  count_t                  s1_sum;
+  logic                    s1_writes;
+  logic   [  CountWidth:0] s1_wide;
+
+  always_comb begin
+    add_match = '0;
+    add_id    = '0;
+    for (int i = 0; i < Entries; i++) begin
+      add_match[i] = valid_q[i] && (region_q[i] == add_region_i);
+      if (add_match[i]) begin
+        add_id = id_t'(i);
+      end
+    end
+  end
+
+  assign rd_rsp_ready_o = 1'b1;
+  assign add_ready_o = clear || !rd_rsp_valid_i;
+  assign rsp_fire = rd_rsp_valid_i && !clear;
+  assign add_fire = add_valid_i && add_ready_o && !clear;
+  assign rsp_id = id_t'(rd_rsp_i.id);
+  assign beat_words = rd_rsp_i.data;
+  assign rsp_word = beat_words[word_sel_t'(region_q[rsp_id])];
+  assign s0_id = rsp_fire ? rsp_id : add_id;
+
+  assign s1_writes = s1_valid_q && (s1_read_q || s1_ok_q);
+  assign s1_wide = {1'b0, s1_base_q} + {1'b0, s1_value_q[CountWidth-1:0]};
+  assign s1_sum         = (s1_wide[CountWidth] || (s1_value_q[BytesWidth-1:CountWidth] != '0)) ?
+                          '1 : s1_wide[CountWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_read_q  <= 1'b0;
+      s1_ok_q    <= 1'b0;
+      s1_id_q    <= '0;
+    end else if (clear) begin
+      s1_valid_q <= 1'b0;
+      s1_read_q  <= 1'b0;
+      s1_ok_q    <= 1'b0;
+      s1_id_q    <= '0;
+    end else begin
+      s1_valid_q <= rsp_fire || (add_fire && (add_match != '0));
+      s1_read_q  <= rsp_fire;
+      s1_ok_q    <= add_ok_i;
+      s1_id_q    <= s0_id;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_bytes_i;
+    s1_base_q  <= (s1_writes && (s1_id_q == s0_id)) ? s1_sum : count_q[s0_id];
+  end
+
+  // ==========================================================================
+  // Read requests
+  // ==========================================================================
+
+  logic  [Entries-1:0] read_onehot;
+  id_t                 read_id;
+  logic                read_pick;
+  logic                ra_valid_q;
+  id_t                 ra_id_q;
+  logic  [ LowWidth:0] ra_low_q;
+  logic                rb_valid_q;
+  id_t                 rb_id_q;
+  addr_t               rb_addr_q;
+  logic                rb_free;
+  logic                ra_free;
+  logic                writes_pending;
+
+  always_comb begin
+    read_onehot = '0;
+    read_id     = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (need_read_q[i]) begin
+        read_onehot    = '0;
+        read_onehot[i] = 1'b1;
+        read_id        = id_t'(i);
+      end
+    end
+  end
+
+  // A region word is never read while its own write-back is still queued
+  // here, because the memory unit orders a read only behind writes it holds.
+  assign rb_free   = !rb_valid_q || rd_req_ready_i;
+  assign ra_free   = !ra_valid_q || rb_free;
+  assign read_pick = ra_free && (read_onehot != '0) && !writes_pending && !clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ra_valid_q <= 1'b0;
+      rb_valid_q <= 1'b0;
+    end else if (clear) begin
+      ra_valid_q <= 1'b0;
+      rb_valid_q <= 1'b0;
+    end else begin
+      if (ra_free) begin
+        ra_valid_q <= read_pick;
+      end
+      if (rb_free) begin
+        rb_valid_q <= ra_valid_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_pick) begin
+      ra_id_q <= read_id;
+      ra_low_q    <= {1'b0, ctx_i.live_base[SumWidth-1:BeatLsb]} +
+                     (LowWidth + 1)'(region_q[read_id][RegionWidth-1:WordSelWidth]);
+    end
+    if (rb_free && ra_valid_q) begin
+      rb_id_q <= ra_id_q;
+      rb_addr_q <= {
+        ctx_i.live_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(ra_low_q[LowWidth]),
+        ra_low_q[LowWidth-1:0],
+        BeatLsb'(0)
+      };
+    end
+  end
+
+  always_comb begin
+    rd_req_o      = '0;
+    rd_req_o.rng  = RngLive;
+    rd_req_o.addr = rb_addr_q;
+    rd_req_o.line = 1'b0;
+    rd_req_o.id   = client_id_t'(rb_id_q);
+  end
+
+  assign rd_req_valid_o = rb_valid_q && !job_abort_i;
+
+  // ==========================================================================
+  // Write-back requests
+  // ==========================================================================
+
+  logic                                  wq_valid;
+  writeback_t                            wq_data;
+  logic                                  wq_ready;
+  logic       [$clog2(WriteDepth+1)-1:0] wq_count;
+  logic                                  wa_valid_q;
+  writeback_t                            wa_data_q;
+  logic       [              LowWidth:0] wa_low_q;
+  logic                                  wb_valid_q;
+  addr_t                                 wb_addr_q;
+  word_sel_t                             wb_word_q;
+  count_t                                wb_count_q;
+  logic                                  wb_free;
+  logic                                  wa_free;
+
+  sbg_fifo #(
+      .T    (writeback_t),
+      .Depth(WriteDepth)
+  ) u_writeback_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .in_valid_i (wb_in_valid && !clear),
+      .in_data_i  (wb_in),
+      .in_ready_o (wb_in_ready),
+      .out_valid_o(wq_valid),
+      .out_data_o (wq_data),
+      .out_ready_i(wq_ready),
+      .count_o    (wq_count)
+  );
+
+  assign wb_free        = !wb_valid_q || wr_req_ready_i;
+  assign wa_free        = !wa_valid_q || wb_free;
+  assign wq_ready       = wa_free && !clear;
+  assign writes_pending = (wq_count != '0) || wa_valid_q || wb_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wa_valid_q <= 1'b0;
+      wb_valid_q <= 1'b0;
+    end else if (clear) begin
+      wa_valid_q <= 1'b0;
+      wb_valid_q <= 1'b0;
+    end else begin
+      if (wa_free) begin
+        wa_valid_q <= wq_valid;
+      end
+      if (wb_free) begin
+        wb_valid_q <= wa_valid_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wq_valid && wa_free) begin
+      wa_data_q <= wq_data;
+      wa_low_q  <= {1'b0, ctx_i.live_base[SumWidth-1:BeatLsb]} +
+                   (LowWidth + 1)'(wq_data.region[RegionWidth-1:WordSelWidth]);
+    end
+    if (wb_free && wa_valid_q) begin
+      wb_word_q <= word_sel_t'(wa_data_q.region);
+      wb_count_q <= wa_data_q.count;
+      wb_addr_q <= {
+        ctx_i.live_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(wa_low_q[LowWidth]),
+        wa_low_q[LowWidth-1:0],
+        BeatLsb'(0)
+      };
+    end
+  end
+
+  always_comb begin
+    wr_req_o      = '0;
+    wr_req_o.rng  = RngLive;
+    wr_req_o.addr = wb_addr_q;
+    wr_req_o.line = 1'b0;
+    for (int w = 0; w < BeatWords; w++) begin
+      if (word_sel_t'(w) == wb_word_q) begin
+        wr_req_o.data[w*CountWidth+:CountWidth]         = wb_count_q;
+        wr_req_o.strb[w*(CountWidth/8)+:(CountWidth/8)] = '1;
+      end
+    end
+  end
+
+  assign wr_req_valid_o = wb_valid_q && !job_abort_i;
+
+  // ==========================================================================
+  // Entry update
+  // ==========================================================================
+
+  logic     retire_now;
+  backlog_t released;
+
+  assign retire_now = s1_valid_q && !s1_read_q && s1_ok_q &&
+                      !need_read_q[s1_id_q] && !reading_q[s1_id_q];
+  assign released = (s1_valid_q && s1_read_q) ? backlog_t'(held_q[s1_id_q]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      need_read_q <= '0;
+      reading_q   <= '0;
+      dirty_q     <= '0;
+      for (int i = 0; i < Entries; i++) begin
+        pins_q[i] <= '0;
+        held_q[i] <= '0;
+      end
+    end else if (clear) begin
+      valid_q     <= '0;
+      need_read_q <= '0;
+      reading_q   <= '0;
+      dirty_q     <= '0;
+      for (int i = 0; i < Entries; i++) begin
+        pins_q[i] <= '0;
+        held_q[i] <= '0;
+      end
+    end else begin
+      // pin and unpin
+      if (alloc_hit_fire) begin
+        pins_q[hit_id] <= pins_q[hit_id] + pin_t'(1) -
+                          pin_t'(s1_valid_q && !s1_read_q && (s1_id_q == hit_id));
+      end
+      if (s1_valid_q && !s1_read_q && !(alloc_hit_fire && (s1_id_q == hit_id))) begin
+        pins_q[s1_id_q] <= pins_q[s1_id_q] - pin_t'(1);
+      end
+
+      // adds held behind a read, and the read's return
+      if (s1_valid_q && s1_read_q) begin
+        reading_q[s1_id_q] <= 1'b0;
+        held_q[s1_id_q]    <= '0;
+      end
+      if (s1_valid_q && !s1_read_q && s1_ok_q) begin
+        dirty_q[s1_id_q] <= 1'b1;
+        if (!retire_now) begin
+          held_q[s1_id_q] <= held_q[s1_id_q] + pin_t'(1);
+        end
+      end
+
+      // read issue
+      if (read_pick) begin
+        need_read_q[read_id] <= 1'b0;
+        reading_q[read_id]   <= 1'b1;
+      end
+
+      // new region
+      if (alloc_miss_fire) begin
+        valid_q[victim_id]     <= 1'b1;
+        pins_q[victim_id]      <= pin_t'(1);
+        held_q[victim_id]      <= '0;
+        need_read_q[victim_id] <= 1'b1;
+        reading_q[victim_id]   <= 1'b0;
+        dirty_q[victim_id]     <= 1'b0;
+      end
+
+      if (flush_take) begin
+        valid_q[flush_id] <= 1'b0;
+        dirty_q[flush_id] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_writes) begin
+      count_q[s1_id_q] <= s1_sum;
+    end
+    if (alloc_miss_fire) begin
+      region_q[victim_id] <= alloc_region_i;
+      count_q[victim_id]  <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Flush state
+  // ==========================================================================
+
+  logic flush_idle;
+  assign flush_idle = (valid_q == '0) && !writes_pending && !s1_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushing_q   <= 1'b0;
+      flush_done_q <= 1'b0;
+    end else if (job_load_i) begin
+      flushing_q   <= 1'b0;
+      flush_done_q <= 1'b0;
+    end else if (job_abort_i) begin
+      flushing_q <= 1'b0;
+    end else begin
+      if (flush_i) begin
+        flushing_q <= 1'b1;
+      end
+      if (flushing_q && flush_idle) begin
+        flush_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign flush_done_o = flush_done_q;
+
+  // ==========================================================================
+  // Statistics and work
+  // ==========================================================================
+
+  backlog_t    backlog_q;
+  work_delta_t dec_q;
+  backlog_t    backlog_sum;
+  work_delta_t dec_next;
+
+  assign backlog_sum = backlog_q + released + backlog_t'(retire_now);
+  assign dec_next    = (backlog_sum >= backlog_t'(DecMax)) ? DecMax : work_delta_t'(backlog_sum);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= '0;
+      dec_q     <= '0;
+    end else if (clear) begin
+      backlog_q <= '0;
+      dec_q     <= '0;
+    end else begin
+      backlog_q <= backlog_sum - backlog_t'(dec_next);
+      dec_q     <= dec_next;
+    end
+  end
+
+  assign work_dec_o   = dec_q;
+  assign stat_valid_o = s1_valid_q && !s1_read_q && s1_ok_q && !clear;
+  assign stat_bytes_o = s1_value_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_add_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   add_fire |-> ((add_match != '0) && (pins_q[add_id] != '0)));
+
+  a_match_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_match));
+
+  a_victim_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_miss_fire |-> (!valid_q[victim_id] || !busy[victim_id]));
+
+  a_victim_not_in_pipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_miss_fire |-> !(s1_valid_q && (s1_id_q == victim_id)));
+
+  a_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   rd_rsp_valid_i |-> (valid_q[rsp_id] && reading_q[rsp_id]));
+
+  a_no_read_behind_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pick |-> !writes_pending);
+
+  a_backlog_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) backlog_q != '1);
+
+  a_flush_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flushing_q |-> !(alloc_valid_i && alloc_ready_o && !clear));
+
+  a_rd_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
+                   (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
+      rd_req_o
+  )));
+
+  a_wr_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
+                   (wr_req_valid_o && !wr_req_ready_i) |=> (wr_req_valid_o && $stable(
+      wr_req_o
+  )));
+
+  a_flush_done_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (flush_done_o && !job_load_i) |=> flush_done_o);
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sbg_stack_top.sv
+rtl/sbg_stack.sv

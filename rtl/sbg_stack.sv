@@ -1,0 +1,605 @@
+// ============================================================================
+// sbg_stack.sv : mark stack with spill and fill
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_stack
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t Cfg      = SbgDefaultCfg,
+    parameter type      rd_req_t = mem_rd_req_t,
+    parameter type      rd_rsp_t = mem_rd_rsp_t,
+    parameter type      wr_req_t = mem_wr_req_t
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the spill area fields are used
+    input  job_ctx_t     ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         job_load_i,
+    input  logic         job_abort_i,
+    input  logic         push_valid_i,
+    input  stack_entry_t push_entry_i,
+    output logic         push_ready_o,
+    input  logic         cont_valid_i,
+    input  stack_entry_t cont_entry_i,
+    output logic         cont_ready_o,
+    output logic         pop_valid_o,
+    output stack_entry_t pop_entry_o,
+    input  logic         pop_ready_i,
+    output logic         rd_req_valid_o,
+    output rd_req_t      rd_req_o,
+    input  logic         rd_req_ready_i,
+    input  logic         rd_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // read faults are handled by the memory unit
+    input  rd_rsp_t      rd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         rd_rsp_ready_o,
+    output logic         wr_req_valid_o,
+    output wr_req_t      wr_req_o,
+    input  logic         wr_req_ready_i,
+    output logic         spill_o,
+    output logic         overflow_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned Entries = Cfg.StackEntries;
+  localparam int unsigned RamWords = Entries / 2;
+  localparam int unsigned RamAddrWidth = $clog2(RamWords);
+  localparam int unsigned IndexWidth = $clog2(Entries);
+  localparam int unsigned CountWidth = $clog2(Entries + 1);
+  localparam int unsigned EntryWidth = $bits(stack_entry_t);
+  localparam int unsigned BlockEntries = LineBytes * 8 / EntryWidth;
+  localparam int unsigned BeatEntries = DataWidth / EntryWidth;
+  localparam int unsigned BlockWidth = 16;
+  localparam int unsigned BlockLsb = $clog2(LineBytes);
+  localparam int unsigned SumWidth = 22;
+
+  localparam int unsigned TopDepth = 8;
+  localparam int unsigned TopCountWidth = $clog2(TopDepth + 1);
+  localparam int unsigned DrainMark = 6;
+  localparam int unsigned RefillMark = 4;
+
+  // Four fills in flight carry 32 entries per round trip, twice the pop rate
+  // of the throughput target.
+  localparam int unsigned FillSlots = 4;
+  localparam int unsigned FillWidth = $clog2(FillSlots);
+  localparam int unsigned QuarterWidth = 3;
+  localparam int unsigned AddrSettle = 2;
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [RamAddrWidth-1:0] ram_addr_t;
+  typedef logic [BlockWidth-1:0] block_t;
+  typedef logic [FillWidth-1:0] fill_id_t;
+  typedef logic [TopCountWidth-1:0] top_count_t;
+
+  localparam count_t BlockCount = count_t'(BlockEntries);
+  localparam count_t Capacity = count_t'(Entries);
+  localparam count_t HighMark = count_t'(Cfg.StackHighMark);
+  localparam count_t LowMark = count_t'(Cfg.StackLowMark);
+
+  logic clear;
+  assign clear = job_load_i || job_abort_i;
+
+  // ==========================================================================
+  // Top buffer
+  // ==========================================================================
+
+  logic         [1:0] refill_num_q;
+  logic               refill_bank_q;
+  logic         [1:0] drain_num;
+  logic         [1:0] land_num;
+  stack_entry_t [1:0] drain_entry;
+  stack_entry_t [1:0] land_entry;
+  top_count_t         top_count;
+  count_t             top_level;
+
+  sbg_stack_top #(
+      .Depth(TopDepth)
+  ) u_top (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .push_valid_i (push_valid_i),
+      .push_entry_i (push_entry_i),
+      .push_ready_o (push_ready_o),
+      .cont_valid_i (cont_valid_i),
+      .cont_entry_i (cont_entry_i),
+      .cont_ready_o (cont_ready_o),
+      .pop_valid_o  (pop_valid_o),
+      .pop_entry_o  (pop_entry_o),
+      .pop_ready_i  (pop_ready_i),
+      .reserved_i   (refill_num_q),
+      .count_o      (top_count),
+      .drain_num_i  (drain_num),
+      .drain_entry_o(drain_entry),
+      .land_num_i   (land_num),
+      .land_entry_i (land_entry)
+  );
+
+  assign top_level = count_t'(top_count) + count_t'(refill_num_q) + count_t'(pop_valid_o);
+
+  // ==========================================================================
+  // Deque state
+  // ==========================================================================
+
+  index_t                          bottom_q;
+  count_t                          ram_count_q;
+  count_t                          reserved_q;
+  logic         [             3:0] spill_unread_q;
+  index_t                          spill_index_q;
+  logic                            spill_read_q;
+  logic         [             1:0] spill_pair_q;
+  logic         [             1:0] spill_arrived_q;
+  logic                            spill_write_q;
+  stack_entry_t                    spill_buffer_q  [BlockEntries];
+  block_t                          blocks_q;
+  logic                            overflow_sent_q;
+
+  logic                            fill_valid_q;
+  fill_id_t                        fill_id_q;
+  addr_t                           fill_addr_q;
+  logic         [     FillWidth:0] fills_q;
+  fill_id_t                        fill_head_q;
+  fill_id_t                        fill_tail_q;
+  index_t                          fill_base_q     [   FillSlots];
+  logic         [QuarterWidth-1:0] fill_quarters_q [   FillSlots];
+  logic                            half_q;
+
+  count_t                          ram_used;
+  index_t                          top_index;
+  logic                            spill_idle;
+  logic                            spill_wanted;
+  logic                            spill_commit;
+  logic                            fill_issue;
+  logic                            fill_retire;
+  logic                            fill_write;
+  logic                            spill_read;
+  logic                            ram_free;
+  logic                            refill;
+  logic         [             1:0] refill_num;
+  logic                            spill_accept;
+  logic                            address_ready;
+  fill_id_t                        rsp_id;
+
+  assign ram_used = ram_count_q + reserved_q + count_t'(spill_unread_q);
+  assign top_index = bottom_q + index_t'(ram_count_q);
+  assign spill_idle = (spill_unread_q == '0) && !spill_read_q && !spill_write_q;
+  assign rsp_id = fill_id_t'(rd_rsp_i.id);
+
+  // ==========================================================================
+  // Scheduling
+  // ==========================================================================
+
+  // The RAM pair serves, in order: a fill beat half, a spill read pair, then
+  // either a refill or a drain of the top buffer.
+  assign fill_write = rd_rsp_valid_i && !job_abort_i;
+  assign spill_read = !fill_write && (spill_unread_q != '0);
+  assign ram_free = !fill_write && !spill_read;
+
+  assign spill_wanted = spill_idle && (ram_used >= HighMark) && (ram_count_q >= BlockCount) &&
+                        (fills_q == '0) && !clear;
+  assign spill_commit = spill_wanted && address_ready && (blocks_q < ctx_i.spill_blocks);
+
+  assign refill_num = (ram_count_q >= count_t'(2)) ? 2'd2 : 2'(ram_count_q != '0);
+  assign refill = ram_free && !spill_commit && !clear && (ram_count_q != '0) &&
+                  (top_level <= count_t'(RefillMark));
+
+  always_comb begin
+    drain_num = 2'd0;
+    if (ram_free && !refill && (refill_num_q == 2'd0) && !clear &&
+        (top_count >= top_count_t'(DrainMark)) && (ram_used < Capacity)) begin
+      drain_num = (Capacity - ram_used >= count_t'(2)) ? 2'd2 : 2'd1;
+    end
+  end
+
+  assign fill_retire = (fills_q != '0) && (fill_quarters_q[fill_head_q] == QuarterWidth'(4)) &&
+                       !clear;
+
+  assign fill_issue = !fill_valid_q && (32'(fills_q) < FillSlots) && spill_idle &&
+                      !spill_wanted && (blocks_q != '0) && address_ready && !clear &&
+                      (ram_count_q + reserved_q + top_level <= LowMark) &&
+                      (ram_used + BlockCount <= Capacity);
+
+  assign spill_accept = spill_write_q && wr_req_ready_i && !job_abort_i;
+
+  // ==========================================================================
+  // Spill area addresses
+  // ==========================================================================
+
+  // The 48-bit sums are split over two registers, so a request waits two
+  // cycles after the block count moves.
+  logic   [SumWidth-BlockLsb:0] spill_low_q;
+  logic   [SumWidth-BlockLsb:0] fill_low_q;
+  addr_t                        spill_addr_q;
+  addr_t                        fill_next_q;
+  logic   [                1:0] settle_q;
+  block_t                       blocks_below;
+
+  assign blocks_below  = blocks_q - block_t'(1);
+  assign address_ready = (settle_q == '0);
+
+  always_ff @(posedge clk_i) begin
+    spill_low_q  <= {1'b0, ctx_i.spill_base[SumWidth-1:BlockLsb]} + (SumWidth - BlockLsb + 1)'(blocks_q);
+    fill_low_q   <= {1'b0, ctx_i.spill_base[SumWidth-1:BlockLsb]} +
+                    (SumWidth - BlockLsb + 1)'(blocks_below);
+    spill_addr_q <= {
+      ctx_i.spill_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(
+                     spill_low_q[SumWidth-BlockLsb]),
+      spill_low_q[SumWidth-BlockLsb-1:0],
+      BlockLsb'(0)
+    };
+    fill_next_q <= {
+      ctx_i.spill_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(
+                     fill_low_q[SumWidth-BlockLsb]),
+      fill_low_q[SumWidth-BlockLsb-1:0],
+      BlockLsb'(0)
+    };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= 2'(AddrSettle);
+    end else if (clear || spill_accept || fill_issue) begin
+      settle_q <= 2'(AddrSettle);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 2'd1;
+    end
+  end
+
+  // ==========================================================================
+  // RAM banks
+  // ==========================================================================
+
+  logic         [            1:0] bank_req;
+  logic         [            1:0] bank_we;
+  ram_addr_t    [            1:0] bank_addr;
+  stack_entry_t [            1:0] bank_wdata;
+  stack_entry_t [            1:0] bank_rdata;
+  index_t                         fill_index;
+  index_t                         refill_first;
+  index_t                         refill_second;
+  index_t                         drain_first;
+  index_t                         drain_second;
+  stack_entry_t [BeatEntries-1:0] beat_entries;
+
+  assign beat_entries  = rd_rsp_i.data;
+  assign fill_index    = fill_base_q[rsp_id] + index_t'({rd_rsp_i.beat, half_q, 1'b0});
+  assign refill_first  = top_index - index_t'(1);
+  assign refill_second = top_index - index_t'(2);
+  assign drain_first   = top_index;
+  assign drain_second  = top_index + index_t'(1);
+
+  always_comb begin
+    bank_req   = '0;
+    bank_we    = '0;
+    bank_addr  = '0;
+    bank_wdata = '0;
+
+    if (fill_write) begin
+      // fill groups are block aligned, so entry parity is the bank
+      bank_req   = 2'b11;
+      bank_we    = 2'b11;
+      bank_addr  = {2{ram_addr_t'(fill_index >> 1)}};
+      bank_wdata = {beat_entries[{half_q, 1'b1}], beat_entries[{half_q, 1'b0}]};
+    end else if (spill_read) begin
+      bank_req  = 2'b11;
+      bank_addr = {2{ram_addr_t'(spill_index_q >> 1)}};
+    end else if (refill) begin
+      bank_req[refill_first[0]]  = 1'b1;
+      bank_addr[refill_first[0]] = ram_addr_t'(refill_first >> 1);
+      if (refill_num == 2'd2) begin
+        bank_req[refill_second[0]]  = 1'b1;
+        bank_addr[refill_second[0]] = ram_addr_t'(refill_second >> 1);
+      end
+    end else if (drain_num != 2'd0) begin
+      bank_req[drain_first[0]]   = 1'b1;
+      bank_we[drain_first[0]]    = 1'b1;
+      bank_addr[drain_first[0]]  = ram_addr_t'(drain_first >> 1);
+      bank_wdata[drain_first[0]] = drain_entry[0];
+      if (drain_num == 2'd2) begin
+        bank_req[drain_second[0]]   = 1'b1;
+        bank_we[drain_second[0]]    = 1'b1;
+        bank_addr[drain_second[0]]  = ram_addr_t'(drain_second >> 1);
+        bank_wdata[drain_second[0]] = drain_entry[1];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    sbg_ram_sp #(
+        .Words(RamWords),
+        .Width(EntryWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // refill data lands below the top buffer, newest entry first
+  assign land_num      = refill_num_q;
+  assign land_entry[0] = bank_rdata[refill_bank_q];
+  assign land_entry[1] = bank_rdata[!refill_bank_q];
+
+  // ==========================================================================
+  // Deque pointers and counts
+  // ==========================================================================
+
+  count_t ram_count_d;
+  index_t bottom_d;
+
+  always_comb begin
+    ram_count_d = ram_count_q + count_t'(drain_num);
+    bottom_d    = bottom_q;
+    if (refill) begin
+      ram_count_d = ram_count_d - count_t'(refill_num);
+    end
+    if (spill_commit) begin
+      ram_count_d = ram_count_d - BlockCount;
+      bottom_d    = bottom_q + index_t'(BlockEntries);
+    end
+    if (fill_retire) begin
+      ram_count_d = ram_count_d + BlockCount;
+      bottom_d    = bottom_q - index_t'(BlockEntries);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bottom_q      <= '0;
+      ram_count_q   <= '0;
+      refill_num_q  <= '0;
+      refill_bank_q <= 1'b0;
+    end else if (clear) begin
+      bottom_q      <= '0;
+      ram_count_q   <= '0;
+      refill_num_q  <= '0;
+      refill_bank_q <= 1'b0;
+    end else begin
+      bottom_q      <= bottom_d;
+      ram_count_q   <= ram_count_d;
+      refill_num_q  <= refill ? refill_num : 2'd0;
+      refill_bank_q <= refill_first[0];
+    end
+  end
+
+  // ==========================================================================
+  // Spill
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_unread_q  <= '0;
+      spill_index_q   <= '0;
+      spill_read_q    <= 1'b0;
+      spill_pair_q    <= '0;
+      spill_arrived_q <= '0;
+      spill_write_q   <= 1'b0;
+      blocks_q        <= '0;
+      overflow_sent_q <= 1'b0;
+    end else if (clear) begin
+      spill_unread_q  <= '0;
+      spill_index_q   <= '0;
+      spill_read_q    <= 1'b0;
+      spill_pair_q    <= '0;
+      spill_arrived_q <= '0;
+      spill_write_q   <= 1'b0;
+      blocks_q        <= '0;
+      overflow_sent_q <= 1'b0;
+    end else begin
+      if (spill_commit) begin
+        spill_unread_q <= 4'(BlockEntries);
+        spill_index_q  <= bottom_q;
+        spill_pair_q   <= '0;
+      end else if (spill_read) begin
+        spill_unread_q <= spill_unread_q - 4'd2;
+        spill_index_q  <= spill_index_q + index_t'(2);
+        spill_pair_q   <= spill_pair_q + 2'd1;
+      end
+      spill_read_q    <= spill_read;
+      spill_arrived_q <= spill_pair_q;
+      if (spill_read_q && (spill_arrived_q == 2'd3)) begin
+        spill_write_q <= 1'b1;
+      end else if (spill_accept) begin
+        spill_write_q <= 1'b0;
+      end
+      if (spill_accept) begin
+        blocks_q <= blocks_q + block_t'(1);
+      end else if (fill_issue) begin
+        blocks_q <= blocks_q - block_t'(1);
+      end
+      if (spill_wanted && !spill_commit && address_ready) begin
+        overflow_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (spill_read_q) begin
+      spill_buffer_q[{spill_arrived_q, 1'b0}] <= bank_rdata[0];
+      spill_buffer_q[{spill_arrived_q, 1'b1}] <= bank_rdata[1];
+    end
+  end
+
+  assign spill_o    = spill_accept;
+  assign overflow_o = spill_wanted && !spill_commit && address_ready && !overflow_sent_q;
+
+  // ==========================================================================
+  // Fill
+  // ==========================================================================
+
+  index_t fill_group;
+  assign fill_group = bottom_q - index_t'(reserved_q) - index_t'(BlockEntries);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+      fill_id_q    <= '0;
+      fills_q      <= '0;
+      fill_head_q  <= '0;
+      fill_tail_q  <= '0;
+      reserved_q   <= '0;
+      half_q       <= 1'b0;
+      for (int i = 0; i < FillSlots; i++) begin
+        fill_quarters_q[i] <= '0;
+      end
+    end else if (clear) begin
+      fill_valid_q <= 1'b0;
+      fill_id_q    <= '0;
+      fills_q      <= '0;
+      fill_head_q  <= '0;
+      fill_tail_q  <= '0;
+      reserved_q   <= '0;
+      half_q       <= 1'b0;
+      for (int i = 0; i < FillSlots; i++) begin
+        fill_quarters_q[i] <= '0;
+      end
+    end else begin
+      if (fill_issue) begin
+        fill_valid_q <= 1'b1;
+        fill_id_q    <= fill_tail_q;
+        fill_tail_q  <= fill_tail_q + fill_id_t'(1);
+      end else if (rd_req_ready_i) begin
+        fill_valid_q <= 1'b0;
+      end
+
+      if (fill_write) begin
+        half_q                  <= !half_q;
+        fill_quarters_q[rsp_id] <= fill_quarters_q[rsp_id] + QuarterWidth'(1);
+      end
+      if (fill_retire) begin
+        fill_head_q                  <= fill_head_q + fill_id_t'(1);
+        fill_quarters_q[fill_head_q] <= '0;
+      end
+
+      fills_q    <= fills_q + (FillWidth + 1)'(fill_issue) - (FillWidth + 1)'(fill_retire);
+      reserved_q <= reserved_q + (fill_issue ? BlockCount : '0) - (fill_retire ? BlockCount : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_issue) begin
+      fill_addr_q              <= fill_next_q;
+      fill_base_q[fill_tail_q] <= fill_group;
+    end
+  end
+
+  // ==========================================================================
+  // Memory requests
+  // ==========================================================================
+
+  always_comb begin
+    rd_req_o      = '0;
+    rd_req_o.rng  = RngSpill;
+    rd_req_o.addr = fill_addr_q;
+    rd_req_o.line = 1'b1;
+    rd_req_o.id   = client_id_t'(fill_id_q);
+  end
+
+  always_comb begin
+    wr_req_o      = '0;
+    wr_req_o.rng  = RngSpill;
+    wr_req_o.addr = spill_addr_q;
+    wr_req_o.line = 1'b1;
+    for (int i = 0; i < BlockEntries; i++) begin
+      wr_req_o.data[i*EntryWidth+:EntryWidth] = spill_buffer_q[i];
+    end
+    wr_req_o.strb = '1;
+  end
+
+  assign rd_req_valid_o = fill_valid_q && !job_abort_i;
+  assign wr_req_valid_o = spill_write_q && !job_abort_i;
+  assign rd_rsp_ready_o = half_q || job_abort_i;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [31:0] held_entries;
+  logic [ 1:0] entries_in;
+  logic        entry_out;
+
+  assign held_entries = 32'(top_count) + 32'(pop_valid_o) + 32'(refill_num_q) +
+                        32'(ram_count_q) + 32'(reserved_q) + (spill_idle ? 32'd0 : 32'(BlockEntries)) +
+                        32'(blocks_q) * BlockEntries;
+  assign entries_in = 2'(push_valid_i && push_ready_o) + 2'(cont_valid_i && cont_ready_o);
+  assign entry_out = pop_valid_o && pop_ready_i;
+
+  logic [31:0] held_expected_q;
+  logic        held_check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_check_q <= 1'b0;
+    end else begin
+      held_check_q <= !clear;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_expected_q <= held_entries + 32'(entries_in) - 32'(entry_out);
+  end
+
+  a_entries_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   held_check_q |-> (held_entries == held_expected_q));
+
+  a_capacity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_used <= Capacity);
+
+  a_no_spill_during_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spill_commit |-> (fills_q == '0));
+
+  a_no_write_during_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req_valid_o |-> (fills_q == '0));
+
+  a_fill_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
+                   rd_rsp_valid_i |-> ((fills_q != '0) &&
+                                       (fill_quarters_q[rsp_id] < QuarterWidth'(4)) &&
+                                       (fill_id_t'(rsp_id - fill_head_q) < fill_id_t'(fills_q))));
+
+  a_fill_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fills_q) <= FillSlots);
+
+  a_reserved_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(reserved_q) == 32'(fills_q) * BlockEntries);
+
+  a_blocks_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) blocks_q <= ctx_i.spill_blocks);
+
+  a_rd_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
+                   (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
+      rd_req_o
+  )));
+
+  a_wr_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
+                   (wr_req_valid_o && !wr_req_ready_i) |=> (wr_req_valid_o && $stable(
+      wr_req_o
+  )));
+
+  a_pop_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   (pop_valid_o && !pop_ready_i) |=> (pop_valid_o && $stable(
+      pop_entry_o
+  )));
+
+  a_rsp_ready_brief :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_rsp_valid_i && !rd_rsp_ready_o) |=> rd_rsp_ready_o);
+`endif
+
+endmodule

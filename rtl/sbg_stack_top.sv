@@ -1,0 +1,157 @@
+// ============================================================================
+// sbg_stack_top.sv : mark stack top buffer and pop register
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_stack_top
+  import sbg_pkg::*;
+#(
+    parameter int unsigned Depth = 8
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               clear_i,
+    input  logic                               push_valid_i,
+    input  stack_entry_t                       push_entry_i,
+    output logic                               push_ready_o,
+    input  logic                               cont_valid_i,
+    input  stack_entry_t                       cont_entry_i,
+    output logic                               cont_ready_o,
+    output logic                               pop_valid_o,
+    output stack_entry_t                       pop_entry_o,
+    input  logic                               pop_ready_i,
+    input  logic         [                1:0] reserved_i,
+    output logic         [$clog2(Depth+1)-1:0] count_o,
+    input  logic         [                1:0] drain_num_i,
+    output stack_entry_t [                1:0] drain_entry_o,
+    input  logic         [                1:0] land_num_i,
+    input  stack_entry_t [                1:0] land_entry_i
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  localparam int unsigned SlotWidth = $clog2(Depth);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  stack_entry_t slot_q      [Depth];
+  slot_t        bottom_q;
+  count_t       count_q;
+  logic         pop_valid_q;
+  stack_entry_t pop_q;
+
+  count_t       free_slots;
+  logic         push_fire;
+  logic         cont_fire;
+  logic         take;
+  slot_t        top_slot;
+  slot_t        write_slot;
+  count_t       num_pushed;
+
+  // --------------------------------------------------------------------------
+  // Space and handshakes
+  // --------------------------------------------------------------------------
+
+  // Landing slots are held back until the RAM data arrives.
+  assign free_slots       = count_t'(Depth) - count_q - count_t'(reserved_i);
+
+  assign push_ready_o     = clear_i || (free_slots >= count_t'(1));
+  assign cont_ready_o     = clear_i || (free_slots >= count_t'(2));
+  assign push_fire        = push_valid_i && push_ready_o;
+  assign cont_fire        = cont_valid_i && cont_ready_o;
+  assign num_pushed       = count_t'(push_fire) + count_t'(cont_fire);
+
+  assign pop_valid_o      = pop_valid_q;
+  assign pop_entry_o      = pop_q;
+  assign count_o          = count_q;
+
+  assign take             = (count_q != '0) && (!pop_valid_q || pop_ready_i);
+  assign top_slot         = bottom_q + slot_t'(count_q) - slot_t'(1);
+  assign write_slot       = bottom_q + slot_t'(count_q) - slot_t'(take);
+
+  assign drain_entry_o[0] = slot_q[bottom_q];
+  assign drain_entry_o[1] = slot_q[bottom_q+slot_t'(1)];
+
+  // --------------------------------------------------------------------------
+  // Pointers and pop register
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bottom_q    <= '0;
+      count_q     <= '0;
+      pop_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      bottom_q    <= '0;
+      count_q     <= '0;
+      pop_valid_q <= 1'b0;
+    end else begin
+      bottom_q <= bottom_q + slot_t'(drain_num_i) - slot_t'(land_num_i);
+      count_q  <= count_q - count_t'(take) - count_t'(drain_num_i) + num_pushed +
+                  count_t'(land_num_i);
+      if (take) begin
+        pop_valid_q <= 1'b1;
+      end else if (pop_ready_i) begin
+        pop_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      pop_q <= slot_q[top_slot];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot writes
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    if (push_fire) begin
+      slot_q[write_slot] <= push_entry_i;
+    end
+    if (cont_fire) begin
+      slot_q[write_slot+slot_t'(push_fire)] <= cont_entry_i;
+    end
+    if (land_num_i != 2'd0) begin
+      slot_q[bottom_q-slot_t'(1)] <= land_entry_i[0];
+    end
+    if (land_num_i == 2'd2) begin
+      slot_q[bottom_q-slot_t'(2)] <= land_entry_i[1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_depth_pow2 :
+  assert property (@(posedge clk_i) (Depth & (Depth - 1)) == 0);
+
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (32'(count_q) + 32'(reserved_i)) <= Depth);
+
+  a_drain_clear_of_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   (32'(count_q) >= 32'(drain_num_i) + 32'(take)));
+
+  a_drain_not_landing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   !((drain_num_i != 2'd0) && (land_num_i != 2'd0)));
+
+  a_pop_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   (pop_valid_o && !pop_ready_i) |=> (pop_valid_o && $stable(
+      pop_entry_o
+  )));
+`endif
+
+endmodule
