@@ -222,7 +222,7 @@ package sbg_pkg;
     logic [15:0] granules;
     logic [1:0]  reserved_hi;
     logic [1:0]  elem_log2;
-    logic [1:0]  reserved_lo;
+    logic        reserved_lo;
     logic        offset_list;
     obj_kind_e   kind;
     logic [7:0]  code;

@@ -1,0 +1,4 @@
+rtl/sbg_pkg.sv
+rtl/common/sbg_rr_arb.sv
+rtl/sbg_filter.sv
+dv/unit/filter/tb_filter.sv
