@@ -220,9 +220,10 @@ Word   Bits      Field
 
 A descriptor is rejected with status BAD_DESC when any of these rules fails:
 
-* the heap limit is nonzero, at most 2^40 and a multiple of 16;
+* the heap limit is nonzero, at most 2^40 and a multiple of 64;
 * TAMS is at most the heap limit and a multiple of 16;
-* both heap bases are multiples of 16;
+* the heap device base is a multiple of 64 and the host-virtual base a
+  multiple of 16;
 * the heap device base plus the limit is at most 2^48, and the host-virtual
   base plus the limit is at most 2^64;
 * the bitmap and live-byte table bases are multiples of 64, and each range
@@ -482,7 +483,10 @@ its completion record.
 An instance that aborts a job sends ABORT with the tag. Every instance that
 receives it aborts that job, or records the tag if it has not loaded the job,
 and forwards it; the originator removes it. A START for a recorded tag is
-turned into ABORT.
+turned into ABORT. A control message waits while the egress link is down,
+except that an instance that is aborting drops it. A REF passing through an
+instance whose egress link is down is dropped, because its job can no longer
+terminate.
 
 8 Job life cycle
 ================
@@ -532,7 +536,9 @@ A reset of one instance takes down both of its links, clears its registers
 running but the job can no longer terminate, so the host aborts it on them
 through CTRL. Once the instance leaves reset, its links come up again with
 full credits, the host programs its rings and JOB_CONS, and the next job runs
-normally on all four.
+normally on all four. The host starts that job only once every link is up
+(STATUS bits 2 and 3 of every instance), and never gives the reset instance a
+job that another instance has already started.
 
 9 Ordering and conflicts
 ========================

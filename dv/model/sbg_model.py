@@ -77,9 +77,9 @@ class Descriptor:
         """Every descriptor rule that fails, empty when the descriptor is accepted."""
         top = 1 << 48
         rules = [
-            (0 < self.limit <= 1 << 40 and self.limit % 16 == 0, "heap limit"),
+            (0 < self.limit <= 1 << 40 and self.limit % 64 == 0, "heap limit"),
             (self.tams <= self.limit and self.tams % 16 == 0, "tams"),
-            (self.va % 16 == 0 and self.pa % 16 == 0, "heap base alignment"),
+            (self.va % 16 == 0 and self.pa % 64 == 0, "heap base alignment"),
             (self.pa + self.limit <= top and self.va + self.limit <= 1 << 64, "heap end"),
             (self.bitmap % 64 == 0 and self.bitmap + self.bitmap_bytes <= top, "bitmap range"),
             (self.live % 64 == 0 and self.live + self.live_bytes <= top, "live range"),

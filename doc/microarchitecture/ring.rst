@@ -1,0 +1,170 @@
+.. ============================================================================
+.. ring.rst : forward ring port microarchitecture
+.. ============================================================================
+
+=================
+Forward ring port
+=================
+
+1 Design
+========
+
+The forward ring port (``sbg_ring``) joins an instance to its two neighbours.
+It receives one 72-bit message per cycle from the previous instance and sends
+one per cycle to the next, over credited links (section 7 of the interface
+specification). A received message is handed to one of three places: a REF for
+this instance goes to the mark-bit unit, a REF for another instance is passed
+on, and every control message (START, TOKEN, DONE, ABORT) goes to the
+termination detector. The port sends three kinds of traffic, in this order of
+priority: messages passing through, control messages from the termination
+detector, and REFs from its own egress queue.
+
+The receiver side is a separate module (``sbg_ring_ingress``) holding the
+input register, the buffer and the credit return. The rest sits in
+``sbg_ring``.
+
+1.1 Ports
+---------
+
+The ports are those of ``u_ring`` in ``sbg_top``. The table below lists them
+by group.
+
+=====================  ===  ===========================================================
+Port                   Dir  Description
+=====================  ===  ===========================================================
+ring_in_*              in   Link from the previous instance (credit and link-up out)
+ring_out_*             out  Link to the next instance (credit and link-up in)
+ref_*                  in   Remote REFs from the filter, to the egress queue
+local_*                out  REFs for this instance, to the mark-bit unit
+ctl_out_*              in   Control messages from the termination detector
+ctl_in_*               out  Every received control message, one-cycle pulse
+ref_sent_o             out  Pulse when a REF enters the egress queue
+ref_recv_o             out  Pulse when a REF is delivered to the mark-bit unit
+egress_empty_o         out  No own REF queued
+egress_quiet_o         out  All egress credits back, or the egress link down
+work_inc_o             out  One work item per delivered REF
+=====================  ===  ===========================================================
+
+2 Link
+======
+
+Every flop that drives a link output (valid, message, credit, link-up and
+sender-up) is reset by ``rst_link_ni``, which is asserted two cycles after the
+instance reset. The logic behind those flops is already in reset by then, so
+the last message ends cleanly and a neighbour never samples a half-cleared
+message. Every other flop is reset by ``rst_ni``.
+
+The receiver raises ``ring_in_link_up_o`` one cycle after both it and the
+sender (``ring_in_up_i``) are up, and drops it as soon as either goes down.
+While link-up is low the buffer is cleared and every slot counts as owed. When
+link-up rises the owed credits go back one pulse per cycle, so the sender gets
+the full depth of 8 back after any reset of either side, including a reset of
+the sender alone. A freed slot adds one owed credit. The sender counts credit
+pulses only while the link is up and clears its count while it is down.
+
+The credit loop is six cycles long, as listed below, so a buffer of 8 slots
+(``Cfg.RingDepth``) keeps a link busy every cycle.
+
+======  =================================================
+Cycle   Step
+======  =================================================
+0       Send decision, credit taken
+1       Message in the sender's output flop
+2       Message in the receiver's input register
+3       Message in the buffer, head popped
+4       Credit in the receiver's credit flop
+5       Credit counted by the sender
+======  =================================================
+
+3 Ingress
+=========
+
+The head of the buffer is decoded and leaves it in the cycle its destination
+takes it. The table below gives what happens to each message.
+
+=============================  ===========================================================
+Head                           Action
+=============================  ===========================================================
+REF for this instance          Into a 2-entry local queue to the mark-bit unit, or dropped
+                               when its tag is not the job's, no job is active or the job
+                               is aborting
+REF for another instance       Sent on when the egress holds a credit, dropped when the
+                               egress link is down
+START, TOKEN, DONE, ABORT      Handed to the termination detector, which always takes it
+=============================  ===========================================================
+
+REFs for this instance never wait on the egress link, and control messages
+never wait at all, so the ring cannot deadlock through the ingress. The local
+queue lets the mark-bit unit see a registered, stable request.
+
+A REF that faces a down egress link is dropped because the job is already
+lost once a neighbour is in reset, and a waiting REF would hold the upstream
+sender's credits. That sender could then never finish its abort, because the
+abort waits for all egress credits.
+
+4 Egress
+========
+
+One message leaves per cycle. The priority order is listed below.
+
+========  ======================  =========================================
+Priority  Source                  Needs
+========  ======================  =========================================
+1         Pass-through REF        One credit
+2         Termination detector    Two credits, no pass-through waiting
+3         Own REF queue           Two credits, ``ref_go_i``, no abort
+========  ======================  =========================================
+
+Own traffic needs two credits so that the ring always keeps a free slot for
+traffic already on it. Messages on the ring are removed only at their
+destination, and a ring can deadlock only when every buffer is full. Each
+injection leaves at least one free slot in the next buffer, so every buffer
+can never be full at once.
+
+The own REF queue holds ``Cfg.EgressDepth`` (16) entries of destination and
+granule. A REF counts as sent (``ref_sent_o``) when it enters this queue, so
+the token always sees it. The message is built on the way out with this
+instance as source and ``ctx_i.tag`` as tag.
+
+Control messages wait in the termination detector while the egress link is
+down, except during an abort, when they are taken and dropped. A START sent
+right after reset would otherwise be lost before the links come up, and an
+aborting instance would otherwise wait on a neighbour held in reset.
+
+5 Job load and abort
+====================
+
+While ``job_abort_i`` is high, the egress queue and the local queue are held
+empty, ``ref_ready_o`` is held high so the filter drains, and REFs for this
+instance are dropped. Pass-through traffic keeps moving and credits return as
+the buffer empties. ``egress_quiet_o`` tells the job unit when every egress
+credit is back or the link is down. The port has no job state of its own, so a
+job load needs no action.
+
+6 Verification
+==============
+
+The ring protocol was model-checked before the RTL (section 8 of the
+termination detector document). The proof and the testbench are listed below.
+
+=================================  ===============================================================
+Check                              Scope
+=================================  ===============================================================
+``formal/ring/ring_order.sby``     One port between an abstract sender that obeys credits and an
+                                   abstract receiver, 3-slot buffers. REFs for this port, REFs
+                                   passing through, received control messages, own REFs and own
+                                   control messages are each numbered. Each stream arrives in order
+                                   and once, no message is sent without a credit, credits stay
+                                   within the depth, and within 12 cycles of the last injection
+                                   everything has arrived and every credit is back. Bounded, depth
+                                   30, injection within the first 8 cycles.
+``dv/unit/ring``                   Four ports and termination detectors on a ring with abstract
+                                   work, random credit delay and random backpressure (section 9 of
+                                   the termination detector document).
+Assertions in ``sbg_ring``         Credits within the depth, never a send without a credit, own
+                                   traffic only with two credits, one message per cycle, known
+                                   message types, stable handshakes, queues empty during an abort.
+=================================  ===============================================================
+
+The proof covers one port with the link up from reset and no abort. Resets in
+traffic, link-down drops and aborts are covered by the testbench only.

@@ -1,0 +1,2 @@
+rtl/sbg_ring_ingress.sv
+rtl/sbg_ring.sv

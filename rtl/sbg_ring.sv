@@ -1,0 +1,392 @@
+// ============================================================================
+// sbg_ring.sv : forward ring port with credited links
+// ============================================================================
+
+module sbg_ring
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t Cfg = SbgDefaultCfg
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        rst_link_ni,
+    input  inst_t       instance_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the job tag is used
+    input  job_ctx_t    ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        job_active_i,
+    input  logic        job_abort_i,
+    input  logic        ref_go_i,
+    input  logic        ring_in_valid_i,
+    input  ring_msg_t   ring_in_msg_i,
+    input  logic        ring_in_up_i,
+    output logic        ring_in_credit_o,
+    output logic        ring_in_link_up_o,
+    output logic        ring_out_valid_o,
+    output ring_msg_t   ring_out_msg_o,
+    output logic        ring_out_up_o,
+    input  logic        ring_out_credit_i,
+    input  logic        ring_out_link_up_i,
+    input  logic        ref_valid_i,
+    input  inst_t       ref_dst_i,
+    input  granule_t    ref_granule_i,
+    output logic        ref_ready_o,
+    output logic        local_valid_o,
+    output granule_t    local_granule_o,
+    input  logic        local_ready_i,
+    input  logic        ctl_out_valid_i,
+    input  ring_msg_t   ctl_out_msg_i,
+    output logic        ctl_out_ready_o,
+    output logic        ctl_in_valid_o,
+    output ring_msg_t   ctl_in_msg_o,
+    output logic        ref_sent_o,
+    output logic        ref_recv_o,
+    output logic        egress_empty_o,
+    output logic        egress_quiet_o,
+    output work_delta_t work_inc_o
+);
+
+  // --------------------------------------------------------------------------
+  // Sizes and types
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned Depth = Cfg.RingDepth;
+  localparam int unsigned CreditWidth = $clog2(Depth + 1);
+  localparam int unsigned EgressWidth = $clog2(Cfg.EgressDepth + 1);
+  localparam int unsigned LocalDepth = 2;
+  localparam int unsigned LocalWidth = $clog2(LocalDepth + 1);
+  localparam int unsigned BodyWidth = 56;
+  localparam int unsigned OwnMinCredit = 2;
+
+  typedef logic [CreditWidth-1:0] credit_t;
+
+  typedef struct packed {
+    inst_t    dst;
+    granule_t granule;
+  } egress_ref_t;
+
+  localparam credit_t FullCredit = credit_t'(Depth);
+  localparam credit_t OwnCredit = credit_t'(OwnMinCredit);
+
+  // --------------------------------------------------------------------------
+  // Signals
+  // --------------------------------------------------------------------------
+
+  logic                               alive_q;
+
+  logic                               head_valid;
+  ring_msg_t                          head_msg;
+  /* verilator lint_off UNUSEDSIGNAL */  // source and flag do not steer a message
+  ring_msg_fields_t                   head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               head_pop;
+  logic                               head_ref;
+  logic                               head_local;
+  logic                               head_pass;
+  logic                               head_ctl;
+  logic                               local_drop;
+  logic                               local_push;
+  logic                               local_fifo_ready;
+  logic                               local_fifo_valid;
+  logic             [ LocalWidth-1:0] local_count;
+
+  logic                               egress_push;
+  logic                               egress_fifo_ready;
+  logic                               egress_fifo_valid;
+  egress_ref_t                        egress_head;
+  logic             [EgressWidth-1:0] egress_count;
+
+  credit_t                            credit_q;
+  credit_t                            credit_d;
+  logic                               out_link_up;
+  logic                               own_ok;
+  logic                               pass_send;
+  logic                               pass_drop;
+  logic                               ctl_send;
+  logic                               ref_send;
+  logic                               send;
+  ring_msg_fields_t                   ref_msg;
+  ring_msg_t                          send_msg;
+
+  logic                               out_valid_q;
+  ring_msg_t                          out_msg_q;
+  logic                               out_up_q;
+
+  // --------------------------------------------------------------------------
+  // Out of reset
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Ingress
+  // ==========================================================================
+
+  sbg_ring_ingress #(
+      .Cfg(Cfg)
+  ) u_ingress (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rst_link_ni      (rst_link_ni),
+      .alive_i          (alive_q),
+      .ring_in_valid_i  (ring_in_valid_i),
+      .ring_in_msg_i    (ring_in_msg_i),
+      .ring_in_up_i     (ring_in_up_i),
+      .ring_in_credit_o (ring_in_credit_o),
+      .ring_in_link_up_o(ring_in_link_up_o),
+      .head_valid_o     (head_valid),
+      .head_msg_o       (head_msg),
+      .head_pop_i       (head_pop)
+  );
+
+  // --------------------------------------------------------------------------
+  // Head dispatch
+  // --------------------------------------------------------------------------
+
+  assign head        = ring_msg_fields_t'(head_msg);
+  assign head_ref    = head.mtype == MsgRef;
+  assign head_local  = head_valid && head_ref && (head.dst == instance_id_i);
+  assign head_pass   = head_valid && head_ref && (head.dst != instance_id_i);
+  assign head_ctl    = head_valid && !head_ref;
+
+  // REF of another job, or of a job being aborted, is dropped
+  assign local_drop  = (head.tag != ctx_i.tag) || !job_active_i || job_abort_i;
+  assign local_push  = head_local && !local_drop;
+
+  assign out_link_up = ring_out_link_up_i;
+  assign pass_send   = head_pass && out_link_up && (credit_q != '0);
+
+  // A REF passing towards a down link is dropped to keep the ingress moving.
+  // The job is lost anyway, and a waiting message would hold the upstream
+  // sender's credits and stall its abort.
+  assign pass_drop   = head_pass && !out_link_up;
+
+  always_comb begin
+    head_pop = 1'b0;
+    if (head_valid) begin
+      if (head_ctl) begin
+        head_pop = 1'b1;
+      end else if (head_local) begin
+        head_pop = local_drop || local_fifo_ready;
+      end else begin
+        head_pop = pass_send || pass_drop;
+      end
+    end
+  end
+
+  // every control message goes to the detector, which always takes it
+  assign ctl_in_valid_o = head_ctl;
+  assign ctl_in_msg_o   = head_msg;
+
+  // --------------------------------------------------------------------------
+  // Local queue to the mark-bit unit
+  // --------------------------------------------------------------------------
+
+  sbg_fifo #(
+      .T    (granule_t),
+      .Depth(LocalDepth)
+  ) u_local (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (job_abort_i),
+      .in_valid_i (local_push),
+      .in_data_i  (head.body[GranuleWidth-1:0]),
+      .in_ready_o (local_fifo_ready),
+      .out_valid_o(local_fifo_valid),
+      .out_data_o (local_granule_o),
+      .out_ready_i(local_ready_i),
+      .count_o    (local_count)
+  );
+
+  assign local_valid_o = local_fifo_valid && !job_abort_i;
+  assign ref_recv_o    = local_valid_o && local_ready_i;
+  assign work_inc_o    = work_delta_t'(ref_recv_o);
+
+  // ==========================================================================
+  // Egress
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // Own REF queue
+  // --------------------------------------------------------------------------
+
+  // During an abort the queue is held clear and the filter is drained
+  assign egress_push = ref_valid_i && egress_fifo_ready && !job_abort_i;
+  assign ref_ready_o = egress_fifo_ready || job_abort_i;
+  assign ref_sent_o  = egress_push;
+
+  sbg_fifo #(
+      .T    (egress_ref_t),
+      .Depth(Cfg.EgressDepth)
+  ) u_egress (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (job_abort_i),
+      .in_valid_i (egress_push),
+      .in_data_i  ('{dst: ref_dst_i, granule: ref_granule_i}),
+      .in_ready_o (egress_fifo_ready),
+      .out_valid_o(egress_fifo_valid),
+      .out_data_o (egress_head),
+      .out_ready_i(ref_send),
+      .count_o    (egress_count)
+  );
+
+  assign egress_empty_o = egress_count == '0;
+
+  // --------------------------------------------------------------------------
+  // Arbitration
+  // --------------------------------------------------------------------------
+
+  // Pass-through first. Own traffic needs two credits so the ring always
+  // keeps a free slot for traffic already on it.
+  assign own_ok = out_link_up && (credit_q >= OwnCredit) && !head_pass;
+  assign ctl_send = ctl_out_valid_i && own_ok;
+  assign ref_send = egress_fifo_valid && own_ok && !ctl_out_valid_i && ref_go_i && !job_abort_i;
+  assign send = pass_send || ctl_send || ref_send;
+
+  // Control messages wait for the link to come up, except during an abort.
+  // Then they are dropped, so an abort never waits on a neighbour in reset.
+  assign ctl_out_ready_o = own_ok || (!out_link_up && job_abort_i);
+
+  always_comb begin
+    ref_msg       = '0;
+    ref_msg.mtype = MsgRef;
+    ref_msg.src   = instance_id_i;
+    ref_msg.dst   = egress_head.dst;
+    ref_msg.tag   = ctx_i.tag;
+    ref_msg.body  = BodyWidth'(egress_head.granule);
+  end
+
+  always_comb begin
+    if (pass_send) begin
+      send_msg = head_msg;
+    end else if (ctl_send) begin
+      send_msg = ctl_out_msg_i;
+    end else begin
+      send_msg = ring_msg_t'(ref_msg);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Credits
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    credit_d = credit_q;
+    if (!out_link_up) begin
+      credit_d = '0;
+    end else if (ring_out_credit_i && !send) begin
+      credit_d = credit_q + credit_t'(1);
+    end else if (!ring_out_credit_i && send) begin
+      credit_d = credit_q - credit_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  assign egress_quiet_o = (credit_q == FullCredit) || !out_link_up;
+
+  // --------------------------------------------------------------------------
+  // Link outputs
+  // --------------------------------------------------------------------------
+
+  // Reset by the synchronous link reset. The logic behind them is reset two
+  // cycles earlier, so the last message ends cleanly before the link drops.
+  always_ff @(posedge clk_i or negedge rst_link_ni) begin
+    if (!rst_link_ni) begin
+      out_valid_q <= 1'b0;
+      out_msg_q   <= '0;
+      out_up_q    <= 1'b0;
+    end else begin
+      out_valid_q <= send;
+      out_up_q    <= alive_q;
+      if (send) begin
+        out_msg_q <= send_msg;
+      end
+    end
+  end
+
+  assign ring_out_valid_o = out_valid_q;
+  assign ring_out_msg_o   = out_msg_q;
+  assign ring_out_up_o    = out_up_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // credits
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= FullCredit)
+  else $error("ring egress credits above the depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(out_link_up && ring_out_credit_i && (credit_q == FullCredit) && !send))
+  else $error("ring egress credit returned beyond the depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> out_link_up && (credit_q != '0))
+  else $error("ring message sent without a credit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_send || ref_send) |-> credit_q >= OwnCredit)
+  else $error("own ring message sent with fewer than two credits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pass_send, ctl_send, ref_send}))
+  else $error("two ring messages in one cycle");
+
+  // only the five message types travel on the ring
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid |-> head.mtype inside {MsgRef, MsgStart, MsgToken, MsgDone, MsgAbort})
+  else $error("ring message of unknown type");
+
+  // own REFs only after the second START pass
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_send |-> ref_go_i)
+  else $error("own REF sent before go");
+
+  // handshakes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (local_valid_o && !local_ready_i) |=>
+      (local_valid_o && $stable(
+      local_granule_o
+  )) || job_abort_i)
+  else $error("local REF dropped or changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_out_valid_i && !ctl_out_ready_o) |=>
+      ctl_out_valid_i && $stable(
+      ctl_out_msg_i
+  ))
+  else $error("control message dropped or changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ref_valid_i && !ref_ready_o) |=>
+      ref_valid_i && $stable(
+      ref_dst_i
+  ) && $stable(
+      ref_granule_i
+  ))
+  else $error("remote REF dropped or changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_valid_i |-> ref_dst_i != instance_id_i)
+  else $error("REF to this instance offered to the egress");
+
+  // both queues are empty one cycle into an abort
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (job_abort_i && $past(
+      job_abort_i
+  )) |-> (local_count == '0) && (egress_count == '0))
+  else $error("ring queue not dropped on abort");
+`endif
+
+endmodule

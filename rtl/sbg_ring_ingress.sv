@@ -1,0 +1,147 @@
+// ============================================================================
+// sbg_ring_ingress.sv : ring receiver, buffer and credit return
+// ============================================================================
+
+module sbg_ring_ingress
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t Cfg = SbgDefaultCfg
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      rst_link_ni,
+    input  logic      alive_i,
+    input  logic      ring_in_valid_i,
+    input  ring_msg_t ring_in_msg_i,
+    input  logic      ring_in_up_i,
+    output logic      ring_in_credit_o,
+    output logic      ring_in_link_up_o,
+    output logic      head_valid_o,
+    output ring_msg_t head_msg_o,
+    input  logic      head_pop_i
+);
+
+  localparam int unsigned Depth = Cfg.RingDepth;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  localparam count_t FullDepth = count_t'(Depth);
+
+  logic      link_up_q;
+  logic      credit_q;
+  logic      in_valid_q;
+  ring_msg_t in_msg_q;
+  count_t    owed_q;
+  count_t    owed_d;
+  logic      credit_pulse;
+  logic      fifo_ready;
+  count_t    fifo_count;
+  logic      pop;
+
+  // --------------------------------------------------------------------------
+  // Link outputs
+  // --------------------------------------------------------------------------
+
+  // Reset by the synchronous link reset, so the sender never sees a glitch
+  always_ff @(posedge clk_i or negedge rst_link_ni) begin
+    if (!rst_link_ni) begin
+      link_up_q <= 1'b0;
+      credit_q  <= 1'b0;
+    end else begin
+      link_up_q <= alive_i && ring_in_up_i;
+      credit_q  <= credit_pulse;
+    end
+  end
+
+  assign ring_in_link_up_o = link_up_q;
+  assign ring_in_credit_o  = credit_q;
+
+  // --------------------------------------------------------------------------
+  // Input register
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= ring_in_valid_i && link_up_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ring_in_valid_i) begin
+      in_msg_q <= ring_in_msg_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Buffer
+  // --------------------------------------------------------------------------
+
+  assign pop = head_valid_o && head_pop_i;
+
+  sbg_fifo #(
+      .T    (ring_msg_t),
+      .Depth(Depth)
+  ) u_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (!link_up_q),
+      .in_valid_i (in_valid_q && link_up_q),
+      .in_data_i  (in_msg_q),
+      .in_ready_o (fifo_ready),
+      .out_valid_o(head_valid_o),
+      .out_data_o (head_msg_o),
+      .out_ready_i(head_pop_i),
+      .count_o    (fifo_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Credit return
+  // --------------------------------------------------------------------------
+
+  // While the link is down every slot is owed, so the full depth goes back
+  // one pulse per cycle as soon as link-up rises.
+  assign credit_pulse = link_up_q && (owed_q != '0);
+
+  always_comb begin
+    owed_d = owed_q;
+    if (!link_up_q) begin
+      owed_d = FullDepth;
+    end else begin
+      if (pop && !credit_pulse) begin
+        owed_d = owed_q + count_t'(1);
+      end else if (!pop && credit_pulse) begin
+        owed_d = owed_q - count_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= FullDepth;
+    end else begin
+      owed_q <= owed_d;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // a sender that respects credits never overflows the buffer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (in_valid_q && link_up_q) |-> fifo_ready)
+  else $error("ring ingress buffer overflow");
+
+  // owed credits, buffered messages and the input stage fit in the depth
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    link_up_q |-> (32'(owed_q) + 32'(fifo_count) + 32'(in_valid_q)) <= Depth)
+  else $error("ring ingress credit loop exceeds its depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |=> !head_valid_o || link_up_q)
+  else $error("ring ingress buffer not emptied while the link is down");
+`endif
+
+endmodule

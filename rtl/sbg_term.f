@@ -1,0 +1,2 @@
+rtl/sbg_term_work.sv
+rtl/sbg_term.sv

@@ -1,0 +1,707 @@
+// ============================================================================
+// sbg_term.sv : start barrier, token termination, done and abort
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_term
+  import sbg_pkg::*;
+#(
+    parameter sbg_cfg_t Cfg = SbgDefaultCfg
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  inst_t       instance_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the job tag is used
+    input  job_ctx_t    ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        job_load_i,
+    input  logic        job_active_i,
+    input  logic        job_abort_i,
+    input  logic        abort_req_i,
+    output logic        ctl_out_valid_o,
+    output ring_msg_t   ctl_out_msg_o,
+    input  logic        ctl_out_ready_i,
+    input  logic        ctl_in_valid_i,
+    input  ring_msg_t   ctl_in_msg_i,
+    input  logic        ref_sent_i,
+    input  logic        ref_recv_i,
+    input  logic        egress_empty_i,
+    input  logic        egress_quiet_i,
+    input  logic        ingest_idle_i,
+    input  logic        mem_rd_idle_i,
+    input  work_delta_t filter_inc_i,
+    input  work_delta_t filter_dec_i,
+    input  work_delta_t ring_inc_i,
+    input  work_delta_t mark_dec_i,
+    input  work_delta_t scan_inc_i,
+    input  work_delta_t scan_dec_i,
+    input  work_delta_t live_dec_i,
+    output logic        ref_go_o,
+    output logic        done_o,
+    output logic        remote_abort_o,
+    output logic        abort_drained_o,
+    output logic        work_idle_o,
+    output logic        declare_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // --------------------------------------------------------------------------
+  // Sizes and types
+  // --------------------------------------------------------------------------
+
+  // The work counter reports an event four cycles late (event, delta, count,
+  // zero flag). Every other passive term must hold one cycle longer than that
+  // so an event in the cycle a term rises is already in the zero flag.
+  localparam int unsigned WorkLatency = 4;
+  localparam int unsigned HoldCycles = WorkLatency + 1;
+  localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
+
+  // REF counts are kept modulo 2^WorkWidth. A white token's sum equals the
+  // REFs in flight, far fewer than that, so the zero test is exact.
+  localparam int unsigned CountWidth = Cfg.WorkWidth;
+  localparam int unsigned BodyWidth = 56;
+  localparam int unsigned NumInst = Cfg.NumInstances;
+  localparam int unsigned AbortSlots = 2;
+
+  typedef logic [HoldWidth-1:0] hold_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef enum logic [1:0] {
+    TokIdle  = 2'd0,
+    TokHeld  = 2'd1,
+    TokCheck = 2'd2,
+    TokReady = 2'd3
+  } tok_state_e;
+
+  typedef enum logic [2:0] {
+    SelNone  = 3'd0,
+    SelAbort = 3'd1,
+    SelDone  = 3'd2,
+    SelStart = 3'd3,
+    SelToken = 3'd4
+  } sel_e;
+
+  localparam hold_t HoldFull = hold_t'(HoldCycles);
+  localparam inst_t Leader = inst_t'(0);
+
+  // --------------------------------------------------------------------------
+  // Signals
+  // --------------------------------------------------------------------------
+
+  logic                                           leader;
+  job_tag_t                                       job_tag;
+  /* verilator lint_off UNUSEDSIGNAL */  // the sender field does not steer a message
+  ring_msg_fields_t                               in_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           in_start;
+  logic                                           in_token;
+  logic                                           in_done;
+  logic                                           in_abort;
+  logic                                           in_own;
+  logic                                           in_current;
+  logic                                           running;
+  logic                                           aborting;
+
+  logic                                           work_zero;
+  hold_t                                          hold_q;
+  logic                                           quiet;
+  logic                                           passive;
+
+  logic                                           loaded_q;
+  logic                                           aborted_q;
+  logic                                           go_q;
+  logic                                           barrier_q;
+  logic                                           round_q;
+  logic                                           recorded_q;
+  job_tag_t                                       recorded_tag_q;
+  logic                                           record_new;
+
+  count_t                                         count_q;
+  logic                                           black_q;
+
+  tok_state_e                                     tok_state_q;
+  count_t                                         tok_count_q;
+  logic                                           tok_black_q;
+  logic                                           tok_snap;
+
+  logic                                           start_q;
+  job_tag_t                                       start_tag_q;
+  logic                                           start_pass_q;
+  logic                                           start_ready;
+
+  logic                                           done_q;
+  job_tag_t                                       done_tag_q;
+  inst_t                                          done_src_q;
+
+  logic             [NumInst-1:0][AbortSlots-1:0] abort_valid_q;
+  job_tag_t         [NumInst-1:0][AbortSlots-1:0] abort_tag_q;
+  logic                                           abort_pending;
+  inst_t                                          abort_sel;
+  logic                                           abort_push;
+  inst_t                                          abort_push_src;
+  job_tag_t                                       abort_push_tag;
+  logic                                           convert_push;
+  logic                                           req_q;
+  logic                                           req_rise;
+  logic                                           own_req_q;
+  job_tag_t                                       own_req_tag_q;
+  logic                                           own_req_record_q;
+  logic                                           own_req_push;
+  logic             [NumInst-1:0][AbortSlots-1:0] abort_valid_d;
+  job_tag_t         [NumInst-1:0][AbortSlots-1:0] abort_tag_d;
+
+  logic                                           out_valid_q;
+  ring_msg_t                                      out_msg_q;
+  logic                                           out_own_abort_q;
+  logic                                           out_load;
+  sel_e                                           sel;
+  ring_msg_fields_t                               sel_msg;
+
+  logic                                           declare;
+  logic                                           remote_abort_d;
+  logic                                           done_pulse_q;
+  logic                                           declare_q;
+  logic                                           remote_abort_q;
+  logic                                           own_abort_pending;
+
+  // --------------------------------------------------------------------------
+  // Tag order (modulo 256, ahead by 1 to 127)
+  // --------------------------------------------------------------------------
+
+  function automatic logic tag_ahead(job_tag_t a, job_tag_t b);
+    job_tag_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[TagWidth-1];
+  endfunction
+
+  function automatic logic tag_behind(job_tag_t a, job_tag_t b);
+    job_tag_t diff;
+    diff = a - b;
+    return diff[TagWidth-1];
+  endfunction
+
+  assign leader     = instance_id_i == Leader;
+  assign job_tag    = ctx_i.tag;
+  // job_abort_i may still be high in the cycle of the next load
+  assign aborting   = job_abort_i && !job_load_i;
+  assign running    = loaded_q && job_active_i && !job_abort_i;
+
+  // --------------------------------------------------------------------------
+  // Incoming control message
+  // --------------------------------------------------------------------------
+
+  assign in_msg     = ring_msg_fields_t'(ctl_in_msg_i);
+  assign in_start   = ctl_in_valid_i && (in_msg.mtype == MsgStart);
+  assign in_token   = ctl_in_valid_i && (in_msg.mtype == MsgToken);
+  assign in_done    = ctl_in_valid_i && (in_msg.mtype == MsgDone);
+  assign in_abort   = ctl_in_valid_i && (in_msg.mtype == MsgAbort);
+  assign in_own     = in_msg.dst == instance_id_i;
+  assign in_current = (loaded_q || job_load_i) && (in_msg.tag == job_tag);
+
+  // ==========================================================================
+  // Work counter and passive
+  // ==========================================================================
+
+  sbg_term_work #(
+      .Cfg(Cfg)
+  ) u_work (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (job_load_i),
+      .filter_inc_i(filter_inc_i),
+      .filter_dec_i(filter_dec_i),
+      .ring_inc_i  (ring_inc_i),
+      .mark_dec_i  (mark_dec_i),
+      .scan_inc_i  (scan_inc_i),
+      .scan_dec_i  (scan_dec_i),
+      .live_dec_i  (live_dec_i),
+      .zero_o      (work_zero)
+  );
+
+  assign work_idle_o = work_zero;
+
+  assign quiet = running && go_q && egress_empty_i && ingest_idle_i && mem_rd_idle_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (!quiet || job_load_i) begin
+      hold_q <= '0;
+    end else if (hold_q != HoldFull) begin
+      hold_q <= hold_q + hold_t'(1);
+    end
+  end
+
+  assign passive = quiet && (hold_q == HoldFull) && work_zero;
+
+  // ==========================================================================
+  // Job state
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q  <= 1'b0;
+      aborted_q <= 1'b0;
+    end else if (job_load_i) begin
+      loaded_q  <= 1'b1;
+      aborted_q <= 1'b0;
+    end else if (job_abort_i) begin
+      aborted_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // REF count and color
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      black_q <= 1'b0;
+    end else if (job_load_i) begin
+      count_q <= '0;
+      black_q <= 1'b0;
+    end else begin
+      if (ref_sent_i && !ref_recv_i) begin
+        count_q <= count_q + count_t'(1);
+      end else if (!ref_sent_i && ref_recv_i) begin
+        count_q <= count_q - count_t'(1);
+      end
+      if (ref_recv_i) begin
+        black_q <= 1'b1;
+      end else if (tok_snap) begin
+        black_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // START barrier
+  // ==========================================================================
+
+  // A non-leader forwards a held START once it has loaded the same tag
+  assign start_ready = start_q && (leader || (running && (start_tag_q == job_tag)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q      <= 1'b0;
+      start_tag_q  <= '0;
+      start_pass_q <= 1'b0;
+      go_q         <= 1'b0;
+      barrier_q    <= 1'b0;
+    end else begin
+      // sent
+      if (out_load && (sel == SelStart)) begin
+        start_q <= 1'b0;
+        if (!leader && start_pass_q) begin
+          go_q <= 1'b1;
+        end
+      end
+
+      // received
+      if (in_start) begin
+        if (leader) begin
+          if (running && (in_msg.tag == job_tag)) begin
+            if (!in_msg.flag) begin
+              start_q      <= 1'b1;
+              start_tag_q  <= in_msg.tag;
+              start_pass_q <= 1'b1;
+              go_q         <= 1'b1;
+            end else begin
+              barrier_q <= 1'b1;
+            end
+          end
+        end else if (!((loaded_q && tag_behind(
+                in_msg.tag, job_tag
+            )) || (recorded_q && tag_behind(
+                in_msg.tag, recorded_tag_q
+            )) || convert_push)) begin
+          start_q      <= 1'b1;
+          start_tag_q  <= in_msg.tag;
+          start_pass_q <= in_msg.flag;
+        end
+      end
+
+      // aborted tags hold no START
+      if (start_q && aborting && loaded_q && (start_tag_q == job_tag)) begin
+        start_q <= 1'b0;
+      end
+      if (start_q && record_new && !tag_ahead(start_tag_q, abort_push_tag)) begin
+        start_q <= 1'b0;
+      end
+
+      // job load
+      if (job_load_i) begin
+        go_q      <= 1'b0;
+        barrier_q <= 1'b0;
+        if (leader && !(recorded_q && (recorded_tag_q == job_tag))) begin
+          start_q      <= 1'b1;
+          start_tag_q  <= job_tag;
+          start_pass_q <= 1'b0;
+        end else if (start_q && tag_behind(start_tag_q, job_tag)) begin
+          start_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // a START for an aborted tag comes back out as ABORT
+  assign convert_push = in_start && !leader
+                        && ((recorded_q && (in_msg.tag == recorded_tag_q))
+                            || (in_current && ((aborted_q && !job_load_i) || aborting)));
+
+  // ==========================================================================
+  // Token
+  // ==========================================================================
+
+  // Snapshot of count and color: a passing instance adds and forwards, the
+  // leader checks the returned token or starts a new round.
+  assign tok_snap = passive && ((tok_state_q == TokHeld)
+                                || (leader && barrier_q && !round_q && (tok_state_q == TokIdle)));
+
+  assign declare = leader && (tok_state_q == TokCheck) && running
+                   && !tok_black_q && (tok_count_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_state_q <= TokIdle;
+      tok_count_q <= '0;
+      tok_black_q <= 1'b0;
+      round_q     <= 1'b0;
+    end else if (job_load_i || job_abort_i) begin
+      tok_state_q <= TokIdle;
+      tok_count_q <= '0;
+      tok_black_q <= 1'b0;
+      round_q     <= 1'b0;
+    end else begin
+      unique case (tok_state_q)
+        TokIdle: begin
+          if (in_token && running && go_q && (in_msg.tag == job_tag) && (!leader || round_q)) begin
+            tok_state_q <= TokHeld;
+            tok_count_q <= count_t'(in_msg.body);
+            tok_black_q <= in_msg.flag;
+          end else if (tok_snap) begin
+            tok_state_q <= TokReady;
+            tok_count_q <= '0;
+            tok_black_q <= 1'b0;
+            round_q     <= 1'b1;
+          end
+        end
+        TokHeld: begin
+          if (tok_snap) begin
+            tok_state_q <= leader ? TokCheck : TokReady;
+            tok_count_q <= tok_count_q + count_q;
+            tok_black_q <= tok_black_q || black_q;
+          end
+        end
+        TokCheck: begin
+          tok_count_q <= '0;
+          tok_black_q <= 1'b0;
+          if (declare || !running) begin
+            tok_state_q <= TokIdle;
+            round_q     <= 1'b0;
+          end else begin
+            tok_state_q <= TokReady;
+          end
+        end
+        TokReady: begin
+          if (out_load && (sel == SelToken)) begin
+            tok_state_q <= TokIdle;
+          end
+        end
+        default: tok_state_q <= TokIdle;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // DONE
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q     <= 1'b0;
+      done_tag_q <= '0;
+      done_src_q <= '0;
+    end else begin
+      if (out_load && (sel == SelDone)) begin
+        done_q <= 1'b0;
+      end
+      if (declare) begin
+        done_q     <= 1'b1;
+        done_tag_q <= job_tag;
+        done_src_q <= instance_id_i;
+      end else if (in_done && !in_own) begin
+        done_q     <= 1'b1;
+        done_tag_q <= in_msg.tag;
+        done_src_q <= in_msg.dst;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ABORT
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // Local request, taken on its rising edge
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= 1'b0;
+    end else begin
+      req_q <= abort_req_i;
+    end
+  end
+
+  assign req_rise = abort_req_i && !req_q;
+
+  // A request without an active job is a failed descriptor. Its tag is
+  // recorded so that the START for it turns into ABORT here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_req_q        <= 1'b0;
+      own_req_tag_q    <= '0;
+      own_req_record_q <= 1'b0;
+    end else if (req_rise) begin
+      own_req_q        <= 1'b1;
+      own_req_tag_q    <= job_tag;
+      own_req_record_q <= !job_active_i;
+    end else if (own_req_push) begin
+      own_req_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // One ABORT queued per cycle, an arriving message first
+  // --------------------------------------------------------------------------
+
+  assign own_req_push = own_req_q && !convert_push && !(in_abort && !in_own);
+
+  always_comb begin
+    abort_push     = 1'b0;
+    abort_push_src = instance_id_i;
+    abort_push_tag = in_msg.tag;
+    if (convert_push) begin
+      abort_push = 1'b1;
+    end else if (in_abort && !in_own) begin
+      abort_push     = 1'b1;
+      abort_push_src = in_msg.dst;
+    end else if (own_req_q) begin
+      abort_push     = 1'b1;
+      abort_push_tag = own_req_tag_q;
+    end
+  end
+
+  // remember a tag aborted before this instance loaded it
+  assign record_new = (in_abort && !in_own && !in_current && (!loaded_q || tag_ahead(
+      in_msg.tag, job_tag
+  )) && (!recorded_q || tag_ahead(
+      in_msg.tag, recorded_tag_q
+  ))) || (own_req_push && own_req_record_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recorded_q     <= 1'b0;
+      recorded_tag_q <= '0;
+    end else if (record_new) begin
+      recorded_q     <= 1'b1;
+      recorded_tag_q <= abort_push_tag;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Queues, two tags per originator, older first
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    abort_pending = 1'b0;
+    abort_sel     = '0;
+    for (int i = NumInst - 1; i >= 0; i--) begin
+      if (abort_valid_q[i][0]) begin
+        abort_pending = 1'b1;
+        abort_sel     = inst_t'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    abort_valid_d = abort_valid_q;
+    abort_tag_d   = abort_tag_q;
+
+    // sent
+    if (out_load && (sel == SelAbort)) begin
+      abort_valid_d[abort_sel][0] = abort_valid_q[abort_sel][1];
+      abort_tag_d[abort_sel][0]   = abort_tag_q[abort_sel][1];
+      abort_valid_d[abort_sel][1] = 1'b0;
+    end
+
+    // queued, a tag already waiting is not queued twice
+    if (abort_push
+        && !(abort_valid_d[abort_push_src][0] && (abort_tag_d[abort_push_src][0] == abort_push_tag))
+        && !(abort_valid_d[abort_push_src][1] && (abort_tag_d[abort_push_src][1] == abort_push_tag)))
+    begin
+      if (!abort_valid_d[abort_push_src][0]) begin
+        abort_valid_d[abort_push_src][0] = 1'b1;
+        abort_tag_d[abort_push_src][0]   = abort_push_tag;
+      end else begin
+        abort_valid_d[abort_push_src][1] = 1'b1;
+        abort_tag_d[abort_push_src][1]   = abort_push_tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_q <= '0;
+      abort_tag_q   <= '0;
+    end else begin
+      abort_valid_q <= abort_valid_d;
+      abort_tag_q   <= abort_tag_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Remote abort
+  // --------------------------------------------------------------------------
+
+  assign remote_abort_d = (in_abort && !in_own && in_current && (job_active_i || job_load_i) && !aborting)
+                          || (job_load_i && recorded_q && (recorded_tag_q == job_tag));
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+
+  assign out_load = !out_valid_q || ctl_out_ready_i;
+
+  always_comb begin
+    sel = SelNone;
+    if (abort_pending) begin
+      sel = SelAbort;
+    end else if (done_q) begin
+      sel = SelDone;
+    end else if (start_ready) begin
+      sel = SelStart;
+    end else if (tok_state_q == TokReady) begin
+      sel = SelToken;
+    end
+  end
+
+  always_comb begin
+    sel_msg     = '0;
+    sel_msg.src = instance_id_i;
+    unique case (sel)
+      SelAbort: begin
+        sel_msg.mtype = MsgAbort;
+        sel_msg.dst   = abort_sel;
+        sel_msg.tag   = abort_tag_q[abort_sel][0];
+      end
+      SelDone: begin
+        sel_msg.mtype = MsgDone;
+        sel_msg.dst   = done_src_q;
+        sel_msg.tag   = done_tag_q;
+      end
+      SelStart: begin
+        sel_msg.mtype = MsgStart;
+        sel_msg.dst   = Leader;
+        sel_msg.flag  = start_pass_q;
+        sel_msg.tag   = start_tag_q;
+      end
+      SelToken: begin
+        sel_msg.mtype = MsgToken;
+        sel_msg.dst   = Leader;
+        sel_msg.flag  = tok_black_q;
+        sel_msg.tag   = job_tag;
+        sel_msg.body  = BodyWidth'(signed'(tok_count_q));
+      end
+      default: sel_msg.mtype = MsgNone;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q     <= 1'b0;
+      out_own_abort_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q     <= sel != SelNone;
+      out_own_abort_q <= (sel == SelAbort) && (abort_sel == instance_id_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load && (sel != SelNone)) begin
+      out_msg_q <= ring_msg_t'(sel_msg);
+    end
+  end
+
+  assign ctl_out_valid_o = out_valid_q;
+  assign ctl_out_msg_o   = out_msg_q;
+
+  // ==========================================================================
+  // Status outputs
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_pulse_q   <= 1'b0;
+      declare_q      <= 1'b0;
+      remote_abort_q <= 1'b0;
+    end else begin
+      done_pulse_q   <= declare || (in_done && !in_own && in_current && running);
+      declare_q      <= declare || (in_done && !in_own && in_current && running);
+      remote_abort_q <= remote_abort_d;
+    end
+  end
+
+  assign done_o = done_pulse_q;
+  assign declare_o = declare_q;
+  assign remote_abort_o = remote_abort_q;
+  assign ref_go_o = go_q;
+
+  assign own_abort_pending = req_rise || own_req_q || abort_valid_q[instance_id_i][0]
+                             || (out_valid_q && out_own_abort_q);
+  assign abort_drained_o = job_abort_i && !own_abort_pending && egress_quiet_i;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_out_valid_o && !ctl_out_ready_i) |=> ctl_out_valid_o && $stable(
+      ctl_out_msg_o
+  ))
+  else $error("control message changed before it was taken");
+
+  // one token per ring
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (in_token && running && go_q && (in_msg.tag == job_tag)) |-> (tok_state_q == TokIdle))
+  else $error("second token at one instance");
+
+  // a third ABORT tag from one originator would overwrite a waiting one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (abort_push && abort_valid_q[abort_push_src][1]
+     && !(out_load && (sel == SelAbort) && (abort_sel == abort_push_src)))
+    |-> (abort_tag_q[abort_push_src][1] == abort_push_tag)
+        || (abort_tag_q[abort_push_src][0] == abort_push_tag))
+  else $error("ABORT queue of one originator overflows");
+
+  // an arriving ABORT or converted START never waits
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(convert_push && in_abort))
+  else $error("two ABORTs to queue in one cycle");
+
+  // a DONE never waits behind another
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (in_done && !in_own) |-> !done_q || (out_load && (sel == SelDone)))
+  else $error("second DONE while one is waiting");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tok_state_q == TokReady) |-> go_q)
+  else $error("token before the second START pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) declare_o |-> !job_abort_i)
+  else $error("termination declared during an abort");
+`endif
+
+endmodule
