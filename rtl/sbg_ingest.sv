@@ -47,7 +47,7 @@ module sbg_ingest
   // Constants
   // --------------------------------------------------------------------------
 
-  localparam int unsigned Slots = 4;
+  localparam int unsigned Slots = 2;
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned Split = 24;
   localparam int unsigned BytesWidth = 35;

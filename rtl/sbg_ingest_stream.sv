@@ -52,7 +52,6 @@ module sbg_ingest_stream
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned LowMsb = 23;
   localparam int unsigned BeatBytes = DataWidth / 8;
-  localparam int unsigned FifoDepth = 2;
   localparam int unsigned IndexWidth = 3;
 
   typedef logic [SlotWidth-1:0] slot_t;
@@ -64,12 +63,6 @@ module sbg_ingest_stream
     logic       last;
     logic       root;
   } slot_meta_t;
-
-  typedef struct packed {
-    logic [DataWidth-1:0] data;
-    index_t               first;
-    index_t               final_index;
-  } beat_t;
 
   // --------------------------------------------------------------------------
   // Issue side
@@ -204,8 +197,8 @@ module sbg_ingest_stream
   logic             beat_read;
   index_t           first_index;
   index_t           final_index;
-  logic       [1:0] fifo_count;
-  logic             pending_q;
+  logic             head_valid_q;
+  logic             head_pop;
 
   function automatic logic [6:0] clamp_beat(input logic [6:0] byte_offset, input logic [6:0] base);
     logic [6:0] value;
@@ -230,7 +223,7 @@ module sbg_ingest_stream
                                     : index_t'((beat_stop - 7'd8) >> 3);
 
   assign beat_ready = busy_q[cons_ptr_q] && got_q[cons_ptr_q][cons_beat_q];
-  assign beat_read = beat_ready && !beat_empty && ((32'(fifo_count) + 32'(pending_q)) < FifoDepth);
+  assign beat_read = beat_ready && !beat_empty && (!head_valid_q || head_pop);
   assign step = beat_ready && (beat_empty || beat_read);
   assign slot_free = step && cons_beat_q;
 
@@ -257,9 +250,11 @@ module sbg_ingest_stream
   // Line buffer
   // --------------------------------------------------------------------------
 
+  // The buffer's read register holds the beat being split into references.
+  // It is read again only once the last reference of that beat is taken.
   logic   [DataWidth-1:0] ram_rdata;
-  index_t                 pending_first_q;
-  index_t                 pending_final_q;
+  index_t                 head_first_q;
+  index_t                 head_final_q;
 
   sbg_ram_1r1w #(
       .Words(2 * Slots),
@@ -276,17 +271,17 @@ module sbg_ingest_stream
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q       <= 1'b0;
-      pending_first_q <= '0;
-      pending_final_q <= '0;
+      head_valid_q <= 1'b0;
+      head_first_q <= '0;
+      head_final_q <= '0;
     end else if (clear_i) begin
-      pending_q <= 1'b0;
-    end else begin
-      pending_q <= beat_read;
-      if (beat_read) begin
-        pending_first_q <= first_index;
-        pending_final_q <= final_index;
-      end
+      head_valid_q <= 1'b0;
+    end else if (beat_read) begin
+      head_valid_q <= 1'b1;
+      head_first_q <= first_index;
+      head_final_q <= final_index;
+    end else if (head_pop) begin
+      head_valid_q <= 1'b0;
     end
   end
 
@@ -294,36 +289,13 @@ module sbg_ingest_stream
   // Reference output
   // --------------------------------------------------------------------------
 
-  beat_t  fifo_in;
-  logic   fifo_ready;
-  beat_t  head;
-  logic   head_valid;
-  logic   head_pop;
   index_t offset_q;
   index_t index;
   logic   fire;
 
-  assign fifo_in = '{data: ram_rdata, first: pending_first_q, final_index: pending_final_q};
-
-  sbg_fifo #(
-      .T    (beat_t),
-      .Depth(FifoDepth)
-  ) u_beats (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (pending_q),
-      .in_data_i  (fifo_in),
-      .in_ready_o (fifo_ready),
-      .out_valid_o(head_valid),
-      .out_data_o (head),
-      .out_ready_i(head_pop),
-      .count_o    (fifo_count)
-  );
-
-  assign index    = head.first + offset_q;
+  assign index    = head_first_q + offset_q;
   assign fire     = ref_valid_o && ref_ready_i;
-  assign head_pop = fire && (index == head.final_index);
+  assign head_pop = fire && (index == head_final_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,10 +307,10 @@ module sbg_ingest_stream
     end
   end
 
-  assign ref_valid_o = head_valid && !clear_i;
-  assign ref_o = compressed_i ? ref_t'(head.data[index*32+:32]) : head.data[index[1:0]*64+:64];
+  assign ref_valid_o = head_valid_q && !clear_i;
+  assign ref_o = compressed_i ? ref_t'(ram_rdata[index*32+:32]) : ram_rdata[index[1:0]*64+:64];
 
-  assign busy_o = active_q || (busy_q != '0) || pending_q || head_valid;
+  assign busy_o = active_q || (busy_q != '0) || head_valid_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -351,8 +323,8 @@ module sbg_ingest_stream
       ref_o
   ) || clear_i));
 
-  a_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> fifo_ready);
+  a_read_after_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_read |-> !head_valid_q || head_pop);
 
   a_rsp_to_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
@@ -360,8 +332,8 @@ module sbg_ingest_stream
 
   a_index_in_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_valid |-> (head.first <= head.final_index)
-                   && (compressed_i || !head.final_index[2]));
+                   head_valid_q |-> (head_first_q <= head_final_q)
+                   && (compressed_i || !head_final_q[2]));
 `endif
 
 endmodule

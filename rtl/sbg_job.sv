@@ -141,7 +141,7 @@ module sbg_job
   logic        [31:0] cnt_spills;
   logic        [31:0] cnt_bad_refs;
   logic        [63:0] fault_addr;
-  job_ctx_t           ctx_q;
+  job_ctx_t           ctx;
   logic               active_q;
   logic               abort_q;
 
@@ -170,7 +170,7 @@ module sbg_job
       .job_active_i         (active_q),
       .job_abort_i          (abort_q),
       .cpl_pending_i        (state_q inside {StFlush, StAbort, StRecord, StRecordWait}),
-      .tag_i                (ctx_q.tag),
+      .tag_i                (ctx.tag),
       .cnt_objects_i        (cnt_objects),
       .cnt_bytes_i          (cnt_bytes),
       .cnt_spills_i         (cnt_spills),
@@ -369,18 +369,33 @@ module sbg_job
   // Completion ring space
   // --------------------------------------------------------------------------
 
-  logic [31:0] cpl_used_q;
-  logic        cpl_full_q;
+  // The 32-bit occupancy is subtracted in two halves a cycle apart.
+  localparam int unsigned UsedSplit = 16;
+
+  logic [ UsedSplit:0] cpl_used_low_q;
+  logic [31:UsedSplit] cpl_prod_high_q;
+  logic [31:UsedSplit] cpl_cons_high_q;
+  logic [        31:0] cpl_used;
+  logic                cpl_full_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_used_q <= '0;
-      cpl_full_q <= 1'b0;
+      cpl_used_low_q  <= '0;
+      cpl_prod_high_q <= '0;
+      cpl_cons_high_q <= '0;
+      cpl_full_q      <= 1'b0;
     end else begin
-      cpl_used_q <= cpl_prod - cpl_cons;
-      cpl_full_q <= (cpl_used_q >= (32'd1 << snap_cpl_size_q));
+      cpl_used_low_q  <= {1'b0, cpl_prod[UsedSplit-1:0]} - {1'b0, cpl_cons[UsedSplit-1:0]};
+      cpl_prod_high_q <= cpl_prod[31:UsedSplit];
+      cpl_cons_high_q <= cpl_cons[31:UsedSplit];
+      cpl_full_q      <= (cpl_used >= (32'd1 << snap_cpl_size_q));
     end
   end
+
+  assign cpl_used = {
+    cpl_prod_high_q - cpl_cons_high_q - (32 - UsedSplit)'(cpl_used_low_q[UsedSplit]),
+    cpl_used_low_q[UsedSplit-1:0]
+  };
 
   // --------------------------------------------------------------------------
   // Descriptor fetch and check
@@ -399,8 +414,11 @@ module sbg_job
   logic  [  AddrWidth:0]       root_end;
   addr_t                       desc_addr_q;
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == StFetchData && rd_rsp_valid_i) begin
+  // reset, as the context and job ranges are read from it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_q <= '0;
+    end else if (state_q == StFetchData && rd_rsp_valid_i) begin
       for (int word = 0; word < BeatWords; word++) begin
         desc_q[int'(rd_rsp_i.beat)*BeatWords+word] <= rd_rsp_i.data[word*64+:64];
       end
@@ -475,7 +493,7 @@ module sbg_job
       if (stack_overflow_i) begin
         cause_valid  = 1'b1;
         cause_status = StatusSpillFull;
-        cause_addr   = 64'(ctx_q.spill_base);
+        cause_addr   = 64'(ctx.spill_base);
       end else if (satb_fault_valid_i) begin
         cause_valid  = 1'b1;
         cause_status = StatusBadSatb;
@@ -670,49 +688,56 @@ module sbg_job
   // Job context and ranges
   // --------------------------------------------------------------------------
 
-  mem_range_t [NumRanges-1:0] job_ranges_q;
+  // The context is read straight from the descriptor register, which is
+  // written only by the fetch between jobs. No unit uses the context while
+  // no job is active.
+  job_tag_t    tag_q;
+  logic [31:0] seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_q        <= '0;
-      job_ranges_q <= '0;
-    end else begin
-      if (fetch_start) begin
-        ctx_q.tag <= job_cons[TagWidth-1:0];
-        ctx_q.seq <= job_cons;
-      end
-      if (load) begin
-        ctx_q.compressed              <= desc_q[DescWordHeapPa][DescFlagCompressed];
-        ctx_q.heap_va_base            <= desc_q[DescWordHeapVa];
-        ctx_q.heap_pa_base            <= desc_q[DescWordHeapPa][AddrWidth-1:0];
-        ctx_q.heap_limit              <= desc_q[DescWordLimit][OffsetWidth-1:0];
-        ctx_q.tams                    <= desc_q[DescWordTams][OffsetWidth-1:0];
-        ctx_q.bitmap_base             <= desc_q[DescWordBitmap][AddrWidth-1:0];
-        ctx_q.live_base               <= desc_q[DescWordLive][AddrWidth-1:0];
-        ctx_q.spill_base              <= desc_q[DescWordSpill][AddrWidth-1:0];
-        ctx_q.spill_blocks            <= desc_q[DescWordSpill][63:AddrWidth];
-        ctx_q.root_base               <= desc_q[DescWordRoot][AddrWidth-1:0];
-        ctx_q.root_count              <= desc_q[DescWordRoot][63:AddrWidth];
-
-        job_ranges_q[RngHeap].base    <= desc_q[DescWordHeapPa][AddrWidth-1:0];
-        job_ranges_q[RngHeap].limit   <= heap_end;
-        job_ranges_q[RngBitmap].base  <= desc_q[DescWordBitmap][AddrWidth-1:0];
-        job_ranges_q[RngBitmap].limit <= bitmap_end;
-        job_ranges_q[RngLive].base    <= desc_q[DescWordLive][AddrWidth-1:0];
-        job_ranges_q[RngLive].limit   <= live_end;
-        job_ranges_q[RngSpill].base   <= desc_q[DescWordSpill][AddrWidth-1:0];
-        job_ranges_q[RngSpill].limit  <= spill_end;
-        // root lines are read whole, so the range covers them
-        job_ranges_q[RngRoot].base    <= {desc_q[DescWordRoot][AddrWidth-1:6], 6'd0};
-        job_ranges_q[RngRoot].limit   <= root_end;
-      end
+      tag_q <= '0;
+      seq_q <= '0;
+    end else if (fetch_start) begin
+      tag_q <= job_cons[TagWidth-1:0];
+      seq_q <= job_cons;
     end
   end
 
-  assign ctx_o = ctx_q;
-
   always_comb begin
-    ranges_o                    = job_ranges_q;
+    ctx              = '0;
+    ctx.tag          = tag_q;
+    ctx.seq          = seq_q;
+    ctx.compressed   = desc_q[DescWordHeapPa][DescFlagCompressed];
+    ctx.heap_va_base = desc_q[DescWordHeapVa];
+    ctx.heap_pa_base = desc_q[DescWordHeapPa][AddrWidth-1:0];
+    ctx.heap_limit   = desc_q[DescWordLimit][OffsetWidth-1:0];
+    ctx.tams         = desc_q[DescWordTams][OffsetWidth-1:0];
+    ctx.bitmap_base  = desc_q[DescWordBitmap][AddrWidth-1:0];
+    ctx.live_base    = desc_q[DescWordLive][AddrWidth-1:0];
+    ctx.spill_base   = desc_q[DescWordSpill][AddrWidth-1:0];
+    ctx.spill_blocks = desc_q[DescWordSpill][63:AddrWidth];
+    ctx.root_base    = desc_q[DescWordRoot][AddrWidth-1:0];
+    ctx.root_count   = desc_q[DescWordRoot][63:AddrWidth];
+  end
+
+  assign ctx_o = ctx;
+
+  // The job range bases come from the context and the ends from the check,
+  // which holds its sums until the next descriptor is checked. Root lines are
+  // read whole, so the root range starts on a line.
+  always_comb begin
+    ranges_o                    = '0;
+    ranges_o[RngHeap].base      = ctx.heap_pa_base;
+    ranges_o[RngHeap].limit     = heap_end;
+    ranges_o[RngBitmap].base    = ctx.bitmap_base;
+    ranges_o[RngBitmap].limit   = bitmap_end;
+    ranges_o[RngLive].base      = ctx.live_base;
+    ranges_o[RngLive].limit     = live_end;
+    ranges_o[RngSpill].base     = ctx.spill_base;
+    ranges_o[RngSpill].limit    = spill_end;
+    ranges_o[RngRoot].base      = {ctx.root_base[AddrWidth-1:6], 6'd0};
+    ranges_o[RngRoot].limit     = root_end;
     ranges_o[RngJobRing].base   = snap_job_base_q;
     ranges_o[RngJobRing].limit  = job_ring_end;
     ranges_o[RngCplRing].base   = snap_cpl_base_q;
@@ -733,7 +758,7 @@ module sbg_job
     record              = '0;
     record.status       = status_q;
     record.bitmap_valid = bitmap_valid;
-    record.tag          = ctx_q.tag;
+    record.tag          = ctx.tag;
     record.bad_refs     = cnt_bad_refs;
     record.objects      = cnt_objects;
     record.spills       = cnt_spills;

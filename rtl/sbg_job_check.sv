@@ -24,7 +24,6 @@ module sbg_job_check
   // Widths and positions
   // --------------------------------------------------------------------------
 
-  localparam int unsigned Latency = 5;
   localparam int unsigned BitmapShift = 13;
   localparam int unsigned LiveShift = 24;
   localparam int unsigned BlockShift = 6;
@@ -151,75 +150,119 @@ module sbg_job_check
   // Range ends
   // --------------------------------------------------------------------------
 
-  logic [AddrWidth:0] heap_end;
-  logic [AddrWidth:0] bitmap_end;
-  logic [AddrWidth:0] live_end;
-  logic [AddrWidth:0] spill_end;
-  logic [AddrWidth:0] root_end;
-  logic [  VaWidth:0] va_end;
+  // The six sums share one 64-bit adder, one sum a cycle. The table sizes of
+  // stage 2 are ready before the bitmap and live sums are issued.
+  typedef enum logic [2:0] {
+    SumHeap,
+    SumVa,
+    SumSpill,
+    SumRoot,
+    SumBitmap,
+    SumLive
+  } sum_e;
 
-  sbg_job_add #(
-      .Width(AddrWidth)
-  ) u_heap_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (heap_pa),
-      .b_i   (size_t'(limit)),
-      .sum_o (heap_end)
-  );
+  logic               issue_q;
+  sum_e               issue_sum_q;
+  logic               add_valid_q;
+  sum_e               add_sum_q;
+  logic               result_valid_q;
+  sum_e               result_sum_q;
+  logic [VaWidth-1:0] add_a;
+  logic [VaWidth-1:0] add_b;
+  logic [  VaWidth:0] add_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q        <= 1'b0;
+      issue_sum_q    <= SumHeap;
+      add_valid_q    <= 1'b0;
+      add_sum_q      <= SumHeap;
+      result_valid_q <= 1'b0;
+      result_sum_q   <= SumHeap;
+    end else begin
+      if (start_i) begin
+        issue_q     <= 1'b1;
+        issue_sum_q <= SumHeap;
+      end else if (issue_q) begin
+        issue_q     <= (issue_sum_q != SumLive);
+        issue_sum_q <= sum_e'(issue_sum_q + 3'd1);
+      end
+      add_valid_q    <= issue_q;
+      add_sum_q      <= issue_sum_q;
+      result_valid_q <= add_valid_q;
+      result_sum_q   <= add_sum_q;
+    end
+  end
+
+  always_comb begin
+    unique case (issue_sum_q)
+      SumHeap: begin
+        add_a = VaWidth'(heap_pa);
+        add_b = VaWidth'(limit);
+      end
+      SumVa: begin
+        add_a = heap_va;
+        add_b = VaWidth'(limit);
+      end
+      SumSpill: begin
+        add_a = VaWidth'(spill_base);
+        add_b = VaWidth'({spill_blocks, 6'b000000});
+      end
+      SumRoot: begin
+        add_a = VaWidth'({root_base[AddrWidth-1:BlockShift], 6'b000000});
+        add_b = VaWidth'(root_span);
+      end
+      SumBitmap: begin
+        add_a = VaWidth'(bitmap_base);
+        add_b = VaWidth'(bitmap_size_q);
+      end
+      default: begin
+        add_a = VaWidth'(live_base);
+        add_b = VaWidth'(live_size_q);
+      end
+    endcase
+  end
 
   sbg_job_add #(
       .Width(VaWidth)
-  ) u_va_end (
+  ) u_add (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .a_i   (heap_va),
-      .b_i   (VaWidth'(limit)),
-      .sum_o (va_end)
+      .a_i   (add_a),
+      .b_i   (add_b),
+      .sum_o (add_sum)
   );
 
-  sbg_job_add #(
-      .Width(AddrWidth)
-  ) u_spill_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (spill_base),
-      .b_i   (size_t'({spill_blocks, 6'b000000})),
-      .sum_o (spill_end)
-  );
+  logic [AddrWidth:0] heap_end_q;
+  logic [AddrWidth:0] bitmap_end_q;
+  logic [AddrWidth:0] live_end_q;
+  logic [AddrWidth:0] spill_end_q;
+  logic [AddrWidth:0] root_end_q;
+  logic               va_fits_q;
 
-  sbg_job_add #(
-      .Width(AddrWidth)
-  ) u_root_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   ({root_base[AddrWidth-1:BlockShift], 6'b000000}),
-      .b_i   (size_t'(root_span)),
-      .sum_o (root_end)
-  );
-
-  sbg_job_add #(
-      .Width(AddrWidth)
-  ) u_bitmap_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (bitmap_base),
-      .b_i   (bitmap_size_q),
-      .sum_o (bitmap_end)
-  );
-
-  sbg_job_add #(
-      .Width(AddrWidth)
-  ) u_live_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (live_base),
-      .b_i   (live_size_q),
-      .sum_o (live_end)
-  );
+  // sums are held until the next check, as the job ranges use them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heap_end_q   <= '0;
+      bitmap_end_q <= '0;
+      live_end_q   <= '0;
+      spill_end_q  <= '0;
+      root_end_q   <= '0;
+      va_fits_q    <= 1'b0;
+    end else if (result_valid_q) begin
+      unique case (result_sum_q)
+        SumHeap:   heap_end_q <= add_sum[AddrWidth:0];
+        SumVa:     va_fits_q <= !add_sum[VaWidth] || (add_sum[VaWidth-1:0] == '0);
+        SumSpill:  spill_end_q <= add_sum[AddrWidth:0];
+        SumRoot:   root_end_q <= add_sum[AddrWidth:0];
+        SumBitmap: bitmap_end_q <= add_sum[AddrWidth:0];
+        default:   live_end_q <= add_sum[AddrWidth:0];
+      endcase
+    end
+  end
 
   // --------------------------------------------------------------------------
-  // Stage 5: address space bounds
+  // Address space bounds
   // --------------------------------------------------------------------------
 
   function automatic logic fits_space(input logic [AddrWidth:0] range_end);
@@ -227,38 +270,34 @@ module sbg_job_check
   endfunction
 
   logic ok_q;
+  logic done_q;
+  logic last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ok_q <= 1'b0;
+      last_q <= 1'b0;
+      done_q <= 1'b0;
+      ok_q   <= 1'b0;
     end else begin
-      ok_q <= rules_ok_q && fits_space(heap_end) && fits_space(bitmap_end) &&
-          fits_space(live_end) && fits_space(spill_end) && fits_space(root_end) &&
-          (!va_end[VaWidth] || (va_end[VaWidth-1:0] == '0));
+      last_q <= result_valid_q && (result_sum_q == SumLive);
+      done_q <= last_q;
+      if (last_q) begin
+        ok_q <= rules_ok_q && fits_space(heap_end_q) && fits_space(bitmap_end_q) && fits_space(
+            live_end_q) && fits_space(spill_end_q) && fits_space(root_end_q) && va_fits_q;
+      end
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Timing
-  // --------------------------------------------------------------------------
+  logic busy;
 
-  logic [Latency-1:0] stage_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_q <= '0;
-    end else begin
-      stage_q <= {stage_q[Latency-2:0], start_i};
-    end
-  end
-
-  assign done_o       = stage_q[Latency-1];
+  assign busy         = issue_q || add_valid_q || result_valid_q || last_q;
+  assign done_o       = done_q;
   assign ok_o         = ok_q;
-  assign heap_end_o   = heap_end;
-  assign bitmap_end_o = bitmap_end;
-  assign live_end_o   = live_end;
-  assign spill_end_o  = spill_end;
-  assign root_end_o   = root_end;
+  assign heap_end_o   = heap_end_q;
+  assign bitmap_end_o = bitmap_end_q;
+  assign live_end_o   = live_end_q;
+  assign spill_end_o  = spill_end_q;
+  assign root_end_o   = root_end_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -267,12 +306,10 @@ module sbg_job_check
 `ifndef SYNTHESIS
   // the descriptor must hold still while the check runs
   a_desc_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|stage_q[Latency-2:0]) |-> $stable(
-      desc_i
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> $stable(desc_i));
 
   a_one_check :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (stage_q == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy && !done_q);
 
   // the rule list in full-width arithmetic
   typedef logic [95:0] wide_t;

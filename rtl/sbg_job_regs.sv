@@ -257,8 +257,10 @@ module sbg_job_regs
     return value;
   endfunction
 
-  reg_data_t write_value;
-  assign write_value = merge(reg_value(aw_addr_q), wd, strobe_mask);
+  // Byte strobes merge the new data into the register's own value.
+  function automatic reg_data_t update(input reg_data_t old_value);
+    return merge(old_value, wd, strobe_mask);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,67 +290,67 @@ module sbg_job_regs
     end else begin
       // job ring
       if (hit(write_enable, aw_addr_q, RegJobBaseLo)) begin
-        job_base_lo_q <= write_value[31:6];
+        job_base_lo_q <= update({job_base_lo_q, 6'd0}) [31:6];
       end
       if (hit(write_enable, aw_addr_q, RegJobBaseHi)) begin
-        job_base_hi_q <= write_value[HighWidth-1:0];
+        job_base_hi_q <= update(32'(job_base_hi_q)) [HighWidth-1:0];
       end
       if (hit(write_enable, aw_addr_q, RegJobSize)) begin
-        job_size_q <= write_value[SizeWidth-1:0];
+        job_size_q <= update(32'(job_size_q)) [SizeWidth-1:0];
       end
       if (hit(write_enable, aw_addr_q, RegJobProd)) begin
-        job_prod_q <= write_value;
+        job_prod_q <= update(job_prod_q);
       end
       if (finish_i) begin
         job_cons_q <= job_cons_q + 32'd1;
       end else if (hit(write_enable, aw_addr_q, RegJobCons) && job_idle_i) begin
-        job_cons_q <= write_value;
+        job_cons_q <= update(job_cons_q);
       end
 
       // completion ring
       if (hit(write_enable, aw_addr_q, RegCplBaseLo)) begin
-        cpl_base_lo_q <= write_value[31:5];
+        cpl_base_lo_q <= update({cpl_base_lo_q, 5'd0}) [31:5];
       end
       if (hit(write_enable, aw_addr_q, RegCplBaseHi)) begin
-        cpl_base_hi_q <= write_value[HighWidth-1:0];
+        cpl_base_hi_q <= update(32'(cpl_base_hi_q)) [HighWidth-1:0];
       end
       if (hit(write_enable, aw_addr_q, RegCplSize)) begin
-        cpl_size_q <= write_value[SizeWidth-1:0];
+        cpl_size_q <= update(32'(cpl_size_q)) [SizeWidth-1:0];
       end
       if (finish_i) begin
         cpl_prod_q <= cpl_prod_q + 32'd1;
       end
       if (hit(write_enable, aw_addr_q, RegCplCons)) begin
-        cpl_cons_q <= write_value;
+        cpl_cons_q <= update(cpl_cons_q);
       end
 
       // SATB ring and window
       if (hit(write_enable, aw_addr_q, RegSatbBaseLo)) begin
-        satb_base_lo_q <= write_value[31:4];
+        satb_base_lo_q <= update({satb_base_lo_q, 4'd0}) [31:4];
       end
       if (hit(write_enable, aw_addr_q, RegSatbBaseHi)) begin
-        satb_base_hi_q <= write_value[HighWidth-1:0];
+        satb_base_hi_q <= update(32'(satb_base_hi_q)) [HighWidth-1:0];
       end
       if (hit(write_enable, aw_addr_q, RegSatbSize)) begin
-        satb_size_q <= write_value[SizeWidth-1:0];
+        satb_size_q <= update(32'(satb_size_q)) [SizeWidth-1:0];
       end
       if (hit(write_enable, aw_addr_q, RegSatbProd)) begin
-        satb_prod_q <= write_value;
+        satb_prod_q <= update(satb_prod_q);
       end
       if (hit(write_enable, aw_addr_q, RegSatbCtrl) && w_strb_q[0]) begin
         satb_closed_q <= wd[0];
       end
       if (hit(write_enable, aw_addr_q, RegSatbWinLo)) begin
-        satb_win_lo_q <= write_value[31:4];
+        satb_win_lo_q <= update({satb_win_lo_q, 4'd0}) [31:4];
       end
       if (hit(write_enable, aw_addr_q, RegSatbWinHi)) begin
-        satb_win_hi_q <= write_value[HighWidth-1:0];
+        satb_win_hi_q <= update(32'(satb_win_hi_q)) [HighWidth-1:0];
       end
       if (hit(write_enable, aw_addr_q, RegSatbWinSzLo)) begin
-        satb_winsz_lo_q <= write_value[31:4];
+        satb_winsz_lo_q <= update({satb_winsz_lo_q, 4'd0}) [31:4];
       end
       if (hit(write_enable, aw_addr_q, RegSatbWinSzHi)) begin
-        satb_winsz_hi_q <= write_value[HighWidth-1:0];
+        satb_winsz_hi_q <= update(32'(satb_winsz_hi_q)) [HighWidth-1:0];
       end
 
       // interrupt; a completion in the same cycle as the clear wins

@@ -72,9 +72,9 @@ module sbg_mem
     input  logic                   m_axi_ruser_i
 );
 
-  // Writes are tracked from acceptance to response: up to MaxWrites issued,
-  // two queued and two in the range check.
-  localparam int unsigned TrackEntries = Cfg.MaxWrites + 4;
+  // Writes are tracked from acceptance to response: up to MaxWrites issued
+  // and one in the write buffer.
+  localparam int unsigned TrackEntries = Cfg.MaxWrites + 1;
   localparam int unsigned LineLsb = 6;
 
   logic       [TrackEntries-1:0]                        track_valid;

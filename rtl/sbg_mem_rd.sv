@@ -67,7 +67,6 @@ module sbg_mem_rd
   localparam int unsigned CountWidth = $clog2(Tags + 1);
   localparam int unsigned BufferWords = 2 * Tags;
   localparam int unsigned BufferAddrWidth = $clog2(BufferWords);
-  localparam int unsigned OutDepth = 3;
   localparam int unsigned LineLsb = 6;
   localparam int unsigned BeatLsb = 5;
 
@@ -390,13 +389,12 @@ module sbg_mem_rd
     end
   end
 
+  // R payload is qualified by r_valid_q, so it is taken every cycle.
   always_ff @(posedge clk_i) begin
-    if (m_axi_rvalid_i && rready_q) begin
-      r_tag_q  <= tag_t'(m_axi_rid_i);
-      r_data_q <= m_axi_rdata_i;
-      r_resp_q <= m_axi_rresp_i;
-      r_user_q <= m_axi_ruser_i;
-    end
+    r_tag_q  <= tag_t'(m_axi_rid_i);
+    r_data_q <= m_axi_rdata_i;
+    r_resp_q <= m_axi_rresp_i;
+    r_user_q <= m_axi_ruser_i;
   end
 
   assign m_axi_rready_o = rready_q;
@@ -451,31 +449,38 @@ module sbg_mem_rd
   // Delivery: select a complete tag
   // ==========================================================================
 
-  logic                                pending_q;
-  tag_t                                pending_tag_q;
-  logic       [      NumRdClients-1:0] client_req;
-  logic       [      NumRdClients-1:0] client_gnt;
-  logic       [              Tags-1:0] tag_req;
-  logic       [              Tags-1:0] tag_gnt;
-  tag_t                                sel_tag;
-  client_t                             sel_client;
-  logic                                room;
-  logic                                pick;
-  logic                                second;
-  logic                                deliver_free;
-  tag_t                                deliver_tag;
+  logic                          pending_q;
+  tag_t                          pending_tag_q;
+  logic       [NumRdClients-1:0] client_req;
+  logic       [NumRdClients-1:0] client_gnt;
+  logic       [        Tags-1:0] tag_req;
+  logic       [        Tags-1:0] tag_gnt;
+  tag_t                          sel_tag;
+  client_t                       sel_client;
+  logic                          room;
+  logic                          pick;
+  logic                          second;
+  logic                          deliver_free;
+  tag_t                          deliver_tag;
+  client_t                       deliver_client;
+  client_t                       pending_client_q;
+  client_id_t                    sel_id;
+  logic                          sel_line;
+  logic                          sel_err;
+  logic                          sel_poison;
+  client_id_t                    pending_id_q;
+  logic                          pending_err_q;
+  logic                          pending_poison_q;
 
-  logic                                d1_valid_q;
-  client_t                             d1_client_q;
-  client_id_t                          d1_id_q;
-  logic                                d1_beat_q;
-  logic                                d1_last_q;
-  logic                                d1_err_q;
-  logic                                d1_poison_q;
+  logic                          d1_valid_q;
+  client_t                       d1_client_q;
+  client_id_t                    d1_id_q;
+  logic                          d1_beat_q;
+  logic                          d1_last_q;
+  logic                          d1_err_q;
+  logic                          d1_poison_q;
 
-  logic       [$clog2(OutDepth+1)-1:0] out_count;
-
-  assign room = (32'(out_count) + 32'(d1_valid_q)) < OutDepth;
+  assign room = !d1_valid_q || rd_rsp_ready_i[d1_client_q];
 
   // During an abort, complete tags are swept and freed without a read.
   always_comb begin
@@ -513,80 +518,97 @@ module sbg_mem_rd
       .gnt_o (tag_gnt)
   );
 
-  assign pick         = client_req != '0;
-  assign sel_tag      = tag_index(tag_gnt);
-  assign sel_client   = client_index(client_gnt);
-  assign second       = pending_q && (room || job_abort_i);
+  assign pick           = client_req != '0;
+  assign sel_tag        = tag_index(tag_gnt);
+  assign sel_client     = client_index(client_gnt);
+  assign second         = pending_q && (room || job_abort_i);
 
-  assign buffer_read  = !job_abort_i && (second || pick);
-  assign buffer_raddr = second ? {pending_tag_q, 1'b1} : {sel_tag, 1'b0};
+  assign buffer_read    = !job_abort_i && (second || pick);
+  assign buffer_raddr   = second ? {pending_tag_q, 1'b1} : {sel_tag, 1'b0};
 
-  assign deliver_free = second || (pick && (job_abort_i || !tag_line_q[sel_tag]));
-  assign deliver_tag  = second ? pending_tag_q : sel_tag;
+  assign deliver_free   = second || (pick && (job_abort_i || !sel_line));
+  assign deliver_tag    = second ? pending_tag_q : sel_tag;
+  assign deliver_client = second ? pending_client_q : sel_client;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q     <= 1'b0;
-      pending_tag_q <= '0;
-      d1_valid_q    <= 1'b0;
+      pending_q        <= 1'b0;
+      pending_tag_q    <= '0;
+      pending_client_q <= '0;
+      d1_valid_q       <= 1'b0;
     end else begin
       if (second) begin
         pending_q <= 1'b0;
-      end else if (pick && !job_abort_i && tag_line_q[sel_tag]) begin
-        pending_q     <= 1'b1;
-        pending_tag_q <= sel_tag;
+      end else if (pick && !job_abort_i && sel_line) begin
+        pending_q        <= 1'b1;
+        pending_tag_q    <= sel_tag;
+        pending_client_q <= sel_client;
       end
-      d1_valid_q <= buffer_read;
+      // a beat still held at an abort or a load is dropped
+      d1_valid_q <= buffer_read
+                    || (d1_valid_q && !rd_rsp_ready_i[d1_client_q] && !job_abort_i && !job_load_i);
+    end
+  end
+
+  // The picked tag's fields are selected by the one-hot grant, which is
+  // faster than decoding its index. A second beat uses the copy taken at the
+  // pick.
+
+  always_comb begin
+    sel_id     = '0;
+    sel_line   = 1'b0;
+    sel_err    = 1'b0;
+    sel_poison = 1'b0;
+    for (int i = 0; i < Tags; i++) begin
+      sel_id     = sel_id | (tag_id_q[i] & {ClientIdWidth{tag_gnt[i]}});
+      sel_line   = sel_line | (tag_line_q[i] && tag_gnt[i]);
+      sel_err    = sel_err | (tag_err_q[i] && tag_gnt[i]);
+      sel_poison = sel_poison | (tag_poison_q[i] && tag_gnt[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      pending_id_q     <= sel_id;
+      pending_err_q    <= sel_err;
+      pending_poison_q <= sel_poison;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (buffer_read) begin
-      d1_client_q <= tag_client_q[deliver_tag];
-      d1_id_q     <= tag_id_q[deliver_tag];
+      d1_client_q <= deliver_client;
+      d1_id_q     <= second ? pending_id_q : sel_id;
       d1_beat_q   <= second;
-      d1_last_q   <= second || !tag_line_q[deliver_tag];
-      d1_err_q    <= tag_err_q[deliver_tag];
-      d1_poison_q <= tag_poison_q[deliver_tag];
+      d1_last_q   <= second || !sel_line;
+      d1_err_q    <= second ? pending_err_q : sel_err;
+      d1_poison_q <= second ? pending_poison_q : sel_poison;
     end
   end
 
   // ==========================================================================
-  // Delivery: output skid
+  // Delivery: output
   // ==========================================================================
 
-  out_entry_t d1_entry;
+  // The buffer's read register is the output stage. It holds the beat until
+  // its client takes it, and the next beat is read in the cycle it is taken.
   out_entry_t out_head;
   logic       out_valid;
   logic       out_ready;
-  logic       out_push_ready;
 
   always_comb begin
-    d1_entry            = '0;
-    d1_entry.client     = d1_client_q;
-    d1_entry.rsp.data   = buffer_rdata;
-    d1_entry.rsp.id     = d1_id_q;
-    d1_entry.rsp.beat   = d1_beat_q;
-    d1_entry.rsp.last   = d1_last_q;
-    d1_entry.rsp.err    = d1_err_q;
-    d1_entry.rsp.poison = d1_poison_q;
+    out_head            = '0;
+    out_head.client     = d1_client_q;
+    out_head.rsp.data   = buffer_rdata;
+    out_head.rsp.id     = d1_id_q;
+    out_head.rsp.beat   = d1_beat_q;
+    out_head.rsp.last   = d1_last_q;
+    out_head.rsp.err    = d1_err_q;
+    out_head.rsp.poison = d1_poison_q;
   end
 
-  sbg_fifo #(
-      .T    (out_entry_t),
-      .Depth(OutDepth)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (job_abort_i || job_load_i),
-      .in_valid_i (d1_valid_q && !job_abort_i),
-      .in_data_i  (d1_entry),
-      .in_ready_o (out_push_ready),
-      .out_valid_o(out_valid),
-      .out_data_o (out_head),
-      .out_ready_i(out_ready),
-      .count_o    (out_count)
-  );
+  assign out_valid = d1_valid_q;
+  assign out_ready = rd_rsp_ready_i[d1_client_q];
 
   always_comb begin
     rd_rsp_valid_o = '0;
@@ -595,8 +617,7 @@ module sbg_mem_rd
     end
   end
 
-  assign rd_rsp_o  = out_head.rsp;
-  assign out_ready = rd_rsp_ready_i[out_head.client];
+  assign rd_rsp_o = out_head.rsp;
 
   // ==========================================================================
   // Tag table update
@@ -605,6 +626,7 @@ module sbg_mem_rd
   logic   [Tags-1:0] scan_ingest_vec;
   count_t            scan_ingest_alloc;
   count_t            scan_ingest_free;
+  count_t            scan_ingest_free_q;
 
   always_comb begin
     alloc_vec = '0;
@@ -625,15 +647,16 @@ module sbg_mem_rd
       scan_ingest_vec[i] = is_scan_ingest(tag_client_q[i]);
     end
     scan_ingest_alloc = count_t'(accept && is_scan_ingest(accept_client));
-    scan_ingest_free  = count_t'(deliver_free && scan_ingest_vec[deliver_tag]) +
-               count_t'(s2_drop && scan_ingest_vec[s2_tag_q]) +
-               count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
+    scan_ingest_free  = count_t'(deliver_free && is_scan_ingest(deliver_client));
+    scan_ingest_free  = scan_ingest_free + count_t'(s2_drop && scan_ingest_vec[s2_tag_q]);
+    scan_ingest_free  = scan_ingest_free + count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_use_q            <= '0;
       scan_ingest_count_q <= '0;
+      scan_ingest_free_q  <= '0;
       tag_client_q        <= '0;
       tag_line_q          <= '0;
       tag_beat_q          <= '0;
@@ -642,7 +665,10 @@ module sbg_mem_rd
       complete_q          <= '0;
     end else begin
       in_use_q <= (in_use_q | alloc_vec) & ~free_vec;
-      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc - scan_ingest_free;
+      // Frees reach the count a cycle late, off the pick path. The count only
+      // overstates, which keeps the cap.
+      scan_ingest_free_q <= scan_ingest_free;
+      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc - scan_ingest_free_q;
 
       if (accept) begin
         tag_client_q[free_tag] <= accept_client;
@@ -681,7 +707,7 @@ module sbg_mem_rd
   // Status
   // ==========================================================================
 
-  assign idle_o = (in_use_q == '0) && !out_valid && !d1_valid_q;
+  assign idle_o = (in_use_q == '0) && !d1_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -742,7 +768,7 @@ module sbg_mem_rd
   a_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (out_valid && !out_ready && !job_abort_i && !job_load_i)
-                   |=> (rd_rsp_valid_o == $past(
+                   |=> job_abort_i || job_load_i || (rd_rsp_valid_o == $past(
       rd_rsp_valid_o
   ) && $stable(
       rd_rsp_o
@@ -771,11 +797,8 @@ module sbg_mem_rd
   a_scan_ingest_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(scan_ingest_count_q) == $countones(
       in_use_q & scan_ingest_vec
-  ));
+  ) + 32'(scan_ingest_free_q));
 
-  a_out_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (d1_valid_q && !job_abort_i) |-> out_push_ready);
 
   a_no_rsp_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |-> (rd_rsp_valid_o == '0));

@@ -60,6 +60,7 @@ module sbg_mem_wr
 
   localparam int unsigned SlotWidth = $clog2(TrackEntries);
   localparam int unsigned CountWidth = $clog2(Cfg.MaxWrites + 1);
+  localparam int unsigned ClientWidth = $clog2(NumWrClients);
   localparam int unsigned LineLsb = 6;
   localparam int unsigned BeatLsb = 5;
 
@@ -70,18 +71,21 @@ module sbg_mem_wr
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [ClientWidth-1:0] client_t;
   typedef logic [AddrWidth-LineLsb-1:0] line_addr_t;
   typedef logic [AddrWidth-BeatLsb-1:0] beat_addr_t;
 
-  typedef struct packed {
-    slot_t                  slot;
-    addr_t                  addr;
-    logic                   line;
-    logic [2*DataWidth-1:0] data;
-    logic [2*StrbWidth-1:0] strb;
-  } queue_entry_t;
-
   localparam count_t MaxOutstanding = count_t'(Cfg.MaxWrites);
+
+  function automatic client_t client_index(logic [NumWrClients-1:0] onehot);
+    client_t index = '0;
+    for (int i = 0; i < NumWrClients; i++) begin
+      if (onehot[i]) begin
+        index = index | client_t'(i);
+      end
+    end
+    return index;
+  endfunction
 
   // ==========================================================================
   // Write tracker
@@ -116,17 +120,42 @@ module sbg_mem_wr
   assign track_valid_o = track_valid_q;
 
   // ==========================================================================
-  // Accept
+  // Stage 1: pick a client
   // ==========================================================================
 
-  logic    [NumWrClients-1:0] eligible;
-  logic    [NumWrClients-1:0] accept_gnt;
-  logic                       s1_ready;
-  logic                       accept;
-  wr_req_t                    accept_req;
+  // A request is range checked while its client still holds it, and only
+  // its address travels down the check stages. The payload is taken straight
+  // into the write buffer when the check passes.
+  logic       [NumWrClients-1:0] eligible;
+  logic       [NumWrClients-1:0] pick_gnt;
+  logic       [NumWrClients-1:0] checking;
+  logic                          pick;
+  wr_req_t                       pick_req;
 
-  assign eligible = wr_req_valid_i & {NumWrClients{any_slot}};
-  assign accept   = s1_ready && !job_abort_i && (eligible != '0);
+  logic                          s1_valid_q;
+  client_t                       s1_client_q;
+  mem_range_e                    s1_rng_q;
+  addr_t                         s1_addr_q;
+  logic                          s1_line_q;
+  logic                          s1_advance;
+
+  logic                          s2_valid_q;
+  client_t                       s2_client_q;
+  addr_t                         s2_addr_q;
+  logic                          s2_leave;
+
+  always_comb begin
+    checking = '0;
+    if (s1_valid_q) begin
+      checking[s1_client_q] = 1'b1;
+    end
+    if (s2_valid_q) begin
+      checking[s2_client_q] = 1'b1;
+    end
+  end
+
+  assign eligible = wr_req_valid_i & ~checking;
+  assign pick     = (!s1_valid_q || s1_advance) && !job_abort_i && (eligible != '0);
 
   sbg_rr_arb #(
       .N(NumWrClients)
@@ -134,42 +163,27 @@ module sbg_mem_wr
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .req_i (eligible),
-      .ack_i (accept),
-      .gnt_o (accept_gnt)
+      .ack_i (pick),
+      .gnt_o (pick_gnt)
   );
 
-  // Requests are taken and dropped during an abort so that no client stalls.
-  assign wr_req_ready_o = job_abort_i ? '1 : (accept_gnt & {NumWrClients{s1_ready}});
-
   always_comb begin
-    accept_req = '0;
+    pick_req = '0;
     for (int c = 0; c < NumWrClients; c++) begin
-      if (accept_gnt[c]) begin
-        accept_req = accept_req | wr_req_i[c];
+      if (pick_gnt[c]) begin
+        pick_req = pick_req | wr_req_i[c];
       end
     end
   end
 
-  // ==========================================================================
-  // Stage 1: range check
-  // ==========================================================================
-
-  logic         s1_valid_q;
-  mem_range_e   s1_rng_q;
-  queue_entry_t s1_entry_q;
-  logic         s1_advance;
-
-  logic         s2_valid_q;
-  queue_entry_t s2_entry_q;
-  logic         s2_leave;
-
-  assign s1_ready   = !s1_valid_q || s1_advance;
   assign s1_advance = s1_valid_q && (!s2_valid_q || s2_leave);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-    end else if (accept) begin
+    end else if (job_abort_i) begin
+      s1_valid_q <= 1'b0;
+    end else if (pick) begin
       s1_valid_q <= 1'b1;
     end else if (s1_advance) begin
       s1_valid_q <= 1'b0;
@@ -177,13 +191,11 @@ module sbg_mem_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      s1_rng_q        <= accept_req.rng;
-      s1_entry_q.slot <= free_slot;
-      s1_entry_q.addr <= accept_req.addr;
-      s1_entry_q.line <= accept_req.line;
-      s1_entry_q.data <= accept_req.data;
-      s1_entry_q.strb <= accept_req.strb;
+    if (pick) begin
+      s1_client_q <= client_index(pick_gnt);
+      s1_rng_q    <= pick_req.rng;
+      s1_addr_q   <= pick_req.addr;
+      s1_line_q   <= pick_req.line;
     end
   end
 
@@ -195,25 +207,33 @@ module sbg_mem_wr
       .ranges_i(ranges_i),
       .load_i  (s1_advance),
       .rng_i   (s1_rng_q),
-      .addr_i  (s1_entry_q.addr),
-      .line_i  (s1_entry_q.line),
+      .addr_i  (s1_addr_q),
+      .line_i  (s1_line_q),
       .ok_o    (range_ok)
   );
 
   // ==========================================================================
-  // Stage 2: drop or queue
+  // Stage 2: drop or accept into the write buffer
   // ==========================================================================
 
-  logic queue_push_ready;
-  logic s2_drop;
-  logic s2_issue;
+  logic    buffer_valid_q;
+  logic    buffer_pop;
+  logic    s2_drop;
+  logic    s2_accept;
+  /* verilator lint_off UNUSEDSIGNAL */  // the range class was used in stage 1
+  wr_req_t s2_req;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s2_drop  = s2_valid_q && (job_abort_i || !range_ok);
-  assign s2_issue = s2_valid_q && !job_abort_i && range_ok && queue_push_ready;
-  assign s2_leave = s2_drop || s2_issue;
+  assign s2_drop = s2_valid_q && !job_abort_i && !range_ok;
+  assign s2_accept = s2_valid_q && !job_abort_i && range_ok && any_slot
+                     && (!buffer_valid_q || buffer_pop);
+  assign s2_leave = s2_drop || s2_accept;
+  assign s2_req = wr_req_i[s2_client_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (job_abort_i) begin
       s2_valid_q <= 1'b0;
     end else if (s1_advance) begin
       s2_valid_q <= 1'b1;
@@ -224,38 +244,53 @@ module sbg_mem_wr
 
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
-      s2_entry_q <= s1_entry_q;
+      s2_client_q <= s1_client_q;
+      s2_addr_q   <= s1_addr_q;
     end
   end
 
-  assign range_fault_o      = s2_valid_q && !job_abort_i && !range_ok;
-  assign range_fault_addr_o = s2_entry_q.addr;
+  // Requests are taken and dropped during an abort so that no client stalls.
+  always_comb begin
+    wr_req_ready_o = '0;
+    if (job_abort_i) begin
+      wr_req_ready_o = '1;
+    end else if (s2_leave) begin
+      wr_req_ready_o[s2_client_q] = 1'b1;
+    end
+  end
+
+  assign range_fault_o      = s2_drop;
+  assign range_fault_addr_o = s2_addr_q;
 
   // ==========================================================================
-  // Write queue
+  // Write buffer
   // ==========================================================================
 
-  queue_entry_t queue_head;
-  logic         queue_head_valid;
-  logic         queue_pop;
+  slot_t                   buffer_slot_q;
+  addr_t                   buffer_addr_q;
+  logic                    buffer_line_q;
+  logic  [2*DataWidth-1:0] buffer_data_q;
+  logic  [2*StrbWidth-1:0] buffer_strb_q;
 
-  /* verilator lint_off PINCONNECTEMPTY */  // the queue count is not needed
-  sbg_fifo #(
-      .T    (queue_entry_t),
-      .Depth(2)
-  ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (s2_issue),
-      .in_data_i  (s2_entry_q),
-      .in_ready_o (queue_push_ready),
-      .out_valid_o(queue_head_valid),
-      .out_data_o (queue_head),
-      .out_ready_i(queue_pop),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_valid_q <= 1'b0;
+    end else if (s2_accept) begin
+      buffer_valid_q <= 1'b1;
+    end else if (buffer_pop) begin
+      buffer_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_accept) begin
+      buffer_slot_q <= free_slot;
+      buffer_addr_q <= s2_req.addr;
+      buffer_line_q <= s2_req.line;
+      buffer_data_q <= s2_req.data;
+      buffer_strb_q <= s2_req.strb;
+    end
+  end
 
   // ==========================================================================
   // AW and W
@@ -268,19 +303,19 @@ module sbg_mem_wr
   logic   aw_fire;
   logic   w_fire;
   logic   w_end;
-  logic   queue_drop;
+  logic   buffer_drop;
   logic   b_push_ready;
 
   // An AW already presented stays valid through an abort, as AXI requires.
-  assign m_axi_awvalid_o = queue_head_valid && !aw_done_q &&
+  assign m_axi_awvalid_o = buffer_valid_q && !aw_done_q &&
                            (aw_hold_q || (!job_abort_i && (outstanding_q < MaxOutstanding)));
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
-  assign queue_drop = queue_head_valid && !aw_done_q && !aw_hold_q && job_abort_i;
+  assign buffer_drop = buffer_valid_q && !aw_done_q && !aw_hold_q && job_abort_i;
 
-  assign m_axi_wvalid_o = queue_head_valid && aw_done_q;
+  assign m_axi_wvalid_o = buffer_valid_q && aw_done_q;
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
   assign w_end = w_fire && m_axi_wlast_o;
-  assign queue_pop = w_end || queue_drop;
+  assign buffer_pop = w_end || buffer_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,16 +338,16 @@ module sbg_mem_wr
   end
 
   assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = queue_head.addr;
-  assign m_axi_awlen_o = {7'd0, queue_head.line};
+  assign m_axi_awaddr_o = buffer_addr_q;
+  assign m_axi_awlen_o = {7'd0, buffer_line_q};
   assign m_axi_awsize_o = BeatSize;
   assign m_axi_awburst_o = BurstIncr;
   assign m_axi_awcache_o = CacheBufferable;
   assign m_axi_awprot_o = '0;
 
-  assign m_axi_wdata_o = w_beat_q ? queue_head.data[DataWidth+:DataWidth] : queue_head.data[0+:DataWidth];
-  assign m_axi_wstrb_o = w_beat_q ? queue_head.strb[StrbWidth+:StrbWidth] : queue_head.strb[0+:StrbWidth];
-  assign m_axi_wlast_o = w_beat_q == queue_head.line;
+  assign m_axi_wdata_o = w_beat_q ? buffer_data_q[DataWidth+:DataWidth] : buffer_data_q[0+:DataWidth];
+  assign m_axi_wstrb_o = w_beat_q ? buffer_strb_q[StrbWidth+:StrbWidth] : buffer_strb_q[0+:StrbWidth];
+  assign m_axi_wlast_o = w_beat_q == buffer_line_q;
 
   // ==========================================================================
   // B channel
@@ -350,7 +385,7 @@ module sbg_mem_wr
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
       .in_valid_i (aw_fire),
-      .in_data_i  (queue_head.slot),
+      .in_data_i  (buffer_slot_q),
       .in_ready_o (b_push_ready),
       .out_valid_o(b_slot_valid),
       .out_data_o (b_slot),
@@ -378,14 +413,11 @@ module sbg_mem_wr
   always_comb begin
     track_alloc = '0;
     track_free  = '0;
-    if (accept) begin
+    if (s2_accept) begin
       track_alloc[free_slot] = 1'b1;
     end
-    if (s2_drop) begin
-      track_free[s2_entry_q.slot] = 1'b1;
-    end
-    if (queue_drop) begin
-      track_free[queue_head.slot] = 1'b1;
+    if (buffer_drop) begin
+      track_free[buffer_slot_q] = 1'b1;
     end
     if (b_valid_q) begin
       track_free[b_slot] = 1'b1;
@@ -401,8 +433,8 @@ module sbg_mem_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      track_addr_q[free_slot] <= beat_addr_t'(accept_req.addr >> BeatLsb);
+    if (s2_accept) begin
+      track_addr_q[free_slot] <= beat_addr_t'(s2_addr_q >> BeatLsb);
     end
   end
 
@@ -415,21 +447,28 @@ module sbg_mem_wr
 `ifndef SYNTHESIS
   // range class of the request in stage 2, for the checks only
   mem_range_e               s2_rng_check_q;
+  logic                     s2_line_check_q;
   logic       [AddrWidth:0] s2_end_check;
 
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
-      s2_rng_check_q <= s1_rng_q;
+      s2_rng_check_q  <= s1_rng_q;
+      s2_line_check_q <= s1_line_q;
     end
   end
 
-  assign s2_end_check = {1'b0, s2_entry_q.addr} + (s2_entry_q.line ? 49'd64 : 49'd32);
+  assign s2_end_check = {1'b0, s2_addr_q} + (s2_line_check_q ? 49'd64 : 49'd32);
 
-  a_issue_in_range :
+  a_accept_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_issue |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
-                                (ranges_i[s2_rng_check_q].base <= s2_entry_q.addr) &&
-                                (s2_end_check <= ranges_i[s2_rng_check_q].limit)));
+                   s2_accept |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
+                                 (ranges_i[s2_rng_check_q].base <= s2_addr_q) &&
+                                 (s2_end_check <= ranges_i[s2_rng_check_q].limit)));
+
+  a_checked_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_valid_q |-> (wr_req_valid_i[s2_client_q] && (s2_req.addr == s2_addr_q)
+                                   && (s2_req.line == s2_line_check_q)));
 
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

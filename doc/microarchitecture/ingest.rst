@@ -21,8 +21,7 @@ Module                   Contents
 =======================  ======================================================
 ``sbg_ingest``           Root start, SATB entry fetch, range pipeline, read
                          request register, idle
-``sbg_ingest_stream``    Line reads, four slots, line buffer, beat queue,
-                         reference output
+``sbg_ingest_stream``    Line reads, two slots, line buffer, reference output
 =======================  ======================================================
 
 The root array is taken as the first range one cycle after ``job_load_i``.
@@ -70,7 +69,7 @@ One entry is fetched at a time, when the job is active, the fetch index
 differs from SATB_PROD, and the range pipeline and its output register are
 empty. The entry address is ``SATB_BASE + 16 * (index mod 2^SATB_SIZE)``,
 computed over two cycles, and the entry is read as the aligned 32-byte beat
-that holds it (id 4). The fetch index then advances. An entry read that ends
+that holds it (id 2). The fetch index then advances. An entry read that ends
 in an error or poison stops the SATB fetch, because the job aborts on the
 memory fault. Entries are fetched while the stream still reads earlier
 buffers, so the next buffer is usually ready when the stream frees up.
@@ -83,19 +82,20 @@ buffers in ring order. The fetch index and SATB_CONS clear at load.
 4 Line stream
 =============
 
-The stream issues the lines of a range in order, one per cycle, into four
+The stream issues the lines of a range in order, one per cycle, into two
 slots that are used round-robin. The slot number is the read id, so each
-slot has one read in flight at most and four lines can be in flight together.
-At a 130-cycle round trip this carries about two bytes per cycle, a quarter of
-a 64-bit reference per cycle. Four reads keep the ingest well inside the 22
-tags that it shares with the scanner. The slot count is a local parameter,
-and the line buffer grows with it.
+slot has one read in flight at most and two lines can be in flight together.
+At a 130-cycle round trip this carries about one byte per cycle, an eighth of
+a 64-bit reference per cycle, which is enough for the roots and SATB buffers
+of a job. Two reads keep the ingest well inside the 22 tags that it shares
+with the scanner. The slot count is a local parameter, and the line buffer
+grows with it.
 The low 18 bits of the line address are incremented directly, and the high
 bits take a copy incremented one cycle earlier when the low bits wrap. For
 that copy to be valid the first line of a range waits one cycle.
 
 Responses may return in any order across ids. Each beat is written into a
-line buffer of eight 256-bit words (``sbg_ram_1r1w``, flops at this size) at
+line buffer of four 256-bit words (``sbg_ram_1r1w``, flops at this size) at
 its slot and beat, and marked present. The slots are emptied in issue order.
 For the slot at the head, each beat in turn is read from the line buffer when
 it is present, with the references it holds given by the slot's first and end
@@ -103,11 +103,11 @@ bytes. A beat outside the range, or one that arrived with an error or poison,
 is skipped without a read. A slot is freed after its second beat has been
 handled, so a late beat can never land in a reused slot.
 
-A beat read from the line buffer enters a two-entry queue (``sbg_fifo``) with
-the indexes of its first and last reference. A read is issued only while the
-queue and the read in flight leave room, so the queue never overflows. The
-head of the queue is the output: the reference index is the first index plus
-an offset that counts transfers, and the head is popped after the last one. A
+The read register of the line buffer is the output. It keeps the beat until
+the next read, and a head register holds the indexes of the beat's first and
+last reference. The reference index is the first index plus an offset that
+counts transfers. The next beat is read in the cycle that the last reference
+of the current one is taken, so its data is there in the following cycle. A
 64-bit reference is one quarter of a beat, and a compressed one is one eighth
 of it, zero-extended. A full beat of four or eight references leaves at one
 per cycle with no gap, and the first and last beats of a range may be
@@ -121,20 +121,37 @@ precedence, and the register is reloaded only when it is empty or its request
 is taken. A line request names ``RngRoot`` or ``RngSatbBuf`` by the range
 being issued.
 
-``job_load_i`` and ``job_abort_i`` clear every slot, the queue, the range
+``job_load_i`` and ``job_abort_i`` clear every slot, the output beat, the range
 pipeline, the request register and the entry fetch. During an abort no
 request is made and the reference output is low. ``rd_rsp_ready_o`` is always
 high.
 
 ``idle_o`` is high when the roots are done, the SATB ring is closed, SATB_CONS
-equals SATB_PROD, and no entry, range, slot, queued beat or request is held.
+equals SATB_PROD, and no entry, range, slot, output beat or request is held.
 It is low in the cycle of ``job_load_i``. A SATB_PROD advance after the close
 lowers it again until the new entries have been read.
 
-6 Verification
+6 Area and timing
+================
+
+The unit synthesis estimate (ASAP7 slow corner, clock constraint only, the
+unit synthesized alone) is given below.
+
+=======================  ======  =========  =================
+Build                    Cells   Registers  Slack at 1,739 ps
+=======================  ======  =========  =================
+Four slots, beat queue   13,015  3,863      58 ps
+Two slots, no queue      7,901   2,268      62 ps
+=======================  ======  =========  =================
+
+The figures come from ``/tmp/sbg_unit_synth.sh ingest build/<name>/ingest``
+run from the repository root. The line buffer of 1,024 bits and its read
+register are the largest part left.
+
+7 Verification
 ==============
 
-6.1 Proofs
+7.1 Proofs
 ----------
 
 The harness ``fv_ingest`` answers reads in any order, one beat per cycle,
@@ -156,12 +173,12 @@ Proof                                 Property
                                       either mode, and such a job can reach idle at step 20.
 ====================================  ======================================================
 
-The read proof takes about 10 minutes and the order proof about 30, so both
-belong with the slower formal runs. The order of SATB buffer references and
+The read proof takes about two minutes and the order proof about ten, so the
+order proof belongs with the slower formal runs. The order of SATB buffer references and
 the SATB_CONS rules are left to the testbench. The range and order properties are also concurrent assertions in
 ``sbg_ingest``.
 
-6.2 Testbench
+7.2 Testbench
 -------------
 
 ``dv/unit/ingest/tb_ingest.sv`` runs root arrays of 0 to 1,000 references at

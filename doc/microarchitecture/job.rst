@@ -23,9 +23,10 @@ Module               Contents
                      memory requests
 ``sbg_job_regs``     AXI4-Lite channels, register storage, read multiplexer,
                      interrupt
-``sbg_job_check``    Descriptor rules and range ends, five pipeline stages
+``sbg_job_check``    Descriptor rules and range ends on one shared adder
 ``sbg_job_count``    Event counters and the fault address
-``sbg_job_add``      Two-stage adder used for every 48- and 64-bit sum
+``sbg_job_add``      Two-stage adder, one for each ring sum and one shared by
+                     the check
 ===================  ==========================================================
 
 Every 48-bit or 64-bit add is split at its middle bit into two register
@@ -47,7 +48,8 @@ after it, so no channel accepts a transfer in reset.
 An address that is not in the register map, including any address that is not
 a multiple of four, is answered with SLVERR and changes nothing. A write to a
 read-only register is answered with OKAY and ignored. Byte strobes are applied
-to the register value as read, so a partial write keeps the other bytes.
+to each register's own value, so a partial write keeps the other bytes and the
+read multiplexer serves only the R channel.
 STATUS bits 2 and 3 (link up) read zero, because the link levels are not
 ports of this unit.
 
@@ -85,9 +87,10 @@ State             Action
 
 The tag and sequence number are placed in the context when the fetch starts,
 so ``ctx_o.tag`` already names the new job when ``abort_req_o`` pulses for a
-rejected or faulty descriptor. The other context fields and the job's ranges
-are loaded in the cycle before ``job_load_o`` pulses, and ``job_active_o``
-rises with that pulse. A rejected or faulty descriptor pulses ``abort_req_o``
+rejected or faulty descriptor. The other context fields are read straight from
+the descriptor register, which the fetch writes and nothing else. They change
+while the next descriptor is fetched, when no job is active, and hold from
+``job_load_o`` to the end of the job. ``job_active_o`` rises with that pulse. A rejected or faulty descriptor pulses ``abort_req_o``
 and goes straight to the record, with no load and no other memory access.
 ``StRecordWait`` ignores the cycle right after the write is accepted, because
 the write path reports idle from the registered state of the memory unit.
@@ -99,21 +102,27 @@ pulse itself is not counted.
 4 Descriptor check
 ==================
 
-The check runs once per job, five cycles after the last descriptor beat has
-been stored. The descriptor register is held still through the check. The
-stages are listed below.
+The check runs once per job. It starts one cycle after the last descriptor
+beat has been stored and takes ten cycles. The descriptor register is held still through the
+check. The rules are evaluated in two stages. The six range ends (heap device
+and host-virtual ends, spill area, root array, bitmap, live-byte table) share
+one 64-bit two-stage adder and are issued one per cycle, so the table sizes of
+stage 2 are ready when the bitmap and live-byte sums are issued. The steps are
+listed below.
 
 =====  ========================================================================
-Stage  Work
+Cycle  Work
 =====  ========================================================================
 1      Reserved bits, alignments, limit nonzero and at most 2^40, spill size
        nonzero, TAMS against the limit in halves, table line counts
 2      Rule results combined, bitmap and live-byte table sizes
-3      Low halves of the six range ends (heap device and host-virtual ends,
-       bitmap, live-byte table, spill area, root array)
-4      High halves
-5      Every end at or below 2^48, and the host-virtual end at or below 2^64
+1-6    One range end issued to the adder per cycle
+3-8    Range end registered, host-virtual end reduced to its bound
+9      Every end at or below 2^48, and the host-virtual end at or below 2^64
 =====  ========================================================================
+
+The end registers hold until the next check and serve as the limits of the
+job's ranges.
 
 An end at or below 2^48 is tested as bit 48 clear, or bit 48 set with bits
 47:0 clear, so a 1 TiB heap ending exactly at 2^48 is accepted. The bitmap
@@ -144,8 +153,9 @@ Class             Base                               Limit
                                                      exact edge bits in bits 3:0
 ================  =================================  ==========================================
 
-The job's five ranges are loaded with the context and hold until the next
-load. The root array, the SATB ring and the SATB window are widened to the
+The bases of the job's five ranges come from the context, and the limits from
+the end registers of the check, so both hold from the load to the end of the
+job. The root array, the SATB ring and the SATB window are widened to the
 read size, because the ingest unit reads whole lines and 32-byte beats, and
 the memory unit's guard checks every request for containment. The ingest
 unit checks each SATB buffer against the exact window, so the window limit
@@ -202,14 +212,33 @@ the last statistic.
 
 The record is the ``cpl_record_t`` of the package, written as one 32-byte
 beat with all 32 strobes set. The ring is full while CPL_PROD minus CPL_CONS
-is at least the slot count, and the difference is registered, so the record
-follows a CPL_CONS write after two cycles. Once offered, the write stays
+is at least the slot count. The difference is taken in 16-bit halves a cycle
+apart, so the record follows a CPL_CONS write after two cycles. Once offered, the write stays
 valid until it is accepted.
 
-8 Verification
+8 Area and timing
+================
+
+The unit synthesis estimate (ASAP7 slow corner, clock constraint only, the
+unit synthesized alone) is given below.
+
+===============  ======  =========  =================
+Build            Cells   Registers  Slack at 1,739 ps
+===============  ======  =========  =================
+Earlier build    12,513  3,418      -10 ps
+Current build    9,929   2,553      18 ps
+===============  ======  =========  =================
+
+The figures come from ``/tmp/sbg_unit_synth.sh job build/<name>/job`` run from
+the repository root. The synthesis trades spare time for area, so the slack
+stays small at any size. The largest remaining parts are the register file
+and its read multiplexer, the descriptor register, the seven ring adders and
+the counters.
+
+9 Verification
 ==============
 
-8.1 Proofs
+9.1 Proofs
 ----------
 
 The proofs are listed below. Both are bounded model checks, and the
@@ -221,15 +250,15 @@ Proof                             Property
 ================================  =========================================================
 ``formal/job/desc_check.sby``     The check accepts a descriptor exactly when a reference
                                   written in the harness with full-width arithmetic does,
-                                  and every range end equals the reference sum. Depth 12,
-                                  enough for the five-cycle check started in any cycle
-                                  after reset.
+                                  and every range end equals the reference sum. Depth 16,
+                                  enough for the ten-cycle check started in any of the
+                                  first cycles after reset.
 ``formal/job/job_requests.sby``   Every read lies in the job ring range and every write in
                                   the completion ring range, and the record is offered only
                                   after flush done and idle writes held two cycles, after a
-                                  drained abort, or for a job that never loaded. Depth 32,
-                                  enough for a register write, a fetch, a check, a job and
-                                  its record.
+                                  drained abort, or for a job that never loaded. Depth 36,
+                                  enough for a register write, a fetch, the ten-cycle
+                                  check, a job and its record.
 ================================  =========================================================
 
 The request proof leaves every input free except the order of read beats,
@@ -237,7 +266,7 @@ and assumes that both rings end at or below 2^48. The check proof takes about
 a minute and the request proof about seven. The counters and the event
 inputs are not part of it.
 
-8.2 Testbench
+9.2 Testbench
 -------------
 
 ``dv/unit/job/tb_job.sv`` drives the register port with random channel order

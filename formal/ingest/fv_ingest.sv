@@ -31,7 +31,7 @@ module fv_ingest
   // ==========================================================================
 
   localparam int unsigned MaxRoots = 6;
-  localparam int unsigned Ids = 5;
+  localparam int unsigned Ids = 3;
 
   typedef logic [AddrWidth:0] limit_t;
 

@@ -1,11 +1,11 @@
 # The descriptor check accepts exactly the rule list, and the range ends it
-# gives match full-width sums. Bounded at 12 cycles, which covers the
-# five-cycle check started in any of the first cycles after reset; the check
+# gives match full-width sums. Bounded at 16 cycles, which covers the
+# ten-cycle check started in any of the first cycles after reset; the check
 # holds no state from one descriptor to the next.
 
 [options]
 mode bmc
-depth 12
+depth 16
 
 [engines]
 smtbmc bitwuzla

@@ -1,12 +1,12 @@
 # Every job unit read lies in the job ring range and every write in the
 # completion ring range, and the completion record is offered only after the
 # flush is reported done with the writes idle, or after the abort drain.
-# Bounded at 32 cycles, enough for a register write, the fetch, the check,
-# a job and its record.
+# Bounded at 36 cycles, enough for a register write, the fetch, the
+# ten-cycle check, a job and its record.
 
 [options]
 mode bmc
-depth 32
+depth 36
 
 [engines]
 smtbmc bitwuzla

@@ -224,6 +224,27 @@ module fv_mem
     end
   end
 
+  // Write clients hold a request until it is taken, as every channel does.
+  // The write path checks a request while its client still holds it.
+  logic        [NumWrClients-1:0] wr_wait_q;
+  mem_wr_req_t [NumWrClients-1:0] wr_held_q;
+
+  always_ff @(posedge clk_i) begin
+    wr_wait_q <= wr_req_valid_i & ~wr_req_ready & {NumWrClients{rst_ni}};
+    wr_held_q <= wr_req_i;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumWrClients; c++) begin
+      if (past_valid && wr_wait_q[c]) begin
+        assume (wr_req_valid_in[c]);
+        assume (wr_req_i[c].rng == wr_held_q[c].rng);
+        assume (wr_req_i[c].addr == wr_held_q[c].addr);
+        assume (wr_req_i[c].line == wr_held_q[c].line);
+      end
+    end
+  end
+
   // ==========================================================================
   // Memory model obligations
   // ==========================================================================
