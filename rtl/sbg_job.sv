@@ -16,6 +16,8 @@ module sbg_job
     input logic  clk_i,
     input logic  rst_ni,
     input inst_t instance_id_i,
+    input logic  egress_up_i,
+    input logic  ingress_up_i,
 
     // register port
     input  logic                     s_axil_awvalid_i,
@@ -171,6 +173,8 @@ module sbg_job
       .job_abort_i          (abort_q),
       .cpl_pending_i        (state_q inside {StFlush, StAbort, StRecord, StRecordWait}),
       .tag_i                (ctx.tag),
+      .egress_up_i          (egress_up_i),
+      .ingress_up_i         (ingress_up_i),
       .cnt_objects_i        (cnt_objects),
       .cnt_bytes_i          (cnt_bytes),
       .cnt_spills_i         (cnt_spills),

@@ -104,8 +104,8 @@ module sbg_job_check
                         && (desc_i[DescWordTams][63:OffsetWidth] == '0)
                         && (desc_i[DescWordBitmap][63:AddrWidth] == '0)
                         && (desc_i[DescWordLive][63:AddrWidth] == '0);
-      align_ok_q     <= (heap_va[3:0] == '0) && (heap_pa[3:0] == '0)
-                        && (limit[3:0] == '0) && (tams[3:0] == '0)
+      align_ok_q     <= (heap_va[3:0] == '0) && (heap_pa[5:0] == '0)
+                        && (limit[5:0] == '0) && (tams[3:0] == '0)
                         && (bitmap_base[5:0] == '0) && (live_base[5:0] == '0)
                         && (spill_base[5:0] == '0)
                         && (root_base[1:0] == '0) && (compressed || !root_base[2]);
@@ -325,9 +325,9 @@ module sbg_job_check
   assign sva_bitmap_bytes = ((sva_limit + wide_t'(8191)) >> 13) << 6;
   assign sva_live_bytes = ((((sva_limit + wide_t'(20'hF_FFFF)) >> 20) * wide_t'(4) + wide_t'(63)) >> 6) << 6;
   assign sva_expect_ok =
-      (sva_limit != 0) && (sva_limit <= wide_t'(HeapLimitMax)) && (sva_limit[3:0] == 0)
+      (sva_limit != 0) && (sva_limit <= wide_t'(HeapLimitMax)) && (sva_limit[5:0] == 0)
       && (wide_t'(desc_i[DescWordTams]) <= sva_limit) && (desc_i[DescWordTams][3:0] == 0)
-      && (heap_va[3:0] == 0) && (heap_pa[3:0] == 0)
+      && (heap_va[3:0] == 0) && (heap_pa[5:0] == 0)
       && (wide_t'(heap_pa) + sva_limit <= (wide_t'(1) << 48))
       && (wide_t'(heap_va) + sva_limit <= (wide_t'(1) << 64))
       && (bitmap_base[5:0] == 0) && (live_base[5:0] == 0)

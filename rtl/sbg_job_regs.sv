@@ -35,6 +35,8 @@ module sbg_job_regs
     input logic               job_abort_i,
     input logic               cpl_pending_i,
     input job_tag_t           tag_i,
+    input logic               egress_up_i,
+    input logic               ingress_up_i,
     input logic        [31:0] cnt_objects_i,
     input logic        [63:0] cnt_bytes_i,
     input logic        [31:0] cnt_spills_i,
@@ -218,41 +220,43 @@ module sbg_job_regs
   function automatic reg_data_t reg_value(input reg_addr_t addr);
     reg_data_t value;
     case (addr)
-      RegId:          value = BlockId;
-      RegInstance:    value = 32'(instance_id_i);
-      // link-up bits 2 and 3 have no source at this unit and read zero
-      RegStatus:      value = {16'd0, tag_i, 3'd0, cpl_pending_i, 2'b00, job_abort_i, job_active_i};
-      RegJobBaseLo:   value = {job_base_lo_q, 6'd0};
-      RegJobBaseHi:   value = 32'(job_base_hi_q);
-      RegJobSize:     value = 32'(job_size_q);
-      RegJobProd:     value = job_prod_q;
-      RegJobCons:     value = job_cons_q;
-      RegCplBaseLo:   value = {cpl_base_lo_q, 5'd0};
-      RegCplBaseHi:   value = 32'(cpl_base_hi_q);
-      RegCplSize:     value = 32'(cpl_size_q);
-      RegCplProd:     value = cpl_prod_q;
-      RegCplCons:     value = cpl_cons_q;
-      RegSatbBaseLo:  value = {satb_base_lo_q, 4'd0};
-      RegSatbBaseHi:  value = 32'(satb_base_hi_q);
-      RegSatbSize:    value = 32'(satb_size_q);
-      RegSatbProd:    value = satb_prod_q;
-      RegSatbCons:    value = satb_cons_i;
-      RegSatbCtrl:    value = 32'(satb_closed_q);
-      RegSatbWinLo:   value = {satb_win_lo_q, 4'd0};
-      RegSatbWinHi:   value = 32'(satb_win_hi_q);
+      RegId: value = BlockId;
+      RegInstance: value = 32'(instance_id_i);
+      RegStatus:
+      value = {
+        16'd0, tag_i, 3'd0, cpl_pending_i, ingress_up_i, egress_up_i, job_abort_i, job_active_i
+      };
+      RegJobBaseLo: value = {job_base_lo_q, 6'd0};
+      RegJobBaseHi: value = 32'(job_base_hi_q);
+      RegJobSize: value = 32'(job_size_q);
+      RegJobProd: value = job_prod_q;
+      RegJobCons: value = job_cons_q;
+      RegCplBaseLo: value = {cpl_base_lo_q, 5'd0};
+      RegCplBaseHi: value = 32'(cpl_base_hi_q);
+      RegCplSize: value = 32'(cpl_size_q);
+      RegCplProd: value = cpl_prod_q;
+      RegCplCons: value = cpl_cons_q;
+      RegSatbBaseLo: value = {satb_base_lo_q, 4'd0};
+      RegSatbBaseHi: value = 32'(satb_base_hi_q);
+      RegSatbSize: value = 32'(satb_size_q);
+      RegSatbProd: value = satb_prod_q;
+      RegSatbCons: value = satb_cons_i;
+      RegSatbCtrl: value = 32'(satb_closed_q);
+      RegSatbWinLo: value = {satb_win_lo_q, 4'd0};
+      RegSatbWinHi: value = 32'(satb_win_hi_q);
       RegSatbWinSzLo: value = {satb_winsz_lo_q, 4'd0};
       RegSatbWinSzHi: value = 32'(satb_winsz_hi_q);
-      RegIrqStatus:   value = 32'(irq_status_q);
-      RegIrqEnable:   value = 32'(irq_enable_q);
-      RegCntObjects:  value = cnt_objects_i;
-      RegCntBytesLo:  value = cnt_bytes_i[31:0];
-      RegCntBytesHi:  value = cnt_bytes_i[63:32];
-      RegCntSpills:   value = cnt_spills_i;
-      RegCntBadRefs:  value = cnt_bad_refs_i;
-      RegFaultLo:     value = fault_addr_i[31:0];
-      RegFaultHi:     value = fault_addr_i[63:32];
-      RegLastStatus:  value = 32'(last_status_q);
-      default:        value = '0;
+      RegIrqStatus: value = 32'(irq_status_q);
+      RegIrqEnable: value = 32'(irq_enable_q);
+      RegCntObjects: value = cnt_objects_i;
+      RegCntBytesLo: value = cnt_bytes_i[31:0];
+      RegCntBytesHi: value = cnt_bytes_i[63:32];
+      RegCntSpills: value = cnt_spills_i;
+      RegCntBadRefs: value = cnt_bad_refs_i;
+      RegFaultLo: value = fault_addr_i[31:0];
+      RegFaultHi: value = fault_addr_i[63:32];
+      RegLastStatus: value = 32'(last_status_q);
+      default: value = '0;
     endcase
     return value;
   endfunction

@@ -243,6 +243,8 @@ module sbg_top
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .instance_id_i      (instance_id_i),
+    .egress_up_i        (ring_out_link_up_i),
+    .ingress_up_i       (ring_in_link_up_o),
     .s_axil_awvalid_i   (s_axil_awvalid_i),
     .s_axil_awready_o   (s_axil_awready_o),
     .s_axil_awaddr_i    (s_axil_awaddr_i),

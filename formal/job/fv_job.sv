@@ -77,6 +77,8 @@ module fv_job
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .instance_id_i     (2'd0),
+      .egress_up_i       (1'b1),
+      .ingress_up_i      (1'b1),
       .s_axil_awvalid_i  (s_axil_awvalid_i),
       .s_axil_awready_o  (awready),
       .s_axil_awaddr_i   (s_axil_awaddr_i),

@@ -110,9 +110,9 @@ module fv_job_check
   assign spill_bytes = wide(64'(desc_q[6][63:48])) * 96'd64;
   assign root_bytes = wide(64'(desc_q[7][63:48])) * ref_bytes;
 
-  assign rule_limit = (limit != 0) && (limit <= 64'h100_0000_0000) && (limit % 16 == 0);
+  assign rule_limit = (limit != 0) && (limit <= 64'h100_0000_0000) && (limit % 64 == 0);
   assign rule_tams = (tams <= limit) && (tams % 16 == 0);
-  assign rule_bases = (desc_q[0] % 16 == 0) && (desc_q[1][47:0] % 16 == 0);
+  assign rule_bases = (desc_q[0] % 16 == 0) && (desc_q[1][47:0] % 64 == 0);
   assign rule_heap_end = (wide(
       64'(desc_q[1][47:0])
   ) + wide(

@@ -95,10 +95,20 @@ module tb_job;
 
   localparam inst_t InstanceId = 2'd2;
 
+  logic egress_up;
+  logic ingress_up;
+
+  initial begin
+    egress_up  = 1'b0;
+    ingress_up = 1'b0;
+  end
+
   sbg_job u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .instance_id_i     (InstanceId),
+      .egress_up_i       (egress_up),
+      .ingress_up_i      (ingress_up),
       .s_axil_awvalid_i  (awvalid),
       .s_axil_awready_o  (awready),
       .s_axil_awaddr_i   (awaddr),
@@ -465,9 +475,9 @@ module tb_job;
     live_end   = 65'(desc[5][47:0]) + 65'(((limit + 64'hFFFFF) / 64'h100000 * 4 + 63) / 64 * 64);
     spill_end  = 65'(desc[6][47:0]) + 65'(desc[6][63:48]) * 64;
     root_end   = 65'(desc[7][47:0]) + 65'(desc[7][63:48]) * (compressed ? 4 : 8);
-    if (limit == 0 || limit > (64'h1 << 40) || limit % 16 != 0) return 0;
+    if (limit == 0 || limit > (64'h1 << 40) || limit % 64 != 0) return 0;
     if (tams > limit || tams % 16 != 0) return 0;
-    if (desc[0] % 16 != 0 || desc[1][47:0] % 16 != 0) return 0;
+    if (desc[0] % 16 != 0 || desc[1][47:0] % 64 != 0) return 0;
     if (pa_end > 65'(two48) || va_end > (65'h1 << 64)) return 0;
     if (desc[4][47:0] % 64 != 0 || desc[5][47:0] % 64 != 0) return 0;
     if (bitmap_end > 65'(two48) || live_end > 65'(two48)) return 0;
@@ -628,6 +638,13 @@ module tb_job;
     expect_reg(RegId, BlockId);
     expect_reg(RegInstance, 32'(InstanceId));
     expect_reg(RegStatus, 32'h0);
+    egress_up = 1'b1;
+    expect_reg(RegStatus, 32'h4);
+    ingress_up = 1'b1;
+    expect_reg(RegStatus, 32'hC);
+    egress_up = 1'b0;
+    expect_reg(RegStatus, 32'h8);
+    ingress_up = 1'b0;
     for (int offset = 12'h010; offset <= 12'h09C; offset += 4) begin
       logic [1:0] resp;
       lite_read(12'(offset), data, resp);
