@@ -1,0 +1,304 @@
+.. ============================================================================
+.. verification_tb.rst : top-level testbench
+.. ============================================================================
+
+=============================
+Top-level testbench
+=============================
+
+1 Structure
+===========
+
+The top-level testbench ``tb_top`` runs four ``sbg_top`` instances on the
+ring, each with its instance strap, its own reset, an AXI4 memory model and an
+AXI4-Lite register driver. The four memory models share one sparse memory, so
+the instances see one device memory, as on the chip. A host model programs the
+rings, runs the jobs of a test case and checks every completion. All instances
+share one clock, and the time unit is free.
+
+The files of the testbench are listed below, in compile order.
+
+=======================  ==================================================================
+File                     Contents
+=======================  ==================================================================
+sbg_tb_pkg.sv            Shared memory, access ranges, fault injection, case file parser
+sbg_axil_master.sv       Register port driver (an interface with read and write tasks)
+sbg_axi_mem.sv           AXI4 slave memory model and master protocol checks
+sbg_host.sv              Host model, completion checks, directed tests, measurements
+tb_top.sv                Instances, ring wiring, ring and termination monitors
+=======================  ==================================================================
+
+The file list ``dv/tb/tb.f`` holds only these files. The RTL list of the
+simulation build is given ahead of it.
+
+2 Running a case
+================
+
+A case is a folder made by the case generator, holding ``mem.hex`` and
+``case.txt`` in the test case format. The testbench loads the memory image,
+runs every job block of ``case.txt`` in order and prints ``TEST PASSED`` when
+no check failed. Any failed check calls ``$error``, and a hang ends in a
+watchdog ``$fatal``, so the exit code is the verdict.
+
+The plusargs are listed below.
+
+==================  ========================================================================
+Plusarg             Effect
+==================  ========================================================================
++case=DIR           Case folder (required)
++test=NAME          Directed test applied to the first job block (section 6)
++measure            Fixed 120-cycle memory without backpressure, measurements and targets
++measure=report     The same without the targets
++watchdog=N         Cycles a job block may run (default 2,000,000)
++interleave         Read bursts of different IDs may interleave beat by beat
++reset_inst=N       Instance reset by ``reset_mid`` and ``reset_first_cycle``
++fault_inst=N       Instance whose descriptor fails in the descriptor tests
++trace_memory       Print every AR, AW and B transfer
++trace_ring         Print every ring message
+==================  ========================================================================
+
+Without ``+reset_inst`` or ``+fault_inst`` the instance is drawn from the
+simulator's seed.
+
+3 Memory model
+==============
+
+3.1 Timing
+----------
+
+Each instance has its own slave model (``sbg_axi_mem``) on the shared memory.
+Read data is taken from memory when its beat is presented. A write lands in
+memory when its B response is taken, so a read issued too early would miss it.
+The model resets with its instance and drops every request it holds.
+
+The two timing modes are listed below.
+
+===================  ============================================  ==================
+Item                 Random mode (default)                         Fixed mode
+===================  ============================================  ==================
+AR, AW, W ready      High three cycles in four, plus a stall of    Always high
+                     8 to 40 cycles with probability 1/64
+Read latency         6 to 150 cycles, and 160 to 400 for one       120 cycles from AR
+                     read in 20                                    to the first beat
+R and B gaps         Beat or response withheld one cycle in four   None
+Write response       1 to 40 cycles, and 60 to 200 for one         120 cycles
+                     write in 16
+Read order           Random among the reads that are due, in       Oldest first
+                     order within an ID
+===================  ============================================  ==================
+
+A two-beat read is sent without other beats between its two, unless
+``+interleave`` is given.
+
+3.2 Faults
+----------
+
+A read beat returns SLVERR, DECERR or poison when its 32-byte address is in
+the injection table. The table holds the ``inject`` lines of the current job
+block, and it is cleared after the block. The heap fault tests instead fault
+every beat of one heap read, chosen as the first heap read after a random
+count of 0 to 12 others. Write responses are always OKAY.
+
+3.3 Checks on the master
+------------------------
+
+The memory model checks the following on every request of its instance.
+
+* Valid is held until ready, and the payload is stable while it waits.
+* ``arlen`` and ``awlen`` are 0 or 1, the size is 5, the burst is INCR, and
+  the address is aligned to the transfer size.
+* ``awid`` is 0, the cache field is 0011 and the protection field is 000.
+* ``wlast`` is set on exactly the last beat of each write.
+* Request fields, strobes and ``wlast`` carry no X or Z.
+* No more than 8 writes are outstanding, counted from the AW transfer to the B
+  transfer.
+* No read is accepted while a write to the same 64-byte line is outstanding.
+* Every read touches one of the instance's read ranges, and every strobed
+  byte of a write lies in one of its write ranges (table below).
+* The completion record is written with no read or write of its instance
+  outstanding.
+* No valid, ``rready`` or ``bready`` is high while the reset is low, and
+  ``rready`` and ``bready`` are high from the fourth cycle after the reset
+  rises.
+
+A read may cover bytes beside its range because it is aligned to its size, so
+a read passes when it overlaps a range. The ranges of an instance are set by
+the host from the descriptor it wrote, as listed below.
+
+===============  ===========================================  ======  =====
+Range            Extent                                       Read    Write
+===============  ===========================================  ======  =====
+Job ring         16 slots of 64 bytes                         yes     no
+Completion ring  16 slots of 32 bytes                         no      yes
+SATB ring        256 slots of 16 bytes                        yes     no
+Heap             Device base, heap limit bytes                yes     no
+Bitmap           ``ceil(limit / 8192) * 64`` bytes            yes     yes
+Live-byte table  ``ceil(limit / 2^20) * 4`` rounded up to 64  yes     yes
+Spill area       Spill blocks times 64 bytes                  yes     yes
+Root array       Root count times the reference size          yes     no
+SATB window      As programmed                                yes     no
+===============  ===========================================  ======  =====
+
+An instance whose descriptor is expected to be rejected or to fault gets only
+the three ring ranges, because it must make no other access.
+
+4 Host model
+============
+
+4.1 Start-up
+------------
+
+The host holds all four resets for eight cycles and releases them one by one
+in a random order, a few cycles apart. It then programs each instance: it
+checks ID and INSTANCE, writes the ring bases and sizes of the fixed memory
+map, the SATB window, IRQ_ENABLE, CPL_CONS, JOB_CONS and JOB_PROD, and reads
+back JOB_CONS and JOB_BASE_LO.
+
+The register driver (``sbg_axil_master``) starts the address and data of a
+write each after a random delay of 0 to 2 cycles, so either may come first,
+and delays ``bready`` and ``rready`` the same way. The protection fields carry
+random values, which the block ignores. The driver gives up an access that a
+reset of its instance cuts short.
+
+4.2 Job block
+-------------
+
+A job block runs in the steps below, for all four instances in step.
+
+1. Apply the ``zero`` and ``poke`` lines and the ``inject`` lines.
+2. Write each descriptor into its job ring slot (sequence index mod 16), and
+   set the instance's access ranges.
+3. Write SATB_CTRL to 0 and SATB_PROD to 0, and the SATB window if it changed.
+4. Ring the four doorbells together (JOB_PROD = sequence index + 1).
+5. Hand over each instance's SATB buffers after random delays of up to 120
+   cycles, by writing the ring entry and then SATB_PROD. The host waits on
+   SATB_CONS when the ring is full. It then sets SATB_CTRL.closed on every
+   instance.
+6. Wait for each interrupt, read and check the record, clear IRQ_STATUS and
+   advance CPL_CONS.
+7. Check the expected outcome and compare memory with each check file.
+
+Step 5 runs alongside step 6. The host keeps the sequence index and
+completion consumer index of each instance itself, so ring wrap is exercised
+by any case with more than 16 blocks.
+
+4.3 Completion checks
+---------------------
+
+The checks made on each completion are listed below.
+
+==========================  ==================================================================
+Item                        Check
+==========================  ==================================================================
+Interrupt                   Rises only after the B response of the record's write
+Record status               One of the allowed statuses
+Bitmap valid                Set exactly when the status is OK
+Tag                         Bits 7:0 of the job's sequence index
+Objects and bytes           Equal to the expected values (status OK, or a rejected descriptor)
+Bad references              Within the expected range (status OK)
+Fault address               One of the listed values, else 0
+Spill count                 Not checked against the case, equal to CNT_SPILLS
+Registers                   CNT_*, FAULT, LAST_STATUS equal the record, STATUS shows no job
+                            and the record's tag, CPL_PROD and JOB_CONS have advanced
+Interrupt clear             Low two cycles after the IRQ_STATUS write response
+Abort bound                 Record written within 256 cycles (section 4.4)
+Memory                      Every word of each check file, bit for bit
+==========================  ==================================================================
+
+4.4 Abort bound
+---------------
+
+For every record whose status is not OK, the cycle of the record's AW transfer
+is compared with the later of two events: the last R or B response of the
+instance before the record, and the start of the abort. The start is the
+earlier of the CTRL write and the arrival of the job's ABORT message at the
+instance. The difference must be at most 256 cycles.
+
+5 Ring and termination monitors
+===============================
+
+The monitors of ``tb_top`` watch the four links and the activity outputs. The
+checks are listed below.
+
+===========================  ====================================================================
+Check                        Rule
+===========================  ====================================================================
+Credits                      A message is sent only with a credit counted from the receiver's
+                             pulses since link-up rose, and no more than 8 are returned
+Link down                    No message two cycles or more after link-up fell
+Unknown bits                 No X or Z in a message
+Message type                 Only REF, START, TOKEN, DONE and ABORT
+REF routing                  A REF never passes its destination or returns to its source
+REF after the barrier        An instance sends its own REF only after START with the second-pass
+                             flag has reached it (instance 0: after the first pass is back)
+Reset                        Ring outputs low from the third cycle of reset, ``irq_o`` low
+Termination                  At the first ``obs_term_o`` pulse of instance 0: every instance
+                             idle, every REF of the job delivered to its owner's link, every
+                             SATB ring closed, and no read outstanding at any instance
+After termination            No ``obs_mark_o`` pulse until the block ends
+===========================  ====================================================================
+
+6 Directed tests
+================
+
+A directed test disturbs the first job block of the case. After a test that
+aborts that block, the memory is restored to its state before the block, and
+every block of the case then runs normally with its expected outcome, so each
+such test also covers a job after an aborted one. The tests are listed below.
+
+==================  ================================================================================
+Test                Stimulus and expected outcome
+==================  ================================================================================
+backpressure        Random timing on every channel. This is the default.
+reset_mid           Once a third of the expected objects are marked, one instance is reset and the
+                    other three get a CTRL abort. The neighbours' STATUS shows their links to it
+                    down. Each of the three completes with HOST_ABORT or REMOTE_ABORT, fault 0,
+                    within the abort bound. After the reset the host programs the instance, waits
+                    64 cycles and checks all links up with 8 credits idle. For the next job it
+                    writes the descriptor, JOB_CONS and then JOB_PROD.
+abort_spill         At the first spill write of any instance, a CTRL abort to that instance. It
+                    completes with HOST_ABORT and the others with REMOTE_ABORT.
+slverr_desc         SLVERR on both beats of one instance's descriptor. It completes with DESC_FAULT,
+                    the descriptor address as fault and zero counts. The others complete with
+                    REMOTE_ABORT.
+poison_desc         As slverr_desc, with poisoned data.
+bad_desc            One instance's descriptor breaks one rule (a reserved bit, a zero limit, TAMS
+                    above the limit or a misaligned bitmap base). It completes with BAD_DESC and
+                    the others with REMOTE_ABORT.
+slverr_heap         SLVERR on one heap read. That instance completes with AXI_ERROR and the address
+                    of a faulted beat, the others with REMOTE_ABORT.
+poison_heap         As slverr_heap, with poisoned data and status POISON.
+reset_first_cycle   One instance is reset before the first block. In the first cycle after its
+                    reset rises, the host starts a read of ID and a write of JOB_CONS on it and the
+                    doorbells of the other three. It then programs the instance and rings its
+                    doorbell. The block must complete as the case expects.
+==================  ================================================================================
+
+7 Measurements
+==============
+
+With ``+measure`` the memory answers in a fixed 120 cycles with no
+backpressure, and each job block prints the lines below.
+
+=====================================  ===========================================================
+Line                                   Meaning
+=====================================  ===========================================================
+``MEASURE throughput <i> <rate>``      ``obs_mark_o`` pulses of instance i per 1,000 cycles in the
+                                       middle 80% of the job
+``MEASURE throughput min <rate>``      Lowest of the four rates
+``MEASURE term_latency <cycles>``      Cycles from the last rise of any ``obs_work_idle_o`` to the
+                                       termination pulse of instance 0
+=====================================  ===========================================================
+
+The job runs from the last doorbell to the last completion record response,
+and the middle 80% is the span between its 10% and 90% points. A rate below
+60 or a termination latency above 200 cycles fails the run, unless
+``+measure=report`` is given, as for a heap that has no target.
+
+8 Limits
+========
+
+The host does not yet change the heap during the mark or log overwritten
+references into SATB buffers. The SATB buffers come from the case. Write
+responses never carry an error, and read bursts interleave only with
+``+interleave``.

@@ -1,0 +1,436 @@
+// ============================================================================
+// sbg_axi_mem.sv : behavioural AXI4 memory with protocol checks
+// ============================================================================
+
+module sbg_axi_mem
+  import sbg_pkg::*;
+  import sbg_tb_pkg::*;
+#(
+    parameter sbg_cfg_t    Cfg      = SbgDefaultCfg,
+    parameter int unsigned Instance = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                   s_axi_awvalid_i,
+    output logic                   s_axi_awready_o,
+    input  logic  [AxiIdWidth-1:0] s_axi_awid_i,
+    input  addr_t                  s_axi_awaddr_i,
+    input  logic  [           7:0] s_axi_awlen_i,
+    input  logic  [           2:0] s_axi_awsize_i,
+    input  logic  [           1:0] s_axi_awburst_i,
+    input  logic  [           3:0] s_axi_awcache_i,
+    input  logic  [           2:0] s_axi_awprot_i,
+    input  logic                   s_axi_wvalid_i,
+    output logic                   s_axi_wready_o,
+    input  logic  [ DataWidth-1:0] s_axi_wdata_i,
+    input  logic  [ StrbWidth-1:0] s_axi_wstrb_i,
+    input  logic                   s_axi_wlast_i,
+    output logic                   s_axi_bvalid_o,
+    input  logic                   s_axi_bready_i,
+    output logic  [AxiIdWidth-1:0] s_axi_bid_o,
+    output logic  [           1:0] s_axi_bresp_o,
+    input  logic                   s_axi_arvalid_i,
+    output logic                   s_axi_arready_o,
+    input  logic  [AxiIdWidth-1:0] s_axi_arid_i,
+    input  addr_t                  s_axi_araddr_i,
+    input  logic  [           7:0] s_axi_arlen_i,
+    input  logic  [           2:0] s_axi_arsize_i,
+    input  logic  [           1:0] s_axi_arburst_i,
+    input  logic  [           3:0] s_axi_arcache_i,
+    input  logic  [           2:0] s_axi_arprot_i,
+    output logic                   s_axi_rvalid_o,
+    input  logic                   s_axi_rready_i,
+    output logic  [AxiIdWidth-1:0] s_axi_rid_o,
+    output logic  [ DataWidth-1:0] s_axi_rdata_o,
+    output logic  [           1:0] s_axi_rresp_o,
+    output logic                   s_axi_rlast_o,
+    output logic                   s_axi_ruser_o
+);
+
+  // --------------------------------------------------------------------------
+  // Protocol constants
+  // --------------------------------------------------------------------------
+
+  localparam logic [2:0] SizeBeat = 3'd5;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheNormal = 4'b0011;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+  localparam int unsigned BeatBytes = 32;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    addr_t                 addr;
+    logic [7:0]            len;
+    logic [7:0]            beat;
+    longint unsigned       due;
+  } read_t;
+
+  typedef struct packed {
+    addr_t      addr;
+    logic [7:0] len;
+  } write_addr_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0] data;
+    logic [StrbWidth-1:0] strb;
+    logic                 last;
+  } write_beat_t;
+
+  typedef struct packed {
+    addr_t                     addr;
+    logic [7:0]                len;
+    logic [1:0][DataWidth-1:0] data;
+    logic [1:0][StrbWidth-1:0] strb;
+    longint unsigned           due;
+  } write_t;
+
+  read_t       reads      [$];
+  write_addr_t write_addrs[$];
+  write_beat_t write_beats[$];
+  write_t      writes     [$];
+
+  int          present;
+  int unsigned ar_stall;
+  int unsigned aw_stall;
+  int unsigned w_stall;
+
+  // --------------------------------------------------------------------------
+  // Random timing
+  // --------------------------------------------------------------------------
+
+  function automatic longint unsigned read_delay();
+    if (fixed_latency) return longint'(fixed_cycles) - 1;
+    if ($urandom_range(19, 0) == 0) return longint'($urandom_range(400, 160));
+    return longint'($urandom_range(150, 6));
+  endfunction
+
+  function automatic longint unsigned write_delay();
+    if (fixed_latency) return longint'(fixed_cycles) - 1;
+    if ($urandom_range(15, 0) == 0) return longint'($urandom_range(200, 60));
+    return longint'($urandom_range(40, 1));
+  endfunction
+
+  // Long stalls now and then, otherwise ready three cycles in four.
+  function automatic bit ready_next(ref int unsigned stall);
+    if (fixed_latency) return 1'b1;
+    if (stall != 0) begin
+      stall--;
+      return 1'b0;
+    end
+    if ($urandom_range(63, 0) == 0) begin
+      stall = $urandom_range(40, 8);
+      return 1'b0;
+    end
+    return $urandom_range(3, 0) != 0;
+  endfunction
+
+  function automatic string where();
+    return $sformatf("instance %0d cycle %0d", Instance, cycle);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Request checks
+  // --------------------------------------------------------------------------
+
+  function automatic void check_request(string channel, addr_t addr, logic [7:0] len,
+                                        logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
+                                        logic [2:0] prot);
+    if (len > 8'd1) fail($sformatf("%s: %slen %0d", where(), channel, len));
+    if (size != SizeBeat) fail($sformatf("%s: %ssize %0d", where(), channel, size));
+    if (burst != BurstIncr) fail($sformatf("%s: %sburst %0d", where(), channel, burst));
+    if (cache != CacheNormal) fail($sformatf("%s: %scache %b", where(), channel, cache));
+    if (prot != 3'b000) fail($sformatf("%s: %sprot %b", where(), channel, prot));
+    if ((len == 8'd1 && addr[5:0] != 0) || addr[4:0] != 0)
+      fail($sformatf("%s: %saddr %012h not aligned to %0d beats", where(), channel, addr, len + 1));
+  endfunction
+
+  function automatic bit line_written(addr_t addr);
+    foreach (write_addrs[k]) begin
+      if (write_addrs[k].addr[47:6] == addr[47:6]) return 1'b1;
+    end
+    foreach (writes[k]) begin
+      if (writes[k].addr[47:6] == addr[47:6]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void arm_heap_fault(addr_t addr, logic [7:0] len);
+    if (heap_fault_kind == InjectNone || heap_fault_inst >= 0) return;
+    if (range_of_read(Instance, addr, BeatBytes * (int'(len) + 1)) != int'(RngHeap)) return;
+    if (heap_fault_skip > 0) begin
+      heap_fault_skip--;
+      return;
+    end
+    heap_fault_inst  = int'(Instance);
+    heap_fault_addr  = addr;
+    heap_fault_beats = int'(len) + 1;
+    for (int beat = 0; beat <= int'(len); beat++) begin
+      injections[addr+addr_t'(BeatBytes*beat)] = heap_fault_kind;
+    end
+    note($sformatf("instance %0d: heap read %012h faulted", Instance, addr));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Read channels
+  // --------------------------------------------------------------------------
+
+  function automatic int pick_read();
+    int open_burst = -1;
+    int choices         [$];
+    bit older_same_id;
+    foreach (reads[k]) begin
+      if (reads[k].beat != 0) open_burst = k;
+    end
+    if (open_burst >= 0 && !interleave) return open_burst;
+    foreach (reads[k]) begin
+      if (reads[k].due <= cycle) begin
+        older_same_id = 1'b0;
+        for (int j = 0; j < k; j++) begin
+          if (reads[j].id == reads[k].id) older_same_id = 1'b1;
+        end
+        if (!older_same_id) begin
+          if (fixed_latency) return k;
+          choices.push_back(k);
+        end
+      end
+    end
+    if (choices.size() == 0) return -1;
+    return choices[$urandom_range(choices.size()-1, 0)];
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin : p_read
+    int      pick;
+    addr_t   beat_addr;
+    inject_e kind;
+    if (!rst_ni) begin
+      reads.delete();
+      reads_open[Instance] = 0;
+      present = -1;
+      ar_stall = 0;
+      s_axi_arready_o <= 1'b0;
+      s_axi_rvalid_o  <= 1'b0;
+      s_axi_rid_o     <= '0;
+      s_axi_rdata_o   <= '0;
+      s_axi_rresp_o   <= RespOkay;
+      s_axi_rlast_o   <= 1'b0;
+      s_axi_ruser_o   <= 1'b0;
+    end else begin
+      // beat taken
+      if (s_axi_rvalid_o && s_axi_rready_i) begin
+        last_response[Instance] = cycle;
+        if (reads[present].beat == reads[present].len) reads.delete(present);
+        else reads[present].beat = reads[present].beat + 8'd1;
+        present = -1;
+      end
+
+      // new read
+      if (s_axi_arvalid_i && s_axi_arready_o) begin
+        if ($isunknown(
+                {s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i}
+            ))
+          fail($sformatf("%s: unknown bits in a read request", where()));
+        check_request("ar", s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i,
+                      s_axi_arcache_i, s_axi_arprot_i);
+        if (range_of_read(Instance, s_axi_araddr_i, BeatBytes * (int'(s_axi_arlen_i) + 1)) < 0)
+          fail($sformatf("%s: read %012h outside the job's ranges", where(), s_axi_araddr_i));
+        if (line_written(s_axi_araddr_i))
+          fail($sformatf(
+               "%s: read %012h while a write to its line is outstanding", where(), s_axi_araddr_i));
+        arm_heap_fault(s_axi_araddr_i, s_axi_arlen_i);
+        if (trace_memory)
+          note($sformatf(
+               "instance %0d: AR  %012h len %0d id %0d",
+               Instance,
+               s_axi_araddr_i,
+               s_axi_arlen_i,
+               s_axi_arid_i
+               ));
+        reads.push_back('{id: s_axi_arid_i, addr: s_axi_araddr_i, len: s_axi_arlen_i,
+                        beat: 8'd0, due: cycle + read_delay()});
+      end
+      s_axi_arready_o <= ready_next(ar_stall);
+
+      reads_open[Instance] = reads.size();
+
+      // next beat
+      if (present < 0) begin
+        pick = pick_read();
+        if (pick >= 0 && (fixed_latency || $urandom_range(3, 0) != 0)) begin
+          present   = pick;
+          beat_addr = reads[pick].addr + addr_t'(BeatBytes * int'(reads[pick].beat));
+          kind      = injections.exists(beat_addr) ? injections[beat_addr] : InjectNone;
+          s_axi_rvalid_o <= 1'b1;
+          s_axi_rid_o <= reads[pick].id;
+          s_axi_rdata_o <= mem_read_beat(beat_addr);
+          s_axi_rlast_o <= reads[pick].beat == reads[pick].len;
+          s_axi_rresp_o  <= kind == InjectSlvErr ? RespSlvErr :
+                            kind == InjectDecErr ? RespDecErr : RespOkay;
+          s_axi_ruser_o <= kind == InjectPoison;
+        end else begin
+          s_axi_rvalid_o <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Write channels
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk_i or negedge rst_ni) begin : p_write
+    write_t      entry;
+    write_beat_t beat;
+    addr_t       beat_addr;
+    if (!rst_ni) begin
+      write_addrs.delete();
+      write_beats.delete();
+      writes.delete();
+      aw_stall = 0;
+      w_stall  = 0;
+      s_axi_awready_o <= 1'b0;
+      s_axi_wready_o  <= 1'b0;
+      s_axi_bvalid_o  <= 1'b0;
+      s_axi_bid_o     <= '0;
+      s_axi_bresp_o   <= RespOkay;
+    end else begin
+      // response taken: the write lands now
+      if (s_axi_bvalid_o && s_axi_bready_i) begin
+        entry = writes.pop_front();
+        for (int k = 0; k <= int'(entry.len); k++) begin
+          mem_write_beat(entry.addr + addr_t'(BeatBytes * k), entry.data[k], entry.strb[k]);
+        end
+        last_response[Instance] = cycle;
+        if (trace_memory) note($sformatf("instance %0d: B   %012h", Instance, entry.addr));
+        if (in_range(Instance, RngCplRing, entry.addr)) begin
+          cpl_writes[Instance]++;
+          cpl_b_cycle[Instance] = cycle;
+        end
+      end
+
+      // new address
+      if (s_axi_awvalid_i && s_axi_awready_o) begin
+        if ($isunknown(
+                {s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i}
+            ))
+          fail($sformatf("%s: unknown bits in a write request", where()));
+        check_request("aw", s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i,
+                      s_axi_awcache_i, s_axi_awprot_i);
+        if (s_axi_awid_i != '0) fail($sformatf("%s: awid %0d", where(), s_axi_awid_i));
+        if (write_addrs.size() + writes.size() >= Cfg.MaxWrites)
+          fail($sformatf("%s: more than %0d writes outstanding", where(), Cfg.MaxWrites));
+        if (in_range(Instance, RngSpill, s_axi_awaddr_i)) spill_writes[Instance]++;
+        if (in_range(Instance, RngCplRing, s_axi_awaddr_i)) begin
+          cpl_aw_cycle[Instance]   = cycle;
+          cpl_quiet_from[Instance] = last_response[Instance];
+          if (write_addrs.size() + writes.size() != 0 || reads.size() != 0)
+            fail($sformatf(
+                 "%s: completion record written with %0d reads and %0d writes open",
+                 where(),
+                 reads.size(),
+                 write_addrs.size() + writes.size()
+                 ));
+        end
+        write_addrs.push_back('{addr: s_axi_awaddr_i, len: s_axi_awlen_i});
+        if (trace_memory)
+          note($sformatf("instance %0d: AW  %012h len %0d", Instance, s_axi_awaddr_i, s_axi_awlen_i
+               ));
+      end
+      s_axi_awready_o <= ready_next(aw_stall);
+
+      // data beat
+      if (s_axi_wvalid_i && s_axi_wready_o) begin
+        if ($isunknown({s_axi_wstrb_i, s_axi_wlast_i}))
+          fail($sformatf("%s: unknown strobe or wlast", where()));
+        write_beats.push_back('{data: s_axi_wdata_i, strb: s_axi_wstrb_i, last: s_axi_wlast_i});
+      end
+      s_axi_wready_o <= ready_next(w_stall);
+
+      // address and data paired in order
+      while (write_addrs.size() != 0 && write_beats.size() > int'(write_addrs[0].len)) begin
+        entry      = '0;
+        entry.addr = write_addrs[0].addr;
+        entry.len  = write_addrs[0].len;
+        entry.due  = cycle + write_delay();
+        for (int k = 0; k <= int'(entry.len); k++) begin
+          beat = write_beats.pop_front();
+          if (beat.last != (k == int'(entry.len)))
+            fail($sformatf(
+                 "%s: wlast %0d on beat %0d of write %012h", where(), beat.last, k, entry.addr));
+          entry.data[k] = beat.data;
+          entry.strb[k] = beat.strb;
+          beat_addr     = entry.addr + addr_t'(BeatBytes * k);
+          if (range_of_write(Instance, beat_addr, beat.strb) < 0)
+            fail($sformatf(
+                 "%s: write %012h strobe %08h outside the job's ranges",
+                 where(),
+                 beat_addr,
+                 beat.strb
+                 ));
+        end
+        void'(write_addrs.pop_front());
+        writes.push_back(entry);
+      end
+
+      // next response, in order
+      if (!(s_axi_bvalid_o && !s_axi_bready_i)) begin
+        if (writes.size() != 0 && writes[0].due <= cycle && (fixed_latency || $urandom_range(
+                3, 0
+            ) != 0)) begin
+          s_axi_bvalid_o <= 1'b1;
+          s_axi_bid_o    <= '0;
+          s_axi_bresp_o  <= RespOkay;
+        end else begin
+          s_axi_bvalid_o <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reset behaviour of the master
+  // --------------------------------------------------------------------------
+
+  int unsigned up_cycles;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      up_cycles <= 0;
+      if (s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i)
+        fail($sformatf("%s: AXI valid driven in reset", where()));
+      if (s_axi_rready_i || s_axi_bready_i)
+        fail($sformatf("%s: rready or bready high in reset", where()));
+    end else begin
+      if (up_cycles < 8) up_cycles <= up_cycles + 1;
+      if (up_cycles >= 4 && !(s_axi_rready_i && s_axi_bready_i))
+        fail($sformatf("%s: rready or bready low outside reset", where()));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s_axi_arvalid_i && !s_axi_arready_o |=> s_axi_arvalid_i && $stable(
+      {s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i,
+       s_axi_arcache_i, s_axi_arprot_i}
+  ));
+
+  a_aw_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s_axi_awvalid_i && !s_axi_awready_o |=> s_axi_awvalid_i && $stable(
+      {s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i,
+       s_axi_awcache_i, s_axi_awprot_i}
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s_axi_wvalid_i && !s_axi_wready_o |=> s_axi_wvalid_i && $stable(
+      {s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i}
+  ));
+
+endmodule

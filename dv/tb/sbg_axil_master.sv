@@ -1,0 +1,149 @@
+// ============================================================================
+// sbg_axil_master.sv : register port driver with random channel order
+// ============================================================================
+
+interface sbg_axil_master
+  import sbg_pkg::*;
+(
+    input logic clk_i
+);
+
+  // driven by the testbench with the instance reset
+  logic                     rst_ni;
+
+  logic                     awvalid = 1'b0;
+  logic                     awready;
+  logic [LiteAddrWidth-1:0] awaddr = '0;
+  logic [              2:0] awprot = '0;
+  logic                     wvalid = 1'b0;
+  logic                     wready;
+  logic [LiteDataWidth-1:0] wdata = '0;
+  logic [              3:0] wstrb = '0;
+  logic                     bvalid;
+  logic                     bready = 1'b0;
+  logic [              1:0] bresp;
+  logic                     arvalid = 1'b0;
+  logic                     arready;
+  logic [LiteAddrWidth-1:0] araddr = '0;
+  logic [              2:0] arprot = '0;
+  logic                     rvalid;
+  logic                     rready = 1'b0;
+  logic [LiteDataWidth-1:0] rdata;
+  logic [              1:0] rresp;
+
+  // an access cut short by a reset of the instance
+  localparam int RespLost = -1;
+
+  bit write_busy;
+  bit read_busy;
+  int unsigned max_gap = 2;
+
+  function automatic int unsigned gap(bit immediate);
+    return immediate ? 0 : $urandom_range(max_gap, 0);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Write: address and data in random order, then the response
+  // --------------------------------------------------------------------------
+
+  task automatic write(input logic [LiteAddrWidth-1:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb, output int resp, input bit immediate = 0);
+    bit lost = 1'b0;
+    while (write_busy) @(posedge clk_i);
+    write_busy = 1'b1;
+    fork
+      begin
+        repeat (gap(immediate)) @(posedge clk_i);
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+        awprot  <= 3'($urandom);
+        do @(posedge clk_i); while (!awready && rst_ni);
+        if (!rst_ni) lost = 1'b1;
+        awvalid <= 1'b0;
+      end
+      begin
+        repeat (gap(immediate)) @(posedge clk_i);
+        wvalid <= 1'b1;
+        wdata  <= data;
+        wstrb  <= strb;
+        do @(posedge clk_i); while (!wready && rst_ni);
+        if (!rst_ni) lost = 1'b1;
+        wvalid <= 1'b0;
+      end
+    join
+    resp = RespLost;
+    if (!lost) begin
+      repeat (gap(immediate)) @(posedge clk_i);
+      bready <= 1'b1;
+      do @(posedge clk_i); while (!bvalid && rst_ni);
+      bready <= 1'b0;
+      if (rst_ni) resp = int'(bresp);
+    end
+    write_busy = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Read
+  // --------------------------------------------------------------------------
+
+  task automatic read(input logic [LiteAddrWidth-1:0] addr, output logic [31:0] data,
+                      output int resp, input bit immediate = 0);
+    while (read_busy) @(posedge clk_i);
+    read_busy = 1'b1;
+    resp = RespLost;
+    data = '0;
+    repeat (gap(immediate)) @(posedge clk_i);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    arprot  <= 3'($urandom);
+    do @(posedge clk_i); while (!arready && rst_ni);
+    arvalid <= 1'b0;
+    if (rst_ni) begin
+      repeat (gap(immediate)) @(posedge clk_i);
+      rready <= 1'b1;
+      do @(posedge clk_i); while (!rvalid && rst_ni);
+      rready <= 1'b0;
+      if (rst_ni) begin
+        data = rdata;
+        resp = int'(rresp);
+      end
+    end
+    read_busy = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Slave side checks
+  // --------------------------------------------------------------------------
+
+  int unsigned writes_open;
+  int unsigned reads_open;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_open <= 0;
+      reads_open  <= 0;
+    end else begin
+      writes_open <= writes_open + int'(awvalid && awready) - int'(bvalid && bready);
+      reads_open  <= reads_open + int'(arvalid && arready) - int'(rvalid && rready);
+      if (bvalid && writes_open == 0 && !(awvalid && awready))
+        sbg_tb_pkg::fail("register port: B without a write");
+      if (rvalid && reads_open == 0 && !(arvalid && arready))
+        sbg_tb_pkg::fail("register port: R without a read");
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni && (awready || wready || arready || bvalid || rvalid))
+      sbg_tb_pkg::fail("register port: handshake signal high in reset");
+  end
+
+  a_b_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ));
+  a_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid && !rready |=> rvalid && $stable(
+      {rdata, rresp}
+  ));
+
+endinterface

@@ -1,0 +1,532 @@
+// ============================================================================
+// sbg_tb_pkg.sv : testbench memory, ranges and case files
+// ============================================================================
+
+package sbg_tb_pkg;
+
+  import sbg_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Fixed memory map of the host rings
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned NumInst = 4;
+
+  localparam addr_t JobRingBase = 48'hF000_0000_0000;
+  localparam addr_t CplRingBase = 48'hF000_0010_0000;
+  localparam addr_t SatbRingBase = 48'hF000_0020_0000;
+  localparam addr_t RingStride = 48'h0000_0001_0000;
+  localparam int unsigned JobRingLog2 = 4;
+  localparam int unsigned CplRingLog2 = 4;
+  localparam int unsigned SatbRingLog2 = 8;
+  localparam int unsigned JobSlotBytes = 64;
+  localparam int unsigned CplSlotBytes = 32;
+  localparam int unsigned SatbSlotBytes = 16;
+
+  localparam int unsigned AbortBound = 256;
+  localparam int unsigned TermTarget = 200;
+  localparam int unsigned RateTarget = 60;
+
+  function automatic addr_t job_ring(int unsigned inst);
+    return JobRingBase + RingStride * inst;
+  endfunction
+
+  function automatic addr_t cpl_ring(int unsigned inst);
+    return CplRingBase + RingStride * inst;
+  endfunction
+
+  function automatic addr_t satb_ring(int unsigned inst);
+    return SatbRingBase + RingStride * inst;
+  endfunction
+
+  function automatic addr_t job_slot(int unsigned inst, logic [31:0] index);
+    return job_ring(inst) + addr_t'(JobSlotBytes) * addr_t'(index[JobRingLog2-1:0]);
+  endfunction
+
+  function automatic addr_t cpl_slot(int unsigned inst, logic [31:0] index);
+    return cpl_ring(inst) + addr_t'(CplSlotBytes) * addr_t'(index[CplRingLog2-1:0]);
+  endfunction
+
+  function automatic addr_t satb_slot(int unsigned inst, logic [31:0] index);
+    return satb_ring(inst) + addr_t'(SatbSlotBytes) * addr_t'(index[SatbRingLog2-1:0]);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Run state
+  // --------------------------------------------------------------------------
+
+  longint unsigned cycle;
+  int unsigned errors;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  function automatic void note(string msg);
+    $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Memory behaviour
+  // --------------------------------------------------------------------------
+
+  bit trace_memory;
+  bit trace_ring;
+  bit fixed_latency;
+  int unsigned fixed_cycles = 120;
+  bit interleave;
+
+  typedef enum logic [1:0] {
+    InjectNone   = 2'd0,
+    InjectSlvErr = 2'd1,
+    InjectDecErr = 2'd2,
+    InjectPoison = 2'd3
+  } inject_e;
+
+  // keyed by 32-byte beat address
+  inject_e injections[addr_t];
+
+  // next heap read after a number of others fails on every beat
+  inject_e heap_fault_kind;
+  int heap_fault_skip;
+  int heap_fault_inst;
+  addr_t heap_fault_addr;
+  int unsigned heap_fault_beats;
+
+  // --------------------------------------------------------------------------
+  // Shared sparse memory, 64-bit words keyed by byte address
+  // --------------------------------------------------------------------------
+
+  logic [63:0] memory[addr_t];
+  logic [63:0] snapshot[addr_t];
+
+  function automatic logic [63:0] mem_read_word(addr_t addr);
+    addr_t key = {addr[47:3], 3'b000};
+    return memory.exists(key) ? memory[key] : 64'h0;
+  endfunction
+
+  function automatic void mem_write_word(addr_t addr, logic [63:0] word);
+    memory[{addr[47:3], 3'b000}] = word;
+  endfunction
+
+  function automatic logic [255:0] mem_read_beat(addr_t addr);
+    logic [255:0] beat;
+    for (int w = 0; w < 4; w++) begin
+      beat[64*w+:64] = mem_read_word({addr[47:5], 5'b00000} + 48'(8 * w));
+    end
+    return beat;
+  endfunction
+
+  function automatic void mem_write_beat(addr_t addr, logic [255:0] data, logic [31:0] strb);
+    addr_t        word_addr;
+    logic  [63:0] word;
+    for (int w = 0; w < 4; w++) begin
+      if (strb[8*w+:8] != 8'h00) begin
+        word_addr = {addr[47:5], 5'b00000} + 48'(8 * w);
+        word      = mem_read_word(word_addr);
+        for (int b = 0; b < 8; b++) begin
+          if (strb[8*w+b]) word[8*b+:8] = data[64*w+8*b+:8];
+        end
+        mem_write_word(word_addr, word);
+      end
+    end
+  endfunction
+
+  function automatic void mem_zero(addr_t base, logic [63:0] bytes);
+    for (logic [63:0] offset = 0; offset < bytes; offset += 8) begin
+      memory.delete(base + addr_t'(offset));
+    end
+  endfunction
+
+  function automatic void mem_save();
+    snapshot = memory;
+  endfunction
+
+  function automatic void mem_restore();
+    memory = snapshot;
+  endfunction
+
+  function automatic bit mem_load(string path);
+    int           fd;
+    string        line;
+    logic  [63:0] addr;
+    logic  [63:0] word;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line = strip_comment(line);
+      if ($sscanf(line, "%h %h", addr, word) == 2) mem_write_word(addr_t'(addr), word);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Access ranges per instance
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    mem_range_e         rng;
+    addr_t              base;
+    logic [AddrWidth:0] limit;
+  } tb_range_t;
+
+  tb_range_t ranges[NumInst][$];
+
+  function automatic bit range_writable(mem_range_e rng);
+    return rng inside {RngBitmap, RngLive, RngSpill, RngCplRing};
+  endfunction
+
+  function automatic void add_range(int unsigned inst, mem_range_e rng, addr_t base,
+                                    logic [63:0] bytes);
+    tb_range_t entry;
+    if (bytes == 0) return;
+    entry.rng   = rng;
+    entry.base  = base;
+    entry.limit = {1'b0, base} + bytes[AddrWidth:0];
+    ranges[inst].push_back(entry);
+  endfunction
+
+  function automatic void ring_ranges(int unsigned inst);
+    ranges[inst].delete();
+    add_range(inst, RngJobRing, job_ring(inst), 64'(JobSlotBytes) << JobRingLog2);
+    add_range(inst, RngCplRing, cpl_ring(inst), 64'(CplSlotBytes) << CplRingLog2);
+    add_range(inst, RngSatbRing, satb_ring(inst), 64'(SatbSlotBytes) << SatbRingLog2);
+  endfunction
+
+  function automatic logic [63:0] round_up(logic [63:0] value, logic [63:0] unit_bytes);
+    return ((value + unit_bytes - 1) / unit_bytes) * unit_bytes;
+  endfunction
+
+  function automatic void job_ranges(int unsigned inst, logic [7:0][63:0] desc, addr_t win_base,
+                                     logic [63:0] win_bytes);
+    logic [63:0] limit = {23'h0, desc[DescWordLimit][40:0]};
+    logic [63:0] ref_bytes = desc[DescWordHeapPa][DescFlagCompressed] ? 64'd4 : 64'd8;
+    ring_ranges(inst);
+    add_range(inst, RngHeap, desc[DescWordHeapPa][47:0], limit);
+    add_range(inst, RngBitmap, desc[DescWordBitmap][47:0], round_up(limit, 8192) / 128);
+    add_range(inst, RngLive, desc[DescWordLive][47:0], round_up(
+              round_up(limit, 1 << 20) / 262144, 64));
+    add_range(inst, RngSpill, desc[DescWordSpill][47:0], 64'(desc[DescWordSpill][63:48]) * 64);
+    add_range(inst, RngRoot, desc[DescWordRoot][47:0], 64'(desc[DescWordRoot][63:48]) * ref_bytes);
+    add_range(inst, RngSatbBuf, win_base, win_bytes);
+  endfunction
+
+  // A read may cover bytes beside its range, because it is aligned to its size.
+  function automatic int range_of_read(int unsigned inst, addr_t addr, int unsigned bytes);
+    logic [AddrWidth:0] first = {1'b0, addr};
+    logic [AddrWidth:0] last = first + (AddrWidth + 1)'(bytes);
+    for (int k = 0; k < ranges[inst].size(); k++) begin
+      if (ranges[inst][k].rng != RngCplRing && first < ranges[inst][k].limit &&
+          last > {1'b0, ranges[inst][k].base})
+        return int'(ranges[inst][k].rng);
+    end
+    return -1;
+  endfunction
+
+  function automatic int range_of_write(int unsigned inst, addr_t addr, logic [31:0] strb);
+    logic [AddrWidth:0] first = {1'b0, addr};
+    logic [AddrWidth:0] low = '1;
+    logic [AddrWidth:0] high = '0;
+    if (strb == 0) return int'(RngHeap);
+    for (int b = 0; b < 32; b++) begin
+      if (strb[b]) begin
+        if (first + (AddrWidth + 1)'(b) < low) low = first + (AddrWidth + 1)'(b);
+        high = first + (AddrWidth + 1)'(b + 1);
+      end
+    end
+    for (int k = 0; k < ranges[inst].size(); k++) begin
+      if (range_writable(
+              ranges[inst][k].rng
+          ) && low >= {1'b0, ranges[inst][k].base} && high <= ranges[inst][k].limit)
+        return int'(ranges[inst][k].rng);
+    end
+    return -1;
+  endfunction
+
+  function automatic bit in_range(int unsigned inst, mem_range_e rng, addr_t addr);
+    for (int k = 0; k < ranges[inst].size(); k++) begin
+      if (ranges[inst][k].rng == rng && {1'b0, addr} >= {1'b0, ranges[inst][k].base} &&
+          {1'b0, addr} < ranges[inst][k].limit)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Events seen by the memory models and monitors
+  // --------------------------------------------------------------------------
+
+  longint unsigned last_response[NumInst];
+  longint unsigned cpl_aw_cycle[NumInst];
+  longint unsigned cpl_quiet_from[NumInst];
+  longint unsigned cpl_b_cycle[NumInst];
+  int unsigned cpl_writes[NumInst];
+  int unsigned spill_writes[NumInst];
+  int unsigned marks[NumInst];
+  longint unsigned abort_msg_cycle[NumInst];
+  longint unsigned host_abort_cycle[NumInst];
+  int unsigned link_credits[NumInst];
+
+  // ring traffic of the current job
+  int unsigned refs_sent[NumInst];
+  int unsigned refs_arrived[NumInst];
+  bit go_seen[NumInst];
+  int unsigned reads_open[NumInst];
+  bit work_idle[NumInst];
+
+  // termination and measurements
+  bit measuring;
+  bit terminated;
+  longint unsigned term_latency;
+  longint unsigned mark_times[NumInst][$];
+
+  // host state read by the monitors
+  longint unsigned host_progress;
+  bit block_active;
+  bit satb_closed[NumInst];
+  bit in_reset[NumInst];
+  job_tag_t current_tag;
+  longint unsigned block_start;
+  longint unsigned doorbell_cycle;
+  longint unsigned watchdog_cycles = 64'd2_000_000;
+
+  function automatic void clear_events();
+    for (int i = 0; i < NumInst; i++) begin
+      cpl_aw_cycle[i]     = 0;
+      cpl_quiet_from[i]   = 0;
+      cpl_b_cycle[i]      = 0;
+      marks[i]            = 0;
+      abort_msg_cycle[i]  = 0;
+      host_abort_cycle[i] = 0;
+      refs_sent[i]        = 0;
+      refs_arrived[i]     = 0;
+      go_seen[i]          = 0;
+    end
+    terminated   = 1'b0;
+    term_latency = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Case files
+  // --------------------------------------------------------------------------
+
+  function automatic string strip_comment(string line);
+    for (int k = 0; k < line.len(); k++) begin
+      if (line[k] == "#") return line.substr(0, k - 1);
+    end
+    return line;
+  endfunction
+
+  class case_block;
+    logic        [ 7:0][63:0] desc        [NumInst];
+    bit                       has_desc    [NumInst];
+    addr_t                    satb_addr   [NumInst] [$];
+    logic        [31:0]       satb_count  [NumInst] [$];
+    addr_t                    zero_base   [      $];
+    logic        [63:0]       zero_bytes  [      $];
+    addr_t                    poke_addr   [      $];
+    logic        [63:0]       poke_word   [      $];
+    inject_e                  inject_kind [      $];
+    addr_t                    inject_addr [      $];
+    bit                       has_expect  [NumInst];
+    logic        [ 7:0]       status      [NumInst];
+    logic        [31:0]       objects     [NumInst];
+    logic        [63:0]       bytes       [NumInst];
+    logic        [31:0]       bad_min     [NumInst];
+    logic        [31:0]       bad_max     [NumInst];
+    logic        [63:0]       faults      [NumInst] [$];
+    string                    checks      [      $];
+    addr_t                    win_base;
+    logic        [63:0]       win_bytes;
+    int unsigned              line_number;
+  endclass
+
+  class case_program;
+    case_block        blocks    [$];
+    addr_t            win_base;
+    logic      [63:0] win_bytes;
+
+    function automatic inject_e inject_kind_of(string word);
+      case (word)
+        "slverr": return InjectSlvErr;
+        "decerr": return InjectDecErr;
+        "poison": return InjectPoison;
+        default:  return InjectNone;
+      endcase
+    endfunction
+
+    function automatic bit load(string folder);
+      int               fd;
+      int               number = 0;
+      string            line;
+      string            word;
+      string            text;
+      logic      [63:0] v          [9];
+      int               inst;
+      case_block        block;
+      inject_e          held_kind  [$];
+      addr_t            held_addr  [$];
+      inject_e          kind;
+      fd = $fopen({folder, "/case.txt"}, "r");
+      if (fd == 0) return 1'b0;
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        number++;
+        line = strip_comment(line);
+        word = "";
+        if ($sscanf(line, "%s", word) != 1) continue;
+        case (word)
+          "satb_win": begin
+            void'($sscanf(line, "%s %h %h", word, v[0], v[1]));
+            win_base  = addr_t'(v[0]);
+            win_bytes = v[1];
+          end
+          "job": begin
+            block             = new;
+            block.line_number = number;
+            block.win_base    = win_base;
+            block.win_bytes   = win_bytes;
+            block.inject_kind = held_kind;
+            block.inject_addr = held_addr;
+            held_kind.delete();
+            held_addr.delete();
+          end
+          "desc": begin
+            if ($sscanf(
+                    line,
+                    "%s %h %h %h %h %h %h %h %h %h",
+                    word,
+                    inst,
+                    v[0],
+                    v[1],
+                    v[2],
+                    v[3],
+                    v[4],
+                    v[5],
+                    v[6],
+                    v[7]
+                ) != 10 || block == null)
+              fail($sformatf("case.txt line %0d: bad desc", number));
+            else begin
+              for (int w = 0; w < 8; w++) block.desc[inst][w] = v[w];
+              block.has_desc[inst] = 1'b1;
+            end
+          end
+          "satb": begin
+            if ($sscanf(line, "%s %h %h %h", word, inst, v[0], v[1]) != 4 || block == null)
+              fail($sformatf("case.txt line %0d: bad satb", number));
+            else begin
+              block.satb_addr[inst].push_back(addr_t'(v[0]));
+              block.satb_count[inst].push_back(v[1][31:0]);
+            end
+          end
+          "zero": begin
+            if ($sscanf(line, "%s %h %h", word, v[0], v[1]) != 3 || block == null)
+              fail($sformatf("case.txt line %0d: bad zero", number));
+            else begin
+              block.zero_base.push_back(addr_t'(v[0]));
+              block.zero_bytes.push_back(v[1]);
+            end
+          end
+          "poke": begin
+            if ($sscanf(line, "%s %h %h", word, v[0], v[1]) != 3 || block == null)
+              fail($sformatf("case.txt line %0d: bad poke", number));
+            else begin
+              block.poke_addr.push_back(addr_t'(v[0]));
+              block.poke_word.push_back(v[1]);
+            end
+          end
+          "inject": begin
+            text = "";
+            if ($sscanf(line, "%s %s %h", word, text, v[0]) != 3) begin
+              fail($sformatf("case.txt line %0d: bad inject", number));
+            end else begin
+              kind = inject_kind_of(text);
+              if (kind == InjectNone) fail($sformatf("case.txt line %0d: kind %s", number, text));
+              if (block == null) begin
+                held_kind.push_back(kind);
+                held_addr.push_back(addr_t'(v[0]));
+              end else begin
+                block.inject_kind.push_back(kind);
+                block.inject_addr.push_back(addr_t'(v[0]));
+              end
+            end
+          end
+          "expect": begin
+            if ($sscanf(
+                    line, "%s %h %h %h %h %h %h", word, inst, v[0], v[1], v[2], v[3], v[4]
+                ) != 7 || block == null)
+              fail($sformatf("case.txt line %0d: bad expect", number));
+            else begin
+              block.has_expect[inst] = 1'b1;
+              block.status[inst]     = v[0][7:0];
+              block.objects[inst]    = v[1][31:0];
+              block.bytes[inst]      = v[2];
+              block.bad_min[inst]    = v[3][31:0];
+              block.bad_max[inst]    = v[4][31:0];
+            end
+          end
+          "fault": begin
+            if ($sscanf(line, "%s %h %h", word, inst, v[0]) != 3 || block == null)
+              fail($sformatf("case.txt line %0d: bad fault", number));
+            else block.faults[inst].push_back(v[0]);
+          end
+          "check": begin
+            text = "";
+            if ($sscanf(line, "%s %s", word, text) != 2 || block == null)
+              fail($sformatf("case.txt line %0d: bad check", number));
+            else block.checks.push_back(text);
+          end
+          "end": begin
+            if (block == null) fail($sformatf("case.txt line %0d: end outside a job", number));
+            else blocks.push_back(block);
+            block = null;
+          end
+          default: fail($sformatf("case.txt line %0d: unknown command %s", number, word));
+        endcase
+      end
+      $fclose(fd);
+      if (block != null) fail("case.txt: job without end");
+      return 1'b1;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Memory comparison against a check file
+  // --------------------------------------------------------------------------
+
+  function automatic int unsigned mem_compare(string path);
+    int                 fd;
+    string              line;
+    logic        [63:0] addr;
+    logic        [63:0] word;
+    logic        [63:0] seen;
+    int unsigned        mismatches = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open check file %s", path));
+      return 1;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line = strip_comment(line);
+      if ($sscanf(line, "%h %h", addr, word) != 2) continue;
+      seen = mem_read_word(addr_t'(addr));
+      if (seen !== word) begin
+        mismatches++;
+        if (mismatches <= 16)
+          $display("MISMATCH %s: word %012h expected %016h seen %016h", path, addr, word, seen);
+      end
+    end
+    $fclose(fd);
+    if (mismatches != 0) fail($sformatf("%s: %0d words differ", path, mismatches));
+    return mismatches;
+  endfunction
+
+endpackage

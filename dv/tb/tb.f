@@ -1,0 +1,5 @@
+dv/tb/sbg_tb_pkg.sv
+dv/tb/sbg_axil_master.sv
+dv/tb/sbg_axi_mem.sv
+dv/tb/sbg_host.sv
+dv/tb/tb_top.sv

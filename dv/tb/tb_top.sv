@@ -1,0 +1,345 @@
+// ============================================================================
+// tb_top.sv : four instances on the ring with memory and host
+// ============================================================================
+
+module tb_top;
+
+  import sbg_pkg::*;
+  import sbg_tb_pkg::*;
+
+  localparam sbg_cfg_t Cfg = SbgDefaultCfg;
+  localparam int unsigned ClockHigh = 870;
+  localparam int unsigned ClockLow = 869;
+
+  // --------------------------------------------------------------------------
+  // Clock and cycle count
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+
+  always begin
+    #(ClockLow) clk = 1'b1;
+    #(ClockHigh) clk = 1'b0;
+  end
+
+  // counted on the falling edge, so every rising-edge reader sees one value
+  always @(negedge clk) cycle = cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // Host
+  // --------------------------------------------------------------------------
+
+  logic [NumInst-1:0] rst_n;
+  logic [NumInst-1:0] irq;
+  logic [NumInst-1:0] obs_mark;
+  logic [NumInst-1:0] obs_work_idle;
+  logic [NumInst-1:0] obs_term;
+
+  sbg_axil_master u_lite[NumInst] (.clk_i(clk));
+
+  sbg_host u_host (
+      .clk_i (clk),
+      .rst_no(rst_n),
+      .irq_i (irq),
+      .lite  (u_lite)
+  );
+
+  // --------------------------------------------------------------------------
+  // Ring links, link i from instance i to the next
+  // --------------------------------------------------------------------------
+
+  logic      ring_valid  [NumInst];
+  ring_msg_t ring_msg    [NumInst];
+  logic      ring_up     [NumInst];
+  logic      ring_credit [NumInst];
+  logic      ring_link_up[NumInst];
+
+  // --------------------------------------------------------------------------
+  // Instances
+  // --------------------------------------------------------------------------
+
+  for (genvar i = 0; i < NumInst; i++) begin : g_inst
+    localparam int unsigned Prev = (i + NumInst - 1) % NumInst;
+    localparam int unsigned Next = (i + 1) % NumInst;
+
+    logic                   awvalid;
+    logic                   awready;
+    logic  [AxiIdWidth-1:0] awid;
+    addr_t                  awaddr;
+    logic  [           7:0] awlen;
+    logic  [           2:0] awsize;
+    logic  [           1:0] awburst;
+    logic  [           3:0] awcache;
+    logic  [           2:0] awprot;
+    logic                   wvalid;
+    logic                   wready;
+    logic  [ DataWidth-1:0] wdata;
+    logic  [ StrbWidth-1:0] wstrb;
+    logic                   wlast;
+    logic                   bvalid;
+    logic                   bready;
+    logic  [AxiIdWidth-1:0] bid;
+    logic  [           1:0] bresp;
+    logic                   arvalid;
+    logic                   arready;
+    logic  [AxiIdWidth-1:0] arid;
+    addr_t                  araddr;
+    logic  [           7:0] arlen;
+    logic  [           2:0] arsize;
+    logic  [           1:0] arburst;
+    logic  [           3:0] arcache;
+    logic  [           2:0] arprot;
+    logic                   rvalid;
+    logic                   rready;
+    logic  [AxiIdWidth-1:0] rid;
+    logic  [ DataWidth-1:0] rdata;
+    logic  [           1:0] rresp;
+    logic                   rlast;
+    logic                   ruser;
+
+    assign u_lite[i].rst_ni = rst_n[i];
+
+    sbg_top #(
+        .Cfg(Cfg)
+    ) u_top (
+        .clk_i             (clk),
+        .rst_ni            (rst_n[i]),
+        .instance_id_i     (inst_t'(i)),
+        .s_axil_awvalid_i  (u_lite[i].awvalid),
+        .s_axil_awready_o  (u_lite[i].awready),
+        .s_axil_awaddr_i   (u_lite[i].awaddr),
+        .s_axil_awprot_i   (u_lite[i].awprot),
+        .s_axil_wvalid_i   (u_lite[i].wvalid),
+        .s_axil_wready_o   (u_lite[i].wready),
+        .s_axil_wdata_i    (u_lite[i].wdata),
+        .s_axil_wstrb_i    (u_lite[i].wstrb),
+        .s_axil_bvalid_o   (u_lite[i].bvalid),
+        .s_axil_bready_i   (u_lite[i].bready),
+        .s_axil_bresp_o    (u_lite[i].bresp),
+        .s_axil_arvalid_i  (u_lite[i].arvalid),
+        .s_axil_arready_o  (u_lite[i].arready),
+        .s_axil_araddr_i   (u_lite[i].araddr),
+        .s_axil_arprot_i   (u_lite[i].arprot),
+        .s_axil_rvalid_o   (u_lite[i].rvalid),
+        .s_axil_rready_i   (u_lite[i].rready),
+        .s_axil_rdata_o    (u_lite[i].rdata),
+        .s_axil_rresp_o    (u_lite[i].rresp),
+        .m_axi_awvalid_o   (awvalid),
+        .m_axi_awready_i   (awready),
+        .m_axi_awid_o      (awid),
+        .m_axi_awaddr_o    (awaddr),
+        .m_axi_awlen_o     (awlen),
+        .m_axi_awsize_o    (awsize),
+        .m_axi_awburst_o   (awburst),
+        .m_axi_awcache_o   (awcache),
+        .m_axi_awprot_o    (awprot),
+        .m_axi_wvalid_o    (wvalid),
+        .m_axi_wready_i    (wready),
+        .m_axi_wdata_o     (wdata),
+        .m_axi_wstrb_o     (wstrb),
+        .m_axi_wlast_o     (wlast),
+        .m_axi_bvalid_i    (bvalid),
+        .m_axi_bready_o    (bready),
+        .m_axi_bid_i       (bid),
+        .m_axi_bresp_i     (bresp),
+        .m_axi_arvalid_o   (arvalid),
+        .m_axi_arready_i   (arready),
+        .m_axi_arid_o      (arid),
+        .m_axi_araddr_o    (araddr),
+        .m_axi_arlen_o     (arlen),
+        .m_axi_arsize_o    (arsize),
+        .m_axi_arburst_o   (arburst),
+        .m_axi_arcache_o   (arcache),
+        .m_axi_arprot_o    (arprot),
+        .m_axi_rvalid_i    (rvalid),
+        .m_axi_rready_o    (rready),
+        .m_axi_rid_i       (rid),
+        .m_axi_rdata_i     (rdata),
+        .m_axi_rresp_i     (rresp),
+        .m_axi_rlast_i     (rlast),
+        .m_axi_ruser_i     (ruser),
+        .ring_in_valid_i   (ring_valid[Prev]),
+        .ring_in_msg_i     (ring_msg[Prev]),
+        .ring_in_up_i      (ring_up[Prev]),
+        .ring_in_credit_o  (ring_credit[Prev]),
+        .ring_in_link_up_o (ring_link_up[Prev]),
+        .ring_out_valid_o  (ring_valid[i]),
+        .ring_out_msg_o    (ring_msg[i]),
+        .ring_out_up_o     (ring_up[i]),
+        .ring_out_credit_i (ring_credit[i]),
+        .ring_out_link_up_i(ring_link_up[i]),
+        .irq_o             (irq[i]),
+        .obs_mark_o        (obs_mark[i]),
+        .obs_work_idle_o   (obs_work_idle[i]),
+        .obs_term_o        (obs_term[i])
+    );
+
+    sbg_axi_mem #(
+        .Cfg     (Cfg),
+        .Instance(i)
+    ) u_mem (
+        .clk_i          (clk),
+        .rst_ni         (rst_n[i]),
+        .s_axi_awvalid_i(awvalid),
+        .s_axi_awready_o(awready),
+        .s_axi_awid_i   (awid),
+        .s_axi_awaddr_i (awaddr),
+        .s_axi_awlen_i  (awlen),
+        .s_axi_awsize_i (awsize),
+        .s_axi_awburst_i(awburst),
+        .s_axi_awcache_i(awcache),
+        .s_axi_awprot_i (awprot),
+        .s_axi_wvalid_i (wvalid),
+        .s_axi_wready_o (wready),
+        .s_axi_wdata_i  (wdata),
+        .s_axi_wstrb_i  (wstrb),
+        .s_axi_wlast_i  (wlast),
+        .s_axi_bvalid_o (bvalid),
+        .s_axi_bready_i (bready),
+        .s_axi_bid_o    (bid),
+        .s_axi_bresp_o  (bresp),
+        .s_axi_arvalid_i(arvalid),
+        .s_axi_arready_o(arready),
+        .s_axi_arid_i   (arid),
+        .s_axi_araddr_i (araddr),
+        .s_axi_arlen_i  (arlen),
+        .s_axi_arsize_i (arsize),
+        .s_axi_arburst_i(arburst),
+        .s_axi_arcache_i(arcache),
+        .s_axi_arprot_i (arprot),
+        .s_axi_rvalid_o (rvalid),
+        .s_axi_rready_i (rready),
+        .s_axi_rid_o    (rid),
+        .s_axi_rdata_o  (rdata),
+        .s_axi_rresp_o  (rresp),
+        .s_axi_rlast_o  (rlast),
+        .s_axi_ruser_o  (ruser)
+    );
+
+    // ------------------------------------------------------------------------
+    // Reset behaviour of the instance
+    // ------------------------------------------------------------------------
+
+    int unsigned reset_cycles = 0;
+
+    always @(posedge clk) begin
+      if (!rst_n[i]) begin
+        if (reset_cycles < 8) reset_cycles <= reset_cycles + 1;
+        if (reset_cycles >= 3 &&
+            (ring_valid[i] || ring_up[i] || ring_credit[Prev] || ring_link_up[Prev]))
+          fail($sformatf("instance %0d: ring output high in reset", i));
+        if (reset_cycles >= 1 && irq[i]) fail($sformatf("instance %0d: irq high in reset", i));
+      end else begin
+        reset_cycles <= 0;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Link from this instance to the next: credits and messages
+    // ------------------------------------------------------------------------
+
+    int unsigned down_cycles = 0;
+
+    // A sender may take two cycles to see link-up fall, and the message is then dropped.
+    always @(posedge clk) begin : p_link
+      ring_msg_fields_t msg;
+      if (!ring_link_up[i]) begin
+        link_credits[i] = 0;
+        if (down_cycles < 4) down_cycles <= down_cycles + 1;
+        if (ring_valid[i] && down_cycles >= 2)
+          fail($sformatf("link %0d: message sent while the link is down", i));
+      end else begin
+        down_cycles <= 0;
+        if (ring_credit[i]) link_credits[i]++;
+        if (ring_valid[i]) begin
+          if (link_credits[i] == 0) fail($sformatf("link %0d: message sent without a credit", i));
+          else link_credits[i]--;
+        end
+        if (link_credits[i] > Cfg.RingDepth)
+          fail($sformatf("link %0d: %0d credits returned", i, link_credits[i]));
+      end
+
+      if (ring_valid[i]) begin
+        if ($isunknown(ring_msg[i])) fail($sformatf("link %0d: unknown bits in a message", i));
+        msg = ring_msg_fields_t'(ring_msg[i]);
+        if (trace_ring)
+          note($sformatf(
+               "link %0d: %s src %0d dst %0d flag %0d tag %02h body %014h",
+               i,
+               msg.mtype.name(),
+               msg.src,
+               msg.dst,
+               msg.flag,
+               msg.tag,
+               msg.body
+               ));
+        case (msg.mtype)
+          MsgRef: begin
+            if (msg.dst == inst_t'(i) || msg.src == inst_t'(Next))
+              fail($sformatf("link %0d: REF from %0d to %0d passed its end", i, msg.src, msg.dst));
+            if (msg.tag == current_tag) begin
+              if (msg.src == inst_t'(i)) begin
+                refs_sent[msg.dst]++;
+                if (!go_seen[i])
+                  fail($sformatf("instance %0d: REF sent before the second START pass", i));
+              end
+              if (msg.dst == inst_t'(Next)) refs_arrived[msg.dst]++;
+            end
+          end
+          MsgStart: begin
+            // Instance 0 may send its own REFs once the first pass is back.
+            if (!msg.flag && msg.tag == current_tag && Next == 0) go_seen[0] = 1'b1;
+            if (msg.flag && msg.tag == current_tag) begin
+              if (i == 0) go_seen[0] = 1'b1;
+              go_seen[Next] = 1'b1;
+            end
+          end
+          MsgAbort: begin
+            if (msg.tag == current_tag && abort_msg_cycle[Next] == 0) abort_msg_cycle[Next] = cycle;
+          end
+          MsgToken, MsgDone: ;
+          default: fail($sformatf("link %0d: message type %0d", i, msg.mtype));
+        endcase
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Marks, termination and its latency
+  // --------------------------------------------------------------------------
+
+  logic [NumInst-1:0] idle_q = '0;
+  longint unsigned    last_idle_rise;
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NumInst; i++) begin
+      if (obs_mark[i]) begin
+        marks[i]++;
+        if (measuring) mark_times[i].push_back(cycle);
+      end
+      if (obs_work_idle[i] && !idle_q[i]) last_idle_rise = cycle;
+      work_idle[i] = obs_work_idle[i];
+    end
+    idle_q <= obs_work_idle;
+
+    if (terminated && obs_mark != '0) fail("granule marked after termination");
+
+    if (obs_term[0] && block_active && !terminated) begin
+      terminated   = 1'b1;
+      term_latency = cycle - last_idle_rise;
+      if (obs_work_idle != '1) fail($sformatf("termination with work, idle %b", obs_work_idle));
+      for (int i = 0; i < NumInst; i++) begin
+        if (refs_sent[i] != refs_arrived[i])
+          fail($sformatf(
+               "termination with %0d REFs to instance %0d on the ring",
+               refs_sent[i] - refs_arrived[i],
+               i
+               ));
+        if (!satb_closed[i]) fail($sformatf("termination before SATB ring %0d was closed", i));
+        if (reads_open[i] != 0)
+          fail($sformatf("termination with %0d reads open on instance %0d", reads_open[i], i));
+      end
+    end
+  end
+
+endmodule
