@@ -48,6 +48,7 @@ module sbg_job
     output logic                       job_load_o,
     output logic                       job_active_o,
     output logic                       job_abort_o,
+    output logic                       mem_abort_o,
     output logic                       job_flush_o,
 
     // memory client
@@ -654,6 +655,10 @@ module sbg_job
   assign job_load_o   = load_q;
   assign job_active_o = active_q;
   assign job_abort_o  = abort_q;
+
+  // The memory unit drains only while the abort waits; the completion record
+  // and the next descriptor fetch must pass through it afterwards.
+  assign mem_abort_o  = abort_q && (state_q == StAbort);
   assign job_flush_o  = flush_q;
   assign abort_req_o  = abort_req_q;
 

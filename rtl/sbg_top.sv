@@ -118,6 +118,7 @@ module sbg_top
   logic                           job_load;
   logic                           job_active;
   logic                           job_abort;
+  logic                           mem_abort;
   logic                           job_flush;
 
   // ==========================================================================
@@ -271,6 +272,7 @@ module sbg_top
     .job_load_o         (job_load),
     .job_active_o       (job_active),
     .job_abort_o        (job_abort),
+    .mem_abort_o        (mem_abort),
     .job_flush_o        (job_flush),
     .rd_req_valid_o     (rd_req_valid[RdJob]),
     .rd_req_o           (rd_req[RdJob]),
@@ -546,7 +548,7 @@ module sbg_top
     .rst_ni          (rst_n),
     .ranges_i        (job_ranges),
     .job_load_i      (job_load),
-    .job_abort_i     (job_abort),
+    .job_abort_i     (mem_abort),
     .rd_req_valid_i  (rd_req_valid),
     .rd_req_i        (rd_req),
     .rd_req_ready_o  (rd_req_ready),

@@ -135,6 +135,7 @@ module tb_job;
       .job_load_o        (job_load),
       .job_active_o      (job_active),
       .job_abort_o       (job_abort),
+      .mem_abort_o       (),
       .job_flush_o       (job_flush),
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_o          (rd_req),
