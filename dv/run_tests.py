@@ -69,7 +69,12 @@ def run(row, logdir):
     log = logdir / f"{label}.log"
     start = time.monotonic()
     try:
-        proc = subprocess.run(command_for(row), shell=True, stdout=subprocess.PIPE,
+        command = command_for(row)
+    except KeyError as missing:
+        log.write_text(f"environment variable {missing} is not set\n")
+        return label, f"no {missing} in the environment", 0.0
+    try:
+        proc = subprocess.run(command, shell=True, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, timeout=row["timeout"], text=True,
                               errors="replace")
         output, code = proc.stdout, proc.returncode

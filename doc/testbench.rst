@@ -1,10 +1,10 @@
 .. ============================================================================
-.. verification_tb.rst : top-level testbench
+.. testbench.rst : four-instance top-level testbench
 .. ============================================================================
 
-=============================
-Top-level testbench
-=============================
+==========================
+Shannonbridge-GC testbench
+==========================
 
 1 Structure
 ===========
