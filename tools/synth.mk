@@ -15,6 +15,7 @@ MACRO_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
              $(LIB_DIR)/fakeram_256x64.lib \
              $(LIB_DIR)/fakeregfile_64x64.lib
 
+# macro Liberty last: the first file sets the time unit
 .PHONY: synth
 
 synth:
@@ -24,10 +25,6 @@ synth:
 	  --sdc syn/sbg_top.sdc \
 	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
 	  --threads $(shell nproc) --same-polarity \
-	  -o $(SYNTH_DIR)/sbg_top.v \
-	  $(shell sed -e 's/^-f //' rtl/sbg_top.f | xargs -I{} sh -c 'case {} in *.f) cat {};; *) echo {};; esac') \
-	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
-	gatesyn counts $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) --top sbg_top \
-	  $(SYNTH_DIR)/sbg_top.v > $(SYNTH_DIR)/counts.rpt
-	grep -iE 'slack|wns|tns|cells|area' $(SYNTH_DIR)/synth.log | tail -n 20
-	tail -n 5 $(SYNTH_DIR)/counts.rpt
+	  -o $(SYNTH_DIR)/sbg_top.v -f rtl/sbg_top.f \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E 'ERROR' $(SYNTH_DIR)/synth.log; exit 1; }
+	grep -E 'FLOW-040|FLOW-046' $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.txt
