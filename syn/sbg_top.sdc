@@ -19,7 +19,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 set io_max [expr {0.3 * $clock_period}]
 set io_min 20
 
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni}]]
+set clock_port  [get_ports clk_i]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 set_input_delay  -clock clk -max $io_max $data_inputs
 set_input_delay  -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
