@@ -56,9 +56,9 @@ module sbg_scanner
 
   localparam int unsigned Slots = Cfg.ScanObjects;
   localparam int unsigned SlotWidth = $clog2(Slots);
-  // one line per object in the window, the first sixteen in a macro
-  localparam int unsigned LineEntries = Slots;
-  localparam int unsigned MacroLines = (LineEntries > 16) ? 16 : LineEntries;
+  // up to sixteen lines, all in the macro
+  localparam int unsigned MacroLines = (Slots > 16) ? 16 : Slots;
+  localparam int unsigned LineEntries = MacroLines;
   localparam int unsigned LineReserve = (LineEntries > 4) ? 2 : 1;
   localparam int unsigned LineWidth = $clog2(LineEntries);
   localparam int unsigned DescFills = 4;
@@ -97,7 +97,10 @@ module sbg_scanner
   // ==========================================================================
 
   state_e              state_q          [Slots];
-  record_t             record_q         [Slots];
+  object_t             object_q         [Slots];
+  word1_t              word1_q          [Slots];
+  extent_t             extent_q         [Slots];
+  cursor_t             cursor_q         [Slots];
   count_t              outstanding_q    [Slots];
   logic    [Slots-1:0] busy_q;
   logic    [Slots-1:0] cont_pending_q;
@@ -188,21 +191,26 @@ module sbg_scanner
   // Step pipeline, select and read
   // ==========================================================================
 
-  logic                     s1_valid_q;
-  slot_t                    s1_slot_q;
-  record_t                  s1_record;
-  state_e                   s1_state;
-  logic       [  LoSplit:0] s1_finish_lo;
+  logic                         s1_valid_q;
+  slot_t                        s1_slot_q;
+  record_t                      s1_record;
+  state_e                       s1_state;
+  logic       [      LoSplit:0] s1_finish_lo;
+  elem_t                        s1_elem_first;
+  elem_t                        s1_elem_end;
+  logic       [BitmapWidth-1:0] s1_bitmap;
 
-  logic                     s2_valid_q;
-  slot_t                    s2_slot_q;
-  record_t                  s2_record_q;
-  state_e                   s2_state_q;
-  split_cmp_t               s2_desc_cmp_q;
-  split_cmp_t               s2_tams_cmp_q;
-  split_cmp_t               s2_list_cmp_q;
-  logic       [LoSplit-1:0] s2_finish_lo_q;
-  logic                     s2_finish_carry_q;
+  logic                         s2_valid_q;
+  slot_t                        s2_slot_q;
+  record_t                      s2_record_q;
+  state_e                       s2_state_q;
+  split_cmp_t                   s2_limit_cmp_q;
+  split_cmp_t                   s2_tams_cmp_q;
+  logic       [    LoSplit-1:0] s2_finish_lo_q;
+  logic                         s2_finish_carry_q;
+  elem_t                        s2_elem_first_q;
+  elem_t                        s2_elem_end_q;
+  logic       [BitmapWidth-1:0] s2_bitmap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,20 +231,34 @@ module sbg_scanner
     end
   end
 
-  assign s1_record = record_q[s1_slot_q];
+  // one read port per field array
+  assign s1_record = join_record(
+      object_q[s1_slot_q], word1_q[s1_slot_q], extent_q[s1_slot_q], cursor_q[s1_slot_q]
+  );
   assign s1_state = state_q[s1_slot_q];
   assign s1_object_offset = offset_t'({s1_record.granule, 4'd0});
   assign s1_finish_lo = {1'b0, s1_object_offset[LoSplit-1:0]} + {1'b0, s1_record.size[LoSplit-1:0]};
 
+  // chunk bounds and slot bitmap, rebuilt from the record
+  // the chunk after the last one of a 2^32-element array needs bit 32
+  assign s1_elem_first = elem_t'(s1_record.chunk) << ChunkLog2;
+  assign s1_elem_end = s1_record.cont_needed ? (elem_t'(s1_record.chunk) + elem_t'(1)) << ChunkLog2
+                                             : elem_t'(s1_record.length);
+  assign s1_bitmap = BitmapWidth'(s1_record.word1)
+                   << ({s1_record.granule[1:0], 2'd0} >> (slot_log2 - 2'd2));
+
   always_ff @(posedge clk_i) begin
     s2_record_q <= s1_record;
-    s2_desc_cmp_q <= compare_split(finish_t'(s1_record.desc_offset), finish_t'(ctx_i.heap_limit));
-    s2_tams_cmp_q <= compare_split(finish_t'(ctx_i.tams), s1_record.finish);
-    s2_list_cmp_q <= compare_split(
+    // word 1 holds the descriptor offset in StLookup and the list offset in StLimit
+    s2_limit_cmp_q <= compare_split(
         finish_t'(s1_record.word1[OffsetWidth-1:0]), finish_t'(ctx_i.heap_limit)
     );
+    s2_tams_cmp_q <= compare_split(finish_t'(ctx_i.tams), s1_record.finish);
     s2_finish_lo_q <= s1_finish_lo[LoSplit-1:0];
     s2_finish_carry_q <= s1_finish_lo[LoSplit];
+    s2_elem_first_q <= s1_elem_first;
+    s2_elem_end_q <= s1_elem_end;
+    s2_bitmap_q <= s1_bitmap;
   end
 
   // ==========================================================================
@@ -263,8 +285,8 @@ module sbg_scanner
       .rst_ni         (rst_ni),
       .clear_i        (flush),
       .lookup_i       (s1_valid_q && (s1_state == StLookup)),
-      .lookup_offset_i(s1_record.desc_offset),
-      .check_offset_i (s2_record_q.desc_offset),
+      .lookup_offset_i(s1_record.word1[OffsetWidth-1:0]),
+      .check_offset_i (s2_record_q.word1[OffsetWidth-1:0]),
       .hit_o          (desc_hit),
       .data_o         (desc_data),
       .retry_o        (desc_retry),
@@ -459,6 +481,7 @@ module sbg_scanner
   logic    bad_push;
   logic    cont_retire;
   logic    outstanding_inc;
+  logic    header_job_q;
 
   assign object_offset = offset_t'({s2_record_q.granule, 4'd0});
   assign step_write    = s2_valid_q && !flush;
@@ -472,11 +495,13 @@ module sbg_scanner
       .valid_i              (s2_valid_q),
       .state_i              (s2_state_q),
       .record_i             (s2_record_q),
-      .desc_cmp_i           (s2_desc_cmp_q),
+      .limit_cmp_i          (s2_limit_cmp_q),
       .tams_cmp_i           (s2_tams_cmp_q),
-      .list_cmp_i           (s2_list_cmp_q),
       .finish_lo_i          (s2_finish_lo_q),
       .finish_carry_i       (s2_finish_carry_q),
+      .elem_first_i         (s2_elem_first_q),
+      .elem_end_i           (s2_elem_end_q),
+      .bitmap_i             (s2_bitmap_q),
       .object_offset_i      (object_offset),
       .compressed_i         (compressed),
       .slot_log2_i          (slot_log2),
@@ -494,7 +519,8 @@ module sbg_scanner
       .clear_in_ready_i     (clear_in_ready),
       .add_in_ready_i       (add_in_ready),
       .alloc_pending_i      (alloc_pending_q[s2_slot_q]),
-      .list_start_ready_i   (list_start_ready),
+      .list_start_ready_i   (list_start_ready && !header_job_q),
+      .header_job_mask_i    (list_done_mask),
       .next_o               (next),
       .next_state_o         (next_state),
       .step_req_valid_o     (step_req_valid),
@@ -516,6 +542,20 @@ module sbg_scanner
       .list_start_o         (list_start),
       .outstanding_inc_o    (outstanding_inc)
   );
+
+  // The walker keeps the header line mask of its last list until the next
+  // start, so a new list waits until that object has taken the mask.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_job_q <= 1'b0;
+    end else if (flush) begin
+      header_job_q <= 1'b0;
+    end else if (list_done && (state_q[list_done_slot] == StListWait)) begin
+      header_job_q <= 1'b1;
+    end else if (step_write && (s2_state_q == StHeaderJob)) begin
+      header_job_q <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Window state
@@ -549,9 +589,9 @@ module sbg_scanner
         end
         // events only move an entry in the state that expects them
         if (header_done && (header_slot == slot_t'(i)) && (state_q[i] == StHeaderWait)) begin
-          state_q[i] <= (record_q[i].entry == EntryObject) ? StLookup : StSize;
+          state_q[i] <= (object_q[i].entry == EntryObject) ? StLookup : StSize;
         end
-        if (wake && (state_q[i] == StDescWait) && (record_q[i].desc_offset[4+:$clog2(
+        if (wake && (state_q[i] == StDescWait) && (word1_q[i][4+:$clog2(
                 Cfg.DescEntries
             )] == wake_index)) begin
           state_q[i] <= StLookup;
@@ -584,21 +624,24 @@ module sbg_scanner
 
   always_ff @(posedge clk_i) begin
     if (pop_take) begin
-      record_q[pop_slot]         <= '0;
-      record_q[pop_slot].entry   <= pop_entry_i.kind;
-      record_q[pop_slot].granule <= pop_entry_i.granule;
-      record_q[pop_slot].chunk   <= pop_entry_i.chunk;
-      record_q[pop_slot].kind    <= (pop_entry_i.kind == EntryObject) ? KindInstance : KindRefArray;
+      object_q[pop_slot]         <= '0;
+      object_q[pop_slot].entry   <= pop_entry_i.kind;
+      object_q[pop_slot].granule <= pop_entry_i.granule;
+      object_q[pop_slot].chunk   <= pop_entry_i.chunk;
+      object_q[pop_slot].kind    <= (pop_entry_i.kind == EntryObject) ? KindInstance : KindRefArray;
+      word1_q[pop_slot]          <= '0;
+      extent_q[pop_slot]         <= '0;
+      cursor_q[pop_slot]         <= '0;
     end
     if (capture_valid && (state_q[capture_slot] == StHeaderWait)) begin
-      record_q[capture_slot].desc_offset <= capture_word[HeaderDescMsb:HeaderDescLsb];
-      record_q[capture_slot].length      <= capture_length;
-    end
-    if (list_done && (state_q[list_done_slot] == StListWait)) begin
-      record_q[list_done_slot].header_mask <= list_done_mask;
+      word1_q[capture_slot]         <= word1_t'(capture_word[HeaderDescMsb:HeaderDescLsb]);
+      object_q[capture_slot].length <= capture_length;
     end
     if (step_write) begin
-      record_q[s2_slot_q] <= next;
+      object_q[s2_slot_q] <= object_of(next);
+      word1_q[s2_slot_q]  <= next.word1;
+      extent_q[s2_slot_q] <= extent_of(next);
+      cursor_q[s2_slot_q] <= cursor_of(next);
     end
   end
 
@@ -707,40 +750,49 @@ module sbg_scanner
 
   localparam int unsigned HalfWidth = 32;
 
+  // the object offset is registered before the first add to keep the adder off
+  // the step pipeline's fanout
   logic                    bad1_valid_q;
-  logic    [HalfWidth-1:0] bad1_lo_q;
-  logic                    bad1_carry_q;
   offset_t                 bad1_offset_q;
+  logic                    bad2_valid_q;
+  logic    [HalfWidth-1:0] bad2_lo_q;
+  logic                    bad2_carry_q;
+  offset_t                 bad2_offset_q;
   logic    [  HalfWidth:0] bad_lo_sum;
 
-  assign bad_lo_sum = {1'b0, object_offset[HalfWidth-1:0]}
+  assign bad_lo_sum = {1'b0, bad1_offset_q[HalfWidth-1:0]}
                     + {1'b0, ctx_i.heap_va_base[HalfWidth-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bad1_valid_q <= 1'b0;
+      bad2_valid_q <= 1'b0;
       bad_valid_o  <= 1'b0;
     end else begin
       bad1_valid_q <= bad_push && step_write;
-      bad_valid_o  <= bad1_valid_q && !flush;
+      bad2_valid_q <= bad1_valid_q && !flush;
+      bad_valid_o  <= bad2_valid_q && !flush;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (bad_push) begin
-      bad1_lo_q     <= bad_lo_sum[HalfWidth-1:0];
-      bad1_carry_q  <= bad_lo_sum[HalfWidth];
+    if (s2_valid_q && (s2_state_q == StBad)) begin
       bad1_offset_q <= object_offset;
     end
     if (bad1_valid_q) begin
+      bad2_lo_q     <= bad_lo_sum[HalfWidth-1:0];
+      bad2_carry_q  <= bad_lo_sum[HalfWidth];
+      bad2_offset_q <= bad1_offset_q;
+    end
+    if (bad2_valid_q) begin
       if (compressed) begin
-        bad_ref_o <= ref_t'(bad1_offset_q) >> 3;
+        bad_ref_o <= ref_t'(bad2_offset_q) >> 3;
       end else begin
         bad_ref_o <= {
           ctx_i.heap_va_base[63:HalfWidth]
-                      + HalfWidth'(bad1_offset_q[OffsetWidth-1:HalfWidth])
-                      + HalfWidth'(bad1_carry_q),
-          bad1_lo_q
+                      + HalfWidth'(bad2_offset_q[OffsetWidth-1:HalfWidth])
+                      + HalfWidth'(bad2_carry_q),
+          bad2_lo_q
         };
       end
     end
@@ -795,7 +847,7 @@ module sbg_scanner
     cont_held = '0;
     for (int i = 0; i < Slots; i++) begin
       cont_held = cont_held + 8'((state_q[i] != StFree)
-                                 && (record_q[i].entry == EntryContinuation));
+                                 && (object_q[i].entry == EntryContinuation));
     end
   end
 
@@ -846,6 +898,10 @@ module sbg_scanner
                    |=> (clear_valid_o && $stable(
       clear_granule_o
   )));
+
+  a_header_job_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+                   (list_start && step_write) |-> !header_job_q);
 
   a_step_not_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)

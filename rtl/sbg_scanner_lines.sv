@@ -422,9 +422,11 @@ module sbg_scanner_lines
   word_t extra_rdata;
   logic  read_extra_q;
 
-  assign macro_we = ram_we && (ram_waddr[LineAddrWidth-1:2] < entry_t'(MacroLines));
+  // with no extra lines the bound would wrap in entry_t
+  assign macro_we = ram_we && ((ExtraLines == 0)
+                               || (ram_waddr[LineAddrWidth-1:2] < entry_t'(MacroLines)));
   assign extra_we = ram_we && !macro_we;
-  assign macro_re = ram_re && (entry_q < entry_t'(MacroLines));
+  assign macro_re = ram_re && ((ExtraLines == 0) || (entry_q < entry_t'(MacroLines)));
   assign extra_re = ram_re && !macro_re;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -464,7 +466,9 @@ module sbg_scanner_lines
         .wdata_i(ram_wdata)
     );
   end else begin : g_no_extra
-    assign extra_rdata = '0;
+    logic unused_extra_we;
+    assign unused_extra_we = extra_we;
+    assign extra_rdata     = '0;
   end
 
   // ==========================================================================

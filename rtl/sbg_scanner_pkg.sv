@@ -5,8 +5,8 @@
 package sbg_scanner_pkg;
   import sbg_pkg::*;
 
-  // the line index field allows up to 32 lines
-  localparam int unsigned LineIdWidth = 5;
+  // the line index field allows up to 16 lines
+  localparam int unsigned LineIdWidth = 4;
   localparam int unsigned ByteWidth = 36;
   localparam int unsigned LineIdxWidth = ByteWidth - 6;
   localparam int unsigned ElemWidth = 33;
@@ -39,32 +39,123 @@ package sbg_scanner_pkg;
     StDrain      = 4'd12
   } state_e;
 
+  // --------------------------------------------------------------------------
+  // Window record, stored as four field arrays
+  // --------------------------------------------------------------------------
+
+  // word1 holds the descriptor offset from the header until the lookup hits,
+  // and an instance keeps its granule count in the length field
   typedef struct packed {
-    entry_kind_e            entry;
-    granule_t               granule;
-    logic [ChunkWidth-1:0]  chunk;
-    line_entry_t            header_entry;
-    offset_t                desc_offset;
-    logic [31:0]            length;
-    logic [7:0]             code;
-    obj_kind_e              kind;
-    logic                   offset_list;
-    logic [1:0]             elem_log2;
-    logic [15:0]            granules;
-    logic [63:0]            word1;
-    bytes_t                 size;
-    elem_t                  elem_first;
-    elem_t                  elem_end;
-    logic                   empty;
-    logic                   cont_needed;
-    logic                   invalid;
-    finish_t                finish;
-    bytes_t                 range_first;
-    bytes_t                 range_last;
-    logic [BitmapWidth-1:0] bitmap;
-    line_idx_t              line_next;
-    mask_t                  header_mask;
+    entry_kind_e           entry;
+    granule_t              granule;
+    logic [ChunkWidth-1:0] chunk;
+    line_entry_t           header_entry;
+    logic [31:0]           length;
+    logic [7:0]            code;
+    obj_kind_e             kind;
+    logic                  offset_list;
+    logic [1:0]            elem_log2;
+    logic                  empty;
+    logic                  cont_needed;
+    logic                  invalid;
+  } object_t;
+
+  typedef struct packed {
+    bytes_t  size;
+    finish_t finish;
+  } extent_t;
+
+  typedef struct packed {
+    logic [3:0] word_first;
+    logic       at_first;
+    bytes_t     range_last;
+    line_idx_t  line_next;
+  } cursor_t;
+
+  typedef logic [63:0] word1_t;
+
+  typedef struct packed {
+    entry_kind_e           entry;
+    granule_t              granule;
+    logic [ChunkWidth-1:0] chunk;
+    line_entry_t           header_entry;
+    word1_t                word1;
+    logic [31:0]           length;
+    logic [7:0]            code;
+    obj_kind_e             kind;
+    logic                  offset_list;
+    logic [1:0]            elem_log2;
+    bytes_t                size;
+    logic                  empty;
+    logic                  cont_needed;
+    logic                  invalid;
+    finish_t               finish;
+    logic [3:0]            word_first;
+    logic                  at_first;
+    bytes_t                range_last;
+    line_idx_t             line_next;
   } record_t;
+
+  function automatic record_t join_record(object_t object, word1_t word1, extent_t extent,
+                                          cursor_t cursor);
+    record_t record;
+    record.entry        = object.entry;
+    record.granule      = object.granule;
+    record.chunk        = object.chunk;
+    record.header_entry = object.header_entry;
+    record.word1        = word1;
+    record.length       = object.length;
+    record.code         = object.code;
+    record.kind         = object.kind;
+    record.offset_list  = object.offset_list;
+    record.elem_log2    = object.elem_log2;
+    record.size         = extent.size;
+    record.empty        = object.empty;
+    record.cont_needed  = object.cont_needed;
+    record.invalid      = object.invalid;
+    record.finish       = extent.finish;
+    record.word_first   = cursor.word_first;
+    record.at_first     = cursor.at_first;
+    record.range_last   = cursor.range_last;
+    record.line_next    = cursor.line_next;
+    return record;
+  endfunction
+
+  // each split takes only its own fields of the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic object_t object_of(record_t record);
+    object_t object;
+    object.entry        = record.entry;
+    object.granule      = record.granule;
+    object.chunk        = record.chunk;
+    object.header_entry = record.header_entry;
+    object.length       = record.length;
+    object.code         = record.code;
+    object.kind         = record.kind;
+    object.offset_list  = record.offset_list;
+    object.elem_log2    = record.elem_log2;
+    object.empty        = record.empty;
+    object.cont_needed  = record.cont_needed;
+    object.invalid      = record.invalid;
+    return object;
+  endfunction
+
+  function automatic extent_t extent_of(record_t record);
+    extent_t extent;
+    extent.size   = record.size;
+    extent.finish = record.finish;
+    return extent;
+  endfunction
+
+  function automatic cursor_t cursor_of(record_t record);
+    cursor_t cursor;
+    cursor.word_first = record.word_first;
+    cursor.at_first   = record.at_first;
+    cursor.range_last = record.range_last;
+    cursor.line_next  = record.line_next;
+    return cursor;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic hi_lt;

@@ -12,34 +12,37 @@ module sbg_scanner_step
     parameter int unsigned FillWidth  = 2
 ) (
     // entry in the last pipeline stage
-    input logic                     valid_i,
-    input state_e                   state_i,
-    input record_t                  record_i,
-    input split_cmp_t               desc_cmp_i,
-    input split_cmp_t               tams_cmp_i,
-    input split_cmp_t               list_cmp_i,
-    input logic       [LoSplit-1:0] finish_lo_i,
-    input logic                     finish_carry_i,
-    input offset_t                  object_offset_i,
-    input logic                     compressed_i,
-    input logic       [        1:0] slot_log2_i,
+    input logic                         valid_i,
+    input state_e                       state_i,
+    input record_t                      record_i,
+    input split_cmp_t                   limit_cmp_i,
+    input split_cmp_t                   tams_cmp_i,
+    input logic       [    LoSplit-1:0] finish_lo_i,
+    input logic                         finish_carry_i,
+    input elem_t                        elem_first_i,
+    input elem_t                        elem_end_i,
+    input logic       [BitmapWidth-1:0] bitmap_i,
+    input offset_t                      object_offset_i,
+    input logic                         compressed_i,
+    input logic       [            1:0] slot_log2_i,
 
     // resources
-    input logic                 header_ok_i,
-    input logic                 line_ok_i,
-    input logic [LineWidth-1:0] line_entry_i,
-    input logic                 step_req_ready_i,
-    input logic                 desc_hit_i,
-    input logic [        127:0] desc_data_i,
-    input logic                 desc_retry_i,
-    input logic                 desc_pending_i,
-    input logic                 fill_grant_i,
-    input logic [FillWidth-1:0] fill_id_i,
-    input logic                 cont_in_ready_i,
-    input logic                 clear_in_ready_i,
-    input logic                 add_in_ready_i,
-    input logic                 alloc_pending_i,
-    input logic                 list_start_ready_i,
+    input logic                  header_ok_i,
+    input logic                  line_ok_i,
+    input logic  [LineWidth-1:0] line_entry_i,
+    input logic                  step_req_ready_i,
+    input logic                  desc_hit_i,
+    input logic  [        127:0] desc_data_i,
+    input logic                  desc_retry_i,
+    input logic                  desc_pending_i,
+    input logic                  fill_grant_i,
+    input logic  [FillWidth-1:0] fill_id_i,
+    input logic                  cont_in_ready_i,
+    input logic                  clear_in_ready_i,
+    input logic                  add_in_ready_i,
+    input logic                  alloc_pending_i,
+    input logic                  list_start_ready_i,
+    input mask_t                 header_job_mask_i,
 
     // next record and actions
     output record_t    next_o,
@@ -83,6 +86,8 @@ module sbg_scanner_step
   bytes_t                        object_pos;
   logic                          desc_ok;
   logic                          desc_valid;
+  obj_kind_e                     desc_kind;
+  logic      [             15:0] desc_granules;
   bytes_t                        size;
   elem_t                         elem_first;
   elem_t                         elem_next;
@@ -102,7 +107,7 @@ module sbg_scanner_step
   logic      [             15:0] bitmap_bits;
 
   assign object_pos = bytes_t'({record_i.granule[1:0], 4'd0});
-  assign line_first = line_idx_t'(record_i.range_first >> 6);
+  assign line_first = line_idx_t'(range_first >> 6);
   assign line_last  = line_idx_t'(record_i.range_last >> 6);
 
   always_comb begin
@@ -117,7 +122,7 @@ module sbg_scanner_step
     line_alloc_header_o = 1'b0;
     line_alloc_mask_o = '0;
     header_release_o = 1'b0;
-    header_release_mask_o = record_i.header_mask;
+    header_release_mask_o = '0;
     fill_req_o = 1'b0;
     cont_push_o = 1'b0;
     clear_push_o = 1'b0;
@@ -129,9 +134,11 @@ module sbg_scanner_step
     outstanding_inc_o = 1'b0;
 
     // descriptor checks
-    desc_ok = (record_i.desc_offset[3:0] == '0) && below(desc_cmp_i);
+    desc_ok = (record_i.word1[3:0] == '0) && below(limit_cmp_i);
+    desc_kind = obj_kind_e'(desc_data_i[DescKindLsb+:2]);
+    desc_granules = desc_data_i[DescGranulesLsb+:16];
     desc_valid = (record_i.code == TypeDescCode) && (record_i.kind != KindInvalid)
-                 && ((record_i.kind != KindInstance) || (record_i.granules != '0))
+                 && ((record_i.kind != KindInstance) || (record_i.length[15:0] != '0))
                  && ((record_i.kind != KindInstance) || !record_i.offset_list
                      || (record_i.word1[5:0] == '0));
 
@@ -142,7 +149,7 @@ module sbg_scanner_step
       shifted_length = bytes_t'(record_i.length) << slot_log2_i;
     end
     if (record_i.kind == KindInstance) begin
-      size = bytes_t'({record_i.granules, 4'd0});
+      size = bytes_t'({record_i.length[15:0], 4'd0});
     end else begin
       size = (shifted_length + bytes_t'(31)) & ~bytes_t'(15);
     end
@@ -160,9 +167,8 @@ module sbg_scanner_step
       range_end   = object_pos + bitmap_span;
     end else begin
       range_first = object_pos + bytes_t'(ArrayDataOffset)
-                  + (bytes_t'(record_i.elem_first) << slot_log2_i);
-      range_end   = object_pos + bytes_t'(ArrayDataOffset)
-                  + (bytes_t'(record_i.elem_end) << slot_log2_i);
+                  + (bytes_t'(elem_first_i) << slot_log2_i);
+      range_end = object_pos + bytes_t'(ArrayDataOffset) + (bytes_t'(elem_end_i) << slot_log2_i);
     end
     finish_hi = FinishHiWidth'(object_offset_i[OffsetWidth-1:LoSplit])
               + FinishHiWidth'(record_i.size[ByteWidth-1:LoSplit])
@@ -170,18 +176,18 @@ module sbg_scanner_step
     finish = {finish_hi, finish_lo_i};
 
     // words of this line that hold slots
-    word_first = (record_i.line_next == line_first) ? record_i.range_first[5:2] : 4'd0;
+    word_first = record_i.at_first ? record_i.word_first : 4'd0;
     word_last = (record_i.line_next == line_last) ? record_i.range_last[5:2] : 4'd15;
     for (int w = 0; w < 16; w++) begin
       range_mask[w] = (4'(w) >= word_first) && (4'(w) <= word_last);
     end
     if (compressed_i) begin
       bitmap_bits = (record_i.line_next < line_idx_t'(5))
-                  ? record_i.bitmap[16*record_i.line_next[2:0]+:16] : '0;
+                  ? bitmap_i[16*record_i.line_next[2:0]+:16] : '0;
       bitmap_mask = bitmap_bits;
     end else begin
       bitmap_bits = (record_i.line_next < line_idx_t'(10))
-                  ? {8'd0, record_i.bitmap[8*record_i.line_next[3:0]+:8]} : '0;
+                  ? {8'd0, bitmap_i[8*record_i.line_next[3:0]+:8]} : '0;
       for (int w = 0; w < 8; w++) begin
         bitmap_mask[2*w]   = bitmap_bits[w];
         bitmap_mask[2*w+1] = 1'b0;
@@ -216,12 +222,14 @@ module sbg_scanner_step
             next_state_o   = StBad;
           end else if (desc_hit_i) begin
             next_o.code        = desc_data_i[DescCodeLsb+:8];
-            next_o.kind        = obj_kind_e'(desc_data_i[DescKindLsb+:2]);
+            next_o.kind        = desc_kind;
             next_o.offset_list = desc_data_i[DescListBit];
             next_o.elem_log2   = desc_data_i[DescElemLsb+:2];
-            next_o.granules    = desc_data_i[DescGranulesLsb+:16];
             next_o.word1       = desc_data_i[DescWord1Lsb+:64];
-            next_state_o       = StSize;
+            if (desc_kind == KindInstance) begin
+              next_o.length = 32'(desc_granules);
+            end
+            next_state_o = StSize;
           end else if (desc_retry_i) begin
             next_state_o = StLookup;
           end else if (desc_pending_i) begin
@@ -231,7 +239,7 @@ module sbg_scanner_step
             if (fill_grant_i) begin
               step_req_valid_o  = 1'b1;
               step_req_line_o   = 1'b0;
-              step_req_offset_o = record_i.desc_offset & ~(BeatSize - offset_t'(1));
+              step_req_offset_o = record_i.word1[OffsetWidth-1:0] & ~(BeatSize - offset_t'(1));
               step_req_id_o     = client_id_t'(FillIdBase) + client_id_t'(fill_id_i);
               next_state_o      = StDescWait;
             end
@@ -241,30 +249,26 @@ module sbg_scanner_step
         // size, descriptor fields and chunk bounds
         StSize: begin
           next_o.size = size;
-          next_o.elem_first = elem_first;
+          if (record_i.entry == EntryObject) begin
+            next_o.invalid = !desc_valid;
+          end
           next_o.cont_needed = (record_i.kind == KindRefArray)
                              && (elem_t'(record_i.length) > elem_next);
-          next_o.elem_end = next_o.cont_needed ? elem_next : elem_t'(record_i.length);
           next_o.empty       = (record_i.kind == KindPrimArray)
                              || (record_i.kind == KindInstance && record_i.offset_list)
                              || (elem_t'(record_i.length) <= elem_first
                                  && record_i.kind == KindRefArray);
-          if (record_i.entry == EntryObject) begin
-            next_o.invalid = !desc_valid;
-          end
           next_state_o = StEnd;
         end
 
         // object end and slot range
         StEnd: begin
-          next_o.finish      = finish;
-          next_o.range_first = range_first;
-          next_o.range_last  = range_end - bytes_t'(1);
-          next_o.bitmap      = '1;
-          if (record_i.kind == KindInstance) begin
-            next_o.bitmap = BitmapWidth'(record_i.word1) << (object_pos[5:2] >> (slot_log2_i - 2'd2));
-          end
-          next_state_o = StLimit;
+          next_o.finish     = finish;
+          next_o.line_next  = line_first;
+          next_o.word_first = range_first[5:2];
+          next_o.at_first   = 1'b1;
+          next_o.range_last = range_end - bytes_t'(1);
+          next_state_o      = StLimit;
         end
 
         // limit checks, continuation push
@@ -273,13 +277,11 @@ module sbg_scanner_step
                   tams_cmp_i
               ) || (record_i.kind == KindInstance && record_i.offset_list &&
                     ((record_i.word1[63:OffsetWidth] != '0) || !below(
-                  list_cmp_i
+                  limit_cmp_i
               ))))) begin
             next_state_o = StBad;
           end else if (!record_i.cont_needed || cont_in_ready_i) begin
-            cont_push_o        = record_i.cont_needed;
-            next_o.line_next   = line_first;
-            next_o.header_mask = '0;
+            cont_push_o = record_i.cont_needed;
             // the header line is released as early as its slots are known
             if (record_i.kind == KindInstance && record_i.offset_list) begin
               if (list_start_ready_i) begin
@@ -291,7 +293,7 @@ module sbg_scanner_step
               header_release_mask_o = '0;
               next_state_o          = StDrain;
             end else begin
-              header_release_o      = (line_first != '0);
+              header_release_o      = (record_i.line_next != '0);
               header_release_mask_o = '0;
               next_state_o          = StLines;
             end
@@ -329,6 +331,7 @@ module sbg_scanner_step
           end
           if ((record_i.line_next == '0) || (line_mask == '0) || line_alloc_o) begin
             next_o.line_next = record_i.line_next + 1'b1;
+            next_o.at_first  = 1'b0;
             if (record_i.line_next == line_last) begin
               next_state_o = StDrain;
             end
@@ -337,9 +340,10 @@ module sbg_scanner_step
 
         // header line slots found by the list walker
         StHeaderJob: begin
-          header_release_o  = 1'b1;
-          outstanding_inc_o = (record_i.header_mask != '0);
-          next_state_o      = StDrain;
+          header_release_o      = 1'b1;
+          header_release_mask_o = header_job_mask_i;
+          outstanding_inc_o     = (header_job_mask_i != '0);
+          next_state_o          = StDrain;
         end
 
         // retire

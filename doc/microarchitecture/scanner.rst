@@ -15,8 +15,10 @@ reference slot of the object to the reference filter. It keeps a window of
 objects in flight, because an object needs two dependent reads (the header
 line, then its descriptor or slot lines) of about 140 cycles each. The window
 holds ``Cfg.ScanObjects`` objects (24 by default). Every object in the window
-has a state and a record in flops, and a shared step pipeline advances one
-object by one step per cycle.
+has a state and a record of the fields it must keep between its steps, and a
+shared step pipeline advances one object by one step per cycle. Values that
+follow from those fields, such as the chunk bounds and the slot bitmap of a
+line, are rebuilt in the step pipeline rather than stored.
 
 The scanner is built from the modules listed below.
 
@@ -43,11 +45,15 @@ The window has 24 entries, which leaves about 40 percent for descriptor
 misses, objects that need a third read, and the cycles each object spends in
 the step pipeline between its reads.
 
-The line buffer has one 64-byte line per window entry, because an object
-holds a line from the moment its read is issued until its slots have been
-extracted. With fewer lines than objects the reads in flight, not the window,
-set the throughput. The scanner issues at most 30 distinct read ids, and the
-memory request unit caps the scanner and the ingest unit together at 22 tags.
+The line buffer has 16 lines of 64 bytes, all in one register-file macro.
+An object holds a line from the moment its read is issued until its slots
+have been extracted, so with fewer lines than objects the lines, not the
+window, set the throughput. Sixteen lines give 64 to 66 objects per 1,000
+cycles in the throughput job (section 5.2). Eight more lines in flops would
+raise this to about 98 but cost about 16,000 cells in the unit synthesis
+estimate, so they are not built. The scanner issues at most 22 distinct read
+ids (16 lines, four fills and two list lines), and the memory request unit
+caps the scanner and the ingest unit together at 22 tags.
 
 1.2 RAMs and flop arrays
 ------------------------
@@ -58,15 +64,39 @@ The storage of the scanner is listed below.
 Array                      Organization  Implementation                    Size
 =========================  ============  ================================  =========
 Descriptor cache data      64 x 128      1R1W, two ``fakeregfile_64x64``   1 KiB
-Line buffer, lines 0-15    64 x 128      1R1W, two ``fakeregfile_64x64``   1 KiB
-Line buffer, lines 16-23   32 x 128      1R1W wrapper, flops               4,096 bits
+Line buffer                64 x 128      1R1W, two ``fakeregfile_64x64``   1 KiB
 List line buffers          2 x 512       Flops                             1,024 bits
-Window records             24 entries    Flops                             575 bits each
+Window object fields       24 x 114      Flops                             2,736 bits
+Window descriptor words    24 x 64       Flops                             1,536 bits
+Window extents             24 x 78       Flops                             1,872 bits
+Window cursors             24 x 71       Flops                             1,704 bits
 =========================  ============  ================================  =========
 
 The line buffer macro adds 1 KiB to the 15 KiB of macros in the plan's
-budget, which brings the instance to its 16 KiB limit. The last eight lines
-sit in flops so that the macro total stays within that limit.
+budget, which brings the instance to its 16 KiB limit. No flop array holds
+more than 4,096 bits.
+
+The window record is split into the four arrays below. Each array is read
+through one port in the record cycle of the step pipeline and written back
+in the step's last cycle.
+
+==============  ==================================================================
+Array           Fields
+==============  ==================================================================
+``object_q``    Entry kind, granule, chunk, header line, length, descriptor
+                code, object kind, list flag, element size, and the empty,
+                continuation and invalid flags
+``word1_q``     Descriptor offset from the header, replaced by descriptor
+                word 1 when the lookup hits
+``extent_q``    Object size and object end
+``cursor_q``    Next line, last slot byte, first slot word and a flag that is
+                set while the next line is the first
+==============  ==================================================================
+
+An instance keeps its granule count in the length field, because it has no
+length of its own. The record cycle rebuilds the first and end element of a
+chunk from the chunk and the length, and the slot bitmap of an instance from
+descriptor word 1 shifted by the object's position in its header line.
 
 2 Operation
 ===========
@@ -88,8 +118,8 @@ State             Step
                   (object) or ``StSize`` (continuation)
 ``StLookup``      Check the descriptor offset, look it up, or start a fill
 ``StDescWait``    Parked until the fill of its cache index is written
-``StSize``        Descriptor checks, size, chunk bounds
-``StEnd``         Object end, slot byte range, bitmap aligned to the line
+``StSize``        Descriptor checks, size, continuation and empty flags
+``StEnd``         Object end, first line and words of the slot range
 ``StLimit``       End against TAMS, list against the limit, push the
                   continuation, release the header line if it holds no slot
 ``StLines``       One line per step: header line slots, or a line read
@@ -161,8 +191,10 @@ walks one list at a time with two list line buffers, reading the next list
 line while it walks the current one. It clamps the count at 4,095, ignores
 entries at or beyond the object size, stops at the first list line at or
 above the heap limit, and merges consecutive entries in one line into one
-line read. Slots in the header line are collected into the object's header
-line mask, which is released when the walk ends. Lists are rare in the
+line read. Slots in the header line are collected into a header line mask
+that the walker keeps until its next start. The object releases its header
+line with that mask in ``StHeaderJob``, and no list starts until it has done
+so. Lists are rare in the
 expected heaps, so the walker is not replicated.
 
 3 Ordering rules
@@ -199,7 +231,7 @@ heap. The scanner and its proof assume a 64-byte aligned device base.
 ---------
 
 ``formal/scanner/scanner.sby`` proves the scanner with k-induction (depth 3,
-about six minutes) in a configuration of four window entries, four descriptor
+about four minutes) in a configuration of four window entries, four descriptor
 entries and four-element chunks. The outputs of the line buffer RAMs, of the
 descriptor data RAM and of the list word multiplexer are cut points, and the
 read data, pop entries, response order and every ready are free, so the
@@ -216,7 +248,9 @@ descriptor rules, with a 64-byte aligned heap device base. The harness
   retired equal the continuations in the window, and when the scanner is idle
   every popped continuation has retired.
 
-Supporting invariants on the window records (per state), the step pipeline,
+The harness joins the four window arrays into one record and rebuilds the
+chunk bounds as the step pipeline does. Supporting invariants on the window
+records (per state), the step pipeline,
 the request queues and the list walker make these properties inductive. The
 same properties run in simulation as the concurrent assertions
 ``a_read_in_heap``, ``a_live_balance``, ``a_cont_balance`` and
@@ -246,10 +280,35 @@ backpressure. The results are listed below.
 ==================================  ===============================
 Measure                             Result
 ==================================  ===============================
-Objects per 1,000 cycles            98 (target 60)
-Reads in flight at most             22 (the tag cap)
+Objects per 1,000 cycles            64 to 66 over seeds 1 to 5 (target 60)
+Reads in flight at most             16 (the line count)
 Reads per object                    1.48
 ==================================  ===============================
 
 The extractor needs three cycles for two 64-bit slots in one word, so long
 reference arrays are scanned at about 0.6 slots per cycle.
+
+6 Implementation
+================
+
+The unit synthesis estimate of the scanner alone (ASAP7 slow corner, clock
+constraint only, 1,739 ps) is listed below.
+
+==================================  ===============================
+Measure                             Result
+==================================  ===============================
+Cells                               53,933
+Registers                           14,057
+Slack at 1,739 ps                   1 ps
+Largest flop array                  2,736 bits (``object_q``)
+==================================  ===============================
+
+Synthesis trades spare time for area, so the slack is small on every
+path. The latest path runs from the step pipeline's record through the line
+mask to the per-object line counters. The 32-bit add of the bad-reference
+pipeline has a stage of its own so that it is not loaded by the step
+pipeline.
+
+The window arrays hold about 7,800 of the registers, the descriptor cache tags
+about 2,000 and the list line buffers 1,024. The scanner's share of the
+instance budget is 25,000 cells.

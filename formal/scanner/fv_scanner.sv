@@ -4,6 +4,7 @@
 
 module fv_scanner
   import sbg_pkg::*;
+  import sbg_scanner_pkg::*;
 (
     input logic         clk_i,
     input logic         rst_ni,
@@ -285,6 +286,22 @@ module fv_scanner
   // Window records
   // ==========================================================================
 
+  // records joined from the field arrays, with the chunk bounds as the step
+  // pipeline rebuilds them
+  record_t record    [Slots];
+  elem_t   elem_first[Slots];
+  elem_t   elem_end  [Slots];
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      record[i] =
+          join_record(u_dut.object_q[i], u_dut.word1_q[i], u_dut.extent_q[i], u_dut.cursor_q[i]);
+      elem_first[i] = elem_t'(record[i].chunk) << $clog2(FvCfg.ChunkSlots);
+      elem_end[i] = record[i].cont_needed ? (elem_t'(record[i].chunk) + elem_t'(1)) <<
+          $clog2(FvCfg.ChunkSlots) : elem_t'(record[i].length);
+    end
+  end
+
   for (genvar i = 0; i < Slots; i++) begin : g_record
     logic [ 3:0] state;
     logic [40:0] offset;
@@ -293,52 +310,52 @@ module fv_scanner
     logic [35:0] array_size;
 
     assign state = u_dut.state_q[i];
-    assign offset = {u_dut.record_q[i].granule, 4'd0};
+    assign offset = {record[i].granule, 4'd0};
     assign line_base = 42'({offset[40:6], 6'd0});
-    assign scans      = ((u_dut.record_q[i].entry == EntryContinuation)
-                         || !u_dut.record_q[i].invalid)
-                        && !u_dut.record_q[i].empty
-                        && !((u_dut.record_q[i].kind == KindInstance)
-                             && u_dut.record_q[i].offset_list);
-    assign array_size = ((36'(u_dut.record_q[i].length) << slot_log2) + 36'd31) & ~36'd15;
+    assign scans      = ((record[i].entry == EntryContinuation)
+                         || !record[i].invalid)
+                        && !record[i].empty
+                        && !((record[i].kind == KindInstance)
+                             && record[i].offset_list);
+    assign array_size = ((36'(record[i].length) << slot_log2) + 36'd31) & ~36'd15;
 
     always_comb begin
       if (past_valid && rst_ni) begin
         if (state != StFree) begin
           assert (42'(offset) < tams);
-          assert (u_dut.record_q[i].entry inside {EntryObject, EntryContinuation});
-          if (u_dut.record_q[i].entry == EntryContinuation) begin
-            assert (u_dut.record_q[i].kind == KindRefArray);
-            assert (!u_dut.record_q[i].invalid);
+          assert (record[i].entry inside {EntryObject, EntryContinuation});
+          if (record[i].entry == EntryContinuation) begin
+            assert (record[i].kind == KindRefArray);
+            assert (!record[i].invalid);
             assert (!(state inside {StLookup, StDescWait, StBad, StListWait, StHeaderJob}));
           end
         end
         if ((state == StEnd) && scans) begin
-          assert (u_dut.record_q[i].kind inside {KindInstance, KindRefArray});
-          if (u_dut.record_q[i].kind == KindInstance) begin
-            assert (u_dut.record_q[i].granules != '0);
-            assert (u_dut.record_q[i].size == 36'({u_dut.record_q[i].granules, 4'd0}));
+          assert (record[i].kind inside {KindInstance, KindRefArray});
+          if (record[i].kind == KindInstance) begin
+            assert (record[i].length[15:0] != '0);
+            assert (record[i].size == 36'({record[i].length[15:0], 4'd0}));
           end else begin
-            assert (u_dut.record_q[i].elem_first < u_dut.record_q[i].elem_end);
-            assert (u_dut.record_q[i].elem_end <= 33'(u_dut.record_q[i].length));
-            assert (u_dut.record_q[i].size == array_size);
+            assert (elem_first[i] < elem_end[i]);
+            assert (elem_end[i] <= 33'(record[i].length));
+            assert (record[i].size == array_size);
           end
         end
-        if ((state inside {StEnd, StLimit}) && (u_dut.record_q[i].entry == EntryObject)
-            && !u_dut.record_q[i].invalid && (u_dut.record_q[i].kind == KindInstance)
-            && u_dut.record_q[i].offset_list) begin
-          assert (u_dut.record_q[i].word1[5:0] == '0);
+        if ((state inside {StEnd, StLimit}) && (record[i].entry == EntryObject)
+            && !record[i].invalid && (record[i].kind == KindInstance)
+            && record[i].offset_list) begin
+          assert (record[i].word1[5:0] == '0);
         end
         if (state == StLimit) begin
-          assert (u_dut.record_q[i].finish == 42'(offset) + 42'(u_dut.record_q[i].size));
+          assert (record[i].finish == 42'(offset) + 42'(record[i].size));
           if (scans) begin
-            assert (u_dut.record_q[i].range_first <= u_dut.record_q[i].range_last);
-            assert (line_base + 42'(u_dut.record_q[i].range_last) < u_dut.record_q[i].finish);
+            assert (record[i].line_next <= 30'(record[i].range_last >> 6));
+            assert (line_base + 42'(record[i].range_last) < record[i].finish);
           end
         end
         if (state == StLines) begin
-          assert (line_base + 42'(u_dut.record_q[i].range_last) < tams);
-          assert (u_dut.record_q[i].line_next <= 30'(u_dut.record_q[i].range_last >> 6));
+          assert (line_base + 42'(record[i].range_last) < tams);
+          assert (record[i].line_next <= 30'(record[i].range_last >> 6));
         end
       end
     end
@@ -359,7 +376,7 @@ module fv_scanner
     pending_allocs = '0;
     for (int i = 0; i < Slots; i++) begin
       if (u_dut.state_q[i] != StFree) begin
-        if (u_dut.record_q[i].entry == EntryObject) begin
+        if (record[i].entry == EntryObject) begin
           open_objects = open_objects + 3'(!u_dut.alloc_pending_q[i]);
         end else begin
           open_conts = open_conts + 3'd1;
@@ -466,9 +483,11 @@ module fv_scanner
         assert (stepping(u_dut.state_q[u_dut.s2_slot_q]));
         assert (u_dut.busy_q[u_dut.s2_slot_q]);
         assert (u_dut.s2_state_q == u_dut.state_q[u_dut.s2_slot_q]);
-        assert (u_dut.s2_record_q == u_dut.record_q[u_dut.s2_slot_q]);
-        assert ((u_dut.s2_desc_cmp_q.hi_lt || u_dut.s2_desc_cmp_q.hi_eq && u_dut.s2_desc_cmp_q.lo_lt)
-                == (42'(u_dut.s2_record_q.desc_offset) < limit));
+        assert (u_dut.s2_record_q == record[u_dut.s2_slot_q]);
+        assert (u_dut.s2_elem_first_q == elem_first[u_dut.s2_slot_q]);
+        assert (u_dut.s2_elem_end_q == elem_end[u_dut.s2_slot_q]);
+        assert ((u_dut.s2_limit_cmp_q.hi_lt || u_dut.s2_limit_cmp_q.hi_eq && u_dut.s2_limit_cmp_q.lo_lt)
+                == (42'(u_dut.s2_record_q.word1[40:0]) < limit));
         assert ((u_dut.s2_tams_cmp_q.hi_lt || u_dut.s2_tams_cmp_q.hi_eq && u_dut.s2_tams_cmp_q.lo_lt)
                 == (tams < u_dut.s2_record_q.finish));
         assert ({u_dut.s2_finish_carry_q, u_dut.s2_finish_lo_q}
@@ -499,7 +518,7 @@ module fv_scanner
       for (int i = 0; i < Slots; i++) begin
         if (u_dut.alloc_pending_q[i]) begin
           assert (u_dut.state_q[i] != StFree);
-          assert (u_dut.record_q[i].entry == EntryObject);
+          assert (record[i].entry == EntryObject);
         end
       end
       if (u_dut.s1_valid_q && (u_dut.state_q[u_dut.s1_slot_q] == StDrain)) begin

@@ -1,7 +1,7 @@
 # Scanner reads stay inside the heap, one live add per live allocation, and
 # continuation work events balance, with four objects, four descriptor
 # entries and four-element chunks, over any memory contents, entries and
-# response order. Unbounded (k-induction, depth 4).
+# response order. Unbounded (k-induction, depth 3).
 
 [options]
 mode prove
