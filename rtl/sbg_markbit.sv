@@ -64,10 +64,6 @@ module sbg_markbit
   localparam int unsigned WordsPerLine = 2;
   localparam int unsigned RamWords = Sets * Ways * WordsPerLine;
   localparam int unsigned RamAddrWidth = SetWidth + WayWidth + 1;
-  localparam int unsigned Locations = Sets * Ways;
-  localparam int unsigned LocWidth = SetWidth + WayWidth;
-  localparam int unsigned PushDepth = 4;
-  localparam int unsigned PushCountWidth = $clog2(PushDepth + 1);
   localparam int unsigned InFlightWidth = 2;
 
   typedef logic [LineWidth-1:0] line_t;
@@ -80,7 +76,6 @@ module sbg_markbit
   typedef logic [LineBitWidth-1:0] line_bit_t;
   typedef logic [RamAddrWidth-1:0] ram_addr_t;
   typedef logic [DataWidth-1:0] word_t;
-  typedef logic [LocWidth-1:0] loc_t;
   typedef logic [InFlightWidth-1:0] in_flight_t;
 
   typedef enum logic [2:0] {
@@ -101,13 +96,6 @@ module sbg_markbit
     way_t      way;
   } op_t;
 
-  typedef enum logic [2:0] {
-    FlushIdle  = 3'd0,
-    FlushDrain = 3'd1,
-    FlushWalk  = 3'd2,
-    FlushWait  = 3'd3,
-    FlushDone  = 3'd4
-  } flush_state_e;
 
   /* verilator lint_off UNUSEDSIGNAL */  // each helper takes one field of its argument
   function automatic set_t set_of(line_t line);
@@ -154,125 +142,113 @@ module sbg_markbit
   // ==========================================================================
 
   // ---- tag array
-  way_vec_t                          s1_tag_hit;
-  way_vec_t                          s2_valid;
-  way_vec_t                          s2_locked;
-  line_tag_t                         s2_tags         [ Ways];
-  way_vec_t                          ring_unlocked;
-  way_vec_t                          local_unlocked;
-  way_vec_t                          clear_unlocked;
-  way_t                              victim_ptr_q;
+  way_vec_t                     s1_tag_hit;
+  line_tag_t                    s1_tags        [ Ways];
+  line_tag_t                    s2_tags_q      [ Ways];
+  way_vec_t                     s2_valid;
+  way_vec_t                     s2_locked;
+  way_vec_t                     ring_unlocked;
+  way_vec_t                     local_unlocked;
+  way_vec_t                     clear_unlocked;
+  way_t                         victim_ptr_q;
 
   // ---- pipeline registers
-  logic                              s1_valid_q;
-  op_t                               s1_op_q;
-  logic                              s2_valid_q;
-  op_t                               s2_op_q;
-  logic                              s2_hit_q;
-  way_t                              s2_way_q;
-  logic                              s2_mhit_q;
-  mshr_id_t                          s2_mshr_q;
-  logic                              s2_beat_q;
-  logic                              s2_resv_q;
-  logic                              s3_valid_q;
-  op_kind_e                          s3_kind_q;
-  line_t                             s3_line_q;
-  line_bit_t                         s3_bit_q;
-  ram_addr_t                         s3_addr_q;
-  logic                              s4_valid_q;
-  op_kind_e                          s4_kind_q;
-  logic                              s4_write_q;
-  logic                              s4_fresh_q;
-  ram_addr_t                         s4_addr_q;
-  word_t                             s4_data_q;
-  granule_t                          s4_granule_q;
+  logic                         s1_valid_q;
+  op_t                          s1_op_q;
+  logic                         s2_valid_q;
+  op_t                          s2_op_q;
+  logic                         s2_hit_q;
+  way_t                         s2_way_q;
+  logic                         s2_mhit_q;
+  mshr_id_t                     s2_mshr_q;
+  logic                         s2_beat_q;
+  logic                         s2_resv_q;
+  logic                         s34_busy;
+  logic                         ram_busy;
+  logic                         credit_ok;
+  ram_addr_t                    s4_addr;
+  word_t                        s4_data;
+  granule_t                     s4_granule;
+  logic                         s4_dirty;
+  logic                         s4_fresh;
+  logic                         s4_unmark;
 
   // ---- miss handling
-  logic                              alloc;
-  logic                              join_wait;
-  logic                              retire;
-  logic                              freed;
-  mshr_id_t                          freed_mshr;
-  mshr_id_t                          alloc_mshr;
-  logic                              filled;
-  logic                              fill_release;
-  logic         [         Mshrs-1:0] mshr_valid;
-  line_t                             mshr_line       [Mshrs];
-  way_t                              mshr_way        [Mshrs];
-  logic         [       MshrWidth:0] mshr_free;
-  logic         [       PoolWidth:0] pool_free;
-  logic                              miss_empty;
-  logic                              replay_valid;
-  pool_id_t                          replay_pool;
-  line_t                             replay_line;
-  line_bit_t                         replay_bit;
-  logic                              replay_clear;
-  logic                              replay_take;
-  logic                              fill_valid;
-  mshr_id_t                          fill_mshr;
-  line_t                             fill_line;
-  way_t                              fill_way;
-  logic                              fill_take;
-  logic         [   2*DataWidth-1:0] fill_data;
+  logic                         alloc;
+  logic                         join_wait;
+  logic                         retire;
+  logic                         freed;
+  mshr_id_t                     freed_mshr;
+  mshr_id_t                     alloc_mshr;
+  logic                         filled;
+  logic                         fill_release;
+  logic       [      Mshrs-1:0] mshr_valid;
+  line_t                        mshr_line      [Mshrs];
+  way_t                         mshr_way       [Mshrs];
+  logic       [    MshrWidth:0] mshr_free;
+  logic       [    PoolWidth:0] pool_free;
+  logic                         miss_empty;
+  logic                         replay_valid;
+  pool_id_t                     replay_pool;
+  line_t                        replay_line;
+  line_bit_t                    replay_bit;
+  logic                         replay_clear;
+  logic                         replay_take;
+  logic                         fill_valid;
+  mshr_id_t                     fill_mshr;
+  line_t                        fill_line;
+  way_t                         fill_way;
+  logic                         fill_take;
+  logic       [2*DataWidth-1:0] fill_data;
 
   // ---- write-back buffer
-  logic                              wb_busy;
-  logic                              wb_reserve;
-  line_t                             wb_reserve_line;
-  logic                              wb_beat;
-  logic                              wb_beat_dirty;
+  logic                         wb_busy;
+  logic                         wb_reserve;
+  line_t                        evict_line;
+  logic                         wb_line_load;
+  logic                         wb_beat;
+  logic                         wb_beat_dirty;
 
   // ---- flush walk
-  flush_state_e                      flush_state_q;
-  loc_t                              flush_ptr_q;
+  logic                         flush_active;
 
   // ---- RAM port
-  logic                              s2_read;
-  ram_addr_t                         s2_addr;
-  word_t                             ram_rdata;
-
-  // ---- push queue
-  logic                              push_in_valid;
-  stack_entry_t                      push_in_entry;
-  logic         [PushCountWidth-1:0] push_count;
+  logic                         s2_read;
+  ram_addr_t                    s2_addr;
 
   // ==========================================================================
   // Stage 0: source selection and admission
   // ==========================================================================
 
-  logic                              s1_free;
-  logic                              s1_advance;
-  logic                              pipe_empty;
-  logic                              flush_walk;
-  set_t                              flush_set;
-  way_t                              flush_way;
-  logic                              flush_dirty;
-  line_tag_t                         flush_tag;
-  logic                              flush_take;
-  logic                              flush_step;
-  in_flight_t                        ext_ahead;
-  logic                              ext_room;
-  logic                              ring_fits;
-  logic                              local_fits;
-  logic                              clear_fits;
-  logic                              ring_take;
-  logic                              local_take;
-  logic                              clear_take;
-  logic                              internal_busy;
+  logic                         s1_free;
+  logic                         s1_advance;
+  logic                         pipe_empty;
+  logic                         flush_walk;
+  set_t                         flush_set;
+  way_t                         flush_way;
+  logic                         flush_dirty;
+  logic                         flush_take;
+  logic                         flush_step;
+  in_flight_t                   ext_ahead;
+  logic                         ext_room;
+  logic                         ring_fits;
+  logic                         local_fits;
+  logic                         clear_fits;
+  logic                         ring_take;
+  logic                         local_take;
+  logic                         clear_take;
+  logic                         internal_busy;
 
   assign s1_free = !s1_valid_q || s1_advance;
-  assign pipe_empty = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign pipe_empty = !s1_valid_q && !s2_valid_q && !s34_busy;
 
-  assign flush_walk = flush_state_q == FlushWalk;
-  assign flush_set = flush_ptr_q[LocWidth-1:WayWidth];
-  assign flush_way = flush_ptr_q[WayWidth-1:0];
 
   assign fill_take = s1_free && fill_valid;
   assign replay_take = s1_free && !fill_valid && replay_valid;
   assign flush_take = s1_free && !fill_valid && !replay_valid && flush_walk && flush_dirty;
   assign flush_step = flush_walk && (flush_take || !flush_dirty);
 
-  assign internal_busy = fill_valid || replay_valid || (flush_state_q != FlushIdle);
+  assign internal_busy = fill_valid || replay_valid || flush_active;
 
   // Requests ahead in stages 1 and 2 may still allocate, so each one keeps
   // an MSHR, a pool entry and, in its own set, a way in reserve.
@@ -336,7 +312,7 @@ module sbg_markbit
       s0_op.bit_index = replay_bit;
     end else if (flush_walk) begin
       s0_op.kind = OpFlush;
-      s0_op.line = {flush_tag, flush_set};
+      s0_op.line = line_t'(flush_set);
       s0_op.way  = flush_way;
     end else if (ring_valid_i) begin
       s0_op.kind      = OpMark;
@@ -417,33 +393,22 @@ module sbg_markbit
   // Stage 2: hit, join, allocate, victim and fill beats
   // ==========================================================================
 
-  set_t                        s2_set;
-  logic                        s2_request;
-  logic                        s2_is_mark;
-  logic                        ram_busy;
-  logic                        credit_ok;
-  way_vec_t                    s2_unlocked;
-  way_vec_t                    s2_empty;
-  way_vec_t                    s2_rotated;
-  logic                        victim_valid;
-  logic                        s2_stall;
-  logic                        s2_leave;
-  logic                        s2_next_beat;
-  way_t                        s2_ram_way;
-  logic                        s2_ram_word;
-  logic     [PushCountWidth:0] credit_used;
+  set_t     s2_set;
+  logic     s2_request;
+  logic     s2_is_mark;
+  way_vec_t s2_unlocked;
+  way_vec_t s2_empty;
+  way_vec_t s2_rotated;
+  logic     victim_valid;
+  logic     s2_stall;
+  logic     s2_leave;
+  logic     s2_next_beat;
+  way_t     s2_ram_way;
+  logic     s2_ram_word;
 
   assign s2_set = set_of(s2_op_q.line);
   assign s2_request = is_request(s2_op_q.kind);
   assign s2_is_mark = s2_op_q.kind == OpMark;
-  assign ram_busy = s4_valid_q && s4_write_q;
-
-  // A newly set mark must find room in the push queue once it reaches
-  // stage 4, so every mark in stages 3 and 4 holds a slot.
-  assign credit_used = (PushCountWidth + 1)'(push_count) +
-      (PushCountWidth + 1)'(s3_valid_q && (s3_kind_q == OpMark)) +
-      (PushCountWidth + 1)'(s4_valid_q && (s4_kind_q == OpMark));
-  assign credit_ok = credit_used < (PushCountWidth + 1)'(PushDepth);
 
   // ---- victim choice: an empty way first, else round robin
   always_comb begin
@@ -510,8 +475,10 @@ module sbg_markbit
   assign s2_ram_word = (s2_request) ? s2_op_q.bit_index[WordBitWidth] : s2_beat_q;
   assign s2_addr = {s2_set, s2_ram_way, s2_ram_word};
 
-  // a victim's line is rebuilt from its tag
-  assign wb_reserve_line = (s2_request) ? {s2_tags[victim_way], s2_set} : s2_op_q.line;
+  // A victim keeps the requester's line in stage 2 and rebuilds its own
+  // from the way's tag, which keeps the victim choice off the line flops.
+  assign evict_line = (s2_op_q.kind == OpVictim) ? {s2_tags_q[s2_op_q.way], s2_set} : s2_op_q.line;
+  assign wb_line_load = s2_read && !s2_request && !s2_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -525,9 +492,14 @@ module sbg_markbit
     end
   end
 
+  // The set tags travel from stage 1 for the victim's line and for the row
+  // a fill writes back. Only a fill in stage 2 writes tags, and none can
+  // pass while another operation holds stage 2, so the copy stays current.
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
-      s2_op_q   <= s1_op_q;
+      s2_op_q <= s1_op_q;
+      if (s1_op_q.kind == OpFlush) s2_op_q.line <= {s1_tags[s1_op_q.way], s1_set};
+      s2_tags_q <= s1_tags;
       s2_hit_q  <= s1_hit_vec != '0;
       s2_way_q  <= way_index(s1_hit_vec);
       s2_mhit_q <= s1_mshr_vec != '0;
@@ -539,7 +511,6 @@ module sbg_markbit
       s2_resv_q <= 1'b0;
     end else if (ev_victim) begin
       s2_op_q.kind <= OpVictim;
-      s2_op_q.line <= wb_reserve_line;
       s2_op_q.way  <= victim_way;
       s2_beat_q    <= 1'b0;
       s2_resv_q    <= 1'b1;
@@ -550,7 +521,7 @@ module sbg_markbit
   end
 
   // ==========================================================================
-  // Tag, dirty and lock flops
+  // Tags, valid, dirty and lock bits
   // ==========================================================================
 
   set_t s4_set;
@@ -558,9 +529,10 @@ module sbg_markbit
   logic s4_last_beat;
   set_t freed_set;
 
-  assign s4_set = s4_addr_q[RamAddrWidth-1-:SetWidth];
-  assign s4_way = s4_addr_q[WayWidth:1];
-  assign s4_last_beat = s4_addr_q[0];
+  assign s4_set = s4_addr[RamAddrWidth-1-:SetWidth];
+  assign s4_way = s4_addr[WayWidth:1];
+  assign s4_last_beat = s4_addr[0];
+
   assign freed_set = set_of(mshr_line[freed_mshr]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -581,25 +553,28 @@ module sbg_markbit
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (clear),
+      .read_set_i      (set_of(s0_op.line)),
+      .lookup_load_i   (s1_free),
       .lookup_set_i    (s1_set),
       .lookup_tag_i    (tag_of(s1_op_q.line)),
       .lookup_hit_o    (s1_tag_hit),
+      .lookup_tag_o    (s1_tags),
       .s2_set_i        (s2_set),
       .s2_valid_o      (s2_valid),
       .s2_locked_o     (s2_locked),
-      .s2_tag_o        (s2_tags),
       .lock_i          (ev_alloc),
       .invalidate_i    (ev_victim),
       .lock_way_i      (victim_way),
       .fill_i          (ev_fill),
       .fill_way_i      (s2_op_q.way),
       .fill_tag_i      (tag_of(s2_op_q.line)),
+      .fill_row_i      (s2_tags_q),
       .unlock_i        (freed),
       .unlock_set_i    (freed_set),
       .unlock_way_i    (mshr_way[freed_mshr]),
       .s4_set_i        (s4_set),
       .s4_way_i        (s4_way),
-      .dirty_set_i     (s4_valid_q && s4_write_q && is_request(s4_kind_q)),
+      .dirty_set_i     (s4_dirty),
       .dirty_clear_i   (wb_beat && s4_last_beat),
       .s4_dirty_o      (wb_beat_dirty),
       .ring_set_i      (set_of(line_of(ring_granule_i))),
@@ -610,134 +585,48 @@ module sbg_markbit
       .clear_unlocked_o(clear_unlocked),
       .flush_set_i     (flush_set),
       .flush_way_i     (flush_way),
-      .flush_dirty_o   (flush_dirty),
-      .flush_tag_o     (flush_tag)
+      .flush_dirty_o   (flush_dirty)
   );
 
   // ==========================================================================
-  // Bitmap data RAM
+  // Data RAM, test and set
   // ==========================================================================
 
-  sbg_ram_sp #(
-      .Words(RamWords),
-      .Width(DataWidth)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (s2_read || ram_busy),
-      .we_i   (ram_busy),
-      .addr_i (ram_busy ? s4_addr_q : s2_addr),
-      .wdata_i(s4_data_q),
-      .rdata_o(ram_rdata)
+  sbg_markbit_data #(
+      .RamWords    (RamWords),
+      .LineBitWidth(LineBitWidth)
+  ) u_data (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear),
+      .read_i        (s2_read),
+      .fill_i        (s2_valid_q && (s2_op_q.kind == OpFill)),
+      .addr_i        (s2_addr),
+      .op_mark_i     (s2_op_q.kind == OpMark),
+      .op_clear_i    (s2_op_q.kind == OpClear),
+      .op_fill_i     (s2_op_q.kind == OpFill),
+      .op_evict_i    ((s2_op_q.kind == OpVictim) || (s2_op_q.kind == OpFlush)),
+      .line_i        (evict_line),
+      .bit_i         (s2_op_q.bit_index),
+      .fill_data_i   (fill_data),
+      .ram_busy_o    (ram_busy),
+      .credit_ok_o   (credit_ok),
+      .busy_o        (s34_busy),
+      .fill_release_o(fill_release),
+      .s4_addr_o     (s4_addr),
+      .dirty_o       (s4_dirty),
+      .evict_beat_o  (wb_beat),
+      .evict_data_o  (s4_data),
+      .fresh_o       (s4_fresh),
+      .unmark_o      (s4_unmark),
+      .granule_o     (s4_granule),
+      .push_valid_o  (push_valid_o),
+      .push_entry_o  (push_entry_o),
+      .push_ready_i  (push_ready_i),
+      .work_dec_o    (work_dec_o)
   );
 
-  // ==========================================================================
-  // Stage 3: test and modify
-  // ==========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else if (clear) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_read || (s2_valid_q && (s2_op_q.kind == OpFill));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s3_kind_q <= s2_op_q.kind;
-    s3_line_q <= s2_op_q.line;
-    s3_bit_q  <= s2_op_q.bit_index;
-    s3_addr_q <= s2_addr;
-  end
-
-  // Writes go ahead of reads on the RAM port, so only the one request in
-  // stage 4 can still be writing a word that stage 3 read.
-  word_t s3_word;
-  word_t s3_mask;
-  logic  s3_forward;
-  logic  s3_bit;
-  logic  s3_fresh;
-  logic  s3_write;
-  word_t s3_result;
-
-  assign s3_forward = s4_valid_q && s4_write_q && (s4_addr_q == s3_addr_q);
-  assign s3_mask = word_t'(1) << s3_bit_q[WordBitWidth-1:0];
-
-  always_comb begin
-    if (s3_kind_q == OpFill) begin
-      s3_word = s3_addr_q[0] ? fill_data[DataWidth+:DataWidth] : fill_data[0+:DataWidth];
-    end else if (s3_forward) begin
-      s3_word = s4_data_q;
-    end else begin
-      s3_word = ram_rdata;
-    end
-    s3_bit    = s3_word[s3_bit_q[WordBitWidth-1:0]];
-    s3_fresh  = (s3_kind_q == OpMark) && !s3_bit;
-    s3_write  = s3_fresh || ((s3_kind_q == OpClear) && s3_bit) || (s3_kind_q == OpFill);
-    s3_result = s3_word;
-    if (s3_kind_q == OpMark) s3_result = s3_word | s3_mask;
-    if (s3_kind_q == OpClear) s3_result = s3_word & ~s3_mask;
-  end
-
-  assign fill_release = s3_valid_q && (s3_kind_q == OpFill) && s3_addr_q[0];
-
-  // ==========================================================================
-  // Stage 4: write, push, count, write-back
-  // ==========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
-      s4_write_q <= 1'b0;
-      s4_fresh_q <= 1'b0;
-    end else if (clear) begin
-      s4_valid_q <= 1'b0;
-      s4_write_q <= 1'b0;
-      s4_fresh_q <= 1'b0;
-    end else begin
-      s4_valid_q <= s3_valid_q;
-      s4_write_q <= s3_valid_q && s3_write;
-      s4_fresh_q <= s3_valid_q && s3_fresh;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s4_kind_q    <= s3_kind_q;
-    s4_addr_q    <= s3_addr_q;
-    s4_data_q    <= s3_result;
-    s4_granule_q <= {s3_line_q, s3_bit_q};
-  end
-
-  assign wb_beat = s4_valid_q && ((s4_kind_q == OpVictim) || (s4_kind_q == OpFlush));
-
-  always_comb begin
-    push_in_entry         = '0;
-    push_in_entry.kind    = EntryObject;
-    push_in_entry.granule = s4_granule_q;
-  end
-
-  assign push_in_valid = s4_valid_q && s4_fresh_q;
-  assign obs_mark_o = push_in_valid;
-  assign work_dec_o = work_delta_t'(s4_valid_q && is_request(s4_kind_q) && !s4_fresh_q);
-
-  /* verilator lint_off PINCONNECTEMPTY */  // the queue is sized by credit, never full
-  sbg_fifo #(
-      .T    (stack_entry_t),
-      .Depth(PushDepth)
-  ) u_push_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear),
-      .in_valid_i (push_in_valid),
-      .in_data_i  (push_in_entry),
-      .in_ready_o (),
-      .out_valid_o(push_valid_o),
-      .out_data_o (push_entry_o),
-      .out_ready_i(push_ready_i),
-      .count_o    (push_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign obs_mark_o = s4_fresh;
 
   // ==========================================================================
   // Miss handling and write-back
@@ -809,10 +698,11 @@ module sbg_markbit
       .abort_i       (job_abort_i),
       .bitmap_base_i (ctx_i.bitmap_base),
       .reserve_i     (wb_reserve),
-      .reserve_line_i(wb_reserve_line),
+      .line_load_i   (wb_line_load),
+      .line_i        (evict_line),
       .beat_valid_i  (wb_beat),
       .beat_word_i   (s4_last_beat),
-      .beat_data_i   (s4_data_q),
+      .beat_data_i   (s4_data),
       .beat_dirty_i  (wb_beat_dirty),
       .busy_o        (wb_busy),
       .wr_req_valid_o(wr_req_valid_o),
@@ -824,40 +714,23 @@ module sbg_markbit
   // Flush
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_state_q <= FlushIdle;
-      flush_ptr_q   <= '0;
-    end else if (clear) begin
-      flush_state_q <= FlushIdle;
-      flush_ptr_q   <= '0;
-    end else begin
-      unique case (flush_state_q)
-        FlushIdle: begin
-          if (flush_i) flush_state_q <= FlushDrain;
-        end
-        FlushDrain: begin
-          if (pipe_empty && miss_empty) flush_state_q <= FlushWalk;
-        end
-        FlushWalk: begin
-          if (flush_step) begin
-            flush_ptr_q <= flush_ptr_q + 1'b1;
-            if (flush_ptr_q == loc_t'(Locations - 1)) flush_state_q <= FlushWait;
-          end
-        end
-        FlushWait: begin
-          if (pipe_empty && !wb_busy) flush_state_q <= FlushDone;
-        end
-        FlushDone: begin
-        end
-        default: begin
-          flush_state_q <= FlushIdle;
-        end
-      endcase
-    end
-  end
-
-  assign flush_done_o = flush_state_q == FlushDone;
+  sbg_markbit_flush #(
+      .Sets(Sets),
+      .Ways(Ways)
+  ) u_flush (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear),
+      .flush_i  (flush_i),
+      .drained_i(pipe_empty && miss_empty),
+      .idle_i   (pipe_empty && !wb_busy),
+      .step_i   (flush_step),
+      .active_o (flush_active),
+      .walk_o   (flush_walk),
+      .set_o    (flush_set),
+      .way_o    (flush_way),
+      .done_o   (flush_done_o)
+  );
 
   // ==========================================================================
   // Assertions
@@ -879,27 +752,13 @@ module sbg_markbit
       s1_mshr_vec
   ));
 
-  a_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   push_in_valid |-> (push_count < PushCountWidth'(PushDepth)));
-
-  a_no_read_under_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) !(s2_read && ram_busy));
-
   a_flush_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   (flush_state_q != FlushIdle) |-> !(ring_take || local_take || clear_take));
+                   flush_active |-> !(ring_take || local_take || clear_take));
 
   a_flush_done_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (flush_done_o && !job_load_i) |=> flush_done_o);
-
-  // ---- push handshake
-  a_push_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   (push_valid_o && !push_ready_i) |=> (push_valid_o && $stable(
-      push_entry_o
-  )));
 
   // ---- watched granule: the first one newly set after a load
   logic     watch_valid_q;
@@ -911,13 +770,12 @@ module sbg_markbit
   logic     watch_line_beat;
   logic     watch_line_write;
 
-  assign watch_fresh = push_in_valid && watch_valid_q && (s4_granule_q == watch_q);
-  assign watch_cleared = s4_valid_q && s4_write_q && (s4_kind_q == OpClear) && watch_valid_q &&
-      (s4_granule_q == watch_q);
-  assign watch_line_beat = wb_beat && watch_valid_q && (s4_granule_q[GranuleWidth-1:LineBitWidth] ==
+  assign watch_fresh = s4_fresh && watch_valid_q && (s4_granule == watch_q);
+  assign watch_cleared = s4_unmark && watch_valid_q && (s4_granule == watch_q);
+  assign watch_line_beat = wb_beat && watch_valid_q && (s4_granule[GranuleWidth-1:LineBitWidth] ==
       line_of(
       watch_q
-  )) && (s4_addr_q[0] == watch_q[WordBitWidth]);
+  )) && (s4_addr[0] == watch_q[WordBitWidth]);
   assign watch_line_write = wr_req_valid_o && wr_req_ready_i && watch_valid_q &&
       (wr_req_o.addr == (ctx_i.bitmap_base + (addr_t'(line_of(
       watch_q
@@ -935,9 +793,9 @@ module sbg_markbit
       watch_set_q    <= 1'b0;
       watch_cached_q <= 1'b0;
     end else begin
-      if (push_in_valid && !watch_valid_q) begin
+      if (s4_fresh && !watch_valid_q) begin
         watch_valid_q  <= 1'b1;
-        watch_q        <= s4_granule_q;
+        watch_q        <= s4_granule;
         watch_set_q    <= 1'b1;
         watch_cached_q <= 1'b1;
       end
@@ -957,7 +815,7 @@ module sbg_markbit
   a_victim_keeps_mark :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    (watch_line_beat && watch_set_q && watch_cached_q) |->
-                   (s4_data_q[watch_q[WordBitWidth-1:0]] && wb_beat_dirty));
+                   (s4_data[watch_q[WordBitWidth-1:0]] && wb_beat_dirty));
 `endif
 
 endmodule

@@ -17,7 +17,8 @@ module sbg_markbit_wb
     input  addr_t                   bitmap_base_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    reserve_i,
-    input  logic    [LineWidth-1:0] reserve_line_i,
+    input  logic                    line_load_i,
+    input  logic    [LineWidth-1:0] line_i,
     input  logic                    beat_valid_i,
     input  logic                    beat_word_i,
     input  logic    [DataWidth-1:0] beat_data_i,
@@ -66,9 +67,9 @@ module sbg_markbit_wb
       settle_q <= '0;
     end else begin
       settle_q <= {settle_q[AddrDelay-2:0], 1'b1};
+      if (line_load_i) settle_q <= '0;
       if (reserve_i) begin
-        state_q  <= WbReserved;
-        settle_q <= '0;
+        state_q <= WbReserved;
       end else if (last_beat) begin
         state_q <= beat_dirty_i ? WbFull : WbFree;
       end else if (write_fire) begin
@@ -78,7 +79,7 @@ module sbg_markbit_wb
   end
 
   always_ff @(posedge clk_i) begin
-    if (reserve_i) line_q <= reserve_line_i;
+    if (line_load_i) line_q <= line_i;
     if (beat_valid_i) data_q[beat_word_i] <= beat_data_i;
   end
 
@@ -116,6 +117,10 @@ module sbg_markbit_wb
   a_reserve_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    reserve_i |-> (state_q == WbFree));
+
+  a_line_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   line_load_i |-> (reserve_i || (state_q == WbReserved)));
 
   a_beat_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

@@ -22,30 +22,34 @@ The cache holds 128 lines of 64 bytes, ``Cfg.BitmapWays`` (4) ways by
 covers 8 KiB of heap, or 512 granules. The set index is granule bits 13:9
 (heap offset bits 17:13) and the tag is the rest of the line number, granule
 bits 35:14. The line of a granule is stored at ``bitmap_base + (granule >> 9)
-* 64``. The unit is built from the four modules below.
+* 64``. The unit is built from the six modules below.
 
 ===================  ===============================================================
 Module               Contents
 ===================  ===============================================================
-sbg_markbit          Input selection, lookup and test-and-set pipeline, data RAM,
-                     push queue, flush walk
-sbg_markbit_tags     Tag, valid, dirty and lock flops
+sbg_markbit          Input selection, admission, lookup and stage 2
+sbg_markbit_tags     Tag RAM with its read patches, valid, dirty and lock flops
+sbg_markbit_data     Data RAM, stages 3 and 4, push queue
 sbg_markbit_miss     MSHRs, replay pool, read requests, fill buffer
 sbg_markbit_wb       Write-back buffer and 64-byte line writes
+sbg_markbit_flush    Flush walk
 ===================  ===============================================================
 
 1.1 Storage
 -----------
 
-The arrays are listed below. Only the line data is in a RAM, and every other
-array is in flops so that a lookup never waits on a RAM read.
+The arrays are listed below. The line data and the tags are in RAMs. The
+valid, dirty and lock bits stay in flops because admission, victim choice and
+the flush walk read them in the same cycle.
 
 =====================  ===========  ======================================================
 Array                  Size         Use
 =====================  ===========  ======================================================
 Line data              256 x 256    One ``sbg_ram_sp`` (fakeram7_256x256), two words a
                                     line, address ``{set, way, granule bit 8}``
-Tags                   128 x 22     Flops, tag per way
+Tags                   64 x 128     One ``sbg_ram_1r1w`` (two fakeregfile_64x64), one
+                                    row of four 22-bit tags per set, 32 rows used
+Set tags               2 x 88       Flops, the row of the set in stages 1 and 2
 Valid, dirty, locked   128 x 3      Flops, one bit each per way
 MSHRs                  8 x 38       Line, way, state and waiting count (``Cfg.Mshrs``)
 Replay pool            32 x 15      Waiting requests as MSHR index and bit index
@@ -64,7 +68,8 @@ and stage 2 is the only stage that holds an operation back.
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-0      Select one source: fill, replay, flush walk, then ring, local, clear
+0      Select one source: fill, replay, flush walk, then ring, local, clear.
+       Read the tag row of its set
 1      Compare the line with the four tags of its set and with every MSHR
 2      Hit: read the word. Miss: join or allocate an MSHR. Victim, flush and
        fill beats
@@ -106,8 +111,17 @@ During ``job_abort_i`` every ready output is high and requests are dropped.
 2.2 Lookup
 ----------
 
+The tag row is read in stage 0 with the set of the selected source, so it
+arrives with the operation in stage 1. Tags are written only by a fill in
+stage 2, as a whole row built from the set tags that the fill carried from
+stage 1. A RAM read in the cycle of a write returns the old row, so stage 1
+replaces the way written in the previous cycle and the way written in the
+current cycle. While stage 1 holds, its row is kept in flops and patched the
+same way. Stage 1 therefore sees every tag as it stands in that cycle, like
+a lookup in flops.
+
 Stage 1 compares the line with the tags of its set and the lines of all MSHRs,
-using the flops as they stand in that cycle. Stage 2 can change those flops in
+as they stand in that cycle. Stage 2 can change the valid bits and MSHRs in
 the same cycle, so stage 1 is patched with what stage 2 does:
 
 * a line that stage 2 allocates becomes an MSHR match, so a second miss to
@@ -157,7 +171,10 @@ pool therefore yield one newly set mark and already-set results for the rest.
 -----------
 
 The victim's tag is invalidated in the cycle it is chosen, so no later request
-can hit it. Every victim, clean or dirty, then occupies stage 2 for two beats
+can hit it. Stage 2 keeps the requester's line and records only the victim's
+way, and the victim's line is rebuilt from the set tags that stage 2 holds.
+No fill can pass stage 2 while the victim is there, so these tags stay
+current. Every victim, clean or dirty, then occupies stage 2 for two beats
 and reads both words through the pipeline behind every older request, with
 the same forwarding. Each beat is stored into the write-back buffer in stage
 4. The dirty bit is tested when the second beat is in stage 4, after every
@@ -165,14 +182,17 @@ older write to the line. A dirty line becomes a 64-byte write with full
 strobes, and a clean one releases the buffer. The dirty bit is cleared only
 there, never by the fill that follows. A victim can only start while the
 buffer is free, and the buffer is released when the memory unit accepts the
-write.
+write. The buffer takes the line address when the first beat is read in stage
+2 and computes the write address over the next two cycles, before the second
+beat can reach stage 4.
 
 3 Flush, abort and load
 =======================
 
 ``flush_i`` stops input admission. Once the pipeline is empty and every MSHR
 is free, a walk visits all 128 ways and sends each valid dirty way down the
-pipeline like a victim without invalidating it. ``flush_done_o`` rises when
+pipeline like a victim without invalidating it. Its line is taken from the
+tag row read for it in stage 0. ``flush_done_o`` rises when
 the walk is over, the pipeline is empty and the last write has been accepted,
 and it stays high until the next ``job_load_i``.
 
@@ -229,7 +249,8 @@ also run with no error. Three marks and a clear in the first configuration, or
 four marks, do not finish in five minutes, and two sets of two ways were not
 run because evicting in one set then takes five lines. The model leaves out
 abort, load, read errors, the address arithmetic and the input priority (it
-has one input).
+has one input). It looks the tags up in flops in stage 1, so the early read of
+the tag RAM and its patches are left to the testbench and the proofs.
 
 5.2 Findings
 ------------
@@ -263,7 +284,9 @@ MSHRs and four pool entries over five lines, with up to four requests on any
 inputs, any stack and memory backpressure and any response order. A symbolic
 granule is watched. The RAM wrapper is replaced by ``fv_ram_sp.sv``, which
 keeps one bit position of each word, and the symbolic granule is fixed to that
-bit position within its word. Memory answers with zeros except for the
+bit position within its word. The tags of this configuration (88 bits) are
+kept in flops by ``sbg_ram_1r1w`` behind the same early read and patches as
+the full configuration. Memory answers with zeros except for the
 symbolic bit, and a write lands when it is accepted. The proofs are listed
 below.
 
@@ -286,7 +309,7 @@ reset, so these depths cover a miss, joins, the fill, the replays and the
 first writes around it. A flush after a mark needs more than 30 cycles and an
 eviction with a refill more still, and each cycle past 22 doubles the solver's
 time, so those paths are left to the model and the testbench. With the yices
-engine no_double_mark takes about 8 minutes and no_lost_mark about 29. The same
+engine no_double_mark takes about 7 minutes and no_lost_mark about 23. The same
 properties run in simulation as assertions at the end of ``sbg_markbit``, on a
 watched granule taken as the first one newly set after a load.
 
@@ -305,3 +328,23 @@ model, random traffic with the stack held off, slow memory, clears followed by
 marks of the same granules, the same bitmap after a completed job, an abort in
 mid-traffic and a reset in mid-traffic, each followed by a clean job, and a
 ring request waiting in the first cycle after reset.
+
+6 Synthesis
+===========
+
+The unit is synthesized alone at the slow corner with only the clock
+constrained. The unit synthesis estimate before and after the tags moved into
+a RAM and the victim line left the stage 2 flops is given below.
+
+=====================  ===========  ===========  ===============================
+Build                  Cells        Registers    Slack at 1,739 ps
+=====================  ===========  ===========  ===============================
+Tags in flops          27,938       5,814        22 ps
+Tag RAM                15,958       3,201        8 ps
+=====================  ===========  ===========  ===============================
+
+Synthesis spends spare time on area, so the slack it reports stays small. With
+the period cut to 1,639 ps the same RTL still closes, at 15,925 cells, which
+gives about 100 ps of margin at the target clock. The latest path runs from
+the MSHR states through the choice of the next read to the low half of its
+address adder.

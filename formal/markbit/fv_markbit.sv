@@ -322,9 +322,7 @@ module fv_markbit
   localparam int unsigned Sets = 2;
   localparam int unsigned Ways = 2;
 
-  // encodings of the unit's operation kinds and buffer states
-  localparam logic [2:0] KindMark = 3'd0;
-  localparam logic [2:0] KindFill = 3'd2;
+  // encoding of the write-back buffer's full state
   localparam logic [1:0] BufferFull = 2'd2;
 
   logic  owner_valid_q[Sets][Ways];
@@ -339,14 +337,14 @@ module fv_markbit
       for (int st = 0; st < Sets; st++) begin
         for (int w = 0; w < Ways; w++) owner_valid_q[st][w] <= 1'b0;
       end
-    end else if (u_dut.s4_valid_q && u_dut.s4_write_q && 3'(u_dut.s4_kind_q) == KindFill) begin
+    end else if (u_dut.u_data.s4_write_q && u_dut.u_data.s4_fill_q) begin
       owner_valid_q[u_dut.s4_set][u_dut.s4_way] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (u_dut.s4_valid_q && u_dut.s4_write_q && 3'(u_dut.s4_kind_q) == KindFill) begin
-      owner_line_q[u_dut.s4_set][u_dut.s4_way] <= line_of(u_dut.s4_granule_q);
+    if (u_dut.u_data.s4_write_q && u_dut.u_data.s4_fill_q) begin
+      owner_line_q[u_dut.s4_set][u_dut.s4_way] <= line_of(u_dut.u_data.s4_granule_q);
     end
   end
 
@@ -356,14 +354,14 @@ module fv_markbit
       for (int w = 0; w < Ways; w++) begin
         if (owner_valid_q[st][w] && owner_line_q[st][w] == line_of(
                 sym
-            ) && u_dut.u_ram.storage_q[{1'(st), 1'(w), sym[8]}]) begin
+            ) && u_dut.u_data.u_ram.storage_q[{1'(st), 1'(w), sym[8]}]) begin
           held_ram = 1'b1;
         end
       end
     end
-    held_write = u_dut.s4_valid_q && u_dut.s4_write_q && 3'(u_dut.s4_kind_q) == KindMark &&
-        line_of(u_dut.s4_granule_q) == line_of(sym) && u_dut.s4_addr_q[0] == sym[8] &&
-        u_dut.s4_data_q[SymBit];
+    held_write = u_dut.u_data.s4_write_q && u_dut.u_data.s4_mark_q &&
+        line_of(u_dut.u_data.s4_granule_q) == line_of(sym) && u_dut.u_data.s4_addr_q[0] == sym[8] &&
+        u_dut.u_data.s4_data_q[SymBit];
     held_wb = 2'(u_dut.u_wb.state_q) == BufferFull && u_dut.u_wb.line_q == line_of(sym) &&
         u_dut.u_wb.data_q[sym[8]][SymBit];
     held = mem_bit_q || held_ram || held_write || held_wb;

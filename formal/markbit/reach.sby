@@ -10,16 +10,19 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
+read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
 prep -top fv_markbit
 async2sync
 
 [files]
 rtl/sbg_pkg.sv
 rtl/common/sbg_fifo.sv
+rtl/common/sbg_ram_1r1w.sv
 formal/markbit/fv_ram_sp.sv
 rtl/sbg_markbit_miss.sv
 rtl/sbg_markbit_wb.sv
 rtl/sbg_markbit_tags.sv
+rtl/sbg_markbit_data.sv
+rtl/sbg_markbit_flush.sv
 rtl/sbg_markbit.sv
 formal/markbit/fv_markbit.sv

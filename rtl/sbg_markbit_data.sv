@@ -1,0 +1,259 @@
+// ============================================================================
+// sbg_markbit_data.sv : bitmap data RAM and test-and-set stages
+// ============================================================================
+
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
+module sbg_markbit_data
+  import sbg_pkg::*;
+#(
+    parameter  int unsigned RamWords     = 256,
+    parameter  int unsigned LineBitWidth = 9,
+    localparam int unsigned RamAddrWidth = $clog2(RamWords),
+    localparam int unsigned LineWidth    = GranuleWidth - LineBitWidth
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
+    // operation leaving stage 2
+    input  logic                            read_i,
+    input  logic                            fill_i,
+    input  logic         [RamAddrWidth-1:0] addr_i,
+    input  logic                            op_mark_i,
+    input  logic                            op_clear_i,
+    input  logic                            op_fill_i,
+    input  logic                            op_evict_i,
+    input  logic         [   LineWidth-1:0] line_i,
+    input  logic         [LineBitWidth-1:0] bit_i,
+    input  logic         [ 2*DataWidth-1:0] fill_data_i,
+    // RAM port and pipeline state seen by stage 2
+    output logic                            ram_busy_o,
+    output logic                            credit_ok_o,
+    output logic                            busy_o,
+    output logic                            fill_release_o,
+    // stage 4 results
+    output logic         [RamAddrWidth-1:0] s4_addr_o,
+    output logic                            dirty_o,
+    output logic                            evict_beat_o,
+    output logic         [   DataWidth-1:0] evict_data_o,
+    output logic                            fresh_o,
+    output logic                            unmark_o,
+    output granule_t                        granule_o,
+    output logic                            push_valid_o,
+    output stack_entry_t                    push_entry_o,
+    input  logic                            push_ready_i,
+    output work_delta_t                     work_dec_o
+);
+  /* verilator lint_on SYNCASYNCNET */
+
+  localparam int unsigned WordBitWidth = 8;
+  localparam int unsigned PushDepth = 4;
+  localparam int unsigned PushCountWidth = $clog2(PushDepth + 1);
+
+  typedef logic [DataWidth-1:0] word_t;
+  typedef logic [RamAddrWidth-1:0] ram_addr_t;
+
+  // ---- stage 3
+  logic                           s3_valid_q;
+  logic                           s3_mark_q;
+  logic                           s3_clear_q;
+  logic                           s3_fill_q;
+  logic                           s3_evict_q;
+  logic      [     LineWidth-1:0] s3_line_q;
+  logic      [  LineBitWidth-1:0] s3_bit_q;
+  ram_addr_t                      s3_addr_q;
+
+  // ---- stage 4
+  logic                           s4_valid_q;
+  logic                           s4_write_q;
+  logic                           s4_fresh_q;
+  logic                           s4_mark_q;
+  logic                           s4_clear_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the proof harness
+  logic                           s4_fill_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           s4_evict_q;
+  ram_addr_t                      s4_addr_q;
+  word_t                          s4_data_q;
+  granule_t                       s4_granule_q;
+
+  word_t                          ram_rdata;
+  logic                           ram_busy;
+  logic      [PushCountWidth-1:0] push_count;
+  logic      [  PushCountWidth:0] credit_used;
+
+  assign ram_busy = s4_valid_q && s4_write_q;
+
+  // ==========================================================================
+  // Bitmap data RAM
+  // ==========================================================================
+
+  sbg_ram_sp #(
+      .Words(RamWords),
+      .Width(DataWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (read_i || ram_busy),
+      .we_i   (ram_busy),
+      .addr_i (ram_busy ? s4_addr_q : addr_i),
+      .wdata_i(s4_data_q),
+      .rdata_o(ram_rdata)
+  );
+
+  // ==========================================================================
+  // Stage 3: test and modify
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= read_i || fill_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_mark_q  <= op_mark_i;
+    s3_clear_q <= op_clear_i;
+    s3_fill_q  <= op_fill_i;
+    s3_evict_q <= op_evict_i;
+    s3_line_q  <= line_i;
+    s3_bit_q   <= bit_i;
+    s3_addr_q  <= addr_i;
+  end
+
+  // Writes go ahead of reads on the RAM port, so only the one request in
+  // stage 4 can still be writing a word that stage 3 read.
+  word_t s3_word;
+  word_t s3_mask;
+  logic  s3_forward;
+  logic  s3_bit;
+  logic  s3_fresh;
+  logic  s3_write;
+  word_t s3_result;
+
+  assign s3_forward = ram_busy && (s4_addr_q == s3_addr_q);
+  assign s3_mask = word_t'(1) << s3_bit_q[WordBitWidth-1:0];
+
+  always_comb begin
+    if (s3_fill_q) begin
+      s3_word = s3_addr_q[0] ? fill_data_i[DataWidth+:DataWidth] : fill_data_i[0+:DataWidth];
+    end else if (s3_forward) begin
+      s3_word = s4_data_q;
+    end else begin
+      s3_word = ram_rdata;
+    end
+    s3_bit    = s3_word[s3_bit_q[WordBitWidth-1:0]];
+    s3_fresh  = s3_mark_q && !s3_bit;
+    s3_write  = s3_fresh || (s3_clear_q && s3_bit) || s3_fill_q;
+    s3_result = s3_word;
+    if (s3_mark_q) s3_result = s3_word | s3_mask;
+    if (s3_clear_q) s3_result = s3_word & ~s3_mask;
+  end
+
+  assign fill_release_o = s3_valid_q && s3_fill_q && s3_addr_q[0];
+
+  // ==========================================================================
+  // Stage 4: write, push, count
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_write_q <= 1'b0;
+      s4_fresh_q <= 1'b0;
+    end else if (clear_i) begin
+      s4_valid_q <= 1'b0;
+      s4_write_q <= 1'b0;
+      s4_fresh_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s4_write_q <= s3_valid_q && s3_write;
+      s4_fresh_q <= s3_valid_q && s3_fresh;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_mark_q    <= s3_mark_q;
+    s4_clear_q   <= s3_clear_q;
+    s4_fill_q    <= s3_fill_q;
+    s4_evict_q   <= s3_evict_q;
+    s4_addr_q    <= s3_addr_q;
+    s4_data_q    <= s3_result;
+    s4_granule_q <= {s3_line_q, s3_bit_q};
+  end
+
+  assign ram_busy_o = ram_busy;
+  assign busy_o = s3_valid_q || s4_valid_q;
+  assign s4_addr_o = s4_addr_q;
+  assign dirty_o = ram_busy && (s4_mark_q || s4_clear_q);
+  assign evict_beat_o = s4_valid_q && s4_evict_q;
+  assign evict_data_o = s4_data_q;
+  assign fresh_o = s4_valid_q && s4_fresh_q;
+  assign unmark_o = ram_busy && s4_clear_q;
+  assign granule_o = s4_granule_q;
+  assign work_dec_o = work_delta_t'(s4_valid_q && (s4_mark_q || s4_clear_q) && !s4_fresh_q);
+
+  // ==========================================================================
+  // Push queue
+  // ==========================================================================
+
+  // A newly set mark must find room in the push queue once it reaches
+  // stage 4, so every mark in stages 3 and 4 holds a slot.
+  assign credit_used = (PushCountWidth + 1)'(push_count) +
+      (PushCountWidth + 1)'(s3_valid_q && s3_mark_q) +
+      (PushCountWidth + 1)'(s4_valid_q && s4_mark_q);
+  assign credit_ok_o = credit_used < (PushCountWidth + 1)'(PushDepth);
+
+  stack_entry_t push_in_entry;
+
+  always_comb begin
+    push_in_entry         = '0;
+    push_in_entry.kind    = EntryObject;
+    push_in_entry.granule = s4_granule_q;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the queue is sized by credit, never full
+  sbg_fifo #(
+      .T    (stack_entry_t),
+      .Depth(PushDepth)
+  ) u_push_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (fresh_o),
+      .in_data_i  (push_in_entry),
+      .in_ready_o (),
+      .out_valid_o(push_valid_o),
+      .out_data_o (push_entry_o),
+      .out_ready_i(push_ready_i),
+      .count_o    (push_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   fresh_o |-> (push_count < PushCountWidth'(PushDepth)));
+
+  a_no_read_under_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) !(read_i && ram_busy));
+
+  a_one_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) s3_valid_q |-> $onehot(
+      {s3_mark_q, s3_clear_q, s3_fill_q, s3_evict_q}
+  ));
+
+  a_push_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   (push_valid_o && !push_ready_i) |=> (push_valid_o && $stable(
+      push_entry_o
+  )));
+`endif
+
+endmodule
