@@ -53,14 +53,13 @@ module sbg_livebytes
   localparam int unsigned IdWidth = $clog2(Entries);
   localparam int unsigned CountWidth = 32;
   localparam int unsigned BytesWidth = 36;
-  localparam int unsigned PinWidth = 8;
+  localparam int unsigned PinWidth = 6;
   localparam int unsigned BacklogWidth = PinWidth + IdWidth + 1;
   localparam int unsigned BeatWords = DataWidth / CountWidth;
   localparam int unsigned WordSelWidth = $clog2(BeatWords);
   localparam int unsigned BeatLsb = $clog2(DataWidth / 8);
   localparam int unsigned SumWidth = 22;
   localparam int unsigned LowWidth = SumWidth - BeatLsb;
-  localparam int unsigned WriteDepth = 2;
 
   typedef logic [IdWidth-1:0] id_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -70,11 +69,6 @@ module sbg_livebytes
 
   localparam pin_t PinMax = '1;
   localparam work_delta_t DecMax = '1;
-
-  typedef struct packed {
-    region_t region;
-    count_t  count;
-  } writeback_t;
 
   logic clear;
   assign clear = job_load_i || job_abort_i;
@@ -88,6 +82,7 @@ module sbg_livebytes
   count_t                count_q      [Entries];
   pin_t                  pins_q       [Entries];
   pin_t                  held_q       [Entries];
+  logic    [Entries-1:0] fresh_q;
   logic    [Entries-1:0] need_read_q;
   logic    [Entries-1:0] reading_q;
   logic    [Entries-1:0] dirty_q;
@@ -106,35 +101,42 @@ module sbg_livebytes
   // Allocation
   // ==========================================================================
 
-  logic       [Entries-1:0] alloc_match;
-  logic                     alloc_hit;
-  id_t                      hit_id;
-  logic                     hit_room;
-  logic       [Entries-1:0] free_onehot;
-  logic       [Entries-1:0] rr_grant;
-  logic       [Entries-1:0] victim_onehot;
-  id_t                      victim_id;
-  logic                     victim_found;
-  logic                     victim_dirty;
-  logic                     alloc_fire;
-  logic                     alloc_hit_fire;
-  logic                     alloc_miss_fire;
-  logic                     wb_in_valid;
-  writeback_t               wb_in;
-  logic                     wb_in_ready;
+  region_t lookup_region;
+  logic [Entries-1:0] lookup_match;
+  id_t lookup_id;
+  logic alloc_hit;
+  id_t hit_id;
+  logic hit_room;
+  logic [Entries-1:0] free_onehot;
+  logic [Entries-1:0] rr_grant;
+  logic [Entries-1:0] victim_onehot;
+  id_t victim_id;
+  logic victim_found;
+  logic victim_dirty;
+  logic alloc_fire;
+  logic alloc_hit_fire;
+  logic alloc_miss_fire;
+  logic wb_in_valid;
+  count_t wb_count;
+  logic wb_in_ready;
+
+  // One region compare serves adds and allocations, and an add takes it
+  // first. Adds never wait on allocations, so nothing can hang behind this.
+  assign lookup_region = add_valid_i ? add_region_i : alloc_region_i;
 
   always_comb begin
-    alloc_match = '0;
-    hit_id      = '0;
+    lookup_match = '0;
+    lookup_id    = '0;
     for (int i = 0; i < Entries; i++) begin
-      alloc_match[i] = valid_q[i] && (region_q[i] == alloc_region_i);
-      if (alloc_match[i]) begin
-        hit_id = id_t'(i);
+      lookup_match[i] = valid_q[i] && (region_q[i] == lookup_region);
+      if (lookup_match[i]) begin
+        lookup_id = id_t'(i);
       end
     end
   end
 
-  assign alloc_hit = (alloc_match != '0);
+  assign hit_id    = lookup_id;
+  assign alloc_hit = (lookup_match != '0);
   assign hit_room  = (pins_q[hit_id] + held_q[hit_id]) != PinMax;
 
   always_comb begin
@@ -170,8 +172,7 @@ module sbg_livebytes
   end
 
   assign victim_dirty = valid_q[victim_id] && dirty_q[victim_id];
-
-  assign alloc_ready_o   = clear || (!flushing_q && (alloc_hit ? hit_room :
+  assign alloc_ready_o   = clear || (!flushing_q && !add_valid_i && (alloc_hit ? hit_room :
                                                      (victim_found &&
                                                       (!victim_dirty || wb_in_ready))));
   assign alloc_fire = alloc_valid_i && alloc_ready_o && !clear;
@@ -198,12 +199,14 @@ module sbg_livebytes
     end
   end
 
-  assign flush_take   = flushing_q && (flush_onehot != '0) && (!dirty_q[flush_id] || wb_in_ready);
+  assign flush_take = flushing_q && (flush_onehot != '0) && (!dirty_q[flush_id] || wb_in_ready);
 
   // write-back source: an evicted victim or a flushed entry
-  assign wb_in_valid  = (alloc_miss_fire && victim_dirty) || (flush_take && dirty_q[flush_id]);
-  assign wb_in.region = flushing_q ? region_q[flush_id] : region_q[victim_id];
-  assign wb_in.count  = flushing_q ? count_q[flush_id] : count_q[victim_id];
+  id_t wb_id;
+
+  assign wb_id       = flushing_q ? flush_id : victim_id;
+  assign wb_in_valid = (alloc_miss_fire && victim_dirty) || (flush_take && dirty_q[flush_id]);
+  assign wb_count    = count_q[wb_id];
 
   // ==========================================================================
   // Update pipeline
@@ -231,16 +234,8 @@ module sbg_livebytes
   logic                    s1_writes;
   logic   [  CountWidth:0] s1_wide;
 
-  always_comb begin
-    add_match = '0;
-    add_id    = '0;
-    for (int i = 0; i < Entries; i++) begin
-      add_match[i] = valid_q[i] && (region_q[i] == add_region_i);
-      if (add_match[i]) begin
-        add_id = id_t'(i);
-      end
-    end
-  end
+  assign add_match = lookup_match;
+  assign add_id = lookup_id;
 
   assign rd_rsp_ready_o = 1'b1;
   assign add_ready_o = clear || !rd_rsp_valid_i;
@@ -259,43 +254,62 @@ module sbg_livebytes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_read_q  <= 1'b0;
-      s1_ok_q    <= 1'b0;
-      s1_id_q    <= '0;
     end else if (clear) begin
       s1_valid_q <= 1'b0;
-      s1_read_q  <= 1'b0;
-      s1_ok_q    <= 1'b0;
-      s1_id_q    <= '0;
     end else begin
       s1_valid_q <= rsp_fire || (add_fire && (add_match != '0));
-      s1_read_q  <= rsp_fire;
-      s1_ok_q    <= add_ok_i;
-      s1_id_q    <= s0_id;
     end
   end
 
+  // A fresh entry reads as zero, so allocation never writes the count.
   always_ff @(posedge clk_i) begin
+    s1_read_q  <= rsp_fire;
+    s1_ok_q    <= add_ok_i;
+    s1_id_q    <= s0_id;
     s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_bytes_i;
-    s1_base_q  <= (s1_writes && (s1_id_q == s0_id)) ? s1_sum : count_q[s0_id];
+    if (s1_writes && (s1_id_q == s0_id)) begin
+      s1_base_q <= s1_sum;
+    end else if (fresh_q[s0_id]) begin
+      s1_base_q <= '0;
+    end else begin
+      s1_base_q <= count_q[s0_id];
+    end
   end
 
   // ==========================================================================
-  // Read requests
+  // Memory requests
   // ==========================================================================
 
-  logic  [Entries-1:0] read_onehot;
-  id_t                 read_id;
-  logic                read_pick;
-  logic                ra_valid_q;
-  id_t                 ra_id_q;
-  logic  [ LowWidth:0] ra_low_q;
-  logic                rb_valid_q;
-  id_t                 rb_id_q;
-  addr_t               rb_addr_q;
-  logic                rb_free;
-  logic                ra_free;
-  logic                writes_pending;
+  // Reads and write-backs share one two-stage address pipeline. Stage A
+  // takes the region and stage B adds the low part of the table address,
+  // choosing the high part from the base or its registered increment. A
+  // write-back enters only an empty stage A with no read waiting, and a read
+  // only when no write-back is in the pipeline, because the memory unit
+  // orders a read only behind writes it already holds.
+  logic      [               Entries-1:0] read_onehot;
+  id_t                                    read_id;
+  logic                                   read_pick;
+  id_t                                    source_id;
+  region_t                                source_region;
+  logic                                   a_valid_q;
+  logic                                   a_write_q;
+  id_t                                    a_id_q;
+  word_sel_t                              a_word_q;
+  count_t                                 a_count_q;
+  logic      [RegionWidth-1:WordSelWidth] a_region_q;
+  logic      [      AddrWidth-1:SumWidth] high_next_q;
+  logic      [                LowWidth:0] b_low;
+  logic                                   b_valid_q;
+  logic                                   b_write_q;
+  id_t                                    b_id_q;
+  word_sel_t                              b_word_q;
+  count_t                                 b_count_q;
+  addr_t                                  b_addr_q;
+  logic                                   b_ready;
+  logic                                   b_free;
+  logic                                   a_free;
+  logic                                   a_load;
+  logic                                   writes_pending;
 
   always_comb begin
     read_onehot = '0;
@@ -309,40 +323,52 @@ module sbg_livebytes
     end
   end
 
-  // A region word is never read while its own write-back is still queued
-  // here, because the memory unit orders a read only behind writes it holds.
-  assign rb_free   = !rb_valid_q || rd_req_ready_i;
-  assign ra_free   = !ra_valid_q || rb_free;
-  assign read_pick = ra_free && (read_onehot != '0) && !writes_pending && !clear;
+  assign writes_pending = (a_valid_q && a_write_q) || (b_valid_q && b_write_q);
+  assign wb_in_ready    = !a_valid_q && (read_onehot == '0);
+  assign b_ready        = b_write_q ? wr_req_ready_i : rd_req_ready_i;
+  assign b_free         = !b_valid_q || b_ready;
+  assign a_free         = !a_valid_q || b_free;
+  assign read_pick      = a_free && (read_onehot != '0) && !writes_pending && !clear;
+  assign a_load         = (wb_in_valid && !clear) || read_pick;
+  assign source_id      = (read_onehot != '0) ? read_id : wb_id;
+  assign source_region  = region_q[source_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ra_valid_q <= 1'b0;
-      rb_valid_q <= 1'b0;
+      a_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
     end else if (clear) begin
-      ra_valid_q <= 1'b0;
-      rb_valid_q <= 1'b0;
+      a_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
     end else begin
-      if (ra_free) begin
-        ra_valid_q <= read_pick;
+      if (a_free) begin
+        a_valid_q <= a_load;
       end
-      if (rb_free) begin
-        rb_valid_q <= ra_valid_q;
+      if (b_free) begin
+        b_valid_q <= a_valid_q;
       end
     end
   end
 
+  assign b_low = {1'b0, ctx_i.live_base[SumWidth-1:BeatLsb]} + (LowWidth + 1)'(a_region_q);
+
   always_ff @(posedge clk_i) begin
-    if (read_pick) begin
-      ra_id_q <= read_id;
-      ra_low_q    <= {1'b0, ctx_i.live_base[SumWidth-1:BeatLsb]} +
-                     (LowWidth + 1)'(region_q[read_id][RegionWidth-1:WordSelWidth]);
+    high_next_q <= ctx_i.live_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(1);
+    if (a_load && a_free) begin
+      a_write_q <= wb_in_valid;
+      a_id_q <= read_id;
+      a_word_q <= word_sel_t'(source_region);
+      a_count_q <= wb_count;
+      a_region_q <= source_region[RegionWidth-1:WordSelWidth];
     end
-    if (rb_free && ra_valid_q) begin
-      rb_id_q <= ra_id_q;
-      rb_addr_q <= {
-        ctx_i.live_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(ra_low_q[LowWidth]),
-        ra_low_q[LowWidth-1:0],
+    if (b_free && a_valid_q) begin
+      b_write_q <= a_write_q;
+      b_id_q <= a_id_q;
+      b_word_q <= a_word_q;
+      b_count_q <= a_count_q;
+      b_addr_q <= {
+        b_low[LowWidth] ? high_next_q : ctx_i.live_base[AddrWidth-1:SumWidth],
+        b_low[LowWidth-1:0],
         BeatLsb'(0)
       };
     end
@@ -351,100 +377,26 @@ module sbg_livebytes
   always_comb begin
     rd_req_o      = '0;
     rd_req_o.rng  = RngLive;
-    rd_req_o.addr = rb_addr_q;
+    rd_req_o.addr = b_addr_q;
     rd_req_o.line = 1'b0;
-    rd_req_o.id   = client_id_t'(rb_id_q);
-  end
-
-  assign rd_req_valid_o = rb_valid_q && !job_abort_i;
-
-  // ==========================================================================
-  // Write-back requests
-  // ==========================================================================
-
-  logic                                  wq_valid;
-  writeback_t                            wq_data;
-  logic                                  wq_ready;
-  logic       [$clog2(WriteDepth+1)-1:0] wq_count;
-  logic                                  wa_valid_q;
-  writeback_t                            wa_data_q;
-  logic       [              LowWidth:0] wa_low_q;
-  logic                                  wb_valid_q;
-  addr_t                                 wb_addr_q;
-  word_sel_t                             wb_word_q;
-  count_t                                wb_count_q;
-  logic                                  wb_free;
-  logic                                  wa_free;
-
-  sbg_fifo #(
-      .T    (writeback_t),
-      .Depth(WriteDepth)
-  ) u_writeback_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear),
-      .in_valid_i (wb_in_valid && !clear),
-      .in_data_i  (wb_in),
-      .in_ready_o (wb_in_ready),
-      .out_valid_o(wq_valid),
-      .out_data_o (wq_data),
-      .out_ready_i(wq_ready),
-      .count_o    (wq_count)
-  );
-
-  assign wb_free        = !wb_valid_q || wr_req_ready_i;
-  assign wa_free        = !wa_valid_q || wb_free;
-  assign wq_ready       = wa_free && !clear;
-  assign writes_pending = (wq_count != '0) || wa_valid_q || wb_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wa_valid_q <= 1'b0;
-      wb_valid_q <= 1'b0;
-    end else if (clear) begin
-      wa_valid_q <= 1'b0;
-      wb_valid_q <= 1'b0;
-    end else begin
-      if (wa_free) begin
-        wa_valid_q <= wq_valid;
-      end
-      if (wb_free) begin
-        wb_valid_q <= wa_valid_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wq_valid && wa_free) begin
-      wa_data_q <= wq_data;
-      wa_low_q  <= {1'b0, ctx_i.live_base[SumWidth-1:BeatLsb]} +
-                   (LowWidth + 1)'(wq_data.region[RegionWidth-1:WordSelWidth]);
-    end
-    if (wb_free && wa_valid_q) begin
-      wb_word_q <= word_sel_t'(wa_data_q.region);
-      wb_count_q <= wa_data_q.count;
-      wb_addr_q <= {
-        ctx_i.live_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(wa_low_q[LowWidth]),
-        wa_low_q[LowWidth-1:0],
-        BeatLsb'(0)
-      };
-    end
+    rd_req_o.id   = client_id_t'(b_id_q);
   end
 
   always_comb begin
     wr_req_o      = '0;
     wr_req_o.rng  = RngLive;
-    wr_req_o.addr = wb_addr_q;
+    wr_req_o.addr = b_addr_q;
     wr_req_o.line = 1'b0;
     for (int w = 0; w < BeatWords; w++) begin
-      if (word_sel_t'(w) == wb_word_q) begin
-        wr_req_o.data[w*CountWidth+:CountWidth]         = wb_count_q;
+      if (word_sel_t'(w) == b_word_q) begin
+        wr_req_o.data[w*CountWidth+:CountWidth]         = b_count_q;
         wr_req_o.strb[w*(CountWidth/8)+:(CountWidth/8)] = '1;
       end
     end
   end
 
-  assign wr_req_valid_o = wb_valid_q && !job_abort_i;
+  assign rd_req_valid_o = b_valid_q && !b_write_q && !job_abort_i;
+  assign wr_req_valid_o = b_valid_q && b_write_q && !job_abort_i;
 
   // ==========================================================================
   // Entry update
@@ -460,6 +412,7 @@ module sbg_livebytes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q     <= '0;
+      fresh_q     <= '0;
       need_read_q <= '0;
       reading_q   <= '0;
       dirty_q     <= '0;
@@ -469,6 +422,7 @@ module sbg_livebytes
       end
     end else if (clear) begin
       valid_q     <= '0;
+      fresh_q     <= '0;
       need_read_q <= '0;
       reading_q   <= '0;
       dirty_q     <= '0;
@@ -477,6 +431,10 @@ module sbg_livebytes
         held_q[i] <= '0;
       end
     end else begin
+      if (s1_writes) begin
+        fresh_q[s1_id_q] <= 1'b0;
+      end
+
       // pin and unpin
       if (alloc_hit_fire) begin
         pins_q[hit_id] <= pins_q[hit_id] + pin_t'(1) -
@@ -507,6 +465,7 @@ module sbg_livebytes
       // new region
       if (alloc_miss_fire) begin
         valid_q[victim_id]     <= 1'b1;
+        fresh_q[victim_id]     <= 1'b1;
         pins_q[victim_id]      <= pin_t'(1);
         held_q[victim_id]      <= '0;
         need_read_q[victim_id] <= 1'b1;
@@ -527,7 +486,6 @@ module sbg_livebytes
     end
     if (alloc_miss_fire) begin
       region_q[victim_id] <= alloc_region_i;
-      count_q[victim_id]  <= '0;
     end
   end
 
@@ -598,7 +556,7 @@ module sbg_livebytes
                    add_fire |-> ((add_match != '0) && (pins_q[add_id] != '0)));
 
   a_match_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_match));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
 
   a_victim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

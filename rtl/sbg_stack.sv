@@ -55,6 +55,8 @@ module sbg_stack
   localparam int unsigned EntryWidth = $bits(stack_entry_t);
   localparam int unsigned BlockEntries = LineBytes * 8 / EntryWidth;
   localparam int unsigned BeatEntries = DataWidth / EntryWidth;
+  localparam int unsigned PairBytes = 2 * EntryWidth / 8;
+  localparam int unsigned BeatLsb = $clog2(DataWidth / 8);
   localparam int unsigned BlockWidth = 16;
   localparam int unsigned BlockLsb = $clog2(LineBytes);
   localparam int unsigned SumWidth = 22;
@@ -128,48 +130,49 @@ module sbg_stack
   // Deque state
   // ==========================================================================
 
-  index_t                          bottom_q;
-  count_t                          ram_count_q;
-  count_t                          reserved_q;
-  logic         [             3:0] spill_unread_q;
-  index_t                          spill_index_q;
-  logic                            spill_read_q;
-  logic         [             1:0] spill_pair_q;
-  logic         [             1:0] spill_arrived_q;
-  logic                            spill_write_q;
-  stack_entry_t                    spill_buffer_q  [BlockEntries];
-  block_t                          blocks_q;
-  logic                            overflow_sent_q;
+  index_t                      bottom_q;
+  count_t                      ram_count_q;
+  count_t                      reserved_q;
+  logic     [             3:0] spill_unread_q;
+  index_t                      spill_index_q;
+  logic     [             1:0] spill_pair_q;
+  logic                        spill_write_q;
+  block_t                      blocks_q;
+  logic                        overflow_sent_q;
 
-  logic                            fill_valid_q;
-  fill_id_t                        fill_id_q;
-  addr_t                           fill_addr_q;
-  logic         [     FillWidth:0] fills_q;
-  fill_id_t                        fill_head_q;
-  fill_id_t                        fill_tail_q;
-  index_t                          fill_base_q     [   FillSlots];
-  logic         [QuarterWidth-1:0] fill_quarters_q [   FillSlots];
-  logic                            half_q;
+  logic                        fill_valid_q;
+  fill_id_t                    fill_id_q;
+  logic     [     FillWidth:0] fills_q;
+  fill_id_t                    fill_head_q;
+  fill_id_t                    fill_tail_q;
+  index_t                      fill_base_q     [FillSlots];
+  logic     [QuarterWidth-1:0] fill_quarters_q [FillSlots];
+  logic                        half_q;
 
-  count_t                          ram_used;
-  index_t                          top_index;
-  logic                            spill_idle;
-  logic                            spill_wanted;
-  logic                            spill_commit;
-  logic                            fill_issue;
-  logic                            fill_retire;
-  logic                            fill_write;
-  logic                            spill_read;
-  logic                            ram_free;
-  logic                            refill;
-  logic         [             1:0] refill_num;
-  logic                            spill_accept;
-  logic                            address_ready;
-  fill_id_t                        rsp_id;
+  count_t                      ram_used;
+  count_t                      ram_used_q;
+  count_t                      ram_used_d;
+  index_t                      top_index;
+  logic                        spill_idle;
+  logic                        spill_wanted;
+  logic                        spill_commit;
+  logic                        fill_issue;
+  logic                        fill_retire;
+  logic                        fill_write;
+  logic                        spill_read;
+  logic                        ram_free;
+  logic                        refill;
+  logic     [             1:0] refill_num;
+  logic                        spill_accept;
+  logic                        spill_done;
+  logic                        address_ready;
+  fill_id_t                    rsp_id;
 
-  assign ram_used = ram_count_q + reserved_q + count_t'(spill_unread_q);
+  // Occupancy of the RAM (entries, fill reservations, spill not yet read)
+  // is kept in its own register, so the watermark compares start at a flop.
+  assign ram_used = ram_used_q;
   assign top_index = bottom_q + index_t'(ram_count_q);
-  assign spill_idle = (spill_unread_q == '0) && !spill_read_q && !spill_write_q;
+  assign spill_idle = (spill_unread_q == '0) && !spill_write_q;
   assign rsp_id = fill_id_t'(rd_rsp_i.id);
 
   // ==========================================================================
@@ -177,9 +180,11 @@ module sbg_stack
   // ==========================================================================
 
   // The RAM pair serves, in order: a fill beat half, a spill read pair, then
-  // either a refill or a drain of the top buffer.
+  // either a refill or a drain of the top buffer. A spill pair is written
+  // straight from the RAM outputs, so no read may touch the banks while it
+  // waits for the write port.
   assign fill_write = rd_rsp_valid_i && !job_abort_i;
-  assign spill_read = !fill_write && (spill_unread_q != '0);
+  assign spill_read = !fill_write && (spill_unread_q != '0) && !spill_write_q;
   assign ram_free = !fill_write && !spill_read;
 
   assign spill_wanted = spill_idle && (ram_used >= HighMark) && (ram_count_q >= BlockCount) &&
@@ -187,7 +192,7 @@ module sbg_stack
   assign spill_commit = spill_wanted && address_ready && (blocks_q < ctx_i.spill_blocks);
 
   assign refill_num = (ram_count_q >= count_t'(2)) ? 2'd2 : 2'(ram_count_q != '0);
-  assign refill = ram_free && !spill_commit && !clear && (ram_count_q != '0) &&
+  assign refill = ram_free && !spill_commit && !spill_write_q && !clear && (ram_count_q != '0) &&
                   (top_level <= count_t'(RefillMark));
 
   always_comb begin
@@ -207,45 +212,35 @@ module sbg_stack
                       (ram_used + BlockCount <= Capacity);
 
   assign spill_accept = spill_write_q && wr_req_ready_i && !job_abort_i;
+  assign spill_done = spill_accept && (spill_pair_q == 2'd3);
 
   // ==========================================================================
   // Spill area addresses
   // ==========================================================================
 
-  // The 48-bit sums are split over two registers, so a request waits two
-  // cycles after the block count moves.
-  logic   [SumWidth-BlockLsb:0] spill_low_q;
-  logic   [SumWidth-BlockLsb:0] fill_low_q;
-  addr_t                        spill_addr_q;
-  addr_t                        fill_next_q;
-  logic   [                1:0] settle_q;
-  block_t                       blocks_below;
+  // One address serves both directions. It names block blocks_q, which is
+  // the next spill target and, once a fill has taken the count down, the
+  // block being filled. The 48-bit sum is split over two registers, so a
+  // request waits two cycles after the block count moves.
+  logic [SumWidth-BlockLsb:0] block_low_q;
+  logic [AddrWidth-1:BlockLsb] block_addr_q;
+  logic [1:0] settle_q;
 
-  assign blocks_below  = blocks_q - block_t'(1);
   assign address_ready = (settle_q == '0);
 
   always_ff @(posedge clk_i) begin
-    spill_low_q  <= {1'b0, ctx_i.spill_base[SumWidth-1:BlockLsb]} + (SumWidth - BlockLsb + 1)'(blocks_q);
-    fill_low_q   <= {1'b0, ctx_i.spill_base[SumWidth-1:BlockLsb]} +
-                    (SumWidth - BlockLsb + 1)'(blocks_below);
-    spill_addr_q <= {
+    block_low_q  <= {1'b0, ctx_i.spill_base[SumWidth-1:BlockLsb]} + (SumWidth - BlockLsb + 1)'(blocks_q);
+    block_addr_q <= {
       ctx_i.spill_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(
-                     spill_low_q[SumWidth-BlockLsb]),
-      spill_low_q[SumWidth-BlockLsb-1:0],
-      BlockLsb'(0)
-    };
-    fill_next_q <= {
-      ctx_i.spill_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(
-                     fill_low_q[SumWidth-BlockLsb]),
-      fill_low_q[SumWidth-BlockLsb-1:0],
-      BlockLsb'(0)
+                     block_low_q[SumWidth-BlockLsb]),
+      block_low_q[SumWidth-BlockLsb-1:0]
     };
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= 2'(AddrSettle);
-    end else if (clear || spill_accept || fill_issue) begin
+    end else if (clear || spill_done || fill_issue) begin
       settle_q <= 2'(AddrSettle);
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 2'd1;
@@ -325,7 +320,7 @@ module sbg_stack
     );
   end
 
-  // refill data lands below the top buffer, newest entry first
+  // refill data lands on the buffer top, newest entry first
   assign land_num      = refill_num_q;
   assign land_entry[0] = bank_rdata[refill_bank_q];
   assign land_entry[1] = bank_rdata[!refill_bank_q];
@@ -336,6 +331,19 @@ module sbg_stack
 
   count_t ram_count_d;
   index_t bottom_d;
+
+  always_comb begin
+    ram_used_d = ram_used_q + count_t'(drain_num);
+    if (refill) begin
+      ram_used_d = ram_used_d - count_t'(refill_num);
+    end
+    if (spill_read) begin
+      ram_used_d = ram_used_d - count_t'(2);
+    end
+    if (fill_issue) begin
+      ram_used_d = ram_used_d + BlockCount;
+    end
+  end
 
   always_comb begin
     ram_count_d = ram_count_q + count_t'(drain_num);
@@ -357,16 +365,19 @@ module sbg_stack
     if (!rst_ni) begin
       bottom_q      <= '0;
       ram_count_q   <= '0;
+      ram_used_q    <= '0;
       refill_num_q  <= '0;
       refill_bank_q <= 1'b0;
     end else if (clear) begin
       bottom_q      <= '0;
       ram_count_q   <= '0;
+      ram_used_q    <= '0;
       refill_num_q  <= '0;
       refill_bank_q <= 1'b0;
     end else begin
       bottom_q      <= bottom_d;
       ram_count_q   <= ram_count_d;
+      ram_used_q    <= ram_used_d;
       refill_num_q  <= refill ? refill_num : 2'd0;
       refill_bank_q <= refill_first[0];
     end
@@ -380,18 +391,14 @@ module sbg_stack
     if (!rst_ni) begin
       spill_unread_q  <= '0;
       spill_index_q   <= '0;
-      spill_read_q    <= 1'b0;
       spill_pair_q    <= '0;
-      spill_arrived_q <= '0;
       spill_write_q   <= 1'b0;
       blocks_q        <= '0;
       overflow_sent_q <= 1'b0;
     end else if (clear) begin
       spill_unread_q  <= '0;
       spill_index_q   <= '0;
-      spill_read_q    <= 1'b0;
       spill_pair_q    <= '0;
-      spill_arrived_q <= '0;
       spill_write_q   <= 1'b0;
       blocks_q        <= '0;
       overflow_sent_q <= 1'b0;
@@ -403,16 +410,14 @@ module sbg_stack
       end else if (spill_read) begin
         spill_unread_q <= spill_unread_q - 4'd2;
         spill_index_q  <= spill_index_q + index_t'(2);
-        spill_pair_q   <= spill_pair_q + 2'd1;
       end
-      spill_read_q    <= spill_read;
-      spill_arrived_q <= spill_pair_q;
-      if (spill_read_q && (spill_arrived_q == 2'd3)) begin
+      if (spill_read) begin
         spill_write_q <= 1'b1;
       end else if (spill_accept) begin
         spill_write_q <= 1'b0;
+        spill_pair_q  <= spill_pair_q + 2'd1;
       end
-      if (spill_accept) begin
+      if (spill_done) begin
         blocks_q <= blocks_q + block_t'(1);
       end else if (fill_issue) begin
         blocks_q <= blocks_q - block_t'(1);
@@ -423,14 +428,7 @@ module sbg_stack
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (spill_read_q) begin
-      spill_buffer_q[{spill_arrived_q, 1'b0}] <= bank_rdata[0];
-      spill_buffer_q[{spill_arrived_q, 1'b1}] <= bank_rdata[1];
-    end
-  end
-
-  assign spill_o    = spill_accept;
+  assign spill_o    = spill_done;
   assign overflow_o = spill_wanted && !spill_commit && address_ready && !overflow_sent_q;
 
   // ==========================================================================
@@ -468,7 +466,7 @@ module sbg_stack
         fill_valid_q <= 1'b1;
         fill_id_q    <= fill_tail_q;
         fill_tail_q  <= fill_tail_q + fill_id_t'(1);
-      end else if (rd_req_ready_i) begin
+      end else if (rd_req_ready_i && address_ready) begin
         fill_valid_q <= 1'b0;
       end
 
@@ -488,7 +486,6 @@ module sbg_stack
 
   always_ff @(posedge clk_i) begin
     if (fill_issue) begin
-      fill_addr_q              <= fill_next_q;
       fill_base_q[fill_tail_q] <= fill_group;
     end
   end
@@ -500,23 +497,27 @@ module sbg_stack
   always_comb begin
     rd_req_o      = '0;
     rd_req_o.rng  = RngSpill;
-    rd_req_o.addr = fill_addr_q;
+    rd_req_o.addr = {block_addr_q, BlockLsb'(0)};
     rd_req_o.line = 1'b1;
     rd_req_o.id   = client_id_t'(fill_id_q);
   end
 
+  // Each pair goes out as a 16-byte strobed beat, copied to both halves of
+  // the beat so the strobe alone picks its lanes.
   always_comb begin
     wr_req_o      = '0;
     wr_req_o.rng  = RngSpill;
-    wr_req_o.addr = spill_addr_q;
-    wr_req_o.line = 1'b1;
-    for (int i = 0; i < BlockEntries; i++) begin
-      wr_req_o.data[i*EntryWidth+:EntryWidth] = spill_buffer_q[i];
+    wr_req_o.addr = {block_addr_q, spill_pair_q[1], BeatLsb'(0)};
+    wr_req_o.line = 1'b0;
+    for (int h = 0; h < DataWidth / (2 * EntryWidth); h++) begin
+      wr_req_o.data[h*2*EntryWidth+:2*EntryWidth] = {bank_rdata[1], bank_rdata[0]};
+      if (h == int'(spill_pair_q[0])) begin
+        wr_req_o.strb[h*PairBytes+:PairBytes] = '1;
+      end
     end
-    wr_req_o.strb = '1;
   end
 
-  assign rd_req_valid_o = fill_valid_q && !job_abort_i;
+  assign rd_req_valid_o = fill_valid_q && address_ready && !job_abort_i;
   assign wr_req_valid_o = spill_write_q && !job_abort_i;
   assign rd_rsp_ready_o = half_q || job_abort_i;
 
@@ -557,8 +558,16 @@ module sbg_stack
   a_capacity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_used <= Capacity);
 
+  a_used_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ram_used_q == ram_count_q + reserved_q + count_t'(spill_unread_q));
+
   a_no_spill_during_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_commit |-> (fills_q == '0));
+
+  a_spill_pair_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   spill_write_q |-> !(bank_req[0] && !bank_we[0]) && !(bank_req[1] && !bank_we[1]));
 
   a_no_write_during_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req_valid_o |-> (fills_q == '0));
@@ -567,7 +576,7 @@ module sbg_stack
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
                    rd_rsp_valid_i |-> ((fills_q != '0) &&
                                        (fill_quarters_q[rsp_id] < QuarterWidth'(4)) &&
-                                       (fill_id_t'(rsp_id - fill_head_q) < fill_id_t'(fills_q))));
+                                       ((FillWidth + 1)'(fill_id_t'(rsp_id - fill_head_q)) < fills_q)));
 
   a_fill_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fills_q) <= FillSlots);

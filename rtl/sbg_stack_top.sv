@@ -41,27 +41,34 @@ module sbg_stack_top
 
   stack_entry_t slot_q      [Depth];
   slot_t        bottom_q;
+  slot_t        top_q;
   count_t       count_q;
   logic         pop_valid_q;
   stack_entry_t pop_q;
 
   count_t       free_slots;
+  logic         landing;
   logic         push_fire;
   logic         cont_fire;
   logic         take;
   slot_t        top_slot;
   slot_t        write_slot;
   count_t       num_pushed;
+  logic         port_write  [    2];
+  stack_entry_t port_entry  [    2];
+  slot_t        port_slot   [    2];
 
   // --------------------------------------------------------------------------
   // Space and handshakes
   // --------------------------------------------------------------------------
 
-  // Landing slots are held back until the RAM data arrives.
+  // Landing slots are held back until the RAM data arrives. Refill data
+  // lands on the top through the push ports, so pushes wait for that cycle.
   assign free_slots       = count_t'(Depth) - count_q - count_t'(reserved_i);
+  assign landing          = (land_num_i != 2'd0);
 
-  assign push_ready_o     = clear_i || (free_slots >= count_t'(1));
-  assign cont_ready_o     = clear_i || (free_slots >= count_t'(2));
+  assign push_ready_o     = clear_i || (!landing && (free_slots >= count_t'(1)));
+  assign cont_ready_o     = clear_i || (!landing && (free_slots >= count_t'(2)));
   assign push_fire        = push_valid_i && push_ready_o;
   assign cont_fire        = cont_valid_i && cont_ready_o;
   assign num_pushed       = count_t'(push_fire) + count_t'(cont_fire);
@@ -71,8 +78,8 @@ module sbg_stack_top
   assign count_o          = count_q;
 
   assign take             = (count_q != '0) && (!pop_valid_q || pop_ready_i);
-  assign top_slot         = bottom_q + slot_t'(count_q) - slot_t'(1);
-  assign write_slot       = bottom_q + slot_t'(count_q) - slot_t'(take);
+  assign top_slot         = top_q - slot_t'(1);
+  assign write_slot       = top_q - slot_t'(take);
 
   assign drain_entry_o[0] = slot_q[bottom_q];
   assign drain_entry_o[1] = slot_q[bottom_q+slot_t'(1)];
@@ -84,14 +91,17 @@ module sbg_stack_top
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bottom_q    <= '0;
+      top_q       <= '0;
       count_q     <= '0;
       pop_valid_q <= 1'b0;
     end else if (clear_i) begin
       bottom_q    <= '0;
+      top_q       <= '0;
       count_q     <= '0;
       pop_valid_q <= 1'b0;
     end else begin
-      bottom_q <= bottom_q + slot_t'(drain_num_i) - slot_t'(land_num_i);
+      bottom_q <= bottom_q + slot_t'(drain_num_i);
+      top_q <= top_q - slot_t'(take) + slot_t'(num_pushed) + slot_t'(land_num_i);
       count_q  <= count_q - count_t'(take) - count_t'(drain_num_i) + num_pushed +
                   count_t'(land_num_i);
       if (take) begin
@@ -112,18 +122,18 @@ module sbg_stack_top
   // Slot writes
   // --------------------------------------------------------------------------
 
+  assign port_write[0] = landing || push_fire;
+  assign port_entry[0] = landing ? land_entry_i[0] : push_entry_i;
+  assign port_slot[0]  = write_slot;
+  assign port_write[1] = landing ? (land_num_i == 2'd2) : cont_fire;
+  assign port_entry[1] = landing ? land_entry_i[1] : cont_entry_i;
+  assign port_slot[1]  = write_slot + slot_t'(landing || push_fire);
+
   always_ff @(posedge clk_i) begin
-    if (push_fire) begin
-      slot_q[write_slot] <= push_entry_i;
-    end
-    if (cont_fire) begin
-      slot_q[write_slot+slot_t'(push_fire)] <= cont_entry_i;
-    end
-    if (land_num_i != 2'd0) begin
-      slot_q[bottom_q-slot_t'(1)] <= land_entry_i[0];
-    end
-    if (land_num_i == 2'd2) begin
-      slot_q[bottom_q-slot_t'(2)] <= land_entry_i[1];
+    for (int p = 0; p < 2; p++) begin
+      if (port_write[p]) begin
+        slot_q[port_slot[p]] <= port_entry[p];
+      end
     end
   end
 
@@ -145,7 +155,14 @@ module sbg_stack_top
 
   a_drain_not_landing :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   !((drain_num_i != 2'd0) && (land_num_i != 2'd0)));
+                   !((drain_num_i != 2'd0) && landing));
+
+  a_top_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) top_q == bottom_q + slot_t'(count_q));
+
+  a_no_push_while_landing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   landing |-> !(push_fire || cont_fire));
 
   a_pop_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

@@ -32,42 +32,66 @@ Field        Bits   Meaning
 valid        1      Entry in use
 region       20     Region index (heap offset bits 40:20)
 count        32     Table word once read, else the sum of adds since allocation
-pins         8      Allocations not yet added
-held         8      Counted adds waiting for the read (not yet retired)
+fresh        1      No update written since allocation, so the count reads as zero
+pins         6      Allocations not yet added
+held         6      Counted adds waiting for the read (not yet retired)
 need_read    1      Table read not yet issued
 reading      1      Table read issued, response outstanding
 dirty        1      A counted add has been applied since allocation
 ===========  =====  ==============================================================
 
-An allocation hit stalls while ``pins + held`` would overflow, which never
-happens with a scanner window of 24 objects.
+An allocation hit stalls while ``pins + held`` would reach 63. With a scanner
+window of 24 objects that takes more than 39 adds to one region during a single
+table read, and it only delays the allocation.
 
 2 Allocation
 ============
 
-An allocation compares its region with every valid entry in the cycle it
-arrives. A hit increments the pins. A miss takes a victim, preferring a free
+Allocations and adds share one region compare against every valid entry. An
+add has the compare first, and ``alloc_ready_o`` is low in any cycle with
+``add_valid_i`` high. Adds never wait for allocations, so this cannot hang.
+
+An allocation hit increments the pins. A miss takes a victim, preferring a free
 entry, and otherwise picks round-robin among entries with no pins and no read
-needed or outstanding. A dirty victim's region and count go into a two-entry
-write-back queue. The entry then takes the new region with a zero count, one
-pin and ``need_read`` set. ``alloc_ready_o`` is low while no victim is free or
-the queue is full.
+needed or outstanding. A dirty victim's region and count go straight into the
+request pipeline of section 2.1. The entry then takes the new region, one pin,
+``need_read`` and ``fresh``. Its count is not written, since ``fresh`` makes it
+read as zero until the first update. ``alloc_ready_o`` is low while no victim
+is free, or while the victim is dirty and the pipeline cannot take its
+write-back.
 
-A read is issued for the lowest entry with ``need_read`` and takes two cycles
-to form the 48-bit address (``live_base + 4 * region`` rounded down to the
-32-byte beat). The read id is the entry index.
+2.1 Request pipeline
+--------------------
 
-A read is issued only while the write-back queue and both write address stages
-are empty. The memory unit holds a read of a line behind writes it has already
-taken, but it cannot see a write-back still queued here, so a region evicted
-and allocated again would otherwise read its old count.
+Table reads and write-backs share one two-stage pipeline. Stage A takes the
+entry's region and, for a write-back, its count. Stage B adds the low part of
+``live_base + 4 * region`` (bits 21:5) and takes the high part either from the
+base or from a register that holds the base's high part plus one, so no 48-bit
+add sits in one cycle. Stage B raises ``rd_req_valid_o`` or ``wr_req_valid_o``
+and holds its request until taken. The read id is the entry index.
+
+The table below gives which request enters stage A.
+
+==============  ============================================================
+Request         Enters stage A when
+==============  ============================================================
+Read            Stage A is free and no write-back is in stage A or B
+Write-back      Stage A is empty and no entry needs a read
+==============  ============================================================
+
+The memory unit holds a read of a line behind writes it has already taken, but
+it cannot see a write-back still in stage A or B, so a region evicted and
+allocated again would otherwise read its old count. A write-back waits for
+pending reads, and reads only come from allocations, which stall behind a
+dirty victim, so neither side can starve the other.
 
 3 Update pipeline
 =================
 
 Adds and read responses share a two-stage pipeline. Stage 0 matches the add's
 region against the entries (or takes the entry index from the response id) and
-registers the entry index, the value and the entry's count. Stage 1 adds the
+registers the entry index, the value and the entry's count (zero while the
+entry is fresh). Stage 1 adds the
 value to the count, saturates at 0xFFFFFFFF and writes the entry. A match,
 select and add in one cycle would not meet 575 MHz.
 
@@ -76,7 +100,7 @@ sum instead of the stored count, so back-to-back updates of one entry lose
 nothing. A read response has priority over an add in stage 0 (``add_ready_o``
 is low for that cycle), and ``rd_rsp_ready_o`` is always high.
 
-The count starts at zero when an entry is allocated. Adds that arrive before the
+The count reads as zero when an entry is allocated. Adds that arrive before the
 read returns are summed into it, and the response adds the table word to that
 sum. For values that are never negative, saturating each sum in turn gives the
 same result as saturating the total, so the order of adds and response does not
@@ -103,19 +127,40 @@ termination. It can never make the work count reach zero early.
 
 ``flush_i`` starts a flush. Each cycle the lowest valid entry with no pins and
 no read needed or outstanding leaves the table. A dirty entry goes through the
-write-back queue and a clean one is dropped. ``flush_done_o`` rises once no
-entry is valid, the write-back queue and address stages are empty and stage 1
-is idle, and it stays high until the next ``job_load_i``.
+request pipeline and a clean one is dropped. ``flush_done_o`` rises once no
+entry is valid, no write-back is in stage A or B and stage 1 is idle, and it
+stays high until the next ``job_load_i``.
 
 A write-back is a one-beat write of 32 bytes to the beat holding the region's
 word, with the strobe covering only that word's 4 bytes, so other instances'
 words in the same beat are untouched.
 
-``job_abort_i`` drops every entry, queue and pipeline stage without writing,
+``job_abort_i`` drops every entry and pipeline stage without writing,
 keeps ``alloc_ready_o``, ``add_ready_o`` and ``rd_rsp_ready_o`` high and raises
 no request. ``job_load_i`` clears the same state and ``flush_done_o``.
 
-5 Verification
+5 Unit synthesis estimate
+=========================
+
+The unit alone was synthesized for the ASAP7 slow corner with a clock of
+1,739 ps and no other constraint. The results are listed below.
+
+======================  =============  ===========
+Figure                  Before         Now
+======================  =============  ===========
+Cells                   8,834          7,652
+Registers               1,571          1,377
+Slack                   1 ps           41 ps
+======================  =============  ===========
+
+The saving comes from the shared request pipeline (it replaces the write-back
+queue and the separate read and write address stages), the shared region
+compare, the ``fresh`` bits in place of a count clear, and narrower pin
+counters. The count and region flops (832 bits) and their write and read
+multiplexers are now most of the unit. The synthesis trades any spare time
+for area, so the slack stays small in the estimate.
+
+6 Verification
 ==============
 
 The proofs in ``formal/livebytes`` run two entries and four
@@ -137,7 +182,7 @@ work.sby         After the flush the work decrements equal the         16 cycles
                  counted adds, and they never run ahead of them
 evict.sby        No eviction picks an entry that is pinned or has a    Unbounded
                  read needed or outstanding, and no read is issued
-                 while a write-back is queued
+                 while a write-back is in the request pipeline
 ===============  ====================================================  ==========
 
 The bounded proofs reach an allocation, a read, adds on either side of the

@@ -27,7 +27,8 @@ The storage is a deque in three levels, listed from the top:
 
 The top buffer drains into the top of the RAM deque and is refilled from it.
 Spills take eight entries from the bottom of the deque, and fills put eight
-entries back below the bottom.
+entries back below the bottom. Spill data moves in pairs straight from the RAM
+outputs to the memory unit, so the stack holds no line buffer.
 
 1.1 Ports
 ---------
@@ -42,24 +43,26 @@ push_*                 in   Object entries from the mark-bit unit
 cont_*                 in   Continuations from the scanner
 pop_*                  out  Entries to the scanner, held stable until taken
 rd_req_*, rd_rsp_*     out  Fill reads of one 64-byte line (range ``RngSpill``)
-wr_req_*               out  Spill writes of one 64-byte line (range ``RngSpill``)
-spill_o                out  Pulse per spill block accepted by the memory unit
+wr_req_*               out  Spill writes of one 16-byte pair each (range ``RngSpill``)
+spill_o                out  Pulse per spill block, on its last pair accepted
 overflow_o             out  Pulse once when a spill is needed and the area is full
 =====================  ===  ==========================================================
 
 2 Top buffer
 ============
 
-The top buffer is a circular buffer of 8 slots with a bottom pointer and a
-count. Pushes and the pop register use its top end, and drains and refills use
-its bottom end, so the two ends never meet while the buffer holds three or more
-entries.
+The top buffer is a circular buffer of 8 slots with a bottom pointer, a top
+pointer and a count. Pushes, refill data and the pop register use its top end,
+and drains use its bottom end. The slots have two write ports. In the cycle in
+which refill data arrives, it takes both ports and the push inputs are not
+ready. Every slot then chooses between two sources rather than four.
 
 ``push_ready_o`` is high while one slot is free and ``cont_ready_o`` while two
 are free, so both inputs can be taken in one cycle. Both readies come from
-registers and the job clear. Slots of a refill read in flight are counted as taken. The pop
-register is loaded from the top slot whenever it is empty or being taken, which
-keeps ``pop_entry_o`` stable while ``pop_valid_o`` waits for ``pop_ready_i``.
+registers and the job clear. Slots of a refill read in flight are counted as
+taken. The pop register is loaded from the top slot whenever it is empty or
+being taken, which keeps ``pop_entry_o`` stable while ``pop_valid_o`` waits for
+``pop_ready_i``.
 
 The buffer is kept between its two marks by the RAM deque. The table below
 gives them.
@@ -68,7 +71,7 @@ gives them.
 Mark         Value  Action
 ===========  =====  ==========================================================
 Drain        6      Two slots from the bottom are written to the RAM top
-Refill       4      Two entries from the RAM top are read into the bottom
+Refill       4      Two entries from the RAM top are read onto the buffer top
 ===========  =====  ==========================================================
 
 A refill is issued only while the buffer holds at most 4 entries, counting the
@@ -102,12 +105,18 @@ fills, and then at the RAM's rate.
 
 A spill starts when the RAM entries, fill reservations and spill entries not yet
 read (``ram_used``) reach ``Cfg.StackHighMark``, the deque holds at least eight
-entries, no spill is in progress and no fill is outstanding. The bottom pointer
-moves up by eight at once, and the eight entries are read in four cycles into a
-64-byte buffer. They stay counted in ``ram_used`` until read, so a drain cannot
-overwrite them. The block is written at ``spill_base + 64 * blocks`` with a full
-strobe, and ``blocks`` counts up and ``spill_o`` pulses when the memory unit
-takes the write.
+entries, no spill is in progress and no fill is outstanding. ``ram_used`` is a
+register of its own, updated with the deque, so the watermark compares start at
+a flop. The bottom pointer moves up by eight at once. The eight entries stay
+counted in ``ram_used`` until read, so a drain cannot overwrite them.
+
+The block is written at ``spill_base + 64 * blocks`` as four writes of one
+pair. Each pair is read from both banks and held on the RAM outputs, and it is
+sent as a 32-byte beat write with the pair in both halves of the beat and a
+16-byte strobe on its own half. No bank is read while a pair waits for the
+memory unit, so refills pause for the few cycles of a spill. Drains write the
+banks and go on. ``blocks`` counts up and ``spill_o`` pulses when the memory
+unit takes the last pair.
 
 A spill is never started while a fill is outstanding, including a fill request
 not yet taken. AXI does not order a write behind a read of the same line, so a
@@ -125,8 +134,14 @@ then pushes wait.
 A fill is issued when the level (deque entries, fill reservations, top buffer,
 pop register and refill reads in flight) is at most ``Cfg.StackLowMark``, the
 spill area holds a block, fewer than four fills are outstanding, and the deque
-has eight free entries. The fill reads block ``blocks - 1`` and ``blocks``
-counts down at once. Its eight entries are reserved in ``ram_used`` below the
+has eight free entries. ``blocks`` counts down at once, and the fill reads the
+new block ``blocks``.
+
+Spills and fills share one address register, which always holds
+``spill_base + 64 * blocks``. The sum is split over two registers (bits 21:6,
+then the carry into bits 47:22), so a request waits two cycles after ``blocks``
+moves. ``blocks`` is held while a request is raised, because a fill waits for
+the previous fill request to be taken and a spill waits for every fill. Its eight entries are reserved in ``ram_used`` below the
 reservations already made, so fills land below the bottom in issue order.
 
 The read carries the fill slot (0 to 3) as its id. Each beat is written in two
@@ -163,9 +178,24 @@ the longest round trip, twice the target rate of 0.06 objects per cycle. At the
 scanner's full rate and the longest round trip they fall short, and a stack
 that has drained to the spill area empties slowly while the scanner waits.
 
-``sbg_pkg`` currently sets ``StackLowMark`` to 16. With that value the stack can
-run empty for up to about 200 cycles after it drains to the spill area, which
-costs throughput but not correctness.
+6.1 Unit synthesis estimate
+---------------------------
+
+The unit alone was synthesized for the ASAP7 slow corner with a clock of
+1,739 ps and no other constraint. The results are listed below.
+
+======================  =============  ===========
+Figure                  Before         Now
+======================  =============  ===========
+Cells                   6,564          4,590
+Registers               1,360          760
+Slack                   33 ps          25 ps
+======================  =============  ===========
+
+Most of the saving comes from the spill line buffer (512 flops), the second
+spill address (113 flops) and the two-port top buffer. The synthesis trades any
+spare time for area, so the slack stays small in the estimate. The latest path
+runs from ``refill_num_q`` through the refill decision into ``ram_used_q``.
 
 7 Job load and abort
 ====================
@@ -185,8 +215,9 @@ with a high mark of 8, a low mark of 12 and three spill blocks, so a fill can
 follow a spill within a few cycles. One push, chosen freely, carries a 1 in bit
 0 and every other push a 0. The stack never looks at the bits of an entry, so
 this stands for every entry. The harness follows the watched entry through the
-top buffer, the pop register, refill data, the RAM deque, the spill buffer, an
-abstract spill memory and fills in flight. The memory takes requests with free
+top buffer, the pop register, refill data, the RAM deque, the RAM outputs
+during a spill, the pairs already written, an abstract spill memory and fills
+in flight. The memory takes requests with free
 backpressure, answers fills in any order after any delay, and returns data
 read at response time. The proofs are listed below.
 

@@ -184,7 +184,14 @@ module fv_stack
     end else begin
       if (wr_req_valid && wr_req_ready_i) begin
         for (int e = 0; e < BlockEntries; e++) begin
-          mem_sym[wr_block][e] <= wr_req.data[e*64];
+          if (wr_req.line && wr_req.strb[e*8]) begin
+            mem_sym[wr_block][e] <= wr_req.data[e*64];
+          end
+        end
+        for (int e = 0; e < 4; e++) begin
+          if (!wr_req.line && wr_req.strb[e*8]) begin
+            mem_sym[wr_block][{wr_req.addr[5], 2'(e)}] <= wr_req.data[e*64];
+          end
         end
       end
       if (rd_req_valid && rd_req_ready_i) begin
@@ -237,7 +244,6 @@ module fv_stack
 
   logic        [Places-1:0] held;
   logic        [Places-1:0] marked;
-  logic        [       3:0] stored_pairs;
   logic                     spill_active;
   logic        [       1:0] fill_id;
   logic        [       3:0] fill_index;
@@ -276,22 +282,21 @@ module fv_stack
       place++;
     end
 
-    // spill in progress: unread in RAM, in the read register, in the buffer
-    spill_active = (u_dut.spill_unread_q != '0) || u_dut.spill_read_q || u_dut.spill_write_q;
-    stored_pairs = 4'((4'(BlockEntries) - u_dut.spill_unread_q) >> 1) - 4'(u_dut.spill_read_q);
+    // spill in progress: unread in RAM, on the RAM outputs, written pairs
+    spill_active = (u_dut.spill_unread_q != '0) || u_dut.spill_write_q;
     for (int j = 0; j < BlockEntries; j++) begin
       held[place]   = spill_active && (4'(j) < u_dut.spill_unread_q);
       marked[place] = ram_sym[4'(u_dut.spill_index_q+4'(j))];
       place++;
     end
     for (int b = 0; b < 2; b++) begin
-      held[place]   = spill_active && u_dut.spill_read_q;
+      held[place]   = u_dut.spill_write_q;
       marked[place] = u_dut.bank_rdata[b][0];
       place++;
     end
     for (int j = 0; j < BlockEntries; j++) begin
-      held[place]   = spill_active && (4'(j) < {stored_pairs[2:0], 1'b0});
-      marked[place] = u_dut.spill_buffer_q[j][0];
+      held[place]   = spill_active && (4'(j) < {1'b0, u_dut.spill_pair_q, 1'b0});
+      marked[place] = mem_sym[2'(u_dut.blocks_q)][j];
       place++;
     end
 

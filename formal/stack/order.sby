@@ -9,7 +9,7 @@ mode bmc
 depth 50
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D CHECK_ORDER sbg_pkg.sv sbg_ram_sp.sv sbg_stack_top.sv sbg_stack.sv fv_stack.sv --top fv_stack

@@ -229,13 +229,27 @@ module tb_stack;
         fills_out <= fills_out + 1;
       end
       if (wr_req_valid && wr_req_ready) begin
-        if (wr_req.rng != RngSpill || !wr_req.line || wr_req.strb != '1 ||
-            wr_req.addr[5:0] != 0 || wr_req.addr < ctx.spill_base ||
-            wr_req.addr >= ctx.spill_base + 64 * addr_t'(ctx.spill_blocks)) begin
+        addr_t                   line_addr;
+        logic  [2*DataWidth-1:0] line;
+        line_addr = {wr_req.addr[AddrWidth-1:6], 6'd0};
+        if (wr_req.rng != RngSpill ||
+            (wr_req.line ? (wr_req.addr[5:0] != 0) : (wr_req.addr[4:0] != 0)) ||
+            (!wr_req.line && (wr_req.strb[2*StrbWidth-1:StrbWidth] != '0)) ||
+            line_addr < ctx.spill_base ||
+            line_addr >= ctx.spill_base + 64 * addr_t'(ctx.spill_blocks)) begin
           $error("bad spill request %p", wr_req);
           errors++;
         end
-        memory[wr_req.addr] = wr_req.data;
+        line = memory.exists(line_addr) ? memory[line_addr] : '0;
+        for (int b = 0; b < 2 * StrbWidth; b++) begin
+          if (wr_req.line && wr_req.strb[b]) begin
+            line[b*8+:8] = wr_req.data[b*8+:8];
+          end
+          if (!wr_req.line && (b < StrbWidth) && wr_req.strb[b]) begin
+            line[(wr_req.addr[5]*StrbWidth+b)*8+:8] = wr_req.data[b*8+:8];
+          end
+        end
+        memory[line_addr] = line;
       end
       if (wr_req_valid && fills_out != 0) begin
         spill_while_fill++;
