@@ -369,13 +369,14 @@ module sbg_ring
   ))
   else $error("control message dropped or changed before it was taken");
 
+  // the filter drops a waiting REF when the abort starts
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ref_valid_i && !ref_ready_o) |=>
-      ref_valid_i && $stable(
+      (ref_valid_i && $stable(
       ref_dst_i
   ) && $stable(
       ref_granule_i
-  ))
+  )) || job_abort_i)
   else $error("remote REF dropped or changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -90,6 +90,7 @@ module sbg_term
 
   logic                                           leader;
   job_tag_t                                       job_tag;
+  job_tag_t                                       loaded_tag_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the sender field does not steer a message
   ring_msg_fields_t                               in_msg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -109,6 +110,8 @@ module sbg_term
 
   logic                                           loaded_q;
   logic                                           aborted_q;
+  logic                                           ended_q;
+  logic                                           end_seen;
   logic                                           go_q;
   logic                                           barrier_q;
   logic                                           round_q;
@@ -181,10 +184,16 @@ module sbg_term
   endfunction
 
   assign leader     = instance_id_i == Leader;
-  assign job_tag    = ctx_i.tag;
+
+  // ctx_i.tag moves to the next job when its descriptor fetch starts, while
+  // the old job's abort is still high. The loaded tag is kept here, and
+  // ctx_i.tag is read directly only in the load cycle and for a local abort
+  // request (a failed descriptor has no load).
+  assign job_tag    = job_load_i ? ctx_i.tag : loaded_tag_q;
   // job_abort_i may still be high in the cycle of the next load
   assign aborting   = job_abort_i && !job_load_i;
-  assign running    = loaded_q && job_active_i && !job_abort_i;
+  // a job stops running at its termination, so no second round is started
+  assign running    = loaded_q && job_active_i && !job_abort_i && !ended_q;
 
   // --------------------------------------------------------------------------
   // Incoming control message
@@ -240,13 +249,22 @@ module sbg_term
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loaded_q  <= 1'b0;
-      aborted_q <= 1'b0;
+      loaded_q     <= 1'b0;
+      loaded_tag_q <= '0;
+      aborted_q    <= 1'b0;
+      ended_q      <= 1'b0;
     end else if (job_load_i) begin
-      loaded_q  <= 1'b1;
-      aborted_q <= 1'b0;
-    end else if (job_abort_i) begin
-      aborted_q <= 1'b1;
+      loaded_q     <= 1'b1;
+      loaded_tag_q <= ctx_i.tag;
+      aborted_q    <= 1'b0;
+      ended_q      <= 1'b0;
+    end else begin
+      if (job_abort_i) begin
+        aborted_q <= 1'b1;
+      end
+      if (end_seen) begin
+        ended_q <= 1'b1;
+      end
     end
   end
 
@@ -466,7 +484,7 @@ module sbg_term
       own_req_record_q <= 1'b0;
     end else if (req_rise) begin
       own_req_q        <= 1'b1;
-      own_req_tag_q    <= job_tag;
+      own_req_tag_q    <= ctx_i.tag;
       own_req_record_q <= !job_active_i;
     end else if (own_req_push) begin
       own_req_q <= 1'b0;
@@ -648,11 +666,13 @@ module sbg_term
       declare_q      <= 1'b0;
       remote_abort_q <= 1'b0;
     end else begin
-      done_pulse_q   <= declare || (in_done && !in_own && in_current && running);
-      declare_q      <= declare || (in_done && !in_own && in_current && running);
+      done_pulse_q   <= end_seen;
+      declare_q      <= end_seen;
       remote_abort_q <= remote_abort_d;
     end
   end
+
+  assign end_seen = declare || (in_done && !in_own && in_current && running);
 
   assign done_o = done_pulse_q;
   assign declare_o = declare_q;
@@ -696,6 +716,11 @@ module sbg_term
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (in_done && !in_own) |-> !done_q || (out_load && (sel == SelDone)))
   else $error("second DONE while one is waiting");
+
+  // the context tag moves only between jobs
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (running && !job_load_i) |-> (ctx_i.tag == loaded_tag_q))
+  else $error("context tag changed in a running job");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (tok_state_q == TokReady) |-> go_q)
   else $error("token before the second START pass");

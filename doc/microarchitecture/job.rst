@@ -90,8 +90,13 @@ so ``ctx_o.tag`` already names the new job when ``abort_req_o`` pulses for a
 rejected or faulty descriptor. The other context fields are read straight from
 the descriptor register, which the fetch writes and nothing else. They change
 while the next descriptor is fetched, when no job is active, and hold from
-``job_load_o`` to the end of the job. ``job_active_o`` rises with that pulse. A rejected or faulty descriptor pulses ``abort_req_o``
-and goes straight to the record, with no load and no other memory access.
+``job_load_o`` to the end of the job. ``job_active_o`` rises with that pulse.
+A rejected or faulty descriptor pulses ``abort_req_o`` and goes straight to
+the record, with no load and no other memory access. Because ``job_abort_o``
+of an aborted job stays high until the next ``job_load_o``, the tag in
+``ctx_o`` already names the next job during its fetch and check while the
+abort is still high. A unit that must tell the two jobs apart in that window
+keeps the tag it loaded (the termination detector does).
 ``StRecordWait`` ignores the cycle right after the write is accepted, because
 the write path reports idle from the registered state of the memory unit.
 
@@ -198,6 +203,11 @@ check is kept and applied in the first cycle of the job. ``job_abort_o``
 rises with the cause and stays high until the next load. DONE and abort
 causes are ignored while no job is running.
 
+``mem_abort_o`` is the abort as the memory unit sees it. It is high only in
+``StAbort``, so the memory unit drops requests and frees its read tags while
+the abort drains, and then passes the completion record and the next
+descriptor fetch although ``job_abort_o`` is still high.
+
 7 Counters and record
 =====================
 
@@ -217,7 +227,7 @@ apart, so the record follows a CPL_CONS write after two cycles. Once offered, th
 valid until it is accepted.
 
 8 Area and timing
-================
+=================
 
 The unit synthesis estimate (ASAP7 slow corner, clock constraint only, the
 unit synthesized alone) is given below.

@@ -136,7 +136,9 @@ aborting instance would otherwise wait on a neighbour held in reset.
 
 While ``job_abort_i`` is high, the egress queue and the local queue are held
 empty, ``ref_ready_o`` is held high so the filter drains, and REFs for this
-instance are dropped. Pass-through traffic keeps moving and credits return as
+instance are dropped. The filter may also withdraw a REF that was waiting for
+``ref_ready_o`` when the abort starts, so the handshake assertion on
+``ref_*`` accepts a dropped or changed REF once ``job_abort_i`` is high. Pass-through traffic keeps moving and credits return as
 the buffer empties. ``egress_quiet_o`` tells the job unit when every egress
 credit is back or the link is down. The port has no job state of its own, so a
 job load needs no action.
@@ -163,7 +165,8 @@ Check                              Scope
                                    the termination detector document).
 Assertions in ``sbg_ring``         Credits within the depth, never a send without a credit, own
                                    traffic only with two credits, one message per cycle, known
-                                   message types, stable handshakes, queues empty during an abort.
+                                   message types, stable handshakes (a waiting REF may be dropped
+                                   once an abort starts), queues empty during an abort.
 =================================  ===============================================================
 
 The proof covers one port with the link up from reset and no abort. Resets in

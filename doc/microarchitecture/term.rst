@@ -40,7 +40,8 @@ ingest_idle_i             in   Roots read and SATB ring closed and drained
 mem_rd_idle_i             in   No read tag in use
 \*_inc_i, \*_dec_i        in   Work events of the units, 0 to 3 per cycle each
 ref_go_o                  out  Own REFs may leave (second START pass seen)
-done_o, declare_o         out  Pulse on termination (instance 0) or on DONE (others)
+done_o, declare_o         out  Pulse on termination (instance 0) or on DONE (others),
+                               once per job
 remote_abort_o            out  Pulse when an ABORT for the current job arrives, or
                                when a tag recorded as aborted is loaded
 abort_drained_o           out  Own ABORT sent or dropped and egress quiet, in abort
@@ -126,6 +127,11 @@ while a round is out. A token of another tag, or one arriving while no job
 runs, is dropped. A job load or an abort clears the token, color, count and
 ``ref_go_o``.
 
+Termination ends the job for the detector, although ``job_active_i`` stays
+high until the completion record is written. From the declaration (instance
+0) or the DONE (other instances) the instance no longer counts as running, so
+instance 0 starts no further round and termination is reported once per job.
+
 4.1 Latency
 -----------
 
@@ -175,6 +181,15 @@ link, so an own ABORT that cannot be sent is dropped.
 
 7 Job load
 ==========
+
+The job unit writes the next job's tag into ``ctx_i.tag`` when it starts the
+descriptor fetch, before the load, while ``job_abort_i`` of an aborted job is
+still high. The detector therefore keeps the loaded tag in its own register
+(``loaded_tag_q``) and compares every message with it. It reads
+``ctx_i.tag`` directly only in the load cycle and when a local abort request
+arrives, which for a failed descriptor names a job that is never loaded. A
+START for the next job that arrives during the fetch is newer than the loaded
+tag and is held until the load, and an ABORT for it is recorded.
 
 ``job_abort_i`` may still be high in the cycle of the next ``job_load_i``. The
 detector treats that cycle as belonging to the new job: a START or ABORT for
@@ -246,6 +261,13 @@ No.  Counterexample                                                  Rule
      job's abort (testbench)                                         (section 7)
 9    A REF counted only when it leaves the egress queue lets the     A REF counts when it enters the queue
      token pass it (model run with that change)
+10   After an aborted job, the next job's START arrives while the    The detector keeps the loaded tag and does
+     descriptor is still being fetched. Compared with the context    not compare with ``ctx_i.tag`` outside the
+     tag, it looks like a START of the aborted job and is turned     load cycle (section 7)
+     into ABORT, and the other instances never see the START
+     (four-instance testbench)
+11   Instance 0 keeps starting token rounds during the flush and     The job stops running at termination
+     declares termination again (four-instance testbench)            (section 4)
 ===  ==============================================================  =============================================
 
 The model does not show the need for the two-credit rule, because two REFs
@@ -260,30 +282,42 @@ that case.
 
 The proofs and the testbench are listed below.
 
-==============================  ===============================================================
-Check                           Scope
-==============================  ===============================================================
-``formal/term/term.sby`` safe   Two detectors on one-slot control links that may stall, abstract
-                                work (one root each, items that retire, create a local child or
-                                a REF to the other node, two creations in all). Termination is
-                                never declared, and no DONE is taken, while any item, root,
-                                queued REF or REF in flight exists. Bounded, depth 50.
-``formal/term/term.sby`` live   Same, links never stall. Once both nodes are past the second
-                                START pass and all work is gone, termination is declared within
-                                45 cycles. Bounded, depth 70.
-``dv/unit/ring``                Four ring ports and detectors on a ring, with a work stub per
-                                node and the true work known to the testbench
-Assertions in ``sbg_term``      Stable output handshake, one token per instance, ABORT queue
-                                overflow, one DONE at a time, token only after go, no
-                                declaration during an abort
-Assertions in ``sbg_term_work`` Count never below zero
-==============================  ===============================================================
+===============================  ===============================================================
+Check                            Scope
+===============================  ===============================================================
+``formal/term/term.sby`` safe    Two detectors on one-slot control links that may stall, abstract
+                                 work (one root each, items that retire, create a local child or
+                                 a REF to the other node, two creations in all). Termination is
+                                 never declared, and no DONE is taken, while any item, root,
+                                 queued REF or REF in flight exists. Bounded, depth 32,
+                                 past the earliest termination (cycle 24).
+``formal/term/term.sby`` live    Same, links never stall. Once both nodes are past the second
+                                 START pass and all work is gone, termination is declared within
+                                 45 cycles. Bounded, depth 62.
+``dv/unit/ring``                 Four ring ports and detectors on a ring, with a work stub per
+                                 node and the true work known to the testbench
+Assertions in ``sbg_term``       Stable output handshake, one token per instance, ABORT queue
+                                 overflow, one DONE at a time, token only after go, no
+                                 declaration during an abort, context tag unchanged while
+                                 running
+Assertions in ``sbg_term_work``  Count never below zero
+===============================  ===============================================================
 
 The testbench runs the cases below with the simulator's seed. Every job is
 checked to end exactly once, by termination or by abort as intended, and a
 termination is checked against the testbench's own count of items, roots,
 queued REFs and REFs in flight. REFs carry a source and sequence number and
 are checked in order at delivery.
+
+The job unit stand-in moves the context tag to the next job 0 to 40 cycles
+before each load, as the descriptor fetch does, keeps an aborted job's abort
+high until that load, pulses the abort request for one cycle, and holds the
+job active for 5 to 150 cycles after DONE, as the flush does. Every cycle it
+also checks the following.
+
+* The work count reads zero from the end of a reset to the first load.
+* Each instance reports termination at most once per job.
+* No instance sends a START for a tag after it has sent its own ABORT for it.
 
 * The first job loads in the first cycle after reset.
 * 12 jobs with random work, REF share and credit delay, and a job with no work.
@@ -294,4 +328,7 @@ are checked in order at delivery.
   before and after they load the tag.
 * Instance 2 reset in mid-traffic, the other three aborted by the host while
   it is still in reset, then a clean job on all four.
+* Instance 0 aborting while its START still waits behind a forwarded ABORT
+  (instance 1 held in reset, so the egress link is down, and a descriptor
+  failure at instance 3 for a later tag), then a clean job.
 * Instance 1 reset alone and released, then a clean job.

@@ -106,6 +106,7 @@ module tb_ring;
   job_tag_t    cmd_tag          [N] = '{default: '0};
   logic        cmd_abort        [N] = '{default: 1'b0};
   logic        cmd_fail         [N] = '{default: 1'b0};
+  logic        cmd_fetch        [N] = '{default: 1'b0};
   int unsigned job_roots        [N] = '{default: 0};
   int unsigned job_children     [N] = '{default: 0};
   int unsigned remote_pct = 30;
@@ -144,6 +145,13 @@ module tb_ring;
           done_wait    <= 0;
           abort_wait   <= 0;
         end else begin
+          // the abort request is a one-cycle pulse, as from the job unit
+          abort_req[k] <= 1'b0;
+
+          // the context tag moves when the descriptor fetch starts
+          if (cmd_fetch[k]) begin
+            tag_q[k] <= cmd_tag[k];
+          end
           if (cmd_fail[k]) begin
             tag_q[k]     <= cmd_tag[k];
             abort_req[k] <= 1'b1;
@@ -156,7 +164,7 @@ module tb_ring;
             abort[k] <= 1'b1;
           end
           if (done[k] && active[k] && !abort[k]) begin
-            done_wait <= $urandom_range(5, 20);
+            done_wait <= $urandom_range(5, 150);
           end
           if (done_wait == 1) begin
             active[k] <= 1'b0;
@@ -399,6 +407,56 @@ module tb_ring;
   assert property (@(posedge clk) declare[0] |-> clean_job && (work_total == 0))
   else $error("termination declared with work left or in an aborting job");
 
+  // --------------------------------------------------------------------------
+  // Per-node checks
+  // --------------------------------------------------------------------------
+
+  logic     unloaded     [N];
+  logic     ended        [N];
+  logic     own_abort    [N];
+  job_tag_t own_abort_tag[N];
+
+  for (genvar k = 0; k < N; k++) begin : g_check
+    always @(posedge clk or negedge rst_int[k]) begin
+      if (!rst_int[k]) begin
+        unloaded[k]  <= 1'b1;
+        ended[k]     <= 1'b0;
+        own_abort[k] <= 1'b0;
+      end else begin
+        automatic ring_msg_fields_t m = ring_msg_fields_t'(ctl_out_msg[k]);
+
+        // the work count is zero from reset to the first load
+        if (unloaded[k] && !load[k] && !work_idle[k]) begin
+          $error("node %0d: work count not zero after reset", k);
+        end
+
+        // one termination per job at each node
+        if (done[k] && ended[k]) begin
+          $error("node %0d: termination reported twice in one job", k);
+        end
+
+        // no START for a tag after this node sent its own ABORT for it
+        if (ctl_out_valid[k] && ctl_out_ready[k]) begin
+          if ((m.mtype == MsgStart) && own_abort[k] && (m.tag == own_abort_tag[k])) begin
+            $error("node %0d: START %0d sent after its own ABORT", k, m.tag);
+          end
+          if ((m.mtype == MsgAbort) && (m.dst == inst_t'(k))) begin
+            own_abort[k]     <= 1'b1;
+            own_abort_tag[k] <= m.tag;
+          end
+        end
+
+        if (load[k]) begin
+          unloaded[k]  <= 1'b0;
+          ended[k]     <= 1'b0;
+          own_abort[k] <= 1'b0;
+        end else if (done[k]) begin
+          ended[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Host sequence
   // ==========================================================================
@@ -442,8 +500,14 @@ module tb_ring;
     end
   endtask
 
+  // The job unit moves the context tag to the new job when the descriptor
+  // fetch starts, while the previous job's abort is still high.
   task automatic load_node(int k, job_tag_t tag);
-    cmd_tag[k]  <= tag;
+    cmd_tag[k]   <= tag;
+    cmd_fetch[k] <= 1'b1;
+    step();
+    cmd_fetch[k] <= 1'b0;
+    step($urandom_range(0, 40));
     cmd_load[k] <= 1'b1;
     step();
     cmd_load[k] <= 1'b0;
@@ -664,6 +728,38 @@ module tb_ring;
     step(20);
     tag++;
     remote_pct = 30;
+    clean(tag, 8, 60, 20);
+    tag++;
+
+    // Node 0 aborts while its START still waits behind a forwarded ABORT.
+    // Node 1 is held in reset so node 0's egress link is down, and node 3
+    // fails the descriptor of a later tag.
+    rst_pin[1] = 1'b0;
+    step(10);
+    setup_work(0, 0);
+    clean_job = 1'b0;
+    declared_before = declares;
+    cmd_tag[3]  <= tag + 1;
+    cmd_fail[3] <= 1'b1;
+    step();
+    cmd_fail[3] <= 1'b0;
+    wait (g_node[0].u_term.out_valid_q);
+    load_node(0, tag);
+    step(3);
+    if (!g_node[0].u_term.start_q) begin
+      $error("node 0 START not held behind the forwarded ABORT");
+    end
+    cmd_abort[0] <= 1'b1;
+    step();
+    cmd_abort[0] <= 1'b0;
+    wait_idle(AbortTimeout);
+    check_aborted(tag);
+    check_no_declare(declared_before);
+    step(30);
+    rst_pin[1] = 1'b1;
+    wait (ring_link_up[1] && ring_link_up[2]);
+    step(20);
+    tag += 2;
     clean(tag, 8, 60, 20);
     tag++;
 
