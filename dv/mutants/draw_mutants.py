@@ -90,7 +90,7 @@ def main():
     unit, control, data, test = sys.argv[1], int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]
     if not TABLE.exists():
         TABLE.write_text(HEADER)
-    existing = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    existing = [line.split("\t") for line in [l for l in TABLE.read_text().splitlines() if not l.startswith("#")][1:] if line]
     next_id = 1 + max((int(row[0]) for row in existing), default=0)
     taken = {(row[3], row[4]) for row in existing}
 

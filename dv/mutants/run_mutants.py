@@ -23,7 +23,7 @@ def load_rows():
     active = {line.split("#", 1)[0].strip() for line in ACTIVE.read_text().splitlines()}
     active.discard("")
     rows = []
-    for line in TABLE.read_text().splitlines()[1:]:
+    for line in [l for l in TABLE.read_text().splitlines() if not l.startswith("#")][1:]:
         if line:
             fields = line.split("\t")
             row = dict(zip(["id", "unit", "class", "file", "line", "old", "new", "test"], fields))
