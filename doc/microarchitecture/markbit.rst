@@ -47,8 +47,8 @@ Array                  Size         Use
 =====================  ===========  ======================================================
 Line data              256 x 256    One ``sbg_ram_sp`` (fakeram7_256x256), two words a
                                     line, address ``{set, way, granule bit 8}``
-Tags                   64 x 128     One ``sbg_ram_1r1w`` (two fakeregfile_64x64), one
-                                    row of four 22-bit tags per set, 32 rows used
+Tags                   32 x 88      One ``sbg_ram_1r1w`` built from flops (3,456
+                                    bits), one row of four 22-bit tags per set
 Set tags               2 x 88       Flops, the row of the set in stages 1 and 2
 Valid, dirty, locked   128 x 3      Flops, one bit each per way
 MSHRs                  8 x 38       Line, way, state and waiting count (``Cfg.Mshrs``)
@@ -333,18 +333,19 @@ ring request waiting in the first cycle after reset.
 ===========
 
 The unit is synthesized alone at the slow corner with only the clock
-constrained. The unit synthesis estimate before and after the tags moved into
-a RAM and the victim line left the stage 2 flops is given below.
+constrained. The unit synthesis estimates of three builds are given below. The
+tag array is 3,456 bits, so it stays in flops behind the RAM wrapper like every
+array of 4,096 bits or less. Two register-file macros would save about 10,000
+cells but take the instance past its 16 KiB SRAM budget.
 
 =====================  ===========  ===========  ===============================
 Build                  Cells        Registers    Slack at 1,739 ps
 =====================  ===========  ===========  ===============================
-Tags in flops          27,938       5,814        22 ps
-Tag RAM                15,958       3,201        8 ps
+First version          27,938       5,814        22 ps
+Tags in macros         15,958       3,201        8 ps
+Tags in flop RAM       26,209       6,105        8 ps
 =====================  ===========  ===========  ===============================
 
-Synthesis spends spare time on area, so the slack it reports stays small. With
-the period cut to 1,639 ps the same RTL still closes, at 15,925 cells, which
-gives about 100 ps of margin at the target clock. The latest path runs from
-the MSHR states through the choice of the next read to the low half of its
-address adder.
+Synthesis spends spare time on area, so the slack it reports stays small. The
+latest path of the flop build runs from the replay pool to the tag RAM's read
+register.
