@@ -81,16 +81,24 @@ unit idle a cycle before the count shows it.
 4 Units
 =======
 
-.. include:: microarchitecture/mem.rst
-.. include:: microarchitecture/job.rst
-.. include:: microarchitecture/ingest.rst
-.. include:: microarchitecture/filter.rst
-.. include:: microarchitecture/markbit.rst
-.. include:: microarchitecture/stack.rst
-.. include:: microarchitecture/scanner.rst
-.. include:: microarchitecture/livebytes.rst
-.. include:: microarchitecture/ring.rst
-.. include:: microarchitecture/term.rst
+Each unit is described in a document of its own in ``doc/microarchitecture``,
+which gives its pipeline, storage, ordering rules, proofs and unit synthesis
+estimate. The documents are listed below.
+
+====================  ==========================================
+Unit                  Document
+====================  ==========================================
+Memory request unit   ``doc/microarchitecture/mem.rst``
+Job and register      ``doc/microarchitecture/job.rst``
+Root and SATB ingest  ``doc/microarchitecture/ingest.rst``
+Reference filter      ``doc/microarchitecture/filter.rst``
+Mark-bit unit         ``doc/microarchitecture/markbit.rst``
+Mark stack            ``doc/microarchitecture/stack.rst``
+Object scanner        ``doc/microarchitecture/scanner.rst``
+Live-byte unit        ``doc/microarchitecture/livebytes.rst``
+Forward ring port     ``doc/microarchitecture/ring.rst``
+Termination detector  ``doc/microarchitecture/term.rst``
+====================  ==========================================
 
 5 Memories
 ==========
@@ -98,12 +106,13 @@ unit idle a cycle before the count shows it.
 The arrays above 4,096 bits map to the ASAP7 macros below. Smaller arrays are
 flops.
 
-========================  ========================  ======================  =========
-Array                     Organization             Macro                   Size
-========================  ========================  ======================  =========
-Bitmap cache data         256 x 256 single-port    fakeram7_256x256        8 KiB
-Mark stack                two 256 x 64 single-port fakeram_256x64          4 KiB
-Read data buffer          64 x 256, 1R1W           four fakeregfile_64x64  2 KiB
-Descriptor cache data     64 x 128, 1R1W           two fakeregfile_64x64   1 KiB
-Total                                                                      15 KiB
-========================  ========================  ======================  =========
+=====================  ==========================  ======================  ======
+Array                  Organization                Macro                   Size
+=====================  ==========================  ======================  ======
+Bitmap cache data      256 x 256, single-port      fakeram7_256x256        8 KiB
+Mark stack             two 256 x 64, single-port   fakeram_256x64          4 KiB
+Read data buffer       64 x 256, 1R1W              four fakeregfile_64x64  2 KiB
+Descriptor cache data  64 x 128, 1R1W              two fakeregfile_64x64   1 KiB
+Scanner line buffer    64 x 128, 1R1W              two fakeregfile_64x64   1 KiB
+Total                                                                      16 KiB
+=====================  ==========================  ======================  ======

@@ -132,7 +132,7 @@ It is low in the cycle of ``job_load_i``. A SATB_PROD advance after the close
 lowers it again until the new entries have been read.
 
 6 Area and timing
-================
+=================
 
 The unit synthesis estimate (ASAP7 slow corner, clock constraint only, the
 unit synthesized alone) is given below.
