@@ -77,6 +77,28 @@ module sbg_filter
   // Pipeline control
   // ==========================================================================
 
+  // --------------------------------------------------------------------------
+  // Local copy of the job context
+  // --------------------------------------------------------------------------
+
+  // The context is static while a job runs. A local copy, loaded every cycle,
+  // keeps the wires from the job unit out of the translation stages.
+  typedef struct packed {
+    logic        compressed;
+    logic [63:0] heap_va_base;
+    offset_t     heap_limit;
+    offset_t     tams;
+  } filter_ctx_t;
+
+  filter_ctx_t job_q;
+
+  always_ff @(posedge clk_i) begin
+    job_q.compressed   <= ctx_i.compressed;
+    job_q.heap_va_base <= ctx_i.heap_va_base;
+    job_q.heap_limit   <= ctx_i.heap_limit;
+    job_q.tams         <= ctx_i.tams;
+  end
+
   logic s1_valid_q;
   logic s2_valid_q;
   logic s3_valid_q;
@@ -121,7 +143,7 @@ module sbg_filter
 
   always_comb begin
     input_ref = input_gnt[InputScan] ? scan_ref_i : ingest_ref_i;
-    if (ctx_i.compressed) begin
+    if (job_q.compressed) begin
       input_ref[63:HalfWidth] = '0;
     end
   end
@@ -153,7 +175,7 @@ module sbg_filter
 
   assign s1_null = (s1_ref_q == '0);
   assign {s1_borrow, s1_diff_lo} = {1'b0, s1_ref_q[HalfWidth-1:0]}
-                                 - {1'b0, ctx_i.heap_va_base[HalfWidth-1:0]};
+                                 - {1'b0, job_q.heap_va_base[HalfWidth-1:0]};
 
   // ==========================================================================
   // Stage 2: high half, range and alignment
@@ -188,11 +210,11 @@ module sbg_filter
   end
 
   assign {s2_borrow, s2_diff_hi} = {1'b0, s2_ref_q[63:HalfWidth]}
-                                 - {1'b0, ctx_i.heap_va_base[63:HalfWidth]}
+                                 - {1'b0, job_q.heap_va_base[63:HalfWidth]}
                                  - {{HalfWidth{1'b0}}, s2_borrow_q};
 
   always_comb begin
-    if (ctx_i.compressed) begin
+    if (job_q.compressed) begin
       s2_offset = offset_t'({s2_ref_q[HalfWidth-1:0], {CompressLsb{1'b0}}});
       s2_wild   = 1'b0;
     end else begin
@@ -234,8 +256,8 @@ module sbg_filter
     end
   end
 
-  assign s3_limit = compare_split(s3_offset_q, ctx_i.heap_limit);
-  assign s3_tams  = compare_split(s3_offset_q, ctx_i.tams);
+  assign s3_limit = compare_split(s3_offset_q, job_q.heap_limit);
+  assign s3_tams  = compare_split(s3_offset_q, job_q.tams);
 
   // ==========================================================================
   // Stage 4: classification and hand-off
@@ -336,18 +358,18 @@ module sbg_filter
     logic    [64:0] diff;
     offset_t        offset;
     logic           wild;
-    diff   = {1'b0, value} - {1'b0, ctx_i.heap_va_base};
+    diff   = {1'b0, value} - {1'b0, job_q.heap_va_base};
     wild   = 1'b0;
     offset = '0;
-    if (ctx_i.compressed) begin
+    if (job_q.compressed) begin
       offset = offset_t'(value[31:0]) << 3;
     end else begin
       wild   = diff[64] || (diff[63:40] != '0);
       offset = diff[40:0];
     end
     if (value == '0) return 3'd0;
-    if (wild || offset >= ctx_i.heap_limit || offset[3:0] != '0) return 3'd1;
-    if (offset >= ctx_i.tams) return 3'd2;
+    if (wild || offset >= job_q.heap_limit || offset[3:0] != '0) return 3'd1;
+    if (offset >= job_q.tams) return 3'd2;
     return (offset[21:20] == instance_id_i) ? 3'd3 : 3'd4;
   endfunction
 
