@@ -41,7 +41,8 @@ The findings of the first review are listed below.
      - Every job load clears the bitmap cache, descriptor cache, MSHRs, pool
        and live-byte entries. An abort drops dirty lines unwritten.
      - ``top_back_to_back`` (two jobs on one heap and bitmap),
-       ``top_bad_desc`` (aborted jobs followed by clean ones)
+       ``top_bad_desc``, ``top_slverr_heap_*`` and ``top_reset_mid_*``
+       (aborted jobs followed by clean ones)
    * - 2
      - A fill of spill block k is outstanding when the stack reaches the high
        watermark and spills to block k. AXI does not order the write behind
@@ -57,7 +58,7 @@ The findings of the first review are listed below.
      - High
      - The abort's credit wait ends when credits are back or the egress link
        is down, and an ABORT that cannot be sent on a down link is dropped.
-     - ``unit_ring`` (one node reset in mid-traffic)
+     - ``unit_ring`` (one node reset in mid-traffic), ``top_reset_mid_*``
    * - 4
      - One instance's descriptor fetch fails or its descriptor is rejected. It
        cannot send ABORT because the tag is in the descriptor, and START
@@ -66,7 +67,8 @@ The findings of the first review are listed below.
      - The job tag is the job's sequence index. A failed or rejected
        descriptor sends ABORT, START and TOKEN are held in registers, and a
        START for an aborted tag becomes ABORT.
-     - ``top_bad_desc``, ``unit_job``
+     - ``top_bad_desc``, ``top_slverr_desc_*``, ``top_poison_desc_*``,
+       ``top_bad_desc_*``, ``unit_job``
    * - 5
      - A 64-bit reference 2^40 above or below the host-virtual base aliases
        into the heap, and a bitmap base near the top of the address space
@@ -173,7 +175,7 @@ The cases of the second review are listed below.
      - The link has a sender-up level. When it falls the receiver drops
        link-up and empties its buffer, and when it rises the receiver returns
        its full depth.
-     - ``unit_ring``
+     - ``unit_ring``, ``top_reset_mid_*``
    * - R4
      - After one instance alone is reset, its consumer index is 0 while the
        others use the next sequence index, so the START barrier never
@@ -181,14 +183,14 @@ The cases of the second review are listed below.
      - High
      - JOB_CONS is writable while no job is active, and the host sets it to
        the next job's sequence index after a reset.
-     - ``unit_job``
+     - ``unit_job`` (JOB_CONS write rules), ``top_reset_mid_*``
    * - R5
      - An asynchronous reset of one instance clears its ring outputs at an
        arbitrary point in the cycle, and its release is not synchronized.
      - Medium
      - The reset is released through a two-flop synchronizer, and the ring
        output flops use a reset that is asserted and released synchronously.
-     - ``unit_ring`` (reset in mid-traffic)
+     - ``unit_ring`` (reset in mid-traffic), ``top_reset_mid_*``
    * - R6
      - A slot points into the middle of a live object at a word that decodes
        as a header with an invalid descriptor. The granule stays marked in a
