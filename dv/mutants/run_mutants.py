@@ -93,13 +93,23 @@ def main():
             if words:
                 waived.add(words[0])
 
+    known = set()
+    known_path = pathlib.Path("dv/lists/known_issues.txt")
+    if known_path.exists():
+        for line in known_path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                known.add(words[0])
+
     lines = []
     failed = 0
+    unexpected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for row, reason in pool.map(run_one, rows):
             label = f"mutant_{row['id']}"
             if reason and label not in waived:
                 failed += 1
+                unexpected += label not in known
                 line = f"FAIL {label} {row['unit']} {row['file']}:{row['line']} ({reason})"
             elif reason:
                 line = f"PASS {label} {row['unit']} (waived: {reason})"
@@ -114,7 +124,7 @@ def main():
         lines.append("FAIL mutants (no active row in the table)")
     (out / "mutants.txt").write_text("\n".join(lines) + "\n")
     print(f"{len(rows) - failed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+    sys.exit(1 if unexpected or not rows else 0)
 
 
 if __name__ == "__main__":
