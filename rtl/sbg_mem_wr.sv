@@ -465,9 +465,10 @@ module sbg_mem_wr
                                  (ranges_i[s2_rng_check_q].base <= s2_addr_q) &&
                                  (s2_end_check <= ranges_i[s2_rng_check_q].limit)));
 
+  // a client may withdraw its request when an abort starts
   a_checked_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_valid_q |-> (wr_req_valid_i[s2_client_q] && (s2_req.addr == s2_addr_q)
+                   (s2_valid_q && !job_abort_i) |-> (wr_req_valid_i[s2_client_q] && (s2_req.addr == s2_addr_q)
                                    && (s2_req.line == s2_line_check_q)));
 
   a_aw_stable :
