@@ -101,6 +101,7 @@ module tb_stack;
   int unsigned     spills;
   int unsigned     overflows;
   int unsigned     fills_out;
+  int unsigned     fills;
   int unsigned     max_fills_out;
   int unsigned     spill_while_fill;
   int unsigned     stalled_spills;
@@ -296,6 +297,9 @@ module tb_stack;
     if (spill) begin
       spills++;
     end
+    if (rd_req_valid && rd_req_ready) begin
+      fills++;
+    end
     if (overflow) begin
       overflows++;
     end
@@ -365,6 +369,7 @@ module tb_stack;
     pushes           = 0;
     pops             = 0;
     spills           = 0;
+    fills            = 0;
     overflows        = 0;
     max_fills_out    = 0;
     spill_while_fill = 0;
@@ -391,6 +396,16 @@ module tb_stack;
     set_traffic(0, 0, 0);
     run(10);
     drain(1000);
+
+    // spill and fill before the first load
+    set_traffic(100, 100, 0);
+    run(600);
+    set_traffic(0, 0, 100);
+    drain(50_000);
+    if (spills == 0 || fills == 0) begin
+      $error("no spill and fill before the first load (spills %0d fills %0d)", spills, fills);
+      errors++;
+    end
 
     // mixed traffic with spills and fills
     load_job(64);
