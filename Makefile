@@ -13,7 +13,7 @@ JOBS   ?= $(shell nproc)
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check lint elab test cases model formal mutants perf synth clean
+.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth clean
 
 all: lint elab test
 
@@ -44,6 +44,11 @@ ci:
 # ----------------------------------------------------------------------------
 # Outside the per-landing checks
 # ----------------------------------------------------------------------------
+
+mutant-proofs:
+	for proof in dv/mutants/eqy/*.eqy; do \
+	  eqy -f -j $(JOBS) -d build/mutants_eqy/$$(basename $$proof .eqy) $$proof || exit 1; \
+	done
 
 model:
 	command -v rumur > /dev/null || apt-get install -y rumur

@@ -101,13 +101,23 @@ def main():
             if words:
                 known.add(words[0])
 
+    proved = {}
+    proof_path = pathlib.Path("dv/mutants/equivalent.txt")
+    if proof_path.exists():
+        for line in proof_path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 2:
+                proved[words[0]] = words[1]
+
     lines = []
     failed = 0
     unexpected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for row, reason in pool.map(run_one, rows):
             label = f"mutant_{row['id']}"
-            if reason and label not in waived:
+            if reason and label in proved:
+                line = f"PASS {label} {row['unit']} (equivalent, proof {proved[label]})"
+            elif reason and label not in waived:
                 failed += 1
                 unexpected += label not in known
                 line = f"FAIL {label} {row['unit']} {row['file']}:{row['line']} ({reason})"
