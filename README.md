@@ -73,8 +73,9 @@ make target that measured it.
 | Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | missed by 271 ps | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
 
-The 64 MiB benchmark heap is run by `make perf` (perf_bench64m) and has no
-target. Its figure is not yet recorded here.
+The 64 MiB benchmark heap, which has no target, marks bit for bit at 18.1
+objects per 1,000 cycles per instance with a termination latency of 64 cycles
+(`make perf`, perf_bench64m).
 
 `make check` runs 2 lint checks, 1 elaboration check, 71 simulation runs (unit
 tests on fixed seeds, four-instance cases with random latency and
@@ -90,7 +91,8 @@ test and line and branch coverage have not been run.
 | Throughput is 54.2 objects per 1,000 cycles against 60 | The scanner keeps 16 header lines in its two register-file macros; a version with 24 lines reached 82.8 but held an array above the 4,096-bit limit in flops, and the 24-line setting of the present scanner hangs in its own testbench. |
 | 132,437 cells against 100,000 | The scanner (about 54,000 cells in a unit synthesis estimate) and the mark-bit unit (about 26,000) are the largest. The mark-bit tags went back to flops to keep the SRAM at 16 KiB. |
 | Clock missed by 271 ps in the whole-instance estimate | The filter's 32-bit translation halves meet at the unit level but not with the wire estimate of the whole instance. Two attempts were made (unit area passes, a local context copy in the filter). |
-| Mutants 24, 25, 29 and 30 survive their unit tests | New tests or equivalence proofs are pending; they are listed as known failures of the mutant stage. |
+| Mutant 30 (live-byte `held_q` clear value) survives `unit_livebytes` | It appears equivalent, because an entry's `held_q` is written at allocation before any read, but no proof was written. Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutants 25 and 29 are proved equivalent (`make mutant-proofs`). |
+| The scanner's line buffer keeps a flop extension for more than 16 lines | The scanner never configures it, so the logic is unused, and the 24-line setting hangs in the scanner testbench. |
 | Stack proof `formal_stack_multiset` did not finish at depth 30 after the stack's area pass | The new spill path made it harder; the testbench's multiset scoreboard covers it. |
 | Several proofs are bounded (depths stated in each `.sby`) | Unbounded runs did not converge in the time available. |
 | Line and branch coverage, place and route, routed-netlist equivalence and the gate-level test | Not yet run. |
