@@ -72,8 +72,8 @@ Window extents             24 x 78       Flops                             1,872
 Window cursors             24 x 71       Flops                             1,704 bits
 =========================  ============  ================================  =========
 
-The line buffer macro adds 1 KiB to the 15 KiB of macros in the plan's
-budget, which brings the instance to its 16 KiB limit. No flop array holds
+The line buffer macros add 1 KiB to the 15 KiB of the other units, which
+brings the instance to its 16 KiB limit (microarchitecture, section 5). No flop array holds
 more than 4,096 bits.
 
 The window record is split into the four arrays below. Each array is read
