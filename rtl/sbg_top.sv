@@ -683,4 +683,19 @@ module sbg_top
     .declare_o        (obs_term_o)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_response :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(rd_rsp_valid));
+
+  a_load_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_n) job_load |=> !job_load);
+
+  a_mem_abort_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_n) mem_abort |-> job_abort);
+`endif
+
 endmodule
