@@ -15,16 +15,32 @@ MACRO_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
              $(LIB_DIR)/fakeram_256x64.lib \
              $(LIB_DIR)/fakeregfile_64x64.lib
 
+UNITS      = mem job ingest filter markbit stack scanner livebytes ring term
+SYNTH_OPTS = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+             --sdc syn/sbg_top.sdc \
+             --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+             --same-polarity
+
 # macro Liberty last: the first file sets the time unit
-.PHONY: synth
+.PHONY: synth synth-units FORCE
 
 synth:
 	mkdir -p $(SYNTH_DIR)
-	gatesyn --top sbg_top \
-	  $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
-	  --sdc syn/sbg_top.sdc \
-	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-	  --threads $(shell nproc) --same-polarity \
+	gatesyn --top sbg_top $(SYNTH_OPTS) --threads $(shell nproc) \
 	  -o $(SYNTH_DIR)/sbg_top.v -f rtl/sbg_top.f \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E 'ERROR' $(SYNTH_DIR)/synth.log; exit 1; }
 	grep -E 'FLOW-040|FLOW-046' $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.txt
+
+# one synthesis per unit, then a table of cells and registers
+synth-units: $(foreach unit,$(UNITS),$(SYNTH_DIR)/units/$(unit)/summary.txt)
+	@for unit in $(UNITS); do \
+	  sed -n "s/.*FLOW-040\] \([0-9]*\) cells, \([0-9]*\) of them registers.*clock of [0-9]* ps is \([^,]*\),.*/$$unit \1 \2 \3/p" \
+	    $(SYNTH_DIR)/units/$$unit/summary.txt | grep . || { echo "$$unit: no figure"; exit 1; }; \
+	done | tee $(SYNTH_DIR)/units.txt
+
+$(SYNTH_DIR)/units/%/summary.txt: FORCE
+	mkdir -p $(dir $@)
+	gatesyn --top sbg_$* $(SYNTH_OPTS) --threads 2 -o $(dir $@)sbg_$*.v \
+	  rtl/sbg_pkg.sv -f rtl/common.f -f rtl/sbg_$*.f \
+	  > $(dir $@)synth.log 2>&1 || { grep -E 'ERROR' $(dir $@)synth.log; exit 1; }
+	grep -E 'FLOW-040|FLOW-046' $(dir $@)synth.log > $@
