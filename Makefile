@@ -13,7 +13,7 @@ JOBS   ?= $(shell nproc)
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth clean
+.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units clean
 
 all: lint elab test
 
@@ -62,6 +62,9 @@ perf: build/cases/bench4m/case.txt build/cases/bench64m/case.txt
 
 synth:
 	$(MAKE) -f tools/synth.mk synth
+
+synth-units:
+	$(MAKE) -f tools/synth.mk -j $(JOBS) synth-units
 
 clean:
 	rm -rf build
