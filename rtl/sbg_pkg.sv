@@ -117,6 +117,27 @@ package sbg_pkg;
   localparam int unsigned RdLive   = 5;
   localparam int unsigned NumRdClients = 6;
 
+  // Read delivery classes, one room signal each. The scanner has one class
+  // per read kind, and the kind travels in the top bits of its read id.
+  localparam int unsigned RoomJob        = 0;
+  localparam int unsigned RoomIngest     = 1;
+  localparam int unsigned RoomMark       = 2;
+  localparam int unsigned RoomStack      = 3;
+  localparam int unsigned RoomLive       = 4;
+  localparam int unsigned RoomScanHeader = 5;
+  localparam int unsigned RoomScanFill   = 6;
+  localparam int unsigned RoomScanSlot   = 7;
+  localparam int unsigned NumRoomClasses = 8;
+
+  typedef enum logic [1:0] {
+    ScanReadHeader = 2'd0,
+    ScanReadFill   = 2'd1,
+    ScanReadSlot   = 2'd2
+  } scan_read_e;
+
+  localparam int unsigned NumScanReads = 3;
+  localparam int unsigned ScanKindLsb  = 4;
+
   localparam int unsigned WrJob   = 0;
   localparam int unsigned WrMark  = 1;
   localparam int unsigned WrStack = 2;
@@ -162,6 +183,24 @@ package sbg_pkg;
     addr_t      addr;
     logic       write;
   } mem_fault_t;
+
+  // delivery class of a read, from its client and id bits 5:4
+  function automatic int unsigned room_class(int unsigned client, logic [1:0] kind);
+    case (client)
+      RdJob:    return RoomJob;
+      RdIngest: return RoomIngest;
+      RdMark:   return RoomMark;
+      RdStack:  return RoomStack;
+      RdLive:   return RoomLive;
+      default: begin
+        case (scan_read_e'(kind))
+          ScanReadHeader: return RoomScanHeader;
+          ScanReadFill:   return RoomScanFill;
+          default:        return RoomScanSlot;
+        endcase
+      end
+    endcase
+  endfunction
 
   // --------------------------------------------------------------------------
   // Job descriptor (64 bytes, eight little-endian words)
