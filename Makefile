@@ -10,7 +10,8 @@ include tools/tools.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
-RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS)
+OUT    ?= build/results
+RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
 .PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units clean
@@ -78,4 +79,4 @@ check:
 	-$(MAKE) elab
 	-$(MAKE) test
 	-$(MAKE) mutants
-	$(PYTHON) dv/summary.py build/results lint elab test mutants
+	$(PYTHON) dv/summary.py $(OUT) lint elab test mutants
