@@ -1,0 +1,30 @@
+# ============================================================================
+# pnr.mk : synthesis netlist into the stock flow, placed and routed
+# ============================================================================
+
+# The flow runs on laypnr with the netlist of gatesyn. LAYOUT_TOP is sbg_top,
+# or one unit (sbg_filter and so on) for a unit-by-unit run.
+
+LAYOUT_TOP  ?= sbg_top
+LAYOUT_DIR   = build/layout/$(LAYOUT_TOP)
+LAYOUT_NET   = $(if $(filter sbg_top,$(LAYOUT_TOP)),build/synth/sbg_top.v,build/synth/units/$(patsubst sbg_%,%,$(LAYOUT_TOP))/$(LAYOUT_TOP).v)
+LAYOUT_FLOW  = $(MAKE) -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk \
+               LAYOUT_ROOT=$(CURDIR) \
+               DESIGN_NAME=$(LAYOUT_TOP) \
+               WORK_HOME=$(CURDIR)/$(LAYOUT_DIR) \
+               OPENROAD_EXE=/usr/local/bin/laypnr \
+               SYNTH_NETLIST_FILES=$(CURDIR)/$(LAYOUT_NET) \
+               NUM_CORES=$(shell nproc)
+
+.PHONY: pnr
+
+pnr: $(LAYOUT_NET)
+	mkdir -p $(LAYOUT_DIR)
+	$(LAYOUT_FLOW) > $(LAYOUT_DIR)/flow.log 2>&1 || { tail -n 30 $(LAYOUT_DIR)/flow.log; exit 1; }
+
+build/synth/sbg_top.v:
+	$(MAKE) -f tools/synth.mk synth
+
+build/synth/units/%.v:
+	$(MAKE) -f tools/synth.mk build/synth/units/$(firstword $(subst /, ,$*))/summary.txt
