@@ -1,0 +1,71 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_layout.py : release checks read from the flow's reports
+# ============================================================================
+"""Prints one line per release check of a routed block and exits 1 on a miss.
+
+Usage: check_layout.py WORK_DIR DESIGN
+"""
+
+import json
+import pathlib
+import re
+import sys
+
+
+def metrics(path):
+    if not path.exists():
+        raise SystemExit(f"FAIL missing report {path}")
+    return json.loads(path.read_text())
+
+
+def unrouted_nets(def_path):
+    if not def_path.exists():
+        raise SystemExit(f"FAIL missing layout {def_path}")
+    text = def_path.read_text()
+    section = re.search(r"^NETS \d+ ;(.*?)^END NETS", text, re.S | re.M)
+    if not section:
+        raise SystemExit(f"FAIL no NETS section in {def_path}")
+    missing = []
+    for net in section.group(1).split(";"):
+        words = net.split()
+        if len(words) < 2 or words[0] != "-":
+            continue
+        pins = net.count("(")
+        if pins >= 2 and "ROUTED" not in net:
+            missing.append(words[1])
+    return missing
+
+
+def main():
+    work, design = pathlib.Path(sys.argv[1]), sys.argv[2]
+    logs = work / "logs" / "asap7" / design / "base"
+    reports = work / "reports" / "asap7" / design / "base"
+    results = work / "results" / "asap7" / design / "base"
+
+    finish = metrics(logs / "6_report.json")
+    route = metrics(logs / "5_2_route.json")
+    finish_text = (reports / "6_finish.rpt").read_text()
+    corners = sorted(set(re.findall(r"^Corner: (\w+)", finish_text, re.M)))
+    missing = unrouted_nets(results / "6_final.def")
+
+    checks = [
+        ("corners analysed", " ".join(corners), corners == ["BC", "WC"]),
+        ("setup worst slack (ps)", finish["finish__timing__setup__ws"],
+         finish["finish__timing__setup__ws"] >= 0),
+        ("hold worst slack (ps)", finish["finish__timing__hold__ws"],
+         finish["finish__timing__hold__ws"] >= 0),
+        ("router DRC violations", route["detailedroute__route__drc_errors"],
+         route["detailedroute__route__drc_errors"] == 0),
+        ("nets without routing", len(missing), not missing),
+    ]
+    failed = 0
+    for name, value, ok in checks:
+        print(f"{'PASS' if ok else 'FAIL'} {name}: {value}")
+        failed += not ok
+    print(f"{len(checks) - failed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
