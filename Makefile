@@ -14,7 +14,7 @@ OUT    ?= build/results
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units clean
+.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr clean
 
 all: lint elab test
 
@@ -66,6 +66,11 @@ synth:
 
 synth-units:
 	$(MAKE) -f tools/synth.mk -j $(JOBS) synth-units
+
+# whole instance, placed and routed at both corners
+pnr: synth
+	$(MAKE) -f tools/pnr.mk pnr LAYOUT_TOP=sbg_top
+	$(PYTHON) syn/layout/check_layout.py build/layout/sbg_top sbg_top
 
 clean:
 	rm -rf build
