@@ -36,6 +36,9 @@ build/cases/%/case.txt: dv/tests/cases/%.json dv/model/sbg_gen.py dv/model/sbg_m
 test: cases
 	$(RUN) dv/lists/test.list $(if $(ONLY),--only $(ONLY))
 
+formal:
+	$(RUN) dv/lists/formal.list
+
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS)
 
@@ -54,9 +57,6 @@ mutant-proofs:
 model:
 	command -v rumur > /dev/null || apt-get install -y rumur
 	$(RUN) dv/lists/model.list
-
-formal:
-	$(RUN) dv/lists/formal.list
 
 perf: build/cases/bench4m/case.txt build/cases/bench64m/case.txt
 	$(RUN) dv/lists/perf.list
@@ -83,5 +83,6 @@ check:
 	-$(MAKE) lint
 	-$(MAKE) elab
 	-$(MAKE) test
+	-$(MAKE) formal
 	-$(MAKE) mutants
-	$(PYTHON) dv/summary.py $(OUT) lint elab test mutants
+	$(PYTHON) dv/summary.py $(OUT) lint elab test formal mutants
