@@ -61,13 +61,17 @@ module sbg_markbit
   localparam int unsigned WordBitWidth = 8;
   localparam int unsigned LineWidth = GranuleWidth - LineBitWidth;
   localparam int unsigned LineTagWidth = LineWidth - SetWidth;
+  localparam int unsigned OwnerLsb = 7;
+  localparam int unsigned OwnerWidth = 2;
+  localparam int unsigned StoredTagWidth = LineTagWidth - OwnerWidth;
   localparam int unsigned WordsPerLine = 2;
   localparam int unsigned RamWords = Sets * Ways * WordsPerLine;
   localparam int unsigned RamAddrWidth = SetWidth + WayWidth + 1;
   localparam int unsigned InFlightWidth = 2;
 
   typedef logic [LineWidth-1:0] line_t;
-  typedef logic [LineTagWidth-1:0] line_tag_t;
+  typedef logic [StoredTagWidth-1:0] stored_tag_t;
+  typedef logic [OwnerWidth-1:0] owner_t;
   typedef logic [SetWidth-1:0] set_t;
   typedef logic [WayWidth-1:0] way_t;
   typedef logic [Ways-1:0] way_vec_t;
@@ -102,8 +106,20 @@ module sbg_markbit
     return line[SetWidth-1:0];
   endfunction
 
-  function automatic line_tag_t tag_of(line_t line);
-    return line[LineWidth-1:SetWidth];
+  // Heap offset bits 21:20 (line bits 8:7) name the owning instance. They
+  // are the same for every line of a job, so the tags leave them out.
+  function automatic stored_tag_t tag_of(line_t line);
+    return {line[LineWidth-1:OwnerLsb+OwnerWidth], line[OwnerLsb-1:SetWidth]};
+  endfunction
+
+  function automatic owner_t owner_of(line_t line);
+    return line[OwnerLsb+:OwnerWidth];
+  endfunction
+
+  function automatic line_t line_from(stored_tag_t tag, owner_t owner, set_t set);
+    return {
+      tag[StoredTagWidth-1-:LineWidth-OwnerLsb-OwnerWidth], owner, tag[OwnerLsb-SetWidth-1:0], set
+    };
   endfunction
 
   function automatic line_t line_of(granule_t granule);
@@ -142,102 +158,160 @@ module sbg_markbit
   // ==========================================================================
 
   // ---- tag array
-  way_vec_t                     s1_tag_hit;
-  line_tag_t                    s1_tags        [ Ways];
-  line_tag_t                    s2_tags_q      [ Ways];
-  way_vec_t                     s2_valid;
-  way_vec_t                     s2_locked;
-  way_vec_t                     ring_unlocked;
-  way_vec_t                     local_unlocked;
-  way_vec_t                     clear_unlocked;
-  way_t                         victim_ptr_q;
+  way_vec_t                      s1_tag_hit;
+  stored_tag_t                   s1_tags        [ Ways];
+  set_t                          tag_read_set;
+  logic                          victim_first;
+  line_t                         wb_line;
+  owner_t                        owner_q;
+  way_vec_t                      s2_valid;
+  way_vec_t                      s2_locked;
+  way_vec_t                      ring_unlocked;
+  way_vec_t                      local_unlocked;
+  way_vec_t                      clear_unlocked;
+  way_t                          victim_ptr_q;
 
   // ---- pipeline registers
-  logic                         s1_valid_q;
-  op_t                          s1_op_q;
-  logic                         s2_valid_q;
-  op_t                          s2_op_q;
-  logic                         s2_hit_q;
-  way_t                         s2_way_q;
-  logic                         s2_mhit_q;
-  mshr_id_t                     s2_mshr_q;
-  logic                         s2_beat_q;
-  logic                         s2_resv_q;
-  logic                         s34_busy;
-  logic                         ram_busy;
-  logic                         credit_ok;
-  ram_addr_t                    s4_addr;
-  word_t                        s4_data;
-  granule_t                     s4_granule;
-  logic                         s4_dirty;
-  logic                         s4_fresh;
-  logic                         s4_unmark;
+  logic                          s1_valid_q;
+  op_t                           s1_op_q;
+  logic                          s2_valid_q;
+  op_t                           s2_op_q;
+  logic                          s2_hit_q;
+  way_t                          s2_way_q;
+  logic                          s2_mhit_q;
+  mshr_id_t                      s2_mshr_q;
+  logic                          s2_beat_q;
+  logic                          s2_resv_q;
+  logic                          s34_busy;
+  logic                          ram_busy;
+  logic                          credit_ok;
+  ram_addr_t                     s4_addr;
+  word_t                         s4_data;
+  granule_t                      s4_granule;
+  logic                          s4_dirty;
+  logic                          s4_fresh;
+  logic                          s4_unmark;
 
   // ---- miss handling
-  logic                         alloc;
-  logic                         join_wait;
-  logic                         retire;
-  logic                         freed;
-  mshr_id_t                     freed_mshr;
-  mshr_id_t                     alloc_mshr;
-  logic                         filled;
-  logic                         fill_release;
-  logic       [      Mshrs-1:0] mshr_valid;
-  line_t                        mshr_line      [Mshrs];
-  way_t                         mshr_way       [Mshrs];
-  logic       [    MshrWidth:0] mshr_free;
-  logic       [    PoolWidth:0] pool_free;
-  logic                         miss_empty;
-  logic                         replay_valid;
-  pool_id_t                     replay_pool;
-  line_t                        replay_line;
-  line_bit_t                    replay_bit;
-  logic                         replay_clear;
-  logic                         replay_take;
-  logic                         fill_valid;
-  mshr_id_t                     fill_mshr;
-  line_t                        fill_line;
-  way_t                         fill_way;
-  logic                         fill_take;
-  logic       [2*DataWidth-1:0] fill_data;
+  logic                          alloc;
+  logic                          join_wait;
+  logic                          retire;
+  logic                          freed;
+  mshr_id_t                      freed_mshr;
+  mshr_id_t                      alloc_mshr;
+  logic                          filled;
+  logic                          fill_release;
+  logic        [      Mshrs-1:0] mshr_valid;
+  line_t                         mshr_line      [Mshrs];
+  way_t                          mshr_way       [Mshrs];
+  logic        [    MshrWidth:0] mshr_free;
+  logic        [    PoolWidth:0] pool_free;
+  logic                          miss_empty;
+  logic                          replay_valid;
+  pool_id_t                      replay_pool;
+  line_t                         replay_line;
+  line_bit_t                     replay_bit;
+  logic                          replay_clear;
+  logic                          replay_take;
+  logic                          fill_valid;
+  mshr_id_t                      fill_mshr;
+  line_t                         fill_line;
+  way_t                          fill_way;
+  logic                          fill_take;
+  logic        [2*DataWidth-1:0] fill_data;
 
   // ---- write-back buffer
-  logic                         wb_busy;
-  logic                         wb_reserve;
-  line_t                        evict_line;
-  logic                         wb_line_load;
-  logic                         wb_beat;
-  logic                         wb_beat_dirty;
+  logic                          wb_busy;
+  logic                          wb_reserve;
+  line_t                         evict_line;
+  logic                          wb_line_load;
+  logic                          wb_beat;
+  logic                          wb_beat_dirty;
 
   // ---- flush walk
-  logic                         flush_active;
+  logic                          flush_active;
 
   // ---- RAM port
-  logic                         s2_read;
-  ram_addr_t                    s2_addr;
+  logic                          s2_read;
+  ram_addr_t                     s2_addr;
+
+  // ==========================================================================
+  // Input buffers
+  // ==========================================================================
+
+  // Each source passes a one-entry register whose ready is a flop, so no
+  // stall of the lookup pipeline reaches the filter, the ring or the scanner.
+  logic                          ring_valid;
+  granule_t                      ring_granule;
+  logic                          local_valid;
+  granule_t                      local_granule;
+  logic                          clear_valid;
+  granule_t                      clear_granule;
+  logic                          ring_take;
+  logic                          local_take;
+  logic                          clear_take;
+
+  sbg_bypass #(
+      .T(granule_t)
+  ) u_ring_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .in_valid_i (ring_valid_i),
+      .in_data_i  (ring_granule_i),
+      .in_ready_o (ring_ready_o),
+      .out_valid_o(ring_valid),
+      .out_data_o (ring_granule),
+      .out_ready_i(ring_take)
+  );
+
+  sbg_bypass #(
+      .T(granule_t)
+  ) u_local_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .in_valid_i (local_valid_i),
+      .in_data_i  (local_granule_i),
+      .in_ready_o (local_ready_o),
+      .out_valid_o(local_valid),
+      .out_data_o (local_granule),
+      .out_ready_i(local_take)
+  );
+
+  sbg_bypass #(
+      .T(granule_t)
+  ) u_clear_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .in_valid_i (clear_valid_i),
+      .in_data_i  (clear_granule_i),
+      .in_ready_o (clear_ready_o),
+      .out_valid_o(clear_valid),
+      .out_data_o (clear_granule),
+      .out_ready_i(clear_take)
+  );
 
   // ==========================================================================
   // Stage 0: source selection and admission
   // ==========================================================================
 
-  logic                         s1_free;
-  logic                         s1_advance;
-  logic                         pipe_empty;
-  logic                         flush_walk;
-  set_t                         flush_set;
-  way_t                         flush_way;
-  logic                         flush_dirty;
-  logic                         flush_take;
-  logic                         flush_step;
-  in_flight_t                   ext_ahead;
-  logic                         ext_room;
-  logic                         ring_fits;
-  logic                         local_fits;
-  logic                         clear_fits;
-  logic                         ring_take;
-  logic                         local_take;
-  logic                         clear_take;
-  logic                         internal_busy;
+  logic       s1_free;
+  logic       s1_advance;
+  logic       pipe_empty;
+  logic       flush_walk;
+  set_t       flush_set;
+  way_t       flush_way;
+  logic       flush_dirty;
+  logic       flush_take;
+  logic       flush_step;
+  in_flight_t ext_ahead;
+  logic       ext_room;
+  logic       ring_fits;
+  logic       local_fits;
+  logic       clear_fits;
+  logic       internal_busy;
 
   assign s1_free = !s1_valid_q || s1_advance;
   assign pipe_empty = !s1_valid_q && !s2_valid_q && !s34_busy;
@@ -258,42 +332,37 @@ module sbg_markbit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic in_flight_t ext_same_set(granule_t granule);
+  function automatic logic set_fits(granule_t granule, way_vec_t unlocked, logic s1_ext,
+                                    set_t s1_ext_set, logic s2_ext, set_t s2_ext_set);
     in_flight_t count;
-    count = '0;
-    if (ext_in(s1_valid_q, s1_op_q) && set_of(s1_op_q.line) == set_of(line_of(granule))) begin
-      count = count + 1'b1;
-    end
-    if (ext_in(s2_valid_q, s2_op_q) && set_of(s2_op_q.line) == set_of(line_of(granule))) begin
-      count = count + 1'b1;
-    end
-    return count;
+    count = in_flight_t'(s1_ext && (s1_ext_set == set_of(line_of(granule)))) +
+        in_flight_t'(s2_ext && (s2_ext_set == set_of(line_of(granule))));
+    return way_count(unlocked) > (WayWidth + 1)'(count);
   endfunction
 
-  function automatic logic set_fits(granule_t granule, way_vec_t unlocked);
-    return way_count(unlocked) > (WayWidth + 1)'(ext_same_set(granule));
-  endfunction
+  logic s1_ext;
+  logic s2_ext;
 
-  assign ext_ahead = in_flight_t'(ext_in(
-      s1_valid_q, s1_op_q
-  )) + in_flight_t'(ext_in(
-      s2_valid_q, s2_op_q
-  ));
+  assign s1_ext = ext_in(s1_valid_q, s1_op_q);
+  assign s2_ext = ext_in(s2_valid_q, s2_op_q);
+  assign ext_ahead = in_flight_t'(s1_ext) + in_flight_t'(s2_ext);
   assign ext_room = s1_free && !internal_busy && !clear &&
       (mshr_free > (MshrWidth + 1)'(ext_ahead)) && (pool_free > (PoolWidth + 1)'(ext_ahead));
 
-  assign ring_fits = set_fits(ring_granule_i, ring_unlocked);
-  assign local_fits = set_fits(local_granule_i, local_unlocked);
-  assign clear_fits = set_fits(clear_granule_i, clear_unlocked);
+  assign ring_fits = set_fits(
+      ring_granule, ring_unlocked, s1_ext, set_of(s1_op_q.line), s2_ext, set_of(s2_op_q.line)
+  );
+  assign local_fits = set_fits(
+      local_granule, local_unlocked, s1_ext, set_of(s1_op_q.line), s2_ext, set_of(s2_op_q.line)
+  );
+  assign clear_fits = set_fits(
+      clear_granule, clear_unlocked, s1_ext, set_of(s1_op_q.line), s2_ext, set_of(s2_op_q.line)
+  );
 
   // ring first, then the filter, then the scanner's clears
-  assign ring_take = ext_room && ring_valid_i && ring_fits;
-  assign local_take = ext_room && !ring_valid_i && local_valid_i && local_fits;
-  assign clear_take = ext_room && !ring_valid_i && !local_valid_i && clear_valid_i && clear_fits;
-
-  assign ring_ready_o = job_abort_i || ring_take;
-  assign local_ready_o = job_abort_i || local_take;
-  assign clear_ready_o = job_abort_i || clear_take;
+  assign ring_take = ext_room && ring_valid && ring_fits;
+  assign local_take = ext_room && !ring_valid && local_valid && local_fits;
+  assign clear_take = ext_room && !ring_valid && !local_valid && clear_valid && clear_fits;
 
   op_t s0_op;
 
@@ -314,18 +383,18 @@ module sbg_markbit
       s0_op.kind = OpFlush;
       s0_op.line = line_t'(flush_set);
       s0_op.way  = flush_way;
-    end else if (ring_valid_i) begin
+    end else if (ring_valid) begin
       s0_op.kind      = OpMark;
-      s0_op.line      = line_of(ring_granule_i);
-      s0_op.bit_index = ring_granule_i[LineBitWidth-1:0];
-    end else if (local_valid_i) begin
+      s0_op.line      = line_of(ring_granule);
+      s0_op.bit_index = ring_granule[LineBitWidth-1:0];
+    end else if (local_valid) begin
       s0_op.kind      = OpMark;
-      s0_op.line      = line_of(local_granule_i);
-      s0_op.bit_index = local_granule_i[LineBitWidth-1:0];
+      s0_op.line      = line_of(local_granule);
+      s0_op.bit_index = local_granule[LineBitWidth-1:0];
     end else begin
       s0_op.kind      = OpClear;
-      s0_op.line      = line_of(clear_granule_i);
-      s0_op.bit_index = clear_granule_i[LineBitWidth-1:0];
+      s0_op.line      = line_of(clear_granule);
+      s0_op.bit_index = clear_granule[LineBitWidth-1:0];
     end
   end
 
@@ -341,6 +410,7 @@ module sbg_markbit
 
   always_ff @(posedge clk_i) begin
     if (s1_free) s1_op_q <= s0_op;
+    if (ring_take || local_take || clear_take) owner_q <= owner_of(s0_op.line);
   end
 
   // ==========================================================================
@@ -476,8 +546,21 @@ module sbg_markbit
   assign s2_addr = {s2_set, s2_ram_way, s2_ram_word};
 
   // A victim keeps the requester's line in stage 2 and rebuilds its own
-  // from the way's tag, which keeps the victim choice off the line flops.
-  assign evict_line = (s2_op_q.kind == OpVictim) ? {s2_tags_q[s2_op_q.way], s2_set} : s2_op_q.line;
+  // from the way's tag. Its first beat borrows the stage 1 tag read, which
+  // is free because stage 1 cannot advance in that cycle, and the second
+  // beat takes the line from the write-back buffer.
+  assign victim_first = s2_valid_q && (s2_op_q.kind == OpVictim) && !s2_beat_q;
+  assign tag_read_set = victim_first ? s2_set : s1_set;
+
+  always_comb begin
+    if (s2_op_q.kind != OpVictim) begin
+      evict_line = s2_op_q.line;
+    end else if (s2_beat_q) begin
+      evict_line = wb_line;
+    end else begin
+      evict_line = line_from(s1_tags[s2_op_q.way], owner_q, s2_set);
+    end
+  end
   assign wb_line_load = s2_read && !s2_request && !s2_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -492,14 +575,13 @@ module sbg_markbit
     end
   end
 
-  // The set tags travel from stage 1 for the victim's line and for the row
-  // a fill writes back. Only a fill in stage 2 writes tags, and none can
-  // pass while another operation holds stage 2, so the copy stays current.
+  // The set tags travel from stage 1 for the victim's line. Only a fill in
+  // stage 2 writes tags, and none can pass while another operation holds
+  // stage 2, so the copy stays current.
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
       s2_op_q <= s1_op_q;
-      if (s1_op_q.kind == OpFlush) s2_op_q.line <= {s1_tags[s1_op_q.way], s1_set};
-      s2_tags_q <= s1_tags;
+      if (s1_op_q.kind == OpFlush) s2_op_q.line <= line_from(s1_tags[s1_op_q.way], owner_q, s1_set);
       s2_hit_q  <= s1_hit_vec != '0;
       s2_way_q  <= way_index(s1_hit_vec);
       s2_mhit_q <= s1_mshr_vec != '0;
@@ -548,14 +630,12 @@ module sbg_markbit
   sbg_markbit_tags #(
       .Sets        (Sets),
       .Ways        (Ways),
-      .LineTagWidth(LineTagWidth)
+      .LineTagWidth(StoredTagWidth)
   ) u_tags (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (clear),
-      .read_set_i      (set_of(s0_op.line)),
-      .lookup_load_i   (s1_free),
-      .lookup_set_i    (s1_set),
+      .lookup_set_i    (tag_read_set),
       .lookup_tag_i    (tag_of(s1_op_q.line)),
       .lookup_hit_o    (s1_tag_hit),
       .lookup_tag_o    (s1_tags),
@@ -568,7 +648,6 @@ module sbg_markbit
       .fill_i          (ev_fill),
       .fill_way_i      (s2_op_q.way),
       .fill_tag_i      (tag_of(s2_op_q.line)),
-      .fill_row_i      (s2_tags_q),
       .unlock_i        (freed),
       .unlock_set_i    (freed_set),
       .unlock_way_i    (mshr_way[freed_mshr]),
@@ -577,9 +656,9 @@ module sbg_markbit
       .dirty_set_i     (s4_dirty),
       .dirty_clear_i   (wb_beat && s4_last_beat),
       .s4_dirty_o      (wb_beat_dirty),
-      .ring_set_i      (set_of(line_of(ring_granule_i))),
-      .local_set_i     (set_of(line_of(local_granule_i))),
-      .clear_set_i     (set_of(line_of(clear_granule_i))),
+      .ring_set_i      (set_of(line_of(ring_granule))),
+      .local_set_i     (set_of(line_of(local_granule))),
+      .clear_set_i     (set_of(line_of(clear_granule))),
       .ring_unlocked_o (ring_unlocked),
       .local_unlocked_o(local_unlocked),
       .clear_unlocked_o(clear_unlocked),
@@ -705,6 +784,7 @@ module sbg_markbit
       .beat_data_i   (s4_data),
       .beat_dirty_i  (wb_beat_dirty),
       .busy_o        (wb_busy),
+      .line_o        (wb_line),
       .wr_req_valid_o(wr_req_valid_o),
       .wr_req_o      (wr_req_o),
       .wr_req_ready_i(wr_req_ready_i)
@@ -738,6 +818,9 @@ module sbg_markbit
 
 `ifndef SYNTHESIS
   // ---- pipeline invariants
+  a_victim_read_holds_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) victim_first |-> !s1_advance);
+
   a_replay_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    (s2_valid_q && s2_request && s2_op_q.replay) |-> s2_hit_q);
@@ -755,6 +838,26 @@ module sbg_markbit
   a_flush_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    flush_active |-> !(ring_take || local_take || clear_take));
+
+  // every line of a job has the owner bits of the first one taken
+  logic owner_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_known_q <= 1'b0;
+    end else if (clear) begin
+      owner_known_q <= 1'b0;
+    end else if (ring_take || local_take || clear_take) begin
+      owner_known_q <= 1'b1;
+    end
+  end
+
+  a_one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   (owner_known_q && (ring_take || local_take || clear_take)) |->
+                   (owner_of(
+      s0_op.line
+  ) == owner_q));
 
   a_flush_done_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

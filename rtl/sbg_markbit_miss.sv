@@ -97,14 +97,6 @@ module sbg_markbit_miss
     MshrDone  = 3'd5
   } mshr_state_e;
 
-  typedef struct packed {
-    logic                    valid;
-    logic                    issued;
-    mshr_id_t                mshr;
-    logic [LineBitWidth-1:0] bit_index;
-    logic                    clear;
-  } pool_entry_t;
-
   // ==========================================================================
   // MSHR table
   // ==========================================================================
@@ -152,9 +144,14 @@ module sbg_markbit_miss
   assign mshr_free_o  = mshr_free_q;
 
   // ---- replay retire and MSHR release
-  pool_entry_t pool_q[PoolEntries];
+  // Packed, so that every tool keeps the pool in plain flops.
+  logic     [PoolEntries-1:0]                   pool_valid_q;
+  logic     [PoolEntries-1:0]                   pool_issued_q;
+  mshr_id_t [PoolEntries-1:0]                   pool_mshr_q;
+  logic     [PoolEntries-1:0][LineBitWidth-1:0] pool_bit_q;
+  logic     [PoolEntries-1:0]                   pool_clear_q;
 
-  assign retire_mshr  = pool_q[retire_pool_i].mshr;
+  assign retire_mshr  = pool_mshr_q[retire_pool_i];
   assign last_waiter  = retire_i && (waiters_q[retire_mshr] == count_t'(1));
   assign freed_o      = last_waiter;
   assign freed_mshr_o = retire_mshr;
@@ -216,9 +213,9 @@ module sbg_markbit_miss
 
   always_comb begin
     for (int p = 0; p < PoolEntries; p++) begin
-      pool_free_vec[p] = !pool_q[p].valid;
-      pool_ready_vec[p] = pool_q[p].valid && !pool_q[p].issued &&
-                          (state_q[pool_q[p].mshr] == MshrDone);
+      pool_free_vec[p] = !pool_valid_q[p];
+      pool_ready_vec[p] = pool_valid_q[p] && !pool_issued_q[p] &&
+          (state_q[pool_mshr_q[p]] == MshrDone);
     end
   end
 
@@ -236,33 +233,36 @@ module sbg_markbit_miss
 
   assign replay_valid_o = pool_ready_vec != '0;
   assign replay_pool_o  = pool_ready_id;
-  assign replay_line_o  = line_q[pool_q[pool_ready_id].mshr];
-  assign replay_bit_o   = pool_q[pool_ready_id].bit_index;
-  assign replay_clear_o = pool_q[pool_ready_id].clear;
+  assign replay_line_o  = line_q[pool_mshr_q[pool_ready_id]];
+  assign replay_bit_o   = pool_bit_q[pool_ready_id];
+  assign replay_clear_o = pool_clear_q[pool_ready_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int p = 0; p < PoolEntries; p++) begin
-        pool_q[p] <= '0;
-      end
-      pool_free_q <= (PoolWidth + 1)'(PoolEntries);
+      pool_valid_q  <= '0;
+      pool_issued_q <= '0;
+      pool_free_q   <= (PoolWidth + 1)'(PoolEntries);
     end else if (clear_i) begin
-      for (int p = 0; p < PoolEntries; p++) begin
-        pool_q[p] <= '0;
-      end
-      pool_free_q <= (PoolWidth + 1)'(PoolEntries);
+      pool_valid_q  <= '0;
+      pool_issued_q <= '0;
+      pool_free_q   <= (PoolWidth + 1)'(PoolEntries);
     end else begin
-      if (replay_take_i) pool_q[pool_ready_id].issued <= 1'b1;
-      if (retire_i) pool_q[retire_pool_i].valid <= 1'b0;
+      if (replay_take_i) pool_issued_q[pool_ready_id] <= 1'b1;
+      if (retire_i) pool_valid_q[retire_pool_i] <= 1'b0;
       if (pool_take) begin
-        pool_q[pool_free_id].valid     <= 1'b1;
-        pool_q[pool_free_id].issued    <= 1'b0;
-        pool_q[pool_free_id].mshr      <= alloc_i ? free_id : join_mshr_i;
-        pool_q[pool_free_id].bit_index <= wait_bit_i;
-        pool_q[pool_free_id].clear     <= wait_clear_i;
+        pool_valid_q[pool_free_id]  <= 1'b1;
+        pool_issued_q[pool_free_id] <= 1'b0;
       end
       if (pool_take && !retire_i) pool_free_q <= pool_free_q - 1'b1;
       if (retire_i && !pool_take) pool_free_q <= pool_free_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pool_take) begin
+      pool_mshr_q[pool_free_id]  <= alloc_i ? free_id : join_mshr_i;
+      pool_bit_q[pool_free_id]   <= wait_bit_i;
+      pool_clear_q[pool_free_id] <= wait_clear_i;
     end
   end
 
@@ -388,7 +388,7 @@ module sbg_markbit_miss
 
   a_retire_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   retire_i |-> (pool_q[retire_pool_i].valid && pool_q[retire_pool_i].issued));
+                   retire_i |-> (pool_valid_q[retire_pool_i] && pool_issued_q[retire_pool_i]));
 
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || abort_i)

@@ -13,9 +13,7 @@ module sbg_markbit_tags #(
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    clear_i,
-    // stage 0 read, stage 1 lookup
-    input  logic [    SetWidth-1:0] read_set_i,
-    input  logic                    lookup_load_i,
+    // stage 1 lookup
     input  logic [    SetWidth-1:0] lookup_set_i,
     input  logic [LineTagWidth-1:0] lookup_tag_i,
     output logic [        Ways-1:0] lookup_hit_o,
@@ -30,7 +28,6 @@ module sbg_markbit_tags #(
     input  logic                    fill_i,
     input  logic [    WayWidth-1:0] fill_way_i,
     input  logic [LineTagWidth-1:0] fill_tag_i,
-    input  logic [LineTagWidth-1:0] fill_row_i      [Ways],
     input  logic                    unlock_i,
     input  logic [    SetWidth-1:0] unlock_set_i,
     input  logic [    WayWidth-1:0] unlock_way_i,
@@ -53,88 +50,40 @@ module sbg_markbit_tags #(
 );
   /* verilator lint_on SYNCASYNCNET */
 
-  // Tag arrays of 4,096 bits or less are flops, as every other small array.
-  localparam int unsigned TagFlopBits = 4096;
-  localparam int unsigned MacroWords = 64;
-  localparam int unsigned MacroWidth = 64;
-  localparam int unsigned RowBits = Ways * LineTagWidth;
-  localparam bit UseMacro = Sets * RowBits > TagFlopBits;
-  localparam int unsigned RamWords = UseMacro ? MacroWords : Sets;
-  localparam int unsigned RamWidth = UseMacro ? (RowBits + MacroWidth - 1) / MacroWidth * MacroWidth :
-      RowBits;
-  localparam int unsigned RamAddrWidth = $clog2(RamWords);
-
   typedef logic [Ways-1:0] way_vec_t;
   typedef logic [LineTagWidth-1:0] line_tag_t;
-  typedef logic [RamWidth-1:0] row_t;
 
-  way_vec_t                 valid_q     [Sets];
-  way_vec_t                 dirty_q     [Sets];
-  way_vec_t                 locked_q    [Sets];
+  line_tag_t way_tag [Ways];
+  way_vec_t  valid_q [Sets];
+  way_vec_t  dirty_q [Sets];
+  way_vec_t  locked_q[Sets];
 
   // ==========================================================================
-  // Tag RAM
+  // Tag flops
   // ==========================================================================
 
-  // The row of the set entering stage 1 is read in stage 0. A row written
-  // in the same cycle reads old, so stage 1 patches in the previous write
-  // and the fill of the current cycle. While stage 1 holds, its row is kept
-  // in flops and patched the same way.
-  row_t                     ram_rdata;
-  row_t                     write_row;
-  line_tag_t                held_q      [Ways];
-  logic                     fresh_q;
-  logic                     last_fill_q;
-  logic      [SetWidth-1:0] last_set_q;
-  logic      [WayWidth-1:0] last_way_q;
-  line_tag_t                last_tag_q;
+  // Stage 1 reads the flops of its own set and compares at once. Only the
+  // fill in stage 2 of this cycle is not in the flops yet, so it is patched.
+  // The tags are plain flops rather than sbg_flop_ram, whose inverted
+  // storage synthesizes to about 580 more cells here.
+  for (genvar w = 0; w < Ways; w++) begin : g_way
+    line_tag_t tag_q[Sets];
 
-  always_comb begin
-    write_row = '0;
-    for (int w = 0; w < Ways; w++) begin
-      write_row[w*LineTagWidth+:LineTagWidth] = (w == int'(fill_way_i)) ? fill_tag_i : fill_row_i[w];
+    always_ff @(posedge clk_i) begin
+      if (fill_i && (fill_way_i == WayWidth'(w))) tag_q[s2_set_i] <= fill_tag_i;
     end
+
+    assign way_tag[w] = tag_q[lookup_set_i];
   end
 
-  sbg_ram_1r1w #(
-      .Words(RamWords),
-      .Width(RamWidth)
-  ) u_tag_ram (
-      .clk_i  (clk_i),
-      .re_i   (1'b1),
-      .raddr_i(RamAddrWidth'(read_set_i)),
-      .rdata_o(ram_rdata),
-      .we_i   (fill_i),
-      .waddr_i(RamAddrWidth'(s2_set_i)),
-      .wdata_i(write_row)
-  );
-
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      lookup_tag_o[w] = fresh_q ? ram_rdata[w*LineTagWidth+:LineTagWidth] : held_q[w];
+      lookup_tag_o[w] = way_tag[w];
     end
-    if (last_fill_q && (last_set_q == lookup_set_i)) lookup_tag_o[last_way_q] = last_tag_q;
     if (fill_i && (s2_set_i == lookup_set_i)) lookup_tag_o[fill_way_i] = fill_tag_i;
     for (int w = 0; w < Ways; w++) begin
       lookup_hit_o[w] = valid_q[lookup_set_i][w] && (lookup_tag_o[w] == lookup_tag_i);
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q     <= 1'b0;
-      last_fill_q <= 1'b0;
-    end else begin
-      fresh_q     <= lookup_load_i;
-      last_fill_q <= fill_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    held_q     <= lookup_tag_o;
-    last_set_q <= s2_set_i;
-    last_way_q <= fill_way_i;
-    last_tag_q <= fill_tag_i;
   end
 
   // ==========================================================================

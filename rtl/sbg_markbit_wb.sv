@@ -24,6 +24,7 @@ module sbg_markbit_wb
     input  logic    [DataWidth-1:0] beat_data_i,
     input  logic                    beat_dirty_i,
     output logic                    busy_o,
+    output logic    [LineWidth-1:0] line_o,
     output logic                    wr_req_valid_o,
     output wr_req_t                 wr_req_o,
     input  logic                    wr_req_ready_i
@@ -53,6 +54,7 @@ module sbg_markbit_wb
   assign last_beat  = beat_valid_i && beat_word_i;
   assign write_fire = wr_req_valid_o && wr_req_ready_i;
   assign busy_o     = state_q != WbFree;
+  assign line_o     = line_q;
 
   // ==========================================================================
   // Buffer state

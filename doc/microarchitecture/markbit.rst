@@ -21,14 +21,17 @@ The cache holds 128 lines of 64 bytes, ``Cfg.BitmapWays`` (4) ways by
 ``Cfg.BitmapSets`` (32) sets, so one region of 1 MiB fits exactly. A line
 covers 8 KiB of heap, or 512 granules. The set index is granule bits 13:9
 (heap offset bits 17:13) and the tag is the rest of the line number, granule
-bits 35:14. The line of a granule is stored at ``bitmap_base + (granule >> 9)
-* 64``. The unit is built from the six modules below.
+bits 35:14, less granule bits 17:16 (heap offset bits 21:20). Those two bits
+name the owning instance, so they are equal for every granule that reaches one
+unit. The unit keeps them once, in a register loaded by every admitted request,
+and stores 20-bit tags. The line of a granule is stored at ``bitmap_base +
+(granule >> 9) * 64``. The unit is built from the six modules below.
 
 ===================  ===============================================================
 Module               Contents
 ===================  ===============================================================
-sbg_markbit          Input selection, admission, lookup and stage 2
-sbg_markbit_tags     Tag RAM with its read patches, valid, dirty and lock flops
+sbg_markbit          Input registers, selection, admission, lookup and stage 2
+sbg_markbit_tags     Tag flops with the stage 1 read, valid, dirty and lock flops
 sbg_markbit_data     Data RAM, stages 3 and 4, push queue
 sbg_markbit_miss     MSHRs, replay pool, read requests, fill buffer
 sbg_markbit_wb       Write-back buffer and 64-byte line writes
@@ -38,19 +41,22 @@ sbg_markbit_flush    Flush walk
 1.1 Storage
 -----------
 
-The arrays are listed below. The line data and the tags are in RAMs. The
-valid, dirty and lock bits stay in flops because admission, victim choice and
-the flush walk read them in the same cycle.
+The arrays are listed below. The line data is in a RAM macro. The tags are
+in flops, because the instance's 16 KiB of SRAM macros are taken by the line
+data, the mark stack, the read buffer, the descriptor cache and the scanner's
+line storage. The valid, dirty and lock bits stay in flops because admission,
+victim choice and the flush walk read them in the same cycle.
 
 =====================  ===========  ======================================================
 Array                  Size         Use
 =====================  ===========  ======================================================
 Line data              256 x 256    One ``sbg_ram_sp`` (fakeram7_256x256), two words a
                                     line, address ``{set, way, granule bit 8}``
-Tags                   32 x 88      One ``sbg_ram_1r1w`` built from flops (3,456
-                                    bits), one row of four 22-bit tags per set
-Set tags               2 x 88       Flops, the row of the set in stages 1 and 2
+Tags                   4 x 32 x 20  Flops, one array per way (2,560 bits), read in
+                                    stage 1 with no register
+Owner                  2            Heap offset bits 21:20 of the job's lines
 Valid, dirty, locked   128 x 3      Flops, one bit each per way
+Input registers        3 x 36       One ``sbg_bypass`` per input
 MSHRs                  8 x 38       Line, way, state and waiting count (``Cfg.Mshrs``)
 Replay pool            32 x 15      Waiting requests as MSHR index and bit index
                                     (``Cfg.PoolEntries``)
@@ -68,9 +74,9 @@ and stage 2 is the only stage that holds an operation back.
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-0      Select one source: fill, replay, flush walk, then ring, local, clear.
-       Read the tag row of its set
-1      Compare the line with the four tags of its set and with every MSHR
+0      Select one source: fill, replay, flush walk, then ring, local, clear
+1      Read the four tags of the set from flops, compare them and every MSHR
+       with the line
 2      Hit: read the word. Miss: join or allocate an MSHR. Victim, flush and
        fill beats
 3      Test the bit in the word read (or forwarded), set or clear it
@@ -94,6 +100,14 @@ marks on hits runs at one every two cycles.
 2.1 Admission
 -------------
 
+Each input passes a one-entry register (``sbg_bypass``) whose ready output is
+the register being empty. An empty register passes its input straight to
+admission, and a request that admission does not take in its first cycle is
+held there. The ready outputs are therefore flops, and no stall of the
+pipeline reaches the filter, the ring port or the scanner in the same cycle.
+A source that is taken every cycle keeps its register empty and runs at one
+request per cycle.
+
 An input request enters stage 1 only when the resources it may need are free,
 so a miss never waits in stage 2 for an MSHR, a pool entry or a way. Fills and
 replays would otherwise queue behind a stalled miss and never free what it
@@ -106,19 +120,15 @@ waits for. A request is admitted when all of the following hold:
   that fall in the same set.
 
 Among the inputs, ring ingress goes first, then the filter, then the clears.
-During ``job_abort_i`` every ready output is high and requests are dropped.
+``job_abort_i`` and ``job_load_i`` empty the input registers.
 
 2.2 Lookup
 ----------
 
-The tag row is read in stage 0 with the set of the selected source, so it
-arrives with the operation in stage 1. Tags are written only by a fill in
-stage 2, as a whole row built from the set tags that the fill carried from
-stage 1. A RAM read in the cycle of a write returns the old row, so stage 1
-replaces the way written in the previous cycle and the way written in the
-current cycle. While stage 1 holds, its row is kept in flops and patched the
-same way. Stage 1 therefore sees every tag as it stands in that cycle, like
-a lookup in flops.
+Stage 1 reads the four tags of its set from the flops and compares them in
+the same cycle. Tags are written only by a fill in stage 2, one way at a
+time. A tag written in the current cycle is not in the flops yet, so stage 1
+takes the fill's tag for that way when the sets match.
 
 Stage 1 compares the line with the tags of its set and the lines of all MSHRs,
 as they stand in that cycle. Stage 2 can change the valid bits and MSHRs in
@@ -172,10 +182,13 @@ pool therefore yield one newly set mark and already-set results for the rest.
 
 The victim's tag is invalidated in the cycle it is chosen, so no later request
 can hit it. Stage 2 keeps the requester's line and records only the victim's
-way, and the victim's line is rebuilt from the set tags that stage 2 holds.
-No fill can pass stage 2 while the victim is there, so these tags stay
-current. Every victim, clean or dirty, then occupies stage 2 for two beats
-and reads both words through the pipeline behind every older request, with
+way. While the victim's first beat is in stage 2, stage 1 cannot advance, so
+the tag read of stage 1 is pointed at the victim's set and the victim's line
+is rebuilt from its way's tag, the owner bits and the set. The write-back
+buffer takes that line with the first beat, and the second beat takes it back
+from the buffer. The way is locked, so no fill changes its tag before the
+victim has left. Every victim, clean or dirty, then occupies stage 2 for two
+beats and reads both words through the pipeline behind every older request, with
 the same forwarding. Each beat is stored into the write-back buffer in stage
 4. The dirty bit is tested when the second beat is in stage 4, after every
 older write to the line. A dirty line becomes a 64-byte write with full
@@ -192,14 +205,14 @@ beat can reach stage 4.
 ``flush_i`` stops input admission. Once the pipeline is empty and every MSHR
 is free, a walk visits all 128 ways and sends each valid dirty way down the
 pipeline like a victim without invalidating it. Its line is taken from the
-tag row read for it in stage 0. ``flush_done_o`` rises when
+tag read in stage 1. ``flush_done_o`` rises when
 the walk is over, the pipeline is empty and the last write has been accepted,
 and it stays high until the next ``job_load_i``.
 
 ``job_abort_i`` and ``job_load_i`` clear the valid, dirty and lock bits, the
 pipeline, MSHRs, pool, fill buffer, write-back buffer, push queue and flush
-state. Nothing is written back. During an abort no read or write request is
-raised and the read response and input ready outputs stay high.
+state and the input registers. Nothing is written back. During an abort no
+read or write request is raised and the read response ready stays high.
 
 4 Outputs
 =========
@@ -248,9 +261,9 @@ and two sets of one way with three marks and a clear (1,761,439 states) were
 also run with no error. Three marks and a clear in the first configuration, or
 four marks, do not finish in five minutes, and two sets of two ways were not
 run because evicting in one set then takes five lines. The model leaves out
-abort, load, read errors, the address arithmetic and the input priority (it
-has one input). It looks the tags up in flops in stage 1, so the early read of
-the tag RAM and its patches are left to the testbench and the proofs.
+abort, load, read errors, the address arithmetic, the input registers and the
+input priority (it has one input). Like the unit, it looks the tags up in flops
+in stage 1.
 
 5.2 Findings
 ------------
@@ -284,11 +297,10 @@ MSHRs and four pool entries over five lines, with up to four requests on any
 inputs, any stack and memory backpressure and any response order. A symbolic
 granule is watched. The RAM wrapper is replaced by ``fv_ram_sp.sv``, which
 keeps one bit position of each word, and the symbolic granule is fixed to that
-bit position within its word. The tags of this configuration (88 bits) are
-kept in flops by ``sbg_ram_1r1w`` behind the same early read and patches as
-the full configuration. Memory answers with zeros except for the
-symbolic bit, and a write lands when it is accepted. The proofs are listed
-below.
+bit position within its word. The tags are the same flops as in the full
+configuration. Memory answers with zeros except for the symbolic bit, which
+starts at a free value, and a write lands when it is accepted. The proofs are
+listed below.
 
 ======================  =====  ============================================================
 Proof                   Depth  Property
@@ -296,22 +308,30 @@ Proof                   Depth  Property
 no_double_mark.sby      24     Reports of the symbolic granule never exceed one plus its
                                clears, no result comes without an open request, memory
                                sees only whole bitmap lines
-no_lost_mark.sby        24     Once reported (and never cleared) the symbolic mark is held
-                               in memory, a RAM way owning its line, the stage 4 write or
-                               the full write-back buffer, and after the flush it is in
-                               memory
-reach.sby               24     A newly set mark of the symbolic granule is reached (at
+no_lost_mark.sby        22     A set bit of the symbolic granule, whether the host left it
+                               set or a mark reported it, that is never cleared is held in
+                               memory, a RAM way owning its line, the stage 4 write or the
+                               full write-back buffer, and after the flush it is in memory
+reach.sby               20     A newly set mark of the symbolic granule is reached (at
                                cycle 19), so neither proof is vacuous
 ======================  =====  ============================================================
 
 Both proofs are bounded. The first newly set mark can appear 19 cycles after
 reset, so these depths cover a miss, joins, the fill, the replays and the
-first writes around it. A flush after a mark needs more than 30 cycles and an
-eviction with a refill more still, and each cycle past 22 doubles the solver's
-time, so those paths are left to the model and the testbench. With the yices
-engine no_double_mark takes about 7 minutes and no_lost_mark about 23. The same
-properties run in simulation as assertions at the end of ``sbg_markbit``, on a
-watched granule taken as the first one newly set after a load.
+first writes around it. no_lost_mark also takes the case of a bit that is set
+in memory from the start, because such a bit reaches the cache five cycles
+earlier than a mark. Within its depth the host's bit is filled into a way at
+cycle 14 and its word is written back to the RAM by a mark of another granule
+at cycle 17. It watches line 0 only. Lines of one set differ only by their
+tag, and set 0 holds three of the five lines, so line 0 is one that can be
+evicted. A flush after a mark needs more than 30 cycles and an eviction with
+a refill more still, and each cycle past 21 adds a minute or more to the
+solver's time, so those paths are left to the model and the testbench.
+Both run on the bit-level engine in about three minutes each
+(``formal_markbit_no_double_mark``, ``formal_markbit_no_lost_mark``).
+The same properties run in simulation as assertions at the end of
+``sbg_markbit``, on a watched granule taken as the first one newly set after a
+load.
 
 5.4 Testbench
 -------------
@@ -332,20 +352,55 @@ ring request waiting in the first cycle after reset.
 6 Synthesis
 ===========
 
-The unit is synthesized alone at the slow corner with only the clock
-constrained. The unit synthesis estimates of three builds are given below. The
-tag array is 3,456 bits, so it stays in flops behind the RAM wrapper like every
-array of 4,096 bits or less. Two register-file macros would save about 10,000
-cells but take the instance past its 16 KiB SRAM budget.
+The unit is synthesized alone at the slow corner with
+``make -f tools/synth.mk build/synth/units/markbit/summary.txt``. The
+estimates of the builds so far are given below. Two register-file macros for
+the tags would save about 10,000 cells but take the instance past its 16 KiB
+SRAM budget.
 
-=====================  ===========  ===========  ===============================
-Build                  Cells        Registers    Slack at 1,739 ps
-=====================  ===========  ===========  ===============================
-First version          27,938       5,814        22 ps
-Tags in macros         15,958       3,201        8 ps
-Tags in flop RAM       26,209       6,105        8 ps
-=====================  ===========  ===========  ===============================
+==========================  ===========  ===========  ===============================
+Build                       Cells        Registers    Slack at 1,739 ps
+==========================  ===========  ===========  ===============================
+First version               27,938       5,814        22 ps
+Tags in macros              15,958       3,201        8 ps
+Tags in flop RAM            26,327       6,105        32 ps
+Input registers, tags read  24,558       5,682        16 ps
+in stage 1
+==========================  ===========  ===========  ===============================
 
-Synthesis spends spare time on area, so the slack it reports stays small. The
-latest path of the flop build runs from the replay pool to the tag RAM's read
-register.
+The last build differs from the one before it as listed below. Counts are
+approximate, because synthesis trades spare time for area and does not count
+cells alone.
+
+* The tags no longer hold the owner bits, which saves 256 tag flops and 24
+  more in the copies.
+* Stage 1 reads the tag flops directly. The read register, the hold register
+  for a stalled stage 1 and the patch of the previous cycle's write are gone
+  (about 200 flops).
+* A victim reads its tag through the stage 1 port instead of a copy of the set
+  tags in stage 2 (80 flops).
+* The three input registers add 108 flops.
+
+The tags (2,560 bits), the fill buffer and write-back buffer (512 bits each),
+the stage 4 word (256 bits) and the replay pool (480 bits) hold most of the
+registers. At about three cells per bit of a flop array, the unit stays above
+its budget of 23,000 cells unless one of them goes.
+
+6.1 Timing paths
+----------------
+
+The paths removed or fixed are listed below, with the slack of the unit
+synthesis before and after.
+
+===============================  ===============================  ======  ==============
+Start                            End                              Before  After
+===============================  ===============================  ======  ==============
+``ring_granule_i``               ``ring_ready_o``                 32 ps   Gone, the ready
+                                                                          is a flop
+Stage 2 stall                    ``ring_ready_o``,                n/a     Gone
+                                 ``local_ready_o``,
+                                 ``clear_ready_o``
+===============================  ===============================  ======  ==============
+
+The latest path of the last build runs from the stage 4 word address to the
+stage 4 write flag, through the forwarding compare of stage 3.

@@ -77,6 +77,11 @@ module fv_markbit
     assume (sym[GranuleWidth-1:LineBitWidth] < line_t'(Lines));
     // the RAM abstraction keeps this bit position only
     assume (sym[7:0] == 8'(SymBit));
+`ifdef KEEP_SYMBOLIC
+    // lines of a set differ only by their tag, and set 0 holds three
+    // of the five lines, so the watched one is line 0
+    assume (line_of(sym) == '0);
+`endif
   end
 
   function automatic line_t line_of(granule_t g);
@@ -302,6 +307,9 @@ module fv_markbit
 
   logic [3:0] reports_q;
   logic [3:0] clears_q;
+  logic       set_q;
+
+  assign set_q = mem_init || (reports_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,10 +389,11 @@ module fv_markbit
       if (wr_req_valid) assert (wr_req.line && wr_req.strb == '1 && wr_req.rng == RngBitmap);
       if (rd_req_valid) assert (rd_req.line && rd_req.rng == RngBitmap);
 `ifdef KEEP_SYMBOLIC
-      // a reported mark is held in memory, the cache, a write or the buffer
-      if (reports_q != '0) assert (held);
-      // once the flush is done it is in memory
-      if (flush_done && (reports_q != '0)) assert (mem_bit_q);
+      // A set bit, whether the host left it or a mark reported it, is held
+      // in memory, the cache, a write or the buffer, and is in memory after
+      // the flush. The host's bit reaches the cache sooner than a mark.
+      if (set_q) assert (held);
+      if (flush_done && set_q) assert (mem_bit_q);
 `endif
     end
   end
@@ -401,7 +410,7 @@ module fv_markbit
       written_q  <= 1'b0;
       refilled_q <= 1'b0;
     end else begin
-      if (wr_fire && wr_line == line_of(sym) && reports_q != '0) written_q <= 1'b1;
+      if (wr_fire && wr_line == line_of(sym) && set_q) written_q <= 1'b1;
       if (rd_fire && rd_line == line_of(sym) && written_q) refilled_q <= 1'b1;
     end
   end
@@ -409,6 +418,10 @@ module fv_markbit
   always_comb begin
     if (past_valid && rst_ni) begin
       cover (reports_q != '0);
+`ifdef KEEP_SYMBOLIC
+      cover (mem_init && held_ram);
+      cover (mem_init && held_write);
+`endif
 `ifdef DEEP_COVERS
       cover (reports_q == 4'd2);
       cover (flush_done && reports_q != '0);

@@ -3,24 +3,24 @@
 # bitmap lines. Two sets of two ways, two MSHRs, four pool entries, five
 # lines, up to four requests, any latency, order and backpressure, and the
 # RAM reduced to the symbolic bit position. Bounded proof of 24 cycles from
-# reset; the first mark can be reported at cycle 19.
+# reset with the bit-level engine. The first mark can be reported at cycle 19.
 
 [options]
 mode bmc
 depth 24
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
+read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
 prep -top fv_markbit
 async2sync
 
 [files]
 rtl/sbg_pkg.sv
 rtl/common/sbg_fifo.sv
-rtl/common/sbg_ram_1r1w.sv
+rtl/common/sbg_bypass.sv
 formal/markbit/fv_ram_sp.sv
 rtl/sbg_markbit_miss.sv
 rtl/sbg_markbit_wb.sv

@@ -1,5 +1,6 @@
 rtl/sbg_pkg.sv
 rtl/common/sbg_fifo.sv
+rtl/common/sbg_bypass.sv
 rtl/common/sbg_ram_sp.sv
 rtl/common/sbg_ram_1r1w.sv
 rtl/models/fakeram7_256x256.sv

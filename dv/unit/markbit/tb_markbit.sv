@@ -151,6 +151,12 @@ module tb_markbit;
     return expect_bit[g];
   endfunction
 
+  // Line bits 8:7 name the owner and stay zero, as on one instance, so the
+  // line number k of a set goes to bits 6:5 and from bit 9 up.
+  function automatic line_t line_at(int unsigned set, int unsigned k);
+    return line_t'((1 << 14) + set + Sets * (k % 4) + 512 * (k / 4));
+  endfunction
+
   // lines of a few sets, many lines each, so ways are evicted all the time
   function automatic granule_t pick_granule();
     line_t line;
@@ -160,8 +166,7 @@ module tb_markbit;
     if (r < repeat_pct) begin
       return history[$urandom_range(0, History-1)];
     end
-    line = line_t'($urandom_range(0, HotSets - 1) + Sets * $urandom_range(0, LinesPerSet - 1));
-    line = line + line_t'(1 << 14);
+    line = line_at($urandom_range(0, HotSets - 1), $urandom_range(0, LinesPerSet - 1));
     case ($urandom_range(
         0, 3
     ))
@@ -511,7 +516,7 @@ module tb_markbit;
   endtask
 
   function automatic granule_t hot(int unsigned set, int unsigned k, int unsigned bit_index);
-    return {line_t'((1 << 14) + set + Sets * k), 9'(bit_index)};
+    return {line_at(set, k), 9'(bit_index)};
   endfunction
 
   // the cases found by the pipeline model, one after another
