@@ -93,6 +93,7 @@ module sbg_stack
   // ==========================================================================
 
   logic         [1:0] refill_num_q;
+  logic         [1:0] refill_num_d;
   logic               refill_bank_q;
   logic         [1:0] drain_num;
   logic         [1:0] land_num;
@@ -104,24 +105,25 @@ module sbg_stack
   sbg_stack_top #(
       .Depth(TopDepth)
   ) u_top (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear),
-      .push_valid_i (push_valid_i),
-      .push_entry_i (push_entry_i),
-      .push_ready_o (push_ready_o),
-      .cont_valid_i (cont_valid_i),
-      .cont_entry_i (cont_entry_i),
-      .cont_ready_o (cont_ready_o),
-      .pop_valid_o  (pop_valid_o),
-      .pop_entry_o  (pop_entry_o),
-      .pop_ready_i  (pop_ready_i),
-      .reserved_i   (refill_num_q),
-      .count_o      (top_count),
-      .drain_num_i  (drain_num),
-      .drain_entry_o(drain_entry),
-      .land_num_i   (land_num),
-      .land_entry_i (land_entry)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .push_valid_i   (push_valid_i),
+      .push_entry_i   (push_entry_i),
+      .push_ready_o   (push_ready_o),
+      .cont_valid_i   (cont_valid_i),
+      .cont_entry_i   (cont_entry_i),
+      .cont_ready_o   (cont_ready_o),
+      .pop_valid_o    (pop_valid_o),
+      .pop_entry_o    (pop_entry_o),
+      .pop_ready_i    (pop_ready_i),
+      .reserved_i     (refill_num_q),
+      .reserved_next_i(refill_num_d),
+      .count_o        (top_count),
+      .drain_num_i    (drain_num),
+      .drain_entry_o  (drain_entry),
+      .land_num_i     (land_num),
+      .land_entry_i   (land_entry)
   );
 
   assign top_level = count_t'(top_count) + count_t'(refill_num_q) + count_t'(pop_valid_o);
@@ -166,6 +168,7 @@ module sbg_stack
   logic                        spill_accept;
   logic                        spill_done;
   logic                        address_ready;
+  logic                        blocks_room_q;
   fill_id_t                    rsp_id;
 
   // Occupancy of the RAM (entries, fill reservations, spill not yet read)
@@ -189,7 +192,7 @@ module sbg_stack
 
   assign spill_wanted = spill_idle && (ram_used >= HighMark) && (ram_count_q >= BlockCount) &&
                         (fills_q == '0) && !clear;
-  assign spill_commit = spill_wanted && address_ready && (blocks_q < ctx_i.spill_blocks);
+  assign spill_commit = spill_wanted && address_ready && blocks_room_q;
 
   assign refill_num = (ram_count_q >= count_t'(2)) ? 2'd2 : 2'(ram_count_q != '0);
   assign refill = ram_free && !spill_commit && !spill_write_q && !clear && (ram_count_q != '0) &&
@@ -222,11 +225,17 @@ module sbg_stack
   // the next spill target and, once a fill has taken the count down, the
   // block being filled. The 48-bit sum is split over two registers, so a
   // request waits two cycles after the block count moves.
-  logic [SumWidth-BlockLsb:0] block_low_q;
+  logic [ SumWidth-BlockLsb:0] block_low_q;
   logic [AddrWidth-1:BlockLsb] block_addr_q;
-  logic [1:0] settle_q;
+  logic [                 1:0] settle_q;
 
   assign address_ready = (settle_q == '0);
+
+  // The room test is read only once the address has settled, and by then
+  // this flop holds the current count.
+  always_ff @(posedge clk_i) begin
+    blocks_room_q <= blocks_q < ctx_i.spill_blocks;
+  end
 
   always_ff @(posedge clk_i) begin
     block_low_q  <= {1'b0, ctx_i.spill_base[SumWidth-1:BlockLsb]} + (SumWidth - BlockLsb + 1)'(blocks_q);
@@ -332,6 +341,8 @@ module sbg_stack
   count_t ram_count_d;
   index_t bottom_d;
 
+  assign refill_num_d = refill ? refill_num : 2'd0;
+
   always_comb begin
     ram_used_d = ram_used_q + count_t'(drain_num);
     if (refill) begin
@@ -378,7 +389,7 @@ module sbg_stack
       bottom_q      <= bottom_d;
       ram_count_q   <= ram_count_d;
       ram_used_q    <= ram_used_d;
-      refill_num_q  <= refill ? refill_num : 2'd0;
+      refill_num_q  <= refill_num_d;
       refill_bank_q <= refill_first[0];
     end
   end

@@ -21,6 +21,7 @@ module sbg_stack_top
     output stack_entry_t                       pop_entry_o,
     input  logic                               pop_ready_i,
     input  logic         [                1:0] reserved_i,
+    input  logic         [                1:0] reserved_next_i,
     output logic         [$clog2(Depth+1)-1:0] count_o,
     input  logic         [                1:0] drain_num_i,
     output stack_entry_t [                1:0] drain_entry_o,
@@ -39,10 +40,14 @@ module sbg_stack_top
   // State
   // --------------------------------------------------------------------------
 
-  stack_entry_t slot_q      [Depth];
+  stack_entry_t slot_q       [Depth];
   slot_t        bottom_q;
   slot_t        top_q;
   count_t       count_q;
+  count_t       count_d;
+  count_t       count_bound;
+  logic         push_ready_q;
+  logic         cont_ready_q;
   logic         pop_valid_q;
   stack_entry_t pop_q;
 
@@ -54,9 +59,9 @@ module sbg_stack_top
   slot_t        top_slot;
   slot_t        write_slot;
   count_t       num_pushed;
-  logic         port_write  [    2];
-  stack_entry_t port_entry  [    2];
-  slot_t        port_slot   [    2];
+  logic         port_write   [    2];
+  stack_entry_t port_entry   [    2];
+  slot_t        port_slot    [    2];
 
   // --------------------------------------------------------------------------
   // Space and handshakes
@@ -64,22 +69,25 @@ module sbg_stack_top
 
   // Landing slots are held back until the RAM data arrives. Refill data
   // lands on the top through the push ports, so pushes wait for that cycle.
-  assign free_slots       = count_t'(Depth) - count_q - count_t'(reserved_i);
-  assign landing          = (land_num_i != 2'd0);
+  // Both readies are flops. They are set from the next reservation and a
+  // bound on the next count that leaves out pops and drains, which keeps
+  // the scanner's pop ready and the RAM schedule off their inputs.
+  assign free_slots = count_t'(Depth) - count_q - count_t'(reserved_i);
+  assign landing = (land_num_i != 2'd0);
 
-  assign push_ready_o     = clear_i || (!landing && (free_slots >= count_t'(1)));
-  assign cont_ready_o     = clear_i || (!landing && (free_slots >= count_t'(2)));
-  assign push_fire        = push_valid_i && push_ready_o;
-  assign cont_fire        = cont_valid_i && cont_ready_o;
-  assign num_pushed       = count_t'(push_fire) + count_t'(cont_fire);
+  assign push_ready_o = push_ready_q;
+  assign cont_ready_o = cont_ready_q;
+  assign push_fire = push_valid_i && push_ready_o;
+  assign cont_fire = cont_valid_i && cont_ready_o;
+  assign num_pushed = count_t'(push_fire) + count_t'(cont_fire);
 
-  assign pop_valid_o      = pop_valid_q;
-  assign pop_entry_o      = pop_q;
-  assign count_o          = count_q;
+  assign pop_valid_o = pop_valid_q;
+  assign pop_entry_o = pop_q;
+  assign count_o = count_q;
 
-  assign take             = (count_q != '0) && (!pop_valid_q || pop_ready_i);
-  assign top_slot         = top_q - slot_t'(1);
-  assign write_slot       = top_q - slot_t'(take);
+  assign take = (count_q != '0) && (!pop_valid_q || pop_ready_i);
+  assign top_slot = top_q - slot_t'(1);
+  assign write_slot = top_q - slot_t'(take);
 
   assign drain_entry_o[0] = slot_q[bottom_q];
   assign drain_entry_o[1] = slot_q[bottom_q+slot_t'(1)];
@@ -88,22 +96,31 @@ module sbg_stack_top
   // Pointers and pop register
   // --------------------------------------------------------------------------
 
+  assign count_d = count_q - count_t'(take) - count_t'(drain_num_i) + num_pushed +
+      count_t'(land_num_i);
+  assign count_bound = count_q + num_pushed + count_t'(land_num_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bottom_q    <= '0;
-      top_q       <= '0;
-      count_q     <= '0;
-      pop_valid_q <= 1'b0;
+      bottom_q     <= '0;
+      top_q        <= '0;
+      count_q      <= '0;
+      push_ready_q <= 1'b1;
+      cont_ready_q <= 1'b1;
+      pop_valid_q  <= 1'b0;
     end else if (clear_i) begin
-      bottom_q    <= '0;
-      top_q       <= '0;
-      count_q     <= '0;
-      pop_valid_q <= 1'b0;
+      bottom_q     <= '0;
+      top_q        <= '0;
+      count_q      <= '0;
+      push_ready_q <= 1'b1;
+      cont_ready_q <= 1'b1;
+      pop_valid_q  <= 1'b0;
     end else begin
-      bottom_q <= bottom_q + slot_t'(drain_num_i);
-      top_q <= top_q - slot_t'(take) + slot_t'(num_pushed) + slot_t'(land_num_i);
-      count_q  <= count_q - count_t'(take) - count_t'(drain_num_i) + num_pushed +
-                  count_t'(land_num_i);
+      bottom_q     <= bottom_q + slot_t'(drain_num_i);
+      top_q        <= top_q - slot_t'(take) + slot_t'(num_pushed) + slot_t'(land_num_i);
+      count_q      <= count_d;
+      push_ready_q <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 1));
+      cont_ready_q <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 2));
       if (take) begin
         pop_valid_q <= 1'b1;
       end else if (pop_ready_i) begin
@@ -159,6 +176,14 @@ module sbg_stack_top
 
   a_top_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) top_q == bottom_q + slot_t'(count_q));
+
+  a_push_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   push_ready_o |-> (!landing && (free_slots >= count_t'(1))));
+
+  a_cont_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   cont_ready_o |-> (!landing && (free_slots >= count_t'(2))));
 
   a_no_push_while_landing :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

@@ -58,9 +58,10 @@ which refill data arrives, it takes both ports and the push inputs are not
 ready. Every slot then chooses between two sources rather than four.
 
 ``push_ready_o`` is high while one slot is free and ``cont_ready_o`` while two
-are free, so both inputs can be taken in one cycle. Both readies come from
-registers and the job clear. Slots of a refill read in flight are counted as
-taken. The pop register is loaded from the top slot whenever it is empty or
+are free, so both inputs can be taken in one cycle. Both readies are flops,
+loaded from the count and refill reservation of the next cycle, so no input of
+the stack reaches them in the same cycle. Slots of a refill read in flight are
+counted as taken, and both readies are low in the cycle its data lands. The pop register is loaded from the top slot whenever it is empty or
 being taken, which keeps ``pop_entry_o`` stable while ``pop_valid_o`` waits for
 ``pop_ready_i``.
 
@@ -181,29 +182,49 @@ that has drained to the spill area empties slowly while the scanner waits.
 6.1 Unit synthesis estimate
 ---------------------------
 
-The unit alone was synthesized for the ASAP7 slow corner with a clock of
-1,739 ps and no other constraint. The results are listed below.
+The unit alone is synthesized for the ASAP7 slow corner at 1,739 ps with
+``make -f tools/synth.mk build/synth/units/stack/summary.txt``. The builds
+are listed below.
 
-======================  =============  ===========
-Figure                  Before         Now
-======================  =============  ===========
-Cells                   6,564          4,590
-Registers               1,360          760
-Slack                   33 ps          25 ps
-======================  =============  ===========
+===========================  =======  =========  =======
+Build                        Cells    Registers  Slack
+===========================  =======  =========  =======
+First version                6,564    1,360      33 ps
+Pairs from the RAM outputs   4,192    756        39 ps
+Registered input readies     4,324    759        48 ps
+===========================  =======  =========  =======
 
-Most of the saving comes from the spill line buffer (512 flops), the second
-spill address (113 flops) and the two-port top buffer. The synthesis trades any
-spare time for area, so the slack stays small in the estimate. The latest path
-runs from ``refill_num_q`` through the refill decision into ``ram_used_q``.
+Most of the first saving comes from the spill line buffer (512 flops), the
+second spill address (113 flops) and the two-port top buffer. The readies
+were first loaded from the exact next count, which put the scanner's pop
+ready, the RAM schedule and the spill room test (a 16-bit compare with
+``ctx_i.spill_blocks``) in front of them and cost 519 cells. They now take a
+bound on the count that leaves out pops and drains, and the room test is a
+flop loaded every cycle, which is current whenever the address has settled.
+The synthesis trades any spare time for area, so the slack stays small in the
+estimate. The latest path runs from the top buffer's pointer through the
+drain decision into ``blocks_q``.
+
+The paths removed or fixed are listed below, with the slack of the unit
+synthesis before and after.
+
+=====================================  ==============================  ======  ===================
+Start                                  End                             Before  After
+=====================================  ==============================  ======  ===================
+``job_abort_i``, ``job_load_i``        ``push_ready_o``,               n/a     Gone, the readies
+                                       ``cont_ready_o``                        are flops
+``ctx_i.spill_blocks``                 ``ram_count_q`` through the     7 ps    48 ps
+                                       spill start
+=====================================  ==============================  ======  ===================
 
 7 Job load and abort
 ====================
 
 ``job_load_i`` clears every pointer, count and request, and so does
-``job_abort_i`` for as long as it is high. During an abort the push inputs and
-``rd_rsp_ready_o`` are held high and their entries dropped, ``pop_valid_o`` is
-low, and no request is raised. A spill write that was waiting for the memory
+``job_abort_i`` for as long as it is high. Entries pushed during an abort are
+dropped, and the push readies are high from the cycle after the clear.
+``rd_rsp_ready_o`` is held high, ``pop_valid_o`` is low, and no request is
+raised. A spill write that was waiting for the memory
 unit is withdrawn when the abort starts, since the memory unit takes no new
 work at abort.
 
@@ -217,23 +238,30 @@ follow a spill within a few cycles. One push, chosen freely, carries a 1 in bit
 this stands for every entry. The harness follows the watched entry through the
 top buffer, the pop register, refill data, the RAM deque, the RAM outputs
 during a spill, the pairs already written, an abstract spill memory and fills
-in flight. The memory takes requests with free
-backpressure, answers fills in any order after any delay, and returns data
-read at response time. The proofs are listed below.
+in flight. The RAM wrapper is replaced by ``fv_ram_sp.sv``, which keeps bit 0
+of each entry. The memory takes requests with free backpressure, answers fills
+in any order after any delay, and returns data read at response time. The
+proofs are listed below.
 
 ============  ==========================================================  ==========
 Proof         Property                                                    Depth
 ============  ==========================================================  ==========
-multiset.sby  The watched entry is held in exactly one place from its     30 cycles
-              push to its pop and in none before or after, together
-              with the properties of ``order.sby``
-order.sby     No spill write is raised and no spill starts while a fill   50 cycles
+multiset.sby  The watched entry is held in exactly one place from its     Unbounded
+              push to its pop and in none before or after
+order.sby     No spill write is raised and no spill starts while a fill   Unbounded
               is outstanding, ``ram_used`` stays within the deque, the
               top buffer never overflows, requests stay inside the spill
               area, and a fill id is never reused while outstanding
 ============  ==========================================================  ==========
 
-The proofs leave out job load, abort and faults. The order and capacity rules
+Both proofs are by 4-induction. The harness asserts, and proves with each,
+the invariants that make the properties inductive: the top buffer's pointers,
+count and readies, the deque occupancy and its block-aligned bottom, the
+spill room flag, the progress of a spill, and for each fill in flight its
+slot, base, block and the quarters written, matched with the memory's open
+reads. ``formal_stack_multiset`` runs in under two minutes and
+``formal_stack_order`` in under ten seconds. The proofs leave out job load,
+abort and faults. The order and capacity rules
 also run as concurrent assertions in ``sbg_stack`` and ``sbg_stack_top``, and
 ``a_entries_kept`` checks in simulation that the entries held (top buffer, pop
 register, refill reads, deque, fill reservations, spill in progress and spill

@@ -213,16 +213,16 @@ module fv_stack
   end
 
   // --------------------------------------------------------------------------
-  // RAM shadow
+  // RAM contents
   // --------------------------------------------------------------------------
 
+  // The RAM wrapper is replaced by fv_ram_sp.sv, which keeps bit 0.
   logic [Entries-1:0] ram_sym;
 
-  always_ff @(posedge clk_i) begin
-    for (int b = 0; b < 2; b++) begin
-      if (u_dut.bank_req[b] && u_dut.bank_we[b]) begin
-        ram_sym[{u_dut.bank_addr[b], 1'(b)}] <= u_dut.bank_wdata[b][0];
-      end
+  always_comb begin
+    for (int w = 0; w < Entries / 2; w++) begin
+      ram_sym[2*w]   = u_dut.g_bank[0].u_ram.storage_q[w];
+      ram_sym[2*w+1] = u_dut.g_bank[1].u_ram.storage_q[w];
     end
   end
 
@@ -327,6 +327,7 @@ module fv_stack
   logic              push_fire;
   logic              cont_fire;
   logic              pop_fire;
+  logic [       1:0] watch_slot;
 
   assign found     = held & marked;
   assign push_fire = push_valid_i && push_ready;
@@ -356,6 +357,75 @@ module fv_stack
         else assert (found == '0);
       assert (!(pop_fire && pop_entry[0] && (watch_q != WatchHeld)));
 `endif
+
+      // ---- invariants that make both proofs inductive
+      // top buffer and its readies
+      assert (u_dut.u_top.top_q == u_dut.u_top.bottom_q + 3'(u_dut.u_top.count_q));
+      assert (32'(u_dut.u_top.count_q) + 32'(u_dut.refill_num_q) <= TopDepth);
+      assert (u_dut.refill_num_q != 2'd3);
+      if (u_dut.u_top.push_ready_q) begin
+        assert ((u_dut.refill_num_q == 2'd0) && (32'(u_dut.u_top.count_q) <= TopDepth - 1));
+      end
+      if (u_dut.u_top.cont_ready_q) begin
+        assert ((u_dut.refill_num_q == 2'd0) && (32'(u_dut.u_top.count_q) <= TopDepth - 2));
+      end
+
+      // spill room, taken from a flop that settles with the address
+      if (u_dut.address_ready) assert (u_dut.blocks_room_q == (32'(u_dut.blocks_q) < Blocks));
+
+      // deque occupancy, moved by whole blocks at the bottom
+      assert (u_dut.bottom_q[2:0] == '0);
+      assert (32'(u_dut.ram_used_q) == 32'(u_dut.ram_count_q) + 32'(u_dut.reserved_q) +
+              32'(u_dut.spill_unread_q));
+      assert (32'(u_dut.ram_used_q) <= Entries);
+      assert (32'(u_dut.reserved_q) == 32'(u_dut.fills_q) * BlockEntries);
+      assert (32'(u_dut.fills_q) <= FillSlots);
+      assert (u_dut.fill_tail_q == u_dut.fill_head_q + 2'(u_dut.fills_q));
+      assert (32'(u_dut.blocks_q) + 32'(u_dut.fills_q) <= Blocks);
+
+      // spill progress
+      if (!spill_active) begin
+        assert (u_dut.spill_pair_q == 2'd0);
+      end else begin
+        assert (u_dut.fills_q == '0 && !u_dut.fill_valid_q);
+        assert (32'(u_dut.blocks_q) < Blocks);
+        assert (!u_dut.spill_unread_q[0]);
+        assert (32'(u_dut.spill_unread_q) + 2 * 32'(u_dut.spill_pair_q) +
+                2 * 32'(u_dut.spill_write_q) == BlockEntries);
+        assert (u_dut.spill_index_q == u_dut.bottom_q - 4'(u_dut.spill_unread_q));
+      end
+
+      // fills in flight, oldest first
+      if (u_dut.fill_valid_q) begin
+        assert (u_dut.fills_q != '0);
+        assert (u_dut.fill_id_q == u_dut.fill_tail_q - 2'd1);
+        assert (!out_valid[u_dut.fill_id_q]);
+        assert (u_dut.fill_quarters_q[u_dut.fill_id_q] == '0);
+      end
+      for (int k = 0; k < FillSlots; k++) begin
+        watch_slot = u_dut.fill_head_q + 2'(k);
+        if (3'(k) < 3'(u_dut.fills_q)) begin
+          assert (u_dut.fill_base_q[watch_slot] == u_dut.bottom_q - 4'(BlockEntries * (k + 1)));
+          assert (32'(fill_block[watch_slot]) == 32'(u_dut.blocks_q) + 32'(u_dut.fills_q) - 1 - k);
+          assert (u_dut.fill_quarters_q[watch_slot] <= 3'd4);
+          if (out_valid[watch_slot]) begin
+            assert (out_block[watch_slot] == fill_block[watch_slot]);
+            if (!(rsp_active && rsp_id == watch_slot))
+              assert (u_dut.fill_quarters_q[watch_slot] == '0);
+          end else if (!(u_dut.fill_valid_q && u_dut.fill_id_q == watch_slot)) begin
+            assert (u_dut.fill_quarters_q[watch_slot] == 3'd4);
+          end
+        end else begin
+          assert (!out_valid[watch_slot]);
+          assert (u_dut.fill_quarters_q[watch_slot] == '0);
+        end
+      end
+      if (rsp_active) begin
+        assert (out_valid[rsp_id]);
+        assert (u_dut.fill_quarters_q[rsp_id] == {rsp_beat, u_dut.half_q});
+      end else begin
+        assert (!u_dut.half_q);
+      end
 
 `ifdef CHECK_ORDER
       // no spill write while any fill is outstanding
