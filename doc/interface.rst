@@ -338,7 +338,8 @@ the host.
 The completion record of job ``i`` is written at
 ``CPL_BASE + 32 * (CPL_PROD mod 2^CPL_SIZE)``, after which CPL_PROD advances.
 When ``CPL_PROD - CPL_CONS`` equals the ring size, the record waits until the
-host advances CPL_CONS. The fields are listed below.
+host advances CPL_CONS. The host must never move CPL_CONS past CPL_PROD. The
+fields are listed below.
 
 =====  ======  ===============================================================
 Word   Bits    Field
@@ -353,11 +354,16 @@ Word   Bits    Field
 3      63:0    Fault address (section 5.8)
 =====  ======  ===============================================================
 
+The record in memory cannot be trusted when its own write fails. The job
+still completes as described in section 8.2, and LAST_STATUS and FAULT then
+hold the outcome of the job.
+
 5.8 Status codes
 ----------------
 
 The status of a job is one of the codes below. Every status other than OK
-leaves the bitmap and live-byte table invalid.
+leaves the bitmap and live-byte table invalid, and clears the bitmap valid bit
+of the record and of LAST_STATUS.
 
 =====  ============  =======================================================  ===============
 Code   Name          Cause                                                     Fault address
@@ -365,7 +371,7 @@ Code   Name          Cause                                                     F
 0x00   OK            Termination                                              First bad reference, else 0
 0x01   BAD_DESC      Descriptor rejected (section 5.1)                        Descriptor address
 0x02   DESC_FAULT    Read fault on the descriptor fetch                       Descriptor address
-0x03   AXI_ERROR     SLVERR or DECERR on any other read or write              Device address
+0x03   AXI_ERROR     SLVERR or DECERR on any other read or write              Device address (8.3)
 0x04   POISON        Poisoned read data                                       Device address
 0x05   RANGE_FAULT   A request outside its range (never expected)             Device address
 0x06   SPILL_FULL    The spill area is full                                   Spill base
@@ -373,6 +379,10 @@ Code   Name          Cause                                                     F
 0x08   HOST_ABORT    CTRL abort                                               0
 0x09   REMOTE_ABORT  ABORT message from another instance                      0
 =====  ============  =======================================================  ===============
+
+The fault address of AXI_ERROR is the device address of the failing read or
+write. During the flush after DONE it is the address of the first write that
+fails, and for the completion record's own write it is the record's address.
 
 6 Marking rules
 ===============
@@ -498,25 +508,66 @@ While JOB_CONS differs from JOB_PROD and no job is active, the instance reads
 the descriptor at JOB_CONS, checks it and loads it. Loading clears the bitmap
 cache, the descriptor cache, the live-byte entries, the counters and
 SATB_CONS. JOB_CONS advances when the job's completion record has been
-written. JOB_CONS is writable only while no job is active and no completion is
-pending; a write at another time is ignored. After a reset the host writes the
-next job's sequence index to JOB_CONS (and JOB_PROD) before the first doorbell,
-so the tag matches the other instances.
+written. JOB_CONS is writable only while no job is active and no completion
+is pending. A write at another time is ignored.
+
+A write to JOB_CONS starts no fetch. The instance fetches again only after the
+next write to JOB_PROD, and from then on while the two differ, so a JOB_PROD
+that differs from JOB_CONS starts a descriptor fetch at JOB_CONS. After a
+reset both indexes are zero. The host then writes JOB_CONS first and JOB_PROD
+second, both to the next job's sequence index, and only then rings the
+doorbell by advancing JOB_PROD. The tag then matches the other instances, and
+no descriptor is fetched from the slot of index zero.
 
 8.2 Completion
 --------------
 
 After termination the completion record is written only when every write-back
-write has its response, and IRQ_STATUS bit 0 is set only after the record's own
-write response.
+write has its response and no read is outstanding, and IRQ_STATUS bit 0 is set
+only after the record's own write response. Once the instance has taken DONE
+it sends no ABORT. A memory fault then still sets the status and the fault
+address, as described below for writes, and the job runs on to its record.
+
+A bitmap or live-byte write-back that fails with SLVERR or DECERR during the
+flush sets the status to AXI_ERROR, with the first failing write's address as
+the fault address and the bitmap valid bit clear. The rest of the flush and
+every outstanding response are still waited for, and the record is then
+written. The other instances are not affected and complete with OK.
+
+When the record's own write fails, IRQ_STATUS bit 0 is still set after its
+response, LAST_STATUS holds AXI_ERROR with the bitmap valid bit clear, FAULT
+holds the record's device address, and CPL_PROD and JOB_CONS advance as for a
+good write. The record in memory cannot be trusted. The other instances are not
+affected.
 
 8.3 Faults
 ----------
 
 A read or write fault, poisoned data, a range fault, a full spill area or a bad
-SATB buffer aborts the job with the status of section 5.8. A bad descriptor or
-a descriptor fault completes the job at once with its status, sends ABORT, and
-makes no other memory access.
+SATB buffer while the job runs aborts it with the status of section 5.8, and
+the instance sends ABORT. A bad descriptor or a descriptor fault completes the
+job at once with its status, sends ABORT, and makes no other memory access.
+
+The outcomes of a write that is answered with SLVERR or DECERR are listed
+below. In every case the bitmap valid bit of the failing instance is clear.
+
+=======================================  ===========================  ===========================  ==========================
+Failing write                            Status of this instance      Fault address                Other instances
+=======================================  ===========================  ===========================  ==========================
+Bitmap line write-back while marking     AXI_ERROR, the job aborts    The write's device address   Receive ABORT, complete
+                                                                                                   with REMOTE_ABORT
+Spill block write                        AXI_ERROR, the job aborts    The write's device address   REMOTE_ABORT
+Live-byte word write-back while marking  AXI_ERROR, the job aborts    The write's device address   REMOTE_ABORT
+Write-back during the flush after DONE   AXI_ERROR, then the rest of  The first failing write's    Not affected, because no
+                                         the flush, every response    device address               ABORT is sent after DONE,
+                                         and the record                                            complete with OK
+Completion record write                  AXI_ERROR in LAST_STATUS     The record's address         Not affected
+                                         (section 8.2)
+=======================================  ===========================  ===========================  ==========================
+
+The write-backs while marking are evictions from the bitmap cache and the
+live-byte entries. Those during the flush are the bitmap lines and live-byte
+words written back after DONE.
 
 8.4 Abort
 ---------
@@ -527,6 +578,10 @@ queued ring traffic, returns ring credits as buffers empty, and waits for every
 outstanding read and write response and for its egress credits to return (or
 its egress link to go down). It then writes its completion record. The record
 is written within 256 cycles after the last outstanding response arrives.
+
+An ABORT message that arrives after the instance has taken DONE for the same
+tag is forwarded and otherwise ignored, and the instance completes with its
+own outcome. A CTRL abort written after DONE is ignored in the same way.
 
 8.5 Reset of one instance
 -------------------------
@@ -553,6 +608,11 @@ Local and ring request in the same cycle    Order free, same outcome
 Several bad references in one job           Any one of them may be the first recorded
 Register write while a job is active        Takes effect at once, except JOB_CONS (section 8.1)
 Abort command and termination together      The first to reach the job unit decides the status
+ABORT message or CTRL abort after DONE      Ignored, the job completes with its own outcome
+                                            (section 8.4)
+Write fault after DONE                      AXI_ERROR, no ABORT, the flush completes (section 8.2)
+JOB_CONS and JOB_PROD after a reset         JOB_CONS first, then JOB_PROD, then the doorbell
+                                            (section 8.1)
 Read of a line with a write outstanding     The read waits for the write response
 SATB_PROD advanced after close              Entries up to SATB_PROD at drain time are read
 Bad reference and an abort fault            The fault address is the abort's

@@ -132,12 +132,16 @@ module sbg_job
   logic        [31:0] cpl_prod;
   logic        [31:0] cpl_cons;
   satb_cfg_t          satb_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */  // bits 3:0 of the window read zero
   addr_t              satb_win_base;
   addr_t              satb_win_size;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               ring_write;
+  logic               doorbell;
   logic               host_abort;
   logic               finish;
   job_status_e        status_q;
+  job_status_e        finish_status;
   logic               bitmap_valid;
   logic        [31:0] cnt_objects;
   logic        [63:0] cnt_bytes;
@@ -183,8 +187,8 @@ module sbg_job
       .fault_addr_i         (fault_addr),
       .satb_cons_i          (satb_cons_i),
       .finish_i             (finish),
-      .finish_status_i      (status_q),
-      .finish_bitmap_valid_i(bitmap_valid),
+      .finish_status_i      (finish_status),
+      .finish_bitmap_valid_i(finish_status == StatusOk),
       .job_base_o           (job_base),
       .job_size_o           (job_size),
       .job_prod_o           (job_prod),
@@ -197,6 +201,7 @@ module sbg_job
       .satb_win_base_o      (satb_win_base),
       .satb_win_size_o      (satb_win_size),
       .ring_write_o         (ring_write),
+      .doorbell_o           (doorbell),
       .host_abort_o         (host_abort),
       .irq_o                (irq_o)
   );
@@ -217,12 +222,6 @@ module sbg_job
   logic  [          1:0] settle_q;
   logic  [SlotWidth-1:0] job_slot;
   logic  [SlotWidth-1:0] cpl_slot;
-  /* verilator lint_off UNUSEDSIGNAL */  // a slot address never carries past 2^48
-  logic  [  AddrWidth:0] job_slot_sum;
-  logic  [  AddrWidth:0] cpl_slot_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [  AddrWidth:0] job_ring_end;
-  logic  [  AddrWidth:0] cpl_ring_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,170 +253,171 @@ module sbg_job
   assign job_slot = slot_of(job_cons[SlotWidth-1:0], snap_job_size_q);
   assign cpl_slot = slot_of(cpl_prod[SlotWidth-1:0], snap_cpl_size_q);
 
+  // Job slots and ring ends are added in 64-byte units, completion slots and
+  // ends in 32-byte units. The snapshot, JOB_CONS and CPL_PROD move only
+  // while idle or at the completion, and the fetch waits for the settle
+  // count, so these sums hold still from the fetch to the completion.
+  localparam int unsigned JobShift = 6;
+  localparam int unsigned CplShift = 5;
+  localparam int unsigned SatbShift = 5;
+  localparam int unsigned WinShift = 4;
+  localparam int unsigned JobWidth = AddrWidth - JobShift;
+  localparam int unsigned CplWidth = AddrWidth - CplShift;
+  localparam int unsigned SatbWidth = AddrWidth - SatbShift;
+  localparam int unsigned WinWidth = AddrWidth - WinShift;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // a slot address never carries past 2^48
+  logic  [ JobWidth:0] job_slot_sum;
+  logic  [ CplWidth:0] cpl_slot_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [ JobWidth:0] job_end_sum;
+  logic  [ CplWidth:0] cpl_end_sum;
+  addr_t               desc_addr;
+  addr_t               record_addr;
+  logic  [AddrWidth:0] job_ring_end;
+  logic  [AddrWidth:0] cpl_ring_end;
+
   sbg_job_add #(
-      .Width(AddrWidth)
+      .Width    (JobWidth),
+      .HighFlops(1'b0)
   ) u_job_slot (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (snap_job_base_q),
-      .b_i   (AddrWidth'({job_slot, 6'd0})),
-      .sum_o (job_slot_sum)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (snap_job_base_q[AddrWidth-1:JobShift]),
+      .b_i    (JobWidth'(job_slot)),
+      .carry_i(1'b0),
+      .sum_o  (job_slot_sum)
   );
 
   sbg_job_add #(
-      .Width(AddrWidth)
+      .Width    (CplWidth),
+      .HighFlops(1'b0)
   ) u_cpl_slot (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (snap_cpl_base_q),
-      .b_i   (AddrWidth'({cpl_slot, 5'd0})),
-      .sum_o (cpl_slot_sum)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (snap_cpl_base_q[AddrWidth-1:CplShift]),
+      .b_i    (CplWidth'(cpl_slot)),
+      .carry_i(1'b0),
+      .sum_o  (cpl_slot_sum)
   );
 
   sbg_job_add #(
-      .Width(AddrWidth)
+      .Width    (JobWidth),
+      .HighFlops(1'b0)
   ) u_job_ring_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (snap_job_base_q),
-      .b_i   (AddrWidth'(64'd64 << snap_job_size_q)),
-      .sum_o (job_ring_end)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (snap_job_base_q[AddrWidth-1:JobShift]),
+      .b_i    (JobWidth'(1) << snap_job_size_q),
+      .carry_i(1'b0),
+      .sum_o  (job_end_sum)
   );
 
   sbg_job_add #(
-      .Width(AddrWidth)
+      .Width    (CplWidth),
+      .HighFlops(1'b0)
   ) u_cpl_ring_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (snap_cpl_base_q),
-      .b_i   (AddrWidth'(64'd32 << snap_cpl_size_q)),
-      .sum_o (cpl_ring_end)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (snap_cpl_base_q[AddrWidth-1:CplShift]),
+      .b_i    (CplWidth'(1) << snap_cpl_size_q),
+      .carry_i(1'b0),
+      .sum_o  (cpl_end_sum)
   );
+
+  assign desc_addr    = {job_slot_sum[JobWidth-1:0], JobShift'(0)};
+  assign record_addr  = {cpl_slot_sum[CplWidth-1:0], CplShift'(0)};
+  assign job_ring_end = {job_end_sum, JobShift'(0)};
+  assign cpl_ring_end = {cpl_end_sum, CplShift'(0)};
 
   // --------------------------------------------------------------------------
   // SATB ranges
   // --------------------------------------------------------------------------
 
   // Entries are fetched as aligned 32-byte beats, so the ring range is widened
-  // to 32-byte boundaries.
-  localparam int unsigned SatbSpanWidth = 21;
+  // to 32-byte boundaries. In 32-byte units the ring spans 2^(size-1) plus
+  // bit 4 of the base, or one unit for a one-entry ring.
+  logic [  SatbWidth:0] satb_end_sum;
+  logic [SatbWidth-1:0] satb_span;
+  logic                 satb_span_carry;
+  logic [  AddrWidth:0] satb_ring_end;
 
-  logic [SatbSpanWidth-1:0] satb_span;
-  logic [      AddrWidth:0] satb_ring_end;
-  logic [      AddrWidth:0] satb_win_end;
-
-  assign satb_span = ((SatbSpanWidth'(16) << satb_cfg.ring_log2)
-                      + SatbSpanWidth'({satb_cfg.ring_base[4], 4'd0}) + SatbSpanWidth'(31))
-                     & ~SatbSpanWidth'(31);
+  assign satb_span = (satb_cfg.ring_log2 == '0) ? SatbWidth'(1)
+                     : SatbWidth'(1) << (satb_cfg.ring_log2 - 5'd1);
+  assign satb_span_carry = (satb_cfg.ring_log2 != '0) && satb_cfg.ring_base[4];
 
   sbg_job_add #(
-      .Width(AddrWidth)
+      .Width    (SatbWidth),
+      .HighFlops(1'b0)
   ) u_satb_ring_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   ({satb_cfg.ring_base[AddrWidth-1:5], 5'd0}),
-      .b_i   (AddrWidth'(satb_span)),
-      .sum_o (satb_ring_end)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (satb_cfg.ring_base[AddrWidth-1:SatbShift]),
+      .b_i    (satb_span),
+      .carry_i(satb_span_carry),
+      .sum_o  (satb_end_sum)
   );
 
-  sbg_job_add #(
-      .Width(AddrWidth)
-  ) u_satb_win_end (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (satb_win_base),
-      .b_i   (satb_win_size),
-      .sum_o (satb_win_end)
-  );
+  assign satb_ring_end = {satb_end_sum, SatbShift'(0)};
 
   // Buffers are read in whole lines, so the window range is widened to line
   // boundaries for the guard. Bits 5:4 of the exact base and end ride in
   // limit bits 3:0, which no line-sized request can tell apart from zero, and
   // the ingest unit takes them back out to check buffers against the exact
-  // window.
-  /* verilator lint_off UNUSEDSIGNAL */  // the rounded end has no low bits or carry
-  logic [AddrWidth+1:0] satb_win_up;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [  AddrWidth:0] satb_win_pad;
-  logic [          1:0] satb_win_base_bits_q;
-  logic [          1:0] satb_win_end_bits_q;
-  logic [  AddrWidth:0] satb_win_limit;
+  // window. The window end is summed in 16-byte units and rounded up to a
+  // line on the way out.
+  localparam int unsigned WinLineWidth = AddrWidth + 1 - JobShift;
 
-  assign satb_win_pad = (satb_win_end[5:4] == 2'b00) ? '0
-                        : (AddrWidth + 1)'(7'd64 - {1'b0, satb_win_end[5:4], 4'd0});
+  logic [      WinWidth:0] satb_win_sum;
+  logic [WinLineWidth-1:0] satb_win_line;
+  logic [     AddrWidth:0] satb_win_limit;
 
   sbg_job_add #(
-      .Width(AddrWidth + 1)
-  ) u_satb_win_up (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (satb_win_end),
-      .b_i   (satb_win_pad),
-      .sum_o (satb_win_up)
+      .Width(WinWidth)
+  ) u_satb_win_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (satb_win_base[AddrWidth-1:WinShift]),
+      .b_i    (satb_win_size[AddrWidth-1:WinShift]),
+      .carry_i(1'b0),
+      .sum_o  (satb_win_sum)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      satb_win_base_bits_q <= '0;
-      satb_win_end_bits_q  <= '0;
-    end else begin
-      satb_win_base_bits_q <= satb_win_base[5:4];
-      satb_win_end_bits_q  <= satb_win_end[5:4];
-    end
-  end
-
-  assign satb_win_limit = {
-    satb_win_up[AddrWidth:6], 2'b00, satb_win_base_bits_q, satb_win_end_bits_q
-  };
+  assign satb_win_line  = satb_win_sum[WinWidth:2] + WinLineWidth'(satb_win_sum[1:0] != '0);
+  assign satb_win_limit = {satb_win_line, 2'b00, satb_win_base[5:4], satb_win_sum[1:0]};
 
   // --------------------------------------------------------------------------
   // Completion ring space
   // --------------------------------------------------------------------------
 
-  // The 32-bit occupancy is subtracted in two halves a cycle apart.
-  localparam int unsigned UsedSplit = 16;
-
-  logic [ UsedSplit:0] cpl_used_low_q;
-  logic [31:UsedSplit] cpl_prod_high_q;
-  logic [31:UsedSplit] cpl_cons_high_q;
-  logic [        31:0] cpl_used;
-  logic                cpl_full_q;
+  // The producer never runs more than a ring ahead of the consumer, so the
+  // ring is full when the two indexes differ and agree in their slot bits.
+  logic cpl_full_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_used_low_q  <= '0;
-      cpl_prod_high_q <= '0;
-      cpl_cons_high_q <= '0;
-      cpl_full_q      <= 1'b0;
+      cpl_full_q <= 1'b0;
     end else begin
-      cpl_used_low_q  <= {1'b0, cpl_prod[UsedSplit-1:0]} - {1'b0, cpl_cons[UsedSplit-1:0]};
-      cpl_prod_high_q <= cpl_prod[31:UsedSplit];
-      cpl_cons_high_q <= cpl_cons[31:UsedSplit];
-      cpl_full_q      <= (cpl_used >= (32'd1 << snap_cpl_size_q));
+      cpl_full_q <= (cpl_prod != cpl_cons) &&
+          (slot_of(cpl_prod[SlotWidth-1:0] ^ cpl_cons[SlotWidth-1:0], snap_cpl_size_q) == '0);
     end
   end
-
-  assign cpl_used = {
-    cpl_prod_high_q - cpl_cons_high_q - (32 - UsedSplit)'(cpl_used_low_q[UsedSplit]),
-    cpl_used_low_q[UsedSplit-1:0]
-  };
 
   // --------------------------------------------------------------------------
   // Descriptor fetch and check
   // --------------------------------------------------------------------------
 
-  logic  [DescWords-1:0][63:0] desc_q;
-  logic                        fetch_fault_q;
-  logic                        check_start;
-  logic                        check_start_q;
-  logic                        check_done;
-  logic                        check_ok;
-  logic  [  AddrWidth:0]       heap_end;
-  logic  [  AddrWidth:0]       bitmap_end;
-  logic  [  AddrWidth:0]       live_end;
-  logic  [  AddrWidth:0]       spill_end;
-  logic  [  AddrWidth:0]       root_end;
-  addr_t                       desc_addr_q;
+  logic [DescWords-1:0][63:0] desc_q;
+  logic                       fetch_fault_q;
+  logic                       check_start;
+  logic                       check_start_q;
+  logic                       check_done;
+  logic                       check_ok;
+  logic [  AddrWidth:0]       heap_end;
+  logic [  AddrWidth:0]       bitmap_end;
+  logic [  AddrWidth:0]       live_end;
+  logic [  AddrWidth:0]       spill_end;
+  logic [  AddrWidth:0]       root_end;
 
   // reset, as the context and job ranges are read from it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -433,14 +433,34 @@ module sbg_job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_fault_q <= 1'b0;
-      desc_addr_q   <= '0;
     end else begin
       if (state_q == StIdle) begin
         fetch_fault_q <= 1'b0;
-        desc_addr_q   <= job_slot_sum[AddrWidth-1:0];
       end else if (state_q == StFetchData && rd_rsp_valid_i) begin
         fetch_fault_q <= fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison;
       end
+    end
+  end
+
+  // Reserved bits are tested as each beat arrives, so the descriptor register
+  // bits behind them are never read and are trimmed in synthesis.
+  logic reserved_ok_q;
+  logic beat_reserved_ok;
+
+  assign beat_reserved_ok = rd_rsp_i.beat
+      ? ((rd_rsp_i.data[(DescWordBitmap-BeatWords)*64+AddrWidth+:64-AddrWidth] == '0)
+         && (rd_rsp_i.data[(DescWordLive-BeatWords)*64+AddrWidth+:64-AddrWidth] == '0))
+      : ((rd_rsp_i.data[DescWordHeapPa*64+DescFlagCompressed+1+:63-DescFlagCompressed] == '0)
+         && (rd_rsp_i.data[DescWordLimit*64+OffsetWidth+:64-OffsetWidth] == '0)
+         && (rd_rsp_i.data[DescWordTams*64+OffsetWidth+:64-OffsetWidth] == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_ok_q <= 1'b1;
+    end else if (state_q == StIdle) begin
+      reserved_ok_q <= 1'b1;
+    end else if ((state_q == StFetchData) && rd_rsp_valid_i && !beat_reserved_ok) begin
+      reserved_ok_q <= 1'b0;
     end
   end
 
@@ -448,17 +468,18 @@ module sbg_job
                        && !(fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison);
 
   sbg_job_check u_check (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .desc_i      (desc_q),
-      .start_i     (state_q == StCheck && check_start_q),
-      .done_o      (check_done),
-      .ok_o        (check_ok),
-      .heap_end_o  (heap_end),
-      .bitmap_end_o(bitmap_end),
-      .live_end_o  (live_end),
-      .spill_end_o (spill_end),
-      .root_end_o  (root_end)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .desc_i       (desc_q),
+      .reserved_ok_i(reserved_ok_q),
+      .start_i      (state_q == StCheck && check_start_q),
+      .done_o       (check_done),
+      .ok_o         (check_ok),
+      .heap_end_o   (heap_end),
+      .bitmap_end_o (bitmap_end),
+      .live_end_o   (live_end),
+      .spill_end_o  (spill_end),
+      .root_end_o   (root_end)
   );
 
   // the descriptor register is written at the end of the last beat, so the
@@ -526,8 +547,9 @@ module sbg_job
   logic drain_ready;
   logic drain_ready_q;
   logic record_wait_q;
+  logic record_idle_q;
 
-  assign flush_ready = mark_flush_done_i && live_flush_done_i && mem_wr_idle_i;
+  assign flush_ready = mark_flush_done_i && live_flush_done_i && mem_wr_idle_i && mem_rd_idle_i;
   assign drain_ready = mem_rd_idle_i && mem_wr_idle_i && abort_drained_i;
 
   // --------------------------------------------------------------------------
@@ -538,17 +560,28 @@ module sbg_job
   logic load;
   logic reject;
   logic abort_enter;
+  logic flush_fault;
+  logic record_fault;
   logic record_fire;
 
-  assign fetch_start = (state_q == StIdle) && (job_cons != job_prod) && (settle_q == '0)
-                       && !ring_write;
+  assign fetch_start = (state_q == StIdle) && doorbell && (job_cons != job_prod)
+                       && (settle_q == '0) && !ring_write;
   assign load = (state_q == StCheck) && check_done && check_ok;
   assign reject      = ((state_q == StCheck) && check_done && !check_ok)
                        || ((state_q == StFetchData) && rd_rsp_valid_i && rd_rsp_i.last
                            && (fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison));
-  assign abort_enter = cause_valid && (state_q inside {StRun, StFlush});
+  assign abort_enter = cause_valid && (state_q == StRun);
   assign record_fire = wr_req_valid_o && wr_req_ready_i;
-  assign finish = (state_q == StRecordWait) && record_wait_q && mem_wr_idle_i;
+
+  // Once DONE is in, no fault sends ABORT. A fault during the flush only
+  // marks the job, and the flush and its responses run to the end.
+  assign flush_fault = mem_fault_valid_i && (state_q == StFlush) && (status_q == StatusOk);
+
+  // The record is the only write outstanding while its response is awaited.
+  // The fault comes with the response, and the completion waits a second
+  // idle cycle so that a fault a cycle late is still counted.
+  assign record_fault = mem_fault_valid_i && mem_fault_i.write && (state_q == StRecordWait);
+  assign finish = (state_q == StRecordWait) && record_idle_q && mem_wr_idle_i;
 
   always_comb begin
     state_d = state_q;
@@ -567,10 +600,7 @@ module sbg_job
         if (abort_enter) state_d = StAbort;
         else if (term_done_i) state_d = StFlush;
       end
-      StFlush: begin
-        if (abort_enter) state_d = StAbort;
-        else if (flush_ready && flush_ready_q) state_d = StRecord;
-      end
+      StFlush:      if (flush_ready && flush_ready_q) state_d = StRecord;
       StAbort:      if (drain_ready && drain_ready_q) state_d = StRecord;
       StRecord:     if (record_fire) state_d = StRecordWait;
       StRecordWait: if (finish) state_d = StIdle;
@@ -582,6 +612,8 @@ module sbg_job
   logic flush_q;
   logic load_q;
   logic record_valid_q;
+  logic count_enable_q;
+  logic mem_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -596,15 +628,24 @@ module sbg_job
       flush_ready_q        <= 1'b0;
       drain_ready_q        <= 1'b0;
       record_wait_q        <= 1'b0;
+      record_idle_q        <= 1'b0;
       record_valid_q       <= 1'b0;
+      count_enable_q       <= 1'b0;
+      mem_abort_q          <= 1'b0;
     end else begin
-      state_q       <= state_d;
-      abort_req_q   <= 1'b0;
-      flush_q       <= 1'b0;
-      load_q        <= 1'b0;
-      flush_ready_q <= flush_ready && (state_q == StFlush) && !flush_q;
-      drain_ready_q <= drain_ready && (state_q == StAbort);
-      record_wait_q <= (state_q == StRecordWait);
+      state_q        <= state_d;
+      abort_req_q    <= 1'b0;
+      flush_q        <= 1'b0;
+      load_q         <= 1'b0;
+      flush_ready_q  <= flush_ready && (state_q == StFlush) && !flush_q;
+      drain_ready_q  <= drain_ready && (state_q == StAbort);
+      record_wait_q  <= (state_q == StRecordWait);
+      record_idle_q  <= (state_q == StRecordWait) && record_wait_q && mem_wr_idle_i;
+
+      // Decoded a cycle ahead: the counting states, and the abort drain, which
+      // fans out across the memory unit's tag logic.
+      count_enable_q <= state_d inside {StRun, StFlush, StAbort};
+      mem_abort_q    <= (state_d == StAbort);
 
       // held while the ring is full, then offered until taken
       if (record_fire) begin
@@ -641,6 +682,14 @@ module sbg_job
         status_q    <= cause_status;
       end
 
+      if (flush_fault) begin
+        status_q <= cause_status;
+      end
+
+      if (record_fault) begin
+        status_q <= StatusAxiError;
+      end
+
       if ((state_q == StRun) && !abort_enter && term_done_i) begin
         flush_q <= 1'b1;
       end
@@ -651,16 +700,19 @@ module sbg_job
     end
   end
 
+  // a record fault in the completion cycle itself still reaches LAST_STATUS
+  assign finish_status = record_fault ? StatusAxiError : status_q;
+
   assign bitmap_valid = (status_q == StatusOk);
-  assign job_load_o   = load_q;
+  assign job_load_o = load_q;
   assign job_active_o = active_q;
-  assign job_abort_o  = abort_q;
+  assign job_abort_o = abort_q;
 
   // The memory unit drains only while the abort waits; the completion record
   // and the next descriptor fetch must pass through it afterwards.
-  assign mem_abort_o  = abort_q && (state_q == StAbort);
-  assign job_flush_o  = flush_q;
-  assign abort_req_o  = abort_req_q;
+  assign mem_abort_o = mem_abort_q;
+  assign job_flush_o = flush_q;
+  assign abort_req_o = abort_req_q;
 
   // --------------------------------------------------------------------------
   // Counters
@@ -669,14 +721,14 @@ module sbg_job
   logic        fault_write;
   logic [63:0] fault_write_addr;
 
-  assign fault_write      = reject || abort_enter;
-  assign fault_write_addr = reject ? 64'(desc_addr_q) : cause_addr;
+  assign fault_write      = reject || abort_enter || flush_fault || record_fault;
+  assign fault_write_addr = reject ? 64'(desc_addr) : record_fault ? 64'(record_addr) : cause_addr;
 
   sbg_job_count u_count (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (fetch_start),
-      .enable_i          (state_q inside {StRun, StFlush, StAbort}),
+      .enable_i          (count_enable_q),
       .filter_bad_valid_i(filter_bad_valid_i),
       .filter_bad_ref_i  (filter_bad_ref_i),
       .scan_bad_valid_i  (scan_bad_valid_i),
@@ -700,22 +752,19 @@ module sbg_job
   // The context is read straight from the descriptor register, which is
   // written only by the fetch between jobs. No unit uses the context while
   // no job is active.
-  job_tag_t    tag_q;
   logic [31:0] seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q <= '0;
       seq_q <= '0;
     end else if (fetch_start) begin
-      tag_q <= job_cons[TagWidth-1:0];
       seq_q <= job_cons;
     end
   end
 
   always_comb begin
     ctx              = '0;
-    ctx.tag          = tag_q;
+    ctx.tag          = seq_q[TagWidth-1:0];
     ctx.seq          = seq_q;
     ctx.compressed   = desc_q[DescWordHeapPa][DescFlagCompressed];
     ctx.heap_va_base = desc_q[DescWordHeapVa];
@@ -778,13 +827,13 @@ module sbg_job
   always_comb begin
     rd_req_o      = '0;
     rd_req_o.rng  = RngJobRing;
-    rd_req_o.addr = desc_addr_q;
+    rd_req_o.addr = desc_addr;
     rd_req_o.line = 1'b1;
     rd_req_o.id   = '0;
 
     wr_req_o      = '0;
     wr_req_o.rng  = RngCplRing;
-    wr_req_o.addr = cpl_slot_sum[AddrWidth-1:0];
+    wr_req_o.addr = record_addr;
     wr_req_o.line = 1'b0;
     wr_req_o.data = {{DataWidth{1'b0}}, record};
     wr_req_o.strb = {{StrbWidth{1'b0}}, {StrbWidth{1'b1}}};
@@ -831,6 +880,22 @@ module sbg_job
   a_record_after_abort_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr_req_valid_o && abort_q |-> mem_rd_idle_i && mem_wr_idle_i);
+
+  a_no_abort_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (state_q == StFlush) |=> !abort_req_o && !abort_q
+                   && (state_q inside {StFlush, StRecord}));
+
+  a_fetch_on_doorbell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_start |-> doorbell);
+
+  a_record_fault_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   record_fault |=> (status_q == StatusAxiError));
+
+  a_mem_abort_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mem_abort_o == (abort_q && (state_q == StAbort)));
 
   a_load_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_load_o |=> !job_load_o);

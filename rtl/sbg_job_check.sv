@@ -9,6 +9,7 @@ module sbg_job_check
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic [        7:0][63:0] desc_i,
+    input  logic                     reserved_ok_i,
     input  logic                     start_i,
     output logic                     done_o,
     output logic                     ok_o,
@@ -30,9 +31,8 @@ module sbg_job_check
   localparam int unsigned TamsSplit = 20;
   localparam int unsigned RootSpanWidth = 20;
   localparam int unsigned LimitMsb = OffsetWidth - 1;
-  localparam int unsigned VaWidth = 64;
-
-  typedef logic [AddrWidth-1:0] size_t;
+  localparam int unsigned LineWidth = AddrWidth - BlockShift;
+  localparam int unsigned SettleCycles = 3;
 
   // --------------------------------------------------------------------------
   // Fields
@@ -50,7 +50,9 @@ module sbg_job_check
   addr_t                       root_base;
   logic    [             15:0] root_count;
   logic    [RootSpanWidth-1:0] root_bytes;
+  /* verilator lint_off UNUSEDSIGNAL */  // only whole lines are kept
   logic    [RootSpanWidth-1:0] root_span;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign heap_va = desc_i[DescWordHeapVa];
   assign heap_pa = desc_i[DescWordHeapPa][AddrWidth-1:0];
@@ -66,44 +68,30 @@ module sbg_job_check
 
   // root array span from its first line, rounded up to whole lines
   assign root_bytes = compressed ? {2'b00, root_count, 2'b00} : {1'b0, root_count, 3'b000};
-  assign root_span  = (root_bytes + {{(RootSpanWidth - BlockShift) {1'b0}}, root_base[5:0]}
-                      + RootSpanWidth'(LineBytes - 1)) & ~RootSpanWidth'(LineBytes - 1);
+  assign root_span = root_bytes + RootSpanWidth'(root_base[5:0]) + RootSpanWidth'(LineBytes - 1);
 
   // --------------------------------------------------------------------------
-  // Stage 1: field rules and compare halves
+  // Field rules and compare halves
   // --------------------------------------------------------------------------
 
-  logic                          reserved_ok_q;
-  logic                          align_ok_q;
-  logic                          limit_ok_q;
-  logic                          blocks_ok_q;
-  logic                          tams_high_lt_q;
-  logic                          tams_high_eq_q;
-  logic                          tams_low_le_q;
-  logic [LimitMsb-BitmapShift:0] bitmap_lines_q;
-  logic                          bitmap_round_q;
-  logic [  LimitMsb-LiveShift:0] live_blocks_q;
-  logic                          live_round_q;
+  logic                              align_ok_q;
+  logic                              limit_ok_q;
+  logic                              blocks_ok_q;
+  logic                              tams_high_lt_q;
+  logic                              tams_high_eq_q;
+  logic                              tams_low_le_q;
+  logic [RootSpanWidth-1:BlockShift] root_lines_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_ok_q  <= 1'b0;
       align_ok_q     <= 1'b0;
       limit_ok_q     <= 1'b0;
       blocks_ok_q    <= 1'b0;
       tams_high_lt_q <= 1'b0;
       tams_high_eq_q <= 1'b0;
       tams_low_le_q  <= 1'b0;
-      bitmap_lines_q <= '0;
-      bitmap_round_q <= 1'b0;
-      live_blocks_q  <= '0;
-      live_round_q   <= 1'b0;
+      root_lines_q   <= '0;
     end else begin
-      reserved_ok_q  <= (desc_i[DescWordHeapPa][63:DescFlagCompressed+1] == '0)
-                        && (desc_i[DescWordLimit][63:OffsetWidth] == '0)
-                        && (desc_i[DescWordTams][63:OffsetWidth] == '0)
-                        && (desc_i[DescWordBitmap][63:AddrWidth] == '0)
-                        && (desc_i[DescWordLive][63:AddrWidth] == '0);
       align_ok_q     <= (heap_va[3:0] == '0) && (heap_pa[5:0] == '0)
                         && (limit[5:0] == '0) && (tams[3:0] == '0)
                         && (bitmap_base[5:0] == '0) && (live_base[5:0] == '0)
@@ -114,35 +102,7 @@ module sbg_job_check
       tams_high_lt_q <= tams[LimitMsb:TamsSplit] < limit[LimitMsb:TamsSplit];
       tams_high_eq_q <= tams[LimitMsb:TamsSplit] == limit[LimitMsb:TamsSplit];
       tams_low_le_q <= tams[TamsSplit-1:0] <= limit[TamsSplit-1:0];
-      bitmap_lines_q <= limit[LimitMsb:BitmapShift];
-      bitmap_round_q <= (limit[BitmapShift-1:0] != '0);
-      live_blocks_q <= limit[LimitMsb:LiveShift];
-      live_round_q <= (limit[LiveShift-1:0] != '0);
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 2: table sizes and TAMS
-  // --------------------------------------------------------------------------
-
-  logic  rules_ok_q;
-  size_t bitmap_size_q;
-  size_t live_size_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rules_ok_q    <= 1'b0;
-      bitmap_size_q <= '0;
-      live_size_q   <= '0;
-    end else begin
-      rules_ok_q    <= reserved_ok_q && align_ok_q && limit_ok_q && blocks_ok_q
-                       && (tams_high_lt_q || (tams_high_eq_q && tams_low_le_q));
-      bitmap_size_q <= size_t'({
-        bitmap_lines_q + (LimitMsb - BitmapShift + 1)'(bitmap_round_q), 6'b000000
-      });
-      live_size_q <= size_t'({
-        live_blocks_q + (LimitMsb - LiveShift + 1)'(live_round_q), 6'b000000
-      });
+      root_lines_q <= root_span[RootSpanWidth-1:BlockShift];
     end
   end
 
@@ -150,154 +110,146 @@ module sbg_job_check
   // Range ends
   // --------------------------------------------------------------------------
 
-  // The six sums share one 64-bit adder, one sum a cycle. The table sizes of
-  // stage 2 are ready before the bitmap and live sums are issued.
-  typedef enum logic [2:0] {
-    SumHeap,
-    SumVa,
-    SumSpill,
-    SumRoot,
-    SumBitmap,
-    SumLive
-  } sum_e;
+  // Each end has its own adder, which follows the descriptor register. The
+  // table and block ends are added in 64-byte units with the rounding as the
+  // carry in. Bits 5:0 of those bases pass through, and they are zero in any
+  // descriptor that passes.
+  logic [AddrWidth:0] heap_sum;
+  logic [LineWidth:0] bitmap_sum;
+  logic [LineWidth:0] live_sum;
+  logic [LineWidth:0] spill_sum;
+  logic [LineWidth:0] root_sum;
 
-  logic               issue_q;
-  sum_e               issue_sum_q;
-  logic               add_valid_q;
-  sum_e               add_sum_q;
-  logic               result_valid_q;
-  sum_e               result_sum_q;
-  logic [VaWidth-1:0] add_a;
-  logic [VaWidth-1:0] add_b;
-  logic [  VaWidth:0] add_sum;
+  sbg_job_add #(
+      .Width(AddrWidth)
+  ) u_heap_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (heap_pa),
+      .b_i    (AddrWidth'(limit)),
+      .carry_i(1'b0),
+      .sum_o  (heap_sum)
+  );
+
+  // The host-virtual end passes 2^64 only when bits 63:41 of the base are
+  // all ones, so only the carry and zero test of the low 41 bits are kept.
+  localparam int unsigned VaSplit = OffsetWidth / 2;
+
+  logic va_low_carry_q;
+  logic va_low_zero_q;
+  logic va_carry_q;
+  logic va_zero_q;
+  logic [VaSplit:0] va_low;
+  logic [OffsetWidth-VaSplit:0] va_high;
+
+  assign va_low = {1'b0, heap_va[VaSplit-1:0]} + {1'b0, limit[VaSplit-1:0]};
+  assign va_high = {1'b0, heap_va[OffsetWidth-1:VaSplit]} + {1'b0, limit[OffsetWidth-1:VaSplit]}
+                   + (OffsetWidth - VaSplit + 1)'(va_low_carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q        <= 1'b0;
-      issue_sum_q    <= SumHeap;
-      add_valid_q    <= 1'b0;
-      add_sum_q      <= SumHeap;
-      result_valid_q <= 1'b0;
-      result_sum_q   <= SumHeap;
+      va_low_carry_q <= 1'b0;
+      va_low_zero_q  <= 1'b0;
+      va_carry_q     <= 1'b0;
+      va_zero_q      <= 1'b0;
     end else begin
-      if (start_i) begin
-        issue_q     <= 1'b1;
-        issue_sum_q <= SumHeap;
-      end else if (issue_q) begin
-        issue_q     <= (issue_sum_q != SumLive);
-        issue_sum_q <= sum_e'(issue_sum_q + 3'd1);
-      end
-      add_valid_q    <= issue_q;
-      add_sum_q      <= issue_sum_q;
-      result_valid_q <= add_valid_q;
-      result_sum_q   <= add_sum_q;
+      va_low_carry_q <= va_low[VaSplit];
+      va_low_zero_q  <= (va_low[VaSplit-1:0] == '0);
+      va_carry_q     <= va_high[OffsetWidth-VaSplit];
+      va_zero_q      <= (va_high[OffsetWidth-VaSplit-1:0] == '0);
     end
-  end
-
-  always_comb begin
-    unique case (issue_sum_q)
-      SumHeap: begin
-        add_a = VaWidth'(heap_pa);
-        add_b = VaWidth'(limit);
-      end
-      SumVa: begin
-        add_a = heap_va;
-        add_b = VaWidth'(limit);
-      end
-      SumSpill: begin
-        add_a = VaWidth'(spill_base);
-        add_b = VaWidth'({spill_blocks, 6'b000000});
-      end
-      SumRoot: begin
-        add_a = VaWidth'({root_base[AddrWidth-1:BlockShift], 6'b000000});
-        add_b = VaWidth'(root_span);
-      end
-      SumBitmap: begin
-        add_a = VaWidth'(bitmap_base);
-        add_b = VaWidth'(bitmap_size_q);
-      end
-      default: begin
-        add_a = VaWidth'(live_base);
-        add_b = VaWidth'(live_size_q);
-      end
-    endcase
   end
 
   sbg_job_add #(
-      .Width(VaWidth)
-  ) u_add (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .a_i   (add_a),
-      .b_i   (add_b),
-      .sum_o (add_sum)
+      .Width(LineWidth)
+  ) u_bitmap_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (bitmap_base[AddrWidth-1:BlockShift]),
+      .b_i    (LineWidth'(limit[LimitMsb:BitmapShift])),
+      .carry_i(limit[BitmapShift-1:0] != '0),
+      .sum_o  (bitmap_sum)
   );
 
-  logic [AddrWidth:0] heap_end_q;
-  logic [AddrWidth:0] bitmap_end_q;
-  logic [AddrWidth:0] live_end_q;
-  logic [AddrWidth:0] spill_end_q;
-  logic [AddrWidth:0] root_end_q;
-  logic               va_fits_q;
+  sbg_job_add #(
+      .Width    (LineWidth),
+      .HighFlops(1'b0)
+  ) u_live_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (live_base[AddrWidth-1:BlockShift]),
+      .b_i    (LineWidth'(limit[LimitMsb:LiveShift])),
+      .carry_i(limit[LiveShift-1:0] != '0),
+      .sum_o  (live_sum)
+  );
 
-  // sums are held until the next check, as the job ranges use them
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      heap_end_q   <= '0;
-      bitmap_end_q <= '0;
-      live_end_q   <= '0;
-      spill_end_q  <= '0;
-      root_end_q   <= '0;
-      va_fits_q    <= 1'b0;
-    end else if (result_valid_q) begin
-      unique case (result_sum_q)
-        SumHeap:   heap_end_q <= add_sum[AddrWidth:0];
-        SumVa:     va_fits_q <= !add_sum[VaWidth] || (add_sum[VaWidth-1:0] == '0);
-        SumSpill:  spill_end_q <= add_sum[AddrWidth:0];
-        SumRoot:   root_end_q <= add_sum[AddrWidth:0];
-        SumBitmap: bitmap_end_q <= add_sum[AddrWidth:0];
-        default:   live_end_q <= add_sum[AddrWidth:0];
-      endcase
-    end
-  end
+  sbg_job_add #(
+      .Width    (LineWidth),
+      .HighFlops(1'b0)
+  ) u_spill_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (spill_base[AddrWidth-1:BlockShift]),
+      .b_i    (LineWidth'(spill_blocks)),
+      .carry_i(1'b0),
+      .sum_o  (spill_sum)
+  );
+
+  sbg_job_add #(
+      .Width    (LineWidth),
+      .HighFlops(1'b0)
+  ) u_root_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (root_base[AddrWidth-1:BlockShift]),
+      .b_i    (LineWidth'(root_lines_q)),
+      .carry_i(1'b0),
+      .sum_o  (root_sum)
+  );
+
+  assign heap_end_o   = heap_sum;
+  assign bitmap_end_o = {bitmap_sum, bitmap_base[BlockShift-1:0]};
+  assign live_end_o   = {live_sum, live_base[BlockShift-1:0]};
+  assign spill_end_o  = {spill_sum, spill_base[BlockShift-1:0]};
+  assign root_end_o   = {root_sum, BlockShift'(0)};
 
   // --------------------------------------------------------------------------
-  // Address space bounds
+  // Result
   // --------------------------------------------------------------------------
 
   function automatic logic fits_space(input logic [AddrWidth:0] range_end);
     return !range_end[AddrWidth] || (range_end[AddrWidth-1:0] == '0);
   endfunction
 
-  logic ok_q;
-  logic done_q;
-  logic last_q;
+  logic [SettleCycles-1:0] wait_q;
+  logic                    ok_q;
+  logic                    done_q;
+  logic                    va_fits;
+
+  assign va_fits = (heap_va[63:OffsetWidth] != '1) || !va_carry_q || (va_zero_q && va_low_zero_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= 1'b0;
+      wait_q <= '0;
       done_q <= 1'b0;
       ok_q   <= 1'b0;
     end else begin
-      last_q <= result_valid_q && (result_sum_q == SumLive);
-      done_q <= last_q;
-      if (last_q) begin
-        ok_q <= rules_ok_q && fits_space(heap_end_q) && fits_space(bitmap_end_q) && fits_space(
-            live_end_q) && fits_space(spill_end_q) && fits_space(root_end_q) && va_fits_q;
+      wait_q <= {wait_q[SettleCycles-2:0], start_i};
+      done_q <= wait_q[SettleCycles-1];
+      if (wait_q[SettleCycles-1]) begin
+        ok_q <= reserved_ok_i && align_ok_q && limit_ok_q && blocks_ok_q
+                && (tams_high_lt_q || (tams_high_eq_q && tams_low_le_q))
+                && fits_space(heap_end_o) && fits_space(bitmap_end_o) && fits_space(live_end_o) &&
+            fits_space(spill_end_o) && fits_space(root_end_o) && va_fits;
       end
     end
   end
 
   logic busy;
 
-  assign busy         = issue_q || add_valid_q || result_valid_q || last_q;
-  assign done_o       = done_q;
-  assign ok_o         = ok_q;
-  assign heap_end_o   = heap_end_q;
-  assign bitmap_end_o = bitmap_end_q;
-  assign live_end_o   = live_end_q;
-  assign spill_end_o  = spill_end_q;
-  assign root_end_o   = root_end_q;
+  assign busy   = (wait_q != '0);
+  assign done_o = done_q;
+  assign ok_o   = ok_q;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -33,12 +33,21 @@ module sbg_job_count
   logic filter_bad;
   logic scan_bad;
   logic live_stat;
-  logic spill;
+  logic spill_q;
 
   assign filter_bad = enable_i && filter_bad_valid_i;
   assign scan_bad   = enable_i && scan_bad_valid_i;
   assign live_stat  = enable_i && live_stat_valid_i;
-  assign spill      = enable_i && stack_spill_i;
+
+  // A spill is reported in the cycle its block write is taken, behind the
+  // memory port's ready, so it is registered before the count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_q <= 1'b0;
+    end else begin
+      spill_q <= enable_i && stack_spill_i;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Event counts
@@ -59,7 +68,7 @@ module sbg_job_count
       bad_refs_q <= '0;
     end else begin
       objects_q  <= objects_q + 32'(live_stat);
-      spills_q   <= spills_q + 32'(spill);
+      spills_q   <= spills_q + 32'(spill_q);
       bad_refs_q <= bad_refs_q + 32'(filter_bad) + 32'(scan_bad);
     end
   end

@@ -60,6 +60,7 @@ module sbg_job_regs
     output addr_t            satb_win_base_o,
     output addr_t            satb_win_size_o,
     output logic             ring_write_o,
+    output logic             doorbell_o,
     output logic             host_abort_o,
     output logic             irq_o
 );
@@ -213,53 +214,11 @@ module sbg_job_regs
   logic                      irq_enable_q;
   logic      [          8:0] last_status_q;
   logic                      host_abort_q;
+  logic                      doorbell_q;
 
   reg_data_t                 wd;
   assign wd = w_data_q;
 
-  function automatic reg_data_t reg_value(input reg_addr_t addr);
-    reg_data_t value;
-    case (addr)
-      RegId: value = BlockId;
-      RegInstance: value = 32'(instance_id_i);
-      RegStatus:
-      value = {
-        16'd0, tag_i, 3'd0, cpl_pending_i, ingress_up_i, egress_up_i, job_abort_i, job_active_i
-      };
-      RegJobBaseLo: value = {job_base_lo_q, 6'd0};
-      RegJobBaseHi: value = 32'(job_base_hi_q);
-      RegJobSize: value = 32'(job_size_q);
-      RegJobProd: value = job_prod_q;
-      RegJobCons: value = job_cons_q;
-      RegCplBaseLo: value = {cpl_base_lo_q, 5'd0};
-      RegCplBaseHi: value = 32'(cpl_base_hi_q);
-      RegCplSize: value = 32'(cpl_size_q);
-      RegCplProd: value = cpl_prod_q;
-      RegCplCons: value = cpl_cons_q;
-      RegSatbBaseLo: value = {satb_base_lo_q, 4'd0};
-      RegSatbBaseHi: value = 32'(satb_base_hi_q);
-      RegSatbSize: value = 32'(satb_size_q);
-      RegSatbProd: value = satb_prod_q;
-      RegSatbCons: value = satb_cons_i;
-      RegSatbCtrl: value = 32'(satb_closed_q);
-      RegSatbWinLo: value = {satb_win_lo_q, 4'd0};
-      RegSatbWinHi: value = 32'(satb_win_hi_q);
-      RegSatbWinSzLo: value = {satb_winsz_lo_q, 4'd0};
-      RegSatbWinSzHi: value = 32'(satb_winsz_hi_q);
-      RegIrqStatus: value = 32'(irq_status_q);
-      RegIrqEnable: value = 32'(irq_enable_q);
-      RegCntObjects: value = cnt_objects_i;
-      RegCntBytesLo: value = cnt_bytes_i[31:0];
-      RegCntBytesHi: value = cnt_bytes_i[63:32];
-      RegCntSpills: value = cnt_spills_i;
-      RegCntBadRefs: value = cnt_bad_refs_i;
-      RegFaultLo: value = fault_addr_i[31:0];
-      RegFaultHi: value = fault_addr_i[63:32];
-      RegLastStatus: value = 32'(last_status_q);
-      default: value = '0;
-    endcase
-    return value;
-  endfunction
 
   // Byte strobes merge the new data into the register's own value.
   function automatic reg_data_t update(input reg_data_t old_value);
@@ -291,6 +250,7 @@ module sbg_job_regs
       irq_enable_q    <= 1'b0;
       last_status_q   <= '0;
       host_abort_q    <= 1'b0;
+      doorbell_q      <= 1'b0;
     end else begin
       // job ring
       if (hit(write_enable, aw_addr_q, RegJobBaseLo)) begin
@@ -309,6 +269,14 @@ module sbg_job_regs
         job_cons_q <= job_cons_q + 32'd1;
       end else if (hit(write_enable, aw_addr_q, RegJobCons) && job_idle_i) begin
         job_cons_q <= update(job_cons_q);
+      end
+
+      // A JOB_CONS write holds the fetch back until the next JOB_PROD write,
+      // so the two can be set in either order without a fetch between them.
+      if (hit(write_enable, aw_addr_q, RegJobProd)) begin
+        doorbell_q <= 1'b1;
+      end else if (hit(write_enable, aw_addr_q, RegJobCons) && job_idle_i) begin
+        doorbell_q <= 1'b0;
       end
 
       // completion ring
@@ -387,7 +355,6 @@ module sbg_job_regs
   reg_data_t       r_data_q;
   logic      [1:0] r_resp_q;
   logic            read_fire;
-  reg_data_t       read_value;
 
   assign s_axil_arready_o = enable_q && !ar_valid_q;
   assign s_axil_rvalid_o = r_valid_q;
@@ -396,7 +363,50 @@ module sbg_job_regs
 
   assign read_fire = ar_valid_q && (!r_valid_q || s_axil_rready_i);
 
-  assign read_value = reg_value(ar_addr_q);
+  // register read values, selected by the held read address
+  reg_data_t read_value;
+
+  always_comb begin
+    unique case (ar_addr_q)
+      RegId: read_value = BlockId;
+      RegInstance: read_value = 32'(instance_id_i);
+      RegStatus:
+      read_value = {
+        16'd0, tag_i, 3'd0, cpl_pending_i, ingress_up_i, egress_up_i, job_abort_i, job_active_i
+      };
+      RegJobBaseLo: read_value = {job_base_lo_q, 6'd0};
+      RegJobBaseHi: read_value = 32'(job_base_hi_q);
+      RegJobSize: read_value = 32'(job_size_q);
+      RegJobProd: read_value = job_prod_q;
+      RegJobCons: read_value = job_cons_q;
+      RegCplBaseLo: read_value = {cpl_base_lo_q, 5'd0};
+      RegCplBaseHi: read_value = 32'(cpl_base_hi_q);
+      RegCplSize: read_value = 32'(cpl_size_q);
+      RegCplProd: read_value = cpl_prod_q;
+      RegCplCons: read_value = cpl_cons_q;
+      RegSatbBaseLo: read_value = {satb_base_lo_q, 4'd0};
+      RegSatbBaseHi: read_value = 32'(satb_base_hi_q);
+      RegSatbSize: read_value = 32'(satb_size_q);
+      RegSatbProd: read_value = satb_prod_q;
+      RegSatbCons: read_value = satb_cons_i;
+      RegSatbCtrl: read_value = 32'(satb_closed_q);
+      RegSatbWinLo: read_value = {satb_win_lo_q, 4'd0};
+      RegSatbWinHi: read_value = 32'(satb_win_hi_q);
+      RegSatbWinSzLo: read_value = {satb_winsz_lo_q, 4'd0};
+      RegSatbWinSzHi: read_value = 32'(satb_winsz_hi_q);
+      RegIrqStatus: read_value = 32'(irq_status_q);
+      RegIrqEnable: read_value = 32'(irq_enable_q);
+      RegCntObjects: read_value = cnt_objects_i;
+      RegCntBytesLo: read_value = cnt_bytes_i[31:0];
+      RegCntBytesHi: read_value = cnt_bytes_i[63:32];
+      RegCntSpills: read_value = cnt_spills_i;
+      RegCntBadRefs: read_value = cnt_bad_refs_i;
+      RegFaultLo: read_value = fault_addr_i[31:0];
+      RegFaultHi: read_value = fault_addr_i[63:32];
+      RegLastStatus: read_value = 32'(last_status_q);
+      default: read_value = '0;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,6 +449,7 @@ module sbg_job_regs
   assign satb_win_size_o = {satb_winsz_hi_q, satb_winsz_lo_q, 4'd0};
   assign ring_write_o    = write_enable && (aw_addr_q >= RegJobBaseLo) && (aw_addr_q <= RegCplCons);
   assign host_abort_o    = host_abort_q;
+  assign doorbell_o      = doorbell_q;
   assign irq_o           = irq_status_q && irq_enable_q;
 
   always_comb begin

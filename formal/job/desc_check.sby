@@ -1,11 +1,12 @@
 # The descriptor check accepts exactly the rule list, and the range ends it
-# gives match full-width sums. Bounded at 16 cycles, which covers the
-# ten-cycle check started in any of the first cycles after reset; the check
-# holds no state from one descriptor to the next.
+# gives match full-width sums. Bounded at 10 cycles, which covers the
+# five-cycle check started in any of the first five cycles after reset. The
+# check keeps no state from one descriptor to the next, because its sums
+# follow the descriptor and settle within three cycles of the start.
 
 [options]
 mode bmc
-depth 16
+depth 10
 
 [engines]
 smtbmc bitwuzla

@@ -212,6 +212,20 @@ module fv_job
     end
   end
 
+  // done_seen_q: DONE has been taken for the loaded job, from its flush pulse
+  // to the next descriptor fetch.
+  logic done_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_seen_q <= 1'b0;
+    end else if (rd_req_valid) begin
+      done_seen_q <= 1'b0;
+    end else if (job_flush) begin
+      done_seen_q <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -238,6 +252,11 @@ module fv_job
         assert (wr_req.addr >= ranges[RngCplRing].base);
         assert (limit_t'(wr_req.addr) + limit_t'(32) <= ranges[RngCplRing].limit);
         assert (allowed_q || !loaded_q);
+      end
+      // no fault, CTRL abort or ABORT message after DONE aborts the job
+      if (done_seen_q) begin
+        assert (!abort_req);
+        assert (!job_abort);
       end
     end
   end

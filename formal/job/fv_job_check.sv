@@ -54,18 +54,29 @@ module fv_job_check
     if (busy_q) assume (!start_i);
   end
 
+  // The job unit tests the reserved bits as the beats arrive and hands the
+  // check one flag, which is formed here from the held descriptor.
+  logic [7:0][63:0] desc_in;
+  logic             reserved_ok;
+
+  assign desc_in = start_i ? desc_i : desc_q;
+  assign reserved_ok = (desc_in[1][63:49] == '0) && (desc_in[2][63:41] == '0)
+                       && (desc_in[3][63:41] == '0) && (desc_in[4][63:48] == '0)
+                       && (desc_in[5][63:48] == '0);
+
   sbg_job_check u_check (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .desc_i      (start_i ? desc_i : desc_q),
-      .start_i     (start_i),
-      .done_o      (done),
-      .ok_o        (ok),
-      .heap_end_o  (heap_end),
-      .bitmap_end_o(bitmap_end),
-      .live_end_o  (live_end),
-      .spill_end_o (spill_end),
-      .root_end_o  (root_end)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .desc_i       (desc_in),
+      .reserved_ok_i(reserved_ok),
+      .start_i      (start_i),
+      .done_o       (done),
+      .ok_o         (ok),
+      .heap_end_o   (heap_end),
+      .bitmap_end_o (bitmap_end),
+      .live_end_o   (live_end),
+      .spill_end_o  (spill_end),
+      .root_end_o   (root_end)
   );
 
   // ==========================================================================

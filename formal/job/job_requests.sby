@@ -1,8 +1,9 @@
 # Every job unit read lies in the job ring range and every write in the
-# completion ring range, and the completion record is offered only after the
-# flush is reported done with the writes idle, or after the abort drain.
-# Bounded at 36 cycles, enough for a register write, the fetch, the
-# ten-cycle check, a job and its record.
+# completion ring range, the completion record is offered only after the
+# flush is reported done with the writes idle, or after the abort drain, and
+# no abort is requested or raised once DONE is taken. Bounded at 36 cycles,
+# enough for a doorbell write, the fetch, the five-cycle check, a job and its
+# record.
 
 [options]
 mode bmc

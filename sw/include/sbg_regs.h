@@ -20,6 +20,8 @@
 #define SBG_REG_JOB_BASE_LO      0x010u
 #define SBG_REG_JOB_BASE_HI      0x014u
 #define SBG_REG_JOB_SIZE         0x018u
+/* After a reset, write JOB_CONS and then JOB_PROD, both with the next job's
+ * sequence index, before the doorbell. A JOB_CONS write starts no fetch. */
 #define SBG_REG_JOB_PROD         0x01Cu
 #define SBG_REG_JOB_CONS         0x020u
 #define SBG_REG_CPL_BASE_LO      0x024u
@@ -87,7 +89,8 @@
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define SBG_IRQ_COMPLETION            (1u << 0)
 
-/* LAST_STATUS */
+/* LAST_STATUS, which also holds the outcome when the record's own write
+ * failed and the record in memory is not to be trusted */
 #define SBG_LAST_STATUS_CODE_MASK     0x000000FFu
 #define SBG_LAST_STATUS_BITMAP_VALID  (1u << 8)
 

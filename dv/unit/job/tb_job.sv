@@ -60,6 +60,7 @@ module tb_job;
   logic                        job_active;
   logic                        job_abort;
   logic                        job_flush;
+  logic                        mem_abort;
 
   logic                        rd_req_valid;
   mem_rd_req_t                 rd_req;
@@ -135,7 +136,7 @@ module tb_job;
       .job_load_o        (job_load),
       .job_active_o      (job_active),
       .job_abort_o       (job_abort),
-      .mem_abort_o       (),
+      .mem_abort_o       (mem_abort),
       .job_flush_o       (job_flush),
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_o          (rd_req),
@@ -329,7 +330,13 @@ module tb_job;
     end
   end
 
-  // writes: the record lands at once, its response after a delay
+  // writes: the record lands at once, its response after a delay, with a
+  // write fault reported beside it, or record_fault_lag cycles later, when
+  // record_fault is set
+  bit    record_fault = 0;
+  int    record_fault_lag = 0;
+  addr_t record_addr;
+
   always begin
     @(negedge clk);
     wr_req_ready = rst_n && (($urandom % 100) < wr_ready_pct);
@@ -342,6 +349,7 @@ module tb_job;
       mem[wr_req.addr+addr_t'(word*8)] = wr_req.data[word*64+:64];
       record_writes++;
       record_accept_cycle = cycle;
+      record_addr = wr_req.addr;
       wr_outstanding++;
       fork
         begin
@@ -351,6 +359,16 @@ module tb_job;
           wr_outstanding--;
           mem_wr_idle = (wr_outstanding == 0);
           record_resp_cycle = cycle;
+          if (record_fault) begin
+            record_fault = 0;
+            repeat (record_fault_lag) @(negedge clk);
+            mem_fault_valid = 1;
+            mem_fault.kind  = FaultSlvErr;
+            mem_fault.addr  = record_addr;
+            mem_fault.write = 1;
+            @(negedge clk);
+            mem_fault_valid = 0;
+          end
         end
       join_none
     end
@@ -362,6 +380,7 @@ module tb_job;
 
   int flush_delay = 10;
   int drain_delay = 10;
+  bit flush_hold = 0;
 
   initial begin
     awvalid = 0;
@@ -402,10 +421,12 @@ module tb_job;
       fork
         begin
           repeat (1 + $urandom % flush_delay) @(posedge clk);
+          while (flush_hold) @(posedge clk);
           mark_flush_done <= 1'b1;
         end
         begin
           repeat (1 + $urandom % flush_delay) @(posedge clk);
+          while (flush_hold) @(posedge clk);
           live_flush_done <= 1'b1;
         end
       join_none
@@ -439,11 +460,19 @@ module tb_job;
   end
 
   // pulses seen by the checks
-  int abort_req_count;
-  int load_count;
-  int flush_count;
+  int    abort_req_count;
+  int    load_count;
+  int    flush_count;
+  int    mem_abort_cycles;
+  int    read_count;
+  addr_t last_read_addr;
 
   always @(posedge clk) begin
+    if (rst_n && mem_abort) mem_abort_cycles <= mem_abort_cycles + 1;
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      read_count     <= read_count + 1;
+      last_read_addr <= rd_req.addr;
+    end
     if (rst_n && abort_req) abort_req_count <= abort_req_count + 1;
     if (rst_n && job_load) load_count <= load_count + 1;
     if (rst_n && job_flush) flush_count <= flush_count + 1;
@@ -1227,6 +1256,216 @@ module tb_job;
     run_desc(good_desc(), "after reset");
   endtask
 
+
+  // ==========================================================================
+  // Write faults and late aborts
+  // ==========================================================================
+
+  task automatic fault_pulse(input addr_t addr, input mem_fault_e kind);
+    @(negedge clk);
+    mem_fault_valid = 1;
+    mem_fault.kind  = kind;
+    mem_fault.addr  = addr;
+    mem_fault.write = 1;
+    @(negedge clk);
+    mem_fault_valid = 0;
+  endtask
+
+  task automatic expect_fault_reg(input logic [63:0] addr);
+    expect_reg(RegFaultLo, addr[31:0]);
+    expect_reg(RegFaultHi, addr[63:32]);
+  endtask
+
+  task automatic start_job(output logic loaded, output logic [7:0] tag);
+    tag = job_index[7:0];
+    post_job(good_desc());
+    wait_load(loaded);
+    exp_bad = 0;
+    exp_objects = 0;
+    exp_bytes = 0;
+    exp_spills = 0;
+    exp_first_bad = 0;
+    if (loaded) drive_events(10);
+  endtask
+
+  // A bitmap, spill or live-byte write that fails while marking aborts the
+  // job, which sends ABORT.
+  task automatic run_write_fault(input addr_t addr, input mem_fault_e kind, input string name);
+    logic       loaded;
+    logic [7:0] tag;
+    int         aborts_before;
+    start_job(loaded, tag);
+    if (!loaded) begin
+      fail($sformatf("%s: job did not load", name));
+      return;
+    end
+    aborts_before = abort_req_count;
+    fault_pulse(addr, kind);
+    wait_cycles(2);
+    if (!job_abort) fail($sformatf("%s: job did not abort", name));
+    wait_idle_record(5000);
+    if (abort_req_count != aborts_before + 1) fail($sformatf("%s: no ABORT request", name));
+    check_record(StatusAxiError, tag, 64'(addr), 1);
+    expect_reg(RegLastStatus, 32'(StatusAxiError));
+    expect_fault_reg(64'(addr));
+  endtask
+
+  task automatic test_write_faults();
+    desc_t desc;
+    desc = good_desc();
+    run_write_fault(desc[4][47:0] + 48'h1_2340, FaultSlvErr, "bitmap write-back");
+    run_write_fault(desc[6][47:0] + 48'h0_0240, FaultDecErr, "spill block write");
+    run_write_fault(desc[5][47:0] + 48'h0_0080, FaultSlvErr, "live-byte write-back");
+  endtask
+
+  // Write-backs that fail during the flush mark the job but send no ABORT.
+  // The flush and its responses are still waited for, and the first failing
+  // address is kept.
+  task automatic test_flush_fault();
+    logic        loaded;
+    logic  [7:0] tag;
+    int          aborts_before;
+    int          mem_aborts_before;
+    addr_t       first_addr;
+    addr_t       second_addr;
+    desc_t       desc;
+    desc        = good_desc();
+    first_addr  = desc[4][47:0] + 48'h0_0400;
+    second_addr = desc[5][47:0] + 48'h0_0040;
+    start_job(loaded, tag);
+    if (!loaded) begin
+      fail("flush fault: job did not load");
+      return;
+    end
+    aborts_before     = abort_req_count;
+    mem_aborts_before = mem_abort_cycles;
+    flush_hold        = 1;
+    mem_wr_idle       = 0;
+    pulse(term_done);
+    wait_cycles(2);
+    fault_pulse(first_addr, FaultSlvErr);
+    wait_cycles(4);
+    fault_pulse(second_addr, FaultDecErr);
+    wait_cycles(20);
+    if (u_dut.state_q.name() != "StFlush") fail("flush fault: flush not waited for");
+    if (job_abort || wr_req_valid) fail("flush fault: job aborted or record offered");
+    flush_hold = 0;
+    wait_cycles(2 * flush_delay + 10);
+    if (u_dut.state_q.name() != "StFlush") fail("flush fault: write responses not waited for");
+    mem_wr_idle = 1;
+    wait_idle_record(5000);
+    if (abort_req_count != aborts_before) fail("flush fault: ABORT sent after DONE");
+    if (mem_abort_cycles != mem_aborts_before) fail("flush fault: memory abort raised");
+    check_record(StatusAxiError, tag, 64'(first_addr), 1);
+    expect_reg(RegLastStatus, 32'(StatusAxiError));
+    expect_fault_reg(64'(first_addr));
+  endtask
+
+  // A fault on the record's own write leaves the record in memory untrusted.
+  // The interrupt still rises, LAST_STATUS and FAULT carry the fault, and
+  // both ring indexes advance.
+  task automatic run_record_fault(input int lag);
+    logic         loaded;
+    logic  [ 7:0] tag;
+    int           aborts_before;
+    addr_t        addr;
+    logic  [31:0] data;
+    wr(RegIrqStatus, 1);
+    expect_reg(RegIrqStatus, 0);
+    start_job(loaded, tag);
+    if (!loaded) begin
+      fail("record fault: job did not load");
+      return;
+    end
+    aborts_before    = abort_req_count;
+    addr             = cpl_slot_addr(cpl_index);
+    record_fault     = 1;
+    record_fault_lag = lag;
+    pulse(term_done);
+    wait_idle_record(5000);
+    if (record_fault) fail("record fault: not injected");
+    if (abort_req_count != aborts_before) fail("record fault: ABORT sent");
+    expect_reg(RegIrqStatus, 1);
+    expect_reg(RegLastStatus, 32'(StatusAxiError));
+    expect_fault_reg(64'(addr));
+    expect_reg(RegCplProd, cpl_index + 1);
+    expect_reg(RegJobCons, job_index);
+    rd(RegStatus, data);
+    if (data[1:0] != 2'b00) fail("record fault: job still active");
+    cpl_index++;
+    wr(RegCplCons, cpl_index);
+    wr(RegIrqStatus, 1);
+    run_desc(good_desc(), "after a record fault");
+  endtask
+
+  // the fault beside the last response, and a cycle after it
+  task automatic test_record_fault();
+    run_record_fault(0);
+    run_record_fault(1);
+  endtask
+
+  // ABORT from the ring or a CTRL abort after DONE is ignored, and the job
+  // completes with its own outcome.
+  task automatic run_late_abort(input bit host);
+    logic        loaded;
+    logic  [7:0] tag;
+    int          aborts_before;
+    string       name;
+    name = host ? "CTRL abort after DONE" : "ABORT after DONE";
+    start_job(loaded, tag);
+    if (!loaded) begin
+      fail($sformatf("%s: job did not load", name));
+      return;
+    end
+    aborts_before = abort_req_count;
+    flush_hold    = 1;
+    pulse(term_done);
+    wait_cycles(2);
+    if (host) wr(RegCtrl, 1);
+    else pulse(term_abort);
+    wait_cycles(3);
+    if (u_dut.state_q.name() != "StFlush") fail($sformatf("%s: flush left", name));
+    if (job_abort) fail($sformatf("%s: job aborted", name));
+    flush_hold = 0;
+    wait_idle_record(5000);
+    if (abort_req_count != aborts_before) fail($sformatf("%s: ABORT request", name));
+    check_record(StatusOk, tag, exp_first_bad, 1);
+    expect_reg(RegLastStatus, 32'h100);
+  endtask
+
+  task automatic test_late_aborts();
+    run_late_abort(0);
+    run_late_abort(1);
+  endtask
+
+  // After a reset the host writes JOB_CONS and then JOB_PROD, both to the
+  // next sequence index, and only then rings the doorbell. Neither write
+  // starts a fetch, and the doorbell fetches the slot of that index.
+  task automatic test_cons_then_prod();
+    int    reads_before;
+    addr_t slot;
+    @(negedge clk);
+    rst_n = 0;
+    wait_cycles(3);
+    rst_n = 1;
+    wait_cycles(2);
+    job_index = 32'h0000_0345;
+    cpl_index = 0;
+    mem.delete();
+    setup_rings(3, 4);
+    reads_before = read_count;
+    wr(RegJobCons, job_index);
+    wr(RegJobProd, job_index);
+    wait_cycles(20);
+    if (read_count != reads_before) fail("JOB_CONS then JOB_PROD: fetch before the doorbell");
+    expect_reg(RegJobCons, job_index);
+    slot = job_slot_addr(job_index);
+    run_desc(good_desc(), "JOB_CONS then JOB_PROD");
+    if (read_count != reads_before + 1 || last_read_addr !== slot)
+      fail($sformatf(
+           "JOB_CONS then JOB_PROD: fetch at 0x%012x, expected 0x%012x", last_read_addr, slot));
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1252,12 +1491,17 @@ module tb_job;
     test_ring_full();
     test_irq();
     test_cons_rules();
+    test_write_faults();
+    test_flush_fault();
+    test_record_fault();
+    test_late_aborts();
     lite_stall   = 1;
     rd_ready_pct = 100;
     wr_ready_pct = 100;
     run_desc(good_desc(), "no backpressure");
     lite_stall = 4;
     test_reset_mid_job();
+    test_cons_then_prod();
 
     $display("jobs posted %0d, records checked %0d, cycles %0d", load_count, cpl_index, cycle);
     if (errors == 0) $display("TEST PASSED");
