@@ -51,9 +51,9 @@ module sbg_ingest
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned Split = 24;
   localparam int unsigned BytesWidth = 35;
-  localparam int unsigned SpanWidth = 36;
   localparam int unsigned LinesWidth = 30;
   localparam int unsigned RingSlotWidth = 15;
+  localparam int unsigned LineShift = 6;
   localparam client_id_t EntryId = client_id_t'(Slots);
 
   typedef logic [AddrWidth:0] limit_t;
@@ -66,6 +66,8 @@ module sbg_ingest
     EntWait,
     EntStop
   } entry_state_e;
+
+  typedef logic [AddrWidth:Split] high_t;
 
   logic clear;
   assign clear = job_load_i || job_abort_i;
@@ -103,7 +105,7 @@ module sbg_ingest
   logic         [             31:0] fetch_index_q;
   logic         [             31:0] cons_q;
   logic                             fault_q;
-  logic         [          Split:0] entry_low_q;
+  logic                             entry_carry_q;
   addr_t                            entry_addr_q;
   logic                             entry_fetch;
   logic                             entry_req_take;
@@ -131,7 +133,7 @@ module sbg_ingest
       entry_state_q <= EntIdle;
       fetch_index_q <= '0;
       cons_q        <= '0;
-      entry_low_q   <= '0;
+      entry_carry_q <= 1'b0;
       entry_addr_q  <= '0;
     end else if (clear) begin
       entry_state_q <= EntIdle;
@@ -146,14 +148,13 @@ module sbg_ingest
       unique case (entry_state_q)
         EntIdle: if (entry_fetch) entry_state_q <= EntLow;
         EntLow: begin
-          entry_low_q <= {1'b0, satb_cfg_i.ring_base[Split-1:0]} + (Split + 1)'({entry_slot, 4'd0});
+          {entry_carry_q, entry_addr_q[Split-1:0]} <= {1'b0, satb_cfg_i.ring_base[Split-1:0]}
+                                                      + (Split + 1)'({entry_slot, 4'd0});
           entry_state_q <= EntHigh;
         end
         EntHigh: begin
-          entry_addr_q <= {
-            satb_cfg_i.ring_base[AddrWidth-1:Split] + (AddrWidth - Split)'(entry_low_q[Split]),
-            entry_low_q[Split-1:0]
-          };
+          entry_addr_q[AddrWidth-1:Split] <= satb_cfg_i.ring_base[AddrWidth-1:Split]
+                                             + (AddrWidth - Split)'(entry_carry_q);
           entry_state_q <= EntReq;
         end
         EntReq:  if (entry_req_take) entry_state_q <= EntWait;
@@ -173,66 +174,43 @@ module sbg_ingest
   // --------------------------------------------------------------------------
 
   // The window range is widened to whole lines, with bits 5:4 of the exact
-  // base and end in limit bits 3:0. The exact end is the line end, or one
-  // line less plus the end bits, taken over two stages.
-  localparam int unsigned LineEndWidth = AddrWidth + 1 - 6;
-  localparam int unsigned EndSplit = 18;
-
-  mem_range_t                           window_range;
-  logic       [                    1:0] window_end_bits_q;
-  logic       [             EndSplit:0] window_end_low_q;
-  logic       [LineEndWidth-1:EndSplit] window_end_high_q;
-  logic                                 window_line_q;
-  addr_t                                window_base_q;
-  limit_t                               window_limit_q;
+  // base and end in limit bits 3:0. A buffer end is checked against the line
+  // end, with the gap between the exact end and the line end (the pad) added
+  // to the buffer end.
+  mem_range_t       window_range;
+  addr_t            window_base;
+  logic       [1:0] window_end_bits_q;
+  logic       [6:0] window_pad;
 
   assign window_range = ranges_i[RngSatbBuf];
+  assign window_base = {window_range.base[AddrWidth-1:LineShift], window_range.limit[3:2], 4'd0};
+  assign window_pad = (window_end_bits_q == 2'b00) ? 7'd0
+                      : 7'(LineBytes) - {window_end_bits_q, 4'd0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_end_bits_q <= '0;
-      window_end_low_q  <= '0;
-      window_end_high_q <= '0;
-      window_line_q     <= 1'b0;
-      window_base_q     <= '0;
-      window_limit_q    <= '0;
     end else begin
       window_end_bits_q <= window_range.limit[1:0];
-      window_line_q <= (window_range.limit[1:0] == 2'b00);
-      window_end_low_q   <= {1'b0, window_range.limit[EndSplit+5:6]}
-                            - (EndSplit + 1)'(window_range.limit[1:0] != 2'b00);
-      window_end_high_q <= window_range.limit[AddrWidth:EndSplit+6];
-      window_base_q <= {window_range.base[AddrWidth-1:6], window_range.limit[3:2], 4'd0};
-      window_limit_q <= {
-        window_end_high_q - (LineEndWidth - EndSplit)'(window_end_low_q[EndSplit]),
-        window_end_low_q[EndSplit-1:0],
-        window_line_q ? 2'b00 : window_end_bits_q,
-        4'd0
-      };
     end
   end
 
-  addr_t  window_base;
-  limit_t window_limit;
-
-  assign window_base  = window_base_q;
-  assign window_limit = window_limit_q;
-
   // --------------------------------------------------------------------------
-  // Range check pipeline
+  // Range check
   // --------------------------------------------------------------------------
 
-  // Stage 0 takes a range from the root array or an entry, stages 1 to 3
-  // compute its end and line count over split adds, and stage 3 also holds the
-  // window compare halves.
+  // One range is checked at a time, from the root array or an entry. Its base
+  // and byte count are held from the take to the handoff. The stage
+  // registers follow the held copy without enables, so a stage may read any
+  // earlier stage once its own valid bit is set.
   logic                   s0_valid_q;
-  addr_t                  s0_base_q;
-  logic  [          31:0] s0_count_q;
-  logic                   s0_root_q;
+  addr_t                  range_base_q;
+  logic  [BytesWidth-1:0] range_bytes_q;
+  logic                   range_root_q;
   logic                   s0_inject;
   addr_t                  s0_base;
   logic  [          31:0] s0_count;
-  logic  [BytesWidth-1:0] s0_bytes;
+  logic                   compressed_q;
 
   assign s0_inject = root_inject_q || ((entry_state_q == EntWait) && entry_rsp
                                        && !rd_rsp_i.err && !rd_rsp_i.poison);
@@ -242,176 +220,123 @@ module sbg_ingest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q <= 1'b0;
-      s0_base_q  <= '0;
-      s0_count_q <= '0;
-      s0_root_q  <= 1'b0;
     end else begin
       s0_valid_q <= s0_inject && !clear;
-      if (s0_inject) begin
-        s0_base_q  <= s0_base;
-        s0_count_q <= s0_count;
-        s0_root_q  <= root_inject_q;
-      end
     end
   end
 
-  assign s0_bytes = ctx_i.compressed ? {1'b0, s0_count_q, 2'b00} : {s0_count_q, 3'b000};
+  always_ff @(posedge clk_i) begin
+    if (s0_inject) begin
+      range_base_q  <= s0_base;
+      range_bytes_q <= compressed_q ? {1'b0, s0_count, 2'b00} : {s0_count, 3'b000};
+      range_root_q  <= root_inject_q;
+    end
+  end
+
+  // The reference mode is copied locally, so that no add below starts from
+  // a port. It holds still through a job.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compressed_q <= 1'b0;
+    end else begin
+      compressed_q <= ctx_i.compressed;
+    end
+  end
+
+  // Each half of the padded buffer end is added and compared with the line
+  // end in one stage, and only the carry and the compare results are kept.
+  // The low half adds three terms, so its carry can be two.
+  logic  [Split+1:0] end_low;
+  high_t             end_high;
+  logic  [Split-1:0] window_line_low;
+  high_t             window_line_high;
+
+  assign window_line_low  = {window_range.limit[Split-1:LineShift], 6'd0};
+  assign window_line_high = window_range.limit[AddrWidth:Split];
 
   // stage 1
-  logic                      s1_valid_q;
-  logic                      s1_root_q;
-  logic                      s1_empty_q;
-  logic                      s1_aligned_q;
-  logic [               5:0] s1_start_q;
-  logic [     AddrWidth-1:6] s1_line_q;
-  logic [           Split:0] s1_end_low_q;
-  logic [ AddrWidth-1:Split] s1_base_high_q;
-  logic [BytesWidth-1:Split] s1_bytes_high_q;
-  logic [           Split:0] s1_span_low_q;
-  logic                      s1_base_high_gt_q;
-  logic                      s1_base_high_eq_q;
-  logic                      s1_base_low_ge_q;
+  logic               s1_valid_q;
+  logic               s1_empty_q;
+  logic               s1_aligned_q;
+  logic [        1:0] s1_end_carry_q;
+  logic               s1_end_low_le_q;
+  logic [LineShift:0] s1_span_low_q;
+  logic               s1_base_high_gt_q;
+  logic               s1_base_high_eq_q;
+  logic               s1_base_low_ge_q;
+
+  assign end_low = (Split + 2)'(range_base_q[Split-1:0]) + (Split + 2)'(range_bytes_q[Split-1:0])
+                   + (Split + 2)'(window_pad);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q        <= 1'b0;
-      s1_root_q         <= 1'b0;
-      s1_empty_q        <= 1'b0;
-      s1_aligned_q      <= 1'b0;
-      s1_start_q        <= '0;
-      s1_line_q         <= '0;
-      s1_end_low_q      <= '0;
-      s1_base_high_q    <= '0;
-      s1_bytes_high_q   <= '0;
-      s1_span_low_q     <= '0;
-      s1_base_high_gt_q <= 1'b0;
-      s1_base_high_eq_q <= 1'b0;
-      s1_base_low_ge_q  <= 1'b0;
+      s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q        <= s0_valid_q && !clear;
-      s1_root_q         <= s0_root_q;
-      s1_empty_q        <= (s0_count_q == '0);
-      s1_aligned_q      <= (s0_base_q[1:0] == '0) && (ctx_i.compressed || !s0_base_q[2]);
-      s1_start_q        <= s0_base_q[5:0];
-      s1_line_q         <= s0_base_q[AddrWidth-1:6];
-      s1_end_low_q      <= {1'b0, s0_base_q[Split-1:0]} + {1'b0, s0_bytes[Split-1:0]};
-      s1_base_high_q    <= s0_base_q[AddrWidth-1:Split];
-      s1_bytes_high_q   <= s0_bytes[BytesWidth-1:Split];
-      s1_span_low_q     <= {1'b0, s0_bytes[Split-1:0]} + (Split + 1)'(s0_base_q[5:0]);
-      s1_base_high_gt_q <= s0_base_q[AddrWidth-1:Split] > window_base[AddrWidth-1:Split];
-      s1_base_high_eq_q <= s0_base_q[AddrWidth-1:Split] == window_base[AddrWidth-1:Split];
-      s1_base_low_ge_q  <= s0_base_q[Split-1:0] >= window_base[Split-1:0];
+      s1_valid_q <= s0_valid_q && !clear;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_empty_q        <= (range_bytes_q == '0);
+    s1_aligned_q      <= (range_base_q[1:0] == '0) && (compressed_q || !range_base_q[2]);
+    s1_end_carry_q    <= end_low[Split+1:Split];
+    s1_end_low_le_q   <= end_low[Split-1:0] <= window_line_low;
+    s1_span_low_q     <= {1'b0, range_base_q[LineShift-1:0]} + {1'b0, range_bytes_q[LineShift-1:0]};
+    s1_base_high_gt_q <= range_base_q[AddrWidth-1:Split] > window_base[AddrWidth-1:Split];
+    s1_base_high_eq_q <= range_base_q[AddrWidth-1:Split] == window_base[AddrWidth-1:Split];
+    s1_base_low_ge_q  <= range_base_q[Split-1:0] >= window_base[Split-1:0];
   end
 
   // stage 2
-  logic                   s2_valid_q;
-  logic                   s2_root_q;
-  logic                   s2_empty_q;
-  logic                   s2_aligned_q;
-  logic                   s2_above_base_q;
-  logic   [          5:0] s2_start_q;
-  logic   [AddrWidth-1:6] s2_line_q;
-  limit_t                 s2_end_q;
-  logic   [SpanWidth-1:0] s2_span_q;
+  logic                  s2_valid_q;
+  logic                  s2_above_base_q;
+  logic                  s2_end_high_lt_q;
+  logic                  s2_end_high_eq_q;
+  logic [LinesWidth-1:0] range_lines;
+  logic [           6:0] range_stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q      <= 1'b0;
-      s2_root_q       <= 1'b0;
-      s2_empty_q      <= 1'b0;
-      s2_aligned_q    <= 1'b0;
-      s2_above_base_q <= 1'b0;
-      s2_start_q      <= '0;
-      s2_line_q       <= '0;
-      s2_end_q        <= '0;
-      s2_span_q       <= '0;
+      s2_valid_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q && !clear;
-      s2_root_q <= s1_root_q;
-      s2_empty_q <= s1_empty_q;
-      s2_aligned_q <= s1_aligned_q;
-      s2_above_base_q <= s1_base_high_gt_q || (s1_base_high_eq_q && s1_base_low_ge_q);
-      s2_start_q <= s1_start_q;
-      s2_line_q <= s1_line_q;
-      s2_end_q <= {
-        (AddrWidth - Split + 1)'(s1_base_high_q) + (AddrWidth - Split + 1)'(s1_bytes_high_q)
-                          + (AddrWidth - Split + 1)'(s1_end_low_q[Split]),
-        s1_end_low_q[Split-1:0]
-      };
-      s2_span_q <= {
-        (SpanWidth - Split)'(s1_bytes_high_q) + (SpanWidth - Split)'(s1_span_low_q[Split]),
-        s1_span_low_q[Split-1:0]
-      };
     end
   end
 
-  // stage 3
-  logic                  s3_valid_q;
-  logic                  s3_root_q;
-  logic                  s3_aligned_q;
-  logic                  s3_above_base_q;
-  logic                  s3_end_high_lt_q;
-  logic                  s3_end_high_eq_q;
-  logic                  s3_end_low_le_q;
-  logic [           5:0] s3_start_q;
-  logic [ AddrWidth-1:6] s3_line_q;
-  logic [LinesWidth-1:0] s3_lines_q;
-  logic [           6:0] s3_stop_q;
+  assign end_high = high_t'(range_base_q[AddrWidth-1:Split])
+                    + high_t'(range_bytes_q[BytesWidth-1:Split]) + high_t'(s1_end_carry_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q       <= 1'b0;
-      s3_root_q        <= 1'b0;
-      s3_aligned_q     <= 1'b0;
-      s3_above_base_q  <= 1'b0;
-      s3_end_high_lt_q <= 1'b0;
-      s3_end_high_eq_q <= 1'b0;
-      s3_end_low_le_q  <= 1'b0;
-      s3_start_q       <= '0;
-      s3_line_q        <= '0;
-      s3_lines_q       <= '0;
-      s3_stop_q        <= '0;
-    end else begin
-      s3_valid_q <= s2_valid_q && !clear;
-      s3_root_q <= s2_root_q;
-      s3_aligned_q <= s2_aligned_q;
-      s3_above_base_q <= s2_above_base_q;
-      s3_end_high_lt_q <= s2_end_q[AddrWidth:Split] < window_limit[AddrWidth:Split];
-      s3_end_high_eq_q <= s2_end_q[AddrWidth:Split] == window_limit[AddrWidth:Split];
-      s3_end_low_le_q <= s2_end_q[Split-1:0] <= window_limit[Split-1:0];
-      s3_start_q <= s2_start_q;
-      s3_line_q <= s2_line_q;
-      s3_lines_q <= s2_empty_q ? '0 : s2_span_q[SpanWidth-1:6] + LinesWidth'(s2_span_q[5:0] != '0);
-      s3_stop_q <= (s2_span_q[5:0] == '0) ? 7'(LineBytes) : {1'b0, s2_span_q[5:0]};
-    end
+  always_ff @(posedge clk_i) begin
+    s2_above_base_q  <= s1_base_high_gt_q || (s1_base_high_eq_q && s1_base_low_ge_q);
+    s2_end_high_lt_q <= end_high < window_line_high;
+    s2_end_high_eq_q <= end_high == window_line_high;
   end
+
+  // line count and end offset of the last line, read by the stream only at
+  // the handoff
+  assign range_lines = s1_empty_q ? '0
+                       : LinesWidth'(range_bytes_q[BytesWidth-1:LineShift])
+                         + LinesWidth'(s1_span_low_q[LineShift])
+                         + LinesWidth'(s1_span_low_q[LineShift-1:0] != '0);
+  assign range_stop  = (s1_span_low_q[LineShift-1:0] == '0) ? 7'(LineBytes)
+                       : {1'b0, s1_span_low_q[LineShift-1:0]};
 
   // --------------------------------------------------------------------------
   // Range handoff
   // --------------------------------------------------------------------------
 
-  logic                  s3_ok;
-  logic                  pend_root_q;
-  logic [           5:0] pend_start_q;
-  logic [ AddrWidth-1:6] pend_line_q;
-  logic [LinesWidth-1:0] pend_lines_q;
-  logic [           6:0] pend_stop_q;
-  logic                  range_ready;
-  logic                  fault_pulse_q;
+  logic range_ready;
+  logic fault_pulse_q;
+  logic range_ok;
 
-  assign s3_ok = s3_root_q || (s3_aligned_q && s3_above_base_q
-                               && (s3_end_high_lt_q || (s3_end_high_eq_q && s3_end_low_le_q)));
-  assign pipe_busy = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
+  assign range_ok = range_root_q
+                 || (s1_aligned_q && s2_above_base_q
+                     && (s2_end_high_lt_q || (s2_end_high_eq_q && s1_end_low_le_q)));
+  assign pipe_busy = s0_valid_q || s1_valid_q || s2_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q  <= 1'b0;
-      pend_root_q   <= 1'b0;
-      pend_start_q  <= '0;
-      pend_line_q   <= '0;
-      pend_lines_q  <= '0;
-      pend_stop_q   <= '0;
       fault_q       <= 1'b0;
       fault_pulse_q <= 1'b0;
     end else if (clear) begin
@@ -425,14 +350,9 @@ module sbg_ingest
       if (pend_valid_q && range_ready) begin
         pend_valid_q <= 1'b0;
       end
-      if (s3_valid_q && s3_ok) begin
+      if (s2_valid_q && range_ok) begin
         pend_valid_q <= 1'b1;
-        pend_root_q  <= s3_root_q;
-        pend_start_q <= s3_start_q;
-        pend_line_q  <= s3_line_q;
-        pend_lines_q <= s3_lines_q;
-        pend_stop_q  <= s3_stop_q;
-      end else if (s3_valid_q) begin
+      end else if (s2_valid_q) begin
         fault_q       <= 1'b1;
         fault_pulse_q <= 1'b1;
       end
@@ -459,13 +379,14 @@ module sbg_ingest
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear),
-      .compressed_i (ctx_i.compressed),
+      .compressed_i (compressed_q),
       .range_valid_i(pend_valid_q),
-      .range_line_i (pend_line_q),
-      .range_start_i(pend_start_q),
-      .range_lines_i(pend_lines_q),
-      .range_end_i  (pend_stop_q),
-      .range_root_i (pend_root_q),
+      .range_line_i (range_base_q[AddrWidth-1:LineShift]),
+      .range_start_i(range_base_q[LineShift-1:0]),
+      .range_lines_i(range_lines),
+      .range_empty_i(s1_empty_q),
+      .range_end_i  (range_stop),
+      .range_root_i (range_root_q),
       .range_ready_o(range_ready),
       .line_valid_o (line_valid),
       .line_addr_o  (line_addr),
@@ -489,39 +410,41 @@ module sbg_ingest
   // Read requests
   // --------------------------------------------------------------------------
 
-  logic    req_valid_q;
-  rd_req_t req_q;
-  logic    req_load;
+  // The request is offered straight from the entry state or the line
+  // stream, so the memory unit's ready reaches only those registers. A line
+  // offered and not taken keeps the port until it is taken, which keeps the
+  // offer stable under a stall.
+  logic line_hold_q;
+  logic entry_offer;
 
-  assign req_load       = (!req_valid_q || rd_req_ready_i) && !clear;
-  assign entry_req_take = req_load && (entry_state_q == EntReq);
-  assign line_ready     = req_load && (entry_state_q != EntReq);
+  assign entry_offer    = (entry_state_q == EntReq) && !line_hold_q;
+  assign entry_req_take = entry_offer && rd_req_ready_i && !clear;
+  assign line_ready     = !entry_offer && rd_req_ready_i && !clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
-    end else if (clear) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load) begin
-      req_valid_q <= entry_req_take || line_valid;
-      req_q       <= '0;
-      if (entry_req_take) begin
-        req_q.rng  <= RngSatbRing;
-        req_q.addr <= {entry_addr_q[AddrWidth-1:5], 5'd0};
-        req_q.line <= 1'b0;
-        req_q.id   <= EntryId;
-      end else begin
-        req_q.rng  <= line_root ? RngRoot : RngSatbBuf;
-        req_q.addr <= line_addr;
-        req_q.line <= 1'b1;
-        req_q.id   <= client_id_t'(line_slot);
-      end
+      line_hold_q <= 1'b0;
+    end else begin
+      line_hold_q <= line_valid && !entry_offer && !rd_req_ready_i && !clear;
     end
   end
 
-  assign rd_req_valid_o = req_valid_q;
-  assign rd_req_o = req_q;
+  always_comb begin
+    rd_req_o = '0;
+    if (entry_offer) begin
+      rd_req_o.rng  = RngSatbRing;
+      rd_req_o.addr = {entry_addr_q[AddrWidth-1:5], 5'd0};
+      rd_req_o.line = 1'b0;
+      rd_req_o.id   = EntryId;
+    end else begin
+      rd_req_o.rng  = line_root ? RngRoot : RngSatbBuf;
+      rd_req_o.addr = line_addr;
+      rd_req_o.line = 1'b1;
+      rd_req_o.id   = client_id_t'(line_slot);
+    end
+  end
+
+  assign rd_req_valid_o = entry_offer || line_valid;
   assign rd_rsp_ready_o = 1'b1;
 
   // --------------------------------------------------------------------------
@@ -531,7 +454,7 @@ module sbg_ingest
   assign satb_cons_o = cons_q;
   assign idle_o      = roots_done_q && satb_cfg_i.closed && (cons_q == satb_cfg_i.prod)
                        && (entry_state_q == EntIdle) && !pipe_busy && !pend_valid_q
-                       && !stream_busy && !req_valid_q && !root_inject_q && !job_load_i;
+                       && !stream_busy && !root_inject_q && !job_load_i;
 
   // --------------------------------------------------------------------------
   // Assertions

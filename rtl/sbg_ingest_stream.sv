@@ -18,6 +18,7 @@ module sbg_ingest_stream
     input  logic [AddrWidth-1:6] range_line_i,
     input  logic [          5:0] range_start_i,
     input  logic [         29:0] range_lines_i,
+    input  logic                 range_empty_i,
     input  logic [          6:0] range_end_i,
     input  logic                 range_root_i,
     output logic                 range_ready_o,
@@ -69,10 +70,9 @@ module sbg_ingest_stream
   // --------------------------------------------------------------------------
 
   logic                         active_q;
-  logic                         primed_q;
+  logic                         carry_q;
   logic  [            LowMsb:6] line_low_q;
   logic  [AddrWidth-1:LowMsb+1] line_high_q;
-  logic  [AddrWidth-1:LowMsb+1] line_high_next_q;
   logic  [                29:0] lines_left_q;
   logic                         first_q;
   logic  [                 5:0] start_q;
@@ -84,61 +84,56 @@ module sbg_ingest_stream
   logic                         range_take;
   logic                         empty_range;
 
-  assign empty_range   = (range_lines_i == '0);
+  assign empty_range   = range_empty_i;
   assign range_ready_o = !active_q && (!empty_range || (busy_q == '0));
   assign range_take    = range_valid_i && range_ready_o;
 
-  assign line_valid_o  = active_q && primed_q && !busy_q[issue_ptr_q];
+  assign line_valid_o  = active_q && !carry_q && !busy_q[issue_ptr_q];
   assign line_addr_o   = {line_high_q, line_low_q, 6'd0};
   assign line_slot_o   = issue_ptr_q;
   assign line_root_o   = root_q;
   assign issue         = line_valid_o && line_ready_i;
 
-  // The high address half is incremented from a copy computed a cycle
-  // earlier. A wrap of the low half needs that copy, so the first line of a
-  // range waits one cycle (primed_q) for it to settle.
+  // A wrap of the low address half holds the next line for one cycle while
+  // the high half is incremented.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q         <= 1'b0;
-      primed_q         <= 1'b0;
-      line_low_q       <= '0;
-      line_high_q      <= '0;
-      line_high_next_q <= '0;
-      lines_left_q     <= '0;
-      first_q          <= 1'b0;
-      start_q          <= '0;
-      end_q            <= '0;
-      root_q           <= 1'b0;
-      issue_ptr_q      <= '0;
+      active_q    <= 1'b0;
+      carry_q     <= 1'b0;
+      issue_ptr_q <= '0;
     end else if (clear_i) begin
       active_q    <= 1'b0;
-      primed_q    <= 1'b0;
+      carry_q     <= 1'b0;
       issue_ptr_q <= '0;
-    end else begin
-      line_high_next_q <= line_high_q + 1'b1;
-      primed_q         <= active_q;
-      if (range_take && !empty_range) begin
-        active_q     <= 1'b1;
-        primed_q     <= 1'b0;
-        line_low_q   <= range_line_i[LowMsb:6];
-        line_high_q  <= range_line_i[AddrWidth-1:LowMsb+1];
-        lines_left_q <= range_lines_i;
-        first_q      <= 1'b1;
-        start_q      <= range_start_i;
-        end_q        <= range_end_i;
-        root_q       <= range_root_i;
-      end else if (issue) begin
-        first_q      <= 1'b0;
-        lines_left_q <= lines_left_q - 30'd1;
-        issue_ptr_q  <= issue_ptr_q + 1'b1;
-        line_low_q   <= line_low_q + 1'b1;
-        if (&line_low_q) begin
-          line_high_q <= line_high_next_q;
-        end
-        if (lines_left_q == 30'd1) begin
-          active_q <= 1'b0;
-        end
+    end else if (range_take && !empty_range) begin
+      active_q <= 1'b1;
+      carry_q  <= 1'b0;
+    end else if (carry_q) begin
+      carry_q <= 1'b0;
+    end else if (issue) begin
+      issue_ptr_q <= issue_ptr_q + 1'b1;
+      carry_q     <= &line_low_q;
+      if (lines_left_q == 30'd1) begin
+        active_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (range_take && !empty_range) begin
+      line_low_q   <= range_line_i[LowMsb:6];
+      line_high_q  <= range_line_i[AddrWidth-1:LowMsb+1];
+      lines_left_q <= range_lines_i;
+      first_q      <= 1'b1;
+      start_q      <= range_start_i;
+      end_q        <= range_end_i;
+      root_q       <= range_root_i;
+    end else if (carry_q) begin
+      line_high_q <= line_high_q + 1'b1;
+    end else if (issue) begin
+      first_q      <= 1'b0;
+      lines_left_q <= lines_left_q - 30'd1;
+      line_low_q   <= line_low_q + 1'b1;
     end
   end
 
@@ -159,20 +154,15 @@ module sbg_ingest_stream
       busy_q <= '0;
       got_q  <= '0;
       bad_q  <= '0;
-      meta_q <= '0;
     end else if (clear_i) begin
       busy_q <= '0;
       got_q  <= '0;
       bad_q  <= '0;
     end else begin
       if (issue) begin
-        busy_q[issue_ptr_q]       <= 1'b1;
-        got_q[issue_ptr_q]        <= '0;
-        bad_q[issue_ptr_q]        <= '0;
-        meta_q[issue_ptr_q].start <= first_q ? start_q : 6'd0;
-        meta_q[issue_ptr_q].stop  <= (lines_left_q == 30'd1) ? end_q : 7'(LineBytes);
-        meta_q[issue_ptr_q].last  <= (lines_left_q == 30'd1);
-        meta_q[issue_ptr_q].root  <= root_q;
+        busy_q[issue_ptr_q] <= 1'b1;
+        got_q[issue_ptr_q]  <= '0;
+        bad_q[issue_ptr_q]  <= '0;
       end
       if (rsp_valid_i) begin
         got_q[rsp_slot_i][rsp_beat_i] <= 1'b1;
@@ -181,6 +171,15 @@ module sbg_ingest_stream
       if (slot_free) begin
         busy_q[cons_ptr_q] <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      meta_q[issue_ptr_q].start <= first_q ? start_q : 6'd0;
+      meta_q[issue_ptr_q].stop  <= (lines_left_q == 30'd1) ? end_q : 7'(LineBytes);
+      meta_q[issue_ptr_q].last  <= (lines_left_q == 30'd1);
+      meta_q[issue_ptr_q].root  <= root_q;
     end
   end
 
@@ -194,7 +193,7 @@ module sbg_ingest_stream
   logic       [6:0] beat_stop;
   logic             beat_empty;
   logic             beat_ready;
-  logic             beat_read;
+  logic             beat_open;
   index_t           first_index;
   index_t           final_index;
   logic             head_valid_q;
@@ -222,9 +221,12 @@ module sbg_ingest_stream
   assign final_index = compressed_i ? index_t'((beat_stop - 7'd4) >> 2)
                                     : index_t'((beat_stop - 7'd8) >> 3);
 
-  assign beat_ready = busy_q[cons_ptr_q] && got_q[cons_ptr_q][cons_beat_q];
-  assign beat_read = beat_ready && !beat_empty && (!head_valid_q || head_pop);
-  assign step = beat_ready && (beat_empty || beat_read);
+  // A beat is opened when its data is in and no beat is open. An empty or
+  // bad beat is stepped over without opening, and an open beat is stepped
+  // once its last reference is taken.
+  assign beat_ready = busy_q[cons_ptr_q] && got_q[cons_ptr_q][cons_beat_q] && !head_valid_q;
+  assign beat_open = beat_ready && !beat_empty;
+  assign step = (beat_ready && beat_empty) || head_pop;
   assign slot_free = step && cons_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,65 +252,54 @@ module sbg_ingest_stream
   // Line buffer
   // --------------------------------------------------------------------------
 
-  // The buffer's read register holds the beat being split into references.
-  // It is read again only once the last reference of that beat is taken.
-  logic   [DataWidth-1:0] ram_rdata;
-  index_t                 head_first_q;
-  index_t                 head_final_q;
+  // The open beat is read in place, so its slot stays busy until its last
+  // reference leaves.
+  logic [DataWidth-1:0] beat_data;
 
-  sbg_ram_1r1w #(
+  sbg_flop_ram #(
       .Words(2 * Slots),
       .Width(DataWidth)
   ) u_lines (
       .clk_i  (clk_i),
-      .re_i   (beat_read),
       .raddr_i({cons_ptr_q, cons_beat_q}),
-      .rdata_o(ram_rdata),
+      .rdata_o(beat_data),
       .we_i   (rsp_valid_i),
       .waddr_i({rsp_slot_i, rsp_beat_i}),
       .wdata_i(rsp_data_i)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-      head_first_q <= '0;
-      head_final_q <= '0;
-    end else if (clear_i) begin
-      head_valid_q <= 1'b0;
-    end else if (beat_read) begin
-      head_valid_q <= 1'b1;
-      head_first_q <= first_index;
-      head_final_q <= final_index;
-    end else if (head_pop) begin
-      head_valid_q <= 1'b0;
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Reference output
   // --------------------------------------------------------------------------
 
-  index_t offset_q;
-  index_t index;
+  index_t index_q;
+  index_t final_q;
   logic   fire;
 
-  assign index    = head_first_q + offset_q;
   assign fire     = ref_valid_o && ref_ready_i;
-  assign head_pop = fire && (index == head_final_q);
+  assign head_pop = fire && (index_q == final_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offset_q <= '0;
+      head_valid_q <= 1'b0;
     end else if (clear_i || head_pop) begin
-      offset_q <= '0;
+      head_valid_q <= 1'b0;
+    end else if (beat_open) begin
+      head_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_open) begin
+      index_q <= first_index;
+      final_q <= final_index;
     end else if (fire) begin
-      offset_q <= offset_q + 1'b1;
+      index_q <= index_q + 1'b1;
     end
   end
 
   assign ref_valid_o = head_valid_q && !clear_i;
-  assign ref_o = compressed_i ? ref_t'(ram_rdata[index*32+:32]) : ram_rdata[index[1:0]*64+:64];
+  assign ref_o = compressed_i ? ref_t'(beat_data[index_q*32+:32]) : beat_data[index_q[1:0]*64+:64];
 
   assign busy_o = active_q || (busy_q != '0) || head_valid_q;
 
@@ -323,8 +314,12 @@ module sbg_ingest_stream
       ref_o
   ) || clear_i));
 
-  a_read_after_pop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_read |-> !head_valid_q || head_pop);
+  a_open_when_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_open |-> !head_valid_q);
+
+  a_open_slot_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   head_valid_q |-> busy_q[cons_ptr_q] && got_q[cons_ptr_q][cons_beat_q]);
 
   a_rsp_to_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
@@ -332,8 +327,7 @@ module sbg_ingest_stream
 
   a_index_in_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_valid_q |-> (head_first_q <= head_final_q)
-                   && (compressed_i || !head_final_q[2]));
+                   head_valid_q |-> (index_q <= final_q) && (compressed_i || !final_q[2]));
 `endif
 
 endmodule

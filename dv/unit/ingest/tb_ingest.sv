@@ -457,14 +457,23 @@ module tb_ingest;
   endtask
 
   // Misaligned, below or past the window: fault with the entry address.
+  // Kind 5 ends far past a window whose end is just above a 16 MiB line, so
+  // the low half of the buffer end and the pad carry twice.
   task automatic test_bad_satb();
-    for (int kind = 0; kind < 5; kind++) begin
+    for (int kind = 0; kind < 6; kind++) begin
       addr_t buffer;
       int    count;
       addr_t entry;
       ring_log2 = 2;
       load_job(48'h0000_0300_0000, 5, 1'b0);
-      push_entry(random_buffer(10), 10);
+      if (kind == 5) begin
+        window_base = 48'h0000_0AFF_FF00;
+        window_size = 48'h0000_0000_0110;
+        set_ranges(48'h0000_0300_0000, 5);
+        push_entry(window_base, 4);
+      end else begin
+        push_entry(random_buffer(10), 10);
+      end
       count = 4;
       case (kind)
         0: buffer = random_buffer(count) + 4;
@@ -474,7 +483,11 @@ module tb_ingest;
           buffer = window_base + window_size - 32;
           count  = 5;
         end
-        default: buffer = 48'hFFFF_FFFF_FF00;
+        4: buffer = 48'hFFFF_FFFF_FF00;
+        default: begin
+          buffer = 48'h0000_0AFF_FFF0;
+          count  = 32'h001F_FFFC;
+        end
       endcase
       entry             = RingBase + addr_t'((satb_cfg.prod % (32'd1 << ring_log2)) * 16);
       ring_mem[entry]   = 64'(buffer);
