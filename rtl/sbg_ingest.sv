@@ -28,7 +28,7 @@ module sbg_ingest
     input  logic    rd_req_ready_i,
     input  logic    rd_rsp_valid_i,
     input  rd_rsp_t rd_rsp_i,
-    output logic    rd_rsp_ready_o,
+    output logic    rd_room_o,
 
     // references to the filter
     output logic ref_valid_o,
@@ -522,7 +522,7 @@ module sbg_ingest
 
   assign rd_req_valid_o = req_valid_q;
   assign rd_req_o = req_q;
-  assign rd_rsp_ready_o = 1'b1;
+  assign rd_room_o = 1'b1;
 
   // --------------------------------------------------------------------------
   // Status

@@ -57,7 +57,7 @@ module sbg_job
     input  logic       rd_req_ready_i,
     input  logic       rd_rsp_valid_i,
     input  rd_rsp_t    rd_rsp_i,
-    output logic       rd_rsp_ready_o,
+    output logic       rd_room_o,
     output logic       wr_req_valid_o,
     output wr_req_t    wr_req_o,
     input  logic       wr_req_ready_i,
@@ -791,7 +791,7 @@ module sbg_job
   end
 
   assign rd_req_valid_o = (state_q == StFetch);
-  assign rd_rsp_ready_o = 1'b1;
+  assign rd_room_o = 1'b1;
   assign wr_req_valid_o = record_valid_q;
 
   // --------------------------------------------------------------------------

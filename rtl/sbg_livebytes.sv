@@ -35,7 +35,7 @@ module sbg_livebytes
     /* verilator lint_off UNUSEDSIGNAL */  // read faults are handled by the memory unit
     input  rd_rsp_t            rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic               rd_rsp_ready_o,
+    output logic               rd_room_o,
     output logic               wr_req_valid_o,
     output wr_req_t            wr_req_o,
     input  logic               wr_req_ready_i,
@@ -237,7 +237,7 @@ module sbg_livebytes
   assign add_match = lookup_match;
   assign add_id = lookup_id;
 
-  assign rd_rsp_ready_o = 1'b1;
+  assign rd_room_o = 1'b1;
   assign add_ready_o = clear || !rd_rsp_valid_i;
   assign rsp_fire = rd_rsp_valid_i && !clear;
   assign add_fire = add_valid_i && add_ready_o && !clear;

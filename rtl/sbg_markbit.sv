@@ -37,7 +37,7 @@ module sbg_markbit
     input  logic         rd_req_ready_i,
     input  logic         rd_rsp_valid_i,
     input  rd_rsp_t      rd_rsp_i,
-    output logic         rd_rsp_ready_o,
+    output logic         rd_room_o,
     output logic         wr_req_valid_o,
     output wr_req_t      wr_req_o,
     input  logic         wr_req_ready_i,
@@ -685,7 +685,7 @@ module sbg_markbit
       .rd_req_ready_i(rd_req_ready_i),
       .rd_rsp_valid_i(rd_rsp_valid_i),
       .rd_rsp_i      (rd_rsp_i),
-      .rd_rsp_ready_o(rd_rsp_ready_o)
+      .rd_room_o     (rd_room_o)
   );
 
   sbg_markbit_wb #(

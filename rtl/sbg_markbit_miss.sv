@@ -68,7 +68,7 @@ module sbg_markbit_miss
     /* verilator lint_off UNUSEDSIGNAL */  // faults are handled by the memory unit
     input  rd_rsp_t                    rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       rd_rsp_ready_o
+    output logic                       rd_room_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -331,44 +331,68 @@ module sbg_markbit_miss
   // Fill buffer
   // ==========================================================================
 
-  logic                     fill_full_q;
-  logic                     fill_issued_q;
-  mshr_id_t                 fill_mshr_q;
-  logic     [DataWidth-1:0] fill_data_q   [2];
+  // Two lines, so that room can be given while the buffer is empty: the
+  // memory unit may start two lines on one room signal.
+  localparam int unsigned FillLines = 2;
 
-  assign rd_rsp_ready_o = !fill_full_q || abort_i;
-  assign rsp_fire       = rd_rsp_valid_i && rd_rsp_ready_o && !abort_i;
-  assign rsp_mshr       = mshr_id_t'(rd_rsp_i.id);
+  logic     [FillLines-1:0] fill_full_q;
+  logic                     fill_issued_q;
+  logic                     fill_head_q;
+  logic                     fill_tail_q;
+  logic     [          1:0] fill_lines_q;
+  logic     [          1:0] fill_lines_d;
+  logic                     fill_room_q;
+  mshr_id_t                 fill_mshr_q   [FillLines];
+  logic     [DataWidth-1:0] fill_data_q   [FillLines] [2];
+
+  assign rsp_fire     = rd_rsp_valid_i && !abort_i;
+  assign rsp_mshr     = mshr_id_t'(rd_rsp_i.id);
+  assign fill_lines_d = fill_lines_q + 2'(rsp_fire && !rd_rsp_i.beat) - 2'(fill_release_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_full_q   <= 1'b0;
+      fill_full_q   <= '0;
       fill_issued_q <= 1'b0;
+      fill_head_q   <= 1'b0;
+      fill_tail_q   <= 1'b0;
+      fill_lines_q  <= '0;
+      fill_room_q   <= 1'b0;
     end else if (clear_i) begin
-      fill_full_q   <= 1'b0;
+      fill_full_q   <= '0;
       fill_issued_q <= 1'b0;
+      fill_head_q   <= 1'b0;
+      fill_tail_q   <= 1'b0;
+      fill_lines_q  <= '0;
+      fill_room_q   <= 1'b0;
     end else begin
       if (rsp_fire && rd_rsp_i.last) begin
-        fill_full_q   <= 1'b1;
-        fill_issued_q <= 1'b0;
+        fill_full_q[fill_tail_q] <= 1'b1;
+        fill_tail_q              <= !fill_tail_q;
       end
       if (fill_take_i) fill_issued_q <= 1'b1;
-      if (fill_release_i) fill_full_q <= 1'b0;
+      if (fill_release_i) begin
+        fill_full_q[fill_head_q] <= 1'b0;
+        fill_head_q              <= !fill_head_q;
+        fill_issued_q            <= 1'b0;
+      end
+      fill_lines_q <= fill_lines_d;
+      fill_room_q  <= (32'(fill_lines_d) + 2 <= FillLines);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rsp_fire) begin
-      fill_data_q[rd_rsp_i.beat] <= rd_rsp_i.data;
-      fill_mshr_q                <= rsp_mshr;
+      fill_data_q[fill_tail_q][rd_rsp_i.beat] <= rd_rsp_i.data;
+      fill_mshr_q[fill_tail_q]                <= rsp_mshr;
     end
   end
 
-  assign fill_valid_o = fill_full_q && !fill_issued_q;
-  assign fill_mshr_o  = fill_mshr_q;
-  assign fill_line_o  = line_q[fill_mshr_q];
-  assign fill_way_o   = way_q[fill_mshr_q];
-  assign fill_data_o  = {fill_data_q[1], fill_data_q[0]};
+  assign rd_room_o    = fill_room_q;
+  assign fill_valid_o = fill_full_q[fill_head_q] && !fill_issued_q;
+  assign fill_mshr_o  = fill_mshr_q[fill_head_q];
+  assign fill_line_o  = line_q[fill_mshr_q[fill_head_q]];
+  assign fill_way_o   = way_q[fill_mshr_q[fill_head_q]];
+  assign fill_data_o  = {fill_data_q[fill_head_q][1], fill_data_q[fill_head_q][0]};
 
   // ==========================================================================
   // Assertions
@@ -393,6 +417,10 @@ module sbg_markbit_miss
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || abort_i)
                    rsp_fire |-> (state_q[rsp_mshr] == MshrRead));
+
+  a_fill_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   (rsp_fire && !rd_rsp_i.beat) |-> (32'(fill_lines_q) < FillLines));
 
   a_fill_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

@@ -17,12 +17,12 @@ module sbg_mem
     input logic                       job_abort_i,
 
     // read clients
-    input  logic    [NumRdClients-1:0] rd_req_valid_i,
-    input  rd_req_t [NumRdClients-1:0] rd_req_i,
-    output logic    [NumRdClients-1:0] rd_req_ready_o,
-    output logic    [NumRdClients-1:0] rd_rsp_valid_o,
-    output rd_rsp_t                    rd_rsp_o,
-    input  logic    [NumRdClients-1:0] rd_rsp_ready_i,
+    input  logic    [  NumRdClients-1:0] rd_req_valid_i,
+    input  rd_req_t [  NumRdClients-1:0] rd_req_i,
+    output logic    [  NumRdClients-1:0] rd_req_ready_o,
+    output logic    [  NumRdClients-1:0] rd_rsp_valid_o,
+    output rd_rsp_t                      rd_rsp_o,
+    input  logic    [NumRoomClasses-1:0] rd_room_i,
 
     // write clients
     input  logic    [NumWrClients-1:0] wr_req_valid_i,
@@ -111,7 +111,7 @@ module sbg_mem
       .rd_req_ready_o    (rd_req_ready_o),
       .rd_rsp_valid_o    (rd_rsp_valid_o),
       .rd_rsp_o          (rd_rsp_o),
-      .rd_rsp_ready_i    (rd_rsp_ready_i),
+      .rd_room_i         (rd_room_i),
       .track_valid_i     (track_valid),
       .track_line_i      (track_line),
       .m_axi_arvalid_o   (m_axi_arvalid_o),

@@ -18,12 +18,12 @@ module sbg_mem_rd
     input logic                       job_abort_i,
 
     // clients
-    input  logic    [NumRdClients-1:0] rd_req_valid_i,
-    input  rd_req_t [NumRdClients-1:0] rd_req_i,
-    output logic    [NumRdClients-1:0] rd_req_ready_o,
-    output logic    [NumRdClients-1:0] rd_rsp_valid_o,
-    output rd_rsp_t                    rd_rsp_o,
-    input  logic    [NumRdClients-1:0] rd_rsp_ready_i,
+    input  logic    [  NumRdClients-1:0] rd_req_valid_i,
+    input  rd_req_t [  NumRdClients-1:0] rd_req_i,
+    output logic    [  NumRdClients-1:0] rd_req_ready_o,
+    output logic    [  NumRdClients-1:0] rd_rsp_valid_o,
+    output rd_rsp_t                      rd_rsp_o,
+    input  logic    [NumRoomClasses-1:0] rd_room_i,
 
     // writes in flight, for the read-after-write hold
     input logic [TrackEntries-1:0]                track_valid_i,
@@ -57,6 +57,7 @@ module sbg_mem_rd
 );
   /* verilator lint_on SYNCASYNCNET */
 
+
   // ==========================================================================
   // Sizes and types
   // ==========================================================================
@@ -64,11 +65,13 @@ module sbg_mem_rd
   localparam int unsigned Tags = Cfg.ReadTags;
   localparam int unsigned TagIndexWidth = $clog2(Tags);
   localparam int unsigned ClientWidth = $clog2(NumRdClients);
+  localparam int unsigned ClassWidth = $clog2(NumRoomClasses);
   localparam int unsigned CountWidth = $clog2(Tags + 1);
   localparam int unsigned BufferWords = 2 * Tags;
   localparam int unsigned BufferAddrWidth = $clog2(BufferWords);
   localparam int unsigned LineLsb = 6;
   localparam int unsigned BeatLsb = 5;
+  localparam int unsigned LinesInFlight = 2;
 
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -77,9 +80,17 @@ module sbg_mem_rd
 
   typedef logic [TagIndexWidth-1:0] tag_t;
   typedef logic [ClientWidth-1:0] client_t;
+  typedef logic [ClassWidth-1:0] class_t;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [AddrWidth-LineLsb-1:0] line_addr_t;
   typedef logic [AddrWidth-BeatLsb-1:0] beat_addr_t;
+
+  typedef struct packed {
+    tag_t       tag;
+    mem_range_e rng;
+    addr_t      addr;
+    logic       line;
+  } entry_t;
 
   typedef struct packed {
     tag_t  tag;
@@ -87,15 +98,22 @@ module sbg_mem_rd
     logic  line;
   } ar_entry_t;
 
-  typedef struct packed {
-    client_t client;
-    rd_rsp_t rsp;
-  } out_entry_t;
-
   localparam count_t ScanIngestCap = count_t'(Cfg.ScanIngestTagCap);
+  localparam count_t ScanIngestLast = count_t'(Cfg.ScanIngestTagCap - 1);
 
-  function automatic logic is_scan_ingest(client_t client);
-    return (client == client_t'(RdScan)) || (client == client_t'(RdIngest));
+  function automatic logic is_scan_ingest(class_t kind);
+    return (kind == class_t'(RoomIngest)) || (kind >= class_t'(RoomScanHeader));
+  endfunction
+
+  function automatic client_t client_of(class_t kind);
+    case (kind)
+      class_t'(RoomJob):    return client_t'(RdJob);
+      class_t'(RoomIngest): return client_t'(RdIngest);
+      class_t'(RoomMark):   return client_t'(RdMark);
+      class_t'(RoomStack):  return client_t'(RdStack);
+      class_t'(RoomLive):   return client_t'(RdLive);
+      default:              return client_t'(RdScan);
+    endcase
   endfunction
 
   function automatic tag_t tag_index(logic [Tags-1:0] onehot);
@@ -122,21 +140,22 @@ module sbg_mem_rd
   // Tag table
   // ==========================================================================
 
-  logic       [        Tags-1:0]           in_use_q;
-  logic       [        Tags-1:0]           alloc_vec;
-  logic       [        Tags-1:0]           free_vec;
-  client_t    [        Tags-1:0]           tag_client_q;
-  client_id_t [        Tags-1:0]           tag_id_q;
-  logic       [        Tags-1:0]           tag_line_q;
-  logic       [        Tags-1:0]           tag_beat_q;
-  logic       [        Tags-1:0]           tag_err_q;
-  logic       [        Tags-1:0]           tag_poison_q;
-  logic       [NumRdClients-1:0][Tags-1:0] complete_q;
-  count_t                                  scan_ingest_count_q;
+  logic       [Tags-1:0] in_use_q;
+  logic       [Tags-1:0] alloc_vec;
+  logic       [Tags-1:0] free_vec;
+  class_t     [Tags-1:0] tag_class_q;
+  client_id_t [Tags-1:0] tag_id_q;
+  logic       [Tags-1:0] tag_line_q;
+  logic       [Tags-1:0] tag_beat_q;
+  logic       [Tags-1:0] tag_err_q;
+  logic       [Tags-1:0] tag_poison_q;
+  logic       [Tags-1:0] complete_q;
+  count_t                scan_ingest_count_q;
 
   // first free tag
-  logic                                    any_free;
-  tag_t                                    free_tag;
+  logic                  any_free;
+  logic                  two_free;
+  tag_t                  free_tag;
 
   always_comb begin
     any_free = 1'b0;
@@ -147,25 +166,60 @@ module sbg_mem_rd
         free_tag = tag_t'(i);
       end
     end
+    two_free = (~in_use_q & (~in_use_q - 1'b1)) != '0;
   end
 
   // ==========================================================================
-  // Accept
+  // Admission
   // ==========================================================================
 
+  // A client is granted one cycle before its request is taken, so the ready
+  // it sees is a flop. The grant reserves a tag, a place under the scanner
+  // and ingest cap and a place in stage 1, counting the request taken in the
+  // same cycle.
   logic    [NumRdClients-1:0] eligible;
-  logic    [NumRdClients-1:0] accept_gnt;
-  logic                       s1_ready;
+  logic    [NumRdClients-1:0] grant;
+  logic    [NumRdClients-1:0] grant_q;
+  logic                       admit;
   logic                       accept;
   rd_req_t                    accept_req;
   client_t                    accept_client;
+  class_t                     accept_class;
+  logic                       accept_scan_ingest;
+  logic                       tag_room;
+  logic                       cap_room;
+  logic                       stage_room;
+
+  logic                       s1_valid_q;
+  logic                       skid_valid_q;
+  logic                       s1_advance;
+
+  always_comb begin
+    accept_req = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (grant_q[c]) begin
+        accept_req = accept_req | rd_req_i[c];
+      end
+    end
+    accept_client      = client_index(grant_q);
+    accept_class       = class_t'(room_class(32'(accept_client), accept_req.id[ScanKindLsb+:2]));
+    accept_scan_ingest = is_scan_ingest(accept_class);
+  end
+
+  assign accept = ((rd_req_valid_i & grant_q) != '0) && !job_abort_i;
+  assign tag_room = accept ? two_free : any_free;
+  assign cap_room   = scan_ingest_count_q < ((accept && accept_scan_ingest) ? ScanIngestLast :
+                                                                              ScanIngestCap);
+  assign stage_room = (2'(s1_valid_q) + 2'(skid_valid_q) + 2'(accept) - 2'(s1_advance)) <= 2'd1;
 
   always_comb begin
     for (int c = 0; c < NumRdClients; c++) begin
-      eligible[c] = rd_req_valid_i[c] && any_free &&
-          (!is_scan_ingest(client_t'(c)) || (scan_ingest_count_q < ScanIngestCap));
+      eligible[c] = rd_req_valid_i[c] && !grant_q[c] &&
+          ((c != RdScan && c != RdIngest) || cap_room);
     end
   end
+
+  assign admit = tag_room && stage_room && !job_abort_i && (eligible != '0);
 
   sbg_rr_arb #(
       .N(NumRdClients)
@@ -173,35 +227,34 @@ module sbg_mem_rd
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .req_i (eligible),
-      .ack_i (accept),
-      .gnt_o (accept_gnt)
+      .ack_i (admit),
+      .gnt_o (grant)
   );
 
-  assign accept = s1_ready && !job_abort_i && (eligible != '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+    end else begin
+      grant_q <= admit ? grant : '0;
+    end
+  end
 
   // Requests are taken and dropped during an abort so that no client stalls.
-  assign rd_req_ready_o = job_abort_i ? '1 : (accept_gnt & {NumRdClients{s1_ready}});
-
-  always_comb begin
-    accept_req = '0;
-    for (int c = 0; c < NumRdClients; c++) begin
-      if (accept_gnt[c]) begin
-        accept_req = accept_req | rd_req_i[c];
-      end
-    end
-    accept_client = client_index(accept_gnt);
-  end
+  assign rd_req_ready_o = job_abort_i ? '1 : grant_q;
 
   // ==========================================================================
   // Stage 1: range and write compare
   // ==========================================================================
 
-  logic                          s1_valid_q;
+  entry_t                        accept_entry;
+  entry_t                        skid_q;
+  logic                          s1_take;
+  logic                          s1_load;
+
   tag_t                          s1_tag_q;
   mem_range_e                    s1_rng_q;
   addr_t                         s1_addr_q;
   logic                          s1_line_q;
-  logic                          s1_advance;
 
   logic                          s2_valid_q;
   tag_t                          s2_tag_q;
@@ -210,25 +263,42 @@ module sbg_mem_rd
   logic       [TrackEntries-1:0] s2_hazard_q;
   logic                          s2_leave;
 
-  assign s1_ready   = !s1_valid_q || s1_advance;
+  assign accept_entry = '{
+          tag: free_tag,
+          rng: accept_req.rng,
+          addr: accept_req.addr,
+          line: accept_req.line
+      };
+
+  // A request that finds stage 1 busy waits in the skid entry, which is older
+  // and so goes first.
   assign s1_advance = s1_valid_q && (!s2_valid_q || s2_leave);
+  assign s1_take = !s1_valid_q || s1_advance;
+  assign s1_load = s1_take && (skid_valid_q || accept);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else if (accept) begin
-      s1_valid_q <= 1'b1;
-    end else if (s1_advance) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (s1_load) begin
+        s1_valid_q <= 1'b1;
+      end else if (s1_advance) begin
+        s1_valid_q <= 1'b0;
+      end
+      skid_valid_q <= skid_valid_q ? (!s1_take || accept) : (accept && !s1_take);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      s1_tag_q  <= free_tag;
-      s1_rng_q  <= accept_req.rng;
-      s1_addr_q <= accept_req.addr;
-      s1_line_q <= accept_req.line;
+    if (accept && (skid_valid_q == s1_take)) begin
+      skid_q <= accept_entry;
+    end
+    if (s1_load) begin
+      s1_tag_q  <= skid_valid_q ? skid_q.tag : accept_entry.tag;
+      s1_rng_q  <= skid_valid_q ? skid_q.rng : accept_entry.rng;
+      s1_addr_q <= skid_valid_q ? skid_q.addr : accept_entry.addr;
+      s1_line_q <= skid_valid_q ? skid_q.line : accept_entry.line;
     end
   end
 
@@ -371,13 +441,14 @@ module sbg_mem_rd
   // R channel
   // ==========================================================================
 
-  logic                    rready_q;
-  logic    [DataWidth-1:0] r_data_q;
-  logic    [          1:0] r_resp_q;
-  logic                    r_user_q;
-  logic                    r_beat;
-  logic                    r_last;
-  client_t                 r_client;
+  logic       rready_q;
+  logic       r_fire;
+  tag_t       r_tag;
+  logic       r_beat;
+  logic       r_beat_q;
+  logic [1:0] r_resp_q;
+  logic       r_user_q;
+  logic       r_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -385,22 +456,26 @@ module sbg_mem_rd
       r_valid_q <= 1'b0;
     end else begin
       rready_q  <= 1'b1;
-      r_valid_q <= m_axi_rvalid_i && rready_q;
+      r_valid_q <= r_fire;
     end
   end
 
-  // R payload is qualified by r_valid_q, so it is taken every cycle.
+  // The beat goes into the read buffer in the cycle it arrives, so its data
+  // is never registered. The rest of the R payload is registered for the tag
+  // table and the fault report, qualified by r_valid_q.
+  assign r_fire = m_axi_rvalid_i && rready_q;
+  assign r_tag  = tag_t'(m_axi_rid_i);
+  assign r_beat = tag_beat_q[r_tag];
+
   always_ff @(posedge clk_i) begin
-    r_tag_q  <= tag_t'(m_axi_rid_i);
-    r_data_q <= m_axi_rdata_i;
+    r_tag_q  <= r_tag;
+    r_beat_q <= r_beat;
     r_resp_q <= m_axi_rresp_i;
     r_user_q <= m_axi_ruser_i;
   end
 
   assign m_axi_rready_o = rready_q;
-  assign r_beat         = tag_beat_q[r_tag_q];
-  assign r_last         = r_beat == tag_line_q[r_tag_q];
-  assign r_client       = tag_client_q[r_tag_q];
+  assign r_last         = r_beat_q == tag_line_q[r_tag_q];
   assign r_fault        = r_valid_q && (r_resp_q[1] || r_user_q);
 
   // fault kind, address read next cycle
@@ -440,71 +515,55 @@ module sbg_mem_rd
       .re_i   (buffer_read),
       .raddr_i(buffer_raddr),
       .rdata_o(buffer_rdata),
-      .we_i   (r_valid_q),
-      .waddr_i({r_tag_q, r_beat}),
-      .wdata_i(r_data_q)
+      .we_i   (r_fire),
+      .waddr_i({r_tag, r_beat}),
+      .wdata_i(m_axi_rdata_i)
   );
 
   // ==========================================================================
   // Delivery: select a complete tag
   // ==========================================================================
 
-  logic                          pending_q;
-  tag_t                          pending_tag_q;
-  logic       [NumRdClients-1:0] client_req;
-  logic       [NumRdClients-1:0] client_gnt;
-  logic       [        Tags-1:0] tag_req;
-  logic       [        Tags-1:0] tag_gnt;
-  tag_t                          sel_tag;
-  client_t                       sel_client;
-  logic                          room;
-  logic                          pick;
-  logic                          second;
-  logic                          deliver_free;
-  tag_t                          deliver_tag;
-  client_t                       deliver_client;
-  client_t                       pending_client_q;
-  client_id_t                    sel_id;
-  logic                          sel_line;
-  logic                          sel_err;
-  logic                          sel_poison;
-  client_id_t                    pending_id_q;
-  logic                          pending_err_q;
-  logic                          pending_poison_q;
+  // A tag is eligible when its line is complete and its class had room in the
+  // cycle before. The read buffer output register is the only stage after the
+  // select, so at most one line of a class is between select and its first
+  // beat, which keeps within the two lines a client must take.
+  logic                  sweep;
+  logic       [Tags-1:0] tag_req;
+  logic       [Tags-1:0] tag_gnt;
+  logic                  pick;
+  logic                  second;
+  tag_t                  sel_tag;
+  class_t                sel_class;
+  client_id_t            sel_id;
+  logic                  sel_line;
+  logic                  sel_err;
+  logic                  sel_poison;
+  logic                  deliver_free;
+  tag_t                  deliver_tag;
+  class_t                deliver_class;
 
-  logic                          d1_valid_q;
-  client_t                       d1_client_q;
-  client_id_t                    d1_id_q;
-  logic                          d1_beat_q;
-  logic                          d1_last_q;
-  logic                          d1_err_q;
-  logic                          d1_poison_q;
+  logic                  pending_q;
+  tag_t                  pending_tag_q;
+  class_t                pending_class_q;
+  client_id_t            pending_id_q;
+  logic                  pending_err_q;
+  logic                  pending_poison_q;
 
-  assign room = !d1_valid_q || rd_rsp_ready_i[d1_client_q];
+  logic                  d1_valid_q;
+  client_t               d1_client_q;
+  client_id_t            d1_id_q;
+  logic                  d1_beat_q;
+  logic                  d1_last_q;
+  logic                  d1_err_q;
+  logic                  d1_poison_q;
 
-  // During an abort, complete tags are swept and freed without a read.
-  always_comb begin
-    for (int c = 0; c < NumRdClients; c++) begin
-      client_req[c] = !pending_q && (room || job_abort_i) && (complete_q[c] != '0);
-    end
-  end
-
-  sbg_rr_arb #(
-      .N(NumRdClients)
-  ) u_client_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (client_req),
-      .ack_i (pick),
-      .gnt_o (client_gnt)
-  );
+  // During an abort or a load, complete tags are swept and freed unread.
+  assign sweep = job_abort_i || job_load_i;
 
   always_comb begin
-    tag_req = '0;
-    for (int c = 0; c < NumRdClients; c++) begin
-      if (client_gnt[c]) begin
-        tag_req = tag_req | complete_q[c];
-      end
+    for (int i = 0; i < Tags; i++) begin
+      tag_req[i] = complete_q[i] && !pending_q && (sweep || rd_room_i[tag_class_q[i]]);
     end
   end
 
@@ -518,48 +577,15 @@ module sbg_mem_rd
       .gnt_o (tag_gnt)
   );
 
-  assign pick           = client_req != '0;
-  assign sel_tag        = tag_index(tag_gnt);
-  assign sel_client     = client_index(client_gnt);
-  assign second         = pending_q && (room || job_abort_i);
-
-  assign buffer_read    = !job_abort_i && (second || pick);
-  assign buffer_raddr   = second ? {pending_tag_q, 1'b1} : {sel_tag, 1'b0};
-
-  assign deliver_free   = second || (pick && (job_abort_i || !sel_line));
-  assign deliver_tag    = second ? pending_tag_q : sel_tag;
-  assign deliver_client = second ? pending_client_q : sel_client;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q        <= 1'b0;
-      pending_tag_q    <= '0;
-      pending_client_q <= '0;
-      d1_valid_q       <= 1'b0;
-    end else begin
-      if (second) begin
-        pending_q <= 1'b0;
-      end else if (pick && !job_abort_i && sel_line) begin
-        pending_q        <= 1'b1;
-        pending_tag_q    <= sel_tag;
-        pending_client_q <= sel_client;
-      end
-      // a beat still held at an abort or a load is dropped
-      d1_valid_q <= buffer_read
-                    || (d1_valid_q && !rd_rsp_ready_i[d1_client_q] && !job_abort_i && !job_load_i);
-    end
-  end
-
-  // The picked tag's fields are selected by the one-hot grant, which is
-  // faster than decoding its index. A second beat uses the copy taken at the
-  // pick.
-
+  // fields of the picked tag, selected by the one-hot grant
   always_comb begin
+    sel_class  = '0;
     sel_id     = '0;
     sel_line   = 1'b0;
     sel_err    = 1'b0;
     sel_poison = 1'b0;
     for (int i = 0; i < Tags; i++) begin
+      sel_class  = sel_class | (tag_class_q[i] & {ClassWidth{tag_gnt[i]}});
       sel_id     = sel_id | (tag_id_q[i] & {ClientIdWidth{tag_gnt[i]}});
       sel_line   = sel_line | (tag_line_q[i] && tag_gnt[i]);
       sel_err    = sel_err | (tag_err_q[i] && tag_gnt[i]);
@@ -567,17 +593,37 @@ module sbg_mem_rd
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (pick) begin
-      pending_id_q     <= sel_id;
-      pending_err_q    <= sel_err;
-      pending_poison_q <= sel_poison;
+  assign pick          = tag_req != '0;
+  assign sel_tag       = tag_index(tag_gnt);
+  assign second        = pending_q;
+
+  assign buffer_read   = !sweep && (second || pick);
+  assign buffer_raddr  = second ? {pending_tag_q, 1'b1} : {sel_tag, 1'b0};
+
+  assign deliver_free  = second || (pick && (sweep || !sel_line));
+  assign deliver_tag   = second ? pending_tag_q : sel_tag;
+  assign deliver_class = second ? pending_class_q : sel_class;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q  <= 1'b0;
+      d1_valid_q <= 1'b0;
+    end else begin
+      pending_q  <= pick && !sweep && sel_line;
+      d1_valid_q <= buffer_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (pick) begin
+      pending_tag_q    <= sel_tag;
+      pending_class_q  <= sel_class;
+      pending_id_q     <= sel_id;
+      pending_err_q    <= sel_err;
+      pending_poison_q <= sel_poison;
+    end
     if (buffer_read) begin
-      d1_client_q <= deliver_client;
+      d1_client_q <= client_of(deliver_class);
       d1_id_q     <= second ? pending_id_q : sel_id;
       d1_beat_q   <= second;
       d1_last_q   <= second || !sel_line;
@@ -590,34 +636,24 @@ module sbg_mem_rd
   // Delivery: output
   // ==========================================================================
 
-  // The buffer's read register is the output stage. It holds the beat until
-  // its client takes it, and the next beat is read in the cycle it is taken.
-  out_entry_t out_head;
-  logic       out_valid;
-  logic       out_ready;
-
-  always_comb begin
-    out_head            = '0;
-    out_head.client     = d1_client_q;
-    out_head.rsp.data   = buffer_rdata;
-    out_head.rsp.id     = d1_id_q;
-    out_head.rsp.beat   = d1_beat_q;
-    out_head.rsp.last   = d1_last_q;
-    out_head.rsp.err    = d1_err_q;
-    out_head.rsp.poison = d1_poison_q;
-  end
-
-  assign out_valid = d1_valid_q;
-  assign out_ready = rd_rsp_ready_i[d1_client_q];
-
+  // The buffer's read register is the output stage. Every beat is presented
+  // for one cycle only, because the client took room for it before the pick.
   always_comb begin
     rd_rsp_valid_o = '0;
     for (int c = 0; c < NumRdClients; c++) begin
-      rd_rsp_valid_o[c] = out_valid && !job_abort_i && (out_head.client == client_t'(c));
+      rd_rsp_valid_o[c] = d1_valid_q && !sweep && (d1_client_q == client_t'(c));
     end
   end
 
-  assign rd_rsp_o = out_head.rsp;
+  always_comb begin
+    rd_rsp_o        = '0;
+    rd_rsp_o.data   = buffer_rdata;
+    rd_rsp_o.id     = d1_id_q;
+    rd_rsp_o.beat   = d1_beat_q;
+    rd_rsp_o.last   = d1_last_q;
+    rd_rsp_o.err    = d1_err_q;
+    rd_rsp_o.poison = d1_poison_q;
+  end
 
   // ==========================================================================
   // Tag table update
@@ -644,10 +680,10 @@ module sbg_mem_rd
       free_vec[ar_head.tag] = 1'b1;
     end
     for (int i = 0; i < Tags; i++) begin
-      scan_ingest_vec[i] = is_scan_ingest(tag_client_q[i]);
+      scan_ingest_vec[i] = is_scan_ingest(tag_class_q[i]);
     end
-    scan_ingest_alloc = count_t'(accept && is_scan_ingest(accept_client));
-    scan_ingest_free  = count_t'(deliver_free && is_scan_ingest(deliver_client));
+    scan_ingest_alloc = count_t'(accept && accept_scan_ingest);
+    scan_ingest_free  = count_t'(deliver_free && is_scan_ingest(deliver_class));
     scan_ingest_free  = scan_ingest_free + count_t'(s2_drop && scan_ingest_vec[s2_tag_q]);
     scan_ingest_free  = scan_ingest_free + count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
   end
@@ -657,11 +693,7 @@ module sbg_mem_rd
       in_use_q            <= '0;
       scan_ingest_count_q <= '0;
       scan_ingest_free_q  <= '0;
-      tag_client_q        <= '0;
-      tag_line_q          <= '0;
       tag_beat_q          <= '0;
-      tag_err_q           <= '0;
-      tag_poison_q        <= '0;
       complete_q          <= '0;
     end else begin
       in_use_q <= (in_use_q | alloc_vec) & ~free_vec;
@@ -671,35 +703,37 @@ module sbg_mem_rd
       scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc - scan_ingest_free_q;
 
       if (accept) begin
-        tag_client_q[free_tag] <= accept_client;
-        tag_line_q[free_tag]   <= accept_req.line;
-        tag_beat_q[free_tag]   <= 1'b0;
-        tag_err_q[free_tag]    <= 1'b0;
-        tag_poison_q[free_tag] <= 1'b0;
+        tag_beat_q[free_tag] <= 1'b0;
       end
-
+      if (r_fire) begin
+        tag_beat_q[r_tag] <= 1'b1;
+      end
       if (r_valid_q) begin
-        tag_beat_q[r_tag_q] <= 1'b1;
-        if (r_resp_q[1]) begin
-          tag_err_q[r_tag_q] <= 1'b1;
-        end
-        if (r_user_q) begin
-          tag_poison_q[r_tag_q] <= 1'b1;
-        end
         if (r_last) begin
-          complete_q[r_client][r_tag_q] <= 1'b1;
+          complete_q[r_tag_q] <= 1'b1;
         end
       end
-
       if (pick) begin
-        complete_q[sel_client][sel_tag] <= 1'b0;
+        complete_q[sel_tag] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      tag_id_q[free_tag] <= accept_req.id;
+      tag_class_q[free_tag]  <= accept_class;
+      tag_id_q[free_tag]     <= accept_req.id;
+      tag_line_q[free_tag]   <= accept_req.line;
+      tag_err_q[free_tag]    <= 1'b0;
+      tag_poison_q[free_tag] <= 1'b0;
+    end
+    if (r_valid_q) begin
+      if (r_resp_q[1]) begin
+        tag_err_q[r_tag_q] <= 1'b1;
+      end
+      if (r_user_q) begin
+        tag_poison_q[r_tag_q] <= 1'b1;
+      end
     end
   end
 
@@ -765,15 +799,6 @@ module sbg_mem_rd
       m_axi_arlen_o
   )));
 
-  a_rsp_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (out_valid && !out_ready && !job_abort_i && !job_load_i)
-                   |=> job_abort_i || job_load_i || (rd_rsp_valid_o == $past(
-      rd_rsp_valid_o
-  ) && $stable(
-      rd_rsp_o
-  )));
-
   a_ar_tag_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    m_axi_arvalid_o |-> in_use_q[ar_head.tag]);
@@ -791,6 +816,15 @@ module sbg_mem_rd
   a_free_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((free_vec & ~in_use_q) == '0));
 
+  a_accept_has_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> any_free);
+
+  a_accept_has_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (!skid_valid_q || s1_take));
+
+  a_ready_is_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_q));
+
   a_scan_ingest_cap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_ingest_count_q <= ScanIngestCap);
 
@@ -799,15 +833,54 @@ module sbg_mem_rd
       in_use_q & scan_ingest_vec
   ) + 32'(scan_ingest_free_q));
 
-
   a_no_rsp_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |-> (rd_rsp_valid_o == '0));
+
+  // delivery only to a class with room, at most two lines per class between
+  // pick and first beat, and the second beat of a line right after the first
+  logic   [NumRoomClasses-1:0][1:0] lines_in_flight_q;
+  class_t                           d1_class_check_q;
+
+  always_ff @(posedge clk_i) begin
+    if (buffer_read) begin
+      d1_class_check_q <= deliver_class;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_in_flight_q <= '0;
+    end else begin
+      for (int k = 0; k < NumRoomClasses; k++) begin
+        lines_in_flight_q[k] <= lines_in_flight_q[k]
+            + 2'(pick && !sweep && (sel_class == class_t'(k)))
+            - 2'(d1_valid_q && !d1_beat_q && (d1_class_check_q == class_t'(k)));
+      end
+    end
+  end
+
+  a_pick_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pick && !sweep) |-> rd_room_i[sel_class]);
+
+  a_two_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pick && !sweep) |-> (32'(lines_in_flight_q[sel_class]) < LinesInFlight));
+
+  a_second_beat_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (d1_valid_q && !d1_last_q && !sweep)
+                   |=> (d1_valid_q && d1_beat_q && (d1_client_q == $past(
+      d1_client_q
+  )) && (d1_id_q == $past(
+      d1_id_q
+  ))));
 
   // requests open per client and id, for the response check
   logic [NumRdClients-1:0][(1<<ClientIdWidth)-1:0][15:0] open_count_q;
   logic                                                  rsp_fire;
 
-  assign rsp_fire = out_valid && out_ready && !job_abort_i;
+  assign rsp_fire = d1_valid_q && !sweep;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -817,16 +890,21 @@ module sbg_mem_rd
         open_count_q[accept_client][accept_req.id] <=
             open_count_q[accept_client][accept_req.id] + 1'b1;
       end
-      if (rsp_fire && out_head.rsp.last) begin
-        open_count_q[out_head.client][out_head.rsp.id] <=
-            open_count_q[out_head.client][out_head.rsp.id] - 1'b1;
+      if (rsp_fire && d1_last_q) begin
+        open_count_q[d1_client_q][d1_id_q] <= open_count_q[d1_client_q][d1_id_q] - 1'b1;
       end
     end
   end
 
   a_rsp_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_fire |-> (open_count_q[out_head.client][out_head.rsp.id] != '0));
+                   rsp_fire |-> (open_count_q[d1_client_q][d1_id_q] != '0));
+
+  a_rsp_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_fire |-> (32'(d1_class_check_q) == room_class(
+      32'(d1_client_q), d1_id_q[ScanKindLsb+:2]
+  )));
 
   a_rlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> (r_rlast_q == r_last));

@@ -144,8 +144,11 @@ module sbg_mem_wr
   addr_t                         s2_addr_q;
   logic                          s2_leave;
 
+  logic       [NumWrClients-1:0] ready_q;
+  logic                          load_q;
+
   always_comb begin
-    checking = '0;
+    checking = ready_q;
     if (s1_valid_q) begin
       checking[s1_client_q] = 1'b1;
     end
@@ -216,19 +219,15 @@ module sbg_mem_wr
   // Stage 2: drop or accept into the write buffer
   // ==========================================================================
 
-  logic    buffer_valid_q;
-  logic    buffer_pop;
-  logic    s2_drop;
-  logic    s2_accept;
-  /* verilator lint_off UNUSEDSIGNAL */  // the range class was used in stage 1
-  wr_req_t s2_req;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic buffer_valid_q;
+  logic buffer_pop;
+  logic s2_drop;
+  logic s2_accept;
 
   assign s2_drop = s2_valid_q && !job_abort_i && !range_ok;
-  assign s2_accept = s2_valid_q && !job_abort_i && range_ok && any_slot
+  assign s2_accept = s2_valid_q && !job_abort_i && range_ok && any_slot && !load_q
                      && (!buffer_valid_q || buffer_pop);
   assign s2_leave = s2_drop || s2_accept;
-  assign s2_req = wr_req_i[s2_client_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,15 +248,24 @@ module sbg_mem_wr
     end
   end
 
-  // Requests are taken and dropped during an abort so that no client stalls.
-  always_comb begin
-    wr_req_ready_o = '0;
-    if (job_abort_i) begin
-      wr_req_ready_o = '1;
-    end else if (s2_leave) begin
-      wr_req_ready_o[s2_client_q] = 1'b1;
+  // The client sees ready from a flop one cycle after stage 2 is done with
+  // its request, so a W or AW ready never reaches it. It still holds the
+  // request then, and is not picked again until the handshake. A request
+  // that passed moves into the write buffer and the tracker in the cycle of
+  // its handshake, so the unit is idle until its client has seen ready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= '0;
+      if (s2_leave) begin
+        ready_q[s2_client_q] <= 1'b1;
+      end
     end
   end
+
+  // Requests are taken and dropped during an abort so that no client stalls.
+  assign wr_req_ready_o     = job_abort_i ? '1 : ready_q;
 
   assign range_fault_o      = s2_drop;
   assign range_fault_addr_o = s2_addr_q;
@@ -266,29 +274,44 @@ module sbg_mem_wr
   // Write buffer
   // ==========================================================================
 
-  slot_t                   buffer_slot_q;
-  addr_t                   buffer_addr_q;
-  logic                    buffer_line_q;
-  logic  [2*DataWidth-1:0] buffer_data_q;
-  logic  [2*StrbWidth-1:0] buffer_strb_q;
+  client_t                   load_client_q;
+  logic                      buffer_load;
+  /* verilator lint_off UNUSEDSIGNAL */  // the range class was used in stage 1
+  wr_req_t                   load_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t                     buffer_slot_q;
+  addr_t                     buffer_addr_q;
+  logic                      buffer_line_q;
+  logic    [2*DataWidth-1:0] buffer_data_q;
+  logic    [2*StrbWidth-1:0] buffer_strb_q;
+
+  assign load_req    = wr_req_i[load_client_q];
+  assign buffer_load = load_q && !job_abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_q         <= 1'b0;
       buffer_valid_q <= 1'b0;
-    end else if (s2_accept) begin
-      buffer_valid_q <= 1'b1;
-    end else if (buffer_pop) begin
-      buffer_valid_q <= 1'b0;
+    end else begin
+      load_q <= s2_accept;
+      if (buffer_load) begin
+        buffer_valid_q <= 1'b1;
+      end else if (buffer_pop) begin
+        buffer_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s2_accept) begin
+      load_client_q <= s2_client_q;
+    end
+    if (buffer_load) begin
       buffer_slot_q <= free_slot;
-      buffer_addr_q <= s2_req.addr;
-      buffer_line_q <= s2_req.line;
-      buffer_data_q <= s2_req.data;
-      buffer_strb_q <= s2_req.strb;
+      buffer_addr_q <= load_req.addr;
+      buffer_line_q <= load_req.line;
+      buffer_data_q <= load_req.data;
+      buffer_strb_q <= load_req.strb;
     end
   end
 
@@ -413,7 +436,7 @@ module sbg_mem_wr
   always_comb begin
     track_alloc = '0;
     track_free  = '0;
-    if (s2_accept) begin
+    if (buffer_load) begin
       track_alloc[free_slot] = 1'b1;
     end
     if (buffer_drop) begin
@@ -433,8 +456,8 @@ module sbg_mem_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_accept) begin
-      track_addr_q[free_slot] <= beat_addr_t'(s2_addr_q >> BeatLsb);
+    if (buffer_load) begin
+      track_addr_q[free_slot] <= beat_addr_t'(load_req.addr >> BeatLsb);
     end
   end
 
@@ -459,6 +482,12 @@ module sbg_mem_wr
 
   assign s2_end_check = {1'b0, s2_addr_q} + (s2_line_check_q ? 49'd64 : 49'd32);
 
+  /* verilator lint_off UNUSEDSIGNAL */  // only the address and size are checked
+  wr_req_t s2_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s2_req = wr_req_i[s2_client_q];
+
   a_accept_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_accept |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
@@ -470,6 +499,13 @@ module sbg_mem_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (s2_valid_q && !job_abort_i) |-> (wr_req_valid_i[s2_client_q] && (s2_req.addr == s2_addr_q)
                                    && (s2_req.line == s2_line_check_q)));
+
+  a_loaded_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   buffer_load |-> (wr_req_valid_i[load_client_q] && wr_req_ready_o[load_client_q]));
+
+  a_load_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_load |-> any_slot);
 
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

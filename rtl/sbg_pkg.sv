@@ -27,7 +27,10 @@ package sbg_pkg;
     int unsigned StackHighMark;
     int unsigned StackLowMark;
     int unsigned DescEntries;
-    int unsigned ScanObjects;
+    int unsigned ScanLines;
+    int unsigned ScanHeaderReads;
+    int unsigned ScanFillReads;
+    int unsigned ScanSlotReads;
     int unsigned ChunkSlots;
     int unsigned WorkWidth;
   } sbg_cfg_t;
@@ -48,7 +51,10 @@ package sbg_pkg;
     StackHighMark:    496,
     StackLowMark:     80,
     DescEntries:      64,
-    ScanObjects:      24,
+    ScanLines:        16,
+    ScanHeaderReads:  13,
+    ScanFillReads:    4,
+    ScanSlotReads:    8,
     ChunkSlots:       256,
     WorkWidth:        36
   };

@@ -34,7 +34,7 @@ module sbg_stack
     /* verilator lint_off UNUSEDSIGNAL */  // read faults are handled by the memory unit
     input  rd_rsp_t      rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         rd_rsp_ready_o,
+    output logic         rd_room_o,
     output logic         wr_req_valid_o,
     output wr_req_t      wr_req_o,
     input  logic         wr_req_ready_i,
@@ -176,6 +176,65 @@ module sbg_stack
   assign rsp_id = fill_id_t'(rd_rsp_i.id);
 
   // ==========================================================================
+  // Fill beats
+  // ==========================================================================
+
+  // A beat is written to the RAM pair in two halves, so beats that arrive
+  // back to back wait in a two-beat queue. A beat that finds the queue empty
+  // writes its first half straight from the response bus. Room is given only
+  // while the queue is empty, which is enough for the two lines the memory
+  // unit may start on it.
+  localparam int unsigned FillBeats = 2;
+
+  typedef struct packed {
+    fill_id_t             id;
+    logic                 beat;
+    logic [DataWidth-1:0] data;
+  } fill_beat_t;
+
+  fill_beat_t       beat_in;
+  fill_beat_t       beat_head;
+  fill_beat_t       fill_beat;
+  logic             beat_push;
+  logic             beat_push_ready;
+  logic             beat_valid;
+  logic             beat_pop;
+  logic       [1:0] beat_count;
+  logic       [1:0] beat_count_d;
+  logic             room_q;
+
+  assign beat_push = rd_rsp_valid_i && !job_abort_i;
+  assign beat_in   = '{id: rsp_id, beat: rd_rsp_i.beat, data: rd_rsp_i.data};
+  assign beat_pop  = beat_valid && half_q && !job_abort_i;
+  assign fill_beat = beat_valid ? beat_head : beat_in;
+
+  sbg_fifo #(
+      .T    (fill_beat_t),
+      .Depth(FillBeats)
+  ) u_fill_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .in_valid_i (beat_push),
+      .in_data_i  (beat_in),
+      .in_ready_o (beat_push_ready),
+      .out_valid_o(beat_valid),
+      .out_data_o (beat_head),
+      .out_ready_i(beat_pop),
+      .count_o    (beat_count)
+  );
+
+  assign beat_count_d = beat_count + 2'(beat_push) - 2'(beat_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= !clear && (beat_count_d == '0);
+    end
+  end
+
+  // ==========================================================================
   // Scheduling
   // ==========================================================================
 
@@ -183,7 +242,7 @@ module sbg_stack
   // either a refill or a drain of the top buffer. A spill pair is written
   // straight from the RAM outputs, so no read may touch the banks while it
   // waits for the write port.
-  assign fill_write = rd_rsp_valid_i && !job_abort_i;
+  assign fill_write = (beat_valid || beat_push) && !job_abort_i;
   assign spill_read = !fill_write && (spill_unread_q != '0) && !spill_write_q;
   assign ram_free = !fill_write && !spill_read;
 
@@ -263,8 +322,8 @@ module sbg_stack
   index_t                         drain_second;
   stack_entry_t [BeatEntries-1:0] beat_entries;
 
-  assign beat_entries  = rd_rsp_i.data;
-  assign fill_index    = fill_base_q[rsp_id] + index_t'({rd_rsp_i.beat, half_q, 1'b0});
+  assign beat_entries  = fill_beat.data;
+  assign fill_index    = fill_base_q[fill_beat.id] + index_t'({fill_beat.beat, half_q, 1'b0});
   assign refill_first  = top_index - index_t'(1);
   assign refill_second = top_index - index_t'(2);
   assign drain_first   = top_index;
@@ -471,8 +530,8 @@ module sbg_stack
       end
 
       if (fill_write) begin
-        half_q                  <= !half_q;
-        fill_quarters_q[rsp_id] <= fill_quarters_q[rsp_id] + QuarterWidth'(1);
+        half_q                        <= !half_q;
+        fill_quarters_q[fill_beat.id] <= fill_quarters_q[fill_beat.id] + QuarterWidth'(1);
       end
       if (fill_retire) begin
         fill_head_q                  <= fill_head_q + fill_id_t'(1);
@@ -519,7 +578,7 @@ module sbg_stack
 
   assign rd_req_valid_o = fill_valid_q && address_ready && !job_abort_i;
   assign wr_req_valid_o = spill_write_q && !job_abort_i;
-  assign rd_rsp_ready_o = half_q || job_abort_i;
+  assign rd_room_o      = room_q;
 
   // ==========================================================================
   // Assertions
@@ -606,9 +665,11 @@ module sbg_stack
       pop_entry_o
   )));
 
-  a_rsp_ready_brief :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (rd_rsp_valid_i && !rd_rsp_ready_o) |=> rd_rsp_ready_o);
+  a_fill_beat_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> beat_push_ready);
+
+  a_fill_half_from_bus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fill_write && !beat_valid) |-> !half_q);
 `endif
 
 endmodule

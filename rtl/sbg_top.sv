@@ -125,12 +125,12 @@ module sbg_top
   // Memory clients
   // ==========================================================================
 
-  logic    [NumRdClients-1:0] rd_req_valid;
-  rd_req_t [NumRdClients-1:0] rd_req;
-  logic    [NumRdClients-1:0] rd_req_ready;
-  logic    [NumRdClients-1:0] rd_rsp_valid;
-  rd_rsp_t                    rd_rsp;
-  logic    [NumRdClients-1:0] rd_rsp_ready;
+  logic    [  NumRdClients-1:0] rd_req_valid;
+  rd_req_t [  NumRdClients-1:0] rd_req;
+  logic    [  NumRdClients-1:0] rd_req_ready;
+  logic    [  NumRdClients-1:0] rd_rsp_valid;
+  rd_rsp_t                      rd_rsp;
+  logic    [NumRoomClasses-1:0] rd_room;
 
   logic    [NumWrClients-1:0] wr_req_valid;
   wr_req_t [NumWrClients-1:0] wr_req;
@@ -279,7 +279,7 @@ module sbg_top
     .rd_req_ready_i     (rd_req_ready[RdJob]),
     .rd_rsp_valid_i     (rd_rsp_valid[RdJob]),
     .rd_rsp_i           (rd_rsp),
-    .rd_rsp_ready_o     (rd_rsp_ready[RdJob]),
+    .rd_room_o          (rd_room[RoomJob]),
     .wr_req_valid_o     (wr_req_valid[WrJob]),
     .wr_req_o           (wr_req[WrJob]),
     .wr_req_ready_i     (wr_req_ready[WrJob]),
@@ -329,7 +329,7 @@ module sbg_top
     .rd_req_ready_i     (rd_req_ready[RdIngest]),
     .rd_rsp_valid_i     (rd_rsp_valid[RdIngest]),
     .rd_rsp_i           (rd_rsp),
-    .rd_rsp_ready_o     (rd_rsp_ready[RdIngest]),
+    .rd_room_o          (rd_room[RoomIngest]),
     .ref_valid_o        (ingest_ref_valid),
     .ref_o              (ingest_ref),
     .ref_ready_i        (ingest_ref_ready),
@@ -404,7 +404,7 @@ module sbg_top
     .rd_req_ready_i  (rd_req_ready[RdMark]),
     .rd_rsp_valid_i  (rd_rsp_valid[RdMark]),
     .rd_rsp_i        (rd_rsp),
-    .rd_rsp_ready_o  (rd_rsp_ready[RdMark]),
+    .rd_room_o       (rd_room[RoomMark]),
     .wr_req_valid_o  (wr_req_valid[WrMark]),
     .wr_req_o        (wr_req[WrMark]),
     .wr_req_ready_i  (wr_req_ready[WrMark]),
@@ -441,7 +441,7 @@ module sbg_top
     .rd_req_ready_i (rd_req_ready[RdStack]),
     .rd_rsp_valid_i (rd_rsp_valid[RdStack]),
     .rd_rsp_i       (rd_rsp),
-    .rd_rsp_ready_o (rd_rsp_ready[RdStack]),
+    .rd_room_o      (rd_room[RoomStack]),
     .wr_req_valid_o (wr_req_valid[WrStack]),
     .wr_req_o       (wr_req[WrStack]),
     .wr_req_ready_i (wr_req_ready[WrStack]),
@@ -488,7 +488,7 @@ module sbg_top
     .rd_req_ready_i     (rd_req_ready[RdScan]),
     .rd_rsp_valid_i     (rd_rsp_valid[RdScan]),
     .rd_rsp_i           (rd_rsp),
-    .rd_rsp_ready_o     (rd_rsp_ready[RdScan]),
+    .rd_room_o          (rd_room[RoomScanHeader+:NumScanReads]),
     .bad_valid_o        (scan_bad_valid),
     .bad_ref_o          (scan_bad_ref),
     .work_inc_o         (scan_work_inc),
@@ -525,7 +525,7 @@ module sbg_top
     .rd_req_ready_i (rd_req_ready[RdLive]),
     .rd_rsp_valid_i (rd_rsp_valid[RdLive]),
     .rd_rsp_i       (rd_rsp),
-    .rd_rsp_ready_o (rd_rsp_ready[RdLive]),
+    .rd_room_o      (rd_room[RoomLive]),
     .wr_req_valid_o (wr_req_valid[WrLive]),
     .wr_req_o       (wr_req[WrLive]),
     .wr_req_ready_i (wr_req_ready[WrLive]),
@@ -554,7 +554,7 @@ module sbg_top
     .rd_req_ready_o  (rd_req_ready),
     .rd_rsp_valid_o  (rd_rsp_valid),
     .rd_rsp_o        (rd_rsp),
-    .rd_rsp_ready_i  (rd_rsp_ready),
+    .rd_room_i       (rd_room),
     .wr_req_valid_i  (wr_req_valid),
     .wr_req_i        (wr_req),
     .wr_req_ready_o  (wr_req_ready),

@@ -14,9 +14,10 @@ It takes read requests from six clients and write requests from four, checks
 each one against the job's range for its class, and issues it on AXI with
 48-bit addresses and 256-bit beats. Reads carry one of 32 tags as their AXI
 ID and may return in any order. Returned beats are written into a read buffer
-indexed by tag, so the R channel is always ready, and each client collects its
-data from the buffer through a shared response bus. Writes all use ID 0, so
-their responses return in order, and at most 8 are outstanding.
+indexed by tag, so the R channel is always ready, and lines are delivered from
+the buffer on a shared response bus to clients that have signalled room for
+them. Writes all use ID 0, so their responses return in order, and at most 8
+are outstanding.
 
 The unit is split into the modules below.
 
@@ -41,19 +42,28 @@ request enters every cycle and one AR leaves every cycle.
 =========  ====================================================================
 Stage      Work
 =========  ====================================================================
-Accept     Round-robin grant among eligible clients, first free tag allocated
+Grant      Round-robin grant among eligible clients, registered as the ready
+Accept     Request taken from the granted client, first free tag allocated
 S1         Range mux and half-width compares, line compare against every tracked write
 S2         Range result, then drop, hold for a write, or push to the AR queue
 AR queue   Two entries, drives the AR channel from flops
-R          R beat registered, then written to the buffer at (tag, beat)
-Select     Round-robin among clients with a complete tag, then among its tags
+R          Beat written to the buffer at (tag, beat) as it arrives, flags registered
+Select     Round-robin among complete tags whose class has room
 Read       Buffer read into its output register, response fields from the tag table
 Output     Buffer output register and response fields drive ``rd_rsp_o``
 =========  ====================================================================
 
-A client is eligible when a tag is free and, for the scanner and ingest
-clients, when those two together hold fewer than ``ScanIngestTagCap`` (22)
-tags. The remaining tags are then always open to the mark-bit, stack,
+``rd_req_ready_o`` is a flop. A client with a valid request is granted in one
+cycle and its request is taken in the next, while the client still holds it.
+The grant is given only when the accept will find a free tag, a place under
+the scanner and ingest cap, and a place in S1, each counted with the request
+taken in the same cycle. S1 has one skid entry behind it, so the place check
+uses the S1 advance of the current cycle and the stream still accepts one
+request per cycle. A client is not granted in the cycle its request is taken,
+so a single client gets at most one request every two cycles.
+
+The scanner and ingest clients together hold at most ``ScanIngestTagCap``
+(22) tags. The remaining tags are then always open to the mark-bit, stack,
 live-byte and job clients, whose reads free other work. The tag is allocated
 at acceptance, so the cap counter is exact. A tag is freed when its last beat
 is read from the buffer, or when its request is dropped.
@@ -63,25 +73,89 @@ is read from the buffer, or when its request is dropped.
 
 The buffer is one 64 by 256 ``sbg_ram_1r1w`` (four ``fakeregfile_64x64``),
 addressed by tag and beat. A per-tag beat bit selects the write address, and
-the tag becomes complete when the beat matching its length arrives. Complete
-tags are kept as one 32-bit vector per client, so the select stage needs no
-search of the table. A line is delivered as beat 0 and beat 1 in consecutive
-reads of the buffer. The ``err`` and ``poison`` bits of both beats report an
-error or poison on any beat of the request.
+the tag becomes complete when the beat matching its length arrives. Each tag
+records the delivery class of its read, taken at acceptance from the client
+and, for the scanner, from id bits 5:4. The select stage is one round-robin
+arbiter over the 32 tags. A tag requests it when it is complete and
+``rd_room_i`` of its class is high, so the select needs no search of the
+table and a class without room never holds up another.
 
+A line is delivered as beat 0 and beat 1 in consecutive reads of the buffer.
 The buffer has a one-cycle read latency, and its output register is the
-output stage of the unit. The register keeps its value until the next read, so
-a beat is held on ``rd_rsp_o`` until its client takes it. The next buffer read
-is started only when the output stage is empty or its beat is taken in the
-same cycle. One beat per cycle flows while the clients are ready. A client
-that holds ``rd_rsp_ready_i`` low stalls the delivery to every client, which is
-why a client may hold it low only briefly. Note that ``rd_rsp_ready_i`` reaches
-the select stage and the buffer read address in the same cycle.
+output stage of the unit, so a beat is presented one cycle after its read and
+only for that cycle. No select is made in the cycle of a second beat read. The
+``err`` and ``poison`` bits of both beats report an error or poison on any
+beat of the request. The select stage takes the response fields of the picked
+tag with its one-hot grant, and the second beat uses a copy taken at the pick.
 
-The select stage takes the response fields of the picked tag with its one-hot
-grant, and the second beat of a line uses a copy taken at the pick. The
-scanner and ingest cap counter sees freed tags one cycle late, off the select
-path. It can only overstate the count, so the cap still holds.
+The scanner and ingest cap counter sees freed tags one cycle late, off the
+select path. It can only overstate the count, so the cap still holds.
+
+2.3 Delivery contract
+---------------------
+
+Read data returns on a shared bus with one valid bit per read client. There is
+no ready on this bus. Each client instead drives one room bit per delivery
+class from a flop. The ports of a read client are listed below.
+
+=====================  ===  =====================================================
+Port                   Dir  Function
+=====================  ===  =====================================================
+``rd_req_valid_i[c]``  in   Request valid, held until ready
+``rd_req_i[c]``        in   Class, address, size and id (``mem_rd_req_t``)
+``rd_req_ready_o[c]``  out  From a flop, or high during an abort
+``rd_rsp_valid_o[c]``  out  Beat on ``rd_rsp_o`` is for client c
+``rd_rsp_o``           out  Data, id, beat, last, err, poison (``mem_rd_rsp_t``)
+``rd_room_i[k]``       in   Room of delivery class k, from a client flop
+=====================  ===  =====================================================
+
+The delivery classes are listed below.
+
+==================  ========  ======================================
+Class               Index     Reads
+==================  ========  ======================================
+``RoomJob``         0         Job unit
+``RoomIngest``      1         Ingest unit
+``RoomMark``        2         Mark-bit fills
+``RoomStack``       3         Stack fills
+``RoomLive``        4         Live-byte unit
+``RoomScanHeader``  5         Scanner, ``ScanReadHeader``
+``RoomScanFill``    6         Scanner, ``ScanReadFill``
+``RoomScanSlot``    7         Scanner, ``ScanReadSlot``
+==================  ========  ======================================
+
+A scanner read carries its kind in bits 5:4 of its read id, and
+``room_class`` in ``sbg_pkg`` maps a client and those bits to the class. The
+rules of the contract are these:
+
+1. The unit starts a line of class k only in a cycle in which
+   ``rd_room_i[k]`` is high. Its beats follow on consecutive cycles from the
+   next cycle on, two for a 64-byte read and one for a 32-byte read, and the
+   client takes every beat presented.
+2. At most two lines of one class are between their start and their first
+   beat, counting the one being started. In this design a line is started
+   one cycle before its first beat, so only one is ever in that interval.
+3. A client raises room only while it can store two more lines of that class
+   than it has received. A line counts as received in the cycle its first
+   beat is presented. A client that can always take a beat may tie its room
+   high.
+4. A line whose class has no room waits in the read buffer holding its tag.
+   A client may withhold room for any length of time.
+
+The clients meet rule 3 as listed below.
+
+================  ===============================================================
+Client            Room
+================  ===============================================================
+Job unit          Tied high, every beat is taken in the fetch state
+Ingest unit       Tied high, every beat is taken
+Live-byte unit    Tied high, a response stalls the add input instead
+Mark-bit unit     Flop, high while its two-line fill buffer is empty after
+                  the line arriving in the cycle
+Stack             Flop, high while its two-beat fill queue is empty after the
+                  cycle, which absorbs two lines written at half a beat per cycle
+Scanner           Flop per read kind, from its own line storage
+================  ===============================================================
 
 3 Write path
 ============
@@ -89,21 +163,24 @@ path. It can only overstate the count, so the cap still holds.
 A write is range checked while its client still holds it, because a client
 keeps valid and payload stable until the transfer. Stage S1 picks a client by
 round robin and registers only its index, class, address and size. Stage S2
-takes the range result. A request that fails is accepted and dropped. A
-request that passes is accepted once the write buffer is empty or empties in
-the same cycle, and its data and strobes are taken straight from the client
-port into the buffer. A client in S1 or S2 is not picked again until it is
-accepted.
+takes the range result. A request that fails is dropped. A request that
+passes is accepted once the write buffer is empty or empties in the same
+cycle, and no other request is being loaded. Either way the client sees
+``wr_req_ready_o`` from a flop in the next cycle, while it still holds the
+request, so no AXI ready reaches a client. In that handshake cycle an accepted
+request is loaded into the write buffer and the tracker, with its data and
+strobes taken straight from the client port, so the unit is not idle before
+its client has seen the handshake. A client in S1, in S2 or in the handshake
+cycle is not picked again.
 
 The buffer holds one write of up to 512 data and 64 strobe bits. It issues
 its AW when fewer than ``MaxWrites`` writes are outstanding, and then sends its
-W beats, starting the cycle after AW at the earliest. The next write enters the
-buffer in the cycle of the last W beat, so a line write takes three cycles, as
-it did with a queue, since AW and W of one buffer entry are serial. The index
-of every issued write is pushed into an order queue, which the in-order B
-responses pop.
+W beats, starting the cycle after AW at the earliest. The next write can be
+accepted in the cycle of the last W beat and is loaded in the cycle after, so
+back-to-back line writes take four cycles each. The index of every issued
+write is pushed into an order queue, which the in-order B responses pop.
 
-Every accepted write holds an entry of the write tracker from acceptance until
+Every accepted write holds an entry of the write tracker from its load until
 its B response, or until it is dropped. The tracker has ``MaxWrites + 1`` (9)
 entries, which covers 8 issued writes and the one in the buffer. An entry
 holds the write's address bits 47:5, used by the read hold and for write fault
@@ -168,19 +245,19 @@ Stage S2 drops its request, and queued ARs and AWs that have not yet been
 presented are dropped, freeing their tags and tracker entries. An AR or AW
 already presented stays valid until it is accepted, as AXI requires, and every
 accepted AW gets all its W beats. R beats keep arriving and complete their
-tags, and the select stage frees complete tags without reading the buffer or
-driving a response. A beat held in the output stage is dropped. The write
-stages drop the client they hold, whose request is then taken by the abort
-handshake.
+tags, and the select stage frees complete tags without reading the buffer,
+whatever the room. A beat in the output stage is not presented, and the
+second beat of a line already started is not read. The write stages drop the
+client they hold, whose request is then taken by the abort handshake.
 
 ``rd_idle_o`` is high when no tag is in use and no beat is in the output
 stage. ``wr_idle_o`` is high when the write tracker is empty,
 which means that nothing is queued, no W beat is pending and no B is
 outstanding.
 
-``job_load_i`` drops a beat held in the output stage and clears the fault
-register. Transactions that
-are on AXI are never cleared, since their responses must still be taken. In
+In the cycle of ``job_load_i`` the select stage sweeps as during an abort, no
+beat is presented, and the fault register is cleared. Transactions that are
+on AXI are never cleared, since their responses must still be taken. In
 normal operation the unit is idle at a load, since a job completes only after
 its reads and writes have finished. ``rready`` and ``bready`` are
 flops that are low in reset and high after it.
@@ -195,7 +272,8 @@ Array             Organization      Implementation    Reason
 ================  ================  ================  ================================
 Read buffer       64 x 256, 1R1W    4 fakeregfile     32 tags, 2 beats each
 Read addresses    32 x 43, 1R1W     Flops             Fault address per tag
-Tag table         32 entries        Flops             Client, id, length, beat, flags
+Tag table         32 entries        Flops             Class, id, length, beat, flags
+S1 skid entry     1 x 58 bits       Flops             Keeps the read ready a flop
 AR queue          2 x 54 bits       Flops             Breaks the ready path from AXI
 Write tracker     9 x 44 bits       Flops             8 issued, 1 in the buffer
 Write buffer      1 x 629 bits      Flops             Holds W data until sent
@@ -206,20 +284,26 @@ B order queue     8 x 4 bits        Flops             Tracker index per issued w
 =================
 
 The unit synthesis estimate (ASAP7 slow corner, clock constraint only, the
-unit synthesized alone) is given below.
+unit synthesized alone, ``make synth-units``) is given below. The budget of
+the unit is 14,000 cells.
 
 ===============  ======  =========  =================
 Build            Cells   Registers  Slack at 1,739 ps
 ===============  ======  =========  =================
 Earlier build    24,803  6,622      16 ps
-Current build    16,740  3,898      22 ps
+Previous build   16,963  3,898      24 ps
+Current build    16,134  3,550      7 ps
 ===============  ======  =========  =================
 
-The figures come from ``/tmp/sbg_unit_synth.sh mem build/<name>/mem`` run from
-the repository root. The synthesis trades spare time for area, so the slack
-stays small at any size. The latest path runs from the output stage's client
-field through the select stage to the tag arbiter. The 32 by 43 read address
-array is the largest flop array left.
+The synthesis trades spare time for area, so the slack stays small at any
+size. The latest path runs from ``rd_room_i`` through the tag arbiter of the
+select stage to the scanner and ingest free count. The read beat is written into the buffer from
+the R channel in the cycle it arrives, which removes a 256-bit register.
+
+The 32 by 43 read address array is the largest item left. Synthesized alone
+it takes 5,005 cells, because an array of this size is kept in flops. It must
+hold every read address until the read is answered, since any beat may fault.
+The unit is over its budget by about 2,100 cells for this reason.
 
 10 Verification
 ===============
@@ -228,10 +312,11 @@ array is the largest flop array left.
 -----------
 
 The proofs below are run with SymbiYosys. The unit proofs use four tags, two
-outstanding writes, fixed ranges, 16-bit request addresses, 2-bit client ids,
-three read clients (job, ingest and scanner) and two write clients. The range
-check itself is proven for any ranges at full width. A bounded proof starts
-from reset.
+outstanding writes, fixed ranges, 16-bit request addresses, 2-bit client ids
+(scanner ids also carry the read kind in bits 5:4), three read clients (job,
+ingest and scanner, so five delivery classes and the tag cap are in play) and
+two write clients. The range check itself is proven for any ranges at full
+width. A bounded proof starts from reset.
 
 ==================  ========================================================  ================
 Proof               Property                                                  Method and depth
@@ -240,22 +325,35 @@ Proof               Property                                                  Me
 ``range.sby``       Every AR and AW of an address and size is matched by      BMC, 8 cycles
                     an earlier accepted in-range request of that address
                     and size
-``tags.sby``        No tag is issued while it is outstanding, and AR IDs      BMC, 12 cycles
+``tags.sby``        No tag is issued while it is outstanding, and AR IDs      BMC, 14 cycles
                     are tags
-``responses.sby``   A response to a client and id is delivered only while     BMC, 12 cycles
-                    a request of that client and id is open, to one client
+``responses.sby``   A response to a client and id is delivered only while     BMC, 14 cycles
+                    a request of that client and id is open, to one client,
+                    beat 0 then beat 1 on consecutive cycles, with the data
+                    returned for that request. A line starts only after a
+                    cycle with room for its class, and never overflows a
+                    client that keeps two lines by the room rule
 ``writes.sby``      Outstanding writes never exceed ``MaxWrites``             BMC, 20 cycles
 ==================  ========================================================  ================
 
 The environment returns R beats only for outstanding IDs, in beat order with
-a correct ``rlast``, and B only after the last W beat of a write. Write
-clients hold valid, class, address and size until their request is taken. A tag can be
-reused from cycle 11, so the tag and response proofs cover one reuse. The tag
-proof was also run to 15 cycles, which took 17 minutes. The same properties
-are concurrent assertions in the RTL and are checked by every simulation.
+a correct ``rlast``, with the beat address in the low data bits, and B only
+after the last W beat of a write. Write clients hold valid, class, address and
+size until their request is taken, and a read client does not reuse an id
+while it is open. Each delivery class is a client that stores two lines,
+empties them at random and raises room from a flop by the room rule, and it
+may also withhold room for any number of cycles. A tag is first reused by
+an AR in cycle 12, so the tag proof covers one reuse and the response proof
+covers the first lines of every tag. The proofs take under a minute each.
 
-The proofs do not cover read data values, the read-after-write hold, fairness
-or progress. The testbench covers these.
+The same properties are concurrent assertions in the RTL and are checked by
+every simulation. The RTL also checks that a pick has room for its class,
+that no more than two lines of a class are between pick and first beat, that
+the second beat of a line follows the first, and that every delivered class
+matches its client and id.
+
+The proofs do not cover the read-after-write hold, fairness or progress. The
+testbench covers these.
 
 10.2 Testbench
 --------------
@@ -268,8 +366,31 @@ data when it accepts the AR, so a read issued too early returns stale data.
 The testbench keeps every version of every beat and accepts any version not
 older than the newest write accepted before the read.
 
+Each delivery class is modelled as a client buffer of two to four lines that
+is emptied at random. Room is a flop raised only while two more lines fit,
+and it is dropped at random as well. Every beat presented is taken. A client
+keeps at most 8 reads open per class, as the units do with their own
+buffers. The testbench fails when a line arrives past the room of its class,
+when the second beat of a line does not follow the first, or when a beat is
+lost, repeated or delivered to the wrong client.
+
 The run covers out-of-range requests of every kind, the scanner and ingest
 tag cap, an abort under traffic with its drain, a reset in mid-traffic, and a
 request in the first cycle after reset. A throughput phase with 32-byte reads,
-no backpressure and a fixed latency requires at least 950 ARs and 950
-response beats in 1,000 cycles.
+room always high and a fixed latency requires at least 950 ARs and 950
+response beats in 1,000 cycles. In the withhold phase the mark-bit class and
+then the scanner's slot class keep room low for 2,500 cycles each while the
+other clients stream. The limits checked in that phase are listed below.
+
+==========================================  ==============================
+Check                                       Limit
+==========================================  ==============================
+Lines delivered to the withheld class       0
+Reads of the withheld class left waiting    at least 1
+Lines delivered to the other classes        at least 250
+Age of any read of another class            at most 1,000 cycles
+Faults reported during the window           at least 1
+==========================================  ==============================
+
+The withheld reads are then delivered, and the unit must drain to idle with
+no read left open.

@@ -138,7 +138,7 @@ module fv_ingest
   mem_rd_req_t        rd_req;
   logic               rd_rsp_valid;
   mem_rd_rsp_t        rd_rsp;
-  logic               rd_rsp_ready;
+  logic               rd_room;
   logic               ref_valid;
   ref_t               ref_value;
   logic               idle;
@@ -164,7 +164,7 @@ module fv_ingest
       .rd_req_ready_i    (req_ready_i),
       .rd_rsp_valid_i    (rd_rsp_valid),
       .rd_rsp_i          (rd_rsp),
-      .rd_rsp_ready_o    (rd_rsp_ready),
+      .rd_room_o         (rd_room),
       .ref_valid_o       (ref_valid),
       .ref_o             (ref_value),
       .ref_ready_i       (ref_ready_i),

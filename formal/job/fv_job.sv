@@ -59,7 +59,7 @@ module fv_job
   logic                        job_flush;
   logic                        rd_req_valid;
   mem_rd_req_t                 rd_req;
-  logic                        rd_rsp_ready;
+  logic                        rd_room;
   logic                        wr_req_valid;
   mem_wr_req_t                 wr_req;
   logic                        abort_req;
@@ -112,7 +112,7 @@ module fv_job
       .rd_req_ready_i    (rd_req_ready_i),
       .rd_rsp_valid_i    (rd_rsp_valid_i),
       .rd_rsp_i          (rd_rsp_i),
-      .rd_rsp_ready_o    (rd_rsp_ready),
+      .rd_room_o         (rd_room),
       .wr_req_valid_o    (wr_req_valid),
       .wr_req_o          (wr_req),
       .wr_req_ready_i    (wr_req_ready_i),

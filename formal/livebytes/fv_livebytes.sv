@@ -44,7 +44,10 @@ module fv_livebytes
       StackHighMark: 496,
       StackLowMark: 16,
       DescEntries: 64,
-      ScanObjects: 24,
+      ScanLines: 16,
+      ScanHeaderReads: 13,
+      ScanFillReads: 4,
+      ScanSlotReads: 8,
       ChunkSlots: 256,
       WorkWidth: 36
   };
@@ -84,7 +87,7 @@ module fv_livebytes
   mem_rd_req_t        rd_req;
   logic               rd_rsp_valid;
   mem_rd_rsp_t        rd_rsp;
-  logic               rd_rsp_ready;
+  logic               rd_room;
   logic               wr_req_valid;
   mem_wr_req_t        wr_req;
   logic               stat_valid;
@@ -122,7 +125,7 @@ module fv_livebytes
       .rd_req_ready_i(rd_req_ready_i),
       .rd_rsp_valid_i(rd_rsp_valid),
       .rd_rsp_i      (rd_rsp),
-      .rd_rsp_ready_o(rd_rsp_ready),
+      .rd_room_o     (rd_room),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_o      (wr_req),
       .wr_req_ready_i(wr_req_ready_i),

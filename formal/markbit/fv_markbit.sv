@@ -48,7 +48,10 @@ module fv_markbit
       StackHighMark: 496,
       StackLowMark: 16,
       DescEntries: 64,
-      ScanObjects: 24,
+      ScanLines: 16,
+      ScanHeaderReads: 13,
+      ScanFillReads: 4,
+      ScanSlotReads: 8,
       ChunkSlots: 256,
       WorkWidth: 36
   };
@@ -98,7 +101,7 @@ module fv_markbit
   mem_rd_req_t  rd_req;
   logic         rd_rsp_valid;
   mem_rd_rsp_t  rd_rsp;
-  logic         rd_rsp_ready;
+  logic         rd_room;
   logic         wr_req_valid;
   mem_wr_req_t  wr_req;
   work_delta_t  work_dec;
@@ -138,7 +141,7 @@ module fv_markbit
       .rd_req_ready_i (rd_req_ready_i),
       .rd_rsp_valid_i (rd_rsp_valid),
       .rd_rsp_i       (rd_rsp),
-      .rd_rsp_ready_o (rd_rsp_ready),
+      .rd_room_o      (rd_room),
       .wr_req_valid_o (wr_req_valid),
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready_i),
@@ -226,11 +229,12 @@ module fv_markbit
   // Memory: the symbolic granule's bit, every other bit free
   // --------------------------------------------------------------------------
 
-  // Reads are answered in any order with both beats back to back, and a
-  // write lands when it is accepted.
+  // Reads are answered in any order with both beats back to back, a line
+  // only after a cycle with room, and a write lands when it is accepted.
   logic  read_open_q[Mshrs];
   line_t read_line_q[Mshrs];
   logic  beat_two_q;
+  logic  room_q;
   logic  beat_id_q;
   logic  mem_bit_q;
   logic  rsp_id;
@@ -249,7 +253,7 @@ module fv_markbit
   assign rsp_beat = beat_two_q;
 
   always_comb begin
-    rd_rsp_valid = beat_two_q || (rsp_pick_i && read_open_q[rsp_id_i]);
+    rd_rsp_valid = beat_two_q || (rsp_pick_i && read_open_q[rsp_id_i] && room_q);
     rd_rsp = '0;
     if ((rsp_beat == sym[8]) && (read_line_q[rsp_id] == line_of(sym))) begin
       rd_rsp.data[sym[7:0]] = mem_bit_q;
@@ -264,8 +268,10 @@ module fv_markbit
       for (int i = 0; i < Mshrs; i++) read_open_q[i] <= 1'b0;
       beat_two_q <= 1'b0;
       beat_id_q  <= 1'b0;
+      room_q     <= 1'b0;
     end else begin
-      if (rd_rsp_valid && rd_rsp_ready) begin
+      room_q <= rd_room;
+      if (rd_rsp_valid) begin
         if (!beat_two_q) begin
           beat_two_q <= 1'b1;
           beat_id_q  <= rsp_id;

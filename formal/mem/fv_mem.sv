@@ -5,31 +5,32 @@
 module fv_mem
   import sbg_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           job_load_i,
-    input logic                           job_abort_i,
-    input logic        [NumRdClients-1:0] rd_req_valid_in,
-    input mem_rd_req_t [NumRdClients-1:0] rd_req_in,
-    input logic        [NumRdClients-1:0] rd_rsp_ready_i,
-    input logic        [NumWrClients-1:0] wr_req_valid_in,
-    input mem_wr_req_t [NumWrClients-1:0] wr_req_in,
-    input logic                           m_axi_awready_i,
-    input logic                           m_axi_wready_i,
-    input logic                           m_axi_bvalid_i,
-    input logic        [  AxiIdWidth-1:0] m_axi_bid_i,
-    input logic        [             1:0] m_axi_bresp_i,
-    input logic                           m_axi_arready_i,
-    input logic                           m_axi_rvalid_i,
-    input logic        [  AxiIdWidth-1:0] m_axi_rid_i,
-    input logic        [   DataWidth-1:0] m_axi_rdata_i,
-    input logic        [             1:0] m_axi_rresp_i,
-    input logic                           m_axi_rlast_i,
-    input logic                           m_axi_ruser_i,
-    input addr_t                          sym_addr_in,
-    input logic                           sym_line_i,
-    input logic        [             2:0] sym_client_i,
-    input client_id_t                     sym_id_in
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             job_load_i,
+    input logic                             job_abort_i,
+    input logic        [  NumRdClients-1:0] rd_req_valid_in,
+    input mem_rd_req_t [  NumRdClients-1:0] rd_req_in,
+    input logic        [NumRoomClasses-1:0] rd_room_in,
+    input logic        [NumRoomClasses-1:0] consume_i,
+    input logic        [  NumWrClients-1:0] wr_req_valid_in,
+    input mem_wr_req_t [  NumWrClients-1:0] wr_req_in,
+    input logic                             m_axi_awready_i,
+    input logic                             m_axi_wready_i,
+    input logic                             m_axi_bvalid_i,
+    input logic        [    AxiIdWidth-1:0] m_axi_bid_i,
+    input logic        [               1:0] m_axi_bresp_i,
+    input logic                             m_axi_arready_i,
+    input logic                             m_axi_rvalid_i,
+    input logic        [    AxiIdWidth-1:0] m_axi_rid_i,
+    input logic        [     DataWidth-1:0] m_axi_rdata_i,
+    input logic        [               1:0] m_axi_rresp_i,
+    input logic                             m_axi_rlast_i,
+    input logic                             m_axi_ruser_i,
+    input addr_t                            sym_addr_in,
+    input logic                             sym_line_i,
+    input logic        [               2:0] sym_client_i,
+    input client_id_t                       sym_id_in
 );
 
   // Four tags and two writes keep the state space small. The properties do
@@ -50,7 +51,10 @@ module fv_mem
       StackHighMark: 496,
       StackLowMark: 16,
       DescEntries: 64,
-      ScanObjects: 24,
+      ScanLines: 16,
+      ScanHeaderReads: 13,
+      ScanFillReads: 4,
+      ScanSlotReads: 8,
       ChunkSlots: 256,
       WorkWidth: 36
   };
@@ -64,34 +68,35 @@ module fv_mem
 
   typedef logic [CountWidth-1:0] count_t;
 
-  mem_range_t  [   NumRanges-1:0] ranges_i;
-  mem_rd_req_t [NumRdClients-1:0] rd_req_i;
-  logic        [NumRdClients-1:0] rd_req_valid_i;
-  logic        [NumWrClients-1:0] wr_req_valid_i;
-  mem_wr_req_t [NumWrClients-1:0] wr_req_i;
-  addr_t                          sym_addr_i;
-  client_id_t                     sym_id_i;
-  logic        [NumRdClients-1:0] rd_req_ready;
-  logic        [NumRdClients-1:0] rd_rsp_valid;
-  mem_rd_rsp_t                    rd_rsp;
-  logic        [NumWrClients-1:0] wr_req_ready;
-  logic                           rd_idle;
-  logic                           wr_idle;
-  logic                           fault_valid;
-  mem_fault_t                     fault;
+  mem_range_t  [     NumRanges-1:0] ranges_i;
+  mem_rd_req_t [  NumRdClients-1:0] rd_req_i;
+  logic        [  NumRdClients-1:0] rd_req_valid_i;
+  logic        [  NumWrClients-1:0] wr_req_valid_i;
+  mem_wr_req_t [  NumWrClients-1:0] wr_req_i;
+  addr_t                            sym_addr_i;
+  client_id_t                       sym_id_i;
+  logic        [  NumRdClients-1:0] rd_req_ready;
+  logic        [NumRoomClasses-1:0] rd_room;
+  logic        [  NumRdClients-1:0] rd_rsp_valid;
+  mem_rd_rsp_t                      rd_rsp;
+  logic        [  NumWrClients-1:0] wr_req_ready;
+  logic                             rd_idle;
+  logic                             wr_idle;
+  logic                             fault_valid;
+  mem_fault_t                       fault;
 
-  logic                           awvalid;
-  logic        [  AxiIdWidth-1:0] awid;
-  addr_t                          awaddr;
-  logic        [             7:0] awlen;
-  logic                           wvalid;
-  logic                           wlast;
-  logic                           bready;
-  logic                           arvalid;
-  logic        [  AxiIdWidth-1:0] arid;
-  addr_t                          araddr;
-  logic        [             7:0] arlen;
-  logic                           rready;
+  logic                             awvalid;
+  logic        [    AxiIdWidth-1:0] awid;
+  addr_t                            awaddr;
+  logic        [               7:0] awlen;
+  logic                             wvalid;
+  logic                             wlast;
+  logic                             bready;
+  logic                             arvalid;
+  logic        [    AxiIdWidth-1:0] arid;
+  addr_t                            araddr;
+  logic        [               7:0] arlen;
+  logic                             rready;
 
   sbg_mem #(
       .Cfg(FvCfg)
@@ -106,7 +111,7 @@ module fv_mem
       .rd_req_ready_o (rd_req_ready),
       .rd_rsp_valid_o (rd_rsp_valid),
       .rd_rsp_o       (rd_rsp),
-      .rd_rsp_ready_i (rd_rsp_ready_i),
+      .rd_room_i      (rd_room),
       .wr_req_valid_i (wr_req_valid_i),
       .wr_req_i       (wr_req_i),
       .wr_req_ready_o (wr_req_ready),
@@ -205,6 +210,17 @@ module fv_mem
   // scanner, so the tag cap is in play) and two write clients are driven,
   // with ids of two bits.
 
+  // Scanner ids carry the read kind in bits 5:4, so all three scanner
+  // classes are in play.
+  function automatic client_id_t id_of(logic [2:0] client, client_id_t id);
+    client_id_t result;
+    result = client_id_t'(id[IdBits-1:0]);
+    if (client == 3'(RdScan)) begin
+      result[ScanKindLsb+:2] = (id[ScanKindLsb+:2] == 2'd3) ? 2'd2 : id[ScanKindLsb+:2];
+    end
+    return result;
+  endfunction
+
   always_comb begin
     for (int r = 0; r < NumRanges; r++) begin
       ranges_i[r] = fixed_range(r);
@@ -212,10 +228,10 @@ module fv_mem
     rd_req_i   = rd_req_in;
     wr_req_i   = wr_req_in;
     sym_addr_i = addr_t'(sym_addr_in[SmallBits-1:0]);
-    sym_id_i   = client_id_t'(sym_id_in[IdBits-1:0]);
+    sym_id_i   = id_of(sym_client_i, sym_id_in);
     for (int c = 0; c < NumRdClients; c++) begin
       rd_req_i[c].addr  = addr_t'(rd_req_in[c].addr[SmallBits-1:0]);
-      rd_req_i[c].id    = client_id_t'(rd_req_in[c].id[IdBits-1:0]);
+      rd_req_i[c].id    = id_of(3'(c), rd_req_in[c].id);
       rd_req_valid_i[c] = rd_req_valid_in[c] && (c < ReadDriven);
     end
     for (int c = 0; c < NumWrClients; c++) begin
@@ -249,17 +265,18 @@ module fv_mem
   // Memory model obligations
   // ==========================================================================
 
-  logic   [Tags-1:0] open_q;
-  logic   [Tags-1:0] open_line_q;
-  logic   [Tags-1:0] open_beat_q;
-  logic              ar_fire;
-  logic              r_fire;
-  logic              aw_fire;
-  logic              w_end;
-  logic              b_fire;
-  logic   [     1:0] r_tag;
-  count_t            aw_open_q;
-  count_t            w_done_q;
+  logic   [Tags-1:0]                open_q;
+  logic   [Tags-1:0]                open_line_q;
+  logic   [Tags-1:0]                open_beat_q;
+  logic   [Tags-1:0][SmallBits-1:0] open_addr_q;
+  logic                             ar_fire;
+  logic                             r_fire;
+  logic                             aw_fire;
+  logic                             w_end;
+  logic                             b_fire;
+  logic   [     1:0]                r_tag;
+  count_t                           aw_open_q;
+  count_t                           w_done_q;
 
   assign ar_fire = arvalid && m_axi_arready_i;
   assign r_fire  = m_axi_rvalid_i && rready;
@@ -280,6 +297,7 @@ module fv_mem
         open_q[arid[1:0]]      <= 1'b1;
         open_line_q[arid[1:0]] <= arlen[0];
         open_beat_q[arid[1:0]] <= 1'b0;
+        open_addr_q[arid[1:0]] <= araddr[SmallBits-1:0];
       end
       if (r_fire) begin
         open_beat_q[r_tag] <= 1'b1;
@@ -292,12 +310,15 @@ module fv_mem
     end
   end
 
-  // R only for open tags, in beat order; B only after the last W beat
+  // R only for open tags, in beat order, with the beat address as data; B
+  // only after the last W beat
   always_comb begin
     if (m_axi_rvalid_i) begin
       assume (m_axi_rid_i < AxiIdWidth'(Tags));
       assume (open_q[r_tag]);
       assume (m_axi_rlast_i == (open_beat_q[r_tag] == open_line_q[r_tag]));
+      assume (m_axi_rdata_i[SmallBits-1:0] ==
+              open_addr_q[r_tag] + (open_beat_q[r_tag] ? SmallBits'(32) : SmallBits'(0)));
     end
     if (m_axi_bvalid_i) begin
       assume (w_done_q != '0);
@@ -381,13 +402,66 @@ module fv_mem
 `endif
 
   // ==========================================================================
+  // Delivery classes: clients that keep the room rule
+  // ==========================================================================
+
+  // Each class is a client buffer of two lines. It raises room, from a flop,
+  // only while both lines are free after counting the line whose first beat
+  // arrives now, and it empties a line whenever consume_i allows. rd_room_in
+  // lets it withhold room for any number of cycles.
+  localparam int unsigned ClientLines = 2;
+
+  logic [NumRoomClasses-1:0]      first_beat;
+  logic [NumRoomClasses-1:0][1:0] stored_q;
+  logic [NumRoomClasses-1:0][1:0] stored_next;
+  logic [NumRoomClasses-1:0]      room_q;
+  logic [NumRoomClasses-1:0]      room_past_q;
+
+  always_comb begin
+    for (int k = 0; k < NumRoomClasses; k++) begin
+      first_beat[k] = 1'b0;
+    end
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (rd_rsp_valid[c] && !rd_rsp.beat) begin
+        first_beat[room_class(c, rd_rsp.id[ScanKindLsb+:2])] = 1'b1;
+      end
+    end
+    for (int k = 0; k < NumRoomClasses; k++) begin
+      stored_next[k] = stored_q[k] + 2'(first_beat[k]) - 2'(consume_i[k] && (stored_q[k] != '0));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q    <= '0;
+      room_q      <= '0;
+      room_past_q <= '0;
+    end else begin
+      stored_q    <= stored_next;
+      room_past_q <= room_q;
+      for (int k = 0; k < NumRoomClasses; k++) begin
+        room_q[k] <= rd_room_in[k] && (32'(stored_next[k]) + 2 <= ClientLines);
+      end
+    end
+  end
+
+  assign rd_room = room_q;
+
+  // ==========================================================================
   // Property 2: tags, responses and outstanding writes
   // ==========================================================================
 
-  // Requests of the symbolic client and id still without their last beat
+  // The symbolic client and id has at most one read open, as clients never
+  // reuse an id in flight. Its beats are checked for order, length and data.
   count_t sym_open_q;
   logic   sym_accept;
   logic   sym_deliver;
+  addr_t  sym_req_addr_q;
+  logic   sym_req_line_q;
+  logic   sym_beat_q;
+  logic   sym_second_due_q;
+  addr_t  sym_addr_of_accept;
+  logic   sym_line_of_accept;
 
   always_comb begin
     sym_accept = 1'b0;
@@ -397,15 +471,50 @@ module fv_mem
         sym_accept = 1'b1;
       end
     end
-    sym_deliver = rd_rsp_valid[sym_client_i] && rd_rsp_ready_i[sym_client_i] &&
-                  (rd_rsp.id == sym_id_i);
+    sym_deliver = rd_rsp_valid[sym_client_i] && (rd_rsp.id == sym_id_i);
+  end
+
+  always_comb begin
+    if (past_valid && rst_ni && (sym_open_q != '0)) begin
+      for (int c = 0; c < NumRdClients; c++) begin
+        if (3'(c) == sym_client_i) begin
+          assume (!(rd_req_valid_i[c] && (rd_req_i[c].id == sym_id_i)));
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sym_open_q <= '0;
+      sym_open_q       <= '0;
+      sym_beat_q       <= 1'b0;
+      sym_second_due_q <= 1'b0;
     end else begin
       sym_open_q <= sym_open_q + count_t'(sym_accept) - count_t'(sym_deliver && rd_rsp.last);
+      sym_second_due_q <= sym_deliver && !rd_rsp.last && !job_abort_i && !job_load_i;
+      if (sym_accept) begin
+        sym_beat_q <= 1'b0;
+      end else if (sym_deliver) begin
+        sym_beat_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sym_accept) begin
+      sym_req_addr_q <= sym_addr_of_accept;
+      sym_req_line_q <= sym_line_of_accept;
+    end
+  end
+
+  always_comb begin
+    sym_addr_of_accept = '0;
+    sym_line_of_accept = 1'b0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (3'(c) == sym_client_i) begin
+        sym_addr_of_accept = rd_req_i[c].addr;
+        sym_line_of_accept = rd_req_i[c].line;
+      end
     end
   end
 
@@ -425,7 +534,20 @@ module fv_mem
     if (rst_ni && past_valid) begin
       assert ((rd_rsp_valid & (rd_rsp_valid - 1'b1)) == '0);
       if (sym_deliver) begin
-        assert (sym_open_q != '0);
+        assert (sym_open_q == count_t'(1));
+        assert (rd_rsp.beat == sym_beat_q);
+        assert (rd_rsp.last == (rd_rsp.beat == sym_req_line_q));
+        assert (rd_rsp.data[SmallBits-1:0] ==
+                sym_req_addr_q[SmallBits-1:0] + (rd_rsp.beat ? SmallBits'(32) : SmallBits'(0)));
+      end
+      if (sym_second_due_q && !job_abort_i && !job_load_i) begin
+        assert (sym_deliver && rd_rsp.beat);
+      end
+      for (int k = 0; k < NumRoomClasses; k++) begin
+        if (first_beat[k]) begin
+          assert (room_past_q[k]);
+          assert (32'(stored_q[k]) < ClientLines);
+        end
       end
     end
   end

@@ -3,14 +3,17 @@
 # ============================================================================
 
 # A response to a client and id is delivered only while a request of that
-# client and id is open, and to one client at a time.
-# Bounded model check, depth 12 cycles from reset (four tags, two writes).
+# client and id is open, to one client at a time, beat 0 then beat 1 on
+# consecutive cycles, with the data returned for that request. A line starts
+# only after a cycle in which its class had room, and never overflows a
+# client that keeps two lines and raises room by the room rule.
+# Bounded model check, depth 14 cycles from reset (four tags, two writes).
 # SYNTHESIS leaves out the concurrent assertions of the RTL, which are
 # checked in simulation.
 
 [options]
 mode bmc
-depth 12
+depth 14
 
 [engines]
 abc bmc3

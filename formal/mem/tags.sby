@@ -4,13 +4,13 @@
 
 # No AR is issued with a tag whose previous read is still outstanding, and
 # every AR ID is a tag.
-# Bounded model check, depth 12 cycles from reset (four tags, two writes).
+# Bounded model check, depth 14 cycles from reset (four tags, two writes).
 # SYNTHESIS leaves out the concurrent assertions of the RTL, which are
 # checked in simulation.
 
 [options]
 mode bmc
-depth 12
+depth 14
 
 [engines]
 abc bmc3

@@ -43,7 +43,10 @@ module fv_ring
       StackHighMark: 496,
       StackLowMark: 16,
       DescEntries: 64,
-      ScanObjects: 24,
+      ScanLines: 16,
+      ScanHeaderReads: 13,
+      ScanFillReads: 4,
+      ScanSlotReads: 8,
       ChunkSlots: 256,
       WorkWidth: 36
   };

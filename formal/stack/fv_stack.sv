@@ -44,7 +44,10 @@ module fv_stack
       StackHighMark: 8,
       StackLowMark: 12,
       DescEntries: 64,
-      ScanObjects: 24,
+      ScanLines: 16,
+      ScanHeaderReads: 13,
+      ScanFillReads: 4,
+      ScanSlotReads: 8,
       ChunkSlots: 256,
       WorkWidth: 36
   };
@@ -99,7 +102,7 @@ module fv_stack
   mem_rd_req_t  rd_req;
   logic         rd_rsp_valid;
   mem_rd_rsp_t  rd_rsp;
-  logic         rd_rsp_ready;
+  logic         rd_room;
   logic         wr_req_valid;
   mem_wr_req_t  wr_req;
   logic         spill;
@@ -136,7 +139,7 @@ module fv_stack
       .rd_req_ready_i(rd_req_ready_i),
       .rd_rsp_valid_i(rd_rsp_valid),
       .rd_rsp_i      (rd_rsp),
-      .rd_rsp_ready_o(rd_rsp_ready),
+      .rd_room_o     (rd_room),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_o      (wr_req),
       .wr_req_ready_i(wr_req_ready_i),
@@ -198,13 +201,13 @@ module fv_stack
         out_valid[rd_req.id[1:0]] <= 1'b1;
         out_block[rd_req.id[1:0]] <= rd_block;
       end
-      if (rsp_active && rd_rsp_ready) begin
+      if (rsp_active) begin
         rsp_beat <= !rsp_beat;
         if (rsp_beat) begin
           rsp_active        <= 1'b0;
           out_valid[rsp_id] <= 1'b0;
         end
-      end else if (!rsp_active && rsp_start_i && out_valid[rsp_pick_i]) begin
+      end else if (!rsp_active && rsp_start_i && rd_room && out_valid[rsp_pick_i]) begin
         rsp_active <= 1'b1;
         rsp_id     <= rsp_pick_i;
         rsp_beat   <= 1'b0;

@@ -41,7 +41,10 @@ module fv_term
       StackHighMark: 496,
       StackLowMark: 16,
       DescEntries: 64,
-      ScanObjects: 24,
+      ScanLines: 16,
+      ScanHeaderReads: 13,
+      ScanFillReads: 4,
+      ScanSlotReads: 8,
       ChunkSlots: 256,
       WorkWidth: 6
   };

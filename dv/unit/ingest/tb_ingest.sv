@@ -46,7 +46,7 @@ module tb_ingest;
   logic                        rd_req_ready;
   logic                        rd_rsp_valid;
   mem_rd_rsp_t                 rd_rsp;
-  logic                        rd_rsp_ready;
+  logic                        rd_room;
   logic                        ref_valid;
   ref_t                        ref_out;
   logic                        ref_ready;
@@ -69,7 +69,7 @@ module tb_ingest;
       .rd_req_ready_i    (rd_req_ready),
       .rd_rsp_valid_i    (rd_rsp_valid),
       .rd_rsp_i          (rd_rsp),
-      .rd_rsp_ready_o    (rd_rsp_ready),
+      .rd_room_o         (rd_room),
       .ref_valid_o       (ref_valid),
       .ref_o             (ref_out),
       .ref_ready_i       (ref_ready),
@@ -216,7 +216,7 @@ module tb_ingest;
           for (int word = 0; word < 4; word++) begin
             rd_rsp.data[word*64+:64] = word64(beat_addr + addr_t'(word * 8));
           end
-          if (!rd_rsp_ready) fail("response ready low");
+          if (!rd_room) fail("response room low");
           if (pending[pick].rng == RngSatbBuf && !buffer_live(pending[pick].addr))
             fail($sformatf("line 0x%012x read after its buffer was released", pending[pick].addr));
           if (rd_rsp.last) begin

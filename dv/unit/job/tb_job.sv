@@ -66,7 +66,7 @@ module tb_job;
   logic                        rd_req_ready;
   logic                        rd_rsp_valid;
   mem_rd_rsp_t                 rd_rsp;
-  logic                        rd_rsp_ready;
+  logic                        rd_room;
   logic                        wr_req_valid;
   mem_wr_req_t                 wr_req;
   logic                        wr_req_ready;
@@ -142,7 +142,7 @@ module tb_job;
       .rd_req_ready_i    (rd_req_ready),
       .rd_rsp_valid_i    (rd_rsp_valid),
       .rd_rsp_i          (rd_rsp),
-      .rd_rsp_ready_o    (rd_rsp_ready),
+      .rd_room_o         (rd_room),
       .wr_req_valid_o    (wr_req_valid),
       .wr_req_o          (wr_req),
       .wr_req_ready_i    (wr_req_ready),
@@ -305,7 +305,7 @@ module tb_job;
       automatic int    fault_beat = rd_fault_beat;
       if (rd_req.rng != RngJobRing || !rd_req.line || base[5:0] != 0)
         fail($sformatf("bad read request %p", rd_req));
-      if (!rd_rsp_ready) fail("response ready low");
+      if (!rd_room) fail("response room low");
       rd_outstanding++;
       mem_rd_idle = 1'b0;
       @(negedge clk);

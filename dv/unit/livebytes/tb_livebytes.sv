@@ -36,7 +36,7 @@ module tb_livebytes;
   logic               rd_req_ready;
   logic               rd_rsp_valid;
   mem_rd_rsp_t        rd_rsp;
-  logic               rd_rsp_ready;
+  logic               rd_room;
   logic               wr_req_valid;
   mem_wr_req_t        wr_req;
   logic               wr_req_ready;
@@ -73,7 +73,7 @@ module tb_livebytes;
       .rd_req_ready_i(rd_req_ready),
       .rd_rsp_valid_i(rd_rsp_valid),
       .rd_rsp_i      (rd_rsp),
-      .rd_rsp_ready_o(rd_rsp_ready),
+      .rd_room_o     (rd_room),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_o      (wr_req),
       .wr_req_ready_i(wr_req_ready),
@@ -290,8 +290,8 @@ module tb_livebytes;
         end
       end
 
-      if (rd_rsp_valid && !rd_rsp_ready) begin
-        $error("read response refused");
+      if (rd_rsp_valid && !rd_room) begin
+        $error("read response without room");
         errors++;
       end
       rd_rsp_valid <= 1'b0;
@@ -457,7 +457,7 @@ module tb_livebytes;
     @(negedge clk);
     job_abort = 1'b1;
     run(20);
-    if (rd_req_valid || wr_req_valid || !alloc_ready || !add_ready || !rd_rsp_ready) begin
+    if (rd_req_valid || wr_req_valid || !alloc_ready || !add_ready || !rd_room) begin
       $error("abort left the accumulator busy");
       errors++;
     end

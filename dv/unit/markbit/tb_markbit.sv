@@ -46,7 +46,7 @@ module tb_markbit;
   logic         rd_req_ready;
   logic         rd_rsp_valid;
   mem_rd_rsp_t  rd_rsp;
-  logic         rd_rsp_ready;
+  logic         rd_room;
   logic         wr_req_valid;
   mem_wr_req_t  wr_req;
   logic         wr_req_ready;
@@ -86,7 +86,7 @@ module tb_markbit;
       .rd_req_ready_i (rd_req_ready),
       .rd_rsp_valid_i (rd_rsp_valid),
       .rd_rsp_i       (rd_rsp),
-      .rd_rsp_ready_o (rd_rsp_ready),
+      .rd_room_o      (rd_room),
       .wr_req_valid_o (wr_req_valid),
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready),
@@ -361,13 +361,12 @@ module tb_markbit;
       end
       rd_req_ready <= ($urandom_range(0, 99) < rd_ready_pct);
 
-      // both beats of a line, back to back, in any order across lines
+      // both beats of a line, back to back, in any order across lines, a
+      // line started only in a cycle with room
       if (job_abort || job_load) begin
         rd_rsp_valid <= 1'b0;
         rsp_second = 1'b0;
         reads.delete();
-      end else if (rd_rsp_valid && !rd_rsp_ready) begin
-        // held
       end else if (rsp_second) begin
         rd_rsp_valid <= 1'b1;
         rd_rsp.data  <= rsp_data[511:256];
@@ -379,7 +378,7 @@ module tb_markbit;
         pick = -1;
         rd_rsp_valid <= 1'b0;
         foreach (reads[i]) begin
-          if (pick < 0 && reads[i].due <= cycle && !write_pending(
+          if (pick < 0 && rd_room && reads[i].due <= cycle && !write_pending(
                   reads[i].line
               ) && $urandom_range(
                   0, 2

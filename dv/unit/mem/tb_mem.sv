@@ -17,6 +17,9 @@ module tb_mem;
   localparam int unsigned Watchdog = 60000;
   localparam int unsigned RequestAge = 5000;
   localparam int unsigned ThroughputWindow = 1000;
+  localparam int unsigned OpenLimit = 8;
+  localparam int unsigned WithholdCycles = 2500;
+  localparam int unsigned StallAge = 1000;
 
   // client classes
   localparam mem_range_e RdRange[NumRdClients] = '{
@@ -28,12 +31,14 @@ module tb_mem;
       RngLive
   };
   localparam mem_range_e WrRange[NumWrClients] = '{RngCplRing, RngBitmap, RngSpill, RngLive};
+  localparam int unsigned WithheldClasses[2] = '{RoomMark, RoomScanSlot};
 
   typedef logic [DataWidth-1:0] beat_t;
 
   typedef enum int {
     PhaseRandom,
     PhaseThroughput,
+    PhaseWithhold,
     PhaseAbort,
     PhaseDrain
   } phase_e;
@@ -47,57 +52,57 @@ module tb_mem;
 
   always #1 clk = ~clk;
 
-  mem_range_t  [   NumRanges-1:0] ranges;
-  logic                           job_load;
-  logic                           job_abort;
-  logic        [NumRdClients-1:0] rd_req_valid;
-  mem_rd_req_t [NumRdClients-1:0] rd_req;
-  logic        [NumRdClients-1:0] rd_req_ready;
-  logic        [NumRdClients-1:0] rd_rsp_valid;
-  mem_rd_rsp_t                    rd_rsp;
-  logic        [NumRdClients-1:0] rd_rsp_ready;
-  logic        [NumWrClients-1:0] wr_req_valid;
-  mem_wr_req_t [NumWrClients-1:0] wr_req;
-  logic        [NumWrClients-1:0] wr_req_ready;
-  logic                           rd_idle;
-  logic                           wr_idle;
-  logic                           fault_valid;
-  mem_fault_t                     fault;
+  mem_range_t  [     NumRanges-1:0] ranges;
+  logic                             job_load;
+  logic                             job_abort;
+  logic        [  NumRdClients-1:0] rd_req_valid;
+  mem_rd_req_t [  NumRdClients-1:0] rd_req;
+  logic        [  NumRdClients-1:0] rd_req_ready;
+  logic        [  NumRdClients-1:0] rd_rsp_valid;
+  mem_rd_rsp_t                      rd_rsp;
+  logic        [NumRoomClasses-1:0] rd_room;
+  logic        [  NumWrClients-1:0] wr_req_valid;
+  mem_wr_req_t [  NumWrClients-1:0] wr_req;
+  logic        [  NumWrClients-1:0] wr_req_ready;
+  logic                             rd_idle;
+  logic                             wr_idle;
+  logic                             fault_valid;
+  mem_fault_t                       fault;
 
-  logic                           awvalid;
-  logic                           awready;
-  logic        [  AxiIdWidth-1:0] awid;
-  addr_t                          awaddr;
-  logic        [             7:0] awlen;
-  logic        [             2:0] awsize;
-  logic        [             1:0] awburst;
-  logic        [             3:0] awcache;
-  logic        [             2:0] awprot;
-  logic                           wvalid;
-  logic                           wready;
-  beat_t                          wdata;
-  logic        [   StrbWidth-1:0] wstrb;
-  logic                           wlast;
-  logic                           bvalid;
-  logic                           bready;
-  logic        [  AxiIdWidth-1:0] bid;
-  logic        [             1:0] bresp;
-  logic                           arvalid;
-  logic                           arready;
-  logic        [  AxiIdWidth-1:0] arid;
-  addr_t                          araddr;
-  logic        [             7:0] arlen;
-  logic        [             2:0] arsize;
-  logic        [             1:0] arburst;
-  logic        [             3:0] arcache;
-  logic        [             2:0] arprot;
-  logic                           rvalid;
-  logic                           rready;
-  logic        [  AxiIdWidth-1:0] rid;
-  beat_t                          rdata;
-  logic        [             1:0] rresp;
-  logic                           rlast;
-  logic                           ruser;
+  logic                             awvalid;
+  logic                             awready;
+  logic        [    AxiIdWidth-1:0] awid;
+  addr_t                            awaddr;
+  logic        [               7:0] awlen;
+  logic        [               2:0] awsize;
+  logic        [               1:0] awburst;
+  logic        [               3:0] awcache;
+  logic        [               2:0] awprot;
+  logic                             wvalid;
+  logic                             wready;
+  beat_t                            wdata;
+  logic        [     StrbWidth-1:0] wstrb;
+  logic                             wlast;
+  logic                             bvalid;
+  logic                             bready;
+  logic        [    AxiIdWidth-1:0] bid;
+  logic        [               1:0] bresp;
+  logic                             arvalid;
+  logic                             arready;
+  logic        [    AxiIdWidth-1:0] arid;
+  addr_t                            araddr;
+  logic        [               7:0] arlen;
+  logic        [               2:0] arsize;
+  logic        [               1:0] arburst;
+  logic        [               3:0] arcache;
+  logic        [               2:0] arprot;
+  logic                             rvalid;
+  logic                             rready;
+  logic        [    AxiIdWidth-1:0] rid;
+  beat_t                            rdata;
+  logic        [               1:0] rresp;
+  logic                             rlast;
+  logic                             ruser;
 
   sbg_mem u_dut (
       .clk_i          (clk),
@@ -110,7 +115,7 @@ module tb_mem;
       .rd_req_ready_o (rd_req_ready),
       .rd_rsp_valid_o (rd_rsp_valid),
       .rd_rsp_o       (rd_rsp),
-      .rd_rsp_ready_i (rd_rsp_ready),
+      .rd_room_i      (rd_room),
       .wr_req_valid_i (wr_req_valid),
       .wr_req_i       (wr_req),
       .wr_req_ready_o (wr_req_ready),
@@ -238,24 +243,36 @@ module tb_mem;
   // Test state
   // ==========================================================================
 
-  int unsigned                    cycle;
-  int unsigned                    errors;
-  phase_e                         phase;
-  logic                           traffic;
-  int unsigned                    read_rate;
-  int unsigned                    write_rate;
-  int unsigned                    outside_rate;
-  logic                           stress;
-  logic        [NumRdClients-1:0] read_mask;
+  int unsigned                      cycle;
+  int unsigned                      errors;
+  phase_e                           phase;
+  logic                             traffic;
+  int unsigned                      read_rate;
+  int unsigned                      write_rate;
+  int unsigned                      outside_rate;
+  logic                             stress;
+  logic        [  NumRdClients-1:0] read_mask;
 
   // outstanding reads per client and id
-  logic                           open_valid   [NumRdClients] [64];
-  addr_t                          open_addr    [NumRdClients] [64];
-  logic                           open_line    [NumRdClients] [64];
-  logic                           open_beat    [NumRdClients] [64];
-  int                             open_floor   [NumRdClients] [64] [2];
-  int unsigned                    open_time    [NumRdClients] [64];
-  int unsigned                    open_count   [NumRdClients];
+  logic                             open_valid     [  NumRdClients] [64];
+  addr_t                            open_addr      [  NumRdClients] [64];
+  logic                             open_line      [  NumRdClients] [64];
+  logic                             open_beat      [  NumRdClients] [64];
+  int                               open_floor     [  NumRdClients] [64] [2];
+  int unsigned                      open_time      [  NumRdClients] [64];
+  int unsigned                      open_count     [  NumRdClients];
+
+  // Each delivery class is a client buffer of a few lines, emptied at random.
+  // A withheld class keeps its room low however empty it is.
+  int unsigned                      stored         [NumRoomClasses];
+  int unsigned                      capacity       [NumRoomClasses];
+  logic        [NumRoomClasses-1:0] withheld;
+  int unsigned                      consume_rate;
+  int unsigned                      withheld_lines;
+  int unsigned                      others_lines;
+  logic                             second_due;
+  int                               second_client;
+  int                               second_id;
 
   // expected faults: kind, address, write
   typedef struct packed {
@@ -330,6 +347,8 @@ module tb_mem;
     expected_faults.delete();
     r_active    = 1'b0;
     writes_open = 0;
+    second_due  = 1'b0;
+    for (int k = 0; k < NumRoomClasses; k++) stored[k] = 0;
     resync_history();
   endtask
 
@@ -374,17 +393,46 @@ module tb_mem;
   // Clients and checks, one step per clock edge
   // ==========================================================================
 
+  // Clients bound their reads in flight per class, as the units do with
+  // their own buffers, so a withheld class cannot take every tag.
+  function automatic int unsigned open_in_class(int c, int unsigned kind);
+    int unsigned count = 0;
+    for (int i = 0; i < 64; i++) begin
+      if (open_valid[c][i] && room_class(c, 2'(i >> ScanKindLsb)) == kind) count++;
+    end
+    return count;
+  endfunction
+
   task automatic step_read_clients();
-    // responses delivered in the cycle that ends now
+    // responses delivered in the cycle that ends now, all taken
+    if (second_due && !job_abort && !(rd_rsp_valid[second_client] && rd_rsp.beat &&
+                                      int'(rd_rsp.id) == second_id))
+      fail("second beat of a line not in the next cycle");
+    second_due = 1'b0;
+    if (!$onehot0(rd_rsp_valid)) fail("response to more than one client");
     for (int c = 0; c < NumRdClients; c++) begin
-      if (rd_rsp_valid[c] && rd_rsp_ready[c]) begin
+      if (rd_rsp_valid[c]) begin
         int    id = int'(rd_rsp.id);
         int    k;
         int    r;
+        int    kind;
         addr_t beat_addr;
         logic  found;
         beat_count++;
         if (job_abort) fail("response during abort");
+        kind = int'(room_class(c, rd_rsp.id[ScanKindLsb+:2]));
+        if (!rd_rsp.beat) begin
+          stored[kind]++;
+          if (stored[kind] > capacity[kind])
+            fail($sformatf("class %0d: line delivered past its room", kind));
+          if (withheld[kind]) withheld_lines++;
+          else others_lines++;
+        end
+        if (!rd_rsp.last) begin
+          second_due    = 1'b1;
+          second_client = c;
+          second_id     = id;
+        end
         if (!open_valid[c][id]) begin
           fail($sformatf("client %0d: response for id %0d not open", c, id));
           continue;
@@ -465,6 +513,7 @@ module tb_mem;
             tries++;
           end while (open_valid[c][id] && tries < 200);
           if (open_valid[c][id]) continue;
+          if (open_in_class(c, room_class(c, 2'(id >> ScanKindLsb))) >= OpenLimit) continue;
         end
         req.id = client_id_t'(id);
         rd_req[c]       <= req;
@@ -472,7 +521,12 @@ module tb_mem;
       end else if (!busy) begin
         rd_req_valid[c] <= 1'b0;
       end
-      rd_rsp_ready[c] <= stress ? 1'b1 : chance(90);
+    end
+
+    // client buffers drain, and room is a flop set while two more lines fit
+    for (int k = 0; k < NumRoomClasses; k++) begin
+      if (stored[k] != 0 && (stress || chance(consume_rate))) stored[k]--;
+      rd_room[k] <= !withheld[k] && (capacity[k] >= stored[k] + 2) && (stress || chance(95));
     end
   endtask
 
@@ -690,6 +744,10 @@ module tb_mem;
     end
   endtask
 
+  function automatic int unsigned fault_total();
+    return fault_seen[0] + fault_seen[1] + fault_seen[2] + fault_seen[3];
+  endfunction
+
   function automatic int unsigned max_writes();
     return SbgDefaultCfg.MaxWrites;
   endfunction
@@ -706,6 +764,12 @@ module tb_mem;
     if (job_abort && (rd_rsp_valid != '0)) fail("response valid during abort");
     for (int c = 0; c < NumRdClients; c++) begin
       for (int i = 0; i < 64; i++) begin
+        if (open_valid[c][i] && (withheld != '0) && !withheld[room_class(
+                c, 2'(i>>ScanKindLsb)
+            )] && (cycle - open_time[c][i]) > StallAge) begin
+          fail($sformatf("client %0d id %0d stalls behind a withheld class", c, i));
+          open_valid[c][i] = 1'b0;
+        end
         if (open_valid[c][i] && (cycle - open_time[c][i]) > RequestAge) begin
           fail($sformatf("client %0d id %0d waits too long", c, i));
           open_valid[c][i] = 1'b0;
@@ -716,9 +780,10 @@ module tb_mem;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      step_faults();
+      // a write range fault is reported in the cycle its request is taken
       step_write_clients();
       step_read_clients();
+      step_faults();
       step_slave();
       step_monitors();
     end
@@ -737,7 +802,7 @@ module tb_mem;
   task automatic drive_idle();
     rd_req_valid = '0;
     wr_req_valid = '0;
-    rd_rsp_ready = '0;
+    rd_room      = '0;
     arready      = 1'b0;
     awready      = 1'b0;
     wready       = 1'b0;
@@ -793,6 +858,8 @@ module tb_mem;
     latency_min   = 8;
     latency_span  = 80;
     ready_percent = 70;
+    consume_rate  = 40;
+    withheld      = '0;
     reads_done    = 0;
     writes_done   = 0;
     raw_holds     = 0;
@@ -801,6 +868,7 @@ module tb_mem;
       fault_seen[k]     = 0;
       fault_expected[k] = 0;
     end
+    for (int k = 0; k < NumRoomClasses; k++) capacity[k] = 2 + $urandom % 3;
     for (int r = 0; r < NumRanges; r++) begin
       ranges[r].base  = range_base(r);
       ranges[r].limit = {1'b0, range_limit(r)};
@@ -862,6 +930,41 @@ module tb_mem;
         fail("delivery rate below one per cycle");
     end
     wait_quiet("throughput");
+
+    // one class at a time withholds room while the others stream
+    phase         = PhaseWithhold;
+    stress        = 1'b0;
+    read_rate     = 40;
+    write_rate    = 20;
+    outside_rate  = 2;
+    latency_min   = 8;
+    latency_span  = 80;
+    ready_percent = 70;
+    traffic       = 1'b1;
+    foreach (WithheldClasses[w]) begin
+      int unsigned kind;
+      int unsigned faults_before;
+      kind = WithheldClasses[w];
+      wait_cycles(300);
+      withheld[kind] = 1'b1;
+      wait_cycles(4);
+      withheld_lines = 0;
+      others_lines   = 0;
+      faults_before  = fault_total();
+      wait_cycles(WithholdCycles);
+      $display("class %0d withheld for %0d cycles: %0d lines to it, %0d to the others", kind,
+               WithholdCycles, withheld_lines, others_lines);
+      begin
+        int unsigned waiting = 0;
+        for (int c = 0; c < NumRdClients; c++) waiting += open_in_class(c, kind);
+        if (waiting == 0) fail($sformatf("class %0d had no reads waiting", kind));
+      end
+      if (withheld_lines != 0) fail($sformatf("class %0d got lines without room", kind));
+      if (others_lines < WithholdCycles / 10) fail("other classes starved while one withheld");
+      if (fault_total() == faults_before) fail("no fault reported while a class withheld");
+      withheld[kind] = 1'b0;
+    end
+    wait_quiet("withhold");
 
     // abort under traffic
     phase         = PhaseAbort;

@@ -1,4 +1,5 @@
 rtl/sbg_pkg.sv
+rtl/common/sbg_fifo.sv
 rtl/common/sbg_ram_sp.sv
 rtl/models/fakeram_256x64.sv
 rtl/models/fakeram7_256x256.sv

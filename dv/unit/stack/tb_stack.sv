@@ -33,7 +33,7 @@ module tb_stack;
   logic         rd_req_ready;
   logic         rd_rsp_valid;
   mem_rd_rsp_t  rd_rsp;
-  logic         rd_rsp_ready;
+  logic         rd_room;
   logic         wr_req_valid;
   mem_wr_req_t  wr_req;
   logic         wr_req_ready;
@@ -68,7 +68,7 @@ module tb_stack;
       .rd_req_ready_i(rd_req_ready),
       .rd_rsp_valid_i(rd_rsp_valid),
       .rd_rsp_i      (rd_rsp),
-      .rd_rsp_ready_o(rd_rsp_ready),
+      .rd_room_o     (rd_room),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_o      (wr_req),
       .wr_req_ready_i(wr_req_ready),
@@ -256,15 +256,21 @@ module tb_stack;
         spill_while_fill++;
       end
 
-      // responses, out of order across ids
-      if (rd_rsp_valid && rd_rsp_ready) begin
+      // responses, out of order across ids, a line started only in a cycle
+      // with room and its second beat right after the first
+      if (rd_rsp_valid) begin
         rd_rsp_valid <= 1'b0;
         if (rsp_beat) begin
           rsp_busy  <= 1'b0;
           fills_out <= fills_out - 1 + ((rd_req_valid && rd_req_ready) ? 1 : 0);
+        end else begin
+          rd_rsp_valid <= 1'b1;
+          rd_rsp.data  <= rsp_line[DataWidth+:DataWidth];
+          rd_rsp.beat  <= 1'b1;
+          rd_rsp.last  <= 1'b1;
         end
         rsp_beat <= !rsp_beat;
-      end else if (!rd_rsp_valid && rsp_busy && $urandom_range(0, 3) != 0) begin
+      end else if (rsp_busy && rd_room && $urandom_range(0, 3) != 0) begin
         rd_rsp_valid <= 1'b1;
         rd_rsp.data  <= rsp_line[rsp_beat*DataWidth+:DataWidth];
         rd_rsp.id    <= rsp_id;
@@ -476,7 +482,7 @@ module tb_stack;
     @(negedge clk);
     job_abort = 1'b1;
     run(20);
-    if (pop_valid || rd_req_valid || wr_req_valid || !push_ready || !cont_ready || !rd_rsp_ready) begin
+    if (pop_valid || rd_req_valid || wr_req_valid || !push_ready || !cont_ready || rd_room) begin
       $error("abort left the stack busy");
       errors++;
     end
