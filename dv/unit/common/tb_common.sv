@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_common.sv : FIFO and round-robin arbiter unit test
+// tb_common.sv : FIFO, skid buffer and arbiter unit test
 // ============================================================================
 
 module tb_common;
@@ -46,6 +46,36 @@ module tb_common;
   );
 
   // ==========================================================================
+  // Skid buffer
+  // ==========================================================================
+
+  logic  skid_clear;
+  logic  skid_in_valid;
+  word_t skid_in_data;
+  logic  skid_in_ready;
+  logic  skid_out_valid;
+  word_t skid_out_data;
+  logic  skid_out_ready;
+  logic  skid_spare_valid;
+  word_t skid_spare_data;
+
+  sbg_skid #(
+      .T(word_t)
+  ) u_skid (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .clear_i      (skid_clear),
+      .in_valid_i   (skid_in_valid),
+      .in_data_i    (skid_in_data),
+      .in_ready_o   (skid_in_ready),
+      .out_valid_o  (skid_out_valid),
+      .out_data_o   (skid_out_data),
+      .out_ready_i  (skid_out_ready),
+      .spare_valid_o(skid_spare_valid),
+      .spare_data_o (skid_spare_data)
+  );
+
+  // ==========================================================================
   // Arbiter
   // ==========================================================================
 
@@ -67,14 +97,19 @@ module tb_common;
   // Checks
   // ==========================================================================
 
-  word_t       model     [      $];
+  word_t       model           [      $];
   word_t       next_word;
   int unsigned cycle;
   int unsigned errors;
   int unsigned pushes;
   int unsigned pops;
-  int unsigned waiting   [Clients];
-  int unsigned grants    [Clients];
+  int unsigned waiting         [Clients];
+  int unsigned grants          [Clients];
+  word_t       skid_model      [      $];
+  word_t       skid_next;
+  int unsigned skid_pushes;
+  logic        skid_full_rate;
+  logic        skid_rate_check;
 
   function automatic void fail(string text);
     errors++;
@@ -108,6 +143,30 @@ module tb_common;
       in_data   <= (in_valid && in_ready) ? next_word + 1'b1 : next_word;
       out_ready <= ($urandom % 100) < 55;
 
+      // skid buffer: compare with a queue model, the sender holds its word
+      if (skid_in_ready != (skid_model.size() < 2)) fail("skid in_ready wrong");
+      if (skid_out_valid != (skid_model.size() != 0)) fail("skid out_valid wrong");
+      if (skid_out_valid && skid_out_data != skid_model[0]) fail("skid out_data wrong");
+      if (skid_spare_valid != (skid_model.size() == 2)) fail("skid spare_valid wrong");
+      if (skid_spare_valid && skid_spare_data != skid_model[1]) fail("skid spare_data wrong");
+      if (skid_rate_check && skid_in_valid && !skid_in_ready) fail("skid below full rate");
+      if (skid_clear) begin
+        skid_model.delete();
+      end else begin
+        if (skid_out_valid && skid_out_ready) void'(skid_model.pop_front());
+        if (skid_in_valid && skid_in_ready) begin
+          skid_model.push_back(skid_in_data);
+          skid_pushes++;
+        end
+      end
+      if (!skid_in_valid || skid_in_ready || skid_clear) begin
+        skid_in_valid <= skid_full_rate || ($urandom % 100) < 60;
+        skid_in_data  <= skid_next;
+        skid_next     <= skid_next + 1'b1;
+      end
+      skid_clear     <= !skid_full_rate && ($urandom % 500) == 0;
+      skid_out_ready <= skid_full_rate || ($urandom % 100) < 55;
+
       // arbiter: one-hot grant to a requester, no requester waits past N grants
       if (req != '0 && !$onehot(gnt)) fail("grant not one-hot");
       if ((gnt & ~req) != '0) fail("grant without request");
@@ -123,21 +182,30 @@ module tb_common;
       ack <= ($urandom % 100) < 70;
     end else begin
       for (int c = 0; c < Clients; c++) waiting[c] = 0;
+      skid_model.delete();
     end
   end
 
   initial begin
-    cycle     = 0;
-    errors    = 0;
-    pushes    = 0;
-    pops      = 0;
-    next_word = '0;
-    clear     = 1'b0;
-    in_valid  = 1'b0;
-    in_data   = '0;
-    out_ready = 1'b0;
-    req       = '0;
-    ack       = 1'b0;
+    cycle           = 0;
+    errors          = 0;
+    pushes          = 0;
+    pops            = 0;
+    next_word       = '0;
+    clear           = 1'b0;
+    in_valid        = 1'b0;
+    in_data         = '0;
+    out_ready       = 1'b0;
+    req             = '0;
+    ack             = 1'b0;
+    skid_clear      = 1'b0;
+    skid_in_valid   = 1'b0;
+    skid_in_data    = '0;
+    skid_out_ready  = 1'b0;
+    skid_next       = '0;
+    skid_pushes     = 0;
+    skid_full_rate  = 1'b0;
+    skid_rate_check = 1'b0;
     for (int c = 0; c < Clients; c++) begin
       waiting[c] = 0;
       grants[c]  = 0;
@@ -149,6 +217,14 @@ module tb_common;
     ack      = 1'b1;
     repeat (Cycles / 2) @(negedge clk);
 
+    // skid buffer at full rate, one word every cycle
+    skid_full_rate = 1'b1;
+    repeat (4) @(negedge clk);
+    skid_rate_check = 1'b1;
+    repeat (200) @(negedge clk);
+    skid_rate_check = 1'b0;
+    skid_full_rate = 1'b0;
+
     // reset in mid-traffic
     rst_n = 1'b0;
     model.delete();
@@ -159,6 +235,7 @@ module tb_common;
     $display("fifo pushes %0d pops %0d, grants %0d %0d %0d %0d %0d", pushes, pops, grants[0],
              grants[1], grants[2], grants[3], grants[4]);
     if (pushes < Cycles / 4) fail("too few pushes");
+    if (skid_pushes < Cycles / 4) fail("too few skid pushes");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
