@@ -48,11 +48,15 @@ module sbg_filter
   localparam int unsigned AlignBits = 4;
   localparam int unsigned RangeLsb = 40;
   localparam int unsigned OwnerLsb = 20;
-  localparam int unsigned NumInputs = 2;
-  localparam int unsigned InputIngest = 0;
-  localparam int unsigned InputScan = 1;
+  localparam int unsigned OutDepth = 6;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned UpperWidth = 64 - RangeLsb - 1;
 
   typedef logic [HalfWidth-1:0] half_t;
+  typedef logic [OutCountWidth-1:0] out_count_t;
+  typedef logic [UpperWidth-1:0] upper_t;
+
+  localparam out_count_t OutFull = out_count_t'(OutDepth);
 
   // split compare of an offset against one bound
   typedef struct packed {
@@ -74,12 +78,8 @@ module sbg_filter
   endfunction
 
   // ==========================================================================
-  // Pipeline control
+  // Job context
   // ==========================================================================
-
-  // --------------------------------------------------------------------------
-  // Local copy of the job context
-  // --------------------------------------------------------------------------
 
   // The context is static while a job runs. A local copy, loaded every cycle,
   // keeps the wires from the job unit out of the translation stages.
@@ -99,168 +99,209 @@ module sbg_filter
     job_q.tams         <= ctx_i.tams;
   end
 
-  logic s1_valid_q;
-  logic s2_valid_q;
-  logic s3_valid_q;
-  logic s4_valid_q;
-
-  logic s1_free;
-  logic s2_free;
-  logic s3_free;
-  logic s4_free;
-  logic s4_go;
-
   logic flush;
 
   assign flush = job_abort_i || job_load_i;
 
   // ==========================================================================
-  // Input arbitration
+  // Input admission
   // ==========================================================================
 
-  logic [NumInputs-1:0] input_req;
-  logic [NumInputs-1:0] input_gnt;
-  logic                 accept;
-  ref_t                 input_ref;
-
-  assign input_req[InputIngest] = ingest_valid_i;
-  assign input_req[InputScan]   = scan_valid_i;
-
-  sbg_rr_arb #(
-      .N(NumInputs)
-  ) u_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (input_req),
-      .ack_i (accept),
-      .gnt_o (input_gnt)
-  );
+  // The stages never stall. A reference is admitted only while the output
+  // queue has a slot for it and for every reference already in the stages,
+  // so both readys come from flops.
+  logic       room_q;
+  logic       scan_turn_q;
+  logic       scan_turn_d;
+  logic       ingest_fire;
+  logic       scan_fire;
+  logic       accept;
+  ref_t       input_ref;
+  out_count_t pending_q;
+  out_count_t pending_d;
+  logic       retire_drop;
+  logic       out_pop;
 
   // inputs are taken and discarded while a job aborts
-  assign ingest_ready_o = job_abort_i || (s1_free && input_gnt[InputIngest]);
-  assign scan_ready_o   = job_abort_i || (s1_free && input_gnt[InputScan]);
-  assign accept         = !flush && s1_free && (input_req != '0);
+  assign ingest_ready_o = job_abort_i || (room_q && !scan_turn_q);
+  assign scan_ready_o   = job_abort_i || (room_q && scan_turn_q);
+
+  assign ingest_fire    = ingest_valid_i && ingest_ready_o;
+  assign scan_fire      = scan_valid_i && scan_ready_o;
+  assign accept         = !flush && (ingest_fire || scan_fire);
+
+  // alternate while both inputs wait, else serve the one that waits
+  always_comb begin
+    if (scan_turn_q) begin
+      scan_turn_d = !(ingest_valid_i && (scan_fire || !scan_valid_i));
+    end else begin
+      scan_turn_d = scan_valid_i && (ingest_fire || !ingest_valid_i);
+    end
+  end
 
   always_comb begin
-    input_ref = input_gnt[InputScan] ? scan_ref_i : ingest_ref_i;
+    input_ref = scan_turn_q ? scan_ref_i : ingest_ref_i;
     if (job_q.compressed) begin
       input_ref[63:HalfWidth] = '0;
     end
   end
 
+  always_comb begin
+    pending_d = pending_q;
+    if (accept) begin
+      pending_d = pending_d + out_count_t'(1);
+    end
+    if (retire_drop) begin
+      pending_d = pending_d - out_count_t'(1);
+    end
+    if (out_pop) begin
+      pending_d = pending_d - out_count_t'(1);
+    end
+  end
+
+  // room out of reset, so a reference can enter in the first cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q      <= 1'b1;
+      scan_turn_q <= 1'b0;
+      pending_q   <= '0;
+    end else if (flush) begin
+      room_q      <= 1'b1;
+      scan_turn_q <= scan_turn_d;
+      pending_q   <= '0;
+    end else begin
+      room_q      <= pending_d != OutFull;
+      scan_turn_q <= scan_turn_d;
+      pending_q   <= pending_d;
+    end
+  end
+
   // ==========================================================================
-  // Stage 1: null test and low half of the translation
+  // Stage valids
   // ==========================================================================
 
-  ref_t  s1_ref_q;
-  logic  s1_null;
-  logic  s1_borrow;
-  half_t s1_diff_lo;
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
     end else if (flush) begin
       s1_valid_q <= 1'b0;
-    end else if (s1_free) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
       s1_valid_q <= accept;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
     end
   end
 
+  // ==========================================================================
+  // Stage 1: null test and both halves of the translation
+  // ==========================================================================
+
+  // The two halves are subtracted side by side. The high half leaves out the
+  // borrow of the low half, which stage 2 applies as a decrement, because a
+  // full 32-bit add behind the registered borrow missed the clock.
+  ref_t  s1_ref_q;
+  logic  s1_null;
+  logic  s1_borrow;
+  half_t s1_diff_lo;
+  logic  s1_high_borrow;
+  half_t s1_high_diff;
+
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      s1_ref_q <= input_ref;
-    end
+    s1_ref_q <= input_ref;
   end
 
   assign s1_null = (s1_ref_q == '0);
   assign {s1_borrow, s1_diff_lo} = {1'b0, s1_ref_q[HalfWidth-1:0]}
                                  - {1'b0, job_q.heap_va_base[HalfWidth-1:0]};
+  assign {s1_high_borrow, s1_high_diff} = {1'b0, s1_ref_q[63:HalfWidth]}
+                                        - {1'b0, job_q.heap_va_base[63:HalfWidth]};
 
   // ==========================================================================
-  // Stage 2: high half, range and alignment
+  // Stage 2: borrow into the high half, and alignment
   // ==========================================================================
 
   ref_t    s2_ref_q;
   logic    s2_null_q;
   logic    s2_borrow_q;
   half_t   s2_diff_lo_q;
+  logic    s2_high_borrow_q;
+  half_t   s2_high_diff_q;
   half_t   s2_diff_hi;
   logic    s2_borrow;
   offset_t s2_offset;
-  logic    s2_wild;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else if (flush) begin
-      s2_valid_q <= 1'b0;
-    end else if (s2_free) begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
+  logic    s2_out_low;
+  upper_t  s2_upper;
+  logic    s2_misaligned;
 
   always_ff @(posedge clk_i) begin
-    if (s2_free && s1_valid_q) begin
-      s2_ref_q     <= s1_ref_q;
-      s2_null_q    <= s1_null;
-      s2_borrow_q  <= s1_borrow;
-      s2_diff_lo_q <= s1_diff_lo;
-    end
+    s2_ref_q         <= s1_ref_q;
+    s2_null_q        <= s1_null;
+    s2_borrow_q      <= s1_borrow;
+    s2_diff_lo_q     <= s1_diff_lo;
+    s2_high_borrow_q <= s1_high_borrow;
+    s2_high_diff_q   <= s1_high_diff;
   end
 
-  assign {s2_borrow, s2_diff_hi} = {1'b0, s2_ref_q[63:HalfWidth]}
-                                 - {1'b0, job_q.heap_va_base[63:HalfWidth]}
-                                 - {{HalfWidth{1'b0}}, s2_borrow_q};
+  assign s2_diff_hi = s2_high_diff_q - half_t'(s2_borrow_q);
+  assign s2_borrow  = s2_high_borrow_q || (s2_borrow_q && (s2_high_diff_q == '0));
 
+  // the test of bits 63:40 waits for stage 3
   always_comb begin
     if (job_q.compressed) begin
-      s2_offset = offset_t'({s2_ref_q[HalfWidth-1:0], {CompressLsb{1'b0}}});
-      s2_wild   = 1'b0;
+      s2_offset  = offset_t'({s2_ref_q[HalfWidth-1:0], {CompressLsb{1'b0}}});
+      s2_out_low = 1'b0;
+      s2_upper   = '0;
     end else begin
-      s2_offset = offset_t'({s2_diff_hi, s2_diff_lo_q});
-      s2_wild   = s2_borrow || (s2_diff_hi[63-HalfWidth:RangeLsb-HalfWidth] != '0);
-    end
-    if (s2_offset[AlignBits-1:0] != '0) begin
-      s2_wild = 1'b1;
+      s2_offset  = offset_t'({s2_diff_hi, s2_diff_lo_q});
+      s2_out_low = s2_borrow;
+      s2_upper   = s2_diff_hi[HalfWidth-1:RangeLsb-HalfWidth+1];
     end
   end
 
+  assign s2_misaligned = job_q.compressed ? s2_ref_q[0] : (s2_diff_lo_q[AlignBits-1:0] != '0);
+
   // ==========================================================================
-  // Stage 3: split compares against the limit and TAMS
+  // Stage 3: range test and split compares against the limit and TAMS
   // ==========================================================================
 
   ref_t       s3_ref_q;
   logic       s3_null_q;
-  logic       s3_wild_q;
+  logic       s3_out_low_q;
+  upper_t     s3_upper_q;
+  logic       s3_misaligned_q;
   offset_t    s3_offset_q;
+  logic       s3_wild;
   split_cmp_t s3_limit;
   split_cmp_t s3_tams;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else if (flush) begin
-      s3_valid_q <= 1'b0;
-    end else if (s3_free) begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (s3_free && s2_valid_q) begin
-      s3_ref_q    <= s2_ref_q;
-      s3_null_q   <= s2_null_q;
-      s3_wild_q   <= s2_wild;
-      s3_offset_q <= s2_offset;
-    end
+    s3_ref_q        <= s2_ref_q;
+    s3_null_q       <= s2_null_q;
+    s3_out_low_q    <= s2_out_low;
+    s3_upper_q      <= s2_upper;
+    s3_misaligned_q <= s2_misaligned;
+    s3_offset_q     <= s2_offset;
   end
 
+  // bit 40 of the difference is also the top bit of the offset
+  assign s3_wild  = s3_out_low_q || (s3_upper_q != '0) || s3_offset_q[RangeLsb] || s3_misaligned_q;
   assign s3_limit = compare_split(s3_offset_q, job_q.heap_limit);
   assign s3_tams  = compare_split(s3_offset_q, job_q.tams);
 
   // ==========================================================================
-  // Stage 4: classification and hand-off
+  // Stage 4: classification
   // ==========================================================================
 
   ref_t       s4_ref_q;
@@ -269,66 +310,78 @@ module sbg_filter
   granule_t   s4_granule_q;
   split_cmp_t s4_limit_q;
   split_cmp_t s4_tams_q;
-
   logic       s4_bad;
   logic       s4_drop;
-  logic       s4_local;
-  logic       s4_remote;
-  inst_t      s4_owner;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_valid_q <= 1'b0;
-    end else if (flush) begin
-      s4_valid_q <= 1'b0;
-    end else if (s4_free) begin
-      s4_valid_q <= s3_valid_q;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
-    if (s4_free && s3_valid_q) begin
-      s4_ref_q    <= s3_ref_q;
-      s4_null_q   <= s3_null_q;
-      s4_wild_q   <= s3_wild_q;
-      s4_granule_q <= s3_offset_q[AlignBits+:GranuleWidth];
-      s4_limit_q  <= s3_limit;
-      s4_tams_q   <= s3_tams;
-    end
+    s4_ref_q     <= s3_ref_q;
+    s4_null_q    <= s3_null_q;
+    s4_wild_q    <= s3_wild;
+    s4_granule_q <= s3_offset_q[AlignBits+:GranuleWidth];
+    s4_limit_q   <= s3_limit;
+    s4_tams_q    <= s3_tams;
   end
 
-  assign s4_owner = s4_granule_q[OwnerLsb-AlignBits+:InstWidth];
-  assign s4_bad = !s4_null_q && (s4_wild_q || !below(s4_limit_q));
-  assign s4_drop = s4_null_q || s4_bad || !below(s4_tams_q);
-  assign s4_local = !s4_drop && (s4_owner == instance_id_i);
-  assign s4_remote = !s4_drop && (s4_owner != instance_id_i);
+  assign s4_bad      = !s4_null_q && (s4_wild_q || !below(s4_limit_q));
+  assign s4_drop     = s4_null_q || s4_bad || !below(s4_tams_q);
+  assign retire_drop = s4_valid_q && s4_drop;
 
-  assign local_valid_o = s4_valid_q && s4_local && !job_abort_i;
-  assign local_granule_o = s4_granule_q;
-  assign remote_valid_o = s4_valid_q && s4_remote && !job_abort_i;
-  assign remote_dst_o = s4_owner;
-  assign remote_granule_o = s4_granule_q;
   assign bad_valid_o = s4_valid_q && s4_bad && !job_abort_i;
-  assign bad_ref_o = s4_ref_q;
+  assign bad_ref_o   = s4_ref_q;
 
   // ==========================================================================
-  // Stall chain
+  // Output queue
   // ==========================================================================
 
-  assign s4_go   = s4_valid_q && (s4_drop
-                               || (s4_local && local_ready_i)
-                               || (s4_remote && remote_ready_i));
-  assign s4_free = !s4_valid_q || s4_go;
-  assign s3_free = !s3_valid_q || s4_free;
-  assign s2_free = !s2_valid_q || s3_free;
-  assign s1_free = !s1_valid_q || s2_free;
+  // The owner is bits 17:16 of the granule, so the queue holds the granule
+  // alone and each output tests it at the head.
+  logic       out_valid;
+  granule_t   out_granule;
+  inst_t      out_owner;
+  logic       out_local;
+  logic       out_ready;
+  out_count_t out_count;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // admission keeps the queue from filling
+  logic       out_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sbg_fifo #(
+      .T    (granule_t),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush),
+      .in_valid_i (s4_valid_q && !s4_drop),
+      .in_data_i  (s4_granule_q),
+      .in_ready_o (out_room),
+      .out_valid_o(out_valid),
+      .out_data_o (out_granule),
+      .out_ready_i(out_ready),
+      .count_o    (out_count)
+  );
+
+  assign out_owner = out_granule[OwnerLsb-AlignBits+:InstWidth];
+  assign out_local = out_owner == instance_id_i;
+  assign out_ready = out_local ? local_ready_i : remote_ready_i;
+  assign out_pop = out_valid && out_ready && !job_abort_i;
+
+  assign local_valid_o = out_valid && out_local && !job_abort_i;
+  assign local_granule_o = out_granule;
+  assign remote_valid_o = out_valid && !out_local && !job_abort_i;
+  assign remote_dst_o = out_owner;
+  assign remote_granule_o = out_granule;
 
   // ==========================================================================
   // Work events
   // ==========================================================================
 
+  // A local reference hands its work item to the mark-bit unit. A dropped one
+  // retires here, and a remote one retires as it enters the ring egress queue.
   assign work_inc_o = work_delta_t'(accept);
-  assign work_dec_o = work_delta_t'(!job_abort_i && s4_go && (s4_drop || s4_remote));
+  assign work_dec_o = job_abort_i ? '0 :
+                      work_delta_t'(retire_drop) + work_delta_t'(out_pop && !out_local);
 
   // ==========================================================================
   // Assertions
@@ -336,12 +389,13 @@ module sbg_filter
 
 `ifndef SYNTHESIS
   // references accepted and not yet retired, checked against the stages
-  logic [2:0] flight_q;
-  logic [2:0] occupancy;
-  logic       retire;
+  logic [3:0] flight_q;
+  logic [3:0] occupancy;
+  logic       local_pop;
 
-  assign retire    = (work_dec_o != '0) || (local_valid_o && local_ready_i);
-  assign occupancy = 3'(s1_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q) + 3'(s4_valid_q);
+  assign local_pop = local_valid_o && local_ready_i;
+  assign occupancy = 4'(s1_valid_q) + 4'(s2_valid_q) + 4'(s3_valid_q) + 4'(s4_valid_q)
+                   + 4'(out_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,7 +403,7 @@ module sbg_filter
     end else if (flush) begin
       flight_q <= '0;
     end else begin
-      flight_q <= flight_q + 3'(work_inc_o) - 3'(retire);
+      flight_q <= flight_q + 4'(work_inc_o) - 4'(work_dec_o) - 4'(local_pop);
     end
   end
 
@@ -373,8 +427,12 @@ module sbg_filter
     return (offset[21:20] == instance_id_i) ? 3'd3 : 3'd4;
   endfunction
 
-  logic [2:0] s4_class;
-  assign s4_class = s4_null_q ? 3'd0 : s4_bad ? 3'd1 : s4_drop ? 3'd2 : s4_local ? 3'd3 : 3'd4;
+  logic  [2:0] s4_class;
+  inst_t       s4_owner;
+
+  assign s4_owner = s4_granule_q[OwnerLsb-AlignBits+:InstWidth];
+  assign s4_class = s4_null_q ? 3'd0 : s4_bad ? 3'd1 : s4_drop ? 3'd2 :
+                    (s4_owner == instance_id_i) ? 3'd3 : 3'd4;
 
   a_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_q |-> (s4_class == ref_class(
@@ -384,9 +442,19 @@ module sbg_filter
   a_balance :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q == occupancy);
 
+  a_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (4'(pending_q) == occupancy) && (pending_q <= OutFull));
+
+  a_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) room_q == (pending_q != OutFull));
+
+  a_out_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (s4_valid_q && !s4_drop) |-> out_room);
+
   a_one_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {local_valid_o, remote_valid_o, bad_valid_o}
+      {local_valid_o, remote_valid_o}
   ));
 
   a_local_hold :
@@ -414,8 +482,8 @@ module sbg_filter
                    (scan_valid_i && scan_ready_o) |-> (accept || flush));
 
   a_one_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
-                   !(ingest_ready_o && ingest_valid_i && scan_ready_o && scan_valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !job_abort_i |-> !(ingest_ready_o && scan_ready_o));
 `endif
 
 endmodule

@@ -134,91 +134,63 @@ module fv_filter
   end
 
   // ==========================================================================
-  // Watched reference
+  // Accepted references
   // ==========================================================================
 
-  localparam int unsigned CountWidth = 5;
-  localparam int unsigned MaxFlight = 4;
+  localparam int unsigned Stages = 4;
+  localparam int unsigned OutDepth = 6;
+  localparam int unsigned CountWidth = 4;
 
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [2:0] slot_t;
 
-  logic    ingest_fire;
-  logic    scan_fire;
-  logic    accept;
-  ref_t    accept_ref;
-  logic    local_fire;
-  logic    remote_fire;
-  logic    retire;
-  count_t  accepted_q;
-  count_t  retired_q;
-  count_t  flight;
-  logic    armed_q;
-  logic    checked_q;
-  count_t  target_q;
-  expect_t watched_q;
+  logic   ingest_fire;
+  logic   scan_fire;
+  logic   accept;
+  ref_t   accept_ref;
+  logic   local_fire;
+  logic   remote_fire;
+  count_t accepted_q;
+  count_t retired_q;
+  count_t flight;
+  count_t occupancy;
 
   assign ingest_fire = ingest_valid_i && ingest_ready;
-  assign scan_fire   = scan_valid_i && scan_ready;
-  assign accept      = ingest_fire || scan_fire;
-  assign accept_ref  = scan_fire ? scan_ref_i : ingest_ref_i;
-  assign local_fire  = local_valid && local_ready_i;
+  assign scan_fire = scan_valid_i && scan_ready;
+  assign accept = ingest_fire || scan_fire;
+  assign accept_ref = scan_fire ? scan_ref_i : ingest_ref_i;
+  assign local_fire = local_valid && local_ready_i;
   assign remote_fire = remote_valid && remote_ready_i;
-  assign retire      = (work_dec != '0) || local_fire;
-  assign flight      = accepted_q - retired_q;
+  assign flight = accepted_q - retired_q;
+  assign occupancy   = count_t'(u_dut.s1_valid_q) + count_t'(u_dut.s2_valid_q)
+                     + count_t'(u_dut.s3_valid_q) + count_t'(u_dut.s4_valid_q)
+                     + count_t'(u_dut.u_out.count_q);
+
+  // the stages are a fixed delay line: a shadow of the accepted references
+  logic [Stages-1:0] shadow_valid_q;
+  ref_t              shadow_ref_q   [Stages];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q <= '0;
-      retired_q  <= '0;
-      armed_q    <= 1'b0;
-      checked_q  <= 1'b0;
-      target_q   <= '0;
+      accepted_q     <= '0;
+      retired_q      <= '0;
+      shadow_valid_q <= '0;
     end else begin
-      accepted_q <= accepted_q + count_t'(accept);
-      retired_q  <= retired_q + count_t'(retire);
-      if (accept && watch_i && !armed_q) begin
-        armed_q   <= 1'b1;
-        target_q  <= accepted_q;
-        watched_q <= decode(accept_ref, ctx_i, instance_id_i);
-      end
-      if (armed_q && retire && (retired_q == target_q)) begin
-        checked_q <= 1'b1;
-      end
+      accepted_q     <= accepted_q + count_t'(accept);
+      retired_q      <= retired_q + count_t'(work_dec) + count_t'(local_fire);
+      shadow_valid_q <= {shadow_valid_q[Stages-2:0], accept};
     end
   end
 
-  // ==========================================================================
-  // Stage contents against the reference decode
-  // ==========================================================================
-
-  // The stage checks make the end-to-end property inductive: every valid
-  // stage holds a reference whose partial results match the reference decode.
-  logic    [64:0] s2_diff;
-  logic    [64:0] s3_diff;
-  logic    [64:0] s4_diff;
-  expect_t        s3_expect;
-  expect_t        s4_expect;
-  logic    [40:0] s3_offset;
-
-  assign s2_diff   = {1'b0, u_dut.s2_ref_q} - {1'b0, ctx_i.heap_va_base};
-  assign s3_diff   = {1'b0, u_dut.s3_ref_q} - {1'b0, ctx_i.heap_va_base};
-  assign s4_diff   = {1'b0, u_dut.s4_ref_q} - {1'b0, ctx_i.heap_va_base};
-  assign s3_expect = decode(u_dut.s3_ref_q, ctx_i, instance_id_i);
-  assign s4_expect = decode(u_dut.s4_ref_q, ctx_i, instance_id_i);
-  assign s3_offset = ctx_i.compressed ? {6'd0, u_dut.s3_ref_q[31:0], 3'd0} : s3_diff[40:0];
-
-  // position of each stage counted from the output
-  logic [2:0] position[4];
-
-  always_comb begin
-    position[3] = 3'd0;
-    position[2] = 3'(u_dut.s4_valid_q);
-    position[1] = position[2] + 3'(u_dut.s3_valid_q);
-    position[0] = position[1] + 3'(u_dut.s2_valid_q);
+  always_ff @(posedge clk_i) begin
+    shadow_ref_q[0] <= ctx_i.compressed ? {32'd0, accept_ref[31:0]} : accept_ref;
+    for (int i = 1; i < Stages; i++) begin
+      shadow_ref_q[i] <= shadow_ref_q[i-1];
+    end
   end
 
-  logic [3:0] stage_valid;
-  ref_t       stage_ref   [4];
+  logic [Stages-1:0] stage_valid;
+  ref_t              stage_ref   [Stages];
 
   assign stage_valid  = {u_dut.s4_valid_q, u_dut.s3_valid_q, u_dut.s2_valid_q, u_dut.s1_valid_q};
   assign stage_ref[0] = u_dut.s1_ref_q;
@@ -226,28 +198,59 @@ module fv_filter
   assign stage_ref[2] = u_dut.s3_ref_q;
   assign stage_ref[3] = u_dut.s4_ref_q;
 
-  logic [2:0] occupancy;
-  logic       watched_found;
+  // ==========================================================================
+  // Watched reference in the output queue
+  // ==========================================================================
 
-  always_comb begin
-    occupancy     = '0;
-    watched_found = 1'b0;
-    for (int i = 0; i < 4; i++) begin
-      occupancy = occupancy + 3'(stage_valid[i]);
-      if (stage_valid[i] && (count_t'(position[i]) == target_q - retired_q)
-          && (stage_ref[i] == watched_q.raw)) begin
-        watched_found = 1'b1;
-      end
+  // A reference chosen by watch_i is followed from the last stage into its
+  // queue slot and out of the queue.
+  expect_t s4_expect;
+  logic    s4_keep;
+  logic    out_push;
+  logic    armed_q;
+  expect_t watched_q;
+  slot_t   slot_q;
+  slot_t   slot_offset;
+  logic    watched_leaves;
+
+  assign s4_expect = decode(u_dut.s4_ref_q, ctx_i, instance_id_i);
+  assign s4_keep = s4_expect.kind inside {ClassLocal, ClassRemote};
+  assign out_push = u_dut.s4_valid_q && s4_keep;
+  assign slot_offset    = (slot_q >= u_dut.u_out.head_q) ? slot_q - u_dut.u_out.head_q
+                                                         : slot_q + slot_t'(OutDepth)
+                                                           - u_dut.u_out.head_q;
+  assign watched_leaves = armed_q && (slot_offset == '0) && (local_fire || remote_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= 1'b0;
+    end else if (!armed_q && out_push && watch_i) begin
+      armed_q   <= 1'b1;
+      slot_q    <= u_dut.u_out.tail_q;
+      watched_q <= s4_expect;
+    end else if (watched_leaves) begin
+      armed_q <= 1'b0;
     end
   end
 
   // ==========================================================================
-  // Properties
+  // Stage contents against the reference decode
   // ==========================================================================
 
-  logic watched_retire;
+  logic [64:0] s2_diff;
+  logic [64:0] s3_diff;
+  logic [40:0] s3_offset;
+  logic        s3_wild;
 
-  assign watched_retire = armed_q && !checked_q && retire && (retired_q == target_q);
+  assign s2_diff = {1'b0, u_dut.s2_ref_q} - {1'b0, ctx_i.heap_va_base};
+  assign s3_diff = {1'b0, u_dut.s3_ref_q} - {1'b0, ctx_i.heap_va_base};
+  assign s3_offset = ctx_i.compressed ? {6'd0, u_dut.s3_ref_q[31:0], 3'd0} : s3_diff[40:0];
+  assign s3_wild   = !ctx_i.compressed && (s3_diff[64] || s3_diff[63:40] != '0)
+                     || (s3_offset[3:0] != '0);
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
 
   always_comb begin
     if (past_valid && rst_ni) begin
@@ -255,56 +258,73 @@ module fv_filter
       // work events
       assert (!(ingest_fire && scan_fire));
       assert (work_inc == work_delta_t'(accept));
-      assert (work_dec <= work_delta_t'(1));
-      assert (!(local_fire && (work_dec != '0)));
+      assert (work_dec <= work_delta_t'(2));
       assert (!bad_valid || (work_dec != '0));
+      assert (!(local_valid && remote_valid));
 
-      // balance: accepted equals retired plus in flight
-      assert (count_t'(occupancy) == flight);
-      assert (flight <= count_t'(MaxFlight));
+      // balance: accepted equals retired plus in flight, within the queue
+      assert (occupancy == flight);
+      assert (count_t'(u_dut.pending_q) == occupancy);
+      assert (flight <= count_t'(OutDepth));
+      assert (u_dut.room_q == (flight != count_t'(OutDepth)));
+      assert (!out_push || (u_dut.u_out.count_q != 3'(OutDepth)));
 
-      // stage contents
-      for (int i = 0; i < 4; i++) begin
-        if (stage_valid[i] && ctx_i.compressed) begin
-          assert (stage_ref[i][63:32] == '0);
+      // queue pointers
+      assert (u_dut.u_out.head_q < slot_t'(OutDepth));
+      assert (u_dut.u_out.tail_q < slot_t'(OutDepth));
+      assert (u_dut.u_out.count_q <= 3'(OutDepth));
+      assert (u_dut.u_out.tail_q ==
+              ((32'(u_dut.u_out.head_q) + 32'(u_dut.u_out.count_q)) % OutDepth));
+
+      // the stages hold the accepted references in order
+      for (int i = 0; i < Stages; i++) begin
+        assert (stage_valid[i] == shadow_valid_q[i]);
+        if (stage_valid[i]) begin
+          assert (stage_ref[i] == shadow_ref_q[i]);
         end
       end
+
       if (u_dut.s2_valid_q) begin
         assert (u_dut.s2_null_q == (u_dut.s2_ref_q == '0));
         assert (u_dut.s2_diff_lo_q == s2_diff[31:0]);
         assert (u_dut.s2_borrow_q == (u_dut.s2_ref_q[31:0] < ctx_i.heap_va_base[31:0]));
+        assert (u_dut.s2_high_diff_q == u_dut.s2_ref_q[63:32] - ctx_i.heap_va_base[63:32]);
+        assert (u_dut.s2_high_borrow_q == (u_dut.s2_ref_q[63:32] < ctx_i.heap_va_base[63:32]));
       end
       if (u_dut.s3_valid_q) begin
         assert (u_dut.s3_null_q == (u_dut.s3_ref_q == '0));
-        assert (u_dut.s3_wild_q == (!ctx_i.compressed && (s3_diff[64] || s3_diff[63:40] != '0)
-                                    || (s3_offset[3:0] != '0)));
-        assert (u_dut.s3_wild_q || (u_dut.s3_offset_q == s3_offset));
+        assert (u_dut.s3_wild == s3_wild);
+        assert (s3_wild || (u_dut.s3_offset_q == s3_offset));
       end
       if (u_dut.s4_valid_q) begin
         assert (u_dut.s4_null_q == (u_dut.s4_ref_q == '0));
-        case (s4_expect.kind)
-          ClassNull, ClassTams: begin
-            assert (!local_valid && !remote_valid && !bad_valid);
-          end
-          ClassBad: begin
-            assert (bad_valid && (bad_ref == s4_expect.raw));
-          end
-          ClassLocal: begin
-            assert (local_valid && (local_granule == s4_expect.granule));
-          end
-          default: begin
-            assert (remote_valid && (remote_granule == s4_expect.granule)
-                    && (remote_dst == s4_expect.owner));
-          end
-        endcase
+        assert (out_push == (u_dut.s4_valid_q && !u_dut.s4_drop));
+        if (s4_expect.kind == ClassBad) begin
+          assert (bad_valid && (bad_ref == s4_expect.raw));
+        end else begin
+          assert (!bad_valid);
+        end
+        if (s4_keep) begin
+          assert (u_dut.s4_granule_q == s4_expect.granule);
+        end
       end
 
-      // the watched reference is in flight, in order, and leaves as decoded
-      if (armed_q && !checked_q) begin
-        assert (watched_found);
-      end
-      if (watched_retire) begin
-        assert (u_dut.s4_ref_q == watched_q.raw);
+      // the watched reference stays in its slot and leaves as decoded
+      if (armed_q) begin
+        assert (slot_q < slot_t'(OutDepth));
+        assert (watched_q.kind inside {ClassLocal, ClassRemote});
+        assert (watched_q.owner == watched_q.granule[17:16]);
+        assert ((watched_q.kind == ClassLocal) == (watched_q.owner == instance_id_i));
+        assert (32'(slot_offset) < 32'(u_dut.u_out.count_q));
+        assert (u_dut.u_out.storage_q[slot_q] == watched_q.granule);
+        if (slot_offset == '0) begin
+          if (watched_q.kind == ClassLocal) begin
+            assert (local_valid && (local_granule == watched_q.granule));
+          end else begin
+            assert (remote_valid && (remote_granule == watched_q.granule)
+                    && (remote_dst == watched_q.owner));
+          end
+        end
       end
     end
   end

@@ -204,14 +204,29 @@ module tb_filter;
   int unsigned accepted;
   int unsigned cycles;
 
+  // Dropped references leave from the last stage and may pass references that
+  // wait in the output queue, so each group is checked in its own order.
+  function automatic logic dropped_kind(kind_e kind);
+    return kind inside {KindNull, KindBad, KindTams};
+  endfunction
+
   task automatic retire_check(kind_e kind, granule_t granule, inst_t owner, ref_t raw);
     expect_t head;
-    if (pending.size() == 0) begin
-      $error("retire with nothing in flight");
+    int      index;
+    index = -1;
+    foreach (pending[i]) begin
+      if (dropped_kind(pending[i].kind) == dropped_kind(kind)) begin
+        index = i;
+        break;
+      end
+    end
+    if (index < 0) begin
+      $error("retire of kind %s with no such reference in flight", kind.name());
       errors++;
       return;
     end
-    head = pending.pop_front();
+    head = pending[index];
+    pending.delete(index);
     if ((kind == KindNull) ? !(head.kind inside {KindNull, KindTams}) : (head.kind != kind)) begin
       $error("reference %h: kind %s, expected %s", head.raw, kind.name(), head.kind.name());
       errors++;
@@ -229,16 +244,28 @@ module tb_filter;
   endtask
 
   always @(posedge clk) begin
+    int drops;
     cycles++;
     if (rst_n && !job_abort && !job_load) begin
+      drops = int'(work_dec) - int'(remote_valid && remote_ready);
       if (local_valid && local_ready) begin
         retire_check(KindLocal, local_granule, '0, '0);
-      end else if (remote_valid && remote_ready) begin
+      end
+      if (remote_valid && remote_ready) begin
         retire_check(KindRemote, remote_granule, remote_dst, '0);
-      end else if (bad_valid) begin
+      end
+      if (bad_valid) begin
         retire_check(KindBad, '0, '0, bad_ref);
-      end else if (work_dec != '0) begin
+      end else if (drops != 0) begin
         retire_check(KindNull, '0, '0, '0);
+      end
+      if (bad_valid && (drops != 1)) begin
+        $error("bad reference without its work retire");
+        errors++;
+      end
+      if (drops > 1) begin
+        $error("%0d references dropped in one cycle", drops);
+        errors++;
       end
       if (ingest_valid && ingest_ready) begin
         pending.push_back(decode(ingest_ref));
