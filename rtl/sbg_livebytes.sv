@@ -74,6 +74,76 @@ module sbg_livebytes
   assign clear = job_load_i || job_abort_i;
 
   // ==========================================================================
+  // Input buffers
+  // ==========================================================================
+
+  // Both inputs pass a skid buffer, so their readys come from flops. Inputs
+  // are taken and discarded while a job loads or aborts. An allocation is
+  // admitted only while enough entries are free or evictable for it and for
+  // every allocation already buffered, so a buffered allocation never waits
+  // on an add.
+  typedef struct packed {
+    region_t               region;
+    logic [BytesWidth-1:0] bytes;
+    logic                  ok;
+  } add_in_t;
+
+  logic    alloc_room;
+  logic    alloc_admit_q;
+  logic    alloc_push;
+  logic    alloc_valid;
+  region_t alloc_region;
+  logic    alloc_spare_valid;
+  region_t alloc_spare_region;
+  logic    alloc_take;
+  logic    add_blocked;
+  logic    add_room;
+  logic    add_valid;
+  add_in_t add_in;
+  logic    add_take;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only the allocation buffer is searched
+  logic    add_spare_valid;
+  add_in_t add_spare;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sbg_skid #(
+      .T(region_t)
+  ) u_alloc_in (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .in_valid_i   (alloc_valid_i && alloc_admit_q),
+      .in_data_i    (alloc_region_i),
+      .in_ready_o   (alloc_room),
+      .out_valid_o  (alloc_valid),
+      .out_data_o   (alloc_region),
+      .out_ready_i  (alloc_take),
+      .spare_valid_o(alloc_spare_valid),
+      .spare_data_o (alloc_spare_region)
+  );
+
+  sbg_skid #(
+      .T(add_in_t)
+  ) u_add_in (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .in_valid_i   (add_valid_i),
+      .in_data_i    ('{region: add_region_i, bytes: add_bytes_i, ok: add_ok_i}),
+      .in_ready_o   (add_room),
+      .out_valid_o  (add_valid),
+      .out_data_o   (add_in),
+      .out_ready_i  (add_take),
+      .spare_valid_o(add_spare_valid),
+      .spare_data_o (add_spare)
+  );
+
+  assign alloc_ready_o = clear || (alloc_room && alloc_admit_q);
+  assign alloc_push    = alloc_valid_i && alloc_ready_o && !clear;
+  assign add_ready_o   = clear || add_room;
+
+  // ==========================================================================
   // Entries
   // ==========================================================================
 
@@ -96,6 +166,42 @@ module sbg_livebytes
     assign busy[i]      = (pins_q[i] != '0) || need_read_q[i] || reading_q[i];
     assign evictable[i] = !valid_q[i] || !busy[i];
   end
+
+  // --------------------------------------------------------------------------
+  // Allocation admission
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned SpareWidth = $clog2(Entries + 1);
+
+  typedef logic [SpareWidth-1:0] spare_t;
+
+  spare_t evictable_count;
+  spare_t alloc_claims;
+
+  always_comb begin
+    evictable_count = '0;
+    for (int i = 0; i < Entries; i++) begin
+      evictable_count = evictable_count + spare_t'(evictable[i]);
+    end
+  end
+
+  // Each buffered allocation takes at most one entry that is evictable now.
+  assign alloc_claims = spare_t'(alloc_valid) + spare_t'(alloc_spare_valid) + spare_t'(alloc_push);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_admit_q <= 1'b1;
+    end else if (clear) begin
+      alloc_admit_q <= 1'b1;
+    end else begin
+      alloc_admit_q <= evictable_count > alloc_claims;
+    end
+  end
+
+  // An add waits while an allocation of its region is buffered, because that
+  // allocation may be its own.
+  assign add_blocked = add_valid && ((alloc_valid && (alloc_region == add_in.region))
+                    || (alloc_spare_valid && (alloc_spare_region == add_in.region)));
 
   // ==========================================================================
   // Allocation
@@ -120,9 +226,21 @@ module sbg_livebytes
   count_t wb_count;
   logic wb_in_ready;
 
-  // One region compare serves adds and allocations, and an add takes it
-  // first. Adds never wait on allocations, so nothing can hang behind this.
-  assign lookup_region = add_valid_i ? add_region_i : alloc_region_i;
+  // One region compare serves adds and allocations, taken in turn while both
+  // wait.
+  logic lookup_add;
+  logic add_turn_q;
+
+  assign lookup_add    = add_valid && !add_blocked && (!alloc_valid || add_turn_q);
+  assign lookup_region = lookup_add ? add_in.region : alloc_region;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_turn_q <= 1'b1;
+    end else if (add_valid && !add_blocked && alloc_valid) begin
+      add_turn_q <= !lookup_add;
+    end
+  end
 
   always_comb begin
     lookup_match = '0;
@@ -172,10 +290,9 @@ module sbg_livebytes
   end
 
   assign victim_dirty = valid_q[victim_id] && dirty_q[victim_id];
-  assign alloc_ready_o   = clear || (!flushing_q && !add_valid_i && (alloc_hit ? hit_room :
-                                                     (victim_found &&
-                                                      (!victim_dirty || wb_in_ready))));
-  assign alloc_fire = alloc_valid_i && alloc_ready_o && !clear;
+  assign alloc_take = !clear && alloc_valid && !flushing_q && !lookup_add &&
+                      (alloc_hit ? hit_room : (victim_found && (!victim_dirty || wb_in_ready)));
+  assign alloc_fire = alloc_take;
   assign alloc_hit_fire = alloc_fire && alloc_hit;
   assign alloc_miss_fire = alloc_fire && !alloc_hit;
 
@@ -214,7 +331,9 @@ module sbg_livebytes
 
   // Stage 0 registers the entry match and its count, and stage 1 adds. A read
   // return takes stage 0 ahead of an add and merges the memory word with the
-  // adds collected while the read was outstanding.
+  // adds collected while the read was outstanding. Back-to-back updates of one
+  // entry take the previous sum from its register in stage 1, so the add never
+  // feeds a select in the same cycle.
   logic                    add_fire;
   logic                    rsp_fire;
   logic   [   Entries-1:0] add_match;
@@ -230,7 +349,12 @@ module sbg_livebytes
   id_t                     s1_id_q;
   logic   [BytesWidth-1:0] s1_value_q;
   count_t                  s1_base_q;
+  logic                    s1_chain_q;
+  logic                    s1_large_q;
+  count_t                  sum_q;
   count_t                  s1_sum;
+  logic   [  CountWidth:0] s1_wide_base;
+  logic   [  CountWidth:0] s1_wide_chain;
   logic                    s1_writes;
   logic   [  CountWidth:0] s1_wide;
 
@@ -238,18 +362,23 @@ module sbg_livebytes
   assign add_id = lookup_id;
 
   assign rd_rsp_ready_o = 1'b1;
-  assign add_ready_o = clear || !rd_rsp_valid_i;
   assign rsp_fire = rd_rsp_valid_i && !clear;
-  assign add_fire = add_valid_i && add_ready_o && !clear;
   assign rsp_id = id_t'(rd_rsp_i.id);
   assign beat_words = rd_rsp_i.data;
   assign rsp_word = beat_words[word_sel_t'(region_q[rsp_id])];
   assign s0_id = rsp_fire ? rsp_id : add_id;
 
+  // a read response takes stage 0 ahead of an add
+  assign add_take = lookup_add && alloc_hit && !rd_rsp_valid_i && !clear;
+  assign add_fire = add_take;
+
+  // Both bases are added and the chain flag picks a sum, so no select sits
+  // in front of the adder on the path into the counts.
   assign s1_writes = s1_valid_q && (s1_read_q || s1_ok_q);
-  assign s1_wide = {1'b0, s1_base_q} + {1'b0, s1_value_q[CountWidth-1:0]};
-  assign s1_sum         = (s1_wide[CountWidth] || (s1_value_q[BytesWidth-1:CountWidth] != '0)) ?
-                          '1 : s1_wide[CountWidth-1:0];
+  assign s1_wide_base = {1'b0, s1_base_q} + {1'b0, s1_value_q[CountWidth-1:0]};
+  assign s1_wide_chain = {1'b0, sum_q} + {1'b0, s1_value_q[CountWidth-1:0]};
+  assign s1_wide = s1_chain_q ? s1_wide_chain : s1_wide_base;
+  assign s1_sum = (s1_wide[CountWidth] || s1_large_q) ? '1 : s1_wide[CountWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,23 +386,20 @@ module sbg_livebytes
     end else if (clear) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= rsp_fire || (add_fire && (add_match != '0));
+      s1_valid_q <= rsp_fire || add_fire;
     end
   end
 
   // A fresh entry reads as zero, so allocation never writes the count.
   always_ff @(posedge clk_i) begin
     s1_read_q  <= rsp_fire;
-    s1_ok_q    <= add_ok_i;
+    s1_ok_q    <= add_in.ok;
     s1_id_q    <= s0_id;
-    s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_bytes_i;
-    if (s1_writes && (s1_id_q == s0_id)) begin
-      s1_base_q <= s1_sum;
-    end else if (fresh_q[s0_id]) begin
-      s1_base_q <= '0;
-    end else begin
-      s1_base_q <= count_q[s0_id];
-    end
+    s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_in.bytes;
+    s1_large_q <= !rsp_fire && (add_in.bytes[BytesWidth-1:CountWidth] != '0);
+    s1_chain_q <= s1_writes && (s1_id_q == s0_id);
+    s1_base_q  <= fresh_q[s0_id] ? '0 : count_q[s0_id];
+    sum_q      <= s1_sum;
   end
 
   // ==========================================================================
@@ -285,7 +411,8 @@ module sbg_livebytes
   // choosing the high part from the base or its registered increment. A
   // write-back enters only an empty stage A with no read waiting, and a read
   // only when no write-back is in the pipeline, because the memory unit
-  // orders a read only behind writes it already holds.
+  // orders a read only behind writes it already holds. Stage A loads only
+  // when it is empty, so the memory ready stops at stage B.
   logic      [               Entries-1:0] read_onehot;
   id_t                                    read_id;
   logic                                   read_pick;
@@ -327,7 +454,7 @@ module sbg_livebytes
   assign wb_in_ready    = !a_valid_q && (read_onehot == '0);
   assign b_ready        = b_write_q ? wr_req_ready_i : rd_req_ready_i;
   assign b_free         = !b_valid_q || b_ready;
-  assign a_free         = !a_valid_q || b_free;
+  assign a_free         = !a_valid_q;
   assign read_pick      = a_free && (read_onehot != '0) && !writes_pending && !clear;
   assign a_load         = (wb_in_valid && !clear) || read_pick;
   assign source_id      = (read_onehot != '0) ? read_id : wb_id;
@@ -343,6 +470,8 @@ module sbg_livebytes
     end else begin
       if (a_free) begin
         a_valid_q <= a_load;
+      end else if (b_free) begin
+        a_valid_q <= 1'b0;
       end
       if (b_free) begin
         b_valid_q <= a_valid_q;
@@ -383,13 +512,13 @@ module sbg_livebytes
   end
 
   always_comb begin
-    wr_req_o      = '0;
-    wr_req_o.rng  = RngLive;
-    wr_req_o.addr = b_addr_q;
-    wr_req_o.line = 1'b0;
+    wr_req_o                     = '0;
+    wr_req_o.rng                 = RngLive;
+    wr_req_o.addr                = b_addr_q;
+    wr_req_o.line                = 1'b0;
+    wr_req_o.data[DataWidth-1:0] = {BeatWords{b_count_q}};
     for (int w = 0; w < BeatWords; w++) begin
       if (word_sel_t'(w) == b_word_q) begin
-        wr_req_o.data[w*CountWidth+:CountWidth]         = b_count_q;
         wr_req_o.strb[w*(CountWidth/8)+:(CountWidth/8)] = '1;
       end
     end
@@ -485,7 +614,7 @@ module sbg_livebytes
       count_q[s1_id_q] <= s1_sum;
     end
     if (alloc_miss_fire) begin
-      region_q[victim_id] <= alloc_region_i;
+      region_q[victim_id] <= alloc_region;
     end
   end
 
@@ -494,7 +623,8 @@ module sbg_livebytes
   // ==========================================================================
 
   logic flush_idle;
-  assign flush_idle = (valid_q == '0) && !writes_pending && !s1_valid_q;
+  assign flush_idle = (valid_q == '0) && !writes_pending && !s1_valid_q
+                   && !alloc_valid && !add_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -555,6 +685,9 @@ module sbg_livebytes
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    add_fire |-> ((add_match != '0) && (pins_q[add_id] != '0)));
 
+  a_add_finds_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) lookup_add |-> alloc_hit);
+
   a_match_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
 
@@ -577,8 +710,7 @@ module sbg_livebytes
   assert property (@(posedge clk_i) disable iff (!rst_ni) backlog_q != '1);
 
   a_flush_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flushing_q |-> !(alloc_valid_i && alloc_ready_o && !clear));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flushing_q |-> !alloc_fire);
 
   a_rd_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)

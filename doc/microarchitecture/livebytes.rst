@@ -40,25 +40,36 @@ reading      1      Table read issued, response outstanding
 dirty        1      A counted add has been applied since allocation
 ===========  =====  ==============================================================
 
-An allocation hit stalls while ``pins + held`` would reach 63. With a scanner
+An allocation hit stalls while
+``pins + held`` would reach 63. With a scanner
 window of 24 objects that takes more than 39 adds to one region during a single
 table read, and it only delays the allocation.
 
 2 Allocation
 ============
 
-Allocations and adds share one region compare against every valid entry. An
-add has the compare first, and ``alloc_ready_o`` is low in any cycle with
-``add_valid_i`` high. Adds never wait for allocations, so this cannot hang.
+Both inputs enter through a two-entry skid buffer (``sbg_skid``), so
+``alloc_ready_o`` and ``add_ready_o`` are flops and no path runs from
+``add_valid_i`` or the memory readys to them. An allocation is admitted only
+while more entries are free or evictable than the allocations already
+buffered plus the one arriving (``alloc_admit_q``). Evictable entries drop
+only when an allocation takes one, so a buffered allocation always finds a
+victim and never waits on an add.
+
+An add that sits in its buffer while an allocation of the same region is
+buffered waits, because that allocation may be its own, and an add that ran
+ahead of its own allocation would release a pin that was never taken.
+Allocations and adds share one region compare against every valid entry. When
+both wait for it they take turns (``add_turn_q``), and otherwise the waiting
+one has it.
 
 An allocation hit increments the pins. A miss takes a victim, preferring a free
 entry, and otherwise picks round-robin among entries with no pins and no read
 needed or outstanding. A dirty victim's region and count go straight into the
 request pipeline of section 2.1. The entry then takes the new region, one pin,
 ``need_read`` and ``fresh``. Its count is not written, since ``fresh`` makes it
-read as zero until the first update. ``alloc_ready_o`` is low while no victim
-is free, or while the victim is dirty and the pipeline cannot take its
-write-back.
+read as zero until the first update. A buffered allocation waits while its
+victim is dirty and the pipeline cannot take the write-back.
 
 2.1 Request pipeline
 --------------------
@@ -68,14 +79,18 @@ entry's region and, for a write-back, its count. Stage B adds the low part of
 ``live_base + 4 * region`` (bits 21:5) and takes the high part either from the
 base or from a register that holds the base's high part plus one, so no 48-bit
 add sits in one cycle. Stage B raises ``rd_req_valid_o`` or ``wr_req_valid_o``
-and holds its request until taken. The read id is the entry index.
+and holds its request until taken. The read id is the entry index. Stage A
+loads only when it is empty, so ``rd_req_ready_i`` and ``wr_req_ready_i``
+reach stage B and the load of stage A but no further. A request then takes
+two cycles per stage A slot, which is far above the rate of one read per
+object.
 
 The table below gives which request enters stage A.
 
 ==============  ============================================================
 Request         Enters stage A when
 ==============  ============================================================
-Read            Stage A is free and no write-back is in stage A or B
+Read            Stage A is empty and no write-back is in stage A or B
 Write-back      Stage A is empty and no entry needs a read
 ==============  ============================================================
 
@@ -95,10 +110,12 @@ entry is fresh). Stage 1 adds the
 value to the count, saturates at 0xFFFFFFFF and writes the entry. A match,
 select and add in one cycle would not meet 575 MHz.
 
-When stage 1 writes the entry that stage 0 is reading, stage 0 takes the stage 1
-sum instead of the stored count, so back-to-back updates of one entry lose
-nothing. A read response has priority over an add in stage 0 (``add_ready_o``
-is low for that cycle), and ``rd_rsp_ready_o`` is always high.
+When stage 1 writes the entry that stage 0 is reading, stage 0 registers a
+chain flag (``s1_chain_q``) and stage 1 then adds to the previous sum, kept in
+``sum_q``, instead of the stored count. Back-to-back updates of one entry lose
+nothing, and the sum never feeds a select into stage 0 in the same cycle. A
+read response has priority over an add in stage 0, so the add waits in its
+buffer for that cycle, and ``rd_rsp_ready_o`` is always high.
 
 The count reads as zero when an entry is allocated. Adds that arrive before the
 read returns are summed into it, and the response adds the table word to that
@@ -133,32 +150,62 @@ stays high until the next ``job_load_i``.
 
 A write-back is a one-beat write of 32 bytes to the beat holding the region's
 word, with the strobe covering only that word's 4 bytes, so other instances'
-words in the same beat are untouched.
+words in the same beat are untouched. The count is repeated in every word of
+the beat, and only the strobe selects the word.
 
-``job_abort_i`` drops every entry and pipeline stage without writing,
-keeps ``alloc_ready_o``, ``add_ready_o`` and ``rd_rsp_ready_o`` high and raises
-no request. ``job_load_i`` clears the same state and ``flush_done_o``.
+``job_abort_i`` drops every entry, input buffer and pipeline stage without
+writing, keeps ``alloc_ready_o``, ``add_ready_o`` and ``rd_rsp_ready_o`` high
+and raises no request. ``job_load_i`` clears the same state and ``flush_done_o``.
 
-5 Unit synthesis estimate
-=========================
+5 Timing and area
+=================
 
-The unit alone was synthesized for the ASAP7 slow corner with a clock of
-1,739 ps and no other constraint. The results are listed below.
+The figures below come from
+``make -f tools/synth.mk build/synth/units/livebytes/summary.txt`` at the slow
+corner with the synthesis wire estimate.
 
 ======================  =============  ===========
 Figure                  Before         Now
 ======================  =============  ===========
-Cells                   8,834          7,652
-Registers               1,571          1,377
-Slack                   1 ps           41 ps
+Cells                   7,669          8,745
+Registers               1,377          1,571
+Slack                   -188 ps        +4 ps
 ======================  =============  ===========
 
-The saving comes from the shared request pipeline (it replaces the write-back
-queue and the separate read and write address stages), the shared region
-compare, the ``fresh`` bits in place of a count clear, and narrower pin
-counters. The count and region flops (832 bits) and their write and read
-multiplexers are now most of the unit. The synthesis trades any spare time
-for area, so the slack stays small in the estimate.
+The paths fixed in this unit are listed below, with the slack of each path
+before the change and the slack of the latest path of the unit after it. The
+first three were measured on the unit alone and the fourth in ``make synth``
+of the instance, where it is still the latest path.
+
+==========  ===================  ===================  ========  ========
+Unit        Start                Endpoint             Before    After
+==========  ===================  ===================  ========  ========
+livebytes   ``add_valid_i``      ``alloc_ready_o``    -188 ps   +4 ps
+livebytes   ``s1_value_q``       ``s1_base_q``        -88 ps    +4 ps
+livebytes   ``add_valid_i``      ``held_q``           -69 ps    +4 ps
+livebytes   ``s1_chain_q``       ``count_q``          -2 ps     -3 ps
+==========  ===================  ===================  ========  ========
+
+The first and third paths ran from the add port through the region compare
+into the allocation ready and the pin and held counters. The input buffers
+start them at a flop and end the ready at a flop. The second path ran through
+the 32-bit add, the saturation and the same-entry select into ``s1_base_q``,
+which the chain flag and ``sum_q`` remove. The chain select then sat in front
+of the adder and missed the clock by 2 ps in ``make synth`` of the instance.
+Stage 1 now adds both bases and selects the sum, and the test of the high
+bytes is registered in stage 0 (``s1_large_q``), but the instance still misses
+by 3 ps on this path, from the chain flag through the add and the saturation
+into the 16 count registers. Writing the counts from a registered sum one
+cycle later, with the pending write compared in stage 0 and counted as busy
+for eviction and flush, would take the add off that path. On the unit alone
+the latest path runs from the add buffer through the region compare into
+``pins_q``.
+
+The unit is 3,745 cells above its budget of 5,000. The input buffers, the
+admission count and ``sum_q`` add about 200 flops, and the write data no
+longer has a select per word. The count and region flops (832 bits) with
+their write and read multiplexers remain most of the unit, and the budget
+cannot be met without fewer bits per entry.
 
 6 Verification
 ==============
@@ -186,7 +233,8 @@ evict.sby        No eviction picks an entry that is pinned or has a    Unbounded
 ===============  ====================================================  ==========
 
 The bounded proofs reach an allocation, a read, adds on either side of the
-response and a flush, but not an eviction followed by the same region's return,
+response and a flush (a counted add of the checked region reaches the end of
+a flush by cycle 13, with the cycle each input buffer adds), but not an eviction followed by the same region's return,
 which takes about 25 cycles. Those sequences are covered by ``evict.sby``
 and by the testbench. Sums of several nonzero adds in different orders are also
 left to simulation, because they make the solver prove adder reassociation. The

@@ -10,7 +10,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D CHECK_EVICT sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_livebytes.sv fv_livebytes.sv --top fv_livebytes
+read_slang -D SYNTHESIS -D CHECK_EVICT sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_skid.sv sbg_livebytes.sv fv_livebytes.sv --top fv_livebytes
 prep -top fv_livebytes
 async2sync
 setundef -anyseq
@@ -19,5 +19,6 @@ setundef -anyseq
 rtl/sbg_pkg.sv
 rtl/common/sbg_fifo.sv
 rtl/common/sbg_rr_arb.sv
+rtl/common/sbg_skid.sv
 rtl/sbg_livebytes.sv
 formal/livebytes/fv_livebytes.sv

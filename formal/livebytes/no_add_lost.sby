@@ -11,7 +11,7 @@ depth 15
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D CHECK_TABLE sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_livebytes.sv fv_livebytes.sv --top fv_livebytes
+read_slang -D SYNTHESIS -D CHECK_TABLE sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_skid.sv sbg_livebytes.sv fv_livebytes.sv --top fv_livebytes
 prep -top fv_livebytes
 async2sync
 setundef -anyseq
@@ -20,5 +20,6 @@ setundef -anyseq
 rtl/sbg_pkg.sv
 rtl/common/sbg_fifo.sv
 rtl/common/sbg_rr_arb.sv
+rtl/common/sbg_skid.sv
 rtl/sbg_livebytes.sv
 formal/livebytes/fv_livebytes.sv
