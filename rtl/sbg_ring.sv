@@ -108,6 +108,10 @@ module sbg_ring
   ring_msg_fields_t                   ref_msg;
   ring_msg_t                          send_msg;
 
+  logic                               ctl_valid_q;
+  ring_msg_t                          ctl_msg_q;
+  logic                               ctl_drop;
+
   logic                               out_valid_q;
   ring_msg_t                          out_msg_q;
   logic                               out_up_q;
@@ -237,7 +241,7 @@ module sbg_ring
       .count_o    (egress_count)
   );
 
-  assign egress_empty_o = egress_count == '0;
+  assign egress_empty_o  = egress_count == '0;
 
   // --------------------------------------------------------------------------
   // Arbitration
@@ -245,14 +249,37 @@ module sbg_ring
 
   // Pass-through first. Own traffic needs two credits so the ring always
   // keeps a free slot for traffic already on it.
-  assign own_ok = out_link_up && (credit_q >= OwnCredit) && !head_pass;
-  assign ctl_send = ctl_out_valid_i && own_ok;
-  assign ref_send = egress_fifo_valid && own_ok && !ctl_out_valid_i && ref_go_i && !job_abort_i;
-  assign send = pass_send || ctl_send || ref_send;
+  assign own_ok          = out_link_up && (credit_q >= OwnCredit) && !head_pass;
+  assign ctl_send        = ctl_valid_q && own_ok;
+  assign ref_send        = egress_fifo_valid && own_ok && !ctl_valid_q && ref_go_i && !job_abort_i;
+  assign send            = pass_send || ctl_send || ref_send;
 
-  // Control messages wait for the link to come up, except during an abort.
-  // Then they are dropped, so an abort never waits on a neighbour in reset.
-  assign ctl_out_ready_o = own_ok || (!out_link_up && job_abort_i);
+  // --------------------------------------------------------------------------
+  // Control message register
+  // --------------------------------------------------------------------------
+
+  // A control message is taken into its own register whenever that register
+  // is empty, so the ready to the detector comes from a flop. Control messages
+  // wait for the link to come up, except during an abort. Then they are
+  // dropped, so an abort never waits on a neighbour in reset.
+  assign ctl_out_ready_o = !ctl_valid_q;
+  assign ctl_drop        = ctl_valid_q && !out_link_up && job_abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_valid_q <= 1'b0;
+    end else if (ctl_valid_q) begin
+      ctl_valid_q <= !(ctl_send || ctl_drop);
+    end else begin
+      ctl_valid_q <= ctl_out_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!ctl_valid_q) begin
+      ctl_msg_q <= ctl_out_msg_i;
+    end
+  end
 
   always_comb begin
     ref_msg       = '0;
@@ -267,7 +294,7 @@ module sbg_ring
     if (pass_send) begin
       send_msg = head_msg;
     end else if (ctl_send) begin
-      send_msg = ctl_out_msg_i;
+      send_msg = ctl_msg_q;
     end else begin
       send_msg = ring_msg_t'(ref_msg);
     end
@@ -296,7 +323,8 @@ module sbg_ring
     end
   end
 
-  assign egress_quiet_o = (credit_q == FullCredit) || !out_link_up;
+  // a control message still held counts as egress traffic
+  assign egress_quiet_o = ((credit_q == FullCredit) || !out_link_up) && !ctl_valid_q;
 
   // --------------------------------------------------------------------------
   // Link outputs
@@ -344,6 +372,13 @@ module sbg_ring
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pass_send, ctl_send, ref_send}))
   else $error("two ring messages in one cycle");
+
+  // a held control message leaves only when sent, or dropped in an abort
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_valid_q && !ctl_send && !ctl_drop) |=> (ctl_valid_q && $stable(
+      ctl_msg_q
+  )))
+  else $error("held control message lost or changed");
 
   // only the five message types travel on the ring
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -36,12 +36,13 @@ ring_in_*              in   Link from the previous instance (credit and link-up 
 ring_out_*             out  Link to the next instance (credit and link-up in)
 ref_*                  in   Remote REFs from the filter, to the egress queue
 local_*                out  REFs for this instance, to the mark-bit unit
-ctl_out_*              in   Control messages from the termination detector
+ctl_out_*              in   Control messages from the termination detector, registered ready
 ctl_in_*               out  Every received control message, one-cycle pulse
 ref_sent_o             out  Pulse when a REF enters the egress queue
 ref_recv_o             out  Pulse when a REF is delivered to the mark-bit unit
 egress_empty_o         out  No own REF queued
-egress_quiet_o         out  All egress credits back, or the egress link down
+egress_quiet_o         out  No control message held, and all egress credits back or the
+                            egress link down
 work_inc_o             out  One work item per delivered REF
 =====================  ===  ===========================================================
 
@@ -111,7 +112,7 @@ One message leaves per cycle. The priority order is listed below.
 Priority  Source                  Needs
 ========  ======================  =========================================
 1         Pass-through REF        One credit
-2         Termination detector    Two credits, no pass-through waiting
+2         Control register        Two credits, no pass-through waiting
 3         Own REF queue           Two credits, ``ref_go_i``, no abort
 ========  ======================  =========================================
 
@@ -126,10 +127,20 @@ granule. A REF counts as sent (``ref_sent_o``) when it enters this queue, so
 the token always sees it. The message is built on the way out with this
 instance as source and ``ctx_i.tag`` as tag.
 
-Control messages wait in the termination detector while the egress link is
-down, except during an abort, when they are taken and dropped. A START sent
-right after reset would otherwise be lost before the links come up, and an
-aborting instance would otherwise wait on a neighbour held in reset.
+A control message from the termination detector is taken into a register of
+its own (``ctl_valid_q``, ``ctl_msg_q``) whenever that register is empty, and
+``ctl_out_ready_o`` is the register being empty. The ready to the detector is
+thus a flop, and the credit count and the ingress head reach no further than
+this register. A control message takes two cycles per transfer this way,
+which is far above the rate at which the detector sends them, and a token
+hop is one cycle longer.
+
+A held control message waits while the egress link is down, except during an
+abort, when it is dropped. A START sent right after reset would otherwise be
+lost before the links come up, and an aborting instance would otherwise wait
+on a neighbour held in reset. ``egress_quiet_o`` stays low while a control
+message is held, so an abort does not end with its own ABORT still in the
+port.
 
 5 Job load and abort
 ====================
@@ -138,12 +149,34 @@ While ``job_abort_i`` is high, the egress queue and the local queue are held
 empty, ``ref_ready_o`` is held high so the filter drains, and REFs for this
 instance are dropped. The filter may also withdraw a REF that was waiting for
 ``ref_ready_o`` when the abort starts, so the handshake assertion on
-``ref_*`` accepts a dropped or changed REF once ``job_abort_i`` is high. Pass-through traffic keeps moving and credits return as
-the buffer empties. ``egress_quiet_o`` tells the job unit when every egress
-credit is back or the link is down. The port has no job state of its own, so a
+``ref_*`` accepts a dropped or changed REF once ``job_abort_i`` is high.
+Pass-through traffic keeps moving and credits return as the buffer empties.
+``egress_quiet_o`` tells the job unit when no control message is held and
+every egress credit is back or the link is down. The port has no job state of its own, so a
 job load needs no action.
 
-6 Verification
+6 Timing and area
+=================
+
+``make -f tools/synth.mk build/synth/units/ring/summary.txt`` gives 5,443
+cells, of which 1,514 are registers, with 2 ps to spare at the slow corner.
+The budget of 3,500 cells is not met. The flops are listed below.
+
+==========================  =====  ==================================================
+Array                       Bits   Holds
+==========================  =====  ==================================================
+Ingress buffer              576    8 messages of 72 bits
+Own REF queue               608    ``Cfg.EgressDepth`` (16) entries of 38 bits
+Local queue                 72     2 granules
+Input, output and control   216    One message each
+registers
+==========================  =====  ==================================================
+
+Each of these bits costs about three cells once its write enable and its read
+multiplexer are counted, so the arrays alone take about 4,400 cells. Halving
+the own REF queue to 8 entries would save about 900 cells.
+
+7 Verification
 ==============
 
 The ring protocol was model-checked before the RTL (section 8 of the
@@ -157,7 +190,7 @@ Check                              Scope
                                    passing through, received control messages, own REFs and own
                                    control messages are each numbered. Each stream arrives in order
                                    and once, no message is sent without a credit, credits stay
-                                   within the depth, and within 12 cycles of the last injection
+                                   within the depth, and within 13 cycles of the last injection
                                    everything has arrived and every credit is back. Bounded, depth
                                    30, injection within the first 8 cycles.
 ``dv/unit/ring``                   Four ports and termination detectors on a ring with abstract

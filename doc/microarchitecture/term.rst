@@ -14,7 +14,10 @@ decides when the instance is passive, and runs the job's ring protocol: the
 START barrier, the counting token, DONE and ABORT. Every control message it
 receives is taken into a register at once, so a control message never waits
 in the ring port's buffer. It sends fully formed messages through one output
-register (``ctl_out_*``), which the ring port treats as own traffic.
+register (``ctl_out_*``), which the ring port treats as own traffic. The ring
+port takes each message into a register of its own whenever that register is
+empty, so ``ctl_out_ready_i`` comes from a flop and no ready path crosses
+between the two units.
 
 The work counter is a separate module (``sbg_term_work``).
 
@@ -31,11 +34,12 @@ job_load_i, ctx_i         in   Job load pulse, job tag in ``ctx_i.tag``
 job_active_i              in   Level from load until the completion record
 job_abort_i               in   Level from the start of an abort until the next load
 abort_req_i               in   Local abort cause, taken on its rising edge
-ctl_out_*                 out  Control message to the ring port
+ctl_out_*                 out  Control message to the ring port, registered ready
 ctl_in_*                  in   Control message from the ring port, always taken
 ref_sent_i, ref_recv_i    in   REF entered the egress queue, REF delivered here
 egress_empty_i            in   No own REF queued
-egress_quiet_i            in   Egress credits back or the egress link down
+egress_quiet_i            in   No control message held in the ring port, and egress
+                               credits back or the egress link down
 ingest_idle_i             in   Roots read and SATB ring closed and drained
 mem_rd_idle_i             in   No read tag in use
 \*_inc_i, \*_dec_i        in   Work events of the units, 0 to 3 per cycle each
@@ -135,16 +139,16 @@ instance 0 starts no further round and termination is reported once per job.
 4.1 Latency
 -----------
 
-A token hop takes six cycles on a free ring: snapshot, output register, the
-ring port's output flop, the next port's input register and buffer, and the
-detector's register. A round of four hops with the decision at instance 0
-takes 25 cycles. After the last work item retires, the instance holding the
-token is passive within five cycles, the round in progress may come back
-black, and the next one may still meet an instance that turned black after
-passing the token on. The third round is white, so termination is declared
-within 5 + 3 x 25 = 80 cycles of the last retire, plus any cycles a read tag
-stays in use after it. The testbench measured at most 77 cycles over 30 seeds,
-against the target of 200.
+A token hop takes seven cycles on a free ring: snapshot, output register, the
+ring port's control register, its output flop, the next port's input register
+and buffer, and the detector's register. A round of four hops with the
+decision at instance 0 takes 29 cycles. After the last work item retires, the
+instance holding the token is passive within five cycles, the round in
+progress may come back black, and the next one may still meet an instance
+that turned black after passing the token on. The third round is white, so
+termination is declared within 5 + 3 x 29 = 92 cycles of the last retire, plus
+any cycles a read tag stays in use after it. The testbench measured at most 84
+cycles over seeds 1 to 30, against the target of 200.
 
 5 DONE
 ======
@@ -170,12 +174,14 @@ ABORT from erasing a recorded newer one.
 ABORTs wait in a queue of two tags per originator, older first, and a tag
 already waiting is not queued again. The output register takes, in this
 order: an ABORT, a DONE, a START ready to go, a token ready to go. An ABORT
-therefore waits behind at most the one message already in the output
-register, and never behind a held START or token. An assertion fires if a
-third tag from one originator arrives while two wait.
+therefore waits behind at most the message already in the output register
+and the one in the ring port's control register, and never behind a held
+START or token. An assertion fires if a third tag from one originator arrives
+while two wait.
 
 ``abort_drained_o`` is high during ``job_abort_i`` once no own ABORT is
-requested, queued or in the output register, and ``egress_quiet_i`` is high.
+requested, queued or in the output register, and ``egress_quiet_i`` is high,
+which also means that the ring port holds no control message.
 During an abort the ring port drops control messages that face a down egress
 link, so an own ABORT that cannot be sent is dropped.
 

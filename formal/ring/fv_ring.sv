@@ -24,7 +24,7 @@ module fv_ring
 
   localparam int unsigned Depth = 3;
   localparam int unsigned SeqBits = 6;
-  localparam int unsigned Drain = 12;
+  localparam int unsigned Drain = 13;
   localparam int unsigned StopBy = 8;
 
   localparam sbg_cfg_t FvCfg = '{

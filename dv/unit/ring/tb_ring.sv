@@ -577,7 +577,8 @@ module tb_ring;
   job_tag_t tag = 1;
 
   initial begin
-    int declared_before;
+    int               declared_before;
+    ring_msg_fields_t held_msg;
     rst_pin = '0;
     step(5);
     rst_pin = '1;
@@ -743,10 +744,12 @@ module tb_ring;
     cmd_fail[3] <= 1'b1;
     step();
     cmd_fail[3] <= 1'b0;
-    wait (g_node[0].u_term.out_valid_q);
+    wait (g_node[0].u_ring.ctl_valid_q);
     load_node(0, tag);
     step(3);
-    if (!g_node[0].u_term.start_q) begin
+    held_msg = ring_msg_fields_t'(g_node[0].u_term.out_msg_q);
+    if (!g_node[0].u_term.start_q
+        && !(g_node[0].u_term.out_valid_q && (held_msg.mtype == MsgStart))) begin
       $error("node 0 START not held behind the forwarded ABORT");
     end
     cmd_abort[0] <= 1'b1;
