@@ -1,5 +1,5 @@
 // ============================================================================
-// sbg_scanner.sv : object scanner with a window of objects in flight
+// sbg_scanner.sv : object scanner working on lines
 // ============================================================================
 
 module sbg_scanner
@@ -10,791 +10,836 @@ module sbg_scanner
     parameter type      rd_req_t = mem_rd_req_t,
     parameter type      rd_rsp_t = mem_rd_rsp_t
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // only the heap bases, limit, TAMS and mode are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t            ctx_i,
+    input  job_ctx_t                        ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                job_load_i,
-    input  logic                job_abort_i,
-    input  logic                pop_valid_i,
-    input  stack_entry_t        pop_entry_i,
-    output logic                pop_ready_o,
-    output logic                cont_valid_o,
-    output stack_entry_t        cont_entry_o,
-    input  logic                cont_ready_i,
-    output logic                ref_valid_o,
-    output ref_t                ref_o,
-    input  logic                ref_ready_i,
-    output logic                clear_valid_o,
-    output granule_t            clear_granule_o,
-    input  logic                clear_ready_i,
-    output logic                live_alloc_valid_o,
-    output region_t             live_alloc_region_o,
-    input  logic                live_alloc_ready_i,
-    output logic                live_add_valid_o,
-    output region_t             live_add_region_o,
-    output logic         [35:0] live_add_bytes_o,
-    output logic                live_add_ok_o,
-    input  logic                live_add_ready_i,
-    output logic                rd_req_valid_o,
-    output rd_req_t             rd_req_o,
-    input  logic                rd_req_ready_i,
-    input  logic                rd_rsp_valid_i,
-    input  rd_rsp_t             rd_rsp_i,
-    output logic                rd_rsp_ready_o,
-    output logic                bad_valid_o,
-    output ref_t                bad_ref_o,
-    output work_delta_t         work_inc_o,
-    output work_delta_t         work_dec_o
+    input  logic                            job_load_i,
+    input  logic                            job_abort_i,
+    input  logic                            pop_valid_i,
+    input  stack_entry_t                    pop_entry_i,
+    output logic                            pop_ready_o,
+    output logic                            cont_valid_o,
+    output stack_entry_t                    cont_entry_o,
+    input  logic                            cont_ready_i,
+    output logic                            ref_valid_o,
+    output ref_t                            ref_o,
+    input  logic                            ref_ready_i,
+    output logic                            clear_valid_o,
+    output granule_t                        clear_granule_o,
+    input  logic                            clear_ready_i,
+    output logic                            live_alloc_valid_o,
+    output region_t                         live_alloc_region_o,
+    input  logic                            live_alloc_ready_i,
+    output logic                            live_add_valid_o,
+    output region_t                         live_add_region_o,
+    output logic         [            35:0] live_add_bytes_o,
+    output logic                            live_add_ok_o,
+    input  logic                            live_add_ready_i,
+    output logic                            rd_req_valid_o,
+    output rd_req_t                         rd_req_o,
+    input  logic                            rd_req_ready_i,
+    input  logic                            rd_rsp_valid_i,
+    input  rd_rsp_t                         rd_rsp_i,
+    output logic         [NumScanReads-1:0] rd_room_o,
+    output logic                            bad_valid_o,
+    output ref_t                            bad_ref_o,
+    output work_delta_t                     work_inc_o,
+    output work_delta_t                     work_dec_o
 );
 
   // ==========================================================================
-  // Sizes and types
+  // Sizes
   // ==========================================================================
 
-  localparam int unsigned Slots = Cfg.ScanObjects;
-  localparam int unsigned SlotWidth = $clog2(Slots);
-  // up to sixteen lines, all in the macro
-  localparam int unsigned MacroLines = (Slots > 16) ? 16 : Slots;
-  localparam int unsigned LineEntries = MacroLines;
-  localparam int unsigned LineReserve = (LineEntries > 4) ? 2 : 1;
-  localparam int unsigned LineWidth = $clog2(LineEntries);
-  localparam int unsigned DescFills = 4;
-  localparam int unsigned FillWidth = $clog2(DescFills);
-  localparam int unsigned ListBuffers = 2;
-  localparam int unsigned AddDepth = 2;
+  localparam int unsigned HeaderReads = Cfg.ScanHeaderReads;
+  localparam int unsigned FillReads = Cfg.ScanFillReads;
+  localparam int unsigned SlotReads = Cfg.ScanSlotReads;
+  localparam int unsigned HeaderLines = 6;
+  localparam int unsigned ListLines = 3;
+  localparam int unsigned SlotLines = Cfg.ScanLines - HeaderLines - ListLines;
+  localparam int unsigned FillWidth = $clog2(FillReads);
+  localparam int unsigned SlotWidth = $clog2(SlotReads);
+  localparam int unsigned ReqDepth = 2;
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned AllocDepth = 4;
+  localparam int unsigned OwedWidth = 4;
+  localparam int unsigned ContReads = 4;
+  localparam int unsigned ListReads = 2;
 
-  // read ids: line buffer entries, then descriptor fills, then list lines
-  localparam int unsigned FillIdBase = LineEntries;
-  localparam int unsigned ListIdBase = FillIdBase + DescFills;
+  typedef logic [FillWidth-1:0] fill_idx_t;
+  typedef logic [SlotWidth-1:0] slot_idx_t;
+  typedef logic [OwedWidth-1:0] owed_t;
 
-  localparam int unsigned CountWidth = 7;
-  localparam int unsigned ChunkLog2 = $clog2(Cfg.ChunkSlots);
-  typedef logic [SlotWidth-1:0] slot_t;
-  typedef logic [CountWidth-1:0] count_t;
+  logic flush;
+  assign flush = job_abort_i || job_load_i;
 
-  logic    flush;
-  logic    compressed;
-  logic [1:0] slot_log2;
+  logic unused_ready_1;
+  logic unused_ready_2;
+  logic unused_ready_3;
 
-  assign flush      = job_abort_i || job_load_i;
-  assign compressed = ctx_i.compressed;
-  assign slot_log2  = compressed ? 2'd2 : 2'd3;
-
-  // signals used ahead of their units
-  logic                header_ok;
-  offset_t             s1_object_offset;
-  logic                list_line_ready;
-  slot_t               list_line_slot;
-  mask_t               list_line_mask;
-  offset_t             object_offset;
-  slot_t               cont_out_slot;
 
   // ==========================================================================
-  // Window
+  // Pop, header read ids and live-byte allocation
   // ==========================================================================
 
-  state_e              state_q          [Slots];
-  object_t             object_q         [Slots];
-  word1_t              word1_q          [Slots];
-  extent_t             extent_q         [Slots];
-  cursor_t             cursor_q         [Slots];
-  count_t              outstanding_q    [Slots];
-  logic    [Slots-1:0] busy_q;
-  logic    [Slots-1:0] cont_pending_q;
-  logic    [Slots-1:0] alloc_pending_q;
-  logic    [Slots-1:0] free_slots;
-  logic    [Slots-1:0] want;
-  logic    [Slots-1:0] grant;
-  slot_t               pop_slot;
-  slot_t               grant_slot;
-  logic                grant_any;
+  // Only ContReads chunks are kept, so a continuation also takes a chunk
+  // place, given back with its header read id.
+  localparam int unsigned ContWidth = $clog2(ContReads);
+
+  typedef logic [ContWidth-1:0] cont_idx_t;
+
+  typedef struct packed {
+    logic      continuation;
+    cont_idx_t chunk_idx;
+    granule_t  granule;
+    seq_t      seq;
+  } header_keep_t;
+
+  logic         [          HeaderReads-1:0] header_busy_q;
+  logic         [          HeaderReads-1:0] header_free;
+  header_keep_t                             header_keep_q    [HeaderReads];
+  logic         [            ContReads-1:0] chunk_busy_q;
+  logic         [            ContReads-1:0] chunk_free;
+  chunk_t                                   chunk_q          [  ContReads];
+  read_idx_t                                header_pick;
+  cont_idx_t                                chunk_pick;
+  logic         [$clog2(HeaderReads+1)-1:0] header_idle;
+  logic         [  $clog2(ContReads+1)-1:0] chunk_idle;
+  header_rec_t                              header_rec;
+  logic                                     pop_take;
+  logic                                     header_req_ready;
+  logic         [   $clog2(ReqDepth+1)-1:0] header_req_count;
+  logic         [ $clog2(AllocDepth+1)-1:0] alloc_count;
 
   always_comb begin
-    pop_slot   = '0;
-    grant_slot = '0;
-    for (int i = Slots - 1; i >= 0; i--) begin
-      free_slots[i] = (state_q[i] == StFree);
-      want[i]       = !busy_q[i] && !(state_q[i] inside {StFree, StHeaderWait, StDescWait,
-                                                         StListWait})
-                      && ((state_q[i] != StHeader) || header_ok)
-                      && ((state_q[i] != StDrain)
-                          || ((outstanding_q[i] == '0) && !cont_pending_q[i]
-                              && !alloc_pending_q[i]));
-      if (free_slots[i]) begin
-        pop_slot = slot_t'(i);
+    header_pick = '0;
+    header_idle = '0;
+    for (int i = HeaderReads - 1; i >= 0; i--) begin
+      if (!header_busy_q[i]) begin
+        header_pick = read_idx_t'(i);
       end
-      if (grant[i]) begin
-        grant_slot = slot_t'(i);
+      header_idle = header_idle + ($clog2(HeaderReads + 1))'(!header_busy_q[i]);
+    end
+    chunk_pick = '0;
+    chunk_idle = '0;
+    for (int i = ContReads - 1; i >= 0; i--) begin
+      if (!chunk_busy_q[i]) begin
+        chunk_pick = cont_idx_t'(i);
+      end
+      chunk_idle = chunk_idle + ($clog2(ContReads + 1))'(!chunk_busy_q[i]);
+    end
+    chunk_free = '0;
+    for (int i = 0; i < HeaderReads; i++) begin
+      if (header_free[i] && header_keep_q[i].continuation) begin
+        chunk_free[header_keep_q[i].chunk_idx] = 1'b1;
       end
     end
   end
 
-  assign grant_any = (want != '0) && !flush;
+  assign pop_take = pop_valid_i && pop_ready_o && !flush;
 
-  sbg_rr_arb #(
-      .N(Slots)
-  ) u_step_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (want),
-      .ack_i (grant_any),
-      .gnt_o (grant)
-  );
+  // ready is a flop, so it leaves room for the pop taken in this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_ready_o <= 1'b0;
+    end else begin
+      pop_ready_o <= job_abort_i
+                  || (!job_load_i && (header_idle >= 2) && (chunk_idle >= 2)
+                      && (header_req_count == '0)
+                      && (alloc_count <= ($clog2(AllocDepth + 1))'(AllocDepth - 2)));
+    end
+  end
 
-  // ==========================================================================
-  // Pop and live-byte allocation
-  // ==========================================================================
+  // object entries popped and live-byte allocations taken, modulo 2^SeqWidth
+  seq_t pop_seq_q;
+  seq_t alloc_seq_q;
 
-  logic pop_take;
-  logic alloc_in_ready;
-  logic alloc_out_valid;
-  slot_t alloc_out_slot;
-  region_t alloc_out_region;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_seq_q   <= '0;
+      alloc_seq_q <= '0;
+    end else if (flush) begin
+      pop_seq_q   <= '0;
+      alloc_seq_q <= '0;
+    end else begin
+      pop_seq_q   <= pop_seq_q + seq_t'(pop_take && (pop_entry_i.kind == EntryObject));
+      alloc_seq_q <= alloc_seq_q + seq_t'(live_alloc_valid_o && live_alloc_ready_i);
+    end
+  end
 
-  typedef struct packed {
-    region_t region;
-    slot_t   slot;
-  } alloc_item_t;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_busy_q <= '0;
+      chunk_busy_q  <= '0;
+    end else if (flush) begin
+      header_busy_q <= '0;
+      chunk_busy_q  <= '0;
+    end else begin
+      header_busy_q <= (header_busy_q & ~header_free) | ((HeaderReads)'(pop_take) << header_pick);
+      chunk_busy_q  <= (chunk_busy_q & ~chunk_free)
+                     | ((ContReads)'(pop_take && (pop_entry_i.kind == EntryContinuation))
+                        << chunk_pick);
+    end
+  end
 
-  alloc_item_t alloc_out;
+  always_ff @(posedge clk_i) begin
+    if (pop_take) begin
+      header_keep_q[header_pick].continuation <= (pop_entry_i.kind == EntryContinuation);
+      header_keep_q[header_pick].chunk_idx    <= chunk_pick;
+      header_keep_q[header_pick].granule      <= pop_entry_i.granule;
+      header_keep_q[header_pick].seq          <= pop_seq_q;
+    end
+    if (pop_take && (pop_entry_i.kind == EntryContinuation)) begin
+      chunk_q[chunk_pick] <= pop_entry_i.chunk;
+    end
+  end
 
-  assign pop_ready_o = job_abort_i || ((free_slots != '0) && alloc_in_ready && !job_load_i);
-  assign pop_take    = pop_valid_i && pop_ready_o && !flush;
-
-  logic [$clog2(2+1)-1:0] unused_alloc_fifo_count;
 
   sbg_fifo #(
-      .T    (alloc_item_t),
-      .Depth(2)
+      .T    (region_t),
+      .Depth(AllocDepth)
   ) u_alloc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (flush),
       .in_valid_i (pop_take && (pop_entry_i.kind == EntryObject)),
-      .in_data_i  ('{region: pop_entry_i.granule[GranuleWidth-1-:RegionWidth], slot: pop_slot}),
-      .in_ready_o (alloc_in_ready),
-      .out_valid_o(alloc_out_valid),
-      .out_data_o (alloc_out),
+      .in_data_i  (pop_entry_i.granule[GranuleWidth-1-:RegionWidth]),
+      .in_ready_o (unused_ready_1),
+      .out_valid_o(live_alloc_valid_o),
+      .out_data_o (live_alloc_region_o),
       .out_ready_i(live_alloc_ready_i),
-      .count_o    (unused_alloc_fifo_count)
+      .count_o    (alloc_count)
   );
 
-  assign alloc_out_slot      = alloc_out.slot;
-  assign alloc_out_region    = alloc_out.region;
-  assign live_alloc_valid_o  = alloc_out_valid;
-  assign live_alloc_region_o = alloc_out_region;
-
   // ==========================================================================
-  // Step pipeline, select and read
+  // Read request queues, one per rank
   // ==========================================================================
 
-  logic                         s1_valid_q;
-  slot_t                        s1_slot_q;
-  record_t                      s1_record;
-  state_e                       s1_state;
-  logic       [      LoSplit:0] s1_finish_lo;
-  elem_t                        s1_elem_first;
-  elem_t                        s1_elem_end;
-  logic       [BitmapWidth-1:0] s1_bitmap;
+  scan_req_t header_req_in;
+  scan_req_t header_req;
+  logic      header_req_valid;
+  logic      header_req_take;
 
-  logic                         s2_valid_q;
-  slot_t                        s2_slot_q;
-  record_t                      s2_record_q;
-  state_e                       s2_state_q;
-  split_cmp_t                   s2_limit_cmp_q;
-  split_cmp_t                   s2_tams_cmp_q;
-  logic       [    LoSplit-1:0] s2_finish_lo_q;
-  logic                         s2_finish_carry_q;
-  elem_t                        s2_elem_first_q;
-  elem_t                        s2_elem_end_q;
-  logic       [BitmapWidth-1:0] s2_bitmap_q;
+  assign header_req_in = '{
+          offset: offset_t'({pop_entry_i.granule[GranuleWidth-1:2], 6'd0}),
+          line: 1'b1,
+          id: read_id(ScanReadHeader, header_pick)
+      };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_slot_q  <= '0;
-      s2_valid_q <= 1'b0;
-      s2_slot_q  <= '0;
-      s2_state_q <= StFree;
-    end else if (flush) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= grant_any;
-      s1_slot_q  <= grant_slot;
-      s2_valid_q <= s1_valid_q;
-      s2_slot_q  <= s1_slot_q;
-      s2_state_q <= s1_state;
+  sbg_fifo #(
+      .T    (scan_req_t),
+      .Depth(ReqDepth)
+  ) u_header_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush),
+      .in_valid_i (pop_take),
+      .in_data_i  (header_req_in),
+      .in_ready_o (header_req_ready),
+      .out_valid_o(header_req_valid),
+      .out_data_o (header_req),
+      .out_ready_i(header_req_take),
+      .count_o    (header_req_count)
+  );
+
+  // descriptor fills and list lines share one rank, one id kept for fills
+  logic      [          FillReads-1:0] fill_busy_q;
+  logic      [          FillReads-1:0] fill_list_q;
+  list_rec_t                           list_rec_q     [ListReads];
+  fill_idx_t                           list_pick;
+  logic                                list_id_free;
+  fill_idx_t                           fill_pick;
+  logic      [$clog2(FillReads+1)-1:0] fill_idle;
+  scan_req_t                           fill_req_in;
+  scan_req_t                           fill_req_head;
+  logic                                fill_req_push;
+  logic                                fill_req_ready;
+  logic                                fill_req_valid;
+  logic                                fill_req_take;
+  logic      [ $clog2(ReqDepth+1)-1:0] fill_req_count;
+
+  always_comb begin
+    fill_pick = '0;
+    fill_idle = '0;
+    for (int i = FillReads - 1; i >= 0; i--) begin
+      if (!fill_busy_q[i]) begin
+        fill_pick = fill_idx_t'(i);
+      end
+      fill_idle = fill_idle + ($clog2(FillReads + 1))'(!fill_busy_q[i]);
+    end
+    list_pick    = '0;
+    list_id_free = 1'b0;
+    for (int i = ListReads - 1; i >= 0; i--) begin
+      if (!fill_busy_q[i]) begin
+        list_pick    = fill_idx_t'(i);
+        list_id_free = 1'b1;
+      end
     end
   end
 
-  // one read port per field array
-  assign s1_record = join_record(
-      object_q[s1_slot_q], word1_q[s1_slot_q], extent_q[s1_slot_q], cursor_q[s1_slot_q]
+  sbg_fifo #(
+      .T    (scan_req_t),
+      .Depth(ReqDepth)
+  ) u_fill_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush),
+      .in_valid_i (fill_req_push),
+      .in_data_i  (fill_req_in),
+      .in_ready_o (fill_req_ready),
+      .out_valid_o(fill_req_valid),
+      .out_data_o (fill_req_head),
+      .out_ready_i(fill_req_take),
+      .count_o    (fill_req_count)
   );
-  assign s1_state = state_q[s1_slot_q];
-  assign s1_object_offset = offset_t'({s1_record.granule, 4'd0});
-  assign s1_finish_lo = {1'b0, s1_object_offset[LoSplit-1:0]} + {1'b0, s1_record.size[LoSplit-1:0]};
 
-  // chunk bounds and slot bitmap, rebuilt from the record
-  // the chunk after the last one of a 2^32-element array needs bit 32
-  assign s1_elem_first = elem_t'(s1_record.chunk) << ChunkLog2;
-  assign s1_elem_end = s1_record.cont_needed ? (elem_t'(s1_record.chunk) + elem_t'(1)) << ChunkLog2
-                                             : elem_t'(s1_record.length);
-  assign s1_bitmap = BitmapWidth'(s1_record.word1)
-                   << ({s1_record.granule[1:0], 2'd0} >> (slot_log2 - 2'd2));
+  scan_req_t                          slot_req_in;
+  scan_req_t                          slot_req_head;
+  logic                               slot_req_push;
+  logic                               slot_req_ready;
+  logic                               slot_req_valid;
+  logic                               slot_req_take;
+  logic      [$clog2(ReqDepth+1)-1:0] slot_req_count;
 
-  always_ff @(posedge clk_i) begin
-    s2_record_q <= s1_record;
-    // word 1 holds the descriptor offset in StLookup and the list offset in StLimit
-    s2_limit_cmp_q <= compare_split(
-        finish_t'(s1_record.word1[OffsetWidth-1:0]), finish_t'(ctx_i.heap_limit)
-    );
-    s2_tams_cmp_q <= compare_split(finish_t'(ctx_i.tams), s1_record.finish);
-    s2_finish_lo_q <= s1_finish_lo[LoSplit-1:0];
-    s2_finish_carry_q <= s1_finish_lo[LoSplit];
-    s2_elem_first_q <= s1_elem_first;
-    s2_elem_end_q <= s1_elem_end;
-    s2_bitmap_q <= s1_bitmap;
+  sbg_fifo #(
+      .T    (scan_req_t),
+      .Depth(ReqDepth)
+  ) u_slot_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush),
+      .in_valid_i (slot_req_push),
+      .in_data_i  (slot_req_in),
+      .in_ready_o (slot_req_ready),
+      .out_valid_o(slot_req_valid),
+      .out_data_o (slot_req_head),
+      .out_ready_i(slot_req_take),
+      .count_o    (slot_req_count)
+  );
+
+  // ==========================================================================
+  // Translation to device addresses
+  // ==========================================================================
+
+  localparam int unsigned LoWidth = 24;
+  localparam int unsigned HiWidth = AddrWidth - LoWidth;
+
+  scan_req_t                           pick;
+  logic                                pick_valid;
+  logic                                advance;
+  logic                                low_valid_q;
+  logic       [           LoWidth-1:0] low_sum_q;
+  logic                                low_carry_q;
+  logic       [           HiWidth-1:0] low_high_q;
+  logic                                low_line_q;
+  client_id_t                          low_id_q;
+  logic       [             LoWidth:0] low_sum;
+  addr_t                               pick_addr;
+  rd_req_t                             out_in;
+  logic       [$clog2(OutDepth+1)-1:0] out_count;
+
+  // later ranks go first, so they never wait behind the reads that caused them
+  always_comb begin
+    slot_req_take   = 1'b0;
+    fill_req_take   = 1'b0;
+    header_req_take = 1'b0;
+    pick            = header_req;
+    if (slot_req_valid) begin
+      pick          = slot_req_head;
+      slot_req_take = advance;
+    end else if (fill_req_valid) begin
+      pick          = fill_req_head;
+      fill_req_take = advance;
+    end else begin
+      header_req_take = advance;
+    end
   end
 
-  // ==========================================================================
-  // Descriptor cache
-  // ==========================================================================
+  assign pick_valid = slot_req_valid || fill_req_valid || header_req_valid;
+  // Reads in flight, with those in translation and in the output queue, stay
+  // within the tags that the scanner shares with ingest. Later ranks are
+  // picked first, so the ids kept for them also keep them a tag.
+  localparam int unsigned FlightWidth = $clog2(Cfg.ScanIngestTagCap + 1) + 1;
 
-  logic                               desc_hit;
-  logic [                      127:0] desc_data;
-  logic                               desc_retry;
-  logic                               desc_pending;
-  logic                               fill_req;
-  logic                               fill_grant;
-  logic [              FillWidth-1:0] fill_id;
-  logic                               desc_rsp_valid;
-  logic                               wake;
-  logic [$clog2(Cfg.DescEntries)-1:0] wake_index;
+  typedef logic [FlightWidth-1:0] flight_t;
 
-  sbg_scanner_desc #(
-      .rd_rsp_t(rd_rsp_t),
-      .Entries (Cfg.DescEntries),
-      .Fills   (DescFills)
-  ) u_desc (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (flush),
-      .lookup_i       (s1_valid_q && (s1_state == StLookup)),
-      .lookup_offset_i(s1_record.word1[OffsetWidth-1:0]),
-      .check_offset_i (s2_record_q.word1[OffsetWidth-1:0]),
-      .hit_o          (desc_hit),
-      .data_o         (desc_data),
-      .retry_o        (desc_retry),
-      .pending_o      (desc_pending),
-      .fill_req_i     (fill_req),
-      .fill_grant_o   (fill_grant),
-      .fill_id_o      (fill_id),
-      .rsp_valid_i    (desc_rsp_valid),
-      .rsp_i          (rd_rsp_i),
-      .wake_o         (wake),
-      .wake_index_o   (wake_index)
+  flight_t flight_q;
+  flight_t flight_ahead;
+
+  assign flight_ahead = flight_q + flight_t'(out_count) + flight_t'(low_valid_q);
+  assign advance      = pick_valid && !flush && (flight_ahead < flight_t'(Cfg.ScanIngestTagCap))
+                     && ((flight_t'(out_count) + flight_t'(low_valid_q)) < flight_t'(OutDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (flush) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + flight_t'(rd_req_valid_o && rd_req_ready_i)
+                - flight_t'(rd_rsp_valid_i && rd_rsp_i.last);
+    end
+  end
+  assign pick_addr = addr_t'(pick.offset);
+  assign low_sum   = {1'b0, pick_addr[LoWidth-1:0]} + {1'b0, ctx_i.heap_pa_base[LoWidth-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_valid_q <= 1'b0;
+    end else begin
+      low_valid_q <= advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      low_sum_q   <= low_sum[LoWidth-1:0];
+      low_carry_q <= low_sum[LoWidth];
+      low_high_q  <= pick_addr[AddrWidth-1:LoWidth];
+      low_line_q  <= pick.line;
+      low_id_q    <= pick.id;
+    end
+  end
+
+  always_comb begin
+    out_in = '0;
+    out_in.rng = RngHeap;
+    out_in.addr = {
+      low_high_q + ctx_i.heap_pa_base[AddrWidth-1:LoWidth] + HiWidth'(low_carry_q), low_sum_q
+    };
+    out_in.line = low_line_q;
+    out_in.id = low_id_q;
+  end
+
+  sbg_fifo #(
+      .T    (rd_req_t),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush),
+      .in_valid_i (low_valid_q && !flush),
+      .in_data_i  (out_in),
+      .in_ready_o (unused_ready_2),
+      .out_valid_o(rd_req_valid_o),
+      .out_data_o (rd_req_o),
+      .out_ready_i(rd_req_ready_i),
+      .count_o    (out_count)
   );
 
+  // ==========================================================================
+  // Line storage and extractor
+  // ==========================================================================
+
+  logic                       gen_valid;
+  slot_job_t                  gen_job;
+  logic                       gen_ready;
+  logic                       fill_rsp_valid;
+  read_idx_t                  fill_rsp_idx;
+  logic                       hdr_valid;
+  line_slot_t                 hdr_line;
+  read_idx_t                  hdr_id;
+  offset_t                    hdr_desc;
+  logic       [         31:0] hdr_length;
+  logic                       hdr_ready;
+  logic                       list_line_valid;
+  line_slot_t                 list_line;
+  read_idx_t                  list_line_id;
+  logic                       list_line_ready;
+  logic                       list_read;
+  line_slot_t                 list_read_line;
+  logic       [          1:0] list_read_granule;
+  logic                       list_read_grant;
+  logic       [        127:0] list_data;
+  logic                       obj_release;
+  line_slot_t                 obj_release_line;
+  read_idx_t                  obj_release_id;
+  logic                       list_release;
+  line_slot_t                 list_release_line;
+  logic                       park_release;
+  line_slot_t                 park_release_line;
+  read_idx_t                  park_release_id;
+  logic                       hjob_valid;
+  word_mask_t                 hjob_mask;
+  logic       [          2:0] hjob_free;
+  logic       [SlotReads-1:0] slot_free;
+  logic                       slot_done;
+  logic                       store_busy;
+  logic                       slot_issue;
+  slot_idx_t                  slot_pick;
+  word_mask_t                 issue_mask;
+
+  sbg_scanner_store #(
+      .rd_rsp_t   (rd_rsp_t),
+      .HeaderLines(HeaderLines),
+      .ListLines  (ListLines),
+      .SlotLines  (SlotLines),
+      .HeaderReads(HeaderReads),
+      .FillReads  (FillReads),
+      .SlotReads  (SlotReads)
+  ) u_store (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .flush_i              (flush),
+      .compressed_i         (ctx_i.compressed),
+      .rsp_valid_i          (rd_rsp_valid_i),
+      .rsp_i                (rd_rsp_i),
+      .fill_is_list_i       (fill_list_q),
+      .room_o               (rd_room_o),
+      .header_issue_i       (pop_take),
+      .header_issue_idx_i   (header_pick),
+      .header_issue_pos_i   (pop_entry_i.granule[1:0]),
+      .slot_issue_i         (slot_issue),
+      .slot_issue_idx_i     (read_idx_t'(slot_pick)),
+      .slot_issue_mask_i    (issue_mask),
+      .fill_valid_o         (fill_rsp_valid),
+      .fill_idx_o           (fill_rsp_idx),
+      .header_valid_o       (hdr_valid),
+      .header_line_o        (hdr_line),
+      .header_id_o          (hdr_id),
+      .header_desc_o        (hdr_desc),
+      .header_length_o      (hdr_length),
+      .header_ready_i       (hdr_ready),
+      .list_valid_o         (list_line_valid),
+      .list_line_o          (list_line),
+      .list_id_o            (list_line_id),
+      .list_ready_i         (list_line_ready),
+      .list_read_i          (list_read),
+      .list_read_line_i     (list_read_line),
+      .list_read_granule_i  (list_read_granule),
+      .list_read_grant_o    (list_read_grant),
+      .list_data_o          (list_data),
+      .header_release_i     (obj_release),
+      .header_release_line_i(obj_release_line),
+      .header_release_id_i  (obj_release_id),
+      .park_release_i       (park_release),
+      .park_release_line_i  (park_release_line),
+      .park_release_id_i    (park_release_id),
+      .list_release_i       (list_release),
+      .list_release_line_i  (list_release_line),
+      .job_valid_i          (hjob_valid),
+      .job_line_i           (obj_release_line),
+      .job_mask_i           (hjob_mask),
+      .job_free_o           (hjob_free),
+      .header_free_o        (header_free),
+      .slot_free_o          (slot_free),
+      .ref_valid_o          (ref_valid_o),
+      .ref_o                (ref_o),
+      .ref_ready_i          (ref_ready_i),
+      .slot_done_o          (slot_done),
+      .busy_o               (store_busy)
+  );
 
   // ==========================================================================
-  // Line buffer and extractor
+  // Lookup, checks and dispatch
   // ==========================================================================
 
-  logic               line_ok;
-  line_entry_t        line_entry;
-  logic               line_alloc;
-  logic               line_alloc_header;
-  mask_t              line_alloc_mask;
-  logic               header_release;
-  mask_t              header_release_mask;
-  logic               lines_rsp_valid;
-  logic               lines_rsp_ready;
-  logic               capture_valid;
-  slot_t              capture_slot;
-  logic        [63:0] capture_word;
-  logic        [31:0] capture_length;
-  logic               header_done;
-  slot_t              header_slot;
-  logic               done_valid;
-  slot_t              done_slot;
+  logic             verdict_valid;
+  granule_t         verdict_granule;
+  logic      [15:0] verdict_granules;
+  seq_t             verdict_seq;
+  logic             verdict_ok;
+  logic             verdict_ready;
+  logic      [ 2:0] range_free;
+  logic      [ 2:0] list_free;
+  logic             fill_req;
+  offset_t          fill_req_offset;
+  logic             fill_grant;
+  logic             range_push;
+  range_t           range;
+  logic             list_push;
+  list_rec_t        list_start;
+  logic      [ 1:0] obj_inc;
+  logic             obj_dec;
+  logic             obj_busy;
 
-  sbg_scanner_lines #(
-      .rd_rsp_t  (rd_rsp_t),
-      .Entries   (LineEntries),
-      .MacroLines (MacroLines),
-      .Reserve   (LineReserve),
-      .SlotWidth (SlotWidth)
-  ) u_lines (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (flush),
-      .compressed_i     (compressed),
-      .alloc_line_ok_o  (line_ok),
-      .alloc_header_ok_o(header_ok),
-      .alloc_entry_o    (line_entry),
-      .alloc_i          (line_alloc || list_line_ready),
-      .alloc_header_i   (line_alloc_header),
-      .alloc_slot_i     (line_alloc ? s2_slot_q : list_line_slot),
-      .alloc_mask_i     (line_alloc ? line_alloc_mask : list_line_mask),
-      .alloc_pos_i      (s2_record_q.granule[1:0]),
-      .release_i        (header_release),
-      .release_entry_i  (LineWidth'(s2_record_q.header_entry)),
-      .release_mask_i   (header_release_mask),
-      .rsp_valid_i      (lines_rsp_valid),
-      .rsp_i            (rd_rsp_i),
-      .rsp_ready_o      (lines_rsp_ready),
-      .capture_valid_o  (capture_valid),
-      .capture_slot_o   (capture_slot),
-      .capture_word_o   (capture_word),
-      .capture_length_o (capture_length),
-      .header_done_o    (header_done),
-      .header_slot_o    (header_slot),
-      .ref_valid_o      (ref_valid_o),
-      .ref_o            (ref_o),
-      .ref_ready_i      (ref_ready_i),
-      .done_valid_o     (done_valid),
-      .done_slot_o      (done_slot)
+  always_comb begin
+    header_rec.continuation = header_keep_q[hdr_id].continuation;
+    header_rec.granule      = header_keep_q[hdr_id].granule;
+    header_rec.seq          = header_keep_q[hdr_id].seq;
+    header_rec.chunk        = '0;
+    if (header_keep_q[hdr_id].continuation) begin
+      header_rec.chunk = chunk_q[header_keep_q[hdr_id].chunk_idx];
+    end
+  end
+
+  sbg_scanner_object #(
+      .rd_rsp_t   (rd_rsp_t),
+      .DescEntries(Cfg.DescEntries),
+      .FillReads  (FillReads),
+      .ChunkSlots (Cfg.ChunkSlots)
+  ) u_object (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .flush_i            (flush),
+      .ctx_i              (ctx_i),
+      .header_valid_i     (hdr_valid),
+      .header_line_i      (hdr_line),
+      .header_id_i        (hdr_id),
+      .header_rec_i       (header_rec),
+      .header_desc_i      (hdr_desc),
+      .header_length_i    (hdr_length),
+      .header_ready_o     (hdr_ready),
+      .verdict_valid_i    (verdict_valid),
+      .verdict_granule_i  (verdict_granule),
+      .verdict_granules_i (verdict_granules),
+      .verdict_seq_i      (verdict_seq),
+      .verdict_ok_i       (verdict_ok),
+      .verdict_ready_o    (verdict_ready),
+      .range_free_i       (range_free),
+      .list_free_i        (list_free),
+      .job_free_i         (hjob_free),
+      .fill_req_o         (fill_req),
+      .fill_req_offset_o  (fill_req_offset),
+      .fill_grant_i       (fill_grant),
+      .fill_grant_idx_i   (fill_pick),
+      .fill_valid_i       (fill_rsp_valid),
+      .fill_idx_i         (fill_idx_t'(fill_rsp_idx)),
+      .fill_rsp_i         (rd_rsp_i),
+      .release_o          (obj_release),
+      .release_line_o     (obj_release_line),
+      .release_id_o       (obj_release_id),
+      .park_release_o     (park_release),
+      .park_release_line_o(park_release_line),
+      .park_release_id_o  (park_release_id),
+      .job_push_o         (hjob_valid),
+      .job_mask_o         (hjob_mask),
+      .range_push_o       (range_push),
+      .range_o            (range),
+      .list_push_o        (list_push),
+      .list_o             (list_start),
+      .work_inc_o         (obj_inc),
+      .work_dec_o         (obj_dec),
+      .clear_valid_o      (clear_valid_o),
+      .clear_granule_o    (clear_granule_o),
+      .clear_ready_i      (clear_ready_i),
+      .live_add_valid_o   (live_add_valid_o),
+      .live_add_region_o  (live_add_region_o),
+      .live_add_bytes_o   (live_add_bytes_o),
+      .live_add_ok_o      (live_add_ok_o),
+      .live_add_ready_i   (live_add_ready_i),
+      .alloc_seq_i        (alloc_seq_q),
+      .alloc_pending_i    (3'(alloc_count)),
+      .bad_valid_o        (bad_valid_o),
+      .bad_ref_o          (bad_ref_o),
+      .busy_o             (obj_busy)
+  );
+
+  // ==========================================================================
+  // Line generator
+  // ==========================================================================
+
+  logic range_done;
+  logic cont_done;
+  logic gen_busy;
+
+  sbg_scanner_gen u_gen (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .compressed_i(ctx_i.compressed),
+      .range_push_i(range_push),
+      .range_i     (range),
+      .range_free_o(range_free),
+      .job_valid_o (gen_valid),
+      .job_o       (gen_job),
+      .job_ready_i (gen_ready),
+      .cont_valid_o(cont_valid_o),
+      .cont_entry_o(cont_entry_o),
+      .cont_ready_i(cont_ready_i),
+      .range_done_o(range_done),
+      .cont_done_o (cont_done),
+      .busy_o      (gen_busy)
   );
 
   // ==========================================================================
   // Offset list walker
   // ==========================================================================
 
-  logic       list_start;
-  logic       list_start_ready;
-  logic       list_req_valid;
-  offset_t    list_req_offset;
-  client_id_t list_req_id;
-  logic       list_req_ready;
-  logic       list_rsp_valid;
-  logic       list_line_valid;
-  offset_t    list_line_offset;
-  logic       list_done;
-  slot_t      list_done_slot;
-  mask_t      list_done_mask;
+  logic      walk_valid;
+  slot_job_t walk_job;
+  logic      walk_ready;
+  logic      next_valid;
+  list_rec_t next_rec;
+  read_idx_t next_id;
+  logic      next_ready;
+  logic      list_done;
+  logic      list_busy;
 
-  sbg_scanner_list #(
-      .rd_rsp_t (rd_rsp_t),
-      .Buffers  (ListBuffers),
-      .IdBase   (ListIdBase),
-      .SlotWidth(SlotWidth)
-  ) u_list (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (flush),
-      .compressed_i  (compressed),
-      .heap_limit_i  (ctx_i.heap_limit),
-      .start_i       (list_start),
-      .start_slot_i  (s2_slot_q),
-      .start_list_i  (s2_record_q.word1[OffsetWidth-1:0]),
-      .start_object_i(object_offset),
-      .start_size_i  (s2_record_q.size),
-      .start_ready_o (list_start_ready),
-      .req_valid_o   (list_req_valid),
-      .req_offset_o  (list_req_offset),
-      .req_id_o      (list_req_id),
-      .req_ready_i   (list_req_ready && !list_line_valid),
-      .rsp_valid_i   (list_rsp_valid),
-      .rsp_i         (rd_rsp_i),
-      .line_valid_o  (list_line_valid),
-      .line_offset_o (list_line_offset),
-      .line_mask_o   (list_line_mask),
-      .line_slot_o   (list_line_slot),
-      .line_ready_i  (list_line_ready),
-      .done_o        (list_done),
-      .done_slot_o   (list_done_slot),
-      .done_mask_o   (list_done_mask)
+  sbg_scanner_list u_list (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .ctx_i             (ctx_i),
+      .line_valid_i      (list_line_valid),
+      .line_i            (list_line),
+      .line_id_i         (list_line_id),
+      .line_rec_i        (list_rec_q[list_line_id[$clog2(ListReads)-1:0]]),
+      .line_ready_o      (list_line_ready),
+      .read_o            (list_read),
+      .read_line_o       (list_read_line),
+      .read_granule_o    (list_read_granule),
+      .read_grant_i      (list_read_grant),
+      .read_data_i       (list_data),
+      .verdict_valid_o   (verdict_valid),
+      .verdict_granule_o (verdict_granule),
+      .verdict_granules_o(verdict_granules),
+      .verdict_seq_o     (verdict_seq),
+      .verdict_ok_o      (verdict_ok),
+      .verdict_ready_i   (verdict_ready),
+      .job_valid_o       (walk_valid),
+      .job_o             (walk_job),
+      .job_ready_i       (walk_ready),
+      .next_valid_o      (next_valid),
+      .next_rec_o        (next_rec),
+      .next_id_o         (next_id),
+      .next_ready_i      (next_ready),
+      .release_o         (list_release),
+      .release_line_o    (list_release_line),
+      .done_o            (list_done),
+      .busy_o            (list_busy)
   );
 
   // ==========================================================================
-  // Read requests and responses
+  // Fill and list read ids
   // ==========================================================================
 
-  logic       step_req_valid;
-  offset_t    step_req_offset;
-  logic       step_req_line;
-  client_id_t step_req_id;
-  logic       step_req_ready;
-  logic       list_issue;
+  // list starts wait in a small queue until an id is free
+  list_rec_t                   list_head;
+  logic                        list_head_valid;
+  logic                        list_issue;
+  logic      [$clog2(2+1)-1:0] list_count;
 
-  sbg_scanner_req #(
-      .rd_req_t(rd_req_t)
-  ) u_req (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (flush),
-      .heap_pa_base_i(ctx_i.heap_pa_base),
-      .step_valid_i  (step_req_valid),
-      .step_offset_i (step_req_offset),
-      .step_line_i   (step_req_line),
-      .step_id_i     (step_req_id),
-      .step_ready_o  (step_req_ready),
-      .list_valid_i  (list_issue),
-      .list_offset_i (list_line_valid ? list_line_offset : list_req_offset),
-      .list_id_i     (list_line_valid ? client_id_t'(line_entry) : list_req_id),
-      .list_ready_o  (list_req_ready),
-      .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_o      (rd_req_o),
-      .rd_req_ready_i(rd_req_ready_i)
+  sbg_fifo #(
+      .T    (list_rec_t),
+      .Depth(2)
+  ) u_list_start (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush),
+      .in_valid_i (list_push),
+      .in_data_i  (list_start),
+      .in_ready_o (unused_ready_3),
+      .out_valid_o(list_head_valid),
+      .out_data_o (list_head),
+      .out_ready_i(list_issue),
+      .count_o    (list_count)
   );
 
-  // slot lines found by the walker take a line entry; list lines have their own
-  assign list_line_ready = list_line_valid && list_req_ready && line_ok && !line_alloc;
-  assign list_issue      = list_line_ready || (!list_line_valid && list_req_valid);
+  assign list_free = 3'(2) - 3'(list_count);
+
+  // one push a cycle: the next list line, then a fill, then a new list
+  assign next_ready = fill_req_ready && !flush;
+  assign fill_grant = fill_req && fill_req_ready && (fill_idle != '0) && !next_valid && !flush;
+  assign list_issue = list_head_valid && fill_req_ready && (fill_idle >= 2) && list_id_free
+                   && !next_valid
+                   && !fill_grant && !flush;
+  assign fill_req_push = next_ready && next_valid || fill_grant || list_issue;
 
   always_comb begin
-    lines_rsp_valid = 1'b0;
-    desc_rsp_valid  = 1'b0;
-    list_rsp_valid  = 1'b0;
-    if (rd_rsp_valid_i) begin
-      if (rd_rsp_i.id < client_id_t'(FillIdBase)) begin
-        lines_rsp_valid = 1'b1;
-      end else if (rd_rsp_i.id < client_id_t'(ListIdBase)) begin
-        desc_rsp_valid = 1'b1;
-      end else begin
-        list_rsp_valid = 1'b1;
-      end
-    end
-  end
-
-  assign rd_rsp_ready_o = lines_rsp_valid ? lines_rsp_ready : 1'b1;
-
-  // ==========================================================================
-  // Step pipeline, execute
-  // ==========================================================================
-
-  record_t next;
-  state_e  next_state;
-  logic    step_write;
-  logic    cont_push;
-  logic    cont_in_ready;
-  logic    clear_push;
-  logic    clear_in_ready;
-  logic    add_push;
-  logic    add_in_ready;
-  logic    add_ok;
-  logic    bad_push;
-  logic    cont_retire;
-  logic    outstanding_inc;
-  logic    header_job_q;
-
-  assign object_offset = offset_t'({s2_record_q.granule, 4'd0});
-  assign step_write    = s2_valid_q && !flush;
-
-  sbg_scanner_step #(
-      .ChunkLog2 (ChunkLog2),
-      .FillIdBase(FillIdBase),
-      .LineWidth (LineWidth),
-      .FillWidth (FillWidth)
-  ) u_step (
-      .valid_i              (s2_valid_q),
-      .state_i              (s2_state_q),
-      .record_i             (s2_record_q),
-      .limit_cmp_i          (s2_limit_cmp_q),
-      .tams_cmp_i           (s2_tams_cmp_q),
-      .finish_lo_i          (s2_finish_lo_q),
-      .finish_carry_i       (s2_finish_carry_q),
-      .elem_first_i         (s2_elem_first_q),
-      .elem_end_i           (s2_elem_end_q),
-      .bitmap_i             (s2_bitmap_q),
-      .object_offset_i      (object_offset),
-      .compressed_i         (compressed),
-      .slot_log2_i          (slot_log2),
-      .header_ok_i          (header_ok),
-      .line_ok_i            (line_ok),
-      .line_entry_i         (line_entry),
-      .step_req_ready_i     (step_req_ready),
-      .desc_hit_i           (desc_hit),
-      .desc_data_i          (desc_data),
-      .desc_retry_i         (desc_retry),
-      .desc_pending_i       (desc_pending),
-      .fill_grant_i         (fill_grant),
-      .fill_id_i            (fill_id),
-      .cont_in_ready_i      (cont_in_ready),
-      .clear_in_ready_i     (clear_in_ready),
-      .add_in_ready_i       (add_in_ready),
-      .alloc_pending_i      (alloc_pending_q[s2_slot_q]),
-      .list_start_ready_i   (list_start_ready && !header_job_q),
-      .header_job_mask_i    (list_done_mask),
-      .next_o               (next),
-      .next_state_o         (next_state),
-      .step_req_valid_o     (step_req_valid),
-      .step_req_offset_o    (step_req_offset),
-      .step_req_line_o      (step_req_line),
-      .step_req_id_o        (step_req_id),
-      .line_alloc_o         (line_alloc),
-      .line_alloc_header_o  (line_alloc_header),
-      .line_alloc_mask_o    (line_alloc_mask),
-      .header_release_o     (header_release),
-      .header_release_mask_o(header_release_mask),
-      .fill_req_o           (fill_req),
-      .cont_push_o          (cont_push),
-      .clear_push_o         (clear_push),
-      .add_push_o           (add_push),
-      .add_ok_o             (add_ok),
-      .bad_push_o           (bad_push),
-      .cont_retire_o        (cont_retire),
-      .list_start_o         (list_start),
-      .outstanding_inc_o    (outstanding_inc)
-  );
-
-  // The walker keeps the header line mask of its last list until the next
-  // start, so a new list waits until that object has taken the mask.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      header_job_q <= 1'b0;
-    end else if (flush) begin
-      header_job_q <= 1'b0;
-    end else if (list_done && (state_q[list_done_slot] == StListWait)) begin
-      header_job_q <= 1'b1;
-    end else if (step_write && (s2_state_q == StHeaderJob)) begin
-      header_job_q <= 1'b0;
-    end
-  end
-
-  // ==========================================================================
-  // Window state
-  // ==========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Slots; i++) begin
-        state_q[i]       <= StFree;
-        outstanding_q[i] <= '0;
-      end
-      busy_q          <= '0;
-      cont_pending_q  <= '0;
-      alloc_pending_q <= '0;
-    end else if (flush) begin
-      for (int i = 0; i < Slots; i++) begin
-        state_q[i]       <= StFree;
-        outstanding_q[i] <= '0;
-      end
-      busy_q          <= '0;
-      cont_pending_q  <= '0;
-      alloc_pending_q <= '0;
+    if (next_valid) begin
+      fill_req_in = '{
+          offset: line_offset(next_rec.line),
+          line: 1'b1,
+          id: read_id(ScanReadFill, next_id)
+      };
+    end else if (fill_grant) begin
+      fill_req_in = '{
+          offset: fill_req_offset & ~offset_t'(31),
+          line: 1'b0,
+          id: read_id(ScanReadFill, read_idx_t'(fill_pick))
+      };
     end else begin
-      for (int i = 0; i < Slots; i++) begin
-        outstanding_q[i] <= outstanding_q[i]
-                          + count_t'(step_write && outstanding_inc && (s2_slot_q == slot_t'(i)))
-                          + count_t'(list_line_ready && (list_line_slot == slot_t'(i)))
-                          - count_t'(done_valid && (done_slot == slot_t'(i)));
-        if (pop_take && (pop_slot == slot_t'(i))) begin
-          state_q[i] <= StHeader;
-        end
-        // events only move an entry in the state that expects them
-        if (header_done && (header_slot == slot_t'(i)) && (state_q[i] == StHeaderWait)) begin
-          state_q[i] <= (object_q[i].entry == EntryObject) ? StLookup : StSize;
-        end
-        if (wake && (state_q[i] == StDescWait) && (word1_q[i][4+:$clog2(
-                Cfg.DescEntries
-            )] == wake_index)) begin
-          state_q[i] <= StLookup;
-        end
-        if (list_done && (list_done_slot == slot_t'(i)) && (state_q[i] == StListWait)) begin
-          state_q[i] <= StHeaderJob;
-        end
+      fill_req_in = '{
+          offset: line_offset(list_head.line),
+          line: 1'b1,
+          id: read_id(ScanReadFill, read_idx_t'(list_pick))
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_busy_q <= '0;
+      fill_list_q <= '0;
+    end else if (flush) begin
+      fill_busy_q <= '0;
+      fill_list_q <= '0;
+    end else begin
+      if (fill_grant) begin
+        fill_busy_q[fill_pick] <= 1'b1;
+        fill_list_q[fill_pick] <= 1'b0;
       end
-      if (step_write) begin
-        state_q[s2_slot_q] <= next_state;
-        busy_q[s2_slot_q]  <= 1'b0;
+      if (list_issue) begin
+        fill_busy_q[list_pick] <= 1'b1;
+        fill_list_q[list_pick] <= 1'b1;
       end
-      if (grant_any) begin
-        busy_q[grant_slot] <= 1'b1;
+      if (fill_rsp_valid) begin
+        fill_busy_q[fill_idx_t'(fill_rsp_idx)] <= 1'b0;
       end
-      if (pop_take && (pop_entry_i.kind == EntryObject)) begin
-        alloc_pending_q[pop_slot] <= 1'b1;
-      end
-      if (live_alloc_valid_o && live_alloc_ready_i) begin
-        alloc_pending_q[alloc_out_slot] <= 1'b0;
-      end
-      if (cont_push) begin
-        cont_pending_q[s2_slot_q] <= 1'b1;
-      end
-      if (cont_valid_o && cont_ready_i) begin
-        cont_pending_q[cont_out_slot] <= 1'b0;
+      if (list_done) begin
+        fill_busy_q[fill_idx_t'(next_id)] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pop_take) begin
-      object_q[pop_slot]         <= '0;
-      object_q[pop_slot].entry   <= pop_entry_i.kind;
-      object_q[pop_slot].granule <= pop_entry_i.granule;
-      object_q[pop_slot].chunk   <= pop_entry_i.chunk;
-      object_q[pop_slot].kind    <= (pop_entry_i.kind == EntryObject) ? KindInstance : KindRefArray;
-      word1_q[pop_slot]          <= '0;
-      extent_q[pop_slot]         <= '0;
-      cursor_q[pop_slot]         <= '0;
+    if (list_issue) begin
+      list_rec_q[list_pick[$clog2(ListReads)-1:0]] <= list_head;
     end
-    if (capture_valid && (state_q[capture_slot] == StHeaderWait)) begin
-      word1_q[capture_slot]         <= word1_t'(capture_word[HeaderDescMsb:HeaderDescLsb]);
-      object_q[capture_slot].length <= capture_length;
-    end
-    if (step_write) begin
-      object_q[s2_slot_q] <= object_of(next);
-      word1_q[s2_slot_q]  <= next.word1;
-      extent_q[s2_slot_q] <= extent_of(next);
-      cursor_q[s2_slot_q] <= cursor_of(next);
+    if (next_valid && next_ready) begin
+      list_rec_q[next_id[$clog2(ListReads)-1:0]] <= next_rec;
     end
   end
 
   // ==========================================================================
-  // Continuations
+  // Slot reads, where their work is counted
   // ==========================================================================
 
-  typedef struct packed {
-    stack_entry_t entry;
-    slot_t        slot;
-  } cont_item_t;
-
-  cont_item_t cont_in;
-  cont_item_t cont_out;
+  logic      [SlotReads-1:0] slot_busy_q;
+  logic                      slot_any;
+  logic                      take_walk;
+  slot_job_t                 job;
+  logic                      count_room;
 
   always_comb begin
-    cont_in.entry         = '0;
-    cont_in.entry.kind    = EntryContinuation;
-    cont_in.entry.chunk   = s2_record_q.chunk + 1'b1;
-    cont_in.entry.granule = s2_record_q.granule;
-    cont_in.slot          = s2_slot_q;
+    slot_pick = '0;
+    slot_any  = 1'b0;
+    for (int i = SlotReads - 1; i >= 0; i--) begin
+      if (!slot_busy_q[i]) begin
+        slot_pick = slot_idx_t'(i);
+        slot_any  = 1'b1;
+      end
+    end
   end
 
-  logic [$clog2(2+1)-1:0] unused_cont_fifo_count;
+  // The walker goes first, as it holds a list line. A slot read waits in a
+  // cycle in which dispatch adds two items, to keep the adds to three.
+  assign count_room = (obj_inc != 2'd2) && slot_any && slot_req_ready && !flush;
+  assign take_walk = walk_valid;
+  assign job = take_walk ? walk_job : gen_job;
+  assign walk_ready = count_room;
+  assign gen_ready = !take_walk && count_room;
 
-  sbg_fifo #(
-      .T    (cont_item_t),
-      .Depth(2)
-  ) u_cont_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (flush),
-      .in_valid_i (cont_push && step_write),
-      .in_data_i  (cont_in),
-      .in_ready_o (cont_in_ready),
-      .out_valid_o(cont_valid_o),
-      .out_data_o (cont_out),
-      .out_ready_i(cont_ready_i),
-      .count_o    (unused_cont_fifo_count)
-  );
-
-  assign cont_entry_o  = cont_out.entry;
-  assign cont_out_slot = cont_out.slot;
-
-  // ==========================================================================
-  // Clears and live-byte adds
-  // ==========================================================================
-
-  typedef struct packed {
-    region_t region;
-    bytes_t  bytes;
-    logic    ok;
-  } add_item_t;
-
-  add_item_t add_out;
-
-  logic [$clog2(2+1)-1:0] unused_clear_fifo_count;
-
-  sbg_fifo #(
-      .T    (granule_t),
-      .Depth(2)
-  ) u_clear_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (flush),
-      .in_valid_i (clear_push && step_write),
-      .in_data_i  (s2_record_q.granule),
-      .in_ready_o (clear_in_ready),
-      .out_valid_o(clear_valid_o),
-      .out_data_o (clear_granule_o),
-      .out_ready_i(clear_ready_i),
-      .count_o    (unused_clear_fifo_count)
-  );
-
-  logic [$clog2(AddDepth+1)-1:0] unused_add_fifo_count;
-
-  sbg_fifo #(
-      .T    (add_item_t),
-      .Depth(AddDepth)
-  ) u_add_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .clear_i(flush),
-      .in_valid_i(add_push && step_write),
-      .in_data_i(
-      '{
-          region: s2_record_q.granule[GranuleWidth-1-:RegionWidth],
-          bytes: add_ok ? s2_record_q.size : '0,
-          ok: add_ok
-      }
-      ),
-      .in_ready_o(add_in_ready),
-      .out_valid_o(live_add_valid_o),
-      .out_data_o(add_out),
-      .out_ready_i(live_add_ready_i),
-      .count_o(unused_add_fifo_count)
-  );
-
-  assign live_add_region_o = add_out.region;
-  assign live_add_bytes_o  = add_out.bytes;
-  assign live_add_ok_o     = add_out.ok;
-
-  // ==========================================================================
-  // Bad references, rebuilt in the job's format
-  // ==========================================================================
-
-  localparam int unsigned HalfWidth = 32;
-
-  // the object offset is registered before the first add to keep the adder off
-  // the step pipeline's fanout
-  logic                    bad1_valid_q;
-  offset_t                 bad1_offset_q;
-  logic                    bad2_valid_q;
-  logic    [HalfWidth-1:0] bad2_lo_q;
-  logic                    bad2_carry_q;
-  offset_t                 bad2_offset_q;
-  logic    [  HalfWidth:0] bad_lo_sum;
-
-  assign bad_lo_sum = {1'b0, bad1_offset_q[HalfWidth-1:0]}
-                    + {1'b0, ctx_i.heap_va_base[HalfWidth-1:0]};
+  assign slot_issue = (walk_valid || gen_valid) && count_room;
+  assign issue_mask = job.mask;
+  assign slot_req_push = slot_issue;
+  assign slot_req_in = '{
+          offset: line_offset(job.line),
+          line: 1'b1,
+          id: read_id(ScanReadSlot, read_idx_t'(slot_pick))
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bad1_valid_q <= 1'b0;
-      bad2_valid_q <= 1'b0;
-      bad_valid_o  <= 1'b0;
+      slot_busy_q <= '0;
+    end else if (flush) begin
+      slot_busy_q <= '0;
     end else begin
-      bad1_valid_q <= bad_push && step_write;
-      bad2_valid_q <= bad1_valid_q && !flush;
-      bad_valid_o  <= bad2_valid_q && !flush;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q && (s2_state_q == StBad)) begin
-      bad1_offset_q <= object_offset;
-    end
-    if (bad1_valid_q) begin
-      bad2_lo_q     <= bad_lo_sum[HalfWidth-1:0];
-      bad2_carry_q  <= bad_lo_sum[HalfWidth];
-      bad2_offset_q <= bad1_offset_q;
-    end
-    if (bad2_valid_q) begin
-      if (compressed) begin
-        bad_ref_o <= ref_t'(bad2_offset_q) >> 3;
-      end else begin
-        bad_ref_o <= {
-          ctx_i.heap_va_base[63:HalfWidth]
-                      + HalfWidth'(bad2_offset_q[OffsetWidth-1:HalfWidth])
-                      + HalfWidth'(bad2_carry_q),
-          bad2_lo_q
-        };
-      end
+      slot_busy_q <= (slot_busy_q & ~slot_free) | ((SlotReads)'(slot_issue) << slot_pick);
     end
   end
 
@@ -802,87 +847,56 @@ module sbg_scanner
   // Work events
   // ==========================================================================
 
-  assign work_inc_o = work_delta_t'(cont_valid_o && cont_ready_i && !flush);
-  assign work_dec_o = work_delta_t'(cont_retire && step_write);
+  // Removals may lag by a few cycles without harm, so they are collected
+  // here and given out at most three a cycle. Adds are never delayed.
+  owed_t owed_q;
+  owed_t owed_new;
+  owed_t owed_out;
+
+  assign owed_new = owed_t'(slot_done) + owed_t'(range_done) + owed_t'(cont_done)
+                  + owed_t'(obj_dec) + owed_t'(list_done);
+  assign owed_out = (owed_q > owed_t'(3)) ? owed_t'(3) : owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else if (flush) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q - owed_out + owed_new;
+    end
+  end
+
+  assign work_inc_o = flush ? '0 : work_delta_t'(obj_inc) + work_delta_t'(slot_issue)
+                                 + work_delta_t'(cont_done);
+  assign work_dec_o = flush ? '0 : work_delta_t'(owed_out);
 
   logic unused_bits;
-  assign unused_bits = ^{pop_entry_i.reserved, s1_object_offset[OffsetWidth-1:LoSplit],
-                         capture_word[63:HeaderDescMsb+1]};
+  assign unused_bits = ^{pop_entry_i.reserved, header_req_ready, store_busy, obj_busy,
+                         unused_ready_1, unused_ready_2, unused_ready_3,
+                         gen_busy, list_busy, slot_req_count, fill_req_count,
+                         list_line_id[ReadIdxWidth-1:FillWidth], fill_rsp_idx};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // one live add per live allocation
-  logic [7:0] live_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_open_q <= '0;
-    end else if (flush) begin
-      live_open_q <= '0;
-    end else begin
-      live_open_q <= live_open_q + 8'(live_alloc_valid_o && live_alloc_ready_i)
-                   - 8'(live_add_valid_o && live_add_ready_i);
-    end
-  end
-
-  // continuations popped and not yet retired, against the window
-  logic [7:0] cont_open_q;
-  logic [7:0] cont_held;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cont_open_q <= '0;
-    end else if (flush) begin
-      cont_open_q <= '0;
-    end else begin
-      cont_open_q <= cont_open_q + 8'(pop_take && (pop_entry_i.kind == EntryContinuation))
-                   - 8'(work_dec_o);
-    end
-  end
-
-  always_comb begin
-    cont_held = '0;
-    for (int i = 0; i < Slots; i++) begin
-      cont_held = cont_held + 8'((state_q[i] != StFree)
-                                 && (object_q[i].entry == EntryContinuation));
-    end
-  end
-
-  a_cont_balance :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) cont_open_q == cont_held);
-
-  a_live_balance :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   !(live_add_valid_o && live_add_ready_i && (live_open_q == '0)));
-
-  a_live_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   live_open_q <= 8'(Slots + AddDepth));
-
   a_read_in_heap :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
                    rd_req_valid_o |-> ((rd_req_o.addr >= ctx_i.heap_pa_base)
-                                       && (rd_req_o.addr < ctx_i.heap_pa_base
-                                           + addr_t'(ctx_i.heap_limit))));
+                                       && ({1'b0, rd_req_o.addr} < {1'b0, ctx_i.heap_pa_base}
+                                           + (AddrWidth + 1)'(ctx_i.heap_limit))));
 
-  a_read_id :
+  a_read_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   rd_req_valid_o |-> (rd_req_o.id < client_id_t'(ListIdBase + ListBuffers)));
+                   rd_req_valid_o |-> (rd_req_o.line ? (rd_req_o.addr[5:0] == '0)
+                                                     : (rd_req_o.addr[4:0] == '0)));
 
-  a_cont_hold :
+  a_req_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   (cont_valid_o && !cont_ready_i) |=> (cont_valid_o && $stable(
-      cont_entry_o
-  )));
-
-  a_add_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   (live_add_valid_o && !live_add_ready_i)
-                   |=> (live_add_valid_o && $stable(
-      add_out
+                   (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
+      rd_req_o
   )));
 
   a_alloc_hold :
@@ -892,26 +906,27 @@ module sbg_scanner
       live_alloc_region_o
   )));
 
-  a_clear_hold :
+  a_header_id_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   (clear_valid_o && !clear_ready_i)
-                   |=> (clear_valid_o && $stable(
-      clear_granule_o
-  )));
+                   pop_take |-> !header_busy_q[header_pick]);
 
-  a_header_job_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   (list_start && step_write) |-> !header_job_q);
+  a_header_req_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) pop_take |-> header_req_ready);
 
-  a_step_not_free :
+  a_slot_id_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   s2_valid_q |-> (state_q[s2_slot_q] != StFree));
+                   slot_issue |-> !slot_busy_q[slot_pick]);
 
-  a_retire_drained :
+  a_freed_ids_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   (step_write && (add_push && add_ok || cont_retire))
-                   |-> ((outstanding_q[s2_slot_q] == '0) && !cont_pending_q[s2_slot_q]
-                        && !alloc_pending_q[s2_slot_q]));
+                   ((header_free & ~header_busy_q) == '0) && ((slot_free & ~slot_busy_q) == '0));
+
+  a_owed_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) owed_q <= owed_t'(8));
+
+  a_fill_id_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+                   fill_rsp_valid |-> fill_busy_q[fill_idx_t'(fill_rsp_idx)]);
 `endif
 
 endmodule

@@ -1,332 +1,277 @@
 // ============================================================================
-// sbg_scanner_list.sv : offset list walker for instance objects
+// sbg_scanner_list.sv : offset list walker
 // ============================================================================
 
 module sbg_scanner_list
   import sbg_pkg::*;
-#(
-    parameter type         rd_rsp_t  = mem_rd_rsp_t,
-    parameter int unsigned Buffers   = 2,
-    parameter int unsigned IdBase    = 20,
-    parameter int unsigned SlotWidth = 5
-) (
-    input logic    clk_i,
-    input logic    rst_ni,
-    input logic    clear_i,
-    input logic    compressed_i,
-    input offset_t heap_limit_i,
+  import sbg_scanner_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     flush_i,
+    // only the heap limit and mode are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_ctx_t ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // object to walk
-    input  logic                    start_i,
-    input  logic    [SlotWidth-1:0] start_slot_i,
-    input  offset_t                 start_list_i,
-    input  offset_t                 start_object_i,
-    input  logic    [         35:0] start_size_i,
-    output logic                    start_ready_o,
+    // list line written, with the record of its read
+    input  logic       line_valid_i,
+    input  line_slot_t line_i,
+    input  read_idx_t  line_id_i,
+    input  list_rec_t  line_rec_i,
+    output logic       line_ready_o,
 
-    // list line reads
-    output logic       req_valid_o,
-    output offset_t    req_offset_o,
-    output client_id_t req_id_o,
-    input  logic       req_ready_i,
-    input  logic       rsp_valid_i,
-    input  rd_rsp_t    rsp_i,
+    // granule reads from line storage
+    output logic               read_o,
+    output line_slot_t         read_line_o,
+    output logic       [  1:0] read_granule_o,
+    input  logic               read_grant_i,
+    input  logic       [127:0] read_data_i,
+
+    // count check of the first line
+    output logic            verdict_valid_o,
+    output granule_t        verdict_granule_o,
+    output logic     [15:0] verdict_granules_o,
+    output seq_t            verdict_seq_o,
+    output logic            verdict_ok_o,
+    input  logic            verdict_ready_i,
 
     // slot lines found
-    output logic                    line_valid_o,
-    output offset_t                 line_offset_o,
-    output logic    [         15:0] line_mask_o,
-    output logic    [SlotWidth-1:0] line_slot_o,
-    input  logic                    line_ready_i,
+    output logic      job_valid_o,
+    output slot_job_t job_o,
+    input  logic      job_ready_i,
 
-    // walk finished, with the header line's own slots
-    output logic                 done_o,
-    output logic [SlotWidth-1:0] done_slot_o,
-    output logic [         15:0] done_mask_o
+    // next list line, on the same read id
+    output logic      next_valid_o,
+    output list_rec_t next_rec_o,
+    output read_idx_t next_id_o,
+    input  logic      next_ready_i,
+
+    // line given back
+    output logic       release_o,
+    output line_slot_t release_line_o,
+    output logic       done_o,
+    output logic       busy_o
 );
 
-  // ==========================================================================
-  // Sizes
-  // ==========================================================================
+  typedef enum logic [3:0] {
+    WIdle    = 4'd0,
+    WCount   = 4'd1,
+    WCountData = 4'd2,
+    WCheck   = 4'd3,
+    WVerdict = 4'd4,
+    WRead    = 4'd5,
+    WData    = 4'd6,
+    WWalk    = 4'd7,
+    WFlush   = 4'd8,
+    WNext    = 4'd9,
+    WRelease = 4'd10
+  } walk_e;
 
-  localparam int unsigned WordsPerLine = 16;
-  localparam int unsigned CountWidth = 12;
-  localparam int unsigned ListLines = (OffsetListMax + WordsPerLine) / WordsPerLine;
-  localparam int unsigned LineNoWidth = $clog2(ListLines + 1);
-  localparam int unsigned PosWidth = 33;
-  localparam int unsigned ObjLineWidth = PosWidth - 6;
+  walk_e                         state_q;
+  list_rec_t                     rec_q;
+  line_slot_t                    line_q;
+  read_idx_t                     id_q;
+  logic        [          127:0] data_q;
+  logic        [            1:0] granule_q;
+  logic        [            1:0] word_q;
+  list_count_t                   left_q;
+  logic        [OffsetWidth+1:0] end_q;
+  logic                          ok_q;
+  logic                          group_q;
+  line_addr_t                    group_line_q;
+  word_mask_t                    group_mask_q;
 
-  typedef logic [LineNoWidth-1:0] line_no_t;
-  typedef logic [CountWidth-1:0] count_t;
-  typedef logic [PosWidth-1:0] pos_t;
-  typedef logic [ObjLineWidth-1:0] obj_line_t;
-  typedef logic [15:0] mask_t;
+  offset_t                       object;
+  logic        [           31:0] entry;
+  logic                          in_count;
+  logic                          in_object;
+  offset_t                       slot;
+  line_addr_t                    slot_line;
+  logic                          new_group;
+  logic                          walk_step;
+  logic                          granule_end;
+  logic        [           31:0] count_word;
+  offset_t                       list_base;
 
-  localparam offset_t LineSize = offset_t'(LineBytes);
-
-  // ==========================================================================
-  // Walk state
-  // ==========================================================================
-
-  logic                     active_q;
-  logic     [SlotWidth-1:0] slot_q;
-  offset_t                  next_offset_q;
-  offset_t                  header_q;
-  logic     [          1:0] pos_q;
-  logic     [         35:0] size_q;
-  count_t                   count_q;
-  logic                     count_known_q;
-  line_no_t                 issued_q;
-  line_no_t                 walk_line_q;
-  logic     [          3:0] walk_word_q;
-  logic                     stop_q;
-  line_no_t                 stop_line_q;
-  line_no_t                 total_lines;
-  logic                     walk_end_q;
-
-  assign start_ready_o = !active_q;
-  assign total_lines   = line_no_t'(({1'b0, count_q} + 13'(WordsPerLine)) >> 4);
-
-  // ==========================================================================
-  // List line reads
-  // ==========================================================================
-
-  logic [2*DataWidth-1:0] buffer_q     [Buffers];
-  logic [    Buffers-1:0] busy_q;
-  logic [    Buffers-1:0] full_q;
-  logic                   issue_buffer;
-  logic                   may_issue;
-  logic                   beyond_limit;
-  logic                   rsp_buffer;
-
-  assign issue_buffer = issued_q[0];
-  assign beyond_limit = (next_offset_q >= heap_limit_i);
-  assign may_issue    = active_q && !stop_q && !busy_q[issue_buffer]
-                        && ((issued_q == '0) || (count_known_q && (issued_q < total_lines)));
-  assign req_valid_o = may_issue && !beyond_limit;
-  assign req_offset_o = next_offset_q;
-  assign req_id_o = client_id_t'(IdBase + 32'(issue_buffer));
-  assign rsp_buffer = rsp_i.id[0];
-
-  // ==========================================================================
-  // Entry read, first stage
-  // ==========================================================================
-
-  logic        walk_full;
-  logic [31:0] walk_value;
-  logic [11:0] walk_index;
-  logic        walk_end;
-  logic        walk_last;
-  logic        walk_go;
-  logic        stop_here;
-  logic        push;
-  logic        stage_free;
-  logic        stage_valid_q;
-  logic        stage_end_q;
-  logic        stage_hit_q;
-  pos_t        stage_pos_q;
-
-  assign walk_full  = active_q && !walk_end_q && full_q[walk_line_q[0]];
-  assign walk_value = buffer_q[walk_line_q[0]][32*walk_word_q+:32];
-  assign walk_index = {walk_line_q[7:0], walk_word_q};
-
-  // word 0 holds the count; the entry numbered count is the last one
-  assign walk_end   = (walk_index == '0) ? (walk_value == '0) : (walk_index >= 12'(count_q));
-  assign walk_last  = walk_end || (walk_word_q == 4'(WordsPerLine - 1));
-  assign stop_here  = active_q && !walk_end_q && stop_q && (walk_line_q == stop_line_q);
-  assign walk_go    = walk_full && stage_free;
-  assign push       = stage_free && (walk_go || stop_here);
-
-  // ==========================================================================
-  // Coalescing, second stage
-  // ==========================================================================
-
-  logic            cur_valid_q;
-  obj_line_t       cur_line_q;
-  mask_t           cur_mask_q;
-  mask_t           header_mask_q;
-  obj_line_t       stage_line;
-  logic      [3:0] stage_word;
-  logic            new_line;
-  logic            hit_step;
-  logic            end_step;
-  logic            stage_take;
-
-  assign stage_line = stage_pos_q[PosWidth-1:6];
-  assign stage_word = compressed_i ? stage_pos_q[5:2] : {stage_pos_q[5:3], 1'b0};
-
-  // a pending line leaves when a slot falls in another line or the walk ends
-  assign new_line = stage_hit_q && (stage_line != '0) && cur_valid_q && (stage_line != cur_line_q);
-  assign line_valid_o = stage_valid_q && (stage_hit_q ? new_line : (stage_end_q && cur_valid_q));
-  assign hit_step = stage_valid_q && stage_hit_q && (!new_line || line_ready_i);
-  assign end_step = stage_valid_q && !stage_hit_q && stage_end_q && (!cur_valid_q || line_ready_i);
-  assign stage_take   = (hit_step && !stage_end_q) || end_step
-                        || (stage_valid_q && !stage_hit_q && !stage_end_q);
-  assign stage_free = !stage_valid_q || stage_take;
-
-  assign line_offset_o = header_q + offset_t'({cur_line_q, 6'd0});
-  assign line_mask_o = cur_mask_q;
-  assign line_slot_o = slot_q;
-  assign done_o = end_step;
-  assign done_slot_o = slot_q;
-  assign done_mask_o = header_mask_q;
+  assign object = offset_t'({rec_q.granule, 4'd0});
+  assign list_base = line_offset(rec_q.line);
+  assign entry = data_q[32*word_q+:32];
+  assign in_count = (left_q != '0);
+  assign in_object = entry < {12'd0, rec_q.granules, 4'd0};
+  assign slot       = ctx_i.compressed ? ((object + offset_t'(entry)) & ~offset_t'(3))
+                                       : ((object + offset_t'(entry)) & ~offset_t'(7));
+  assign slot_line = slot[OffsetWidth-1:6];
+  assign new_group = group_q && (group_line_q != slot_line);
+  assign count_word = read_data_i[31:0];
 
   logic unused_bits;
-  assign unused_bits = ^{rsp_i.err, rsp_i.poison, stage_pos_q[1:0]};
+  assign unused_bits = ^slot[1:0];
 
-  // ==========================================================================
-  // Registers
-  // ==========================================================================
+  // an entry that opens a new line first hands over the open group
+  assign walk_step = (state_q == WWalk) && (!(in_count && in_object && new_group) || job_ready_i);
+  assign granule_end = (word_q == 2'd3) || (left_q <= list_count_t'(1));
+
+  assign line_ready_o = (state_q == WIdle) && !flush_i;
+  assign read_o = (state_q inside {WCount, WRead}) && !flush_i;
+  assign read_line_o = line_q;
+  assign read_granule_o = (state_q == WCount) ? 2'd0 : granule_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q      <= 1'b0;
-      busy_q        <= '0;
-      full_q        <= '0;
-      count_known_q <= 1'b0;
-      stop_q        <= 1'b0;
-      walk_end_q    <= 1'b0;
-      stage_valid_q <= 1'b0;
-      stage_hit_q   <= 1'b0;
-      cur_valid_q   <= 1'b0;
-    end else if (clear_i) begin
-      active_q      <= 1'b0;
-      busy_q        <= '0;
-      full_q        <= '0;
-      count_known_q <= 1'b0;
-      stop_q        <= 1'b0;
-      walk_end_q    <= 1'b0;
-      stage_valid_q <= 1'b0;
-      stage_hit_q   <= 1'b0;
-      cur_valid_q   <= 1'b0;
+      state_q   <= WIdle;
+      left_q    <= '0;
+      group_q   <= 1'b0;
+      granule_q <= '0;
+      word_q    <= '0;
+      ok_q      <= 1'b0;
+    end else if (flush_i) begin
+      state_q <= WIdle;
+      group_q <= 1'b0;
     end else begin
-
-      // start
-      if (start_i && !active_q) begin
-        active_q      <= 1'b1;
-        count_known_q <= 1'b0;
-        stop_q        <= 1'b0;
-        walk_end_q    <= 1'b0;
-        cur_valid_q   <= 1'b0;
-      end
-
-      // issue, or stop at the heap limit
-      if (may_issue && beyond_limit) begin
-        stop_q <= 1'b1;
-      end
-      if (req_valid_o && req_ready_i) begin
-        busy_q[issue_buffer] <= 1'b1;
-      end
-      if (rsp_valid_i && rsp_i.last) begin
-        full_q[rsp_buffer] <= 1'b1;
-      end
-
-      // walk one word
-      if (walk_go) begin
-        if (walk_index == '0) begin
-          count_known_q <= 1'b1;
+      case (state_q)
+        WIdle: begin
+          if (line_valid_i) begin
+            left_q    <= line_rec_i.count;
+            granule_q <= '0;
+            word_q    <= line_rec_i.first ? 2'd1 : 2'd0;
+            state_q   <= line_rec_i.first ? WCount : WRead;
+          end
         end
-        if (walk_last) begin
-          busy_q[walk_line_q[0]] <= 1'b0;
-          full_q[walk_line_q[0]] <= 1'b0;
+        WCount: begin
+          if (read_grant_i) begin
+            state_q <= WCountData;
+          end
         end
-      end
-      if (push && (stop_here || walk_end)) begin
-        walk_end_q <= 1'b1;
-      end
-
-      // stage
-      if (push) begin
-        stage_valid_q <= 1'b1;
-        stage_hit_q   <= walk_go && (walk_index != '0) && (36'(walk_value) < size_q);
-      end else if (stage_take) begin
-        stage_valid_q <= 1'b0;
-        stage_hit_q   <= 1'b0;
-      end else if (hit_step) begin
-        stage_hit_q <= 1'b0;
-      end
-
-      // coalesce
-      if (hit_step && (stage_line != '0)) begin
-        cur_valid_q <= 1'b1;
-      end
-      if (end_step) begin
-        cur_valid_q <= 1'b0;
-        active_q    <= 1'b0;
-      end
+        WCountData: begin
+          left_q  <= list_count_t'(count_word);
+          ok_q    <= (count_word <= 32'(OffsetListMax));
+          state_q <= WCheck;
+        end
+        WCheck: begin
+          ok_q    <= ok_q && (end_q <= (OffsetWidth + 2)'(ctx_i.heap_limit));
+          state_q <= WVerdict;
+        end
+        WVerdict: begin
+          if (verdict_ready_i) begin
+            state_q <= ok_q ? WWalk : WRelease;
+          end
+        end
+        WRead: begin
+          if (read_grant_i) begin
+            state_q <= WData;
+          end
+        end
+        WData: begin
+          state_q <= WWalk;
+        end
+        WWalk: begin
+          if (walk_step) begin
+            word_q <= word_q + 2'd1;
+            if (in_count) begin
+              left_q <= left_q - list_count_t'(1);
+            end
+            if (in_count && in_object) begin
+              group_q <= 1'b1;
+              if (new_group || !group_q) begin
+                group_line_q <= slot_line;
+                group_mask_q <= word_mask_t'(1) << slot[5:2];
+              end else begin
+                group_mask_q[slot[5:2]] <= 1'b1;
+              end
+            end
+            if (granule_end) begin
+              granule_q <= granule_q + 2'd1;
+              if ((granule_q == 2'd3) || (left_q <= list_count_t'(1))) begin
+                state_q <= WFlush;
+              end else begin
+                state_q <= WRead;
+              end
+            end
+          end
+        end
+        WFlush: begin
+          if (!group_q || job_ready_i) begin
+            group_q <= 1'b0;
+            state_q <= (left_q != '0) ? WNext : WRelease;
+          end
+        end
+        WNext: begin
+          if (next_ready_i) begin
+            state_q <= WIdle;
+          end
+        end
+        default: begin
+          state_q <= WIdle;
+        end
+      endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i && !active_q) begin
-      slot_q        <= start_slot_i;
-      next_offset_q <= start_list_i;
-      header_q      <= start_object_i & ~(LineSize - offset_t'(1));
-      pos_q         <= start_object_i[5:4];
-      size_q        <= start_size_i;
-      issued_q      <= '0;
-      walk_line_q   <= '0;
-      walk_word_q   <= '0;
-      header_mask_q <= '0;
-      count_q       <= '0;
+    if (line_valid_i && line_ready_o) begin
+      rec_q  <= line_rec_i;
+      line_q <= line_i;
+      id_q   <= line_id_i;
     end
-    if (req_valid_o && req_ready_i) begin
-      issued_q      <= issued_q + 1'b1;
-      next_offset_q <= next_offset_q + LineSize;
+    if (state_q == WCountData) begin
+      end_q <= (OffsetWidth + 2)'(list_base) + (OffsetWidth + 2)'(4)
+             + ((OffsetWidth + 2)'(count_word[ListCountWidth-1:0]) << 2);
     end
-    if (may_issue && beyond_limit && !stop_q) begin
-      stop_line_q <= issued_q;
-    end
-    if (rsp_valid_i) begin
-      buffer_q[rsp_buffer][DataWidth*rsp_i.beat+:DataWidth] <= rsp_i.data;
-    end
-    if (walk_go) begin
-      if (walk_index == '0) begin
-        count_q <= (walk_value > 32'(OffsetListMax)) ? count_t'(OffsetListMax)
-                                                     : count_t'(walk_value);
-      end
-      walk_word_q <= walk_last ? 4'd0 : walk_word_q + 1'b1;
-      if (walk_last) begin
-        walk_line_q <= walk_line_q + 1'b1;
-      end
-    end
-    if (push) begin
-      stage_end_q <= stop_here || walk_end;
-      stage_pos_q <= pos_t'({pos_q, 4'd0}) + pos_t'(walk_value);
-    end
-    if (hit_step) begin
-      if (stage_line == '0) begin
-        header_mask_q[stage_word] <= 1'b1;
-      end else if (!cur_valid_q || new_line) begin
-        cur_line_q <= stage_line;
-        cur_mask_q <= mask_t'(1) << stage_word;
-      end else begin
-        cur_mask_q[stage_word] <= 1'b1;
-      end
+    if ((state_q == WData) || (state_q == WCountData)) begin
+      data_q <= read_data_i;
     end
   end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign verdict_valid_o    = (state_q == WVerdict) && !flush_i;
+  assign verdict_granule_o  = rec_q.granule;
+  assign verdict_granules_o = rec_q.granules;
+  assign verdict_seq_o      = rec_q.seq;
+  assign verdict_ok_o       = ok_q;
+
+  always_comb begin
+    job_o      = '0;
+    job_o.line = group_line_q;
+    job_o.mask = group_mask_q;
+  end
+
+  assign job_valid_o = !flush_i && (((state_q == WWalk) && in_count && in_object && new_group)
+                                 || ((state_q == WFlush) && group_q));
+
+  always_comb begin
+    next_rec_o       = rec_q;
+    next_rec_o.first = 1'b0;
+    next_rec_o.line  = rec_q.line + line_addr_t'(1);
+    next_rec_o.count = left_q;
+  end
+
+  assign next_valid_o = (state_q == WNext) && !flush_i;
+  assign next_id_o = id_q;
+
+  // the line leaves storage once its words are walked
+  assign release_o = !flush_i && (((state_q == WNext) && next_ready_i) || (state_q == WRelease));
+  assign release_line_o = line_q;
+  assign done_o = (state_q == WRelease) && !flush_i;
+  assign busy_o = (state_q != WIdle);
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_line_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   (line_valid_o && !line_ready_i)
-                   |=> (line_valid_o && $stable(
-      line_offset_o
-  ) && $stable(
-      line_mask_o
+  a_job_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   (job_valid_o && !job_ready_i) |=> (job_valid_o && $stable(
+      job_o
   )));
 
-  a_list_in_heap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   req_valid_o |-> (req_offset_o < heap_limit_i));
-
-  a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   rsp_valid_i |-> busy_q[rsp_buffer]);
+  a_next_in_list :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   next_valid_o |-> (left_q != '0));
 `endif
 
 endmodule

@@ -1,178 +1,114 @@
 // ============================================================================
-// sbg_scanner_pkg.sv : object scanner window types
+// sbg_scanner_pkg.sv : object scanner types and sizes
 // ============================================================================
 
 package sbg_scanner_pkg;
   import sbg_pkg::*;
 
-  // the line index field allows up to 16 lines
-  localparam int unsigned LineIdWidth = 4;
-  localparam int unsigned ByteWidth = 36;
-  localparam int unsigned LineIdxWidth = ByteWidth - 6;
-  localparam int unsigned ElemWidth = 33;
-  localparam int unsigned BitmapWidth = 80;
-  localparam int unsigned FinishWidth = OffsetWidth + 1;
-  localparam int unsigned LoSplit = 21;
-  localparam int unsigned FinishHiWidth = FinishWidth - LoSplit;
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned LineAddrWidth = OffsetWidth - 6;
   localparam int unsigned ChunkWidth = 24;
+  localparam int unsigned SizeWidth = 36;
+  localparam int unsigned WordsPerLine = 16;
+  localparam int unsigned SlotIdxWidth = 4;
+  localparam int unsigned ReadIdxWidth = 4;
+  localparam int unsigned SpanLines = 6;
+  localparam int unsigned BitmapWords = 144;
+  localparam int unsigned ListCountWidth = 12;
+  localparam int unsigned SeqWidth = 6;
 
-  typedef logic [LineIdWidth-1:0] line_entry_t;
-  typedef logic [ByteWidth-1:0] bytes_t;
-  typedef logic [LineIdxWidth-1:0] line_idx_t;
-  typedef logic [ElemWidth-1:0] elem_t;
-  typedef logic [FinishWidth-1:0] finish_t;
-  typedef logic [15:0] mask_t;
-
-  typedef enum logic [3:0] {
-    StFree       = 4'd0,
-    StHeader     = 4'd1,
-    StHeaderWait = 4'd2,
-    StLookup     = 4'd3,
-    StDescWait   = 4'd4,
-    StSize       = 4'd5,
-    StEnd        = 4'd6,
-    StLimit      = 4'd7,
-    StBad        = 4'd8,
-    StListWait   = 4'd9,
-    StLines      = 4'd10,
-    StHeaderJob  = 4'd11,
-    StDrain      = 4'd12
-  } state_e;
+  typedef logic [LineAddrWidth-1:0] line_addr_t;
+  typedef logic [ChunkWidth-1:0] chunk_t;
+  typedef logic [SizeWidth-1:0] size_t;
+  typedef logic [WordsPerLine-1:0] word_mask_t;
+  typedef logic [SlotIdxWidth-1:0] line_slot_t;
+  typedef logic [ReadIdxWidth-1:0] read_idx_t;
+  typedef logic [SpanLines-1:0] span_t;
+  typedef logic [ListCountWidth-1:0] list_count_t;
+  typedef logic [SeqWidth-1:0] seq_t;
 
   // --------------------------------------------------------------------------
-  // Window record, stored as four field arrays
+  // Records
   // --------------------------------------------------------------------------
 
-  // word1 holds the descriptor offset from the header until the lookup hits,
-  // and an instance keeps its granule count in the length field
+  // popped entry, kept by its header read id, with the count of object
+  // entries popped before it
   typedef struct packed {
-    entry_kind_e           entry;
-    granule_t              granule;
-    logic [ChunkWidth-1:0] chunk;
-    line_entry_t           header_entry;
-    logic [31:0]           length;
-    logic [7:0]            code;
-    obj_kind_e             kind;
-    logic                  offset_list;
-    logic [1:0]            elem_log2;
-    logic                  empty;
-    logic                  cont_needed;
-    logic                  invalid;
-  } object_t;
+    logic     continuation;
+    granule_t granule;
+    chunk_t   chunk;
+    seq_t     seq;
+  } header_rec_t;
 
-  typedef struct packed {
-    bytes_t  size;
-    finish_t finish;
-  } extent_t;
+  // object entering the lookup pipeline
+  typedef enum logic [1:0] {
+    ObjHeader  = 2'd0,
+    ObjWoken   = 2'd1,
+    ObjListOk  = 2'd2,
+    ObjListBad = 2'd3
+  } obj_source_e;
 
   typedef struct packed {
-    logic [3:0] word_first;
-    logic       at_first;
-    bytes_t     range_last;
-    line_idx_t  line_next;
-  } cursor_t;
+    obj_source_e source;
+    header_rec_t entry;
+    offset_t     desc;
+    logic [31:0] length;
+    logic        line_valid;
+    line_slot_t  line;
+    read_idx_t   id;
+  } obj_in_t;
 
-  typedef logic [63:0] word1_t;
-
+  // slot range handed to the line generator
   typedef struct packed {
-    entry_kind_e           entry;
-    granule_t              granule;
-    logic [ChunkWidth-1:0] chunk;
-    line_entry_t           header_entry;
-    word1_t                word1;
-    logic [31:0]           length;
-    logic [7:0]            code;
-    obj_kind_e             kind;
-    logic                  offset_list;
-    logic [1:0]            elem_log2;
-    bytes_t                size;
-    logic                  empty;
-    logic                  cont_needed;
-    logic                  invalid;
-    finish_t               finish;
-    logic [3:0]            word_first;
-    logic                  at_first;
-    bytes_t                range_last;
-    line_idx_t             line_next;
-  } record_t;
+    line_addr_t  first;
+    span_t       lines;
+    logic [3:0]  word_first;
+    logic [3:0]  word_last;
+    logic        use_bitmap;
+    logic [1:0]  position;
+    logic [63:0] bitmap;
+    logic        skip;
+    logic        cont_valid;
+    granule_t    granule;
+    chunk_t      next_chunk;
+  } range_t;
 
-  function automatic record_t join_record(object_t object, word1_t word1, extent_t extent,
-                                          cursor_t cursor);
-    record_t record;
-    record.entry        = object.entry;
-    record.granule      = object.granule;
-    record.chunk        = object.chunk;
-    record.header_entry = object.header_entry;
-    record.word1        = word1;
-    record.length       = object.length;
-    record.code         = object.code;
-    record.kind         = object.kind;
-    record.offset_list  = object.offset_list;
-    record.elem_log2    = object.elem_log2;
-    record.size         = extent.size;
-    record.empty        = object.empty;
-    record.cont_needed  = object.cont_needed;
-    record.invalid      = object.invalid;
-    record.finish       = extent.finish;
-    record.word_first   = cursor.word_first;
-    record.at_first     = cursor.at_first;
-    record.range_last   = cursor.range_last;
-    record.line_next    = cursor.line_next;
-    return record;
-  endfunction
-
-  // each split takes only its own fields of the record
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic object_t object_of(record_t record);
-    object_t object;
-    object.entry        = record.entry;
-    object.granule      = record.granule;
-    object.chunk        = record.chunk;
-    object.header_entry = record.header_entry;
-    object.length       = record.length;
-    object.code         = record.code;
-    object.kind         = record.kind;
-    object.offset_list  = record.offset_list;
-    object.elem_log2    = record.elem_log2;
-    object.empty        = record.empty;
-    object.cont_needed  = record.cont_needed;
-    object.invalid      = record.invalid;
-    return object;
-  endfunction
-
-  function automatic extent_t extent_of(record_t record);
-    extent_t extent;
-    extent.size   = record.size;
-    extent.finish = record.finish;
-    return extent;
-  endfunction
-
-  function automatic cursor_t cursor_of(record_t record);
-    cursor_t cursor;
-    cursor.word_first = record.word_first;
-    cursor.at_first   = record.at_first;
-    cursor.range_last = record.range_last;
-    cursor.line_next  = record.line_next;
-    return cursor;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // offset list read, kept by its fill or list read id
   typedef struct packed {
-    logic hi_lt;
-    logic hi_eq;
-    logic lo_lt;
-  } split_cmp_t;
+    logic        first;
+    granule_t    granule;
+    seq_t        seq;
+    logic [15:0] granules;
+    line_addr_t  line;
+    list_count_t count;
+  } list_rec_t;
 
-  function automatic split_cmp_t compare_split(finish_t value, finish_t bound);
-    split_cmp_t result;
-    result.hi_lt = value[FinishWidth-1:LoSplit] < bound[FinishWidth-1:LoSplit];
-    result.hi_eq = value[FinishWidth-1:LoSplit] == bound[FinishWidth-1:LoSplit];
-    result.lo_lt = value[LoSplit-1:0] < bound[LoSplit-1:0];
-    return result;
+  // one line of slots to read
+  typedef struct packed {
+    line_addr_t line;
+    word_mask_t mask;
+  } slot_job_t;
+
+  // read request before translation
+  typedef struct packed {
+    offset_t    offset;
+    logic       line;
+    client_id_t id;
+  } scan_req_t;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+
+  function automatic client_id_t read_id(scan_read_e kind, read_idx_t index);
+    return client_id_t'({kind, index});
   endfunction
 
-  function automatic logic below(split_cmp_t cmp);
-    return cmp.hi_lt || (cmp.hi_eq && cmp.lo_lt);
+  function automatic offset_t line_offset(line_addr_t line);
+    return offset_t'({line, 6'd0});
   endfunction
 
 endpackage

@@ -11,218 +11,259 @@ Object scanner
 
 The object scanner (``sbg_scanner``) pops mark stack entries, reads each
 object's header line and type descriptor, checks the object, and hands every
-reference slot of the object to the reference filter. It keeps a window of
-objects in flight, because an object needs two dependent reads (the header
-line, then its descriptor or slot lines) of about 140 cycles each. The window
-holds ``Cfg.ScanObjects`` objects (24 by default). Every object in the window
-has a state and a record of the fields it must keep between its steps, and a
-shared step pipeline advances one object by one step per cycle. Values that
-follow from those fields, such as the chunk bounds and the slot bitmap of a
-line, are rebuilt in the step pipeline rather than stored.
+reference slot to the reference filter. It works on lines rather than on
+objects. Every read carries a small record, kept by its read id, of what to do
+with the line when it is delivered. No record of an object is kept while a
+read is in flight, except for an object parked on a descriptor miss.
 
 The scanner is built from the modules listed below.
 
-=======================  =====================================================
-Module                   Contents
-=======================  =====================================================
-``sbg_scanner``          Window, step pipeline, continuation, clear,
-                         live-byte and bad-reference outputs
-``sbg_scanner_step``     Checks, size, slot range and actions of one step
-``sbg_scanner_pkg``      Window record and state types
-``sbg_scanner_desc``     Descriptor cache tags, data RAM and fill table
-``sbg_scanner_lines``    Line buffer, header capture and slot extractor
-``sbg_scanner_list``     Offset list walker
-``sbg_scanner_req``      Read request queues and heap translation
-=======================  =====================================================
-
-1.1 Window size
----------------
-
-The throughput target is 60 objects per 1,000 cycles, or 0.06 objects per
-cycle. An object spends about 280 cycles in the window (two reads of about
-140 cycles), so Little's law gives 0.06 x 280, about 17 objects in flight.
-The window has 24 entries, which leaves about 40 percent for descriptor
-misses, objects that need a third read, and the cycles each object spends in
-the step pipeline between its reads.
-
-The line buffer has 16 lines of 64 bytes, all in one register-file macro.
-An object holds a line from the moment its read is issued until its slots
-have been extracted, so with fewer lines than objects the lines, not the
-window, set the throughput. Sixteen lines give 64 to 66 objects per 1,000
-cycles in the throughput job (section 5.2). Eight more lines in flops would
-raise this to about 98 but cost about 16,000 cells in the unit synthesis
-estimate, so they are not built. The scanner issues at most 22 distinct read
-ids (16 lines, four fills and two list lines), and the memory request unit
-caps the scanner and the ingest unit together at 22 tags.
-
-1.2 RAMs and flop arrays
-------------------------
-
-The storage of the scanner is listed below.
-
-=========================  ============  ================================  =========
-Array                      Organization  Implementation                    Size
-=========================  ============  ================================  =========
-Descriptor cache data      64 x 128      1R1W, two ``fakeregfile_64x64``   1 KiB
-Line buffer                64 x 128      1R1W, two ``fakeregfile_64x64``   1 KiB
-List line buffers          2 x 512       Flops                             1,024 bits
-Window object fields       24 x 114      Flops                             2,736 bits
-Window descriptor words    24 x 64       Flops                             1,536 bits
-Window extents             24 x 78       Flops                             1,872 bits
-Window cursors             24 x 71       Flops                             1,704 bits
-=========================  ============  ================================  =========
-
-The line buffer macros add 1 KiB to the 15 KiB of the other units, which
-brings the instance to its 16 KiB limit (microarchitecture, section 5). No flop array holds
-more than 4,096 bits.
-
-The window record is split into the four arrays below. Each array is read
-through one port in the record cycle of the step pipeline and written back
-in the step's last cycle.
-
-==============  ==================================================================
-Array           Fields
-==============  ==================================================================
-``object_q``    Entry kind, granule, chunk, header line, length, descriptor
-                code, object kind, list flag, element size, and the empty,
-                continuation and invalid flags
-``word1_q``     Descriptor offset from the header, replaced by descriptor
-                word 1 when the lookup hits
-``extent_q``    Object size and object end
-``cursor_q``    Next line, last slot byte, first slot word and a flag that is
-                set while the next line is the first
-==============  ==================================================================
-
-An instance keeps its granule count in the length field, because it has no
-length of its own. The record cycle rebuilds the first and end element of a
-chunk from the chunk and the length, and the slot bitmap of an instance from
-descriptor word 1 shifted by the object's position in its header line.
+========================  =======================================================
+Module                    Contents
+========================  =======================================================
+``sbg_scanner``           Pop, read ids and records, request queues, address
+                          translation, live-byte allocation, work events
+``sbg_scanner_store``     Line storage, write queue, room, header words, slot
+                          extractor
+``sbg_scanner_object``    Lookup pipeline, object checks, size, dispatch,
+                          parked objects, clears, live adds, bad references
+``sbg_scanner_desc``      Descriptor cache valid bits, data RAM and fill table
+``sbg_scanner_gen``       Line generator and continuations
+``sbg_scanner_list``      Offset list walker
+``sbg_scanner_pkg``       Records and sizes
+========================  =======================================================
 
 2 Operation
 ===========
 
-2.1 Object steps
-----------------
+2.1 Reads and their records
+---------------------------
 
-An object moves through the states below. Each arrow is one pass through the
-step pipeline (select, read the record, compute and write back), or an event
-from another part of the scanner. A step that finds a resource busy leaves
-the state unchanged and is retried later. A header, fill or list event moves
-an entry only while it is in the state that waits for that event.
+Reads fall into three ranks, and each rank has its own read ids. The read
+kind is carried in bits 5:4 of the id, and bits 3:0 select the record. The
+ranks are listed below.
 
-================  ===========================================================
-State             Step
-================  ===========================================================
-``StHeader``      Allocate a line and read the header line
-``StHeaderWait``  Header and length words captured, then ``StLookup``
-                  (object) or ``StSize`` (continuation)
-``StLookup``      Check the descriptor offset, look it up, or start a fill
-``StDescWait``    Parked until the fill of its cache index is written
-``StSize``        Descriptor checks, size, continuation and empty flags
-``StEnd``         Object end, first line and words of the slot range
-``StLimit``       End against TAMS, list against the limit, push the
-                  continuation, release the header line if it holds no slot
-``StLines``       One line per step: header line slots, or a line read
-``StListWait``    Offset list walk in progress
-``StHeaderJob``   Header line slots found by the list walker
-``StDrain``       Wait for the last slot, then the live add or the
-                  continuation's retirement
-``StBad``         Clear, bad reference and live add with ``ok = 0``
-================  ===========================================================
+======  ==============================  ===  ================================================
+Kind    Read                            Ids  Record
+======  ==============================  ===  ================================================
+Header  64-byte header line             13   Entry kind, granule, place of the chunk, object
+                                             number
+Fill    32-byte descriptor, or 64-byte  4    Descriptor index, tag and half (in the cache),
+        offset list line                     or list position, object, size and count left
+Slot    64-byte line                    8    16-bit word mask
+======  ==============================  ===  ================================================
 
-The pop of an object entry sends ``live_alloc`` (region = granule bits
-35:16) through a two-entry queue, so the live-byte entry is read alongside the
-header line. Continuation entries never touch the live-byte unit.
+The id counts are ``Cfg.ScanHeaderReads``, ``Cfg.ScanFillReads`` and
+``Cfg.ScanSlotReads``. A list line takes one of the two lowest fill ids, and
+only while two fill ids are free, so one id is always left for descriptor
+fills. Every read id is held until its line has left scanner storage, and a
+descriptor fill frees its id when its beat is written into the cache. The
+chunk of a continuation is kept in one of four chunk places, taken at the pop
+and given back with the header read id. ``pop_ready_o`` is a flop and is high
+only while two header ids and two chunk places are free.
 
-The size of an object is computed as the interface specification gives it
-(section 5.2), with 36-bit arithmetic so that a reference array of 2^32 - 1
-elements fits. The object end is a 42-bit sum split over two pipeline
-stages, and every compare against the heap limit or TAMS is split at bit 21.
+Each rank has its own request queue. The queues are served later rank first
+into a two-stage translation (``heap_pa_base`` plus the heap offset, split at
+bit 24) and a three-entry output queue. A request enters the translation only
+while the output queue has room for everything already in it, so
+``rd_req_ready_i`` reaches no further than the output queue.
 
-2.2 Descriptor cache
+The ids add up to 25, but a request also enters the translation only while
+the reads in flight, in translation and in the output queue number fewer than
+``Cfg.ScanIngestTagCap`` (22), the tags that the scanner shares with ingest.
+Header and fill reads hold at most 17 of them, so slot reads always have five,
+and they use the spare ones when there are fewer header reads. A read counts
+as in flight from its request until its last beat.
+
+2.2 Line storage and room
+-------------------------
+
+Delivered lines are kept in the 1 KiB line RAM (``sbg_ram_1r1w``, 64 words of
+128 bits, two ``fakeregfile_64x64``). A RAM word holds one 16-byte granule of a
+line. The storage is split by read kind as listed below.
+
+==========  =====  ====================================================
+Kind        Lines  Held from the first beat until
+==========  =====  ====================================================
+Header      6      Dispatch, or the end of its header-line slot job
+Fill        3      The walk of the list line ends
+Slot        7      Its last slot enters the reference queue
+==========  =====  ====================================================
+
+Descriptor fills are written straight into the descriptor cache and take no
+line storage. A line is allocated when its first beat is presented.
+
+The RAM takes one granule a cycle and a beat carries two, so beats pass
+through a 13-granule write queue. Room for a kind is raised, from a flop, only
+while three lines of that kind are free and the write queue is empty. Three
+lines rather than two are needed because a first beat can be presented in the
+cycle after room was computed. After room falls, up to two lines of each kind
+can still be presented, and the line in progress can add its second beat, so
+13 beats can arrive back to back and leave 13 granules queued.
+
+A header line is handed to the lookup pipeline only when all its granules are
+in the RAM. The header and length words of the object are taken from the beat
+on the way in and kept with the line.
+
+2.3 Lookup and dispatch
+-----------------------
+
+The lookup pipeline takes one object a cycle from three sources, in order of
+priority: a parked object whose fill has arrived, a list verdict, and a
+delivered header line. It has six stages, listed below.
+
+=====  ============================================================================
+Stage  Work
+=====  ============================================================================
+0      Select, admit, read the descriptor RAM and valid bit
+1      Descriptor offset alignment and limit check, RAM data registered
+2      Tag compare, descriptor fields, size, chunk bounds, continuation flag,
+       a miss parks here
+3      Object end, slot range from the object start, low half of the bad
+       reference
+4      End against TAMS, list offset checks, absolute range, slot words of the
+       first line
+5      Dispatch, high half of the bad reference
+=====  ============================================================================
+
+The pipeline never stalls. An object is admitted only while the live-add
+queue, the clear queue, the header-line job queue, the range queue, the list
+start queue and the parking table each have more free places than there are
+objects in stages 1 to 5. A
+list verdict needs only the live-add and clear queues.
+
+At dispatch an object takes exactly one of the actions below.
+
+=================================  ===================================================
+Outcome                            Action
+=================================  ===================================================
+Slots to scan                      Header line slots to the extractor, the other
+                                   lines as a range to the line generator, live add
+                                   (ok = 1)
+No slots (primitive array, empty   Header line released, live add (ok = 1)
+chunk, empty bitmap)
+Offset list                        List start queued, header line released, live add
+                                   waits for the list verdict
+Invalid header                     Clear, bad reference, live add (ok = 0), header
+                                   line released
+Descriptor miss (stage 2)          Parked with its header and length words, header
+                                   line released
+=================================  ===================================================
+
+Every object entry is numbered, modulo 64, by the object entries popped before
+it, and the number travels with the object. A live add is presented only when
+its number is not among those of the allocations still queued, so it never
+overtakes its own allocation, and it is held once presented. A number that has
+wrapped can only delay an add. An add never waits for allocations behind its
+own, because the live-byte unit can hold an allocation until an add frees an
+entry.
+
+A continuation entry never sends a live add. It retires on ``work_dec_o`` at
+dispatch, and a continuation whose array now ends above TAMS scans nothing.
+
+The size of an object and the header checks are those of the interface
+specification (section 5.2). The live-byte allocation of an object entry is
+sent when it is popped, so its region's count is read alongside the header
+line.
+
+2.4 Descriptor cache
 --------------------
 
 The cache has ``Cfg.DescEntries`` (64) direct-mapped entries indexed by
-descriptor offset bits 9:4. Tags and valid bits are flops and the 128-bit
-data sits in a 64 x 128 1R1W RAM. The tag and data are read in the record
-cycle of the step pipeline and compared in the next. A miss reads the 32-byte
-beat holding the descriptor and parks only the object that missed, so other
-objects keep hitting. Up to four fills are outstanding, one per cache index,
-and every object waiting on an index is woken when its fill is written. A
-lookup that overlaps the fill write of its index by one or two cycles is
-retried, because its tag read did not see the fill.
+descriptor offset bits 9:4. The valid bits are flops. The tag (offset bits
+40:10), descriptor word 0 bits 31:0 and word 1 share one 128-bit RAM word, so
+the tag is compared in the stage after the RAM data is registered. A lookup
+that meets the fill write of its own index is treated as a miss.
 
-2.3 Lines and slots
--------------------
+A missing object is parked in one of four places. A parked object asks for a
+fill only while no fill of its index is outstanding, and every parked object of
+an index is woken when a fill of that index is written. A woken object goes
+through the pipeline again. Its header line was given back when it parked, so
+its header line slots are read again as a slot read.
 
-Reads are 64-byte lines at ``heap_pa_base + (offset & ~63)``, made by a
-two-stage 48-bit add in ``sbg_scanner_req``. A line is read only when it
-holds a reference slot of the chunk or bitmap being scanned, and the slots in
-the header line are taken from the header read. Each line carries a 16-bit
-mask of 4-byte words. With 64-bit references only even words are slots.
+2.5 Line generator
+------------------
 
-Read data is written into the line buffer as two 128-bit words a beat, so
-``rd_rsp_ready_o`` is low for one cycle after every beat of a line. The
-extractor takes lines in the order they complete, reads one 128-bit word at a
-time, and hands the selected slots to the filter one per cycle. Null slots
-are dropped here. A line is freed, and its object's count of lines in use
-decremented, when its last slot has been accepted by the filter.
+A range gives the first line of the slot range, the number of further lines
+(at most 32 for a 256-slot chunk of 64-bit slots), the first and last word, and
+for an instance the 64-bit reference bitmap and the object's position in its
+line. The generator takes one line a cycle. The mask of a line is the words of
+the range in that line, ANDed with the bitmap words (an instance) or the slot
+pattern of the mode (an array). A line with an empty mask is skipped. The
+header line is not part of the range when its slots were taken from storage
+at dispatch, so an object whose slots all lie in its header line never waits
+for a slot read id. When the last line of an array chunk has left
+the generator, the continuation for the next chunk is pushed to a two-entry
+queue that feeds ``cont_entry_o``. The range at the head of the range queue is
+the one being walked, and it leaves the queue with its last line.
 
-Header reads may use a line only while more than two lines are free. The
-lines kept back guarantee that an object holding its header line can always
-get a slot line, so the scanner cannot fill its buffer with header lines
-that wait on each other.
-
-2.4 Reference arrays
---------------------
-
-A reference array is scanned in chunks of ``Cfg.ChunkSlots`` (256) elements.
-The step that checks the object end pushes the continuation for the next
-chunk before any line of the chunk is read, so the stack never holds more
-than one continuation per array. A continuation entry rereads the header line
-for the length and scans its chunk. If the length read back puts the array
-end above TAMS, the continuation scans nothing, so no read leaves the heap.
-
-2.5 Offset lists
+2.6 Offset lists
 ----------------
 
-An instance with an offset list is handed to ``sbg_scanner_list``, which
-walks one list at a time with two list line buffers, reading the next list
-line while it walks the current one. It clamps the count at 4,095, ignores
-entries at or beyond the object size, stops at the first list line at or
-above the heap limit, and merges consecutive entries in one line into one
-line read. Slots in the header line are collected into a header line mask
-that the walker keeps until its next start. The object releases its header
-line with that mask in ``StHeaderJob``, and no list starts until it has done
-so. Lists are rare in the
-expected heaps, so the walker is not replicated.
+A list line is walked one 32-bit word a cycle. On the first line the count
+word is checked (at most 4,095, and the count word and entries wholly below the
+heap limit), and the verdict enters the lookup pipeline, which sends the live
+add or the clear, bad reference and live add with ``ok = 0``. Entries at or
+beyond the object size are ignored. Consecutive entries that fall in one line
+become one slot read. When entries are left after the line, the next list line
+is read on the same read id.
 
-3 Ordering rules
-================
+2.7 Slot extractor
+------------------
 
-The rules below hold for every object.
+The extractor takes completed slot lines and header-line jobs in turn, reads
+one granule at a time and sends one slot a cycle into a two-entry reference
+queue. Null slots are sent. The list walker reads the RAM in cycles in which
+the extractor does not.
 
-* An object entry sends ``live_add`` only after its ``live_alloc`` has been
-  taken, every slot of its first chunk has been accepted by the filter, and
-  its continuation (if any) has been taken by the stack. It sends exactly one.
-* A continuation raises ``work_dec_o`` under the same conditions and never
-  sends a live add.
-* ``work_inc_o`` pulses when a continuation is taken by the stack.
-* An invalid header sends a clear for its granule, a bad reference in the
-  job's format and a live add with ``ok = 0``, and no slot.
+3 Work accounting
+=================
+
+Every popped entry brings one work item, and the live-byte unit retires an
+object entry's item after its live add. The scanner adds and removes the items
+listed below.
+
+===========================  ====================================  =======================================
+Item                         Added                                 Removed
+===========================  ====================================  =======================================
+Range                        At dispatch                           When its last line has left the
+                                                                   generator, or when its continuation
+                                                                   is accepted
+Header line slots            At dispatch                           When its last slot is accepted by
+                                                                   the filter
+Slot read                    When the generator or the walker      When its last slot is accepted by
+                             hands it over                         the filter
+List read                    At dispatch                           When the walk of the last list line
+                                                                   ends (the item passes to the next
+                                                                   list read)
+Continuation                 When the stack accepts it             By the scanner when it is popped and
+                                                                   dispatched
+Clear                        At dispatch                           By the mark-bit unit
+===========================  ====================================  =======================================
+
+At most three items are added in a cycle: two from dispatch (header line
+slots and a range), one from a slot read hand-over and one from a
+continuation. A slot read waits in a cycle in which dispatch adds two. Adds
+are never delayed. Removals are
+collected in a small counter and given out at most three a cycle, which can
+only delay them. Because every child is counted before its parent's live add
+or removal, the count is never zero while the scanner holds a line, a slot or
+a read.
+
+The header line slots of an object are counted as a job of their own, so the
+object's live add can leave at dispatch while those slots are still being
+extracted.
 
 4 Abort, load and assumptions
 =============================
 
-``job_load_i`` and ``job_abort_i`` free every window entry and line, clear
-the descriptor cache and drop every queued output and request. While
-``job_abort_i`` is high, ``pop_ready_o`` and ``rd_rsp_ready_o`` stay high.
+``job_load_i`` and ``job_abort_i`` clear every queue, record, line and parked
+object, clear the descriptor valid bits and drop the work counter of
+removals. While ``job_abort_i`` is high ``pop_ready_o`` stays high and every
+beat is taken.
 
-Line reads are aligned in device address space only when the heap device
-base is a multiple of 64. The descriptor rules of the interface specification
-(section 5.1) require a multiple of 16, and a base that is not a multiple of
-64 makes the header line of an object in the first 64 bytes start below the
-heap. The scanner and its proof assume a 64-byte aligned device base.
+Line reads are aligned in device address space only when the heap device base
+is a multiple of 64. The scanner assumes a 64-byte aligned device base.
 
 5 Verification
 ==============
@@ -230,85 +271,69 @@ heap. The scanner and its proof assume a 64-byte aligned device base.
 5.1 Proof
 ---------
 
-``formal/scanner/scanner.sby`` proves the scanner with k-induction (depth 3,
-about four minutes) in a configuration of four window entries, four descriptor
-entries and four-element chunks. The outputs of the line buffer RAMs, of the
-descriptor data RAM and of the list word multiplexer are cut points, and the
-read data, pop entries, response order and every ready are free, so the
-proof holds for any memory contents. The job context is free within the
-descriptor rules, with a 64-byte aligned heap device base. The harness
-``fv_scanner`` checks the following:
+``formal/scanner/scanner.sby`` checks the scanner by bounded model checking
+(depth 16 cycles from reset, 112 s) with four header read ids, two
+fill and two slot read ids and four-element chunks. The job context is one
+64 KiB heap in either reference mode. Entries, readies and read data are free,
+and the outputs of the line RAM and of the descriptor RAM are cut points, so
+the proof holds for any memory contents. The harness ``fv_scanner`` delivers a
+line only in a cycle in which its kind has room, with its second beat in the
+next cycle. It checks the properties below.
 
-* every read is in the heap range class, aligned to its size, has an id
-  below 16, and lies in ``[heap_pa_base, heap_pa_base + heap_limit)``;
-* a live add is never sent without an open live allocation, allocations open
-  equal the objects in the window past their ``live_alloc`` plus the adds
-  queued, and when the scanner is idle every allocation has had its add;
-* at most one continuation retires per cycle, continuations popped and not
-  retired equal the continuations in the window, and when the scanner is idle
-  every popped continuation has retired.
+* Every read is in the heap range class, aligned to its size, inside
+  ``[heap_pa_base, heap_pa_base + heap_limit)``, and never uses an id that is
+  still in flight.
+* The work count (pops plus the scanner's adds, less its removals, live adds
+  and clears taken) never falls below zero, is nonzero while the scanner holds
+  a read, a line, a slot, a parked object or any output, and is zero when it
+  holds nothing and owes no removal.
 
-The harness joins the four window arrays into one record and rebuilds the
-chunk bounds as the step pipeline does. Supporting invariants on the window
-records (per state), the step pipeline,
-the request queues and the list walker make these properties inductive. The
-same properties run in simulation as the concurrent assertions
-``a_read_in_heap``, ``a_live_balance``, ``a_cont_balance`` and
-``a_retire_drained``. Aborts and loads are tied low in the proof, and the
-uniqueness of read ids and the progress of every object are left to the
-testbench.
+A cover run of the same harness (``-DFV_COVER``) reaches the first delivered
+header line at step 8 and the first dispatch at step 18, so the depth of 16
+covers pops, header reads, line storage and the lookup stages but no dispatch.
+A deeper run takes longer than 600 s. The same read properties run in every
+simulation as the assertions ``a_read_in_heap``, ``a_read_aligned``,
+``a_slot_id_free``, ``a_header_id_free`` and ``a_freed_ids_busy``, and the
+queue, room and handshake assertions of each module.
 
 5.2 Testbench
 -------------
 
-``dv/unit/scanner/tb_scanner.sv`` builds heaps with instances (reference
-bitmaps and offset lists), reference arrays from empty to five chunks long,
-primitive arrays, every kind of invalid header, descriptors that share cache
-indices, and an object that ends above TAMS, in both reference modes. A
-memory model answers with random latency and order under the 22-tag cap, and
-the stack, filter, mark-bit and live-byte sides apply random backpressure.
-Continuations are fed back to the stack model. The testbench computes the
-expected multiset of slot references, continuations, live allocations, live
-adds (region, size and ok), clears and bad references from the heap image and
-compares them after every job. It also runs an abort in mid-job, a reset in
-mid-job with a pop in the first cycle after it, and a throughput job.
+The unit testbench ``dv/unit/scanner`` is written from the interface
+specification. It passes on seeds 1 to 6 (``make test ONLY="unit_scanner"``),
+which cover the throughput job, mixed heaps in both modes, each read kind held
+for 4,000 cycles, offset lists, nested and wide arrays, bursts of
+backpressure, aborts and a reset. The throughput job (2,000 instances of 32 to
+64 bytes, twelve types, 120-cycle reads) reaches 80 objects per 1,000 cycles
+against a target of 60.
 
-The throughput job has 2,000 instances of 32 to 64 bytes with one to five
-references, twelve types, a fixed read latency of 120 cycles and no
-backpressure. The results are listed below.
+5.3 Throughput of the instance
+------------------------------
 
-==================================  ===============================
-Measure                             Result
-==================================  ===============================
-Objects per 1,000 cycles            64 to 66 over seeds 1 to 5 (target 60)
-Reads in flight at most             16 (the line count)
-Reads per object                    1.48
-==================================  ===============================
-
-The extractor needs three cycles for two 64-bit slots in one word, so long
-reference arrays are scanned at about 0.6 slots per cycle.
+The four-instance throughput job on the 4 MiB benchmark heap
+(``make perf``, perf_bench4m) marks at least 69.8 objects per 1,000 cycles per
+instance (target 60), with a termination latency of 45 cycles. With five slot
+read ids it reached 58.0, because all five were busy in 88 percent of the
+cycles, so ranges waited in the generator, dispatch stopped and header lines
+held their ids.
 
 6 Implementation
 ================
 
-The unit synthesis estimate of the scanner alone (ASAP7 slow corner, clock
-constraint only, 1,739 ps) is listed below.
+The unit synthesis estimate (``make -f tools/synth.mk
+build/synth/units/scanner/summary.txt``, ASAP7 slow corner, 1,739 ps) is
+listed below against the scanner's budget.
 
-==================================  ===============================
-Measure                             Result
-==================================  ===============================
-Cells                               53,933
-Registers                           14,057
-Slack at 1,739 ps                   1 ps
-Largest flop array                  2,736 bits (``object_q``)
-==================================  ===============================
+==================================  ===============  ===============
+Measure                             Result           Budget
+==================================  ===============  ===============
+Cells                               30,672           24,000
+Registers                           7,912
+Slack at 1,739 ps                   35 ps
+==================================  ===============  ===============
 
-Synthesis trades spare time for area, so the slack is small on every
-path. The latest path runs from the step pipeline's record through the line
-mask to the per-object line counters. The 32-bit add of the bad-reference
-pipeline has a stage of its own so that it is not loaded by the step
-pipeline.
-
-The window arrays hold about 7,800 of the registers, the descriptor cache tags
-about 2,000 and the list line buffers 1,024. The scanner's share of the
-instance budget is 25,000 cells.
+The budget is missed. The write queue holds about 1,750 flop bits, because
+the line RAM takes 128 bits a cycle and the read delivery presents 256 bits a
+cycle with no backpressure, so up to 13 granules can be waiting after room
+falls. The next largest arrays are the header read records (13 entries), the
+lookup stages and the four parked objects.

@@ -1,0 +1,233 @@
+// ============================================================================
+// sbg_scanner_gen.sv : slot range to line reads, one a cycle
+// ============================================================================
+
+module sbg_scanner_gen
+  import sbg_pkg::*;
+  import sbg_scanner_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic compressed_i,
+
+    // ranges from dispatch
+    input  logic         range_push_i,
+    input  range_t       range_i,
+    output logic   [2:0] range_free_o,
+
+    // one line of slots
+    output logic      job_valid_o,
+    output slot_job_t job_o,
+    input  logic      job_ready_i,
+
+    // continuation of the array, after its chunk has left
+    output logic         cont_valid_o,
+    output stack_entry_t cont_entry_o,
+    input  logic         cont_ready_i,
+
+    // work events
+    output logic range_done_o,
+    output logic cont_done_o,
+    output logic busy_o
+);
+
+  localparam int unsigned RangeDepth = 2;
+  localparam int unsigned ContDepth = 2;
+
+  // ==========================================================================
+  // Range queue
+  // ==========================================================================
+
+  range_t range_head;
+  logic range_valid;
+  logic range_load;
+  logic unused_range_ready;
+  logic range_pop;
+  logic [$clog2(RangeDepth+1)-1:0] range_count;
+
+  sbg_fifo #(
+      .T    (range_t),
+      .Depth(RangeDepth)
+  ) u_range_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (range_push_i),
+      .in_data_i  (range_i),
+      .in_ready_o (unused_range_ready),
+      .out_valid_o(range_valid),
+      .out_data_o (range_head),
+      .out_ready_i(range_pop),
+      .count_o    (range_count)
+  );
+
+  assign range_free_o = 3'(RangeDepth) - 3'(range_count);
+
+  // ==========================================================================
+  // Slot words of the bitmap from the header line base
+  // ==========================================================================
+
+  logic [BitmapWords-1:0] expanded;
+
+  always_comb begin
+    expanded = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (compressed_i) begin
+        expanded[i] = range_head.bitmap[i];
+      end else begin
+        expanded[2*i] = range_head.bitmap[i];
+      end
+    end
+    expanded = expanded << {range_head.position, 2'b00};
+  end
+
+  // ==========================================================================
+  // Active range
+  // ==========================================================================
+
+  logic   active_q;
+  range_t active_q_range;
+
+  // the range at the head of the queue is the one being walked
+  assign active_q_range = range_head;
+  logic       [BitmapWords-1:0] bits_q;
+  line_addr_t                   line_q;
+  span_t                        left_q;
+  logic                         first_q;
+  logic                         cont_in_ready;
+  word_mask_t                   range_mask;
+  word_mask_t                   pattern;
+  word_mask_t                   mask;
+  logic       [            3:0] word_low;
+  logic       [            3:0] word_high;
+  logic                         emit;
+  logic                         last_line;
+  logic                         step;
+
+  always_comb begin
+    word_low  = first_q ? active_q_range.word_first : 4'd0;
+    word_high = (left_q == '0) ? active_q_range.word_last : 4'd15;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      range_mask[w] = (4'(w) >= word_low) && (4'(w) <= word_high);
+    end
+    if (active_q_range.use_bitmap) begin
+      pattern = bits_q[WordsPerLine-1:0];
+    end else begin
+      pattern = compressed_i ? 16'hFFFF : 16'h5555;
+    end
+    mask = range_mask & pattern;
+  end
+
+  assign emit = active_q && (mask != '0);
+  assign last_line = (left_q == '0);
+
+  // the last line waits for room for the continuation
+  assign step = active_q && !flush_i && (!emit || job_ready_i)
+             && (!last_line || !active_q_range.cont_valid || cont_in_ready);
+
+  assign range_load = range_valid && !flush_i && !active_q;
+  assign range_pop = step && last_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      left_q   <= '0;
+      first_q  <= 1'b0;
+    end else if (flush_i) begin
+      active_q <= 1'b0;
+      left_q   <= '0;
+      first_q  <= 1'b0;
+    end else if (range_load) begin
+      active_q <= 1'b1;
+      left_q   <= range_head.lines;
+      first_q  <= 1'b1;
+    end else if (step) begin
+      active_q <= !last_line;
+      left_q   <= left_q - span_t'(1);
+      first_q  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (range_load) begin
+      bits_q <= range_head.skip ? (expanded >> WordsPerLine) : expanded;
+      line_q <= range_head.first;
+    end else if (step) begin
+      bits_q <= bits_q >> WordsPerLine;
+      line_q <= line_q + line_addr_t'(1);
+    end
+  end
+
+  always_comb begin
+    job_o      = '0;
+    job_o.line = line_q;
+    job_o.mask = mask;
+  end
+
+  assign job_valid_o  = emit && !flush_i;
+  assign range_done_o = step && last_line && !active_q_range.cont_valid;
+
+  // ==========================================================================
+  // Continuations
+  // ==========================================================================
+
+  stack_entry_t cont_in;
+  logic [$clog2(ContDepth+1)-1:0] cont_count;
+
+  always_comb begin
+    cont_in         = '0;
+    cont_in.kind    = EntryContinuation;
+    cont_in.chunk   = active_q_range.next_chunk;
+    cont_in.granule = active_q_range.granule;
+  end
+
+  sbg_fifo #(
+      .T    (stack_entry_t),
+      .Depth(ContDepth)
+  ) u_cont_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (step && last_line && active_q_range.cont_valid),
+      .in_data_i  (cont_in),
+      .in_ready_o (cont_in_ready),
+      .out_valid_o(cont_valid_o),
+      .out_data_o (cont_entry_o),
+      .out_ready_i(cont_ready_i),
+      .count_o    (cont_count)
+  );
+
+  assign cont_done_o = cont_valid_o && cont_ready_i && !flush_i;
+  assign busy_o      = range_valid || cont_valid_o;
+
+  logic unused_bits;
+  assign unused_bits = ^{cont_count, bits_q[BitmapWords-1:WordsPerLine], unused_range_ready,
+                         active_q_range.first, active_q_range.lines, active_q_range.bitmap,
+                         active_q_range.position, active_q_range.skip};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_range_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   range_push_i |-> (range_count < ($bits(
+      range_count
+  ))'(RangeDepth)));
+
+  a_job_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   (job_valid_o && !job_ready_i) |=> (job_valid_o && $stable(
+      job_o
+  )));
+
+  a_cont_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   (cont_valid_o && !cont_ready_i) |=> (cont_valid_o && $stable(
+      cont_entry_o
+  )));
+`endif
+
+endmodule

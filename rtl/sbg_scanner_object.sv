@@ -1,0 +1,839 @@
+// ============================================================================
+// sbg_scanner_object.sv : header lookup, object checks and dispatch
+// ============================================================================
+
+module sbg_scanner_object
+  import sbg_pkg::*;
+  import sbg_scanner_pkg::*;
+#(
+    parameter type         rd_rsp_t    = mem_rd_rsp_t,
+    parameter int unsigned DescEntries = 64,
+    parameter int unsigned FillReads   = 4,
+    parameter int unsigned ChunkSlots  = 256,
+    parameter int unsigned Parks       = 4
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     flush_i,
+    // only the heap limit, TAMS, host-virtual base and mode are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_ctx_t ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // header lines written
+    input  logic               header_valid_i,
+    input  line_slot_t         header_line_i,
+    input  read_idx_t          header_id_i,
+    input  header_rec_t        header_rec_i,
+    input  offset_t            header_desc_i,
+    input  logic        [31:0] header_length_i,
+    output logic               header_ready_o,
+
+    // list checks from the walker
+    input  logic            verdict_valid_i,
+    input  granule_t        verdict_granule_i,
+    input  logic     [15:0] verdict_granules_i,
+    input  seq_t            verdict_seq_i,
+    input  logic            verdict_ok_i,
+    output logic            verdict_ready_o,
+
+    // room downstream, from flops
+    input logic [2:0] range_free_i,
+    input logic [2:0] list_free_i,
+    input logic [2:0] job_free_i,
+
+    // descriptor fills
+    output logic                            fill_req_o,
+    output offset_t                         fill_req_offset_o,
+    input  logic                            fill_grant_i,
+    input  logic    [$clog2(FillReads)-1:0] fill_grant_idx_i,
+    input  logic                            fill_valid_i,
+    input  logic    [$clog2(FillReads)-1:0] fill_idx_i,
+    input  rd_rsp_t                         fill_rsp_i,
+
+    // dispatch
+    output logic             release_o,
+    output line_slot_t       release_line_o,
+    output read_idx_t        release_id_o,
+    output logic             park_release_o,
+    output line_slot_t       park_release_line_o,
+    output read_idx_t        park_release_id_o,
+    output logic             job_push_o,
+    output word_mask_t       job_mask_o,
+    output logic             range_push_o,
+    output range_t           range_o,
+    output logic             list_push_o,
+    output list_rec_t        list_o,
+    output logic       [1:0] work_inc_o,
+    output logic             work_dec_o,
+
+    // clears, live adds and bad references
+    output logic            clear_valid_o,
+    output granule_t        clear_granule_o,
+    input  logic            clear_ready_i,
+    output logic            live_add_valid_o,
+    output region_t         live_add_region_o,
+    output logic     [35:0] live_add_bytes_o,
+    output logic            live_add_ok_o,
+    input  logic            live_add_ready_i,
+    input  seq_t            alloc_seq_i,
+    input  logic     [ 2:0] alloc_pending_i,
+    output logic            bad_valid_o,
+    output ref_t            bad_ref_o,
+
+    output logic busy_o
+);
+
+  // ==========================================================================
+  // Sizes and fields
+  // ==========================================================================
+
+  localparam int unsigned Stages = 5;
+  localparam int unsigned ParkWidth = $clog2(Parks);
+  localparam int unsigned ChunkLog2 = $clog2(ChunkSlots);
+  localparam int unsigned ElemWidth = 33;
+  localparam int unsigned IndexWidth = $clog2(DescEntries);
+  localparam int unsigned TagLsb = 4 + IndexWidth;
+  localparam int unsigned TagBits = OffsetWidth - TagLsb;
+  localparam int unsigned AddDepth = 2;
+  localparam int unsigned ClearDepth = 2;
+  localparam int unsigned HalfWidth = 32;
+
+  localparam int unsigned DescKindLsb = 8;
+  localparam int unsigned DescListBit = 10;
+  localparam int unsigned DescElemLsb = 12;
+  localparam int unsigned DescGranulesLsb = 16;
+  localparam int unsigned DescTagLsb = 96;
+
+  typedef logic [ElemWidth-1:0] elem_t;
+
+  // what the stages after the lookup keep of an object
+  typedef struct packed {
+    obj_source_e source;
+    header_rec_t entry;
+    logic        line_valid;
+    line_slot_t  line;
+    read_idx_t   id;
+  } obj_core_t;
+  typedef logic [2:0] credit_t;
+
+  typedef enum logic [1:0] {
+    ParkFree  = 2'd0,
+    ParkNeed  = 2'd1,
+    ParkWait  = 2'd2,
+    ParkReady = 2'd3
+  } park_e;
+
+  logic [1:0] slot_log2;
+  assign slot_log2 = ctx_i.compressed ? 2'd2 : 2'd3;
+
+  // ==========================================================================
+  // Input select and admission
+  // ==========================================================================
+
+  park_e                   park_state_q   [Parks];
+  obj_in_t                 park_obj_q     [Parks];
+  logic                    park_ready_any;
+  logic    [ParkWidth-1:0] park_ready_idx;
+  credit_t                 park_free;
+  credit_t                 add_free;
+  credit_t                 clear_free;
+  credit_t                 in_flight;
+  logic                    admit_ok;
+  logic                    admit_common;
+  logic                    take_park;
+  logic                    take_verdict;
+  logic                    take_header;
+  logic                    s0_valid;
+  obj_in_t                 s0_obj;
+  logic    [   Stages-1:0] stage_valid;
+
+  always_comb begin
+    park_ready_any = 1'b0;
+    park_ready_idx = '0;
+    park_free      = '0;
+    for (int p = Parks - 1; p >= 0; p--) begin
+      if (park_state_q[p] == ParkReady) begin
+        park_ready_any = 1'b1;
+        park_ready_idx = ParkWidth'(p);
+      end
+      park_free = park_free + credit_t'(park_state_q[p] == ParkFree);
+    end
+    in_flight = '0;
+    for (int s = 0; s < Stages; s++) begin
+      in_flight = in_flight + credit_t'(stage_valid[s]);
+    end
+  end
+
+  // Every queue must hold one more item than the objects already in flight,
+  // and a woken object gives back its own parking place as it enters. A list
+  // verdict never parks, so it needs only the live-add and clear queues,
+  // because a walker holding a list line could otherwise wait on parked
+  // objects whose fills wait for that line's storage.
+  assign admit_common = !flush_i && (add_free > in_flight) && (clear_free > in_flight);
+  assign admit_ok     = admit_common && ((park_free + credit_t'(park_ready_any)) > in_flight)
+                     && (range_free_i > in_flight) && (list_free_i > in_flight)
+                     && (job_free_i > in_flight);
+
+  assign take_park = admit_ok && park_ready_any;
+  assign take_verdict = admit_common && !take_park && verdict_valid_i;
+  assign take_header = admit_ok && !park_ready_any && !take_verdict && header_valid_i;
+  assign header_ready_o = take_header;
+  assign verdict_ready_o = take_verdict;
+  assign s0_valid = take_park || take_verdict || take_header;
+
+  always_comb begin
+    s0_obj = '0;
+    if (take_park) begin
+      s0_obj        = park_obj_q[park_ready_idx];
+      s0_obj.source = ObjWoken;
+    end else if (take_verdict) begin
+      s0_obj.source        = verdict_ok_i ? ObjListOk : ObjListBad;
+      s0_obj.entry.granule = verdict_granule_i;
+      s0_obj.length[15:0]  = verdict_granules_i;
+      s0_obj.entry.seq     = verdict_seq_i;
+    end else begin
+      s0_obj.source     = ObjHeader;
+      s0_obj.entry      = header_rec_i;
+      s0_obj.desc       = header_desc_i;
+      s0_obj.length     = header_length_i;
+      s0_obj.line_valid = 1'b1;
+      s0_obj.line       = header_line_i;
+      s0_obj.id         = header_id_i;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: descriptor read, offset checks
+  // ==========================================================================
+
+  logic                     fill_pending;
+  logic                     wake;
+  logic    [IndexWidth-1:0] wake_index;
+
+  logic                     s1_valid_q;
+  obj_in_t                  s1_obj_q;
+  logic                     desc_valid;
+  logic                     desc_collide;
+  logic    [         127:0] desc_data;
+
+  sbg_scanner_desc #(
+      .rd_rsp_t(rd_rsp_t),
+      .Entries (DescEntries),
+      .Fills   (FillReads)
+  ) u_desc (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (flush_i),
+      .lookup_i           (s0_valid && (s0_obj.source inside {ObjHeader, ObjWoken})),
+      .lookup_offset_i    (s0_obj.desc),
+      .lookup_valid_o     (desc_valid),
+      .lookup_collide_o   (desc_collide),
+      .lookup_data_o      (desc_data),
+      .fill_start_i       (fill_grant_i),
+      .fill_start_idx_i   (fill_grant_idx_i),
+      .fill_start_offset_i(fill_req_offset_o),
+      .query_offset_i     (fill_req_offset_o),
+      .query_pending_o    (fill_pending),
+      .fill_valid_i       (fill_valid_i),
+      .fill_idx_i         (fill_idx_i),
+      .fill_rsp_i         (fill_rsp_i),
+      .wake_o             (wake),
+      .wake_index_o       (wake_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_valid) begin
+      s1_obj_q <= s0_obj;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: tag compare, descriptor fields and size
+  // ==========================================================================
+
+  logic            s2_valid_q;
+  obj_in_t         s2_obj_q;
+  logic            s2_found_q;
+  logic            s2_desc_ok_q;
+  logic    [127:0] s2_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_obj_q     <= s1_obj_q;
+      s2_found_q   <= desc_valid && !desc_collide;
+      s2_desc_ok_q <= (s1_obj_q.desc[3:0] == '0) && (s1_obj_q.desc < ctx_i.heap_limit);
+      s2_data_q    <= desc_data;
+    end
+  end
+
+  logic             hit;
+  logic      [ 7:0] code;
+  obj_kind_e        kind;
+  logic             list_flag;
+  logic      [ 1:0] elem_log2;
+  logic      [15:0] granules;
+  logic      [63:0] word1;
+  logic             type_ok;
+  size_t            shifted;
+  size_t            size;
+  elem_t            elem_first;
+  elem_t            elem_next;
+  elem_t            length;
+  logic             cont_needed;
+  elem_t            elem_end;
+  logic             chunk_empty;
+
+  always_comb begin
+    hit = s2_found_q && (s2_data_q[DescTagLsb+:TagBits] == s2_obj_q.desc[TagLsb+:TagBits]);
+    code = s2_data_q[64+:8];
+    kind = obj_kind_e'(s2_data_q[64+DescKindLsb+:2]);
+    list_flag = s2_data_q[64+DescListBit];
+    elem_log2 = s2_data_q[64+DescElemLsb+:2];
+    granules = s2_data_q[64+DescGranulesLsb+:16];
+    word1 = s2_data_q[63:0];
+    type_ok   = (code == TypeDescCode) && (kind != KindInvalid)
+             && ((kind != KindInstance) || (granules != '0));
+
+    length = elem_t'(s2_obj_q.length);
+    shifted = size_t'(s2_obj_q.length) << ((kind == KindPrimArray) ? elem_log2 : slot_log2);
+    if (s2_obj_q.source inside {ObjListOk, ObjListBad}) begin
+      size = size_t'({s2_obj_q.length[15:0], 4'd0});
+    end else if (kind == KindInstance) begin
+      size = size_t'({granules, 4'd0});
+    end else begin
+      size = (shifted + size_t'(31)) & ~size_t'(15);
+    end
+
+    // the chunk after the last one of a 2^32-element array needs bit 32
+    elem_first  = elem_t'(s2_obj_q.entry.chunk) << ChunkLog2;
+    elem_next   = (elem_t'(s2_obj_q.entry.chunk) + elem_t'(1)) << ChunkLog2;
+    cont_needed = (kind == KindRefArray) && (length > elem_next);
+    elem_end    = cont_needed ? elem_next : length;
+    chunk_empty = (kind == KindRefArray) && (length <= elem_first);
+  end
+
+  // ==========================================================================
+  // Stage 3: object end and slot range from the object start
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    OutScan   = 3'd0,
+    OutNone   = 3'd1,
+    OutList   = 3'd2,
+    OutBad    = 3'd3,
+    OutPark   = 3'd4,
+    OutAddOk  = 3'd5,
+    OutAddBad = 3'd6
+  } outcome_e;
+
+  logic                      s3_valid_q;
+  obj_core_t                 s3_obj_q;
+  outcome_e                  s3_out_q;
+  size_t                     s3_size_q;
+  logic      [OffsetWidth:0] s3_end_q;
+  size_t                     s3_rel_first_q;
+  size_t                     s3_rel_end_q;
+  logic                      s3_cont_q;
+  logic                      s3_bitmap_q;
+  logic      [         63:0] s3_word1_q;
+  logic      [  HalfWidth:0] s3_bad_lo_q;
+
+  outcome_e                  s2_out;
+  size_t                     bitmap_span;
+  offset_t                   s2_object;
+
+  assign s2_object   = offset_t'({s2_obj_q.entry.granule, 4'd0});
+  assign bitmap_span = size_t'(64) << slot_log2;
+
+  always_comb begin
+    if (s2_obj_q.source == ObjListOk) begin
+      s2_out = OutAddOk;
+    end else if (s2_obj_q.source == ObjListBad) begin
+      s2_out = OutAddBad;
+    end else if (!s2_desc_ok_q) begin
+      s2_out = OutBad;
+    end else if (!hit) begin
+      s2_out = OutPark;
+    end else if (!type_ok) begin
+      s2_out = OutBad;
+    end else if (kind == KindPrimArray || chunk_empty
+                 || (kind == KindInstance && !list_flag && word1 == '0)) begin
+      s2_out = OutNone;
+    end else if (kind == KindInstance && list_flag) begin
+      s2_out = OutList;
+    end else begin
+      s2_out = OutScan;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q && !flush_i && (s2_out != OutPark);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_obj_q <= '{
+          source: s2_obj_q.source,
+          entry: s2_obj_q.entry,
+          line_valid: s2_obj_q.line_valid,
+          line: s2_obj_q.line,
+          id: s2_obj_q.id
+      };
+      s3_out_q <= s2_out;
+      s3_size_q <= size;
+      s3_end_q <= {1'b0, s2_object} + (OffsetWidth + 1)'(size);
+      s3_cont_q <= cont_needed;
+      s3_bitmap_q <= (kind == KindInstance);
+      s3_word1_q <= word1;
+      s3_bad_lo_q <= {1'b0, ctx_i.heap_va_base[HalfWidth-1:0]} + {1'b0, s2_object[HalfWidth-1:0]};
+      if (kind == KindInstance) begin
+        s3_rel_first_q <= '0;
+        s3_rel_end_q   <= (size < bitmap_span) ? size : bitmap_span;
+      end else begin
+        s3_rel_first_q <= size_t'(ArrayDataOffset) + (size_t'(elem_first) << slot_log2);
+        s3_rel_end_q   <= size_t'(ArrayDataOffset) + (size_t'(elem_end) << slot_log2);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: top-at-mark-start, list checks, absolute range
+  // ==========================================================================
+
+  logic                    s4_valid_q;
+  obj_core_t               s4_obj_q;
+  outcome_e                s4_out_q;
+  size_t                   s4_size_q;
+  offset_t                 s4_first_q;
+  offset_t                 s4_last_q;
+  logic                    s4_cont_q;
+  logic                    s4_bitmap_q;
+  logic      [       63:0] s4_word1_q;
+  logic      [HalfWidth:0] s4_bad_lo_q;
+
+  offset_t                 s3_object;
+  logic                    above_tams;
+  logic                    list_ok;
+  outcome_e                s3_out;
+
+  assign s3_object = offset_t'({s3_obj_q.entry.granule, 4'd0});
+  assign above_tams = s3_end_q > {1'b0, ctx_i.tams};
+  assign list_ok    = (s3_word1_q[63:OffsetWidth] == '0) && (s3_word1_q[5:0] == '0)
+                   && (s3_word1_q[OffsetWidth-1:0] < ctx_i.heap_limit);
+
+  always_comb begin
+    s3_out = s3_out_q;
+    if (s3_out_q inside {OutScan, OutNone, OutList} && above_tams) begin
+      s3_out = OutBad;
+    end else if (s3_out_q == OutList && !list_ok) begin
+      s3_out = OutBad;
+    end
+    // a continuation was checked when its array was popped
+    if (s3_obj_q.entry.continuation && s3_out == OutBad) begin
+      s3_out = OutNone;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      s4_obj_q    <= s3_obj_q;
+      s4_out_q    <= s3_out;
+      s4_size_q   <= s3_size_q;
+      s4_first_q  <= s3_object + offset_t'(s3_rel_first_q);
+      s4_last_q   <= s3_object + offset_t'(s3_rel_end_q) - offset_t'(1);
+      s4_cont_q   <= s3_cont_q;
+      s4_bitmap_q <= s3_bitmap_q;
+      s4_word1_q  <= s3_word1_q;
+      s4_bad_lo_q <= s3_bad_lo_q;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: dispatch
+  // ==========================================================================
+
+  logic    s5_valid_q;
+  obj_core_t s5_obj_q;
+  outcome_e s5_out_q;
+  size_t   s5_size_q;
+  offset_t s5_first_q;
+  offset_t s5_last_q;
+  logic    s5_cont_q;
+  logic    s5_bitmap_q;
+  logic [63:0] s5_word1_q;
+  logic [HalfWidth:0] s5_bad_lo_q;
+  word_mask_t s5_head_mask_q;
+
+  // words of the first line that hold slots
+  word_mask_t s4_head_mask;
+  word_mask_t s4_pattern;
+  logic [3:0] s4_word_high;
+  logic [1:0] s4_position;
+  logic [19:0] s4_bitmap_words;
+
+  assign s4_position = s4_obj_q.entry.granule[1:0];
+  assign s4_word_high = (s4_last_q[OffsetWidth-1:6] == s4_first_q[OffsetWidth-1:6])
+                      ? s4_last_q[5:2] : 4'd15;
+
+  always_comb begin
+    s4_bitmap_words = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (ctx_i.compressed) begin
+        s4_bitmap_words[2*i]   = s4_word1_q[2*i];
+        s4_bitmap_words[2*i+1] = s4_word1_q[2*i+1];
+      end else begin
+        s4_bitmap_words[2*i] = s4_word1_q[i];
+      end
+    end
+    if (s4_bitmap_q) begin
+      s4_pattern = word_mask_t'(s4_bitmap_words << {s4_position, 2'b00});
+    end else begin
+      s4_pattern = ctx_i.compressed ? 16'hFFFF : 16'h5555;
+    end
+    for (int w = 0; w < WordsPerLine; w++) begin
+      s4_head_mask[w] = s4_pattern[w] && (4'(w) >= s4_first_q[5:2]) && (4'(w) <= s4_word_high);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+    end else begin
+      s5_valid_q <= s4_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s4_valid_q) begin
+      s5_obj_q       <= s4_obj_q;
+      s5_out_q       <= s4_out_q;
+      s5_size_q      <= s4_size_q;
+      s5_first_q     <= s4_first_q;
+      s5_last_q      <= s4_last_q;
+      s5_cont_q      <= s4_cont_q;
+      s5_bitmap_q    <= s4_bitmap_q;
+      s5_word1_q     <= s4_word1_q;
+      s5_bad_lo_q    <= s4_bad_lo_q;
+      s5_head_mask_q <= s4_head_mask;
+    end
+  end
+
+  assign stage_valid = {s5_valid_q, s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
+
+  logic       dispatch;
+  logic       is_object;
+  line_addr_t header_addr;
+  line_addr_t first_addr;
+  logic       header_used;
+  logic       more_lines;
+  logic       add_push;
+  logic       add_ok;
+  logic       clear_push;
+  logic       park_push;
+  offset_t    s5_object;
+
+  assign dispatch = s5_valid_q && !flush_i;
+  assign s5_object = offset_t'({s5_obj_q.entry.granule, 4'd0});
+  assign is_object = !s5_obj_q.entry.continuation;
+  assign header_addr = line_addr_t'(s5_obj_q.entry.granule >> 2);
+  assign first_addr = s5_first_q[OffsetWidth-1:6];
+  assign header_used = (s5_out_q == OutScan) && s5_obj_q.line_valid && (first_addr == header_addr)
+                    && (s5_head_mask_q != '0);
+  assign more_lines = !header_used || (s5_last_q[OffsetWidth-1:6] != first_addr);
+
+  always_comb begin
+    range_o            = '0;
+    range_o.first      = header_used ? first_addr + line_addr_t'(1) : first_addr;
+    range_o.lines      = span_t'(s5_last_q[OffsetWidth-1:6] - range_o.first);
+    range_o.word_first = header_used ? 4'd0 : s5_first_q[5:2];
+    range_o.word_last  = s5_last_q[5:2];
+    range_o.use_bitmap = s5_bitmap_q;
+    range_o.position   = s5_obj_q.entry.granule[1:0];
+    range_o.bitmap     = s5_word1_q;
+    range_o.skip       = header_used;
+    range_o.cont_valid = s5_cont_q;
+    range_o.granule    = s5_obj_q.entry.granule;
+    range_o.next_chunk = s5_obj_q.entry.chunk + chunk_t'(1);
+
+    list_o             = '0;
+    list_o.first       = 1'b1;
+    list_o.granule     = s5_obj_q.entry.granule;
+    list_o.seq         = s5_obj_q.entry.seq;
+    list_o.granules    = s5_size_q[19:4];
+    list_o.line        = s5_word1_q[OffsetWidth-1:6];
+  end
+
+  // the header line slots go straight to the extractor, the rest to the generator
+  assign job_push_o = dispatch && header_used;
+  assign job_mask_o = s5_head_mask_q;
+  assign range_push_o = dispatch && (s5_out_q == OutScan) && more_lines;
+  assign list_push_o = dispatch && (s5_out_q == OutList);
+  assign clear_push = dispatch && (s5_out_q inside {OutBad, OutAddBad});
+  // a miss parks from stage 2 and goes no further
+  assign park_push = s2_valid_q && !flush_i && (s2_out == OutPark);
+  assign park_release_o = park_push && s2_obj_q.line_valid;
+  assign park_release_line_o = s2_obj_q.line;
+  assign park_release_id_o = s2_obj_q.id;
+  assign add_push     = dispatch && is_object && (s5_out_q inside {OutScan, OutNone, OutBad,
+                                                                   OutAddOk, OutAddBad});
+  assign add_ok = s5_out_q inside {OutScan, OutNone, OutAddOk};
+
+  assign release_o = dispatch && s5_obj_q.line_valid && !header_used;
+  assign release_line_o = s5_obj_q.line;
+  assign release_id_o = s5_obj_q.id;
+
+  assign work_inc_o = 2'(job_push_o) + 2'(range_push_o || list_push_o || clear_push);
+  assign work_dec_o = dispatch && !is_object && (s5_out_q inside {OutScan, OutNone, OutList,
+                                                                  OutBad});
+
+  // ==========================================================================
+  // Parked objects
+  // ==========================================================================
+
+  logic [ParkWidth-1:0] park_free_idx;
+  logic [ParkWidth-1:0] need_idx;
+  logic                 need_any;
+
+  always_comb begin
+    park_free_idx = '0;
+    need_idx      = '0;
+    need_any      = 1'b0;
+    for (int p = Parks - 1; p >= 0; p--) begin
+      if (park_state_q[p] == ParkFree) begin
+        park_free_idx = ParkWidth'(p);
+      end
+      if (park_state_q[p] == ParkNeed) begin
+        need_any = 1'b1;
+        need_idx = ParkWidth'(p);
+      end
+    end
+  end
+
+  // a fill is asked for only while no fill of the same index is out
+  assign fill_req_offset_o = park_obj_q[need_idx].desc;
+  assign fill_req_o        = need_any && !fill_pending && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < Parks; p++) begin
+        park_state_q[p] <= ParkFree;
+      end
+    end else if (flush_i) begin
+      for (int p = 0; p < Parks; p++) begin
+        park_state_q[p] <= ParkFree;
+      end
+    end else begin
+      for (int p = 0; p < Parks; p++) begin
+        if (wake && (park_state_q[p] inside {ParkNeed, ParkWait})
+            && (park_obj_q[p].desc[4+:IndexWidth] == wake_index)) begin
+          park_state_q[p] <= ParkReady;
+        end
+      end
+      if (fill_req_o && fill_grant_i) begin
+        park_state_q[need_idx] <= ParkWait;
+      end
+      if (take_park) begin
+        park_state_q[park_ready_idx] <= ParkFree;
+      end
+      if (park_push) begin
+        park_state_q[park_free_idx] <= ParkNeed;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_push) begin
+      park_obj_q[park_free_idx]            <= s2_obj_q;
+      park_obj_q[park_free_idx].line_valid <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Clears, live adds and bad references
+  // ==========================================================================
+
+  typedef struct packed {
+    region_t region;
+    size_t   bytes;
+    logic    ok;
+    seq_t    seq;
+  } add_item_t;
+
+  add_item_t                            add_out;
+  logic                                 add_head_valid;
+  logic                                 add_shown_q;
+  logic                                 add_allowed;
+  logic                                 unused_ready_1;
+  logic                                 unused_ready_2;
+
+  logic      [  $clog2(AddDepth+1)-1:0] add_count;
+  logic      [$clog2(ClearDepth+1)-1:0] clear_count;
+
+  sbg_fifo #(
+      .T    (add_item_t),
+      .Depth(AddDepth)
+  ) u_add_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(flush_i),
+      .in_valid_i(add_push),
+      .in_data_i(
+      '{
+          region: s5_obj_q.entry.granule[GranuleWidth-1-:RegionWidth],
+          bytes: add_ok ? s5_size_q : '0,
+          ok: add_ok,
+          seq: s5_obj_q.entry.seq
+      }
+      ),
+      .in_ready_o(unused_ready_1),
+      .out_valid_o(add_head_valid),
+      .out_data_o(add_out),
+      .out_ready_i(live_add_valid_o && live_add_ready_i),
+      .count_o(add_count)
+  );
+
+  // An add waits while the live-byte allocation of its own object is still
+  // queued: the queued allocations are the objects numbered from alloc_seq_i
+  // on. A number that has wrapped can only delay an add. Once shown it is held.
+  assign add_allowed      = (seq_t'(add_out.seq - alloc_seq_i) >= seq_t'(alloc_pending_i));
+  assign live_add_valid_o = add_head_valid && (add_shown_q || add_allowed) && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_shown_q <= 1'b0;
+    end else begin
+      add_shown_q <= live_add_valid_o && !live_add_ready_i;
+    end
+  end
+
+  assign live_add_region_o = add_out.region;
+  assign live_add_bytes_o  = add_out.bytes;
+  assign live_add_ok_o     = add_out.ok;
+  assign add_free          = credit_t'(AddDepth) - credit_t'(add_count);
+
+  sbg_fifo #(
+      .T    (granule_t),
+      .Depth(ClearDepth)
+  ) u_clear_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (clear_push),
+      .in_data_i  (s5_obj_q.entry.granule),
+      .in_ready_o (unused_ready_2),
+      .out_valid_o(clear_valid_o),
+      .out_data_o (clear_granule_o),
+      .out_ready_i(clear_ready_i),
+      .count_o    (clear_count)
+  );
+
+  assign clear_free = credit_t'(ClearDepth) - credit_t'(clear_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_valid_o <= 1'b0;
+    end else begin
+      bad_valid_o <= clear_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clear_push) begin
+      if (ctx_i.compressed) begin
+        bad_ref_o <= ref_t'(s5_object) >> 3;
+      end else begin
+        bad_ref_o <= {
+          ctx_i.heap_va_base[63:HalfWidth]
+              + HalfWidth'(s5_object[OffsetWidth-1:HalfWidth])
+              + HalfWidth'(s5_bad_lo_q[HalfWidth]),
+          s5_bad_lo_q[HalfWidth-1:0]
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    busy_o = (stage_valid != '0) || bad_valid_o;
+    for (int p = 0; p < Parks; p++) begin
+      busy_o = busy_o || (park_state_q[p] != ParkFree);
+    end
+  end
+
+  logic unused_bits;
+  assign unused_bits = ^{s5_size_q[SizeWidth-1:20], s5_size_q[3:0], s4_obj_q.source,
+                         s5_obj_q.source, s5_last_q[5:0] == 6'd0, header_desc_i[0], unused_ready_1, unused_ready_2};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_add_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   add_push |-> (add_count < ($bits(
+      add_count
+  ))'(AddDepth)));
+
+  a_clear_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   clear_push |-> (clear_count < ($bits(
+      clear_count
+  ))'(ClearDepth)));
+
+  a_park_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   park_push |-> (park_state_q[park_free_idx] == ParkFree));
+
+  a_one_input :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) $onehot0(
+      {take_park, take_verdict, take_header}
+  ));
+
+  a_range_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   range_push_o |-> (s5_last_q >= s5_first_q)
+                                    && ((s5_last_q[OffsetWidth-1:6] - first_addr) < 34));
+
+  a_clear_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   (clear_valid_o && !clear_ready_i) |=> (clear_valid_o && $stable(
+      clear_granule_o
+  )));
+
+  a_add_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   (live_add_valid_o && !live_add_ready_i) |=> (live_add_valid_o && $stable(
+      add_out
+  )));
+`endif
+
+endmodule

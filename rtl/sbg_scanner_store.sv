@@ -1,0 +1,738 @@
+// ============================================================================
+// sbg_scanner_store.sv : scanner line storage and slot extractor
+// ============================================================================
+
+module sbg_scanner_store
+  import sbg_pkg::*;
+  import sbg_scanner_pkg::*;
+#(
+    parameter type         rd_rsp_t    = mem_rd_rsp_t,
+    parameter int unsigned HeaderLines = 6,
+    parameter int unsigned ListLines   = 2,
+    parameter int unsigned SlotLines   = 8,
+    parameter int unsigned HeaderReads = 13,
+    parameter int unsigned FillReads   = 4,
+    parameter int unsigned SlotReads   = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic compressed_i,
+
+    // read data and room per read kind
+    input  logic                       rsp_valid_i,
+    input  rd_rsp_t                    rsp_i,
+    input  logic    [   FillReads-1:0] fill_is_list_i,
+    output logic    [NumScanReads-1:0] room_o,
+
+    // records written when a read is issued
+    input logic             header_issue_i,
+    input read_idx_t        header_issue_idx_i,
+    input logic       [1:0] header_issue_pos_i,
+    input logic             slot_issue_i,
+    input read_idx_t        slot_issue_idx_i,
+    input word_mask_t       slot_issue_mask_i,
+
+    // descriptor fill beats
+    output logic      fill_valid_o,
+    output read_idx_t fill_idx_o,
+
+    // header lines written
+    output logic              header_valid_o,
+    output line_slot_t        header_line_o,
+    output read_idx_t         header_id_o,
+    output offset_t           header_desc_o,
+    output logic       [31:0] header_length_o,
+    input  logic              header_ready_i,
+
+    // list lines written
+    output logic       list_valid_o,
+    output line_slot_t list_line_o,
+    output read_idx_t  list_id_o,
+    input  logic       list_ready_i,
+
+    // list line word reads
+    input  logic               list_read_i,
+    input  line_slot_t         list_read_line_i,
+    input  logic       [  1:0] list_read_granule_i,
+    output logic               list_read_grant_o,
+    output logic       [127:0] list_data_o,
+
+    // line releases
+    input logic       header_release_i,
+    input line_slot_t header_release_line_i,
+    input read_idx_t  header_release_id_i,
+    input logic       park_release_i,
+    input line_slot_t park_release_line_i,
+    input read_idx_t  park_release_id_i,
+    input logic       list_release_i,
+    input line_slot_t list_release_line_i,
+
+    // header line slots from dispatch
+    input  logic             job_valid_i,
+    input  line_slot_t       job_line_i,
+    input  word_mask_t       job_mask_i,
+    output logic       [2:0] job_free_o,
+
+    // read ids whose lines left storage
+    output logic [HeaderReads-1:0] header_free_o,
+    output logic [  SlotReads-1:0] slot_free_o,
+
+    // slot values
+    output logic ref_valid_o,
+    output ref_t ref_o,
+    input  logic ref_ready_i,
+    output logic slot_done_o,
+
+    // lines and jobs held, for work accounting
+    output logic busy_o
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned Lines = HeaderLines + ListLines + SlotLines;
+  localparam int unsigned ListBase = HeaderLines;
+  localparam int unsigned SlotBase = HeaderLines + ListLines;
+  localparam int unsigned Granules = 4;
+  localparam int unsigned RamWords = Lines * Granules;
+  localparam int unsigned RamAddrWidth = $clog2(RamWords);
+  localparam int unsigned GranuleBits = 128;
+  localparam int unsigned QueueDepth = 13;
+  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
+  localparam int unsigned QueueCountWidth = QueuePtrWidth + 1;
+  localparam int unsigned RoomGate = 0;
+  localparam int unsigned RoomLines = 3;
+  localparam int unsigned JobDepth = 2;
+
+  localparam int unsigned HeaderIdxWidth = $clog2(HeaderLines);
+  localparam int unsigned SlotIdxWidth2 = $clog2(SlotReads);
+
+  typedef logic [HeaderIdxWidth-1:0] header_line_t;
+  typedef logic [SlotIdxWidth2-1:0] slot_read_t;
+  typedef logic [RamAddrWidth-1:0] ram_addr_t;
+  typedef logic [GranuleBits-1:0] granule_data_t;
+  typedef logic [Lines-1:0] line_set_t;
+  typedef logic [QueuePtrWidth-1:0] queue_ptr_t;
+  typedef logic [QueueCountWidth-1:0] queue_count_t;
+
+  typedef struct packed {
+    ram_addr_t addr;
+    logic      last;
+  } write_tag_t;
+
+  typedef struct packed {
+    line_slot_t line;
+    word_mask_t mask;
+  } header_job_t;
+
+  typedef struct packed {
+    line_slot_t line;
+    logic       header;
+    word_mask_t mask;
+  } extract_job_t;
+
+  logic             unused_ready_1;
+  logic             unused_ready_2;
+  logic             unused_ready_3;
+  logic             unused_ready_4;
+  logic       [1:0] ref_count;
+
+  // ==========================================================================
+  // Line allocation at the first beat
+  // ==========================================================================
+
+  line_set_t        free_q;
+  line_set_t        alloc_set;
+  line_set_t        release_set;
+  scan_read_e       rsp_kind;
+  read_idx_t        rsp_idx;
+  logic             rsp_take;
+  logic             rsp_fill;
+  logic             rsp_line_first;
+  line_slot_t       alloc_line;
+  line_slot_t       beat_line_q;
+  line_slot_t       beat_line;
+
+  assign rsp_kind = scan_read_e'(rsp_i.id[ScanKindLsb+:2]);
+  assign rsp_idx = read_idx_t'(rsp_i.id);
+  assign rsp_take = rsp_valid_i && !flush_i;
+  assign rsp_fill = (rsp_kind == ScanReadFill) && !fill_is_list_i[rsp_idx[$clog2(FillReads)-1:0]];
+  assign rsp_line_first = rsp_take && !rsp_fill && (rsp_i.beat == 1'b0);
+
+  function automatic line_slot_t lowest_free(line_set_t set, int unsigned base, int unsigned count);
+    line_slot_t result = line_slot_t'(base);
+    for (int i = base + count - 1; i >= int'(base); i--) begin
+      if (set[i]) begin
+        result = line_slot_t'(i);
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    case (rsp_kind)
+      ScanReadHeader: alloc_line = lowest_free(free_q, 0, HeaderLines);
+      ScanReadFill:   alloc_line = lowest_free(free_q, ListBase, ListLines);
+      default:        alloc_line = lowest_free(free_q, SlotBase, SlotLines);
+    endcase
+  end
+
+  assign beat_line = rsp_line_first ? alloc_line : beat_line_q;
+
+  always_comb begin
+    alloc_set = '0;
+    if (rsp_line_first) begin
+      alloc_set[alloc_line] = 1'b1;
+    end
+  end
+
+  // the read id of every stored line, which also gives its kind
+  read_idx_t line_id_q[Lines];
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_line_first) begin
+      line_id_q[alloc_line] <= rsp_idx;
+    end
+  end
+
+  function automatic scan_read_e kind_of(line_slot_t line);
+    if (line < line_slot_t'(ListBase)) begin
+      return ScanReadHeader;
+    end else if (line < line_slot_t'(SlotBase)) begin
+      return ScanReadFill;
+    end
+    return ScanReadSlot;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q      <= '1;
+      beat_line_q <= '0;
+    end else if (flush_i) begin
+      free_q      <= '1;
+      beat_line_q <= '0;
+    end else begin
+      free_q <= (free_q & ~alloc_set) | release_set;
+      if (rsp_line_first) begin
+        beat_line_q <= alloc_line;
+      end
+    end
+  end
+
+  assign fill_valid_o = rsp_take && rsp_fill;
+  assign fill_idx_o   = rsp_idx;
+
+  // ==========================================================================
+  // Room per read kind
+  // ==========================================================================
+
+  // Room needs three free lines rather than two, because a first beat can
+  // arrive in the cycle after room is computed and before it is seen.
+
+  function automatic int unsigned count_free(line_set_t set, int unsigned base, int unsigned count);
+    int unsigned total = 0;
+    for (int i = base; i < int'(base + count); i++) begin
+      total += int'(set[i]);
+    end
+    return total;
+  endfunction
+
+  queue_count_t queue_count_q;
+  line_set_t    free_after;
+
+  assign free_after = free_q & ~alloc_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_o <= '0;
+    end else if (flush_i) begin
+      room_o <= '0;
+    end else begin
+      room_o[ScanReadHeader] <= (count_free(
+          free_after, 0, HeaderLines
+      ) >= RoomLines) && (queue_count_q <= queue_count_t'(RoomGate));
+      room_o[ScanReadFill] <= (count_free(
+          free_after, ListBase, ListLines
+      ) >= RoomLines) && (queue_count_q <= queue_count_t'(RoomGate));
+      room_o[ScanReadSlot] <= (count_free(
+          free_after, SlotBase, SlotLines
+      ) >= RoomLines) && (queue_count_q <= queue_count_t'(RoomGate));
+    end
+  end
+
+  // ==========================================================================
+  // Header words
+  // ==========================================================================
+
+  logic    [ 1:0] header_pos_q  [HeaderReads];
+  offset_t        capture_desc_q[HeaderLines];
+  logic    [31:0] capture_len_q [HeaderLines];
+  logic    [ 1:0] rsp_pos;
+  logic           capture;
+
+  assign rsp_pos = header_pos_q[rsp_idx];
+  assign capture = rsp_take && (rsp_kind == ScanReadHeader) && (rsp_i.beat == rsp_pos[1]);
+
+  always_ff @(posedge clk_i) begin
+    if (header_issue_i) begin
+      header_pos_q[header_issue_idx_i] <= header_issue_pos_i;
+    end
+    if (capture) begin
+      capture_desc_q[header_line_t'(beat_line)] <= rsp_pos[0] ? rsp_i.data[128+:OffsetWidth]
+                                              : rsp_i.data[0+:OffsetWidth];
+      capture_len_q[header_line_t'(beat_line)]  <= rsp_pos[0] ? rsp_i.data[192+:32] : rsp_i.data[64+:32];
+    end
+  end
+
+  // ==========================================================================
+  // Write queue, two granules in and one out per cycle
+  // ==========================================================================
+
+  // A beat carries two granules but the macro takes one a cycle, so granules
+  // wait here. Room is withheld while the queue holds more than RoomGate, and
+  // the depth covers the lines already selected for delivery.
+  granule_data_t queue_data_q [QueueDepth];
+  write_tag_t    queue_tag_q  [QueueDepth];
+  queue_ptr_t    queue_head_q;
+  queue_ptr_t    queue_tail_q;
+  logic          queue_push;
+  logic          queue_pop;
+  write_tag_t    push_tag     [         2];
+  queue_ptr_t    tail_next;
+  queue_ptr_t    tail_after;
+  queue_ptr_t    head_next;
+
+  assign queue_push = rsp_take && !rsp_fill;
+  assign queue_pop  = (queue_count_q != '0) && !flush_i;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      push_tag[g].addr = ram_addr_t'({beat_line, rsp_i.beat, 1'(g)});
+      push_tag[g].last = rsp_i.last && (g == 1);
+    end
+  end
+
+  // the depth is not a power of two, so the pointers wrap by hand
+  function automatic queue_ptr_t wrap(queue_ptr_t ptr);
+    return (ptr == queue_ptr_t'(QueueDepth - 1)) ? '0 : ptr + queue_ptr_t'(1);
+  endfunction
+
+  assign tail_next  = wrap(queue_tail_q);
+  assign tail_after = wrap(tail_next);
+  assign head_next  = wrap(queue_head_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else if (flush_i) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_tail_q <= tail_after;
+      end
+      if (queue_pop) begin
+        queue_head_q <= head_next;
+      end
+      queue_count_q <= queue_count_q + (queue_push ? queue_count_t'(2) : '0)
+                     - (queue_pop ? queue_count_t'(1) : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_push) begin
+      queue_data_q[queue_tail_q] <= rsp_i.data[0+:GranuleBits];
+      queue_data_q[tail_next]    <= rsp_i.data[GranuleBits+:GranuleBits];
+      queue_tag_q[queue_tail_q]  <= push_tag[0];
+      queue_tag_q[tail_next]     <= push_tag[1];
+    end
+  end
+
+  write_tag_t head_tag;
+  assign head_tag = queue_tag_q[queue_head_q];
+
+  // ==========================================================================
+  // Lines written
+  // ==========================================================================
+
+  logic       written_q;
+  line_slot_t written_line_q;
+  scan_read_e written_kind;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q      <= 1'b0;
+      written_line_q <= '0;
+    end else begin
+      written_q      <= queue_pop && head_tag.last && !flush_i;
+      written_line_q <= line_slot_t'(head_tag.addr >> 2);
+    end
+  end
+
+  assign written_kind = kind_of(written_line_q);
+
+  // header lines wait for the lookup pipeline in arrival order
+  logic       [$clog2(HeaderLines+1)-1:0] header_count;
+  line_slot_t                             header_head;
+
+  sbg_fifo #(
+      .T    (line_slot_t),
+      .Depth(HeaderLines)
+  ) u_header_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (written_q && (written_kind == ScanReadHeader)),
+      .in_data_i  (written_line_q),
+      .in_ready_o (unused_ready_1),
+      .out_valid_o(header_valid_o),
+      .out_data_o (header_head),
+      .out_ready_i(header_ready_i),
+      .count_o    (header_count)
+  );
+
+  assign header_line_o   = header_head;
+  assign header_id_o     = line_id_q[header_head];
+  assign header_desc_o   = capture_desc_q[header_line_t'(header_head)];
+  assign header_length_o = capture_len_q[header_line_t'(header_head)];
+
+  line_slot_t                           list_head;
+  logic       [$clog2(ListLines+1)-1:0] list_count;
+
+  sbg_fifo #(
+      .T    (line_slot_t),
+      .Depth(ListLines)
+  ) u_list_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (written_q && (written_kind == ScanReadFill)),
+      .in_data_i  (written_line_q),
+      .in_ready_o (unused_ready_2),
+      .out_valid_o(list_valid_o),
+      .out_data_o (list_head),
+      .out_ready_i(list_ready_i),
+      .count_o    (list_count)
+  );
+
+  assign list_line_o = list_head;
+  assign list_id_o   = line_id_q[list_head];
+
+  // slot lines go to the extractor with the mask of their read
+  word_mask_t slot_mask_q[SlotReads];
+
+  always_ff @(posedge clk_i) begin
+    if (slot_issue_i) begin
+      slot_mask_q[slot_read_t'(slot_issue_idx_i)] <= slot_issue_mask_i;
+    end
+  end
+
+  line_slot_t                           slot_job_head;
+  logic                                 slot_job_valid;
+  logic                                 slot_job_take;
+  logic       [$clog2(SlotLines+1)-1:0] slot_job_count;
+
+  sbg_fifo #(
+      .T    (line_slot_t),
+      .Depth(SlotLines)
+  ) u_slot_jobs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (written_q && (written_kind == ScanReadSlot)),
+      .in_data_i  (written_line_q),
+      .in_ready_o (unused_ready_3),
+      .out_valid_o(slot_job_valid),
+      .out_data_o (slot_job_head),
+      .out_ready_i(slot_job_take),
+      .count_o    (slot_job_count)
+  );
+
+  header_job_t                          header_job_head;
+  logic                                 header_job_valid;
+  logic                                 header_job_take;
+  logic        [$clog2(JobDepth+1)-1:0] header_job_count;
+
+  sbg_fifo #(
+      .T    (header_job_t),
+      .Depth(JobDepth)
+  ) u_header_jobs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (job_valid_i),
+      .in_data_i  ('{line: job_line_i, mask: job_mask_i}),
+      .in_ready_o (unused_ready_4),
+      .out_valid_o(header_job_valid),
+      .out_data_o (header_job_head),
+      .out_ready_i(header_job_take),
+      .count_o    (header_job_count)
+  );
+
+  assign job_free_o = 3'(JobDepth) - 3'(header_job_count);
+
+  // ==========================================================================
+  // Extractor
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    ExIdle  = 2'd0,
+    ExFetch = 2'd1,
+    ExWait  = 2'd2,
+    ExEmit  = 2'd3
+  } extract_e;
+
+  typedef struct packed {
+    ref_t value;
+    logic last;
+  } ref_item_t;
+
+  extract_e            ex_state_q;
+  extract_job_t        ex_job_q;
+  word_mask_t          ex_left_q;
+  logic          [3:0] ex_words_q;
+  granule_data_t       ex_data_q;
+  logic                ex_turn_q;
+  logic                ex_pick_header;
+  logic          [1:0] ex_granule;
+  logic          [1:0] ex_word;
+  logic          [3:0] ex_words_after;
+  logic                ex_emit;
+  logic                ex_done;
+  logic                ref_in_ready;
+  ref_item_t           ref_in;
+  ref_item_t           ref_out;
+  granule_data_t       ram_rdata;
+  logic                ram_re;
+  ram_addr_t           ram_raddr;
+
+  extract_job_t        slot_job_full;
+  extract_job_t        header_job_full;
+  read_idx_t           ex_id;
+
+  assign slot_job_full = '{
+          line: slot_job_head,
+          header: 1'b0,
+          mask: slot_mask_q[slot_read_t'(line_id_q[slot_job_head])]
+      };
+  assign header_job_full = '{
+          line: header_job_head.line,
+          header: 1'b1,
+          mask: header_job_head.mask
+      };
+  assign ex_id = line_id_q[ex_job_q.line];
+
+  assign ex_pick_header = header_job_valid && (!slot_job_valid || ex_turn_q);
+  assign header_job_take = (ex_state_q == ExIdle) && ex_pick_header && !flush_i;
+  assign slot_job_take = (ex_state_q == ExIdle) && !ex_pick_header && slot_job_valid && !flush_i;
+
+  always_comb begin
+    ex_granule = 2'd3;
+    for (int g = Granules - 1; g >= 0; g--) begin
+      if (ex_left_q[4*g+:4] != '0) begin
+        ex_granule = 2'(g);
+      end
+    end
+    ex_word = 2'd3;
+    for (int w = 3; w >= 0; w--) begin
+      if (ex_words_q[w]) begin
+        ex_word = 2'(w);
+      end
+    end
+    ex_words_after = ex_words_q;
+    ex_words_after[ex_word] = 1'b0;
+  end
+
+  always_comb begin
+    ref_in.value = compressed_i ? ref_t'(ex_data_q[32*ex_word+:32])
+                                : ref_t'(ex_data_q[64*ex_word[1]+:64]);
+    ref_in.last = (ex_words_after == '0) && (ex_left_q == '0);
+  end
+
+  assign ex_emit = (ex_state_q == ExEmit) && ref_in_ready && !flush_i;
+  assign ex_done = (ex_emit && ref_in.last)
+                || ((ex_state_q == ExFetch) && (ex_left_q == '0) && !flush_i);
+
+  // a job with an empty mask only gives its line back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_state_q <= ExIdle;
+      ex_job_q   <= '0;
+      ex_left_q  <= '0;
+      ex_words_q <= '0;
+      ex_turn_q  <= 1'b0;
+    end else if (flush_i) begin
+      ex_state_q <= ExIdle;
+      ex_left_q  <= '0;
+      ex_words_q <= '0;
+    end else begin
+      case (ex_state_q)
+        ExIdle: begin
+          if (header_job_take || slot_job_take) begin
+            ex_job_q   <= header_job_take ? header_job_full : slot_job_full;
+            ex_left_q  <= header_job_take ? header_job_full.mask : slot_job_full.mask;
+            ex_turn_q  <= !header_job_take;
+            ex_state_q <= ExFetch;
+          end
+        end
+        ExFetch: begin
+          if (ex_left_q == '0) begin
+            ex_state_q <= ExIdle;
+          end else begin
+            ex_words_q                 <= ex_left_q[4*ex_granule+:4];
+            ex_left_q[4*ex_granule+:4] <= '0;
+            ex_state_q                 <= ExWait;
+          end
+        end
+        ExWait: begin
+          ex_state_q <= ExEmit;
+        end
+        default: begin
+          if (ex_emit) begin
+            ex_words_q <= ex_words_after;
+            if (ex_words_after == '0) begin
+              ex_state_q <= (ex_left_q == '0) ? ExIdle : ExFetch;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ex_state_q == ExWait) begin
+      ex_data_q <= ram_rdata;
+    end
+  end
+
+  sbg_fifo #(
+      .T    (ref_item_t),
+      .Depth(2)
+  ) u_ref_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
+      .in_valid_i (ex_emit),
+      .in_data_i  (ref_in),
+      .in_ready_o (ref_in_ready),
+      .out_valid_o(ref_valid_o),
+      .out_data_o (ref_out),
+      .out_ready_i(ref_ready_i),
+      .count_o    (ref_count)
+  );
+
+  assign ref_o       = ref_out.value;
+  assign slot_done_o = ref_valid_o && ref_ready_i && ref_out.last && !flush_i;
+
+  // ==========================================================================
+  // Line RAM, extractor ahead of the list walker
+  // ==========================================================================
+
+  logic list_pending_q;
+
+  assign ram_re = ((ex_state_q == ExFetch) && (ex_left_q != '0)) || list_read_grant_o;
+  assign list_read_grant_o = list_read_i && !((ex_state_q == ExFetch) && (ex_left_q != '0))
+                             && !flush_i;
+  assign ram_raddr         = list_read_grant_o ? ram_addr_t'({list_read_line_i, list_read_granule_i})
+                                               : ram_addr_t'({ex_job_q.line, ex_granule});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_pending_q <= 1'b0;
+    end else begin
+      list_pending_q <= list_read_grant_o;
+    end
+  end
+
+  assign list_data_o = ram_rdata;
+
+  sbg_ram_1r1w #(
+      .Words(RamWords),
+      .Width(GranuleBits)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata),
+      .we_i   (queue_pop),
+      .waddr_i(head_tag.addr),
+      .wdata_i(queue_data_q[queue_head_q])
+  );
+
+  // ==========================================================================
+  // Releases
+  // ==========================================================================
+
+  always_comb begin
+    release_set   = '0;
+    header_free_o = '0;
+    slot_free_o   = '0;
+    if (header_release_i) begin
+      release_set[header_release_line_i] = 1'b1;
+      header_free_o[header_release_id_i] = 1'b1;
+    end
+    if (park_release_i) begin
+      release_set[park_release_line_i] = 1'b1;
+      header_free_o[park_release_id_i] = 1'b1;
+    end
+    if (list_release_i) begin
+      release_set[list_release_line_i] = 1'b1;
+    end
+    if (ex_done) begin
+      release_set[ex_job_q.line] = 1'b1;
+      if (ex_job_q.header) begin
+        header_free_o[ex_id] = 1'b1;
+      end else begin
+        slot_free_o[slot_read_t'(ex_id)] = 1'b1;
+      end
+    end
+    if (flush_i) begin
+      release_set   = '0;
+      header_free_o = '0;
+      slot_free_o   = '0;
+    end
+  end
+
+  assign busy_o = (free_q != '1) || (queue_count_q != '0) || written_q || ref_valid_o
+               || (ex_state_q != ExIdle);
+
+  logic unused_bits;
+  assign unused_bits = ^{rsp_i.err, rsp_i.poison, header_count, list_count, slot_job_count,
+                         list_pending_q, ref_count, ex_job_q.mask, slot_issue_idx_i,
+                         unused_ready_1, unused_ready_2, unused_ready_3, unused_ready_4};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   queue_count_q <= queue_count_t'(QueueDepth - (queue_push ? 2 : 0)));
+
+  a_line_free_on_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   rsp_line_first |-> free_q[alloc_line]);
+
+  a_release_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) (release_set & free_q) == '0);
+
+  a_beats_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   (rsp_take && !rsp_fill && rsp_i.beat) |-> $past(
+      rsp_line_first
+  ));
+
+  a_ref_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   (ref_valid_o && !ref_ready_i) |=> (ref_valid_o && $stable(
+      ref_o
+  )));
+`endif
+
+endmodule
