@@ -302,3 +302,189 @@ The host does not yet change the heap during the mark or log overwritten
 references into SATB buffers. The SATB buffers come from the case. Write
 responses never carry an error, and read bursts interleave only with
 ``+interleave``.
+
+9 Object scanner unit testbench
+===============================
+
+The unit testbench ``tb_scanner`` (``dv/unit/scanner/tb_scanner.sv``) drives
+one ``sbg_scanner`` in its default configuration. It builds the heap image of
+each job itself and models the mark stack, the memory request unit and the
+four sinks around the scanner. The expected outputs of every popped entry are
+computed from the heap image by the object and decoding rules of the
+interface specification (sections 5.2, 6.1 and 6.2). Its rows in
+``dv/lists/test.list`` are ``unit_scanner`` and ``unit_scanner_more``, and
+every run begins from a random state of the scanner.
+
+9.1 Models
+----------
+
+The models around the scanner are listed below.
+
+===============  ===========================================================================
+Model            Behaviour
+===============  ===========================================================================
+Heap image       Sparse 64-bit words, and an unwritten word reads as a pattern of its own
+                 offset
+Job context      Limit 64 MiB, or 2^40 (64-bit) and 2^35 (compressed) in the wide cases.
+                 Each base is a fixed value, a random aligned value, or the value that ends
+                 the heap exactly at 2^48 (device) or 2^64 (host-virtual).
+Mark stack       Offers a random entry of its contents after random gaps, holds it until it
+                 is popped, and adds every continuation it accepts to its contents
+Memory           Accepts reads with random backpressure, completes each after a random
+                 latency and delivers completed lines in random order
+Sinks            Filter, mark-bit and live-byte sides and the stack's continuation input
+                 take each output with a set probability per cycle. As in the live-byte
+                 unit, no allocation is taken in a cycle with a live add offered.
+===============  ===========================================================================
+
+The memory model selects at most one completed line per cycle. It selects a
+line only from a class whose room bit is high in that cycle and that has fewer
+than two lines selected and not yet started. The first beat follows after a
+delay of zero to two cycles, set per case, and the beats of a line are
+presented on consecutive cycles. No class is held back except in the hold
+cases. An abort or a job load drops every read, and nothing is delivered
+while an abort lasts.
+
+With ``follow`` set, a slot reference that names an object of the heap image
+marks that object and pushes it on the stack model, as the filter and the
+mark-bit unit would. With ``bursts`` set, each sink and the request ready also
+close now and then for 20 to 400 cycles.
+
+9.2 Heap contents
+-----------------
+
+Every mixed heap holds the directed objects below, then random objects of
+every kind. About two thirds of the instances get a type of their own, so a
+job has 70 to 180 descriptors. They are spread at random over two areas of
+2,048 slots of 16 bytes, and many share a cache index. Objects are spread over
+many 1 MiB regions. Descriptor fields that a kind ignores, header bits 63:41
+and length word bits 63:32 are random.
+
+=====================  ==========================================================================
+Object                 Contents
+=====================  ==========================================================================
+Reference arrays       0, 1, 255, 256, 257 and 3,000 to 5,000 elements, and random lengths up
+                       to 1,300
+Primitive arrays       Each element size, empty and short, one of 10,000 to 20,000 8-byte
+                       elements and one of 0xFFFF_FFFF 8-byte elements
+Bitmap instances       1 to 40 granules, sometimes 100 to 300, random bitmaps with the header
+                       bits clear, two sharing the first line of the heap (the one at offset
+                       0 in 64-bit mode only)
+Offset-list instances  0, 1, 300, 100 to 250 and 4,095 entries, unsorted, distinct, some at or
+                       past the size, some with low bits set
+Limit edges            A descriptor at ``limit - 16`` (64-bit mode) or an offset list of 15
+                       entries ending at the limit (compressed mode)
+TAMS edge              The last object ends past TAMS (64-bit mode) or exactly at it
+                       (compressed mode)
+=====================  ==========================================================================
+
+Each invalid header of the object format is placed once in every mixed heap
+and again among the random objects. The cases are listed below.
+
+====  ====================================================================================
+Case  Header
+====  ====================================================================================
+0     Descriptor offset not a multiple of 16
+1     Descriptor at the limit or up to 48 bytes past it
+2     Descriptor offset 0x1FF_FFFF_FFF0
+3     Code 0xC5 with one bit flipped
+4     Kind 3
+5     Instance of zero granules (bitmap or list)
+6     Offset list not 64-byte aligned
+7     Count 4,096, or within 10 of 0xFFFF_FFFF
+8     Count word below the limit and entries past it
+9     Offset list at the limit or past it
+10    Object end past TAMS, including a reference array and an 8-byte primitive array of
+      0xFFFF_FFFF elements (in a wide heap the primitive array is valid and the reference
+      array is left out)
+====  ====================================================================================
+
+9.3 Checks
+----------
+
+The checks of the testbench are listed below. A failure is reported with
+``$error``, and the run ends with ``$fatal`` unless every check passed. A
+failed assertion of the design also fails the run through the simulator's exit
+status.
+
+=============  =====================================================================================
+Check          Rule
+=============  =====================================================================================
+Read request   Range class heap, address in ``[heap_pa_base, heap_pa_base + limit)`` and aligned to
+               the read size, read kind 0 to 2 in id bits 5:4, a header read is the 64-byte line of
+               a popped entry, the id is not in flight, and at most 22 reads are in flight (accepted
+               and last beat not yet presented)
+Channels       A valid output stays valid with the same payload until it is taken, except across an
+               abort, a load or a reset. Control outputs are never unknown out of reset.
+Scoreboard     After each job, the multisets of non-null slot references, continuations (chunk and
+               granule), live allocations (region), live adds (region, size and ok, the size only
+               when ok = 1), clears and bad references (in the job's format) equal the expected ones
+Live add       No live add of a region is taken before an allocation of that region that has no add
+Work count     Entries popped plus ``work_inc_o``, minus ``work_dec_o``, live adds, clears taken and
+               continuations taken by the stack. It is never negative, it is nonzero in any cycle
+               with a read in flight or a reference, continuation, clear, live add, bad reference or
+               read request presented, and it is zero once the job is idle.
+Abort          From the second cycle of an abort, ``pop_ready_o`` is high and no output is valid,
+               and no output is valid until the next job load
+Hold           While one read kind is held, no line of it is delivered, and every line of a later
+               kind (fill after header, slot after fill and header) is delivered within 1,000
+               cycles of its completion
+Progress       A job fails when no handshake or beat happens for 10,000 cycles or it is not idle
+               after 400,000 cycles. The scanner is then reset, and the next case runs.
+Throughput     Objects per 1,000 cycles, from the first pop to the last live add, at least 60
+=============  =====================================================================================
+
+A continuation held by the stack model is outside the scanner, so it leaves
+the work count when the stack takes it and comes back when it is popped.
+
+Header and fill lines can stop while slots are held, once slot reads fill the
+line generator, so that case checks only that the job completes after the
+release.
+
+9.4 Cases
+---------
+
+The cases run in the order below in every seed.
+
+===================================  ==========================================================================
+Case                                 Stimulus
+===================================  ==========================================================================
+throughput                           2,000 instances of 32 to 64 bytes with one to five references and 12
+                                     types in consecutive descriptor slots, fixed 120-cycle latency, no
+                                     backpressure
+mixed 64-bit, compressed             Directed objects and 150 random ones, latency up to 150 and 300 cycles,
+                                     50 to 70 percent ready on every side
+hold header, fill, slot              Mixed heap of 250 random objects. Deliveries of one read kind are held
+                                     back for 4,000 cycles from the 1,000th cycle of the job.
+lists 64-bit, compressed             60 offset-list instances of 1 to 40 entries, each of a type of its own,
+                                     popped back to back with 30 percent request ready and latency 100 to 300
+thrash short, long latency           300 instances of 24 types whose descriptors share one cache index,
+                                     latency up to 40 cycles, then 100 to 250 cycles
+nested arrays 64-bit, compressed     Four reference arrays of 1,200 to 2,400 elements and 40 arrays of up to
+                                     900, whose elements name each other, with ``follow`` set and 40 percent
+                                     request ready
+trickle                              Mixed heap of 60 random objects, an entry offered in 2 percent of the
+                                     cycles, so the scanner drains between most entries
+wide 64-bit, compressed              Mixed heap spread over the largest limit of the mode
+bursts 64-bit, compressed            Mixed heap with ``bursts`` set
+abort early, abort, abort late       Aborts of 1, 20 and 60 cycles after 40, 1,500 and 3,000 to 6,000 cycles
+                                     of a mixed job, each followed by 300 quiet cycles and a mixed job
+reset, after reset                   A reset 1,200 cycles into a mixed job. A new heap is loaded during the
+                                     reset and its first entry is offered in the first cycle after it.
+===================================  ==========================================================================
+
+9.5 Results
+-----------
+
+The results of ``make test ONLY=unit_scanner`` on seeds 1 to 6 are listed
+below.
+
+==========================================  ===============================
+Measure                                     Result
+==========================================  ===============================
+Runs passed                                 6 of 6
+Objects per 1,000 cycles (throughput case)  71 to 74 (target 60)
+Reads per object (throughput case)          1.44 to 1.47
+Reads in flight at most                     21 (limit 22)
+Wall time per seed                          8 to 19 s
+==========================================  ===============================

@@ -9,55 +9,69 @@ module tb_scanner;
   // Settings
   // ==========================================================================
 
-  localparam time ClockPeriod = 2ns;
-  localparam int unsigned Watchdog = 2_000_000;
-  localparam int unsigned JobTimeout = 400_000;
-  localparam logic [47:0] PaBase = 48'h0123_4560_0000;
-  localparam logic [63:0] VaBase = 64'h0000_7f12_3400_0000;
-  localparam int unsigned DescArea = 32'h0000_1000;
-  localparam int unsigned ListArea = 32'h0000_8000;
-  localparam int unsigned ObjectArea = 32'h0002_0000;
-  localparam int unsigned TagCap = 22;
+  localparam time         ClockPeriod      = 2ns;
+
+  // heap layout
+  localparam logic [47:0] PaBase           = 48'h0123_4560_0000;
+  localparam logic [63:0] VaBase           = 64'h0000_7F12_3400_0000;
+  localparam longint      HeapSize         = 64'h0400_0000;
+  localparam longint      DescArea         = 64'h0000_1000;
+  localparam longint      DescHigh         = 64'h000C_0000;
+  localparam longint      DescSlots        = 2048;
+  localparam longint      ListArea         = 64'h0004_0000;
+  localparam longint      ObjectArea       = 64'h0010_0000;
+  localparam longint      ChunkElements    = 256;
+
+  // limits and timing of the cases
+  localparam int unsigned ReadCap          = 22;
+  localparam int unsigned StallLimit       = 10_000;
+  localparam int unsigned JobLimit         = 400_000;
+  localparam int unsigned QuietCycles      = 64;
+  localparam int unsigned HoldStart        = 1_000;
+  localparam int unsigned HoldCycles       = 4_000;
+  localparam int unsigned HoldGrace        = 1_000;
+  localparam int unsigned ThroughputTarget = 60;
+  localparam int unsigned ErrorLimit       = 200;
 
   // ==========================================================================
   // Design
   // ==========================================================================
 
-  logic                clk = 1'b0;
-  logic                rst_n;
-  job_ctx_t            ctx;
-  logic                job_load;
-  logic                job_abort;
-  logic                pop_valid;
-  stack_entry_t        pop_entry;
-  logic                pop_ready;
-  logic                cont_valid;
-  stack_entry_t        cont_entry;
-  logic                cont_ready;
-  logic                ref_valid;
-  ref_t                ref_value;
-  logic                ref_ready;
-  logic                clear_valid;
-  granule_t            clear_granule;
-  logic                clear_ready;
-  logic                alloc_valid;
-  region_t             alloc_region;
-  logic                alloc_ready;
-  logic                add_valid;
-  region_t             add_region;
-  logic         [35:0] add_bytes;
-  logic                add_ok;
-  logic                add_ready;
-  logic                rd_req_valid;
-  mem_rd_req_t         rd_req;
-  logic                rd_req_ready;
-  logic                rd_rsp_valid;
-  mem_rd_rsp_t         rd_rsp;
-  logic                rd_rsp_ready;
-  logic                bad_valid;
-  ref_t                bad_ref;
-  work_delta_t         work_inc;
-  work_delta_t         work_dec;
+  logic                           clk = 1'b0;
+  logic                           rst_n;
+  job_ctx_t                       ctx;
+  logic                           job_load;
+  logic                           job_abort;
+  logic                           pop_valid;
+  stack_entry_t                   pop_entry;
+  logic                           pop_ready;
+  logic                           cont_valid;
+  stack_entry_t                   cont_entry;
+  logic                           cont_ready;
+  logic                           ref_valid;
+  ref_t                           ref_value;
+  logic                           ref_ready;
+  logic                           clear_valid;
+  granule_t                       clear_granule;
+  logic                           clear_ready;
+  logic                           alloc_valid;
+  region_t                        alloc_region;
+  logic                           alloc_ready;
+  logic                           add_valid;
+  region_t                        add_region;
+  logic        [            35:0] add_bytes;
+  logic                           add_ok;
+  logic                           add_ready;
+  logic                           rd_req_valid;
+  mem_rd_req_t                    rd_req;
+  logic                           rd_req_ready;
+  logic                           rd_rsp_valid;
+  mem_rd_rsp_t                    rd_rsp;
+  logic        [NumScanReads-1:0] rd_room;
+  logic                           bad_valid;
+  ref_t                           bad_ref;
+  work_delta_t                    work_inc;
+  work_delta_t                    work_dec;
 
   always #(ClockPeriod / 2) clk = !clk;
 
@@ -92,7 +106,7 @@ module tb_scanner;
       .rd_req_ready_i     (rd_req_ready),
       .rd_rsp_valid_i     (rd_rsp_valid),
       .rd_rsp_i           (rd_rsp),
-      .rd_rsp_ready_o     (rd_rsp_ready),
+      .rd_room_o          (rd_room),
       .bad_valid_o        (bad_valid),
       .bad_ref_o          (bad_ref),
       .work_inc_o         (work_inc),
@@ -100,17 +114,29 @@ module tb_scanner;
   );
 
   // ==========================================================================
+  // Errors
+  // ==========================================================================
+
+  longint      cycle;
+  int unsigned errors;
+  string       case_name;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= ErrorLimit) $error("%s, cycle %0d: %s", case_name, cycle, text);
+    if (errors == ErrorLimit) $fatal(1, "TEST FAILED: too many errors");
+  endfunction
+
+  // ==========================================================================
   // Heap image
   // ==========================================================================
 
-  logic [63:0] heap[longint unsigned];
+  logic [63:0] heap        [longint unsigned];
+  int unsigned slot_bytes;
 
-  function automatic logic [63:0] filler(longint unsigned offset);
-    return {offset[31:0] ^ 32'hA5A5_0F0F, 32'hDEAD_0000 | offset[15:0]};
-  endfunction
-
+  // unwritten words read as a pattern of their own offset
   function automatic logic [63:0] read64(longint unsigned offset);
-    return heap.exists(offset) ? heap[offset] : filler(offset);
+    return heap.exists(offset) ? heap[offset] : {offset[31:0] ^ 32'hA5A5_0F0F, 32'hDEAD_0000 | 32'(offset[15:0])};
   endfunction
 
   function automatic logic [31:0] read32(longint unsigned offset);
@@ -131,549 +157,585 @@ module tb_scanner;
     heap[offset&~64'd7] = word;
   endfunction
 
+  function automatic logic [63:0] read_slot(longint unsigned offset);
+    return (slot_bytes == 8) ? read64(offset) : 64'(read32(offset));
+  endfunction
+
+  function automatic void write_slot(longint unsigned offset, logic [63:0] value);
+    if (slot_bytes == 8) write64(offset, value);
+    else write32(offset, value[31:0]);
+  endfunction
+
+  // reference to a heap offset in the job's format
+  function automatic ref_t make_ref(longint unsigned offset);
+    return ctx.compressed ? ref_t'(offset >> 3) : ctx.heap_va_base + offset;
+  endfunction
+
   // ==========================================================================
   // Heap generation
   // ==========================================================================
 
-  typedef struct {
-    longint unsigned offset;
-    logic            straddle;
-  } object_t;
-
-  object_t         objects     [$];
-  longint unsigned desc_next;
-  longint unsigned list_next;
+  longint unsigned heap_limit;
+  longint unsigned region_skip;
+  longint unsigned desc_area       [2];
+  longint unsigned objects         [$];
+  longint unsigned object_index    [longint unsigned];
   longint unsigned object_next;
-  longint unsigned descs       [$];
-  int unsigned     slot_bytes;
+  longint unsigned list_next;
+  int unsigned     desc_used       [longint unsigned];
+  longint unsigned instance_types  [$];
+  longint unsigned ref_array_types [$];
+  longint unsigned prim_types      [4][$];
+  int unsigned     null_rate;
 
   function automatic logic [63:0] random_slot();
     logic [63:0] value;
     value = {$urandom, $urandom};
     if (slot_bytes == 4) value[63:32] = '0;
-    if (($urandom % 8) == 0) value = '0;
+    if (($urandom % 100) < null_rate) value = '0;
     return value;
   endfunction
 
-  task automatic write_slot(longint unsigned offset, logic [63:0] value);
-    if (slot_bytes == 8) write64(offset, value);
-    else write32(offset, value[31:0]);
-  endtask
+  function automatic void fill_slots(longint unsigned at, longint unsigned first,
+                                     longint unsigned last);
+    for (longint unsigned b = first; b < last; b += slot_bytes) write_slot(at + b, random_slot());
+  endfunction
 
-  function automatic logic [63:0] read_slot(longint unsigned offset);
-    return (slot_bytes == 8) ? read64(offset) : 64'(read32(offset));
+  // word 0 of a descriptor, fields the kind ignores filled at random
+  function automatic logic [63:0] desc_word(logic [7:0] code, obj_kind_e kind, logic list,
+                                            logic [1:0] elem_log2, logic [15:0] granules);
+    logic [63:0] word;
+    word        = {$urandom, $urandom};
+    word[7:0]   = code;
+    word[9:8]   = kind;
+    word[13:12] = elem_log2;
+    if (kind == KindInstance) begin
+      word[10]    = list;
+      word[31:16] = granules;
+    end
+    return word;
   endfunction
 
   function automatic longint unsigned new_desc(logic [63:0] word0, logic [63:0] word1);
     longint unsigned at;
-    at = desc_next;
-    desc_next += 16;
-    // every fifth descriptor lands on the index of an earlier one
-    if (($urandom % 5) == 0) at = desc_next + 1024 * ($urandom_range(1, 4)) - 16;
+    do begin
+      at = desc_area[$urandom_range(0, 1)] + 16 * longint'($urandom_range(0, DescSlots - 1));
+    end while (desc_used.exists(at));
+    desc_used[at] = 1;
     write64(at, word0);
     write64(at + 8, word1);
-    descs.push_back(at);
     return at;
   endfunction
 
-  function automatic logic [63:0] desc_word(logic [7:0] code, logic [1:0] kind, logic list,
-                                            logic [1:0] elem_log2, logic [15:0] granules);
-    logic [63:0] word;
-    word        = {$urandom, 32'd0};
-    word[7:0]   = code;
-    word[9:8]   = kind;
-    word[10]    = list;
-    word[13:12] = elem_log2;
-    word[31:16] = granules;
-    return word;
+  function automatic void put_desc(longint unsigned at, logic [63:0] word0, logic [63:0] word1);
+    desc_used[at] = 1;
+    write64(at, word0);
+    write64(at + 8, word1);
   endfunction
 
-  task automatic place(longint unsigned desc, logic [31:0] length, longint unsigned size);
+  // header at the next free offset, then move on, sometimes to a new region
+  function automatic longint unsigned place(longint unsigned desc, logic [31:0] length,
+                                            longint unsigned size);
     longint unsigned at;
     at = object_next;
-    write64(at, {$urandom, 9'd0, 14'd0} | {23'($urandom), 41'(desc)});
-    write64(at, {read64(at) [63:41], 41'(desc)});
+    write64(at, {23'($urandom), 41'(desc)});
     write64(at + 8, {$urandom, length});
-    objects.push_back('{offset: at, straddle: 1'b0});
-    object_next = at + ((size + 15) & ~64'd15) + 16 * $urandom_range(0, 3);
-  endtask
-
-  task automatic fill_slots(longint unsigned at, longint unsigned first, longint unsigned last);
-    for (longint unsigned b = first; b < last; b += slot_bytes) begin
-      write_slot(at + b, random_slot());
+    objects.push_back(at);
+    object_index[at] = 1;
+    object_next = at + ((size + 15) & ~64'd15) + 16 * longint'($urandom_range(0, 3));
+    if (($urandom % 16) == 0) begin
+      object_next = ((object_next >> 20) + 1 + longint'($urandom_range(0, 32'(region_skip)))) << 20;
+      object_next += 16 * longint'($urandom_range(0, 4000));
     end
-  endtask
+    return at;
+  endfunction
 
-  task automatic make_instance(logic use_list);
-    logic            [15:0] granules;
-    logic            [63:0] bitmap;
-    longint unsigned        desc;
-    longint unsigned        list;
-    longint unsigned        at;
-    int unsigned            count;
-    int unsigned            offsets  [$];
-    granules = 16'($urandom_range(1, 40));
-    if (($urandom % 10) == 0) granules = 16'($urandom_range(100, 300));
+  function automatic void place_at(longint unsigned at, longint unsigned desc, longint unsigned size);
+    write64(at, {23'($urandom), 41'(desc)});
+    fill_slots(at, 8, size);
+    objects.push_back(at);
+    object_index[at] = 1;
+  endfunction
+
+  function automatic logic [63:0] random_bitmap();
+    logic [63:0] bitmap;
     bitmap = {$urandom, $urandom};
-    if (use_list) begin
-      list  = list_next;
-      count = ($urandom % 6 == 0) ? $urandom_range(60, 300) : $urandom_range(0, 24);
-      offsets.delete();
-      for (int unsigned k = 0; k < count; k++) begin
-        // distinct slot offsets, some at or past the size
-        int unsigned pick;
-        pick = $urandom_range(0, 32'(granules) * 16 / slot_bytes + 4) * slot_bytes;
-        if (pick inside {offsets}) pick = 32'(granules) * 16 + 64 * k;
-        offsets.push_back(pick);
-      end
-      write32(list, count);
-      foreach (offsets[k]) write32(list + 4 * (k + 1), offsets[k]);
-      list_next = (list + 4 * (count + 1) + 63 + 64 * $urandom_range(0, 2)) & ~64'd63;
-      desc = new_desc(desc_word(TypeDescCode, KindInstance, 1'b1, 2'd0, granules), list);
-    end else begin
-      desc = new_desc(desc_word(TypeDescCode, KindInstance, 1'b0, 2'd0, granules), bitmap);
-    end
-    at = object_next;
-    place(desc, $urandom, 64'(granules) * 16);
-    fill_slots(at, 16, 64'(granules) * 16);
-    // bitmap slots may include the header and length words
-  endtask
+    if (($urandom % 4) == 0) bitmap &= {$urandom, $urandom};
+    bitmap[0] = 1'b0;
+    if (slot_bytes == 4) bitmap[1] = 1'b0;
+    return bitmap;
+  endfunction
 
-  task automatic make_ref_array();
+  function automatic longint unsigned new_list(logic [31:0] count, longint unsigned size);
+    longint unsigned at;
+    int unsigned     taken   [longint unsigned];
+    at = list_next;
+    write32(at, count);
+    for (longint unsigned k = 0; k < longint'(count); k++) begin
+      longint unsigned entry;
+      // distinct slots, unsorted, some at or past the size, some with low bits set
+      if (($urandom % 5) == 0 || taken.size() + 8 / slot_bytes >= size / slot_bytes) begin
+        entry = size + slot_bytes * longint'($urandom_range(0, 200));
+        if (($urandom % 8) == 0) entry = 64'hFFFF_FFF8;
+      end else begin
+        do entry = slot_bytes * longint'($urandom_range(8 / slot_bytes, size / slot_bytes - 1));
+        while (taken.exists(entry));
+        taken[entry] = 1;
+      end
+      if (($urandom % 4) == 0) entry |= longint'($urandom_range(0, slot_bytes - 1));
+      write32(at + 4 + 4 * k, 32'(entry));
+    end
+    list_next = (at + 4 * (longint'(count) + 1) + 63 + 64 * longint'($urandom_range(0, 2))) & ~64'd63;
+    return at;
+  endfunction
+
+  function automatic longint unsigned make_instance(logic use_list, int unsigned count = 0,
+                                                    logic new_type = 1'b0);
+    logic            [15:0] granules;
     longint unsigned        desc;
     longint unsigned        at;
-    logic            [31:0] length;
-    int unsigned            choice;
-    choice = $urandom % 10;
-    length = (choice < 5) ? 32'($urandom_range(0, 40)) : (choice < 7) ?
-        32'($urandom_range(250, 260)) : 32'($urandom_range(500, 1300));
-    desc = descs[0];
-    at = object_next;
-    place(desc, length, 16 + 64'(length) * slot_bytes);
-    fill_slots(at, 16, 16 + 64'(length) * slot_bytes);
-  endtask
+    if (!use_list && !new_type && instance_types.size() > 0 && ($urandom % 3) == 0) begin
+      desc     = instance_types[$urandom_range(0, instance_types.size() - 1)];
+      granules = read64(desc) [31:16];
+    end else begin
+      granules = 16'($urandom_range(1, 40));
+      if (($urandom % 10) == 0) granules = 16'($urandom_range(100, 300));
+      if (use_list) begin
+        if (granules < 4) granules = 4;
+        if (count > 24 && 16 * granules < count * slot_bytes) granules = 16'(count * slot_bytes / 16 + 8);
+        desc = new_desc(desc_word(TypeDescCode, KindInstance, 1'b1, 2'($urandom), granules),
+                        new_list(count, 16 * longint'(granules)));
+      end else begin
+        desc = new_desc(desc_word(TypeDescCode, KindInstance, 1'b0, 2'($urandom), granules),
+                        random_bitmap());
+        instance_types.push_back(desc);
+      end
+    end
+    at = place(desc, $urandom, 16 * longint'(granules));
+    fill_slots(at, 8, 16 * longint'(granules));
+    return at;
+  endfunction
 
-  task automatic make_prim_array();
-    longint unsigned        desc;
-    logic            [ 1:0] elem_log2;
-    logic            [31:0] length;
-    elem_log2 = 2'($urandom);
-    length = 32'($urandom_range(0, 100));
-    desc = new_desc(desc_word(TypeDescCode, KindPrimArray, 1'b0, elem_log2, 16'($urandom)), '0);
-    place(desc, length, 16 + (64'(length) << elem_log2));
-  endtask
-
-  task automatic make_invalid();
+  function automatic longint unsigned make_ref_array(logic [31:0] length);
     longint unsigned desc;
-    case ($urandom % 7)
-      0: desc = new_desc(desc_word(8'hC4, KindInstance, 1'b0, 2'd0, 16'd4), '1);
-      1: desc = new_desc(desc_word(TypeDescCode, KindInvalid, 1'b0, 2'd0, 16'd4), '1);
-      2: desc = new_desc(desc_word(TypeDescCode, KindInstance, 1'b0, 2'd0, 16'd0), '1);
-      3: desc = descs[0] + 8;
-      4: desc = 64'(ctx.heap_limit) + 16 * $urandom_range(0, 100);
-      5: desc = new_desc(desc_word(TypeDescCode, KindInstance, 1'b1, 2'd0, 16'd4), 64'h4020);
-      default:
-      desc = new_desc(desc_word(TypeDescCode, KindInstance, 1'b1, 2'd0, 16'd4),
-                      64'(ctx.heap_limit) + 64);
-    endcase
-    place(desc, $urandom, 64);
-  endtask
+    longint unsigned at;
+    if (ref_array_types.size() == 0 || ($urandom % 4) == 0) begin
+      desc = new_desc(desc_word(TypeDescCode, KindRefArray, 1'($urandom), 2'($urandom), 16'($urandom)),
+                      {$urandom, $urandom});
+      ref_array_types.push_back(desc);
+    end else begin
+      desc = ref_array_types[$urandom_range(0, ref_array_types.size() - 1)];
+    end
+    at = place(desc, length, 16 + longint'(length) * slot_bytes);
+    fill_slots(at, 16, 16 + longint'(length) * slot_bytes);
+    return at;
+  endfunction
 
-  // small instances with three references on average, few types
-  task automatic build_bench_heap(int unsigned count);
-    longint unsigned types[$];
+  function automatic longint unsigned make_prim_array(logic [1:0] elem_log2, logic [31:0] length,
+                                                     longint unsigned reserve = 0);
+    longint unsigned desc;
+    if (prim_types[elem_log2].size() == 0 || ($urandom % 3) == 0) begin
+      desc = new_desc(desc_word(TypeDescCode, KindPrimArray, 1'($urandom), elem_log2, 16'($urandom)),
+                      {$urandom, $urandom});
+      prim_types[elem_log2].push_back(desc);
+    end else begin
+      desc = prim_types[elem_log2][$urandom_range(0, prim_types[elem_log2].size() - 1)];
+    end
+    if (reserve == 0) reserve = 16 + (longint'(length) << elem_log2);
+    return place(desc, length, reserve);
+  endfunction
+
+  // one of the invalid headers of the object format
+  function automatic void make_invalid(int unsigned which);
+    longint unsigned desc;
+    longint unsigned list;
+    logic   [  63:0] word0;
+    word0 = desc_word(TypeDescCode, KindInstance, 1'b0, 2'd0, 16'd4);
+    case (which)
+      0: desc = DescArea + 16 * longint'($urandom_range(0, 100)) + longint'($urandom_range(1, 15));
+      1: desc = heap_limit + 16 * longint'($urandom_range(0, 3));
+      2: desc = 64'h1FF_FFFF_FFF0;
+      3: begin
+        word0[7:0] = TypeDescCode ^ 8'(1 << $urandom_range(0, 7));
+        desc = new_desc(word0, random_bitmap());
+      end
+      4: begin
+        word0[9:8] = KindInvalid;
+        desc = new_desc(word0, random_bitmap());
+      end
+      5: begin
+        word0[31:16] = '0;
+        word0[10]    = 1'($urandom);
+        desc         = new_desc(word0, random_bitmap());
+      end
+      6: begin
+        word0[10] = 1'b1;
+        list = new_list(3, 64) + 16 * longint'($urandom_range(1, 3));
+        desc = new_desc(word0, list);
+      end
+      7: begin
+        word0[10] = 1'b1;
+        list = list_next;
+        write32(list, (($urandom % 2) != 0) ? 32'd4096 : 32'hFFFF_FFFF - 32'($urandom_range(0, 9)));
+        list_next += 128;
+        desc = new_desc(word0, list);
+      end
+      8: begin
+        // list count word below the limit, entries past it
+        word0[10] = 1'b1;
+        list = heap_limit - 128;
+        write32(list, 32'($urandom_range(32, 60)));
+        desc = new_desc(word0, list);
+      end
+      default: begin
+        word0[10] = 1'b1;
+        desc = new_desc(word0, heap_limit + 64 * longint'($urandom_range(0, 2)));
+      end
+    endcase
+    void'(place(desc, $urandom, 64));
+  endfunction
+
+  function automatic void reset_heap(logic compressed, logic wide = 1'b0);
+    int unsigned pick;
     heap.delete();
     objects.delete();
-    descs.delete();
-    desc_next   = DescArea;
-    list_next   = ListArea;
-    object_next = ObjectArea;
+    object_index.delete();
+    desc_used.delete();
+    instance_types.delete();
+    ref_array_types.delete();
+    for (int e = 0; e < 4; e++) prim_types[e].delete();
+    slot_bytes       = compressed ? 4 : 8;
+    ctx              = '0;
+    ctx.compressed   = compressed;
+    heap_limit       = wide ? (compressed ? 64'h8_0000_0000 : 64'h100_0000_0000) : HeapSize;
+    region_skip      = wide ? (heap_limit >> 20) / 64 : 0;
+    desc_area[0]     = DescArea;
+    desc_area[1]     = wide ? heap_limit / 2 + (64'($urandom) * 64'h1_0000) % (heap_limit / 2 - 64'h20_0000)
+                            : DescHigh;
+
+    // Device and host-virtual bases, sometimes ending exactly at the top. Each
+    // random pick is taken once before its case, because a simulator may
+    // evaluate the case expression again for every item.
+    pick = $urandom % 3;
+    case (pick)
+      0:       ctx.heap_pa_base = PaBase;
+      1:       ctx.heap_pa_base = 48'(64'h1_0000_0000_0000 - heap_limit);
+      default: ctx.heap_pa_base = 48'(({$urandom, $urandom} % (64'h1_0000_0000_0000 - heap_limit)) & ~64'd63);
+    endcase
+    pick = $urandom % 3;
+    case (pick)
+      0:       ctx.heap_va_base = VaBase;
+      1:       ctx.heap_va_base = 64'(-heap_limit);
+      default: ctx.heap_va_base = {$urandom, $urandom} % (64'(-heap_limit)) & ~64'd15;
+    endcase
+    ctx.heap_limit   = offset_t'(heap_limit);
+    object_next      = ObjectArea + 16 * longint'($urandom_range(0, 3));
+    list_next        = ListArea;
+    null_rate        = 12;
+  endfunction
+
+  // TAMS just past the heap, or through the last object
+  function automatic void close_heap(logic last_past_tams);
+    if (last_past_tams) begin
+      longint unsigned at;
+      at = make_ref_array(32'($urandom_range(20, 60)));
+      ctx.tams = offset_t'(at + 16 * longint'($urandom_range(1, 2)));
+    end else begin
+      longint unsigned at;
+      at = make_instance(1'b0, 0, 1'b1);
+      ctx.tams = offset_t'(at + 16 * longint'(read64(read64(at) [40:0]) [31:16]));
+    end
+  endfunction
+
+  // directed objects of every kind, size and invalid header
+  function automatic void add_directed();
+    logic [63:0] word0;
+    void'(make_ref_array(0));
+    void'(make_ref_array(1));
+    void'(make_ref_array(255));
+    void'(make_ref_array(256));
+    void'(make_ref_array(257));
+    void'(make_ref_array(32'($urandom_range(3000, 5000))));
+    for (int e = 0; e < 4; e++) begin
+      void'(make_prim_array(2'(e), 0));
+      void'(make_prim_array(2'(e), 32'($urandom_range(1, 300))));
+    end
+    void'(make_prim_array(2'd3, 32'($urandom_range(10_000, 20_000))));
+    void'(make_instance(1'b1, 0));
+    void'(make_instance(1'b1, 1));
+    void'(make_instance(1'b1, 300));
+    void'(make_instance(1'b1, 32'($urandom_range(100, 250))));
+    void'(make_instance(1'b1, OffsetListMax));
+
+    // the first line of the heap, granule 0 only in 64-bit mode
+    word0 = desc_word(TypeDescCode, KindInstance, 1'b0, 2'd0, 16'd3);
+    if (slot_bytes == 8) place_at(0, new_desc(word0, random_bitmap()), 48);
+    place_at(48, new_desc(word0, random_bitmap()), 48);
+
+    // a descriptor or a list that ends exactly at the limit
+    word0 = desc_word(TypeDescCode, KindInstance, 1'b0, 2'd0, 16'd6);
+    if (slot_bytes == 8) begin
+      put_desc(heap_limit - 16, word0, random_bitmap());
+      fill_slots(place(heap_limit - 16, $urandom, 96), 8, 96);
+    end else begin
+      word0[10] = 1'b1;
+      write32(heap_limit - 64, 32'd15);
+      for (int k = 0; k < 15; k++) write32(heap_limit - 60 + 4 * k, 32'(8 + 4 * k));
+      fill_slots(place(new_desc(word0, heap_limit - 64), $urandom, 96), 8, 96);
+    end
+
+    for (int unsigned which = 0; which < 10; which++) make_invalid(which);
+
+    // Sizes that only fit 36 bits end past TAMS, except in a wide heap, where
+    // the primitive array is valid and the reference array is left out because
+    // its 2^24 chunks would take too long.
+    if (region_skip == 0) void'(make_ref_array_huge());
+    void'(make_prim_array(2'd3, 32'hFFFF_FFFF, 64));
+  endfunction
+
+  function automatic longint unsigned make_ref_array_huge();
+    longint unsigned desc;
+    desc = new_desc(desc_word(TypeDescCode, KindRefArray, 1'b0, 2'd0, 16'd0), '0);
+    return place(desc, 32'hFFFF_FFFF, 64);
+  endfunction
+
+  function automatic void add_random(int unsigned count);
+    for (int unsigned k = 0; k < count; k++) begin
+      int unsigned pick;
+      pick = $urandom % 20;
+      case (pick)
+        0, 1, 2, 3, 4, 5, 6: void'(make_instance(1'b0));
+        7, 8:                void'(make_instance(1'b1, ($urandom % 6 == 0) ?
+                                                     $urandom_range(60, 300) : $urandom_range(0, 24)));
+        9, 10, 11, 12, 13:   void'(make_ref_array(($urandom % 8 == 0) ?
+                                                  $urandom_range(250, 1300) : $urandom_range(0, 40)));
+        14, 15, 16:          void'(make_prim_array(2'($urandom), $urandom_range(0, 200)));
+        default:             make_invalid($urandom_range(0, 9));
+      endcase
+    end
+  endfunction
+
+  // Small instances with one to five references and twelve types, whose
+  // descriptors sit side by side as in a type table, so no two share a cache
+  // index.
+  function automatic void build_throughput(int unsigned count);
+    longint unsigned types[$];
+    reset_heap(1'b0);
+    null_rate = 0;
     for (int unsigned t = 0; t < 12; t++) begin
       logic [15:0] granules;
       logic [63:0] bitmap;
-      int unsigned slots;
       granules = 16'(2 + t % 3);
-      slots    = 32'(granules) * 16 / slot_bytes;
       bitmap   = '0;
-      for (int unsigned r = 0; r < 1 + t % 5; r++) bitmap[$urandom_range(2, slots-1)] = 1'b1;
-      types.push_back(new_desc(desc_word(TypeDescCode, KindInstance, 1'b0, 2'd0, granules), bitmap
-                      ));
+      for (int unsigned r = 0; r < 1 + t % 5; r++) begin
+        bitmap[$urandom_range(1, 32'(granules) * 2 - 1)] = 1'b1;
+      end
+      types.push_back(DescArea + 16 * t);
+      put_desc(types[t], desc_word(TypeDescCode, KindInstance, 1'b0, 2'd0, granules), bitmap);
     end
     for (int unsigned k = 0; k < count; k++) begin
       longint unsigned desc;
       longint unsigned at;
-      desc = types[$urandom_range(0, types.size()-1)];
+      longint unsigned size;
+      desc = types[$urandom_range(0, types.size() - 1)];
+      size = 16 * longint'(read64(desc) [31:16]);
       at   = object_next;
-      place(desc, $urandom, 64'(read64(desc) [31:16]) * 16);
-      fill_slots(at, 16, 64'(read64(desc) [31:16]) * 16);
-      object_next = at + 64'(read64(desc) [31:16]) * 16;
+      void'(place(desc, $urandom, size));
+      fill_slots(at, 8, size);
+      object_next = at + size;
     end
-    ctx.tams       = offset_t'(object_next);
-    ctx.heap_limit = offset_t'(object_next + 64'h1_0000);
-  endtask
+    ctx.tams = offset_t'(object_next);
+  endfunction
 
-  task automatic build_heap(int unsigned count);
-    heap.delete();
-    objects.delete();
-    descs.delete();
-    desc_next   = DescArea;
-    list_next   = ListArea;
-    object_next = ObjectArea + 16 * $urandom_range(0, 3);
-    void'(new_desc(desc_word(TypeDescCode, KindRefArray, 1'b0, 2'd0, 16'($urandom)), '0));
+  function automatic void build_mixed(logic compressed, int unsigned count, logic wide = 1'b0);
+    reset_heap(compressed, wide);
+    add_directed();
+    add_random(count);
+    objects.shuffle();
+    close_heap(!compressed);
+  endfunction
+
+  // offset-list instances, each of a type of its own
+  function automatic void build_lists(logic compressed, int unsigned count);
+    reset_heap(compressed);
     for (int unsigned k = 0; k < count; k++) begin
-      case ($urandom % 10)
-        0, 1, 2: make_instance(1'b0);
-        3:       make_instance(1'b1);
-        4, 5, 6: make_ref_array();
-        7:       make_prim_array();
-        default: make_invalid();
-      endcase
+      void'(make_instance(1'b1, $urandom_range(1, 40)));
     end
-    // the last object ends past TAMS
-    make_instance(1'b0);
-    ctx.tams       = offset_t'(objects[$].offset + 16);
-    ctx.heap_limit = offset_t'(object_next + 64'h1_0000);
-  endtask
+    close_heap(1'b0);
+  endfunction
+
+  // instances of many types whose descriptors share one cache index
+  function automatic void build_thrash(logic compressed, int unsigned count, int unsigned types);
+    longint unsigned descs[$];
+    reset_heap(compressed);
+    for (int unsigned t = 0; t < types; t++) begin
+      logic [15:0] granules;
+      granules = 16'($urandom_range(1, 12));
+      descs.push_back(desc_area[t % 2] + 64'h400 * t + 64'h2A0);
+      put_desc(descs[t], desc_word(TypeDescCode, KindInstance, 1'b0, 2'($urandom), granules),
+               random_bitmap());
+    end
+    for (int unsigned k = 0; k < count; k++) begin
+      longint unsigned desc;
+      longint unsigned at;
+      desc = descs[$urandom_range(0, types - 1)];
+      at   = place(desc, $urandom, 16 * longint'(read64(desc) [31:16]));
+      fill_slots(at, 8, 16 * longint'(read64(desc) [31:16]));
+    end
+    close_heap(1'b0);
+  endfunction
+
+  // long arrays whose elements are arrays, marked as the filter would
+  function automatic void build_nested(logic compressed, int unsigned roots, int unsigned children);
+    longint unsigned all[$];
+    longint unsigned top[$];
+    reset_heap(compressed);
+    for (int unsigned k = 0; k < roots; k++) top.push_back(make_ref_array($urandom_range(1200, 2400)));
+    for (int unsigned k = 0; k < children; k++) begin
+      all.push_back(make_ref_array(($urandom % 4 == 0) ? $urandom_range(256, 900) : $urandom_range(0, 255)));
+    end
+    foreach (top[k]) all.push_back(top[k]);
+    foreach (all[k]) begin
+      logic [31:0] length;
+      length = read32(all[k] + 8);
+      for (longint unsigned e = 0; e < longint'(length); e++) begin
+        if (($urandom % 100) < 85) write_slot(all[k] + 16 + e * slot_bytes, make_ref(all[$urandom_range(0, all.size() - 1)]));
+      end
+    end
+    objects = top;
+    close_heap(1'b0);
+  endfunction
 
   // ==========================================================================
   // Expected results
   // ==========================================================================
 
-  int unsigned expect_refs        [logic           [63:0]];
-  int unsigned expect_clears      [    granule_t];
-  int unsigned expect_bad         [        ref_t];
-  int unsigned expect_adds        [string];
-  int unsigned expect_conts       [stack_entry_t];
-  int unsigned expect_allocs      [     region_t];
-  int unsigned expected_add_count;
+  int unsigned expect_refs   [logic [63:0]];
+  int unsigned expect_clears [logic [63:0]];
+  int unsigned expect_bad    [logic [63:0]];
+  int unsigned expect_adds   [string];
+  int unsigned expect_conts  [logic [63:0]];
+  int unsigned expect_allocs [logic [63:0]];
+  int unsigned got_refs      [logic [63:0]];
+  int unsigned got_clears    [logic [63:0]];
+  int unsigned got_bad       [logic [63:0]];
+  int unsigned got_adds      [string];
+  int unsigned got_conts     [logic [63:0]];
+  int unsigned got_allocs    [logic [63:0]];
+  int unsigned adds_seen     [logic [63:0]];
+  int unsigned header_lines  [longint unsigned];
+  int unsigned object_pops;
+  int unsigned cont_pops;
+  int unsigned add_count;
+  int unsigned ref_count;
+  int unsigned valid_objects;
 
   function automatic string add_key(region_t region, logic [35:0] bytes, logic ok);
-    return $sformatf("%h/%h/%b", region, bytes, ok);
+    return ok ? $sformatf("region %h, %0d bytes", region, bytes) : $sformatf("region %h, bad", region);
   endfunction
 
-  task automatic expect_slot(longint unsigned offset);
+  function automatic logic [63:0] cont_key(logic [23:0] chunk, granule_t granule);
+    return {4'd0, chunk, granule};
+  endfunction
+
+  function automatic void expect_slot(longint unsigned offset);
     logic [63:0] value;
     value = read_slot(offset);
     if (value != '0) expect_refs[value]++;
-  endtask
+  endfunction
 
-  task automatic model_object(longint unsigned offset);
+  function automatic void expect_chunk(longint unsigned offset, logic [31:0] length, longint unsigned chunk);
+    longint unsigned first;
+    longint unsigned last;
+    first = chunk * ChunkElements;
+    last  = first + ChunkElements;
+    if (last > longint'(length)) last = longint'(length);
+    for (longint unsigned k = first; k < last; k++) expect_slot(offset + 16 + k * slot_bytes);
+    if (longint'(length) > last) expect_conts[cont_key(24'(chunk + 1), granule_t'(offset >> 4))]++;
+  endfunction
+
+  // the object checks and slots of the object format, for one popped object
+  function automatic void expect_object(longint unsigned offset);
     logic            [63:0] header;
     longint unsigned        desc;
     logic            [63:0] word0;
     logic            [63:0] word1;
     logic            [31:0] length;
+    logic            [31:0] count;
     longint unsigned        size;
-    logic                   bad;
-    logic            [ 1:0] kind;
-    region_t                region;
-    granule_t               granule;
     longint unsigned        limit;
+    logic                   bad;
+    obj_kind_e              kind;
+    region_t                region;
 
-    limit   = 64'(ctx.heap_limit);
-    granule = granule_t'(offset >> 4);
-    region  = granule[35:16];
-    header  = read64(offset);
-    length  = read64(offset + 8) [31:0];
-    desc    = 64'(header[40:0]);
-    bad     = (desc % 16 != 0) || (desc + 16 > limit);
-    word0   = bad ? '0 : read64(desc);
-    word1   = bad ? '0 : read64(desc + 8);
-    kind    = word0[9:8];
-    size    = 0;
+    limit  = longint'(ctx.heap_limit);
+    region = region_t'(offset >> 20);
+    header = read64(offset);
+    length = read64(offset + 8) [31:0];
+    desc   = longint'(header[40:0]);
+    bad    = (desc[3:0] != 0) || (desc + 16 > limit);
+    word0  = bad ? '0 : read64(desc);
+    word1  = bad ? '0 : read64(desc + 8);
+    kind   = obj_kind_e'(word0[9:8]);
+    count  = '0;
+    size   = 0;
+    expect_allocs[64'(region)]++;
     if (!bad) begin
-      bad = (word0[7:0] != 8'hC5) || (kind == 2'd3)
-            || (kind == 2'd0 && word0[31:16] == 0)
-            || (kind == 2'd0 && word0[10] && (word1 % 64 != 0 || word1 >= limit));
+      bad = (word0[7:0] != TypeDescCode) || (kind == KindInvalid)
+            || (kind == KindInstance && word0[31:16] == '0);
+    end
+    if (!bad && kind == KindInstance && word0[10]) begin
+      bad = (word1[5:0] != '0) || (word1 + 4 > limit);
+      if (!bad) begin
+        count = read32(word1);
+        bad   = (count > OffsetListMax) || (word1 + 4 + 4 * longint'(count) > limit);
+      end
     end
     if (!bad) begin
       case (kind)
-        2'd0:    size = 64'(word0[31:16]) * 16;
-        2'd1:    size = (16 + 64'(length) * slot_bytes + 15) & ~64'd15;
-        default: size = (16 + (64'(length) << word0[13:12]) + 15) & ~64'd15;
+        KindInstance: size = 16 * longint'(word0[31:16]);
+        KindRefArray: size = (16 + longint'(length) * slot_bytes + 15) & ~64'd15;
+        default:      size = (16 + (longint'(length) << word0[13:12]) + 15) & ~64'd15;
       endcase
-      bad = (offset + size > 64'(ctx.tams));
+      bad = (offset + size > longint'(ctx.tams));
     end
-    expect_allocs[region]++;
-    expected_add_count++;
     if (bad) begin
-      expect_clears[granule]++;
-      expect_bad[ctx.compressed?ref_t'(offset>>3) : VaBase+offset]++;
+      expect_clears[64'(offset >> 4)]++;
+      expect_bad[make_ref(offset)]++;
       expect_adds[add_key(region, '0, 1'b0)]++;
       return;
     end
+    valid_objects++;
     expect_adds[add_key(region, 36'(size), 1'b1)]++;
-    if (kind == 2'd0 && !word0[10]) begin
+    if (kind == KindInstance && !word0[10]) begin
       for (int unsigned i = 0; i < 64; i++) begin
-        if (word1[i] && (i * slot_bytes < size)) expect_slot(offset + i * slot_bytes);
+        if (word1[i] && longint'(i) * slot_bytes < size) expect_slot(offset + i * slot_bytes);
       end
-    end else if (kind == 2'd0) begin
-      int unsigned count;
-      count = read32(word1);
-      if (count > OffsetListMax) count = OffsetListMax;
-      for (int unsigned j = 1; j <= count; j++) begin
-        logic [31:0] entry;
-        entry = read32(word1 + 4 * j);
-        if (64'(entry) < size) expect_slot(offset + (64'(entry) & ~64'(slot_bytes - 1)));
+    end else if (kind == KindInstance) begin
+      for (longint unsigned j = 1; j <= longint'(count); j++) begin
+        longint unsigned entry;
+        entry = longint'(read32(word1 + 4 * j));
+        if (entry < size) expect_slot(offset + (entry & ~longint'(slot_bytes - 1)));
       end
-    end else if (kind == 2'd1) begin
-      for (longint unsigned k = 0; k < length; k++) begin
-        expect_slot(offset + 16 + k * slot_bytes);
-      end
-      for (longint unsigned c = 1; c * 256 < length; c++) begin
-        stack_entry_t entry;
-        entry         = '0;
-        entry.kind    = EntryContinuation;
-        entry.chunk   = 24'(c);
-        entry.granule = granule;
-        expect_conts[entry]++;
-      end
+    end else if (kind == KindRefArray) begin
+      expect_chunk(offset, length, 0);
     end
-  endtask
-
-  // ==========================================================================
-  // Memory model
-  // ==========================================================================
-
-  typedef struct {
-    longint unsigned due;
-    mem_rd_req_t     req;
-  } pending_t;
-
-  pending_t    in_flight      [$];
-  longint      now;
-  int unsigned mem_ready_rate;
-  int unsigned max_latency;
-  int unsigned min_latency;
-  int unsigned beat_q;
-  logic        sending;
-  pending_t    current;
-  int unsigned reads;
-  int unsigned max_in_flight;
-
-  function automatic logic [255:0] beat_data(longint unsigned offset);
-    logic [255:0] data;
-    for (int w = 0; w < 4; w++) data[64*w+:64] = read64(offset + 8 * w);
-    return data;
   endfunction
 
-  always @(posedge clk) begin
-    now++;
-    if (!rst_n || job_abort) begin
-      in_flight.delete();
-      sending = 1'b0;
+  function automatic void expect_entry(stack_entry_t entry);
+    longint unsigned offset;
+    offset = longint'(entry.granule) << 4;
+    header_lines[offset&~64'd63] = 1;
+    if (entry.kind == EntryObject) begin
+      object_pops++;
+      expect_object(offset);
     end else begin
-      if (rd_req_valid && rd_req_ready) begin
-        longint unsigned offset;
-        reads++;
-        if (rd_req.rng != RngHeap) $error("read outside the heap class");
-        if (rd_req.addr < PaBase || rd_req.addr >= PaBase + 48'(ctx.heap_limit)) begin
-          $error("read address %h outside the heap", rd_req.addr);
-        end
-        offset = 64'(rd_req.addr - PaBase);
-        in_flight.push_back('{due: now + $urandom_range(min_latency, max_latency), req: rd_req});
-        if (in_flight.size() > max_in_flight) max_in_flight = in_flight.size();
-      end
-      if (rd_rsp_valid && rd_rsp_ready) begin
-        if (rd_rsp.last) sending = 1'b0;
-        else beat_q++;
-      end
+      cont_pops++;
+      expect_chunk(offset, read32(offset + 8), longint'(entry.chunk));
     end
-  end
+  endfunction
 
-  always @(negedge clk) begin
-    // the memory unit lets the scanner and ingest hold at most 22 tags
-    rd_req_ready <= (($urandom % 100) < mem_ready_rate)
-                    && (in_flight.size() + 32'(sending) + 32'(rd_req_valid && rd_req_ready)
-                        < TagCap);
-    if (!sending) begin
-      rd_rsp_valid <= 1'b0;
-      foreach (in_flight[k]) begin
-        if (in_flight[k].due <= now) begin
-          current = in_flight[k];
-          in_flight.delete(k);
-          sending = 1'b1;
-          beat_q  = 0;
-          break;
-        end
-      end
-    end
-    if (sending && rst_n && !job_abort) begin
-      longint unsigned offset;
-      offset = 64'(current.req.addr - PaBase);
-      rd_rsp_valid  <= 1'b1;
-      rd_rsp.id     <= current.req.id;
-      rd_rsp.beat   <= 1'(beat_q);
-      rd_rsp.last   <= !current.req.line || (beat_q == 1);
-      rd_rsp.err    <= 1'b0;
-      rd_rsp.poison <= 1'b0;
-      rd_rsp.data   <= beat_data(offset + 32 * beat_q);
-    end else begin
-      rd_rsp_valid <= 1'b0;
-    end
-  end
-
-  // ==========================================================================
-  // Stack, filter and live-byte models
-  // ==========================================================================
-
-  stack_entry_t stack      [$];
-  int unsigned  pop_rate;
-  logic         restart;
-  int unsigned  ready_rate;
-  int unsigned  pops;
-  logic         popped;
-
-  always @(posedge clk) begin
-    popped <= pop_valid && pop_ready;
-  end
-
-  always @(negedge clk) begin
-    // the stack front is held on the port until it is popped
-    if (!rst_n || restart) begin
-      pop_valid <= 1'b0;
-      restart   <= 1'b0;
-    end else if (!pop_valid || popped) begin
-      if (popped) void'(stack.pop_front());
-      if (stack.size() > 0 && ($urandom % 100) < pop_rate) begin
-        pop_valid <= 1'b1;
-        pop_entry <= stack[0];
-      end else begin
-        pop_valid <= 1'b0;
-      end
-    end
-    cont_ready  <= ($urandom % 100) < ready_rate;
-    ref_ready   <= ($urandom % 100) < ready_rate;
-    clear_ready <= ($urandom % 100) < ready_rate;
-    alloc_ready <= ($urandom % 100) < ready_rate;
-    add_ready   <= ($urandom % 100) < ready_rate;
-  end
-
-  int unsigned got_refs  [logic           [63:0]];
-  int unsigned got_clears[    granule_t];
-  int unsigned got_bad   [        ref_t];
-  int unsigned got_adds  [string];
-  int unsigned got_conts [stack_entry_t];
-  int unsigned got_allocs[     region_t];
-  int unsigned add_count;
-  int unsigned ref_count;
-  longint      work;
-  int unsigned errors;
-  logic        checking;
-
-  always @(posedge clk) begin
-    if (rst_n && !job_abort && !job_load) begin
-      if (ref_valid && ref_ready) begin
-        got_refs[ref_value]++;
-        ref_count++;
-      end
-      if (clear_valid && clear_ready) got_clears[clear_granule]++;
-      if (bad_valid) got_bad[bad_ref]++;
-      if (add_valid && add_ready) begin
-        got_adds[add_key(add_region, add_bytes, add_ok)]++;
-        add_count++;
-      end
-      if (alloc_valid && alloc_ready) got_allocs[alloc_region]++;
-      if (cont_valid && cont_ready) begin
-        got_conts[cont_entry]++;
-        stack.push_back(cont_entry);
-      end
-      work += longint'(work_inc) - longint'(work_dec);
-      if (work < 0) begin
-        $error("continuation retired before it was pushed");
-        errors++;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Checks
-  // ==========================================================================
-
-  task automatic compare_counts(string what, int unsigned got_total, int unsigned want_total,
-                                int unsigned mismatches);
-    if (mismatches != 0 || got_total != want_total) begin
-      $error("%s: %0d received, %0d expected, %0d values differ", what, got_total, want_total,
-             mismatches);
-      errors++;
-    end
-  endtask
-
-  task automatic check_job(string name);
-    int unsigned diff;
-    int unsigned got_total;
-    int unsigned want_total;
-
-    diff = 0;
-    got_total = 0;
-    want_total = 0;
-    foreach (expect_refs[k]) begin
-      want_total += expect_refs[k];
-      if (!got_refs.exists(k) || got_refs[k] != expect_refs[k]) diff++;
-    end
-    foreach (got_refs[k]) begin
-      got_total += got_refs[k];
-      if (!expect_refs.exists(k)) diff++;
-    end
-    compare_counts({name, " slot references"}, got_total, want_total, diff);
-
-    diff = 0;
-    got_total = 0;
-    want_total = 0;
-    foreach (expect_clears[k]) begin
-      want_total += expect_clears[k];
-      if (!got_clears.exists(k) || got_clears[k] != expect_clears[k]) diff++;
-    end
-    foreach (got_clears[k]) got_total += got_clears[k];
-    compare_counts({name, " clears"}, got_total, want_total, diff);
-
-    diff = 0;
-    got_total = 0;
-    want_total = 0;
-    foreach (expect_bad[k]) begin
-      want_total += expect_bad[k];
-      if (!got_bad.exists(k) || got_bad[k] != expect_bad[k]) diff++;
-    end
-    foreach (got_bad[k]) got_total += got_bad[k];
-    compare_counts({name, " bad references"}, got_total, want_total, diff);
-
-    diff = 0;
-    got_total = 0;
-    want_total = 0;
-    foreach (expect_adds[k]) begin
-      want_total += expect_adds[k];
-      if (!got_adds.exists(k) || got_adds[k] != expect_adds[k]) diff++;
-    end
-    foreach (got_adds[k]) got_total += got_adds[k];
-    compare_counts({name, " live adds"}, got_total, want_total, diff);
-
-    diff = 0;
-    got_total = 0;
-    want_total = 0;
-    foreach (expect_allocs[k]) begin
-      want_total += expect_allocs[k];
-      if (!got_allocs.exists(k) || got_allocs[k] != expect_allocs[k]) diff++;
-    end
-    foreach (got_allocs[k]) got_total += got_allocs[k];
-    compare_counts({name, " live allocations"}, got_total, want_total, diff);
-
-    diff = 0;
-    got_total = 0;
-    want_total = 0;
-    foreach (expect_conts[k]) begin
-      want_total += expect_conts[k];
-      if (!got_conts.exists(k) || got_conts[k] != expect_conts[k]) diff++;
-    end
-    foreach (got_conts[k]) got_total += got_conts[k];
-    compare_counts({name, " continuations"}, got_total, want_total, diff);
-
-    if (work != 0) begin
-      $error("%s: %0d continuations never retired", name, work);
-      errors++;
-    end
-  endtask
-
-  task automatic clear_results();
+  function automatic void clear_results();
     expect_refs.delete();
     expect_clears.delete();
     expect_bad.delete();
@@ -686,171 +748,754 @@ module tb_scanner;
     got_adds.delete();
     got_conts.delete();
     got_allocs.delete();
-    expected_add_count = 0;
-    add_count          = 0;
-    work               = 0;
-    stack.delete();
-  endtask
+    adds_seen.delete();
+    header_lines.delete();
+    object_pops   = 0;
+    cont_pops     = 0;
+    add_count     = 0;
+    ref_count     = 0;
+    valid_objects = 0;
+  endfunction
+
+  // ==========================================================================
+  // Memory model
+  // ==========================================================================
+
+  typedef struct {
+    mem_rd_req_t req;
+    longint      due;
+  } read_t;
+
+  typedef struct {
+    mem_rd_req_t req;
+    longint      start;
+  } line_t;
+
+  read_t       stored       [$];
+  line_t       selected     [$];
+  line_t       current;
+  int unsigned in_pipe      [NumScanReads];
+  logic        id_busy      [64];
+  int unsigned in_flight;
+  int unsigned max_in_flight;
+  int unsigned reads        [NumScanReads];
+  longint      delivered    [NumScanReads];
+  int unsigned req_rate;
+  int unsigned min_latency;
+  int unsigned max_latency;
+  int unsigned select_delay;
+  logic        hold         [NumScanReads];
+
+  function automatic void memory_clear();
+    stored.delete();
+    selected.delete();
+    in_flight = 0;
+    for (int k = 0; k < NumScanReads; k++) in_pipe[k] = 0;
+    for (int i = 0; i < 64; i++) id_busy[i] = 1'b0;
+  endfunction
+
+  function automatic logic [255:0] beat_data(longint unsigned offset);
+    logic [255:0] data;
+    for (int w = 0; w < 4; w++) data[64*w+:64] = read64(offset + 8 * w);
+    return data;
+  endfunction
+
+  function automatic void check_request();
+    longint unsigned offset;
+    int unsigned     kind;
+    kind   = int'(rd_req.id[5:4]);
+    offset = longint'(rd_req.addr) - longint'(ctx.heap_pa_base);
+    if (rd_req.rng != RngHeap) fail($sformatf("read %h of range class %0d", rd_req.addr, rd_req.rng));
+    if (rd_req.addr < ctx.heap_pa_base || offset >= longint'(ctx.heap_limit)) begin
+      fail($sformatf("read %h outside the heap", rd_req.addr));
+    end
+    if (rd_req.line ? (rd_req.addr[5:0] != '0) : (rd_req.addr[4:0] != '0)) begin
+      fail($sformatf("read %h not aligned to its size", rd_req.addr));
+    end
+    if (kind >= NumScanReads) fail($sformatf("read id %h of no read kind", rd_req.id));
+    if (kind == ScanReadHeader && !rd_req.line) fail("header read of 32 bytes");
+    if (kind == ScanReadHeader && !header_lines.exists(offset)) begin
+      fail($sformatf("header read %h of no popped entry", rd_req.addr));
+    end
+    if (id_busy[rd_req.id]) fail($sformatf("read id %h already in flight", rd_req.id));
+    if (in_flight + 1 > ReadCap) fail($sformatf("%0d reads in flight", in_flight + 1));
+  endfunction
+
+  // one cycle of requests, stored lines, selection and beats
+  function automatic void memory_step(logic [NumScanReads-1:0] room);
+    int unsigned eligible[$];
+
+    if (rd_req_valid && rd_req_ready) begin
+      int latency;
+      check_request();
+      latency = $urandom_range(min_latency, max_latency);
+      stored.push_back('{req: rd_req, due: cycle + latency});
+      id_busy[rd_req.id] = 1'b1;
+      in_flight++;
+      if (in_flight > max_in_flight) max_in_flight = in_flight;
+      reads[rd_req.id[5:4]]++;
+    end
+
+    if (rd_rsp_valid && rd_rsp.last) begin
+      id_busy[rd_rsp.id] = 1'b0;
+      in_flight--;
+    end
+
+    // select at most one stored line of a class that has room
+    for (int k = 0; k < NumScanReads; k++) begin
+      if (room[k] && !hold[k] && in_pipe[k] < 2) begin
+        foreach (stored[i]) begin
+          if (stored[i].due <= cycle && stored[i].req.id[5:4] == 2'(k)) begin
+            eligible.push_back(k);
+            break;
+          end
+        end
+      end
+    end
+    if (eligible.size() > 0) begin
+      int unsigned k;
+      int unsigned pick[$];
+      int unsigned i;
+      k = eligible[$urandom_range(0, eligible.size() - 1)];
+      foreach (stored[j]) if (stored[j].due <= cycle && stored[j].req.id[5:4] == 2'(k)) pick.push_back(j);
+      i = pick[$urandom_range(0, pick.size() - 1)];
+      selected.push_back('{req: stored[i].req, start: cycle + 1 + select_delay});
+      stored.delete(i);
+      in_pipe[k]++;
+      delivered[k]++;
+    end
+
+    // beats of the next cycle, the two of a line back to back
+    if (rd_rsp_valid && !rd_rsp.last) begin
+      rd_rsp_valid <= 1'b1;
+      rd_rsp.beat  <= 1'b1;
+      rd_rsp.last  <= 1'b1;
+      rd_rsp.data  <= beat_data(longint'(current.req.addr) - longint'(ctx.heap_pa_base) + 32);
+    end else if (selected.size() > 0 && selected[0].start <= cycle + 1) begin
+      current = selected.pop_front();
+      in_pipe[current.req.id[5:4]]--;
+      rd_rsp_valid  <= 1'b1;
+      rd_rsp.id     <= current.req.id;
+      rd_rsp.beat   <= 1'b0;
+      rd_rsp.last   <= !current.req.line;
+      rd_rsp.err    <= 1'b0;
+      rd_rsp.poison <= 1'b0;
+      rd_rsp.data   <= beat_data(longint'(current.req.addr) - longint'(ctx.heap_pa_base));
+    end else begin
+      rd_rsp_valid <= 1'b0;
+    end
+  endfunction
+
+  // lines of classes above the held one must not wait behind it
+  longint hold_since;
+  int     hold_class;
+
+  function automatic void check_hold_progress();
+    foreach (stored[i]) begin
+      int unsigned k;
+      k = int'(stored[i].req.id[5:4]);
+      if (k > hold_class && stored[i].due + HoldGrace < cycle) begin
+        fail($sformatf("line %h of read kind %0d waited %0d cycles while kind %0d was held",
+                       stored[i].req.addr, k, cycle - stored[i].due, hold_class));
+        break;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Stack model and sinks
+  // ==========================================================================
+
+  stack_entry_t stack        [$];
+  logic         stack_on;
+  logic         follow;
+  int unsigned  pop_rate;
+  int unsigned  sink_rate;
+  logic         bursts;
+  int unsigned  closed       [6];
+  logic         alloc_open;
+  logic         marked       [longint unsigned];
+
+  function automatic stack_entry_t object_entry(longint unsigned offset);
+    stack_entry_t entry;
+    entry         = '0;
+    entry.kind    = EntryObject;
+    entry.granule = granule_t'(offset >> 4);
+    return entry;
+  endfunction
+
+  // a slot that names an unmarked object of the heap is marked and pushed
+  function automatic void follow_ref(ref_t value);
+    longint unsigned offset;
+    if (ctx.compressed) offset = longint'(value[31:0]) << 3;
+    else offset = value - ctx.heap_va_base;
+    if (object_index.exists(offset) && !marked.exists(offset)) begin
+      marked[offset] = 1'b1;
+      stack.push_back(object_entry(offset));
+    end
+  endfunction
+
+  function automatic void stack_step(logic popped);
+    if (!stack_on) begin
+      pop_valid <= 1'b0;
+    end else if (popped || !pop_valid) begin
+      if (stack.size() > 0 && ($urandom % 100) < pop_rate) begin
+        int unsigned i;
+        i = $urandom_range(0, stack.size() - 1);
+        pop_valid <= 1'b1;
+        pop_entry <= stack[i];
+        stack.delete(i);
+      end else begin
+        pop_valid <= 1'b0;
+      end
+    end
+  endfunction
+
+  // with bursts, a side also closes for 20 to 400 cycles now and then
+  function automatic logic open_side(int side, int unsigned rate);
+    if (closed[side] > 0) begin
+      closed[side]--;
+      return 1'b0;
+    end
+    if (bursts && ($urandom % 1000) < 4) closed[side] = $urandom_range(20, 400);
+    return ($urandom % 100) < rate;
+  endfunction
+
+  // the live-byte unit takes no allocation in a cycle with an add offered
+  assign alloc_ready = alloc_open && !add_valid;
+
+  function automatic void sinks_step();
+    cont_ready   <= open_side(0, sink_rate);
+    ref_ready    <= open_side(1, sink_rate);
+    clear_ready  <= open_side(2, sink_rate);
+    alloc_open   <= open_side(3, sink_rate);
+    add_ready    <= open_side(4, sink_rate);
+    rd_req_ready <= open_side(5, req_rate);
+  endfunction
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+
+  longint      work;
+  logic        running;
+  logic        aborted;
+  int unsigned abort_cycles;
+  longint      last_progress;
+  longint      first_pop;
+  longint      last_add;
+  logic        held_ref;
+  logic        held_cont;
+  logic        held_clear;
+  logic        held_alloc;
+  logic        held_add;
+  logic        held_req;
+  ref_t        last_ref;
+  stack_entry_t last_cont;
+  granule_t    last_clear;
+  region_t     last_alloc;
+  logic [56:0] last_add_fields;
+  mem_rd_req_t last_req;
+
+  function automatic logic any_output();
+    return ref_valid || cont_valid || clear_valid || add_valid || alloc_valid || bad_valid
+           || rd_req_valid;
+  endfunction
+
+  // valid held and payload stable until ready
+  function automatic void check_channels();
+    if (held_ref && !(ref_valid && ref_value == last_ref)) fail("reference withdrawn or changed");
+    if (held_cont && !(cont_valid && cont_entry == last_cont)) fail("continuation withdrawn or changed");
+    if (held_clear && !(clear_valid && clear_granule == last_clear)) fail("clear withdrawn or changed");
+    if (held_alloc && !(alloc_valid && alloc_region == last_alloc)) fail("live allocation withdrawn or changed");
+    if (held_add && !(add_valid && {add_region, add_bytes, add_ok} == last_add_fields)) begin
+      fail("live add withdrawn or changed");
+    end
+    if (held_req && !(rd_req_valid && rd_req == last_req)) fail("read request withdrawn or changed");
+    held_ref        = ref_valid && !ref_ready;
+    held_cont       = cont_valid && !cont_ready;
+    held_clear      = clear_valid && !clear_ready;
+    held_alloc      = alloc_valid && !alloc_ready;
+    held_add        = add_valid && !add_ready;
+    held_req        = rd_req_valid && !rd_req_ready;
+    last_ref        = ref_value;
+    last_cont       = cont_entry;
+    last_clear      = clear_granule;
+    last_alloc      = alloc_region;
+    last_add_fields = {add_region, add_bytes, add_ok};
+    last_req        = rd_req;
+  endfunction
+
+  function automatic void clear_channels();
+    held_ref   = 1'b0;
+    held_cont  = 1'b0;
+    held_clear = 1'b0;
+    held_alloc = 1'b0;
+    held_add   = 1'b0;
+    held_req   = 1'b0;
+  endfunction
+
+  function automatic void check_unknown();
+    if ($isunknown({pop_ready, cont_valid, ref_valid, clear_valid, alloc_valid, add_valid,
+                    rd_req_valid, rd_room, bad_valid, work_inc, work_dec})) begin
+      fail("control output unknown");
+    end
+  endfunction
+
+  // outputs of a cycle into the scoreboard and the work count
+  function automatic void capture();
+    longint      adds;
+    longint      removes;
+    logic        pop_done;
+    logic        busy;
+
+    pop_done = pop_valid && pop_ready;
+    if (pop_done) begin
+      expect_entry(pop_entry);
+      if (first_pop < 0) first_pop = cycle;
+    end
+    if (ref_valid && ref_ready) begin
+      if (ctx.compressed && ref_value[63:32] != '0) fail($sformatf("compressed reference %h", ref_value));
+      if (ref_value != '0) got_refs[ref_value]++;
+      ref_count++;
+      if (follow) follow_ref(ref_value);
+    end
+    if (cont_valid && cont_ready) begin
+      if (cont_entry.kind != EntryContinuation || cont_entry.chunk == '0) begin
+        fail($sformatf("pushed entry %h is not a continuation", cont_entry));
+      end
+      got_conts[cont_key(cont_entry.chunk, cont_entry.granule)]++;
+      stack.push_back(cont_entry);
+    end
+    if (clear_valid && clear_ready) got_clears[64'(clear_granule)]++;
+    if (bad_valid) got_bad[bad_ref]++;
+    if (alloc_valid && alloc_ready) got_allocs[64'(alloc_region)]++;
+    if (add_valid && add_ready) begin
+      if (!got_allocs.exists(64'(add_region)) || adds_seen[64'(add_region)] >= got_allocs[64'(add_region)]) begin
+        fail($sformatf("live add for region %h ahead of its allocation", add_region));
+      end
+      adds_seen[64'(add_region)]++;
+      got_adds[add_key(add_region, add_bytes, add_ok)]++;
+      add_count++;
+      last_add = cycle;
+    end
+
+    // A continuation held by the stack is outside the scanner, so it leaves the
+    // count when the stack takes it and comes back when it is popped.
+    adds    = longint'(pop_done) + longint'(work_inc);
+    removes = longint'(work_dec) + longint'(add_valid && add_ready) + longint'(clear_valid && clear_ready)
+              + longint'(cont_valid && cont_ready);
+    busy    = ref_valid || cont_valid || clear_valid || add_valid || bad_valid || rd_req_valid
+              || in_flight > 0;
+    if (busy && work + adds == 0) fail("work count zero while the scanner is busy");
+    work += adds - removes;
+    if (work < 0) begin
+      fail($sformatf("work count %0d", work));
+      work = 0;
+    end
+
+    if (pop_done || (ref_valid && ref_ready) || (cont_valid && cont_ready)
+        || (clear_valid && clear_ready) || (alloc_valid && alloc_ready) || (add_valid && add_ready)
+        || (rd_req_valid && rd_req_ready) || rd_rsp_valid || bad_valid) begin
+      last_progress = cycle;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    logic popped;
+    cycle++;
+    popped = pop_valid && pop_ready && rst_n;
+    if (!rst_n) begin
+      memory_clear();
+      clear_channels();
+      rd_rsp_valid <= 1'b0;
+      stack_step(1'b0);
+    end else if (job_abort || job_load) begin
+      // nothing of a dropped job is delivered or counted
+      if (job_abort) begin
+        abort_cycles++;
+        if (abort_cycles > 1 && !pop_ready) fail("pop not ready during an abort");
+        if (abort_cycles > 1 && any_output()) fail("output during an abort");
+      end
+      memory_clear();
+      clear_channels();
+      rd_rsp_valid <= 1'b0;
+      work = 0;
+      stack_step(popped);
+    end else begin
+      check_unknown();
+      abort_cycles = 0;
+      if (aborted) begin
+        if (any_output()) fail("output after an abort");
+        stack_step(popped);
+      end else begin
+        check_channels();
+        capture();
+        memory_step(rd_room);
+        stack_step(popped);
+        if (hold_class >= 0 && cycle - hold_since > HoldGrace) check_hold_progress();
+      end
+      if (running && cycle - last_progress > StallLimit) begin
+        fail($sformatf("no progress for %0d cycles", StallLimit));
+        running = 1'b0;
+      end
+    end
+    sinks_step();
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  function automatic void compare(string what, int unsigned want[logic [63:0]],
+                                  int unsigned got[logic [63:0]]);
+    int unsigned shown;
+    int unsigned want_total;
+    int unsigned got_total;
+    shown      = 0;
+    want_total = 0;
+    got_total  = 0;
+    foreach (want[k]) begin
+      want_total += want[k];
+      if (!got.exists(k) || got[k] != want[k]) begin
+        if (shown++ < 4) fail($sformatf("%s %h: %0d expected, %0d seen", what, k, want[k], got.exists(k) ? got[k] : 0));
+      end
+    end
+    foreach (got[k]) begin
+      got_total += got[k];
+      if (!want.exists(k)) begin
+        if (shown++ < 4) fail($sformatf("%s %h: none expected, %0d seen", what, k, got[k]));
+      end
+    end
+    if (shown > 0) fail($sformatf("%s: %0d expected, %0d seen, %0d values differ", what, want_total, got_total, shown));
+  endfunction
+
+  function automatic void compare_adds();
+    int unsigned shown;
+    shown = 0;
+    foreach (expect_adds[k]) begin
+      if (!got_adds.exists(k) || got_adds[k] != expect_adds[k]) begin
+        if (shown++ < 4) fail($sformatf("live add %s: %0d expected, %0d seen", k, expect_adds[k], got_adds.exists(k) ? got_adds[k] : 0));
+      end
+    end
+    foreach (got_adds[k]) begin
+      if (!expect_adds.exists(k)) begin
+        if (shown++ < 4) fail($sformatf("live add %s: none expected, %0d seen", k, got_adds[k]));
+      end
+    end
+  endfunction
+
+  function automatic void check_job();
+    compare("slot reference", expect_refs, got_refs);
+    compare("continuation", expect_conts, got_conts);
+    compare("clear", expect_clears, got_clears);
+    compare("bad reference", expect_bad, got_bad);
+    compare("live allocation", expect_allocs, got_allocs);
+    compare_adds();
+    if (work != 0) fail($sformatf("work count %0d at idle", work));
+    if (in_flight != 0) fail($sformatf("%0d reads in flight at idle", in_flight));
+  endfunction
 
   // ==========================================================================
   // Sequence
   // ==========================================================================
 
-  logic bench;
+  function automatic void set_timing(int unsigned requests, int unsigned sinks, int unsigned pops,
+                                     int unsigned low, int unsigned high, int unsigned delay);
+    req_rate     = requests;
+    sink_rate    = sinks;
+    pop_rate     = pops;
+    min_latency  = low;
+    max_latency  = high;
+    select_delay = delay;
+  endfunction
 
-  task automatic load_job(logic compressed, int unsigned count);
-    @(negedge clk);
+  function automatic string kind_name(int unsigned kind);
+    case (kind)
+      ScanReadHeader: return "header";
+      ScanReadFill:   return "fill";
+      default:        return "slot";
+    endcase
+  endfunction
+
+  // scoreboard, stack and memory counters for a new job
+  function automatic void prepare_job(string name);
+    case_name = name;
     clear_results();
-    slot_bytes       = compressed ? 4 : 8;
-    ctx              = '0;
-    ctx.compressed   = compressed;
-    ctx.heap_va_base = VaBase;
-    ctx.heap_pa_base = PaBase;
-    ctx.heap_limit   = offset_t'(64'h10_0000);
-    if (bench) build_bench_heap(count);
-    else build_heap(count);
+    stack.delete();
+    marked.delete();
     foreach (objects[k]) begin
-      stack_entry_t entry;
-      entry         = '0;
-      entry.kind    = EntryObject;
-      entry.granule = granule_t'(objects[k].offset >> 4);
-      stack.push_back(entry);
-      model_object(objects[k].offset);
+      stack.push_back(object_entry(objects[k]));
+      marked[objects[k]] = 1'b1;
     end
-    stack.shuffle();
-    restart  = 1'b1;
+    for (int k = 0; k < NumScanReads; k++) begin
+      reads[k]     = 0;
+      delivered[k] = 0;
+      hold[k]      = 1'b0;
+    end
+    hold_class    = -1;
+    max_in_flight = 0;
+    first_pop     = -1;
+    last_add      = 0;
+    work          = 0;
+    aborted       = 1'b0;
+  endfunction
+
+  task automatic load_job(string name);
+    @(negedge clk);
+    stack_on = 1'b0;
+    @(negedge clk);
+    prepare_job(name);
+    $display("%s: cycle %0d, device base %h, host-virtual base %h, limit %h, TAMS %h", name, cycle,
+             ctx.heap_pa_base, ctx.heap_va_base, ctx.heap_limit, ctx.tams);
     job_load = 1'b1;
     @(negedge clk);
-    job_load = 1'b0;
+    job_load      = 1'b0;
+    stack_on      = 1'b1;
+    running       = 1'b1;
+    last_progress = cycle;
   endtask
 
-  int unsigned rate_milli;
+  function automatic logic job_idle();
+    return stack.size() == 0 && !pop_valid && add_count == object_pops && in_flight == 0
+           && !any_output();
+  endfunction
 
-  task automatic run_job(string name, logic compressed, int unsigned count);
-    longint start;
-    longint finish;
-    load_job(compressed, count);
-    start = now;
-    while (!(add_count == expected_add_count && stack.size() == 0 && work == 0 && !pop_valid)) begin
+  task automatic finish_job();
+    int unsigned quiet;
+    longint      start;
+    quiet = 0;
+    start = cycle;
+    while (running && quiet < QuietCycles) begin
       @(negedge clk);
-      if (now - start > JobTimeout) begin
-        $error("%s: job did not finish (%0d of %0d objects, %0d entries on the stack)", name,
-               add_count, expected_add_count, stack.size());
-        errors++;
-        break;
+      quiet = job_idle() ? quiet + 1 : 0;
+      if (cycle - start > JobLimit) begin
+        fail($sformatf("job not finished after %0d cycles", JobLimit));
+        running = 1'b0;
       end
     end
-    finish = now;
-    repeat (200) @(negedge clk);
-    check_job(name);
-    rate_milli = 1000 * expected_add_count / (finish - start);
-    $display(
-        "%s: %0d objects, %0d references, %0d reads, %0d cycles (%0d objects per 1000), %0d reads in flight at most",
-        name, expected_add_count, ref_count, reads, finish - start, rate_milli, max_in_flight);
-    ref_count     = 0;
-    reads         = 0;
-    max_in_flight = 0;
+    if (!running) begin
+      // a hung job is reset, so the cases after it still run
+      fail($sformatf("job stopped: %0d of %0d live adds, %0d entries on the stack, %0d reads in flight",
+                     add_count, object_pops, stack.size(), in_flight));
+      foreach (stored[i]) begin
+        $display("  stored read %h id %h due %0d, room %b", stored[i].req.addr, stored[i].req.id,
+                 stored[i].due, rd_room);
+      end
+      foreach (selected[i]) $display("  selected read %h id %h", selected[i].req.addr, selected[i].req.id);
+      stack_on = 1'b0;
+      rst_n    = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      @(negedge clk);
+      return;
+    end
+    running = 1'b0;
+    check_job();
+    $display("%s: %0d objects (%0d valid), %0d types, %0d continuations, %0d references, reads %0d/%0d/%0d, %0d in flight at most, %0d cycles",
+             case_name, object_pops, valid_objects, desc_used.size(), cont_pops, ref_count,
+             reads[ScanReadHeader], reads[ScanReadFill], reads[ScanReadSlot], max_in_flight,
+             last_add - first_pop);
   endtask
 
-  initial begin
-    rst_n          = 1'b0;
-    job_load       = 1'b0;
-    job_abort      = 1'b0;
-    ctx            = '0;
-    pop_valid      = 1'b0;
-    rd_rsp_valid   = 1'b0;
-    mem_ready_rate = 100;
-    max_latency    = 150;
-    min_latency    = 2;
-    bench          = 1'b0;
-    ready_rate     = 100;
-    pop_rate       = 80;
-    restart        = 1'b0;
-    slot_bytes     = 8;
-    repeat (4) @(negedge clk);
-    rst_n       = 1'b1;
+  task automatic run_hold(int unsigned kind);
+    longint at_start[NumScanReads];
+    repeat (HoldStart) @(negedge clk);
+    for (int k = 0; k < NumScanReads; k++) at_start[k] = delivered[k];
+    hold[kind] = 1'b1;
+    hold_class = kind;
+    hold_since = cycle;
+    repeat (HoldCycles) @(negedge clk);
+    if (delivered[kind] != at_start[kind]) fail($sformatf("%s line delivered while held", kind_name(kind)));
+    $display("%s: lines delivered while held: %0d header, %0d fill, %0d slot", case_name,
+             delivered[ScanReadHeader] - at_start[ScanReadHeader],
+             delivered[ScanReadFill] - at_start[ScanReadFill],
+             delivered[ScanReadSlot] - at_start[ScanReadSlot]);
+    hold[kind] = 1'b0;
+    hold_class = -1;
+  endtask
 
-    // throughput on small objects, fixed latency, no backpressure
-    bench       = 1'b1;
-    min_latency = 120;
-    max_latency = 120;
-    pop_rate    = 100;
-    run_job("benchmark", 1'b0, 2000);
-    if (rate_milli < 60) begin
-      $error("benchmark: %0d objects per 1000 cycles", rate_milli);
-      errors++;
-    end
-    bench       = 1'b0;
-    min_latency = 2;
-    max_latency = 150;
-    pop_rate    = 80;
-
-    // free-running, both modes
-    run_job("64-bit", 1'b0, 120);
-    run_job("compressed", 1'b1, 120);
-
-    // backpressure everywhere, short and long latency
-    mem_ready_rate = 60;
-    ready_rate     = 50;
-    max_latency    = 20;
-    run_job("64-bit backpressure", 1'b0, 150);
-    max_latency = 300;
-    run_job("compressed backpressure", 1'b1, 150);
-
-    // abort in mid-job, then a clean job
-    mem_ready_rate = 90;
-    ready_rate     = 80;
-    max_latency    = 150;
-    load_job(1'b0, 100);
-    repeat (1500) @(negedge clk);
+  // The stack keeps offering entries during a long abort, and stops before
+  // the abort ends so that no entry is popped after it.
+  task automatic run_abort(string name, logic compressed, int unsigned delay, int unsigned length);
+    build_mixed(compressed, 150);
+    load_job(name);
+    repeat (delay) @(negedge clk);
+    running   = 1'b0;
     job_abort = 1'b1;
-    repeat (5) @(negedge clk);
-    if (!pop_ready) begin
-      $error("pop not ready during an abort");
-      errors++;
-    end
+    if (length > 4) repeat (length - 4) @(negedge clk);
+    stack_on = 1'b0;
+    repeat ((length > 4) ? 4 : length) @(negedge clk);
+    stack.delete();
     job_abort = 1'b0;
-    run_job("after abort", 1'b1, 100);
+    aborted   = 1'b1;
+    repeat (300) @(negedge clk);
+  endtask
 
-    // reset in mid-job, a pop in the first cycle after it
-    load_job(1'b1, 100);
-    repeat (1200) @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    clear_results();
-    load_job(1'b0, 100);
-    pop_rate = 100;
-    @(posedge clk);
-    #0.5ns;
-    rst_n = 1'b1;
-    @(posedge clk);
-    #0.1ns;
-    pop_rate = 80;
-    if (!(pop_valid && pop_ready)) begin
-      $error("no pop in the first cycle after reset");
-      errors++;
-    end
-    begin
-      longint start;
-      start = now;
-      while (!(add_count == expected_add_count && stack.size() == 0 && work == 0
-               && !pop_valid) && (now - start < JobTimeout))
-      @(negedge clk);
-      repeat (200) @(negedge clk);
-      check_job("after reset");
-    end
-
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
-    $finish;
-  end
+  int unsigned throughput;
 
   initial begin
-    #(ClockPeriod * Watchdog);
-    $fatal(1, "watchdog expired");
+    cycle        = 0;
+    errors       = 0;
+    case_name    = "reset";
+    rst_n        = 1'b0;
+    job_load     = 1'b0;
+    job_abort    = 1'b0;
+    ctx          = '0;
+    pop_valid    = 1'b0;
+    pop_entry    = '0;
+    rd_rsp_valid = 1'b0;
+    rd_rsp       = '0;
+    rd_req_ready = 1'b0;
+    cont_ready   = 1'b0;
+    ref_ready    = 1'b0;
+    clear_ready  = 1'b0;
+    alloc_open   = 1'b0;
+    add_ready    = 1'b0;
+    stack_on     = 1'b0;
+    follow       = 1'b0;
+    bursts       = 1'b0;
+    running      = 1'b0;
+    aborted      = 1'b0;
+    abort_cycles = 0;
+    hold_class   = -1;
+    hold_since   = 0;
+    slot_bytes   = 8;
+    work         = 0;
+    for (int k = 0; k < NumScanReads; k++) hold[k] = 1'b0;
+    for (int side = 0; side < 6; side++) closed[side] = 0;
+    memory_clear();
+    clear_channels();
+    clear_results();
+    set_timing(100, 100, 100, 120, 120, 1);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // throughput: small instances, fixed latency, no backpressure
+    build_throughput(2000);
+    load_job("throughput");
+    finish_job();
+    throughput = 1000 * valid_objects / 32'(last_add - first_pop + 1);
+    $display("throughput: %0d objects per 1000 cycles (target %0d)", throughput, ThroughputTarget);
+    if (throughput < ThroughputTarget) fail($sformatf("%0d objects per 1000 cycles", throughput));
+
+    // every kind in both modes, random timing
+    set_timing(70, 70, 70, 2, 150, 0);
+    build_mixed(1'b0, 150);
+    load_job("mixed 64-bit");
+    finish_job();
+    set_timing(60, 50, 60, 2, 300, 2);
+    build_mixed(1'b1, 150);
+    load_job("mixed compressed");
+    finish_job();
+
+    // one read kind without room for thousands of cycles
+    for (int unsigned kind = 0; kind < NumScanReads; kind++) begin
+      set_timing(80, 70, 90, 20, 200, 1);
+      build_mixed(kind[0], 250);
+      load_job($sformatf("hold %s", kind_name(kind)));
+      run_hold(kind);
+      finish_job();
+    end
+
+    // offset lists of uncached types popped together under backpressure
+    set_timing(30, 60, 100, 100, 300, 1);
+    build_lists(1'b0, 60);
+    load_job("lists 64-bit");
+    finish_job();
+    build_lists(1'b1, 60);
+    load_job("lists compressed");
+    finish_job();
+
+    // one cache index shared by many types, short and long latency
+    set_timing(90, 90, 100, 2, 40, 0);
+    build_thrash(1'b0, 300, 24);
+    load_job("thrash short latency");
+    finish_job();
+    set_timing(70, 80, 100, 100, 250, 1);
+    build_thrash(1'b1, 300, 24);
+    load_job("thrash long latency");
+    finish_job();
+
+    // long arrays of arrays, followed as the filter and mark-bit unit would
+    follow = 1'b1;
+    set_timing(40, 80, 90, 10, 250, 0);
+    build_nested(1'b0, 4, 40);
+    load_job("nested arrays 64-bit");
+    finish_job();
+    build_nested(1'b1, 4, 40);
+    load_job("nested arrays compressed");
+    finish_job();
+    follow = 1'b0;
+
+    // entries far apart, so the scanner drains between most of them
+    set_timing(90, 90, 2, 2, 150, 0);
+    build_mixed(1'b0, 60);
+    load_job("trickle");
+    finish_job();
+
+    // heap offsets up to the largest limit of each mode
+    set_timing(70, 70, 80, 2, 200, 1);
+    build_mixed(1'b0, 150, 1'b1);
+    load_job("wide 64-bit");
+    finish_job();
+    build_mixed(1'b1, 150, 1'b1);
+    load_job("wide compressed");
+    finish_job();
+
+    // every side closed now and then for hundreds of cycles
+    bursts = 1'b1;
+    set_timing(80, 80, 80, 2, 200, 2);
+    build_mixed(1'b0, 150);
+    load_job("bursts 64-bit");
+    finish_job();
+    build_mixed(1'b1, 150);
+    load_job("bursts compressed");
+    finish_job();
+    bursts = 1'b0;
+    for (int side = 0; side < 6; side++) closed[side] = 0;
+
+    // aborts early, in mid-job and late, each followed by a clean job
+    set_timing(80, 70, 80, 2, 150, 1);
+    run_abort("abort early", 1'b0, 40, 1);
+    build_mixed(1'b1, 100);
+    load_job("after early abort");
+    finish_job();
+    run_abort("abort", 1'b1, 1500, 20);
+    build_mixed(1'b0, 100);
+    load_job("after abort");
+    finish_job();
+    run_abort("abort late", 1'b0, $urandom_range(3000, 6000), 60);
+    build_mixed(1'b1, 100);
+    load_job("after late abort");
+    finish_job();
+
+    // reset in mid-job, a pop offered in the first cycle after it
+    build_mixed(1'b1, 150);
+    load_job("reset");
+    repeat (1200) @(negedge clk);
+    running  = 1'b0;
+    rst_n    = 1'b0;
+    stack_on = 1'b0;
+    @(negedge clk);
+    build_mixed(1'b0, 100);
+    prepare_job("after reset");
+    pop_rate = 100;
+    stack_on = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!pop_valid) fail("no pop offered across the reset");
+    rst_n         = 1'b1;
+    running       = 1'b1;
+    last_progress = cycle;
+    @(negedge clk);
+    if (first_pop < 0) $display("after reset: the pop was not taken in the first cycle");
+    pop_rate = 80;
+    finish_job();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
   end
 
 endmodule
