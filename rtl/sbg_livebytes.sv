@@ -534,7 +534,9 @@ module sbg_livebytes
   logic     retire_now;
   backlog_t released;
 
-  assign retire_now = s1_valid_q && !s1_read_q && s1_ok_q &&
+  // An add with ok = 0 (invalid header) carries its object's work item too,
+  // so it retires under the same rule as a counted add.
+  assign retire_now = s1_valid_q && !s1_read_q &&
                       !need_read_q[s1_id_q] && !reading_q[s1_id_q];
   assign released = (s1_valid_q && s1_read_q) ? backlog_t'(held_q[s1_id_q]) : '0;
 
@@ -578,8 +580,10 @@ module sbg_livebytes
         reading_q[s1_id_q] <= 1'b0;
         held_q[s1_id_q]    <= '0;
       end
-      if (s1_valid_q && !s1_read_q && s1_ok_q) begin
-        dirty_q[s1_id_q] <= 1'b1;
+      if (s1_valid_q && !s1_read_q) begin
+        if (s1_ok_q) begin
+          dirty_q[s1_id_q] <= 1'b1;
+        end
         if (!retire_now) begin
           held_q[s1_id_q] <= held_q[s1_id_q] + pin_t'(1);
         end

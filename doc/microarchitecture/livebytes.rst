@@ -131,7 +131,9 @@ Update            Stage 1
 add, ok = 1       Count plus bytes, dirty set, one pin released, ``stat_valid_o``
                   with the bytes. Retired now if the count has been read, else
                   held.
-add, ok = 0       One pin released
+add, ok = 0       One pin released, no count change. Retired now if the count has
+                  been read, else held, as for ok = 1, because the add of an
+                  invalid header carries its object's work item.
 read response     Count plus table word, ``reading`` cleared, held adds retired
 ================  ================================================================
 

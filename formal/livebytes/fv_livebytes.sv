@@ -287,7 +287,7 @@ module fv_livebytes
       if (add_fire && add_ok_i && add_region_i == Checked) begin
         expected <= (expected_sum[36:32] != '0) ? '1 : expected_sum[31:0];
       end
-      ok_adds <= ok_adds + 8'(add_fire && add_ok_i);
+      ok_adds <= ok_adds + 8'(add_fire);
       decs    <= decs + 8'(work_dec);
     end
   end
@@ -310,7 +310,7 @@ module fv_livebytes
 `endif
 
 `ifdef CHECK_WORK
-      // every counted add retires once, and never before it is counted
+      // every add retires once, and never before it is taken
       if (flush_done) assert (32'(decs) + 32'(u_dut.backlog_q) == 32'(ok_adds));
       assert (32'(decs) <= 32'(ok_adds));
 `endif

@@ -96,6 +96,7 @@ module tb_livebytes;
   int unsigned            errors;
   longint unsigned        cycle;
   longint unsigned        ok_adds;
+  longint unsigned        all_adds;
   longint unsigned        decs;
   longint unsigned        stat_count;
   longint unsigned        stat_sum;
@@ -183,6 +184,7 @@ module tb_livebytes;
 
       if (add_valid && add_ready) begin
         window_next--;
+        all_adds <= all_adds + 1;
         if (add_ok) begin
           expect_add(add_region, longint'(add_bytes));
           ok_adds  <= ok_adds + 1;
@@ -327,6 +329,7 @@ module tb_livebytes;
     job_load = 1'b0;
     expected.delete();
     ok_adds    = 0;
+    all_adds   = 0;
     decs       = 0;
     stat_count = 0;
     stat_sum   = 0;
@@ -369,8 +372,8 @@ module tb_livebytes;
         errors++;
       end
     end
-    if (decs != ok_adds) begin
-      $error("work decrements %0d, counted adds %0d", decs, ok_adds);
+    if (decs != all_adds) begin
+      $error("work decrements %0d, adds %0d", decs, all_adds);
       errors++;
     end
     if (stat_count != ok_adds || stat_sum != byte_sum) begin
@@ -404,6 +407,7 @@ module tb_livebytes;
     big_pct       = 0;
     span          = 0;
     ok_adds       = 0;
+    all_adds      = 0;
     decs          = 0;
     stat_count    = 0;
     stat_sum      = 0;
