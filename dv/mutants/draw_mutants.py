@@ -5,6 +5,7 @@
 """Draws lines of one unit with shuf and adds a row per line to mutants.tsv.
 
 Usage: draw_mutants.py UNIT CONTROL DATA TEST
+       draw_mutants.py --refresh
 The rows are deliberate test bugs. Each is applied to a copy of rtl/ and run
 against TEST; the product is never changed.
 """
@@ -86,7 +87,30 @@ def mutate(text, number):
     return text[:match.start()] + replacement + text[match.end():]
 
 
+def refresh():
+    """Moves a row whose line has moved, and drops a row whose line is gone."""
+    kept, dropped = [], []
+    for line in TABLE.read_text().splitlines(keepends=True):
+        fields = line.rstrip("\n").split("\t")
+        if line.startswith("#") or fields[0] == "id" or len(fields) < 8:
+            kept.append(line)
+            continue
+        path, number, old = pathlib.Path(fields[3]), int(fields[4]), fields[5]
+        text = path.read_text().splitlines() if path.exists() else []
+        places = [n for n, code in enumerate(text, start=1) if code.strip() == old]
+        if not places:
+            dropped.append(f"mutant_{fields[0]}")
+            continue
+        fields[4] = str(min(places, key=lambda n: abs(n - number)))
+        kept.append("\t".join(fields) + "\n")
+    TABLE.write_text("".join(kept))
+    print("dropped, line gone:", " ".join(dropped) or "none")
+
+
 def main():
+    if sys.argv[1:] == ["--refresh"]:
+        refresh()
+        return
     unit, control, data, test = sys.argv[1], int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]
     if not TABLE.exists():
         TABLE.write_text(HEADER)
