@@ -11,7 +11,8 @@ Shannonbridge-GC design review
 
 The plan was reviewed before design work by reviewers who had taken no part in
 it. Each worked concrete cases through the plan, and a second review later
-added six cases. Every finding below was checked against the plan, and the
+added six cases. The change of the scanner to lines and of read delivery to
+room per class was reviewed the same way. Every finding below was checked against the plan, and the
 plan was changed where the finding held. The last column names the test, proof
 or run that covers the case. Tests are rows of the test lists in ``dv/lists``
 and run under ``make test``, proofs under ``make formal``, models under
@@ -197,5 +198,129 @@ The cases of the second review are listed below.
        bitmap reported as valid.
      - High
      - The scanner sends a clear for that granule through the mark-bit
-       pipeline, and the object's work item retires when the clear is done.
-     - ``top_bad_refs``, ``unit_scanner``, ``unit_markbit``
+       pipeline. The clear is a work item of its own that retires when the
+       clear is done, and the object's item retires with its live-byte add.
+     - ``top_bad_refs``, ``top_bad_refs_32``, ``unit_scanner``,
+       ``unit_markbit``, ``unit_livebytes``
+
+4 Review of the line scanner and read delivery
+==============================================
+
+The scanner was changed to keep a record per line read instead of a window of
+objects, read data is delivered only to a class that has room, and every unit
+registers its input ready. The findings of the review of that change are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 14
+     - The last live object has its slots inside its header line and a cached
+       descriptor. Its header retires when its size add is accepted, before
+       those slots enter the filter, and termination is declared with
+       reachable objects unmarked. Offset-list reads have the same hole.
+     - High
+     - The slots of the header line and every slot range, list read and
+       continuation are counted when the header is dispatched, before its
+       live-byte add leaves. A list read stays counted until the reads it
+       causes are counted.
+     - ``top_last_header_slots``, ``top_last_header_slots_32``,
+       ``top_last_header_list``, ``formal_scanner_scanner``
+   * - 15
+     - Header reads of offset-list objects take every header id, their list
+       reads take the other ids, and the list lines can only be used by
+       issuing slot reads, which need the same ids.
+     - High
+     - Reads are ranked (header, descriptor fill or list, slot), each rank has
+       its own ids and line storage, and later ranks are served first.
+     - ``top_list_uncached``, ``unit_scanner`` (offset lists of uncached
+       types under backpressure, with the cycle watchdog)
+   * - 16
+     - A long reference array holds every slot id, its continuations fill the
+       scanner's line storage with header lines, the scanner stops taking
+       lines and the slot lines wait in the read buffer holding their tags.
+     - High
+     - Room is signalled per read kind, storage is split by kind, an id is
+       held until its line leaves storage, and a continuation is pushed when
+       its chunk's range has left the line generator.
+     - ``top_nested_arrays``, ``unit_scanner`` (one kind of storage held full
+       for 4,000 cycles, nested arrays)
+   * - 17
+     - The header retires when its live-byte add is accepted while its
+       region's count read is still outstanding behind a slow write-back, so
+       termination lands late.
+     - High
+     - The live-byte entry is allocated and read at pop, and the object's
+       item retires only when the region's count has been read.
+     - ``perf_last_new_region`` (termination latency with 400-cycle write
+       responses)
+   * - 18
+     - The cell budget did not close below 100,000 and left the scanner's
+       line storage optional.
+     - Medium
+     - A per-unit budget summing to 94,000 cells, and the line storage fixed
+       in the 1 KiB macro.
+     - ``make synth``, ``make synth-units`` (the budget is missed, see the
+       README's known issues)
+
+5 Faults found during the rework
+================================
+
+The faults below were found by tests and proofs while the units were
+reworked, and fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - After a reset the host writes JOB_CONS to the next sequence index and
+       the instance fetches at once, before JOB_PROD is written.
+     - High
+     - A write to JOB_CONS starts no fetch. The next fetch waits for a write
+       to JOB_PROD.
+     - ``unit_job``, ``top_reset_indices``
+   * - W2
+     - A bitmap or live-byte write-back fails during the flush after DONE. The
+       instance aborts, sends ABORT after DONE and leaves the rest of its
+       bitmap unwritten.
+     - High
+     - The status is AXI_ERROR with the first failing address, no ABORT is
+       sent after DONE, and the flush and the record complete.
+     - ``unit_job``, ``formal_job_job_requests``,
+       ``top_wfault_bitmap_flush_*``, ``top_wfault_live_flush_*``
+   * - W3
+     - The completion record's own write fails and the instance reports OK
+       with a valid bitmap.
+     - Medium
+     - LAST_STATUS holds AXI_ERROR with the bitmap valid bit clear and FAULT
+       holds the record's address.
+     - ``unit_job``, ``top_wfault_record_*``
+   * - W4
+     - An invalid header's live-byte add carries its object's work item, but
+       the live-byte unit retired only counted adds, so every job with an
+       invalid header hung.
+     - High
+     - The live-byte unit retires every add once the region's count has been
+       read.
+     - ``top_bad_refs``, ``top_bad_refs_32``, ``unit_livebytes``,
+       ``formal_livebytes_work``
+   * - W5
+     - A scanner read's address check overflowed for a heap ending exactly at
+       2^48, and a live-byte add could overtake its own allocation under
+       backpressure.
+     - Medium
+     - The check adds in 49 bits, and an add waits while its own allocation
+       is still queued.
+     - ``unit_scanner``
