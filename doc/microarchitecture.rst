@@ -32,9 +32,10 @@ Forward ring port        ``sbg_ring``       Credited ring ingress, egress and pa
 Termination detector     ``sbg_term``       Work count, start barrier, token, DONE and ABORT
 =======================  =================  ========================================================
 
-The common parts are ``sbg_fifo``, ``sbg_rr_arb``, the RAM wrappers
-``sbg_ram_sp`` and ``sbg_ram_1r1w``, and the reset synchronizer
-``sbg_rst_sync``. Every size is a field of ``sbg_cfg_t`` in ``sbg_pkg``, and
+The common parts are ``sbg_fifo``, the two-entry skid buffer ``sbg_skid``,
+the one-entry input register ``sbg_bypass``, ``sbg_rr_arb``, the RAM wrappers
+``sbg_ram_sp`` and ``sbg_ram_1r1w``, the flop array ``sbg_flop_ram`` and the
+reset synchronizer ``sbg_rst_sync``. Every size is a field of ``sbg_cfg_t`` in ``sbg_pkg``, and
 the memory request and response structs are type parameters of the units that
 use them.
 
@@ -50,9 +51,14 @@ entries, reads the header line and the type descriptor, checks the object,
 names its region to the live-byte accumulator, and feeds every slot back into
 the filter.
 
-Units talk through valid/ready channels. Every memory access goes through the
+Units talk through valid/ready channels, and every input ready of a unit comes
+from a flop (a skid buffer, a one-entry input register, or admission only while
+a queue has room for everything in flight), so no stall chain crosses a unit or
+runs through more than one pipeline stage. Every memory access goes through the
 memory request unit, which returns read data on one shared bus with a valid bit
-per client.
+per client. It starts a line of a delivery class only while that class's room
+flop is high, so a client without room never holds up another (memory request
+unit document, section on delivery).
 
 3 Work counting
 ===============
@@ -66,15 +72,18 @@ Unit               Adds                                              Removes
 Filter             A reference accepted from either input            A reference dropped, or handed to ring egress
 Ring               A REF delivered to the mark-bit unit              None
 Mark-bit unit      None                                              A mark found set, a clear completed
-Scanner            A continuation pushed                             A continuation chunk finished
-Live-byte unit     None                                              An object's size applied to a read entry
+Scanner            Ranges, header-line slots, slot and list reads,   The same items when done, and a popped
+                   clears and continuations pushed                   continuation when dispatched
+Live-byte unit     None                                              An object's add (valid or invalid header)
+                                                                     applied to an entry whose count was read
 =================  ================================================  =============================================
 
-The scanner sends an object's live-byte add only after every slot of its first
-chunk has entered the filter and its continuation is pushed, so children are
-counted before their parent retires. The counter registers its per-cycle delta
-and its zero flag. The other terms of passive (egress queue empty, ingest idle,
-no read outstanding) must hold for the counter's full latency before they count,
+The scanner counts every slot range, header-line slot group, list read and
+continuation of an object when the object is dispatched, before its live-byte
+add leaves, so children are counted before their parent retires (object
+scanner document, section 3). The counter registers its per-cycle delta and
+its zero flag. The other terms of passive (egress queue empty, ingest idle, no
+read outstanding) must hold for the counter's full latency before they count,
 because a reference handed from the ingest unit to the filter leaves the ingest
 unit idle a cycle before the count shows it.
 
@@ -113,6 +122,54 @@ Bitmap cache data      256 x 256, single-port      fakeram7_256x256        8 KiB
 Mark stack             two 256 x 64, single-port   fakeram_256x64          4 KiB
 Read data buffer       64 x 256, 1R1W              four fakeregfile_64x64  2 KiB
 Descriptor cache data  64 x 128, 1R1W              two fakeregfile_64x64   1 KiB
-Scanner line buffer    64 x 128, 1R1W              two fakeregfile_64x64   1 KiB
+Scanner line storage   64 x 128, 1R1W              two fakeregfile_64x64   1 KiB
 Total                                                                      16 KiB
 =====================  ==========================  ======================  ======
+
+6 Area and timing
+=================
+
+The synthesis figures of each unit alone are listed below, from
+``make synth-units`` against the ASAP7 slow corner with the 1,739 ps clock and
+the wire estimate. The budget is that of the plan. The whole instance is
+synthesized by ``make synth``, which gives 107,580 cells (26,040 registers) and
+meets the clock with 70 ps to spare. Its total is below the sum of the units,
+because port buffers and logic on constant inputs go when the units are joined.
+
+=====================  ========  =========  ======  ================
+Unit                   Cells     Registers  Budget  Slack
+=====================  ========  =========  ======  ================
+Object scanner         30,672    7,912      24,000  +35 ps
+Mark-bit unit          27,037    6,203      23,000  +11 ps
+Memory request unit    16,134    3,550      14,000  +7 ps
+Job and register unit  7,952     1,646      8,000   +43 ps
+Root and SATB ingest   5,999     1,391      6,000   +1 ps
+Live-byte unit         8,605     1,571      5,000   +16 ps
+Mark stack             6,694     1,286      4,500   +1 ps
+Forward ring port      5,443     1,514      3,500   +2 ps
+Reference filter       2,204     815        2,500   +55 ps
+Termination detector   1,598     318        2,500   +12 ps
+=====================  ========  =========  ======  ================
+
+The paths below were the latest ones of a unit or of the instance and were
+fixed in the RTL. The slack is that of ``make synth`` for an instance path and
+of ``make synth-units`` for a unit path.
+
+=========  ==============================  ==============================  ==========  ==========
+Unit       Start                           End                             Before      After
+=========  ==============================  ==============================  ==========  ==========
+Filter     ``s2_borrow_q``                 ``s3_wild_q``                   -271 ps     path gone
+Filter     ``s2_ref_q``                    ``s3_out_low_q``                -15 ps      +55 ps
+Live-byte  ``add_valid_i``                 ``alloc_ready_o``               -188 ps     path gone
+Live-byte  ``s1_value_q``                  ``s1_base_q``                   -88 ps      +4 ps
+Live-byte  ``add_valid_i``                 ``held_q``                      -69 ps      path gone
+Job        ``m_axi_wready_i``              ``u_count.spills_q``            -113 ps     path gone
+Job        ``state_q``                     ``u_count.objects_q``           -14 ps      +27 ps
+Job        ``u_check.issue_sum_q``         ``u_check.u_add.low_sum_q``     +17 ps      path gone
+Ingest     ``ctx_i`` (reference mode)      ``s1_end_low_q``                +1 ps       path gone
+Mark-bit   ``ring_granule_i``              ``ring_ready_o``                +32 ps      path gone
+Stack      ``ctx_i.spill_blocks``          ``ram_count_q``                 +7 ps       +48 ps
+Memory     ``rd_rsp_ready_i``              read buffer address             +24 ps      path gone
+Scanner    ``u_list.word_q``               ``work_inc_o``                  +1 ps       +35 ps
+=========  ==============================  ==============================  ==========  ==========
+
