@@ -100,6 +100,7 @@ def refresh():
         places = [n for n, code in enumerate(text, start=1) if code.strip() == old]
         if not places:
             dropped.append(f"mutant_{fields[0]}")
+            kept.append(f"# dropped, line gone: {fields[0]}\n")
             continue
         fields[4] = str(min(places, key=lambda n: abs(n - number)))
         kept.append("\t".join(fields) + "\n")
@@ -115,7 +116,9 @@ def main():
     if not TABLE.exists():
         TABLE.write_text(HEADER)
     existing = [line.split("\t") for line in [l for l in TABLE.read_text().splitlines() if not l.startswith("#")][1:] if line]
-    next_id = 1 + max((int(row[0]) for row in existing), default=0)
+    gone = re.findall(r"^# dropped, line gone: (\d+)$", TABLE.read_text(), re.M)
+    next_id = 1 + max([int(row[0]) for row in existing] + [int(number) for number in gone],
+                      default=0)
     taken = {(row[3], row[4]) for row in existing}
 
     pool = [c for c in candidates(unit) if tuple(c.split(":")[:2]) not in taken]
