@@ -54,11 +54,11 @@ module sbg_stack
   localparam int unsigned CountWidth = $clog2(Entries + 1);
   localparam int unsigned EntryWidth = $bits(stack_entry_t);
   localparam int unsigned BlockEntries = LineBytes * 8 / EntryWidth;
-  localparam int unsigned BeatEntries = DataWidth / EntryWidth;
   localparam int unsigned PairBytes = 2 * EntryWidth / 8;
   localparam int unsigned BeatLsb = $clog2(DataWidth / 8);
   localparam int unsigned BlockWidth = 16;
   localparam int unsigned BlockLsb = $clog2(LineBytes);
+  localparam int unsigned GroupLsb = $clog2(BlockEntries);
   localparam int unsigned SumWidth = 22;
 
   localparam int unsigned TopDepth = 8;
@@ -94,7 +94,6 @@ module sbg_stack
 
   logic         [1:0] refill_num_q;
   logic         [1:0] refill_num_d;
-  logic               refill_bank_q;
   logic         [1:0] drain_num;
   logic         [1:0] land_num;
   stack_entry_t [1:0] drain_entry;
@@ -134,9 +133,9 @@ module sbg_stack
 
   index_t                      bottom_q;
   count_t                      ram_count_q;
-  count_t                      reserved_q;
+  count_t                      reserved;
   logic     [             3:0] spill_unread_q;
-  index_t                      spill_index_q;
+  index_t                      spill_index;
   logic     [             1:0] spill_pair_q;
   logic                        spill_write_q;
   block_t                      blocks_q;
@@ -147,9 +146,7 @@ module sbg_stack
   logic     [     FillWidth:0] fills_q;
   fill_id_t                    fill_head_q;
   fill_id_t                    fill_tail_q;
-  index_t                      fill_base_q     [FillSlots];
   logic     [QuarterWidth-1:0] fill_quarters_q [FillSlots];
-  logic                        half_q;
 
   count_t                      ram_used;
   count_t                      ram_used_q;
@@ -164,7 +161,6 @@ module sbg_stack
   logic                        spill_read;
   logic                        ram_free;
   logic                        refill;
-  logic     [             1:0] refill_num;
   logic                        spill_accept;
   logic                        spill_done;
   logic                        address_ready;
@@ -174,67 +170,67 @@ module sbg_stack
   // Occupancy of the RAM (entries, fill reservations, spill not yet read)
   // is kept in its own register, so the watermark compares start at a flop.
   assign ram_used = ram_used_q;
+  assign reserved = count_t'({fills_q, GroupLsb'(0)});
   assign top_index = bottom_q + index_t'(ram_count_q);
   assign spill_idle = (spill_unread_q == '0) && !spill_write_q;
+  assign spill_index = bottom_q - index_t'(spill_unread_q);
   assign rsp_id = fill_id_t'(rd_rsp_i.id);
 
   // ==========================================================================
   // Fill beats
   // ==========================================================================
 
-  // A beat is written to the RAM pair in two halves, so beats that arrive
-  // back to back wait in a two-beat queue. A beat that finds the queue empty
-  // writes its first half straight from the response bus. Room is given only
-  // while the queue is empty, which is enough for the two lines the memory
-  // unit may start on it.
-  localparam int unsigned FillBeats = 2;
+  // The RAM pair takes half a beat per cycle. The first half of a beat is
+  // written straight from the response bus, and the second half goes down a
+  // two-stage delay line that is written out two cycles later. Room is
+  // dropped for the cycle after every beat, so the next line's beats arrive
+  // only once both held halves are written.
+  localparam int unsigned HalfWidth = DataWidth / 2;
+  localparam int unsigned HeldStages = 2;
 
   typedef struct packed {
     fill_id_t             id;
-    logic                 beat;
-    logic [DataWidth-1:0] data;
-  } fill_beat_t;
+    logic [HalfWidth-1:0] data;
+  } fill_half_t;
 
-  fill_beat_t       beat_in;
-  fill_beat_t       beat_head;
-  fill_beat_t       fill_beat;
-  logic             beat_push;
-  logic             beat_push_ready;
-  logic             beat_valid;
-  logic             beat_pop;
-  logic       [1:0] beat_count;
-  logic       [1:0] beat_count_d;
-  logic             room_q;
+  fill_half_t [HeldStages-1:0] held_half_q;
+  logic       [HeldStages-1:0] held_valid_q;
+  fill_half_t                  held_out;
+  logic                        beat_write;
+  logic                        held_write;
+  fill_id_t                    write_id;
+  logic                        write_beat;
+  logic                        room_q;
 
-  assign beat_push = rd_rsp_valid_i && !job_abort_i;
-  assign beat_in   = '{id: rsp_id, beat: rd_rsp_i.beat, data: rd_rsp_i.data};
-  assign beat_pop  = beat_valid && half_q && !job_abort_i;
-  assign fill_beat = beat_valid ? beat_head : beat_in;
+  assign beat_write = rd_rsp_valid_i && !job_abort_i;
+  assign held_out   = held_half_q[HeldStages-1];
+  assign held_write = held_valid_q[HeldStages-1] && !job_abort_i;
+  assign write_id   = beat_write ? rsp_id : held_out.id;
 
-  sbg_fifo #(
-      .T    (fill_beat_t),
-      .Depth(FillBeats)
-  ) u_fill_beats (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear),
-      .in_valid_i (beat_push),
-      .in_data_i  (beat_in),
-      .in_ready_o (beat_push_ready),
-      .out_valid_o(beat_valid),
-      .out_data_o (beat_head),
-      .out_ready_i(beat_pop),
-      .count_o    (beat_count)
-  );
-
-  assign beat_count_d = beat_count + 2'(beat_push) - 2'(beat_pop);
+  // Lines never overlap, so the older held half is from beat 0 exactly when
+  // the newer stage is also full.
+  assign write_beat = beat_write ? rd_rsp_i.beat : !held_valid_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= 1'b0;
+      held_valid_q <= '0;
+      room_q       <= 1'b0;
+    end else if (clear) begin
+      held_valid_q <= '0;
+      room_q       <= 1'b0;
     end else begin
-      room_q <= !clear && (beat_count_d == '0);
+      held_valid_q <= {held_valid_q[HeldStages-2:0], beat_write};
+      room_q       <= !beat_write;
     end
+  end
+
+  // The data stages load every cycle and are not reset, because the valid
+  // bits mark them.
+  always_ff @(posedge clk_i) begin
+    held_half_q <= {
+      held_half_q[HeldStages-2:0],
+      fill_half_t'{id: rsp_id, data: rd_rsp_i.data[DataWidth-1:HalfWidth]}
+    };
   end
 
   // ==========================================================================
@@ -245,7 +241,7 @@ module sbg_stack
   // either a refill or a drain of the top buffer. A spill pair is written
   // straight from the RAM outputs, so no read may touch the banks while it
   // waits for the write port.
-  assign fill_write = (beat_valid || beat_push) && !job_abort_i;
+  assign fill_write = beat_write || held_write;
   assign spill_read = !fill_write && (spill_unread_q != '0) && !spill_write_q;
   assign ram_free = !fill_write && !spill_read;
 
@@ -253,15 +249,17 @@ module sbg_stack
                         (fills_q == '0) && !clear;
   assign spill_commit = spill_wanted && address_ready && blocks_room_q;
 
-  assign refill_num = (ram_count_q >= count_t'(2)) ? 2'd2 : 2'(ram_count_q != '0);
   assign refill = ram_free && !spill_commit && !spill_write_q && !clear && (ram_count_q != '0) &&
                   (top_level <= count_t'(RefillMark));
 
+  // Drains and refills always move a pair, so the deque holds whole RAM
+  // words and the top buffer's bottom stays even. The deque can stop one
+  // entry short of full as a result.
   always_comb begin
     drain_num = 2'd0;
     if (ram_free && !refill && (refill_num_q == 2'd0) && !clear &&
-        (top_count >= top_count_t'(DrainMark)) && (ram_used < Capacity)) begin
-      drain_num = (Capacity - ram_used >= count_t'(2)) ? 2'd2 : 2'd1;
+        (top_count >= top_count_t'(DrainMark)) && (ram_used <= Capacity - count_t'(2))) begin
+      drain_num = 2'd2;
     end
   end
 
@@ -270,7 +268,7 @@ module sbg_stack
 
   assign fill_issue = !fill_valid_q && (32'(fills_q) < FillSlots) && spill_idle &&
                       !spill_wanted && (blocks_q != '0) && address_ready && !clear &&
-                      (ram_count_q + reserved_q + top_level <= LowMark) &&
+                      (ram_count_q + reserved + top_level <= LowMark) &&
                       (ram_used + BlockCount <= Capacity);
 
   assign spill_accept = spill_write_q && wr_req_ready_i && !job_abort_i;
@@ -319,24 +317,24 @@ module sbg_stack
   // RAM banks
   // ==========================================================================
 
-  logic         [            1:0] bank_req;
-  logic         [            1:0] bank_we;
-  ram_addr_t    [            1:0] bank_addr;
-  stack_entry_t [            1:0] bank_wdata;
-  stack_entry_t [            1:0] bank_rdata;
-  index_t                         fill_index;
-  index_t                         refill_first;
-  index_t                         refill_second;
-  index_t                         drain_first;
-  index_t                         drain_second;
-  stack_entry_t [BeatEntries-1:0] beat_entries;
+  logic         [        1:0] bank_req;
+  logic         [        1:0] bank_we;
+  ram_addr_t    [        1:0] bank_addr;
+  stack_entry_t [        1:0] bank_wdata;
+  stack_entry_t [        1:0] bank_rdata;
+  index_t                     fill_index;
+  logic         [FillWidth:0] fill_rank;
+  ram_addr_t                  top_word;
+  stack_entry_t [        1:0] fill_pair;
 
-  assign beat_entries  = fill_beat.data;
-  assign fill_index    = fill_base_q[fill_beat.id] + index_t'({fill_beat.beat, half_q, 1'b0});
-  assign refill_first  = top_index - index_t'(1);
-  assign refill_second = top_index - index_t'(2);
-  assign drain_first   = top_index;
-  assign drain_second  = top_index + index_t'(1);
+  // Fills land below the bottom in issue order, so a fill's group follows
+  // from its distance to the oldest fill and needs no stored base.
+  assign fill_rank = (FillWidth + 1)'(fill_id_t'(write_id - fill_head_q)) + (FillWidth + 1)'(1);
+  assign fill_index = (bottom_q - index_t'({fill_rank, GroupLsb'(0)})) |
+                      index_t'({write_beat, !beat_write, 1'b0});
+  assign fill_pair = beat_write ? rd_rsp_i.data[HalfWidth-1:0] : held_out.data;
+
+  assign top_word = ram_addr_t'(top_index >> 1);
 
   always_comb begin
     bank_req   = '0;
@@ -349,28 +347,18 @@ module sbg_stack
       bank_req   = 2'b11;
       bank_we    = 2'b11;
       bank_addr  = {2{ram_addr_t'(fill_index >> 1)}};
-      bank_wdata = {beat_entries[{half_q, 1'b1}], beat_entries[{half_q, 1'b0}]};
+      bank_wdata = fill_pair;
     end else if (spill_read) begin
       bank_req  = 2'b11;
-      bank_addr = {2{ram_addr_t'(spill_index_q >> 1)}};
+      bank_addr = {2{ram_addr_t'(spill_index >> 1)}};
     end else if (refill) begin
-      bank_req[refill_first[0]]  = 1'b1;
-      bank_addr[refill_first[0]] = ram_addr_t'(refill_first >> 1);
-      if (refill_num == 2'd2) begin
-        bank_req[refill_second[0]]  = 1'b1;
-        bank_addr[refill_second[0]] = ram_addr_t'(refill_second >> 1);
-      end
+      bank_req  = 2'b11;
+      bank_addr = {2{top_word - ram_addr_t'(1)}};
     end else if (drain_num != 2'd0) begin
-      bank_req[drain_first[0]]   = 1'b1;
-      bank_we[drain_first[0]]    = 1'b1;
-      bank_addr[drain_first[0]]  = ram_addr_t'(drain_first >> 1);
-      bank_wdata[drain_first[0]] = drain_entry[0];
-      if (drain_num == 2'd2) begin
-        bank_req[drain_second[0]]   = 1'b1;
-        bank_we[drain_second[0]]    = 1'b1;
-        bank_addr[drain_second[0]]  = ram_addr_t'(drain_second >> 1);
-        bank_wdata[drain_second[0]] = drain_entry[1];
-      end
+      bank_req   = 2'b11;
+      bank_we    = 2'b11;
+      bank_addr  = {2{top_word}};
+      bank_wdata = drain_entry;
     end
   end
 
@@ -390,8 +378,8 @@ module sbg_stack
 
   // refill data lands on the buffer top, newest entry first
   assign land_num      = refill_num_q;
-  assign land_entry[0] = bank_rdata[refill_bank_q];
-  assign land_entry[1] = bank_rdata[!refill_bank_q];
+  assign land_entry[0] = bank_rdata[1];
+  assign land_entry[1] = bank_rdata[0];
 
   // ==========================================================================
   // Deque pointers and counts
@@ -400,12 +388,12 @@ module sbg_stack
   count_t ram_count_d;
   index_t bottom_d;
 
-  assign refill_num_d = refill ? refill_num : 2'd0;
+  assign refill_num_d = refill ? 2'd2 : 2'd0;
 
   always_comb begin
     ram_used_d = ram_used_q + count_t'(drain_num);
     if (refill) begin
-      ram_used_d = ram_used_d - count_t'(refill_num);
+      ram_used_d = ram_used_d - count_t'(2);
     end
     if (spill_read) begin
       ram_used_d = ram_used_d - count_t'(2);
@@ -419,7 +407,7 @@ module sbg_stack
     ram_count_d = ram_count_q + count_t'(drain_num);
     bottom_d    = bottom_q;
     if (refill) begin
-      ram_count_d = ram_count_d - count_t'(refill_num);
+      ram_count_d = ram_count_d - count_t'(2);
     end
     if (spill_commit) begin
       ram_count_d = ram_count_d - BlockCount;
@@ -433,23 +421,20 @@ module sbg_stack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bottom_q      <= '0;
-      ram_count_q   <= '0;
-      ram_used_q    <= '0;
-      refill_num_q  <= '0;
-      refill_bank_q <= 1'b0;
+      bottom_q     <= '0;
+      ram_count_q  <= '0;
+      ram_used_q   <= '0;
+      refill_num_q <= '0;
     end else if (clear) begin
-      bottom_q      <= '0;
-      ram_count_q   <= '0;
-      ram_used_q    <= '0;
-      refill_num_q  <= '0;
-      refill_bank_q <= 1'b0;
+      bottom_q     <= '0;
+      ram_count_q  <= '0;
+      ram_used_q   <= '0;
+      refill_num_q <= '0;
     end else begin
-      bottom_q      <= bottom_d;
-      ram_count_q   <= ram_count_d;
-      ram_used_q    <= ram_used_d;
-      refill_num_q  <= refill_num_d;
-      refill_bank_q <= refill_first[0];
+      bottom_q     <= bottom_d;
+      ram_count_q  <= ram_count_d;
+      ram_used_q   <= ram_used_d;
+      refill_num_q <= refill_num_d;
     end
   end
 
@@ -460,14 +445,12 @@ module sbg_stack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spill_unread_q  <= '0;
-      spill_index_q   <= '0;
       spill_pair_q    <= '0;
       spill_write_q   <= 1'b0;
       blocks_q        <= '0;
       overflow_sent_q <= 1'b0;
     end else if (clear) begin
       spill_unread_q  <= '0;
-      spill_index_q   <= '0;
       spill_pair_q    <= '0;
       spill_write_q   <= 1'b0;
       blocks_q        <= '0;
@@ -475,11 +458,9 @@ module sbg_stack
     end else begin
       if (spill_commit) begin
         spill_unread_q <= 4'(BlockEntries);
-        spill_index_q  <= bottom_q;
         spill_pair_q   <= '0;
       end else if (spill_read) begin
         spill_unread_q <= spill_unread_q - 4'd2;
-        spill_index_q  <= spill_index_q + index_t'(2);
       end
       if (spill_read) begin
         spill_write_q <= 1'b1;
@@ -505,9 +486,6 @@ module sbg_stack
   // Fill
   // ==========================================================================
 
-  index_t fill_group;
-  assign fill_group = bottom_q - index_t'(reserved_q) - index_t'(BlockEntries);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q <= 1'b0;
@@ -515,8 +493,6 @@ module sbg_stack
       fills_q      <= '0;
       fill_head_q  <= '0;
       fill_tail_q  <= '0;
-      reserved_q   <= '0;
-      half_q       <= 1'b0;
       for (int i = 0; i < FillSlots; i++) begin
         fill_quarters_q[i] <= '0;
       end
@@ -526,8 +502,6 @@ module sbg_stack
       fills_q      <= '0;
       fill_head_q  <= '0;
       fill_tail_q  <= '0;
-      reserved_q   <= '0;
-      half_q       <= 1'b0;
       for (int i = 0; i < FillSlots; i++) begin
         fill_quarters_q[i] <= '0;
       end
@@ -541,22 +515,14 @@ module sbg_stack
       end
 
       if (fill_write) begin
-        half_q                        <= !half_q;
-        fill_quarters_q[fill_beat.id] <= fill_quarters_q[fill_beat.id] + QuarterWidth'(1);
+        fill_quarters_q[write_id] <= fill_quarters_q[write_id] + QuarterWidth'(1);
       end
       if (fill_retire) begin
         fill_head_q                  <= fill_head_q + fill_id_t'(1);
         fill_quarters_q[fill_head_q] <= '0;
       end
 
-      fills_q    <= fills_q + (FillWidth + 1)'(fill_issue) - (FillWidth + 1)'(fill_retire);
-      reserved_q <= reserved_q + (fill_issue ? BlockCount : '0) - (fill_retire ? BlockCount : '0);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_issue) begin
-      fill_base_q[fill_tail_q] <= fill_group;
+      fills_q <= fills_q + (FillWidth + 1)'(fill_issue) - (FillWidth + 1)'(fill_retire);
     end
   end
 
@@ -601,7 +567,7 @@ module sbg_stack
   logic        entry_out;
 
   assign held_entries = 32'(top_count) + 32'(pop_valid_o) + 32'(refill_num_q) +
-                        32'(ram_count_q) + 32'(reserved_q) + (spill_idle ? 32'd0 : 32'(BlockEntries)) +
+                        32'(ram_count_q) + 32'(reserved) + (spill_idle ? 32'd0 : 32'(BlockEntries)) +
                         32'(blocks_q) * BlockEntries;
   assign entries_in = 2'(push_valid_i && push_ready_o) + 2'(cont_valid_i && cont_ready_o);
   assign entry_out = pop_valid_o && pop_ready_i;
@@ -625,12 +591,16 @@ module sbg_stack
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    held_check_q |-> (held_entries == held_expected_q));
 
+  a_deque_pairs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !ram_count_q[0] && !bottom_q[0] && (refill_num_q != 2'd1));
+
   a_capacity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_used <= Capacity);
 
   a_used_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ram_used_q == ram_count_q + reserved_q + count_t'(spill_unread_q));
+                   ram_used_q == ram_count_q + reserved + count_t'(spill_unread_q));
 
   a_no_spill_during_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_commit |-> (fills_q == '0));
@@ -650,10 +620,6 @@ module sbg_stack
 
   a_fill_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fills_q) <= FillSlots);
-
-  a_reserved_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(reserved_q) == 32'(fills_q) * BlockEntries);
 
   a_blocks_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear) blocks_q <= ctx_i.spill_blocks);
@@ -676,11 +642,12 @@ module sbg_stack
       pop_entry_o
   )));
 
-  a_fill_beat_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> beat_push_ready);
+  a_fill_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   !(rd_rsp_valid_i && held_valid_q[HeldStages-1]));
 
-  a_fill_half_from_bus :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (fill_write && !beat_valid) |-> !half_q);
+  a_fill_room_after_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_room_o |-> !held_valid_q[0]);
 `endif
 
 endmodule

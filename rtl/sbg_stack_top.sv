@@ -89,8 +89,9 @@ module sbg_stack_top
   assign top_slot = top_q - slot_t'(1);
   assign write_slot = top_q - slot_t'(take);
 
-  assign drain_entry_o[0] = slot_q[bottom_q];
-  assign drain_entry_o[1] = slot_q[bottom_q+slot_t'(1)];
+  // drains move pairs, so the bottom pointer stays even
+  assign drain_entry_o[0] = slot_q[{bottom_q[SlotWidth-1:1], 1'b0}];
+  assign drain_entry_o[1] = slot_q[{bottom_q[SlotWidth-1:1], 1'b1}];
 
   // --------------------------------------------------------------------------
   // Pointers and pop register
@@ -173,6 +174,9 @@ module sbg_stack_top
   a_drain_not_landing :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    !((drain_num_i != 2'd0) && landing));
+
+  a_drain_pairs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_num_i != 2'd1) && !bottom_q[0]);
 
   a_top_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) top_q == bottom_q + slot_t'(count_q));

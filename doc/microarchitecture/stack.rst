@@ -43,6 +43,7 @@ push_*                 in   Object entries from the mark-bit unit
 cont_*                 in   Continuations from the scanner
 pop_*                  out  Entries to the scanner, held stable until taken
 rd_req_*, rd_rsp_*     out  Fill reads of one 64-byte line (range ``RngSpill``)
+rd_room_o              out  Room for a fill line to start delivery, from a flop
 wr_req_*               out  Spill writes of one 16-byte pair each (range ``RngSpill``)
 spill_o                out  Pulse per spill block, on its last pair accepted
 overflow_o             out  Pulse once when a spill is needed and the area is full
@@ -79,18 +80,25 @@ A refill is issued only while the buffer holds at most 4 entries, counting the
 pop register and reads in flight, so the data always finds two free slots when
 it returns one cycle later, with room for two pushes in that cycle.
 
+Drains and refills always move a pair. The deque then holds whole RAM words
+(its bottom is a multiple of eight and its count is even), and the buffer's
+bottom pointer stays even, so each drain read picks one of four slots. A
+drain waits until the deque has two free entries, so the deque can stop one
+entry short of full.
+
 3 RAM schedule
 ==============
 
 Each bank serves one access per cycle. Every access moves a pair of entries,
-one per bank, because consecutive entries sit in different banks. The table
+one per bank, at the same word, because consecutive entries sit in different
+banks and the deque holds whole words. The table
 below gives the order in which the pair of banks is granted.
 
 ========  ====================  ==================================================
 Priority  Access                Reason
 ========  ====================  ==================================================
-1         Fill write            The memory unit waits with the beat (one half of
-                                a beat per cycle, ``rd_rsp_ready_o`` on the second)
+1         Fill write            Beats are taken without backpressure, and their
+                                second halves are held for two cycles only
 2         Spill read            Frees eight RAM entries once read
 3         Refill or drain       Keeps the top buffer between its marks
 ========  ====================  ==================================================
@@ -98,7 +106,8 @@ Priority  Access                Reason
 A stream of one push per cycle needs half of the RAM cycles for drains, and a
 spill of eight entries takes four more cycles per eight pushes, so one push per
 cycle is sustained while spilling. The same holds for one pop per cycle with
-refills and fills. Two pushes in every cycle are taken into the buffer until it
+refills and fills. A fill line takes the RAM pair for four cycles in a row,
+so refills and drains wait that long. Two pushes in every cycle are taken into the buffer until it
 fills, and then at the RAM's rate.
 
 4 Spill
@@ -126,8 +135,8 @@ not issued while a spill is in progress either, so the two strictly alternate.
 
 When a spill is needed and ``blocks`` equals ``ctx_i.spill_blocks``,
 ``overflow_o`` pulses once for the job, which then aborts with SPILL_FULL.
-Nothing is dropped. The deque fills to its capacity, the top buffer fills, and
-then pushes wait.
+Nothing is dropped. The deque fills to within one entry of its capacity, the
+top buffer fills, and then pushes wait.
 
 5 Fill
 ======
@@ -142,15 +151,43 @@ Spills and fills share one address register, which always holds
 ``spill_base + 64 * blocks``. The sum is split over two registers (bits 21:6,
 then the carry into bits 47:22), so a request waits two cycles after ``blocks``
 moves. ``blocks`` is held while a request is raised, because a fill waits for
-the previous fill request to be taken and a spill waits for every fill. Its eight entries are reserved in ``ram_used`` below the
-reservations already made, so fills land below the bottom in issue order.
+the previous fill request to be taken and a spill waits for every fill. Its
+eight entries are reserved in ``ram_used`` below the reservations already
+made, so fills land below the bottom in issue order. A fill's group is
+therefore found from its distance to the oldest fill (``bottom - 8 * (rank +
+1)``), and no base is stored per fill. The reservation is eight times the
+number of fills outstanding.
 
-The read carries the fill slot (0 to 3) as its id. Each beat is written in two
-cycles of two entries at ``base + 4 * beat + 2 * half``, so responses of
-different fills may come in any order. The bottom pointer moves down over the
-oldest fill once its four half beats are written, and the entries join the
-deque. A fill's block keeps the order in which the spill read its entries, so
-the stack order survives a spill and fill.
+The read carries the fill slot (0 to 3) as its id, so the lines of different
+fills may be delivered in any order. The memory unit starts a line only in a
+cycle in which ``rd_room_o`` is high, presents the first beat in the next
+cycle and the second beat right after it, and takes no ready. Every half beat
+(two entries) is written to the RAM pair at ``base + 4 * beat + 2 * half``.
+The low half of a beat is written from the response bus in the cycle it
+arrives. The high half goes down a delay line of two 128-bit stages, with its
+slot and beat number, and is written two cycles later. A line is therefore
+written in four cycles in a row, in the order below.
+
+=====  ===============  =========================
+Cycle  Response bus     RAM pair write
+=====  ===============  =========================
+0      Beat 0           Beat 0, entries 0 and 1
+1      Beat 1           Beat 1, entries 4 and 5
+2      None             Beat 0, entries 2 and 3
+3      None             Beat 1, entries 6 and 7
+=====  ===============  =========================
+
+``rd_room_o`` is a flop that is low in the cycle after every beat. A line
+can thus start no earlier than cycle 3, and its first beat arrives after both
+held halves are written, so a beat and a held half never meet at the RAM. The
+stack holds at most one line, because the memory unit never starts a second
+line for it while the first is arriving. The data stages load every cycle,
+without an enable or a reset, and two reset valid bits mark them.
+
+The bottom pointer moves down over the oldest fill once its four half beats
+are written, and the entries join the deque. A fill's block keeps the order
+in which the spill read its entries, so the stack order survives a spill and
+fill.
 
 6 Sizes and marks
 =================
@@ -192,6 +229,10 @@ Build                        Cells    Registers  Slack
 First version                6,564    1,360      33 ps
 Pairs from the RAM outputs   4,192    756        39 ps
 Registered input readies     4,324    759        48 ps
+Two-beat fill queue          6,694    1,286      1 ps
+Fill halves in a delay line  5,255    1,027      11 ps
+Pair drains and refills      4,620    1,022      4 ps
+Derived bases and counts     4,490    982        1 ps
 ===========================  =======  =========  =======
 
 Most of the first saving comes from the spill line buffer (512 flops), the
@@ -202,8 +243,16 @@ ready, the RAM schedule and the spill room test (a 16-bit compare with
 bound on the count that leaves out pops and drains, and the room test is a
 flop loaded every cycle, which is current whenever the address has settled.
 The synthesis trades any spare time for area, so the slack stays small in the
-estimate. The latest path runs from the top buffer's pointer through the
-drain decision into ``blocks_q``.
+estimate. The latest path runs from the refill reservation through the
+drain and fill decisions into ``blocks_q``.
+
+The two-beat fill queue held whole beats (518 flops) and selected a half
+from the queue head. Only the high halves wait now (256 data flops in stages
+that load every cycle), and the low half goes from the response bus to the
+RAM. Pair drains and refills remove the buffer's 8-to-1 drain reads and the
+bank swap of refill and drain data. The fill bases, the reservation count
+and the spill read index are now derived from the bottom pointer and the
+fill and spill counts rather than held in registers.
 
 The paths removed or fixed are listed below, with the slack of the unit
 synthesis before and after.
@@ -223,8 +272,9 @@ Start                                  End                             Before  A
 ``job_load_i`` clears every pointer, count and request, and so does
 ``job_abort_i`` for as long as it is high. Entries pushed during an abort are
 dropped, and the push readies are high from the cycle after the clear.
-``rd_rsp_ready_o`` is held high, ``pop_valid_o`` is low, and no request is
-raised. A spill write that was waiting for the memory
+``rd_room_o`` is low from the cycle after the clear starts through the first
+cycle after it ends, beats that arrive during the clear are dropped, and the held
+halves are marked empty. ``pop_valid_o`` is low, and no request is raised. A spill write that was waiting for the memory
 unit is withdrawn when the abort starts, since the memory unit takes no new
 work at abort.
 
@@ -238,9 +288,12 @@ follow a spill within a few cycles. One push, chosen freely, carries a 1 in bit
 this stands for every entry. The harness follows the watched entry through the
 top buffer, the pop register, refill data, the RAM deque, the RAM outputs
 during a spill, the pairs already written, an abstract spill memory and fills
-in flight. The RAM wrapper is replaced by ``fv_ram_sp.sv``, which keeps bit 0
-of each entry. The memory takes requests with free backpressure, answers fills
-in any order after any delay, and returns data read at response time. The
+in flight, including the high halves held for the RAM. The RAM wrapper is
+replaced by ``fv_ram_sp.sv``, which keeps bit 0 of each entry. The memory
+takes requests with free backpressure and answers fills in any order after
+any delay. It starts a line only in a cycle in which ``rd_room_o`` is high,
+including the cycle of the previous line's last beat, presents the two beats
+in the next two cycles, and returns data read at response time. The
 proofs are listed below.
 
 ============  ==========================================================  ==========
@@ -252,15 +305,19 @@ order.sby     No spill write is raised and no spill starts while a fill   Unboun
               is outstanding, ``ram_used`` stays within the deque, the
               top buffer never overflows, requests stay inside the spill
               area, and a fill id is never reused while outstanding
+reach.sby     Cover: a spill block is written and a fill of it later      40
+              completes (reached at step 30)
 ============  ==========================================================  ==========
 
-Both proofs are by 4-induction. The harness asserts, and proves with each,
+The two proofs are by 4-induction, and the cover run shows that their
+harness reaches a spill and a fill. The harness asserts, and proves with each,
 the invariants that make the properties inductive: the top buffer's pointers,
-count and readies, the deque occupancy and its block-aligned bottom, the
-spill room flag, the progress of a spill, and for each fill in flight its
-slot, base, block and the quarters written, matched with the memory's open
-reads. ``formal_stack_multiset`` runs in under two minutes and
-``formal_stack_order`` in under ten seconds. The proofs leave out job load,
+count and readies, the deque occupancy with its block-aligned bottom and even
+count, the spill room flag, the progress of a spill, for each fill in flight
+its slot, block and the quarters written, matched with the memory's open reads,
+and the held halves and room flag, matched with the line being delivered.
+``formal_stack_multiset`` runs in about 30 seconds and
+``formal_stack_order`` in about 5 seconds. The proofs leave out job load,
 abort and faults. The order and capacity rules
 also run as concurrent assertions in ``sbg_stack`` and ``sbg_stack_top``, and
 ``a_entries_kept`` checks in simulation that the entries held (top buffer, pop

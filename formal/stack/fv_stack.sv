@@ -201,16 +201,21 @@ module fv_stack
         out_valid[rd_req.id[1:0]] <= 1'b1;
         out_block[rd_req.id[1:0]] <= rd_block;
       end
-      if (rsp_active) begin
-        rsp_beat <= !rsp_beat;
-        if (rsp_beat) begin
+      // A new line may start in the cycle of the last beat, as in the memory
+      // unit, and its first beat follows one cycle after its start.
+      if (rsp_active && !rsp_beat) begin
+        rsp_beat <= 1'b1;
+      end else begin
+        if (rsp_active) begin
           rsp_active        <= 1'b0;
           out_valid[rsp_id] <= 1'b0;
         end
-      end else if (!rsp_active && rsp_start_i && rd_room && out_valid[rsp_pick_i]) begin
-        rsp_active <= 1'b1;
-        rsp_id     <= rsp_pick_i;
-        rsp_beat   <= 1'b0;
+        if (rsp_start_i && rd_room && out_valid[rsp_pick_i] &&
+            !(rsp_active && (rsp_pick_i == rsp_id))) begin
+          rsp_active <= 1'b1;
+          rsp_id     <= rsp_pick_i;
+          rsp_beat   <= 1'b0;
+        end
       end
     end
   end
@@ -233,6 +238,22 @@ module fv_stack
   // Entries held anywhere
   // --------------------------------------------------------------------------
 
+  // held second halves: stage 0 is the newer, stage 1 is written next
+  logic [1:0] held_valid;
+  logic [1:0] held_id    [2];
+  logic       held_beat  [2];
+  logic [1:0] held_bits  [2];
+
+  always_comb begin
+    held_valid   = u_dut.held_valid_q;
+    held_beat[0] = held_valid[1];
+    held_beat[1] = !held_valid[0];
+    for (int h = 0; h < 2; h++) begin
+      held_id[h]   = u_dut.held_half_q[h].id;
+      held_bits[h] = {u_dut.held_half_q[h].data[64], u_dut.held_half_q[h].data[0]};
+    end
+  end
+
   // Every place an entry can be is listed once as a held bit and a marked
   // bit, and the two vectors are counted.
   localparam int unsigned Places = TopDepth + 3 + Entries + BlockEntries + 2 + BlockEntries +
@@ -253,6 +274,9 @@ module fv_stack
   logic        [       3:0] offset;
   logic        [       2:0] slot;
   logic        [       2:0] written;
+  logic                     entry_written;
+  logic                     entry_queued;
+  logic                     queue_slot;
   int unsigned              place;
 
   always_comb begin
@@ -289,7 +313,7 @@ module fv_stack
     spill_active = (u_dut.spill_unread_q != '0) || u_dut.spill_write_q;
     for (int j = 0; j < BlockEntries; j++) begin
       held[place]   = spill_active && (4'(j) < u_dut.spill_unread_q);
-      marked[place] = ram_sym[4'(u_dut.spill_index_q+4'(j))];
+      marked[place] = ram_sym[4'(u_dut.spill_index+4'(j))];
       place++;
     end
     for (int b = 0; b < 2; b++) begin
@@ -312,15 +336,24 @@ module fv_stack
       end
     end
 
-    // fills: written part in RAM, the rest still in the spill area
+    // fills: written part in RAM, high halves in the held stages, the rest
+    // still in the spill area
     for (int k = 0; k < FillSlots; k++) begin
       fill_id = u_dut.fill_head_q + 2'(k);
       written = u_dut.fill_quarters_q[fill_id];
       for (int e = 0; e < BlockEntries; e++) begin
-        fill_index = 4'(u_dut.fill_base_q[fill_id] + 4'(e));
+        fill_index = u_dut.bottom_q - 4'(BlockEntries * (k + 1)) + 4'(e);
+        entry_written = written >= 3'(2 * ((e >> 1) & 1) + ((e >> 2) & 1) + 1);
+        entry_queued = (((e >> 1) & 1) == 1) && (written > 3'((e >> 2) & 1)) && !entry_written;
+        queue_slot = !(held_valid[0] && (held_beat[0] == 1'((e >> 2) & 1)));
         held[place] = 3'(k) < 3'(u_dut.fills_q);
-        marked[place] = (4'(e) < {written, 1'b0}) ? ram_sym[fill_index] :
-                        mem_sym[fill_block[fill_id]][e];
+        if (entry_written) begin
+          marked[place] = ram_sym[fill_index];
+        end else if (entry_queued) begin
+          marked[place] = held_bits[queue_slot][e&1];
+        end else begin
+          marked[place] = mem_sym[fill_block[fill_id]][e];
+        end
         place++;
       end
     end
@@ -347,6 +380,16 @@ module fv_stack
     end
   end
 
+  logic spill_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_seen_q <= 1'b0;
+    end else if (spill) begin
+      spill_seen_q <= 1'b1;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
@@ -364,8 +407,10 @@ module fv_stack
       // ---- invariants that make both proofs inductive
       // top buffer and its readies
       assert (u_dut.u_top.top_q == u_dut.u_top.bottom_q + 3'(u_dut.u_top.count_q));
+      assert (!u_dut.u_top.bottom_q[0]);
       assert (32'(u_dut.u_top.count_q) + 32'(u_dut.refill_num_q) <= TopDepth);
-      assert (u_dut.refill_num_q != 2'd3);
+      assert (u_dut.refill_num_q == 2'd0 || u_dut.refill_num_q == 2'd2);
+      assert (!u_dut.ram_count_q[0]);
       if (u_dut.u_top.push_ready_q) begin
         assert ((u_dut.refill_num_q == 2'd0) && (32'(u_dut.u_top.count_q) <= TopDepth - 1));
       end
@@ -378,10 +423,9 @@ module fv_stack
 
       // deque occupancy, moved by whole blocks at the bottom
       assert (u_dut.bottom_q[2:0] == '0);
-      assert (32'(u_dut.ram_used_q) == 32'(u_dut.ram_count_q) + 32'(u_dut.reserved_q) +
+      assert (32'(u_dut.ram_used_q) == 32'(u_dut.ram_count_q) + 32'(u_dut.reserved) +
               32'(u_dut.spill_unread_q));
       assert (32'(u_dut.ram_used_q) <= Entries);
-      assert (32'(u_dut.reserved_q) == 32'(u_dut.fills_q) * BlockEntries);
       assert (32'(u_dut.fills_q) <= FillSlots);
       assert (u_dut.fill_tail_q == u_dut.fill_head_q + 2'(u_dut.fills_q));
       assert (32'(u_dut.blocks_q) + 32'(u_dut.fills_q) <= Blocks);
@@ -395,7 +439,6 @@ module fv_stack
         assert (!u_dut.spill_unread_q[0]);
         assert (32'(u_dut.spill_unread_q) + 2 * 32'(u_dut.spill_pair_q) +
                 2 * 32'(u_dut.spill_write_q) == BlockEntries);
-        assert (u_dut.spill_index_q == u_dut.bottom_q - 4'(u_dut.spill_unread_q));
       end
 
       // fills in flight, oldest first
@@ -408,7 +451,6 @@ module fv_stack
       for (int k = 0; k < FillSlots; k++) begin
         watch_slot = u_dut.fill_head_q + 2'(k);
         if (3'(k) < 3'(u_dut.fills_q)) begin
-          assert (u_dut.fill_base_q[watch_slot] == u_dut.bottom_q - 4'(BlockEntries * (k + 1)));
           assert (32'(fill_block[watch_slot]) == 32'(u_dut.blocks_q) + 32'(u_dut.fills_q) - 1 - k);
           assert (u_dut.fill_quarters_q[watch_slot] <= 3'd4);
           if (out_valid[watch_slot]) begin
@@ -416,21 +458,48 @@ module fv_stack
             if (!(rsp_active && rsp_id == watch_slot))
               assert (u_dut.fill_quarters_q[watch_slot] == '0);
           end else if (!(u_dut.fill_valid_q && u_dut.fill_id_q == watch_slot)) begin
-            assert (u_dut.fill_quarters_q[watch_slot] == 3'd4);
+            assert ((u_dut.fill_quarters_q[watch_slot] == 3'd4) ||
+                    (held_valid[1] && (held_id[1] == watch_slot)));
           end
         end else begin
           assert (!out_valid[watch_slot]);
           assert (u_dut.fill_quarters_q[watch_slot] == '0);
         end
       end
+
+      // held halves and room: one line at a time, a line's second halves
+      // written two cycles after its beats
+      if (rd_room) assert (!held_valid[0]);
+      assert (!(rsp_active && held_valid[1]));
       if (rsp_active) begin
         assert (out_valid[rsp_id]);
-        assert (u_dut.fill_quarters_q[rsp_id] == {rsp_beat, u_dut.half_q});
+        assert (3'(2'(rsp_id - u_dut.fill_head_q)) < 3'(u_dut.fills_q));
+        assert (held_valid[0] == rsp_beat);
+        assert (u_dut.fill_quarters_q[rsp_id] == 3'(rsp_beat));
+        if (rsp_beat) assert (held_id[0] == rsp_id && !held_beat[0]);
+      end else if (held_valid[1]) begin
+        assert (!out_valid[held_id[1]]);
+        assert (3'(2'(held_id[1] - u_dut.fill_head_q)) < 3'(u_dut.fills_q));
+        if (held_valid[0]) begin
+          assert (held_id[0] == held_id[1] && held_beat[0] && !held_beat[1]);
+          assert (u_dut.fill_quarters_q[held_id[1]] == 3'd2);
+        end else begin
+          assert (held_beat[1]);
+          assert (u_dut.fill_quarters_q[held_id[1]] == 3'd3);
+        end
       end else begin
-        assert (!u_dut.half_q);
+        assert (!held_valid[0]);
       end
 
+`ifdef CHECK_REACH
+      // a fill completes after a spill
+      cover (u_dut.fill_retire && spill_seen_q);
+`endif
+
 `ifdef CHECK_ORDER
+      // never a beat and a held half in one cycle
+      assert (!(rd_rsp_valid && held_valid[1]));
+
       // no spill write while any fill is outstanding
       assert (!(wr_req_valid && ((out_valid != '0) || rd_req_valid || rsp_active)));
       assert (!(u_dut.spill_commit && (u_dut.fills_q != '0)));

@@ -12,13 +12,12 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D CHECK_ORDER sbg_pkg.sv sbg_fifo.sv fv_ram_sp.sv sbg_stack_top.sv sbg_stack.sv fv_stack.sv --top fv_stack
+read_slang -D SYNTHESIS -D CHECK_ORDER sbg_pkg.sv fv_ram_sp.sv sbg_stack_top.sv sbg_stack.sv fv_stack.sv --top fv_stack
 prep -top fv_stack
 async2sync
 
 [files]
 rtl/sbg_pkg.sv
-rtl/common/sbg_fifo.sv
 formal/stack/fv_ram_sp.sv
 rtl/sbg_stack_top.sv
 rtl/sbg_stack.sv

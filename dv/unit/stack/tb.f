@@ -1,5 +1,4 @@
 rtl/sbg_pkg.sv
-rtl/common/sbg_fifo.sv
 rtl/common/sbg_ram_sp.sv
 rtl/models/fakeram_256x64.sv
 rtl/models/fakeram7_256x256.sv
