@@ -40,7 +40,7 @@ formal:
 	$(RUN) dv/lists/formal.list
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --out $(OUT)
 
 ci:
 	bash .ci/run
