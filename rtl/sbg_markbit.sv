@@ -919,6 +919,12 @@ module sbg_markbit
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    (watch_line_beat && watch_set_q && watch_cached_q) |->
                    (s4_data[watch_q[WordBitWidth-1:0]] && wb_beat_dirty));
+
+  // the flush writes back the line holding the only copy of the watched bit
+  a_flush_keeps_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) $rose(
+      flush_done_o
+  ) |-> !(watch_set_q && watch_cached_q));
 `endif
 
 endmodule

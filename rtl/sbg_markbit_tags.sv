@@ -145,6 +145,14 @@ module sbg_markbit_tags #(
   a_dirty_one_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    !(dirty_set_i && dirty_clear_i));
+
+  // a fill never makes a second valid copy of a line in its set
+  for (genvar w = 0; w < Ways; w++) begin : g_one_copy
+    a_one_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                     (fill_i && (fill_way_i != WayWidth'(w)) && valid_q[s2_set_i][w]) |->
+                     (g_way[w].tag_q[s2_set_i] != fill_tag_i));
+  end
 `endif
 
 endmodule

@@ -293,45 +293,79 @@ Each counterexample is a directed case in the testbench.
 ----------
 
 The harness ``formal/markbit/fv_markbit.sv`` runs two sets of two ways, two
-MSHRs and four pool entries over five lines, with up to four requests on any
-inputs, any stack and memory backpressure and any response order. A symbolic
-granule is watched. The RAM wrapper is replaced by ``fv_ram_sp.sv``, which
-keeps one bit position of each word, and the symbolic granule is fixed to that
-bit position within its word. The tags are the same flops as in the full
-configuration. Memory answers with zeros except for the symbolic bit, which
-starts at a free value, and a write lands when it is accepted. The proofs are
-listed below.
+MSHRs and four pool entries over five lines, with up to four requests, any
+stack backpressure, reads answered after any delay and in any order, and
+writes accepted after any delay. A symbolic granule is watched. The RAM
+wrapper is replaced by ``fv_ram_sp.sv``, which keeps bit 37 of each word, and
+the symbolic granule is bit 37 of either word of its line. The bit position is
+a constant of the harness rather than an assumption, so the other bits of the
+stage 3 and 4 words, the fill buffer and the write-back buffer drop out of the
+proofs. Memory answers with zeros except for the symbolic bit, which starts at
+a free value, and a write lands when it is accepted. The tags are the same
+flops as in the full configuration.
 
-======================  =====  ============================================================
-Proof                   Depth  Property
-======================  =====  ============================================================
-no_double_mark.sby      24     Reports of the symbolic granule never exceed one plus its
-                               clears, no result comes without an open request, memory
-                               sees only whole bitmap lines
-no_lost_mark.sby        22     A set bit of the symbolic granule, whether the host left it
-                               set or a mark reported it, that is never cleared is held in
-                               memory, a RAM way owning its line, the stage 4 write or the
-                               full write-back buffer, and after the flush it is in memory
-reach.sby               20     A newly set mark of the symbolic granule is reached (at
-                               cycle 19), so neither proof is vacuous
-======================  =====  ============================================================
+no_lost_mark narrows the harness further (define ``KEEP_SYMBOLIC``). The
+watched granule is in line 0 and is never cleared, and the filter input stays
+idle. Requests hit bit 36 or 37 of either word, and bit 36 stands for every
+other granule of its word, because the test-and-set logic treats every bit of
+a word alike. Set 0 holds lines 0, 2 and 4, so the third of them evicts one of
+the first two soon after reset.
 
-Both proofs are bounded. The first newly set mark can appear 19 cycles after
-reset, so these depths cover a miss, joins, the fill, the replays and the
-first writes around it. no_lost_mark also takes the case of a bit that is set
-in memory from the start, because such a bit reaches the cache five cycles
-earlier than a mark. Within its depth the host's bit is filled into a way at
-cycle 14 and its word is written back to the RAM by a mark of another granule
-at cycle 17. It watches line 0 only. Lines of one set differ only by their
-tag, and set 0 holds three of the five lines, so line 0 is one that can be
-evicted. A flush after a mark needs more than 30 cycles and an eviction with
-a refill more still, and each cycle past 21 adds a minute or more to the
-solver's time, so those paths are left to the model and the testbench.
-Both run on the bit-level engine in about three minutes each
-(``formal_markbit_no_double_mark``, ``formal_markbit_no_lost_mark``).
-The same properties run in simulation as assertions at the end of
-``sbg_markbit``, on a watched granule taken as the first one newly set after a
-load.
+The proofs are listed below. ``make formal`` runs each one under its row name
+in ``dv/lists/formal.list``. Times are wall-clock times on the shared build
+machine.
+
+==============================  =======  ==========  =====  ======  ============================================
+Row                             Mode     Engine      Depth  Time    Property
+==============================  =======  ==========  =====  ======  ============================================
+formal_markbit_no_double_mark   bmc      abc bmc3    24     191 s   Reports of the symbolic granule never
+                                                                    exceed one plus its clears, no result comes
+                                                                    without an open request, memory sees only
+                                                                    whole bitmap lines, no line is valid in two
+                                                                    ways of a set
+formal_markbit_no_lost_mark     bmc      abc bmc3    24     119 s   A set bit of the watched granule is held in
+                                                                    memory, a RAM way owning its line, the stage
+                                                                    4 write or the full write-back buffer, every
+                                                                    write of its line carries it, and after the
+                                                                    flush it is in memory, together with the
+                                                                    properties above
+formal_markbit_reach            cover    smtbmc      20     40 s    A newly set mark of the symbolic granule (at
+                                         yices                      cycle 19)
+formal_markbit_reach_evict      cover    smtbmc      24     246 s   The host's bit in a RAM way (cycle 14) and in
+                                         yices                      the stage 4 write (cycle 17), a dirty
+                                                                    eviction of line 0 written with the bit
+                                                                    (cycle 23)
+==============================  =======  ==========  =====  ======  ============================================
+
+Both proofs are bounded. Within 24 cycles a line holding the watched bit is
+chosen as a victim, read out behind the older writes to it and written to
+memory, which is the case no_lost_mark exists for. With memory and the stack
+always ready and a fixed request sequence, the earliest refill of line 0 after
+its eviction is at cycle 31, and the earliest completed flush that writes a
+dirty line 0 is at cycle 29. Neither is reached by the proofs. Each cycle past
+22 roughly doubles the solver's time, so these paths are left to the model and
+the testbench. The covers for them (``DEEP_COVERS``) are kept in the harness
+for deeper runs. The property-directed engine (abc pdr) on the no_lost_mark
+configuration proved only the two properties on the shape of memory requests
+in seven minutes, so no unbounded proof is in the list.
+
+The same properties run in simulation as assertions at the end of the modules
+listed below. The watched granule of ``sbg_markbit`` is the first one newly
+set after a load.
+
+==========================  ==================  ===============================================
+Assertion                   Module              Property
+==========================  ==================  ===============================================
+a_never_marked_twice        sbg_markbit         The watched granule is not newly set twice
+                                                without a clear in between
+a_victim_keeps_mark         sbg_markbit         A victim or flush beat of the watched line,
+                                                while the cache holds the only copy of its set
+                                                bit, carries the bit and finds the line dirty
+a_flush_keeps_mark          sbg_markbit         When the flush is done, no set watched bit is
+                                                left only in the cache
+a_one_copy                  sbg_markbit_tags    A fill never makes a second valid way of its
+                                                line in the set
+==========================  ==================  ===============================================
 
 5.4 Testbench
 -------------

@@ -61,27 +61,33 @@ module fv_markbit
 
   logic     past_valid = 1'b0;
   granule_t sym;
+  line_t    sym_line;
+  logic     sym_word;
   logic     mem_init;
 
-  // sym and mem_init have no reset and keep their first value
+  // sym_line, sym_word and mem_init have no reset and keep their first value
   always_ff @(posedge clk_i) begin
     past_valid <= 1'b1;
-    sym        <= sym;
+    sym_line   <= sym_line;
+    sym_word   <= sym_word;
     mem_init   <= mem_init;
   end
+
+  // The bit position within the word is a constant, not an assumption, so
+  // the other 255 bits of every data register drop out of the proof.
+`ifdef KEEP_SYMBOLIC
+  // lines of a set differ only by their tag, and set 0 holds three of the
+  // five lines, so the watched one is line 0
+  assign sym = {line_t'(0), sym_word, 8'(SymBit)};
+`else
+  assign sym = {sym_line, sym_word, 8'(SymBit)};
+`endif
 
   always_comb begin
     if (!past_valid)
       assume (!rst_ni);
       else assume (rst_ni);
-    assume (sym[GranuleWidth-1:LineBitWidth] < line_t'(Lines));
-    // the RAM abstraction keeps this bit position only
-    assume (sym[7:0] == 8'(SymBit));
-`ifdef KEEP_SYMBOLIC
-    // lines of a set differ only by their tag, and set 0 holds three
-    // of the five lines, so the watched one is line 0
-    assume (line_of(sym) == '0);
-`endif
+    assume (sym_line < line_t'(Lines));
   end
 
   function automatic line_t line_of(granule_t g);
@@ -113,6 +119,28 @@ module fv_markbit
     ctx = '0;
   end
 
+  // ---- requests reach five lines, so the upper granule bits are tied off
+  localparam int unsigned UsedWidth = LineBitWidth + 3;
+
+  // Under KEEP_SYMBOLIC a request hits bit 36 or 37 of either word. Bits of
+  // a word are treated alike, so bit 36 stands for every other granule of it.
+  function automatic granule_t narrow(granule_t raw);
+    granule_t granule;
+    granule = granule_t'(raw[UsedWidth-1:0]);
+`ifdef KEEP_SYMBOLIC
+    granule[7:1] = 7'(SymBit >> 1);
+`endif
+    return granule;
+  endfunction
+
+  granule_t ring_granule;
+  granule_t local_granule;
+  granule_t clear_granule;
+
+  assign ring_granule  = narrow(ring_granule_i);
+  assign local_granule = narrow(local_granule_i);
+  assign clear_granule = narrow(clear_granule_i);
+
   sbg_markbit #(
       .Cfg     (FvCfg),
       .rd_req_t(mem_rd_req_t),
@@ -127,13 +155,13 @@ module fv_markbit
       .flush_i        (flush_i),
       .flush_done_o   (flush_done),
       .ring_valid_i   (ring_valid_i),
-      .ring_granule_i (ring_granule_i),
+      .ring_granule_i (ring_granule),
       .ring_ready_o   (ring_ready),
       .local_valid_i  (local_valid_i),
-      .local_granule_i(local_granule_i),
+      .local_granule_i(local_granule),
       .local_ready_o  (local_ready),
       .clear_valid_i  (clear_valid_i),
-      .clear_granule_i(clear_granule_i),
+      .clear_granule_i(clear_granule),
       .clear_ready_o  (clear_ready),
       .push_valid_o   (push_valid),
       .push_entry_o   (push_entry),
@@ -200,22 +228,22 @@ module fv_markbit
   end
 
   always_ff @(posedge clk_i) begin
-    ring_q  <= ring_granule_i;
-    local_q <= local_granule_i;
-    clear_q <= clear_granule_i;
+    ring_q  <= ring_granule;
+    local_q <= local_granule;
+    clear_q <= clear_granule;
   end
 
   always_comb begin
     if (past_valid && rst_ni) begin
-      assume (line_of(ring_granule_i) < line_t'(Lines));
-      assume (line_of(local_granule_i) < line_t'(Lines));
-      assume (line_of(clear_granule_i) < line_t'(Lines));
-      if (ring_hold_q) assume (ring_valid_i && ring_granule_i == ring_q);
-      if (local_hold_q) assume (local_valid_i && local_granule_i == local_q);
-      if (clear_hold_q) assume (clear_valid_i && clear_granule_i == clear_q);
+      assume (line_of(ring_granule) < line_t'(Lines));
+      assume (line_of(local_granule) < line_t'(Lines));
+      assume (line_of(clear_granule) < line_t'(Lines));
+      if (ring_hold_q) assume (ring_valid_i && ring_granule == ring_q);
+      if (local_hold_q) assume (local_valid_i && local_granule == local_q);
+      if (clear_hold_q) assume (clear_valid_i && clear_granule == clear_q);
 `ifdef KEEP_SYMBOLIC
       // the symbolic granule is never cleared, so its final value is known
-      assume (!clear_valid_i || clear_granule_i != sym);
+      assume (!clear_valid_i || clear_granule != sym);
       assume (!local_valid_i);
 `endif
       // flush once every request has its result, and nothing after it
@@ -244,11 +272,13 @@ module fv_markbit
   logic  wr_fire;
   line_t rd_line;
   line_t wr_line;
+  logic  wr_bit;
 
   assign rd_fire  = rd_req_valid && rd_req_ready_i;
   assign wr_fire  = wr_req_valid && wr_req_ready_i;
   assign rd_line  = line_t'(rd_req.addr >> 6);
   assign wr_line  = line_t'(wr_req.addr >> 6);
+  assign wr_bit   = sym_word ? wr_req.data[DataWidth+SymBit] : wr_req.data[SymBit];
 
   assign rsp_id   = beat_two_q ? beat_id_q : rsp_id_i;
   assign rsp_beat = beat_two_q;
@@ -256,8 +286,8 @@ module fv_markbit
   always_comb begin
     rd_rsp_valid = beat_two_q || (rsp_pick_i && read_open_q[rsp_id_i]);
     rd_rsp = '0;
-    if ((rsp_beat == sym[8]) && (read_line_q[rsp_id] == line_of(sym))) begin
-      rd_rsp.data[sym[7:0]] = mem_bit_q;
+    if ((rsp_beat == sym_word) && (read_line_q[rsp_id] == line_of(sym))) begin
+      rd_rsp.data[SymBit] = mem_bit_q;
     end
     rd_rsp.id   = client_id_t'(rsp_id);
     rd_rsp.beat = rsp_beat;
@@ -291,7 +321,7 @@ module fv_markbit
     if (!rst_ni) begin
       mem_bit_q <= mem_init;
     end else if (wr_fire && wr_line == line_of(sym)) begin
-      mem_bit_q <= wr_req.data[sym[8:0]];
+      mem_bit_q <= wr_bit;
     end
   end
 
@@ -317,7 +347,7 @@ module fv_markbit
       clears_q  <= '0;
     end else begin
       if (push_fire && push_entry.granule == sym) reports_q <= reports_q + 1'b1;
-      if (clear_fire && clear_granule_i == sym) clears_q <= clears_q + 1'b1;
+      if (clear_fire && clear_granule == sym) clears_q <= clears_q + 1'b1;
     end
   end
 
@@ -362,22 +392,48 @@ module fv_markbit
       for (int w = 0; w < Ways; w++) begin
         if (owner_valid_q[st][w] && owner_line_q[st][w] == line_of(
                 sym
-            ) && u_dut.u_data.u_ram.storage_q[{1'(st), 1'(w), sym[8]}]) begin
+            ) && u_dut.u_data.u_ram.storage_q[{1'(st), 1'(w), sym_word}]) begin
           held_ram = 1'b1;
         end
       end
     end
     held_write = u_dut.u_data.s4_write_q && u_dut.u_data.s4_mark_q &&
-        line_of(u_dut.u_data.s4_granule_q) == line_of(sym) && u_dut.u_data.s4_addr_q[0] == sym[8] &&
-        u_dut.u_data.s4_data_q[SymBit];
+        line_of(u_dut.u_data.s4_granule_q) == line_of(sym) &&
+        u_dut.u_data.s4_addr_q[0] == sym_word && u_dut.u_data.s4_data_q[SymBit];
     held_wb = 2'(u_dut.u_wb.state_q) == BufferFull && u_dut.u_wb.line_q == line_of(sym) &&
-        u_dut.u_wb.data_q[sym[8]][SymBit];
+        u_dut.u_wb.data_q[sym_word][SymBit];
     held = mem_bit_q || held_ram || held_write || held_wb;
+  end
+
+  // --------------------------------------------------------------------------
+  // Copies of a line
+  // --------------------------------------------------------------------------
+
+  // The line a fill gives each way's tag, recorded when the tag is written
+  // in stage 2, which is before the fill's data reaches the RAM.
+  line_t tag_line_q [Sets][Ways];
+  logic  two_copies;
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.ev_fill) tag_line_q[u_dut.s2_set][u_dut.s2_op_q.way] <= u_dut.s2_op_q.line;
+  end
+
+  always_comb begin
+    two_copies = 1'b0;
+    for (int st = 0; st < Sets; st++) begin
+      if (u_dut.u_tags.valid_q[st] == '1 && tag_line_q[st][0] == tag_line_q[st][1]) begin
+        two_copies = 1'b1;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
+
+  logic sym_write;
+
+  assign sym_write = wr_fire && wr_line == line_of(sym);
 
   always_comb begin
     if (past_valid && rst_ni) begin
@@ -388,11 +444,14 @@ module fv_markbit
       // every write is one whole bitmap line
       if (wr_req_valid) assert (wr_req.line && wr_req.strb == '1 && wr_req.rng == RngBitmap);
       if (rd_req_valid) assert (rd_req.line && rd_req.rng == RngBitmap);
+      // one line is valid in one way at most
+      assert (!two_copies);
 `ifdef KEEP_SYMBOLIC
       // A set bit, whether the host left it or a mark reported it, is held
       // in memory, the cache, a write or the buffer, and is in memory after
       // the flush. The host's bit reaches the cache sooner than a mark.
       if (set_q) assert (held);
+      if (sym_write && set_q) assert (wr_bit);
       if (flush_done && set_q) assert (mem_bit_q);
 `endif
     end
@@ -402,31 +461,35 @@ module fv_markbit
   // Reachability
   // --------------------------------------------------------------------------
 
-  logic written_q;
+  logic evicted_q;
   logic refilled_q;
+  logic flush_wrote_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q  <= 1'b0;
-      refilled_q <= 1'b0;
+      evicted_q     <= 1'b0;
+      refilled_q    <= 1'b0;
+      flush_wrote_q <= 1'b0;
     end else begin
-      if (wr_fire && wr_line == line_of(sym) && set_q) written_q <= 1'b1;
-      if (rd_fire && rd_line == line_of(sym) && written_q) refilled_q <= 1'b1;
+      if (sym_write && set_q && !flushed_q) evicted_q <= 1'b1;
+      if (sym_write && set_q && flushed_q) flush_wrote_q <= 1'b1;
+      if (rd_fire && rd_line == line_of(sym) && evicted_q) refilled_q <= 1'b1;
     end
   end
 
   always_comb begin
     if (past_valid && rst_ni) begin
-      cover (reports_q != '0);
 `ifdef KEEP_SYMBOLIC
       cover (mem_init && held_ram);
       cover (mem_init && held_write);
-`endif
+      cover (sym_write && set_q && !flushed_q);
 `ifdef DEEP_COVERS
-      cover (reports_q == 4'd2);
-      cover (flush_done && reports_q != '0);
-      cover (written_q && !flush_done);
       cover (refilled_q);
+      cover (sym_write && set_q && flushed_q);
+      cover (flush_done && flush_wrote_q);
+`endif
+`else
+      cover (reports_q != '0);
 `endif
     end
   end

@@ -1,9 +1,10 @@
 # A granule is never reported newly set twice unless it was cleared in
-# between, every request is answered once, and memory sees only whole
-# bitmap lines. Two sets of two ways, two MSHRs, four pool entries, five
-# lines, up to four requests, any latency, order and backpressure, and the
-# RAM reduced to the symbolic bit position. Bounded proof of 24 cycles from
-# reset with the bit-level engine. The first mark can be reported at cycle 19.
+# between, every request is answered once, memory sees only whole bitmap
+# lines, and no line is valid in two ways of a set. Two sets of two ways, two
+# MSHRs, four pool entries, five lines, up to four requests, any latency,
+# order and backpressure, and the RAM reduced to bit 37 of each word, which
+# holds the symbolic granule. Bounded proof of 24 cycles from reset with the
+# bit-level engine. The first mark can be reported at cycle 19.
 
 [options]
 mode bmc

@@ -1,17 +1,27 @@
-# No set bit is lost: a bit of the symbolic granule that the host left set
-# or that a mark reported newly set, and that is never cleared, is held every
-# cycle in memory, a RAM way owning its line, the stage 4 write or the full
-# write-back buffer, and is in memory after the flush. Same configuration as
-# no_double_mark, without clears of the symbolic granule and with the watched
-# line fixed to line 0, one of the three lines of set 0. Bounded proof of 22
-# cycles from reset with the bit-level engine. Within it the host's bit is
-# filled into a way (cycle 14), its word is written in stage 4 (cycle 17)
-# and the first mark is reported (cycle 19). An eviction or the flush of a
-# dirty line is not reached.
+# No set bit is lost through eviction or flush. The symbolic granule is bit
+# 37 of either word of line 0, and it is never cleared. A bit of it that the
+# host left set or that a mark reported newly set is held every cycle in
+# memory, a RAM way owning its line, the stage 4 write or the full
+# write-back buffer. Every write of its line carries it, and after the flush
+# it is in memory. No line is valid in two ways of a set.
+#
+# Configuration: two sets of two ways, two MSHRs, four pool entries, five
+# lines, up to four requests on the ring and clear inputs, any stack
+# backpressure, reads answered after any delay in any order, writes accepted
+# after any delay. The RAM keeps bit 37 of each word, and requests hit bit 36
+# or 37 of either word. Set 0 holds lines 0, 2 and 4, so the third of them
+# evicts one of the first two.
+#
+# Bounded proof of 24 cycles from reset with the bit-level engine, about two
+# minutes. The host's bit is filled into a way at cycle 14 and written in
+# stage 4 at cycle 17, and line 0 is evicted dirty and written to memory with
+# the bit at cycle 23 (reach.sby, task evict). A refill of line 0 after that
+# and a completed flush that writes a dirty line 0 are not reached. With
+# memory and the stack always ready they take 31 and 29 cycles.
 
 [options]
 mode bmc
-depth 22
+depth 24
 
 [engines]
 abc bmc3
