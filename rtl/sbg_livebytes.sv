@@ -52,6 +52,7 @@ module sbg_livebytes
   localparam int unsigned Entries = Cfg.LiveEntries;
   localparam int unsigned IdWidth = $clog2(Entries);
   localparam int unsigned CountWidth = 32;
+  localparam int unsigned HalfWidth = CountWidth / 2;
   localparam int unsigned BytesWidth = 36;
   localparam int unsigned PinWidth = 6;
   localparam int unsigned BacklogWidth = PinWidth + IdWidth + 1;
@@ -148,10 +149,10 @@ module sbg_livebytes
   // ==========================================================================
 
   logic    [Entries-1:0] valid_q;
-  region_t               region_q     [Entries];
-  count_t                count_q      [Entries];
-  pin_t                  pins_q       [Entries];
-  pin_t                  held_q       [Entries];
+  region_t               region_q        [Entries];
+  count_t                count_q         [Entries];
+  pin_t                  pins_q          [Entries];
+  pin_t                  held_q          [Entries];
   logic    [Entries-1:0] fresh_q;
   logic    [Entries-1:0] need_read_q;
   logic    [Entries-1:0] reading_q;
@@ -162,8 +163,10 @@ module sbg_livebytes
   logic    [Entries-1:0] busy;
   logic    [Entries-1:0] evictable;
 
+  logic    [Entries-1:0] write_pending_q;
+
   for (genvar i = 0; i < Entries; i++) begin : g_state
-    assign busy[i]      = (pins_q[i] != '0) || need_read_q[i] || reading_q[i];
+    assign busy[i]      = (pins_q[i] != '0) || need_read_q[i] || reading_q[i] || write_pending_q[i];
     assign evictable[i] = !valid_q[i] || !busy[i];
   end
 
@@ -290,7 +293,7 @@ module sbg_livebytes
   end
 
   assign victim_dirty = valid_q[victim_id] && dirty_q[victim_id];
-  assign alloc_take = !clear && alloc_valid && !flushing_q && !lookup_add &&
+  assign alloc_take = !clear && alloc_valid && !lookup_add &&
                       (alloc_hit ? hit_room : (victim_found && (!victim_dirty || wb_in_ready)));
   assign alloc_fire = alloc_take;
   assign alloc_hit_fire = alloc_fire && alloc_hit;
@@ -302,7 +305,13 @@ module sbg_livebytes
 
   logic [Entries-1:0] flush_onehot;
   id_t                flush_id;
+  logic               flush_active;
   logic               flush_take;
+
+  // A flush can start with an allocation and its add still buffered, so
+  // entries leave only once both input buffers have drained. Blocking the
+  // allocation instead would hold its add, and the flush, forever.
+  assign flush_active = flushing_q && !alloc_valid && !add_valid;
 
   always_comb begin
     flush_onehot = '0;
@@ -316,12 +325,12 @@ module sbg_livebytes
     end
   end
 
-  assign flush_take = flushing_q && (flush_onehot != '0) && (!dirty_q[flush_id] || wb_in_ready);
+  assign flush_take = flush_active && (flush_onehot != '0) && (!dirty_q[flush_id] || wb_in_ready);
 
   // write-back source: an evicted victim or a flushed entry
   id_t wb_id;
 
-  assign wb_id       = flushing_q ? flush_id : victim_id;
+  assign wb_id       = flush_active ? flush_id : victim_id;
   assign wb_in_valid = (alloc_miss_fire && victim_dirty) || (flush_take && dirty_q[flush_id]);
   assign wb_count    = count_q[wb_id];
 
@@ -329,11 +338,11 @@ module sbg_livebytes
   // Update pipeline
   // ==========================================================================
 
-  // Stage 0 registers the entry match and its count, and stage 1 adds. A read
-  // return takes stage 0 ahead of an add and merges the memory word with the
-  // adds collected while the read was outstanding. Back-to-back updates of one
-  // entry take the previous sum from its register in stage 1, so the add never
-  // feeds a select in the same cycle.
+  // Stage 0 registers the entry match and its count, stage 1 adds into
+  // sum_q, and stage 2 writes sum_q into the entry. A read return takes stage
+  // 0 ahead of an add and merges the memory word with the adds collected while
+  // the read was outstanding. An update of the entry in stage 1 is chained to
+  // the sum in stage 1, and one in stage 2 is bypassed from sum_q in stage 0.
   logic                    add_fire;
   logic                    rsp_fire;
   logic   [   Entries-1:0] add_match;
@@ -351,12 +360,15 @@ module sbg_livebytes
   count_t                  s1_base_q;
   logic                    s1_chain_q;
   logic                    s1_large_q;
-  count_t                  sum_q;
+  count_t                  s1_base;
+  logic   [   HalfWidth:0] s1_low;
+  logic   [   HalfWidth:0] s1_high_carry0;
+  logic   [   HalfWidth:0] s1_high_carry1;
   count_t                  s1_sum;
-  logic   [  CountWidth:0] s1_wide_base;
-  logic   [  CountWidth:0] s1_wide_chain;
   logic                    s1_writes;
   logic   [  CountWidth:0] s1_wide;
+  count_t                  sum_q;
+  logic                    s0_bypass;
 
   assign add_match = lookup_match;
   assign add_id = lookup_id;
@@ -372,21 +384,34 @@ module sbg_livebytes
   assign add_take = lookup_add && alloc_hit && !rd_rsp_valid_i && !clear;
   assign add_fire = add_take;
 
-  // Both bases are added and the chain flag picks a sum, so no select sits
-  // in front of the adder on the path into the counts.
+  // The add is split into carry-select halves. Left whole, synthesis built
+  // it as a ripple chain once the chain select sat in front of it.
   assign s1_writes = s1_valid_q && (s1_read_q || s1_ok_q);
-  assign s1_wide_base = {1'b0, s1_base_q} + {1'b0, s1_value_q[CountWidth-1:0]};
-  assign s1_wide_chain = {1'b0, sum_q} + {1'b0, s1_value_q[CountWidth-1:0]};
-  assign s1_wide = s1_chain_q ? s1_wide_chain : s1_wide_base;
+  assign s1_base = s1_chain_q ? sum_q : s1_base_q;
+  assign s1_low = {1'b0, s1_base[HalfWidth-1:0]} + {1'b0, s1_value_q[HalfWidth-1:0]};
+  assign s1_high_carry0 = {1'b0, s1_base[CountWidth-1:HalfWidth]}
+                        + {1'b0, s1_value_q[CountWidth-1:HalfWidth]};
+  assign s1_high_carry1 = {1'b0, s1_base[CountWidth-1:HalfWidth]}
+                        + {1'b0, s1_value_q[CountWidth-1:HalfWidth]} + (HalfWidth + 1)'(1);
+  assign s1_wide = {s1_low[HalfWidth] ? s1_high_carry1 : s1_high_carry0, s1_low[HalfWidth-1:0]};
   assign s1_sum = (s1_wide[CountWidth] || s1_large_q) ? '1 : s1_wide[CountWidth-1:0];
+
+  // Stage 2 is held one-hot in write_pending_q, so the busy flags that steer
+  // eviction and flush start at a flop.
+  assign s0_bypass = write_pending_q[s0_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q      <= 1'b0;
+      write_pending_q <= '0;
     end else if (clear) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q      <= 1'b0;
+      write_pending_q <= '0;
     end else begin
       s1_valid_q <= rsp_fire || add_fire;
+      for (int i = 0; i < Entries; i++) begin
+        write_pending_q[i] <= s1_writes && (s1_id_q == id_t'(i));
+      end
     end
   end
 
@@ -398,7 +423,7 @@ module sbg_livebytes
     s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_in.bytes;
     s1_large_q <= !rsp_fire && (add_in.bytes[BytesWidth-1:CountWidth] != '0);
     s1_chain_q <= s1_writes && (s1_id_q == s0_id);
-    s1_base_q  <= fresh_q[s0_id] ? '0 : count_q[s0_id];
+    s1_base_q  <= s0_bypass ? sum_q : (fresh_q[s0_id] ? '0 : count_q[s0_id]);
     sum_q      <= s1_sum;
   end
 
@@ -560,8 +585,10 @@ module sbg_livebytes
         held_q[i] <= '0;
       end
     end else begin
-      if (s1_writes) begin
-        fresh_q[s1_id_q] <= 1'b0;
+      for (int i = 0; i < Entries; i++) begin
+        if (write_pending_q[i]) begin
+          fresh_q[i] <= 1'b0;
+        end
       end
 
       // pin and unpin
@@ -610,8 +637,10 @@ module sbg_livebytes
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_writes) begin
-      count_q[s1_id_q] <= s1_sum;
+    for (int i = 0; i < Entries; i++) begin
+      if (write_pending_q[i]) begin
+        count_q[i] <= sum_q;
+      end
     end
     if (alloc_miss_fire) begin
       region_q[victim_id] <= alloc_region;
@@ -623,7 +652,7 @@ module sbg_livebytes
   // ==========================================================================
 
   logic flush_idle;
-  assign flush_idle = (valid_q == '0) && !writes_pending && !s1_valid_q
+  assign flush_idle = (valid_q == '0) && !writes_pending && !s1_valid_q && (write_pending_q == '0)
                    && !alloc_valid && !add_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -699,6 +728,13 @@ module sbg_livebytes
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_miss_fire |-> !(s1_valid_q && (s1_id_q == victim_id)));
 
+  a_victim_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_miss_fire |-> !write_pending_q[victim_id]);
+
+  a_flush_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_take |-> !write_pending_q[flush_id]);
+
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    rd_rsp_valid_i |-> (valid_q[rsp_id] && reading_q[rsp_id]));
@@ -710,7 +746,7 @@ module sbg_livebytes
   assert property (@(posedge clk_i) disable iff (!rst_ni) backlog_q != '1);
 
   a_flush_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flushing_q |-> !alloc_fire);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_active |-> !alloc_fire);
 
   a_rd_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)

@@ -64,8 +64,9 @@ both wait for it they take turns (``add_turn_q``), and otherwise the waiting
 one has it.
 
 An allocation hit increments the pins. A miss takes a victim, preferring a free
-entry, and otherwise picks round-robin among entries with no pins and no read
-needed or outstanding. A dirty victim's region and count go straight into the
+entry, and otherwise picks round-robin among entries that are not busy. An
+entry is busy while it has pins, a read needed or outstanding, or a count
+write waiting in stage 2 of the update pipeline (section 3). A dirty victim's region and count go straight into the
 request pipeline of section 2.1. The entry then takes the new region, one pin,
 ``need_read`` and ``fresh``. Its count is not written, since ``fresh`` makes it
 read as zero until the first update. A buffered allocation waits while its
@@ -103,19 +104,30 @@ dirty victim, so neither side can starve the other.
 3 Update pipeline
 =================
 
-Adds and read responses share a two-stage pipeline. Stage 0 matches the add's
-region against the entries (or takes the entry index from the response id) and
-registers the entry index, the value and the entry's count (zero while the
-entry is fresh). Stage 1 adds the
-value to the count, saturates at 0xFFFFFFFF and writes the entry. A match,
-select and add in one cycle would not meet 575 MHz.
+Adds and read responses share a three-stage pipeline. Stage 0 matches the
+add's region against the entries (or takes the entry index from the response
+id) and registers the entry index, the value and the entry's count (zero while
+the entry is fresh). Stage 1 adds the value to the count, saturates at
+0xFFFFFFFF and registers the result in ``sum_q``. Stage 2 writes ``sum_q``
+into the entry and clears ``fresh``. The add is built from two 16-bit halves
+with a carry select, and no path runs from the adder to the 16 count
+registers. A match, select and add in one cycle would not meet 575 MHz.
 
-When stage 1 writes the entry that stage 0 is reading, stage 0 registers a
-chain flag (``s1_chain_q``) and stage 1 then adds to the previous sum, kept in
-``sum_q``, instead of the stored count. Back-to-back updates of one entry lose
-nothing, and the sum never feeds a select into stage 0 in the same cycle. A
-read response has priority over an add in stage 0, so the add waits in its
-buffer for that cycle, and ``rd_rsp_ready_o`` is always high.
+Two updates of one entry can be in flight at once, and neither reads a stale
+count. The table below gives where stage 0 takes the count from.
+
+=====================================  =======================================
+Entry of the update in stage 0         Count used by stage 1
+=====================================  =======================================
+Also in stage 1                        The stage 1 sum, through ``s1_chain_q``
+Also in stage 2 (``write_pending_q``)  ``sum_q``, registered in stage 0
+Neither                                The stored count, or zero while fresh
+=====================================  =======================================
+
+Stage 2 is held one-hot in ``write_pending_q``, and an entry with a pending
+write is busy, so it is neither evicted nor flushed before its count is
+written. A read response has priority over an add in stage 0, so the add
+waits in its buffer for that cycle, and ``rd_rsp_ready_o`` is always high.
 
 The count reads as zero when an entry is allocated. Adds that arrive before the
 read returns are summed into it, and the response adds the table word to that
@@ -142,11 +154,14 @@ termination. It can never make the work count reach zero early.
 4 Flush, abort and load
 =======================
 
-``flush_i`` starts a flush. Each cycle the lowest valid entry with no pins and
-no read needed or outstanding leaves the table. A dirty entry goes through the
+``flush_i`` starts a flush. An allocation and its add can still sit in the
+input buffers when it arrives. They are taken as usual, and entries start to
+leave only once both buffers are empty, because an allocation held back by the
+flush would hold its add and the flush with it. Each cycle the lowest valid
+entry that is not busy then leaves the table. A dirty entry goes through the
 request pipeline and a clean one is dropped. ``flush_done_o`` rises once no
-entry is valid, no write-back is in stage A or B and stage 1 is idle, and it
-stays high until the next ``job_load_i``.
+entry is valid, no write-back is in stage A or B and stages 1 and 2 are idle,
+and it stays high until the next ``job_load_i``.
 
 A write-back is a one-beat write of 32 bytes to the beat holding the region's
 word, with the strobe covering only that word's 4 bytes, so other instances'
@@ -162,20 +177,24 @@ and raises no request. ``job_load_i`` clears the same state and ``flush_done_o``
 
 The figures below come from
 ``make -f tools/synth.mk build/synth/units/livebytes/summary.txt`` at the slow
-corner with the synthesis wire estimate.
+corner with the synthesis wire estimate. The first column is the unit before
+the input buffers, the second before the stage 2 count write and the third the
+unit now.
 
-======================  =============  ===========
-Figure                  Before         Now
-======================  =============  ===========
-Cells                   7,669          8,745
-Registers               1,377          1,571
-Slack                   -188 ps        +4 ps
-======================  =============  ===========
+======================  =============  =============  ===========
+Figure                  First build    Input buffers  Now
+======================  =============  =============  ===========
+Cells                   7,669          8,745          8,835
+Registers               1,377          1,571          1,587
+Slack                   -188 ps        +4 ps          +5 ps
+======================  =============  =============  ===========
 
-The paths fixed in this unit are listed below, with the slack of each path
-before the change and the slack of the latest path of the unit after it. The
-first three were measured on the unit alone and the fourth in ``make synth``
-of the instance, where it is still the latest path.
+Synthesis spends the spare time of a path on area, so the slack of the unit
+alone stays within a few picoseconds of zero whatever its logic depth. The
+paths fixed in this unit are listed below, with the slack of each path before
+the change and the slack of the latest path of the unit after it. The first
+figure of the fourth path was measured in ``make synth`` of the instance, and
+all other figures on the unit alone.
 
 ==========  ===================  ===================  ========  ========
 Unit        Start                Endpoint             Before    After
@@ -183,29 +202,25 @@ Unit        Start                Endpoint             Before    After
 livebytes   ``add_valid_i``      ``alloc_ready_o``    -188 ps   +4 ps
 livebytes   ``s1_value_q``       ``s1_base_q``        -88 ps    +4 ps
 livebytes   ``add_valid_i``      ``held_q``           -69 ps    +4 ps
-livebytes   ``s1_chain_q``       ``count_q``          -2 ps     -3 ps
+livebytes   ``s1_chain_q``       ``count_q``          -3 ps     +5 ps
 ==========  ===================  ===================  ========  ========
 
 The first and third paths ran from the add port through the region compare
 into the allocation ready and the pin and held counters. The input buffers
 start them at a flop and end the ready at a flop. The second path ran through
 the 32-bit add, the saturation and the same-entry select into ``s1_base_q``,
-which the chain flag and ``sum_q`` remove. The chain select then sat in front
-of the adder and missed the clock by 2 ps in ``make synth`` of the instance.
-Stage 1 now adds both bases and selects the sum, and the test of the high
-bytes is registered in stage 0 (``s1_large_q``), but the instance still misses
-by 3 ps on this path, from the chain flag through the add and the saturation
-into the 16 count registers. Writing the counts from a registered sum one
-cycle later, with the pending write compared in stage 0 and counted as busy
-for eviction and flush, would take the add off that path. On the unit alone
-the latest path runs from the add buffer through the region compare into
-``pins_q``.
+which the chain flag and ``sum_q`` remove. The fourth path ran from the chain
+flag through the add and the saturation into the 16 count registers, whose
+load the instance wire estimate made too slow. The count is now written from
+``sum_q`` in stage 2, so the add ends at the 32 flops of ``sum_q``. The latest
+path of the unit runs from ``write_pending_q`` through the victim choice into
+``pins_q``. Its figure in ``make synth`` of the instance has not been measured
+again.
 
-The unit is 3,745 cells above its budget of 5,000. The input buffers, the
-admission count and ``sum_q`` add about 200 flops, and the write data no
-longer has a select per word. The count and region flops (832 bits) with
-their write and read multiplexers remain most of the unit, and the budget
-cannot be met without fewer bits per entry.
+The unit is 3,835 cells above its budget of 5,000. Stage 2 adds 16 flops and
+the 32-bit bypass select in stage 0. The count and region flops (832 bits)
+with their write and read multiplexers remain most of the unit, and the
+budget cannot be met without fewer bits per entry.
 
 6 Verification
 ==============
@@ -222,19 +237,20 @@ carries zero. The three proofs are listed below.
 ===============  ====================================================  ==========
 Proof            Property                                              Depth
 ===============  ====================================================  ==========
-no_add_lost.sby  After the flush the checked word equals its start     15 cycles
+no_add_lost.sby  After the flush the checked word equals its start     16 cycles
                  value plus the watched add if it was counted there,
                  saturated
-work.sby         After the flush the work decrements equal the         16 cycles
+work.sby         After the flush the work decrements equal the         17 cycles
                  counted adds, and they never run ahead of them
-evict.sby        No eviction picks an entry that is pinned or has a    Unbounded
-                 read needed or outstanding, and no read is issued
-                 while a write-back is in the request pipeline
+evict.sby        No eviction picks an entry that is busy, and no read  Unbounded
+                 is issued while a write-back is in the request
+                 pipeline
 ===============  ====================================================  ==========
 
 The bounded proofs reach an allocation, a read, adds on either side of the
 response and a flush (a counted add of the checked region reaches the end of
-a flush by cycle 13, with the cycle each input buffer adds), but not an eviction followed by the same region's return,
+a flush by cycle 14, with the cycle each input buffer adds and the count
+write of stage 2), but not an eviction followed by the same region's return,
 which takes about 25 cycles. Those sequences are covered by ``evict.sby``
 and by the testbench. Sums of several nonzero adds in different orders are also
 left to simulation, because they make the solver prove adder reassociation. The

@@ -1,7 +1,7 @@
 # Live-byte accumulator, two entries, four regions in one table beat.
-# No eviction picks an entry that is pinned or has a read needed or
-# outstanding, and no read is issued while a write-back is queued. Unbounded
-# proof.
+# No eviction picks an entry that is pinned, has a read needed or
+# outstanding or has its count write pending, and no read is issued while a
+# write-back is queued. Unbounded proof.
 
 [options]
 mode prove

@@ -301,7 +301,8 @@ module fv_livebytes
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       victim_busy[i] = u_dut.valid_q[i] &&
-                       (u_dut.pins_q[i] != '0 || u_dut.need_read_q[i] || u_dut.reading_q[i]);
+                       (u_dut.pins_q[i] != '0 || u_dut.need_read_q[i] || u_dut.reading_q[i] ||
+                        u_dut.write_pending_q[i]);
     end
     if (past_valid && rst_ni) begin
 `ifdef CHECK_TABLE
@@ -316,7 +317,8 @@ module fv_livebytes
 `endif
 
 `ifdef CHECK_EVICT
-      // never evict a pinned entry or one whose read is needed or outstanding
+      // never evict a pinned entry, one whose read is needed or outstanding,
+      // or one with its count write still pending
       if (u_dut.alloc_miss_fire) assert (!victim_busy[u_dut.victim_id]);
 
       // no read of a region with its write-back still queued here

@@ -1,11 +1,11 @@
 # Live-byte accumulator, two entries, four regions in one table beat.
 # No add is lost: after the flush the word of the checked region equals its
 # start value plus the watched add, saturated at 0xFFFFFFFF. Bounded proof,
-# depth 15 cycles from reset.
+# depth 16 cycles from reset.
 
 [options]
 mode bmc
-depth 15
+depth 16
 
 [engines]
 abc bmc3

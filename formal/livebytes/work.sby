@@ -1,10 +1,10 @@
 # Live-byte accumulator, two entries, four regions in one table beat.
 # Work decrements equal the counted adds after the flush and never run ahead
-# of them. Bounded proof, depth 16 cycles from reset.
+# of them. Bounded proof, depth 17 cycles from reset.
 
 [options]
 mode bmc
-depth 16
+depth 17
 
 [engines]
 abc bmc3
