@@ -50,8 +50,12 @@ ci:
 # ----------------------------------------------------------------------------
 
 mutant-proofs:
+	mkdir -p build/mutants_eqy
 	for proof in dv/mutants/eqy/*.eqy; do \
 	  eqy -f -j $(JOBS) -d build/mutants_eqy/$$(basename $$proof .eqy) $$proof || exit 1; \
+	done
+	for proof in dv/mutants/eqy/*.sby; do \
+	  sby -f -d build/mutants_eqy/$$(basename $$proof .sby) $$proof || exit 1; \
 	done
 
 model:

@@ -5,13 +5,13 @@
 #   eqy -f -j 4 -d build/mutants_eqy/m29 dv/mutants/eqy/m29.eqy
 
 [gold]
-read_slang -D SYNTHESIS rtl/sbg_pkg.sv rtl/common/sbg_rr_arb.sv rtl/sbg_livebytes.sv --top sbg_livebytes
+read_slang -D SYNTHESIS rtl/sbg_pkg.sv rtl/common/sbg_fifo.sv rtl/common/sbg_rr_arb.sv rtl/common/sbg_skid.sv rtl/sbg_livebytes.sv --top sbg_livebytes
 prep -top sbg_livebytes
 async2sync
 
 [gate]
-! sed -e "319s/read_onehot    = '0;/read_onehot    = '1;/" rtl/sbg_livebytes.sv > build/mutants_eqy/m29_livebytes.sv
-read_slang -D SYNTHESIS rtl/sbg_pkg.sv rtl/common/sbg_rr_arb.sv build/mutants_eqy/m29_livebytes.sv --top sbg_livebytes
+! sed -e "471s/read_onehot    = '0;/read_onehot    = '1;/" rtl/sbg_livebytes.sv > build/mutants_eqy/m29_livebytes.sv
+read_slang -D SYNTHESIS rtl/sbg_pkg.sv rtl/common/sbg_fifo.sv rtl/common/sbg_rr_arb.sv rtl/common/sbg_skid.sv build/mutants_eqy/m29_livebytes.sv --top sbg_livebytes
 prep -top sbg_livebytes
 async2sync
 
