@@ -423,6 +423,52 @@ found by this instance's decoding and header checks. All counters clear at job
 load, and also when a descriptor is rejected or its fetch faults, and keep
 their value after the job.
 
+6.4 Marking under mutation
+--------------------------
+
+The host may store into reference slots while a job marks. The snapshot is the
+heap when the doorbell is rung, and the results are defined by it when the host
+keeps the rules below.
+
+* Before it overwrites a slot, the host writes the slot's old value into a SATB
+  buffer, and it hands that buffer over before it sets SATB_CTRL.closed. A null
+  old value may be left out.
+* A stored value is null, a reference to an object that was reachable at the
+  snapshot, or a reference to an object at or above TAMS.
+* A slot is written with one naturally aligned store of the slot size.
+* Headers, array lengths, type descriptors and offset lists below TAMS do not
+  change during the job.
+
+The block never writes the heap, and it reads each slot of an object once while
+it scans the object. That read returns the value at the snapshot or any value
+stored before the read.
+
+A job under mutation marks exactly the objects below TAMS that are reachable in
+the snapshot from the roots and the SATB entries. A logged old value names an
+object that was reachable at the snapshot or lies at or above TAMS, so the log
+adds no object to that set. It keeps the objects whose last path was cut by a
+store. New objects are allocated at or above TAMS, are live by rule and are
+never read.
+
+The results are fixed as listed below.
+
+=======================================  ==================================================
+Result                                   Under mutation
+=======================================  ==================================================
+Bitmap, live-byte table                  Exactly as for the snapshot
+CNT_OBJECTS, CNT_BYTES                   Exactly as for the snapshot
+CNT_BAD_REFS of a SATB entry's reader    Every bad logged value counts once
+CNT_BAD_REFS of a slot's owner           A bad value that a slot held at the snapshot counts
+                                         once, or not at all when the slot was overwritten
+                                         before the read
+FAULT                                    One of the bad references counted, zero when the
+                                         count is zero
+CNT_SPILLS                               Not fixed
+=======================================  ==================================================
+
+References to invalid headers follow section 6.2 over the references actually
+read, the logged values included.
+
 7 Ring protocol
 ===============
 

@@ -84,12 +84,16 @@ def build_scenario(spec):
     if recipe == "bench":
         return sh.bench_heap(seed, heap_spec.pop("heap_mib") << 20, compressed=compressed, **heap_spec)
     builders = {
-        "cycles":      lambda: sh.cycles_heap(compressed),
-        "long_array":  lambda: sh.long_array_heap(seed, compressed, **heap_spec),
-        "same_object": lambda: sh.same_object_heap(seed, compressed, **heap_spec),
-        "spill":       lambda: sh.spill_heap(seed, compressed, **heap_spec),
-        "last_remote": lambda: sh.last_remote_heap(compressed, **heap_spec),
-        "satb":        lambda: sh.satb_heap(seed, compressed, **heap_spec),
+        "cycles":        lambda: sh.cycles_heap(compressed),
+        "long_array":    lambda: sh.long_array_heap(seed, compressed, **heap_spec),
+        "same_object":   lambda: sh.same_object_heap(seed, compressed, **heap_spec),
+        "spill":         lambda: sh.spill_heap(seed, compressed, **heap_spec),
+        "last_remote":   lambda: sh.last_remote_heap(compressed, **heap_spec),
+        "satb":          lambda: sh.satb_heap(seed, compressed, **heap_spec),
+        "last_header":   lambda: sh.last_header_heap(compressed, **heap_spec),
+        "list_uncached": lambda: sh.list_uncached_heap(seed, compressed, **heap_spec),
+        "nested_arrays": lambda: sh.nested_arrays_heap(seed, compressed, **heap_spec),
+        "new_region":    lambda: sh.new_region_heap(compressed, **heap_spec),
     }
     return builders[recipe]()
 
@@ -130,6 +134,7 @@ class CaseWriter:
         self.satb_next = {i: sh.SATB_WIN_BASE + i * sh.SATB_STRIDE for i in range(sh.NUM_INSTANCES)}
         self.jobs = []
         self.results = []
+        self.plans = {}
 
     def place_refs(self, addr, refs):
         ref_bytes = self.heap.slot_bytes
@@ -179,6 +184,14 @@ class CaseWriter:
                          satb=satb, satb_window=(sh.SATB_WIN_BASE, sh.SATB_WIN_SIZE))
             self.jobs.append((seq, job_spec, job))
 
+            # mutator program, planned on the snapshot, with its log after the case's buffers
+            if "mutate" in job_spec:
+                if seq != len(self.spec["jobs"]) - 1:
+                    raise sm.ModelError("only the last job block may carry a mutator")
+                mutator = sm.Mutator(self.mem, job, job_spec["mutate"], self.heap, self.satb_next)
+                self.plans[seq] = mutator.plan()
+                self.satb_next.update(mutator.log_next)
+
     def host_writes(self, job_spec, d):
         """zero and poke lines before the doorbells, applied to the model memory too."""
         lines = []
@@ -217,6 +230,12 @@ class CaseWriter:
             for inst in range(sh.NUM_INSTANCES):
                 for buf in job.satb.get(inst, []):
                     self.lines.append("satb %d %s %s" % (inst, h(buf.addr), h(buf.count)))
+            plan = self.plans.get(seq)
+            if plan is not None:
+                self.mutator_lines(plan)
+                for inst, buffers in plan.buffers.items():
+                    job.satb.setdefault(inst, []).extend(buffers)
+                job.mutated = plan.mutated
             for inject in job_spec.get("inject", []):
                 assert inject["kind"] in INJECT_KINDS
                 self.lines.append("inject %s %s" % (inject["kind"], h(self.inject_addr(inject))))
@@ -248,6 +267,20 @@ class CaseWriter:
 
         with open(os.path.join(self.outdir, "case.txt"), "w") as f:
             f.write("\n".join(self.lines) + "\n")
+
+    def mutator_lines(self, plan):
+        """mut lines of every thread; the log reaches the model memory, not mem.hex."""
+        for addr, value in plan.log:
+            self.place_refs(addr, [value])
+        for inst, ops in sorted(plan.threads.items()):
+            for op in ops:
+                if op[0] == "close":
+                    args = [int(op[1] == "spill")]
+                else:
+                    args = op[1:]
+                self.lines.append("mut %d %s %s" % (inst, op[0], " ".join(h(a) for a in args)))
+        print("%s: %d stores, %d logged, %d log buffers" % (
+            self.name, plan.stores, len(plan.log), sum(len(b) for b in plan.buffers.values())))
 
     def write_check(self, seq, result):
         name = "check_%d.hex" % seq

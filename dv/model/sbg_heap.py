@@ -399,7 +399,7 @@ def bench_heap(seed, heap_bytes, compressed=False, remote_fraction=0.25,
 
 def random_heap(seed, regions=8, objects=1500, compressed=False, tams_fraction=1.0,
                 satb_buffers=0, roots_per_instance=8, long_arrays=0.1, bad_slots=0.0,
-                invalid_headers=0.0):
+                invalid_headers=0.0, types=10, long_length=(250, 700), gap_bytes=0):
     """Small mixed heap: bitmap and offset-list instances, reference and primitive arrays."""
     rng = np.random.default_rng(seed)
     limit = regions * REGION_BYTES
@@ -407,9 +407,9 @@ def random_heap(seed, regions=8, objects=1500, compressed=False, tams_fraction=1
     slot = heap.slot_bytes
     broken = heap.add_type_raw(0x0002_00C4, 0x6)
 
-    # a handful of types
-    types = []
-    for _ in range(10):
+    # a handful of types, or more than the descriptor cache holds
+    type_count, types = types, []
+    for _ in range(type_count):
         granules = int(rng.integers(1, 9))
         capacity = granules * GRANULE_BYTES // slot
         first = 1 if not compressed else 2
@@ -439,12 +439,17 @@ def random_heap(seed, regions=8, objects=1500, compressed=False, tams_fraction=1
             if rng.random() < invalid_headers:
                 heap.write64(obj, broken)
         elif roll < 0.9:
-            length = int(rng.integers(250, 700)) if rng.random() < long_arrays else int(rng.integers(0, 40))
+            length = int(rng.integers(*long_length)) if rng.random() < long_arrays else int(rng.integers(0, 40))
             obj = heap.ref_array(region, length=length)
             pending += [(obj, 16 + i * slot) for i in range(length)]
         else:
             obj = heap.prim_array(region, int(rng.integers(0, 4)), int(rng.integers(0, 50)))
         objs.append(obj)
+        # free space after the object spreads the marks over more bitmap lines
+        if gap_bytes:
+            gap = GRANULE_BYTES * int(rng.integers(0, gap_bytes // GRANULE_BYTES + 1))
+            heap.region_next[region] = min(heap.region_next[region] + gap,
+                                           (region + 1) * REGION_BYTES - 0x8000)
     objs = np.array(objs, dtype=np.int64)
 
     for obj, byte in pending:
@@ -654,6 +659,112 @@ def satb_heap(seed, compressed=False, buffers=(1, 300, 40, 0), objects=800):
             if rng.random() < 0.1:
                 refs[0] = 0
             scenario.satb[inst].append(refs)
+    return scenario
+
+
+# ----------------------------------------------------------------------------
+# Heaps for the scanner's termination and read-id cases
+# ----------------------------------------------------------------------------
+
+def last_header_heap(compressed=False, listed=False, chain=12):
+    """A chain of one instance ending in an object whose three slots share its header line."""
+    heap = Heap(4 * REGION_BYTES, compressed=compressed)
+    slot = heap.slot_bytes
+    leaf = leaf_type(heap)
+    offsets = [slot * k for k in (2, 3, 4)] if compressed else [8, 16, 24]
+    if listed:
+        node = heap.add_instance_type(4, offsets=offsets)
+    else:
+        node = heap.add_instance_type(4, slots=[b // slot for b in offsets])
+    scenario = Scenario(heap)
+
+    # every node is 64-byte aligned, so its slots lie in its header line
+    nodes = [heap.instance(node, 0, align=LINE_BYTES) for _ in range(chain)]
+    for obj, following in zip(nodes, nodes[1:]):
+        heap.point(obj, offsets[0], following)
+        heap.point(obj, offsets[1], heap.instance(leaf, 0))
+    last = nodes[-1]
+    for byte in offsets:
+        heap.point(last, byte, heap.instance(leaf, 0))
+    scenario.add_roots(0, [nodes[0]])
+    return scenario
+
+
+def list_uncached_heap(seed, compressed=False, hubs=(200, 160, 120, 100), leaves=2000):
+    """Hub arrays of offset-list objects, each of a type of its own."""
+    rng = np.random.default_rng(seed)
+    heap = Heap(8 * REGION_BYTES, compressed=compressed, meta_bytes=0x40000)
+    slot = heap.slot_bytes
+    leaf = leaf_type(heap)
+    scenario = Scenario(heap)
+    pool = [heap.instance(leaf, i % 8) for i in range(leaves)]
+
+    listed = []
+    for inst, count in enumerate(hubs):
+        members = []
+        for _ in range(count):
+            granules = int(rng.integers(2, 9))
+            capacity = granules * GRANULE_BYTES // slot
+            picks = rng.choice(np.arange(2, capacity), int(rng.integers(1, min(8, capacity - 2) + 1)),
+                               replace=False)
+            offsets = [int(p) * slot for p in picks]
+            table = heap.add_offset_list(offsets)
+            word0 = TYPE_CODE | (KIND_INSTANCE << 8) | FLAG_OFFSET_LIST | (granules << 16)
+            desc = heap.add_type_raw(word0, table)
+            heap.types[desc] = (KIND_INSTANCE, granules * GRANULE_BYTES, offsets)
+            members.append((heap.instance(desc, inst + 4 * int(rng.integers(0, 2))), offsets))
+        listed += members
+        scenario.add_roots(inst, [heap.ref_array(inst, refs=[m for m, _ in members])])
+
+    # slots to leaves anywhere and to other listed objects
+    for obj, offsets in listed:
+        for byte in offsets:
+            roll = rng.random()
+            target = listed[int(rng.integers(0, len(listed)))][0] if roll < 0.2 else \
+                pool[int(rng.integers(0, len(pool)))]
+            heap.point(obj, byte, None if roll > 0.95 else target)
+    return scenario
+
+
+def nested_arrays_heap(seed, compressed=False, outer=(1500, 1100, 900, 700), inner=900,
+                       long_inner=0.05, leaves=3000):
+    """Reference arrays many chunks long whose elements are reference arrays."""
+    rng = np.random.default_rng(seed)
+    heap = Heap(8 * REGION_BYTES, compressed=compressed)
+    slot = heap.slot_bytes
+    leaf, pair = leaf_type(heap), pair_type(heap)
+    scenario = Scenario(heap)
+    pool = [heap.instance(leaf if i % 4 else pair, i % 8) for i in range(leaves)]
+
+    lengths = [int(rng.integers(257, 800)) if rng.random() < long_inner else int(rng.integers(0, 40))
+               for _ in range(inner)]
+    arrays = [heap.ref_array(int(rng.integers(0, 8)), length=n) for n in lengths]
+    for array, length in zip(arrays, lengths):
+        for j in range(length):
+            roll = rng.random()
+            target = None if roll < 0.05 else arrays[int(rng.integers(0, len(arrays)))] if roll < 0.2 \
+                else pool[int(rng.integers(0, len(pool)))]
+            heap.point(array, 16 + j * slot, target)
+    for obj in pool[::4]:
+        heap.point(obj, pair_slot(heap, 0), arrays[int(rng.integers(0, len(arrays)))])
+
+    for inst, length in enumerate(outer):
+        refs = [arrays[int(rng.integers(0, len(arrays)))] for _ in range(length)]
+        scenario.add_roots(inst, [heap.ref_array(inst + 4, refs=refs)])
+    return scenario
+
+
+def new_region_heap(compressed=False, regions=80, order=(64, 72, 76) + tuple(range(0, 52, 4)),
+                    last=68):
+    """One chain of instance 0 through 16 regions, its last object alone in a 17th."""
+    heap = Heap(regions * REGION_BYTES, compressed=compressed)
+    pair = pair_type(heap)
+    scenario = Scenario(heap)
+    chain = [heap.instance(pair, region) for region in order]
+    chain.append(heap.instance(leaf_type(heap), last))
+    for obj, following in zip(chain, chain[1:]):
+        heap.point(obj, pair_slot(heap, 0), following)
+    scenario.add_roots(0, [chain[0]])
     return scenario
 
 

@@ -112,6 +112,7 @@ class Job:
     desc_addrs: list
     satb: dict = field(default_factory=dict)
     satb_window: tuple = (0, 0)
+    mutated: np.ndarray = None
 
 
 @dataclass
@@ -130,6 +131,7 @@ class Result:
     completions: list
     bitmap: tuple = None
     live: tuple = None
+    marked: np.ndarray = None
 
 
 def _abort_all(origins, status, fault_of):
@@ -337,6 +339,13 @@ def run_job(mem, job):
     refs = np.concatenate(refs).astype(U64)
     decoders = np.concatenate(decoders)
 
+    # A slot that the mutator overwrites may be read after the store, so a bad
+    # value held there at the snapshot is counted by its owner at most once.
+    mutated = np.zeros(0, dtype=U64) if job.mutated is None else np.asarray(job.mutated, dtype=U64)
+    soft = np.zeros(len(refs), dtype=bool)
+    soft_bad = [0] * NUM_INSTANCES
+    newly_marked = []
+
     while len(refs):
         offsets, is_bad, good = decode(refs, d)
 
@@ -344,6 +353,7 @@ def run_job(mem, job):
         for inst in range(NUM_INSTANCES):
             sel = is_bad & (decoders == inst)
             bad[inst] += int(sel.sum())
+            soft_bad[inst] += int((sel & soft).sum())
             faults[inst].update(int(v) for v in np.unique(refs[sel]))
 
         # test and set, invalid headers leave no mark
@@ -361,6 +371,7 @@ def run_job(mem, job):
         target, objs = target[ok], objs[ok]
         size, kind, listed, word1, length = size[ok], kind[ok], listed[ok], word1[ok], length[ok]
         marked[target] = True
+        newly_marked.append(objs)
         owner = ((objs >> U64(REGION_SHIFT)) & U64(3)).astype(np.int64)
         for inst in range(NUM_INSTANCES):
             sel = owner == inst
@@ -371,9 +382,11 @@ def run_job(mem, job):
         positions, index = heap.slots(objs, size, kind, listed, word1, length)
         refs = heap.read_slots(positions)
         decoders = owner[index]
+        soft = np.isin(positions, mutated)
 
     # references to invalid headers, counted by the owner of the header
-    bad_min, bad_max = list(bad), list(bad)
+    bad_min = [bad[i] - soft_bad[i] for i in range(NUM_INSTANCES)]
+    bad_max = list(bad)
     hit = np.nonzero(invalid_hits)[0]
     hit_owner = (hit >> (REGION_SHIFT - 4)) & 3
     rebuilt = encode(hit.astype(U64) << U64(4), d)
@@ -382,6 +395,8 @@ def run_job(mem, job):
         bad_min[inst] += int(sel.sum())
         bad_max[inst] += int(invalid_hits[hit[sel]].sum())
         faults[inst].update(int(v) for v in rebuilt[sel])
+        if bad_min[inst] == 0 and faults[inst]:
+            faults[inst].add(0)
 
     # expected bitmap and live-byte table
     packed = np.packbits(marked, bitorder="little")
@@ -392,6 +407,206 @@ def run_job(mem, job):
     completions = [Completion(objects=objects[i], bytes=nbytes[i], bad_min=bad_min[i],
                               bad_max=bad_max[i], faults=faults[i])
                    for i in range(NUM_INSTANCES)]
+    marked_objs = np.sort(np.concatenate(newly_marked)) if newly_marked else np.zeros(0, dtype=U64)
     return Result(completions=completions,
                   bitmap=(d.bitmap, final_bytes.view(U64).copy()),
-                  live=(d.live, live_final.view(U64).copy()))
+                  live=(d.live, live_final.view(U64).copy()),
+                  marked=marked_objs)
+
+
+# ----------------------------------------------------------------------------
+# Host mutator during the mark
+# ----------------------------------------------------------------------------
+
+NEW_OBJECT_SLOTS = 4
+NEW_OBJECT_BYTES = round_up(16 + 8 * NEW_OBJECT_SLOTS, LINE_BYTES)
+
+
+@dataclass
+class Mutation:
+    """Host program of every mutator thread and the SATB log it leaves."""
+    threads: dict
+    buffers: dict
+    log: list
+    mutated: np.ndarray
+    stores: int = 0
+
+
+class Mutator:
+    """Plans stores by one mutator thread per instance against the snapshot.
+
+    A thread stores only what a real mutator can reach: null, an object marked
+    from the snapshot, or an object it allocated itself above TAMS. Each slot
+    below TAMS belongs to one thread, so the old value of every store, and
+    with it the SATB log, is fixed before the run.
+    """
+
+    def __init__(self, mem, job, spec, heap, log_base):
+        self.d = Descriptor.from_words(job.descs[0])
+        self.view = HeapView(mem, self.d)
+        self.spec = spec
+        self.heap = heap
+        self.rng = np.random.default_rng(spec.get("seed", 1))
+        self.threads = list(spec.get("threads", range(NUM_INSTANCES)))
+        self.buffer = int(spec.get("buffer", 8))
+        self.log_next = dict(log_base)
+        self.ops = {t: [] for t in self.threads}
+        self.pending = {t: [] for t in self.threads}
+        self.buffers = {t: [] for t in self.threads}
+        self.log = []
+        self.current = {}
+        self.owner_thread = {}
+        self.news = {t: [] for t in self.threads}
+        self.stores = 0
+
+        reach = run_job(mem, job).marked
+        ok, size, kind, listed, word1, length = self.view.check(reach)
+        positions, index = self.view.slots(reach, size, kind, listed, word1, length)
+        self.reach = reach
+        self.slots = positions
+        self.slot_object = reach[index]
+        arrays = np.nonzero(kind == KIND_REF_ARRAY)[0]
+        self.longest = int(reach[arrays[np.argmax(length[arrays])]]) if len(arrays) else None
+        self.free = self.new_space()
+
+    # new objects: reference arrays of four slots, 64-byte aligned above TAMS
+    def new_space(self):
+        d, heap = self.d, self.heap
+        count = int(self.spec.get("new_objects", 8)) * len(self.threads)
+        need = count * NEW_OBJECT_BYTES
+        for region in range(-(-d.limit // (1 << REGION_SHIFT))):
+            low = region << REGION_SHIFT
+            start = max(heap.region_next.get(region, low), d.tams, heap.meta_end)
+            start = round_up(start, LINE_BYTES)
+            end = min(low + (1 << REGION_SHIFT), d.limit)
+            if start + need <= end:
+                return [start + NEW_OBJECT_BYTES * i for i in range(count)]
+        raise ModelError("no room for %d new objects between TAMS and the heap limit" % count)
+
+    def ref(self, offset):
+        return int(encode([offset], self.d)[0])
+
+    def read_slot(self, offset):
+        if offset in self.current:
+            return self.current[offset]
+        if self.d.compressed:
+            return int(self.view.u32[offset >> 2])
+        return int(self.view.words[offset >> 3])
+
+    # one thread's program
+    def wait(self, thread, kind, value):
+        self.ops[thread].append((kind, value))
+
+    def alloc(self, thread):
+        offset = self.free.pop()
+        word0 = self.heap.add_array_type(KIND_REF_ARRAY)
+        self.ops[thread].append(("alloc", self.d.pa + offset, word0, NEW_OBJECT_SLOTS))
+        self.news[thread].append(offset)
+        for k in range(NEW_OBJECT_SLOTS):
+            self.current[offset + 16 + k * self.d.ref_bytes] = 0
+        return offset
+
+    def store(self, thread, slot, value):
+        old = self.read_slot(slot)
+        log = 0
+        if old != 0:
+            log = self.log_next[thread]
+            self.log_next[thread] += self.d.ref_bytes
+            self.log.append((log, old))
+            self.pending[thread].append(log)
+        self.ops[thread].append(("store", self.d.pa + slot, self.d.ref_bytes, old, value, log))
+        self.current[slot] = value
+        self.stores += 1
+        if len(self.pending[thread]) == self.buffer:
+            self.hand(thread)
+
+    def hand(self, thread):
+        if self.pending[thread]:
+            addr, count = self.pending[thread][0], len(self.pending[thread])
+            self.ops[thread].append(("hand", addr, count))
+            self.buffers[thread].append(SatbBuffer(0, addr, count))
+            self.pending[thread] = []
+
+    def target(self, thread):
+        """Value of a store: null, a snapshot object or a new object of the thread."""
+        mix = self.spec.get("targets", {"null": 0.25, "old": 0.5, "new": 0.25})
+        roll = self.rng.random() * sum(mix.values())
+        if roll < mix.get("null", 0):
+            return 0
+        roll -= mix.get("null", 0)
+        if roll < mix.get("old", 0) or not self.free and not self.news[thread]:
+            return self.ref(int(self.reach[self.rng.integers(0, len(self.reach))]))
+        fresh = self.free and (not self.news[thread]
+                               or len(self.news[thread]) < self.spec.get("new_objects", 8)
+                               and self.rng.random() < 0.3)
+        offset = self.alloc(thread) if fresh else self.news[thread][self.rng.integers(0, len(self.news[thread]))]
+        return self.ref(offset)
+
+    def old_slot(self, thread, choices):
+        """A slot below TAMS that belongs to this thread, or None."""
+        for _ in range(16):
+            slot = int(choices[self.rng.integers(0, len(choices))])
+            if self.owner_thread.setdefault(slot, thread) == thread:
+                return slot
+        return None
+
+    def gap(self, thread):
+        low, high = self.spec.get("gap", [0, 20])
+        cycles = int(self.rng.integers(low, high + 1))
+        if cycles:
+            self.wait(thread, "wait_cycles", cycles)
+
+    def plan(self):
+        weights = np.array(self.spec.get("weights", [1] * len(self.threads)), dtype=float)
+        total = int(self.spec.get("stores", 100))
+        per_thread = np.bincount(self.rng.choice(len(self.threads), total, p=weights / weights.sum()),
+                                 minlength=len(self.threads))
+        start = min(int(self.spec.get("start_marks", 1)), len(self.reach))
+        for thread in self.threads:
+            self.wait(thread, "wait_marks", start)
+
+        # stores into the longest reference array while it is scanned
+        scan = int(self.spec.get("scan_stores", 0))
+        if scan:
+            if self.longest is None:
+                raise ModelError("no reference array is reached, so none can be mutated in its scan")
+            thread = self.threads[0]
+            self.ops[thread] = [("wait_read", self.d.pa + self.longest)]
+            elements = self.slots[self.slot_object == self.longest]
+            for _ in range(scan):
+                slot = self.old_slot(thread, elements)
+                if slot is not None:
+                    self.store(thread, slot, self.target(thread))
+                self.gap(thread)
+
+            # the read of the last element's line, logged to show the overlap
+            self.wait(thread, "wait_read", self.d.pa + int(elements.max()))
+
+        for k, thread in enumerate(self.threads):
+            for _ in range(int(per_thread[k])):
+                news = self.news[thread]
+                if news and self.rng.random() < self.spec.get("new_stores", 0.2):
+                    obj = news[self.rng.integers(0, len(news))]
+                    slot = obj + 16 + int(self.rng.integers(0, NEW_OBJECT_SLOTS)) * self.d.ref_bytes
+                    self.store(thread, slot, self.target(thread))
+                else:
+                    slot = self.old_slot(thread, self.slots)
+                    if slot is not None:
+                        self.store(thread, slot, self.target(thread))
+                self.gap(thread)
+            self.hand(thread)
+
+        close = self.spec.get("close")
+        if close:
+            program = self.ops.setdefault(close["instance"], [])
+            when = close.get("when", "spill")
+            if when == "marks":
+                program.append(("wait_marks", min(int(close["marks"]), len(self.reach))))
+                when = "now"
+            elif when == "idle":
+                program.append(("wait_idle", int(close.get("cycles", 64))))
+                when = "now"
+            program.append(("close", when))
+        mutated = np.array(sorted(s for s in self.owner_thread), dtype=U64)
+        return Mutation(threads=self.ops, buffers=self.buffers, log=self.log, mutated=mutated,
+                        stores=self.stores)

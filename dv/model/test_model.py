@@ -519,3 +519,145 @@ def test_matches_per_reference_marker(seed, compressed, tams_fraction):
         assert (c.objects, c.bytes) == (objects[inst], nbytes[inst])
         assert c.bad_min == bad[inst] + len(owned)
         assert c.bad_max == bad[inst] + sum(owned)
+
+
+# ----------------------------------------------------------------------------
+# Marking under mutation
+# ----------------------------------------------------------------------------
+
+import copy
+
+import sbg_gen as sg
+
+
+def planned_case(tmp_path, compressed, seed, mutate):
+    spec = {"mode": 32 if compressed else 64,
+            "heap": {"recipe": "random", "seed": seed, "regions": 8, "objects": 700,
+                     "tams_fraction": 0.8, "satb_buffers": 10, "bad_slots": 0.03,
+                     "invalid_headers": 0.03},
+            "jobs": [{"mutate": mutate}]}
+    writer = sg.CaseWriter(spec, str(tmp_path), "mutation")
+    writer.prepare()
+    seq, _, job = writer.jobs[0]
+    return writer, job, writer.plans[seq]
+
+
+def with_log(writer, job, plan):
+    """Memory holding the SATB log, and the job that hands it over."""
+    mem = copy.deepcopy(writer.mem)
+    ref_bytes = writer.heap.slot_bytes
+    for addr, value in plan.log:
+        if ref_bytes == 8:
+            mem.write(addr, value)
+        else:
+            mem.write32(addr, value)
+    satb = {i: list(job.satb.get(i, [])) + plan.buffers.get(i, []) for i in range(4)}
+    logged = sm.Job(descs=job.descs, desc_addrs=job.desc_addrs, satb=satb,
+                    satb_window=job.satb_window, mutated=plan.mutated)
+    return mem, logged
+
+
+def histories(plan, heap):
+    """Every value each slot below TAMS held during the mark, snapshot first."""
+    seen = {}
+    for ops in plan.threads.values():
+        for op in ops:
+            if op[0] == "store":
+                offset = op[1] - heap.pa
+                seen.setdefault(offset, [op[3]]).append(op[4])
+    return {k: v for k, v in seen.items() if k < heap.tams}
+
+
+@pytest.mark.parametrize("compressed,seed", [(False, 41), (True, 42)])
+def test_mutation_keeps_snapshot_marks(tmp_path, compressed, seed):
+    writer, job, plan = planned_case(tmp_path, compressed, seed,
+                                     {"seed": seed, "stores": 400, "buffer": 4})
+    before = sm.run_job(writer.mem, job)
+    mem, logged = with_log(writer, job, plan)
+    after = sm.run_job(mem, logged)
+    assert marks(after) == marks(before)
+    for inst in range(4):
+        a, b = after.completions[inst], before.completions[inst]
+        assert (a.objects, a.bytes) == (b.objects, b.bytes)
+    assert np.array_equal(after.live[1], before.live[1])
+
+
+@pytest.mark.parametrize("compressed,seed", [(False, 43), (True, 44)])
+def test_stores_only_reachable_or_new(tmp_path, compressed, seed):
+    writer, job, plan = planned_case(tmp_path, compressed, seed, {"seed": seed, "stores": 300})
+    heap = writer.heap
+    reach = set(int(v) for v in sm.run_job(writer.mem, job).marked)
+    d = sm.Descriptor.from_words(job.descs[0])
+    logged = {addr for addr, _ in plan.log}
+    owners = {}
+    for thread, ops in plan.threads.items():
+        for op in ops:
+            if op[0] != "store":
+                continue
+            offsets, bad, good = sm.decode(np.array([op[4]], dtype=np.uint64), d)
+            offset = int(offsets[0])
+            assert not bad[0]
+            assert op[4] == 0 or offset in reach or d.tams <= offset < d.limit
+            assert (op[5] != 0) == (op[3] != 0)
+            assert op[5] == 0 or op[5] in logged
+            assert owners.setdefault(op[1], thread) == thread
+
+
+@pytest.mark.parametrize("compressed,seed", [(False, 45), (True, 46)])
+def test_any_interleaving_marks_the_snapshot(tmp_path, compressed, seed):
+    """Each mutated slot is read once, holding any value of its history."""
+    writer, job, plan = planned_case(tmp_path, compressed, seed,
+                                     {"seed": seed, "stores": 500, "buffer": 8})
+    heap = writer.heap
+    mem, logged = with_log(writer, job, plan)
+    expected = sm.run_job(mem, logged)
+    rng = np.random.default_rng(seed)
+    for _ in range(6):
+        run_mem = copy.deepcopy(mem)
+        for offset, values in histories(plan, heap).items():
+            value = values[int(rng.integers(0, len(values)))]
+            if heap.slot_bytes == 8:
+                run_mem.write(heap.pa + offset, value)
+            else:
+                run_mem.write32(heap.pa + offset, value)
+        marked, objects, nbytes, bad, invalid_refs = slow_marker(run_mem, logged.descs, logged.satb)
+        assert marks(expected) == sorted(marked)
+        for inst in range(4):
+            c = expected.completions[inst]
+            owned = [n for off, n in invalid_refs.items() if (off >> 20) & 3 == inst]
+            assert (c.objects, c.bytes) == (objects[inst], nbytes[inst])
+            assert c.bad_min <= bad[inst] + len(owned)
+            assert bad[inst] + sum(owned) <= c.bad_max
+
+
+def test_overwritten_bad_slot_may_go_uncounted():
+    heap = new_heap()
+    holder = heap.instance(heap.add_instance_type(2, slots=[1]), 1)
+    bad_value = VA + (1 << 40)
+    heap.write64(holder + 8, bad_value)
+    write_refs(heap, SATB + 0x2000, [bad_value])
+    descs = [descriptor(heap, i, 1 if i == 0 else 0) for i in range(4)]
+    write_refs(heap, ROOTS, [VA + holder])
+    log = {2: [sm.SatbBuffer(0, SATB + 0x2000, 1)]}
+    job = sm.Job(descs=descs, desc_addrs=[JOBRING + i * 0x1_0000 for i in range(4)], satb=log,
+                 satb_window=(SATB, 0x10000), mutated=np.array([holder + 8], dtype=np.uint64))
+    result = sm.run_job(heap.mem, job)
+    assert counts(result, 1) == (0, 1, 32, 0, 1)
+    assert result.completions[1].faults == {0, bad_value}
+    assert counts(result, 2)[3:] == (1, 1)
+    assert result.completions[2].faults == {bad_value}
+
+
+@pytest.mark.parametrize("close,tail", [
+    ({"instance": 1, "when": "spill"}, [("close", "spill")]),
+    ({"instance": 2, "when": "idle", "cycles": 32}, [("wait_idle", 32), ("close", "now")]),
+    ({"instance": 3, "when": "marks", "marks": 1 << 30}, [("wait_marks", None), ("close", "now")]),
+])
+def test_close_point_ends_the_thread(tmp_path, close, tail):
+    writer, job, plan = planned_case(tmp_path, False, 47, {"seed": 47, "stores": 40, "close": close})
+    program = plan.threads[close["instance"]]
+    reach = len(sm.run_job(writer.mem, job).marked)
+    assert [op[0] for op in program[-len(tail):]] == [op[0] for op in tail]
+    for op, want in zip(program[-len(tail):], tail):
+        assert op[1] == (reach if want[1] is None else want[1])
+    assert all(op[0] != "close" for op in program[:-1])
