@@ -71,6 +71,7 @@ module sbg_axi_mem
   typedef struct packed {
     addr_t      addr;
     logic [7:0] len;
+    logic [1:0] resp;
   } write_addr_t;
 
   typedef struct packed {
@@ -84,18 +85,24 @@ module sbg_axi_mem
     logic [7:0]                len;
     logic [1:0][DataWidth-1:0] data;
     logic [1:0][StrbWidth-1:0] strb;
+    logic [1:0]                resp;
     longint unsigned           due;
   } write_t;
 
-  read_t       reads      [$];
-  write_addr_t write_addrs[$];
-  write_beat_t write_beats[$];
-  write_t      writes     [$];
+  read_t       reads        [$];
+  write_addr_t write_addrs  [$];
+  write_beat_t write_beats  [$];
+  write_t      writes       [$];
 
   int          present;
   int unsigned ar_stall;
   int unsigned aw_stall;
   int unsigned w_stall;
+  int unsigned write_cycles;
+
+  initial begin
+    if (!$value$plusargs("write_cycles=%d", write_cycles)) write_cycles = fixed_cycles;
+  end
 
   // --------------------------------------------------------------------------
   // Random timing
@@ -108,7 +115,7 @@ module sbg_axi_mem
   endfunction
 
   function automatic longint unsigned write_delay();
-    if (fixed_latency) return longint'(fixed_cycles) - 1;
+    if (fixed_latency) return longint'(write_cycles) - 1;
     if ($urandom_range(15, 0) == 0) return longint'($urandom_range(200, 60));
     return longint'($urandom_range(40, 1));
   endfunction
@@ -171,6 +178,48 @@ module sbg_axi_mem
       injections[addr+addr_t'(BeatBytes*beat)] = heap_fault_kind;
     end
     note($sformatf("instance %0d: heap read %012h faulted", Instance, addr));
+  endfunction
+
+  // The response is chosen when the address is taken.
+  function automatic logic [1:0] write_response(addr_t addr);
+    bit after_done = done_cycle[Instance] != 0;
+    if (write_fault_kind == InjectNone || write_fault_count == 0 || !block_active) return RespOkay;
+    if (write_fault_inst >= 0 && write_fault_inst != int'(Instance)) return RespOkay;
+    if (!in_range(Instance, write_fault_range, addr)) return RespOkay;
+    if ((write_fault_phase == PhaseMark && after_done) ||
+        (write_fault_phase == PhaseDone && !after_done))
+      return RespOkay;
+    if (write_fault_skip > 0) begin
+      write_fault_skip--;
+      return RespOkay;
+    end
+    write_fault_inst = int'(Instance);
+    write_fault_count--;
+    write_fault_addr.push_back(addr);
+    note($sformatf(
+         "instance %0d: write %012h answered with %s",
+         Instance,
+         addr,
+         write_fault_kind == InjectDecErr ? "DECERR" : "SLVERR"
+         ));
+    return write_fault_kind == InjectDecErr ? RespDecErr : RespSlvErr;
+  endfunction
+
+  // A failed write does not land, so its strobed bytes are left out of the check.
+  function automatic void skip_compare(write_t entry);
+    addr_t        word_addr;
+    logic  [63:0] mask;
+    for (int k = 0; k <= int'(entry.len); k++) begin
+      for (int w = 0; w < 4; w++) begin
+        mask = '0;
+        for (int b = 0; b < 8; b++) if (entry.strb[k][8*w+b]) mask[8*b+:8] = 8'hFF;
+        if (mask != 0) begin
+          word_addr = entry.addr + addr_t'(BeatBytes * k + 8 * w);
+          if (!compare_skip.exists(word_addr)) compare_skip[word_addr] = '0;
+          compare_skip[word_addr] |= mask;
+        end
+      end
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -240,6 +289,10 @@ module sbg_axi_mem
           fail($sformatf(
                "%s: read %012h while a write to its line is outstanding", where(), s_axi_araddr_i));
         arm_heap_fault(s_axi_araddr_i, s_axi_arlen_i);
+        if (in_range(Instance, RngJobRing, s_axi_araddr_i)) begin
+          job_reads[Instance]++;
+          job_read_addrs[Instance].push_back(s_axi_araddr_i);
+        end
         if (trace_memory)
           note($sformatf(
                "instance %0d: AR  %012h len %0d id %0d",
@@ -299,11 +352,16 @@ module sbg_axi_mem
       // response taken: the write lands now
       if (s_axi_bvalid_o && s_axi_bready_i) begin
         entry = writes.pop_front();
-        for (int k = 0; k <= int'(entry.len); k++) begin
-          mem_write_beat(entry.addr + addr_t'(BeatBytes * k), entry.data[k], entry.strb[k]);
+        if (entry.resp == RespOkay) begin
+          for (int k = 0; k <= int'(entry.len); k++) begin
+            mem_write_beat(entry.addr + addr_t'(BeatBytes * k), entry.data[k], entry.strb[k]);
+          end
+        end else if (write_fault_b_cycle == 0) begin
+          write_fault_b_cycle = cycle;
         end
         last_response[Instance] = cycle;
-        if (trace_memory) note($sformatf("instance %0d: B   %012h", Instance, entry.addr));
+        if (trace_memory)
+          note($sformatf("instance %0d: B   %012h resp %0d", Instance, entry.addr, entry.resp));
         if (in_range(Instance, RngCplRing, entry.addr)) begin
           cpl_writes[Instance]++;
           cpl_b_cycle[Instance] = cycle;
@@ -333,7 +391,8 @@ module sbg_axi_mem
                  write_addrs.size() + writes.size()
                  ));
         end
-        write_addrs.push_back('{addr: s_axi_awaddr_i, len: s_axi_awlen_i});
+        write_addrs.push_back('{addr: s_axi_awaddr_i, len: s_axi_awlen_i,
+                              resp: write_response(s_axi_awaddr_i)});
         if (trace_memory)
           note($sformatf("instance %0d: AW  %012h len %0d", Instance, s_axi_awaddr_i, s_axi_awlen_i
                ));
@@ -353,6 +412,7 @@ module sbg_axi_mem
         entry      = '0;
         entry.addr = write_addrs[0].addr;
         entry.len  = write_addrs[0].len;
+        entry.resp = write_addrs[0].resp;
         entry.due  = cycle + write_delay();
         for (int k = 0; k <= int'(entry.len); k++) begin
           beat = write_beats.pop_front();
@@ -371,6 +431,7 @@ module sbg_axi_mem
                  ));
         end
         void'(write_addrs.pop_front());
+        if (entry.resp != RespOkay) skip_compare(entry);
         writes.push_back(entry);
       end
 
@@ -381,7 +442,7 @@ module sbg_axi_mem
             ) != 0)) begin
           s_axi_bvalid_o <= 1'b1;
           s_axi_bid_o    <= '0;
-          s_axi_bresp_o  <= RespOkay;
+          s_axi_bresp_o  <= writes[0].resp;
         end else begin
           s_axi_bvalid_o <= 1'b0;
         end
@@ -395,12 +456,14 @@ module sbg_axi_mem
 
   int unsigned up_cycles;
 
+  // From a two-state random start the internal reset may already be low
+  // when rst_ni falls, so flops clear only at the first edge, which is skipped.
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       up_cycles <= 0;
-      if (s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i)
+      if (cycle != 0 && (s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i))
         fail($sformatf("%s: AXI valid driven in reset", where()));
-      if (s_axi_rready_i || s_axi_bready_i)
+      if (cycle != 0 && (s_axi_rready_i || s_axi_bready_i))
         fail($sformatf("%s: rready or bready high in reset", where()));
     end else begin
       if (up_cycles < 8) up_cycles <= up_cycles + 1;
