@@ -24,8 +24,8 @@ File                     Contents
 sbg_tb_pkg.sv            Shared memory, access ranges, fault injection, case file parser
 sbg_axil_master.sv       Register port driver (an interface with read and write tasks)
 sbg_axi_mem.sv           AXI4 slave memory model and master protocol checks
-sbg_host.sv              Host model, completion checks, directed tests, measurements
-tb_top.sv                Instances, ring wiring, ring and termination monitors
+sbg_host.sv              Host model, mutator, completion checks, directed tests, measurements
+tb_top.sv                Instances, ring wiring, ring, termination and spill monitors
 =======================  ==================================================================
 
 The file list ``dv/tb/tb.f`` holds only these files. The RTL list of the
@@ -49,10 +49,13 @@ Plusarg             Effect
 +test=NAME          Directed test applied to the first job block (section 6)
 +measure            Fixed 120-cycle memory without backpressure, measurements and targets
 +measure=report     The same without the targets
++measure=latency    The same with the termination latency target only
++write_cycles=N     Write response latency of the fixed mode (default 120)
 +watchdog=N         Cycles a job block may run (default 2,000,000)
 +interleave         Read bursts of different IDs may interleave beat by beat
-+reset_inst=N       Instance reset by ``reset_mid`` and ``reset_first_cycle``
-+fault_inst=N       Instance whose descriptor fails in the descriptor tests
++reset_inst=N       Instance reset by ``reset_mid``, ``reset_first_cycle`` and ``reset_indices``
++fault_inst=N       Instance whose descriptor or record write fails, or that gets the CTRL
+                    abort in ``abort_after_done``
 +trace_memory       Print every AR, AW and B transfer
 +trace_ring         Print every ring message
 ==================  ========================================================================
@@ -81,8 +84,8 @@ AR, AW, W ready      High three cycles in four, plus a stall of    Always high
 Read latency         6 to 150 cycles, and 160 to 400 for one       120 cycles from AR
                      read in 20                                    to the first beat
 R and B gaps         Beat or response withheld one cycle in four   None
-Write response       1 to 40 cycles, and 60 to 200 for one         120 cycles
-                     write in 16
+Write response       1 to 40 cycles, and 60 to 200 for one         120 cycles, or
+                     write in 16                                   ``+write_cycles``
 Read order           Random among the reads that are due, in       Oldest first
                      order within an ID
 ===================  ============================================  ==================
@@ -97,7 +100,15 @@ A read beat returns SLVERR, DECERR or poison when its 32-byte address is in
 the injection table. The table holds the ``inject`` lines of the current job
 block, and it is cleared after the block. The heap fault tests instead fault
 every beat of one heap read, chosen as the first heap read after a random
-count of 0 to 12 others. Write responses are always OKAY.
+count of 0 to 12 others.
+
+The write fault tests answer chosen writes with SLVERR or DECERR (drawn from
+the seed). The memory model picks a write when its address is taken: the first
+writes of one range, after a random count of others, on one instance or on
+whichever instance writes that range first. A test can ask for writes made
+before or after DONE reached the instance, as seen on its ``obs_term_o``. A
+failed write does not land in memory, and its strobed bytes are left out of the
+memory comparison of that block.
 
 3.3 Checks on the master
 ------------------------
@@ -171,9 +182,10 @@ A job block runs in the steps below, for all four instances in step.
 3. Write SATB_CTRL to 0 and SATB_PROD to 0, and the SATB window if it changed.
 4. Ring the four doorbells together (JOB_PROD = sequence index + 1).
 5. Hand over each instance's SATB buffers after random delays of up to 120
-   cycles, by writing the ring entry and then SATB_PROD. The host waits on
-   SATB_CONS when the ring is full. It then sets SATB_CTRL.closed on every
-   instance.
+   cycles, by writing the ring entry and then SATB_PROD, while the instance's
+   mutator thread runs its program (section 4.5). The host waits on SATB_CONS
+   when the ring is full. Once both are done it sets SATB_CTRL.closed, after a
+   random delay of up to 80 cycles or during a spill.
 6. Wait for each interrupt, read and check the record, clear IRQ_STATUS and
    advance CPL_CONS.
 7. Check the expected outcome and compare memory with each check file.
@@ -196,7 +208,8 @@ Bitmap valid                Set exactly when the status is OK
 Tag                         Bits 7:0 of the job's sequence index
 Objects and bytes           Equal to the expected values (status OK, or a rejected descriptor)
 Bad references              Within the expected range (status OK)
-Fault address               One of the listed values, else 0
+Fault address               One of the listed values, else 0, and 0 exactly when the
+                            bad-reference count is 0 (status OK)
 Spill count                 Not checked against the case, equal to CNT_SPILLS
 Registers                   CNT_*, FAULT, LAST_STATUS equal the record, STATUS shows no job
                             and the record's tag, CPL_PROD and JOB_CONS have advanced
@@ -213,6 +226,79 @@ is compared with the later of two events: the last R or B response of the
 instance before the record, and the start of the abort. The start is the
 earlier of the CTRL write and the arrival of the job's ABORT message at the
 instance. The difference must be at most 256 cycles.
+
+4.5 Mutator
+-----------
+
+Each instance has a mutator thread in the host, which runs a program written by
+the case generator into ``case.txt``. The generator plans the program on the
+snapshot heap, so it knows the old value of every store and the SATB log that
+the stores leave. The reference model then marks the snapshot from the roots,
+the case's SATB buffers and that log. A thread stores only null, a reference to
+an object marked in the snapshot, or a reference to an object that it has
+allocated itself above TAMS, and each slot below TAMS is written by one thread
+only, so the log does not depend on timing.
+
+A store is a barrier store. The thread reads the slot from memory and fails
+the run when the value differs from the planned old value. It writes a
+non-null old value into the next entry of its log buffer, and then writes the
+new value. A full log buffer is handed over on the instance's own SATB ring,
+through the same path as the case's buffers, so both share the ring and its
+wrap. The commands of a thread are listed below. Numbers are hexadecimal, and
+addresses are device addresses.
+
+===========================================  ==================================================
+Command                                      Action
+===========================================  ==================================================
+``mut <i> wait_marks <n>``                   Wait until ``obs_mark_o`` has pulsed n times over
+                                             the four instances since the doorbells
+``mut <i> wait_cycles <n>``                  Wait n cycles
+``mut <i> wait_idle <n>``                    Wait until ``obs_work_idle_o`` of every instance
+                                             has been high for n cycles in a row
+``mut <i> wait_read <addr>``                 Wait until any instance has read the 64-byte line
+                                             of addr, and log the cycle of that read
+``mut <i> alloc <addr> <w0> <w1>``           Write a new object's header and length words
+``mut <i> store <addr> <size> <old> <new>``  Barrier store of a 4- or 8-byte slot, with the old
+``<log>``                                    value logged at log (0 when the old value is null)
+``mut <i> hand <addr> <count>``              Hand over a log buffer on the instance's ring
+``mut <i> close <when>``                     Close the ring in a spill (1) instead of after a
+                                             random delay (0)
+===========================================  ==================================================
+
+A close in a spill waits until at least two spill writes of the instance await
+their B response, or one after 2,000 cycles, and then writes SATB_CTRL with no
+random delay. The host samples the count of outstanding spill writes in the
+cycle that the write is accepted on both channels and logs it, and the run
+fails when it is zero. The count is kept by a monitor in ``tb_top`` from the AW
+and B transfers of the instance, because its writes return in order. Each
+thread logs its stores, its logged values, the buffers handed over and the
+passes round the ring.
+
+The generator takes the program from the ``mutate`` field of the case's last
+job block. Its parameters are listed below.
+
+===============  ===================================================================
+Parameter        Meaning
+===============  ===================================================================
+seed             Seed of the plan
+threads          Instances that run a mutator (default all four)
+stores           Stores spread over the threads
+weights          Share of the stores per thread
+targets          Weights of null, snapshot and new-object values
+new_objects      New objects per thread, reference arrays of four slots
+new_stores       Share of a thread's stores that go into its new objects
+buffer           Entries per log buffer
+gap              Lowest and highest cycles between two stores
+start_marks      Marks seen before the first store
+scan_stores      Stores into the longest reference array, from the read of its header
+                 line, followed by a wait on the line of its last element
+close            Instance whose ring is closed in a spill, once a number of marks has
+                 been seen, or once every instance has been idle for a number of cycles
+===============  ===================================================================
+
+The bad-reference bounds are relaxed for mutated slots as the specification's
+marking rules under mutation give, and objects, bytes, the bitmap and the
+live-byte table are compared exactly.
 
 5 Ring and termination monitors
 ===============================
@@ -246,33 +332,63 @@ aborts that block, the memory is restored to its state before the block, and
 every block of the case then runs normally with its expected outcome, so each
 such test also covers a job after an aborted one. The tests are listed below.
 
-==================  ================================================================================
-Test                Stimulus and expected outcome
-==================  ================================================================================
-backpressure        Random timing on every channel. This is the default.
-reset_mid           Once a third of the expected objects are marked, one instance is reset and the
-                    other three get a CTRL abort. The neighbours' STATUS shows their links to it
-                    down. Each of the three completes with HOST_ABORT or REMOTE_ABORT, fault 0,
-                    within the abort bound. After the reset the host programs the instance, waits
-                    64 cycles and checks all links up with 8 credits idle. For the next job it
-                    writes the descriptor, JOB_CONS and then JOB_PROD.
-abort_spill         At the first spill write of any instance, a CTRL abort to that instance. It
-                    completes with HOST_ABORT and the others with REMOTE_ABORT.
-slverr_desc         SLVERR on both beats of one instance's descriptor. It completes with DESC_FAULT,
-                    the descriptor address as fault and zero counts. The others complete with
-                    REMOTE_ABORT.
-poison_desc         As slverr_desc, with poisoned data.
-bad_desc            One instance's descriptor breaks one rule (a reserved bit, a zero limit, TAMS
-                    above the limit or a misaligned bitmap base). It completes with BAD_DESC and
-                    the others with REMOTE_ABORT.
-slverr_heap         SLVERR on one heap read. That instance completes with AXI_ERROR and the address
-                    of a faulted beat, the others with REMOTE_ABORT.
-poison_heap         As slverr_heap, with poisoned data and status POISON.
-reset_first_cycle   One instance is reset before the first block. In the first cycle after its
-                    reset rises, the host starts a read of ID and a write of JOB_CONS on it and the
-                    doorbells of the other three. It then programs the instance and rings its
-                    doorbell. The block must complete as the case expects.
-==================  ================================================================================
+======================  ================================================================================
+Test                    Stimulus and expected outcome
+======================  ================================================================================
+backpressure            Random timing on every channel. This is the default.
+reset_mid               Once a third of the expected objects are marked, one instance is reset and the
+                        other three get a CTRL abort. The neighbours' STATUS shows their links to it
+                        down. Each of the three completes with HOST_ABORT or REMOTE_ABORT, fault 0,
+                        within the abort bound. After the reset the host programs the instance, waits
+                        64 cycles and checks all links up with 8 credits idle. For the next job it
+                        writes the descriptor, JOB_CONS and then JOB_PROD.
+abort_spill             At the first spill write of any instance, a CTRL abort to that instance. It
+                        completes with HOST_ABORT and the others with REMOTE_ABORT.
+slverr_desc             SLVERR on both beats of one instance's descriptor. It completes with DESC_FAULT,
+                        the descriptor address as fault and zero counts. The others complete with
+                        REMOTE_ABORT.
+poison_desc             As slverr_desc, with poisoned data.
+bad_desc                One instance's descriptor breaks one rule (a reserved bit, a zero limit, TAMS
+                        above the limit or a misaligned bitmap base). It completes with BAD_DESC and
+                        the others with REMOTE_ABORT.
+slverr_heap             SLVERR on one heap read. That instance completes with AXI_ERROR and the address
+                        of a faulted beat, the others with REMOTE_ABORT.
+poison_heap             As slverr_heap, with poisoned data and status POISON.
+reset_first_cycle       One instance is reset before the first block. In the first cycle after its
+                        reset rises, the host starts a read of ID and a write of JOB_CONS on it and the
+                        doorbells of the other three. It then programs the instance and rings its
+                        doorbell. The block must complete as the case expects.
+wfault_bitmap_mark      A write error on a bitmap line write-back made before DONE. That instance
+                        completes with AXI_ERROR and the write's address as fault. Each other instance
+                        completes with REMOTE_ABORT, or with OK and its expected counts when DONE
+                        reached it before the ABORT.
+wfault_live_mark        As wfault_bitmap_mark, on a live-byte write-back.
+wfault_spill            As wfault_bitmap_mark, on a spill block write.
+wfault_bitmap_flush     A write error on the first two bitmap writes of one instance after DONE. It
+                        completes with AXI_ERROR and the first one's address as fault. The others
+                        complete with OK, no ABORT crosses any link, and memory matches the check
+                        file except the failed writes, so every other write of the flush landed.
+wfault_live_flush       As wfault_bitmap_flush, on live-byte writes.
+wfault_record           A write error on one instance's completion record. The interrupt rises after
+                        its response, LAST_STATUS reads AXI_ERROR with bitmap valid clear, FAULT holds
+                        the record address, CPL_PROD and JOB_CONS advance, and CNT_OBJECTS and
+                        CNT_BYTES hold the expected counts. The others complete with OK.
+abort_after_done        A CTRL abort to one instance a few cycles after DONE reached it. Every
+                        instance completes with OK and no ABORT crosses any link.
+abort_msg_after_done    A CTRL abort to instance 3 as instance 0 declares termination. When its ABORT
+                        is sent, it must be forwarded round the ring, and an instance that held DONE
+                        before the ABORT arrived completes with OK. The run fails when no instance
+                        received the ABORT after DONE.
+reset_indices           The first block runs, then one instance is reset and programmed. Before the
+                        second block's doorbells the host writes its descriptor, JOB_CONS and then
+                        JOB_PROD, both to the block's sequence index. The instance must read no job
+                        ring slot but that one, and the block must complete as the case expects.
+======================  ================================================================================
+
+The outcome of an instance that sees both DONE and the job's ABORT is decided
+by their order on its ingress link. For instance 0, which declares termination
+itself, the two may be up to 4 cycles apart in either order and either outcome
+is accepted.
 
 7 Measurements
 ==============
@@ -294,11 +410,19 @@ The job runs from the last doorbell to the last completion record response,
 and the middle 80% is the span between its 10% and 90% points. A rate below
 60 or a termination latency above 200 cycles fails the run, unless
 ``+measure=report`` is given, as for a heap that has no target.
+``+measure=latency`` keeps only the latency target, for a small heap whose
+rate means nothing.
 
 8 Limits
 ========
 
-The host does not yet change the heap during the mark or log overwritten
-references into SATB buffers. The SATB buffers come from the case. Write
-responses never carry an error, and read bursts interleave only with
-``+interleave``.
+Read bursts interleave only with ``+interleave``. A write error is given only
+by a write fault test, on one range per run.
+
+Only the last job block of a case can carry a mutator, because the generator
+plans every block on the image before the first one and would not see the
+stores of an earlier block. The directed tests of section 6 do not run on
+mutation cases, because they restore memory to its image before the block. A
+mutator never changes headers, array lengths or descriptors below TAMS, which
+the specification forbids, and two threads never write one slot below TAMS,
+because their order would decide the SATB log.

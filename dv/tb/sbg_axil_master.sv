@@ -133,7 +133,8 @@ interface sbg_axil_master
   end
 
   always @(posedge clk_i) begin
-    if (!rst_ni && (awready || wready || arready || bvalid || rvalid))
+    // the first edge is skipped, as in the memory model
+    if (!rst_ni && sbg_tb_pkg::cycle != 0 && (awready || wready || arready || bvalid || rvalid))
       sbg_tb_pkg::fail("register port: handshake signal high in reset");
   end
 

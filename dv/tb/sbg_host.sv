@@ -21,6 +21,8 @@ module sbg_host
   localparam int unsigned DescReservedBit = 49;
   localparam int unsigned LinkCredits = 8;
   localparam int unsigned ProgressLimit = 200_000;
+  localparam int unsigned SpillWaitLimit = 400_000;
+  localparam int unsigned SpillWaitMany = 2_000;
 
   virtual sbg_axil_master               port         [NumInst];
 
@@ -41,8 +43,21 @@ module sbg_host
   bit                                   completed    [NumInst];
   cpl_record_t                          records      [NumInst];
 
-  logic                   [NumInst-1:0] reset_q = '0;
+  // SATB ring of each instance, shared by the case's buffers and the mutator
+  semaphore                             satb_lock    [NumInst];
+  logic                   [       31:0] satb_prod    [NumInst];
+  logic                   [       31:0] satb_cons    [NumInst];
+  bit                                   close_spill  [NumInst];
+  int unsigned                          mut_stores   [NumInst];
+  int unsigned                          mut_logged   [NumInst];
+  int unsigned                          mut_unread   [NumInst];
+
+  logic                   [NumInst-1:0] reset_q = '1;
   assign rst_no = reset_q;
+
+  // Reset falls just after time 0 so that the asynchronous clears see an
+  // edge, also from a two-state random start.
+  initial #1 reset_q = '0;
 
   // Expected outcome of one completion record
   class outcome;
@@ -218,6 +233,13 @@ module sbg_host
       prepare_satb(2, new_window);
       prepare_satb(3, new_window);
     join
+    line_watch.delete();
+    line_read.delete();
+    for (int i = 0; i < NumInst; i++) begin
+      for (int k = 0; k < block.mut_ops[i].size(); k++)
+      if (block.mut_ops[i][k].kind inside {MutWaitRead, MutStore})
+        line_watch[line_of(addr_t'(block.mut_ops[i][k].arg[0]))] = 1'b1;
+    end
     clear_events();
     current_tag = seq[0][7:0];
   endtask
@@ -227,6 +249,12 @@ module sbg_host
     reg_write(inst, RegSatbCtrl, 32'h0);
     reg_write(inst, RegSatbProd, 32'h0);
     satb_closed[inst] = 1'b0;
+    satb_prod[inst]   = 32'h0;
+    satb_cons[inst]   = 32'h0;
+    close_spill[inst] = 1'b0;
+    mut_stores[inst]  = 0;
+    mut_logged[inst]  = 0;
+    mut_unread[inst]  = 0;
   endtask
 
   function automatic addr_t desc_addr(int unsigned inst);
@@ -253,33 +281,188 @@ module sbg_host
     doorbell_cycle = cycle;
   endtask
 
-  // SATB buffers after the doorbells, then the close
+  // --------------------------------------------------------------------------
+  // SATB ring and the mutator
+  // --------------------------------------------------------------------------
+
+  // The entry is written before SATB_PROD, and the host waits on SATB_CONS
+  // while the ring is full.
+  task automatic hand_over(int unsigned inst, addr_t addr, logic [31:0] count);
+    addr_t entry;
+    satb_lock[inst].get();
+    while (satb_prod[inst] - satb_cons[inst] >= (1 << SatbRingLog2) && !completed[inst]) begin
+      reg_read(inst, RegSatbCons, satb_cons[inst]);
+      if (satb_prod[inst] - satb_cons[inst] >= (1 << SatbRingLog2)) wait_cycles(16);
+    end
+    if (!completed[inst]) begin
+      entry = satb_slot(inst, satb_prod[inst]);
+      mem_write_word(entry, {16'h0, addr});
+      mem_write_word(entry + 8, {32'h0, count});
+      satb_prod[inst] = satb_prod[inst] + 1;
+      reg_write(inst, RegSatbProd, satb_prod[inst]);
+    end
+    satb_lock[inst].put();
+  endtask
+
   task automatic feed_satb(case_block block, int unsigned inst);
-    addr_t        entry;
-    logic  [31:0] consumed = 0;
     for (int k = 0; k < block.satb_addr[inst].size(); k++) begin
       wait_cycles($urandom_range(120, 0));
-      while (k - consumed >= (1 << SatbRingLog2) && !completed[inst]) begin
-        reg_read(inst, RegSatbCons, consumed);
-        wait_cycles(16);
-      end
       if (completed[inst]) break;
-      entry = satb_slot(inst, k);
-      mem_write_word(entry, {16'h0, block.satb_addr[inst][k]});
-      mem_write_word(entry + 8, {32'h0, block.satb_count[inst][k]});
-      reg_write(inst, RegSatbProd, k + 1);
+      hand_over(inst, block.satb_addr[inst][k], block.satb_count[inst][k]);
     end
-    wait_cycles($urandom_range(80, 0));
-    reg_write(inst, RegSatbCtrl, 32'h1);
+  endtask
+
+  function automatic logic [63:0] read_slot(addr_t addr, logic [63:0] bytes);
+    logic [63:0] word = mem_read_word(addr);
+    return bytes == 4 ? 64'(addr[2] ? word[63:32] : word[31:0]) : word;
+  endfunction
+
+  function automatic void write_slot(addr_t addr, logic [63:0] bytes, logic [63:0] value);
+    logic [63:0] word = mem_read_word(addr);
+    if (bytes == 4) begin
+      if (addr[2]) word[63:32] = value[31:0];
+      else word[31:0] = value[31:0];
+    end else begin
+      word = value;
+    end
+    mem_write_word(addr, word);
+  endfunction
+
+  // Snapshot-at-the-beginning barrier: the old value goes to the log buffer
+  // before the new one is stored. Null is not logged.
+  task automatic barrier_store(int unsigned inst, mut_op_t op);
+    addr_t        slot = addr_t'(op.arg[0]);
+    logic  [63:0] bytes = op.arg[1];
+    logic  [63:0] old = read_slot(slot, bytes);
+    if (old != op.arg[2])
+      fail($sformatf(
+           "instance %0d mutator: slot %012h holds %0h, planned %0h", inst, slot, old, op.arg[2]));
+    if (op.arg[4] != 0) begin
+      write_slot(addr_t'(op.arg[4]), bytes, old);
+      mut_logged[inst]++;
+    end
+    write_slot(slot, bytes, op.arg[3]);
+    mut_stores[inst]++;
+    if (!line_read.exists(line_of(slot))) mut_unread[inst]++;
+  endtask
+
+  task automatic mutate(case_block block, int unsigned inst);
+    mut_op_t     op;
+    addr_t       line;
+    int unsigned quiet;
+    for (int k = 0; k < block.mut_ops[inst].size(); k++) begin
+      op = block.mut_ops[inst][k];
+      if (completed[inst]) break;
+      case (op.kind)
+        MutWaitMarks: while (marks_total() < op.arg[0] && irq_i == '0) @(posedge clk_i);
+        MutWaitCycles: wait_cycles(int'(op.arg[0]));
+        MutWaitRead: begin
+          line = line_of(addr_t'(op.arg[0]));
+          while (!line_read.exists(line) && irq_i == '0) @(posedge clk_i);
+          if (line_read.exists(line))
+            note($sformatf(
+                 "instance %0d mutator: line of %012h first read at cycle %0d, %0d stores so far",
+                 inst,
+                 op.arg[0],
+                 line_read[line],
+                 mut_stores[inst]
+                 ));
+        end
+        MutAlloc: begin
+          mem_write_word(addr_t'(op.arg[0]), op.arg[1]);
+          mem_write_word(addr_t'(op.arg[0]) + 8, op.arg[2]);
+        end
+        MutStore: barrier_store(inst, op);
+        MutHand: hand_over(inst, addr_t'(op.arg[0]), op.arg[1][31:0]);
+        MutWaitIdle: begin
+          quiet = 0;
+          while (quiet < op.arg[0] && irq_i == '0) begin
+            @(posedge clk_i);
+            quiet = work_idle.and() ? quiet + 1 : 0;
+          end
+        end
+        MutClose: close_spill[inst] = op.arg[0] == 1;
+        default: fail($sformatf("instance %0d mutator: operation %0d", inst, op.kind));
+      endcase
+    end
+  endtask
+
+  // Closes the ring while a spill write of the instance awaits its response,
+  // and logs the count seen when the register write was accepted.
+  task automatic close_in_spill(int unsigned inst);
+    longint unsigned from = cycle;
+    bit              aw_done = 1'b0;
+    bit              w_done = 1'b0;
+    int unsigned     open_at;
+    int unsigned     open_after;
+    while (!completed[inst] && cycle - from < SpillWaitLimit &&
+           !(spill_open[inst] >= 2 || (spill_open[inst] != 0 && cycle - from > SpillWaitMany)))
+      @(posedge clk_i);
+    if (spill_open[inst] == 0) begin
+      fail($sformatf(
+           "instance %0d: no spill write within %0d cycles to close the ring against",
+           inst,
+           cycle - from
+           ));
+      reg_write(inst, RegSatbCtrl, 32'h1);
+      satb_closed[inst] = 1'b1;
+      return;
+    end
+    fork
+      reg_write(inst, RegSatbCtrl, 32'h1, 1'b1);
+      while (!(aw_done && w_done)) begin
+        @(posedge clk_i);
+        if (port[inst].awvalid && port[inst].awready && port[inst].awaddr == RegSatbCtrl)
+          aw_done = 1'b1;
+        if (port[inst].wvalid && port[inst].wready) w_done = 1'b1;
+        open_at = spill_open[inst];
+      end
+    join
+    open_after = spill_open[inst];
     satb_closed[inst] = 1'b1;
+    note($sformatf(
+         "instance %0d: SATB close accepted at cycle %0d with %0d spill writes outstanding (%0d after)",
+         inst,
+         cycle,
+         open_at,
+         open_after
+         ));
+    if (open_at == 0)
+      fail($sformatf("instance %0d: SATB close accepted with no spill write open", inst));
+  endtask
+
+  task automatic host_instance(case_block block, int unsigned inst);
+    fork
+      feed_satb(block, inst);
+      mutate(block, inst);
+    join
+    if (block.mut_ops[inst].size() != 0)
+      note($sformatf(
+           "instance %0d mutator: %0d stores (%0d ahead of any read of their line), %0d logged, %0d SATB buffers handed over (%0d ring passes)",
+           inst,
+           mut_stores[inst],
+           mut_unread[inst],
+           mut_logged[inst],
+           satb_prod[inst],
+           satb_prod[inst] >> SatbRingLog2
+           ));
+    if (close_spill[inst]) begin
+      close_in_spill(inst);
+    end else begin
+      wait_cycles($urandom_range(80, 0));
+      reg_write(inst, RegSatbCtrl, 32'h1);
+      satb_closed[inst] = 1'b1;
+      if (block.mut_ops[inst].size() != 0)
+        note($sformatf("instance %0d: SATB ring closed after %0d marks", inst, marks_total()));
+    end
   endtask
 
   task automatic feed_all(case_block block);
     fork
-      feed_satb(block, 0);
-      feed_satb(block, 1);
-      feed_satb(block, 2);
-      feed_satb(block, 3);
+      host_instance(block, 0);
+      host_instance(block, 1);
+      host_instance(block, 2);
+      host_instance(block, 3);
     join
   endtask
 
@@ -375,6 +558,13 @@ module sbg_host
              want.bad_max
              ));
     end
+    if (record.status == StatusOk && (record.bad_refs == 0) != (record.fault_addr == 64'h0))
+      fail($sformatf(
+           "%s: %0d bad references with fault address %016h",
+           label,
+           record.bad_refs,
+           record.fault_addr
+           ));
     if (want.faults.size() == 0) matched = record.fault_addr == 64'h0;
     foreach (want.faults[k]) if (record.fault_addr == want.faults[k]) matched = 1'b1;
     if (!matched)
@@ -450,7 +640,7 @@ module sbg_host
     $display("MEASURE throughput min %0.1f", lowest);
     if (terminated) $display("MEASURE term_latency %0d", term_latency);
     if (!targets) return;
-    if (lowest < real'(RateTarget))
+    if (measure_mode != "latency" && lowest < real'(RateTarget))
       fail($sformatf("throughput %0.1f objects per 1000 cycles, target %0d", lowest, RateTarget));
     if (terminated && term_latency > longint'(TermTarget))
       fail($sformatf("termination latency %0d cycles, target %0d", term_latency, TermTarget));
@@ -712,6 +902,304 @@ module sbg_host
   endtask
 
   // --------------------------------------------------------------------------
+  // Write faults and aborts after DONE
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned RaceCycles = 4;
+
+  // Instance 0 declares termination, the others see DONE on their ingress link.
+  function automatic longint unsigned done_at(int unsigned inst);
+    return inst == 0 ? done_cycle[0] : done_msg_cycle[inst];
+  endfunction
+
+  // OK when DONE came ahead of the job's ABORT, REMOTE_ABORT when it came behind.
+  // Instance 0 gets a few cycles of slack, because its DONE is seen at the output.
+  function automatic outcome late_outcome(case_block block, int unsigned inst);
+    outcome          want = case_outcome(block, inst);
+    longint unsigned done = done_at(inst);
+    longint unsigned abort = abort_msg_cycle[inst];
+    int unsigned     slack = inst == 0 ? RaceCycles : 0;
+    if (abort == 0 || (done != 0 && done + slack < abort)) return want;
+    if (done == 0 || abort + slack < done) begin
+      want = new(StatusRemoteAbort);
+      return want;
+    end
+    want.statuses.push_back(StatusRemoteAbort);
+    want.counts = 1'b0;
+    return want;
+  endfunction
+
+  // Every bit owned by one instance is left out of the memory check.
+  function automatic void skip_instance(case_block block, int unsigned inst);
+    logic  [63:0] limit = {23'h0, block.desc[inst][DescWordLimit][40:0]};
+    addr_t        bitmap = block.desc[inst][DescWordBitmap][47:0];
+    addr_t        live = block.desc[inst][DescWordLive][47:0];
+    logic  [63:0] words = round_up(limit, 8192) / 1024;
+    logic  [63:0] regions = round_up(limit, 1 << 20) >> 20;
+    addr_t        word_addr;
+    for (logic [63:0] k = 0; k < words; k++) begin
+      if (((k << 10) >> 20) % NumInst == inst) compare_skip[bitmap+addr_t'(8*k)] = '1;
+    end
+    for (logic [63:0] r = inst; r < regions; r += NumInst) begin
+      word_addr = live + addr_t'(8 * (r / 2));
+      if (!compare_skip.exists(word_addr)) compare_skip[word_addr] = '0;
+      compare_skip[word_addr] |= 64'hFFFF_FFFF << (32 * (r % 2));
+    end
+  endfunction
+
+  // Memory of the instances that completed OK
+  task automatic compare_ok(case_block block);
+    int unsigned ok = 0;
+    for (int i = 0; i < NumInst; i++) begin
+      if (records[i].status == StatusOk) ok++;
+      else skip_instance(block, i);
+    end
+    if (ok != 0) foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+    compare_skip.delete();
+  endtask
+
+  function automatic void arm_write_fault(mem_range_e rng, write_phase_e phase, int unsigned count,
+                                          int inst = -1);
+    write_fault_kind    = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
+    write_fault_range   = rng;
+    write_fault_phase   = phase;
+    write_fault_skip    = phase == PhaseMark ? $urandom_range(6, 0) : $urandom_range(3, 0);
+    write_fault_count   = count;
+    write_fault_inst    = inst;
+    write_fault_b_cycle = 0;
+    write_fault_addr.delete();
+    compare_skip.delete();
+  endfunction
+
+  function automatic void disarm_write_fault();
+    write_fault_kind  = InjectNone;
+    write_fault_count = 0;
+    compare_skip.delete();
+  endfunction
+
+  // SLVERR or DECERR on a bitmap, live-byte or spill write during the mark, or on
+  // a bitmap or live-byte write of the flush after DONE
+  task automatic test_write_fault(case_block block, mem_range_e rng, write_phase_e phase);
+    outcome          want;
+    int              target;
+    longint unsigned done;
+    arm_write_fault(rng, phase, phase == PhaseDone ? 2 : 1);
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      collect_all();
+    join
+    target = write_fault_inst;
+    if (write_fault_addr.size() == 0) begin
+      fail($sformatf("write fault: no %s write was faulted", rng.name()));
+    end else begin
+      done = done_at(target);
+      note($sformatf(
+           "write fault: instance %0d, first at %012h, response at %0d, DONE at %0d",
+           target,
+           write_fault_addr[0],
+           write_fault_b_cycle,
+           done
+           ));
+      for (int i = 0; i < NumInst; i++) begin
+        if (i == target) begin
+          want = new(StatusAxiError);
+          want.faults.push_back(64'(write_fault_addr[0]));
+        end else begin
+          want = phase == PhaseDone ? case_outcome(block, i) : late_outcome(block, i);
+        end
+        check_record(i, current_tag, want);
+      end
+      if (phase == PhaseDone) begin
+        for (int i = 0; i < NumInst; i++)
+        if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
+        // the target's other flush writes must have landed
+        foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+      end else begin
+        compare_ok(block);
+      end
+    end
+    disarm_write_fault();
+    finish_block();
+    mem_restore();
+  endtask
+
+  // The completion record's own write fails on one instance.
+  task automatic collect_failed_record(case_block block, int unsigned inst, addr_t record);
+    while (!irq_i[inst]) @(posedge clk_i);
+    completed[inst] = 1'b1;
+    if (cpl_writes[inst] == cpl_base[inst])
+      fail($sformatf("instance %0d: interrupt before the completion record's response", inst));
+    if (write_fault_addr.size() == 0 || write_fault_addr[0] != record)
+      fail($sformatf("instance %0d: the record write at %012h was not faulted", inst, record));
+    reg_expect(inst, RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS");
+    reg_expect(inst, RegCplProd, '1, cpl_cons[inst] + 1, "CPL_PROD");
+    reg_expect(inst, RegJobCons, '1, seq[inst] + 1, "JOB_CONS");
+    reg_expect(inst, RegStatus, 32'h0000_FF01, {16'h0, current_tag, 8'h0}, "STATUS");
+    reg_expect(inst, RegLastStatus, 32'h1FF, {24'h0, StatusAxiError}, "LAST_STATUS");
+    reg_expect(inst, RegFaultLo, '1, record[31:0], "FAULT_LO");
+    reg_expect(inst, RegFaultHi, '1, {16'h0, record[47:32]}, "FAULT_HI");
+    reg_expect(inst, RegCntObjects, '1, block.objects[inst], "CNT_OBJECTS");
+    reg_expect(inst, RegCntBytesLo, '1, block.bytes[inst][31:0], "CNT_BYTES_LO");
+    reg_expect(inst, RegCntBytesHi, '1, block.bytes[inst][63:32], "CNT_BYTES_HI");
+    reg_write(inst, RegIrqStatus, 32'h1);
+    wait_cycles(2);
+    if (irq_i[inst]) fail($sformatf("instance %0d: interrupt still high after W1C", inst));
+    cpl_cons[inst] = cpl_cons[inst] + 1;
+    reg_write(inst, RegCplCons, cpl_cons[inst]);
+    seq[inst] = seq[inst] + 1;
+  endtask
+
+  task automatic test_record_fault(case_block block);
+    int unsigned               target = chosen("fault_inst");
+    logic        [NumInst-1:0] others = ~(NumInst'(1) << target);
+    addr_t                     record = cpl_slot(target, cpl_cons[target]);
+    note($sformatf("record fault: instance %0d, record %012h", target, record));
+    arm_write_fault(RngCplRing, PhaseAny, 1, target);
+    write_fault_skip = 0;
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      collect_all(others);
+      collect_failed_record(block, target, record);
+    join
+    for (int i = 0; i < NumInst; i++)
+      if (others[i]) check_record(i, current_tag, case_outcome(block, i));
+    foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+    disarm_write_fault();
+    finish_block();
+    mem_restore();
+  endtask
+
+  // CTRL abort once DONE has reached the instance: ignored, and no ABORT is sent
+  task automatic test_abort_after_done(case_block block);
+    int unsigned target = chosen("fault_inst");
+    note($sformatf("abort_after_done: instance %0d", target));
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        while (done_cycle[target] == 0 && !irq_i[target]) @(posedge clk_i);
+        if (done_cycle[target] == 0) fail("abort_after_done: no DONE seen before the interrupt");
+        wait_cycles($urandom_range(6, 0));
+        abort_command(target, 1'b1);
+      end
+      collect_all();
+    join
+    for (int i = 0; i < NumInst; i++) begin
+      check_record(i, current_tag, case_outcome(block, i));
+      if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
+    end
+    foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+    finish_block();
+    mem_restore();
+  endtask
+
+  // CTRL abort on the last instance on DONE's path as instance 0 declares
+  // termination, so its ABORT reaches instances that already hold DONE
+  task automatic test_abort_msg_after_done(case_block block);
+    int unsigned     target = NumInst - 1;
+    longint unsigned write_start = 0;
+    longint unsigned write_end = 0;
+    longint unsigned done;
+    bit              sent;
+    bit              reached = 1'b0;
+    outcome          want;
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        while (done_cycle[0] == 0 && irq_i == '0) @(posedge clk_i);
+        write_start = cycle;
+        abort_command(target, 1'b1);
+        write_end = cycle;
+      end
+      collect_all();
+    join
+    sent = abort_msg_cycle[(target+1)%NumInst] != 0;
+    done = done_at(target);
+    note($sformatf(
+         "abort_msg_after_done: CTRL %0d to %0d, DONE at %0d, ABORT sent %0d",
+         write_start,
+         write_end,
+         done,
+         sent
+         ));
+    if (sent && done != 0 && done < write_start)
+      fail($sformatf("instance %0d: aborted by CTRL after DONE", target));
+    if (!sent && (done == 0 || done > write_end + RaceCycles))
+      fail($sformatf("instance %0d: CTRL abort before DONE sent no ABORT", target));
+    if (sent) want = new(StatusHostAbort);
+    else want = case_outcome(block, target);
+    check_record(target, current_tag, want);
+    for (int i = 0; i < NumInst; i++) begin
+      if (i == target) continue;
+      if (sent && abort_msg_cycle[i] == 0)
+        fail($sformatf("ABORT not forwarded to instance %0d", i));
+      if (abort_msg_cycle[i] != 0 && done_at(i) != 0 && done_at(i) < abort_msg_cycle[i])
+        reached = 1'b1;
+      check_record(i, current_tag, late_outcome(block, i));
+    end
+    if (!reached) fail("abort_msg_after_done: no ABORT arrived after DONE");
+    compare_ok(block);
+    finish_block();
+    mem_restore();
+  endtask
+
+  // One instance reset between two jobs. Before the doorbells of the second job
+  // the host writes JOB_CONS and then JOB_PROD to its sequence index, and the
+  // instance must fetch that slot and no other.
+  task automatic test_reset_indices(case_block first_block, case_block next_block);
+    int unsigned target = chosen("reset_inst");
+    outcome      want;
+    addr_t       slot;
+    run_block(first_block);
+    note($sformatf("reset_indices: instance %0d", target));
+    hold_reset(target);
+    wait_cycles($urandom_range(20, 4));
+    release_reset(target);
+    wait_cycles(4);
+    seq[target] = seq[(target+1)%NumInst];
+    ring_ranges(target);
+    configure(target, 1'b0);
+    wait_cycles(64);
+    check_links(1'b1);
+
+    note($sformatf("job block from case line %0d, tag %02h", next_block.line_number, seq[0][7:0]));
+    prepare(next_block);
+    slot = desc_addr(target);
+    job_read_addrs[target].delete();
+    reg_write(target, RegJobCons, seq[target]);
+    reg_write(target, RegJobProd, seq[target]);
+    reg_expect(target, RegJobProd, '1, seq[target], "JOB_PROD");
+    start_block('1);
+    fork
+      feed_all(next_block);
+      collect_all();
+    join
+    if (job_read_addrs[target].size() == 0)
+      fail($sformatf("instance %0d: no descriptor read", target));
+    foreach (job_read_addrs[target][k])
+      if (job_read_addrs[target][k][47:6] != slot[47:6])
+        fail($sformatf(
+             "instance %0d: job ring read %012h, expected slot %012h",
+             target,
+             job_read_addrs[target][k],
+             slot
+             ));
+    for (int i = 0; i < NumInst; i++) begin
+      want = case_outcome(next_block, i);
+      check_record(i, current_tag, want);
+    end
+    foreach (next_block.checks[k]) void'(mem_compare(check_path(next_block.checks[k])));
+    finish_block();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main program
   // --------------------------------------------------------------------------
 
@@ -722,6 +1210,7 @@ module sbg_host
     port[1] = lite[1];
     port[2] = lite[2];
     port[3] = lite[3];
+    for (int i = 0; i < NumInst; i++) satb_lock[i] = new(1);
 
     if (!$value$plusargs("test=%s", test)) test = "backpressure";
     measure       = $test$plusargs("measure");
@@ -737,6 +1226,7 @@ module sbg_host
     first           = 0;
 
     cases           = new;
+    disarm_write_fault();
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=<folder> given");
     if (!mem_load({case_dir, "/mem.hex"})) $fatal(1, "cannot read %s/mem.hex", case_dir);
     if (!cases.load(case_dir)) $fatal(1, "cannot read %s/case.txt", case_dir);
@@ -755,6 +1245,19 @@ module sbg_host
       "reset_first_cycle": begin
         test_reset_first_cycle(cases.blocks[0]);
         first = 1;
+      end
+      "wfault_bitmap_mark": test_write_fault(cases.blocks[0], RngBitmap, PhaseMark);
+      "wfault_live_mark": test_write_fault(cases.blocks[0], RngLive, PhaseMark);
+      "wfault_spill": test_write_fault(cases.blocks[0], RngSpill, PhaseMark);
+      "wfault_bitmap_flush": test_write_fault(cases.blocks[0], RngBitmap, PhaseDone);
+      "wfault_live_flush": test_write_fault(cases.blocks[0], RngLive, PhaseDone);
+      "wfault_record": test_record_fault(cases.blocks[0]);
+      "abort_after_done": test_abort_after_done(cases.blocks[0]);
+      "abort_msg_after_done": test_abort_msg_after_done(cases.blocks[0]);
+      "reset_indices": begin
+        if (cases.blocks.size() < 2) $fatal(1, "reset_indices needs two job blocks");
+        test_reset_indices(cases.blocks[0], cases.blocks[1]);
+        first = 2;
       end
       default: $fatal(1, "unknown test %s", test);
     endcase

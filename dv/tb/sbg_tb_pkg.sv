@@ -94,6 +94,23 @@ package sbg_tb_pkg;
   addr_t heap_fault_addr;
   int unsigned heap_fault_beats;
 
+  // the writes of one range after a number of others fail, counted on one
+  // instance or on the first that matches, before or after DONE reached it
+  typedef enum logic [1:0] {
+    PhaseAny  = 2'd0,
+    PhaseMark = 2'd1,
+    PhaseDone = 2'd2
+  } write_phase_e;
+
+  inject_e write_fault_kind;
+  mem_range_e write_fault_range;
+  write_phase_e write_fault_phase;
+  int write_fault_skip;
+  int unsigned write_fault_count;
+  int write_fault_inst;
+  addr_t write_fault_addr[$];
+  longint unsigned write_fault_b_cycle;
+
   // --------------------------------------------------------------------------
   // Shared sparse memory, 64-bit words keyed by byte address
   // --------------------------------------------------------------------------
@@ -270,6 +287,10 @@ package sbg_tb_pkg;
   longint unsigned abort_msg_cycle[NumInst];
   longint unsigned host_abort_cycle[NumInst];
   int unsigned link_credits[NumInst];
+  longint unsigned done_cycle[NumInst];
+  longint unsigned done_msg_cycle[NumInst];
+  int unsigned job_reads[NumInst];
+  addr_t job_read_addrs[NumInst][$];
 
   // ring traffic of the current job
   int unsigned refs_sent[NumInst];
@@ -294,6 +315,16 @@ package sbg_tb_pkg;
   longint unsigned doorbell_cycle;
   longint unsigned watchdog_cycles = 64'd2_000_000;
 
+  // host mutator: spill writes awaiting their response, and the first read of
+  // each watched 64-byte line since the doorbells
+  int unsigned spill_open[NumInst];
+  bit line_watch[addr_t];
+  longint unsigned line_read[addr_t];
+
+  function automatic addr_t line_of(addr_t addr);
+    return {addr[47:6], 6'h00};
+  endfunction
+
   function automatic void clear_events();
     for (int i = 0; i < NumInst; i++) begin
       cpl_aw_cycle[i]     = 0;
@@ -305,6 +336,8 @@ package sbg_tb_pkg;
       refs_sent[i]        = 0;
       refs_arrived[i]     = 0;
       go_seen[i]          = 0;
+      done_cycle[i]       = 0;
+      done_msg_cycle[i]   = 0;
     end
     terminated   = 1'b0;
     term_latency = 0;
@@ -319,6 +352,41 @@ package sbg_tb_pkg;
       if (line[k] == "#") return line.substr(0, k - 1);
     end
     return line;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Mutator programs
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    MutWaitMarks  = 3'd0,
+    MutWaitCycles = 3'd1,
+    MutWaitRead   = 3'd2,
+    MutAlloc      = 3'd3,
+    MutStore      = 3'd4,
+    MutHand       = 3'd5,
+    MutClose      = 3'd6,
+    MutWaitIdle   = 3'd7
+  } mut_kind_e;
+
+  typedef struct packed {
+    mut_kind_e        kind;
+    logic [4:0][63:0] arg;
+  } mut_op_t;
+
+  function automatic bit mut_kind_of(string word, output mut_kind_e kind);
+    case (word)
+      "wait_marks":  kind = MutWaitMarks;
+      "wait_cycles": kind = MutWaitCycles;
+      "wait_read":   kind = MutWaitRead;
+      "alloc":       kind = MutAlloc;
+      "store":       kind = MutStore;
+      "hand":        kind = MutHand;
+      "close":       kind = MutClose;
+      "wait_idle":   kind = MutWaitIdle;
+      default:       return 1'b0;
+    endcase
+    return 1'b1;
   endfunction
 
   class case_block;
@@ -340,6 +408,7 @@ package sbg_tb_pkg;
     logic        [31:0]       bad_max     [NumInst];
     logic        [63:0]       faults      [NumInst] [$];
     string                    checks      [      $];
+    mut_op_t                  mut_ops     [NumInst] [$];
     addr_t                    win_base;
     logic        [63:0]       win_bytes;
     int unsigned              line_number;
@@ -371,6 +440,7 @@ package sbg_tb_pkg;
       inject_e          held_kind  [$];
       addr_t            held_addr  [$];
       inject_e          kind;
+      mut_op_t          op;
       fd = $fopen({folder, "/case.txt"}, "r");
       if (fd == 0) return 1'b0;
       while ($fgets(
@@ -423,6 +493,31 @@ package sbg_tb_pkg;
             else begin
               block.satb_addr[inst].push_back(addr_t'(v[0]));
               block.satb_count[inst].push_back(v[1][31:0]);
+            end
+          end
+          "mut": begin
+            text = "";
+            op   = '0;
+            // Absent arguments read as zero. The padding also keeps the count
+            // right in Verilator, whose $sscanf returns -1 when the line runs out.
+            if ($sscanf(
+                    {line, " 0 0 0 0 0"},
+                    "%s %h %s %h %h %h %h %h",
+                    word,
+                    inst,
+                    text,
+                    v[0],
+                    v[1],
+                    v[2],
+                    v[3],
+                    v[4]
+                ) < 4 || block == null || !mut_kind_of(
+                    text, op.kind
+                ))
+              fail($sformatf("case.txt line %0d: bad mut", number));
+            else begin
+              for (int k = 0; k < 5; k++) op.arg[k] = v[k];
+              block.mut_ops[inst].push_back(op);
             end
           end
           "zero": begin
@@ -500,6 +595,9 @@ package sbg_tb_pkg;
   // Memory comparison against a check file
   // --------------------------------------------------------------------------
 
+  // bits of a word left out of the comparison, keyed by word address
+  logic [63:0] compare_skip[addr_t];
+
   function automatic int unsigned mem_compare(string path);
     int                 fd;
     string              line;
@@ -518,6 +616,10 @@ package sbg_tb_pkg;
       line = strip_comment(line);
       if ($sscanf(line, "%h %h", addr, word) != 2) continue;
       seen = mem_read_word(addr_t'(addr));
+      if (compare_skip.exists(addr_t'(addr))) begin
+        seen = seen & ~compare_skip[addr_t'(addr)];
+        word = word & ~compare_skip[addr_t'(addr)];
+      end
       if (seen !== word) begin
         mismatches++;
         if (mismatches <= 16)

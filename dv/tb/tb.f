@@ -2,4 +2,6 @@ dv/tb/sbg_tb_pkg.sv
 dv/tb/sbg_axil_master.sv
 dv/tb/sbg_axi_mem.sv
 dv/tb/sbg_host.sv
+dv/tb/sbg_cover_inst.sv
+dv/tb/sbg_cover_ring.sv
 dv/tb/tb_top.sv

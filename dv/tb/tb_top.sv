@@ -217,6 +217,82 @@ module tb_top;
     );
 
     // ------------------------------------------------------------------------
+    // Cover points, on internal signals by hierarchical reference
+    // ------------------------------------------------------------------------
+
+    sbg_cover_inst #(
+        .Cfg(Cfg)
+    ) u_cover (
+        .clk_i               (clk),
+        .rst_ni              (rst_n[i]),
+        .job_state_i         (u_top.u_job.state_q),
+        .job_status_i        (u_top.u_job.status_q),
+        .host_abort_i        (u_top.u_job.host_abort),
+        .abort_enter_i       (u_top.u_job.abort_enter),
+        .job_load_i          (u_top.job_load),
+        .ref_go_i            (u_top.ref_go),
+        .rd_rsp_valid_i      (u_top.rd_rsp_valid),
+        .rd_rsp_err_i        (u_top.rd_rsp.err),
+        .rd_rsp_poison_i     (u_top.rd_rsp.poison),
+        .fault_valid_i       (u_top.mem_fault_valid),
+        .fault_i             (u_top.mem_fault),
+        .ranges_i            (u_top.job_ranges),
+        .tags_in_use_i       (u_top.u_mem.u_rd.in_use_q),
+        .scan_ingest_count_i (32'(u_top.u_mem.u_rd.scan_ingest_count_q)),
+        .mshr_free_zero_i    (u_top.u_markbit.u_miss.mshr_free_q == '0),
+        .pool_free_zero_i    (u_top.u_markbit.u_miss.pool_free_q == '0),
+        .stage2_valid_i      (u_top.u_markbit.s2_valid_q),
+        .stage2_locked_i     (u_top.u_markbit.s2_locked),
+        .victim_i            (u_top.u_markbit.ev_victim),
+        .set_dirty_i         (u_top.u_markbit.u_tags.dirty_q[u_top.u_markbit.s2_set]),
+        .victim_way_i        (u_top.u_markbit.victim_way),
+        .hit_in_flight_i     (u_top.u_markbit.s34_busy),
+        .spill_i             (u_top.u_stack.spill_commit),
+        .fill_i              (u_top.u_stack.fill_issue),
+        .overflow_i          (u_top.stack_overflow),
+        .credit_zero_i       (u_top.u_ring.credit_q == '0),
+        .credit_short_i      (u_top.u_ring.credit_q == 1),
+        .pass_waiting_i      (u_top.u_ring.head_pass),
+        .pass_send_i         (u_top.u_ring.pass_send),
+        .own_waiting_i       (u_top.u_ring.egress_fifo_valid || u_top.ctl_out_valid),
+        .ring_local_valid_i  (u_top.ring_local_valid),
+        .filter_local_valid_i(u_top.filter_local_valid),
+        .desc_fill_request_i (u_top.u_scanner.u_desc.fill_req_i),
+        .desc_fill_pending_i (u_top.u_scanner.u_desc.pending_o),
+        .live_alloc_miss_i   (u_top.u_livebytes.alloc_miss_fire),
+        .live_victim_found_i (u_top.u_livebytes.victim_found),
+        .live_evict_dirty_i  (u_top.u_livebytes.victim_dirty),
+        .live_add_in_flight_i(u_top.u_livebytes.s1_valid_q),
+        .satb_cfg_i          (u_top.satb_cfg),
+        .satb_cons_i         (u_top.satb_cons)
+    );
+
+    // ------------------------------------------------------------------------
+    // Spill writes in flight and watched heap lines, for the host mutator
+    // ------------------------------------------------------------------------
+
+    bit spill_queue[$];
+
+    // B responses come back in order, because every write carries ID 0.
+    always @(posedge clk or negedge rst_n[i]) begin : p_mutator_view
+      int unsigned open_count;
+      addr_t       line;
+      if (!rst_n[i]) begin
+        spill_queue.delete();
+        spill_open[i] = 0;
+      end else begin
+        if (bvalid && bready && spill_queue.size() != 0) void'(spill_queue.pop_front());
+        if (awvalid && awready) spill_queue.push_back(in_range(i, RngSpill, awaddr));
+        open_count = 0;
+        foreach (spill_queue[k]) open_count += spill_queue[k];
+        spill_open[i] = open_count;
+        line = line_of(araddr);
+        if (arvalid && arready && line_watch.exists(line) && !line_read.exists(line))
+          line_read[line] = cycle;
+      end
+    end
+
+    // ------------------------------------------------------------------------
     // Reset behaviour of the instance
     // ------------------------------------------------------------------------
 
@@ -240,6 +316,12 @@ module tb_top;
 
     int unsigned down_cycles = 0;
 
+    // Link outputs are defined only from the third cycle of the first reset,
+    // which matters from a two-state random start.
+    bit          link_checked = 1'b0;
+
+    always @(posedge clk) if (reset_cycles >= 3) link_checked <= 1'b1;
+
     // A sender may take two cycles to see link-up fall, and the message is then dropped.
     always @(posedge clk) begin : p_link
       ring_msg_fields_t msg;
@@ -251,7 +333,7 @@ module tb_top;
       end else begin
         down_cycles <= 0;
         if (ring_credit[i]) link_credits[i]++;
-        if (ring_valid[i]) begin
+        if (ring_valid[i] && link_checked) begin
           if (link_credits[i] == 0) fail($sformatf("link %0d: message sent without a credit", i));
           else link_credits[i]--;
         end
@@ -259,7 +341,7 @@ module tb_top;
           fail($sformatf("link %0d: %0d credits returned", i, link_credits[i]));
       end
 
-      if (ring_valid[i]) begin
+      if (ring_valid[i] && link_checked) begin
         if ($isunknown(ring_msg[i])) fail($sformatf("link %0d: unknown bits in a message", i));
         msg = ring_msg_fields_t'(ring_msg[i]);
         if (trace_ring)
@@ -297,12 +379,25 @@ module tb_top;
           MsgAbort: begin
             if (msg.tag == current_tag && abort_msg_cycle[Next] == 0) abort_msg_cycle[Next] = cycle;
           end
-          MsgToken, MsgDone: ;
-          default: fail($sformatf("link %0d: message type %0d", i, msg.mtype));
+          MsgDone: begin
+            if (msg.tag == current_tag && done_msg_cycle[Next] == 0) done_msg_cycle[Next] = cycle;
+          end
+          MsgToken: ;
+          default:  fail($sformatf("link %0d: message type %0d", i, msg.mtype));
         endcase
       end
     end
   end
+
+  sbg_cover_ring u_cover_ring (
+      .clk_i         (clk),
+      .rst_ni        (rst_n[0]),
+      .start_valid_i (ring_valid[0]),
+      .start_msg_i   (ring_msg[0]),
+      .return_valid_i(ring_valid[NumInst-1]),
+      .return_msg_i  (ring_msg[NumInst-1]),
+      .term_i        (obs_term[0])
+  );
 
   // --------------------------------------------------------------------------
   // Marks, termination and its latency
@@ -318,6 +413,7 @@ module tb_top;
         if (measuring) mark_times[i].push_back(cycle);
       end
       if (obs_work_idle[i] && !idle_q[i]) last_idle_rise = cycle;
+      if (obs_term[i] && block_active && done_cycle[i] == 0) done_cycle[i] = cycle;
       work_idle[i] = obs_work_idle[i];
     end
     idle_q <= obs_work_idle;
