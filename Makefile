@@ -14,7 +14,8 @@ OUT    ?= build/results
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units clean
+.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units clean \
+        verilate coverage
 
 all: lint elab test
 
@@ -67,6 +68,68 @@ synth:
 synth-units:
 	$(MAKE) -f tools/synth.mk -j $(JOBS) synth-units
 
+# ----------------------------------------------------------------------------
+# Verilator runs and line, branch and cover-point coverage
+# ----------------------------------------------------------------------------
+
+# Every Verilator build is instrumented, so a run under `verilate` also leaves
+# coverage data. A top is built once and shared by every row that names it.
+VL_LIST   ?= dv/lists/verilator.list
+COV_LIST  ?= dv/lists/test.list
+COV_ONLY  ?= unit_ top_
+VL_DIR     = $(dir $(OUT))verilator
+COV_DIR    = $(dir $(OUT))coverage
+VL_OPT    ?= -O0
+VL_FLAGS   = --binary --timing --assert -j 2 -CFLAGS $(VL_OPT) \
+             --x-initial unique --x-assign unique \
+             --coverage-line --coverage-user \
+             -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
+
+# tops of a list, keeping the rows that ONLY selects: $(call vl_tops,LIST,ONLY)
+vl_tops = $(shell awk -v only="$(2)" 'BEGIN { n = split(only, prefix, " ") } \
+            !/^ *\#/ && NF > 3 && $$2 != "-" { \
+              keep = (n == 0); \
+              for (k = 1; k <= n; k++) if (index($$1, prefix[k]) == 1) keep = 1; \
+              if (keep) print $$2 }' $(1) | sort -u)
+
+# file lists of a top as its rows give them, and every file they name
+vl_lists = $(shell awk '$$2 == "$(1)" { gsub(",", " ", $$3); print $$3; exit }' \
+             dv/lists/test.list dv/lists/verilator.list)
+vl_deps  = $(shell awk 'function expand(list,  line) { \
+             while ((getline line < list) > 0) { \
+               if (line ~ /^-f /) expand(substr(line, 4)); else if (line ~ /\.sv$$/) print line } \
+             close(list) } \
+             BEGIN { n = split("$(1)", lists, " "); \
+                     for (k = 1; k <= n; k++) { print lists[k]; expand(lists[k]) } }')
+
+# Each run writes its own coverage file, because many rows share a top and seed.
+VL_SIM = $(abspath $(VL_DIR))/{top}/sim +verilator+seed+{seed} +verilator+rand+reset+2 \
+         +verilator+coverage+file+$$(mktemp -p $(abspath $(COV_DIR))/data {top}.s{seed}.XXXXXX) \
+         {args}
+
+.SECONDEXPANSION:
+$(VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
+	@mkdir -p $(@D)
+	verilator $(VL_FLAGS) --top $* $(addprefix -f ,$(call vl_lists,$*)) --Mdir $(@D) -o sim \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+verilate: cases
+	$(MAKE) -j $(JOBS) $(foreach top,$(call vl_tops,$(VL_LIST),$(ONLY)),$(VL_DIR)/$(top)/sim)
+	mkdir -p $(COV_DIR)/data
+	SBG_SIM='$(VL_SIM)' SBG_INIT= $(RUN) $(VL_LIST) $(if $(ONLY),--only $(ONLY))
+
+coverage: cases
+	$(MAKE) -j $(JOBS) $(foreach top,$(call vl_tops,$(COV_LIST),$(COV_ONLY)) \
+	  $(call vl_tops,dv/lists/coverage.list),$(VL_DIR)/$(top)/sim)
+	rm -rf $(COV_DIR)/data
+	mkdir -p $(COV_DIR)/data
+	-SBG_SIM='$(VL_SIM)' SBG_INIT= $(PYTHON) dv/run_tests.py --jobs $(JOBS) \
+	  --out $(COV_DIR)/results $(COV_LIST) --only $(COV_ONLY)
+	-SBG_SIM='$(VL_SIM)' SBG_INIT= $(PYTHON) dv/run_tests.py --jobs $(JOBS) \
+	  --out $(COV_DIR)/results dv/lists/coverage.list
+	$(PYTHON) dv/coverage.py --data $(COV_DIR)/data --out $(COV_DIR) \
+	  --exclude dv/coverage/exclusions.txt --result $(OUT)/coverage.txt
+
 clean:
 	rm -rf build
 
@@ -79,4 +142,5 @@ check:
 	-$(MAKE) elab
 	-$(MAKE) test
 	-$(MAKE) mutants
-	$(PYTHON) dv/summary.py $(OUT) lint elab test mutants
+	-$(MAKE) verilate
+	$(PYTHON) dv/summary.py $(OUT) lint elab test mutants verilator

@@ -188,10 +188,11 @@ references in either format. The generators below use it, each on a fixed seed.
 ==================  ==========================================================================
 Generator           Heap
 ==================  ==========================================================================
-``random``          Mixed objects in a given number of regions: ten instance types (some with
-                    bitmap bits or list entries past their size), reference arrays up to 700
-                    elements, primitive arrays, 10% null slots; optional TAMS through an
-                    object, invalid headers, bad slots and SATB buffers
+``random``          Mixed objects in a given number of regions: ten instance types, or as many
+                    as given (some with bitmap bits or list entries past their size), reference
+                    arrays of 250 to 700 elements or a given span, primitive arrays, 10% null
+                    slots; optional TAMS through an object, invalid headers, bad slots, SATB
+                    buffers and free space of up to ``gap_bytes`` after each object
 ``bench``           Every region filled with instances of 32, 48 and 64 bytes holding two,
                     three and four references on average, a quarter of them to other owners,
                     and roots spread over the four instances
@@ -204,6 +205,14 @@ Generator           Heap
                     of the other instances pointing into instance 0
 ``last_remote``     One chain through the four owners ending in an object of instance 0
 ``satb``            A heap reached mostly through SATB buffers
+``last_header``     A chain of 64-byte aligned objects of instance 0 whose last object holds
+                    three references inside its header line, with a bitmap or offset-list type
+``list_uncached``   Hub arrays on every instance whose elements are offset-list objects, each of
+                    a type and list of its own, with slots to leaves and to each other
+``nested_arrays``   Reference arrays on every instance whose elements are reference arrays, 5%
+                    of them 257 to 800 elements long, over leaves in eight regions
+``new_region``      One chain of instance 0 through 16 regions, ending in an object alone in a
+                    17th region whose live-byte word shares a table line with the first region
 ==================  ==========================================================================
 
 4 Case specs and case folders
@@ -287,54 +296,74 @@ closes every SATB ring after the block's buffers have been handed over.
 
 The cases are listed below with the behaviour each one covers.
 
-==================  ====  ====================================================================
-Case                Mode  Covers
-==================  ====  ====================================================================
-small_64            64    A small mixed heap end to end through all four instances: bitmap and
-                          offset-list instances, short reference arrays, primitive arrays
-small_32            32    The same with compressed references
-cycles              64    Self-references, cycles through one and through all four owners,
-                          duplicate roots on several instances, an unreachable cycle left
-                          unmarked
-long_array_64       64    Reference arrays of 0, 1, 256, 257, 771 and 2,000 elements, with chunk
-                          boundaries at byte 16 or 48 of a line, elements that name the array
-                          itself, nulls and duplicates
-long_array_32       32    The same with compressed references
-same_object         64    900 objects of instances 0 to 2 and 40 of instance 3 referencing two
-                          objects of instance 3 that share a line, so REF messages for the same
-                          granule arrive from two instances in consecutive cycles with local
-                          requests between
-spill               64    A 3,000-element array and 6,000 children owned by instance 0, pushing
-                          its stack past the spill mark while 1,800 references arrive from the
-                          other instances
-back_to_back        64    Three jobs on one heap and bitmap: a full job, a job with a lower TAMS
-                          adding to the live-byte values left by the first, and a job with
-                          seeded live-byte values that saturate, so state left in a cache by one
-                          job shows in the next one's bitmap or table
-last_remote         64    The last object scanned holds the only cross-owner reference still
-                          to follow, so termination must wait for its REF
-bad_refs            64    References past the limit, at the limit, below the base, 2^40 away
-                          both ways, misaligned by 4 and 8, at and above TAMS; every kind of
-                          invalid header, an object ending 16 bytes past TAMS, one ending at
-                          TAMS, a descriptor ending at the limit, ignored reserved fields;
-                          invalid headers referenced several times
-bad_refs_32         32    Compressed references past the limit, above 2^34 and misaligned, every
-                          kind of invalid header rebuilt as a compressed fault value, root arrays
-                          and SATB buffers that start 4 bytes into a word
-satb                64    341 SATB buffers, 300 of them on instance 1, so its 256-entry ring
-                          wraps; null entries
-random_1            64    Random mixed heap in 8 regions
-random_2            32    Random mixed heap, TAMS through an object, invalid headers, SATB
-random_3            64    Random mixed heap in 16 regions, TAMS through an object, invalid
-                          headers, bad slots, SATB
-bad_desc            64    Rejected descriptors (TAMS past the limit, a reserved bit, a bitmap
-                          past 2^48, a heap end past 2^64) on instances 2, 0, 3 and 1, BAD_DESC
-                          on that instance and REMOTE_ABORT on the others, and a clean job after
-                          each rejected one
-bench4m             64    Throughput heap: 4 MiB, one region per instance, about 82,000 objects
-                          marked
-bench64m            64    The same kind of heap at 64 MiB, about 1.3 million objects marked
-==================  ==========================================================================
+====================  ====  ====================================================================
+Case                  Mode  Covers
+====================  ====  ====================================================================
+small_64              64    A small mixed heap end to end through all four instances: bitmap and
+                            offset-list instances, short reference arrays, primitive arrays
+small_32              32    The same with compressed references
+cycles                64    Self-references, cycles through one and through all four owners,
+                            duplicate roots on several instances, an unreachable cycle left
+                            unmarked
+long_array_64         64    Reference arrays of 0, 1, 256, 257, 771 and 2,000 elements, with chunk
+                            boundaries at byte 16 or 48 of a line, elements that name the array
+                            itself, nulls and duplicates
+long_array_32         32    The same with compressed references
+same_object           64    900 objects of instances 0 to 2 and 40 of instance 3 referencing two
+                            objects of instance 3 that share a line, so REF messages for the same
+                            granule arrive from two instances in consecutive cycles with local
+                            requests between
+spill                 64    A 3,000-element array and 6,000 children owned by instance 0, pushing
+                            its stack past the spill mark while 1,800 references arrive from the
+                            other instances
+back_to_back          64    Three jobs on one heap and bitmap: a full job, a job with a lower TAMS
+                            adding to the live-byte values left by the first, and a job with
+                            seeded live-byte values that saturate, so state left in a cache by one
+                            job shows in the next one's bitmap or table
+last_remote           64    The last object scanned holds the only cross-owner reference still
+                            to follow, so termination must wait for its REF
+bad_refs              64    References past the limit, at the limit, below the base, 2^40 away
+                            both ways, misaligned by 4 and 8, at and above TAMS; every kind of
+                            invalid header, an object ending 16 bytes past TAMS, one ending at
+                            TAMS, a descriptor ending at the limit, ignored reserved fields;
+                            invalid headers referenced several times
+bad_refs_32           32    Compressed references past the limit, above 2^34 and misaligned, every
+                            kind of invalid header rebuilt as a compressed fault value, root arrays
+                            and SATB buffers that start 4 bytes into a word
+satb                  64    341 SATB buffers, 300 of them on instance 1, so its 256-entry ring
+                            wraps; null entries
+random_1              64    Random mixed heap in 8 regions
+random_2              32    Random mixed heap, TAMS through an object, invalid headers, SATB
+random_3              64    Random mixed heap in 16 regions, TAMS through an object, invalid
+                            headers, bad slots, SATB
+bad_desc              64    Rejected descriptors (TAMS past the limit, a reserved bit, a bitmap
+                            past 2^48, a heap end past 2^64) on instances 2, 0, 3 and 1, BAD_DESC
+                            on that instance and REMOTE_ABORT on the others, and a clean job after
+                            each rejected one
+bench4m               64    Throughput heap: 4 MiB, one region per instance, about 82,000 objects
+                            marked
+bench64m              64    The same kind of heap at 64 MiB, about 1.3 million objects marked
+random_large_64       64    About 3,250 objects marked per instance in 96 regions, 80 types, arrays
+                            of up to 2,000 elements, so live-byte entries and descriptors are
+                            evicted; run with interleaved read bursts
+random_large_32       32    About 3,300 objects marked per instance in 80 regions, 72 types, TAMS
+                            through an object, invalid headers, bad slots, SATB
+random_sparse_64      64    About 750 objects marked per instance spread over 1 MiB of each region,
+                            so bitmap lines are evicted during the mark
+random_regions_64     64    About 750 objects marked per instance over 24 regions each, so
+                            live-byte entries are evicted from the start
+last_header_slots     64    The last object scanned has all three references in its header line,
+                            its descriptor is cached and the ring is otherwise idle, so termination
+                            must wait for those slots; four jobs
+last_header_slots_32  32    The same with compressed references
+last_header_list      64    The same with an offset-list type whose entries lie in the header line
+list_uncached         64    580 offset-list objects of 580 types popped together from hub arrays,
+                            so header, descriptor, list and slot reads compete for read tags
+nested_arrays         64    Arrays of 700 to 1,500 elements whose elements are arrays, some of them
+                            several chunks long
+last_new_region       64    The last object opens a 17th region of instance 0, so a dirty live-byte
+                            entry in the same table line is evicted before its count is read
+====================  ====  ====================================================================
 
 The aborted jobs of bad_desc have no roots, because the work that the other
 instances do before the ABORT reaches them is not predictable. bench4m and
@@ -354,3 +383,173 @@ live-byte saturation, SATB decoding and the SATB window, and every descriptor
 rule with the boundary values that must pass. Four random heaps are also marked
 by a second, per-reference marker written in the test file, and both must agree
 on every mark and count.
+
+7 Verilator runs
+================
+
+Every testbench also builds and runs under Verilator 5.052, which measures
+line, branch and cover-point coverage. A top is built once per result folder
+with the options below and shared by every row that names it, and each run
+writes its own coverage file.
+
+==========================================  ======================================================
+Option                                      Purpose
+==========================================  ======================================================
+``--binary --timing --assert -j 2``         Executable with delays, events and concurrent
+                                            assertions
+``--x-initial unique --x-assign unique``    Random start state, with ``+verilator+rand+reset+2``
+                                            and the row's seed in ``+verilator+seed``
+``--coverage-line --coverage-user``         Line and branch points, cover properties
+``-CFLAGS -O0`` (``VL_OPT``)                Unoptimized C++, which builds several times faster
+                                            than the default and still runs a small case in
+                                            about 6 s
+==========================================  ======================================================
+
+The rows run through the same runner as the simulator, which gets the
+Verilator command in ``SBG_SIM`` from the Makefile, so a run passes and fails
+by the same rules (``TEST PASSED`` and exit 0, and any ``$error``, failed
+assertion or ``$fatal`` stops it with a nonzero exit). The random streams of
+the two simulators differ, so one seed does not give the same timing in both.
+The targets are listed below.
+
+=================================  ===============================================================
+Target                             Runs
+=================================  ===============================================================
+``make verilate``                  The rows of ``dv/lists/verilator.list``: every unit testbench
+                                   and the small top-level cases (per-landing)
+``make verilate VL_LIST=<list>``   Every row of another list with a top, for example the test
+                                   list, which holds every top-level case
+``make coverage``                  The unit and top-level rows of the test list, then the merge
+                                   and summary of section 8
+=================================  ===============================================================
+
+The two simulators start differently. Verilator gives every variable a random
+two-state value, where the simulator starts from X, so the testbench takes
+care of the points below.
+
+* The host drives reset high at time 0 and low at time 1, so every
+  asynchronous clear sees a falling edge.
+* An instance whose reset synchronizer starts low sees no edge on its internal
+  reset, and its flops clear at the first clock edge instead. The memory model
+  and the register driver skip their in-reset checks at that first edge, and
+  the ring monitors of ``tb_top`` and ``tb_ring`` start once the first reset
+  has taken effect (the link outputs are defined from the third cycle of
+  reset).
+* ``$sscanf`` returns -1 in Verilator when the line ends before the format
+  does, so a ``mut`` line of ``case.txt`` is padded with zeros before it is
+  read.
+
+8 Coverage
+==========
+
+8.1 Line and branch coverage
+----------------------------
+
+``dv/coverage.py`` merges the coverage files with ``verilator_coverage``,
+writes the annotated sources to ``annotated/`` beside the summary, and counts
+each line and branch point of the shipped RTL (the files of
+``rtl/sbg_top.f``) once per source location, summed over every instance and
+testbench. The macro models and the testbench are not counted. The target is
+90% of lines and 90% of branches, and ``make coverage`` fails below it.
+Excluded points are listed in ``dv/coverage/exclusions.txt``, each with its
+reason.
+
+8.2 Cover points
+----------------
+
+The cover points are cover properties in ``dv/tb/sbg_cover_inst.sv`` (one
+instance per ``sbg_top``, on internal signals reached by hierarchical
+reference from ``tb_top``) and ``dv/tb/sbg_cover_ring.sv`` (termination
+rounds, from the links alone). Each point counts over all four instances.
+They are listed below.
+
+================================  ==============================================================
+Cover point                       Condition
+================================  ==============================================================
+``c_status_<status>``             A completion record is offered with that status, for each of
+                                  the ten status codes
+``c_read_error_<client>``         A read beat with SLVERR or DECERR delivered to the job,
+                                  ingest, scanner, mark-bit, stack or live-byte client
+``c_read_poison_<client>``        A poisoned read beat delivered to that client
+``c_write_error_<range>``         A write fault in the bitmap, live-byte, spill or completion
+                                  range
+``c_tag_pool_full``               All 32 read tags in use
+``c_scan_ingest_cap``             The scanner and ingest hold ``ScanIngestTagCap`` (22) tags
+``c_mshrs_full``                  No free MSHR
+``c_pool_full``                   No free replay pool entry
+``c_all_ways_locked``             A request in stage 2 finds every way of its set locked
+``c_dirty_evict_hit_in_flight``   A dirty victim is chosen while a hit is in stages 3 and 4
+``c_spill_high_mark``             A spill starts (the stack at its high mark)
+``c_fill_low_mark``               A fill starts (the stack at its low mark)
+``c_fill_after_spill``            A fill in a job that has already spilled
+``c_spill_overflow``              The spill area is full
+``c_credit_exhausted``            A pass-through REF waits with no egress credit
+``c_own_short_of_credit``         Own traffic waits with one credit left
+``c_pass_with_own_waiting``       A pass-through REF is sent while own traffic waits
+``c_ring_and_local_mark``         A ring REF and a local request reach the mark-bit unit in the
+                                  same cycle
+``c_term_<n>_round(s)``           Termination after one, two, three or more token rounds
+``c_desc_miss_fill_pending``      A descriptor miss asks for a fill while one is outstanding
+                                  for the same index
+``c_live_evict_add_in_flight``    A dirty live-byte entry is evicted with an add in flight
+``c_satb_wrap``                   SATB_CONS passes a multiple of the ring size
+``c_satb_close_pending``          The SATB ring is closed with entries still to read
+``c_satb_close_drained``          The SATB ring is closed with every entry read
+``c_abort_<phase>``               A CTRL abort in the fetch, fetch data, check and record
+                                  states, and an abort cause in the run state before and after
+                                  the second START pass and in the flush state
+================================  ==============================================================
+
+The misses are printed with the hits by ``make coverage``, which runs the test
+list and ``dv/lists/coverage.list``. The second list repeats three cases with
+the memory at a fixed 120-cycle latency, to load the read tags.
+
+8.3 Results
+-----------
+
+The figures below were measured by ``make coverage`` over 107 passing runs (a
+failing run writes no coverage data). The top module holds only wiring and has
+no points of its own. The macro models, the testbench and 86 assertion points
+are not counted.
+
+==========  ==================  ==================
+Unit        Lines               Branches
+==========  ==================  ==================
+common      15 of 15 (100%)     28 of 28 (100%)
+filter      21 of 21 (100%)     24 of 24 (100%)
+ingest      50 of 51 (98.0%)    81 of 82 (98.8%)
+job         128 of 132 (97.0%)  156 of 156 (100%)
+livebytes   42 of 42 (100%)     66 of 66 (100%)
+markbit     123 of 124 (99.2%)  149 of 150 (99.3%)
+mem         83 of 83 (100%)     140 of 140 (100%)
+ring        21 of 21 (100%)     24 of 24 (100%)
+scanner     109 of 109 (100%)   227 of 232 (97.8%)
+stack       41 of 41 (100%)     55 of 58 (94.8%)
+term        71 of 72 (98.6%)    75 of 76 (98.7%)
+Total       704 of 711 (99.0%)  1025 of 1036 (98.9%)
+==========  ==================  ==================
+
+Of the 56 cover points, 32 are hit. The misses are listed below with what
+would reach them.
+
+===========================================  ==================================================
+Cover points missed                          Needed
+===========================================  ==================================================
+``c_abort_fetch``, ``c_abort_fetch_data``,   A CTRL abort during the descriptor fetch and
+``c_abort_check``, ``c_abort_record``        during the record write
+``c_abort_flush``, ``c_write_error_live``,   The write fault tests after DONE and on records,
+``c_write_error_record``                     which fail on the current design
+``c_read_error_<client>``,                   Read faults injected into the root, SATB, bitmap,
+``c_read_poison_<client>`` (ingest,          live-byte and spill ranges
+markbit, stack, live)
+``c_status_bad_satb``                        A SATB buffer outside its window
+``c_status_spill_full``,                     A spill area smaller than the stack's overflow
+``c_spill_overflow``                         (``spill_blocks``)
+``c_status_range_fault``                     Never expected, kept as a check
+``c_tag_pool_full``, ``c_scan_ingest_cap``   More reads in flight than the scanner issues today
+``c_desc_miss_fill_pending``                 Two objects of one uncached type popped within
+                                             one fill latency
+``c_live_evict_add_in_flight``               A live-byte eviction while an add is in its
+                                             pipeline
+``c_term_more_rounds``                       Not required, counted for information
+===========================================  ==================================================

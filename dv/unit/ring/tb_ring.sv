@@ -334,13 +334,14 @@ module tb_ring;
   always @(posedge clk) begin
     automatic int delta = 0;
     for (int k = 0; k < N; k++) begin
-      if (ref_sent[k]) begin
+      // outputs are not defined before the first reset takes effect
+      if (ref_sent[k] && rst_int[k]) begin
         delta++;
       end
-      if (ref_recv[k]) begin
+      if (ref_recv[k] && rst_int[k]) begin
         delta--;
       end
-      if (load[k]) begin
+      if (load[k] && rst_int[k]) begin
         last_load <= cycle;
       end
     end
@@ -354,7 +355,7 @@ module tb_ring;
     end
 
     for (int k = 0; k < N; k++) begin
-      if (declare[k]) begin
+      if (declare[k] && rst_int[k]) begin
         node_declares[k] <= node_declares[k] + 1;
         if (clean_job && (live[k] != 0 || roots_left[k] != 0)) begin
           $error("node %0d told of termination with work left", k);
@@ -362,7 +363,7 @@ module tb_ring;
       end
     end
 
-    if (declare[0]) begin
+    if (declare[0] && rst_int[0]) begin
       automatic longint start = (idle_since > last_load) ? idle_since : last_load;
       declares <= declares + 1;
       if (!clean_job) begin
@@ -404,7 +405,8 @@ module tb_ring;
   end
 
   // termination never with work left, and never in a job meant to abort
-  assert property (@(posedge clk) declare[0] |-> clean_job && (work_total == 0))
+  assert property (@(posedge clk) disable iff (!rst_int[0])
+                   declare[0] |-> clean_job && (work_total == 0))
   else $error("termination declared with work left or in an aborting job");
 
   // --------------------------------------------------------------------------
