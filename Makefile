@@ -63,7 +63,7 @@ model:
 	command -v rumur > /dev/null || apt-get install -y rumur
 	$(RUN) dv/lists/model.list
 
-perf: build/cases/bench4m/case.txt build/cases/bench64m/case.txt
+perf: build/cases/bench4m/case.txt build/cases/bench64m/case.txt build/cases/last_new_region/case.txt
 	$(RUN) dv/lists/perf.list
 
 synth:
