@@ -78,6 +78,8 @@ module sbg_mem
   localparam int unsigned LineLsb = 6;
 
   logic       [TrackEntries-1:0]                        track_valid;
+  addr_t                                                wr_head_addr;
+  logic                                                 wr_head_wait;
   logic       [TrackEntries-1:0][AddrWidth-LineLsb-1:0] track_line;
 
   logic                                                 rd_range_fault;
@@ -114,6 +116,8 @@ module sbg_mem
       .rd_room_i         (rd_room_i),
       .track_valid_i     (track_valid),
       .track_line_i      (track_line),
+      .wr_head_addr_i    (wr_head_addr),
+      .wr_head_wait_o    (wr_head_wait),
       .m_axi_arvalid_o   (m_axi_arvalid_o),
       .m_axi_arready_i   (m_axi_arready_i),
       .m_axi_arid_o      (m_axi_arid_o),
@@ -156,6 +160,8 @@ module sbg_mem
       .wr_req_ready_o    (wr_req_ready_o),
       .track_valid_o     (track_valid),
       .track_line_o      (track_line),
+      .head_addr_o       (wr_head_addr),
+      .head_wait_i       (wr_head_wait),
       .m_axi_awvalid_o   (m_axi_awvalid_o),
       .m_axi_awready_i   (m_axi_awready_i),
       .m_axi_awid_o      (m_axi_awid_o),

@@ -29,6 +29,11 @@ module sbg_mem_rd
     input logic [TrackEntries-1:0]                track_valid_i,
     input logic [TrackEntries-1:0][AddrWidth-7:0] track_line_i,
 
+    // write about to be presented on AW, held while an older read of its line
+    // still waits for the AR channel
+    input  addr_t wr_head_addr_i,
+    output logic  wr_head_wait_o,
+
     // AXI read channels
     output logic                   m_axi_arvalid_o,
     input  logic                   m_axi_arready_i,
@@ -332,7 +337,29 @@ module sbg_mem_rd
   logic s2_drop;
   logic s2_issue;
 
-  assign s2_hold  = (s2_hazard_q & track_valid_i) != '0;
+  // A write accepted in the cycle a read leaves stage 1 is in the tracker one
+  // cycle later, so entries that have just become valid are compared with the
+  // read in stage 2 as well. A read then never issues while a write to its line
+  // is outstanding, whichever was requested first.
+  logic [TrackEntries-1:0] track_seen_q;
+  logic [TrackEntries-1:0] s2_new_hazard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_seen_q <= '0;
+    end else begin
+      track_seen_q <= track_valid_i;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < TrackEntries; e++) begin
+      s2_new_hazard[e] = track_valid_i[e] && !track_seen_q[e] &&
+                         (track_line_i[e] == line_addr_t'(s2_addr_q >> LineLsb));
+    end
+  end
+
+  assign s2_hold  = ((s2_hazard_q | s2_new_hazard) & track_valid_i) != '0;
   assign s2_drop  = s2_valid_q && (job_abort_i || !range_ok);
   assign s2_issue = s2_valid_q && !job_abort_i && range_ok && !s2_hold && ar_push_ready;
   assign s2_leave = s2_drop || s2_issue;
@@ -347,7 +374,7 @@ module sbg_mem_rd
       end else if (s2_leave) begin
         s2_valid_q <= 1'b0;
       end
-      s2_hazard_q <= s1_advance ? s1_hazard : (s2_hazard_q & track_valid_i);
+      s2_hazard_q <= s1_advance ? s1_hazard : ((s2_hazard_q | s2_new_hazard) & track_valid_i);
     end
   end
 
@@ -392,6 +419,64 @@ module sbg_mem_rd
       .count_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Lines of the reads in the AR queue, kept beside it in the same order
+  localparam int unsigned ArDepth = 2;
+
+  logic       [ArDepth-1:0] ar_line_valid_q;
+  line_addr_t [ArDepth-1:0] ar_line_q;
+  logic       [ArDepth-1:0] ar_line_match;
+  line_addr_t               wr_head_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_line_valid_q <= '0;
+    end else begin
+      unique case ({s2_issue, ar_pop})
+        2'b10: begin
+          ar_line_valid_q <= {ar_line_valid_q[0], 1'b1};
+        end
+        2'b01: begin
+          ar_line_valid_q <= {1'b0, ar_line_valid_q[1]};
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    unique case ({s2_issue, ar_pop})
+      2'b10: begin
+        ar_line_q[ar_line_valid_q[0]] <= line_addr_t'(s2_addr_q >> LineLsb);
+      end
+      2'b01: begin
+        ar_line_q[0] <= ar_line_q[1];
+      end
+      2'b11: begin
+        if (ar_line_valid_q[1]) begin
+          ar_line_q[0] <= ar_line_q[1];
+          ar_line_q[1] <= line_addr_t'(s2_addr_q >> LineLsb);
+        end else begin
+          ar_line_q[0] <= line_addr_t'(s2_addr_q >> LineLsb);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign wr_head_line = line_addr_t'(wr_head_addr_i >> LineLsb);
+
+  always_comb begin
+    for (int e = 0; e < ArDepth; e++) begin
+      ar_line_match[e] = ar_line_valid_q[e] && (ar_line_q[e] == wr_head_line);
+    end
+  end
+
+  // A read in stage 2 is not compared here: a write accepted before it left
+  // stage 2 is in its hazard set, so the read waits for that write instead.
+  assign wr_head_wait_o = (ar_line_match != '0);
 
   // An AR already presented stays valid through an abort, as AXI requires.
   assign m_axi_arvalid_o = ar_head_valid && (ar_hold_q || !job_abort_i);

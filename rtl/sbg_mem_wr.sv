@@ -24,6 +24,10 @@ module sbg_mem_wr
     output logic [TrackEntries-1:0]                track_valid_o,
     output logic [TrackEntries-1:0][AddrWidth-7:0] track_line_o,
 
+    // the write at the head, and an older read of its line still queued
+    output addr_t head_addr_o,
+    input  logic  head_wait_i,
+
     // AXI write channels
     output logic                   m_axi_awvalid_o,
     input  logic                   m_axi_awready_i,
@@ -331,7 +335,9 @@ module sbg_mem_wr
 
   // An AW already presented stays valid through an abort, as AXI requires.
   assign m_axi_awvalid_o = buffer_valid_q && !aw_done_q &&
-                           (aw_hold_q || (!job_abort_i && (outstanding_q < MaxOutstanding)));
+                           (aw_hold_q || (!job_abort_i && (outstanding_q < MaxOutstanding) &&
+                                          !head_wait_i));
+  assign head_addr_o = buffer_addr_q;
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
   assign buffer_drop = buffer_valid_q && !aw_done_q && !aw_hold_q && job_abort_i;
 

@@ -193,9 +193,18 @@ AXI orders nothing between reads and writes of different IDs, so a read of a
 64-byte line is held while a write to that line is tracked. Stage S1 compares
 the read's line address with all 9 tracker entries and registers the match
 vector. Stage S2 holds while any matched entry is still valid. An entry freed
-in a later cycle clears its bit, so a write accepted after the read never
-holds it. A write accepted in the same cycle as a read is already in the
-tracker when the read reaches S1, so it holds the read as well.
+in a later cycle clears its bit. Stage S2 also compares its read with every
+tracker entry that became valid in the cycle before, so a write accepted while
+the read waits in S2 holds it as well.
+
+A read that has left S2 waits in the two-entry AR queue, where a write
+accepted later could overtake it on the AW channel. A shadow of the queue keeps
+the line of each queued read, and the write at the head of the write buffer is
+not presented on AW while a queued read has its line. So no read is ever
+presented on AR while a write to its line is outstanding, whichever was
+requested first, as the interface specification requires at the memory port.
+The wait cannot close a loop, because a queued read waits only for
+``arready``.
 
 Clients hand a write over before they issue a read of the same line. This
 order, together with the hold, means that a read never returns data older than
