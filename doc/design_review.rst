@@ -324,3 +324,15 @@ reworked, and fixed.
      - The check adds in 49 bits, and an add waits while its own allocation
        is still queued.
      - ``unit_scanner``
+   * - W6
+     - A live-byte read waits in the AR queue under ``arready`` backpressure
+       while the eviction of another region in the same table line is
+       accepted and overtakes it on AW, so the read is presented while a
+       write to its line is outstanding.
+     - Medium
+     - A read in stage 2 is also compared with writes accepted while it
+       waits, and the head write is not presented on AW while a queued read
+       has its line.
+     - ``top_random_large_64``, ``top_random_large_32``,
+       ``top_random_regions_64``, ``top_wfault_live_mark_*``,
+       ``formal_mem_responses``
