@@ -5,17 +5,18 @@
 # The flow runs on laypnr with the netlist of gatesyn. LAYOUT_TOP is sbg_top,
 # or one unit (sbg_filter and so on) for a unit-by-unit run.
 
-LAYOUT_TOP  ?= sbg_top
-LAYOUT_DIR   = build/layout/$(LAYOUT_TOP)
-LAYOUT_NET   = $(if $(filter sbg_top,$(LAYOUT_TOP)),build/synth/sbg_top.v,build/synth/units/$(patsubst sbg_%,%,$(LAYOUT_TOP))/$(LAYOUT_TOP).v)
-LAYOUT_FLOW  = $(MAKE) -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk \
-               LAYOUT_ROOT=$(CURDIR) \
-               DESIGN_NAME=$(LAYOUT_TOP) \
-               WORK_HOME=$(CURDIR)/$(LAYOUT_DIR) \
-               OPENROAD_EXE=/usr/local/bin/laypnr \
-               SYNTH_NETLIST_FILES=$(CURDIR)/$(LAYOUT_NET) \
-               NUM_CORES=$(shell nproc)
+LAYOUT_TOP   ?= sbg_top
+LAYOUT_CORES ?= 4
+LAYOUT_DIR    = build/layout/$(LAYOUT_TOP)
+LAYOUT_NET    = $(if $(filter sbg_top,$(LAYOUT_TOP)),build/synth/sbg_top.v,build/synth/units/$(patsubst sbg_%,%,$(LAYOUT_TOP))/$(LAYOUT_TOP).v)
+LAYOUT_FLOW   = $(MAKE) -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk \
+                LAYOUT_ROOT=$(CURDIR) \
+                DESIGN_NAME=$(LAYOUT_TOP) \
+                WORK_HOME=$(CURDIR)/$(LAYOUT_DIR) \
+                OPENROAD_EXE=/usr/local/bin/laypnr \
+                SYNTH_NETLIST_FILES=$(CURDIR)/$(LAYOUT_NET) \
+                NUM_CORES=$(LAYOUT_CORES)
 
 .PHONY: pnr
 

@@ -10,6 +10,9 @@
 export SBG_SIM  = poppy sim {files} --top {top} --seed {seed} {init} {args}
 export SBG_INIT = --two-state=random:{seed} --two-state-module {dut}
 
+# netlist with the kit's cell models, timing checks and path delays off
+GATE_SIM_OPTS = -nospecify
+
 # ----------------------------------------------------------------------------
 # Elaboration checks
 # ----------------------------------------------------------------------------
