@@ -37,3 +37,9 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 export TNS_END_PERCENT    = 100
+
+# ----------------------------------------------------------------------------
+# Hooks
+# ----------------------------------------------------------------------------
+
+export POST_CTS_TCL = $(LAYOUT_ROOT)/syn/layout/cts_hold.tcl
