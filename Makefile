@@ -14,7 +14,7 @@ OUT    ?= build/results
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr clean
+.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr eq gate clean
 
 all: lint elab test
 
@@ -71,6 +71,28 @@ synth-units:
 pnr: synth
 	$(MAKE) -f tools/pnr.mk pnr LAYOUT_TOP=sbg_top
 	$(PYTHON) syn/layout/check_layout.py build/layout/sbg_top sbg_top
+
+# routed netlist against the RTL, after a layout run if there is none
+LAYOUT_FINAL = build/layout/sbg_top/results/asap7/sbg_top/base/6_final.v
+
+eq: $(LAYOUT_FINAL)
+	$(MAKE) -f tools/eq.mk eq
+
+$(LAYOUT_FINAL):
+	$(MAKE) pnr
+
+# synthesis netlist in the simulator: one top-level case and reset from X
+GATE_DIR    = build/gate
+CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate: synth build/cases/small_64/case.txt
+	mkdir -p $(GATE_DIR)
+	sed -E 's/^module sbg_top\b/module sbg_top_netlist/' build/synth/sbg_top.v > $(GATE_DIR)/sbg_top_netlist.v
+	grep -q '^module sbg_top_netlist\b' $(GATE_DIR)/sbg_top_netlist.v
+	printf '%s\n' rtl/sbg_pkg.sv $(GATE_DIR)/sbg_top_netlist.v dv/gate/sbg_top.sv > $(GATE_DIR)/netlist.f
+	printf '%s\n' $(GATE_SIM_OPTS) $(CELL_MODELS) > $(GATE_DIR)/cells.f
+	$(RUN) dv/lists/signoff.list
 
 clean:
 	rm -rf build

@@ -354,3 +354,137 @@ live-byte saturation, SATB decoding and the SATB window, and every descriptor
 rule with the boundary values that must pass. Four random heaps are also marked
 by a second, per-reference marker written in the test file, and both must agree
 on every mark and count.
+
+7 Sign-off
+==========
+
+7.1 Targets
+-----------
+
+The sign-off checks run outside the per-landing tests. Each is one make target
+that starts from a clean clone, and each ends with exit 0 only when every check
+below it holds. The targets are listed below.
+
+==============  ==============================================================================
+Target          Checks
+==============  ==============================================================================
+``make pnr``    Synthesis, then the whole instance through the stock OpenROAD flow on ASAP7
+                with ``syn/layout/config.mk`` and ``syn/sbg_top.sdc``. The checks read from
+                the flow's reports are: both corners (WC and BC) analysed, no negative setup
+                or hold slack, no router DRC violation and every net with two or more pins
+                routed.
+``make eq``     The routed netlist (``6_final.v`` without tap, filler and decap cells)
+                proved equal to the RTL, with the macros compared at their pins
+``make gate``   The synthesis netlist with the ASAP7 cell models and the macro models:
+                ``gate_top_small_64`` runs the small_64 case on four instances and must match
+                bit for bit, and ``gate_reset_x`` starts one instance from X and checks every
+                control output for X after reset
+==============  ==============================================================================
+
+The layout and the simulations of the synthesis netlist take the default
+configuration, which is the only one synthesized.
+
+7.2 Layout
+----------
+
+The whole instance goes through the flow in one run. The constraints give
+every data port a maximum delay of 30% of the 1,739 ps period and a minimum of
+20 ps on both sides. The reset and the instance strap are the only false
+paths. Clock tree synthesis leaves about 150 ps of skew between the flops and
+the RAM clock pins, and hold repair after it stops at its default cap of 20% of
+the instances in buffers while RAM read data is still up to 100 ps short at the
+fast corner. The hook ``syn/layout/cts_hold.tcl`` repairs hold once more with a
+cap of 40%, so routing starts from a layout that meets hold. The results of
+``make pnr`` on the design as it stands are listed below.
+
+====================================  ======================================================
+Figure                                Result
+====================================  ======================================================
+Standard cells from synthesis         132,437 (33,102 registers)
+Standard cells after layout           187,929 and 11 macros
+Hold buffers after clock tree         29,563 by the flow, 8,313 by the hook
+Core area, utilization                51,757 um², 58.5%
+Setup worst slack, WC                 +31.3 ps (``m_axi_wready_i`` to
+                                      ``u_job.u_count.spills_q[31]``)
+Worst register-to-register setup      +63.2 ps (``u_scanner.bad1_offset_q[5]`` to
+slack, WC                             ``u_scanner.bad2_lo_q[31]``)
+Hold worst slack, BC                  +3.7 ps (``u_markbit.u_miss.pick_mshr_q[1]`` to
+                                      ``u_markbit.u_miss.req_mshr_q[1]``)
+Clock skew                            147 ps
+Router DRC violations                 0
+Antenna violations                    0
+Nets without routing                  0
+Run time on four cores                18 minutes
+====================================  ======================================================
+
+7.3 Equivalence
+---------------
+
+The reference is the RTL written as one flat module of word-level cells, with
+the macros as library cells compared at their pins. The stages of the
+synthesis run guide the search, and ``make eq`` stops unless the netlist of
+that run matches the one the layout started from byte for byte. The designs
+are compared after ``rst_ni`` has been held low for 4 cycles, which also
+flushes the unreset link synchronizer.
+
+The RTL reads past the end of an array at the ten places below. Simulation
+gives x there and the netlist any value, so the check takes these x as
+don't-care and cannot see a difference in them.
+
+================================  ==================================
+Place                             Array
+================================  ==================================
+``rtl/sbg_scanner.sv:236``        ``object_q``, ``word1_q``,
+                                  ``extent_q``, ``cursor_q``
+``rtl/sbg_scanner.sv:238``        ``state_q``
+``rtl/sbg_scanner.sv:521``        ``alloc_pending_q``
+``rtl/sbg_scanner_step.sv:186``   ``bitmap_i``
+``rtl/sbg_mem_guard.sv:41``       ``ranges_i``
+``rtl/sbg_mem_rd.sv:483``         ``rd_rsp_ready_i``
+``rtl/sbg_mem_wr.sv:407``         ``track_addr_q``
+================================  ==================================
+
+The check has not passed on the design as it stands. With the job above,
+``make eq`` ended without an answer when its wall-clock budget of 3,000 s ran
+out (exit 2, which fails). About 6,800 of the 33,102 registers are set by the
+reset, and the search had not related the others when the budget ended. The
+same job on the synthesis netlist, before layout, also ended without an
+answer.
+
+7.4 Netlist simulation
+----------------------
+
+The synthesis netlist runs in four states with the cell models' path delays
+and timing checks off, so it checks function and reset, not timing. The
+instance netlist is wrapped by ``dv/gate/sbg_top.sv``, which gives it the
+parameters of the RTL module, so the top-level testbench runs on it unchanged.
+``gate_reset_x`` holds the reset for 8 cycles with every input known and idle,
+waits 4 cycles for the reset synchronizer, and then checks the outputs below
+for 64 cycles.
+
+==========================  ======================================================================
+Group                       Outputs
+==========================  ======================================================================
+Register port               ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_bvalid_o``,
+                            ``s_axil_arready_o``, ``s_axil_rvalid_o``
+Memory port                 ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``,
+                            ``m_axi_arvalid_o``, ``m_axi_rready_o``
+Ring                        ``ring_in_credit_o``, ``ring_in_link_up_o``, ``ring_out_valid_o``,
+                            ``ring_out_up_o``
+Interrupt and activity      ``irq_o``, ``obs_mark_o``, ``obs_work_idle_o``, ``obs_term_o``
+==========================  ======================================================================
+
+Both rows of ``dv/lists/signoff.list`` passed under ``make gate``
+(``gate_top_small_64`` in about 25 s). A copy of ``gate_reset_x`` that never
+asserts the reset reported 896 unknown outputs, so the check does see X.
+
+7.5 Not run
+-----------
+
+The checks below have not been run on the design.
+
+* Simulation of the routed netlist, and simulation with delays from the layout
+* Physical sign-off beyond the router (KLayout DRC and LVS have no ASAP7 deck
+  beyond the flow's own)
+* Power with switching activity from a test, and IR drop
+* Unit-by-unit layouts, which are not needed while the whole instance fits
