@@ -132,8 +132,8 @@ Total                                                                      16 Ki
 The synthesis figures of each unit alone are listed below, from
 ``make synth-units`` against the ASAP7 slow corner with the 1,739 ps clock and
 the wire estimate. The budget is that of the plan. The whole instance is
-synthesized by ``make synth``, which gives 107,580 cells (26,040 registers) and
-meets the clock with 70 ps to spare. Its total is below the sum of the units,
+synthesized by ``make synth``, which gives 106,603 cells (25,850 registers) and
+meets the clock with 24 ps to spare. Its total is below the sum of the units,
 because port buffers and logic on constant inputs go when the units are joined.
 
 =====================  ========  =========  ======  ================
@@ -141,11 +141,11 @@ Unit                   Cells     Registers  Budget  Slack
 =====================  ========  =========  ======  ================
 Object scanner         30,672    7,912      24,000  +35 ps
 Mark-bit unit          27,037    6,203      23,000  +11 ps
-Memory request unit    16,134    3,550      14,000  +7 ps
+Memory request unit    16,949    3,645      14,000  +2 ps
 Job and register unit  7,952     1,646      8,000   +43 ps
 Root and SATB ingest   5,999     1,391      6,000   +1 ps
-Live-byte unit         8,605     1,571      5,000   +16 ps
-Mark stack             6,694     1,286      4,500   +1 ps
+Live-byte unit         8,835     1,587      5,000   +12 ps
+Mark stack             4,490     982        4,500   +1 ps
 Forward ring port      5,443     1,514      3,500   +2 ps
 Reference filter       2,204     815        2,500   +55 ps
 Termination detector   1,598     318        2,500   +12 ps
@@ -163,12 +163,12 @@ Filter     ``s2_ref_q``                    ``s3_out_low_q``                -15 p
 Live-byte  ``add_valid_i``                 ``alloc_ready_o``               -188 ps     path gone
 Live-byte  ``s1_value_q``                  ``s1_base_q``                   -88 ps      +4 ps
 Live-byte  ``add_valid_i``                 ``held_q``                      -69 ps      path gone
+Live-byte  ``s1_chain_q``                  ``count_q``                     -3 ps       path gone
 Job        ``m_axi_wready_i``              ``u_count.spills_q``            -113 ps     path gone
 Job        ``state_q``                     ``u_count.objects_q``           -14 ps      +27 ps
 Job        ``u_check.issue_sum_q``         ``u_check.u_add.low_sum_q``     +17 ps      path gone
 Ingest     ``ctx_i`` (reference mode)      ``s1_end_low_q``                +1 ps       path gone
 Mark-bit   ``ring_granule_i``              ``ring_ready_o``                +32 ps      path gone
-Stack      ``ctx_i.spill_blocks``          ``ram_count_q``                 +7 ps       +48 ps
 Memory     ``rd_rsp_ready_i``              read buffer address             +24 ps      path gone
 Scanner    ``u_list.word_q``               ``work_inc_o``                  +1 ps       +35 ps
 =========  ==============================  ==============================  ==========  ==========
