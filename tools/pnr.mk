@@ -6,7 +6,7 @@
 # or one unit (sbg_filter and so on) for a unit-by-unit run.
 
 LAYOUT_TOP   ?= sbg_top
-LAYOUT_CORES ?= 4
+LAYOUT_CORES ?= $(shell nproc)
 LAYOUT_DIR    = build/layout/$(LAYOUT_TOP)
 LAYOUT_NET    = $(if $(filter sbg_top,$(LAYOUT_TOP)),build/synth/sbg_top.v,build/synth/units/$(patsubst sbg_%,%,$(LAYOUT_TOP))/$(LAYOUT_TOP).v)
 LAYOUT_FLOW   = $(MAKE) -f $(FLOW_HOME)/Makefile \
