@@ -687,3 +687,53 @@ The checks below have not been run on the design.
   beyond the flow's own)
 * Power with switching activity from a test, and IR drop
 * Unit-by-unit layouts, which are not needed while the whole instance fits
+
+10 Proofs
+=========
+
+``make formal`` runs the rows of ``dv/lists/formal.list`` with SymbiYosys, and
+CI runs it as part of ``make check``. Each property is also concurrent SVA at
+the end of its module, so it runs in every simulation. A bounded proof holds
+for the stated number of cycles from reset. The proofs that the requirements
+name are listed below with the rows that carry them.
+
+=====================================================  =====================================  ==========================================
+Property                                               Rows                                   Depth
+=====================================================  =====================================  ==========================================
+The ring loses and duplicates nothing and keeps        ``formal_ring_ring_order``             Bounded, 30 cycles
+per-source order
+Spill and fill keep the stack's multiset of entries    ``formal_stack_multiset``,             Unbounded (4-induction)
+                                                       ``formal_stack_order``
+The bitmap cache never loses a set bit through         ``formal_markbit_no_lost_mark``,       Bounded, 24 cycles: a dirty eviction
+eviction or flush                                      ``formal_markbit_no_double_mark``,     is reached at cycle 23, a refill and a
+                                                       ``formal_markbit_reach_evict``         dirty flush are not (known issue)
+Termination is never declared with work in flight      ``formal_term_safe``                   Bounded, 32 cycles (earliest possible
+                                                                                              termination at cycle 24)
+Termination is declared within a stated bound once     ``formal_term_live``                   Bounded, 62 cycles, declared within 45
+all instances are idle                                                                        cycles of the last work
+No address leaves the job's ranges                     ``formal_mem_guard``,                  Unbounded (guard), bounded 8 cycles
+                                                       ``formal_mem_range``                   (range)
+=====================================================  =====================================  ==========================================
+
+The other rows check the units' own rules and are listed below.
+
+=================================  ================================================  ========================
+Row                                Property                                          Depth
+=================================  ================================================  ========================
+``formal_filter_filter``           Decoding, checks and owner of every reference     Unbounded (8-induction)
+``formal_ingest_ingest_order``     Roots and SATB entries in order, once each        Bounded, 19
+``formal_ingest_ingest_reads``     Reads inside their ranges and aligned             Bounded, 16
+``formal_job_desc_check``          Descriptor check against the specification       Bounded, 10
+``formal_job_job_requests``        Job requests, no ABORT after DONE                 Bounded, 36
+``formal_livebytes_evict``         No pinned or reading entry is evicted             Unbounded (pdr)
+``formal_livebytes_no_add_lost``   The table holds every add, saturated              Bounded, 16
+``formal_livebytes_work``          Every add retires once                            Bounded, 17
+``formal_markbit_reach``           A newly set mark is reached                       Cover, 20
+``formal_mem_responses``           Each read answered once, only to a class with     Bounded, 14
+                                   room
+``formal_mem_tags``                Tags never reused while in flight                 Bounded, 14
+``formal_mem_writes``              Writes in order, at most 8 outstanding            Bounded, 20
+``formal_scanner_scanner``         Reads in the heap and aligned, ids unique, work   Bounded, 16
+                                   count never zero while the scanner holds work
+``formal_stack_reach``             A fill after a spill is reached                   Cover, 40
+=================================  ================================================  ========================
