@@ -723,7 +723,7 @@ Row                                Property                                     
 ``formal_filter_filter``           Decoding, checks and owner of every reference     Unbounded (8-induction)
 ``formal_ingest_ingest_order``     Roots and SATB entries in order, once each        Bounded, 19
 ``formal_ingest_ingest_reads``     Reads inside their ranges and aligned             Bounded, 16
-``formal_job_desc_check``          Descriptor check against the specification       Bounded, 10
+``formal_job_desc_check``          Descriptor check against the specification        Bounded, 10
 ``formal_job_job_requests``        Job requests, no ABORT after DONE                 Bounded, 36
 ``formal_livebytes_evict``         No pinned or reading entry is evicted             Unbounded (pdr)
 ``formal_livebytes_no_add_lost``   The table holds every add, saturated              Bounded, 16

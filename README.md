@@ -34,17 +34,23 @@ RTL of one instance, its proofs, models and testbenches.
 
 - AXI4 master with 48-bit addresses, 256-bit data, 32 read tags returned out
   of order, 8 writes outstanding, a per-class range guard and a poison bit.
+  Read data waits in a buffer until its client has room, so one client never
+  holds up another.
 - AXI4-Lite register port with job, completion and SATB rings, abort and an
   interrupt.
 - 64-bit and compressed 32-bit references, one mark bit per 16-byte granule,
   live-byte counts per 1 MiB region.
 - Write-back bitmap cache of 128 lines with 8 MSHRs, a 512-entry mark stack
   that spills to memory, a 64-entry descriptor cache, 16 live-byte entries.
+- An object scanner that works on line reads, with read kinds ranked so that
+  it cannot deadlock on itself.
 - Credited 72-bit ring between four instances with token-based termination.
+- Every unit's input ready comes from a flop.
 
 The specification is in `doc/interface.rst`, the design in
-`doc/microarchitecture.rst`, and the review of the plan in
-`doc/design_review.rst`. The C register header is `sw/include/sbg_regs.h`.
+`doc/microarchitecture.rst` and its unit documents, the review of the plan in
+`doc/design_review.rst`, the testbench in `doc/testbench.rst` and the test plan
+in `doc/verification.rst`. The C register header is `sw/include/sbg_regs.h`.
 
 ## Running the checks
 
@@ -54,11 +60,17 @@ The test command is:
 make check
 ```
 
-It runs `lint`, `elab`, `test` and `mutants` and ends with a count of
-passed and failed checks. Other targets are `make model` (protocol models),
-`make formal` (proofs), `make perf` (throughput and termination latency) and
-`make synth` (synthesis and timing). The commands of the team's simulator and
-synthesis tools are kept in `tools/`, whose README gives their versions.
+It runs `lint`, `elab`, `test` (simulator), `formal` (proofs), `mutants`,
+`verilate` (the unit testbenches and small cases under Verilator) and
+`coverage` (every unit and top-level test under Verilator, with line, branch
+and cover-point figures), and ends with a count of passed and failed checks.
+Other targets are `make model` (protocol models), `make perf` (throughput and
+termination latency), `make synth` and `make synth-units` (synthesis and
+timing), `make pnr` (layout of the whole instance at both corners), `make eq`
+(equivalence of the routed netlist), `make gate` (synthesis netlist in the
+simulator) and `make mutant-proofs`. The commands of the team's simulation,
+synthesis, layout and equivalence tools are kept in `tools/`, whose README
+gives their versions.
 
 ## Measured results
 
@@ -67,32 +79,43 @@ make target that measured it.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance | at least 60 | 54.2 (missed) | `make perf` (perf_bench4m) |
-| Termination latency after the last work item retires, 4 MiB benchmark heap | at most 200 cycles | 58 cycles | `make perf` (perf_bench4m) |
-| Standard cells of one instance, slow corner | below 100,000 | 132,437 (missed) | `make synth` |
-| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | missed by 271 ps | `make synth` |
+| Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance | at least 60 | 69.4 | `make perf` (perf_bench4m) |
+| Termination latency after the last work item retires, 4 MiB benchmark heap | at most 200 cycles | 52 cycles | `make perf` (perf_bench4m) |
+| Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 30 cycles | `make perf` (perf_last_new_region) |
+| Standard cells of one instance, slow corner | below 100,000 | 106,603 (missed) | `make synth` |
+| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 24 ps to spare | `make synth` |
+| Setup and hold worst slack after routing, slow and fast corners | not negative | PNR_SLACK | `make pnr` |
+| Router DRC violations, nets without routing | none | PNR_DRC | `make pnr` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
+| Line and branch coverage of the RTL | 90% | COV_FIG | `make coverage` |
 
-The 64 MiB benchmark heap, which has no target, marks bit for bit at 18.1
-objects per 1,000 cycles per instance with a termination latency of 64 cycles
-(`make perf`, perf_bench64m).
+The 64 MiB benchmark heap, which has no target, marks bit for bit at PERF64_TP
+objects per 1,000 cycles per instance with a termination latency of PERF64_LAT
+cycles (`make perf`, perf_bench64m). The cell count of each unit against its
+budget is in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 71 simulation runs (unit
-tests on fixed seeds, four-instance cases with random latency and
-backpressure, faults, aborts and resets, and the model's self-tests) and the 30
-mutants. The proofs (`make formal`) and protocol models (`make model`) run
-outside it. Place and route, equivalence of the routed netlist, the gate-level
-test and line and branch coverage have not been run.
+`make check` runs 2 lint checks, 1 elaboration check, 119 simulation runs
+(unit tests on fixed seeds, four-instance cases with random latency and
+backpressure, mutation during the mark, faults, write errors, aborts and
+resets, and the model's self-tests), 24 proofs, 30 mutants, the Verilator runs
+and the coverage measurement. The synthesis netlist passes the small
+four-instance case and leaves reset from X with every control output known
+(`make gate`). The protocol models (`make model`) run outside CI.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Throughput is 54.2 objects per 1,000 cycles against 60 | The scanner keeps 16 header lines in its two register-file macros; a version with 24 lines reached 82.8 but held an array above the 4,096-bit limit in flops, and the 24-line setting of the present scanner hangs in its own testbench. |
-| 132,437 cells against 100,000 | The scanner (about 54,000 cells in a unit synthesis estimate) and the mark-bit unit (about 26,000) are the largest. The mark-bit tags went back to flops to keep the SRAM at 16 KiB. |
-| Clock missed by 271 ps in the whole-instance estimate | The filter's 32-bit translation halves meet at the unit level but not with the wire estimate of the whole instance. Two attempts were made (unit area passes, a local context copy in the filter). |
-| Mutant 30 (live-byte `held_q` clear value) survives `unit_livebytes` | It appears equivalent, because an entry's `held_q` is written at allocation before any read, but no proof was written. Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutants 25 and 29 are proved equivalent (`make mutant-proofs`). |
-| The scanner's line buffer keeps a flop extension for more than 16 lines | The scanner never configures it, so the logic is unused, and the 24-line setting hangs in the scanner testbench. |
-| Stack proof `formal_stack_multiset` did not finish at depth 30 after the stack's area pass | The new spill path made it harder; the testbench's multiset scoreboard covers it. |
-| Several proofs are bounded (depths stated in each `.sby`) | Unbounded runs did not converge in the time available. |
-| Line and branch coverage, place and route, routed-netlist equivalence and the gate-level test | Not yet run. |
+| 106,603 cells against 100,000 | Five units are over their budget: the scanner (30,672 against 24,000), the mark-bit unit (27,037 against 23,000), the memory unit (16,949 against 14,000), the live-byte unit (8,835 against 5,000) and the ring port (5,443 against 3,500). Read data arrives at 256 bits a cycle, so the scanner keeps a 13-beat write queue (about 1,750 flop bits) in front of its 128-bit line RAM and the mark-bit unit holds two fill lines. The memory unit keeps the address of each of its 32 tags in flops (about 5,000 cells) for fault reports, and the ring's buffers take about 4,400 cells. Delivering beats at most every other cycle would remove most of the first two. |
+| Routed-netlist equivalence gives no answer | `make eq` ran out of its 3,000 s budget (exit 2) on the routed netlist and on the synthesis netlist of an earlier version of the design, and has not been run on this one. The gate-level test and the reset check pass. |
+| `formal_markbit_no_lost_mark` is bounded at 24 cycles | At that depth a dirty eviction of the watched line is reached (cycle 23, `formal_markbit_reach_evict`), but the refill of that line (cycle 31) and a dirty flush (cycle 29) are not. An unbounded run with abc pdr proved 2 of its 8 properties in the time tried. |
+| `formal_scanner_scanner` is bounded at 16 cycles | The first dispatch of a header line is reached only at cycle 18, so the proof covers reads, ids and the work count up to dispatch. The scanner's unit testbench checks the rest. |
+| Other bounded proofs | The depths are stated in each `.sby` and in `doc/verification.rst`. |
+| Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | eqy gave no answer, because a response for an entry with no read outstanding, which the unit's ports never carry, exposes the value. `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. |
+| 24 of 56 cover points are not hit | Listed in `doc/verification.rst`, section 8.3: mostly faults on ranges no case injects, aborts in the fetch and record phases, the tag pool and scanner cap at their limits, and termination rounds past three. |
+| The mark stack can stop one entry short of full | Spill and refill move entry pairs, so the deque holds 511 or 512 entries before it spills. |
+| The mark stack and the mark-bit unit rely on the memory unit's delivery timing | The stack raises room for one fill line at a time, which holds because the memory unit starts a line one cycle before its first beat and never starts two at once. |
+| `unit_ring` with seed 22 | The case with two instances aborting at once can finish its work before the abort at cycle 100 and is then declared terminated. Seeds 1 to 3 pass. |
+| Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
+| Some RTL reads can index past the end of an array in simulation | The memory unit's range table (9 ranges, 4-bit index) and write tracker (9 entries) give X in simulation and any value in the netlist for an index no client sends. |
+| Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
