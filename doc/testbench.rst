@@ -416,6 +416,19 @@ rate means nothing.
 8 Limits
 ========
 
+Read bursts interleave only with ``+interleave``. A write error is given only
+by a write fault test, on one range per run.
+
+Only the last job block of a case can carry a mutator, because the generator
+plans every block on the image before the first one and would not see the
+stores of an earlier block. The directed tests of section 6 do not run on
+mutation cases, because they restore memory to its image before the block. A
+mutator never changes headers, array lengths or descriptors below TAMS, which
+the specification forbids, and two threads never write one slot below TAMS,
+because their order would decide the SATB log.
+
+9 Object scanner unit testbench
+===============================
 
 The unit testbench ``tb_scanner`` (``dv/unit/scanner/tb_scanner.sv``) drives
 one ``sbg_scanner`` in its default configuration. It builds the heap image of
@@ -599,17 +612,3 @@ Reads per object (throughput case)          1.44 to 1.47
 Reads in flight at most                     21 (limit 22)
 Wall time per seed                          8 to 19 s
 ==========================================  ===============================
-=======
-Read bursts interleave only with ``+interleave``. A write error is given only
-by a write fault test, on one range per run.
-
-Only the last job block of a case can carry a mutator, because the generator
-plans every block on the image before the first one and would not see the
-stores of an earlier block. The directed tests of section 6 do not run on
-mutation cases, because they restore memory to its image before the block. A
-mutator never changes headers, array lengths or descriptors below TAMS, which
-the specification forbids, and two threads never write one slot below TAMS,
-because their order would decide the SATB log.
-
-9 Object scanner unit testbench
-========================
