@@ -157,7 +157,7 @@ gate: synth build/cases/small_64/case.txt
 	mkdir -p $(GATE_DIR)
 	sed -E 's/^module sbg_top\b/module sbg_top_netlist/' build/synth/sbg_top.v > $(GATE_DIR)/sbg_top_netlist.v
 	grep -q '^module sbg_top_netlist\b' $(GATE_DIR)/sbg_top_netlist.v
-	printf '%s\n' rtl/sbg_pkg.sv $(GATE_DIR)/sbg_top_netlist.v dv/gate/sbg_top.sv > $(GATE_DIR)/netlist.f
+	printf '%s\n' +define+SBG_NETLIST rtl/sbg_pkg.sv $(GATE_DIR)/sbg_top_netlist.v dv/gate/sbg_top.sv > $(GATE_DIR)/netlist.f
 	printf '%s\n' $(GATE_SIM_OPTS) $(CELL_MODELS) > $(GATE_DIR)/cells.f
 	$(RUN) dv/lists/signoff.list
 

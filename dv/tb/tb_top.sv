@@ -220,6 +220,8 @@ module tb_top;
     // Cover points, on internal signals by hierarchical reference
     // ------------------------------------------------------------------------
 
+    // A synthesis netlist has none of these signals.
+`ifndef SBG_NETLIST
     sbg_cover_inst #(
         .Cfg(Cfg)
     ) u_cover (
@@ -266,6 +268,7 @@ module tb_top;
         .satb_cfg_i          (u_top.satb_cfg),
         .satb_cons_i         (u_top.satb_cons)
     );
+`endif
 
     // ------------------------------------------------------------------------
     // Spill writes in flight and watched heap lines, for the host mutator
