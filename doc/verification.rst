@@ -589,7 +589,7 @@ configuration, which is the only one synthesized.
 The whole instance goes through the flow in one run. The constraints give
 every data port a maximum delay of 30% of the 1,739 ps period and a minimum of
 20 ps on both sides. The reset and the instance strap are the only false
-paths. Clock tree synthesis leaves about 150 ps of skew between the flops and
+paths. Clock tree synthesis leaves about 200 ps of skew between the flops and
 the RAM clock pins, and hold repair after it stops at its default cap of 20% of
 the instances in buffers while RAM read data is still up to 100 ps short at the
 fast corner. The hook ``syn/layout/cts_hold.tcl`` repairs hold once more with a
@@ -599,21 +599,18 @@ cap of 40%, so routing starts from a layout that meets hold. The results of
 ====================================  ======================================================
 Figure                                Result
 ====================================  ======================================================
-Standard cells from synthesis         132,437 (33,102 registers)
-Standard cells after layout           187,929 and 11 macros
-Hold buffers after clock tree         29,563 by the flow, 8,313 by the hook
-Core area, utilization                51,757 um², 58.5%
-Setup worst slack, WC                 +31.3 ps (``m_axi_wready_i`` to
-                                      ``u_job.u_count.spills_q[31]``)
-Worst register-to-register setup      +63.2 ps (``u_scanner.bad1_offset_q[5]`` to
-slack, WC                             ``u_scanner.bad2_lo_q[31]``)
-Hold worst slack, BC                  +3.7 ps (``u_markbit.u_miss.pick_mshr_q[1]`` to
-                                      ``u_markbit.u_miss.req_mshr_q[1]``)
-Clock skew                            147 ps
+Standard cells from synthesis         106,603 (25,850 registers)
+Standard cells after layout           149,248 and 11 macros
+Hold buffers after clock tree         23,596 by the flow, 6,154 by the hook
+Core area, utilization                43,707 um², 57.7%
+Setup worst slack, WC                 +106.7 ps (``s_axil_wvalid_i`` to
+                                      ``u_job.u_regs.w_data_q[2]``)
+Hold worst slack, BC                  +4.6 ps (``u_filter.s4_granule_q[23]`` to
+                                      ``u_filter.u_out.storage_q[4][23]``)
+Clock skew                            206 ps
 Router DRC violations                 0
-Antenna violations                    0
 Nets without routing                  0
-Run time on four cores                18 minutes
+Run time on four cores                8 minutes
 ====================================  ======================================================
 
 9.3 Equivalence
@@ -626,28 +623,24 @@ that run matches the one the layout started from byte for byte. The designs
 are compared after ``rst_ni`` has been held low for 4 cycles, which also
 flushes the unreset link synchronizer.
 
-The RTL reads past the end of an array at the ten places below. Simulation
-gives x there and the netlist any value, so the check takes these x as
-don't-care and cannot see a difference in them.
+The RTL reads past the end of an array at the places below, for index values
+that no client sends. Simulation gives x there and the netlist any value, so
+the check takes these x as don't-care and cannot see a difference in them.
 
 ================================  ==================================
 Place                             Array
 ================================  ==================================
-``rtl/sbg_scanner.sv:236``        ``object_q``, ``word1_q``,
-                                  ``extent_q``, ``cursor_q``
-``rtl/sbg_scanner.sv:238``        ``state_q``
-``rtl/sbg_scanner.sv:521``        ``alloc_pending_q``
-``rtl/sbg_scanner_step.sv:186``   ``bitmap_i``
-``rtl/sbg_mem_guard.sv:41``       ``ranges_i``
-``rtl/sbg_mem_rd.sv:483``         ``rd_rsp_ready_i``
-``rtl/sbg_mem_wr.sv:407``         ``track_addr_q``
+``rtl/sbg_mem_guard.sv``          ``ranges_i`` (9 ranges, 4-bit
+                                  class)
+``rtl/sbg_mem_wr.sv``             ``track_addr_q`` (9 entries)
 ================================  ==================================
 
-The check has not passed on the design as it stands. With the job above,
-``make eq`` ended without an answer when its wall-clock budget of 3,000 s ran
-out (exit 2, which fails). About 6,800 of the 33,102 registers are set by the
+The check has not passed. On an earlier version of the design, with the job
+above, ``make eq`` ended without an answer when its wall-clock budget of
+3,000 s ran out (exit 2, which fails), and it has not been run on the design as
+it stands. About 6,800 of that version's 33,102 registers are set by the
 reset, and the search had not related the others when the budget ended. The
-same job on the synthesis netlist, before layout, also ended without an
+same job on its synthesis netlist, before layout, also ended without an
 answer.
 
 9.4 Netlist simulation

@@ -84,8 +84,8 @@ make target that measured it.
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 30 cycles | `make perf` (perf_last_new_region) |
 | Standard cells of one instance, slow corner | below 100,000 | 106,603 (missed) | `make synth` |
 | Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 24 ps to spare | `make synth` |
-| Setup and hold worst slack after routing, slow and fast corners | not negative | PNR_SLACK | `make pnr` |
-| Router DRC violations, nets without routing | none | PNR_DRC | `make pnr` |
+| Setup and hold worst slack after routing, slow and fast corners | not negative | setup +106.7 ps, hold +4.6 ps (worst of both corners) | `make pnr` |
+| Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
 | Line and branch coverage of the RTL | 90% | COV_FIG | `make coverage` |
 
