@@ -169,7 +169,7 @@ Job        ``state_q``                     ``u_count.objects_q``           -14 p
 Job        ``u_check.issue_sum_q``         ``u_check.u_add.low_sum_q``     +17 ps      path gone
 Ingest     ``ctx_i`` (reference mode)      ``s1_end_low_q``                +1 ps       path gone
 Mark-bit   ``ring_granule_i``              ``ring_ready_o``                +32 ps      path gone
-Memory     ``rd_rsp_ready_i``              read buffer address             +24 ps      path gone
+Memory     response ready of a client      read buffer address             +24 ps      path gone
 Scanner    ``u_list.word_q``               ``work_inc_o``                  +1 ps       +35 ps
 =========  ==============================  ==============================  ==========  ==========
 

@@ -135,7 +135,7 @@ taken, so an offer never changes under a stall. A line request names
 
 ``job_load_i`` and ``job_abort_i`` clear every slot, the open beat, the range
 check, the line hold and the entry fetch. During an abort no request is made
-and the reference output is low. ``rd_rsp_ready_o`` is always high.
+and the reference output is low. ``rd_room_o`` is always high, because every beat is taken when it arrives.
 
 ``idle_o`` is high when the roots are done, the SATB ring is closed, SATB_CONS
 equals SATB_PROD, and no entry, range, slot or open beat is held. It is low in

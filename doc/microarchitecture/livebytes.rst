@@ -127,7 +127,7 @@ Neither                                The stored count, or zero while fresh
 Stage 2 is held one-hot in ``write_pending_q``, and an entry with a pending
 write is busy, so it is neither evicted nor flushed before its count is
 written. A read response has priority over an add in stage 0, so the add
-waits in its buffer for that cycle, and ``rd_rsp_ready_o`` is always high.
+waits in its buffer for that cycle, and ``rd_room_o`` is always high.
 
 The count reads as zero when an entry is allocated. Adds that arrive before the
 read returns are summed into it, and the response adds the table word to that
@@ -171,7 +171,7 @@ words in the same beat are untouched. The count is repeated in every word of
 the beat, and only the strobe selects the word.
 
 ``job_abort_i`` drops every entry, input buffer and pipeline stage without
-writing, keeps ``alloc_ready_o``, ``add_ready_o`` and ``rd_rsp_ready_o`` high
+writing, keeps ``alloc_ready_o``, ``add_ready_o`` and ``rd_room_o`` high
 and raises no request. ``job_load_i`` clears the same state and ``flush_done_o``.
 
 5 Timing and area

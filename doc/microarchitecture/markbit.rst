@@ -166,8 +166,10 @@ the time of the allocation, because that buffer may hold the same line, and
 the memory unit orders a read behind a write only once the write has been
 handed to it.
 
-The two beats of the response fill the fill buffer, and ``rd_rsp_ready_o`` is
-low while the buffer is full. The fill goes down the pipeline ahead of all
+The two beats of the response fill one line of the two-line fill buffer.
+``rd_room_o`` is a flop, high only while both lines are free, because the
+memory unit may start a second line before the first beat of the last one is
+seen. The fill goes down the pipeline ahead of all
 other sources. Its first beat sets the tag valid and marks the MSHR done in
 stage 2, and both beats are written in stage 4. A request can join an MSHR
 until that moment, and later ones hit.

@@ -205,9 +205,11 @@ StackLowMark        80       See below
 ==================  =======  ============================================================
 
 A fill returns 130 to 250 cycles after it is issued. The scanner holds at most
-``Cfg.ScanObjects`` (24) objects, and each needs a header read of about 130
-cycles before its slot is free again, so it pops at most 24 entries at once and
-then about one entry per 5.5 cycles (0.18 per cycle). In 250 cycles that is
+``Cfg.ScanHeaderReads`` (13) header reads, and each takes about 130 cycles
+before its id is free again, so it pops at most 13 entries at once and then
+about one entry per 10 cycles. The figures below take a faster scanner, with
+24 entries at once and then one per 5.5 cycles (0.18 per cycle), to keep a
+margin. In 250 cycles that is
 24 + 45 = 69 entries, so a low mark of 80 lets the first fill arrive before a
 steady pop stream empties the stack. Further fills are issued as the level keeps
 falling, and each adds its eight reserved entries to the level, so the number of
