@@ -507,38 +507,37 @@ the memory at a fixed 120-cycle latency, to load the read tags.
 8.3 Results
 -----------
 
-The figures below were measured by ``make coverage`` over 107 passing runs (a
-failing run writes no coverage data). The top module holds only wiring and has
-no points of its own. The macro models, the testbench and 86 assertion points
-are not counted.
+The figures below were measured by ``make coverage`` within ``make check``
+over 120 merged runs (a failing run writes no coverage data). The top module
+holds only wiring and has no points of its own. The macro models, the
+testbench and 88 assertion points are not counted.
 
 ==========  ==================  ==================
 Unit        Lines               Branches
 ==========  ==================  ==================
-common      15 of 15 (100%)     28 of 28 (100%)
-filter      21 of 21 (100%)     24 of 24 (100%)
-ingest      50 of 51 (98.0%)    81 of 82 (98.8%)
-job         128 of 132 (97.0%)  156 of 156 (100%)
-livebytes   42 of 42 (100%)     66 of 66 (100%)
-markbit     123 of 124 (99.2%)  149 of 150 (99.3%)
-mem         83 of 83 (100%)     140 of 140 (100%)
-ring        21 of 21 (100%)     24 of 24 (100%)
-scanner     109 of 109 (100%)   227 of 232 (97.8%)
-stack       41 of 41 (100%)     55 of 58 (94.8%)
-term        71 of 72 (98.6%)    75 of 76 (98.7%)
-Total       704 of 711 (99.0%)  1025 of 1036 (98.9%)
+common      28 of 28 (100%)     42 of 42 (100%)
+filter      19 of 19 (100%)     20 of 20 (100%)
+ingest      54 of 55 (98.2%)    85 of 86 (98.8%)
+job         115 of 118 (97.5%)  164 of 164 (100%)
+livebytes   51 of 51 (100%)     76 of 76 (100%)
+markbit     124 of 125 (99.2%)  143 of 144 (99.3%)
+mem         92 of 98 (93.9%)    173 of 174 (99.4%)
+ring        26 of 26 (100%)     26 of 26 (100%)
+scanner     186 of 187 (99.5%)  252 of 254 (99.2%)
+stack       46 of 46 (100%)     54 of 54 (100%)
+term        71 of 72 (98.6%)    74 of 76 (97.4%)
+Total       812 of 825 (98.4%)  1109 of 1116 (99.4%)
 ==========  ==================  ==================
 
-Of the 56 cover points, 32 are hit. The misses are listed below with what
+Of the 56 cover points, 38 are hit. The misses are listed below with what
 would reach them.
 
 ===========================================  ==================================================
 Cover points missed                          Needed
 ===========================================  ==================================================
-``c_abort_fetch``, ``c_abort_fetch_data``,   A CTRL abort during the descriptor fetch and
-``c_abort_check``, ``c_abort_record``        during the record write
-``c_abort_flush``, ``c_write_error_live``,   The write fault tests after DONE and on records,
-``c_write_error_record``                     which fail on the current design
+``c_abort_fetch``, ``c_abort_fetch_data``,   A CTRL abort during the descriptor fetch, the
+``c_abort_check``, ``c_abort_record``,       check, the record write and the flush
+``c_abort_flush``
 ``c_read_error_<client>``,                   Read faults injected into the root, SATB, bitmap,
 ``c_read_poison_<client>`` (ingest,          live-byte and spill ranges
 markbit, stack, live)
@@ -546,13 +545,14 @@ markbit, stack, live)
 ``c_status_spill_full``,                     A spill area smaller than the stack's overflow
 ``c_spill_overflow``                         (``spill_blocks``)
 ``c_status_range_fault``                     Never expected, kept as a check
-``c_tag_pool_full``, ``c_scan_ingest_cap``   More reads in flight than the scanner issues today
-``c_desc_miss_fill_pending``                 Two objects of one uncached type popped within
-                                             one fill latency
-``c_live_evict_add_in_flight``               A live-byte eviction while an add is in its
-                                             pipeline
 ``c_term_more_rounds``                       Not required, counted for information
 ===========================================  ==================================================
+
+The run ``top_wfault_live_mark_random_regions_64`` with seed 1 fails under
+Verilator, whose random streams differ from the simulator's: instance 2 writes
+its completion record 1,149 cycles after its abort settled, against the bound
+of 256 cycles in the interface specification (section 8.4). It passes in the
+simulator, and its cause has not been found yet.
 
 9 Sign-off
 ==========

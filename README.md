@@ -87,10 +87,10 @@ make target that measured it.
 | Setup and hold worst slack after routing, slow and fast corners | not negative | setup +106.7 ps, hold +4.6 ps (worst of both corners) | `make pnr` |
 | Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
-| Line and branch coverage of the RTL | 90% | COV_FIG | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.4% of lines, 99.4% of branches; 38 of 56 cover points hit | `make coverage` |
 
-The 64 MiB benchmark heap, which has no target, marks bit for bit at PERF64_TP
-objects per 1,000 cycles per instance with a termination latency of PERF64_LAT
+The 64 MiB benchmark heap, which has no target, marks bit for bit at 18.1
+objects per 1,000 cycles per instance with a termination latency of 74
 cycles (`make perf`, perf_bench64m). The cell count of each unit against its
 budget is in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
@@ -112,9 +112,10 @@ four-instance case and leaves reset from X with every control output known
 | `formal_scanner_scanner` is bounded at 16 cycles | The first dispatch of a header line is reached only at cycle 18, so the proof covers reads, ids and the work count up to dispatch. The scanner's unit testbench checks the rest. |
 | Other bounded proofs | The depths are stated in each `.sby` and in `doc/verification.rst`. |
 | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | eqy gave no answer, because a response for an entry with no read outstanding, which the unit's ports never carry, exposes the value. `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. |
-| 24 of 56 cover points are not hit | Listed in `doc/verification.rst`, section 8.3: mostly faults on ranges no case injects, aborts in the fetch and record phases, the tag pool and scanner cap at their limits, and termination rounds past three. |
+| 18 of 56 cover points are not hit | Listed in `doc/verification.rst`, section 8.3: read faults on ranges no case injects, a CTRL abort in the fetch, check, flush and record phases, a bad SATB buffer, a full spill area, and termination rounds past three. |
+| `top_wfault_live_mark_random_regions_64` seed 1 fails under Verilator | In the coverage run, instance 2 writes its completion record 1,149 cycles after its abort settled, against the specification's bound of 256. The same row passes in the simulator, whose random stream differs. The cause has not been found; the coverage stage counts the figure, not the runs, so CI does not fail on it. |
 | The mark stack can stop one entry short of full | Spill and refill move entry pairs, so the deque holds 511 or 512 entries before it spills. |
-| The mark stack and the mark-bit unit rely on the memory unit's delivery timing | The stack raises room for one fill line at a time, which holds because the memory unit starts a line one cycle before its first beat and never starts two at once. |
+| The mark stack relies on the memory unit's delivery timing | The stack raises room for one fill line at a time, which holds because the memory unit starts a line one cycle before its first beat and never starts two at once. |
 | `unit_ring` with seed 22 | The case with two instances aborting at once can finish its work before the abort at cycle 100 and is then declared terminated. Seeds 1 to 3 pass. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
 | Some RTL reads can index past the end of an array in simulation | The memory unit's range table (9 ranges, 4-bit index) and write tracker (9 entries) give X in simulation and any value in the netlist for an index no client sends. |
