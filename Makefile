@@ -130,12 +130,14 @@ verilate: cases
 coverage: cases
 	$(MAKE) -j $(JOBS) $(foreach top,$(call vl_tops,$(COV_LIST),$(COV_ONLY)) \
 	  $(call vl_tops,dv/lists/coverage.list),$(VL_DIR)/$(top)/sim)
-	rm -rf $(COV_DIR)/data
-	mkdir -p $(COV_DIR)/data
+	rm -rf $(COV_DIR)/data $(COV_DIR)/results $(OUT)/coverage_runs.txt
+	mkdir -p $(COV_DIR)/data $(OUT)
 	-SBG_SIM='$(VL_SIM)' SBG_INIT= $(PYTHON) dv/run_tests.py --jobs $(JOBS) \
 	  --out $(COV_DIR)/results $(COV_LIST) --only $(COV_ONLY)
 	-SBG_SIM='$(VL_SIM)' SBG_INIT= $(PYTHON) dv/run_tests.py --jobs $(JOBS) \
 	  --out $(COV_DIR)/results dv/lists/coverage.list
+	sed -E 's/^(PASS|FAIL) /\1 vl_/' $(COV_DIR)/results/test.txt \
+	  $(COV_DIR)/results/coverage.txt > $(OUT)/coverage_runs.txt
 	$(PYTHON) dv/coverage.py --data $(COV_DIR)/data --out $(COV_DIR) \
 	  --exclude dv/coverage/exclusions.txt --result $(OUT)/coverage.txt
 
@@ -176,4 +178,4 @@ check:
 	-$(MAKE) mutants
 	-$(MAKE) verilate
 	-$(MAKE) coverage
-	$(PYTHON) dv/summary.py $(OUT) lint elab test formal mutants verilator coverage
+	$(PYTHON) dv/summary.py $(OUT) lint elab test formal mutants verilator coverage_runs coverage

@@ -504,6 +504,12 @@ The misses are printed with the hits by ``make coverage``, which runs the test
 list and ``dv/lists/coverage.list``. The second list repeats three cases with
 the memory at a fixed 120-cycle latency, to load the read tags.
 
+Every run of the coverage stage is also a check in its own right, because
+Verilator starts each run from a different random state and its random streams
+differ from the simulator's. The results are written to
+``build/results/coverage_runs.txt``, each name prefixed with ``vl_``, and a
+failing run fails ``make check`` unless the known-issues list names it.
+
 8.3 Results
 -----------
 
