@@ -253,12 +253,12 @@ module sbg_stack
                   (top_level <= count_t'(RefillMark));
 
   // Drains and refills always move a pair, so the deque holds whole RAM
-  // words and the top buffer's bottom stays even. The deque can stop one
-  // entry short of full as a result.
+  // words and the top buffer's bottom stays even. Every count in ram_used
+  // is even, so a deque that is not full always has room for a pair.
   always_comb begin
     drain_num = 2'd0;
     if (ram_free && !refill && (refill_num_q == 2'd0) && !clear &&
-        (top_count >= top_count_t'(DrainMark)) && (ram_used <= Capacity - count_t'(2))) begin
+        (top_count >= top_count_t'(DrainMark)) && (ram_used < Capacity)) begin
       drain_num = 2'd2;
     end
   end
@@ -598,6 +598,15 @@ module sbg_stack
   a_capacity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_used <= Capacity);
 
+  a_used_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ram_used_q[0]);
+
+  a_drain_until_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   (ram_free && !refill && (refill_num_q == 2'd0) &&
+                    (top_count >= top_count_t'(DrainMark)) && (drain_num == 2'd0)) |->
+                   (ram_used == Capacity));
+
   a_used_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ram_used_q == ram_count_q + reserved + count_t'(spill_unread_q));
@@ -648,6 +657,42 @@ module sbg_stack
 
   a_fill_room_after_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_room_o |-> !held_valid_q[0]);
+
+  // delivery rules 1 and 2 at the ports
+  logic     rsp_first;
+  logic     room_seen_q;
+  logic     first_seen_q;
+  fill_id_t first_id_q;
+
+  assign rsp_first = rd_rsp_valid_i && !rd_rsp_i.beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_seen_q  <= 1'b0;
+      first_seen_q <= 1'b0;
+      first_id_q   <= '0;
+    end else begin
+      room_seen_q  <= rd_room_o;
+      first_seen_q <= rsp_first && !clear;
+      first_id_q   <= rsp_id;
+    end
+  end
+
+  a_fill_start_with_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_first |-> room_seen_q);
+
+  a_fill_first_beat_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_first |-> !first_seen_q);
+
+  // The memory unit suppresses beats during a load or an abort, so a line
+  // can lose its second beat there.
+  a_fill_second_beat_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   first_seen_q |-> (rd_rsp_valid_i && rd_rsp_i.beat && (rsp_id == first_id_q)));
+
+  a_fill_second_beat_after_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_rsp_valid_i && rd_rsp_i.beat) |-> first_seen_q);
 `endif
 
 endmodule

@@ -83,8 +83,10 @@ it returns one cycle later, with room for two pushes in that cycle.
 Drains and refills always move a pair. The deque then holds whole RAM words
 (its bottom is a multiple of eight and its count is even), and the buffer's
 bottom pointer stays even, so each drain read picks one of four slots. A
-drain waits until the deque has two free entries, so the deque can stop one
-entry short of full.
+drain is taken while ``ram_used`` is below 512. Every term of ``ram_used``
+moves in pairs or blocks of eight, so it is always even, and a deque that is
+not full has room for a whole pair. The deque therefore fills to exactly
+512 entries, with or without a spill or a fill in progress.
 
 3 RAM schedule
 ==============
@@ -135,8 +137,13 @@ not issued while a spill is in progress either, so the two strictly alternate.
 
 When a spill is needed and ``blocks`` equals ``ctx_i.spill_blocks``,
 ``overflow_o`` pulses once for the job, which then aborts with SPILL_FULL.
-Nothing is dropped. The deque fills to within one entry of its capacity, the
-top buffer fills, and then pushes wait.
+Nothing is dropped. The deque fills to 512 entries, the top buffer and the
+pop register fill, and then pushes wait.
+
+A spill whose pair waits for the memory unit holds that pair on the RAM
+outputs, outside ``ram_used``. Drains go on into the two freed entries, so
+the stack then holds 514 entries besides the top buffer and the pop
+register.
 
 5 Fill
 ======
@@ -159,14 +166,16 @@ therefore found from its distance to the oldest fill (``bottom - 8 * (rank +
 number of fills outstanding.
 
 The read carries the fill slot (0 to 3) as its id, so the lines of different
-fills may be delivered in any order. The memory unit starts a line only in a
-cycle in which ``rd_room_o`` is high, presents the first beat in the next
-cycle and the second beat right after it, and takes no ready. Every half beat
-(two entries) is written to the RAM pair at ``base + 4 * beat + 2 * half``.
-The low half of a beat is written from the response bus in the cycle it
-arrives. The high half goes down a delay line of two 128-bit stages, with its
-slot and beat number, and is written two cycles later. A line is therefore
-written in four cycles in a row, in the order below.
+fills may be delivered in any order. The beats arrive under the read
+delivery contract (Memory request unit, section 2). By its rule 1 a line
+starts only in a cycle in which ``rd_room_o`` is high, and its two beats are
+presented in the two cycles after the start, with no ready. By its rule 2 a
+line starts no earlier than the cycle of the previous line's last beat. Every half beat (two entries) is written to the RAM pair at
+``base + 4 * beat + 2 * half``. The low half of a beat is written from the
+response bus in the cycle it arrives. The high half goes down a delay line of
+two 128-bit stages, with its slot and beat number, and is written two cycles
+later. A line is therefore written in four cycles in a row, in the order
+below.
 
 =====  ===============  =========================
 Cycle  Response bus     RAM pair write
@@ -177,12 +186,28 @@ Cycle  Response bus     RAM pair write
 3      None             Beat 1, entries 6 and 7
 =====  ===============  =========================
 
-``rd_room_o`` is a flop that is low in the cycle after every beat. A line
-can thus start no earlier than cycle 3, and its first beat arrives after both
-held halves are written, so a beat and a held half never meet at the RAM. The
-stack holds at most one line, because the memory unit never starts a second
-line for it while the first is arriving. The data stages load every cycle,
-without an enable or a reset, and two reset valid bits mark them.
+``rd_room_o`` is a flop that is low in the cycle after every beat and from
+the cycle after a clear starts. It meets rule 3 of the contract with the
+two-stage delay line as the only line storage. The table below follows a
+line that starts in cycle 0 and the earliest next line.
+
+=====  ===========  ===============  =================================
+Cycle  Room         Response bus     Next line
+=====  ===========  ===============  =================================
+0      High         None             First line starts
+1      Any          Beat 0           Barred by rule 2
+2      Low          Beat 1           Barred by room
+3      Low          None             Barred by room
+4      High         None             Earliest start
+5      High         Next beat 0      Held halves written in 3 and 4
+=====  ===========  ===============  =================================
+
+A start in cycle 3 would present its first beat in cycle 4, on top of the
+held half of beat 1, so room must stay low through cycle 3. Room can still be
+high in cycle 1, because the flop has not yet seen the first beat, and rule 2
+keeps a line from starting there. The rule relies on every fill being a
+64-byte read of two beats. The data stages load every cycle, without an
+enable or a reset, and two reset valid bits mark them.
 
 The bottom pointer moves down over the oldest fill once its four half beats
 are written, and the entries join the deque. A fill's block keeps the order
@@ -235,6 +260,7 @@ Two-beat fill queue          6,694    1,286      1 ps
 Fill halves in a delay line  5,255    1,027      11 ps
 Pair drains and refills      4,620    1,022      4 ps
 Derived bases and counts     4,490    982        1 ps
+Drain test on a full deque   4,490    982        1 ps
 ===========================  =======  =========  =======
 
 Most of the first saving comes from the spill line buffer (512 flops), the
@@ -293,10 +319,13 @@ during a spill, the pairs already written, an abstract spill memory and fills
 in flight, including the high halves held for the RAM. The RAM wrapper is
 replaced by ``fv_ram_sp.sv``, which keeps bit 0 of each entry. The memory
 takes requests with free backpressure and answers fills in any order after
-any delay. It starts a line only in a cycle in which ``rd_room_o`` is high,
-including the cycle of the previous line's last beat, presents the two beats
-in the next two cycles, and returns data read at response time. The
-proofs are listed below.
+any delay, and returns data read at response time. Its beats, ids and beat
+numbers are free inputs. Rules 1 and 2 of the delivery contract are assumed
+as they are seen at the stack's ports: a first beat follows a cycle in which
+``rd_room_o`` was high, the second beat of the same id follows in the next
+cycle, a second beat only follows a first, and no first beat follows a first
+beat. The stack's own side of the contract (rule 3) is proved as the property
+that no beat meets a held half. The proofs are listed below.
 
 ============  ==========================================================  ==========
 Proof         Property                                                    Depth
@@ -304,11 +333,15 @@ Proof         Property                                                    Depth
 multiset.sby  The watched entry is held in exactly one place from its     Unbounded
               push to its pop and in none before or after
 order.sby     No spill write is raised and no spill starts while a fill   Unbounded
-              is outstanding, ``ram_used`` stays within the deque, the
-              top buffer never overflows, requests stay inside the spill
-              area, and a fill id is never reused while outstanding
+              is outstanding, ``ram_used`` stays within the deque and is
+              even, a drain is held back for capacity only by a full
+              deque, no fill beat meets a held half, the top buffer
+              never overflows, requests stay inside the spill area, and
+              a fill id is never reused while outstanding
 reach.sby     Cover: a spill block is written and a fill of it later      40
-              completes (reached at step 30)
+              completes (step 29), the last pair drains into the deque
+              with a spill in progress (step 17) and without one
+              (step 22), and the deque holds all 16 entries (step 23)
 ============  ==========================================================  ==========
 
 The two proofs are by 4-induction, and the cover run shows that their
@@ -318,13 +351,20 @@ count and readies, the deque occupancy with its block-aligned bottom and even
 count, the spill room flag, the progress of a spill, for each fill in flight
 its slot, block and the quarters written, matched with the memory's open reads,
 and the held halves and room flag, matched with the line being delivered.
-``formal_stack_multiset`` runs in about 30 seconds and
-``formal_stack_order`` in about 5 seconds. The proofs leave out job load,
-abort and faults. The order and capacity rules
-also run as concurrent assertions in ``sbg_stack`` and ``sbg_stack_top``, and
-``a_entries_kept`` checks in simulation that the entries held (top buffer, pop
-register, refill reads, deque, fill reservations, spill in progress and spill
-blocks) change only by pushes and pops.
+``formal_stack_multiset`` runs in about 30 seconds,
+``formal_stack_order`` in about 3 seconds and ``formal_stack_reach`` in about
+15 seconds. The proofs leave out job load,
+abort and faults.
+
+The order and capacity rules also run as concurrent assertions in
+``sbg_stack`` and ``sbg_stack_top``. The delivery rules 1 and 2 are checked
+at the stack's ports in every simulation (``a_fill_start_with_room``,
+``a_fill_first_beat_alone``, ``a_fill_second_beat_next`` and
+``a_fill_second_beat_after_first``). The memory unit suppresses beats during
+a load or an abort, so ``a_fill_second_beat_next`` is disabled by a clear.
+``a_entries_kept`` checks that the entries held (top buffer, pop register,
+refill reads, deque, fill reservations, spill in progress and spill blocks)
+change only by pushes and pops.
 
 The testbench ``dv/unit/stack/tb_stack.sv`` runs the full configuration
 against a memory model with random latency (130 to 500 cycles), out-of-order
@@ -332,3 +372,18 @@ responses and random backpressure, and keeps a multiset scoreboard. It covers
 mixed traffic with spills and fills, pushes past the high mark while fills are
 outstanding, a full spill area, an abort with spill writes waiting, and a reset
 in mid-traffic.
+
+Three further cases push at full rate without pops until the pushes have
+stopped for 200 cycles, check the deque and the entries held, and then pop
+every entry back against the scoreboard. The table below gives the figures
+that each case requires and that ``make test ONLY=unit_stack`` measured. The
+entries held on chip are those of the deque (less fill reservations), the
+top buffer, the pop register and a spill pair on the RAM outputs.
+
+================================  ============  =================
+Case                              ``ram_used``  Held on chip
+================================  ============  =================
+No spill area                     512           521
+Spill pair waiting for memory     512           523
+Fills outstanding                 512           521 less reserved
+================================  ============  =================

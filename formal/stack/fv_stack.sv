@@ -14,7 +14,8 @@ module fv_stack
     input logic       pop_ready_i,
     input logic       rd_req_ready_i,
     input logic       wr_req_ready_i,
-    input logic       rsp_start_i,
+    input logic       rsp_valid_i,
+    input logic       rsp_beat_i,
     input logic [1:0] rsp_pick_i
 );
 
@@ -151,13 +152,11 @@ module fv_stack
   // Abstract spill memory
   // --------------------------------------------------------------------------
 
-  // Each word records only the bit lane.
-  logic [BlockEntries-1:0] mem_sym    [   Blocks];
+  // Each word records only the bit lane. The memory takes requests with free
+  // backpressure and answers them in any order after any delay.
+  logic [BlockEntries-1:0] mem_sym   [   Blocks];
   logic [   FillSlots-1:0] out_valid;
-  logic [             1:0] out_block  [FillSlots];
-  logic                    rsp_active;
-  logic [             1:0] rsp_id;
-  logic                    rsp_beat;
+  logic [             1:0] out_block [FillSlots];
   logic [             1:0] wr_block;
   logic [             1:0] rd_block;
 
@@ -166,21 +165,18 @@ module fv_stack
 
   always_comb begin
     rd_rsp       = '0;
-    rd_rsp.id    = client_id_t'(rsp_id);
-    rd_rsp.beat  = rsp_beat;
-    rd_rsp.last  = rsp_beat;
-    rd_rsp_valid = rsp_active;
+    rd_rsp.id    = client_id_t'(rsp_pick_i);
+    rd_rsp.beat  = rsp_beat_i;
+    rd_rsp.last  = rsp_beat_i;
+    rd_rsp_valid = rsp_valid_i;
     for (int e = 0; e < 4; e++) begin
-      rd_rsp.data[e*64+:64] = stack_entry_t'(mem_sym[out_block[rsp_id]][{rsp_beat, 2'(e)}]);
+      rd_rsp.data[e*64+:64] = stack_entry_t'(mem_sym[out_block[rsp_pick_i]][{rsp_beat_i, 2'(e)}]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid  <= '0;
-      rsp_active <= 1'b0;
-      rsp_id     <= '0;
-      rsp_beat   <= 1'b0;
+      out_valid <= '0;
       for (int b = 0; b < Blocks; b++) begin
         mem_sym[b] <= '0;
       end
@@ -201,22 +197,52 @@ module fv_stack
         out_valid[rd_req.id[1:0]] <= 1'b1;
         out_block[rd_req.id[1:0]] <= rd_block;
       end
-      // A new line may start in the cycle of the last beat, as in the memory
-      // unit, and its first beat follows one cycle after its start.
-      if (rsp_active && !rsp_beat) begin
-        rsp_beat <= 1'b1;
-      end else begin
-        if (rsp_active) begin
-          rsp_active        <= 1'b0;
-          out_valid[rsp_id] <= 1'b0;
-        end
-        if (rsp_start_i && rd_room && out_valid[rsp_pick_i] &&
-            !(rsp_active && (rsp_pick_i == rsp_id))) begin
-          rsp_active <= 1'b1;
-          rsp_id     <= rsp_pick_i;
-          rsp_beat   <= 1'b0;
-        end
+      if (rsp_valid_i && rsp_beat_i) begin
+        out_valid[rsp_pick_i] <= 1'b0;
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Delivery contract
+  // --------------------------------------------------------------------------
+
+  // The beats are free inputs. The memory unit's delivery rules 1 and 2 are
+  // assumed as they are seen at the stack's ports: a line starts in a cycle
+  // with room, its first beat is presented in the next cycle and its second
+  // beat right after, and a line starts no earlier than the previous line's
+  // last beat.
+  logic       room_past_q;
+  logic       first_past_q;
+  logic [1:0] first_id_q;
+  logic       rsp_first;
+
+  assign rsp_first = rsp_valid_i && !rsp_beat_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_past_q  <= 1'b0;
+      first_past_q <= 1'b0;
+      first_id_q   <= '0;
+    end else begin
+      room_past_q  <= rd_room;
+      first_past_q <= rsp_first;
+      first_id_q   <= rsp_pick_i;
+    end
+  end
+
+  always_comb begin
+    if (past_valid && rst_ni) begin
+      // rule 1: started with room, second beat right after the first
+      if (rsp_first) assume (room_past_q);
+      if (first_past_q) assume (rsp_valid_i && rsp_beat_i && (rsp_pick_i == first_id_q));
+      if (rsp_valid_i && rsp_beat_i) assume (first_past_q);
+
+      // rule 2: no start before the previous line's last beat
+      if (rsp_first) assume (!first_past_q);
+
+      // the memory answers only reads it holds
+      if (rsp_first) assume (out_valid[rsp_pick_i]);
     end
   end
 
@@ -426,6 +452,7 @@ module fv_stack
       assert (32'(u_dut.ram_used_q) == 32'(u_dut.ram_count_q) + 32'(u_dut.reserved) +
               32'(u_dut.spill_unread_q));
       assert (32'(u_dut.ram_used_q) <= Entries);
+      assert (!u_dut.ram_used_q[0]);
       assert (32'(u_dut.fills_q) <= FillSlots);
       assert (u_dut.fill_tail_q == u_dut.fill_head_q + 2'(u_dut.fills_q));
       assert (32'(u_dut.blocks_q) + 32'(u_dut.fills_q) <= Blocks);
@@ -455,7 +482,7 @@ module fv_stack
           assert (u_dut.fill_quarters_q[watch_slot] <= 3'd4);
           if (out_valid[watch_slot]) begin
             assert (out_block[watch_slot] == fill_block[watch_slot]);
-            if (!(rsp_active && rsp_id == watch_slot))
+            if (!(first_past_q && first_id_q == watch_slot))
               assert (u_dut.fill_quarters_q[watch_slot] == '0);
           end else if (!(u_dut.fill_valid_q && u_dut.fill_id_q == watch_slot)) begin
             assert ((u_dut.fill_quarters_q[watch_slot] == 3'd4) ||
@@ -470,13 +497,13 @@ module fv_stack
       // held halves and room: one line at a time, a line's second halves
       // written two cycles after its beats
       if (rd_room) assert (!held_valid[0]);
-      assert (!(rsp_active && held_valid[1]));
-      if (rsp_active) begin
-        assert (out_valid[rsp_id]);
-        assert (3'(2'(rsp_id - u_dut.fill_head_q)) < 3'(u_dut.fills_q));
-        assert (held_valid[0] == rsp_beat);
-        assert (u_dut.fill_quarters_q[rsp_id] == 3'(rsp_beat));
-        if (rsp_beat) assert (held_id[0] == rsp_id && !held_beat[0]);
+      if (room_past_q) assert (!held_valid[1]);
+      if (first_past_q) begin
+        assert (out_valid[first_id_q]);
+        assert (3'(2'(first_id_q - u_dut.fill_head_q)) < 3'(u_dut.fills_q));
+        assert (held_valid[0] && !held_valid[1]);
+        assert (held_id[0] == first_id_q);
+        assert (u_dut.fill_quarters_q[first_id_q] == 3'd1);
       end else if (held_valid[1]) begin
         assert (!out_valid[held_id[1]]);
         assert (3'(2'(held_id[1] - u_dut.fill_head_q)) < 3'(u_dut.fills_q));
@@ -494,14 +521,24 @@ module fv_stack
 `ifdef CHECK_REACH
       // a fill completes after a spill
       cover (u_dut.fill_retire && spill_seen_q);
+
+      // the last pair drains into the deque, with and without a spill
+      cover (u_dut.drain_num != 2'd0 && 32'(u_dut.ram_used) == Entries - 2 && spill_active);
+      cover (u_dut.drain_num != 2'd0 && 32'(u_dut.ram_used) == Entries - 2 && !spill_active);
+      cover (32'(u_dut.ram_count_q) == Entries);
 `endif
 
 `ifdef CHECK_ORDER
-      // never a beat and a held half in one cycle
+      // room rule: every beat presented meets an empty RAM pair
       assert (!(rd_rsp_valid && held_valid[1]));
 
+      // a drain is held back for capacity only by a full deque
+      if (u_dut.ram_free && !u_dut.refill && (u_dut.refill_num_q == 2'd0) &&
+          (32'(u_dut.top_count) >= 6) && (u_dut.drain_num == 2'd0))
+        assert (32'(u_dut.ram_used) == Entries);
+
       // no spill write while any fill is outstanding
-      assert (!(wr_req_valid && ((out_valid != '0) || rd_req_valid || rsp_active)));
+      assert (!(wr_req_valid && ((out_valid != '0) || rd_req_valid || rd_rsp_valid)));
       assert (!(u_dut.spill_commit && (u_dut.fills_q != '0)));
 
       // occupancy within capacity

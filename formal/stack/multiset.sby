@@ -2,7 +2,8 @@
 # A freely chosen watched entry is held in exactly one place from its push to
 # its pop, so spill and fill keep the multiset of entries. Unbounded proof by
 # 4-induction, helped by invariants on the pointers, counts, spill progress,
-# fills in flight and the fill halves held for the RAM, proven with it. The
+# fills in flight and the fill halves held for the RAM, proven with it. Fill
+# beats are free inputs under the delivery rules 1 and 2 as assumptions. The
 # RAM keeps bit 0 of each entry, the only bit the harness marks.
 
 [options]

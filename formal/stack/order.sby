@@ -1,8 +1,10 @@
 # Mark stack, 16 entries, high mark 8, low mark 12, three spill blocks.
 # No spill starts and no spill write is raised while a fill is outstanding,
-# occupancy stays within capacity, requests stay inside the spill area and a
-# fill id is never reused while outstanding. The RAM keeps bit 0 of each
-# entry. Unbounded proof by 4-induction with the harness invariants.
+# occupancy stays within capacity, a drain is held back for capacity only by
+# a full deque, no fill beat meets a held half, requests stay inside the spill
+# area and a fill id is never reused while outstanding. Fill beats are free
+# inputs under the delivery rules 1 and 2 as assumptions. The RAM keeps bit 0
+# of each entry. Unbounded proof by 4-induction with the harness invariants.
 
 [options]
 mode prove

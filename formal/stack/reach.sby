@@ -1,6 +1,8 @@
 # Mark stack, 16 entries, high mark 8, low mark 12, three spill blocks.
 # Cover run to depth 40 with the multiset harness: a spill block is written
-# and a fill of it later completes, so the two proofs are not met vacuously.
+# and a fill of it later completes, the last pair drains into the deque with
+# and without a spill in progress, and the deque holds all 16 entries. The
+# two proofs are therefore not met vacuously under the delivery assumptions.
 
 [options]
 mode cover

@@ -187,8 +187,8 @@ module tb_stack;
   logic       [2*DataWidth-1:0] memory   [addr_t];
   pending_t                     pending  [     $];
   logic                         rsp_busy;
-  logic                         rsp_beat;
   logic       [2*DataWidth-1:0] rsp_line;
+  logic       [  DataWidth-1:0] rsp_high;
   client_id_t                   rsp_id;
 
   always @(posedge clk or negedge rst_n) begin
@@ -198,7 +198,6 @@ module tb_stack;
       rd_rsp_valid <= 1'b0;
       rd_rsp       <= '0;
       rsp_busy     <= 1'b0;
-      rsp_beat     <= 1'b0;
       pending.delete();
       fills_out <= 0;
     end else if (job_abort || job_load) begin
@@ -207,7 +206,6 @@ module tb_stack;
       wr_req_ready <= 1'b0;
       rd_rsp_valid <= 1'b0;
       rsp_busy     <= 1'b0;
-      rsp_beat     <= 1'b0;
       pending.delete();
       fills_out <= 0;
     end else begin
@@ -227,8 +225,9 @@ module tb_stack;
         p.addr = rd_req.addr;
         p.due  = cycle + longint'($urandom_range(lat_min, lat_max));
         pending.push_back(p);
-        fills_out <= fills_out + 1;
       end
+      fills_out <= fills_out + ((rd_req_valid && rd_req_ready) ? 1 : 0) -
+          ((rd_rsp_valid && rd_rsp.beat) ? 1 : 0);
       if (wr_req_valid && wr_req_ready) begin
         addr_t                   line_addr;
         logic  [2*DataWidth-1:0] line;
@@ -256,41 +255,39 @@ module tb_stack;
         spill_while_fill++;
       end
 
-      // responses, out of order across ids, a line started only in a cycle
-      // with room and its second beat right after the first
-      if (rd_rsp_valid) begin
-        rd_rsp_valid <= 1'b0;
-        if (rsp_beat) begin
-          rsp_busy  <= 1'b0;
-          fills_out <= fills_out - 1 + ((rd_req_valid && rd_req_ready) ? 1 : 0);
-        end else begin
-          rd_rsp_valid <= 1'b1;
-          rd_rsp.data  <= rsp_line[DataWidth+:DataWidth];
-          rd_rsp.beat  <= 1'b1;
-          rd_rsp.last  <= 1'b1;
-        end
-        rsp_beat <= !rsp_beat;
-      end else if (rsp_busy && rd_room && $urandom_range(0, 3) != 0) begin
+      // Responses come out of order across ids. A line starts only in a
+      // cycle with room, as early as the cycle of the previous line's last
+      // beat, and its two beats follow in the next two cycles.
+      if (rd_rsp_valid && !rd_rsp.beat) begin
         rd_rsp_valid <= 1'b1;
-        rd_rsp.data  <= rsp_line[rsp_beat*DataWidth+:DataWidth];
-        rd_rsp.id    <= rsp_id;
-        rd_rsp.beat  <= rsp_beat;
-        rd_rsp.last  <= rsp_beat;
-      end else if (!rsp_busy && pending.size() != 0) begin
-        int pick;
-        pick = $urandom_range(0, pending.size() - 1);
-        if (pending[pick].due <= cycle) begin
-          rsp_busy <= 1'b1;
-          rsp_beat <= 1'b0;
-          rsp_id   <= pending[pick].id;
-          if (memory.exists(pending[pick].addr)) begin
-            rsp_line <= memory[pending[pick].addr];
-          end else begin
-            $error("fill of a block never written: %h", pending[pick].addr);
-            errors++;
-            rsp_line <= '0;
+        rd_rsp.data  <= rsp_high;
+        rd_rsp.beat  <= 1'b1;
+        rd_rsp.last  <= 1'b1;
+      end else begin
+        rd_rsp_valid <= 1'b0;
+        if (rsp_busy && rd_room && $urandom_range(0, 3) != 0) begin
+          rd_rsp_valid <= 1'b1;
+          rd_rsp.data  <= rsp_line[DataWidth-1:0];
+          rd_rsp.id    <= rsp_id;
+          rd_rsp.beat  <= 1'b0;
+          rd_rsp.last  <= 1'b0;
+          rsp_high     <= rsp_line[DataWidth+:DataWidth];
+          rsp_busy     <= 1'b0;
+        end else if (!rsp_busy && pending.size() != 0) begin
+          int pick;
+          pick = $urandom_range(0, pending.size() - 1);
+          if (pending[pick].due <= cycle) begin
+            rsp_busy <= 1'b1;
+            rsp_id   <= pending[pick].id;
+            if (memory.exists(pending[pick].addr)) begin
+              rsp_line <= memory[pending[pick].addr];
+            end else begin
+              $error("fill of a block never written: %h", pending[pick].addr);
+              errors++;
+              rsp_line <= '0;
+            end
+            pending.delete(pick);
           end
-          pending.delete(pick);
         end
       end
     end
@@ -360,6 +357,28 @@ module tb_stack;
     push_pct = push;
     cont_pct = cont;
     pop_pct  = pop;
+  endtask
+
+  // Pushes must stop only once the deque is full, and the top buffer and pop
+  // register are full behind it.
+  task automatic check_full(string name, int unsigned extra);
+    int unsigned pushes_at_full;
+    pushes_at_full = pushes;
+    run(200);
+    if (pushes != pushes_at_full || push_ready || cont_ready) begin
+      $error("%s: pushes not held at full (%0d taken)", name, pushes - pushes_at_full);
+      errors++;
+    end
+    if (u_dut.ram_used != Capacity) begin
+      $error("%s: deque stopped at %0d of %0d entries", name, u_dut.ram_used, Capacity);
+      errors++;
+    end
+    if (held != Capacity + 8 + 1 + extra) begin
+      $error("%s: full stack holds %0d entries, expected %0d", name, held,
+             Capacity + 8 + 1 + extra);
+      errors++;
+    end
+    $display("%s: deque %0d of %0d, %0d entries held", name, u_dut.ram_used, Capacity, held);
   endtask
 
   always @(posedge clk) begin
@@ -477,6 +496,56 @@ module tb_stack;
     run(100);
     set_traffic(100, 100, 50);
     run(100);
+
+    // exactly full with no spill area
+    load_job(0);
+    overflows = 0;
+    set_traffic(100, 100, 0);
+    run(1200);
+    check_full("full, no spill", 0);
+    if (u_dut.ram_count_q != Capacity || overflows != 1) begin
+      $error("full, no spill: deque count %0d, %0d overflow pulses", u_dut.ram_count_q, overflows);
+      errors++;
+    end
+    drain(5000);
+
+    // exactly full with a spill waiting for the memory, which holds the
+    // pair read from the RAM on top of a full deque
+    load_job(64);
+    wr_ready_pct = 0;
+    set_traffic(100, 100, 0);
+    run(1200);
+    if (!u_dut.spill_write_q || u_dut.blocks_q != 0) begin
+      $error("full, spill waiting: no spill write held (blocks %0d)", u_dut.blocks_q);
+      errors++;
+    end
+    check_full("full, spill waiting", 2);
+    wr_ready_pct = 80;
+    drain(50_000);
+
+    // exactly full with fills outstanding, which reserve their blocks
+    load_job(64);
+    set_traffic(100, 100, 0);
+    run(800);
+    set_traffic(0, 0, 0);
+    run(200);
+    lat_min = 3000;
+    lat_max = 3000;
+    set_traffic(0, 0, 100);
+    while (!(rd_req_valid && rd_req_ready)) begin
+      @(posedge clk);
+    end
+    set_traffic(100, 100, 0);
+    run(600);
+    if (u_dut.fills_q == 0 || u_dut.ram_count_q == Capacity) begin
+      $error("full, fills outstanding: %0d fills, deque count %0d", u_dut.fills_q,
+             u_dut.ram_count_q);
+      errors++;
+    end
+    check_full("full, fills outstanding", 8 * u_dut.blocks_q);
+    lat_min = 130;
+    lat_max = 250;
+    drain(50_000);
 
     // abort while spill writes are in flight
     @(negedge clk);
