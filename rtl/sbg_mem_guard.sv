@@ -19,18 +19,29 @@ module sbg_mem_guard
 
   localparam int unsigned SplitBit = 24;
   localparam int unsigned HighWidth = AddrWidth - SplitBit;
+  localparam int unsigned ClassCodes = 2 ** $bits(mem_range_e);
 
   typedef logic [SplitBit-1:0] low_t;
   typedef logic [HighWidth-1:0] high_t;
   typedef logic [HighWidth:0] limit_high_t;
 
-  mem_range_t range;
-  addr_t      last_byte;
-  logic       shape_ok;
+  mem_range_t [ClassCodes-1:0] range_table;
+  mem_range_t                  range;
+  addr_t                       last_byte;
+  logic                        shape_ok;
 
   // --------------------------------------------------------------------------
   // Stage 1: halves compared
   // --------------------------------------------------------------------------
+
+  // Every code of the class field has a table entry, so the lookup never
+  // leaves the table. The codes past the last range hold an empty range.
+  always_comb begin
+    range_table = '0;
+    for (int r = 0; r < NumRanges; r++) begin
+      range_table[r] = ranges_i[r];
+    end
+  end
 
   // The last byte is the address with its offset bits set, which avoids an
   // add before the limit compare. A misaligned request fails the check.
@@ -38,7 +49,7 @@ module sbg_mem_guard
     range    = '0;
     shape_ok = (rng_i < mem_range_e'(NumRanges)) && (addr_i[4:0] == '0) && !(line_i && addr_i[5]);
     if (shape_ok) begin
-      range = ranges_i[rng_i];
+      range = range_table[rng_i];
     end
     last_byte      = addr_i;
     last_byte[4:0] = '1;

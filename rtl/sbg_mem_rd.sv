@@ -76,7 +76,6 @@ module sbg_mem_rd
   localparam int unsigned BufferAddrWidth = $clog2(BufferWords);
   localparam int unsigned LineLsb = 6;
   localparam int unsigned BeatLsb = 5;
-  localparam int unsigned LinesInFlight = 2;
 
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -332,17 +331,21 @@ module sbg_mem_rd
   // Stage 2: hold, drop or issue
   // ==========================================================================
 
-  logic ar_push_ready;
-  logic s2_hold;
-  logic s2_drop;
-  logic s2_issue;
+  logic                          ar_push_ready;
+  logic                          s2_hold;
+  logic                          s2_drop;
+  logic                          s2_issue;
 
   // A write accepted in the cycle a read leaves stage 1 is in the tracker one
   // cycle later, so entries that have just become valid are compared with the
   // read in stage 2 as well. A read then never issues while a write to its line
-  // is outstanding, whichever was requested first.
-  logic [TrackEntries-1:0] track_seen_q;
-  logic [TrackEntries-1:0] s2_new_hazard;
+  // is outstanding, whichever was requested first. At most one entry becomes
+  // valid in a cycle, and it holds the write just loaded into the write buffer,
+  // so one compare with the buffer address serves every entry.
+  logic       [TrackEntries-1:0] track_seen_q;
+  logic       [TrackEntries-1:0] s2_new_hazard;
+  logic                          s2_head_match;
+  line_addr_t                    wr_head_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,15 +355,12 @@ module sbg_mem_rd
     end
   end
 
-  always_comb begin
-    for (int e = 0; e < TrackEntries; e++) begin
-      s2_new_hazard[e] = track_valid_i[e] && !track_seen_q[e] &&
-                         (track_line_i[e] == line_addr_t'(s2_addr_q >> LineLsb));
-    end
-  end
+  assign wr_head_line = line_addr_t'(wr_head_addr_i >> LineLsb);
+  assign s2_head_match = wr_head_line == line_addr_t'(s2_addr_q >> LineLsb);
+  assign s2_new_hazard = track_valid_i & ~track_seen_q & {TrackEntries{s2_head_match}};
 
-  assign s2_hold  = ((s2_hazard_q | s2_new_hazard) & track_valid_i) != '0;
-  assign s2_drop  = s2_valid_q && (job_abort_i || !range_ok);
+  assign s2_hold = ((s2_hazard_q | s2_new_hazard) & track_valid_i) != '0;
+  assign s2_drop = s2_valid_q && (job_abort_i || !range_ok);
   assign s2_issue = s2_valid_q && !job_abort_i && range_ok && !s2_hold && ar_push_ready;
   assign s2_leave = s2_drop || s2_issue;
 
@@ -393,51 +393,36 @@ module sbg_mem_rd
   // AR queue
   // ==========================================================================
 
-  ar_entry_t ar_push;
-  ar_entry_t ar_head;
-  logic      ar_head_valid;
-  logic      ar_pop;
-  logic      ar_drop;
-  logic      ar_hold_q;
-
-  assign ar_push = '{tag: s2_tag_q, addr: s2_addr_q, line: s2_line_q};
-
-  /* verilator lint_off PINCONNECTEMPTY */  // the queue count is not needed
-  sbg_fifo #(
-      .T    (ar_entry_t),
-      .Depth(2)
-  ) u_ar_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (s2_issue),
-      .in_data_i  (ar_push),
-      .in_ready_o (ar_push_ready),
-      .out_valid_o(ar_head_valid),
-      .out_data_o (ar_head),
-      .out_ready_i(ar_pop),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Lines of the reads in the AR queue, kept beside it in the same order
+  // The queue shifts toward entry 0, which is the head. Both entries are in
+  // view, because a write at the head of the write buffer waits while a
+  // queued read has its line.
   localparam int unsigned ArDepth = 2;
 
-  logic       [ArDepth-1:0] ar_line_valid_q;
-  line_addr_t [ArDepth-1:0] ar_line_q;
-  logic       [ArDepth-1:0] ar_line_match;
-  line_addr_t               wr_head_line;
+  ar_entry_t               ar_push;
+  ar_entry_t               ar_head;
+  ar_entry_t [ArDepth-1:0] ar_q;
+  logic      [ArDepth-1:0] ar_valid_q;
+  logic      [ArDepth-1:0] ar_line_match;
+  logic                    ar_head_valid;
+  logic                    ar_pop;
+  logic                    ar_drop;
+  logic                    ar_hold_q;
+
+  assign ar_push       = '{tag: s2_tag_q, addr: s2_addr_q, line: s2_line_q};
+  assign ar_push_ready = !ar_valid_q[1];
+  assign ar_head       = ar_q[0];
+  assign ar_head_valid = ar_valid_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_line_valid_q <= '0;
+      ar_valid_q <= '0;
     end else begin
       unique case ({s2_issue, ar_pop})
         2'b10: begin
-          ar_line_valid_q <= {ar_line_valid_q[0], 1'b1};
+          ar_valid_q <= {ar_valid_q[0], 1'b1};
         end
         2'b01: begin
-          ar_line_valid_q <= {1'b0, ar_line_valid_q[1]};
+          ar_valid_q <= {1'b0, ar_valid_q[1]};
         end
         default: begin
         end
@@ -445,38 +430,32 @@ module sbg_mem_rd
     end
   end
 
+  // A push always finds entry 1 free, so a push with a pop lands in entry 0.
   always_ff @(posedge clk_i) begin
     unique case ({s2_issue, ar_pop})
       2'b10: begin
-        ar_line_q[ar_line_valid_q[0]] <= line_addr_t'(s2_addr_q >> LineLsb);
+        ar_q[ar_valid_q[0]] <= ar_push;
       end
       2'b01: begin
-        ar_line_q[0] <= ar_line_q[1];
+        ar_q[0] <= ar_q[1];
       end
       2'b11: begin
-        if (ar_line_valid_q[1]) begin
-          ar_line_q[0] <= ar_line_q[1];
-          ar_line_q[1] <= line_addr_t'(s2_addr_q >> LineLsb);
-        end else begin
-          ar_line_q[0] <= line_addr_t'(s2_addr_q >> LineLsb);
-        end
+        ar_q[0] <= ar_push;
       end
       default: begin
       end
     endcase
   end
 
-  assign wr_head_line = line_addr_t'(wr_head_addr_i >> LineLsb);
-
   always_comb begin
     for (int e = 0; e < ArDepth; e++) begin
-      ar_line_match[e] = ar_line_valid_q[e] && (ar_line_q[e] == wr_head_line);
+      ar_line_match[e] = ar_valid_q[e] && (line_addr_t'(ar_q[e].addr >> LineLsb) == wr_head_line);
     end
   end
 
   // A read in stage 2 is not compared here: a write accepted before it left
   // stage 2 is in its hazard set, so the read waits for that write instead.
-  assign wr_head_wait_o = (ar_line_match != '0);
+  assign wr_head_wait_o  = (ar_line_match != '0);
 
   // An AR already presented stays valid through an abort, as AXI requires.
   assign m_axi_arvalid_o = ar_head_valid && (ar_hold_q || !job_abort_i);
@@ -503,19 +482,22 @@ module sbg_mem_rd
   // Request addresses for fault reports
   // ==========================================================================
 
+  // The array is read combinationally in the cycle after the faulting beat,
+  // by the tag kept from that beat. The tag cannot be freed and written again
+  // before that read.
   beat_addr_t fault_beat_addr;
   logic       r_fault;
+  tag_t       fault_tag_q;
 
   logic       r_valid_q;
   tag_t       r_tag_q;
 
-  sbg_ram_1r1w #(
+  sbg_flop_ram #(
       .Words(Tags),
       .Width(AddrWidth - BeatLsb)
   ) u_addr_ram (
       .clk_i  (clk_i),
-      .re_i   (r_fault),
-      .raddr_i(r_tag_q),
+      .raddr_i(fault_tag_q),
       .rdata_o(fault_beat_addr),
       .we_i   (s1_valid_q),
       .waddr_i(s1_tag_q),
@@ -580,6 +562,12 @@ module sbg_mem_rd
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (r_fault) begin
+      fault_tag_q <= r_tag_q;
+    end
+  end
+
   assign data_fault_o      = data_fault_q;
   assign data_fault_kind_o = data_fault_kind_q;
   assign data_fault_addr_o = {fault_beat_addr, BeatLsb'(0)};
@@ -609,10 +597,10 @@ module sbg_mem_rd
   // Delivery: select a complete tag
   // ==========================================================================
 
-  // A tag is eligible when its line is complete and its class had room in the
-  // cycle before. The read buffer output register is the only stage after the
-  // select, so at most one line of a class is between select and its first
-  // beat, which keeps within the two lines a client must take.
+  // A tag is eligible when its line is complete and its class has room. The
+  // read buffer output register is the only stage after the select, so a line
+  // picked here presents its first beat in the next cycle, and no other line
+  // is ever between its pick and that beat.
   logic                  sweep;
   logic       [Tags-1:0] tag_req;
   logic       [Tags-1:0] tag_gnt;
@@ -835,6 +823,7 @@ module sbg_mem_rd
 `ifndef SYNTHESIS
   // range class of the request in stage 2, for the checks only
   mem_range_e               s2_rng_check_q;
+  mem_range_t               s2_range_check;
   logic       [AddrWidth:0] s2_end_check;
 
   always_ff @(posedge clk_i) begin
@@ -843,13 +832,44 @@ module sbg_mem_rd
     end
   end
 
+  always_comb begin
+    s2_range_check = '0;
+    for (int r = 0; r < NumRanges; r++) begin
+      if (s2_rng_check_q == mem_range_e'(r)) begin
+        s2_range_check = ranges_i[r];
+      end
+    end
+  end
+
   assign s2_end_check = {1'b0, s2_addr_q} + (s2_line_q ? 49'd64 : 49'd32);
+
+  // clients send only the nine range classes
+  a_client_class_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept |-> (accept_req.rng < mem_range_e'(NumRanges)));
 
   a_issue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_issue |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
-                                (ranges_i[s2_rng_check_q].base <= s2_addr_q) &&
-                                (s2_end_check <= ranges_i[s2_rng_check_q].limit)));
+                                (s2_range_check.base <= s2_addr_q) &&
+                                (s2_end_check <= s2_range_check.limit)));
+
+  // the write loaded last cycle is the only entry that has just become valid
+  logic [TrackEntries-1:0] new_entry_is_head;
+
+  always_comb begin
+    for (int e = 0; e < TrackEntries; e++) begin
+      new_entry_is_head[e] = !track_valid_i[e] || track_seen_q[e] ||
+                             (track_line_i[e] == wr_head_line);
+    end
+  end
+
+  a_new_entry_is_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (&new_entry_is_head));
+
+  a_fault_tag_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_fault |-> !(s1_valid_q && (s1_tag_q == r_tag_q)));
 
   logic [Tags-1:0] ar_open_q;
   logic            r_rlast_q;
@@ -883,6 +903,15 @@ module sbg_mem_rd
   ) && $stable(
       m_axi_arlen_o
   )));
+
+  a_ar_queue_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ar_valid_q[1] || ar_valid_q[0]);
+
+  a_ar_queue_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q[1] |-> !s2_issue);
+
+  a_ar_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_pop |-> ar_head_valid);
 
   a_ar_tag_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -921,36 +950,60 @@ module sbg_mem_rd
   a_no_rsp_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |-> (rd_rsp_valid_o == '0));
 
-  // delivery only to a class with room, at most two lines per class between
-  // pick and first beat, and the second beat of a line right after the first
-  logic   [NumRoomClasses-1:0][1:0] lines_in_flight_q;
-  class_t                           d1_class_check_q;
+  // Delivery rules. A line starts with a pick outside a sweep. It starts only
+  // with room for its class, its first beat is presented in the next cycle and
+  // its second beat in the cycle after, and at most one line of any class is
+  // between its start and its first beat.
+  logic             start;
+  logic             start_q;
+  logic             start_line_q;
+  client_t          start_client_q;
+  client_id_t       start_id_q;
+  logic             first_beat;
+  logic       [1:0] lines_started_q;
+  class_t           d1_class_check_q;
+
+  assign start      = pick && !sweep;
+  assign first_beat = d1_valid_q && !d1_beat_q;
 
   always_ff @(posedge clk_i) begin
     if (buffer_read) begin
       d1_class_check_q <= deliver_class;
     end
+    start_line_q   <= sel_line;
+    start_client_q <= client_of(sel_class);
+    start_id_q     <= sel_id;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lines_in_flight_q <= '0;
+      start_q         <= 1'b0;
+      lines_started_q <= '0;
     end else begin
-      for (int k = 0; k < NumRoomClasses; k++) begin
-        lines_in_flight_q[k] <= lines_in_flight_q[k]
-            + 2'(pick && !sweep && (sel_class == class_t'(k)))
-            - 2'(d1_valid_q && !d1_beat_q && (d1_class_check_q == class_t'(k)));
-      end
+      start_q         <= start;
+      lines_started_q <= lines_started_q + 2'(start) - 2'(first_beat);
     end
   end
 
-  a_pick_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (pick && !sweep) |-> rd_room_i[sel_class]);
+  a_start_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> rd_room_i[sel_class]);
 
-  a_two_lines :
+  a_first_beat_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (pick && !sweep) |-> (32'(lines_in_flight_q[sel_class]) < LinesInFlight));
+                   (start_q && !sweep) |-> ((rd_rsp_valid_o == (NumRdClients'(1) << start_client_q)) &&
+                                          !rd_rsp_o.beat &&
+                                          (rd_rsp_o.last == !start_line_q) &&
+                                          (rd_rsp_o.id == start_id_q)));
+
+  a_beat_only_after_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_beat |-> start_q);
+
+  a_one_line_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (lines_started_q + 2'(start) - 2'(first_beat)) <= 2'd1);
+
+  a_start_after_last_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !(d1_valid_q && !d1_last_q));
 
   a_second_beat_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

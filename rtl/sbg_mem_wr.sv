@@ -146,10 +146,13 @@ module sbg_mem_wr
   logic                          s2_valid_q;
   client_t                       s2_client_q;
   addr_t                         s2_addr_q;
+  logic                          s2_line_q;
   logic                          s2_leave;
 
   logic       [NumWrClients-1:0] ready_q;
   logic                          load_q;
+  client_t                       load_client_q;
+  logic                          upper_due_q;
 
   always_comb begin
     checking = ready_q;
@@ -158,6 +161,9 @@ module sbg_mem_wr
     end
     if (s2_valid_q) begin
       checking[s2_client_q] = 1'b1;
+    end
+    if (load_q || upper_due_q) begin
+      checking[load_client_q] = 1'b1;
     end
   end
 
@@ -249,21 +255,28 @@ module sbg_mem_wr
     if (s1_advance) begin
       s2_client_q <= s1_client_q;
       s2_addr_q   <= s1_addr_q;
+      s2_line_q   <= s1_line_q;
     end
   end
 
-  // The client sees ready from a flop one cycle after stage 2 is done with
-  // its request, so a W or AW ready never reaches it. It still holds the
-  // request then, and is not picked again until the handshake. A request
-  // that passed moves into the write buffer and the tracker in the cycle of
-  // its handshake, so the unit is idle until its client has seen ready.
+  // The client sees ready from a flop, so a W or AW ready never reaches it.
+  // A dropped request and a one-beat write are handed over one cycle after
+  // stage 2 is done with them. A line write is handed over one cycle after
+  // its first W beat is taken, because its upper beat is read from the client
+  // port when that beat goes. The client holds the request until then and is
+  // not picked again before the handshake.
+  logic upper_load;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
     end else begin
       ready_q <= '0;
-      if (s2_leave) begin
+      if (s2_drop || (s2_accept && !s2_line_q)) begin
         ready_q[s2_client_q] <= 1'b1;
+      end
+      if (upper_load && upper_due_q && !job_abort_i) begin
+        ready_q[load_client_q] <= 1'b1;
       end
     end
   end
@@ -278,24 +291,30 @@ module sbg_mem_wr
   // Write buffer
   // ==========================================================================
 
-  client_t                   load_client_q;
-  logic                      buffer_load;
+  // The buffer holds the address of one write and the W beat being sent. The
+  // lower beat is loaded with the address, and the upper beat of a line when
+  // the lower one is taken.
+  logic                    buffer_load;
   /* verilator lint_off UNUSEDSIGNAL */  // the range class was used in stage 1
-  wr_req_t                   load_req;
+  wr_req_t                 load_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  slot_t                     buffer_slot_q;
-  addr_t                     buffer_addr_q;
-  logic                      buffer_line_q;
-  logic    [2*DataWidth-1:0] buffer_data_q;
-  logic    [2*StrbWidth-1:0] buffer_strb_q;
+  slot_t                   buffer_slot_q;
+  addr_t                   buffer_addr_q;
+  logic                    buffer_line_q;
+  logic    [DataWidth-1:0] beat_data_q;
+  logic    [StrbWidth-1:0] beat_strb_q;
+  logic                    w_fire;
+  logic                    w_beat_q;
 
   assign load_req    = wr_req_i[load_client_q];
   assign buffer_load = load_q && !job_abort_i;
+  assign upper_load  = w_fire && !w_beat_q && buffer_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_q         <= 1'b0;
       buffer_valid_q <= 1'b0;
+      upper_due_q    <= 1'b0;
     end else begin
       load_q <= s2_accept;
       if (buffer_load) begin
@@ -303,9 +322,17 @@ module sbg_mem_wr
       end else if (buffer_pop) begin
         buffer_valid_q <= 1'b0;
       end
+      if (buffer_load) begin
+        upper_due_q <= load_req.line;
+      end else if (upper_load || job_abort_i) begin
+        upper_due_q <= 1'b0;
+      end
     end
   end
 
+  // A client released by an abort may withdraw its request before its upper
+  // beat is read. That beat is then sent with no strobes, because AXI needs
+  // every W beat of an AW that was presented.
   always_ff @(posedge clk_i) begin
     if (s2_accept) begin
       load_client_q <= s2_client_q;
@@ -314,8 +341,11 @@ module sbg_mem_wr
       buffer_slot_q <= free_slot;
       buffer_addr_q <= load_req.addr;
       buffer_line_q <= load_req.line;
-      buffer_data_q <= load_req.data;
-      buffer_strb_q <= load_req.strb;
+      beat_data_q   <= load_req.data[0+:DataWidth];
+      beat_strb_q   <= load_req.strb[0+:StrbWidth];
+    end else if (upper_load) begin
+      beat_data_q <= load_req.data[DataWidth+:DataWidth];
+      beat_strb_q <= (upper_due_q && !job_abort_i) ? load_req.strb[StrbWidth+:StrbWidth] : '0;
     end
   end
 
@@ -325,10 +355,8 @@ module sbg_mem_wr
 
   logic   aw_done_q;
   logic   aw_hold_q;
-  logic   w_beat_q;
   count_t outstanding_q;
   logic   aw_fire;
-  logic   w_fire;
   logic   w_end;
   logic   buffer_drop;
   logic   b_push_ready;
@@ -374,8 +402,8 @@ module sbg_mem_wr
   assign m_axi_awcache_o = CacheBufferable;
   assign m_axi_awprot_o = '0;
 
-  assign m_axi_wdata_o = w_beat_q ? buffer_data_q[DataWidth+:DataWidth] : buffer_data_q[0+:DataWidth];
-  assign m_axi_wstrb_o = w_beat_q ? buffer_strb_q[StrbWidth+:StrbWidth] : buffer_strb_q[0+:StrbWidth];
+  assign m_axi_wdata_o = beat_data_q;
+  assign m_axi_wstrb_o = beat_strb_q;
   assign m_axi_wlast_o = w_beat_q == buffer_line_q;
 
   // ==========================================================================
@@ -431,25 +459,32 @@ module sbg_mem_wr
     end
   end
 
+  // The slot index is wider than the tracker, so the read is decoded entry by
+  // entry and a code past the last entry selects nothing.
+  beat_addr_t b_addr;
+
+  always_comb begin
+    b_addr = '0;
+    for (int i = 0; i < TrackEntries; i++) begin
+      if (b_slot == slot_t'(i)) begin
+        b_addr = track_addr_q[i];
+      end
+    end
+  end
+
   assign resp_fault_o      = b_valid_q && b_resp_q[1];
   assign resp_fault_kind_o = (b_resp_q == RespSlvErr) ? FaultSlvErr : FaultDecErr;
-  assign resp_fault_addr_o = {track_addr_q[b_slot], BeatLsb'(0)};
+  assign resp_fault_addr_o = {b_addr, BeatLsb'(0)};
 
   // ==========================================================================
   // Tracker update
   // ==========================================================================
 
   always_comb begin
-    track_alloc = '0;
-    track_free  = '0;
-    if (buffer_load) begin
-      track_alloc[free_slot] = 1'b1;
-    end
-    if (buffer_drop) begin
-      track_free[buffer_slot_q] = 1'b1;
-    end
-    if (b_valid_q) begin
-      track_free[b_slot] = 1'b1;
+    for (int i = 0; i < TrackEntries; i++) begin
+      track_alloc[i] = buffer_load && (free_slot == slot_t'(i));
+      track_free[i]  = (buffer_drop && (buffer_slot_q == slot_t'(i))) ||
+                       (b_valid_q && (b_slot == slot_t'(i)));
     end
   end
 
@@ -462,8 +497,10 @@ module sbg_mem_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (buffer_load) begin
-      track_addr_q[free_slot] <= beat_addr_t'(load_req.addr >> BeatLsb);
+    for (int i = 0; i < TrackEntries; i++) begin
+      if (track_alloc[i]) begin
+        track_addr_q[i] <= beat_addr_t'(load_req.addr >> BeatLsb);
+      end
     end
   end
 
@@ -476,13 +513,28 @@ module sbg_mem_wr
 `ifndef SYNTHESIS
   // range class of the request in stage 2, for the checks only
   mem_range_e               s2_rng_check_q;
+  mem_range_t               s2_range_check;
   logic                     s2_line_check_q;
   logic       [AddrWidth:0] s2_end_check;
+
+  addr_t                    s2_addr_check_q;
 
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
       s2_rng_check_q  <= s1_rng_q;
       s2_line_check_q <= s1_line_q;
+    end
+    if (s2_accept) begin
+      s2_addr_check_q <= s2_addr_q;
+    end
+  end
+
+  always_comb begin
+    s2_range_check = '0;
+    for (int r = 0; r < NumRanges; r++) begin
+      if (s2_rng_check_q == mem_range_e'(r)) begin
+        s2_range_check = ranges_i[r];
+      end
     end
   end
 
@@ -494,11 +546,22 @@ module sbg_mem_wr
 
   assign s2_req = wr_req_i[s2_client_q];
 
+  // clients send only the nine range classes
+  a_client_class_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pick |-> (pick_req.rng < mem_range_e'(NumRanges)));
+
   a_accept_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_accept |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
-                                 (ranges_i[s2_rng_check_q].base <= s2_addr_q) &&
-                                 (s2_end_check <= ranges_i[s2_rng_check_q].limit)));
+                                 (s2_range_check.base <= s2_addr_q) &&
+                                 (s2_end_check <= s2_range_check.limit)));
+
+  a_slots_in_tracker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (32'(free_slot) < TrackEntries) &&
+                   (!buffer_valid_q || (32'(buffer_slot_q) < TrackEntries)) &&
+                   (!b_slot_valid || (32'(b_slot) < TrackEntries)));
 
   // a client may withdraw its request when an abort starts
   a_checked_request_held :
@@ -508,7 +571,20 @@ module sbg_mem_wr
 
   a_loaded_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   buffer_load |-> (wr_req_valid_i[load_client_q] && wr_req_ready_o[load_client_q]));
+                   buffer_load |-> (wr_req_valid_i[load_client_q] &&
+                                    (wr_req_ready_o[load_client_q] == !load_req.line) &&
+                                    (load_req.addr == s2_addr_check_q)));
+
+  a_upper_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (upper_due_q && !job_abort_i) |-> (wr_req_valid_i[load_client_q] &&
+                                                      !wr_req_ready_o[load_client_q] &&
+                                                      load_req.line &&
+                                                      (load_req.addr == buffer_addr_q)));
+
+  a_upper_due_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   upper_due_q |-> (buffer_valid_q && buffer_line_q && !w_beat_q));
 
   a_load_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_load |-> any_slot);

@@ -94,9 +94,10 @@ select path. It can only overstate the count, so the cap still holds.
 2.3 Delivery contract
 ---------------------
 
-Read data returns on a shared bus with one valid bit per read client. There is
-no ready on this bus. Each client instead drives one room bit per delivery
-class from a flop. The ports of a read client are listed below.
+Read data returns on a shared bus, one 256-bit beat per cycle, with one valid
+bit per read client. There is no ready on this bus. Each client instead drives
+one room bit per delivery class from a flop. The ports of a read client are
+listed below.
 
 =====================  ===  =====================================================
 Port                   Dir  Function
@@ -125,22 +126,31 @@ Class               Index     Reads
 ==================  ========  ======================================
 
 A scanner read carries its kind in bits 5:4 of its read id, and
-``room_class`` in ``sbg_pkg`` maps a client and those bits to the class. The
-rules of the contract are these:
+``room_class`` in ``sbg_pkg`` maps a client and those bits to the class. A
+line starts in the cycle in which the select stage picks its tag. The unit
+keeps rules 1 and 2 below, and a client may size its buffers to them.
 
-1. The unit starts a line of class k only in a cycle in which
-   ``rd_room_i[k]`` is high. Its beats follow on consecutive cycles from the
-   next cycle on, two for a 64-byte read and one for a 32-byte read, and the
-   client takes every beat presented.
-2. At most two lines of one class are between their start and their first
-   beat, counting the one being started. In this design a line is started
-   one cycle before its first beat, so only one is ever in that interval.
-3. A client raises room only while it can store two more lines of that class
-   than it has received. A line counts as received in the cycle its first
-   beat is presented. A client that can always take a beat may tie its room
-   high.
-4. A line whose class has no room waits in the read buffer holding its tag.
-   A client may withhold room for any length of time.
+1. A line of class k starts only in a cycle in which ``rd_room_i[k]`` is
+   high. Its first beat is presented in the next cycle, and the second beat
+   of a 64-byte read in the cycle after that. A 32-byte read has one beat.
+   The client takes every beat presented.
+2. At most one line, of any class, is between its start and its first beat.
+   A line therefore starts no earlier than the cycle in which the line before
+   it presents its last beat.
+3. A client raises room only while it can store every line that can then be
+   presented to it under rules 1 and 2. Because room is a flop, it falls at
+   the earliest in the cycle after the client sees a first beat. A client
+   whose room is high in a cycle may be sent the line started in that cycle
+   and one more started in the next, so it keeps room high only while two
+   lines fit beyond those it holds. A client whose room is low in a cycle
+   needs space for one line to raise it. A client that can always take a
+   beat may tie its room high.
+4. A line whose class has no room waits in the read buffer and keeps its
+   tag. It never holds up a line of another class. A client may withhold
+   room for any length of time.
+
+Rules 1 and 2 are concurrent assertions in ``sbg_mem_rd`` and properties of
+the response proof (section 10.1).
 
 The clients meet rule 3 as listed below.
 
@@ -165,26 +175,38 @@ keeps valid and payload stable until the transfer. Stage S1 picks a client by
 round robin and registers only its index, class, address and size. Stage S2
 takes the range result. A request that fails is dropped. A request that
 passes is accepted once the write buffer is empty or empties in the same
-cycle, and no other request is being loaded. Either way the client sees
-``wr_req_ready_o`` from a flop in the next cycle, while it still holds the
-request, so no AXI ready reaches a client. In that handshake cycle an accepted
-request is loaded into the write buffer and the tracker, with its data and
-strobes taken straight from the client port, so the unit is not idle before
-its client has seen the handshake. A client in S1, in S2 or in the handshake
-cycle is not picked again.
+cycle, and no other request is being loaded. In the next cycle an accepted
+request is loaded into the write buffer and the tracker, with its address and
+its lower beat of data and strobes taken straight from the client port.
 
-The buffer holds one write of up to 512 data and 64 strobe bits. It issues
-its AW when fewer than ``MaxWrites`` writes are outstanding, and then sends its
-W beats, starting the cycle after AW at the earliest. The next write can be
-accepted in the cycle of the last W beat and is loaded in the cycle after, so
-back-to-back line writes take four cycles each. The index of every issued
-write is pushed into an order queue, which the in-order B responses pop.
+The buffer holds the address of one write and the W beat being sent (256 data
+and 32 strobe bits). It issues its AW when fewer than ``MaxWrites`` writes are
+outstanding, and then sends its W beats, starting the cycle after AW at the
+earliest. The upper beat of a line is taken from the client port in the cycle
+in which W takes the lower beat. The next write can be accepted in the cycle
+of the last W beat and is loaded in the cycle after, so back-to-back line
+writes take four cycles each. The index of every issued write is pushed into
+an order queue, which the in-order B responses pop.
+
+The client sees ``wr_req_ready_o`` from a flop, so no AXI ready reaches it.
+The handshake comes at the times listed below, and until then the client holds
+its request and is not picked again.
+
+=====================  ==================================================
+Request                Handshake
+=====================  ==================================================
+Out of range           The cycle after S2 drops it
+32-byte write          The cycle of its load into the buffer
+64-byte write          The cycle after W takes its lower beat
+=====================  ==================================================
 
 Every accepted write holds an entry of the write tracker from its load until
 its B response, or until it is dropped. The tracker has ``MaxWrites + 1`` (9)
 entries, which covers 8 issued writes and the one in the buffer. An entry
 holds the write's address bits 47:5, used by the read hold and for write fault
-reports.
+reports. The slot index is 4 bits wide, and every read and update of the
+tracker decodes its 9 entries one by one, so a slot code past the last entry
+selects nothing.
 
 4 Ordering
 ==========
@@ -193,14 +215,15 @@ AXI orders nothing between reads and writes of different IDs, so a read of a
 64-byte line is held while a write to that line is tracked. Stage S1 compares
 the read's line address with all 9 tracker entries and registers the match
 vector. Stage S2 holds while any matched entry is still valid. An entry freed
-in a later cycle clears its bit. Stage S2 also compares its read with every
-tracker entry that became valid in the cycle before, so a write accepted while
-the read waits in S2 holds it as well.
+in a later cycle clears its bit. At most one entry becomes valid in a cycle,
+and it holds the write that was loaded into the write buffer in the cycle
+before. Stage S2 compares its read with the buffer address and adds that entry
+to its hold, so a write accepted while the read waits in S2 holds it as well.
 
 A read that has left S2 waits in the two-entry AR queue, where a write
-accepted later could overtake it on the AW channel. A shadow of the queue keeps
-the line of each queued read, and the write at the head of the write buffer is
-not presented on AW while a queued read has its line. So no read is ever
+accepted later could overtake it on the AW channel. Both entries of the queue
+are compared with the write at the head of the write buffer, which is not
+presented on AW while a queued read has its line. So no read is ever
 presented on AR while a write to its line is outstanding, whichever was
 requested first, as the interface specification requires at the memory port.
 The wait cannot close a loop, because a queued read waits only for
@@ -219,6 +242,11 @@ is exclusive and 49 bits wide. Because the address is aligned, the last byte
 is the address with its offset bits set, and ``last < limit`` replaces the add.
 The first stage compares the upper 24 and lower 24 bits separately and the
 second stage combines the results.
+
+The class field has 16 codes. The guard looks the range up in a table with an
+entry for every code, in which the codes past the ninth hold an empty range,
+so no class reads past the range ports. Clients send only the nine classes,
+and both paths assert this at acceptance. An unknown class fails the check.
 
 A request that fails is not issued and a range fault is raised. A read frees
 its tag, and a write is accepted and dropped before it takes a tracker entry.
@@ -242,9 +270,12 @@ Read range check        Range                     0      Address of the request
 Write range check       Range                     1      Address of the request
 ======================  ========================  =====  ============================
 
-Read fault addresses come from a 32 by 43 ``sbg_ram_1r1w`` written in S1 and
-read by tag when the beat arrives. A read error is also flagged in the
-response delivered to the client.
+Read fault addresses are kept in a 32 by 43 flop array (``sbg_flop_ram``)
+written in S1. The array is read in the cycle after the faulting beat, by the
+tag kept from that beat. The tag is still in use then, so its entry cannot
+have been written again. A read error is also flagged in the response
+delivered to the client. The address of a B error comes from the tracker
+entry at the head of the order queue.
 
 7 Abort, load and reset
 =======================
@@ -257,7 +288,10 @@ accepted AW gets all its W beats. R beats keep arriving and complete their
 tags, and the select stage frees complete tags without reading the buffer,
 whatever the room. A beat in the output stage is not presented, and the
 second beat of a line already started is not read. The write stages drop the
-client they hold, whose request is then taken by the abort handshake.
+client they hold, whose request is then taken by the abort handshake. A line
+write whose AW has been presented but whose upper beat has not yet been taken
+from the client sends that beat with no strobes, because the client may
+withdraw its request once the abort has taken it.
 
 ``rd_idle_o`` is high when no tag is in use and no beat is in the output
 stage. ``wr_idle_o`` is high when the write tracker is empty,
@@ -280,12 +314,12 @@ The arrays and queues of the unit are listed below.
 Array             Organization      Implementation    Reason
 ================  ================  ================  ================================
 Read buffer       64 x 256, 1R1W    4 fakeregfile     32 tags, 2 beats each
-Read addresses    32 x 43, 1R1W     Flops             Fault address per tag
+Read addresses    32 x 43           Flop array        Fault address per tag
 Tag table         32 entries        Flops             Class, id, length, beat, flags
 S1 skid entry     1 x 58 bits       Flops             Keeps the read ready a flop
 AR queue          2 x 54 bits       Flops             Breaks the ready path from AXI
 Write tracker     9 x 44 bits       Flops             8 issued, 1 in the buffer
-Write buffer      1 x 629 bits      Flops             Holds W data until sent
+Write buffer      1 x 341 bits      Flops             Address and the W beat being sent
 B order queue     8 x 4 bits        Flops             Tracker index per issued write
 ================  ================  ================  ================================
 
@@ -300,19 +334,23 @@ the unit is 14,000 cells.
 Build            Cells   Registers  Slack at 1,739 ps
 ===============  ======  =========  =================
 Earlier build    24,803  6,622      16 ps
-Previous build   16,963  3,898      24 ps
-Current build    16,134  3,550      7 ps
+Previous build   16,949  3,645      2 ps
+Current build    15,289  3,233      3 ps
 ===============  ======  =========  =================
 
 The synthesis trades spare time for area, so the slack stays small at any
 size. The latest path runs from ``rd_room_i`` through the tag arbiter of the
-select stage to the scanner and ingest free count. The read beat is written into the buffer from
-the R channel in the cycle it arrives, which removes a 256-bit register.
+select stage to the tag-in-use flags. The read beat is written into the buffer
+from the R channel in the cycle it arrives, which removes a 256-bit register.
+The write buffer holds one W beat instead of a whole line, the AR queue is
+compared with the head write in place, and stage S2 compares its read with
+the buffer address alone instead of every tracker entry.
 
-The 32 by 43 read address array is the largest item left. Synthesized alone
-it takes 5,005 cells, because an array of this size is kept in flops. It must
-hold every read address until the read is answered, since any beat may fault.
-The unit is over its budget by about 2,100 cells for this reason.
+The 32 by 43 read address array is the largest item left, because an array of
+this size is kept in flops. It must hold every read address until the read is
+answered, since any beat may fault and the fault address of a read error is
+the address of that read. The unit is over its budget by 1,289 cells for this
+reason.
 
 10 Verification
 ===============
@@ -332,16 +370,18 @@ Proof               Property                                                  Me
 ==================  ========================================================  ================
 ``guard.sby``       The two-stage check equals the direct 49-bit compare      k-induction, 4
 ``range.sby``       Every AR and AW of an address and size is matched by      BMC, 8 cycles
-                    an earlier accepted in-range request of that address
-                    and size
+                    an earlier in-range request of that address and size,
+                    a read from its acceptance and a write from the cycle
+                    it is first presented
 ``tags.sby``        No tag is issued while it is outstanding, and AR IDs      BMC, 14 cycles
                     are tags
 ``responses.sby``   A response to a client and id is delivered only while     BMC, 14 cycles
                     a request of that client and id is open, to one client,
-                    beat 0 then beat 1 on consecutive cycles, with the data
-                    returned for that request. A line starts only after a
-                    cycle with room for its class, and never overflows a
-                    client that keeps two lines by the room rule
+                    beat 0 then beat 1 on consecutive cycles with no other
+                    beat between, with the data returned for that request.
+                    A first beat follows a cycle with room for its class,
+                    and no line overflows a client of two lines that raises
+                    room by rule 3 of section 2.3
 ``writes.sby``      Outstanding writes never exceed ``MaxWrites``             BMC, 20 cycles
 ==================  ========================================================  ================
 
@@ -350,16 +390,20 @@ a correct ``rlast``, with the beat address in the low data bits, and B only
 after the last W beat of a write. Write clients hold valid, class, address and
 size until their request is taken, and a read client does not reuse an id
 while it is open. Each delivery class is a client that stores two lines,
-empties them at random and raises room from a flop by the room rule, and it
-may also withhold room for any number of cycles. A tag is first reused by
-an AR in cycle 12, so the tag proof covers one reuse and the response proof
-covers the first lines of every tag. The proofs take under a minute each.
+empties them at random and raises room from a flop by rule 3 of section 2.3,
+with no margin beyond it, and it may also withhold room for any number of
+cycles. A tag is first reused by an AR in cycle 12, so the tag proof covers
+one reuse and the response proof covers the first lines of every tag. The
+proofs take under two minutes each.
 
 The same properties are concurrent assertions in the RTL and are checked by
-every simulation. The RTL also checks that a pick has room for its class,
-that no more than two lines of a class are between pick and first beat, that
-the second beat of a line follows the first, and that every delivered class
-matches its client and id.
+every simulation. The RTL also states rules 1 and 2 of section 2.3 directly:
+a line starts only with room for its class, its first beat is presented in
+the next cycle and its second beat in the cycle after, and at most one line
+is between its start and its first beat. It further checks that every
+delivered class matches its client and id, that clients send only the nine
+range classes, that every tracker slot index is below 9, and that the tracker
+entry that has just become valid holds the buffer address.
 
 The proofs do not cover the read-after-write hold, fairness or progress. The
 testbench covers these.
@@ -376,14 +420,16 @@ The testbench keeps every version of every beat and accepts any version not
 older than the newest write accepted before the read.
 
 Each delivery class is modelled as a client buffer of two to four lines that
-is emptied at random. Room is a flop raised only while two more lines fit,
-and it is dropped at random as well. Every beat presented is taken. A client
+is emptied at random. Room is a flop raised by rule 3 of section 2.3 with no
+margin: while two more lines fit if room is high in the current cycle, and
+one more if it is low. It is dropped at random as well. Every beat presented is taken. A client
 keeps at most 8 reads open per class, as the units do with their own
 buffers. The testbench fails when a line arrives past the room of its class,
 when the second beat of a line does not follow the first, or when a beat is
 lost, repeated or delivered to the wrong client.
 
-The run covers out-of-range requests of every kind, the scanner and ingest
+The run covers requests past the limit, below the base and straddling the
+limit of each range, the scanner and ingest
 tag cap, an abort under traffic with its drain, a reset in mid-traffic, and a
 request in the first cycle after reset. A throughput phase with 32-byte reads,
 room always high and a fixed latency requires at least 950 ARs and 950

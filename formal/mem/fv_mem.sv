@@ -331,7 +331,9 @@ module fv_mem
   // ==========================================================================
 
   // Every AR or AW of the symbolic address and size is matched by an earlier,
-  // distinct accepted request of that address and size inside its range.
+  // distinct request of that address and size inside its range. A read counts
+  // when it is accepted. A write counts when its client first presents it,
+  // because a line write is handed over only after its first W beat.
   function automatic logic in_range(mem_range_e rng, addr_t addr, logic line);
     logic [AddrWidth:0] last_byte;
     last_byte = {1'b0, addr} + (line ? 49'd63 : 49'd31);
@@ -360,7 +362,7 @@ module fv_mem
     end
     wr_good_add = '0;
     for (int c = 0; c < NumWrClients; c++) begin
-      if (wr_req_valid_i[c] && wr_req_ready[c] && !job_abort_i &&
+      if (wr_req_valid_i[c] && !(past_valid && wr_wait_q[c]) && !job_abort_i &&
           (wr_req_i[c].addr == sym_addr_i) && (wr_req_i[c].line == sym_line_i) &&
           in_range(
               wr_req_i[c].rng, wr_req_i[c].addr, wr_req_i[c].line
@@ -405,10 +407,12 @@ module fv_mem
   // Delivery classes: clients that keep the room rule
   // ==========================================================================
 
-  // Each class is a client buffer of two lines. It raises room, from a flop,
-  // only while both lines are free after counting the line whose first beat
-  // arrives now, and it empties a line whenever consume_i allows. rd_room_in
-  // lets it withhold room for any number of cycles.
+  // Each class is a client buffer of two lines, sized by the delivery rules
+  // alone. The line whose first beat arrives now is counted as stored. A line
+  // may have started in this cycle only if room is high now, and one more may
+  // start in the next cycle, so room is raised only while that many lines fit.
+  // The client empties a line whenever consume_i allows, and rd_room_in lets
+  // it withhold room for any number of cycles.
   localparam int unsigned ClientLines = 2;
 
   logic [NumRoomClasses-1:0]      first_beat;
@@ -440,12 +444,41 @@ module fv_mem
       stored_q    <= stored_next;
       room_past_q <= room_q;
       for (int k = 0; k < NumRoomClasses; k++) begin
-        room_q[k] <= rd_room_in[k] && (32'(stored_next[k]) + 2 <= ClientLines);
+        room_q[k] <= rd_room_in[k] &&
+            (32'(stored_next[k]) + 1 + 32'(room_q[k]) <= ClientLines);
       end
     end
   end
 
   assign rd_room = room_q;
+
+  // The beat after a first beat that is not the last: every client, any id
+  logic             beat_due_q;
+  logic       [2:0] beat_client_q;
+  client_id_t       beat_id_q;
+  logic       [2:0] rsp_client;
+
+  always_comb begin
+    rsp_client = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (rd_rsp_valid[c]) begin
+        rsp_client = 3'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_due_q <= 1'b0;
+    end else begin
+      beat_due_q <= (rd_rsp_valid != '0) && !rd_rsp.beat && !rd_rsp.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    beat_client_q <= rsp_client;
+    beat_id_q     <= rd_rsp.id;
+  end
 
   // ==========================================================================
   // Property 2: tags, responses and outstanding writes
@@ -542,6 +575,15 @@ module fv_mem
       end
       if (sym_second_due_q && !job_abort_i && !job_load_i) begin
         assert (sym_deliver && rd_rsp.beat);
+      end
+      // a line starts with room, its beats come on consecutive cycles, and no
+      // other line is presented between them
+      if (beat_due_q && !job_abort_i && !job_load_i) begin
+        assert (rd_rsp_valid == (NumRdClients'(1) << beat_client_q));
+        assert (rd_rsp.beat && rd_rsp.last && (rd_rsp.id == beat_id_q));
+      end
+      if (beat_due_q && (rd_rsp_valid != '0)) begin
+        assert (rd_rsp.beat);
       end
       for (int k = 0; k < NumRoomClasses; k++) begin
         if (first_beat[k]) begin

@@ -3,7 +3,8 @@
 # ============================================================================
 
 # Every AR and AW of the symbolic address and size is matched by an earlier,
-# distinct, accepted request of that address and size inside its range.
+# distinct request of that address and size inside its range: a read from its
+# acceptance, a write from the cycle its client first presents it.
 # Bounded model check, depth 8 cycles from reset (four tags, two writes).
 # SYNTHESIS leaves out the concurrent assertions of the RTL, which are
 # checked in simulation.
@@ -16,7 +17,7 @@ depth 8
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFV_RANGE --top fv_mem sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_ram_sp.sv sbg_ram_1r1w.sv fakeram7_256x256.sv fakeram_256x64.sv fakeregfile_64x64.sv sbg_mem_guard.sv sbg_mem_rd.sv sbg_mem_wr.sv sbg_mem.sv fv_mem.sv
+read_slang -DSYNTHESIS -DFV_RANGE --top fv_mem sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_ram_sp.sv sbg_ram_1r1w.sv sbg_flop_ram.sv fakeram7_256x256.sv fakeram_256x64.sv fakeregfile_64x64.sv sbg_mem_guard.sv sbg_mem_rd.sv sbg_mem_wr.sv sbg_mem.sv fv_mem.sv
 prep -flatten -top fv_mem
 memory_map
 opt -full
@@ -30,6 +31,7 @@ rtl/common/sbg_fifo.sv
 rtl/common/sbg_rr_arb.sv
 rtl/common/sbg_ram_sp.sv
 rtl/common/sbg_ram_1r1w.sv
+rtl/common/sbg_flop_ram.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram_256x64.sv
 rtl/models/fakeregfile_64x64.sv

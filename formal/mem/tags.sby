@@ -16,7 +16,7 @@ depth 14
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFV_TAGS --top fv_mem sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_ram_sp.sv sbg_ram_1r1w.sv fakeram7_256x256.sv fakeram_256x64.sv fakeregfile_64x64.sv sbg_mem_guard.sv sbg_mem_rd.sv sbg_mem_wr.sv sbg_mem.sv fv_mem.sv
+read_slang -DSYNTHESIS -DFV_TAGS --top fv_mem sbg_pkg.sv sbg_fifo.sv sbg_rr_arb.sv sbg_ram_sp.sv sbg_ram_1r1w.sv sbg_flop_ram.sv fakeram7_256x256.sv fakeram_256x64.sv fakeregfile_64x64.sv sbg_mem_guard.sv sbg_mem_rd.sv sbg_mem_wr.sv sbg_mem.sv fv_mem.sv
 prep -flatten -top fv_mem
 memory_map
 opt -full
@@ -30,6 +30,7 @@ rtl/common/sbg_fifo.sv
 rtl/common/sbg_rr_arb.sv
 rtl/common/sbg_ram_sp.sv
 rtl/common/sbg_ram_1r1w.sv
+rtl/common/sbg_flop_ram.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram_256x64.sv
 rtl/models/fakeregfile_64x64.sv

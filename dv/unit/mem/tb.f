@@ -3,6 +3,7 @@ rtl/common/sbg_fifo.sv
 rtl/common/sbg_rr_arb.sv
 rtl/common/sbg_ram_sp.sv
 rtl/common/sbg_ram_1r1w.sv
+rtl/common/sbg_flop_ram.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram_256x64.sv
 rtl/models/fakeregfile_64x64.sv

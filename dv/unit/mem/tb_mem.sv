@@ -360,23 +360,20 @@ module tb_mem;
     return ($urandom % 100) < percent;
   endfunction
 
-  // A request outside its range: past the limit, below the base, a line
-  // straddling the limit, or an unknown class.
+  // A request outside its range: past the limit, below the base, or a line
+  // straddling the limit. Clients send only the nine range classes, and the
+  // unit asserts that, so no unknown class is sent here.
   function automatic void outside_request(input int r, output mem_range_e rng, output addr_t addr,
                                           output logic line);
-    int pick = $urandom % 4;
+    int pick = $urandom % 3;
     rng  = mem_range_e'(r);
     line = chance(50);
     case (pick)
       0: addr = range_limit(r) + 32 * ($urandom % 2) + 64;
       1: addr = range_base(r) - 64;
-      2: begin
+      default: begin
         addr = range_base(r) + addr_t'(2 * WindowLines * 32);
         line = 1'b1;
-      end
-      default: begin
-        addr = range_base(r);
-        rng  = mem_range_e'(NumRanges + ($urandom % 3));
       end
     endcase
     if (line) addr[5:0] = '0;
@@ -523,10 +520,13 @@ module tb_mem;
       end
     end
 
-    // client buffers drain, and room is a flop set while two more lines fit
+    // Client buffers drain, and room is a flop sized by the delivery rules. A
+    // line may have started in this cycle only if room is high now, and one
+    // more may start in the next cycle.
     for (int k = 0; k < NumRoomClasses; k++) begin
       if (stored[k] != 0 && (stress || chance(consume_rate))) stored[k]--;
-      rd_room[k] <= !withheld[k] && (capacity[k] >= stored[k] + 2) && (stress || chance(95));
+      rd_room[k] <= !withheld[k] && (capacity[k] >= stored[k] + 1 + int'(rd_room[k])) &&
+                    (stress || chance(95));
     end
   endtask
 
