@@ -75,74 +75,66 @@ module sbg_livebytes
   assign clear = job_load_i || job_abort_i;
 
   // ==========================================================================
-  // Input buffers
+  // Input registers
   // ==========================================================================
 
-  // Both inputs pass a skid buffer, so their readys come from flops. Inputs
-  // are taken and discarded while a job loads or aborts. An allocation is
-  // admitted only while enough entries are free or evictable for it and for
-  // every allocation already buffered, so a buffered allocation never waits
-  // on an add.
+  // Each input is held in one register whose ready is the register being
+  // empty, so an input is taken at most every other cycle. Allocations and
+  // adds come once per object, far below that rate. Inputs are taken and
+  // discarded while a job loads or aborts. An allocation is admitted only
+  // while enough entries are free or evictable for it and for the one
+  // already held, so a held allocation never waits on an add.
   typedef struct packed {
     region_t               region;
     logic [BytesWidth-1:0] bytes;
     logic                  ok;
   } add_in_t;
 
-  logic    alloc_room;
   logic    alloc_admit_q;
   logic    alloc_push;
   logic    alloc_valid;
   region_t alloc_region;
-  logic    alloc_spare_valid;
-  region_t alloc_spare_region;
   logic    alloc_take;
   logic    add_blocked;
-  logic    add_room;
+  logic    add_push;
   logic    add_valid;
   add_in_t add_in;
   logic    add_take;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // only the allocation buffer is searched
-  logic    add_spare_valid;
-  add_in_t add_spare;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  sbg_skid #(
-      .T(region_t)
-  ) u_alloc_in (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear),
-      .in_valid_i   (alloc_valid_i && alloc_admit_q),
-      .in_data_i    (alloc_region_i),
-      .in_ready_o   (alloc_room),
-      .out_valid_o  (alloc_valid),
-      .out_data_o   (alloc_region),
-      .out_ready_i  (alloc_take),
-      .spare_valid_o(alloc_spare_valid),
-      .spare_data_o (alloc_spare_region)
-  );
-
-  sbg_skid #(
-      .T(add_in_t)
-  ) u_add_in (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear),
-      .in_valid_i   (add_valid_i),
-      .in_data_i    ('{region: add_region_i, bytes: add_bytes_i, ok: add_ok_i}),
-      .in_ready_o   (add_room),
-      .out_valid_o  (add_valid),
-      .out_data_o   (add_in),
-      .out_ready_i  (add_take),
-      .spare_valid_o(add_spare_valid),
-      .spare_data_o (add_spare)
-  );
-
-  assign alloc_ready_o = clear || (alloc_room && alloc_admit_q);
+  assign alloc_ready_o = clear || (!alloc_valid && alloc_admit_q);
   assign alloc_push    = alloc_valid_i && alloc_ready_o && !clear;
-  assign add_ready_o   = clear || add_room;
+  assign add_ready_o   = clear || !add_valid;
+  assign add_push      = add_valid_i && !add_valid && !clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid <= 1'b0;
+      add_valid   <= 1'b0;
+    end else if (clear) begin
+      alloc_valid <= 1'b0;
+      add_valid   <= 1'b0;
+    end else begin
+      if (alloc_push) begin
+        alloc_valid <= 1'b1;
+      end else if (alloc_take) begin
+        alloc_valid <= 1'b0;
+      end
+      if (add_push) begin
+        add_valid <= 1'b1;
+      end else if (add_take) begin
+        add_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_push) begin
+      alloc_region <= alloc_region_i;
+    end
+    if (add_push) begin
+      add_in <= '{region: add_region_i, bytes: add_bytes_i, ok: add_ok_i};
+    end
+  end
 
   // ==========================================================================
   // Entries
@@ -188,8 +180,8 @@ module sbg_livebytes
     end
   end
 
-  // Each buffered allocation takes at most one entry that is evictable now.
-  assign alloc_claims = spare_t'(alloc_valid) + spare_t'(alloc_spare_valid) + spare_t'(alloc_push);
+  // Each held allocation takes at most one entry that is evictable now.
+  assign alloc_claims = spare_t'(alloc_valid) + spare_t'(alloc_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,10 +193,9 @@ module sbg_livebytes
     end
   end
 
-  // An add waits while an allocation of its region is buffered, because that
+  // An add waits while an allocation of its region is held, because that
   // allocation may be its own.
-  assign add_blocked = add_valid && ((alloc_valid && (alloc_region == add_in.region))
-                    || (alloc_spare_valid && (alloc_spare_region == add_in.region)));
+  assign add_blocked = add_valid && alloc_valid && (alloc_region == add_in.region);
 
   // ==========================================================================
   // Allocation
@@ -221,12 +212,12 @@ module sbg_livebytes
   logic [Entries-1:0] victim_onehot;
   id_t victim_id;
   logic victim_found;
+  logic flush_active;
   logic victim_dirty;
   logic alloc_fire;
   logic alloc_hit_fire;
   logic alloc_miss_fire;
   logic wb_in_valid;
-  count_t wb_count;
   logic wb_in_ready;
 
   // One region compare serves adds and allocations, taken in turn while both
@@ -280,7 +271,9 @@ module sbg_livebytes
       .gnt_o (rr_grant)
   );
 
-  assign victim_onehot = (free_onehot != '0) ? free_onehot : rr_grant;
+  // A flush takes the round-robin grant, which then names a valid entry that
+  // is not busy.
+  assign victim_onehot = ((free_onehot != '0) && !flush_active) ? free_onehot : rr_grant;
   assign victim_found  = (victim_onehot != '0);
 
   always_comb begin
@@ -303,36 +296,21 @@ module sbg_livebytes
   // Flush
   // ==========================================================================
 
-  logic [Entries-1:0] flush_onehot;
-  id_t                flush_id;
-  logic               flush_active;
-  logic               flush_take;
+  id_t  flush_id;
+  logic flush_take;
 
-  // A flush can start with an allocation and its add still buffered, so
-  // entries leave only once both input buffers have drained. Blocking the
-  // allocation instead would hold its add, and the flush, forever.
+  // A flush can start with an allocation and its add still held, so entries
+  // leave only once both input registers are empty. Blocking the allocation
+  // instead would hold its add, and the flush, forever.
   assign flush_active = flushing_q && !alloc_valid && !add_valid;
-
-  always_comb begin
-    flush_onehot = '0;
-    flush_id     = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (valid_q[i] && !busy[i]) begin
-        flush_onehot    = '0;
-        flush_onehot[i] = 1'b1;
-        flush_id        = id_t'(i);
-      end
-    end
-  end
-
-  assign flush_take = flush_active && (flush_onehot != '0) && (!dirty_q[flush_id] || wb_in_ready);
+  assign flush_id     = victim_id;
+  assign flush_take   = flush_active && (rr_grant != '0) && (!victim_dirty || wb_in_ready);
 
   // write-back source: an evicted victim or a flushed entry
   id_t wb_id;
 
-  assign wb_id       = flush_active ? flush_id : victim_id;
-  assign wb_in_valid = (alloc_miss_fire && victim_dirty) || (flush_take && dirty_q[flush_id]);
-  assign wb_count    = count_q[wb_id];
+  assign wb_id       = victim_id;
+  assign wb_in_valid = (alloc_miss_fire || flush_take) && victim_dirty;
 
   // ==========================================================================
   // Update pipeline
@@ -343,32 +321,36 @@ module sbg_livebytes
   // 0 ahead of an add and merges the memory word with the adds collected while
   // the read was outstanding. An update of the entry in stage 1 is chained to
   // the sum in stage 1, and one in stage 2 is bypassed from sum_q in stage 0.
-  logic                    add_fire;
-  logic                    rsp_fire;
-  logic   [   Entries-1:0] add_match;
-  id_t                     add_id;
-  id_t                     rsp_id;
-  count_t                  rsp_word;
-  count_t [ BeatWords-1:0] beat_words;
-  id_t                     s0_id;
+  // A write-back reads its count through the same port in a cycle that has
+  // neither a response nor an add.
+  logic                       add_fire;
+  logic                       rsp_fire;
+  logic      [   Entries-1:0] add_match;
+  id_t                        add_id;
+  id_t                        rsp_id;
+  count_t                     rsp_word;
+  word_sel_t                  rsp_word_sel;
+  count_t    [ BeatWords-1:0] beat_words;
+  id_t                        s0_id;
+  count_t                     s0_count;
 
-  logic                    s1_valid_q;
-  logic                    s1_read_q;
-  logic                    s1_ok_q;
-  id_t                     s1_id_q;
-  logic   [BytesWidth-1:0] s1_value_q;
-  count_t                  s1_base_q;
-  logic                    s1_chain_q;
-  logic                    s1_large_q;
-  count_t                  s1_base;
-  logic   [   HalfWidth:0] s1_low;
-  logic   [   HalfWidth:0] s1_high_carry0;
-  logic   [   HalfWidth:0] s1_high_carry1;
-  count_t                  s1_sum;
-  logic                    s1_writes;
-  logic   [  CountWidth:0] s1_wide;
-  count_t                  sum_q;
-  logic                    s0_bypass;
+  logic                       s1_valid_q;
+  logic                       s1_read_q;
+  logic                       s1_ok_q;
+  id_t                        s1_id_q;
+  logic      [BytesWidth-1:0] s1_value_q;
+  count_t                     s1_base_q;
+  logic                       s1_chain_q;
+  logic                       s1_large_q;
+  count_t                     s1_base;
+  logic      [   HalfWidth:0] s1_low;
+  logic      [   HalfWidth:0] s1_high_carry0;
+  logic      [   HalfWidth:0] s1_high_carry1;
+  count_t                     s1_sum;
+  logic                       s1_writes;
+  logic      [  CountWidth:0] s1_wide;
+  count_t                     sum_q;
+  logic                       s0_bypass;
 
   assign add_match = lookup_match;
   assign add_id = lookup_id;
@@ -377,8 +359,17 @@ module sbg_livebytes
   assign rsp_fire = rd_rsp_valid_i && !clear;
   assign rsp_id = id_t'(rd_rsp_i.id);
   assign beat_words = rd_rsp_i.data;
-  assign rsp_word = beat_words[word_sel_t'(region_q[rsp_id])];
-  assign s0_id = rsp_fire ? rsp_id : add_id;
+  assign rsp_word_sel = word_sel_t'(region_q[rsp_id]);
+
+  // Written as an AND-OR of decoded selects. As an indexed read, synthesis
+  // built a chain of 13 cells per bit behind the late response data.
+  always_comb begin
+    rsp_word = '0;
+    for (int w = 0; w < BeatWords; w++) begin
+      rsp_word = rsp_word | (beat_words[w] & {CountWidth{rsp_word_sel == word_sel_t'(w)}});
+    end
+  end
+  assign s0_id = rsp_fire ? rsp_id : (lookup_add ? add_id : wb_id);
 
   // a read response takes stage 0 ahead of an add
   assign add_take = lookup_add && alloc_hit && !rd_rsp_valid_i && !clear;
@@ -399,6 +390,7 @@ module sbg_livebytes
   // Stage 2 is held one-hot in write_pending_q, so the busy flags that steer
   // eviction and flush start at a flop.
   assign s0_bypass = write_pending_q[s0_id];
+  assign s0_count = s0_bypass ? sum_q : (fresh_q[s0_id] ? '0 : count_q[s0_id]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,7 +415,7 @@ module sbg_livebytes
     s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_in.bytes;
     s1_large_q <= !rsp_fire && (add_in.bytes[BytesWidth-1:CountWidth] != '0);
     s1_chain_q <= s1_writes && (s1_id_q == s0_id);
-    s1_base_q  <= s0_bypass ? sum_q : (fresh_q[s0_id] ? '0 : count_q[s0_id]);
+    s1_base_q  <= s0_count;
     sum_q      <= s1_sum;
   end
 
@@ -432,12 +424,14 @@ module sbg_livebytes
   // ==========================================================================
 
   // Reads and write-backs share one two-stage address pipeline. Stage A
-  // takes the region and stage B adds the low part of the table address,
-  // choosing the high part from the base or its registered increment. A
-  // write-back enters only an empty stage A with no read waiting, and a read
-  // only when no write-back is in the pipeline, because the memory unit
-  // orders a read only behind writes it already holds. Stage A loads only
-  // when it is empty, so the memory ready stops at stage B.
+  // takes the region and stage B adds the low part of the table address.
+  // The high part comes from the base or its registered increment, chosen by
+  // the carry on the way out. A write-back enters only an empty stage A with
+  // no read waiting and no write in either stage, so one count register
+  // serves it. A read enters only when no write-back is in the pipeline,
+  // because the memory unit orders a read only behind writes it already
+  // holds. Stage A loads only when it is empty, so the memory ready stops at
+  // stage B.
   logic      [               Entries-1:0] read_onehot;
   id_t                                    read_id;
   logic                                   read_pick;
@@ -447,16 +441,17 @@ module sbg_livebytes
   logic                                   a_write_q;
   id_t                                    a_id_q;
   word_sel_t                              a_word_q;
-  count_t                                 a_count_q;
   logic      [RegionWidth-1:WordSelWidth] a_region_q;
+  count_t                                 wb_count_q;
   logic      [      AddrWidth-1:SumWidth] high_next_q;
   logic      [                LowWidth:0] b_low;
   logic                                   b_valid_q;
   logic                                   b_write_q;
   id_t                                    b_id_q;
   word_sel_t                              b_word_q;
-  count_t                                 b_count_q;
-  addr_t                                  b_addr_q;
+  logic      [              LowWidth-1:0] b_low_q;
+  logic                                   b_carry_q;
+  addr_t                                  b_addr;
   logic                                   b_ready;
   logic                                   b_free;
   logic                                   a_free;
@@ -476,7 +471,7 @@ module sbg_livebytes
   end
 
   assign writes_pending = (a_valid_q && a_write_q) || (b_valid_q && b_write_q);
-  assign wb_in_ready    = !a_valid_q && (read_onehot == '0);
+  assign wb_in_ready    = !a_valid_q && (read_onehot == '0) && !writes_pending && !rd_rsp_valid_i;
   assign b_ready        = b_write_q ? wr_req_ready_i : rd_req_ready_i;
   assign b_free         = !b_valid_q || b_ready;
   assign a_free         = !a_valid_q;
@@ -509,29 +504,31 @@ module sbg_livebytes
   always_ff @(posedge clk_i) begin
     high_next_q <= ctx_i.live_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(1);
     if (a_load && a_free) begin
-      a_write_q <= wb_in_valid;
-      a_id_q <= read_id;
-      a_word_q <= word_sel_t'(source_region);
-      a_count_q <= wb_count;
+      a_write_q  <= wb_in_valid;
+      a_id_q     <= read_id;
+      a_word_q   <= word_sel_t'(source_region);
       a_region_q <= source_region[RegionWidth-1:WordSelWidth];
+    end
+    if (wb_in_valid && a_free) begin
+      wb_count_q <= s0_count;
     end
     if (b_free && a_valid_q) begin
       b_write_q <= a_write_q;
-      b_id_q <= a_id_q;
-      b_word_q <= a_word_q;
-      b_count_q <= a_count_q;
-      b_addr_q <= {
-        b_low[LowWidth] ? high_next_q : ctx_i.live_base[AddrWidth-1:SumWidth],
-        b_low[LowWidth-1:0],
-        BeatLsb'(0)
-      };
+      b_id_q    <= a_id_q;
+      b_word_q  <= a_word_q;
+      b_low_q   <= b_low[LowWidth-1:0];
+      b_carry_q <= b_low[LowWidth];
     end
   end
+
+  assign b_addr = {
+    b_carry_q ? high_next_q : ctx_i.live_base[AddrWidth-1:SumWidth], b_low_q, BeatLsb'(0)
+  };
 
   always_comb begin
     rd_req_o      = '0;
     rd_req_o.rng  = RngLive;
-    rd_req_o.addr = b_addr_q;
+    rd_req_o.addr = b_addr;
     rd_req_o.line = 1'b0;
     rd_req_o.id   = client_id_t'(b_id_q);
   end
@@ -539,9 +536,9 @@ module sbg_livebytes
   always_comb begin
     wr_req_o                     = '0;
     wr_req_o.rng                 = RngLive;
-    wr_req_o.addr                = b_addr_q;
+    wr_req_o.addr                = b_addr;
     wr_req_o.line                = 1'b0;
-    wr_req_o.data[DataWidth-1:0] = {BeatWords{b_count_q}};
+    wr_req_o.data[DataWidth-1:0] = {BeatWords{wb_count_q}};
     for (int w = 0; w < BeatWords; w++) begin
       if (word_sel_t'(w) == b_word_q) begin
         wr_req_o.strb[w*(CountWidth/8)+:(CountWidth/8)] = '1;
@@ -561,9 +558,8 @@ module sbg_livebytes
 
   // An add with ok = 0 (invalid header) carries its object's work item too,
   // so it retires under the same rule as a counted add.
-  assign retire_now = s1_valid_q && !s1_read_q &&
-                      !need_read_q[s1_id_q] && !reading_q[s1_id_q];
-  assign released = (s1_valid_q && s1_read_q) ? backlog_t'(held_q[s1_id_q]) : '0;
+  assign retire_now = s1_valid_q && !s1_read_q && !need_read_q[s1_id_q] && !reading_q[s1_id_q];
+  assign released   = (s1_valid_q && s1_read_q) ? backlog_t'(held_q[s1_id_q]) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -745,6 +741,12 @@ module sbg_livebytes
 
   a_no_read_behind_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_pick |-> !writes_pending);
+
+  a_wb_port_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_in_valid |-> !rsp_fire && !lookup_add);
+
+  a_one_write_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_in_valid |-> !writes_pending);
 
   a_backlog_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) backlog_q != '1);

@@ -53,8 +53,6 @@ module sbg_ring
   localparam int unsigned Depth = Cfg.RingDepth;
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
   localparam int unsigned EgressWidth = $clog2(Cfg.EgressDepth + 1);
-  localparam int unsigned LocalDepth = 2;
-  localparam int unsigned LocalWidth = $clog2(LocalDepth + 1);
   localparam int unsigned BodyWidth = 56;
   localparam int unsigned OwnMinCredit = 2;
 
@@ -85,10 +83,6 @@ module sbg_ring
   logic                               head_pass;
   logic                               head_ctl;
   logic                               local_drop;
-  logic                               local_push;
-  logic                               local_fifo_ready;
-  logic                               local_fifo_valid;
-  logic             [ LocalWidth-1:0] local_count;
 
   logic                               egress_push;
   logic                               egress_fifo_ready;
@@ -108,8 +102,8 @@ module sbg_ring
   ring_msg_fields_t                   ref_msg;
   ring_msg_t                          send_msg;
 
-  logic                               ctl_valid_q;
-  ring_msg_t                          ctl_msg_q;
+  logic                               ctl_taken_q;
+  logic                               ctl_pending;
   logic                               ctl_drop;
 
   logic                               out_valid_q;
@@ -161,7 +155,6 @@ module sbg_ring
 
   // REF of another job, or of a job being aborted, is dropped
   assign local_drop  = (head.tag != ctx_i.tag) || !job_active_i || job_abort_i;
-  assign local_push  = head_local && !local_drop;
 
   assign out_link_up = ring_out_link_up_i;
   assign pass_send   = head_pass && out_link_up && (credit_q != '0);
@@ -177,7 +170,7 @@ module sbg_ring
       if (head_ctl) begin
         head_pop = 1'b1;
       end else if (head_local) begin
-        head_pop = local_drop || local_fifo_ready;
+        head_pop = local_drop || local_ready_i;
       end else begin
         head_pop = pass_send || pass_drop;
       end
@@ -185,32 +178,19 @@ module sbg_ring
   end
 
   // every control message goes to the detector, which always takes it
-  assign ctl_in_valid_o = head_ctl;
-  assign ctl_in_msg_o   = head_msg;
+  assign ctl_in_valid_o  = head_ctl;
+  assign ctl_in_msg_o    = head_msg;
 
   // --------------------------------------------------------------------------
-  // Local queue to the mark-bit unit
+  // REFs for this instance
   // --------------------------------------------------------------------------
 
-  sbg_fifo #(
-      .T    (granule_t),
-      .Depth(LocalDepth)
-  ) u_local (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (job_abort_i),
-      .in_valid_i (local_push),
-      .in_data_i  (head.body[GranuleWidth-1:0]),
-      .in_ready_o (local_fifo_ready),
-      .out_valid_o(local_fifo_valid),
-      .out_data_o (local_granule_o),
-      .out_ready_i(local_ready_i),
-      .count_o    (local_count)
-  );
-
-  assign local_valid_o = local_fifo_valid && !job_abort_i;
-  assign ref_recv_o    = local_valid_o && local_ready_i;
-  assign work_inc_o    = work_delta_t'(ref_recv_o);
+  // The mark-bit unit takes the buffer head through its own input register,
+  // whose ready is a flop, so no queue sits between them.
+  assign local_valid_o   = head_local && !local_drop;
+  assign local_granule_o = head.body[GranuleWidth-1:0];
+  assign ref_recv_o      = local_valid_o && local_ready_i;
+  assign work_inc_o      = work_delta_t'(ref_recv_o);
 
   // ==========================================================================
   // Egress
@@ -221,9 +201,9 @@ module sbg_ring
   // --------------------------------------------------------------------------
 
   // During an abort the queue is held clear and the filter is drained
-  assign egress_push = ref_valid_i && egress_fifo_ready && !job_abort_i;
-  assign ref_ready_o = egress_fifo_ready || job_abort_i;
-  assign ref_sent_o  = egress_push;
+  assign egress_push     = ref_valid_i && egress_fifo_ready && !job_abort_i;
+  assign ref_ready_o     = egress_fifo_ready || job_abort_i;
+  assign ref_sent_o      = egress_push;
 
   sbg_fifo #(
       .T    (egress_ref_t),
@@ -250,34 +230,28 @@ module sbg_ring
   // Pass-through first. Own traffic needs two credits so the ring always
   // keeps a free slot for traffic already on it.
   assign own_ok          = out_link_up && (credit_q >= OwnCredit) && !head_pass;
-  assign ctl_send        = ctl_valid_q && own_ok;
-  assign ref_send        = egress_fifo_valid && own_ok && !ctl_valid_q && ref_go_i && !job_abort_i;
+  assign ctl_send        = ctl_pending && own_ok;
+  assign ref_send        = egress_fifo_valid && own_ok && !ctl_pending && ref_go_i && !job_abort_i;
   assign send            = pass_send || ctl_send || ref_send;
 
   // --------------------------------------------------------------------------
-  // Control message register
+  // Control messages
   // --------------------------------------------------------------------------
 
-  // A control message is taken into its own register whenever that register
-  // is empty, so the ready to the detector comes from a flop. Control messages
-  // wait for the link to come up, except during an abort. Then they are
-  // dropped, so an abort never waits on a neighbour in reset.
-  assign ctl_out_ready_o = !ctl_valid_q;
-  assign ctl_drop        = ctl_valid_q && !out_link_up && job_abort_i;
+  // The detector holds its message in its output register until the ready,
+  // and the port sends it from there. The ready is a flop raised in the cycle
+  // after the send, so the detector loads its next message one cycle later.
+  // Control messages wait for the link to come up, except during an abort.
+  // Then they are dropped, so an abort never waits on a neighbour in reset.
+  assign ctl_pending     = ctl_out_valid_i && !ctl_taken_q;
+  assign ctl_drop        = ctl_pending && !out_link_up && job_abort_i;
+  assign ctl_out_ready_o = ctl_taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl_valid_q <= 1'b0;
-    end else if (ctl_valid_q) begin
-      ctl_valid_q <= !(ctl_send || ctl_drop);
+      ctl_taken_q <= 1'b0;
     end else begin
-      ctl_valid_q <= ctl_out_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!ctl_valid_q) begin
-      ctl_msg_q <= ctl_out_msg_i;
+      ctl_taken_q <= ctl_send || ctl_drop;
     end
   end
 
@@ -294,7 +268,7 @@ module sbg_ring
     if (pass_send) begin
       send_msg = head_msg;
     end else if (ctl_send) begin
-      send_msg = ctl_msg_q;
+      send_msg = ctl_out_msg_i;
     end else begin
       send_msg = ring_msg_t'(ref_msg);
     end
@@ -323,8 +297,8 @@ module sbg_ring
     end
   end
 
-  // a control message still held counts as egress traffic
-  assign egress_quiet_o = ((credit_q == FullCredit) || !out_link_up) && !ctl_valid_q;
+  // a control message not yet sent counts as egress traffic
+  assign egress_quiet_o = ((credit_q == FullCredit) || !out_link_up) && !ctl_pending;
 
   // --------------------------------------------------------------------------
   // Link outputs
@@ -332,6 +306,8 @@ module sbg_ring
 
   // Reset by the synchronous link reset. The logic behind them is reset two
   // cycles earlier, so the last message ends cleanly before the link drops.
+  // The message flop loads every cycle, because the receiver reads it only
+  // with the valid.
   always_ff @(posedge clk_i or negedge rst_link_ni) begin
     if (!rst_link_ni) begin
       out_valid_q <= 1'b0;
@@ -340,9 +316,7 @@ module sbg_ring
     end else begin
       out_valid_q <= send;
       out_up_q    <= alive_q;
-      if (send) begin
-        out_msg_q <= send_msg;
-      end
+      out_msg_q   <= send_msg;
     end
   end
 
@@ -373,12 +347,15 @@ module sbg_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pass_send, ctl_send, ref_send}))
   else $error("two ring messages in one cycle");
 
-  // a held control message leaves only when sent, or dropped in an abort
+  // the detector is told a control message is taken only after it has left
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ctl_valid_q && !ctl_send && !ctl_drop) |=> (ctl_valid_q && $stable(
-      ctl_msg_q
-  )))
-  else $error("held control message lost or changed");
+    ctl_out_ready_o |-> ctl_out_valid_i && $past(
+      ctl_send || ctl_drop
+  ))
+  else $error("control message taken before it was sent");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_out_ready_o |-> !ctl_send)
+  else $error("control message sent twice");
 
   // only the five message types travel on the ring
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -389,12 +366,13 @@ module sbg_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) ref_send |-> ref_go_i)
   else $error("own REF sent before go");
 
-  // handshakes
+  // handshakes, where a waiting local REF goes with the job or with the
+  // ingress link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (local_valid_o && !local_ready_i) |=>
       (local_valid_o && $stable(
       local_granule_o
-  )) || job_abort_i)
+  )) || job_abort_i || !job_active_i || !ring_in_link_up_o)
   else $error("local REF dropped or changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -418,11 +396,15 @@ module sbg_ring
     ref_valid_i |-> ref_dst_i != instance_id_i)
   else $error("REF to this instance offered to the egress");
 
-  // both queues are empty one cycle into an abort
+  // nothing goes to the mark-bit unit during an abort, and the own REF
+  // queue is empty one cycle into it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |-> !local_valid_o)
+  else $error("REF delivered during an abort");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) (job_abort_i && $past(
       job_abort_i
-  )) |-> (local_count == '0) && (egress_count == '0))
-  else $error("ring queue not dropped on abort");
+  )) |-> (egress_count == '0))
+  else $error("own REF queue not dropped on abort");
 `endif
 
 endmodule

@@ -28,16 +28,15 @@ module sbg_ring_ingress
 
   localparam count_t FullDepth = count_t'(Depth);
 
-  logic      link_up_q;
-  logic      credit_q;
-  logic      in_valid_q;
-  ring_msg_t in_msg_q;
-  count_t    owed_q;
-  count_t    owed_d;
-  logic      credit_pulse;
-  logic      fifo_ready;
-  count_t    fifo_count;
-  logic      pop;
+  logic   link_up_q;
+  logic   credit_q;
+  logic   push;
+  count_t owed_q;
+  count_t owed_d;
+  logic   credit_pulse;
+  logic   fifo_ready;
+  count_t fifo_count;
+  logic   pop;
 
   // --------------------------------------------------------------------------
   // Link outputs
@@ -55,30 +54,15 @@ module sbg_ring_ingress
   end
 
   assign ring_in_link_up_o = link_up_q;
-  assign ring_in_credit_o  = credit_q;
-
-  // --------------------------------------------------------------------------
-  // Input register
-  // --------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-    end else begin
-      in_valid_q <= ring_in_valid_i && link_up_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ring_in_valid_i) begin
-      in_msg_q <= ring_in_msg_i;
-    end
-  end
+  assign ring_in_credit_o = credit_q;
 
   // --------------------------------------------------------------------------
   // Buffer
   // --------------------------------------------------------------------------
 
+  // The link comes from the sender's output flop, so a message is written
+  // into the buffer in the cycle it arrives, with no input register.
+  assign push = ring_in_valid_i && link_up_q;
   assign pop = head_valid_o && head_pop_i;
 
   sbg_fifo #(
@@ -88,8 +72,8 @@ module sbg_ring_ingress
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (!link_up_q),
-      .in_valid_i (in_valid_q && link_up_q),
-      .in_data_i  (in_msg_q),
+      .in_valid_i (push),
+      .in_data_i  (ring_in_msg_i),
       .in_ready_o (fifo_ready),
       .out_valid_o(head_valid_o),
       .out_data_o (head_msg_o),
@@ -132,12 +116,12 @@ module sbg_ring_ingress
 
 `ifndef SYNTHESIS
   // a sender that respects credits never overflows the buffer
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (in_valid_q && link_up_q) |-> fifo_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fifo_ready)
   else $error("ring ingress buffer overflow");
 
-  // owed credits, buffered messages and the input stage fit in the depth
+  // owed credits and buffered messages fit in the depth
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    link_up_q |-> (32'(owed_q) + 32'(fifo_count) + 32'(in_valid_q)) <= Depth)
+    link_up_q |-> (32'(owed_q) + 32'(fifo_count)) <= Depth)
   else $error("ring ingress credit loop exceeds its depth");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |=> !head_valid_o || link_up_q)

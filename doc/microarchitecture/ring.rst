@@ -20,8 +20,7 @@ priority: messages passing through, control messages from the termination
 detector, and REFs from its own egress queue.
 
 The receiver side is a separate module (``sbg_ring_ingress``) holding the
-input register, the buffer and the credit return. The rest sits in
-``sbg_ring``.
+buffer and the credit return. The rest sits in ``sbg_ring``.
 
 1.1 Ports
 ---------
@@ -35,14 +34,14 @@ Port                   Dir  Description
 ring_in_*              in   Link from the previous instance (credit and link-up out)
 ring_out_*             out  Link to the next instance (credit and link-up in)
 ref_*                  in   Remote REFs from the filter, to the egress queue
-local_*                out  REFs for this instance, to the mark-bit unit
+local_*                out  REFs for this instance, from the buffer head to the mark-bit unit
 ctl_out_*              in   Control messages from the termination detector, registered ready
 ctl_in_*               out  Every received control message, one-cycle pulse
 ref_sent_o             out  Pulse when a REF enters the egress queue
 ref_recv_o             out  Pulse when a REF is delivered to the mark-bit unit
 egress_empty_o         out  No own REF queued
-egress_quiet_o         out  No control message held, and all egress credits back or the
-                            egress link down
+egress_quiet_o         out  No control message waiting, and all egress credits back or
+                            the egress link down
 work_inc_o             out  One work item per delivered REF
 =====================  ===  ===========================================================
 
@@ -63,19 +62,20 @@ the full depth of 8 back after any reset of either side, including a reset of
 the sender alone. A freed slot adds one owed credit. The sender counts credit
 pulses only while the link is up and clears its count while it is down.
 
-The credit loop is six cycles long, as listed below, so a buffer of 8 slots
+The link arrives from the sender's output flop, so a message is written into
+the buffer in the cycle it arrives, without an input register. The credit
+loop is five cycles long, as listed below, so a buffer of 8 slots
 (``Cfg.RingDepth``) keeps a link busy every cycle.
 
-======  =================================================
+======  ============================================================
 Cycle   Step
-======  =================================================
+======  ============================================================
 0       Send decision, credit taken
-1       Message in the sender's output flop
-2       Message in the receiver's input register
-3       Message in the buffer, head popped
-4       Credit in the receiver's credit flop
-5       Credit counted by the sender
-======  =================================================
+1       Message in the sender's output flop, written into the buffer
+2       Message at the buffer head, popped
+3       Credit in the receiver's credit flop
+4       Credit counted by the sender
+======  ============================================================
 
 3 Ingress
 =========
@@ -86,17 +86,20 @@ takes it. The table below gives what happens to each message.
 =============================  ===========================================================
 Head                           Action
 =============================  ===========================================================
-REF for this instance          Into a 2-entry local queue to the mark-bit unit, or dropped
-                               when its tag is not the job's, no job is active or the job
-                               is aborting
+REF for this instance          Offered to the mark-bit unit, or dropped when its tag is not
+                               the job's, no job is active or the job is aborting
 REF for another instance       Sent on when the egress holds a credit, dropped when the
                                egress link is down
 START, TOKEN, DONE, ABORT      Handed to the termination detector, which always takes it
 =============================  ===========================================================
 
 REFs for this instance never wait on the egress link, and control messages
-never wait at all, so the ring cannot deadlock through the ingress. The local
-queue lets the mark-bit unit see a registered, stable request.
+never wait at all, so the ring cannot deadlock through the ingress. A REF for
+this instance is offered straight from the buffer head. The mark-bit unit
+takes it into its own input register, whose ready is a flop, and never waits
+on the ring. A REF waiting at the head is lost when the ingress link goes
+down and clears the buffer, which happens only when a neighbour is reset and
+the job is aborted anyway.
 
 A REF that faces a down egress link is dropped because the job is already
 lost once a neighbour is in reset, and a waiting REF would hold the upstream
@@ -112,7 +115,7 @@ One message leaves per cycle. The priority order is listed below.
 Priority  Source                  Needs
 ========  ======================  =========================================
 1         Pass-through REF        One credit
-2         Control register        Two credits, no pass-through waiting
+2         Control message         Two credits, no pass-through waiting
 3         Own REF queue           Two credits, ``ref_go_i``, no abort
 ========  ======================  =========================================
 
@@ -127,54 +130,76 @@ granule. A REF counts as sent (``ref_sent_o``) when it enters this queue, so
 the token always sees it. The message is built on the way out with this
 instance as source and ``ctx_i.tag`` as tag.
 
-A control message from the termination detector is taken into a register of
-its own (``ctl_valid_q``, ``ctl_msg_q``) whenever that register is empty, and
-``ctl_out_ready_o`` is the register being empty. The ready to the detector is
-thus a flop, and the credit count and the ingress head reach no further than
-this register. A control message takes two cycles per transfer this way,
-which is far above the rate at which the detector sends them, and a token
-hop is one cycle longer.
+A control message is sent straight from the termination detector's output
+register, which holds it until ``ctl_out_ready_o``. The ready comes from a
+flop (``ctl_taken_q``) that is high in the cycle after the message was sent or
+dropped, so the credit count and the ingress head do not reach the detector.
+The detector loads its next message one cycle after the send. A control
+message takes two cycles per transfer this way, which is far above the rate
+at which the detector sends them.
 
-A held control message waits while the egress link is down, except during an
+A control message waits while the egress link is down, except during an
 abort, when it is dropped. A START sent right after reset would otherwise be
 lost before the links come up, and an aborting instance would otherwise wait
 on a neighbour held in reset. ``egress_quiet_o`` stays low while a control
-message is held, so an abort does not end with its own ABORT still in the
-port.
+message waits to be sent, so an abort does not end with its own ABORT still
+in the detector's output register.
 
 5 Job load and abort
 ====================
 
-While ``job_abort_i`` is high, the egress queue and the local queue are held
-empty, ``ref_ready_o`` is held high so the filter drains, and REFs for this
-instance are dropped. The filter may also withdraw a REF that was waiting for
+While ``job_abort_i`` is high, the egress queue is held empty,
+``ref_ready_o`` is held high so the filter drains, and REFs for this instance
+are dropped. The filter may also withdraw a REF that was waiting for
 ``ref_ready_o`` when the abort starts, so the handshake assertion on
 ``ref_*`` accepts a dropped or changed REF once ``job_abort_i`` is high.
 Pass-through traffic keeps moving and credits return as the buffer empties.
-``egress_quiet_o`` tells the job unit when no control message is held and
-every egress credit is back or the link is down. The port has no job state of its own, so a
-job load needs no action.
+``egress_quiet_o`` tells the job unit when no control message waits and
+every egress credit is back or the link is down. The port has no job state of
+its own, so a job load needs no action.
 
 6 Timing and area
 =================
 
-``make -f tools/synth.mk build/synth/units/ring/summary.txt`` gives 5,443
-cells, of which 1,514 are registers, with 2 ps to spare at the slow corner.
-The budget of 3,500 cells is not met. The flops are listed below.
+The figures below come from
+``make -f tools/synth.mk build/synth/units/ring/summary.txt`` at the slow
+corner with the synthesis wire estimate. The first column is the port before
+the changes listed in this section and the second the port now.
+
+=========  ===========  ===========
+Figure     Before       Now
+=========  ===========  ===========
+Cells      5,443        4,740
+Registers  1,514        1,293
+Slack      +2 ps        +27 ps
+=========  ===========  ===========
+
+Three registers of 72 bits were removed, each of which held a message that
+another flop already holds. The input register of the receiver sat behind
+the sender's output flop, the local queue behind the buffer head and in
+front of the mark-bit unit's own input register, and the control register
+behind the termination detector's output register. The message output flop
+also loads every cycle without an enable. The flops that remain are listed
+below.
 
 ==========================  =====  ==================================================
 Array                       Bits   Holds
 ==========================  =====  ==================================================
 Ingress buffer              576    8 messages of 72 bits
 Own REF queue               608    ``Cfg.EgressDepth`` (16) entries of 38 bits
-Local queue                 72     2 granules
-Input, output and control   216    One message each
-registers
+Output register             72     One message
 ==========================  =====  ==================================================
 
 Each of these bits costs about three cells once its write enable and its read
-multiplexer are counted, so the arrays alone take about 4,400 cells. Halving
-the own REF queue to 8 entries would save about 900 cells.
+multiplexer are counted. The ingress buffer is fixed by the 8 credits of the
+link. The own REF queue covers no latency, because its ready is a flop and a
+queue of two entries already passes one REF per cycle. Its 16 entries only
+absorb bursts while pass-through traffic or the START barrier holds own REFs
+back, and a full queue stalls the filter without loss. With
+``Cfg.EgressDepth`` at 4 the same synthesis gives 3,112 cells (831 registers)
+with 155 ps to spare, within the budget of 3,500, and ``make perf``
+(perf_bench4m) gives 69.7 objects per 1,000 cycles against 69.8 at 16
+entries. At 16 entries the port stays 1,240 cells above its budget.
 
 7 Verification
 ==============
@@ -195,11 +220,16 @@ Check                              Scope
                                    30, injection within the first 8 cycles.
 ``dv/unit/ring``                   Four ports and termination detectors on a ring with abstract
                                    work, random credit delay and random backpressure (section 9 of
-                                   the termination detector document).
+                                   the termination detector document). Every node keeps its last
+                                   work item until an abort is in, so each abort case meets a job
+                                   in progress, which the testbench checks at the abort.
 Assertions in ``sbg_ring``         Credits within the depth, never a send without a credit, own
                                    traffic only with two credits, one message per cycle, known
                                    message types, stable handshakes (a waiting REF may be dropped
-                                   once an abort starts), queues empty during an abort.
+                                   once an abort starts, and a local REF once the job ends or the
+                                   ingress link goes down), a control message acknowledged only
+                                   after it has left and sent once, nothing delivered and the own
+                                   REF queue empty during an abort.
 =================================  ===============================================================
 
 The proof covers one port with the link up from reset and no abort. Resets in

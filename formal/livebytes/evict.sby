@@ -1,7 +1,8 @@
 # Live-byte accumulator, two entries, four regions in one table beat.
 # No eviction picks an entry that is pinned, has a read needed or
-# outstanding or has its count write pending, and no read is issued while a
-# write-back is queued. Unbounded proof.
+# outstanding or has its count write pending, no read is issued while a
+# write-back is queued, and a write-back takes the count port only when it is
+# free and only while no other write-back is queued. Unbounded proof.
 
 [options]
 mode prove

@@ -323,6 +323,13 @@ module fv_livebytes
 
       // no read of a region with its write-back still queued here
       assert (!(u_dut.read_pick && u_dut.writes_pending));
+
+      // a write-back reads its count through the update port only when that
+      // port is free, and at most one write-back is in the request pipeline
+      if (u_dut.wb_in_valid) begin
+        assert (!u_dut.rsp_fire && !u_dut.lookup_add);
+        assert (!u_dut.writes_pending);
+      end
 `endif
     end
   end

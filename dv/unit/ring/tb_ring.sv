@@ -112,6 +112,10 @@ module tb_ring;
   int unsigned remote_pct = 30;
   int unsigned credit_pct = 100;
 
+  // every node keeps its last work item while set, so an abort always meets
+  // a job in progress
+  logic        hold_work = 1'b0;
+
   // --------------------------------------------------------------------------
   // Nodes
   // --------------------------------------------------------------------------
@@ -289,6 +293,7 @@ module tb_ring;
         .roots_i        (job_roots[k]),
         .children_i     (job_children[k]),
         .remote_pct_i   (remote_pct),
+        .hold_i         (hold_work),
         .ref_valid_o    (ref_valid[k]),
         .ref_dst_o      (ref_dst[k]),
         .ref_granule_o  (ref_granule[k]),
@@ -564,6 +569,21 @@ module tb_ring;
     step(10);
   endtask
 
+  // the job must still be running everywhere when the abort is raised
+  task automatic check_in_progress(job_tag_t tag, int declared_before);
+    if (declares != declared_before) begin
+      $error("job %0d: declared before its abort", tag);
+    end
+    for (int k = 0; k < N; k++) begin
+      if (!active[k] || abort[k]) begin
+        $error("job %0d: node %0d not in progress at the abort", tag, k);
+      end
+    end
+    if (work_total == 0) begin
+      $error("job %0d: no work left at the abort", tag);
+    end
+  endtask
+
   task automatic check_aborted(job_tag_t tag);
     for (int k = 0; k < N; k++) begin
       if (!abort[k] && (last_loaded[k] == tag)) begin
@@ -645,30 +665,36 @@ module tb_ring;
       setup_work(10, 300, 5);
       clean_job = 1'b0;
       declared_before = declares;
+      hold_work = 1'b1;
       load_all(tag, 20);
       step($urandom_range(5, 60));
+      check_in_progress(tag, declared_before);
       cmd_abort[j] <= 1'b1;
       step();
       cmd_abort[j] <= 1'b0;
       wait_idle(AbortTimeout);
+      hold_work = 1'b0;
       check_aborted(tag);
       check_no_declare(declared_before);
       step(10);
       tag++;
     end
 
-    // two instances abort at once
+    // two instances abort at once, 100 cycles after the last load
     setup_work(10, 300, 5);
     clean_job = 1'b0;
     declared_before = declares;
+    hold_work = 1'b1;
     load_all(tag, 10);
     step(100);
+    check_in_progress(tag, declared_before);
     cmd_abort[1] <= 1'b1;
     cmd_abort[3] <= 1'b1;
     step();
     cmd_abort[1] <= 1'b0;
     cmd_abort[3] <= 1'b0;
     wait_idle(AbortTimeout);
+    hold_work = 1'b0;
     check_aborted(tag);
     check_no_declare(declared_before);
     step(10);
@@ -710,8 +736,10 @@ module tb_ring;
     clean_job = 1'b0;
     declared_before = declares;
     remote_pct = 60;
+    hold_work = 1'b1;
     load_all(tag, 10);
     step($urandom_range(20, 60));
+    check_in_progress(tag, declared_before);
     rst_pin[2] = 1'b0;
     step(4);
     for (int k = 0; k < N; k++) begin
@@ -724,6 +752,7 @@ module tb_ring;
       cmd_abort[k] <= 1'b0;
     end
     wait_idle(AbortTimeout);
+    hold_work = 1'b0;
     check_no_declare(declared_before);
     step(30);
     rst_pin[2] = 1'b1;
@@ -746,7 +775,7 @@ module tb_ring;
     cmd_fail[3] <= 1'b1;
     step();
     cmd_fail[3] <= 1'b0;
-    wait (g_node[0].u_ring.ctl_valid_q);
+    wait (g_node[0].u_ring.ctl_pending);
     load_node(0, tag);
     step(3);
     held_msg = ring_msg_fields_t'(g_node[0].u_term.out_msg_q);

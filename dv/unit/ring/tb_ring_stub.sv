@@ -14,6 +14,7 @@ module tb_ring_stub
     input  int unsigned roots_i,
     input  int unsigned children_i,
     input  int unsigned remote_pct_i,
+    input  logic        hold_i,
     output logic        ref_valid_o,
     output inst_t       ref_dst_o,
     output granule_t    ref_granule_o,
@@ -142,8 +143,8 @@ module tb_ring_stub
           next_items++;
         end
 
-        // retire an item, children first
-        if ((items > 0) && ($urandom_range(0, 99) < 25)) begin
+        // retire an item, children first, keeping the last one while held
+        if ((items > (hold_i ? 1 : 0)) && ($urandom_range(0, 99) < 25)) begin
           if ((children_left > 0) && ($urandom_range(0, 99) < 60)) begin
             children_left <= children_left - 1;
             if (($urandom_range(0, 99) < remote_pct_i) && (queue_dst.size() < QueueMax)) begin
