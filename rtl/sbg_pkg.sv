@@ -41,7 +41,7 @@ package sbg_pkg;
     MaxWrites:        8,
     ScanIngestTagCap: 22,
     RingDepth:        8,
-    EgressDepth:      16,
+    EgressDepth:      4,
     BitmapSets:       32,
     BitmapWays:       4,
     Mshrs:            8,

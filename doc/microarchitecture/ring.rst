@@ -125,7 +125,7 @@ destination, and a ring can deadlock only when every buffer is full. Each
 injection leaves at least one free slot in the next buffer, so every buffer
 can never be full at once.
 
-The own REF queue holds ``Cfg.EgressDepth`` (16) entries of destination and
+The own REF queue holds ``Cfg.EgressDepth`` (4) entries of destination and
 granule. A REF counts as sent (``ref_sent_o``) when it enters this queue, so
 the token always sees it. The message is built on the way out with this
 instance as source and ``ctx_i.tag`` as tag.
@@ -169,9 +169,9 @@ the changes listed in this section and the second the port now.
 =========  ===========  ===========
 Figure     Before       Now
 =========  ===========  ===========
-Cells      5,443        4,740
-Registers  1,514        1,293
-Slack      +2 ps        +27 ps
+Cells      5,443        3,112
+Registers  1,514        831
+Slack      +2 ps        +155 ps
 =========  ===========  ===========
 
 Three registers of 72 bits were removed, each of which held a message that
@@ -186,20 +186,19 @@ below.
 Array                       Bits   Holds
 ==========================  =====  ==================================================
 Ingress buffer              576    8 messages of 72 bits
-Own REF queue               608    ``Cfg.EgressDepth`` (16) entries of 38 bits
+Own REF queue               152    ``Cfg.EgressDepth`` (4) entries of 38 bits
 Output register             72     One message
 ==========================  =====  ==================================================
 
 Each of these bits costs about three cells once its write enable and its read
 multiplexer are counted. The ingress buffer is fixed by the 8 credits of the
 link. The own REF queue covers no latency, because its ready is a flop and a
-queue of two entries already passes one REF per cycle. Its 16 entries only
+queue of two entries already passes one REF per cycle. Its entries only
 absorb bursts while pass-through traffic or the START barrier holds own REFs
-back, and a full queue stalls the filter without loss. With
-``Cfg.EgressDepth`` at 4 the same synthesis gives 3,112 cells (831 registers)
-with 155 ps to spare, within the budget of 3,500, and ``make perf``
-(perf_bench4m) gives 69.7 objects per 1,000 cycles against 69.8 at 16
-entries. At 16 entries the port stays 1,240 cells above its budget.
+back, and a full queue stalls the filter without loss, so the queue is kept at
+4 entries. With 16 entries ``make synth-units`` gave 4,740 cells (1,293
+registers), and ``make perf`` (perf_bench4m) 69.8 objects per 1,000 cycles
+against 69.7 at 4 entries.
 
 7 Verification
 ==============
