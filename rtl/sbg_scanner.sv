@@ -57,8 +57,8 @@ module sbg_scanner
   localparam int unsigned HeaderReads = Cfg.ScanHeaderReads;
   localparam int unsigned FillReads = Cfg.ScanFillReads;
   localparam int unsigned SlotReads = Cfg.ScanSlotReads;
-  localparam int unsigned HeaderLines = 6;
-  localparam int unsigned ListLines = 3;
+  localparam int unsigned HeaderLines = 4;
+  localparam int unsigned ListLines = 2;
   localparam int unsigned SlotLines = Cfg.ScanLines - HeaderLines - ListLines;
   localparam int unsigned FillWidth = $clog2(FillReads);
   localparam int unsigned SlotWidth = $clog2(SlotReads);
@@ -68,6 +68,7 @@ module sbg_scanner
   localparam int unsigned OwedWidth = 4;
   localparam int unsigned ContReads = 4;
   localparam int unsigned ListReads = 2;
+  localparam int unsigned Parks = 2;
 
   typedef logic [FillWidth-1:0] fill_idx_t;
   typedef logic [SlotWidth-1:0] slot_idx_t;
@@ -570,7 +571,8 @@ module sbg_scanner
       .rd_rsp_t   (rd_rsp_t),
       .DescEntries(Cfg.DescEntries),
       .FillReads  (FillReads),
-      .ChunkSlots (Cfg.ChunkSlots)
+      .ChunkSlots (Cfg.ChunkSlots),
+      .Parks      (Parks)
   ) u_object (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

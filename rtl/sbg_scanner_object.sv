@@ -10,7 +10,7 @@ module sbg_scanner_object
     parameter int unsigned DescEntries = 64,
     parameter int unsigned FillReads   = 4,
     parameter int unsigned ChunkSlots  = 256,
-    parameter int unsigned Parks       = 4
+    parameter int unsigned Parks       = 2
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -117,6 +117,13 @@ module sbg_scanner_object
   } obj_core_t;
   typedef logic [2:0] credit_t;
 
+  // a parked object gave its header line back, so only its words are kept
+  typedef struct packed {
+    header_rec_t entry;
+    offset_t     desc;
+    logic [31:0] length;
+  } park_rec_t;
+
   typedef enum logic [1:0] {
     ParkFree  = 2'd0,
     ParkNeed  = 2'd1,
@@ -131,22 +138,23 @@ module sbg_scanner_object
   // Input select and admission
   // ==========================================================================
 
-  park_e                   park_state_q   [Parks];
-  obj_in_t                 park_obj_q     [Parks];
-  logic                    park_ready_any;
-  logic    [ParkWidth-1:0] park_ready_idx;
-  credit_t                 park_free;
-  credit_t                 add_free;
-  credit_t                 clear_free;
-  credit_t                 in_flight;
-  logic                    admit_ok;
-  logic                    admit_common;
-  logic                    take_park;
-  logic                    take_verdict;
-  logic                    take_header;
-  logic                    s0_valid;
-  obj_in_t                 s0_obj;
-  logic    [   Stages-1:0] stage_valid;
+  park_e                     park_state_q   [Parks];
+  park_rec_t                 park_obj_q     [Parks];
+  logic                      park_ready_any;
+  logic      [ParkWidth-1:0] park_ready_idx;
+  credit_t                   park_free;
+  credit_t                   add_free;
+  credit_t                   clear_free;
+  credit_t                   in_flight;
+  credit_t                   may_park;
+  logic                      admit_ok;
+  logic                      admit_common;
+  logic                      take_park;
+  logic                      take_verdict;
+  logic                      take_header;
+  logic                      s0_valid;
+  obj_in_t                   s0_obj;
+  logic      [   Stages-1:0] stage_valid;
 
   always_comb begin
     park_ready_any = 1'b0;
@@ -166,12 +174,14 @@ module sbg_scanner_object
   end
 
   // Every queue must hold one more item than the objects already in flight,
-  // and a woken object gives back its own parking place as it enters. A list
-  // verdict never parks, so it needs only the live-add and clear queues,
-  // because a walker holding a list line could otherwise wait on parked
-  // objects whose fills wait for that line's storage.
+  // and a woken object gives back its own parking place as it enters. Only
+  // the objects in stages 1 and 2 can still park, so the parking table is
+  // checked against those alone. A list verdict never parks, so it needs only
+  // the live-add and clear queues, because a walker holding a list line could
+  // otherwise wait on parked objects whose fills wait for that line's storage.
+  assign may_park = credit_t'(stage_valid[0]) + credit_t'(stage_valid[1]);
   assign admit_common = !flush_i && (add_free > in_flight) && (clear_free > in_flight);
-  assign admit_ok     = admit_common && ((park_free + credit_t'(park_ready_any)) > in_flight)
+  assign admit_ok     = admit_common && ((park_free + credit_t'(park_ready_any)) > may_park)
                      && (range_free_i > in_flight) && (list_free_i > in_flight)
                      && (job_free_i > in_flight);
 
@@ -185,8 +195,10 @@ module sbg_scanner_object
   always_comb begin
     s0_obj = '0;
     if (take_park) begin
-      s0_obj        = park_obj_q[park_ready_idx];
       s0_obj.source = ObjWoken;
+      s0_obj.entry  = park_obj_q[park_ready_idx].entry;
+      s0_obj.desc   = park_obj_q[park_ready_idx].desc;
+      s0_obj.length = park_obj_q[park_ready_idx].length;
     end else if (take_verdict) begin
       s0_obj.source        = verdict_ok_i ? ObjListOk : ObjListBad;
       s0_obj.entry.granule = verdict_granule_i;
@@ -672,8 +684,11 @@ module sbg_scanner_object
 
   always_ff @(posedge clk_i) begin
     if (park_push) begin
-      park_obj_q[park_free_idx]            <= s2_obj_q;
-      park_obj_q[park_free_idx].line_valid <= 1'b0;
+      park_obj_q[park_free_idx] <= '{
+          entry: s2_obj_q.entry,
+          desc: s2_obj_q.desc,
+          length: s2_obj_q.length
+      };
     end
   end
 

@@ -7,9 +7,9 @@ module sbg_scanner_store
   import sbg_scanner_pkg::*;
 #(
     parameter type         rd_rsp_t    = mem_rd_rsp_t,
-    parameter int unsigned HeaderLines = 6,
+    parameter int unsigned HeaderLines = 4,
     parameter int unsigned ListLines   = 2,
-    parameter int unsigned SlotLines   = 8,
+    parameter int unsigned SlotLines   = 10,
     parameter int unsigned HeaderReads = 13,
     parameter int unsigned FillReads   = 4,
     parameter int unsigned SlotReads   = 5
@@ -99,11 +99,7 @@ module sbg_scanner_store
   localparam int unsigned RamWords = Lines * Granules;
   localparam int unsigned RamAddrWidth = $clog2(RamWords);
   localparam int unsigned GranuleBits = 128;
-  localparam int unsigned QueueDepth = 13;
-  localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
-  localparam int unsigned QueueCountWidth = QueuePtrWidth + 1;
-  localparam int unsigned RoomGate = 0;
-  localparam int unsigned RoomLines = 3;
+  localparam int unsigned BeatBits = 2 * GranuleBits;
   localparam int unsigned JobDepth = 2;
 
   localparam int unsigned HeaderIdxWidth = $clog2(HeaderLines);
@@ -113,14 +109,14 @@ module sbg_scanner_store
   typedef logic [SlotIdxWidth2-1:0] slot_read_t;
   typedef logic [RamAddrWidth-1:0] ram_addr_t;
   typedef logic [GranuleBits-1:0] granule_data_t;
+  typedef logic [BeatBits-1:0] beat_data_t;
   typedef logic [Lines-1:0] line_set_t;
-  typedef logic [QueuePtrWidth-1:0] queue_ptr_t;
-  typedef logic [QueueCountWidth-1:0] queue_count_t;
 
   typedef struct packed {
-    ram_addr_t addr;
-    logic      last;
-  } write_tag_t;
+    line_slot_t line;
+    logic       beat;
+    logic       last;
+  } beat_tag_t;
 
   typedef struct packed {
     line_slot_t line;
@@ -228,21 +224,27 @@ module sbg_scanner_store
   // Room per read kind
   // ==========================================================================
 
-  // Room needs three free lines rather than two, because a first beat can
-  // arrive in the cycle after room is computed and before it is seen.
+  // One free line is enough. A line started in the cycle in which room is
+  // computed is not seen until its first beat, but every stored line has two
+  // beats, so no other line can start in the cycle after it.
+  //
+  // Every kind also loses room unless the write buffer will be empty in the
+  // next cycle. A line can then still bring two beats, and the second finds
+  // only the high granule of the first waiting.
 
-  function automatic int unsigned count_free(line_set_t set, int unsigned base, int unsigned count);
-    int unsigned total = 0;
-    for (int i = base; i < int'(base + count); i++) begin
-      total += int'(set[i]);
-    end
-    return total;
-  endfunction
+  logic      [1:0] buffer_count_q;
+  logic            buffer_push;
+  logic            buffer_clear;
+  line_set_t       free_after;
+  logic            header_line_free;
+  logic            list_line_free;
+  logic            slot_line_free;
 
-  queue_count_t queue_count_q;
-  line_set_t    free_after;
-
-  assign free_after = free_q & ~alloc_set;
+  assign buffer_clear     = !buffer_push && (buffer_count_q <= 2'd1);
+  assign free_after       = free_q & ~alloc_set;
+  assign header_line_free = (free_after[0+:HeaderLines] != '0);
+  assign list_line_free   = (free_after[ListBase+:ListLines] != '0);
+  assign slot_line_free   = (free_after[SlotBase+:SlotLines] != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,15 +252,9 @@ module sbg_scanner_store
     end else if (flush_i) begin
       room_o <= '0;
     end else begin
-      room_o[ScanReadHeader] <= (count_free(
-          free_after, 0, HeaderLines
-      ) >= RoomLines) && (queue_count_q <= queue_count_t'(RoomGate));
-      room_o[ScanReadFill] <= (count_free(
-          free_after, ListBase, ListLines
-      ) >= RoomLines) && (queue_count_q <= queue_count_t'(RoomGate));
-      room_o[ScanReadSlot] <= (count_free(
-          free_after, SlotBase, SlotLines
-      ) >= RoomLines) && (queue_count_q <= queue_count_t'(RoomGate));
+      room_o[ScanReadHeader] <= buffer_clear && header_line_free;
+      room_o[ScanReadFill]   <= buffer_clear && list_line_free;
+      room_o[ScanReadSlot]   <= buffer_clear && slot_line_free;
     end
   end
 
@@ -287,74 +283,54 @@ module sbg_scanner_store
   end
 
   // ==========================================================================
-  // Write queue, two granules in and one out per cycle
+  // Write buffer, one beat in and one granule out per cycle
   // ==========================================================================
 
-  // A beat carries two granules but the macro takes one a cycle, so granules
-  // wait here. Room is withheld while the queue holds more than RoomGate, and
-  // the depth covers the lines already selected for delivery.
-  granule_data_t queue_data_q [QueueDepth];
-  write_tag_t    queue_tag_q  [QueueDepth];
-  queue_ptr_t    queue_head_q;
-  queue_ptr_t    queue_tail_q;
-  logic          queue_push;
-  logic          queue_pop;
-  write_tag_t    push_tag     [         2];
-  queue_ptr_t    tail_next;
-  queue_ptr_t    tail_after;
-  queue_ptr_t    head_next;
+  // The macro takes one granule a cycle. The low granule of a beat that finds
+  // the buffer empty is written at once, and what is left of the beat waits
+  // in the buffer. buffer_count_q counts the granules waiting.
+  beat_data_t    buffer_data_q;
+  beat_tag_t     buffer_tag_q;
+  logic          buffer_write;
+  logic          direct_write;
+  logic          ram_we;
+  ram_addr_t     write_addr;
+  granule_data_t write_data;
 
-  assign queue_push = rsp_take && !rsp_fill;
-  assign queue_pop  = (queue_count_q != '0) && !flush_i;
+  assign buffer_push  = rsp_take && !rsp_fill;
+  assign buffer_write = (buffer_count_q != '0) && !flush_i;
+  assign direct_write = buffer_push && (buffer_count_q == '0);
+  assign ram_we       = buffer_write || direct_write;
 
   always_comb begin
-    for (int g = 0; g < 2; g++) begin
-      push_tag[g].addr = ram_addr_t'({beat_line, rsp_i.beat, 1'(g)});
-      push_tag[g].last = rsp_i.last && (g == 1);
+    if (buffer_write) begin
+      write_addr = ram_addr_t'({buffer_tag_q.line, buffer_tag_q.beat, buffer_count_q == 2'd1});
+      write_data = (buffer_count_q == 2'd1) ? buffer_data_q[GranuleBits+:GranuleBits]
+                                            : buffer_data_q[0+:GranuleBits];
+    end else begin
+      write_addr = ram_addr_t'({beat_line, rsp_i.beat, 1'b0});
+      write_data = rsp_i.data[0+:GranuleBits];
     end
   end
 
-  // the depth is not a power of two, so the pointers wrap by hand
-  function automatic queue_ptr_t wrap(queue_ptr_t ptr);
-    return (ptr == queue_ptr_t'(QueueDepth - 1)) ? '0 : ptr + queue_ptr_t'(1);
-  endfunction
-
-  assign tail_next  = wrap(queue_tail_q);
-  assign tail_after = wrap(tail_next);
-  assign head_next  = wrap(queue_head_q);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_head_q  <= '0;
-      queue_tail_q  <= '0;
-      queue_count_q <= '0;
+      buffer_count_q <= '0;
     end else if (flush_i) begin
-      queue_head_q  <= '0;
-      queue_tail_q  <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_tail_q <= tail_after;
-      end
-      if (queue_pop) begin
-        queue_head_q <= head_next;
-      end
-      queue_count_q <= queue_count_q + (queue_push ? queue_count_t'(2) : '0)
-                     - (queue_pop ? queue_count_t'(1) : '0);
+      buffer_count_q <= '0;
+    end else if (buffer_push) begin
+      buffer_count_q <= (buffer_count_q == '0) ? 2'd1 : 2'd2;
+    end else if (buffer_write) begin
+      buffer_count_q <= buffer_count_q - 2'd1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      queue_data_q[queue_tail_q] <= rsp_i.data[0+:GranuleBits];
-      queue_data_q[tail_next]    <= rsp_i.data[GranuleBits+:GranuleBits];
-      queue_tag_q[queue_tail_q]  <= push_tag[0];
-      queue_tag_q[tail_next]     <= push_tag[1];
+    if (buffer_push) begin
+      buffer_data_q <= rsp_i.data;
+      buffer_tag_q  <= '{line: beat_line, beat: rsp_i.beat, last: rsp_i.last};
     end
   end
-
-  write_tag_t head_tag;
-  assign head_tag = queue_tag_q[queue_head_q];
 
   // ==========================================================================
   // Lines written
@@ -369,8 +345,8 @@ module sbg_scanner_store
       written_q      <= 1'b0;
       written_line_q <= '0;
     end else begin
-      written_q      <= queue_pop && head_tag.last && !flush_i;
-      written_line_q <= line_slot_t'(head_tag.addr >> 2);
+      written_q      <= buffer_write && (buffer_count_q == 2'd1) && buffer_tag_q.last;
+      written_line_q <= buffer_tag_q.line;
     end
   end
 
@@ -659,9 +635,9 @@ module sbg_scanner_store
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata),
-      .we_i   (queue_pop),
-      .waddr_i(head_tag.addr),
-      .wdata_i(queue_data_q[queue_head_q])
+      .we_i   (ram_we),
+      .waddr_i(write_addr),
+      .wdata_i(write_data)
   );
 
   // ==========================================================================
@@ -698,7 +674,7 @@ module sbg_scanner_store
     end
   end
 
-  assign busy_o = (free_q != '1) || (queue_count_q != '0) || written_q || ref_valid_o
+  assign busy_o = (free_q != '1) || (buffer_count_q != '0) || written_q || ref_valid_o
                || (ex_state_q != ExIdle);
 
   logic unused_bits;
@@ -711,9 +687,18 @@ module sbg_scanner_store
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_queue_bound :
+  a_buffer_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-                   queue_count_q <= queue_count_t'(QueueDepth - (queue_push ? 2 : 0)));
+                   buffer_push |-> (buffer_count_q <= 2'd1));
+
+  a_room_buffer_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) (room_o != '0) |-> $past(
+      buffer_clear
+  ));
+
+  a_line_two_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   rsp_line_first |-> !rsp_i.last);
 
   a_line_free_on_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

@@ -23,7 +23,7 @@ Module                    Contents
 ========================  =======================================================
 ``sbg_scanner``           Pop, read ids and records, request queues, address
                           translation, live-byte allocation, work events
-``sbg_scanner_store``     Line storage, write queue, room, header words, slot
+``sbg_scanner_store``     Line storage, write buffer, room, header words, slot
                           extractor
 ``sbg_scanner_object``    Lookup pipeline, object checks, size, dispatch,
                           parked objects, clears, live adds, bad references
@@ -85,21 +85,27 @@ line. The storage is split by read kind as listed below.
 ==========  =====  ====================================================
 Kind        Lines  Held from the first beat until
 ==========  =====  ====================================================
-Header      6      Dispatch, or the end of its header-line slot job
-Fill        3      The walk of the list line ends
-Slot        7      Its last slot enters the reference queue
+Header      4      Dispatch, or the end of its header-line slot job
+Fill        2      The walk of the list line ends
+Slot        10     Its last slot enters the reference queue
 ==========  =====  ====================================================
 
 Descriptor fills are written straight into the descriptor cache and take no
 line storage. A line is allocated when its first beat is presented.
 
-The RAM takes one granule a cycle and a beat carries two, so beats pass
-through a 13-granule write queue. Room for a kind is raised, from a flop, only
-while three lines of that kind are free and the write queue is empty. Three
-lines rather than two are needed because a first beat can be presented in the
-cycle after room was computed. After room falls, up to two lines of each kind
-can still be presented, and the line in progress can add its second beat, so
-13 beats can arrive back to back and leave 13 granules queued.
+Room for a kind is raised, from a flop, only while one line of that kind is
+free and the write buffer will be empty in the next cycle. One free line is
+enough because every stored line is a 64-byte read of two beats. A line
+started in the cycle in which room is computed takes its line only at its
+first beat, but the memory request unit cannot start another line in the
+next cycle, and by then room has fallen.
+
+The RAM takes one granule a cycle and a beat carries two. The low granule of
+a beat that finds the write buffer empty is written at once, and the rest of
+the beat waits in the one-beat buffer. After room falls a line can still
+present both its beats. The second finds only the high granule of the first
+waiting, which is written in that cycle, so the buffer never holds more than
+one beat. The write port allows one stored line every five cycles.
 
 A header line is handed to the lookup pipeline only when all its granules are
 in the RAM. The header and length words of the object are taken from the beat
@@ -127,10 +133,11 @@ Stage  Work
 =====  ============================================================================
 
 The pipeline never stalls. An object is admitted only while the live-add
-queue, the clear queue, the header-line job queue, the range queue, the list
-start queue and the parking table each have more free places than there are
-objects in stages 1 to 5. A
-list verdict needs only the live-add and clear queues.
+queue, the clear queue, the header-line job queue, the range queue and the
+list start queue each have more free places than there are objects in stages
+1 to 5, and the parking table has more than there are objects in stages 1 and
+2, the only ones that can still park. A list verdict needs only the live-add
+and clear queues.
 
 At dispatch an object takes exactly one of the actions below.
 
@@ -175,7 +182,7 @@ descriptor offset bits 9:4. The valid bits are flops. The tag (offset bits
 the tag is compared in the stage after the RAM data is registered. A lookup
 that meets the fill write of its own index is treated as a miss.
 
-A missing object is parked in one of four places. A parked object asks for a
+A missing object is parked in one of two places. A parked object asks for a
 fill only while no fill of its index is outstanding, and every parked object of
 an index is woken when a fill of that index is written. A woken object goes
 through the pipeline again. Its header line was given back when it parked, so
@@ -271,30 +278,41 @@ is a multiple of 64. The scanner assumes a 64-byte aligned device base.
 5.1 Proof
 ---------
 
-``formal/scanner/scanner.sby`` checks the scanner by bounded model checking
-(depth 16 cycles from reset, 112 s) with four header read ids, two
-fill and two slot read ids and four-element chunks. The job context is one
-64 KiB heap in either reference mode. Entries, readies and read data are free,
-and the outputs of the line RAM and of the descriptor RAM are cut points, so
-the proof holds for any memory contents. The harness ``fv_scanner`` delivers a
-line only in a cycle in which its kind has room, with its second beat in the
-next cycle. It checks the properties below.
+``formal/scanner/scanner.sby`` runs the harness ``fv_scanner`` with four
+header read ids, two fill and two slot read ids and four-element chunks. The
+job context is one 64 KiB heap in either reference mode. Entries, readies and
+read data are free, and the outputs of the line RAM and of the descriptor RAM
+are cut points, so the proof holds for any memory contents. The harness memory
+starts a line only in a cycle in which its kind has room, presents the first
+beat in the next cycle and the second beat in the cycle after, and starts no
+line while the line presenting its first beat still has a second beat to come.
+Nothing else is assumed of the memory request unit. A read may start as early
+as the cycle in which its request is taken, which brings the first dispatch
+one cycle closer to reset.
+
+The task ``bmc`` (row ``formal_scanner_scanner`` of ``make formal``) checks
+the properties below by bounded model checking to a depth of 18 cycles from
+reset, in 160 s with 126 s of processor time.
 
 * Every read is in the heap range class, aligned to its size, inside
   ``[heap_pa_base, heap_pa_base + heap_limit)``, and never uses an id that is
   still in flight.
+* Every stored line is a two-beat read, its first beat finds a free line of
+  its kind, and no beat arrives while the write buffer holds a whole beat.
 * The work count (pops plus the scanner's adds, less its removals, live adds
   and clears taken) never falls below zero, is nonzero while the scanner holds
   a read, a line, a slot, a parked object or any output, and is zero when it
   holds nothing and owes no removal.
 
-A cover run of the same harness (``-DFV_COVER``) reaches the first delivered
-header line at step 8 and the first dispatch at step 18, so the depth of 16
-covers pops, header reads, line storage and the lookup stages but no dispatch.
-A deeper run takes longer than 600 s. The same read properties run in every
-simulation as the assertions ``a_read_in_heap``, ``a_read_aligned``,
-``a_slot_id_free``, ``a_header_id_free`` and ``a_freed_ids_busy``, and the
-queue, room and handshake assertions of each module.
+The task ``cover`` (row ``formal_scanner_scanner_cover``, ``-DFV_COVER``, same
+depth) reaches the last beat of the first header line at step 8 and the first
+dispatch at step 17 in 85 s, so the bounded proof covers pops, header reads,
+line storage, the lookup stages and dispatch. The same properties run in every
+simulation as the assertions
+``a_read_in_heap``, ``a_read_aligned``, ``a_slot_id_free``,
+``a_header_id_free``, ``a_freed_ids_busy``, ``a_line_two_beats``,
+``a_line_free_on_alloc`` and ``a_buffer_room``, and the room and handshake
+assertions of each module.
 
 5.2 Testbench
 -------------
@@ -304,15 +322,15 @@ specification. It passes on seeds 1 to 6 (``make test ONLY="unit_scanner"``),
 which cover the throughput job, mixed heaps in both modes, each read kind held
 for 4,000 cycles, offset lists, nested and wide arrays, bursts of
 backpressure, aborts and a reset. The throughput job (2,000 instances of 32 to
-64 bytes, twelve types, 120-cycle reads) reaches 80 objects per 1,000 cycles
+64 bytes, twelve types, 120-cycle reads) reaches 81 objects per 1,000 cycles
 against a target of 60.
 
 5.3 Throughput of the instance
 ------------------------------
 
 The four-instance throughput job on the 4 MiB benchmark heap
-(``make perf``, perf_bench4m) marks at least 69.8 objects per 1,000 cycles per
-instance (target 60), with a termination latency of 45 cycles. With five slot
+(``make perf``, perf_bench4m) marks at least 70.0 objects per 1,000 cycles per
+instance (target 60), with a termination latency of 68 cycles. With five slot
 read ids it reached 58.0, because all five were busy in 88 percent of the
 cycles, so ranges waited in the generator, dispatch stopped and header lines
 held their ids.
@@ -327,13 +345,10 @@ listed below against the scanner's budget.
 ==================================  ===============  ===============
 Measure                             Result           Budget
 ==================================  ===============  ===============
-Cells                               30,672           24,000
-Registers                           7,912
-Slack at 1,739 ps                   35 ps
+Cells                               23,378           24,000
+Registers                           5,945
+Slack at 1,739 ps                   37 ps
 ==================================  ===============  ===============
 
-The budget is missed. The write queue holds about 1,750 flop bits, because
-the line RAM takes 128 bits a cycle and the read delivery presents 256 bits a
-cycle with no backpressure, so up to 13 granules can be waiting after room
-falls. The next largest arrays are the header read records (13 entries), the
-lookup stages and the four parked objects.
+The largest flop arrays are the header read records (13 entries of 46 bits),
+the lookup stages, the write buffer (one beat) and the offset list records.

@@ -167,48 +167,74 @@ module fv_scanner
   end
 
   // ==========================================================================
-  // Memory: reads held by id, delivered only into room
+  // Memory: reads held by id, started only into room
   // ==========================================================================
 
-  // A line starts only in a cycle with room for its kind, and its second
-  // beat follows at once, which is one of the orders the contract allows.
+  // A line starts in a cycle in which its kind has room, its first beat is
+  // presented in the next cycle and its second beat in the one after. Only
+  // one line is ever between its start and its first beat, and a line starts
+  // no earlier than the cycle of the last beat before it. A read may start as
+  // early as the cycle in which its request is taken, earlier than any memory,
+  // so that the first dispatch falls within the depth.
   logic       [Ids-1:0] busy_q;
+  logic       [Ids-1:0] waiting_q;
   logic       [Ids-1:0] long_q;
+  logic                 first_q;
+  logic                 first_long_q;
+  client_id_t           first_id_q;
   logic                 second_q;
   client_id_t           second_id_q;
   logic                 start;
+  logic                 accept;
+  logic                 accept_start;
+  logic                 start_long;
   scan_read_e           deliver_kind;
 
+  assign accept = rd_req_valid && rd_req_ready_i;
+  assign accept_start = accept && (rd_req.id == deliver_id_i);
   assign deliver_kind = scan_read_e'(deliver_id_i[ScanKindLsb+:2]);
-  assign start        = deliver_i && !second_q && busy_q[deliver_id_i]
-                     && (deliver_id_i[5:4] != 2'd3) && rd_room[deliver_kind];
+  assign start        = deliver_i && (waiting_q[deliver_id_i] || accept_start)
+                     && (deliver_id_i[5:4] != 2'd3) && rd_room[deliver_kind]
+                     && !(first_q && first_long_q);
+  assign start_long = accept_start ? rd_req.line : long_q[deliver_id_i];
 
   always_comb begin
-    rd_rsp_valid = second_q || start;
+    rd_rsp_valid = first_q || second_q;
     rd_rsp       = '0;
     rd_rsp.data  = deliver_data_i;
-    rd_rsp.id    = second_q ? second_id_q : deliver_id_i;
+    rd_rsp.id    = second_q ? second_id_q : first_id_q;
     rd_rsp.beat  = second_q;
-    rd_rsp.last  = second_q || !long_q[deliver_id_i];
+    rd_rsp.last  = second_q || !first_long_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q      <= '0;
-      long_q      <= '0;
-      second_q    <= 1'b0;
-      second_id_q <= '0;
+      busy_q       <= '0;
+      waiting_q    <= '0;
+      long_q       <= '0;
+      first_q      <= 1'b0;
+      first_long_q <= 1'b0;
+      first_id_q   <= '0;
+      second_q     <= 1'b0;
+      second_id_q  <= '0;
     end else begin
-      second_q <= start && long_q[deliver_id_i];
-      if (start) begin
-        second_id_q <= deliver_id_i;
+      first_q  <= start;
+      second_q <= first_q && first_long_q;
+      if (first_q) begin
+        second_id_q <= first_id_q;
       end
       if (rd_rsp_valid && rd_rsp.last) begin
         busy_q[rd_rsp.id] <= 1'b0;
       end
-      if (rd_req_valid && rd_req_ready_i) begin
-        busy_q[rd_req.id] <= 1'b1;
-        long_q[rd_req.id] <= rd_req.line;
+      if (accept) begin
+        busy_q[rd_req.id]    <= 1'b1;
+        waiting_q[rd_req.id] <= 1'b1;
+        long_q[rd_req.id]    <= rd_req.line;
+      end
+      if (start) begin
+        first_id_q              <= deliver_id_i;
+        first_long_q            <= start_long;
+        waiting_q[deliver_id_i] <= 1'b0;
       end
     end
   end
@@ -250,6 +276,16 @@ module fv_scanner
       assert (!holds || (work_q > 0));
       assert (holds || (u_dut.owed_q != '0) || (work_q == 0));
 
+      // one beat a cycle, and every stored line finds a free line and buffer room
+      assert (!(first_q && second_q));
+      if (u_dut.u_store.rsp_line_first) begin
+        assert (!rd_rsp.last);
+        assert (u_dut.u_store.free_q[u_dut.u_store.alloc_line]);
+      end
+      if (u_dut.u_store.buffer_push) begin
+        assert (u_dut.u_store.buffer_count_q <= 2'd1);
+      end
+
       // every read in the heap, aligned, and on an id not in flight
       if (rd_req_valid) begin
         assert (rd_req.rng == RngHeap);
@@ -263,12 +299,11 @@ module fv_scanner
   end
 
 `ifdef FV_COVER
-  // depths at which a header line, a dispatch and a slot are first reached
+  // the last beat of a header line and a dispatch
   always @(posedge clk_i) begin
     if (past_valid && rst_ni) begin
       cover (rd_rsp_valid && (rd_rsp.id[5:4] == 2'd0) && rd_rsp.last);
-      cover (u_dut.u_object.s5_valid_q);
-      cover (ref_valid);
+      cover (u_dut.u_object.dispatch);
     end
   end
 `endif

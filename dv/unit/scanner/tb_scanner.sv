@@ -772,9 +772,7 @@ module tb_scanner;
   } line_t;
 
   read_t       stored       [$];
-  line_t       selected     [$];
   line_t       current;
-  int unsigned in_pipe      [NumScanReads];
   logic        id_busy      [64];
   int unsigned in_flight;
   int unsigned max_in_flight;
@@ -783,14 +781,12 @@ module tb_scanner;
   int unsigned req_rate;
   int unsigned min_latency;
   int unsigned max_latency;
-  int unsigned select_delay;
+  int unsigned start_gap;
   logic        hold         [NumScanReads];
 
   function automatic void memory_clear();
     stored.delete();
-    selected.delete();
     in_flight = 0;
-    for (int k = 0; k < NumScanReads; k++) in_pipe[k] = 0;
     for (int i = 0; i < 64; i++) id_busy[i] = 1'b0;
   endfunction
 
@@ -841,9 +837,19 @@ module tb_scanner;
       in_flight--;
     end
 
-    // select at most one stored line of a class that has room
+    // A line starts in a cycle in which its class has room and presents its
+    // first beat in the next cycle. No line starts while the line whose first
+    // beat is presented now still has its second beat to come.
+    if (rd_rsp_valid && !rd_rsp.last) begin
+      rd_rsp_valid <= 1'b1;
+      rd_rsp.beat  <= 1'b1;
+      rd_rsp.last  <= 1'b1;
+      rd_rsp.data  <= beat_data(longint'(current.req.addr) - longint'(ctx.heap_pa_base) + 32);
+      return;
+    end
+
     for (int k = 0; k < NumScanReads; k++) begin
-      if (room[k] && !hold[k] && in_pipe[k] < 2) begin
+      if (room[k] && !hold[k] && $urandom_range(0, 99) >= start_gap) begin
         foreach (stored[i]) begin
           if (stored[i].due <= cycle && stored[i].req.id[5:4] == 2'(k)) begin
             eligible.push_back(k);
@@ -859,21 +865,9 @@ module tb_scanner;
       k = eligible[$urandom_range(0, eligible.size() - 1)];
       foreach (stored[j]) if (stored[j].due <= cycle && stored[j].req.id[5:4] == 2'(k)) pick.push_back(j);
       i = pick[$urandom_range(0, pick.size() - 1)];
-      selected.push_back('{req: stored[i].req, start: cycle + 1 + select_delay});
+      current = '{req: stored[i].req, start: cycle};
       stored.delete(i);
-      in_pipe[k]++;
       delivered[k]++;
-    end
-
-    // beats of the next cycle, the two of a line back to back
-    if (rd_rsp_valid && !rd_rsp.last) begin
-      rd_rsp_valid <= 1'b1;
-      rd_rsp.beat  <= 1'b1;
-      rd_rsp.last  <= 1'b1;
-      rd_rsp.data  <= beat_data(longint'(current.req.addr) - longint'(ctx.heap_pa_base) + 32);
-    end else if (selected.size() > 0 && selected[0].start <= cycle + 1) begin
-      current = selected.pop_front();
-      in_pipe[current.req.id[5:4]]--;
       rd_rsp_valid  <= 1'b1;
       rd_rsp.id     <= current.req.id;
       rd_rsp.beat   <= 1'b0;
@@ -1201,13 +1195,13 @@ module tb_scanner;
   // ==========================================================================
 
   function automatic void set_timing(int unsigned requests, int unsigned sinks, int unsigned pops,
-                                     int unsigned low, int unsigned high, int unsigned delay);
+                                     int unsigned low, int unsigned high, int unsigned gap);
     req_rate     = requests;
     sink_rate    = sinks;
     pop_rate     = pops;
     min_latency  = low;
     max_latency  = high;
-    select_delay = delay;
+    start_gap    = gap;
   endfunction
 
   function automatic string kind_name(int unsigned kind);
@@ -1282,7 +1276,6 @@ module tb_scanner;
         $display("  stored read %h id %h due %0d, room %b", stored[i].req.addr, stored[i].req.id,
                  stored[i].due, rd_room);
       end
-      foreach (selected[i]) $display("  selected read %h id %h", selected[i].req.addr, selected[i].req.id);
       stack_on = 1'b0;
       rst_n    = 1'b0;
       repeat (4) @(negedge clk);
@@ -1367,7 +1360,7 @@ module tb_scanner;
     memory_clear();
     clear_channels();
     clear_results();
-    set_timing(100, 100, 100, 120, 120, 1);
+    set_timing(100, 100, 100, 120, 120, 0);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -1385,14 +1378,14 @@ module tb_scanner;
     build_mixed(1'b0, 150);
     load_job("mixed 64-bit");
     finish_job();
-    set_timing(60, 50, 60, 2, 300, 2);
+    set_timing(60, 50, 60, 2, 300, 50);
     build_mixed(1'b1, 150);
     load_job("mixed compressed");
     finish_job();
 
     // one read kind without room for thousands of cycles
     for (int unsigned kind = 0; kind < NumScanReads; kind++) begin
-      set_timing(80, 70, 90, 20, 200, 1);
+      set_timing(80, 70, 90, 20, 200, 25);
       build_mixed(kind[0], 250);
       load_job($sformatf("hold %s", kind_name(kind)));
       run_hold(kind);
@@ -1400,7 +1393,7 @@ module tb_scanner;
     end
 
     // offset lists of uncached types popped together under backpressure
-    set_timing(30, 60, 100, 100, 300, 1);
+    set_timing(30, 60, 100, 100, 300, 25);
     build_lists(1'b0, 60);
     load_job("lists 64-bit");
     finish_job();
@@ -1413,7 +1406,7 @@ module tb_scanner;
     build_thrash(1'b0, 300, 24);
     load_job("thrash short latency");
     finish_job();
-    set_timing(70, 80, 100, 100, 250, 1);
+    set_timing(70, 80, 100, 100, 250, 25);
     build_thrash(1'b1, 300, 24);
     load_job("thrash long latency");
     finish_job();
@@ -1436,7 +1429,7 @@ module tb_scanner;
     finish_job();
 
     // heap offsets up to the largest limit of each mode
-    set_timing(70, 70, 80, 2, 200, 1);
+    set_timing(70, 70, 80, 2, 200, 25);
     build_mixed(1'b0, 150, 1'b1);
     load_job("wide 64-bit");
     finish_job();
@@ -1446,7 +1439,7 @@ module tb_scanner;
 
     // every side closed now and then for hundreds of cycles
     bursts = 1'b1;
-    set_timing(80, 80, 80, 2, 200, 2);
+    set_timing(80, 80, 80, 2, 200, 50);
     build_mixed(1'b0, 150);
     load_job("bursts 64-bit");
     finish_job();
@@ -1457,7 +1450,7 @@ module tb_scanner;
     for (int side = 0; side < 6; side++) closed[side] = 0;
 
     // aborts early, in mid-job and late, each followed by a clean job
-    set_timing(80, 70, 80, 2, 150, 1);
+    set_timing(80, 70, 80, 2, 150, 25);
     run_abort("abort early", 1'b0, 40, 1);
     build_mixed(1'b1, 100);
     load_job("after early abort");
