@@ -162,9 +162,13 @@ Ingest unit       Tied high, every beat is taken
 Live-byte unit    Tied high, a response stalls the add input instead
 Mark-bit unit     Flop, high while its two-line fill buffer is empty after
                   the line arriving in the cycle
-Stack             Flop, high while its two-beat fill queue is empty after the
-                  cycle, which absorbs two lines written at half a beat per cycle
-Scanner           Flop per read kind, from its own line storage
+Stack             Flop, low in the cycle after every beat, so a line starts only
+                  once the two-stage delay line has written the high halves of
+                  the previous line into the RAM pair
+Scanner           Flop per read kind, high while one line of that kind is free
+                  and the one-beat write buffer will be empty in the next cycle,
+                  which suffices because every stored line has two beats and no
+                  line starts in the cycle after another starts
 ================  ===============================================================
 
 3 Write path
