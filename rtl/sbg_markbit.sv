@@ -166,9 +166,7 @@ module sbg_markbit
   owner_t                        owner_q;
   way_vec_t                      s2_valid;
   way_vec_t                      s2_locked;
-  way_vec_t                      ring_unlocked;
-  way_vec_t                      local_unlocked;
-  way_vec_t                      clear_unlocked;
+  way_vec_t                      admit_unlocked;
   way_t                          victim_ptr_q;
 
   // ---- pipeline registers
@@ -308,9 +306,8 @@ module sbg_markbit
   logic       flush_step;
   in_flight_t ext_ahead;
   logic       ext_room;
-  logic       ring_fits;
-  logic       local_fits;
-  logic       clear_fits;
+  granule_t   admit_granule;
+  logic       admit_fits;
   logic       internal_busy;
 
   assign s1_free = !s1_valid_q || s1_advance;
@@ -349,20 +346,24 @@ module sbg_markbit
   assign ext_room = s1_free && !internal_busy && !clear &&
       (mshr_free > (MshrWidth + 1)'(ext_ahead)) && (pool_free > (PoolWidth + 1)'(ext_ahead));
 
-  assign ring_fits = set_fits(
-      ring_granule, ring_unlocked, s1_ext, set_of(s1_op_q.line), s2_ext, set_of(s2_op_q.line)
-  );
-  assign local_fits = set_fits(
-      local_granule, local_unlocked, s1_ext, set_of(s1_op_q.line), s2_ext, set_of(s2_op_q.line)
-  );
-  assign clear_fits = set_fits(
-      clear_granule, clear_unlocked, s1_ext, set_of(s1_op_q.line), s2_ext, set_of(s2_op_q.line)
+  // ring first, then the filter, then the scanner's clears
+  always_comb begin
+    if (ring_valid) begin
+      admit_granule = ring_granule;
+    end else if (local_valid) begin
+      admit_granule = local_granule;
+    end else begin
+      admit_granule = clear_granule;
+    end
+  end
+
+  assign admit_fits = set_fits(
+      admit_granule, admit_unlocked, s1_ext, set_of(s1_op_q.line), s2_ext, set_of(s2_op_q.line)
   );
 
-  // ring first, then the filter, then the scanner's clears
-  assign ring_take = ext_room && ring_valid && ring_fits;
-  assign local_take = ext_room && !ring_valid && local_valid && local_fits;
-  assign clear_take = ext_room && !ring_valid && !local_valid && clear_valid && clear_fits;
+  assign ring_take = ext_room && ring_valid && admit_fits;
+  assign local_take = ext_room && !ring_valid && local_valid && admit_fits;
+  assign clear_take = ext_room && !ring_valid && !local_valid && clear_valid && admit_fits;
 
   op_t s0_op;
 
@@ -656,12 +657,8 @@ module sbg_markbit
       .dirty_set_i     (s4_dirty),
       .dirty_clear_i   (wb_beat && s4_last_beat),
       .s4_dirty_o      (wb_beat_dirty),
-      .ring_set_i      (set_of(line_of(ring_granule))),
-      .local_set_i     (set_of(line_of(local_granule))),
-      .clear_set_i     (set_of(line_of(clear_granule))),
-      .ring_unlocked_o (ring_unlocked),
-      .local_unlocked_o(local_unlocked),
-      .clear_unlocked_o(clear_unlocked),
+      .admit_set_i     (set_of(line_of(admit_granule))),
+      .admit_unlocked_o(admit_unlocked),
       .flush_set_i     (flush_set),
       .flush_way_i     (flush_way),
       .flush_dirty_o   (flush_dirty)

@@ -46,7 +46,7 @@ module sbg_markbit_data
   /* verilator lint_on SYNCASYNCNET */
 
   localparam int unsigned WordBitWidth = 8;
-  localparam int unsigned PushDepth = 4;
+  localparam int unsigned PushDepth = 2;
   localparam int unsigned PushCountWidth = $clog2(PushDepth + 1);
 
   typedef logic [DataWidth-1:0] word_t;
@@ -206,31 +206,32 @@ module sbg_markbit_data
       (PushCountWidth + 1)'(s4_valid_q && s4_mark_q);
   assign credit_ok_o = credit_used < (PushCountWidth + 1)'(PushDepth);
 
-  stack_entry_t push_in_entry;
-
-  always_comb begin
-    push_in_entry         = '0;
-    push_in_entry.kind    = EntryObject;
-    push_in_entry.granule = s4_granule_q;
-  end
+  // Only the granule is queued, the rest of the entry is constant.
+  granule_t push_granule;
 
   /* verilator lint_off PINCONNECTEMPTY */  // the queue is sized by credit, never full
   sbg_fifo #(
-      .T    (stack_entry_t),
+      .T    (granule_t),
       .Depth(PushDepth)
   ) u_push_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .in_valid_i (fresh_o),
-      .in_data_i  (push_in_entry),
+      .in_data_i  (s4_granule_q),
       .in_ready_o (),
       .out_valid_o(push_valid_o),
-      .out_data_o (push_entry_o),
+      .out_data_o (push_granule),
       .out_ready_i(push_ready_i),
       .count_o    (push_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    push_entry_o         = '0;
+    push_entry_o.kind    = EntryObject;
+    push_entry_o.granule = push_granule;
+  end
 
   // ==========================================================================
   // Assertions

@@ -331,68 +331,57 @@ module sbg_markbit_miss
   // Fill buffer
   // ==========================================================================
 
-  // Two lines, so that room can be given while the buffer is empty: the
-  // memory unit may start two lines on one room signal.
-  localparam int unsigned FillLines = 2;
-
-  logic     [FillLines-1:0] fill_full_q;
+  // One line. Room returns in the cycle after the fill's first beat has been
+  // in stage 2. A fill never stalls past stage 1, and stage 3 has read each
+  // beat by the cycle in which a line started on that room overwrites it.
+  logic                     fill_held_q;
+  logic                     fill_held_d;
+  logic                     fill_full_q;
   logic                     fill_issued_q;
-  logic                     fill_head_q;
-  logic                     fill_tail_q;
-  logic     [          1:0] fill_lines_q;
-  logic     [          1:0] fill_lines_d;
   logic                     fill_room_q;
-  mshr_id_t                 fill_mshr_q   [FillLines];
-  logic     [DataWidth-1:0] fill_data_q   [FillLines] [2];
+  mshr_id_t                 fill_mshr_q;
+  logic     [DataWidth-1:0] fill_data_q   [2];
 
-  assign rsp_fire     = rd_rsp_valid_i && !abort_i;
-  assign rsp_mshr     = mshr_id_t'(rd_rsp_i.id);
-  assign fill_lines_d = fill_lines_q + 2'(rsp_fire && !rd_rsp_i.beat) - 2'(fill_release_i);
+  assign rsp_fire    = rd_rsp_valid_i && !abort_i;
+  assign rsp_mshr    = mshr_id_t'(rd_rsp_i.id);
+  assign fill_held_d = (fill_held_q && !fill_release_i) || (rsp_fire && !rd_rsp_i.beat);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_full_q   <= '0;
+      fill_held_q   <= 1'b0;
+      fill_full_q   <= 1'b0;
       fill_issued_q <= 1'b0;
-      fill_head_q   <= 1'b0;
-      fill_tail_q   <= 1'b0;
-      fill_lines_q  <= '0;
       fill_room_q   <= 1'b0;
     end else if (clear_i) begin
-      fill_full_q   <= '0;
+      fill_held_q   <= 1'b0;
+      fill_full_q   <= 1'b0;
       fill_issued_q <= 1'b0;
-      fill_head_q   <= 1'b0;
-      fill_tail_q   <= 1'b0;
-      fill_lines_q  <= '0;
       fill_room_q   <= 1'b0;
     end else begin
-      if (rsp_fire && rd_rsp_i.last) begin
-        fill_full_q[fill_tail_q] <= 1'b1;
-        fill_tail_q              <= !fill_tail_q;
-      end
       if (fill_take_i) fill_issued_q <= 1'b1;
       if (fill_release_i) begin
-        fill_full_q[fill_head_q] <= 1'b0;
-        fill_head_q              <= !fill_head_q;
-        fill_issued_q            <= 1'b0;
+        fill_full_q   <= 1'b0;
+        fill_issued_q <= 1'b0;
       end
-      fill_lines_q <= fill_lines_d;
-      fill_room_q  <= (32'(fill_lines_d) + 2 <= FillLines);
+      if (rsp_fire && rd_rsp_i.last) fill_full_q <= 1'b1;
+      fill_held_q <= fill_held_d;
+      fill_room_q <= !fill_held_d || filled_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rsp_fire) begin
-      fill_data_q[fill_tail_q][rd_rsp_i.beat] <= rd_rsp_i.data;
-      fill_mshr_q[fill_tail_q]                <= rsp_mshr;
+      fill_data_q[rd_rsp_i.beat] <= rd_rsp_i.data;
+      fill_mshr_q                <= rsp_mshr;
     end
   end
 
   assign rd_room_o    = fill_room_q;
-  assign fill_valid_o = fill_full_q[fill_head_q] && !fill_issued_q;
-  assign fill_mshr_o  = fill_mshr_q[fill_head_q];
-  assign fill_line_o  = line_q[fill_mshr_q[fill_head_q]];
-  assign fill_way_o   = way_q[fill_mshr_q[fill_head_q]];
-  assign fill_data_o  = {fill_data_q[fill_head_q][1], fill_data_q[fill_head_q][0]};
+  assign fill_valid_o = fill_full_q && !fill_issued_q;
+  assign fill_mshr_o  = fill_mshr_q;
+  assign fill_line_o  = line_q[fill_mshr_q];
+  assign fill_way_o   = way_q[fill_mshr_q];
+  assign fill_data_o  = {fill_data_q[1], fill_data_q[0]};
 
   // ==========================================================================
   // Assertions
@@ -418,9 +407,39 @@ module sbg_markbit_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || abort_i)
                    rsp_fire |-> (state_q[rsp_mshr] == MshrRead));
 
-  a_fill_lines :
+  // ---- fill buffer: a beat is overwritten only once stage 3 has read it
+  logic       filled_q;
+  logic [1:0] beat_unread_q;
+  logic       beat_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q      <= 1'b0;
+      beat_unread_q <= '0;
+    end else if (clear_i) begin
+      filled_q      <= 1'b0;
+      beat_unread_q <= '0;
+    end else begin
+      filled_q <= filled_i;
+      if (filled_q) beat_unread_q[0] <= 1'b0;
+      if (fill_release_i) beat_unread_q[1] <= 1'b0;
+      if (rsp_fire) beat_unread_q[rd_rsp_i.beat] <= 1'b1;
+    end
+  end
+
+  assign beat_read = rd_rsp_i.beat ? fill_release_i : filled_q;
+
+  a_fill_beat_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   (rsp_fire && !rd_rsp_i.beat) |-> (32'(fill_lines_q) < FillLines));
+                   rsp_fire |-> (!beat_unread_q[rd_rsp_i.beat] || beat_read));
+
+  a_fill_first_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   (rsp_fire && !rd_rsp_i.beat) |-> (!fill_held_q || fill_release_i));
+
+  a_fill_room_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+                   filled_i |-> (fill_held_q && !rsp_fire));
 
   a_fill_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

@@ -38,12 +38,8 @@ module sbg_markbit_tags #(
     input  logic                    dirty_clear_i,
     output logic                    s4_dirty_o,
     // admission and flush walk
-    input  logic [    SetWidth-1:0] ring_set_i,
-    input  logic [    SetWidth-1:0] local_set_i,
-    input  logic [    SetWidth-1:0] clear_set_i,
-    output logic [        Ways-1:0] ring_unlocked_o,
-    output logic [        Ways-1:0] local_unlocked_o,
-    output logic [        Ways-1:0] clear_unlocked_o,
+    input  logic [    SetWidth-1:0] admit_set_i,
+    output logic [        Ways-1:0] admit_unlocked_o,
     input  logic [    SetWidth-1:0] flush_set_i,
     input  logic [    WayWidth-1:0] flush_way_i,
     output logic                    flush_dirty_o
@@ -93,9 +89,7 @@ module sbg_markbit_tags #(
   assign s2_valid_o       = valid_q[s2_set_i];
   assign s2_locked_o      = locked_q[s2_set_i];
   assign s4_dirty_o       = dirty_q[s4_set_i][s4_way_i];
-  assign ring_unlocked_o  = ~locked_q[ring_set_i];
-  assign local_unlocked_o = ~locked_q[local_set_i];
-  assign clear_unlocked_o = ~locked_q[clear_set_i];
+  assign admit_unlocked_o = ~locked_q[admit_set_i];
   assign flush_dirty_o    = valid_q[flush_set_i][flush_way_i] && dirty_q[flush_set_i][flush_way_i];
 
   // ==========================================================================

@@ -60,9 +60,9 @@ Input registers        3 x 36       One ``sbg_bypass`` per input
 MSHRs                  8 x 38       Line, way, state and waiting count (``Cfg.Mshrs``)
 Replay pool            32 x 15      Waiting requests as MSHR index and bit index
                                     (``Cfg.PoolEntries``)
-Fill buffer            512          One returned line
+Fill buffer            2 x 256      One returned line
 Write-back buffer      512          One victim or flushed line
-Push queue             4 x 64       Newly set marks waiting for the stack
+Push queue             2 x 36       Granules of newly set marks waiting for the stack
 =====================  ===========  ======================================================
 
 1.2 Pipeline
@@ -120,6 +120,8 @@ waits for. A request is admitted when all of the following hold:
   that fall in the same set.
 
 Among the inputs, ring ingress goes first, then the filter, then the clears.
+Only the first valid input can be taken, so the lock bits are read for its set
+alone.
 ``job_abort_i`` and ``job_load_i`` empty the input registers.
 
 2.2 Lookup
@@ -153,7 +155,10 @@ Miss                  Allocate an MSHR and a pool entry, lock a way, leave
 
 A mark can only be read into stage 3 while the push queue has a slot for
 every mark in stages 3 and 4 and one more, so the push in stage 4 always
-fits.
+fits. A slot is held from the read in stage 2 until the stack takes the
+entry, which is four cycles when the stack is ready, and newly set marks read
+at most two words in four cycles. The queue therefore has two slots, and it
+holds only the granule.
 
 2.3 Misses and replay
 ---------------------
@@ -166,13 +171,19 @@ the time of the allocation, because that buffer may hold the same line, and
 the memory unit orders a read behind a write only once the write has been
 handed to it.
 
-The two beats of the response fill one line of the two-line fill buffer.
-``rd_room_o`` is a flop, high only while both lines are free, because the
-memory unit may start a second line before the first beat of the last one is
-seen. The fill goes down the pipeline ahead of all
-other sources. Its first beat sets the tag valid and marks the MSHR done in
-stage 2, and both beats are written in stage 4. A request can join an MSHR
-until that moment, and later ones hit.
+The two beats of the response fill the one-line fill buffer. The fill goes
+down the pipeline ahead of all other sources. Its first beat sets the tag
+valid and marks the MSHR done in stage 2, and both beats are written in stage
+4. A request can join an MSHR until that moment, and later ones hit.
+
+``rd_room_o`` is a flop. It is high while the buffer is free, and it is also
+raised in the cycle after the fill's first beat has been in stage 2. A fill
+never stalls after stage 1, so stage 3 reads beat 0 and beat 1 in the two
+cycles after that, and a line started on that room presents each beat only
+after stage 3 has read the beat it replaces. The room falls in the cycle
+after a first beat arrives, and the memory unit starts no second line before
+the last beat of the first, so one line of storage is enough. A new line can
+then start every six cycles while the fills pass stage 0 without waiting.
 
 Pool entries of a done MSHR replay one per cycle through the whole pipeline.
 The way stays locked while any entry of its MSHR waits, so a replay always
@@ -313,43 +324,68 @@ other granule of its word, because the test-and-set logic treats every bit of
 a word alike. Set 0 holds lines 0, 2 and 4, so the third of them evicts one of
 the first two soon after reset.
 
+no_lost_mark_deep checks the same properties past that depth, in a narrower
+environment (defines ``SCRIPTED`` and ``FAST_MEMORY``). Marks of lines 0, 2, 4
+and 0 again arrive on the ring input in that order, each offered from the
+cycle after the one before was taken, at bit 36 or 37 of either word. A free
+count of one to four ends the sequence, and the flush may follow. Memory takes
+every request at once and starts a line as soon as one is open and room
+allows, in any order among the open reads, and the stack backpressure stays
+free. The third mark evicts line 0 and the fourth reads it back, so the proof
+spans a dirty eviction, the refill of the same line and a dirty flush.
+
+Every proof also checks that a returned beat never overwrites a beat of the
+fill buffer that stage 3 has not read, which is the condition that lets the
+fill buffer hold one line.
+
 The proofs are listed below. ``make formal`` runs each one under its row name
 in ``dv/lists/formal.list``. Times are wall-clock times on the shared build
 machine.
 
-==============================  =======  ==========  =====  ======  ============================================
-Row                             Mode     Engine      Depth  Time    Property
-==============================  =======  ==========  =====  ======  ============================================
-formal_markbit_no_double_mark   bmc      abc bmc3    24     191 s   Reports of the symbolic granule never
-                                                                    exceed one plus its clears, no result comes
-                                                                    without an open request, memory sees only
-                                                                    whole bitmap lines, no line is valid in two
-                                                                    ways of a set
-formal_markbit_no_lost_mark     bmc      abc bmc3    24     119 s   A set bit of the watched granule is held in
-                                                                    memory, a RAM way owning its line, the stage
-                                                                    4 write or the full write-back buffer, every
-                                                                    write of its line carries it, and after the
-                                                                    flush it is in memory, together with the
-                                                                    properties above
-formal_markbit_reach            cover    smtbmc      20     40 s    A newly set mark of the symbolic granule (at
-                                         yices                      cycle 19)
-formal_markbit_reach_evict      cover    smtbmc      24     246 s   The host's bit in a RAM way (cycle 14) and in
-                                         yices                      the stage 4 write (cycle 17), a dirty
-                                                                    eviction of line 0 written with the bit
-                                                                    (cycle 23)
-==============================  =======  ==========  =====  ======  ============================================
+===================================  =======  ==========  =====  ======  ============================================
+Row                                  Mode     Engine      Depth  Time    Property
+===================================  =======  ==========  =====  ======  ============================================
+formal_markbit_no_double_mark        bmc      abc bmc3    24     164 s   Reports of the symbolic granule never
+                                                                         exceed one plus its clears, no result comes
+                                                                         without an open request, memory sees only
+                                                                         whole bitmap lines, no line is valid in two
+                                                                         ways of a set, no fill beat is overwritten
+                                                                         before it is read
+formal_markbit_no_lost_mark          bmc      abc bmc3    24     94 s    A set bit of the watched granule is held in
+                                                                         memory, a RAM way owning its line, the stage
+                                                                         4 write or the full write-back buffer, every
+                                                                         write of its line carries it, and after the
+                                                                         flush it is in memory, together with the
+                                                                         properties above
+formal_markbit_no_lost_mark_deep     bmc      abc bmc3    40     33 s    The properties of no_lost_mark, with the
+                                                                         requests in a fixed order of lines
+formal_markbit_reach                 cover    smtbmc      20     30 s    A newly set mark of the symbolic granule (at
+                                              yices                      cycle 19)
+formal_markbit_reach_evict           cover    smtbmc      24     204 s   The host's bit in a RAM way (cycle 14) and in
+                                              yices                      the stage 4 write (cycle 17), a dirty
+                                                                         eviction of line 0 written with the bit
+                                                                         (cycle 23)
+formal_markbit_reach_flush           bmc      abc bmc3    40     10 s    A completed flush that wrote the bit of line
+                                                                         0 back (cycle 29), in the configuration of
+                                                                         no_lost_mark_deep
+formal_markbit_reach_refill          bmc      abc bmc3    40     12 s    The refill of line 0 after its dirty
+                                                                         eviction, holding the bit in a RAM way
+                                                                         (cycle 38), in the configuration of
+                                                                         no_lost_mark_deep
+===================================  =======  ==========  =====  ======  ============================================
 
-Both proofs are bounded. Within 24 cycles a line holding the watched bit is
-chosen as a victim, read out behind the older writes to it and written to
-memory, which is the case no_lost_mark exists for. With memory and the stack
-always ready and a fixed request sequence, the earliest refill of line 0 after
-its eviction is at cycle 31, and the earliest completed flush that writes a
-dirty line 0 is at cycle 29. Neither is reached by the proofs. Each cycle past
-22 roughly doubles the solver's time, so these paths are left to the model and
-the testbench. The covers for them (``DEEP_COVERS``) are kept in the harness
-for deeper runs. The property-directed engine (abc pdr) on the no_lost_mark
-configuration proved only the two properties on the shape of memory requests
-in seven minutes, so no unbounded proof is in the list.
+The proofs are bounded. Within 24 cycles, and with any request sequence, a
+line holding the watched bit is chosen as a victim, read out behind the older
+writes to it and written to memory. Within 40 cycles, and with the requests in
+the fixed order, line 0 is also read back after that write and flushed dirty.
+The two reach rows for these paths are assertions that the engine is
+expected to break (``expect fail``), and the trace it finds is the witness,
+because the cover engine takes more than a minute a cycle at that depth. Each
+cycle past 22 roughly doubles the solver's time when the requests are free,
+which is why the deep proof fixes their order. The property-directed engine
+(abc pdr) on the no_lost_mark configuration proved only the two properties on
+the shape of memory requests in seven minutes, so no unbounded proof is in the
+list.
 
 The same properties run in simulation as assertions at the end of the modules
 listed below. The watched granule of ``sbg_markbit`` is the first one newly
@@ -367,6 +403,8 @@ a_flush_keeps_mark          sbg_markbit         When the flush is done, no set w
                                                 left only in the cache
 a_one_copy                  sbg_markbit_tags    A fill never makes a second valid way of its
                                                 line in the set
+a_fill_beat_read            sbg_markbit_miss    A returned beat never overwrites a beat of the
+                                                fill buffer that stage 3 has not read
 ==========================  ==================  ===============================================
 
 5.4 Testbench
@@ -383,7 +421,9 @@ memory holds exactly the expected marks. It runs the directed cases from the
 model, random traffic with the stack held off, slow memory, clears followed by
 marks of the same granules, the same bitmap after a completed job, an abort in
 mid-traffic and a reset in mid-traffic, each followed by a clean job, and a
-ring request waiting in the first cycle after reset.
+ring request waiting in the first cycle after reset. A run fails unless some
+line arrives on the room given while the line before is still in the fill
+buffer.
 
 6 Synthesis
 ===========
@@ -402,25 +442,27 @@ Tags in macros              15,958       3,201        8 ps
 Tags in flop RAM            26,327       6,105        32 ps
 Input registers, tags read  24,558       5,682        16 ps
 in stage 1
+Two-line fill buffer        27,037       6,203        11 ps
+One-line fill buffer,       24,328       5,609        1 ps
+two-slot push queue
 ==========================  ===========  ===========  ===============================
 
-The last build differs from the one before it as listed below. Counts are
-approximate, because synthesis trades spare time for area and does not count
-cells alone.
+The last build differs from the one before it as listed below.
 
-* The tags no longer hold the owner bits, which saves 256 tag flops and 24
-  more in the copies.
-* Stage 1 reads the tag flops directly. The read register, the hold register
-  for a stalled stage 1 and the patch of the previous cycle's write are gone
-  (about 200 flops).
-* A victim reads its tag through the stage 1 port instead of a copy of the set
-  tags in stage 2 (80 flops).
-* The three input registers add 108 flops.
+* The fill buffer holds one line instead of two (512 data flops, the head and
+  tail pointers and the second line's read multiplexer).
+* The push queue has two slots of 36 bits instead of four stack entries of 64
+  bits.
+* Admission reads the lock bits of one set, the set of the first valid input,
+  instead of one read for each input.
 
-The tags (2,560 bits), the fill buffer and write-back buffer (512 bits each),
-the stage 4 word (256 bits) and the replay pool (480 bits) hold most of the
-registers. At about three cells per bit of a flop array, the unit stays above
-its budget of 23,000 cells unless one of them goes.
+The tags (2,560 bits), the fill buffer and the write-back buffer (512 bits
+each), the replay pool (480 bits) and the stage 4 word (256 bits) now hold
+most of the registers. A flop of an array with a write enable synthesizes to
+three cells, the flop, an inverter on its output and the hold multiplexer, so
+the tags alone take about 7,700 cells before their read multiplexers. The unit
+remains above its budget of 23,000 cells. The next largest array is the
+replay pool, which is sized by ``Cfg.PoolEntries``.
 
 6.1 Timing paths
 ----------------
@@ -438,5 +480,7 @@ Stage 2 stall                    ``ring_ready_o``,                n/a     Gone
                                  ``clear_ready_o``
 ===============================  ===============================  ======  ==============
 
-The latest path of the last build runs from the stage 4 word address to the
-stage 4 write flag, through the forwarding compare of stage 3.
+The latest path of the last build runs from the set bits of the stage 2 line
+to the way field of the stage 2 register, through the lock read and the
+victim choice, with 1 ps to spare. Synthesis trades spare time for area, so
+the slack of this build says little about the margin of one path.

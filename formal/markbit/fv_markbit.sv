@@ -230,6 +230,30 @@ module fv_markbit
     end
   end
 
+`ifdef SCRIPTED
+  logic  [2:0] script_q;
+  logic  [2:0] script_len;
+  line_t       script_line;
+
+  // script_len has no reset and keeps its first value
+  always_ff @(posedge clk_i) begin
+    script_len <= script_len;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      script_q <= '0;
+    end else if (ring_fire) begin
+      script_q <= script_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (script_len >= 3'd1 && script_len <= 3'd4);
+    script_line = (script_q == 3'd0 || script_q == 3'd3) ? line_t'(0) : line_t'(2 * script_q);
+  end
+`endif
+
   always_ff @(posedge clk_i) begin
     ring_q  <= ring_granule;
     local_q <= local_granule;
@@ -252,6 +276,14 @@ module fv_markbit
       // flush once every request has its result, and nothing after it
       if (flush_i) assume (!flushed_q && open_q == '0 && !push_valid);
       if (flush_i || flushed_q) assume (!ring_valid_i && !local_valid_i && !clear_valid_i);
+`ifdef SCRIPTED
+      // Marks of lines 0, 2, 4 and 0 again on the ring input, in that order,
+      // each offered from the cycle after the one before was taken. A free
+      // count ends the script early, so the flush can follow any of them.
+      assume (ring_valid_i == (script_q < script_len));
+      if (ring_valid_i) assume (line_of(ring_granule) == script_line);
+      assume (!clear_valid_i);
+`endif
       // a short burst of requests, so the proof reaches its flush
       assume (offered_q + 4'(offered) <= 4'(MaxRequests));
 
@@ -334,6 +366,14 @@ module fv_markbit
   always_comb begin
     if (past_valid && rst_ni) begin
       if (beat_two_q) assume (rsp_id_i == beat_id_q);
+`ifdef FAST_MEMORY
+      // Memory takes every request at once and starts a line as soon as
+      // one is open and room allows. The order among open reads stays free.
+      assume (rd_req_ready_i && wr_req_ready_i);
+      if (!beat_two_q && room_q && (read_open_q[0] || read_open_q[1])) begin
+        assume (rsp_pick_i && read_open_q[rsp_id_i]);
+      end
+`endif
     end
   end
 
@@ -412,6 +452,31 @@ module fv_markbit
   end
 
   // --------------------------------------------------------------------------
+  // Fill buffer
+  // --------------------------------------------------------------------------
+
+  // Stage 3 reads beat 0 in the cycle after the fill's first beat leaves
+  // stage 2, and beat 1 when it releases the buffer. A returned beat must
+  // not overwrite a beat that is still unread.
+  logic       filled_q;
+  logic [1:0] unread_q;
+  logic       beat_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= 1'b0;
+      unread_q <= '0;
+    end else begin
+      filled_q <= u_dut.ev_fill;
+      if (filled_q) unread_q[0] <= 1'b0;
+      if (u_dut.fill_release) unread_q[1] <= 1'b0;
+      if (rd_rsp_valid) unread_q[rsp_beat] <= 1'b1;
+    end
+  end
+
+  assign beat_read = rsp_beat ? u_dut.fill_release : filled_q;
+
+  // --------------------------------------------------------------------------
   // Copies of a line
   // --------------------------------------------------------------------------
 
@@ -441,6 +506,15 @@ module fv_markbit
 
   assign sym_write = wr_fire && wr_line == line_of(sym);
 
+  // A reachability run checks its one target alone.
+`ifdef REACH_REFILL
+  `define REACH_TARGET
+`endif
+`ifdef REACH_FLUSH
+  `define REACH_TARGET
+`endif
+
+`ifndef REACH_TARGET
   always_comb begin
     if (past_valid && rst_ni) begin
       // never newly set twice without a clear in between
@@ -452,6 +526,8 @@ module fv_markbit
       if (rd_req_valid) assert (rd_req.line && rd_req.rng == RngBitmap);
       // one line is valid in one way at most
       assert (!two_copies);
+      // a returned beat never overwrites one that stage 3 has not read
+      if (rd_rsp_valid) assert (!unread_q[rsp_beat] || beat_read);
 `ifdef KEEP_SYMBOLIC
       // A set bit, whether the host left it or a mark reported it, is held
       // in memory, the cache, a write or the buffer, and is in memory after
@@ -462,14 +538,25 @@ module fv_markbit
 `endif
     end
   end
+`endif
 
   // --------------------------------------------------------------------------
   // Reachability
   // --------------------------------------------------------------------------
 
-  logic evicted_q;
-  logic refilled_q;
-  logic flush_wrote_q;
+  // A refill is the stage 4 write of a fill of the watched line after that
+  // line was written back dirty.
+  logic  evicted_q;
+  line_t s4_line;
+  line_t watched_line;
+  logic  refill;
+  logic  refilled_q;
+  logic  flush_wrote_q;
+
+  assign s4_line = line_of(u_dut.u_data.s4_granule_q);
+  assign watched_line = line_of(sym);
+  assign refill       = evicted_q && u_dut.u_data.s4_write_q && u_dut.u_data.s4_fill_q &&
+      s4_line == watched_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -479,7 +566,7 @@ module fv_markbit
     end else begin
       if (sym_write && set_q && !flushed_q) evicted_q <= 1'b1;
       if (sym_write && set_q && flushed_q) flush_wrote_q <= 1'b1;
-      if (rd_fire && rd_line == line_of(sym) && evicted_q) refilled_q <= 1'b1;
+      if (refill) refilled_q <= 1'b1;
     end
   end
 
@@ -489,10 +576,13 @@ module fv_markbit
       cover (mem_init && held_ram);
       cover (mem_init && held_write);
       cover (sym_write && set_q && !flushed_q);
-`ifdef DEEP_COVERS
-      cover (refilled_q);
-      cover (sym_write && set_q && flushed_q);
-      cover (flush_done && flush_wrote_q);
+`ifdef REACH_REFILL
+      // expected to fail: the refilled line holds the bit in a RAM way
+      assert (!(refilled_q && set_q && held_ram));
+`endif
+`ifdef REACH_FLUSH
+      // expected to fail: a flush completes after writing the bit back
+      assert (!(flush_done && flush_wrote_q));
 `endif
 `else
       cover (reports_q != '0);

@@ -1,6 +1,7 @@
 # A granule is never reported newly set twice unless it was cleared in
 # between, every request is answered once, memory sees only whole bitmap
-# lines, and no line is valid in two ways of a set. Two sets of two ways, two
+# lines, no line is valid in two ways of a set, and no beat of the fill
+# buffer is overwritten before stage 3 reads it. Two sets of two ways, two
 # MSHRs, four pool entries, five lines, up to four requests, any latency,
 # order and backpressure, and the RAM reduced to bit 37 of each word, which
 # holds the symbolic granule. Bounded proof of 24 cycles from reset with the

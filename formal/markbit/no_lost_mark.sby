@@ -3,7 +3,8 @@
 # host left set or that a mark reported newly set is held every cycle in
 # memory, a RAM way owning its line, the stage 4 write or the full
 # write-back buffer. Every write of its line carries it, and after the flush
-# it is in memory. No line is valid in two ways of a set.
+# it is in memory. No line is valid in two ways of a set, and no beat of the
+# fill buffer is overwritten before stage 3 reads it.
 #
 # Configuration: two sets of two ways, two MSHRs, four pool entries, five
 # lines, up to four requests on the ring and clear inputs, any stack
@@ -15,9 +16,9 @@
 # Bounded proof of 24 cycles from reset with the bit-level engine, about two
 # minutes. The host's bit is filled into a way at cycle 14 and written in
 # stage 4 at cycle 17, and line 0 is evicted dirty and written to memory with
-# the bit at cycle 23 (reach.sby, task evict). A refill of line 0 after that
-# and a completed flush that writes a dirty line 0 are not reached. With
-# memory and the stack always ready they take 31 and 29 cycles.
+# the bit at cycle 23 (reach.sby, task evict). The refill of line 0 after that
+# and a dirty flush of it lie deeper, and no_lost_mark_deep.sby checks them
+# with the requests in a fixed order of lines.
 
 [options]
 mode bmc

@@ -1,29 +1,48 @@
-# Reachability within the proofs' depths, so neither proof is vacuous.
+# Reachability within the proofs' depths, so no proof is vacuous.
 #
 # marks: a newly set mark of the symbolic granule, in the configuration of
 # no_double_mark. The first one is reported at cycle 19.
 #
 # evict: in the configuration of no_lost_mark, the host's bit held in a RAM
 # way and in the stage 4 write, and a dirty eviction of line 0 written to
-# memory with the set bit. The refill of line 0 after its eviction and the
-# flush of a dirty line 0 are compiled with DEEP_COVERS. With memory and the
-# stack always ready they take 31 and 29 cycles.
+# memory with the set bit.
+#
+# flush and refill: in the configuration of no_lost_mark_deep, a completed
+# flush that wrote the set bit of line 0 back (cycle 29), and the refill of
+# line 0 after its dirty eviction, holding the bit in a RAM way (cycle 38).
+# Each is an assertion that the bit-level engine is expected to break, and
+# the trace it finds is the witness.
 
 [tasks]
 marks
 evict
+flush
+refill
 
 [options]
-mode cover
+marks: mode cover
 marks: depth 20
+evict: mode cover
 evict: depth 24
+flush: mode bmc
+flush: depth 40
+flush: expect fail
+refill: mode bmc
+refill: depth 40
+refill: expect fail
+vcd_sim on
 
 [engines]
-smtbmc yices
+marks: smtbmc yices
+evict: smtbmc yices
+flush: abc bmc3
+refill: abc bmc3
 
 [script]
 marks: read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
 evict: read_slang -D SYNTHESIS -DKEEP_SYMBOLIC sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
+flush: read_slang -D SYNTHESIS -DKEEP_SYMBOLIC -DSCRIPTED -DFAST_MEMORY -DREACH_FLUSH sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
+refill: read_slang -D SYNTHESIS -DKEEP_SYMBOLIC -DSCRIPTED -DFAST_MEMORY -DREACH_REFILL sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
 prep -top fv_markbit
 async2sync
 

@@ -113,6 +113,7 @@ module tb_markbit;
   longint unsigned remarks;
   longint unsigned line_reads;
   longint unsigned line_writes;
+  longint unsigned early_lines;
   int unsigned     marks_left;
   bit              traffic_on;
 
@@ -319,6 +320,11 @@ module tb_markbit;
     foreach (writes[i]) if (writes[i].line == line) return 1'b1;
     return 1'b0;
   endfunction
+
+  // lines that arrive while the line before is still in the fill buffer
+  always @(posedge clk) begin
+    if (rst_n && rd_rsp_valid && !rd_rsp.beat && u_dut.u_miss.fill_held_q) early_lines++;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -574,6 +580,7 @@ module tb_markbit;
     remarks         = 0;
     line_reads      = 0;
     line_writes     = 0;
+    early_lines     = 0;
     marks_left      = 0;
     traffic_on      = 1'b0;
     ctx             = '0;
@@ -667,6 +674,12 @@ module tb_markbit;
     set_knobs(80, 80, 80, 40, 60, 30);
     run_marks(1500);
     flush_and_check();
+
+    $display("%0d lines arrived while the line before was in the fill buffer", early_lines);
+    if (early_lines == 0) begin
+      $error("no line arrived on the room given during a fill");
+      errors++;
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
