@@ -160,8 +160,10 @@ Client            Room
 Job unit          Tied high, every beat is taken in the fetch state
 Ingest unit       Tied high, every beat is taken
 Live-byte unit    Tied high, a response stalls the add input instead
-Mark-bit unit     Flop, high while its two-line fill buffer is empty after
-                  the line arriving in the cycle
+Mark-bit unit     Flop, high while its one-line fill buffer is free after the
+                  cycle, and again in the cycle after a fill's first beat has
+                  been in stage 2, from which point stage 3 reads each beat
+                  before a line started on that room can overwrite it
 Stack             Flop, low in the cycle after every beat, so a line starts only
                   once the two-stage delay line has written the high halves of
                   the previous line into the RAM pair
