@@ -25,7 +25,8 @@ sbg_tb_pkg.sv            Shared memory, access ranges, fault injection, case fil
 sbg_axil_master.sv       Register port driver (an interface with read and write tasks)
 sbg_axi_mem.sv           AXI4 slave memory model and master protocol checks
 sbg_host.sv              Host model, mutator, completion checks, directed tests, measurements
-tb_top.sv                Instances, ring wiring, ring, termination and spill monitors
+tb_top.sv                Instances, ring wiring, ring, termination, spill and descriptor
+                         fetch monitors
 =======================  ==================================================================
 
 The file list ``dv/tb/tb.f`` holds only these files. The RTL list of the
@@ -46,7 +47,7 @@ The plusargs are listed below.
 Plusarg             Effect
 ==================  ========================================================================
 +case=DIR           Case folder (required)
-+test=NAME          Directed test applied to the first job block (section 6)
++test=NAME          Directed test applied to the first job block, or a phase test (section 6)
 +measure            Fixed 120-cycle memory without backpressure, measurements and targets
 +measure=report     The same without the targets
 +measure=latency    The same with the termination latency target only
@@ -389,6 +390,43 @@ The outcome of an instance that sees both DONE and the job's ABORT is decided
 by their order on its ingress link. For instance 0, which declares termination
 itself, the two may be up to 4 cycles apart in either order and either outcome
 is accepted.
+
+6.1 Aborts in each job phase
+----------------------------
+
+The phase tests disturb every even job block of the case, and the odd blocks
+run as the case expects, so each aborted job is followed by a normal one. Block
+``2k`` gets a CTRL abort on instance ``k mod 4``. The write is started at a
+delay after an event that the host sees at the ports, and the delay changes
+from block to block. A monitor in ``tb_top`` takes the AR of the descriptor,
+its last R beat and the first other read of the job from the instance's memory
+port. The tests are listed below.
+
+====================  =============================================  =============  ==================================
+Test                  Event                                          Delay          Expected outcome
+====================  =============================================  =============  ==================================
+``abort_fetch``       Response to the instance's doorbell write      0 to 2 cycles  HOST_ABORT, or the case's outcome
+                                                                                    when CTRL was taken before the
+                                                                                    descriptor AR
+``abort_fetch_data``  AR of the descriptor                           0 to 20        HOST_ABORT
+                                                                     cycles
+``abort_check``       Last beat of the descriptor                    0 to 5 cycles  HOST_ABORT
+``abort_flush``       DONE at the instance                           0 to 15        The case's outcome
+                                                                     cycles
+``abort_record``      No response for 300 cycles after DONE, with    0 to 2 cycles  The case's outcome
+                      the completion ring full (blocks 0, 4, 8),
+                      or AW of the record (blocks 2, 6, 10)
+====================  =============================================  =============  ==================================
+
+The completion ring is held full by writing CPL_CONS back by the ring size
+before the doorbells, as a host would leave it after 16 records not yet taken.
+The host frees it again 8 times the delay after the CTRL write. An abort taken
+within 4 cycles after DONE may give either outcome. When the instance
+completes with HOST_ABORT, its ABORT must reach the next instance, and the
+others follow the rule above for DONE and ABORT. When it completes with its
+own outcome, no ABORT may cross any link. The host prints the cycle at which
+both channels of the CTRL write were taken, with the events above, the DONE
+and the record's AW.
 
 7 Measurements
 ==============

@@ -213,6 +213,8 @@ Generator           Heap
                     of them 257 to 800 elements long, over leaves in eight regions
 ``new_region``      One chain of instance 0 through 16 regions, ending in an object alone in a
                     17th region whose live-byte word shares a table line with the first region
+``hop_chain``       One chain rooted at instance 0 whose every slot names an object of the next
+                    owner
 ==================  ==========================================================================
 
 4 Case specs and case folders
@@ -246,9 +248,14 @@ clear_live       Zero the live-byte range before the job (default true)
 live_seed        Region to initial live-byte value, poked before the job
 bad_desc         List of descriptor word overrides: instance, word and value
 inject           List of read faults: kind and device address or object name and byte
-expect           Per instance, completion values that replace the model's (inject cases)
+expect           Per instance, completion values that replace the model's (inject cases,
+                 aborted jobs with roots or SATB buffers, a full spill area)
 spill_blocks     Spill area size in blocks
 root_offset      Bytes added to every root array base (4 puts a compressed array off a word)
+satb_window      SATB window of this job, each edge given against the start or end of one
+                 buffer as instance, buffer index, ``start`` or ``end``, and bytes added
+satb_shift       Bytes skipped before an instance's buffers of this job (4 misaligns
+                 64-bit buffers)
 ===============  =============================================================================
 
 4.2 Case folder
@@ -363,6 +370,19 @@ nested_arrays         64    Arrays of 700 to 1,500 elements whose elements are a
                             several chunks long
 last_new_region       64    The last object opens a 17th region of instance 0, so a dirty live-byte
                             entry in the same table line is evicted before its count is read
+repeat_64             64    Twelve jobs of the small_64 heap, for the phase tests of the testbench,
+                            which abort every other job
+bad_satb              64    A buffer 8 bytes past the window end on instance 3, one 8 bytes below
+                            the window base on instance 0 and one 4 bytes off its alignment on
+                            instance 2, each job followed by a clean one, and a window whose
+                            edges meet the first and last buffers exactly
+spill_full            64    The spill heap with a 1,000-element array and a spill area of one
+                            block, so instance 0 completes with SPILL_FULL and the spill base as
+                            fault and the others with REMOTE_ABORT (given under ``expect``), then
+                            the same job with the usual area
+hop_chain             64    A chain of 160 objects that crosses to the next owner at every slot, so
+                            work restarts behind the token and termination takes more than three
+                            token rounds
 ====================  ====  ====================================================================
 
 The aborted jobs of bad_desc have no roots, because the work that the other
@@ -379,10 +399,11 @@ against results worked out by hand. They cover each decoding step of section
 owner), each invalid-header rule of section 2.3 with its boundary case, slots
 past the object size in bitmaps and offset lists, the sizes of every kind, a
 600-element array, a mark set before the job, the bad-reference bounds,
-live-byte saturation, SATB decoding and the SATB window, and every descriptor
-rule with the boundary values that must pass. Four random heaps are also marked
-by a second, per-reference marker written in the test file, and both must agree
-on every mark and count.
+live-byte saturation, SATB decoding and the SATB window, the window edges and
+buffer shifts of a case spec, and every descriptor rule with the boundary
+values that must pass. Four random heaps are also marked by a second,
+per-reference marker written in the test file, and both must agree on every
+mark and count.
 
 7 Verilator runs
 ================
@@ -535,17 +556,16 @@ would reach them.
 ===========================================  ==================================================
 Cover points missed                          Needed
 ===========================================  ==================================================
-``c_abort_fetch``, ``c_abort_fetch_data``,   A CTRL abort during the descriptor fetch, the
-``c_abort_check``, ``c_abort_record``,       check, the record write and the flush
-``c_abort_flush``
+``c_abort_flush``                            None. The job unit takes an abort cause only in
+                                             the run state (Job and register unit, section
+                                             6). After DONE a CTRL abort or an ABORT message
+                                             is ignored and a write fault sets only the
+                                             status. ``top_abort_flush_repeat_64`` writes
+                                             CTRL in the flush.
 ``c_read_error_<client>``,                   Read faults injected into the root, SATB, bitmap,
 ``c_read_poison_<client>`` (ingest,          live-byte and spill ranges
 markbit, stack, live)
-``c_status_bad_satb``                        A SATB buffer outside its window
-``c_status_spill_full``,                     A spill area smaller than the stack's overflow
-``c_spill_overflow``                         (``spill_blocks``)
 ``c_status_range_fault``                     Never expected, kept as a check
-``c_term_more_rounds``                       Not required, counted for information
 ===========================================  ==================================================
 
 The run ``top_wfault_live_mark_random_regions_64`` with seed 1 fails under

@@ -89,6 +89,7 @@ def build_scenario(spec):
         "same_object":   lambda: sh.same_object_heap(seed, compressed, **heap_spec),
         "spill":         lambda: sh.spill_heap(seed, compressed, **heap_spec),
         "last_remote":   lambda: sh.last_remote_heap(compressed, **heap_spec),
+        "hop_chain":     lambda: sh.hop_chain_heap(compressed, **heap_spec),
         "satb":          lambda: sh.satb_heap(seed, compressed, **heap_spec),
         "last_header":   lambda: sh.last_header_heap(compressed, **heap_spec),
         "list_uncached": lambda: sh.list_uncached_heap(seed, compressed, **heap_spec),
@@ -139,7 +140,11 @@ class CaseWriter:
     def place_refs(self, addr, refs):
         ref_bytes = self.heap.slot_bytes
         for i, value in enumerate(refs):
-            if ref_bytes == 8:
+            if ref_bytes == 8 and addr % 8:
+                # a misaligned SATB buffer, written in halves
+                self.mem.write32(addr + 8 * i, value & sh.MASK32)
+                self.mem.write32(addr + 8 * i + 4, value >> 32)
+            elif ref_bytes == 8:
                 self.mem.write(addr + 8 * i, value)
             else:
                 self.mem.write32(addr + 4 * i, value)
@@ -173,15 +178,17 @@ class CaseWriter:
             roots = root_set(self.scenario, job_spec)
             descs = [self.descriptor(i, seq, job_spec, roots[i]) for i in range(sh.NUM_INSTANCES)]
             satb = {}
+            shifts = job_spec.get("satb_shift", {})
             for inst, buffers in satb_set(self.scenario, job_spec).items():
                 satb[inst] = []
+                self.satb_next[inst] += sh.parse_int(shifts.get(str(inst), 0))
                 for index, refs in enumerate(buffers):
                     addr = self.satb_next[inst]
                     self.place_refs(addr, refs)
                     self.satb_next[inst] = addr + len(refs) * self.heap.slot_bytes
                     satb[inst].append(sm.SatbBuffer(satb_entry_addr(inst, index), addr, len(refs)))
             job = sm.Job(descs=descs, desc_addrs=[desc_addr(i, seq) for i in range(sh.NUM_INSTANCES)],
-                         satb=satb, satb_window=(sh.SATB_WIN_BASE, sh.SATB_WIN_SIZE))
+                         satb=satb, satb_window=self.satb_window(job_spec, satb))
             self.jobs.append((seq, job_spec, job))
 
             # mutator program, planned on the snapshot, with its log after the case's buffers
@@ -191,6 +198,26 @@ class CaseWriter:
                 mutator = sm.Mutator(self.mem, job, job_spec["mutate"], self.heap, self.satb_next)
                 self.plans[seq] = mutator.plan()
                 self.satb_next.update(mutator.log_next)
+
+    def satb_window(self, job_spec, satb):
+        """SATB window of one job. Each edge can be set against a buffer edge,
+        given as [instance, buffer index, "start" or "end", bytes added]."""
+        spec = job_spec.get("satb_window")
+        if spec is None:
+            return (sh.SATB_WIN_BASE, sh.SATB_WIN_SIZE)
+
+        def edge(anchor):
+            inst, index, side, delta = anchor
+            buf = satb[inst][index]
+            at = buf.addr if side == "start" else buf.addr + buf.count * self.heap.slot_bytes
+            return at + sh.parse_int(delta)
+
+        base = edge(spec["base"]) if "base" in spec else sh.SATB_WIN_BASE
+        end = edge(spec["end"]) if "end" in spec else sh.SATB_WIN_BASE + sh.SATB_WIN_SIZE
+        # The window registers hold bytes 47:4 of the base and of the size.
+        if base % 16 or end % 16 or end <= base:
+            raise sm.ModelError("SATB window %x to %x is empty or not 16-byte aligned" % (base, end))
+        return (base, end - base)
 
     def host_writes(self, job_spec, d):
         """zero and poke lines before the doorbells, applied to the model memory too."""
@@ -216,10 +243,14 @@ class CaseWriter:
                   addrs, values)
 
         unknown = False
+        window = (sh.SATB_WIN_BASE, sh.SATB_WIN_SIZE)
         for seq, job_spec, job in self.jobs:
             # host writes use an accepted descriptor's ranges
             descs = [sm.Descriptor.from_words(w) for w in job.descs]
             d = next((x for x in descs if not x.errors()), descs[0])
+            if job.satb_window != window:
+                window = job.satb_window
+                self.lines.append("satb_win %s %s" % (h(window[0]), h(window[1])))
             self.lines.append("job")
             self.lines += self.host_writes(job_spec, d)
             if unknown and not (job_spec.get("clear_bitmap", True) and job_spec.get("clear_live", True)):
@@ -248,18 +279,21 @@ class CaseWriter:
                     cpl.exact = True
             self.results.append(result)
             overrides = job_spec.get("expect", {})
+            statuses = []
             for inst, cpl in enumerate(result.completions):
                 if str(inst) in overrides:
                     cpl = override(cpl, overrides[str(inst)])
                 elif not cpl.exact or job_spec.get("inject"):
                     raise sm.ModelError("job %d instance %d: counts are not predictable, "
                                         "give them under expect" % (seq, inst))
+                statuses.append(cpl.status)
                 self.lines.append("expect %d %s %s %s %s %s" % (
                     inst, h(cpl.status), h(cpl.objects), h(cpl.bytes), h(cpl.bad_min), h(cpl.bad_max)))
                 for value in sorted(cpl.faults):
                     self.lines.append("fault %d %s" % (inst, h(value)))
 
-            ok = all(c.status == sm.STATUS_OK for c in result.completions) and not job_spec.get("inject")
+            # An expected status may replace the model's, as for a full spill area.
+            ok = all(status == sm.STATUS_OK for status in statuses) and not job_spec.get("inject")
             if ok:
                 self.write_check(seq, result)
             unknown = not ok

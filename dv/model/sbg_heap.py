@@ -645,6 +645,20 @@ def last_remote_heap(compressed=False, chain=40):
     return scenario
 
 
+def hop_chain_heap(compressed=False, hops=160):
+    """One chain whose every reference leads to the next owner, so work restarts
+    at each instance after the token has passed it."""
+    heap = Heap(4 * REGION_BYTES, compressed=compressed)
+    leaf, pair = leaf_type(heap), pair_type(heap)
+    scenario = Scenario(heap)
+
+    head = heap.instance(leaf, hops % NUM_INSTANCES)
+    for hop in range(hops - 1, -1, -1):
+        head = heap.instance(pair, hop % NUM_INSTANCES, refs=[head])
+    scenario.add_roots(0, [head])
+    return scenario
+
+
 def satb_heap(seed, compressed=False, buffers=(1, 300, 40, 0), objects=800):
     """Few roots, most of the heap reached from SATB buffers, ring wrap on instance 1."""
     rng = np.random.default_rng(seed)

@@ -661,3 +661,51 @@ def test_close_point_ends_the_thread(tmp_path, close, tail):
     for op, want in zip(program[-len(tail):], tail):
         assert op[1] == (reach if want[1] is None else want[1])
     assert all(op[0] != "close" for op in program[:-1])
+
+
+# ----------------------------------------------------------------------------
+# SATB window and buffer placement of a case spec
+# ----------------------------------------------------------------------------
+
+def satb_case(tmp_path, job_spec):
+    spec = {"mode": 64,
+            "heap": {"recipe": "satb", "seed": 21, "buffers": [3, 4, 5, 3], "objects": 300},
+            "jobs": [job_spec]}
+    writer = sg.CaseWriter(spec, str(tmp_path), "window")
+    writer.prepare()
+    return writer, writer.jobs[0][2]
+
+
+def test_window_edge_on_a_buffer_end(tmp_path):
+    writer, job = satb_case(tmp_path, {"satb_window": {"end": [3, 0, "end", 0]}})
+    first = job.satb[3][0]
+    assert sum(job.satb_window) == first.addr + 8 * first.count
+    result = sm.run_job(writer.mem, job)
+    assert [c.status for c in result.completions] == [9, 9, 9, 7]
+    assert result.completions[3].faults == {job.satb[3][1].entry}
+
+
+def test_window_base_on_a_buffer_start(tmp_path):
+    writer, job = satb_case(tmp_path, {"satb_window": {"base": [0, 0, "start", 0]}})
+    assert job.satb_window[0] == job.satb[0][0].addr
+    result = sm.run_job(writer.mem, job)
+    assert [c.status for c in result.completions] == [0, 0, 0, 0]
+
+
+def test_shifted_buffers_are_misaligned(tmp_path):
+    writer, job = satb_case(tmp_path, {"satb_shift": {"2": 4}})
+    buf = job.satb[2][0]
+    assert buf.addr % 8 == 4
+    refs = writer.scenario.satb[2][0]
+    for i, value in enumerate(refs):
+        low = writer.mem.read32(buf.addr + 8 * i)
+        high = writer.mem.read32(buf.addr + 8 * i + 4)
+        assert low | (high << 32) == value
+    result = sm.run_job(writer.mem, job)
+    assert [c.status for c in result.completions] == [9, 9, 7, 9]
+    assert result.completions[2].faults == {buf.entry}
+
+
+def test_window_edge_off_sixteen_bytes_refused(tmp_path):
+    with pytest.raises(sm.ModelError):
+        satb_case(tmp_path, {"satb_window": {"end": [3, 0, "end", 8]}})

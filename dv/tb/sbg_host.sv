@@ -1200,6 +1200,180 @@ module sbg_host
   endtask
 
   // --------------------------------------------------------------------------
+  // CTRL abort timed against each phase of a job
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned QuietCycles = 300;
+
+  // Writes CTRL at once and returns the cycle in which both channels were taken.
+  task automatic abort_now(int unsigned inst, output longint unsigned accepted);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    fork
+      abort_command(inst, 1'b1);
+      while (!(aw_done && w_done)) begin
+        @(posedge clk_i);
+        if (port[inst].awvalid && port[inst].awready && port[inst].awaddr == RegCtrl)
+          aw_done = 1'b1;
+        if (port[inst].wvalid && port[inst].wready && port[inst].wdata == 32'h1) w_done = 1'b1;
+      end
+    join
+    accepted = cycle;
+    host_abort_cycle[inst] = accepted;
+  endtask
+
+  function automatic bit flush_quiet(int unsigned inst);
+    return cycle - done_at(inst) >= QuietCycles && cycle - last_response[inst] >= QuietCycles &&
+        reads_open[inst] == 0;
+  endfunction
+
+  // Waits for the event that starts a phase, as the host sees it at the ports.
+  task automatic wait_phase(string phase, int unsigned inst, int unsigned step);
+    case (phase)
+      "fetch_data": while (desc_ar_cycle[inst] == 0 && !irq_i[inst]) @(posedge clk_i);
+      "check":      while (desc_data_cycle[inst] == 0 && !irq_i[inst]) @(posedge clk_i);
+      "flush":      while (done_at(inst) == 0 && !irq_i[inst]) @(posedge clk_i);
+      "record": begin
+        if (step % 2 == 0) begin
+          // The record is held by the full completion ring, so the instance
+          // waits in its record phase once the flush has gone quiet.
+          while (done_at(inst) == 0 && !irq_i[inst]) @(posedge clk_i);
+          while (!irq_i[inst] && !flush_quiet(inst)) @(posedge clk_i);
+        end else begin
+          while (cpl_aw_cycle[inst] == 0 && !irq_i[inst]) @(posedge clk_i);
+        end
+      end
+      default:      ;
+    endcase
+  endtask
+
+  // Delay after the phase event, so that the runs of one row walk through it.
+  function automatic int unsigned phase_offset(string phase, int unsigned step);
+    case (phase)
+      "fetch":      return step % 3;
+      "fetch_data": return 4 * step;
+      "check":      return step;
+      "flush":      return 3 * step;
+      default:      return (step / 2) % 3;
+    endcase
+  endfunction
+
+  task automatic abort_in_phase(case_block block, string phase, int unsigned step);
+    int unsigned     target = step % NumInst;
+    int unsigned     offset = phase_offset(phase, step);
+    bit              held = phase == "record" && step % 2 == 0;
+    longint unsigned accepted = 0;
+    longint unsigned done;
+    outcome          want;
+    bit              all_ok = 1'b1;
+    bit              rung = 1'b0;
+    string           where;
+
+    note($sformatf(
+         "abort_%s: instance %0d, offset %0d%s", phase, target, offset, held ? ", ring full" : ""));
+    prepare(block);
+    for (int i = 0; i < NumInst; i++) begin
+      desc_ar_cycle[i]   = 0;
+      desc_data_cycle[i] = 0;
+      run_read_cycle[i]  = 0;
+    end
+    mem_save();
+    if (held) reg_write(target, RegCplCons, cpl_cons[target] - (32'd1 << CplRingLog2));
+    for (int i = 0; i < NumInst; i++) mark_times[i].delete();
+
+    block_active = 1'b1;
+    block_start  = cycle;
+    fork
+      begin
+        doorbell(target, phase == "fetch");
+        rung = 1'b1;
+        wait_phase(phase, target, step);
+        wait_cycles(offset);
+        if (!irq_i[target]) abort_now(target, accepted);
+        if (held) begin
+          wait_cycles(8 * offset);
+          reg_write(target, RegCplCons, cpl_cons[target]);
+        end
+      end
+      begin
+        fork
+          if (target != 0) doorbell(0);
+          if (target != 1) doorbell(1);
+          if (target != 2) doorbell(2);
+          if (target != 3) doorbell(3);
+        join
+        wait (rung);
+        doorbell_cycle = cycle;
+        fork
+          feed_all(block);
+          collect_all();
+        join
+      end
+    join
+
+    // the phase in which CTRL was taken, as far as the ports show it
+    done = done_at(target);
+    if (accepted == 0) where = "after the completion";
+    else if (desc_ar_cycle[target] == 0 || accepted < desc_ar_cycle[target])
+      where = "before the descriptor read";
+    else if (desc_data_cycle[target] == 0 || accepted <= desc_data_cycle[target])
+      where = "during the descriptor read";
+    else if (run_read_cycle[target] == 0 || accepted < run_read_cycle[target])
+      where = "before the first read of the job";
+    else if (done == 0 || accepted <= done) where = "while marking";
+    else if (cpl_aw_cycle[target] == 0 || accepted < cpl_aw_cycle[target])
+      where = "after DONE, before the record";
+    else where = "after the record write";
+    note($sformatf(
+         "abort_%s: CTRL taken at %0d %s (descriptor %0d, data %0d, first read %0d, DONE %0d, record %0d)",
+         phase,
+         accepted,
+         where,
+         desc_ar_cycle[target],
+         desc_data_cycle[target],
+         run_read_cycle[target],
+         done,
+         cpl_aw_cycle[target]
+         ));
+    if (accepted == 0 && phase != "record")
+      fail($sformatf("abort_%s: the job completed before the CTRL write", phase));
+
+    // A CTRL abort after DONE is ignored. Before it the job ends with
+    // HOST_ABORT, except that one taken before the descriptor read may find
+    // no job yet.
+    want = case_outcome(block, target);
+    if (accepted == 0 || (done != 0 && done + RaceCycles < accepted)) begin
+      for (int i = 0; i < NumInst; i++)
+      if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
+    end else if ((done != 0 && accepted <= done + RaceCycles) ||
+                 desc_ar_cycle[target] == 0 || accepted < desc_ar_cycle[target]) begin
+      if (records[target].status != StatusOk) want = new(StatusHostAbort);
+    end else begin
+      want = new(StatusHostAbort);
+    end
+    check_record(target, current_tag, want);
+    for (int i = 0; i < NumInst; i++) begin
+      if (records[i].status != StatusOk) all_ok = 1'b0;
+      if (i == target) continue;
+      if (records[target].status == StatusOk) check_record(i, current_tag, case_outcome(block, i));
+      else check_record(i, current_tag, late_outcome(block, i));
+    end
+    if (records[target].status == StatusHostAbort && abort_msg_cycle[(target+1)%NumInst] == 0)
+      fail($sformatf("instance %0d: HOST_ABORT without an ABORT message", target));
+    compare_ok(block);
+    finish_block();
+    if (!all_ok) mem_restore();
+  endtask
+
+  // Every even block gets the abort, and every odd one runs as the case expects.
+  task automatic test_abort_phase(string phase);
+    for (int b = 0; b < cases.blocks.size(); b++) begin
+      if (b % 2 == 0) abort_in_phase(cases.blocks[b], phase, b / 2);
+      else run_block(cases.blocks[b]);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main program
   // --------------------------------------------------------------------------
 
@@ -1254,6 +1428,10 @@ module sbg_host
       "wfault_record": test_record_fault(cases.blocks[0]);
       "abort_after_done": test_abort_after_done(cases.blocks[0]);
       "abort_msg_after_done": test_abort_msg_after_done(cases.blocks[0]);
+      "abort_fetch", "abort_fetch_data", "abort_check", "abort_flush", "abort_record": begin
+        test_abort_phase(test.substr(6, test.len() - 1));
+        first = cases.blocks.size();
+      end
       "reset_indices": begin
         if (cases.blocks.size() < 2) $fatal(1, "reset_indices needs two job blocks");
         test_reset_indices(cases.blocks[0], cases.blocks[1]);

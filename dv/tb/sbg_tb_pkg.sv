@@ -321,6 +321,12 @@ package sbg_tb_pkg;
   bit line_watch[addr_t];
   longint unsigned line_read[addr_t];
 
+  // descriptor read, its last beat and the first other read of the job, for
+  // aborts timed against the phases of a job
+  longint unsigned desc_ar_cycle[NumInst];
+  longint unsigned desc_data_cycle[NumInst];
+  longint unsigned run_read_cycle[NumInst];
+
   function automatic addr_t line_of(addr_t addr);
     return {addr[47:6], 6'h00};
   endfunction

@@ -296,6 +296,29 @@ module tb_top;
     end
 
     // ------------------------------------------------------------------------
+    // Descriptor fetch and first read of the job, seen at the memory port
+    // ------------------------------------------------------------------------
+
+    logic [AxiIdWidth-1:0] desc_id;
+
+    // Only the descriptor read is open during a fetch, so its ID names its beats.
+    always @(posedge clk) begin : p_phase_view
+      if (rst_n[i]) begin
+        if (arvalid && arready) begin
+          if (!in_range(i, RngJobRing, araddr)) begin
+            if (run_read_cycle[i] == 0) run_read_cycle[i] = cycle;
+          end else if (desc_ar_cycle[i] == 0) begin
+            desc_ar_cycle[i] = cycle;
+            desc_id = arid;
+          end
+        end
+        if (rvalid && rready && rlast && rid == desc_id && desc_ar_cycle[i] != 0 &&
+            desc_data_cycle[i] == 0)
+          desc_data_cycle[i] = cycle;
+      end
+    end
+
+    // ------------------------------------------------------------------------
     // Reset behaviour of the instance
     // ------------------------------------------------------------------------
 
