@@ -56,6 +56,7 @@ Plusarg             Effect
 +reset_inst=N       Instance reset by ``reset_mid``, ``reset_first_cycle`` and ``reset_indices``
 +fault_inst=N       Instance whose descriptor or record write fails, or that gets the CTRL
                     abort in ``abort_after_done``
++fault_skip=N       Most reads of the range passed over by a read fault test (section 3.2)
 +trace_memory       Print every AR, AW and B transfer
 +trace_ring         Print every ring message
 ==================  ========================================================================
@@ -101,6 +102,25 @@ the injection table. The table holds the ``inject`` lines of the current job
 block, and it is cleared after the block. The heap fault tests instead fault
 every beat of one heap read, chosen as the first heap read after a random
 count of 0 to 12 others.
+
+The read fault tests fault one read of a chosen range, the first one after a
+random count of other reads of that range, on whichever instance makes it. Only
+that instance's read is faulted, because another instance may read the same
+live-byte or heap line. A two-beat read is faulted on its first beat, its
+second or both, and SLVERR or DECERR is drawn from the seed. Poison sets
+``ruser`` with an OKAY response. The ranges and the counts, which
+``+fault_skip`` can change, are listed below.
+
+===============  ===============  =====================
+Range            Test suffix      Reads passed over
+===============  ===============  =====================
+Root array       ``root``         0 to 3
+SATB ring        ``satb_ring``    0 to 3
+SATB buffers     ``satb``         0 to 40
+Bitmap           ``bitmap``       0 to 60
+Spill area       ``spill``        0 to 40
+Live-byte table  ``live``         0 to 60
+===============  ===============  =====================
 
 The write fault tests answer chosen writes with SLVERR or DECERR (drawn from
 the seed). The memory model picks a write when its address is taken: the first
@@ -358,21 +378,31 @@ reset_first_cycle       One instance is reset before the first block. In the fir
                         reset rises, the host starts a read of ID and a write of JOB_CONS on it and the
                         doorbells of the other three. It then programs the instance and rings its
                         doorbell. The block must complete as the case expects.
+rfault_<range>          SLVERR or DECERR on one read of the range (section 3.2). That instance
+                        completes with AXI_ERROR and the address of the read or of a faulted beat as
+                        fault. Its ABORT reaches every other instance, which completes with
+                        REMOTE_ABORT.
+rpoison_<range>         As rfault_<range>, with poisoned data and status POISON.
 wfault_bitmap_mark      A write error on a bitmap line write-back made before DONE. That instance
                         completes with AXI_ERROR and the write's address as fault. Each other instance
                         completes with REMOTE_ABORT, or with OK and its expected counts when DONE
-                        reached it before the ABORT.
+                        reached it before the ABORT. When the failed response arrives before DONE
+                        reaches that instance, its ABORT must reach every other instance, and when it
+                        arrives after DONE, no ABORT may cross any link and the instance must report
+                        the counts of the case. Within 4 cycles of DONE either is accepted.
 wfault_live_mark        As wfault_bitmap_mark, on a live-byte write-back.
 wfault_spill            As wfault_bitmap_mark, on a spill block write.
 wfault_bitmap_flush     A write error on the first two bitmap writes of one instance after DONE. It
-                        completes with AXI_ERROR and the first one's address as fault. The others
-                        complete with OK, no ABORT crosses any link, and memory matches the check
-                        file except the failed writes, so every other write of the flush landed.
+                        completes with AXI_ERROR, the first one's address as fault and the counts of
+                        the case, because its mark was complete. The others complete with OK, no
+                        ABORT crosses any link, and memory matches the check file except the failed
+                        writes, so every other write of the flush landed.
 wfault_live_flush       As wfault_bitmap_flush, on live-byte writes.
 wfault_record           A write error on one instance's completion record. The interrupt rises after
                         its response, LAST_STATUS reads AXI_ERROR with bitmap valid clear, FAULT holds
                         the record address, CPL_PROD and JOB_CONS advance, and CNT_OBJECTS and
-                        CNT_BYTES hold the expected counts. The others complete with OK.
+                        CNT_BYTES hold the expected counts. The others complete with OK, and no ABORT
+                        crosses any link.
 abort_after_done        A CTRL abort to one instance a few cycles after DONE reached it. Every
                         instance completes with OK and no ABORT crosses any link.
 abort_msg_after_done    A CTRL abort to instance 3 as instance 0 declares termination. When its ABORT
@@ -384,6 +414,16 @@ reset_indices           The first block runs, then one instance is reset and pro
                         JOB_PROD, both to the block's sequence index. The instance must read no job
                         ring slot but that one, and the block must complete as the case expects.
 ======================  ================================================================================
+
+The read and write fault tests also check that an aborted instance issues no
+new read or write more than 16 cycles after its abort started, apart from its
+completion record and descriptor reads. The abort starts with the faulted beat
+or the failed write response of that instance, or, at another instance, when it
+passes the job's ABORT on. The arrival of the ABORT is not used, because it
+can wait in the ingress buffer behind REF messages for other instances. A
+request counts from the first cycle of its valid. The interface
+specification gives no figure for this delay, and the 16 cycles allow for
+requests already on their way through the memory unit.
 
 The outcome of an instance that sees both DONE and the job's ABORT is decided
 by their order on its ingress link. For instance 0, which declares termination
@@ -417,7 +457,8 @@ rate means nothing.
 ========
 
 Read bursts interleave only with ``+interleave``. A write error is given only
-by a write fault test, on one range per run.
+by a write fault test, on one range per run, and a read fault test faults one
+read per run.
 
 Only the last job block of a case can carry a mutator, because the generator
 plans every block on the image before the first one and would not see the

@@ -508,7 +508,7 @@ the memory at a fixed 120-cycle latency, to load the read tags.
 -----------
 
 The figures below were measured by ``make coverage`` within ``make check``
-over 120 merged runs (a failing run writes no coverage data). The top module
+over 140 merged runs (a failing run writes no coverage data). The top module
 holds only wiring and has no points of its own. The macro models, the
 testbench and 88 assertion points are not counted.
 
@@ -517,7 +517,7 @@ Unit        Lines               Branches
 ==========  ==================  ==================
 common      28 of 28 (100%)     42 of 42 (100%)
 filter      19 of 19 (100%)     20 of 20 (100%)
-ingest      54 of 55 (98.2%)    85 of 86 (98.8%)
+ingest      54 of 55 (98.2%)    86 of 86 (100%)
 job         115 of 118 (97.5%)  164 of 164 (100%)
 livebytes   51 of 51 (100%)     76 of 76 (100%)
 markbit     124 of 125 (99.2%)  143 of 144 (99.3%)
@@ -526,10 +526,10 @@ ring        26 of 26 (100%)     26 of 26 (100%)
 scanner     186 of 187 (99.5%)  252 of 254 (99.2%)
 stack       46 of 46 (100%)     54 of 54 (100%)
 term        71 of 72 (98.6%)    74 of 76 (97.4%)
-Total       812 of 825 (98.4%)  1109 of 1116 (99.4%)
+Total       812 of 825 (98.4%)  1110 of 1116 (99.5%)
 ==========  ==================  ==================
 
-Of the 56 cover points, 38 are hit. The misses are listed below with what
+Of the 56 cover points, 46 are hit. The misses are listed below with what
 would reach them.
 
 ===========================================  ==================================================
@@ -538,9 +538,6 @@ Cover points missed                          Needed
 ``c_abort_fetch``, ``c_abort_fetch_data``,   A CTRL abort during the descriptor fetch, the
 ``c_abort_check``, ``c_abort_record``,       check, the record write and the flush
 ``c_abort_flush``
-``c_read_error_<client>``,                   Read faults injected into the root, SATB, bitmap,
-``c_read_poison_<client>`` (ingest,          live-byte and spill ranges
-markbit, stack, live)
 ``c_status_bad_satb``                        A SATB buffer outside its window
 ``c_status_spill_full``,                     A spill area smaller than the stack's overflow
 ``c_spill_overflow``                         (``spill_blocks``)
@@ -549,10 +546,13 @@ markbit, stack, live)
 ===========================================  ==================================================
 
 The run ``top_wfault_live_mark_random_regions_64`` with seed 1 fails under
-Verilator, whose random streams differ from the simulator's: instance 2 writes
-its completion record 1,149 cycles after its abort settled, against the bound
-of 256 cycles in the interface specification (section 8.4). It passes in the
-simulator, and its cause has not been found yet.
+Verilator, whose random streams differ from the simulator's. The ABORT of
+instance 1 reaches instance 2 at cycle 1,731, but instance 2 passes it on only
+at cycle 2,871. In between it forwards 38 REF messages from instance 0 to
+instance 3, some of which arrived after the ABORT, and instance 0 keeps
+marking. Instance 2 then writes its completion record 1,149 cycles after its
+last response, against the bound of 256 cycles in the interface specification
+(section 8.4). The same row passes in the simulator.
 
 9 Sign-off
 ==========

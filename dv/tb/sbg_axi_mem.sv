@@ -66,6 +66,8 @@ module sbg_axi_mem
     logic [7:0]            len;
     logic [7:0]            beat;
     longint unsigned       due;
+    inject_e               fault;
+    logic [1:0]            fault_beats;
   } read_t;
 
   typedef struct packed {
@@ -89,12 +91,15 @@ module sbg_axi_mem
     longint unsigned           due;
   } write_t;
 
-  read_t       reads        [$];
-  write_addr_t write_addrs  [$];
-  write_beat_t write_beats  [$];
-  write_t      writes       [$];
+  read_t       reads         [$];
+  write_addr_t write_addrs   [$];
+  write_beat_t write_beats   [$];
+  write_t      writes        [$];
 
   int          present;
+  bit          present_fault;
+  bit          ar_waiting;
+  bit          aw_waiting;
   int unsigned ar_stall;
   int unsigned aw_stall;
   int unsigned w_stall;
@@ -180,6 +185,35 @@ module sbg_axi_mem
     note($sformatf("instance %0d: heap read %012h faulted", Instance, addr));
   endfunction
 
+  // Faults the beats of the chosen read of one range, and only on this
+  // instance, because another may read the same live-byte or heap line.
+  function automatic void arm_read_fault(addr_t addr, logic [7:0] len, output inject_e kind,
+                                         output logic [1:0] beats);
+    kind  = InjectNone;
+    beats = 2'b00;
+    if (read_fault_kind == InjectNone || read_fault_inst >= 0 || !block_active) return;
+    if (range_of_read(Instance, addr, BeatBytes * (int'(len) + 1)) != int'(read_fault_range))
+      return;
+    if (read_fault_skip > 0) begin
+      read_fault_skip--;
+      return;
+    end
+    kind = read_fault_kind;
+    beats = len == 8'd0 ? 2'b01 : 2'($urandom_range(3, 1));
+    read_fault_inst = int'(Instance);
+    read_fault_addr = addr;
+    for (int beat = 0; beat <= int'(len); beat++) begin
+      if (beats[beat]) read_fault_beat_addr.push_back(addr + addr_t'(BeatBytes * beat));
+    end
+    note($sformatf(
+         "instance %0d: %s read %012h faulted on beats %b",
+         Instance,
+         read_fault_range.name(),
+         addr,
+         beats
+         ));
+  endfunction
+
   // The response is chosen when the address is taken.
   function automatic logic [1:0] write_response(addr_t addr);
     bit after_done = done_cycle[Instance] != 0;
@@ -251,13 +285,16 @@ module sbg_axi_mem
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin : p_read
-    int      pick;
-    addr_t   beat_addr;
-    inject_e kind;
+    int            pick;
+    addr_t         beat_addr;
+    inject_e       kind;
+    inject_e       fault;
+    logic    [1:0] fault_beats;
     if (!rst_ni) begin
       reads.delete();
       reads_open[Instance] = 0;
       present = -1;
+      present_fault = 1'b0;
       ar_stall = 0;
       s_axi_arready_o <= 1'b0;
       s_axi_rvalid_o  <= 1'b0;
@@ -270,6 +307,7 @@ module sbg_axi_mem
       // beat taken
       if (s_axi_rvalid_o && s_axi_rready_i) begin
         last_response[Instance] = cycle;
+        if (present_fault && read_fault_cycle == 0) read_fault_cycle = cycle;
         if (reads[present].beat == reads[present].len) reads.delete(present);
         else reads[present].beat = reads[present].beat + 8'd1;
         present = -1;
@@ -289,6 +327,7 @@ module sbg_axi_mem
           fail($sformatf(
                "%s: read %012h while a write to its line is outstanding", where(), s_axi_araddr_i));
         arm_heap_fault(s_axi_araddr_i, s_axi_arlen_i);
+        arm_read_fault(s_axi_araddr_i, s_axi_arlen_i, fault, fault_beats);
         if (in_range(Instance, RngJobRing, s_axi_araddr_i)) begin
           job_reads[Instance]++;
           job_read_addrs[Instance].push_back(s_axi_araddr_i);
@@ -302,7 +341,8 @@ module sbg_axi_mem
                s_axi_arid_i
                ));
         reads.push_back('{id: s_axi_arid_i, addr: s_axi_araddr_i, len: s_axi_arlen_i,
-                        beat: 8'd0, due: cycle + read_delay()});
+                        beat: 8'd0, due: cycle + read_delay(), fault: fault,
+                        fault_beats: fault_beats});
       end
       s_axi_arready_o <= ready_next(ar_stall);
 
@@ -312,9 +352,11 @@ module sbg_axi_mem
       if (present < 0) begin
         pick = pick_read();
         if (pick >= 0 && (fixed_latency || $urandom_range(3, 0) != 0)) begin
-          present   = pick;
-          beat_addr = reads[pick].addr + addr_t'(BeatBytes * int'(reads[pick].beat));
-          kind      = injections.exists(beat_addr) ? injections[beat_addr] : InjectNone;
+          present       = pick;
+          beat_addr     = reads[pick].addr + addr_t'(BeatBytes * int'(reads[pick].beat));
+          kind          = injections.exists(beat_addr) ? injections[beat_addr] : InjectNone;
+          present_fault = reads[pick].fault_beats[reads[pick].beat[0]];
+          if (present_fault) kind = reads[pick].fault;
           s_axi_rvalid_o <= 1'b1;
           s_axi_rid_o <= reads[pick].id;
           s_axi_rdata_o <= mem_read_beat(beat_addr);
@@ -447,6 +489,30 @@ module sbg_axi_mem
           s_axi_bvalid_o <= 1'b0;
         end
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Requests issued before the completion record
+  // --------------------------------------------------------------------------
+
+  // A request counts from the first cycle of its valid, because one that
+  // waits for ready was issued before its handshake. Descriptor reads are
+  // left out, because an instance that has not loaded the job when its ABORT
+  // arrives may still fetch the descriptor.
+  always @(posedge clk_i) begin : p_request
+    if (!rst_ni) begin
+      ar_waiting <= 1'b0;
+      aw_waiting <= 1'b0;
+    end else begin
+      if (block_active && cpl_aw_cycle[Instance] == 0) begin
+        if (s_axi_arvalid_i && !ar_waiting && !in_range(Instance, RngJobRing, s_axi_araddr_i))
+          request_cycle[Instance] = cycle;
+        if (s_axi_awvalid_i && !aw_waiting && !in_range(Instance, RngCplRing, s_axi_awaddr_i))
+          request_cycle[Instance] = cycle;
+      end
+      ar_waiting <= s_axi_arvalid_i && !s_axi_arready_o;
+      aw_waiting <= s_axi_awvalid_i && !s_axi_awready_o;
     end
   end
 

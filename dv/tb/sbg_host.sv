@@ -985,6 +985,7 @@ module sbg_host
     longint unsigned done;
     arm_write_fault(rng, phase, phase == PhaseDone ? 2 : 1);
     prepare(block);
+    clear_requests();
     start_block('1);
     fork
       feed_all(block);
@@ -1003,7 +1004,12 @@ module sbg_host
            done
            ));
       for (int i = 0; i < NumInst; i++) begin
-        if (i == target) begin
+        if (i == target && done != 0 && done + RaceCycles < write_fault_b_cycle) begin
+          // the mark was complete, so the counts are the case's
+          want          = case_outcome(block, i);
+          want.statuses = '{StatusAxiError};
+          want.faults   = '{64'(write_fault_addr[0])};
+        end else if (i == target) begin
           want = new(StatusAxiError);
           want.faults.push_back(64'(write_fault_addr[0]));
         end else begin
@@ -1011,6 +1017,7 @@ module sbg_host
         end
         check_record(i, current_tag, want);
       end
+      if (phase == PhaseMark) check_write_fault_abort(target, done);
       if (phase == PhaseDone) begin
         for (int i = 0; i < NumInst; i++)
         if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
@@ -1024,6 +1031,21 @@ module sbg_host
     finish_block();
     mem_restore();
   endtask
+
+  // A write that fails before DONE reached its instance aborts the job, and
+  // the ABORT goes round every instance. One that fails after DONE sends none.
+  function automatic void check_write_fault_abort(int unsigned target, longint unsigned done);
+    bit early = done == 0 || write_fault_b_cycle + RaceCycles < done;
+    bit late = done != 0 && done + RaceCycles < write_fault_b_cycle;
+    for (int i = 0; i < NumInst; i++) begin
+      if (early && i != target && abort_msg_cycle[i] == 0)
+        fail($sformatf("ABORT from instance %0d did not reach instance %0d", target, i));
+      if (late && abort_msg_cycle[i] != 0)
+        fail($sformatf("ABORT reached instance %0d after a write fault past DONE", i));
+      if (records[i].status != StatusOk && (early || i != target))
+        check_abort_stop(i, abort_start(i, i == target ? write_fault_b_cycle : 0));
+    end
+  endfunction
 
   // The completion record's own write fails on one instance.
   task automatic collect_failed_record(case_block block, int unsigned inst, addr_t record);
@@ -1065,8 +1087,10 @@ module sbg_host
       collect_all(others);
       collect_failed_record(block, target, record);
     join
-    for (int i = 0; i < NumInst; i++)
+    for (int i = 0; i < NumInst; i++) begin
       if (others[i]) check_record(i, current_tag, case_outcome(block, i));
+      if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d", i));
+    end
     foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
     disarm_write_fault();
     finish_block();
@@ -1200,6 +1224,108 @@ module sbg_host
   endtask
 
   // --------------------------------------------------------------------------
+  // Read faults on one range
+  // --------------------------------------------------------------------------
+
+  // Requests already on their way when the abort arrives may still show.
+  localparam int unsigned StopCycles = 16;
+
+  // Reads of the range passed over before the faulted one, at most
+  function automatic int unsigned read_fault_skips(mem_range_e rng);
+    case (rng)
+      RngRoot, RngSatbRing: return 3;
+      RngBitmap, RngLive:   return 60;
+      default:              return 40;
+    endcase
+  endfunction
+
+  // The earliest of the instance's own fault, CTRL and the ABORT it sends on.
+  // An ABORT can wait in the ingress buffer behind REFs for other instances,
+  // so its arrival does not yet mean that the instance has taken it.
+  function automatic longint unsigned abort_start(int unsigned inst, longint unsigned cause);
+    longint unsigned start = cause;
+    longint unsigned sent = abort_msg_cycle[(inst+1)%NumInst];
+    if (sent != 0 && (start == 0 || sent < start)) start = sent;
+    if (host_abort_cycle[inst] != 0 && (start == 0 || host_abort_cycle[inst] < start))
+      start = host_abort_cycle[inst];
+    return start;
+  endfunction
+
+  // No new read or write but the record once the abort has reached the instance
+  function automatic void check_abort_stop(int unsigned inst, longint unsigned start);
+    if (start == 0) return;
+    note($sformatf(
+         "instance %0d: abort at %0d, last request at %0d", inst, start, request_cycle[inst]));
+    if (request_cycle[inst] <= start + StopCycles) return;
+    fail($sformatf(
+         "instance %0d: request issued at cycle %0d, %0d cycles after the abort at %0d",
+         inst,
+         request_cycle[inst],
+         request_cycle[inst] - start,
+         start
+         ));
+  endfunction
+
+  function automatic void clear_requests();
+    for (int i = 0; i < NumInst; i++) request_cycle[i] = 0;
+  endfunction
+
+  function automatic void disarm_read_fault();
+    read_fault_kind = InjectNone;
+    read_fault_inst = -1;
+  endfunction
+
+  // SLVERR or DECERR (rfault) or poison (rpoison) on one read of a range, on
+  // whichever instance reaches it
+  task automatic test_read_fault(case_block block, mem_range_e rng, bit poison);
+    outcome      want;
+    int          target;
+    int unsigned skip_max = read_fault_skips(rng);
+    void'($value$plusargs("fault_skip=%d", skip_max));
+    read_fault_kind  = poison ? InjectPoison : $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
+    read_fault_range = rng;
+    read_fault_skip  = $urandom_range(skip_max, 0);
+    read_fault_inst  = -1;
+    read_fault_cycle = 0;
+    read_fault_beat_addr.delete();
+    prepare(block);
+    clear_requests();
+    start_block('1);
+    fork
+      feed_all(block);
+      collect_all();
+    join
+    target = read_fault_inst;
+    if (target < 0) begin
+      fail($sformatf("read fault: no %s read was faulted", rng.name()));
+    end else begin
+      note($sformatf(
+           "read fault: instance %0d, read %012h, first faulted beat taken at %0d",
+           target,
+           read_fault_addr,
+           read_fault_cycle
+           ));
+      if (read_fault_cycle == 0) fail("read fault: the faulted beat was never delivered");
+      for (int i = 0; i < NumInst; i++) begin
+        if (i == target) begin
+          want = new(poison ? StatusPoison : StatusAxiError);
+          want.faults.push_back(64'(read_fault_addr));
+          foreach (read_fault_beat_addr[k]) want.faults.push_back(64'(read_fault_beat_addr[k]));
+        end else begin
+          want = new(StatusRemoteAbort);
+          if (abort_msg_cycle[i] == 0)
+            fail($sformatf("ABORT from instance %0d did not reach instance %0d", target, i));
+        end
+        check_record(i, current_tag, want);
+        check_abort_stop(i, abort_start(i, i == target ? read_fault_cycle : 0));
+      end
+    end
+    disarm_read_fault();
+    finish_block();
+    mem_restore();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main program
   // --------------------------------------------------------------------------
 
@@ -1227,6 +1353,7 @@ module sbg_host
 
     cases           = new;
     disarm_write_fault();
+    disarm_read_fault();
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=<folder> given");
     if (!mem_load({case_dir, "/mem.hex"})) $fatal(1, "cannot read %s/mem.hex", case_dir);
     if (!cases.load(case_dir)) $fatal(1, "cannot read %s/case.txt", case_dir);
@@ -1252,6 +1379,18 @@ module sbg_host
       "wfault_bitmap_flush": test_write_fault(cases.blocks[0], RngBitmap, PhaseDone);
       "wfault_live_flush": test_write_fault(cases.blocks[0], RngLive, PhaseDone);
       "wfault_record": test_record_fault(cases.blocks[0]);
+      "rfault_root": test_read_fault(cases.blocks[0], RngRoot, 1'b0);
+      "rfault_satb": test_read_fault(cases.blocks[0], RngSatbBuf, 1'b0);
+      "rfault_satb_ring": test_read_fault(cases.blocks[0], RngSatbRing, 1'b0);
+      "rfault_bitmap": test_read_fault(cases.blocks[0], RngBitmap, 1'b0);
+      "rfault_spill": test_read_fault(cases.blocks[0], RngSpill, 1'b0);
+      "rfault_live": test_read_fault(cases.blocks[0], RngLive, 1'b0);
+      "rpoison_root": test_read_fault(cases.blocks[0], RngRoot, 1'b1);
+      "rpoison_satb": test_read_fault(cases.blocks[0], RngSatbBuf, 1'b1);
+      "rpoison_satb_ring": test_read_fault(cases.blocks[0], RngSatbRing, 1'b1);
+      "rpoison_bitmap": test_read_fault(cases.blocks[0], RngBitmap, 1'b1);
+      "rpoison_spill": test_read_fault(cases.blocks[0], RngSpill, 1'b1);
+      "rpoison_live": test_read_fault(cases.blocks[0], RngLive, 1'b1);
       "abort_after_done": test_abort_after_done(cases.blocks[0]);
       "abort_msg_after_done": test_abort_msg_after_done(cases.blocks[0]);
       "reset_indices": begin

@@ -111,6 +111,19 @@ package sbg_tb_pkg;
   addr_t write_fault_addr[$];
   longint unsigned write_fault_b_cycle;
 
+  // the reads of one range after a number of others fail, on the first
+  // instance that reads that range, on one beat or both
+  inject_e read_fault_kind = InjectNone;
+  mem_range_e read_fault_range;
+  int read_fault_skip;
+  int read_fault_inst;
+  addr_t read_fault_addr;
+  addr_t read_fault_beat_addr[$];
+  longint unsigned read_fault_cycle;
+
+  // first cycle of the last new AR or AW of each instance before its record
+  longint unsigned request_cycle[NumInst];
+
   // --------------------------------------------------------------------------
   // Shared sparse memory, 64-bit words keyed by byte address
   // --------------------------------------------------------------------------
