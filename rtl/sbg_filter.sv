@@ -43,6 +43,8 @@ module sbg_filter
   // ==========================================================================
 
   localparam int unsigned HalfWidth = 32;
+  localparam int unsigned ChunkWidth = 16;
+  localparam int unsigned Chunks = 64 / ChunkWidth;
   localparam int unsigned CmpLoWidth = 21;
   localparam int unsigned CompressLsb = 3;
   localparam int unsigned AlignBits = 4;
@@ -52,7 +54,7 @@ module sbg_filter
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned UpperWidth = 64 - RangeLsb - 1;
 
-  typedef logic [HalfWidth-1:0] half_t;
+  typedef logic [ChunkWidth-1:0] chunk_t;
   typedef logic [OutCountWidth-1:0] out_count_t;
   typedef logic [UpperWidth-1:0] upper_t;
 
@@ -205,57 +207,66 @@ module sbg_filter
   end
 
   // ==========================================================================
-  // Stage 1: null test and both halves of the translation
+  // Stage 1: null test and the chunks of the translation
   // ==========================================================================
 
-  // The two halves are subtracted side by side. The high half leaves out the
-  // borrow of the low half, which stage 2 applies as a decrement, because a
-  // full 32-bit add behind the registered borrow missed the clock.
-  ref_t  s1_ref_q;
-  logic  s1_null;
-  logic  s1_borrow;
-  half_t s1_diff_lo;
-  logic  s1_high_borrow;
-  half_t s1_high_diff;
+  // The four 16-bit chunks are subtracted side by side, each without the
+  // borrow of the chunk below, and stage 2 applies the borrows. A 32-bit
+  // subtract in one stage missed the clock once the instance was synthesized
+  // whole.
+  ref_t                s1_ref_q;
+  logic                s1_null;
+  chunk_t [Chunks-1:0] s1_diff;
+  logic   [Chunks-1:0] s1_borrow;
 
   always_ff @(posedge clk_i) begin
     s1_ref_q <= input_ref;
   end
 
   assign s1_null = (s1_ref_q == '0);
-  assign {s1_borrow, s1_diff_lo} = {1'b0, s1_ref_q[HalfWidth-1:0]}
-                                 - {1'b0, job_q.heap_va_base[HalfWidth-1:0]};
-  assign {s1_high_borrow, s1_high_diff} = {1'b0, s1_ref_q[63:HalfWidth]}
-                                        - {1'b0, job_q.heap_va_base[63:HalfWidth]};
 
-  // ==========================================================================
-  // Stage 2: borrow into the high half, and alignment
-  // ==========================================================================
-
-  ref_t    s2_ref_q;
-  logic    s2_null_q;
-  logic    s2_borrow_q;
-  half_t   s2_diff_lo_q;
-  logic    s2_high_borrow_q;
-  half_t   s2_high_diff_q;
-  half_t   s2_diff_hi;
-  logic    s2_borrow;
-  offset_t s2_offset;
-  logic    s2_out_low;
-  upper_t  s2_upper;
-  logic    s2_misaligned;
-
-  always_ff @(posedge clk_i) begin
-    s2_ref_q         <= s1_ref_q;
-    s2_null_q        <= s1_null;
-    s2_borrow_q      <= s1_borrow;
-    s2_diff_lo_q     <= s1_diff_lo;
-    s2_high_borrow_q <= s1_high_borrow;
-    s2_high_diff_q   <= s1_high_diff;
+  always_comb begin
+    for (int k = 0; k < Chunks; k++) begin
+      {s1_borrow[k], s1_diff[k]} = {1'b0, s1_ref_q[k*ChunkWidth+:ChunkWidth]}
+                                 - {1'b0, job_q.heap_va_base[k*ChunkWidth+:ChunkWidth]};
+    end
   end
 
-  assign s2_diff_hi = s2_high_diff_q - half_t'(s2_borrow_q);
-  assign s2_borrow  = s2_high_borrow_q || (s2_borrow_q && (s2_high_diff_q == '0));
+  // ==========================================================================
+  // Stage 2: borrows between the chunks, and alignment
+  // ==========================================================================
+
+  ref_t                s2_ref_q;
+  logic                s2_null_q;
+  chunk_t [Chunks-1:0] s2_diff_q;
+  logic   [Chunks-1:0] s2_borrow_q;
+  logic   [  Chunks:0] s2_carry;
+  chunk_t [Chunks-1:0] s2_chunk;
+  logic   [      63:0] s2_diff;
+  logic                s2_borrow;
+  offset_t             s2_offset;
+  logic                s2_out_low;
+  upper_t              s2_upper;
+  logic                s2_misaligned;
+
+  always_ff @(posedge clk_i) begin
+    s2_ref_q    <= s1_ref_q;
+    s2_null_q   <= s1_null;
+    s2_diff_q   <= s1_diff;
+    s2_borrow_q <= s1_borrow;
+  end
+
+  // borrow lookahead
+  always_comb begin
+    s2_carry[0] = 1'b0;
+    for (int k = 0; k < Chunks; k++) begin
+      s2_carry[k+1] = s2_borrow_q[k] || (s2_carry[k] && (s2_diff_q[k] == '0));
+      s2_chunk[k]   = s2_diff_q[k] - chunk_t'(s2_carry[k]);
+    end
+  end
+
+  assign s2_diff   = s2_chunk;
+  assign s2_borrow = s2_carry[Chunks];
 
   // the test of bits 63:40 waits for stage 3
   always_comb begin
@@ -264,13 +275,13 @@ module sbg_filter
       s2_out_low = 1'b0;
       s2_upper   = '0;
     end else begin
-      s2_offset  = offset_t'({s2_diff_hi, s2_diff_lo_q});
+      s2_offset  = offset_t'(s2_diff);
       s2_out_low = s2_borrow;
-      s2_upper   = s2_diff_hi[HalfWidth-1:RangeLsb-HalfWidth+1];
+      s2_upper   = s2_diff[63:RangeLsb+1];
     end
   end
 
-  assign s2_misaligned = job_q.compressed ? s2_ref_q[0] : (s2_diff_lo_q[AlignBits-1:0] != '0);
+  assign s2_misaligned = job_q.compressed ? s2_ref_q[0] : (s2_diff_q[0][AlignBits-1:0] != '0);
 
   // ==========================================================================
   // Stage 3: range test and split compares against the limit and TAMS

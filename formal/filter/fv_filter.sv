@@ -286,10 +286,12 @@ module fv_filter
 
       if (u_dut.s2_valid_q) begin
         assert (u_dut.s2_null_q == (u_dut.s2_ref_q == '0));
-        assert (u_dut.s2_diff_lo_q == s2_diff[31:0]);
-        assert (u_dut.s2_borrow_q == (u_dut.s2_ref_q[31:0] < ctx_i.heap_va_base[31:0]));
-        assert (u_dut.s2_high_diff_q == u_dut.s2_ref_q[63:32] - ctx_i.heap_va_base[63:32]);
-        assert (u_dut.s2_high_borrow_q == (u_dut.s2_ref_q[63:32] < ctx_i.heap_va_base[63:32]));
+        for (int k = 0; k < 4; k++) begin
+          assert (u_dut.s2_diff_q[k] == u_dut.s2_ref_q[k*16+:16] - ctx_i.heap_va_base[k*16+:16]);
+          assert (u_dut.s2_borrow_q[k] == (u_dut.s2_ref_q[k*16+:16] < ctx_i.heap_va_base[k*16+:16]));
+        end
+        assert (u_dut.s2_diff == s2_diff[63:0]);
+        assert (u_dut.s2_borrow == (u_dut.s2_ref_q < ctx_i.heap_va_base));
       end
       if (u_dut.s3_valid_q) begin
         assert (u_dut.s3_null_q == (u_dut.s3_ref_q == '0));
