@@ -185,6 +185,14 @@ which also means that the ring port holds no control message.
 During an abort the ring port drops control messages that face a down egress
 link, so an own ABORT that cannot be sent is dropped.
 
+The egress credits come back only as the next instance takes the messages
+already in its buffer. While that instance is still marking, it takes its own
+REFs only as fast as its mark-bit unit accepts them, and the ABORT needs two
+free slots there and then waits behind up to six messages. A neighbour stalled
+on slow reads can therefore hold ``abort_drained_o`` low for longer than the
+256-cycle record bound of the interface specification (section 8.4), although
+every response of this instance has arrived.
+
 7 Job load
 ==========
 
