@@ -157,12 +157,13 @@ module sbg_ring
   assign local_drop  = (head.tag != ctx_i.tag) || !job_active_i || job_abort_i;
 
   assign out_link_up = ring_out_link_up_i;
-  assign pass_send   = head_pass && out_link_up && (credit_q != '0);
+  assign pass_send   = head_pass && out_link_up && !job_abort_i && (credit_q != '0);
 
-  // A REF passing towards a down link is dropped to keep the ingress moving.
-  // The job is lost anyway, and a waiting message would hold the upstream
-  // sender's credits and stall its abort.
-  assign pass_drop   = head_pass && !out_link_up;
+  // A REF passing towards a down link, or through a port whose job is
+  // aborting, is dropped to keep the ingress moving. The job is lost anyway,
+  // and a waiting REF would hold the upstream credits and starve the ABORT
+  // behind pass-through traffic.
+  assign pass_drop   = head_pass && (!out_link_up || job_abort_i);
 
   always_comb begin
     head_pop = 1'b0;
@@ -381,6 +382,10 @@ module sbg_ring
       ctl_out_msg_i
   ))
   else $error("control message dropped or changed before it was taken");
+
+  // an aborting port never holds its upstream credits
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (head_valid && job_abort_i) |-> head_pop)
+  else $error("ring message held at the ingress during an abort");
 
   // the filter drops a waiting REF when the abort starts
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -98,6 +98,7 @@ module sbg_scanner_object
   localparam int unsigned AddDepth = 2;
   localparam int unsigned ClearDepth = 2;
   localparam int unsigned HalfWidth = 32;
+  localparam int unsigned QuarterWidth = 16;
 
   localparam int unsigned DescKindLsb = 8;
   localparam int unsigned DescListBit = 10;
@@ -355,21 +356,22 @@ module sbg_scanner_object
     OutAddBad = 3'd6
   } outcome_e;
 
-  logic                      s3_valid_q;
-  obj_core_t                 s3_obj_q;
-  outcome_e                  s3_out_q;
-  size_t                     s3_size_q;
-  logic      [OffsetWidth:0] s3_end_q;
-  size_t                     s3_rel_first_q;
-  size_t                     s3_rel_end_q;
-  logic                      s3_cont_q;
-  logic                      s3_bitmap_q;
-  logic      [         63:0] s3_word1_q;
-  logic      [  HalfWidth:0] s3_bad_lo_q;
+  logic                       s3_valid_q;
+  obj_core_t                  s3_obj_q;
+  outcome_e                   s3_out_q;
+  size_t                      s3_size_q;
+  logic      [ OffsetWidth:0] s3_end_q;
+  size_t                      s3_rel_first_q;
+  size_t                      s3_rel_end_q;
+  logic                       s3_cont_q;
+  logic                       s3_bitmap_q;
+  logic      [          63:0] s3_word1_q;
+  logic      [QuarterWidth:0] s3_bad_low_q;
+  logic      [QuarterWidth:0] s3_bad_mid_q;
 
-  outcome_e                  s2_out;
-  size_t                     bitmap_span;
-  offset_t                   s2_object;
+  outcome_e                   s2_out;
+  size_t                      bitmap_span;
+  offset_t                    s2_object;
 
   assign s2_object   = offset_t'({s2_obj_q.entry.granule, 4'd0});
   assign bitmap_span = size_t'(64) << slot_log2;
@@ -418,7 +420,10 @@ module sbg_scanner_object
       s3_cont_q <= cont_needed;
       s3_bitmap_q <= (kind == KindInstance);
       s3_word1_q <= word1;
-      s3_bad_lo_q <= {1'b0, ctx_i.heap_va_base[HalfWidth-1:0]} + {1'b0, s2_object[HalfWidth-1:0]};
+      s3_bad_low_q <= {1'b0, ctx_i.heap_va_base[QuarterWidth-1:0]}
+                    + {1'b0, s2_object[QuarterWidth-1:0]};
+      s3_bad_mid_q <= {1'b0, ctx_i.heap_va_base[HalfWidth-1:QuarterWidth]}
+                    + {1'b0, s2_object[HalfWidth-1:QuarterWidth]};
       if (kind == KindInstance) begin
         s3_rel_first_q <= '0;
         s3_rel_end_q   <= (size < bitmap_span) ? size : bitmap_span;
@@ -477,15 +482,18 @@ module sbg_scanner_object
 
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
-      s4_obj_q    <= s3_obj_q;
-      s4_out_q    <= s3_out;
-      s4_size_q   <= s3_size_q;
-      s4_first_q  <= s3_object + offset_t'(s3_rel_first_q);
-      s4_last_q   <= s3_object + offset_t'(s3_rel_end_q) - offset_t'(1);
-      s4_cont_q   <= s3_cont_q;
+      s4_obj_q <= s3_obj_q;
+      s4_out_q <= s3_out;
+      s4_size_q <= s3_size_q;
+      s4_first_q <= s3_object + offset_t'(s3_rel_first_q);
+      s4_last_q <= s3_object + offset_t'(s3_rel_end_q) - offset_t'(1);
+      s4_cont_q <= s3_cont_q;
       s4_bitmap_q <= s3_bitmap_q;
-      s4_word1_q  <= s3_word1_q;
-      s4_bad_lo_q <= s3_bad_lo_q;
+      s4_word1_q <= s3_word1_q;
+      s4_bad_lo_q <= {
+        s3_bad_mid_q + (QuarterWidth + 1)'(s3_bad_low_q[QuarterWidth]),
+        s3_bad_low_q[QuarterWidth-1:0]
+      };
     end
   end
 

@@ -89,7 +89,7 @@ Head                           Action
 REF for this instance          Offered to the mark-bit unit, or dropped when its tag is not
                                the job's, no job is active or the job is aborting
 REF for another instance       Sent on when the egress holds a credit, dropped when the
-                               egress link is down
+                               egress link is down or the job is aborting
 START, TOKEN, DONE, ABORT      Handed to the termination detector, which always takes it
 =============================  ===========================================================
 
@@ -153,7 +153,11 @@ While ``job_abort_i`` is high, the egress queue is held empty,
 are dropped. The filter may also withdraw a REF that was waiting for
 ``ref_ready_o`` when the abort starts, so the handshake assertion on
 ``ref_*`` accepts a dropped or changed REF once ``job_abort_i`` is high.
-Pass-through traffic keeps moving and credits return as the buffer empties.
+REFs passing through are dropped as well, so the ingress keeps moving and the
+upstream sender gets its credits back. A passing REF that waited for a credit
+would otherwise take each credit as it came back one at a time from a
+neighbour that is still marking, and the ABORT, which needs two credits, would
+wait behind the whole REF stream.
 ``egress_quiet_o`` tells the job unit when no control message waits and
 every egress credit is back or the link is down. The port has no job state of
 its own, so a job load needs no action.
