@@ -355,6 +355,11 @@ module sbg_axi_mem
           present       = pick;
           beat_addr     = reads[pick].addr + addr_t'(BeatBytes * int'(reads[pick].beat));
           kind          = injections.exists(beat_addr) ? injections[beat_addr] : InjectNone;
+          // an armed heap fault answers only the instance that armed it
+          if (heap_fault_kind != InjectNone && heap_fault_inst >= 0 &&
+              heap_fault_inst != int'(Instance) && beat_addr >= heap_fault_addr &&
+              beat_addr < heap_fault_addr + addr_t'(BeatBytes * heap_fault_beats))
+            kind = InjectNone;
           present_fault = reads[pick].fault_beats[reads[pick].beat[0]];
           if (present_fault) kind = reads[pick].fault;
           s_axi_rvalid_o <= 1'b1;
