@@ -236,18 +236,18 @@ module sbg_filter
   // Stage 2: borrows between the chunks, and alignment
   // ==========================================================================
 
-  ref_t                s2_ref_q;
-  logic                s2_null_q;
-  chunk_t [Chunks-1:0] s2_diff_q;
-  logic   [Chunks-1:0] s2_borrow_q;
-  logic   [  Chunks:0] s2_carry;
-  chunk_t [Chunks-1:0] s2_chunk;
-  logic   [      63:0] s2_diff;
-  logic                s2_borrow;
-  offset_t             s2_offset;
-  logic                s2_out_low;
-  upper_t              s2_upper;
-  logic                s2_misaligned;
+  ref_t                 s2_ref_q;
+  logic                 s2_null_q;
+  chunk_t  [Chunks-1:0] s2_diff_q;
+  logic    [Chunks-1:0] s2_borrow_q;
+  logic    [  Chunks:0] s2_carry;
+  chunk_t  [Chunks-1:0] s2_chunk;
+  logic    [      63:0] s2_diff;
+  logic                 s2_borrow;
+  offset_t              s2_offset;
+  logic                 s2_out_low;
+  upper_t               s2_upper;
+  logic                 s2_misaligned;
 
   always_ff @(posedge clk_i) begin
     s2_ref_q    <= s1_ref_q;
@@ -257,12 +257,11 @@ module sbg_filter
   end
 
   // borrow lookahead
-  always_comb begin
-    s2_carry[0] = 1'b0;
-    for (int k = 0; k < Chunks; k++) begin
-      s2_carry[k+1] = s2_borrow_q[k] || (s2_carry[k] && (s2_diff_q[k] == '0));
-      s2_chunk[k]   = s2_diff_q[k] - chunk_t'(s2_carry[k]);
-    end
+  assign s2_carry[0] = 1'b0;
+
+  for (genvar k = 0; k < Chunks; k++) begin : g_chunk
+    assign s2_carry[k+1] = s2_borrow_q[k] || (s2_carry[k] && (s2_diff_q[k] == '0));
+    assign s2_chunk[k]   = s2_diff_q[k] - chunk_t'(s2_carry[k]);
   end
 
   assign s2_diff   = s2_chunk;
