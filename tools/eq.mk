@@ -1,5 +1,5 @@
 # ============================================================================
-# eq.mk : routed netlist against the RTL in eqcheck
+# eq.mk : RTL against the routed netlist in eqcheck, in two proofs
 # ============================================================================
 
 include tools/synth.mk
@@ -20,16 +20,15 @@ EQ_RESET_CYCLES = 4
 # Inputs
 # ----------------------------------------------------------------------------
 
-# The stages come from a second synthesis run, so its netlist must match the
-# one the layout started from byte for byte. --stages does not change it.
-$(EQ_IN)/stages/ladder.txt: build/synth/sbg_top.v
-	rm -rf $(EQ_IN)/stages
+# The layout must have started from the netlist whose hints are used.
+$(EQ_IN)/synth.v: build/synth/sbg_top.v $(LAYOUT_RESULTS)/1_2_yosys.v
 	mkdir -p $(EQ_IN)
-	gatesyn --top sbg_top $(SYNTH_OPTS) --threads $(EQ_THREADS) \
-	  --stages $(EQ_IN)/stages -o $(EQ_IN)/synth.v -f rtl/sbg_top.f \
-	  > $(EQ_DIR)/synth.log 2>&1 || { grep -E 'ERROR' $(EQ_DIR)/synth.log; exit 1; }
-	cmp -s $(EQ_IN)/synth.v build/synth/sbg_top.v || \
+	cmp -s build/synth/sbg_top.v $(LAYOUT_RESULTS)/1_2_yosys.v || \
 	  { echo "FAIL the layout did not start from this synthesis netlist"; exit 1; }
+	test -f build/synth/hints/hints.lec || { echo "FAIL no hints from the synthesis run"; exit 1; }
+	rm -rf $(EQ_IN)/hints
+	cp -r build/synth/hints $(EQ_IN)/hints
+	cp build/synth/sbg_top.v $@
 
 $(EQ_IN)/ref.v: build/synth/sbg_top.v
 	mkdir -p $(EQ_IN)
@@ -50,41 +49,62 @@ $(EQ_IN)/libs.txt: $(SLOW_LIBS) $(MACRO_LIBS)
 	  echo in/lib/$$name; \
 	done > $@
 
-# Where the reference holds x (reads past the end of an array, listed as x in
-# the findings), the netlist may take any value there, so such an x is a
-# don't-care. Elsewhere the netlist must agree with every value of an x.
-$(EQ_DIR)/job.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/ref.v
+# ----------------------------------------------------------------------------
+# Jobs
+# ----------------------------------------------------------------------------
+
+eq_common = \
+  echo "verilog_design1_top: 'sbg_top'"; \
+  echo "verilog_design2_top: 'sbg_top'"; \
+  echo "liberty_files: [$$(sed "s/.*/'&'/" $(EQ_IN)/libs.txt | paste -sd, | sed 's/,/, /g')]"; \
+  echo "clock: ['clk_i']"; \
+  echo "budget_wall_s: $(EQ_WALL_S)"; \
+  echo "threads: $(EQ_THREADS)"
+
+# RTL against the synthesis netlist, guided by the hints of that run. Where
+# the reference holds x (listed in the findings), the netlist may take any
+# value there; elsewhere it must agree with every value of an x.
+$(EQ_DIR)/rtl.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/ref.v $(EQ_IN)/synth.v
 	if grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/findings.txt; \
 	  then golden_x=dont_care; else golden_x=free; fi; \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: 'sbg_top'"; \
-	  echo "verilog_design2_top: 'sbg_top'"; \
-	  echo "liberty_files: [$$(sed "s/.*/'&'/" $< | paste -sd, | sed 's/,/, /g')]"; \
+	  echo "  - ['in/synth.v', 'in/ref.v.boxes']"; \
+	  $(eq_common); \
 	  echo "mode: replace"; \
 	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
 	  echo "reset: {rst_ni: 0}"; \
 	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: $(EQ_WALL_S)"; \
-	  echo "threads: $(EQ_THREADS)"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqcheck.log'"; \
+	  echo "hints: ['in/hints']"; \
+	  echo "report_json: 'rtl.json'"; \
+	  echo "log_file: 'rtl.log'"; \
+	} > $@
+
+# Synthesis netlist against the routed one, register by register.
+$(EQ_DIR)/routed.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/ref.v $(EQ_IN)/synth.v $(EQ_IN)/routed.v
+	{ echo "input_paths:"; \
+	  echo "  - ['in/synth.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  $(eq_common); \
+	  echo "registers: paired"; \
+	  echo "golden_x: free"; \
+	  echo "report_json: 'routed.json'"; \
+	  echo "log_file: 'routed.log'"; \
 	} > $@
 
 # ----------------------------------------------------------------------------
-# Proof
+# Proofs
 # ----------------------------------------------------------------------------
 
 # eqcheck refuses inputs in its own folder, so it runs in EQ_DIR with them
-# one folder below. Only exit 0 is a proof.
-.PHONY: eq
+# one folder below. Only exit 0 is a proof, and both proofs must pass.
+.PHONY: eq eq-rtl eq-routed
 
-eq: $(EQ_IN)/stages/ladder.txt $(EQ_IN)/ref.v $(EQ_IN)/routed.v $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; \
-	  status=$$?; tail -n 20 run.log; \
-	  if [ $$status -eq 0 ]; then echo "PASS routed netlist equals the RTL"; \
-	  else echo "FAIL eqcheck exit $$status"; exit 1; fi
+eq: eq-routed eq-rtl
+
+eq-rtl eq-routed: eq-%: $(EQ_DIR)/%.yaml
+	cd $(EQ_DIR) && eqcheck --config $*.yaml > $*.run.log 2>&1; \
+	  status=$$?; tail -n 5 $*.run.log; \
+	  if [ $$status -eq 0 ]; then echo "PASS $* proof"; \
+	  else echo "FAIL $* proof, eqcheck exit $$status"; exit 1; fi

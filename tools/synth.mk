@@ -21,12 +21,16 @@ SYNTH_OPTS = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
              --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
              --same-polarity
 
-# macro Liberty last: the first file sets the time unit
+# macro Liberty last: the first file sets the time unit. The register policy
+# is the default one, named only so that the run writes the hints that the
+# equivalence check needs; it leaves the netlist as it is.
 .PHONY: synth synth-units FORCE
 
 synth:
 	mkdir -p $(SYNTH_DIR)
+	rm -rf $(SYNTH_DIR)/hints
 	gatesyn --top sbg_top $(SYNTH_OPTS) --threads $(shell nproc) \
+	  --registers free --hints $(SYNTH_DIR)/hints \
 	  -o $(SYNTH_DIR)/sbg_top.v -f rtl/sbg_top.f \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E 'ERROR' $(SYNTH_DIR)/synth.log; exit 1; }
 	grep -E 'FLOW-040|FLOW-046' $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.txt
