@@ -336,3 +336,94 @@ reworked, and fixed.
      - ``top_random_large_64``, ``top_random_large_32``,
        ``top_random_regions_64``, ``top_wfault_live_mark_*``,
        ``formal_mem_responses``
+   * - W7
+     - An instance aborts while its upstream neighbour still sends REFs for
+       other instances through it. The downstream neighbour is still marking
+       and returns one credit at a time, each taken by the next passing REF,
+       so the ABORT, which needs two credits, waits behind the whole REF
+       stream and the record is written 1,149 cycles after the last response.
+     - High
+     - The ring port drops passing REFs while its job aborts, as it already
+       dropped REFs for itself. An assertion checks that the ingress head
+       never waits during an abort.
+     - ``vl_top_wfault_live_mark_random_regions_64`` (Verilator, seed 1),
+       ``unit_ring``, ``formal_ring_ring_order``
+   * - W8
+     - The memory unit's range table (9 classes, 4-bit class) and write
+       tracker (9 entries) are indexed past their end for codes no client
+       sends, which gives x in simulation and lets any value pass in the
+       equivalence check.
+     - Low
+     - The range table holds all 16 codes, codes 9 to 15 with an empty
+       range, and the tracker is decoded entry by entry. An assertion
+       catches an unknown class from a client.
+     - ``unit_mem``, ``formal_mem_guard``
+
+6 Review of the tightened read delivery
+=======================================
+
+The read delivery contract was tightened to what the memory unit does: at
+most one line of any class is between its start and its first beat, and the
+beats follow on the next cycles. The stack, the scanner and the mark-bit unit
+then sized their buffers and room flops to it. The findings of that change are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 18
+     - Clients raised room only while two more lines than received fit, as
+       the looser contract required. The scanner kept a 13-granule write
+       queue and the mark-bit unit two fill lines that no delivery under the
+       memory unit's real timing can fill.
+     - Medium
+     - Rules 1 and 2 of the contract are assertions and properties of the
+       memory unit. The scanner keeps a one-beat buffer and writes the low
+       granule of a beat straight into its RAM, and the mark-bit unit keeps
+       one fill line and raises room again once stage 3 reads each beat
+       before the next line can overwrite it.
+     - ``formal_mem_responses``, ``formal_scanner_scanner``,
+       ``formal_scanner_scanner_cover``, ``formal_markbit_no_lost_mark``,
+       ``unit_scanner``, ``unit_markbit``, ``unit_mem``
+   * - 19
+     - The stack's fill room was correct only for the memory unit's timing,
+       which the proofs took as fixed.
+     - Medium
+     - The room rule is stated against rules 1 and 2, the stack's proofs
+       assume only those rules on free beats, and the stack asserts them at
+       its ports.
+     - ``formal_stack_multiset``, ``formal_stack_order``, ``unit_stack``
+   * - 20
+     - Pair-only drains were thought to leave the deque one entry short of
+       its 512 entries.
+     - Low
+     - Every term of the stack's RAM count moves by an even number, so the
+       deque fills to exactly 512. The drain test reads ``ram_used < 512``
+       and the evenness is asserted.
+     - ``unit_stack`` (three cases that fill the deque),
+       ``formal_stack_order``, ``formal_stack_reach``
+   * - 21
+     - With the local REF queue of the ring port removed, a local REF waiting
+       at the ingress head is lost when the ingress link goes down.
+     - Low
+     - None. The link goes down only when a neighbour is reset, which aborts
+       the job, and the handshake assertion allows the drop then.
+     - ``unit_ring`` (node reset case)
+   * - 22
+     - An instance aborts while the next instance is still marking with a
+       full ingress buffer and a mark-bit unit stalled on slow reads. The
+       ABORT waits for two credits and then behind up to six messages, so
+       the record is written up to 361 cycles after the last response,
+       against the 256 cycles of the interface specification (section 8.4).
+     - Medium
+     - None yet. Meeting the bound needs either a rule that counts from the
+       last egress credit or a ring slot kept for control messages, which
+       changes the link protocol. Listed in the known issues.
+     - ``vl_top_wfault_live_mark_random_regions_64`` (Verilator, seeds 1
+       and 3, fails)
