@@ -377,7 +377,7 @@ listed below.
      - Severity
      - Fix or reason for none
      - Covered by
-   * - 18
+   * - 19
      - Clients raised room only while two more lines than received fit, as
        the looser contract required. The scanner kept a 13-granule write
        queue and the mark-bit unit two fill lines that no delivery under the
@@ -391,7 +391,7 @@ listed below.
      - ``formal_mem_responses``, ``formal_scanner_scanner``,
        ``formal_scanner_scanner_cover``, ``formal_markbit_no_lost_mark``,
        ``unit_scanner``, ``unit_markbit``, ``unit_mem``
-   * - 19
+   * - 20
      - The stack's fill room was correct only for the memory unit's timing,
        which the proofs took as fixed.
      - Medium
@@ -399,7 +399,7 @@ listed below.
        assume only those rules on free beats, and the stack asserts them at
        its ports.
      - ``formal_stack_multiset``, ``formal_stack_order``, ``unit_stack``
-   * - 20
+   * - 21
      - Pair-only drains were thought to leave the deque one entry short of
        its 512 entries.
      - Low
@@ -408,14 +408,14 @@ listed below.
        and the evenness is asserted.
      - ``unit_stack`` (three cases that fill the deque),
        ``formal_stack_order``, ``formal_stack_reach``
-   * - 21
+   * - 22
      - With the local REF queue of the ring port removed, a local REF waiting
        at the ingress head is lost when the ingress link goes down.
      - Low
      - None. The link goes down only when a neighbour is reset, which aborts
        the job, and the handshake assertion allows the drop then.
      - ``unit_ring`` (node reset case)
-   * - 22
+   * - 23
      - An instance aborts while the next instance is still marking with a
        full ingress buffer and a mark-bit unit stalled on slow reads. The
        ABORT waits for two credits and then behind up to six messages, so
