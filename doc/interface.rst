@@ -541,8 +541,9 @@ receives it aborts that job, or records the tag if it has not loaded the job,
 and forwards it; the originator removes it. A START for a recorded tag is
 turned into ABORT. A control message waits while the egress link is down,
 except that an instance that is aborting drops it. A REF passing through an
-instance whose egress link is down is dropped, because its job can no longer
-terminate.
+instance whose egress link is down, or that is aborting, is dropped, because
+its job can no longer terminate. A checker must therefore not count a REF of
+an aborted job as lost.
 
 8 Job life cycle
 ================

@@ -723,9 +723,12 @@ The ring loses and duplicates nothing and keeps        ``formal_ring_ring_order`
 per-source order
 Spill and fill keep the stack's multiset of entries    ``formal_stack_multiset``,             Unbounded (4-induction)
                                                        ``formal_stack_order``
-The bitmap cache never loses a set bit through         ``formal_markbit_no_lost_mark``,       Bounded, 24 cycles: a dirty eviction
-eviction or flush                                      ``formal_markbit_no_double_mark``,     is reached at cycle 23, a refill and a
-                                                       ``formal_markbit_reach_evict``         dirty flush are not (known issue)
+The bitmap cache never loses a set bit through         ``formal_markbit_no_lost_mark``,       Bounded, 24 cycles with free requests
+eviction or flush                                      ``formal_markbit_no_double_mark``,     (dirty eviction reached at cycle 23);
+                                                       ``formal_markbit_reach_evict``,        bounded, 40 cycles with a fixed request
+                                                       ``formal_markbit_no_lost_mark_deep``,  order and memory always ready, where a
+                                                       ``formal_markbit_reach_flush``,        dirty flush is reached at cycle 29 and
+                                                       ``formal_markbit_reach_refill``        a refill after eviction at cycle 38
 Termination is never declared with work in flight      ``formal_term_safe``                   Bounded, 32 cycles (earliest possible
                                                                                               termination at cycle 24)
 Termination is declared within a stated bound once     ``formal_term_live``                   Bounded, 62 cycles, declared within 45
@@ -752,7 +755,11 @@ Row                                Property                                     
                                    room
 ``formal_mem_tags``                Tags never reused while in flight                 Bounded, 14
 ``formal_mem_writes``              Writes in order, at most 8 outstanding            Bounded, 20
-``formal_scanner_scanner``         Reads in the heap and aligned, ids unique, work   Bounded, 16
-                                   count never zero while the scanner holds work
-``formal_stack_reach``             A fill after a spill is reached                   Cover, 40
+``formal_scanner_scanner``         Reads in the heap and aligned, ids unique, work   Bounded, 18
+                                   count never zero while the scanner holds work,
+                                   stored lines find a free line and buffer room
+``formal_scanner_scanner_cover``   A header line and the first dispatch are          Cover, 18
+                                   reached (cycles 8 and 17)
+``formal_stack_reach``             A fill after a spill, and a full deque with and   Cover, 40
+                                   without a spill in progress, are reached
 =================================  ================================================  ========================

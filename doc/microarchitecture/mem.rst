@@ -139,18 +139,20 @@ keeps rules 1 and 2 below, and a client may size its buffers to them.
    it presents its last beat.
 3. A client raises room only while it can store every line that can then be
    presented to it under rules 1 and 2. Because room is a flop, it falls at
-   the earliest in the cycle after the client sees a first beat. A client
-   whose room is high in a cycle may be sent the line started in that cycle
-   and one more started in the next, so it keeps room high only while two
-   lines fit beyond those it holds. A client whose room is low in a cycle
-   needs space for one line to raise it. A client that can always take a
-   beat may tie its room high.
+   the earliest in the cycle after the client sees a first beat. No line
+   starts in the cycle after a 64-byte line starts, so a client whose lines
+   are all 64 bytes keeps room high only while one more line fits. A class
+   that also takes 32-byte lines can be sent a line in each of two
+   consecutive cycles, so it needs space for two. A client that can always
+   take a beat may tie its room high.
 4. A line whose class has no room waits in the read buffer and keeps its
    tag. It never holds up a line of another class. A client may withhold
    room for any length of time.
 
 Rules 1 and 2 are concurrent assertions in ``sbg_mem_rd`` and properties of
-the response proof (section 10.1).
+the response proof (section 10.1). The response proof and the unit testbench
+model every client with space for two lines, so the one-line clients are
+exercised only at the top level, where each checks its own side of the rules.
 
 The clients meet rule 3 as listed below.
 
@@ -286,7 +288,10 @@ entry at the head of the order queue.
 7 Abort, load and reset
 =======================
 
-While ``job_abort_i`` is high every client request is taken and dropped.
+At the top level ``job_abort_i`` is the job unit's ``mem_abort_o``, which is
+high only while the job unit is in its abort state, so the completion record
+and the next descriptor fetch are never dropped. While ``job_abort_i`` is high
+every client request is taken and dropped.
 Stage S2 drops its request, and queued ARs and AWs that have not yet been
 presented are dropped, freeing their tags and tracker entries. An AR or AW
 already presented stays valid until it is accepted, as AXI requires, and every

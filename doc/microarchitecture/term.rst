@@ -139,16 +139,16 @@ instance 0 starts no further round and termination is reported once per job.
 4.1 Latency
 -----------
 
-A token hop takes seven cycles on a free ring: snapshot, output register, the
-ring port's control register, its output flop, the next port's input register
-and buffer, and the detector's register. A round of four hops with the
-decision at instance 0 takes 29 cycles. After the last work item retires, the
-instance holding the token is passive within five cycles, the round in
-progress may come back black, and the next one may still meet an instance
-that turned black after passing the token on. The third round is white, so
-termination is declared within 5 + 3 x 29 = 92 cycles of the last retire, plus
-any cycles a read tag stays in use after it. The testbench measured at most 84
-cycles over seeds 1 to 30, against the target of 200.
+A token hop takes five cycles on a free ring: snapshot, output register, the
+ring port's output flop, the next port's buffer, and the detector's register.
+A round of four hops with the decision at instance 0 takes 21 cycles. After
+the last work item retires, the instance holding the token is passive within
+five cycles, the round in progress may come back black, and the next one may
+still meet an instance that turned black after passing the token on. The
+third round is white, so termination is declared within 5 + 3 x 21 = 68
+cycles of the last retire, plus any cycles a read tag stays in use after it.
+``unit_ring`` measured at most 67 cycles over seeds 1 to 30, against the
+target of 200.
 
 5 DONE
 ======
@@ -174,9 +174,9 @@ ABORT from erasing a recorded newer one.
 ABORTs wait in a queue of two tags per originator, older first, and a tag
 already waiting is not queued again. The output register takes, in this
 order: an ABORT, a DONE, a START ready to go, a token ready to go. An ABORT
-therefore waits behind at most the message already in the output register
-and the one in the ring port's control register, and never behind a held
-START or token. An assertion fires if a third tag from one originator arrives
+therefore waits behind at most the message already in the output register,
+which the ring port sends from there, and never behind a held START or
+token. An assertion fires if a third tag from one originator arrives
 while two wait.
 
 ``abort_drained_o`` is high during ``job_abort_i`` once no own ABORT is
