@@ -12,7 +12,8 @@ Shannonbridge-GC design review
 The plan was reviewed before design work by reviewers who had taken no part in
 it. Each worked concrete cases through the plan, and a second review later
 added six cases. The change of the scanner to lines and of read delivery to
-room per class was reviewed the same way. Every finding below was checked against the plan, and the
+room per class, and later the tightened read delivery with the abort drain,
+were reviewed the same way. Every finding below was checked against the plan, and the
 plan was changed where the finding held. The last column names the test, proof
 or run that covers the case. Tests are rows of the test lists in ``dv/lists``
 and run under ``make test``, proofs under ``make formal``, models under
@@ -422,8 +423,37 @@ listed below.
        the record is written up to 361 cycles after the last response,
        against the 256 cycles of the interface specification (section 8.4).
      - Medium
-     - None yet. Meeting the bound needs either a rule that counts from the
-       last egress credit or a ring slot kept for control messages, which
+     - None yet. The review found the same case with 8 MSHRs full and
+       500-cycle reads at the next instance. Meeting the bound needs either
+       a rule that counts from the last egress credit or one slot of every
+       ingress buffer kept, with its own credit, for control messages, which
        changes the link protocol. Listed in the known issues.
      - ``vl_top_wfault_live_mark_random_regions_64`` (Verilator, seeds 1
        and 3, fails)
+   * - 24
+     - The documents gave ``job_abort_i`` two lengths: until the next load
+       (termination detector) and only until the drain ends. Read as one
+       level, the memory unit would drop the completion record and the next
+       descriptor fetch.
+     - Low
+     - The memory unit takes the job unit's ``mem_abort_o``, which is high
+       only in the abort state. Its document now says so.
+     - ``top_abort_*`` rows (record, then the next job), ``a_mem_abort_in_abort``
+   * - 25
+     - Rule 3 asked every client to keep room for two lines, while the
+       stack, scanner and mark-bit unit keep one, and the memory unit's
+       proof and testbench model only two-line clients.
+     - Low
+     - Rule 3 is given per line size: one line for a class of 64-byte reads
+       only, two where 32-byte reads can follow each other. The one-line
+       clients are exercised only at the top level, where each asserts its
+       own side.
+     - Client assertions in every ``top_`` row
+   * - 26
+     - The scanner keeps 10 slot lines but has 8 slot read ids, and an id is
+       held until its line leaves storage, so two slot lines are never used
+       while header lines are the kind that is withheld.
+     - Low
+     - None yet. A split of 6 header, 2 list and 8 slot lines would use the
+       whole line RAM. Listed in the known issues.
+     - A cover point of slot lines in use, not yet written
