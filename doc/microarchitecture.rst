@@ -132,24 +132,29 @@ Total                                                                      16 Ki
 The synthesis figures of each unit alone are listed below, from
 ``make synth-units`` against the ASAP7 slow corner with the 1,739 ps clock and
 the wire estimate. The budget is that of the plan. The whole instance is
-synthesized by ``make synth``, which gives 106,603 cells (25,850 registers) and
-meets the clock with 24 ps to spare. Its total is below the sum of the units,
+synthesized by ``make synth``, which gives 91,999 cells (22,141 registers) and
+meets the clock with 81 ps to spare. Its total is below the sum of the units,
 because port buffers and logic on constant inputs go when the units are joined.
 
 =====================  ========  =========  ======  ================
 Unit                   Cells     Registers  Budget  Slack
 =====================  ========  =========  ======  ================
-Object scanner         30,672    7,912      24,000  +35 ps
-Mark-bit unit          27,037    6,203      23,000  +11 ps
-Memory request unit    16,949    3,645      14,000  +2 ps
+Object scanner         23,513    5,946      24,000  +26 ps
+Mark-bit unit          24,328    5,609      23,000  +1 ps
+Memory request unit    15,289    3,233      14,000  +3 ps
 Job and register unit  7,952     1,646      8,000   +43 ps
 Root and SATB ingest   5,999     1,391      6,000   +1 ps
-Live-byte unit         8,835     1,587      5,000   +12 ps
+Live-byte unit         6,916     1,451      5,000   +30 ps
 Mark stack             4,490     982        4,500   +1 ps
-Forward ring port      5,443     1,514      3,500   +2 ps
-Reference filter       2,204     815        2,500   +55 ps
+Forward ring port      3,083     831        3,500   +163 ps
+Reference filter       2,144     817        2,500   +185 ps
 Termination detector   1,598     318        2,500   +12 ps
 =====================  ========  =========  ======  ================
+
+Three units stay over their budgets. The mark-bit unit holds 2,560 tag bits
+in flops, the memory unit keeps the address of each of its 32 read tags for
+fault reports, and the live-byte unit's 16 entries hold 1,120 of its 1,451
+flops.
 
 The paths below were the latest ones of a unit or of the instance and were
 fixed in the RTL. The slack is that of ``make synth`` for an instance path and
@@ -171,5 +176,12 @@ Ingest     ``ctx_i`` (reference mode)      ``s1_end_low_q``                +1 ps
 Mark-bit   ``ring_granule_i``              ``ring_ready_o``                +32 ps      path gone
 Memory     response ready of a client      read buffer address             +24 ps      path gone
 Scanner    ``u_list.word_q``               ``work_inc_o``                  +1 ps       +35 ps
+Filter     ``s1_ref_q`` (instance)         ``s2_high_diff_q``              -41 ps      path gone
+Scanner    ``u_job.desc_q`` (instance)     ``u_object.s3_bad_lo_q``        -12 ps      path gone
 =========  ==============================  ==============================  ==========  ==========
+
+The filter now subtracts the heap base in four 16-bit chunks and applies the
+borrows in the next stage, and the scanner's bad-address sum is split over two
+stages in the same way. A whole-instance synthesis built both 32-bit sums as
+ripple chains, although each unit alone met the clock.
 
