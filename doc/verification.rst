@@ -599,7 +599,8 @@ Target          Checks
                 or hold slack, no router DRC violation and every net with two or more pins
                 routed.
 ``make eq``     The routed netlist (``6_final.v`` without tap, filler and decap cells)
-                proved equal to the RTL, with the macros compared at their pins
+                proved equal to the RTL through the synthesis netlist, with the macros
+                compared at their pins (section 9.3)
 ``make gate``   The synthesis netlist with the ASAP7 cell models and the macro models:
                 ``gate_top_small_64`` runs the small_64 case on four instances and must match
                 bit for bit, and ``gate_reset_x`` starts one instance from X and checks every
@@ -625,49 +626,53 @@ cap of 40%, so routing starts from a layout that meets hold. The results of
 ====================================  ======================================================
 Figure                                Result
 ====================================  ======================================================
-Standard cells from synthesis         106,603 (25,850 registers)
-Standard cells after layout           149,248 and 11 macros
-Hold buffers after clock tree         23,596 by the flow, 6,154 by the hook
-Core area, utilization                43,707 um², 57.7%
-Setup worst slack, WC                 +106.7 ps (``s_axil_wvalid_i`` to
-                                      ``u_job.u_regs.w_data_q[2]``)
-Hold worst slack, BC                  +4.6 ps (``u_filter.s4_granule_q[23]`` to
-                                      ``u_filter.u_out.storage_q[4][23]``)
-Clock skew                            206 ps
+Standard cells from synthesis         91,999 (22,141 registers)
+Standard cells after layout           133,034 and 11 macros
+Core area, utilization                39,307 um², 58.2%
+Setup worst slack, WC                 +164.7 ps
+Hold worst slack, BC                  +6.2 ps
+Clock skew                            145 ps
 Router DRC violations                 0
 Nets without routing                  0
-Run time on four cores                8 minutes
+Run time on six cores                 5 minutes
 ====================================  ======================================================
 
 9.3 Equivalence
 ---------------
 
-The reference is the RTL written as one flat module of word-level cells, with
-the macros as library cells compared at their pins. The stages of the
-synthesis run guide the search, and ``make eq`` stops unless the netlist of
-that run matches the one the layout started from byte for byte. The designs
-are compared after ``rst_ni`` has been held low for 4 cycles, which also
-flushes the unreset link synchronizer.
+The routed netlist is proved equal to the RTL in two steps, and ``make eq``
+passes only when both pass. The synthesis run writes hints beside its netlist,
+and ``make eq`` stops unless the layout started from that netlist byte for
+byte. The steps are listed below.
 
-The RTL reads past the end of an array at the places below, for index values
-that no client sends. Simulation gives x there and the netlist any value, so
-the check takes these x as don't-care and cannot see a difference in them.
+==============  ==============================================================================
+Step            Proof
+==============  ==============================================================================
+``eq-routed``   The synthesis netlist against the routed netlist (``6_final.v`` without tap,
+                filler and decap cells), register by register, with the macros compared at
+                their pins
+``eq-rtl``      The RTL, written as one flat module of word-level cells, against the
+                synthesis netlist, guided by the hints, after ``rst_ni`` has been held low for
+                4 cycles, which also flushes the unreset link synchronizer
+==============  ==============================================================================
 
-================================  ==================================
-Place                             Array
-================================  ==================================
-``rtl/sbg_mem_guard.sv``          ``ranges_i`` (9 ranges, 4-bit
-                                  class)
-``rtl/sbg_mem_wr.sv``             ``track_addr_q`` (9 entries)
-================================  ==================================
+Where the reference holds x (reads of FIFO storage that holds no entry, listed
+as x in ``build/eq/findings.txt``), the check takes it as don't-care.
 
-The check has not passed. On an earlier version of the design, with the job
-above, ``make eq`` ended without an answer when its wall-clock budget of
-3,000 s ran out (exit 2, which fails), and it has not been run on the design as
-it stands. About 6,800 of that version's 33,102 registers are set by the
-reset, and the search had not related the others when the budget ended. The
-same job on its synthesis netlist, before layout, also ended without an
-answer.
+``eq-routed`` passes on the design as it stands in about one minute. ``eq-rtl``
+has not passed. Synthesis removes 758 register bits of the RTL: bits that
+are constant after reset, bits that nothing reads, bits that load only a
+constant, and twins of other registers. The register-by-register mode then
+refuses the job, because those bits have no partner. The mode in which
+registers are related from the reset on gave no answer within its 3,000 s
+budget, on the routed and on the synthesis netlist, guided by the stages of
+the synthesis run and by its hints. The mode that compares from reset without
+relating power-up states, and the mode that lets the designs settle without a
+reset, both reported a difference at ``m_axi_awaddr_o[4:0]`` in the first
+frames, which is driven by unreset write-buffer address bits that the netlist
+holds at their only value, zero, while the RTL starts them free. That is a
+power-up difference before the first write, not a difference of function, but
+it leaves the step unproved.
 
 9.4 Netlist simulation
 ----------------------
