@@ -535,25 +535,25 @@ failing run fails ``make check`` unless the known-issues list names it.
 -----------
 
 The figures below were measured by ``make coverage`` within ``make check``
-over 140 merged runs (a failing run writes no coverage data). The top module
+over 155 merged runs (a failing run writes no coverage data). The top module
 holds only wiring and has no points of its own. The macro models, the
-testbench and 88 assertion points are not counted.
+testbench and 114 assertion points are not counted.
 
 ==========  ==================  ==================
 Unit        Lines               Branches
 ==========  ==================  ==================
-common      28 of 28 (100%)     42 of 42 (100%)
-filter      19 of 19 (100%)     20 of 20 (100%)
+common      27 of 27 (100%)     38 of 38 (100%)
+filter      21 of 21 (100%)     20 of 20 (100%)
 ingest      54 of 55 (98.2%)    86 of 86 (100%)
-job         115 of 118 (97.5%)  164 of 164 (100%)
-livebytes   51 of 51 (100%)     76 of 76 (100%)
-markbit     124 of 125 (99.2%)  143 of 144 (99.3%)
-mem         92 of 98 (93.9%)    173 of 174 (99.4%)
-ring        26 of 26 (100%)     26 of 26 (100%)
-scanner     186 of 187 (99.5%)  252 of 254 (99.2%)
+job         116 of 118 (98.3%)  164 of 164 (100%)
+livebytes   58 of 58 (100%)     84 of 84 (100%)
+markbit     128 of 129 (99.2%)  143 of 144 (99.3%)
+mem         99 of 105 (94.3%)   174 of 174 (100%)
+ring        20 of 20 (100%)     20 of 20 (100%)
+scanner     182 of 183 (99.5%)  254 of 256 (99.2%)
 stack       46 of 46 (100%)     54 of 54 (100%)
 term        71 of 72 (98.6%)    74 of 76 (97.4%)
-Total       812 of 825 (98.4%)  1110 of 1116 (99.5%)
+Total       822 of 834 (98.6%)  1111 of 1116 (99.6%)
 ==========  ==================  ==================
 
 Of the 56 cover points, 54 are hit. The misses are listed below with what
@@ -572,13 +572,13 @@ Cover points missed                          Needed
 ===========================================  ==================================================
 
 The run ``top_wfault_live_mark_random_regions_64`` with seed 1 fails under
-Verilator, whose random streams differ from the simulator's. The ABORT of
-instance 1 reaches instance 2 at cycle 1,731, but instance 2 passes it on only
-at cycle 2,871. In between it forwards 38 REF messages from instance 0 to
-instance 3, some of which arrived after the ABORT, and instance 0 keeps
-marking. Instance 2 then writes its completion record 1,149 cycles after its
-last response, against the bound of 256 cycles in the interface specification
-(section 8.4). The same row passes in the simulator.
+Verilator, whose random streams differ from the simulator's, and is listed in
+``dv/lists/known_issues.txt`` as ``vl_top_wfault_live_mark_random_regions_64``.
+Instance 2 writes its completion record 347 cycles after its abort settled, against
+the bound of 256 cycles in the interface specification (section 8.4), because
+the next instance is still marking and returns egress credits only as fast as
+its mark-bit unit takes REFs. Before passing REFs were dropped during an
+abort, the same run wrote its record 1,149 cycles late.
 
 9 Sign-off
 ==========
