@@ -93,6 +93,7 @@ var
   faults_left  : 0..1;
   resets_left  : 0..1;
   reset_seen   : boolean;
+  ref_lost     : array [tag_t] of boolean;  -- a passing REF of the tag was dropped
   idle_returns : 0..IdleRounds;
 
 -- ----------------------------------------------------------------------------
@@ -315,6 +316,9 @@ begin
   faults_left := 1;
   resets_left := 1;
   reset_seen := false;
+  for t : tag_t do
+    ref_lost[t] := false;
+  end;
   idle_returns := 0;
 end;
 
@@ -522,7 +526,7 @@ ruleset n : node_t do
     & (link[prev_node(n)].buf[0].mtype != MsgRef
        | (link[prev_node(n)].buf[0].dst = n & node[n].work < MaxWork)
        | (link[prev_node(n)].buf[0].dst != n
-          & (link[n].credits > 0 | !link[n].up)))
+          & (link[n].credits > 0 | !link[n].up | node[n].aborted)))
   ==>
   var m : msg_t;
       l : node_t;
@@ -533,7 +537,7 @@ ruleset n : node_t do
     if m.mtype = MsgRef then
       if m.dst = n then
         if node[n].tag = m.tag & node[n].active & !node[n].aborting then
-          assert m.seq = node[n].seq_in[m.src] | reset_seen
+          assert m.seq = node[n].seq_in[m.src] | reset_seen | ref_lost[m.tag]
             "REF lost, doubled or out of order";
           if !reset_seen then
             node[n].seq_in[m.src] := !m.seq;
@@ -546,10 +550,14 @@ ruleset n : node_t do
                  | any_aborting(m.tag)
             "REF for a job the instance has not loaded";
         end;
-      elsif link[n].up then
+      elsif link[n].up & !node[n].aborted then
         push_link(n, m);
+      elsif link[n].up then
+        ref_lost[m.tag] := true;
       end;
-      -- a pass-through REF facing a down egress link is dropped
+      -- a pass-through REF facing a down egress link, or passing an
+      -- instance whose job is aborted and not yet followed by a load, is
+      -- dropped
     else
       take_control(n, m);
     end;

@@ -234,7 +234,9 @@ Credit loop                      Invariant: credits, returns in flight and buffe
 REF counts                       Invariant: with no fault or reset, the sum of sent minus
                                  received equals the REFs queued or on a link
 Order                            Assertion at delivery: per source and destination a sequence bit
-                                 matches, so no REF is lost, doubled or reordered
+                                 matches, so no REF is lost, doubled or reordered, except after
+                                 a REF of the job was dropped while passing an instance that
+                                 had aborted it
 Termination safety               Assertion at the declaration: no work, queued REF or REF on a
                                  link for the job
 Termination bound                Assertion: once all is idle, at most two token rounds come back
@@ -243,7 +245,9 @@ Progress                         No deadlock, and from every state both jobs can
                                  instance (liveness), which covers aborts completing
 ===============================  ==============================================================
 
-The run takes about 3 to 4 minutes on 8 threads (2.5 million states). To stay
+A REF passing an instance whose job is aborted and not yet followed by a load
+is dropped, as in the ring port. ``make model`` explores 2.7 million states in
+about 100 s on 8 threads. To stay
 under five minutes the model leaves out local work items, gives roots only to
 instance 0, and returns credits in the same step as the slot is freed, except
 the full depth returned when a link comes up. The ``rumur`` command is
