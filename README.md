@@ -79,44 +79,50 @@ make target that measured it.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance | at least 60 | 69.4 | `make perf` (perf_bench4m) |
-| Termination latency after the last work item retires, 4 MiB benchmark heap | at most 200 cycles | 52 cycles | `make perf` (perf_bench4m) |
-| Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 30 cycles | `make perf` (perf_last_new_region) |
-| Standard cells of one instance, slow corner | below 100,000 | 106,603 (missed) | `make synth` |
-| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 24 ps to spare | `make synth` |
-| Setup and hold worst slack after routing, slow and fast corners | not negative | setup +106.7 ps, hold +4.6 ps (worst of both corners) | `make pnr` |
+| Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance | at least 60 | 70.5 | `make perf` (perf_bench4m) |
+| Termination latency after the last work item retires, 4 MiB benchmark heap | at most 200 cycles | 50 cycles | `make perf` (perf_bench4m) |
+| Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
+| Standard cells of one instance, slow corner | below 100,000 | 91,999 (22,141 registers) | `make synth` |
+| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 81 ps to spare | `make synth` |
+| Setup and hold worst slack after routing, slow and fast corners | not negative | setup +164.7 ps, hold +6.2 ps (worst of both corners) | `make pnr` |
 | Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
+| Routed netlist against the synthesis netlist | equal | proved, register by register | `make eq` (eq-routed) |
+| RTL against the synthesis netlist | equal | no proof (see known issues) | `make eq` (eq-rtl) |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
-| Line and branch coverage of the RTL | 90% | 98.4% of lines, 99.4% of branches; 38 of 56 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.6% of lines, 99.6% of branches; 54 of 56 cover points hit | `make coverage` |
 
 The 64 MiB benchmark heap, which has no target, marks bit for bit at 18.1
-objects per 1,000 cycles per instance with a termination latency of 74
+objects per 1,000 cycles per instance with a termination latency of 42
 cycles (`make perf`, perf_bench64m). The cell count of each unit against its
 budget is in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 119 simulation runs
+`make check` runs 2 lint checks, 1 elaboration check, 154 simulation runs
 (unit tests on fixed seeds, four-instance cases with random latency and
-backpressure, mutation during the mark, faults, write errors, aborts and
-resets, and the model's self-tests), 24 proofs, 30 mutants, the Verilator runs
-and the coverage measurement. The synthesis netlist passes the small
-four-instance case and leaves reset from X with every control output known
-(`make gate`). The protocol models (`make model`) run outside CI.
+backpressure, mutation during the mark, read and write faults at every client,
+aborts in every job phase, resets, and the model's self-tests), 28 proofs, 30
+mutants, the Verilator runs, and every unit and top-level run again under
+Verilator for line, branch and cover-point coverage. A run that fails under
+Verilator fails the check like any other, unless the known-issues list names
+it. The synthesis netlist passes the small four-instance case and leaves reset
+from X with every control output known (`make gate`). The protocol models (`make model`) run outside CI.
 
 ## Known issues
 
+Release 1.0 is not tagged, because of the first two issues below: the RTL is
+not yet proved equal to its netlist, and an abort can complete later than the
+specification's bound.
+
 | Issue | Reason |
 |---|---|
-| 106,603 cells against 100,000 | Five units are over their budget: the scanner (30,672 against 24,000), the mark-bit unit (27,037 against 23,000), the memory unit (16,949 against 14,000), the live-byte unit (8,835 against 5,000) and the ring port (5,443 against 3,500). Read data arrives at 256 bits a cycle, so the scanner keeps a 13-beat write queue (about 1,750 flop bits) in front of its 128-bit line RAM and the mark-bit unit holds two fill lines. The memory unit keeps the address of each of its 32 tags in flops (about 5,000 cells) for fault reports, and the ring's buffers take about 4,400 cells. Delivering beats at most every other cycle would remove most of the first two. |
-| Routed-netlist equivalence gives no answer | `make eq` ran out of its 3,000 s budget (exit 2) on the routed netlist and on the synthesis netlist of an earlier version of the design, and has not been run on this one. The gate-level test and the reset check pass. |
-| `formal_markbit_no_lost_mark` is bounded at 24 cycles | At that depth a dirty eviction of the watched line is reached (cycle 23, `formal_markbit_reach_evict`), but the refill of that line (cycle 31) and a dirty flush (cycle 29) are not. An unbounded run with abc pdr proved 2 of its 8 properties in the time tried. |
-| `formal_scanner_scanner` is bounded at 16 cycles | The first dispatch of a header line is reached only at cycle 18, so the proof covers reads, ids and the work count up to dispatch. The scanner's unit testbench checks the rest. |
-| Other bounded proofs | The depths are stated in each `.sby` and in `doc/verification.rst`. |
+| The RTL is not proved equal to the synthesis netlist | Synthesis removes 758 register bits (constant, unread, loading only a constant, or twins), so `eq-rtl` cannot pair registers one to one, and the mode that relates them from reset gave no answer within 3,000 s. The other modes report a power-up difference at `m_axi_awaddr_o[4:0]` before the first write. The routed netlist is proved equal to the synthesis netlist, and the synthesis netlist passes the gate-level test and the reset check. |
+| An abort record can be late when the next instance is busy | An aborting instance waits for its egress credits before its record. While the next instance is still marking, its ingress buffer frees slots only as fast as its mark-bit unit takes REFs, so the record has been written up to 361 cycles after the last response, against 256 in the interface specification (section 8.4). `vl_top_wfault_live_mark_random_regions_64` seed 1 fails under Verilator in the coverage stage for this reason (347 cycles) and is listed in `dv/lists/known_issues.txt`; seed 3, outside the list, gave 361. A slot of each ingress buffer kept for control messages would fix it and changes the link protocol. |
+| Three units over their own budgets | The mark-bit unit (24,328 against 23,000), the memory unit (15,289 against 14,000) and the live-byte unit (6,916 against 5,000), from `make synth-units`. The instance is within its target. |
+| The scanner has two slot lines it cannot use | It keeps 10 slot lines for 8 slot read ids, and an id is held until its line leaves storage. A split of 6 header, 2 list and 8 slot lines would use the whole line RAM. |
+| `formal_markbit_no_lost_mark` with free requests is bounded at 24 cycles | A dirty eviction is reached at that depth, a dirty flush (cycle 29) and a refill after eviction (cycle 38) only in `formal_markbit_no_lost_mark_deep`, which fixes the request order and keeps memory always ready. |
+| `formal_scanner_scanner` is bounded at 18 cycles | The first dispatch is reached at cycle 17. Slot extraction after it is checked by the scanner's unit testbench only. |
+| Other bounded proofs | The depths are stated in each `.sby` and in `doc/verification.rst`, section 10. |
 | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | eqy gave no answer, because a response for an entry with no read outstanding, which the unit's ports never carry, exposes the value. `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. |
-| 18 of 56 cover points are not hit | Listed in `doc/verification.rst`, section 8.3: read faults on ranges no case injects, a CTRL abort in the fetch, check, flush and record phases, a bad SATB buffer, a full spill area, and termination rounds past three. |
-| `top_wfault_live_mark_random_regions_64` seed 1 fails under Verilator | In the coverage run, instance 2 writes its completion record 1,149 cycles after its abort settled, against the specification's bound of 256. The same row passes in the simulator, whose random stream differs. The cause has not been found; the coverage stage counts the figure, not the runs, so CI does not fail on it. |
-| The mark stack can stop one entry short of full | Spill and refill move entry pairs, so the deque holds 511 or 512 entries before it spills. |
-| The mark stack relies on the memory unit's delivery timing | The stack raises room for one fill line at a time, which holds because the memory unit starts a line one cycle before its first beat and never starts two at once. |
-| `unit_ring` with seed 22 | The case with two instances aborting at once can finish its work before the abort at cycle 100 and is then declared terminated. Seeds 1 to 3 pass. |
+| 2 of 56 cover points are not hit | `c_abort_flush` cannot be reached, because the job unit takes an abort cause only in the run state and ignores a CTRL abort in the flush (`top_abort_flush_repeat_64` writes one). `c_status_range_fault` is never expected and is kept as a check. |
+| The memory unit's proof models only two-line clients | The response proof and the unit testbench give every client space for two lines, so the one-line clients (stack, scanner, mark-bit unit) meet the delivery rules only in the top-level runs, where each asserts its own side. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
-| Some RTL reads can index past the end of an array in simulation | The memory unit's range table (9 ranges, 4-bit index) and write tracker (9 entries) give X in simulation and any value in the netlist for an index no client sends. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
