@@ -378,6 +378,7 @@ Code   Name          Cause                                                     F
 0x07   BAD_SATB      A SATB buffer outside its window or misaligned           SATB entry address
 0x08   HOST_ABORT    CTRL abort                                               0
 0x09   REMOTE_ABORT  ABORT message from another instance                      0
+0x0A   LINK_DOWN     A ring link of the instance went down during the job     0
 =====  ============  =======================================================  ===============
 
 The fault address of AXI_ERROR is the device address of the failing read or
@@ -509,10 +510,27 @@ Bits     Field
          complement)
 =======  =======================================================================
 
-An instance forwards a message addressed to another instance ahead of its own
-messages, and sends one of its own only when it holds at least two credits.
-REF messages addressed to it go to its mark-bit unit and never wait on its
-egress link. A REF whose tag is not the current job's is dropped.
+The sender keeps the last credit of a link for ABORT. The table below gives
+the credits that a message needs before it is sent, in the order in which the
+sender serves them when several wait. A forwarded START, TOKEN or DONE counts
+as the instance's own message.
+
+============================================  =================  =========
+Message                                       Credits needed     Priority
+============================================  =================  =========
+ABORT, own or forwarded                       1                  1
+REF passing through to another instance       2                  2
+START, TOKEN, DONE                            3                  3
+REF of the instance itself                    3                  4
+============================================  =================  =========
+
+Every message but ABORT therefore leaves at least one slot of the receiver's
+buffer free, and every message but ABORT and a passing REF leaves two, so
+traffic already on the ring always moves. Links are FIFO for every type, so
+the messages of one source arrive in the order in which it sent them.
+
+REF messages addressed to the instance go to its mark-bit unit and never wait
+on its egress link. A REF whose tag is not the current job's is dropped.
 
 7.3 Job start, termination and abort
 ------------------------------------
@@ -536,14 +554,42 @@ passive, and sends DONE round the ring. Each instance then writes back its
 bitmap lines and live-byte entries, waits for every write response, and writes
 its completion record.
 
-An instance that aborts a job sends ABORT with the tag. Every instance that
-receives it aborts that job, or records the tag if it has not loaded the job,
-and forwards it; the originator removes it. A START for a recorded tag is
-turned into ABORT. A control message waits while the egress link is down,
-except that an instance that is aborting drops it. A REF passing through an
-instance whose egress link is down, or that is aborting, is dropped, because
-its job can no longer terminate. A checker must therefore not count a REF of
-an aborted job as lost.
+An instance that aborts a job sends ABORT with the tag. An instance sends at
+most one ABORT for a tag, its own or a forwarded one, and an ABORT that it may
+not send is dropped. So the originator removes its ABORT when it returns, and
+when two instances abort one job at once each ABORT stops at the other
+originator, after every instance has received one of them. An ABORT that
+cannot be sent because the egress link is down is dropped, and counts as sent.
+
+An ABORT for the current job takes effect when it enters the receiver's input
+buffer, not when it reaches the buffer's head. The job is aborting (STATUS
+bit 1) at most 4 cycles after the message arrives on the link. The messages
+ahead of the ABORT in the buffer are then taken at one a cycle, REFs being
+dropped, so the ABORT reaches the head and is forwarded within a number of
+cycles set by the buffer depth, whatever the load on the mark-bit unit. An
+ABORT for a job that the instance has not loaded records the tag and is
+forwarded. A START for a recorded tag is turned into ABORT, or dropped if the
+instance has already sent an ABORT for that tag, and a job whose tag is
+recorded aborts with REMOTE_ABORT when it is loaded.
+
+A control message other than ABORT waits while the egress link is down, except
+that an instance that is aborting drops it. A REF passing through an instance
+whose egress link is down, or that is aborting, is dropped, because its job can
+no longer terminate. A checker must therefore not count a REF of an aborted job
+as lost.
+
+7.4 Link down during a job
+--------------------------
+
+A job is active at an instance from its load until the instance takes DONE or
+aborts. When the ingress or the egress link of an instance goes down while a
+job is active, the instance aborts the job with LINK_DOWN and sends ABORT on its
+egress link, which is dropped if that link is the one that went down. A reset
+instance loses the REFs in its buffer and its counts, so without this rule a
+token that had already passed it could come back white with a zero sum and
+the other instances would report the job done with objects unmarked. A link
+that goes down after the instance has taken DONE, or while it is already
+aborting, leaves the job's outcome as it was.
 
 8 Job life cycle
 ================
@@ -624,7 +670,9 @@ already accepted, discards dirty bitmap lines, live-byte entries, its stack and
 queued ring traffic, returns ring credits as buffers empty, and waits for every
 outstanding read and write response and for its egress credits to return (or
 its egress link to go down). It then writes its completion record. The record
-is written within 256 cycles after the last outstanding response arrives.
+is written within 256 cycles after the later of two points: the arrival of the
+last outstanding response, and the completion ring having room for the
+record.
 
 An ABORT message that arrives after the instance has taken DONE for the same
 tag is forwarded and otherwise ignored, and the instance completes with its
@@ -634,13 +682,17 @@ own outcome. A CTRL abort written after DONE is ignored in the same way.
 -------------------------
 
 A reset of one instance takes down both of its links, clears its registers
-(JOB_CONS included), and drops its share of any job. The other instances keep
-running but the job can no longer terminate, so the host aborts it on them
-through CTRL. Once the instance leaves reset, its links come up again with
-full credits, the host programs its rings and JOB_CONS, and the next job runs
-normally on all four. The host starts that job only once every link is up
-(STATUS bits 2 and 3 of every instance), and never gives the reset instance a
-job that another instance has already started.
+(JOB_CONS included), and drops its share of any job. Its two neighbours see a
+link go down and abort the job with LINK_DOWN (section 7.4), and the ABORT of
+the instance after it carries the abort to the rest of the ring, which
+completes with REMOTE_ABORT. No instance completes such a job with OK unless
+it had taken DONE before the reset. A CTRL abort that the host writes to the
+other instances then finds the job ended or ending. Once the instance leaves
+reset, its links come up again with full credits on both sides, the host
+programs its rings and JOB_CONS, and the next job runs normally on all four.
+The host starts that job only once every link is up (STATUS bits 2 and 3 of
+every instance), and never gives the reset instance a job that another
+instance has already started.
 
 9 Ordering and conflicts
 ========================
@@ -657,6 +709,9 @@ Register write while a job is active        Takes effect at once, except JOB_CON
 Abort command and termination together      The first to reach the job unit decides the status
 ABORT message or CTRL abort after DONE      Ignored, the job completes with its own outcome
                                             (section 8.4)
+Two instances abort one job at once         Every instance aborts once, each ABORT stops at
+                                            the other originator (section 7.3)
+Link down and another abort cause together  The first to reach the job unit decides the status
 Write fault after DONE                      AXI_ERROR, no ABORT, the flush completes (section 8.2)
 JOB_CONS and JOB_PROD after a reset         JOB_CONS first, then JOB_PROD, then the doorbell
                                             (section 8.1)

@@ -341,7 +341,8 @@ package sbg_pkg;
     StatusSpillFull    = 8'h06,
     StatusBadSatb      = 8'h07,
     StatusHostAbort    = 8'h08,
-    StatusRemoteAbort  = 8'h09
+    StatusRemoteAbort  = 8'h09,
+    StatusLinkDown     = 8'h0A
   } job_status_e;
 
   typedef struct packed {

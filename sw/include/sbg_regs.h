@@ -109,6 +109,7 @@
 #define SBG_STATUS_BAD_SATB           0x07u
 #define SBG_STATUS_HOST_ABORT         0x08u
 #define SBG_STATUS_REMOTE_ABORT       0x09u
+#define SBG_STATUS_LINK_DOWN          0x0Au
 
 /* ----------------------------------------------------------------------------
  * Job descriptor (64 bytes, little-endian words)
