@@ -8,12 +8,15 @@
 
 const
   NumNodes    : 3;   -- instances on the ring
-  BufDepth    : 2;   -- ingress buffer slots
-  EgressDepth : 2;   -- own REF queue
-  MaxWork     : 2;   -- outstanding work items per instance
+  BufDepth    : 3;   -- ingress buffer slots
+  EgressDepth : 1;   -- own REF queue
+  MaxWork     : 1;   -- outstanding work items per instance
   WorkBudget  : 2;   -- REFs created per job
   NumJobs     : 2;   -- job tags 1 and 2
   IdleRounds  : 2;   -- token returns allowed once everything is idle
+  AbortCredit : 1;   -- credits an ABORT needs
+  PassCredit  : 2;   -- credits a passing REF needs
+  OwnCredit   : 3;   -- credits every other message needs
 
 type
   node_t    : 0..NumNodes-1;
@@ -25,7 +28,6 @@ type
   egress_t  : 0..EgressDepth;
   work_t    : 0..MaxWork;
   budget_t  : 0..WorkBudget;
-  parity_t  : 0..1;
 
   mtype_t : enum { MsgRef, MsgStart, MsgToken, MsgDone, MsgAbort };
 
@@ -75,9 +77,12 @@ type
     -- DONE to forward
     done_v    : boolean;
     done_tag  : tag_t;
-    -- ABORT to send, per originator and tag parity
-    abort_tag : array [node_t] of array [parity_t] of tag_t;
+    -- ABORT to send, and sent or dropped, per tag
+    abort_q   : array [job_t] of boolean;
+    abort_out : array [job_t] of boolean;
     recorded  : tag_t;      -- aborted tag not yet loaded
+    link_lost : boolean;    -- a link went down while the job was active
+    late      : boolean;    -- job loaded after the reset of another instance
     -- instance 0 only
     round     : boolean;    -- token out
     barrier   : boolean;    -- second START pass returned
@@ -94,6 +99,7 @@ var
   resets_left  : 0..1;
   reset_seen   : boolean;
   ref_lost     : array [tag_t] of boolean;  -- a passing REF of the tag was dropped
+  work_lost    : array [tag_t] of boolean;  -- a reset dropped work of the tag
   idle_returns : 0..IdleRounds;
 
 -- ----------------------------------------------------------------------------
@@ -117,10 +123,36 @@ begin
          | forall l : node_t do link[l].up endforall;
 end;
 
-function passive(n : node_t) : boolean;
+function idle_node(n : node_t) : boolean;
 begin
   return node[n].active & !node[n].aborting & node[n].go
          & node[n].work = 0 & node[n].egress_n = 0;
+end;
+
+-- the RTL sees a link go down a cycle after the reset, before any token
+-- can reach it, so a lost link blocks passive at once
+function passive(n : node_t) : boolean;
+begin
+  return idle_node(n) & !node[n].link_lost;
+end;
+
+-- an ABORT of tag t waits in the buffer in front of n
+function abort_buffered(n : node_t; t : tag_t) : boolean;
+begin
+  for s : 0..BufDepth-1 do
+    if s < link[prev_node(n)].fill then
+      if link[prev_node(n)].buf[s].mtype = MsgAbort
+         & link[prev_node(n)].buf[s].tag = t then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function abort_waiting(n : node_t) : boolean;
+begin
+  return exists t : job_t do node[n].abort_q[t] endexists;
 end;
 
 -- no work, no queued REF and no REF of tag t on any link
@@ -231,6 +263,7 @@ begin
   node[n].black := false;
   node[n].round := false;
   node[n].barrier := false;
+  node[n].link_lost := false;
   for o : node_t do
     node[n].seq_out[o] := false;
     node[n].seq_in[o] := false;
@@ -245,6 +278,7 @@ begin
   node[n].egress_n := 0;
   undefine node[n].egress;
   node[n].aborted := true;
+  node[n].link_lost := false;
   node[n].go := false;
   node[n].count := 0;
   node[n].black := false;
@@ -288,14 +322,17 @@ begin
   undefine node[n].tok_black;
   node[n].done_v := false;
   undefine node[n].done_tag;
+  for t : job_t do
+    node[n].abort_q[t] := false;
+    node[n].abort_out[t] := false;
+  end;
   for o : node_t do
-    for p : parity_t do
-      node[n].abort_tag[o][p] := 0;
-    end;
     node[n].seq_out[o] := false;
     node[n].seq_in[o] := false;
   end;
   node[n].recorded := 0;
+  node[n].link_lost := false;
+  node[n].late := false;
   node[n].round := false;
   node[n].barrier := false;
 end;
@@ -318,16 +355,28 @@ begin
   reset_seen := false;
   for t : tag_t do
     ref_lost[t] := false;
+    work_lost[t] := false;
   end;
   idle_returns := 0;
 end;
 
--- ABORT into its slot
-procedure send_abort(n : node_t; o : node_t; t : tag_t);
+-- at most one ABORT per tag leaves an instance, later ones are dropped
+procedure send_abort(n : node_t; t : job_t);
 begin
-  assert node[n].abort_tag[o][t % 2] = 0 | node[n].abort_tag[o][t % 2] = t
-    "ABORT slot overwritten";
-  node[n].abort_tag[o][t % 2] := t;
+  if !node[n].abort_out[t] then
+    node[n].abort_q[t] := true;
+  end;
+end;
+
+-- an ABORT for the running job takes effect as it enters the buffer
+procedure abort_at_entry(l : node_t; m : msg_t);
+var r : node_t;
+begin
+  r := next_node(l);
+  if m.mtype = MsgAbort & node[r].tag = m.tag & node[r].active
+     & !node[r].aborting then
+    enter_abort(r);
+  end;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -354,8 +403,8 @@ begin
     elsif m.tag < node[n].tag | m.tag < node[n].recorded then
       -- START of a job already left behind is dropped
     elsif node[n].recorded = m.tag | (node[n].tag = m.tag & node[n].aborted) then
-      -- START of an aborted tag becomes ABORT
-      send_abort(n, n, m.tag);
+      -- START of an aborted tag becomes ABORT, unless one was sent
+      send_abort(n, m.tag);
     else
       -- a newer START replaces one held since before a reset
       assert !node[n].start_v | reset_seen "START while a START is held";
@@ -378,7 +427,7 @@ begin
   case MsgDone:
     if m.src != n then
       if node[n].tag = m.tag & node[n].active & !node[n].aborting then
-        assert passive(n) "DONE at an instance that is not passive";
+        assert idle_node(n) "DONE at an instance that is not passive";
         end_job(n);
       end;
       assert !node[n].done_v "DONE while a DONE is held";
@@ -387,17 +436,15 @@ begin
     end;
 
   case MsgAbort:
-    if m.src != n then
-      if node[n].tag = m.tag then
-        if node[n].active & !node[n].aborting then
-          enter_abort(n);
-        end;
-      elsif m.tag > node[n].tag & m.tag > node[n].recorded then
-        -- only a tag ahead of the loaded and the recorded one counts
-        record_abort(n, m.tag);
-      end;
-      send_abort(n, m.src, m.tag);
+    -- the running job aborted when the message entered the buffer, unless
+    -- it was loaded while the message waited
+    if node[n].tag = m.tag & node[n].active & !node[n].aborting then
+      enter_abort(n);
+    elsif node[n].tag != m.tag & m.tag > node[n].tag & m.tag > node[n].recorded then
+      -- only a tag ahead of the loaded and the recorded one counts
+      record_abort(n, m.tag);
     end;
+    send_abort(n, m.tag);
 
   else
     error "REF handed to the termination detector";
@@ -426,6 +473,7 @@ ruleset n : node_t do
     node[n].tag := node[n].next_tag;
     node[n].next_tag := (node[n].next_tag = NumJobs) ? 0 : node[n].next_tag + 1;
     node[n].active := true;
+    node[n].late := reset_seen;
     node[n].aborting := false;
     node[n].aborted := false;
     node[n].go := false;
@@ -465,7 +513,7 @@ ruleset n : node_t do
   ==>
   begin
     faults_left := 0;
-    send_abort(n, n, node[n].next_tag);
+    send_abort(n, node[n].next_tag);
     record_abort(n, node[n].next_tag);
     node[n].next_tag := (node[n].next_tag = NumJobs) ? 0 : node[n].next_tag + 1;
   end;
@@ -477,22 +525,35 @@ ruleset n : node_t do
   begin
     faults_left := 0;
     enter_abort(n);
-    send_abort(n, n, node[n].tag);
+    send_abort(n, node[n].tag);
   end;
 
-  -- host abort of the others once one instance was reset
+  -- the host aborts an instance that loaded the job after the reset, which
+  -- no link-down abort reaches
   rule "host abort"
-    reset_seen & node[n].active & !node[n].aborting & node[n].tag = 1
+    node[n].late & node[n].active & !node[n].aborting & node[n].tag = 1
   ==>
   begin
     enter_abort(n);
-    send_abort(n, n, node[n].tag);
+    send_abort(n, node[n].tag);
+  end;
+
+  -- a link of the instance went down while its job was active
+  rule "link-down abort"
+    node[n].link_lost
+  ==>
+  begin
+    node[n].link_lost := false;
+    if node[n].active & !node[n].aborting then
+      enter_abort(n);
+      send_abort(n, node[n].tag);
+    end;
   end;
 
   -- abort drained: own ABORT sent or dropped, credits back or link down
   rule "abort complete"
-    node[n].aborting
-    & node[n].abort_tag[n][0] = 0 & node[n].abort_tag[n][1] = 0
+    node[n].aborting & !node[n].abort_q[node[n].tag]
+    & !abort_buffered(n, node[n].tag)
     & (link[n].credits = BufDepth | !link[n].up)
   ==>
   begin
@@ -526,7 +587,9 @@ ruleset n : node_t do
     & (link[prev_node(n)].buf[0].mtype != MsgRef
        | (link[prev_node(n)].buf[0].dst = n & node[n].work < MaxWork)
        | (link[prev_node(n)].buf[0].dst != n
-          & (link[n].credits > 0 | !link[n].up | node[n].aborted)))
+          & ((link[n].credits >= PassCredit
+              & !(abort_waiting(n) & link[n].credits >= AbortCredit))
+             | !link[n].up | node[n].aborted)))
   ==>
   var m : msg_t;
       l : node_t;
@@ -563,9 +626,33 @@ ruleset n : node_t do
     end;
   end;
 
-  -- own traffic, two-credit rule, control ahead of REF
+  -- ABORT first, on the credit kept for it, older tag first
+  rule "send abort"
+    link[n].up & link[n].credits >= AbortCredit & abort_waiting(n)
+  ==>
+  var m    : msg_t;
+      sent : boolean;
+  begin
+    sent := false;
+    undefine m;
+    for t : job_t do
+      if !sent & node[n].abort_q[t] then
+        m.mtype := MsgAbort;
+        m.src := 0;
+        m.flag := false;
+        m.tag := t;
+        node[n].abort_q[t] := false;
+        node[n].abort_out[t] := true;
+        sent := true;
+      end;
+    end;
+    push_link(n, m);
+    abort_at_entry(n, m);
+  end;
+
+  -- own traffic, three credits, behind ABORT and passing REFs
   rule "inject"
-    link[n].up & link[n].credits >= 2
+    link[n].up & link[n].credits >= OwnCredit & !abort_waiting(n)
     & !(link[prev_node(n)].fill > 0
         & link[prev_node(n)].buf[0].mtype = MsgRef
         & link[prev_node(n)].buf[0].dst != n)
@@ -575,19 +662,6 @@ ruleset n : node_t do
   begin
     sent := false;
     undefine m;
-    -- older tag of one originator first
-    for o : node_t do
-      for t : job_t do
-        if !sent & node[n].abort_tag[o][t % 2] = t then
-          m.mtype := MsgAbort;
-          m.src := o;
-          m.flag := false;
-          m.tag := t;
-          node[n].abort_tag[o][t % 2] := 0;
-          sent := true;
-        end;
-      end;
-    end;
     if !sent & node[n].done_v then
       m.mtype := MsgDone;
       m.src := 0;
@@ -633,7 +707,7 @@ ruleset n : node_t do
       if !reset_seen then
         node[n].seq_out[m.dst] := !m.seq;
       end;
-      for s : 0..EgressDepth-2 do
+      for s : 0..EgressDepth-1 do
         if s + 1 < node[n].egress_n then
           node[n].egress[s] := node[n].egress[s+1];
         end;
@@ -647,20 +721,25 @@ ruleset n : node_t do
     end;
   end;
 
-  -- an aborting instance drops the control messages facing a down link
-  rule "drop on down link"
-    node[n].aborting & !link[n].up
-    & (node[n].done_v | node[n].start_v
-       | exists o : node_t do
-           node[n].abort_tag[o][0] != 0 | node[n].abort_tag[o][1] != 0
-         endexists)
+  -- an ABORT facing a down link is dropped and counts as sent
+  rule "drop abort on down link"
+    !link[n].up & abort_waiting(n)
   ==>
   begin
-    for o : node_t do
-      for p : parity_t do
-        node[n].abort_tag[o][p] := 0;
+    for t : job_t do
+      if node[n].abort_q[t] then
+        node[n].abort_q[t] := false;
+        node[n].abort_out[t] := true;
       end;
     end;
+  end;
+
+  -- an aborting instance drops the other control messages facing a down link
+  rule "drop on down link"
+    node[n].aborting & !link[n].up
+    & (node[n].done_v | node[n].start_v)
+  ==>
+  begin
     node[n].done_v := false;
     undefine node[n].done_tag;
     node[n].start_v := false;
@@ -718,6 +797,7 @@ ruleset n : node_t do
     if !node[n].tok_black & !node[n].black
        & node[n].tok_count + node[n].count = 0 then
       assert all_idle(node[n].tag) "termination with work in flight";
+      assert !work_lost[node[n].tag] "DONE with a REF lost in a reset";
       end_job(n);
       node[n].done_v := true;
       node[n].done_tag := node[n].tag;
@@ -747,6 +827,17 @@ ruleset n : node_t do
     resets_left := 0;
     faults_left := 0;
     reset_seen := true;
+    if node[n].active & !node[n].aborting & !all_idle(node[n].tag) then
+      work_lost[node[n].tag] := true;
+    end;
+    -- neighbours with a job running see a link go down
+    if node[next_node(n)].active & !node[next_node(n)].aborting & link[n].up then
+      node[next_node(n)].link_lost := true;
+    end;
+    if node[prev_node(n)].active & !node[prev_node(n)].aborting
+       & link[prev_node(n)].up then
+      node[prev_node(n)].link_lost := true;
+    end;
     clear_node(n);
     node[n].up := false;
     node[n].next_tag := 2;
@@ -769,9 +860,7 @@ rule "restart"
     node[n].up & !node[n].active & node[n].next_tag = 0
     & link[n].up & link[n].fill = 0 & link[n].credits = BufDepth
     & !node[n].start_v & node[n].tok = TokNone & !node[n].done_v
-    & forall o : node_t do
-        node[n].abort_tag[o][0] = 0 & node[n].abort_tag[o][1] = 0
-      endforall
+    & !abort_waiting(n)
   endforall
 ==>
 begin
