@@ -37,6 +37,14 @@ module sbg_ring
     input  logic        ctl_out_valid_i,
     input  ring_msg_t   ctl_out_msg_i,
     output logic        ctl_out_ready_o,
+    input  logic        abort_out_valid_i,
+    input  inst_t       abort_out_origin_i,
+    input  job_tag_t    abort_out_tag_i,
+    output logic        abort_out_ready_o,
+    output logic        abort_entry_o,
+    output job_tag_t    abort_entry_tag_o,
+    output logic        abort_held_o,
+    output logic        links_up_o,
     output logic        ctl_in_valid_o,
     output ring_msg_t   ctl_in_msg_o,
     output logic        ref_sent_o,
@@ -54,23 +62,21 @@ module sbg_ring
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
   localparam int unsigned EgressWidth = $clog2(Cfg.EgressDepth + 1);
   localparam int unsigned BodyWidth = 56;
-  localparam int unsigned OwnMinCredit = 2;
+
+  // the owner instance of a granule is its bits 17:16
+  localparam int unsigned OwnerBit = 16;
 
   typedef logic [CreditWidth-1:0] credit_t;
 
-  typedef struct packed {
-    inst_t    dst;
-    granule_t granule;
-  } egress_ref_t;
-
+  // credits each kind of message needs before it is sent
+  localparam credit_t AbortCredit = credit_t'(1);
+  localparam credit_t PassCredit = credit_t'(2);
+  localparam credit_t OwnCredit = credit_t'(3);
   localparam credit_t FullCredit = credit_t'(Depth);
-  localparam credit_t OwnCredit = credit_t'(OwnMinCredit);
 
   // --------------------------------------------------------------------------
   // Signals
   // --------------------------------------------------------------------------
-
-  logic                               alive_q;
 
   logic                               head_valid;
   ring_msg_t                          head_msg;
@@ -87,13 +93,13 @@ module sbg_ring
   logic                               egress_push;
   logic                               egress_fifo_ready;
   logic                               egress_fifo_valid;
-  egress_ref_t                        egress_head;
+  granule_t                           egress_head;
   logic             [EgressWidth-1:0] egress_count;
 
   credit_t                            credit_q;
   credit_t                            credit_d;
   logic                               out_link_up;
-  logic                               own_ok;
+  logic                               abort_send;
   logic                               pass_send;
   logic                               pass_drop;
   logic                               ctl_send;
@@ -101,26 +107,20 @@ module sbg_ring
   logic                               send;
   ring_msg_fields_t                   ref_msg;
   ring_msg_t                          send_msg;
+  msg_type_e                          send_type;
+  msg_type_e                          ctl_type;
 
   logic                               ctl_taken_q;
   logic                               ctl_pending;
   logic                               ctl_drop;
+  logic                               abort_taken_q;
+  logic                               abort_pending;
+  logic                               abort_drop;
+  ring_msg_fields_t                   abort_msg;
 
   logic                               out_valid_q;
   ring_msg_t                          out_msg_q;
   logic                               out_up_q;
-
-  // --------------------------------------------------------------------------
-  // Out of reset
-  // --------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
 
   // ==========================================================================
   // Ingress
@@ -132,7 +132,7 @@ module sbg_ring
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .rst_link_ni      (rst_link_ni),
-      .alive_i          (alive_q),
+      .up_i             (out_up_q),
       .ring_in_valid_i  (ring_in_valid_i),
       .ring_in_msg_i    (ring_in_msg_i),
       .ring_in_up_i     (ring_in_up_i),
@@ -140,8 +140,13 @@ module sbg_ring
       .ring_in_link_up_o(ring_in_link_up_o),
       .head_valid_o     (head_valid),
       .head_msg_o       (head_msg),
-      .head_pop_i       (head_pop)
+      .head_pop_i       (head_pop),
+      .abort_entry_o    (abort_entry_o),
+      .abort_entry_tag_o(abort_entry_tag_o),
+      .abort_held_o     (abort_held_o)
   );
+
+  assign links_up_o = ring_in_link_up_o && ring_out_link_up_i;
 
   // --------------------------------------------------------------------------
   // Head dispatch
@@ -157,7 +162,8 @@ module sbg_ring
   assign local_drop  = (head.tag != ctx_i.tag) || !job_active_i || job_abort_i;
 
   assign out_link_up = ring_out_link_up_i;
-  assign pass_send   = head_pass && out_link_up && !job_abort_i && (credit_q != '0);
+  assign pass_send   = head_pass && out_link_up && !job_abort_i && !abort_send
+                       && (credit_q >= PassCredit);
 
   // A REF passing towards a down link, or through a port whose job is
   // aborting, is dropped to keep the ingress moving. The job is lost anyway,
@@ -201,20 +207,21 @@ module sbg_ring
   // Own REF queue
   // --------------------------------------------------------------------------
 
-  // During an abort the queue is held clear and the filter is drained
+  // During an abort the queue is held clear and the filter is drained. The
+  // destination is not stored, because it is a field of the granule.
   assign egress_push     = ref_valid_i && egress_fifo_ready && !job_abort_i;
   assign ref_ready_o     = egress_fifo_ready || job_abort_i;
   assign ref_sent_o      = egress_push;
 
   sbg_fifo #(
-      .T    (egress_ref_t),
+      .T    (granule_t),
       .Depth(Cfg.EgressDepth)
   ) u_egress (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (job_abort_i),
       .in_valid_i (egress_push),
-      .in_data_i  ('{dst: ref_dst_i, granule: ref_granule_i}),
+      .in_data_i  (ref_granule_i),
       .in_ready_o (egress_fifo_ready),
       .out_valid_o(egress_fifo_valid),
       .out_data_o (egress_head),
@@ -228,12 +235,16 @@ module sbg_ring
   // Arbitration
   // --------------------------------------------------------------------------
 
-  // Pass-through first. Own traffic needs two credits so the ring always
-  // keeps a free slot for traffic already on it.
-  assign own_ok          = out_link_up && (credit_q >= OwnCredit) && !head_pass;
-  assign ctl_send        = ctl_pending && own_ok;
-  assign ref_send        = egress_fifo_valid && own_ok && !ctl_pending && ref_go_i && !job_abort_i;
-  assign send            = pass_send || ctl_send || ref_send;
+  // ABORT on the last credit, a passing REF on two, everything else on three,
+  // so the ring always keeps a slot for the traffic already on it and one
+  // for ABORT.
+  assign abort_send      = abort_pending && out_link_up && (credit_q >= AbortCredit);
+  assign ctl_send        = ctl_pending && out_link_up && (credit_q >= OwnCredit)
+                           && !abort_send && !head_pass;
+  assign ref_send        = egress_fifo_valid && out_link_up && (credit_q >= OwnCredit)
+                           && !abort_send && !head_pass && !ctl_pending
+                           && ref_go_i && !job_abort_i;
+  assign send            = abort_send || pass_send || ctl_send || ref_send;
 
   // --------------------------------------------------------------------------
   // Control messages
@@ -248,25 +259,43 @@ module sbg_ring
   assign ctl_drop        = ctl_pending && !out_link_up && job_abort_i;
   assign ctl_out_ready_o = ctl_taken_q;
 
+  // An ABORT is taken the same way from its own channel. One that faces a
+  // down link is dropped and counts as sent.
+  assign abort_pending     = abort_out_valid_i && !abort_taken_q;
+  assign abort_drop        = abort_pending && !out_link_up;
+  assign abort_out_ready_o = abort_taken_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl_taken_q <= 1'b0;
+      ctl_taken_q   <= 1'b0;
+      abort_taken_q <= 1'b0;
     end else begin
-      ctl_taken_q <= ctl_send || ctl_drop;
+      ctl_taken_q   <= ctl_send || ctl_drop;
+      abort_taken_q <= abort_send || abort_drop;
     end
+  end
+
+  always_comb begin
+    abort_msg       = '0;
+    abort_msg.mtype = MsgAbort;
+    abort_msg.src   = instance_id_i;
+    abort_msg.dst   = abort_out_origin_i;
+    abort_msg.tag   = abort_out_tag_i;
   end
 
   always_comb begin
     ref_msg       = '0;
     ref_msg.mtype = MsgRef;
     ref_msg.src   = instance_id_i;
-    ref_msg.dst   = egress_head.dst;
+    ref_msg.dst   = egress_head[OwnerBit+:InstWidth];
     ref_msg.tag   = ctx_i.tag;
-    ref_msg.body  = BodyWidth'(egress_head.granule);
+    ref_msg.body  = BodyWidth'(egress_head);
   end
 
   always_comb begin
-    if (pass_send) begin
+    if (abort_send) begin
+      send_msg = ring_msg_t'(abort_msg);
+    end else if (pass_send) begin
       send_msg = head_msg;
     end else if (ctl_send) begin
       send_msg = ctl_out_msg_i;
@@ -274,6 +303,9 @@ module sbg_ring
       send_msg = ring_msg_t'(ref_msg);
     end
   end
+
+  assign send_type = msg_type_e'(send_msg[RingMsgWidth-1-:3]);
+  assign ctl_type  = msg_type_e'(ctl_out_msg_i[RingMsgWidth-1-:3]);
 
   // --------------------------------------------------------------------------
   // Credits
@@ -298,8 +330,9 @@ module sbg_ring
     end
   end
 
-  // a control message not yet sent counts as egress traffic
-  assign egress_quiet_o = ((credit_q == FullCredit) || !out_link_up) && !ctl_pending;
+  // a control message or ABORT not yet sent counts as egress traffic
+  assign egress_quiet_o = ((credit_q == FullCredit) || !out_link_up) && !ctl_pending
+                          && !abort_pending;
 
   // --------------------------------------------------------------------------
   // Link outputs
@@ -316,7 +349,7 @@ module sbg_ring
       out_up_q    <= 1'b0;
     end else begin
       out_valid_q <= send;
-      out_up_q    <= alive_q;
+      out_up_q    <= 1'b1;
       out_msg_q   <= send_msg;
     end
   end
@@ -341,12 +374,51 @@ module sbg_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> out_link_up && (credit_q != '0))
   else $error("ring message sent without a credit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ctl_send || ref_send) |-> credit_q >= OwnCredit)
-  else $error("own ring message sent with fewer than two credits");
+  // credit rule of every message kind
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_send |-> credit_q >= AbortCredit)
+  else $error("ABORT sent without a credit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({pass_send, ctl_send, ref_send}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_send |-> credit_q >= PassCredit)
+  else $error("passing REF sent with fewer than two credits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_send |-> credit_q >= OwnCredit)
+  else $error("START, TOKEN or DONE sent with fewer than three credits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_send |-> credit_q >= OwnCredit)
+  else $error("own REF sent with fewer than three credits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (send && (send_type != MsgAbort)) |-> credit_q >= PassCredit)
+  else $error("message other than ABORT sent on the last credit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({abort_send, pass_send, ctl_send, ref_send}))
   else $error("two ring messages in one cycle");
+
+  // only the ABORT channel carries ABORT
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctl_out_valid_i |-> ctl_type inside {MsgStart, MsgToken, MsgDone})
+  else $error("ABORT or REF on the control channel");
+
+  // ABORT first
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (abort_pending && out_link_up && (credit_q != '0)) |-> abort_send)
+  else $error("ABORT held back while a credit is free");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_out_ready_o |-> abort_out_valid_i && $past(
+      abort_send || abort_drop
+  ))
+  else $error("ABORT taken before it was sent");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (abort_out_valid_i && !abort_out_ready_o) |=>
+      abort_out_valid_i && $stable(
+      abort_out_tag_i
+  ) && $stable(
+      abort_out_origin_i
+  ))
+  else $error("ABORT dropped or changed before it was taken");
 
   // the detector is told a control message is taken only after it has left
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -400,6 +472,10 @@ module sbg_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ref_valid_i |-> ref_dst_i != instance_id_i)
   else $error("REF to this instance offered to the egress");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_valid_i |-> ref_dst_i == ref_granule_i[OwnerBit+:InstWidth])
+  else $error("REF destination is not the owner of its granule");
 
   // nothing goes to the mark-bit unit during an abort, and the own REF
   // queue is empty one cycle into it

@@ -10,7 +10,7 @@ module sbg_ring_ingress
     input  logic      clk_i,
     input  logic      rst_ni,
     input  logic      rst_link_ni,
-    input  logic      alive_i,
+    input  logic      up_i,
     input  logic      ring_in_valid_i,
     input  ring_msg_t ring_in_msg_i,
     input  logic      ring_in_up_i,
@@ -18,7 +18,10 @@ module sbg_ring_ingress
     output logic      ring_in_link_up_o,
     output logic      head_valid_o,
     output ring_msg_t head_msg_o,
-    input  logic      head_pop_i
+    input  logic      head_pop_i,
+    output logic      abort_entry_o,
+    output job_tag_t  abort_entry_tag_o,
+    output logic      abort_held_o
 );
 
   localparam int unsigned Depth = Cfg.RingDepth;
@@ -28,8 +31,18 @@ module sbg_ring_ingress
 
   localparam count_t FullDepth = count_t'(Depth);
 
-  logic   link_up_q;
-  logic   credit_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only type and tag are decoded at entry
+  ring_msg_fields_t in_msg;
+  ring_msg_fields_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic     link_up_q;
+  logic     credit_q;
+  logic     in_abort;
+  logic     head_abort;
+  logic     entry_q;
+  job_tag_t entry_tag_q;
+  count_t   held_q;
   logic   push;
   count_t owed_q;
   count_t owed_d;
@@ -48,7 +61,7 @@ module sbg_ring_ingress
       link_up_q <= 1'b0;
       credit_q  <= 1'b0;
     end else begin
-      link_up_q <= alive_i && ring_in_up_i;
+      link_up_q <= up_i && ring_in_up_i;
       credit_q  <= credit_pulse;
     end
   end
@@ -80,6 +93,42 @@ module sbg_ring_ingress
       .out_ready_i(head_pop_i),
       .count_o    (fifo_count)
   );
+
+  // --------------------------------------------------------------------------
+  // ABORT at entry
+  // --------------------------------------------------------------------------
+
+  // An ABORT is reported as it is written, so the job aborts without waiting
+  // for the messages ahead of it. The count of ABORTs still in the buffer
+  // keeps the abort open until the last of them has been forwarded.
+  assign in_msg     = ring_msg_fields_t'(ring_in_msg_i);
+  assign head       = ring_msg_fields_t'(head_msg_o);
+  assign in_abort   = push && (in_msg.mtype == MsgAbort);
+  assign head_abort = pop && (head.mtype == MsgAbort);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q     <= 1'b0;
+      entry_tag_q <= '0;
+      held_q      <= '0;
+    end else begin
+      entry_q <= in_abort;
+      if (in_abort) begin
+        entry_tag_q <= in_msg.tag;
+      end
+      if (!link_up_q) begin
+        held_q <= '0;
+      end else if (in_abort && !head_abort) begin
+        held_q <= held_q + count_t'(1);
+      end else if (!in_abort && head_abort) begin
+        held_q <= held_q - count_t'(1);
+      end
+    end
+  end
+
+  assign abort_entry_o     = entry_q;
+  assign abort_entry_tag_o = entry_tag_q;
+  assign abort_held_o      = held_q != '0;
 
   // --------------------------------------------------------------------------
   // Credit return
@@ -126,6 +175,14 @@ module sbg_ring_ingress
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |=> !head_valid_o || link_up_q)
   else $error("ring ingress buffer not emptied while the link is down");
+
+  // the ABORT count follows the buffer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= fifo_count)
+  else $error("ring ingress ABORT count above the buffer fill");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (head_valid_o && (head.mtype == MsgAbort)) |-> abort_held_o)
+  else $error("ABORT at the buffer head not counted");
 `endif
 
 endmodule
