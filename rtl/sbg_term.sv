@@ -21,8 +21,16 @@ module sbg_term
     output logic        ctl_out_valid_o,
     output ring_msg_t   ctl_out_msg_o,
     input  logic        ctl_out_ready_i,
+    output logic        abort_out_valid_o,
+    output inst_t       abort_out_origin_o,
+    output job_tag_t    abort_out_tag_o,
+    input  logic        abort_out_ready_i,
     input  logic        ctl_in_valid_i,
     input  ring_msg_t   ctl_in_msg_i,
+    input  logic        abort_entry_i,
+    input  job_tag_t    abort_entry_tag_i,
+    input  logic        abort_held_i,
+    input  logic        links_up_i,
     input  logic        ref_sent_i,
     input  logic        ref_recv_i,
     input  logic        egress_empty_i,
@@ -60,7 +68,6 @@ module sbg_term
   // REFs in flight, far fewer than that, so the zero test is exact.
   localparam int unsigned CountWidth = Cfg.WorkWidth;
   localparam int unsigned BodyWidth = 56;
-  localparam int unsigned NumInst = Cfg.NumInstances;
   localparam int unsigned AbortSlots = 2;
 
   typedef logic [HoldWidth-1:0] hold_t;
@@ -73,13 +80,23 @@ module sbg_term
     TokReady = 2'd3
   } tok_state_e;
 
-  typedef enum logic [2:0] {
-    SelNone  = 3'd0,
-    SelAbort = 3'd1,
-    SelDone  = 3'd2,
-    SelStart = 3'd3,
-    SelToken = 3'd4
+  typedef enum logic [1:0] {
+    SelNone  = 2'd0,
+    SelDone  = 2'd1,
+    SelStart = 2'd2,
+    SelToken = 2'd3
   } sel_e;
+
+  // the control output register keeps the token count, the sign extension
+  // of the body is added on the way out
+  typedef struct packed {
+    msg_type_e mtype;
+    inst_t     src;
+    inst_t     dst;
+    logic      flag;
+    job_tag_t  tag;
+    count_t    count;
+  } out_msg_t;
 
   localparam hold_t HoldFull = hold_t'(HoldCycles);
   localparam inst_t Leader = inst_t'(0);
@@ -136,10 +153,15 @@ module sbg_term
   job_tag_t                                       done_tag_q;
   inst_t                                          done_src_q;
 
-  logic             [NumInst-1:0][AbortSlots-1:0] abort_valid_q;
-  job_tag_t         [NumInst-1:0][AbortSlots-1:0] abort_tag_q;
-  logic                                           abort_pending;
-  inst_t                                          abort_sel;
+  logic             [AbortSlots-1:0]              abort_valid_q;
+  inst_t            [AbortSlots-1:0]              abort_origin_q;
+  job_tag_t         [AbortSlots-1:0]              abort_tag_q;
+  logic             [AbortSlots-1:0]              sent_valid_q;
+  job_tag_t         [AbortSlots-1:0]              sent_tag_q;
+  logic                                           abort_pop;
+  logic                                           abort_known;
+  logic                                           abort_take;
+  logic                                           entry_current;
   logic                                           abort_push;
   inst_t                                          abort_push_src;
   job_tag_t                                       abort_push_tag;
@@ -150,20 +172,20 @@ module sbg_term
   job_tag_t                                       own_req_tag_q;
   logic                                           own_req_record_q;
   logic                                           own_req_push;
-  logic             [NumInst-1:0][AbortSlots-1:0] abort_valid_d;
-  job_tag_t         [NumInst-1:0][AbortSlots-1:0] abort_tag_d;
+  logic             [AbortSlots-1:0]              abort_valid_d;
+  inst_t            [AbortSlots-1:0]              abort_origin_d;
+  job_tag_t         [AbortSlots-1:0]              abort_tag_d;
 
   logic                                           out_valid_q;
-  ring_msg_t                                      out_msg_q;
-  logic                                           out_own_abort_q;
+  out_msg_t                                       out_msg_q;
+  ring_msg_fields_t                               out_fields;
   logic                                           out_load;
   sel_e                                           sel;
-  ring_msg_fields_t                               sel_msg;
+  out_msg_t                                       sel_msg;
 
   logic                                           declare;
   logic                                           remote_abort_d;
   logic                                           done_pulse_q;
-  logic                                           declare_q;
   logic                                           remote_abort_q;
   logic                                           own_abort_pending;
 
@@ -229,7 +251,9 @@ module sbg_term
 
   assign work_idle_o = work_zero;
 
-  assign quiet = running && go_q && egress_empty_i && ingest_idle_i && mem_rd_idle_i;
+  // A link that goes down ends passive at once, ahead of the link-down abort,
+  // so no token passes an instance whose neighbour lost work in a reset.
+  assign quiet = running && go_q && egress_empty_i && ingest_idle_i && mem_rd_idle_i && links_up_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -530,61 +554,85 @@ module sbg_term
   end
 
   // --------------------------------------------------------------------------
-  // Queues, two tags per originator, older first
+  // ABORT queue and the tags already sent
   // --------------------------------------------------------------------------
 
+  // An instance sends at most one ABORT per tag. A tag that waits or was
+  // sent (or dropped on a down link) in the last two is not queued again.
   always_comb begin
-    abort_pending = 1'b0;
-    abort_sel     = '0;
-    for (int i = NumInst - 1; i >= 0; i--) begin
-      if (abort_valid_q[i][0]) begin
-        abort_pending = 1'b1;
-        abort_sel     = inst_t'(i);
+    abort_known = 1'b0;
+    for (int i = 0; i < AbortSlots; i++) begin
+      if ((abort_valid_q[i] && (abort_tag_q[i] == abort_push_tag))
+          || (sent_valid_q[i] && (sent_tag_q[i] == abort_push_tag))) begin
+        abort_known = 1'b1;
       end
     end
   end
 
+  assign abort_take = abort_push && !abort_known;
+  assign abort_pop  = abort_valid_q[0] && abort_out_ready_i;
+
   always_comb begin
-    abort_valid_d = abort_valid_q;
-    abort_tag_d   = abort_tag_q;
+    abort_valid_d  = abort_valid_q;
+    abort_origin_d = abort_origin_q;
+    abort_tag_d    = abort_tag_q;
 
     // sent
-    if (out_load && (sel == SelAbort)) begin
-      abort_valid_d[abort_sel][0] = abort_valid_q[abort_sel][1];
-      abort_tag_d[abort_sel][0]   = abort_tag_q[abort_sel][1];
-      abort_valid_d[abort_sel][1] = 1'b0;
+    if (abort_pop) begin
+      abort_valid_d[0]  = abort_valid_q[1];
+      abort_origin_d[0] = abort_origin_q[1];
+      abort_tag_d[0]    = abort_tag_q[1];
+      abort_valid_d[1]  = 1'b0;
     end
 
-    // queued, a tag already waiting is not queued twice
-    if (abort_push
-        && !(abort_valid_d[abort_push_src][0] && (abort_tag_d[abort_push_src][0] == abort_push_tag))
-        && !(abort_valid_d[abort_push_src][1] && (abort_tag_d[abort_push_src][1] == abort_push_tag)))
-    begin
-      if (!abort_valid_d[abort_push_src][0]) begin
-        abort_valid_d[abort_push_src][0] = 1'b1;
-        abort_tag_d[abort_push_src][0]   = abort_push_tag;
+    // queued
+    if (abort_take) begin
+      if (!abort_valid_d[0]) begin
+        abort_valid_d[0]  = 1'b1;
+        abort_origin_d[0] = abort_push_src;
+        abort_tag_d[0]    = abort_push_tag;
       end else begin
-        abort_valid_d[abort_push_src][1] = 1'b1;
-        abort_tag_d[abort_push_src][1]   = abort_push_tag;
+        abort_valid_d[1]  = 1'b1;
+        abort_origin_d[1] = abort_push_src;
+        abort_tag_d[1]    = abort_push_tag;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_valid_q <= '0;
-      abort_tag_q   <= '0;
+      abort_valid_q  <= '0;
+      abort_origin_q <= '0;
+      abort_tag_q    <= '0;
+      sent_valid_q   <= '0;
+      sent_tag_q     <= '0;
     end else begin
-      abort_valid_q <= abort_valid_d;
-      abort_tag_q   <= abort_tag_d;
+      abort_valid_q  <= abort_valid_d;
+      abort_origin_q <= abort_origin_d;
+      abort_tag_q    <= abort_tag_d;
+      if (abort_pop) begin
+        sent_valid_q <= {sent_valid_q[0], 1'b1};
+        sent_tag_q   <= {sent_tag_q[0], abort_tag_q[0]};
+      end
     end
   end
+
+  assign abort_out_valid_o  = abort_valid_q[0];
+  assign abort_out_origin_o = abort_origin_q[0];
+  assign abort_out_tag_o    = abort_tag_q[0];
 
   // --------------------------------------------------------------------------
   // Remote abort
   // --------------------------------------------------------------------------
 
-  assign remote_abort_d = (in_abort && !in_own && in_current && (job_active_i || job_load_i) && !aborting)
+  // An ABORT for the running job counts when it enters the ring port's
+  // buffer. One that reaches the head still counts, for a job loaded while
+  // the message waited in the buffer.
+  assign entry_current  = abort_entry_i && (loaded_q || job_load_i)
+                          && (abort_entry_tag_i == job_tag);
+
+  assign remote_abort_d = ((entry_current || (in_abort && !in_own && in_current))
+                           && (job_active_i || job_load_i) && !aborting)
                           || (job_load_i && recorded_q && (recorded_tag_q == job_tag));
 
   // ==========================================================================
@@ -595,9 +643,7 @@ module sbg_term
 
   always_comb begin
     sel = SelNone;
-    if (abort_pending) begin
-      sel = SelAbort;
-    end else if (done_q) begin
+    if (done_q) begin
       sel = SelDone;
     end else if (start_ready) begin
       sel = SelStart;
@@ -610,11 +656,6 @@ module sbg_term
     sel_msg     = '0;
     sel_msg.src = instance_id_i;
     unique case (sel)
-      SelAbort: begin
-        sel_msg.mtype = MsgAbort;
-        sel_msg.dst   = abort_sel;
-        sel_msg.tag   = abort_tag_q[abort_sel][0];
-      end
       SelDone: begin
         sel_msg.mtype = MsgDone;
         sel_msg.dst   = done_src_q;
@@ -631,7 +672,7 @@ module sbg_term
         sel_msg.dst   = Leader;
         sel_msg.flag  = tok_black_q;
         sel_msg.tag   = job_tag;
-        sel_msg.body  = BodyWidth'(signed'(tok_count_q));
+        sel_msg.count = tok_count_q;
       end
       default: sel_msg.mtype = MsgNone;
     endcase
@@ -639,22 +680,30 @@ module sbg_term
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q     <= 1'b0;
-      out_own_abort_q <= 1'b0;
+      out_valid_q <= 1'b0;
     end else if (out_load) begin
-      out_valid_q     <= sel != SelNone;
-      out_own_abort_q <= (sel == SelAbort) && (abort_sel == instance_id_i);
+      out_valid_q <= sel != SelNone;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (out_load && (sel != SelNone)) begin
-      out_msg_q <= ring_msg_t'(sel_msg);
+      out_msg_q <= sel_msg;
     end
   end
 
+  always_comb begin
+    out_fields       = '0;
+    out_fields.mtype = out_msg_q.mtype;
+    out_fields.src   = out_msg_q.src;
+    out_fields.dst   = out_msg_q.dst;
+    out_fields.flag  = out_msg_q.flag;
+    out_fields.tag   = out_msg_q.tag;
+    out_fields.body  = BodyWidth'(signed'(out_msg_q.count));
+  end
+
   assign ctl_out_valid_o = out_valid_q;
-  assign ctl_out_msg_o   = out_msg_q;
+  assign ctl_out_msg_o   = ring_msg_t'(out_fields);
 
   // ==========================================================================
   // Status outputs
@@ -663,11 +712,9 @@ module sbg_term
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_pulse_q   <= 1'b0;
-      declare_q      <= 1'b0;
       remote_abort_q <= 1'b0;
     end else begin
       done_pulse_q   <= end_seen;
-      declare_q      <= end_seen;
       remote_abort_q <= remote_abort_d;
     end
   end
@@ -675,12 +722,13 @@ module sbg_term
   assign end_seen = declare || (in_done && !in_own && in_current && running);
 
   assign done_o = done_pulse_q;
-  assign declare_o = declare_q;
+  assign declare_o = done_pulse_q;
   assign remote_abort_o = remote_abort_q;
   assign ref_go_o = go_q;
 
-  assign own_abort_pending = req_rise || own_req_q || abort_valid_q[instance_id_i][0]
-                             || (out_valid_q && out_own_abort_q);
+  // The abort also waits for every ABORT still in the ring port's buffer, so
+  // the next job's START cannot overtake the ABORT that ended this one.
+  assign own_abort_pending = req_rise || own_req_q || (abort_valid_q != '0) || abort_held_i;
   assign abort_drained_o = job_abort_i && !own_abort_pending && egress_quiet_i;
 
   // ==========================================================================
@@ -700,13 +748,26 @@ module sbg_term
     (in_token && running && go_q && (in_msg.tag == job_tag)) |-> (tok_state_q == TokIdle))
   else $error("second token at one instance");
 
-  // a third ABORT tag from one originator would overwrite a waiting one
+  // a third ABORT tag would overwrite a waiting one
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (abort_push && abort_valid_q[abort_push_src][1]
-     && !(out_load && (sel == SelAbort) && (abort_sel == abort_push_src)))
-    |-> (abort_tag_q[abort_push_src][1] == abort_push_tag)
-        || (abort_tag_q[abort_push_src][0] == abort_push_tag))
-  else $error("ABORT queue of one originator overflows");
+    (abort_take && abort_valid_q[1]) |-> abort_pop)
+  else $error("ABORT queue overflows");
+
+  // one ABORT per tag
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_out_valid_o |-> !(sent_valid_q[0] && (sent_tag_q[0] == abort_out_tag_o))
+                          && !(sent_valid_q[1] && (sent_tag_q[1] == abort_out_tag_o)))
+  else $error("second ABORT for one tag");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (abort_valid_q[0] && abort_valid_q[1]) |-> (abort_tag_q[0] != abort_tag_q[1]))
+  else $error("one tag queued twice as ABORT");
+
+  // an ABORT entering the buffer for the running job starts its abort in the
+  // next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (entry_current && job_active_i && !job_abort_i && !job_load_i) |=> remote_abort_o)
+  else $error("ABORT at entry did not abort the running job");
 
   // an arriving ABORT or converted START never waits
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(convert_push && in_abort))

@@ -21,26 +21,34 @@ module sbg_term_work
 );
 
   localparam int unsigned CountWidth = Cfg.WorkWidth;
-  localparam int unsigned NumInc = 3;
-  localparam int unsigned NumDec = 4;
-  localparam int unsigned SumWidth = 4;
-  localparam int unsigned DeltaWidth = SumWidth + 1;
+  localparam int unsigned IncWidth = 3;
+  localparam int unsigned DecWidth = 4;
+  localparam int unsigned DeltaWidth = DecWidth + 1;
 
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [SumWidth-1:0] sum_t;
+  typedef logic [IncWidth-1:0] inc_t;
+  typedef logic [DecWidth-1:0] dec_t;
   typedef logic signed [DeltaWidth-1:0] delta_t;
 
-  work_delta_t [NumInc-1:0] inc_q;
-  work_delta_t [NumDec-1:0] dec_q;
-  sum_t                     inc_sum;
-  sum_t                     dec_sum;
-  delta_t                   delta_q;
-  count_t                   count_q;
-  logic                     zero_q;
+  inc_t   inc_sum;
+  dec_t   dec_sum;
+  inc_t   inc_q;
+  dec_t   dec_q;
+  delta_t delta_q;
+  count_t count_q;
+  logic   zero_q;
 
   // --------------------------------------------------------------------------
-  // Stage 1: event registers
+  // Stage 1: sums of the events
   // --------------------------------------------------------------------------
+
+  // The filter and ring increments are single events, so the increment sum
+  // fits in three bits (0 to 5) and the decrement sum in four (0 to 10).
+  // Registering the sums rather than the events keeps no register that
+  // only copies a unit's own valid flop.
+  assign inc_sum = inc_t'(filter_inc_i[0]) + inc_t'(ring_inc_i[0]) + inc_t'(scan_inc_i);
+  assign dec_sum = dec_t'(filter_dec_i) + dec_t'(mark_dec_i[0]) + dec_t'(scan_dec_i)
+                   + dec_t'(live_dec_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,8 +58,8 @@ module sbg_term_work
       inc_q <= '0;
       dec_q <= '0;
     end else begin
-      inc_q <= {scan_inc_i, ring_inc_i, filter_inc_i};
-      dec_q <= {live_dec_i, scan_dec_i, mark_dec_i, filter_dec_i};
+      inc_q <= inc_sum;
+      dec_q <= dec_sum;
     end
   end
 
@@ -59,24 +67,13 @@ module sbg_term_work
   // Stage 2: net delta
   // --------------------------------------------------------------------------
 
-  always_comb begin
-    inc_sum = '0;
-    dec_sum = '0;
-    for (int unsigned i = 0; i < NumInc; i++) begin
-      inc_sum = inc_sum + sum_t'(inc_q[i]);
-    end
-    for (int unsigned i = 0; i < NumDec; i++) begin
-      dec_sum = dec_sum + sum_t'(dec_q[i]);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       delta_q <= '0;
     end else if (clear_i) begin
       delta_q <= '0;
     end else begin
-      delta_q <= delta_t'({1'b0, inc_sum}) - delta_t'({1'b0, dec_sum});
+      delta_q <= delta_t'({2'b0, inc_q}) - delta_t'({1'b0, dec_q});
     end
   end
 
@@ -107,6 +104,10 @@ module sbg_term_work
   // children are counted before their parent retires
   assert property (@(posedge clk_i) disable iff (!rst_ni) !count_q[CountWidth-1])
   else $error("work count below zero");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (filter_inc_i[1] || ring_inc_i[1] || mark_dec_i[1]) == 1'b0)
+  else $error("more than one filter, ring or mark-bit event in a cycle");
 `endif
 
 endmodule
