@@ -527,6 +527,9 @@ module sbg_job
       end else if (host_abort || host_abort_pending_q) begin
         cause_valid  = 1'b1;
         cause_status = StatusHostAbort;
+      end else if (!egress_up_i || !ingress_up_i) begin
+        cause_valid  = 1'b1;
+        cause_status = StatusLinkDown;
       end else if (term_abort_i) begin
         cause_valid  = 1'b1;
         cause_local  = 1'b0;
@@ -892,6 +895,14 @@ module sbg_job
   a_record_fault_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    record_fault |=> (status_q == StatusAxiError));
+
+  a_remote_abort_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((state_q == StRun) && term_abort_i) |=> job_abort_o);
+
+  a_link_down_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((state_q == StRun) && !(egress_up_i && ingress_up_i)) |=> job_abort_o);
 
   a_mem_abort_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -212,6 +212,14 @@ module sbg_top
   logic         ctl_out_ready;
   logic         ctl_in_valid;
   ring_msg_t    ctl_in_msg;
+  logic         abort_out_valid;
+  inst_t        abort_out_origin;
+  job_tag_t     abort_out_tag;
+  logic         abort_out_ready;
+  logic         abort_entry;
+  job_tag_t     abort_entry_tag;
+  logic         abort_held;
+  logic         links_up;
   logic         ref_sent;
   logic         ref_recv;
   logic         egress_empty;
@@ -633,6 +641,14 @@ module sbg_top
     .ctl_out_valid_i    (ctl_out_valid),
     .ctl_out_msg_i      (ctl_out_msg),
     .ctl_out_ready_o    (ctl_out_ready),
+    .abort_out_valid_i  (abort_out_valid),
+    .abort_out_origin_i (abort_out_origin),
+    .abort_out_tag_i    (abort_out_tag),
+    .abort_out_ready_o  (abort_out_ready),
+    .abort_entry_o      (abort_entry),
+    .abort_entry_tag_o  (abort_entry_tag),
+    .abort_held_o       (abort_held),
+    .links_up_o         (links_up),
     .ctl_in_valid_o     (ctl_in_valid),
     .ctl_in_msg_o       (ctl_in_msg),
     .ref_sent_o         (ref_sent),
@@ -660,8 +676,16 @@ module sbg_top
     .ctl_out_valid_o  (ctl_out_valid),
     .ctl_out_msg_o    (ctl_out_msg),
     .ctl_out_ready_i  (ctl_out_ready),
+    .abort_out_valid_o (abort_out_valid),
+    .abort_out_origin_o(abort_out_origin),
+    .abort_out_tag_o   (abort_out_tag),
+    .abort_out_ready_i (abort_out_ready),
     .ctl_in_valid_i   (ctl_in_valid),
     .ctl_in_msg_i     (ctl_in_msg),
+    .abort_entry_i    (abort_entry),
+    .abort_entry_tag_i(abort_entry_tag),
+    .abort_held_i     (abort_held),
+    .links_up_i       (links_up),
     .ref_sent_i       (ref_sent),
     .ref_recv_i       (ref_recv),
     .egress_empty_i   (egress_empty),
@@ -696,6 +720,7 @@ module sbg_top
 
   a_mem_abort_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_n) mem_abort |-> job_abort);
+
 `endif
 
 endmodule
