@@ -14,7 +14,8 @@ module fv_term
     input logic [1:0] send_i,
     input logic [1:0] deliver_i,
     input logic [1:0] mem_idle_i,
-    input logic [1:0] link_hold_i
+    input logic [1:0] link_hold_i,
+    input logic [1:0] links_up_i
 );
 
   // --------------------------------------------------------------------------
@@ -87,6 +88,8 @@ module fv_term
   logic              go         [N];
   logic              declare    [N];
   logic              done       [N];
+  logic              declared_q;
+  logic      [N-1:0] done_seen_q;
   logic              ctl_valid  [N];
   ring_msg_t         ctl_msg    [N];
   logic              ctl_ready  [N];
@@ -172,6 +175,13 @@ module fv_term
       if (ctl_valid[k] && ctl_ready[k]) link_msg[k] <= ctl_msg[k];
     end
 
+    // the job unit aborts with LINK_DOWN while its job runs
+    logic abort_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) abort_q <= 1'b0;
+      else if (loaded_q && !links_up_i[k] && !declared_q && !done_seen_q[k]) abort_q <= 1'b1;
+    end
+
     sbg_term #(
         .Cfg(FvCfg)
     ) u_term (
@@ -181,11 +191,19 @@ module fv_term
         .ctx_i          (ctx),
         .job_load_i     (load),
         .job_active_i   (loaded_q || load),
-        .job_abort_i    (1'b0),
+        .job_abort_i    (abort_q),
         .abort_req_i    (1'b0),
         .ctl_out_valid_o(ctl_valid[k]),
         .ctl_out_msg_o  (ctl_msg[k]),
         .ctl_out_ready_i(ctl_ready[k]),
+        .abort_out_valid_o (),
+        .abort_out_origin_o(),
+        .abort_out_tag_o   (),
+        .abort_out_ready_i (1'b1),
+        .abort_entry_i     (1'b0),
+        .abort_entry_tag_i ('0),
+        .abort_held_i      (1'b0),
+        .links_up_i        (links_up_i[k]),
         .ctl_in_valid_i (link_q[Prev] && !link_hold_i[Prev]),
         .ctl_in_msg_i   (link_msg[Prev]),
         .ref_sent_i     (ref_sent),
@@ -194,11 +212,11 @@ module fv_term
         .egress_quiet_i (1'b1),
         .ingest_idle_i  (!root_left[k]),
         .mem_rd_idle_i  (mem_idle_i[k] || (items[k] == '0)),
-        .filter_inc_i   (work_delta_t'(ev_root[k]) + work_delta_t'(ref_sent)),
+        .filter_inc_i   (work_delta_t'(ev_root[k])),
         .filter_dec_i   (work_delta_t'(ref_sent)),
         .ring_inc_i     (work_delta_t'(ref_recv)),
         .mark_dec_i     (work_delta_t'(ev_retire[k])),
-        .scan_inc_i     (work_delta_t'(ev_child[k] && grant[k])),
+        .scan_inc_i     (work_delta_t'(ev_child[k] && grant[k]) + work_delta_t'(ref_sent)),
         .scan_dec_i     ('0),
         .live_dec_i     ('0),
         .ref_go_o       (go[k]),
@@ -216,8 +234,12 @@ module fv_term
 
   logic       all_idle;
   logic       all_go;
-  logic       declared_q;
   logic [6:0] waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done_seen_q <= '0;
+    else for (int k = 0; k < N; k++) if (done[k]) done_seen_q[k] <= 1'b1;
+  end
 
   always_comb begin
     all_idle = 1'b1;
@@ -261,6 +283,7 @@ module fv_term
   always_comb begin
     assume (link_hold_i == '0);
     assume (mem_idle_i == '1);
+    assume (links_up_i == '1);
   end
 `endif
 
