@@ -9,7 +9,13 @@ module tb_ring;
   localparam int unsigned LatencyTarget = 200;
   localparam int unsigned JobTimeout = 20000;
   localparam int unsigned AbortTimeout = 2000;
-  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Watchdog = 600000;
+
+  // An ABORT for the running job has it aborting by the third cycle after
+  // it arrives on the link, and leaves the node within the buffer depth and
+  // the credit loop after that, whatever the mark-bit unit takes.
+  localparam int unsigned AbortLatency = 3;
+  localparam int unsigned ForwardLatency = 24;
 
   // --------------------------------------------------------------------------
   // Clock, resets and watchdog
@@ -79,6 +85,15 @@ module tb_ring;
   logic        ctl_out_ready    [N];
   logic        ctl_in_valid     [N];
   ring_msg_t   ctl_in_msg       [N];
+  logic        abort_out_valid  [N];
+  inst_t       abort_out_origin [N];
+  job_tag_t    abort_out_tag    [N];
+  logic        abort_out_ready  [N];
+  logic        abort_entry      [N];
+  job_tag_t    abort_entry_tag  [N];
+  logic        abort_held       [N];
+  logic        links_up         [N];
+  logic        link_abort       [N];
   logic        ref_sent         [N];
   logic        ref_recv         [N];
   logic        egress_empty     [N];
@@ -111,6 +126,7 @@ module tb_ring;
   int unsigned job_children     [N] = '{default: 0};
   int unsigned remote_pct = 30;
   int unsigned credit_pct = 100;
+  int unsigned ready_pct = 80;
 
   // every node keeps its last work item while set, so an abort always meets
   // a job in progress
@@ -128,6 +144,10 @@ module tb_ring;
     // job unit stand-in
     int unsigned done_wait;
     int unsigned abort_wait;
+    logic        done_seen;
+
+    // a link down while the job runs aborts it, as LINK_DOWN in the job unit
+    assign link_abort[k] = active[k] && !abort[k] && !done_seen && !load[k] && !links_up[k];
 
     assign load[k]    = cmd_load[k];
     assign ctx[k].tag = cmd_load[k] ? cmd_tag[k] : tag_q[k];
@@ -140,8 +160,10 @@ module tb_ring;
         abort_req[k] <= 1'b0;
         done_wait    <= 0;
         abort_wait   <= 0;
+        done_seen    <= 1'b0;
       end else begin
         if (cmd_load[k]) begin
+          done_seen    <= 1'b0;
           tag_q[k]     <= cmd_tag[k];
           active[k]    <= 1'b1;
           abort[k]     <= 1'b0;
@@ -164,11 +186,16 @@ module tb_ring;
             abort[k]     <= 1'b1;
             abort_req[k] <= 1'b1;
           end
-          if (remote_abort[k] && active[k]) begin
+          if (remote_abort[k] && active[k] && !done_seen) begin
             abort[k] <= 1'b1;
+          end
+          if (link_abort[k]) begin
+            abort[k]     <= 1'b1;
+            abort_req[k] <= 1'b1;
           end
           if (done[k] && active[k] && !abort[k]) begin
             done_wait <= $urandom_range(5, 150);
+            done_seen <= 1'b1;
           end
           if (done_wait == 1) begin
             active[k] <= 1'b0;
@@ -237,6 +264,14 @@ module tb_ring;
         .ctl_out_valid_i   (ctl_out_valid[k]),
         .ctl_out_msg_i     (ctl_out_msg[k]),
         .ctl_out_ready_o   (ctl_out_ready[k]),
+        .abort_out_valid_i (abort_out_valid[k]),
+        .abort_out_origin_i(abort_out_origin[k]),
+        .abort_out_tag_i   (abort_out_tag[k]),
+        .abort_out_ready_o (abort_out_ready[k]),
+        .abort_entry_o     (abort_entry[k]),
+        .abort_entry_tag_o (abort_entry_tag[k]),
+        .abort_held_o      (abort_held[k]),
+        .links_up_o        (links_up[k]),
         .ctl_in_valid_o    (ctl_in_valid[k]),
         .ctl_in_msg_o      (ctl_in_msg[k]),
         .ref_sent_o        (ref_sent[k]),
@@ -260,8 +295,16 @@ module tb_ring;
         .ctl_out_valid_o(ctl_out_valid[k]),
         .ctl_out_msg_o  (ctl_out_msg[k]),
         .ctl_out_ready_i(ctl_out_ready[k]),
+        .abort_out_valid_o (abort_out_valid[k]),
+        .abort_out_origin_o(abort_out_origin[k]),
+        .abort_out_tag_o   (abort_out_tag[k]),
+        .abort_out_ready_i (abort_out_ready[k]),
         .ctl_in_valid_i (ctl_in_valid[k]),
         .ctl_in_msg_i   (ctl_in_msg[k]),
+        .abort_entry_i    (abort_entry[k]),
+        .abort_entry_tag_i(abort_entry_tag[k]),
+        .abort_held_i     (abort_held[k]),
+        .links_up_i       (links_up[k]),
         .ref_sent_i     (ref_sent[k]),
         .ref_recv_i     (ref_recv[k]),
         .egress_empty_i (egress_empty[k]),
@@ -293,6 +336,7 @@ module tb_ring;
         .roots_i        (job_roots[k]),
         .children_i     (job_children[k]),
         .remote_pct_i   (remote_pct),
+        .ready_pct_i    (ready_pct),
         .hold_i         (hold_work),
         .ref_valid_o    (ref_valid[k]),
         .ref_dst_o      (ref_dst[k]),
@@ -447,10 +491,10 @@ module tb_ring;
           if ((m.mtype == MsgStart) && own_abort[k] && (m.tag == own_abort_tag[k])) begin
             $error("node %0d: START %0d sent after its own ABORT", k, m.tag);
           end
-          if ((m.mtype == MsgAbort) && (m.dst == inst_t'(k))) begin
-            own_abort[k]     <= 1'b1;
-            own_abort_tag[k] <= m.tag;
-          end
+        end
+        if (abort_out_valid[k] && abort_out_ready[k] && (abort_out_origin[k] == inst_t'(k))) begin
+          own_abort[k]     <= 1'b1;
+          own_abort_tag[k] <= abort_out_tag[k];
         end
 
         if (load[k]) begin
@@ -459,6 +503,106 @@ module tb_ring;
           own_abort[k] <= 1'b0;
         end else if (done[k]) begin
           ended[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Credit rules and abort timing
+  // --------------------------------------------------------------------------
+
+  int max_abort_latency = 0;
+  int max_forward_latency = 0;
+  int max_drain = 0;
+  int aborts_timed = 0;
+
+  for (genvar k = 0; k < N; k++) begin : g_timing
+    localparam int unsigned Prev = (k + N - 1) % N;
+    int unsigned credit_prev;
+    int          abort_due;
+    int          forward_age [256];
+    logic        sent        [256];
+    int          abort_age;
+
+    always @(posedge clk) begin
+      automatic ring_msg_fields_t in_m = ring_msg_fields_t'(ring_msg[Prev]);
+      automatic ring_msg_fields_t out_m = ring_msg_fields_t'(ring_msg[k]);
+      credit_prev <= g_node[k].u_ring.credit_q;
+
+      if (!rst_int[k]) begin
+        abort_due <= 0;
+        abort_age <= -1;
+        for (int t = 0; t < 256; t++) begin
+          forward_age[t] <= -1;
+          sent[t]        <= 1'b0;
+        end
+      end else begin
+        // credits the sender held when it decided to send
+        if (ring_valid[k]) begin
+          automatic int need = (out_m.mtype == MsgAbort) ? 1
+                             : ((out_m.mtype == MsgRef) && (out_m.src != inst_t'(k))) ? 2 : 3;
+          if (credit_prev < need) begin
+            $error("node %0d: %s sent on %0d credits", k, out_m.mtype.name(), credit_prev);
+          end
+        end
+
+        // one ABORT per tag from each node
+        if (ring_valid[k] && (out_m.mtype == MsgAbort)) begin
+          if (sent[out_m.tag]) begin
+            $error("node %0d: second ABORT for tag %0d", k, out_m.tag);
+          end
+          sent[out_m.tag] <= 1'b1;
+          if (forward_age[out_m.tag] >= 0) begin
+            if (forward_age[out_m.tag] > max_forward_latency) begin
+              max_forward_latency <= forward_age[out_m.tag];
+            end
+            forward_age[out_m.tag] <= -1;
+          end
+        end
+
+        // ABORT arriving for the running job
+        if (ring_valid[Prev] && ring_link_up[k] && (in_m.mtype == MsgAbort)
+            && active[k] && !abort[k] && !load[k] && !g_node[k].done_seen
+            && (tag_q[k] == in_m.tag)) begin
+          abort_due    <= AbortLatency;
+          aborts_timed <= aborts_timed + 1;
+        end else if (abort_due > 0) begin
+          abort_due <= abort_due - 1;
+          if ((abort_due == 1) && !abort[k]) begin
+            $error("node %0d: job not aborting %0d cycles after the ABORT arrived", k,
+                   AbortLatency);
+          end
+        end
+        if (ring_valid[Prev] && ring_link_up[k] && (in_m.mtype == MsgAbort)
+            && !sent[in_m.tag] && (forward_age[in_m.tag] < 0)) begin
+          forward_age[in_m.tag] <= 0;
+        end
+
+        for (int t = 0; t < 256; t++) begin
+          if ((forward_age[t] >= 0) && !(ring_valid[k] && (out_m.tag == job_tag_t'(t)))) begin
+            if (!ring_link_up[(k + 1) % N]) begin
+              forward_age[t] <= -1;
+            end else begin
+              forward_age[t] <= forward_age[t] + 1;
+              if (forward_age[t] == int'(ForwardLatency)) begin
+                $error("node %0d: ABORT %0d not forwarded within %0d cycles", k, t, ForwardLatency);
+              end
+            end
+          end
+        end
+
+        // abort start to drained
+        if (abort[k] && active[k]) begin
+          if (abort_age < 0) begin
+            abort_age <= 0;
+          end else if (!drained[k]) begin
+            abort_age <= abort_age + 1;
+          end else if (abort_age > max_drain) begin
+            max_drain <= abort_age;
+          end
+        end else begin
+          abort_age <= -1;
         end
       end
     end
@@ -605,8 +749,8 @@ module tb_ring;
     step(5);
     rst_pin = '1;
 
-    // first cycle out of reset: node 0 loads at once
-    wait (rst_int[0]);
+    // node 0 loads in the first cycle that every link is up
+    wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
     setup_work(6, 20);
     clean_job = 1'b1;
     cmd_tag[0] = tag;
@@ -763,9 +907,10 @@ module tb_ring;
     clean(tag, 8, 60, 20);
     tag++;
 
-    // Node 0 aborts while its START still waits behind a forwarded ABORT.
-    // Node 1 is held in reset so node 0's egress link is down, and node 3
-    // fails the descriptor of a later tag.
+    // Node 1 is held in reset, so node 0's egress link is down. Node 3 fails
+    // the descriptor of a later tag, and its ABORT is dropped at node 0. Node 0
+    // then loads a job, which aborts at once with the link down, and its START
+    // is dropped.
     rst_pin[1] = 1'b0;
     step(10);
     setup_work(0, 0);
@@ -775,17 +920,15 @@ module tb_ring;
     cmd_fail[3] <= 1'b1;
     step();
     cmd_fail[3] <= 1'b0;
-    wait (g_node[0].u_ring.ctl_pending);
+    step(40);
+    if (g_node[0].u_term.abort_valid_q != '0) begin
+      $error("node 0 kept an ABORT for a down link");
+    end
     load_node(0, tag);
     step(3);
-    held_msg = ring_msg_fields_t'(g_node[0].u_term.out_msg_q);
-    if (!g_node[0].u_term.start_q
-        && !(g_node[0].u_term.out_valid_q && (held_msg.mtype == MsgStart))) begin
-      $error("node 0 START not held behind the forwarded ABORT");
+    if (!abort[0]) begin
+      $error("node 0 loaded a job with its egress link down and did not abort");
     end
-    cmd_abort[0] <= 1'b1;
-    step();
-    cmd_abort[0] <= 1'b0;
     wait_idle(AbortTimeout);
     check_aborted(tag);
     check_no_declare(declared_before);
@@ -794,6 +937,76 @@ module tb_ring;
     wait (ring_link_up[1] && ring_link_up[2]);
     step(20);
     tag += 2;
+    clean(tag, 8, 60, 20);
+    tag++;
+
+    // saturated REF traffic into slow mark-bit units, aborts at each node
+    ready_pct  = 5;
+    remote_pct = 100;
+    credit_pct = 100;
+    for (int j = 0; j < N; j++) begin
+      setup_work(10, 400, 8);
+      clean_job = 1'b0;
+      declared_before = declares;
+      hold_work = 1'b1;
+      load_all(tag, 5);
+      step($urandom_range(150, 300));
+      check_in_progress(tag, declared_before);
+      cmd_abort[j] <= 1'b1;
+      step();
+      cmd_abort[j] <= 1'b0;
+      wait_idle(AbortTimeout);
+      hold_work = 1'b0;
+      check_aborted(tag);
+      check_no_declare(declared_before);
+      step(10);
+      tag++;
+    end
+
+    // two aborts at once under the same load
+    setup_work(10, 400, 8);
+    clean_job = 1'b0;
+    declared_before = declares;
+    hold_work = 1'b1;
+    load_all(tag, 5);
+    step(200);
+    check_in_progress(tag, declared_before);
+    cmd_abort[0] <= 1'b1;
+    cmd_abort[2] <= 1'b1;
+    step();
+    cmd_abort[0] <= 1'b0;
+    cmd_abort[2] <= 1'b0;
+    wait_idle(AbortTimeout);
+    hold_work = 1'b0;
+    check_aborted(tag);
+    check_no_declare(declared_before);
+    step(10);
+    tag++;
+
+    // a link goes down mid-job: node 3 is reset, the others abort by themselves
+    setup_work(10, 400, 8);
+    clean_job = 1'b0;
+    declared_before = declares;
+    hold_work = 1'b1;
+    load_all(tag, 5);
+    step(200);
+    check_in_progress(tag, declared_before);
+    rst_pin[3] = 1'b0;
+    wait_idle(AbortTimeout);
+    hold_work = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      if (!abort[k]) begin
+        $error("job %0d: node %0d completed without abort after the reset of node 3", tag, k);
+      end
+    end
+    check_no_declare(declared_before);
+    step(20);
+    rst_pin[3] = 1'b1;
+    wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
+    step(20);
+    tag++;
+    ready_pct  = 80;
+    remote_pct = 30;
     clean(tag, 8, 60, 20);
     tag++;
 
@@ -807,6 +1020,8 @@ module tb_ring;
     tag++;
 
     $display("max termination latency %0d cycles, %0d jobs declared", max_latency, declares);
+    $display("%0d ABORTs met a running job, max forward %0d cycles, max abort to drained %0d cycles",
+             aborts_timed, max_forward_latency, max_drain);
     $display("TEST PASSED");
     $finish;
   end

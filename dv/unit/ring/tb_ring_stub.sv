@@ -14,6 +14,7 @@ module tb_ring_stub
     input  int unsigned roots_i,
     input  int unsigned children_i,
     input  int unsigned remote_pct_i,
+    input  int unsigned ready_pct_i,
     input  logic        hold_i,
     output logic        ref_valid_o,
     output inst_t       ref_dst_o,
@@ -48,9 +49,10 @@ module tb_ring_stub
   logic                   ready_q;
   logic                   mem_busy_q;
 
-  // granule: source in bits 33:32, sequence per source and destination below
-  function automatic granule_t make_granule(inst_t src, logic [SeqBits-1:0] seq);
-    return granule_t'({src, 16'h0, seq});
+  // granule: source in bits 33:32, owner in bits 17:16 as the filter places
+  // it, sequence per source and destination below
+  function automatic granule_t make_granule(inst_t src, inst_t dst, logic [SeqBits-1:0] seq);
+    return granule_t'({src, 14'h0, dst, seq});
   endfunction
 
   always_comb begin
@@ -101,7 +103,7 @@ module tb_ring_stub
       s_inc = 0;
       s_dec = 0;
       l_dec = 0;
-      ready_q    <= ($urandom_range(0, 99) < 80);
+      ready_q    <= ($urandom_range(0, 99) < ready_pct_i);
       mem_busy_q <= (items > 0) && ($urandom_range(0, 99) < 30);
       if (read_tail > 0) begin
         read_tail <= read_tail - 1;
@@ -150,9 +152,9 @@ module tb_ring_stub
             if (($urandom_range(0, 99) < remote_pct_i) && (queue_dst.size() < QueueMax)) begin
               automatic inst_t dst = inst_t'(instance_id_i + inst_t'($urandom_range(1, 3)));
               queue_dst.push_back(dst);
-              queue_granule.push_back(make_granule(instance_id_i, seq_out[dst]));
+              queue_granule.push_back(make_granule(instance_id_i, dst, seq_out[dst]));
               seq_out[dst] <= seq_out[dst] + 1'b1;
-              f_inc++;
+              s_inc++;
             end else begin
               s_inc++;
               next_items++;
