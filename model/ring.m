@@ -11,7 +11,7 @@ const
   BufDepth    : 3;   -- ingress buffer slots
   EgressDepth : 1;   -- own REF queue
   MaxWork     : 1;   -- outstanding work items per instance
-  WorkBudget  : 2;   -- REFs created per job
+  WorkBudget  : 1;   -- REFs created per job
   NumJobs     : 2;   -- job tags 1 and 2
   IdleRounds  : 2;   -- token returns allowed once everything is idle
   AbortCredit : 1;   -- credits an ABORT needs
