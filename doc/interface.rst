@@ -560,6 +560,9 @@ not send is dropped. So the originator removes its ABORT when it returns, and
 when two instances abort one job at once each ABORT stops at the other
 originator, after every instance has received one of them. An ABORT that
 cannot be sent because the egress link is down is dropped, and counts as sent.
+An instance keeps the tags of the last two ABORTs it sent, which cover the
+current job and a later job whose descriptor failed. It also drops an ABORT
+that it originated itself.
 
 An ABORT for the current job takes effect when it enters the receiver's input
 buffer, not when it reaches the buffer's head. The job is aborting (STATUS
@@ -567,6 +570,10 @@ bit 1) at most 4 cycles after the message arrives on the link. The messages
 ahead of the ABORT in the buffer are then taken at one a cycle, REFs being
 dropped, so the ABORT reaches the head and is forwarded within a number of
 cycles set by the buffer depth, whatever the load on the mark-bit unit. An
+ABORT that reaches the head of the buffer also aborts the current job, which
+matters only for a job loaded while the ABORT waited in the buffer. The
+instance ends its abort only once every ABORT in its input buffer has been
+forwarded or dropped, so the next job's START never overtakes the ABORT. An
 ABORT for a job that the instance has not loaded records the tag and is
 forwarded. A START for a recorded tag is turned into ABORT, or dropped if the
 instance has already sent an ABORT for that tag, and a job whose tag is
@@ -589,7 +596,9 @@ instance loses the REFs in its buffer and its counts, so without this rule a
 token that had already passed it could come back white with a zero sum and
 the other instances would report the job done with objects unmarked. A link
 that goes down after the instance has taken DONE, or while it is already
-aborting, leaves the job's outcome as it was.
+aborting, leaves the job's outcome as it was. A job that is loaded while a
+link of the instance is down aborts at once with LINK_DOWN. An instance stops
+forwarding the token as soon as one of its links is down.
 
 8 Job life cycle
 ================
