@@ -724,8 +724,13 @@ name are listed below with the rows that carry them.
 =====================================================  =====================================  ==========================================
 Property                                               Rows                                   Depth
 =====================================================  =====================================  ==========================================
-The ring loses and duplicates nothing and keeps        ``formal_ring_ring_order``             Bounded, 30 cycles
-per-source order
+The ring loses and duplicates nothing and keeps        ``formal_ring_ring_order``             Bounded, 33 cycles
+per-source order, and every message leaves with the
+credits of its kind
+An ABORT entering the ring buffer has the job          ``formal_ring_abort``                  Bounded, 24 cycles
+aborting by the third cycle after its arrival and
+reaches the detector within 6, and every message
+leaves with the credits of its kind
 Spill and fill keep the stack's multiset of entries    ``formal_stack_multiset``,             Unbounded (4-induction)
                                                        ``formal_stack_order``
 The bitmap cache never loses a set bit through         ``formal_markbit_no_lost_mark``,       Bounded, 24 cycles with free requests
@@ -734,8 +739,8 @@ eviction or flush                                      ``formal_markbit_no_doubl
                                                        ``formal_markbit_no_lost_mark_deep``,  order and memory always ready, where a
                                                        ``formal_markbit_reach_flush``,        dirty flush is reached at cycle 29 and
                                                        ``formal_markbit_reach_refill``        a refill after eviction at cycle 38
-Termination is never declared with work in flight      ``formal_term_safe``                   Bounded, 32 cycles (earliest possible
-                                                                                              termination at cycle 24)
+Termination is never declared with work in flight,     ``formal_term_safe``                   Bounded, 32 cycles (earliest possible
+also with links that go down during the job                                                   termination at cycle 24)
 Termination is declared within a stated bound once     ``formal_term_live``                   Bounded, 62 cycles, declared within 45
 all instances are idle                                                                        cycles of the last work
 No address leaves the job's ranges                     ``formal_mem_guard``,                  Unbounded (guard), bounded 8 cycles
@@ -768,3 +773,27 @@ Row                                Property                                     
 ``formal_stack_reach``             A fill after a spill, and a full deque with and   Cover, 40
                                    without a spill in progress, are reached
 =================================  ================================================  ========================
+
+11 Protocol models
+==================
+
+``make model`` runs the Murphi models of ``dv/lists/model.list`` with Rumur
+outside CI. The ring model (``model_ring``, ``model/ring.m``) covers the
+credit rules, the ABORT at buffer entry, one ABORT per tag, and a reset of one
+instance with the link-down abort, with the scope and findings given in the
+termination detector document (section 8). Its figures are listed below.
+
+==============  ==================  =========================================  ===========
+Row             States              Run time                                   Result
+==============  ==================  =========================================  ===========
+``model_ring``  1,080,079           80 s on two threads with the liveness      No error
+                                    pass (74 s of processor time)
+==============  ==================  =========================================  ===========
+
+The model checks for deadlock, termination with work in flight or with work
+lost in a reset, REFs lost or reordered, messages that a state does not
+expect, and, as liveness, that both jobs end on every instance from every
+state. It was cut to one REF per job to stay under five minutes. The same
+model with two REFs per job reached 2.3 million states, and its liveness pass
+had not ended after five minutes.
+

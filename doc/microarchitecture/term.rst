@@ -11,13 +11,13 @@ Termination detector
 
 The termination detector (``sbg_term``) keeps the instance's work count,
 decides when the instance is passive, and runs the job's ring protocol: the
-START barrier, the counting token, DONE and ABORT. Every control message it
-receives is taken into a register at once, so a control message never waits
-in the ring port's buffer. It sends fully formed messages through one output
-register (``ctl_out_*``), which the ring port treats as own traffic. The ring
-port takes each message into a register of its own whenever that register is
-empty, so ``ctl_out_ready_i`` comes from a flop and no ready path crosses
-between the two units.
+START barrier, the counting token, DONE and ABORT. Every control message at
+the head of the ring port's buffer is taken at once, so a control message never
+waits there. START, TOKEN and DONE leave through one output register
+(``ctl_out_*``), and ABORT through a channel of its own (``abort_out_*``), so
+the ring port can send an ABORT ahead of a START or token that waits for
+credits. Both readies come from flops in the ring port, so no ready path
+crosses between the two units.
 
 The work counter is a separate module (``sbg_term_work``).
 
@@ -34,21 +34,28 @@ job_load_i, ctx_i         in   Job load pulse, job tag in ``ctx_i.tag``
 job_active_i              in   Level from load until the completion record
 job_abort_i               in   Level from the start of an abort until the next load
 abort_req_i               in   Local abort cause, taken on its rising edge
-ctl_out_*                 out  Control message to the ring port, registered ready
+ctl_out_*                 out  START, TOKEN or DONE to the ring port, registered ready
+abort_out_*               out  ABORT to the ring port (originator and tag), registered
+                               ready
 ctl_in_*                  in   Control message from the ring port, always taken
+abort_entry_*             in   An ABORT entered the ring port's buffer (pulse and tag)
+abort_held_i              in   An ABORT is still in the ring port's buffer
+links_up_i                in   Ingress and egress links both up
 ref_sent_i, ref_recv_i    in   REF entered the egress queue, REF delivered here
 egress_empty_i            in   No own REF queued
-egress_quiet_i            in   No control message held in the ring port, and egress
-                               credits back or the egress link down
+egress_quiet_i            in   No control message or ABORT waiting in the ring port, and
+                               egress credits back or the egress link down
 ingest_idle_i             in   Roots read and SATB ring closed and drained
 mem_rd_idle_i             in   No read tag in use
 \*_inc_i, \*_dec_i        in   Work events of the units, 0 to 3 per cycle each
 ref_go_o                  out  Own REFs may leave (second START pass seen)
 done_o, declare_o         out  Pulse on termination (instance 0) or on DONE (others),
                                once per job
-remote_abort_o            out  Pulse when an ABORT for the current job arrives, or
-                               when a tag recorded as aborted is loaded
-abort_drained_o           out  Own ABORT sent or dropped and egress quiet, in abort
+remote_abort_o            out  Pulse when an ABORT for the current job enters the ring
+                               buffer or reaches its head, or when a tag recorded as
+                               aborted is loaded
+abort_drained_o           out  No ABORT waiting or in the ring buffer, and egress quiet,
+                               in abort
 work_idle_o               out  Registered zero flag of the work count
 ========================  ===  ========================================================
 
@@ -62,11 +69,17 @@ reported in. The table below lists the steps.
 ======  ==============================================================
 Stage   Register
 ======  ==============================================================
-1       The seven event inputs
-2       Net delta, increments minus decrements, 5-bit signed (-12 to 9)
+1       Sum of the increments (3 bits, 0 to 5) and of the decrements
+        (4 bits, 0 to 10)
+2       Net delta, increments minus decrements, 5-bit signed
 3       Count, ``Cfg.WorkWidth`` (36) bits
 4       Zero flag
 ======  ==============================================================
+
+The first stage holds sums rather than the raw events. A register of the
+filter's increment alone would copy the filter's own first-stage valid flop,
+and the upper bits of the filter, ring and mark-bit events are always zero,
+which an assertion checks.
 
 The count never goes below zero, because every unit counts a child before its
 parent retires, and an assertion checks this. A job load clears every stage.
@@ -74,11 +87,17 @@ parent retires, and an assertion checks this. A job load clears every stage.
 The instance is passive when the zero flag is set and these terms have all
 been high for the last five cycles, one more than the counter's latency: job
 active and not aborting, second START pass seen, ``egress_empty_i``,
-``ingest_idle_i`` and ``mem_rd_idle_i``. The extra cycle matters when a unit
+``ingest_idle_i``, ``mem_rd_idle_i`` and ``links_up_i``. The extra cycle matters when a unit
 reports its last event in the same cycle as a term rises (for example the last
 root handed to the filter while ``ingest_idle_i`` rises). The zero flag then
 already holds that event when the hold ends. A REF delivered to the instance
 needs no hold, because it blackens the instance.
+
+The link term ends passive in the cycle after a neighbour's reset takes a link
+down, before the token can reach this instance from the reset one. Without it
+a token that had passed a neighbour which then lost REFs in a reset could pass
+here white in the cycles before the link-down abort, and come back to
+instance 0 white with a zero sum.
 
 3 START barrier
 ===============
@@ -164,34 +183,41 @@ own DONE when it returns.
 A rising ``abort_req_i`` queues ABORT (``ctx_i.tag``) with this instance as
 originator. When no job is active (a failed or rejected descriptor), the tag
 is also recorded, so that a later START for it turns into ABORT here. An ABORT
-from another originator is always queued to be sent on, and the originator
-removes its own when it returns. When its tag is the running job's,
-``remote_abort_o`` pulses. When its tag is newer than both the loaded and the
-recorded tag, it becomes the recorded tag, and ``remote_abort_o`` pulses when
-that tag is loaded. An older ABORT is only forwarded, which keeps a stale
-ABORT from erasing a recorded newer one.
+from another originator is queued to be sent on. When its tag is newer than
+both the loaded and the recorded tag, it becomes the recorded tag, and
+``remote_abort_o`` pulses when that tag is loaded. An older ABORT is only
+forwarded, which keeps a stale ABORT from erasing a recorded newer one.
 
-ABORTs wait in a queue of two tags per originator, older first, and a tag
-already waiting is not queued again. The output register takes, in this
-order: an ABORT, a DONE, a START ready to go, a token ready to go. An ABORT
-therefore waits behind at most the message already in the output register,
-which the ring port sends from there, and never behind a held START or
-token. An assertion fires if a third tag from one originator arrives
-while two wait.
+The ring port reports every ABORT in the cycle after it enters its buffer
+(``abort_entry_*``). When the tag is the running job's, ``remote_abort_o``
+pulses in the next cycle, and the job unit raises ``job_abort_i`` one cycle
+later. The job is therefore aborting three cycles after the message arrives on
+the link. The ABORT is still handed over again when it reaches the head. That
+second report also aborts a job that was loaded while the ABORT waited in the
+buffer.
+
+The instance sends at most one ABORT per tag. ABORTs wait in a queue of two,
+and a tag is not queued when it already waits or is one of the last two tags
+sent (or dropped on a down link). So the originator removes its own ABORT when
+it returns, and when two instances abort one job at once each ABORT stops at
+the other. A START for a recorded or aborted tag is turned into ABORT by the
+same path, and is therefore dropped when the ABORT for that tag has already
+left. An assertion fires if a third tag arrives while two wait.
 
 ``abort_drained_o`` is high during ``job_abort_i`` once no own ABORT is
-requested, queued or in the output register, and ``egress_quiet_i`` is high,
-which also means that the ring port holds no control message.
-During an abort the ring port drops control messages that face a down egress
-link, so an own ABORT that cannot be sent is dropped.
+requested, no ABORT waits in the queue, no ABORT is left in the ring port's
+buffer (``abort_held_i``), and ``egress_quiet_i`` is high. The buffer term
+keeps the abort open until the ABORT that ended the job has been forwarded, so
+the next job's START cannot overtake it on the egress link.
 
-The egress credits come back only as the next instance takes the messages
-already in its buffer. While that instance is still marking, it takes its own
-REFs only as fast as its mark-bit unit accepts them, and the ABORT needs two
-free slots there and then waits behind up to six messages. A neighbour stalled
-on slow reads can therefore hold ``abort_drained_o`` low for longer than the
-256-cycle record bound of the interface specification (section 8.4), although
-every response of this instance has arrived.
+While the job aborts the ring port drops every REF at its buffer head, so the
+buffer empties at one message a cycle and returns its credits. The aborting
+instance's own egress credits come back as soon as the next instance has
+aborted too, which happens three cycles after this instance's ABORT reaches
+it, because an ABORT needs only the credit that every other message leaves
+free. ``unit_ring`` measured at most 15 cycles from the start of an abort to
+``abort_drained_o`` with the mark-bit units taking a REF in 5% of cycles, and
+at most 10 cycles from an ABORT's arrival to its forwarding.
 
 7 Job load
 ==========
@@ -214,14 +240,20 @@ job's abort does not drop or convert it.
 =====================
 
 The ring protocol was checked with a Murphi model (``model/ring.m``) before
-the RTL. It has three instances, two-slot buffers, credits, link-up and
-sender-up levels, an egress queue of two REFs, START in two passes, the
-counting token with colors, DONE, ABORT with queues per originator, two job
-tags, and abstract work (one root at instance 0, two REFs per job, work
-retiring at any time). A message that a state does not expect is an error. It
-also allows one disturbance per run: a descriptor fault or a fault during
-marking at any instance, or one reset of any instance during the first job,
-after which the host aborts the others and starts the second job once every
+the RTL. It has three instances, three-slot buffers, credits, link-up and
+sender-up levels, an egress queue of one REF, START in two passes, the
+counting token with colors, DONE, ABORT with one queue entry and one sent flag
+per tag, two job tags, and abstract work (one root at instance 0, one REF per
+job, work retiring at any time). Messages need the credits of the interface
+specification (ABORT one, a passing REF two, every other message three) and
+are served in its order. An ABORT for the running job aborts the receiver as
+it enters the buffer. A message that a state does not expect is an error. The
+model also allows one disturbance per run: a descriptor fault or a fault during
+marking at any instance, or one reset of any instance during the first job.
+A reset takes both links of the instance down, and each neighbour whose job is
+active at once stops being passive and later aborts with LINK_DOWN and sends
+ABORT. The host aborts only an instance that loads the first job after the
+reset, which no link-down abort reaches, and starts the second job once every
 link is up.
 
 The properties are listed below.
@@ -238,27 +270,36 @@ Order                            Assertion at delivery: per source and destinati
                                  a REF of the job was dropped while passing an instance that
                                  had aborted it
 Termination safety               Assertion at the declaration: no work, queued REF or REF on a
-                                 link for the job
+                                 link for the job, and no work of the job lost in a reset
 Termination bound                Assertion: once all is idle, at most two token rounds come back
                                  without a declaration
 Progress                         No deadlock, and from every state both jobs can finish on every
-                                 instance (liveness), which covers aborts completing
+                                 instance (liveness), which covers every abort ending
 ===============================  ==============================================================
 
-A REF passing an instance whose job is aborted and not yet followed by a load
-is dropped, as in the ring port. ``make model`` explores 2.7 million states in
-about 100 s on 8 threads. To stay
-under five minutes the model leaves out local work items, gives roots only to
-instance 0, and returns credits in the same step as the slot is freed, except
-the full depth returned when a link comes up. The ``rumur`` command is
-``rumur --output build/<dir>/ring.c model/ring.m``, compiled with
+The link-down abort is a separate step in the model, so any message may move
+between the reset and the neighbour's abort. The neighbour's loss of passive
+is taken in the same step as the reset, because in the RTL the link-up level
+drops in the cycle after the reset and a token needs at least three cycles to
+reach the neighbour from the reset instance.
+
+``make model`` (row ``model_ring``) explored 1,080,079 states in 80 s with two
+threads, including the liveness pass. With two REFs per job the model reached
+2.3 million states, and its liveness pass had not ended after five minutes, so
+the model was cut to one REF per job, one work item and an egress queue of one
+REF. It therefore leaves out REFs that overtake each other's credits, an own
+REF queue that holds more than one REF, and local work items, and it gives
+roots only to instance 0. It returns credits in the same step as the slot is
+freed, except the full depth returned when a link comes up. The ``rumur``
+command is ``rumur --output build/<dir>/ring.c model/ring.m``, compiled with
 ``cc -O2 -mcx16 ... -lpthread``.
 
 8.1 Findings
 ------------
 
 Every rule below was decided because the model (or, where named, the
-testbench) produced a counterexample. The testbench repeats each case.
+testbench) produced a counterexample. ``unit_ring`` repeats cases 1 to 11.
+Cases 12 and 13 have no directed test yet.
 
 ===  ==============================================================  =============================================
 No.  Counterexample                                                  Rule
@@ -269,12 +310,12 @@ No.  Counterexample                                                  Rule
      of the current job overwrites the record                        the recorded tag
 3    A stale ABORT overwrites a recorded newer tag                   Only a newer tag is recorded
 4    A START arrives after the instance aborted that tag             It turns into ABORT, it is not held
-5    ABORTs of two jobs from one originator wait at one instance     Two tags per originator, sent older first
-6    A descriptor fault ABORT is dropped on a link that is down      Control messages wait for the link except
-     after a reset, and the next job hangs                           during an abort, and the host starts the
-                                                                     next job only once every link is up
-7    START sent right after reset before the links are up is lost    As rule 6 (found by the testbench)
-     (testbench, first cycle after reset)
+5    ABORTs of two jobs from one originator wait at one instance     Two tags queued, sent older first, and one
+                                                                     ABORT per tag
+6    A descriptor fault ABORT is dropped on a link that is down      The host starts the next job only once every
+     after a reset, and the next job hangs                           link is up
+7    START sent right after reset before the links are up is lost    START waits for the link (found by the
+                                                                     testbench)
 8    A START or ABORT in the load cycle is judged against the old    The load cycle belongs to the new job
      job's abort (testbench)                                         (section 7)
 9    A REF counted only when it leaves the egress queue lets the     A REF counts when it enters the queue
@@ -286,14 +327,21 @@ No.  Counterexample                                                  Rule
      (four-instance testbench)
 11   Instance 0 keeps starting token rounds during the flush and     The job stops running at termination
      declares termination again (four-instance testbench)            (section 4)
+12   An ABORT enters the buffer of an instance that has not loaded   An ABORT at the buffer head also aborts the
+     its job, the instance loads the job while the ABORT waits, and  running job (section 6)
+     the ABORT reaches the head of a running job
+13   An instance aborted at buffer entry ends its abort and loads    The abort ends only once no ABORT is left in
+     the next job before it forwards the ABORT. The next job's       the ring port's buffer (section 6)
+     START overtakes the ABORT and meets an instance that still
+     holds the aborted job's START
 ===  ==============================================================  =============================================
 
-The model does not show the need for the two-credit rule, because two REFs
-per job cannot fill every buffer of the ring. It does not show the need for
-the second START pass either, because only instance 0 has roots in it. It
-also lets a reset instance come back at any time, so it does not check that
-an abort completes while a neighbour stays in reset. The testbench covers
-that case.
+The model does not show the need for the credit rules, because one REF per
+job cannot fill every buffer of the ring. It does not show the need for the
+second START pass either, because only instance 0 has roots in it. It also
+lets a reset instance come back at any time, so it does not check that an
+abort completes while a neighbour stays in reset. The testbench covers that
+case.
 
 9 Verification
 ==============
@@ -307,14 +355,18 @@ Check                            Scope
                                  work (one root each, items that retire, create a local child or
                                  a REF to the other node, two creations in all). Termination is
                                  never declared, and no DONE is taken, while any item, root,
-                                 queued REF or REF in flight exists. Bounded, depth 32,
-                                 past the earliest termination (cycle 24).
+                                 queued REF or REF in flight exists. Each node's links may go
+                                 down at any time, which aborts its job with LINK_DOWN as in
+                                 the job unit. Bounded, depth 32, past the earliest termination
+                                 (cycle 24).
 ``formal/term/term.sby`` live    Same, links never stall. Once both nodes are past the second
                                  START pass and all work is gone, termination is declared within
-                                 45 cycles. Bounded, depth 62.
+                                 45 cycles. Links stay up. Bounded, depth 62.
 ``dv/unit/ring``                 Four ring ports and detectors on a ring, with a work stub per
                                  node and the true work known to the testbench
-Assertions in ``sbg_term``       Stable output handshake, one token per instance, ABORT queue
+Assertions in ``sbg_term``       Stable output handshake, one token per instance, one ABORT per
+                                 tag, an ABORT entering the buffer for the running job pulses
+                                 ``remote_abort_o`` in the next cycle, ABORT queue
                                  overflow, one DONE at a time, token only after go, no
                                  declaration during an abort, context tag unchanged while
                                  running
@@ -336,8 +388,13 @@ also checks the following.
 * The work count reads zero from the end of a reset to the first load.
 * Each instance reports termination at most once per job.
 * No instance sends a START for a tag after it has sent its own ABORT for it.
+* Every message left with the credits its kind needs, and no instance sent two
+  ABORTs for one tag.
+* A job that an ABORT reaches is aborting three cycles after the ABORT arrived
+  on the link, and the ABORT leaves the instance within 24 cycles of its
+  arrival unless the instance had already sent one for that tag.
 
-* The first job loads in the first cycle after reset.
+* The first job loads in the first cycle that every link is up.
 * 12 jobs with random work, REF share and credit delay, and a job with no work.
 * For each instance, a job whose only work is one object that sends a REF to
   another owner and retires.
@@ -346,7 +403,11 @@ also checks the following.
   before and after they load the tag.
 * Instance 2 reset in mid-traffic, the other three aborted by the host while
   it is still in reset, then a clean job on all four.
-* Instance 0 aborting while its START still waits behind a forwarded ABORT
-  (instance 1 held in reset, so the egress link is down, and a descriptor
-  failure at instance 3 for a later tag), then a clean job.
+* Instance 1 held in reset, so instance 0's egress link is down. A descriptor
+  failure at instance 3 for a later tag sends an ABORT that instance 0 drops,
+  and a job that instance 0 then loads aborts at once with the link down.
+* Saturated REF traffic (every new REF remote, mark-bit units taking a REF in
+  5% of cycles), with an abort raised at each instance in turn, two aborts at
+  once, and instance 3 reset in mid-job with no host abort, after which the
+  other three must abort by themselves.
 * Instance 1 reset alone and released, then a clean job.
