@@ -152,14 +152,14 @@ module sbg_ring
   // Head dispatch
   // --------------------------------------------------------------------------
 
-  assign head        = ring_msg_fields_t'(head_msg);
-  assign head_ref    = head.mtype == MsgRef;
-  assign head_local  = head_valid && head_ref && (head.dst == instance_id_i);
-  assign head_pass   = head_valid && head_ref && (head.dst != instance_id_i);
-  assign head_ctl    = head_valid && !head_ref;
+  assign head = ring_msg_fields_t'(head_msg);
+  assign head_ref = head.mtype == MsgRef;
+  assign head_local = head_valid && head_ref && (head.dst == instance_id_i);
+  assign head_pass = head_valid && head_ref && (head.dst != instance_id_i);
+  assign head_ctl = head_valid && !head_ref;
 
   // REF of another job, or of a job being aborted, is dropped
-  assign local_drop  = (head.tag != ctx_i.tag) || !job_active_i || job_abort_i;
+  assign local_drop = (head.tag != ctx_i.tag) || !job_active_i || job_abort_i;
 
   assign out_link_up = ring_out_link_up_i;
   assign pass_send   = head_pass && out_link_up && !job_abort_i && !abort_send
@@ -169,7 +169,7 @@ module sbg_ring
   // aborting, is dropped to keep the ingress moving. The job is lost anyway,
   // and a waiting REF would hold the upstream credits and starve the ABORT
   // behind pass-through traffic.
-  assign pass_drop   = head_pass && (!out_link_up || job_abort_i);
+  assign pass_drop = head_pass && (!out_link_up || job_abort_i);
 
   always_comb begin
     head_pop = 1'b0;
@@ -229,7 +229,7 @@ module sbg_ring
       .count_o    (egress_count)
   );
 
-  assign egress_empty_o  = egress_count == '0;
+  assign egress_empty_o = egress_count == '0;
 
   // --------------------------------------------------------------------------
   // Arbitration
@@ -238,13 +238,13 @@ module sbg_ring
   // ABORT on the last credit, a passing REF on two, everything else on three,
   // so the ring always keeps a slot for the traffic already on it and one
   // for ABORT.
-  assign abort_send      = abort_pending && out_link_up && (credit_q >= AbortCredit);
+  assign abort_send = abort_pending && out_link_up && (credit_q >= AbortCredit);
   assign ctl_send        = ctl_pending && out_link_up && (credit_q >= OwnCredit)
                            && !abort_send && !head_pass;
   assign ref_send        = egress_fifo_valid && out_link_up && (credit_q >= OwnCredit)
                            && !abort_send && !head_pass && !ctl_pending
                            && ref_go_i && !job_abort_i;
-  assign send            = abort_send || pass_send || ctl_send || ref_send;
+  assign send = abort_send || pass_send || ctl_send || ref_send;
 
   // --------------------------------------------------------------------------
   // Control messages
@@ -255,14 +255,14 @@ module sbg_ring
   // after the send, so the detector loads its next message one cycle later.
   // Control messages wait for the link to come up, except during an abort.
   // Then they are dropped, so an abort never waits on a neighbour in reset.
-  assign ctl_pending     = ctl_out_valid_i && !ctl_taken_q;
-  assign ctl_drop        = ctl_pending && !out_link_up && job_abort_i;
+  assign ctl_pending = ctl_out_valid_i && !ctl_taken_q;
+  assign ctl_drop = ctl_pending && !out_link_up && job_abort_i;
   assign ctl_out_ready_o = ctl_taken_q;
 
   // An ABORT is taken the same way from its own channel. One that faces a
   // down link is dropped and counts as sent.
-  assign abort_pending     = abort_out_valid_i && !abort_taken_q;
-  assign abort_drop        = abort_pending && !out_link_up;
+  assign abort_pending = abort_out_valid_i && !abort_taken_q;
+  assign abort_drop = abort_pending && !out_link_up;
   assign abort_out_ready_o = abort_taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,8 +391,9 @@ module sbg_ring
     (send && (send_type != MsgAbort)) |-> credit_q >= PassCredit)
   else $error("message other than ABORT sent on the last credit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0({abort_send, pass_send, ctl_send, ref_send}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {abort_send, pass_send, ctl_send, ref_send}
+  ))
   else $error("two ring messages in one cycle");
 
   // only the ABORT channel carries ABORT

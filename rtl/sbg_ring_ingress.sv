@@ -36,20 +36,20 @@ module sbg_ring_ingress
   ring_msg_fields_t head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic     link_up_q;
-  logic     credit_q;
-  logic     in_abort;
-  logic     head_abort;
-  logic     entry_q;
-  job_tag_t entry_tag_q;
-  count_t   held_q;
-  logic   push;
-  count_t owed_q;
-  count_t owed_d;
-  logic   credit_pulse;
-  logic   fifo_ready;
-  count_t fifo_count;
-  logic   pop;
+  logic             link_up_q;
+  logic             credit_q;
+  logic             in_abort;
+  logic             head_abort;
+  logic             entry_q;
+  job_tag_t         entry_tag_q;
+  count_t           held_q;
+  logic             push;
+  count_t           owed_q;
+  count_t           owed_d;
+  logic             credit_pulse;
+  logic             fifo_ready;
+  count_t           fifo_count;
+  logic             pop;
 
   // --------------------------------------------------------------------------
   // Link outputs
@@ -136,7 +136,7 @@ module sbg_ring_ingress
 
   // While the link is down every slot is owed, so the full depth goes back
   // one pulse per cycle as soon as link-up rises.
-  assign credit_pulse = link_up_q && (owed_q != '0);
+  assign credit_pulse      = link_up_q && (owed_q != '0);
 
   always_comb begin
     owed_d = owed_q;

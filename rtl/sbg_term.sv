@@ -105,89 +105,89 @@ module sbg_term
   // Signals
   // --------------------------------------------------------------------------
 
-  logic                                           leader;
-  job_tag_t                                       job_tag;
-  job_tag_t                                       loaded_tag_q;
+  logic                              leader;
+  job_tag_t                          job_tag;
+  job_tag_t                          loaded_tag_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the sender field does not steer a message
-  ring_msg_fields_t                               in_msg;
+  ring_msg_fields_t                  in_msg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           in_start;
-  logic                                           in_token;
-  logic                                           in_done;
-  logic                                           in_abort;
-  logic                                           in_own;
-  logic                                           in_current;
-  logic                                           running;
-  logic                                           aborting;
+  logic                              in_start;
+  logic                              in_token;
+  logic                              in_done;
+  logic                              in_abort;
+  logic                              in_own;
+  logic                              in_current;
+  logic                              running;
+  logic                              aborting;
 
-  logic                                           work_zero;
-  hold_t                                          hold_q;
-  logic                                           quiet;
-  logic                                           passive;
+  logic                              work_zero;
+  hold_t                             hold_q;
+  logic                              quiet;
+  logic                              passive;
 
-  logic                                           loaded_q;
-  logic                                           aborted_q;
-  logic                                           ended_q;
-  logic                                           end_seen;
-  logic                                           go_q;
-  logic                                           barrier_q;
-  logic                                           round_q;
-  logic                                           recorded_q;
-  job_tag_t                                       recorded_tag_q;
-  logic                                           record_new;
+  logic                              loaded_q;
+  logic                              aborted_q;
+  logic                              ended_q;
+  logic                              end_seen;
+  logic                              go_q;
+  logic                              barrier_q;
+  logic                              round_q;
+  logic                              recorded_q;
+  job_tag_t                          recorded_tag_q;
+  logic                              record_new;
 
-  count_t                                         count_q;
-  logic                                           black_q;
+  count_t                            count_q;
+  logic                              black_q;
 
-  tok_state_e                                     tok_state_q;
-  count_t                                         tok_count_q;
-  logic                                           tok_black_q;
-  logic                                           tok_snap;
+  tok_state_e                        tok_state_q;
+  count_t                            tok_count_q;
+  logic                              tok_black_q;
+  logic                              tok_snap;
 
-  logic                                           start_q;
-  job_tag_t                                       start_tag_q;
-  logic                                           start_pass_q;
-  logic                                           start_ready;
+  logic                              start_q;
+  job_tag_t                          start_tag_q;
+  logic                              start_pass_q;
+  logic                              start_ready;
 
-  logic                                           done_q;
-  job_tag_t                                       done_tag_q;
-  inst_t                                          done_src_q;
+  logic                              done_q;
+  job_tag_t                          done_tag_q;
+  inst_t                             done_src_q;
 
-  logic             [AbortSlots-1:0]              abort_valid_q;
-  inst_t            [AbortSlots-1:0]              abort_origin_q;
-  job_tag_t         [AbortSlots-1:0]              abort_tag_q;
-  logic             [AbortSlots-1:0]              sent_valid_q;
-  job_tag_t         [AbortSlots-1:0]              sent_tag_q;
-  logic                                           abort_pop;
-  logic                                           abort_known;
-  logic                                           abort_take;
-  logic                                           entry_current;
-  logic                                           abort_push;
-  inst_t                                          abort_push_src;
-  job_tag_t                                       abort_push_tag;
-  logic                                           convert_push;
-  logic                                           req_q;
-  logic                                           req_rise;
-  logic                                           own_req_q;
-  job_tag_t                                       own_req_tag_q;
-  logic                                           own_req_record_q;
-  logic                                           own_req_push;
-  logic             [AbortSlots-1:0]              abort_valid_d;
-  inst_t            [AbortSlots-1:0]              abort_origin_d;
-  job_tag_t         [AbortSlots-1:0]              abort_tag_d;
+  logic             [AbortSlots-1:0] abort_valid_q;
+  inst_t            [AbortSlots-1:0] abort_origin_q;
+  job_tag_t         [AbortSlots-1:0] abort_tag_q;
+  logic             [AbortSlots-1:0] sent_valid_q;
+  job_tag_t         [AbortSlots-1:0] sent_tag_q;
+  logic                              abort_pop;
+  logic                              abort_known;
+  logic                              abort_take;
+  logic                              entry_current;
+  logic                              abort_push;
+  inst_t                             abort_push_src;
+  job_tag_t                          abort_push_tag;
+  logic                              convert_push;
+  logic                              req_q;
+  logic                              req_rise;
+  logic                              own_req_q;
+  job_tag_t                          own_req_tag_q;
+  logic                              own_req_record_q;
+  logic                              own_req_push;
+  logic             [AbortSlots-1:0] abort_valid_d;
+  inst_t            [AbortSlots-1:0] abort_origin_d;
+  job_tag_t         [AbortSlots-1:0] abort_tag_d;
 
-  logic                                           out_valid_q;
-  out_msg_t                                       out_msg_q;
-  ring_msg_fields_t                               out_fields;
-  logic                                           out_load;
-  sel_e                                           sel;
-  out_msg_t                                       sel_msg;
+  logic                              out_valid_q;
+  out_msg_t                          out_msg_q;
+  ring_msg_fields_t                  out_fields;
+  logic                              out_load;
+  sel_e                              sel;
+  out_msg_t                          sel_msg;
 
-  logic                                           declare;
-  logic                                           remote_abort_d;
-  logic                                           done_pulse_q;
-  logic                                           remote_abort_q;
-  logic                                           own_abort_pending;
+  logic                              declare;
+  logic                              remote_abort_d;
+  logic                              done_pulse_q;
+  logic                              remote_abort_q;
+  logic                              own_abort_pending;
 
   // --------------------------------------------------------------------------
   // Tag order (modulo 256, ahead by 1 to 127)
@@ -617,9 +617,9 @@ module sbg_term
     end
   end
 
-  assign abort_out_valid_o  = abort_valid_q[0];
+  assign abort_out_valid_o = abort_valid_q[0];
   assign abort_out_origin_o = abort_origin_q[0];
-  assign abort_out_tag_o    = abort_tag_q[0];
+  assign abort_out_tag_o = abort_tag_q[0];
 
   // --------------------------------------------------------------------------
   // Remote abort
