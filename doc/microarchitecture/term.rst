@@ -217,7 +217,7 @@ aborted too, which happens three cycles after this instance's ABORT reaches
 it, because an ABORT needs only the credit that every other message leaves
 free. ``unit_ring`` measured at most 15 cycles from the start of an abort to
 ``abort_drained_o`` with the mark-bit units taking a REF in 5% of cycles, and
-at most 10 cycles from an ABORT's arrival to its forwarding.
+at most 11 cycles from an ABORT's arrival to its forwarding (seeds 1 to 3).
 
 7 Job load
 ==========
