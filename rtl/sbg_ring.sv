@@ -299,8 +299,10 @@ module sbg_ring
       send_msg = head_msg;
     end else if (ctl_send) begin
       send_msg = ctl_out_msg_i;
-    end else begin
+    end else if (ref_send) begin
       send_msg = ring_msg_t'(ref_msg);
+    end else begin
+      send_msg = '0;
     end
   end
 
@@ -340,8 +342,9 @@ module sbg_ring
 
   // Reset by the synchronous link reset. The logic behind them is reset two
   // cycles earlier, so the last message ends cleanly before the link drops.
-  // The message flop loads every cycle, because the receiver reads it only
-  // with the valid.
+  // The message flop loads every cycle without an enable. The message is
+  // zero when nothing is sent, so the unreset queue storage never reaches the
+  // link before it is written.
   always_ff @(posedge clk_i or negedge rst_link_ni) begin
     if (!rst_link_ni) begin
       out_valid_q <= 1'b0;

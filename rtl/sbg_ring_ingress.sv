@@ -176,6 +176,13 @@ module sbg_ring_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |=> !head_valid_o || link_up_q)
   else $error("ring ingress buffer not emptied while the link is down");
 
+  // an ABORT entering the buffer is reported in the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_abort |=> abort_entry_o && (abort_entry_tag_o == $past(
+      in_msg.tag
+  )))
+  else $error("ABORT entering the buffer not reported");
+
   // the ABORT count follows the buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= fifo_count)
   else $error("ring ingress ABORT count above the buffer fill");
