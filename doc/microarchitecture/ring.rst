@@ -200,16 +200,17 @@ column is the port with one credit class, the second the port now.
 =========  ==============  ===========
 Figure     One class       Now
 =========  ==============  ===========
-Cells      3,112           3,157
+Cells      3,112           3,090
 Registers  831             836
-Slack      +155 ps         +31 ps
+Slack      +155 ps         +143 ps
 =========  ==============  ===========
 
 The ABORT channel, the entry report and the count of ABORTs in the buffer add
 14 registers. The destination field of the own REF queue (8 bits) and the
 out-of-reset flop (a copy of a flop in the memory unit) were removed. The
-latest path runs from the buffer's head pointer through the destination
-decode and the credit compares to the message output flop. The flops that
+message is forced to zero when nothing is sent, so the output flop never
+loads the unwritten queue storage. The latest path runs from the buffer's head
+pointer through the destination decode to ``work_inc_o``. The flops that
 remain are listed below.
 
 ==========================  =====  ==================================================
