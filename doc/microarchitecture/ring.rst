@@ -68,6 +68,7 @@ the first cycle after the link reset ends. The receiver raises
 ``ring_in_link_up_o`` one cycle after both its own sender-up and the
 sender's (``ring_in_up_i``) are high, and drops it as soon as either goes
 down, so a reset on either side takes the link down.
+
 While link-up is low the buffer is cleared and every slot counts as owed. When
 link-up rises the owed credits go back one pulse per cycle, so the sender gets
 the full depth of 8 back after any reset of either side, including a reset of
@@ -119,8 +120,9 @@ sender's credits. That sender could then never finish its abort, because the
 abort waits for all egress credits.
 
 An ABORT is decoded as it is written into the buffer. Its tag goes to the
-termination detector through a register (``abort_entry_*``), which aborts the
-running job, and the job unit raises ``job_abort_i`` two cycles later. From
+termination detector through a register (``abort_entry_*``), and the job
+unit raises ``job_abort_i`` for the running job two cycles later, three cycles
+after the message arrived on the link. From
 then on every REF at the head is dropped and every control message is taken,
 so the messages ahead of the ABORT leave at one a cycle whatever the mark-bit
 unit takes. A count of the ABORTs in the buffer (``abort_held_o``) keeps the
