@@ -781,13 +781,15 @@ Row                                Property                                     
 outside CI. The ring model (``model_ring``, ``model/ring.m``) covers the
 credit rules, the ABORT at buffer entry, one ABORT per tag, and a reset of one
 instance with the link-down abort, with the scope and findings given in the
-termination detector document (section 8). Its figures are listed below.
+termination detector document (section 8). Its figures, measured with the
+row's commands and ``rumur --threads 2``, are listed below. The row stops the
+run after 300 s.
 
 ==============  ==================  =========================================  ===========
 Row             States              Run time                                   Result
 ==============  ==================  =========================================  ===========
-``model_ring``  1,080,079           80 s on two threads with the liveness      No error
-                                    pass (74 s of processor time)
+``model_ring``  1,080,079           72 s on two threads with the liveness      No error
+                                    pass (68 s of processor time)
 ==============  ==================  =========================================  ===========
 
 The model checks for deadlock, termination with work in flight or with work

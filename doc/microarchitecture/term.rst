@@ -283,8 +283,9 @@ is taken in the same step as the reset, because in the RTL the link-up level
 drops in the cycle after the reset and a token needs at least three cycles to
 reach the neighbour from the reset instance.
 
-``make model`` (row ``model_ring``) explored 1,080,079 states in 80 s with two
-threads, including the liveness pass. With two REFs per job the model reached
+Built as the row ``model_ring`` of ``make model`` builds it, but with
+``rumur --threads 2``, the model explored 1,080,079 states in 72 s, including
+the liveness pass. With two REFs per job the model reached
 2.3 million states, and its liveness pass had not ended after five minutes, so
 the model was cut to one REF per job, one work item and an egress queue of one
 REF. It therefore leaves out REFs that overtake each other's credits, an own
