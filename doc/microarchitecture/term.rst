@@ -299,8 +299,9 @@ command is ``rumur --output build/<dir>/ring.c model/ring.m``, compiled with
 ------------
 
 Every rule below was decided because the model (or, where named, the
-testbench) produced a counterexample. ``unit_ring`` repeats cases 1 to 11.
-Cases 12 and 13 have no directed test yet.
+testbench) produced a counterexample. ``unit_ring`` repeats cases 1 to 11 and
+13. Case 12 has no directed test, because the ABORT must wait in the buffer
+for two cycles or more while the job loads.
 
 ===  ==============================================================  =============================================
 No.  Counterexample                                                  Rule
@@ -388,7 +389,8 @@ also checks the following.
 
 * The work count reads zero from the end of a reset to the first load.
 * Each instance reports termination at most once per job.
-* No instance sends a START for a tag after it has sent its own ABORT for it.
+* No instance sends a START for a tag after it has sent its own ABORT for it,
+  or an ABORT for a tag after a START of a later one.
 * Every message left with the credits its kind needs, and no instance sent two
   ABORTs for one tag.
 * A job that an ABORT reaches is aborting three cycles after the ABORT arrived
@@ -411,4 +413,7 @@ also checks the following.
   5% of cycles), with an abort raised at each instance in turn, two aborts at
   once, and instance 3 reset in mid-job with no host abort, after which the
   other three must abort by themselves.
+* Instance 1 aborting under the same load while instance 0 is still marking,
+  and instance 0 loading the next job in the cycle after its abort ends, four
+  times. No ABORT may follow a START of a later job on a link.
 * Instance 1 reset alone and released, then a clean job.

@@ -524,6 +524,8 @@ module tb_ring;
     int          forward_age [256];
     logic        sent        [256];
     int          abort_age;
+    logic        start_seen;
+    job_tag_t    start_tag;
 
     always @(posedge clk) begin
       automatic ring_msg_fields_t in_m = ring_msg_fields_t'(ring_msg[Prev]);
@@ -531,8 +533,9 @@ module tb_ring;
       credit_prev <= g_node[k].u_ring.credit_q;
 
       if (!rst_int[k]) begin
-        abort_due <= 0;
-        abort_age <= -1;
+        abort_due  <= 0;
+        abort_age  <= -1;
+        start_seen <= 1'b0;
         for (int t = 0; t < 256; t++) begin
           forward_age[t] <= -1;
           sent[t]        <= 1'b0;
@@ -545,6 +548,16 @@ module tb_ring;
           if (credit_prev < need) begin
             $error("node %0d: %s sent on %0d credits", k, out_m.mtype.name(), credit_prev);
           end
+        end
+
+        // An ABORT never follows a START of a later job on one link, which
+        // would happen if an abort ended before its ABORT left the buffer.
+        if (ring_valid[k] && (out_m.mtype == MsgStart)) begin
+          start_seen <= 1'b1;
+          start_tag  <= out_m.tag;
+        end
+        if (ring_valid[k] && (out_m.mtype == MsgAbort) && start_seen && (out_m.tag < start_tag)) begin
+          $error("node %0d: ABORT %0d sent after START %0d", k, out_m.tag, start_tag);
         end
 
         // one ABORT per tag from each node
@@ -982,6 +995,48 @@ module tb_ring;
     check_no_declare(declared_before);
     step(10);
     tag++;
+
+    // Node 0 ends an abort and loads the next job at once, while the ABORT
+    // that ended it may still wait behind REFs in its buffer (the model's
+    // case 13). The ABORT must leave before the next job's START.
+    for (int i = 0; i < 4; i++) begin
+      ready_pct = 2;
+      setup_work(10, 400, 8);
+      clean_job = 1'b0;
+      declared_before = declares;
+      hold_work = 1'b1;
+      load_all(tag, 5);
+      step($urandom_range(150, 250));
+      check_in_progress(tag, declared_before);
+      cmd_abort[1] <= 1'b1;
+      step();
+      cmd_abort[1] <= 1'b0;
+      wait (!active[0]);
+      hold_work = 1'b0;
+      ready_pct = 80;
+      setup_work(4, 30);
+      clean_job = 1'b1;
+      cmd_tag[0]  <= tag + 1;
+      cmd_load[0] <= 1'b1;
+      last_loaded[0] = tag + 1;
+      unloaded_roots <= unloaded_roots - int'(job_roots[0]);
+      step();
+      cmd_load[0] <= 1'b0;
+      wait (!active[1] && !active[2] && !active[3]);
+      check_aborted(tag);
+      check_no_declare(declared_before);
+      for (int k = 1; k < N; k++) begin
+        load_node(k, tag + 1);
+      end
+      wait_idle(JobTimeout);
+      if (declares != declared_before + 1) begin
+        $error("job %0d after a quick reload: %0d terminations declared", tag + 1,
+               declares - declared_before);
+      end
+      step(10);
+      tag += 2;
+    end
+    ready_pct = 5;
 
     // a link goes down mid-job: node 3 is reset, the others abort by themselves
     setup_work(10, 400, 8);
