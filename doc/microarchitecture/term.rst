@@ -215,9 +215,10 @@ buffer empties at one message a cycle and returns its credits. The aborting
 instance's own egress credits come back as soon as the next instance has
 aborted too, which happens three cycles after this instance's ABORT reaches
 it, because an ABORT needs only the credit that every other message leaves
-free. ``unit_ring`` measured at most 15 cycles from the start of an abort to
-``abort_drained_o`` with the mark-bit units taking a REF in 5% of cycles, and
-at most 11 cycles from an ABORT's arrival to its forwarding (seeds 1 to 3).
+free. Over seeds 1 to 3, ``unit_ring`` measured at most 21 cycles from the
+start of an abort to ``abort_drained_o`` with the mark-bit units taking a REF
+in 2% to 5% of cycles, and at most 11 cycles from an ABORT's arrival to its
+forwarding.
 
 7 Job load
 ==========
