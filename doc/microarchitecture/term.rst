@@ -300,9 +300,10 @@ command is ``rumur --output build/<dir>/ring.c model/ring.m``, compiled with
 ------------
 
 Every rule below was decided because the model (or, where named, the
-testbench) produced a counterexample. ``unit_ring`` repeats cases 1 to 11 and
-13. Case 12 has no directed test, because the ABORT must wait in the buffer
-for two cycles or more while the job loads.
+testbench) produced a counterexample. ``unit_ring`` repeats cases 1 to 6, 8
+to 11 and 13. Case 7 no longer arises, because a job loaded while a link is
+down aborts at once. Case 12 has no directed test, because the ABORT must wait
+in the buffer for two cycles or more while the job loads.
 
 ===  ==============================================================  =============================================
 No.  Counterexample                                                  Rule
