@@ -151,9 +151,13 @@ module sbg_ring_ingress
     end
   end
 
+  // Nothing is owed in reset. The link outputs drop two cycles after the
+  // logic, and a full count in those cycles would return credits that the
+  // sender still holds. The full depth is owed from the first cycle the link
+  // is down after the reset ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= FullDepth;
+      owed_q <= '0;
     end else begin
       owed_q <= owed_d;
     end
