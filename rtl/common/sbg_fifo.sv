@@ -39,7 +39,6 @@ module sbg_fifo #(
 
   assign in_ready_o  = (count_q != FullCount);
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = storage_q[head_q];
   assign count_o     = count_q;
 
   assign push        = in_valid_i && in_ready_o;
@@ -76,6 +75,17 @@ module sbg_fifo #(
   // --------------------------------------------------------------------------
   // Storage
   // --------------------------------------------------------------------------
+
+  // The read is decoded entry by entry, so a head code past the last entry
+  // of a depth that is not a power of two reads zero and not an unknown.
+  always_comb begin
+    out_data_o = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (head_q == ptr_t'(i)) begin
+        out_data_o = storage_q[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (push && !clear_i) begin

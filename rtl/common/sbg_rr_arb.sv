@@ -14,14 +14,16 @@ module sbg_rr_arb #(
 );
   /* verilator lint_on SYNCASYNCNET */
 
-  // priority_q has a bit set for every requester at or after the next turn
-  logic [N-1:0] priority_q;
+  // A set bit marks a requester at or after the next turn. The last
+  // requester is always at or after it, so its bit is a constant and only
+  // the others are stored. With one requester no flop is left.
+  logic [N-1:0] priority_mask;
   logic [N-1:0] priority_d;
   logic [N-1:0] masked_req;
   logic [N-1:0] masked_gnt;
   logic [N-1:0] plain_gnt;
 
-  assign masked_req = req_i & priority_q;
+  assign masked_req = req_i & priority_mask;
 
   // --------------------------------------------------------------------------
   // Lowest set bit, masked and unmasked
@@ -58,12 +60,20 @@ module sbg_rr_arb #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      priority_q <= '1;
-    end else if (ack_i && (req_i != '0)) begin
-      priority_q <= priority_d;
+  if (N > 1) begin : g_pointer
+    logic [N-2:0] priority_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        priority_q <= '1;
+      end else if (ack_i && (req_i != '0)) begin
+        priority_q <= priority_d[N-2:0];
+      end
     end
+
+    assign priority_mask = {1'b1, priority_q};
+  end else begin : g_single
+    assign priority_mask = 1'b1;
   end
 
   // --------------------------------------------------------------------------
@@ -79,6 +89,9 @@ module sbg_rr_arb #(
 
   a_grant_when_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (req_i != '0) |-> (gnt_o != '0));
+
+  a_last_at_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) priority_d[N-1]);
 `endif
 
 endmodule
