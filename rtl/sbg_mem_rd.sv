@@ -86,6 +86,7 @@ module sbg_mem_rd
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [ClassWidth-1:0] class_t;
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [1:0] free_count_t;
   typedef logic [AddrWidth-LineLsb-1:0] line_addr_t;
   typedef logic [AddrWidth-BeatLsb-1:0] beat_addr_t;
 
@@ -508,7 +509,6 @@ module sbg_mem_rd
   // R channel
   // ==========================================================================
 
-  logic       rready_q;
   logic       r_fire;
   tag_t       r_tag;
   logic       r_beat;
@@ -519,18 +519,19 @@ module sbg_mem_rd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rready_q  <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
-      rready_q  <= 1'b1;
       r_valid_q <= r_fire;
     end
   end
 
+  // The R channel is always ready. AXI lets a master hold rready high in
+  // reset, when the slave drives no beat, so no flop is spent on it.
+  //
   // The beat goes into the read buffer in the cycle it arrives, so its data
   // is never registered. The rest of the R payload is registered for the tag
   // table and the fault report, qualified by r_valid_q.
-  assign r_fire = m_axi_rvalid_i && rready_q;
+  assign r_fire = m_axi_rvalid_i;
   assign r_tag  = tag_t'(m_axi_rid_i);
   assign r_beat = tag_beat_q[r_tag];
 
@@ -541,7 +542,7 @@ module sbg_mem_rd
     r_user_q <= m_axi_ruser_i;
   end
 
-  assign m_axi_rready_o = rready_q;
+  assign m_axi_rready_o = 1'b1;
   assign r_last         = r_beat_q == tag_line_q[r_tag_q];
   assign r_fault        = r_valid_q && (r_resp_q[1] || r_user_q);
 
@@ -732,10 +733,11 @@ module sbg_mem_rd
   // Tag table update
   // ==========================================================================
 
-  logic   [Tags-1:0] scan_ingest_vec;
-  count_t            scan_ingest_alloc;
-  count_t            scan_ingest_free;
-  count_t            scan_ingest_free_q;
+  // at most three tags are freed in a cycle: a delivery and two drops
+  logic        [Tags-1:0] scan_ingest_vec;
+  count_t                 scan_ingest_alloc;
+  free_count_t            scan_ingest_free;
+  free_count_t            scan_ingest_free_q;
 
   always_comb begin
     alloc_vec = '0;
@@ -756,9 +758,9 @@ module sbg_mem_rd
       scan_ingest_vec[i] = is_scan_ingest(tag_class_q[i]);
     end
     scan_ingest_alloc = count_t'(accept && accept_scan_ingest);
-    scan_ingest_free  = count_t'(deliver_free && is_scan_ingest(deliver_class));
-    scan_ingest_free  = scan_ingest_free + count_t'(s2_drop && scan_ingest_vec[s2_tag_q]);
-    scan_ingest_free  = scan_ingest_free + count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
+    scan_ingest_free  = free_count_t'(deliver_free && is_scan_ingest(deliver_class)) +
+                        free_count_t'(s2_drop && scan_ingest_vec[s2_tag_q]) +
+                        free_count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -773,7 +775,8 @@ module sbg_mem_rd
       // Frees reach the count a cycle late, off the pick path. The count only
       // overstates, which keeps the cap.
       scan_ingest_free_q <= scan_ingest_free;
-      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc - scan_ingest_free_q;
+      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc -
+                             count_t'(scan_ingest_free_q);
 
       if (accept) begin
         tag_beat_q[free_tag] <= 1'b0;
@@ -875,7 +878,7 @@ module sbg_mem_rd
   logic            r_rlast_q;
 
   always_ff @(posedge clk_i) begin
-    if (m_axi_rvalid_i && rready_q) begin
+    if (r_fire) begin
       r_rlast_q <= m_axi_rlast_i;
     end
   end

@@ -67,6 +67,9 @@ module sbg_mem_wr
   localparam int unsigned ClientWidth = $clog2(NumWrClients);
   localparam int unsigned LineLsb = 6;
   localparam int unsigned BeatLsb = 5;
+  localparam int unsigned WordBytes = 4;
+  localparam int unsigned WordStrbWidth = StrbWidth / WordBytes;
+  localparam int unsigned WriteClassWidth = 3;
 
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -78,6 +81,24 @@ module sbg_mem_wr
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [AddrWidth-LineLsb-1:0] line_addr_t;
   typedef logic [AddrWidth-BeatLsb-1:0] beat_addr_t;
+  typedef logic [WriteClassWidth-1:0] write_class_t;
+  typedef logic [WordStrbWidth-1:0] word_strb_t;
+
+  function automatic word_strb_t word_strobes(logic [StrbWidth-1:0] strb);
+    word_strb_t words;
+    for (int w = 0; w < WordStrbWidth; w++) begin
+      words[w] = strb[w*WordBytes];
+    end
+    return words;
+  endfunction
+
+  function automatic logic [StrbWidth-1:0] byte_strobes(word_strb_t words);
+    logic [StrbWidth-1:0] strb;
+    for (int w = 0; w < WordStrbWidth; w++) begin
+      strb[w*WordBytes+:WordBytes] = {WordBytes{words[w]}};
+    end
+    return strb;
+  endfunction
 
   localparam count_t MaxOutstanding = count_t'(Cfg.MaxWrites);
 
@@ -135,17 +156,17 @@ module sbg_mem_wr
   logic       [NumWrClients-1:0] checking;
   logic                          pick;
   wr_req_t                       pick_req;
+  logic                          pick_refused;
 
   logic                          s1_valid_q;
   client_t                       s1_client_q;
-  mem_range_e                    s1_rng_q;
-  addr_t                         s1_addr_q;
+  write_class_t                  s1_class_q;
+  beat_addr_t                    s1_addr_q;
   logic                          s1_line_q;
   logic                          s1_advance;
 
   logic                          s2_valid_q;
   client_t                       s2_client_q;
-  addr_t                         s2_addr_q;
   logic                          s2_line_q;
   logic                          s2_leave;
 
@@ -203,12 +224,19 @@ module sbg_mem_wr
     end
   end
 
+  // Writes use the first eight ranges, since the SATB buffer is only read.
+  // Only address bits 47:5 travel down the stages. A request with offset
+  // bits set or a class past the eighth is marked as a line at an odd beat,
+  // a shape that the guard refuses, so no stage keeps a flag for it.
+  assign pick_refused = (pick_req.rng >= mem_range_e'(2 ** WriteClassWidth)) ||
+                        (pick_req.addr[BeatLsb-1:0] != '0);
+
   always_ff @(posedge clk_i) begin
     if (pick) begin
       s1_client_q <= client_index(pick_gnt);
-      s1_rng_q    <= pick_req.rng;
-      s1_addr_q   <= pick_req.addr;
-      s1_line_q   <= pick_req.line;
+      s1_class_q  <= write_class_t'(pick_req.rng);
+      s1_addr_q   <= beat_addr_t'(pick_req.addr >> BeatLsb) | beat_addr_t'(pick_refused);
+      s1_line_q   <= pick_req.line || pick_refused;
     end
   end
 
@@ -219,8 +247,8 @@ module sbg_mem_wr
       .rst_ni  (rst_ni),
       .ranges_i(ranges_i),
       .load_i  (s1_advance),
-      .rng_i   (s1_rng_q),
-      .addr_i  (s1_addr_q),
+      .rng_i   (mem_range_e'(s1_class_q)),
+      .addr_i  ({s1_addr_q, BeatLsb'(0)}),
       .line_i  (s1_line_q),
       .ok_o    (range_ok)
   );
@@ -254,7 +282,6 @@ module sbg_mem_wr
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
       s2_client_q <= s1_client_q;
-      s2_addr_q   <= s1_addr_q;
       s2_line_q   <= s1_line_q;
     end
   end
@@ -284,8 +311,9 @@ module sbg_mem_wr
   // Requests are taken and dropped during an abort so that no client stalls.
   assign wr_req_ready_o     = job_abort_i ? '1 : ready_q;
 
+  // The client still holds the request, so the fault address is its own.
   assign range_fault_o      = s2_drop;
-  assign range_fault_addr_o = s2_addr_q;
+  assign range_fault_addr_o = wr_req_i[s2_client_q].addr;
 
   // ==========================================================================
   // Write buffer
@@ -299,10 +327,10 @@ module sbg_mem_wr
   wr_req_t                 load_req;
   /* verilator lint_on UNUSEDSIGNAL */
   slot_t                   buffer_slot_q;
-  addr_t                   buffer_addr_q;
+  beat_addr_t              buffer_addr_q;
   logic                    buffer_line_q;
   logic    [DataWidth-1:0] beat_data_q;
-  logic    [StrbWidth-1:0] beat_strb_q;
+  word_strb_t              beat_strb_q;
   logic                    w_fire;
   logic                    w_beat_q;
 
@@ -333,19 +361,22 @@ module sbg_mem_wr
   // A client released by an abort may withdraw its request before its upper
   // beat is read. That beat is then sent with no strobes, because AXI needs
   // every W beat of an AW that was presented.
+  //
+  // Clients strobe whole 32-bit words, so one strobe bit is kept per word.
   always_ff @(posedge clk_i) begin
     if (s2_accept) begin
       load_client_q <= s2_client_q;
     end
     if (buffer_load) begin
       buffer_slot_q <= free_slot;
-      buffer_addr_q <= load_req.addr;
+      buffer_addr_q <= beat_addr_t'(load_req.addr >> BeatLsb);
       buffer_line_q <= load_req.line;
       beat_data_q   <= load_req.data[0+:DataWidth];
-      beat_strb_q   <= load_req.strb[0+:StrbWidth];
+      beat_strb_q   <= word_strobes(load_req.strb[0+:StrbWidth]);
     end else if (upper_load) begin
       beat_data_q <= load_req.data[DataWidth+:DataWidth];
-      beat_strb_q <= (upper_due_q && !job_abort_i) ? load_req.strb[StrbWidth+:StrbWidth] : '0;
+      beat_strb_q <= (upper_due_q && !job_abort_i) ?
+          word_strobes(load_req.strb[StrbWidth+:StrbWidth]) : '0;
     end
   end
 
@@ -365,7 +396,7 @@ module sbg_mem_wr
   assign m_axi_awvalid_o = buffer_valid_q && !aw_done_q &&
                            (aw_hold_q || (!job_abort_i && (outstanding_q < MaxOutstanding) &&
                                           !head_wait_i));
-  assign head_addr_o = buffer_addr_q;
+  assign head_addr_o = {buffer_addr_q, BeatLsb'(0)};
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
   assign buffer_drop = buffer_valid_q && !aw_done_q && !aw_hold_q && job_abort_i;
 
@@ -395,7 +426,7 @@ module sbg_mem_wr
   end
 
   assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = buffer_addr_q;
+  assign m_axi_awaddr_o = {buffer_addr_q, BeatLsb'(0)};
   assign m_axi_awlen_o = {7'd0, buffer_line_q};
   assign m_axi_awsize_o = BeatSize;
   assign m_axi_awburst_o = BurstIncr;
@@ -403,34 +434,32 @@ module sbg_mem_wr
   assign m_axi_awprot_o = '0;
 
   assign m_axi_wdata_o = beat_data_q;
-  assign m_axi_wstrb_o = beat_strb_q;
+  assign m_axi_wstrb_o = byte_strobes(beat_strb_q);
   assign m_axi_wlast_o = w_beat_q == buffer_line_q;
 
   // ==========================================================================
   // B channel
   // ==========================================================================
 
-  logic        bready_q;
   logic        b_valid_q;
   logic  [1:0] b_resp_q;
   slot_t       b_slot;
   logic        b_slot_valid;
 
+  // The B channel is always ready, as the R channel is.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bready_q  <= 1'b0;
       b_valid_q <= 1'b0;
       b_resp_q  <= '0;
     end else begin
-      bready_q  <= 1'b1;
-      b_valid_q <= m_axi_bvalid_i && bready_q;
-      if (m_axi_bvalid_i && bready_q) begin
+      b_valid_q <= m_axi_bvalid_i;
+      if (m_axi_bvalid_i) begin
         b_resp_q <= m_axi_bresp_i;
       end
     end
   end
 
-  assign m_axi_bready_o = bready_q;
+  assign m_axi_bready_o = 1'b1;
 
   // slots of issued writes, oldest first
   /* verilator lint_off PINCONNECTEMPTY */  // the queue count is not needed
@@ -511,21 +540,30 @@ module sbg_mem_wr
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // range class of the request in stage 2, for the checks only
+  // class, address and size of the requests in the stages, for the checks only
+  mem_range_e               s1_rng_check_q;
+  addr_t                    s1_addr_check_q;
+  logic                     s1_line_check_q;
   mem_range_e               s2_rng_check_q;
-  mem_range_t               s2_range_check;
+  addr_t                    s2_addr_check_q;
   logic                     s2_line_check_q;
+  addr_t                    load_addr_check_q;
+  mem_range_t               s2_range_check;
   logic       [AddrWidth:0] s2_end_check;
 
-  addr_t                    s2_addr_check_q;
-
   always_ff @(posedge clk_i) begin
+    if (pick) begin
+      s1_rng_check_q  <= pick_req.rng;
+      s1_addr_check_q <= pick_req.addr;
+      s1_line_check_q <= pick_req.line;
+    end
     if (s1_advance) begin
-      s2_rng_check_q  <= s1_rng_q;
-      s2_line_check_q <= s1_line_q;
+      s2_rng_check_q  <= s1_rng_check_q;
+      s2_addr_check_q <= s1_addr_check_q;
+      s2_line_check_q <= s1_line_check_q;
     end
     if (s2_accept) begin
-      s2_addr_check_q <= s2_addr_q;
+      load_addr_check_q <= s2_addr_check_q;
     end
   end
 
@@ -538,7 +576,7 @@ module sbg_mem_wr
     end
   end
 
-  assign s2_end_check = {1'b0, s2_addr_q} + (s2_line_check_q ? 49'd64 : 49'd32);
+  assign s2_end_check = {1'b0, s2_addr_check_q} + (s2_line_check_q ? 49'd64 : 49'd32);
 
   /* verilator lint_off UNUSEDSIGNAL */  // only the address and size are checked
   wr_req_t s2_req;
@@ -553,9 +591,29 @@ module sbg_mem_wr
 
   a_accept_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_accept |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
-                                 (s2_range_check.base <= s2_addr_q) &&
+                   s2_accept |-> ((s2_rng_check_q < mem_range_e'(2 ** WriteClassWidth)) &&
+                                 (s2_addr_check_q[BeatLsb-1:0] == '0) &&
+                                 !(s2_line_check_q && s2_addr_check_q[BeatLsb]) &&
+                                 (s2_range_check.base <= s2_addr_check_q) &&
                                  (s2_end_check <= s2_range_check.limit)));
+
+  a_drop_reports_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   range_fault_o |-> (range_fault_addr_o == s2_addr_check_q));
+
+  // clients strobe whole 32-bit words
+  function automatic logic whole_words(logic [StrbWidth-1:0] strb);
+    return byte_strobes(word_strobes(strb)) == strb;
+  endfunction
+
+  a_word_strobes_lower :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   buffer_load |-> whole_words(load_req.strb[0+:StrbWidth]));
+
+  a_word_strobes_upper :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (upper_load && upper_due_q && !job_abort_i) |->
+                   whole_words(load_req.strb[StrbWidth+:StrbWidth]));
 
   a_slots_in_tracker :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -566,21 +624,21 @@ module sbg_mem_wr
   // a client may withdraw its request when an abort starts
   a_checked_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (s2_valid_q && !job_abort_i) |-> (wr_req_valid_i[s2_client_q] && (s2_req.addr == s2_addr_q)
+                   (s2_valid_q && !job_abort_i) |-> (wr_req_valid_i[s2_client_q] && (s2_req.addr == s2_addr_check_q)
                                    && (s2_req.line == s2_line_check_q)));
 
   a_loaded_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    buffer_load |-> (wr_req_valid_i[load_client_q] &&
                                     (wr_req_ready_o[load_client_q] == !load_req.line) &&
-                                    (load_req.addr == s2_addr_check_q)));
+                                    (load_req.addr == load_addr_check_q)));
 
   a_upper_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (upper_due_q && !job_abort_i) |-> (wr_req_valid_i[load_client_q] &&
                                                       !wr_req_ready_o[load_client_q] &&
                                                       load_req.line &&
-                                                      (load_req.addr == buffer_addr_q)));
+                                                      (load_req.addr == head_addr_o)));
 
   a_upper_due_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -620,7 +678,7 @@ module sbg_mem_wr
 
   a_bid_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (m_axi_bvalid_i && bready_q) |-> (m_axi_bid_i == '0));
+                   m_axi_bvalid_i |-> (m_axi_bid_i == '0));
 
   a_track_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((track_alloc & track_valid_q) == '0));

@@ -13,6 +13,7 @@ module fv_mem
     input mem_rd_req_t [  NumRdClients-1:0] rd_req_in,
     input logic        [NumRoomClasses-1:0] rd_room_in,
     input logic        [NumRoomClasses-1:0] consume_i,
+    input logic        [NumRoomClasses-1:0] one_line_i,
     input logic        [  NumWrClients-1:0] wr_req_valid_in,
     input mem_wr_req_t [  NumWrClients-1:0] wr_req_in,
     input logic                             m_axi_awready_i,
@@ -407,19 +408,42 @@ module fv_mem
   // Delivery classes: clients that keep the room rule
   // ==========================================================================
 
-  // Each class is a client buffer of two lines, sized by the delivery rules
-  // alone. The line whose first beat arrives now is counted as stored. A line
-  // may have started in this cycle only if room is high now, and one more may
-  // start in the next cycle, so room is raised only while that many lines fit.
-  // The client empties a line whenever consume_i allows, and rd_room_in lets
-  // it withhold room for any number of cycles.
-  localparam int unsigned ClientLines = 2;
-
+  // Each class is a client buffer of one or two lines, chosen freely at reset
+  // and fixed after it, and sized by the delivery rules alone. The line whose
+  // first beat arrives now is counted as stored. A two-line class takes lines
+  // of either size, so a line may have started in this cycle and one more may
+  // start in the next, and room is raised only while that many lines fit. A
+  // one-line class takes only 64-byte lines, after which no line starts in
+  // the next cycle, so room is raised while one line fits. The client empties
+  // a line whenever consume_i allows, and rd_room_in lets it withhold room for
+  // any number of cycles.
+  logic [NumRoomClasses-1:0]      one_line_q;
   logic [NumRoomClasses-1:0]      first_beat;
   logic [NumRoomClasses-1:0][1:0] stored_q;
   logic [NumRoomClasses-1:0][1:0] stored_next;
+  logic [NumRoomClasses-1:0][1:0] client_lines;
+  logic [NumRoomClasses-1:0][1:0] room_margin;
   logic [NumRoomClasses-1:0]      room_q;
   logic [NumRoomClasses-1:0]      room_past_q;
+
+  always_ff @(posedge clk_i) begin
+    one_line_q <= one_line_i;
+  end
+
+  always_comb begin
+    if (past_valid) begin
+      assume (one_line_i == one_line_q);
+    end
+    for (int k = 0; k < NumRoomClasses; k++) begin
+      client_lines[k] = one_line_i[k] ? 2'd1 : 2'd2;
+      room_margin[k]  = one_line_i[k] ? 2'd0 : 2'(room_q[k]);
+    end
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (rd_req_valid_i[c] && one_line_i[room_class(c, rd_req_i[c].id[ScanKindLsb+:2])]) begin
+        assume (rd_req_i[c].line);
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NumRoomClasses; k++) begin
@@ -445,7 +469,7 @@ module fv_mem
       room_past_q <= room_q;
       for (int k = 0; k < NumRoomClasses; k++) begin
         room_q[k] <= rd_room_in[k] &&
-            (32'(stored_next[k]) + 1 + 32'(room_q[k]) <= ClientLines);
+            (32'(stored_next[k]) + 1 + 32'(room_margin[k]) <= 32'(client_lines[k]));
       end
     end
   end
@@ -588,7 +612,7 @@ module fv_mem
       for (int k = 0; k < NumRoomClasses; k++) begin
         if (first_beat[k]) begin
           assert (room_past_q[k]);
-          assert (32'(stored_q[k]) < ClientLines);
+          assert (stored_q[k] < client_lines[k]);
         end
       end
     end

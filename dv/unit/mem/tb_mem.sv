@@ -266,6 +266,7 @@ module tb_mem;
   // A withheld class keeps its room low however empty it is.
   int unsigned                      stored         [NumRoomClasses];
   int unsigned                      capacity       [NumRoomClasses];
+  logic        [NumRoomClasses-1:0] one_line;
   logic        [NumRoomClasses-1:0] withheld;
   int unsigned                      consume_rate;
   int unsigned                      withheld_lines;
@@ -353,6 +354,31 @@ module tb_mem;
   endtask
 
   // ==========================================================================
+  // Client sizes
+  // ==========================================================================
+
+  // A one-line class stores one line and is sent only 64-byte reads. A
+  // two-line class stores two to four and is sent reads of either size.
+  // Sizes change only while no read is open.
+  task automatic size_clients(logic [NumRoomClasses-1:0] lines_one);
+    one_line = lines_one;
+    for (int k = 0; k < NumRoomClasses; k++) begin
+      capacity[k] = one_line[k] ? 1 : 2 + $urandom % 3;
+    end
+    $display("one-line classes %b", one_line);
+  endtask
+
+  function automatic logic [NumRoomClasses-1:0] unit_sizes();
+    logic [NumRoomClasses-1:0] lines_one = '0;
+    lines_one[RoomMark]       = 1'b1;
+    lines_one[RoomStack]      = 1'b1;
+    lines_one[RoomScanHeader] = 1'b1;
+    lines_one[RoomScanFill]   = 1'b1;
+    lines_one[RoomScanSlot]   = 1'b1;
+    return lines_one;
+  endfunction
+
+  // ==========================================================================
   // Request generation
   // ==========================================================================
 
@@ -363,11 +389,12 @@ module tb_mem;
   // A request outside its range: past the limit, below the base, or a line
   // straddling the limit. Clients send only the nine range classes, and the
   // unit asserts that, so no unknown class is sent here.
-  function automatic void outside_request(input int r, output mem_range_e rng, output addr_t addr,
+  function automatic void outside_request(input int r, input logic whole_line,
+                                          output mem_range_e rng, output addr_t addr,
                                           output logic line);
     int pick = $urandom % 3;
     rng  = mem_range_e'(r);
-    line = chance(50);
+    line = whole_line || chance(50);
     case (pick)
       0: addr = range_limit(r) + 32 * ($urandom % 2) + 64;
       1: addr = range_base(r) - 64;
@@ -379,9 +406,11 @@ module tb_mem;
     if (line) addr[5:0] = '0;
   endfunction
 
-  function automatic void inside_request(input int r, output addr_t addr, output logic line);
+  function automatic void inside_request(input int r, input logic whole_line, output addr_t addr,
+                                         output logic line);
     line = chance(50);
     if (stress) line = 1'b0;
+    if (whole_line) line = 1'b1;
     if (line) addr = range_base(r) + addr_t'(64 * ($urandom % WindowLines));
     else addr = range_base(r) + addr_t'(32 * ($urandom % WindowBeats));
   endfunction
@@ -500,17 +529,19 @@ module tb_mem;
         int          tries = 0;
         req = '0;
         if (chance(outside_rate)) begin
-          outside_request(RdRange[c], req.rng, req.addr, req.line);
           id = IdOutside;
+          outside_request(RdRange[c], one_line[room_class(c, 2'(id >> ScanKindLsb))], req.rng,
+                          req.addr, req.line);
         end else begin
           req.rng = RdRange[c];
-          inside_request(RdRange[c], req.addr, req.line);
           do begin
             id = $urandom % IdsInUse;
             tries++;
           end while (open_valid[c][id] && tries < 200);
           if (open_valid[c][id]) continue;
           if (open_in_class(c, room_class(c, 2'(id >> ScanKindLsb))) >= OpenLimit) continue;
+          inside_request(RdRange[c], one_line[room_class(c, 2'(id >> ScanKindLsb))], req.addr,
+                         req.line);
         end
         req.id = client_id_t'(id);
         rd_req[c]       <= req;
@@ -522,10 +553,13 @@ module tb_mem;
 
     // Client buffers drain, and room is a flop sized by the delivery rules. A
     // line may have started in this cycle only if room is high now, and one
-    // more may start in the next cycle.
+    // more may start in the next cycle unless the class takes only 64-byte
+    // lines, after which no line starts in the next cycle.
     for (int k = 0; k < NumRoomClasses; k++) begin
+      int unsigned margin;
+      margin = one_line[k] ? 0 : int'(rd_room[k]);
       if (stored[k] != 0 && (stress || chance(consume_rate))) stored[k]--;
-      rd_room[k] <= !withheld[k] && (capacity[k] >= stored[k] + 1 + int'(rd_room[k])) &&
+      rd_room[k] <= !withheld[k] && (capacity[k] >= stored[k] + 1 + margin) &&
                     (stress || chance(95));
     end
   endtask
@@ -568,16 +602,17 @@ module tb_mem;
         req     = '0;
         req.rng = WrRange[c];
         if (chance(outside_rate)) begin
-          outside_request(WrRange[c], req.rng, req.addr, req.line);
+          outside_request(WrRange[c], 1'b0, req.rng, req.addr, req.line);
         end else begin
-          inside_request(WrRange[c], req.addr, req.line);
+          inside_request(WrRange[c], 1'b0, req.addr, req.line);
         end
         for (int w = 0; w < 2 * DataWidth / 32; w++) req.data[32*w+:32] = $urandom;
+        // clients strobe whole 32-bit words
         if (c == WrLive) begin
           req.strb = '0;
           req.strb[4*($urandom%8)+:4] = 4'hF;
         end else begin
-          req.strb = {$urandom, $urandom};
+          for (int w = 0; w < 2 * StrbWidth / 4; w++) req.strb[4*w+:4] = {4{chance(50)}};
           if (chance(50)) req.strb = '1;
         end
         if (!req.line) req.strb[2*StrbWidth-1:StrbWidth] = '0;
@@ -868,7 +903,7 @@ module tb_mem;
       fault_seen[k]     = 0;
       fault_expected[k] = 0;
     end
-    for (int k = 0; k < NumRoomClasses; k++) capacity[k] = 2 + $urandom % 3;
+    size_clients(unit_sizes());
     for (int r = 0; r < NumRanges; r++) begin
       ranges[r].base  = range_base(r);
       ranges[r].limit = {1'b0, range_limit(r)};
@@ -906,6 +941,7 @@ module tb_mem;
     wait_quiet("cap");
 
     // throughput: 32-byte reads, no backpressure, fixed latency
+    size_clients('0);
     read_mask     = '1;
     phase         = PhaseThroughput;
     stress        = 1'b1;
@@ -932,6 +968,7 @@ module tb_mem;
     wait_quiet("throughput");
 
     // one class at a time withholds room while the others stream
+    size_clients(NumRoomClasses'($urandom));
     phase         = PhaseWithhold;
     stress        = 1'b0;
     read_rate     = 40;
@@ -967,6 +1004,7 @@ module tb_mem;
     wait_quiet("withhold");
 
     // abort under traffic
+    size_clients(~unit_sizes());
     phase         = PhaseAbort;
     stress        = 1'b0;
     read_rate     = 50;
@@ -1009,6 +1047,7 @@ module tb_mem;
     traffic = 1'b1;
     wait_cycles(3000);
     reset_cycle(5);
+    size_clients(NumRoomClasses'($urandom));
     rd_req_valid[RdStack] = 1'b1;
     rd_req[RdStack]       = '{rng: RngSpill, addr: range_base(RngSpill), line: 1'b1, id: 6'd2};
     traffic               = 1'b1;
