@@ -79,6 +79,9 @@ module sbg_stack
   typedef logic [BlockWidth-1:0] block_t;
   typedef logic [FillWidth-1:0] fill_id_t;
   typedef logic [TopCountWidth-1:0] top_count_t;
+  typedef logic [IndexWidth-GroupLsb-1:0] block_index_t;
+  typedef logic [CountWidth-2:0] pair_count_t;
+  typedef logic [$clog2(BlockEntries/2+1)-1:0] unread_pairs_t;
 
   localparam count_t BlockCount = count_t'(BlockEntries);
   localparam count_t Capacity = count_t'(Entries);
@@ -92,7 +95,8 @@ module sbg_stack
   // Top buffer
   // ==========================================================================
 
-  logic         [1:0] refill_num_q;
+  logic               refill_q;
+  logic         [1:0] refill_num;
   logic         [1:0] refill_num_d;
   logic         [1:0] drain_num;
   logic         [1:0] land_num;
@@ -116,7 +120,7 @@ module sbg_stack
       .pop_valid_o    (pop_valid_o),
       .pop_entry_o    (pop_entry_o),
       .pop_ready_i    (pop_ready_i),
-      .reserved_i     (refill_num_q),
+      .reserved_i     (refill_num),
       .reserved_next_i(refill_num_d),
       .count_o        (top_count),
       .drain_num_i    (drain_num),
@@ -125,16 +129,19 @@ module sbg_stack
       .land_entry_i   (land_entry)
   );
 
-  assign top_level = count_t'(top_count) + count_t'(refill_num_q) + count_t'(pop_valid_o);
+  assign top_level = count_t'(top_count) + count_t'(refill_num) + count_t'(pop_valid_o);
 
   // ==========================================================================
   // Deque state
   // ==========================================================================
 
-  index_t                      bottom_q;
-  count_t                      ram_count_q;
+  block_index_t                block_bottom_q;
+  pair_count_t                 ram_pairs_q;
+  unread_pairs_t                unread_pairs_q;
+  index_t                      bottom;
+  count_t                      ram_count;
   count_t                      reserved;
-  logic     [             3:0] spill_unread_q;
+  logic     [             3:0] spill_unread;
   index_t                      spill_index;
   logic     [             1:0] spill_pair_q;
   logic                        spill_write_q;
@@ -149,7 +156,7 @@ module sbg_stack
   logic     [QuarterWidth-1:0] fill_quarters_q [FillSlots];
 
   count_t                      ram_used;
-  count_t                      ram_used_q;
+  pair_count_t                 used_pairs_q;
   count_t                      ram_used_d;
   index_t                      top_index;
   logic                        spill_idle;
@@ -169,11 +176,17 @@ module sbg_stack
 
   // Occupancy of the RAM (entries, fill reservations, spill not yet read)
   // is kept in its own register, so the watermark compares start at a flop.
-  assign ram_used = ram_used_q;
+  // Entries move in pairs and blocks, so the counts are kept in pairs and the
+  // bottom in blocks.
+  assign refill_num = {refill_q, 1'b0};
+  assign bottom = {block_bottom_q, GroupLsb'(0)};
+  assign ram_count = {ram_pairs_q, 1'b0};
+  assign ram_used = {used_pairs_q, 1'b0};
+  assign spill_unread = {unread_pairs_q, 1'b0};
   assign reserved = count_t'({fills_q, GroupLsb'(0)});
-  assign top_index = bottom_q + index_t'(ram_count_q);
-  assign spill_idle = (spill_unread_q == '0) && !spill_write_q;
-  assign spill_index = bottom_q - index_t'(spill_unread_q);
+  assign top_index = bottom + index_t'(ram_count);
+  assign spill_idle = (spill_unread == '0) && !spill_write_q;
+  assign spill_index = bottom - index_t'(spill_unread);
   assign rsp_id = fill_id_t'(rd_rsp_i.id);
 
   // ==========================================================================
@@ -242,14 +255,14 @@ module sbg_stack
   // straight from the RAM outputs, so no read may touch the banks while it
   // waits for the write port.
   assign fill_write = beat_write || held_write;
-  assign spill_read = !fill_write && (spill_unread_q != '0) && !spill_write_q;
+  assign spill_read = !fill_write && (spill_unread != '0) && !spill_write_q;
   assign ram_free = !fill_write && !spill_read;
 
-  assign spill_wanted = spill_idle && (ram_used >= HighMark) && (ram_count_q >= BlockCount) &&
+  assign spill_wanted = spill_idle && (ram_used >= HighMark) && (ram_count >= BlockCount) &&
                         (fills_q == '0) && !clear;
   assign spill_commit = spill_wanted && address_ready && blocks_room_q;
 
-  assign refill = ram_free && !spill_commit && !spill_write_q && !clear && (ram_count_q != '0) &&
+  assign refill = ram_free && !spill_commit && !spill_write_q && !clear && (ram_count != '0) &&
                   (top_level <= count_t'(RefillMark));
 
   // Drains and refills always move a pair, so the deque holds whole RAM
@@ -257,7 +270,7 @@ module sbg_stack
   // is even, so a deque that is not full always has room for a pair.
   always_comb begin
     drain_num = 2'd0;
-    if (ram_free && !refill && (refill_num_q == 2'd0) && !clear &&
+    if (ram_free && !refill && (refill_num == 2'd0) && !clear &&
         (top_count >= top_count_t'(DrainMark)) && (ram_used < Capacity)) begin
       drain_num = 2'd2;
     end
@@ -268,7 +281,7 @@ module sbg_stack
 
   assign fill_issue = !fill_valid_q && (32'(fills_q) < FillSlots) && spill_idle &&
                       !spill_wanted && (blocks_q != '0) && address_ready && !clear &&
-                      (ram_count_q + reserved + top_level <= LowMark) &&
+                      (ram_count + reserved + top_level <= LowMark) &&
                       (ram_used + BlockCount <= Capacity);
 
   assign spill_accept = spill_write_q && wr_req_ready_i && !job_abort_i;
@@ -330,7 +343,7 @@ module sbg_stack
   // Fills land below the bottom in issue order, so a fill's group follows
   // from its distance to the oldest fill and needs no stored base.
   assign fill_rank = (FillWidth + 1)'(fill_id_t'(write_id - fill_head_q)) + (FillWidth + 1)'(1);
-  assign fill_index = (bottom_q - index_t'({fill_rank, GroupLsb'(0)})) |
+  assign fill_index = (bottom - index_t'({fill_rank, GroupLsb'(0)})) |
                       index_t'({write_beat, !beat_write, 1'b0});
   assign fill_pair = beat_write ? rd_rsp_i.data[HalfWidth-1:0] : held_out.data;
 
@@ -377,7 +390,7 @@ module sbg_stack
   end
 
   // refill data lands on the buffer top, newest entry first
-  assign land_num      = refill_num_q;
+  assign land_num      = refill_num;
   assign land_entry[0] = bank_rdata[1];
   assign land_entry[1] = bank_rdata[0];
 
@@ -391,7 +404,7 @@ module sbg_stack
   assign refill_num_d = refill ? 2'd2 : 2'd0;
 
   always_comb begin
-    ram_used_d = ram_used_q + count_t'(drain_num);
+    ram_used_d = ram_used + count_t'(drain_num);
     if (refill) begin
       ram_used_d = ram_used_d - count_t'(2);
     end
@@ -404,37 +417,37 @@ module sbg_stack
   end
 
   always_comb begin
-    ram_count_d = ram_count_q + count_t'(drain_num);
-    bottom_d    = bottom_q;
+    ram_count_d = ram_count + count_t'(drain_num);
+    bottom_d    = bottom;
     if (refill) begin
       ram_count_d = ram_count_d - count_t'(2);
     end
     if (spill_commit) begin
       ram_count_d = ram_count_d - BlockCount;
-      bottom_d    = bottom_q + index_t'(BlockEntries);
+      bottom_d    = bottom + index_t'(BlockEntries);
     end
     if (fill_retire) begin
       ram_count_d = ram_count_d + BlockCount;
-      bottom_d    = bottom_q - index_t'(BlockEntries);
+      bottom_d    = bottom - index_t'(BlockEntries);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bottom_q     <= '0;
-      ram_count_q  <= '0;
-      ram_used_q   <= '0;
-      refill_num_q <= '0;
+      block_bottom_q <= '0;
+      ram_pairs_q    <= '0;
+      used_pairs_q   <= '0;
+      refill_q       <= 1'b0;
     end else if (clear) begin
-      bottom_q     <= '0;
-      ram_count_q  <= '0;
-      ram_used_q   <= '0;
-      refill_num_q <= '0;
+      block_bottom_q <= '0;
+      ram_pairs_q    <= '0;
+      used_pairs_q   <= '0;
+      refill_q       <= 1'b0;
     end else begin
-      bottom_q     <= bottom_d;
-      ram_count_q  <= ram_count_d;
-      ram_used_q   <= ram_used_d;
-      refill_num_q <= refill_num_d;
+      block_bottom_q <= block_index_t'(bottom_d >> GroupLsb);
+      ram_pairs_q    <= pair_count_t'(ram_count_d >> 1);
+      used_pairs_q   <= pair_count_t'(ram_used_d >> 1);
+      refill_q       <= refill;
     end
   end
 
@@ -444,23 +457,23 @@ module sbg_stack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spill_unread_q  <= '0;
+      unread_pairs_q   <= '0;
       spill_pair_q    <= '0;
       spill_write_q   <= 1'b0;
       blocks_q        <= '0;
       overflow_sent_q <= 1'b0;
     end else if (clear) begin
-      spill_unread_q  <= '0;
+      unread_pairs_q   <= '0;
       spill_pair_q    <= '0;
       spill_write_q   <= 1'b0;
       blocks_q        <= '0;
       overflow_sent_q <= 1'b0;
     end else begin
       if (spill_commit) begin
-        spill_unread_q <= 4'(BlockEntries);
+        unread_pairs_q  <= unread_pairs_t'(BlockEntries / 2);
         spill_pair_q   <= '0;
       end else if (spill_read) begin
-        spill_unread_q <= spill_unread_q - 4'd2;
+        unread_pairs_q  <= unread_pairs_q - unread_pairs_t'(1);
       end
       if (spill_read) begin
         spill_write_q <= 1'b1;
@@ -566,8 +579,8 @@ module sbg_stack
   logic [ 1:0] entries_in;
   logic        entry_out;
 
-  assign held_entries = 32'(top_count) + 32'(pop_valid_o) + 32'(refill_num_q) +
-                        32'(ram_count_q) + 32'(reserved) + (spill_idle ? 32'd0 : 32'(BlockEntries)) +
+  assign held_entries = 32'(top_count) + 32'(pop_valid_o) + 32'(refill_num) +
+                        32'(ram_count) + 32'(reserved) + (spill_idle ? 32'd0 : 32'(BlockEntries)) +
                         32'(blocks_q) * BlockEntries;
   assign entries_in = 2'(push_valid_i && push_ready_o) + 2'(cont_valid_i && cont_ready_o);
   assign entry_out = pop_valid_o && pop_ready_i;
@@ -591,25 +604,18 @@ module sbg_stack
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    held_check_q |-> (held_entries == held_expected_q));
 
-  a_deque_pairs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !ram_count_q[0] && !bottom_q[0] && (refill_num_q != 2'd1));
-
   a_capacity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_used <= Capacity);
 
-  a_used_even :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ram_used_q[0]);
-
   a_drain_until_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   (ram_free && !refill && (refill_num_q == 2'd0) &&
+                   (ram_free && !refill && (refill_num == 2'd0) &&
                     (top_count >= top_count_t'(DrainMark)) && (drain_num == 2'd0)) |->
                    (ram_used == Capacity));
 
   a_used_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ram_used_q == ram_count_q + reserved + count_t'(spill_unread_q));
+                   ram_used == ram_count + reserved + count_t'(spill_unread));
 
   a_no_spill_during_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_commit |-> (fills_q == '0));

@@ -34,22 +34,33 @@ module sbg_stack_top
   localparam int unsigned CountWidth = $clog2(Depth + 1);
 
   typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [SlotWidth-2:0] pair_slot_t;
   typedef logic [CountWidth-1:0] count_t;
+
+  // the pop register leaves out the reserved field, which is popped as zero
+  typedef struct packed {
+    entry_kind_e kind;
+    logic [23:0] chunk;
+    granule_t    granule;
+  } pop_entry_t;
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
 
   stack_entry_t slot_q       [Depth];
-  slot_t        bottom_q;
-  slot_t        top_q;
+  pair_slot_t   bottom_pair_q;
+  pair_slot_t   top_pair_q;
+  slot_t        bottom;
+  slot_t        top;
+  slot_t        top_next;
   count_t       count_q;
   count_t       count_d;
   count_t       count_bound;
   logic         push_ready_q;
   logic         cont_ready_q;
   logic         pop_valid_q;
-  stack_entry_t pop_q;
+  pop_entry_t   pop_q;
 
   count_t       free_slots;
   logic         landing;
@@ -82,16 +93,27 @@ module sbg_stack_top
   assign num_pushed = count_t'(push_fire) + count_t'(cont_fire);
 
   assign pop_valid_o = pop_valid_q;
-  assign pop_entry_o = pop_q;
   assign count_o = count_q;
 
-  assign take = (count_q != '0) && (!pop_valid_q || pop_ready_i);
-  assign top_slot = top_q - slot_t'(1);
-  assign write_slot = top_q - slot_t'(take);
+  always_comb begin
+    pop_entry_o          = '0;
+    pop_entry_o.kind     = pop_q.kind;
+    pop_entry_o.chunk    = pop_q.chunk;
+    pop_entry_o.granule  = pop_q.granule;
+  end
 
-  // drains move pairs, so the bottom pointer stays even
-  assign drain_entry_o[0] = slot_q[{bottom_q[SlotWidth-1:1], 1'b0}];
-  assign drain_entry_o[1] = slot_q[{bottom_q[SlotWidth-1:1], 1'b1}];
+  // Drains move pairs, so the bottom is even and the top has the parity of
+  // the count. Both pointers keep only their pair index.
+  assign bottom = {bottom_pair_q, 1'b0};
+  assign top = {top_pair_q, count_q[0]};
+  assign top_next = top - slot_t'(take) + slot_t'(num_pushed) + slot_t'(land_num_i);
+
+  assign take = (count_q != '0) && (!pop_valid_q || pop_ready_i);
+  assign top_slot = top - slot_t'(1);
+  assign write_slot = top - slot_t'(take);
+
+  assign drain_entry_o[0] = slot_q[{bottom_pair_q, 1'b0}];
+  assign drain_entry_o[1] = slot_q[{bottom_pair_q, 1'b1}];
 
   // --------------------------------------------------------------------------
   // Pointers and pop register
@@ -103,23 +125,23 @@ module sbg_stack_top
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bottom_q     <= '0;
-      top_q        <= '0;
-      count_q      <= '0;
+      bottom_pair_q <= '0;
+      top_pair_q    <= '0;
+      count_q       <= '0;
       push_ready_q <= 1'b1;
       cont_ready_q <= 1'b1;
       pop_valid_q  <= 1'b0;
     end else if (clear_i) begin
-      bottom_q     <= '0;
-      top_q        <= '0;
-      count_q      <= '0;
+      bottom_pair_q <= '0;
+      top_pair_q    <= '0;
+      count_q       <= '0;
       push_ready_q <= 1'b1;
       cont_ready_q <= 1'b1;
       pop_valid_q  <= 1'b0;
     end else begin
-      bottom_q     <= bottom_q + slot_t'(drain_num_i);
-      top_q        <= top_q - slot_t'(take) + slot_t'(num_pushed) + slot_t'(land_num_i);
-      count_q      <= count_d;
+      bottom_pair_q <= bottom_pair_q + pair_slot_t'(drain_num_i >> 1);
+      top_pair_q    <= pair_slot_t'(top_next >> 1);
+      count_q       <= count_d;
       push_ready_q <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 1));
       cont_ready_q <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 2));
       if (take) begin
@@ -132,7 +154,11 @@ module sbg_stack_top
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      pop_q <= slot_q[top_slot];
+      pop_q <= '{
+          kind: slot_q[top_slot].kind,
+          chunk: slot_q[top_slot].chunk,
+          granule: slot_q[top_slot].granule
+      };
     end
   end
 
@@ -176,10 +202,11 @@ module sbg_stack_top
                    !((drain_num_i != 2'd0) && landing));
 
   a_drain_pairs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_num_i != 2'd1) && !bottom_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_num_i != 2'd1) &&
+                   (land_num_i != 2'd1));
 
   a_top_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) top_q == bottom_q + slot_t'(count_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) top == bottom + slot_t'(count_q));
 
   a_push_ready_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

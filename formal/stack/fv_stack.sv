@@ -312,7 +312,7 @@ module fv_stack
 
     // top buffer, pop register and landing refill
     for (int j = 0; j < TopDepth; j++) begin
-      slot          = u_dut.u_top.bottom_q + 3'(j);
+      slot          = u_dut.u_top.bottom + 3'(j);
       held[place]   = 4'(j) < u_dut.u_top.count_q;
       marked[place] = u_dut.u_top.slot_q[slot][0];
       place++;
@@ -320,25 +320,25 @@ module fv_stack
     held[place]   = pop_valid;
     marked[place] = pop_entry[0];
     place++;
-    held[place]   = u_dut.refill_num_q != 2'd0;
+    held[place]   = u_dut.refill_num != 2'd0;
     marked[place] = u_dut.land_entry[0][0];
     place++;
-    held[place]   = u_dut.refill_num_q == 2'd2;
+    held[place]   = u_dut.refill_num == 2'd2;
     marked[place] = u_dut.land_entry[1][0];
     place++;
 
     // RAM deque
     for (int i = 0; i < Entries; i++) begin
-      offset        = 4'(i) - u_dut.bottom_q;
-      held[place]   = 5'(offset) < 5'(u_dut.ram_count_q);
+      offset        = 4'(i) - u_dut.bottom;
+      held[place]   = 5'(offset) < 5'(u_dut.ram_count);
       marked[place] = ram_sym[i];
       place++;
     end
 
     // spill in progress: unread in RAM, on the RAM outputs, written pairs
-    spill_active = (u_dut.spill_unread_q != '0) || u_dut.spill_write_q;
+    spill_active = (u_dut.spill_unread != '0) || u_dut.spill_write_q;
     for (int j = 0; j < BlockEntries; j++) begin
-      held[place]   = spill_active && (4'(j) < u_dut.spill_unread_q);
+      held[place]   = spill_active && (4'(j) < u_dut.spill_unread);
       marked[place] = ram_sym[4'(u_dut.spill_index+4'(j))];
       place++;
     end
@@ -368,7 +368,7 @@ module fv_stack
       fill_id = u_dut.fill_head_q + 2'(k);
       written = u_dut.fill_quarters_q[fill_id];
       for (int e = 0; e < BlockEntries; e++) begin
-        fill_index = u_dut.bottom_q - 4'(BlockEntries * (k + 1)) + 4'(e);
+        fill_index = u_dut.bottom - 4'(BlockEntries * (k + 1)) + 4'(e);
         entry_written = written >= 3'(2 * ((e >> 1) & 1) + ((e >> 2) & 1) + 1);
         entry_queued = (((e >> 1) & 1) == 1) && (written > 3'((e >> 2) & 1)) && !entry_written;
         queue_slot = !(held_valid[0] && (held_beat[0] == 1'((e >> 2) & 1)));
@@ -432,27 +432,27 @@ module fv_stack
 
       // ---- invariants that make both proofs inductive
       // top buffer and its readies
-      assert (u_dut.u_top.top_q == u_dut.u_top.bottom_q + 3'(u_dut.u_top.count_q));
-      assert (!u_dut.u_top.bottom_q[0]);
-      assert (32'(u_dut.u_top.count_q) + 32'(u_dut.refill_num_q) <= TopDepth);
-      assert (u_dut.refill_num_q == 2'd0 || u_dut.refill_num_q == 2'd2);
-      assert (!u_dut.ram_count_q[0]);
+      assert (u_dut.u_top.top == u_dut.u_top.bottom + 3'(u_dut.u_top.count_q));
+      assert (!u_dut.u_top.bottom[0]);
+      assert (32'(u_dut.u_top.count_q) + 32'(u_dut.refill_num) <= TopDepth);
+      assert (u_dut.refill_num == 2'd0 || u_dut.refill_num == 2'd2);
+      assert (!u_dut.ram_count[0]);
       if (u_dut.u_top.push_ready_q) begin
-        assert ((u_dut.refill_num_q == 2'd0) && (32'(u_dut.u_top.count_q) <= TopDepth - 1));
+        assert ((u_dut.refill_num == 2'd0) && (32'(u_dut.u_top.count_q) <= TopDepth - 1));
       end
       if (u_dut.u_top.cont_ready_q) begin
-        assert ((u_dut.refill_num_q == 2'd0) && (32'(u_dut.u_top.count_q) <= TopDepth - 2));
+        assert ((u_dut.refill_num == 2'd0) && (32'(u_dut.u_top.count_q) <= TopDepth - 2));
       end
 
       // spill room, taken from a flop that settles with the address
       if (u_dut.address_ready) assert (u_dut.blocks_room_q == (32'(u_dut.blocks_q) < Blocks));
 
       // deque occupancy, moved by whole blocks at the bottom
-      assert (u_dut.bottom_q[2:0] == '0);
-      assert (32'(u_dut.ram_used_q) == 32'(u_dut.ram_count_q) + 32'(u_dut.reserved) +
-              32'(u_dut.spill_unread_q));
-      assert (32'(u_dut.ram_used_q) <= Entries);
-      assert (!u_dut.ram_used_q[0]);
+      assert (u_dut.bottom[2:0] == '0);
+      assert (32'(u_dut.ram_used) == 32'(u_dut.ram_count) + 32'(u_dut.reserved) +
+              32'(u_dut.spill_unread));
+      assert (32'(u_dut.ram_used) <= Entries);
+      assert (!u_dut.ram_used[0]);
       assert (32'(u_dut.fills_q) <= FillSlots);
       assert (u_dut.fill_tail_q == u_dut.fill_head_q + 2'(u_dut.fills_q));
       assert (32'(u_dut.blocks_q) + 32'(u_dut.fills_q) <= Blocks);
@@ -463,8 +463,8 @@ module fv_stack
       end else begin
         assert (u_dut.fills_q == '0 && !u_dut.fill_valid_q);
         assert (32'(u_dut.blocks_q) < Blocks);
-        assert (!u_dut.spill_unread_q[0]);
-        assert (32'(u_dut.spill_unread_q) + 2 * 32'(u_dut.spill_pair_q) +
+        assert (!u_dut.spill_unread[0]);
+        assert (32'(u_dut.spill_unread) + 2 * 32'(u_dut.spill_pair_q) +
                 2 * 32'(u_dut.spill_write_q) == BlockEntries);
       end
 
@@ -525,7 +525,7 @@ module fv_stack
       // the last pair drains into the deque, with and without a spill
       cover (u_dut.drain_num != 2'd0 && 32'(u_dut.ram_used) == Entries - 2 && spill_active);
       cover (u_dut.drain_num != 2'd0 && 32'(u_dut.ram_used) == Entries - 2 && !spill_active);
-      cover (32'(u_dut.ram_count_q) == Entries);
+      cover (32'(u_dut.ram_count) == Entries);
 `endif
 
 `ifdef CHECK_ORDER
@@ -533,7 +533,7 @@ module fv_stack
       assert (!(rd_rsp_valid && held_valid[1]));
 
       // a drain is held back for capacity only by a full deque
-      if (u_dut.ram_free && !u_dut.refill && (u_dut.refill_num_q == 2'd0) &&
+      if (u_dut.ram_free && !u_dut.refill && (u_dut.refill_num == 2'd0) &&
           (32'(u_dut.top_count) >= 6) && (u_dut.drain_num == 2'd0))
         assert (32'(u_dut.ram_used) == Entries);
 
@@ -543,7 +543,7 @@ module fv_stack
 
       // occupancy within capacity
       assert (32'(u_dut.ram_used) <= Entries);
-      assert (32'(u_dut.u_top.count_q) + 32'(u_dut.refill_num_q) <= TopDepth);
+      assert (32'(u_dut.u_top.count_q) + 32'(u_dut.refill_num) <= TopDepth);
 
       // requests stay inside the spill area
       assert (!(wr_req_valid && (wr_block >= 2'(Blocks))));

@@ -116,6 +116,12 @@ module tb_stack;
     return e;
   endfunction
 
+  // the reserved field is popped as zero
+  function automatic stack_entry_t as_popped(stack_entry_t e);
+    e.reserved = '0;
+    return e;
+  endfunction
+
   task automatic clear_scoreboard();
     present.delete();
     held = 0;
@@ -136,14 +142,14 @@ module tb_stack;
     end else begin
       if (push_valid && push_ready) begin
         if (!job_load && !job_abort) begin
-          present[push_entry]++;
+          present[as_popped(push_entry)]++;
           held++;
           pushes++;
         end
       end
       if (cont_valid && cont_ready) begin
         if (!job_load && !job_abort) begin
-          present[cont_entry]++;
+          present[as_popped(cont_entry)]++;
           held++;
           pushes++;
         end
@@ -503,8 +509,8 @@ module tb_stack;
     set_traffic(100, 100, 0);
     run(1200);
     check_full("full, no spill", 0);
-    if (u_dut.ram_count_q != Capacity || overflows != 1) begin
-      $error("full, no spill: deque count %0d, %0d overflow pulses", u_dut.ram_count_q, overflows);
+    if (u_dut.ram_count != Capacity || overflows != 1) begin
+      $error("full, no spill: deque count %0d, %0d overflow pulses", u_dut.ram_count, overflows);
       errors++;
     end
     drain(5000);
@@ -537,9 +543,9 @@ module tb_stack;
     end
     set_traffic(100, 100, 0);
     run(600);
-    if (u_dut.fills_q == 0 || u_dut.ram_count_q == Capacity) begin
+    if (u_dut.fills_q == 0 || u_dut.ram_count == Capacity) begin
       $error("full, fills outstanding: %0d fills, deque count %0d", u_dut.fills_q,
-             u_dut.ram_count_q);
+             u_dut.ram_count);
       errors++;
     end
     check_full("full, fills outstanding", 8 * u_dut.blocks_q);
