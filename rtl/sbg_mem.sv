@@ -77,6 +77,7 @@ module sbg_mem
   localparam int unsigned TrackEntries = Cfg.MaxWrites + 1;
   localparam int unsigned LineLsb = 6;
 
+  logic                                                 axi_ready_q;
   logic       [TrackEntries-1:0]                        track_valid;
   addr_t                                                wr_head_addr;
   logic                                                 wr_head_wait;
@@ -92,6 +93,19 @@ module sbg_mem
   logic                                                 wr_resp_fault;
   mem_fault_e                                           wr_resp_fault_kind;
   addr_t                                                wr_resp_fault_addr;
+
+  // ==========================================================================
+  // Ready of R and B
+  // ==========================================================================
+
+  // One flop serves rready and bready, low in reset and high after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      axi_ready_q <= 1'b0;
+    end else begin
+      axi_ready_q <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Reads
@@ -118,6 +132,7 @@ module sbg_mem
       .track_line_i      (track_line),
       .wr_head_addr_i    (wr_head_addr),
       .wr_head_wait_o    (wr_head_wait),
+      .axi_ready_i       (axi_ready_q),
       .m_axi_arvalid_o   (m_axi_arvalid_o),
       .m_axi_arready_i   (m_axi_arready_i),
       .m_axi_arid_o      (m_axi_arid_o),
@@ -162,6 +177,7 @@ module sbg_mem
       .track_line_o      (track_line),
       .head_addr_o       (wr_head_addr),
       .head_wait_i       (wr_head_wait),
+      .axi_ready_i       (axi_ready_q),
       .m_axi_awvalid_o   (m_axi_awvalid_o),
       .m_axi_awready_i   (m_axi_awready_i),
       .m_axi_awid_o      (m_axi_awid_o),

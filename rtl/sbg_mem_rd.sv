@@ -34,7 +34,8 @@ module sbg_mem_rd
     input  addr_t wr_head_addr_i,
     output logic  wr_head_wait_o,
 
-    // AXI read channels
+    // AXI read channels, rready from the unit's ready flop
+    input  logic                   axi_ready_i,
     output logic                   m_axi_arvalid_o,
     input  logic                   m_axi_arready_i,
     output logic  [AxiIdWidth-1:0] m_axi_arid_o,
@@ -525,13 +526,10 @@ module sbg_mem_rd
     end
   end
 
-  // The R channel is always ready. AXI lets a master hold rready high in
-  // reset, when the slave drives no beat, so no flop is spent on it.
-  //
   // The beat goes into the read buffer in the cycle it arrives, so its data
   // is never registered. The rest of the R payload is registered for the tag
   // table and the fault report, qualified by r_valid_q.
-  assign r_fire = m_axi_rvalid_i;
+  assign r_fire = m_axi_rvalid_i && axi_ready_i;
   assign r_tag  = tag_t'(m_axi_rid_i);
   assign r_beat = tag_beat_q[r_tag];
 
@@ -542,7 +540,7 @@ module sbg_mem_rd
     r_user_q <= m_axi_ruser_i;
   end
 
-  assign m_axi_rready_o = 1'b1;
+  assign m_axi_rready_o = axi_ready_i;
   assign r_last         = r_beat_q == tag_line_q[r_tag_q];
   assign r_fault        = r_valid_q && (r_resp_q[1] || r_user_q);
 

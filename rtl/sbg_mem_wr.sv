@@ -28,7 +28,8 @@ module sbg_mem_wr
     output addr_t head_addr_o,
     input  logic  head_wait_i,
 
-    // AXI write channels
+    // AXI write channels, bready from the unit's ready flop
+    input  logic                   axi_ready_i,
     output logic                   m_axi_awvalid_o,
     input  logic                   m_axi_awready_i,
     output logic  [AxiIdWidth-1:0] m_axi_awid_o,
@@ -446,20 +447,19 @@ module sbg_mem_wr
   slot_t       b_slot;
   logic        b_slot_valid;
 
-  // The B channel is always ready, as the R channel is.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_resp_q  <= '0;
     end else begin
-      b_valid_q <= m_axi_bvalid_i;
-      if (m_axi_bvalid_i) begin
+      b_valid_q <= m_axi_bvalid_i && axi_ready_i;
+      if (m_axi_bvalid_i && axi_ready_i) begin
         b_resp_q <= m_axi_bresp_i;
       end
     end
   end
 
-  assign m_axi_bready_o = 1'b1;
+  assign m_axi_bready_o = axi_ready_i;
 
   // slots of issued writes, oldest first
   /* verilator lint_off PINCONNECTEMPTY */  // the queue count is not needed
@@ -678,7 +678,7 @@ module sbg_mem_wr
 
   a_bid_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   m_axi_bvalid_i |-> (m_axi_bid_i == '0));
+                   (m_axi_bvalid_i && axi_ready_i) |-> (m_axi_bid_i == '0));
 
   a_track_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((track_alloc & track_valid_q) == '0));
