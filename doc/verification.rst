@@ -756,10 +756,12 @@ Row                                Property                                     
 ``formal_livebytes_no_add_lost``   The table holds every add, saturated              Bounded, 16
 ``formal_livebytes_work``          Every add retires once                            Bounded, 17
 ``formal_markbit_reach``           A newly set mark is reached                       Cover, 20
-``formal_mem_responses``           Each read answered once, only to a class with     Bounded, 14
-                                   room
-``formal_mem_tags``                Tags never reused while in flight                 Bounded, 14
-``formal_mem_writes``              Writes in order, at most 8 outstanding            Bounded, 20
+``formal_mem_responses``           Each read answered once, only to a class with     Bounded, 14 (four tags,
+                                   room, for every mix of one-line and two-line      two writes)
+                                   clients chosen at reset
+``formal_mem_tags``                Tags never reused while in flight                 Bounded, 14 (four tags)
+``formal_mem_writes``              Writes in order, at most ``MaxWrites``            Bounded, 20 (two writes)
+                                   outstanding
 ``formal_scanner_scanner``         Reads in the heap and aligned, ids unique, work   Bounded, 18
                                    count never zero while the scanner holds work,
                                    stored lines find a free line and buffer room

@@ -150,9 +150,9 @@ keeps rules 1 and 2 below, and a client may size its buffers to them.
    room for any length of time.
 
 Rules 1 and 2 are concurrent assertions in ``sbg_mem_rd`` and properties of
-the response proof (section 10.1). The response proof and the unit testbench
-model every client with space for two lines, so the one-line clients are
-exercised only at the top level, where each checks its own side of the rules.
+the response proof (section 10.1). The proof and the unit testbench model each
+class as a client of one line, which is sent only 64-byte reads, or of two
+lines, so rule 3 is checked at the unit for both sizes of client.
 
 The clients meet rule 3 as listed below.
 
@@ -180,15 +180,21 @@ Scanner           Flop per read kind, high while one line of that kind is free
 
 A write is range checked while its client still holds it, because a client
 keeps valid and payload stable until the transfer. Stage S1 picks a client by
-round robin and registers only its index, class, address and size. Stage S2
-takes the range result. A request that fails is dropped. A request that
-passes is accepted once the write buffer is empty or empties in the same
-cycle, and no other request is being loaded. In the next cycle an accepted
-request is loaded into the write buffer and the tracker, with its address and
-its lower beat of data and strobes taken straight from the client port.
+round robin and registers only its index, the low three bits of its class,
+address bits 47:5 and its size. Writes use the first eight ranges, since the
+SATB buffer is only read. A request with any of address bits 4:0 set, or with
+a class past the eighth, is registered as a line at an odd beat, a shape that
+the guard refuses, so no stage holds a flag for it. Stage S2 takes the range
+result. A request that fails is dropped, and its fault address is read from
+the client port, where the request is still held. A request that passes is
+accepted once the write buffer is empty or empties in the same cycle, and no
+other request is being loaded. In the next cycle an accepted request is loaded
+into the write buffer and the tracker, with its address and its lower beat of
+data and strobes taken straight from the client port.
 
-The buffer holds the address of one write and the W beat being sent (256 data
-and 32 strobe bits). It issues its AW when fewer than ``MaxWrites`` writes are
+The buffer holds address bits 47:5 of one write and the W beat being sent
+(256 data bits and one strobe bit per 32-bit word). Clients strobe whole
+32-bit words, which the unit asserts at every load of a beat. It issues its AW when fewer than ``MaxWrites`` writes are
 outstanding, and then sends its W beats, starting the cycle after AW at the
 earliest. The upper beat of a line is taken from the client port in the cycle
 in which W takes the lower beat. The next write can be accepted in the cycle
@@ -314,7 +320,7 @@ beat is presented, and the fault register is cleared. Transactions that are
 on AXI are never cleared, since their responses must still be taken. In
 normal operation the unit is idle at a load, since a job completes only after
 its reads and writes have finished. ``rready`` and ``bready`` are
-flops that are low in reset and high after it.
+driven by one flop that is low in reset and high after it.
 
 8 Storage
 =========
@@ -330,7 +336,7 @@ Tag table         32 entries        Flops             Class, id, length, beat, f
 S1 skid entry     1 x 58 bits       Flops             Keeps the read ready a flop
 AR queue          2 x 54 bits       Flops             Breaks the ready path from AXI
 Write tracker     9 x 44 bits       Flops             8 issued, 1 in the buffer
-Write buffer      1 x 341 bits      Flops             Address and the W beat being sent
+Write buffer      1 x 312 bits      Flops             Address and the W beat being sent
 B order queue     8 x 4 bits        Flops             Tracker index per issued write
 ================  ================  ================  ================================
 
@@ -346,21 +352,31 @@ Build            Cells   Registers  Slack at 1,739 ps
 ===============  ======  =========  =================
 Earlier build    24,803  6,622      16 ps
 Previous build   16,949  3,645      2 ps
-Current build    15,289  3,233      3 ps
+Shared R beat    15,289  3,233      3 ps
+Current build    15,033  3,149      4 ps
 ===============  ======  =========  =================
 
 The synthesis trades spare time for area, so the slack stays small at any
 size. The latest path runs from ``rd_room_i`` through the tag arbiter of the
-select stage to the tag-in-use flags. The read beat is written into the buffer
-from the R channel in the cycle it arrives, which removes a 256-bit register.
-The write buffer holds one W beat instead of a whole line, the AR queue is
-compared with the head write in place, and stage S2 compares its read with
-the buffer address alone instead of every tracker entry.
+select stage to the count of freed scanner and ingest tags. The read beat is
+written into the buffer from the R channel in the cycle it arrives, which
+removes a 256-bit register. The write buffer holds one W beat instead of a
+whole line, the AR queue is compared with the head write in place, and stage
+S2 compares its read with the buffer address alone instead of every tracker
+entry.
+
+In the synthesis of the whole instance (``make synth``) no register bit of
+the current build is removed as a constant or unread, or merged with another.
+The
+write stages keep only address bits 47:5, stage S2 of the write path holds no
+address, the write strobes are kept per 32-bit word, the count of freed tags
+is two bits wide, ``rready`` and ``bready`` share one flop, and the arbiters
+store no pointer bit for their last requester.
 
 The 32 by 43 read address array is the largest item left, because an array of
 this size is kept in flops. It must hold every read address until the read is
 answered, since any beat may fault and the fault address of a read error is
-the address of that read. The unit is over its budget by 1,289 cells for this
+the address of that read. The unit is over its budget by 1,033 cells for this
 reason.
 
 10 Verification
@@ -391,8 +407,8 @@ Proof               Property                                                  Me
                     beat 0 then beat 1 on consecutive cycles with no other
                     beat between, with the data returned for that request.
                     A first beat follows a cycle with room for its class,
-                    and no line overflows a client of two lines that raises
-                    room by rule 3 of section 2.3
+                    and no line overflows a client of one or two lines
+                    that raises room by rule 3 of section 2.3
 ``writes.sby``      Outstanding writes never exceed ``MaxWrites``             BMC, 20 cycles
 ==================  ========================================================  ================
 
@@ -400,21 +416,26 @@ The environment returns R beats only for outstanding IDs, in beat order with
 a correct ``rlast``, with the beat address in the low data bits, and B only
 after the last W beat of a write. Write clients hold valid, class, address and
 size until their request is taken, and a read client does not reuse an id
-while it is open. Each delivery class is a client that stores two lines,
-empties them at random and raises room from a flop by rule 3 of section 2.3,
-with no margin beyond it, and it may also withhold room for any number of
-cycles. A tag is first reused by an AR in cycle 12, so the tag proof covers
-one reuse and the response proof covers the first lines of every tag. The
-proofs take under two minutes each.
+while it is open. Each delivery class is a client that stores one line or two
+lines, a free choice per class that is made at reset and then held, so one
+run of the proof covers every mix of client sizes. A one-line class is sent
+only 64-byte reads. Each client empties its lines at random and raises room
+from a flop by rule 3 of section 2.3, with no margin beyond it, and it may
+also withhold room for any number of cycles. A tag is first reused by an AR
+in cycle 12, so the tag proof covers one reuse and the response proof covers
+the first lines of every tag. Each proof takes under a minute in ``make
+formal``. A depth of 15 cycles takes the response proof past a minute and a
+half, and 20 cycles did not finish in four minutes.
 
 The same properties are concurrent assertions in the RTL and are checked by
 every simulation. The RTL also states rules 1 and 2 of section 2.3 directly:
 a line starts only with room for its class, its first beat is presented in
 the next cycle and its second beat in the cycle after, and at most one line
 is between its start and its first beat. It further checks that every
-delivered class matches its client and id, that clients send only the nine
-range classes, that every tracker slot index is below 9, and that the tracker
-entry that has just become valid holds the buffer address.
+delivered class matches its client and id, that read clients send only the
+nine range classes and write clients the first eight, that write strobes
+cover whole 32-bit words, that every tracker slot index is below 9, and that
+the tracker entry that has just become valid holds the buffer address.
 
 The proofs do not cover the read-after-write hold, fairness or progress. The
 testbench covers these.
@@ -430,12 +451,28 @@ data when it accepts the AR, so a read issued too early returns stale data.
 The testbench keeps every version of every beat and accepts any version not
 older than the newest write accepted before the read.
 
-Each delivery class is modelled as a client buffer of two to four lines that
-is emptied at random. Room is a flop raised by rule 3 of section 2.3 with no
-margin: while two more lines fit if room is high in the current cycle, and
-one more if it is low. It is dropped at random as well. Every beat presented is taken. A client
-keeps at most 8 reads open per class, as the units do with their own
-buffers. The testbench fails when a line arrives past the room of its class,
+Each delivery class is modelled as a client buffer that is emptied at random.
+A one-line class stores one line and is sent only 64-byte reads. A two-line
+class stores two to four lines and is sent reads of both sizes. Room is a flop
+raised by rule 3 of section 2.3 with no margin. A two-line class raises it
+while two more lines fit if room is high in the current cycle, and one more if
+it is low. A one-line class raises it while one line fits. Room is dropped at
+random as well, and every beat presented is taken. A client keeps at most 8
+reads open per class, as the units do with their own buffers.
+
+The sizes change only while no read is open. They are listed below by phase.
+
+==========================  ==================================================
+Phase                       One-line classes
+==========================  ==================================================
+First random phase and cap  Those of the units (mark-bit, stack, scanner)
+Throughput                  None
+Withhold                    A random choice per class
+Abort                       Those that are two-line in the units
+After the reset             A random choice per class
+==========================  ==================================================
+
+Write clients strobe whole 32-bit words. The testbench fails when a line arrives past the room of its class,
 when the second beat of a line does not follow the first, or when a beat is
 lost, repeated or delivered to the wrong client.
 

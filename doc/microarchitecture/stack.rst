@@ -64,7 +64,8 @@ loaded from the count and refill reservation of the next cycle, so no input of
 the stack reaches them in the same cycle. Slots of a refill read in flight are
 counted as taken, and both readies are low in the cycle its data lands. The pop register is loaded from the top slot whenever it is empty or
 being taken, which keeps ``pop_entry_o`` stable while ``pop_valid_o`` waits for
-``pop_ready_i``.
+``pop_ready_i``. It holds the kind, chunk and granule of the entry, and the
+reserved field of ``pop_entry_o`` is zero, because no client reads it.
 
 The buffer is kept between its two marks by the RAM deque. The table below
 gives them.
@@ -87,6 +88,21 @@ drain is taken while ``ram_used`` is below 512. Every term of ``ram_used``
 moves in pairs or blocks of eight, so it is always even, and a deque that is
 not full has room for a whole pair. The deque therefore fills to exactly
 512 entries, with or without a spill or a fill in progress.
+
+The pointers and counts keep only the bits that can change. They are listed
+below.
+
+=======================  =====  ==============================================
+Register                 Bits   Holds
+=======================  =====  ==============================================
+``block_bottom_q``       6      Deque bottom in blocks of eight entries
+``ram_pairs_q``          9      Deque count in pairs
+``used_pairs_q``         9      ``ram_used`` in pairs
+``unread_pairs_q``       3      Pairs of a committed spill not yet read
+``refill_q``             1      A refill pair is in flight
+``bottom_pair_q``        2      Buffer bottom in pairs
+``top_pair_q``           2      Buffer top in pairs, low bit from the count
+=======================  =====  ==============================================
 
 3 RAM schedule
 ==============
@@ -261,6 +277,7 @@ Fill halves in a delay line  5,255    1,027      11 ps
 Pair drains and refills      4,620    1,022      4 ps
 Derived bases and counts     4,490    982        1 ps
 Drain test on a full deque   4,490    982        1 ps
+Counts in pairs and blocks   4,471    980        19 ps
 ===========================  =======  =========  =======
 
 Most of the first saving comes from the spill line buffer (512 flops), the
@@ -271,8 +288,10 @@ ready, the RAM schedule and the spill room test (a 16-bit compare with
 bound on the count that leaves out pops and drains, and the room test is a
 flop loaded every cycle, which is current whenever the address has settled.
 The synthesis trades any spare time for area, so the slack stays small in the
-estimate. The latest path runs from the refill reservation through the
-drain and fill decisions into ``blocks_q``.
+estimate. The latest path runs from ``job_abort_i`` into ``used_pairs_q``.
+In the synthesis of the whole instance (``make synth``) no register bit of
+the last build is removed as a constant or unread, or merged with another. The budget of
+the unit is 4,500 cells.
 
 The two-beat fill queue held whole beats (518 flops) and selected a half
 from the queue head. Only the high halves wait now (256 data flops in stages
