@@ -419,7 +419,9 @@ module sbg_mem_rd
     if (!rst_ni) begin
       ar_valid_q <= '0;
     end else begin
-      unique case ({s2_issue, ar_pop})
+      unique case ({
+        s2_issue, ar_pop
+      })
         2'b10: begin
           ar_valid_q <= {ar_valid_q[0], 1'b1};
         end
@@ -434,7 +436,9 @@ module sbg_mem_rd
 
   // A push always finds entry 1 free, so a push with a pop lands in entry 0.
   always_ff @(posedge clk_i) begin
-    unique case ({s2_issue, ar_pop})
+    unique case ({
+      s2_issue, ar_pop
+    })
       2'b10: begin
         ar_q[ar_valid_q[0]] <= ar_push;
       end
@@ -755,9 +759,9 @@ module sbg_mem_rd
       scan_ingest_vec[i] = is_scan_ingest(tag_class_q[i]);
     end
     scan_ingest_alloc = count_t'(accept && accept_scan_ingest);
-    scan_ingest_free  = free_count_t'(deliver_free && is_scan_ingest(deliver_class)) +
-                        free_count_t'(s2_drop && scan_ingest_vec[s2_tag_q]) +
-                        free_count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
+    scan_ingest_free = free_count_t'(deliver_free && is_scan_ingest(deliver_class)) +
+        free_count_t'(s2_drop && scan_ingest_vec[s2_tag_q]) +
+        free_count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -772,8 +776,7 @@ module sbg_mem_rd
       // Frees reach the count a cycle late, off the pick path. The count only
       // overstates, which keeps the cap.
       scan_ingest_free_q <= scan_ingest_free;
-      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc -
-                             count_t'(scan_ingest_free_q);
+      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc - count_t'(scan_ingest_free_q);
 
       if (accept) begin
         tag_beat_q[free_tag] <= 1'b0;

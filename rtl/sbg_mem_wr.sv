@@ -152,29 +152,29 @@ module sbg_mem_wr
   // A request is range checked while its client still holds it, and only
   // its address travels down the check stages. The payload is taken straight
   // into the write buffer when the check passes.
-  logic       [NumWrClients-1:0] eligible;
-  logic       [NumWrClients-1:0] pick_gnt;
-  logic       [NumWrClients-1:0] checking;
-  logic                          pick;
-  wr_req_t                       pick_req;
-  logic                          pick_refused;
+  logic         [NumWrClients-1:0] eligible;
+  logic         [NumWrClients-1:0] pick_gnt;
+  logic         [NumWrClients-1:0] checking;
+  logic                            pick;
+  wr_req_t                         pick_req;
+  logic                            pick_refused;
 
-  logic                          s1_valid_q;
-  client_t                       s1_client_q;
-  write_class_t                  s1_class_q;
-  beat_addr_t                    s1_addr_q;
-  logic                          s1_line_q;
-  logic                          s1_advance;
+  logic                            s1_valid_q;
+  client_t                         s1_client_q;
+  write_class_t                    s1_class_q;
+  beat_addr_t                      s1_addr_q;
+  logic                            s1_line_q;
+  logic                            s1_advance;
 
-  logic                          s2_valid_q;
-  client_t                       s2_client_q;
-  logic                          s2_line_q;
-  logic                          s2_leave;
+  logic                            s2_valid_q;
+  client_t                         s2_client_q;
+  logic                            s2_line_q;
+  logic                            s2_leave;
 
-  logic       [NumWrClients-1:0] ready_q;
-  logic                          load_q;
-  client_t                       load_client_q;
-  logic                          upper_due_q;
+  logic         [NumWrClients-1:0] ready_q;
+  logic                            load_q;
+  client_t                         load_client_q;
+  logic                            upper_due_q;
 
   always_comb begin
     checking = ready_q;
@@ -323,17 +323,17 @@ module sbg_mem_wr
   // The buffer holds the address of one write and the W beat being sent. The
   // lower beat is loaded with the address, and the upper beat of a line when
   // the lower one is taken.
-  logic                    buffer_load;
+  logic                       buffer_load;
   /* verilator lint_off UNUSEDSIGNAL */  // the range class was used in stage 1
-  wr_req_t                 load_req;
+  wr_req_t                    load_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  slot_t                   buffer_slot_q;
-  beat_addr_t              buffer_addr_q;
-  logic                    buffer_line_q;
-  logic    [DataWidth-1:0] beat_data_q;
-  word_strb_t              beat_strb_q;
-  logic                    w_fire;
-  logic                    w_beat_q;
+  slot_t                      buffer_slot_q;
+  beat_addr_t                 buffer_addr_q;
+  logic                       buffer_line_q;
+  logic       [DataWidth-1:0] beat_data_q;
+  word_strb_t                 beat_strb_q;
+  logic                       w_fire;
+  logic                       w_beat_q;
 
   assign load_req    = wr_req_i[load_client_q];
   assign buffer_load = load_q && !job_abort_i;
@@ -376,8 +376,9 @@ module sbg_mem_wr
       beat_strb_q   <= word_strobes(load_req.strb[0+:StrbWidth]);
     end else if (upper_load) begin
       beat_data_q <= load_req.data[DataWidth+:DataWidth];
-      beat_strb_q <= (upper_due_q && !job_abort_i) ?
-          word_strobes(load_req.strb[StrbWidth+:StrbWidth]) : '0;
+      beat_strb_q <= (upper_due_q && !job_abort_i) ? word_strobes(
+          load_req.strb[StrbWidth+:StrbWidth]
+      ) : '0;
     end
   end
 
@@ -607,13 +608,16 @@ module sbg_mem_wr
   endfunction
 
   a_word_strobes_lower :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   buffer_load |-> whole_words(load_req.strb[0+:StrbWidth]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_load |-> whole_words(
+      load_req.strb[0+:StrbWidth]
+  ));
 
   a_word_strobes_upper :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (upper_load && upper_due_q && !job_abort_i) |->
-                   whole_words(load_req.strb[StrbWidth+:StrbWidth]));
+                   whole_words(
+      load_req.strb[StrbWidth+:StrbWidth]
+  ));
 
   a_slots_in_tracker :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

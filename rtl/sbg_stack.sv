@@ -135,44 +135,44 @@ module sbg_stack
   // Deque state
   // ==========================================================================
 
-  block_index_t                block_bottom_q;
-  pair_count_t                 ram_pairs_q;
-  unread_pairs_t                unread_pairs_q;
-  index_t                      bottom;
-  count_t                      ram_count;
-  count_t                      reserved;
-  logic     [             3:0] spill_unread;
-  index_t                      spill_index;
-  logic     [             1:0] spill_pair_q;
-  logic                        spill_write_q;
-  block_t                      blocks_q;
-  logic                        overflow_sent_q;
+  block_index_t                     block_bottom_q;
+  pair_count_t                      ram_pairs_q;
+  unread_pairs_t                    unread_pairs_q;
+  index_t                           bottom;
+  count_t                           ram_count;
+  count_t                           reserved;
+  logic          [             3:0] spill_unread;
+  index_t                           spill_index;
+  logic          [             1:0] spill_pair_q;
+  logic                             spill_write_q;
+  block_t                           blocks_q;
+  logic                             overflow_sent_q;
 
-  logic                        fill_valid_q;
-  fill_id_t                    fill_id_q;
-  logic     [     FillWidth:0] fills_q;
-  fill_id_t                    fill_head_q;
-  fill_id_t                    fill_tail_q;
-  logic     [QuarterWidth-1:0] fill_quarters_q [FillSlots];
+  logic                             fill_valid_q;
+  fill_id_t                         fill_id_q;
+  logic          [     FillWidth:0] fills_q;
+  fill_id_t                         fill_head_q;
+  fill_id_t                         fill_tail_q;
+  logic          [QuarterWidth-1:0] fill_quarters_q [FillSlots];
 
-  count_t                      ram_used;
-  pair_count_t                 used_pairs_q;
-  count_t                      ram_used_d;
-  index_t                      top_index;
-  logic                        spill_idle;
-  logic                        spill_wanted;
-  logic                        spill_commit;
-  logic                        fill_issue;
-  logic                        fill_retire;
-  logic                        fill_write;
-  logic                        spill_read;
-  logic                        ram_free;
-  logic                        refill;
-  logic                        spill_accept;
-  logic                        spill_done;
-  logic                        address_ready;
-  logic                        blocks_room_q;
-  fill_id_t                    rsp_id;
+  count_t                           ram_used;
+  pair_count_t                      used_pairs_q;
+  count_t                           ram_used_d;
+  index_t                           top_index;
+  logic                             spill_idle;
+  logic                             spill_wanted;
+  logic                             spill_commit;
+  logic                             fill_issue;
+  logic                             fill_retire;
+  logic                             fill_write;
+  logic                             spill_read;
+  logic                             ram_free;
+  logic                             refill;
+  logic                             spill_accept;
+  logic                             spill_done;
+  logic                             address_ready;
+  logic                             blocks_room_q;
+  fill_id_t                         rsp_id;
 
   // Occupancy of the RAM (entries, fill reservations, spill not yet read)
   // is kept in its own register, so the watermark compares start at a flop.
@@ -457,23 +457,23 @@ module sbg_stack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unread_pairs_q   <= '0;
+      unread_pairs_q  <= '0;
       spill_pair_q    <= '0;
       spill_write_q   <= 1'b0;
       blocks_q        <= '0;
       overflow_sent_q <= 1'b0;
     end else if (clear) begin
-      unread_pairs_q   <= '0;
+      unread_pairs_q  <= '0;
       spill_pair_q    <= '0;
       spill_write_q   <= 1'b0;
       blocks_q        <= '0;
       overflow_sent_q <= 1'b0;
     end else begin
       if (spill_commit) begin
-        unread_pairs_q  <= unread_pairs_t'(BlockEntries / 2);
+        unread_pairs_q <= unread_pairs_t'(BlockEntries / 2);
         spill_pair_q   <= '0;
       end else if (spill_read) begin
-        unread_pairs_q  <= unread_pairs_q - unread_pairs_t'(1);
+        unread_pairs_q <= unread_pairs_q - unread_pairs_t'(1);
       end
       if (spill_read) begin
         spill_write_q <= 1'b1;

@@ -48,7 +48,7 @@ module sbg_stack_top
   // State
   // --------------------------------------------------------------------------
 
-  stack_entry_t slot_q       [Depth];
+  stack_entry_t slot_q        [Depth];
   pair_slot_t   bottom_pair_q;
   pair_slot_t   top_pair_q;
   slot_t        bottom;
@@ -70,9 +70,9 @@ module sbg_stack_top
   slot_t        top_slot;
   slot_t        write_slot;
   count_t       num_pushed;
-  logic         port_write   [    2];
-  stack_entry_t port_entry   [    2];
-  slot_t        port_slot    [    2];
+  logic         port_write    [    2];
+  stack_entry_t port_entry    [    2];
+  slot_t        port_slot     [    2];
 
   // --------------------------------------------------------------------------
   // Space and handshakes
@@ -96,10 +96,10 @@ module sbg_stack_top
   assign count_o = count_q;
 
   always_comb begin
-    pop_entry_o          = '0;
-    pop_entry_o.kind     = pop_q.kind;
-    pop_entry_o.chunk    = pop_q.chunk;
-    pop_entry_o.granule  = pop_q.granule;
+    pop_entry_o         = '0;
+    pop_entry_o.kind    = pop_q.kind;
+    pop_entry_o.chunk   = pop_q.chunk;
+    pop_entry_o.granule = pop_q.granule;
   end
 
   // Drains move pairs, so the bottom is even and the top has the parity of
@@ -128,22 +128,22 @@ module sbg_stack_top
       bottom_pair_q <= '0;
       top_pair_q    <= '0;
       count_q       <= '0;
-      push_ready_q <= 1'b1;
-      cont_ready_q <= 1'b1;
-      pop_valid_q  <= 1'b0;
+      push_ready_q  <= 1'b1;
+      cont_ready_q  <= 1'b1;
+      pop_valid_q   <= 1'b0;
     end else if (clear_i) begin
       bottom_pair_q <= '0;
       top_pair_q    <= '0;
       count_q       <= '0;
-      push_ready_q <= 1'b1;
-      cont_ready_q <= 1'b1;
-      pop_valid_q  <= 1'b0;
+      push_ready_q  <= 1'b1;
+      cont_ready_q  <= 1'b1;
+      pop_valid_q   <= 1'b0;
     end else begin
       bottom_pair_q <= bottom_pair_q + pair_slot_t'(drain_num_i >> 1);
       top_pair_q    <= pair_slot_t'(top_next >> 1);
       count_q       <= count_d;
-      push_ready_q <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 1));
-      cont_ready_q <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 2));
+      push_ready_q  <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 1));
+      cont_ready_q  <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 2));
       if (take) begin
         pop_valid_q <= 1'b1;
       end else if (pop_ready_i) begin

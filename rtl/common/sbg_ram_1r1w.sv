@@ -3,9 +3,9 @@
 // ============================================================================
 
 module sbg_ram_1r1w #(
-    parameter int unsigned Words    = 64,
-    parameter int unsigned Width    = 64,
-    parameter bit          Regfile  = 1'b0
+    parameter int unsigned Words   = 64,
+    parameter int unsigned Width   = 64,
+    parameter bit          Regfile = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic                     re_i,

@@ -544,8 +544,7 @@ module tb_stack;
     set_traffic(100, 100, 0);
     run(600);
     if (u_dut.fills_q == 0 || u_dut.ram_count == Capacity) begin
-      $error("full, fills outstanding: %0d fills, deque count %0d", u_dut.fills_q,
-             u_dut.ram_count);
+      $error("full, fills outstanding: %0d fills, deque count %0d", u_dut.fills_q, u_dut.ram_count);
       errors++;
     end
     check_full("full, fills outstanding", 8 * u_dut.blocks_q);
