@@ -406,6 +406,28 @@ module tb_mem;
     if (line) addr[5:0] = '0;
   endfunction
 
+  // A write that the unit refuses although its range would hold it: offset
+  // bits set, a line at an odd beat, or the SATB buffer class, which is
+  // only read.
+  function automatic void refused_write(input int r, output mem_range_e rng, output addr_t addr,
+                                        output logic line);
+    rng  = mem_range_e'(r);
+    line = chance(50);
+    addr = range_base(r) + addr_t'(64 * ($urandom % WindowLines));
+    case ($urandom % 3)
+      0: addr = addr + addr_t'(4 * (1 + $urandom % 7));
+      1: addr = addr + addr_t'(32);
+      default: begin
+        rng  = RngSatbBuf;
+        addr = range_base(RngSatbBuf) + addr_t'(64 * ($urandom % WindowLines));
+      end
+    endcase
+  endfunction
+
+  function automatic logic misaligned(addr_t addr, logic line);
+    return (addr[4:0] != '0) || (line && addr[5]);
+  endfunction
+
   function automatic void inside_request(input int r, input logic whole_line, output addr_t addr,
                                          output logic line);
     line = chance(50);
@@ -571,6 +593,8 @@ module tb_mem;
           // dropped by the unit
         end else if (!addr_known(
                 wr_req[c].addr
+            ) || misaligned(
+                wr_req[c].addr, wr_req[c].line
             ) || wr_req[c].rng != WrRange[c] || (wr_req[c].line && !addr_known(
                 wr_req[c].addr + 32
             ))) begin
@@ -602,7 +626,8 @@ module tb_mem;
         req     = '0;
         req.rng = WrRange[c];
         if (chance(outside_rate)) begin
-          outside_request(WrRange[c], 1'b0, req.rng, req.addr, req.line);
+          if (chance(50)) outside_request(WrRange[c], 1'b0, req.rng, req.addr, req.line);
+          else refused_write(WrRange[c], req.rng, req.addr, req.line);
         end else begin
           inside_request(WrRange[c], 1'b0, req.addr, req.line);
         end
