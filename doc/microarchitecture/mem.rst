@@ -482,8 +482,9 @@ lost, repeated or delivered to the wrong client.
 
 The run covers requests past the limit, below the base and straddling the
 limit of each range, writes with offset bits set, lines at an odd beat and
-writes of the SATB buffer class, the scanner and ingest tag cap, an abort under traffic with its drain, a reset in mid-traffic, and a
-request in the first cycle after reset. A throughput phase with 32-byte reads,
+writes of the SATB buffer class, the scanner and ingest tag cap, an abort
+under traffic with its drain, a reset in mid-traffic, and a request in the
+first cycle after reset. A throughput phase with 32-byte reads,
 room always high and a fixed latency requires at least 950 ARs and 950
 response beats in 1,000 cycles. In the withhold phase the mark-bit class and
 then the scanner's slot class keep room low for 2,500 cycles each while the
