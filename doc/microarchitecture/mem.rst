@@ -194,9 +194,9 @@ data and strobes taken straight from the client port.
 
 The buffer holds address bits 47:5 of one write and the W beat being sent
 (256 data bits and one strobe bit per 32-bit word). Clients strobe whole
-32-bit words, which the unit asserts at every load of a beat. It issues its AW when fewer than ``MaxWrites`` writes are
-outstanding, and then sends its W beats, starting the cycle after AW at the
-earliest. The upper beat of a line is taken from the client port in the cycle
+32-bit words, which the unit asserts at every load of a beat. The buffer
+issues its AW when fewer than ``MaxWrites`` writes are outstanding, and then
+sends its W beats, starting the cycle after AW at the earliest. The upper beat of a line is taken from the client port in the cycle
 in which W takes the lower beat. The next write can be accepted in the cycle
 of the last W beat and is loaded in the cycle after, so back-to-back line
 writes take four cycles each. The index of every issued write is pushed into
