@@ -6,7 +6,8 @@
 # client and id is open, to one client at a time, beat 0 then beat 1 on
 # consecutive cycles, with the data returned for that request. A line starts
 # only after a cycle in which its class had room, and never overflows a
-# client that keeps two lines and raises room by the room rule.
+# client that keeps one or two lines, chosen at reset, and raises room by the
+# room rule.
 # Bounded model check, depth 14 cycles from reset (four tags, two writes).
 # SYNTHESIS leaves out the concurrent assertions of the RTL, which are
 # checked in simulation.
