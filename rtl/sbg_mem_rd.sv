@@ -488,27 +488,22 @@ module sbg_mem_rd
   // Request addresses for fault reports
   // ==========================================================================
 
-  // The array is read in the cycle of the registered faulting beat, by its
-  // tag, and its output is the fault address in the next cycle. The tag is
-  // still in use, so its word cannot be written again before that read. An
-  // array of more than 1,024 bits goes into a register file, smaller ones
-  // (the formal configurations) stay in flops.
-  localparam int unsigned RegfileBits = 1024;
-
+  // The array is read combinationally in the cycle after the faulting beat,
+  // by the tag kept from that beat. The tag cannot be freed and written again
+  // before that read.
   beat_addr_t fault_beat_addr;
   logic       r_fault;
+  tag_t       fault_tag_q;
 
   logic       r_valid_q;
   tag_t       r_tag_q;
 
-  sbg_ram_1r1w #(
-      .Words  (Tags),
-      .Width  (AddrWidth - BeatLsb),
-      .Regfile(Tags * (AddrWidth - BeatLsb) > RegfileBits)
+  sbg_flop_ram #(
+      .Words(Tags),
+      .Width(AddrWidth - BeatLsb)
   ) u_addr_ram (
       .clk_i  (clk_i),
-      .re_i   (r_fault),
-      .raddr_i(r_tag_q),
+      .raddr_i(fault_tag_q),
       .rdata_o(fault_beat_addr),
       .we_i   (s1_valid_q),
       .waddr_i(s1_tag_q),
@@ -567,6 +562,12 @@ module sbg_mem_rd
         data_fault_kind_q <= !r_resp_q[1] ? FaultPoison :
                              (r_resp_q == RespSlvErr) ? FaultSlvErr : FaultDecErr;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fault) begin
+      fault_tag_q <= r_tag_q;
     end
   end
 

@@ -284,13 +284,10 @@ Read range check        Range                     0      Address of the request
 Write range check       Range                     1      Address of the request
 ======================  ========================  =====  ============================
 
-Read fault addresses are kept in a 32 by 43 array (``sbg_ram_1r1w``) that is
-written in S1 and placed in one ``fakeregfile_64x64``, of which it uses half
-the words and 43 of the 64 bits. The array is read by the tag of the faulting
-beat in the cycle after the beat, and its output register holds the address
-in the cycle after that. The tag is still in use then, so its entry cannot
-have been written again. Configurations with an array of at most 1,024 bits
-(the proofs) keep it in flops with the same timing. A read error is also flagged in the response
+Read fault addresses are kept in a 32 by 43 flop array (``sbg_flop_ram``)
+written in S1. The array is read in the cycle after the faulting beat, by the
+tag kept from that beat. The tag is still in use then, so its entry cannot
+have been written again. A read error is also flagged in the response
 delivered to the client. The address of a B error comes from the tracker
 entry at the head of the order queue.
 
@@ -334,7 +331,7 @@ The arrays and queues of the unit are listed below.
 Array             Organization      Implementation    Reason
 ================  ================  ================  ================================
 Read buffer       64 x 256, 1R1W    4 fakeregfile     32 tags, 2 beats each
-Read addresses    32 x 43, 1R1W     1 fakeregfile     Fault address per tag
+Read addresses    32 x 43           Flop array        Fault address per tag
 Tag table         32 entries        Flops             Class, id, length, beat, flags
 S1 skid entry     1 x 58 bits       Flops             Keeps the read ready a flop
 AR queue          2 x 54 bits       Flops             Breaks the ready path from AXI
@@ -356,8 +353,7 @@ Build            Cells   Registers  Slack at 1,739 ps
 Earlier build    24,803  6,622      16 ps
 Previous build   16,949  3,645      2 ps
 Shared R beat    15,289  3,233      3 ps
-Pruned flops     15,033  3,149      4 ps
-Current build    10,193  1,769      6 ps
+Current build    15,033  3,149      4 ps
 ===============  ======  =========  =================
 
 The synthesis trades spare time for area, so the slack stays small at any
@@ -378,10 +374,10 @@ store no pointer bit for their last requester.
 
 The read address array must hold every read address until the read is
 answered, since any beat may fault and the fault address of a read error is
-the address of that read. In flops it took 1,376 registers and a 32-way read
-multiplexer, and it was the reason the unit was over its budget. It is now
-placed in a fifth register file, whose unused half costs less area than the
-flops did.
+the address of that read. It stays in flops, because it holds 1,376 bits,
+below the 4,096 bits from which arrays are placed in macros, and every macro
+of the 16 KiB allowed is in use. The unit is over its budget by 1,033 cells
+for this reason.
 
 10 Verification
 ===============

@@ -3,9 +3,8 @@
 // ============================================================================
 
 module sbg_ram_1r1w #(
-    parameter int unsigned Words   = 64,
-    parameter int unsigned Width   = 64,
-    parameter bit          Regfile = 1'b0
+    parameter int unsigned Words = 64,
+    parameter int unsigned Width = 64
 ) (
     input  logic                     clk_i,
     input  logic                     re_i,
@@ -38,30 +37,6 @@ module sbg_ram_1r1w #(
           .rdata_out(rdata_o[slice*MacroWidth+:MacroWidth])
       );
     end
-
-  end else if (Regfile && Words <= MacroWords && Width <= MacroWidth) begin : g_padded
-
-    // A smaller array that the user places in one register file, with the
-    // upper words and bits left unused.
-    localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
-
-    /* verilator lint_off UNUSEDSIGNAL */  // the padding bits are never read
-    logic [MacroWidth-1:0] macro_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    fakeregfile_64x64 u_macro (
-        .rclk     (clk_i),
-        .wclk     (clk_i),
-        .raddr_in (MacroAddrWidth'(raddr_i)),
-        .waddr_in (MacroAddrWidth'(waddr_i)),
-        .wdata_in (MacroWidth'(wdata_i)),
-        .wmask_in ({MacroWidth{1'b1}}),
-        .wen_in   (we_i),
-        .ren_in   (re_i),
-        .rdata_out(macro_rdata)
-    );
-
-    assign rdata_o = macro_rdata[Width-1:0];
 
   end else if (Words * Width <= FlopBits) begin : g_flops
 
