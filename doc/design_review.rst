@@ -13,7 +13,7 @@ The plan was reviewed before design work by reviewers who had taken no part in
 it. Each worked concrete cases through the plan, and a second review later
 added six cases. The change of the scanner to lines and of read delivery to
 room per class, and later the tightened read delivery with the abort drain,
-were reviewed the same way. Every finding below was checked against the plan, and the
+and the ring's abort path were reviewed the same way. Every finding below was checked against the plan, and the
 plan was changed where the finding held. The last column names the test, proof
 or run that covers the case. Tests are rows of the test lists in ``dv/lists``
 and run under ``make test``, proofs under ``make formal``, models under
@@ -423,13 +423,11 @@ listed below.
        the record is written up to 361 cycles after the last response,
        against the 256 cycles of the interface specification (section 8.4).
      - Medium
-     - None yet. The review found the same case with 8 MSHRs full and
-       500-cycle reads at the next instance. Meeting the bound needs either
-       a rule that counts from the last egress credit or one slot of every
-       ingress buffer kept, with its own credit, for control messages, which
-       changes the link protocol. Listed in the known issues.
-     - ``vl_top_wfault_live_mark_random_regions_64`` (Verilator, seeds 1
-       and 3, fails)
+     - The ring's abort path was changed (section 7): one credit of every
+       link is kept for ABORT, and the receiver acts on an ABORT as it
+       enters the buffer.
+     - ``top_wfault_live_mark_random_regions_64`` and its Verilator run
+       (seeds 1 to 3), ``top_abort_busy_*``
    * - 24
      - The documents gave ``job_abort_i`` two lengths: until the next load
        (termination detector) and only until the drain ends. Read as one
@@ -445,10 +443,12 @@ listed below.
        proof and testbench model only two-line clients.
      - Low
      - Rule 3 is given per line size: one line for a class of 64-byte reads
-       only, two where 32-byte reads can follow each other. The one-line
-       clients are exercised only at the top level, where each asserts its
-       own side.
-     - Client assertions in every ``top_`` row
+       only, two where 32-byte reads can follow each other. The memory
+       unit's response proof gives each class a free choice of one or two
+       lines, fixed at reset, and its testbench runs the units' real sizes
+       and random ones.
+     - ``formal_mem_responses``, ``unit_mem``, client assertions in every
+       ``top_`` row
    * - 26
      - The scanner keeps 10 slot lines but has 8 slot read ids, and an id is
        held until its line leaves storage, so two slot lines are never used
@@ -457,3 +457,78 @@ listed below.
      - None yet. A split of 6 header, 2 list and 8 slot lines would use the
        whole line RAM. Listed in the known issues.
      - A cover point of slot lines in use, not yet written
+
+7 Review of the ring's abort path
+=================================
+
+An ABORT waited in a busy next instance's ingress buffer behind REFs that its
+mark-bit unit took slowly, and the aborting instance waited for credits that
+REFs held, so the abort record was late (row 23). A first change let control
+messages bypass the REF buffer. The review of that change found the cases
+below, and the ring was redone: links stay in order, the sender keeps one
+credit of every link for ABORT, and the receiver acts on an ABORT when it
+enters the buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - A1
+     - Control messages that overtake REFs break the per-source order, make
+       the point at which a REF counts as sent and received part of
+       termination safety (a token taken on arrival while a REF waits in the
+       buffer gives a white zero sum), and let two credit returns fall in
+       one cycle.
+     - High
+     - No bypass. Links are FIFO for every type. An ABORT needs one credit,
+       a passing REF two and every other message three, the receiver acts on
+       an ABORT for its job as it enters the buffer and drops the REFs ahead
+       of it at one a cycle, and an instance sends at most one ABORT per tag.
+     - ``model_ring``, ``formal_ring_ring_order``, ``formal_ring_abort``,
+       ``unit_ring``, the ring checker of every ``top_`` row
+   * - A2
+     - The abort bound under load: the instance after the aborting one has a
+       full ingress buffer and its mark-bit unit waits on slow reads.
+     - High
+     - As A1. The ABORT never waits for a credit that a REF holds, and never
+       waits behind REFs once it has arrived.
+     - ``top_abort_busy_ctrl_0`` to ``_3``, ``top_abort_busy_rfault_0`` to
+       ``_3``, ``top_abort_busy_dual_02``, ``top_abort_busy_dual_mixed_13``,
+       the abort bound check of every abort case
+   * - A3
+     - An instance is reset alone during a job. With only the receiver's
+       link-up level, the link from the reset instance to the next would
+       never go down, and the reset instance's egress credits would be wrong
+       after the reset.
+     - High
+     - Each link carries a sender-up level forward as well as link-up back.
+       Either side in reset takes the link down, and the credits are rebuilt
+       when both sides are up. The receiver owes no credit in reset, so the
+       cycles before its link outputs drop return none.
+     - ``top_reset_held_1``, ``top_reset_held_3`` (next job bit for bit, full
+       credits on every link), ``top_first_*``, ``unit_ring``
+   * - A4
+     - Instance 2 is reset just after the token has passed it, while
+       instance 1 sends it a REF. The REF is lost with its buffer, instance 2
+       was counted white, and the token can come back white with a zero sum,
+       so the others report the job done with objects unmarked.
+     - High
+     - A link that goes down while a job is active aborts the job at the
+       instances on both sides with LINK_DOWN, and they send ABORT on their
+       egress links. An instance stops forwarding the token while a link is
+       down.
+     - ``model_ring`` (reset of one instance), ``formal_term_safe``,
+       ``top_reset_token_hop_chain_1``, ``top_reset_token_hop_chain_2``,
+       ``top_reset_mid_*``
+   * - A5
+     - A full completion ring holds an abort record past the bound for as
+       long as the host leaves it full.
+     - Medium
+     - The interface specification counts the bound from the later of the
+       last outstanding response and the completion ring having room.
+     - The abort bound check of every abort case
