@@ -57,21 +57,26 @@ module sbg_scanner
   localparam int unsigned HeaderReads = Cfg.ScanHeaderReads;
   localparam int unsigned FillReads = Cfg.ScanFillReads;
   localparam int unsigned SlotReads = Cfg.ScanSlotReads;
-  localparam int unsigned HeaderLines = 4;
-  localparam int unsigned ListLines = 2;
-  localparam int unsigned SlotLines = Cfg.ScanLines - HeaderLines - ListLines;
+  localparam int unsigned ListReads = 2;
+  // A read id holds its line until the line leaves storage, so no kind gets
+  // more lines than it has read ids. Header lines take what is left.
+  localparam int unsigned ListLines = ListReads;
+  localparam int unsigned SlotLines = SlotReads;
+  localparam int unsigned LinesLeft = Cfg.ScanLines - ListLines - SlotLines;
+  localparam int unsigned HeaderLines = (HeaderReads < LinesLeft) ? HeaderReads : LinesLeft;
   localparam int unsigned FillWidth = $clog2(FillReads);
   localparam int unsigned SlotWidth = $clog2(SlotReads);
+  localparam int unsigned ListWidth = $clog2(ListReads);
   localparam int unsigned ReqDepth = 2;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned AllocDepth = 4;
   localparam int unsigned OwedWidth = 4;
   localparam int unsigned ContReads = 4;
-  localparam int unsigned ListReads = 2;
   localparam int unsigned Parks = 2;
 
   typedef logic [FillWidth-1:0] fill_idx_t;
   typedef logic [SlotWidth-1:0] slot_idx_t;
+  typedef logic [ListWidth-1:0] list_idx_t;
   typedef logic [OwedWidth-1:0] owed_t;
 
   logic flush;
@@ -219,19 +224,34 @@ module sbg_scanner
   // Read request queues, one per rank
   // ==========================================================================
 
-  scan_req_t header_req_in;
-  scan_req_t header_req;
-  logic      header_req_valid;
-  logic      header_req_take;
+  // Each queue keeps only what varies within its rank. The kind, the line
+  // flag and the zero low address bits are put back at the pick.
+  typedef struct packed {
+    logic [GranuleWidth-3:0] addr;
+    read_idx_t               index;
+  } header_req_t;
 
-  assign header_req_in = '{
-          offset: offset_t'({pop_entry_i.granule[GranuleWidth-1:2], 6'd0}),
-          line: 1'b1,
-          id: read_id(ScanReadHeader, header_pick)
-      };
+  typedef struct packed {
+    line_addr_t addr;
+    logic       half;
+    logic       line;
+    fill_idx_t  index;
+  } fill_req_t;
+
+  typedef struct packed {
+    line_addr_t addr;
+    slot_idx_t  index;
+  } slot_req_t;
+
+  header_req_t header_req_in;
+  header_req_t header_req;
+  logic        header_req_valid;
+  logic        header_req_take;
+
+  assign header_req_in = '{addr: pop_entry_i.granule[GranuleWidth-1:2], index: header_pick};
 
   sbg_fifo #(
-      .T    (scan_req_t),
+      .T    (header_req_t),
       .Depth(ReqDepth)
   ) u_header_req (
       .clk_i      (clk_i),
@@ -248,14 +268,14 @@ module sbg_scanner
 
   // descriptor fills and list lines share one rank, one id kept for fills
   logic      [          FillReads-1:0] fill_busy_q;
-  logic      [          FillReads-1:0] fill_list_q;
+  logic      [          ListReads-1:0] fill_list_q;
   list_rec_t                           list_rec_q     [ListReads];
   fill_idx_t                           list_pick;
   logic                                list_id_free;
   fill_idx_t                           fill_pick;
   logic      [$clog2(FillReads+1)-1:0] fill_idle;
-  scan_req_t                           fill_req_in;
-  scan_req_t                           fill_req_head;
+  fill_req_t                           fill_req_in;
+  fill_req_t                           fill_req_head;
   logic                                fill_req_push;
   logic                                fill_req_ready;
   logic                                fill_req_valid;
@@ -282,7 +302,7 @@ module sbg_scanner
   end
 
   sbg_fifo #(
-      .T    (scan_req_t),
+      .T    (fill_req_t),
       .Depth(ReqDepth)
   ) u_fill_req (
       .clk_i      (clk_i),
@@ -297,8 +317,8 @@ module sbg_scanner
       .count_o    (fill_req_count)
   );
 
-  scan_req_t                          slot_req_in;
-  scan_req_t                          slot_req_head;
+  slot_req_t                          slot_req_in;
+  slot_req_t                          slot_req_head;
   logic                               slot_req_push;
   logic                               slot_req_ready;
   logic                               slot_req_valid;
@@ -306,7 +326,7 @@ module sbg_scanner
   logic      [$clog2(ReqDepth+1)-1:0] slot_req_count;
 
   sbg_fifo #(
-      .T    (scan_req_t),
+      .T    (slot_req_t),
       .Depth(ReqDepth)
   ) u_slot_req (
       .clk_i      (clk_i),
@@ -328,31 +348,55 @@ module sbg_scanner
   localparam int unsigned LoWidth = 24;
   localparam int unsigned HiWidth = AddrWidth - LoWidth;
 
-  scan_req_t                           pick;
-  logic                                pick_valid;
-  logic                                advance;
-  logic                                low_valid_q;
-  logic       [           LoWidth-1:0] low_sum_q;
-  logic                                low_carry_q;
-  logic       [           HiWidth-1:0] low_high_q;
-  logic                                low_line_q;
-  client_id_t                          low_id_q;
-  logic       [             LoWidth:0] low_sum;
-  addr_t                               pick_addr;
-  rd_req_t                             out_in;
-  logic       [$clog2(OutDepth+1)-1:0] out_count;
+  // every scanner read is in the heap class, so the class is not queued
+  typedef struct packed {
+    addr_t      addr;
+    logic       line;
+    client_id_t id;
+  } out_req_t;
+
+  scan_req_t                            pick;
+  logic       [OffsetWidth-LoWidth-1:0] pick_high;
+  logic                                 pick_valid;
+  logic                                 advance;
+  logic                                 low_valid_q;
+  logic       [            LoWidth-1:0] low_sum_q;
+  logic                                 low_carry_q;
+  logic       [OffsetWidth-LoWidth-1:0] low_high_q;
+  logic                                 low_line_q;
+  client_id_t                           low_id_q;
+  logic       [              LoWidth:0] low_sum;
+  offset_t                              pick_addr;
+  out_req_t                             out_in;
+  out_req_t                             out_head;
+  logic       [ $clog2(OutDepth+1)-1:0] out_count;
 
   // later ranks go first, so they never wait behind the reads that caused them
   always_comb begin
-    slot_req_take   = 1'b0;
-    fill_req_take   = 1'b0;
+    slot_req_take = 1'b0;
+    fill_req_take = 1'b0;
     header_req_take = 1'b0;
-    pick            = header_req;
+    pick = '{
+        addr: line_addr_t'(header_req.addr),
+        half: 1'b0,
+        line: 1'b1,
+        id: read_id(ScanReadHeader, header_req.index)
+    };
     if (slot_req_valid) begin
-      pick          = slot_req_head;
+      pick = '{
+          addr: slot_req_head.addr,
+          half: 1'b0,
+          line: 1'b1,
+          id: read_id(ScanReadSlot, read_idx_t'(slot_req_head.index))
+      };
       slot_req_take = advance;
     end else if (fill_req_valid) begin
-      pick          = fill_req_head;
+      pick = '{
+          addr: fill_req_head.addr,
+          half: fill_req_head.half,
+          line: fill_req_head.line,
+          id: read_id(ScanReadFill, read_idx_t'(fill_req_head.index))
+      };
       fill_req_take = advance;
     end else begin
       header_req_take = advance;
@@ -384,7 +428,8 @@ module sbg_scanner
                 - flight_t'(rd_rsp_valid_i && rd_rsp_i.last);
     end
   end
-  assign pick_addr = addr_t'(pick.offset);
+  assign pick_addr = {pick.addr, pick.half, 5'd0};
+  assign pick_high = pick_addr[OffsetWidth-1:LoWidth];
   assign low_sum   = {1'b0, pick_addr[LoWidth-1:0]} + {1'b0, ctx_i.heap_pa_base[LoWidth-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,7 +444,7 @@ module sbg_scanner
     if (advance) begin
       low_sum_q   <= low_sum[LoWidth-1:0];
       low_carry_q <= low_sum[LoWidth];
-      low_high_q  <= pick_addr[AddrWidth-1:LoWidth];
+      low_high_q  <= pick_high;
       low_line_q  <= pick.line;
       low_id_q    <= pick.id;
     end
@@ -407,16 +452,16 @@ module sbg_scanner
 
   always_comb begin
     out_in = '0;
-    out_in.rng = RngHeap;
     out_in.addr = {
-      low_high_q + ctx_i.heap_pa_base[AddrWidth-1:LoWidth] + HiWidth'(low_carry_q), low_sum_q
+      HiWidth'(low_high_q) + ctx_i.heap_pa_base[AddrWidth-1:LoWidth] + HiWidth'(low_carry_q),
+      low_sum_q
     };
     out_in.line = low_line_q;
     out_in.id = low_id_q;
   end
 
   sbg_fifo #(
-      .T    (rd_req_t),
+      .T    (out_req_t),
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
@@ -426,52 +471,76 @@ module sbg_scanner
       .in_data_i  (out_in),
       .in_ready_o (unused_ready_2),
       .out_valid_o(rd_req_valid_o),
-      .out_data_o (rd_req_o),
+      .out_data_o (out_head),
       .out_ready_i(rd_req_ready_i),
       .count_o    (out_count)
   );
+
+  always_comb begin
+    rd_req_o      = '0;
+    rd_req_o.rng  = RngHeap;
+    rd_req_o.addr = out_head.addr;
+    rd_req_o.line = out_head.line;
+    rd_req_o.id   = out_head.id;
+  end
 
   // ==========================================================================
   // Line storage and extractor
   // ==========================================================================
 
-  logic                       gen_valid;
-  slot_job_t                  gen_job;
-  logic                       gen_ready;
-  logic                       fill_rsp_valid;
-  read_idx_t                  fill_rsp_idx;
-  logic                       hdr_valid;
-  line_slot_t                 hdr_line;
-  read_idx_t                  hdr_id;
-  offset_t                    hdr_desc;
-  logic       [         31:0] hdr_length;
-  logic                       hdr_ready;
-  logic                       list_line_valid;
-  line_slot_t                 list_line;
-  read_idx_t                  list_line_id;
-  logic                       list_line_ready;
-  logic                       list_read;
-  line_slot_t                 list_read_line;
-  logic       [          1:0] list_read_granule;
-  logic                       list_read_grant;
-  logic       [        127:0] list_data;
-  logic                       obj_release;
-  line_slot_t                 obj_release_line;
-  read_idx_t                  obj_release_id;
-  logic                       list_release;
-  line_slot_t                 list_release_line;
-  logic                       park_release;
-  line_slot_t                 park_release_line;
-  read_idx_t                  park_release_id;
-  logic                       hjob_valid;
-  word_mask_t                 hjob_mask;
-  logic       [          2:0] hjob_free;
-  logic       [SlotReads-1:0] slot_free;
-  logic                       slot_done;
-  logic                       store_busy;
-  logic                       slot_issue;
-  slot_idx_t                  slot_pick;
-  word_mask_t                 issue_mask;
+  logic                         gen_valid;
+  slot_job_t                    gen_job;
+  logic                         gen_ready;
+  logic                         fill_rsp_valid;
+  read_idx_t                    fill_rsp_idx;
+  logic                         hdr_valid;
+  line_slot_t                   hdr_line;
+  read_idx_t                    hdr_id;
+  offset_t                      hdr_desc;
+  logic         [         31:0] hdr_length;
+  logic                         hdr_ready;
+  logic                         list_line_valid;
+  line_slot_t                   list_line;
+  read_idx_t                    list_line_id;
+  logic                         list_line_ready;
+  logic                         list_read;
+  line_slot_t                   list_read_line;
+  logic         [          1:0] list_read_granule;
+  logic                         list_read_grant;
+  logic         [        127:0] list_data;
+  logic                         obj_release;
+  line_slot_t                   obj_release_line;
+  read_idx_t                    obj_release_id;
+  logic                         list_release;
+  line_slot_t                   list_release_line;
+  logic                         park_release;
+  line_slot_t                   park_release_line;
+  read_idx_t                    park_release_id;
+  logic                         hjob_valid;
+  word_mask_t                   hjob_mask;
+  logic         [          2:0] hjob_free;
+  logic         [SlotReads-1:0] slot_free;
+  logic         [          1:0] rsp_pos;
+  header_keep_t                 hdr_keep;
+  logic                         slot_done;
+  logic                         store_busy;
+  logic                         slot_issue;
+  slot_idx_t                    slot_pick;
+  word_mask_t                   issue_mask;
+
+  // The records are padded with zeros to every value of a read index, so no
+  // read passes the end of the array. Those ids never occur.
+  header_keep_t                 keep_padded       [2**ReadIdxWidth];
+
+  always_comb begin
+    for (int i = 0; i < 2 ** ReadIdxWidth; i++) begin
+      keep_padded[i] = (i < HeaderReads) ? header_keep_q[i] : '0;
+    end
+  end
+
+  // the header granule's place in its line, by the id of the beat
+  assign rsp_pos  = keep_padded[read_idx_t'(rd_rsp_i.id)].granule[1:0];
+  assign hdr_keep = keep_padded[hdr_id];
 
   sbg_scanner_store #(
       .rd_rsp_t   (rd_rsp_t),
@@ -479,7 +548,7 @@ module sbg_scanner
       .ListLines  (ListLines),
       .SlotLines  (SlotLines),
       .HeaderReads(HeaderReads),
-      .FillReads  (FillReads),
+      .ListReads  (ListReads),
       .SlotReads  (SlotReads)
   ) u_store (
       .clk_i                (clk_i),
@@ -490,9 +559,7 @@ module sbg_scanner
       .rsp_i                (rd_rsp_i),
       .fill_is_list_i       (fill_list_q),
       .room_o               (rd_room_o),
-      .header_issue_i       (pop_take),
-      .header_issue_idx_i   (header_pick),
-      .header_issue_pos_i   (pop_entry_i.granule[1:0]),
+      .header_pos_i         (rsp_pos),
       .slot_issue_i         (slot_issue),
       .slot_issue_idx_i     (read_idx_t'(slot_pick)),
       .slot_issue_mask_i    (issue_mask),
@@ -538,32 +605,32 @@ module sbg_scanner
   // Lookup, checks and dispatch
   // ==========================================================================
 
-  logic             verdict_valid;
-  granule_t         verdict_granule;
-  logic      [15:0] verdict_granules;
-  seq_t             verdict_seq;
-  logic             verdict_ok;
-  logic             verdict_ready;
-  logic      [ 2:0] range_free;
-  logic      [ 2:0] list_free;
-  logic             fill_req;
-  offset_t          fill_req_offset;
-  logic             fill_grant;
-  logic             range_push;
-  range_t           range;
-  logic             list_push;
-  list_rec_t        list_start;
-  logic      [ 1:0] obj_inc;
-  logic             obj_dec;
-  logic             obj_busy;
+  logic               verdict_valid;
+  granule_t           verdict_granule;
+  logic        [15:0] verdict_granules;
+  seq_t               verdict_seq;
+  logic               verdict_ok;
+  logic               verdict_ready;
+  logic        [ 2:0] range_free;
+  logic        [ 2:0] list_free;
+  logic               fill_req;
+  offset_t            fill_req_offset;
+  logic               fill_grant;
+  logic               range_push;
+  range_t             range;
+  logic               list_push;
+  list_start_t        list_start;
+  logic        [ 1:0] obj_inc;
+  logic               obj_dec;
+  logic               obj_busy;
 
   always_comb begin
-    header_rec.continuation = header_keep_q[hdr_id].continuation;
-    header_rec.granule      = header_keep_q[hdr_id].granule;
-    header_rec.seq          = header_keep_q[hdr_id].seq;
+    header_rec.continuation = hdr_keep.continuation;
+    header_rec.granule      = hdr_keep.granule;
+    header_rec.seq          = hdr_keep.seq;
     header_rec.chunk        = '0;
-    if (header_keep_q[hdr_id].continuation) begin
-      header_rec.chunk = chunk_q[header_keep_q[hdr_id].chunk_idx];
+    if (hdr_keep.continuation) begin
+      header_rec.chunk = chunk_q[hdr_keep.chunk_idx];
     end
   end
 
@@ -666,20 +733,22 @@ module sbg_scanner
   logic      walk_ready;
   logic      next_valid;
   list_rec_t next_rec;
-  read_idx_t next_id;
+  list_idx_t next_id;
   logic      next_ready;
   logic      list_done;
   logic      list_busy;
 
-  sbg_scanner_list u_list (
+  sbg_scanner_list #(
+      .ListReads(ListReads)
+  ) u_list (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .ctx_i             (ctx_i),
       .line_valid_i      (list_line_valid),
       .line_i            (list_line),
-      .line_id_i         (list_line_id),
-      .line_rec_i        (list_rec_q[list_line_id[$clog2(ListReads)-1:0]]),
+      .line_id_i         (list_idx_t'(list_line_id)),
+      .line_rec_i        (list_rec_q[list_idx_t'(list_line_id)]),
       .line_ready_o      (list_line_ready),
       .read_o            (list_read),
       .read_line_o       (list_read_line),
@@ -710,13 +779,13 @@ module sbg_scanner
   // ==========================================================================
 
   // list starts wait in a small queue until an id is free
-  list_rec_t                   list_head;
-  logic                        list_head_valid;
-  logic                        list_issue;
-  logic      [$clog2(2+1)-1:0] list_count;
+  list_start_t                   list_head;
+  logic                          list_head_valid;
+  logic                          list_issue;
+  logic        [$clog2(2+1)-1:0] list_count;
 
   sbg_fifo #(
-      .T    (list_rec_t),
+      .T    (list_start_t),
       .Depth(2)
   ) u_list_start (
       .clk_i      (clk_i),
@@ -743,23 +812,16 @@ module sbg_scanner
 
   always_comb begin
     if (next_valid) begin
-      fill_req_in = '{
-          offset: line_offset(next_rec.line),
-          line: 1'b1,
-          id: read_id(ScanReadFill, next_id)
-      };
+      fill_req_in = '{addr: next_rec.line, half: 1'b0, line: 1'b1, index: fill_idx_t'(next_id)};
     end else if (fill_grant) begin
       fill_req_in = '{
-          offset: fill_req_offset & ~offset_t'(31),
+          addr: fill_req_offset[OffsetWidth-1:6],
+          half: fill_req_offset[5],
           line: 1'b0,
-          id: read_id(ScanReadFill, read_idx_t'(fill_pick))
+          index: fill_pick
       };
     end else begin
-      fill_req_in = '{
-          offset: line_offset(list_head.line),
-          line: 1'b1,
-          id: read_id(ScanReadFill, read_idx_t'(list_pick))
-      };
+      fill_req_in = '{addr: list_head.line, half: 1'b0, line: 1'b1, index: list_pick};
     end
   end
 
@@ -773,11 +835,18 @@ module sbg_scanner
     end else begin
       if (fill_grant) begin
         fill_busy_q[fill_pick] <= 1'b1;
-        fill_list_q[fill_pick] <= 1'b0;
       end
       if (list_issue) begin
         fill_busy_q[list_pick] <= 1'b1;
-        fill_list_q[list_pick] <= 1'b1;
+      end
+      // list lines use only the lowest fill ids
+      for (int i = 0; i < ListReads; i++) begin
+        if (fill_grant && (fill_pick == fill_idx_t'(i))) begin
+          fill_list_q[i] <= 1'b0;
+        end
+        if (list_issue && (list_pick == fill_idx_t'(i))) begin
+          fill_list_q[i] <= 1'b1;
+        end
       end
       if (fill_rsp_valid) begin
         fill_busy_q[fill_idx_t'(fill_rsp_idx)] <= 1'b0;
@@ -790,10 +859,17 @@ module sbg_scanner
 
   always_ff @(posedge clk_i) begin
     if (list_issue) begin
-      list_rec_q[list_pick[$clog2(ListReads)-1:0]] <= list_head;
+      list_rec_q[list_idx_t'(list_pick)] <= '{
+          first: 1'b1,
+          granule: list_head.granule,
+          seq: list_head.seq,
+          granules: list_head.granules,
+          line: list_head.line,
+          count: '0
+      };
     end
     if (next_valid && next_ready) begin
-      list_rec_q[next_id[$clog2(ListReads)-1:0]] <= next_rec;
+      list_rec_q[next_id] <= next_rec;
     end
   end
 
@@ -829,11 +905,7 @@ module sbg_scanner
   assign slot_issue = (walk_valid || gen_valid) && count_room;
   assign issue_mask = job.mask;
   assign slot_req_push = slot_issue;
-  assign slot_req_in = '{
-          offset: line_offset(job.line),
-          line: 1'b1,
-          id: read_id(ScanReadSlot, read_idx_t'(slot_pick))
-      };
+  assign slot_req_in = '{addr: job.line, index: slot_pick};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -877,7 +949,8 @@ module sbg_scanner
   assign unused_bits = ^{pop_entry_i.reserved, header_req_ready, store_busy, obj_busy,
                          unused_ready_1, unused_ready_2, unused_ready_3,
                          gen_busy, list_busy, slot_req_count, fill_req_count,
-                         list_line_id[ReadIdxWidth-1:FillWidth], fill_rsp_idx};
+                         list_line_id[ReadIdxWidth-1:ListWidth], fill_rsp_idx,
+                         fill_req_offset[4:0]};
 
   // ==========================================================================
   // Assertions

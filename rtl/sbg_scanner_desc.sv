@@ -134,7 +134,6 @@ module sbg_scanner_desc
   logic   [Entries-1:0] valid_q;
   logic                 read_valid_q;
   logic                 collide_q;
-  tag_t                 read_tag_q;
   entry_t               read_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,7 +141,6 @@ module sbg_scanner_desc
       valid_q      <= '0;
       read_valid_q <= 1'b0;
       collide_q    <= 1'b0;
-      read_tag_q   <= '0;
     end else if (clear_i) begin
       valid_q      <= '0;
       read_valid_q <= 1'b0;
@@ -153,7 +151,6 @@ module sbg_scanner_desc
       end
       read_valid_q <= lookup_i && valid_q[lookup_index];
       collide_q    <= lookup_i && fill_take && (wake_index_o == lookup_index);
-      read_tag_q   <= lookup_offset_i[TagLsb+:TagBits];
     end
   end
 
@@ -176,7 +173,8 @@ module sbg_scanner_desc
   assign lookup_data_o    = read_entry;
 
   logic unused_bits;
-  assign unused_bits = ^{read_tag_q, lookup_offset_i[IndexLsb-1:0], query_offset_i,
+  assign unused_bits = ^{lookup_offset_i[IndexLsb-1:0], lookup_offset_i[TagLsb+:TagBits],
+                         query_offset_i,
                          fill_rsp_i.beat, fill_rsp_i.last, fill_rsp_i.err, fill_rsp_i.poison,
                          fill_rsp_i.id};
 

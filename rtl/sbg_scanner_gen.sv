@@ -65,21 +65,28 @@ module sbg_scanner_gen
   assign range_free_o = 3'(RangeDepth) - 3'(range_count);
 
   // ==========================================================================
-  // Slot words of the bitmap from the header line base
+  // Bitmap slots from the header line base
   // ==========================================================================
 
-  logic [BitmapWords-1:0] expanded;
+  // The bitmap is kept one bit a slot, so a line takes 16 bits of it in the
+  // compressed mode and 8 in the other.
+  logic [BitmapSlots-1:0] placed;
+  logic [            1:0] position;
+
+  assign position = range_head.granule[1:0];
 
   always_comb begin
-    expanded = '0;
-    for (int i = 0; i < 64; i++) begin
-      if (compressed_i) begin
-        expanded[i] = range_head.bitmap[i];
-      end else begin
-        expanded[2*i] = range_head.bitmap[i];
+    if (compressed_i) begin
+      placed = BitmapSlots'(range_head.bitmap) << {position, 2'b00};
+      if (range_head.skip) begin
+        placed = placed >> 16;
+      end
+    end else begin
+      placed = BitmapSlots'(range_head.bitmap) << {position, 1'b0};
+      if (range_head.skip) begin
+        placed = placed >> 8;
       end
     end
-    expanded = expanded << {range_head.position, 2'b00};
   end
 
   // ==========================================================================
@@ -91,7 +98,7 @@ module sbg_scanner_gen
 
   // the range at the head of the queue is the one being walked
   assign active_q_range = range_head;
-  logic       [BitmapWords-1:0] bits_q;
+  logic       [BitmapSlots-1:0] bits_q;
   line_addr_t                   line_q;
   span_t                        left_q;
   logic                         first_q;
@@ -106,15 +113,20 @@ module sbg_scanner_gen
   logic                         step;
 
   always_comb begin
-    word_low  = first_q ? active_q_range.word_first : 4'd0;
+    word_low  = first_q ? {active_q_range.word_first, 2'd0} : 4'd0;
     word_high = (left_q == '0) ? active_q_range.word_last : 4'd15;
     for (int w = 0; w < WordsPerLine; w++) begin
       range_mask[w] = (4'(w) >= word_low) && (4'(w) <= word_high);
     end
-    if (active_q_range.use_bitmap) begin
+    if (!active_q_range.use_bitmap) begin
+      pattern = compressed_i ? 16'hFFFF : 16'h5555;
+    end else if (compressed_i) begin
       pattern = bits_q[WordsPerLine-1:0];
     end else begin
-      pattern = compressed_i ? 16'hFFFF : 16'h5555;
+      pattern = '0;
+      for (int i = 0; i < WordsPerLine / 2; i++) begin
+        pattern[2*i] = bits_q[i];
+      end
     end
     mask = range_mask & pattern;
   end
@@ -151,10 +163,10 @@ module sbg_scanner_gen
 
   always_ff @(posedge clk_i) begin
     if (range_load) begin
-      bits_q <= range_head.skip ? (expanded >> WordsPerLine) : expanded;
+      bits_q <= placed;
       line_q <= range_head.first;
     end else if (step) begin
-      bits_q <= bits_q >> WordsPerLine;
+      bits_q <= compressed_i ? (bits_q >> 16) : (bits_q >> 8);
       line_q <= line_q + line_addr_t'(1);
     end
   end
@@ -172,18 +184,20 @@ module sbg_scanner_gen
   // Continuations
   // ==========================================================================
 
-  stack_entry_t cont_in;
-  logic [$clog2(ContDepth+1)-1:0] cont_count;
+  // the kind of every queued entry is a continuation, so it is not kept
+  typedef struct packed {
+    chunk_t   chunk;
+    granule_t granule;
+  } cont_t;
 
-  always_comb begin
-    cont_in         = '0;
-    cont_in.kind    = EntryContinuation;
-    cont_in.chunk   = active_q_range.next_chunk;
-    cont_in.granule = active_q_range.granule;
-  end
+  cont_t                           cont_in;
+  cont_t                           cont_head;
+  logic  [$clog2(ContDepth+1)-1:0] cont_count;
+
+  assign cont_in = '{chunk: active_q_range.next_chunk, granule: active_q_range.granule};
 
   sbg_fifo #(
-      .T    (stack_entry_t),
+      .T    (cont_t),
       .Depth(ContDepth)
   ) u_cont_fifo (
       .clk_i      (clk_i),
@@ -193,18 +207,25 @@ module sbg_scanner_gen
       .in_data_i  (cont_in),
       .in_ready_o (cont_in_ready),
       .out_valid_o(cont_valid_o),
-      .out_data_o (cont_entry_o),
+      .out_data_o (cont_head),
       .out_ready_i(cont_ready_i),
       .count_o    (cont_count)
   );
+
+  always_comb begin
+    cont_entry_o         = '0;
+    cont_entry_o.kind    = EntryContinuation;
+    cont_entry_o.chunk   = cont_head.chunk;
+    cont_entry_o.granule = cont_head.granule;
+  end
 
   assign cont_done_o = cont_valid_o && cont_ready_i && !flush_i;
   assign busy_o      = range_valid || cont_valid_o;
 
   logic unused_bits;
-  assign unused_bits = ^{cont_count, bits_q[BitmapWords-1:WordsPerLine], unused_range_ready,
+  assign unused_bits = ^{cont_count, bits_q[BitmapSlots-1:WordsPerLine], unused_range_ready,
                          active_q_range.first, active_q_range.lines, active_q_range.bitmap,
-                         active_q_range.position, active_q_range.skip};
+                         active_q_range.skip};
 
   // ==========================================================================
   // Assertions

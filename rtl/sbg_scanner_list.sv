@@ -5,7 +5,9 @@
 module sbg_scanner_list
   import sbg_pkg::*;
   import sbg_scanner_pkg::*;
-(
+#(
+    parameter int unsigned ListReads = 2
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input logic     flush_i,
@@ -15,11 +17,11 @@ module sbg_scanner_list
     /* verilator lint_on UNUSEDSIGNAL */
 
     // list line written, with the record of its read
-    input  logic       line_valid_i,
-    input  line_slot_t line_i,
-    input  read_idx_t  line_id_i,
-    input  list_rec_t  line_rec_i,
-    output logic       line_ready_o,
+    input  logic                               line_valid_i,
+    input  line_slot_t                         line_i,
+    input  logic       [$clog2(ListReads)-1:0] line_id_i,
+    input  list_rec_t                          line_rec_i,
+    output logic                               line_ready_o,
 
     // granule reads from line storage
     output logic               read_o,
@@ -42,10 +44,10 @@ module sbg_scanner_list
     input  logic      job_ready_i,
 
     // next list line, on the same read id
-    output logic      next_valid_o,
-    output list_rec_t next_rec_o,
-    output read_idx_t next_id_o,
-    input  logic      next_ready_i,
+    output logic                              next_valid_o,
+    output list_rec_t                         next_rec_o,
+    output logic      [$clog2(ListReads)-1:0] next_id_o,
+    input  logic                              next_ready_i,
 
     // line given back
     output logic       release_o,
@@ -53,6 +55,11 @@ module sbg_scanner_list
     output logic       done_o,
     output logic       busy_o
 );
+
+  typedef logic [$clog2(ListReads)-1:0] list_idx_t;
+
+  // list entries are at least 4-byte aligned, so their two low bits are not kept
+  typedef logic [31:2] entry_t;
 
   typedef enum logic [3:0] {
     WIdle    = 4'd0,
@@ -69,14 +76,14 @@ module sbg_scanner_list
   } walk_e;
 
   walk_e                         state_q;
-  list_rec_t                     rec_q;
+  list_start_t                   rec_q;
   line_slot_t                    line_q;
-  read_idx_t                     id_q;
-  logic        [          127:0] data_q;
+  list_idx_t                     id_q;
+  entry_t      [            3:0] data_q;
   logic        [            1:0] granule_q;
   logic        [            1:0] word_q;
   list_count_t                   left_q;
-  logic        [OffsetWidth+1:0] end_q;
+  logic        [  OffsetWidth:2] end_q;
   logic                          ok_q;
   logic                          group_q;
   line_addr_t                    group_line_q;
@@ -93,10 +100,12 @@ module sbg_scanner_list
   logic                          granule_end;
   logic        [           31:0] count_word;
   offset_t                       list_base;
+  logic        [OffsetWidth+1:0] list_end;
+  entry_t      [            3:0] read_entries;
 
   assign object = offset_t'({rec_q.granule, 4'd0});
   assign list_base = line_offset(rec_q.line);
-  assign entry = data_q[32*word_q+:32];
+  assign entry = {data_q[word_q], 2'd0};
   assign in_count = (left_q != '0);
   assign in_object = entry < {12'd0, rec_q.granules, 4'd0};
   assign slot       = ctx_i.compressed ? ((object + offset_t'(entry)) & ~offset_t'(3))
@@ -104,9 +113,17 @@ module sbg_scanner_list
   assign slot_line = slot[OffsetWidth-1:6];
   assign new_group = group_q && (group_line_q != slot_line);
   assign count_word = read_data_i[31:0];
+  assign list_end = (OffsetWidth + 2)'(list_base) + (OffsetWidth + 2)'(4)
+                  + ((OffsetWidth + 2)'(count_word[ListCountWidth-1:0]) << 2);
+
+  always_comb begin
+    for (int w = 0; w < 4; w++) begin
+      read_entries[w] = read_data_i[32*w+2+:30];
+    end
+  end
 
   logic unused_bits;
-  assign unused_bits = ^slot[1:0];
+  assign unused_bits = ^{slot[1:0], list_end[OffsetWidth+1], list_end[1:0]};
 
   // an entry that opens a new line first hands over the open group
   assign walk_step = (state_q == WWalk) && (!(in_count && in_object && new_group) || job_ready_i);
@@ -149,7 +166,7 @@ module sbg_scanner_list
           state_q <= WCheck;
         end
         WCheck: begin
-          ok_q    <= ok_q && (end_q <= (OffsetWidth + 2)'(ctx_i.heap_limit));
+          ok_q    <= ok_q && ({end_q, 2'd0} <= (OffsetWidth + 1)'(ctx_i.heap_limit));
           state_q <= WVerdict;
         end
         WVerdict: begin
@@ -210,16 +227,20 @@ module sbg_scanner_list
 
   always_ff @(posedge clk_i) begin
     if (line_valid_i && line_ready_o) begin
-      rec_q  <= line_rec_i;
+      rec_q <= '{
+          granule: line_rec_i.granule,
+          seq: line_rec_i.seq,
+          granules: line_rec_i.granules,
+          line: line_rec_i.line
+      };
       line_q <= line_i;
-      id_q   <= line_id_i;
+      id_q <= line_id_i;
     end
     if (state_q == WCountData) begin
-      end_q <= (OffsetWidth + 2)'(list_base) + (OffsetWidth + 2)'(4)
-             + ((OffsetWidth + 2)'(count_word[ListCountWidth-1:0]) << 2);
+      end_q <= list_end[OffsetWidth:2];
     end
     if ((state_q == WData) || (state_q == WCountData)) begin
-      data_q <= read_data_i;
+      data_q <= read_entries;
     end
   end
 
@@ -243,10 +264,14 @@ module sbg_scanner_list
                                  || ((state_q == WFlush) && group_q));
 
   always_comb begin
-    next_rec_o       = rec_q;
-    next_rec_o.first = 1'b0;
-    next_rec_o.line  = rec_q.line + line_addr_t'(1);
-    next_rec_o.count = left_q;
+    next_rec_o = '{
+        first: 1'b0,
+        granule: rec_q.granule,
+        seq: rec_q.seq,
+        granules: rec_q.granules,
+        line: rec_q.line + line_addr_t'(1),
+        count: left_q
+    };
   end
 
   assign next_valid_o = (state_q == WNext) && !flush_i;

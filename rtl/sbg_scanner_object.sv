@@ -52,20 +52,20 @@ module sbg_scanner_object
     input  rd_rsp_t                         fill_rsp_i,
 
     // dispatch
-    output logic             release_o,
-    output line_slot_t       release_line_o,
-    output read_idx_t        release_id_o,
-    output logic             park_release_o,
-    output line_slot_t       park_release_line_o,
-    output read_idx_t        park_release_id_o,
-    output logic             job_push_o,
-    output word_mask_t       job_mask_o,
-    output logic             range_push_o,
-    output range_t           range_o,
-    output logic             list_push_o,
-    output list_rec_t        list_o,
-    output logic       [1:0] work_inc_o,
-    output logic             work_dec_o,
+    output logic              release_o,
+    output line_slot_t        release_line_o,
+    output read_idx_t         release_id_o,
+    output logic              park_release_o,
+    output line_slot_t        park_release_line_o,
+    output read_idx_t         park_release_id_o,
+    output logic              job_push_o,
+    output word_mask_t        job_mask_o,
+    output logic              range_push_o,
+    output range_t            range_o,
+    output logic              list_push_o,
+    output list_start_t       list_o,
+    output logic        [1:0] work_inc_o,
+    output logic              work_dec_o,
 
     // clears, live adds and bad references
     output logic            clear_valid_o,
@@ -105,12 +105,23 @@ module sbg_scanner_object
   localparam int unsigned DescElemLsb = 12;
   localparam int unsigned DescGranulesLsb = 16;
   localparam int unsigned DescTagLsb = 96;
+  localparam int unsigned ChunkShift = ChunkLog2 + 2;
 
   typedef logic [ElemWidth-1:0] elem_t;
 
+  // descriptor fields that the checks read
+  typedef struct packed {
+    logic [TagBits-1:0] tag;
+    logic [7:0]         code;
+    logic [1:0]         kind;
+    logic               list;
+    logic [1:0]         elem_log2;
+    logic [15:0]        granules;
+    logic [63:0]        word1;
+  } desc_fields_t;
+
   // what the stages after the lookup keep of an object
   typedef struct packed {
-    obj_source_e source;
     header_rec_t entry;
     logic        line_valid;
     line_slot_t  line;
@@ -273,11 +284,22 @@ module sbg_scanner_object
   // Stage 2: tag compare, descriptor fields and size
   // ==========================================================================
 
-  logic            s2_valid_q;
-  obj_in_t         s2_obj_q;
-  logic            s2_found_q;
-  logic            s2_desc_ok_q;
-  logic    [127:0] s2_data_q;
+  logic         s2_valid_q;
+  obj_in_t      s2_obj_q;
+  logic         s2_found_q;
+  logic         s2_desc_ok_q;
+  desc_fields_t s2_data_q;
+  desc_fields_t s1_fields;
+
+  assign s1_fields = '{
+          tag: desc_data[DescTagLsb+:TagBits],
+          code: desc_data[64+:8],
+          kind: desc_data[64+DescKindLsb+:2],
+          list: desc_data[64+DescListBit],
+          elem_log2: desc_data[64+DescElemLsb+:2],
+          granules: desc_data[64+DescGranulesLsb+:16],
+          word1: desc_data[63:0]
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,7 +314,7 @@ module sbg_scanner_object
       s2_obj_q     <= s1_obj_q;
       s2_found_q   <= desc_valid && !desc_collide;
       s2_desc_ok_q <= (s1_obj_q.desc[3:0] == '0) && (s1_obj_q.desc < ctx_i.heap_limit);
-      s2_data_q    <= desc_data;
+      s2_data_q    <= s1_fields;
     end
   end
 
@@ -314,13 +336,13 @@ module sbg_scanner_object
   logic             chunk_empty;
 
   always_comb begin
-    hit = s2_found_q && (s2_data_q[DescTagLsb+:TagBits] == s2_obj_q.desc[TagLsb+:TagBits]);
-    code = s2_data_q[64+:8];
-    kind = obj_kind_e'(s2_data_q[64+DescKindLsb+:2]);
-    list_flag = s2_data_q[64+DescListBit];
-    elem_log2 = s2_data_q[64+DescElemLsb+:2];
-    granules = s2_data_q[64+DescGranulesLsb+:16];
-    word1 = s2_data_q[63:0];
+    hit = s2_found_q && (s2_data_q.tag == s2_obj_q.desc[TagLsb+:TagBits]);
+    code = s2_data_q.code;
+    kind = obj_kind_e'(s2_data_q.kind);
+    list_flag = s2_data_q.list;
+    elem_log2 = s2_data_q.elem_log2;
+    granules = s2_data_q.granules;
+    word1 = s2_data_q.word1;
     type_ok   = (code == TypeDescCode) && (kind != KindInvalid)
              && ((kind != KindInstance) || (granules != '0));
 
@@ -356,25 +378,38 @@ module sbg_scanner_object
     OutAddBad = 3'd6
   } outcome_e;
 
-  logic                       s3_valid_q;
-  obj_core_t                  s3_obj_q;
-  outcome_e                   s3_out_q;
-  size_t                      s3_size_q;
-  logic      [ OffsetWidth:0] s3_end_q;
-  size_t                      s3_rel_first_q;
-  size_t                      s3_rel_end_q;
-  logic                       s3_cont_q;
-  logic                       s3_bitmap_q;
-  logic      [          63:0] s3_word1_q;
-  logic      [QuarterWidth:0] s3_bad_low_q;
-  logic      [QuarterWidth:0] s3_bad_mid_q;
+  // Sizes, ends and slot offsets are multiples of 16 or 4 bytes, so the
+  // registers below start at their lowest bit that can vary.
+  logic                        s3_valid_q;
+  obj_core_t                   s3_obj_q;
+  outcome_e                    s3_out_q;
+  logic      [  SizeWidth-1:4] s3_size_q;
+  logic      [OffsetWidth-1:4] s3_end_q;
+  logic      [   ChunkWidth:0] s3_rel_first_q;
+  logic      [  SizeWidth-1:2] s3_rel_end_q;
+  logic                        s3_cont_q;
+  logic                        s3_bitmap_q;
+  logic      [           63:0] s3_word1_q;
+  logic      [ QuarterWidth:0] s3_bad_low_q;
+  logic      [ QuarterWidth:0] s3_bad_mid_q;
 
-  outcome_e                   s2_out;
-  size_t                      bitmap_span;
-  offset_t                    s2_object;
+  outcome_e                    s2_out;
+  size_t                       bitmap_span;
+  size_t                       rel_end;
+  offset_t                     s2_object;
+  offset_t                     s2_end;
 
   assign s2_object   = offset_t'({s2_obj_q.entry.granule, 4'd0});
+  assign s2_end      = s2_object + offset_t'(size);
   assign bitmap_span = size_t'(64) << slot_log2;
+
+  always_comb begin
+    if (kind == KindInstance) begin
+      rel_end = (size < bitmap_span) ? size : bitmap_span;
+    end else begin
+      rel_end = size_t'(ArrayDataOffset) + (size_t'(elem_end) << slot_log2);
+    end
+  end
 
   always_comb begin
     if (s2_obj_q.source == ObjListOk) begin
@@ -408,15 +443,14 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       s3_obj_q <= '{
-          source: s2_obj_q.source,
           entry: s2_obj_q.entry,
           line_valid: s2_obj_q.line_valid,
           line: s2_obj_q.line,
           id: s2_obj_q.id
       };
       s3_out_q <= s2_out;
-      s3_size_q <= size;
-      s3_end_q <= {1'b0, s2_object} + (OffsetWidth + 1)'(size);
+      s3_size_q <= size[SizeWidth-1:4];
+      s3_end_q <= s2_end[OffsetWidth-1:4];
       s3_cont_q <= cont_needed;
       s3_bitmap_q <= (kind == KindInstance);
       s3_word1_q <= word1;
@@ -424,12 +458,14 @@ module sbg_scanner_object
                     + {1'b0, s2_object[QuarterWidth-1:0]};
       s3_bad_mid_q <= {1'b0, ctx_i.heap_va_base[HalfWidth-1:QuarterWidth]}
                     + {1'b0, s2_object[HalfWidth-1:QuarterWidth]};
+      s3_rel_end_q <= rel_end[SizeWidth-1:2];
+      // the first slot of a chunk, in units of 2^ChunkShift bytes
       if (kind == KindInstance) begin
         s3_rel_first_q <= '0;
-        s3_rel_end_q   <= (size < bitmap_span) ? size : bitmap_span;
+      end else if (ctx_i.compressed) begin
+        s3_rel_first_q <= {1'b0, s2_obj_q.entry.chunk};
       end else begin
-        s3_rel_first_q <= size_t'(ArrayDataOffset) + (size_t'(elem_first) << slot_log2);
-        s3_rel_end_q   <= size_t'(ArrayDataOffset) + (size_t'(elem_end) << slot_log2);
+        s3_rel_first_q <= {s2_obj_q.entry.chunk, 1'b0};
       end
     end
   end
@@ -438,24 +474,29 @@ module sbg_scanner_object
   // Stage 4: top-at-mark-start, list checks, absolute range
   // ==========================================================================
 
-  logic                    s4_valid_q;
-  obj_core_t               s4_obj_q;
-  outcome_e                s4_out_q;
-  size_t                   s4_size_q;
-  offset_t                 s4_first_q;
-  offset_t                 s4_last_q;
-  logic                    s4_cont_q;
-  logic                    s4_bitmap_q;
-  logic      [       63:0] s4_word1_q;
-  logic      [HalfWidth:0] s4_bad_lo_q;
+  logic                        s4_valid_q;
+  obj_core_t                   s4_obj_q;
+  outcome_e                    s4_out_q;
+  logic      [  SizeWidth-1:4] s4_size_q;
+  logic      [OffsetWidth-1:4] s4_first_q;
+  logic      [OffsetWidth-1:2] s4_last_q;
+  logic                        s4_cont_q;
+  logic                        s4_bitmap_q;
+  logic      [           63:0] s4_word1_q;
+  logic      [    HalfWidth:0] s4_bad_lo_q;
 
-  offset_t                 s3_object;
-  logic                    above_tams;
-  logic                    list_ok;
-  outcome_e                s3_out;
+  offset_t                     s3_object;
+  offset_t                     s3_first;
+  offset_t                     s3_last;
+  logic                        above_tams;
+  logic                        list_ok;
+  outcome_e                    s3_out;
 
   assign s3_object = offset_t'({s3_obj_q.entry.granule, 4'd0});
-  assign above_tams = s3_end_q > {1'b0, ctx_i.tams};
+  assign s3_first  = s3_object + offset_t'({s3_rel_first_q, ChunkShift'(0)})
+                   + (s3_bitmap_q ? offset_t'(0) : offset_t'(ArrayDataOffset));
+  assign s3_last = s3_object + offset_t'({s3_rel_end_q, 2'd0}) - offset_t'(1);
+  assign above_tams = {s3_end_q, 4'd0} > ctx_i.tams;
   assign list_ok    = (s3_word1_q[63:OffsetWidth] == '0) && (s3_word1_q[5:0] == '0)
                    && (s3_word1_q[OffsetWidth-1:0] < ctx_i.heap_limit);
 
@@ -485,8 +526,8 @@ module sbg_scanner_object
       s4_obj_q <= s3_obj_q;
       s4_out_q <= s3_out;
       s4_size_q <= s3_size_q;
-      s4_first_q <= s3_object + offset_t'(s3_rel_first_q);
-      s4_last_q <= s3_object + offset_t'(s3_rel_end_q) - offset_t'(1);
+      s4_first_q <= s3_first[OffsetWidth-1:4];
+      s4_last_q <= s3_last[OffsetWidth-1:2];
       s4_cont_q <= s3_cont_q;
       s4_bitmap_q <= s3_bitmap_q;
       s4_word1_q <= s3_word1_q;
@@ -504,9 +545,9 @@ module sbg_scanner_object
   logic    s5_valid_q;
   obj_core_t s5_obj_q;
   outcome_e s5_out_q;
-  size_t   s5_size_q;
-  offset_t s5_first_q;
-  offset_t s5_last_q;
+  logic [SizeWidth-1:4] s5_size_q;
+  logic [OffsetWidth-1:4] s5_first_q;
+  logic [OffsetWidth-1:2] s5_last_q;
   logic    s5_cont_q;
   logic    s5_bitmap_q;
   logic [63:0] s5_word1_q;
@@ -540,7 +581,8 @@ module sbg_scanner_object
       s4_pattern = ctx_i.compressed ? 16'hFFFF : 16'h5555;
     end
     for (int w = 0; w < WordsPerLine; w++) begin
-      s4_head_mask[w] = s4_pattern[w] && (4'(w) >= s4_first_q[5:2]) && (4'(w) <= s4_word_high);
+      s4_head_mask[w] = s4_pattern[w] && (4'(w) >= {s4_first_q[5:4], 2'd0})
+                     && (4'(w) <= s4_word_high);
     end
   end
 
@@ -594,10 +636,9 @@ module sbg_scanner_object
     range_o            = '0;
     range_o.first      = header_used ? first_addr + line_addr_t'(1) : first_addr;
     range_o.lines      = span_t'(s5_last_q[OffsetWidth-1:6] - range_o.first);
-    range_o.word_first = header_used ? 4'd0 : s5_first_q[5:2];
+    range_o.word_first = header_used ? 2'd0 : s5_first_q[5:4];
     range_o.word_last  = s5_last_q[5:2];
     range_o.use_bitmap = s5_bitmap_q;
-    range_o.position   = s5_obj_q.entry.granule[1:0];
     range_o.bitmap     = s5_word1_q;
     range_o.skip       = header_used;
     range_o.cont_valid = s5_cont_q;
@@ -605,7 +646,6 @@ module sbg_scanner_object
     range_o.next_chunk = s5_obj_q.entry.chunk + chunk_t'(1);
 
     list_o             = '0;
-    list_o.first       = 1'b1;
     list_o.granule     = s5_obj_q.entry.granule;
     list_o.seq         = s5_obj_q.entry.seq;
     list_o.granules    = s5_size_q[19:4];
@@ -705,10 +745,10 @@ module sbg_scanner_object
   // ==========================================================================
 
   typedef struct packed {
-    region_t region;
-    size_t   bytes;
-    logic    ok;
-    seq_t    seq;
+    region_t              region;
+    logic [SizeWidth-1:4] bytes;
+    logic                 ok;
+    seq_t                 seq;
   } add_item_t;
 
   add_item_t                            add_out;
@@ -759,7 +799,7 @@ module sbg_scanner_object
   end
 
   assign live_add_region_o = add_out.region;
-  assign live_add_bytes_o  = add_out.bytes;
+  assign live_add_bytes_o  = {add_out.bytes, 4'd0};
   assign live_add_ok_o     = add_out.ok;
   assign add_free          = credit_t'(AddDepth) - credit_t'(add_count);
 
@@ -812,8 +852,8 @@ module sbg_scanner_object
   end
 
   logic unused_bits;
-  assign unused_bits = ^{s5_size_q[SizeWidth-1:20], s5_size_q[3:0], s4_obj_q.source,
-                         s5_obj_q.source, s5_last_q[5:0] == 6'd0, header_desc_i[0], unused_ready_1, unused_ready_2};
+  assign unused_bits = ^{header_desc_i[0], rel_end[1:0], s2_end[3:0], s3_first[3:0], s3_last[1:0],
+                         unused_ready_1, unused_ready_2};
 
   // ==========================================================================
   // Assertions
@@ -843,7 +883,7 @@ module sbg_scanner_object
 
   a_range_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-                   range_push_o |-> (s5_last_q >= s5_first_q)
+                   range_push_o |-> ({s5_last_q, 2'd3} >= {s5_first_q, 4'd0})
                                     && ((s5_last_q[OffsetWidth-1:6] - first_addr) < 34));
 
   a_clear_hold :

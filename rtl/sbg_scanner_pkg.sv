@@ -16,7 +16,7 @@ package sbg_scanner_pkg;
   localparam int unsigned SlotIdxWidth = 4;
   localparam int unsigned ReadIdxWidth = 4;
   localparam int unsigned SpanLines = 6;
-  localparam int unsigned BitmapWords = 144;
+  localparam int unsigned BitmapSlots = 64 + 12;
   localparam int unsigned ListCountWidth = 12;
   localparam int unsigned SeqWidth = 6;
 
@@ -65,10 +65,9 @@ package sbg_scanner_pkg;
   typedef struct packed {
     line_addr_t  first;
     span_t       lines;
-    logic [3:0]  word_first;
+    logic [3:2]  word_first;
     logic [3:0]  word_last;
     logic        use_bitmap;
-    logic [1:0]  position;
     logic [63:0] bitmap;
     logic        skip;
     logic        cont_valid;
@@ -86,15 +85,24 @@ package sbg_scanner_pkg;
     list_count_t count;
   } list_rec_t;
 
+  // offset list start, before its first line is read
+  typedef struct packed {
+    granule_t    granule;
+    seq_t        seq;
+    logic [15:0] granules;
+    line_addr_t  line;
+  } list_start_t;
+
   // one line of slots to read
   typedef struct packed {
     line_addr_t line;
     word_mask_t mask;
   } slot_job_t;
 
-  // read request before translation
+  // read request before translation, a line or the half line in bit 5
   typedef struct packed {
-    offset_t    offset;
+    line_addr_t addr;
+    logic       half;
     logic       line;
     client_id_t id;
   } scan_req_t;

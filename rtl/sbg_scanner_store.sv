@@ -7,12 +7,12 @@ module sbg_scanner_store
   import sbg_scanner_pkg::*;
 #(
     parameter type         rd_rsp_t    = mem_rd_rsp_t,
-    parameter int unsigned HeaderLines = 4,
+    parameter int unsigned HeaderLines = 6,
     parameter int unsigned ListLines   = 2,
-    parameter int unsigned SlotLines   = 10,
+    parameter int unsigned SlotLines   = 8,
     parameter int unsigned HeaderReads = 13,
-    parameter int unsigned FillReads   = 4,
-    parameter int unsigned SlotReads   = 5
+    parameter int unsigned ListReads   = 2,
+    parameter int unsigned SlotReads   = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,16 +22,14 @@ module sbg_scanner_store
     // read data and room per read kind
     input  logic                       rsp_valid_i,
     input  rd_rsp_t                    rsp_i,
-    input  logic    [   FillReads-1:0] fill_is_list_i,
+    input  logic    [   ListReads-1:0] fill_is_list_i,
+    input  logic    [             1:0] header_pos_i,
     output logic    [NumScanReads-1:0] room_o,
 
-    // records written when a read is issued
-    input logic             header_issue_i,
-    input read_idx_t        header_issue_idx_i,
-    input logic       [1:0] header_issue_pos_i,
-    input logic             slot_issue_i,
-    input read_idx_t        slot_issue_idx_i,
-    input word_mask_t       slot_issue_mask_i,
+    // slot masks written when a read is issued
+    input logic       slot_issue_i,
+    input read_idx_t  slot_issue_idx_i,
+    input word_mask_t slot_issue_mask_i,
 
     // descriptor fill beats
     output logic      fill_valid_o,
@@ -102,10 +100,8 @@ module sbg_scanner_store
   localparam int unsigned BeatBits = 2 * GranuleBits;
   localparam int unsigned JobDepth = 2;
 
-  localparam int unsigned HeaderIdxWidth = $clog2(HeaderLines);
   localparam int unsigned SlotIdxWidth2 = $clog2(SlotReads);
 
-  typedef logic [HeaderIdxWidth-1:0] header_line_t;
   typedef logic [SlotIdxWidth2-1:0] slot_read_t;
   typedef logic [RamAddrWidth-1:0] ram_addr_t;
   typedef logic [GranuleBits-1:0] granule_data_t;
@@ -126,7 +122,6 @@ module sbg_scanner_store
   typedef struct packed {
     line_slot_t line;
     logic       header;
-    word_mask_t mask;
   } extract_job_t;
 
   logic             unused_ready_1;
@@ -152,9 +147,18 @@ module sbg_scanner_store
   line_slot_t       beat_line;
 
   assign rsp_kind = scan_read_e'(rsp_i.id[ScanKindLsb+:2]);
-  assign rsp_idx = read_idx_t'(rsp_i.id);
+  assign rsp_idx  = read_idx_t'(rsp_i.id);
   assign rsp_take = rsp_valid_i && !flush_i;
-  assign rsp_fill = (rsp_kind == ScanReadFill) && !fill_is_list_i[rsp_idx[$clog2(FillReads)-1:0]];
+  // only the lowest fill ids can carry a list line
+  always_comb begin
+    rsp_fill = (rsp_kind == ScanReadFill);
+    for (int i = 0; i < ListReads; i++) begin
+      if ((rsp_idx == read_idx_t'(i)) && fill_is_list_i[i]) begin
+        rsp_fill = 1'b0;
+      end
+    end
+  end
+
   assign rsp_line_first = rsp_take && !rsp_fill && (rsp_i.beat == 1'b0);
 
   function automatic line_slot_t lowest_free(line_set_t set, int unsigned base, int unsigned count);
@@ -262,23 +266,19 @@ module sbg_scanner_store
   // Header words
   // ==========================================================================
 
-  logic    [ 1:0] header_pos_q  [HeaderReads];
   offset_t        capture_desc_q[HeaderLines];
   logic    [31:0] capture_len_q [HeaderLines];
-  logic    [ 1:0] rsp_pos;
   logic           capture;
 
-  assign rsp_pos = header_pos_q[rsp_idx];
-  assign capture = rsp_take && (rsp_kind == ScanReadHeader) && (rsp_i.beat == rsp_pos[1]);
+  assign capture = rsp_take && (rsp_kind == ScanReadHeader) && (rsp_i.beat == header_pos_i[1]);
 
   always_ff @(posedge clk_i) begin
-    if (header_issue_i) begin
-      header_pos_q[header_issue_idx_i] <= header_issue_pos_i;
-    end
-    if (capture) begin
-      capture_desc_q[header_line_t'(beat_line)] <= rsp_pos[0] ? rsp_i.data[128+:OffsetWidth]
-                                              : rsp_i.data[0+:OffsetWidth];
-      capture_len_q[header_line_t'(beat_line)]  <= rsp_pos[0] ? rsp_i.data[192+:32] : rsp_i.data[64+:32];
+    for (int l = 0; l < HeaderLines; l++) begin
+      if (capture && (beat_line == line_slot_t'(l))) begin
+        capture_desc_q[l] <= header_pos_i[0] ? rsp_i.data[128+:OffsetWidth]
+                                             : rsp_i.data[0+:OffsetWidth];
+        capture_len_q[l] <= header_pos_i[0] ? rsp_i.data[192+:32] : rsp_i.data[64+:32];
+      end
     end
   end
 
@@ -353,12 +353,16 @@ module sbg_scanner_store
   assign written_kind = kind_of(written_line_q);
 
   // header lines wait for the lookup pipeline in arrival order
-  logic       [$clog2(HeaderLines+1)-1:0] header_count;
+  // The queue depth is a power of two, so the read of its head cannot pass
+  // the end of its storage.
+  localparam int unsigned HeaderQueue = 2 ** $clog2(HeaderLines);
+
+  logic       [$clog2(HeaderQueue+1)-1:0] header_count;
   line_slot_t                             header_head;
 
   sbg_fifo #(
       .T    (line_slot_t),
-      .Depth(HeaderLines)
+      .Depth(HeaderQueue)
   ) u_header_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -372,10 +376,23 @@ module sbg_scanner_store
       .count_o    (header_count)
   );
 
-  assign header_line_o   = header_head;
-  assign header_id_o     = line_id_q[header_head];
-  assign header_desc_o   = capture_desc_q[header_line_t'(header_head)];
-  assign header_length_o = capture_len_q[header_line_t'(header_head)];
+  assign header_line_o = header_head;
+  assign header_id_o   = line_id_q[header_head];
+
+  // The header words are padded with zeros to every line, so no read passes
+  // the end of the arrays. Only header lines are ever read.
+  offset_t        desc_padded[Lines];
+  logic    [31:0] len_padded [Lines];
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      desc_padded[l] = (l < HeaderLines) ? capture_desc_q[l] : '0;
+      len_padded[l]  = (l < HeaderLines) ? capture_len_q[l] : '0;
+    end
+  end
+
+  assign header_desc_o   = desc_padded[header_head];
+  assign header_length_o = len_padded[header_head];
 
   line_slot_t                           list_head;
   logic       [$clog2(ListLines+1)-1:0] list_count;
@@ -491,16 +508,11 @@ module sbg_scanner_store
   extract_job_t        header_job_full;
   read_idx_t           ex_id;
 
-  assign slot_job_full = '{
-          line: slot_job_head,
-          header: 1'b0,
-          mask: slot_mask_q[slot_read_t'(line_id_q[slot_job_head])]
-      };
-  assign header_job_full = '{
-          line: header_job_head.line,
-          header: 1'b1,
-          mask: header_job_head.mask
-      };
+  word_mask_t          slot_job_mask;
+
+  assign slot_job_mask = slot_mask_q[slot_read_t'(line_id_q[slot_job_head])];
+  assign slot_job_full = '{line: slot_job_head, header: 1'b0};
+  assign header_job_full = '{line: header_job_head.line, header: 1'b1};
   assign ex_id = line_id_q[ex_job_q.line];
 
   assign ex_pick_header = header_job_valid && (!slot_job_valid || ex_turn_q);
@@ -551,7 +563,7 @@ module sbg_scanner_store
         ExIdle: begin
           if (header_job_take || slot_job_take) begin
             ex_job_q   <= header_job_take ? header_job_full : slot_job_full;
-            ex_left_q  <= header_job_take ? header_job_full.mask : slot_job_full.mask;
+            ex_left_q  <= header_job_take ? header_job_head.mask : slot_job_mask;
             ex_turn_q  <= !header_job_take;
             ex_state_q <= ExFetch;
           end
@@ -602,28 +614,18 @@ module sbg_scanner_store
       .count_o    (ref_count)
   );
 
-  assign ref_o       = ref_out.value;
+  assign ref_o = ref_out.value;
   assign slot_done_o = ref_valid_o && ref_ready_i && ref_out.last && !flush_i;
 
   // ==========================================================================
   // Line RAM, extractor ahead of the list walker
   // ==========================================================================
 
-  logic list_pending_q;
-
   assign ram_re = ((ex_state_q == ExFetch) && (ex_left_q != '0)) || list_read_grant_o;
   assign list_read_grant_o = list_read_i && !((ex_state_q == ExFetch) && (ex_left_q != '0))
                              && !flush_i;
   assign ram_raddr         = list_read_grant_o ? ram_addr_t'({list_read_line_i, list_read_granule_i})
                                                : ram_addr_t'({ex_job_q.line, ex_granule});
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_pending_q <= 1'b0;
-    end else begin
-      list_pending_q <= list_read_grant_o;
-    end
-  end
 
   assign list_data_o = ram_rdata;
 
@@ -679,7 +681,7 @@ module sbg_scanner_store
 
   logic unused_bits;
   assign unused_bits = ^{rsp_i.err, rsp_i.poison, header_count, list_count, slot_job_count,
-                         list_pending_q, ref_count, ex_job_q.mask, slot_issue_idx_i,
+                         ref_count, slot_issue_idx_i,
                          unused_ready_1, unused_ready_2, unused_ready_3, unused_ready_4};
 
   // ==========================================================================
