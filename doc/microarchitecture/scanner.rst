@@ -75,30 +75,61 @@ Header and fill reads hold at most 17 of them, so slot reads always have five,
 and they use the spare ones when there are fewer header reads. A read counts
 as in flight from its request until its last beat.
 
+The ranks cannot deadlock on each other because every later rank has ids,
+tags and line storage that an earlier rank cannot take. A header line waits
+for its descriptor fill, and its object waits for queue places that slot
+reads free, but no fill, list or slot read ever waits for a header id or a
+header line. Descriptor fills keep one fill id that list lines cannot take
+and need no line storage. List lines have their own two lines. Slot reads
+have their own eight ids, five tags and one line per id, so a slot read
+waits for nothing but the write buffer once its request has been issued.
+
 2.2 Line storage and room
 -------------------------
 
 Delivered lines are kept in the 1 KiB line RAM (``sbg_ram_1r1w``, 64 words of
 128 bits, two ``fakeregfile_64x64``). A RAM word holds one 16-byte granule of a
-line. The storage is split by read kind as listed below.
+line, and the RAM holds ``Cfg.ScanLines`` (16) lines.
 
-==========  =====  ====================================================
-Kind        Lines  Held from the first beat until
-==========  =====  ====================================================
-Header      4      Dispatch, or the end of its header-line slot job
-Fill        2      The walk of the list line ends
-Slot        10     Its last slot enters the reference queue
-==========  =====  ====================================================
+A read id is held until its line has left storage, so a kind can never fill
+more lines than it has read ids. The list and slot partitions therefore get
+one line per read id, and the header partition gets the lines that are left,
+at most one per header read id. The partitions of the default configuration
+are listed below.
+
+==========  =====  ========  =====  ====================================================
+Kind        Lines  Line      Ids    Held from the first beat until
+                   numbers
+==========  =====  ========  =====  ====================================================
+Header      6      0 to 5    13     Dispatch, or the end of its header-line slot job
+List        2      6 and 7   2      The walk of the list line ends
+Slot        8      8 to 15   8      Its last slot enters the reference queue
+==========  =====  ========  =====  ====================================================
 
 Descriptor fills are written straight into the descriptor cache and take no
-line storage. A line is allocated when its first beat is presented.
+line storage. A line is allocated when its first beat is presented, to the
+lowest free line of its kind.
 
 Room for a kind is raised, from a flop, only while one line of that kind is
 free and the write buffer will be empty in the next cycle. One free line is
 enough because every stored line is a 64-byte read of two beats. A line
 started in the cycle in which room is computed takes its line only at its
 first beat, but the memory request unit cannot start another line in the
-next cycle, and by then room has fallen.
+next cycle, and by then room has fallen. The room of each kind is listed
+below.
+
+==========  =============================================================
+Kind        Room is raised while
+==========  =============================================================
+Header      One of the 6 header lines is free and the buffer will be empty
+Fill        One of the 2 list lines is free and the buffer will be empty
+Slot        One of the 8 slot lines is free and the buffer will be empty
+==========  =============================================================
+
+A list or slot read in flight always has a free line of its kind, because
+its kind has as many lines as ids. Only header reads can wait for a line, and
+a header line is freed by dispatch or by its slot job, which need only later
+ranks.
 
 The RAM takes one granule a cycle and a beat carries two. The low granule of
 a beat that finds the write buffer empty is written at once, and the rest of
@@ -192,11 +223,13 @@ its header line slots are read again as a slot read.
 ------------------
 
 A range gives the first line of the slot range, the number of further lines
-(at most 32 for a 256-slot chunk of 64-bit slots), the first and last word, and
-for an instance the 64-bit reference bitmap and the object's position in its
-line. The generator takes one line a cycle. The mask of a line is the words of
-the range in that line, ANDed with the bitmap words (an instance) or the slot
-pattern of the mode (an array). A line with an empty mask is skipped. The
+(at most 32 for a 256-slot chunk of 64-bit slots), the first granule and last
+word, and for an instance the 64-bit reference bitmap. The object's position in
+its line is taken from the low bits of its granule. The generator takes one
+line a cycle. The bitmap is kept one bit a slot, placed at the object's
+position, and a line uses 16 of its bits in the compressed mode and 8 in the
+other. The mask of a line is the words of the range in that line, ANDed with
+the bitmap slots (an instance) or the slot pattern of the mode (an array). A line with an empty mask is skipped. The
 header line is not part of the range when its slots were taken from storage
 at dispatch, so an object whose slots all lie in its header line never waits
 for a slot read id. When the last line of an array chunk has left
@@ -279,7 +312,8 @@ is a multiple of 64. The scanner assumes a 64-byte aligned device base.
 ---------
 
 ``formal/scanner/scanner.sby`` runs the harness ``fv_scanner`` with four
-header read ids, two fill and two slot read ids and four-element chunks. The
+header read ids, two fill and two slot read ids and four-element chunks, which
+give a line RAM of 4 header, 2 list and 2 slot lines. The
 job context is one 64 KiB heap in either reference mode. Entries, readies and
 read data are free, and the outputs of the line RAM and of the descriptor RAM
 are cut points, so the proof holds for any memory contents. The harness memory
@@ -329,8 +363,8 @@ against a target of 60.
 ------------------------------
 
 The four-instance throughput job on the 4 MiB benchmark heap
-(``make perf``, perf_bench4m) marks at least 70.0 objects per 1,000 cycles per
-instance (target 60), with a termination latency of 68 cycles. With five slot
+(``make perf``, perf_bench4m) marks at least 69.9 objects per 1,000 cycles per
+instance (target 60), with a termination latency of 29 cycles. With five slot
 read ids it reached 58.0, because all five were busy in 88 percent of the
 cycles, so ranges waited in the generator, dispatch stopped and header lines
 held their ids.
@@ -338,17 +372,46 @@ held their ids.
 6 Implementation
 ================
 
-The unit synthesis estimate (``make -f tools/synth.mk
-build/synth/units/scanner/summary.txt``, ASAP7 slow corner, 1,739 ps) is
-listed below against the scanner's budget.
+The unit synthesis estimate (``make synth-units``, row ``scanner``, ASAP7 slow
+corner, 1,739 ps) is listed below against the scanner's budget.
 
 ==================================  ===============  ===============
 Measure                             Result           Budget
 ==================================  ===============  ===============
-Cells                               23,378           24,000
-Registers                           5,945
-Slack at 1,739 ps                   37 ps
+Cells                               23,937           24,000
+Registers                           6,060
+Slack at 1,739 ps                   30 ps
 ==================================  ===============  ===============
 
-The largest flop arrays are the header read records (13 entries of 46 bits),
-the lookup stages, the write buffer (one beat) and the offset list records.
+The largest flop arrays are the header read records (13 entries of 45 bits),
+the range queue (2 entries of 174 bits), the parking table, the header and
+length words of the six header lines, the write buffer (one beat) and the
+offset list records.
+
+Synthesis of the instance (``make synth``) keeps every scanner register bit,
+so the equivalence check can pair each with one bit of the netlist. No bit is
+constant, unread or equal to another. To keep it so, queues and stage
+registers hold only the bits that can vary, as listed below.
+
+==============================  ===============================================
+Register                        Bits kept
+==============================  ===============================================
+Read request queues             Line address and read index of their own rank.
+                                The kind, line flag and low address bits are
+                                added at the pick.
+Output queue                    Address, line flag and id. The heap class is
+                                added at the output.
+Continuation queue              Granule and chunk. The entry kind is added at
+                                the output.
+Range queue                     Granule of the first slot in its line. The
+                                object's position comes from its granule.
+Sizes, ends, first slots        Bits from 4 up
+Last slots, list end            Bits from 2 up
+List entries                    Bits 31:2 of each word
+Lookup stage 2                  The descriptor fields that are checked
+==============================  ===============================================
+
+The header read records and the header words are read through selects padded
+with zeros to every index value, so no read passes the end of an array whose
+size is not a power of two. The header line queue has eight places for the
+six header lines for the same reason.
