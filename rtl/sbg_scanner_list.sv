@@ -58,7 +58,7 @@ module sbg_scanner_list
 
   typedef logic [$clog2(ListReads)-1:0] list_idx_t;
 
-  // list entries are at least 4-byte aligned, so their two low bits are not kept
+  // an entry is rounded down to its slot, so its two low bits are never used
   typedef logic [31:2] entry_t;
 
   typedef enum logic [3:0] {
