@@ -326,7 +326,7 @@ one cycle closer to reset.
 
 The task ``bmc`` (row ``formal_scanner_scanner`` of ``make formal``) checks
 the properties below by bounded model checking to a depth of 18 cycles from
-reset, in 160 s with 126 s of processor time.
+reset, in 83 s with 38 s of processor time.
 
 * Every read is in the heap range class, aligned to its size, inside
   ``[heap_pa_base, heap_pa_base + heap_limit)``, and never uses an id that is
@@ -340,7 +340,7 @@ reset, in 160 s with 126 s of processor time.
 
 The task ``cover`` (row ``formal_scanner_scanner_cover``, ``-DFV_COVER``, same
 depth) reaches the last beat of the first header line at step 8 and the first
-dispatch at step 17 in 85 s, so the bounded proof covers pops, header reads,
+dispatch at step 17 in 70 s, so the bounded proof covers pops, header reads,
 line storage, the lookup stages and dispatch. The same properties run in every
 simulation as the assertions
 ``a_read_in_heap``, ``a_read_aligned``, ``a_slot_id_free``,
