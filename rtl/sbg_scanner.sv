@@ -496,7 +496,7 @@ module sbg_scanner
   logic                         hdr_valid;
   line_slot_t                   hdr_line;
   read_idx_t                    hdr_id;
-  offset_t                      hdr_desc;
+  desc_ref_t                    hdr_desc;
   logic         [         31:0] hdr_length;
   logic                         hdr_ready;
   logic                         list_line_valid;

@@ -25,7 +25,7 @@ module sbg_scanner_object
     input  line_slot_t         header_line_i,
     input  read_idx_t          header_id_i,
     input  header_rec_t        header_rec_i,
-    input  offset_t            header_desc_i,
+    input  desc_ref_t          header_desc_i,
     input  logic        [31:0] header_length_i,
     output logic               header_ready_o,
 
@@ -132,7 +132,7 @@ module sbg_scanner_object
   // a parked object gave its header line back, so only its words are kept
   typedef struct packed {
     header_rec_t entry;
-    offset_t     desc;
+    desc_ref_t   desc;
     logic [31:0] length;
   } park_rec_t;
 
@@ -250,7 +250,7 @@ module sbg_scanner_object
       .rst_ni             (rst_ni),
       .clear_i            (flush_i),
       .lookup_i           (s0_valid && (s0_obj.source inside {ObjHeader, ObjWoken})),
-      .lookup_offset_i    (s0_obj.desc),
+      .lookup_offset_i    (offset_t'({s0_obj.desc.offset, 4'd0})),
       .lookup_valid_o     (desc_valid),
       .lookup_collide_o   (desc_collide),
       .lookup_data_o      (desc_data),
@@ -311,10 +311,11 @@ module sbg_scanner_object
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_obj_q     <= s1_obj_q;
-      s2_found_q   <= desc_valid && !desc_collide;
-      s2_desc_ok_q <= (s1_obj_q.desc[3:0] == '0) && (s1_obj_q.desc < ctx_i.heap_limit);
-      s2_data_q    <= s1_fields;
+      s2_obj_q <= s1_obj_q;
+      s2_found_q <= desc_valid && !desc_collide;
+      s2_desc_ok_q <= !s1_obj_q.desc.misaligned
+                   && ({s1_obj_q.desc.offset, 4'd0} < ctx_i.heap_limit);
+      s2_data_q <= s1_fields;
     end
   end
 
@@ -336,7 +337,7 @@ module sbg_scanner_object
   logic             chunk_empty;
 
   always_comb begin
-    hit = s2_found_q && (s2_data_q.tag == s2_obj_q.desc[TagLsb+:TagBits]);
+    hit = s2_found_q && (s2_data_q.tag == s2_obj_q.desc.offset[TagLsb+:TagBits]);
     code = s2_data_q.code;
     kind = obj_kind_e'(s2_data_q.kind);
     list_flag = s2_data_q.list;
@@ -699,7 +700,7 @@ module sbg_scanner_object
   end
 
   // a fill is asked for only while no fill of the same index is out
-  assign fill_req_offset_o = park_obj_q[need_idx].desc;
+  assign fill_req_offset_o = {park_obj_q[need_idx].desc.offset, 4'd0};
   assign fill_req_o        = need_any && !fill_pending && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -714,7 +715,7 @@ module sbg_scanner_object
     end else begin
       for (int p = 0; p < Parks; p++) begin
         if (wake && (park_state_q[p] inside {ParkNeed, ParkWait})
-            && (park_obj_q[p].desc[4+:IndexWidth] == wake_index)) begin
+            && (park_obj_q[p].desc.offset[4+:IndexWidth] == wake_index)) begin
           park_state_q[p] <= ParkReady;
         end
       end
@@ -852,7 +853,7 @@ module sbg_scanner_object
   end
 
   logic unused_bits;
-  assign unused_bits = ^{header_desc_i[0], rel_end[1:0], s2_end[3:0], s3_first[3:0], s3_last[1:0],
+  assign unused_bits = ^{rel_end[1:0], s2_end[3:0], s3_first[3:0], s3_last[1:0],
                          unused_ready_1, unused_ready_2};
 
   // ==========================================================================

@@ -43,6 +43,13 @@ package sbg_scanner_pkg;
     seq_t     seq;
   } header_rec_t;
 
+  // descriptor offset of a header, kept from bit 4, with a flag for set
+  // bits 3:0, which make the header invalid
+  typedef struct packed {
+    logic [OffsetWidth-1:4] offset;
+    logic                   misaligned;
+  } desc_ref_t;
+
   // object entering the lookup pipeline
   typedef enum logic [1:0] {
     ObjHeader  = 2'd0,
@@ -54,7 +61,7 @@ package sbg_scanner_pkg;
   typedef struct packed {
     obj_source_e source;
     header_rec_t entry;
-    offset_t     desc;
+    desc_ref_t   desc;
     logic [31:0] length;
     logic        line_valid;
     line_slot_t  line;

@@ -39,7 +39,7 @@ module sbg_scanner_store
     output logic              header_valid_o,
     output line_slot_t        header_line_o,
     output read_idx_t         header_id_o,
-    output offset_t           header_desc_o,
+    output desc_ref_t         header_desc_o,
     output logic       [31:0] header_length_o,
     input  logic              header_ready_i,
 
@@ -266,17 +266,21 @@ module sbg_scanner_store
   // Header words
   // ==========================================================================
 
-  offset_t        capture_desc_q[HeaderLines];
-  logic    [31:0] capture_len_q [HeaderLines];
-  logic           capture;
+  desc_ref_t        capture_desc_q[HeaderLines];
+  offset_t          capture_word;
+  logic      [31:0] capture_len_q [HeaderLines];
+  logic             capture;
 
   assign capture = rsp_take && (rsp_kind == ScanReadHeader) && (rsp_i.beat == header_pos_i[1]);
+  assign capture_word = header_pos_i[0] ? rsp_i.data[128+:OffsetWidth] : rsp_i.data[0+:OffsetWidth];
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < HeaderLines; l++) begin
       if (capture && (beat_line == line_slot_t'(l))) begin
-        capture_desc_q[l] <= header_pos_i[0] ? rsp_i.data[128+:OffsetWidth]
-                                             : rsp_i.data[0+:OffsetWidth];
+        capture_desc_q[l] <= '{
+            offset: capture_word[OffsetWidth-1:4],
+            misaligned: (capture_word[3:0] != '0)
+        };
         capture_len_q[l] <= header_pos_i[0] ? rsp_i.data[192+:32] : rsp_i.data[64+:32];
       end
     end
@@ -381,8 +385,8 @@ module sbg_scanner_store
 
   // The header words are padded with zeros to every line, so no read passes
   // the end of the arrays. Only header lines are ever read.
-  offset_t        desc_padded[Lines];
-  logic    [31:0] len_padded [Lines];
+  desc_ref_t        desc_padded[Lines];
+  logic      [31:0] len_padded [Lines];
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
