@@ -378,9 +378,9 @@ corner, 1,739 ps) is listed below against the scanner's budget.
 ==================================  ===============  ===============
 Measure                             Result           Budget
 ==================================  ===============  ===============
-Cells                               23,937           24,000
-Registers                           6,060
-Slack at 1,739 ps                   30 ps
+Cells                               23,832           24,000
+Registers                           6,030
+Slack at 1,739 ps                   43 ps
 ==================================  ===============  ===============
 
 The largest flop arrays are the header read records (13 entries of 45 bits),
@@ -405,6 +405,8 @@ Continuation queue              Granule and chunk. The entry kind is added at
                                 the output.
 Range queue                     Granule of the first slot in its line. The
                                 object's position comes from its granule.
+Descriptor offsets              Bits from 4 up, with one flag that is set when
+                                bits 3:0 of the header word are not zero
 Sizes, ends, first slots        Bits from 4 up
 Last slots, list end            Bits from 2 up
 List entries                    Bits 31:2 of each word
