@@ -957,6 +957,10 @@ module sbg_scanner
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_header_id_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+                   hdr_valid |-> ({1'b0, hdr_id} < (ReadIdxWidth + 1)'(HeaderReads)));
+
   a_read_in_heap :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
                    rd_req_valid_o |-> ((rd_req_o.addr >= ctx_i.heap_pa_base)

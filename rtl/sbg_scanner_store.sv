@@ -693,6 +693,14 @@ module sbg_scanner_store
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_header_line_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   header_valid_o |-> (header_head < line_slot_t'(HeaderLines)));
+
+  a_list_id_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   list_valid_o |-> ({1'b0, list_id_o} < (ReadIdxWidth + 1)'(ListReads)));
+
   a_buffer_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    buffer_push |-> (buffer_count_q <= 2'd1));
