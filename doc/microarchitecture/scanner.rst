@@ -313,8 +313,8 @@ is a multiple of 64. The scanner assumes a 64-byte aligned device base.
 
 ``formal/scanner/scanner.sby`` runs the harness ``fv_scanner`` with four
 header read ids, two fill and two slot read ids and four-element chunks, which
-give a line RAM of 4 header, 2 list and 2 slot lines. The
-job context is one 64 KiB heap in either reference mode. Entries, readies and
+give a line RAM of 4 header, 2 list and 2 slot lines. The job context is one
+64 KiB heap in either reference mode. Entries, readies and
 read data are free, and the outputs of the line RAM and of the descriptor RAM
 are cut points, so the proof holds for any memory contents. The harness memory
 starts a line only in a cycle in which its kind has room, presents the first
@@ -326,7 +326,7 @@ one cycle closer to reset.
 
 The task ``bmc`` (row ``formal_scanner_scanner`` of ``make formal``) checks
 the properties below by bounded model checking to a depth of 18 cycles from
-reset, in 83 s with 38 s of processor time.
+reset, in 90 s with 46 s of processor time.
 
 * Every read is in the heap range class, aligned to its size, inside
   ``[heap_pa_base, heap_pa_base + heap_limit)``, and never uses an id that is
@@ -340,13 +340,15 @@ reset, in 83 s with 38 s of processor time.
 
 The task ``cover`` (row ``formal_scanner_scanner_cover``, ``-DFV_COVER``, same
 depth) reaches the last beat of the first header line at step 8 and the first
-dispatch at step 17 in 70 s, so the bounded proof covers pops, header reads,
+dispatch at step 17 in 74 s, so the bounded proof covers pops, header reads,
 line storage, the lookup stages and dispatch. The same properties run in every
 simulation as the assertions
 ``a_read_in_heap``, ``a_read_aligned``, ``a_slot_id_free``,
 ``a_header_id_free``, ``a_freed_ids_busy``, ``a_line_two_beats``,
 ``a_line_free_on_alloc`` and ``a_buffer_room``, and the room and handshake
-assertions of each module.
+assertions of each module. The assertions ``a_header_id_known``,
+``a_header_line_kind`` and ``a_list_id_low`` check in simulation that the
+padded selects of section 6 are only read at indices that exist.
 
 5.2 Testbench
 -------------
