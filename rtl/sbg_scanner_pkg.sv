@@ -16,7 +16,7 @@ package sbg_scanner_pkg;
   localparam int unsigned SlotIdxWidth = 4;
   localparam int unsigned ReadIdxWidth = 4;
   localparam int unsigned SpanLines = 6;
-  localparam int unsigned BitmapWords = 144;
+  localparam int unsigned BitmapSlots = 64 + 12;
   localparam int unsigned ListCountWidth = 12;
   localparam int unsigned SeqWidth = 6;
 
@@ -43,6 +43,13 @@ package sbg_scanner_pkg;
     seq_t     seq;
   } header_rec_t;
 
+  // descriptor offset of a header, kept from bit 4, with a flag for set
+  // bits 3:0, which make the header invalid
+  typedef struct packed {
+    logic [OffsetWidth-1:4] offset;
+    logic                   misaligned;
+  } desc_ref_t;
+
   // object entering the lookup pipeline
   typedef enum logic [1:0] {
     ObjHeader  = 2'd0,
@@ -54,7 +61,7 @@ package sbg_scanner_pkg;
   typedef struct packed {
     obj_source_e source;
     header_rec_t entry;
-    offset_t     desc;
+    desc_ref_t   desc;
     logic [31:0] length;
     logic        line_valid;
     line_slot_t  line;
@@ -65,10 +72,9 @@ package sbg_scanner_pkg;
   typedef struct packed {
     line_addr_t  first;
     span_t       lines;
-    logic [3:0]  word_first;
+    logic [3:2]  word_first;
     logic [3:0]  word_last;
     logic        use_bitmap;
-    logic [1:0]  position;
     logic [63:0] bitmap;
     logic        skip;
     logic        cont_valid;
@@ -86,15 +92,24 @@ package sbg_scanner_pkg;
     list_count_t count;
   } list_rec_t;
 
+  // offset list start, before its first line is read
+  typedef struct packed {
+    granule_t    granule;
+    seq_t        seq;
+    logic [15:0] granules;
+    line_addr_t  line;
+  } list_start_t;
+
   // one line of slots to read
   typedef struct packed {
     line_addr_t line;
     word_mask_t mask;
   } slot_job_t;
 
-  // read request before translation
+  // read request before translation, a line or the half line in bit 5
   typedef struct packed {
-    offset_t    offset;
+    line_addr_t addr;
+    logic       half;
     logic       line;
     client_id_t id;
   } scan_req_t;
