@@ -454,9 +454,11 @@ listed below.
        held until its line leaves storage, so two slot lines are never used
        while header lines are the kind that is withheld.
      - Low
-     - None yet. A split of 6 header, 2 list and 8 slot lines would use the
-       whole line RAM. Listed in the known issues.
-     - A cover point of slot lines in use, not yet written
+     - The line RAM is split 6 header, 2 list and 8 slot lines. List and slot
+       lines equal their read ids, and header lines take the rest, never more
+       than there are header read ids.
+     - ``unit_scanner``, ``formal_scanner_scanner``, ``top_long_array_*``,
+       ``top_nested_arrays``, ``make perf``
 
 7 Review of the ring's abort path
 =================================
