@@ -114,6 +114,8 @@ module sbg_axi_mem
   // --------------------------------------------------------------------------
 
   function automatic longint unsigned read_delay();
+    if (slow_read_cycles[Instance] != 0)
+      return longint'(slow_read_cycles[Instance]) + longint'($urandom_range(40, 0));
     if (fixed_latency) return longint'(fixed_cycles) - 1;
     if ($urandom_range(19, 0) == 0) return longint'($urandom_range(400, 160));
     return longint'($urandom_range(150, 6));
@@ -362,6 +364,19 @@ module sbg_axi_mem
             kind = InjectNone;
           present_fault = reads[pick].fault_beats[reads[pick].beat[0]];
           if (present_fault) kind = reads[pick].fault;
+          if (beat_fault_inst == int'(Instance) && block_active &&
+              !in_range(Instance, RngJobRing, beat_addr)) begin
+            kind             = beat_fault_kind;
+            present_fault    = 1'b1;
+            beat_fault_inst  = -1;
+            read_fault_inst  = int'(Instance);
+            read_fault_addr  = reads[pick].addr;
+            read_fault_cycle = 0;
+            read_fault_beat_addr.delete();
+            read_fault_beat_addr.push_back(beat_addr);
+            note($sformatf("instance %0d: beat %012h of read %012h faulted", Instance, beat_addr,
+                           reads[pick].addr));
+          end
           s_axi_rvalid_o <= 1'b1;
           s_axi_rid_o <= reads[pick].id;
           s_axi_rdata_o <= mem_read_beat(beat_addr);
@@ -428,8 +443,7 @@ module sbg_axi_mem
           fail($sformatf("%s: more than %0d writes outstanding", where(), Cfg.MaxWrites));
         if (in_range(Instance, RngSpill, s_axi_awaddr_i)) spill_writes[Instance]++;
         if (in_range(Instance, RngCplRing, s_axi_awaddr_i)) begin
-          cpl_aw_cycle[Instance]   = cycle;
-          cpl_quiet_from[Instance] = last_response[Instance];
+          cpl_aw_cycle[Instance] = cycle;
           if (write_addrs.size() + writes.size() != 0 || reads.size() != 0)
             fail($sformatf(
                  "%s: completion record written with %0d reads and %0d writes open",
@@ -510,6 +524,13 @@ module sbg_axi_mem
       ar_waiting <= 1'b0;
       aw_waiting <= 1'b0;
     end else begin
+      // The record is issued when its AW is first presented, so the stall of
+      // this model's awready does not count against the abort bound.
+      if (s_axi_awvalid_i && !aw_waiting && cpl_aw_first[Instance] == 0 &&
+          in_range(Instance, RngCplRing, s_axi_awaddr_i)) begin
+        cpl_aw_first[Instance]   = cycle;
+        cpl_quiet_from[Instance] = last_response[Instance];
+      end
       if (block_active && cpl_aw_cycle[Instance] == 0) begin
         if (s_axi_arvalid_i && !ar_waiting && !in_range(Instance, RngJobRing, s_axi_araddr_i))
           request_cycle[Instance] = cycle;

@@ -18,11 +18,14 @@ module sbg_host
 
   localparam logic [31:0] StatusEgressUp = 32'h0000_0004;
   localparam logic [31:0] StatusIngressUp = 32'h0000_0008;
+  localparam logic [31:0] StatusActive = 32'h0000_0001;
+  localparam logic [31:0] StatusAborting = 32'h0000_0002;
   localparam int unsigned DescReservedBit = 49;
   localparam int unsigned LinkCredits = 8;
   localparam int unsigned ProgressLimit = 200_000;
   localparam int unsigned SpillWaitLimit = 400_000;
   localparam int unsigned SpillWaitMany = 2_000;
+  localparam int unsigned RaceCycles = 4;
 
   virtual sbg_axil_master               port         [NumInst];
 
@@ -113,6 +116,54 @@ module sbg_host
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk_i);
   endtask
+
+  // --------------------------------------------------------------------------
+  // Register writes as the block takes them
+  // --------------------------------------------------------------------------
+
+  bit                       lite_aw_taken  [NumInst];
+  bit                       lite_w_taken   [NumInst];
+  logic            [ 11:0]  lite_addr      [NumInst];
+  logic            [ 31:0]  lite_data      [NumInst];
+  bit                       cpl_full       [NumInst];
+  longint unsigned          lite_ar_cycle  [NumInst];
+
+  // A write takes effect once both channels are taken. The CTRL abort and the
+  // completion ring's room are timed from that cycle.
+  function automatic void register_taken(int unsigned inst, logic [11:0] addr, logic [31:0] data);
+    bit full;
+    if (addr == RegCtrl && data[0] && host_abort_cycle[inst] == 0) host_abort_cycle[inst] = cycle;
+    if (addr == RegCplCons) begin
+      full = cpl_cons[inst] - data >= (32'd1 << CplRingLog2);
+      if (cpl_full[inst] && !full) cpl_room_cycle[inst] = cycle;
+      cpl_full[inst] = full;
+    end
+  endfunction
+
+  always @(posedge clk_i) begin : p_lite_view
+    for (int i = 0; i < NumInst; i++) begin
+      if (!reset_q[i] || port[i] == null) begin
+        lite_aw_taken[i] = 1'b0;
+        lite_w_taken[i]  = 1'b0;
+        cpl_full[i]      = 1'b0;
+      end else begin
+        if (port[i].awvalid && port[i].awready) begin
+          lite_aw_taken[i] = 1'b1;
+          lite_addr[i]     = port[i].awaddr;
+        end
+        if (port[i].wvalid && port[i].wready) begin
+          lite_w_taken[i] = 1'b1;
+          lite_data[i]    = port[i].wdata;
+        end
+        if (port[i].arvalid && port[i].arready) lite_ar_cycle[i] = cycle;
+        if (lite_aw_taken[i] && lite_w_taken[i]) begin
+          lite_aw_taken[i] = 1'b0;
+          lite_w_taken[i]  = 1'b0;
+          register_taken(i, lite_addr[i], lite_data[i]);
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Reset and ring set-up
@@ -242,6 +293,7 @@ module sbg_host
     end
     clear_events();
     current_tag = seq[0][7:0];
+    for (int i = 0; i < NumInst; i++) abort_sent[i].delete(int'(current_tag));
   endtask
 
   task automatic prepare_satb(int unsigned inst, bit new_window);
@@ -269,7 +321,25 @@ module sbg_host
     reg_write(inst, RegJobProd, seq[inst] + 1, immediate);
   endtask
 
+  function automatic bit credits_full();
+    for (int i = 0; i < NumInst; i++) if (link_credits[i] != LinkCredits) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The ring is idle between jobs, so every sender must hold all its credits.
+  task automatic wait_credits_full();
+    int unsigned waited = 0;
+    while (!credits_full() && waited < 256) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    for (int i = 0; i < NumInst; i++)
+    if (link_credits[i] != LinkCredits)
+      fail($sformatf("link %0d holds %0d credits before the doorbells", i, link_credits[i]));
+  endtask
+
   task automatic start_block(logic [NumInst-1:0] mask, bit immediate = 0);
+    wait_credits_full();
     block_active = 1'b1;
     block_start  = cycle;
     fork
@@ -531,8 +601,6 @@ module sbg_host
 
   function automatic void check_record(int unsigned inst, logic [7:0] tag, outcome want);
     cpl_record_t     record = records[inst];
-    longint unsigned trigger = 0;
-    longint unsigned start;
     string           label = $sformatf("instance %0d tag %02h", inst, tag);
     bit              matched = 1'b0;
     bit              allowed = 1'b0;
@@ -571,20 +639,46 @@ module sbg_host
       fail($sformatf("%s: fault address %016h, expected %p", label, record.fault_addr, want.faults
            ));
 
-    // abort bound, from the later of the abort and the last response
-    if (record.status != StatusOk) begin
-      if (host_abort_cycle[inst] != 0) trigger = host_abort_cycle[inst];
-      if (abort_msg_cycle[inst] != 0 && (trigger == 0 || abort_msg_cycle[inst] < trigger))
-        trigger = abort_msg_cycle[inst];
-      start = trigger > cpl_quiet_from[inst] ? trigger : cpl_quiet_from[inst];
-      if (cpl_aw_cycle[inst] > start + longint'(AbortBound))
-        fail($sformatf(
-             "%s: record written %0d cycles after the abort settled (bound %0d)",
-             label,
-             cpl_aw_cycle[inst] - start,
-             AbortBound
-             ));
+    if (record.status != StatusOk) check_abort_bound(inst, record.status, label);
+  endfunction
+
+  // Port event that started an abort of the given status. A fault is a
+  // response of the instance itself, and a full spill area shows at no port,
+  // so these start from the last response alone.
+  function automatic longint unsigned abort_cause(int unsigned inst, logic [7:0] status);
+    case (status)
+      StatusHostAbort:   return host_abort_cycle[inst];
+      StatusRemoteAbort: return abort_msg_cycle[inst];
+      StatusLinkDown:    return link_down_cycle[inst];
+      default:           return 0;
+    endcase
+  endfunction
+
+  // From the later of the abort, the last response before the record and the
+  // completion ring regaining room, to the first cycle of the record's AW. A
+  // response after the abort was outstanding at it, and the abort itself
+  // stands in when none was.
+  function automatic void check_abort_bound(int unsigned inst, logic [7:0] status, string label);
+    longint unsigned start = abort_cause(inst, status);
+    longint unsigned latency;
+    if (cpl_quiet_from[inst] > start) start = cpl_quiet_from[inst];
+    if (cpl_room_cycle[inst] > start) start = cpl_room_cycle[inst];
+    if (cpl_aw_first[inst] == 0) begin
+      fail($sformatf("%s: no AW of the record seen", label));
+      return;
     end
+    latency = cpl_aw_first[inst] > start ? cpl_aw_first[inst] - start : 0;
+    note($sformatf(
+         "%s: record issued %0d cycles after the abort settled at %0d", label, latency, start));
+    if (!abort_latency_seen || latency > abort_latency_worst) abort_latency_worst = latency;
+    abort_latency_seen = 1'b1;
+    if (latency > longint'(AbortBound))
+      fail($sformatf(
+           "%s: record issued %0d cycles after the abort settled (bound %0d)",
+           label,
+           latency,
+           AbortBound
+           ));
   endfunction
 
   function automatic outcome case_outcome(case_block block, int unsigned inst);
@@ -715,34 +809,100 @@ module sbg_host
 
   task automatic abort_command(int unsigned inst, bit immediate = 0);
     reg_write(inst, RegCtrl, 32'h1, immediate);
-    host_abort_cycle[inst] = cycle;
   endtask
 
-  // One instance reset mid-job, the others aborted through CTRL
-  task automatic test_reset_mid(case_block block);
-    int unsigned target = chosen("reset_inst");
-    logic [NumInst-1:0] others = ~(NumInst'(1) << target);
-    outcome want;
-    note($sformatf("reset_mid: instance %0d", target));
-    prepare(block);
-    start_block('1);
-    feed_all(block);
-    wait_mid_job(block);
+  // --------------------------------------------------------------------------
+  // Reset of one instance during a job
+  // --------------------------------------------------------------------------
 
-    hold_reset(target);
-    wait_cycles($urandom_range(10, 2));
-    fork
-      if (others[0]) abort_command(0);
-      if (others[1]) abort_command(1);
-      if (others[2]) abort_command(2);
-      if (others[3]) abort_command(3);
-    join
-    reg_expect((target + 3) % NumInst, RegStatus, StatusEgressUp, 32'h0, "STATUS egress link");
-    reg_expect((target + 1) % NumInst, RegStatus, StatusIngressUp, 32'h0, "STATUS ingress link");
+  // Statuses of the earliest causes seen at the ports, and of any cause within
+  // a few cycles of it, because the first to reach the job unit decides.
+  function automatic outcome first_cause(logic [7:0] statuses[$], longint unsigned cycles[$],
+                                         logic [7:0] fallback);
+    longint unsigned earliest = 0;
+    outcome          want;
+    foreach (cycles[k]) if (cycles[k] != 0 && (earliest == 0 || cycles[k] < earliest))
+      earliest = cycles[k];
+    if (earliest == 0) begin
+      want = new(fallback);
+      return want;
+    end
+    want = null;
+    foreach (cycles[k]) begin
+      if (cycles[k] != 0 && cycles[k] <= earliest + RaceCycles) begin
+        if (want == null) want = new(statuses[k]);
+        else want.statuses.push_back(statuses[k]);
+      end
+    end
+    return want;
+  endfunction
+
+  // A neighbour of the reset instance sees a link fall and aborts with
+  // LINK_DOWN, and the rest of the ring takes the ABORT of the instance after
+  // it. A CTRL abort or an ABORT that came first decides instead, and an
+  // instance that held DONE before the reset keeps the case's outcome.
+  function automatic outcome reset_outcome(case_block block, int unsigned target,
+                                           int unsigned inst, longint unsigned reset_at);
+    bit              neighbour = inst == (target + 1) % NumInst ||
+                                 inst == (target + NumInst - 1) % NumInst;
+    longint unsigned done = done_at(inst);
+    logic [7:0]      statuses[$];
+    longint unsigned cycles[$];
+    outcome          want;
+    outcome          own;
+    if (done != 0 && done + RaceCycles < reset_at) return case_outcome(block, inst);
+    statuses = '{StatusRemoteAbort, StatusHostAbort};
+    cycles   = '{abort_msg_cycle[inst], host_abort_cycle[inst]};
+    if (neighbour) begin
+      statuses.push_back(StatusLinkDown);
+      cycles.push_back(link_down_cycle[inst]);
+    end
+    want = first_cause(statuses, cycles, neighbour ? StatusLinkDown : StatusRemoteAbort);
+    if (done != 0) begin
+      own = case_outcome(block, inst);
+      want.statuses.push_back(own.statuses[0]);
+    end
+    return want;
+  endfunction
+
+  // Both neighbours must see a link of theirs fall soon after the reset.
+  task automatic wait_links_down(int unsigned target);
+    int unsigned upstream = (target + NumInst - 1) % NumInst;
+    int unsigned downstream = (target + 1) % NumInst;
+    int unsigned waited = 0;
+    while ((link_down_cycle[upstream] == 0 || link_down_cycle[downstream] == 0) && waited < 32) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (link_down_cycle[upstream] == 0)
+      fail($sformatf("instance %0d: egress link not down after the reset of %0d", upstream, target));
+    if (link_down_cycle[downstream] == 0)
+      fail($sformatf("instance %0d: ingress link not down after the reset of %0d", downstream, target));
+  endtask
+
+  // Once the ring has passed the abort on, every job still loaded is aborting.
+  task automatic expect_ending(logic [NumInst-1:0] mask, string label);
+    logic [31:0] data;
+    for (int i = 0; i < NumInst; i++) begin
+      if (!mask[i]) continue;
+      reg_read(i, RegStatus, data);
+      if ((data & StatusActive) != 0 && (data & StatusAborting) == 0)
+        fail($sformatf("instance %0d: job running, not aborting, %s (STATUS %08h)", i, label, data
+             ));
+    end
+  endtask
+
+  // The records of the other three after a reset, then the instance back on
+  // the ring with full credits
+  task automatic finish_reset(case_block block, int unsigned target, longint unsigned reset_at);
+    logic [NumInst-1:0] others = ~(NumInst'(1) << target);
     collect_all(others);
-    want = new(StatusHostAbort);
-    want.statuses.push_back(StatusRemoteAbort);
-    for (int i = 0; i < NumInst; i++) if (others[i]) check_record(i, current_tag, want);
+    for (int i = 0; i < NumInst; i++) begin
+      if (!others[i]) continue;
+      check_record(i, current_tag, reset_outcome(block, target, i, reset_at));
+      if (records[i].status == StatusOk && (done_at(i) == 0 || done_at(i) > reset_at))
+        fail($sformatf("instance %0d: OK for a job that lost instance %0d before DONE", i, target));
+    end
     finish_block();
 
     wait_cycles($urandom_range(40, 1));
@@ -755,6 +915,228 @@ module sbg_host
     wait_cycles(64);
     check_links(1'b1);
     mem_restore();
+  endtask
+
+  // One instance reset mid-job. The host's CTRL abort to the others then
+  // finds their job ending, and changes no status.
+  task automatic test_reset_mid(case_block block);
+    int unsigned        target = chosen("reset_inst");
+    logic [NumInst-1:0] others = ~(NumInst'(1) << target);
+    longint unsigned    reset_at;
+    note($sformatf("reset_mid: instance %0d", target));
+    prepare(block);
+    start_block('1);
+    feed_all(block);
+    wait_mid_job(block);
+
+    hold_reset(target);
+    reset_at = cycle;
+    wait_links_down(target);
+    wait_cycles(64);
+    expect_ending(others, "64 cycles after the links fell");
+    fork
+      if (others[0]) abort_command(0);
+      if (others[1]) abort_command(1);
+      if (others[2]) abort_command(2);
+      if (others[3]) abort_command(3);
+    join
+    reg_expect((target + 3) % NumInst, RegStatus, StatusEgressUp, 32'h0, "STATUS egress link");
+    reg_expect((target + 1) % NumInst, RegStatus, StatusIngressUp, 32'h0, "STATUS ingress link");
+    finish_reset(block, target, reset_at);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Aborts and resets against a busy next instance
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned SlowReadCycles = 1200;
+  localparam int unsigned FullCycles = 40;
+
+  // The sender keeps its last credit for ABORT, so a link whose sender has held
+  // at most one credit for a while ends in a full buffer.
+  task automatic wait_link_full(int unsigned link, bit own_refs, output bit full);
+    int unsigned held = 0;
+    while (held < FullCycles && irq_i == '0) begin
+      @(posedge clk_i);
+      held = link_credits[link] <= 1 && (!own_refs || own_ref_run[link] >= LinkCredits - 1) ?
+          held + 1 : 0;
+    end
+    full = held >= FullCycles;
+    if (!full) fail($sformatf("the buffer after instance %0d never filled", link));
+    else note($sformatf("buffer after instance %0d full, %0d own REFs last sent", link,
+                        own_ref_run[link]));
+  endtask
+
+  // Reads STATUS of an instance once its ABORT has arrived, until a read whose
+  // address was taken 5 cycles or more after the arrival. The fifth cycle
+  // leaves one for the register to sample a state set on the fourth.
+  task automatic watch_abort_entry(int unsigned inst);
+    logic [31:0]     data;
+    longint unsigned arrival;
+    while (abort_msg_cycle[inst] == 0 && !irq_i[inst]) @(posedge clk_i);
+    arrival = abort_msg_cycle[inst];
+    if (arrival == 0) return;
+    do begin
+      reg_read(inst, RegStatus, data, 1'b1);
+    end while (lite_ar_cycle[inst] < arrival + 5 && !irq_i[inst]);
+    note($sformatf(
+         "instance %0d: ABORT arrived at %0d, STATUS %08h read at %0d",
+         inst,
+         arrival,
+         data,
+         lite_ar_cycle[inst]
+         ));
+    if (lite_ar_cycle[inst] >= arrival + 5 && (data & StatusActive) != 0 &&
+        (data & StatusAborting) == 0)
+      fail($sformatf("instance %0d: not aborting %0d cycles after its ABORT arrived", inst,
+                     lite_ar_cycle[inst] - arrival));
+  endtask
+
+  function automatic void slow_next(logic [NumInst-1:0] origins, bit on);
+    for (int i = 0; i < NumInst; i++)
+    if (origins[i]) slow_read_cycles[(i+1)%NumInst] = on ? SlowReadCycles : 0;
+  endfunction
+
+  // CTRL or a read fault on one or two instances whose next instance has a
+  // full ingress buffer and slow memory
+  task automatic test_abort_busy(case_block block, string kind);
+    int unsigned        first = chosen("abort_inst");
+    int unsigned        second = (first + 2) % NumInst;
+    bit                 dual = kind inside {"dual", "dual_mixed"};
+    logic [NumInst-1:0] origins = NumInst'(1) << first;
+    bit                 full;
+    bit                 full_second = 1'b1;
+    longint unsigned    accepted_first;
+    longint unsigned    accepted_second;
+    outcome             want;
+    logic [7:0]         statuses[$];
+    longint unsigned    cycles[$];
+    if (dual) origins[second] = 1'b1;
+    note($sformatf("abort_busy_%s: instance %0d%s", kind, first,
+                   dual ? $sformatf(" and %0d", second) : ""));
+    slow_next(origins, 1'b1);
+    disarm_read_fault();
+    read_fault_cycle = 0;
+    prepare(block);
+    clear_requests();
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        fork
+          wait_link_full(first, 1'b1, full);
+          if (dual) wait_link_full(second, 1'b1, full_second);
+        join
+        if (full && full_second) begin
+          fork
+            if (kind == "rfault") begin
+              beat_fault_kind = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
+              beat_fault_inst = first;
+            end else begin
+              abort_now(first, accepted_first);
+            end
+            if (kind == "dual") abort_now(second, accepted_second);
+            if (kind == "dual_mixed") begin
+              beat_fault_kind = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
+              beat_fault_inst = second;
+            end
+          join
+        end
+      end
+      watch_abort_entry((first + 1) % NumInst);
+      if (dual) watch_abort_entry((second + 1) % NumInst);
+      collect_all();
+    join
+    beat_fault_inst = -1;
+    slow_next(origins, 1'b0);
+    if (kind inside {"rfault", "dual_mixed"} && read_fault_inst < 0)
+      fail("abort_busy: no read of the aborting instance was faulted");
+
+    for (int i = 0; i < NumInst; i++) begin
+      if (origins[i]) begin
+        // the other originator's ABORT may come first
+        if (read_fault_inst == i) begin
+          statuses = '{StatusAxiError, StatusRemoteAbort};
+          cycles   = '{read_fault_cycle, abort_msg_cycle[i]};
+        end else begin
+          statuses = '{StatusHostAbort, StatusRemoteAbort};
+          cycles   = '{host_abort_cycle[i], abort_msg_cycle[i]};
+        end
+        if (!dual) void'(statuses.pop_back());
+        if (!dual) void'(cycles.pop_back());
+        want = first_cause(statuses, cycles, statuses[0]);
+        if (read_fault_inst == i) begin
+          want.faults.push_back(64'(read_fault_addr));
+          foreach (read_fault_beat_addr[k]) want.faults.push_back(64'(read_fault_beat_addr[k]));
+        end
+      end else begin
+        want = new(StatusRemoteAbort);
+        if (abort_msg_cycle[i] == 0) fail($sformatf("no ABORT reached instance %0d", i));
+      end
+      check_record(i, current_tag, want);
+      check_abort_stop(i, abort_start(i, i == read_fault_inst ? read_fault_cycle : 0));
+    end
+    disarm_read_fault();
+    finish_block();
+    mem_restore();
+  endtask
+
+  // Reset of an instance while the next one's buffer is full of its REFs
+  task automatic test_reset_held(case_block block);
+    int unsigned        target = chosen("reset_inst");
+    logic [NumInst-1:0] origins = NumInst'(1) << target;
+    bit                 full;
+    longint unsigned    reset_at = 0;
+    note($sformatf("reset_held: instance %0d", target));
+    slow_next(origins, 1'b1);
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        wait_link_full(target, 1'b1, full);
+        if (full) begin
+          hold_reset(target);
+          reset_at = cycle;
+        end
+      end
+    join
+    if (reset_at == 0) $fatal(1, "reset_held: no reset applied");
+    wait_links_down(target);
+    finish_reset(block, target, reset_at);
+    slow_next(origins, 1'b0);
+  endtask
+
+  // Reset of an instance as a REF to it arrives after the token has left it.
+  // The reset is applied on the falling edge after the REF was taken into the
+  // ingress buffer, so the REF is lost with the buffer.
+  task automatic test_reset_token(case_block block);
+    int unsigned     target = chosen("reset_inst");
+    longint unsigned reset_at = 0;
+    note($sformatf("reset_token: instance %0d", target));
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        while (reset_at == 0 && irq_i == '0) begin
+          @(negedge clk_i);
+          if (token_out_cycle[target] != 0 && ref_in_cycle[target] > token_out_cycle[target]) begin
+            in_reset[target] = 1'b1;
+            reset_q[target]  = 1'b0;
+            reset_at         = cycle;
+            note($sformatf(
+                 "reset_token: TOKEN left at %0d, REF arrived at %0d",
+                 token_out_cycle[target],
+                 ref_in_cycle[target]
+                 ));
+          end
+        end
+      end
+    join
+    if (reset_at == 0) $fatal(1, "reset_token: no REF reached instance %0d after the token", target);
+    wait_links_down(target);
+    finish_reset(block, target, reset_at);
   endtask
 
   // Host abort while the spill writes of one instance are in flight
@@ -904,8 +1286,6 @@ module sbg_host
   // --------------------------------------------------------------------------
   // Write faults and aborts after DONE
   // --------------------------------------------------------------------------
-
-  localparam int unsigned RaceCycles = 4;
 
   // Instance 0 declares termination, the others see DONE on their ingress link.
   function automatic longint unsigned done_at(int unsigned inst);
@@ -1243,7 +1623,6 @@ module sbg_host
       end
     join
     accepted = cycle;
-    host_abort_cycle[inst] = accepted;
   endtask
 
   function automatic bit flush_quiet(int unsigned inst);
@@ -1539,6 +1918,12 @@ module sbg_host
     case (test)
       "backpressure": ;
       "reset_mid": test_reset_mid(cases.blocks[0]);
+      "reset_held": test_reset_held(cases.blocks[0]);
+      "reset_token": test_reset_token(cases.blocks[0]);
+      "abort_busy_ctrl": test_abort_busy(cases.blocks[0], "ctrl");
+      "abort_busy_rfault": test_abort_busy(cases.blocks[0], "rfault");
+      "abort_busy_dual": test_abort_busy(cases.blocks[0], "dual");
+      "abort_busy_dual_mixed": test_abort_busy(cases.blocks[0], "dual_mixed");
       "abort_spill": test_abort_spill(cases.blocks[0]);
       "slverr_desc", "poison_desc", "bad_desc": test_descriptor(cases.blocks[0], test);
       "slverr_heap": test_heap_fault(cases.blocks[0], InjectSlvErr);
@@ -1582,6 +1967,7 @@ module sbg_host
     for (int b = first; b < cases.blocks.size(); b++) run_block(cases.blocks[b]);
 
     wait_cycles(16);
+    if (abort_latency_seen) $display("MEASURE abort_latency %0d", abort_latency_worst);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -124,6 +124,13 @@ package sbg_tb_pkg;
   // first cycle of the last new AR or AW of each instance before its record
   longint unsigned request_cycle[NumInst];
 
+  // next R beat of one instance that is not a descriptor beat, faulted at once
+  int beat_fault_inst = -1;
+  inject_e beat_fault_kind = InjectNone;
+
+  // read latency of one instance's memory, zero for the timing mode in force
+  int unsigned slow_read_cycles[NumInst];
+
   // --------------------------------------------------------------------------
   // Shared sparse memory, 64-bit words keyed by byte address
   // --------------------------------------------------------------------------
@@ -292,7 +299,10 @@ package sbg_tb_pkg;
 
   longint unsigned last_response[NumInst];
   longint unsigned cpl_aw_cycle[NumInst];
+  longint unsigned cpl_aw_first[NumInst];
   longint unsigned cpl_quiet_from[NumInst];
+  longint unsigned cpl_room_cycle[NumInst];
+  longint unsigned link_down_cycle[NumInst];
   longint unsigned cpl_b_cycle[NumInst];
   int unsigned cpl_writes[NumInst];
   int unsigned spill_writes[NumInst];
@@ -306,6 +316,10 @@ package sbg_tb_pkg;
   addr_t job_read_addrs[NumInst][$];
 
   // ring traffic of the current job
+  longint unsigned token_out_cycle[NumInst];
+  longint unsigned ref_in_cycle[NumInst];
+  int unsigned own_ref_run[NumInst];
+  bit abort_sent[NumInst][int];
   int unsigned refs_sent[NumInst];
   int unsigned refs_arrived[NumInst];
   bit go_seen[NumInst];
@@ -317,6 +331,8 @@ package sbg_tb_pkg;
   bit terminated;
   longint unsigned term_latency;
   longint unsigned mark_times[NumInst][$];
+  longint unsigned abort_latency_worst;
+  bit abort_latency_seen;
 
   // host state read by the monitors
   longint unsigned host_progress;
@@ -347,7 +363,11 @@ package sbg_tb_pkg;
   function automatic void clear_events();
     for (int i = 0; i < NumInst; i++) begin
       cpl_aw_cycle[i]     = 0;
+      cpl_aw_first[i]     = 0;
       cpl_quiet_from[i]   = 0;
+      link_down_cycle[i]  = 0;
+      token_out_cycle[i]  = 0;
+      ref_in_cycle[i]     = 0;
       cpl_b_cycle[i]      = 0;
       marks[i]            = 0;
       abort_msg_cycle[i]  = 0;

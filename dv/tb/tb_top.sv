@@ -340,7 +340,13 @@ module tb_top;
     // Link from this instance to the next: credits and messages
     // ------------------------------------------------------------------------
 
-    int unsigned down_cycles = 0;
+    int unsigned      down_cycles = 0;
+    int unsigned      need;
+    bit               in_up_q = 1'b0;
+    bit               out_link_up_q = 1'b0;
+
+    // REFs that entered this instance for another, per source, in arrival order
+    ring_msg_fields_t passing[NumInst][$];
 
     // Link outputs are defined only from the third cycle of the first reset,
     // which matters from a two-state random start.
@@ -348,9 +354,54 @@ module tb_top;
 
     always @(posedge clk) if (reset_cycles >= 3) link_checked <= 1'b1;
 
+    // Either link of the instance falling while a job block runs
+    always @(posedge clk) begin : p_link_down
+      if (rst_n[i] && block_active && link_down_cycle[i] == 0 &&
+          ((in_up_q && !ring_up[Prev]) || (out_link_up_q && !ring_link_up[i])))
+        link_down_cycle[i] = cycle;
+      in_up_q       <= ring_up[Prev];
+      out_link_up_q <= ring_link_up[i];
+    end
+
+    // Pass-through REFs of one source leave in the order in which they came in.
+    // A REF may be dropped on the way, by an abort or a stale tag, but never
+    // overtaken or made up.
+    always @(posedge clk) begin : p_link_order
+      ring_msg_fields_t msg;
+      int               found;
+      if (!rst_n[i]) begin
+        for (int s = 0; s < NumInst; s++) passing[s].delete();
+      end else begin
+        if (ring_valid[Prev] && !$isunknown(ring_msg[Prev])) begin
+          msg = ring_msg_fields_t'(ring_msg[Prev]);
+          if (msg.mtype == MsgRef && msg.dst != inst_t'(i)) passing[msg.src].push_back(msg);
+          if (msg.mtype == MsgRef && msg.dst == inst_t'(i) && msg.tag == current_tag)
+            ref_in_cycle[i] = cycle;
+        end
+        if (ring_valid[i] && ring_link_up[i] && !$isunknown(ring_msg[i])) begin
+          msg = ring_msg_fields_t'(ring_msg[i]);
+          if (msg.mtype == MsgRef && msg.src != inst_t'(i)) begin
+            found = -1;
+            for (int k = 0; k < passing[msg.src].size() && found < 0; k++)
+              if (passing[msg.src][k] == msg) found = k;
+            if (found < 0)
+              fail($sformatf(
+                   "link %0d: REF from %0d to %0d granule %09h never came in, or was overtaken",
+                   i,
+                   msg.src,
+                   msg.dst,
+                   msg.body[35:0]
+                   ));
+            else for (int k = 0; k <= found; k++) void'(passing[msg.src].pop_front());
+          end
+        end
+      end
+    end
+
     // A sender may take two cycles to see link-up fall, and the message is then dropped.
     always @(posedge clk) begin : p_link
       ring_msg_fields_t msg;
+      if (!rst_n[i]) abort_sent[i].delete();
       if (!ring_link_up[i]) begin
         link_credits[i] = 0;
         if (down_cycles < 4) down_cycles <= down_cycles + 1;
@@ -358,10 +409,26 @@ module tb_top;
           fail($sformatf("link %0d: message sent while the link is down", i));
       end else begin
         down_cycles <= 0;
+        // A pulse of this cycle is counted before the message, so a sender
+        // that adds it in the same cycle is not flagged.
         if (ring_credit[i]) link_credits[i]++;
         if (ring_valid[i] && link_checked) begin
-          if (link_credits[i] == 0) fail($sformatf("link %0d: message sent without a credit", i));
-          else link_credits[i]--;
+          if (link_credits[i] == 0) begin
+            fail($sformatf("link %0d: message sent without a credit", i));
+          end else begin
+            msg = ring_msg_fields_t'(ring_msg[i]);
+            need = msg.mtype == MsgAbort ? 1 : msg.mtype == MsgRef && msg.src != inst_t'(i) ? 2 : 3;
+            if (link_credits[i] < need)
+              fail($sformatf(
+                   "link %0d: %s from %0d sent with %0d credits, needs %0d",
+                   i,
+                   msg.mtype.name(),
+                   msg.src,
+                   link_credits[i],
+                   need
+                   ));
+            link_credits[i]--;
+          end
         end
         if (link_credits[i] > Cfg.RingDepth)
           fail($sformatf("link %0d: %0d credits returned", i, link_credits[i]));
@@ -370,6 +437,7 @@ module tb_top;
       if (ring_valid[i] && link_checked) begin
         if ($isunknown(ring_msg[i])) fail($sformatf("link %0d: unknown bits in a message", i));
         msg = ring_msg_fields_t'(ring_msg[i]);
+        own_ref_run[i] = msg.mtype == MsgRef && msg.src == inst_t'(i) ? own_ref_run[i] + 1 : 0;
         if (trace_ring)
           note($sformatf(
                "link %0d: %s src %0d dst %0d flag %0d tag %02h body %014h",
@@ -404,11 +472,14 @@ module tb_top;
           end
           MsgAbort: begin
             if (msg.tag == current_tag && abort_msg_cycle[Next] == 0) abort_msg_cycle[Next] = cycle;
+            if (abort_sent[i].exists(int'(msg.tag)))
+              fail($sformatf("instance %0d: second ABORT for tag %02h", i, msg.tag));
+            abort_sent[i][int'(msg.tag)] = 1'b1;
           end
           MsgDone: begin
             if (msg.tag == current_tag && done_msg_cycle[Next] == 0) done_msg_cycle[Next] = cycle;
           end
-          MsgToken: ;
+          MsgToken: if (msg.tag == current_tag) token_out_cycle[i] = cycle;
           default:  fail($sformatf("link %0d: message type %0d", i, msg.mtype));
         endcase
       end
