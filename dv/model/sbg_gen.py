@@ -88,6 +88,7 @@ def build_scenario(spec):
         "long_array":    lambda: sh.long_array_heap(seed, compressed, **heap_spec),
         "same_object":   lambda: sh.same_object_heap(seed, compressed, **heap_spec),
         "spill":         lambda: sh.spill_heap(seed, compressed, **heap_spec),
+        "next_fan":      lambda: sh.next_fan_heap(seed, compressed, **heap_spec),
         "last_remote":   lambda: sh.last_remote_heap(compressed, **heap_spec),
         "hop_chain":     lambda: sh.hop_chain_heap(compressed, **heap_spec),
         "satb":          lambda: sh.satb_heap(seed, compressed, **heap_spec),

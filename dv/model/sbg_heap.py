@@ -630,6 +630,24 @@ def spill_heap(seed, compressed=False, width=3000, ring_refs=600):
     return scenario
 
 
+def next_fan_heap(seed, compressed=False, fan=640, regions=24, arrays=2, spacing=8192):
+    """Every instance holds arrays of references to leaves of the next instance,
+    one leaf per bitmap line, so a slow next instance soon fills its ingress buffer."""
+    rng = np.random.default_rng(seed)
+    heap = Heap(regions * REGION_BYTES, compressed=compressed)
+    leaf = leaf_type(heap)
+    scenario = Scenario(heap)
+    for inst in range(NUM_INSTANCES):
+        owner = (inst + 1) % NUM_INSTANCES
+        owned = [r for r in range(regions) if r % NUM_INSTANCES == owner]
+        leaves = [heap.instance(leaf, owned[k % len(owned)], align=spacing) for k in range(fan)]
+        rng.shuffle(leaves)
+        step = -(-fan // arrays)
+        scenario.add_roots(inst, [heap.ref_array(inst, refs=leaves[k:k + step])
+                                  for k in range(0, fan, step)])
+    return scenario
+
+
 def last_remote_heap(compressed=False, chain=40):
     """Chains of local objects, each ending in a reference to the next owner's chain."""
     heap = Heap(4 * REGION_BYTES, compressed=compressed)
