@@ -23,6 +23,7 @@ STATUS_SPILL_FULL   = 0x06
 STATUS_BAD_SATB     = 0x07
 STATUS_HOST_ABORT   = 0x08
 STATUS_REMOTE_ABORT = 0x09
+STATUS_LINK_DOWN    = 0x0A
 
 LIVE_MAX   = MASK32
 DENSE_MAX  = 1 << 30
@@ -134,14 +135,47 @@ class Result:
     marked: np.ndarray = None
 
 
+def abort_statuses(causes=None, resets=(), done=()):
+    """Status of each instance when a job ends in an abort, None for an instance
+    that was reset and writes no record.
+
+    causes maps an instance to the status of its own abort (a CTRL abort or a
+    fault) that reached it first, resets holds the instances reset during the
+    job, and done the instances that took DONE before any abort or reset
+    reached them. A neighbour of a reset instance sees a link fall and reports
+    LINK_DOWN, unless its own cause came first. Every other instance takes an
+    ABORT and reports REMOTE_ABORT."""
+    causes = dict(causes or {})
+    resets, done = set(resets), set(done)
+    if not causes and not resets:
+        raise ModelError("an aborted job needs a cause or a reset")
+    if resets & set(causes) or resets & done:
+        raise ModelError("a reset instance has no cause of its own and no DONE")
+    neighbours = {(r + step) % NUM_INSTANCES for r in resets for step in (1, -1)}
+    statuses = []
+    for inst in range(NUM_INSTANCES):
+        if inst in resets:
+            statuses.append(None)
+        elif inst in done:
+            statuses.append(STATUS_OK)
+        elif inst in causes:
+            statuses.append(causes[inst])
+        elif inst in neighbours:
+            statuses.append(STATUS_LINK_DOWN)
+        else:
+            statuses.append(STATUS_REMOTE_ABORT)
+    return statuses
+
+
 def _abort_all(origins, status, fault_of):
     result = []
-    for inst in range(NUM_INSTANCES):
+    statuses = abort_statuses({inst: status for inst in origins})
+    for inst, code in enumerate(statuses):
         if inst in origins:
-            result.append(Completion(status=status, faults={fault_of(inst)} - {0},
-                                     exact=status == STATUS_BAD_DESC))
+            result.append(Completion(status=code, faults={fault_of(inst)} - {0},
+                                     exact=code == STATUS_BAD_DESC))
         else:
-            result.append(Completion(status=STATUS_REMOTE_ABORT, exact=False))
+            result.append(Completion(status=code, exact=False))
     return Result(completions=result)
 
 

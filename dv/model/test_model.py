@@ -417,6 +417,60 @@ def test_descriptor_boundaries_accepted():
 
 
 # ----------------------------------------------------------------------------
+# Aborts and resets
+# ----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("reset", range(4))
+def test_reset_neighbours_report_link_down(reset):
+    statuses = sm.abort_statuses(resets={reset})
+    assert statuses[reset] is None
+    assert statuses[(reset + 1) % 4] == sm.STATUS_LINK_DOWN
+    assert statuses[(reset + 3) % 4] == sm.STATUS_LINK_DOWN
+    assert statuses[(reset + 2) % 4] == sm.STATUS_REMOTE_ABORT
+
+
+def test_reset_never_leaves_ok_without_done():
+    for reset in range(4):
+        for done in ([], [(reset + 2) % 4], [(reset + 1) % 4, (reset + 3) % 4]):
+            statuses = sm.abort_statuses(resets={reset}, done=done)
+            for inst, status in enumerate(statuses):
+                assert (status == sm.STATUS_OK) == (inst in done)
+
+
+def test_earlier_cause_decides_at_a_neighbour():
+    statuses = sm.abort_statuses(causes={1: sm.STATUS_HOST_ABORT}, resets={2})
+    assert statuses == [sm.STATUS_REMOTE_ABORT, sm.STATUS_HOST_ABORT, None, sm.STATUS_LINK_DOWN]
+
+
+def test_two_originators_keep_their_own_status():
+    statuses = sm.abort_statuses(causes={0: sm.STATUS_HOST_ABORT, 2: sm.STATUS_AXI_ERROR})
+    assert statuses == [sm.STATUS_HOST_ABORT, sm.STATUS_REMOTE_ABORT, sm.STATUS_AXI_ERROR,
+                        sm.STATUS_REMOTE_ABORT]
+
+
+def test_abort_needs_a_cause():
+    with pytest.raises(sm.ModelError):
+        sm.abort_statuses()
+    with pytest.raises(sm.ModelError):
+        sm.abort_statuses(causes={1: sm.STATUS_HOST_ABORT}, resets={1})
+
+
+def test_next_fan_heap_points_into_the_next_instance():
+    scenario = sh.next_fan_heap(3, fan=40, regions=8)
+    heap = scenario.heap
+    for inst in range(4):
+        for root in scenario.roots[inst]:
+            array = root - heap.va
+            length = heap.read64(array + 8)
+            targets = [heap.read64(array + 16 + 8 * k) - heap.va for k in range(length)]
+            assert all((t >> 20) % 4 == (inst + 1) % 4 for t in targets)
+            assert len({t >> 13 for t in targets}) == len(targets)
+    roots = {i: scenario.roots[i] for i in range(4)}
+    result = run(heap, roots)
+    assert [c.objects for c in result.completions] == [42] * 4
+
+
+# ----------------------------------------------------------------------------
 # Cross-check against a per-reference marker
 # ----------------------------------------------------------------------------
 
