@@ -54,7 +54,9 @@ Plusarg             Effect
 +write_cycles=N     Write response latency of the fixed mode (default 120)
 +watchdog=N         Cycles a job block may run (default 2,000,000)
 +interleave         Read bursts of different IDs may interleave beat by beat
-+reset_inst=N       Instance reset by ``reset_mid``, ``reset_first_cycle`` and ``reset_indices``
++reset_inst=N       Instance reset by ``reset_mid``, ``reset_first_cycle``, ``reset_indices``,
+                    ``reset_held`` and ``reset_token``
++abort_inst=N       Instance aborted by an ``abort_busy`` test (the first of two)
 +fault_inst=N       Instance whose descriptor or record write fails, or that gets the CTRL
                     abort in ``abort_after_done``
 +fault_skip=N       Most reads of the range passed over by a read fault test (section 3.2)
@@ -62,8 +64,8 @@ Plusarg             Effect
 +trace_ring         Print every ring message
 ==================  ========================================================================
 
-Without ``+reset_inst`` or ``+fault_inst`` the instance is drawn from the
-simulator's seed.
+Without ``+reset_inst``, ``+abort_inst`` or ``+fault_inst`` the instance is
+drawn from the simulator's seed.
 
 3 Memory model
 ==============
@@ -93,7 +95,9 @@ Read order           Random among the reads that are due, in       Oldest first
 ===================  ============================================  ==================
 
 A two-beat read is sent without other beats between its two, unless
-``+interleave`` is given.
+``+interleave`` is given. The ``abort_busy`` and ``reset_held`` tests slow the
+reads of one instance to 1,200 to 1,240 cycles for the disturbed job, whatever
+the mode.
 
 3.2 Faults
 ----------
@@ -103,6 +107,9 @@ the injection table. The table holds the ``inject`` lines of the current job
 block, and it is cleared after the block. The heap fault tests instead fault
 every beat of one heap read, chosen as the first heap read after a random
 count of 0 to 12 others.
+
+The ``abort_busy`` tests with a read fault fault the next beat delivered to the
+aborting instance, other than a descriptor beat, once the test asks for it.
 
 The read fault tests fault one read of a chosen range, the first one after a
 random count of other reads of that range, on whichever instance makes it. Only
@@ -235,18 +242,32 @@ Spill count                 Not checked against the case, equal to CNT_SPILLS
 Registers                   CNT_*, FAULT, LAST_STATUS equal the record, STATUS shows no job
                             and the record's tag, CPL_PROD and JOB_CONS have advanced
 Interrupt clear             Low two cycles after the IRQ_STATUS write response
-Abort bound                 Record written within 256 cycles (section 4.4)
+Abort bound                 Record issued within 256 cycles (section 4.4)
 Memory                      Every word of each check file, bit for bit
 ==========================  ==================================================================
 
 4.4 Abort bound
 ---------------
 
-For every record whose status is not OK, the cycle of the record's AW transfer
-is compared with the later of two events: the last R or B response of the
-instance before the record, and the start of the abort. The start is the
-earlier of the CTRL write and the arrival of the job's ABORT message at the
-instance. The difference must be at most 256 cycles.
+For every record whose status is not OK, the bound is measured at the ports of
+the instance. It starts at the latest of the three events below and ends at the
+first cycle in which the record's AW is valid, so a stall of the memory model's
+``awready`` does not count. The difference must be at most 256 cycles.
+
+==================  ==========================================================================
+Event               Cycle
+==================  ==========================================================================
+Last response       The last R beat or B response of the instance before the record
+Completion ring     The CPL_CONS write that left the ring with room, when it had been full
+Cause of the abort  HOST_ABORT: the CTRL write. REMOTE_ABORT: the ABORT's arrival on the
+                    ingress link. LINK_DOWN: the fall of ``ring_in_up`` or
+                    ``ring_out_link_up``. Other statuses have no cause at the ports.
+==================  ==========================================================================
+
+A register write is timed from the cycle in which both of its channels have
+been taken. A response after the cause was outstanding at the abort, and the
+cause stands in for the last response when none was outstanding. Each check
+prints its figure, and the run prints the largest as ``MEASURE abort_latency``.
 
 4.5 Mutator
 -----------
@@ -332,6 +353,15 @@ Check                        Rule
 ===========================  ====================================================================
 Credits                      A message is sent only with a credit counted from the receiver's
                              pulses since link-up rose, and no more than 8 are returned
+Last credit                  The sender holds at least 1 credit for ABORT, 2 for a REF passing
+                             through and 3 for any other message. A pulse in the cycle of the
+                             message counts.
+Full credits                 Every sender holds 8 credits before the doorbells of a block, within
+                             256 cycles of the call
+Pass-through order           A REF that an instance forwards came in on its ingress link, and
+                             REFs of one source leave in the order in which they came in. A REF
+                             may be dropped on the way.
+One ABORT per tag            No instance sends a second ABORT for one tag until it is reset
 Link down                    No message two cycles or more after link-up fell
 Unknown bits                 No X or Z in a message
 Message type                 Only REF, START, TOKEN, DONE and ABORT
@@ -357,12 +387,14 @@ such test also covers a job after an aborted one. The tests are listed below.
 Test                    Stimulus and expected outcome
 ======================  ================================================================================
 backpressure            Random timing on every channel. This is the default.
-reset_mid               Once a third of the expected objects are marked, one instance is reset and the
-                        other three get a CTRL abort. The neighbours' STATUS shows their links to it
-                        down. Each of the three completes with HOST_ABORT or REMOTE_ABORT, fault 0,
-                        within the abort bound. After the reset the host programs the instance, waits
-                        64 cycles and checks all links up with 8 credits idle. For the next job it
-                        writes the descriptor, JOB_CONS and then JOB_PROD.
+reset_mid               Once a third of the expected objects are marked, one instance is reset. Both
+                        neighbours must see a link fall within 32 cycles. After 64 more cycles the
+                        other three must show no job or an aborting one in STATUS, and then get a CTRL
+                        abort, which must change no status. The neighbours complete with LINK_DOWN and
+                        the third with REMOTE_ABORT (section 6.2), fault 0, within the abort bound.
+                        After the reset the host programs the instance, waits 64 cycles and checks
+                        all links up with 8 credits idle. For the next job it writes the descriptor,
+                        JOB_CONS and then JOB_PROD.
 abort_spill             At the first spill write of any instance, a CTRL abort to that instance. It
                         completes with HOST_ABORT and the others with REMOTE_ABORT.
 slverr_desc             SLVERR on both beats of one instance's descriptor. It completes with DESC_FAULT,
@@ -468,6 +500,56 @@ own outcome, no ABORT may cross any link. The host prints the cycle at which
 both channels of the CTRL write were taken, with the events above, the DONE
 and the record's AW.
 
+6.2 Aborts and resets against a busy ring
+-----------------------------------------
+
+These tests run on the ``next_fan`` case, whose instances each send 640
+references to the next one, except ``reset_token``. The instance after an
+aborting or reset one gets slow reads, so its mark-bit unit waits and its
+ingress buffer fills. The test waits until the sender has held at most one
+credit for 40 cycles in a row, with its last 7 messages being REFs of its own,
+and then applies the disturbance. The tests are listed below.
+
+=========================  ==================================================================
+Test                       Disturbance and expected outcome
+=========================  ==================================================================
+``abort_busy_ctrl``        CTRL abort of the instance. It completes with HOST_ABORT and the
+                           others with REMOTE_ABORT.
+``abort_busy_rfault``      SLVERR or DECERR on the next beat of the instance. It completes
+                           with AXI_ERROR and the beat's or the read's address as fault.
+``abort_busy_dual``        CTRL aborts of the instance and of the one two places on, each in
+                           front of a busy instance. Each originator completes with
+                           HOST_ABORT, or REMOTE_ABORT when the other's ABORT came first.
+``abort_busy_dual_mixed``  The same with a read fault on the second originator
+``reset_held``             Reset of the instance while the next one's buffer holds its REFs
+``reset_token``            On ``hop_chain``: reset of the instance in the falling edge after a
+                           REF to it came in on its ingress link, once the job's TOKEN has
+                           left it
+=========================  ==================================================================
+
+After an ``abort_busy`` test, the instance after each originator must show an
+aborting job, or none, in a STATUS read taken 5 cycles or more after the ABORT
+arrived on its ingress link. Every ABORT must reach every other instance, and
+each instance must stop issuing requests as for the read fault tests.
+
+After a reset, the expected status of an instance is that of the first cause
+seen at its ports, as below, and any cause within 4 cycles of the first is also
+accepted. No instance may complete with OK unless it held DONE before the
+reset.
+
+=========================  ==================================================================
+Cause                      Status
+=========================  ==================================================================
+A link falls (neighbours)  LINK_DOWN
+The job's ABORT arrives    REMOTE_ABORT
+CTRL write taken           HOST_ABORT
+DONE before the reset      The case's outcome
+=========================  ==================================================================
+
+The host then programs the reset instance and checks every link up with 8
+credits, and the block runs again normally on all four instances, compared
+bit for bit with the check file.
+
 7 Measurements
 ==============
 
@@ -483,6 +565,10 @@ Line                                   Meaning
 ``MEASURE term_latency <cycles>``      Cycles from the last rise of any ``obs_work_idle_o`` to the
                                        termination pulse of instance 0
 =====================================  ===========================================================
+
+Every run with a record that is not OK also prints ``MEASURE abort_latency
+<cycles>``, the largest figure of the abort bound (section 4.4) in the run,
+whatever the timing mode.
 
 The job runs from the last doorbell to the last completion record response,
 and the middle 80% is the span between its 10% and 90% points. A rate below

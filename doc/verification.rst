@@ -140,7 +140,22 @@ region keep their value.
 
 A descriptor that fails any rule of the descriptor check gives BAD_DESC on its
 instance, with the descriptor address as the only fault value and zero counts,
-and REMOTE_ABORT on the other three. A SATB buffer that is misaligned or leaves
+and REMOTE_ABORT on the other three. The statuses of a job that ends in an
+abort follow from its causes, as listed below. An instance that took DONE before
+any cause reached it keeps OK, and no other instance completes with OK.
+
+=====================================  ==========================================
+Instance                               Status
+=====================================  ==========================================
+Reset during the job                   No record
+With a cause of its own (CTRL, fault)  The status of that cause
+Neighbour of a reset instance          LINK_DOWN
+Any other                              REMOTE_ABORT
+=====================================  ==========================================
+
+The model gives these statuses without timing, so it names only the causes
+that came first. The testbench applies the same rules to the order of the
+events it sees at the ports. A SATB buffer that is misaligned or leaves
 the window gives BAD_SATB on its instance with the ring entry address as the
 fault value, and REMOTE_ABORT on the others. After an abort the bitmap and
 live-byte table are not predicted, and the counts of the aborting instances are
@@ -215,6 +230,9 @@ Generator           Heap
                     17th region whose live-byte word shares a table line with the first region
 ``hop_chain``       One chain rooted at instance 0 whose every slot names an object of the next
                     owner
+``next_fan``        Reference arrays on every instance naming leaves of the next instance only,
+                    one leaf per 8 KiB, so every reference misses the next instance's bitmap
+                    cache
 ==================  ==========================================================================
 
 4 Case specs and case folders
@@ -382,7 +400,12 @@ spill_full            64    The spill heap with a 1,000-element array and a spil
                             the same job with the usual area
 hop_chain             64    A chain of 160 objects that crosses to the next owner at every slot, so
                             work restarts behind the token and termination takes more than three
-                            token rounds
+                            token rounds. The reset after the token uses it, because a REF reaches
+                            each instance after the token has left it.
+next_fan              64    640 references from each instance to leaves of the next one, for the
+                            aborts and resets against a busy next instance. With the next
+                            instance's reads slowed, its ingress buffer fills with REFs of the
+                            instance before it.
 ====================  ====  ====================================================================
 
 The aborted jobs of bad_desc have no roots, because the work that the other
@@ -401,7 +424,10 @@ past the object size in bitmaps and offset lists, the sizes of every kind, a
 600-element array, a mark set before the job, the bad-reference bounds,
 live-byte saturation, SATB decoding and the SATB window, the window edges and
 buffer shifts of a case spec, and every descriptor rule with the boundary
-values that must pass. Four random heaps are also marked by a second,
+values that must pass. The abort statuses of section 2.5 are checked for a
+reset of each instance, an earlier cause at a neighbour, two originators and
+DONE taken before the reset, and the ``next_fan`` heap is checked to name only
+leaves of the next owner, each on a bitmap line of its own. Four random heaps are also marked by a second,
 per-reference marker written in the test file, and both must agree on every
 mark and count.
 
