@@ -506,9 +506,10 @@ and the record's AW.
 These tests run on the ``next_fan`` case, whose instances each send 640
 references to the next one, except ``reset_token``. The instance after an
 aborting or reset one gets slow reads, so its mark-bit unit waits and its
-ingress buffer fills. The test waits until the sender has held at most one
-credit for 40 cycles in a row, with its last 7 messages being REFs of its own,
-and then applies the disturbance. The tests are listed below.
+ingress buffer fills. The test waits until the sender has held at most two
+credits for 40 cycles in a row, with its last 6 messages being REFs of its own,
+so the buffer is as full as the sender's own REFs can make it, and then applies
+the disturbance. The tests are listed below.
 
 =========================  ==================================================================
 Test                       Disturbance and expected outcome

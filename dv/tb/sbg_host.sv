@@ -952,13 +952,14 @@ module sbg_host
   localparam int unsigned SlowReadCycles = 1200;
   localparam int unsigned FullCycles = 40;
 
-  // The sender keeps its last credit for ABORT, so a link whose sender has held
-  // at most one credit for a while ends in a full buffer.
+  // A sender sends its own REF only with 3 credits, so a link whose sender has
+  // held at most 2 for a while, after 6 REFs of its own, has a buffer as full
+  // as that sender can make it.
   task automatic wait_link_full(int unsigned link, bit own_refs, output bit full);
     int unsigned held = 0;
     while (held < FullCycles && irq_i == '0) begin
       @(posedge clk_i);
-      held = link_credits[link] <= 1 && (!own_refs || own_ref_run[link] >= LinkCredits - 1) ?
+      held = link_credits[link] <= 2 && (!own_refs || own_ref_run[link] >= LinkCredits - 2) ?
           held + 1 : 0;
     end
     full = held >= FullCycles;
