@@ -815,6 +815,11 @@ module sbg_host
   // Reset of one instance during a job
   // --------------------------------------------------------------------------
 
+  function automatic bit allows(outcome want, logic [7:0] status);
+    foreach (want.statuses[k]) if (want.statuses[k] == status) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Statuses of the earliest causes seen at the ports, and of any cause within
   // a few cycles of it, because the first to reach the job unit decides.
   function automatic outcome first_cause(logic [7:0] statuses[$], longint unsigned cycles[$],
@@ -1028,19 +1033,17 @@ module sbg_host
           wait_link_full(first, 1'b1, full);
           if (dual) wait_link_full(second, 1'b1, full_second);
         join
+        // The mixed pair takes its CTRL write when the faulted beat is presented.
         if (full && full_second) begin
+          if (kind inside {"rfault", "dual_mixed"}) begin
+            beat_fault_kind = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
+            beat_fault_inst = kind == "rfault" ? first : second;
+          end
+          if (kind == "dual_mixed")
+            while (read_fault_inst < 0 && irq_i == '0) @(posedge clk_i);
           fork
-            if (kind == "rfault") begin
-              beat_fault_kind = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
-              beat_fault_inst = first;
-            end else begin
-              abort_now(first, accepted_first);
-            end
+            if (kind != "rfault") abort_now(first, accepted_first);
             if (kind == "dual") abort_now(second, accepted_second);
-            if (kind == "dual_mixed") begin
-              beat_fault_kind = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
-              beat_fault_inst = second;
-            end
           join
         end
       end
@@ -1066,9 +1069,10 @@ module sbg_host
         if (!dual) void'(statuses.pop_back());
         if (!dual) void'(cycles.pop_back());
         want = first_cause(statuses, cycles, statuses[0]);
-        if (read_fault_inst == i) begin
+        if (read_fault_inst == i && allows(want, StatusAxiError)) begin
           want.faults.push_back(64'(read_fault_addr));
           foreach (read_fault_beat_addr[k]) want.faults.push_back(64'(read_fault_beat_addr[k]));
+          if (want.statuses.size() > 1) want.faults.push_back(64'h0);
         end
       end else begin
         want = new(StatusRemoteAbort);
