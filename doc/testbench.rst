@@ -521,7 +521,8 @@ Test                       Disturbance and expected outcome
 ``abort_busy_dual``        CTRL aborts of the instance and of the one two places on, each in
                            front of a busy instance. Each originator completes with
                            HOST_ABORT, or REMOTE_ABORT when the other's ABORT came first.
-``abort_busy_dual_mixed``  The same with a read fault on the second originator
+``abort_busy_dual_mixed``  A read fault on the second originator, and the CTRL abort of the
+                           first written as the faulted beat is presented
 ``reset_held``             Reset of the instance while the next one's buffer holds its REFs
 ``reset_token``            On ``hop_chain``: reset of the instance in the falling edge after a
                            REF to it came in on its ingress link, once the job's TOKEN has
