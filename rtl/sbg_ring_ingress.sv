@@ -36,20 +36,20 @@ module sbg_ring_ingress
   ring_msg_fields_t head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic     link_up_q;
-  logic     credit_q;
-  logic     in_abort;
-  logic     head_abort;
-  logic     entry_q;
-  job_tag_t entry_tag_q;
-  count_t   held_q;
-  logic   push;
-  count_t owed_q;
-  count_t owed_d;
-  logic   credit_pulse;
-  logic   fifo_ready;
-  count_t fifo_count;
-  logic   pop;
+  logic             link_up_q;
+  logic             credit_q;
+  logic             in_abort;
+  logic             head_abort;
+  logic             entry_q;
+  job_tag_t         entry_tag_q;
+  count_t           held_q;
+  logic             push;
+  count_t           owed_q;
+  count_t           owed_d;
+  logic             credit_pulse;
+  logic             fifo_ready;
+  count_t           fifo_count;
+  logic             pop;
 
   // --------------------------------------------------------------------------
   // Link outputs
@@ -136,7 +136,7 @@ module sbg_ring_ingress
 
   // While the link is down every slot is owed, so the full depth goes back
   // one pulse per cycle as soon as link-up rises.
-  assign credit_pulse = link_up_q && (owed_q != '0);
+  assign credit_pulse      = link_up_q && (owed_q != '0);
 
   always_comb begin
     owed_d = owed_q;
@@ -151,9 +151,13 @@ module sbg_ring_ingress
     end
   end
 
+  // Nothing is owed in reset. The link outputs drop two cycles after the
+  // logic, and a full count in those cycles would return credits that the
+  // sender still holds. The full depth is owed from the first cycle the link
+  // is down after the reset ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= FullDepth;
+      owed_q <= '0;
     end else begin
       owed_q <= owed_d;
     end
@@ -175,6 +179,13 @@ module sbg_ring_ingress
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |=> !head_valid_o || link_up_q)
   else $error("ring ingress buffer not emptied while the link is down");
+
+  // an ABORT entering the buffer is reported in the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_abort |=> abort_entry_o && (abort_entry_tag_o == $past(
+      in_msg.tag
+  )))
+  else $error("ABORT entering the buffer not reported");
 
   // the ABORT count follows the buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= fifo_count)
