@@ -68,9 +68,6 @@ module sbg_markbit_data
   logic                           s4_fresh_q;
   logic                           s4_mark_q;
   logic                           s4_clear_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the proof harness
-  logic                           s4_fill_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                           s4_evict_q;
   ram_addr_t                      s4_addr_q;
   word_t                          s4_data_q;
@@ -177,7 +174,6 @@ module sbg_markbit_data
   always_ff @(posedge clk_i) begin
     s4_mark_q    <= s3_mark_q;
     s4_clear_q   <= s3_clear_q;
-    s4_fill_q    <= s3_fill_q;
     s4_evict_q   <= s3_evict_q;
     s4_addr_q    <= s3_addr_q;
     s4_data_q    <= s3_result;

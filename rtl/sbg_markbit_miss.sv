@@ -81,6 +81,8 @@ module sbg_markbit_miss
   localparam int unsigned LineLsb = $clog2(LineBytes);
   localparam int unsigned LowWidth = 21;
   localparam int unsigned HighWidth = AddrWidth - LineLsb - LowWidth;
+  localparam int unsigned LineHighWidth = LineWidth - LowWidth;
+  localparam int unsigned LineAddrWidth = AddrWidth - LineLsb;
   localparam int unsigned CountWidth = PoolWidth + 1;
 
   typedef logic [LineWidth-1:0] line_t;
@@ -272,16 +274,16 @@ module sbg_markbit_miss
 
   // The line address is base + line * 64, added in two halves over two
   // cycles to stay within one clock.
-  logic                     pick_valid_q;
-  mshr_id_t                 pick_mshr_q;
-  logic     [   LowWidth:0] pick_low_q;
-  logic     [HighWidth-1:0] pick_high_line_q;
-  logic                     req_valid_q;
-  mshr_id_t                 req_mshr_q;
-  addr_t                    req_addr_q;
-  logic                     req_free;
-  logic                     pick_free;
-  line_t                    pick_line;
+  logic                         pick_valid_q;
+  mshr_id_t                     pick_mshr_q;
+  logic     [       LowWidth:0] pick_low_q;
+  logic     [LineHighWidth-1:0] pick_high_line_q;
+  logic                         req_valid_q;
+  mshr_id_t                     req_mshr_q;
+  logic     [LineAddrWidth-1:0] req_line_addr_q;
+  logic                         req_free;
+  logic                         pick_free;
+  line_t                        pick_line;
 
   assign req_free  = !req_valid_q || rd_req_ready_i;
   assign pick_free = !pick_valid_q || req_free;
@@ -305,14 +307,14 @@ module sbg_markbit_miss
     if (read_pick) begin
       pick_mshr_q <= ready_id;
       pick_low_q <= {1'b0, bitmap_base_i[LineLsb+:LowWidth]} + {1'b0, pick_line[LowWidth-1:0]};
-      pick_high_line_q <= HighWidth'(pick_line[LineWidth-1:LowWidth]);
+      pick_high_line_q <= pick_line[LineWidth-1:LowWidth];
     end
     if (req_free && pick_valid_q) begin
       req_mshr_q <= pick_mshr_q;
-      req_addr_q <= {
-        bitmap_base_i[AddrWidth-1-:HighWidth] + pick_high_line_q + HighWidth'(pick_low_q[LowWidth]),
-        pick_low_q[LowWidth-1:0],
-        LineLsb'(0)
+      req_line_addr_q <= {
+        bitmap_base_i[AddrWidth-1-:HighWidth] + HighWidth'(pick_high_line_q) +
+            HighWidth'(pick_low_q[LowWidth]),
+        pick_low_q[LowWidth-1:0]
       };
     end
   end
@@ -320,7 +322,7 @@ module sbg_markbit_miss
   always_comb begin
     rd_req_o      = '0;
     rd_req_o.rng  = RngBitmap;
-    rd_req_o.addr = req_addr_q;
+    rd_req_o.addr = {req_line_addr_q, LineLsb'(0)};
     rd_req_o.line = 1'b1;
     rd_req_o.id   = client_id_t'(req_mshr_q);
   end

@@ -34,6 +34,7 @@ module sbg_markbit_wb
   localparam int unsigned LineLsb = $clog2(LineBytes);
   localparam int unsigned LowWidth = 21;
   localparam int unsigned HighWidth = AddrWidth - LineLsb - LowWidth;
+  localparam int unsigned LineAddrWidth = AddrWidth - LineLsb;
   localparam int unsigned AddrDelay = 2;
 
   typedef enum logic [1:0] {
@@ -42,14 +43,14 @@ module sbg_markbit_wb
     WbFull     = 2'd2
   } wb_state_e;
 
-  wb_state_e                 state_q;
-  logic      [LineWidth-1:0] line_q;
-  logic      [DataWidth-1:0] data_q     [2];
-  logic      [   LowWidth:0] low_q;
-  addr_t                     addr_q;
-  logic      [AddrDelay-1:0] settle_q;
-  logic                      last_beat;
-  logic                      write_fire;
+  wb_state_e                     state_q;
+  logic      [    LineWidth-1:0] line_q;
+  logic      [    DataWidth-1:0] data_q      [2];
+  logic      [       LowWidth:0] low_q;
+  logic      [LineAddrWidth-1:0] line_addr_q;
+  logic      [    AddrDelay-1:0] settle_q;
+  logic                          last_beat;
+  logic                          write_fire;
 
   assign last_beat  = beat_valid_i && beat_word_i;
   assign write_fire = wr_req_valid_o && wr_req_ready_i;
@@ -91,19 +92,18 @@ module sbg_markbit_wb
 
   always_ff @(posedge clk_i) begin
     low_q <= {1'b0, bitmap_base_i[LineLsb+:LowWidth]} + {1'b0, line_q[LowWidth-1:0]};
-    addr_q <= {
+    line_addr_q <= {
       bitmap_base_i[AddrWidth-1-:HighWidth] +
           HighWidth'(line_q[LineWidth-1:LowWidth]) +
           HighWidth'(low_q[LowWidth]),
-      low_q[LowWidth-1:0],
-      LineLsb'(0)
+      low_q[LowWidth-1:0]
     };
   end
 
   always_comb begin
     wr_req_o      = '0;
     wr_req_o.rng  = RngBitmap;
-    wr_req_o.addr = addr_q;
+    wr_req_o.addr = {line_addr_q, LineLsb'(0)};
     wr_req_o.line = 1'b1;
     wr_req_o.data = {data_q[1], data_q[0]};
     wr_req_o.strb = '1;

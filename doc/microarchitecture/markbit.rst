@@ -166,7 +166,9 @@ holds only the granule.
 A miss picks an unlocked invalid way if there is one, else the first unlocked
 way after a rotating pointer. The way is locked until the MSHR is freed. The
 MSHR issues a 64-byte read (range ``RngBitmap``, id the MSHR index) through a
-two-cycle address adder. A read waits while the write-back buffer is busy at
+two-cycle address adder. Bitmap lines are 64-byte aligned, so the adder
+and the request register carry address bits 47:6 only, and the high half
+adds the six line bits above the low half. A read waits while the write-back buffer is busy at
 the time of the allocation, because that buffer may hold the same line, and
 the memory unit orders a read behind a write only once the write has been
 handed to it.
@@ -209,8 +211,8 @@ strobes, and a clean one releases the buffer. The dirty bit is cleared only
 there, never by the fill that follows. A victim can only start while the
 buffer is free, and the buffer is released when the memory unit accepts the
 write. The buffer takes the line address when the first beat is read in stage
-2 and computes the write address over the next two cycles, before the second
-beat can reach stage 4.
+2 and computes the write address (bits 47:6) over the next two cycles, before the
+second beat can reach stage 4.
 
 3 Flush, abort and load
 =======================

@@ -409,6 +409,7 @@ module fv_markbit
   // encoding of the write-back buffer's full state
   localparam logic [1:0] BufferFull = 2'd2;
 
+  logic  s4_fill_q;
   logic  owner_valid_q[Sets][Ways];
   line_t owner_line_q [Sets][Ways];
   logic  held;
@@ -416,18 +417,23 @@ module fv_markbit
   logic  held_write;
   logic  held_wb;
 
+  // the unit does not keep the kind of a stage 4 write
+  always_ff @(posedge clk_i) begin
+    s4_fill_q <= u_dut.u_data.s3_fill_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int st = 0; st < Sets; st++) begin
         for (int w = 0; w < Ways; w++) owner_valid_q[st][w] <= 1'b0;
       end
-    end else if (u_dut.u_data.s4_write_q && u_dut.u_data.s4_fill_q) begin
+    end else if (u_dut.u_data.s4_write_q && s4_fill_q) begin
       owner_valid_q[u_dut.s4_set][u_dut.s4_way] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (u_dut.u_data.s4_write_q && u_dut.u_data.s4_fill_q) begin
+    if (u_dut.u_data.s4_write_q && s4_fill_q) begin
       owner_line_q[u_dut.s4_set][u_dut.s4_way] <= line_of(u_dut.u_data.s4_granule_q);
     end
   end
@@ -555,8 +561,7 @@ module fv_markbit
 
   assign s4_line = line_of(u_dut.u_data.s4_granule_q);
   assign watched_line = line_of(sym);
-  assign refill       = evicted_q && u_dut.u_data.s4_write_q && u_dut.u_data.s4_fill_q &&
-      s4_line == watched_line;
+  assign refill = evicted_q && u_dut.u_data.s4_write_q && s4_fill_q && s4_line == watched_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
