@@ -25,7 +25,9 @@ module sbg_livebytes
     output logic               alloc_ready_o,
     input  logic               add_valid_i,
     input  region_t            add_region_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // sizes are whole granules
     input  logic        [35:0] add_bytes_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               add_ok_i,
     output logic               add_ready_o,
     output logic               rd_req_valid_o,
@@ -54,6 +56,7 @@ module sbg_livebytes
   localparam int unsigned CountWidth = 32;
   localparam int unsigned HalfWidth = CountWidth / 2;
   localparam int unsigned BytesWidth = 36;
+  localparam int unsigned GranuleLsb = 4;
   localparam int unsigned PinWidth = 6;
   localparam int unsigned BacklogWidth = PinWidth + IdWidth + 1;
   localparam int unsigned BeatWords = DataWidth / CountWidth;
@@ -83,11 +86,12 @@ module sbg_livebytes
   // adds come once per object, far below that rate. Inputs are taken and
   // discarded while a job loads or aborts. An allocation is admitted only
   // while enough entries are free or evictable for it and for the one
-  // already held, so a held allocation never waits on an add.
+  // already held, so a held allocation never waits on an add. An object
+  // size is a whole number of granules, so only the granule count is held.
   typedef struct packed {
-    region_t               region;
-    logic [BytesWidth-1:0] bytes;
-    logic                  ok;
+    region_t                        region;
+    logic [BytesWidth-1:GranuleLsb] granules;
+    logic                           ok;
   } add_in_t;
 
   logic    alloc_admit_q;
@@ -100,6 +104,9 @@ module sbg_livebytes
   logic    add_valid;
   add_in_t add_in;
   logic    add_take;
+  logic    [BytesWidth-1:0] add_bytes;
+
+  assign add_bytes     = {add_in.granules, GranuleLsb'(0)};
 
   assign alloc_ready_o = clear || (!alloc_valid && alloc_admit_q);
   assign alloc_push    = alloc_valid_i && alloc_ready_o && !clear;
@@ -132,7 +139,11 @@ module sbg_livebytes
       alloc_region <= alloc_region_i;
     end
     if (add_push) begin
-      add_in <= '{region: add_region_i, bytes: add_bytes_i, ok: add_ok_i};
+      add_in <= '{
+          region: add_region_i,
+          granules: add_bytes_i[BytesWidth-1:GranuleLsb],
+          ok: add_ok_i
+      };
     end
   end
 
@@ -412,8 +423,8 @@ module sbg_livebytes
     s1_read_q  <= rsp_fire;
     s1_ok_q    <= add_in.ok;
     s1_id_q    <= s0_id;
-    s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_in.bytes;
-    s1_large_q <= !rsp_fire && (add_in.bytes[BytesWidth-1:CountWidth] != '0);
+    s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_bytes;
+    s1_large_q <= !rsp_fire && (add_bytes[BytesWidth-1:CountWidth] != '0);
     s1_chain_q <= s1_writes && (s1_id_q == s0_id);
     s1_base_q  <= s0_count;
     sum_q      <= s1_sum;
@@ -710,6 +721,10 @@ module sbg_livebytes
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_add_whole_granules :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+                   add_valid_i |-> (add_bytes_i[GranuleLsb-1:0] == '0));
+
   a_add_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
                    add_fire |-> ((add_match != '0) && (pins_q[add_id] != '0)));

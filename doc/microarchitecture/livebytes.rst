@@ -55,7 +55,9 @@ rate of one allocation and one add per object. An allocation is admitted
 only while more entries are free or evictable than the allocation already
 held plus the one arriving (``alloc_admit_q``). Evictable entries drop only
 when an allocation takes one, so a held allocation always finds a victim and
-never waits on an add.
+never waits on an add. The add register keeps the size as a granule count,
+because every object size is a multiple of 16 bytes, and an assertion checks
+that the low four bits of ``add_bytes_i`` are zero.
 
 An add that is held while an allocation of the same region is held waits,
 because that allocation may be its own, and an add that ran ahead of its own

@@ -201,6 +201,8 @@ module fv_livebytes
 
   always_comb begin
     if (past_valid && rst_ni) begin
+      // an object size is a whole number of granules
+      assume (add_bytes_i[3:0] == '0);
       // an add names a region with an allocation not yet added
       assume (!add_valid_i || pins[add_region_i] != '0);
       assume (pins[alloc_region_i] != '1);

@@ -199,7 +199,7 @@ module tb_livebytes;
           add_region <= allocated[pick];
           add_ok     <= ($urandom_range(0, 9) != 0);
           if ($urandom_range(0, 99) < big_pct) begin
-            add_bytes <= 36'h0_8000_0000 + 36'($urandom_range(0, 4096));
+            add_bytes <= 36'h0_8000_0000 + 36'(16 * $urandom_range(0, 256));
           end else begin
             add_bytes <= 36'(16 * $urandom_range(1, 256));
           end
