@@ -54,6 +54,8 @@ module sbg_ingest
   localparam int unsigned LinesWidth = 30;
   localparam int unsigned RingSlotWidth = 15;
   localparam int unsigned LineShift = 6;
+  localparam int unsigned EntryShift = 4;
+  localparam int unsigned WordShift = 2;
   localparam client_id_t EntryId = client_id_t'(Slots);
 
   typedef logic [AddrWidth:0] limit_t;
@@ -106,7 +108,7 @@ module sbg_ingest
   logic         [             31:0] cons_q;
   logic                             fault_q;
   logic                             entry_carry_q;
-  addr_t                            entry_addr_q;
+  logic [AddrWidth-1:EntryShift]    entry_addr_q;
   logic                             entry_fetch;
   logic                             entry_req_take;
   logic                             entry_rsp;
@@ -148,8 +150,9 @@ module sbg_ingest
       unique case (entry_state_q)
         EntIdle: if (entry_fetch) entry_state_q <= EntLow;
         EntLow: begin
-          {entry_carry_q, entry_addr_q[Split-1:0]} <= {1'b0, satb_cfg_i.ring_base[Split-1:0]}
-                                                      + (Split + 1)'({entry_slot, 4'd0});
+          {entry_carry_q, entry_addr_q[Split-1:EntryShift]}
+              <= {1'b0, satb_cfg_i.ring_base[Split-1:EntryShift]}
+                 + (Split - EntryShift + 1)'(entry_slot);
           entry_state_q <= EntHigh;
         end
         EntHigh: begin
@@ -205,7 +208,8 @@ module sbg_ingest
   // earlier stage once its own valid bit is set.
   logic                   s0_valid_q;
   addr_t                  range_base_q;
-  logic  [BytesWidth-1:0] range_bytes_q;
+  logic  [BytesWidth-1:WordShift] range_bytes_q;
+  logic  [BytesWidth-1:0] range_bytes;
   logic                   range_root_q;
   logic                   s0_inject;
   addr_t                  s0_base;
@@ -228,10 +232,12 @@ module sbg_ingest
   always_ff @(posedge clk_i) begin
     if (s0_inject) begin
       range_base_q  <= s0_base;
-      range_bytes_q <= compressed_q ? {1'b0, s0_count, 2'b00} : {s0_count, 3'b000};
+      range_bytes_q <= compressed_q ? {1'b0, s0_count} : {s0_count, 1'b0};
       range_root_q  <= root_inject_q;
     end
   end
+
+  assign range_bytes = {range_bytes_q, WordShift'(0)};
 
   // The reference mode is copied locally, so that no add below starts from
   // a port. It holds still through a job.
@@ -265,7 +271,7 @@ module sbg_ingest
   logic               s1_base_high_eq_q;
   logic               s1_base_low_ge_q;
 
-  assign end_low = (Split + 2)'(range_base_q[Split-1:0]) + (Split + 2)'(range_bytes_q[Split-1:0])
+  assign end_low = (Split + 2)'(range_base_q[Split-1:0]) + (Split + 2)'(range_bytes[Split-1:0])
                    + (Split + 2)'(window_pad);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,7 +287,7 @@ module sbg_ingest
     s1_aligned_q      <= (range_base_q[1:0] == '0) && (compressed_q || !range_base_q[2]);
     s1_end_carry_q    <= end_low[Split+1:Split];
     s1_end_low_le_q   <= end_low[Split-1:0] <= window_line_low;
-    s1_span_low_q     <= {1'b0, range_base_q[LineShift-1:0]} + {1'b0, range_bytes_q[LineShift-1:0]};
+    s1_span_low_q     <= {1'b0, range_base_q[LineShift-1:0]} + {1'b0, range_bytes[LineShift-1:0]};
     s1_base_high_gt_q <= range_base_q[AddrWidth-1:Split] > window_base[AddrWidth-1:Split];
     s1_base_high_eq_q <= range_base_q[AddrWidth-1:Split] == window_base[AddrWidth-1:Split];
     s1_base_low_ge_q  <= range_base_q[Split-1:0] >= window_base[Split-1:0];
@@ -304,7 +310,7 @@ module sbg_ingest
   end
 
   assign end_high = high_t'(range_base_q[AddrWidth-1:Split])
-                    + high_t'(range_bytes_q[BytesWidth-1:Split]) + high_t'(s1_end_carry_q);
+                    + high_t'(range_bytes[BytesWidth-1:Split]) + high_t'(s1_end_carry_q);
 
   always_ff @(posedge clk_i) begin
     s2_above_base_q  <= s1_base_high_gt_q || (s1_base_high_eq_q && s1_base_low_ge_q);
@@ -315,7 +321,7 @@ module sbg_ingest
   // line count and end offset of the last line, read by the stream only at
   // the handoff
   assign range_lines = s1_empty_q ? '0
-                       : LinesWidth'(range_bytes_q[BytesWidth-1:LineShift])
+                       : LinesWidth'(range_bytes[BytesWidth-1:LineShift])
                          + LinesWidth'(s1_span_low_q[LineShift])
                          + LinesWidth'(s1_span_low_q[LineShift-1:0] != '0);
   assign range_stop  = (s1_span_low_q[LineShift-1:0] == '0) ? 7'(LineBytes)
@@ -360,7 +366,7 @@ module sbg_ingest
   end
 
   assign satb_fault_valid_o = fault_pulse_q;
-  assign satb_fault_addr_o  = entry_addr_q;
+  assign satb_fault_addr_o  = {entry_addr_q, EntryShift'(0)};
 
   // --------------------------------------------------------------------------
   // Line stream
@@ -516,6 +522,10 @@ module sbg_ingest
                    rd_req_valid_o && rd_req_o.rng == RngSatbBuf
                    |-> rd_req_o.line && limit_t'(rd_req_o.addr) >= sva_window_low
                    && sva_req_end <= sva_window_high);
+
+  a_ring_base_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_active_i |-> (satb_cfg_i.ring_base[EntryShift-1:0] == '0));
 
   a_known_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

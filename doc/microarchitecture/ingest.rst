@@ -43,7 +43,8 @@ the reference directly. Neither ready reaches an output of the unit.
 A range is described by its device address and its reference count. One
 range is checked at a time. Its base and byte count are held in one register
 set from the take to the handoff to the line stream, and the check stages
-follow that copy without enables. The stages are listed below.
+follow that copy without enables. The byte count is a multiple of four
+bytes, so the register keeps bits 34:2 of it. The stages are listed below.
 
 =====  =========================================================================
 Stage  Work
@@ -81,7 +82,9 @@ One entry is fetched at a time, when the job is active, the fetch index
 differs from SATB_PROD, and no range is being checked or waiting for the
 stream. The entry address is ``SATB_BASE + 16 * (index mod 2^SATB_SIZE)``,
 computed in halves over two cycles into the entry address register, and the
-entry is read as the aligned 32-byte beat that holds it (id 2). The fetch
+entry is read as the aligned 32-byte beat that holds it (id 2). The register
+map gives SATB_BASE in 16-byte units, so the register holds bits 47:4 of the
+entry address and the adder starts at bit 4. The fetch
 index then advances. An entry read that ends in an error or poison stops the
 SATB fetch, because the job aborts on the memory fault. Entries are fetched
 while the stream still reads earlier buffers, so the next buffer is usually
