@@ -150,14 +150,20 @@ again until the new entries have been read.
 
 The unit figures below are from ``make synth-units`` (ASAP7 slow corner,
 synthesis wire estimate, the unit synthesized alone with 30% of the clock at
-its ports). The earlier build is the one before the changes of this section.
+its ports). The earlier build is the one before the changes listed below.
 
 ===============  ======  =========  =================
 Build            Cells   Registers  Slack at 1,739 ps
 ===============  ======  =========  =================
 Earlier build    7,854   2,268      1 ps
-Current build    5,999   1,391      1 ps
+Range pipeline   5,999   1,391      1 ps
+Current build    6,010   1,387      20 ps
 ===============  ======  =========  =================
+
+The current build drops bits 3:0 of the entry address register and bits 1:0
+of the held byte count, which are always zero. Its area is 859.6 against
+860.6 before, but the synthesis maps the shorter entry adder to 11 more
+cells, so the unit is 10 cells over its budget of 6,000.
 
 The changes are listed below.
 
@@ -186,12 +192,14 @@ Start                              End                                    Before
 =================================  =====================================  ======  =====
 ``ctx_i`` (reference mode)         ``s1_end_low_q[23]``                   1 ps    gone
 ``satb_cfg_i`` (ring size)         ``entry_addr_q[23]``                   n/a     1 ps
+``u_stream.cons_ptr_q``            ``ref_o[8]``                           n/a     20 ps
 =================================  =====================================  ======  =====
 
 The reference mode now comes from a local copy, so no add starts from a port.
-The remaining latest path starts at the unit's port with 30% of the clock
-given to the outside and reaches a 24-bit add. In the instance it starts at
-a register of the job unit.
+The entry adder then started at the unit's port with 30% of the clock given
+to the outside and reached a 24-bit add. It now adds from bit 4, and the
+latest path of the current build runs from the stream's consume pointer
+through the line buffer read to the reference output.
 
 7 Verification
 ==============
