@@ -111,10 +111,16 @@ second fix moved that subtraction into stage 1 and left stage 2 a decrement.
 The latest path of the unit now runs through the low subtraction of stage 1
 into ``s2_borrow_q``. The ready paths from ``local_ready_i`` and
 ``remote_ready_i`` to both input readys and to every stage enable are gone.
-The unit measures 2,204 cells, of which 815 are registers, against a budget
-of 2,500. The stage registers carry no reset and no enable. The three copies
-of the raw reference in stages 2 to 4 (192 flops) exist only for
-``bad_ref_o``.
+The unit measures 2,144 cells, of which 817 are registers, against a budget
+of 2,500 (``make synth-units``). The stage registers carry no reset and no
+enable. The three copies of the raw reference in stages 2 to 4 (192 flops)
+exist only for ``bad_ref_o``.
+
+In the instance, synthesis merges the stage 1 valid (``s1_valid_q``) with the
+termination detector's event register for the filter's increment, because
+both hold the previous cycle's ``work_inc_o``. The filter keeps its flop,
+which starts its own pipeline. The copy is the detector's, and it can go only
+if the detector takes an increment that is already registered.
 
 5 Verification
 ==============

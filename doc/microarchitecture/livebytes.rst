@@ -204,9 +204,9 @@ the changes listed below and the fourth the unit now.
 ======================  =============  =============  =============  ===========
 Figure                  First build    Input buffers  Stage 2        Now
 ======================  =============  =============  =============  ===========
-Cells                   7,669          8,745          8,835          6,916
-Registers               1,377          1,571          1,587          1,451
-Slack                   -188 ps        +4 ps          +12 ps         +30 ps
+Cells                   7,669          8,745          8,835          6,904
+Registers               1,377          1,571          1,587          1,447
+Slack                   -188 ps        +4 ps          +12 ps         +16 ps
 ======================  =============  =============  =============  ===========
 
 The area was taken from parts that held more than their rate or latency
@@ -223,6 +223,8 @@ One-entry input registers in place of skid buffers, and the  298
 flush pick taken from the round-robin grant
 Response word select written as an AND-OR of decoded         329
 selects
+Add register holds the size in granules, without the four    12
+low bits that are always zero
 ===========================================================  ===========
 
 Synthesis spends the spare time of a path on area, so the slack of the unit
@@ -252,10 +254,15 @@ load the instance wire estimate made too slow. The count is now written from
 path of the unit runs from ``need_read_q`` through the victim choice into
 ``pins_q``.
 
-The unit is 1,916 cells above its budget of 5,000. The 16 entries hold 1,120
-of the 1,451 flops, and with their write enables, the region compare and the
+The unit is 1,904 cells above its budget of 5,000. The 16 entries hold 1,120
+of the 1,447 flops, and with their write enables, the region compare and the
 count and region read multiplexers they take about 5,000 cells on their own.
 The budget cannot be met without fewer bits per entry.
+
+Synthesis removes one register of the unit as constant: the top bit of the
+victim arbiter's priority mask (``u_victim_arb.priority_q[15]``), which a
+grant always sets. The arbiter is the shared ``sbg_rr_arb``, whose other
+instances have the same constant bit, so the bit is left to that module.
 
 6 Verification
 ==============
