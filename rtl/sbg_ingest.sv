@@ -103,21 +103,21 @@ module sbg_ingest
   // SATB entry fetch
   // --------------------------------------------------------------------------
 
-  entry_state_e                     entry_state_q;
-  logic         [             31:0] fetch_index_q;
-  logic         [             31:0] cons_q;
-  logic                             fault_q;
-  logic                             entry_carry_q;
-  logic [AddrWidth-1:EntryShift]    entry_addr_q;
-  logic                             entry_fetch;
-  logic                             entry_req_take;
-  logic                             entry_rsp;
-  logic                             pipe_busy;
-  logic                             pend_valid_q;
-  logic                             satb_done;
-  logic         [RingSlotWidth-1:0] entry_slot;
+  entry_state_e                          entry_state_q;
+  logic         [                  31:0] fetch_index_q;
+  logic         [                  31:0] cons_q;
+  logic                                  fault_q;
+  logic                                  entry_carry_q;
+  logic         [AddrWidth-1:EntryShift] entry_addr_q;
+  logic                                  entry_fetch;
+  logic                                  entry_req_take;
+  logic                                  entry_rsp;
+  logic                                  pipe_busy;
+  logic                                  pend_valid_q;
+  logic                                  satb_done;
+  logic         [     RingSlotWidth-1:0] entry_slot;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved entry bits
-  logic         [            127:0] entry_words;
+  logic         [                 127:0] entry_words;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign entry_slot = fetch_index_q[RingSlotWidth-1:0]
@@ -206,15 +206,15 @@ module sbg_ingest
   // and byte count are held from the take to the handoff. The stage
   // registers follow the held copy without enables, so a stage may read any
   // earlier stage once its own valid bit is set.
-  logic                   s0_valid_q;
-  addr_t                  range_base_q;
+  logic                           s0_valid_q;
+  addr_t                          range_base_q;
   logic  [BytesWidth-1:WordShift] range_bytes_q;
-  logic  [BytesWidth-1:0] range_bytes;
-  logic                   range_root_q;
-  logic                   s0_inject;
-  addr_t                  s0_base;
-  logic  [          31:0] s0_count;
-  logic                   compressed_q;
+  logic  [        BytesWidth-1:0] range_bytes;
+  logic                           range_root_q;
+  logic                           s0_inject;
+  addr_t                          s0_base;
+  logic  [                  31:0] s0_count;
+  logic                           compressed_q;
 
   assign s0_inject = root_inject_q || ((entry_state_q == EntWait) && entry_rsp
                                        && !rd_rsp_i.err && !rd_rsp_i.poison);
