@@ -729,11 +729,13 @@ per-source order
 Spill and fill keep the stack's multiset of entries    ``formal_stack_multiset``,             Unbounded (4-induction)
                                                        ``formal_stack_order``
 The bitmap cache never loses a set bit through         ``formal_markbit_no_lost_mark``,       Bounded, 24 cycles with free requests
-eviction or flush                                      ``formal_markbit_no_double_mark``,     (dirty eviction reached at cycle 23);
-                                                       ``formal_markbit_reach_evict``,        bounded, 40 cycles with a fixed request
-                                                       ``formal_markbit_no_lost_mark_deep``,  order and memory always ready, where a
-                                                       ``formal_markbit_reach_flush``,        dirty flush is reached at cycle 29 and
-                                                       ``formal_markbit_reach_refill``        a refill after eviction at cycle 38
+eviction or flush                                      ``formal_markbit_no_double_mark``,     (dirty eviction reached at cycle 23,
+                                                       ``formal_markbit_reach_evict``,        and with free requests a dirty flush
+                                                       ``formal_markbit_reach_flush_free``,   at cycle 29 and a refill after eviction
+                                                       ``formal_markbit_no_lost_mark_deep``,  at cycle 38, both past the bound);
+                                                       ``formal_markbit_reach_flush``,        bounded, 40 cycles with a fixed request
+                                                       ``formal_markbit_reach_refill``        order and memory always ready, which
+                                                                                              reaches both
 Termination is never declared with work in flight      ``formal_term_safe``                   Bounded, 32 cycles (earliest possible
                                                                                               termination at cycle 24)
 Termination is declared within a stated bound once     ``formal_term_live``                   Bounded, 62 cycles, declared within 45

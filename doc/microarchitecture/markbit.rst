@@ -347,47 +347,73 @@ machine.
 ===================================  =======  ==========  =====  ======  ============================================
 Row                                  Mode     Engine      Depth  Time    Property
 ===================================  =======  ==========  =====  ======  ============================================
-formal_markbit_no_double_mark        bmc      abc bmc3    24     164 s   Reports of the symbolic granule never
+formal_markbit_no_double_mark        bmc      abc bmc3    24     231 s   Reports of the symbolic granule never
                                                                          exceed one plus its clears, no result comes
                                                                          without an open request, memory sees only
                                                                          whole bitmap lines, no line is valid in two
                                                                          ways of a set, no fill beat is overwritten
                                                                          before it is read
-formal_markbit_no_lost_mark          bmc      abc bmc3    24     94 s    A set bit of the watched granule is held in
+formal_markbit_no_lost_mark          bmc      abc bmc3    24     183 s   A set bit of the watched granule is held in
                                                                          memory, a RAM way owning its line, the stage
                                                                          4 write or the full write-back buffer, every
                                                                          write of its line carries it, and after the
                                                                          flush it is in memory, together with the
                                                                          properties above
-formal_markbit_no_lost_mark_deep     bmc      abc bmc3    40     33 s    The properties of no_lost_mark, with the
+formal_markbit_no_lost_mark_deep     bmc      abc bmc3    40     36 s    The properties of no_lost_mark, with the
                                                                          requests in a fixed order of lines
-formal_markbit_reach                 cover    smtbmc      20     30 s    A newly set mark of the symbolic granule (at
+formal_markbit_reach                 cover    smtbmc      20     28 s    A newly set mark of the symbolic granule (at
                                               yices                      cycle 19)
-formal_markbit_reach_evict           cover    smtbmc      24     204 s   The host's bit in a RAM way (cycle 14) and in
+formal_markbit_reach_evict           cover    smtbmc      24     230 s   The host's bit in a RAM way (cycle 14) and in
                                               yices                      the stage 4 write (cycle 17), a dirty
                                                                          eviction of line 0 written with the bit
                                                                          (cycle 23)
-formal_markbit_reach_flush           bmc      abc bmc3    40     10 s    A completed flush that wrote the bit of line
+formal_markbit_reach_flush_free      bmc      abc bmc3    30     25 s    A completed flush that wrote the bit of line
+                                                                         0 back (cycle 29), in the configuration of
+                                                                         no_lost_mark
+formal_markbit_reach_flush           bmc      abc bmc3    40     16 s    A completed flush that wrote the bit of line
                                                                          0 back (cycle 29), in the configuration of
                                                                          no_lost_mark_deep
-formal_markbit_reach_refill          bmc      abc bmc3    40     12 s    The refill of line 0 after its dirty
+formal_markbit_reach_refill          bmc      abc bmc3    40     17 s    The refill of line 0 after its dirty
                                                                          eviction, holding the bit in a RAM way
                                                                          (cycle 38), in the configuration of
                                                                          no_lost_mark_deep
 ===================================  =======  ==========  =====  ======  ============================================
 
-The proofs are bounded. Within 24 cycles, and with any request sequence, a
-line holding the watched bit is chosen as a victim, read out behind the older
-writes to it and written to memory. Within 40 cycles, and with the requests in
-the fixed order, line 0 is also read back after that write and flushed dirty.
-The two reach rows for these paths are assertions that the engine is
-expected to break (``expect fail``), and the trace it finds is the witness,
-because the cover engine takes more than a minute a cycle at that depth. Each
-cycle past 22 roughly doubles the solver's time when the requests are free,
-which is why the deep proof fixes their order. The property-directed engine
-(abc pdr) on the no_lost_mark configuration proved only the two properties on
-the shape of memory requests in seven minutes, so no unbounded proof is in the
-list.
+The proofs are bounded. With free requests and free memory, a dirty eviction
+of line 0 is written to memory at cycle 23 and a dirty flush of it completes
+at cycle 29. The earliest refill of line 0 after its eviction reaches a RAM
+way at cycle 38, with free requests as with the fixed order. The search with
+free requests (task refill_free of ``reach.sby``, with a memory that answers
+at once) found no refill before cycle 38 and took 1,056 s of solver time, so
+it is not in the list, and the listed refill witness keeps the fixed order,
+where the engine finds it in seconds. no_lost_mark therefore covers the dirty
+eviction within its 24 cycles, and only no_lost_mark_deep reaches the refill
+and the dirty flush.
+
+Each cycle past 20 roughly doubles the solver's time of no_lost_mark. The
+runs below tried to take it past cycle 38 or to make it unbounded, and none
+of them decided the property of the watched bit. They are not in the list.
+
+==========================================  =================================================
+Run                                         Result
+==========================================  =================================================
+abc pdr, no_lost_mark configuration         Three properties proved, the others open after
+                                            5 minutes at frame 19
+abc pdr, registers without reset started    Three proved, the others open after 17 minutes
+at zero                                     at frame 15
+abc pdr, as above with marks of set 0 on    Three proved, the others open after 20 minutes
+the ring only and the stack always ready    at frame 18
+k-induction (smtbmc yices), depth 6 and 12  The base case holds. The step fails from states
+                                            that reset cannot reach, such as a completed
+                                            flush with the bit held only by a dirty way
+abc bmc3, marks of set 0 on the ring only   The same doubling, cycle 20 in 11 s
+and the stack always ready
+abc bmc3, two requests                      The same doubling, cycle 20 in 18 s
+==========================================  =================================================
+
+An unbounded proof needs invariants that tie the tags, the MSHRs, the pool,
+the fill buffer, the pipeline and the write-back buffer to the watched bit,
+so that the induction step starts only from states that reset can reach.
 
 The same properties run in simulation as assertions at the end of the modules
 listed below. The watched granule of ``sbg_markbit`` is the first one newly
@@ -447,9 +473,16 @@ in stage 1
 Two-line fill buffer        27,037       6,203        11 ps
 One-line fill buffer,       24,328       5,609        1 ps
 two-slot push queue
+Address registers without   24,328       5,609        1 ps
+their zero bits
 ==========================  ===========  ===========  ===============================
 
-The last build differs from the one before it as listed below.
+The last build drops the bits that synthesis had already removed: the six zero
+bits of the read and write address registers, the 15 zero bits of the high
+line half of the read address, and the stage 4 fill flag, which nothing read.
+The figures do not move, and in ``make synth`` of the instance every register
+bit of the unit is now kept. The build before it differs from its predecessor
+as listed below.
 
 * The fill buffer holds one line instead of two (512 data flops, the head and
   tail pointers and the second line's read multiplexer).

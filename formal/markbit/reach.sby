@@ -7,15 +7,27 @@
 # way and in the stage 4 write, and a dirty eviction of line 0 written to
 # memory with the set bit.
 #
-# flush and refill: in the configuration of no_lost_mark_deep, a completed
-# flush that wrote the set bit of line 0 back (cycle 29), and the refill of
-# line 0 after its dirty eviction, holding the bit in a RAM way (cycle 38).
-# Each is an assertion that the bit-level engine is expected to break, and
-# the trace it finds is the witness.
+# flush_free: in the configuration of no_lost_mark, with free requests and
+# memory, a completed flush that wrote the set bit of line 0 back (cycle 29).
+#
+# refill_free: in the configuration of no_lost_mark with a memory that takes
+# every request at once, the refill of line 0 after its dirty eviction
+# (cycle 38). The engine took 1,056 s to break it, so it is not in the
+# formal list.
+#
+# flush and refill: in the configuration of no_lost_mark_deep, the same
+# flush (cycle 29), and the refill of line 0 after its dirty eviction,
+# holding the bit in a RAM way (cycle 38).
+#
+# Each of the last four is an assertion that the bit-level engine is
+# expected to break, and the trace it finds is the witness. The engine finds
+# the first failing cycle, so no shorter path exists in its configuration.
 
 [tasks]
 marks
 evict
+flush_free
+refill_free
 flush
 refill
 
@@ -24,6 +36,12 @@ marks: mode cover
 marks: depth 20
 evict: mode cover
 evict: depth 24
+flush_free: mode bmc
+flush_free: depth 30
+flush_free: expect fail
+refill_free: mode bmc
+refill_free: depth 40
+refill_free: expect fail
 flush: mode bmc
 flush: depth 40
 flush: expect fail
@@ -35,12 +53,16 @@ vcd_sim on
 [engines]
 marks: smtbmc yices
 evict: smtbmc yices
+flush_free: abc bmc3
+refill_free: abc bmc3
 flush: abc bmc3
 refill: abc bmc3
 
 [script]
 marks: read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
 evict: read_slang -D SYNTHESIS -DKEEP_SYMBOLIC sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
+flush_free: read_slang -D SYNTHESIS -DKEEP_SYMBOLIC -DREACH_FLUSH sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
+refill_free: read_slang -D SYNTHESIS -DKEEP_SYMBOLIC -DFAST_MEMORY -DREACH_REFILL sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
 flush: read_slang -D SYNTHESIS -DKEEP_SYMBOLIC -DSCRIPTED -DFAST_MEMORY -DREACH_FLUSH sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
 refill: read_slang -D SYNTHESIS -DKEEP_SYMBOLIC -DSCRIPTED -DFAST_MEMORY -DREACH_REFILL sbg_pkg.sv sbg_fifo.sv sbg_bypass.sv fv_ram_sp.sv sbg_markbit_miss.sv sbg_markbit_wb.sv sbg_markbit_tags.sv sbg_markbit_data.sv sbg_markbit_flush.sv sbg_markbit.sv fv_markbit.sv --top fv_markbit
 prep -top fv_markbit
