@@ -384,11 +384,11 @@ of line 0 is written to memory at cycle 23 and a dirty flush of it completes
 at cycle 29. The earliest refill of line 0 after its eviction reaches a RAM
 way at cycle 38, with free requests as with the fixed order. The search with
 free requests (task refill_free of ``reach.sby``, with a memory that answers
-at once) found no refill before cycle 38 and took 1,056 s of solver time, so
-it is not in the list, and the listed refill witness keeps the fixed order,
-where the engine finds it in seconds. no_lost_mark therefore covers the dirty
-eviction within its 24 cycles, and only no_lost_mark_deep reaches the refill
-and the dirty flush.
+at once) finds no refill before cycle 38. It took 590 s and 1,056 s in two
+runs on the shared machine, so it is not in the list, and the listed refill
+witness keeps the fixed order, where the engine finds it in seconds.
+no_lost_mark therefore covers the dirty eviction within its 24 cycles, and
+only no_lost_mark_deep reaches the refill and the dirty flush.
 
 Each cycle past 20 roughly doubles the solver's time of no_lost_mark. The
 runs below tried to take it past cycle 38 or to make it unbounded, and none

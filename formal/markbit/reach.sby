@@ -12,8 +12,8 @@
 #
 # refill_free: in the configuration of no_lost_mark with a memory that takes
 # every request at once, the refill of line 0 after its dirty eviction
-# (cycle 38). The engine took 1,056 s to break it, so it is not in the
-# formal list.
+# (cycle 38). Two runs took 590 s and 1,056 s on the shared machine, so it
+# is not in the formal list.
 #
 # flush and refill: in the configuration of no_lost_mark_deep, the same
 # flush (cycle 29), and the refill of line 0 after its dirty eviction,
