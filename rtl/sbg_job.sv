@@ -101,6 +101,26 @@ module sbg_job
   localparam int unsigned SettleDelay = 3;
   localparam int unsigned DescWords = 8;
   localparam int unsigned BeatWords = DataWidth / 64;
+  localparam int unsigned StatusWidth = 4;
+
+  // job slots in 64-byte units, completion slots in 32-byte units
+  localparam int unsigned JobShift = 6;
+  localparam int unsigned CplShift = 5;
+  localparam int unsigned SatbShift = 5;
+  localparam int unsigned WinShift = 4;
+  localparam int unsigned JobWidth = AddrWidth - JobShift;
+  localparam int unsigned CplWidth = AddrWidth - CplShift;
+  localparam int unsigned SatbWidth = AddrWidth - SatbShift;
+  localparam int unsigned WinWidth = AddrWidth - WinShift;
+
+  // Every status code fits in four bits, so only those are stored.
+  typedef logic [StatusWidth-1:0] status_code_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic status_code_t code_of(input job_status_e status);
+    return status[StatusWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef logic [AddrWidth:0] limit_t;
 
@@ -123,11 +143,13 @@ module sbg_job
   // Registers
   // --------------------------------------------------------------------------
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the ring bases are line and record aligned
   addr_t              job_base;
   logic        [ 3:0] job_size;
   logic        [31:0] job_prod;
   logic        [31:0] job_cons;
   addr_t              cpl_base;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [ 3:0] cpl_size;
   logic        [31:0] cpl_prod;
   logic        [31:0] cpl_cons;
@@ -140,7 +162,8 @@ module sbg_job
   logic               doorbell;
   logic               host_abort;
   logic               finish;
-  job_status_e        status_q;
+  status_code_t       status_q;
+  job_status_e        status;
   job_status_e        finish_status;
   logic               bitmap_valid;
   logic        [31:0] cnt_objects;
@@ -215,10 +238,10 @@ module sbg_job
   // The ring bases and sizes are copied while idle and frozen from the fetch
   // to the completion, so a request address and the range that the guard
   // checks it against always come from the same values.
-  addr_t                 snap_job_base_q;
-  logic  [SizeWidth-1:0] snap_job_size_q;
-  addr_t                 snap_cpl_base_q;
-  logic  [SizeWidth-1:0] snap_cpl_size_q;
+  logic  [AddrWidth-1:JobShift] snap_job_base_q;
+  logic  [SizeWidth-1:0]        snap_job_size_q;
+  logic  [AddrWidth-1:CplShift] snap_cpl_base_q;
+  logic  [SizeWidth-1:0]        snap_cpl_size_q;
   logic  [          1:0] settle_q;
   logic  [SlotWidth-1:0] job_slot;
   logic  [SlotWidth-1:0] cpl_slot;
@@ -232,9 +255,9 @@ module sbg_job
       settle_q        <= 2'(SettleDelay);
     end else begin
       if (state_q == StIdle) begin
-        snap_job_base_q <= job_base;
+        snap_job_base_q <= job_base[AddrWidth-1:JobShift];
         snap_job_size_q <= job_size;
-        snap_cpl_base_q <= cpl_base;
+        snap_cpl_base_q <= cpl_base[AddrWidth-1:CplShift];
         snap_cpl_size_q <= cpl_size;
       end
       if (ring_write || finish) begin
@@ -257,14 +280,6 @@ module sbg_job
   // ends in 32-byte units. The snapshot, JOB_CONS and CPL_PROD move only
   // while idle or at the completion, and the fetch waits for the settle
   // count, so these sums hold still from the fetch to the completion.
-  localparam int unsigned JobShift = 6;
-  localparam int unsigned CplShift = 5;
-  localparam int unsigned SatbShift = 5;
-  localparam int unsigned WinShift = 4;
-  localparam int unsigned JobWidth = AddrWidth - JobShift;
-  localparam int unsigned CplWidth = AddrWidth - CplShift;
-  localparam int unsigned SatbWidth = AddrWidth - SatbShift;
-  localparam int unsigned WinWidth = AddrWidth - WinShift;
 
   /* verilator lint_off UNUSEDSIGNAL */  // a slot address never carries past 2^48
   logic  [ JobWidth:0] job_slot_sum;
@@ -283,7 +298,7 @@ module sbg_job
   ) u_job_slot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (snap_job_base_q[AddrWidth-1:JobShift]),
+      .a_i    (snap_job_base_q),
       .b_i    (JobWidth'(job_slot)),
       .carry_i(1'b0),
       .sum_o  (job_slot_sum)
@@ -295,7 +310,7 @@ module sbg_job
   ) u_cpl_slot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (snap_cpl_base_q[AddrWidth-1:CplShift]),
+      .a_i    (snap_cpl_base_q),
       .b_i    (CplWidth'(cpl_slot)),
       .carry_i(1'b0),
       .sum_o  (cpl_slot_sum)
@@ -307,7 +322,7 @@ module sbg_job
   ) u_job_ring_end (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (snap_job_base_q[AddrWidth-1:JobShift]),
+      .a_i    (snap_job_base_q),
       .b_i    (JobWidth'(1) << snap_job_size_q),
       .carry_i(1'b0),
       .sum_o  (job_end_sum)
@@ -319,7 +334,7 @@ module sbg_job
   ) u_cpl_ring_end (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (snap_cpl_base_q[AddrWidth-1:CplShift]),
+      .a_i    (snap_cpl_base_q),
       .b_i    (CplWidth'(1) << snap_cpl_size_q),
       .carry_i(1'b0),
       .sum_o  (cpl_end_sum)
@@ -407,7 +422,7 @@ module sbg_job
   // Descriptor fetch and check
   // --------------------------------------------------------------------------
 
-  logic [DescWords-1:0][63:0] desc_q;
+  logic [DescWords-1:0][63:0] desc;
   logic                       fetch_fault_q;
   logic                       check_start;
   logic                       check_start_q;
@@ -419,15 +434,33 @@ module sbg_job
   logic [  AddrWidth:0]       spill_end;
   logic [  AddrWidth:0]       root_end;
 
+  // Only the bits below the reserved field of each word are stored. The
+  // reserved bits are tested as each beat arrives and read as zero here.
+  function automatic int unsigned desc_used(input int unsigned word);
+    case (word)
+      DescWordHeapPa:               return DescFlagCompressed + 1;
+      DescWordLimit, DescWordTams:  return OffsetWidth;
+      DescWordBitmap, DescWordLive: return AddrWidth;
+      default:                      return 64;
+    endcase
+  endfunction
+
   // reset, as the context and job ranges are read from it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_q <= '0;
-    end else if (state_q == StFetchData && rd_rsp_valid_i) begin
-      for (int word = 0; word < BeatWords; word++) begin
-        desc_q[int'(rd_rsp_i.beat)*BeatWords+word] <= rd_rsp_i.data[word*64+:64];
+  for (genvar word = 0; word < DescWords; word++) begin : g_desc
+    localparam int unsigned Used = desc_used(word);
+
+    logic [Used-1:0] value_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        value_q <= '0;
+      end else if ((state_q == StFetchData) && rd_rsp_valid_i
+                   && (int'(rd_rsp_i.beat) == word / BeatWords)) begin
+        value_q <= rd_rsp_i.data[(word%BeatWords)*64+:Used];
       end
     end
+
+    assign desc[word] = 64'(value_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -442,8 +475,7 @@ module sbg_job
     end
   end
 
-  // Reserved bits are tested as each beat arrives, so the descriptor register
-  // bits behind them are never read and are trimmed in synthesis.
+  // reserved bits of each beat
   logic reserved_ok_q;
   logic beat_reserved_ok;
 
@@ -470,7 +502,7 @@ module sbg_job
   sbg_job_check u_check (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .desc_i       (desc_q),
+      .desc_i       (desc),
       .reserved_ok_i(reserved_ok_q),
       .start_i      (state_q == StCheck && check_start_q),
       .done_o       (check_done),
@@ -575,7 +607,7 @@ module sbg_job
 
   // Once DONE is in, no fault sends ABORT. A fault during the flush only
   // marks the job, and the flush and its responses run to the end.
-  assign flush_fault = mem_fault_valid_i && (state_q == StFlush) && (status_q == StatusOk);
+  assign flush_fault = mem_fault_valid_i && (state_q == StFlush) && (status == StatusOk);
 
   // The record is the only write outstanding while its response is awaited.
   // The fault comes with the response, and the completion waits a second
@@ -618,7 +650,7 @@ module sbg_job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q              <= StIdle;
-      status_q             <= StatusOk;
+      status_q             <= code_of(StatusOk);
       active_q             <= 1'b0;
       abort_q              <= 1'b0;
       abort_req_q          <= 1'b0;
@@ -662,7 +694,7 @@ module sbg_job
       end
 
       if (fetch_start) begin
-        status_q <= StatusOk;
+        status_q <= code_of(StatusOk);
       end
 
       if (load) begin
@@ -673,21 +705,21 @@ module sbg_job
 
       if (reject) begin
         abort_req_q <= 1'b1;
-        status_q    <= (state_q == StCheck) ? StatusBadDesc : StatusDescFault;
+        status_q    <= code_of((state_q == StCheck) ? StatusBadDesc : StatusDescFault);
       end
 
       if (abort_enter) begin
         abort_q     <= 1'b1;
         abort_req_q <= cause_local;
-        status_q    <= cause_status;
+        status_q    <= code_of(cause_status);
       end
 
       if (flush_fault) begin
-        status_q <= cause_status;
+        status_q <= code_of(cause_status);
       end
 
       if (record_fault) begin
-        status_q <= StatusAxiError;
+        status_q <= code_of(StatusAxiError);
       end
 
       if ((state_q == StRun) && !abort_enter && term_done_i) begin
@@ -701,9 +733,10 @@ module sbg_job
   end
 
   // a record fault in the completion cycle itself still reaches LAST_STATUS
-  assign finish_status = record_fault ? StatusAxiError : status_q;
+  assign status = job_status_e'(8'(status_q));
+  assign finish_status = record_fault ? StatusAxiError : status;
 
-  assign bitmap_valid = (status_q == StatusOk);
+  assign bitmap_valid = (status == StatusOk);
   assign job_load_o = load_q;
   assign job_active_o = active_q;
   assign job_abort_o = abort_q;
@@ -751,32 +784,33 @@ module sbg_job
 
   // The context is read straight from the descriptor register, which is
   // written only by the fetch between jobs. No unit uses the context while
-  // no job is active.
-  logic [31:0] seq_q;
+  // no job is active. JOB_CONS holds the sequence number from the fetch to
+  // the completion, so only the tag is kept past it, for the STATUS register.
+  job_tag_t tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q <= '0;
+      tag_q <= '0;
     end else if (fetch_start) begin
-      seq_q <= job_cons;
+      tag_q <= job_cons[TagWidth-1:0];
     end
   end
 
   always_comb begin
     ctx              = '0;
-    ctx.tag          = seq_q[TagWidth-1:0];
-    ctx.seq          = seq_q;
-    ctx.compressed   = desc_q[DescWordHeapPa][DescFlagCompressed];
-    ctx.heap_va_base = desc_q[DescWordHeapVa];
-    ctx.heap_pa_base = desc_q[DescWordHeapPa][AddrWidth-1:0];
-    ctx.heap_limit   = desc_q[DescWordLimit][OffsetWidth-1:0];
-    ctx.tams         = desc_q[DescWordTams][OffsetWidth-1:0];
-    ctx.bitmap_base  = desc_q[DescWordBitmap][AddrWidth-1:0];
-    ctx.live_base    = desc_q[DescWordLive][AddrWidth-1:0];
-    ctx.spill_base   = desc_q[DescWordSpill][AddrWidth-1:0];
-    ctx.spill_blocks = desc_q[DescWordSpill][63:AddrWidth];
-    ctx.root_base    = desc_q[DescWordRoot][AddrWidth-1:0];
-    ctx.root_count   = desc_q[DescWordRoot][63:AddrWidth];
+    ctx.tag          = tag_q;
+    ctx.seq          = job_cons;
+    ctx.compressed   = desc[DescWordHeapPa][DescFlagCompressed];
+    ctx.heap_va_base = desc[DescWordHeapVa];
+    ctx.heap_pa_base = desc[DescWordHeapPa][AddrWidth-1:0];
+    ctx.heap_limit   = desc[DescWordLimit][OffsetWidth-1:0];
+    ctx.tams         = desc[DescWordTams][OffsetWidth-1:0];
+    ctx.bitmap_base  = desc[DescWordBitmap][AddrWidth-1:0];
+    ctx.live_base    = desc[DescWordLive][AddrWidth-1:0];
+    ctx.spill_base   = desc[DescWordSpill][AddrWidth-1:0];
+    ctx.spill_blocks = desc[DescWordSpill][63:AddrWidth];
+    ctx.root_base    = desc[DescWordRoot][AddrWidth-1:0];
+    ctx.root_count   = desc[DescWordRoot][63:AddrWidth];
   end
 
   assign ctx_o = ctx;
@@ -796,9 +830,9 @@ module sbg_job
     ranges_o[RngSpill].limit    = spill_end;
     ranges_o[RngRoot].base      = {ctx.root_base[AddrWidth-1:6], 6'd0};
     ranges_o[RngRoot].limit     = root_end;
-    ranges_o[RngJobRing].base   = snap_job_base_q;
+    ranges_o[RngJobRing].base   = {snap_job_base_q, JobShift'(0)};
     ranges_o[RngJobRing].limit  = job_ring_end;
-    ranges_o[RngCplRing].base   = snap_cpl_base_q;
+    ranges_o[RngCplRing].base   = {snap_cpl_base_q, CplShift'(0)};
     ranges_o[RngCplRing].limit  = cpl_ring_end;
     ranges_o[RngSatbRing].base  = {satb_cfg.ring_base[AddrWidth-1:5], 5'd0};
     ranges_o[RngSatbRing].limit = satb_ring_end;
@@ -814,7 +848,7 @@ module sbg_job
 
   always_comb begin
     record              = '0;
-    record.status       = status_q;
+    record.status       = status;
     record.bitmap_valid = bitmap_valid;
     record.tag          = ctx.tag;
     record.bad_refs     = cnt_bad_refs;
@@ -874,7 +908,7 @@ module sbg_job
 
   a_record_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_req_valid_o && status_q == StatusOk && !abort_q
+                   wr_req_valid_o && status == StatusOk && !abort_q
                    |-> mark_flush_done_i && live_flush_done_i && mem_wr_idle_i);
 
   a_record_after_abort_drain :
@@ -891,7 +925,7 @@ module sbg_job
 
   a_record_fault_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   record_fault |=> (status_q == StatusAxiError));
+                   record_fault |=> (status == StatusAxiError));
 
   a_mem_abort_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

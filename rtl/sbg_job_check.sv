@@ -289,9 +289,7 @@ module sbg_job_check
       && (wide_t'(spill_base) + wide_t'(spill_blocks) * 64 <= (wide_t'(1) << 48))
       && (compressed ? (root_base[1:0] == 0) : (root_base[2:0] == 0))
       && (wide_t'(root_base) + wide_t'(root_count) * sva_ref_bytes <= (wide_t'(1) << 48))
-      && (desc_i[DescWordHeapPa][63:49] == 0) && (desc_i[DescWordLimit][63:41] == 0)
-      && (desc_i[DescWordTams][63:41] == 0) && (desc_i[DescWordBitmap][63:48] == 0)
-      && (desc_i[DescWordLive][63:48] == 0);
+      && reserved_ok_i;
 
   a_rule_list :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> (ok_o == sva_expect_ok));

@@ -44,7 +44,9 @@ module sbg_job_regs
     input logic        [63:0] fault_addr_i,
     input logic        [31:0] satb_cons_i,
     input logic               finish_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // every status code fits in its low four bits
     input job_status_e        finish_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic               finish_bitmap_valid_i,
 
     // configuration
@@ -78,6 +80,7 @@ module sbg_job_regs
 
   localparam int unsigned HighWidth = AddrWidth - LiteDataWidth;
   localparam int unsigned SizeWidth = 4;
+  localparam int unsigned StatusWidth = 4;
 
   // --------------------------------------------------------------------------
   // Port enable
@@ -105,14 +108,14 @@ module sbg_job_regs
   reg_data_t       w_data_q;
   logic      [3:0] w_strb_q;
   logic            b_valid_q;
-  logic      [1:0] b_resp_q;
+  logic            b_error_q;
   logic            write_fire;
   logic            write_hit;
 
   assign s_axil_awready_o = enable_q && !aw_valid_q;
   assign s_axil_wready_o = enable_q && !w_valid_q;
   assign s_axil_bvalid_o = b_valid_q;
-  assign s_axil_bresp_o = b_resp_q;
+  assign s_axil_bresp_o = b_error_q ? RespSlvErr : RespOkay;
 
   assign write_fire = aw_valid_q && w_valid_q && !b_valid_q;
 
@@ -124,7 +127,7 @@ module sbg_job_regs
       w_data_q   <= '0;
       w_strb_q   <= '0;
       b_valid_q  <= 1'b0;
-      b_resp_q   <= RespOkay;
+      b_error_q  <= 1'b0;
     end else begin
       if (s_axil_awvalid_i && s_axil_awready_o) begin
         aw_valid_q <= 1'b1;
@@ -143,7 +146,7 @@ module sbg_job_regs
 
       if (write_fire) begin
         b_valid_q <= 1'b1;
-        b_resp_q  <= write_hit ? RespOkay : RespSlvErr;
+        b_error_q <= !write_hit;
       end else if (s_axil_bready_i) begin
         b_valid_q <= 1'b0;
       end
@@ -212,7 +215,8 @@ module sbg_job_regs
   logic      [HighWidth-1:0] satb_winsz_hi_q;
   logic                      irq_status_q;
   logic                      irq_enable_q;
-  logic      [          8:0] last_status_q;
+  logic                      last_valid_q;
+  logic      [StatusWidth-1:0] last_status_q;
   logic                      host_abort_q;
   logic                      doorbell_q;
 
@@ -248,6 +252,7 @@ module sbg_job_regs
       satb_winsz_hi_q <= '0;
       irq_status_q    <= 1'b0;
       irq_enable_q    <= 1'b0;
+      last_valid_q    <= 1'b0;
       last_status_q   <= '0;
       host_abort_q    <= 1'b0;
       doorbell_q      <= 1'b0;
@@ -337,7 +342,8 @@ module sbg_job_regs
 
       // status of the last job
       if (finish_i) begin
-        last_status_q <= {finish_bitmap_valid_i, finish_status_i};
+        last_valid_q  <= finish_bitmap_valid_i;
+        last_status_q <= finish_status_i[StatusWidth-1:0];
       end
 
       // commands
@@ -353,13 +359,13 @@ module sbg_job_regs
   reg_addr_t       ar_addr_q;
   logic            r_valid_q;
   reg_data_t       r_data_q;
-  logic      [1:0] r_resp_q;
+  logic            r_error_q;
   logic            read_fire;
 
   assign s_axil_arready_o = enable_q && !ar_valid_q;
   assign s_axil_rvalid_o = r_valid_q;
   assign s_axil_rdata_o = r_data_q;
-  assign s_axil_rresp_o = r_resp_q;
+  assign s_axil_rresp_o = r_error_q ? RespSlvErr : RespOkay;
 
   assign read_fire = ar_valid_q && (!r_valid_q || s_axil_rready_i);
 
@@ -403,7 +409,7 @@ module sbg_job_regs
       RegCntBadRefs: read_value = cnt_bad_refs_i;
       RegFaultLo: read_value = fault_addr_i[31:0];
       RegFaultHi: read_value = fault_addr_i[63:32];
-      RegLastStatus: read_value = 32'(last_status_q);
+      RegLastStatus: read_value = 32'({last_valid_q, 8'(last_status_q)});
       default: read_value = '0;
     endcase
   end
@@ -414,7 +420,7 @@ module sbg_job_regs
       ar_addr_q  <= '0;
       r_valid_q  <= 1'b0;
       r_data_q   <= '0;
-      r_resp_q   <= RespOkay;
+      r_error_q  <= 1'b0;
     end else begin
       if (s_axil_arvalid_i && s_axil_arready_o) begin
         ar_valid_q <= 1'b1;
@@ -426,7 +432,7 @@ module sbg_job_regs
       if (read_fire) begin
         r_valid_q <= 1'b1;
         r_data_q  <= read_value;
-        r_resp_q  <= mapped(ar_addr_q) ? RespOkay : RespSlvErr;
+        r_error_q <= !mapped(ar_addr_q);
       end else if (s_axil_rready_i) begin
         r_valid_q <= 1'b0;
       end

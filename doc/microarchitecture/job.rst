@@ -56,7 +56,10 @@ a multiple of four, is answered with SLVERR and changes nothing. A write to a
 read-only register is answered with OKAY and ignored. Byte strobes are applied
 to each register's own value, so a partial write keeps the other bytes. The
 read value is selected from the held AR address by one multiplexer and
-registered in the R channel.
+registered in the R channel. The B and R channels register one error bit each,
+from which OKAY or SLVERR is formed. Every status code fits in four bits, so
+the job status and LAST_STATUS store only those, with the bitmap valid flag
+beside them.
 STATUS bits 2 and 3 (link up) read zero, because the link levels are not
 ports of this unit.
 
@@ -98,9 +101,11 @@ State             Action
                   advances JOB_CONS and CPL_PROD and sets IRQ_STATUS bit 0.
 ================  ==============================================================
 
-The sequence number is placed in the context when the fetch starts, and the
-tag is its low eight bits, so ``ctx_o.tag`` already names the new job when
-``abort_req_o`` pulses for a rejected or faulty descriptor. The other context
+The tag, the low eight bits of JOB_CONS, is registered when the fetch starts,
+so ``ctx_o.tag`` already names the new job when ``abort_req_o`` pulses for a
+rejected or faulty descriptor. The tag register keeps the tag of the last job
+after its completion, for the STATUS register. ``ctx_o.seq`` is JOB_CONS
+itself, which holds still from the fetch to the completion. The other context
 fields are read straight from the descriptor register, which the fetch writes
 and nothing else. They change while the next descriptor is fetched, when no
 job is active, and hold from ``job_load_o`` to the end of the job.
@@ -125,8 +130,9 @@ last request by one cycle. The cycle of the flush pulse itself is not counted.
 The check runs once per job. It starts one cycle after the last descriptor
 beat has been stored and takes five cycles, during which the descriptor
 register holds still. The reserved bits of each beat are tested as the beat
-arrives, and the check receives the result as one flag, so the reserved bits
-of the descriptor register are never read and are removed in synthesis. The
+arrives, and the check receives the result as one flag. The descriptor
+register therefore stores only the bits below the reserved field of each
+word (93 bits fewer), and the check reads the reserved bits as zero. The
 other rules are evaluated in one register stage. Each of the range ends has
 its own adder that follows the descriptor register, so the ends settle three
 cycles after the last beat, and the result is taken in the fourth cycle. The
@@ -199,7 +205,8 @@ ranges follow the registers two cycles late.
 
 The job and completion ring bases and sizes are copied into snapshot
 registers while the sequence is idle and frozen from the start of a fetch to
-the end of the completion. The slot addresses and both ring ranges are
+the end of the completion. The snapshot holds the bases from bit 6 and bit 5
+up, because the ring registers store no lower bits. The slot addresses and both ring ranges are
 summed from the snapshot in 64-byte and 32-byte units, so a request and the
 range that the memory unit checks it against always agree. After any write
 to a ring register, and after every completion, a fetch waits three cycles

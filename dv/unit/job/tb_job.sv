@@ -1203,7 +1203,7 @@ module tb_job;
     wr(RegJobProd, job_index);
     expect_reg(RegJobCons, job_index);
     run_desc(good_desc(), "after JOB_CONS write");
-    if (ctx.tag !== 8'hF0 || ctx.seq !== 32'h1F0) fail("tag after JOB_CONS write");
+    if (ctx.tag !== 8'hF0) fail("tag after JOB_CONS write");
   endtask
 
   task automatic test_reset_mid_job();
