@@ -15,25 +15,31 @@ MACRO_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
              $(LIB_DIR)/fakeram_256x64.lib \
              $(LIB_DIR)/fakeregfile_64x64.lib
 
-UNITS      = mem job ingest filter markbit stack scanner livebytes ring term
-SYNTH_OPTS = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+UNITS         = mem job ingest filter markbit stack scanner livebytes ring term
+SYNTH_THREADS ?= 2
+SYNTH_OPTS    = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
              --sdc syn/sbg_top.sdc \
              --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
              --same-polarity
 
-# macro Liberty last: the first file sets the time unit. The register policy
-# is the default one, named only so that the run writes the hints that the
-# equivalence check needs; it leaves the netlist as it is.
+# Macro Liberty goes last, because the first file sets the time unit. Each
+# unit is kept as a module with the ports of its text and built in place, so
+# that the equivalence check can take the netlist unit by unit. removed.txt
+# has a line for each register bit of the text with its fate and reason.
 .PHONY: synth synth-units FORCE
 
 synth:
 	mkdir -p $(SYNTH_DIR)
-	rm -rf $(SYNTH_DIR)/hints
-	gatesyn --top sbg_top $(SYNTH_OPTS) --threads $(shell nproc) \
-	  --registers free --hints $(SYNTH_DIR)/hints \
+	rm -rf $(SYNTH_DIR)/hints $(SYNTH_DIR)/removed.txt
+	gatesyn --top sbg_top $(SYNTH_OPTS) --threads $(SYNTH_THREADS) \
+	  $(addprefix --keep sbg_,$(UNITS)) --in-place \
+	  --removed $(SYNTH_DIR)/removed.txt \
 	  -o $(SYNTH_DIR)/sbg_top.v -f rtl/sbg_top.f \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E 'ERROR' $(SYNTH_DIR)/synth.log; exit 1; }
 	grep -E 'FLOW-040|FLOW-046' $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.txt
+	awk '!/^#/ && $$2 != "kept"' $(SYNTH_DIR)/removed.txt > $(SYNTH_DIR)/removed_bits.txt
+	echo "$$(wc -l < $(SYNTH_DIR)/removed_bits.txt) register bits of the text have no flip-flop" \
+	  | tee -a $(SYNTH_DIR)/summary.txt
 
 # one synthesis per unit, then a table of cells and registers
 synth-units: $(foreach unit,$(UNITS),$(SYNTH_DIR)/units/$(unit)/summary.txt)
