@@ -12,6 +12,10 @@ with the port list of the RTL module, holding that netlist module alone. The
 RTL top level read with these wrappers is then the RTL glue around the very
 units of the netlist. OUT_DIR gets units.v, wrappers.sv and glue.f, the file
 list of that golden.
+
+The candidate, candidate.v, is the netlist with the same level added: each
+unit module renamed and held by a wrapper with the netlist's own ports, so
+that a register has the same name on both sides.
 """
 
 import pathlib
@@ -40,7 +44,9 @@ def netlist_modules(text):
 
 
 # The RTL port list ends at the first line that starts with ");".
-def rtl_header(path, name):
+def rtl_header(rtl, name):
+    path = next((folder / f"{name}.sv" for folder in (rtl, rtl / "common")
+                 if (folder / f"{name}.sv").exists()), rtl / f"{name}.sv")
     lines = path.read_text().splitlines(keepends=True)
     start = next((i for i, line in enumerate(lines)
                   if re.match(rf"module\s+{name}\b", line)), None)
@@ -56,10 +62,26 @@ def rtl_header(path, name):
 def packages(rtl, units):
     found = []
     for unit in units:
-        for line in (rtl / f"{unit}.f").read_text().split():
+        files = rtl / f"{unit}.f"
+        if not files.exists():
+            continue
+        for line in files.read_text().split():
             if line.endswith("_pkg.sv") and line not in found:
                 found.append(line)
     return found
+
+
+# netlist wrapper: the port declarations of the unit, and one instance
+def netlist_wrapper(text, unit):
+    head = text[:text.index(";") + 1]
+    ports = re.findall(r"[A-Za-z_][\w$]*", head[head.index("(") + 1:])
+    declarations = [line for line in text.splitlines()
+                    if re.match(r"\s*(input|output|inout)\b", line)]
+    if len(declarations) != len(ports):
+        raise SystemExit(f"FAIL {unit}: {len(ports)} ports, {len(declarations)} declarations")
+    connections = ",\n".join(f"    .{port}({port})" for port in ports)
+    return (head + "\n" + "\n".join(declarations) + "\n"
+            + f"  {unit}_netlist u_netlist (\n{connections}\n  );\nendmodule\n")
 
 
 def main():
@@ -76,14 +98,18 @@ def main():
     renamed = [MODULE.sub(f"module {unit}_netlist", modules[unit], count=1) for unit in units]
     (out / "units.v").write_text("".join(renamed))
 
+    candidate = [text for name, text in modules.items() if name not in units]
+    candidate += renamed + [netlist_wrapper(modules[unit], unit) for unit in units]
+    (out / "candidate.v").write_text("".join(candidate))
+
     wrappers = []
     for unit in units:
-        wrappers.append(rtl_header(rtl / f"{unit}.sv", unit))
+        wrappers.append(rtl_header(rtl, unit))
         wrappers.append(f"\n  {unit}_netlist u_netlist (.*);\n\nendmodule\n\n")
     (out / "wrappers.sv").write_text("".join(wrappers))
 
     sources = [str(rtl / "sbg_pkg.sv")] + packages(rtl, units)
-    sources += [str(rtl / "common" / "sbg_rst_sync.sv"), str(rtl / "sbg_top.sv")]
+    sources += [str(rtl / "sbg_top.sv")]
     sources += [str(out / "wrappers.sv"), str(out / "units.v")]
     (out / "glue.f").write_text("\n".join(sources) + "\n")
     print(f"{len(units)} units split from {netlist}")
