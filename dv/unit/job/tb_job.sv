@@ -675,6 +675,12 @@ module tb_job;
     egress_up = 1'b0;
     expect_reg(RegStatus, 32'h8);
     ingress_up = 1'b0;
+    expect_reg(RegStatus, 32'h0);
+
+    // A job aborts with LINK_DOWN while a link is down, so the jobs that
+    // follow run with both links up.
+    egress_up  = 1'b1;
+    ingress_up = 1'b1;
     for (int offset = 12'h010; offset <= 12'h09C; offset += 4) begin
       logic [1:0] resp;
       lite_read(12'(offset), data, resp);
