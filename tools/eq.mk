@@ -13,8 +13,9 @@ EQ_WALL_S     ?= 1800
 EQ_THREADS    ?= 2
 REF_LIBS       = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS))
 
-# Each unit is held in reset for two clocks. The ring unit has its own link
-# reset beside the core reset.
+# Each unit is held in reset for two clocks, which also flushes the unreset
+# link stages of the reset synchronizer. The ring unit has its own link reset
+# beside the core reset.
 EQ_RESET_CYCLES = 2
 EQ_RESET        = {rst_ni: 0}
 EQ_RESET_ring   = {rst_ni: 0, rst_link_ni: 0}
@@ -68,7 +69,7 @@ golden_x = $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(1) && echo don
 $(EQ_IN)/unit_%.v: build/synth/sbg_top.v
 	mkdir -p $(EQ_IN)
 	gatesyn ref --top sbg_$* $(REF_LIBS) --findings $(EQ_DIR)/unit_$*.findings -o $@ \
-	  rtl/sbg_pkg.sv -f rtl/common.f -f rtl/sbg_$*.f \
+	  rtl/sbg_pkg.sv -f rtl/common.f $(addprefix -f ,$(wildcard rtl/sbg_$*.f)) \
 	  > $(EQ_DIR)/unit_$*.ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/unit_$*.ref.log; exit 1; }
 
 $(EQ_DIR)/unit_%.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/unit_%.v $(EQ_IN)/synth.v
@@ -88,17 +89,18 @@ $(EQ_DIR)/unit_%.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/unit_%.v $(EQ_IN)/synth.v
 	} > $@
 
 # The top-level glue. Its golden is the RTL top level around wrappers that
-# hold the units of the netlist, so the units are the same on both sides and
-# every register pairs with its own copy.
+# hold the units of the netlist, and the candidate is the netlist with the
+# same wrapper level, so the units are the same on both sides and every
+# register pairs with its own copy by name.
 $(EQ_IN)/glue.v: $(EQ_IN)/synth.v
-	python3 syn/eq/split_units.py $< rtl $(EQ_IN)/split $(UNITS)
+	python3 syn/eq/split_units.py $< rtl $(EQ_IN)/split $(KEPT)
 	gatesyn ref --top sbg_top $(REF_LIBS) --all-boxes --findings $(EQ_DIR)/glue.findings -o $@ \
 	  -f $(EQ_IN)/split/glue.f > $(EQ_DIR)/glue.ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/glue.ref.log; exit 1; }
 
 $(EQ_DIR)/glue.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/glue.v $(EQ_IN)/synth.v
 	{ echo "input_paths:"; \
 	  echo "  - ['in/glue.v', 'in/glue.v.boxes']"; \
-	  echo "  - ['in/synth.v', 'in/glue.v.boxes']"; \
+	  echo "  - ['in/split/candidate.v', 'in/glue.v.boxes']"; \
 	  echo "verilog_design1_top: 'sbg_top'"; \
 	  echo "verilog_design2_top: 'sbg_top'"; \
 	  $(eq_common); \
@@ -130,17 +132,17 @@ $(EQ_DIR)/routed.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/ref.v $(EQ_IN)/synth.v $(EQ_IN
 # eqcheck refuses inputs in its own folder, so it runs in EQ_DIR with them
 # one folder below. Only exit 0 is a proof. eq-rtl runs every unit and the
 # glue, lists each result in rtl.txt, and passes only when all pass.
-EQ_RTL_JOBS = $(addprefix unit_,$(UNITS)) glue
+EQ_RTL_JOBS = $(addprefix unit_,$(KEPT)) glue
 
 .PHONY: eq eq-rtl eq-routed
 
 eq: eq-routed eq-rtl
 
-eq_run = cd $(EQ_DIR) && start=$$(date +%s); \
+eq_run = ( cd $(EQ_DIR) && start=$$(date +%s); \
   eqcheck --config $(1).yaml > $(1).run.log 2>&1; status=$$?; \
   seconds=$$(( $$(date +%s) - start )); \
   if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
-  echo "$$result $(1) exit $$status $${seconds} s"
+  echo "$$result $(1) exit $$status $${seconds} s" )
 
 eq-routed: $(EQ_DIR)/routed.yaml
 	@$(call eq_run,routed) | tee $(EQ_DIR)/routed.txt
@@ -149,7 +151,7 @@ eq-routed: $(EQ_DIR)/routed.yaml
 eq-rtl: $(foreach job,$(EQ_RTL_JOBS),$(EQ_DIR)/$(job).yaml)
 	@rm -f $(EQ_DIR)/rtl.txt
 	@for job in $(EQ_RTL_JOBS); do \
-	  ( $(call eq_run,$$job) ) | tee -a $(EQ_DIR)/rtl.txt; \
+	  $(call eq_run,$$job) | tee -a $(EQ_DIR)/rtl.txt; \
 	done
 	@if grep -q '^FAIL' $(EQ_DIR)/rtl.txt; then echo "FAIL eq-rtl proof"; exit 1; fi
 	@echo "PASS eq-rtl proof, $$(grep -c '^PASS' $(EQ_DIR)/rtl.txt) jobs"

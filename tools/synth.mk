@@ -16,6 +16,7 @@ MACRO_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
              $(LIB_DIR)/fakeregfile_64x64.lib
 
 UNITS         = mem job ingest filter markbit stack scanner livebytes ring term
+KEPT          = $(UNITS) rst_sync
 SYNTH_THREADS ?= 2
 SYNTH_OPTS    = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
              --sdc syn/sbg_top.sdc \
@@ -23,8 +24,9 @@ SYNTH_OPTS    = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
              --same-polarity
 
 # Macro Liberty goes last, because the first file sets the time unit. Each
-# unit is kept as a module with the ports of its text and built in place, so
-# that the equivalence check can take the netlist unit by unit. removed.txt
+# unit and the reset synchronizer are kept as modules with the ports of their
+# text and built in place, so that the equivalence check can take the netlist
+# unit by unit. removed.txt
 # has a line for each register bit of the text with its fate and reason.
 .PHONY: synth synth-units FORCE
 
@@ -32,7 +34,7 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	rm -rf $(SYNTH_DIR)/hints $(SYNTH_DIR)/removed.txt
 	gatesyn --top sbg_top $(SYNTH_OPTS) --threads $(SYNTH_THREADS) \
-	  $(addprefix --keep sbg_,$(UNITS)) --in-place \
+	  $(addprefix --keep sbg_,$(KEPT)) --in-place \
 	  --removed $(SYNTH_DIR)/removed.txt \
 	  -o $(SYNTH_DIR)/sbg_top.v -f rtl/sbg_top.f \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E 'ERROR' $(SYNTH_DIR)/synth.log; exit 1; }
