@@ -419,7 +419,9 @@ module sbg_mem_rd
     if (!rst_ni) begin
       ar_valid_q <= '0;
     end else begin
-      unique case ({s2_issue, ar_pop})
+      unique case ({
+        s2_issue, ar_pop
+      })
         2'b10: begin
           ar_valid_q <= {ar_valid_q[0], 1'b1};
         end
@@ -434,7 +436,9 @@ module sbg_mem_rd
 
   // A push always finds entry 1 free, so a push with a pop lands in entry 0.
   always_ff @(posedge clk_i) begin
-    unique case ({s2_issue, ar_pop})
+    unique case ({
+      s2_issue, ar_pop
+    })
       2'b10: begin
         ar_q[ar_valid_q[0]] <= ar_push;
       end
@@ -484,22 +488,27 @@ module sbg_mem_rd
   // Request addresses for fault reports
   // ==========================================================================
 
-  // The array is read combinationally in the cycle after the faulting beat,
-  // by the tag kept from that beat. The tag cannot be freed and written again
-  // before that read.
+  // The array is read in the cycle of the registered faulting beat, by its
+  // tag, and its output is the fault address in the next cycle. The tag is
+  // still in use, so its word cannot be written again before that read. An
+  // array of more than 1,024 bits goes into a register file, smaller ones
+  // (the formal configurations) stay in flops.
+  localparam int unsigned RegfileBits = 1024;
+
   beat_addr_t fault_beat_addr;
   logic       r_fault;
-  tag_t       fault_tag_q;
 
   logic       r_valid_q;
   tag_t       r_tag_q;
 
-  sbg_flop_ram #(
-      .Words(Tags),
-      .Width(AddrWidth - BeatLsb)
+  sbg_ram_1r1w #(
+      .Words  (Tags),
+      .Width  (AddrWidth - BeatLsb),
+      .Regfile(Tags * (AddrWidth - BeatLsb) > RegfileBits)
   ) u_addr_ram (
       .clk_i  (clk_i),
-      .raddr_i(fault_tag_q),
+      .re_i   (r_fault),
+      .raddr_i(r_tag_q),
       .rdata_o(fault_beat_addr),
       .we_i   (s1_valid_q),
       .waddr_i(s1_tag_q),
@@ -558,12 +567,6 @@ module sbg_mem_rd
         data_fault_kind_q <= !r_resp_q[1] ? FaultPoison :
                              (r_resp_q == RespSlvErr) ? FaultSlvErr : FaultDecErr;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_fault) begin
-      fault_tag_q <= r_tag_q;
     end
   end
 
@@ -756,9 +759,9 @@ module sbg_mem_rd
       scan_ingest_vec[i] = is_scan_ingest(tag_class_q[i]);
     end
     scan_ingest_alloc = count_t'(accept && accept_scan_ingest);
-    scan_ingest_free  = free_count_t'(deliver_free && is_scan_ingest(deliver_class)) +
-                        free_count_t'(s2_drop && scan_ingest_vec[s2_tag_q]) +
-                        free_count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
+    scan_ingest_free = free_count_t'(deliver_free && is_scan_ingest(deliver_class)) +
+        free_count_t'(s2_drop && scan_ingest_vec[s2_tag_q]) +
+        free_count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -773,8 +776,7 @@ module sbg_mem_rd
       // Frees reach the count a cycle late, off the pick path. The count only
       // overstates, which keeps the cap.
       scan_ingest_free_q <= scan_ingest_free;
-      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc -
-                             count_t'(scan_ingest_free_q);
+      scan_ingest_count_q <= scan_ingest_count_q + scan_ingest_alloc - count_t'(scan_ingest_free_q);
 
       if (accept) begin
         tag_beat_q[free_tag] <= 1'b0;
