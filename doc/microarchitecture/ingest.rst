@@ -43,7 +43,8 @@ the reference directly. Neither ready reaches an output of the unit.
 A range is described by its device address and its reference count. One
 range is checked at a time. Its base and byte count are held in one register
 set from the take to the handoff to the line stream, and the check stages
-follow that copy without enables. The stages are listed below.
+follow that copy without enables. The byte count is a multiple of four
+bytes, so the register keeps bits 34:2 of it. The stages are listed below.
 
 =====  =========================================================================
 Stage  Work
@@ -81,7 +82,9 @@ One entry is fetched at a time, when the job is active, the fetch index
 differs from SATB_PROD, and no range is being checked or waiting for the
 stream. The entry address is ``SATB_BASE + 16 * (index mod 2^SATB_SIZE)``,
 computed in halves over two cycles into the entry address register, and the
-entry is read as the aligned 32-byte beat that holds it (id 2). The fetch
+entry is read as the aligned 32-byte beat that holds it (id 2). The register
+map gives SATB_BASE in 16-byte units, so the register holds bits 47:4 of the
+entry address and the adder starts at bit 4. The fetch
 index then advances. An entry read that ends in an error or poison stops the
 SATB fetch, because the job aborts on the memory fault. Entries are fetched
 while the stream still reads earlier buffers, so the next buffer is usually
@@ -147,14 +150,20 @@ again until the new entries have been read.
 
 The unit figures below are from ``make synth-units`` (ASAP7 slow corner,
 synthesis wire estimate, the unit synthesized alone with 30% of the clock at
-its ports). The earlier build is the one before the changes of this section.
+its ports). The earlier build is the one before the changes listed below.
 
 ===============  ======  =========  =================
 Build            Cells   Registers  Slack at 1,739 ps
 ===============  ======  =========  =================
 Earlier build    7,854   2,268      1 ps
-Current build    5,999   1,391      1 ps
+Range pipeline   5,999   1,391      1 ps
+Current build    6,010   1,387      20 ps
 ===============  ======  =========  =================
+
+The current build drops bits 3:0 of the entry address register and bits 1:0
+of the held byte count, which are always zero. Its area is 859.6 against
+860.6 before, but the synthesis maps the shorter entry adder to 11 more
+cells, so the unit is 10 cells over its budget of 6,000.
 
 The changes are listed below.
 
@@ -183,12 +192,14 @@ Start                              End                                    Before
 =================================  =====================================  ======  =====
 ``ctx_i`` (reference mode)         ``s1_end_low_q[23]``                   1 ps    gone
 ``satb_cfg_i`` (ring size)         ``entry_addr_q[23]``                   n/a     1 ps
+``u_stream.cons_ptr_q``            ``ref_o[8]``                           n/a     20 ps
 =================================  =====================================  ======  =====
 
 The reference mode now comes from a local copy, so no add starts from a port.
-The remaining latest path starts at the unit's port with 30% of the clock
-given to the outside and reaches a 24-bit add. In the instance it starts at
-a register of the job unit.
+The entry adder then started at the unit's port with 30% of the clock given
+to the outside and reached a 24-bit add. It now adds from bit 4, and the
+latest path of the current build runs from the stream's consume pointer
+through the line buffer read to the reference output.
 
 7 Verification
 ==============
