@@ -215,9 +215,10 @@ buffer empties at one message a cycle and returns its credits. The aborting
 instance's own egress credits come back as soon as the next instance has
 aborted too, which happens three cycles after this instance's ABORT reaches
 it, because an ABORT needs only the credit that every other message leaves
-free. ``unit_ring`` measured at most 15 cycles from the start of an abort to
-``abort_drained_o`` with the mark-bit units taking a REF in 5% of cycles, and
-at most 11 cycles from an ABORT's arrival to its forwarding (seeds 1 to 3).
+free. Over seeds 1 to 3, ``unit_ring`` measured at most 21 cycles from the
+start of an abort to ``abort_drained_o`` with the mark-bit units taking a REF
+in 2% to 5% of cycles, and at most 11 cycles from an ABORT's arrival to its
+forwarding.
 
 7 Job load
 ==========
@@ -283,8 +284,9 @@ is taken in the same step as the reset, because in the RTL the link-up level
 drops in the cycle after the reset and a token needs at least three cycles to
 reach the neighbour from the reset instance.
 
-``make model`` (row ``model_ring``) explored 1,080,079 states in 80 s with two
-threads, including the liveness pass. With two REFs per job the model reached
+Built as the row ``model_ring`` of ``make model`` builds it, but with
+``rumur --threads 2``, the model explored 1,080,079 states in 72 s, including
+the liveness pass. With two REFs per job the model reached
 2.3 million states, and its liveness pass had not ended after five minutes, so
 the model was cut to one REF per job, one work item and an egress queue of one
 REF. It therefore leaves out REFs that overtake each other's credits, an own
@@ -298,8 +300,10 @@ command is ``rumur --output build/<dir>/ring.c model/ring.m``, compiled with
 ------------
 
 Every rule below was decided because the model (or, where named, the
-testbench) produced a counterexample. ``unit_ring`` repeats cases 1 to 11.
-Cases 12 and 13 have no directed test yet.
+testbench) produced a counterexample. ``unit_ring`` repeats cases 1 to 6, 8
+to 11 and 13. Case 7 no longer arises, because a job loaded while a link is
+down aborts at once. Case 12 has no directed test, because the ABORT must wait
+in the buffer for two cycles or more while the job loads.
 
 ===  ==============================================================  =============================================
 No.  Counterexample                                                  Rule
@@ -387,7 +391,8 @@ also checks the following.
 
 * The work count reads zero from the end of a reset to the first load.
 * Each instance reports termination at most once per job.
-* No instance sends a START for a tag after it has sent its own ABORT for it.
+* No instance sends a START for a tag after it has sent its own ABORT for it,
+  or an ABORT for a tag after a START of a later one.
 * Every message left with the credits its kind needs, and no instance sent two
   ABORTs for one tag.
 * A job that an ABORT reaches is aborting three cycles after the ABORT arrived
@@ -410,4 +415,7 @@ also checks the following.
   5% of cycles), with an abort raised at each instance in turn, two aborts at
   once, and instance 3 reset in mid-job with no host abort, after which the
   other three must abort by themselves.
+* Instance 1 aborting under the same load while instance 0 is still marking,
+  and instance 0 loading the next job in the cycle after its abort ends, four
+  times. No ABORT may follow a START of a later job on a link.
 * Instance 1 reset alone and released, then a clean job.
