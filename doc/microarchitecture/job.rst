@@ -300,7 +300,7 @@ its ports). The earlier build is the one before the changes of this section.
 Build            Cells   Registers  Slack at 1,739 ps
 ===============  ======  =========  =================
 Earlier build    9,903   2,553      17 ps
-Current build    7,952   1,646      43 ps
+Current build    7,870   1,622      43 ps
 ===============  ======  =========  =================
 
 The changes are listed below.
@@ -311,10 +311,13 @@ The changes are listed below.
   of the 11 adders hold the range limits and slot addresses themselves.
 * The check follows the descriptor register with its own adders and takes
   five cycles instead of ten, and the reserved bits are tested on arrival.
-* The descriptor address register and the tag register are gone, because
-  the slot sum and the sequence number already hold them.
+* The descriptor address register is gone, because the slot sum holds it.
 * The completion ring full test compares the indexes instead of subtracting
   them.
+* The register bits that synthesis found constant or unread are not
+  stored: the reserved descriptor bits, the sequence number above the tag
+  (JOB_CONS holds it during the job), the low bits of the ring base snapshot, the high bits of the status codes
+  and the low bit of each response code.
 
 The synthesis trades spare time for area, so the slack stays small at any
 size. About 700 of the cells are buffers at the unit's ports, most of them
