@@ -590,89 +590,155 @@ The sign-off checks run outside the per-landing tests. Each is one make target
 that starts from a clean clone, and each ends with exit 0 only when every check
 below it holds. The targets are listed below.
 
-==============  ==============================================================================
-Target          Checks
-==============  ==============================================================================
-``make pnr``    Synthesis, then the whole instance through the stock OpenROAD flow on ASAP7
-                with ``syn/layout/config.mk`` and ``syn/sbg_top.sdc``. The checks read from
-                the flow's reports are: both corners (WC and BC) analysed, no negative setup
-                or hold slack, no router DRC violation and every net with two or more pins
-                routed.
-``make eq``     The routed netlist (``6_final.v`` without tap, filler and decap cells)
-                proved equal to the RTL through the synthesis netlist, with the macros
-                compared at their pins (section 9.3)
-``make gate``   The synthesis netlist with the ASAP7 cell models and the macro models:
-                ``gate_top_small_64`` runs the small_64 case on four instances and must match
-                bit for bit, and ``gate_reset_x`` starts one instance from X and checks every
-                control output for X after reset
-==============  ==============================================================================
+=====================  =======================================================================
+Target                 Checks
+=====================  =======================================================================
+``make synth``         Synthesis of the instance against the ASAP7 slow corner, with the ten
+                       units kept as modules that have the ports of their RTL. It also writes
+                       a line for each RTL register bit with its fate and reason.
+``make synth-units``   Each unit synthesized alone, with 30% of the clock at its ports
+``make pnr``           Synthesis, then the whole instance through the stock OpenROAD flow on
+                       ASAP7 with ``syn/layout/config.mk`` and ``syn/sbg_top.sdc``. The checks
+                       read from the flow's reports are: both corners (WC and BC) analysed, no
+                       negative setup or hold slack, no router DRC violation and every net with
+                       two or more pins routed.
+``make eq``            The RTL proved equal to the synthesis netlist unit by unit
+                       (``eq-rtl``), and the synthesis netlist proved equal to the routed
+                       netlist (``eq-routed``), with the macros compared at their pins
+                       (section 9.3)
+``make gate``          The synthesis netlist with the ASAP7 cell models and the macro models:
+                       ``gate_top_small_64`` runs the small_64 case on four instances and must
+                       match bit for bit, and ``gate_reset_x`` starts one instance from X and
+                       checks every control output for X after reset
+=====================  =======================================================================
 
 The layout and the simulations of the synthesis netlist take the default
 configuration, which is the only one synthesized.
 
-9.2 Layout
-----------
+9.2 Synthesis and layout
+------------------------
 
-The whole instance goes through the flow in one run. The constraints give
-every data port a maximum delay of 30% of the 1,739 ps period and a minimum of
-20 ps on both sides. The reset and the instance strap are the only false
-paths. Clock tree synthesis leaves about 200 ps of skew between the flops and
-the RAM clock pins, and hold repair after it stops at its default cap of 20% of
-the instances in buffers while RAM read data is still up to 100 ps short at the
-fast corner. The hook ``syn/layout/cts_hold.tcl`` repairs hold once more with a
-cap of 40%, so routing starts from a layout that meets hold. The results of
-``make pnr`` on the design as it stands are listed below.
+Synthesis keeps each unit and the reset synchronizer as a module with the
+ports of its RTL and builds it in place, with the timing of the whole
+instance. Nothing is optimised across a unit border, so that the equivalence
+check can take the netlist unit by unit, and the layout takes this netlist. The whole instance goes through the flow in
+one run. The constraints give every data port a maximum delay of 30% of the
+1,739 ps period and a minimum of 20 ps on both sides. The reset and the
+instance strap are the only false paths. Clock tree synthesis leaves about
+200 ps of skew between the flops and the RAM clock pins, and hold repair after
+it stops at its default cap of 20% of the instances in buffers while RAM read
+data is still up to 100 ps short at the fast corner. The hook
+``syn/layout/cts_hold.tcl`` repairs hold once more with a cap of 40%, so
+routing starts from a layout that meets hold. The results on the design as it
+stands are listed below. The first three rows are from ``make synth`` and the
+others from ``make pnr``. The slacks are the worst over both corners, and the
+corner named is where each occurs.
 
-====================================  ======================================================
-Figure                                Result
-====================================  ======================================================
-Standard cells from synthesis         91,999 (22,141 registers)
-Standard cells after layout           133,034 and 11 macros
-Core area, utilization                39,307 um², 58.2%
-Setup worst slack, WC                 +164.7 ps
-Hold worst slack, BC                  +6.2 ps
-Clock skew                            145 ps
-Router DRC violations                 0
-Nets without routing                  0
-Run time on six cores                 5 minutes
-====================================  ======================================================
+====================================  =====================  ====================
+Figure                                Result                 Target
+====================================  =====================  ====================
+Standard cells from synthesis         90,085                 below 100,000
+Registers from synthesis              20,782
+Clock, synthesis estimate             met, +55 ps            1,739 ps (575 MHz)
+Standard cells after layout           122,833 and 12 macros
+Core area, utilization                38,880 um², 56.5%
+Setup worst slack, WC and BC          +135.7 ps (WC)         not negative
+Hold worst slack, WC and BC           +0.005 ps (BC)         not negative
+Clock skew (setup)                    198 ps
+Router DRC violations                 0                      none
+Nets without routing                  0                      none
+Run time on two cores                 13 minutes
+====================================  =====================  ====================
+
+The units synthesized alone are listed below (``make synth-units``, slow
+corner, synthesis wire estimate).
+
+=====================  ======  =========  ======  =======
+Unit                   Cells   Registers  Budget  Slack
+=====================  ======  =========  ======  =======
+Object scanner         23,878  6,030      24,000  +22 ps
+Mark-bit unit          24,426  5,609      23,000  +13 ps
+Memory request unit    10,193  1,769      14,000  +6 ps
+Job and register unit  7,870   1,622      8,000   +43 ps
+Root and SATB ingest   6,010   1,387      6,000   +20 ps
+Live-byte unit         6,904   1,447      5,000   +16 ps
+Mark stack             4,471   980        4,500   +19 ps
+Forward ring port      3,090   836        3,500   +143 ps
+Reference filter       2,131   817        2,500   +167 ps
+Termination detector   1,397   278        2,500   +8 ps
+=====================  ======  =========  ======  =======
+
+The mark-bit unit, the live-byte unit and the root and SATB ingest unit are
+over the budgets of the plan. Every unit meets the 1,739 ps clock.
 
 9.3 Equivalence
 ---------------
 
 The routed netlist is proved equal to the RTL in two steps, and ``make eq``
-passes only when both pass. The synthesis run writes hints beside its netlist,
-and ``make eq`` stops unless the layout started from that netlist byte for
-byte. The steps are listed below.
+passes only when both pass. ``eq-rtl`` proves the RTL equal to the synthesis
+netlist, one unit at a time and then the top-level glue, and ``eq-routed``
+proves the synthesis netlist equal to the routed netlist (``6_final.v``
+without tap, filler and decap cells). ``make eq`` stops unless the layout
+started from the synthesis netlist byte for byte. The proofs are listed below.
 
-==============  ==============================================================================
-Step            Proof
-==============  ==============================================================================
-``eq-routed``   The synthesis netlist against the routed netlist (``6_final.v`` without tap,
-                filler and decap cells), register by register, with the macros compared at
-                their pins
-``eq-rtl``      The RTL, written as one flat module of word-level cells, against the
-                synthesis netlist, guided by the hints, after ``rst_ni`` has been held low for
-                4 cycles, which also flushes the unreset link synchronizer
-==============  ==============================================================================
+==================  ============================================================================
+Proof               Claim
+==================  ============================================================================
+Each unit           The RTL unit (each of the ten units and the reset synchronizer) against
+                    its module of the synthesis netlist, from a reset held for 2 cycles (core
+                    reset, and the link reset of the ring unit). Registers are related through
+                    their outputs rather than one to one, so a register bit that synthesis
+                    removed would need no partner, and every power-up state of the netlist
+                    must act as some power-up state of the RTL.
+Top-level glue      The RTL top level against the synthesis netlist, with the units on both
+                    sides taken from the netlist, register by register. It covers the wiring
+                    between the units and the ports, and holds no register of its own.
+Routed netlist      The synthesis netlist against the routed netlist, register by register
+==================  ============================================================================
 
-Where the reference holds x (reads of FIFO storage that holds no entry, listed
-as x in ``build/eq/findings.txt``), the check takes it as don't-care.
+Where the reference holds x (reads of FIFO storage that holds no entry), the
+check takes it as don't-care. Each unit proof assumes only its reset, so
+its inputs are free and the proof also holds outside the instance. The units
+see the core reset from the reset synchronizer, which holds it for two cycles
+after the pin is released, so the reset of the unit proofs is one that the
+instance applies.
 
-``eq-routed`` passes on the design as it stands in about one minute. ``eq-rtl``
-has not passed. Synthesis removes 758 register bits of the RTL: bits that
-are constant after reset, bits that nothing reads, bits that load only a
-constant, and twins of other registers. The register-by-register mode then
-refuses the job, because those bits have no partner. The mode in which
-registers are related from the reset on gave no answer within its 3,000 s
-budget, on the routed and on the synthesis netlist, guided by the stages of
-the synthesis run and by its hints. The mode that compares from reset without
-relating power-up states, and the mode that lets the designs settle without a
-reset, both reported a difference at ``m_axi_awaddr_o[4:0]`` in the first
-frames, which is driven by unreset write-buffer address bits that the netlist
-holds at their only value, zero, while the RTL starts them free. That is a
-power-up difference before the first write, not a difference of function, but
-it leaves the step unproved.
+The whole instance in one proof from reset gave no answer within 3,000 s on
+an earlier build. A register-by-register proof of the whole RTL against the
+netlist of the design as it stands ended with exit 2 (no answer) after 171 s,
+because 25,276 registers of the reference found no partner by name, although
+synthesis removes no register bit. The unit-by-unit proofs avoid both. The
+results of ``make eq`` are listed below.
+
+==================  ======  =======  ====================================================
+Job                 Exit    Time     Proof
+==================  ======  =======  ====================================================
+``unit_mem``        0       9 s      Memory request unit from reset
+``unit_job``        0       7 s      Job and register unit from reset
+``unit_ingest``     0       5 s      Root and SATB ingest from reset
+``unit_filter``     0       3 s      Reference filter from reset
+``unit_markbit``    0       12 s     Mark-bit unit from reset
+``unit_stack``      0       4 s      Mark stack from reset
+``unit_scanner``    0       10 s     Object scanner from reset
+``unit_livebytes``  0       5 s      Live-byte unit from reset
+``unit_ring``       0       3 s      Forward ring port from reset
+``unit_term``       0       3 s      Termination detector from reset
+``unit_rst_sync``   0       3 s      Reset synchronizer from reset
+``glue``            0       7 s      Top-level glue, register by register
+``routed``          0       21 s     Synthesis against routed netlist, register by
+                                     register
+==================  ======  =======  ====================================================
+
+``make eq`` passed both steps in 1 minute 52 seconds on the design as it
+stands, including the references and the job files.
+
+``make synth`` writes a line for each register bit of the RTL with its fate
+and reason (``build/synth/removed.txt``), and copies the bits that have no
+flip-flop of their own to ``build/synth/removed_bits.txt``. On the design as it
+stands that list is empty: every register bit of the RTL has its own flip-flop,
+and none is merged with another. The bits that earlier builds removed were
+deleted or narrowed in the RTL (constant low bits of aligned addresses,
+reserved descriptor fields, unread state and twin registers).
 
 9.4 Netlist simulation
 ----------------------
@@ -697,8 +763,9 @@ Ring                        ``ring_in_credit_o``, ``ring_in_link_up_o``, ``ring_
 Interrupt and activity      ``irq_o``, ``obs_mark_o``, ``obs_work_idle_o``, ``obs_term_o``
 ==========================  ======================================================================
 
-Both rows of ``dv/lists/signoff.list`` passed under ``make gate``
-(``gate_top_small_64`` in about 25 s). A copy of ``gate_reset_x`` that never
+Both rows of ``dv/lists/signoff.list`` passed under ``make gate`` on the
+netlist with its units kept apart (``gate_top_small_64`` in 12 s,
+``gate_reset_x`` in 1 s). An earlier copy of ``gate_reset_x`` that never
 asserts the reset reported 896 unknown outputs, so the check does see X.
 
 9.5 Not run
