@@ -60,8 +60,8 @@ registered in the R channel. The B and R channels register one error bit each,
 from which OKAY or SLVERR is formed. Every status code fits in four bits, so
 the job status and LAST_STATUS store only those, with the bitmap valid flag
 beside them.
-STATUS bits 2 and 3 (link up) read zero, because the link levels are not
-ports of this unit.
+STATUS bits 2 and 3 show the egress and ingress link levels
+(``egress_up_i`` and ``ingress_up_i``).
 
 JOB_CONS takes a host write only while the job sequence is idle, that is
 with no job active, no descriptor fetch or check under way and no completion
