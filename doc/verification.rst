@@ -637,17 +637,17 @@ corner named is where each occurs.
 ====================================  =====================  ====================
 Figure                                Result                 Target
 ====================================  =====================  ====================
-Standard cells from synthesis         90,085                 below 100,000
-Registers from synthesis              20,782
-Clock, synthesis estimate             met, +55 ps            1,739 ps (575 MHz)
-Standard cells after layout           122,833 and 12 macros
-Core area, utilization                38,880 um², 56.5%
-Setup worst slack, WC and BC          +135.7 ps (WC)         not negative
-Hold worst slack, WC and BC           +0.005 ps (BC)         not negative
-Clock skew (setup)                    198 ps
+Standard cells from synthesis         96,177                 below 100,000
+Registers from synthesis              22,163
+Clock, synthesis estimate             met, +38 ps            1,739 ps (575 MHz)
+Standard cells after layout           136,736 and 11 macros
+Core area, utilization                39,877 um², 58.0%
+Setup worst slack, WC and BC          +85.3 ps (WC)          not negative
+Hold worst slack, WC and BC           +4.4 ps (BC)           not negative
+Clock skew (setup)                    168 ps
 Router DRC violations                 0                      none
 Nets without routing                  0                      none
-Run time on two cores                 13 minutes
+Run time on two cores                 8 minutes
 ====================================  =====================  ====================
 
 The units synthesized alone are listed below (``make synth-units``, slow
@@ -658,7 +658,7 @@ Unit                   Cells   Registers  Budget  Slack
 =====================  ======  =========  ======  =======
 Object scanner         23,878  6,030      24,000  +22 ps
 Mark-bit unit          24,426  5,609      23,000  +13 ps
-Memory request unit    10,193  1,769      14,000  +6 ps
+Memory request unit    15,550  3,150      14,000  +15 ps
 Job and register unit  7,870   1,622      8,000   +43 ps
 Root and SATB ingest   6,010   1,387      6,000   +20 ps
 Live-byte unit         6,904   1,447      5,000   +16 ps
@@ -668,8 +668,8 @@ Reference filter       2,131   817        2,500   +167 ps
 Termination detector   1,397   278        2,500   +8 ps
 =====================  ======  =========  ======  =======
 
-The mark-bit unit, the live-byte unit and the root and SATB ingest unit are
-over the budgets of the plan. Every unit meets the 1,739 ps clock.
+The mark-bit unit, the memory request unit, the live-byte unit and the root
+and SATB ingest unit are over the budgets of the plan. Every unit meets the 1,739 ps clock.
 
 9.3 Equivalence
 ---------------
@@ -705,31 +705,31 @@ instance applies.
 
 The whole instance in one proof from reset gave no answer within 3,000 s on
 an earlier build. A register-by-register proof of the whole RTL against the
-netlist of the design as it stands ended with exit 2 (no answer) after 171 s,
-because 25,276 registers of the reference found no partner by name, although
-synthesis removes no register bit. The unit-by-unit proofs avoid both. The
+netlist of a later build, in which synthesis removed no register bit, ended
+with exit 2 (no answer) after 171 s, because 25,276 registers of the
+reference found no partner by name. The unit-by-unit proofs avoid both. The
 results of ``make eq`` are listed below.
 
 ==================  ======  =======  ====================================================
 Job                 Exit    Time     Proof
 ==================  ======  =======  ====================================================
-``unit_mem``        0       9 s      Memory request unit from reset
-``unit_job``        0       7 s      Job and register unit from reset
-``unit_ingest``     0       5 s      Root and SATB ingest from reset
-``unit_filter``     0       3 s      Reference filter from reset
-``unit_markbit``    0       12 s     Mark-bit unit from reset
-``unit_stack``      0       4 s      Mark stack from reset
-``unit_scanner``    0       10 s     Object scanner from reset
+``unit_mem``        0       7 s      Memory request unit from reset
+``unit_job``        0       4 s      Job and register unit from reset
+``unit_ingest``     0       3 s      Root and SATB ingest from reset
+``unit_filter``     0       2 s      Reference filter from reset
+``unit_markbit``    0       7 s      Mark-bit unit from reset
+``unit_stack``      0       2 s      Mark stack from reset
+``unit_scanner``    0       9 s      Object scanner from reset
 ``unit_livebytes``  0       5 s      Live-byte unit from reset
-``unit_ring``       0       3 s      Forward ring port from reset
-``unit_term``       0       3 s      Termination detector from reset
-``unit_rst_sync``   0       3 s      Reset synchronizer from reset
-``glue``            0       7 s      Top-level glue, register by register
-``routed``          0       21 s     Synthesis against routed netlist, register by
+``unit_ring``       0       2 s      Forward ring port from reset
+``unit_term``       0       2 s      Termination detector from reset
+``unit_rst_sync``   0       2 s      Reset synchronizer from reset
+``glue``            0       9 s      Top-level glue, register by register
+``routed``          0       13 s     Synthesis against routed netlist, register by
                                      register
 ==================  ======  =======  ====================================================
 
-``make eq`` passed both steps in 1 minute 52 seconds on the design as it
+``make eq`` passed both steps in 1 minute 16 seconds on the design as it
 stands, including the references and the job files.
 
 ``make synth`` writes a line for each register bit of the RTL with its fate
@@ -764,7 +764,7 @@ Interrupt and activity      ``irq_o``, ``obs_mark_o``, ``obs_work_idle_o``, ``ob
 ==========================  ======================================================================
 
 Both rows of ``dv/lists/signoff.list`` passed under ``make gate`` on the
-netlist with its units kept apart (``gate_top_small_64`` in 12 s,
+netlist with its units kept apart (``gate_top_small_64`` in 8 s,
 ``gate_reset_x`` in 1 s). An earlier copy of ``gate_reset_x`` that never
 asserts the reset reported 896 unknown outputs, so the check does see X.
 
