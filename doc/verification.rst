@@ -696,8 +696,10 @@ Top-level glue      The RTL top level against the synthesis netlist, with the un
 Routed netlist      The synthesis netlist against the routed netlist, register by register
 ==================  ============================================================================
 
-Where the reference holds x (reads of FIFO storage that holds no entry), the
-check takes it as don't-care. Each unit proof assumes only its reset, so
+Where a reference holds x, the check takes it as don't-care. The reference of
+every unit but the reset synchronizer lists an x constant in its findings,
+where the RTL leaves a choice open, and the glue reference lists none, so the
+glue is checked against every value of an x. Each unit proof assumes only its reset, so
 its inputs are free and the proof also holds outside the instance. The units
 see the core reset from the reset synchronizer, which holds it for two cycles
 after the pin is released, so the reset of the unit proofs is one that the
