@@ -72,6 +72,9 @@ $(EQ_IN)/unit_%.v: build/synth/sbg_top.v
 	  rtl/sbg_pkg.sv -f rtl/common.f $(addprefix -f ,$(wildcard rtl/sbg_$*.f)) \
 	  > $(EQ_DIR)/unit_$*.ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/unit_$*.ref.log; exit 1; }
 
+# kept for a later run and for review, although nothing else names them
+.SECONDARY: $(foreach unit,$(KEPT),$(EQ_IN)/unit_$(unit).v)
+
 $(EQ_DIR)/unit_%.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/unit_%.v $(EQ_IN)/synth.v
 	{ echo "input_paths:"; \
 	  echo "  - ['in/unit_$*.v', 'in/unit_$*.v.boxes']"; \
