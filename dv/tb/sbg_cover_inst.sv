@@ -1,5 +1,5 @@
 // ============================================================================
-// sbg_cover_inst.sv : cover points of one instance
+// sbg_cover_inst.sv : cover points and range check of one instance
 // ============================================================================
 
 module sbg_cover_inst
@@ -115,9 +115,6 @@ module sbg_cover_inst
   c_status_poison :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   record_first && job_status_i == StatusPoison);
-  c_status_range_fault :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  record_first && job_status_i == StatusRangeFault);
   c_status_spill_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   record_first && job_status_i == StatusSpillFull);
@@ -362,10 +359,42 @@ module sbg_cover_inst
   c_abort_run :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   abort_enter_i && state == StRun && ref_go_i);
+  // CTRL written in the flush, and the job carries on to its record
+  logic abort_in_flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_in_flush_q <= 1'b0;
+    end else begin
+      abort_in_flush_q <= host_abort_i && (state == StFlush);
+    end
+  end
+
   c_abort_flush :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_enter_i && state == StFlush);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  abort_in_flush_q && state inside {StFlush, StRecord});
   c_abort_record :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   host_abort_i && state inside {StRecord, StRecordWait});
+
+  // --------------------------------------------------------------------------
+  // Range guard
+  // --------------------------------------------------------------------------
+
+  // The range guard only fires on a design fault, so a case that plants one
+  // must name it with +range_fault.
+  bit range_fault_case;
+
+  initial range_fault_case = $test$plusargs("range_fault");
+
+  a_no_range_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !range_fault_case |-> !(fault_valid_i && fault_i.kind == FaultRange))
+  else $error("range guard fault at %012h, write %0d", fault_i.addr, fault_i.write);
+
+  a_no_range_fault_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !range_fault_case |-> !(record_first && job_status_i == StatusRangeFault))
+  else $error("completion record with status RANGE_FAULT");
 
 endmodule
