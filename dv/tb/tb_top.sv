@@ -268,6 +268,27 @@ module tb_top;
         .satb_cfg_i          (u_top.satb_cfg),
         .satb_cons_i         (u_top.satb_cons)
     );
+
+    sbg_perf_inst #(
+        .Cfg     (Cfg),
+        .Instance(i)
+    ) u_perf (
+        .clk_i             (clk),
+        .rst_ni            (rst_n[i]),
+        .tags_in_use_i     (u_top.u_mem.u_rd.in_use_q),
+        .scan_ingest_tags_i(32'(u_top.u_mem.u_rd.scan_ingest_count_q)),
+        .mshrs_free_i      (32'(u_top.u_markbit.u_miss.mshr_free_q)),
+        .miss_alloc_i      (u_top.u_markbit.alloc),
+        .spill_i           (u_top.u_stack.spill_commit),
+        .fill_i            (u_top.u_stack.fill_issue),
+        .mark_i            (obs_mark[i]),
+        .local_valid_i     (u_top.filter_local_valid),
+        .local_ready_i     (u_top.filter_local_ready),
+        .ring_valid_i      (u_top.ring_local_valid),
+        .ring_ready_i      (u_top.ring_local_ready),
+        .pop_valid_i       (u_top.pop_valid),
+        .pop_ready_i       (u_top.pop_ready)
+    );
 `endif
 
     // ------------------------------------------------------------------------
