@@ -64,7 +64,7 @@ model:
 	$(RUN) dv/lists/model.list
 
 perf: build/cases/bench4m/case.txt build/cases/bench64m/case.txt build/cases/last_new_region/case.txt
-	$(RUN) dv/lists/perf.list
+	$(RUN) dv/lists/perf.list; status=$$?; grep -H '^MEASURE' $(OUT)/perf/*.log; exit $$status
 
 synth:
 	$(MAKE) -f tools/synth.mk synth
