@@ -39,6 +39,7 @@ module sbg_perf_inst
     CntSpills,
     CntFills,
     CntMarks,
+    CntRequests,
     CntLocalStall,
     CntRingStall,
     CntPopWait,
@@ -70,6 +71,7 @@ module sbg_perf_inst
       totals[CntSpills] += spill_i;
       totals[CntFills] += fill_i;
       totals[CntMarks] += mark_i;
+      totals[CntRequests] += (local_valid_i && local_ready_i) + (ring_valid_i && ring_ready_i);
       totals[CntLocalStall] += local_valid_i && !local_ready_i;
       totals[CntRingStall] += ring_valid_i && !ring_ready_i;
       totals[CntPopWait] += pop_ready_i && !pop_valid_i;
@@ -133,6 +135,8 @@ module sbg_perf_inst
     $display("MEASURE mshrs_busy %0d %0.2f", Instance, share(CntMshrs, low, high, cycles));
     $display("MEASURE mshrs_all_busy_pct %0d %0.1f", Instance,
              100.0 * share(CntMshrsFull, low, high, cycles));
+    $display("MEASURE mark_requests_per_object %0d %0.2f", Instance,
+             share(CntRequests, low, high, objects));
     $display("MEASURE bitmap_misses_per_object %0d %0.2f", Instance,
              share(CntMisses, low, high, objects));
     $display("MEASURE stack_spills %0d %0d", Instance,
