@@ -185,3 +185,132 @@ borrows in the next stage, and the scanner's bad-address sum is split over two
 stages in the same way. A whole-instance synthesis built both 32-bit sums as
 ripple chains, although each unit alone met the clock.
 
+
+7 Performance
+=============
+
+7.1 Throughput and termination latency
+--------------------------------------
+
+Throughput and termination latency are measured by ``make perf`` on four
+instances, with the memory answering every read in 120 cycles and taking every
+request at once. Throughput is the number of objects an instance marks per
+1,000 cycles in the middle 80% of the job, which runs from the doorbells to the
+write response of the last completion record. Termination latency is counted
+from the last rise of any ``obs_work_idle_o`` to termination. The rows of
+``dv/lists/perf.list`` gave the results below.
+
+========================  =============================  ==================  ===============  ==========
+Row                       Heap                           Target              Objects per      Latency
+                                                                             1,000 cycles,
+                                                                             lowest instance
+========================  =============================  ==================  ===============  ==========
+``perf_bench4m``          4 MiB, one region per          At least 60, at     70.5             50 cycles
+                          instance                       most 200 cycles
+``perf_bench64m``         64 MiB, 16 regions per         None                18.1             42 cycles
+                          instance
+``perf_last_new_region``  Last object opens a new        At most 200 cycles  Not a target     22 cycles
+                          region, 400-cycle write
+                          responses
+========================  =============================  ==================  ===============  ==========
+
+7.2 Occupancy monitor
+---------------------
+
+The testbench module ``sbg_perf_inst`` is connected to each instance in
+``tb_top`` by hierarchical reference and only reads its signals, so it
+changes nothing in the design. Under ``+measure`` it keeps running totals,
+samples them every 128 cycles and, once every completion record has been
+written, prints the lines below over the middle 80% of the job, with the
+window edges taken at the nearest sample. ``make perf`` prints the
+``MEASURE`` lines of every row when it ends.
+
+=====================================  ========================================================
+Line                                   Figure of instance i
+=====================================  ========================================================
+``window <i> <n> cycles <m> objects``  Cycles of the window and objects marked in it
+``read_tags <i>``                      Average read tags in use, of 32
+``read_tags_all_busy_pct <i>``         Percentage of cycles with all 32 read tags in use
+``scan_ingest_tags <i>``               Average read tags held by the scanner and the ingest
+                                       unit, whose cap is 22
+``mshrs_busy <i>``                     Average MSHRs in use, of 8
+``mshrs_all_busy_pct <i>``             Percentage of cycles with all 8 MSHRs in use
+``mark_requests_per_object <i>``       Requests taken by the mark-bit unit from the filter and
+                                       from the ring, per object marked
+``bitmap_misses_per_object <i>``       MSHRs allocated per object marked
+``stack_spills <i>``                   Spill blocks of eight entries written
+``stack_fills <i>``                    Fill blocks of eight entries started
+``local_stall_pct <i>``                Percentage of cycles in which a filter request waits at
+                                       the mark-bit unit's input
+``ring_stall_pct <i>``                 The same for a REF from the ring
+``pop_wait_pct <i>``                   Percentage of cycles in which the scanner could pop and
+                                       the stack was empty
+=====================================  ========================================================
+
+7.3 Limits of the 64 MiB heap
+-----------------------------
+
+The 64 MiB heap is held to about 18 objects per 1,000 cycles by bitmap misses
+and the eight MSHRs that carry them. Each instance owns 16 MiB of the heap,
+whose bitmap is 128 KiB, while the bitmap cache holds 8 KiB (1 MiB of heap).
+The references of the benchmark heap fall anywhere in the owner's regions, so
+94% of the mark requests miss. The figures of ``make perf`` (perf_bench64m)
+over a window of 13,445,760 cycles are listed below.
+
+====================================  ==========  ==========  ==========  ==========
+Figure                                Instance 0  Instance 1  Instance 2  Instance 3
+====================================  ==========  ==========  ==========  ==========
+Objects per 1,000 cycles              18.1        18.1        18.1        18.2
+Objects marked in the window          243,905     243,679     243,520     244,097
+Read tags in use, average             16.9        16.9        16.9        16.9
+Cycles with all 32 read tags in use   0.0%        0.0%        0.0%        0.0%
+Scanner and ingest tags, average      9.7         9.7         9.7         9.7
+MSHRs in use, average                 7.79        7.79        7.79        7.79
+Cycles with all 8 MSHRs in use        79.1%       79.2%       79.2%       79.1%
+Mark requests per object              3.27        3.27        3.28        3.27
+Bitmap misses per object              3.07        3.07        3.07        3.06
+Stack spills (blocks of 8)            7,043       7,014       7,072       7,095
+Stack fills (blocks of 8)             9,760       9,819       9,760       9,827
+Cycles with a filter request waiting  94.1%       94.1%       94.1%       94.1%
+Cycles with a ring REF waiting        4.3%        4.3%        4.3%        4.3%
+Cycles with the scanner starved       0.0%        0.0%        0.0%        0.0%
+====================================  ==========  ==========  ==========  ==========
+
+An instance misses 3.07 x 18.1 / 1,000 = 0.056 times per cycle, and with 7.79
+MSHRs in use each miss holds its MSHR for about 140 cycles, of which 120 are
+the memory's latency. Eight MSHRs therefore carry at most 8 / 140 misses per
+cycle, or 18.6 objects per 1,000 cycles at 3.07 misses per object, and the
+benchmark reaches 97% of that bound. Admission to the mark-bit unit waits for
+a free MSHR, so the filter's requests wait in 94% of the cycles and the
+scanner stalls behind the filter with entries still on the stack.
+
+The other resources have room. The read tags average 16.9 of 32 and are never
+all in use, and the scanner and ingest unit hold 9.7 against their cap of 22.
+The stack spills and fills about 1.3 blocks per 1,000 cycles, against 56
+bitmap line reads per 1,000 cycles.
+
+The 4 MiB heap gives one region per instance, whose bitmap fits the cache, so
+no bitmap line misses in the window. The stack has an entry whenever the
+scanner can pop, the mark-bit unit takes the filter's requests at once in
+99.5% of the cycles and no read tag limit is reached, so the limit of that
+benchmark lies within the scanner. Its figures (``make perf``, perf_bench4m, 211,072 cycles) are
+listed below.
+
+====================================  ==========  ==========  ==========  ==========
+Figure                                Instance 0  Instance 1  Instance 2  Instance 3
+====================================  ==========  ==========  ==========  ==========
+Objects per 1,000 cycles              70.5        71.3        71.2        71.1
+Objects marked in the window          14,877      15,065      15,041      15,007
+Read tags in use, average             15.9        15.8        15.9        15.9
+Cycles with all 32 read tags in use   0.0%        0.0%        0.0%        0.0%
+Scanner and ingest tags, average      15.6        15.6        15.7        15.6
+MSHRs in use, average                 0.00        0.00        0.00        0.00
+Cycles with all 8 MSHRs in use        0.0%        0.0%        0.0%        0.0%
+Mark requests per object              3.41        3.32        3.33        3.37
+Bitmap misses per object              0.00        0.00        0.00        0.00
+Stack spills (blocks of 8)            420         420         407         437
+Stack fills (blocks of 8)             603         583         571         604
+Cycles with a filter request waiting  0.5%        0.5%        0.5%        0.5%
+Cycles with a ring REF waiting        0.0%        0.0%        0.0%        0.0%
+Cycles with the scanner starved       0.0%        0.0%        0.0%        0.0%
+====================================  ==========  ==========  ==========  ==========
