@@ -487,8 +487,8 @@ They are listed below.
 ================================  ==============================================================
 Cover point                       Condition
 ================================  ==============================================================
-``c_status_<status>``             A completion record is offered with that status, for each of
-                                  the ten status codes
+``c_status_<status>``             A completion record is offered with that status, for each
+                                  status code but RANGE_FAULT
 ``c_read_error_<client>``         A read beat with SLVERR or DECERR delivered to the job,
                                   ingest, scanner, mark-bit, stack or live-byte client
 ``c_read_poison_<client>``        A poisoned read beat delivered to that client
@@ -518,8 +518,18 @@ Cover point                       Condition
 ``c_satb_close_drained``          The SATB ring is closed with every entry read
 ``c_abort_<phase>``               A CTRL abort in the fetch, fetch data, check and record
                                   states, and an abort cause in the run state before and after
-                                  the second START pass and in the flush state
+                                  the second START pass
+``c_abort_flush``                 A CTRL abort in the flush state, after which the job goes on
+                                  to its record (the abort is ignored)
 ================================  ==============================================================
+
+A completion with RANGE_FAULT can only come from a fault in the design, so it
+is checked rather than covered. Two assertions of ``sbg_cover_inst``,
+``a_no_range_fault`` and ``a_no_range_fault_status``, fail the run when the
+memory unit reports a range guard fault or a record is offered with
+RANGE_FAULT. They are active in every top-level run of the RTL, and only a
+case that plants a range fault may turn them off with ``+range_fault``. No
+case does so.
 
 The misses are printed with the hits by ``make coverage``, which runs the test
 list and ``dv/lists/coverage.list``. The second list repeats three cases with
