@@ -50,9 +50,9 @@ module sbg_perf_inst
   // Running totals and their samples
   // --------------------------------------------------------------------------
 
-  longint unsigned totals      [NumCounts];
-  longint unsigned history     [NumCounts]   [$];
-  longint unsigned sample_cycle[        $];
+  longint unsigned totals                [NumCounts];
+  longint unsigned history               [NumCounts] [$];
+  longint unsigned sample_cycle          [        $];
   longint unsigned reported_doorbell = 0;
 
   initial foreach (totals[k]) totals[k] = 0;
@@ -119,36 +119,48 @@ module sbg_perf_inst
     int              high;
     longint unsigned cycles;
     longint unsigned objects;
+    real             tags;
+    real             tags_full;
+    real             scan_ingest;
+    real             mshrs;
+    real             mshrs_full;
+    real             requests;
+    real             misses;
+    real             local_stall;
+    real             ring_stall;
+    real             pop_wait;
 
     for (int i = 0; i < NumInst; i++) if (cpl_b_cycle[i] > last) last = cpl_b_cycle[i];
-    low     = sample_at(first + (last - first) / 10);
-    high    = sample_at(first + 9 * (last - first) / 10);
-    cycles  = history[CntCycles][high] - history[CntCycles][low];
-    objects = history[CntMarks][high] - history[CntMarks][low];
+    low         = sample_at(first + (last - first) / 10);
+    high        = sample_at(first + 9 * (last - first) / 10);
+    cycles      = history[CntCycles][high] - history[CntCycles][low];
+    objects     = history[CntMarks][high] - history[CntMarks][low];
+    tags        = share(CntTags, low, high, cycles);
+    tags_full   = 100.0 * share(CntTagsFull, low, high, cycles);
+    scan_ingest = share(CntScanIngest, low, high, cycles);
+    mshrs       = share(CntMshrs, low, high, cycles);
+    mshrs_full  = 100.0 * share(CntMshrsFull, low, high, cycles);
+    requests    = share(CntRequests, low, high, objects);
+    misses      = share(CntMisses, low, high, objects);
+    local_stall = 100.0 * share(CntLocalStall, low, high, cycles);
+    ring_stall  = 100.0 * share(CntRingStall, low, high, cycles);
+    pop_wait    = 100.0 * share(CntPopWait, low, high, cycles);
 
     $display("MEASURE window %0d %0d cycles %0d objects", Instance, cycles, objects);
-    $display("MEASURE read_tags %0d %0.1f", Instance, share(CntTags, low, high, cycles));
-    $display("MEASURE read_tags_all_busy_pct %0d %0.1f", Instance,
-             100.0 * share(CntTagsFull, low, high, cycles));
-    $display("MEASURE scan_ingest_tags %0d %0.1f", Instance,
-             share(CntScanIngest, low, high, cycles));
-    $display("MEASURE mshrs_busy %0d %0.2f", Instance, share(CntMshrs, low, high, cycles));
-    $display("MEASURE mshrs_all_busy_pct %0d %0.1f", Instance,
-             100.0 * share(CntMshrsFull, low, high, cycles));
-    $display("MEASURE mark_requests_per_object %0d %0.2f", Instance,
-             share(CntRequests, low, high, objects));
-    $display("MEASURE bitmap_misses_per_object %0d %0.2f", Instance,
-             share(CntMisses, low, high, objects));
+    $display("MEASURE read_tags %0d %0.1f", Instance, tags);
+    $display("MEASURE read_tags_all_busy_pct %0d %0.1f", Instance, tags_full);
+    $display("MEASURE scan_ingest_tags %0d %0.1f", Instance, scan_ingest);
+    $display("MEASURE mshrs_busy %0d %0.2f", Instance, mshrs);
+    $display("MEASURE mshrs_all_busy_pct %0d %0.1f", Instance, mshrs_full);
+    $display("MEASURE mark_requests_per_object %0d %0.2f", Instance, requests);
+    $display("MEASURE bitmap_misses_per_object %0d %0.2f", Instance, misses);
     $display("MEASURE stack_spills %0d %0d", Instance,
              history[CntSpills][high] - history[CntSpills][low]);
     $display("MEASURE stack_fills %0d %0d", Instance,
              history[CntFills][high] - history[CntFills][low]);
-    $display("MEASURE local_stall_pct %0d %0.1f", Instance,
-             100.0 * share(CntLocalStall, low, high, cycles));
-    $display("MEASURE ring_stall_pct %0d %0.1f", Instance,
-             100.0 * share(CntRingStall, low, high, cycles));
-    $display("MEASURE pop_wait_pct %0d %0.1f", Instance,
-             100.0 * share(CntPopWait, low, high, cycles));
+    $display("MEASURE local_stall_pct %0d %0.1f", Instance, local_stall);
+    $display("MEASURE ring_stall_pct %0d %0.1f", Instance, ring_stall);
+    $display("MEASURE pop_wait_pct %0d %0.1f", Instance, pop_wait);
   endtask
 
 endmodule
