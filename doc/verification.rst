@@ -544,8 +544,8 @@ failing run fails ``make check`` unless the known-issues list names it.
 8.3 Results
 -----------
 
-The figures below were measured by ``make coverage`` within ``make check``
-over 155 merged runs (a failing run writes no coverage data). The top module
+The figures below were measured by ``make coverage`` over 155 merged runs of
+156 (a failing run writes no coverage data). The top module
 holds only wiring and has no points of its own. The macro models, the
 testbench and 114 assertion points are not counted.
 
@@ -566,20 +566,10 @@ term        71 of 72 (98.6%)    74 of 76 (97.4%)
 Total       822 of 834 (98.6%)  1111 of 1116 (99.6%)
 ==========  ==================  ==================
 
-Of the 56 cover points, 54 are hit. The misses are listed below with what
-would reach them.
-
-===========================================  ==================================================
-Cover points missed                          Needed
-===========================================  ==================================================
-``c_abort_flush``                            None. The job unit takes an abort cause only in
-                                             the run state (Job and register unit, section
-                                             6). After DONE a CTRL abort or an ABORT message
-                                             is ignored and a write fault sets only the
-                                             status. ``top_abort_flush_repeat_64`` writes
-                                             CTRL in the flush.
-``c_status_range_fault``                     Never expected, kept as a check
-===========================================  ==================================================
+All 55 cover points are hit. ``c_abort_flush`` is hit 14 times. Run alone
+under ``make verilate``, ``top_abort_flush_repeat_64`` hits it in each of the
+six aborted jobs of both seeds. No run reported a failure of
+``a_no_range_fault`` or ``a_no_range_fault_status``.
 
 The run ``top_wfault_live_mark_random_regions_64`` with seed 1 fails under
 Verilator, whose random streams differ from the simulator's, and is listed in
