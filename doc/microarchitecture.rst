@@ -209,7 +209,7 @@ Row                       Heap                           Target              Obj
                           instance                       most 200 cycles
 ``perf_bench64m``         64 MiB, 16 regions per         None                18.1             42 cycles
                           instance
-``perf_last_new_region``  Last object opens a new        At most 200 cycles  Not a target     22 cycles
+``perf_last_new_region``  Last object opens a new        At most 200 cycles  Not used         22 cycles
                           region, 400-cycle write
                           responses
 ========================  =============================  ==================  ===============  ==========
