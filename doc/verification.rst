@@ -513,8 +513,8 @@ They are listed below.
 ================================  ==============================================================
 Cover point                       Condition
 ================================  ==============================================================
-``c_status_<status>``             A completion record is offered with that status, for each of
-                                  the ten status codes
+``c_status_<status>``             A completion record is offered with that status, for each
+                                  status code but RANGE_FAULT
 ``c_read_error_<client>``         A read beat with SLVERR or DECERR delivered to the job,
                                   ingest, scanner, mark-bit, stack or live-byte client
 ``c_read_poison_<client>``        A poisoned read beat delivered to that client
@@ -544,8 +544,18 @@ Cover point                       Condition
 ``c_satb_close_drained``          The SATB ring is closed with every entry read
 ``c_abort_<phase>``               A CTRL abort in the fetch, fetch data, check and record
                                   states, and an abort cause in the run state before and after
-                                  the second START pass and in the flush state
+                                  the second START pass
+``c_abort_flush``                 A CTRL abort in the flush state, after which the job goes on
+                                  to its record (the abort is ignored)
 ================================  ==============================================================
+
+A completion with RANGE_FAULT can only come from a fault in the design, so it
+is checked rather than covered. Two assertions of ``sbg_cover_inst``,
+``a_no_range_fault`` and ``a_no_range_fault_status``, fail the run when the
+memory unit reports a range guard fault or a record is offered with
+RANGE_FAULT. They are active in every top-level run of the RTL, and only a
+case that plants a range fault may turn them off with ``+range_fault``. No
+case does so.
 
 The misses are printed with the hits by ``make coverage``, which runs the test
 list and ``dv/lists/coverage.list``. The second list repeats three cases with
@@ -560,8 +570,8 @@ failing run fails ``make check`` unless the known-issues list names it.
 8.3 Results
 -----------
 
-The figures below were measured by ``make coverage`` within ``make check``
-over 155 merged runs (a failing run writes no coverage data). The top module
+The figures below were measured by ``make coverage`` over 155 merged runs of
+156 (a failing run writes no coverage data). The top module
 holds only wiring and has no points of its own. The macro models, the
 testbench and 114 assertion points are not counted.
 
@@ -582,20 +592,10 @@ term        71 of 72 (98.6%)    74 of 76 (97.4%)
 Total       822 of 834 (98.6%)  1111 of 1116 (99.6%)
 ==========  ==================  ==================
 
-Of the 56 cover points, 54 are hit. The misses are listed below with what
-would reach them.
-
-===========================================  ==================================================
-Cover points missed                          Needed
-===========================================  ==================================================
-``c_abort_flush``                            None. The job unit takes an abort cause only in
-                                             the run state (Job and register unit, section
-                                             6). After DONE a CTRL abort or an ABORT message
-                                             is ignored and a write fault sets only the
-                                             status. ``top_abort_flush_repeat_64`` writes
-                                             CTRL in the flush.
-``c_status_range_fault``                     Never expected, kept as a check
-===========================================  ==================================================
+All 55 cover points are hit. ``c_abort_flush`` is hit 14 times. Run alone
+under ``make verilate``, ``top_abort_flush_repeat_64`` hits it in each of the
+six aborted jobs of both seeds. No run reported a failure of
+``a_no_range_fault`` or ``a_no_range_fault_status``.
 
 The run ``top_wfault_live_mark_random_regions_64`` with seed 1 fails under
 Verilator, whose random streams differ from the simulator's, and is listed in
