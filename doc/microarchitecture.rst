@@ -132,29 +132,33 @@ Total                                                                      16 Ki
 The synthesis figures of each unit alone are listed below, from
 ``make synth-units`` against the ASAP7 slow corner with the 1,739 ps clock and
 the wire estimate. The budget is that of the plan. The whole instance is
-synthesized by ``make synth``, which gives 91,999 cells (22,141 registers) and
-meets the clock with 81 ps to spare. Its total is below the sum of the units,
-because port buffers and logic on constant inputs go when the units are joined.
+synthesized by ``make synth``, which gives 96,177 cells (22,163 registers) and
+meets the clock with 38 ps to spare. It keeps every unit as a module of its
+own, so that each unit can be proved equal to its RTL, and no register bit of
+the RTL is removed or merged. Its total is below the sum of the units, because
+port buffers go when the units are joined.
 
 =====================  ========  =========  ======  ================
 Unit                   Cells     Registers  Budget  Slack
 =====================  ========  =========  ======  ================
-Object scanner         23,513    5,946      24,000  +26 ps
-Mark-bit unit          24,328    5,609      23,000  +1 ps
-Memory request unit    15,289    3,233      14,000  +3 ps
-Job and register unit  7,952     1,646      8,000   +43 ps
-Root and SATB ingest   5,999     1,391      6,000   +1 ps
-Live-byte unit         6,916     1,451      5,000   +30 ps
-Mark stack             4,490     982        4,500   +1 ps
-Forward ring port      3,083     831        3,500   +163 ps
-Reference filter       2,144     817        2,500   +185 ps
-Termination detector   1,598     318        2,500   +12 ps
+Object scanner         23,878    6,030      24,000  +22 ps
+Mark-bit unit          24,426    5,609      23,000  +13 ps
+Memory request unit    15,550    3,150      14,000  +15 ps
+Job and register unit  7,870     1,622      8,000   +43 ps
+Root and SATB ingest   6,010     1,387      6,000   +20 ps
+Live-byte unit         6,904     1,447      5,000   +16 ps
+Mark stack             4,471     980        4,500   +19 ps
+Forward ring port      3,090     836        3,500   +143 ps
+Reference filter       2,131     817        2,500   +167 ps
+Termination detector   1,397     278        2,500   +8 ps
 =====================  ========  =========  ======  ================
 
-Three units stay over their budgets. The mark-bit unit holds 2,560 tag bits
+Four units stay over their budgets. The mark-bit unit holds 2,560 tag bits
 in flops, the memory unit keeps the address of each of its 32 read tags for
-fault reports, and the live-byte unit's 16 entries hold 1,120 of its 1,451
-flops.
+fault reports (an array below the size placed in macros, with every macro of
+the 16 KiB in use), and the live-byte unit's 16 entries hold most of its
+flops. The ingest unit is 10 cells over, because synthesis maps its narrowed
+entry adder to more cells of a smaller area.
 
 The paths below were the latest ones of a unit or of the instance and were
 fixed in the RTL. The slack is that of ``make synth`` for an instance path and
