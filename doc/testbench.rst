@@ -25,6 +25,9 @@ sbg_tb_pkg.sv            Shared memory, access ranges, fault injection, case fil
 sbg_axil_master.sv       Register port driver (an interface with read and write tasks)
 sbg_axi_mem.sv           AXI4 slave memory model and master protocol checks
 sbg_host.sv              Host model, mutator, completion checks, directed tests, measurements
+sbg_cover_inst.sv        Cover points of one instance, and the range guard assertions
+sbg_cover_ring.sv        Cover points of termination rounds
+sbg_perf_inst.sv         Read tag, MSHR, bitmap miss and stack counts of one instance
 tb_top.sv                Instances, ring wiring, ring, termination, spill and descriptor
                          fetch monitors
 =======================  ==================================================================
@@ -567,6 +570,31 @@ Line                                   Meaning
 ``MEASURE term_latency <cycles>``      Cycles from the last rise of any ``obs_work_idle_o`` to the
                                        termination pulse of instance 0
 =====================================  ===========================================================
+
+Each instance's monitor (``sbg_perf_inst.sv``) prints the lines below over
+the same middle 80% of the job, with its edges rounded to 128 cycles. It reads
+internal signals by hierarchical reference and changes nothing in the design.
+
+============================================  ==================================================
+Line                                          Meaning
+============================================  ==================================================
+``MEASURE window <i> <cycles> <objects>``     Length of the window and objects marked in it
+``MEASURE read_tags <i> <n>``                 Average read tags in use
+``MEASURE read_tags_all_busy_pct <i> <p>``    Share of cycles with all 32 tags in use
+``MEASURE scan_ingest_tags <i> <n>``          Average tags held by the scanner and ingest
+``MEASURE mshrs_busy <i> <n>``                Average MSHRs in use
+``MEASURE mshrs_all_busy_pct <i> <p>``        Share of cycles with all 8 MSHRs in use
+``MEASURE mark_requests_per_object <i> <n>``  Test-and-set requests per object marked
+``MEASURE bitmap_misses_per_object <i> <n>``  Bitmap cache misses per object marked
+``MEASURE stack_spills <i> <n>``              Spill blocks written
+``MEASURE stack_fills <i> <n>``               Fill blocks read
+``MEASURE local_stall_pct <i> <p>``           Share of cycles with a filter request waiting at
+                                              the mark-bit unit
+``MEASURE ring_stall_pct <i> <p>``            Share of cycles with a ring REF waiting at the
+                                              mark-bit unit
+``MEASURE pop_wait_pct <i> <p>``              Share of cycles in which the scanner is ready
+                                              for an entry and the stack has none
+============================================  ==================================================
 
 Every run with a record that is not OK also prints ``MEASURE abort_latency
 <cycles>``, the largest figure of the abort bound (section 4.4) in the run,
