@@ -1002,6 +1002,14 @@ module sbg_scanner
   a_fill_id_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
                    fill_rsp_valid |-> fill_busy_q[fill_idx_t'(fill_rsp_idx)]);
+
+  a_fill_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+                   fill_grant |-> !fill_busy_q[fill_pick]);
+
+  a_list_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+                   list_issue |-> !fill_busy_q[list_pick]);
 `endif
 
 endmodule

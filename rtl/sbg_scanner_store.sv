@@ -720,6 +720,29 @@ module sbg_scanner_store
                    (ref_valid_o && !ref_ready_i) |=> (ref_valid_o && $stable(
       ref_o
   )));
+
+  a_header_line_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   header_ready_i |-> !free_q[header_head]);
+
+  a_job_line_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   job_valid_i |-> !free_q[job_line_i]);
+
+  a_slot_line_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                   slot_job_take |-> !free_q[slot_job_head]);
+
+  // two held lines of one kind never carry the same read id
+  for (genvar a = 0; a < Lines; a++) begin : g_line_a
+    for (genvar b = a + 1; b < Lines; b++) begin : g_line_b
+      if (kind_of(line_slot_t'(a)) == kind_of(line_slot_t'(b))) begin : g_same_kind
+        a_line_id_unique :
+        assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                         (!free_q[a] && !free_q[b]) |-> (line_id_q[a] != line_id_q[b]));
+      end
+    end
+  end
 `endif
 
 endmodule
