@@ -760,11 +760,32 @@ Row                                Property                                     
                                    room
 ``formal_mem_tags``                Tags never reused while in flight                 Bounded, 14
 ``formal_mem_writes``              Writes in order, at most 8 outstanding            Bounded, 20
-``formal_scanner_scanner``         Reads in the heap and aligned, ids unique, work   Bounded, 18
-                                   count never zero while the scanner holds work,
-                                   stored lines find a free line and buffer room
-``formal_scanner_scanner_cover``   A header line and the first dispatch are          Cover, 18
-                                   reached (cycles 8 and 17)
+``formal_scanner_scanner``         Reads in the heap and aligned, ids unique, each   Bounded, 18
+                                   header and slot id requested, read, stored, used
+                                   and released once on its own line, stored lines
+                                   find a free line and buffer room, work count
+                                   never negative and nonzero while the scanner
+                                   holds work
+``formal_scanner_scanner_deep``    The id, line and work count properties above,     Bounded, 33
+                                   with every ready high, the fastest memory, one
+                                   object entry, fixed descriptor contents and a
+                                   free descriptor cache hit
+``formal_scanner_scanner_cover``   On the model of ``formal_scanner_scanner_deep``,  Cover, 33
+                                   a header line, the first dispatch, the first
+                                   slot of a header line and the first slot of a
+                                   slot line are reached (cycles 8, 17, 21 and 31)
 ``formal_stack_reach``             A fill after a spill, and a full deque with and   Cover, 40
                                    without a spill in progress, are reached
 =================================  ================================================  ========================
+
+The scanner rows trade generality for depth. ``formal_scanner_scanner`` leaves
+every input free but ends at the first dispatch.
+``formal_scanner_scanner_deep`` follows one object entry past the extraction of
+its header line and of its first slot line, with every ready high and the
+memory starting each read as soon as its kind has room. It leaves out a second
+entry in flight, backpressure, popped continuations, primitive arrays and
+invalid descriptor types, and the address checks, which stay with
+``formal_scanner_scanner``. Its descriptor cache hit is free, which includes
+every behaviour of the cache, so a pass holds for the design under the same
+inputs. The covers are reached earlier on this model than in the design, where
+the first hit waits for a descriptor fill.

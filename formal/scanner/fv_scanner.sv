@@ -19,7 +19,9 @@ module fv_scanner
     input logic                 rd_req_ready_i,
     input logic                 deliver_i,
     input client_id_t           deliver_id_i,
-    input logic         [255:0] deliver_data_i
+    input logic         [255:0] deliver_data_i,
+    input logic         [  1:0] deliver_desc_i,
+    input logic         [  4:0] deliver_length_i
 );
 
   // ==========================================================================
@@ -41,7 +43,7 @@ module fv_scanner
       StackEntries: 512,
       StackHighMark: 496,
       StackLowMark: 16,
-      DescEntries: 64,
+      DescEntries: 32,
       ScanLines: 16,
       ScanHeaderReads: 4,
       ScanFillReads: 2,
@@ -59,6 +61,24 @@ module fv_scanner
   localparam offset_t FvTams = 41'h0_c000;
   localparam logic [63:0] FvVa = 64'h0000_7fff_ffff_8000;
   localparam int unsigned CountWidth = 8;
+
+  // deep task: one object entry in 1 KiB of the heap, and header lines that
+  // name two descriptors on different cache indexes, a third on the index of
+  // the first, or a misaligned one
+  localparam int unsigned PopLimit = 1;
+  localparam int unsigned DeepFirst = 'h100;
+  localparam int unsigned DeepGranules = 64;
+  localparam offset_t DescFirst = 41'h0100;
+  localparam offset_t DescSecond = 41'h0220;
+  localparam offset_t DescAlias = 41'h0300;
+  localparam offset_t DescMisaligned = 41'h0108;
+
+  // Each descriptor has one content: an instance of 128 bytes with slots in
+  // its first and second line in either mode, a reference array, and an
+  // instance with an offset list. Only the tag is left free.
+  localparam logic [95:0] ContentFirst = {32'h0008_00c5, 64'h0000_0000_0100_1014};
+  localparam logic [95:0] ContentSecond = {32'h0000_01c5, 64'h0};
+  localparam logic [95:0] ContentAlias = {32'h0004_04c5, 64'h0000_0000_0000_0400};
 
   typedef logic signed [CountWidth-1:0] count_t;
 
@@ -239,6 +259,66 @@ module fv_scanner
     end
   end
 
+`ifdef FV_DEEP
+  // Only the header and length words of a header line and the descriptor
+  // words reach a property. A header line carries one of four descriptor
+  // words and a short length, and each descriptor has one content, with
+  // only its tag left free.
+  offset_t     deliver_desc;
+  logic [95:0] desc_content;
+  offset_t     desc_lookup;
+
+  assign desc_lookup = u_dut.u_object.s1_obj_q.desc;
+
+  always_comb begin
+    case (deliver_desc_i)
+      2'd0:    deliver_desc = DescFirst;
+      2'd1:    deliver_desc = DescSecond;
+      2'd2:    deliver_desc = DescAlias;
+      default: deliver_desc = DescMisaligned;
+    endcase
+    if (desc_lookup == DescFirst) begin
+      desc_content = ContentFirst;
+    end else if (desc_lookup == DescSecond) begin
+      desc_content = ContentSecond;
+    end else begin
+      desc_content = ContentAlias;
+    end
+    assume (deliver_data_i == {59'd0, deliver_length_i, 64'(deliver_desc),
+                               59'd0, deliver_length_i, 64'(deliver_desc)});
+    if (u_dut.u_object.s1_valid_q) begin
+      assume (u_dut.u_object.desc_data[95:0] == desc_content);
+    end
+  end
+
+  // Every ready is held high and the memory starts a waiting read whenever
+  // its kind has room, so the deep bound follows the fastest schedule. The
+  // stack offers PopLimit object entries, at free times. The order of the
+  // reads and the entries stay free.
+  logic [1:0] pops_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pops_q <= '0;
+    end else if (pop_valid_i && pop_ready) begin
+      pops_q <= pops_q + 2'd1;
+    end
+  end
+
+  always_comb begin
+    assume (!pop_valid_i || (pops_q < 2'(PopLimit)));
+    assume (pop_entry_i.kind == EntryObject);
+    assume (pop_entry_i.granule >= granule_t'(DeepFirst));
+    assume (pop_entry_i.granule < granule_t'(DeepFirst + DeepGranules));
+    assume (ref_ready_i && cont_ready_i && clear_ready_i && live_add_ready_i);
+    assume (live_alloc_ready_i && rd_req_ready_i && deliver_i);
+    assume (waiting_q[deliver_id_i] || accept_start || ((waiting_q == '0) && !accept));
+  end
+`else
+  logic unused_deliver;
+  assign unused_deliver = ^{deliver_desc_i, deliver_length_i};
+`endif
+
   // ==========================================================================
   // Work count as the termination detector sees it
   // ==========================================================================
@@ -266,6 +346,210 @@ module fv_scanner
               || bad_valid || alloc_valid || u_dut.list_head_valid;
 
   // ==========================================================================
+  // Read ids and their lines
+  // ==========================================================================
+
+  localparam int unsigned HeaderIds = FvCfg.ScanHeaderReads;
+  localparam int unsigned SlotIds = FvCfg.ScanSlotReads;
+  localparam int unsigned FillIds = FvCfg.ScanFillReads;
+
+  typedef enum logic [1:0] {
+    IdIdle   = 2'd0,
+    IdQueued = 2'd1,
+    IdFlight = 2'd2,
+    IdStored = 2'd3
+  } id_state_e;
+
+  id_state_e  header_state_q[HeaderIds];
+  logic       header_held_q [HeaderIds];
+  logic       header_used_q [HeaderIds];
+  logic       header_job_q  [HeaderIds];
+  line_slot_t header_line_q [HeaderIds];
+  id_state_e  slot_state_q  [  SlotIds];
+  logic       slot_held_q   [  SlotIds];
+  logic       slot_used_q   [  SlotIds];
+  line_slot_t slot_line_q   [  SlotIds];
+  logic       fill_state_q  [  FillIds];
+
+  scan_read_e accept_kind;
+  read_idx_t  accept_idx;
+  scan_read_e beat_kind;
+  read_idx_t  beat_idx;
+  logic       beat_last;
+  logic       beat_first;
+  line_slot_t alloc_line;
+
+  assign accept_kind = scan_read_e'(rd_req.id[ScanKindLsb+:2]);
+  assign accept_idx  = read_idx_t'(rd_req.id);
+  assign beat_kind   = scan_read_e'(rd_rsp.id[ScanKindLsb+:2]);
+  assign beat_idx    = read_idx_t'(rd_rsp.id);
+  assign beat_last   = rd_rsp_valid && rd_rsp.last;
+  assign beat_first  = u_dut.u_store.rsp_line_first;
+  assign alloc_line  = u_dut.u_store.alloc_line;
+
+  // scanner events
+  logic       header_issue;
+  read_idx_t  header_issue_idx;
+  logic       lookup;
+  read_idx_t  lookup_idx;
+  line_slot_t lookup_line;
+  logic       dispatch_release;
+  read_idx_t  dispatch_idx;
+  line_slot_t dispatch_line;
+  logic       job_push;
+  read_idx_t  job_idx;
+  logic       park_release;
+  read_idx_t  park_idx;
+  line_slot_t park_line;
+  logic       slot_issue;
+  read_idx_t  slot_issue_idx;
+  logic       extract_take;
+  line_slot_t extract_line;
+  read_idx_t  extract_idx;
+  logic       extract_done;
+  logic       extract_header;
+  line_slot_t extract_done_line;
+  read_idx_t  extract_done_idx;
+  logic       fill_issue;
+  read_idx_t  fill_issue_idx;
+  logic       list_issue;
+  read_idx_t  list_issue_idx;
+  logic       fill_beat;
+  read_idx_t  fill_beat_idx;
+  logic       list_done;
+  read_idx_t  list_done_idx;
+
+  assign header_issue      = u_dut.pop_take;
+  assign header_issue_idx  = u_dut.header_pick;
+  assign lookup            = u_dut.u_object.take_header;
+  assign lookup_idx        = u_dut.hdr_id;
+  assign lookup_line       = u_dut.hdr_line;
+  assign dispatch_release  = u_dut.obj_release;
+  assign dispatch_idx      = u_dut.obj_release_id;
+  assign dispatch_line     = u_dut.obj_release_line;
+  assign job_push          = u_dut.hjob_valid;
+  assign job_idx           = u_dut.u_object.s5_obj_q.id;
+  assign park_release      = u_dut.park_release;
+  assign park_idx          = u_dut.park_release_id;
+  assign park_line         = u_dut.park_release_line;
+  assign slot_issue        = u_dut.slot_issue;
+  assign slot_issue_idx    = read_idx_t'(u_dut.slot_pick);
+  assign extract_take      = u_dut.u_store.slot_job_take;
+  assign extract_line      = u_dut.u_store.slot_job_head;
+  assign extract_idx       = u_dut.u_store.line_id_q[u_dut.u_store.slot_job_head];
+  assign extract_done      = u_dut.u_store.ex_done;
+  assign extract_header    = u_dut.u_store.ex_job_q.header;
+  assign extract_done_line = u_dut.u_store.ex_job_q.line;
+  assign extract_done_idx  = u_dut.u_store.ex_id;
+  assign fill_issue        = u_dut.fill_grant;
+  assign fill_issue_idx    = read_idx_t'(u_dut.fill_pick);
+  assign list_issue        = u_dut.list_issue;
+  assign list_issue_idx    = read_idx_t'(u_dut.list_pick);
+  assign fill_beat         = u_dut.fill_rsp_valid;
+  assign fill_beat_idx     = u_dut.fill_rsp_idx;
+  assign list_done         = u_dut.list_done;
+  assign list_done_idx     = u_dut.next_id;
+
+  // header ids
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < HeaderIds; i++) begin
+        header_state_q[i] <= IdIdle;
+        header_held_q[i]  <= 1'b0;
+        header_used_q[i]  <= 1'b0;
+        header_job_q[i]   <= 1'b0;
+        header_line_q[i]  <= '0;
+      end
+    end else begin
+      for (int i = 0; i < HeaderIds; i++) begin
+        if (header_issue && (header_issue_idx == read_idx_t'(i))) begin
+          header_state_q[i] <= IdQueued;
+        end
+        if (accept && (accept_kind == ScanReadHeader) && (accept_idx == read_idx_t'(i))) begin
+          header_state_q[i] <= IdFlight;
+        end
+        if (beat_first && (beat_kind == ScanReadHeader) && (beat_idx == read_idx_t'(i))) begin
+          header_held_q[i] <= 1'b1;
+          header_line_q[i] <= alloc_line;
+        end
+        if (beat_last && (beat_kind == ScanReadHeader) && (beat_idx == read_idx_t'(i))) begin
+          header_state_q[i] <= IdStored;
+        end
+        if (lookup && (lookup_idx == read_idx_t'(i))) begin
+          header_used_q[i] <= 1'b1;
+        end
+        if (job_push && (job_idx == read_idx_t'(i))) begin
+          header_job_q[i] <= 1'b1;
+        end
+        if ((dispatch_release && (dispatch_idx == read_idx_t'(i)))
+            || (park_release && (park_idx == read_idx_t'(i)))
+            || (extract_done && extract_header && (extract_done_idx == read_idx_t'(i)))) begin
+          header_state_q[i] <= IdIdle;
+          header_held_q[i]  <= 1'b0;
+          header_used_q[i]  <= 1'b0;
+          header_job_q[i]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // slot ids
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < SlotIds; i++) begin
+        slot_state_q[i] <= IdIdle;
+        slot_held_q[i]  <= 1'b0;
+        slot_used_q[i]  <= 1'b0;
+        slot_line_q[i]  <= '0;
+      end
+    end else begin
+      for (int i = 0; i < SlotIds; i++) begin
+        if (slot_issue && (slot_issue_idx == read_idx_t'(i))) begin
+          slot_state_q[i] <= IdQueued;
+        end
+        if (accept && (accept_kind == ScanReadSlot) && (accept_idx == read_idx_t'(i))) begin
+          slot_state_q[i] <= IdFlight;
+        end
+        if (beat_first && (beat_kind == ScanReadSlot) && (beat_idx == read_idx_t'(i))) begin
+          slot_held_q[i] <= 1'b1;
+          slot_line_q[i] <= alloc_line;
+        end
+        if (beat_last && (beat_kind == ScanReadSlot) && (beat_idx == read_idx_t'(i))) begin
+          slot_state_q[i] <= IdStored;
+        end
+        if (extract_take && (extract_idx == read_idx_t'(i))) begin
+          slot_used_q[i] <= 1'b1;
+        end
+        if (extract_done && !extract_header && (extract_done_idx == read_idx_t'(i))) begin
+          slot_state_q[i] <= IdIdle;
+          slot_held_q[i]  <= 1'b0;
+          slot_used_q[i]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // fill ids, held from the request to the descriptor beat or the end of the list walk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < FillIds; i++) begin
+        fill_state_q[i] <= 1'b0;
+      end
+    end else begin
+      for (int i = 0; i < FillIds; i++) begin
+        if ((fill_issue && (fill_issue_idx == read_idx_t'(i)))
+            || (list_issue && (list_issue_idx == read_idx_t'(i)))) begin
+          fill_state_q[i] <= 1'b1;
+        end
+        if ((fill_beat && (fill_beat_idx == read_idx_t'(i)))
+            || (list_done && (list_done_idx == read_idx_t'(i)))) begin
+          fill_state_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -286,24 +570,124 @@ module fv_scanner
         assert (u_dut.u_store.buffer_count_q <= 2'd1);
       end
 
+      // a released line is held, and a freed id is busy
+      assert ((u_dut.u_store.release_set & u_dut.u_store.free_q) == '0);
+      assert ((u_dut.header_free & ~u_dut.header_busy_q) == '0);
+      assert ((u_dut.slot_free & ~u_dut.slot_busy_q) == '0);
+      assert (u_dut.owed_q <= 4'd8);
+
       // every read in the heap, aligned, and on an id not in flight
       if (rd_req_valid) begin
+`ifndef FV_DEEP
         assert (rd_req.rng == RngHeap);
         assert (rd_req.addr >= ctx_i.heap_pa_base);
         assert ({1'b0, rd_req.addr} < heap_end);
         assert (rd_req.line ? (rd_req.addr[5:0] == '0) : (rd_req.addr[4:0] == '0));
+`endif
         assert (!busy_q[rd_req.id]);
         assert (rd_req.id[5:4] != 2'd3);
+      end
+
+      // header ids: issued idle, read once, stored, looked up once, released once
+      for (int i = 0; i < HeaderIds; i++) begin
+        assert (u_dut.header_busy_q[i] == (header_state_q[i] != IdIdle));
+        if (header_held_q[i]) begin
+          assert (!u_dut.u_store.free_q[header_line_q[i]]);
+          assert (u_dut.u_store.line_id_q[header_line_q[i]] == read_idx_t'(i));
+        end
+        if (header_used_q[i]) begin
+          assert (header_state_q[i] == IdStored);
+        end
+      end
+      if (header_issue) begin
+        assert (header_state_q[header_issue_idx] == IdIdle);
+      end
+      if (accept && (accept_kind == ScanReadHeader)) begin
+        assert (header_state_q[accept_idx] == IdQueued);
+      end
+      if (beat_first && (beat_kind == ScanReadHeader)) begin
+        assert ((header_state_q[beat_idx] == IdFlight) && !header_held_q[beat_idx]);
+      end
+      if (beat_last && (beat_kind == ScanReadHeader)) begin
+        assert ((header_state_q[beat_idx] == IdFlight) && header_held_q[beat_idx]);
+      end
+      if (lookup) begin
+        assert ((header_state_q[lookup_idx] == IdStored) && !header_used_q[lookup_idx]);
+        assert (header_line_q[lookup_idx] == lookup_line);
+      end
+      if (job_push) begin
+        assert (header_used_q[job_idx] && !header_job_q[job_idx]);
+        assert (header_line_q[job_idx] == dispatch_line);
+      end
+      if (dispatch_release) begin
+        assert (header_used_q[dispatch_idx] && !header_job_q[dispatch_idx]);
+        assert (header_line_q[dispatch_idx] == dispatch_line);
+      end
+      if (park_release) begin
+        assert (header_used_q[park_idx] && !header_job_q[park_idx]);
+        assert (header_line_q[park_idx] == park_line);
+      end
+      if (extract_done && extract_header) begin
+        assert (header_job_q[extract_done_idx]);
+        assert (header_line_q[extract_done_idx] == extract_done_line);
+      end
+
+      // slot ids: issued idle, read once, stored, extracted once, released once
+      for (int i = 0; i < SlotIds; i++) begin
+        assert (u_dut.slot_busy_q[i] == (slot_state_q[i] != IdIdle));
+        if (slot_held_q[i]) begin
+          assert (!u_dut.u_store.free_q[slot_line_q[i]]);
+          assert (u_dut.u_store.line_id_q[slot_line_q[i]] == read_idx_t'(i));
+        end
+        if (slot_used_q[i]) begin
+          assert (slot_state_q[i] == IdStored);
+        end
+      end
+      if (slot_issue) begin
+        assert (slot_state_q[slot_issue_idx] == IdIdle);
+      end
+      if (accept && (accept_kind == ScanReadSlot)) begin
+        assert (slot_state_q[accept_idx] == IdQueued);
+      end
+      if (beat_first && (beat_kind == ScanReadSlot)) begin
+        assert ((slot_state_q[beat_idx] == IdFlight) && !slot_held_q[beat_idx]);
+      end
+      if (beat_last && (beat_kind == ScanReadSlot)) begin
+        assert ((slot_state_q[beat_idx] == IdFlight) && slot_held_q[beat_idx]);
+      end
+      if (extract_take) begin
+        assert ((slot_state_q[extract_idx] == IdStored) && !slot_used_q[extract_idx]);
+        assert (slot_line_q[extract_idx] == extract_line);
+      end
+      if (extract_done && !extract_header) begin
+        assert (slot_used_q[extract_done_idx]);
+        assert (slot_line_q[extract_done_idx] == extract_done_line);
+      end
+
+      // fill ids
+      for (int i = 0; i < FillIds; i++) begin
+        assert (u_dut.fill_busy_q[i] == fill_state_q[i]);
+      end
+      if (fill_issue) begin
+        assert (!fill_state_q[fill_issue_idx]);
+      end
+      if (list_issue) begin
+        assert (!fill_state_q[list_issue_idx]);
+      end
+      if (fill_beat) begin
+        assert (fill_state_q[fill_beat_idx]);
       end
     end
   end
 
 `ifdef FV_COVER
-  // the last beat of a header line and a dispatch
+  // the last beat of a header line, a dispatch, and a slot of a header line and of a slot line
   always @(posedge clk_i) begin
     if (past_valid && rst_ni) begin
       cover (rd_rsp_valid && (rd_rsp.id[5:4] == 2'd0) && rd_rsp.last);
       cover (u_dut.u_object.dispatch);
+      cover (u_dut.u_store.ex_emit && u_dut.u_store.ex_job_q.header);
+      cover (u_dut.u_store.ex_emit && !u_dut.u_store.ex_job_q.header);
     end
   end
 `endif

@@ -1,36 +1,55 @@
-# Scanner reads lie in the heap, are aligned and never reuse an id in flight,
-# stored lines always find a free line and room in the write buffer, and the
-# work count stays above zero while the scanner holds anything, with four
-# header ids, two fill and two slot ids, 64 descriptor entries and
-# four-element chunks, over any memory contents, entries and readies. One job
-# context (64 KiB heap), both reference modes. The memory starts a line only
-# into room, from the cycle its request is taken, and presents its beats in
-# the next two cycles.
+# Scanner reads lie in the heap, are aligned and never reuse an id in flight.
+# Every header and slot read id goes once through request, read, storage, use
+# and release, on the line it was given. Stored lines always find a free line
+# and room in the write buffer, and the work count never falls below zero and
+# stays above zero while the scanner holds anything. Four header ids, two fill
+# and two slot ids, 32 descriptor entries, four-element chunks and one job
+# context (64 KiB heap) in either reference mode. The memory starts a line
+# only into room, from the cycle its request is taken, and presents its beats
+# in the next two cycles.
 #
-# bmc (the default task): bounded (BMC, depth 18 cycles from reset).
-# cover: the last beat of a header line is reached at step 8 and the first
-# dispatch at step 17, within the same depth.
+# bmc (the default task): any entries, readies, memory order and contents.
+# Bounded (BMC, depth 18 cycles from reset).
+#
+# deep: every ready high, the memory starting a waiting read whenever its
+# kind has room, one object entry in 1 KiB of the heap, four descriptor words
+# of fixed content and a free descriptor cache hit. The address checks are
+# left to bmc. Bounded (BMC, depth 33 cycles from reset).
+#
+# cover: the model of deep. The last beat of a header line is reached at step
+# 8, the first dispatch at step 17, the first slot of a header line at step 21
+# and the first slot of a slot line at step 31.
 
 [tasks]
 bmc: default
+deep
 cover
 
 [options]
 bmc: mode bmc
+bmc: depth 18
+deep: mode bmc
+deep: depth 33
 cover: mode cover
-depth 18
+cover: depth 33
 
 [engines]
 bmc: abc bmc3
+deep: abc bmc3
 cover: smtbmc yices
 
 [script]
 bmc: read_slang -DSYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
-cover: read_slang -DSYNTHESIS -DFV_COVER sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
+deep: read_slang -DSYNTHESIS -DFV_DEEP sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
+cover: read_slang -DSYNTHESIS -DFV_DEEP -DFV_COVER sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
 prep -top fv_scanner
 async2sync
 flatten
-cutpoint w:u_dut.u_store.ram_rdata w:u_dut.u_object.desc_data
+bmc: cutpoint w:u_dut.u_store.ram_rdata w:u_dut.u_object.desc_data
+# A free hit is a superset of the cache's behaviour, so a pass still holds
+# for the design, and the first lookup can dispatch without a fill.
+deep: cutpoint w:u_dut.u_store.ram_rdata w:u_dut.u_object.desc_data w:u_dut.u_object.s2_found_q
+cover: cutpoint w:u_dut.u_store.ram_rdata w:u_dut.u_object.desc_data w:u_dut.u_object.s2_found_q
 # The AIGER model takes no undefined bits, so reads past the end of arrays
 # whose depth is not a power of two are left free after mapping.
 memory_map
