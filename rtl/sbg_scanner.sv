@@ -496,7 +496,7 @@ module sbg_scanner
   logic                         hdr_valid;
   line_slot_t                   hdr_line;
   read_idx_t                    hdr_id;
-  offset_t                      hdr_desc;
+  desc_ref_t                    hdr_desc;
   logic         [         31:0] hdr_length;
   logic                         hdr_ready;
   logic                         list_line_valid;
@@ -957,6 +957,10 @@ module sbg_scanner
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_header_id_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+                   hdr_valid |-> ({1'b0, hdr_id} < (ReadIdxWidth + 1)'(HeaderReads)));
+
   a_read_in_heap :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
                    rd_req_valid_o |-> ((rd_req_o.addr >= ctx_i.heap_pa_base)
