@@ -268,7 +268,7 @@ module fv_scanner
   logic [95:0] desc_content;
   offset_t     desc_lookup;
 
-  assign desc_lookup = u_dut.u_object.s1_obj_q.desc;
+  assign desc_lookup = offset_t'({u_dut.u_object.s1_obj_q.desc.offset, 4'd0});
 
   always_comb begin
     case (deliver_desc_i)
@@ -352,6 +352,9 @@ module fv_scanner
   localparam int unsigned HeaderIds = FvCfg.ScanHeaderReads;
   localparam int unsigned SlotIds = FvCfg.ScanSlotReads;
   localparam int unsigned FillIds = FvCfg.ScanFillReads;
+  localparam int unsigned ListIds = 2;
+  localparam int unsigned LinesLeft = FvCfg.ScanLines - ListIds - SlotIds;
+  localparam int unsigned HeaderLines = (HeaderIds < LinesLeft) ? HeaderIds : LinesLeft;
 
   typedef enum logic [1:0] {
     IdIdle   = 2'd0,
@@ -586,6 +589,15 @@ module fv_scanner
 `endif
         assert (!busy_q[rd_req.id]);
         assert (rd_req.id[5:4] != 2'd3);
+      end
+
+      // the padded selects are read only where they exist
+      if (u_dut.hdr_valid) begin
+        assert (u_dut.hdr_id < read_idx_t'(HeaderIds));
+        assert (u_dut.hdr_line < line_slot_t'(HeaderLines));
+      end
+      if (u_dut.list_line_valid) begin
+        assert (u_dut.list_line_id < read_idx_t'(ListIds));
       end
 
       // header ids: issued idle, read once, stored, looked up once, released once
