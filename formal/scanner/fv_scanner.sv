@@ -264,9 +264,9 @@ module fv_scanner
   // words reach a property. A header line carries one of four descriptor
   // words and a short length, and each descriptor has one content, with
   // only its tag left free.
-  offset_t     deliver_desc;
-  logic [95:0] desc_content;
-  offset_t     desc_lookup;
+  offset_t        deliver_desc;
+  logic    [95:0] desc_content;
+  offset_t        desc_lookup;
 
   assign desc_lookup = offset_t'({u_dut.u_object.s1_obj_q.desc.offset, 4'd0});
 
@@ -352,6 +352,7 @@ module fv_scanner
   localparam int unsigned HeaderIds = FvCfg.ScanHeaderReads;
   localparam int unsigned SlotIds = FvCfg.ScanSlotReads;
   localparam int unsigned FillIds = FvCfg.ScanFillReads;
+  // line partitions as the scanner sizes them
   localparam int unsigned ListIds = 2;
   localparam int unsigned LinesLeft = FvCfg.ScanLines - ListIds - SlotIds;
   localparam int unsigned HeaderLines = (HeaderIds < LinesLeft) ? HeaderIds : LinesLeft;
@@ -372,7 +373,7 @@ module fv_scanner
   logic       slot_held_q   [  SlotIds];
   logic       slot_used_q   [  SlotIds];
   line_slot_t slot_line_q   [  SlotIds];
-  logic       fill_state_q  [  FillIds];
+  logic       fill_held_q   [  FillIds];
 
   scan_read_e accept_kind;
   read_idx_t  accept_idx;
@@ -536,17 +537,17 @@ module fv_scanner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < FillIds; i++) begin
-        fill_state_q[i] <= 1'b0;
+        fill_held_q[i] <= 1'b0;
       end
     end else begin
       for (int i = 0; i < FillIds; i++) begin
         if ((fill_issue && (fill_issue_idx == read_idx_t'(i)))
             || (list_issue && (list_issue_idx == read_idx_t'(i)))) begin
-          fill_state_q[i] <= 1'b1;
+          fill_held_q[i] <= 1'b1;
         end
         if ((fill_beat && (fill_beat_idx == read_idx_t'(i)))
             || (list_done && (list_done_idx == read_idx_t'(i)))) begin
-          fill_state_q[i] <= 1'b0;
+          fill_held_q[i] <= 1'b0;
         end
       end
     end
@@ -678,16 +679,16 @@ module fv_scanner
 
       // fill ids
       for (int i = 0; i < FillIds; i++) begin
-        assert (u_dut.fill_busy_q[i] == fill_state_q[i]);
+        assert (u_dut.fill_busy_q[i] == fill_held_q[i]);
       end
       if (fill_issue) begin
-        assert (!fill_state_q[fill_issue_idx]);
+        assert (!fill_held_q[fill_issue_idx]);
       end
       if (list_issue) begin
-        assert (!fill_state_q[list_issue_idx]);
+        assert (!fill_held_q[list_issue_idx]);
       end
       if (fill_beat) begin
-        assert (fill_state_q[fill_beat_idx]);
+        assert (fill_held_q[fill_beat_idx]);
       end
     end
   end
