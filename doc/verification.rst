@@ -788,4 +788,8 @@ invalid descriptor types, and the address checks, which stay with
 ``formal_scanner_scanner``. Its descriptor cache hit is free, which includes
 every behaviour of the cache, so a pass holds for the design under the same
 inputs. The covers are reached earlier on this model than in the design, where
-the first hit waits for a descriptor fill.
+the first hit waits for a descriptor fill. The task ``cover_design`` of
+``formal/scanner/scanner.sby`` takes two object entries and the hit that the
+design computes, and reaches the first slot of a header line at cycle 34 and
+the first slot of a slot line at cycle 39. It is not a row of the formal list,
+to keep CI short.

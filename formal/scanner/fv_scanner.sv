@@ -62,10 +62,14 @@ module fv_scanner
   localparam logic [63:0] FvVa = 64'h0000_7fff_ffff_8000;
   localparam int unsigned CountWidth = 8;
 
-  // deep task: one object entry in 1 KiB of the heap, and header lines that
-  // name two descriptors on different cache indexes, a third on the index of
-  // the first, or a misaligned one
+  // deep task: one object entry (two for the design cover) in 1 KiB of the
+  // heap, and header lines that name two descriptors on different cache
+  // indexes, a third on the index of the first, or a misaligned one
+`ifdef FV_TWO_ENTRIES
+  localparam int unsigned PopLimit = 2;
+`else
   localparam int unsigned PopLimit = 1;
+`endif
   localparam int unsigned DeepFirst = 'h100;
   localparam int unsigned DeepGranules = 64;
   localparam offset_t DescFirst = 41'h0100;

@@ -19,11 +19,18 @@
 # cover: the model of deep. The last beat of a header line is reached at step
 # 8, the first dispatch at step 17, the first slot of a header line at step 21
 # and the first slot of a slot line at step 31.
+#
+# cover_design: as cover, with two object entries and the descriptor cache
+# hit as the design computes it. The first slot of a header line is reached
+# at step 34 and the first slot of a slot line at step 39, because the first
+# hit waits for a descriptor fill. It is not a row of the formal list, to
+# keep CI short.
 
 [tasks]
 bmc: default
 deep
 cover
+cover_design
 
 [options]
 bmc: mode bmc
@@ -32,20 +39,25 @@ deep: mode bmc
 deep: depth 33
 cover: mode cover
 cover: depth 33
+cover_design: mode cover
+cover_design: depth 40
 
 [engines]
 bmc: abc bmc3
 deep: abc bmc3
 cover: smtbmc yices
+cover_design: smtbmc yices
 
 [script]
 bmc: read_slang -DSYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
 deep: read_slang -DSYNTHESIS -DFV_DEEP sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
 cover: read_slang -DSYNTHESIS -DFV_DEEP -DFV_COVER sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
+cover_design: read_slang -DSYNTHESIS -DFV_DEEP -DFV_COVER -DFV_TWO_ENTRIES sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
 prep -top fv_scanner
 async2sync
 flatten
 bmc: cutpoint w:u_dut.u_store.ram_rdata w:u_dut.u_object.desc_data
+cover_design: cutpoint w:u_dut.u_store.ram_rdata w:u_dut.u_object.desc_data
 # A free hit is a superset of the cache's behaviour, so a pass still holds
 # for the design, and the first lookup can dispatch without a fill.
 deep: cutpoint w:u_dut.u_store.ram_rdata w:u_dut.u_object.desc_data w:u_dut.u_object.s2_found_q
