@@ -597,14 +597,12 @@ under ``make verilate``, ``top_abort_flush_repeat_64`` hits it in each of the
 six aborted jobs of both seeds. No run reported a failure of
 ``a_no_range_fault`` or ``a_no_range_fault_status``.
 
-The run ``top_wfault_live_mark_random_regions_64`` with seed 1 fails under
-Verilator, whose random streams differ from the simulator's, and is listed in
-``dv/lists/known_issues.txt`` as ``vl_top_wfault_live_mark_random_regions_64``.
-Instance 2 writes its completion record 347 cycles after its abort settled, against
-the bound of 256 cycles in the interface specification (section 8.4), because
-the next instance is still marking and returns egress credits only as fast as
-its mark-bit unit takes REFs. Before passing REFs were dropped during an
-abort, the same run wrote its record 1,149 cycles late.
+The run ``top_wfault_live_mark_random_regions_64`` with seed 1 failed under
+Verilator before the ring's abort path was changed, writing its record 347
+cycles after the abort settled against the bound of 256 cycles. With a credit
+kept for ABORT and the ABORT acted on at buffer entry it passes with seeds 1
+to 3 in both simulators, and no run is listed in ``dv/lists/known_issues.txt``
+for the coverage stage.
 
 9 Sign-off
 ==========

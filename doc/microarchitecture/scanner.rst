@@ -338,10 +338,22 @@ reset, in 90 s with 46 s of processor time.
   a read, a line, a slot, a parked object or any output, and is zero when it
   holds nothing and owes no removal.
 
-The task ``cover`` (row ``formal_scanner_scanner_cover``, ``-DFV_COVER``, same
-depth) reaches the last beat of the first header line at step 8 and the first
-dispatch at step 17 in 74 s, so the bounded proof covers pops, header reads,
-line storage, the lookup stages and dispatch. The same properties run in every
+The harness also follows every header and slot read id from its request
+through the read, storage, one use and one release, on the line it was given,
+and every fill id while it is held.
+
+The free task ends at the first dispatch. The task ``deep`` (row
+``formal_scanner_scanner_deep``) checks the id, line and work count properties
+to a depth of 33 cycles on a model with one object entry, every ready high,
+the memory starting each read as soon as its kind has room, fixed descriptor
+contents and a free descriptor cache hit. The task ``cover`` (row
+``formal_scanner_scanner_cover``) runs on the same model and reaches the last
+beat of the first header line at step 8, the first dispatch at step 17, the
+first slot of a header line at step 21 and the first slot of a slot line at
+step 31. The task ``cover_design``, outside the formal list, takes two entries
+and the design's own cache hit and reaches the two extractions at steps 34
+and 39. The verification document (section 10) lists what the deep model
+leaves out. The same properties run in every
 simulation as the assertions
 ``a_read_in_heap``, ``a_read_aligned``, ``a_slot_id_free``,
 ``a_header_id_free``, ``a_freed_ids_busy``, ``a_line_two_beats``,
