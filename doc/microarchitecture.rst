@@ -209,9 +209,9 @@ Row                       Heap                           Target              Obj
                                                                              1,000 cycles,
                                                                              lowest instance
 ========================  =============================  ==================  ===============  ==========
-``perf_bench4m``          4 MiB, one region per          At least 60, at     70.5             50 cycles
+``perf_bench4m``          4 MiB, one region per          At least 60, at     70.2             48 cycles
                           instance                       most 200 cycles
-``perf_bench64m``         64 MiB, 16 regions per         None                18.1             42 cycles
+``perf_bench64m``         64 MiB, 16 regions per         None                18.1             54 cycles
                           instance
 ``perf_last_new_region``  Last object opens a new        At most 200 cycles  Not used         22 cycles
                           region, 400-cycle write
@@ -259,22 +259,22 @@ and the eight MSHRs that carry them. Each instance owns 16 MiB of the heap,
 whose bitmap is 128 KiB, while the bitmap cache holds 8 KiB (1 MiB of heap).
 The references of the benchmark heap fall anywhere in the owner's regions, so
 94% of the mark requests miss. The figures of ``make perf`` (perf_bench64m)
-over a window of 13,445,760 cycles are listed below.
+over a window of 13,450,240 cycles are listed below.
 
 ====================================  ==========  ==========  ==========  ==========
 Figure                                Instance 0  Instance 1  Instance 2  Instance 3
 ====================================  ==========  ==========  ==========  ==========
-Objects per 1,000 cycles              18.1        18.1        18.1        18.2
-Objects marked in the window          243,905     243,679     243,520     244,097
-Read tags in use, average             16.9        16.9        16.9        16.9
+Objects per 1,000 cycles              18.1        18.1        18.1        18.1
+Objects marked in the window          243,694     243,676     243,616     244,022
+Read tags in use, average             14.9        14.9        14.9        14.9
 Cycles with all 32 read tags in use   0.0%        0.0%        0.0%        0.0%
-Scanner and ingest tags, average      9.7         9.7         9.7         9.7
+Scanner and ingest tags, average      7.8         7.8         7.8         7.8
 MSHRs in use, average                 7.79        7.79        7.79        7.79
-Cycles with all 8 MSHRs in use        79.1%       79.2%       79.2%       79.1%
+Cycles with all 8 MSHRs in use        79.1%       79.2%       79.1%       79.1%
 Mark requests per object              3.27        3.27        3.28        3.27
-Bitmap misses per object              3.07        3.07        3.07        3.06
-Stack spills (blocks of 8)            7,043       7,014       7,072       7,095
-Stack fills (blocks of 8)             9,760       9,819       9,760       9,827
+Bitmap misses per object              3.07        3.07        3.07        3.07
+Stack spills (blocks of 8)            7,035       7,046       7,102       7,018
+Stack fills (blocks of 8)             9,798       9,809       9,780       9,756
 Cycles with a filter request waiting  94.1%       94.1%       94.1%       94.1%
 Cycles with a ring REF waiting        4.3%        4.3%        4.3%        4.3%
 Cycles with the scanner starved       0.0%        0.0%        0.0%        0.0%
@@ -288,8 +288,8 @@ benchmark reaches 97% of that bound. Admission to the mark-bit unit waits for
 a free MSHR, so the filter's requests wait in 94% of the cycles and the
 scanner stalls behind the filter with entries still on the stack.
 
-The other resources have room. The read tags average 16.9 of 32 and are never
-all in use, and the scanner and ingest unit hold 9.7 against their cap of 22.
+The other resources have room. The read tags average 14.9 of 32 and are never
+all in use, and the scanner and ingest unit hold 7.8 against their cap of 22.
 The stack spills and fills about 1.3 blocks per 1,000 cycles, against 56
 bitmap line reads per 1,000 cycles.
 
@@ -297,23 +297,23 @@ The 4 MiB heap gives one region per instance, whose bitmap fits the cache, so
 no bitmap line misses in the window. The stack has an entry whenever the
 scanner can pop, the mark-bit unit takes the filter's requests at once in
 99.5% of the cycles and no read tag limit is reached, so the limit of that
-benchmark lies within the scanner. Its figures (``make perf``, perf_bench4m, 211,072 cycles) are
+benchmark lies within the scanner. Its figures (``make perf``, perf_bench4m, 211,200 cycles) are
 listed below.
 
 ====================================  ==========  ==========  ==========  ==========
 Figure                                Instance 0  Instance 1  Instance 2  Instance 3
 ====================================  ==========  ==========  ==========  ==========
-Objects per 1,000 cycles              70.5        71.3        71.2        71.1
-Objects marked in the window          14,877      15,065      15,041      15,007
+Objects per 1,000 cycles              70.2        71.2        71.5        71.6
+Objects marked in the window          14,828      15,047      15,098      15,125
 Read tags in use, average             15.9        15.8        15.9        15.9
 Cycles with all 32 read tags in use   0.0%        0.0%        0.0%        0.0%
-Scanner and ingest tags, average      15.6        15.6        15.7        15.6
+Scanner and ingest tags, average      15.7        15.6        15.7        15.6
 MSHRs in use, average                 0.00        0.00        0.00        0.00
 Cycles with all 8 MSHRs in use        0.0%        0.0%        0.0%        0.0%
-Mark requests per object              3.41        3.32        3.33        3.37
+Mark requests per object              3.42        3.33        3.33        3.33
 Bitmap misses per object              0.00        0.00        0.00        0.00
-Stack spills (blocks of 8)            420         420         407         437
-Stack fills (blocks of 8)             603         583         571         604
+Stack spills (blocks of 8)            422         411         429         421
+Stack fills (blocks of 8)             615         575         587         576
 Cycles with a filter request waiting  0.5%        0.5%        0.5%        0.5%
 Cycles with a ring REF waiting        0.0%        0.0%        0.0%        0.0%
 Cycles with the scanner starved       0.0%        0.0%        0.0%        0.0%
