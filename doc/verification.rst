@@ -570,26 +570,26 @@ failing run fails ``make check`` unless the known-issues list names it.
 8.3 Results
 -----------
 
-The figures below were measured by ``make coverage`` over 155 merged runs of
-156 (a failing run writes no coverage data). The top module
-holds only wiring and has no points of its own. The macro models, the
-testbench and 114 assertion points are not counted.
+The figures below were measured by ``make coverage`` over all 171 runs of the
+coverage stage, merged. The top module holds only wiring and has no points of
+its own. The macro models, the testbench and 118 assertion points are not
+counted.
 
 ==========  ==================  ==================
 Unit        Lines               Branches
 ==========  ==================  ==================
-common      27 of 27 (100%)     38 of 38 (100%)
+common      29 of 29 (100%)     40 of 40 (100%)
 filter      21 of 21 (100%)     20 of 20 (100%)
 ingest      54 of 55 (98.2%)    86 of 86 (100%)
-job         116 of 118 (98.3%)  164 of 164 (100%)
+job         117 of 124 (94.4%)  162 of 162 (100%)
 livebytes   58 of 58 (100%)     84 of 84 (100%)
 markbit     128 of 129 (99.2%)  143 of 144 (99.3%)
-mem         99 of 105 (94.3%)   174 of 174 (100%)
-ring        20 of 20 (100%)     20 of 20 (100%)
-scanner     182 of 183 (99.5%)  254 of 256 (99.2%)
-stack       46 of 46 (100%)     54 of 54 (100%)
-term        71 of 72 (98.6%)    74 of 76 (97.4%)
-Total       822 of 834 (98.6%)  1111 of 1116 (99.6%)
+mem         104 of 110 (94.5%)  176 of 176 (100%)
+ring        25 of 25 (100%)     24 of 24 (100%)
+scanner     199 of 200 (99.5%)  264 of 266 (99.2%)
+stack       47 of 47 (100%)     54 of 54 (100%)
+term        67 of 68 (98.5%)    76 of 78 (97.4%)
+Total       849 of 866 (98.0%)  1129 of 1134 (99.6%)
 ==========  ==================  ==================
 
 All 55 cover points are hit. ``c_abort_flush`` is hit 14 times. Run alone
