@@ -755,6 +755,40 @@ module tb_ring;
 
   job_tag_t tag = 1;
 
+  // A job held busy until its abort. Its work is kept in flight, and the job
+  // must still run everywhere when the abort is raised.
+  int       held_declared;
+
+  task automatic start_held(int unsigned children, int unsigned least, int unsigned gap,
+                            int unsigned run);
+    setup_work(10, children, least);
+    clean_job     = 1'b0;
+    held_declared = declares;
+    hold_work     = 1'b1;
+    load_all(tag, gap);
+    step(run);
+    check_in_progress(tag, held_declared);
+  endtask
+
+  task automatic abort_nodes(logic [N-1:0] nodes);
+    for (int k = 0; k < N; k++) begin
+      cmd_abort[k] <= nodes[k];
+    end
+    step();
+    for (int k = 0; k < N; k++) begin
+      cmd_abort[k] <= 1'b0;
+    end
+  endtask
+
+  task automatic end_aborted();
+    wait_idle(AbortTimeout);
+    hold_work = 1'b0;
+    check_aborted(tag);
+    check_no_declare(held_declared);
+    step(10);
+    tag++;
+  endtask
+
   initial begin
     int               declared_before;
     ring_msg_fields_t held_msg;
@@ -819,43 +853,15 @@ module tb_ring;
 
     // abort raised at each instance in turn
     for (int j = 0; j < N; j++) begin
-      setup_work(10, 300, 5);
-      clean_job = 1'b0;
-      declared_before = declares;
-      hold_work = 1'b1;
-      load_all(tag, 20);
-      step($urandom_range(5, 60));
-      check_in_progress(tag, declared_before);
-      cmd_abort[j] <= 1'b1;
-      step();
-      cmd_abort[j] <= 1'b0;
-      wait_idle(AbortTimeout);
-      hold_work = 1'b0;
-      check_aborted(tag);
-      check_no_declare(declared_before);
-      step(10);
-      tag++;
+      start_held(300, 5, 20, $urandom_range(5, 60));
+      abort_nodes(N'(1) << j);
+      end_aborted();
     end
 
     // two instances abort at once, 100 cycles after the last load
-    setup_work(10, 300, 5);
-    clean_job = 1'b0;
-    declared_before = declares;
-    hold_work = 1'b1;
-    load_all(tag, 10);
-    step(100);
-    check_in_progress(tag, declared_before);
-    cmd_abort[1] <= 1'b1;
-    cmd_abort[3] <= 1'b1;
-    step();
-    cmd_abort[1] <= 1'b0;
-    cmd_abort[3] <= 1'b0;
-    wait_idle(AbortTimeout);
-    hold_work = 1'b0;
-    check_aborted(tag);
-    check_no_declare(declared_before);
-    step(10);
-    tag++;
+    start_held(300, 5, 10, 100);
+    abort_nodes(N'(4'b1010));
+    end_aborted();
 
     // descriptor failure: node 2 never loads the tag, the others do
     for (int late = 0; late < 2; late++) begin
@@ -958,59 +964,23 @@ module tb_ring;
     remote_pct = 100;
     credit_pct = 100;
     for (int j = 0; j < N; j++) begin
-      setup_work(10, 400, 8);
-      clean_job = 1'b0;
-      declared_before = declares;
-      hold_work = 1'b1;
-      load_all(tag, 5);
-      step($urandom_range(150, 300));
-      check_in_progress(tag, declared_before);
-      cmd_abort[j] <= 1'b1;
-      step();
-      cmd_abort[j] <= 1'b0;
-      wait_idle(AbortTimeout);
-      hold_work = 1'b0;
-      check_aborted(tag);
-      check_no_declare(declared_before);
-      step(10);
-      tag++;
+      start_held(400, 8, 5, $urandom_range(150, 300));
+      abort_nodes(N'(1) << j);
+      end_aborted();
     end
 
     // two aborts at once under the same load
-    setup_work(10, 400, 8);
-    clean_job = 1'b0;
-    declared_before = declares;
-    hold_work = 1'b1;
-    load_all(tag, 5);
-    step(200);
-    check_in_progress(tag, declared_before);
-    cmd_abort[0] <= 1'b1;
-    cmd_abort[2] <= 1'b1;
-    step();
-    cmd_abort[0] <= 1'b0;
-    cmd_abort[2] <= 1'b0;
-    wait_idle(AbortTimeout);
-    hold_work = 1'b0;
-    check_aborted(tag);
-    check_no_declare(declared_before);
-    step(10);
-    tag++;
+    start_held(400, 8, 5, 200);
+    abort_nodes(N'(4'b0101));
+    end_aborted();
 
     // Node 0 ends an abort and loads the next job at once, while the ABORT
     // that ended it may still wait behind REFs in its buffer (the model's
     // case 13). The ABORT must leave before the next job's START.
     for (int i = 0; i < 4; i++) begin
       ready_pct = 2;
-      setup_work(10, 400, 8);
-      clean_job = 1'b0;
-      declared_before = declares;
-      hold_work = 1'b1;
-      load_all(tag, 5);
-      step($urandom_range(150, 250));
-      check_in_progress(tag, declared_before);
-      cmd_abort[1] <= 1'b1;
-      step();
-      cmd_abort[1] <= 1'b0;
+      start_held(400, 8, 5, $urandom_range(150, 250));
+      abort_nodes(N'(4'b0010));
       wait (!active[0]);
       hold_work = 1'b0;
       ready_pct = 80;
@@ -1024,14 +994,14 @@ module tb_ring;
       cmd_load[0] <= 1'b0;
       wait (!active[1] && !active[2] && !active[3]);
       check_aborted(tag);
-      check_no_declare(declared_before);
+      check_no_declare(held_declared);
       for (int k = 1; k < N; k++) begin
         load_node(k, tag + 1);
       end
       wait_idle(JobTimeout);
-      if (declares != declared_before + 1) begin
+      if (declares != held_declared + 1) begin
         $error("job %0d after a quick reload: %0d terminations declared", tag + 1,
-               declares - declared_before);
+               declares - held_declared);
       end
       step(10);
       tag += 2;
@@ -1039,13 +1009,7 @@ module tb_ring;
     ready_pct = 5;
 
     // a link goes down mid-job: node 3 is reset, the others abort by themselves
-    setup_work(10, 400, 8);
-    clean_job = 1'b0;
-    declared_before = declares;
-    hold_work = 1'b1;
-    load_all(tag, 5);
-    step(200);
-    check_in_progress(tag, declared_before);
+    start_held(400, 8, 5, 200);
     rst_pin[3] = 1'b0;
     wait_idle(AbortTimeout);
     hold_work = 1'b0;
@@ -1054,7 +1018,7 @@ module tb_ring;
         $error("job %0d: node %0d completed without abort after the reset of node 3", tag, k);
       end
     end
-    check_no_declare(declared_before);
+    check_no_declare(held_declared);
     step(20);
     rst_pin[3] = 1'b1;
     wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
