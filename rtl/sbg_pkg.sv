@@ -13,6 +13,7 @@ package sbg_pkg;
 
   typedef struct packed {
     int unsigned NumInstances;
+    int unsigned NumSlots;
     int unsigned ReadTags;
     int unsigned MaxWrites;
     int unsigned ScanIngestTagCap;
@@ -26,6 +27,8 @@ package sbg_pkg;
     int unsigned StackEntries;
     int unsigned StackHighMark;
     int unsigned StackLowMark;
+    int unsigned StackSplitHighMark;
+    int unsigned LiveSplitShare;
     int unsigned DescEntries;
     int unsigned ScanLines;
     int unsigned ScanHeaderReads;
@@ -36,27 +39,30 @@ package sbg_pkg;
   } sbg_cfg_t;
 
   localparam sbg_cfg_t SbgDefaultCfg = '{
-    NumInstances:     4,
-    ReadTags:         32,
-    MaxWrites:        8,
-    ScanIngestTagCap: 22,
-    RingDepth:        8,
-    EgressDepth:      4,
-    BitmapSets:       32,
-    BitmapWays:       4,
-    Mshrs:            8,
-    PoolEntries:      32,
-    LiveEntries:      16,
-    StackEntries:     512,
-    StackHighMark:    496,
-    StackLowMark:     80,
-    DescEntries:      64,
-    ScanLines:        16,
-    ScanHeaderReads:  13,
-    ScanFillReads:    4,
-    ScanSlotReads:    8,
-    ChunkSlots:       256,
-    WorkWidth:        36
+    NumInstances:       4,
+    NumSlots:           2,
+    ReadTags:           32,
+    MaxWrites:          8,
+    ScanIngestTagCap:   22,
+    RingDepth:          6,
+    EgressDepth:        4,
+    BitmapSets:         32,
+    BitmapWays:         4,
+    Mshrs:              8,
+    PoolEntries:        32,
+    LiveEntries:        16,
+    StackEntries:       512,
+    StackHighMark:      496,
+    StackLowMark:       80,
+    StackSplitHighMark: 240,
+    LiveSplitShare:     8,
+    DescEntries:        64,
+    ScanLines:          16,
+    ScanHeaderReads:    13,
+    ScanFillReads:      4,
+    ScanSlotReads:      8,
+    ChunkSlots:         256,
+    WorkWidth:          36
   };
 
   // --------------------------------------------------------------------------
@@ -75,7 +81,8 @@ package sbg_pkg;
   localparam int unsigned AxiIdWidth    = 5;
   localparam int unsigned ClientIdWidth = 6;
   localparam int unsigned RingMsgWidth  = 72;
-  localparam int unsigned LiteAddrWidth = 12;
+  localparam int unsigned LiteAddrWidth = 14;
+  localparam int unsigned NumSlots      = 2;
   localparam int unsigned LiteDataWidth = 32;
 
   typedef logic [AddrWidth-1:0]     addr_t;
@@ -87,6 +94,7 @@ package sbg_pkg;
   typedef logic [63:0]              ref_t;
   typedef logic [ClientIdWidth-1:0] client_id_t;
   typedef logic [RingMsgWidth-1:0]  ring_msg_t;
+  typedef logic                     slot_t;
 
   // --------------------------------------------------------------------------
   // Memory ranges checked by the guard
@@ -152,6 +160,7 @@ package sbg_pkg;
 
   // One read: a 32-byte beat or a 64-byte line, aligned to its size
   typedef struct packed {
+    slot_t      slot;
     mem_range_e rng;
     addr_t      addr;
     logic       line;
@@ -161,6 +170,7 @@ package sbg_pkg;
   // One beat of read data, beat 0 first
   typedef struct packed {
     logic [DataWidth-1:0] data;
+    slot_t                slot;
     client_id_t           id;
     logic                 beat;
     logic                 last;
@@ -170,6 +180,7 @@ package sbg_pkg;
 
   // One write: a 32-byte beat (data and strobe in the low half) or a line
   typedef struct packed {
+    slot_t                  slot;
     mem_range_e             rng;
     addr_t                  addr;
     logic                   line;
@@ -185,6 +196,7 @@ package sbg_pkg;
   } mem_fault_e;
 
   typedef struct packed {
+    slot_t      slot;
     mem_fault_e kind;
     addr_t      addr;
     logic       write;
@@ -287,7 +299,8 @@ package sbg_pkg;
 
   typedef struct packed {
     entry_kind_e kind;
-    logic [1:0]  reserved;
+    logic        reserved;
+    slot_t       slot;
     logic [23:0] chunk;
     granule_t    granule;
   } stack_entry_t;
@@ -312,7 +325,8 @@ package sbg_pkg;
     inst_t       dst;
     logic        flag;
     job_tag_t    tag;
-    logic [55:0] body;
+    slot_t       slot;
+    logic [54:0] body;
   } ring_msg_fields_t;
 
   // --------------------------------------------------------------------------
@@ -342,7 +356,8 @@ package sbg_pkg;
     StatusBadSatb      = 8'h07,
     StatusHostAbort    = 8'h08,
     StatusRemoteAbort  = 8'h09,
-    StatusLinkDown     = 8'h0A
+    StatusLinkDown     = 8'h0A,
+    StatusWindow       = 8'h0B
   } job_status_e;
 
   typedef struct packed {
@@ -397,7 +412,19 @@ package sbg_pkg;
   localparam logic [11:0] RegFaultHi      = 12'h098;
   localparam logic [11:0] RegLastStatus   = 12'h09C;
 
-  localparam logic [31:0] BlockId = 32'h5B6C_0100;
+  // register pages: slot 0, slot 1, management
+  localparam int unsigned PageLsb  = 12;
+  localparam logic [1:0]  PageMgmt = 2'd2;
+
+  // management page, window of slot s at RegWinBase + 16 s
+  localparam logic [11:0] RegWinBaseLo    = 12'h010;
+  localparam logic [11:0] RegWinBaseHi    = 12'h014;
+  localparam logic [11:0] RegWinLimitLo   = 12'h018;
+  localparam logic [11:0] RegWinLimitHi   = 12'h01C;
+  localparam int unsigned WinStride       = 16;
+  localparam int unsigned WinAlignLog2    = 12;
+
+  localparam logic [31:0] BlockId = 32'h5B6C_0200;
 
   // --------------------------------------------------------------------------
   // Work accounting

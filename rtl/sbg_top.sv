@@ -71,26 +71,27 @@ module sbg_top
   input  logic                     m_axi_rlast_i,
   input  logic                     m_axi_ruser_i,
 
-  // ring link from the previous instance
+  // ring link from the previous instance, one credit line per channel
   input  logic                     ring_in_valid_i,
   input  ring_msg_t                ring_in_msg_i,
   input  logic                     ring_in_up_i,
-  output logic                     ring_in_credit_o,
+  output logic [NumSlots-1:0]      ring_in_credit_o,
   output logic                     ring_in_link_up_o,
 
   // ring link to the next instance
   output logic                     ring_out_valid_o,
   output ring_msg_t                ring_out_msg_o,
   output logic                     ring_out_up_o,
-  input  logic                     ring_out_credit_i,
+  input  logic [NumSlots-1:0]      ring_out_credit_i,
   input  logic                     ring_out_link_up_i,
 
-  output logic                     irq_o,
+  // one interrupt per slot
+  output logic [NumSlots-1:0]      irq_o,
 
-  // activity
-  output logic                     obs_mark_o,
-  output logic                     obs_work_idle_o,
-  output logic                     obs_term_o
+  // activity per slot
+  output logic [NumSlots-1:0]      obs_mark_o,
+  output logic [NumSlots-1:0]      obs_work_idle_o,
+  output logic [NumSlots-1:0]      obs_term_o
 );
 
   // ==========================================================================
@@ -108,18 +109,21 @@ module sbg_top
   );
 
   // ==========================================================================
-  // Job context and control
+  // Job contexts and control, one of each per slot
   // ==========================================================================
 
-  job_ctx_t                       job_ctx;
-  mem_range_t [NumRanges-1:0]     job_ranges;
-  satb_cfg_t                      satb_cfg;
-  logic [31:0]                    satb_cons;
-  logic                           job_load;
-  logic                           job_active;
-  logic                           job_abort;
-  logic                           mem_abort;
-  logic                           job_flush;
+  typedef mem_range_t [NumRanges-1:0] slot_ranges_t;
+
+  job_ctx_t     [NumSlots-1:0] job_ctx;
+  slot_ranges_t [NumSlots-1:0] job_ranges;
+  satb_cfg_t    [NumSlots-1:0] satb_cfg;
+  logic         [NumSlots-1:0][31:0] satb_cons;
+  logic         [NumSlots-1:0] job_load;
+  logic         [NumSlots-1:0] job_active;
+  logic         [NumSlots-1:0] job_abort;
+  logic         [NumSlots-1:0] mem_abort;
+  logic         [NumSlots-1:0] job_flush;
+  logic                        split;
 
   // ==========================================================================
   // Memory clients
@@ -131,113 +135,128 @@ module sbg_top
   logic    [  NumRdClients-1:0] rd_rsp_valid;
   rd_rsp_t                      rd_rsp;
   logic    [NumRoomClasses-1:0] rd_room;
+  addr_t   [  NumRdClients-1:0] rd_fault_addr;
 
   logic    [NumWrClients-1:0] wr_req_valid;
   wr_req_t [NumWrClients-1:0] wr_req;
   logic    [NumWrClients-1:0] wr_req_ready;
 
-  logic       mem_rd_idle;
-  logic       mem_wr_idle;
-  logic       mem_fault_valid;
-  mem_fault_t mem_fault;
+  logic [NumSlots-1:0] mem_rd_idle;
+  logic [NumSlots-1:0] mem_wr_idle;
+  logic                mem_fault_valid;
+  mem_fault_t          mem_fault;
 
   // ==========================================================================
   // Reference path
   // ==========================================================================
 
-  logic         ingest_ref_valid;
-  ref_t         ingest_ref;
-  logic         ingest_ref_ready;
-  logic         ingest_idle;
-  logic         satb_fault_valid;
-  addr_t        satb_fault_addr;
+  logic                ingest_ref_valid;
+  slot_t               ingest_ref_slot;
+  ref_t                ingest_ref;
+  logic                ingest_ref_ready;
+  logic [NumSlots-1:0] ingest_idle;
+  logic                satb_fault_valid;
+  slot_t               satb_fault_slot;
+  addr_t               satb_fault_addr;
 
-  logic         scan_ref_valid;
-  ref_t         scan_ref;
-  logic         scan_ref_ready;
+  logic                scan_ref_valid;
+  slot_t               scan_ref_slot;
+  ref_t                scan_ref;
+  logic                scan_ref_ready;
 
-  logic         filter_local_valid;
-  granule_t     filter_local_granule;
-  logic         filter_local_ready;
-  logic         filter_remote_valid;
-  inst_t        filter_remote_dst;
-  granule_t     filter_remote_granule;
-  logic         filter_remote_ready;
-  logic         filter_bad_valid;
-  ref_t         filter_bad_ref;
+  logic                filter_local_valid;
+  slot_t               filter_local_slot;
+  granule_t            filter_local_granule;
+  logic                filter_local_ready;
+  logic                filter_remote_valid;
+  slot_t               filter_remote_slot;
+  inst_t               filter_remote_dst;
+  granule_t            filter_remote_granule;
+  logic                filter_remote_ready;
+  logic                filter_bad_valid;
+  slot_t               filter_bad_slot;
+  ref_t                filter_bad_ref;
 
-  logic         ring_local_valid;
-  granule_t     ring_local_granule;
-  logic         ring_local_ready;
+  logic                ring_local_valid;
+  slot_t               ring_local_slot;
+  granule_t            ring_local_granule;
+  logic                ring_local_ready;
 
-  logic         clear_valid;
-  granule_t     clear_granule;
-  logic         clear_ready;
+  logic                clear_valid;
+  slot_t               clear_slot;
+  granule_t            clear_granule;
+  logic                clear_ready;
 
-  logic         mark_push_valid;
-  stack_entry_t mark_push_entry;
-  logic         mark_push_ready;
-  logic         mark_flush_done;
+  logic                mark_push_valid;
+  stack_entry_t        mark_push_entry;
+  logic                mark_push_ready;
+  logic [NumSlots-1:0] mark_flush_done;
+  logic [NumSlots-1:0] mark_wb_idle;
 
-  logic         cont_valid;
-  stack_entry_t cont_entry;
-  logic         cont_ready;
-  logic         pop_valid;
-  stack_entry_t pop_entry;
-  logic         pop_ready;
-  logic         stack_spill;
-  logic         stack_overflow;
+  logic                cont_valid;
+  stack_entry_t        cont_entry;
+  logic                cont_ready;
+  logic                pop_valid;
+  stack_entry_t        pop_entry;
+  logic                pop_ready;
+  logic [NumSlots-1:0] stack_spill;
+  logic [NumSlots-1:0] stack_overflow;
 
-  logic         live_alloc_valid;
-  region_t      live_alloc_region;
-  logic         live_alloc_ready;
-  logic         live_add_valid;
-  region_t      live_add_region;
-  logic [35:0]  live_add_bytes;
-  logic         live_add_ok;
-  logic         live_add_ready;
-  logic         live_flush_done;
-  logic         live_stat_valid;
-  logic [35:0]  live_stat_bytes;
+  logic                live_alloc_valid;
+  slot_t               live_alloc_slot;
+  region_t             live_alloc_region;
+  logic                live_alloc_ready;
+  logic                live_add_valid;
+  slot_t               live_add_slot;
+  region_t             live_add_region;
+  logic [35:0]         live_add_bytes;
+  logic                live_add_ok;
+  logic                live_add_ready;
+  logic [NumSlots-1:0] live_flush_done;
+  logic [NumSlots-1:0] live_wb_idle;
+  logic                live_stat_valid;
+  slot_t               live_stat_slot;
+  logic [35:0]         live_stat_bytes;
 
-  logic         scan_bad_valid;
-  ref_t         scan_bad_ref;
+  logic                scan_bad_valid;
+  slot_t               scan_bad_slot;
+  ref_t                scan_bad_ref;
 
   // ==========================================================================
-  // Ring and termination
+  // Ring and termination, control per slot
   // ==========================================================================
 
-  logic         ctl_out_valid;
-  ring_msg_t    ctl_out_msg;
-  logic         ctl_out_ready;
-  logic         ctl_in_valid;
-  ring_msg_t    ctl_in_msg;
-  logic         abort_out_valid;
-  inst_t        abort_out_origin;
-  job_tag_t     abort_out_tag;
-  logic         abort_out_ready;
-  logic         abort_entry;
-  job_tag_t     abort_entry_tag;
-  logic         abort_held;
-  logic         links_up;
-  logic         ref_sent;
-  logic         ref_recv;
-  logic         egress_empty;
-  logic         egress_quiet;
-  logic         ref_go;
-  logic         term_done;
-  logic         term_remote_abort;
-  logic         term_abort_drained;
-  logic         abort_req;
+  logic      [NumSlots-1:0] ctl_out_valid;
+  ring_msg_t [NumSlots-1:0] ctl_out_msg;
+  logic      [NumSlots-1:0] ctl_out_ready;
+  logic      [NumSlots-1:0] ctl_in_valid;
+  ring_msg_t [NumSlots-1:0] ctl_in_msg;
+  logic      [NumSlots-1:0] abort_out_valid;
+  inst_t     [NumSlots-1:0] abort_out_origin;
+  job_tag_t  [NumSlots-1:0] abort_out_tag;
+  logic      [NumSlots-1:0] abort_out_ready;
+  logic      [NumSlots-1:0] abort_entry;
+  job_tag_t  [NumSlots-1:0] abort_entry_tag;
+  logic      [NumSlots-1:0] abort_held;
+  logic                     links_up;
+  logic      [NumSlots-1:0] ref_sent;
+  logic      [NumSlots-1:0] ref_recv;
+  logic      [NumSlots-1:0] egress_empty;
+  logic      [NumSlots-1:0] egress_quiet;
+  logic      [NumSlots-1:0] ref_go;
+  logic      [NumSlots-1:0] term_done;
+  logic      [NumSlots-1:0] term_remote_abort;
+  logic      [NumSlots-1:0] term_abort_drained;
+  logic      [NumSlots-1:0] abort_req;
 
-  // work events, one pair per unit
-  work_delta_t  filter_work_inc;
-  work_delta_t  filter_work_dec;
-  work_delta_t  ring_work_inc;
-  work_delta_t  mark_work_dec;
-  work_delta_t  scan_work_inc;
-  work_delta_t  scan_work_dec;
-  work_delta_t  live_work_dec;
+  // work events per slot, one pair per unit
+  work_delta_t [NumSlots-1:0] filter_work_inc;
+  work_delta_t [NumSlots-1:0] filter_work_dec;
+  work_delta_t [NumSlots-1:0] ring_work_inc;
+  work_delta_t [NumSlots-1:0] mark_work_dec;
+  work_delta_t [NumSlots-1:0] scan_work_inc;
+  work_delta_t [NumSlots-1:0] scan_work_dec;
+  work_delta_t [NumSlots-1:0] live_work_dec;
 
   // ==========================================================================
   // Job and register unit
@@ -282,17 +301,22 @@ module sbg_top
     .job_abort_o        (job_abort),
     .mem_abort_o        (mem_abort),
     .job_flush_o        (job_flush),
+    .split_o            (split),
+    .go_i               (ref_go),
     .rd_req_valid_o     (rd_req_valid[RdJob]),
     .rd_req_o           (rd_req[RdJob]),
     .rd_req_ready_i     (rd_req_ready[RdJob]),
     .rd_rsp_valid_i     (rd_rsp_valid[RdJob]),
     .rd_rsp_i           (rd_rsp),
     .rd_room_o          (rd_room[RoomJob]),
+    .rd_fault_addr_o    (rd_fault_addr[RdJob]),
     .wr_req_valid_o     (wr_req_valid[WrJob]),
     .wr_req_o           (wr_req[WrJob]),
     .wr_req_ready_i     (wr_req_ready[WrJob]),
     .mem_rd_idle_i      (mem_rd_idle),
     .mem_wr_idle_i      (mem_wr_idle),
+    .mark_wb_idle_i     (mark_wb_idle),
+    .live_wb_idle_i     (live_wb_idle),
     .mem_fault_valid_i  (mem_fault_valid),
     .mem_fault_i        (mem_fault),
     .term_done_i        (term_done),
@@ -302,14 +326,18 @@ module sbg_top
     .mark_flush_done_i  (mark_flush_done),
     .live_flush_done_i  (live_flush_done),
     .filter_bad_valid_i (filter_bad_valid),
+    .filter_bad_slot_i  (filter_bad_slot),
     .filter_bad_ref_i   (filter_bad_ref),
     .scan_bad_valid_i   (scan_bad_valid),
+    .scan_bad_slot_i    (scan_bad_slot),
     .scan_bad_ref_i     (scan_bad_ref),
     .live_stat_valid_i  (live_stat_valid),
+    .live_stat_slot_i   (live_stat_slot),
     .live_stat_bytes_i  (live_stat_bytes),
     .stack_spill_i      (stack_spill),
     .stack_overflow_i   (stack_overflow),
     .satb_fault_valid_i (satb_fault_valid),
+    .satb_fault_slot_i  (satb_fault_slot),
     .satb_fault_addr_i  (satb_fault_addr),
     .irq_o              (irq_o)
   );
@@ -332,17 +360,21 @@ module sbg_top
     .job_load_i         (job_load),
     .job_active_i       (job_active),
     .job_abort_i        (job_abort),
+    .go_i               (ref_go),
     .rd_req_valid_o     (rd_req_valid[RdIngest]),
     .rd_req_o           (rd_req[RdIngest]),
     .rd_req_ready_i     (rd_req_ready[RdIngest]),
     .rd_rsp_valid_i     (rd_rsp_valid[RdIngest]),
     .rd_rsp_i           (rd_rsp),
     .rd_room_o          (rd_room[RoomIngest]),
+    .rd_fault_addr_o    (rd_fault_addr[RdIngest]),
     .ref_valid_o        (ingest_ref_valid),
+    .ref_slot_o         (ingest_ref_slot),
     .ref_o              (ingest_ref),
     .ref_ready_i        (ingest_ref_ready),
     .idle_o             (ingest_idle),
     .satb_fault_valid_o (satb_fault_valid),
+    .satb_fault_slot_o  (satb_fault_slot),
     .satb_fault_addr_o  (satb_fault_addr)
   );
 
@@ -360,19 +392,24 @@ module sbg_top
     .job_load_i       (job_load),
     .job_abort_i      (job_abort),
     .ingest_valid_i   (ingest_ref_valid),
+    .ingest_slot_i    (ingest_ref_slot),
     .ingest_ref_i     (ingest_ref),
     .ingest_ready_o   (ingest_ref_ready),
     .scan_valid_i     (scan_ref_valid),
+    .scan_slot_i      (scan_ref_slot),
     .scan_ref_i       (scan_ref),
     .scan_ready_o     (scan_ref_ready),
     .local_valid_o    (filter_local_valid),
+    .local_slot_o     (filter_local_slot),
     .local_granule_o  (filter_local_granule),
     .local_ready_i    (filter_local_ready),
     .remote_valid_o   (filter_remote_valid),
+    .remote_slot_o    (filter_remote_slot),
     .remote_dst_o     (filter_remote_dst),
     .remote_granule_o (filter_remote_granule),
     .remote_ready_i   (filter_remote_ready),
     .bad_valid_o      (filter_bad_valid),
+    .bad_slot_o       (filter_bad_slot),
     .bad_ref_o        (filter_bad_ref),
     .work_inc_o       (filter_work_inc),
     .work_dec_o       (filter_work_dec)
@@ -395,13 +432,17 @@ module sbg_top
     .job_abort_i     (job_abort),
     .flush_i         (job_flush),
     .flush_done_o    (mark_flush_done),
+    .split_i         (split),
     .ring_valid_i    (ring_local_valid),
+    .ring_slot_i     (ring_local_slot),
     .ring_granule_i  (ring_local_granule),
     .ring_ready_o    (ring_local_ready),
     .local_valid_i   (filter_local_valid),
+    .local_slot_i    (filter_local_slot),
     .local_granule_i (filter_local_granule),
     .local_ready_o   (filter_local_ready),
     .clear_valid_i   (clear_valid),
+    .clear_slot_i    (clear_slot),
     .clear_granule_i (clear_granule),
     .clear_ready_o   (clear_ready),
     .push_valid_o    (mark_push_valid),
@@ -413,9 +454,11 @@ module sbg_top
     .rd_rsp_valid_i  (rd_rsp_valid[RdMark]),
     .rd_rsp_i        (rd_rsp),
     .rd_room_o       (rd_room[RoomMark]),
+    .rd_fault_addr_o (rd_fault_addr[RdMark]),
     .wr_req_valid_o  (wr_req_valid[WrMark]),
     .wr_req_o        (wr_req[WrMark]),
     .wr_req_ready_i  (wr_req_ready[WrMark]),
+    .wb_idle_o       (mark_wb_idle),
     .work_dec_o      (mark_work_dec),
     .obs_mark_o      (obs_mark_o)
   );
@@ -430,31 +473,33 @@ module sbg_top
     .rd_rsp_t (rd_rsp_t),
     .wr_req_t (wr_req_t)
   ) u_stack (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .ctx_i          (job_ctx),
-    .job_load_i     (job_load),
-    .job_abort_i    (job_abort),
-    .push_valid_i   (mark_push_valid),
-    .push_entry_i   (mark_push_entry),
-    .push_ready_o   (mark_push_ready),
-    .cont_valid_i   (cont_valid),
-    .cont_entry_i   (cont_entry),
-    .cont_ready_o   (cont_ready),
-    .pop_valid_o    (pop_valid),
-    .pop_entry_o    (pop_entry),
-    .pop_ready_i    (pop_ready),
-    .rd_req_valid_o (rd_req_valid[RdStack]),
-    .rd_req_o       (rd_req[RdStack]),
-    .rd_req_ready_i (rd_req_ready[RdStack]),
-    .rd_rsp_valid_i (rd_rsp_valid[RdStack]),
-    .rd_rsp_i       (rd_rsp),
-    .rd_room_o      (rd_room[RoomStack]),
-    .wr_req_valid_o (wr_req_valid[WrStack]),
-    .wr_req_o       (wr_req[WrStack]),
-    .wr_req_ready_i (wr_req_ready[WrStack]),
-    .spill_o        (stack_spill),
-    .overflow_o     (stack_overflow)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .ctx_i           (job_ctx),
+    .job_load_i      (job_load),
+    .job_abort_i     (job_abort),
+    .split_i         (split),
+    .push_valid_i    (mark_push_valid),
+    .push_entry_i    (mark_push_entry),
+    .push_ready_o    (mark_push_ready),
+    .cont_valid_i    (cont_valid),
+    .cont_entry_i    (cont_entry),
+    .cont_ready_o    (cont_ready),
+    .pop_valid_o     (pop_valid),
+    .pop_entry_o     (pop_entry),
+    .pop_ready_i     (pop_ready),
+    .rd_req_valid_o  (rd_req_valid[RdStack]),
+    .rd_req_o        (rd_req[RdStack]),
+    .rd_req_ready_i  (rd_req_ready[RdStack]),
+    .rd_rsp_valid_i  (rd_rsp_valid[RdStack]),
+    .rd_rsp_i        (rd_rsp),
+    .rd_room_o       (rd_room[RoomStack]),
+    .rd_fault_addr_o (rd_fault_addr[RdStack]),
+    .wr_req_valid_o  (wr_req_valid[WrStack]),
+    .wr_req_o        (wr_req[WrStack]),
+    .wr_req_ready_i  (wr_req_ready[WrStack]),
+    .spill_o         (stack_spill),
+    .overflow_o      (stack_overflow)
   );
 
   // ==========================================================================
@@ -466,41 +511,48 @@ module sbg_top
     .rd_req_t (rd_req_t),
     .rd_rsp_t (rd_rsp_t)
   ) u_scanner (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .ctx_i              (job_ctx),
-    .job_load_i         (job_load),
-    .job_abort_i        (job_abort),
-    .pop_valid_i        (pop_valid),
-    .pop_entry_i        (pop_entry),
-    .pop_ready_o        (pop_ready),
-    .cont_valid_o       (cont_valid),
-    .cont_entry_o       (cont_entry),
-    .cont_ready_i       (cont_ready),
-    .ref_valid_o        (scan_ref_valid),
-    .ref_o              (scan_ref),
-    .ref_ready_i        (scan_ref_ready),
-    .clear_valid_o      (clear_valid),
-    .clear_granule_o    (clear_granule),
-    .clear_ready_i      (clear_ready),
-    .live_alloc_valid_o (live_alloc_valid),
-    .live_alloc_region_o(live_alloc_region),
-    .live_alloc_ready_i (live_alloc_ready),
-    .live_add_valid_o   (live_add_valid),
-    .live_add_region_o  (live_add_region),
-    .live_add_bytes_o   (live_add_bytes),
-    .live_add_ok_o      (live_add_ok),
-    .live_add_ready_i   (live_add_ready),
-    .rd_req_valid_o     (rd_req_valid[RdScan]),
-    .rd_req_o           (rd_req[RdScan]),
-    .rd_req_ready_i     (rd_req_ready[RdScan]),
-    .rd_rsp_valid_i     (rd_rsp_valid[RdScan]),
-    .rd_rsp_i           (rd_rsp),
-    .rd_room_o          (rd_room[RoomScanHeader+:NumScanReads]),
-    .bad_valid_o        (scan_bad_valid),
-    .bad_ref_o          (scan_bad_ref),
-    .work_inc_o         (scan_work_inc),
-    .work_dec_o         (scan_work_dec)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .ctx_i               (job_ctx),
+    .job_load_i          (job_load),
+    .job_abort_i         (job_abort),
+    .split_i             (split),
+    .pop_valid_i         (pop_valid),
+    .pop_entry_i         (pop_entry),
+    .pop_ready_o         (pop_ready),
+    .cont_valid_o        (cont_valid),
+    .cont_entry_o        (cont_entry),
+    .cont_ready_i        (cont_ready),
+    .ref_valid_o         (scan_ref_valid),
+    .ref_slot_o          (scan_ref_slot),
+    .ref_o               (scan_ref),
+    .ref_ready_i         (scan_ref_ready),
+    .clear_valid_o       (clear_valid),
+    .clear_slot_o        (clear_slot),
+    .clear_granule_o     (clear_granule),
+    .clear_ready_i       (clear_ready),
+    .live_alloc_valid_o  (live_alloc_valid),
+    .live_alloc_slot_o   (live_alloc_slot),
+    .live_alloc_region_o (live_alloc_region),
+    .live_alloc_ready_i  (live_alloc_ready),
+    .live_add_valid_o    (live_add_valid),
+    .live_add_slot_o     (live_add_slot),
+    .live_add_region_o   (live_add_region),
+    .live_add_bytes_o    (live_add_bytes),
+    .live_add_ok_o       (live_add_ok),
+    .live_add_ready_i    (live_add_ready),
+    .rd_req_valid_o      (rd_req_valid[RdScan]),
+    .rd_req_o            (rd_req[RdScan]),
+    .rd_req_ready_i      (rd_req_ready[RdScan]),
+    .rd_rsp_valid_i      (rd_rsp_valid[RdScan]),
+    .rd_rsp_i            (rd_rsp),
+    .rd_room_o           (rd_room[RoomScanHeader+:NumScanReads]),
+    .rd_fault_addr_o     (rd_fault_addr[RdScan]),
+    .bad_valid_o         (scan_bad_valid),
+    .bad_slot_o          (scan_bad_slot),
+    .bad_ref_o           (scan_bad_ref),
+    .work_inc_o          (scan_work_inc),
+    .work_dec_o          (scan_work_dec)
   );
 
   // ==========================================================================
@@ -513,33 +565,39 @@ module sbg_top
     .rd_rsp_t (rd_rsp_t),
     .wr_req_t (wr_req_t)
   ) u_livebytes (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .ctx_i          (job_ctx),
-    .job_load_i     (job_load),
-    .job_abort_i    (job_abort),
-    .flush_i        (job_flush),
-    .flush_done_o   (live_flush_done),
-    .alloc_valid_i  (live_alloc_valid),
-    .alloc_region_i (live_alloc_region),
-    .alloc_ready_o  (live_alloc_ready),
-    .add_valid_i    (live_add_valid),
-    .add_region_i   (live_add_region),
-    .add_bytes_i    (live_add_bytes),
-    .add_ok_i       (live_add_ok),
-    .add_ready_o    (live_add_ready),
-    .rd_req_valid_o (rd_req_valid[RdLive]),
-    .rd_req_o       (rd_req[RdLive]),
-    .rd_req_ready_i (rd_req_ready[RdLive]),
-    .rd_rsp_valid_i (rd_rsp_valid[RdLive]),
-    .rd_rsp_i       (rd_rsp),
-    .rd_room_o      (rd_room[RoomLive]),
-    .wr_req_valid_o (wr_req_valid[WrLive]),
-    .wr_req_o       (wr_req[WrLive]),
-    .wr_req_ready_i (wr_req_ready[WrLive]),
-    .stat_valid_o   (live_stat_valid),
-    .stat_bytes_o   (live_stat_bytes),
-    .work_dec_o     (live_work_dec)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .ctx_i           (job_ctx),
+    .job_load_i      (job_load),
+    .job_abort_i     (job_abort),
+    .flush_i         (job_flush),
+    .flush_done_o    (live_flush_done),
+    .split_i         (split),
+    .alloc_valid_i   (live_alloc_valid),
+    .alloc_slot_i    (live_alloc_slot),
+    .alloc_region_i  (live_alloc_region),
+    .alloc_ready_o   (live_alloc_ready),
+    .add_valid_i     (live_add_valid),
+    .add_slot_i      (live_add_slot),
+    .add_region_i    (live_add_region),
+    .add_bytes_i     (live_add_bytes),
+    .add_ok_i        (live_add_ok),
+    .add_ready_o     (live_add_ready),
+    .rd_req_valid_o  (rd_req_valid[RdLive]),
+    .rd_req_o        (rd_req[RdLive]),
+    .rd_req_ready_i  (rd_req_ready[RdLive]),
+    .rd_rsp_valid_i  (rd_rsp_valid[RdLive]),
+    .rd_rsp_i        (rd_rsp),
+    .rd_room_o       (rd_room[RoomLive]),
+    .rd_fault_addr_o (rd_fault_addr[RdLive]),
+    .wr_req_valid_o  (wr_req_valid[WrLive]),
+    .wr_req_o        (wr_req[WrLive]),
+    .wr_req_ready_i  (wr_req_ready[WrLive]),
+    .wb_idle_o       (live_wb_idle),
+    .stat_valid_o    (live_stat_valid),
+    .stat_slot_o     (live_stat_slot),
+    .stat_bytes_o    (live_stat_bytes),
+    .work_dec_o      (live_work_dec)
   );
 
   // ==========================================================================
@@ -563,6 +621,7 @@ module sbg_top
     .rd_rsp_valid_o  (rd_rsp_valid),
     .rd_rsp_o        (rd_rsp),
     .rd_room_i       (rd_room),
+    .rd_fault_addr_i (rd_fault_addr),
     .wr_req_valid_i  (wr_req_valid),
     .wr_req_i        (wr_req),
     .wr_req_ready_o  (wr_req_ready),
@@ -632,10 +691,12 @@ module sbg_top
     .ring_out_credit_i  (ring_out_credit_i),
     .ring_out_link_up_i (ring_out_link_up_i),
     .ref_valid_i        (filter_remote_valid),
+    .ref_slot_i         (filter_remote_slot),
     .ref_dst_i          (filter_remote_dst),
     .ref_granule_i      (filter_remote_granule),
     .ref_ready_o        (filter_remote_ready),
     .local_valid_o      (ring_local_valid),
+    .local_slot_o       (ring_local_slot),
     .local_granule_o    (ring_local_granule),
     .local_ready_i      (ring_local_ready),
     .ctl_out_valid_i    (ctl_out_valid),
@@ -665,46 +726,46 @@ module sbg_top
   sbg_term #(
     .Cfg (Cfg)
   ) u_term (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .instance_id_i    (instance_id_i),
-    .ctx_i            (job_ctx),
-    .job_load_i       (job_load),
-    .job_active_i     (job_active),
-    .job_abort_i      (job_abort),
-    .abort_req_i      (abort_req),
-    .ctl_out_valid_o  (ctl_out_valid),
-    .ctl_out_msg_o    (ctl_out_msg),
-    .ctl_out_ready_i  (ctl_out_ready),
-    .abort_out_valid_o (abort_out_valid),
-    .abort_out_origin_o(abort_out_origin),
-    .abort_out_tag_o   (abort_out_tag),
-    .abort_out_ready_i (abort_out_ready),
-    .ctl_in_valid_i   (ctl_in_valid),
-    .ctl_in_msg_i     (ctl_in_msg),
-    .abort_entry_i    (abort_entry),
-    .abort_entry_tag_i(abort_entry_tag),
-    .abort_held_i     (abort_held),
-    .links_up_i       (links_up),
-    .ref_sent_i       (ref_sent),
-    .ref_recv_i       (ref_recv),
-    .egress_empty_i   (egress_empty),
-    .egress_quiet_i   (egress_quiet),
-    .ingest_idle_i    (ingest_idle),
-    .mem_rd_idle_i    (mem_rd_idle),
-    .filter_inc_i     (filter_work_inc),
-    .filter_dec_i     (filter_work_dec),
-    .ring_inc_i       (ring_work_inc),
-    .mark_dec_i       (mark_work_dec),
-    .scan_inc_i       (scan_work_inc),
-    .scan_dec_i       (scan_work_dec),
-    .live_dec_i       (live_work_dec),
-    .ref_go_o         (ref_go),
-    .done_o           (term_done),
-    .remote_abort_o   (term_remote_abort),
-    .abort_drained_o  (term_abort_drained),
-    .work_idle_o      (obs_work_idle_o),
-    .declare_o        (obs_term_o)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .instance_id_i      (instance_id_i),
+    .ctx_i              (job_ctx),
+    .job_load_i         (job_load),
+    .job_active_i       (job_active),
+    .job_abort_i        (job_abort),
+    .abort_req_i        (abort_req),
+    .ctl_out_valid_o    (ctl_out_valid),
+    .ctl_out_msg_o      (ctl_out_msg),
+    .ctl_out_ready_i    (ctl_out_ready),
+    .abort_out_valid_o  (abort_out_valid),
+    .abort_out_origin_o (abort_out_origin),
+    .abort_out_tag_o    (abort_out_tag),
+    .abort_out_ready_i  (abort_out_ready),
+    .ctl_in_valid_i     (ctl_in_valid),
+    .ctl_in_msg_i       (ctl_in_msg),
+    .abort_entry_i      (abort_entry),
+    .abort_entry_tag_i  (abort_entry_tag),
+    .abort_held_i       (abort_held),
+    .links_up_i         (links_up),
+    .ref_sent_i         (ref_sent),
+    .ref_recv_i         (ref_recv),
+    .egress_empty_i     (egress_empty),
+    .egress_quiet_i     (egress_quiet),
+    .ingest_idle_i      (ingest_idle),
+    .mem_rd_idle_i      (mem_rd_idle),
+    .filter_inc_i       (filter_work_inc),
+    .filter_dec_i       (filter_work_dec),
+    .ring_inc_i         (ring_work_inc),
+    .mark_dec_i         (mark_work_dec),
+    .scan_inc_i         (scan_work_inc),
+    .scan_dec_i         (scan_work_dec),
+    .live_dec_i         (live_work_dec),
+    .ref_go_o           (ref_go),
+    .done_o             (term_done),
+    .remote_abort_o     (term_remote_abort),
+    .abort_drained_o    (term_abort_drained),
+    .work_idle_o        (obs_work_idle_o),
+    .declare_o          (obs_term_o)
   );
 
   // ==========================================================================
@@ -716,10 +777,10 @@ module sbg_top
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(rd_rsp_valid));
 
   a_load_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_n) job_load |=> !job_load);
+  assert property (@(posedge clk_i) disable iff (!rst_n) (job_load & $past(job_load)) == '0);
 
   a_mem_abort_in_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_n) mem_abort |-> job_abort);
+  assert property (@(posedge clk_i) disable iff (!rst_n) (mem_abort & ~job_abort) == '0);
 
 `endif
 
