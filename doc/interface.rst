@@ -11,9 +11,9 @@ Shannonbridge-GC interface
 
 Shannonbridge-GC marks the live objects of a managed heap held in device
 memory. One instance (``sbg_top``) has an AXI4 master for memory, an AXI4-Lite
-register port, one interrupt and two ring links. Four instances are joined in a
-unidirectional ring (instance 0 drives instance 1, and instance 3 drives
-instance 0) and trace one heap together. The heap is divided into 1 MiB
+register port, two ring links and one interrupt per job slot. Four instances
+are joined in a unidirectional ring (instance 0 drives instance 1, and
+instance 3 drives instance 0) and trace one heap together. The heap is divided into 1 MiB
 regions, and a region belongs to the instance whose ``instance_id_i`` equals
 the region index modulo four. An instance marks and scans only objects whose
 header lies in its own regions and forwards every other reference to its owner
@@ -23,6 +23,12 @@ A job marks every object below top-at-mark-start (TAMS) that is reachable from
 the roots and the SATB entries given to the four instances. It leaves one mark
 bit per 16-byte granule in the bitmap, a 32-bit live-byte count per region in
 the live-byte table, and one completion record per instance.
+
+Each instance has two job slots, 0 and 1, so that two hosts can mark their own
+heaps at the same time. A host is given the same slot on all four instances and
+drives one job at a time in it. Everything that sections 4 to 9 say of "the
+job" holds for the job of one slot, with the registers of that slot's page.
+Section 10 gives the rules between the two slots.
 
 2 Ports
 =======
@@ -39,23 +45,23 @@ Port               Dir  Width  Description
 clk_i              in   1      Clock, 575 MHz
 rst_ni             in   1      Asynchronous reset, active low
 instance_id_i      in   2      Instance number, static while out of reset
-irq_o              out  1      Interrupt, active high, level
+irq_o              out  2      Interrupt of each slot, active high, level
 =================  ===  =====  ==================================================
 
 2.2 Register port
 -----------------
 
-The register port is an AXI4-Lite slave with 12-bit addresses and 32-bit data.
+The register port is an AXI4-Lite slave with 14-bit addresses and 32-bit data.
 Its five channels are independent. ``awprot`` and ``arprot`` are ignored. A
 write with a partial strobe updates only the strobed bytes.
 
 ====================  ===  =====
 Port                  Dir  Width
 ====================  ===  =====
-s_axil_aw{valid,...}  in   awaddr 12, awprot 3
+s_axil_aw{valid,...}  in   awaddr 14, awprot 3
 s_axil_w{valid,...}   in   wdata 32, wstrb 4
 s_axil_b{valid,...}   out  bresp 2
-s_axil_ar{valid,...}  in   araddr 12, arprot 3
+s_axil_ar{valid,...}  in   araddr 14, arprot 3
 s_axil_r{valid,...}   out  rdata 32, rresp 2
 ====================  ===  =====
 
@@ -99,7 +105,7 @@ Sender port         Receiver port       Width  Description
 ring_out_valid      ring_in_valid       1      A message is transferred this cycle
 ring_out_msg        ring_in_msg         72     Message (section 7)
 ring_out_up         ring_in_up          1      Level, sender out of reset
-ring_out_credit     ring_in_credit      1      Pulse from receiver, one buffer slot freed
+ring_out_credit     ring_in_credit      2      Pulse from receiver per channel, one entry freed
 ring_out_link_up    ring_in_link_up     1      Level from receiver, link usable
 ==================  ==================  =====  ==========================================
 
@@ -107,16 +113,17 @@ ring_out_link_up    ring_in_link_up     1      Level from receiver, link usable
 --------------------
 
 Three outputs let a testbench or a performance monitor follow the work of an
-instance. They have no effect on the block.
+instance. Each has one bit per slot, and they have no effect on the block.
 
-=================  ===  =========================================================
-Port               Dir  Description
-=================  ===  =========================================================
-obs_mark_o         out  Pulse for each granule whose mark was newly set
-obs_work_idle_o    out  Level, the instance's work count is zero
-obs_term_o         out  Pulse when instance 0 declares termination, or when
-                        another instance receives DONE
-=================  ===  =========================================================
+=================  ===  =====  =================================================
+Port               Dir  Width  Description
+=================  ===  =====  =================================================
+obs_mark_o         out  2      Pulse for each granule whose mark was newly set
+obs_work_idle_o    out  2      Level, the slot's work count is zero
+obs_term_o         out  2      Pulse when instance 0 declares termination of the
+                               slot's job, or when another instance receives
+                               its DONE
+=================  ===  =====  =================================================
 
 3 Clock and reset
 =================
@@ -138,14 +145,19 @@ a job in progress.
 4 Registers
 ===========
 
-The registers are listed below. Reset values are zero unless given. Reading a
-write-only field returns zero. An access to an unlisted offset returns SLVERR
-and has no effect.
+The register space has four 4 KiB pages, selected by address bits 13:12. Page 0
+holds the registers of slot 0 and page 1 those of slot 1, each at the offsets
+below. Page 2 is the management page (section 4.1), which the device maps to
+its management controller alone. Page 3 holds no register.
+
+The registers of one slot's page are listed below. Reset values are zero unless
+given. Reading a write-only field returns zero. An access to an unlisted offset
+returns SLVERR and has no effect.
 
 ======  ================  ======  ========================================================
 Offset  Name              Access  Fields
 ======  ================  ======  ========================================================
-0x000   ID                RO      Block identifier 0x5B6C0100
+0x000   ID                RO      Block identifier 0x5B6C0200
 0x004   INSTANCE          RO      [1:0] instance_id_i
 0x008   STATUS            RO      [0] job active, [1] aborting, [2] egress link up,
                                   [3] ingress link up, [4] completion pending,
@@ -183,10 +195,39 @@ Offset  Name              Access  Fields
 0x09C   LAST_STATUS       RO      [7:0] status of the last completed job, [8] bitmap valid
 ======  ================  ======  ========================================================
 
-``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. Ring
-indices are free-running 32-bit counters, and the slot of index ``i`` is
-``i mod 2^SIZE``. The host configures the rings while no job is pending and
-must not change a ring's base or size while it holds entries.
+Bit ``s`` of ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE of
+slot ``s`` is set. Ring indices are free-running 32-bit counters, and the
+entry of index ``i`` is at position ``i mod 2^SIZE``. The host configures the
+rings while no job is pending and must not change a ring's base or size while
+it holds entries. A write to one page never changes a register of the other
+slot.
+
+4.1 Management page
+-------------------
+
+The management page holds the memory window of each slot, a range of device
+addresses that every memory access of the slot's jobs must lie in (section
+8.1). The window of slot ``s`` is ``[base, limit)``, with both ends at 4 KiB
+granularity, and it is empty when the limit is not above the base. Both
+windows are empty after reset, so a slot runs no job until its window is set.
+A window may be changed only while its slot holds no job, because it is checked
+when a job is fetched and loaded. The registers are listed below, with slot 1's
+window 16 bytes above slot 0's.
+
+======  ================  ======  ========================================================
+Offset  Name              Access  Fields
+======  ================  ======  ========================================================
+0x000   ID                RO      Block identifier 0x5B6C0200
+0x004   INSTANCE          RO      [1:0] instance_id_i
+0x010   WIN0_BASE_LO      RW      Slot 0 window base [31:12] (bits 11:0 read zero)
+0x014   WIN0_BASE_HI      RW      Slot 0 window base [47:32] in bits 15:0
+0x018   WIN0_LIMIT_LO     RW      Slot 0 window limit [31:12] (bits 11:0 read zero)
+0x01C   WIN0_LIMIT_HI     RW      Slot 0 window limit [47:32] in bits 15:0
+0x020   WIN1_BASE_LO      RW      Slot 1 window base [31:12]
+0x024   WIN1_BASE_HI      RW      Slot 1 window base [47:32] in bits 15:0
+0x028   WIN1_LIMIT_LO     RW      Slot 1 window limit [31:12]
+0x02C   WIN1_LIMIT_HI     RW      Slot 1 window limit [47:32] in bits 15:0
+======  ================  ======  ========================================================
 
 5 Memory formats
 ================
@@ -379,6 +420,7 @@ Code   Name          Cause                                                     F
 0x08   HOST_ABORT    CTRL abort                                               0
 0x09   REMOTE_ABORT  ABORT message from another instance                      0
 0x0A   LINK_DOWN     A ring link of the instance went down during the job     0
+0x0B   WINDOW        A ring or range of the job outside the slot's window     Descriptor address
 =====  ============  =======================================================  ===============
 
 The fault address of AXI_ERROR is the device address of the failing read or
@@ -488,10 +530,14 @@ read, the logged values included.
 
 A receiver holds ``link_up`` low while it is in reset or while the sender's
 ``up`` is low. While ``link_up`` is low it empties its input buffer, and the
-sender clears its credit count. When both sides are up, the receiver raises
-``link_up`` and returns one credit pulse for each slot of its buffer (8 slots).
-The sender sends a message only when it holds a credit. At most one message
-crosses a link per cycle, and a link delivers messages in order.
+sender clears its credit counts. A link carries two channels, one per job slot,
+and each channel has its own input buffer of 6 entries at the receiver, its
+own credit count at the sender and its own credit line. When both sides are
+up, the receiver raises ``link_up`` and returns one credit pulse on each
+channel's line for each entry of that channel's buffer. The sender sends a
+message of a channel only when it holds a credit of that channel. At most one
+message crosses a link per cycle, and each channel delivers its messages in
+order.
 
 7.2 Messages
 ------------
@@ -506,14 +552,17 @@ Bits     Field
 66:65    Destination instance (REF), else the originator
 64       Flag: START second pass, TOKEN black
 63:56    Job tag
-55:0     Body: REF granule in bits 35:0, TOKEN count in bits 47:0 (two's
+55       Slot, which names the channel
+54:0     Body: REF granule in bits 35:0, TOKEN count in bits 47:0 (two's
          complement)
 =======  =======================================================================
 
-The sender keeps the last credit of a link for ABORT. The table below gives
-the credits that a message needs before it is sent, in the order in which the
-sender serves them when several wait. A forwarded START, TOKEN or DONE counts
-as the instance's own message.
+The sender keeps the last credit of each channel for ABORT. The table below
+gives the credits of its channel that a message needs before it is sent, in the
+order in which the sender serves the messages of one channel when several wait.
+A forwarded START, TOKEN or DONE counts as the instance's own message. Between
+the channels, an ABORT of either slot is sent first, and otherwise the two
+channels take turns.
 
 ============================================  =================  =========
 Message                                       Credits needed     Priority
@@ -539,8 +588,10 @@ The job tag is bits 7:0 of the job's sequence index in the job ring, so the
 four instances agree on it without reading the descriptor. Instance 0 sends
 START when it has loaded the job, each other instance forwards it once it has
 loaded the same tag, and when START returns, instance 0 sends it round once
-more with the flag set. An instance sends REF messages only after the second
-pass, but marks locally from job load.
+more with the flag set. An instance starts the job's work (reading its roots
+and SATB ring) and sends REF messages only after the second pass, and it
+forwards the second pass before its first REF, so no REF reaches an instance
+before its own second pass.
 
 Every instance counts REF messages sent (when one enters its egress queue)
 minus those received. Instance 0 starts a token when it is passive. An instance
@@ -607,9 +658,9 @@ forwarding the token as soon as one of its links is down.
 ---------------------
 
 While JOB_CONS differs from JOB_PROD and no job is active, the instance reads
-the descriptor at JOB_CONS, checks it and loads it. Loading clears the bitmap
-cache, the descriptor cache, the live-byte entries, the counters and
-SATB_CONS. JOB_CONS advances when the job's completion record has been
+the descriptor at JOB_CONS, checks it and loads it. Loading clears the
+slot's own lines of the bitmap cache, its descriptor cache entries, its
+live-byte entries, its counters and its SATB_CONS. JOB_CONS advances when the job's completion record has been
 written. JOB_CONS is writable only while no job is active and no completion
 is pending. A write at another time is ignored.
 
@@ -620,6 +671,21 @@ reset both indexes are zero. The host then writes JOB_CONS first and JOB_PROD
 second, both to the next job's sequence index, and only then rings the
 doorbell by advancing JOB_PROD. The tag then matches the other instances, and
 no descriptor is fetched from the slot of index zero.
+
+The window of the slot (section 4.1) is checked twice. Before the descriptor
+is fetched, the whole job ring (``64 * 2^JOB_SIZE`` bytes from JOB_BASE) and the
+whole completion ring (``32 * 2^CPL_SIZE`` bytes from CPL_BASE) must lie in the
+window. After the descriptor passes its own check (section 5.1), every range
+of the job must lie in the window: the heap's device range, the bitmap, the
+live-byte table, the spill area, the root array, the SATB ring
+(``16 * 2^SATB_SIZE`` bytes from SATB_BASE) and the SATB buffer window. An empty
+range (a root count or SATB window size of zero) always passes. A job that
+fails either check completes at once with status WINDOW, sends ABORT with its
+tag as a bad descriptor does, and makes no memory access outside the window.
+Its completion record is written only when the completion ring lies in the
+window. Otherwise no record is written, CPL_PROD does not move, LAST_STATUS
+holds WINDOW, FAULT holds the descriptor's address, IRQ_STATUS bit 0 is set and
+JOB_CONS advances. A slot whose window is empty therefore runs no job.
 
 8.2 Completion
 --------------
@@ -687,12 +753,16 @@ An ABORT message that arrives after the instance has taken DONE for the same
 tag is forwarded and otherwise ignored, and the instance completes with its
 own outcome. A CTRL abort written after DONE is ignored in the same way.
 
+The bound holds for each slot while the other slot runs a job, and an abort of
+one slot changes nothing of the other slot's job (section 10).
+
 8.5 Reset of one instance
 -------------------------
 
-A reset of one instance takes down both of its links, clears its registers
-(JOB_CONS included), and drops its share of any job. Its two neighbours see a
-link go down and abort the job with LINK_DOWN (section 7.4), and the ABORT of
+A reset of one instance takes down both of its links, clears the registers of
+both slots and the windows (JOB_CONS included), and drops its share of the jobs
+of both slots. Its two neighbours see a link go down and abort the jobs of both
+slots with LINK_DOWN (section 7.4), and the ABORT of
 the instance after it carries the abort to the rest of the ring, which
 completes with REMOTE_ABORT. No instance completes such a job with OK unless
 it had taken DONE before the reset. A CTRL abort that the host writes to the
@@ -727,4 +797,44 @@ JOB_CONS and JOB_PROD after a reset         JOB_CONS first, then JOB_PROD, then 
 Read of a line with a write outstanding     The read waits for the write response
 SATB_PROD advanced after close              Entries up to SATB_PROD at drain time are read
 Bad reference and an abort fault            The fault address is the abort's
+Jobs of both slots on one cache set,        Each slot hits only its own lines, and either may
+the stack array or the write path           wait for the other, with results exact for each
+Both slots' messages on one link            Each channel keeps its order, an ABORT of either
+                                            slot goes first (section 7.2)
+Abort or fault of one slot                  The other slot's job runs on unchanged (section 10)
+Window changed while its slot holds a job   Not allowed (section 4.1)
 ==========================================  =====================================================
+
+10 Two job slots
+================
+
+The two slots of an instance run their jobs independently. A slot has its own
+register page, interrupt, job ring, completion ring, SATB ring, job tag
+sequence, START barrier, termination token, counters and abort, and its own
+ring channel on every link. The tags of the two slots are unrelated, because
+a message names its slot.
+
+An error, fault, range fault, rejected descriptor, window rejection, spill
+overflow or abort of one slot ends that slot's job alone. The other job runs on,
+and its bitmap, live-byte table, counters and completion record are exactly
+what they would be if it ran alone, except CNT_SPILLS, which depends on the
+share of the mark stack that the slot is given. A reset of the instance ends
+the jobs of both slots (section 8.5).
+
+The slots share the bitmap cache, descriptor cache, live-byte entries, mark
+stack, read tags and the memory port. While both slots are marking, from the
+later job's second START pass until either job's flush after DONE has finished
+or either job aborts, each slot is given half of the bitmap cache's ways, half
+of the descriptor cache, half of the live-byte entries and a mark stack
+watermark of half the array. A lone job is given all of them. A slot's job that
+waits for its barrier, or whose completion record waits for room in its
+completion ring, therefore does not halve the other job's share. This affects
+only performance and CNT_SPILLS.
+
+A slot's memory accesses are checked against the ranges of its own job, which
+all lie in its window, so one host's job never reads or writes the other host's
+memory. A slot's completion record never waits on the other slot's writes, and
+the abort bound of section 8.4 holds for each slot while the other is busy.
+Termination is declared for each slot's job within 200 cycles of its last work
+item retiring at any instance, whatever the other slot's job is doing.
+
