@@ -2,6 +2,7 @@
 // sbg_mem.sv : memory request unit, AXI4 master
 // ============================================================================
 
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
 module sbg_mem
   import sbg_pkg::*;
 #(
@@ -10,11 +11,11 @@ module sbg_mem
     parameter type      rd_rsp_t = mem_rd_rsp_t,
     parameter type      wr_req_t = mem_wr_req_t
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input mem_range_t [NumRanges-1:0] ranges_i,
-    input logic                       job_load_i,
-    input logic                       job_abort_i,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input mem_range_t [NumSlots-1:0][NumRanges-1:0] ranges_i,
+    input logic       [NumSlots-1:0]                job_load_i,
+    input logic       [NumSlots-1:0]                job_abort_i,
 
     // read clients
     input  logic    [  NumRdClients-1:0] rd_req_valid_i,
@@ -23,6 +24,7 @@ module sbg_mem
     output logic    [  NumRdClients-1:0] rd_rsp_valid_o,
     output rd_rsp_t                      rd_rsp_o,
     input  logic    [NumRoomClasses-1:0] rd_room_i,
+    input  addr_t   [  NumRdClients-1:0] rd_fault_addr_i,
 
     // write clients
     input  logic    [NumWrClients-1:0] wr_req_valid_i,
@@ -30,10 +32,10 @@ module sbg_mem
     output logic    [NumWrClients-1:0] wr_req_ready_o,
 
     // status
-    output logic       rd_idle_o,
-    output logic       wr_idle_o,
-    output logic       fault_valid_o,
-    output mem_fault_t fault_o,
+    output logic       [NumSlots-1:0] rd_idle_o,
+    output logic       [NumSlots-1:0] wr_idle_o,
+    output logic                      fault_valid_o,
+    output mem_fault_t                fault_o,
 
     // AXI4 master
     output logic                   m_axi_awvalid_o,
@@ -71,6 +73,7 @@ module sbg_mem
     input  logic                   m_axi_rlast_i,
     input  logic                   m_axi_ruser_i
 );
+  /* verilator lint_on SYNCASYNCNET */
 
   // Writes are tracked from acceptance to response: up to MaxWrites issued
   // and one in the write buffer.
@@ -84,13 +87,17 @@ module sbg_mem
   logic       [TrackEntries-1:0][AddrWidth-LineLsb-1:0] track_line;
 
   logic                                                 rd_range_fault;
+  slot_t                                                rd_range_fault_slot;
   addr_t                                                rd_range_fault_addr;
   logic                                                 rd_data_fault;
+  slot_t                                                rd_data_fault_slot;
   mem_fault_e                                           rd_data_fault_kind;
-  addr_t                                                rd_data_fault_addr;
+  logic       [$clog2(NumRdClients)-1:0]                rd_data_fault_client;
   logic                                                 wr_range_fault;
+  slot_t                                                wr_range_fault_slot;
   addr_t                                                wr_range_fault_addr;
   logic                                                 wr_resp_fault;
+  slot_t                                                wr_resp_fault_slot;
   mem_fault_e                                           wr_resp_fault_kind;
   addr_t                                                wr_resp_fault_addr;
 
@@ -149,12 +156,14 @@ module sbg_mem
       .m_axi_rresp_i     (m_axi_rresp_i),
       .m_axi_rlast_i     (m_axi_rlast_i),
       .m_axi_ruser_i     (m_axi_ruser_i),
-      .idle_o            (rd_idle_o),
-      .range_fault_o     (rd_range_fault),
-      .range_fault_addr_o(rd_range_fault_addr),
-      .data_fault_o      (rd_data_fault),
-      .data_fault_kind_o (rd_data_fault_kind),
-      .data_fault_addr_o (rd_data_fault_addr)
+      .idle_o             (rd_idle_o),
+      .range_fault_o      (rd_range_fault),
+      .range_fault_slot_o (rd_range_fault_slot),
+      .range_fault_addr_o (rd_range_fault_addr),
+      .data_fault_o       (rd_data_fault),
+      .data_fault_slot_o  (rd_data_fault_slot),
+      .data_fault_kind_o  (rd_data_fault_kind),
+      .data_fault_client_o(rd_data_fault_client)
   );
 
   // ==========================================================================
@@ -198,8 +207,10 @@ module sbg_mem
       .m_axi_bresp_i     (m_axi_bresp_i),
       .idle_o            (wr_idle_o),
       .range_fault_o     (wr_range_fault),
+      .range_fault_slot_o(wr_range_fault_slot),
       .range_fault_addr_o(wr_range_fault_addr),
       .resp_fault_o      (wr_resp_fault),
+      .resp_fault_slot_o (wr_resp_fault_slot),
       .resp_fault_kind_o (wr_resp_fault_kind),
       .resp_fault_addr_o (wr_resp_fault_addr)
   );
@@ -208,36 +219,120 @@ module sbg_mem
   // Faults
   // ==========================================================================
 
-  // One report per cycle. Simultaneous faults all abort the job, so the ones
-  // not reported here change nothing.
-  logic       fault_valid_q;
-  mem_fault_t fault_q;
-  mem_fault_t fault_d;
+  // Each slot keeps one fault until it is reported, so that a fault of one
+  // slot never hides the other's. A later fault of a slot that still keeps one
+  // is dropped, because the first already ends its job. A read fault is
+  // reported in the cycle its client presents the address, unless a kept
+  // fault goes first, in which case it is kept with that address.
+  typedef struct packed {
+    logic       valid;
+    mem_fault_e kind;
+    addr_t      addr;
+    logic       write;
+  } kept_fault_t;
 
+  kept_fault_t [NumSlots-1:0] kept_q;
+  kept_fault_t [NumSlots-1:0] fresh;
+  kept_fault_t                read_fault;
+  logic        [NumSlots-1:0] kept_valid;
+  logic                       report_kept;
+  slot_t                      report_slot;
+  slot_t                      turn_q;
+
+  // client address of the read fault
   always_comb begin
-    fault_d = '{kind: FaultRange, addr: wr_range_fault_addr, write: 1'b1};
-    if (rd_data_fault) begin
-      fault_d = '{kind: rd_data_fault_kind, addr: rd_data_fault_addr, write: 1'b0};
-    end else if (wr_resp_fault) begin
-      fault_d = '{kind: wr_resp_fault_kind, addr: wr_resp_fault_addr, write: 1'b1};
-    end else if (rd_range_fault) begin
-      fault_d = '{kind: FaultRange, addr: rd_range_fault_addr, write: 1'b0};
+    read_fault = '{valid: rd_data_fault, kind: rd_data_fault_kind, addr: '0, write: 1'b0};
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (rd_data_fault_client == ($clog2(NumRdClients))'(c)) begin
+        read_fault.addr = rd_fault_addr_i[c];
+      end
+    end
+  end
+
+  // new faults of each slot, the write response first
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      fresh[s] = '0;
+      if (wr_range_fault && (wr_range_fault_slot == slot_t'(s))) begin
+        fresh[s] = '{valid: 1'b1, kind: FaultRange, addr: wr_range_fault_addr, write: 1'b1};
+      end
+      if (rd_range_fault && (rd_range_fault_slot == slot_t'(s))) begin
+        fresh[s] = '{valid: 1'b1, kind: FaultRange, addr: rd_range_fault_addr, write: 1'b0};
+      end
+      if (wr_resp_fault && (wr_resp_fault_slot == slot_t'(s))) begin
+        fresh[s] = '{valid: 1'b1, kind: wr_resp_fault_kind, addr: wr_resp_fault_addr, write: 1'b1};
+      end
+    end
+  end
+
+  // kept faults first, the slots in turn
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      kept_valid[s] = kept_q[s].valid;
+    end
+    report_kept = kept_valid != '0;
+    report_slot = kept_valid[turn_q] ? turn_q : ~turn_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+    end else if (report_kept) begin
+      turn_q <= ~report_slot;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_valid_q <= 1'b0;
-      fault_q       <= '0;
-    end else if (job_load_i) begin
-      fault_valid_q <= 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        kept_q[s].valid <= 1'b0;
+      end
     end else begin
-      fault_valid_q <= rd_data_fault || wr_resp_fault || rd_range_fault || wr_range_fault;
-      fault_q       <= fault_d;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (job_load_i[s]) begin
+          kept_q[s].valid <= 1'b0;
+        end else if (!kept_q[s].valid || (report_kept && (report_slot == slot_t'(s)))) begin
+          if (rd_data_fault && report_kept && (rd_data_fault_slot == slot_t'(s))) begin
+            kept_q[s] <= read_fault;
+          end else begin
+            kept_q[s] <= fresh[s];
+          end
+        end
+      end
     end
   end
 
-  assign fault_valid_o = fault_valid_q;
-  assign fault_o       = fault_q;
+  always_comb begin
+    fault_valid_o = report_kept || rd_data_fault;
+    if (report_kept) begin
+      fault_o = '{
+          slot: report_slot,
+          kind: kept_q[report_slot].kind,
+          addr: kept_q[report_slot].addr,
+          write: kept_q[report_slot].write
+      };
+    end else begin
+      fault_o = '{slot: rd_data_fault_slot, kind: read_fault.kind, addr: read_fault.addr, write: 1'b0};
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // with both slots keeping a fault, the one not reported goes next
+  a_kept_fault_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (kept_valid == '1) |=> (report_kept && (report_slot != $past(
+      report_slot
+  ))));
+
+  // a read fault with no kept fault ahead is reported at once
+  a_read_fault_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_data_fault && !report_kept) |-> (fault_valid_o && !fault_o.write &&
+                                                        (fault_o.slot == rd_data_fault_slot)));
+`endif
 
 endmodule

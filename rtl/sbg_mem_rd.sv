@@ -11,11 +11,11 @@ module sbg_mem_rd
     parameter type         rd_rsp_t     = mem_rd_rsp_t,
     parameter int unsigned TrackEntries = 12
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input mem_range_t [NumRanges-1:0] ranges_i,
-    input logic                       job_load_i,
-    input logic                       job_abort_i,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input mem_range_t [NumSlots-1:0][NumRanges-1:0] ranges_i,
+    input logic       [NumSlots-1:0]                job_load_i,
+    input logic       [NumSlots-1:0]                job_abort_i,
 
     // clients
     input  logic    [  NumRdClients-1:0] rd_req_valid_i,
@@ -54,12 +54,14 @@ module sbg_mem_rd
     input  logic                   m_axi_ruser_i,
 
     // status and faults
-    output logic       idle_o,
-    output logic       range_fault_o,
-    output addr_t      range_fault_addr_o,
-    output logic       data_fault_o,
-    output mem_fault_e data_fault_kind_o,
-    output addr_t      data_fault_addr_o
+    output logic       [NumSlots-1:0] idle_o,
+    output logic                      range_fault_o,
+    output slot_t                     range_fault_slot_o,
+    output addr_t                     range_fault_addr_o,
+    output logic                      data_fault_o,
+    output slot_t                     data_fault_slot_o,
+    output mem_fault_e                data_fault_kind_o,
+    output logic       [$clog2(NumRdClients)-1:0] data_fault_client_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -81,7 +83,7 @@ module sbg_mem_rd
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheBufferable = 4'b0011;
-  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
 
   typedef logic [TagIndexWidth-1:0] tag_t;
   typedef logic [ClientWidth-1:0] client_t;
@@ -93,15 +95,17 @@ module sbg_mem_rd
 
   typedef struct packed {
     tag_t       tag;
+    slot_t      slot;
     mem_range_e rng;
     addr_t      addr;
     logic       line;
   } entry_t;
 
   typedef struct packed {
-    tag_t  tag;
-    addr_t addr;
-    logic  line;
+    tag_t       tag;
+    slot_t      slot;
+    beat_addr_t addr;
+    logic       line;
   } ar_entry_t;
 
   localparam count_t ScanIngestCap = count_t'(Cfg.ScanIngestTagCap);
@@ -153,7 +157,9 @@ module sbg_mem_rd
   client_id_t [Tags-1:0] tag_id_q;
   logic       [Tags-1:0] tag_line_q;
   logic       [Tags-1:0] tag_beat_q;
+  slot_t      [Tags-1:0] tag_slot_q;
   logic       [Tags-1:0] tag_err_q;
+  logic       [Tags-1:0] tag_decerr_q;
   logic       [Tags-1:0] tag_poison_q;
   logic       [Tags-1:0] complete_q;
   count_t                scan_ingest_count_q;
@@ -212,7 +218,7 @@ module sbg_mem_rd
     accept_scan_ingest = is_scan_ingest(accept_class);
   end
 
-  assign accept = ((rd_req_valid_i & grant_q) != '0) && !job_abort_i;
+  assign accept = ((rd_req_valid_i & grant_q) != '0) && !job_abort_i[accept_req.slot];
   assign tag_room = accept ? two_free : any_free;
   assign cap_room   = scan_ingest_count_q < ((accept && accept_scan_ingest) ? ScanIngestLast :
                                                                               ScanIngestCap);
@@ -220,12 +226,12 @@ module sbg_mem_rd
 
   always_comb begin
     for (int c = 0; c < NumRdClients; c++) begin
-      eligible[c] = rd_req_valid_i[c] && !grant_q[c] &&
+      eligible[c] = rd_req_valid_i[c] && !grant_q[c] && !job_abort_i[rd_req_i[c].slot] &&
           ((c != RdScan && c != RdIngest) || cap_room);
     end
   end
 
-  assign admit = tag_room && stage_room && !job_abort_i && (eligible != '0);
+  assign admit = tag_room && stage_room && (eligible != '0);
 
   sbg_rr_arb #(
       .N(NumRdClients)
@@ -245,8 +251,13 @@ module sbg_mem_rd
     end
   end
 
-  // Requests are taken and dropped during an abort so that no client stalls.
-  assign rd_req_ready_o = job_abort_i ? '1 : grant_q;
+  // Requests of an aborting slot are taken and dropped so that no client
+  // stalls.
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      rd_req_ready_o[c] = grant_q[c] || job_abort_i[rd_req_i[c].slot];
+    end
+  end
 
   // ==========================================================================
   // Stage 1: range and write compare
@@ -257,13 +268,15 @@ module sbg_mem_rd
   logic                          s1_take;
   logic                          s1_load;
 
+  entry_t                        s1_entry;
   tag_t                          s1_tag_q;
-  mem_range_e                    s1_rng_q;
+  slot_t                         s1_slot_q;
   addr_t                         s1_addr_q;
   logic                          s1_line_q;
 
   logic                          s2_valid_q;
   tag_t                          s2_tag_q;
+  slot_t                         s2_slot_q;
   addr_t                         s2_addr_q;
   logic                          s2_line_q;
   logic       [TrackEntries-1:0] s2_hazard_q;
@@ -271,6 +284,7 @@ module sbg_mem_rd
 
   assign accept_entry = '{
           tag: free_tag,
+          slot: accept_req.slot,
           rng: accept_req.rng,
           addr: accept_req.addr,
           line: accept_req.line
@@ -301,12 +315,14 @@ module sbg_mem_rd
       skid_q <= accept_entry;
     end
     if (s1_load) begin
-      s1_tag_q  <= skid_valid_q ? skid_q.tag : accept_entry.tag;
-      s1_rng_q  <= skid_valid_q ? skid_q.rng : accept_entry.rng;
-      s1_addr_q <= skid_valid_q ? skid_q.addr : accept_entry.addr;
-      s1_line_q <= skid_valid_q ? skid_q.line : accept_entry.line;
+      s1_tag_q  <= s1_entry.tag;
+      s1_slot_q <= s1_entry.slot;
+      s1_addr_q <= s1_entry.addr;
+      s1_line_q <= s1_entry.line;
     end
   end
+
+  assign s1_entry = skid_valid_q ? skid_q : accept_entry;
 
   logic [TrackEntries-1:0] s1_hazard;
 
@@ -318,12 +334,15 @@ module sbg_mem_rd
 
   logic range_ok;
 
+  // The guard selects the range as the request enters stage 1.
   sbg_mem_guard u_guard (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .ranges_i(ranges_i),
+      .select_i(s1_load),
+      .slot_i  (s1_entry.slot),
+      .rng_i   (s1_entry.rng),
       .load_i  (s1_advance),
-      .rng_i   (s1_rng_q),
       .addr_i  (s1_addr_q),
       .line_i  (s1_line_q),
       .ok_o    (range_ok)
@@ -362,8 +381,9 @@ module sbg_mem_rd
   assign s2_new_hazard = track_valid_i & ~track_seen_q & {TrackEntries{s2_head_match}};
 
   assign s2_hold = ((s2_hazard_q | s2_new_hazard) & track_valid_i) != '0;
-  assign s2_drop = s2_valid_q && (job_abort_i || !range_ok);
-  assign s2_issue = s2_valid_q && !job_abort_i && range_ok && !s2_hold && ar_push_ready;
+  assign s2_drop = s2_valid_q && (job_abort_i[s2_slot_q] || !range_ok);
+  assign s2_issue = s2_valid_q && !job_abort_i[s2_slot_q] && range_ok && !s2_hold &&
+                    ar_push_ready;
   assign s2_leave = s2_drop || s2_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -383,12 +403,14 @@ module sbg_mem_rd
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
       s2_tag_q  <= s1_tag_q;
+      s2_slot_q <= s1_slot_q;
       s2_addr_q <= s1_addr_q;
       s2_line_q <= s1_line_q;
     end
   end
 
-  assign range_fault_o      = s2_valid_q && !job_abort_i && !range_ok;
+  assign range_fault_o      = s2_valid_q && !job_abort_i[s2_slot_q] && !range_ok;
+  assign range_fault_slot_o = s2_slot_q;
   assign range_fault_addr_o = s2_addr_q;
 
   // ==========================================================================
@@ -410,7 +432,12 @@ module sbg_mem_rd
   logic                    ar_drop;
   logic                    ar_hold_q;
 
-  assign ar_push       = '{tag: s2_tag_q, addr: s2_addr_q, line: s2_line_q};
+  assign ar_push       = '{
+          tag: s2_tag_q,
+          slot: s2_slot_q,
+          addr: beat_addr_t'(s2_addr_q >> BeatLsb),
+          line: s2_line_q
+      };
   assign ar_push_ready = !ar_valid_q[1];
   assign ar_head       = ar_q[0];
   assign ar_head_valid = ar_valid_q[0];
@@ -455,7 +482,8 @@ module sbg_mem_rd
 
   always_comb begin
     for (int e = 0; e < ArDepth; e++) begin
-      ar_line_match[e] = ar_valid_q[e] && (line_addr_t'(ar_q[e].addr >> LineLsb) == wr_head_line);
+      ar_line_match[e] = ar_valid_q[e] &&
+                         (line_addr_t'(ar_q[e].addr >> (LineLsb - BeatLsb)) == wr_head_line);
     end
   end
 
@@ -464,8 +492,8 @@ module sbg_mem_rd
   assign wr_head_wait_o  = (ar_line_match != '0);
 
   // An AR already presented stays valid through an abort, as AXI requires.
-  assign m_axi_arvalid_o = ar_head_valid && (ar_hold_q || !job_abort_i);
-  assign ar_drop         = ar_head_valid && job_abort_i && !ar_hold_q;
+  assign m_axi_arvalid_o = ar_head_valid && (ar_hold_q || !job_abort_i[ar_head.slot]);
+  assign ar_drop         = ar_head_valid && job_abort_i[ar_head.slot] && !ar_hold_q;
   assign ar_pop          = (m_axi_arvalid_o && m_axi_arready_i) || ar_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -477,38 +505,15 @@ module sbg_mem_rd
   end
 
   assign m_axi_arid_o    = AxiIdWidth'(ar_head.tag);
-  assign m_axi_araddr_o  = ar_head.addr;
+  assign m_axi_araddr_o  = {ar_head.addr, BeatLsb'(0)};
   assign m_axi_arlen_o   = {7'd0, ar_head.line};
   assign m_axi_arsize_o  = BeatSize;
   assign m_axi_arburst_o = BurstIncr;
   assign m_axi_arcache_o = CacheBufferable;
   assign m_axi_arprot_o  = '0;
 
-  // ==========================================================================
-  // Request addresses for fault reports
-  // ==========================================================================
-
-  // The array is read combinationally in the cycle after the faulting beat,
-  // by the tag kept from that beat. The tag cannot be freed and written again
-  // before that read.
-  beat_addr_t fault_beat_addr;
-  logic       r_fault;
-  tag_t       fault_tag_q;
-
-  logic       r_valid_q;
-  tag_t       r_tag_q;
-
-  sbg_flop_ram #(
-      .Words(Tags),
-      .Width(AddrWidth - BeatLsb)
-  ) u_addr_ram (
-      .clk_i  (clk_i),
-      .raddr_i(fault_tag_q),
-      .rdata_o(fault_beat_addr),
-      .we_i   (s1_valid_q),
-      .waddr_i(s1_tag_q),
-      .wdata_i(beat_addr_t'(s1_addr_q >> BeatLsb))
-  );
+  logic r_valid_q;
+  tag_t r_tag_q;
 
   // ==========================================================================
   // R channel
@@ -546,34 +551,6 @@ module sbg_mem_rd
 
   assign m_axi_rready_o = axi_ready_i;
   assign r_last         = r_beat_q == tag_line_q[r_tag_q];
-  assign r_fault        = r_valid_q && (r_resp_q[1] || r_user_q);
-
-  // fault kind, address read next cycle
-  logic       data_fault_q;
-  mem_fault_e data_fault_kind_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_fault_q      <= 1'b0;
-      data_fault_kind_q <= FaultSlvErr;
-    end else begin
-      data_fault_q <= r_fault;
-      if (r_fault) begin
-        data_fault_kind_q <= !r_resp_q[1] ? FaultPoison :
-                             (r_resp_q == RespSlvErr) ? FaultSlvErr : FaultDecErr;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_fault) begin
-      fault_tag_q <= r_tag_q;
-    end
-  end
-
-  assign data_fault_o      = data_fault_q;
-  assign data_fault_kind_o = data_fault_kind_q;
-  assign data_fault_addr_o = {fault_beat_addr, BeatLsb'(0)};
 
   // ==========================================================================
   // Read data buffer
@@ -604,7 +581,13 @@ module sbg_mem_rd
   // read buffer output register is the only stage after the select, so a line
   // picked here presents its first beat in the next cycle, and no other line
   // is ever between its pick and that beat.
-  logic                  sweep;
+  //
+  // A faulted line and every line of an aborting slot go without room,
+  // because the client drops them and a fault must not wait for a client
+  // that may itself be waiting on the job. A complete tag of a loading slot
+  // is freed unread.
+  logic       [Tags-1:0] tag_sweep;
+  logic       [Tags-1:0] tag_urgent;
   logic       [Tags-1:0] tag_req;
   logic       [Tags-1:0] tag_gnt;
   logic                  pick;
@@ -612,34 +595,41 @@ module sbg_mem_rd
   tag_t                  sel_tag;
   class_t                sel_class;
   client_id_t            sel_id;
+  slot_t                 sel_slot;
   logic                  sel_line;
   logic                  sel_err;
+  logic                  sel_decerr;
   logic                  sel_poison;
+  logic                  sel_sweep;
   logic                  deliver_free;
   tag_t                  deliver_tag;
   class_t                deliver_class;
+  slot_t                 deliver_slot;
 
   logic                  pending_q;
   tag_t                  pending_tag_q;
   class_t                pending_class_q;
   client_id_t            pending_id_q;
+  slot_t                 pending_slot_q;
   logic                  pending_err_q;
   logic                  pending_poison_q;
 
   logic                  d1_valid_q;
   client_t               d1_client_q;
   client_id_t            d1_id_q;
+  slot_t                 d1_slot_q;
   logic                  d1_beat_q;
   logic                  d1_last_q;
   logic                  d1_err_q;
+  logic                  d1_decerr_q;
   logic                  d1_poison_q;
-
-  // During an abort or a load, complete tags are swept and freed unread.
-  assign sweep = job_abort_i || job_load_i;
 
   always_comb begin
     for (int i = 0; i < Tags; i++) begin
-      tag_req[i] = complete_q[i] && !pending_q && (sweep || rd_room_i[tag_class_q[i]]);
+      tag_sweep[i]  = job_load_i[tag_slot_q[i]];
+      tag_urgent[i] = job_abort_i[tag_slot_q[i]] || tag_err_q[i] || tag_poison_q[i];
+      tag_req[i]    = complete_q[i] && !pending_q &&
+                      (tag_sweep[i] || tag_urgent[i] || rd_room_i[tag_class_q[i]]);
     end
   end
 
@@ -657,15 +647,21 @@ module sbg_mem_rd
   always_comb begin
     sel_class  = '0;
     sel_id     = '0;
+    sel_slot   = '0;
     sel_line   = 1'b0;
     sel_err    = 1'b0;
+    sel_decerr = 1'b0;
     sel_poison = 1'b0;
+    sel_sweep  = 1'b0;
     for (int i = 0; i < Tags; i++) begin
       sel_class  = sel_class | (tag_class_q[i] & {ClassWidth{tag_gnt[i]}});
       sel_id     = sel_id | (tag_id_q[i] & {ClientIdWidth{tag_gnt[i]}});
+      sel_slot   = sel_slot | (tag_slot_q[i] && tag_gnt[i]);
       sel_line   = sel_line | (tag_line_q[i] && tag_gnt[i]);
       sel_err    = sel_err | (tag_err_q[i] && tag_gnt[i]);
+      sel_decerr = sel_decerr | (tag_decerr_q[i] && tag_gnt[i]);
       sel_poison = sel_poison | (tag_poison_q[i] && tag_gnt[i]);
+      sel_sweep  = sel_sweep | (tag_sweep[i] && tag_gnt[i]);
     end
   end
 
@@ -673,19 +669,20 @@ module sbg_mem_rd
   assign sel_tag       = tag_index(tag_gnt);
   assign second        = pending_q;
 
-  assign buffer_read   = !sweep && (second || pick);
+  assign buffer_read   = second || (pick && !sel_sweep);
   assign buffer_raddr  = second ? {pending_tag_q, 1'b1} : {sel_tag, 1'b0};
 
-  assign deliver_free  = second || (pick && (sweep || !sel_line));
+  assign deliver_free  = second || (pick && (sel_sweep || !sel_line));
   assign deliver_tag   = second ? pending_tag_q : sel_tag;
   assign deliver_class = second ? pending_class_q : sel_class;
+  assign deliver_slot  = second ? pending_slot_q : sel_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q  <= 1'b0;
       d1_valid_q <= 1'b0;
     end else begin
-      pending_q  <= pick && !sweep && sel_line;
+      pending_q  <= pick && !sel_sweep && sel_line;
       d1_valid_q <= buffer_read;
     end
   end
@@ -695,15 +692,18 @@ module sbg_mem_rd
       pending_tag_q    <= sel_tag;
       pending_class_q  <= sel_class;
       pending_id_q     <= sel_id;
+      pending_slot_q   <= sel_slot;
       pending_err_q    <= sel_err;
       pending_poison_q <= sel_poison;
     end
     if (buffer_read) begin
       d1_client_q <= client_of(deliver_class);
       d1_id_q     <= second ? pending_id_q : sel_id;
+      d1_slot_q   <= deliver_slot;
       d1_beat_q   <= second;
       d1_last_q   <= second || !sel_line;
       d1_err_q    <= second ? pending_err_q : sel_err;
+      d1_decerr_q <= sel_decerr;
       d1_poison_q <= second ? pending_poison_q : sel_poison;
     end
   end
@@ -713,23 +713,56 @@ module sbg_mem_rd
   // ==========================================================================
 
   // The buffer's read register is the output stage. Every beat is presented
-  // for one cycle only, because the client took room for it before the pick.
+  // for one cycle only, because the client took room for it before the pick
+  // or drops it.
   always_comb begin
     rd_rsp_valid_o = '0;
     for (int c = 0; c < NumRdClients; c++) begin
-      rd_rsp_valid_o[c] = d1_valid_q && !sweep && (d1_client_q == client_t'(c));
+      rd_rsp_valid_o[c] = d1_valid_q && (d1_client_q == client_t'(c));
     end
   end
 
   always_comb begin
     rd_rsp_o        = '0;
     rd_rsp_o.data   = buffer_rdata;
+    rd_rsp_o.slot   = d1_slot_q;
     rd_rsp_o.id     = d1_id_q;
     rd_rsp_o.beat   = d1_beat_q;
     rd_rsp_o.last   = d1_last_q;
     rd_rsp_o.err    = d1_err_q;
     rd_rsp_o.poison = d1_poison_q;
   end
+
+  // ==========================================================================
+  // Read faults
+  // ==========================================================================
+
+  // The fault of a read is raised once, in the cycle after its first beat,
+  // which is when its client presents the read's address. A response error
+  // ranks above poison.
+  logic                   data_fault_q;
+  slot_t                  data_fault_slot_q;
+  mem_fault_e             data_fault_kind_q;
+  client_t                data_fault_client_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_fault_q <= 1'b0;
+    end else begin
+      data_fault_q <= d1_valid_q && !d1_beat_q && (d1_err_q || d1_poison_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    data_fault_slot_q   <= d1_slot_q;
+    data_fault_client_q <= d1_client_q;
+    data_fault_kind_q   <= !d1_err_q ? FaultPoison : d1_decerr_q ? FaultDecErr : FaultSlvErr;
+  end
+
+  assign data_fault_o        = data_fault_q;
+  assign data_fault_slot_o   = data_fault_slot_q;
+  assign data_fault_kind_o   = data_fault_kind_q;
+  assign data_fault_client_o = data_fault_client_q;
 
   // ==========================================================================
   // Tag table update
@@ -801,12 +834,17 @@ module sbg_mem_rd
       tag_class_q[free_tag]  <= accept_class;
       tag_id_q[free_tag]     <= accept_req.id;
       tag_line_q[free_tag]   <= accept_req.line;
+      tag_slot_q[free_tag]   <= accept_req.slot;
       tag_err_q[free_tag]    <= 1'b0;
+      tag_decerr_q[free_tag] <= 1'b0;
       tag_poison_q[free_tag] <= 1'b0;
     end
     if (r_valid_q) begin
       if (r_resp_q[1]) begin
         tag_err_q[r_tag_q] <= 1'b1;
+      end
+      if (r_resp_q == RespDecErr) begin
+        tag_decerr_q[r_tag_q] <= 1'b1;
       end
       if (r_user_q) begin
         tag_poison_q[r_tag_q] <= 1'b1;
@@ -818,21 +856,55 @@ module sbg_mem_rd
   // Status
   // ==========================================================================
 
-  assign idle_o = (in_use_q == '0) && !d1_valid_q;
+  // A slot is idle when none of its tags is in use and no beat of it is in
+  // the output register. The flags are taken from the next state, so an
+  // accept makes its slot busy in the next cycle.
+  logic  [    Tags-1:0] in_use_next;
+  slot_t [    Tags-1:0] tag_slot_next;
+  logic  [NumSlots-1:0] idle_q;
+
+  always_comb begin
+    in_use_next   = (in_use_q | alloc_vec) & ~free_vec;
+    tag_slot_next = tag_slot_q;
+    if (accept) begin
+      tag_slot_next[free_tag] = accept_req.slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '1;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        idle_q[s] <= !(buffer_read && (deliver_slot == slot_t'(s)));
+        for (int i = 0; i < Tags; i++) begin
+          if (in_use_next[i] && (tag_slot_next[i] == slot_t'(s))) begin
+            idle_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign idle_o = idle_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // range class of the request in stage 2, for the checks only
+  // range class of the requests in stages 1 and 2, for the checks only
+  mem_range_e               s1_rng_check_q;
   mem_range_e               s2_rng_check_q;
   mem_range_t               s2_range_check;
   logic       [AddrWidth:0] s2_end_check;
 
   always_ff @(posedge clk_i) begin
+    if (s1_load) begin
+      s1_rng_check_q <= s1_entry.rng;
+    end
     if (s1_advance) begin
-      s2_rng_check_q <= s1_rng_q;
+      s2_rng_check_q <= s1_rng_check_q;
     end
   end
 
@@ -840,7 +912,7 @@ module sbg_mem_rd
     s2_range_check = '0;
     for (int r = 0; r < NumRanges; r++) begin
       if (s2_rng_check_q == mem_range_e'(r)) begin
-        s2_range_check = ranges_i[r];
+        s2_range_check = ranges_i[s2_slot_q][r];
       end
     end
   end
@@ -852,6 +924,7 @@ module sbg_mem_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept |-> (accept_req.rng < mem_range_e'(NumRanges)));
 
+  // every read is issued inside its own slot's range for its class
   a_issue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_issue |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
@@ -870,10 +943,6 @@ module sbg_mem_rd
 
   a_new_entry_is_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (&new_entry_is_head));
-
-  a_fault_tag_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r_fault |-> !(s1_valid_q && (s1_tag_q == r_tag_q)));
 
   logic [Tags-1:0] ar_open_q;
   logic            r_rlast_q;
@@ -951,13 +1020,11 @@ module sbg_mem_rd
       in_use_q & scan_ingest_vec
   ) + 32'(scan_ingest_free_q));
 
-  a_no_rsp_in_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |-> (rd_rsp_valid_o == '0));
-
-  // Delivery rules. A line starts with a pick outside a sweep. It starts only
-  // with room for its class, its first beat is presented in the next cycle and
-  // its second beat in the cycle after, and at most one line of any class is
-  // between its start and its first beat.
+  // Delivery rules. A line starts with a pick that is not a sweep. It starts
+  // only with room for its class unless it is faulted or its slot aborts, its
+  // first beat is presented in the next cycle and its second beat in the
+  // cycle after, and at most one line of any class is between its start and
+  // its first beat.
   logic             start;
   logic             start_q;
   logic             start_line_q;
@@ -967,7 +1034,7 @@ module sbg_mem_rd
   logic       [1:0] lines_started_q;
   class_t           d1_class_check_q;
 
-  assign start      = pick && !sweep;
+  assign start      = pick && !sel_sweep;
   assign first_beat = d1_valid_q && !d1_beat_q;
 
   always_ff @(posedge clk_i) begin
@@ -990,11 +1057,13 @@ module sbg_mem_rd
   end
 
   a_start_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> rd_room_i[sel_class]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start |-> (rd_room_i[sel_class] || sel_err || sel_poison ||
+                              job_abort_i[sel_slot]));
 
   a_first_beat_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (start_q && !sweep) |-> ((rd_rsp_valid_o == (NumRdClients'(1) << start_client_q)) &&
+                   start_q |-> ((rd_rsp_valid_o == (NumRdClients'(1) << start_client_q)) &&
                                           !rd_rsp_o.beat &&
                                           (rd_rsp_o.last == !start_line_q) &&
                                           (rd_rsp_o.id == start_id_q)));
@@ -1011,7 +1080,7 @@ module sbg_mem_rd
 
   a_second_beat_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (d1_valid_q && !d1_last_q && !sweep)
+                   (d1_valid_q && !d1_last_q)
                    |=> (d1_valid_q && d1_beat_q && (d1_client_q == $past(
       d1_client_q
   )) && (d1_id_q == $past(
@@ -1022,7 +1091,7 @@ module sbg_mem_rd
   logic [NumRdClients-1:0][(1<<ClientIdWidth)-1:0][15:0] open_count_q;
   logic                                                  rsp_fire;
 
-  assign rsp_fire = d1_valid_q && !sweep;
+  assign rsp_fire = d1_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1050,6 +1119,32 @@ module sbg_mem_rd
 
   a_rlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> (r_rlast_q == r_last));
+
+  // both beats of a line carry the line's fault flags and its slot
+  a_line_flags_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (d1_valid_q && !d1_last_q) |=> ((d1_err_q == $past(
+      d1_err_q
+  )) && (d1_poison_q == $past(
+      d1_poison_q
+  )) && (d1_slot_q == $past(
+      d1_slot_q
+  ))));
+
+  // a slot with a tag in use is not idle
+  logic [NumSlots-1:0] slot_busy;
+
+  always_comb begin
+    slot_busy = '0;
+    for (int i = 0; i < Tags; i++) begin
+      if (in_use_q[i]) begin
+        slot_busy[tag_slot_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  a_idle_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (idle_o & slot_busy) == '0);
 
 `endif
 

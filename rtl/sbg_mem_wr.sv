@@ -10,10 +10,10 @@ module sbg_mem_wr
     parameter type         wr_req_t     = mem_wr_req_t,
     parameter int unsigned TrackEntries = 12
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input mem_range_t [NumRanges-1:0] ranges_i,
-    input logic                       job_abort_i,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input mem_range_t [NumSlots-1:0][NumRanges-1:0] ranges_i,
+    input logic       [NumSlots-1:0]                job_abort_i,
 
     // clients
     input  logic    [NumWrClients-1:0] wr_req_valid_i,
@@ -50,12 +50,14 @@ module sbg_mem_wr
     input  logic  [           1:0] m_axi_bresp_i,
 
     // status and faults
-    output logic       idle_o,
-    output logic       range_fault_o,
-    output addr_t      range_fault_addr_o,
-    output logic       resp_fault_o,
-    output mem_fault_e resp_fault_kind_o,
-    output addr_t      resp_fault_addr_o
+    output logic       [NumSlots-1:0] idle_o,
+    output logic                      range_fault_o,
+    output slot_t                     range_fault_slot_o,
+    output addr_t                     range_fault_addr_o,
+    output logic                      resp_fault_o,
+    output slot_t                     resp_fault_slot_o,
+    output mem_fault_e                resp_fault_kind_o,
+    output addr_t                     resp_fault_addr_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -63,7 +65,7 @@ module sbg_mem_wr
   // Sizes and types
   // ==========================================================================
 
-  localparam int unsigned SlotWidth = $clog2(TrackEntries);
+  localparam int unsigned EntryWidth = $clog2(TrackEntries);
   localparam int unsigned CountWidth = $clog2(Cfg.MaxWrites + 1);
   localparam int unsigned ClientWidth = $clog2(NumWrClients);
   localparam int unsigned LineLsb = 6;
@@ -77,7 +79,7 @@ module sbg_mem_wr
   localparam logic [3:0] CacheBufferable = 4'b0011;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
-  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [AddrWidth-LineLsb-1:0] line_addr_t;
@@ -103,6 +105,11 @@ module sbg_mem_wr
 
   localparam count_t MaxOutstanding = count_t'(Cfg.MaxWrites);
 
+  // The job unit's writes may use every write. The other clients together
+  // hold one fewer, counted from the pick to the response, so a completion
+  // record never waits on another slot's writes.
+  localparam count_t MaxShared = count_t'(Cfg.MaxWrites - 1);
+
   function automatic client_t client_index(logic [NumWrClients-1:0] onehot);
     client_t index = '0;
     for (int i = 0; i < NumWrClients; i++) begin
@@ -121,18 +128,20 @@ module sbg_mem_wr
   // so that a later read of the same line is held.
   logic       [TrackEntries-1:0] track_valid_q;
   beat_addr_t [TrackEntries-1:0] track_addr_q;
+  slot_t      [TrackEntries-1:0] track_slot_q;
+  logic       [TrackEntries-1:0] track_job_q;
   logic       [TrackEntries-1:0] track_alloc;
   logic       [TrackEntries-1:0] track_free;
-  logic                          any_slot;
-  slot_t                         free_slot;
+  logic                          any_entry;
+  entry_t                        free_entry;
 
   always_comb begin
-    any_slot  = 1'b0;
-    free_slot = '0;
+    any_entry  = 1'b0;
+    free_entry = '0;
     for (int i = TrackEntries - 1; i >= 0; i--) begin
       if (!track_valid_q[i]) begin
-        any_slot  = 1'b1;
-        free_slot = slot_t'(i);
+        any_entry  = 1'b1;
+        free_entry = entry_t'(i);
       end
     end
   end
@@ -155,25 +164,32 @@ module sbg_mem_wr
   logic         [NumWrClients-1:0] eligible;
   logic         [NumWrClients-1:0] pick_gnt;
   logic         [NumWrClients-1:0] checking;
+  logic         [NumWrClients-1:0] aborting;
   logic                            pick;
   wr_req_t                         pick_req;
   logic                            pick_refused;
+  count_t                          shared_count;
+  logic                            shared_room;
 
   logic                            s1_valid_q;
   client_t                         s1_client_q;
-  write_class_t                    s1_class_q;
+  slot_t                           s1_slot_q;
   beat_addr_t                      s1_addr_q;
   logic                            s1_line_q;
+  logic                            s1_kill;
   logic                            s1_advance;
 
   logic                            s2_valid_q;
   client_t                         s2_client_q;
+  slot_t                           s2_slot_q;
   logic                            s2_line_q;
+  logic                            s2_kill;
   logic                            s2_leave;
 
   logic         [NumWrClients-1:0] ready_q;
   logic                            load_q;
   client_t                         load_client_q;
+  slot_t                           load_slot_q;
   logic                            upper_due_q;
 
   always_comb begin
@@ -187,10 +203,32 @@ module sbg_mem_wr
     if (load_q || upper_due_q) begin
       checking[load_client_q] = 1'b1;
     end
+    for (int c = 0; c < NumWrClients; c++) begin
+      aborting[c] = job_abort_i[wr_req_i[c].slot];
+    end
   end
 
-  assign eligible = wr_req_valid_i & ~checking;
-  assign pick     = (!s1_valid_q || s1_advance) && !job_abort_i && (eligible != '0);
+  // writes of the shared clients from the pick to the response
+  always_comb begin
+    shared_count = count_t'(s1_valid_q && (s1_client_q != client_t'(WrJob))) +
+                   count_t'(s2_valid_q && (s2_client_q != client_t'(WrJob))) +
+                   count_t'(load_q && (load_client_q != client_t'(WrJob)));
+    for (int e = 0; e < TrackEntries; e++) begin
+      shared_count = shared_count + count_t'(track_valid_q[e] && !track_job_q[e]);
+    end
+    shared_room = shared_count < MaxShared;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumWrClients; c++) begin
+      eligible[c] = wr_req_valid_i[c] && !checking[c] && !aborting[c] &&
+                    ((c == WrJob) || shared_room);
+    end
+  end
+
+  assign s1_kill    = s1_valid_q && job_abort_i[s1_slot_q];
+  assign s1_advance = s1_valid_q && !s1_kill && (!s2_valid_q || s2_leave);
+  assign pick       = (!s1_valid_q || s1_kill || s1_advance) && (eligible != '0);
 
   sbg_rr_arb #(
       .N(NumWrClients)
@@ -211,16 +249,12 @@ module sbg_mem_wr
     end
   end
 
-  assign s1_advance = s1_valid_q && (!s2_valid_q || s2_leave);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-    end else if (job_abort_i) begin
-      s1_valid_q <= 1'b0;
     end else if (pick) begin
       s1_valid_q <= 1'b1;
-    end else if (s1_advance) begin
+    end else if (s1_advance || s1_kill) begin
       s1_valid_q <= 1'b0;
     end
   end
@@ -235,20 +269,23 @@ module sbg_mem_wr
   always_ff @(posedge clk_i) begin
     if (pick) begin
       s1_client_q <= client_index(pick_gnt);
-      s1_class_q  <= write_class_t'(pick_req.rng);
+      s1_slot_q   <= pick_req.slot;
       s1_addr_q   <= beat_addr_t'(pick_req.addr >> BeatLsb) | beat_addr_t'(pick_refused);
       s1_line_q   <= pick_req.line || pick_refused;
     end
   end
 
+  // The guard selects the range as the request enters stage 1.
   logic range_ok;
 
   sbg_mem_guard u_guard (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .ranges_i(ranges_i),
+      .select_i(pick),
+      .slot_i  (pick_req.slot),
+      .rng_i   (mem_range_e'(write_class_t'(pick_req.rng))),
       .load_i  (s1_advance),
-      .rng_i   (mem_range_e'(s1_class_q)),
       .addr_i  ({s1_addr_q, BeatLsb'(0)}),
       .line_i  (s1_line_q),
       .ok_o    (range_ok)
@@ -263,15 +300,14 @@ module sbg_mem_wr
   logic s2_drop;
   logic s2_accept;
 
-  assign s2_drop = s2_valid_q && !job_abort_i && !range_ok;
-  assign s2_accept = s2_valid_q && !job_abort_i && range_ok && any_slot && !load_q
+  assign s2_kill = s2_valid_q && job_abort_i[s2_slot_q];
+  assign s2_drop = s2_valid_q && !s2_kill && !range_ok;
+  assign s2_accept = s2_valid_q && !s2_kill && range_ok && any_entry && !load_q
                      && (!buffer_valid_q || buffer_pop);
-  assign s2_leave = s2_drop || s2_accept;
+  assign s2_leave = s2_kill || s2_drop || s2_accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else if (job_abort_i) begin
       s2_valid_q <= 1'b0;
     end else if (s1_advance) begin
       s2_valid_q <= 1'b1;
@@ -283,6 +319,7 @@ module sbg_mem_wr
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
       s2_client_q <= s1_client_q;
+      s2_slot_q   <= s1_slot_q;
       s2_line_q   <= s1_line_q;
     end
   end
@@ -293,7 +330,8 @@ module sbg_mem_wr
   // its first W beat is taken, because its upper beat is read from the client
   // port when that beat goes. The client holds the request until then and is
   // not picked again before the handshake.
-  logic upper_load;
+  logic  upper_load;
+  slot_t buffer_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,17 +341,19 @@ module sbg_mem_wr
       if (s2_drop || (s2_accept && !s2_line_q)) begin
         ready_q[s2_client_q] <= 1'b1;
       end
-      if (upper_load && upper_due_q && !job_abort_i) begin
+      if (upper_load && upper_due_q && !job_abort_i[buffer_slot_q]) begin
         ready_q[load_client_q] <= 1'b1;
       end
     end
   end
 
-  // Requests are taken and dropped during an abort so that no client stalls.
-  assign wr_req_ready_o     = job_abort_i ? '1 : ready_q;
+  // Requests of an aborting slot are taken and dropped so that no client
+  // stalls.
+  assign wr_req_ready_o     = ready_q | aborting;
 
   // The client still holds the request, so the fault address is its own.
   assign range_fault_o      = s2_drop;
+  assign range_fault_slot_o = s2_slot_q;
   assign range_fault_addr_o = wr_req_i[s2_client_q].addr;
 
   // ==========================================================================
@@ -327,7 +367,7 @@ module sbg_mem_wr
   /* verilator lint_off UNUSEDSIGNAL */  // the range class was used in stage 1
   wr_req_t                    load_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  slot_t                      buffer_slot_q;
+  entry_t                     buffer_entry_q;
   beat_addr_t                 buffer_addr_q;
   logic                       buffer_line_q;
   logic       [DataWidth-1:0] beat_data_q;
@@ -336,7 +376,7 @@ module sbg_mem_wr
   logic                       w_beat_q;
 
   assign load_req    = wr_req_i[load_client_q];
-  assign buffer_load = load_q && !job_abort_i;
+  assign buffer_load = load_q && !job_abort_i[load_slot_q];
   assign upper_load  = w_fire && !w_beat_q && buffer_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,7 +393,7 @@ module sbg_mem_wr
       end
       if (buffer_load) begin
         upper_due_q <= load_req.line;
-      end else if (upper_load || job_abort_i) begin
+      end else if (upper_load || job_abort_i[buffer_slot_q]) begin
         upper_due_q <= 1'b0;
       end
     end
@@ -367,16 +407,18 @@ module sbg_mem_wr
   always_ff @(posedge clk_i) begin
     if (s2_accept) begin
       load_client_q <= s2_client_q;
+      load_slot_q   <= s2_slot_q;
     end
     if (buffer_load) begin
-      buffer_slot_q <= free_slot;
-      buffer_addr_q <= beat_addr_t'(load_req.addr >> BeatLsb);
+      buffer_entry_q <= free_entry;
+      buffer_slot_q  <= load_slot_q;
+      buffer_addr_q  <= beat_addr_t'(load_req.addr >> BeatLsb);
       buffer_line_q <= load_req.line;
       beat_data_q   <= load_req.data[0+:DataWidth];
       beat_strb_q   <= word_strobes(load_req.strb[0+:StrbWidth]);
     end else if (upper_load) begin
       beat_data_q <= load_req.data[DataWidth+:DataWidth];
-      beat_strb_q <= (upper_due_q && !job_abort_i) ? word_strobes(
+      beat_strb_q <= (upper_due_q && !job_abort_i[buffer_slot_q]) ? word_strobes(
           load_req.strb[StrbWidth+:StrbWidth]
       ) : '0;
     end
@@ -396,11 +438,11 @@ module sbg_mem_wr
 
   // An AW already presented stays valid through an abort, as AXI requires.
   assign m_axi_awvalid_o = buffer_valid_q && !aw_done_q &&
-                           (aw_hold_q || (!job_abort_i && (outstanding_q < MaxOutstanding) &&
-                                          !head_wait_i));
+                           (aw_hold_q || (!job_abort_i[buffer_slot_q] &&
+                                          (outstanding_q < MaxOutstanding) && !head_wait_i));
   assign head_addr_o = {buffer_addr_q, BeatLsb'(0)};
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
-  assign buffer_drop = buffer_valid_q && !aw_done_q && !aw_hold_q && job_abort_i;
+  assign buffer_drop = buffer_valid_q && !aw_done_q && !aw_hold_q && job_abort_i[buffer_slot_q];
 
   assign m_axi_wvalid_o = buffer_valid_q && aw_done_q;
   assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
@@ -445,8 +487,8 @@ module sbg_mem_wr
 
   logic        b_valid_q;
   logic  [1:0] b_resp_q;
-  slot_t       b_slot;
-  logic        b_slot_valid;
+  entry_t      b_entry;
+  logic        b_entry_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -462,20 +504,21 @@ module sbg_mem_wr
 
   assign m_axi_bready_o = axi_ready_i;
 
-  // slots of issued writes, oldest first
+  // Writes share one ID, so their responses come in issue order. The queue
+  // names the tracker entry, and with it the slot, of each response.
   /* verilator lint_off PINCONNECTEMPTY */  // the queue count is not needed
   sbg_fifo #(
-      .T    (slot_t),
+      .T    (entry_t),
       .Depth(Cfg.MaxWrites)
   ) u_b_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
       .in_valid_i (aw_fire),
-      .in_data_i  (buffer_slot_q),
+      .in_data_i  (buffer_entry_q),
       .in_ready_o (b_push_ready),
-      .out_valid_o(b_slot_valid),
-      .out_data_o (b_slot),
+      .out_valid_o(b_entry_valid),
+      .out_data_o (b_entry),
       .out_ready_i(b_valid_q),
       .count_o    ()
   );
@@ -489,20 +532,24 @@ module sbg_mem_wr
     end
   end
 
-  // The slot index is wider than the tracker, so the read is decoded entry by
+  // The entry index is wider than the tracker, so the read is decoded entry by
   // entry and a code past the last entry selects nothing.
   beat_addr_t b_addr;
+  slot_t      b_slot;
 
   always_comb begin
     b_addr = '0;
+    b_slot = '0;
     for (int i = 0; i < TrackEntries; i++) begin
-      if (b_slot == slot_t'(i)) begin
+      if (b_entry == entry_t'(i)) begin
         b_addr = track_addr_q[i];
+        b_slot = track_slot_q[i];
       end
     end
   end
 
   assign resp_fault_o      = b_valid_q && b_resp_q[1];
+  assign resp_fault_slot_o = b_slot;
   assign resp_fault_kind_o = (b_resp_q == RespSlvErr) ? FaultSlvErr : FaultDecErr;
   assign resp_fault_addr_o = {b_addr, BeatLsb'(0)};
 
@@ -512,9 +559,9 @@ module sbg_mem_wr
 
   always_comb begin
     for (int i = 0; i < TrackEntries; i++) begin
-      track_alloc[i] = buffer_load && (free_slot == slot_t'(i));
-      track_free[i]  = (buffer_drop && (buffer_slot_q == slot_t'(i))) ||
-                       (b_valid_q && (b_slot == slot_t'(i)));
+      track_alloc[i] = buffer_load && (free_entry == entry_t'(i));
+      track_free[i]  = (buffer_drop && (buffer_entry_q == entry_t'(i))) ||
+                       (b_valid_q && (b_entry == entry_t'(i)));
     end
   end
 
@@ -530,11 +577,33 @@ module sbg_mem_wr
     for (int i = 0; i < TrackEntries; i++) begin
       if (track_alloc[i]) begin
         track_addr_q[i] <= beat_addr_t'(load_req.addr >> BeatLsb);
+        track_slot_q[i] <= load_slot_q;
+        track_job_q[i]  <= load_client_q == client_t'(WrJob);
       end
     end
   end
 
-  assign idle_o = (track_valid_q == '0);
+  // A slot is idle when no tracker entry holds a write of it. The flags are
+  // taken from the next state, so a write loaded now makes its slot busy in
+  // the next cycle.
+  logic [NumSlots-1:0] idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '1;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        idle_q[s] <= !(buffer_load && (load_slot_q == slot_t'(s)));
+        for (int i = 0; i < TrackEntries; i++) begin
+          if (track_valid_q[i] && !track_free[i] && (track_slot_q[i] == slot_t'(s))) begin
+            idle_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign idle_o = idle_q;
 
   // ==========================================================================
   // Assertions
@@ -572,7 +641,7 @@ module sbg_mem_wr
     s2_range_check = '0;
     for (int r = 0; r < NumRanges; r++) begin
       if (s2_rng_check_q == mem_range_e'(r)) begin
-        s2_range_check = ranges_i[r];
+        s2_range_check = ranges_i[s2_slot_q][r];
       end
     end
   end
@@ -590,6 +659,7 @@ module sbg_mem_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pick |-> (pick_req.rng < mem_range_e'(NumRanges)));
 
+  // every write is taken inside its own slot's range for its class
   a_accept_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_accept |-> ((s2_rng_check_q < mem_range_e'(2 ** WriteClassWidth)) &&
@@ -614,21 +684,21 @@ module sbg_mem_wr
 
   a_word_strobes_upper :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (upper_load && upper_due_q && !job_abort_i) |->
+                   (upper_load && upper_due_q && !job_abort_i[buffer_slot_q]) |->
                    whole_words(
       load_req.strb[StrbWidth+:StrbWidth]
   ));
 
-  a_slots_in_tracker :
+  a_entries_in_tracker :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (32'(free_slot) < TrackEntries) &&
-                   (!buffer_valid_q || (32'(buffer_slot_q) < TrackEntries)) &&
-                   (!b_slot_valid || (32'(b_slot) < TrackEntries)));
+                   (32'(free_entry) < TrackEntries) &&
+                   (!buffer_valid_q || (32'(buffer_entry_q) < TrackEntries)) &&
+                   (!b_entry_valid || (32'(b_entry) < TrackEntries)));
 
   // a client may withdraw its request when an abort starts
   a_checked_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (s2_valid_q && !job_abort_i) |-> (wr_req_valid_i[s2_client_q] && (s2_req.addr == s2_addr_check_q)
+                   (s2_valid_q && !job_abort_i[s2_slot_q]) |-> (wr_req_valid_i[s2_client_q] && (s2_req.addr == s2_addr_check_q)
                                    && (s2_req.line == s2_line_check_q)));
 
   a_loaded_request_held :
@@ -639,7 +709,7 @@ module sbg_mem_wr
 
   a_upper_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (upper_due_q && !job_abort_i) |-> (wr_req_valid_i[load_client_q] &&
+                   (upper_due_q && !job_abort_i[buffer_slot_q]) |-> (wr_req_valid_i[load_client_q] &&
                                                       !wr_req_ready_o[load_client_q] &&
                                                       load_req.line &&
                                                       (load_req.addr == head_addr_o)));
@@ -648,8 +718,8 @@ module sbg_mem_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    upper_due_q |-> (buffer_valid_q && buffer_line_q && !w_beat_q));
 
-  a_load_has_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_load |-> any_slot);
+  a_load_has_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_load |-> any_entry);
 
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -678,7 +748,7 @@ module sbg_mem_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> b_push_ready);
 
   a_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> b_slot_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> b_entry_valid);
 
   a_bid_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -692,7 +762,26 @@ module sbg_mem_wr
 
   a_no_aw_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (job_abort_i && m_axi_awvalid_o) |-> aw_hold_q);
+                   (job_abort_i[buffer_slot_q] && m_axi_awvalid_o) |-> aw_hold_q);
+
+  // the shared clients leave one write for the job unit
+  a_shared_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shared_count <= MaxShared);
+
+  // a slot with a write in the tracker is not idle
+  logic [NumSlots-1:0] slot_busy;
+
+  always_comb begin
+    slot_busy = '0;
+    for (int i = 0; i < TrackEntries; i++) begin
+      if (track_valid_q[i]) begin
+        slot_busy[track_slot_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  a_idle_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (idle_o & slot_busy) == '0);
 `endif
 
 endmodule

@@ -7,11 +7,12 @@ module fv_mem
 (
     input logic                             clk_i,
     input logic                             rst_ni,
-    input logic                             job_load_i,
-    input logic                             job_abort_i,
+    input logic        [      NumSlots-1:0] job_load_i,
+    input logic        [      NumSlots-1:0] job_abort_i,
     input logic        [  NumRdClients-1:0] rd_req_valid_in,
     input mem_rd_req_t [  NumRdClients-1:0] rd_req_in,
     input logic        [NumRoomClasses-1:0] rd_room_in,
+    input addr_t       [  NumRdClients-1:0] rd_fault_addr_i,
     input logic        [NumRoomClasses-1:0] consume_i,
     input logic        [NumRoomClasses-1:0] one_line_i,
     input logic        [  NumWrClients-1:0] wr_req_valid_in,
@@ -38,6 +39,7 @@ module fv_mem
   // not depend on the sizes.
   localparam sbg_cfg_t FvCfg = '{
       NumInstances: 4,
+      NumSlots: 2,
       ReadTags: 4,
       MaxWrites: 2,
       ScanIngestTagCap: 2,
@@ -51,6 +53,8 @@ module fv_mem
       StackEntries: 512,
       StackHighMark: 496,
       StackLowMark: 16,
+      StackSplitHighMark: 240,
+      LiveSplitShare: 8,
       DescEntries: 64,
       ScanLines: 16,
       ScanHeaderReads: 13,
@@ -69,7 +73,7 @@ module fv_mem
 
   typedef logic [CountWidth-1:0] count_t;
 
-  mem_range_t  [     NumRanges-1:0] ranges_i;
+  mem_range_t  [NumSlots-1:0][NumRanges-1:0] ranges_i;
   mem_rd_req_t [  NumRdClients-1:0] rd_req_i;
   logic        [  NumRdClients-1:0] rd_req_valid_i;
   logic        [  NumWrClients-1:0] wr_req_valid_i;
@@ -81,8 +85,8 @@ module fv_mem
   logic        [  NumRdClients-1:0] rd_rsp_valid;
   mem_rd_rsp_t                      rd_rsp;
   logic        [  NumWrClients-1:0] wr_req_ready;
-  logic                             rd_idle;
-  logic                             wr_idle;
+  logic        [      NumSlots-1:0] rd_idle;
+  logic        [      NumSlots-1:0] wr_idle;
   logic                             fault_valid;
   mem_fault_t                       fault;
 
@@ -113,6 +117,7 @@ module fv_mem
       .rd_rsp_valid_o (rd_rsp_valid),
       .rd_rsp_o       (rd_rsp),
       .rd_room_i      (rd_room),
+      .rd_fault_addr_i(rd_fault_addr_i),
       .wr_req_valid_i (wr_req_valid_i),
       .wr_req_i       (wr_req_i),
       .wr_req_ready_o (wr_req_ready),
@@ -198,10 +203,11 @@ module fv_mem
 
   // Ranges are constants here, so the solver compares against constants. The
   // range check is proven for any ranges by the guard proof. Each range ends
-  // half a line past a line boundary.
-  function automatic mem_range_t fixed_range(int r);
+  // half a line past a line boundary, and a slot 1 range overlaps the slot 0
+  // range of its class by half its size.
+  function automatic mem_range_t fixed_range(int s, int r);
     mem_range_t range;
-    range.base  = addr_t'(r + 1) << 12;
+    range.base  = (addr_t'(r + 1) << 12) + addr_t'(s * 'h200);
     range.limit = {1'b0, range.base} + 49'h420;
     return range;
   endfunction
@@ -223,8 +229,10 @@ module fv_mem
   endfunction
 
   always_comb begin
-    for (int r = 0; r < NumRanges; r++) begin
-      ranges_i[r] = fixed_range(r);
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int r = 0; r < NumRanges; r++) begin
+        ranges_i[s][r] = fixed_range(s, r);
+      end
     end
     rd_req_i   = rd_req_in;
     wr_req_i   = wr_req_in;
@@ -256,9 +264,23 @@ module fv_mem
       if (past_valid && wr_wait_q[c]) begin
         assume (wr_req_valid_in[c]);
         assume (wr_req_i[c].rng == wr_held_q[c].rng);
+        assume (wr_req_i[c].slot == wr_held_q[c].slot);
         assume (wr_req_i[c].addr == wr_held_q[c].addr);
         assume (wr_req_i[c].line == wr_held_q[c].line);
       end
+    end
+  end
+
+  // The job unit ends a slot's abort only once the slot's reads are idle.
+  logic [NumSlots-1:0] job_abort_q;
+
+  always_ff @(posedge clk_i) begin
+    job_abort_q <= job_abort_i;
+  end
+
+  always_comb begin
+    if (past_valid && rst_ni) begin
+      assume ((job_abort_q & ~job_abort_i & ~rd_idle) == '0);
     end
   end
 
@@ -332,15 +354,16 @@ module fv_mem
   // ==========================================================================
 
   // Every AR or AW of the symbolic address and size is matched by an earlier,
-  // distinct request of that address and size inside its range. A read counts
-  // when it is accepted. A write counts when its client first presents it,
-  // because a line write is handed over only after its first W beat.
-  function automatic logic in_range(mem_range_e rng, addr_t addr, logic line);
+  // distinct request of that address and size inside its own slot's range for
+  // its class. A read counts when it is accepted. A write counts when its
+  // client first presents it, because a line write is handed over only after
+  // its first W beat.
+  function automatic logic in_range(slot_t slot, mem_range_e rng, addr_t addr, logic line);
     logic [AddrWidth:0] last_byte;
     last_byte = {1'b0, addr} + (line ? 49'd63 : 49'd31);
     return (rng < mem_range_e'(NumRanges)) && (addr[4:0] == '0) && !(line && addr[5]) &&
-           (ranges_i[rng].base <= addr) &&
-           (last_byte < ranges_i[rng].limit);
+           (ranges_i[slot][rng].base <= addr) &&
+           (last_byte < ranges_i[slot][rng].limit);
   endfunction
 
   count_t rd_good_q;
@@ -353,20 +376,20 @@ module fv_mem
   always_comb begin
     rd_good_add = '0;
     for (int c = 0; c < NumRdClients; c++) begin
-      if (rd_req_valid_i[c] && rd_req_ready[c] && !job_abort_i &&
+      if (rd_req_valid_i[c] && rd_req_ready[c] && !job_abort_i[rd_req_i[c].slot] &&
           (rd_req_i[c].addr == sym_addr_i) && (rd_req_i[c].line == sym_line_i) &&
           in_range(
-              rd_req_i[c].rng, rd_req_i[c].addr, rd_req_i[c].line
+              rd_req_i[c].slot, rd_req_i[c].rng, rd_req_i[c].addr, rd_req_i[c].line
           )) begin
         rd_good_add = rd_good_add + 1'b1;
       end
     end
     wr_good_add = '0;
     for (int c = 0; c < NumWrClients; c++) begin
-      if (wr_req_valid_i[c] && !(past_valid && wr_wait_q[c]) && !job_abort_i &&
+      if (wr_req_valid_i[c] && !(past_valid && wr_wait_q[c]) && !job_abort_i[wr_req_i[c].slot] &&
           (wr_req_i[c].addr == sym_addr_i) && (wr_req_i[c].line == sym_line_i) &&
           in_range(
-              wr_req_i[c].rng, wr_req_i[c].addr, wr_req_i[c].line
+              wr_req_i[c].slot, wr_req_i[c].rng, wr_req_i[c].addr, wr_req_i[c].line
           )) begin
         wr_good_add = wr_good_add + 1'b1;
       end
@@ -392,16 +415,15 @@ module fv_mem
   end
 
 `ifdef FV_RANGE
-  always_comb begin
-    if (rst_ni && past_valid) begin
-      if (ar_fire && (araddr == sym_addr_i) && (arlen[0] == sym_line_i)) begin
-        assert (ar_sym_q < rd_good_q);
-      end
-      if (aw_fire && (awaddr == sym_addr_i) && (awlen[0] == sym_line_i)) begin
-        assert (aw_sym_q < wr_good_q);
-      end
-    end
-  end
+  a_read_in_own_range :
+  assert property (@(posedge clk_i)
+                   !(rst_ni && past_valid && ar_fire && (araddr == sym_addr_i) &&
+                     (arlen[0] == sym_line_i)) || (ar_sym_q < rd_good_q));
+
+  a_write_in_own_range :
+  assert property (@(posedge clk_i)
+                   !(rst_ni && past_valid && aw_fire && (awaddr == sym_addr_i) &&
+                     (awlen[0] == sym_line_i)) || (aw_sym_q < wr_good_q));
 `endif
 
   // ==========================================================================
@@ -449,8 +471,10 @@ module fv_mem
     for (int k = 0; k < NumRoomClasses; k++) begin
       first_beat[k] = 1'b0;
     end
+    // a faulted line or a line of an aborting slot is dropped, not stored
     for (int c = 0; c < NumRdClients; c++) begin
-      if (rd_rsp_valid[c] && !rd_rsp.beat) begin
+      if (rd_rsp_valid[c] && !rd_rsp.beat && !rd_rsp.err && !rd_rsp.poison &&
+          !job_abort_i[rd_rsp.slot]) begin
         first_beat[room_class(c, rd_rsp.id[ScanKindLsb+:2])] = 1'b1;
       end
     end
@@ -519,11 +543,14 @@ module fv_mem
   logic   sym_second_due_q;
   addr_t  sym_addr_of_accept;
   logic   sym_line_of_accept;
+  slot_t  sym_slot_of_accept;
+  slot_t  sym_req_slot_q;
 
   always_comb begin
     sym_accept = 1'b0;
     for (int c = 0; c < NumRdClients; c++) begin
-      if ((3'(c) == sym_client_i) && rd_req_valid_i[c] && rd_req_ready[c] && !job_abort_i &&
+      if ((3'(c) == sym_client_i) && rd_req_valid_i[c] && rd_req_ready[c] &&
+          !job_abort_i[rd_req_i[c].slot] &&
           (rd_req_i[c].id == sym_id_i)) begin
         sym_accept = 1'b1;
       end
@@ -548,7 +575,7 @@ module fv_mem
       sym_second_due_q <= 1'b0;
     end else begin
       sym_open_q <= sym_open_q + count_t'(sym_accept) - count_t'(sym_deliver && rd_rsp.last);
-      sym_second_due_q <= sym_deliver && !rd_rsp.last && !job_abort_i && !job_load_i;
+      sym_second_due_q <= sym_deliver && !rd_rsp.last;
       if (sym_accept) begin
         sym_beat_q <= 1'b0;
       end else if (sym_deliver) begin
@@ -561,70 +588,162 @@ module fv_mem
     if (sym_accept) begin
       sym_req_addr_q <= sym_addr_of_accept;
       sym_req_line_q <= sym_line_of_accept;
+      sym_req_slot_q <= sym_slot_of_accept;
     end
   end
 
   always_comb begin
     sym_addr_of_accept = '0;
     sym_line_of_accept = 1'b0;
+    sym_slot_of_accept = '0;
     for (int c = 0; c < NumRdClients; c++) begin
       if (3'(c) == sym_client_i) begin
         sym_addr_of_accept = rd_req_i[c].addr;
         sym_line_of_accept = rd_req_i[c].line;
+        sym_slot_of_accept = rd_req_i[c].slot;
       end
     end
   end
 
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic checking;
+
+  assign checking = rst_ni && past_valid;
+
 `ifdef FV_TAGS
-  always_comb begin
-    if (rst_ni && past_valid) begin
-      if (arvalid) begin
-        assert (!open_q[arid[1:0]]);
-        assert (arid < AxiIdWidth'(Tags));
-      end
-    end
-  end
+  a_ar_tag_free :
+  assert property (@(posedge clk_i) !(checking && arvalid) || !open_q[arid[1:0]]);
+
+  a_ar_id_is_tag :
+  assert property (@(posedge clk_i) !(checking && arvalid) || (arid < AxiIdWidth'(Tags)));
 `endif
 
 `ifdef FV_RESPONSES
+  // the line flags and slot of the first beat, for the second
+  logic  beat_err_q;
+  logic  beat_poison_q;
+  slot_t beat_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    beat_err_q    <= rd_rsp.err;
+    beat_poison_q <= rd_rsp.poison;
+    beat_slot_q   <= rd_rsp.slot;
+  end
+
+  logic [NumRoomClasses-1:0] start_without_room;
+  logic [NumRoomClasses-1:0] start_past_store;
+
   always_comb begin
-    if (rst_ni && past_valid) begin
-      assert ((rd_rsp_valid & (rd_rsp_valid - 1'b1)) == '0);
-      if (sym_deliver) begin
-        assert (sym_open_q == count_t'(1));
-        assert (rd_rsp.beat == sym_beat_q);
-        assert (rd_rsp.last == (rd_rsp.beat == sym_req_line_q));
-        assert (rd_rsp.data[SmallBits-1:0] ==
-                sym_req_addr_q[SmallBits-1:0] + (rd_rsp.beat ? SmallBits'(32) : SmallBits'(0)));
-      end
-      if (sym_second_due_q && !job_abort_i && !job_load_i) begin
-        assert (sym_deliver && rd_rsp.beat);
-      end
-      // a line starts with room, its beats come on consecutive cycles, and no
-      // other line is presented between them
-      if (beat_due_q && !job_abort_i && !job_load_i) begin
-        assert (rd_rsp_valid == (NumRdClients'(1) << beat_client_q));
-        assert (rd_rsp.beat && rd_rsp.last && (rd_rsp.id == beat_id_q));
-      end
-      if (beat_due_q && (rd_rsp_valid != '0)) begin
-        assert (rd_rsp.beat);
-      end
-      for (int k = 0; k < NumRoomClasses; k++) begin
-        if (first_beat[k]) begin
-          assert (room_past_q[k]);
-          assert (stored_q[k] < client_lines[k]);
-        end
-      end
+    for (int k = 0; k < NumRoomClasses; k++) begin
+      start_without_room[k] = first_beat[k] && !room_past_q[k];
+      start_past_store[k]   = first_beat[k] && (stored_q[k] >= client_lines[k]);
     end
   end
+
+  a_rsp_one_client :
+  assert property (@(posedge clk_i) !checking || ((rd_rsp_valid & (rd_rsp_valid - 1'b1)) == '0));
+
+  a_rsp_open :
+  assert property (@(posedge clk_i) !(checking && sym_deliver) || (sym_open_q == count_t'(1)));
+
+  a_rsp_beat_order :
+  assert property (@(posedge clk_i) !(checking && sym_deliver) || (rd_rsp.beat == sym_beat_q));
+
+  a_rsp_last :
+  assert property (@(posedge clk_i)
+                   !(checking && sym_deliver) || (rd_rsp.last == (rd_rsp.beat == sym_req_line_q)));
+
+  a_rsp_data :
+  assert property (@(posedge clk_i)
+                   !(checking && sym_deliver) ||
+                   (rd_rsp.data[SmallBits-1:0] == sym_req_addr_q[SmallBits-1:0] +
+                                                  (rd_rsp.beat ? SmallBits'(32) : SmallBits'(0))));
+
+  a_rsp_slot :
+  assert property (@(posedge clk_i) !(checking && sym_deliver) || (rd_rsp.slot == sym_req_slot_q));
+
+  a_rsp_second_beat :
+  assert property (@(posedge clk_i) !(checking && sym_second_due_q) || (sym_deliver && rd_rsp.beat));
+
+  // a line's beats come on consecutive cycles with the same flags and slot,
+  // and no other line is presented between them
+  a_line_beats_next :
+  assert property (@(posedge clk_i)
+                   !(checking && beat_due_q) ||
+                   ((rd_rsp_valid == (NumRdClients'(1) << beat_client_q)) && rd_rsp.beat &&
+                    rd_rsp.last && (rd_rsp.id == beat_id_q)));
+
+  a_line_flags_kept :
+  assert property (@(posedge clk_i)
+                   !(checking && beat_due_q) ||
+                   ((rd_rsp.err == beat_err_q) && (rd_rsp.poison == beat_poison_q) &&
+                    (rd_rsp.slot == beat_slot_q)));
+
+  // a kept line starts only after a cycle with room, and fits its client
+  a_start_with_room :
+  assert property (@(posedge clk_i) !checking || (start_without_room == '0));
+
+  a_start_fits :
+  assert property (@(posedge clk_i) !checking || (start_past_store == '0));
 `endif
 
 `ifdef FV_WRITES
+  // The job unit writes only its completion ring class and the other client
+  // never does, so an AW outside those windows is a shared write.
   always_comb begin
-    if (rst_ni && past_valid) begin
-      assert (aw_open_q <= count_t'(FvCfg.MaxWrites));
+    if (wr_req_valid_in[WrJob]) begin
+      assume (wr_req_in[WrJob].rng == RngCplRing);
+    end
+    for (int c = 0; c < NumWrClients; c++) begin
+      if (c != WrJob && wr_req_valid_in[c]) begin
+        assume (wr_req_in[c].rng != RngCplRing);
+      end
     end
   end
+
+  localparam int unsigned KindDepth = 4;
+
+  logic [KindDepth-1:0] aw_shared_q;
+  logic [          2:0] aw_kinds_q;
+  logic                 aw_shared;
+
+  assign aw_shared = awaddr[15:12] != 4'(RngCplRing + 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_shared_q <= '0;
+      aw_kinds_q  <= '0;
+    end else begin
+      unique case ({
+        aw_fire, b_fire
+      })
+        2'b10: begin
+          aw_shared_q[aw_kinds_q[1:0]] <= aw_shared;
+          aw_kinds_q <= aw_kinds_q + 1'b1;
+        end
+        2'b01: begin
+          aw_shared_q <= aw_shared_q >> 1;
+          aw_kinds_q  <= aw_kinds_q - 1'b1;
+        end
+        2'b11: begin
+          aw_shared_q <= (aw_shared_q >> 1) |
+                         (KindDepth'(aw_shared) << (aw_kinds_q[1:0] - 2'd1));
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  a_writes_max :
+  assert property (@(posedge clk_i) !checking || (aw_open_q <= count_t'(FvCfg.MaxWrites)));
+
+  a_write_kept_for_job :
+  assert property (@(posedge clk_i)
+                   !checking || ($countones(aw_shared_q) <= FvCfg.MaxWrites - 1));
 `endif
 
 endmodule

@@ -2,8 +2,9 @@
 # guard.sby : range check pipeline equals the direct compare
 # ============================================================================
 
-# The two-stage check equals base <= addr and addr + size <= limit, for any
-# ranges at full width. Unbounded proof by k-induction, depth 4.
+# The three-stage check equals base <= addr and addr + size <= limit of the
+# range of the request's slot and class, for any ranges of both slots at full
+# width. Unbounded proof by k-induction, depth 4.
 
 [options]
 mode prove

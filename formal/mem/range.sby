@@ -1,10 +1,11 @@
 # ============================================================================
-# range.sby : addresses stay in the range of their request
+# range.sby : addresses stay in their slot's range
 # ============================================================================
 
 # Every AR and AW of the symbolic address and size is matched by an earlier,
-# distinct request of that address and size inside its range: a read from its
-# acceptance, a write from the cycle its client first presents it.
+# distinct request of that address and size inside its own slot's range for
+# its class: a read from its acceptance, a write from the cycle its client
+# first presents it. The two slots' ranges of a class overlap by half.
 # Bounded model check, depth 8 cycles from reset (four tags, two writes).
 # SYNTHESIS leaves out the concurrent assertions of the RTL, which are
 # checked in simulation.

@@ -1,8 +1,9 @@
 # ============================================================================
-# writes.sby : outstanding writes within MaxWrites
+# writes.sby : outstanding writes and the kept write
 # ============================================================================
 
-# Writes issued on AW without their B response never exceed MaxWrites.
+# Writes issued on AW without their B response never exceed MaxWrites, and
+# those of clients other than the job unit never exceed MaxWrites - 1.
 # Bounded model check, depth 20 cycles from reset (four tags, two writes).
 # SYNTHESIS leaves out the concurrent assertions of the RTL, which are
 # checked in simulation.
