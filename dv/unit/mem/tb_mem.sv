@@ -20,6 +20,9 @@ module tb_mem;
   localparam int unsigned OpenLimit = 8;
   localparam int unsigned WithholdCycles = 2500;
   localparam int unsigned StallAge = 1000;
+  localparam int unsigned NumWindows = NumSlots * NumRanges;
+  localparam int unsigned KeptWriteWait = 200;
+  localparam int unsigned AbortHoldCycles = 600;
 
   // client classes
   localparam mem_range_e RdRange[NumRdClients] = '{
@@ -40,6 +43,9 @@ module tb_mem;
     PhaseThroughput,
     PhaseWithhold,
     PhaseAbort,
+    PhaseSlots,
+    PhaseSlotAbort,
+    PhaseKeptWrite,
     PhaseDrain
   } phase_e;
 
@@ -52,9 +58,10 @@ module tb_mem;
 
   always #1 clk = ~clk;
 
-  mem_range_t  [     NumRanges-1:0] ranges;
-  logic                             job_load;
-  logic                             job_abort;
+  mem_range_t  [NumSlots-1:0][NumRanges-1:0] ranges;
+  logic        [NumSlots-1:0]                job_load;
+  logic        [NumSlots-1:0]                job_abort;
+  addr_t       [  NumRdClients-1:0] rd_fault_addr;
   logic        [  NumRdClients-1:0] rd_req_valid;
   mem_rd_req_t [  NumRdClients-1:0] rd_req;
   logic        [  NumRdClients-1:0] rd_req_ready;
@@ -64,8 +71,8 @@ module tb_mem;
   logic        [  NumWrClients-1:0] wr_req_valid;
   mem_wr_req_t [  NumWrClients-1:0] wr_req;
   logic        [  NumWrClients-1:0] wr_req_ready;
-  logic                             rd_idle;
-  logic                             wr_idle;
+  logic        [      NumSlots-1:0] rd_idle;
+  logic        [      NumSlots-1:0] wr_idle;
   logic                             fault_valid;
   mem_fault_t                       fault;
 
@@ -116,6 +123,7 @@ module tb_mem;
       .rd_rsp_valid_o (rd_rsp_valid),
       .rd_rsp_o       (rd_rsp),
       .rd_room_i      (rd_room),
+      .rd_fault_addr_i(rd_fault_addr),
       .wr_req_valid_i (wr_req_valid),
       .wr_req_i       (wr_req),
       .wr_req_ready_o (wr_req_ready),
@@ -163,14 +171,27 @@ module tb_mem;
   // Address map
   // ==========================================================================
 
-  function automatic addr_t range_base(int r);
-    return addr_t'(r + 1) << WindowShift;
+  // Each slot has a window per range class, window s * NumRanges + r.
+  function automatic int window(int s, int r);
+    return s * NumRanges + r;
+  endfunction
+
+  function automatic addr_t window_base(int w);
+    return addr_t'(w + 1) << WindowShift;
+  endfunction
+
+  function automatic addr_t range_base(int r, int s = 0);
+    return window_base(window(s, r));
   endfunction
 
   // Limits end half a line past the window, so a line at the end is outside
   // while a beat there is inside.
-  function automatic addr_t range_limit(int r);
-    return range_base(r) + addr_t'(WindowBeats * 32);
+  function automatic addr_t window_limit(int w);
+    return window_base(w) + addr_t'(WindowBeats * 32);
+  endfunction
+
+  function automatic addr_t range_limit(int r, int s = 0);
+    return window_limit(window(s, r));
   endfunction
 
   function automatic int beat_index(addr_t addr);
@@ -181,16 +202,33 @@ module tb_mem;
     return int'(addr >> WindowShift) - 1;
   endfunction
 
-  function automatic logic addr_known(addr_t addr);
-    return (range_of(addr) >= 0) && (range_of(addr) < NumRanges) &&
-        (addr >= range_base(range_of(addr))) && (addr < range_limit(range_of(addr)));
+  function automatic int class_of(addr_t addr);
+    return range_of(addr) % NumRanges;
   endfunction
 
-  // read errors on fixed beats of the heap and root windows
+  function automatic slot_t slot_of(addr_t addr);
+    return slot_t'(range_of(addr) / NumRanges);
+  endfunction
+
+  function automatic logic addr_known(addr_t addr);
+    return (range_of(addr) >= 0) && (range_of(addr) < NumWindows) &&
+        (addr >= window_base(range_of(addr))) && (addr < window_limit(range_of(addr)));
+  endfunction
+
+  // read errors on fixed beats of the heap and root windows, and of the
+  // spill, bitmap, live-byte and job ring windows when every client is to
+  // see faults
+  logic all_faults;
+
+  function automatic logic faulted_class(int r);
+    return (r == RngHeap || r == RngRoot) ||
+        (all_faults && (r == RngSpill || r == RngBitmap || r == RngLive || r == RngJobRing));
+  endfunction
+
   function automatic logic [1:0] beat_resp(addr_t addr);
-    int r = range_of(addr);
+    int r = class_of(addr);
     int k = beat_index(addr);
-    if (r == RngHeap || r == RngRoot) begin
+    if (faulted_class(r)) begin
       if (k == 26) return 2'b10;
       if (k == 30) return 2'b11;
     end
@@ -198,17 +236,28 @@ module tb_mem;
   endfunction
 
   function automatic logic beat_poison(addr_t addr);
-    int r = range_of(addr);
-    return (r == RngHeap || r == RngRoot) && (beat_index(addr) == 29);
+    int r = class_of(addr);
+    return faulted_class(r) && (beat_index(addr) == 29);
   endfunction
 
   function automatic logic [1:0] write_resp(addr_t addr);
-    int r = range_of(addr);
+    int r = class_of(addr);
     if (beat_index(addr) == 26) begin
       if (r == RngCplRing) return 2'b10;
       if (r == RngLive) return 2'b11;
     end
     return 2'b00;
+  endfunction
+
+  // fault kind of a read: a response error ranks above poison
+  function automatic mem_fault_e read_kind(addr_t addr, logic line);
+    logic err = 1'b0;
+    logic decerr = 1'b0;
+    for (int b = 0; b <= int'(line); b++) begin
+      err |= beat_resp(addr + 32 * b) != 2'b00;
+      decerr |= beat_resp(addr + 32 * b) == 2'b11;
+    end
+    return !err ? FaultPoison : decerr ? FaultDecErr : FaultSlvErr;
   endfunction
 
   function automatic beat_t initial_beat(int r, int k);
@@ -219,8 +268,8 @@ module tb_mem;
   // Memory: slave contents and reference history
   // ==========================================================================
 
-  beat_t memory [NumRanges][WindowBeats];
-  beat_t history[NumRanges][WindowBeats] [$];
+  beat_t memory [NumWindows][WindowBeats];
+  beat_t history[NumWindows][WindowBeats] [$];
 
   function automatic beat_t merge(beat_t old_data, beat_t new_data, logic [StrbWidth-1:0] strb);
     beat_t result = old_data;
@@ -231,7 +280,7 @@ module tb_mem;
   endfunction
 
   task automatic resync_history();
-    for (int r = 0; r < NumRanges; r++) begin
+    for (int r = 0; r < NumWindows; r++) begin
       for (int k = 0; k < WindowBeats; k++) begin
         history[r][k].delete();
         history[r][k].push_back(memory[r][k]);
@@ -252,12 +301,23 @@ module tb_mem;
   int unsigned                      outside_rate;
   logic                             stress;
   logic        [  NumRdClients-1:0] read_mask;
+  logic        [  NumWrClients-1:0] write_mask;
+  int unsigned                      slot1_rate;
+  logic                             kept_write_case;
+  logic                             b_hold;
+
+  // reads and writes open per slot, for the idle flags; a slot's figures
+  // are exact only until it aborts
+  int unsigned                      rd_open_slot   [NumSlots];
+  int unsigned                      wr_open_slot   [NumSlots];
+  logic        [      NumSlots-1:0] slot_exact;
 
   // outstanding reads per client and id
   logic                             open_valid     [  NumRdClients] [64];
   addr_t                            open_addr      [  NumRdClients] [64];
   logic                             open_line      [  NumRdClients] [64];
   logic                             open_beat      [  NumRdClients] [64];
+  slot_t                            open_slot      [  NumRdClients] [64];
   int                               open_floor     [  NumRdClients] [64] [2];
   int unsigned                      open_time      [  NumRdClients] [64];
   int unsigned                      open_count     [  NumRdClients];
@@ -275,12 +335,22 @@ module tb_mem;
   int                               second_client;
   int                               second_id;
 
-  // expected faults: kind, address, write
+  // expected faults: slot, kind, address, write
   typedef struct packed {
+    slot_t      slot;
     mem_fault_e kind;
     addr_t      addr;
     logic       write;
   } fault_key_t;
+
+  // the client side of read faults: the address of a read whose first beat
+  // is faulted, presented in the next cycle
+  logic        read_fault_due;
+  fault_key_t  read_fault_key;
+  int unsigned read_faults_at_once;
+  int unsigned client_faults     [NumRdClients];
+  int unsigned roomless_lines;
+  int unsigned aborted_lines;
 
   fault_key_t expected_faults[$];
   int unsigned fault_seen[4];
@@ -328,6 +398,7 @@ module tb_mem;
   write_txn_t  aw_queue      [ $];
   write_txn_t  b_queue       [ $];
   int unsigned writes_open;
+  int unsigned shared_open;
   int unsigned latency_min;
   int unsigned latency_span;
   int unsigned ready_percent;
@@ -348,6 +419,13 @@ module tb_mem;
     expected_faults.delete();
     r_active    = 1'b0;
     writes_open = 0;
+    shared_open = 0;
+    read_fault_due = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      rd_open_slot[s] = 0;
+      wr_open_slot[s] = 0;
+    end
+    slot_exact = '1;
     second_due  = 1'b0;
     for (int k = 0; k < NumRoomClasses; k++) stored[k] = 0;
     resync_history();
@@ -389,17 +467,19 @@ module tb_mem;
   // A request outside its range: past the limit, below the base, or a line
   // straddling the limit. Clients send only the nine range classes, and the
   // unit asserts that, so no unknown class is sent here.
-  function automatic void outside_request(input int r, input logic whole_line,
+  // A request in the other slot's window of its class is outside as well.
+  function automatic void outside_request(input int r, input int s, input logic whole_line,
                                           output mem_range_e rng, output addr_t addr,
                                           output logic line);
-    int pick = $urandom % 3;
+    int pick = $urandom % 4;
     rng  = mem_range_e'(r);
     line = whole_line || chance(50);
     case (pick)
-      0: addr = range_limit(r) + 32 * ($urandom % 2) + 64;
-      1: addr = range_base(r) - 64;
+      0: addr = range_limit(r, s) + 32 * ($urandom % 2) + 64;
+      1: addr = range_base(r, s) - 64;
+      2: addr = range_base(r, 1 - s) + addr_t'(64 * ($urandom % WindowLines));
       default: begin
-        addr = range_base(r) + addr_t'(2 * WindowLines * 32);
+        addr = range_base(r, s) + addr_t'(2 * WindowLines * 32);
         line = 1'b1;
       end
     endcase
@@ -409,17 +489,17 @@ module tb_mem;
   // A write that the unit refuses although its range would hold it: offset
   // bits set, a line at an odd beat, or the SATB buffer class, which is
   // only read.
-  function automatic void refused_write(input int r, output mem_range_e rng, output addr_t addr,
-                                        output logic line);
+  function automatic void refused_write(input int r, input int s, output mem_range_e rng,
+                                        output addr_t addr, output logic line);
     rng  = mem_range_e'(r);
     line = chance(50);
-    addr = range_base(r) + addr_t'(64 * ($urandom % WindowLines));
+    addr = range_base(r, s) + addr_t'(64 * ($urandom % WindowLines));
     case ($urandom % 3)
       0: addr = addr + addr_t'(4 * (1 + $urandom % 7));
       1: addr = addr + addr_t'(32);
       default: begin
         rng  = RngSatbBuf;
-        addr = range_base(RngSatbBuf) + addr_t'(64 * ($urandom % WindowLines));
+        addr = range_base(RngSatbBuf, s) + addr_t'(64 * ($urandom % WindowLines));
       end
     endcase
   endfunction
@@ -428,13 +508,20 @@ module tb_mem;
     return (addr[4:0] != '0) || (line && addr[5]);
   endfunction
 
-  function automatic void inside_request(input int r, input logic whole_line, output addr_t addr,
-                                         output logic line);
+  function automatic void inside_request(input int r, input int s, input logic whole_line,
+                                         output addr_t addr, output logic line);
     line = chance(50);
     if (stress) line = 1'b0;
     if (whole_line) line = 1'b1;
-    if (line) addr = range_base(r) + addr_t'(64 * ($urandom % WindowLines));
-    else addr = range_base(r) + addr_t'(32 * ($urandom % WindowBeats));
+    if (line) addr = range_base(r, s) + addr_t'(64 * ($urandom % WindowLines));
+    else addr = range_base(r, s) + addr_t'(32 * ($urandom % WindowBeats));
+  endfunction
+
+  // In the kept-write case the job unit writes in slot 0 and the other
+  // write clients in slot 1.
+  function automatic slot_t pick_slot(int c, logic write);
+    if (kept_write_case && write) return slot_t'(c != WrJob);
+    return slot_t'(chance(slot1_rate));
   endfunction
 
   // ==========================================================================
@@ -452,9 +539,22 @@ module tb_mem;
   endfunction
 
   task automatic step_read_clients();
+    // Clients present their read fault address in the cycle after a faulted
+    // first beat and noise at other times.
+    for (int c = 0; c < NumRdClients; c++) begin
+      rd_fault_addr[c] <= {$urandom, $urandom};
+    end
+
+    // the read fault of the first beat delivered last cycle
+    if (read_fault_due) begin
+      if (!fault_valid) fail("read fault not reported in the cycle after its first beat");
+      else if (fault == mem_fault_t'(read_fault_key)) read_faults_at_once++;
+    end
+    read_fault_due = 1'b0;
+
     // responses delivered in the cycle that ends now, all taken
-    if (second_due && !job_abort && !(rd_rsp_valid[second_client] && rd_rsp.beat &&
-                                      int'(rd_rsp.id) == second_id))
+    if (second_due && !(rd_rsp_valid[second_client] && rd_rsp.beat &&
+                        int'(rd_rsp.id) == second_id))
       fail("second beat of a line not in the next cycle");
     second_due = 1'b0;
     if (!$onehot0(rd_rsp_valid)) fail("response to more than one client");
@@ -466,15 +566,22 @@ module tb_mem;
         int    kind;
         addr_t beat_addr;
         logic  found;
+        logic  dropped;
         beat_count++;
-        if (job_abort) fail("response during abort");
         kind = int'(room_class(c, rd_rsp.id[ScanKindLsb+:2]));
+        // a faulted line or a line of an aborting slot is dropped by its client
+        dropped = rd_rsp.err || rd_rsp.poison || job_abort[rd_rsp.slot];
         if (!rd_rsp.beat) begin
-          stored[kind]++;
-          if (stored[kind] > capacity[kind])
-            fail($sformatf("class %0d: line delivered past its room", kind));
-          if (withheld[kind]) withheld_lines++;
-          else others_lines++;
+          if (dropped) begin
+            if (withheld[kind]) roomless_lines++;
+            if (job_abort[rd_rsp.slot]) aborted_lines++;
+          end else begin
+            stored[kind]++;
+            if (stored[kind] > capacity[kind])
+              fail($sformatf("class %0d: line delivered past its room", kind));
+            if (withheld[kind]) withheld_lines++;
+            else others_lines++;
+          end
         end
         if (!rd_rsp.last) begin
           second_due    = 1'b1;
@@ -485,6 +592,7 @@ module tb_mem;
           fail($sformatf("client %0d: response for id %0d not open", c, id));
           continue;
         end
+        if (rd_rsp.slot != open_slot[c][id]) fail("response slot wrong");
         if (rd_rsp.beat != open_beat[c][id]) fail("beat out of order");
         if (rd_rsp.last != (rd_rsp.beat == open_line[c][id])) fail("last flag wrong");
         beat_addr = open_addr[c][id] + (rd_rsp.beat ? 32 : 0);
@@ -506,10 +614,25 @@ module tb_mem;
           if (rd_rsp.err != exp_err || rd_rsp.poison != exp_poison)
             fail("err or poison flag wrong");
         end
+        if (!rd_rsp.beat && (rd_rsp.err || rd_rsp.poison)) begin
+          mem_fault_e fault_kind = read_kind(open_addr[c][id], open_line[c][id]);
+          read_fault_due = 1'b1;
+          read_fault_key = '{
+              slot: open_slot[c][id],
+              kind: fault_kind,
+              addr: open_addr[c][id],
+              write: 1'b0
+          };
+          expected_faults.push_back(read_fault_key);
+          fault_expected[fault_kind]++;
+          client_faults[c]++;
+          rd_fault_addr[c] <= open_addr[c][id];
+        end
         open_beat[c][id] = 1'b1;
         if (rd_rsp.last) begin
           open_valid[c][id] = 1'b0;
           open_count[c]--;
+          rd_open_slot[open_slot[c][id]]--;
           reads_done++;
         end
       end
@@ -518,26 +641,30 @@ module tb_mem;
     // requests accepted in the cycle that ends now
     for (int c = 0; c < NumRdClients; c++) begin
       if (rd_req_valid[c] && rd_req_ready[c]) begin
-        int id = int'(rd_req[c].id);
-        if (job_abort) begin
+        int    id = int'(rd_req[c].id);
+        slot_t slot = rd_req[c].slot;
+        if (job_abort[slot]) begin
           // dropped by the unit
         end else if (id == IdOutside) begin
-          expected_faults.push_back('{kind: FaultRange, addr: rd_req[c].addr, write: 1'b0});
+          expected_faults.push_back('{slot: slot, kind: FaultRange, addr: rd_req[c].addr,
+                                      write: 1'b0});
           fault_expected[FaultRange]++;
         end else begin
           open_valid[c][id] = 1'b1;
           open_addr[c][id]  = rd_req[c].addr;
           open_line[c][id]  = rd_req[c].line;
           open_beat[c][id]  = 1'b0;
+          open_slot[c][id]  = slot;
           open_time[c][id]  = cycle;
           for (int b = 0; b <= int'(rd_req[c].line); b++) begin
             addr_t a = rd_req[c].addr + 32 * b;
             open_floor[c][id][b] = history[range_of(a)][beat_index(a)].size() - 1;
           end
           open_count[c]++;
+          rd_open_slot[slot]++;
         end
         rd_req_valid[c] <= 1'b0;
-      end else if (rd_req_valid[c] && job_abort) begin
+      end else if (rd_req_valid[c] && job_abort[rd_req[c].slot]) begin
         fail($sformatf("read client %0d not taken during abort", c));
       end
     end
@@ -549,11 +676,12 @@ module tb_mem;
         mem_rd_req_t req;
         int          id;
         int          tries = 0;
-        req = '0;
+        req      = '0;
+        req.slot = pick_slot(c, 1'b0);
         if (chance(outside_rate)) begin
           id = IdOutside;
-          outside_request(RdRange[c], one_line[room_class(c, 2'(id >> ScanKindLsb))], req.rng,
-                          req.addr, req.line);
+          outside_request(RdRange[c], req.slot, one_line[room_class(c, 2'(id >> ScanKindLsb))],
+                          req.rng, req.addr, req.line);
         end else begin
           req.rng = RdRange[c];
           do begin
@@ -562,8 +690,8 @@ module tb_mem;
           end while (open_valid[c][id] && tries < 200);
           if (open_valid[c][id]) continue;
           if (open_in_class(c, room_class(c, 2'(id >> ScanKindLsb))) >= OpenLimit) continue;
-          inside_request(RdRange[c], one_line[room_class(c, 2'(id >> ScanKindLsb))], req.addr,
-                         req.line);
+          inside_request(RdRange[c], req.slot, one_line[room_class(c, 2'(id >> ScanKindLsb))],
+                         req.addr, req.line);
         end
         req.id = client_id_t'(id);
         rd_req[c]       <= req;
@@ -589,18 +717,22 @@ module tb_mem;
   task automatic step_write_clients();
     for (int c = 0; c < NumWrClients; c++) begin
       if (wr_req_valid[c] && wr_req_ready[c]) begin
-        if (job_abort) begin
+        slot_t slot = wr_req[c].slot;
+        if (job_abort[slot]) begin
           // dropped by the unit
         end else if (!addr_known(
                 wr_req[c].addr
             ) || misaligned(
                 wr_req[c].addr, wr_req[c].line
-            ) || wr_req[c].rng != WrRange[c] || (wr_req[c].line && !addr_known(
+            ) || wr_req[c].rng != WrRange[c] || class_of(wr_req[c].addr) != WrRange[c] ||
+                     slot_of(wr_req[c].addr) != slot || (wr_req[c].line && !addr_known(
                 wr_req[c].addr + 32
             ))) begin
-          expected_faults.push_back('{kind: FaultRange, addr: wr_req[c].addr, write: 1'b1});
+          expected_faults.push_back('{slot: slot, kind: FaultRange, addr: wr_req[c].addr,
+                                      write: 1'b1});
           fault_expected[FaultRange]++;
         end else begin
+          wr_open_slot[slot]++;
           for (int b = 0; b <= int'(wr_req[c].line); b++) begin
             addr_t a = wr_req[c].addr + 32 * b;
             int    r = range_of(a);
@@ -614,22 +746,23 @@ module tb_mem;
           writes_done++;
         end
         wr_req_valid[c] <= 1'b0;
-      end else if (wr_req_valid[c] && job_abort) begin
+      end else if (wr_req_valid[c] && job_abort[wr_req[c].slot]) begin
         fail($sformatf("write client %0d not taken during abort", c));
       end
     end
 
     for (int c = 0; c < NumWrClients; c++) begin
       logic busy = wr_req_valid[c] && !wr_req_ready[c];
-      if (!busy && traffic && chance(write_rate)) begin
+      if (!busy && traffic && write_mask[c] && chance(write_rate)) begin
         mem_wr_req_t req;
-        req     = '0;
-        req.rng = WrRange[c];
+        req      = '0;
+        req.rng  = WrRange[c];
+        req.slot = pick_slot(c, 1'b1);
         if (chance(outside_rate)) begin
-          if (chance(50)) outside_request(WrRange[c], 1'b0, req.rng, req.addr, req.line);
-          else refused_write(WrRange[c], req.rng, req.addr, req.line);
+          if (chance(50)) outside_request(WrRange[c], req.slot, 1'b0, req.rng, req.addr, req.line);
+          else refused_write(WrRange[c], req.slot, req.rng, req.addr, req.line);
         end else begin
-          inside_request(WrRange[c], 1'b0, req.addr, req.line);
+          inside_request(WrRange[c], req.slot, 1'b0, req.addr, req.line);
         end
         for (int w = 0; w < 2 * DataWidth / 32; w++) req.data[32*w+:32] = $urandom;
         // clients strobe whole 32-bit words
@@ -654,14 +787,13 @@ module tb_mem;
       int match = -1;
       fault_seen[fault.kind]++;
       foreach (expected_faults[i]) begin
-        if (match < 0 && expected_faults[i].kind == fault.kind &&
-            expected_faults[i].addr == fault.addr && expected_faults[i].write == fault.write) begin
+        if (match < 0 && expected_faults[i] == fault_key_t'(fault)) begin
           match = i;
         end
       end
       if (match < 0)
-        fail($sformatf(
-             "unexpected fault %s at %h write %0d", fault.kind.name(), fault.addr, fault.write));
+        fail($sformatf("unexpected fault %s at %h write %0d slot %0d", fault.kind.name(),
+                       fault.addr, fault.write, fault.slot));
       else expected_faults.delete(match);
     end
   endtask
@@ -730,15 +862,6 @@ module tb_mem;
       rresp  <= beat_resp(a);
       ruser  <= beat_poison(a);
       rlast  <= (r_beat == int'(r_txn.line));
-      if (beat_resp(a) != 2'b00 || beat_poison(a)) begin
-        mem_fault_e kind = beat_resp(
-            a
-        ) == 2'b10 ? FaultSlvErr : beat_resp(
-            a
-        ) == 2'b11 ? FaultDecErr : FaultPoison;
-        expected_faults.push_back('{kind: kind, addr: r_txn.addr, write: 1'b0});
-        fault_expected[kind]++;
-      end
     end else begin
       rvalid <= 1'b0;
     end
@@ -757,6 +880,8 @@ module tb_mem;
       aw_queue.push_back(txn);
       writes_open++;
       if (writes_open > max_writes()) fail("more than MaxWrites writes outstanding");
+      if (class_of(awaddr) != RngCplRing) shared_open++;
+      if (shared_open > max_writes() - 1) fail("the write kept for the job unit taken");
     end
     awready <= chance(ready_percent);
 
@@ -788,14 +913,17 @@ module tb_mem;
       end
       if (write_resp(txn.addr) != 2'b00) begin
         mem_fault_e kind = write_resp(txn.addr) == 2'b10 ? FaultSlvErr : FaultDecErr;
-        expected_faults.push_back('{kind: kind, addr: txn.addr, write: 1'b1});
+        expected_faults.push_back('{slot: slot_of(txn.addr), kind: kind, addr: txn.addr,
+                                    write: 1'b1});
         fault_expected[kind]++;
       end
       writes_open--;
+      if (class_of(txn.addr) != RngCplRing) shared_open--;
+      if (wr_open_slot[slot_of(txn.addr)] != 0) wr_open_slot[slot_of(txn.addr)]--;
     end
     if (bvalid && !bready) begin
       // hold the response
-    end else if (b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
+    end else if (b_queue.size() != 0 && b_queue[0].ready_at <= cycle && !b_hold) begin
       bvalid <= 1'b1;
       bid    <= '0;
       bresp  <= write_resp(b_queue[0].addr);
@@ -821,7 +949,6 @@ module tb_mem;
       fail("scan and ingest over cap");
     if (u_dut.u_rd.scan_ingest_count_q == SbgDefaultCfg.ScanIngestTagCap) cap_hits++;
     if (u_dut.u_rd.s2_valid_q && u_dut.u_rd.s2_hold) raw_holds++;
-    if (job_abort && (rd_rsp_valid != '0)) fail("response valid during abort");
     for (int c = 0; c < NumRdClients; c++) begin
       for (int i = 0; i < 64; i++) begin
         if (open_valid[c][i] && (withheld != '0) && !withheld[room_class(
@@ -838,8 +965,21 @@ module tb_mem;
     end
   endtask
 
+  // A slot with a read or write open is not idle. Checked on the figures
+  // before this cycle's events, as the flags are flops.
+  task automatic step_idle();
+    for (int s = 0; s < NumSlots; s++) begin
+      if (slot_exact[s] && rd_open_slot[s] != 0 && rd_idle[s])
+        fail($sformatf("slot %0d: %0d reads open but read idle", s, rd_open_slot[s]));
+      if (slot_exact[s] && wr_open_slot[s] != 0 && wr_idle[s])
+        fail($sformatf("slot %0d: %0d writes open but write idle", s, wr_open_slot[s]));
+      if (job_abort[s]) slot_exact[s] = 1'b0;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
+      step_idle();
       // a write range fault is reported in the cycle its request is taken
       step_write_clients();
       step_read_clients();
@@ -883,24 +1023,63 @@ module tb_mem;
     int unsigned limit;
     limit   = cycle + 8000;
     traffic = 1'b0;
-    while ((!rd_idle || !wr_idle || (rd_req_valid != '0) || (wr_req_valid != '0) ||
+    while ((rd_idle != '1 || wr_idle != '1 || (rd_req_valid != '0) || (wr_req_valid != '0) ||
             reads_pending.size() != 0 || b_queue.size() != 0 || r_active) && cycle < limit) begin
       @(posedge clk);
     end
     wait_cycles(4);
-    if (!rd_idle || !wr_idle) fail($sformatf("%s: unit not idle", label));
+    if (rd_idle != '1 || wr_idle != '1) fail($sformatf("%s: unit not idle", label));
     for (int c = 0; c < NumRdClients; c++) begin
-      if (open_count[c] != 0 && !job_abort)
+      if (open_count[c] != 0 && job_abort == '0)
         fail($sformatf("%s: client %0d has reads open", label, c));
     end
+  endtask
+
+  // Ends the abort of a slot with a load: its reads dropped by the unit are
+  // closed and its windows take the memory's contents.
+  task automatic load_slot(int s);
+    @(negedge clk);
+    job_load[s]  = 1'b1;
+    job_abort[s] = 1'b0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      for (int i = 0; i < 64; i++) begin
+        if (open_valid[c][i] && open_slot[c][i] == slot_t'(s)) begin
+          open_valid[c][i] = 1'b0;
+          open_count[c]--;
+        end
+      end
+    end
+    for (int r = 0; r < NumRanges; r++) begin
+      for (int k = 0; k < WindowBeats; k++) begin
+        history[window(s, r)][k].delete();
+        history[window(s, r)][k].push_back(memory[window(s, r)][k]);
+      end
+    end
+    for (int i = expected_faults.size() - 1; i >= 0; i--) begin
+      if (expected_faults[i].slot == slot_t'(s)) expected_faults.delete(i);
+    end
+    rd_open_slot[s] = 0;
+    wr_open_slot[s] = 0;
+    @(negedge clk);
+    job_load[s]   = 1'b0;
+    slot_exact[s] = 1'b1;
+  endtask
+
+  task automatic wait_slot_drained(int s, string label);
+    int unsigned limit;
+    limit = cycle + 8000;
+    while ((!rd_idle[s] || !wr_idle[s]) && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (!rd_idle[s] || !wr_idle[s]) fail($sformatf("%s: slot %0d did not drain", label, s));
   endtask
 
   task automatic reset_cycle(int unsigned low_cycles);
     @(negedge clk);
     rst_n = 1'b0;
     drive_idle();
-    job_abort = 1'b0;
-    job_load  = 1'b0;
+    job_abort = '0;
+    job_load  = '0;
     repeat (low_cycles) @(negedge clk);
     clear_state();
     rst_n = 1'b1;
@@ -912,6 +1091,15 @@ module tb_mem;
     traffic       = 1'b0;
     stress        = 1'b0;
     read_mask     = '1;
+    write_mask    = '1;
+    slot1_rate    = 0;
+    kept_write_case = 1'b0;
+    b_hold        = 1'b0;
+    all_faults    = 1'b0;
+    read_faults_at_once = 0;
+    roomless_lines = 0;
+    aborted_lines = 0;
+    for (int c = 0; c < NumRdClients; c++) client_faults[c] = 0;
     read_rate     = 40;
     write_rate    = 20;
     outside_rate  = 2;
@@ -929,13 +1117,14 @@ module tb_mem;
       fault_expected[k] = 0;
     end
     size_clients(unit_sizes());
-    for (int r = 0; r < NumRanges; r++) begin
-      ranges[r].base  = range_base(r);
-      ranges[r].limit = {1'b0, range_limit(r)};
-      for (int k = 0; k < WindowBeats; k++) memory[r][k] = initial_beat(r, k);
+    for (int w = 0; w < NumWindows; w++) begin
+      ranges[w/NumRanges][w%NumRanges].base  = window_base(w);
+      ranges[w/NumRanges][w%NumRanges].limit = {1'b0, window_limit(w)};
+      for (int k = 0; k < WindowBeats; k++) memory[w][k] = initial_beat(w, k);
     end
-    job_abort = 1'b0;
-    job_load  = 1'b0;
+    job_abort = '0;
+    job_load  = '0;
+    rd_fault_addr = '0;
     drive_idle();
     clear_state();
 
@@ -944,7 +1133,8 @@ module tb_mem;
     phase               = PhaseRandom;
     traffic             = 1'b1;
     rd_req_valid[RdJob] = 1'b1;
-    rd_req[RdJob]       = '{rng: RngJobRing, addr: range_base(RngJobRing), line: 1'b1, id: 6'd1};
+    rd_req[RdJob]       = '{slot: 1'b0, rng: RngJobRing, addr: range_base(RngJobRing), line: 1'b1,
+                            id: 6'd1};
     wr_req_valid[WrJob] = 1'b1;
     wr_req[WrJob]       = '0;
     wr_req[WrJob].rng   = RngCplRing;
@@ -1041,31 +1231,21 @@ module tb_mem;
     traffic       = 1'b1;
     wait_cycles(500);
     @(negedge clk);
-    job_abort = 1'b1;
+    job_abort[0] = 1'b1;
     wait_cycles(400);
     begin
       int unsigned limit;
       limit = cycle + 8000;
-      while ((!rd_idle || !wr_idle || reads_pending.size() != 0 || b_queue.size() != 0 ||
-              r_active) && cycle < limit) begin
+      while ((rd_idle != '1 || wr_idle != '1 || reads_pending.size() != 0 ||
+              b_queue.size() != 0 || r_active) && cycle < limit) begin
         @(posedge clk);
       end
     end
-    if (!rd_idle || !wr_idle) fail("abort: unit did not drain");
+    if (rd_idle != '1 || wr_idle != '1) fail("abort: unit did not drain");
     if (aw_queue.size() != 0) fail("abort: AW without all W beats");
     traffic = 1'b0;
     wait_cycles(4);
-    @(negedge clk);
-    job_load  = 1'b1;
-    job_abort = 1'b0;
-    for (int c = 0; c < NumRdClients; c++) begin
-      open_count[c] = 0;
-      for (int i = 0; i < 64; i++) open_valid[c][i] = 1'b0;
-    end
-    resync_history();
-    expected_faults.delete();
-    @(negedge clk);
-    job_load = 1'b0;
+    load_slot(0);
 
     // random traffic with a reset in the middle
     phase = PhaseRandom;
@@ -1074,9 +1254,95 @@ module tb_mem;
     reset_cycle(5);
     size_clients(NumRoomClasses'($urandom));
     rd_req_valid[RdStack] = 1'b1;
-    rd_req[RdStack]       = '{rng: RngSpill, addr: range_base(RngSpill), line: 1'b1, id: 6'd2};
+    rd_req[RdStack]       = '{slot: 1'b0, rng: RngSpill, addr: range_base(RngSpill), line: 1'b1,
+                              id: 6'd2};
     traffic               = 1'b1;
     wait_cycles(4000);
+
+    // both slots, every read client sees faulted lines
+    wait_quiet("reset");
+    phase        = PhaseSlots;
+    slot1_rate   = 50;
+    all_faults   = 1'b1;
+    read_rate    = 40;
+    write_rate   = 20;
+    outside_rate = 2;
+    traffic      = 1'b1;
+    wait_cycles(4000);
+    wait_quiet("slots");
+
+    // Every class withholds room while both slots read, then slot 1 aborts:
+    // its lines go at once and are dropped, slot 0's keep waiting.
+    phase        = PhaseSlotAbort;
+    all_faults   = 1'b0;
+    write_rate   = 0;
+    outside_rate = 0;
+    withheld     = '1;
+    traffic      = 1'b1;
+    wait_cycles(600);
+    if (rd_open_slot[0] == 0 || rd_open_slot[1] == 0) fail("slot abort: a slot has no read open");
+    begin
+      int unsigned waiting_before;
+      int unsigned limit;
+      waiting_before = rd_open_slot[0];
+      withheld_lines = 0;
+      aborted_lines  = 0;
+      @(negedge clk);
+      job_abort[1] = 1'b1;
+      limit = cycle + AbortHoldCycles;
+      while (!rd_idle[1] && cycle < limit) @(posedge clk);
+      $display("slot 1 aborted: %0d lines dropped, read idle after %0d cycles, slot 0 has %0d reads open",
+               aborted_lines, AbortHoldCycles - (limit - cycle), rd_open_slot[0]);
+      if (!rd_idle[1]) fail("slot abort: slot 1 reads not drained while slot 0 waits for room");
+      if (rd_idle[0]) fail("slot abort: slot 0 idle while its lines wait");
+      if (aborted_lines == 0) fail("slot abort: no line of the aborting slot delivered");
+      if (withheld_lines != 0) fail("slot abort: a line delivered without room");
+      if (rd_open_slot[0] < waiting_before) fail("slot abort: slot 0 reads done without room");
+    end
+    traffic = 1'b0;
+    wait_slot_drained(1, "slot abort");
+    load_slot(1);
+    withheld = '0;
+    wait_quiet("slot abort");
+
+    // The other write clients fill seven writes in slot 1 and hold them, and
+    // the job unit's write in slot 0 still goes.
+    phase           = PhaseKeptWrite;
+    kept_write_case = 1'b1;
+    read_mask       = '0;
+    write_mask      = '1;
+    write_mask[WrJob] = 1'b0;
+    write_rate      = 100;
+    outside_rate    = 0;
+    ready_percent   = 100;
+    latency_min     = 4;
+    latency_span    = 4;
+    b_hold          = 1'b1;
+    traffic         = 1'b1;
+    wait_cycles(300);
+    $display("kept write: %0d writes held, %0d of them shared", writes_open, shared_open);
+    if (shared_open != max_writes() - 1) fail("kept write: shared clients not at seven writes");
+    if (wr_idle[1]) fail("kept write: slot 1 idle with writes open");
+    if (!wr_idle[0]) fail("kept write: slot 0 busy with no write");
+    write_mask[WrJob] = 1'b1;
+    begin
+      int unsigned limit;
+      limit = cycle + KeptWriteWait;
+      while (writes_open < max_writes() && cycle < limit) @(posedge clk);
+      if (writes_open != max_writes()) fail("kept write: the job unit's write did not go");
+      else $display("kept write: job write issued after %0d cycles",
+                    KeptWriteWait - (limit - cycle));
+      wait_cycles(2);
+      if (wr_idle[0]) fail("kept write: slot 0 idle with its write open");
+    end
+    traffic = 1'b0;
+    b_hold  = 1'b0;
+    wait_quiet("kept write");
+    kept_write_case = 1'b0;
+    read_mask       = '1;
+    ready_percent   = 70;
+    latency_min     = 8;
+    latency_span    = 80;
 
     phase = PhaseDrain;
     wait_quiet("drain");
@@ -1087,10 +1353,17 @@ module tb_mem;
              reads_done, writes_done, raw_holds, cap_hits);
     $display("faults seen: slverr %0d decerr %0d poison %0d range %0d", fault_seen[FaultSlvErr],
              fault_seen[FaultDecErr], fault_seen[FaultPoison], fault_seen[FaultRange]);
+    $display("read faults reported at once %0d, lines without room %0d, aborted lines %0d",
+             read_faults_at_once, roomless_lines, aborted_lines);
     for (int k = 0; k < 4; k++) begin
       if (fault_seen[k] == 0) fail($sformatf("fault kind %0d never seen", k));
     end
     if (raw_holds == 0) fail("no read-after-write hold exercised");
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (client_faults[c] == 0) fail($sformatf("client %0d never saw a faulted line", c));
+    end
+    if (read_faults_at_once == 0) fail("no read fault reported in the cycle after its beat");
+    if (roomless_lines == 0) fail("no line delivered without room");
     if (cap_hits == 0) fail("scan and ingest cap never reached");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
