@@ -5,7 +5,9 @@
 /* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
 module sbg_mem_guard
   import sbg_pkg::*;
-(
+#(
+    parameter logic [NumRanges-1:0] ClassMask = '1
+) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  mem_range_t [NumSlots-1:0][NumRanges-1:0] ranges_i,
@@ -30,8 +32,8 @@ module sbg_mem_guard
   // --------------------------------------------------------------------------
 
   // The range is registered before any compare, so the slot and class
-  // multiplexers stay off the compare path. A class past the last range
-  // selects an empty range and a clear known flag.
+  // multiplexers stay off the compare path. A class outside the mask or past
+  // the last range selects an empty range and a clear known flag.
   //
   // A request that passes the shape check starts on a beat and ends on the
   // last byte of a beat. The offset bits of the limit then never decide the
@@ -48,7 +50,7 @@ module sbg_mem_guard
       limit_q       <= '0;
       known_q       <= 1'b0;
       for (int r = 0; r < NumRanges; r++) begin
-        if (rng_i == mem_range_e'(r)) begin
+        if (ClassMask[r] && (rng_i == mem_range_e'(r))) begin
           base_q        <= ranges_i[slot_i][r].base[AddrWidth-1:BeatLsb];
           base_offset_q <= ranges_i[slot_i][r].base[BeatLsb-1:0] != '0;
           limit_q       <= ranges_i[slot_i][r].limit[AddrWidth:BeatLsb];
@@ -138,7 +140,7 @@ module sbg_mem_guard
       check_ok_q    <= 1'b0;
     end else if (load_i) begin
       check_valid_q <= 1'b1;
-      check_ok_q    <= (check_rng_q < mem_range_e'(NumRanges)) &&
+      check_ok_q    <= (check_rng_q < mem_range_e'(NumRanges)) && ClassMask[check_rng_q] &&
                        (addr_i[4:0] == '0) && !(line_i && addr_i[5]) &&
                        ({1'b0, check_range.base} <= {1'b0, addr_i}) &&
                        ({1'b0, last_byte} < check_range.limit);

@@ -85,6 +85,8 @@ module sbg_mem_rd
   localparam logic [3:0] CacheBufferable = 4'b0011;
   localparam logic [1:0] RespDecErr = 2'b11;
 
+  localparam logic [NumRanges-1:0] ReadClasses = ~(NumRanges'(1) << RngCplRing);
+
   typedef logic [TagIndexWidth-1:0] tag_t;
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [ClassWidth-1:0] class_t;
@@ -334,8 +336,11 @@ module sbg_mem_rd
 
   logic range_ok;
 
-  // The guard selects the range as the request enters stage 1.
-  sbg_mem_guard u_guard (
+  // The guard selects the range as the request enters stage 1. Reads use
+  // every class but the completion ring, which is only written.
+  sbg_mem_guard #(
+      .ClassMask(ReadClasses)
+  ) u_guard (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .ranges_i(ranges_i),
@@ -928,6 +933,7 @@ module sbg_mem_rd
   a_issue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_issue |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
+                                ReadClasses[s2_rng_check_q] &&
                                 (s2_range_check.base <= s2_addr_q) &&
                                 (s2_end_check <= s2_range_check.limit)));
 

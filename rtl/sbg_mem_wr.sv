@@ -72,7 +72,13 @@ module sbg_mem_wr
   localparam int unsigned BeatLsb = 5;
   localparam int unsigned WordBytes = 4;
   localparam int unsigned WordStrbWidth = StrbWidth / WordBytes;
-  localparam int unsigned WriteClassWidth = 3;
+
+  // Writes go only to the bitmap, the live-byte table, the spill area and the
+  // completion ring. The guard refuses the other classes.
+  localparam logic [NumRanges-1:0] WriteClasses = (NumRanges'(1) << RngBitmap) |
+                                                  (NumRanges'(1) << RngLive) |
+                                                  (NumRanges'(1) << RngSpill) |
+                                                  (NumRanges'(1) << RngCplRing);
 
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -84,7 +90,6 @@ module sbg_mem_wr
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [AddrWidth-LineLsb-1:0] line_addr_t;
   typedef logic [AddrWidth-BeatLsb-1:0] beat_addr_t;
-  typedef logic [WriteClassWidth-1:0] write_class_t;
   typedef logic [WordStrbWidth-1:0] word_strb_t;
 
   function automatic word_strb_t word_strobes(logic [StrbWidth-1:0] strb);
@@ -259,12 +264,10 @@ module sbg_mem_wr
     end
   end
 
-  // Writes use the first eight ranges, since the SATB buffer is only read.
   // Only address bits 47:5 travel down the stages. A request with offset
-  // bits set or a class past the eighth is marked as a line at an odd beat,
-  // a shape that the guard refuses, so no stage keeps a flag for it.
-  assign pick_refused = (pick_req.rng >= mem_range_e'(2 ** WriteClassWidth)) ||
-                        (pick_req.addr[BeatLsb-1:0] != '0);
+  // bits set is marked as a line at an odd beat, a shape that the guard
+  // refuses, so no stage keeps a flag for it.
+  assign pick_refused = pick_req.addr[BeatLsb-1:0] != '0;
 
   always_ff @(posedge clk_i) begin
     if (pick) begin
@@ -278,13 +281,15 @@ module sbg_mem_wr
   // The guard selects the range as the request enters stage 1.
   logic range_ok;
 
-  sbg_mem_guard u_guard (
+  sbg_mem_guard #(
+      .ClassMask(WriteClasses)
+  ) u_guard (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .ranges_i(ranges_i),
       .select_i(pick),
       .slot_i  (pick_req.slot),
-      .rng_i   (mem_range_e'(write_class_t'(pick_req.rng))),
+      .rng_i   (pick_req.rng),
       .load_i  (s1_advance),
       .addr_i  ({s1_addr_q, BeatLsb'(0)}),
       .line_i  (s1_line_q),
@@ -662,7 +667,8 @@ module sbg_mem_wr
   // every write is taken inside its own slot's range for its class
   a_accept_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_accept |-> ((s2_rng_check_q < mem_range_e'(2 ** WriteClassWidth)) &&
+                   s2_accept |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
+                                 WriteClasses[s2_rng_check_q] &&
                                  (s2_addr_check_q[BeatLsb-1:0] == '0) &&
                                  !(s2_line_check_q && s2_addr_check_q[BeatLsb]) &&
                                  (s2_range_check.base <= s2_addr_check_q) &&

@@ -4,7 +4,9 @@
 
 module fv_mem_guard
   import sbg_pkg::*;
-(
+#(
+    parameter logic [NumRanges-1:0] ClassMask = '1
+) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
     input mem_range_t [NumSlots-1:0][NumRanges-1:0] ranges_i,
@@ -18,7 +20,9 @@ module fv_mem_guard
 
   logic ok;
 
-  sbg_mem_guard u_dut (
+  sbg_mem_guard #(
+      .ClassMask(ClassMask)
+  ) u_dut (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .ranges_i(ranges_i),
@@ -95,13 +99,13 @@ module fv_mem_guard
 
   // Property 1a: the three-stage check equals base <= addr and
   // addr + size <= limit of the slot's range for the class, for an aligned
-  // request of a known class.
+  // request of a class in the mask.
   logic [AddrWidth:0] end_q;
   logic               expect_ok;
 
   always_comb begin
     end_q = {1'b0, addr_q} + (line_q ? 49'd64 : 49'd32);
-    expect_ok = (rng_q < mem_range_e'(NumRanges)) && (addr_q[4:0] == '0) &&
+    expect_ok = (rng_q < mem_range_e'(NumRanges)) && ClassMask[rng_q] && (addr_q[4:0] == '0) &&
                 !(line_q && addr_q[5]) && (ranges_q[slot_q][rng_q].base <= addr_q) &&
                 (end_q <= ranges_q[slot_q][rng_q].limit);
   end
@@ -114,7 +118,8 @@ module fv_mem_guard
 
   a_guard_select :
   assert property (@(posedge clk_i) !(past_valid && rst_ni && selected_q) ||
-                   ((u_dut.known_q == (select_rng_q < mem_range_e'(NumRanges))) &&
+                   ((u_dut.known_q == ((select_rng_q < mem_range_e'(NumRanges)) &&
+                                       ClassMask[select_rng_q])) &&
                     (!u_dut.known_q || ((u_dut.base_q == select_range.base[AddrWidth-1:5]) &&
                                         (u_dut.base_offset_q == (select_range.base[4:0] != '0)) &&
                                         (u_dut.limit_q == select_range.limit[AddrWidth:5])))));
