@@ -487,10 +487,11 @@ module tb_mem;
   endfunction
 
   // A write that the unit refuses although its range would hold it: offset
-  // bits set, a line at an odd beat, or the SATB buffer class, which is
-  // only read.
+  // bits set, a line at an odd beat, or a class that is only read (the SATB
+  // buffer, the heap or the job ring).
   function automatic void refused_write(input int r, input int s, output mem_range_e rng,
                                         output addr_t addr, output logic line);
+    mem_range_e read_only[3] = '{RngSatbBuf, RngHeap, RngJobRing};
     rng  = mem_range_e'(r);
     line = chance(50);
     addr = range_base(r, s) + addr_t'(64 * ($urandom % WindowLines));
@@ -498,8 +499,8 @@ module tb_mem;
       0: addr = addr + addr_t'(4 * (1 + $urandom % 7));
       1: addr = addr + addr_t'(32);
       default: begin
-        rng  = RngSatbBuf;
-        addr = range_base(RngSatbBuf, s) + addr_t'(64 * ($urandom % WindowLines));
+        rng  = read_only[$urandom % 3];
+        addr = range_base(rng, s) + addr_t'(64 * ($urandom % WindowLines));
       end
     endcase
   endfunction
@@ -1207,7 +1208,8 @@ module tb_mem;
       $display("class %0d withheld for %0d cycles: %0d lines to it, %0d to the others", kind,
                WithholdCycles, withheld_lines, others_lines);
       begin
-        int unsigned waiting = 0;
+        int unsigned waiting;
+        waiting = 0;
         for (int c = 0; c < NumRdClients; c++) waiting += open_in_class(c, kind);
         if (waiting == 0) fail($sformatf("class %0d had no reads waiting", kind));
       end
