@@ -448,7 +448,7 @@ Proof               Property                                                  Me
                     with the range of the request's slot and class, for       for each task
                     every class (task ``all``) and for the classes of the
                     read and write paths (``reads``, ``writes``)
-``range.sby``       Every AR and AW of an address and size is matched by      BMC, 8 cycles
+``range.sby``       Every AR and AW of an address and size is matched by      BMC, 12 cycles
                     an earlier request of that address and size inside its
                     own slot's range for its class, a read from its
                     acceptance and a write from the cycle it is first
@@ -481,8 +481,9 @@ lines, a free choice per class that is made at reset and then held, so one
 run of the proof covers every mix of client sizes. A one-line class is sent
 only 64-byte reads. Each client empties its lines at random and raises room
 from a flop by rule 3 of section 2.3, with no margin beyond it, and it may
-also withhold room for any number of cycles. Each proof took under half a
-minute here.
+also withhold room for any number of cycles. Each proof took under a minute
+here. The response proof reached step 15 of a depth of 18 in about four
+minutes and had not finished after fifteen.
 
 The harness properties are clocked assertions of one expression each. The
 same properties are concurrent assertions in the RTL and are checked by every

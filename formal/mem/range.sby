@@ -6,13 +6,13 @@
 # distinct request of that address and size inside its own slot's range for
 # its class: a read from its acceptance, a write from the cycle its client
 # first presents it. The two slots' ranges of a class overlap by half.
-# Bounded model check, depth 8 cycles from reset (four tags, two writes).
+# Bounded model check, depth 12 cycles from reset (four tags, two writes).
 # SYNTHESIS leaves out the concurrent assertions of the RTL, which are
 # checked in simulation.
 
 [options]
 mode bmc
-depth 8
+depth 12
 
 [engines]
 abc bmc3
