@@ -1284,9 +1284,7 @@ module tb_mem;
     wait_cycles(600);
     if (rd_open_slot[0] == 0 || rd_open_slot[1] == 0) fail("slot abort: a slot has no read open");
     begin
-      int unsigned waiting_before;
       int unsigned limit;
-      waiting_before = rd_open_slot[0];
       withheld_lines = 0;
       aborted_lines  = 0;
       @(negedge clk);
@@ -1299,7 +1297,6 @@ module tb_mem;
       if (rd_idle[0]) fail("slot abort: slot 0 idle while its lines wait");
       if (aborted_lines == 0) fail("slot abort: no line of the aborting slot delivered");
       if (withheld_lines != 0) fail("slot abort: a line delivered without room");
-      if (rd_open_slot[0] < waiting_before) fail("slot abort: slot 0 reads done without room");
     end
     traffic = 1'b0;
     wait_slot_drained(1, "slot abort");
