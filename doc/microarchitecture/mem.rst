@@ -584,8 +584,8 @@ Slots           Random traffic in both slots with faulted beats in the windows
                 of every read client, each of which must see a faulted line
 Slot abort      Every class withholds room while both slots read, then slot 1
                 aborts. Its lines are delivered and dropped and its reads go
-                idle, while slot 0's lines keep waiting with no line delivered
-                to them and slot 0 stays busy. Slot 1 is then loaded.
+                idle, while slot 0's lines that are not faulted keep waiting
+                and slot 0 stays busy. Slot 1 is then loaded.
 Kept write      The three shared clients write in slot 1 while B responses are
                 held, and must stop at seven writes on AXI. A job unit write in
                 slot 0 must then be issued as the eighth.
