@@ -1,5 +1,5 @@
 // ============================================================================
-// fv_job.sv : job unit request ranges and record ordering
+// fv_job.sv : job unit requests, windows and record ordering
 // ============================================================================
 
 module fv_job
@@ -20,17 +20,21 @@ module fv_job
     input logic                            rd_rsp_valid_i,
     input mem_rd_rsp_t                     rd_rsp_i,
     input logic                            wr_req_ready_i,
-    input logic                            mem_rd_idle_i,
-    input logic                            mem_wr_idle_i,
+    input logic        [     NumSlots-1:0] mem_rd_idle_i,
+    input logic        [     NumSlots-1:0] mem_wr_idle_i,
+    input logic        [     NumSlots-1:0] mark_wb_idle_i,
+    input logic        [     NumSlots-1:0] live_wb_idle_i,
     input logic                            mem_fault_valid_i,
     input mem_fault_t                      mem_fault_i,
-    input logic                            term_done_i,
-    input logic                            term_abort_i,
-    input logic                            abort_drained_i,
-    input logic                            mark_flush_done_i,
-    input logic                            live_flush_done_i,
-    input logic                            stack_overflow_i,
+    input logic        [     NumSlots-1:0] term_done_i,
+    input logic        [     NumSlots-1:0] term_abort_i,
+    input logic        [     NumSlots-1:0] abort_drained_i,
+    input logic        [     NumSlots-1:0] mark_flush_done_i,
+    input logic        [     NumSlots-1:0] live_flush_done_i,
+    input logic        [     NumSlots-1:0] go_i,
+    input logic        [     NumSlots-1:0] stack_overflow_i,
     input logic                            satb_fault_valid_i,
+    input slot_t                           satb_fault_slot_i,
     input addr_t                           satb_fault_addr_i
 );
 
@@ -50,28 +54,32 @@ module fv_job
   // Design
   // ==========================================================================
 
-  job_ctx_t                    ctx;
-  mem_range_t  [NumRanges-1:0] ranges;
-  satb_cfg_t                   satb_cfg;
-  logic                        job_load;
-  logic                        job_active;
-  logic                        job_abort;
-  logic                        job_flush;
-  logic                        rd_req_valid;
-  mem_rd_req_t                 rd_req;
-  logic                        rd_room;
-  logic                        wr_req_valid;
-  mem_wr_req_t                 wr_req;
-  logic                        abort_req;
-  logic                        irq;
-  logic                        awready;
-  logic                        wready;
-  logic                        bvalid;
-  logic        [          1:0] bresp;
-  logic                        arready;
-  logic                        rvalid;
-  logic        [         31:0] rdata;
-  logic        [          1:0] rresp;
+  typedef logic [AddrWidth:0] limit_t;
+
+  job_ctx_t    [NumSlots-1:0]                ctx;
+  mem_range_t  [NumSlots-1:0][NumRanges-1:0] ranges;
+  satb_cfg_t   [NumSlots-1:0]                satb_cfg;
+  logic        [NumSlots-1:0]                job_load;
+  logic        [NumSlots-1:0]                job_active;
+  logic        [NumSlots-1:0]                job_abort;
+  logic        [NumSlots-1:0]                job_flush;
+  logic        [NumSlots-1:0]                abort_req;
+  logic        [NumSlots-1:0]                irq;
+  logic                                      split;
+  logic                                      rd_req_valid;
+  mem_rd_req_t                               rd_req;
+  logic                                      rd_room;
+  addr_t                                     rd_fault_addr;
+  logic                                      wr_req_valid;
+  mem_wr_req_t                               wr_req;
+  logic                                      awready;
+  logic                                      wready;
+  logic                                      bvalid;
+  logic        [          1:0]               bresp;
+  logic                                      arready;
+  logic                                      rvalid;
+  logic        [         31:0]               rdata;
+  logic        [          1:0]               rresp;
 
   sbg_job u_dut (
       .clk_i             (clk_i),
@@ -101,23 +109,28 @@ module fv_job
       .ctx_o             (ctx),
       .ranges_o          (ranges),
       .satb_cfg_o        (satb_cfg),
-      .satb_cons_i       (32'd0),
+      .satb_cons_i       ('0),
       .job_load_o        (job_load),
       .job_active_o      (job_active),
       .job_abort_o       (job_abort),
       .mem_abort_o       (),
       .job_flush_o       (job_flush),
+      .split_o           (split),
+      .go_i              (go_i),
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_o          (rd_req),
       .rd_req_ready_i    (rd_req_ready_i),
       .rd_rsp_valid_i    (rd_rsp_valid_i),
       .rd_rsp_i          (rd_rsp_i),
       .rd_room_o         (rd_room),
+      .rd_fault_addr_o   (rd_fault_addr),
       .wr_req_valid_o    (wr_req_valid),
       .wr_req_o          (wr_req),
       .wr_req_ready_i    (wr_req_ready_i),
       .mem_rd_idle_i     (mem_rd_idle_i),
       .mem_wr_idle_i     (mem_wr_idle_i),
+      .mark_wb_idle_i    (mark_wb_idle_i),
+      .live_wb_idle_i    (live_wb_idle_i),
       .mem_fault_valid_i (mem_fault_valid_i),
       .mem_fault_i       (mem_fault_i),
       .term_done_i       (term_done_i),
@@ -127,35 +140,42 @@ module fv_job
       .mark_flush_done_i (mark_flush_done_i),
       .live_flush_done_i (live_flush_done_i),
       .filter_bad_valid_i(1'b0),
+      .filter_bad_slot_i (1'b0),
       .filter_bad_ref_i  ('0),
       .scan_bad_valid_i  (1'b0),
+      .scan_bad_slot_i   (1'b0),
       .scan_bad_ref_i    ('0),
       .live_stat_valid_i (1'b0),
+      .live_stat_slot_i  (1'b0),
       .live_stat_bytes_i ('0),
-      .stack_spill_i     (1'b0),
+      .stack_spill_i     ('0),
       .stack_overflow_i  (stack_overflow_i),
       .satb_fault_valid_i(satb_fault_valid_i),
+      .satb_fault_slot_i (satb_fault_slot_i),
       .satb_fault_addr_i (satb_fault_addr_i),
       .irq_o             (irq)
   );
 
   // ==========================================================================
-  // Memory responses
+  // Memory responses and windows
   // ==========================================================================
 
-  // A read is answered with beat 0 and then beat 1, and only while one is
-  // outstanding.
-  logic read_open_q;
-  logic read_beat_q;
+  // A read is answered with beat 0 and then beat 1, in its own slot, and only
+  // while one is outstanding.
+  logic  read_open_q;
+  logic  read_beat_q;
+  slot_t read_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_open_q <= 1'b0;
       read_beat_q <= 1'b0;
+      read_slot_q <= 1'b0;
     end else begin
       if (rd_req_valid && rd_req_ready_i) begin
         read_open_q <= 1'b1;
         read_beat_q <= 1'b0;
+        read_slot_q <= rd_req.slot;
       end else if (rd_rsp_valid_i) begin
         read_beat_q <= 1'b1;
         if (rd_rsp_i.last) read_open_q <= 1'b0;
@@ -168,61 +188,71 @@ module fv_job
       assume (read_open_q);
       assume (rd_rsp_i.beat == read_beat_q);
       assume (rd_rsp_i.last == read_beat_q);
+      assume (rd_rsp_i.slot == read_slot_q);
     end
   end
 
+  // The management side moves a window only while both slots are idle.
+  logic idle_all;
+
+  assign idle_all = (u_dut.g_slot[0].u_slot.state_q == 4'd0)
+                    && (u_dut.g_slot[1].u_slot.state_q == 4'd0);
+
+  always_comb begin
+    if (u_dut.u_regs.mgmt_write) assume (idle_all);
+  end
+
   // ==========================================================================
-  // Record ordering reference
+  // Record ordering reference, per slot
   // ==========================================================================
 
   // allowed_q: the record may be written. It is set once the flush has been
-  // reported complete with the writes idle for two cycles, or once an abort
-  // has drained for two cycles, or when the job never loaded.
-  logic loaded_q;
-  logic flushing_q;
-  logic flush_run_q;
-  logic drain_run_q;
-  logic allowed_q;
+  // reported complete with the slot's writes idle for two cycles, or once an
+  // abort has drained for two cycles, or when the job never loaded.
+  logic [NumSlots-1:0] loaded_q;
+  logic [NumSlots-1:0] flushing_q;
+  logic [NumSlots-1:0] flush_run_q;
+  logic [NumSlots-1:0] drain_run_q;
+  logic [NumSlots-1:0] allowed_q;
+  logic [NumSlots-1:0] done_seen_q;
+  logic [NumSlots-1:0] flush_run;
+  logic [NumSlots-1:0] drain_run;
+  logic [NumSlots-1:0] fetch_start;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loaded_q    <= 1'b0;
-      flushing_q  <= 1'b0;
-      flush_run_q <= 1'b0;
-      drain_run_q <= 1'b0;
-      allowed_q   <= 1'b0;
-    end else begin
-      if (rd_req_valid) begin
-        loaded_q   <= 1'b0;
-        flushing_q <= 1'b0;
-        allowed_q  <= 1'b0;
-      end
-      if (job_load) begin
-        loaded_q <= 1'b1;
-      end
-      if (job_flush) begin
-        flushing_q <= 1'b1;
-      end
-      flush_run_q <= flushing_q && mark_flush_done_i && live_flush_done_i && mem_wr_idle_i;
-      drain_run_q <= job_abort && mem_rd_idle_i && mem_wr_idle_i && abort_drained_i;
-      if ((flush_run_q && flushing_q && mark_flush_done_i && live_flush_done_i && mem_wr_idle_i)
-          || (drain_run_q && job_abort && mem_rd_idle_i && mem_wr_idle_i && abort_drained_i)) begin
-        allowed_q <= 1'b1;
-      end
-    end
-  end
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_ref
+    assign fetch_start[slot] = u_dut.grant[slot];
+    assign flush_run[slot] = flushing_q[slot] && mark_flush_done_i[slot]
+                             && live_flush_done_i[slot] && mem_wr_idle_i[slot];
+    assign drain_run[slot] = job_abort[slot] && mem_rd_idle_i[slot] && mem_wr_idle_i[slot]
+                             && mark_wb_idle_i[slot] && live_wb_idle_i[slot]
+                             && abort_drained_i[slot];
 
-  // done_seen_q: DONE has been taken for the loaded job, from its flush pulse
-  // to the next descriptor fetch.
-  logic done_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_seen_q <= 1'b0;
-    end else if (rd_req_valid) begin
-      done_seen_q <= 1'b0;
-    end else if (job_flush) begin
-      done_seen_q <= 1'b1;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        loaded_q[slot]    <= 1'b0;
+        flushing_q[slot]  <= 1'b0;
+        flush_run_q[slot] <= 1'b0;
+        drain_run_q[slot] <= 1'b0;
+        allowed_q[slot]   <= 1'b0;
+        done_seen_q[slot] <= 1'b0;
+      end else begin
+        if (fetch_start[slot]) begin
+          loaded_q[slot]    <= 1'b0;
+          flushing_q[slot]  <= 1'b0;
+          allowed_q[slot]   <= 1'b0;
+          done_seen_q[slot] <= 1'b0;
+        end
+        if (job_load[slot]) loaded_q[slot] <= 1'b1;
+        if (job_flush[slot]) begin
+          flushing_q[slot]  <= 1'b1;
+          done_seen_q[slot] <= 1'b1;
+        end
+        flush_run_q[slot] <= flush_run[slot];
+        drain_run_q[slot] <= drain_run[slot];
+        if ((flush_run_q[slot] && flush_run[slot]) || (drain_run_q[slot] && drain_run[slot])) begin
+          allowed_q[slot] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -230,34 +260,46 @@ module fv_job
   // Properties
   // ==========================================================================
 
-  typedef logic [AddrWidth:0] limit_t;
+  function automatic logic in_window(input slot_t slot, input addr_t addr, input limit_t bytes);
+    return ({1'b0, addr} >= {1'b0, u_dut.win_base[slot], 12'd0})
+           && (limit_t'(addr) + bytes <= {1'b0, u_dut.win_limit[slot], 12'd0});
+  endfunction
 
   // the host keeps both rings below the top of the address space
   always_comb begin
-    assume (ranges[RngJobRing].limit <= limit_t'(1) << AddrWidth);
-    assume (ranges[RngCplRing].limit <= limit_t'(1) << AddrWidth);
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      assume (ranges[slot][RngJobRing].limit <= limit_t'(1) << AddrWidth);
+      assume (ranges[slot][RngCplRing].limit <= limit_t'(1) << AddrWidth);
+    end
   end
 
   always_comb begin
     if (rst_ni && past_valid) begin
+      // every read and write of the unit lies in its ring and its window
       if (rd_req_valid) begin
         assert (rd_req.rng == RngJobRing);
         assert (rd_req.line);
-        assert (rd_req.addr >= ranges[RngJobRing].base);
-        assert (limit_t'(rd_req.addr) + limit_t'(LineBytes) <= ranges[RngJobRing].limit);
+        assert (rd_req.addr >= ranges[rd_req.slot][RngJobRing].base);
+        assert (limit_t'(rd_req.addr) + limit_t'(LineBytes) <= ranges[rd_req.slot][RngJobRing].limit);
+        assert (in_window(rd_req.slot, rd_req.addr, limit_t'(LineBytes)));
       end
       if (wr_req_valid) begin
         assert (wr_req.rng == RngCplRing);
         assert (!wr_req.line);
-        assert (wr_req.addr >= ranges[RngCplRing].base);
-        assert (limit_t'(wr_req.addr) + limit_t'(32) <= ranges[RngCplRing].limit);
-        assert (allowed_q || !loaded_q);
+        assert (wr_req.addr >= ranges[wr_req.slot][RngCplRing].base);
+        assert (limit_t'(wr_req.addr) + limit_t'(32) <= ranges[wr_req.slot][RngCplRing].limit);
+        assert (in_window(wr_req.slot, wr_req.addr, limit_t'(32)));
+        assert (allowed_q[wr_req.slot] || !loaded_q[wr_req.slot]);
       end
-      // no fault, CTRL abort or ABORT message after DONE aborts the job
-      if (done_seen_q) begin
-        assert (!abort_req);
-        assert (!job_abort);
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        // no fault, CTRL abort or ABORT message after DONE aborts the job
+        if (done_seen_q[slot]) begin
+          assert (!abort_req[slot]);
+          assert (!job_abort[slot]);
+        end
       end
+      // the descriptor read's fault address is the one issued
+      if (u_dut.seq_q == 3'd3) assert (rd_fault_addr == u_dut.desc_addr);
     end
   end
 

@@ -1,19 +1,23 @@
-# Every job unit read lies in the job ring range and every write in the
-# completion ring range, the completion record is offered only after the
-# flush is reported done with the writes idle, or after the abort drain, and
-# no abort is requested or raised once DONE is taken. Bounded at 36 cycles,
-# enough for a doorbell write, the fetch, the five-cycle check, a job and its
-# record.
+# Every job unit read lies in its slot's job ring and window, every write in
+# its slot's completion ring and window, the completion record of a slot is
+# offered only after that slot's flush is reported done with its writes idle,
+# or after its abort drain, and no abort is requested or raised once DONE is
+# taken. The management side is assumed to move a window only while both
+# slots are idle. Bounded at 24 cycles: enough for a window write, a ring
+# base write and a doorbell, the window check of the rings, a rejection with
+# or without its record, and the descriptor fetch with its fault address. A
+# job's load comes at about cycle 38, past this depth, so the ranges checked
+# at load are proved by desc_window.sby.
 
 [options]
 mode bmc
-depth 36
+depth 24
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL sbg_pkg.sv sbg_job_add.sv sbg_job_check.sv sbg_job_regs.sv sbg_job_count.sv sbg_job.sv fv_job.sv --top fv_job
+read_slang -DSYNTHESIS -DFORMAL sbg_pkg.sv sbg_job_add.sv sbg_job_check.sv sbg_job_window.sv sbg_job_page.sv sbg_job_regs.sv sbg_job_count.sv sbg_job_slot.sv sbg_job.sv fv_job.sv --top fv_job
 prep -top fv_job
 async2sync
 
@@ -21,7 +25,10 @@ async2sync
 rtl/sbg_pkg.sv
 rtl/sbg_job_add.sv
 rtl/sbg_job_check.sv
+rtl/sbg_job_window.sv
+rtl/sbg_job_page.sv
 rtl/sbg_job_regs.sv
 rtl/sbg_job_count.sv
+rtl/sbg_job_slot.sv
 rtl/sbg_job.sv
 formal/job/fv_job.sv
