@@ -4,7 +4,7 @@
 
 /* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
 /* verilator lint_off UNUSEDPARAM */  // Cfg is carried for the common parameter list
-/* verilator lint_off UNUSEDSIGNAL */  // prot, response id and fault direction carry nothing here
+/* verilator lint_off UNUSEDSIGNAL */  // prot and response id carry nothing here
 module sbg_job
   import sbg_pkg::*;
 #(
@@ -40,53 +40,62 @@ module sbg_job
     output logic [LiteDataWidth-1:0] s_axil_rdata_o,
     output logic [              1:0] s_axil_rresp_o,
 
-    // job context
-    output job_ctx_t                   ctx_o,
-    output mem_range_t [NumRanges-1:0] ranges_o,
-    output satb_cfg_t                  satb_cfg_o,
-    input  logic       [         31:0] satb_cons_i,
-    output logic                       job_load_o,
-    output logic                       job_active_o,
-    output logic                       job_abort_o,
-    output logic                       mem_abort_o,
-    output logic                       job_flush_o,
+    // job contexts, one per slot
+    output job_ctx_t   [NumSlots-1:0]                ctx_o,
+    output mem_range_t [NumSlots-1:0][NumRanges-1:0] ranges_o,
+    output satb_cfg_t  [NumSlots-1:0]                satb_cfg_o,
+    input  logic       [NumSlots-1:0][         31:0] satb_cons_i,
+    output logic       [NumSlots-1:0]                job_load_o,
+    output logic       [NumSlots-1:0]                job_active_o,
+    output logic       [NumSlots-1:0]                job_abort_o,
+    output logic       [NumSlots-1:0]                mem_abort_o,
+    output logic       [NumSlots-1:0]                job_flush_o,
+    output logic                                     split_o,
+    input  logic       [NumSlots-1:0]                go_i,
 
     // memory client
-    output logic       rd_req_valid_o,
-    output rd_req_t    rd_req_o,
-    input  logic       rd_req_ready_i,
-    input  logic       rd_rsp_valid_i,
-    input  rd_rsp_t    rd_rsp_i,
-    output logic       rd_room_o,
-    output logic       wr_req_valid_o,
-    output wr_req_t    wr_req_o,
-    input  logic       wr_req_ready_i,
-    input  logic       mem_rd_idle_i,
-    input  logic       mem_wr_idle_i,
-    input  logic       mem_fault_valid_i,
-    input  mem_fault_t mem_fault_i,
+    output logic                rd_req_valid_o,
+    output rd_req_t             rd_req_o,
+    input  logic                rd_req_ready_i,
+    input  logic                rd_rsp_valid_i,
+    input  rd_rsp_t             rd_rsp_i,
+    output logic                rd_room_o,
+    output addr_t               rd_fault_addr_o,
+    output logic                wr_req_valid_o,
+    output wr_req_t             wr_req_o,
+    input  logic                wr_req_ready_i,
+    input  logic [NumSlots-1:0] mem_rd_idle_i,
+    input  logic [NumSlots-1:0] mem_wr_idle_i,
+    input  logic [NumSlots-1:0] mark_wb_idle_i,
+    input  logic [NumSlots-1:0] live_wb_idle_i,
+    input  logic                mem_fault_valid_i,
+    input  mem_fault_t          mem_fault_i,
 
     // termination and abort
-    input  logic term_done_i,
-    input  logic term_abort_i,
-    input  logic abort_drained_i,
-    output logic abort_req_o,
-    input  logic mark_flush_done_i,
-    input  logic live_flush_done_i,
+    input  logic [NumSlots-1:0] term_done_i,
+    input  logic [NumSlots-1:0] term_abort_i,
+    input  logic [NumSlots-1:0] abort_drained_i,
+    output logic [NumSlots-1:0] abort_req_o,
+    input  logic [NumSlots-1:0] mark_flush_done_i,
+    input  logic [NumSlots-1:0] live_flush_done_i,
 
-    // events
-    input logic         filter_bad_valid_i,
-    input ref_t         filter_bad_ref_i,
-    input logic         scan_bad_valid_i,
-    input ref_t         scan_bad_ref_i,
-    input logic         live_stat_valid_i,
-    input logic  [35:0] live_stat_bytes_i,
-    input logic         stack_spill_i,
-    input logic         stack_overflow_i,
-    input logic         satb_fault_valid_i,
-    input addr_t        satb_fault_addr_i,
+    // events, each with its slot
+    input logic                filter_bad_valid_i,
+    input slot_t               filter_bad_slot_i,
+    input ref_t                filter_bad_ref_i,
+    input logic                scan_bad_valid_i,
+    input slot_t               scan_bad_slot_i,
+    input ref_t                scan_bad_ref_i,
+    input logic                live_stat_valid_i,
+    input slot_t               live_stat_slot_i,
+    input logic         [35:0] live_stat_bytes_i,
+    input logic [NumSlots-1:0] stack_spill_i,
+    input logic [NumSlots-1:0] stack_overflow_i,
+    input logic                satb_fault_valid_i,
+    input slot_t               satb_fault_slot_i,
+    input addr_t               satb_fault_addr_i,
 
-    output logic irq_o
+    output logic [NumSlots-1:0] irq_o
 );
   /* verilator lint_on SYNCASYNCNET */
   /* verilator lint_on UNUSEDPARAM */
@@ -96,389 +105,238 @@ module sbg_job
   // Constants and states
   // --------------------------------------------------------------------------
 
-  localparam int unsigned SizeWidth = 4;
-  localparam int unsigned SlotWidth = 15;
-  localparam int unsigned SettleDelay = 3;
+  localparam int unsigned LineShift = $clog2(LineBytes);
+  localparam int unsigned JobWidth = AddrWidth - LineShift;
+  localparam int unsigned WinWidth = AddrWidth - WinAlignLog2;
   localparam int unsigned DescWords = 8;
   localparam int unsigned BeatWords = DataWidth / 64;
-  localparam int unsigned StatusWidth = 4;
 
-  // job slots in 64-byte units, completion slots in 32-byte units
-  localparam int unsigned JobShift = 6;
-  localparam int unsigned CplShift = 5;
-  localparam int unsigned SatbShift = 5;
-  localparam int unsigned WinShift = 4;
-  localparam int unsigned JobWidth = AddrWidth - JobShift;
-  localparam int unsigned CplWidth = AddrWidth - CplShift;
-  localparam int unsigned SatbWidth = AddrWidth - SatbShift;
-  localparam int unsigned WinWidth = AddrWidth - WinShift;
+  typedef logic [AddrWidth:LineShift] line_end_t;
 
-  // Every status code fits in four bits, so only those are stored.
-  typedef logic [StatusWidth-1:0] status_code_t;
+  // One sequencer fetches and checks descriptors for both slots in turn.
+  typedef enum logic [2:0] {
+    SqIdle,
+    SqRing,
+    SqFetch,
+    SqData,
+    SqCheck,
+    SqWindow
+  } seq_state_e;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic status_code_t code_of(input job_status_e status);
-    return status[StatusWidth-1:0];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  typedef logic [AddrWidth:0] limit_t;
-
-  typedef enum logic [3:0] {
-    StIdle,
-    StFetch,
-    StFetchData,
-    StCheck,
-    StRun,
-    StFlush,
-    StAbort,
-    StRecord,
-    StRecordWait
-  } job_state_e;
-
-  job_state_e         state_q;
-  job_state_e         state_d;
+  seq_state_e seq_q;
+  slot_t      seq_slot_q;
 
   // --------------------------------------------------------------------------
-  // Registers
+  // Register port
   // --------------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the ring bases are line and record aligned
-  addr_t              job_base;
-  logic        [ 3:0] job_size;
-  logic        [31:0] job_prod;
-  logic        [31:0] job_cons;
-  addr_t              cpl_base;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ 3:0] cpl_size;
-  logic        [31:0] cpl_prod;
-  logic        [31:0] cpl_cons;
-  satb_cfg_t          satb_cfg;
-  /* verilator lint_off UNUSEDSIGNAL */  // bits 3:0 of the window read zero
-  addr_t              satb_win_base;
-  addr_t              satb_win_size;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic               ring_write;
-  logic               doorbell;
-  logic               host_abort;
-  logic               finish;
-  status_code_t       status_q;
-  job_status_e        status;
-  job_status_e        finish_status;
-  logic               bitmap_valid;
-  logic        [31:0] cnt_objects;
-  logic        [63:0] cnt_bytes;
-  logic        [31:0] cnt_spills;
-  logic        [31:0] cnt_bad_refs;
-  logic        [63:0] fault_addr;
-  job_ctx_t           ctx;
-  logic               active_q;
-  logic               abort_q;
+  logic [NumSlots-1:0]                    page_write;
+  logic [        11:0]                    write_offset;
+  logic [LiteDataWidth-1:0]               write_data;
+  logic [         3:0]                    write_strb;
+  logic [        11:0]                    read_offset;
+  logic [NumSlots-1:0][LiteDataWidth-1:0] page_read;
+  logic [NumSlots-1:0][     WinWidth-1:0] win_base;
+  logic [NumSlots-1:0][     WinWidth-1:0] win_limit;
 
   sbg_job_regs u_regs (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .instance_id_i        (instance_id_i),
-      .s_axil_awvalid_i     (s_axil_awvalid_i),
-      .s_axil_awready_o     (s_axil_awready_o),
-      .s_axil_awaddr_i      (s_axil_awaddr_i),
-      .s_axil_wvalid_i      (s_axil_wvalid_i),
-      .s_axil_wready_o      (s_axil_wready_o),
-      .s_axil_wdata_i       (s_axil_wdata_i),
-      .s_axil_wstrb_i       (s_axil_wstrb_i),
-      .s_axil_bvalid_o      (s_axil_bvalid_o),
-      .s_axil_bready_i      (s_axil_bready_i),
-      .s_axil_bresp_o       (s_axil_bresp_o),
-      .s_axil_arvalid_i     (s_axil_arvalid_i),
-      .s_axil_arready_o     (s_axil_arready_o),
-      .s_axil_araddr_i      (s_axil_araddr_i),
-      .s_axil_rvalid_o      (s_axil_rvalid_o),
-      .s_axil_rready_i      (s_axil_rready_i),
-      .s_axil_rdata_o       (s_axil_rdata_o),
-      .s_axil_rresp_o       (s_axil_rresp_o),
-      .job_idle_i           (state_q == StIdle),
-      .job_active_i         (active_q),
-      .job_abort_i          (abort_q),
-      .cpl_pending_i        (state_q inside {StFlush, StAbort, StRecord, StRecordWait}),
-      .tag_i                (ctx.tag),
-      .egress_up_i          (egress_up_i),
-      .ingress_up_i         (ingress_up_i),
-      .cnt_objects_i        (cnt_objects),
-      .cnt_bytes_i          (cnt_bytes),
-      .cnt_spills_i         (cnt_spills),
-      .cnt_bad_refs_i       (cnt_bad_refs),
-      .fault_addr_i         (fault_addr),
-      .satb_cons_i          (satb_cons_i),
-      .finish_i             (finish),
-      .finish_status_i      (finish_status),
-      .finish_bitmap_valid_i(finish_status == StatusOk),
-      .job_base_o           (job_base),
-      .job_size_o           (job_size),
-      .job_prod_o           (job_prod),
-      .job_cons_o           (job_cons),
-      .cpl_base_o           (cpl_base),
-      .cpl_size_o           (cpl_size),
-      .cpl_prod_o           (cpl_prod),
-      .cpl_cons_o           (cpl_cons),
-      .satb_cfg_o           (satb_cfg),
-      .satb_win_base_o      (satb_win_base),
-      .satb_win_size_o      (satb_win_size),
-      .ring_write_o         (ring_write),
-      .doorbell_o           (doorbell),
-      .host_abort_o         (host_abort),
-      .irq_o                (irq_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .instance_id_i   (instance_id_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .page_write_o    (page_write),
+      .write_offset_o  (write_offset),
+      .write_data_o    (write_data),
+      .write_strb_o    (write_strb),
+      .read_offset_o   (read_offset),
+      .page_read_i     (page_read),
+      .win_base_o      (win_base),
+      .win_limit_o     (win_limit)
   );
 
-  assign satb_cfg_o = satb_cfg;
-
   // --------------------------------------------------------------------------
-  // Ring snapshot and slot addresses
+  // Slots
   // --------------------------------------------------------------------------
 
-  // The ring bases and sizes are copied while idle and frozen from the fetch
-  // to the completion, so a request address and the range that the guard
-  // checks it against always come from the same values.
-  logic  [AddrWidth-1:JobShift] snap_job_base_q;
-  logic  [SizeWidth-1:0]        snap_job_size_q;
-  logic  [AddrWidth-1:CplShift] snap_cpl_base_q;
-  logic  [SizeWidth-1:0]        snap_cpl_size_q;
-  logic  [          1:0] settle_q;
-  logic  [SlotWidth-1:0] job_slot;
-  logic  [SlotWidth-1:0] cpl_slot;
+  logic        [NumSlots-1:0]                fetch_want;
+  logic        [NumSlots-1:0][AddrWidth-1:LineShift] job_ring_base;
+  logic        [NumSlots-1:0][         14:0] job_slot;
+  logic        [NumSlots-1:0][          7:0][63:0] slot_desc;
+  logic        [NumSlots-1:0]                satb_win_empty;
+  logic        [NumSlots-1:0]                grant;
+  logic        [NumSlots-1:0]                seq_here;
+  logic        [NumSlots-1:0]                marking;
+  logic        [NumSlots-1:0]                record_valid;
+  addr_t       [NumSlots-1:0]                record_addr;
+  cpl_record_t [NumSlots-1:0]                record;
+  logic        [NumSlots-1:0]                record_ready;
+  addr_t                                     desc_addr;
+  logic                                      fetch_fire;
+  logic                                      beat_write;
+  logic                                      check_enter;
+  logic                                      load;
+  logic                                      reject;
+  job_status_e                               reject_status;
+  logic                                      reject_record;
+  logic        [AddrWidth:0]                 heap_end;
+  logic        [AddrWidth:0]                 bitmap_end;
+  logic        [AddrWidth:0]                 live_end;
+  logic        [AddrWidth:0]                 spill_end;
+  logic        [AddrWidth:0]                 root_end;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_job_base_q <= '0;
-      snap_job_size_q <= '0;
-      snap_cpl_base_q <= '0;
-      snap_cpl_size_q <= '0;
-      settle_q        <= 2'(SettleDelay);
-    end else begin
-      if (state_q == StIdle) begin
-        snap_job_base_q <= job_base[AddrWidth-1:JobShift];
-        snap_job_size_q <= job_size;
-        snap_cpl_base_q <= cpl_base[AddrWidth-1:CplShift];
-        snap_cpl_size_q <= cpl_size;
-      end
-      if (ring_write || finish) begin
-        settle_q <= 2'(SettleDelay);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 2'd1;
-      end
-    end
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    assign seq_here[slot] = (seq_slot_q == slot_t'(slot));
+
+    sbg_job_slot u_slot (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .egress_up_i       (egress_up_i),
+        .ingress_up_i      (ingress_up_i),
+        .page_write_i      (page_write[slot]),
+        .write_offset_i    (write_offset),
+        .write_data_i      (write_data),
+        .write_strb_i      (write_strb),
+        .read_offset_i     (read_offset),
+        .page_read_o       (page_read[slot]),
+        .fetch_want_o      (fetch_want[slot]),
+        .job_ring_base_o   (job_ring_base[slot]),
+        .job_slot_o        (job_slot[slot]),
+        .desc_addr_i       (desc_addr),
+        .grant_i           (grant[slot]),
+        .fetch_fire_i      (fetch_fire && seq_here[slot]),
+        .beat_write_i      (beat_write && seq_here[slot]),
+        .beat_index_i      (rd_rsp_i.beat),
+        .beat_data_i       (rd_rsp_i.data),
+        .check_i           (check_enter && seq_here[slot]),
+        .load_i            (load && seq_here[slot]),
+        .reject_i          (reject && seq_here[slot]),
+        .reject_status_i   (reject_status),
+        .reject_record_i   (reject_record),
+        .heap_end_i        (line_end_t'(heap_end[AddrWidth:LineShift])),
+        .bitmap_end_i      (line_end_t'(bitmap_end[AddrWidth:LineShift])),
+        .live_end_i        (line_end_t'(live_end[AddrWidth:LineShift])),
+        .spill_end_i       (line_end_t'(spill_end[AddrWidth:LineShift])),
+        .root_end_i        (line_end_t'(root_end[AddrWidth:LineShift])),
+        .desc_o            (slot_desc[slot]),
+        .satb_win_empty_o  (satb_win_empty[slot]),
+        .ctx_o             (ctx_o[slot]),
+        .ranges_o          (ranges_o[slot]),
+        .satb_cfg_o        (satb_cfg_o[slot]),
+        .satb_cons_i       (satb_cons_i[slot]),
+        .job_load_o        (job_load_o[slot]),
+        .job_active_o      (job_active_o[slot]),
+        .job_abort_o       (job_abort_o[slot]),
+        .mem_abort_o       (mem_abort_o[slot]),
+        .job_flush_o       (job_flush_o[slot]),
+        .abort_req_o       (abort_req_o[slot]),
+        .go_i              (go_i[slot]),
+        .marking_o         (marking[slot]),
+        .record_valid_o    (record_valid[slot]),
+        .record_addr_o     (record_addr[slot]),
+        .record_o          (record[slot]),
+        .record_ready_i    (record_ready[slot]),
+        .mem_rd_idle_i     (mem_rd_idle_i[slot]),
+        .mem_wr_idle_i     (mem_wr_idle_i[slot]),
+        .mark_wb_idle_i    (mark_wb_idle_i[slot]),
+        .live_wb_idle_i    (live_wb_idle_i[slot]),
+        .mark_flush_done_i (mark_flush_done_i[slot]),
+        .live_flush_done_i (live_flush_done_i[slot]),
+        .fault_valid_i     (mem_fault_valid_i && (mem_fault_i.slot == slot_t'(slot))),
+        .fault_i           (mem_fault_i),
+        .term_done_i       (term_done_i[slot]),
+        .term_abort_i      (term_abort_i[slot]),
+        .abort_drained_i   (abort_drained_i[slot]),
+        .filter_bad_valid_i(filter_bad_valid_i && (filter_bad_slot_i == slot_t'(slot))),
+        .filter_bad_ref_i  (filter_bad_ref_i),
+        .scan_bad_valid_i  (scan_bad_valid_i && (scan_bad_slot_i == slot_t'(slot))),
+        .scan_bad_ref_i    (scan_bad_ref_i),
+        .live_stat_valid_i (live_stat_valid_i && (live_stat_slot_i == slot_t'(slot))),
+        .live_stat_bytes_i (live_stat_bytes_i),
+        .stack_spill_i     (stack_spill_i[slot]),
+        .stack_overflow_i  (stack_overflow_i[slot]),
+        .satb_fault_valid_i(satb_fault_valid_i && (satb_fault_slot_i == slot_t'(slot))),
+        .satb_fault_addr_i (satb_fault_addr_i),
+        .irq_o             (irq_o[slot])
+    );
   end
 
-  function automatic logic [SlotWidth-1:0] slot_of(input logic [SlotWidth-1:0] index,
-                                                   input logic [SizeWidth-1:0] size);
-    return index & ~({SlotWidth{1'b1}} << size);
-  endfunction
+  // --------------------------------------------------------------------------
+  // Slot choice
+  // --------------------------------------------------------------------------
 
-  assign job_slot = slot_of(job_cons[SlotWidth-1:0], snap_job_size_q);
-  assign cpl_slot = slot_of(cpl_prod[SlotWidth-1:0], snap_cpl_size_q);
+  // Round robin between the slots that want a fetch: the slot served last
+  // waits while the other one wants a turn.
+  slot_t last_slot_q;
+  slot_t pick;
 
-  // Job slots and ring ends are added in 64-byte units, completion slots and
-  // ends in 32-byte units. The snapshot, JOB_CONS and CPL_PROD move only
-  // while idle or at the completion, and the fetch waits for the settle
-  // count, so these sums hold still from the fetch to the completion.
+  assign pick = fetch_want[!last_slot_q] ? !last_slot_q : last_slot_q;
 
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_grant
+    assign grant[slot] = (seq_q == SqIdle) && fetch_want[slot] && (pick == slot_t'(slot));
+  end
+
+  // --------------------------------------------------------------------------
+  // Descriptor address
+  // --------------------------------------------------------------------------
+
+  // The chosen slot's ring base and slot index hold still from the grant to
+  // the end of the check, and the read waits for the window check of the
+  // rings, so the two-cycle sum has settled before it is used.
   /* verilator lint_off UNUSEDSIGNAL */  // a slot address never carries past 2^48
-  logic  [ JobWidth:0] job_slot_sum;
-  logic  [ CplWidth:0] cpl_slot_sum;
+  logic [JobWidth:0] desc_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [ JobWidth:0] job_end_sum;
-  logic  [ CplWidth:0] cpl_end_sum;
-  addr_t               desc_addr;
-  addr_t               record_addr;
-  logic  [AddrWidth:0] job_ring_end;
-  logic  [AddrWidth:0] cpl_ring_end;
 
   sbg_job_add #(
       .Width    (JobWidth),
       .HighFlops(1'b0)
-  ) u_job_slot (
+  ) u_desc_addr (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (snap_job_base_q),
-      .b_i    (JobWidth'(job_slot)),
+      .a_i    (job_ring_base[seq_slot_q]),
+      .b_i    (JobWidth'(job_slot[seq_slot_q])),
       .carry_i(1'b0),
-      .sum_o  (job_slot_sum)
+      .sum_o  (desc_sum)
   );
 
-  sbg_job_add #(
-      .Width    (CplWidth),
-      .HighFlops(1'b0)
-  ) u_cpl_slot (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .a_i    (snap_cpl_base_q),
-      .b_i    (CplWidth'(cpl_slot)),
-      .carry_i(1'b0),
-      .sum_o  (cpl_slot_sum)
-  );
-
-  sbg_job_add #(
-      .Width    (JobWidth),
-      .HighFlops(1'b0)
-  ) u_job_ring_end (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .a_i    (snap_job_base_q),
-      .b_i    (JobWidth'(1) << snap_job_size_q),
-      .carry_i(1'b0),
-      .sum_o  (job_end_sum)
-  );
-
-  sbg_job_add #(
-      .Width    (CplWidth),
-      .HighFlops(1'b0)
-  ) u_cpl_ring_end (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .a_i    (snap_cpl_base_q),
-      .b_i    (CplWidth'(1) << snap_cpl_size_q),
-      .carry_i(1'b0),
-      .sum_o  (cpl_end_sum)
-  );
-
-  assign desc_addr    = {job_slot_sum[JobWidth-1:0], JobShift'(0)};
-  assign record_addr  = {cpl_slot_sum[CplWidth-1:0], CplShift'(0)};
-  assign job_ring_end = {job_end_sum, JobShift'(0)};
-  assign cpl_ring_end = {cpl_end_sum, CplShift'(0)};
+  assign desc_addr = {desc_sum[JobWidth-1:0], LineShift'(0)};
 
   // --------------------------------------------------------------------------
-  // SATB ranges
-  // --------------------------------------------------------------------------
-
-  // Entries are fetched as aligned 32-byte beats, so the ring range is widened
-  // to 32-byte boundaries. In 32-byte units the ring spans 2^(size-1) plus
-  // bit 4 of the base, or one unit for a one-entry ring.
-  logic [  SatbWidth:0] satb_end_sum;
-  logic [SatbWidth-1:0] satb_span;
-  logic                 satb_span_carry;
-  logic [  AddrWidth:0] satb_ring_end;
-
-  assign satb_span = (satb_cfg.ring_log2 == '0) ? SatbWidth'(1)
-                     : SatbWidth'(1) << (satb_cfg.ring_log2 - 5'd1);
-  assign satb_span_carry = (satb_cfg.ring_log2 != '0) && satb_cfg.ring_base[4];
-
-  sbg_job_add #(
-      .Width    (SatbWidth),
-      .HighFlops(1'b0)
-  ) u_satb_ring_end (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .a_i    (satb_cfg.ring_base[AddrWidth-1:SatbShift]),
-      .b_i    (satb_span),
-      .carry_i(satb_span_carry),
-      .sum_o  (satb_end_sum)
-  );
-
-  assign satb_ring_end = {satb_end_sum, SatbShift'(0)};
-
-  // Buffers are read in whole lines, so the window range is widened to line
-  // boundaries for the guard. Bits 5:4 of the exact base and end ride in
-  // limit bits 3:0, which no line-sized request can tell apart from zero, and
-  // the ingest unit takes them back out to check buffers against the exact
-  // window. The window end is summed in 16-byte units and rounded up to a
-  // line on the way out.
-  localparam int unsigned WinLineWidth = AddrWidth + 1 - JobShift;
-
-  logic [      WinWidth:0] satb_win_sum;
-  logic [WinLineWidth-1:0] satb_win_line;
-  logic [     AddrWidth:0] satb_win_limit;
-
-  sbg_job_add #(
-      .Width(WinWidth)
-  ) u_satb_win_end (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .a_i    (satb_win_base[AddrWidth-1:WinShift]),
-      .b_i    (satb_win_size[AddrWidth-1:WinShift]),
-      .carry_i(1'b0),
-      .sum_o  (satb_win_sum)
-  );
-
-  assign satb_win_line  = satb_win_sum[WinWidth:2] + WinLineWidth'(satb_win_sum[1:0] != '0);
-  assign satb_win_limit = {satb_win_line, 2'b00, satb_win_base[5:4], satb_win_sum[1:0]};
-
-  // --------------------------------------------------------------------------
-  // Completion ring space
-  // --------------------------------------------------------------------------
-
-  // The producer never runs more than a ring ahead of the consumer, so the
-  // ring is full when the two indexes differ and agree in their slot bits.
-  logic cpl_full_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_full_q <= 1'b0;
-    end else begin
-      cpl_full_q <= (cpl_prod != cpl_cons) &&
-          (slot_of(cpl_prod[SlotWidth-1:0] ^ cpl_cons[SlotWidth-1:0], snap_cpl_size_q) == '0);
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Descriptor fetch and check
+  // Descriptor beats
   // --------------------------------------------------------------------------
 
   logic [DescWords-1:0][63:0] desc;
   logic                       fetch_fault_q;
-  logic                       check_start;
+  logic                       reserved_ok_q;
+  logic                       beat_reserved_ok;
+  logic                       beat_fault;
+  logic                       last_beat;
   logic                       check_start_q;
   logic                       check_done;
   logic                       check_ok;
-  logic [  AddrWidth:0]       heap_end;
-  logic [  AddrWidth:0]       bitmap_end;
-  logic [  AddrWidth:0]       live_end;
-  logic [  AddrWidth:0]       spill_end;
-  logic [  AddrWidth:0]       root_end;
 
-  // Only the bits below the reserved field of each word are stored. The
-  // reserved bits are tested as each beat arrives and read as zero here.
-  function automatic int unsigned desc_used(input int unsigned word);
-    case (word)
-      DescWordHeapPa:               return DescFlagCompressed + 1;
-      DescWordLimit, DescWordTams:  return OffsetWidth;
-      DescWordBitmap, DescWordLive: return AddrWidth;
-      default:                      return 64;
-    endcase
-  endfunction
+  assign desc = slot_desc[seq_slot_q];
 
-  // reset, as the context and job ranges are read from it
-  for (genvar word = 0; word < DescWords; word++) begin : g_desc
-    localparam int unsigned Used = desc_used(word);
-
-    logic [Used-1:0] value_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        value_q <= '0;
-      end else if ((state_q == StFetchData) && rd_rsp_valid_i
-                   && (int'(rd_rsp_i.beat) == word / BeatWords)) begin
-        value_q <= rd_rsp_i.data[(word%BeatWords)*64+:Used];
-      end
-    end
-
-    assign desc[word] = 64'(value_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_fault_q <= 1'b0;
-    end else begin
-      if (state_q == StIdle) begin
-        fetch_fault_q <= 1'b0;
-      end else if (state_q == StFetchData && rd_rsp_valid_i) begin
-        fetch_fault_q <= fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison;
-      end
-    end
-  end
+  assign beat_write = (seq_q == SqData) && rd_rsp_valid_i;
+  assign beat_fault = rd_rsp_i.err || rd_rsp_i.poison;
+  assign last_beat  = beat_write && rd_rsp_i.last;
 
   // reserved bits of each beat
-  logic reserved_ok_q;
-  logic beat_reserved_ok;
-
   assign beat_reserved_ok = rd_rsp_i.beat
       ? ((rd_rsp_i.data[(DescWordBitmap-BeatWords)*64+AddrWidth+:64-AddrWidth] == '0)
          && (rd_rsp_i.data[(DescWordLive-BeatWords)*64+AddrWidth+:64-AddrWidth] == '0))
@@ -488,23 +346,34 @@ module sbg_job
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fetch_fault_q <= 1'b0;
       reserved_ok_q <= 1'b1;
-    end else if (state_q == StIdle) begin
-      reserved_ok_q <= 1'b1;
-    end else if ((state_q == StFetchData) && rd_rsp_valid_i && !beat_reserved_ok) begin
-      reserved_ok_q <= 1'b0;
+      check_start_q <= 1'b0;
+    end else begin
+      if (seq_q == SqIdle) begin
+        fetch_fault_q <= 1'b0;
+        reserved_ok_q <= 1'b1;
+      end else if (beat_write) begin
+        fetch_fault_q <= fetch_fault_q || beat_fault;
+        reserved_ok_q <= reserved_ok_q && beat_reserved_ok;
+      end
+
+      // the descriptor register is written at the end of the last beat, so
+      // the check starts one cycle later
+      check_start_q <= check_enter;
     end
   end
 
-  assign check_start = (state_q == StFetchData) && rd_rsp_valid_i && rd_rsp_i.last
-                       && !(fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison);
+  // --------------------------------------------------------------------------
+  // Descriptor check
+  // --------------------------------------------------------------------------
 
   sbg_job_check u_check (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .desc_i       (desc),
       .reserved_ok_i(reserved_ok_q),
-      .start_i      (state_q == StCheck && check_start_q),
+      .start_i      (check_start_q),
       .done_o       (check_done),
       .ok_o         (check_ok),
       .heap_end_o   (heap_end),
@@ -514,377 +383,203 @@ module sbg_job
       .root_end_o   (root_end)
   );
 
-  // the descriptor register is written at the end of the last beat, so the
-  // check starts one cycle later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_start_q <= 1'b0;
-    end else begin
-      check_start_q <= check_start;
-    end
-  end
-
   // --------------------------------------------------------------------------
-  // Abort causes
+  // Window check
   // --------------------------------------------------------------------------
 
-  logic               host_abort_pending_q;
-  logic               cause_valid;
-  logic               cause_local;
-  job_status_e        cause_status;
-  logic        [63:0] cause_addr;
+  logic                       window_start;
+  logic                       window_busy;
+  logic                       window_done;
+  logic       [NumRanges-1:0] window_ok;
 
-  always_comb begin
-    cause_valid  = 1'b0;
-    cause_local  = 1'b1;
-    cause_status = StatusOk;
-    cause_addr   = '0;
-    if (mem_fault_valid_i) begin
-      cause_valid = 1'b1;
-      cause_addr  = 64'(mem_fault_i.addr);
-      unique case (mem_fault_i.kind)
-        FaultPoison: cause_status = StatusPoison;
-        FaultRange:  cause_status = StatusRangeFault;
-        default:     cause_status = StatusAxiError;
-      endcase
-    end else if (state_q == StRun) begin
-      if (stack_overflow_i) begin
-        cause_valid  = 1'b1;
-        cause_status = StatusSpillFull;
-        cause_addr   = 64'(ctx.spill_base);
-      end else if (satb_fault_valid_i) begin
-        cause_valid  = 1'b1;
-        cause_status = StatusBadSatb;
-        cause_addr   = 64'(satb_fault_addr_i);
-      end else if (host_abort || host_abort_pending_q) begin
-        cause_valid  = 1'b1;
-        cause_status = StatusHostAbort;
-      end else if (!egress_up_i || !ingress_up_i) begin
-        cause_valid  = 1'b1;
-        cause_status = StatusLinkDown;
-      end else if (term_abort_i) begin
-        cause_valid  = 1'b1;
-        cause_local  = 1'b0;
-        cause_status = StatusRemoteAbort;
-      end
-    end
-  end
+  assign window_start = (|grant) || ((seq_q == SqCheck) && check_done && check_ok);
 
-  // --------------------------------------------------------------------------
-  // Drain conditions
-  // --------------------------------------------------------------------------
-
-  // Each condition must hold for two cycles in a row, counted from the cycle
-  // after the flush pulse, which covers a unit whose level lags its last
-  // accepted request by one cycle.
-  logic flush_ready;
-  logic flush_ready_q;
-  logic drain_ready;
-  logic drain_ready_q;
-  logic record_wait_q;
-  logic record_idle_q;
-
-  assign flush_ready = mark_flush_done_i && live_flush_done_i && mem_wr_idle_i && mem_rd_idle_i;
-  assign drain_ready = mem_rd_idle_i && mem_wr_idle_i && abort_drained_i;
-
-  // --------------------------------------------------------------------------
-  // Job state
-  // --------------------------------------------------------------------------
-
-  logic fetch_start;
-  logic load;
-  logic reject;
-  logic abort_enter;
-  logic flush_fault;
-  logic record_fault;
-  logic record_fire;
-
-  assign fetch_start = (state_q == StIdle) && doorbell && (job_cons != job_prod)
-                       && (settle_q == '0) && !ring_write;
-  assign load = (state_q == StCheck) && check_done && check_ok;
-  assign reject      = ((state_q == StCheck) && check_done && !check_ok)
-                       || ((state_q == StFetchData) && rd_rsp_valid_i && rd_rsp_i.last
-                           && (fetch_fault_q || rd_rsp_i.err || rd_rsp_i.poison));
-  assign abort_enter = cause_valid && (state_q == StRun);
-  assign record_fire = wr_req_valid_o && wr_req_ready_i;
-
-  // Once DONE is in, no fault sends ABORT. A fault during the flush only
-  // marks the job, and the flush and its responses run to the end.
-  assign flush_fault = mem_fault_valid_i && (state_q == StFlush) && (status == StatusOk);
-
-  // The record is the only write outstanding while its response is awaited.
-  // The fault comes with the response, and the completion waits a second
-  // idle cycle so that a fault a cycle late is still counted.
-  assign record_fault = mem_fault_valid_i && mem_fault_i.write && (state_q == StRecordWait);
-  assign finish = (state_q == StRecordWait) && record_idle_q && mem_wr_idle_i;
-
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      StIdle:       if (fetch_start) state_d = StFetch;
-      StFetch:      if (rd_req_ready_i) state_d = StFetchData;
-      StFetchData: begin
-        if (reject) state_d = StRecord;
-        else if (check_start) state_d = StCheck;
-      end
-      StCheck: begin
-        if (load) state_d = StRun;
-        else if (reject) state_d = StRecord;
-      end
-      StRun: begin
-        if (abort_enter) state_d = StAbort;
-        else if (term_done_i) state_d = StFlush;
-      end
-      StFlush:      if (flush_ready && flush_ready_q) state_d = StRecord;
-      StAbort:      if (drain_ready && drain_ready_q) state_d = StRecord;
-      StRecord:     if (record_fire) state_d = StRecordWait;
-      StRecordWait: if (finish) state_d = StIdle;
-      default:      state_d = StIdle;
-    endcase
-  end
-
-  logic abort_req_q;
-  logic flush_q;
-  logic load_q;
-  logic record_valid_q;
-  logic count_enable_q;
-  logic mem_abort_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q              <= StIdle;
-      status_q             <= code_of(StatusOk);
-      active_q             <= 1'b0;
-      abort_q              <= 1'b0;
-      abort_req_q          <= 1'b0;
-      flush_q              <= 1'b0;
-      load_q               <= 1'b0;
-      host_abort_pending_q <= 1'b0;
-      flush_ready_q        <= 1'b0;
-      drain_ready_q        <= 1'b0;
-      record_wait_q        <= 1'b0;
-      record_idle_q        <= 1'b0;
-      record_valid_q       <= 1'b0;
-      count_enable_q       <= 1'b0;
-      mem_abort_q          <= 1'b0;
-    end else begin
-      state_q        <= state_d;
-      abort_req_q    <= 1'b0;
-      flush_q        <= 1'b0;
-      load_q         <= 1'b0;
-      flush_ready_q  <= flush_ready && (state_q == StFlush) && !flush_q;
-      drain_ready_q  <= drain_ready && (state_q == StAbort);
-      record_wait_q  <= (state_q == StRecordWait);
-      record_idle_q  <= (state_q == StRecordWait) && record_wait_q && mem_wr_idle_i;
-
-      // Decoded a cycle ahead: the counting states, and the abort drain, which
-      // fans out across the memory unit's tag logic.
-      count_enable_q <= state_d inside {StRun, StFlush, StAbort};
-      mem_abort_q    <= (state_d == StAbort);
-
-      // held while the ring is full, then offered until taken
-      if (record_fire) begin
-        record_valid_q <= 1'b0;
-      end else if ((state_q == StRecord) && !cpl_full_q) begin
-        record_valid_q <= 1'b1;
-      end
-
-      // a host abort during the fetch is kept and applied once the job loads
-      if (state_q inside {StFetch, StFetchData, StCheck} && host_abort) begin
-        host_abort_pending_q <= 1'b1;
-      end else if (state_q inside {StIdle, StRun}) begin
-        host_abort_pending_q <= 1'b0;
-      end
-
-      if (fetch_start) begin
-        status_q <= code_of(StatusOk);
-      end
-
-      if (load) begin
-        load_q   <= 1'b1;
-        active_q <= 1'b1;
-        abort_q  <= 1'b0;
-      end
-
-      if (reject) begin
-        abort_req_q <= 1'b1;
-        status_q    <= code_of((state_q == StCheck) ? StatusBadDesc : StatusDescFault);
-      end
-
-      if (abort_enter) begin
-        abort_q     <= 1'b1;
-        abort_req_q <= cause_local;
-        status_q    <= code_of(cause_status);
-      end
-
-      if (flush_fault) begin
-        status_q <= code_of(cause_status);
-      end
-
-      if (record_fault) begin
-        status_q <= code_of(StatusAxiError);
-      end
-
-      if ((state_q == StRun) && !abort_enter && term_done_i) begin
-        flush_q <= 1'b1;
-      end
-
-      if (finish) begin
-        active_q <= 1'b0;
-      end
-    end
-  end
-
-  // a record fault in the completion cycle itself still reaches LAST_STATUS
-  assign status = job_status_e'(8'(status_q));
-  assign finish_status = record_fault ? StatusAxiError : status;
-
-  assign bitmap_valid = (status == StatusOk);
-  assign job_load_o = load_q;
-  assign job_active_o = active_q;
-  assign job_abort_o = abort_q;
-
-  // The memory unit drains only while the abort waits; the completion record
-  // and the next descriptor fetch must pass through it afterwards.
-  assign mem_abort_o = mem_abort_q;
-  assign job_flush_o = flush_q;
-  assign abort_req_o = abort_req_q;
-
-  // --------------------------------------------------------------------------
-  // Counters
-  // --------------------------------------------------------------------------
-
-  logic        fault_write;
-  logic [63:0] fault_write_addr;
-
-  assign fault_write      = reject || abort_enter || flush_fault || record_fault;
-  assign fault_write_addr = reject ? 64'(desc_addr) : record_fault ? 64'(record_addr) : cause_addr;
-
-  sbg_job_count u_count (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (fetch_start),
-      .enable_i          (count_enable_q),
-      .filter_bad_valid_i(filter_bad_valid_i),
-      .filter_bad_ref_i  (filter_bad_ref_i),
-      .scan_bad_valid_i  (scan_bad_valid_i),
-      .scan_bad_ref_i    (scan_bad_ref_i),
-      .live_stat_valid_i (live_stat_valid_i),
-      .live_stat_bytes_i (live_stat_bytes_i),
-      .stack_spill_i     (stack_spill_i),
-      .fault_valid_i     (fault_write),
-      .fault_addr_i      (fault_write_addr),
-      .objects_o         (cnt_objects),
-      .bytes_o           (cnt_bytes),
-      .spills_o          (cnt_spills),
-      .bad_refs_o        (cnt_bad_refs),
-      .fault_addr_o      (fault_addr)
+  sbg_job_window u_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i         (window_start),
+      .rings_i         (seq_q == SqIdle),
+      .desc_i          (desc),
+      .heap_end_i      (heap_end),
+      .bitmap_end_i    (bitmap_end),
+      .live_end_i      (live_end),
+      .spill_end_i     (spill_end),
+      .root_end_i      (root_end),
+      .slot_ranges_i   (ranges_o[seq_slot_q]),
+      .satb_buf_empty_i(satb_win_empty[seq_slot_q]),
+      .win_base_i (win_base[seq_slot_q]),
+      .win_limit_i(win_limit[seq_slot_q]),
+      .busy_o     (window_busy),
+      .done_o     (window_done),
+      .ok_o       (window_ok)
   );
 
   // --------------------------------------------------------------------------
-  // Job context and ranges
+  // Sequencer
   // --------------------------------------------------------------------------
 
-  // The context is read straight from the descriptor register, which is
-  // written only by the fetch between jobs. No unit uses the context while
-  // no job is active. JOB_CONS holds the sequence number from the fetch to
-  // the completion, so only the tag is kept past it, for the STATUS register.
-  job_tag_t tag_q;
+  logic rings_ok;
+
+  assign rings_ok    = window_ok[RngJobRing] && window_ok[RngCplRing];
+  assign fetch_fire  = rd_req_valid_o && rd_req_ready_i;
+  assign check_enter = last_beat && !(fetch_fault_q || beat_fault);
+  assign load        = (seq_q == SqWindow) && window_done && (&window_ok);
+
+  // A job whose completion ring lies outside the window ends without a record.
+  always_comb begin
+    reject        = 1'b0;
+    reject_status = StatusOk;
+    reject_record = 1'b1;
+    unique case (seq_q)
+      SqRing: begin
+        reject        = window_done && !rings_ok;
+        reject_status = StatusWindow;
+        reject_record = window_ok[RngCplRing];
+      end
+      SqData: begin
+        reject        = last_beat && (fetch_fault_q || beat_fault);
+        reject_status = StatusDescFault;
+      end
+      SqCheck: begin
+        reject        = check_done && !check_ok;
+        reject_status = StatusBadDesc;
+      end
+      SqWindow: begin
+        reject        = window_done && !(&window_ok);
+        reject_status = StatusWindow;
+      end
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q <= '0;
-    end else if (fetch_start) begin
-      tag_q <= job_cons[TagWidth-1:0];
+      seq_q       <= SqIdle;
+      seq_slot_q  <= '0;
+      last_slot_q <= '0;
+    end else begin
+      unique case (seq_q)
+        SqIdle: begin
+          if (|grant) begin
+            seq_q       <= SqRing;
+            seq_slot_q  <= pick;
+            last_slot_q <= pick;
+          end
+        end
+        SqRing: begin
+          if (window_done) seq_q <= rings_ok ? SqFetch : SqIdle;
+        end
+        SqFetch: if (fetch_fire) seq_q <= SqData;
+        SqData: begin
+          if (reject) seq_q <= SqIdle;
+          else if (check_enter) seq_q <= SqCheck;
+        end
+        SqCheck: begin
+          if (check_done) seq_q <= check_ok ? SqWindow : SqIdle;
+        end
+        SqWindow: if (window_done) seq_q <= SqIdle;
+        default: seq_q <= SqIdle;
+      endcase
     end
   end
 
-  always_comb begin
-    ctx              = '0;
-    ctx.tag          = tag_q;
-    ctx.seq          = job_cons;
-    ctx.compressed   = desc[DescWordHeapPa][DescFlagCompressed];
-    ctx.heap_va_base = desc[DescWordHeapVa];
-    ctx.heap_pa_base = desc[DescWordHeapPa][AddrWidth-1:0];
-    ctx.heap_limit   = desc[DescWordLimit][OffsetWidth-1:0];
-    ctx.tams         = desc[DescWordTams][OffsetWidth-1:0];
-    ctx.bitmap_base  = desc[DescWordBitmap][AddrWidth-1:0];
-    ctx.live_base    = desc[DescWordLive][AddrWidth-1:0];
-    ctx.spill_base   = desc[DescWordSpill][AddrWidth-1:0];
-    ctx.spill_blocks = desc[DescWordSpill][63:AddrWidth];
-    ctx.root_base    = desc[DescWordRoot][AddrWidth-1:0];
-    ctx.root_count   = desc[DescWordRoot][63:AddrWidth];
-  end
-
-  assign ctx_o = ctx;
-
-  // The job range bases come from the context and the ends from the check,
-  // which holds its sums until the next descriptor is checked. Root lines are
-  // read whole, so the root range starts on a line.
-  always_comb begin
-    ranges_o                    = '0;
-    ranges_o[RngHeap].base      = ctx.heap_pa_base;
-    ranges_o[RngHeap].limit     = heap_end;
-    ranges_o[RngBitmap].base    = ctx.bitmap_base;
-    ranges_o[RngBitmap].limit   = bitmap_end;
-    ranges_o[RngLive].base      = ctx.live_base;
-    ranges_o[RngLive].limit     = live_end;
-    ranges_o[RngSpill].base     = ctx.spill_base;
-    ranges_o[RngSpill].limit    = spill_end;
-    ranges_o[RngRoot].base      = {ctx.root_base[AddrWidth-1:6], 6'd0};
-    ranges_o[RngRoot].limit     = root_end;
-    ranges_o[RngJobRing].base   = {snap_job_base_q, JobShift'(0)};
-    ranges_o[RngJobRing].limit  = job_ring_end;
-    ranges_o[RngCplRing].base   = {snap_cpl_base_q, CplShift'(0)};
-    ranges_o[RngCplRing].limit  = cpl_ring_end;
-    ranges_o[RngSatbRing].base  = {satb_cfg.ring_base[AddrWidth-1:5], 5'd0};
-    ranges_o[RngSatbRing].limit = satb_ring_end;
-    ranges_o[RngSatbBuf].base   = {satb_win_base[AddrWidth-1:6], 6'd0};
-    ranges_o[RngSatbBuf].limit  = satb_win_limit;
-  end
-
   // --------------------------------------------------------------------------
-  // Memory requests
+  // Descriptor read
   // --------------------------------------------------------------------------
 
-  cpl_record_t record;
+  // The read's address is kept for the memory unit's fault report, which
+  // comes a cycle after the first faulted beat.
+  addr_t fault_addr_q;
 
-  always_comb begin
-    record              = '0;
-    record.status       = status;
-    record.bitmap_valid = bitmap_valid;
-    record.tag          = ctx.tag;
-    record.bad_refs     = cnt_bad_refs;
-    record.objects      = cnt_objects;
-    record.spills       = cnt_spills;
-    record.bytes        = cnt_bytes;
-    record.fault_addr   = fault_addr;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_addr_q <= '0;
+    end else if (fetch_fire) begin
+      fault_addr_q <= desc_addr;
+    end
   end
 
   always_comb begin
     rd_req_o      = '0;
+    rd_req_o.slot = seq_slot_q;
     rd_req_o.rng  = RngJobRing;
     rd_req_o.addr = desc_addr;
     rd_req_o.line = 1'b1;
     rd_req_o.id   = '0;
+  end
 
+  // Every beat is taken at once, so faulted beats and beats of an aborting
+  // slot never wait for room.
+  assign rd_req_valid_o  = (seq_q == SqFetch);
+  assign rd_room_o       = 1'b1;
+  assign rd_fault_addr_o = fault_addr_q;
+
+  // --------------------------------------------------------------------------
+  // Completion records
+  // --------------------------------------------------------------------------
+
+  // A record offered and not yet taken keeps the port, so the request holds
+  // still. Otherwise the slots take turns.
+  logic  hold_q;
+  slot_t held_q;
+  slot_t turn_q;
+  slot_t wr_slot;
+
+  assign wr_slot = hold_q ? held_q : (record_valid[turn_q] ? turn_q : !turn_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      held_q <= '0;
+      turn_q <= '0;
+    end else begin
+      hold_q <= wr_req_valid_o && !wr_req_ready_i;
+      held_q <= wr_slot;
+      if (wr_req_valid_o && wr_req_ready_i) begin
+        turn_q <= !wr_slot;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_record_ready
+    assign record_ready[slot] = wr_req_ready_i && (wr_slot == slot_t'(slot));
+  end
+
+  always_comb begin
     wr_req_o      = '0;
+    wr_req_o.slot = wr_slot;
     wr_req_o.rng  = RngCplRing;
-    wr_req_o.addr = record_addr;
+    wr_req_o.addr = record_addr[wr_slot];
     wr_req_o.line = 1'b0;
-    wr_req_o.data = {{DataWidth{1'b0}}, record};
+    wr_req_o.data = {{DataWidth{1'b0}}, record[wr_slot]};
     wr_req_o.strb = {{StrbWidth{1'b0}}, {StrbWidth{1'b1}}};
   end
 
-  assign rd_req_valid_o = (state_q == StFetch);
-  assign rd_room_o = 1'b1;
-  assign wr_req_valid_o = record_valid_q;
+  assign wr_req_valid_o = record_valid[wr_slot];
+
+  // --------------------------------------------------------------------------
+  // Split
+  // --------------------------------------------------------------------------
+
+  logic split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q <= 1'b0;
+    end else begin
+      split_q <= &marking;
+    end
+  end
+
+  assign split_o = split_q;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  typedef logic [AddrWidth:0] limit_t;
+
   a_rd_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
@@ -900,53 +595,38 @@ module sbg_job
   a_rd_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_req_valid_o |-> (rd_req_o.rng == RngJobRing)
-                   && (rd_req_o.addr >= ranges_o[RngJobRing].base)
-                   && ((limit_t'(rd_req_o.addr) + limit_t'(LineBytes)) <= ranges_o[RngJobRing].limit));
+                   && (rd_req_o.addr >= ranges_o[rd_req_o.slot][RngJobRing].base)
+                   && ((limit_t'(rd_req_o.addr) + limit_t'(LineBytes))
+                       <= ranges_o[rd_req_o.slot][RngJobRing].limit));
 
   a_wr_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr_req_valid_o |-> (wr_req_o.rng == RngCplRing)
-                   && (wr_req_o.addr >= ranges_o[RngCplRing].base)
-                   && ((limit_t'(wr_req_o.addr) + limit_t'(32)) <= ranges_o[RngCplRing].limit));
+                   && (wr_req_o.addr >= ranges_o[wr_req_o.slot][RngCplRing].base)
+                   && ((limit_t'(wr_req_o.addr) + limit_t'(32))
+                       <= ranges_o[wr_req_o.slot][RngCplRing].limit));
 
-  a_record_after_drain :
+  // the read goes out only once the rings have passed the window check
+  a_rd_after_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o |-> rings_ok);
+
+  a_one_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+
+  a_response_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_req_valid_o && status == StatusOk && !abort_q
-                   |-> mark_flush_done_i && live_flush_done_i && mem_wr_idle_i);
+                   beat_write |-> (rd_rsp_i.slot == seq_slot_q));
 
-  a_record_after_abort_drain :
+  a_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> (seq_q == SqData));
+
+  a_window_idle_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_start |-> !window_busy);
+
+  // split falls with either slot's abort
+  a_split_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_req_valid_o && abort_q |-> mem_rd_idle_i && mem_wr_idle_i);
-
-  a_no_abort_after_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (state_q == StFlush) |=> !abort_req_o && !abort_q
-                   && (state_q inside {StFlush, StRecord}));
-
-  a_fetch_on_doorbell :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_start |-> doorbell);
-
-  a_record_fault_status :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   record_fault |=> (status == StatusAxiError));
-
-  a_remote_abort_at_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((state_q == StRun) && term_abort_i) |=> job_abort_o);
-
-  a_link_down_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((state_q == StRun) && !(egress_up_i && ingress_up_i)) |=> job_abort_o);
-
-  a_mem_abort_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   mem_abort_o == (abort_q && (state_q == StAbort)));
-
-  a_load_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_load_o |=> !job_load_o);
-
-  a_active_no_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_load_o |-> $past(!active_q));
+                   $rose(job_abort_o[0]) || $rose(job_abort_o[1]) |-> !split_o);
 `endif
 
 endmodule
