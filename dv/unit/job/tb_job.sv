@@ -34,65 +34,76 @@ module tb_job;
   // Device under test
   // ==========================================================================
 
-  logic                        awvalid;
-  logic                        awready;
-  logic        [         11:0] awaddr;
-  logic                        wvalid;
-  logic                        wready;
-  logic        [         31:0] wdata;
-  logic        [          3:0] wstrb;
-  logic                        bvalid;
-  logic                        bready;
-  logic        [          1:0] bresp;
-  logic                        arvalid;
-  logic                        arready;
-  logic        [         11:0] araddr;
-  logic                        rvalid;
-  logic                        rready;
-  logic        [         31:0] rdata;
-  logic        [          1:0] rresp;
+  localparam int unsigned Slots = NumSlots;
 
-  job_ctx_t                    ctx;
-  mem_range_t  [NumRanges-1:0] ranges;
-  satb_cfg_t                   satb_cfg;
-  logic        [         31:0] satb_cons;
-  logic                        job_load;
-  logic                        job_active;
-  logic                        job_abort;
-  logic                        job_flush;
-  logic                        mem_abort;
+  logic                                      awvalid;
+  logic                                      awready;
+  logic        [LiteAddrWidth-1:0]           awaddr;
+  logic                                      wvalid;
+  logic                                      wready;
+  logic        [         31:0]               wdata;
+  logic        [          3:0]               wstrb;
+  logic                                      bvalid;
+  logic                                      bready;
+  logic        [          1:0]               bresp;
+  logic                                      arvalid;
+  logic                                      arready;
+  logic        [LiteAddrWidth-1:0]           araddr;
+  logic                                      rvalid;
+  logic                                      rready;
+  logic        [         31:0]               rdata;
+  logic        [          1:0]               rresp;
 
-  logic                        rd_req_valid;
-  mem_rd_req_t                 rd_req;
-  logic                        rd_req_ready;
-  logic                        rd_rsp_valid;
-  mem_rd_rsp_t                 rd_rsp;
-  logic                        rd_room;
-  logic                        wr_req_valid;
-  mem_wr_req_t                 wr_req;
-  logic                        wr_req_ready;
-  logic                        mem_rd_idle;
-  logic                        mem_wr_idle;
-  logic                        mem_fault_valid;
-  mem_fault_t                  mem_fault;
+  job_ctx_t    [Slots-1:0]                   ctx_all;
+  mem_range_t  [Slots-1:0][NumRanges-1:0]    ranges_all;
+  satb_cfg_t   [Slots-1:0]                   satb_cfg_all;
+  logic        [Slots-1:0][31:0]             satb_cons;
+  logic        [Slots-1:0]                   job_load;
+  logic        [Slots-1:0]                   job_active_all;
+  logic        [Slots-1:0]                   job_abort_all;
+  logic        [Slots-1:0]                   job_flush;
+  logic        [Slots-1:0]                   mem_abort;
+  logic                                      split;
+  logic        [Slots-1:0]                   go;
 
-  logic                        term_done;
-  logic                        term_abort;
-  logic                        abort_drained;
-  logic                        abort_req;
-  logic                        mark_flush_done;
-  logic                        live_flush_done;
-  logic                        filter_bad_valid;
-  ref_t                        filter_bad_ref;
-  logic                        scan_bad_valid;
-  ref_t                        scan_bad_ref;
-  logic                        live_stat_valid;
-  logic        [         35:0] live_stat_bytes;
-  logic                        stack_spill;
-  logic                        stack_overflow;
-  logic                        satb_fault_valid;
-  addr_t                       satb_fault_addr;
-  logic                        irq;
+  logic                                      rd_req_valid;
+  mem_rd_req_t                               rd_req;
+  logic                                      rd_req_ready;
+  logic                                      rd_rsp_valid;
+  mem_rd_rsp_t                               rd_rsp;
+  logic                                      rd_room;
+  addr_t                                     rd_fault_addr;
+  logic                                      wr_req_valid;
+  mem_wr_req_t                               wr_req;
+  logic                                      wr_req_ready;
+  logic        [Slots-1:0]                   mem_rd_idle;
+  logic        [Slots-1:0]                   mem_wr_idle;
+  logic        [Slots-1:0]                   mark_wb_idle;
+  logic        [Slots-1:0]                   live_wb_idle;
+  logic                                      mem_fault_valid;
+  mem_fault_t                                mem_fault;
+
+  logic        [Slots-1:0]                   term_done;
+  logic        [Slots-1:0]                   term_abort;
+  logic        [Slots-1:0]                   abort_drained;
+  logic        [Slots-1:0]                   abort_req;
+  logic        [Slots-1:0]                   mark_flush_done;
+  logic        [Slots-1:0]                   live_flush_done;
+  logic                                      filter_bad_valid;
+  slot_t                                     filter_bad_slot;
+  ref_t                                      filter_bad_ref;
+  logic                                      scan_bad_valid;
+  slot_t                                     scan_bad_slot;
+  ref_t                                      scan_bad_ref;
+  logic                                      live_stat_valid;
+  slot_t                                     live_stat_slot;
+  logic        [         35:0]               live_stat_bytes;
+  logic        [Slots-1:0]                   stack_spill;
+  logic        [Slots-1:0]                   stack_overflow;
+  logic                                      satb_fault_valid;
+  slot_t                                     satb_fault_slot;
+  addr_t                                     satb_fault_addr;
+  logic        [Slots-1:0]                   irq_all;
 
   localparam inst_t InstanceId = 2'd2;
 
@@ -129,26 +140,31 @@ module tb_job;
       .s_axil_rready_i   (rready),
       .s_axil_rdata_o    (rdata),
       .s_axil_rresp_o    (rresp),
-      .ctx_o             (ctx),
-      .ranges_o          (ranges),
-      .satb_cfg_o        (satb_cfg),
+      .ctx_o             (ctx_all),
+      .ranges_o          (ranges_all),
+      .satb_cfg_o        (satb_cfg_all),
       .satb_cons_i       (satb_cons),
       .job_load_o        (job_load),
-      .job_active_o      (job_active),
-      .job_abort_o       (job_abort),
+      .job_active_o      (job_active_all),
+      .job_abort_o       (job_abort_all),
       .mem_abort_o       (mem_abort),
       .job_flush_o       (job_flush),
+      .split_o           (split),
+      .go_i              (go),
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_o          (rd_req),
       .rd_req_ready_i    (rd_req_ready),
       .rd_rsp_valid_i    (rd_rsp_valid),
       .rd_rsp_i          (rd_rsp),
       .rd_room_o         (rd_room),
+      .rd_fault_addr_o   (rd_fault_addr),
       .wr_req_valid_o    (wr_req_valid),
       .wr_req_o          (wr_req),
       .wr_req_ready_i    (wr_req_ready),
       .mem_rd_idle_i     (mem_rd_idle),
       .mem_wr_idle_i     (mem_wr_idle),
+      .mark_wb_idle_i    (mark_wb_idle),
+      .live_wb_idle_i    (live_wb_idle),
       .mem_fault_valid_i (mem_fault_valid),
       .mem_fault_i       (mem_fault),
       .term_done_i       (term_done),
@@ -158,17 +174,57 @@ module tb_job;
       .mark_flush_done_i (mark_flush_done),
       .live_flush_done_i (live_flush_done),
       .filter_bad_valid_i(filter_bad_valid),
+      .filter_bad_slot_i (filter_bad_slot),
       .filter_bad_ref_i  (filter_bad_ref),
       .scan_bad_valid_i  (scan_bad_valid),
+      .scan_bad_slot_i   (scan_bad_slot),
       .scan_bad_ref_i    (scan_bad_ref),
       .live_stat_valid_i (live_stat_valid),
+      .live_stat_slot_i  (live_stat_slot),
       .live_stat_bytes_i (live_stat_bytes),
       .stack_spill_i     (stack_spill),
       .stack_overflow_i  (stack_overflow),
       .satb_fault_valid_i(satb_fault_valid),
+      .satb_fault_slot_i (satb_fault_slot),
       .satb_fault_addr_i (satb_fault_addr),
-      .irq_o             (irq)
+      .irq_o             (irq_all)
   );
+
+  // The release 1.0 sequence runs in the current slot, cur, through its own
+  // page. The views below follow it.
+  int cur = 0;
+
+  job_ctx_t                   ctx;
+  mem_range_t [NumRanges-1:0] ranges;
+  satb_cfg_t                  satb_cfg;
+  logic                       job_active;
+  logic                       job_abort;
+  logic                       irq;
+
+  assign ctx        = ctx_all[cur];
+  assign ranges     = ranges_all[cur];
+  assign satb_cfg   = satb_cfg_all[cur];
+  assign job_active = job_active_all[cur];
+  assign job_abort  = job_abort_all[cur];
+  assign irq        = irq_all[cur];
+
+  function automatic string slot_state(input int slot);
+    return (slot == 0) ? u_dut.g_slot[0].u_slot.state_q.name()
+                       : u_dut.g_slot[1].u_slot.state_q.name();
+  endfunction
+
+  function automatic logic [31:0] slot_cons(input int slot);
+    return (slot == 0) ? u_dut.g_slot[0].u_slot.job_cons : u_dut.g_slot[1].u_slot.job_cons;
+  endfunction
+
+  function automatic logic [31:0] slot_prod(input int slot);
+    return (slot == 0) ? u_dut.g_slot[0].u_slot.job_prod : u_dut.g_slot[1].u_slot.job_prod;
+  endfunction
+
+  function automatic logic [3:0] slot_job_size(input int slot);
+    return (slot == 0) ? u_dut.g_slot[0].u_slot.u_page.job_size_q
+                       : u_dut.g_slot[1].u_slot.u_page.job_size_q;
+  endfunction
 
   // ==========================================================================
   // Register port driver
@@ -178,7 +234,7 @@ module tb_job;
   // so every handshake is decided before the rising edge that completes it.
   int lite_stall = 3;
 
-  task automatic lite_write(input logic [11:0] addr, input logic [31:0] data,
+  task automatic lite_write(input logic [LiteAddrWidth-1:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
     fork
       begin
@@ -193,7 +249,7 @@ module tb_job;
         end
         @(negedge clk);
         awvalid = 1'b0;
-        awaddr  = 12'($urandom);
+        awaddr  = LiteAddrWidth'($urandom);
       end
       begin
         repeat ($urandom % lite_stall) @(negedge clk);
@@ -222,7 +278,7 @@ module tb_job;
     bready = 1'b0;
   endtask
 
-  task automatic lite_read(input logic [11:0] addr, output logic [31:0] data,
+  task automatic lite_read(input logic [LiteAddrWidth-1:0] addr, output logic [31:0] data,
                            output logic [1:0] resp);
     repeat ($urandom % lite_stall) @(negedge clk);
     @(negedge clk);
@@ -247,15 +303,42 @@ module tb_job;
     rready = 1'b0;
   endtask
 
+  // an offset in the current slot's page
+  function automatic logic [LiteAddrWidth-1:0] pa(input logic [11:0] offset);
+    return {2'(cur), offset};
+  endfunction
+
+  logic [31:0] job_index;
+  logic [31:0] cpl_index;
+  int          cpl_size_log2;
+
+  // SATB ring and buffer window of each slot as last written
+  addr_t       satb_base[Slots];
+  int          satb_log2[Slots];
+  addr_t       satb_win_base[Slots];
+  addr_t       satb_win_size[Slots];
+
   task automatic wr(input logic [11:0] addr, input logic [31:0] data);
     logic [1:0] resp;
-    lite_write(addr, data, 4'hF, resp);
+    if (slot_state(cur) == "StIdle") begin
+      case (addr)
+        RegSatbBaseLo:  satb_base[cur][31:0] = data & 32'hFFFF_FFF0;
+        RegSatbBaseHi:  satb_base[cur][47:32] = data[15:0];
+        RegSatbSize:    satb_log2[cur] = int'(data[3:0]);
+        RegSatbWinLo:   satb_win_base[cur][31:0] = data & 32'hFFFF_FFF0;
+        RegSatbWinHi:   satb_win_base[cur][47:32] = data[15:0];
+        RegSatbWinSzLo: satb_win_size[cur][31:0] = data & 32'hFFFF_FFF0;
+        RegSatbWinSzHi: satb_win_size[cur][47:32] = data[15:0];
+        default: ;
+      endcase
+    end
+    lite_write(pa(addr), data, 4'hF, resp);
     if (resp != 2'b00) fail($sformatf("write 0x%03x: resp %0d", addr, resp));
   endtask
 
   task automatic rd(input logic [11:0] addr, output logic [31:0] data);
     logic [1:0] resp;
-    lite_read(addr, data, resp);
+    lite_read(pa(addr), data, resp);
     if (resp != 2'b00) fail($sformatf("read 0x%03x: resp %0d", addr, resp));
   endtask
 
@@ -277,14 +360,23 @@ module tb_job;
   int rd_fault_beat = -1;
   logic rd_fault_poison;
   int rd_outstanding;
-  int wr_outstanding;
+  int wr_outstanding[Slots];
   int record_writes;
   int record_resp_cycle;
   int record_accept_cycle;
   int max_latency = 20;
 
+  // each slot's window as the testbench last wrote it, in bytes
+  logic [48:0] win_lo[Slots];
+  logic [48:0] win_hi[Slots];
+  int          window_escapes;
+
   function automatic logic [63:0] mem_word(input addr_t addr);
     return mem.exists(addr) ? mem[addr] : 64'h0;
+  endfunction
+
+  function automatic logic in_window(input int slot, input addr_t addr, input int bytes);
+    return (49'(addr) >= win_lo[slot]) && (49'(addr) + 49'(bytes) <= win_hi[slot]);
   endfunction
 
   initial begin
@@ -292,8 +384,14 @@ module tb_job;
     rd_rsp_valid = 1'b0;
     rd_rsp       = '0;
     wr_req_ready = 1'b0;
-    mem_rd_idle  = 1'b1;
-    mem_wr_idle  = 1'b1;
+    mem_rd_idle  = '1;
+    mem_wr_idle  = '1;
+    mark_wb_idle = '1;
+    live_wb_idle = '1;
+    foreach (win_lo[slot]) begin
+      win_lo[slot] = '0;
+      win_hi[slot] = '0;
+    end
   end
 
   // reads: one at a time from this client, both beats in order
@@ -304,17 +402,23 @@ module tb_job;
     if (rst_n && rd_req_valid && rd_req_ready) begin
       automatic addr_t base = rd_req.addr;
       automatic int    fault_beat = rd_fault_beat;
+      automatic slot_t slot = rd_req.slot;
       if (rd_req.rng != RngJobRing || !rd_req.line || base[5:0] != 0)
         fail($sformatf("bad read request %p", rd_req));
+      if (!in_window(slot, base, 64)) begin
+        window_escapes++;
+        fail($sformatf("read 0x%012x outside the window of slot %0d", base, slot));
+      end
       if (!rd_room) fail("response room low");
       rd_outstanding++;
-      mem_rd_idle = 1'b0;
+      mem_rd_idle[slot] = 1'b0;
       @(negedge clk);
       rd_req_ready = 1'b0;
       repeat ($urandom % max_latency) @(negedge clk);
       for (int beat = 0; beat < 2; beat++) begin
         rd_rsp_valid = rst_n;
         rd_rsp.id    = '0;
+        rd_rsp.slot  = slot;
         rd_rsp.beat  = beat[0];
         rd_rsp.last  = (beat == 1);
         rd_rsp.err   = (fault_beat == beat) && !rd_fault_poison;
@@ -323,10 +427,13 @@ module tb_job;
           rd_rsp.data[word*64+:64] = mem_word(base + addr_t'(beat * 32 + word * 8));
         end
         @(negedge clk);
+        // the address of the faulted read follows its first faulted beat
+        if (fault_beat == beat && rd_fault_addr !== base)
+          fail($sformatf("fault address 0x%012x, read at 0x%012x", rd_fault_addr, base));
       end
       rd_rsp_valid = 1'b0;
       rd_outstanding--;
-      mem_rd_idle = (rd_outstanding == 0);
+      mem_rd_idle[slot] = 1'b1;
     end
   end
 
@@ -342,27 +449,34 @@ module tb_job;
     wr_req_ready = rst_n && (($urandom % 100) < wr_ready_pct);
     #100ps;
     if (rst_n && wr_req_valid && wr_req_ready) begin
+      automatic slot_t slot = wr_req.slot;
       if (wr_req.rng != RngCplRing || wr_req.line || wr_req.addr[4:0] != 0
           || wr_req.strb != {32'h0, 32'hFFFF_FFFF})
         fail("bad completion write request");
+      if (!in_window(slot, wr_req.addr, 32)) begin
+        window_escapes++;
+        fail($sformatf("write 0x%012x outside the window of slot %0d", wr_req.addr, slot));
+      end
       for (int word = 0; word < 4; word++)
       mem[wr_req.addr+addr_t'(word*8)] = wr_req.data[word*64+:64];
       record_writes++;
       record_accept_cycle = cycle;
       record_addr = wr_req.addr;
-      wr_outstanding++;
+      wr_outstanding[slot]++;
       fork
         begin
+          automatic slot_t write_slot = slot;
           @(negedge clk);
-          mem_wr_idle = 1'b0;
+          mem_wr_idle[write_slot] = 1'b0;
           repeat (2 + $urandom % max_latency) @(negedge clk);
-          wr_outstanding--;
-          mem_wr_idle = (wr_outstanding == 0);
+          wr_outstanding[write_slot]--;
+          mem_wr_idle[write_slot] = (wr_outstanding[write_slot] == 0);
           record_resp_cycle = cycle;
           if (record_fault) begin
             record_fault = 0;
             repeat (record_fault_lag) @(negedge clk);
             mem_fault_valid = 1;
+            mem_fault.slot  = write_slot;
             mem_fault.kind  = FaultSlvErr;
             mem_fault.addr  = record_addr;
             mem_fault.write = 1;
@@ -392,71 +506,83 @@ module tb_job;
     arvalid = 0;
     araddr = 0;
     rready = 0;
-    satb_cons = 32'h1234_0000;
+    satb_cons[0] = 32'h1234_0000;
+    satb_cons[1] = 32'h5678_0000;
     term_done = 0;
     term_abort = 0;
     abort_drained = 0;
     mark_flush_done = 0;
     live_flush_done = 0;
+    go = 0;
     filter_bad_valid = 0;
+    filter_bad_slot = 0;
     filter_bad_ref = 0;
     scan_bad_valid = 0;
+    scan_bad_slot = 0;
     scan_bad_ref = 0;
     live_stat_valid = 0;
+    live_stat_slot = 0;
     live_stat_bytes = 0;
     stack_spill = 0;
     stack_overflow = 0;
     satb_fault_valid = 0;
+    satb_fault_slot = 0;
     satb_fault_addr = 0;
     mem_fault_valid = 0;
     mem_fault = '0;
   end
 
   // flush completes some cycles after the pulse, cleared at load
-  always @(posedge clk) begin
-    if (job_load) begin
-      mark_flush_done <= 1'b0;
-      live_flush_done <= 1'b0;
-    end else if (job_flush) begin
-      fork
-        begin
-          repeat (1 + $urandom % flush_delay) @(posedge clk);
-          while (flush_hold) @(posedge clk);
-          mark_flush_done <= 1'b1;
-        end
-        begin
-          repeat (1 + $urandom % flush_delay) @(posedge clk);
-          while (flush_hold) @(posedge clk);
-          live_flush_done <= 1'b1;
-        end
-      join_none
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_units
+    always @(posedge clk) begin
+      if (job_load[slot]) begin
+        mark_flush_done[slot] <= 1'b0;
+        live_flush_done[slot] <= 1'b0;
+      end else if (job_flush[slot]) begin
+        fork
+          begin
+            repeat (1 + $urandom % flush_delay) @(posedge clk);
+            while (flush_hold) @(posedge clk);
+            mark_flush_done[slot] <= 1'b1;
+          end
+          begin
+            repeat (1 + $urandom % flush_delay) @(posedge clk);
+            while (flush_hold) @(posedge clk);
+            live_flush_done[slot] <= 1'b1;
+          end
+        join_none
+      end
     end
-  end
 
-  always @(posedge clk) begin
-    if (!job_abort) abort_drained <= 1'b0;
-    else if (($urandom % drain_delay) == 0) abort_drained <= 1'b1;
-  end
-
-  // the job ends and the interrupt rises only once the record's response is in
-  logic irq_prev;
-  logic active_prev;
-
-  always @(negedge clk) begin
-    #200ps;
-    if (rst_n) begin
-      if (irq && !irq_prev && wr_outstanding != 0) fail("interrupt before the record's response");
-      if (!job_active && active_prev && wr_outstanding != 0)
-        fail("job ended before the record's response");
+    always @(posedge clk) begin
+      if (!job_abort_all[slot]) abort_drained[slot] <= 1'b0;
+      else if (($urandom % drain_delay) == 0) abort_drained[slot] <= 1'b1;
     end
-    if (rst_n && wr_req_valid && job_active && !job_abort) begin
-      if (!(mark_flush_done && live_flush_done && mem_wr_idle))
-        fail("record offered before the flush is done");
+
+    // the job ends and the interrupt rises only once the record's response is in
+    logic irq_prev;
+    logic active_prev;
+
+    always @(negedge clk) begin
+      #200ps;
+      if (rst_n) begin
+        if (irq_all[slot] && !irq_prev && wr_outstanding[slot] != 0)
+          fail("interrupt before the record's response");
+        if (!job_active_all[slot] && active_prev && wr_outstanding[slot] != 0)
+          fail("job ended before the record's response");
+      end
+      if (rst_n && wr_req_valid && wr_req.slot == slot && job_active_all[slot]
+          && !job_abort_all[slot]) begin
+        if (!(mark_flush_done[slot] && live_flush_done[slot] && mem_wr_idle[slot]))
+          fail("record offered before the flush is done");
+      end
+      if (rst_n && wr_req_valid && wr_req.slot == slot && job_abort_all[slot]
+          && !(mem_rd_idle[slot] && mem_wr_idle[slot] && mark_wb_idle[slot] && live_wb_idle[slot]
+               && abort_drained[slot]))
+        fail("record offered before the abort drained");
+      irq_prev    = irq_all[slot];
+      active_prev = job_active_all[slot];
     end
-    if (rst_n && wr_req_valid && job_abort && !(mem_rd_idle && mem_wr_idle && abort_drained))
-      fail("record offered before the abort drained");
-    irq_prev    = irq;
-    active_prev = job_active;
   end
 
   // pulses seen by the checks
@@ -468,14 +594,14 @@ module tb_job;
   addr_t last_read_addr;
 
   always @(posedge clk) begin
-    if (rst_n && mem_abort) mem_abort_cycles <= mem_abort_cycles + 1;
+    if (rst_n && mem_abort[cur]) mem_abort_cycles <= mem_abort_cycles + 1;
     if (rst_n && rd_req_valid && rd_req_ready) begin
       read_count     <= read_count + 1;
       last_read_addr <= rd_req.addr;
     end
-    if (rst_n && abort_req) abort_req_count <= abort_req_count + 1;
-    if (rst_n && job_load) load_count <= load_count + 1;
-    if (rst_n && job_flush) flush_count <= flush_count + 1;
+    if (rst_n && abort_req[cur]) abort_req_count <= abort_req_count + 1;
+    if (rst_n && job_load[cur]) load_count <= load_count + 1;
+    if (rst_n && job_flush[cur]) flush_count <= flush_count + 1;
   end
 
   // ==========================================================================
@@ -519,6 +645,29 @@ module tb_job;
     return 1;
   endfunction
 
+
+  function automatic logic range_in(input int slot, input logic [64:0] base,
+                                    input logic [64:0] bytes);
+    if (bytes == 0) return 1;
+    return (base >= 65'(win_lo[slot])) && (base + bytes <= 65'(win_hi[slot]));
+  endfunction
+
+  // every range of a checked descriptor and the slot's SATB ranges
+  function automatic logic desc_in_window(input int slot, input desc_t desc);
+    logic [63:0] limit;
+    logic        compressed;
+    limit      = desc[2];
+    compressed = desc[1][48];
+    return range_in(slot, 65'(desc[1][47:0]), 65'(limit))
+           && range_in(slot, 65'(desc[4][47:0]), 65'((limit + 8191) / 8192 * 64))
+           && range_in(slot, 65'(desc[5][47:0]),
+                       65'(((limit + 64'hFFFFF) / 64'h100000 * 4 + 63) / 64 * 64))
+           && range_in(slot, 65'(desc[6][47:0]), 65'(desc[6][63:48]) * 64)
+           && range_in(slot, 65'(desc[7][47:0]), 65'(desc[7][63:48]) * (compressed ? 4 : 8))
+           && range_in(slot, 65'(satb_base[slot]), 65'(16) << satb_log2[slot])
+           && range_in(slot, 65'(satb_win_base[slot]), 65'(satb_win_size[slot]));
+  endfunction
+
   function automatic desc_t good_desc();
     desc_t desc;
     desc[0] = 64'h0000_7F00_0000_0000;
@@ -539,11 +688,100 @@ module tb_job;
   localparam addr_t JobBase = 48'h0000_0001_0000;
   localparam addr_t CplBase = 48'h0000_0002_0000;
 
-  logic [31:0] job_index;
-  logic [31:0] cpl_index;
-  int          cpl_size_log2;
+  // ring bases of the current slot
+  addr_t job_base = JobBase;
+  addr_t cpl_base = CplBase;
+
+  // --------------------------------------------------------------------------
+  // Management page
+  // --------------------------------------------------------------------------
+
+  localparam logic [47:0] WindowTop = 48'hFFFF_FFFF_F000;
+
+  function automatic logic [LiteAddrWidth-1:0] mgmt(input logic [11:0] offset);
+    return {PageMgmt, offset};
+  endfunction
+
+  task automatic mgmt_write(input logic [11:0] offset, input logic [31:0] data,
+                            input logic [1:0] expect_resp = 2'b00);
+    logic [1:0] resp;
+    lite_write(mgmt(offset), data, 4'hF, resp);
+    if (resp !== expect_resp) fail($sformatf("management write 0x%03x: resp %0d", offset, resp));
+  endtask
+
+  task automatic mgmt_expect(input logic [11:0] offset, input logic [31:0] value,
+                             input logic [1:0] expect_resp = 2'b00);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    lite_read(mgmt(offset), data, resp);
+    if (resp !== expect_resp) fail($sformatf("management read 0x%03x: resp %0d", offset, resp));
+    else if (resp == 2'b00 && data !== value)
+      fail($sformatf("management 0x%03x: got 0x%08x, expected 0x%08x", offset, data, value));
+  endtask
+
+  // [base, limit) in bytes, both 4 KiB aligned
+  task automatic set_window(input int slot, input logic [47:0] base, input logic [47:0] limit);
+    logic [11:0] stride;
+    stride = 12'(slot * WinStride);
+    mgmt_write(RegWinBaseLo + stride, base[31:0]);
+    mgmt_write(RegWinBaseHi + stride, 32'(base[47:32]));
+    mgmt_write(RegWinLimitLo + stride, limit[31:0]);
+    mgmt_write(RegWinLimitHi + stride, 32'(limit[47:32]));
+    win_lo[slot] = 49'({base[47:12], 12'd0});
+    win_hi[slot] = (limit[47:12] > base[47:12]) ? 49'({limit[47:12], 12'd0}) : 49'(win_lo[slot]);
+  endtask
+
+  // what the testbench knows of the registers after a reset
+  task automatic forget_registers();
+    for (int slot = 0; slot < Slots; slot++) begin
+      win_lo[slot]        = '0;
+      win_hi[slot]        = '0;
+      satb_base[slot]     = '0;
+      satb_log2[slot]     = 0;
+      satb_win_base[slot] = '0;
+      satb_win_size[slot] = '0;
+    end
+  endtask
+
+  // Each slot keeps its own ring indices; switching saves the current ones.
+  logic [31:0] saved_job_index[Slots];
+  logic [31:0] saved_cpl_index[Slots];
+  int          saved_cpl_log2[Slots];
+  addr_t       saved_job_base[Slots];
+  addr_t       saved_cpl_base[Slots];
+
+  task automatic select_slot(input int slot);
+    saved_job_index[cur] = job_index;
+    saved_cpl_index[cur] = cpl_index;
+    saved_cpl_log2[cur]  = cpl_size_log2;
+    saved_job_base[cur]  = job_base;
+    saved_cpl_base[cur]  = cpl_base;
+    cur                  = slot;
+    job_index            = saved_job_index[slot];
+    cpl_index            = saved_cpl_index[slot];
+    cpl_size_log2        = saved_cpl_log2[slot];
+    job_base             = saved_job_base[slot];
+    cpl_base             = saved_cpl_base[slot];
+    #1ps;
+  endtask
+
+  task automatic place_rings(input addr_t job_at, input int job_log2, input addr_t cpl_at,
+                             input int cpl_log2);
+    job_base = job_at;
+    cpl_base = cpl_at;
+    wr(RegJobBaseLo, job_at[31:0]);
+    wr(RegJobBaseHi, 32'(job_at[47:32]));
+    wr(RegJobSize, 32'(job_log2));
+    wr(RegCplBaseLo, cpl_at[31:0]);
+    wr(RegCplBaseHi, 32'(cpl_at[47:32]));
+    wr(RegCplSize, 32'(cpl_log2));
+    cpl_size_log2 = cpl_log2;
+  endtask
 
   task automatic setup_rings(input int job_log2, input int cpl_log2);
+    set_window(cur, 48'h0, WindowTop);
+    job_base = JobBase;
+    cpl_base = CplBase;
     wr(RegJobBaseLo, JobBase[31:0]);
     wr(RegJobBaseHi, 32'(JobBase[47:32]));
     wr(RegJobSize, 32'(job_log2));
@@ -555,12 +793,12 @@ module tb_job;
 
   function automatic addr_t job_slot_addr(input logic [31:0] index);
     logic [31:0] size;
-    size = 32'(u_dut.u_regs.job_size_q);
-    return JobBase + addr_t'((index % (32'd1 << size)) * 64);
+    size = 32'(slot_job_size(cur));
+    return job_base + addr_t'((index % (32'd1 << size)) * 64);
   endfunction
 
   function automatic addr_t cpl_slot_addr(input logic [31:0] index);
-    return CplBase + addr_t'((index % (32'd1 << cpl_size_log2)) * 32);
+    return cpl_base + addr_t'((index % (32'd1 << cpl_size_log2)) * 32);
   endfunction
 
   task automatic post_job(input desc_t desc);
@@ -578,7 +816,7 @@ module tb_job;
   task automatic wait_idle_record(input int limit_cycles);
     int start;
     start = cycle;
-    while (u_dut.state_q.name() != "StIdle" || u_dut.job_cons != u_dut.job_prod) begin
+    while (slot_state(cur) != "StIdle" || slot_cons(cur) != slot_prod(cur)) begin
       @(negedge clk);
       if (cycle - start > limit_cycles) begin
         fail("job did not complete");
@@ -623,19 +861,22 @@ module tb_job;
       scan_bad_ref     = {$urandom, $urandom};
       live_stat_valid  = ($urandom % 2) == 0;
       live_stat_bytes  = {$urandom, $urandom} & 36'hF_FFFF_FFF0;
-      stack_spill      = ($urandom % 5) == 0;
+      filter_bad_slot  = slot_t'(cur);
+      scan_bad_slot    = slot_t'(cur);
+      live_stat_slot   = slot_t'(cur);
+      stack_spill[cur] = ($urandom % 5) == 0;
       if (exp_bad == 0 && filter_bad_valid) exp_first_bad = filter_bad_ref;
       else if (exp_bad == 0 && scan_bad_valid) exp_first_bad = scan_bad_ref;
       exp_bad += int'(filter_bad_valid) + int'(scan_bad_valid);
       exp_objects += int'(live_stat_valid);
       exp_bytes += live_stat_valid ? 64'(live_stat_bytes) : 64'd0;
-      exp_spills += int'(stack_spill);
+      exp_spills += int'(stack_spill[cur]);
     end
     @(negedge clk);
     filter_bad_valid = 0;
     scan_bad_valid   = 0;
     live_stat_valid  = 0;
-    stack_spill      = 0;
+    stack_spill[cur] = 0;
   endtask
 
   task automatic wait_load(output logic loaded);
@@ -648,8 +889,15 @@ module tb_job;
         loaded = 1;
         break;
       end
-      if (u_dut.state_q.name() == "StRecord") break;
+      if (slot_state(cur) == "StRecord") break;
     end
+  endtask
+
+  task automatic pulse_slot(ref logic [Slots-1:0] sig);
+    @(negedge clk);
+    sig[cur] = 1'b1;
+    @(negedge clk);
+    sig[cur] = 1'b0;
   endtask
 
   task automatic pulse(ref logic sig);
@@ -683,9 +931,9 @@ module tb_job;
     ingress_up = 1'b1;
     for (int offset = 12'h010; offset <= 12'h09C; offset += 4) begin
       logic [1:0] resp;
-      lite_read(12'(offset), data, resp);
+      lite_read(pa(12'(offset)), data, resp);
       if (offset == RegSatbCons) begin
-        if (data !== satb_cons) fail("SATB_CONS passthrough");
+        if (data !== satb_cons[cur]) fail("SATB_CONS passthrough");
       end else if (resp == 2'b00 && data !== 0) begin
         fail($sformatf("reset value of 0x%03x is 0x%08x", offset, data));
       end
@@ -699,7 +947,7 @@ module tb_job;
     logic [ 1:0] resp;
     @(negedge clk);
     awvalid = 1'b1;
-    awaddr  = RegIrqEnable;
+    awaddr  = pa(RegIrqEnable);
     #100ps;
     while (!awready) begin
       @(negedge clk);
@@ -707,7 +955,7 @@ module tb_job;
     end
     @(negedge clk);
     awvalid = 1'b0;
-    lite_read(RegId, data, resp);
+    lite_read(pa(RegId), data, resp);
     if (data !== BlockId || resp !== 2'b00) fail("read while a write is pending");
     expect_reg(RegIrqEnable, 0);
     wvalid = 1'b1;
@@ -740,7 +988,7 @@ module tb_job;
     wait_cycles(5);
     if (bvalid) fail("write answered without its address");
     awvalid = 1'b1;
-    awaddr  = RegIrqEnable;
+    awaddr  = pa(RegIrqEnable);
     #100ps;
     while (!awready) begin
       @(negedge clk);
@@ -769,16 +1017,16 @@ module tb_job;
         12'h012
     };
     foreach (unmapped[i]) begin
-      lite_read(unmapped[i], data, resp);
+      lite_read(pa(unmapped[i]), data, resp);
       if (resp != 2'b10) fail($sformatf("read 0x%03x: expected SLVERR", unmapped[i]));
-      lite_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, resp);
+      lite_write(pa(unmapped[i]), 32'hFFFF_FFFF, 4'hF, resp);
       if (resp != 2'b10) fail($sformatf("write 0x%03x: expected SLVERR", unmapped[i]));
     end
     // writes to read-only registers are accepted and ignored
-    lite_write(RegId, 32'h0, 4'hF, resp);
+    lite_write(pa(RegId), 32'h0, 4'hF, resp);
     if (resp != 2'b00) fail("write to ID");
     expect_reg(RegId, BlockId);
-    lite_write(RegCplProd, 32'h55, 4'hF, resp);
+    lite_write(pa(RegCplProd), 32'h55, 4'hF, resp);
     expect_reg(RegCplProd, 32'h0);
     // CTRL reads zero
     expect_reg(RegCtrl, 32'h0);
@@ -822,7 +1070,7 @@ module tb_job;
       wr(addrs[i], value);
       expect_reg(addrs[i], value & masks[i]);
       // partial strobe keeps the other bytes
-      lite_write(addrs[i], ~value, 4'b0101, resp);
+      lite_write(pa(addrs[i]), ~value, 4'b0101, resp);
       expect_reg(addrs[i], ((value & 32'hFF00_FF00) | (~value & 32'h00FF_00FF)) & masks[i]);
       wr(addrs[i], 0);
     end
@@ -860,7 +1108,10 @@ module tb_job;
     logic  [7:0] tag;
     int          aborts_before;
     addr_t       slot;
+    logic        expect_window;
     expect_ok     = desc_ok(desc);
+    expect_window = expect_ok && !desc_in_window(cur, desc);
+    expect_ok     = expect_ok && !expect_window;
     tag           = job_index[7:0];
     slot          = job_slot_addr(job_index);
     aborts_before = abort_req_count;
@@ -887,7 +1138,7 @@ module tb_job;
       exp_spills = 0;
       exp_first_bad = 0;
       drive_events(20 + $urandom % 30);
-      pulse(term_done);
+      pulse_slot(term_done);
       wait_idle_record(2000);
       expect_reg(RegCntBadRefs, 32'(exp_bad));
       expect_reg(RegCntObjects, 32'(exp_objects));
@@ -906,8 +1157,13 @@ module tb_job;
     end else begin
       wait_idle_record(2000);
       if (abort_req_count != aborts_before + 1) fail($sformatf("%s: no abort request", name));
-      check_record(StatusBadDesc, tag, 64'(slot), 1);
-      expect_reg(RegLastStatus, 32'(StatusBadDesc));
+      if (expect_window) begin
+        check_record(StatusWindow, tag, 64'(slot), 1);
+        expect_reg(RegLastStatus, 32'(StatusWindow));
+      end else begin
+        check_record(StatusBadDesc, tag, 64'(slot), 1);
+        expect_reg(RegLastStatus, 32'(StatusBadDesc));
+      end
     end
   endtask
 
@@ -1090,12 +1346,13 @@ module tb_job;
         status = StatusHostAbort;
       end
       1: begin
-        pulse(term_abort);
+        pulse_slot(term_abort);
         status = StatusRemoteAbort;
       end
       2, 3, 4, 5: begin
         @(negedge clk);
         mem_fault_valid = 1;
+        mem_fault.slot = slot_t'(cur);
         mem_fault.kind = mem_fault_e'(cause - 2);
         mem_fault.addr = {$urandom, $urandom};
         mem_fault.write = cause[0];
@@ -1105,12 +1362,13 @@ module tb_job;
         mem_fault_valid = 0;
       end
       6: begin
-        pulse(stack_overflow);
+        pulse_slot(stack_overflow);
         status = StatusSpillFull;
         fault  = 64'(desc[6][47:0]);
       end
       default: begin
         satb_fault_addr = {$urandom, $urandom};
+        satb_fault_slot = slot_t'(cur);
         fault           = 64'(satb_fault_addr);
         pulse(satb_fault_valid);
         status = StatusBadSatb;
@@ -1119,8 +1377,8 @@ module tb_job;
     // a later cause or DONE does not change the outcome
     wait_cycles(2);
     if (!job_abort) fail("job_abort not raised");
-    pulse(term_done);
-    pulse(stack_overflow);
+    pulse_slot(term_done);
+    pulse_slot(stack_overflow);
     wait_idle_record(5000);
     if (abort_req_count != aborts_before + ((cause == 1) ? 0 : 1))
       fail($sformatf("abort cause %0d: abort request count", cause));
@@ -1144,11 +1402,11 @@ module tb_job;
     for (int job = 0; job < 3; job++) begin
       post_job(good_desc());
       wait_load(loaded);
-      pulse(term_done);
+      pulse_slot(term_done);
       if (job < 2) wait_idle_record(2000);
     end
     wait_cycles(200);
-    if (u_dut.state_q.name() != "StRecord") fail("record not held on a full ring");
+    if (slot_state(cur) != "StRecord") fail("record not held on a full ring");
     rd(RegStatus, data);
     if (!data[4]) fail("STATUS completion pending");
     consume = 0;
@@ -1171,9 +1429,9 @@ module tb_job;
     max_latency = 60;
     post_job(good_desc());
     wait_load(loaded);
-    pulse(term_done);
-    while (u_dut.state_q.name() != "StRecordWait") @(negedge clk);
-    while (u_dut.state_q.name() == "StRecordWait") begin
+    pulse_slot(term_done);
+    while (slot_state(cur) != "StRecordWait") @(negedge clk);
+    while (slot_state(cur) == "StRecordWait") begin
       if (irq) fail("irq before the record's write response");
       @(negedge clk);
     end
@@ -1199,7 +1457,7 @@ module tb_job;
     wait_load(loaded);
     wr(RegJobCons, 32'h77);
     expect_reg(RegJobCons, job_index - 1);
-    pulse(term_done);
+    pulse_slot(term_done);
     wait_idle_record(2000);
     check_record(StatusOk, 8'(job_index - 1), 0, 0);
     expect_reg(RegJobCons, job_index);
@@ -1220,7 +1478,7 @@ module tb_job;
     fork
       begin
         logic [1:0] resp;
-        lite_write(RegIrqEnable, 1, 4'hF, resp);
+        lite_write(pa(RegIrqEnable), 1, 4'hF, resp);
       end
       begin
         wait_cycles(1);
@@ -1241,7 +1499,7 @@ module tb_job;
     rst_n   = 1;
     // an access in the first cycle after reset
     arvalid = 1;
-    araddr  = RegJobCons;
+    araddr  = pa(RegJobCons);
     rready  = 1;
     while (!(arvalid && arready)) begin
       @(negedge clk);
@@ -1258,6 +1516,7 @@ module tb_job;
     job_index = 0;
     cpl_index = 0;
     mem.delete();
+    forget_registers();
     setup_rings(3, 4);
     run_desc(good_desc(), "after reset");
   endtask
@@ -1270,6 +1529,7 @@ module tb_job;
   task automatic fault_pulse(input addr_t addr, input mem_fault_e kind);
     @(negedge clk);
     mem_fault_valid = 1;
+    mem_fault.slot  = slot_t'(cur);
     mem_fault.kind  = kind;
     mem_fault.addr  = addr;
     mem_fault.write = 1;
@@ -1346,19 +1606,19 @@ module tb_job;
     aborts_before     = abort_req_count;
     mem_aborts_before = mem_abort_cycles;
     flush_hold        = 1;
-    mem_wr_idle       = 0;
-    pulse(term_done);
+    mem_wr_idle[cur]  = 0;
+    pulse_slot(term_done);
     wait_cycles(2);
     fault_pulse(first_addr, FaultSlvErr);
     wait_cycles(4);
     fault_pulse(second_addr, FaultDecErr);
     wait_cycles(20);
-    if (u_dut.state_q.name() != "StFlush") fail("flush fault: flush not waited for");
+    if (slot_state(cur) != "StFlush") fail("flush fault: flush not waited for");
     if (job_abort || wr_req_valid) fail("flush fault: job aborted or record offered");
     flush_hold = 0;
     wait_cycles(2 * flush_delay + 10);
-    if (u_dut.state_q.name() != "StFlush") fail("flush fault: write responses not waited for");
-    mem_wr_idle = 1;
+    if (slot_state(cur) != "StFlush") fail("flush fault: write responses not waited for");
+    mem_wr_idle[cur] = 1;
     wait_idle_record(5000);
     if (abort_req_count != aborts_before) fail("flush fault: ABORT sent after DONE");
     if (mem_abort_cycles != mem_aborts_before) fail("flush fault: memory abort raised");
@@ -1387,7 +1647,7 @@ module tb_job;
     addr             = cpl_slot_addr(cpl_index);
     record_fault     = 1;
     record_fault_lag = lag;
-    pulse(term_done);
+    pulse_slot(term_done);
     wait_idle_record(5000);
     if (record_fault) fail("record fault: not injected");
     if (abort_req_count != aborts_before) fail("record fault: ABORT sent");
@@ -1425,12 +1685,12 @@ module tb_job;
     end
     aborts_before = abort_req_count;
     flush_hold    = 1;
-    pulse(term_done);
+    pulse_slot(term_done);
     wait_cycles(2);
     if (host) wr(RegCtrl, 1);
-    else pulse(term_abort);
+    else pulse_slot(term_abort);
     wait_cycles(3);
-    if (u_dut.state_q.name() != "StFlush") fail($sformatf("%s: flush left", name));
+    if (slot_state(cur) != "StFlush") fail($sformatf("%s: flush left", name));
     if (job_abort) fail($sformatf("%s: job aborted", name));
     flush_hold = 0;
     wait_idle_record(5000);
@@ -1458,6 +1718,7 @@ module tb_job;
     job_index = 32'h0000_0345;
     cpl_index = 0;
     mem.delete();
+    forget_registers();
     setup_rings(3, 4);
     reads_before = read_count;
     wr(RegJobCons, job_index);
@@ -1473,6 +1734,526 @@ module tb_job;
   endtask
 
   // ==========================================================================
+  // Pages and windows
+  // ==========================================================================
+
+  // A write to one slot's page never changes the other page.
+  task automatic test_pages();
+    logic [11:0] offsets[12] = '{
+        RegJobBaseLo,
+        RegJobBaseHi,
+        RegJobSize,
+        RegCplBaseLo,
+        RegCplBaseHi,
+        RegCplSize,
+        RegSatbBaseLo,
+        RegSatbProd,
+        RegSatbCtrl,
+        RegSatbWinLo,
+        RegSatbWinSzHi,
+        RegIrqEnable
+    };
+    logic [31:0] masks[12] = '{
+        32'hFFFF_FFC0,
+        32'h0000_FFFF,
+        32'hF,
+        32'hFFFF_FFE0,
+        32'h0000_FFFF,
+        32'hF,
+        32'hFFFF_FFF0,
+        32'hFFFF_FFFF,
+        32'h1,
+        32'hFFFF_FFF0,
+        32'h0000_FFFF,
+        32'h1
+    };
+    logic [31:0] values[Slots][12];
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    int          reads_before;
+    reads_before = read_count;
+    for (int slot = 0; slot < Slots; slot++) begin
+      select_slot(slot);
+      for (int i = 0; i < 12; i++) begin
+        values[slot][i] = $urandom & masks[i];
+        wr(offsets[i], values[slot][i]);
+      end
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      select_slot(slot);
+      for (int i = 0; i < 12; i++) expect_reg(offsets[i], values[slot][i]);
+      expect_reg(RegId, BlockId);
+      expect_reg(RegInstance, 32'(InstanceId));
+    end
+    // each page cleared again, the other checked after every write
+    for (int slot = 0; slot < Slots; slot++) begin
+      select_slot(slot);
+      for (int i = 0; i < 12; i++) wr(offsets[i], 0);
+      select_slot(1 - slot);
+      for (int i = 0; i < 12; i++) expect_reg(offsets[i], (slot == 0) ? values[1][i] : 0);
+    end
+    // a JOB_PROD write and a CTRL abort reach their own slot alone
+    select_slot(1);
+    wr(RegJobProd, 32'h0000_0011);
+    wr(RegCtrl, 1);
+    select_slot(0);
+    expect_reg(RegJobProd, job_index);
+    rd(RegStatus, data);
+    if (data[4:0] != 5'h0C) fail($sformatf("slot 0 STATUS 0x%08x after slot 1 commands", data));
+    // slot 1's window is empty, so each of its jobs ends at once
+    select_slot(1);
+    wait_cycles(200);
+    expect_reg(RegJobCons, 32'h0000_0011);
+    expect_reg(RegLastStatus, 32'(StatusWindow));
+    expect_reg(RegCplProd, 0);
+    if (read_count != reads_before || rd_req_valid) fail("slot 1 fetched with an empty window");
+    job_index = 32'h0000_0011;
+    wr(RegIrqStatus, 1);
+    // page 3 answers SLVERR and changes nothing
+    lite_read({2'd3, RegId}, data, resp);
+    if (resp != 2'b10) fail("page 3 read: expected SLVERR");
+    lite_write({2'd3, RegJobProd}, 32'h5, 4'hF, resp);
+    if (resp != 2'b10) fail("page 3 write: expected SLVERR");
+    lite_read({2'd1, 12'h038}, data, resp);
+    if (resp != 2'b10) fail("page 1 unmapped read: expected SLVERR");
+    select_slot(0);
+    expect_reg(RegJobProd, job_index);
+    select_slot(1);
+    expect_reg(RegJobProd, 32'h0000_0011);
+    select_slot(0);
+  endtask
+
+  // ID, INSTANCE and each slot's window on the management page
+  task automatic test_mgmt();
+    logic [11:0] unmapped[6] = '{12'h008, 12'h00C, 12'h012, 12'h030, 12'h100, 12'hFFC};
+    mgmt_expect(RegId, BlockId);
+    mgmt_expect(RegInstance, 32'(InstanceId));
+    for (int slot = 0; slot < Slots; slot++) begin
+      logic [11:0] stride;
+      stride = 12'(slot * WinStride);
+      mgmt_expect(RegWinBaseLo + stride, 0);
+      mgmt_expect(RegWinBaseHi + stride, 0);
+      mgmt_expect(RegWinLimitLo + stride, 0);
+      mgmt_expect(RegWinLimitHi + stride, 0);
+    end
+    mgmt_write(RegWinBaseLo, 32'hDEAD_BEEF);
+    mgmt_write(RegWinBaseHi, 32'h1234_5678);
+    mgmt_write(RegWinLimitLo + 12'(WinStride), 32'hFFFF_FFFF);
+    mgmt_write(RegWinLimitHi + 12'(WinStride), 32'hFFFF_FFFF);
+    mgmt_expect(RegWinBaseLo, 32'hDEAD_B000);
+    mgmt_expect(RegWinBaseHi, 32'h0000_5678);
+    mgmt_expect(RegWinLimitLo, 0);
+    mgmt_expect(RegWinBaseLo + 12'(WinStride), 0);
+    mgmt_expect(RegWinLimitLo + 12'(WinStride), 32'hFFFF_F000);
+    mgmt_expect(RegWinLimitHi + 12'(WinStride), 32'h0000_FFFF);
+    // byte strobes
+    begin
+      logic [1:0] resp;
+      lite_write(mgmt(RegWinBaseLo), 32'h0000_0000, 4'b1000, resp);
+      mgmt_expect(RegWinBaseLo, 32'h00AD_B000);
+    end
+    // the ID is read-only, unlisted offsets answer SLVERR
+    mgmt_write(RegId, 32'h0);
+    mgmt_expect(RegId, BlockId);
+    foreach (unmapped[i]) begin
+      mgmt_write(unmapped[i], 32'hFFFF_FFFF, 2'b10);
+      mgmt_expect(unmapped[i], 0, 2'b10);
+    end
+    // the slot pages hold no window
+    expect_reg(RegSatbWinLo, 0);
+    for (int slot = 0; slot < Slots; slot++) set_window(slot, 48'h0, 48'h0);
+    mgmt_expect(RegWinBaseLo, 0);
+    mgmt_expect(RegWinLimitHi + 12'(WinStride), 0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Window edges
+  // --------------------------------------------------------------------------
+
+  localparam logic [47:0] WinLo = 48'h0010_0000_0000;
+  localparam logic [47:0] WinHi = 48'h0010_4000_0000;
+
+  localparam int unsigned HeapBytes   = 32'h0040_0000;
+  localparam int unsigned BitmapBytes = HeapBytes / 8192 * 64;
+  localparam int unsigned LiveBytes   = 64;
+  localparam int unsigned SpillBytes  = 64 * 64;
+  localparam int unsigned RootBytes   = 100 * 8;
+  localparam int unsigned RingBytes   = 8 * 64;
+  localparam int unsigned CplBytes    = 16 * 32;
+  localparam int unsigned SatbBytes   = 4 * 16;
+  localparam int unsigned BufBytes    = 32'h1000;
+
+  function automatic desc_t inner_desc();
+    desc_t desc;
+    desc    = good_desc();
+    desc[1] = 64'(WinLo + 48'h2000_0000);
+    desc[2] = 64'(HeapBytes);
+    desc[3] = 64'(HeapBytes / 2);
+    desc[4] = 64'(WinLo + 48'h3000_0000);
+    desc[5] = 64'(WinLo + 48'h3100_0000);
+    desc[6] = {16'd64, WinLo + 48'h3200_0000};
+    desc[7] = {16'd100, WinLo + 48'h3300_0008};
+    return desc;
+  endfunction
+
+  task automatic place_satb(input addr_t ring, input addr_t buffer, input addr_t bytes);
+    wr(RegSatbBaseLo, ring[31:0]);
+    wr(RegSatbBaseHi, 32'(ring[47:32]));
+    wr(RegSatbSize, 2);
+    wr(RegSatbWinLo, buffer[31:0]);
+    wr(RegSatbWinHi, 32'(buffer[47:32]));
+    wr(RegSatbWinSzLo, bytes[31:0]);
+    wr(RegSatbWinSzHi, 32'(bytes[47:32]));
+  endtask
+
+  task automatic inner_layout();
+    place_rings(WinLo + 48'h1000_0000, 3, WinLo + 48'h1001_0000, 4);
+    place_satb(WinLo + 48'h1002_0000, WinLo + 48'h1003_0000, addr_t'(BufBytes));
+  endtask
+
+  // A job whose rings lie inside runs through run_desc, which predicts a
+  // WINDOW completion from the testbench's own copy of the ranges.
+  task automatic edge_desc(input desc_t desc, input string name, input logic expect_inside);
+    if (desc_in_window(cur, desc) !== expect_inside)
+      fail($sformatf("%s: the testbench places the range wrongly", name));
+    run_desc(desc, name);
+  endtask
+
+  // The rings are checked before the fetch. Outside the window the job ends
+  // with WINDOW and no read, and without a record when the completion ring
+  // is the one outside.
+  task automatic edge_rings(input addr_t job_at, input addr_t cpl_at, input string name);
+    logic        inside_job;
+    logic        inside_cpl;
+    logic  [7:0] tag;
+    addr_t       slot;
+    int          reads_before;
+    int          aborts_before;
+    int          writes_before;
+    logic [31:0] cpl_prod;
+    inside_job = range_in(cur, 65'(job_at), 65'(RingBytes));
+    inside_cpl = range_in(cur, 65'(cpl_at), 65'(CplBytes));
+    place_rings(job_at, 3, cpl_at, 4);
+    wr(RegCplCons, cpl_index);
+    wr(RegIrqStatus, 1);
+    if (inside_job && inside_cpl) begin
+      run_desc(inner_desc(), name);
+      return;
+    end
+    tag           = job_index[7:0];
+    slot          = job_slot_addr(job_index);
+    reads_before  = read_count;
+    aborts_before = abort_req_count;
+    writes_before = record_writes;
+    rd(RegCplProd, cpl_prod);
+    post_job(inner_desc());
+    wait_idle_record(2000);
+    if (read_count != reads_before) fail($sformatf("%s: descriptor read", name));
+    if (abort_req_count != aborts_before + 1) fail($sformatf("%s: no abort request", name));
+    expect_reg(RegJobCons, job_index);
+    expect_reg(RegLastStatus, 32'(StatusWindow));
+    expect_reg(RegIrqStatus, 1);
+    expect_fault_reg(64'(slot));
+    if (inside_cpl) begin
+      check_record(StatusWindow, tag, 64'(slot), 1);
+      if (record_writes != writes_before + 1) fail($sformatf("%s: record count", name));
+    end else begin
+      expect_reg(RegCplProd, cpl_prod);
+      if (record_writes != writes_before) fail($sformatf("%s: record written", name));
+    end
+  endtask
+
+  task automatic test_window_edges();
+    desc_t desc;
+    addr_t lo;
+    addr_t hi;
+    lo = WinLo;
+    hi = WinHi;
+    set_window(cur, WinLo, WinHi);
+    inner_layout();
+    run_desc(inner_desc(), "window: all inside");
+
+    // heap
+    desc = inner_desc();
+    desc[1] = 64'(lo);
+    edge_desc(desc, "window: heap at base", 1);
+    desc[1] = 64'(lo - 64);
+    edge_desc(desc, "window: heap below base", 0);
+    desc[1] = 64'(hi - HeapBytes);
+    edge_desc(desc, "window: heap ends at limit", 1);
+    desc[1] = 64'(hi - HeapBytes + 64);
+    edge_desc(desc, "window: heap past limit", 0);
+
+    // bitmap
+    desc = inner_desc();
+    desc[4] = 64'(lo);
+    edge_desc(desc, "window: bitmap at base", 1);
+    desc[4] = 64'(lo - 64);
+    edge_desc(desc, "window: bitmap below base", 0);
+    desc[4] = 64'(hi - BitmapBytes);
+    edge_desc(desc, "window: bitmap ends at limit", 1);
+    desc[4] = 64'(hi - BitmapBytes + 64);
+    edge_desc(desc, "window: bitmap past limit", 0);
+
+    // live-byte table
+    desc = inner_desc();
+    desc[5] = 64'(lo);
+    edge_desc(desc, "window: live table at base", 1);
+    desc[5] = 64'(lo - 64);
+    edge_desc(desc, "window: live table below base", 0);
+    desc[5] = 64'(hi - LiveBytes);
+    edge_desc(desc, "window: live table ends at limit", 1);
+    desc[5] = 64'(hi - LiveBytes + 64);
+    edge_desc(desc, "window: live table past limit", 0);
+
+    // spill area
+    desc = inner_desc();
+    desc[6][47:0] = lo;
+    edge_desc(desc, "window: spill at base", 1);
+    desc[6][47:0] = lo - 64;
+    edge_desc(desc, "window: spill below base", 0);
+    desc[6][47:0] = hi - SpillBytes;
+    edge_desc(desc, "window: spill ends at limit", 1);
+    desc[6][47:0] = hi - SpillBytes + 64;
+    edge_desc(desc, "window: spill past limit", 0);
+
+    // root array, and an empty one outside
+    desc = inner_desc();
+    desc[7][47:0] = lo;
+    edge_desc(desc, "window: roots at base", 1);
+    desc[7][47:0] = lo - 8;
+    edge_desc(desc, "window: roots below base", 0);
+    desc[7][47:0] = hi - RootBytes;
+    edge_desc(desc, "window: roots end at limit", 1);
+    desc[7][47:0] = hi - RootBytes + 8;
+    edge_desc(desc, "window: roots past limit", 0);
+    desc[7] = {16'd0, hi + 48'h1000};
+    edge_desc(desc, "window: no roots, base outside", 1);
+
+    // SATB ring
+    place_satb(lo, lo + 48'h1003_0000, addr_t'(BufBytes));
+    edge_desc(inner_desc(), "window: SATB ring at base", 1);
+    place_satb(lo - 16, lo + 48'h1003_0000, addr_t'(BufBytes));
+    edge_desc(inner_desc(), "window: SATB ring below base", 0);
+    place_satb(hi - SatbBytes, lo + 48'h1003_0000, addr_t'(BufBytes));
+    edge_desc(inner_desc(), "window: SATB ring ends at limit", 1);
+    place_satb(hi - SatbBytes + 16, lo + 48'h1003_0000, addr_t'(BufBytes));
+    edge_desc(inner_desc(), "window: SATB ring past limit", 0);
+
+    // SATB buffer window, and an empty one outside
+    place_satb(lo + 48'h1002_0000, lo, addr_t'(BufBytes));
+    edge_desc(inner_desc(), "window: SATB buffers at base", 1);
+    place_satb(lo + 48'h1002_0000, lo - 16, addr_t'(BufBytes));
+    edge_desc(inner_desc(), "window: SATB buffers below base", 0);
+    place_satb(lo + 48'h1002_0000, hi - BufBytes, addr_t'(BufBytes));
+    edge_desc(inner_desc(), "window: SATB buffers end at limit", 1);
+    place_satb(lo + 48'h1002_0000, hi - BufBytes, addr_t'(BufBytes + 16));
+    edge_desc(inner_desc(), "window: SATB buffers past limit", 0);
+    place_satb(lo + 48'h1002_0000, hi + 48'h1_0000, 0);
+    edge_desc(inner_desc(), "window: no SATB buffers, base outside", 1);
+    place_satb(lo + 48'h1002_0000, lo + 48'h1003_0000, addr_t'(BufBytes));
+
+    // job ring
+    edge_rings(lo, lo + 48'h1001_0000, "window: job ring at base");
+    edge_rings(lo - 64, lo + 48'h1001_0000, "window: job ring below base");
+    edge_rings(hi - RingBytes, lo + 48'h1001_0000, "window: job ring ends at limit");
+    edge_rings(hi - RingBytes + 64, lo + 48'h1001_0000, "window: job ring past limit");
+
+    // completion ring
+    edge_rings(lo + 48'h1000_0000, lo, "window: completion ring at base");
+    edge_rings(lo + 48'h1000_0000, lo - 32, "window: completion ring below base");
+    edge_rings(lo + 48'h1000_0000, hi - CplBytes, "window: completion ring ends at limit");
+    edge_rings(lo + 48'h1000_0000, hi - CplBytes + 32, "window: completion ring past limit");
+    inner_layout();
+  endtask
+
+  // An empty window runs no job: every one ends with WINDOW and no record.
+  task automatic test_empty_window();
+    set_window(cur, WinLo, WinLo);
+    edge_rings(WinLo, WinLo + 48'h1_0000, "empty window");
+    set_window(cur, WinHi, WinLo);
+    edge_rings(WinLo, WinLo + 48'h1_0000, "inverted window");
+    set_window(cur, WinLo, WinHi);
+    inner_layout();
+    run_desc(inner_desc(), "window opened again");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Two slots at once
+  // --------------------------------------------------------------------------
+
+  int slot_aborts[Slots];
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (rst_n && abort_req[slot]) slot_aborts[slot] <= slot_aborts[slot] + 1;
+    end
+  end
+
+  // Slot 1 runs in a window of its own while slot 0 marks. Both reach their
+  // go and split rises; slot 1 is then aborted from its page, drains while
+  // slot 0 keeps reads outstanding, and slot 0 completes OK with only its
+  // own events counted.
+  task automatic test_two_slots();
+    logic       loaded;
+    logic [7:0] tag0;
+    logic [7:0] tag1;
+    int         events0;
+    int         aborts0;
+    logic [63:0] bytes0;
+
+    select_slot(0);
+    setup_rings(3, 4);
+    select_slot(1);
+    set_window(1, WinLo, WinHi);
+    inner_layout();
+    wr(RegIrqStatus, 1);
+    wr(RegIrqEnable, 1);
+
+    // both jobs loaded
+    select_slot(0);
+    tag0 = job_index[7:0];
+    post_job(good_desc());
+    wait_load(loaded);
+    if (!loaded) fail("two slots: slot 0 did not load");
+    select_slot(1);
+    tag1 = job_index[7:0];
+    post_job(inner_desc());
+    wait_load(loaded);
+    if (!loaded) fail("two slots: slot 1 did not load");
+    if (!job_active_all[0] || !job_active_all[1]) fail("two slots: not both active");
+
+    // split from the later go only
+    @(negedge clk);
+    go[0] = 1'b1;
+    wait_cycles(3);
+    if (split) fail("two slots: split with one go");
+    go[1] = 1'b1;
+    wait_cycles(3);
+    if (!split) fail("two slots: no split with both marking");
+
+    // events for slot 0 only are counted in slot 0
+    select_slot(0);
+    exp_bad = 0;
+    exp_objects = 0;
+    exp_bytes = 0;
+    exp_spills = 0;
+    exp_first_bad = 0;
+    drive_events(30);
+    events0 = exp_objects;
+    bytes0  = exp_bytes;
+
+    // slot 0 keeps a read and a write-back outstanding through slot 1's abort
+    mem_rd_idle[0]  = 1'b0;
+    mark_wb_idle[0] = 1'b0;
+    mark_wb_idle[1] = 1'b0;
+    aborts0         = slot_aborts[0];
+    select_slot(1);
+    wr(RegCtrl, 1);
+    wait_cycles(1);
+    if (!job_abort_all[1]) fail("two slots: slot 1 did not abort");
+    if (split) fail("two slots: split held through an abort");
+    if (job_abort_all[0]) fail("two slots: slot 0 aborted");
+    wait_cycles(40);
+    if (wr_req_valid) fail("two slots: slot 1 record before its write-backs drained");
+    mark_wb_idle[1] = 1'b1;
+    wait_idle_record(2000);
+    check_record(StatusHostAbort, tag1, 0, 0);
+    if (slot_aborts[0] != aborts0) fail("two slots: slot 0 sent an abort");
+    if (!job_active_all[0] || job_abort_all[0]) fail("two slots: slot 0 disturbed");
+    go[1] = 1'b0;
+
+    // slot 0 completes with its own counts
+    select_slot(0);
+    mem_rd_idle[0]  = 1'b1;
+    mark_wb_idle[0] = 1'b1;
+    pulse_slot(term_done);
+    wait_idle_record(2000);
+    go[0] = 1'b0;
+    expect_reg(RegCntObjects, 32'(events0));
+    expect_reg(RegCntBytesLo, bytes0[31:0]);
+    check_record(StatusOk, tag0, exp_first_bad, 1);
+    select_slot(1);
+    expect_reg(RegCntObjects, 0);
+    expect_reg(RegLastStatus, 32'(StatusHostAbort));
+    select_slot(0);
+  endtask
+
+  // Split ends when either slot's DONE flush has finished.
+  task automatic test_split_flush();
+    logic loaded;
+    select_slot(0);
+    post_job(good_desc());
+    wait_load(loaded);
+    select_slot(1);
+    post_job(inner_desc());
+    wait_load(loaded);
+    @(negedge clk);
+    go = '1;
+    wait_cycles(3);
+    if (!split) fail("split: not raised");
+    flush_hold = 1;
+    select_slot(0);
+    pulse_slot(term_done);
+    wait_cycles(10);
+    if (!split) fail("split: dropped before the flush finished");
+    flush_hold = 0;
+    wait_cycles(2 * flush_delay + 4);
+    if (split) fail("split: held after the flush finished");
+    wait_idle_record(2000);
+    check_record(StatusOk, 8'(job_index - 1), 0, 0);
+    select_slot(1);
+    pulse_slot(term_done);
+    wait_idle_record(2000);
+    check_record(StatusOk, 8'(job_index - 1), 0, 0);
+    go = '0;
+    select_slot(0);
+  endtask
+
+  // A read of each page and of the management page in the first cycle after
+  // a reset
+  task automatic test_first_cycle();
+    logic [LiteAddrWidth-1:0] addrs[3];
+    addrs[0] = {2'd1, RegJobSize};
+    addrs[1] = mgmt(RegWinLimitLo);
+    addrs[2] = {2'd0, RegId};
+    foreach (addrs[i]) begin
+      @(negedge clk);
+      rst_n = 0;
+      wait_cycles(3);
+      if (awready || wready || arready) fail("register port ready in reset");
+      @(negedge clk);
+      rst_n   = 1;
+      arvalid = 1;
+      araddr  = addrs[i];
+      rready  = 1;
+      #100ps;
+      while (!arready) begin
+        @(negedge clk);
+        #100ps;
+      end
+      @(negedge clk);
+      arvalid = 0;
+      while (!rvalid) @(negedge clk);
+      if (rresp !== 0 || rdata !== ((i == 2) ? BlockId : 0))
+        fail($sformatf("first-cycle read of 0x%04x: 0x%08x resp %0d", addrs[i], rdata, rresp));
+      @(negedge clk);
+      rready = 0;
+    end
+    forget_registers();
+    for (int slot = 0; slot < Slots; slot++) begin
+      saved_job_index[slot] = 0;
+      saved_cpl_index[slot] = 0;
+      saved_cpl_log2[slot]  = 4;
+      saved_job_base[slot]  = JobBase;
+      saved_cpl_base[slot]  = CplBase;
+    end
+    cur       = 0;
+    job_index = 0;
+    cpl_index = 0;
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1481,12 +2262,20 @@ module tb_job;
     cycle     = 0;
     job_index = 0;
     cpl_index = 0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      saved_job_index[slot] = 0;
+      saved_cpl_index[slot] = 0;
+      saved_cpl_log2[slot]  = 4;
+      saved_job_base[slot]  = JobBase;
+      saved_cpl_base[slot]  = CplBase;
+    end
     rst_n     = 0;
     wait_cycles(5);
     rst_n = 1;
     wait_cycles(2);
 
     test_reset_values();
+    test_mgmt();
     test_decode();
     test_channels();
     test_rw();
@@ -1508,6 +2297,18 @@ module tb_job;
     lite_stall = 4;
     test_reset_mid_job();
     test_cons_then_prod();
+
+    // two slots and windows
+    test_pages();
+    setup_rings(3, 4);
+    test_window_edges();
+    test_empty_window();
+    select_slot(1);
+    test_window_edges();
+    test_empty_window();
+    test_two_slots();
+    test_split_flush();
+    test_first_cycle();
 
     $display("jobs posted %0d, records checked %0d, cycles %0d", load_count, cpl_index, cycle);
     if (errors == 0) $display("TEST PASSED");
