@@ -322,8 +322,8 @@ module sbg_job
 
   logic [DescWords-1:0][63:0] desc;
   logic                       fetch_fault_q;
-  logic                       reserved_ok_q;
-  logic                       beat_reserved_ok;
+  logic                       fields_ok_q;
+  logic                       beat_fields_ok;
   logic                       beat_fault;
   logic                       last_beat;
   logic                       check_start_q;
@@ -336,26 +336,44 @@ module sbg_job
   assign beat_fault = rd_rsp_i.err || rd_rsp_i.poison;
   assign last_beat  = beat_write && rd_rsp_i.last;
 
-  // reserved bits of each beat
-  assign beat_reserved_ok = rd_rsp_i.beat
-      ? ((rd_rsp_i.data[(DescWordBitmap-BeatWords)*64+AddrWidth+:64-AddrWidth] == '0)
-         && (rd_rsp_i.data[(DescWordLive-BeatWords)*64+AddrWidth+:64-AddrWidth] == '0))
-      : ((rd_rsp_i.data[DescWordHeapPa*64+DescFlagCompressed+1+:63-DescFlagCompressed] == '0)
-         && (rd_rsp_i.data[DescWordLimit*64+OffsetWidth+:64-OffsetWidth] == '0)
-         && (rd_rsp_i.data[DescWordTams*64+OffsetWidth+:64-OffsetWidth] == '0));
+  // Reserved bits and alignments are tested as each beat arrives, and the
+  // slots store neither. Beat 0 arrives first, so the compressed flag that
+  // the root alignment of beat 1 needs is already in the slot's descriptor.
+  function automatic logic [63:0] beat_word(input int unsigned word);
+    return rd_rsp_i.data[(word%BeatWords)*64+:64];
+  endfunction
+
+  logic beat0_ok;
+  logic beat1_ok;
+
+  assign beat0_ok = (beat_word(DescWordHeapVa) [3:0] == '0)
+                    && (beat_word(DescWordHeapPa) [5:0] == '0)
+                    && (beat_word(DescWordHeapPa) [63:DescFlagCompressed+1] == '0)
+                    && (beat_word(DescWordLimit) [5:0] == '0)
+                    && (beat_word(DescWordLimit) [63:OffsetWidth] == '0)
+                    && (beat_word(DescWordTams) [3:0] == '0)
+                    && (beat_word(DescWordTams) [63:OffsetWidth] == '0);
+  assign beat1_ok = (beat_word(DescWordBitmap) [5:0] == '0)
+                    && (beat_word(DescWordBitmap) [63:AddrWidth] == '0)
+                    && (beat_word(DescWordLive) [5:0] == '0)
+                    && (beat_word(DescWordLive) [63:AddrWidth] == '0)
+                    && (beat_word(DescWordSpill) [5:0] == '0)
+                    && (beat_word(DescWordRoot) [1:0] == '0)
+                    && (desc[DescWordHeapPa][DescFlagCompressed] || !beat_word(DescWordRoot)[2]);
+  assign beat_fields_ok = rd_rsp_i.beat ? beat1_ok : beat0_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_fault_q <= 1'b0;
-      reserved_ok_q <= 1'b1;
+      fields_ok_q   <= 1'b1;
       check_start_q <= 1'b0;
     end else begin
       if (seq_q == SqIdle) begin
         fetch_fault_q <= 1'b0;
-        reserved_ok_q <= 1'b1;
+        fields_ok_q   <= 1'b1;
       end else if (beat_write) begin
         fetch_fault_q <= fetch_fault_q || beat_fault;
-        reserved_ok_q <= reserved_ok_q && beat_reserved_ok;
+        fields_ok_q   <= fields_ok_q && beat_fields_ok;
       end
 
       // the descriptor register is written at the end of the last beat, so
@@ -372,7 +390,7 @@ module sbg_job
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .desc_i       (desc),
-      .reserved_ok_i(reserved_ok_q),
+      .reserved_ok_i(fields_ok_q),
       .start_i      (check_start_q),
       .done_o       (check_done),
       .ok_o         (check_ok),

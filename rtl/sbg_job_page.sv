@@ -19,7 +19,7 @@ module sbg_job_page
 
     // job state
     input logic               job_idle_i,
-    input logic               satb_open_i,
+    input logic               config_open_i,
     input logic               job_active_i,
     input logic               job_abort_i,
     input logic               cpl_pending_i,
@@ -149,14 +149,17 @@ module sbg_job_page
       host_abort_q    <= 1'b0;
       doorbell_q      <= 1'b0;
     end else begin
+      // Ring bases and sizes hold from the fetch to the completion, so the
+      // requests, the guard's ranges and the window check agree.
+
       // job ring
-      if (hit(RegJobBaseLo)) begin
+      if (hit(RegJobBaseLo) && config_open_i) begin
         job_base_lo_q <= update({job_base_lo_q, 6'd0}) [31:6];
       end
-      if (hit(RegJobBaseHi)) begin
+      if (hit(RegJobBaseHi) && config_open_i) begin
         job_base_hi_q <= update(32'(job_base_hi_q)) [HighWidth-1:0];
       end
-      if (hit(RegJobSize)) begin
+      if (hit(RegJobSize) && config_open_i) begin
         job_size_q <= update(32'(job_size_q)) [SizeWidth-1:0];
       end
       if (hit(RegJobProd)) begin
@@ -177,13 +180,13 @@ module sbg_job_page
       end
 
       // completion ring, whose producer stays put when no record is written
-      if (hit(RegCplBaseLo)) begin
+      if (hit(RegCplBaseLo) && config_open_i) begin
         cpl_base_lo_q <= update({cpl_base_lo_q, 5'd0}) [31:5];
       end
-      if (hit(RegCplBaseHi)) begin
+      if (hit(RegCplBaseHi) && config_open_i) begin
         cpl_base_hi_q <= update(32'(cpl_base_hi_q)) [HighWidth-1:0];
       end
-      if (hit(RegCplSize)) begin
+      if (hit(RegCplSize) && config_open_i) begin
         cpl_size_q <= update(32'(cpl_size_q)) [SizeWidth-1:0];
       end
       if (finish_i && finish_record_i) begin
@@ -193,15 +196,14 @@ module sbg_job_page
         cpl_cons_q <= update(cpl_cons_q);
       end
 
-      // SATB ring and window, held from the fetch to the completion because
-      // the window check at load covers them
-      if (hit(RegSatbBaseLo) && satb_open_i) begin
+      // SATB ring and window
+      if (hit(RegSatbBaseLo) && config_open_i) begin
         satb_base_lo_q <= update({satb_base_lo_q, 4'd0}) [31:4];
       end
-      if (hit(RegSatbBaseHi) && satb_open_i) begin
+      if (hit(RegSatbBaseHi) && config_open_i) begin
         satb_base_hi_q <= update(32'(satb_base_hi_q)) [HighWidth-1:0];
       end
-      if (hit(RegSatbSize) && satb_open_i) begin
+      if (hit(RegSatbSize) && config_open_i) begin
         satb_size_q <= update(32'(satb_size_q)) [SizeWidth-1:0];
       end
       if (hit(RegSatbProd)) begin
@@ -210,16 +212,16 @@ module sbg_job_page
       if (hit(RegSatbCtrl) && write_strb_i[0]) begin
         satb_closed_q <= wd[0];
       end
-      if (hit(RegSatbWinLo) && satb_open_i) begin
+      if (hit(RegSatbWinLo) && config_open_i) begin
         satb_win_lo_q <= update({satb_win_lo_q, 4'd0}) [31:4];
       end
-      if (hit(RegSatbWinHi) && satb_open_i) begin
+      if (hit(RegSatbWinHi) && config_open_i) begin
         satb_win_hi_q <= update(32'(satb_win_hi_q)) [HighWidth-1:0];
       end
-      if (hit(RegSatbWinSzLo) && satb_open_i) begin
+      if (hit(RegSatbWinSzLo) && config_open_i) begin
         satb_winsz_lo_q <= update({satb_winsz_lo_q, 4'd0}) [31:4];
       end
-      if (hit(RegSatbWinSzHi) && satb_open_i) begin
+      if (hit(RegSatbWinSzHi) && config_open_i) begin
         satb_winsz_hi_q <= update(32'(satb_winsz_hi_q)) [HighWidth-1:0];
       end
 
@@ -294,7 +296,7 @@ module sbg_job_page
   // --------------------------------------------------------------------------
 
   // Writes to the SATB ring and window also count as ring writes, because
-  // the slot takes its snapshot of them while idle.
+  // their ranges are summed while idle.
   assign job_base_o      = {job_base_hi_q, job_base_lo_q, 6'd0};
   assign job_size_o      = job_size_q;
   assign job_prod_o      = job_prod_q;

@@ -191,7 +191,7 @@ module sbg_job_slot
       .read_offset_i        (read_offset_i),
       .read_value_o         (page_read_o),
       .job_idle_i           (state_q == StIdle),
-      .satb_open_i          (state_q == StIdle),
+      .config_open_i        (state_q == StIdle),
       .job_active_i         (active_q),
       .job_abort_i          (abort_q),
       .cpl_pending_i        (state_q inside {StFlush, StAbort, StRecord, StRecordWait}),
@@ -228,38 +228,27 @@ module sbg_job_slot
   assign satb_cfg_o = satb_cfg;
 
   // --------------------------------------------------------------------------
-  // Ring snapshot and slot addresses
+  // Ring sums and slot addresses
   // --------------------------------------------------------------------------
 
-  // The ring bases and sizes are copied while idle and frozen from the fetch
-  // to the completion, so a request address, the range that the guard checks
-  // it against and the window check all come from the same values.
-  logic [AddrWidth-1:JobShift] snap_job_base_q;
-  logic [       SizeWidth-1:0] snap_job_size_q;
-  logic [AddrWidth-1:CplShift] snap_cpl_base_q;
-  logic [       SizeWidth-1:0] snap_cpl_size_q;
+  // The page holds the ring bases and sizes from the fetch to the
+  // completion. Their sums settle while idle, and a ring write holds the
+  // fetch back for the settle count.
+  logic [AddrWidth-1:JobShift] ring_job_base;
+  logic [AddrWidth-1:CplShift] ring_cpl_base;
   logic [                 1:0] settle_q;
   logic [       SlotWidth-1:0] cpl_slot;
 
+  assign ring_job_base = job_base[AddrWidth-1:JobShift];
+  assign ring_cpl_base = cpl_base[AddrWidth-1:CplShift];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snap_job_base_q <= '0;
-      snap_job_size_q <= '0;
-      snap_cpl_base_q <= '0;
-      snap_cpl_size_q <= '0;
-      settle_q        <= 2'(SettleDelay);
-    end else begin
-      if (state_q == StIdle) begin
-        snap_job_base_q <= job_base[AddrWidth-1:JobShift];
-        snap_job_size_q <= job_size;
-        snap_cpl_base_q <= cpl_base[AddrWidth-1:CplShift];
-        snap_cpl_size_q <= cpl_size;
-      end
-      if (ring_write || finish) begin
-        settle_q <= 2'(SettleDelay);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 2'd1;
-      end
+      settle_q <= 2'(SettleDelay);
+    end else if (ring_write || finish) begin
+      settle_q <= 2'(SettleDelay);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 2'd1;
     end
   end
 
@@ -269,13 +258,13 @@ module sbg_job_slot
   endfunction
 
   // the descriptor address is summed by the shared sequencer
-  assign job_ring_base_o = snap_job_base_q;
-  assign job_slot_o      = slot_of(job_cons[SlotWidth-1:0], snap_job_size_q);
-  assign cpl_slot        = slot_of(cpl_prod[SlotWidth-1:0], snap_cpl_size_q);
+  assign job_ring_base_o = ring_job_base;
+  assign job_slot_o      = slot_of(job_cons[SlotWidth-1:0], job_size);
+  assign cpl_slot        = slot_of(cpl_prod[SlotWidth-1:0], cpl_size);
 
-  // Completion slots and ring ends are added in their own units. The
-  // snapshot and CPL_PROD move only while idle or at the completion, and the
-  // fetch waits for the settle count, so these sums hold still from the
+  // Completion slots and ring ends are added in their own units. The ring
+  // registers and CPL_PROD move only while idle or at the completion, and
+  // the fetch waits for the settle count, so these sums hold still from the
   // fetch to the completion.
 
   /* verilator lint_off UNUSEDSIGNAL */  // a slot address never carries past 2^48
@@ -293,7 +282,7 @@ module sbg_job_slot
   ) u_cpl_slot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (snap_cpl_base_q),
+      .a_i    (ring_cpl_base),
       .b_i    (CplWidth'(cpl_slot)),
       .carry_i(1'b0),
       .sum_o  (cpl_slot_sum)
@@ -305,8 +294,8 @@ module sbg_job_slot
   ) u_job_ring_end (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (snap_job_base_q),
-      .b_i    (JobWidth'(1) << snap_job_size_q),
+      .a_i    (ring_job_base),
+      .b_i    (JobWidth'(1) << job_size),
       .carry_i(1'b0),
       .sum_o  (job_end_sum)
   );
@@ -317,8 +306,8 @@ module sbg_job_slot
   ) u_cpl_ring_end (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (snap_cpl_base_q),
-      .b_i    (CplWidth'(1) << snap_cpl_size_q),
+      .a_i    (ring_cpl_base),
+      .b_i    (CplWidth'(1) << cpl_size),
       .carry_i(1'b0),
       .sum_o  (cpl_end_sum)
   );
@@ -370,7 +359,8 @@ module sbg_job_slot
   logic [     AddrWidth:0] satb_win_limit;
 
   sbg_job_add #(
-      .Width(WinWidth)
+      .Width    (WinWidth),
+      .HighFlops(1'b0)
   ) u_satb_win_end (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -404,7 +394,7 @@ module sbg_job_slot
       cpl_full_q <= 1'b0;
     end else begin
       cpl_full_q <= (cpl_prod != cpl_cons) &&
-          (slot_of(cpl_prod[SlotWidth-1:0] ^ cpl_cons[SlotWidth-1:0], snap_cpl_size_q) == '0);
+          (slot_of(cpl_prod[SlotWidth-1:0] ^ cpl_cons[SlotWidth-1:0], cpl_size) == '0);
     end
   end
 
@@ -414,8 +404,9 @@ module sbg_job_slot
 
   logic [DescWords-1:0][63:0] desc;
 
-  // Only the bits below the reserved field of each word are stored. The
-  // sequencer tests the reserved bits as each beat arrives.
+  // Only the bits below the reserved field and above the alignment of each
+  // word are stored. The sequencer tests the rest as each beat arrives, and
+  // they read as zero here.
   function automatic int unsigned desc_used(input int unsigned word);
     case (word)
       DescWordHeapPa:               return DescFlagCompressed + 1;
@@ -425,21 +416,30 @@ module sbg_job_slot
     endcase
   endfunction
 
+  function automatic int unsigned desc_low(input int unsigned word);
+    case (word)
+      DescWordHeapVa, DescWordTams: return 4;
+      DescWordRoot:                 return 2;
+      default:                      return 6;
+    endcase
+  endfunction
+
   // reset, as the context and job ranges are read from it
   for (genvar word = 0; word < DescWords; word++) begin : g_desc
     localparam int unsigned Used = desc_used(word);
+    localparam int unsigned Low = desc_low(word);
 
-    logic [Used-1:0] value_q;
+    logic [Used-1:Low] value_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         value_q <= '0;
       end else if (beat_write_i && (int'(beat_index_i) == word / BeatWords)) begin
-        value_q <= beat_data_i[(word%BeatWords)*64+:Used];
+        value_q <= beat_data_i[(word%BeatWords)*64+Low+:Used-Low];
       end
     end
 
-    assign desc[word] = 64'(value_q);
+    assign desc[word] = 64'({value_q, Low'(0)});
   end
 
   assign desc_o = desc;
@@ -810,9 +810,9 @@ module sbg_job_slot
     ranges_o[RngSpill].limit    = end_of(spill_end_q);
     ranges_o[RngRoot].base      = line_of(ctx.root_base);
     ranges_o[RngRoot].limit     = end_of(root_end_q);
-    ranges_o[RngJobRing].base   = {snap_job_base_q, JobShift'(0)};
+    ranges_o[RngJobRing].base   = {ring_job_base, JobShift'(0)};
     ranges_o[RngJobRing].limit  = job_ring_end;
-    ranges_o[RngCplRing].base   = {snap_cpl_base_q, CplShift'(0)};
+    ranges_o[RngCplRing].base   = {ring_cpl_base, CplShift'(0)};
     ranges_o[RngCplRing].limit  = cpl_ring_end;
     ranges_o[RngSatbRing].base  = {satb_cfg.ring_base[AddrWidth-1:5], 5'd0};
     ranges_o[RngSatbRing].limit = satb_ring_end;
