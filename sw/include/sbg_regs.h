@@ -9,7 +9,21 @@
 #include <stdint.h>
 
 /* ----------------------------------------------------------------------------
- * Register offsets
+ * Register pages
+ * ----------------------------------------------------------------------------
+ */
+
+/* The port takes 14 address bits. Page s (0 or 1) holds the registers of job
+ * slot s at the offsets below, with ID and INSTANCE in both. Page 2 is the
+ * management page. Page 3 answers SLVERR. */
+#define SBG_PAGE_SHIFT           12u
+#define SBG_PAGE_BYTES           0x1000u
+#define SBG_NUM_SLOTS            2u
+#define SBG_PAGE_SLOT(s)         ((uint32_t)(s) << SBG_PAGE_SHIFT)
+#define SBG_PAGE_MGMT            (2u << SBG_PAGE_SHIFT)
+
+/* ----------------------------------------------------------------------------
+ * Register offsets within a slot's page
  * ----------------------------------------------------------------------------
  */
 
@@ -50,7 +64,28 @@
 #define SBG_REG_FAULT_HI         0x098u
 #define SBG_REG_LAST_STATUS      0x09Cu
 
-#define SBG_BLOCK_ID             0x5B6C0100u
+#define SBG_BLOCK_ID             0x5B6C0200u
+
+/* ----------------------------------------------------------------------------
+ * Management page
+ * ----------------------------------------------------------------------------
+ */
+
+/* ID and INSTANCE, then the memory window of slot s at 0x010 + 16 s. A window
+ * is [base, limit) in 4 KiB pages, empty when the limit is at or below the
+ * base, and both are zero after reset. Every range of a slot's job must lie
+ * in its window or the job ends with SBG_STATUS_WINDOW. */
+#define SBG_MGMT_ID              0x000u
+#define SBG_MGMT_INSTANCE        0x004u
+#define SBG_MGMT_WIN_STRIDE      0x010u
+#define SBG_MGMT_WIN_BASE_LO(s)  (0x010u + SBG_MGMT_WIN_STRIDE * (uint32_t)(s))
+#define SBG_MGMT_WIN_BASE_HI(s)  (0x014u + SBG_MGMT_WIN_STRIDE * (uint32_t)(s))
+#define SBG_MGMT_WIN_LIMIT_LO(s) (0x018u + SBG_MGMT_WIN_STRIDE * (uint32_t)(s))
+#define SBG_MGMT_WIN_LIMIT_HI(s) (0x01Cu + SBG_MGMT_WIN_STRIDE * (uint32_t)(s))
+
+/* low words hold address bits 31:12, high words bits 47:32 in 15:0 */
+#define SBG_WIN_LO_MASK          0xFFFFF000u
+#define SBG_WIN_ALIGN            0x1000u
 
 /* ----------------------------------------------------------------------------
  * Register fields
@@ -72,7 +107,9 @@
 /* CTRL */
 #define SBG_CTRL_ABORT                (1u << 0)
 
-/* ring bases: low words hold address bits 31 down to the alignment */
+/* ring bases: low words hold address bits 31 down to the alignment. The ring
+ * bases and sizes, the SATB ring and the SATB window take writes only while
+ * the slot has no job from its fetch to its completion. */
 #define SBG_JOB_BASE_LO_MASK          0xFFFFFFC0u
 #define SBG_CPL_BASE_LO_MASK          0xFFFFFFE0u
 #define SBG_SATB_BASE_LO_MASK         0xFFFFFFF0u
@@ -110,6 +147,10 @@
 #define SBG_STATUS_HOST_ABORT         0x08u
 #define SBG_STATUS_REMOTE_ABORT       0x09u
 #define SBG_STATUS_LINK_DOWN          0x0Au
+/* A range of the job lies outside the slot's window. When the completion
+ * ring is the one outside, no record is written, CPL_PROD stays, and the
+ * status is left in LAST_STATUS with IRQ_STATUS bit 0 set. */
+#define SBG_STATUS_WINDOW             0x0Bu
 
 /* ----------------------------------------------------------------------------
  * Job descriptor (64 bytes, little-endian words)
