@@ -54,22 +54,22 @@ module sbg_job
     input  logic       [NumSlots-1:0]                go_i,
 
     // memory client
-    output logic                rd_req_valid_o,
-    output rd_req_t             rd_req_o,
-    input  logic                rd_req_ready_i,
-    input  logic                rd_rsp_valid_i,
-    input  rd_rsp_t             rd_rsp_i,
-    output logic                rd_room_o,
-    output addr_t               rd_fault_addr_o,
-    output logic                wr_req_valid_o,
-    output wr_req_t             wr_req_o,
-    input  logic                wr_req_ready_i,
-    input  logic [NumSlots-1:0] mem_rd_idle_i,
-    input  logic [NumSlots-1:0] mem_wr_idle_i,
-    input  logic [NumSlots-1:0] mark_wb_idle_i,
-    input  logic [NumSlots-1:0] live_wb_idle_i,
-    input  logic                mem_fault_valid_i,
-    input  mem_fault_t          mem_fault_i,
+    output logic                      rd_req_valid_o,
+    output rd_req_t                   rd_req_o,
+    input  logic                      rd_req_ready_i,
+    input  logic                      rd_rsp_valid_i,
+    input  rd_rsp_t                   rd_rsp_i,
+    output logic                      rd_room_o,
+    output addr_t                     rd_fault_addr_o,
+    output logic                      wr_req_valid_o,
+    output wr_req_t                   wr_req_o,
+    input  logic                      wr_req_ready_i,
+    input  logic       [NumSlots-1:0] mem_rd_idle_i,
+    input  logic       [NumSlots-1:0] mem_wr_idle_i,
+    input  logic       [NumSlots-1:0] mark_wb_idle_i,
+    input  logic       [NumSlots-1:0] live_wb_idle_i,
+    input  logic                      mem_fault_valid_i,
+    input  mem_fault_t                mem_fault_i,
 
     // termination and abort
     input  logic [NumSlots-1:0] term_done_i,
@@ -80,20 +80,20 @@ module sbg_job
     input  logic [NumSlots-1:0] live_flush_done_i,
 
     // events, each with its slot
-    input logic                filter_bad_valid_i,
-    input slot_t               filter_bad_slot_i,
-    input ref_t                filter_bad_ref_i,
-    input logic                scan_bad_valid_i,
-    input slot_t               scan_bad_slot_i,
-    input ref_t                scan_bad_ref_i,
-    input logic                live_stat_valid_i,
-    input slot_t               live_stat_slot_i,
-    input logic         [35:0] live_stat_bytes_i,
-    input logic [NumSlots-1:0] stack_spill_i,
-    input logic [NumSlots-1:0] stack_overflow_i,
-    input logic                satb_fault_valid_i,
-    input slot_t               satb_fault_slot_i,
-    input addr_t               satb_fault_addr_i,
+    input logic                 filter_bad_valid_i,
+    input slot_t                filter_bad_slot_i,
+    input ref_t                 filter_bad_ref_i,
+    input logic                 scan_bad_valid_i,
+    input slot_t                scan_bad_slot_i,
+    input ref_t                 scan_bad_ref_i,
+    input logic                 live_stat_valid_i,
+    input slot_t                live_stat_slot_i,
+    input logic  [        35:0] live_stat_bytes_i,
+    input logic  [NumSlots-1:0] stack_spill_i,
+    input logic  [NumSlots-1:0] stack_overflow_i,
+    input logic                 satb_fault_valid_i,
+    input slot_t                satb_fault_slot_i,
+    input addr_t                satb_fault_addr_i,
 
     output logic [NumSlots-1:0] irq_o
 );
@@ -123,21 +123,21 @@ module sbg_job
     SqWindow
   } seq_state_e;
 
-  seq_state_e seq_q;
-  slot_t      seq_slot_q;
+  seq_state_e                                        seq_q;
+  slot_t                                             seq_slot_q;
 
   // --------------------------------------------------------------------------
   // Register port
   // --------------------------------------------------------------------------
 
-  logic [NumSlots-1:0]                    page_write;
-  logic [        11:0]                    write_offset;
-  logic [LiteDataWidth-1:0]               write_data;
-  logic [         3:0]                    write_strb;
-  logic [        11:0]                    read_offset;
-  logic [NumSlots-1:0][LiteDataWidth-1:0] page_read;
-  logic [NumSlots-1:0][     WinWidth-1:0] win_base;
-  logic [NumSlots-1:0][     WinWidth-1:0] win_limit;
+  logic       [     NumSlots-1:0]                    page_write;
+  logic       [             11:0]                    write_offset;
+  logic       [LiteDataWidth-1:0]                    write_data;
+  logic       [              3:0]                    write_strb;
+  logic       [             11:0]                    read_offset;
+  logic       [     NumSlots-1:0][LiteDataWidth-1:0] page_read;
+  logic       [     NumSlots-1:0][     WinWidth-1:0] win_base;
+  logic       [     NumSlots-1:0][     WinWidth-1:0] win_limit;
 
   sbg_job_regs u_regs (
       .clk_i           (clk_i),
@@ -174,31 +174,31 @@ module sbg_job
   // Slots
   // --------------------------------------------------------------------------
 
-  logic        [NumSlots-1:0]                fetch_want;
-  logic        [NumSlots-1:0][AddrWidth-1:LineShift] job_ring_base;
-  logic        [NumSlots-1:0][         14:0] job_slot;
-  logic        [NumSlots-1:0][          7:0][63:0] slot_desc;
-  logic        [NumSlots-1:0]                satb_win_empty;
-  logic        [NumSlots-1:0]                grant;
-  logic        [NumSlots-1:0]                seq_here;
-  logic        [NumSlots-1:0]                marking;
-  logic        [NumSlots-1:0]                record_valid;
-  addr_t       [NumSlots-1:0]                record_addr;
-  cpl_record_t [NumSlots-1:0]                record;
-  logic        [NumSlots-1:0]                record_ready;
-  addr_t                                     desc_addr;
-  logic                                      fetch_fire;
-  logic                                      beat_write;
-  logic                                      check_enter;
-  logic                                      load;
-  logic                                      reject;
-  job_status_e                               reject_status;
-  logic                                      reject_record;
-  logic        [AddrWidth:0]                 heap_end;
-  logic        [AddrWidth:0]                 bitmap_end;
-  logic        [AddrWidth:0]                 live_end;
-  logic        [AddrWidth:0]                 spill_end;
-  logic        [AddrWidth:0]                 root_end;
+  logic        [NumSlots-1:0]                              fetch_want;
+  logic        [NumSlots-1:0][AddrWidth-1:LineShift]       job_ring_base;
+  logic        [NumSlots-1:0][                 14:0]       job_slot;
+  logic        [NumSlots-1:0][                  7:0][63:0] slot_desc;
+  logic        [NumSlots-1:0]                              satb_win_empty;
+  logic        [NumSlots-1:0]                              grant;
+  logic        [NumSlots-1:0]                              seq_here;
+  logic        [NumSlots-1:0]                              marking;
+  logic        [NumSlots-1:0]                              record_valid;
+  addr_t       [NumSlots-1:0]                              record_addr;
+  cpl_record_t [NumSlots-1:0]                              record;
+  logic        [NumSlots-1:0]                              record_ready;
+  addr_t                                                   desc_addr;
+  logic                                                    fetch_fire;
+  logic                                                    beat_write;
+  logic                                                    check_enter;
+  logic                                                    load;
+  logic                                                    reject;
+  job_status_e                                             reject_status;
+  logic                                                    reject_record;
+  logic        [ AddrWidth:0]                              heap_end;
+  logic        [ AddrWidth:0]                              bitmap_end;
+  logic        [ AddrWidth:0]                              live_end;
+  logic        [ AddrWidth:0]                              spill_end;
+  logic        [ AddrWidth:0]                              root_end;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     assign seq_here[slot] = (seq_slot_q == slot_t'(slot));
@@ -334,7 +334,7 @@ module sbg_job
 
   assign beat_write = (seq_q == SqData) && rd_rsp_valid_i;
   assign beat_fault = rd_rsp_i.err || rd_rsp_i.poison;
-  assign last_beat  = beat_write && rd_rsp_i.last;
+  assign last_beat = beat_write && rd_rsp_i.last;
 
   // Reserved bits and alignments are tested as each beat arrives, and the
   // slots store neither. Beat 0 arrives first, so the compressed flag that
@@ -346,20 +346,36 @@ module sbg_job
   logic beat0_ok;
   logic beat1_ok;
 
-  assign beat0_ok = (beat_word(DescWordHeapVa) [3:0] == '0)
-                    && (beat_word(DescWordHeapPa) [5:0] == '0)
-                    && (beat_word(DescWordHeapPa) [63:DescFlagCompressed+1] == '0)
-                    && (beat_word(DescWordLimit) [5:0] == '0)
-                    && (beat_word(DescWordLimit) [63:OffsetWidth] == '0)
-                    && (beat_word(DescWordTams) [3:0] == '0)
-                    && (beat_word(DescWordTams) [63:OffsetWidth] == '0);
-  assign beat1_ok = (beat_word(DescWordBitmap) [5:0] == '0)
-                    && (beat_word(DescWordBitmap) [63:AddrWidth] == '0)
-                    && (beat_word(DescWordLive) [5:0] == '0)
-                    && (beat_word(DescWordLive) [63:AddrWidth] == '0)
-                    && (beat_word(DescWordSpill) [5:0] == '0)
-                    && (beat_word(DescWordRoot) [1:0] == '0)
-                    && (desc[DescWordHeapPa][DescFlagCompressed] || !beat_word(DescWordRoot)[2]);
+  assign beat0_ok = (beat_word(
+      DescWordHeapVa
+  ) [3:0] == '0) && (beat_word(
+      DescWordHeapPa
+  ) [5:0] == '0) && (beat_word(
+      DescWordHeapPa
+  ) [63:DescFlagCompressed+1] == '0) && (beat_word(
+      DescWordLimit
+  ) [5:0] == '0) && (beat_word(
+      DescWordLimit
+  ) [63:OffsetWidth] == '0) && (beat_word(
+      DescWordTams
+  ) [3:0] == '0) && (beat_word(
+      DescWordTams
+  ) [63:OffsetWidth] == '0);
+  assign beat1_ok = (beat_word(
+      DescWordBitmap
+  ) [5:0] == '0) && (beat_word(
+      DescWordBitmap
+  ) [63:AddrWidth] == '0) && (beat_word(
+      DescWordLive
+  ) [5:0] == '0) && (beat_word(
+      DescWordLive
+  ) [63:AddrWidth] == '0) && (beat_word(
+      DescWordSpill
+  ) [5:0] == '0) && (beat_word(
+      DescWordRoot
+  ) [1:0] == '0) && (desc[DescWordHeapPa][DescFlagCompressed] || !beat_word(
+      DescWordRoot
+  ) [2]);
   assign beat_fields_ok = rd_rsp_i.beat ? beat1_ok : beat0_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -405,16 +421,16 @@ module sbg_job
   // Window check
   // --------------------------------------------------------------------------
 
-  logic                       window_start;
-  logic                       window_busy;
-  logic                       window_done;
-  logic       [NumRanges-1:0] window_ok;
+  logic                 window_start;
+  logic                 window_busy;
+  logic                 window_done;
+  logic [NumRanges-1:0] window_ok;
 
   assign window_start = (|grant) || ((seq_q == SqCheck) && check_done && check_ok);
 
   sbg_job_window u_window (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
       .start_i         (window_start),
       .rings_i         (seq_q == SqIdle),
       .desc_i          (desc),
@@ -425,11 +441,11 @@ module sbg_job
       .root_end_i      (root_end),
       .slot_ranges_i   (ranges_o[seq_slot_q]),
       .satb_buf_empty_i(satb_win_empty[seq_slot_q]),
-      .win_base_i (win_base[seq_slot_q]),
-      .win_limit_i(win_limit[seq_slot_q]),
-      .busy_o     (window_busy),
-      .done_o     (window_done),
-      .ok_o       (window_ok)
+      .win_base_i      (win_base[seq_slot_q]),
+      .win_limit_i     (win_limit[seq_slot_q]),
+      .busy_o          (window_busy),
+      .done_o          (window_done),
+      .ok_o            (window_ok)
   );
 
   // --------------------------------------------------------------------------
@@ -487,7 +503,7 @@ module sbg_job
         SqRing: begin
           if (window_done) seq_q <= rings_ok ? SqFetch : SqIdle;
         end
-        SqFetch: if (fetch_fire) seq_q <= SqData;
+        SqFetch:  if (fetch_fire) seq_q <= SqData;
         SqData: begin
           if (reject) seq_q <= SqIdle;
           else if (check_enter) seq_q <= SqCheck;
@@ -496,7 +512,7 @@ module sbg_job
           if (check_done) seq_q <= check_ok ? SqWindow : SqIdle;
         end
         SqWindow: if (window_done) seq_q <= SqIdle;
-        default: seq_q <= SqIdle;
+        default:  seq_q <= SqIdle;
       endcase
     end
   end
@@ -643,8 +659,11 @@ module sbg_job
 
   // split falls with either slot's abort
   a_split_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $rose(job_abort_o[0]) || $rose(job_abort_o[1]) |-> !split_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      job_abort_o[0]
+  ) || $rose(
+      job_abort_o[1]
+  ) |-> !split_o);
 `endif
 
 endmodule

@@ -10,12 +10,12 @@ module sbg_job_page
     input logic rst_ni,
 
     // register access, offsets within the page
-    input logic               write_i,
-    input logic        [11:0] write_offset_i,
-    input logic        [31:0] write_data_i,
-    input logic        [ 3:0] write_strb_i,
-    input logic        [11:0] read_offset_i,
-    output logic       [31:0] read_value_o,
+    input  logic        write_i,
+    input  logic [11:0] write_offset_i,
+    input  logic [31:0] write_data_i,
+    input  logic [ 3:0] write_strb_i,
+    input  logic [11:0] read_offset_i,
+    output logic [31:0] read_value_o,
 
     // job state
     input logic               job_idle_i,
@@ -257,37 +257,37 @@ module sbg_job_page
       read_value_o = {
         16'd0, tag_i, 3'd0, cpl_pending_i, ingress_up_i, egress_up_i, job_abort_i, job_active_i
       };
-      RegJobBaseLo:   read_value_o = {job_base_lo_q, 6'd0};
-      RegJobBaseHi:   read_value_o = 32'(job_base_hi_q);
-      RegJobSize:     read_value_o = 32'(job_size_q);
-      RegJobProd:     read_value_o = job_prod_q;
-      RegJobCons:     read_value_o = job_cons_q;
-      RegCplBaseLo:   read_value_o = {cpl_base_lo_q, 5'd0};
-      RegCplBaseHi:   read_value_o = 32'(cpl_base_hi_q);
-      RegCplSize:     read_value_o = 32'(cpl_size_q);
-      RegCplProd:     read_value_o = cpl_prod_q;
-      RegCplCons:     read_value_o = cpl_cons_q;
-      RegSatbBaseLo:  read_value_o = {satb_base_lo_q, 4'd0};
-      RegSatbBaseHi:  read_value_o = 32'(satb_base_hi_q);
-      RegSatbSize:    read_value_o = 32'(satb_size_q);
-      RegSatbProd:    read_value_o = satb_prod_q;
-      RegSatbCons:    read_value_o = satb_cons_i;
-      RegSatbCtrl:    read_value_o = 32'(satb_closed_q);
-      RegSatbWinLo:   read_value_o = {satb_win_lo_q, 4'd0};
-      RegSatbWinHi:   read_value_o = 32'(satb_win_hi_q);
+      RegJobBaseLo: read_value_o = {job_base_lo_q, 6'd0};
+      RegJobBaseHi: read_value_o = 32'(job_base_hi_q);
+      RegJobSize: read_value_o = 32'(job_size_q);
+      RegJobProd: read_value_o = job_prod_q;
+      RegJobCons: read_value_o = job_cons_q;
+      RegCplBaseLo: read_value_o = {cpl_base_lo_q, 5'd0};
+      RegCplBaseHi: read_value_o = 32'(cpl_base_hi_q);
+      RegCplSize: read_value_o = 32'(cpl_size_q);
+      RegCplProd: read_value_o = cpl_prod_q;
+      RegCplCons: read_value_o = cpl_cons_q;
+      RegSatbBaseLo: read_value_o = {satb_base_lo_q, 4'd0};
+      RegSatbBaseHi: read_value_o = 32'(satb_base_hi_q);
+      RegSatbSize: read_value_o = 32'(satb_size_q);
+      RegSatbProd: read_value_o = satb_prod_q;
+      RegSatbCons: read_value_o = satb_cons_i;
+      RegSatbCtrl: read_value_o = 32'(satb_closed_q);
+      RegSatbWinLo: read_value_o = {satb_win_lo_q, 4'd0};
+      RegSatbWinHi: read_value_o = 32'(satb_win_hi_q);
       RegSatbWinSzLo: read_value_o = {satb_winsz_lo_q, 4'd0};
       RegSatbWinSzHi: read_value_o = 32'(satb_winsz_hi_q);
-      RegIrqStatus:   read_value_o = 32'(irq_status_q);
-      RegIrqEnable:   read_value_o = 32'(irq_enable_q);
-      RegCntObjects:  read_value_o = cnt_objects_i;
-      RegCntBytesLo:  read_value_o = cnt_bytes_i[31:0];
-      RegCntBytesHi:  read_value_o = cnt_bytes_i[63:32];
-      RegCntSpills:   read_value_o = cnt_spills_i;
-      RegCntBadRefs:  read_value_o = cnt_bad_refs_i;
-      RegFaultLo:     read_value_o = fault_addr_i[31:0];
-      RegFaultHi:     read_value_o = fault_addr_i[63:32];
-      RegLastStatus:  read_value_o = 32'({last_valid_q, 8'(last_status_q)});
-      default:        read_value_o = '0;
+      RegIrqStatus: read_value_o = 32'(irq_status_q);
+      RegIrqEnable: read_value_o = 32'(irq_enable_q);
+      RegCntObjects: read_value_o = cnt_objects_i;
+      RegCntBytesLo: read_value_o = cnt_bytes_i[31:0];
+      RegCntBytesHi: read_value_o = cnt_bytes_i[63:32];
+      RegCntSpills: read_value_o = cnt_spills_i;
+      RegCntBadRefs: read_value_o = cnt_bad_refs_i;
+      RegFaultLo: read_value_o = fault_addr_i[31:0];
+      RegFaultHi: read_value_o = fault_addr_i[63:32];
+      RegLastStatus: read_value_o = 32'({last_valid_q, 8'(last_status_q)});
+      default: read_value_o = '0;
     endcase
   end
 
@@ -297,21 +297,21 @@ module sbg_job_page
 
   // Writes to the SATB ring and window also count as ring writes, because
   // their ranges are summed while idle.
-  assign job_base_o      = {job_base_hi_q, job_base_lo_q, 6'd0};
-  assign job_size_o      = job_size_q;
-  assign job_prod_o      = job_prod_q;
-  assign job_cons_o      = job_cons_q;
-  assign cpl_base_o      = {cpl_base_hi_q, cpl_base_lo_q, 5'd0};
-  assign cpl_size_o      = cpl_size_q;
-  assign cpl_prod_o      = cpl_prod_q;
-  assign cpl_cons_o      = cpl_cons_q;
+  assign job_base_o = {job_base_hi_q, job_base_lo_q, 6'd0};
+  assign job_size_o = job_size_q;
+  assign job_prod_o = job_prod_q;
+  assign job_cons_o = job_cons_q;
+  assign cpl_base_o = {cpl_base_hi_q, cpl_base_lo_q, 5'd0};
+  assign cpl_size_o = cpl_size_q;
+  assign cpl_prod_o = cpl_prod_q;
+  assign cpl_cons_o = cpl_cons_q;
   assign satb_win_base_o = {satb_win_hi_q, satb_win_lo_q, 4'd0};
   assign satb_win_size_o = {satb_winsz_hi_q, satb_winsz_lo_q, 4'd0};
   assign ring_write_o    = write_i && (write_offset_i >= RegJobBaseLo)
                            && (write_offset_i <= RegSatbWinSzHi);
-  assign host_abort_o    = host_abort_q;
-  assign doorbell_o      = doorbell_q;
-  assign irq_o           = irq_status_q && irq_enable_q;
+  assign host_abort_o = host_abort_q;
+  assign doorbell_o = doorbell_q;
+  assign irq_o = irq_status_q && irq_enable_q;
 
   always_comb begin
     satb_cfg_o           = '0;

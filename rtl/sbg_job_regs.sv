@@ -32,12 +32,12 @@ module sbg_job_regs
     output logic [              1:0] s_axil_rresp_o,
 
     // slot pages
-    output logic [NumSlots-1:0]                    page_write_o,
-    output logic [        11:0]                    write_offset_o,
-    output logic [LiteDataWidth-1:0]               write_data_o,
-    output logic [         3:0]                    write_strb_o,
-    output logic [        11:0]                    read_offset_o,
-    input  logic [NumSlots-1:0][LiteDataWidth-1:0] page_read_i,
+    output logic [     NumSlots-1:0]                    page_write_o,
+    output logic [             11:0]                    write_offset_o,
+    output logic [LiteDataWidth-1:0]                    write_data_o,
+    output logic [              3:0]                    write_strb_o,
+    output logic [             11:0]                    read_offset_o,
+    input  logic [     NumSlots-1:0][LiteDataWidth-1:0] page_read_i,
 
     // memory windows, in 4 KiB pages
     output logic [NumSlots-1:0][WinWidth-1:0] win_base_o,
@@ -224,7 +224,8 @@ module sbg_job_regs
           win_base_hi_q[slot] <= update(32'(win_base_hi_q[slot])) [HighBits-1:0];
         end
         if (win_hit(RegWinLimitLo)) begin
-          win_limit_lo_q[slot] <= update({win_limit_lo_q[slot], WinAlignLog2'(0)}) [31:WinAlignLog2];
+          win_limit_lo_q[slot] <=
+              update({win_limit_lo_q[slot], WinAlignLog2'(0)}) [31:WinAlignLog2];
         end
         if (win_hit(RegWinLimitHi)) begin
           win_limit_hi_q[slot] <= update(32'(win_limit_hi_q[slot])) [HighBits-1:0];
@@ -285,7 +286,7 @@ module sbg_job_regs
     end else if (page_of(ar_addr_q) == PageMgmt) begin
       read_value = mgmt_value;
     end else begin
-      read_value = page_read_i[page_of(ar_addr_q)[0]];
+      read_value = page_read_i[page_of(ar_addr_q) [0]];
     end
   end
 
@@ -338,8 +339,13 @@ module sbg_job_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(page_write_o));
 
   a_window_only_mgmt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !$stable(win_base_o) || !$stable(win_limit_o) |-> $past(mgmt_write));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      win_base_o
+  ) || !$stable(
+      win_limit_o
+  ) |-> $past(
+      mgmt_write
+  ));
 `endif
 
 endmodule

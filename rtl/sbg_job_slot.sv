@@ -23,27 +23,27 @@ module sbg_job_slot
     output logic [31:0] page_read_o,
 
     // shared fetch and check
-    output logic                                fetch_want_o,
-    output logic [AddrWidth-1:LineShift]    job_ring_base_o,
-    output logic [         14:0]                job_slot_o,
-    input  addr_t                               desc_addr_i,
-    input  logic                                grant_i,
-    input  logic                                fetch_fire_i,
-    input  logic                                beat_write_i,
-    input  logic                                beat_index_i,
-    input  logic [DataWidth-1:0]                beat_data_i,
-    input  logic                                check_i,
-    input  logic                                load_i,
-    input  logic                                reject_i,
-    input  job_status_e                         reject_status_i,
-    input  logic                                reject_record_i,
-    input  logic [AddrWidth:LineShift]      heap_end_i,
-    input  logic [AddrWidth:LineShift]      bitmap_end_i,
-    input  logic [AddrWidth:LineShift]      live_end_i,
-    input  logic [AddrWidth:LineShift]      spill_end_i,
-    input  logic [AddrWidth:LineShift]      root_end_i,
-    output logic [          7:0][63:0]          desc_o,
-    output logic                                satb_win_empty_o,
+    output logic                                      fetch_want_o,
+    output logic        [AddrWidth-1:LineShift]       job_ring_base_o,
+    output logic        [                 14:0]       job_slot_o,
+    input  addr_t                                     desc_addr_i,
+    input  logic                                      grant_i,
+    input  logic                                      fetch_fire_i,
+    input  logic                                      beat_write_i,
+    input  logic                                      beat_index_i,
+    input  logic        [        DataWidth-1:0]       beat_data_i,
+    input  logic                                      check_i,
+    input  logic                                      load_i,
+    input  logic                                      reject_i,
+    input  job_status_e                               reject_status_i,
+    input  logic                                      reject_record_i,
+    input  logic        [  AddrWidth:LineShift]       heap_end_i,
+    input  logic        [  AddrWidth:LineShift]       bitmap_end_i,
+    input  logic        [  AddrWidth:LineShift]       live_end_i,
+    input  logic        [  AddrWidth:LineShift]       spill_end_i,
+    input  logic        [  AddrWidth:LineShift]       root_end_i,
+    output logic        [                  7:0][63:0] desc_o,
+    output logic                                      satb_win_empty_o,
 
     // job context
     output job_ctx_t                   ctx_o,
@@ -140,46 +140,46 @@ module sbg_job_slot
     StRecordWait
   } job_state_e;
 
-  job_state_e state_q;
-  job_state_e state_d;
+  job_state_e          state_q;
+  job_state_e          state_d;
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */  // the ring bases are line and record aligned
-  addr_t              job_base;
-  logic        [ 3:0] job_size;
-  logic        [31:0] job_prod;
-  logic        [31:0] job_cons;
-  addr_t              cpl_base;
+  addr_t               job_base;
+  logic         [ 3:0] job_size;
+  logic         [31:0] job_prod;
+  logic         [31:0] job_cons;
+  addr_t               cpl_base;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ 3:0] cpl_size;
-  logic        [31:0] cpl_prod;
-  logic        [31:0] cpl_cons;
-  satb_cfg_t          satb_cfg;
+  logic         [ 3:0] cpl_size;
+  logic         [31:0] cpl_prod;
+  logic         [31:0] cpl_cons;
+  satb_cfg_t           satb_cfg;
   /* verilator lint_off UNUSEDSIGNAL */  // bits 3:0 of the window read zero
-  addr_t              satb_win_base;
-  addr_t              satb_win_size;
+  addr_t               satb_win_base;
+  addr_t               satb_win_size;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               ring_write;
-  logic               doorbell;
-  logic               host_abort;
-  logic               finish;
-  logic               no_record_q;
-  status_code_t       status_q;
-  job_status_e        status;
-  job_status_e        finish_status;
-  logic               bitmap_valid;
-  logic        [31:0] cnt_objects;
-  logic        [63:0] cnt_bytes;
-  logic        [31:0] cnt_spills;
-  logic        [31:0] cnt_bad_refs;
-  logic        [63:0] fault_addr;
-  job_ctx_t           ctx;
-  logic               active_q;
-  logic               abort_q;
-  logic               cpl_full_q;
+  logic                ring_write;
+  logic                doorbell;
+  logic                host_abort;
+  logic                finish;
+  logic                no_record_q;
+  status_code_t        status_q;
+  job_status_e         status;
+  job_status_e         finish_status;
+  logic                bitmap_valid;
+  logic         [31:0] cnt_objects;
+  logic         [63:0] cnt_bytes;
+  logic         [31:0] cnt_spills;
+  logic         [31:0] cnt_bad_refs;
+  logic         [63:0] fault_addr;
+  job_ctx_t            ctx;
+  logic                active_q;
+  logic                abort_q;
+  logic                cpl_full_q;
 
   sbg_job_page u_page (
       .clk_i                (clk_i),

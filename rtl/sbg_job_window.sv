@@ -8,25 +8,25 @@ module sbg_job_window
 #(
     parameter int unsigned WinWidth = AddrWidth - WinAlignLog2
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            start_i,
-    input  logic                            rings_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             start_i,
+    input  logic                             rings_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only bits above the page are compared
-    input  logic           [          7:0][63:0] desc_i,
-    input  logic           [AddrWidth:0]    heap_end_i,
-    input  logic           [AddrWidth:0]    bitmap_end_i,
-    input  logic           [AddrWidth:0]    live_end_i,
-    input  logic           [AddrWidth:0]    spill_end_i,
-    input  logic           [AddrWidth:0]    root_end_i,
-    input  mem_range_t     [NumRanges-1:0]  slot_ranges_i,
+    input  logic       [          7:0][63:0] desc_i,
+    input  logic       [  AddrWidth:0]       heap_end_i,
+    input  logic       [  AddrWidth:0]       bitmap_end_i,
+    input  logic       [  AddrWidth:0]       live_end_i,
+    input  logic       [  AddrWidth:0]       spill_end_i,
+    input  logic       [  AddrWidth:0]       root_end_i,
+    input  mem_range_t [NumRanges-1:0]       slot_ranges_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            satb_buf_empty_i,
-    input  logic           [ WinWidth-1:0]  win_base_i,
-    input  logic           [ WinWidth-1:0]  win_limit_i,
-    output logic                            busy_o,
-    output logic                            done_o,
-    output logic           [NumRanges-1:0]  ok_o
+    input  logic                             satb_buf_empty_i,
+    input  logic       [ WinWidth-1:0]       win_base_i,
+    input  logic       [ WinWidth-1:0]       win_limit_i,
+    output logic                             busy_o,
+    output logic                             done_o,
+    output logic       [NumRanges-1:0]       ok_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -70,9 +70,9 @@ module sbg_job_window
     ranges[RngRoot].base    = desc_i[DescWordRoot][AddrWidth-1:0];
     ranges[RngRoot].limit   = root_end_i;
 
-    empty              = '0;
-    empty[RngRoot]     = (desc_i[DescWordRoot][63:AddrWidth] == '0);
-    empty[RngSatbBuf]  = satb_buf_empty_i;
+    empty                   = '0;
+    empty[RngRoot]          = (desc_i[DescWordRoot][63:AddrWidth] == '0);
+    empty[RngSatbBuf]       = satb_buf_empty_i;
   end
 
   assign first = rings_i ? RngJobRing : RngHeap;
@@ -109,8 +109,8 @@ module sbg_job_window
   logic                  a_last_q;
   index_t                a_index_q;
   logic                  a_empty_q;
-  logic [WinWidth-1:0]   a_base_q;
-  logic [EndWidth-1:0]   a_end_q;
+  logic   [WinWidth-1:0] a_base_q;
+  logic   [EndWidth-1:0] a_end_q;
   logic                  a_end_whole_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
