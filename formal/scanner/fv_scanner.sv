@@ -8,7 +8,11 @@ module fv_scanner
 (
     input logic                 clk_i,
     input logic                 rst_ni,
-    input job_ctx_t             ctx_i,
+    input job_ctx_t             ctx0_i,
+    input job_ctx_t             ctx1_i,
+    input logic                 abort_i,
+    input logic                 split_i,
+    input logic                 deliver_err_i,
     input logic                 pop_valid_i,
     input stack_entry_t         pop_entry_i,
     input logic                 cont_ready_i,
@@ -30,6 +34,9 @@ module fv_scanner
 
   localparam sbg_cfg_t FvCfg = '{
       NumInstances: 4,
+      NumSlots: 2,
+      StackSplitHighMark: 240,
+      LiveSplitShare: 8,
       ReadTags: 32,
       MaxWrites: 8,
       ScanIngestTagCap: 22,
@@ -43,7 +50,7 @@ module fv_scanner
       StackEntries: 512,
       StackHighMark: 496,
       StackLowMark: 16,
-      DescEntries: 32,
+      DescEntries: 64,
       ScanLines: 16,
       ScanHeaderReads: 4,
       ScanFillReads: 2,
@@ -54,9 +61,11 @@ module fv_scanner
 
   localparam int unsigned Ids = 64;
 
-  // one job context keeps the address arithmetic small, with a heap of
-  // 64 KiB placed so that its device addresses carry into bit 24
+  // two job contexts of one shape keep the address arithmetic small, with
+  // heaps of 64 KiB placed so that slot 0's device addresses carry into bit
+  // 24 and slot 1's lie apart from them
   localparam addr_t FvBase = 48'h0000_00ff_c000;
+  localparam addr_t FvBase1 = 48'h0000_0340_0000;
   localparam offset_t FvLimit = 41'h1_0000;
   localparam offset_t FvTams = 41'h0_c000;
   localparam logic [63:0] FvVa = 64'h0000_7fff_ffff_8000;
@@ -94,12 +103,16 @@ module fv_scanner
   logic                            cont_valid;
   stack_entry_t                    cont_entry;
   logic                            ref_valid;
+  slot_t                           ref_slot;
   ref_t                            ref_value;
   logic                            clear_valid;
+  slot_t                           clear_slot;
   granule_t                        clear_granule;
   logic                            alloc_valid;
+  slot_t                           alloc_slot;
   region_t                         alloc_region;
   logic                            add_valid;
+  slot_t                           add_slot;
   region_t                         add_region;
   logic         [            35:0] add_bytes;
   logic                            add_ok;
@@ -108,10 +121,17 @@ module fv_scanner
   logic                            rd_rsp_valid;
   mem_rd_rsp_t                     rd_rsp;
   logic         [NumScanReads-1:0] rd_room;
+  addr_t                           fault_addr;
   logic                            bad_valid;
+  slot_t                           bad_slot;
   ref_t                            bad_ref;
-  work_delta_t                     work_inc;
-  work_delta_t                     work_dec;
+  work_delta_t  [      NumSlots-1:0] work_inc;
+  work_delta_t  [      NumSlots-1:0] work_dec;
+  job_ctx_t     [      NumSlots-1:0] ctx_i;
+  logic         [      NumSlots-1:0] job_abort;
+
+  assign ctx_i     = {ctx1_i, ctx0_i};
+  assign job_abort = {abort_i, 1'b0};
 
   sbg_scanner #(
       .Cfg(FvCfg)
@@ -119,8 +139,9 @@ module fv_scanner
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .ctx_i              (ctx_i),
-      .job_load_i         (1'b0),
-      .job_abort_i        (1'b0),
+      .job_load_i         ('0),
+      .job_abort_i        (job_abort),
+      .split_i            (split_i),
       .pop_valid_i        (pop_valid_i),
       .pop_entry_i        (pop_entry_i),
       .pop_ready_o        (pop_ready),
@@ -128,15 +149,19 @@ module fv_scanner
       .cont_entry_o       (cont_entry),
       .cont_ready_i       (cont_ready_i),
       .ref_valid_o        (ref_valid),
+      .ref_slot_o         (ref_slot),
       .ref_o              (ref_value),
       .ref_ready_i        (ref_ready_i),
       .clear_valid_o      (clear_valid),
+      .clear_slot_o       (clear_slot),
       .clear_granule_o    (clear_granule),
       .clear_ready_i      (clear_ready_i),
       .live_alloc_valid_o (alloc_valid),
+      .live_alloc_slot_o  (alloc_slot),
       .live_alloc_region_o(alloc_region),
       .live_alloc_ready_i (live_alloc_ready_i),
       .live_add_valid_o   (add_valid),
+      .live_add_slot_o    (add_slot),
       .live_add_region_o  (add_region),
       .live_add_bytes_o   (add_bytes),
       .live_add_ok_o      (add_ok),
@@ -147,7 +172,9 @@ module fv_scanner
       .rd_rsp_valid_i     (rd_rsp_valid),
       .rd_rsp_i           (rd_rsp),
       .rd_room_o          (rd_room),
+      .rd_fault_addr_o    (fault_addr),
       .bad_valid_o        (bad_valid),
+      .bad_slot_o         (bad_slot),
       .bad_ref_o          (bad_ref),
       .work_inc_o         (work_inc),
       .work_dec_o         (work_dec)
@@ -157,16 +184,25 @@ module fv_scanner
   // Job context and entries
   // ==========================================================================
 
-  logic     past_valid = 1'b0;
-  job_ctx_t ctx_q;
+  // Slot 1 may abort at any time, and its abort then lasts, as the job
+  // unit holds it until the next load. Slot 0 never aborts.
+  logic                     past_valid = 1'b0;
+  job_ctx_t [NumSlots-1:0]  ctx_q;
+  logic                     abort_q;
 
   always_ff @(posedge clk_i) begin
     past_valid <= 1'b1;
     ctx_q      <= ctx_i;
+    abort_q    <= abort_i && rst_ni;
   end
 
-  logic [48:0] heap_end;
-  assign heap_end = {1'b0, ctx_i.heap_pa_base} + 49'(ctx_i.heap_limit);
+  logic [NumSlots-1:0][48:0] heap_end;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      heap_end[s] = {1'b0, ctx_i[s].heap_pa_base} + 49'(ctx_i[s].heap_limit);
+    end
+  end
 
   always_comb begin
     if (!past_valid) begin
@@ -174,13 +210,19 @@ module fv_scanner
     end else begin
       assume (ctx_i == ctx_q);
     end
-    assume (ctx_i.heap_pa_base == FvBase);
-    assume (ctx_i.heap_limit == FvLimit);
-    assume (ctx_i.tams == FvTams);
-    assume (ctx_i.heap_va_base == FvVa);
+    if (abort_q) begin
+      assume (abort_i);
+    end
+    assume (ctx0_i.heap_pa_base == FvBase);
+    assume (ctx1_i.heap_pa_base == FvBase1);
+    for (int s = 0; s < NumSlots; s++) begin
+      assume (ctx_i[s].heap_limit == FvLimit);
+      assume (ctx_i[s].tams == FvTams);
+      assume (ctx_i[s].heap_va_base == FvVa);
+    end
     assume (pop_entry_i.reserved == '0);
     if (pop_valid_i) begin
-      assume (offset_t'({pop_entry_i.granule, 4'd0}) < ctx_i.tams);
+      assume (offset_t'({pop_entry_i.granule, 4'd0}) < FvTams);
       assume (pop_entry_i.kind inside {EntryObject, EntryContinuation});
       if (pop_entry_i.kind == EntryObject) begin
         assume (pop_entry_i.chunk == '0);
@@ -199,10 +241,17 @@ module fv_scanner
   // one line is ever between its start and its first beat, and a line starts
   // no earlier than the cycle of the last beat before it. A read may start as
   // early as the cycle in which its request is taken, earlier than any memory,
-  // so that the first dispatch falls within the depth.
+  // so that the first dispatch falls within the depth. A faulted line, or a
+  // line of an aborting slot, starts whether or not its kind has room.
   logic       [Ids-1:0] busy_q;
   logic       [Ids-1:0] waiting_q;
   logic       [Ids-1:0] long_q;
+  slot_t      [Ids-1:0] id_slot_q;
+  logic                 first_err_q;
+  logic                 second_err_q;
+  slot_t                first_slot_q;
+  slot_t                start_slot;
+  logic                 start_free;
   logic                 first_q;
   logic                 first_long_q;
   client_id_t           first_id_q;
@@ -217,18 +266,23 @@ module fv_scanner
   assign accept = rd_req_valid && rd_req_ready_i;
   assign accept_start = accept && (rd_req.id == deliver_id_i);
   assign deliver_kind = scan_read_e'(deliver_id_i[ScanKindLsb+:2]);
+  assign start_slot   = accept_start ? rd_req.slot : id_slot_q[deliver_id_i];
+  assign start_free   = deliver_err_i || job_abort[start_slot];
   assign start        = deliver_i && (waiting_q[deliver_id_i] || accept_start)
-                     && (deliver_id_i[5:4] != 2'd3) && rd_room[deliver_kind]
+                     && (deliver_id_i[5:4] != 2'd3) && (rd_room[deliver_kind] || start_free)
                      && !(first_q && first_long_q);
   assign start_long = accept_start ? rd_req.line : long_q[deliver_id_i];
 
   always_comb begin
-    rd_rsp_valid = first_q || second_q;
-    rd_rsp       = '0;
-    rd_rsp.data  = deliver_data_i;
-    rd_rsp.id    = second_q ? second_id_q : first_id_q;
-    rd_rsp.beat  = second_q;
-    rd_rsp.last  = second_q || !first_long_q;
+    rd_rsp_valid  = first_q || second_q;
+    rd_rsp        = '0;
+    rd_rsp.data   = deliver_data_i;
+    rd_rsp.slot   = second_q ? id_slot_q[second_id_q] : first_slot_q;
+    rd_rsp.id     = second_q ? second_id_q : first_id_q;
+    rd_rsp.beat   = second_q;
+    rd_rsp.last   = second_q || !first_long_q;
+    rd_rsp.err    = second_q ? second_err_q : first_err_q;
+    rd_rsp.poison = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,13 +293,18 @@ module fv_scanner
       first_q      <= 1'b0;
       first_long_q <= 1'b0;
       first_id_q   <= '0;
+      first_err_q  <= 1'b0;
+      first_slot_q <= '0;
       second_q     <= 1'b0;
       second_id_q  <= '0;
+      second_err_q <= 1'b0;
+      id_slot_q    <= '0;
     end else begin
       first_q  <= start;
       second_q <= first_q && first_long_q;
       if (first_q) begin
-        second_id_q <= first_id_q;
+        second_id_q  <= first_id_q;
+        second_err_q <= first_err_q;
       end
       if (rd_rsp_valid && rd_rsp.last) begin
         busy_q[rd_rsp.id] <= 1'b0;
@@ -254,10 +313,13 @@ module fv_scanner
         busy_q[rd_req.id]    <= 1'b1;
         waiting_q[rd_req.id] <= 1'b1;
         long_q[rd_req.id]    <= rd_req.line;
+        id_slot_q[rd_req.id] <= rd_req.slot;
       end
       if (start) begin
         first_id_q              <= deliver_id_i;
         first_long_q            <= start_long;
+        first_err_q             <= deliver_err_i;
+        first_slot_q            <= start_slot;
         waiting_q[deliver_id_i] <= 1'b0;
       end
     end
@@ -312,6 +374,8 @@ module fv_scanner
   always_comb begin
     assume (!pop_valid_i || (pops_q < 2'(PopLimit)));
     assume (pop_entry_i.kind == EntryObject);
+    assume (pop_entry_i.slot == 1'b0);
+    assume (!abort_i && !deliver_err_i && !split_i);
     assume (pop_entry_i.granule >= granule_t'(DeepFirst));
     assume (pop_entry_i.granule < granule_t'(DeepFirst + DeepGranules));
     assume (ref_ready_i && cont_ready_i && clear_ready_i && live_add_ready_i);
@@ -327,25 +391,35 @@ module fv_scanner
   // Work count as the termination detector sees it
   // ==========================================================================
 
-  count_t work_q;
-  count_t work_next;
+  // one count per slot, cleared while the slot aborts
+  count_t [NumSlots-1:0] work_q;
+  count_t [NumSlots-1:0] work_next;
 
-  assign work_next = work_q + count_t'(pop_valid_i && pop_ready) + count_t'(work_inc)
-                   - count_t'(work_dec) - count_t'(add_valid && live_add_ready_i)
-                   - count_t'(clear_valid && clear_ready_i);
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      work_next[s] = work_q[s]
+                   + count_t'(pop_valid_i && pop_ready && (pop_entry_i.slot == slot_t'(s)))
+                   + count_t'(work_inc[s]) - count_t'(work_dec[s])
+                   - count_t'(add_valid && live_add_ready_i && (add_slot == slot_t'(s)))
+                   - count_t'(clear_valid && clear_ready_i && (clear_slot == slot_t'(s)));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       work_q <= '0;
     end else begin
-      work_q <= work_next;
+      for (int s = 0; s < NumSlots; s++) begin
+        work_q[s] <= job_abort[s] ? '0 : work_next[s];
+      end
     end
   end
 
   logic holds;
   assign holds = u_dut.store_busy || u_dut.obj_busy || u_dut.gen_busy || u_dut.list_busy
               || (busy_q != '0) || (u_dut.header_busy_q != '0) || (u_dut.fill_busy_q != '0)
-              || (u_dut.slot_busy_q != '0) || u_dut.low_valid_q || u_dut.pick_valid
+              || (u_dut.slot_busy_q != '0) || u_dut.low_valid_q || u_dut.sel_valid_q
+              || u_dut.pick_valid
               || rd_req_valid || ref_valid || cont_valid || clear_valid || add_valid
               || bad_valid || alloc_valid || u_dut.list_head_valid;
 
@@ -368,6 +442,9 @@ module fv_scanner
     IdStored = 2'd3
   } id_state_e;
 
+  slot_t      header_slot_q [HeaderIds];
+  slot_t      slot_slot_q   [  SlotIds];
+  slot_t      fill_slot_q   [  FillIds];
   id_state_e  header_state_q[HeaderIds];
   logic       header_held_q [HeaderIds];
   logic       header_used_q [HeaderIds];
@@ -458,6 +535,22 @@ module fv_scanner
   assign list_done         = u_dut.list_done;
   assign list_done_idx     = u_dut.next_id;
 
+  // reads given back before they are issued, and faulted or aborted lines
+  // dropped as their last beat arrives
+  logic       cancel;
+  scan_read_e cancel_kind;
+  read_idx_t  cancel_idx;
+  logic       drop;
+  scan_read_e drop_kind;
+  read_idx_t  drop_idx;
+
+  assign cancel      = u_dut.out_drop;
+  assign cancel_kind = u_dut.out_kind;
+  assign cancel_idx  = u_dut.out_idx;
+  assign drop        = u_dut.u_store.drop_last || (u_dut.fill_rsp_valid && !u_dut.fill_rsp_ok);
+  assign drop_kind   = beat_kind;
+  assign drop_idx    = beat_idx;
+
   // header ids
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,11 +560,13 @@ module fv_scanner
         header_used_q[i]  <= 1'b0;
         header_job_q[i]   <= 1'b0;
         header_line_q[i]  <= '0;
+        header_slot_q[i]  <= '0;
       end
     end else begin
       for (int i = 0; i < HeaderIds; i++) begin
         if (header_issue && (header_issue_idx == read_idx_t'(i))) begin
           header_state_q[i] <= IdQueued;
+          header_slot_q[i]  <= pop_entry_i.slot;
         end
         if (accept && (accept_kind == ScanReadHeader) && (accept_idx == read_idx_t'(i))) begin
           header_state_q[i] <= IdFlight;
@@ -491,7 +586,9 @@ module fv_scanner
         end
         if ((dispatch_release && (dispatch_idx == read_idx_t'(i)))
             || (park_release && (park_idx == read_idx_t'(i)))
-            || (extract_done && extract_header && (extract_done_idx == read_idx_t'(i)))) begin
+            || (extract_done && extract_header && (extract_done_idx == read_idx_t'(i)))
+            || (cancel && (cancel_kind == ScanReadHeader) && (cancel_idx == read_idx_t'(i)))
+            || (drop && (drop_kind == ScanReadHeader) && (drop_idx == read_idx_t'(i)))) begin
           header_state_q[i] <= IdIdle;
           header_held_q[i]  <= 1'b0;
           header_used_q[i]  <= 1'b0;
@@ -509,11 +606,13 @@ module fv_scanner
         slot_held_q[i]  <= 1'b0;
         slot_used_q[i]  <= 1'b0;
         slot_line_q[i]  <= '0;
+        slot_slot_q[i]  <= '0;
       end
     end else begin
       for (int i = 0; i < SlotIds; i++) begin
         if (slot_issue && (slot_issue_idx == read_idx_t'(i))) begin
           slot_state_q[i] <= IdQueued;
+          slot_slot_q[i]  <= u_dut.job.slot;
         end
         if (accept && (accept_kind == ScanReadSlot) && (accept_idx == read_idx_t'(i))) begin
           slot_state_q[i] <= IdFlight;
@@ -528,7 +627,9 @@ module fv_scanner
         if (extract_take && (extract_idx == read_idx_t'(i))) begin
           slot_used_q[i] <= 1'b1;
         end
-        if (extract_done && !extract_header && (extract_done_idx == read_idx_t'(i))) begin
+        if ((extract_done && !extract_header && (extract_done_idx == read_idx_t'(i)))
+            || (cancel && (cancel_kind == ScanReadSlot) && (cancel_idx == read_idx_t'(i)))
+            || (drop && (drop_kind == ScanReadSlot) && (drop_idx == read_idx_t'(i)))) begin
           slot_state_q[i] <= IdIdle;
           slot_held_q[i]  <= 1'b0;
           slot_used_q[i]  <= 1'b0;
@@ -542,18 +643,60 @@ module fv_scanner
     if (!rst_ni) begin
       for (int i = 0; i < FillIds; i++) begin
         fill_held_q[i] <= 1'b0;
+        fill_slot_q[i] <= '0;
       end
     end else begin
       for (int i = 0; i < FillIds; i++) begin
-        if ((fill_issue && (fill_issue_idx == read_idx_t'(i)))
-            || (list_issue && (list_issue_idx == read_idx_t'(i)))) begin
+        if (fill_issue && (fill_issue_idx == read_idx_t'(i))) begin
           fill_held_q[i] <= 1'b1;
+          fill_slot_q[i] <= u_dut.fill_req_slot;
+        end
+        if (list_issue && (list_issue_idx == read_idx_t'(i))) begin
+          fill_held_q[i] <= 1'b1;
+          fill_slot_q[i] <= u_dut.list_head.slot;
         end
         if ((fill_beat && (fill_beat_idx == read_idx_t'(i)))
-            || (list_done && (list_done_idx == read_idx_t'(i)))) begin
+            || (list_done && (list_done_idx == read_idx_t'(i)))
+            || (cancel && (cancel_kind == ScanReadFill) && (cancel_idx == read_idx_t'(i)))
+            || (drop && (drop_kind == ScanReadFill) && (drop_idx == read_idx_t'(i)))) begin
           fill_held_q[i] <= 1'b0;
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Device address of every read as issued, for the fault address
+  // ==========================================================================
+
+  localparam int unsigned Kept = 16;
+
+  addr_t      issued_q[Kept];
+  logic       fault_check_q;
+  addr_t      fault_expect_q;
+
+  function automatic logic [3:0] kept_index(client_id_t id);
+    return {id[ScanKindLsb+:2], id[1:0]};
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      issued_q[kept_index(rd_req.id)] <= rd_req.addr;
+    end
+    fault_expect_q <= issued_q[kept_index(rd_rsp.id)];
+  end
+
+  // A faulted read never retires its work item, because its slot is
+  // aborted next, so the count stays above zero after it.
+  logic faulted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_check_q <= 1'b0;
+      faulted_q     <= 1'b0;
+    end else begin
+      fault_check_q <= rd_rsp_valid && !rd_rsp.beat && rd_rsp.err;
+      faulted_q     <= faulted_q || (rd_rsp_valid && rd_rsp.err);
     end
   end
 
@@ -563,10 +706,29 @@ module fv_scanner
 
   always @(posedge clk_i) begin
     if (past_valid && rst_ni) begin
-      // the count never goes below zero and holds while anything is held
-      assert (work_q >= 0);
-      assert (!holds || (work_q > 0));
-      assert (holds || (u_dut.owed_q != '0) || (work_q == 0));
+      // Each slot's count never goes below zero, and one of them holds while
+      // anything is held. With no abort, a count at zero means nothing of its
+      // slot is held or owed.
+      assert (work_q[0] >= 0);
+      assert (abort_i || (work_q[1] >= 0));
+      assert (!holds || (work_q[0] > 0) || (work_q[1] > 0) || abort_i);
+      assert (holds || (u_dut.owed_q != '0) || abort_i || faulted_q
+              || ((work_q[0] == 0) && (work_q[1] == 0)));
+
+      // nothing of an aborting slot leaves the scanner or is counted
+      assert (!(abort_i && ref_valid && ref_slot));
+      assert (!(abort_i && clear_valid && clear_slot));
+      assert (!(abort_i && alloc_valid && alloc_slot));
+      assert (!(abort_i && add_valid && add_slot));
+      assert (!(abort_i && bad_valid && bad_slot && abort_q));
+      assert (!(abort_i && cont_valid && cont_entry.slot));
+      assert (!(abort_i && rd_req_valid && rd_req.slot));
+      assert (!abort_i || ((work_inc[1] == '0) && (work_dec[1] == '0)));
+
+      // the fault address is that of the faulted read as issued
+      if (fault_check_q) begin
+        assert (fault_addr == fault_expect_q);
+      end
 
       // one beat a cycle, and every stored line finds a free line and buffer room
       assert (!(first_q && second_q));
@@ -588,8 +750,8 @@ module fv_scanner
       if (rd_req_valid) begin
 `ifndef FV_DEEP
         assert (rd_req.rng == RngHeap);
-        assert (rd_req.addr >= ctx_i.heap_pa_base);
-        assert ({1'b0, rd_req.addr} < heap_end);
+        assert (rd_req.addr >= ctx_i[rd_req.slot].heap_pa_base);
+        assert ({1'b0, rd_req.addr} < heap_end[rd_req.slot]);
         assert (rd_req.line ? (rd_req.addr[5:0] == '0) : (rd_req.addr[4:0] == '0));
 `endif
         assert (!busy_q[rd_req.id]);
@@ -605,12 +767,43 @@ module fv_scanner
         assert (u_dut.list_line_id < read_idx_t'(ListIds));
       end
 
+      // Every read goes out under the slot of the record that caused it, and
+      // its stored line, lookup, dispatch and extraction keep that slot.
+      if (rd_req_valid && (accept_kind == ScanReadHeader)) begin
+        assert (rd_req.slot == header_slot_q[accept_idx]);
+      end
+      if (rd_req_valid && (accept_kind == ScanReadSlot)) begin
+        assert (rd_req.slot == slot_slot_q[accept_idx]);
+      end
+      if (rd_req_valid && (accept_kind == ScanReadFill)) begin
+        assert (rd_req.slot == fill_slot_q[accept_idx]);
+      end
+      if (lookup) begin
+        assert (u_dut.header_rec.slot == header_slot_q[lookup_idx]);
+      end
+      if (job_push) begin
+        assert (u_dut.u_object.s5_obj_q.entry.slot == header_slot_q[job_idx]);
+      end
+      if (extract_done && extract_header) begin
+        assert (u_dut.u_store.ex_job_q.slot == header_slot_q[extract_done_idx]);
+      end
+      if (extract_done && !extract_header) begin
+        assert (u_dut.u_store.ex_job_q.slot == slot_slot_q[extract_done_idx]);
+      end
+      if (u_dut.list_line_valid && u_dut.list_line_ready) begin
+        assert (u_dut.list_rec_q[u_dut.list_line_id[0]].slot == fill_slot_q[u_dut.list_line_id[0]]);
+      end
+      if (u_dut.next_valid) begin
+        assert (u_dut.next_rec.slot == fill_slot_q[u_dut.next_id]);
+      end
+
       // header ids: issued idle, read once, stored, looked up once, released once
       for (int i = 0; i < HeaderIds; i++) begin
         assert (u_dut.header_busy_q[i] == (header_state_q[i] != IdIdle));
         if (header_held_q[i]) begin
           assert (!u_dut.u_store.free_q[header_line_q[i]]);
           assert (u_dut.u_store.line_id_q[header_line_q[i]] == read_idx_t'(i));
+          assert (u_dut.u_store.line_owner_q[header_line_q[i]] == header_slot_q[i]);
         end
         if (header_used_q[i]) begin
           assert (header_state_q[i] == IdStored);
@@ -626,7 +819,7 @@ module fv_scanner
         assert ((header_state_q[beat_idx] == IdFlight) && !header_held_q[beat_idx]);
       end
       if (beat_last && (beat_kind == ScanReadHeader)) begin
-        assert ((header_state_q[beat_idx] == IdFlight) && header_held_q[beat_idx]);
+        assert ((header_state_q[beat_idx] == IdFlight) && (header_held_q[beat_idx] != drop));
       end
       if (lookup) begin
         assert ((header_state_q[lookup_idx] == IdStored) && !header_used_q[lookup_idx]);
@@ -655,6 +848,7 @@ module fv_scanner
         if (slot_held_q[i]) begin
           assert (!u_dut.u_store.free_q[slot_line_q[i]]);
           assert (u_dut.u_store.line_id_q[slot_line_q[i]] == read_idx_t'(i));
+          assert (u_dut.u_store.line_owner_q[slot_line_q[i]] == slot_slot_q[i]);
         end
         if (slot_used_q[i]) begin
           assert (slot_state_q[i] == IdStored);
@@ -670,7 +864,7 @@ module fv_scanner
         assert ((slot_state_q[beat_idx] == IdFlight) && !slot_held_q[beat_idx]);
       end
       if (beat_last && (beat_kind == ScanReadSlot)) begin
-        assert ((slot_state_q[beat_idx] == IdFlight) && slot_held_q[beat_idx]);
+        assert ((slot_state_q[beat_idx] == IdFlight) && (slot_held_q[beat_idx] != drop));
       end
       if (extract_take) begin
         assert ((slot_state_q[extract_idx] == IdStored) && !slot_used_q[extract_idx]);
@@ -711,6 +905,6 @@ module fv_scanner
 
   logic unused_bits;
   assign unused_bits = ^{cont_entry, ref_value, clear_granule, alloc_region, add_region,
-                         add_bytes, add_ok, bad_ref, live_alloc_ready_i};
+                         add_bytes, add_ok, bad_ref, live_alloc_ready_i, ctx_q};
 
 endmodule
