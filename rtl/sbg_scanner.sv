@@ -10,44 +10,51 @@ module sbg_scanner
     parameter type      rd_req_t = mem_rd_req_t,
     parameter type      rd_rsp_t = mem_rd_rsp_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    // only the heap bases, limit, TAMS and mode are used here
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // only the heap bases, limits, TAMS and modes are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t                        ctx_i,
+    input  job_ctx_t     [    NumSlots-1:0]     ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            job_load_i,
-    input  logic                            job_abort_i,
-    input  logic                            pop_valid_i,
-    input  stack_entry_t                    pop_entry_i,
-    output logic                            pop_ready_o,
-    output logic                            cont_valid_o,
-    output stack_entry_t                    cont_entry_o,
-    input  logic                            cont_ready_i,
-    output logic                            ref_valid_o,
-    output ref_t                            ref_o,
-    input  logic                            ref_ready_i,
-    output logic                            clear_valid_o,
-    output granule_t                        clear_granule_o,
-    input  logic                            clear_ready_i,
-    output logic                            live_alloc_valid_o,
-    output region_t                         live_alloc_region_o,
-    input  logic                            live_alloc_ready_i,
-    output logic                            live_add_valid_o,
-    output region_t                         live_add_region_o,
-    output logic         [            35:0] live_add_bytes_o,
-    output logic                            live_add_ok_o,
-    input  logic                            live_add_ready_i,
-    output logic                            rd_req_valid_o,
-    output rd_req_t                         rd_req_o,
-    input  logic                            rd_req_ready_i,
-    input  logic                            rd_rsp_valid_i,
-    input  rd_rsp_t                         rd_rsp_i,
-    output logic         [NumScanReads-1:0] rd_room_o,
-    output logic                            bad_valid_o,
-    output ref_t                            bad_ref_o,
-    output work_delta_t                     work_inc_o,
-    output work_delta_t                     work_dec_o
+    input  logic         [    NumSlots-1:0]     job_load_i,
+    input  logic         [    NumSlots-1:0]     job_abort_i,
+    input  logic                                split_i,
+    input  logic                                pop_valid_i,
+    input  stack_entry_t                        pop_entry_i,
+    output logic                                pop_ready_o,
+    output logic                                cont_valid_o,
+    output stack_entry_t                        cont_entry_o,
+    input  logic                                cont_ready_i,
+    output logic                                ref_valid_o,
+    output slot_t                               ref_slot_o,
+    output ref_t                                ref_o,
+    input  logic                                ref_ready_i,
+    output logic                                clear_valid_o,
+    output slot_t                               clear_slot_o,
+    output granule_t                            clear_granule_o,
+    input  logic                                clear_ready_i,
+    output logic                                live_alloc_valid_o,
+    output slot_t                               live_alloc_slot_o,
+    output region_t                             live_alloc_region_o,
+    input  logic                                live_alloc_ready_i,
+    output logic                                live_add_valid_o,
+    output slot_t                               live_add_slot_o,
+    output region_t                             live_add_region_o,
+    output logic         [              35:0]   live_add_bytes_o,
+    output logic                                live_add_ok_o,
+    input  logic                                live_add_ready_i,
+    output logic                                rd_req_valid_o,
+    output rd_req_t                             rd_req_o,
+    input  logic                                rd_req_ready_i,
+    input  logic                                rd_rsp_valid_i,
+    input  rd_rsp_t                             rd_rsp_i,
+    output logic         [  NumScanReads-1:0]   rd_room_o,
+    output addr_t                               rd_fault_addr_o,
+    output logic                                bad_valid_o,
+    output slot_t                               bad_slot_o,
+    output ref_t                                bad_ref_o,
+    output work_delta_t  [      NumSlots-1:0]   work_inc_o,
+    output work_delta_t  [      NumSlots-1:0]   work_dec_o
 );
 
   // ==========================================================================
@@ -79,8 +86,28 @@ module sbg_scanner
   typedef logic [ListWidth-1:0] list_idx_t;
   typedef logic [OwedWidth-1:0] owed_t;
 
-  logic flush;
-  assign flush = job_abort_i || job_load_i;
+  // A slot is dropped from its abort to its next load. Its items are taken
+  // out as they reach the head of each queue, so the other slot's items move
+  // on in order, and every read id and line they hold is given back.
+  slot_set_t kill;
+  slot_set_t dead_q;
+  slot_set_t compressed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= (dead_q | job_abort_i) & ~job_load_i;
+    end
+  end
+
+  assign kill = job_abort_i | dead_q;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      compressed[s] = ctx_i[s].compressed;
+    end
+  end
 
   logic unused_ready_1;
   logic unused_ready_2;
@@ -98,6 +125,7 @@ module sbg_scanner
   typedef logic [ContWidth-1:0] cont_idx_t;
 
   typedef struct packed {
+    slot_t     slot;
     logic      continuation;
     cont_idx_t chunk_idx;
     granule_t  granule;
@@ -106,6 +134,9 @@ module sbg_scanner
 
   logic         [          HeaderReads-1:0] header_busy_q;
   logic         [          HeaderReads-1:0] header_free;
+  logic         [          HeaderReads-1:0] header_stored_free;
+  logic         [          HeaderReads-1:0] header_cancel;
+  logic         [            SlotReads-1:0] slot_cancel;
   header_keep_t                             header_keep_q    [HeaderReads];
   logic         [            ContReads-1:0] chunk_busy_q;
   logic         [            ContReads-1:0] chunk_free;
@@ -145,17 +176,22 @@ module sbg_scanner
     end
   end
 
-  assign pop_take = pop_valid_i && pop_ready_o && !flush;
+  // An entry of an aborting slot is taken and dropped at once.
+  logic pop_room_q;
+  logic pop_drop;
 
-  // ready is a flop, so it leaves room for the pop taken in this cycle
+  assign header_free = header_stored_free | header_cancel;
+  assign pop_drop    = kill[pop_entry_i.slot];
+  assign pop_ready_o = pop_room_q || pop_drop;
+  assign pop_take    = pop_valid_i && pop_ready_o && !pop_drop;
+
+  // room is a flop, so it leaves room for the pop taken in this cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_ready_o <= 1'b0;
+      pop_room_q <= 1'b0;
     end else begin
-      pop_ready_o <= job_abort_i
-                  || (!job_load_i && (header_idle >= 2) && (chunk_idle >= 2)
-                      && (header_req_count == '0)
-                      && (alloc_count <= ($clog2(AllocDepth + 1))'(AllocDepth - 2)));
+      pop_room_q <= (header_idle >= 2) && (chunk_idle >= 2) && (header_req_count == '0)
+                 && (alloc_count <= ($clog2(AllocDepth + 1))'(AllocDepth - 2));
     end
   end
 
@@ -163,24 +199,23 @@ module sbg_scanner
   seq_t pop_seq_q;
   seq_t alloc_seq_q;
 
+  // both slots' objects are numbered together, and a dropped allocation
+  // counts as taken
+  logic alloc_drop;
+  logic alloc_head_valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_seq_q   <= '0;
       alloc_seq_q <= '0;
-    end else if (flush) begin
-      pop_seq_q   <= '0;
-      alloc_seq_q <= '0;
     end else begin
       pop_seq_q   <= pop_seq_q + seq_t'(pop_take && (pop_entry_i.kind == EntryObject));
-      alloc_seq_q <= alloc_seq_q + seq_t'(live_alloc_valid_o && live_alloc_ready_i);
+      alloc_seq_q <= alloc_seq_q + seq_t'(live_alloc_valid_o && live_alloc_ready_i || alloc_drop);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      header_busy_q <= '0;
-      chunk_busy_q  <= '0;
-    end else if (flush) begin
       header_busy_q <= '0;
       chunk_busy_q  <= '0;
     end else begin
@@ -193,6 +228,7 @@ module sbg_scanner
 
   always_ff @(posedge clk_i) begin
     if (pop_take) begin
+      header_keep_q[header_pick].slot         <= pop_entry_i.slot;
       header_keep_q[header_pick].continuation <= (pop_entry_i.kind == EntryContinuation);
       header_keep_q[header_pick].chunk_idx    <= chunk_pick;
       header_keep_q[header_pick].granule      <= pop_entry_i.granule;
@@ -204,21 +240,33 @@ module sbg_scanner
   end
 
 
+  typedef struct packed {
+    slot_t   slot;
+    region_t region;
+  } alloc_t;
+
+  alloc_t alloc_head;
+
   sbg_fifo #(
-      .T    (region_t),
+      .T    (alloc_t),
       .Depth(AllocDepth)
   ) u_alloc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush),
+      .clear_i    (1'b0),
       .in_valid_i (pop_take && (pop_entry_i.kind == EntryObject)),
-      .in_data_i  (pop_entry_i.granule[GranuleWidth-1-:RegionWidth]),
+      .in_data_i  ('{slot: pop_entry_i.slot, region: pop_entry_i.granule[GranuleWidth-1-:RegionWidth]}),
       .in_ready_o (unused_ready_1),
-      .out_valid_o(live_alloc_valid_o),
-      .out_data_o (live_alloc_region_o),
-      .out_ready_i(live_alloc_ready_i),
+      .out_valid_o(alloc_head_valid),
+      .out_data_o (alloc_head),
+      .out_ready_i(live_alloc_ready_i || alloc_drop),
       .count_o    (alloc_count)
   );
+
+  assign alloc_drop          = alloc_head_valid && kill[alloc_head.slot];
+  assign live_alloc_valid_o  = alloc_head_valid && !alloc_drop;
+  assign live_alloc_slot_o   = alloc_head.slot;
+  assign live_alloc_region_o = alloc_head.region;
 
   // ==========================================================================
   // Read request queues, one per rank
@@ -227,11 +275,13 @@ module sbg_scanner
   // Each queue keeps only what varies within its rank. The kind, the line
   // flag and the zero low address bits are put back at the pick.
   typedef struct packed {
+    slot_t                   slot;
     logic [GranuleWidth-3:0] addr;
     read_idx_t               index;
   } header_req_t;
 
   typedef struct packed {
+    slot_t      slot;
     line_addr_t addr;
     logic       half;
     logic       line;
@@ -239,6 +289,7 @@ module sbg_scanner
   } fill_req_t;
 
   typedef struct packed {
+    slot_t      slot;
     line_addr_t addr;
     slot_idx_t  index;
   } slot_req_t;
@@ -248,7 +299,11 @@ module sbg_scanner
   logic        header_req_valid;
   logic        header_req_take;
 
-  assign header_req_in = '{addr: pop_entry_i.granule[GranuleWidth-1:2], index: header_pick};
+  assign header_req_in = '{
+          slot: pop_entry_i.slot,
+          addr: pop_entry_i.granule[GranuleWidth-1:2],
+          index: header_pick
+      };
 
   sbg_fifo #(
       .T    (header_req_t),
@@ -256,7 +311,7 @@ module sbg_scanner
   ) u_header_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush),
+      .clear_i    (1'b0),
       .in_valid_i (pop_take),
       .in_data_i  (header_req_in),
       .in_ready_o (header_req_ready),
@@ -307,7 +362,7 @@ module sbg_scanner
   ) u_fill_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush),
+      .clear_i    (1'b0),
       .in_valid_i (fill_req_push),
       .in_data_i  (fill_req_in),
       .in_ready_o (fill_req_ready),
@@ -331,7 +386,7 @@ module sbg_scanner
   ) u_slot_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush),
+      .clear_i    (1'b0),
       .in_valid_i (slot_req_push),
       .in_data_i  (slot_req_in),
       .in_ready_o (slot_req_ready),
@@ -350,25 +405,33 @@ module sbg_scanner
 
   // every scanner read is in the heap class, so the class is not queued
   typedef struct packed {
+    slot_t      slot;
     addr_t      addr;
     logic       line;
     client_id_t id;
   } out_req_t;
 
   scan_req_t                            pick;
-  logic       [OffsetWidth-LoWidth-1:0] pick_high;
   logic                                 pick_valid;
   logic                                 advance;
+  logic                                 sel_valid_q;
+  scan_req_t                            sel_req_q;
+  logic       [            LoWidth-1:0] sel_base_q;
+  logic       [OffsetWidth-LoWidth-1:0] sel_high;
+  offset_t                              sel_addr;
   logic                                 low_valid_q;
   logic       [            LoWidth-1:0] low_sum_q;
   logic                                 low_carry_q;
   logic       [OffsetWidth-LoWidth-1:0] low_high_q;
+  logic       [            HiWidth-1:0] low_base_q;
   logic                                 low_line_q;
+  slot_t                                low_slot_q;
   client_id_t                           low_id_q;
   logic       [              LoWidth:0] low_sum;
-  offset_t                              pick_addr;
   out_req_t                             out_in;
   out_req_t                             out_head;
+  logic                                 out_valid;
+  logic                                 out_drop;
   logic       [ $clog2(OutDepth+1)-1:0] out_count;
 
   // later ranks go first, so they never wait behind the reads that caused them
@@ -377,6 +440,7 @@ module sbg_scanner
     fill_req_take = 1'b0;
     header_req_take = 1'b0;
     pick = '{
+        slot: header_req.slot,
         addr: line_addr_t'(header_req.addr),
         half: 1'b0,
         line: 1'b1,
@@ -384,6 +448,7 @@ module sbg_scanner
     };
     if (slot_req_valid) begin
       pick = '{
+          slot: slot_req_head.slot,
           addr: slot_req_head.addr,
           half: 1'b0,
           line: 1'b1,
@@ -392,6 +457,7 @@ module sbg_scanner
       slot_req_take = advance;
     end else if (fill_req_valid) begin
       pick = '{
+          slot: fill_req_head.slot,
           addr: fill_req_head.addr,
           half: fill_req_head.half,
           line: fill_req_head.line,
@@ -413,50 +479,62 @@ module sbg_scanner
 
   flight_t flight_q;
   flight_t flight_ahead;
+  flight_t queued;
 
-  assign flight_ahead = flight_q + flight_t'(out_count) + flight_t'(low_valid_q);
-  assign advance      = pick_valid && !flush && (flight_ahead < flight_t'(Cfg.ScanIngestTagCap))
-                     && ((flight_t'(out_count) + flight_t'(low_valid_q)) < flight_t'(OutDepth));
+  assign queued       = flight_t'(out_count) + flight_t'(low_valid_q) + flight_t'(sel_valid_q);
+  assign flight_ahead = flight_q + queued;
+  assign advance      = pick_valid && (flight_ahead < flight_t'(Cfg.ScanIngestTagCap))
+                     && (queued < flight_t'(OutDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flight_q <= '0;
-    end else if (flush) begin
       flight_q <= '0;
     end else begin
       flight_q <= flight_q + flight_t'(rd_req_valid_o && rd_req_ready_i)
                 - flight_t'(rd_rsp_valid_i && rd_rsp_i.last);
     end
   end
-  assign pick_addr = {pick.addr, pick.half, 5'd0};
-  assign pick_high = pick_addr[OffsetWidth-1:LoWidth];
-  assign low_sum   = {1'b0, pick_addr[LoWidth-1:0]} + {1'b0, ctx_i.heap_pa_base[LoWidth-1:0]};
 
+  // Each half of the slot's heap base is picked into a register in the
+  // stage ahead of its add, so no multiplexer sits in front of an adder.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sel_valid_q <= 1'b0;
       low_valid_q <= 1'b0;
     end else begin
-      low_valid_q <= advance;
+      sel_valid_q <= advance;
+      low_valid_q <= sel_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
+      sel_req_q  <= pick;
+      sel_base_q <= ctx_i[pick.slot].heap_pa_base[LoWidth-1:0];
+    end
+  end
+
+  assign sel_addr = {sel_req_q.addr, sel_req_q.half, 5'd0};
+  assign sel_high = sel_addr[OffsetWidth-1:LoWidth];
+  assign low_sum  = {1'b0, sel_addr[LoWidth-1:0]} + {1'b0, sel_base_q};
+
+  always_ff @(posedge clk_i) begin
+    if (sel_valid_q) begin
       low_sum_q   <= low_sum[LoWidth-1:0];
       low_carry_q <= low_sum[LoWidth];
-      low_high_q  <= pick_high;
-      low_line_q  <= pick.line;
-      low_id_q    <= pick.id;
+      low_high_q  <= sel_high;
+      low_base_q  <= ctx_i[sel_req_q.slot].heap_pa_base[AddrWidth-1:LoWidth];
+      low_line_q  <= sel_req_q.line;
+      low_slot_q  <= sel_req_q.slot;
+      low_id_q    <= sel_req_q.id;
     end
   end
 
   always_comb begin
     out_in = '0;
-    out_in.addr = {
-      HiWidth'(low_high_q) + ctx_i.heap_pa_base[AddrWidth-1:LoWidth] + HiWidth'(low_carry_q),
-      low_sum_q
-    };
+    out_in.addr = {HiWidth'(low_high_q) + low_base_q + HiWidth'(low_carry_q), low_sum_q};
     out_in.line = low_line_q;
+    out_in.slot = low_slot_q;
     out_in.id = low_id_q;
   end
 
@@ -466,18 +544,42 @@ module sbg_scanner
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush),
-      .in_valid_i (low_valid_q && !flush),
+      .clear_i    (1'b0),
+      .in_valid_i (low_valid_q),
       .in_data_i  (out_in),
       .in_ready_o (unused_ready_2),
-      .out_valid_o(rd_req_valid_o),
+      .out_valid_o(out_valid),
       .out_data_o (out_head),
-      .out_ready_i(rd_req_ready_i),
+      .out_ready_i(rd_req_ready_i || out_drop),
       .count_o    (out_count)
   );
 
+  // A read of an aborting slot is dropped here, before it is issued, and
+  // its read id is given back.
+  scan_read_e out_kind;
+  read_idx_t  out_idx;
+  logic       fill_cancel;
+
+  assign out_drop       = out_valid && kill[out_head.slot];
+  assign rd_req_valid_o = out_valid && !out_drop;
+  assign out_kind       = scan_read_e'(out_head.id[ScanKindLsb+:2]);
+  assign out_idx        = read_idx_t'(out_head.id);
+  assign fill_cancel    = out_drop && (out_kind == ScanReadFill);
+
+  always_comb begin
+    header_cancel = '0;
+    slot_cancel   = '0;
+    if (out_drop && (out_kind == ScanReadHeader)) begin
+      header_cancel[out_idx] = 1'b1;
+    end
+    if (out_drop && (out_kind == ScanReadSlot)) begin
+      slot_cancel[slot_idx_t'(out_idx)] = 1'b1;
+    end
+  end
+
   always_comb begin
     rd_req_o      = '0;
+    rd_req_o.slot = out_head.slot;
     rd_req_o.rng  = RngHeap;
     rd_req_o.addr = out_head.addr;
     rd_req_o.line = out_head.line;
@@ -492,7 +594,12 @@ module sbg_scanner
   slot_job_t                    gen_job;
   logic                         gen_ready;
   logic                         fill_rsp_valid;
+  logic                         fill_rsp_ok;
   read_idx_t                    fill_rsp_idx;
+  logic                         list_drop;
+  read_idx_t                    list_drop_idx;
+  read_idx_t                    rsp_idx;
+  offset_t                      fill_offset;
   logic                         hdr_valid;
   line_slot_t                   hdr_line;
   read_idx_t                    hdr_id;
@@ -520,6 +627,8 @@ module sbg_scanner
   word_mask_t                   hjob_mask;
   logic         [          2:0] hjob_free;
   logic         [SlotReads-1:0] slot_free;
+  logic         [SlotReads-1:0] slot_stored_free;
+  slot_t                        ref_slot;
   logic         [          1:0] rsp_pos;
   header_keep_t                 hdr_keep;
   logic                         slot_done;
@@ -538,6 +647,8 @@ module sbg_scanner
     end
   end
 
+  assign rsp_idx = read_idx_t'(rd_rsp_i.id);
+
   // the header granule's place in its line, by the id of the beat
   assign rsp_pos  = keep_padded[read_idx_t'(rd_rsp_i.id)].granule[1:0];
   assign hdr_keep = keep_padded[hdr_id];
@@ -553,8 +664,8 @@ module sbg_scanner
   ) u_store (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .flush_i              (flush),
-      .compressed_i         (ctx_i.compressed),
+      .kill_i               (kill),
+      .compressed_i         (compressed),
       .rsp_valid_i          (rd_rsp_valid_i),
       .rsp_i                (rd_rsp_i),
       .fill_is_list_i       (fill_list_q),
@@ -564,7 +675,10 @@ module sbg_scanner
       .slot_issue_idx_i     (read_idx_t'(slot_pick)),
       .slot_issue_mask_i    (issue_mask),
       .fill_valid_o         (fill_rsp_valid),
+      .fill_ok_o            (fill_rsp_ok),
       .fill_idx_o           (fill_rsp_idx),
+      .list_drop_o          (list_drop),
+      .list_drop_idx_o      (list_drop_idx),
       .header_valid_o       (hdr_valid),
       .header_line_o        (hdr_line),
       .header_id_o          (hdr_id),
@@ -592,20 +706,25 @@ module sbg_scanner
       .job_line_i           (obj_release_line),
       .job_mask_i           (hjob_mask),
       .job_free_o           (hjob_free),
-      .header_free_o        (header_free),
-      .slot_free_o          (slot_free),
+      .header_free_o        (header_stored_free),
+      .slot_free_o          (slot_stored_free),
       .ref_valid_o          (ref_valid_o),
+      .ref_slot_o           (ref_slot),
       .ref_o                (ref_o),
       .ref_ready_i          (ref_ready_i),
       .slot_done_o          (slot_done),
       .busy_o               (store_busy)
   );
 
+  assign slot_free  = slot_stored_free | slot_cancel;
+  assign ref_slot_o = ref_slot;
+
   // ==========================================================================
   // Lookup, checks and dispatch
   // ==========================================================================
 
   logic               verdict_valid;
+  slot_t              verdict_slot;
   granule_t           verdict_granule;
   logic        [15:0] verdict_granules;
   seq_t               verdict_seq;
@@ -614,6 +733,7 @@ module sbg_scanner
   logic        [ 2:0] range_free;
   logic        [ 2:0] list_free;
   logic               fill_req;
+  slot_t              fill_req_slot;
   offset_t            fill_req_offset;
   logic               fill_grant;
   logic               range_push;
@@ -622,9 +742,11 @@ module sbg_scanner
   list_start_t        list_start;
   logic        [ 1:0] obj_inc;
   logic               obj_dec;
+  slot_t              obj_slot;
   logic               obj_busy;
 
   always_comb begin
+    header_rec.slot         = hdr_keep.slot;
     header_rec.continuation = hdr_keep.continuation;
     header_rec.granule      = hdr_keep.granule;
     header_rec.seq          = hdr_keep.seq;
@@ -643,7 +765,9 @@ module sbg_scanner
   ) u_object (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .flush_i            (flush),
+      .kill_i             (kill),
+      .load_i             (job_load_i),
+      .split_i            (split_i),
       .ctx_i              (ctx_i),
       .header_valid_i     (hdr_valid),
       .header_line_i      (hdr_line),
@@ -653,6 +777,7 @@ module sbg_scanner
       .header_length_i    (hdr_length),
       .header_ready_o     (hdr_ready),
       .verdict_valid_i    (verdict_valid),
+      .verdict_slot_i     (verdict_slot),
       .verdict_granule_i  (verdict_granule),
       .verdict_granules_i (verdict_granules),
       .verdict_seq_i      (verdict_seq),
@@ -662,10 +787,16 @@ module sbg_scanner
       .list_free_i        (list_free),
       .job_free_i         (hjob_free),
       .fill_req_o         (fill_req),
+      .fill_req_slot_o    (fill_req_slot),
       .fill_req_offset_o  (fill_req_offset),
       .fill_grant_i       (fill_grant),
       .fill_grant_idx_i   (fill_pick),
+      .fill_cancel_i      (fill_cancel),
+      .fill_cancel_idx_i  (fill_idx_t'(out_idx)),
       .fill_valid_i       (fill_rsp_valid),
+      .fill_ok_i          (fill_rsp_ok),
+      .fault_idx_i        (fill_idx_t'(rsp_idx)),
+      .fault_offset_o     (fill_offset),
       .fill_idx_i         (fill_idx_t'(fill_rsp_idx)),
       .fill_rsp_i         (rd_rsp_i),
       .release_o          (obj_release),
@@ -682,10 +813,13 @@ module sbg_scanner
       .list_o             (list_start),
       .work_inc_o         (obj_inc),
       .work_dec_o         (obj_dec),
+      .work_slot_o        (obj_slot),
       .clear_valid_o      (clear_valid_o),
+      .clear_slot_o       (clear_slot_o),
       .clear_granule_o    (clear_granule_o),
       .clear_ready_i      (clear_ready_i),
       .live_add_valid_o   (live_add_valid_o),
+      .live_add_slot_o    (live_add_slot_o),
       .live_add_region_o  (live_add_region_o),
       .live_add_bytes_o   (live_add_bytes_o),
       .live_add_ok_o      (live_add_ok_o),
@@ -693,6 +827,7 @@ module sbg_scanner
       .alloc_seq_i        (alloc_seq_q),
       .alloc_pending_i    (3'(alloc_count)),
       .bad_valid_o        (bad_valid_o),
+      .bad_slot_o         (bad_slot_o),
       .bad_ref_o          (bad_ref_o),
       .busy_o             (obj_busy)
   );
@@ -701,15 +836,17 @@ module sbg_scanner
   // Line generator
   // ==========================================================================
 
-  logic range_done;
-  logic cont_done;
-  logic gen_busy;
+  logic  range_done;
+  slot_t range_slot;
+  logic  cont_done;
+  slot_t cont_slot;
+  logic  gen_busy;
 
   sbg_scanner_gen u_gen (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush),
-      .compressed_i(ctx_i.compressed),
+      .kill_i      (kill),
+      .compressed_i(compressed),
       .range_push_i(range_push),
       .range_i     (range),
       .range_free_o(range_free),
@@ -720,7 +857,9 @@ module sbg_scanner
       .cont_entry_o(cont_entry_o),
       .cont_ready_i(cont_ready_i),
       .range_done_o(range_done),
+      .range_slot_o(range_slot),
       .cont_done_o (cont_done),
+      .cont_slot_o (cont_slot),
       .busy_o      (gen_busy)
   );
 
@@ -736,6 +875,7 @@ module sbg_scanner
   list_idx_t next_id;
   logic      next_ready;
   logic      list_done;
+  slot_t     list_slot;
   logic      list_busy;
 
   sbg_scanner_list #(
@@ -743,7 +883,7 @@ module sbg_scanner
   ) u_list (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .flush_i           (flush),
+      .kill_i            (kill),
       .ctx_i             (ctx_i),
       .line_valid_i      (list_line_valid),
       .line_i            (list_line),
@@ -756,6 +896,7 @@ module sbg_scanner
       .read_grant_i      (list_read_grant),
       .read_data_i       (list_data),
       .verdict_valid_o   (verdict_valid),
+      .verdict_slot_o    (verdict_slot),
       .verdict_granule_o (verdict_granule),
       .verdict_granules_o(verdict_granules),
       .verdict_seq_o     (verdict_seq),
@@ -771,6 +912,7 @@ module sbg_scanner
       .release_o         (list_release),
       .release_line_o    (list_release_line),
       .done_o            (list_done),
+      .slot_o            (list_slot),
       .busy_o            (list_busy)
   );
 
@@ -781,6 +923,7 @@ module sbg_scanner
   // list starts wait in a small queue until an id is free
   list_start_t                   list_head;
   logic                          list_head_valid;
+  logic                          list_head_drop;
   logic                          list_issue;
   logic        [$clog2(2+1)-1:0] list_count;
 
@@ -790,46 +933,56 @@ module sbg_scanner
   ) u_list_start (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush),
+      .clear_i    (1'b0),
       .in_valid_i (list_push),
       .in_data_i  (list_start),
       .in_ready_o (unused_ready_3),
       .out_valid_o(list_head_valid),
       .out_data_o (list_head),
-      .out_ready_i(list_issue),
+      .out_ready_i(list_issue || list_head_drop),
       .count_o    (list_count)
   );
 
-  assign list_free = 3'(2) - 3'(list_count);
+  assign list_free      = 3'(2) - 3'(list_count);
+  assign list_head_drop = list_head_valid && kill[list_head.slot];
 
   // one push a cycle: the next list line, then a fill, then a new list
-  assign next_ready = fill_req_ready && !flush;
-  assign fill_grant = fill_req && fill_req_ready && (fill_idle != '0) && !next_valid && !flush;
-  assign list_issue = list_head_valid && fill_req_ready && (fill_idle >= 2) && list_id_free
-                   && !next_valid
-                   && !fill_grant && !flush;
+  assign next_ready = fill_req_ready;
+  assign fill_grant = fill_req && fill_req_ready && (fill_idle != '0) && !next_valid;
+  assign list_issue = list_head_valid && !list_head_drop && fill_req_ready && (fill_idle >= 2)
+                   && list_id_free && !next_valid && !fill_grant;
   assign fill_req_push = next_ready && next_valid || fill_grant || list_issue;
 
   always_comb begin
     if (next_valid) begin
-      fill_req_in = '{addr: next_rec.line, half: 1'b0, line: 1'b1, index: fill_idx_t'(next_id)};
+      fill_req_in = '{
+          slot: next_rec.slot,
+          addr: next_rec.line,
+          half: 1'b0,
+          line: 1'b1,
+          index: fill_idx_t'(next_id)
+      };
     end else if (fill_grant) begin
       fill_req_in = '{
+          slot: fill_req_slot,
           addr: fill_req_offset[OffsetWidth-1:6],
           half: fill_req_offset[5],
           line: 1'b0,
           index: fill_pick
       };
     end else begin
-      fill_req_in = '{addr: list_head.line, half: 1'b0, line: 1'b1, index: list_pick};
+      fill_req_in = '{
+          slot: list_head.slot,
+          addr: list_head.line,
+          half: 1'b0,
+          line: 1'b1,
+          index: list_pick
+      };
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_busy_q <= '0;
-      fill_list_q <= '0;
-    end else if (flush) begin
       fill_busy_q <= '0;
       fill_list_q <= '0;
     end else begin
@@ -854,12 +1007,19 @@ module sbg_scanner
       if (list_done) begin
         fill_busy_q[fill_idx_t'(next_id)] <= 1'b0;
       end
+      if (list_drop) begin
+        fill_busy_q[fill_idx_t'(list_drop_idx)] <= 1'b0;
+      end
+      if (fill_cancel) begin
+        fill_busy_q[fill_idx_t'(out_idx)] <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (list_issue) begin
       list_rec_q[list_idx_t'(list_pick)] <= '{
+          slot: list_head.slot,
           first: 1'b1,
           granule: list_head.granule,
           seq: list_head.seq,
@@ -896,7 +1056,7 @@ module sbg_scanner
 
   // The walker goes first, as it holds a list line. A slot read waits in a
   // cycle in which dispatch adds two items, to keep the adds to three.
-  assign count_room = (obj_inc != 2'd2) && slot_any && slot_req_ready && !flush;
+  assign count_room = (obj_inc != 2'd2) && slot_any && slot_req_ready;
   assign take_walk = walk_valid;
   assign job = take_walk ? walk_job : gen_job;
   assign walk_ready = count_room;
@@ -905,15 +1065,22 @@ module sbg_scanner
   assign slot_issue = (walk_valid || gen_valid) && count_room;
   assign issue_mask = job.mask;
   assign slot_req_push = slot_issue;
-  assign slot_req_in = '{addr: job.line, index: slot_pick};
+  assign slot_req_in = '{slot: job.slot, addr: job.line, index: slot_pick};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q <= '0;
-    end else if (flush) begin
-      slot_busy_q <= '0;
     end else begin
       slot_busy_q <= (slot_busy_q & ~slot_free) | ((SlotReads)'(slot_issue) << slot_pick);
+    end
+  end
+
+  // the line of each slot read, kept only for its fault address
+  line_addr_t slot_line_q[SlotReads];
+
+  always_ff @(posedge clk_i) begin
+    if (slot_issue) begin
+      slot_line_q[slot_pick] <= job.line;
     end
   end
 
@@ -922,35 +1089,92 @@ module sbg_scanner
   // ==========================================================================
 
   // Removals may lag by a few cycles without harm, so they are collected
-  // here and given out at most three a cycle. Adds are never delayed.
-  owed_t owed_q;
-  owed_t owed_new;
-  owed_t owed_out;
+  // per slot and given out at most three a cycle. Adds are never delayed.
+  // Nothing of an aborting slot is counted.
+  owed_t [NumSlots-1:0] owed_q;
+  owed_t [NumSlots-1:0] owed_new;
+  owed_t [NumSlots-1:0] owed_out;
 
-  assign owed_new = owed_t'(slot_done) + owed_t'(range_done) + owed_t'(cont_done)
-                  + owed_t'(obj_dec) + owed_t'(list_done);
-  assign owed_out = (owed_q > owed_t'(3)) ? owed_t'(3) : owed_q;
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      owed_new[s] = owed_t'(slot_done && (ref_slot == slot_t'(s)))
+                  + owed_t'(range_done && (range_slot == slot_t'(s)))
+                  + owed_t'(cont_done && (cont_slot == slot_t'(s)))
+                  + owed_t'(obj_dec && (obj_slot == slot_t'(s)))
+                  + owed_t'(list_done && (list_slot == slot_t'(s)));
+      owed_out[s] = (owed_q[s] > owed_t'(3)) ? owed_t'(3) : owed_q[s];
+      work_inc_o[s] = '0;
+      work_dec_o[s] = '0;
+      if (!kill[s]) begin
+        work_inc_o[s] = ((obj_slot == slot_t'(s)) ? work_delta_t'(obj_inc) : '0)
+                      + work_delta_t'(slot_issue && (job.slot == slot_t'(s)))
+                      + work_delta_t'(cont_done && (cont_slot == slot_t'(s)));
+        work_dec_o[s] = work_delta_t'(owed_out[s]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
-    end else if (flush) begin
-      owed_q <= '0;
     end else begin
-      owed_q <= owed_q - owed_out + owed_new;
+      for (int s = 0; s < NumSlots; s++) begin
+        owed_q[s] <= kill[s] ? '0 : owed_q[s] - owed_out[s] + owed_new[s];
+      end
     end
   end
 
-  assign work_inc_o = flush ? '0 : work_delta_t'(obj_inc) + work_delta_t'(slot_issue)
-                                 + work_delta_t'(cont_done);
-  assign work_dec_o = flush ? '0 : work_delta_t'(owed_out);
+  // ==========================================================================
+  // Fault address
+  // ==========================================================================
+
+  // The heap offset of a read is found from its id, and the device address
+  // is formed for both slots, the read's slot picking the sum. The output is
+  // loaded at the first beat of each read and holds until the next one.
+  offset_t                    fault_offset;
+  addr_t   [NumSlots-1:0]     fault_sum;
+  scan_read_e                 rsp_kind;
+  line_addr_t                 slot_line_padded[2**SlotWidth];
+
+  assign rsp_kind = scan_read_e'(rd_rsp_i.id[ScanKindLsb+:2]);
+
+  always_comb begin
+    for (int i = 0; i < 2 ** SlotWidth; i++) begin
+      slot_line_padded[i] = (i < SlotReads) ? slot_line_q[i] : '0;
+    end
+    case (rsp_kind)
+      ScanReadHeader: begin
+        fault_offset = line_offset(line_addr_t'(keep_padded[rsp_idx].granule >> 2));
+      end
+      ScanReadFill: begin
+        fault_offset = fill_offset;
+        for (int i = 0; i < ListReads; i++) begin
+          if ((rsp_idx == read_idx_t'(i)) && fill_list_q[i]) begin
+            fault_offset = line_offset(list_rec_q[i].line);
+          end
+        end
+      end
+      default: begin
+        fault_offset = line_offset(slot_line_padded[slot_idx_t'(rsp_idx)]);
+      end
+    endcase
+    for (int s = 0; s < NumSlots; s++) begin
+      fault_sum[s] = ctx_i[s].heap_pa_base + addr_t'(fault_offset);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_valid_i && !rd_rsp_i.beat) begin
+      rd_fault_addr_o <= fault_sum[rd_rsp_i.slot];
+    end
+  end
 
   logic unused_bits;
   assign unused_bits = ^{pop_entry_i.reserved, header_req_ready, store_busy, obj_busy,
                          unused_ready_1, unused_ready_2, unused_ready_3,
                          gen_busy, list_busy, slot_req_count, fill_req_count,
                          list_line_id[ReadIdxWidth-1:ListWidth], fill_rsp_idx,
-                         fill_req_offset[4:0]};
+                         fill_req_offset[4:0], list_drop_idx};
 
   // ==========================================================================
   // Assertions
@@ -958,61 +1182,63 @@ module sbg_scanner
 
 `ifndef SYNTHESIS
   a_header_id_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    hdr_valid |-> ({1'b0, hdr_id} < (ReadIdxWidth + 1)'(HeaderReads)));
 
   a_read_in_heap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-                   rd_req_valid_o |-> ((rd_req_o.addr >= ctx_i.heap_pa_base)
-                                       && ({1'b0, rd_req_o.addr} < {1'b0, ctx_i.heap_pa_base}
-                                           + (AddrWidth + 1)'(ctx_i.heap_limit))));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o |-> ((rd_req_o.addr >= ctx_i[rd_req_o.slot].heap_pa_base)
+                                       && ({1'b0, rd_req_o.addr}
+                                           < {1'b0, ctx_i[rd_req_o.slot].heap_pa_base}
+                                             + (AddrWidth + 1)'(ctx_i[rd_req_o.slot].heap_limit))));
 
   a_read_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    rd_req_valid_o |-> (rd_req_o.line ? (rd_req_o.addr[5:0] == '0)
                                                      : (rd_req_o.addr[4:0] == '0)));
 
   a_req_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
       rd_req_o
   )));
 
   a_alloc_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    (live_alloc_valid_o && !live_alloc_ready_i)
                    |=> (live_alloc_valid_o && $stable(
       live_alloc_region_o
   )));
 
   a_header_id_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    pop_take |-> !header_busy_q[header_pick]);
 
   a_header_req_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) pop_take |-> header_req_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0)) pop_take |-> header_req_ready);
 
   a_slot_id_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    slot_issue |-> !slot_busy_q[slot_pick]);
 
   a_freed_ids_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    ((header_free & ~header_busy_q) == '0) && ((slot_free & ~slot_busy_q) == '0));
 
   a_owed_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) owed_q <= owed_t'(8));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
+                   (owed_q[0] <= owed_t'(8)) && (owed_q[NumSlots-1] <= owed_t'(8)));
 
   a_fill_id_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    fill_rsp_valid |-> fill_busy_q[fill_idx_t'(fill_rsp_idx)]);
 
   a_fill_id_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    fill_grant |-> !fill_busy_q[fill_pick]);
 
   a_list_id_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    list_issue |-> !fill_busy_q[list_pick]);
 `endif
 

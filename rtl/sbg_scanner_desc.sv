@@ -12,28 +12,42 @@ module sbg_scanner_desc
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i,
+
+    // a load drops the entries of its slot, and the split puts the slot in
+    // the top index bit
+    input logic [NumSlots-1:0] load_i,
+    input logic                split_i,
 
     // lookup, data one cycle later
     input  logic            lookup_i,
+    input  slot_t           lookup_slot_i,
     input  offset_t         lookup_offset_i,
     output logic            lookup_valid_o,
     output logic            lookup_collide_o,
     output logic    [127:0] lookup_data_o,
 
-    // fill issued
+    // fill issued, or dropped before its read was issued
     input logic                        fill_start_i,
     input logic    [$clog2(Fills)-1:0] fill_start_idx_i,
+    input slot_t                       fill_start_slot_i,
     input offset_t                     fill_start_offset_i,
+    input logic                        fill_cancel_i,
+    input logic    [$clog2(Fills)-1:0] fill_cancel_idx_i,
 
     // fill pending for an index
+    input  slot_t   query_slot_i,
     input  offset_t query_offset_i,
     output logic    query_pending_o,
 
-    // fill data
+    // fill data, written only when ok
     input logic                        fill_valid_i,
+    input logic                        fill_ok_i,
     input logic    [$clog2(Fills)-1:0] fill_idx_i,
     input rd_rsp_t                     fill_rsp_i,
+
+    // address of a fill read, for its fault
+    input  logic    [$clog2(Fills)-1:0] fault_idx_i,
+    output offset_t                     fault_offset_o,
 
     // fill written
     output logic                       wake_o,
@@ -46,7 +60,9 @@ module sbg_scanner_desc
 
   localparam int unsigned IndexWidth = $clog2(Entries);
   localparam int unsigned IndexLsb = 4;
-  localparam int unsigned TagLsb = IndexLsb + IndexWidth;
+  // The tag starts above the index of a split half, so an entry written
+  // under either index rule is told apart under the other.
+  localparam int unsigned TagLsb = IndexLsb + IndexWidth - 1;
   localparam int unsigned TagBits = OffsetWidth - TagLsb;
   localparam int unsigned HalfBit = 4;
   localparam int unsigned DescBits = 128;
@@ -56,14 +72,22 @@ module sbg_scanner_desc
 
   // RAM word: tag above descriptor word 0 bits 31:0 above word 1
   typedef struct packed {
-    logic [DescBits-TagBits-96-1:0] spare;
     tag_t                           tag;
     logic [31:0]                    word0;
     logic [63:0]                    word1;
   } entry_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic index_t index_of(logic split, slot_t slot, offset_t offset);
+    if (split) begin
+      return {slot, offset[IndexLsb+:IndexWidth-1]};
+    end
+    return offset[IndexLsb+:IndexWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   index_t lookup_index;
-  assign lookup_index = lookup_offset_i[IndexLsb+:IndexWidth];
+  assign lookup_index = index_of(split_i, lookup_slot_i, lookup_offset_i);
 
   // ==========================================================================
   // Fill table
@@ -73,12 +97,13 @@ module sbg_scanner_desc
   index_t             fill_index_q[Fills];
   tag_t               fill_tag_q  [Fills];
   logic               fill_half_q [Fills];
+  slot_t              fill_slot_q [Fills];
   logic               fill_take;
   entry_t             fill_entry;
   index_t             query_index;
 
-  assign fill_take   = fill_valid_i && !clear_i;
-  assign query_index = query_offset_i[IndexLsb+:IndexWidth];
+  assign fill_take   = fill_valid_i && fill_ok_i;
+  assign query_index = index_of(split_i, query_slot_i, query_offset_i);
 
   always_comb begin
     query_pending_o = 1'b0;
@@ -92,21 +117,23 @@ module sbg_scanner_desc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_busy_q <= '0;
-    end else if (clear_i) begin
-      fill_busy_q <= '0;
     end else begin
       if (fill_start_i) begin
         fill_busy_q[fill_start_idx_i] <= 1'b1;
       end
-      if (fill_take) begin
+      if (fill_valid_i) begin
         fill_busy_q[fill_idx_i] <= 1'b0;
+      end
+      if (fill_cancel_i) begin
+        fill_busy_q[fill_cancel_idx_i] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fill_start_i) begin
-      fill_index_q[fill_start_idx_i] <= fill_start_offset_i[IndexLsb+:IndexWidth];
+      fill_index_q[fill_start_idx_i] <= index_of(split_i, fill_start_slot_i, fill_start_offset_i);
+      fill_slot_q[fill_start_idx_i]  <= fill_start_slot_i;
       fill_tag_q[fill_start_idx_i]   <= fill_start_offset_i[TagLsb+:TagBits];
       fill_half_q[fill_start_idx_i]  <= fill_start_offset_i[HalfBit];
     end
@@ -124,6 +151,9 @@ module sbg_scanner_desc
     end
   end
 
+  // the index below the split bit and the tag keep every offset bit from 4
+  assign fault_offset_o = {fill_tag_q[fault_idx_i], fill_index_q[fault_idx_i][IndexWidth-2:1], 5'd0};
+
   assign wake_o       = fill_take;
   assign wake_index_o = fill_index_q[fill_idx_i];
 
@@ -132,24 +162,33 @@ module sbg_scanner_desc
   // ==========================================================================
 
   logic   [Entries-1:0] valid_q;
+  slot_t  [Entries-1:0] owner_q;
+  logic   [Entries-1:0] dropped;
   logic                 read_valid_q;
   logic                 collide_q;
   entry_t               read_entry;
 
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      dropped[e] = load_i[owner_q[e]];
+    end
+  end
+
+  // a hit also needs the entry to be of the slot that looks it up
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q      <= '0;
-      read_valid_q <= 1'b0;
-      collide_q    <= 1'b0;
-    end else if (clear_i) begin
-      valid_q      <= '0;
+      owner_q      <= '0;
       read_valid_q <= 1'b0;
       collide_q    <= 1'b0;
     end else begin
+      valid_q <= valid_q & ~dropped;
       if (fill_take) begin
         valid_q[wake_index_o] <= 1'b1;
+        owner_q[wake_index_o] <= fill_slot_q[fill_idx_i];
       end
-      read_valid_q <= lookup_i && valid_q[lookup_index];
+      read_valid_q <= lookup_i && valid_q[lookup_index] && !dropped[lookup_index]
+                   && (owner_q[lookup_index] == lookup_slot_i);
       collide_q    <= lookup_i && fill_take && (wake_index_o == lookup_index);
     end
   end
@@ -173,8 +212,7 @@ module sbg_scanner_desc
   assign lookup_data_o    = read_entry;
 
   logic unused_bits;
-  assign unused_bits = ^{lookup_offset_i[IndexLsb-1:0], lookup_offset_i[TagLsb+:TagBits],
-                         query_offset_i,
+  assign unused_bits = ^{lookup_offset_i, query_offset_i,
                          fill_rsp_i.beat, fill_rsp_i.last, fill_rsp_i.err, fill_rsp_i.poison,
                          fill_rsp_i.id};
 
@@ -184,15 +222,19 @@ module sbg_scanner_desc
 
 `ifndef SYNTHESIS
   a_fill_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   fill_take |-> fill_busy_q[fill_idx_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_valid_i |-> fill_busy_q[fill_idx_i]);
 
   a_fill_single_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) fill_take |-> fill_rsp_i.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_take |-> fill_rsp_i.last);
 
   a_fill_idle_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fill_start_i |-> !fill_busy_q[fill_start_idx_i]);
+
+  a_fill_own_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_take |-> (fill_slot_q[fill_idx_i] == fill_rsp_i.slot));
 `endif
 
 endmodule

@@ -8,8 +8,8 @@ module sbg_scanner_gen
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic flush_i,
-    input logic compressed_i,
+    input slot_set_t kill_i,
+    input slot_set_t compressed_i,
 
     // ranges from dispatch
     input  logic         range_push_i,
@@ -27,9 +27,11 @@ module sbg_scanner_gen
     input  logic         cont_ready_i,
 
     // work events
-    output logic range_done_o,
-    output logic cont_done_o,
-    output logic busy_o
+    output logic  range_done_o,
+    output slot_t range_slot_o,
+    output logic  cont_done_o,
+    output slot_t cont_slot_o,
+    output logic  busy_o
 );
 
   localparam int unsigned RangeDepth = 2;
@@ -52,7 +54,7 @@ module sbg_scanner_gen
   ) u_range_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush_i),
+      .clear_i    (1'b0),
       .in_valid_i (range_push_i),
       .in_data_i  (range_i),
       .in_ready_o (unused_range_ready),
@@ -72,11 +74,15 @@ module sbg_scanner_gen
   // compressed mode and 8 in the other.
   logic [BitmapSlots-1:0] placed;
   logic [            1:0] position;
+  logic                   compressed;
+  logic                   killed;
 
-  assign position = range_head.granule[1:0];
+  assign position   = range_head.granule[1:0];
+  assign compressed = compressed_i[range_head.slot];
+  assign killed     = kill_i[range_head.slot];
 
   always_comb begin
-    if (compressed_i) begin
+    if (compressed) begin
       placed = BitmapSlots'(range_head.bitmap) << {position, 2'b00};
       if (range_head.skip) begin
         placed = placed >> 16;
@@ -119,8 +125,8 @@ module sbg_scanner_gen
       range_mask[w] = (4'(w) >= word_low) && (4'(w) <= word_high);
     end
     if (!active_q_range.use_bitmap) begin
-      pattern = compressed_i ? 16'hFFFF : 16'h5555;
-    end else if (compressed_i) begin
+      pattern = compressed ? 16'hFFFF : 16'h5555;
+    end else if (compressed) begin
       pattern = bits_q[WordsPerLine-1:0];
     end else begin
       pattern = '0;
@@ -131,22 +137,23 @@ module sbg_scanner_gen
     mask = range_mask & pattern;
   end
 
-  assign emit = active_q && (mask != '0);
+  assign emit = active_q && (mask != '0) && !killed;
   assign last_line = (left_q == '0);
 
-  // the last line waits for room for the continuation
-  assign step = active_q && !flush_i && (!emit || job_ready_i)
+  // the last line waits for room for the continuation, and the range of an
+  // aborting slot leaves at once
+  assign step = active_q && !killed && (!emit || job_ready_i)
              && (!last_line || !active_q_range.cont_valid || cont_in_ready);
 
-  assign range_load = range_valid && !flush_i && !active_q;
-  assign range_pop = step && last_line;
+  assign range_load = range_valid && !active_q;
+  assign range_pop  = (step && last_line) || (active_q && killed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       left_q   <= '0;
       first_q  <= 1'b0;
-    end else if (flush_i) begin
+    end else if (active_q && killed) begin
       active_q <= 1'b0;
       left_q   <= '0;
       first_q  <= 1'b0;
@@ -166,19 +173,21 @@ module sbg_scanner_gen
       bits_q <= placed;
       line_q <= range_head.first;
     end else if (step) begin
-      bits_q <= compressed_i ? (bits_q >> 16) : (bits_q >> 8);
+      bits_q <= compressed ? (bits_q >> 16) : (bits_q >> 8);
       line_q <= line_q + line_addr_t'(1);
     end
   end
 
   always_comb begin
     job_o      = '0;
+    job_o.slot = active_q_range.slot;
     job_o.line = line_q;
     job_o.mask = mask;
   end
 
-  assign job_valid_o  = emit && !flush_i;
+  assign job_valid_o  = emit;
   assign range_done_o = step && last_line && !active_q_range.cont_valid;
+  assign range_slot_o = active_q_range.slot;
 
   // ==========================================================================
   // Continuations
@@ -186,15 +195,23 @@ module sbg_scanner_gen
 
   // the kind of every queued entry is a continuation, so it is not kept
   typedef struct packed {
+    slot_t    slot;
     chunk_t   chunk;
     granule_t granule;
   } cont_t;
 
   cont_t                           cont_in;
   cont_t                           cont_head;
+  logic                            cont_head_valid;
+  logic                            cont_drop;
   logic  [$clog2(ContDepth+1)-1:0] cont_count;
 
-  assign cont_in = '{chunk: active_q_range.next_chunk, granule: active_q_range.granule};
+  assign cont_in = '{
+          slot: active_q_range.slot,
+          chunk: active_q_range.next_chunk,
+          granule: active_q_range.granule
+      };
+  assign cont_drop = cont_head_valid && kill_i[cont_head.slot];
 
   sbg_fifo #(
       .T    (cont_t),
@@ -202,25 +219,28 @@ module sbg_scanner_gen
   ) u_cont_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush_i),
+      .clear_i    (1'b0),
       .in_valid_i (step && last_line && active_q_range.cont_valid),
       .in_data_i  (cont_in),
       .in_ready_o (cont_in_ready),
-      .out_valid_o(cont_valid_o),
+      .out_valid_o(cont_head_valid),
       .out_data_o (cont_head),
-      .out_ready_i(cont_ready_i),
+      .out_ready_i(cont_ready_i || cont_drop),
       .count_o    (cont_count)
   );
 
   always_comb begin
     cont_entry_o         = '0;
     cont_entry_o.kind    = EntryContinuation;
+    cont_entry_o.slot    = cont_head.slot;
     cont_entry_o.chunk   = cont_head.chunk;
     cont_entry_o.granule = cont_head.granule;
   end
 
-  assign cont_done_o = cont_valid_o && cont_ready_i && !flush_i;
-  assign busy_o      = range_valid || cont_valid_o;
+  assign cont_valid_o = cont_head_valid && !cont_drop;
+  assign cont_done_o  = cont_valid_o && cont_ready_i;
+  assign cont_slot_o  = cont_head.slot;
+  assign busy_o       = range_valid || cont_head_valid;
 
   logic unused_bits;
   assign unused_bits = ^{cont_count, bits_q[BitmapSlots-1:WordsPerLine], unused_range_ready,
@@ -233,19 +253,19 @@ module sbg_scanner_gen
 
 `ifndef SYNTHESIS
   a_range_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    range_push_i |-> (range_count < ($bits(
       range_count
   ))'(RangeDepth)));
 
   a_job_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    (job_valid_o && !job_ready_i) |=> (job_valid_o && $stable(
       job_o
   )));
 
   a_cont_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    (cont_valid_o && !cont_ready_i) |=> (cont_valid_o && $stable(
       cont_entry_o
   )));

@@ -10,10 +10,10 @@ module sbg_scanner_list
 ) (
     input logic     clk_i,
     input logic     rst_ni,
-    input logic     flush_i,
-    // only the heap limit and mode are used here
+    input slot_set_t                 kill_i,
+    // only the heap limits and modes are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input job_ctx_t ctx_i,
+    input job_ctx_t  [NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // list line written, with the record of its read
@@ -32,6 +32,7 @@ module sbg_scanner_list
 
     // count check of the first line
     output logic            verdict_valid_o,
+    output slot_t           verdict_slot_o,
     output granule_t        verdict_granule_o,
     output logic     [15:0] verdict_granules_o,
     output seq_t            verdict_seq_o,
@@ -53,6 +54,7 @@ module sbg_scanner_list
     output logic       release_o,
     output line_slot_t release_line_o,
     output logic       done_o,
+    output slot_t      slot_o,
     output logic       busy_o
 );
 
@@ -102,13 +104,26 @@ module sbg_scanner_list
   offset_t                       list_base;
   logic        [OffsetWidth+1:0] list_end;
   entry_t      [            3:0] read_entries;
+  logic                          compressed;
+  logic                          killed;
+  logic        [  NumSlots-1:0] end_ok;
+
+  assign compressed = ctx_i[rec_q.slot].compressed;
+  assign killed     = kill_i[rec_q.slot] && (state_q != WIdle);
+
+  // both slots' limits are compared and the slot picks the result
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      end_ok[s] = ({end_q, 2'd0} <= (OffsetWidth + 1)'(ctx_i[s].heap_limit));
+    end
+  end
 
   assign object = offset_t'({rec_q.granule, 4'd0});
   assign list_base = line_offset(rec_q.line);
   assign entry = {data_q[word_q], 2'd0};
   assign in_count = (left_q != '0);
   assign in_object = entry < {12'd0, rec_q.granules, 4'd0};
-  assign slot       = ctx_i.compressed ? ((object + offset_t'(entry)) & ~offset_t'(3))
+  assign slot       = compressed ? ((object + offset_t'(entry)) & ~offset_t'(3))
                                        : ((object + offset_t'(entry)) & ~offset_t'(7));
   assign slot_line = slot[OffsetWidth-1:6];
   assign new_group = group_q && (group_line_q != slot_line);
@@ -129,8 +144,8 @@ module sbg_scanner_list
   assign walk_step = (state_q == WWalk) && (!(in_count && in_object && new_group) || job_ready_i);
   assign granule_end = (word_q == 2'd3) || (left_q <= list_count_t'(1));
 
-  assign line_ready_o = (state_q == WIdle) && !flush_i;
-  assign read_o = (state_q inside {WCount, WRead}) && !flush_i;
+  assign line_ready_o = (state_q == WIdle);
+  assign read_o = (state_q inside {WCount, WRead}) && !killed;
   assign read_line_o = line_q;
   assign read_granule_o = (state_q == WCount) ? 2'd0 : granule_q;
 
@@ -142,8 +157,9 @@ module sbg_scanner_list
       granule_q <= '0;
       word_q    <= '0;
       ok_q      <= 1'b0;
-    end else if (flush_i) begin
-      state_q <= WIdle;
+    end else if (killed && (state_q != WRelease)) begin
+      // the line of an aborting slot goes back without its walk
+      state_q <= WRelease;
       group_q <= 1'b0;
     end else begin
       case (state_q)
@@ -166,7 +182,7 @@ module sbg_scanner_list
           state_q <= WCheck;
         end
         WCheck: begin
-          ok_q    <= ok_q && ({end_q, 2'd0} <= (OffsetWidth + 1)'(ctx_i.heap_limit));
+          ok_q    <= ok_q && end_ok[rec_q.slot];
           state_q <= WVerdict;
         end
         WVerdict: begin
@@ -228,6 +244,7 @@ module sbg_scanner_list
   always_ff @(posedge clk_i) begin
     if (line_valid_i && line_ready_o) begin
       rec_q <= '{
+          slot: line_rec_i.slot,
           granule: line_rec_i.granule,
           seq: line_rec_i.seq,
           granules: line_rec_i.granules,
@@ -248,7 +265,8 @@ module sbg_scanner_list
   // Outputs
   // ==========================================================================
 
-  assign verdict_valid_o    = (state_q == WVerdict) && !flush_i;
+  assign verdict_valid_o    = (state_q == WVerdict) && !killed;
+  assign verdict_slot_o     = rec_q.slot;
   assign verdict_granule_o  = rec_q.granule;
   assign verdict_granules_o = rec_q.granules;
   assign verdict_seq_o      = rec_q.seq;
@@ -256,15 +274,17 @@ module sbg_scanner_list
 
   always_comb begin
     job_o      = '0;
+    job_o.slot = rec_q.slot;
     job_o.line = group_line_q;
     job_o.mask = group_mask_q;
   end
 
-  assign job_valid_o = !flush_i && (((state_q == WWalk) && in_count && in_object && new_group)
+  assign job_valid_o = !killed && (((state_q == WWalk) && in_count && in_object && new_group)
                                  || ((state_q == WFlush) && group_q));
 
   always_comb begin
     next_rec_o = '{
+        slot: rec_q.slot,
         first: 1'b0,
         granule: rec_q.granule,
         seq: rec_q.seq,
@@ -274,13 +294,14 @@ module sbg_scanner_list
     };
   end
 
-  assign next_valid_o = (state_q == WNext) && !flush_i;
+  assign next_valid_o = (state_q == WNext) && !killed;
   assign next_id_o = id_q;
 
   // the line leaves storage once its words are walked
-  assign release_o = !flush_i && (((state_q == WNext) && next_ready_i) || (state_q == WRelease));
+  assign release_o = (!killed && (state_q == WNext) && next_ready_i) || (state_q == WRelease);
   assign release_line_o = line_q;
-  assign done_o = (state_q == WRelease) && !flush_i;
+  assign done_o = (state_q == WRelease);
+  assign slot_o = rec_q.slot;
   assign busy_o = (state_q != WIdle);
 
   // ==========================================================================
@@ -289,13 +310,13 @@ module sbg_scanner_list
 
 `ifndef SYNTHESIS
   a_job_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || killed)
                    (job_valid_o && !job_ready_i) |=> (job_valid_o && $stable(
       job_o
   )));
 
   a_next_in_list :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || killed)
                    next_valid_o |-> (left_q != '0));
 `endif
 

@@ -14,10 +14,12 @@ module sbg_scanner_object
 ) (
     input logic     clk_i,
     input logic     rst_ni,
-    input logic     flush_i,
-    // only the heap limit, TAMS, host-virtual base and mode are used here
+    input slot_set_t                kill_i,
+    input slot_set_t                load_i,
+    input logic                     split_i,
+    // only the heap limits, TAMS, host-virtual bases and modes are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input job_ctx_t ctx_i,
+    input job_ctx_t  [NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // header lines written
@@ -31,6 +33,7 @@ module sbg_scanner_object
 
     // list checks from the walker
     input  logic            verdict_valid_i,
+    input  slot_t           verdict_slot_i,
     input  granule_t        verdict_granule_i,
     input  logic     [15:0] verdict_granules_i,
     input  seq_t            verdict_seq_i,
@@ -44,12 +47,18 @@ module sbg_scanner_object
 
     // descriptor fills
     output logic                            fill_req_o,
+    output slot_t                           fill_req_slot_o,
     output offset_t                         fill_req_offset_o,
     input  logic                            fill_grant_i,
     input  logic    [$clog2(FillReads)-1:0] fill_grant_idx_i,
+    input  logic                            fill_cancel_i,
+    input  logic    [$clog2(FillReads)-1:0] fill_cancel_idx_i,
     input  logic                            fill_valid_i,
+    input  logic                            fill_ok_i,
     input  logic    [$clog2(FillReads)-1:0] fill_idx_i,
     input  rd_rsp_t                         fill_rsp_i,
+    input  logic    [$clog2(FillReads)-1:0] fault_idx_i,
+    output offset_t                         fault_offset_o,
 
     // dispatch
     output logic              release_o,
@@ -66,12 +75,15 @@ module sbg_scanner_object
     output list_start_t       list_o,
     output logic        [1:0] work_inc_o,
     output logic              work_dec_o,
+    output slot_t             work_slot_o,
 
     // clears, live adds and bad references
     output logic            clear_valid_o,
+    output slot_t           clear_slot_o,
     output granule_t        clear_granule_o,
     input  logic            clear_ready_i,
     output logic            live_add_valid_o,
+    output slot_t           live_add_slot_o,
     output region_t         live_add_region_o,
     output logic     [35:0] live_add_bytes_o,
     output logic            live_add_ok_o,
@@ -79,6 +91,7 @@ module sbg_scanner_object
     input  seq_t            alloc_seq_i,
     input  logic     [ 2:0] alloc_pending_i,
     output logic            bad_valid_o,
+    output slot_t           bad_slot_o,
     output ref_t            bad_ref_o,
 
     output logic busy_o
@@ -93,7 +106,7 @@ module sbg_scanner_object
   localparam int unsigned ChunkLog2 = $clog2(ChunkSlots);
   localparam int unsigned ElemWidth = 33;
   localparam int unsigned IndexWidth = $clog2(DescEntries);
-  localparam int unsigned TagLsb = 4 + IndexWidth;
+  localparam int unsigned TagLsb = 4 + IndexWidth - 1;
   localparam int unsigned TagBits = OffsetWidth - TagLsb;
   localparam int unsigned AddDepth = 2;
   localparam int unsigned ClearDepth = 2;
@@ -136,6 +149,18 @@ module sbg_scanner_object
     logic [31:0] length;
   } park_rec_t;
 
+  typedef logic [IndexWidth-1:0] index_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // cache index of a descriptor under the present rule, as the cache forms it
+  function automatic index_t index_of(logic split, slot_t slot, desc_ref_t desc);
+    if (split) begin
+      return {slot, desc.offset[4+:IndexWidth-1]};
+    end
+    return desc.offset[4+:IndexWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   typedef enum logic [1:0] {
     ParkFree  = 2'd0,
     ParkNeed  = 2'd1,
@@ -143,8 +168,13 @@ module sbg_scanner_object
     ParkReady = 2'd3
   } park_e;
 
-  logic [1:0] slot_log2;
-  assign slot_log2 = ctx_i.compressed ? 2'd2 : 2'd3;
+  slot_set_t compressed;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      compressed[s] = ctx_i[s].compressed;
+    end
+  end
 
   // ==========================================================================
   // Input select and admission
@@ -192,7 +222,7 @@ module sbg_scanner_object
   // the live-add and clear queues, because a walker holding a list line could
   // otherwise wait on parked objects whose fills wait for that line's storage.
   assign may_park = credit_t'(stage_valid[0]) + credit_t'(stage_valid[1]);
-  assign admit_common = !flush_i && (add_free > in_flight) && (clear_free > in_flight);
+  assign admit_common = (add_free > in_flight) && (clear_free > in_flight);
   assign admit_ok     = admit_common && ((park_free + credit_t'(park_ready_any)) > may_park)
                      && (range_free_i > in_flight) && (list_free_i > in_flight)
                      && (job_free_i > in_flight);
@@ -213,6 +243,7 @@ module sbg_scanner_object
       s0_obj.length = park_obj_q[park_ready_idx].length;
     end else if (take_verdict) begin
       s0_obj.source        = verdict_ok_i ? ObjListOk : ObjListBad;
+      s0_obj.entry.slot    = verdict_slot_i;
       s0_obj.entry.granule = verdict_granule_i;
       s0_obj.length[15:0]  = verdict_granules_i;
       s0_obj.entry.seq     = verdict_seq_i;
@@ -234,6 +265,7 @@ module sbg_scanner_object
   logic                     fill_pending;
   logic                     wake;
   logic    [IndexWidth-1:0] wake_index;
+  logic    [ParkWidth-1:0]  need_idx;
 
   logic                     s1_valid_q;
   obj_in_t                  s1_obj_q;
@@ -248,20 +280,29 @@ module sbg_scanner_object
   ) u_desc (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .clear_i            (flush_i),
+      .load_i             (load_i),
+      .split_i            (split_i),
       .lookup_i           (s0_valid && (s0_obj.source inside {ObjHeader, ObjWoken})),
+      .lookup_slot_i      (s0_obj.entry.slot),
       .lookup_offset_i    (offset_t'({s0_obj.desc.offset, 4'd0})),
       .lookup_valid_o     (desc_valid),
       .lookup_collide_o   (desc_collide),
       .lookup_data_o      (desc_data),
       .fill_start_i       (fill_grant_i),
       .fill_start_idx_i   (fill_grant_idx_i),
+      .fill_start_slot_i  (fill_req_slot_o),
       .fill_start_offset_i(fill_req_offset_o),
+      .fill_cancel_i      (fill_cancel_i),
+      .fill_cancel_idx_i  (fill_cancel_idx_i),
+      .query_slot_i       (fill_req_slot_o),
       .query_offset_i     (fill_req_offset_o),
       .query_pending_o    (fill_pending),
       .fill_valid_i       (fill_valid_i),
+      .fill_ok_i          (fill_ok_i),
       .fill_idx_i         (fill_idx_i),
       .fill_rsp_i         (fill_rsp_i),
+      .fault_idx_i        (fault_idx_i),
+      .fault_offset_o     (fault_offset_o),
       .wake_o             (wake),
       .wake_index_o       (wake_index)
   );
@@ -301,11 +342,20 @@ module sbg_scanner_object
           word1: desc_data[63:0]
       };
 
+  // both slots' limits are compared and the slot picks the result
+  logic [NumSlots-1:0] s1_in_heap;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      s1_in_heap[s] = ({s1_obj_q.desc.offset, 4'd0} < ctx_i[s].heap_limit);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q && !flush_i;
+      s2_valid_q <= s1_valid_q;
     end
   end
 
@@ -313,8 +363,7 @@ module sbg_scanner_object
     if (s1_valid_q) begin
       s2_obj_q <= s1_obj_q;
       s2_found_q <= desc_valid && !desc_collide;
-      s2_desc_ok_q <= !s1_obj_q.desc.misaligned
-                   && ({s1_obj_q.desc.offset, 4'd0} < ctx_i.heap_limit);
+      s2_desc_ok_q <= !s1_obj_q.desc.misaligned && s1_in_heap[s1_obj_q.entry.slot];
       s2_data_q <= s1_fields;
     end
   end
@@ -335,6 +384,9 @@ module sbg_scanner_object
   logic             cont_needed;
   elem_t            elem_end;
   logic             chunk_empty;
+  logic      [ 1:0] slot_log2;
+
+  assign slot_log2 = compressed[s2_obj_q.entry.slot] ? 2'd2 : 2'd3;
 
   always_comb begin
     hit = s2_found_q && (s2_data_q.tag == s2_obj_q.desc.offset[TagLsb+:TagBits]);
@@ -437,7 +489,7 @@ module sbg_scanner_object
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q && !flush_i && (s2_out != OutPark);
+      s3_valid_q <= s2_valid_q && ((s2_out != OutPark) || kill_i[s2_obj_q.entry.slot]);
     end
   end
 
@@ -455,15 +507,15 @@ module sbg_scanner_object
       s3_cont_q <= cont_needed;
       s3_bitmap_q <= (kind == KindInstance);
       s3_word1_q <= word1;
-      s3_bad_low_q <= {1'b0, ctx_i.heap_va_base[QuarterWidth-1:0]}
+      s3_bad_low_q <= {1'b0, ctx_i[s2_obj_q.entry.slot].heap_va_base[QuarterWidth-1:0]}
                     + {1'b0, s2_object[QuarterWidth-1:0]};
-      s3_bad_mid_q <= {1'b0, ctx_i.heap_va_base[HalfWidth-1:QuarterWidth]}
+      s3_bad_mid_q <= {1'b0, ctx_i[s2_obj_q.entry.slot].heap_va_base[HalfWidth-1:QuarterWidth]}
                     + {1'b0, s2_object[HalfWidth-1:QuarterWidth]};
       s3_rel_end_q <= rel_end[SizeWidth-1:2];
       // the first slot of a chunk, in units of 2^ChunkShift bytes
       if (kind == KindInstance) begin
         s3_rel_first_q <= '0;
-      end else if (ctx_i.compressed) begin
+      end else if (compressed[s2_obj_q.entry.slot]) begin
         s3_rel_first_q <= {1'b0, s2_obj_q.entry.chunk};
       end else begin
         s3_rel_first_q <= {s2_obj_q.entry.chunk, 1'b0};
@@ -497,9 +549,19 @@ module sbg_scanner_object
   assign s3_first  = s3_object + offset_t'({s3_rel_first_q, ChunkShift'(0)})
                    + (s3_bitmap_q ? offset_t'(0) : offset_t'(ArrayDataOffset));
   assign s3_last = s3_object + offset_t'({s3_rel_end_q, 2'd0}) - offset_t'(1);
-  assign above_tams = {s3_end_q, 4'd0} > ctx_i.tams;
+  logic [NumSlots-1:0] s3_above;
+  logic [NumSlots-1:0] s3_list_in_heap;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      s3_above[s]        = {s3_end_q, 4'd0} > ctx_i[s].tams;
+      s3_list_in_heap[s] = s3_word1_q[OffsetWidth-1:0] < ctx_i[s].heap_limit;
+    end
+  end
+
+  assign above_tams = s3_above[s3_obj_q.entry.slot];
   assign list_ok    = (s3_word1_q[63:OffsetWidth] == '0) && (s3_word1_q[5:0] == '0)
-                   && (s3_word1_q[OffsetWidth-1:0] < ctx_i.heap_limit);
+                   && s3_list_in_heap[s3_obj_q.entry.slot];
 
   always_comb begin
     s3_out = s3_out_q;
@@ -518,7 +580,7 @@ module sbg_scanner_object
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
     end else begin
-      s4_valid_q <= s3_valid_q && !flush_i;
+      s4_valid_q <= s3_valid_q;
     end
   end
 
@@ -566,10 +628,13 @@ module sbg_scanner_object
   assign s4_word_high = (s4_last_q[OffsetWidth-1:6] == s4_first_q[OffsetWidth-1:6])
                       ? s4_last_q[5:2] : 4'd15;
 
+  logic s4_compressed;
+  assign s4_compressed = compressed[s4_obj_q.entry.slot];
+
   always_comb begin
     s4_bitmap_words = '0;
     for (int i = 0; i < 8; i++) begin
-      if (ctx_i.compressed) begin
+      if (s4_compressed) begin
         s4_bitmap_words[2*i]   = s4_word1_q[2*i];
         s4_bitmap_words[2*i+1] = s4_word1_q[2*i+1];
       end else begin
@@ -579,7 +644,7 @@ module sbg_scanner_object
     if (s4_bitmap_q) begin
       s4_pattern = word_mask_t'(s4_bitmap_words << {s4_position, 2'b00});
     end else begin
-      s4_pattern = ctx_i.compressed ? 16'hFFFF : 16'h5555;
+      s4_pattern = s4_compressed ? 16'hFFFF : 16'h5555;
     end
     for (int w = 0; w < WordsPerLine; w++) begin
       s4_head_mask[w] = s4_pattern[w] && (4'(w) >= {s4_first_q[5:4], 2'd0})
@@ -591,7 +656,7 @@ module sbg_scanner_object
     if (!rst_ni) begin
       s5_valid_q <= 1'b0;
     end else begin
-      s5_valid_q <= s4_valid_q && !flush_i;
+      s5_valid_q <= s4_valid_q;
     end
   end
 
@@ -613,6 +678,7 @@ module sbg_scanner_object
   assign stage_valid = {s5_valid_q, s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
 
   logic       dispatch;
+  logic       squash;
   logic       is_object;
   line_addr_t header_addr;
   line_addr_t first_addr;
@@ -624,7 +690,9 @@ module sbg_scanner_object
   logic       park_push;
   offset_t    s5_object;
 
-  assign dispatch = s5_valid_q && !flush_i;
+  // an object of an aborting slot only gives its line and read id back
+  assign dispatch = s5_valid_q && !kill_i[s5_obj_q.entry.slot];
+  assign squash   = s5_valid_q && kill_i[s5_obj_q.entry.slot];
   assign s5_object = offset_t'({s5_obj_q.entry.granule, 4'd0});
   assign is_object = !s5_obj_q.entry.continuation;
   assign header_addr = line_addr_t'(s5_obj_q.entry.granule >> 2);
@@ -635,6 +703,7 @@ module sbg_scanner_object
 
   always_comb begin
     range_o            = '0;
+    range_o.slot       = s5_obj_q.entry.slot;
     range_o.first      = header_used ? first_addr + line_addr_t'(1) : first_addr;
     range_o.lines      = span_t'(s5_last_q[OffsetWidth-1:6] - range_o.first);
     range_o.word_first = header_used ? 2'd0 : s5_first_q[5:4];
@@ -647,6 +716,7 @@ module sbg_scanner_object
     range_o.next_chunk = s5_obj_q.entry.chunk + chunk_t'(1);
 
     list_o             = '0;
+    list_o.slot        = s5_obj_q.entry.slot;
     list_o.granule     = s5_obj_q.entry.granule;
     list_o.seq         = s5_obj_q.entry.seq;
     list_o.granules    = s5_size_q[19:4];
@@ -660,7 +730,7 @@ module sbg_scanner_object
   assign list_push_o = dispatch && (s5_out_q == OutList);
   assign clear_push = dispatch && (s5_out_q inside {OutBad, OutAddBad});
   // a miss parks from stage 2 and goes no further
-  assign park_push = s2_valid_q && !flush_i && (s2_out == OutPark);
+  assign park_push = s2_valid_q && !kill_i[s2_obj_q.entry.slot] && (s2_out == OutPark);
   assign park_release_o = park_push && s2_obj_q.line_valid;
   assign park_release_line_o = s2_obj_q.line;
   assign park_release_id_o = s2_obj_q.id;
@@ -668,21 +738,22 @@ module sbg_scanner_object
                                                                    OutAddOk, OutAddBad});
   assign add_ok = s5_out_q inside {OutScan, OutNone, OutAddOk};
 
-  assign release_o = dispatch && s5_obj_q.line_valid && !header_used;
+  assign release_o = (dispatch && !header_used || squash) && s5_obj_q.line_valid;
   assign release_line_o = s5_obj_q.line;
   assign release_id_o = s5_obj_q.id;
 
   assign work_inc_o = 2'(job_push_o) + 2'(range_push_o || list_push_o || clear_push);
   assign work_dec_o = dispatch && !is_object && (s5_out_q inside {OutScan, OutNone, OutList,
                                                                   OutBad});
+  assign work_slot_o = s5_obj_q.entry.slot;
 
   // ==========================================================================
   // Parked objects
   // ==========================================================================
 
   logic [ParkWidth-1:0] park_free_idx;
-  logic [ParkWidth-1:0] need_idx;
   logic                 need_any;
+  logic [ParkWidth-1:0] park_fill_q[Parks];
 
   always_comb begin
     park_free_idx = '0;
@@ -692,41 +763,52 @@ module sbg_scanner_object
       if (park_state_q[p] == ParkFree) begin
         park_free_idx = ParkWidth'(p);
       end
-      if (park_state_q[p] == ParkNeed) begin
+      if ((park_state_q[p] == ParkNeed) && !kill_i[park_obj_q[p].entry.slot]) begin
         need_any = 1'b1;
         need_idx = ParkWidth'(p);
       end
     end
   end
 
-  // a fill is asked for only while no fill of the same index is out
+  // A fill is asked for only while no fill of the same index is out. A fill
+  // wakes the object that asked for it, whatever the index rule has become,
+  // and every object waiting on the index that it wrote.
   assign fill_req_offset_o = {park_obj_q[need_idx].desc.offset, 4'd0};
-  assign fill_req_o        = need_any && !fill_pending && !flush_i;
+  assign fill_req_slot_o   = park_obj_q[need_idx].entry.slot;
+  assign fill_req_o        = need_any && !fill_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int p = 0; p < Parks; p++) begin
         park_state_q[p] <= ParkFree;
-      end
-    end else if (flush_i) begin
-      for (int p = 0; p < Parks; p++) begin
-        park_state_q[p] <= ParkFree;
+        park_fill_q[p]  <= '0;
       end
     end else begin
       for (int p = 0; p < Parks; p++) begin
         if (wake && (park_state_q[p] inside {ParkNeed, ParkWait})
-            && (park_obj_q[p].desc.offset[4+:IndexWidth] == wake_index)) begin
+            && (index_of(split_i, park_obj_q[p].entry.slot, park_obj_q[p].desc) == wake_index)) begin
+          park_state_q[p] <= ParkReady;
+        end
+        if (wake && (park_state_q[p] == ParkWait)
+            && (park_fill_q[p] == ParkWidth'(fill_idx_i))) begin
           park_state_q[p] <= ParkReady;
         end
       end
       if (fill_req_o && fill_grant_i) begin
         park_state_q[need_idx] <= ParkWait;
+        park_fill_q[need_idx]  <= ParkWidth'(fill_grant_idx_i);
       end
       if (take_park) begin
         park_state_q[park_ready_idx] <= ParkFree;
       end
       if (park_push) begin
         park_state_q[park_free_idx] <= ParkNeed;
+      end
+      for (int p = 0; p < Parks; p++) begin
+        if (kill_i[park_obj_q[p].entry.slot] && (park_state_q[p] != ParkFree)
+            && !(take_park && (park_ready_idx == ParkWidth'(p)))) begin
+          park_state_q[p] <= ParkFree;
+        end
       end
     end
   end
@@ -746,6 +828,7 @@ module sbg_scanner_object
   // ==========================================================================
 
   typedef struct packed {
+    slot_t                slot;
     region_t              region;
     logic [SizeWidth-1:4] bytes;
     logic                 ok;
@@ -756,6 +839,7 @@ module sbg_scanner_object
   logic                                 add_head_valid;
   logic                                 add_shown_q;
   logic                                 add_allowed;
+  logic                                 add_drop;
   logic                                 unused_ready_1;
   logic                                 unused_ready_2;
 
@@ -768,10 +852,11 @@ module sbg_scanner_object
   ) u_add_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clear_i(flush_i),
+      .clear_i(1'b0),
       .in_valid_i(add_push),
       .in_data_i(
       '{
+          slot: s5_obj_q.entry.slot,
           region: s5_obj_q.entry.granule[GranuleWidth-1-:RegionWidth],
           bytes: add_ok ? s5_size_q : '0,
           ok: add_ok,
@@ -781,7 +866,7 @@ module sbg_scanner_object
       .in_ready_o(unused_ready_1),
       .out_valid_o(add_head_valid),
       .out_data_o(add_out),
-      .out_ready_i(live_add_valid_o && live_add_ready_i),
+      .out_ready_i(live_add_valid_o && live_add_ready_i || add_drop),
       .count_o(add_count)
   );
 
@@ -789,7 +874,8 @@ module sbg_scanner_object
   // queued: the queued allocations are the objects numbered from alloc_seq_i
   // on. A number that has wrapped can only delay an add. Once shown it is held.
   assign add_allowed      = (seq_t'(add_out.seq - alloc_seq_i) >= seq_t'(alloc_pending_i));
-  assign live_add_valid_o = add_head_valid && (add_shown_q || add_allowed) && !flush_i;
+  assign add_drop         = add_head_valid && kill_i[add_out.slot];
+  assign live_add_valid_o = add_head_valid && (add_shown_q || add_allowed) && !add_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -799,26 +885,41 @@ module sbg_scanner_object
     end
   end
 
+  assign live_add_slot_o   = add_out.slot;
   assign live_add_region_o = add_out.region;
   assign live_add_bytes_o  = {add_out.bytes, 4'd0};
   assign live_add_ok_o     = add_out.ok;
   assign add_free          = credit_t'(AddDepth) - credit_t'(add_count);
 
+  typedef struct packed {
+    slot_t    slot;
+    granule_t granule;
+  } clear_item_t;
+
+  clear_item_t clear_out;
+  logic        clear_head_valid;
+  logic        clear_drop;
+
   sbg_fifo #(
-      .T    (granule_t),
+      .T    (clear_item_t),
       .Depth(ClearDepth)
   ) u_clear_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush_i),
+      .clear_i    (1'b0),
       .in_valid_i (clear_push),
-      .in_data_i  (s5_obj_q.entry.granule),
+      .in_data_i  ('{slot: s5_obj_q.entry.slot, granule: s5_obj_q.entry.granule}),
       .in_ready_o (unused_ready_2),
-      .out_valid_o(clear_valid_o),
-      .out_data_o (clear_granule_o),
-      .out_ready_i(clear_ready_i),
+      .out_valid_o(clear_head_valid),
+      .out_data_o (clear_out),
+      .out_ready_i(clear_ready_i || clear_drop),
       .count_o    (clear_count)
   );
+
+  assign clear_drop      = clear_head_valid && kill_i[clear_out.slot];
+  assign clear_valid_o   = clear_head_valid && !clear_drop;
+  assign clear_slot_o    = clear_out.slot;
+  assign clear_granule_o = clear_out.granule;
 
   assign clear_free = credit_t'(ClearDepth) - credit_t'(clear_count);
 
@@ -832,11 +933,12 @@ module sbg_scanner_object
 
   always_ff @(posedge clk_i) begin
     if (clear_push) begin
-      if (ctx_i.compressed) begin
+      bad_slot_o <= s5_obj_q.entry.slot;
+      if (compressed[s5_obj_q.entry.slot]) begin
         bad_ref_o <= ref_t'(s5_object) >> 3;
       end else begin
         bad_ref_o <= {
-          ctx_i.heap_va_base[63:HalfWidth]
+          ctx_i[s5_obj_q.entry.slot].heap_va_base[63:HalfWidth]
               + HalfWidth'(s5_object[OffsetWidth-1:HalfWidth])
               + HalfWidth'(s5_bad_lo_q[HalfWidth]),
           s5_bad_lo_q[HalfWidth-1:0]
@@ -846,7 +948,7 @@ module sbg_scanner_object
   end
 
   always_comb begin
-    busy_o = (stage_valid != '0) || bad_valid_o;
+    busy_o = (stage_valid != '0) || bad_valid_o || clear_head_valid || add_head_valid;
     for (int p = 0; p < Parks; p++) begin
       busy_o = busy_o || (park_state_q[p] != ParkFree);
     end
@@ -862,39 +964,39 @@ module sbg_scanner_object
 
 `ifndef SYNTHESIS
   a_add_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    add_push |-> (add_count < ($bits(
       add_count
   ))'(AddDepth)));
 
   a_clear_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    clear_push |-> (clear_count < ($bits(
       clear_count
   ))'(ClearDepth)));
 
   a_park_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    park_push |-> (park_state_q[park_free_idx] == ParkFree));
 
   a_one_input :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {take_park, take_verdict, take_header}
   ));
 
   a_range_span :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    range_push_o |-> ({s5_last_q, 2'd3} >= {s5_first_q, 4'd0})
                                     && ((s5_last_q[OffsetWidth-1:6] - first_addr) < 34));
 
   a_clear_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    (clear_valid_o && !clear_ready_i) |=> (clear_valid_o && $stable(
       clear_granule_o
   )));
 
   a_add_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    (live_add_valid_o && !live_add_ready_i) |=> (live_add_valid_o && $stable(
       add_out
   )));

@@ -29,6 +29,7 @@ package sbg_scanner_pkg;
   typedef logic [SpanLines-1:0] span_t;
   typedef logic [ListCountWidth-1:0] list_count_t;
   typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [NumSlots-1:0] slot_set_t;
 
   // --------------------------------------------------------------------------
   // Records
@@ -37,6 +38,7 @@ package sbg_scanner_pkg;
   // popped entry, kept by its header read id, with the count of object
   // entries popped before it
   typedef struct packed {
+    slot_t    slot;
     logic     continuation;
     granule_t granule;
     chunk_t   chunk;
@@ -70,6 +72,7 @@ package sbg_scanner_pkg;
 
   // slot range handed to the line generator
   typedef struct packed {
+    slot_t       slot;
     line_addr_t  first;
     span_t       lines;
     logic [3:2]  word_first;
@@ -84,6 +87,7 @@ package sbg_scanner_pkg;
 
   // offset list read, kept by its fill or list read id
   typedef struct packed {
+    slot_t       slot;
     logic        first;
     granule_t    granule;
     seq_t        seq;
@@ -94,6 +98,7 @@ package sbg_scanner_pkg;
 
   // offset list start, before its first line is read
   typedef struct packed {
+    slot_t       slot;
     granule_t    granule;
     seq_t        seq;
     logic [15:0] granules;
@@ -102,12 +107,14 @@ package sbg_scanner_pkg;
 
   // one line of slots to read
   typedef struct packed {
+    slot_t      slot;
     line_addr_t line;
     word_mask_t mask;
   } slot_job_t;
 
   // read request before translation, a line or the half line in bit 5
   typedef struct packed {
+    slot_t      slot;
     line_addr_t addr;
     logic       half;
     logic       line;

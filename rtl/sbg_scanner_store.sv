@@ -16,8 +16,8 @@ module sbg_scanner_store
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic flush_i,
-    input logic compressed_i,
+    input slot_set_t kill_i,
+    input slot_set_t compressed_i,
 
     // read data and room per read kind
     input  logic                       rsp_valid_i,
@@ -31,9 +31,14 @@ module sbg_scanner_store
     input read_idx_t  slot_issue_idx_i,
     input word_mask_t slot_issue_mask_i,
 
-    // descriptor fill beats
+    // descriptor fill beats, ok unless faulted or of an aborting slot
     output logic      fill_valid_o,
+    output logic      fill_ok_o,
     output read_idx_t fill_idx_o,
+
+    // list reads dropped as they arrive
+    output logic      list_drop_o,
+    output read_idx_t list_drop_idx_o,
 
     // header lines written
     output logic              header_valid_o,
@@ -77,10 +82,11 @@ module sbg_scanner_store
     output logic [  SlotReads-1:0] slot_free_o,
 
     // slot values
-    output logic ref_valid_o,
-    output ref_t ref_o,
-    input  logic ref_ready_i,
-    output logic slot_done_o,
+    output logic  ref_valid_o,
+    output slot_t ref_slot_o,
+    output ref_t  ref_o,
+    input  logic  ref_ready_i,
+    output logic  slot_done_o,
 
     // lines and jobs held, for work accounting
     output logic busy_o
@@ -120,6 +126,7 @@ module sbg_scanner_store
   } header_job_t;
 
   typedef struct packed {
+    slot_t      slot;
     line_slot_t line;
     logic       header;
   } extract_job_t;
@@ -146,9 +153,20 @@ module sbg_scanner_store
   line_slot_t       beat_line_q;
   line_slot_t       beat_line;
 
-  assign rsp_kind = scan_read_e'(rsp_i.id[ScanKindLsb+:2]);
-  assign rsp_idx  = read_idx_t'(rsp_i.id);
-  assign rsp_take = rsp_valid_i && !flush_i;
+  // A line's fate is set by its first beat. A faulted beat, or a beat of an
+  // aborting slot, is taken without room and goes no further, and the last
+  // beat of such a read frees its id.
+  logic rsp_fault;
+  logic rsp_drop;
+  logic keep_q;
+  logic drop_last;
+
+  assign rsp_kind  = scan_read_e'(rsp_i.id[ScanKindLsb+:2]);
+  assign rsp_idx   = read_idx_t'(rsp_i.id);
+  assign rsp_fault = rsp_i.err || rsp_i.poison || kill_i[rsp_i.slot];
+  assign rsp_drop  = rsp_i.beat ? !keep_q : rsp_fault;
+  assign rsp_take  = rsp_valid_i && !rsp_drop;
+  assign drop_last = rsp_valid_i && rsp_drop && rsp_i.last && !rsp_fill;
   // only the lowest fill ids can carry a list line
   always_comb begin
     rsp_fill = (rsp_kind == ScanReadFill);
@@ -188,12 +206,14 @@ module sbg_scanner_store
     end
   end
 
-  // the read id of every stored line, which also gives its kind
-  read_idx_t line_id_q[Lines];
+  // the read id and slot of every stored line, the id also giving its kind
+  read_idx_t line_id_q   [Lines];
+  slot_t     line_owner_q[Lines];
 
   always_ff @(posedge clk_i) begin
     if (rsp_line_first) begin
-      line_id_q[alloc_line] <= rsp_idx;
+      line_id_q[alloc_line]    <= rsp_idx;
+      line_owner_q[alloc_line] <= rsp_i.slot;
     end
   end
 
@@ -210,19 +230,23 @@ module sbg_scanner_store
     if (!rst_ni) begin
       free_q      <= '1;
       beat_line_q <= '0;
-    end else if (flush_i) begin
-      free_q      <= '1;
-      beat_line_q <= '0;
+      keep_q      <= 1'b0;
     end else begin
       free_q <= (free_q & ~alloc_set) | release_set;
       if (rsp_line_first) begin
         beat_line_q <= alloc_line;
       end
+      if (rsp_valid_i && !rsp_i.beat) begin
+        keep_q <= !rsp_fault;
+      end
     end
   end
 
-  assign fill_valid_o = rsp_take && rsp_fill;
-  assign fill_idx_o   = rsp_idx;
+  assign fill_valid_o    = rsp_valid_i && rsp_fill;
+  assign fill_ok_o       = !rsp_fault;
+  assign fill_idx_o      = rsp_idx;
+  assign list_drop_o     = drop_last && (rsp_kind == ScanReadFill);
+  assign list_drop_idx_o = rsp_idx;
 
   // ==========================================================================
   // Room per read kind
@@ -252,8 +276,6 @@ module sbg_scanner_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_o <= '0;
-    end else if (flush_i) begin
       room_o <= '0;
     end else begin
       room_o[ScanReadHeader] <= buffer_clear && header_line_free;
@@ -302,7 +324,7 @@ module sbg_scanner_store
   granule_data_t write_data;
 
   assign buffer_push  = rsp_take && !rsp_fill;
-  assign buffer_write = (buffer_count_q != '0) && !flush_i;
+  assign buffer_write = (buffer_count_q != '0);
   assign direct_write = buffer_push && (buffer_count_q == '0);
   assign ram_we       = buffer_write || direct_write;
 
@@ -319,8 +341,6 @@ module sbg_scanner_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_count_q <= '0;
-    end else if (flush_i) begin
       buffer_count_q <= '0;
     end else if (buffer_push) begin
       buffer_count_q <= (buffer_count_q == '0) ? 2'd1 : 2'd2;
@@ -370,7 +390,7 @@ module sbg_scanner_store
   ) u_header_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush_i),
+      .clear_i    (1'b0),
       .in_valid_i (written_q && (written_kind == ScanReadHeader)),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_1),
@@ -407,7 +427,7 @@ module sbg_scanner_store
   ) u_list_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush_i),
+      .clear_i    (1'b0),
       .in_valid_i (written_q && (written_kind == ScanReadFill)),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_2),
@@ -440,7 +460,7 @@ module sbg_scanner_store
   ) u_slot_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush_i),
+      .clear_i    (1'b0),
       .in_valid_i (written_q && (written_kind == ScanReadSlot)),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_3),
@@ -461,7 +481,7 @@ module sbg_scanner_store
   ) u_header_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush_i),
+      .clear_i    (1'b0),
       .in_valid_i (job_valid_i),
       .in_data_i  ('{line: job_line_i, mask: job_mask_i}),
       .in_ready_o (unused_ready_4),
@@ -485,8 +505,9 @@ module sbg_scanner_store
   } extract_e;
 
   typedef struct packed {
-    ref_t value;
-    logic last;
+    slot_t slot;
+    ref_t  value;
+    logic  last;
   } ref_item_t;
 
   extract_e            ex_state_q;
@@ -514,14 +535,26 @@ module sbg_scanner_store
 
   word_mask_t          slot_job_mask;
 
+  logic ex_killed;
+  logic ex_compressed;
+  logic job_killed;
+
   assign slot_job_mask = slot_mask_q[slot_read_t'(line_id_q[slot_job_head])];
-  assign slot_job_full = '{line: slot_job_head, header: 1'b0};
-  assign header_job_full = '{line: header_job_head.line, header: 1'b1};
+  assign slot_job_full = '{slot: line_owner_q[slot_job_head], line: slot_job_head, header: 1'b0};
+  assign header_job_full = '{
+          slot: line_owner_q[header_job_head.line],
+          line: header_job_head.line,
+          header: 1'b1
+      };
   assign ex_id = line_id_q[ex_job_q.line];
+  assign ex_killed = kill_i[ex_job_q.slot] && (ex_state_q != ExIdle);
+  assign ex_compressed = compressed_i[ex_job_q.slot];
 
   assign ex_pick_header = header_job_valid && (!slot_job_valid || ex_turn_q);
-  assign header_job_take = (ex_state_q == ExIdle) && ex_pick_header && !flush_i;
-  assign slot_job_take = (ex_state_q == ExIdle) && !ex_pick_header && slot_job_valid && !flush_i;
+  assign header_job_take = (ex_state_q == ExIdle) && ex_pick_header;
+  assign slot_job_take = (ex_state_q == ExIdle) && !ex_pick_header && slot_job_valid;
+  // a job of an aborting slot only gives its line back
+  assign job_killed = header_job_take ? kill_i[header_job_full.slot] : kill_i[slot_job_full.slot];
 
   always_comb begin
     ex_granule = 2'd3;
@@ -541,14 +574,14 @@ module sbg_scanner_store
   end
 
   always_comb begin
-    ref_in.value = compressed_i ? ref_t'(ex_data_q[32*ex_word+:32])
-                                : ref_t'(ex_data_q[64*ex_word[1]+:64]);
+    ref_in.slot  = ex_job_q.slot;
+    ref_in.value = ex_compressed ? ref_t'(ex_data_q[32*ex_word+:32])
+                                 : ref_t'(ex_data_q[64*ex_word[1]+:64]);
     ref_in.last = (ex_words_after == '0) && (ex_left_q == '0);
   end
 
-  assign ex_emit = (ex_state_q == ExEmit) && ref_in_ready && !flush_i;
-  assign ex_done = (ex_emit && ref_in.last)
-                || ((ex_state_q == ExFetch) && (ex_left_q == '0) && !flush_i);
+  assign ex_emit = (ex_state_q == ExEmit) && ref_in_ready && !ex_killed;
+  assign ex_done = (ex_emit && ref_in.last) || ((ex_state_q == ExFetch) && (ex_left_q == '0));
 
   // a job with an empty mask only gives its line back
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -558,8 +591,8 @@ module sbg_scanner_store
       ex_left_q  <= '0;
       ex_words_q <= '0;
       ex_turn_q  <= 1'b0;
-    end else if (flush_i) begin
-      ex_state_q <= ExIdle;
+    end else if (ex_killed && !((ex_state_q == ExFetch) && (ex_left_q == '0))) begin
+      ex_state_q <= ExFetch;
       ex_left_q  <= '0;
       ex_words_q <= '0;
     end else begin
@@ -567,7 +600,11 @@ module sbg_scanner_store
         ExIdle: begin
           if (header_job_take || slot_job_take) begin
             ex_job_q   <= header_job_take ? header_job_full : slot_job_full;
-            ex_left_q  <= header_job_take ? header_job_head.mask : slot_job_mask;
+            if (job_killed) begin
+              ex_left_q <= '0;
+            end else begin
+              ex_left_q <= header_job_take ? header_job_head.mask : slot_job_mask;
+            end
             ex_turn_q  <= !header_job_take;
             ex_state_q <= ExFetch;
           end
@@ -602,32 +639,37 @@ module sbg_scanner_store
     end
   end
 
+  logic ref_head_valid;
+  logic ref_drop;
+
   sbg_fifo #(
       .T    (ref_item_t),
       .Depth(2)
   ) u_ref_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (flush_i),
+      .clear_i    (1'b0),
       .in_valid_i (ex_emit),
       .in_data_i  (ref_in),
       .in_ready_o (ref_in_ready),
-      .out_valid_o(ref_valid_o),
+      .out_valid_o(ref_head_valid),
       .out_data_o (ref_out),
-      .out_ready_i(ref_ready_i),
+      .out_ready_i(ref_ready_i || ref_drop),
       .count_o    (ref_count)
   );
 
-  assign ref_o = ref_out.value;
-  assign slot_done_o = ref_valid_o && ref_ready_i && ref_out.last && !flush_i;
+  assign ref_drop    = ref_head_valid && kill_i[ref_out.slot];
+  assign ref_valid_o = ref_head_valid && !ref_drop;
+  assign ref_slot_o  = ref_out.slot;
+  assign ref_o       = ref_out.value;
+  assign slot_done_o = ref_valid_o && ref_ready_i && ref_out.last;
 
   // ==========================================================================
   // Line RAM, extractor ahead of the list walker
   // ==========================================================================
 
   assign ram_re = ((ex_state_q == ExFetch) && (ex_left_q != '0)) || list_read_grant_o;
-  assign list_read_grant_o = list_read_i && !((ex_state_q == ExFetch) && (ex_left_q != '0))
-                             && !flush_i;
+  assign list_read_grant_o = list_read_i && !((ex_state_q == ExFetch) && (ex_left_q != '0));
   assign ram_raddr         = list_read_grant_o ? ram_addr_t'({list_read_line_i, list_read_granule_i})
                                                : ram_addr_t'({ex_job_q.line, ex_granule});
 
@@ -673,18 +715,19 @@ module sbg_scanner_store
         slot_free_o[slot_read_t'(ex_id)] = 1'b1;
       end
     end
-    if (flush_i) begin
-      release_set   = '0;
-      header_free_o = '0;
-      slot_free_o   = '0;
+    if (drop_last && (rsp_kind == ScanReadHeader)) begin
+      header_free_o[rsp_idx] = 1'b1;
+    end
+    if (drop_last && (rsp_kind == ScanReadSlot)) begin
+      slot_free_o[slot_read_t'(rsp_idx)] = 1'b1;
     end
   end
 
-  assign busy_o = (free_q != '1) || (buffer_count_q != '0) || written_q || ref_valid_o
+  assign busy_o = (free_q != '1) || (buffer_count_q != '0) || written_q || ref_head_valid
                || (ex_state_q != ExIdle);
 
   logic unused_bits;
-  assign unused_bits = ^{rsp_i.err, rsp_i.poison, header_count, list_count, slot_job_count,
+  assign unused_bits = ^{header_count, list_count, slot_job_count,
                          ref_count, slot_issue_idx_i,
                          unused_ready_1, unused_ready_2, unused_ready_3, unused_ready_4};
 
@@ -694,55 +737,55 @@ module sbg_scanner_store
 
 `ifndef SYNTHESIS
   a_header_line_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    header_valid_o |-> (header_head < line_slot_t'(HeaderLines)));
 
   a_list_id_low :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    list_valid_o |-> ({1'b0, list_id_o} < (ReadIdxWidth + 1)'(ListReads)));
 
   a_buffer_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    buffer_push |-> (buffer_count_q <= 2'd1));
 
   a_room_buffer_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) (room_o != '0) |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (room_o != '0) |-> $past(
       buffer_clear
   ));
 
   a_line_two_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_line_first |-> !rsp_i.last);
 
   a_line_free_on_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_line_first |-> free_q[alloc_line]);
 
   a_release_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) (release_set & free_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (release_set & free_q) == '0);
 
   a_beats_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (rsp_take && !rsp_fill && rsp_i.beat) |-> $past(
       rsp_line_first
   ));
 
   a_ref_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    (ref_valid_o && !ref_ready_i) |=> (ref_valid_o && $stable(
       ref_o
   )));
 
   a_header_line_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    header_ready_i |-> !free_q[header_head]);
 
   a_job_line_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    job_valid_i |-> !free_q[job_line_i]);
 
   a_slot_line_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    slot_job_take |-> !free_q[slot_job_head]);
 
   // two held lines of one kind never carry the same read id
@@ -750,7 +793,7 @@ module sbg_scanner_store
     for (genvar b = a + 1; b < Lines; b++) begin : g_line_b
       if (kind_of(line_slot_t'(a)) == kind_of(line_slot_t'(b))) begin : g_same_kind
         a_line_id_unique :
-        assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
                          (!free_q[a] && !free_q[b]) |-> (line_id_q[a] != line_id_q[b]));
       end
     end
