@@ -21,6 +21,9 @@ module tb_scanner;
   localparam longint      ListArea         = 64'h0004_0000;
   localparam longint      ObjectArea       = 64'h0010_0000;
   localparam longint      ChunkElements    = 256;
+  localparam logic [47:0] PaBase1          = 48'h0456_7800_0000;
+  localparam logic [63:0] VaBase1          = 64'h0000_3E45_6700_0000;
+  localparam int unsigned AbortDelay       = 3;
 
   // limits and timing of the cases
   localparam int unsigned ReadCap          = 22;
@@ -40,8 +43,12 @@ module tb_scanner;
   logic                           clk = 1'b0;
   logic                           rst_n;
   job_ctx_t                       ctx;
+  job_ctx_t                       ctx1;
   logic                           job_load;
   logic                           job_abort;
+  logic                           load1;
+  logic                           abort1;
+  logic                           split;
   logic                           pop_valid;
   stack_entry_t                   pop_entry;
   logic                           pop_ready;
@@ -49,15 +56,19 @@ module tb_scanner;
   stack_entry_t                   cont_entry;
   logic                           cont_ready;
   logic                           ref_valid;
+  slot_t                          ref_slot;
   ref_t                           ref_value;
   logic                           ref_ready;
   logic                           clear_valid;
+  slot_t                          clear_slot;
   granule_t                       clear_granule;
   logic                           clear_ready;
   logic                           alloc_valid;
+  slot_t                          alloc_slot;
   region_t                        alloc_region;
   logic                           alloc_ready;
   logic                           add_valid;
+  slot_t                          add_slot;
   region_t                        add_region;
   logic        [            35:0] add_bytes;
   logic                           add_ok;
@@ -68,19 +79,22 @@ module tb_scanner;
   logic                           rd_rsp_valid;
   mem_rd_rsp_t                    rd_rsp;
   logic        [NumScanReads-1:0] rd_room;
+  addr_t                          fault_addr;
   logic                           bad_valid;
+  slot_t                          bad_slot;
   ref_t                           bad_ref;
-  work_delta_t                    work_inc;
-  work_delta_t                    work_dec;
+  work_delta_t [NumSlots-1:0]     work_inc;
+  work_delta_t [NumSlots-1:0]     work_dec;
 
   always #(ClockPeriod / 2) clk = !clk;
 
   sbg_scanner u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .ctx_i              (ctx),
-      .job_load_i         (job_load),
-      .job_abort_i        (job_abort),
+      .ctx_i              ({ctx1, ctx}),
+      .job_load_i         ({load1, job_load}),
+      .job_abort_i        ({abort1, job_abort}),
+      .split_i            (split),
       .pop_valid_i        (pop_valid),
       .pop_entry_i        (pop_entry),
       .pop_ready_o        (pop_ready),
@@ -88,15 +102,19 @@ module tb_scanner;
       .cont_entry_o       (cont_entry),
       .cont_ready_i       (cont_ready),
       .ref_valid_o        (ref_valid),
+      .ref_slot_o         (ref_slot),
       .ref_o              (ref_value),
       .ref_ready_i        (ref_ready),
       .clear_valid_o      (clear_valid),
+      .clear_slot_o       (clear_slot),
       .clear_granule_o    (clear_granule),
       .clear_ready_i      (clear_ready),
       .live_alloc_valid_o (alloc_valid),
+      .live_alloc_slot_o  (alloc_slot),
       .live_alloc_region_o(alloc_region),
       .live_alloc_ready_i (alloc_ready),
       .live_add_valid_o   (add_valid),
+      .live_add_slot_o    (add_slot),
       .live_add_region_o  (add_region),
       .live_add_bytes_o   (add_bytes),
       .live_add_ok_o      (add_ok),
@@ -107,7 +125,9 @@ module tb_scanner;
       .rd_rsp_valid_i     (rd_rsp_valid),
       .rd_rsp_i           (rd_rsp),
       .rd_room_o          (rd_room),
+      .rd_fault_addr_o    (fault_addr),
       .bad_valid_o        (bad_valid),
+      .bad_slot_o         (bad_slot),
       .bad_ref_o          (bad_ref),
       .work_inc_o         (work_inc),
       .work_dec_o         (work_dec)
@@ -131,12 +151,29 @@ module tb_scanner;
   // Heap image
   // ==========================================================================
 
-  logic [63:0] heap        [longint unsigned];
+  // one image per slot, the one in use named by cur
+  logic [63:0] heap        [NumSlots][longint unsigned];
   int unsigned slot_bytes;
+  int unsigned cur;
+
+  function automatic job_ctx_t ctx_of(int unsigned slot);
+    return (slot != 0) ? ctx1 : ctx;
+  endfunction
+
+  // scoreboard key of a value of a slot, with the slot of every key kept
+  logic key_slot[logic [63:0]];
+
+  function automatic logic [63:0] key(int unsigned slot, logic [63:0] value);
+    logic [63:0] result;
+    result = {value[63] ^ (slot != 0), value[62:0]};
+    key_slot[result] = (slot != 0);
+    return result;
+  endfunction
 
   // unwritten words read as a pattern of their own offset
   function automatic logic [63:0] read64(longint unsigned offset);
-    return heap.exists(offset) ? heap[offset] : {offset[31:0] ^ 32'hA5A5_0F0F, 32'hDEAD_0000 | 32'(offset[15:0])};
+    return heap[cur].exists(offset) ? heap[cur][offset]
+                                    : {offset[31:0] ^ 32'hA5A5_0F0F, 32'hDEAD_0000 | 32'(offset[15:0])};
   endfunction
 
   function automatic logic [31:0] read32(longint unsigned offset);
@@ -146,7 +183,7 @@ module tb_scanner;
   endfunction
 
   function automatic void write64(longint unsigned offset, logic [63:0] value);
-    heap[offset] = value;
+    heap[cur][offset] = value;
   endfunction
 
   function automatic void write32(longint unsigned offset, logic [31:0] value);
@@ -154,7 +191,7 @@ module tb_scanner;
     word = read64(offset & ~64'd7);
     if (offset[2]) word[63:32] = value;
     else word[31:0] = value;
-    heap[offset&~64'd7] = word;
+    heap[cur][offset&~64'd7] = word;
   endfunction
 
   function automatic logic [63:0] read_slot(longint unsigned offset);
@@ -168,7 +205,7 @@ module tb_scanner;
 
   // reference to a heap offset in the job's format
   function automatic ref_t make_ref(longint unsigned offset);
-    return ctx.compressed ? ref_t'(offset >> 3) : ctx.heap_va_base + offset;
+    return ctx_of(cur).compressed ? ref_t'(offset >> 3) : ctx_of(cur).heap_va_base + offset;
   endfunction
 
   // ==========================================================================
@@ -397,7 +434,9 @@ module tb_scanner;
 
   function automatic void reset_heap(logic compressed, logic wide = 1'b0);
     int unsigned pick;
-    heap.delete();
+    cur = 0;
+    heap[0].delete();
+    heap[1].delete();
     objects.delete();
     object_index.delete();
     desc_used.delete();
@@ -630,18 +669,19 @@ module tb_scanner;
   int unsigned ref_count;
   int unsigned valid_objects;
 
-  function automatic string add_key(region_t region, logic [35:0] bytes, logic ok);
-    return ok ? $sformatf("region %h, %0d bytes", region, bytes) : $sformatf("region %h, bad", region);
+  function automatic string add_key(int unsigned slot, region_t region, logic [35:0] bytes, logic ok);
+    return ok ? $sformatf("slot %0d region %h, %0d bytes", slot, region, bytes)
+              : $sformatf("slot %0d region %h, bad", slot, region);
   endfunction
 
-  function automatic logic [63:0] cont_key(logic [23:0] chunk, granule_t granule);
-    return {4'd0, chunk, granule};
+  function automatic logic [63:0] cont_key(int unsigned slot, logic [23:0] chunk, granule_t granule);
+    return key(slot, {4'd0, chunk, granule});
   endfunction
 
   function automatic void expect_slot(longint unsigned offset);
     logic [63:0] value;
     value = read_slot(offset);
-    if (value != '0) expect_refs[value]++;
+    if (value != '0) expect_refs[key(cur, value)]++;
   endfunction
 
   function automatic void expect_chunk(longint unsigned offset, logic [31:0] length, longint unsigned chunk);
@@ -651,7 +691,7 @@ module tb_scanner;
     last  = first + ChunkElements;
     if (last > longint'(length)) last = longint'(length);
     for (longint unsigned k = first; k < last; k++) expect_slot(offset + 16 + k * slot_bytes);
-    if (longint'(length) > last) expect_conts[cont_key(24'(chunk + 1), granule_t'(offset >> 4))]++;
+    if (longint'(length) > last) expect_conts[cont_key(cur, 24'(chunk + 1), granule_t'(offset >> 4))]++;
   endfunction
 
   // the object checks and slots of the object format, for one popped object
@@ -668,7 +708,7 @@ module tb_scanner;
     obj_kind_e              kind;
     region_t                region;
 
-    limit  = longint'(ctx.heap_limit);
+    limit  = longint'(ctx_of(cur).heap_limit);
     region = region_t'(offset >> 20);
     header = read64(offset);
     length = read64(offset + 8) [31:0];
@@ -679,7 +719,7 @@ module tb_scanner;
     kind   = obj_kind_e'(word0[9:8]);
     count  = '0;
     size   = 0;
-    expect_allocs[64'(region)]++;
+    expect_allocs[key(cur, 64'(region))]++;
     if (!bad) begin
       bad = (word0[7:0] != TypeDescCode) || (kind == KindInvalid)
             || (kind == KindInstance && word0[31:16] == '0);
@@ -697,16 +737,16 @@ module tb_scanner;
         KindRefArray: size = (16 + longint'(length) * slot_bytes + 15) & ~64'd15;
         default:      size = (16 + (longint'(length) << word0[13:12]) + 15) & ~64'd15;
       endcase
-      bad = (offset + size > longint'(ctx.tams));
+      bad = (offset + size > longint'(ctx_of(cur).tams));
     end
     if (bad) begin
-      expect_clears[64'(offset >> 4)]++;
-      expect_bad[make_ref(offset)]++;
-      expect_adds[add_key(region, '0, 1'b0)]++;
+      expect_clears[key(cur, 64'(offset >> 4))]++;
+      expect_bad[key(cur, make_ref(offset))]++;
+      expect_adds[add_key(cur, region, '0, 1'b0)]++;
       return;
     end
     valid_objects++;
-    expect_adds[add_key(region, 36'(size), 1'b1)]++;
+    expect_adds[add_key(cur, region, 36'(size), 1'b1)]++;
     if (kind == KindInstance && !word0[10]) begin
       for (int unsigned i = 0; i < 64; i++) begin
         if (word1[i] && longint'(i) * slot_bytes < size) expect_slot(offset + i * slot_bytes);
@@ -724,6 +764,7 @@ module tb_scanner;
 
   function automatic void expect_entry(stack_entry_t entry);
     longint unsigned offset;
+    cur    = int'(entry.slot);
     offset = longint'(entry.granule) << 4;
     header_lines[offset&~64'd63] = 1;
     if (entry.kind == EntryObject) begin
@@ -733,6 +774,7 @@ module tb_scanner;
       cont_pops++;
       expect_chunk(offset, read32(offset + 8), longint'(entry.chunk));
     end
+    cur = 0;
   endfunction
 
   function automatic void clear_results();
@@ -764,11 +806,13 @@ module tb_scanner;
   typedef struct {
     mem_rd_req_t req;
     longint      due;
+    logic        err;
   } read_t;
 
   typedef struct {
     mem_rd_req_t req;
     longint      start;
+    logic        err;
   } line_t;
 
   read_t       stored       [$];
@@ -783,27 +827,49 @@ module tb_scanner;
   int unsigned max_latency;
   int unsigned start_gap;
   logic        hold         [NumScanReads];
+  int unsigned slot_flight  [NumSlots];
+
+  // A slot is dropped from its abort on, and the memory then delivers its
+  // reads at once, without waiting for room, as the memory unit does.
+  logic        dropped      [NumSlots];
+  int          fault_kind;
+  int unsigned fault_slot;
+  int unsigned fault_rate;
+  int unsigned faults;
+  longint      fault_at;
+  logic        fault_check  [2];
+  addr_t       fault_expect [2];
 
   function automatic void memory_clear();
     stored.delete();
     in_flight = 0;
+    for (int s = 0; s < NumSlots; s++) slot_flight[s] = 0;
     for (int i = 0; i < 64; i++) id_busy[i] = 1'b0;
   endfunction
 
-  function automatic logic [255:0] beat_data(longint unsigned offset);
-    logic [255:0] data;
+  function automatic logic [255:0] beat_data(mem_rd_req_t req, longint unsigned delta);
+    logic [255:0]    data;
+    longint unsigned offset;
+    int unsigned     keep;
+    keep   = cur;
+    cur    = int'(req.slot);
+    offset = longint'(req.addr) - longint'(ctx_of(cur).heap_pa_base) + delta;
     for (int w = 0; w < 4; w++) data[64*w+:64] = read64(offset + 8 * w);
+    cur = keep;
     return data;
   endfunction
 
   function automatic void check_request();
     longint unsigned offset;
     int unsigned     kind;
+    job_ctx_t        job;
+    job    = ctx_of(int'(rd_req.slot));
     kind   = int'(rd_req.id[5:4]);
-    offset = longint'(rd_req.addr) - longint'(ctx.heap_pa_base);
+    offset = longint'(rd_req.addr) - longint'(job.heap_pa_base);
+    if (dropped[rd_req.slot]) fail($sformatf("read %h of a dropped slot", rd_req.addr));
     if (rd_req.rng != RngHeap) fail($sformatf("read %h of range class %0d", rd_req.addr, rd_req.rng));
-    if (rd_req.addr < ctx.heap_pa_base || offset >= longint'(ctx.heap_limit)) begin
-      fail($sformatf("read %h outside the heap", rd_req.addr));
+    if (rd_req.addr < job.heap_pa_base || offset >= longint'(job.heap_limit)) begin
+      fail($sformatf("read %h outside the heap of slot %0d", rd_req.addr, rd_req.slot));
     end
     if (rd_req.line ? (rd_req.addr[5:0] != '0) : (rd_req.addr[4:0] != '0)) begin
       fail($sformatf("read %h not aligned to its size", rd_req.addr));
@@ -822,12 +888,17 @@ module tb_scanner;
     int unsigned eligible[$];
 
     if (rd_req_valid && rd_req_ready) begin
-      int latency;
+      int   latency;
+      logic err;
       check_request();
       latency = $urandom_range(min_latency, max_latency);
-      stored.push_back('{req: rd_req, due: cycle + latency});
+      err = (fault_kind == int'(rd_req.id[5:4])) && (fault_slot == int'(rd_req.slot))
+            && (faults > 0) && ($urandom_range(0, 99) < fault_rate);
+      if (err) faults--;
+      stored.push_back('{req: rd_req, due: cycle + latency, err: err});
       id_busy[rd_req.id] = 1'b1;
       in_flight++;
+      slot_flight[rd_req.slot]++;
       if (in_flight > max_in_flight) max_in_flight = in_flight;
       reads[rd_req.id[5:4]]++;
     end
@@ -835,6 +906,7 @@ module tb_scanner;
     if (rd_rsp_valid && rd_rsp.last) begin
       id_busy[rd_rsp.id] = 1'b0;
       in_flight--;
+      slot_flight[rd_rsp.slot]--;
     end
 
     // A line starts in a cycle in which its class has room and presents its
@@ -844,8 +916,17 @@ module tb_scanner;
       rd_rsp_valid <= 1'b1;
       rd_rsp.beat  <= 1'b1;
       rd_rsp.last  <= 1'b1;
-      rd_rsp.data  <= beat_data(longint'(current.req.addr) - longint'(ctx.heap_pa_base) + 32);
+      rd_rsp.slot  <= current.req.slot;
+      rd_rsp.data  <= beat_data(current.req, 32);
       return;
+    end
+
+    // a faulted read, or one of a dropped slot, goes first and needs no room
+    foreach (stored[i]) begin
+      if (dropped[stored[i].req.slot] || (stored[i].err && stored[i].due <= cycle)) begin
+        start_line(i);
+        return;
+      end
     end
 
     for (int k = 0; k < NumScanReads; k++) begin
@@ -865,18 +946,34 @@ module tb_scanner;
       k = eligible[$urandom_range(0, eligible.size() - 1)];
       foreach (stored[j]) if (stored[j].due <= cycle && stored[j].req.id[5:4] == 2'(k)) pick.push_back(j);
       i = pick[$urandom_range(0, pick.size() - 1)];
-      current = '{req: stored[i].req, start: cycle};
-      stored.delete(i);
-      delivered[k]++;
-      rd_rsp_valid  <= 1'b1;
-      rd_rsp.id     <= current.req.id;
-      rd_rsp.beat   <= 1'b0;
-      rd_rsp.last   <= !current.req.line;
-      rd_rsp.err    <= 1'b0;
-      rd_rsp.poison <= 1'b0;
-      rd_rsp.data   <= beat_data(longint'(current.req.addr) - longint'(ctx.heap_pa_base));
+      start_line(i);
     end else begin
       rd_rsp_valid <= 1'b0;
+    end
+  endfunction
+
+  // first beat of a stored read; a faulted read has err or poison on every beat
+  function automatic void start_line(int unsigned i);
+    logic poison;
+    current = '{req: stored[i].req, start: cycle, err: stored[i].err};
+    stored.delete(i);
+    delivered[current.req.id[5:4]]++;
+    poison = current.err && ($urandom_range(0, 1) != 0);
+    rd_rsp_valid  <= 1'b1;
+    rd_rsp.id     <= current.req.id;
+    rd_rsp.slot   <= current.req.slot;
+    rd_rsp.beat   <= 1'b0;
+    rd_rsp.last   <= !current.req.line;
+    rd_rsp.err    <= current.err && !poison;
+    rd_rsp.poison <= poison;
+    rd_rsp.data   <= beat_data(current.req, 0);
+    if (current.err) begin
+      $display("%s: cycle %0d, %s read %h of slot %0d delivered with %s", case_name, cycle,
+               kind_name(int'(current.req.id[5:4])), current.req.addr, current.req.slot,
+               poison ? "poison" : "an error");
+      fault_check[0]  = 1'b1;
+      fault_expect[0] = current.req.addr;
+      if (fault_at < 0) fault_at = cycle;
     end
   endfunction
 
@@ -974,6 +1071,8 @@ module tb_scanner;
   longint      work;
   logic        running;
   logic        aborted;
+  logic        two_slot;
+  int unsigned fault_seen;
   int unsigned abort_cycles;
   longint      last_progress;
   longint      first_pop;
@@ -998,14 +1097,15 @@ module tb_scanner;
 
   // valid held and payload stable until ready
   function automatic void check_channels();
-    if (held_ref && !(ref_valid && ref_value == last_ref)) fail("reference withdrawn or changed");
-    if (held_cont && !(cont_valid && cont_entry == last_cont)) fail("continuation withdrawn or changed");
-    if (held_clear && !(clear_valid && clear_granule == last_clear)) fail("clear withdrawn or changed");
-    if (held_alloc && !(alloc_valid && alloc_region == last_alloc)) fail("live allocation withdrawn or changed");
-    if (held_add && !(add_valid && {add_region, add_bytes, add_ok} == last_add_fields)) begin
+    // an item of a dropped slot may be withdrawn
+    if (held_ref && !dropped[ref_slot] && !(ref_valid && ref_value == last_ref)) fail("reference withdrawn or changed");
+    if (held_cont && !dropped[last_cont.slot] && !(cont_valid && cont_entry == last_cont)) fail("continuation withdrawn or changed");
+    if (held_clear && !dropped[clear_slot] && !(clear_valid && clear_granule == last_clear)) fail("clear withdrawn or changed");
+    if (held_alloc && !dropped[alloc_slot] && !(alloc_valid && alloc_region == last_alloc)) fail("live allocation withdrawn or changed");
+    if (held_add && !dropped[add_slot] && !(add_valid && {add_region, add_bytes, add_ok} == last_add_fields)) begin
       fail("live add withdrawn or changed");
     end
-    if (held_req && !(rd_req_valid && rd_req == last_req)) fail("read request withdrawn or changed");
+    if (held_req && !dropped[last_req.slot] && !(rd_req_valid && rd_req == last_req)) fail("read request withdrawn or changed");
     held_ref        = ref_valid && !ref_ready;
     held_cont       = cont_valid && !cont_ready;
     held_clear      = clear_valid && !clear_ready;
@@ -1037,20 +1137,48 @@ module tb_scanner;
   endfunction
 
   // outputs of a cycle into the scoreboard and the work count
+  int unsigned drop_age     [NumSlots];
+  longint      slot_work    [NumSlots];
+  int unsigned slot_pops    [NumSlots];
+  int unsigned slot_adds    [NumSlots];
+
+  // nothing of a slot leaves the scanner from the cycle after its abort
+  function automatic void check_dropped(logic valid, slot_t slot, string what);
+    if (valid && dropped[slot] && drop_age[slot] > 1) begin
+      fail($sformatf("%s of slot %0d after its abort", what, slot));
+    end
+  endfunction
+
   function automatic void capture();
-    longint      adds;
-    longint      removes;
-    logic        pop_done;
-    logic        busy;
+    longint adds;
+    longint removes;
+    logic   pop_done;
+    logic   busy;
+
+    check_dropped(ref_valid, ref_slot, "reference");
+    check_dropped(cont_valid, cont_entry.slot, "continuation");
+    check_dropped(clear_valid, clear_slot, "clear");
+    check_dropped(alloc_valid, alloc_slot, "live allocation");
+    check_dropped(add_valid, add_slot, "live add");
+    check_dropped(bad_valid, bad_slot, "bad reference");
+    check_dropped(rd_req_valid, rd_req.slot, "read");
+    for (int s = 0; s < NumSlots; s++) begin
+      if (dropped[s] && drop_age[s] > 1 && (work_inc[s] != '0 || work_dec[s] != '0)) begin
+        fail($sformatf("work counted for slot %0d after its abort", s));
+      end
+    end
 
     pop_done = pop_valid && pop_ready;
-    if (pop_done) begin
+    if (pop_done && !dropped[pop_entry.slot]) begin
       expect_entry(pop_entry);
+      slot_pops[pop_entry.slot] += (pop_entry.kind == EntryObject);
       if (first_pop < 0) first_pop = cycle;
     end
     if (ref_valid && ref_ready) begin
-      if (ctx.compressed && ref_value[63:32] != '0) fail($sformatf("compressed reference %h", ref_value));
-      if (ref_value != '0) got_refs[ref_value]++;
+      if (ctx_of(ref_slot).compressed && ref_value[63:32] != '0) begin
+        fail($sformatf("compressed reference %h", ref_value));
+      end
+      if (ref_value != '0) got_refs[key(ref_slot, ref_value)]++;
       ref_count++;
       if (follow) follow_ref(ref_value);
     end
@@ -1058,35 +1186,54 @@ module tb_scanner;
       if (cont_entry.kind != EntryContinuation || cont_entry.chunk == '0) begin
         fail($sformatf("pushed entry %h is not a continuation", cont_entry));
       end
-      got_conts[cont_key(cont_entry.chunk, cont_entry.granule)]++;
+      got_conts[cont_key(cont_entry.slot, cont_entry.chunk, cont_entry.granule)]++;
       stack.push_back(cont_entry);
     end
-    if (clear_valid && clear_ready) got_clears[64'(clear_granule)]++;
-    if (bad_valid) got_bad[bad_ref]++;
-    if (alloc_valid && alloc_ready) got_allocs[64'(alloc_region)]++;
+    if (clear_valid && clear_ready) got_clears[key(clear_slot, 64'(clear_granule))]++;
+    if (bad_valid) got_bad[key(bad_slot, bad_ref)]++;
+    if (alloc_valid && alloc_ready) got_allocs[key(alloc_slot, 64'(alloc_region))]++;
     if (add_valid && add_ready) begin
-      if (!got_allocs.exists(64'(add_region)) || adds_seen[64'(add_region)] >= got_allocs[64'(add_region)]) begin
-        fail($sformatf("live add for region %h ahead of its allocation", add_region));
+      logic [63:0] region_key;
+      region_key = key(add_slot, 64'(add_region));
+      if (!got_allocs.exists(region_key) || adds_seen[region_key] >= got_allocs[region_key]) begin
+        fail($sformatf("live add for region %h of slot %0d ahead of its allocation", add_region, add_slot));
       end
-      adds_seen[64'(add_region)]++;
-      got_adds[add_key(add_region, add_bytes, add_ok)]++;
+      adds_seen[region_key]++;
+      got_adds[add_key(add_slot, add_region, add_bytes, add_ok)]++;
       add_count++;
+      slot_adds[add_slot]++;
       last_add = cycle;
     end
 
     // A continuation held by the stack is outside the scanner, so it leaves the
-    // count when the stack takes it and comes back when it is popped.
-    adds    = longint'(pop_done) + longint'(work_inc);
-    removes = longint'(work_dec) + longint'(add_valid && add_ready) + longint'(clear_valid && clear_ready)
-              + longint'(cont_valid && cont_ready);
-    busy    = ref_valid || cont_valid || clear_valid || add_valid || bad_valid || rd_req_valid
-              || in_flight > 0;
-    if (busy && work + adds == 0) fail("work count zero while the scanner is busy");
-    work += adds - removes;
-    if (work < 0) begin
-      fail($sformatf("work count %0d", work));
-      work = 0;
+    // count when the stack takes it and comes back when it is popped. A
+    // dropped slot's count starts again at its load.
+    busy = ref_valid || cont_valid || clear_valid || add_valid || bad_valid || rd_req_valid;
+    for (int s = 0; s < NumSlots; s++) begin
+      busy = busy || (slot_flight[s] > 0 && !dropped[s]);
     end
+    adds = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      longint slot_adds_now;
+      longint slot_removes;
+      if (dropped[s]) begin
+        slot_work[s] = 0;
+        continue;
+      end
+      slot_adds_now = longint'(pop_done && pop_entry.slot == slot_t'(s)) + longint'(work_inc[s]);
+      slot_removes  = longint'(work_dec[s]) + longint'(add_valid && add_ready && add_slot == slot_t'(s))
+                    + longint'(clear_valid && clear_ready && clear_slot == slot_t'(s))
+                    + longint'(cont_valid && cont_ready && cont_entry.slot == slot_t'(s));
+      adds += slot_work[s] + slot_adds_now;
+      slot_work[s] += slot_adds_now - slot_removes;
+      if (slot_work[s] < 0) begin
+        fail($sformatf("work count %0d of slot %0d", slot_work[s], s));
+        slot_work[s] = 0;
+      end
+    end
+    if (busy && adds == 0) fail("work count zero while the scanner is busy");
+    work = slot_work[0] + slot_work[1];
+    removes = 0;
 
     if (pop_done || (ref_valid && ref_ready) || (cont_valid && cont_ready)
         || (clear_valid && clear_ready) || (alloc_valid && alloc_ready) || (add_valid && add_ready)
@@ -1095,25 +1242,59 @@ module tb_scanner;
     end
   endfunction
 
+  // the fault address of a faulted read, two cycles after its first beat is driven
+  function automatic void check_fault();
+    if (fault_check[1] && fault_addr != fault_expect[1]) begin
+      fail($sformatf("fault address %h, read issued at %h", fault_addr, fault_expect[1]));
+    end
+    if (fault_check[1]) fault_seen++;
+    fault_check[1]  = fault_check[0];
+    fault_expect[1] = fault_expect[0];
+    fault_check[0]  = 1'b0;
+  endfunction
+
+  // a faulted slot is aborted a few cycles after its first fault, as the job unit would
+  function automatic void fault_abort();
+    if (fault_at >= 0 && cycle - fault_at >= AbortDelay && !dropped[fault_slot]) begin
+      drop_slot(fault_slot);
+    end
+  endfunction
+
+  // the abort is driven after the clock edge, so the design sees it from the next one
+  function automatic void drop_slot(int unsigned slot);
+    dropped[slot]  = 1'b1;
+    drop_age[slot] = 0;
+    if (slot == 0) job_abort <= 1'b1;
+    else abort1 <= 1'b1;
+    for (int i = stack.size() - 1; i >= 0; i--) begin
+      if (int'(stack[i].slot) == slot) stack.delete(i);
+    end
+  endfunction
+
   always @(posedge clk) begin
     logic popped;
     cycle++;
     popped = pop_valid && pop_ready && rst_n;
+    for (int s = 0; s < NumSlots; s++) if (dropped[s]) drop_age[s]++;
     if (!rst_n) begin
       memory_clear();
       clear_channels();
       rd_rsp_valid <= 1'b0;
       stack_step(1'b0);
-    end else if (job_abort || job_load) begin
-      // nothing of a dropped job is delivered or counted
+    end else if ((job_abort || job_load) && !two_slot) begin
+      // Nothing of a dropped job is delivered or counted. Its reads in flight
+      // are delivered and dropped.
       if (job_abort) begin
         abort_cycles++;
         if (abort_cycles > 1 && !pop_ready) fail("pop not ready during an abort");
         if (abort_cycles > 1 && any_output()) fail("output during an abort");
+        dropped[0] = 1'b1;
+        memory_step(rd_room);
+      end else begin
+        memory_clear();
+        rd_rsp_valid <= 1'b0;
       end
-      memory_clear();
       clear_channels();
-      rd_rsp_valid <= 1'b0;
       work = 0;
       stack_step(popped);
     end else begin
@@ -1121,12 +1302,15 @@ module tb_scanner;
       abort_cycles = 0;
       if (aborted) begin
         if (any_output()) fail("output after an abort");
+        memory_step(rd_room);
         stack_step(popped);
       end else begin
         check_channels();
         capture();
+        check_fault();
         memory_step(rd_room);
         stack_step(popped);
+        fault_abort();
         if (hold_class >= 0 && cycle - hold_since > HoldGrace) check_hold_progress();
       end
       if (running && cycle - last_progress > StallLimit) begin
@@ -1179,7 +1363,35 @@ module tb_scanner;
     end
   endfunction
 
+  // the results of a dropped slot are not compared
+  function automatic void forget_slot(int unsigned slot, ref int unsigned counts[logic [63:0]]);
+    logic [63:0] keys[$];
+    foreach (counts[k]) if (key_slot.exists(k) && key_slot[k] == (slot != 0)) keys.push_back(k);
+    foreach (keys[i]) counts.delete(keys[i]);
+  endfunction
+
   function automatic void check_job();
+    for (int s = 0; s < NumSlots; s++) begin
+      if (dropped[s] && two_slot) begin
+        string names[$];
+        forget_slot(s, expect_refs);
+        forget_slot(s, got_refs);
+        forget_slot(s, expect_clears);
+        forget_slot(s, got_clears);
+        forget_slot(s, expect_bad);
+        forget_slot(s, got_bad);
+        forget_slot(s, expect_conts);
+        forget_slot(s, got_conts);
+        forget_slot(s, expect_allocs);
+        forget_slot(s, got_allocs);
+        foreach (expect_adds[k]) if (k.substr(0, 6) == $sformatf("slot %0d ", s)) names.push_back(k);
+        foreach (got_adds[k]) if (k.substr(0, 6) == $sformatf("slot %0d ", s)) names.push_back(k);
+        foreach (names[i]) begin
+          expect_adds.delete(names[i]);
+          got_adds.delete(names[i]);
+        end
+      end
+    end
     compare("slot reference", expect_refs, got_refs);
     compare("continuation", expect_conts, got_conts);
     compare("clear", expect_clears, got_clears);
@@ -1216,6 +1428,7 @@ module tb_scanner;
   function automatic void prepare_job(string name);
     case_name = name;
     clear_results();
+    key_slot.delete();
     stack.delete();
     marked.delete();
     foreach (objects[k]) begin
@@ -1233,26 +1446,72 @@ module tb_scanner;
     last_add      = 0;
     work          = 0;
     aborted       = 1'b0;
+    fault_at      = -1;
+    fault_seen    = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      dropped[s]   = 1'b0;
+      drop_age[s]  = 0;
+      slot_work[s] = 0;
+      slot_pops[s] = 0;
+      slot_adds[s] = 0;
+    end
+    // the second slot runs a copy of the job in its own image
+    if (two_slot) begin
+      foreach (objects[k]) begin
+        stack_entry_t entry;
+        entry      = object_entry(objects[k]);
+        entry.slot = 1'b1;
+        stack.insert($urandom_range(0, stack.size()), entry);
+      end
+    end
+  endfunction
+
+  // Slot 1 gets a copy of slot 0's heap at its own bases, with a new
+  // reference bitmap in every bitmap descriptor, so that a descriptor of one
+  // slot taken for the other shows up in the references.
+  function automatic void copy_heap_to_slot1();
+    ctx1              = ctx;
+    ctx1.heap_pa_base = PaBase1;
+    ctx1.heap_va_base = VaBase1;
+    heap[1]           = heap[0];
+    cur               = 1;
+    foreach (desc_used[at]) begin
+      logic [63:0] word0;
+      word0 = read64(at);
+      if (word0[9:8] == KindInstance && !word0[10]) write64(at + 8, random_bitmap());
+    end
+    cur = 0;
   endfunction
 
   task automatic load_job(string name);
     @(negedge clk);
-    stack_on = 1'b0;
+    stack_on  = 1'b0;
+    job_abort = 1'b0;
+    abort1    = 1'b0;
     @(negedge clk);
     prepare_job(name);
     $display("%s: cycle %0d, device base %h, host-virtual base %h, limit %h, TAMS %h", name, cycle,
              ctx.heap_pa_base, ctx.heap_va_base, ctx.heap_limit, ctx.tams);
-    job_load = 1'b1;
+    if (in_flight != 0) fail($sformatf("%0d reads of the last job still in flight at the load", in_flight));
+    job_abort = 1'b0;
+    abort1    = 1'b0;
+    job_load  = 1'b1;
+    load1     = two_slot;
     @(negedge clk);
     job_load      = 1'b0;
+    load1         = 1'b0;
     stack_on      = 1'b1;
     running       = 1'b1;
     last_progress = cycle;
   endtask
 
   function automatic logic job_idle();
-    return stack.size() == 0 && !pop_valid && add_count == object_pops && in_flight == 0
-           && !any_output();
+    logic idle;
+    idle = stack.size() == 0 && !pop_valid && !any_output();
+    for (int s = 0; s < NumSlots; s++) begin
+      if (!dropped[s]) idle = idle && slot_adds[s] == slot_pops[s] && slot_flight[s] == 0;
+    end
+    return idle;
   endfunction
 
   task automatic finish_job();
@@ -1335,6 +1594,24 @@ module tb_scanner;
     job_load     = 1'b0;
     job_abort    = 1'b0;
     ctx          = '0;
+    ctx1         = '0;
+    load1        = 1'b0;
+    abort1       = 1'b0;
+    split        = 1'b0;
+    two_slot     = 1'b0;
+    fault_kind   = -1;
+    fault_slot   = 0;
+    fault_rate   = 0;
+    faults       = 0;
+    fault_at     = -1;
+    fault_seen   = 0;
+    cur          = 0;
+    for (int k = 0; k < 2; k++) fault_check[k] = 1'b0;
+    for (int k = 0; k < NumSlots; k++) begin
+      dropped[k]   = 1'b0;
+      drop_age[k]  = 0;
+      slot_work[k] = 0;
+    end
     pop_valid    = 1'b0;
     pop_entry    = '0;
     rd_rsp_valid = 1'b0;
@@ -1485,6 +1762,67 @@ module tb_scanner;
     if (first_pop < 0) $display("after reset: the pop was not taken in the first cycle");
     pop_rate = 80;
     finish_job();
+
+    // Two slots: the same job in two images at once, entries of both slots
+    // interleaved on the stack, each slot's results compared on their own.
+    two_slot = 1'b1;
+    set_timing(70, 70, 80, 2, 200, 25);
+    build_mixed(1'b0, 120);
+    copy_heap_to_slot1();
+    load_job("two slots 64-bit");
+    finish_job();
+    build_mixed(1'b1, 120);
+    copy_heap_to_slot1();
+    load_job("two slots compressed");
+    finish_job();
+
+    // the index rule changes under entries of both slots sharing indexes
+    set_timing(90, 90, 100, 2, 100, 0);
+    build_thrash(1'b0, 200, 24);
+    copy_heap_to_slot1();
+    load_job("two slots split changing");
+    fork
+      begin
+        while (running) begin
+          repeat ($urandom_range(20, 300)) @(negedge clk);
+          split = !split;
+        end
+      end
+    join_none
+    finish_job();
+    split = 1'b0;
+
+    // one slot aborts while the other's lines are in flight
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      set_timing(80, 70, 80, 20, 200, 25);
+      build_mixed(slot[0], 150);
+      copy_heap_to_slot1();
+      load_job($sformatf("two slots, slot %0d aborts", slot));
+      repeat ($urandom_range(400, 1500)) @(negedge clk);
+      if (slot_flight[1 - slot] == 0) $display("%s: no read of the other slot in flight at the abort", case_name);
+      drop_slot(slot);
+      finish_job();
+    end
+
+    // a faulted read of each kind in each slot, the slot aborted after it
+    for (int unsigned kind = 0; kind < NumScanReads; kind++) begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        set_timing(80, 80, 80, 20, 150, 10);
+        if (kind == ScanReadFill) build_lists(slot[0], 60);
+        else build_mixed(slot[0], 100);
+        copy_heap_to_slot1();
+        fault_kind = int'(kind);
+        fault_slot = slot;
+        fault_rate = 20;
+        faults     = 1;
+        load_job($sformatf("two slots, %s read of slot %0d faulted", kind_name(kind), slot));
+        finish_job();
+        if (fault_seen == 0) fail("no faulted read was delivered");
+        fault_kind = -1;
+        faults     = 0;
+      end
+    end
+    two_slot = 1'b0;
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
