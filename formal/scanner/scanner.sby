@@ -1,20 +1,27 @@
-# Scanner reads lie in the heap, are aligned and never reuse an id in flight.
-# Every header and slot read id goes once through request, read, storage, use
-# and release, on the line it was given. Stored lines always find a free line
-# and room in the write buffer, and the work count never falls below zero and
-# stays above zero while the scanner holds anything. Four header ids, two fill
-# and two slot ids, 32 descriptor entries, four-element chunks and one job
-# context (64 KiB heap) in either reference mode. The memory starts a line
-# only into room, from the cycle its request is taken, and presents its beats
-# in the next two cycles.
+# Scanner reads lie in the heap of their own slot, are aligned and never
+# reuse an id in flight. Every header and slot read id goes once through
+# request, read, storage, use and release, on the line it was given, and every
+# read, stored line, lookup, dispatch and extraction keeps the slot of the
+# record that caused it. Stored lines always find a free line and room in the
+# write buffer. Each slot's work count never falls below zero, and one of them
+# stays above zero while the scanner holds anything. Nothing of an aborted
+# slot leaves the scanner or is counted, and the fault address is that of the
+# faulted read as issued. Four header ids, two fill and two slot ids, 64
+# descriptor entries, four-element chunks and two job contexts (64 KiB heaps
+# at different device bases) in either reference mode. The memory starts a
+# line only into room, from the cycle its request is taken, unless the line
+# is faulted or of an aborting slot, and presents its beats in the next two
+# cycles.
 #
-# bmc (the default task): any entries, readies, memory order and contents.
-# Bounded (BMC, depth 18 cycles from reset).
+# bmc (the default task): any entries of either slot, readies, memory order,
+# faults and contents, the split level free, and slot 1 aborting at any time
+# and staying aborted. Bounded (BMC, depth 18 cycles from reset).
 #
 # deep: every ready high, the memory starting a waiting read whenever its
-# kind has room, one object entry in 1 KiB of the heap, four descriptor words
-# of fixed content and a free descriptor cache hit. The address checks are
-# left to bmc. Bounded (BMC, depth 33 cycles from reset).
+# kind has room, one object entry of slot 0 in 1 KiB of the heap, no abort or
+# fault, four descriptor words of fixed content and a free descriptor cache
+# hit. The address checks are left to bmc. Bounded (BMC, depth 33 cycles from
+# reset).
 #
 # cover: the model of deep. The last beat of a header line is reached at step
 # 8, the first dispatch at step 17, the first slot of a header line at step 21
