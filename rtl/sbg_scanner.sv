@@ -411,14 +411,12 @@ module sbg_scanner
     client_id_t id;
   } out_req_t;
 
-  scan_req_t                            pick;
-  logic                                 pick_valid;
-  logic                                 advance;
-  logic                                 sel_valid_q;
-  scan_req_t                            sel_req_q;
-  logic       [            LoWidth-1:0] sel_base_q;
-  logic       [OffsetWidth-LoWidth-1:0] sel_high;
-  offset_t                              sel_addr;
+  scan_req_t                                  pick;
+  logic       [      OffsetWidth-LoWidth-1:0] pick_high;
+  logic                                       pick_valid;
+  logic                                       advance;
+  offset_t                                    pick_addr;
+  logic       [NumSlots-1:0][      LoWidth:0] low_sums;
   logic                                 low_valid_q;
   logic       [            LoWidth-1:0] low_sum_q;
   logic                                 low_carry_q;
@@ -427,7 +425,6 @@ module sbg_scanner
   logic                                 low_line_q;
   slot_t                                low_slot_q;
   client_id_t                           low_id_q;
-  logic       [              LoWidth:0] low_sum;
   out_req_t                             out_in;
   out_req_t                             out_head;
   logic                                 out_valid;
@@ -479,12 +476,10 @@ module sbg_scanner
 
   flight_t flight_q;
   flight_t flight_ahead;
-  flight_t queued;
 
-  assign queued       = flight_t'(out_count) + flight_t'(low_valid_q) + flight_t'(sel_valid_q);
-  assign flight_ahead = flight_q + queued;
+  assign flight_ahead = flight_q + flight_t'(out_count) + flight_t'(low_valid_q);
   assign advance      = pick_valid && (flight_ahead < flight_t'(Cfg.ScanIngestTagCap))
-                     && (queued < flight_t'(OutDepth));
+                     && ((flight_t'(out_count) + flight_t'(low_valid_q)) < flight_t'(OutDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -495,38 +490,35 @@ module sbg_scanner
     end
   end
 
-  // Each half of the slot's heap base is picked into a register in the
-  // stage ahead of its add, so no multiplexer sits in front of an adder.
+  // The low half is added to both slots' bases and the slot picks the sum.
+  // The high half of the slot's base is picked into a register, so no
+  // multiplexer sits in front of an adder.
+  assign pick_addr = {pick.addr, pick.half, 5'd0};
+  assign pick_high = pick_addr[OffsetWidth-1:LoWidth];
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      low_sums[s] = {1'b0, pick_addr[LoWidth-1:0]} + {1'b0, ctx_i[s].heap_pa_base[LoWidth-1:0]};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_valid_q <= 1'b0;
       low_valid_q <= 1'b0;
     end else begin
-      sel_valid_q <= advance;
-      low_valid_q <= sel_valid_q;
+      low_valid_q <= advance;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      sel_req_q  <= pick;
-      sel_base_q <= ctx_i[pick.slot].heap_pa_base[LoWidth-1:0];
-    end
-  end
-
-  assign sel_addr = {sel_req_q.addr, sel_req_q.half, 5'd0};
-  assign sel_high = sel_addr[OffsetWidth-1:LoWidth];
-  assign low_sum  = {1'b0, sel_addr[LoWidth-1:0]} + {1'b0, sel_base_q};
-
-  always_ff @(posedge clk_i) begin
-    if (sel_valid_q) begin
-      low_sum_q   <= low_sum[LoWidth-1:0];
-      low_carry_q <= low_sum[LoWidth];
-      low_high_q  <= sel_high;
-      low_base_q  <= ctx_i[sel_req_q.slot].heap_pa_base[AddrWidth-1:LoWidth];
-      low_line_q  <= sel_req_q.line;
-      low_slot_q  <= sel_req_q.slot;
-      low_id_q    <= sel_req_q.id;
+      low_sum_q   <= low_sums[pick.slot][LoWidth-1:0];
+      low_carry_q <= low_sums[pick.slot][LoWidth];
+      low_high_q  <= pick_high;
+      low_base_q  <= ctx_i[pick.slot].heap_pa_base[AddrWidth-1:LoWidth];
+      low_line_q  <= pick.line;
+      low_slot_q  <= pick.slot;
+      low_id_q    <= pick.id;
     end
   end
 
@@ -1240,6 +1232,49 @@ module sbg_scanner
   a_list_id_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    list_issue |-> !fill_busy_q[list_pick]);
+
+  // nothing of an aborting slot leaves the scanner or is counted
+  a_killed_ref :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_valid_o |-> !kill[ref_slot_o]);
+
+  a_killed_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_valid_o |-> !kill[clear_slot_o]);
+
+  a_killed_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   live_alloc_valid_o |-> !kill[live_alloc_slot_o]);
+
+  a_killed_add :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   live_add_valid_o |-> !kill[live_add_slot_o]);
+
+  a_killed_cont :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cont_valid_o |-> !kill[cont_entry_o.slot]);
+
+  a_killed_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o |-> !kill[rd_req_o.slot]);
+
+  for (genvar g = 0; g < NumSlots; g++) begin : g_slot_asserts
+    a_killed_work :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     kill[g] |-> ((work_inc_o[g] == '0) && (work_dec_o[g] == '0)));
+  end
+
+  // a read goes out under the slot of the record that caused it
+  a_header_read_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_req_valid_o && (out_kind == ScanReadHeader))
+                   |-> (keep_padded[out_idx].slot == rd_req_o.slot));
+
+  a_list_read_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_req_valid_o && (out_kind == ScanReadFill) && (out_idx < read_idx_t'(ListReads))
+                    && fill_list_q[list_idx_t'(out_idx)])
+                   |-> (list_rec_q[list_idx_t'(out_idx)].slot == rd_req_o.slot));
+
+  a_lookup_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hdr_ready |-> (header_rec.slot == u_store.line_owner_q[hdr_line]));
 `endif
 
 endmodule

@@ -77,18 +77,18 @@ module sbg_scanner_gen
   logic                   compressed;
   logic                   killed;
 
-  assign position   = range_head.granule[1:0];
+  assign position   = range_head.position;
   assign compressed = compressed_i[range_head.slot];
   assign killed     = kill_i[range_head.slot];
 
   always_comb begin
     if (compressed) begin
-      placed = BitmapSlots'(range_head.bitmap) << {position, 2'b00};
+      placed = BitmapSlots'(range_head.payload.bitmap) << {position, 2'b00};
       if (range_head.skip) begin
         placed = placed >> 16;
       end
     end else begin
-      placed = BitmapSlots'(range_head.bitmap) << {position, 1'b0};
+      placed = BitmapSlots'(range_head.payload.bitmap) << {position, 1'b0};
       if (range_head.skip) begin
         placed = placed >> 8;
       end
@@ -208,8 +208,8 @@ module sbg_scanner_gen
 
   assign cont_in = '{
           slot: active_q_range.slot,
-          chunk: active_q_range.next_chunk,
-          granule: active_q_range.granule
+          chunk: active_q_range.payload.array.cont.next_chunk,
+          granule: {active_q_range.payload.array.cont.granule, active_q_range.position}
       };
   assign cont_drop = cont_head_valid && kill_i[cont_head.slot];
 
@@ -244,7 +244,7 @@ module sbg_scanner_gen
 
   logic unused_bits;
   assign unused_bits = ^{cont_count, bits_q[BitmapSlots-1:WordsPerLine], unused_range_ready,
-                         active_q_range.first, active_q_range.lines, active_q_range.bitmap,
+                         active_q_range.first, active_q_range.lines, active_q_range.payload.array.unused,
                          active_q_range.skip};
 
   // ==========================================================================

@@ -709,11 +709,17 @@ module sbg_scanner_object
     range_o.word_first = header_used ? 2'd0 : s5_first_q[5:4];
     range_o.word_last  = s5_last_q[5:2];
     range_o.use_bitmap = s5_bitmap_q;
-    range_o.bitmap     = s5_word1_q;
+    range_o.position   = s5_obj_q.entry.granule[1:0];
     range_o.skip       = header_used;
     range_o.cont_valid = s5_cont_q;
-    range_o.granule    = s5_obj_q.entry.granule;
-    range_o.next_chunk = s5_obj_q.entry.chunk + chunk_t'(1);
+    if (s5_bitmap_q) begin
+      range_o.payload.bitmap = s5_word1_q;
+    end else begin
+      range_o.payload.array.cont = '{
+          granule: s5_obj_q.entry.granule[GranuleWidth-1:2],
+          next_chunk: s5_obj_q.entry.chunk + chunk_t'(1)
+      };
+    end
 
     list_o             = '0;
     list_o.slot        = s5_obj_q.entry.slot;

@@ -70,19 +70,33 @@ package sbg_scanner_pkg;
     read_idx_t   id;
   } obj_in_t;
 
+  // An instance's reference bitmap and an array's continuation never occur
+  // together, so they share one field of the range.
+  typedef struct packed {
+    logic [GranuleWidth-1:2] granule;
+    chunk_t                  next_chunk;
+  } range_cont_t;
+
+  typedef union packed {
+    logic [63:0] bitmap;
+    struct packed {
+      logic [63-$bits(range_cont_t):0] unused;
+      range_cont_t                     cont;
+    } array;
+  } range_payload_t;
+
   // slot range handed to the line generator
   typedef struct packed {
-    slot_t       slot;
-    line_addr_t  first;
-    span_t       lines;
-    logic [3:2]  word_first;
-    logic [3:0]  word_last;
-    logic        use_bitmap;
-    logic [63:0] bitmap;
-    logic        skip;
-    logic        cont_valid;
-    granule_t    granule;
-    chunk_t      next_chunk;
+    slot_t          slot;
+    line_addr_t     first;
+    span_t          lines;
+    logic [3:2]     word_first;
+    logic [3:0]     word_last;
+    logic           use_bitmap;
+    logic [1:0]     position;
+    range_payload_t payload;
+    logic           skip;
+    logic           cont_valid;
   } range_t;
 
   // offset list read, kept by its fill or list read id

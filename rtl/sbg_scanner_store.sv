@@ -236,7 +236,7 @@ module sbg_scanner_store
       if (rsp_line_first) begin
         beat_line_q <= alloc_line;
       end
-      if (rsp_valid_i && !rsp_i.beat) begin
+      if (rsp_valid_i && !rsp_i.beat && !rsp_fill) begin
         keep_q <= !rsp_fault;
       end
     end
@@ -787,6 +787,20 @@ module sbg_scanner_store
   a_slot_line_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    slot_job_take |-> !free_q[slot_job_head]);
+
+  // a line keeps the slot of its read, and its slots leave under that slot
+  a_line_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rsp_take && rsp_i.beat) |-> (line_owner_q[beat_line_q] == rsp_i.slot));
+
+  a_extract_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ex_emit |-> (ref_in.slot == line_owner_q[ex_job_q.line]));
+
+  // a faulted line, or one of an aborting slot, takes no storage
+  a_fault_not_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rsp_valid_i && !rsp_i.beat && rsp_fault) |-> !rsp_take);
 
   // two held lines of one kind never carry the same read id
   for (genvar a = 0; a < Lines; a++) begin : g_line_a
