@@ -216,6 +216,8 @@ module tb_scanner;
   longint unsigned region_skip;
   longint unsigned desc_area       [2];
   longint unsigned objects         [$];
+  longint unsigned objects1        [$];
+  logic            own_heap1;
   longint unsigned object_index    [longint unsigned];
   longint unsigned object_next;
   longint unsigned list_next;
@@ -436,7 +438,6 @@ module tb_scanner;
     int unsigned pick;
     cur = 0;
     heap[0].delete();
-    heap[1].delete();
     objects.delete();
     object_index.delete();
     desc_used.delete();
@@ -764,8 +765,11 @@ module tb_scanner;
 
   function automatic void expect_entry(stack_entry_t entry);
     longint unsigned offset;
-    cur    = int'(entry.slot);
-    offset = longint'(entry.granule) << 4;
+    int unsigned     keep_bytes;
+    cur        = int'(entry.slot);
+    keep_bytes = slot_bytes;
+    slot_bytes = ctx_of(cur).compressed ? 4 : 8;
+    offset     = longint'(entry.granule) << 4;
     header_lines[offset&~64'd63] = 1;
     if (entry.kind == EntryObject) begin
       object_pops++;
@@ -774,7 +778,8 @@ module tb_scanner;
       cont_pops++;
       expect_chunk(offset, read32(offset + 8), longint'(entry.chunk));
     end
-    cur = 0;
+    cur        = 0;
+    slot_bytes = keep_bytes;
   endfunction
 
   function automatic void clear_results();
@@ -1195,7 +1200,8 @@ module tb_scanner;
     if (add_valid && add_ready) begin
       logic [63:0] region_key;
       region_key = key(add_slot, 64'(add_region));
-      if (!got_allocs.exists(region_key) || adds_seen[region_key] >= got_allocs[region_key]) begin
+      if (!got_allocs.exists(region_key)
+          || (adds_seen.exists(region_key) && adds_seen[region_key] >= got_allocs[region_key])) begin
         fail($sformatf("live add for region %h of slot %0d ahead of its allocation", add_region, add_slot));
       end
       adds_seen[region_key]++;
@@ -1363,6 +1369,15 @@ module tb_scanner;
     end
   endfunction
 
+  // the present heap becomes slot 1's own job, at its own device base
+  function automatic void move_heap_to_slot1();
+    ctx1              = ctx;
+    ctx1.heap_pa_base = PaBase1;
+    heap[1]           = heap[0];
+    objects1          = objects;
+    own_heap1         = 1'b1;
+  endfunction
+
   // the results of a dropped slot are not compared
   function automatic void forget_slot(int unsigned slot, ref int unsigned counts[logic [63:0]]);
     logic [63:0] keys[$];
@@ -1455,11 +1470,12 @@ module tb_scanner;
       slot_pops[s] = 0;
       slot_adds[s] = 0;
     end
-    // the second slot runs a copy of the job in its own image
+    // the second slot runs a copy of the job in its own image, or a job of its own
     if (two_slot) begin
-      foreach (objects[k]) begin
+      if (!own_heap1) objects1 = objects;
+      foreach (objects1[k]) begin
         stack_entry_t entry;
-        entry      = object_entry(objects[k]);
+        entry      = object_entry(objects1[k]);
         entry.slot = 1'b1;
         stack.insert($urandom_range(0, stack.size()), entry);
       end
@@ -1470,6 +1486,7 @@ module tb_scanner;
   // reference bitmap in every bitmap descriptor, so that a descriptor of one
   // slot taken for the other shows up in the references.
   function automatic void copy_heap_to_slot1();
+    own_heap1         = 1'b0;
     ctx1              = ctx;
     ctx1.heap_pa_base = PaBase1;
     ctx1.heap_va_base = VaBase1;
@@ -1599,6 +1616,7 @@ module tb_scanner;
     abort1       = 1'b0;
     split        = 1'b0;
     two_slot     = 1'b0;
+    own_heap1    = 1'b0;
     fault_kind   = -1;
     fault_slot   = 0;
     fault_rate   = 0;
@@ -1775,6 +1793,16 @@ module tb_scanner;
     copy_heap_to_slot1();
     load_job("two slots compressed");
     finish_job();
+
+    // each slot in its own reference mode, on a heap of its own
+    for (int unsigned mode = 0; mode < 2; mode++) begin
+      set_timing(70, 70, 80, 2, 200, 25);
+      build_mixed(mode[0], 120);
+      move_heap_to_slot1();
+      build_mixed(!mode[0], 120);
+      load_job($sformatf("two slots, slot 1 %s", mode[0] ? "compressed" : "64-bit"));
+      finish_job();
+    end
 
     // the index rule changes under entries of both slots sharing indexes
     set_timing(90, 90, 100, 2, 100, 0);
