@@ -2,6 +2,7 @@
 // sbg_filter.sv : reference decoding, checks and owner selection
 // ============================================================================
 
+/* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
 module sbg_filter
   import sbg_pkg::*;
 #(
@@ -12,31 +13,37 @@ module sbg_filter
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
-    input  inst_t       instance_id_i,
+    input  inst_t                      instance_id_i,
     // only the heap base, limit, TAMS and mode are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t    ctx_i,
+    input  job_ctx_t    [NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        job_load_i,
-    input  logic        job_abort_i,
-    input  logic        ingest_valid_i,
-    input  ref_t        ingest_ref_i,
-    output logic        ingest_ready_o,
-    input  logic        scan_valid_i,
-    input  ref_t        scan_ref_i,
-    output logic        scan_ready_o,
-    output logic        local_valid_o,
-    output granule_t    local_granule_o,
-    input  logic        local_ready_i,
-    output logic        remote_valid_o,
-    output inst_t       remote_dst_o,
-    output granule_t    remote_granule_o,
-    input  logic        remote_ready_i,
-    output logic        bad_valid_o,
-    output ref_t        bad_ref_o,
-    output work_delta_t work_inc_o,
-    output work_delta_t work_dec_o
+    input  logic        [NumSlots-1:0] job_load_i,
+    input  logic        [NumSlots-1:0] job_abort_i,
+    input  logic                       ingest_valid_i,
+    input  slot_t                      ingest_slot_i,
+    input  ref_t                       ingest_ref_i,
+    output logic                       ingest_ready_o,
+    input  logic                       scan_valid_i,
+    input  slot_t                      scan_slot_i,
+    input  ref_t                       scan_ref_i,
+    output logic                       scan_ready_o,
+    output logic                       local_valid_o,
+    output slot_t                      local_slot_o,
+    output granule_t                   local_granule_o,
+    input  logic                       local_ready_i,
+    output logic                       remote_valid_o,
+    output slot_t                      remote_slot_o,
+    output inst_t                      remote_dst_o,
+    output granule_t                   remote_granule_o,
+    input  logic                       remote_ready_i,
+    output logic                       bad_valid_o,
+    output slot_t                      bad_slot_o,
+    output ref_t                       bad_ref_o,
+    output work_delta_t [NumSlots-1:0] work_inc_o,
+    output work_delta_t [NumSlots-1:0] work_dec_o
 );
+  /* verilator lint_on SYNCASYNCNET */
 
   // ==========================================================================
   // Widths
@@ -80,37 +87,22 @@ module sbg_filter
   endfunction
 
   // ==========================================================================
-  // Job context
+  // Slot controls
   // ==========================================================================
 
-  // The context is static while a job runs. A local copy, loaded every cycle,
-  // keeps the wires from the job unit out of the translation stages.
-  typedef struct packed {
-    logic        compressed;
-    logic [63:0] heap_va_base;
-    offset_t     heap_limit;
-    offset_t     tams;
-  } filter_ctx_t;
+  // A load or an abort of a slot kills that slot's references where they
+  // are. Killed references keep their place and leave without effect, so the
+  // admission count never needs more than one decrement a cycle per source.
+  logic [NumSlots-1:0] kill;
 
-  filter_ctx_t job_q;
-
-  always_ff @(posedge clk_i) begin
-    job_q.compressed   <= ctx_i.compressed;
-    job_q.heap_va_base <= ctx_i.heap_va_base;
-    job_q.heap_limit   <= ctx_i.heap_limit;
-    job_q.tams         <= ctx_i.tams;
-  end
-
-  logic flush;
-
-  assign flush = job_abort_i || job_load_i;
+  assign kill = job_abort_i | job_load_i;
 
   // ==========================================================================
   // Input admission
   // ==========================================================================
 
   // The stages never stall. A reference is admitted only while the output
-  // queue has a slot for it and for every reference already in the stages,
+  // queue has a place for it and for every reference already in the stages,
   // so both readys come from flops.
   logic       room_q;
   logic       scan_turn_q;
@@ -118,19 +110,21 @@ module sbg_filter
   logic       ingest_fire;
   logic       scan_fire;
   logic       accept;
+  slot_t      input_slot;
   ref_t       input_ref;
   out_count_t pending_q;
   out_count_t pending_d;
-  logic       retire_drop;
+  logic       stage_leave;
   logic       out_pop;
 
-  // inputs are taken and discarded while a job aborts
-  assign ingest_ready_o = job_abort_i || (room_q && !scan_turn_q);
-  assign scan_ready_o   = job_abort_i || (room_q && scan_turn_q);
+  // inputs of an aborting slot are taken and discarded
+  assign ingest_ready_o = job_abort_i[ingest_slot_i] || (room_q && !scan_turn_q);
+  assign scan_ready_o   = job_abort_i[scan_slot_i] || (room_q && scan_turn_q);
 
   assign ingest_fire    = ingest_valid_i && ingest_ready_o;
   assign scan_fire      = scan_valid_i && scan_ready_o;
-  assign accept         = !flush && (ingest_fire || scan_fire);
+  assign input_slot     = scan_turn_q ? scan_slot_i : ingest_slot_i;
+  assign accept         = (scan_turn_q ? scan_fire : ingest_fire) && !kill[input_slot];
 
   // alternate while both inputs wait, else serve the one that waits
   always_comb begin
@@ -143,7 +137,7 @@ module sbg_filter
 
   always_comb begin
     input_ref = scan_turn_q ? scan_ref_i : ingest_ref_i;
-    if (job_q.compressed) begin
+    if (ctx_i[input_slot].compressed) begin
       input_ref[63:HalfWidth] = '0;
     end
   end
@@ -153,7 +147,7 @@ module sbg_filter
     if (accept) begin
       pending_d = pending_d + out_count_t'(1);
     end
-    if (retire_drop) begin
+    if (stage_leave) begin
       pending_d = pending_d - out_count_t'(1);
     end
     if (out_pop) begin
@@ -167,10 +161,6 @@ module sbg_filter
       room_q      <= 1'b1;
       scan_turn_q <= 1'b0;
       pending_q   <= '0;
-    end else if (flush) begin
-      room_q      <= 1'b1;
-      scan_turn_q <= scan_turn_d;
-      pending_q   <= '0;
     end else begin
       room_q      <= pending_d != OutFull;
       scan_turn_q <= scan_turn_d;
@@ -182,10 +172,21 @@ module sbg_filter
   // Stage valids
   // ==========================================================================
 
+  // valid holds a place in the admission count, live that the slot still
+  // wants the reference
   logic s1_valid_q;
   logic s2_valid_q;
   logic s3_valid_q;
   logic s4_valid_q;
+  logic s1_live_q;
+  logic s2_live_q;
+  logic s3_live_q;
+  logic s4_live_q;
+
+  slot_t s1_slot_q;
+  slot_t s2_slot_q;
+  slot_t s3_slot_q;
+  slot_t s4_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,34 +194,49 @@ module sbg_filter
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
-    end else if (flush) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
+      s1_live_q  <= 1'b0;
+      s2_live_q  <= 1'b0;
+      s3_live_q  <= 1'b0;
+      s4_live_q  <= 1'b0;
     end else begin
       s1_valid_q <= accept;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
       s4_valid_q <= s3_valid_q;
+      s1_live_q  <= accept;
+      s2_live_q  <= s1_live_q && !kill[s1_slot_q];
+      s3_live_q  <= s2_live_q && !kill[s2_slot_q];
+      s4_live_q  <= s3_live_q && !kill[s3_slot_q];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_slot_q <= input_slot;
+    s2_slot_q <= s1_slot_q;
+    s3_slot_q <= s2_slot_q;
+    s4_slot_q <= s3_slot_q;
   end
 
   // ==========================================================================
   // Stage 1: null test and the chunks of the translation
   // ==========================================================================
 
-  // The four 16-bit chunks are subtracted side by side, each without the
-  // borrow of the chunk below, and stage 2 applies the borrows. A 32-bit
-  // subtract in one stage missed the clock once the instance was synthesized
-  // whole.
+  // The slot's base and mode are picked into the stage 1 registers, so the
+  // subtract starts at a flop. The four 16-bit chunks are subtracted side by
+  // side, each without the borrow of the chunk below, and stage 2 applies
+  // the borrows. A 32-bit subtract in one stage missed the clock once the
+  // instance was synthesized whole.
   ref_t                s1_ref_q;
+  logic         [63:0] s1_base_q;
+  logic                s1_compressed_q;
   logic                s1_null;
   chunk_t [Chunks-1:0] s1_diff;
   logic   [Chunks-1:0] s1_borrow;
 
   always_ff @(posedge clk_i) begin
-    s1_ref_q <= input_ref;
+    s1_ref_q        <= input_ref;
+    s1_base_q       <= ctx_i[input_slot].heap_va_base;
+    s1_compressed_q <= ctx_i[input_slot].compressed;
   end
 
   assign s1_null = (s1_ref_q == '0);
@@ -228,7 +244,7 @@ module sbg_filter
   always_comb begin
     for (int k = 0; k < Chunks; k++) begin
       {s1_borrow[k], s1_diff[k]} = {1'b0, s1_ref_q[k*ChunkWidth+:ChunkWidth]}
-                                 - {1'b0, job_q.heap_va_base[k*ChunkWidth+:ChunkWidth]};
+                                 - {1'b0, s1_base_q[k*ChunkWidth+:ChunkWidth]};
     end
   end
 
@@ -238,6 +254,7 @@ module sbg_filter
 
   ref_t                 s2_ref_q;
   logic                 s2_null_q;
+  logic                 s2_compressed_q;
   chunk_t  [Chunks-1:0] s2_diff_q;
   logic    [Chunks-1:0] s2_borrow_q;
   logic    [  Chunks:0] s2_carry;
@@ -250,10 +267,11 @@ module sbg_filter
   logic                 s2_misaligned;
 
   always_ff @(posedge clk_i) begin
-    s2_ref_q    <= s1_ref_q;
-    s2_null_q   <= s1_null;
-    s2_diff_q   <= s1_diff;
-    s2_borrow_q <= s1_borrow;
+    s2_ref_q        <= s1_ref_q;
+    s2_null_q       <= s1_null;
+    s2_compressed_q <= s1_compressed_q;
+    s2_diff_q       <= s1_diff;
+    s2_borrow_q     <= s1_borrow;
   end
 
   // borrow lookahead
@@ -269,7 +287,7 @@ module sbg_filter
 
   // the test of bits 63:40 waits for stage 3
   always_comb begin
-    if (job_q.compressed) begin
+    if (s2_compressed_q) begin
       s2_offset  = offset_t'({s2_ref_q[HalfWidth-1:0], {CompressLsb{1'b0}}});
       s2_out_low = 1'b0;
       s2_upper   = '0;
@@ -280,18 +298,21 @@ module sbg_filter
     end
   end
 
-  assign s2_misaligned = job_q.compressed ? s2_ref_q[0] : (s2_diff_q[0][AlignBits-1:0] != '0);
+  assign s2_misaligned = s2_compressed_q ? s2_ref_q[0] : (s2_diff_q[0][AlignBits-1:0] != '0);
 
   // ==========================================================================
   // Stage 3: range test and split compares against the limit and TAMS
   // ==========================================================================
 
+  // the slot's limit and TAMS are picked into the stage 3 registers
   ref_t       s3_ref_q;
   logic       s3_null_q;
   logic       s3_out_low_q;
   upper_t     s3_upper_q;
   logic       s3_misaligned_q;
   offset_t    s3_offset_q;
+  offset_t    s3_limit_q;
+  offset_t    s3_tams_q;
   logic       s3_wild;
   split_cmp_t s3_limit;
   split_cmp_t s3_tams;
@@ -303,12 +324,14 @@ module sbg_filter
     s3_upper_q      <= s2_upper;
     s3_misaligned_q <= s2_misaligned;
     s3_offset_q     <= s2_offset;
+    s3_limit_q      <= ctx_i[s2_slot_q].heap_limit;
+    s3_tams_q       <= ctx_i[s2_slot_q].tams;
   end
 
   // bit 40 of the difference is also the top bit of the offset
   assign s3_wild  = s3_out_low_q || (s3_upper_q != '0) || s3_offset_q[RangeLsb] || s3_misaligned_q;
-  assign s3_limit = compare_split(s3_offset_q, job_q.heap_limit);
-  assign s3_tams  = compare_split(s3_offset_q, job_q.tams);
+  assign s3_limit = compare_split(s3_offset_q, s3_limit_q);
+  assign s3_tams  = compare_split(s3_offset_q, s3_tams_q);
 
   // ==========================================================================
   // Stage 4: classification
@@ -320,8 +343,11 @@ module sbg_filter
   granule_t   s4_granule_q;
   split_cmp_t s4_limit_q;
   split_cmp_t s4_tams_q;
+  logic       s4_live;
   logic       s4_bad;
   logic       s4_drop;
+  logic       s4_push;
+  logic       retire_drop;
 
   always_ff @(posedge clk_i) begin
     s4_ref_q     <= s3_ref_q;
@@ -332,11 +358,15 @@ module sbg_filter
     s4_tams_q    <= s3_tams;
   end
 
+  assign s4_live     = s4_live_q && !kill[s4_slot_q];
   assign s4_bad      = !s4_null_q && (s4_wild_q || !below(s4_limit_q));
   assign s4_drop     = s4_null_q || s4_bad || !below(s4_tams_q);
-  assign retire_drop = s4_valid_q && s4_drop;
+  assign s4_push     = s4_valid_q && s4_live && !s4_drop;
+  assign retire_drop = s4_valid_q && s4_live && s4_drop;
+  assign stage_leave = s4_valid_q && !s4_push;
 
-  assign bad_valid_o = s4_valid_q && s4_bad && !job_abort_i;
+  assign bad_valid_o = s4_valid_q && s4_live && s4_bad;
+  assign bad_slot_o  = s4_slot_q;
   assign bad_ref_o   = s4_ref_q;
 
   // ==========================================================================
@@ -344,43 +374,74 @@ module sbg_filter
   // ==========================================================================
 
   // The owner is bits 17:16 of the granule, so the queue holds the granule
-  // alone and each output tests it at the head.
-  logic       out_valid;
-  granule_t   out_granule;
-  inst_t      out_owner;
-  logic       out_local;
-  logic       out_ready;
-  out_count_t out_count;
+  // alone and each output tests it at the head. A killed entry stays in its
+  // place and is removed at the head without an output.
+  localparam int unsigned PtrWidth = $clog2(OutDepth);
 
-  /* verilator lint_off UNUSEDSIGNAL */  // admission keeps the queue from filling
-  logic       out_room;
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef logic [PtrWidth-1:0] ptr_t;
 
-  sbg_fifo #(
-      .T    (granule_t),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (flush),
-      .in_valid_i (s4_valid_q && !s4_drop),
-      .in_data_i  (s4_granule_q),
-      .in_ready_o (out_room),
-      .out_valid_o(out_valid),
-      .out_data_o (out_granule),
-      .out_ready_i(out_ready),
-      .count_o    (out_count)
-  );
+  localparam ptr_t LastPlace = ptr_t'(OutDepth - 1);
 
-  assign out_owner = out_granule[OwnerLsb-AlignBits+:InstWidth];
-  assign out_local = out_owner == instance_id_i;
-  assign out_ready = out_local ? local_ready_i : remote_ready_i;
-  assign out_pop = out_valid && out_ready && !job_abort_i;
+  granule_t              out_granule_q [OutDepth];
+  slot_t                 out_slot_q    [OutDepth];
+  logic     [OutDepth-1:0] out_live_q;
+  ptr_t                  out_head_q;
+  ptr_t                  out_tail_q;
+  out_count_t            out_count_q;
 
-  assign local_valid_o = out_valid && out_local && !job_abort_i;
-  assign local_granule_o = out_granule;
-  assign remote_valid_o = out_valid && !out_local && !job_abort_i;
-  assign remote_dst_o = out_owner;
+  logic     out_valid;
+  logic     out_live;
+  granule_t out_granule;
+  slot_t    out_slot;
+  inst_t    out_owner;
+  logic     out_local;
+  logic     out_ready;
+
+  assign out_valid   = (out_count_q != '0);
+  assign out_granule = out_granule_q[out_head_q];
+  assign out_slot    = out_slot_q[out_head_q];
+  assign out_live    = out_live_q[out_head_q] && !kill[out_slot];
+  assign out_owner   = out_granule[OwnerLsb-AlignBits+:InstWidth];
+  assign out_local   = out_owner == instance_id_i;
+  assign out_ready   = out_local ? local_ready_i : remote_ready_i;
+  assign out_pop     = out_valid && (!out_live || out_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
+      out_count_q <= '0;
+      out_live_q  <= '0;
+    end else begin
+      for (int i = 0; i < OutDepth; i++) begin
+        if (kill[out_slot_q[i]]) begin
+          out_live_q[i] <= 1'b0;
+        end
+      end
+      if (s4_push) begin
+        out_live_q[out_tail_q] <= 1'b1;
+        out_tail_q             <= (out_tail_q == LastPlace) ? '0 : out_tail_q + ptr_t'(1);
+      end
+      if (out_pop) begin
+        out_head_q <= (out_head_q == LastPlace) ? '0 : out_head_q + ptr_t'(1);
+      end
+      out_count_q <= out_count_q + out_count_t'(s4_push) - out_count_t'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s4_push) begin
+      out_granule_q[out_tail_q] <= s4_granule_q;
+      out_slot_q[out_tail_q]    <= s4_slot_q;
+    end
+  end
+
+  assign local_valid_o    = out_valid && out_live && out_local;
+  assign local_slot_o     = out_slot;
+  assign local_granule_o  = out_granule;
+  assign remote_valid_o   = out_valid && out_live && !out_local;
+  assign remote_slot_o    = out_slot;
+  assign remote_dst_o     = out_owner;
   assign remote_granule_o = out_granule;
 
   // ==========================================================================
@@ -389,53 +450,80 @@ module sbg_filter
 
   // A local reference hands its work item to the mark-bit unit. A dropped one
   // retires here, and a remote one retires as it enters the ring egress queue.
-  assign work_inc_o = work_delta_t'(accept);
-  assign work_dec_o = job_abort_i ? '0 :
-                      work_delta_t'(retire_drop) + work_delta_t'(out_pop && !out_local);
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      work_inc_o[s] = work_delta_t'(accept && (input_slot == slot_t'(s)));
+      work_dec_o[s] = work_delta_t'(retire_drop && (s4_slot_q == slot_t'(s))) +
+                      work_delta_t'(remote_valid_o && remote_ready_i && (out_slot == slot_t'(s)));
+    end
+  end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // references accepted and not yet retired, checked against the stages
-  logic [3:0] flight_q;
-  logic [3:0] occupancy;
-  logic       local_pop;
+  // live references per slot, checked against the stages and the queue
+  logic [NumSlots-1:0][3:0] flight_q;
+  logic [NumSlots-1:0][3:0] live_count;
+  logic [3:0]               occupancy;
+  logic                     local_pop;
 
   assign local_pop = local_valid_o && local_ready_i;
   assign occupancy = 4'(s1_valid_q) + 4'(s2_valid_q) + 4'(s3_valid_q) + 4'(s4_valid_q)
-                   + 4'(out_count);
+                   + 4'(out_count_q);
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      live_count[s] = 4'(s1_live_q && (s1_slot_q == slot_t'(s))) +
+                      4'(s2_live_q && (s2_slot_q == slot_t'(s))) +
+                      4'(s3_live_q && (s3_slot_q == slot_t'(s))) +
+                      4'(s4_live_q && (s4_slot_q == slot_t'(s)));
+      for (int i = 0; i < OutDepth; i++) begin
+        if (((32'(i) + OutDepth - 32'(out_head_q)) % OutDepth < 32'(out_count_q)) && out_live_q[i] &&
+            (out_slot_q[i] == slot_t'(s))) begin
+          live_count[s] = live_count[s] + 4'd1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q <= '0;
-    end else if (flush) begin
-      flight_q <= '0;
     end else begin
-      flight_q <= flight_q + 4'(work_inc_o) - 4'(work_dec_o) - 4'(local_pop);
+      for (int s = 0; s < NumSlots; s++) begin
+        if (kill[s]) begin
+          flight_q[s] <= 4'(work_inc_o[s]);
+        end else begin
+          flight_q[s] <= flight_q[s] + 4'(work_inc_o[s]) - 4'(work_dec_o[s]) -
+                         4'(local_pop && (local_slot_o == slot_t'(s)));
+        end
+      end
     end
   end
 
   // independent decode of the reference in the last stage
-  function automatic logic [2:0] ref_class(ref_t value);
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [2:0] ref_class(ref_t value, job_ctx_t ctx);
     logic    [64:0] diff;
     offset_t        offset;
     logic           wild;
-    diff   = {1'b0, value} - {1'b0, job_q.heap_va_base};
+    diff   = {1'b0, value} - {1'b0, ctx.heap_va_base};
     wild   = 1'b0;
     offset = '0;
-    if (job_q.compressed) begin
+    if (ctx.compressed) begin
       offset = offset_t'(value[31:0]) << 3;
     end else begin
       wild   = diff[64] || (diff[63:40] != '0);
       offset = diff[40:0];
     end
     if (value == '0) return 3'd0;
-    if (wild || offset >= job_q.heap_limit || offset[3:0] != '0) return 3'd1;
-    if (offset >= job_q.tams) return 3'd2;
+    if (wild || offset >= ctx.heap_limit || offset[3:0] != '0) return 3'd1;
+    if (offset >= ctx.tams) return 3'd2;
     return (offset[21:20] == instance_id_i) ? 3'd3 : 3'd4;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic  [2:0] s4_class;
   inst_t       s4_owner;
@@ -445,12 +533,16 @@ module sbg_filter
                     (s4_owner == instance_id_i) ? 3'd3 : 3'd4;
 
   a_decode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_q |-> (s4_class == ref_class(
-      s4_ref_q
-  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (s4_valid_q && s4_live) |-> (s4_class == ref_class(s4_ref_q, ctx_i[s4_slot_q])));
 
   a_balance :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q == occupancy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !kill[0] |-> (flight_q[0] == live_count[0]));
+
+  a_balance_slot1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !kill[1] |-> (flight_q[1] == live_count[1]));
 
   a_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -460,7 +552,7 @@ module sbg_filter
   assert property (@(posedge clk_i) disable iff (!rst_ni) room_q == (pending_q != OutFull));
 
   a_out_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (s4_valid_q && !s4_drop) |-> out_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_push |-> (out_count_q != OutFull));
 
   a_one_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -468,32 +560,37 @@ module sbg_filter
   ));
 
   a_local_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (local_valid_o && !local_ready_i)
-                   |=> (job_abort_i || (local_valid_o && $stable(
+                   |=> (kill[local_slot_o] || (local_valid_o && $stable(
       local_granule_o
+  ) && $stable(
+      local_slot_o
   ))));
 
   a_remote_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (remote_valid_o && !remote_ready_i)
-                   |=> (job_abort_i || (remote_valid_o && $stable(
+                   |=> (kill[remote_slot_o] || (remote_valid_o && $stable(
       remote_granule_o
   ) && $stable(
       remote_dst_o
+  ) && $stable(
+      remote_slot_o
   ))));
 
   a_ingest_no_loss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (ingest_valid_i && ingest_ready_o) |-> (accept || flush));
+                   (ingest_valid_i && ingest_ready_o) |-> (accept || kill[ingest_slot_i]));
 
   a_scan_no_loss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (scan_valid_i && scan_ready_o) |-> (accept || flush));
+                   (scan_valid_i && scan_ready_o) |-> (accept || kill[scan_slot_i]));
 
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !job_abort_i |-> !(ingest_ready_o && scan_ready_o));
+                   !(ingest_ready_o && scan_ready_o) || job_abort_i[ingest_slot_i] ||
+                   job_abort_i[scan_slot_i]);
 `endif
 
 endmodule

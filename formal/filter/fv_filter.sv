@@ -5,17 +5,20 @@
 module fv_filter
   import sbg_pkg::*;
 (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input inst_t    instance_id_i,
-    input job_ctx_t ctx_i,
-    input logic     ingest_valid_i,
-    input ref_t     ingest_ref_i,
-    input logic     scan_valid_i,
-    input ref_t     scan_ref_i,
-    input logic     local_ready_i,
-    input logic     remote_ready_i,
-    input logic     watch_i
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input inst_t                   instance_id_i,
+    input job_ctx_t [NumSlots-1:0] ctx_i,
+    input logic     [NumSlots-1:0] job_abort_i,
+    input logic                    ingest_valid_i,
+    input slot_t                   ingest_slot_i,
+    input ref_t                    ingest_ref_i,
+    input logic                    scan_valid_i,
+    input slot_t                   scan_slot_i,
+    input ref_t                    scan_ref_i,
+    input logic                    local_ready_i,
+    input logic                    remote_ready_i,
+    input logic                    watch_i
 );
 
   // ==========================================================================
@@ -71,39 +74,47 @@ module fv_filter
   // Design
   // ==========================================================================
 
-  logic        ingest_ready;
-  logic        scan_ready;
-  logic        local_valid;
-  granule_t    local_granule;
-  logic        remote_valid;
-  inst_t       remote_dst;
-  granule_t    remote_granule;
-  logic        bad_valid;
-  ref_t        bad_ref;
-  work_delta_t work_inc;
-  work_delta_t work_dec;
+  logic                       ingest_ready;
+  logic                       scan_ready;
+  logic                       local_valid;
+  slot_t                      local_slot;
+  granule_t                   local_granule;
+  logic                       remote_valid;
+  slot_t                      remote_slot;
+  inst_t                      remote_dst;
+  granule_t                   remote_granule;
+  logic                       bad_valid;
+  slot_t                      bad_slot;
+  ref_t                       bad_ref;
+  work_delta_t [NumSlots-1:0] work_inc;
+  work_delta_t [NumSlots-1:0] work_dec;
 
   sbg_filter u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .instance_id_i   (instance_id_i),
       .ctx_i           (ctx_i),
-      .job_load_i      (1'b0),
-      .job_abort_i     (1'b0),
+      .job_load_i      ('0),
+      .job_abort_i     (job_abort_i),
       .ingest_valid_i  (ingest_valid_i),
+      .ingest_slot_i   (ingest_slot_i),
       .ingest_ref_i    (ingest_ref_i),
       .ingest_ready_o  (ingest_ready),
       .scan_valid_i    (scan_valid_i),
+      .scan_slot_i     (scan_slot_i),
       .scan_ref_i      (scan_ref_i),
       .scan_ready_o    (scan_ready),
       .local_valid_o   (local_valid),
+      .local_slot_o    (local_slot),
       .local_granule_o (local_granule),
       .local_ready_i   (local_ready_i),
       .remote_valid_o  (remote_valid),
+      .remote_slot_o   (remote_slot),
       .remote_dst_o    (remote_dst),
       .remote_granule_o(remote_granule),
       .remote_ready_i  (remote_ready_i),
       .bad_valid_o     (bad_valid),
+      .bad_slot_o      (bad_slot),
       .bad_ref_o       (bad_ref),
       .work_inc_o      (work_inc),
       .work_dec_o      (work_dec)
@@ -113,9 +124,9 @@ module fv_filter
   // Environment
   // ==========================================================================
 
-  logic     past_valid = 1'b0;
-  job_ctx_t ctx_q;
-  inst_t    instance_q;
+  logic                    past_valid = 1'b0;
+  job_ctx_t [NumSlots-1:0] ctx_q;
+  inst_t                   instance_q;
 
   always_ff @(posedge clk_i) begin
     past_valid <= 1'b1;
@@ -142,93 +153,147 @@ module fv_filter
   localparam int unsigned CountWidth = 4;
 
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [2:0] slot_t;
+  typedef logic [2:0] place_t;
 
-  logic   ingest_fire;
-  logic   scan_fire;
-  logic   accept;
-  ref_t   accept_ref;
-  logic   local_fire;
-  logic   remote_fire;
-  count_t accepted_q;
-  count_t retired_q;
-  count_t flight;
-  count_t occupancy;
+  // an input of an aborting slot is taken and discarded
+  logic                  ingest_fire;
+  logic                  scan_fire;
+  logic                  ingest_take;
+  logic                  scan_take;
+  logic                  accept;
+  ref_t                  accept_ref;
+  slot_t                 accept_slot;
+  logic                  local_fire;
+  logic                  remote_fire;
+  count_t [NumSlots-1:0] flight_q;
+  count_t [NumSlots-1:0] live_occupancy;
+  count_t                occupancy;
 
   assign ingest_fire = ingest_valid_i && ingest_ready;
-  assign scan_fire = scan_valid_i && scan_ready;
-  assign accept = ingest_fire || scan_fire;
-  assign accept_ref = scan_fire ? scan_ref_i : ingest_ref_i;
-  assign local_fire = local_valid && local_ready_i;
+  assign scan_fire   = scan_valid_i && scan_ready;
+  assign ingest_take = ingest_fire && !job_abort_i[ingest_slot_i];
+  assign scan_take   = scan_fire && !job_abort_i[scan_slot_i];
+  assign accept      = ingest_take || scan_take;
+  assign accept_ref  = scan_take ? scan_ref_i : ingest_ref_i;
+  assign accept_slot = scan_take ? scan_slot_i : ingest_slot_i;
+  assign local_fire  = local_valid && local_ready_i;
   assign remote_fire = remote_valid && remote_ready_i;
-  assign flight = accepted_q - retired_q;
   assign occupancy   = count_t'(u_dut.s1_valid_q) + count_t'(u_dut.s2_valid_q)
                      + count_t'(u_dut.s3_valid_q) + count_t'(u_dut.s4_valid_q)
-                     + count_t'(u_dut.u_out.count_q);
+                     + count_t'(u_dut.out_count_q);
 
   // the stages are a fixed delay line: a shadow of the accepted references
-  logic [Stages-1:0] shadow_valid_q;
-  ref_t              shadow_ref_q   [Stages];
+  logic  [Stages-1:0] shadow_valid_q;
+  logic  [Stages-1:0] shadow_live_q;
+  ref_t               shadow_ref_q   [Stages];
+  slot_t              shadow_slot_q  [Stages];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q     <= '0;
-      retired_q      <= '0;
+      flight_q       <= '0;
       shadow_valid_q <= '0;
+      shadow_live_q  <= '0;
     end else begin
-      accepted_q     <= accepted_q + count_t'(accept);
-      retired_q      <= retired_q + count_t'(work_dec) + count_t'(local_fire);
+      for (int s = 0; s < NumSlots; s++) begin
+        if (job_abort_i[s]) begin
+          flight_q[s] <= '0;
+        end else begin
+          flight_q[s] <= flight_q[s] + count_t'(accept && (accept_slot == slot_t'(s)))
+                       - count_t'(work_dec[s]) - count_t'(local_fire && (local_slot == slot_t'(s)));
+        end
+      end
       shadow_valid_q <= {shadow_valid_q[Stages-2:0], accept};
+      shadow_live_q[0] <= accept;
+      for (int i = 1; i < Stages; i++) begin
+        shadow_live_q[i] <= shadow_live_q[i-1] && !job_abort_i[shadow_slot_q[i-1]];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    shadow_ref_q[0] <= ctx_i.compressed ? {32'd0, accept_ref[31:0]} : accept_ref;
+    shadow_ref_q[0]  <= ctx_i[accept_slot].compressed ? {32'd0, accept_ref[31:0]} : accept_ref;
+    shadow_slot_q[0] <= accept_slot;
     for (int i = 1; i < Stages; i++) begin
-      shadow_ref_q[i] <= shadow_ref_q[i-1];
+      shadow_ref_q[i]  <= shadow_ref_q[i-1];
+      shadow_slot_q[i] <= shadow_slot_q[i-1];
     end
   end
 
-  logic [Stages-1:0] stage_valid;
-  ref_t              stage_ref   [Stages];
+  logic  [Stages-1:0] stage_valid;
+  logic  [Stages-1:0] stage_live;
+  ref_t               stage_ref   [Stages];
+  slot_t              stage_slot  [Stages];
 
-  assign stage_valid  = {u_dut.s4_valid_q, u_dut.s3_valid_q, u_dut.s2_valid_q, u_dut.s1_valid_q};
-  assign stage_ref[0] = u_dut.s1_ref_q;
-  assign stage_ref[1] = u_dut.s2_ref_q;
-  assign stage_ref[2] = u_dut.s3_ref_q;
-  assign stage_ref[3] = u_dut.s4_ref_q;
+  assign stage_valid   = {u_dut.s4_valid_q, u_dut.s3_valid_q, u_dut.s2_valid_q, u_dut.s1_valid_q};
+  assign stage_live    = {u_dut.s4_live_q, u_dut.s3_live_q, u_dut.s2_live_q, u_dut.s1_live_q};
+  assign stage_ref[0]  = u_dut.s1_ref_q;
+  assign stage_ref[1]  = u_dut.s2_ref_q;
+  assign stage_ref[2]  = u_dut.s3_ref_q;
+  assign stage_ref[3]  = u_dut.s4_ref_q;
+  assign stage_slot[0] = u_dut.s1_slot_q;
+  assign stage_slot[1] = u_dut.s2_slot_q;
+  assign stage_slot[2] = u_dut.s3_slot_q;
+  assign stage_slot[3] = u_dut.s4_slot_q;
+
+  // live references of each slot in the stages and the queue
+  place_t queue_offset[OutDepth];
+
+  always_comb begin
+    for (int i = 0; i < OutDepth; i++) begin
+      queue_offset[i] = (place_t'(i) >= u_dut.out_head_q) ? place_t'(i) - u_dut.out_head_q
+                                                          : place_t'(i) + place_t'(OutDepth)
+                                                            - u_dut.out_head_q;
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      live_occupancy[s] = '0;
+      for (int i = 0; i < Stages; i++) begin
+        if (stage_valid[i] && stage_live[i] && (stage_slot[i] == slot_t'(s))) begin
+          live_occupancy[s] = live_occupancy[s] + count_t'(1);
+        end
+      end
+      for (int i = 0; i < OutDepth; i++) begin
+        if ((32'(queue_offset[i]) < 32'(u_dut.out_count_q)) && u_dut.out_live_q[i] &&
+            (u_dut.out_slot_q[i] == slot_t'(s))) begin
+          live_occupancy[s] = live_occupancy[s] + count_t'(1);
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Watched reference in the output queue
   // ==========================================================================
 
   // A reference chosen by watch_i is followed from the last stage into its
-  // queue slot and out of the queue.
+  // queue place and out of the queue, unless its slot aborts.
   expect_t s4_expect;
   logic    s4_keep;
   logic    out_push;
   logic    armed_q;
   expect_t watched_q;
-  slot_t   slot_q;
-  slot_t   slot_offset;
+  slot_t   watched_slot_q;
+  place_t  place_q;
+  place_t  place_offset;
   logic    watched_leaves;
 
-  assign s4_expect = decode(u_dut.s4_ref_q, ctx_i, instance_id_i);
+  assign s4_expect = decode(u_dut.s4_ref_q, ctx_i[u_dut.s4_slot_q], instance_id_i);
   assign s4_keep = s4_expect.kind inside {ClassLocal, ClassRemote};
-  assign out_push = u_dut.s4_valid_q && s4_keep;
-  assign slot_offset    = (slot_q >= u_dut.u_out.head_q) ? slot_q - u_dut.u_out.head_q
-                                                         : slot_q + slot_t'(OutDepth)
-                                                           - u_dut.u_out.head_q;
-  assign watched_leaves = armed_q && (slot_offset == '0) && (local_fire || remote_fire);
+  assign out_push = u_dut.s4_valid_q && u_dut.s4_live_q && !job_abort_i[u_dut.s4_slot_q] &&
+                    s4_keep;
+  assign place_offset   = (place_q >= u_dut.out_head_q) ? place_q - u_dut.out_head_q
+                                                        : place_q + place_t'(OutDepth)
+                                                          - u_dut.out_head_q;
+  assign watched_leaves = armed_q && (place_offset == '0) && u_dut.out_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q <= 1'b0;
     end else if (!armed_q && out_push && watch_i) begin
-      armed_q   <= 1'b1;
-      slot_q    <= u_dut.u_out.tail_q;
-      watched_q <= s4_expect;
-    end else if (watched_leaves) begin
+      armed_q        <= 1'b1;
+      place_q        <= u_dut.out_tail_q;
+      watched_q      <= s4_expect;
+      watched_slot_q <= u_dut.s4_slot_q;
+    end else if (watched_leaves || job_abort_i[watched_slot_q]) begin
       armed_q <= 1'b0;
     end
   end
@@ -237,15 +302,19 @@ module fv_filter
   // Stage contents against the reference decode
   // ==========================================================================
 
+  job_ctx_t    s2_ctx;
+  job_ctx_t    s3_ctx;
   logic [64:0] s2_diff;
   logic [64:0] s3_diff;
   logic [40:0] s3_offset;
   logic        s3_wild;
 
-  assign s2_diff = {1'b0, u_dut.s2_ref_q} - {1'b0, ctx_i.heap_va_base};
-  assign s3_diff = {1'b0, u_dut.s3_ref_q} - {1'b0, ctx_i.heap_va_base};
-  assign s3_offset = ctx_i.compressed ? {6'd0, u_dut.s3_ref_q[31:0], 3'd0} : s3_diff[40:0];
-  assign s3_wild   = !ctx_i.compressed && (s3_diff[64] || s3_diff[63:40] != '0)
+  assign s2_ctx = ctx_i[u_dut.s2_slot_q];
+  assign s3_ctx = ctx_i[u_dut.s3_slot_q];
+  assign s2_diff = {1'b0, u_dut.s2_ref_q} - {1'b0, s2_ctx.heap_va_base};
+  assign s3_diff = {1'b0, u_dut.s3_ref_q} - {1'b0, s3_ctx.heap_va_base};
+  assign s3_offset = s3_ctx.compressed ? {6'd0, u_dut.s3_ref_q[31:0], 3'd0} : s3_diff[40:0];
+  assign s3_wild   = !s3_ctx.compressed && (s3_diff[64] || s3_diff[63:40] != '0)
                      || (s3_offset[3:0] != '0);
 
   // ==========================================================================
@@ -256,53 +325,74 @@ module fv_filter
     if (past_valid && rst_ni) begin
 
       // work events
-      assert (!(ingest_fire && scan_fire));
-      assert (work_inc == work_delta_t'(accept));
-      assert (work_dec <= work_delta_t'(2));
-      assert (!bad_valid || (work_dec != '0));
+      assert (!(ingest_take && scan_take));
+      for (int s = 0; s < NumSlots; s++) begin
+        assert (work_inc[s] == work_delta_t'(accept && (accept_slot == slot_t'(s))));
+        assert (work_dec[s] <= work_delta_t'(2));
+        if (job_abort_i[s]) begin
+          assert (work_dec[s] == '0);
+        end
+      end
+      assert (!bad_valid || (work_dec[bad_slot] != '0));
       assert (!(local_valid && remote_valid));
 
-      // balance: accepted equals retired plus in flight, within the queue
-      assert (occupancy == flight);
+      // an aborting slot shows no output
+      assert (!(local_valid && job_abort_i[local_slot]));
+      assert (!(remote_valid && job_abort_i[remote_slot]));
+      assert (!(bad_valid && job_abort_i[bad_slot]));
+
+      // balance per slot: accepted equals retired plus live in flight
+      for (int s = 0; s < NumSlots; s++) begin
+        assert (live_occupancy[s] == flight_q[s]);
+      end
       assert (count_t'(u_dut.pending_q) == occupancy);
-      assert (flight <= count_t'(OutDepth));
-      assert (u_dut.room_q == (flight != count_t'(OutDepth)));
-      assert (!out_push || (u_dut.u_out.count_q != 3'(OutDepth)));
+      assert (occupancy <= count_t'(OutDepth));
+      assert (u_dut.room_q == (occupancy != count_t'(OutDepth)));
+      assert (!out_push || (u_dut.out_count_q != 3'(OutDepth)));
 
       // queue pointers
-      assert (u_dut.u_out.head_q < slot_t'(OutDepth));
-      assert (u_dut.u_out.tail_q < slot_t'(OutDepth));
-      assert (u_dut.u_out.count_q <= 3'(OutDepth));
-      assert (u_dut.u_out.tail_q ==
-              ((32'(u_dut.u_out.head_q) + 32'(u_dut.u_out.count_q)) % OutDepth));
+      assert (u_dut.out_head_q < place_t'(OutDepth));
+      assert (u_dut.out_tail_q < place_t'(OutDepth));
+      assert (u_dut.out_count_q <= 3'(OutDepth));
+      assert (u_dut.out_tail_q ==
+              ((32'(u_dut.out_head_q) + 32'(u_dut.out_count_q)) % OutDepth));
 
-      // the stages hold the accepted references in order
+      // the stages hold the accepted references in order, with their slots
       for (int i = 0; i < Stages; i++) begin
         assert (stage_valid[i] == shadow_valid_q[i]);
         if (stage_valid[i]) begin
           assert (stage_ref[i] == shadow_ref_q[i]);
+          assert (stage_slot[i] == shadow_slot_q[i]);
+          assert (stage_live[i] == shadow_live_q[i]);
         end
       end
 
       if (u_dut.s2_valid_q) begin
         assert (u_dut.s2_null_q == (u_dut.s2_ref_q == '0));
+        assert (u_dut.s2_compressed_q == s2_ctx.compressed);
         for (int k = 0; k < 4; k++) begin
-          assert (u_dut.s2_diff_q[k] == u_dut.s2_ref_q[k*16+:16] - ctx_i.heap_va_base[k*16+:16]);
-          assert (u_dut.s2_borrow_q[k] == (u_dut.s2_ref_q[k*16+:16] < ctx_i.heap_va_base[k*16+:16]));
+          assert (u_dut.s2_diff_q[k] == u_dut.s2_ref_q[k*16+:16] - s2_ctx.heap_va_base[k*16+:16]);
+          assert (u_dut.s2_borrow_q[k] == (u_dut.s2_ref_q[k*16+:16] < s2_ctx.heap_va_base[k*16+:16]));
         end
         assert (u_dut.s2_diff == s2_diff[63:0]);
-        assert (u_dut.s2_borrow == (u_dut.s2_ref_q < ctx_i.heap_va_base));
+        assert (u_dut.s2_borrow == (u_dut.s2_ref_q < s2_ctx.heap_va_base));
+      end
+      if (u_dut.s1_valid_q) begin
+        assert (u_dut.s1_base_q == ctx_i[u_dut.s1_slot_q].heap_va_base);
+        assert (u_dut.s1_compressed_q == ctx_i[u_dut.s1_slot_q].compressed);
       end
       if (u_dut.s3_valid_q) begin
         assert (u_dut.s3_null_q == (u_dut.s3_ref_q == '0));
         assert (u_dut.s3_wild == s3_wild);
         assert (s3_wild || (u_dut.s3_offset_q == s3_offset));
+        assert (u_dut.s3_limit_q == s3_ctx.heap_limit);
+        assert (u_dut.s3_tams_q == s3_ctx.tams);
       end
       if (u_dut.s4_valid_q) begin
         assert (u_dut.s4_null_q == (u_dut.s4_ref_q == '0));
-        assert (out_push == (u_dut.s4_valid_q && !u_dut.s4_drop));
-        if (s4_expect.kind == ClassBad) begin
-          assert (bad_valid && (bad_ref == s4_expect.raw));
+        assert (out_push == u_dut.s4_push);
+        if ((s4_expect.kind == ClassBad) && u_dut.s4_live_q && !job_abort_i[u_dut.s4_slot_q]) begin
+          assert (bad_valid && (bad_ref == s4_expect.raw) && (bad_slot == u_dut.s4_slot_q));
         end else begin
           assert (!bad_valid);
         end
@@ -311,20 +401,23 @@ module fv_filter
         end
       end
 
-      // the watched reference stays in its slot and leaves as decoded
+      // the watched reference stays in its place and leaves as decoded
       if (armed_q) begin
-        assert (slot_q < slot_t'(OutDepth));
+        assert (place_q < place_t'(OutDepth));
         assert (watched_q.kind inside {ClassLocal, ClassRemote});
         assert (watched_q.owner == watched_q.granule[17:16]);
         assert ((watched_q.kind == ClassLocal) == (watched_q.owner == instance_id_i));
-        assert (32'(slot_offset) < 32'(u_dut.u_out.count_q));
-        assert (u_dut.u_out.storage_q[slot_q] == watched_q.granule);
-        if (slot_offset == '0) begin
+        assert (32'(place_offset) < 32'(u_dut.out_count_q));
+        assert (u_dut.out_granule_q[place_q] == watched_q.granule);
+        assert (u_dut.out_slot_q[place_q] == watched_slot_q);
+        assert (u_dut.out_live_q[place_q]);
+        if ((place_offset == '0) && !job_abort_i[watched_slot_q]) begin
           if (watched_q.kind == ClassLocal) begin
-            assert (local_valid && (local_granule == watched_q.granule));
+            assert (local_valid && (local_granule == watched_q.granule)
+                    && (local_slot == watched_slot_q));
           end else begin
             assert (remote_valid && (remote_granule == watched_q.granule)
-                    && (remote_dst == watched_q.owner));
+                    && (remote_dst == watched_q.owner) && (remote_slot == watched_slot_q));
           end
         end
       end

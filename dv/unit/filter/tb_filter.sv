@@ -18,29 +18,34 @@ module tb_filter;
   // Design
   // ==========================================================================
 
-  logic        clk = 1'b0;
-  logic        rst_n;
-  inst_t       instance_id;
-  job_ctx_t    ctx;
-  logic        job_load;
-  logic        job_abort;
-  logic        ingest_valid;
-  ref_t        ingest_ref;
-  logic        ingest_ready;
-  logic        scan_valid;
-  ref_t        scan_ref;
-  logic        scan_ready;
-  logic        local_valid;
-  granule_t    local_granule;
-  logic        local_ready;
-  logic        remote_valid;
-  inst_t       remote_dst;
-  granule_t    remote_granule;
-  logic        remote_ready;
-  logic        bad_valid;
-  ref_t        bad_ref;
-  work_delta_t work_inc;
-  work_delta_t work_dec;
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  inst_t                      instance_id;
+  job_ctx_t    [NumSlots-1:0] ctx;
+  logic        [NumSlots-1:0] job_load;
+  logic        [NumSlots-1:0] job_abort;
+  logic                       ingest_valid;
+  slot_t                      ingest_slot;
+  ref_t                       ingest_ref;
+  logic                       ingest_ready;
+  logic                       scan_valid;
+  slot_t                      scan_slot;
+  ref_t                       scan_ref;
+  logic                       scan_ready;
+  logic                       local_valid;
+  slot_t                      local_slot;
+  granule_t                   local_granule;
+  logic                       local_ready;
+  logic                       remote_valid;
+  slot_t                      remote_slot;
+  inst_t                      remote_dst;
+  granule_t                   remote_granule;
+  logic                       remote_ready;
+  logic                       bad_valid;
+  slot_t                      bad_slot;
+  ref_t                       bad_ref;
+  work_delta_t [NumSlots-1:0] work_inc;
+  work_delta_t [NumSlots-1:0] work_dec;
 
   always #(ClockPeriod / 2) clk = !clk;
 
@@ -52,19 +57,24 @@ module tb_filter;
       .job_load_i      (job_load),
       .job_abort_i     (job_abort),
       .ingest_valid_i  (ingest_valid),
+      .ingest_slot_i   (ingest_slot),
       .ingest_ref_i    (ingest_ref),
       .ingest_ready_o  (ingest_ready),
       .scan_valid_i    (scan_valid),
+      .scan_slot_i     (scan_slot),
       .scan_ref_i      (scan_ref),
       .scan_ready_o    (scan_ready),
       .local_valid_o   (local_valid),
+      .local_slot_o    (local_slot),
       .local_granule_o (local_granule),
       .local_ready_i   (local_ready),
       .remote_valid_o  (remote_valid),
+      .remote_slot_o   (remote_slot),
       .remote_dst_o    (remote_dst),
       .remote_granule_o(remote_granule),
       .remote_ready_i  (remote_ready),
       .bad_valid_o     (bad_valid),
+      .bad_slot_o      (bad_slot),
       .bad_ref_o       (bad_ref),
       .work_inc_o      (work_inc),
       .work_dec_o      (work_dec)
@@ -89,11 +99,13 @@ module tb_filter;
     ref_t     raw;
   } expect_t;
 
-  function automatic expect_t decode(ref_t value);
+  function automatic expect_t decode(slot_t slot, ref_t value);
     expect_t        result;
     logic    [64:0] diff;
     logic    [63:0] offset;
     logic           bad;
+    job_ctx_t       ctx;
+    ctx = tb_filter.ctx[slot];
     result.raw = ctx.compressed ? {32'd0, value[31:0]} : value;
     if (ctx.compressed) begin
       offset = {29'd0, value[31:0], 3'd0};
@@ -124,9 +136,9 @@ module tb_filter;
   int unsigned remote_rate;
   logic        ingest_fired;
   logic        scan_fired;
-  int unsigned mode_compressed;
+  logic        both_slots;
 
-  function automatic logic [63:0] pick_offset();
+  function automatic logic [63:0] pick_offset(job_ctx_t ctx);
     logic [63:0] limit;
     logic [63:0] tams;
     logic [63:0] aligned;
@@ -155,9 +167,11 @@ module tb_filter;
     endcase
   endfunction
 
-  function automatic ref_t make_ref();
+  function automatic ref_t make_ref(slot_t slot);
     logic [63:0] offset;
-    offset = pick_offset();
+    job_ctx_t    ctx;
+    ctx    = tb_filter.ctx[slot];
+    offset = pick_offset(ctx);
     if (($urandom % 40) == 0) return '0;
     if (ctx.compressed) begin
       case ($urandom % 8)
@@ -176,17 +190,22 @@ module tb_filter;
 
   // drivers hold valid and payload until the transfer
   always @(negedge clk) begin
+    slot_t slot;
     if (!rst_n) begin
       ingest_valid <= 1'b0;
       scan_valid   <= 1'b0;
     end else begin
       if (!ingest_valid || ingest_fired) begin
+        slot = both_slots ? slot_t'($urandom % 2) : '0;
         ingest_valid <= ($urandom % 100) < ingest_rate;
-        ingest_ref   <= make_ref();
+        ingest_slot  <= slot;
+        ingest_ref   <= make_ref(slot);
       end
       if (!scan_valid || scan_fired) begin
+        slot = both_slots ? slot_t'($urandom % 2) : '0;
         scan_valid <= ($urandom % 100) < scan_rate;
-        scan_ref   <= make_ref();
+        scan_slot  <= slot;
+        scan_ref   <= make_ref(slot);
       end
     end
     local_ready  <= ($urandom % 100) < local_rate;
@@ -197,89 +216,113 @@ module tb_filter;
   // Checker
   // ==========================================================================
 
-  expect_t     pending    [$];
+  expect_t     pending    [NumSlots][$];
   int unsigned seen       [5];
-  longint      work_count;
+  int unsigned seen_slot  [NumSlots];
+  longint      work_count [NumSlots];
   int unsigned errors;
   int unsigned accepted;
   int unsigned cycles;
 
   // Dropped references leave from the last stage and may pass references that
-  // wait in the output queue, so each group is checked in its own order.
+  // wait in the output queue, so each group of a slot is checked in its own
+  // order.
   function automatic logic dropped_kind(kind_e kind);
     return kind inside {KindNull, KindBad, KindTams};
   endfunction
 
-  task automatic retire_check(kind_e kind, granule_t granule, inst_t owner, ref_t raw);
+  task automatic retire_check(int slot, kind_e kind, granule_t granule, inst_t owner, ref_t raw);
     expect_t head;
     int      index;
     index = -1;
-    foreach (pending[i]) begin
-      if (dropped_kind(pending[i].kind) == dropped_kind(kind)) begin
+    for (int i = 0; i < pending[slot].size(); i++) begin
+      if (dropped_kind(pending[slot][i].kind) == dropped_kind(kind)) begin
         index = i;
         break;
       end
     end
     if (index < 0) begin
-      $error("retire of kind %s with no such reference in flight", kind.name());
+      $error("slot %0d: retire of kind %s with no such reference in flight", slot, kind.name());
       errors++;
       return;
     end
-    head = pending[index];
-    pending.delete(index);
+    head = pending[slot][index];
+    pending[slot].delete(index);
     if ((kind == KindNull) ? !(head.kind inside {KindNull, KindTams}) : (head.kind != kind)) begin
-      $error("reference %h: kind %s, expected %s", head.raw, kind.name(), head.kind.name());
+      $error("slot %0d: reference %h: kind %s, expected %s", slot, head.raw, kind.name(),
+             head.kind.name());
       errors++;
     end else if ((kind == KindBad) && (raw != head.raw)) begin
-      $error("bad reference %h, expected %h", raw, head.raw);
+      $error("slot %0d: bad reference %h, expected %h", slot, raw, head.raw);
       errors++;
     end else if ((kind inside {KindLocal, KindRemote}) && (granule != head.granule)) begin
-      $error("reference %h: granule %h, expected %h", head.raw, granule, head.granule);
+      $error("slot %0d: reference %h: granule %h, expected %h", slot, head.raw, granule,
+             head.granule);
       errors++;
     end else if ((kind == KindRemote) && (owner != head.owner)) begin
-      $error("reference %h: owner %0d, expected %0d", head.raw, owner, head.owner);
+      $error("slot %0d: reference %h: owner %0d, expected %0d", slot, head.raw, owner, head.owner);
       errors++;
     end
     seen[head.kind]++;
+    seen_slot[slot]++;
   endtask
 
   always @(posedge clk) begin
-    int drops;
+    int   drops;
+    logic local_fire;
+    logic remote_fire;
     cycles++;
-    if (rst_n && !job_abort && !job_load) begin
-      drops = int'(work_dec) - int'(remote_valid && remote_ready);
-      if (local_valid && local_ready) begin
-        retire_check(KindLocal, local_granule, '0, '0);
+    local_fire  = local_valid && local_ready;
+    remote_fire = remote_valid && remote_ready;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (!rst_n) begin
+        continue;
       end
-      if (remote_valid && remote_ready) begin
-        retire_check(KindRemote, remote_granule, remote_dst, '0);
+      if (job_abort[s] || job_load[s]) begin
+        // a killed slot shows no output and no work event
+        if ((local_fire && (local_slot == slot_t'(s))) ||
+            (remote_fire && (remote_slot == slot_t'(s))) ||
+            (bad_valid && (bad_slot == slot_t'(s))) || (work_inc[s] != '0) ||
+            (work_dec[s] != '0)) begin
+          $error("slot %0d: output or work event while its job is aborted or loaded", s);
+          errors++;
+        end
+        continue;
       end
-      if (bad_valid) begin
-        retire_check(KindBad, '0, '0, bad_ref);
+      drops = int'(work_dec[s]) - int'(remote_fire && (remote_slot == slot_t'(s)));
+      if (local_fire && (local_slot == slot_t'(s))) begin
+        retire_check(s, KindLocal, local_granule, '0, '0);
+      end
+      if (remote_fire && (remote_slot == slot_t'(s))) begin
+        retire_check(s, KindRemote, remote_granule, remote_dst, '0);
+      end
+      if (bad_valid && (bad_slot == slot_t'(s))) begin
+        retire_check(s, KindBad, '0, '0, bad_ref);
       end else if (drops != 0) begin
-        retire_check(KindNull, '0, '0, '0);
+        retire_check(s, KindNull, '0, '0, '0);
       end
-      if (bad_valid && (drops != 1)) begin
-        $error("bad reference without its work retire");
+      if (bad_valid && (bad_slot == slot_t'(s)) && (drops != 1)) begin
+        $error("slot %0d: bad reference without its work retire", s);
         errors++;
       end
       if (drops > 1) begin
-        $error("%0d references dropped in one cycle", drops);
+        $error("slot %0d: %0d references dropped in one cycle", s, drops);
         errors++;
       end
-      if (ingest_valid && ingest_ready) begin
-        pending.push_back(decode(ingest_ref));
+      if (ingest_valid && ingest_ready && (ingest_slot == slot_t'(s))) begin
+        pending[s].push_back(decode(ingest_slot, ingest_ref));
         accepted++;
       end
-      if (scan_valid && scan_ready) begin
-        pending.push_back(decode(scan_ref));
+      if (scan_valid && scan_ready && (scan_slot == slot_t'(s))) begin
+        pending[s].push_back(decode(scan_slot, scan_ref));
         accepted++;
       end
-      work_count += longint'(work_inc) - longint'(work_dec) - longint'(local_valid && local_ready);
-      if (work_count != longint'(pending.size())) begin
-        $error("work count %0d with %0d in flight", work_count, pending.size());
+      work_count[s] += longint'(work_inc[s]) - longint'(work_dec[s]) -
+                       longint'(local_fire && (local_slot == slot_t'(s)));
+      if (work_count[s] != longint'(pending[s].size())) begin
+        $error("slot %0d: work count %0d with %0d in flight", s, work_count[s], pending[s].size());
         errors++;
-        work_count = longint'(pending.size());
+        work_count[s] = longint'(pending[s].size());
       end
     end
     if (cycles > Watchdog) begin
@@ -291,19 +334,19 @@ module tb_filter;
   // Sequence
   // ==========================================================================
 
-  task automatic load_job(logic compressed, logic [63:0] base, logic [63:0] limit,
+  task automatic load_job(int slot, logic compressed, logic [63:0] base, logic [63:0] limit,
                           logic [63:0] tams);
     @(negedge clk);
-    ctx              = '0;
-    ctx.compressed   = compressed;
-    ctx.heap_va_base = base;
-    ctx.heap_limit   = offset_t'(limit);
-    ctx.tams         = offset_t'(tams);
-    job_load         = 1'b1;
+    ctx[slot]              = '0;
+    ctx[slot].compressed   = compressed;
+    ctx[slot].heap_va_base = base;
+    ctx[slot].heap_limit   = offset_t'(limit);
+    ctx[slot].tams         = offset_t'(tams);
+    job_load[slot]         = 1'b1;
     @(negedge clk);
-    job_load = 1'b0;
-    pending.delete();
-    work_count = 0;
+    job_load[slot] = 1'b0;
+    pending[slot].delete();
+    work_count[slot] = 0;
   endtask
 
   task automatic wait_refs(int unsigned count);
@@ -318,9 +361,11 @@ module tb_filter;
     local_rate  = 100;
     remote_rate = 100;
     repeat (20) @(negedge clk);
-    if (pending.size() != 0) begin
-      $error("%0d references stuck in the filter", pending.size());
-      errors++;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (pending[s].size() != 0) begin
+        $error("slot %0d: %0d references stuck in the filter", s, pending[s].size());
+        errors++;
+      end
     end
   endtask
 
@@ -331,9 +376,7 @@ module tb_filter;
     remote_rate = out_rate;
   endtask
 
-  task automatic run_job(logic compressed, logic [63:0] base, logic [63:0] limit,
-                         logic [63:0] tams);
-    load_job(compressed, base, limit, tams);
+  task automatic run_traffic();
     set_rates(100, 100);
     wait_refs(RefsPerJob);
     set_rates(70, 60);
@@ -342,6 +385,30 @@ module tb_filter;
     ingest_rate = 30;
     wait_refs(RefsPerJob / 2);
     drain();
+  endtask
+
+  // one job in slot 0, as a lone job
+  task automatic run_job(logic compressed, logic [63:0] base, logic [63:0] limit,
+                         logic [63:0] tams);
+    both_slots = 1'b0;
+    load_job(0, compressed, base, limit, tams);
+    run_traffic();
+  endtask
+
+  // a boundary case in each slot, references of the two interleaved
+  typedef struct {
+    logic        compressed;
+    logic [63:0] base;
+    logic [63:0] limit;
+    logic [63:0] tams;
+  } heap_t;
+
+  task automatic run_pair(heap_t first, heap_t second);
+    both_slots = 1'b0;
+    load_job(0, first.compressed, first.base, first.limit, first.tams);
+    load_job(1, second.compressed, second.base, second.limit, second.tams);
+    both_slots = 1'b1;
+    run_traffic();
   endtask
 
   task automatic full_rate_check();
@@ -356,18 +423,52 @@ module tb_filter;
     end
   endtask
 
+  // abort one slot in mid-traffic while the other runs on and stays checked
+  task automatic abort_one(int slot);
+    int unsigned retired;
+    both_slots = 1'b1;
+    set_rates(90, 40);
+    wait_refs(500);
+    @(negedge clk);
+    job_abort[slot] = 1'b1;
+    retired = seen_slot[1-slot];
+    repeat (7) begin
+      @(negedge clk);
+      if ((ingest_valid && (ingest_slot == slot_t'(slot)) && !ingest_ready) ||
+          (scan_valid && (scan_slot == slot_t'(slot)) && !scan_ready)) begin
+        $error("slot %0d: input not ready during its abort", slot);
+        errors++;
+      end
+    end
+    repeat (40) @(negedge clk);
+    if (seen_slot[1-slot] == retired) begin
+      $error("slot %0d: no retire while slot %0d aborted", 1 - slot, slot);
+      errors++;
+    end
+    job_abort[slot] = 1'b0;
+    pending[slot].delete();
+    work_count[slot] = 0;
+    drain();
+  endtask
+
+  heap_t heaps[7];
+
   initial begin
     rst_n        = 1'b0;
-    job_load     = 1'b0;
-    job_abort    = 1'b0;
+    job_load     = '0;
+    job_abort    = '0;
     instance_id  = 2'd1;
     ctx          = '0;
     ingest_valid = 1'b0;
     scan_valid   = 1'b0;
+    ingest_slot  = '0;
+    scan_slot    = '0;
+    both_slots   = 1'b0;
     set_rates(0, 100);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    // ---- release 1.0 cases, a lone job in slot 0
     // 1 TiB heap, 64-bit references
     run_job(1'b0, 64'h0000_7f00_0000_0000, OneTiB, OneTiB - 64'h10_0000);
     full_rate_check();
@@ -393,13 +494,13 @@ module tb_filter;
     set_rates(90, 40);
     wait_refs(500);
     @(negedge clk);
-    job_abort = 1'b1;
+    job_abort[0] = 1'b1;
     repeat (7) @(negedge clk);
     if (!ingest_ready || !scan_ready) begin
       $error("inputs not ready during an abort");
       errors++;
     end
-    job_abort = 1'b0;
+    job_abort[0] = 1'b0;
     run_job(1'b0, 64'h0000_0040_0000_0000, OneTiB, 64'h40_0000);
 
     // reset in mid-traffic, traffic in the first cycle after it
@@ -407,8 +508,10 @@ module tb_filter;
     wait_refs(700);
     @(negedge clk);
     rst_n = 1'b0;
-    pending.delete();
-    work_count = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      pending[s].delete();
+      work_count[s] = 0;
+    end
     repeat (3) @(negedge clk);
     instance_id = 2'd3;
     set_rates(100, 100);
@@ -423,6 +526,27 @@ module tb_filter;
     drain();
     run_job(1'b1, 64'h0000_0001_0000_0000, 64'h1_0000_0000, 64'h8000_0000);
 
+    // ---- two slots with different contexts, interleaved reference by reference
+    heaps[0] = '{1'b0, 64'h0000_7f00_0000_0000, OneTiB, OneTiB - 64'h10_0000};
+    heaps[1] = '{1'b0, -OneTiB, OneTiB, 64'h80_0000_0000};
+    heaps[2] = '{1'b0, 64'h0000_0000_0010_0000, 64'h400_0000, 64'h300_0010};
+    heaps[3] = '{1'b0, 64'h0000_1234_5678_9ab0, 64'h800_0000, 64'h800_0000};
+    heaps[4] = '{1'b1, 64'h0000_7000_0000_0000, 64'h8_0000_0000, 64'h6_0000_0000};
+    heaps[5] = '{1'b1, 64'h0000_7000_0000_0000, 64'h40_0000, 64'h3f_fff0};
+    heaps[6] = '{1'b1, 64'h0, OneTiB, OneTiB};
+    for (int k = 0; k < 7; k++) begin
+      run_pair(heaps[k], heaps[(k+3)%7]);
+    end
+    run_pair(heaps[4], heaps[0]);
+    full_rate_check();
+    drain();
+
+    // abort of one slot while the other runs
+    run_pair(heaps[2], heaps[5]);
+    abort_one(1);
+    abort_one(0);
+    run_pair(heaps[1], heaps[6]);
+
     foreach (seen[k]) begin
       if (seen[k] == 0) begin
         $error("no reference of kind %s", kind_e'(k));
@@ -431,6 +555,7 @@ module tb_filter;
     end
     $display("filter: %0d references, null %0d bad %0d tams %0d local %0d remote %0d", accepted,
              seen[KindNull], seen[KindBad], seen[KindTams], seen[KindLocal], seen[KindRemote]);
+    $display("filter: slot 0 %0d, slot 1 %0d retired", seen_slot[0], seen_slot[1]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
