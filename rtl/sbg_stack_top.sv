@@ -81,8 +81,9 @@ module sbg_stack_top
   // Landing slots are held back until the RAM data arrives. Refill data
   // lands on the top through the push ports, so pushes wait for that cycle.
   // Both readies are flops. They are set from the next reservation and a
-  // bound on the next count that leaves out pops and drains, which keeps
-  // the scanner's pop ready and the RAM schedule off their inputs.
+  // bound on the next count that leaves out pops, which keeps the scanner's
+  // pop ready off their inputs. Drains count, so a shallow buffer still
+  // takes a push a cycle while it drains.
   assign free_slots = count_t'(Depth) - count_q - count_t'(reserved_i);
   assign landing = (land_num_i != 2'd0);
 
@@ -121,7 +122,7 @@ module sbg_stack_top
 
   assign count_d = count_q - count_t'(take) - count_t'(drain_num_i) + num_pushed +
       count_t'(land_num_i);
-  assign count_bound = count_q + num_pushed + count_t'(land_num_i);
+  assign count_bound = count_q + num_pushed + count_t'(land_num_i) - count_t'(drain_num_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

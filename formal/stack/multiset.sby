@@ -1,10 +1,15 @@
-# Mark stack, 16 entries, high mark 8, low mark 12, three spill blocks.
-# A freely chosen watched entry is held in exactly one place from its push to
-# its pop, so spill and fill keep the multiset of entries. Unbounded proof by
-# 4-induction, helped by invariants on the pointers, counts, spill progress,
-# fills in flight and the fill halves held for the RAM, proven with it. Fill
-# beats are free inputs under the delivery rules 1 and 2 as assumptions. The
-# RAM keeps bit 0 of each entry, the only bit the harness marks.
+# Two-slot mark stack, 16 entries, top buffers of 4, high mark 12, split
+# mark 8, low mark 12, three spill blocks per slot, free split input.
+# A freely chosen watched entry of a freely chosen slot is held exactly once,
+# only in places of its own slot (top buffer, pop register, refill landing,
+# RAM words inside its own stack, spill pair and written pairs, spill area,
+# fills in flight and their held halves), until it is popped with its slot.
+# So spill and fill keep the multiset of each slot and no entry crosses into
+# the other slot. Unbounded proof by 4-induction, helped by invariants on the
+# top buffers, counts, spill progress, address pipeline, fill table, fill
+# blocks and regions, and the held halves, proven with it. Fill beats are
+# free inputs under the delivery rules 1 and 2 as assumptions. The RAM keeps
+# bit 0 of each entry, the only bit the harness marks.
 
 [options]
 mode prove

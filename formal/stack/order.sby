@@ -1,10 +1,11 @@
-# Mark stack, 16 entries, high mark 8, low mark 12, three spill blocks.
-# No spill starts and no spill write is raised while a fill is outstanding,
-# occupancy stays within capacity, a drain is held back for capacity only by
-# a full deque, no fill beat meets a held half, requests stay inside the spill
-# area and a fill id is never reused while outstanding. Fill beats are free
-# inputs under the delivery rules 1 and 2 as assumptions. The RAM keeps bit 0
-# of each entry. Unbounded proof by 4-induction with the harness invariants.
+# Two-slot mark stack, 16 entries, top buffers of 4, three spill blocks per
+# slot, free split input. The two stacks never overlap, no spill write of a
+# slot is raised while a fill of that slot is outstanding and no spill starts
+# then, every fill block is reserved inside its own slot's stack, requests
+# stay inside their slot's spill area, a written beat never meets a held half
+# and a dropped beat is never written, and the fault address names the read
+# of a faulted first beat. Unbounded proof by 4-induction with the harness
+# invariants.
 
 [options]
 mode prove

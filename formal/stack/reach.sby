@@ -1,12 +1,12 @@
-# Mark stack, 16 entries, high mark 8, low mark 12, three spill blocks.
-# Cover run to depth 40 with the multiset harness: a spill block is written
-# and a fill of it later completes, the last pair drains into the deque with
-# and without a spill in progress, and the deque holds all 16 entries. The
-# two proofs are therefore not met vacuously under the delivery assumptions.
+# Two-slot mark stack, 16 entries, top buffers of 4, three spill blocks per
+# slot. Cover run to depth 60 with the multiset harness: each slot spills a
+# block and later completes a fill while the other slot holds entries, the
+# two stacks meet, and a fill is outstanding while the split input changes.
+# The proofs are therefore not met vacuously under the delivery assumptions.
 
 [options]
 mode cover
-depth 40
+depth 60
 
 [engines]
 smtbmc yices

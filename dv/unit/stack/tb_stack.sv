@@ -6,39 +6,43 @@ module tb_stack;
   import sbg_pkg::*;
 
   localparam sbg_cfg_t Cfg = SbgDefaultCfg;
-  localparam int unsigned Watchdog = 400_000;
-  localparam addr_t SpillBase = 48'h0000_1234_5000;
+  localparam int unsigned Watchdog = 2_000_000;
+  localparam addr_t SpillBase0 = 48'h0000_1234_5000;
+  localparam addr_t SpillBase1 = 48'h0000_7700_0000;
   localparam int unsigned Capacity = Cfg.StackEntries;
+  localparam int unsigned TopDepth = 4;  // the top buffer of each slot
 
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic         clk;
-  logic         rst_n;
-  job_ctx_t     ctx;
-  logic         job_load;
-  logic         job_abort;
-  logic         push_valid;
-  stack_entry_t push_entry;
-  logic         push_ready;
-  logic         cont_valid;
-  stack_entry_t cont_entry;
-  logic         cont_ready;
-  logic         pop_valid;
-  stack_entry_t pop_entry;
-  logic         pop_ready;
-  logic         rd_req_valid;
-  mem_rd_req_t  rd_req;
-  logic         rd_req_ready;
-  logic         rd_rsp_valid;
-  mem_rd_rsp_t  rd_rsp;
-  logic         rd_room;
-  logic         wr_req_valid;
-  mem_wr_req_t  wr_req;
-  logic         wr_req_ready;
-  logic         spill;
-  logic         overflow;
+  logic                        clk;
+  logic                        rst_n;
+  job_ctx_t     [NumSlots-1:0] ctx;
+  logic         [NumSlots-1:0] job_load;
+  logic         [NumSlots-1:0] job_abort;
+  logic                        split;
+  logic                        push_valid;
+  stack_entry_t                push_entry;
+  logic                        push_ready;
+  logic                        cont_valid;
+  stack_entry_t                cont_entry;
+  logic                        cont_ready;
+  logic                        pop_valid;
+  stack_entry_t                pop_entry;
+  logic                        pop_ready;
+  logic                        rd_req_valid;
+  mem_rd_req_t                 rd_req;
+  logic                        rd_req_ready;
+  logic                        rd_rsp_valid;
+  mem_rd_rsp_t                 rd_rsp;
+  logic                        rd_room;
+  addr_t                       rd_fault_addr;
+  logic                        wr_req_valid;
+  mem_wr_req_t                 wr_req;
+  logic                        wr_req_ready;
+  logic         [NumSlots-1:0] spill;
+  logic         [NumSlots-1:0] overflow;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -49,31 +53,33 @@ module tb_stack;
       .rd_rsp_t(mem_rd_rsp_t),
       .wr_req_t(mem_wr_req_t)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .ctx_i         (ctx),
-      .job_load_i    (job_load),
-      .job_abort_i   (job_abort),
-      .push_valid_i  (push_valid),
-      .push_entry_i  (push_entry),
-      .push_ready_o  (push_ready),
-      .cont_valid_i  (cont_valid),
-      .cont_entry_i  (cont_entry),
-      .cont_ready_o  (cont_ready),
-      .pop_valid_o   (pop_valid),
-      .pop_entry_o   (pop_entry),
-      .pop_ready_i   (pop_ready),
-      .rd_req_valid_o(rd_req_valid),
-      .rd_req_o      (rd_req),
-      .rd_req_ready_i(rd_req_ready),
-      .rd_rsp_valid_i(rd_rsp_valid),
-      .rd_rsp_i      (rd_rsp),
-      .rd_room_o     (rd_room),
-      .wr_req_valid_o(wr_req_valid),
-      .wr_req_o      (wr_req),
-      .wr_req_ready_i(wr_req_ready),
-      .spill_o       (spill),
-      .overflow_o    (overflow)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ctx_i          (ctx),
+      .job_load_i     (job_load),
+      .job_abort_i    (job_abort),
+      .split_i        (split),
+      .push_valid_i   (push_valid),
+      .push_entry_i   (push_entry),
+      .push_ready_o   (push_ready),
+      .cont_valid_i   (cont_valid),
+      .cont_entry_i   (cont_entry),
+      .cont_ready_o   (cont_ready),
+      .pop_valid_o    (pop_valid),
+      .pop_entry_o    (pop_entry),
+      .pop_ready_i    (pop_ready),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_o       (rd_req),
+      .rd_req_ready_i (rd_req_ready),
+      .rd_rsp_valid_i (rd_rsp_valid),
+      .rd_rsp_i       (rd_rsp),
+      .rd_room_o      (rd_room),
+      .rd_fault_addr_o(rd_fault_addr),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_o       (wr_req),
+      .wr_req_ready_i (wr_req_ready),
+      .spill_o        (spill),
+      .overflow_o     (overflow)
   );
 
   // ==========================================================================
@@ -83,37 +89,47 @@ module tb_stack;
   int unsigned     push_pct;
   int unsigned     cont_pct;
   int unsigned     pop_pct;
+  int unsigned     slot1_pct;
   int unsigned     rd_ready_pct;
   int unsigned     wr_ready_pct;
   int unsigned     lat_min;
   int unsigned     lat_max;
+  int unsigned     poison_slot1_pct;
   int unsigned     errors;
   longint unsigned cycle;
 
   // ==========================================================================
-  // Scoreboard
+  // Scoreboard, one multiset per slot
   // ==========================================================================
 
-  int              present          [stack_entry_t];
-  int unsigned     held;
+  int              present          [NumSlots][stack_entry_t];
+  int unsigned     held             [NumSlots];
   int unsigned     pushes;
   int unsigned     pops;
-  int unsigned     spills;
-  int unsigned     overflows;
+  int unsigned     pops_slot        [NumSlots];
+  int unsigned     spills           [NumSlots];
+  int unsigned     overflows        [NumSlots];
   int unsigned     fills_out;
   int unsigned     fills;
   int unsigned     max_fills_out;
   int unsigned     spill_while_fill;
   int unsigned     stalled_spills;
+  int unsigned     max_used_sum;
+  int unsigned     fill_split_changes;
 
-  function automatic stack_entry_t random_entry();
+  function automatic stack_entry_t random_entry(slot_t slot);
     stack_entry_t e;
     e = {$urandom(), $urandom()};
     // a few duplicates check that the multiset, not a set, is kept
     if ($urandom_range(0, 31) == 0) begin
       e = 64'h0123_4567_89ab_cdef;
     end
+    e.slot = slot;
     return e;
+  endfunction
+
+  function automatic slot_t pick_slot();
+    return slot_t'($urandom_range(0, 99) < slot1_pct);
   endfunction
 
   // the reserved field is popped as zero
@@ -122,10 +138,28 @@ module tb_stack;
     return e;
   endfunction
 
-  task automatic clear_scoreboard();
-    present.delete();
-    held = 0;
+  task automatic clear_scoreboard(int slot);
+    present[slot].delete();
+    held[slot] = 0;
   endtask
+
+  function automatic int unsigned held_all();
+    return held[0] + held[1];
+  endfunction
+
+  // RAM words of a slot and the fill blocks reserved in them
+  function automatic int unsigned ram_entries(int slot);
+    return 2 * int'(u_dut.used_q[slot]);
+  endfunction
+
+  function automatic int unsigned fills_of(int slot);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < 4; i++) begin
+      if (u_dut.fill_busy_q[i] && (u_dut.fill_slot_q[i] == slot_t'(slot))) count++;
+    end
+    return count;
+  endfunction
 
   // ==========================================================================
   // Push and pop drivers
@@ -136,45 +170,47 @@ module tb_stack;
       // a push waits at the first edge after reset
       push_valid <= 1'b1;
       cont_valid <= 1'b0;
-      push_entry <= random_entry();
+      push_entry <= random_entry(pick_slot());
       cont_entry <= '0;
       pop_ready  <= 1'b0;
     end else begin
       if (push_valid && push_ready) begin
-        if (!job_load && !job_abort) begin
-          present[as_popped(push_entry)]++;
-          held++;
+        if (!job_load[push_entry.slot] && !job_abort[push_entry.slot]) begin
+          present[push_entry.slot][as_popped(push_entry)]++;
+          held[push_entry.slot]++;
           pushes++;
         end
       end
       if (cont_valid && cont_ready) begin
-        if (!job_load && !job_abort) begin
-          present[as_popped(cont_entry)]++;
-          held++;
+        if (!job_load[cont_entry.slot] && !job_abort[cont_entry.slot]) begin
+          present[cont_entry.slot][as_popped(cont_entry)]++;
+          held[cont_entry.slot]++;
           pushes++;
         end
       end
       if (pop_valid && pop_ready) begin
-        if (!present.exists(pop_entry) || present[pop_entry] == 0) begin
-          $error("pop of an entry not held: %h", pop_entry);
+        if (!present[pop_entry.slot].exists(pop_entry) || present[pop_entry.slot][pop_entry] == 0)
+        begin
+          $error("pop of an entry not held in slot %0d: %h", pop_entry.slot, pop_entry);
           errors++;
         end else begin
-          present[pop_entry]--;
-          if (present[pop_entry] == 0) begin
-            present.delete(pop_entry);
+          present[pop_entry.slot][pop_entry]--;
+          if (present[pop_entry.slot][pop_entry] == 0) begin
+            present[pop_entry.slot].delete(pop_entry);
           end
-          held--;
+          held[pop_entry.slot]--;
         end
         pops++;
+        pops_slot[pop_entry.slot]++;
       end
 
-      if (!push_valid || push_ready || job_abort) begin
+      if (!push_valid || push_ready || job_abort[push_entry.slot]) begin
         push_valid <= ($urandom_range(0, 99) < push_pct);
-        push_entry <= random_entry();
+        push_entry <= random_entry(pick_slot());
       end
-      if (!cont_valid || cont_ready || job_abort) begin
+      if (!cont_valid || cont_ready || job_abort[cont_entry.slot]) begin
         cont_valid <= ($urandom_range(0, 99) < cont_pct);
-        cont_entry <= random_entry();
+        cont_entry <= random_entry(pick_slot());
       end
       pop_ready <= ($urandom_range(0, 99) < pop_pct);
     end
@@ -184,18 +220,38 @@ module tb_stack;
   // Spill memory
   // ==========================================================================
 
+  // A read of an aborting slot, or one that faults, is delivered without
+  // room at any time, as the memory unit does.
   typedef struct {
     client_id_t      id;
+    slot_t           slot;
     addr_t           addr;
+    logic            poison;
     longint unsigned due;
   } pending_t;
 
-  logic       [2*DataWidth-1:0] memory   [addr_t];
-  pending_t                     pending  [     $];
+  logic       [2*DataWidth-1:0] memory     [addr_t];
+  pending_t                     pending    [     $];
   logic                         rsp_busy;
+  logic                         rsp_free;
   logic       [2*DataWidth-1:0] rsp_line;
   logic       [  DataWidth-1:0] rsp_high;
   client_id_t                   rsp_id;
+  slot_t                        rsp_slot;
+  logic                         rsp_poison;
+  addr_t                        rsp_addr;
+  addr_t                        fault_expect;
+  logic                         fault_check;
+  int unsigned                  faults_seen;
+
+  function automatic addr_t spill_base(slot_t slot);
+    return ctx[slot].spill_base;
+  endfunction
+
+  function automatic logic in_area(slot_t slot, addr_t addr);
+    return (addr >= ctx[slot].spill_base) &&
+           (addr < ctx[slot].spill_base + 64 * addr_t'(ctx[slot].spill_blocks));
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,32 +260,37 @@ module tb_stack;
       rd_rsp_valid <= 1'b0;
       rd_rsp       <= '0;
       rsp_busy     <= 1'b0;
-      pending.delete();
-      fills_out <= 0;
-    end else if (job_abort || job_load) begin
-      // no responses after an abort or a load
-      rd_req_ready <= 1'b0;
-      wr_req_ready <= 1'b0;
-      rd_rsp_valid <= 1'b0;
-      rsp_busy     <= 1'b0;
+      fault_check  <= 1'b0;
       pending.delete();
       fills_out <= 0;
     end else begin
       rd_req_ready <= ($urandom_range(0, 99) < rd_ready_pct);
       wr_req_ready <= ($urandom_range(0, 99) < wr_ready_pct);
 
+      // the fault address is due in the cycle after a faulted first beat
+      fault_check <= rd_rsp_valid && !rd_rsp.beat && (rd_rsp.err || rd_rsp.poison);
+      fault_expect <= rsp_addr;
+      if (fault_check) begin
+        faults_seen++;
+        if (rd_fault_addr != fault_expect) begin
+          $error("fault address %h, expected %h", rd_fault_addr, fault_expect);
+          errors++;
+        end
+      end
+
       // requests
       if (rd_req_valid && rd_req_ready) begin
         pending_t p;
         if (rd_req.rng != RngSpill || !rd_req.line || rd_req.addr[5:0] != 0 ||
-            rd_req.addr < ctx.spill_base ||
-            rd_req.addr >= ctx.spill_base + 64 * addr_t'(ctx.spill_blocks)) begin
+            !in_area(rd_req.slot, rd_req.addr)) begin
           $error("bad fill request %p", rd_req);
           errors++;
         end
-        p.id   = rd_req.id;
-        p.addr = rd_req.addr;
-        p.due  = cycle + longint'($urandom_range(lat_min, lat_max));
+        p.id     = rd_req.id;
+        p.slot   = rd_req.slot;
+        p.addr   = rd_req.addr;
+        p.poison = (rd_req.slot == 1'b1) && ($urandom_range(0, 99) < poison_slot1_pct);
+        p.due    = cycle + longint'($urandom_range(lat_min, lat_max));
         pending.push_back(p);
       end
       fills_out <= fills_out + ((rd_req_valid && rd_req_ready) ? 1 : 0) -
@@ -241,8 +302,7 @@ module tb_stack;
         if (wr_req.rng != RngSpill ||
             (wr_req.line ? (wr_req.addr[5:0] != 0) : (wr_req.addr[4:0] != 0)) ||
             (!wr_req.line && (wr_req.strb[2*StrbWidth-1:StrbWidth] != '0)) ||
-            line_addr < ctx.spill_base ||
-            line_addr >= ctx.spill_base + 64 * addr_t'(ctx.spill_blocks)) begin
+            !in_area(wr_req.slot, line_addr)) begin
           $error("bad spill request %p", wr_req);
           errors++;
         end
@@ -257,13 +317,16 @@ module tb_stack;
         end
         memory[line_addr] = line;
       end
-      if (wr_req_valid && fills_out != 0) begin
-        spill_while_fill++;
+      if (wr_req_valid) begin
+        foreach (pending[i]) begin
+          if (pending[i].slot == wr_req.slot) spill_while_fill++;
+        end
       end
 
-      // Responses come out of order across ids. A line starts only in a
-      // cycle with room, as early as the cycle of the previous line's last
+      // Responses come out of order across ids. A clean line starts only in
+      // a cycle with room, as early as the cycle of the previous line's last
       // beat, and its two beats follow in the next two cycles.
+      rsp_free = rsp_poison || job_abort[rsp_slot];
       if (rd_rsp_valid && !rd_rsp.beat) begin
         rd_rsp_valid <= 1'b1;
         rd_rsp.data  <= rsp_high;
@@ -271,20 +334,26 @@ module tb_stack;
         rd_rsp.last  <= 1'b1;
       end else begin
         rd_rsp_valid <= 1'b0;
-        if (rsp_busy && rd_room && $urandom_range(0, 3) != 0) begin
-          rd_rsp_valid <= 1'b1;
-          rd_rsp.data  <= rsp_line[DataWidth-1:0];
-          rd_rsp.id    <= rsp_id;
-          rd_rsp.beat  <= 1'b0;
-          rd_rsp.last  <= 1'b0;
-          rsp_high     <= rsp_line[DataWidth+:DataWidth];
-          rsp_busy     <= 1'b0;
+        if (rsp_busy && (rd_room || rsp_free) && $urandom_range(0, 3) != 0) begin
+          rd_rsp_valid  <= 1'b1;
+          rd_rsp.data   <= rsp_line[DataWidth-1:0];
+          rd_rsp.id     <= rsp_id;
+          rd_rsp.slot   <= rsp_slot;
+          rd_rsp.poison <= rsp_poison;
+          rd_rsp.err    <= 1'b0;
+          rd_rsp.beat   <= 1'b0;
+          rd_rsp.last   <= 1'b0;
+          rsp_high      <= rsp_line[DataWidth+:DataWidth];
+          rsp_busy      <= 1'b0;
         end else if (!rsp_busy && pending.size() != 0) begin
           int pick;
           pick = $urandom_range(0, pending.size() - 1);
-          if (pending[pick].due <= cycle) begin
-            rsp_busy <= 1'b1;
-            rsp_id   <= pending[pick].id;
+          if (pending[pick].due <= cycle || job_abort[pending[pick].slot]) begin
+            rsp_busy   <= 1'b1;
+            rsp_id     <= pending[pick].id;
+            rsp_slot   <= pending[pick].slot;
+            rsp_poison <= pending[pick].poison;
+            rsp_addr   <= pending[pick].addr;
             if (memory.exists(pending[pick].addr)) begin
               rsp_line <= memory[pending[pick].addr];
             end else begin
@@ -299,22 +368,40 @@ module tb_stack;
     end
   end
 
+  function automatic logic reads_of(slot_t slot);
+    foreach (pending[i]) begin
+      if (pending[i].slot == slot) return 1'b1;
+    end
+    return (rsp_busy && rsp_slot == slot) || (rd_rsp_valid && rd_rsp.slot == slot);
+  endfunction
+
+  logic split_q;
+
   always @(posedge clk) begin
     if (max_fills_out < fills_out) begin
       max_fills_out <= fills_out;
     end
-    if (spill) begin
-      spills++;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (spill[s]) spills[s]++;
+      if (overflow[s]) overflows[s]++;
     end
     if (rd_req_valid && rd_req_ready) begin
       fills++;
     end
-    if (overflow) begin
-      overflows++;
-    end
-    // high watermark reached while a fill is outstanding
-    if (u_dut.ram_used >= Cfg.StackHighMark && u_dut.fills_q != 0) begin
+    // high watermark reached while a fill of the slot is outstanding
+    if (2 * int'(u_dut.used_q[0]) >= int'(Cfg.StackHighMark) && u_dut.fills_out[0]) begin
       stalled_spills++;
+    end
+    if (rst_n && (max_used_sum < int'(u_dut.used_q[0]) + int'(u_dut.used_q[1]))) begin
+      max_used_sum <= int'(u_dut.used_q[0]) + int'(u_dut.used_q[1]);
+    end
+    if (rst_n && (int'(u_dut.used_q[0]) + int'(u_dut.used_q[1]) > Capacity / 2)) begin
+      $error("stacks overlap: %0d and %0d words", u_dut.used_q[0], u_dut.used_q[1]);
+      errors++;
+    end
+    split_q <= split;
+    if ((split != split_q) && (u_dut.fills_out != '0)) begin
+      fill_split_changes++;
     end
   end
 
@@ -326,16 +413,27 @@ module tb_stack;
     repeat (cycles) @(posedge clk);
   endtask
 
-  task automatic load_job(int unsigned blocks);
+  task automatic load_job(int slot, int unsigned blocks);
     @(negedge clk);
-    ctx              = '0;
-    ctx.spill_base   = SpillBase;
-    ctx.spill_blocks = 16'(blocks);
-    job_load         = 1'b1;
+    ctx[slot]              = '0;
+    ctx[slot].spill_base   = (slot == 0) ? SpillBase0 : SpillBase1;
+    ctx[slot].spill_blocks = 16'(blocks);
+    job_load[slot]         = 1'b1;
     @(negedge clk);
-    job_load = 1'b0;
-    clear_scoreboard();
-    memory.delete();
+    job_load[slot] = 1'b0;
+    clear_scoreboard(slot);
+  endtask
+
+  // an abort holds until the slot's reads have come back
+  task automatic abort_job(int slot, int unsigned at_least);
+    @(negedge clk);
+    job_abort[slot] = 1'b1;
+    run(at_least);
+    while (reads_of(slot_t'(slot))) @(posedge clk);
+    run(4);
+    @(negedge clk);
+    job_abort[slot] = 1'b0;
+    clear_scoreboard(slot);
   endtask
 
   task automatic drain(int unsigned limit);
@@ -344,18 +442,21 @@ module tb_stack;
     cont_pct = 0;
     pop_pct  = 100;
     waited   = 0;
-    while (held != 0 && waited < limit) begin
+    while (held_all() != 0 && waited < limit) begin
       @(posedge clk);
       waited++;
     end
     run(50);
-    if (held != 0 || pop_valid) begin
-      $error("drain left %0d entries (pop_valid %0b)", held, pop_valid);
+    if (held_all() != 0 || pop_valid) begin
+      $error("drain left %0d and %0d entries (pop_valid %0b)", held[0], held[1], pop_valid);
       errors++;
     end
-    if (present.size() != 0) begin
-      $error("scoreboard holds %0d distinct entries after drain", present.size());
-      errors++;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (present[s].size() != 0) begin
+        $error("scoreboard of slot %0d holds %0d distinct entries after drain", s,
+               present[s].size());
+        errors++;
+      end
     end
   endtask
 
@@ -365,8 +466,8 @@ module tb_stack;
     pop_pct  = pop;
   endtask
 
-  // Pushes must stop only once the deque is full, and the top buffer and pop
-  // register are full behind it.
+  // Pushes must stop only once the slot 0 stack is full, and the top buffer
+  // and pop register are full behind it.
   task automatic check_full(string name, int unsigned extra);
     int unsigned pushes_at_full;
     pushes_at_full = pushes;
@@ -375,16 +476,16 @@ module tb_stack;
       $error("%s: pushes not held at full (%0d taken)", name, pushes - pushes_at_full);
       errors++;
     end
-    if (u_dut.ram_used != Capacity) begin
-      $error("%s: deque stopped at %0d of %0d entries", name, u_dut.ram_used, Capacity);
+    if (ram_entries(0) != Capacity) begin
+      $error("%s: stack stopped at %0d of %0d entries", name, ram_entries(0), Capacity);
       errors++;
     end
-    if (held != Capacity + 8 + 1 + extra) begin
-      $error("%s: full stack holds %0d entries, expected %0d", name, held,
-             Capacity + 8 + 1 + extra);
+    if (held[0] != Capacity + TopDepth + 1 + extra) begin
+      $error("%s: full stack holds %0d entries, expected %0d", name, held[0],
+             Capacity + TopDepth + 1 + extra);
       errors++;
     end
-    $display("%s: deque %0d of %0d, %0d entries held", name, u_dut.ram_used, Capacity, held);
+    $display("%s: stack %0d of %0d, %0d entries held", name, ram_entries(0), Capacity, held[0]);
   endtask
 
   always @(posedge clk) begin
@@ -395,29 +496,41 @@ module tb_stack;
   end
 
   initial begin
-    cycle            = 0;
-    errors           = 0;
-    pushes           = 0;
-    pops             = 0;
-    spills           = 0;
-    fills            = 0;
-    overflows        = 0;
-    max_fills_out    = 0;
-    spill_while_fill = 0;
-    stalled_spills   = 0;
-    ctx              = '0;
-    ctx.spill_base   = SpillBase;
-    ctx.spill_blocks = 16'd64;
-    job_load         = 1'b0;
-    job_abort        = 1'b0;
-    rd_ready_pct     = 80;
-    wr_ready_pct     = 80;
-    lat_min          = 130;
-    lat_max          = 250;
+    cycle              = 0;
+    errors             = 0;
+    pushes             = 0;
+    pops               = 0;
+    spills             = '{0, 0};
+    overflows          = '{0, 0};
+    pops_slot          = '{0, 0};
+    fills              = 0;
+    max_fills_out      = 0;
+    spill_while_fill   = 0;
+    stalled_spills     = 0;
+    max_used_sum       = 0;
+    fill_split_changes = 0;
+    faults_seen        = 0;
+    ctx                = '0;
+    ctx[0].spill_base  = SpillBase0;
+    ctx[0].spill_blocks = 16'd64;
+    ctx[1].spill_base  = SpillBase1;
+    ctx[1].spill_blocks = 16'd64;
+    job_load           = '0;
+    job_abort          = '0;
+    split              = 1'b0;
+    slot1_pct          = 0;
+    poison_slot1_pct   = 0;
+    rd_ready_pct       = 80;
+    wr_ready_pct       = 80;
+    lat_min            = 130;
+    lat_max            = 250;
     set_traffic(0, 0, 0);
-    clear_scoreboard();
+    clear_scoreboard(0);
+    clear_scoreboard(1);
     rst_n = 1'b0;
     run(5);
+
+    // ---- release 1.0 cases, a lone job in slot 0
 
     // access in the first cycle after reset
     @(negedge clk);
@@ -433,13 +546,13 @@ module tb_stack;
     run(600);
     set_traffic(0, 0, 100);
     drain(50_000);
-    if (spills == 0 || fills == 0) begin
-      $error("no spill and fill before the first load (spills %0d fills %0d)", spills, fills);
+    if (spills[0] == 0 || fills == 0) begin
+      $error("no spill and fill before the first load (spills %0d fills %0d)", spills[0], fills);
       errors++;
     end
 
     // mixed traffic with spills and fills
-    load_job(64);
+    load_job(0, 64);
     for (int round = 0; round < 6; round++) begin
       set_traffic(90, 40, 20);
       run(600);
@@ -449,15 +562,15 @@ module tb_stack;
       run(600);
     end
     drain(50_000);
-    $display("mixed: pushes %0d pops %0d spills %0d max fills %0d", pushes, pops, spills,
+    $display("mixed: pushes %0d pops %0d spills %0d max fills %0d", pushes, pops, spills[0],
              max_fills_out);
-    if (spills == 0) begin
+    if (spills[0] == 0) begin
       $error("no spill exercised");
       errors++;
     end
 
     // pushes past the high watermark while fills are outstanding
-    load_job(64);
+    load_job(0, 64);
     lat_min = 300;
     lat_max = 500;
     for (int round = 0; round < 8; round++) begin
@@ -481,21 +594,21 @@ module tb_stack;
     lat_min = 130;
     lat_max = 250;
     if (spill_while_fill != 0) begin
-      $error("spill write raised while a fill was outstanding (%0d cycles)", spill_while_fill);
+      $error("spill write raised while a fill of its slot was outstanding (%0d)", spill_while_fill);
       errors++;
     end
 
     // spill area full
-    load_job(2);
-    overflows = 0;
+    load_job(0, 2);
+    overflows[0] = 0;
     set_traffic(100, 100, 0);
     run(1500);
-    if (overflows != 1) begin
-      $error("expected one overflow pulse, saw %0d", overflows);
+    if (overflows[0] != 1) begin
+      $error("expected one overflow pulse, saw %0d", overflows[0]);
       errors++;
     end
-    if (held != Capacity + 8 + 1 + 16) begin
-      $error("full stack holds %0d entries", held);
+    if (held[0] != Capacity + TopDepth + 1 + 16) begin
+      $error("full stack holds %0d entries", held[0]);
       errors++;
     end
     set_traffic(0, 0, 100);
@@ -504,25 +617,25 @@ module tb_stack;
     run(100);
 
     // exactly full with no spill area
-    load_job(0);
-    overflows = 0;
+    load_job(0, 0);
+    overflows[0] = 0;
     set_traffic(100, 100, 0);
     run(1200);
     check_full("full, no spill", 0);
-    if (u_dut.ram_count != Capacity || overflows != 1) begin
-      $error("full, no spill: deque count %0d, %0d overflow pulses", u_dut.ram_count, overflows);
+    if (overflows[0] != 1) begin
+      $error("full, no spill: %0d overflow pulses", overflows[0]);
       errors++;
     end
     drain(5000);
 
     // exactly full with a spill waiting for the memory, which holds the
-    // pair read from the RAM on top of a full deque
-    load_job(64);
+    // pair read from the RAM on top of a full stack
+    load_job(0, 64);
     wr_ready_pct = 0;
     set_traffic(100, 100, 0);
     run(1200);
-    if (!u_dut.spill_write_q || u_dut.blocks_q != 0) begin
-      $error("full, spill waiting: no spill write held (blocks %0d)", u_dut.blocks_q);
+    if (!u_dut.spill_write_q || u_dut.blocks_q[0] != 0) begin
+      $error("full, spill waiting: no spill write held (blocks %0d)", u_dut.blocks_q[0]);
       errors++;
     end
     check_full("full, spill waiting", 2);
@@ -530,7 +643,7 @@ module tb_stack;
     drain(50_000);
 
     // exactly full with fills outstanding, which reserve their blocks
-    load_job(64);
+    load_job(0, 64);
     set_traffic(100, 100, 0);
     run(800);
     set_traffic(0, 0, 0);
@@ -543,27 +656,24 @@ module tb_stack;
     end
     set_traffic(100, 100, 0);
     run(600);
-    if (u_dut.fills_q == 0 || u_dut.ram_count == Capacity) begin
-      $error("full, fills outstanding: %0d fills, deque count %0d", u_dut.fills_q, u_dut.ram_count);
+    if (fills_of(0) == 0) begin
+      $error("full, fills outstanding: no fill outstanding");
       errors++;
     end
-    check_full("full, fills outstanding", 8 * u_dut.blocks_q);
+    check_full("full, fills outstanding", 8 * (int'(u_dut.blocks_q[0]) + fills_of(0)) -
+               2 * 4 * fills_of(0));
     lat_min = 130;
     lat_max = 250;
     drain(50_000);
 
     // abort while spill writes are in flight
-    @(negedge clk);
-    job_abort = 1'b1;
-    run(20);
-    if (pop_valid || rd_req_valid || wr_req_valid || !push_ready || !cont_ready || rd_room) begin
+    abort_job(0, 20);
+    if (pop_valid || rd_req_valid || wr_req_valid || !push_ready || !cont_ready) begin
       $error("abort left the stack busy");
       errors++;
     end
-    @(negedge clk);
-    job_abort = 1'b0;
     set_traffic(0, 0, 0);
-    load_job(64);
+    load_job(0, 64);
     run(20);
     if (pop_valid) begin
       $error("stack not empty after abort and load");
@@ -576,12 +686,9 @@ module tb_stack;
     while (!wr_req_valid) begin
       @(negedge clk);
     end
-    job_abort = 1'b1;
-    run(30);
-    @(negedge clk);
-    job_abort = 1'b0;
+    abort_job(0, 30);
     wr_ready_pct = 80;
-    load_job(64);
+    load_job(0, 64);
     set_traffic(70, 30, 50);
     run(2000);
     drain(50_000);
@@ -594,16 +701,127 @@ module tb_stack;
     run(3);
     @(negedge clk);
     rst_n = 1'b1;
-    clear_scoreboard();
+    clear_scoreboard(0);
+    clear_scoreboard(1);
     memory.delete();
     set_traffic(0, 0, 0);
-    load_job(64);
+    load_job(0, 64);
     set_traffic(80, 30, 40);
     run(3000);
     drain(50_000);
 
-    $display("pushes %0d pops %0d spills %0d max fills outstanding %0d", pushes, pops, spills,
-             max_fills_out);
+    // ---- two slots
+
+    // the two stacks meet: both grow with few pops and a slow memory
+    load_job(0, 1024);
+    load_job(1, 1024);
+    overflows = '{0, 0};
+    slot1_pct = 50;
+    wr_ready_pct = 10;
+    set_traffic(100, 100, 0);
+    run(3000);
+    if (max_used_sum != Capacity / 2) begin
+      $error("the stacks never met (%0d words at most)", max_used_sum);
+      errors++;
+    end
+    wr_ready_pct = 80;
+    set_traffic(80, 40, 40);
+    run(3000);
+    drain(100_000);
+    $display("meet: spills %0d and %0d, pops %0d and %0d", spills[0], spills[1], pops_slot[0],
+             pops_slot[1]);
+
+    // the watermark changes while fills are outstanding, random latency
+    lat_min = 1;
+    lat_max = 600;
+    for (int round = 0; round < 12; round++) begin
+      set_traffic(100, 100, 0);
+      slot1_pct = $urandom_range(20, 80);
+      run(500);
+      set_traffic(10, 10, 90);
+      repeat (10) begin
+        run($urandom_range(20, 120));
+        split = !split;
+      end
+      set_traffic(60, 30, 60);
+      run(700);
+    end
+    split = 1'b1;
+    drain(100_000);
+    if (fill_split_changes == 0) begin
+      $error("the watermark never changed with a fill outstanding");
+      errors++;
+    end
+    $display("split: %0d watermark changes with fills outstanding", fill_split_changes);
+
+    // while split, each stack spills down to its share once pushes pause,
+    // since two pushes a cycle outrun the spill writes
+    set_traffic(100, 100, 0);
+    slot1_pct = 50;
+    run(600);
+    set_traffic(0, 0, 0);
+    run(600);
+    for (int s = 0; s < NumSlots; s++) begin
+      if (2 * int'(u_dut.used_q[s]) >= int'(Cfg.StackSplitHighMark)) begin
+        $error("slot %0d holds %0d entries while split (blocks %0d, fills %b, engine %0d, settle %0d, active %0b, wanted %b %b)",
+               s, 2 * int'(u_dut.used_q[s]), u_dut.blocks_q[s], u_dut.fills_out, u_dut.addr_slot_q,
+               u_dut.settle_q, u_dut.spill_active, u_dut.spill_wanted, u_dut.fill_wanted);
+        errors++;
+      end
+    end
+    drain(100_000);
+    split = 1'b0;
+
+    // abort of one slot while the other spills
+    lat_min = 50;
+    lat_max = 400;
+    for (int round = 0; round < 4; round++) begin
+      int victim;
+      victim = round % 2;
+      wr_ready_pct = 30;
+      slot1_pct = 50;
+      set_traffic(100, 100, 10);
+      run(1500 + $urandom_range(0, 300));
+      slot1_pct = (victim == 0) ? 100 : 0;
+      abort_job(victim, $urandom_range(1, 40));
+      load_job(victim, 1024);
+      slot1_pct = 50;
+      set_traffic(70, 40, 50);
+      run(2000);
+      wr_ready_pct = 80;
+      drain(100_000);
+    end
+
+    // faulted fills of slot 1 while slot 0 runs, then its abort
+    poison_slot1_pct = 100;
+    slot1_pct = 50;
+    set_traffic(100, 100, 0);
+    run(1000);
+    set_traffic(10, 10, 100);
+    run(4000);
+    if (faults_seen == 0) begin
+      $error("no faulted fill seen");
+      errors++;
+    end
+    if (!u_dut.broken_q[1]) begin
+      $error("slot 1 not stopped by its faulted fill");
+      errors++;
+    end
+    slot1_pct = 0;
+    abort_job(1, 10);
+    poison_slot1_pct = 0;
+    load_job(1, 1024);
+    slot1_pct = 50;
+    set_traffic(70, 30, 50);
+    run(3000);
+    drain(100_000);
+
+    if (overflows[0] != 0 || overflows[1] != 0) begin
+      $error("spill area overflow in the two-slot cases (%0d, %0d)", overflows[0], overflows[1]);
+      errors++;
+    end
+    $display("pushes %0d pops %0d spills %0d and %0d, max fills outstanding %0d, faults %0d",
+             pushes, pops, spills[0], spills[1], max_fills_out, faults_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
