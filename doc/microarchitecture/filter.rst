@@ -18,24 +18,52 @@ egress with its destination. Nulls, bad references and references at or above
 TAMS are dropped. A bad reference is also reported to the job unit with the
 value as it was read.
 
-The two inputs take turns while both wait, and otherwise the waiting input is
-served. The decode runs in a four-stage pipeline that never stalls, followed
-by an output queue of six granules. No stage holds more than one 32-bit add,
+Every reference carries the job slot it belongs to, on ``ingest_slot_i`` or
+``scan_slot_i``, and leaves with it on ``local_slot_o``, ``remote_slot_o`` or
+``bad_slot_o``. The two inputs take turns while both wait, and otherwise the
+waiting input is served. The decode runs in a four-stage pipeline that never
+stalls, followed by an output queue of six granules, both shared by the two
+slots. No stage holds more than one 32-bit add,
 because a 32-bit add takes about 1.1 ns of the 1.74 ns cycle at the slow
 corner. The stages are listed below.
 
 =====  ===================================================================
 Stage  Work
 =====  ===================================================================
-1      Input register, null test, both 32-bit halves of
-       ``ref - heap_va_base``, the high half without the low borrow
-2      Low borrow applied to the high half as a decrement, offset,
-       alignment check
+1      Input register with the slot's heap base and mode, null test, the
+       four 16-bit chunks of ``ref - heap_va_base``, each without the
+       borrow of the chunk below
+2      Borrows applied between the chunks, offset, alignment check, the
+       slot's heap limit and TAMS picked into the stage 3 registers
 3      Test of difference bits 63:40, offset against the heap limit and
        TAMS, each compare split at bit 21
 4      Combine the compare halves, classify, push a kept reference into
        the output queue
 =====  ===================================================================
+
+1.1 Slot context
+----------------
+
+The context of each slot comes from ``ctx_i[slot]``. The filter picks the
+fields it needs by the reference's slot into registers of their own, so no
+slot multiplexer sits in front of the 64-bit subtraction or the 41-bit
+compares. The table below lists the registers that take a slot's field.
+
+===================  ============  ====================  =====================
+Register             Bits          Field                 Picked by
+===================  ============  ====================  =====================
+``s1_base_q``        64            ``heap_va_base``      input slot
+``s1_compressed_q``  1             ``compressed``        input slot
+``s2_compressed_q``  1             from stage 1          (carried)
+``s3_limit_q``       41            ``heap_limit``        ``s2_slot_q``
+``s3_tams_q``        41            ``tams``              ``s2_slot_q``
+===================  ============  ====================  =====================
+
+The mask of the upper half in compressed mode is a 2:1 choice of one bit by
+the input slot in front of the stage 1 registers. The release 1.0 filter
+held a copy of the whole context loaded every cycle. That copy is gone, so the
+second slot costs the slot bits of the stages and the queue and the
+multiplexers above, and no more context registers than one slot needed.
 
 In compressed mode the reference is masked to its low 32 bits at the input and
 the offset is ``ref[31:0] << 3``, so no range error is raised. In 64-bit mode a
@@ -66,28 +94,44 @@ is valid and the current input has just been served or is idle. A reference
 takes five cycles from acceptance to the head of the queue, so six slots keep
 one reference per cycle at full rate with both outputs ready.
 
-The readys are set in the first cycle after reset. ``job_load_i`` and
-``job_abort_i`` clear every valid bit, the queue and the counter. While
-``job_abort_i`` is high both inputs are ready, and references taken are
-discarded with no work event. The outputs are also held low during an abort,
-so the head of the queue is withdrawn without a transfer.
+The readys are set in the first cycle after reset.
+
+2.1 Load and abort of one slot
+------------------------------
+
+``job_load_i[s]`` and ``job_abort_i[s]`` kill the references of slot ``s``
+only. Each stage and each queue entry holds a valid bit and a live bit. A
+kill clears the live bits of the slot's references where they are, and the
+references of the other slot are untouched. A killed reference keeps its
+place. It leaves stage 4 without a work event when it is not kept, and at the
+head of the queue it is removed in one cycle without an output and without
+waiting for either ready. ``pending_q`` counts killed references until they
+leave, so it still moves by at most one a cycle for each source. A slot's
+references are also withdrawn from the outputs, from the bad report and from
+the work events in the cycle of the kill.
+
+While ``job_abort_i[s]`` is high an input that presents a reference of slot
+``s`` is ready, and the reference is taken and discarded with no work event.
+This ready is the only one that depends on the input's slot.
 
 3 Work events
 =============
 
 The work events are listed below.
 
-==============  ==============================================================
-Output          Event
-==============  ==============================================================
-``work_inc_o``  A reference accepted from either input, at most one a cycle
-``work_dec_o``  A null, bad or above-TAMS reference leaving stage 4, plus a
-                remote reference taken by the ring egress, so up to two a
-                cycle
-==============  ==============================================================
+==================  ==========================================================
+Output              Event
+==================  ==========================================================
+``work_inc_o[s]``   A reference of slot ``s`` accepted from either input, at
+                    most one a cycle
+``work_dec_o[s]``   A live null, bad or above-TAMS reference of slot ``s``
+                    leaving stage 4, plus a remote reference of slot ``s``
+                    taken by the ring egress, so up to two a cycle
+==================  ==========================================================
 
 A local reference leaves without an event, because the mark-bit unit counts
-it from then on.
+it from then on. A killed reference causes no event, because the slot's
+counter is cleared with the kill.
 
 4 Timing and area
 =================
@@ -111,16 +155,20 @@ second fix moved that subtraction into stage 1 and left stage 2 a decrement.
 The latest path of the unit now runs through the low subtraction of stage 1
 into ``s2_borrow_q``. The ready paths from ``local_ready_i`` and
 ``remote_ready_i`` to both input readys and to every stage enable are gone.
-The unit measures 2,144 cells, of which 817 are registers, against a budget
-of 2,500 (``make synth-units``). The stage registers carry no reset and no
+The release 1.0 unit measured 2,144 cells, of which 817 were registers,
+against a budget of 2,500 (``make synth-units``). With two slots
+``make -f tools/synth.mk build/synth/units/filter/summary.txt`` gives 2,346
+cells, of which 837 are registers, with the clock met by 7 ps, against the
+two-slot budget of 2,580. Its latest path runs from the turn flop
+``scan_turn_q`` through the input slot choice to ``work_inc_o[0]``. The stage registers carry no reset and no
 enable. The three copies of the raw reference in stages 2 to 4 (192 flops)
 exist only for ``bad_ref_o``.
 
-In the instance, synthesis merges the stage 1 valid (``s1_valid_q``) with the
-termination detector's event register for the filter's increment, because
-both hold the previous cycle's ``work_inc_o``. The filter keeps its flop,
-which starts its own pipeline. The copy is the detector's, and it can go only
-if the detector takes an increment that is already registered.
+In the release 1.0 instance, synthesis merged the stage 1 valid
+(``s1_valid_q``) with the termination detector's event register for the
+filter's increment, because both held the previous cycle's ``work_inc_o``.
+With two slots the increment is split by slot, and the merge has not been
+checked in a synthesis of the whole instance.
 
 5 Verification
 ==============
@@ -133,22 +181,26 @@ The harness ``fv_filter`` holds its own decode, written from the marking rules
 with a plain 64-bit subtraction and 64-bit compares, and checks the
 following:
 
-* every reference leaving stage 4 is classified as the decode says (null,
-  bad, above TAMS, local or remote), with the right granule, owner and bad
-  value;
-* each stage holds the reference accepted as many cycles earlier, so the
-  stages keep order and lose nothing;
-* a kept reference chosen by the solver stays in its queue slot until it
+* every reference leaving stage 4 is classified as the decode says with the
+  context of its own slot (null, bad, above TAMS, local or remote), with the
+  right granule, owner, bad value and slot;
+* each stage holds the reference and slot accepted as many cycles earlier,
+  with the live bit that the aborts since then leave it, so the stages keep
+  order and lose nothing;
+* the slot's base, mode, limit and TAMS registers hold the fields of the
+  stage's own slot;
+* a kept reference chosen by the solver stays in its queue place until it
   reaches the head, and leaves on the output its decode names, with the
-  right granule and destination;
-* accepted equals retired plus the references in the stages and the queue,
-  this never exceeds six, ``pending_q`` and ``room_q`` agree with it, and the
-  queue is never pushed when full.
+  right granule, destination and slot, unless its slot aborts;
+* for each slot, accepted equals retired plus its live references in the
+  stages and the queue, and the stages and the queue never hold more than
+  six, with ``pending_q`` and ``room_q`` in agreement;
+* an aborting slot shows no output, no bad report and no work decrement.
 
 The partial results of stages 2 and 3 and the queue pointers are checked too,
-which makes the properties inductive. The context is held constant and
-``job_load_i`` and ``job_abort_i`` are tied low in the proof. Arbitration
-fairness is left to the testbench.
+which makes the properties inductive. Both contexts are held constant,
+``job_abort_i`` of each slot is a free input and ``job_load_i`` is tied low
+(a load kills the same way). Arbitration fairness is left to the testbench.
 
 5.2 Testbench
 -------------
@@ -162,7 +214,13 @@ borrow), 2^40 above and below the base, ``limit - 16``, the limit, TAMS plus
 and minus 16, a 1 TiB limit, a heap at the top of the host-virtual space,
 misaligned offsets, nulls and random values, in both modes. It also checks one reference per cycle at full rate, an abort in
 mid-traffic, a reset in mid-traffic with a transfer in the first cycle after
-it, and the work count against the references in flight after every cycle.
+it, and the work count of each slot against its references in flight after
+every cycle. These cases run first in slot 0 alone. The boundary heaps are
+then loaded in pairs, one in each slot with different bases, limits, TAMS
+and modes, and the two inputs draw the slot of each reference at random, so
+references of the two slots are interleaved in every stage. Last, each slot
+is aborted in mid-traffic while the other slot's references go on being
+checked, and the aborted slot must show no output or work event.
 
 The commands are listed below.
 

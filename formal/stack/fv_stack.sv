@@ -386,19 +386,24 @@ module fv_stack
   endfunction
 
   always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      word_used[w] = (32'(w) < 32'(u_dut.used_q[0])) || (32'(w) >= Words - 32'(u_dut.used_q[1]));
+      word_slot[w] = !(32'(w) < 32'(u_dut.used_q[0]));
+    end
+
+    // a dropped fill never writes, and its words are owed while they lie
+    // in its own slot's stack
     word_owed = '0;
     for (int i = 0; i < FillSlots; i++) begin
       if (u_dut.fill_busy_q[i]) begin
         for (int q = 0; q < BlockWords; q++) begin
-          if (u_dut.fill_quarters_q[i] < rank_of(q)) begin
+          if ((u_dut.fill_quarters_q[i] < rank_of(q)) &&
+              (!u_dut.fill_drop_q[i] ||
+               (word_slot[3'(u_dut.fill_base_q[i] + 3'(q))] == u_dut.fill_slot_q[i]))) begin
             word_owed[3'(u_dut.fill_base_q[i] + 3'(q))] = 1'b1;
           end
         end
       end
-    end
-    for (int w = 0; w < Words; w++) begin
-      word_used[w] = (32'(w) < 32'(u_dut.used_q[0])) || (32'(w) >= Words - 32'(u_dut.used_q[1]));
-      word_slot[w] = !(32'(w) < 32'(u_dut.used_q[0]));
     end
   end
 
@@ -486,8 +491,9 @@ module fv_stack
 
     // RAM words in use and not owed to a fill, by owner
     ram_found_slot = '0;
+    // the RAM words of a stopped slot are never read again
     for (int i = 0; i < Entries; i++) begin
-      ram_held[i] = word_used[i/2] && !word_owed[i/2];
+      ram_held[i] = word_used[i/2] && !word_owed[i/2] && !u_dut.broken_q[word_slot[i/2]];
       if (ram_held[i] && ram_sym[i]) begin
         if (word_slot[i/2]) ram_found_slot[1] = 1'b1;
         else ram_found_slot[0] = 1'b1;
@@ -627,6 +633,7 @@ module fv_stack
                 BlockWords);
         assert (u_dut.used_q[u_dut.addr_slot_q] >= 9'(u_dut.unread_q));
         assert (!u_dut.fills_out[u_dut.addr_slot_q]);
+        assert (!u_dut.broken_q[u_dut.addr_slot_q]);
         assert (!u_dut.fill_valid_q);
         assert (32'(u_dut.blocks_q[u_dut.addr_slot_q]) < Blocks);
       end
@@ -652,7 +659,10 @@ module fv_stack
       // only the other slot's reads are dropped, and only in the isolation run
       for (int i = 0; i < FillSlots; i++) begin
 `ifdef CHECK_ISOLATION
-        if (u_dut.fill_drop_q[i]) assert (u_dut.fill_slot_q[i] == other);
+        if (u_dut.fill_drop_q[i]) begin
+          assert (u_dut.fill_slot_q[i] == other);
+          assert (other_abort_q || (err_seen_q[i] && u_dut.broken_q[other] && out_first[i]));
+        end
 `else
         assert (!u_dut.fill_drop_q[i]);
 `endif
@@ -694,6 +704,8 @@ module fv_stack
             assert (out_block[i] == fill_block[i]);
             assert (out_addr[i] == base_of(out_slot[i]) + 48'(64 * 32'(fill_block[i])));
             assert (!(u_dut.fill_valid_q && u_dut.fill_id_q == 2'(i)));
+            assert (u_dut.fill_quarters_q[i] <= 3'd1);
+            if (u_dut.fill_quarters_q[i] == 3'd1) assert (out_first[i]);
             if (!u_dut.fill_drop_q[i]) begin
               if (out_first[i]) begin
                 assert (first_past_q && (first_id_q == 2'(i)));
@@ -765,6 +777,8 @@ module fv_stack
       end else begin
         assert (found_none);
       end
+      assert (found_other == '0);
+      assert (!ram_found_slot[other]);
       assert (!(pop_fire && pop_entry[0] && (pop_entry.slot != watch_slot_q)));
       assert (!u_dut.broken_q[watch_slot_q]);
 `endif
