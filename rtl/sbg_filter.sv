@@ -11,8 +11,8 @@ module sbg_filter
     parameter sbg_cfg_t Cfg = SbgDefaultCfg
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     input  inst_t                      instance_id_i,
     // only the heap base, limit, TAMS and mode are used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -174,14 +174,14 @@ module sbg_filter
 
   // valid holds a place in the admission count, live that the slot still
   // wants the reference
-  logic s1_valid_q;
-  logic s2_valid_q;
-  logic s3_valid_q;
-  logic s4_valid_q;
-  logic s1_live_q;
-  logic s2_live_q;
-  logic s3_live_q;
-  logic s4_live_q;
+  logic  s1_valid_q;
+  logic  s2_valid_q;
+  logic  s3_valid_q;
+  logic  s4_valid_q;
+  logic  s1_live_q;
+  logic  s2_live_q;
+  logic  s3_live_q;
+  logic  s4_live_q;
 
   slot_t s1_slot_q;
   slot_t s2_slot_q;
@@ -227,7 +227,7 @@ module sbg_filter
   // the borrows. A 32-bit subtract in one stage missed the clock once the
   // instance was synthesized whole.
   ref_t                s1_ref_q;
-  logic         [63:0] s1_base_q;
+  logic   [      63:0] s1_base_q;
   logic                s1_compressed_q;
   logic                s1_null;
   chunk_t [Chunks-1:0] s1_diff;
@@ -382,20 +382,20 @@ module sbg_filter
 
   localparam ptr_t LastPlace = ptr_t'(OutDepth - 1);
 
-  granule_t              out_granule_q [OutDepth];
-  slot_t                 out_slot_q    [OutDepth];
-  logic     [OutDepth-1:0] out_live_q;
-  ptr_t                  out_head_q;
-  ptr_t                  out_tail_q;
-  out_count_t            out_count_q;
+  granule_t                  out_granule_q[OutDepth];
+  slot_t                     out_slot_q   [OutDepth];
+  logic       [OutDepth-1:0] out_live_q;
+  ptr_t                      out_head_q;
+  ptr_t                      out_tail_q;
+  out_count_t                out_count_q;
 
-  logic     out_valid;
-  logic     out_live;
-  granule_t out_granule;
-  slot_t    out_slot;
-  inst_t    out_owner;
-  logic     out_local;
-  logic     out_ready;
+  logic                      out_valid;
+  logic                      out_live;
+  granule_t                  out_granule;
+  slot_t                     out_slot;
+  inst_t                     out_owner;
+  logic                      out_local;
+  logic                      out_ready;
 
   assign out_valid   = (out_count_q != '0);
   assign out_granule = out_granule_q[out_head_q];
@@ -466,7 +466,7 @@ module sbg_filter
   // live references per slot, checked against the stages and the queue
   logic [NumSlots-1:0][3:0] flight_q;
   logic [NumSlots-1:0][3:0] live_count;
-  logic [3:0]               occupancy;
+  logic [         3:0]      occupancy;
   logic                     local_pop;
 
   assign local_pop = local_valid_o && local_ready_i;
@@ -534,7 +534,9 @@ module sbg_filter
 
   a_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (s4_valid_q && s4_live) |-> (s4_class == ref_class(s4_ref_q, ctx_i[s4_slot_q])));
+                   (s4_valid_q && s4_live) |-> (s4_class == ref_class(
+      s4_ref_q, ctx_i[s4_slot_q]
+  )));
 
   a_balance :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

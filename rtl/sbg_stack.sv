@@ -115,7 +115,7 @@ module sbg_stack
   logic         [NumSlots-1:0][1:0] drain_num;
   logic         [NumSlots-1:0]      drain;
   stack_entry_t [NumSlots-1:0][1:0] drain_entry;
-  stack_entry_t [1:0]               land_entry;
+  stack_entry_t [         1:0]      land_entry;
   top_count_t   [NumSlots-1:0]      top_count;
   count_t       [NumSlots-1:0]      top_level;
   logic                             pop_slot_q;
@@ -208,15 +208,15 @@ module sbg_stack
   // Fill table
   // ==========================================================================
 
-  logic        [FillSlots-1:0] fill_busy_q;
-  logic        [FillSlots-1:0] fill_drop_q;
-  slot_t       [FillSlots-1:0] fill_slot_q;
+  logic        [FillSlots-1:0]                   fill_busy_q;
+  logic        [FillSlots-1:0]                   fill_drop_q;
+  slot_t       [FillSlots-1:0]                   fill_slot_q;
   logic        [FillSlots-1:0][QuarterWidth-1:0] fill_quarters_q;
-  word_t       [FillSlots-1:0] fill_base_q;
-  block_addr_t [FillSlots-1:0] fill_addr_q;
-  logic        [ NumSlots-1:0] fills_out;
-  logic                        fill_free;
-  fill_id_t                    fill_free_id;
+  word_t       [FillSlots-1:0]                   fill_base_q;
+  block_addr_t [FillSlots-1:0]                   fill_addr_q;
+  logic        [ NumSlots-1:0]                   fills_out;
+  logic                                          fill_free;
+  fill_id_t                                      fill_free_id;
 
   always_comb begin
     fills_out    = '0;
@@ -238,23 +238,23 @@ module sbg_stack
 
   // One spill or fill request is prepared at a time, for the slot that holds
   // the address pipeline.
-  logic                addr_slot_q;
-  logic                address_ready;
-  logic                blocks_room_q;
-  logic                fill_valid_q;
-  fill_id_t            fill_id_q;
-  logic                spill_write_q;
-  logic [         2:0] unread_q;
-  logic [         1:0] spill_pair_q;
-  logic                spill_active;
-  logic [NumSlots-1:0] spilling;
-  logic [NumSlots-1:0] spill_wanted;
-  logic [NumSlots-1:0] fill_wanted;
-  logic                spill_commit;
-  logic                fill_issue;
-  logic                engine_free;
-  logic                overflow_hit;
-  logic                fill_request;
+  logic                    addr_slot_q;
+  logic                    address_ready;
+  logic                    blocks_room_q;
+  logic                    fill_valid_q;
+  fill_id_t                fill_id_q;
+  logic                    spill_write_q;
+  logic     [         2:0] unread_q;
+  logic     [         1:0] spill_pair_q;
+  logic                    spill_active;
+  logic     [NumSlots-1:0] spilling;
+  logic     [NumSlots-1:0] spill_wanted;
+  logic     [NumSlots-1:0] fill_wanted;
+  logic                    spill_commit;
+  logic                    fill_issue;
+  logic                    engine_free;
+  logic                    overflow_hit;
+  logic                    fill_request;
 
   assign spill_active = (unread_q != '0) || spill_write_q;
   assign engine_free  = !spill_active && !fill_valid_q;
@@ -272,9 +272,8 @@ module sbg_stack
   end
 
   assign spill_commit = spill_wanted[addr_slot_q] && engine_free && address_ready && blocks_room_q;
-  assign fill_issue   = fill_wanted[addr_slot_q] && engine_free && address_ready;
-  assign overflow_hit = spill_wanted[addr_slot_q] && engine_free && address_ready &&
-                        !blocks_room_q;
+  assign fill_issue = fill_wanted[addr_slot_q] && engine_free && address_ready;
+  assign overflow_hit = spill_wanted[addr_slot_q] && engine_free && address_ready && !blocks_room_q;
 
   // The engine moves to the other slot when that one waits and this one is
   // idle or has just been served. An overflow counts as served.
@@ -293,13 +292,13 @@ module sbg_stack
   // The 48-bit sum is split over two registers, so a request waits two
   // cycles after the engine's slot or that slot's block count moves. The
   // slot is picked in the first stage, where only the low 16 bits are added.
-  logic [SumWidth-BlockLsb:0]  block_low_q;
-  logic [AddrWidth-1:SumWidth] block_high_q;
-  block_addr_t                 block_addr_q;
-  logic [                 1:0] settle_q;
-  logic                        spill_done;
-  block_addr_t                 engine_base;
-  block_t                      engine_blocks;
+  logic        [ SumWidth-BlockLsb:0] block_low_q;
+  logic        [AddrWidth-1:SumWidth] block_high_q;
+  block_addr_t                        block_addr_q;
+  logic        [                 1:0] settle_q;
+  logic                               spill_done;
+  block_addr_t                        engine_base;
+  block_t                             engine_blocks;
 
   assign address_ready = (settle_q == '0);
   assign engine_base   = ctx_i[addr_slot_q].spill_base[AddrWidth-1:BlockLsb];
@@ -310,8 +309,8 @@ module sbg_stack
   always_ff @(posedge clk_i) begin
     blocks_room_q <= engine_blocks < ctx_i[addr_slot_q].spill_blocks;
     block_low_q   <= {1'b0, engine_base[SumWidth-1:BlockLsb]} + (SumWidth - BlockLsb + 1)'(engine_blocks);
-    block_high_q  <= engine_base[AddrWidth-1:SumWidth];
-    block_addr_q  <= {
+    block_high_q <= engine_base[AddrWidth-1:SumWidth];
+    block_addr_q <= {
       block_high_q + (AddrWidth - SumWidth)'(block_low_q[SumWidth-BlockLsb]),
       block_low_q[SumWidth-BlockLsb-1:0]
     };
@@ -368,18 +367,18 @@ module sbg_stack
   logic                        held_write;
   logic                        fill_write;
   fill_id_t                    write_id;
-  logic [1:0]                  write_quarter;
+  logic       [           1:0] write_quarter;
   logic                        room_q;
   fill_id_t                    fault_id_q;
 
-  assign rsp_id     = fill_id_t'(rd_rsp_i.id);
-  assign rsp_fault  = rd_rsp_i.err || rd_rsp_i.poison;
-  assign rsp_drop   = rsp_fault || kill[rd_rsp_i.slot] || fill_drop_q[rsp_id];
-  assign beat_write = rd_rsp_valid_i && !rsp_drop;
-  assign held_out   = held_half_q[HeldStages-1];
-  assign held_write = held_valid_q[HeldStages-1] && !kill[fill_slot_q[held_out.id]];
-  assign fill_write = beat_write || held_write;
-  assign write_id   = beat_write ? rsp_id : held_out.id;
+  assign rsp_id        = fill_id_t'(rd_rsp_i.id);
+  assign rsp_fault     = rd_rsp_i.err || rd_rsp_i.poison;
+  assign rsp_drop      = rsp_fault || kill[rd_rsp_i.slot] || fill_drop_q[rsp_id];
+  assign beat_write    = rd_rsp_valid_i && !rsp_drop;
+  assign held_out      = held_half_q[HeldStages-1];
+  assign held_write    = held_valid_q[HeldStages-1] && !kill[fill_slot_q[held_out.id]];
+  assign fill_write    = beat_write || held_write;
+  assign write_id      = beat_write ? rsp_id : held_out.id;
 
   // quarter of the block: beat, then half
   assign write_quarter = beat_write ? {rd_rsp_i.beat, 1'b0} : {held_out.beat, 1'b1};
@@ -781,8 +780,7 @@ module sbg_stack
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_q[0]) + 32'(used_q[1]) <= Words);
 
   a_no_spill_during_fill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   spill_commit |-> !fills_out[addr_slot_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spill_commit |-> !fills_out[addr_slot_q]);
 
   a_no_write_during_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -793,8 +791,7 @@ module sbg_stack
                    spill_write_q |-> !(bank_req[0] && !bank_we[0]) && !(bank_req[1] && !bank_we[1]));
 
   a_fill_slots_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fill_valid_q |-> fill_busy_q[fill_id_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_q |-> fill_busy_q[fill_id_q]);
 
   a_blocks_bound_0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill[0])
@@ -823,8 +820,9 @@ module sbg_stack
   )));
 
   a_one_ram_user :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $onehot0({beat_write, held_write, spill_read, refill != '0, drain != '0}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {beat_write, held_write, spill_read, refill != '0, drain != '0}
+  ));
 
   a_fill_room_after_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_room_o |-> !held_valid_q[0]);

@@ -12,23 +12,30 @@ Mark stack
 The mark stack (``sbg_stack``) holds the work of the marking engine as 64-bit
 entries (``stack_entry_t``). It takes object entries from the mark-bit unit and
 continuations from the scanner, and hands one entry per cycle to the scanner.
-The order of entries does not matter to marking, so only the multiset of
-entries must be kept. The stack keeps them in stack order all the same, because
-depth-first order keeps the stack short.
+Each entry carries its job slot in ``stack_entry_t.slot``, and each slot has a
+stack of its own. The order of entries does not matter to marking, so only
+the multiset of each slot's entries must be kept.
 
-The storage is a deque in three levels, listed from the top:
+The storage of a slot is in three levels, listed from the top:
 
-* a top buffer of 8 flop slots and a pop register (``sbg_stack_top``), where
-  pushes and pops take place;
-* a circular deque of ``Cfg.StackEntries`` entries (512) in two single-port
-  RAMs of 256 by 64 bits, interleaved by entry parity, so entry ``i`` is word
-  ``i >> 1`` of bank ``i & 1``;
-* the spill area in memory, a stack of 64-byte blocks of eight entries each.
+* a top buffer of 4 flop places and a pop register (``sbg_stack_top``), one
+  per slot, where pushes and pops take place;
+* a stack in the shared RAM array of ``Cfg.StackEntries`` entries (512), two
+  single-port RAMs of 256 by 64 bits interleaved by entry parity, so the pair
+  of entries ``2w`` and ``2w+1`` is word ``w`` of both banks;
+* the slot's spill area in memory (``ctx_i[slot]``), a stack of 64-byte blocks
+  of eight entries each.
 
-The top buffer drains into the top of the RAM deque and is refilled from it.
-Spills take eight entries from the bottom of the deque, and fills put eight
-entries back below the bottom. Spill data moves in pairs straight from the RAM
-outputs to the memory unit, so the stack holds no line buffer.
+The two slots' stacks share the array and grow toward each other. Slot 0
+grows up from word 0 and slot 1 down from word 255, so the word at depth
+``k`` of a slot is ``k`` or its complement. Every transfer between a top
+buffer and the array moves a whole word, and spills and fills move four
+words. Both stacks therefore always hold whole words, and the free words lie
+between them. A lone job may use the whole array.
+
+Spill and fill both work at the top of a slot's stack in the array, since
+order does not matter to marking. A spill takes the top four words, and a fill
+reserves four words on top of the stack when it is issued and lands into them.
 
 1.1 Ports
 ---------
@@ -39,162 +46,210 @@ by group.
 =====================  ===  ==========================================================
 Port                   Dir  Description
 =====================  ===  ==========================================================
-push_*                 in   Object entries from the mark-bit unit
-cont_*                 in   Continuations from the scanner
-pop_*                  out  Entries to the scanner, held stable until taken
-rd_req_*, rd_rsp_*     out  Fill reads of one 64-byte line (range ``RngSpill``)
+ctx_i[s]               in   Context of slot ``s``, only ``spill_base`` and
+                            ``spill_blocks`` are used
+job_load_i[s]          in   Clears slot ``s`` only
+job_abort_i[s]         in   Clears slot ``s`` only, for as long as it is high
+split_i                in   Both slots are marking, each stack's high mark is
+                            ``Cfg.StackSplitHighMark``
+push_*                 in   Object entries from the mark-bit unit, slot in the entry
+cont_*                 in   Continuations from the scanner, slot in the entry
+pop_*                  out  Entries to the scanner with their slot, held stable
+                            until taken
+rd_req_*, rd_rsp_*     out  Fill reads of one 64-byte line (range ``RngSpill``),
+                            with the slot in the request
 rd_room_o              out  Room for a fill line to start delivery, from a flop
-wr_req_*               out  Spill writes of one 16-byte pair each (range ``RngSpill``)
-spill_o                out  Pulse per spill block, on its last pair accepted
-overflow_o             out  Pulse once when a spill is needed and the area is full
+rd_fault_addr_o        out  Block address of the read whose first beat faulted,
+                            in the cycle after that beat
+wr_req_*               out  Spill writes of one 16-byte pair each (range
+                            ``RngSpill``), with the slot in the request
+spill_o[s]             out  Pulse per spill block of slot ``s``, on its last pair
+                            accepted
+overflow_o[s]          out  Pulse once when slot ``s`` needs a spill and its
+                            area is full
 =====================  ===  ==========================================================
 
-2 Top buffer
-============
+``push_ready_o`` and ``cont_ready_o`` are the readies of the top buffer of the
+slot named by the entry on offer. They are flops chosen by the entry's slot
+bit.
 
-The top buffer is a circular buffer of 8 slots with a bottom pointer, a top
+2 Top buffers
+=============
+
+Each top buffer is a circular buffer of 4 places with a bottom pointer, a top
 pointer and a count. Pushes, refill data and the pop register use its top end,
-and drains use its bottom end. The slots have two write ports. In the cycle in
-which refill data arrives, it takes both ports and the push inputs are not
-ready. Every slot then chooses between two sources rather than four.
+and drains use its bottom end. The places have two write ports. In the cycle in
+which refill data arrives, it takes both ports and the push inputs of that
+slot are not ready.
 
-``push_ready_o`` is high while one slot is free and ``cont_ready_o`` while two
-are free, so both inputs can be taken in one cycle. Both readies are flops,
-loaded from the count and refill reservation of the next cycle, so no input of
-the stack reaches them in the same cycle. Slots of a refill read in flight are
-counted as taken, and both readies are low in the cycle its data lands. The pop register is loaded from the top slot whenever it is empty or
-being taken, which keeps ``pop_entry_o`` stable while ``pop_valid_o`` waits for
-``pop_ready_i``. It holds the kind, chunk and granule of the entry, and the
-reserved field of ``pop_entry_o`` is zero, because no client reads it.
+``push_ready_o`` is high while one place is free and ``cont_ready_o`` while
+two are free, so both inputs can be taken in one cycle. Both readies are
+flops, loaded from the refill reservation of the next cycle and a bound on
+the next count that counts pushes, refill data and drains and leaves out pops,
+so the scanner's pop ready does not reach them. With drains in the bound the
+buffer takes one entry a cycle while it drains. The pop register is loaded
+from the top place whenever it is empty or being taken, which keeps
+``pop_entry_o`` stable while ``pop_valid_o`` waits for ``pop_ready_i``. It
+holds the kind, chunk and granule of the entry. The slot of ``pop_entry_o``
+is that of the buffer, and its reserved field is zero.
 
-The buffer is kept between its two marks by the RAM deque. The table below
-gives them.
+The pops of the two slots are served in turn. A register names the slot on
+offer. It moves to the other slot when that slot's pop register is full and
+the entry on offer has been taken or is absent, so an entry on offer is never
+withdrawn. With one slot in use it never moves.
+
+Each buffer is kept between its two marks by its stack in the array. The
+table below gives them.
 
 ===========  =====  ==========================================================
 Mark         Value  Action
 ===========  =====  ==========================================================
-Drain        6      Two slots from the bottom are written to the RAM top
-Refill       4      Two entries from the RAM top are read onto the buffer top
+Drain        3      Two places from the bottom are written to the stack top
+Refill       1      A word from the stack top is read onto the buffer top
 ===========  =====  ==========================================================
 
-A refill is issued only while the buffer holds at most 4 entries, counting the
-pop register and reads in flight, so the data always finds two free slots when
-it returns one cycle later, with room for two pushes in that cycle.
+A refill is issued only while the buffer holds at most one entry, counting the
+pop register and reads in flight, so the data always finds two free places
+one cycle later. A drain leaves at least one entry, so a refill never follows
+a drain of the same entries. Each buffer is half the depth of the release 1.0
+buffer, which keeps the cost of the second buffer inside the unit's cells.
 
-Drains and refills always move a pair. The deque then holds whole RAM words
-(its bottom is a multiple of eight and its count is even), and the buffer's
-bottom pointer stays even, so each drain read picks one of four slots. A
-drain is taken while ``ram_used`` is below 512. Every term of ``ram_used``
-moves in pairs or blocks of eight, so it is always even, and a deque that is
-not full has room for a whole pair. The deque therefore fills to exactly
-512 entries, with or without a spill or a fill in progress.
+3 Array schedule
+================
 
-The pointers and counts keep only the bits that can change. They are listed
-below.
-
-=======================  =====  ==============================================
-Register                 Bits   Holds
-=======================  =====  ==============================================
-``block_bottom_q``       6      Deque bottom in blocks of eight entries
-``ram_pairs_q``          9      Deque count in pairs
-``used_pairs_q``         9      ``ram_used`` in pairs
-``unread_pairs_q``       3      Pairs of a committed spill not yet read
-``refill_q``             1      A refill pair is in flight
-``bottom_pair_q``        2      Buffer bottom in pairs
-``top_pair_q``           2      Buffer top in pairs, low bit from the count
-=======================  =====  ==============================================
-
-3 RAM schedule
-==============
-
-Each bank serves one access per cycle. Every access moves a pair of entries,
-one per bank, at the same word, because consecutive entries sit in different
-banks and the deque holds whole words. The table
-below gives the order in which the pair of banks is granted.
+Each bank serves one access per cycle, and every access moves one word (a
+pair of entries) at the same address in both banks. The table below gives the
+order in which the pair of banks is granted.
 
 ========  ====================  ==================================================
 Priority  Access                Reason
 ========  ====================  ==================================================
 1         Fill write            Beats are taken without backpressure, and their
                                 second halves are held for two cycles only
-2         Spill read            Frees eight RAM entries once read
-3         Refill or drain       Keeps the top buffer between its marks
+2         Spill read            Frees a word once read
+3         Refill or drain       Keeps the top buffers between their marks, the
+                                two slots in turn
 ========  ====================  ==================================================
 
-A stream of one push per cycle needs half of the RAM cycles for drains, and a
-spill of eight entries takes four more cycles per eight pushes, so one push per
-cycle is sustained while spilling. The same holds for one pop per cycle with
-refills and fills. A fill line takes the RAM pair for four cycles in a row,
-so refills and drains wait that long. Two pushes in every cycle are taken into the buffer until it
-fills, and then at the RAM's rate.
+The turn passes to the other slot after the slot whose turn it is has been
+served, and a slot without a refill or drain leaves the cycle to the other.
+A refill of a slot comes before a drain of the same slot.
 
-4 Spill
+4 Occupancy and marks
+=====================
+
+``used_q[s]`` counts the words of slot ``s`` in the array: entries, fill
+reservations and spill words not yet read. It is a register of its own,
+updated with the stack, so the mark compares start at a flop. The free words
+are ``256 - used_q[0] - used_q[1]``.
+
+A drain of a slot waits for a free word, and leaves four free words for a fill
+issued in the same cycle. A push therefore waits for a free entry, and the
+stacks never overlap. The wait is bounded by the other stack's spill writes,
+because a full array lowers the high mark as below, and the larger stack is
+then over it.
+
+The high mark of each slot is chosen from the table below.
+
+==================================  ==============================  ========
+Condition                           Mark                            Entries
+==================================  ==============================  ========
+``split_i`` low, array not full     ``Cfg.StackHighMark``           496
+``split_i`` high                    ``Cfg.StackSplitHighMark``      240
+Array full                          ``Cfg.StackSplitHighMark``      240
+==================================  ==============================  ========
+
+With ``split_i`` low a stack reaches 496 entries only when it holds almost
+the whole array, so a lone job sees the release 1.0 mark. When the array is
+full, one stack holds at least 256 entries and spills. A change of
+``split_i`` takes effect on the next spill decision. A stack over the new
+mark spills as soon as no fill of its slot is outstanding.
+
+5 Spill
 =======
 
-A spill starts when the RAM entries, fill reservations and spill entries not yet
-read (``ram_used``) reach ``Cfg.StackHighMark``, the deque holds at least eight
-entries, no spill is in progress and no fill is outstanding. ``ram_used`` is a
-register of its own, updated with the deque, so the watermark compares start at
-a flop. The bottom pointer moves up by eight at once. The eight entries stay
-counted in ``ram_used`` until read, so a drain cannot overwrite them.
+A spill of slot ``s`` starts when ``used_q[s]`` reaches the slot's high mark,
+the stack holds at least four words, no spill is in progress, no fill of the
+slot is outstanding or waiting to be requested, the slot is not stopped by a
+faulted fill, and the spill engine holds the slot with its address settled.
+It reads the slot's top word once per pair, taking whichever word is on top
+at the time, and ``used_q[s]`` counts down by one with each read. Drains of
+the same slot go on during the spill, since the stack only grows above the
+words still to be read. Refills of that slot wait until the spill has ended.
 
-The block is written at ``spill_base + 64 * blocks`` as four writes of one
-pair. Each pair is read from both banks and held on the RAM outputs, and it is
-sent as a 32-byte beat write with the pair in both halves of the beat and a
-16-byte strobe on its own half. No bank is read while a pair waits for the
-memory unit, so refills pause for the few cycles of a spill. Drains write the
-banks and go on. ``blocks`` counts up and ``spill_o`` pulses when the memory
-unit takes the last pair.
+The block is written at ``spill_base + 64 * blocks`` of the slot as four
+writes of one pair. Each pair is held on the RAM outputs and sent as a
+32-byte beat write with the pair in both halves of the beat and a 16-byte
+strobe on its own half. No bank is read while a pair waits for the memory
+unit, so the refills of both slots pause for the few cycles of a spill.
+Drains write the banks and go on. ``blocks_q[s]`` counts up and
+``spill_o[s]`` pulses when the memory unit takes the last pair.
 
-A spill is never started while a fill is outstanding, including a fill request
-not yet taken. AXI does not order a write behind a read of the same line, so a
-spill into the block being filled could lose or repeat its entries. A fill is
-not issued while a spill is in progress either, so the two strictly alternate.
+A spill of a slot is never started while a fill of the same slot is
+outstanding, including a fill request not yet taken. AXI does not order a
+write behind a read of the same line, so a spill into the block being filled
+could lose or repeat its entries. Fills and spills of different slots use
+different spill areas.
 
-When a spill is needed and ``blocks`` equals ``ctx_i.spill_blocks``,
-``overflow_o`` pulses once for the job, which then aborts with SPILL_FULL.
-Nothing is dropped. The deque fills to 512 entries, the top buffer and the
-pop register fill, and then pushes wait.
+When slot ``s`` needs a spill and ``blocks_q[s]`` equals
+``ctx_i[s].spill_blocks``, ``overflow_o[s]`` pulses once for the job, which
+then aborts with SPILL_FULL. Nothing is dropped. The stack fills, the top
+buffer and the pop register fill, and then pushes of that slot wait.
 
-A spill whose pair waits for the memory unit holds that pair on the RAM
-outputs, outside ``ram_used``. Drains go on into the two freed entries, so
-the stack then holds 514 entries besides the top buffer and the pop
-register.
-
-5 Fill
+6 Fill
 ======
 
-A fill is issued when the level (deque entries, fill reservations, top buffer,
-pop register and refill reads in flight) is at most ``Cfg.StackLowMark``, the
-spill area holds a block, fewer than four fills are outstanding, and the deque
-has eight free entries. ``blocks`` counts down at once, and the fill reads the
-new block ``blocks``.
+A fill of slot ``s`` is issued when the level (``used_q[s]`` in entries, the
+top buffer, the pop register and refill reads in flight) is at most
+``Cfg.StackLowMark``, the slot's spill area holds a block, a fill id is free,
+four words are free, and no spill of the slot is wanted or in progress.
+``blocks_q[s]`` counts down at once, and the fill reads the new block
+``blocks_q[s]``. Its four words are reserved on top of the slot's stack, and
+``used_q[s]`` counts up by four. ``ceiling_q[s]`` records the top of that
+block.
 
-Spills and fills share one address register, which always holds
-``spill_base + 64 * blocks``. The sum is split over two registers (bits 21:6,
-then the carry into bits 47:22), so a request waits two cycles after ``blocks``
-moves. ``blocks`` is held while a request is raised, because a fill waits for
-the previous fill request to be taken and a spill waits for every fill. Its
-eight entries are reserved in ``ram_used`` below the reservations already
-made, so fills land below the bottom in issue order. A fill's group is
-therefore found from its distance to the oldest fill (``bottom - 8 * (rank +
-1)``), and no base is stored per fill. The reservation is eight times the
-number of fills outstanding.
+While fills of a slot are outstanding, its refills take only words above
+``ceiling_q[s]``, which were drained after the newest fill was issued. The
+words below wait until every fill of the slot has landed.
 
-The read carries the fill slot (0 to 3) as its id, so the lines of different
-fills may be delivered in any order. The beats arrive under the read
-delivery contract (Memory request unit, section 2). By its rule 1 a line
-starts only in a cycle in which ``rd_room_o`` is high, and its two beats are
-presented in the two cycles after the start, with no ready. By its rule 2 a
-line starts no earlier than the cycle of the previous line's last beat. Every half beat (two entries) is written to the RAM pair at
-``base + 4 * beat + 2 * half``. The low half of a beat is written from the
-response bus in the cycle it arrives. The high half goes down a delay line of
-two 128-bit stages, with its slot and beat number, and is written two cycles
-later. A line is therefore written in four cycles in a row, in the order
-below.
+6.1 Fill table
+--------------
+
+The two slots share four fill ids, and a read carries its id. The table below
+lists what each id holds.
+
+===================  =====  ================================================
+Register             Bits   Holds
+===================  =====  ================================================
+``fill_busy_q``      1      The id is in use
+``fill_slot_q``      1      Slot of the fill
+``fill_drop_q``      1      The fill's beats are thrown away
+``fill_quarters_q``  3      Half beats written, 0 to 4
+``fill_base_q``      8      Lowest word of the reserved block
+``fill_addr_q``      42     Block address, bits 47:6, saved at the request
+===================  =====  ================================================
+
+An id is freed when its four half beats are written, when the last beat of a
+dropped read has come, or when its slot is killed after both beats came. A
+fill request not yet taken is withdrawn at a kill of its slot and its id freed
+at once.
+
+6.2 Beats
+---------
+
+The beats arrive under the read delivery contract (Memory request unit,
+section 2). By its rule 1 a clean line starts only in a cycle in which
+``rd_room_o`` is high, and its two beats are presented in the two cycles
+after the start, with no ready. By its rule 2 a line starts no earlier than
+the cycle of the previous line's last beat. Every half beat (two entries) is
+written to the array at ``fill_base_q + 2 * beat + half``. The low half of a
+beat is written from the response bus in the cycle it arrives. The high half
+goes down a delay line of two 128-bit stages, with its id and beat number,
+and is written two cycles later. A line is therefore written in four cycles
+in a row, in the order below.
 
 =====  ===============  =========================
-Cycle  Response bus     RAM pair write
+Cycle  Response bus     Array write
 =====  ===============  =========================
 0      Beat 0           Beat 0, entries 0 and 1
 1      Beat 1           Beat 1, entries 4 and 5
@@ -202,35 +257,53 @@ Cycle  Response bus     RAM pair write
 3      None             Beat 1, entries 6 and 7
 =====  ===============  =========================
 
-``rd_room_o`` is a flop that is low in the cycle after every beat and from
-the cycle after a clear starts. It meets rule 3 of the contract with the
-two-stage delay line as the only line storage. The table below follows a
-line that starts in cycle 0 and the earliest next line.
+``rd_room_o`` is a flop that is low in the cycle after every beat written.
+The two-stage delay line is then the only line storage, as in release 1.0.
 
-=====  ===========  ===============  =================================
-Cycle  Room         Response bus     Next line
-=====  ===========  ===============  =================================
-0      High         None             First line starts
-1      Any          Beat 0           Barred by rule 2
-2      Low          Beat 1           Barred by room
-3      Low          None             Barred by room
-4      High         None             Earliest start
-5      High         Next beat 0      Held halves written in 3 and 4
-=====  ===========  ===============  =================================
+A beat with ``err`` or ``poison``, a beat of a slot whose load or abort is
+high, and a beat of a dropped fill are taken at any time without room and
+thrown away. Such a beat marks its fill dropped, and the fill's id is freed
+by its last beat. A faulted beat also stops its slot (``broken_q``): the
+slot's reserved words never land, so its refills, spills and fills stop, and
+the memory unit's fault report ends the slot's job. The id of every beat
+that arrives is registered, and ``rd_fault_addr_o`` is the address that the
+id's entry of the table holds. An id stays in use until its last beat, so in
+the cycle after a faulted first beat the output names that read as issued.
 
-A start in cycle 3 would present its first beat in cycle 4, on top of the
-held half of beat 1, so room must stay low through cycle 3. Room can still be
-high in cycle 1, because the flop has not yet seen the first beat, and rule 2
-keeps a line from starting there. The rule relies on every fill being a
-64-byte read of two beats. The data stages load every cycle, without an
-enable or a reset, and two reset valid bits mark them.
+7 Spill engine and addresses
+============================
 
-The bottom pointer moves down over the oldest fill once its four half beats
-are written, and the entries join the deque. A fill's block keeps the order
-in which the spill read its entries, so the stack order survives a spill and
-fill.
+The two slots share one spill and fill engine, because a spill takes the
+array port for a few cycles at a time and fills wait for the memory. The
+engine holds one slot at a time (``addr_slot_q``), and its address register
+holds ``spill_base + 64 * blocks`` of that slot. The engine moves to the
+other slot when that slot wants a spill or a fill and the held slot wants
+neither or has just been served (a spill done, a fill request taken or an
+overflow reported). It never moves while a spill is in progress or a fill
+request waits.
 
-6 Sizes and marks
+The sum is split over two registers (bits 21:6 with the slot's block count,
+then the carry into bits 47:22), and the slot's base is picked into the first
+of them, where only the low 16 bits are added. A request waits two cycles
+after the engine's slot or that slot's block count moves. The spill room test
+(``blocks_q < spill_blocks`` of the slot) is a flop loaded in the same stage.
+
+8 Job load, abort and reset
+===========================
+
+``job_load_i[s]`` clears slot ``s``'s top buffer, counts, marks, block count
+and stop flag, and so does ``job_abort_i[s]`` for as long as it is high. The
+other slot is untouched. Entries of slot ``s`` pushed during its abort are
+dropped, and its readies are high from the cycle after the clear. A spill of
+slot ``s`` in progress is dropped, and its spill write is withdrawn when the
+abort starts, since the memory unit takes no new work of an aborting slot.
+The fills of slot ``s`` are dropped as in section 6.2, and their held halves
+are marked empty at once. With only slot 0 in use the unit behaves as the
+release 1.0 unit did, apart from the timing of its transfers.
+
+A reset clears both slots.
+
+9 Sizes and marks
 =================
 
 The sizes and marks are listed below with their reasons.
@@ -238,171 +311,128 @@ The sizes and marks are listed below with their reasons.
 ==================  =======  ============================================================
 Item                Value    Reason
 ==================  =======  ============================================================
-Deque               512      Fixed by the requirements (two 256 by 64 macros)
-Top buffer          8        Two pushes and a pop per cycle with pair transfers
-Fills outstanding   4        32 entries per round trip, 0.13 to 0.25 entries per cycle
+Array               512      Fixed by the requirements (two 256 by 64 macros)
+Top buffer          4        One per slot, two pushes and a pop per cycle with word
+                             transfers
+Fill ids            4        Shared, 32 entries per round trip
 StackHighMark       496      16 entries of headroom for a spill in progress
-StackLowMark        80       See below
+StackSplitHighMark  240      Half the array, less the same headroom
+StackLowMark        80       A fill arrives before a steady pop stream empties the stack
 ==================  =======  ============================================================
 
-A fill returns 130 to 250 cycles after it is issued. The scanner holds at most
-``Cfg.ScanHeaderReads`` (13) header reads, and each takes about 130 cycles
-before its id is free again, so it pops at most 13 entries at once and then
-about one entry per 10 cycles. The figures below take a faster scanner, with
-24 entries at once and then one per 5.5 cycles (0.18 per cycle), to keep a
-margin. In 250 cycles that is
-24 + 45 = 69 entries, so a low mark of 80 lets the first fill arrive before a
-steady pop stream empties the stack. Further fills are issued as the level keeps
-falling, and each adds its eight reserved entries to the level, so the number of
-fills in flight follows the pop rate. Four fills carry 0.13 entries per cycle at
-the longest round trip, twice the target rate of 0.06 objects per cycle. At the
-scanner's full rate and the longest round trip they fall short, and a stack
-that has drained to the spill area empties slowly while the scanner waits.
-
-6.1 Unit synthesis estimate
----------------------------
+10 Unit synthesis estimate
+==========================
 
 The unit alone is synthesized for the ASAP7 slow corner at 1,739 ps with
 ``make -f tools/synth.mk build/synth/units/stack/summary.txt``. The builds
-are listed below.
+of the two-slot unit are listed below, after the release 1.0 figure.
 
-===========================  =======  =========  =======
-Build                        Cells    Registers  Slack
-===========================  =======  =========  =======
-First version                6,564    1,360      33 ps
-Pairs from the RAM outputs   4,192    756        39 ps
-Registered input readies     4,324    759        48 ps
-Two-beat fill queue          6,694    1,286      1 ps
-Fill halves in a delay line  5,255    1,027      11 ps
-Pair drains and refills      4,620    1,022      4 ps
-Derived bases and counts     4,490    982        1 ps
-Drain test on a full deque   4,490    982        1 ps
-Counts in pairs and blocks   4,471    980        19 ps
-===========================  =======  =========  =======
+=========================================  =======  =========  =======
+Build                                      Cells    Registers  Slack
+=========================================  =======  =========  =======
+Release 1.0, one slot, top buffer of 8     4,471    980        19 ps
+Two slots, top buffers of 8                8,316    1,950      1 ps
+Two slots, top buffers of 4                6,131    1,432      15 ps
+Slot picked in the first sum stage,        5,980    1,318      16 ps
+fault address read behind the id
+=========================================  =======  =========  =======
 
-Most of the first saving comes from the spill line buffer (512 flops), the
-second spill address (113 flops) and the two-port top buffer. The readies
-were first loaded from the exact next count, which put the scanner's pop
-ready, the RAM schedule and the spill room test (a 16-bit compare with
-``ctx_i.spill_blocks``) in front of them and cost 519 cells. They now take a
-bound on the count that leaves out pops and drains, and the room test is a
-flop loaded every cycle, which is current whenever the address has settled.
-The synthesis trades any spare time for area, so the slack stays small in the
-estimate. The latest path runs from ``job_abort_i`` into ``used_pairs_q``.
-In the synthesis of the whole instance (``make synth``) no register bit of
-the last build is removed as a constant or unread, or merged with another. The budget of
-the unit is 4,500 cells.
+The two-slot budget of the unit is 4,970 cells, and the last build is 1,010
+cells over it. A top buffer of 8 alone measures 2,511 cells and one of 4
+measures 1,428, so the two top buffers take 2,856 cells against 2,511 in
+release 1.0. The rest of the unit grew from about 1,960 to about 3,120 cells,
+mostly in the fill table's block addresses (168 flops), the per-slot counts
+and the array address choice. The latest path runs from ``addr_slot_q``
+through the slot's base into ``block_low_q``.
 
-The two-beat fill queue held whole beats (518 flops) and selected a half
-from the queue head. Only the high halves wait now (256 data flops in stages
-that load every cycle), and the low half goes from the response bus to the
-RAM. Pair drains and refills remove the buffer's 8-to-1 drain reads and the
-bank swap of refill and drain data. The fill bases, the reservation count
-and the spill read index are now derived from the bottom pointer and the
-fill and spill counts rather than held in registers.
+11 Verification
+===============
 
-The paths removed or fixed are listed below, with the slack of the unit
-synthesis before and after.
+11.1 Proofs
+-----------
 
-=====================================  ==============================  ======  ===================
-Start                                  End                             Before  After
-=====================================  ==============================  ======  ===================
-``job_abort_i``, ``job_load_i``        ``push_ready_o``,               n/a     Gone, the readies
-                                       ``cont_ready_o``                        are flops
-``ctx_i.spill_blocks``                 ``ram_count_q`` through the     7 ps    48 ps
-                                       spill start
-=====================================  ==============================  ======  ===================
+The proofs in ``formal/stack`` run a configuration of 16 entries (8 words),
+top buffers of 4, a high mark of 12, a split mark of 8, a low mark of 12 and
+three spill blocks per slot, with ``split_i`` free, so spills and fills of
+both slots follow each other within a few cycles. One push of a freely chosen
+slot, chosen freely, carries a 1 in bit 0 and every other push a 0. The stack
+never looks at the bits of an entry other than its slot, so this stands for
+every entry. The harness follows the watched entry through the places of each
+slot: its top buffer, its pop register, refill data, the array words inside
+its stack that no fill still owes, the RAM outputs during a spill, the pairs
+already written, its abstract spill area and its fills in flight, including
+the high halves held for the array. The RAM wrapper is replaced by
+``fv_ram_sp.sv``, which keeps bit 0 of each entry. The memory takes requests
+with free backpressure and answers fills in any order after any delay, and
+returns data read at response time. Rules 1 and 2 of the delivery contract
+are assumed for clean lines as they are seen at the stack's ports, and lines
+with an error or of an aborting slot come at any time. The proofs are listed
+below.
 
-7 Job load and abort
-====================
+==============  ==========================================================  ==========
+Proof           Property                                                    Depth
+==============  ==========================================================  ==========
+multiset.sby    The watched entry is held exactly once, only in places of   Unbounded
+                its own slot, from its push to its pop, in none before or
+                after, and is popped with its slot
+order.sby       The stacks never overlap, no spill write of a slot is       Unbounded
+                raised and no spill starts while a fill of that slot is
+                outstanding, every fill block lies inside its own slot's
+                stack, requests stay inside their slot's spill area, a
+                written beat never meets a held half, a dropped beat is
+                never written, and the fault address names the faulted
+                read
+isolation.sby   With the other slot aborting at any time and its reads      Unbounded
+                faulting, the watched slot still holds its entry exactly
+                once and pops it with its slot, and is never stopped
+reach.sby       Cover: each slot completes a fill after the other has       60
+                spilled (steps 37 and 40), the two stacks meet (step 12),
+                and a fill is outstanding while ``split_i`` changes
+                (step 22)
+==============  ==========================================================  ==========
 
-``job_load_i`` clears every pointer, count and request, and so does
-``job_abort_i`` for as long as it is high. Entries pushed during an abort are
-dropped, and the push readies are high from the cycle after the clear.
-``rd_room_o`` is low from the cycle after the clear starts through the first
-cycle after it ends, beats that arrive during the clear are dropped, and the held
-halves are marked empty. ``pop_valid_o`` is low, and no request is raised. A spill write that was waiting for the memory
-unit is withdrawn when the abort starts, since the memory unit takes no new
-work at abort.
-
-8 Verification
-==============
-
-The proofs in ``formal/stack`` run a configuration of 16 entries
-with a high mark of 8, a low mark of 12 and three spill blocks, so a fill can
-follow a spill within a few cycles. One push, chosen freely, carries a 1 in bit
-0 and every other push a 0. The stack never looks at the bits of an entry, so
-this stands for every entry. The harness follows the watched entry through the
-top buffer, the pop register, refill data, the RAM deque, the RAM outputs
-during a spill, the pairs already written, an abstract spill memory and fills
-in flight, including the high halves held for the RAM. The RAM wrapper is
-replaced by ``fv_ram_sp.sv``, which keeps bit 0 of each entry. The memory
-takes requests with free backpressure and answers fills in any order after
-any delay, and returns data read at response time. Its beats, ids and beat
-numbers are free inputs. Rules 1 and 2 of the delivery contract are assumed
-as they are seen at the stack's ports: a first beat follows a cycle in which
-``rd_room_o`` was high, the second beat of the same id follows in the next
-cycle, a second beat only follows a first, and no first beat follows a first
-beat. The stack's own side of the contract (rule 3) is proved as the property
-that no beat meets a held half. The proofs are listed below.
-
-============  ==========================================================  ==========
-Proof         Property                                                    Depth
-============  ==========================================================  ==========
-multiset.sby  The watched entry is held in exactly one place from its     Unbounded
-              push to its pop and in none before or after
-order.sby     No spill write is raised and no spill starts while a fill   Unbounded
-              is outstanding, ``ram_used`` stays within the deque and is
-              even, a drain is held back for capacity only by a full
-              deque, no fill beat meets a held half, the top buffer
-              never overflows, requests stay inside the spill area, and
-              a fill id is never reused while outstanding
-reach.sby     Cover: a spill block is written and a fill of it later      40
-              completes (step 29), the last pair drains into the deque
-              with a spill in progress (step 17) and without one
-              (step 22), and the deque holds all 16 entries (step 23)
-============  ==========================================================  ==========
-
-The two proofs are by 4-induction, and the cover run shows that their
-harness reaches a spill and a fill. The harness asserts, and proves with each,
-the invariants that make the properties inductive: the top buffer's pointers,
-count and readies, the deque occupancy with its block-aligned bottom and even
-count, the spill room flag, the progress of a spill, for each fill in flight
-its slot, block and the quarters written, matched with the memory's open reads,
-and the held halves and room flag, matched with the line being delivered.
-``formal_stack_multiset`` runs in about 30 seconds,
-``formal_stack_order`` in about 3 seconds and ``formal_stack_reach`` in about
-15 seconds. The proofs leave out job load,
-abort and faults.
+The three proofs are by 4-induction, and the cover run shows that their
+harness reaches spills and fills of both slots. The harness asserts, and
+proves with each, the invariants that make the properties inductive: the top
+buffers' pointers, counts and readies, the stacks' occupancy, the progress of
+a spill, the address pipeline, for each fill id its slot, block, reserved
+words and the quarters written, matched with the memory's open reads and with
+the newest fill's ceiling, the dropped fills of the other slot, and the held
+halves and room flag, matched with the line being delivered.
 
 The order and capacity rules also run as concurrent assertions in
-``sbg_stack`` and ``sbg_stack_top``. The delivery rules 1 and 2 are checked
-at the stack's ports in every simulation (``a_fill_start_with_room``,
-``a_fill_first_beat_alone``, ``a_fill_second_beat_next`` and
-``a_fill_second_beat_after_first``). The memory unit suppresses beats during
-a load or an abort, so ``a_fill_second_beat_next`` is disabled by a clear.
-``a_entries_kept`` checks that the entries held (top buffer, pop register,
-refill reads, deque, fill reservations, spill in progress and spill blocks)
-change only by pushes and pops.
+``sbg_stack`` and ``sbg_stack_top``. ``a_entries_kept_0`` and
+``a_entries_kept_1`` check that the entries held by each slot (top buffer,
+pop register, refill reads, stack words, spill in progress, spill blocks and
+fills in flight) change only by that slot's pushes and pops.
+
+11.2 Testbench
+--------------
 
 The testbench ``dv/unit/stack/tb_stack.sv`` runs the full configuration
-against a memory model with random latency (130 to 500 cycles), out-of-order
-responses and random backpressure, and keeps a multiset scoreboard. It covers
-mixed traffic with spills and fills, pushes past the high mark while fills are
-outstanding, a full spill area, an abort with spill writes waiting, and a reset
-in mid-traffic.
+against a memory model with random latency, out-of-order responses and random
+backpressure, and keeps one multiset scoreboard per slot. Reads of an
+aborting slot and faulted reads are delivered without room, as the memory
+unit does. The release 1.0 cases run first, in slot 0 alone: mixed traffic
+with spills and fills, pushes past the high mark while fills are outstanding,
+a full spill area, an abort with spill writes waiting, a reset in mid-traffic
+and the three full cases below.
 
-Three further cases push at full rate without pops until the pushes have
-stopped for 200 cycles, check the deque and the entries held, and then pop
-every entry back against the scoreboard. The table below gives the figures
-that each case requires and that ``make test ONLY=unit_stack`` measured. The
-entries held on chip are those of the deque (less fill reservations), the
-top buffer, the pop register and a spill pair on the RAM outputs.
+================================  =============  ==========================
+Case                              ``used_q[0]``  Entries held
+================================  =============  ==========================
+No spill area                     256 words      517
+Spill pair waiting for memory     256 words      519
+Fills outstanding                 256 words      517, and 8 per spill block
+================================  =============  ==========================
 
-================================  ============  =================
-Case                              ``ram_used``  Held on chip
-================================  ============  =================
-No spill area                     512           521
-Spill pair waiting for memory     512           523
-Fills outstanding                 512           521 less reserved
-================================  ============  =================
+The entries held are those of the stack, the top buffer of 4, the pop
+register, a spill pair on the RAM outputs and the spill area. A fill's
+reserved words hold no entry until it lands, and its eight entries are
+counted in its block until then. The
+two-slot cases follow: both slots pushing with a slow memory until the two
+stacks meet, ``split_i`` changing ten times a round while fills are
+outstanding with a latency of 1 to 600 cycles, each stack spilling down to
+its split share, four rounds in which one slot aborts while the other spills,
+and faulted fills of slot 1 with the fault address checked, slot 1 stopped
+and then aborted while slot 0 runs on.

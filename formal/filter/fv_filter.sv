@@ -170,13 +170,13 @@ module fv_filter
   count_t                occupancy;
 
   assign ingest_fire = ingest_valid_i && ingest_ready;
-  assign scan_fire   = scan_valid_i && scan_ready;
+  assign scan_fire = scan_valid_i && scan_ready;
   assign ingest_take = ingest_fire && !job_abort_i[ingest_slot_i];
-  assign scan_take   = scan_fire && !job_abort_i[scan_slot_i];
-  assign accept      = ingest_take || scan_take;
-  assign accept_ref  = scan_take ? scan_ref_i : ingest_ref_i;
+  assign scan_take = scan_fire && !job_abort_i[scan_slot_i];
+  assign accept = ingest_take || scan_take;
+  assign accept_ref = scan_take ? scan_ref_i : ingest_ref_i;
   assign accept_slot = scan_take ? scan_slot_i : ingest_slot_i;
-  assign local_fire  = local_valid && local_ready_i;
+  assign local_fire = local_valid && local_ready_i;
   assign remote_fire = remote_valid && remote_ready_i;
   assign occupancy   = count_t'(u_dut.s1_valid_q) + count_t'(u_dut.s2_valid_q)
                      + count_t'(u_dut.s3_valid_q) + count_t'(u_dut.s4_valid_q)
@@ -202,7 +202,7 @@ module fv_filter
                        - count_t'(work_dec[s]) - count_t'(local_fire && (local_slot == slot_t'(s)));
         end
       end
-      shadow_valid_q <= {shadow_valid_q[Stages-2:0], accept};
+      shadow_valid_q   <= {shadow_valid_q[Stages-2:0], accept};
       shadow_live_q[0] <= accept;
       for (int i = 1; i < Stages; i++) begin
         shadow_live_q[i] <= shadow_live_q[i-1] && !job_abort_i[shadow_slot_q[i-1]];
@@ -278,8 +278,7 @@ module fv_filter
 
   assign s4_expect = decode(u_dut.s4_ref_q, ctx_i[u_dut.s4_slot_q], instance_id_i);
   assign s4_keep = s4_expect.kind inside {ClassLocal, ClassRemote};
-  assign out_push = u_dut.s4_valid_q && u_dut.s4_live_q && !job_abort_i[u_dut.s4_slot_q] &&
-                    s4_keep;
+  assign out_push = u_dut.s4_valid_q && u_dut.s4_live_q && !job_abort_i[u_dut.s4_slot_q] && s4_keep;
   assign place_offset   = (place_q >= u_dut.out_head_q) ? place_q - u_dut.out_head_q
                                                         : place_q + place_t'(OutDepth)
                                                           - u_dut.out_head_q;
@@ -302,12 +301,12 @@ module fv_filter
   // Stage contents against the reference decode
   // ==========================================================================
 
-  job_ctx_t    s2_ctx;
-  job_ctx_t    s3_ctx;
-  logic [64:0] s2_diff;
-  logic [64:0] s3_diff;
-  logic [40:0] s3_offset;
-  logic        s3_wild;
+  job_ctx_t        s2_ctx;
+  job_ctx_t        s3_ctx;
+  logic     [64:0] s2_diff;
+  logic     [64:0] s3_diff;
+  logic     [40:0] s3_offset;
+  logic            s3_wild;
 
   assign s2_ctx = ctx_i[u_dut.s2_slot_q];
   assign s3_ctx = ctx_i[u_dut.s3_slot_q];
@@ -354,8 +353,7 @@ module fv_filter
       assert (u_dut.out_head_q < place_t'(OutDepth));
       assert (u_dut.out_tail_q < place_t'(OutDepth));
       assert (u_dut.out_count_q <= 3'(OutDepth));
-      assert (u_dut.out_tail_q ==
-              ((32'(u_dut.out_head_q) + 32'(u_dut.out_count_q)) % OutDepth));
+      assert (u_dut.out_tail_q == ((32'(u_dut.out_head_q) + 32'(u_dut.out_count_q)) % OutDepth));
 
       // the stages hold the accepted references in order, with their slots
       for (int i = 0; i < Stages; i++) begin

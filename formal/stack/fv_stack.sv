@@ -76,15 +76,15 @@ module fv_stack
   // (the watched entry), every other push a 0. The watched entry must be held
   // exactly once, in places of its own slot, until it is popped with its
   // slot. The other slot is free to abort and to see read faults.
-  logic  past_valid = 1'b0;
-  logic  split_q;
-  logic  first_fault_q;
+  logic past_valid = 1'b0;
+  logic split_q;
+  logic first_fault_q;
   addr_t fault_addr_q;
-  logic  watch_slot_q;
-  logic  push_bit;
-  logic  cont_bit;
+  logic watch_slot_q;
+  logic push_bit;
+  logic cont_bit;
   slot_t other;
-  logic  [1:0] watch_q;
+  logic [1:0] watch_q;
 
   typedef enum logic [1:0] {
     WatchBefore = 2'd0,
@@ -92,7 +92,7 @@ module fv_stack
     WatchAfter  = 2'd2
   } watch_e;
 
-  assign other    = !watch_slot_q;
+  assign other = !watch_slot_q;
   assign push_bit = push_watch_i && (watch_q == WatchBefore) && (push_slot_i == watch_slot_q);
   assign cont_bit = cont_watch_i && !(push_valid_i && push_bit) && (watch_q == WatchBefore) &&
                     (cont_slot_i == watch_slot_q);
@@ -152,7 +152,7 @@ module fv_stack
     ctx[1].spill_blocks = 16'(Blocks);
     job_abort           = '0;
 `ifdef CHECK_ISOLATION
-    job_abort[other]    = other_abort_i;
+    job_abort[other] = other_abort_i;
 `endif
   end
 
@@ -197,14 +197,14 @@ module fv_stack
 
   // Each word records only the bit lane. The memory takes requests with free
   // backpressure and answers them in any order after any delay.
-  logic [BlockEntries-1:0] mem_sym   [2][Blocks];
-  logic [   FillSlots-1:0] out_valid;
-  logic [   FillSlots-1:0] out_first;
-  logic [             1:0] out_block [FillSlots];
-  slot_t                   out_slot  [FillSlots];
-  addr_t                   out_addr  [FillSlots];
-  logic [             1:0] wr_block;
-  logic [             1:0] rd_block;
+  logic  [BlockEntries-1:0] mem_sym   [        2] [Blocks];
+  logic  [   FillSlots-1:0] out_valid;
+  logic  [   FillSlots-1:0] out_first;
+  logic  [             1:0] out_block [FillSlots];
+  slot_t                    out_slot  [FillSlots];
+  addr_t                    out_addr  [FillSlots];
+  logic  [             1:0] wr_block;
+  logic  [             1:0] rd_block;
 
   function automatic addr_t base_of(slot_t slot);
     return slot ? SpillBase1 : SpillBase0;
@@ -214,16 +214,17 @@ module fv_stack
   assign rd_block = 2'((rd_req.addr - base_of(rd_req.slot)) >> 6);
 
   always_comb begin
-    rd_rsp        = '0;
-    rd_rsp.slot   = out_slot[rsp_pick_i];
-    rd_rsp.id     = client_id_t'(rsp_pick_i);
-    rd_rsp.beat   = rsp_beat_i;
-    rd_rsp.last   = rsp_beat_i;
-    rd_rsp.err    = rsp_err_i;
-    rd_rsp_valid  = rsp_valid_i;
+    rd_rsp       = '0;
+    rd_rsp.slot  = out_slot[rsp_pick_i];
+    rd_rsp.id    = client_id_t'(rsp_pick_i);
+    rd_rsp.beat  = rsp_beat_i;
+    rd_rsp.last  = rsp_beat_i;
+    rd_rsp.err   = rsp_err_i;
+    rd_rsp_valid = rsp_valid_i;
     for (int e = 0; e < 4; e++) begin
-      rd_rsp.data[e*64+:64] = stack_entry_t'(
-          mem_sym[out_slot[rsp_pick_i]][out_block[rsp_pick_i]][{rsp_beat_i, 2'(e)}]);
+      rd_rsp.data[e*64+:64] = stack_entry_t'(mem_sym[out_slot[rsp_pick_i]][out_block[rsp_pick_i]][{
+        rsp_beat_i, 2'(e)
+      }]);
     end
   end
 
@@ -271,11 +272,11 @@ module fv_stack
   // an error, or of an aborting slot, comes at any time, beat 0 first, and
   // only the other slot's reads may fault.
   logic [FillSlots-1:0] err_seen_q;
-  logic       room_past_q;
-  logic       first_past_q;
-  logic [1:0] first_id_q;
-  logic       rsp_first;
-  logic       rsp_clean;
+  logic                 room_past_q;
+  logic                 first_past_q;
+  logic [          1:0] first_id_q;
+  logic                 rsp_first;
+  logic                 rsp_clean;
 
   assign rsp_clean = !rsp_err_i && !job_abort[out_slot[rsp_pick_i]];
   assign rsp_first = rsp_valid_i && !rsp_beat_i && rsp_clean;
@@ -397,10 +398,11 @@ module fv_stack
     for (int i = 0; i < FillSlots; i++) begin
       if (u_dut.fill_busy_q[i]) begin
         for (int q = 0; q < BlockWords; q++) begin
-          if ((u_dut.fill_quarters_q[i] < rank_of(q)) &&
-              (!u_dut.fill_drop_q[i] ||
-               (word_slot[3'(u_dut.fill_base_q[i] + 3'(q))] == u_dut.fill_slot_q[i]))) begin
-            word_owed[3'(u_dut.fill_base_q[i] + 3'(q))] = 1'b1;
+          if ((u_dut.fill_quarters_q[i] < rank_of(
+                  q
+              )) && (!u_dut.fill_drop_q[i] ||
+                     (word_slot[3'(u_dut.fill_base_q[i]+3'(q))] == u_dut.fill_slot_q[i]))) begin
+            word_owed[3'(u_dut.fill_base_q[i]+3'(q))] = 1'b1;
           end
         end
       end
@@ -411,14 +413,14 @@ module fv_stack
                                        FillSlots * BlockEntries;
   localparam int unsigned RamPlaces = Entries;
 
-  logic [1:0][SlotPlaces-1:0] held;
-  logic [1:0][SlotPlaces-1:0] marked;
-  logic [RamPlaces-1:0]       ram_held;
-  logic [1:0]                 ram_found_slot;
-  int unsigned                place;
-  logic [1:0]                 top_slot;
-  logic                       in_held;
-  logic                       held_bit;
+  logic        [          1:0][SlotPlaces-1:0] held;
+  logic        [          1:0][SlotPlaces-1:0] marked;
+  logic        [RamPlaces-1:0]                 ram_held;
+  logic        [          1:0]                 ram_found_slot;
+  int unsigned                                 place;
+  logic        [          1:0]                 top_slot;
+  logic                                        in_held;
+  logic                                        held_bit;
 
   always_comb begin
     held   = '0;
@@ -510,7 +512,7 @@ module fv_stack
 
   logic [SlotPlaces-1:0] found_own;
   logic [SlotPlaces-1:0] found_other;
-  logic [RamPlaces-1:0]  ram_found;
+  logic [ RamPlaces-1:0] ram_found;
   logic                  push_fire;
   logic                  cont_fire;
   logic                  pop_fire;
@@ -523,8 +525,8 @@ module fv_stack
   assign pop_fire    = pop_valid && pop_ready_i;
 
   logic [SlotPlaces+RamPlaces-1:0] found_all;
-  logic                             found_one;
-  logic                             found_none;
+  logic                            found_one;
+  logic                            found_none;
 
   assign found_all  = {found_own, ram_found};
   assign found_none = (found_all == '0);
@@ -561,15 +563,15 @@ module fv_stack
   // Views of the design for the invariants
   // --------------------------------------------------------------------------
 
-  logic [1:0] top_bottom    [2];
-  logic [1:0] top_top       [2];
-  logic [2:0] top_count     [2];
-  logic       top_push_ready[2];
-  logic       top_cont_ready[2];
-  logic [1:0] held_id       [2];
-  logic       held_beat     [2];
-  int unsigned fills_slot   [2];
-  int unsigned fill_top     [FillSlots];
+  logic        [1:0] top_bottom    [        2];
+  logic        [1:0] top_top       [        2];
+  logic        [2:0] top_count     [        2];
+  logic              top_push_ready[        2];
+  logic              top_cont_ready[        2];
+  logic        [1:0] held_id       [        2];
+  logic              held_beat     [        2];
+  int unsigned       fills_slot    [        2];
+  int unsigned       fill_top      [FillSlots];
 
   assign top_bottom[0]     = u_dut.g_top[0].u_top.bottom;
   assign top_bottom[1]     = u_dut.g_top[1].u_top.bottom;
@@ -647,8 +649,9 @@ module fv_stack
       // address pipeline: the slot and count that a settled address names
       if (u_dut.settle_q <= 2'd1) begin
         assert (u_dut.blocks_room_q == (32'(u_dut.blocks_q[u_dut.addr_slot_q]) < Blocks));
-        assert ({u_dut.block_high_q, u_dut.block_low_q[15:0]} ==
-                42'(base_of(u_dut.addr_slot_q)[47:6] + 42'(u_dut.blocks_q[u_dut.addr_slot_q])));
+        assert ({u_dut.block_high_q, u_dut.block_low_q[15:0]} == 42'(base_of(
+            u_dut.addr_slot_q
+        ) [47:6] + 42'(u_dut.blocks_q[u_dut.addr_slot_q])));
         assert (!u_dut.block_low_q[16]);
       end
       if (u_dut.address_ready) begin
@@ -798,8 +801,8 @@ module fv_stack
       for (int i = 0; i < FillSlots; i++) begin
         if (u_dut.fill_busy_q[i] && !u_dut.fill_drop_q[i]) begin
           for (int q = 0; q < BlockWords; q++) begin
-            assert (word_used[3'(u_dut.fill_base_q[i] + 3'(q))]);
-            assert (word_slot[3'(u_dut.fill_base_q[i] + 3'(q))] == u_dut.fill_slot_q[i]);
+            assert (word_used[3'(u_dut.fill_base_q[i]+3'(q))]);
+            assert (word_slot[3'(u_dut.fill_base_q[i]+3'(q))] == u_dut.fill_slot_q[i]);
           end
         end
       end

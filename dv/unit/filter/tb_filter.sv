@@ -100,11 +100,11 @@ module tb_filter;
   } expect_t;
 
   function automatic expect_t decode(slot_t slot, ref_t value);
-    expect_t        result;
-    logic    [64:0] diff;
-    logic    [63:0] offset;
-    logic           bad;
-    job_ctx_t       ctx;
+    expect_t         result;
+    logic     [64:0] diff;
+    logic     [63:0] offset;
+    logic            bad;
+    job_ctx_t        ctx;
     ctx = tb_filter.ctx[slot];
     result.raw = ctx.compressed ? {32'd0, value[31:0]} : value;
     if (ctx.compressed) begin
@@ -216,10 +216,10 @@ module tb_filter;
   // Checker
   // ==========================================================================
 
-  expect_t     pending    [NumSlots][$];
-  int unsigned seen       [5];
-  int unsigned seen_slot  [NumSlots];
-  longint      work_count [NumSlots];
+  expect_t     pending   [NumSlots] [$];
+  int unsigned seen      [       5];
+  int unsigned seen_slot [NumSlots];
+  longint      work_count[NumSlots];
   int unsigned errors;
   int unsigned accepted;
   int unsigned cycles;

@@ -102,13 +102,13 @@ module tb_stack;
   // Scoreboard, one multiset per slot
   // ==========================================================================
 
-  int              present          [NumSlots][stack_entry_t];
-  int unsigned     held             [NumSlots];
+  int              present            [NumSlots] [stack_entry_t];
+  int unsigned     held               [NumSlots];
   int unsigned     pushes;
   int unsigned     pops;
-  int unsigned     pops_slot        [NumSlots];
-  int unsigned     spills           [NumSlots];
-  int unsigned     overflows        [NumSlots];
+  int unsigned     pops_slot          [NumSlots];
+  int unsigned     spills             [NumSlots];
+  int unsigned     overflows          [NumSlots];
   int unsigned     fills_out;
   int unsigned     fills;
   int unsigned     max_fills_out;
@@ -189,8 +189,9 @@ module tb_stack;
         end
       end
       if (pop_valid && pop_ready) begin
-        if (!present[pop_entry.slot].exists(pop_entry) || present[pop_entry.slot][pop_entry] == 0)
-        begin
+        if (!present[pop_entry.slot].exists(
+                pop_entry
+            ) || present[pop_entry.slot][pop_entry] == 0) begin
           $error("pop of an entry not held in slot %0d: %h", pop_entry.slot, pop_entry);
           errors++;
         end else begin
@@ -230,19 +231,19 @@ module tb_stack;
     longint unsigned due;
   } pending_t;
 
-  logic       [2*DataWidth-1:0] memory     [addr_t];
-  pending_t                     pending    [     $];
-  logic                         rsp_busy;
-  logic                         rsp_free;
-  logic       [2*DataWidth-1:0] rsp_line;
-  logic       [  DataWidth-1:0] rsp_high;
-  client_id_t                   rsp_id;
-  slot_t                        rsp_slot;
-  logic                         rsp_poison;
-  addr_t                        rsp_addr;
-  addr_t                        fault_expect;
-  logic                         fault_check;
-  int unsigned                  faults_seen;
+  logic        [2*DataWidth-1:0] memory       [addr_t];
+  pending_t                      pending      [     $];
+  logic                          rsp_busy;
+  logic                          rsp_free;
+  logic        [2*DataWidth-1:0] rsp_line;
+  logic        [  DataWidth-1:0] rsp_high;
+  client_id_t                    rsp_id;
+  slot_t                         rsp_slot;
+  logic                          rsp_poison;
+  addr_t                         rsp_addr;
+  addr_t                         fault_expect;
+  logic                          fault_check;
+  int unsigned                   faults_seen;
 
   function automatic addr_t spill_base(slot_t slot);
     return ctx[slot].spill_base;
@@ -268,7 +269,7 @@ module tb_stack;
       wr_req_ready <= ($urandom_range(0, 99) < wr_ready_pct);
 
       // the fault address is due in the cycle after a faulted first beat
-      fault_check <= rd_rsp_valid && !rd_rsp.beat && (rd_rsp.err || rd_rsp.poison);
+      fault_check  <= rd_rsp_valid && !rd_rsp.beat && (rd_rsp.err || rd_rsp.poison);
       fault_expect <= rsp_addr;
       if (fault_check) begin
         faults_seen++;
@@ -281,8 +282,9 @@ module tb_stack;
       // requests
       if (rd_req_valid && rd_req_ready) begin
         pending_t p;
-        if (rd_req.rng != RngSpill || !rd_req.line || rd_req.addr[5:0] != 0 ||
-            !in_area(rd_req.slot, rd_req.addr)) begin
+        if (rd_req.rng != RngSpill || !rd_req.line || rd_req.addr[5:0] != 0 || !in_area(
+                rd_req.slot, rd_req.addr
+            )) begin
           $error("bad fill request %p", rd_req);
           errors++;
         end
@@ -302,7 +304,9 @@ module tb_stack;
         if (wr_req.rng != RngSpill ||
             (wr_req.line ? (wr_req.addr[5:0] != 0) : (wr_req.addr[4:0] != 0)) ||
             (!wr_req.line && (wr_req.strb[2*StrbWidth-1:StrbWidth] != '0)) ||
-            !in_area(wr_req.slot, line_addr)) begin
+            !in_area(
+                wr_req.slot, line_addr
+            )) begin
           $error("bad spill request %p", wr_req);
           errors++;
         end
@@ -496,34 +500,34 @@ module tb_stack;
   end
 
   initial begin
-    cycle              = 0;
-    errors             = 0;
-    pushes             = 0;
-    pops               = 0;
-    spills             = '{0, 0};
-    overflows          = '{0, 0};
-    pops_slot          = '{0, 0};
-    fills              = 0;
-    max_fills_out      = 0;
-    spill_while_fill   = 0;
-    stalled_spills     = 0;
-    max_used_sum       = 0;
-    fill_split_changes = 0;
-    faults_seen        = 0;
-    ctx                = '0;
-    ctx[0].spill_base  = SpillBase0;
+    cycle               = 0;
+    errors              = 0;
+    pushes              = 0;
+    pops                = 0;
+    spills              = '{0, 0};
+    overflows           = '{0, 0};
+    pops_slot           = '{0, 0};
+    fills               = 0;
+    max_fills_out       = 0;
+    spill_while_fill    = 0;
+    stalled_spills      = 0;
+    max_used_sum        = 0;
+    fill_split_changes  = 0;
+    faults_seen         = 0;
+    ctx                 = '0;
+    ctx[0].spill_base   = SpillBase0;
     ctx[0].spill_blocks = 16'd64;
-    ctx[1].spill_base  = SpillBase1;
+    ctx[1].spill_base   = SpillBase1;
     ctx[1].spill_blocks = 16'd64;
-    job_load           = '0;
-    job_abort          = '0;
-    split              = 1'b0;
-    slot1_pct          = 0;
-    poison_slot1_pct   = 0;
-    rd_ready_pct       = 80;
-    wr_ready_pct       = 80;
-    lat_min            = 130;
-    lat_max            = 250;
+    job_load            = '0;
+    job_abort           = '0;
+    split               = 1'b0;
+    slot1_pct           = 0;
+    poison_slot1_pct    = 0;
+    rd_ready_pct        = 80;
+    wr_ready_pct        = 80;
+    lat_min             = 130;
+    lat_max             = 250;
     set_traffic(0, 0, 0);
     clear_scoreboard(0);
     clear_scoreboard(1);
@@ -660,8 +664,8 @@ module tb_stack;
       $error("full, fills outstanding: no fill outstanding");
       errors++;
     end
-    check_full("full, fills outstanding", 8 * (int'(u_dut.blocks_q[0]) + fills_of(0)) -
-               2 * 4 * fills_of(0));
+    check_full("full, fills outstanding", 8 * (int'(u_dut.blocks_q[0]) + fills_of(0
+               )) - 2 * 4 * fills_of(0));
     lat_min = 130;
     lat_max = 250;
     drain(50_000);
@@ -763,14 +767,15 @@ module tb_stack;
     run(600);
     for (int s = 0; s < NumSlots; s++) begin
       if (2 * int'(u_dut.used_q[s]) >= int'(Cfg.StackSplitHighMark)) begin
-        $error("slot %0d holds %0d entries while split (blocks %0d, fills %b, engine %0d, settle %0d, active %0b, wanted %b %b)",
-               s, 2 * int'(u_dut.used_q[s]), u_dut.blocks_q[s], u_dut.fills_out, u_dut.addr_slot_q,
-               u_dut.settle_q, u_dut.spill_active, u_dut.spill_wanted, u_dut.fill_wanted);
+        $error(
+            "slot %0d holds %0d entries while split (blocks %0d, fills %b, engine %0d, settle %0d, active %0b, wanted %b %b)",
+            s, 2 * int'(u_dut.used_q[s]), u_dut.blocks_q[s], u_dut.fills_out, u_dut.addr_slot_q,
+            u_dut.settle_q, u_dut.spill_active, u_dut.spill_wanted, u_dut.fill_wanted);
         errors++;
       end
     end
     drain(100_000);
-    split = 1'b0;
+    split   = 1'b0;
 
     // abort of one slot while the other spills
     lat_min = 50;
