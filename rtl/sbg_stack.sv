@@ -83,6 +83,8 @@ module sbg_stack
   typedef logic [FillWidth-1:0] fill_id_t;
   typedef logic [TopCountWidth-1:0] top_count_t;
   typedef logic [AddrWidth-1:BlockLsb] block_addr_t;
+  typedef logic [SumWidth-1:BlockLsb] low_addr_t;
+  typedef logic [AddrWidth-1:SumWidth] high_addr_t;
 
   localparam used_t BlockUsed = used_t'(BlockWords);
   localparam used_t AllWords = used_t'(Words);
@@ -208,15 +210,16 @@ module sbg_stack
   // Fill table
   // ==========================================================================
 
-  logic        [FillSlots-1:0]                   fill_busy_q;
-  logic        [FillSlots-1:0]                   fill_drop_q;
-  slot_t       [FillSlots-1:0]                   fill_slot_q;
-  logic        [FillSlots-1:0][QuarterWidth-1:0] fill_quarters_q;
-  word_t       [FillSlots-1:0]                   fill_base_q;
-  block_addr_t [FillSlots-1:0]                   fill_addr_q;
-  logic        [ NumSlots-1:0]                   fills_out;
-  logic                                          fill_free;
-  fill_id_t                                      fill_free_id;
+  logic      [FillSlots-1:0]                   fill_busy_q;
+  logic      [FillSlots-1:0]                   fill_drop_q;
+  slot_t     [FillSlots-1:0]                   fill_slot_q;
+  logic      [FillSlots-1:0][QuarterWidth-1:0] fill_quarters_q;
+  word_t     [FillSlots-1:0]                   fill_base_q;
+  low_addr_t [FillSlots-1:0]                   fill_low_q;
+  logic      [FillSlots-1:0]                   fill_carry_q;
+  logic      [ NumSlots-1:0]                   fills_out;
+  logic                                        fill_free;
+  fill_id_t                                    fill_free_id;
 
   always_comb begin
     fills_out    = '0;
@@ -405,15 +408,28 @@ module sbg_stack
 
   // The block address of the read, for the memory unit's fault report. The
   // id is registered and the table read behind it, because a faulted id
-  // stays allocated until its last beat.
+  // stays allocated until its last beat. Each id keeps the low sum and its
+  // carry, and the high bits come from the slot's base or its increment,
+  // which is registered per slot, so no add follows the table.
+  high_addr_t [NumSlots-1:0] base_high_next_q;
+  slot_t                     fault_slot;
+  high_addr_t                fault_high;
+
   always_ff @(posedge clk_i) begin
     if (rd_rsp_valid_i) begin
       fault_id_q <= rsp_id;
     end
+    for (int s = 0; s < NumSlots; s++) begin
+      base_high_next_q[s] <= ctx_i[s].spill_base[AddrWidth-1:SumWidth] + high_addr_t'(1);
+    end
   end
 
-  assign rd_room_o       = room_q;
-  assign rd_fault_addr_o = {fill_addr_q[fault_id_q], BlockLsb'(0)};
+  assign fault_slot = fill_slot_q[fault_id_q];
+  assign fault_high = fill_carry_q[fault_id_q] ? base_high_next_q[fault_slot]
+                                               : ctx_i[fault_slot].spill_base[AddrWidth-1:SumWidth];
+
+  assign rd_room_o = room_q;
+  assign rd_fault_addr_o = {fault_high, fill_low_q[fault_id_q], BlockLsb'(0)};
 
   // ==========================================================================
   // RAM schedule
@@ -686,7 +702,8 @@ module sbg_stack
                                       : word_t'(used_q[0]);
       end
       if (fill_request && (fill_id_q == fill_id_t'(i))) begin
-        fill_addr_q[i] <= block_addr_q;
+        fill_low_q[i]   <= block_low_q[SumWidth-BlockLsb-1:0];
+        fill_carry_q[i] <= block_low_q[SumWidth-BlockLsb];
       end
     end
   end

@@ -65,7 +65,7 @@ module fv_stack
   };
 
   localparam addr_t SpillBase0 = 48'h0000_0000_1000;
-  localparam addr_t SpillBase1 = 48'h0000_0040_2000;
+  localparam addr_t SpillBase1 = 48'h0000_003F_FFC0;  // block 1 starts a 4 MiB line
 
   // --------------------------------------------------------------------------
   // Reset and entry values
@@ -649,10 +649,10 @@ module fv_stack
       // address pipeline: the slot and count that a settled address names
       if (u_dut.settle_q <= 2'd1) begin
         assert (u_dut.blocks_room_q == (32'(u_dut.blocks_q[u_dut.addr_slot_q]) < Blocks));
-        assert ({u_dut.block_high_q, u_dut.block_low_q[15:0]} == 42'(base_of(
+        assert (u_dut.block_high_q == base_of(u_dut.addr_slot_q) [47:22]);
+        assert (u_dut.block_low_q == {1'b0, base_of(
             u_dut.addr_slot_q
-        ) [47:6] + 42'(u_dut.blocks_q[u_dut.addr_slot_q])));
-        assert (!u_dut.block_low_q[16]);
+        ) [21:6]} + 17'(u_dut.blocks_q[u_dut.addr_slot_q]));
       end
       if (u_dut.address_ready) begin
         assert ({u_dut.block_addr_q, 6'd0} ==
@@ -706,6 +706,10 @@ module fv_stack
             assert (out_slot[i] == u_dut.fill_slot_q[i]);
             assert (out_block[i] == fill_block[i]);
             assert (out_addr[i] == base_of(out_slot[i]) + 48'(64 * 32'(fill_block[i])));
+            assert (out_addr[i][21:6] == u_dut.fill_low_q[i]);
+            assert (out_addr[i][47:22] == base_of(
+                out_slot[i]
+            ) [47:22] + 26'(u_dut.fill_carry_q[i]));
             assert (!(u_dut.fill_valid_q && u_dut.fill_id_q == 2'(i)));
             assert (u_dut.fill_quarters_q[i] <= 3'd1);
             if (u_dut.fill_quarters_q[i] == 3'd1) assert (out_first[i]);

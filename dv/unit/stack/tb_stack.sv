@@ -8,7 +8,7 @@ module tb_stack;
   localparam sbg_cfg_t Cfg = SbgDefaultCfg;
   localparam int unsigned Watchdog = 2_000_000;
   localparam addr_t SpillBase0 = 48'h0000_1234_5000;
-  localparam addr_t SpillBase1 = 48'h0000_7700_0000;
+  localparam addr_t SpillBase1 = 48'h0000_773F_FF00;  // crosses a 4 MiB line after 4 blocks
   localparam int unsigned Capacity = Cfg.StackEntries;
   localparam int unsigned TopDepth = 4;  // the top buffer of each slot
 
