@@ -1,7 +1,9 @@
-# Live-byte accumulator, two entries, four regions in one table beat.
-# No add is lost: after the flush the word of the checked region equals its
-# start value plus the watched add, saturated at 0xFFFFFFFF. Bounded proof,
-# depth 16 cycles from reset.
+# Live-byte accumulator, two slots sharing two entries (share of one each),
+# four regions in each slot's table beat, the other slot free to abort.
+# No add is lost per slot: after the watched slot's flush the word of its
+# checked region equals its start value plus the watched add, saturated at
+# 0xFFFFFFFF, and every read and write goes to its own slot's table.
+# Bounded proof, depth 16 cycles from reset.
 
 [options]
 mode bmc

@@ -1,6 +1,7 @@
-# Live-byte accumulator, two entries, four regions in one table beat.
-# Work decrements equal the counted adds after the flush and never run ahead
-# of them. Bounded proof, depth 17 cycles from reset.
+# Live-byte accumulator, two slots sharing two entries (share of one each),
+# four regions in each slot's table beat, the other slot free to abort.
+# The watched slot's work decrements equal its adds after its flush and
+# never run ahead of them. Bounded proof, depth 17 cycles from reset.
 
 [options]
 mode bmc
