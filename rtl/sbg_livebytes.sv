@@ -11,39 +11,45 @@ module sbg_livebytes
     parameter type      rd_rsp_t = mem_rd_rsp_t,
     parameter type      wr_req_t = mem_wr_req_t
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */  // only the live-byte table base is used
-    input  job_ctx_t           ctx_i,
+    input  job_ctx_t    [NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               job_load_i,
-    input  logic               job_abort_i,
-    input  logic               flush_i,
-    output logic               flush_done_o,
-    input  logic               alloc_valid_i,
-    input  region_t            alloc_region_i,
-    output logic               alloc_ready_o,
-    input  logic               add_valid_i,
-    input  region_t            add_region_i,
+    input  logic        [NumSlots-1:0] job_load_i,
+    input  logic        [NumSlots-1:0] job_abort_i,
+    input  logic        [NumSlots-1:0] flush_i,
+    output logic        [NumSlots-1:0] flush_done_o,
+    input  logic                       split_i,
+    input  logic                       alloc_valid_i,
+    input  slot_t                      alloc_slot_i,
+    input  region_t                    alloc_region_i,
+    output logic                       alloc_ready_o,
+    input  logic                       add_valid_i,
+    input  slot_t                      add_slot_i,
+    input  region_t                    add_region_i,
     /* verilator lint_off UNUSEDSIGNAL */  // sizes are whole granules
-    input  logic        [35:0] add_bytes_i,
+    input  logic        [        35:0] add_bytes_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               add_ok_i,
-    output logic               add_ready_o,
-    output logic               rd_req_valid_o,
-    output rd_req_t            rd_req_o,
-    input  logic               rd_req_ready_i,
-    input  logic               rd_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // read faults are handled by the memory unit
-    input  rd_rsp_t            rd_rsp_i,
+    input  logic                       add_ok_i,
+    output logic                       add_ready_o,
+    output logic                       rd_req_valid_o,
+    output rd_req_t                    rd_req_o,
+    input  logic                       rd_req_ready_i,
+    input  logic                       rd_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // one word of the beat is used
+    input  rd_rsp_t                    rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic               rd_room_o,
-    output logic               wr_req_valid_o,
-    output wr_req_t            wr_req_o,
-    input  logic               wr_req_ready_i,
-    output logic               stat_valid_o,
-    output logic        [35:0] stat_bytes_o,
-    output work_delta_t        work_dec_o
+    output logic                       rd_room_o,
+    output addr_t                      rd_fault_addr_o,
+    output logic                       wr_req_valid_o,
+    output wr_req_t                    wr_req_o,
+    input  logic                       wr_req_ready_i,
+    output logic        [NumSlots-1:0] wb_idle_o,
+    output logic                       stat_valid_o,
+    output slot_t                      stat_slot_o,
+    output logic        [        35:0] stat_bytes_o,
+    output work_delta_t [NumSlots-1:0] work_dec_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -52,7 +58,9 @@ module sbg_livebytes
   // ==========================================================================
 
   localparam int unsigned Entries = Cfg.LiveEntries;
+  localparam int unsigned Share = Cfg.LiveSplitShare;
   localparam int unsigned IdWidth = $clog2(Entries);
+  localparam int unsigned OwnedWidth = $clog2(Entries + 1);
   localparam int unsigned CountWidth = 32;
   localparam int unsigned HalfWidth = CountWidth / 2;
   localparam int unsigned BytesWidth = 36;
@@ -66,69 +74,75 @@ module sbg_livebytes
   localparam int unsigned LowWidth = SumWidth - BeatLsb;
 
   typedef logic [IdWidth-1:0] id_t;
+  typedef logic [OwnedWidth-1:0] owned_t;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [PinWidth-1:0] pin_t;
   typedef logic [BacklogWidth-1:0] backlog_t;
   typedef logic [WordSelWidth-1:0] word_sel_t;
+  typedef logic [AddrWidth-1:SumWidth] high_t;
+  typedef logic [LowWidth-1:0] low_t;
 
   localparam pin_t PinMax = '1;
   localparam work_delta_t DecMax = '1;
 
-  logic clear;
-  assign clear = job_load_i || job_abort_i;
+  // a load or abort clears the state of its slot only
+  logic [NumSlots-1:0] clear;
+  assign clear = job_load_i | job_abort_i;
 
   // ==========================================================================
   // Input registers
   // ==========================================================================
 
   // Each input is held in one register whose ready is the register being
-  // empty, so an input is taken at most every other cycle. Allocations and
-  // adds come once per object, far below that rate. Inputs are taken and
-  // discarded while a job loads or aborts. An allocation is admitted only
-  // while enough entries are free or evictable for it and for the one
-  // already held, so a held allocation never waits on an add. An object
-  // size is a whole number of granules, so only the granule count is held.
+  // empty. Inputs of a slot that loads or aborts are taken and discarded.
+  // An allocation is admitted only into an empty register with no
+  // allocation arriving, and only while its slot has a victim it may take
+  // (section on admission below), so a held allocation never waits on an add.
+  // An object size is a whole number of granules, so only the granule count
+  // is held.
   typedef struct packed {
+    slot_t                          slot;
     region_t                        region;
     logic [BytesWidth-1:GranuleLsb] granules;
     logic                           ok;
   } add_in_t;
 
-  logic    alloc_admit_q;
-  logic    alloc_push;
-  logic    alloc_valid;
-  region_t alloc_region;
-  logic    alloc_take;
-  logic    add_blocked;
-  logic    add_push;
-  logic    add_valid;
-  add_in_t add_in;
-  logic    add_take;
+  logic    [NumSlots-1:0] admit_q;
+  logic                   admit_split_q;
+  logic                   alloc_push;
+  logic                   alloc_valid;
+  slot_t                  alloc_slot;
+  region_t                alloc_region;
+  logic                   alloc_split;
+  logic                   alloc_take;
+  logic                   add_blocked;
+  logic                   add_push;
+  logic                   add_valid;
+  add_in_t                add_in;
+  logic                   add_take;
   logic    [BytesWidth-1:0] add_bytes;
 
   assign add_bytes     = {add_in.granules, GranuleLsb'(0)};
 
-  assign alloc_ready_o = clear || (!alloc_valid && alloc_admit_q);
-  assign alloc_push    = alloc_valid_i && alloc_ready_o && !clear;
-  assign add_ready_o   = clear || !add_valid;
-  assign add_push      = add_valid_i && !add_valid && !clear;
+  assign alloc_ready_o = clear[alloc_slot_i] || (!alloc_valid && admit_q[alloc_slot_i]);
+  assign alloc_push    = alloc_valid_i && !alloc_valid && admit_q[alloc_slot_i]
+                         && !clear[alloc_slot_i];
+  assign add_ready_o   = clear[add_slot_i] || !add_valid;
+  assign add_push      = add_valid_i && !add_valid && !clear[add_slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid <= 1'b0;
       add_valid   <= 1'b0;
-    end else if (clear) begin
-      alloc_valid <= 1'b0;
-      add_valid   <= 1'b0;
     end else begin
       if (alloc_push) begin
         alloc_valid <= 1'b1;
-      end else if (alloc_take) begin
+      end else if (alloc_take || clear[alloc_slot]) begin
         alloc_valid <= 1'b0;
       end
       if (add_push) begin
         add_valid <= 1'b1;
-      end else if (add_take) begin
+      end else if (add_take || clear[add_in.slot]) begin
         add_valid <= 1'b0;
       end
     end
@@ -136,10 +150,13 @@ module sbg_livebytes
 
   always_ff @(posedge clk_i) begin
     if (alloc_push) begin
+      alloc_slot   <= alloc_slot_i;
       alloc_region <= alloc_region_i;
+      alloc_split  <= admit_split_q;
     end
     if (add_push) begin
       add_in <= '{
+          slot: add_slot_i,
           region: add_region_i,
           granules: add_bytes_i[BytesWidth-1:GranuleLsb],
           ok: add_ok_i
@@ -147,89 +164,113 @@ module sbg_livebytes
     end
   end
 
+  // An add waits while an allocation of its slot and region is held, because
+  // that allocation may be its own.
+  assign add_blocked = add_valid && alloc_valid && (alloc_slot == add_in.slot)
+                       && (alloc_region == add_in.region);
+
   // ==========================================================================
   // Entries
   // ==========================================================================
 
-  logic    [Entries-1:0] valid_q;
-  region_t               region_q        [Entries];
-  count_t                count_q         [Entries];
-  pin_t                  pins_q          [Entries];
-  pin_t                  held_q          [Entries];
-  logic    [Entries-1:0] fresh_q;
-  logic    [Entries-1:0] need_read_q;
-  logic    [Entries-1:0] reading_q;
-  logic    [Entries-1:0] dirty_q;
-  logic                  flushing_q;
-  logic                  flush_done_q;
+  logic    [ Entries-1:0] valid_q;
+  slot_t   [ Entries-1:0] slot_q;
+  region_t                region_q        [Entries];
+  count_t                 count_q         [Entries];
+  pin_t                   pins_q          [Entries];
+  pin_t                   held_q          [Entries];
+  logic    [ Entries-1:0] fresh_q;
+  logic    [ Entries-1:0] need_read_q;
+  logic    [ Entries-1:0] reading_q;
+  logic    [ Entries-1:0] dirty_q;
+  logic    [ Entries-1:0] write_pending_q;
+  owned_t  [NumSlots-1:0] owned_q;
 
-  logic    [Entries-1:0] busy;
-  logic    [Entries-1:0] evictable;
-
-  logic    [Entries-1:0] write_pending_q;
+  logic    [ Entries-1:0] busy;
+  logic    [ Entries-1:0] idle_entry;
+  logic    [ Entries-1:0] entry_clear;
+  logic    [NumSlots-1:0][Entries-1:0] own;
 
   for (genvar i = 0; i < Entries; i++) begin : g_state
-    assign busy[i]      = (pins_q[i] != '0) || need_read_q[i] || reading_q[i] || write_pending_q[i];
-    assign evictable[i] = !valid_q[i] || !busy[i];
+    assign busy[i]        = (pins_q[i] != '0) || need_read_q[i] || reading_q[i]
+                            || write_pending_q[i];
+    assign idle_entry[i]  = valid_q[i] && !busy[i];
+    assign entry_clear[i] = clear[slot_q[i]];
+    for (genvar s = 0; s < NumSlots; s++) begin : g_own
+      assign own[s][i] = valid_q[i] && (slot_q[i] == slot_t'(s));
+    end
   end
+
+  // --------------------------------------------------------------------------
+  // Victim classes
+  // --------------------------------------------------------------------------
+
+  // While split, a slot at its share replaces one of its own idle entries,
+  // and a slot below it takes a free entry or an idle entry of a slot above
+  // its share. Otherwise any free or idle entry will do.
+  function automatic logic [Entries-1:0] victim_class(input slot_t slot, input logic split);
+    logic [Entries-1:0] mask;
+    if (!split) begin
+      mask = ~valid_q | idle_entry;
+    end else if (owned_q[slot] >= owned_t'(Share)) begin
+      mask = idle_entry & own[slot];
+    end else if (owned_q[!slot] > owned_t'(Share)) begin
+      mask = ~valid_q | (idle_entry & own[!slot]);
+    end else begin
+      mask = ~valid_q;
+    end
+    return mask;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Allocation admission
   // --------------------------------------------------------------------------
 
-  localparam int unsigned SpareWidth = $clog2(Entries + 1);
+  // Only the allocation register takes entries, so a class that holds a
+  // victim with no allocation held keeps it until the next allocation fires.
+  // The split level is taken with the admission, so the victim is chosen by
+  // the rule the admission was checked under. This takes one allocation
+  // every third cycle at most, well above one per object.
+  logic [NumSlots-1:0] admit_next;
 
-  typedef logic [SpareWidth-1:0] spare_t;
-
-  spare_t evictable_count;
-  spare_t alloc_claims;
-
-  always_comb begin
-    evictable_count = '0;
-    for (int i = 0; i < Entries; i++) begin
-      evictable_count = evictable_count + spare_t'(evictable[i]);
-    end
+  for (genvar s = 0; s < NumSlots; s++) begin : g_admit
+    assign admit_next[s] = !alloc_valid && !alloc_push
+                           && (victim_class(slot_t'(s), split_i) != '0);
   end
-
-  // Each held allocation takes at most one entry that is evictable now.
-  assign alloc_claims = spare_t'(alloc_valid) + spare_t'(alloc_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_admit_q <= 1'b1;
-    end else if (clear) begin
-      alloc_admit_q <= 1'b1;
+      admit_q       <= '0;
+      admit_split_q <= 1'b0;
     end else begin
-      alloc_admit_q <= evictable_count > alloc_claims;
+      admit_q       <= admit_next;
+      admit_split_q <= split_i;
     end
   end
-
-  // An add waits while an allocation of its region is held, because that
-  // allocation may be its own.
-  assign add_blocked = add_valid && alloc_valid && (alloc_region == add_in.region);
 
   // ==========================================================================
   // Allocation
   // ==========================================================================
 
-  region_t lookup_region;
+  slot_t              lookup_slot;
+  region_t            lookup_region;
   logic [Entries-1:0] lookup_match;
-  id_t lookup_id;
-  logic alloc_hit;
-  id_t hit_id;
-  logic hit_room;
+  id_t                lookup_id;
+  logic               alloc_hit;
+  id_t                hit_id;
+  logic               hit_room;
+  logic [Entries-1:0] alloc_class;
   logic [Entries-1:0] free_onehot;
   logic [Entries-1:0] rr_grant;
   logic [Entries-1:0] victim_onehot;
-  id_t victim_id;
-  logic victim_found;
-  logic flush_active;
-  logic victim_dirty;
-  logic alloc_fire;
-  logic alloc_hit_fire;
-  logic alloc_miss_fire;
-  logic wb_in_valid;
-  logic wb_in_ready;
+  id_t                victim_id;
+  logic               victim_found;
+  logic               victim_dirty;
+  logic               alloc_fire;
+  logic               alloc_hit_fire;
+  logic               alloc_miss_fire;
+  logic               wb_in_valid;
+  logic               wb_in_ready;
 
   // One region compare serves adds and allocations, taken in turn while both
   // wait.
@@ -237,6 +278,7 @@ module sbg_livebytes
   logic add_turn_q;
 
   assign lookup_add    = add_valid && !add_blocked && (!alloc_valid || add_turn_q);
+  assign lookup_slot   = lookup_add ? add_in.slot : alloc_slot;
   assign lookup_region = lookup_add ? add_in.region : alloc_region;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,21 +293,22 @@ module sbg_livebytes
     lookup_match = '0;
     lookup_id    = '0;
     for (int i = 0; i < Entries; i++) begin
-      lookup_match[i] = valid_q[i] && (region_q[i] == lookup_region);
+      lookup_match[i] = own[lookup_slot][i] && (region_q[i] == lookup_region);
       if (lookup_match[i]) begin
         lookup_id = id_t'(i);
       end
     end
   end
 
-  assign hit_id    = lookup_id;
-  assign alloc_hit = (lookup_match != '0);
-  assign hit_room  = (pins_q[hit_id] + held_q[hit_id]) != PinMax;
+  assign hit_id      = lookup_id;
+  assign alloc_hit   = (lookup_match != '0);
+  assign hit_room    = (pins_q[hit_id] + held_q[hit_id]) != PinMax;
+  assign alloc_class = victim_class(alloc_slot, alloc_split);
 
   always_comb begin
     free_onehot = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
+      if (alloc_class[i] && !valid_q[i]) begin
         free_onehot    = '0;
         free_onehot[i] = 1'b1;
       end
@@ -277,14 +320,12 @@ module sbg_livebytes
   ) u_victim_arb (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .req_i (evictable & valid_q),
+      .req_i (alloc_class & valid_q),
       .ack_i (alloc_miss_fire && (free_onehot == '0)),
       .gnt_o (rr_grant)
   );
 
-  // A flush takes the round-robin grant, which then names a valid entry that
-  // is not busy.
-  assign victim_onehot = ((free_onehot != '0) && !flush_active) ? free_onehot : rr_grant;
+  assign victim_onehot = (free_onehot != '0) ? free_onehot : rr_grant;
   assign victim_found  = (victim_onehot != '0);
 
   always_comb begin
@@ -297,7 +338,7 @@ module sbg_livebytes
   end
 
   assign victim_dirty = valid_q[victim_id] && dirty_q[victim_id];
-  assign alloc_take = !clear && alloc_valid && !lookup_add &&
+  assign alloc_take = alloc_valid && !clear[alloc_slot] && !lookup_add &&
                       (alloc_hit ? hit_room : (victim_found && (!victim_dirty || wb_in_ready)));
   assign alloc_fire = alloc_take;
   assign alloc_hit_fire = alloc_fire && alloc_hit;
@@ -307,21 +348,52 @@ module sbg_livebytes
   // Flush
   // ==========================================================================
 
-  id_t  flush_id;
-  logic flush_take;
+  // A slot's entries leave only once neither input register holds an item of
+  // that slot, since a held allocation of a flushing slot would otherwise
+  // hold its add, and the flush, forever. A flush pick gives way to an
+  // allocation miss and to an add, which use the victim choice and the count
+  // port.
+  logic [NumSlots-1:0] flushing_q;
+  logic [NumSlots-1:0] flush_done_q;
+  logic [NumSlots-1:0] flush_go;
+  logic [ Entries-1:0] flushable;
+  id_t                 flush_id;
+  logic                flush_found;
+  logic                flush_dirty;
+  logic                flush_take;
 
-  // A flush can start with an allocation and its add still held, so entries
-  // leave only once both input registers are empty. Blocking the allocation
-  // instead would hold its add, and the flush, forever.
-  assign flush_active = flushing_q && !alloc_valid && !add_valid;
-  assign flush_id     = victim_id;
-  assign flush_take   = flush_active && (rr_grant != '0) && (!victim_dirty || wb_in_ready);
+  for (genvar s = 0; s < NumSlots; s++) begin : g_flush_go
+    assign flush_go[s] = flushing_q[s] && !clear[s]
+                         && !(alloc_valid && (alloc_slot == slot_t'(s)))
+                         && !(add_valid && (add_in.slot == slot_t'(s)));
+  end
 
-  // write-back source: an evicted victim or a flushed entry
-  id_t wb_id;
+  always_comb begin
+    flushable   = '0;
+    flush_id    = '0;
+    flush_found = 1'b0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      flushable[i] = idle_entry[i] && flush_go[slot_q[i]];
+      if (flushable[i]) begin
+        flush_id    = id_t'(i);
+        flush_found = 1'b1;
+      end
+    end
+  end
 
-  assign wb_id       = victim_id;
-  assign wb_in_valid = (alloc_miss_fire || flush_take) && victim_dirty;
+  assign flush_dirty = dirty_q[flush_id];
+  assign flush_take  = flush_found && !alloc_miss_fire && !lookup_add
+                       && (!flush_dirty || wb_in_ready);
+
+  // write-back source: an evicted victim or a flushed entry, dropped when its
+  // own slot is clearing
+  id_t   wb_id;
+  slot_t wb_slot;
+
+  assign wb_id       = alloc_miss_fire ? victim_id : flush_id;
+  assign wb_slot     = slot_q[wb_id];
+  assign wb_in_valid = ((alloc_miss_fire && victim_dirty) || (flush_take && flush_dirty))
+                       && !clear[wb_slot];
 
   // ==========================================================================
   // Update pipeline
@@ -336,6 +408,7 @@ module sbg_livebytes
   // neither a response nor an add.
   logic                       add_fire;
   logic                       rsp_fire;
+  logic                       rsp_bad;
   logic      [   Entries-1:0] add_match;
   id_t                        add_id;
   id_t                        rsp_id;
@@ -346,8 +419,10 @@ module sbg_livebytes
   count_t                     s0_count;
 
   logic                       s1_valid_q;
+  logic                       s1_live;
   logic                       s1_read_q;
   logic                       s1_ok_q;
+  slot_t                      s1_slot_q;
   id_t                        s1_id_q;
   logic      [BytesWidth-1:0] s1_value_q;
   count_t                     s1_base_q;
@@ -366,8 +441,12 @@ module sbg_livebytes
   assign add_match = lookup_match;
   assign add_id = lookup_id;
 
+  // Every beat is taken at once. A beat of a clearing slot is dropped, and a
+  // faulted beat frees its read with its word taken as zero, since its job
+  // is about to abort.
   assign rd_room_o = 1'b1;
-  assign rsp_fire = rd_rsp_valid_i && !clear;
+  assign rsp_fire = rd_rsp_valid_i && !clear[rd_rsp_i.slot];
+  assign rsp_bad = rd_rsp_i.err || rd_rsp_i.poison;
   assign rsp_id = id_t'(rd_rsp_i.id);
   assign beat_words = rd_rsp_i.data;
   assign rsp_word_sel = word_sel_t'(region_q[rsp_id]);
@@ -383,12 +462,13 @@ module sbg_livebytes
   assign s0_id = rsp_fire ? rsp_id : (lookup_add ? add_id : wb_id);
 
   // a read response takes stage 0 ahead of an add
-  assign add_take = lookup_add && alloc_hit && !rd_rsp_valid_i && !clear;
+  assign add_take = lookup_add && alloc_hit && !rd_rsp_valid_i && !clear[add_in.slot];
   assign add_fire = add_take;
 
   // The add is split into carry-select halves. Left whole, synthesis built
   // it as a ripple chain once the chain select sat in front of it.
-  assign s1_writes = s1_valid_q && (s1_read_q || s1_ok_q);
+  assign s1_live = s1_valid_q && !clear[s1_slot_q];
+  assign s1_writes = s1_live && (s1_read_q || s1_ok_q);
   assign s1_base = s1_chain_q ? sum_q : s1_base_q;
   assign s1_low = {1'b0, s1_base[HalfWidth-1:0]} + {1'b0, s1_value_q[HalfWidth-1:0]};
   assign s1_high_carry0 = {1'b0, s1_base[CountWidth-1:HalfWidth]}
@@ -407,13 +487,10 @@ module sbg_livebytes
     if (!rst_ni) begin
       s1_valid_q      <= 1'b0;
       write_pending_q <= '0;
-    end else if (clear) begin
-      s1_valid_q      <= 1'b0;
-      write_pending_q <= '0;
     end else begin
       s1_valid_q <= rsp_fire || add_fire;
       for (int i = 0; i < Entries; i++) begin
-        write_pending_q[i] <= s1_writes && (s1_id_q == id_t'(i));
+        write_pending_q[i] <= s1_writes && (s1_id_q == id_t'(i)) && !entry_clear[i];
       end
     end
   end
@@ -422,8 +499,10 @@ module sbg_livebytes
   always_ff @(posedge clk_i) begin
     s1_read_q  <= rsp_fire;
     s1_ok_q    <= add_in.ok;
+    s1_slot_q  <= rsp_fire ? rd_rsp_i.slot : add_in.slot;
     s1_id_q    <= s0_id;
-    s1_value_q <= rsp_fire ? BytesWidth'(rsp_word) : add_bytes;
+    s1_value_q <= (rsp_fire && !rsp_bad) ? BytesWidth'(rsp_word)
+                  : (rsp_fire ? '0 : add_bytes);
     s1_large_q <= !rsp_fire && (add_bytes[BytesWidth-1:CountWidth] != '0);
     s1_chain_q <= s1_writes && (s1_id_q == s0_id);
     s1_base_q  <= s0_count;
@@ -435,38 +514,45 @@ module sbg_livebytes
   // ==========================================================================
 
   // Reads and write-backs share one two-stage address pipeline. Stage A
-  // takes the region and stage B adds the low part of the table address.
-  // The high part comes from the base or its registered increment, chosen by
-  // the carry on the way out. A write-back enters only an empty stage A with
-  // no read waiting and no write in either stage, so one count register
-  // serves it. A read enters only when no write-back is in the pipeline,
-  // because the memory unit orders a read only behind writes it already
-  // holds. Stage A loads only when it is empty, so the memory ready stops at
-  // stage B.
+  // takes the region, its slot and that slot's table base bits, and stage B
+  // adds the low part of the table address. The high part comes from the
+  // slot's base or its registered increment, chosen by the carry on the way
+  // out. A write-back enters only an empty stage A with no read waiting and
+  // no write in either stage, so one count register serves it. A read enters
+  // only when no write-back is in the pipeline, because the memory unit
+  // orders a read only behind writes it already holds. Stage A loads only
+  // when it is empty, so the memory ready stops at stage B. A stage of a
+  // clearing slot is dropped.
   logic      [               Entries-1:0] read_onehot;
   id_t                                    read_id;
   logic                                   read_pick;
   id_t                                    source_id;
+  slot_t                                  source_slot;
   region_t                                source_region;
   logic                                   a_valid_q;
   logic                                   a_write_q;
+  slot_t                                  a_slot_q;
   id_t                                    a_id_q;
   word_sel_t                              a_word_q;
   logic      [RegionWidth-1:WordSelWidth] a_region_q;
+  low_t                                   a_base_q;
   count_t                                 wb_count_q;
-  logic      [      AddrWidth-1:SumWidth] high_next_q;
+  high_t     [              NumSlots-1:0] high_next_q;
   logic      [                LowWidth:0] b_low;
   logic                                   b_valid_q;
   logic                                   b_write_q;
+  slot_t                                  b_slot_q;
   id_t                                    b_id_q;
   word_sel_t                              b_word_q;
-  logic      [              LowWidth-1:0] b_low_q;
+  low_t                                   b_low_q;
   logic                                   b_carry_q;
   addr_t                                  b_addr;
   logic                                   b_ready;
   logic                                   b_free;
   logic                                   a_free;
   logic                                   a_load;
+  logic                                   a_keep;
+  logic                                   b_keep;
   logic                                   writes_pending;
 
   always_comb begin
@@ -481,50 +567,56 @@ module sbg_livebytes
     end
   end
 
+  assign a_keep         = a_valid_q && !clear[a_slot_q];
+  assign b_keep         = b_valid_q && !clear[b_slot_q];
   assign writes_pending = (a_valid_q && a_write_q) || (b_valid_q && b_write_q);
   assign wb_in_ready    = !a_valid_q && (read_onehot == '0) && !writes_pending && !rd_rsp_valid_i;
   assign b_ready        = b_write_q ? wr_req_ready_i : rd_req_ready_i;
-  assign b_free         = !b_valid_q || b_ready;
+  assign b_free         = !b_keep || b_ready;
   assign a_free         = !a_valid_q;
-  assign read_pick      = a_free && (read_onehot != '0) && !writes_pending && !clear;
-  assign a_load         = (wb_in_valid && !clear) || read_pick;
+  assign read_pick      = a_free && (read_onehot != '0) && !writes_pending
+                          && !entry_clear[read_id];
+  assign a_load         = wb_in_valid || read_pick;
   assign source_id      = (read_onehot != '0) ? read_id : wb_id;
+  assign source_slot    = slot_q[source_id];
   assign source_region  = region_q[source_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
-    end else if (clear) begin
-      a_valid_q <= 1'b0;
-      b_valid_q <= 1'b0;
     end else begin
       if (a_free) begin
         a_valid_q <= a_load;
-      end else if (b_free) begin
+      end else if (b_free || !a_keep) begin
         a_valid_q <= 1'b0;
       end
       if (b_free) begin
-        b_valid_q <= a_valid_q;
+        b_valid_q <= a_keep;
       end
     end
   end
 
-  assign b_low = {1'b0, ctx_i.live_base[SumWidth-1:BeatLsb]} + (LowWidth + 1)'(a_region_q);
+  assign b_low = {1'b0, a_base_q} + (LowWidth + 1)'(a_region_q);
 
   always_ff @(posedge clk_i) begin
-    high_next_q <= ctx_i.live_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(1);
+    for (int s = 0; s < NumSlots; s++) begin
+      high_next_q[s] <= ctx_i[s].live_base[AddrWidth-1:SumWidth] + high_t'(1);
+    end
     if (a_load && a_free) begin
       a_write_q  <= wb_in_valid;
+      a_slot_q   <= source_slot;
       a_id_q     <= read_id;
       a_word_q   <= word_sel_t'(source_region);
       a_region_q <= source_region[RegionWidth-1:WordSelWidth];
+      a_base_q   <= ctx_i[source_slot].live_base[SumWidth-1:BeatLsb];
     end
     if (wb_in_valid && a_free) begin
       wb_count_q <= s0_count;
     end
     if (b_free && a_valid_q) begin
       b_write_q <= a_write_q;
+      b_slot_q  <= a_slot_q;
       b_id_q    <= a_id_q;
       b_word_q  <= a_word_q;
       b_low_q   <= b_low[LowWidth-1:0];
@@ -533,11 +625,14 @@ module sbg_livebytes
   end
 
   assign b_addr = {
-    b_carry_q ? high_next_q : ctx_i.live_base[AddrWidth-1:SumWidth], b_low_q, BeatLsb'(0)
+    b_carry_q ? high_next_q[b_slot_q] : ctx_i[b_slot_q].live_base[AddrWidth-1:SumWidth],
+    b_low_q,
+    BeatLsb'(0)
   };
 
   always_comb begin
     rd_req_o      = '0;
+    rd_req_o.slot = b_slot_q;
     rd_req_o.rng  = RngLive;
     rd_req_o.addr = b_addr;
     rd_req_o.line = 1'b0;
@@ -546,6 +641,7 @@ module sbg_livebytes
 
   always_comb begin
     wr_req_o                     = '0;
+    wr_req_o.slot                = b_slot_q;
     wr_req_o.rng                 = RngLive;
     wr_req_o.addr                = b_addr;
     wr_req_o.line                = 1'b0;
@@ -557,8 +653,61 @@ module sbg_livebytes
     end
   end
 
-  assign rd_req_valid_o = b_valid_q && !b_write_q && !job_abort_i;
-  assign wr_req_valid_o = b_valid_q && b_write_q && !job_abort_i;
+  assign rd_req_valid_o = b_valid_q && !b_write_q && !job_abort_i[b_slot_q];
+  assign wr_req_valid_o = b_valid_q && b_write_q && !job_abort_i[b_slot_q];
+
+  // --------------------------------------------------------------------------
+  // Write-backs per slot
+  // --------------------------------------------------------------------------
+
+  // A write-back counts from its victim choice until the memory unit takes
+  // it. At most one is in the pipeline.
+  logic [NumSlots-1:0] wb_busy;
+  logic [NumSlots-1:0] wb_idle_q;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_wb_busy
+    assign wb_busy[s] = (wb_in_valid && (wb_slot == slot_t'(s)))
+                      || (a_keep && a_write_q && (a_slot_q == slot_t'(s)))
+                      || (b_keep && b_write_q && (b_slot_q == slot_t'(s)) && !wr_req_ready_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_idle_q <= '1;
+    end else begin
+      wb_idle_q <= ~wb_busy;
+    end
+  end
+
+  assign wb_idle_o = wb_idle_q;
+
+  // --------------------------------------------------------------------------
+  // Fault address
+  // --------------------------------------------------------------------------
+
+  // The read's address is rebuilt from its entry in the cycle of the faulted
+  // beat, low part first, and the high part is chosen on the way out.
+  low_t  fault_low_q;
+  logic  fault_carry_q;
+  slot_t fault_slot_q;
+  logic [LowWidth:0] fault_low;
+
+  assign fault_low = {1'b0, ctx_i[rd_rsp_i.slot].live_base[SumWidth-1:BeatLsb]}
+                   + (LowWidth + 1)'(region_q[rsp_id][RegionWidth-1:WordSelWidth]);
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_valid_i && rsp_bad) begin
+      fault_low_q   <= fault_low[LowWidth-1:0];
+      fault_carry_q <= fault_low[LowWidth];
+      fault_slot_q  <= rd_rsp_i.slot;
+    end
+  end
+
+  assign rd_fault_addr_o = {
+    fault_carry_q ? high_next_q[fault_slot_q] : ctx_i[fault_slot_q].live_base[AddrWidth-1:SumWidth],
+    fault_low_q,
+    BeatLsb'(0)
+  };
 
   // ==========================================================================
   // Entry update
@@ -569,21 +718,11 @@ module sbg_livebytes
 
   // An add with ok = 0 (invalid header) carries its object's work item too,
   // so it retires under the same rule as a counted add.
-  assign retire_now = s1_valid_q && !s1_read_q && !need_read_q[s1_id_q] && !reading_q[s1_id_q];
-  assign released   = (s1_valid_q && s1_read_q) ? backlog_t'(held_q[s1_id_q]) : '0;
+  assign retire_now = s1_live && !s1_read_q && !need_read_q[s1_id_q] && !reading_q[s1_id_q];
+  assign released   = (s1_live && s1_read_q) ? backlog_t'(held_q[s1_id_q]) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      fresh_q     <= '0;
-      need_read_q <= '0;
-      reading_q   <= '0;
-      dirty_q     <= '0;
-      for (int i = 0; i < Entries; i++) begin
-        pins_q[i] <= '0;
-        held_q[i] <= '0;
-      end
-    end else if (clear) begin
       valid_q     <= '0;
       fresh_q     <= '0;
       need_read_q <= '0;
@@ -603,18 +742,18 @@ module sbg_livebytes
       // pin and unpin
       if (alloc_hit_fire) begin
         pins_q[hit_id] <= pins_q[hit_id] + pin_t'(1) -
-                          pin_t'(s1_valid_q && !s1_read_q && (s1_id_q == hit_id));
+                          pin_t'(s1_live && !s1_read_q && (s1_id_q == hit_id));
       end
-      if (s1_valid_q && !s1_read_q && !(alloc_hit_fire && (s1_id_q == hit_id))) begin
+      if (s1_live && !s1_read_q && !(alloc_hit_fire && (s1_id_q == hit_id))) begin
         pins_q[s1_id_q] <= pins_q[s1_id_q] - pin_t'(1);
       end
 
       // adds held behind a read, and the read's return
-      if (s1_valid_q && s1_read_q) begin
+      if (s1_live && s1_read_q) begin
         reading_q[s1_id_q] <= 1'b0;
         held_q[s1_id_q]    <= '0;
       end
-      if (s1_valid_q && !s1_read_q) begin
+      if (s1_live && !s1_read_q) begin
         if (s1_ok_q) begin
           dirty_q[s1_id_q] <= 1'b1;
         end
@@ -629,6 +768,23 @@ module sbg_livebytes
         reading_q[read_id]   <= 1'b1;
       end
 
+      if (flush_take) begin
+        valid_q[flush_id] <= 1'b0;
+        dirty_q[flush_id] <= 1'b0;
+      end
+
+      // a clearing slot's entries, ahead of the new region that may reuse one
+      for (int i = 0; i < Entries; i++) begin
+        if (entry_clear[i]) begin
+          valid_q[i]     <= 1'b0;
+          need_read_q[i] <= 1'b0;
+          reading_q[i]   <= 1'b0;
+          dirty_q[i]     <= 1'b0;
+          pins_q[i]      <= '0;
+          held_q[i]      <= '0;
+        end
+      end
+
       // new region
       if (alloc_miss_fire) begin
         valid_q[victim_id]     <= 1'b1;
@@ -638,11 +794,6 @@ module sbg_livebytes
         need_read_q[victim_id] <= 1'b1;
         reading_q[victim_id]   <= 1'b0;
         dirty_q[victim_id]     <= 1'b0;
-      end
-
-      if (flush_take) begin
-        valid_q[flush_id] <= 1'b0;
-        dirty_q[flush_id] <= 1'b0;
       end
     end
   end
@@ -658,29 +809,67 @@ module sbg_livebytes
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else if (alloc_miss_fire) begin
+      slot_q[victim_id] <= alloc_slot;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entries per slot
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (clear[s]) begin
+          owned_q[s] <= owned_t'(alloc_miss_fire && (alloc_slot == slot_t'(s)));
+        end else begin
+          owned_q[s] <= owned_q[s]
+                      + owned_t'(alloc_miss_fire && (alloc_slot == slot_t'(s)))
+                      - owned_t'(alloc_miss_fire && own[s][victim_id])
+                      - owned_t'(flush_take && own[s][flush_id]);
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Flush state
   // ==========================================================================
 
-  logic flush_idle;
-  assign flush_idle = (valid_q == '0) && !writes_pending && !s1_valid_q && (write_pending_q == '0)
-                   && !alloc_valid && !add_valid;
+  logic [NumSlots-1:0] flush_idle;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_flush_idle
+    assign flush_idle[s] = (own[s] == '0) && !wb_busy[s]
+                        && !(s1_valid_q && (s1_slot_q == slot_t'(s)))
+                        && !(alloc_valid && (alloc_slot == slot_t'(s)))
+                        && !(add_valid && (add_in.slot == slot_t'(s)));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flushing_q   <= 1'b0;
-      flush_done_q <= 1'b0;
-    end else if (job_load_i) begin
-      flushing_q   <= 1'b0;
-      flush_done_q <= 1'b0;
-    end else if (job_abort_i) begin
-      flushing_q <= 1'b0;
+      flushing_q   <= '0;
+      flush_done_q <= '0;
     end else begin
-      if (flush_i) begin
-        flushing_q <= 1'b1;
-      end
-      if (flushing_q && flush_idle) begin
-        flush_done_q <= 1'b1;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (job_load_i[s]) begin
+          flushing_q[s]   <= 1'b0;
+          flush_done_q[s] <= 1'b0;
+        end else if (job_abort_i[s]) begin
+          flushing_q[s] <= 1'b0;
+        end else begin
+          if (flush_i[s]) begin
+            flushing_q[s] <= 1'b1;
+          end
+          if (flushing_q[s] && flush_idle[s]) begin
+            flush_done_q[s] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -691,29 +880,34 @@ module sbg_livebytes
   // Statistics and work
   // ==========================================================================
 
-  backlog_t    backlog_q;
-  work_delta_t dec_q;
-  backlog_t    backlog_sum;
-  work_delta_t dec_next;
+  backlog_t    [NumSlots-1:0] backlog_q;
+  work_delta_t [NumSlots-1:0] dec_q;
+  backlog_t    [NumSlots-1:0] backlog_sum;
+  work_delta_t [NumSlots-1:0] dec_next;
 
-  assign backlog_sum = backlog_q + released + backlog_t'(retire_now);
-  assign dec_next    = (backlog_sum >= backlog_t'(DecMax)) ? DecMax : work_delta_t'(backlog_sum);
+  for (genvar s = 0; s < NumSlots; s++) begin : g_work
+    assign backlog_sum[s] = backlog_q[s] + ((s1_slot_q == slot_t'(s))
+                                            ? released + backlog_t'(retire_now) : '0);
+    assign dec_next[s]    = (backlog_sum[s] >= backlog_t'(DecMax)) ? DecMax
+                                                                    : work_delta_t'(backlog_sum[s]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      backlog_q <= '0;
-      dec_q     <= '0;
-    end else if (clear) begin
-      backlog_q <= '0;
-      dec_q     <= '0;
-    end else begin
-      backlog_q <= backlog_sum - backlog_t'(dec_next);
-      dec_q     <= dec_next;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        backlog_q[s] <= '0;
+        dec_q[s]     <= '0;
+      end else if (clear[s]) begin
+        backlog_q[s] <= '0;
+        dec_q[s]     <= '0;
+      end else begin
+        backlog_q[s] <= backlog_sum[s] - backlog_t'(dec_next[s]);
+        dec_q[s]     <= dec_next[s];
+      end
     end
   end
 
   assign work_dec_o   = dec_q;
-  assign stat_valid_o = s1_valid_q && !s1_read_q && s1_ok_q && !clear;
+  assign stat_valid_o = s1_live && !s1_read_q && s1_ok_q;
+  assign stat_slot_o  = s1_slot_q;
   assign stat_bytes_o = s1_value_q;
 
   // ==========================================================================
@@ -722,15 +916,16 @@ module sbg_livebytes
 
 `ifndef SYNTHESIS
   a_add_whole_granules :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   add_valid_i |-> (add_bytes_i[GranuleLsb-1:0] == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   add_valid_i && !clear[add_slot_i] |-> (add_bytes_i[GranuleLsb-1:0] == '0));
 
   a_add_hits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    add_fire |-> ((add_match != '0) && (pins_q[add_id] != '0)));
 
   a_add_finds_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) lookup_add |-> alloc_hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lookup_add && !clear[add_in.slot] |-> alloc_hit);
 
   a_match_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
@@ -739,20 +934,44 @@ module sbg_livebytes
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_miss_fire |-> (!valid_q[victim_id] || !busy[victim_id]));
 
+  a_victim_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid && !clear[alloc_slot] && !alloc_hit |-> victim_found);
+
+  a_victim_in_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_miss_fire |-> alloc_class[victim_id]);
+
+  a_split_own_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_miss_fire && alloc_split && (owned_q[alloc_slot] >= owned_t'(Share))
+                   |-> own[alloc_slot][victim_id]);
+
+  a_split_take_above :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_miss_fire && alloc_split && valid_q[victim_id]
+                   && (slot_q[victim_id] != alloc_slot)
+                   |-> (owned_q[slot_q[victim_id]] > owned_t'(Share)));
+
   a_victim_not_in_pipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   alloc_miss_fire |-> !(s1_valid_q && (s1_id_q == victim_id)));
+                   alloc_miss_fire |-> !(s1_live && (s1_id_q == victim_id)));
 
   a_victim_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_miss_fire |-> !write_pending_q[victim_id]);
 
-  a_flush_no_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_take |-> !write_pending_q[flush_id]);
+  a_flush_own_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_take |-> flushing_q[slot_q[flush_id]] && !write_pending_q[flush_id]);
+
+  a_owned_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   owned_q[0] == owned_t'($countones(own[0])));
 
   a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   rd_rsp_valid_i |-> (valid_q[rsp_id] && reading_q[rsp_id]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_fire |-> (own[rd_rsp_i.slot][rsp_id] && reading_q[rsp_id]));
 
   a_no_read_behind_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_pick |-> !writes_pending);
@@ -763,27 +982,41 @@ module sbg_livebytes
   a_one_write_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_in_valid |-> !writes_pending);
 
+  a_wb_idle_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wb_in_valid |=> !wb_idle_o[$past(wb_slot)]);
+
+  a_wb_idle_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_valid_q && b_write_q && !job_abort_i[b_slot_q] |-> !wb_idle_o[b_slot_q]);
+
   a_backlog_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) backlog_q != '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (backlog_q[0] != '1) && (backlog_q[NumSlots-1] != '1));
 
   a_flush_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_active |-> !alloc_fire);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_take |-> !alloc_miss_fire && !lookup_add);
 
   a_rd_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (job_abort_i != '0))
                    (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
       rd_req_o
   )));
 
   a_wr_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (job_abort_i != '0))
                    (wr_req_valid_o && !wr_req_ready_i) |=> (wr_req_valid_o && $stable(
       wr_req_o
   )));
 
   a_flush_done_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (flush_done_o && !job_load_i) |=> flush_done_o);
+                   (flush_done_o[0] && !job_load_i[0]) |=> flush_done_o[0]);
+
+  a_flush_done_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_done_o[0] && !$past(job_load_i[0]) |-> wb_idle_o[0]);
 `endif
 
 endmodule
