@@ -1,15 +1,23 @@
-# With the roots alone and lines tagged with their addresses, the root
-# references leave in order, each exactly once, and idle is never raised
-# before the last one. Bounded at 19 cycles with up to 6 roots (two lines) in
-# either mode, any response order and any filter backpressure. A job of 6
-# roots can reach idle at step 17.
+# Two slots, roots alone, lines tagged with their addresses: each slot's
+# root references leave in order, each exactly once and with their slot,
+# never before the slot's go, and a slot's idle is never raised before its
+# last one. Up to 4 roots a slot in either mode, loads, goes and aborts of
+# each slot at any time, any response order and any filter backpressure.
+# Bounded proof, depth 21 cycles from reset. The cover task shows both
+# slots idle after all their roots, one with 4, at step 19.
+
+[tasks]
+prove
+cover
 
 [options]
-mode bmc
-depth 19
+prove: mode bmc
+cover: mode cover
+depth 21
 
 [engines]
-abc bmc3
+prove: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -DORDER sbg_pkg.sv sbg_fifo.sv sbg_flop_ram.sv sbg_ingest_stream.sv sbg_ingest.sv fv_ingest.sv --top fv_ingest

@@ -1,11 +1,20 @@
-# Every ingest read lies in the root array, the SATB ring or the SATB window,
-# widened to the read size, with any line or entry contents, any response
-# order, and loads, aborts and SATB_PROD moves at any time. Bounded at 16
-# cycles, five past step 11, where the first SATB buffer line can be
-# requested.
+# Two slots: every ingest read lies in its own slot's root array, SATB ring
+# or SATB window, widened to the read size, and is made only after its
+# slot's go and never while the slot aborts. References leave only after
+# their slot's go, a faulted beat gives its read's address in the next
+# cycle, and a SATB fault names a slot that has gone. Any line or entry
+# contents, faulted beats, any response order, and loads, goes, aborts and
+# SATB_PROD moves of each slot at any time. Bounded proof, depth 16
+# cycles from reset. The cover task shows a SATB buffer line of slot 1
+# requested at step 11.
+
+[tasks]
+prove
+cover
 
 [options]
-mode bmc
+prove: mode bmc
+cover: mode cover
 depth 16
 
 [engines]
