@@ -12,15 +12,16 @@ module sbg_ingest
     parameter type      rd_req_t = mem_rd_req_t,
     parameter type      rd_rsp_t = mem_rd_rsp_t
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  job_ctx_t                   ctx_i,
-    input  mem_range_t [NumRanges-1:0] ranges_i,
-    input  satb_cfg_t                  satb_cfg_i,
-    output logic       [         31:0] satb_cons_o,
-    input  logic                       job_load_i,
-    input  logic                       job_active_i,
-    input  logic                       job_abort_i,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  job_ctx_t   [NumSlots-1:0]                ctx_i,
+    input  mem_range_t [NumSlots-1:0][NumRanges-1:0] ranges_i,
+    input  satb_cfg_t  [NumSlots-1:0]                satb_cfg_i,
+    output logic       [NumSlots-1:0][         31:0] satb_cons_o,
+    input  logic       [NumSlots-1:0]                job_load_i,
+    input  logic       [NumSlots-1:0]                job_active_i,
+    input  logic       [NumSlots-1:0]                job_abort_i,
+    input  logic       [NumSlots-1:0]                go_i,
 
     // memory client
     output logic    rd_req_valid_o,
@@ -29,15 +30,18 @@ module sbg_ingest
     input  logic    rd_rsp_valid_i,
     input  rd_rsp_t rd_rsp_i,
     output logic    rd_room_o,
+    output addr_t   rd_fault_addr_o,
 
     // references to the filter
-    output logic ref_valid_o,
-    output ref_t ref_o,
-    input  logic ref_ready_i,
+    output logic  ref_valid_o,
+    output slot_t ref_slot_o,
+    output ref_t  ref_o,
+    input  logic  ref_ready_i,
 
-    output logic  idle_o,
-    output logic  satb_fault_valid_o,
-    output addr_t satb_fault_addr_o
+    output logic  [NumSlots-1:0] idle_o,
+    output logic                 satb_fault_valid_o,
+    output slot_t                satb_fault_slot_o,
+    output addr_t                satb_fault_addr_o
 );
   /* verilator lint_on SYNCASYNCNET */
   /* verilator lint_on UNUSEDPARAM */
@@ -47,8 +51,8 @@ module sbg_ingest
   // Constants
   // --------------------------------------------------------------------------
 
-  localparam int unsigned Slots = 2;
-  localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned Lines = 2;
+  localparam int unsigned LineIdWidth = $clog2(Lines);
   localparam int unsigned Split = 24;
   localparam int unsigned BytesWidth = 35;
   localparam int unsigned LinesWidth = 30;
@@ -56,7 +60,7 @@ module sbg_ingest
   localparam int unsigned LineShift = 6;
   localparam int unsigned EntryShift = 4;
   localparam int unsigned WordShift = 2;
-  localparam client_id_t EntryId = client_id_t'(Slots);
+  localparam client_id_t EntryId = client_id_t'(Lines);
 
   typedef logic [AddrWidth:0] limit_t;
 
@@ -65,36 +69,110 @@ module sbg_ingest
     EntLow,
     EntHigh,
     EntReq,
-    EntWait,
-    EntStop
+    EntWait
   } entry_state_e;
 
   typedef logic [AddrWidth:Split] high_t;
 
-  logic clear;
-  assign clear = job_load_i || job_abort_i;
+  // a load or abort clears the state of its slot only
+  logic [NumSlots-1:0] clear;
+  assign clear = job_load_i | job_abort_i;
 
   // --------------------------------------------------------------------------
-  // Root start
+  // Slot state
   // --------------------------------------------------------------------------
 
-  logic root_inject_q;
-  logic roots_done_q;
-  logic root_done;
+  // Roots wait for the slot's go, and so do SATB entries, so no work of a
+  // slot enters the filter before its references may be sent. A SATB fault
+  // or a faulted entry read stops the slot's entry fetch until its next load.
+  logic [NumSlots-1:0]       root_wait_q;
+  logic [NumSlots-1:0]       roots_done_q;
+  logic [NumSlots-1:0][31:0] fetch_index_q;
+  logic [NumSlots-1:0][31:0] cons_q;
+  logic [NumSlots-1:0]       stop_q;
+  logic [NumSlots-1:0]       root_done;
+  logic [NumSlots-1:0]       satb_done;
+  logic [NumSlots-1:0]       root_want;
+  logic [NumSlots-1:0]       entry_want;
+  logic [NumSlots-1:0]       want;
+  logic [NumSlots-1:0]       stop_set;
+  logic                      fetch_step;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_want
+    assign root_want[s]  = root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s];
+    assign entry_want[s] = !root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s]
+                           && !stop_q[s] && (fetch_index_q[s] != satb_cfg_i[s].prod);
+    assign want[s]       = root_want[s] || entry_want[s];
+  end
+
+  // --------------------------------------------------------------------------
+  // Engine turn
+  // --------------------------------------------------------------------------
+
+  // One range at a time is fetched, checked and handed to the line stream.
+  // The slots take turns at each pick.
+  entry_state_e entry_state_q;
+  logic         root_inject_q;
+  logic         pipe_busy;
+  logic         pend_valid_q;
+  logic         engine_idle;
+  logic         pick;
+  slot_t        pick_slot;
+  slot_t        engine_slot_q;
+  slot_t        turn_q;
+
+  assign engine_idle = (entry_state_q == EntIdle) && !root_inject_q && !pipe_busy && !pend_valid_q;
+  assign pick_slot   = want[turn_q] ? turn_q : !turn_q;
+  assign pick        = engine_idle && (want != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      root_inject_q <= 1'b0;
-      roots_done_q  <= 1'b1;
-    end else if (job_load_i) begin
-      root_inject_q <= (ctx_i.root_count != '0);
-      roots_done_q  <= (ctx_i.root_count == '0);
-    end else if (job_abort_i) begin
+      engine_slot_q <= '0;
+      turn_q        <= '0;
       root_inject_q <= 1'b0;
     end else begin
-      root_inject_q <= 1'b0;
-      if (root_done) begin
-        roots_done_q <= 1'b1;
+      root_inject_q <= pick && root_want[pick_slot];
+      if (pick) begin
+        engine_slot_q <= pick_slot;
+        turn_q        <= !pick_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_wait_q   <= '0;
+      roots_done_q  <= '1;
+      fetch_index_q <= '0;
+      cons_q        <= '0;
+      stop_q        <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (job_load_i[s]) begin
+          root_wait_q[s]   <= (ctx_i[s].root_count != '0);
+          roots_done_q[s]  <= (ctx_i[s].root_count == '0);
+          fetch_index_q[s] <= '0;
+          cons_q[s]        <= '0;
+          stop_q[s]        <= 1'b0;
+        end else if (job_abort_i[s]) begin
+          root_wait_q[s] <= 1'b0;
+        end else begin
+          if (pick && root_want[s] && (pick_slot == slot_t'(s))) begin
+            root_wait_q[s] <= 1'b0;
+          end
+          if (root_done[s]) begin
+            roots_done_q[s] <= 1'b1;
+          end
+          if (satb_done[s]) begin
+            cons_q[s] <= cons_q[s] + 32'd1;
+          end
+          if (fetch_step && (engine_slot_q == slot_t'(s))) begin
+            fetch_index_q[s] <= fetch_index_q[s] + 32'd1;
+          end
+          if (stop_set[s]) begin
+            stop_q[s] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -103,70 +181,54 @@ module sbg_ingest
   // SATB entry fetch
   // --------------------------------------------------------------------------
 
-  entry_state_e                          entry_state_q;
-  logic         [                  31:0] fetch_index_q;
-  logic         [                  31:0] cons_q;
-  logic                                  fault_q;
+  // The ring base of the engine's slot is added in two halves, each in a
+  // state of its own, so its slot select sits ahead of a 20-bit add only.
+  /* verilator lint_off UNUSEDSIGNAL */  // the ring fields only
+  satb_cfg_t                             ring;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  entry_carry_q;
   logic         [AddrWidth-1:EntryShift] entry_addr_q;
-  logic                                  entry_fetch;
   logic                                  entry_req_take;
   logic                                  entry_rsp;
-  logic                                  pipe_busy;
-  logic                                  pend_valid_q;
-  logic                                  satb_done;
+  logic                                  entry_bad;
   logic         [     RingSlotWidth-1:0] entry_slot;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved entry bits
   logic         [                 127:0] entry_words;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign entry_slot = fetch_index_q[RingSlotWidth-1:0]
-                      & ~({RingSlotWidth{1'b1}} << satb_cfg_i.ring_log2);
+  assign ring = satb_cfg_i[engine_slot_q];
+  assign entry_slot = fetch_index_q[engine_slot_q][RingSlotWidth-1:0]
+                      & ~({RingSlotWidth{1'b1}} << ring.ring_log2);
 
-  assign entry_fetch = (entry_state_q == EntIdle) && job_active_i && !job_abort_i
-                       && !job_load_i && !root_inject_q && !fault_q
-                       && (fetch_index_q != satb_cfg_i.prod) && !pipe_busy && !pend_valid_q;
-
-  assign entry_rsp = rd_rsp_valid_i && (rd_rsp_i.id == EntryId);
+  assign entry_rsp = rd_rsp_valid_i && (rd_rsp_i.id == EntryId) && (entry_state_q == EntWait)
+                     && (rd_rsp_i.slot == engine_slot_q) && !clear[engine_slot_q];
+  assign entry_bad = rd_rsp_i.err || rd_rsp_i.poison;
   assign entry_words = entry_addr_q[4] ? rd_rsp_i.data[255:128] : rd_rsp_i.data[127:0];
+  assign fetch_step = entry_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_state_q <= EntIdle;
-      fetch_index_q <= '0;
-      cons_q        <= '0;
       entry_carry_q <= 1'b0;
       entry_addr_q  <= '0;
-    end else if (clear) begin
+    end else if (clear[engine_slot_q]) begin
       entry_state_q <= EntIdle;
-      if (job_load_i) begin
-        fetch_index_q <= '0;
-        cons_q        <= '0;
-      end
     end else begin
-      if (satb_done) begin
-        cons_q <= cons_q + 32'd1;
-      end
       unique case (entry_state_q)
-        EntIdle: if (entry_fetch) entry_state_q <= EntLow;
+        EntIdle: if (pick && entry_want[pick_slot]) entry_state_q <= EntLow;
         EntLow: begin
           {entry_carry_q, entry_addr_q[Split-1:EntryShift]}
-              <= {1'b0, satb_cfg_i.ring_base[Split-1:EntryShift]}
+              <= {1'b0, ring.ring_base[Split-1:EntryShift]}
                  + (Split - EntryShift + 1)'(entry_slot);
           entry_state_q <= EntHigh;
         end
         EntHigh: begin
-          entry_addr_q[AddrWidth-1:Split] <= satb_cfg_i.ring_base[AddrWidth-1:Split]
+          entry_addr_q[AddrWidth-1:Split] <= ring.ring_base[AddrWidth-1:Split]
                                              + (AddrWidth - Split)'(entry_carry_q);
           entry_state_q <= EntReq;
         end
         EntReq:  if (entry_req_take) entry_state_q <= EntWait;
-        EntWait: begin
-          if (entry_rsp) begin
-            fetch_index_q <= fetch_index_q + 32'd1;
-            entry_state_q <= (rd_rsp_i.err || rd_rsp_i.poison) ? EntStop : EntIdle;
-          end
-        end
+        EntWait: if (entry_rsp) entry_state_q <= EntIdle;
         default: ;
       endcase
     end
@@ -176,78 +238,71 @@ module sbg_ingest
   // Exact SATB window
   // --------------------------------------------------------------------------
 
-  // The window range is widened to whole lines, with bits 5:4 of the exact
+  // The window of the engine's slot is taken into a register stage ahead of
+  // the compares. It is widened to whole lines, with bits 5:4 of the exact
   // base and end in limit bits 3:0. A buffer end is checked against the line
   // end, with the gap between the exact end and the line end (the pad) added
   // to the buffer end.
-  mem_range_t       window_range;
+  mem_range_t       window_q;
   addr_t            window_base;
-  logic       [1:0] window_end_bits_q;
+  logic       [1:0] window_end_bits;
   logic       [6:0] window_pad;
 
-  assign window_range = ranges_i[RngSatbBuf];
-  assign window_base = {window_range.base[AddrWidth-1:LineShift], window_range.limit[3:2], 4'd0};
-  assign window_pad = (window_end_bits_q == 2'b00) ? 7'd0
-                      : 7'(LineBytes) - {window_end_bits_q, 4'd0};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_end_bits_q <= '0;
-    end else begin
-      window_end_bits_q <= window_range.limit[1:0];
-    end
+  always_ff @(posedge clk_i) begin
+    window_q <= ranges_i[engine_slot_q][RngSatbBuf];
   end
+
+  assign window_base = {window_q.base[AddrWidth-1:LineShift], window_q.limit[3:2], 4'd0};
+  assign window_end_bits = window_q.limit[1:0];
+  assign window_pad = (window_end_bits == 2'b00) ? 7'd0
+                      : 7'(LineBytes) - {window_end_bits, 4'd0};
 
   // --------------------------------------------------------------------------
   // Range check
   // --------------------------------------------------------------------------
 
-  // One range is checked at a time, from the root array or an entry. Its base
-  // and byte count are held from the take to the handoff. The stage
-  // registers follow the held copy without enables, so a stage may read any
-  // earlier stage once its own valid bit is set.
+  // One range is checked at a time, from the root array or an entry. Its
+  // base, byte count, slot and mode are held from the take to the handoff.
+  // The stage registers follow the held copy without enables, so a stage may
+  // read any earlier stage once its own valid bit is set.
   logic                           s0_valid_q;
   addr_t                          range_base_q;
   logic  [BytesWidth-1:WordShift] range_bytes_q;
   logic  [        BytesWidth-1:0] range_bytes;
   logic                           range_root_q;
+  slot_t                          range_slot_q;
+  logic                           range_compressed_q;
+  logic                           range_keep;
   logic                           s0_inject;
+  logic                           s0_compressed;
   addr_t                          s0_base;
   logic  [                  31:0] s0_count;
-  logic                           compressed_q;
 
-  assign s0_inject = root_inject_q || ((entry_state_q == EntWait) && entry_rsp
-                                       && !rd_rsp_i.err && !rd_rsp_i.poison);
-  assign s0_base = root_inject_q ? ctx_i.root_base : entry_words[AddrWidth-1:0];
-  assign s0_count = root_inject_q ? 32'(ctx_i.root_count) : entry_words[95:64];
+  assign s0_inject = (root_inject_q && !clear[engine_slot_q]) || (entry_rsp && !entry_bad);
+  assign s0_compressed = ctx_i[engine_slot_q].compressed;
+  assign s0_base = root_inject_q ? ctx_i[engine_slot_q].root_base : entry_words[AddrWidth-1:0];
+  assign s0_count = root_inject_q ? 32'(ctx_i[engine_slot_q].root_count) : entry_words[95:64];
+  assign range_keep = !clear[range_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q <= 1'b0;
     end else begin
-      s0_valid_q <= s0_inject && !clear;
+      s0_valid_q <= s0_inject;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s0_inject) begin
-      range_base_q  <= s0_base;
-      range_bytes_q <= compressed_q ? {1'b0, s0_count} : {s0_count, 1'b0};
-      range_root_q  <= root_inject_q;
+      range_base_q       <= s0_base;
+      range_bytes_q      <= s0_compressed ? {1'b0, s0_count} : {s0_count, 1'b0};
+      range_root_q       <= root_inject_q;
+      range_slot_q       <= engine_slot_q;
+      range_compressed_q <= s0_compressed;
     end
   end
 
   assign range_bytes = {range_bytes_q, WordShift'(0)};
-
-  // The reference mode is copied locally, so that no add below starts from
-  // a port. It holds still through a job.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compressed_q <= 1'b0;
-    end else begin
-      compressed_q <= ctx_i.compressed;
-    end
-  end
 
   // Each half of the padded buffer end is added and compared with the line
   // end in one stage, and only the carry and the compare results are kept.
@@ -257,8 +312,8 @@ module sbg_ingest
   logic  [Split-1:0] window_line_low;
   high_t             window_line_high;
 
-  assign window_line_low  = {window_range.limit[Split-1:LineShift], 6'd0};
-  assign window_line_high = window_range.limit[AddrWidth:Split];
+  assign window_line_low  = {window_q.limit[Split-1:LineShift], 6'd0};
+  assign window_line_high = window_q.limit[AddrWidth:Split];
 
   // stage 1
   logic               s1_valid_q;
@@ -278,13 +333,13 @@ module sbg_ingest
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= s0_valid_q && !clear;
+      s1_valid_q <= s0_valid_q && range_keep;
     end
   end
 
   always_ff @(posedge clk_i) begin
     s1_empty_q        <= (range_bytes_q == '0);
-    s1_aligned_q      <= (range_base_q[1:0] == '0) && (compressed_q || !range_base_q[2]);
+    s1_aligned_q      <= (range_base_q[1:0] == '0) && (range_compressed_q || !range_base_q[2]);
     s1_end_carry_q    <= end_low[Split+1:Split];
     s1_end_low_le_q   <= end_low[Split-1:0] <= window_line_low;
     s1_span_low_q     <= {1'b0, range_base_q[LineShift-1:0]} + {1'b0, range_bytes[LineShift-1:0]};
@@ -305,7 +360,7 @@ module sbg_ingest
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q && !clear;
+      s2_valid_q <= s1_valid_q && range_keep;
     end
   end
 
@@ -331,9 +386,10 @@ module sbg_ingest
   // Range handoff
   // --------------------------------------------------------------------------
 
-  logic range_ready;
-  logic fault_pulse_q;
-  logic range_ok;
+  logic  range_ready;
+  logic  fault_pulse_q;
+  slot_t fault_slot_q;
+  logic  range_ok;
 
   assign range_ok = range_root_q
                  || (s1_aligned_q && s2_above_base_q
@@ -343,73 +399,80 @@ module sbg_ingest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q  <= 1'b0;
-      fault_q       <= 1'b0;
       fault_pulse_q <= 1'b0;
-    end else if (clear) begin
-      pend_valid_q  <= 1'b0;
-      fault_pulse_q <= 1'b0;
-      if (job_load_i) begin
-        fault_q <= 1'b0;
-      end
+      fault_slot_q  <= '0;
     end else begin
       fault_pulse_q <= 1'b0;
-      if (pend_valid_q && range_ready) begin
+      if (!range_keep || (pend_valid_q && range_ready)) begin
         pend_valid_q <= 1'b0;
       end
-      if (s2_valid_q && range_ok) begin
+      if (s2_valid_q && range_keep && range_ok) begin
         pend_valid_q <= 1'b1;
-      end else if (s2_valid_q) begin
-        fault_q       <= 1'b1;
+      end else if (s2_valid_q && range_keep) begin
         fault_pulse_q <= 1'b1;
+        fault_slot_q  <= range_slot_q;
       end
     end
   end
 
+  for (genvar s = 0; s < NumSlots; s++) begin : g_stop
+    assign stop_set[s] = (s2_valid_q && range_keep && !range_ok && (range_slot_q == slot_t'(s)))
+                      || (entry_rsp && entry_bad && (engine_slot_q == slot_t'(s)));
+  end
+
   assign satb_fault_valid_o = fault_pulse_q;
+  assign satb_fault_slot_o  = fault_slot_q;
   assign satb_fault_addr_o  = {entry_addr_q, EntryShift'(0)};
 
   // --------------------------------------------------------------------------
   // Line stream
   // --------------------------------------------------------------------------
 
-  logic                  line_valid;
-  addr_t                 line_addr;
-  logic  [SlotWidth-1:0] line_slot;
-  logic                  line_root;
-  logic                  line_ready;
-  logic                  stream_busy;
+  logic                            line_valid;
+  addr_t                           line_addr;
+  slot_t                           line_slot;
+  logic         [LineIdWidth-1:0]  line_id;
+  logic                            line_root;
+  logic                            line_ready;
+  logic         [  NumSlots-1:0]   stream_busy;
+  logic         [Lines-1:0][AddrWidth-1:6] line_addr_kept;
 
   sbg_ingest_stream #(
-      .Slots(Slots)
+      .Lines(Lines)
   ) u_stream (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear),
-      .compressed_i (compressed_q),
-      .range_valid_i(pend_valid_q),
-      .range_line_i (range_base_q[AddrWidth-1:LineShift]),
-      .range_start_i(range_base_q[LineShift-1:0]),
-      .range_lines_i(range_lines),
-      .range_empty_i(s1_empty_q),
-      .range_end_i  (range_stop),
-      .range_root_i (range_root_q),
-      .range_ready_o(range_ready),
-      .line_valid_o (line_valid),
-      .line_addr_o  (line_addr),
-      .line_slot_o  (line_slot),
-      .line_root_o  (line_root),
-      .line_ready_i (line_ready),
-      .rsp_valid_i  (rd_rsp_valid_i && (rd_rsp_i.id < EntryId) && !clear),
-      .rsp_slot_i   (rd_rsp_i.id[SlotWidth-1:0]),
-      .rsp_beat_i   (rd_rsp_i.beat),
-      .rsp_bad_i    (rd_rsp_i.err || rd_rsp_i.poison),
-      .rsp_data_i   (rd_rsp_i.data),
-      .ref_valid_o  (ref_valid_o),
-      .ref_o        (ref_o),
-      .ref_ready_i  (ref_ready_i),
-      .root_done_o  (root_done),
-      .satb_done_o  (satb_done),
-      .busy_o       (stream_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear),
+      .range_valid_i     (pend_valid_q),
+      .range_slot_i      (range_slot_q),
+      .range_compressed_i(range_compressed_q),
+      .range_line_i      (range_base_q[AddrWidth-1:LineShift]),
+      .range_start_i     (range_base_q[LineShift-1:0]),
+      .range_lines_i     (range_lines),
+      .range_empty_i     (s1_empty_q),
+      .range_end_i       (range_stop),
+      .range_root_i      (range_root_q),
+      .range_ready_o     (range_ready),
+      .line_valid_o      (line_valid),
+      .line_addr_o       (line_addr),
+      .line_slot_o       (line_slot),
+      .line_id_o         (line_id),
+      .line_root_o       (line_root),
+      .line_ready_i      (line_ready),
+      .rsp_valid_i       (rd_rsp_valid_i && (rd_rsp_i.id < EntryId)),
+      .rsp_slot_i        (rd_rsp_i.slot),
+      .rsp_id_i          (rd_rsp_i.id[LineIdWidth-1:0]),
+      .rsp_beat_i        (rd_rsp_i.beat),
+      .rsp_bad_i         (rd_rsp_i.err || rd_rsp_i.poison),
+      .rsp_data_i        (rd_rsp_i.data),
+      .line_addr_kept_o  (line_addr_kept),
+      .ref_valid_o       (ref_valid_o),
+      .ref_slot_o        (ref_slot_o),
+      .ref_o             (ref_o),
+      .ref_ready_i       (ref_ready_i),
+      .root_done_o       (root_done),
+      .satb_done_o       (satb_done),
+      .busy_o            (stream_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -423,30 +486,32 @@ module sbg_ingest
   logic line_hold_q;
   logic entry_offer;
 
-  assign entry_offer    = (entry_state_q == EntReq) && !line_hold_q;
-  assign entry_req_take = entry_offer && rd_req_ready_i && !clear;
-  assign line_ready     = !entry_offer && rd_req_ready_i && !clear;
+  assign entry_offer    = (entry_state_q == EntReq) && !line_hold_q && !clear[engine_slot_q];
+  assign entry_req_take = entry_offer && rd_req_ready_i;
+  assign line_ready     = !entry_offer && rd_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_hold_q <= 1'b0;
     end else begin
-      line_hold_q <= line_valid && !entry_offer && !rd_req_ready_i && !clear;
+      line_hold_q <= line_valid && !entry_offer && !rd_req_ready_i;
     end
   end
 
   always_comb begin
     rd_req_o = '0;
     if (entry_offer) begin
+      rd_req_o.slot = engine_slot_q;
       rd_req_o.rng  = RngSatbRing;
       rd_req_o.addr = {entry_addr_q[AddrWidth-1:5], 5'd0};
       rd_req_o.line = 1'b0;
       rd_req_o.id   = EntryId;
     end else begin
+      rd_req_o.slot = line_slot;
       rd_req_o.rng  = line_root ? RngRoot : RngSatbBuf;
       rd_req_o.addr = line_addr;
       rd_req_o.line = 1'b1;
-      rd_req_o.id   = client_id_t'(line_slot);
+      rd_req_o.id   = client_id_t'(line_id);
     end
   end
 
@@ -454,13 +519,43 @@ module sbg_ingest
   assign rd_room_o      = 1'b1;
 
   // --------------------------------------------------------------------------
+  // Fault address
+  // --------------------------------------------------------------------------
+
+  // Every beat is taken at once, and a faulted one gives the address its read
+  // was issued with in the next cycle. Only the choice is registered. The
+  // entry read's address is held by the entry state, which loads no new
+  // address until two cycles after the response, and each line keeps its own
+  // until the line is issued again, which is at least two cycles after its
+  // last beat.
+  logic                   fault_entry_q;
+  logic [LineIdWidth-1:0] fault_line_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_valid_i && (rd_rsp_i.err || rd_rsp_i.poison)) begin
+      fault_entry_q <= (rd_rsp_i.id == EntryId);
+      fault_line_q  <= rd_rsp_i.id[LineIdWidth-1:0];
+    end
+  end
+
+  assign rd_fault_addr_o = fault_entry_q ? {entry_addr_q[AddrWidth-1:5], 5'd0}
+                                         : {line_addr_kept[fault_line_q], 6'd0};
+
+  // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
 
-  assign satb_cons_o = cons_q;
-  assign idle_o      = roots_done_q && satb_cfg_i.closed && (cons_q == satb_cfg_i.prod)
-                       && (entry_state_q == EntIdle) && !pipe_busy && !pend_valid_q
-                       && !stream_busy && !root_inject_q && !job_load_i;
+  logic engine_busy;
+
+  assign engine_busy = (entry_state_q != EntIdle) || root_inject_q || pipe_busy || pend_valid_q;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_idle
+    assign satb_cons_o[s] = cons_q[s];
+    assign idle_o[s]      = roots_done_q[s] && !root_wait_q[s] && satb_cfg_i[s].closed
+                            && (cons_q[s] == satb_cfg_i[s].prod)
+                            && !(engine_busy && (engine_slot_q == slot_t'(s)))
+                            && !stream_busy[s] && !job_load_i[s];
+  end
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -468,7 +563,7 @@ module sbg_ingest
 
 `ifndef SYNTHESIS
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (clear != '0))
                    (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
       rd_req_o
   )));
@@ -480,82 +575,112 @@ module sbg_ingest
 
   a_no_req_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   job_abort_i |=> !rd_req_valid_o || !job_abort_i);
+                   rd_req_valid_o |-> !job_abort_i[rd_req_o.slot]);
+
+  a_no_req_before_go :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o |-> go_i[rd_req_o.slot] || clear[rd_req_o.slot]);
+
+  a_no_ref_before_go :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ref_valid_o |-> go_i[ref_slot_o]);
 
   a_cons_behind_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (fetch_index_q - cons_q) <= 32'(Slots + 4));
+                   ((fetch_index_q[0] - cons_q[0]) <= 32'(Lines + 4))
+                   && ((fetch_index_q[1] - cons_q[1]) <= 32'(Lines + 4)));
+
+  a_range_slot_is_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pipe_busy || pend_valid_q) |-> (range_slot_q == engine_slot_q));
 
   // ranges widened to the read size, as the guard sees them
-  limit_t sva_root_low;
-  limit_t sva_root_high;
-  limit_t sva_ring_low;
-  limit_t sva_ring_high;
-  limit_t sva_window_low;
-  limit_t sva_window_high;
-  limit_t sva_req_end;
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_ctx_t   sva_ctx;
+  satb_cfg_t  sva_satb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mem_range_t sva_window;
+  limit_t     sva_root_low;
+  limit_t     sva_root_high;
+  limit_t     sva_ring_low;
+  limit_t     sva_ring_high;
+  limit_t     sva_window_low;
+  limit_t     sva_window_high;
+  limit_t     sva_req_end;
 
-  assign sva_root_low = limit_t'({ctx_i.root_base[AddrWidth-1:6], 6'd0});
-  assign sva_root_high = (limit_t'(ctx_i.root_base) + (limit_t'(ctx_i.root_count) << (ctx_i.compressed ? 2 : 3))
+  assign sva_ctx = ctx_i[rd_req_o.slot];
+  assign sva_satb = satb_cfg_i[rd_req_o.slot];
+  assign sva_window = ranges_i[rd_req_o.slot][RngSatbBuf];
+  assign sva_root_low = limit_t'({sva_ctx.root_base[AddrWidth-1:6], 6'd0});
+  assign sva_root_high = (limit_t'(sva_ctx.root_base)
+                          + (limit_t'(sva_ctx.root_count) << (sva_ctx.compressed ? 2 : 3))
                           + limit_t'(63)) & ~limit_t'(63);
-  assign sva_ring_low = limit_t'({satb_cfg_i.ring_base[AddrWidth-1:5], 5'd0});
-  assign sva_ring_high = (limit_t'(satb_cfg_i.ring_base) + (limit_t'(16) << satb_cfg_i.ring_log2)
+  assign sva_ring_low = limit_t'({sva_satb.ring_base[AddrWidth-1:5], 5'd0});
+  assign sva_ring_high = (limit_t'(sva_satb.ring_base) + (limit_t'(16) << sva_satb.ring_log2)
                           + limit_t'(31)) & ~limit_t'(31);
-  assign sva_window_low = limit_t'(window_range.base);
-  assign sva_window_high = window_range.limit & ~limit_t'(63);
+  assign sva_window_low = limit_t'(sva_window.base);
+  assign sva_window_high = sva_window.limit & ~limit_t'(63);
   assign sva_req_end = limit_t'(rd_req_o.addr) + (rd_req_o.line ? limit_t'(64) : limit_t'(32));
 
   a_root_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   rd_req_valid_o && rd_req_o.rng == RngRoot
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o && rd_req_o.rng == RngRoot && !clear[rd_req_o.slot]
                    |-> rd_req_o.line && limit_t'(rd_req_o.addr) >= sva_root_low
                    && sva_req_end <= sva_root_high);
 
   a_ring_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   rd_req_valid_o && rd_req_o.rng == RngSatbRing
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o && rd_req_o.rng == RngSatbRing && !clear[rd_req_o.slot]
                    |-> !rd_req_o.line && limit_t'(rd_req_o.addr) >= sva_ring_low
                    && sva_req_end <= sva_ring_high);
 
   a_buffer_in_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   rd_req_valid_o && rd_req_o.rng == RngSatbBuf
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req_valid_o && rd_req_o.rng == RngSatbBuf && !clear[rd_req_o.slot]
                    |-> rd_req_o.line && limit_t'(rd_req_o.addr) >= sva_window_low
                    && sva_req_end <= sva_window_high);
 
   a_ring_base_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   job_active_i |-> (satb_cfg_i.ring_base[EntryShift-1:0] == '0));
+                   (job_active_i[0] |-> (satb_cfg_i[0].ring_base[EntryShift-1:0] == '0))
+                   and (job_active_i[1] |-> (satb_cfg_i[1].ring_base[EntryShift-1:0] == '0)));
 
   a_known_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_req_valid_o |-> rd_req_o.rng inside {RngRoot, RngSatbRing, RngSatbBuf});
 
-  // every root reference leaves before idle is raised, unless a faulty
-  // line dropped some of them
-  logic [16:0] sva_emitted_q;
-  logic        sva_dropped_q;
+  // every root reference of a slot leaves before its idle is raised, unless
+  // a faulty line dropped some of them
+  logic [NumSlots-1:0][16:0] sva_emitted_q;
+  logic [NumSlots-1:0]       sva_dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sva_emitted_q <= '0;
-      sva_dropped_q <= 1'b0;
-    end else if (job_load_i) begin
-      sva_emitted_q <= '0;
-      sva_dropped_q <= 1'b0;
+      sva_dropped_q <= '0;
     end else begin
-      if (ref_valid_o && ref_ready_i && !job_abort_i) begin
-        sva_emitted_q <= sva_emitted_q + 17'd1;
-      end
-      if (rd_rsp_valid_i && (rd_rsp_i.err || rd_rsp_i.poison)) begin
-        sva_dropped_q <= 1'b1;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (job_load_i[s]) begin
+          sva_emitted_q[s] <= '0;
+          sva_dropped_q[s] <= 1'b0;
+        end else begin
+          if (ref_valid_o && ref_ready_i && (ref_slot_o == slot_t'(s)) && !job_abort_i[s]) begin
+            sva_emitted_q[s] <= sva_emitted_q[s] + 17'd1;
+          end
+          if (rd_rsp_valid_i && (rd_rsp_i.slot == slot_t'(s))
+              && (rd_rsp_i.err || rd_rsp_i.poison)) begin
+            sva_dropped_q[s] <= 1'b1;
+          end
+        end
       end
     end
   end
 
-  a_roots_before_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i || sva_dropped_q)
-                   job_active_i && idle_o |-> sva_emitted_q >= 17'(ctx_i.root_count));
+  for (genvar s = 0; s < NumSlots; s++) begin : g_sva_roots
+    a_roots_before_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || job_abort_i[s] || sva_dropped_q[s])
+                     job_active_i[s] && idle_o[s] |-> sva_emitted_q[s] >= 17'(ctx_i[s].root_count));
+  end
 `endif
 
 endmodule

@@ -34,25 +34,29 @@ module tb_ingest;
   // Device under test
   // ==========================================================================
 
-  job_ctx_t                    ctx;
-  mem_range_t  [NumRanges-1:0] ranges;
-  satb_cfg_t                   satb_cfg;
-  logic        [         31:0] satb_cons;
-  logic                        job_load;
-  logic                        job_active;
-  logic                        job_abort;
-  logic                        rd_req_valid;
-  mem_rd_req_t                 rd_req;
-  logic                        rd_req_ready;
-  logic                        rd_rsp_valid;
-  mem_rd_rsp_t                 rd_rsp;
-  logic                        rd_room;
-  logic                        ref_valid;
-  ref_t                        ref_out;
-  logic                        ref_ready;
-  logic                        idle;
-  logic                        satb_fault_valid;
-  addr_t                       satb_fault_addr;
+  job_ctx_t    [NumSlots-1:0]                ctx;
+  mem_range_t  [NumSlots-1:0][NumRanges-1:0] ranges;
+  satb_cfg_t   [NumSlots-1:0]                satb_cfg;
+  logic        [NumSlots-1:0][         31:0] satb_cons;
+  logic        [NumSlots-1:0]                job_load;
+  logic        [NumSlots-1:0]                job_active;
+  logic        [NumSlots-1:0]                job_abort;
+  logic        [NumSlots-1:0]                go;
+  logic                                      rd_req_valid;
+  mem_rd_req_t                               rd_req;
+  logic                                      rd_req_ready;
+  logic                                      rd_rsp_valid;
+  mem_rd_rsp_t                               rd_rsp;
+  logic                                      rd_room;
+  addr_t                                     rd_fault_addr;
+  logic                                      ref_valid;
+  slot_t                                     ref_slot;
+  ref_t                                      ref_out;
+  logic                                      ref_ready;
+  logic        [NumSlots-1:0]                idle;
+  logic                                      satb_fault_valid;
+  slot_t                                     satb_fault_slot;
+  addr_t                                     satb_fault_addr;
 
   sbg_ingest u_dut (
       .clk_i             (clk),
@@ -64,17 +68,21 @@ module tb_ingest;
       .job_load_i        (job_load),
       .job_active_i      (job_active),
       .job_abort_i       (job_abort),
+      .go_i              (go),
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_o          (rd_req),
       .rd_req_ready_i    (rd_req_ready),
       .rd_rsp_valid_i    (rd_rsp_valid),
       .rd_rsp_i          (rd_rsp),
       .rd_room_o         (rd_room),
+      .rd_fault_addr_o   (rd_fault_addr),
       .ref_valid_o       (ref_valid),
+      .ref_slot_o        (ref_slot),
       .ref_o             (ref_out),
       .ref_ready_i       (ref_ready),
       .idle_o            (idle),
       .satb_fault_valid_o(satb_fault_valid),
+      .satb_fault_slot_o (satb_fault_slot),
       .satb_fault_addr_o (satb_fault_addr)
   );
 
@@ -83,7 +91,8 @@ module tb_ingest;
   // ==========================================================================
 
   // Every 32-bit word holds a value derived from its own address, except the
-  // SATB ring entries, which the host model writes.
+  // SATB ring entries, which the host model writes. The slots use disjoint
+  // addresses, so one memory serves both.
   logic [63:0] ring_mem[addr_t];
 
   function automatic logic [31:0] word32(input addr_t addr);
@@ -99,15 +108,16 @@ module tb_ingest;
     return compressed ? ref_t'(word32(addr)) : word64(addr);
   endfunction
 
-  // buffers handed over in this job, by ring index
-  addr_t buffer_base[$];
-  int    buffer_bytes[$];
+  // buffers handed over in each slot's job, by ring index
+  addr_t buffer_base [NumSlots][$];
+  int    buffer_bytes[NumSlots][$];
 
   // a line may be read only while a buffer not yet released holds it
-  function automatic logic buffer_live(input addr_t line);
-    for (int index = int'(satb_cons); index < buffer_base.size(); index++) begin
-      if (buffer_bytes[index] > 0 && line < buffer_base[index] + addr_t'(buffer_bytes[index])
-          && line + 64 > buffer_base[index])
+  function automatic logic buffer_live(input int s, input addr_t line);
+    for (int index = int'(satb_cons[s]); index < buffer_base[s].size(); index++) begin
+      if (buffer_bytes[s][index] > 0
+          && line < buffer_base[s][index] + addr_t'(buffer_bytes[s][index])
+          && line + 64 > buffer_base[s][index])
         return 1'b1;
     end
     return 1'b0;
@@ -117,10 +127,15 @@ module tb_ingest;
   // Memory responder
   // ==========================================================================
 
+  // A read of an aborting slot is delivered without waiting for its
+  // latency, as the memory unit does. A faulted beat's read address is
+  // checked against the fault address in the next cycle.
   typedef struct {
+    slot_t      slot;
     addr_t      addr;
     logic       line;
     client_id_t id;
+    int         issue_cycle;
     int         ready_cycle;
     int         next_beat;
     logic       poison;
@@ -131,21 +146,32 @@ module tb_ingest;
   int       rd_ready_pct = 70;
   int       max_latency = 40;
   int       poison_next;
-  int       req_count;
+  slot_t    poison_slot;
+  int       req_count [NumSlots];
   int       line_count;
+  logic     fault_check;
+  addr_t    fault_expect;
 
   // request ranges the guard would accept, rounded out to the read size
-  addr_t    root_low;
-  addr_t    root_high;
-  addr_t    ring_low;
-  addr_t    ring_high;
-  addr_t    window_low;
-  addr_t    window_high;
+  addr_t    root_low   [NumSlots];
+  addr_t    root_high  [NumSlots];
+  addr_t    ring_low   [NumSlots];
+  addr_t    ring_high  [NumSlots];
+  addr_t    window_low [NumSlots];
+  addr_t    window_high[NumSlots];
+
+  function automatic int pending_of(input int s);
+    int count;
+    count = 0;
+    foreach (pending[i]) if (pending[i].slot == slot_t'(s)) count++;
+    return count;
+  endfunction
 
   initial begin
     rd_req_ready = 1'b0;
     rd_rsp_valid = 1'b0;
     rd_rsp       = '0;
+    fault_check  = 1'b0;
   end
 
   always begin
@@ -153,44 +179,57 @@ module tb_ingest;
     rd_rsp_valid = 1'b0;
     rd_req_ready = rst_n && (($urandom % 100) < rd_ready_pct);
     #100ps;
-    if (!rst_n || job_abort) begin
+    if (fault_check && rd_fault_addr !== fault_expect) begin
+      fail($sformatf("fault address 0x%012x, read issued at 0x%012x", rd_fault_addr, fault_expect));
+    end
+    fault_check = 1'b0;
+    if (!rst_n) begin
       pending.delete();
     end else begin
       if (rd_req_valid && rd_req_ready) begin
         pending_t entry;
         addr_t    last;
+        int       s;
+        s    = int'(rd_req.slot);
         last = rd_req.addr + (rd_req.line ? 63 : 31);
-        req_count++;
+        req_count[s]++;
+        if (!go[s]) fail($sformatf("slot %0d read before its go", s));
+        if (job_abort[s]) fail($sformatf("slot %0d read during its abort", s));
         if (rd_req.addr % (rd_req.line ? 64 : 32) != 0) fail("misaligned read");
         foreach (pending[i])
-        if (pending[i].id == rd_req.id) fail("read id reused while outstanding");
+        if (pending[i].id == rd_req.id && pending[i].slot == rd_req.slot)
+          fail("read id reused while outstanding");
         case (rd_req.rng)
           RngRoot: begin
             line_count++;
-            if (!rd_req.line || rd_req.addr < root_low || last >= root_high)
+            if (!rd_req.line || rd_req.addr < root_low[s] || last >= root_high[s])
               fail($sformatf(
-                   "root read 0x%012x outside [0x%012x, 0x%012x)", rd_req.addr, root_low, root_high
-                   ));
+                   "slot %0d root read 0x%012x outside [0x%012x, 0x%012x)", s, rd_req.addr,
+                   root_low[s], root_high[s]));
           end
           RngSatbRing: begin
-            if (rd_req.line || rd_req.addr < ring_low || last >= ring_high)
-              fail($sformatf("SATB ring read 0x%012x outside its range", rd_req.addr));
+            if (rd_req.line || rd_req.addr < ring_low[s] || last >= ring_high[s])
+              fail($sformatf("slot %0d SATB ring read 0x%012x outside its range", s,
+                             rd_req.addr));
           end
           RngSatbBuf: begin
             line_count++;
-            if (!rd_req.line || rd_req.addr < window_low || last >= window_high)
-              fail($sformatf("SATB buffer read 0x%012x outside the window", rd_req.addr));
+            if (!rd_req.line || rd_req.addr < window_low[s] || last >= window_high[s])
+              fail($sformatf("slot %0d SATB buffer read 0x%012x outside the window", s,
+                             rd_req.addr));
           end
           default: fail("read with a wrong range class");
         endcase
+        entry.slot        = rd_req.slot;
         entry.addr        = rd_req.addr;
         entry.line        = rd_req.line;
         entry.id          = rd_req.id;
+        entry.issue_cycle = cycle;
         entry.ready_cycle = cycle + 2 + $urandom % max_latency;
         entry.next_beat   = 0;
         entry.poison      = 1'b0;
         entry.rng         = rd_req.rng;
-        if (poison_next > 0 && rd_req.rng != RngSatbRing) begin
+        if (poison_next > 0 && rd_req.rng != RngSatbRing && rd_req.slot == poison_slot) begin
           poison_next--;
           entry.poison = poison_next == 0;
         end
@@ -201,13 +240,18 @@ module tb_ingest;
       begin
         int ready_list[$];
         ready_list.delete();
-        foreach (pending[i]) if (pending[i].ready_cycle <= cycle) ready_list.push_back(i);
+        foreach (pending[i]) begin
+          if (pending[i].ready_cycle <= cycle
+              || (job_abort[pending[i].slot] && pending[i].issue_cycle < cycle))
+            ready_list.push_back(i);
+        end
         if (ready_list.size() > 0 && ($urandom % 4) != 0) begin
           int    pick;
           addr_t beat_addr;
           pick          = ready_list[$urandom%ready_list.size()];
           beat_addr     = pending[pick].addr + addr_t'(pending[pick].next_beat * 32);
           rd_rsp_valid  = 1'b1;
+          rd_rsp.slot   = pending[pick].slot;
           rd_rsp.id     = pending[pick].id;
           rd_rsp.beat   = pending[pick].next_beat[0];
           rd_rsp.last   = !pending[pick].line || pending[pick].next_beat == 1;
@@ -216,8 +260,13 @@ module tb_ingest;
           for (int word = 0; word < 4; word++) begin
             rd_rsp.data[word*64+:64] = word64(beat_addr + addr_t'(word * 8));
           end
+          if (pending[pick].poison) begin
+            fault_check  = 1'b1;
+            fault_expect = pending[pick].addr;
+          end
           if (!rd_room) fail("response room low");
-          if (pending[pick].rng == RngSatbBuf && !buffer_live(pending[pick].addr))
+          if (pending[pick].rng == RngSatbBuf && !job_abort[pending[pick].slot]
+              && !buffer_live(pending[pick].slot, pending[pick].addr))
             fail($sformatf("line 0x%012x read after its buffer was released", pending[pick].addr));
           if (rd_rsp.last) begin
             pending.delete(pick);
@@ -237,10 +286,25 @@ module tb_ingest;
   // Reference sink
   // ==========================================================================
 
-  ref_t expected[$];
-  int received;
-  int ref_ready_pct = 70;
-  int expected_total;
+  ref_t expected_a[$];
+  ref_t expected_b[$];
+  int   received      [NumSlots];
+  int   ref_ready_pct = 70;
+  int   expected_total[NumSlots];
+
+  function automatic int owed(input int s);
+    return (s == 0) ? expected_a.size() : expected_b.size();
+  endfunction
+
+  task automatic expect_ref(input int s, input ref_t value);
+    if (s == 0) expected_a.push_back(value);
+    else expected_b.push_back(value);
+  endtask
+
+  task automatic forget_refs(input int s);
+    if (s == 0) expected_a.delete();
+    else expected_b.delete();
+  endtask
 
   initial ref_ready = 1'b0;
 
@@ -248,16 +312,20 @@ module tb_ingest;
     @(negedge clk);
     ref_ready = rst_n && (($urandom % 100) < ref_ready_pct);
     #100ps;
-    if (rst_n && !job_abort && ref_valid && ref_ready) begin
-      if (expected.size() == 0) begin
-        fail($sformatf("unexpected reference 0x%016x", ref_out));
+    if (rst_n && ref_valid && ref_ready && !job_abort[ref_slot]) begin
+      int s;
+      s = int'(ref_slot);
+      if (!go[s]) fail($sformatf("slot %0d reference before its go", s));
+      if (owed(s) == 0) begin
+        fail($sformatf("unexpected reference 0x%016x of slot %0d", ref_out, s));
       end else begin
         ref_t want;
-        want = expected.pop_front();
+        want = (s == 0) ? expected_a.pop_front() : expected_b.pop_front();
         if (ref_out !== want)
-          fail($sformatf("reference %0d: got 0x%016x, expected 0x%016x", received, ref_out, want));
+          fail($sformatf("slot %0d reference %0d: got 0x%016x, expected 0x%016x", s, received[s],
+                         ref_out, want));
       end
-      received++;
+      received[s]++;
     end
   end
 
@@ -265,20 +333,24 @@ module tb_ingest;
   // Host model
   // ==========================================================================
 
-  localparam addr_t RingBase = 48'h0000_0040_1010;
-  addr_t window_base;
-  addr_t window_size;
+  localparam addr_t RingBase0 = 48'h0000_0040_1010;
+  localparam addr_t RingBase1 = 48'h0000_0050_2020;
+  addr_t window_base[NumSlots];
+  addr_t window_size[NumSlots];
 
-  int    ring_log2;
-  logic  compressed;
-  int    fault_seen;
-  addr_t fault_addr;
-  addr_t fault_expect;
+  int    ring_log2   [NumSlots];
+  logic  compressed  [NumSlots];
+  int    fault_seen  [NumSlots];
+  addr_t fault_addr  [NumSlots];
+
+  function automatic addr_t ring_base(input int s);
+    return (s == 0) ? RingBase0 : RingBase1;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && satb_fault_valid) begin
-      fault_seen <= fault_seen + 1;
-      fault_addr <= satb_fault_addr;
+      fault_seen[satb_fault_slot] <= fault_seen[satb_fault_slot] + 1;
+      fault_addr[satb_fault_slot] <= satb_fault_addr;
     end
   end
 
@@ -290,113 +362,148 @@ module tb_ingest;
     return round_down(addr + addr_t'(size - 1), size);
   endfunction
 
-  task automatic set_ranges(input addr_t root_base, input int root_count);
+  task automatic set_ranges(input int s, input addr_t root_base, input int root_count);
     int    ref_bytes;
     addr_t window_end;
-    window_end = window_base + window_size;
-    ref_bytes = compressed ? 4 : 8;
-    root_low = round_down(root_base, 64);
-    root_high = round_up(root_base + addr_t'(root_count * ref_bytes), 64);
-    ring_low = round_down(RingBase, 32);
-    ring_high = round_up(RingBase + addr_t'(16 << ring_log2), 32);
-    window_low = round_down(window_base, 64);
-    window_high = round_up(window_base + window_size, 64);
+    window_end = window_base[s] + window_size[s];
+    ref_bytes = compressed[s] ? 4 : 8;
+    root_low[s] = round_down(root_base, 64);
+    root_high[s] = round_up(root_base + addr_t'(root_count * ref_bytes), 64);
+    ring_low[s] = round_down(ring_base(s), 32);
+    ring_high[s] = round_up(ring_base(s) + addr_t'(16 << ring_log2[s]), 32);
+    window_low[s] = round_down(window_base[s], 64);
+    window_high[s] = round_up(window_base[s] + window_size[s], 64);
     // the widened window with its exact edge bits, as the job unit gives it
-    ranges = '0;
-    ranges[RngSatbBuf].base = round_down(window_base, 64);
-    ranges[RngSatbBuf].limit = 49'(round_up(window_base + window_size, 64)) |
-        49'({window_base[5:4], window_end[5:4]});
+    ranges[s] = '0;
+    ranges[s][RngSatbBuf].base = round_down(window_base[s], 64);
+    ranges[s][RngSatbBuf].limit = 49'(round_up(window_base[s] + window_size[s], 64)) |
+        49'({window_base[s][5:4], window_end[5:4]});
   endtask
 
-  task automatic load_job(input addr_t root_base, input int root_count, input logic mode);
-    compressed  = mode;
-    window_base = 48'h0000_0AFF_8000 + addr_t'(16 * ($urandom % 4));
-    window_size = 48'h0000_0010_0000 + addr_t'(16 * ($urandom % 4));
+  // Loads a job in a slot. Its go follows at once unless the caller gives it
+  // later.
+  task automatic load_job(input int s, input addr_t root_base, input int root_count,
+                          input logic mode, input logic late_go = 1'b0);
+    addr_t window_offset;
+    window_offset  = (s == 0) ? 48'h0 : 48'h0000_1000_0000;
+    compressed[s]  = mode;
+    window_base[s] = 48'h0000_0AFF_8000 + window_offset + addr_t'(16 * ($urandom % 4));
+    window_size[s] = 48'h0000_0010_0000 + addr_t'(16 * ($urandom % 4));
     @(negedge clk);
-    ctx                = '0;
-    ctx.compressed     = mode;
-    ctx.root_base      = root_base;
-    ctx.root_count     = 16'(root_count);
-    satb_cfg           = '0;
-    satb_cfg.ring_base = RingBase;
-    satb_cfg.ring_log2 = 5'(ring_log2);
-    ring_mem.delete();
-    expected.delete();
-    buffer_base.delete();
-    buffer_bytes.delete();
-    set_ranges(root_base, root_count);
+    ctx[s]                = '0;
+    ctx[s].compressed     = mode;
+    ctx[s].root_base      = root_base;
+    ctx[s].root_count     = 16'(root_count);
+    satb_cfg[s]           = '0;
+    satb_cfg[s].ring_base = ring_base(s);
+    satb_cfg[s].ring_log2 = 5'(ring_log2[s]);
+    forget_refs(s);
+    buffer_base[s].delete();
+    buffer_bytes[s].delete();
+    set_ranges(s, root_base, root_count);
     for (int index = 0; index < root_count; index++) begin
-      expected.push_back(ref_at(root_base + addr_t'(index * (mode ? 4 : 8)), mode));
+      expect_ref(s, ref_at(root_base + addr_t'(index * (mode ? 4 : 8)), mode));
     end
-    received       = 0;
-    expected_total = root_count;
-    fault_seen     = 0;
-    job_load       = 1'b1;
-    job_active     = 1'b1;
-    job_abort      = 1'b0;
+    received[s]       = 0;
+    expected_total[s] = root_count;
+    fault_seen[s]     = 0;
+    job_load[s]       = 1'b1;
+    job_active[s]     = 1'b1;
+    job_abort[s]      = 1'b0;
+    go[s]             = 1'b0;
     @(negedge clk);
-    job_load = 1'b0;
+    job_load[s] = 1'b0;
+    if (!late_go) go[s] = 1'b1;
+  endtask
+
+  task automatic end_job(input int s);
+    job_active[s] = 1'b0;
+    go[s]         = 1'b0;
   endtask
 
   // Writes one SATB entry at the producer index and advances it.
-  task automatic push_entry(input addr_t buffer, input int count);
+  task automatic push_entry(input int s, input addr_t buffer, input int count);
     addr_t entry;
     int    ref_bytes;
-    ref_bytes = compressed ? 4 : 8;
-    while (satb_cfg.prod - satb_cons >= (32'd1 << ring_log2)) @(negedge clk);
-    entry             = RingBase + addr_t'((satb_cfg.prod % (32'd1 << ring_log2)) * 16);
+    ref_bytes = compressed[s] ? 4 : 8;
+    while (satb_cfg[s].prod - satb_cons[s] >= (32'd1 << ring_log2[s])) @(negedge clk);
+    entry             = ring_base(s) + addr_t'((satb_cfg[s].prod % (32'd1 << ring_log2[s])) * 16);
     ring_mem[entry]   = 64'(buffer) | 64'hFFFF_0000_0000_0000;
     ring_mem[entry+8] = {32'hDEAD_0000, 32'(count)};
     for (int index = 0; index < count; index++) begin
-      expected.push_back(ref_at(buffer + addr_t'(index * ref_bytes), compressed));
+      expect_ref(s, ref_at(buffer + addr_t'(index * ref_bytes), compressed[s]));
     end
-    expected_total += count;
-    buffer_base.push_back(buffer);
-    buffer_bytes.push_back(count * ref_bytes);
-    satb_cfg.prod = satb_cfg.prod + 1;
+    expected_total[s] += count;
+    buffer_base[s].push_back(buffer);
+    buffer_bytes[s].push_back(count * ref_bytes);
+    satb_cfg[s].prod = satb_cfg[s].prod + 1;
     @(negedge clk);
   endtask
 
-  function automatic addr_t random_buffer(input int count);
+  function automatic addr_t random_buffer(input int s, input int count);
     addr_t offset;
     int    ref_bytes;
-    ref_bytes = compressed ? 4 : 8;
-    offset    = addr_t'($urandom % (int'(window_size) - count * ref_bytes));
-    return window_base + round_down(offset, ref_bytes);
+    ref_bytes = compressed[s] ? 4 : 8;
+    offset    = addr_t'($urandom % (int'(window_size[s]) - count * ref_bytes));
+    return window_base[s] + round_down(offset, ref_bytes);
   endfunction
 
-  task automatic wait_drained(input int limit_cycles, input string name);
+  task automatic wait_drained(input int s, input int limit_cycles, input string name);
     int start;
     start = cycle;
-    while (!(idle && expected.size() == 0)) begin
+    while (!(idle[s] && owed(s) == 0)) begin
       @(negedge clk);
       if (cycle - start > limit_cycles) begin
-        fail($sformatf("%s: not drained, %0d references left, idle %0d", name, expected.size(), idle
-             ));
+        fail($sformatf("%s: slot %0d not drained, %0d references left, idle %0d", name, s,
+                       owed(s), idle[s]));
         return;
       end
     end
-    if (satb_cons !== satb_cfg.prod)
-      fail($sformatf("%s: SATB_CONS %0d, PROD %0d", name, satb_cons, satb_cfg.prod));
+    if (satb_cons[s] !== satb_cfg[s].prod)
+      fail($sformatf("%s: slot %0d SATB_CONS %0d, PROD %0d", name, s, satb_cons[s],
+                     satb_cfg[s].prod));
     wait_cycles(5);
-    if (!idle) fail($sformatf("%s: idle dropped", name));
+    if (!idle[s]) fail($sformatf("%s: slot %0d idle dropped", name, s));
   endtask
 
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk);
   endtask
 
+  // Raises a slot's abort until its reads are back, as the job unit does,
+  // and checks that it reads nothing and sends no reference meanwhile.
+  task automatic abort_slot(input int s);
+    int start;
+    @(negedge clk);
+    job_abort[s] = 1'b1;
+    wait_cycles(2);
+    req_count[s] = 0;
+    start = cycle;
+    while ((pending_of(s) != 0 || cycle - start < 60) && cycle - start < 5000) begin
+      @(negedge clk);
+      if (ref_valid && ref_slot == slot_t'(s)) fail($sformatf("slot %0d reference in abort", s));
+    end
+    if (req_count[s] != 0) fail($sformatf("slot %0d read issued during abort", s));
+    if (pending_of(s) != 0) fail($sformatf("slot %0d reads still out after abort", s));
+    end_job(s);
+    @(negedge clk);
+    job_abort[s] = 1'b0;
+  endtask
+
   // idle must never be seen while references are still owed to the filter
   always @(negedge clk) begin
     #200ps;
-    if (rst_n && job_active && !job_abort && !job_load && idle && fault_seen == 0) begin
-      if (expected.size() != 0) fail($sformatf("idle with %0d references owed", expected.size()));
-      if (!satb_cfg.closed) fail("idle with the ring open");
+    for (int s = 0; s < NumSlots; s++) begin
+      if (rst_n && job_active[s] && !job_abort[s] && !job_load[s] && idle[s]
+          && fault_seen[s] == 0) begin
+        if (owed(s) != 0) fail($sformatf("slot %0d idle with %0d references owed", s, owed(s)));
+        if (!satb_cfg[s].closed) fail($sformatf("slot %0d idle with the ring open", s));
+      end
     end
   end
 
   // ==========================================================================
-  // Tests
+  // Tests in slot 0, as in release 1.0
   // ==========================================================================
 
   task automatic test_roots();
@@ -406,81 +513,85 @@ module tb_ingest;
         for (int align = 0; align < 64; align += (mode ? 4 : 8) * (1 + $urandom % 3)) begin
           addr_t base;
           base = 48'h0000_0100_0000 + addr_t'(($urandom % 4096) * 64 + align);
-          ring_log2 = 2;
-          load_job(base, counts[i], mode[0]);
-          satb_cfg.closed = 1'b1;
-          wait_drained(20000, $sformatf("roots %0d at +%0d mode %0d", counts[i], align, mode));
-          job_active = 1'b0;
+          ring_log2[0] = 2;
+          load_job(0, base, counts[i], mode[0]);
+          satb_cfg[0].closed = 1'b1;
+          wait_drained(0, 20000, $sformatf("roots %0d at +%0d mode %0d", counts[i], align, mode));
+          end_job(0);
         end
       end
     end
     // arrays across a 16 MiB line-address carry
     for (int mode = 0; mode < 2; mode++) begin
-      ring_log2 = 2;
-      load_job(48'h0000_00FF_FF00 + addr_t'(mode * 4), 200, mode[0]);
-      satb_cfg.closed = 1'b1;
-      wait_drained(20000, $sformatf("roots across a carry, mode %0d", mode));
-      job_active = 1'b0;
+      ring_log2[0] = 2;
+      load_job(0, 48'h0000_00FF_FF00 + addr_t'(mode * 4), 200, mode[0]);
+      satb_cfg[0].closed = 1'b1;
+      wait_drained(0, 20000, $sformatf("roots across a carry, mode %0d", mode));
+      end_job(0);
     end
     // the largest root array
-    ring_log2 = 2;
-    load_job(48'h0000_0200_0008, 65535, 1'b0);
-    satb_cfg.closed = 1'b1;
-    wait_drained(400000, "roots 65535");
-    job_active = 1'b0;
+    ring_log2[0] = 2;
+    load_job(0, 48'h0000_0200_0008, 65535, 1'b0);
+    satb_cfg[0].closed = 1'b1;
+    wait_drained(0, 400000, "roots 65535");
+    end_job(0);
+  endtask
+
+  task automatic fill_ring(input int s, input int entries, input int close_after);
+    for (int entry = 0; entry < entries; entry++) begin
+      int count;
+      case ($urandom % 6)
+        0: count = 0;
+        1: count = 1;
+        2: count = 1 + $urandom % 8;
+        default: count = $urandom % 300;
+      endcase
+      if (entry == close_after) satb_cfg[s].closed = 1'b1;
+      push_entry(s, random_buffer(s, count), count);
+      wait_cycles($urandom % 60);
+    end
+    satb_cfg[s].closed = 1'b1;
   endtask
 
   task automatic test_satb(input int jobs);
     for (int job = 0; job < jobs; job++) begin
       int entries;
       int close_after;
-      ring_log2   = 1 + $urandom % 3;
-      entries     = 1 + $urandom % 20;
-      close_after = $urandom % (entries + 1);
-      load_job(48'h0000_0300_0000 + addr_t'(($urandom % 64) * 8), $urandom % 40, job[0]);
-      for (int entry = 0; entry < entries; entry++) begin
-        int count;
-        case ($urandom % 6)
-          0: count = 0;
-          1: count = 1;
-          2: count = 1 + $urandom % 8;
-          default: count = $urandom % 300;
-        endcase
-        if (entry == close_after) satb_cfg.closed = 1'b1;
-        push_entry(random_buffer(count), count);
-        wait_cycles($urandom % 60);
-      end
-      satb_cfg.closed = 1'b1;
-      wait_drained(100000, $sformatf("SATB job %0d", job));
-      job_active = 1'b0;
+      ring_log2[0] = 1 + $urandom % 3;
+      entries      = 1 + $urandom % 20;
+      close_after  = $urandom % (entries + 1);
+      load_job(0, 48'h0000_0300_0000 + addr_t'(($urandom % 64) * 8), $urandom % 40, job[0]);
+      fill_ring(0, entries, close_after);
+      wait_drained(0, 100000, $sformatf("SATB job %0d", job));
+      end_job(0);
     end
   endtask
 
   // Misaligned, below or past the window: fault with the entry address.
   // Kind 5 ends far past a window whose end is just above a 16 MiB line, so
   // the low half of the buffer end and the pad carry twice.
-  task automatic test_bad_satb();
+  task automatic test_bad_satb(input int s);
     for (int kind = 0; kind < 6; kind++) begin
       addr_t buffer;
       int    count;
       addr_t entry;
-      ring_log2 = 2;
-      load_job(48'h0000_0300_0000, 5, 1'b0);
+      ring_log2[s] = 2;
+      load_job(s, 48'h0000_0300_0000, 5, 1'b0);
       if (kind == 5) begin
-        window_base = 48'h0000_0AFF_FF00;
-        window_size = 48'h0000_0000_0110;
-        set_ranges(48'h0000_0300_0000, 5);
-        push_entry(window_base, 4);
+        window_base[s] = 48'h0000_0AFF_FF00;
+        window_size[s] = 48'h0000_0000_0110;
+        set_ranges(s, 48'h0000_0300_0000, 5);
+        push_entry(s, window_base[s], 4);
       end else begin
-        push_entry(random_buffer(10), 10);
+        push_entry(s, random_buffer(s, 10), 10);
       end
       count = 4;
       case (kind)
-        0: buffer = random_buffer(count) + 4;
-        1: buffer = window_base - 16;
-        2: buffer = window_base + window_size - 24;
+        0: buffer = random_buffer(s, count) + 4;
+        1: buffer = window_base[s] - 16;
+        2: buffer = window_base[s] + window_size[s] - 24;
         3: begin
-          buffer = window_base + window_size - 32;
+          buffer = window_base[s] + window_size[s] - 32;
           count  = 5;
         end
         4: buffer = 48'hFFFF_FFFF_FF00;
@@ -489,86 +600,168 @@ module tb_ingest;
           count  = 32'h001F_FFFC;
         end
       endcase
-      entry             = RingBase + addr_t'((satb_cfg.prod % (32'd1 << ring_log2)) * 16);
-      ring_mem[entry]   = 64'(buffer);
+      entry = ring_base(s) + addr_t'((satb_cfg[s].prod % (32'd1 << ring_log2[s])) * 16);
+      ring_mem[entry] = 64'(buffer);
       ring_mem[entry+8] = 64'(count);
-      satb_cfg.prod     = satb_cfg.prod + 1;
+      satb_cfg[s].prod = satb_cfg[s].prod + 1;
       begin
         int start;
         start = cycle;
-        while (fault_seen == 0 && cycle - start < 5000) @(negedge clk);
+        while (fault_seen[s] == 0 && cycle - start < 5000) @(negedge clk);
       end
-      if (fault_seen != 1) fail($sformatf("bad SATB %0d: fault count %0d", kind, fault_seen));
-      else if (fault_addr !== entry)
-        fail($sformatf(
-             "bad SATB %0d: fault address 0x%012x, expected 0x%012x", kind, fault_addr, entry));
+      if (fault_seen[s] != 1)
+        fail($sformatf("slot %0d bad SATB %0d: fault count %0d", s, kind, fault_seen[s]));
+      else if (fault_addr[s] !== entry)
+        fail($sformatf("slot %0d bad SATB %0d: fault address 0x%012x, expected 0x%012x", s, kind,
+                       fault_addr[s], entry));
       // the job unit aborts; nothing is requested afterwards
-      @(negedge clk);
-      job_abort = 1'b1;
-      req_count = 0;
-      wait_cycles(100);
-      if (req_count != 0) fail("read issued during abort");
-      job_active = 1'b0;
-      @(negedge clk);
+      abort_slot(s);
     end
     // the same edge cases inside the window are accepted
-    ring_log2 = 2;
-    load_job(48'h0000_0300_0000, 3, 1'b1);
-    push_entry(window_base, 4);
-    push_entry(window_base + window_size - 16, 4);
-    push_entry(window_base + window_size, 0);
-    satb_cfg.closed = 1'b1;
-    wait_drained(20000, "window edges");
-    if (fault_seen != 0) fail("fault for a buffer on the window edge");
-    job_active = 1'b0;
+    ring_log2[s] = 2;
+    load_job(s, 48'h0000_0300_0000, 3, 1'b1);
+    push_entry(s, window_base[s], 4);
+    push_entry(s, window_base[s] + window_size[s] - 16, 4);
+    push_entry(s, window_base[s] + window_size[s], 0);
+    satb_cfg[s].closed = 1'b1;
+    wait_drained(s, 20000, "window edges");
+    if (fault_seen[s] != 0) fail("fault for a buffer on the window edge");
+    end_job(s);
   endtask
 
   task automatic test_abort_and_poison();
     // abort in mid-stream, then a clean job
-    ring_log2 = 3;
-    load_job(48'h0000_0400_0010, 3000, 1'b0);
-    push_entry(random_buffer(200), 200);
+    ring_log2[0] = 3;
+    load_job(0, 48'h0000_0400_0010, 3000, 1'b0);
+    push_entry(0, random_buffer(0, 200), 200);
     wait_cycles(300 + $urandom % 300);
-    job_abort = 1'b1;
-    wait_cycles(2);
-    req_count = 0;
-    wait_cycles(100);
-    if (req_count != 0) fail("read issued during abort");
-    if (ref_valid) fail("reference offered during abort");
-    job_active = 1'b0;
-    load_job(48'h0000_0400_0010, 300, 1'b1);
-    satb_cfg.closed = 1'b1;
-    wait_drained(20000, "after abort");
-    job_active = 1'b0;
+    abort_slot(0);
+    load_job(0, 48'h0000_0400_0010, 300, 1'b1);
+    satb_cfg[0].closed = 1'b1;
+    wait_drained(0, 20000, "after abort");
+    end_job(0);
 
-    // a poisoned line sends nothing from that line
-    load_job(48'h0000_0400_0000, 64, 1'b0);
-    for (int index = 0; index < 8; index++) expected.delete(16);
+    // a poisoned line sends nothing from that line, and its address is given
+    load_job(0, 48'h0000_0400_0000, 64, 1'b0);
+    for (int index = 0; index < 8; index++) expected_a.delete(16);
+    poison_slot = 1'b0;
     poison_next = 3;
-    satb_cfg.closed = 1'b1;
-    wait_drained(20000, "poisoned line");
+    satb_cfg[0].closed = 1'b1;
+    wait_drained(0, 20000, "poisoned line");
     poison_next = 0;
-    job_active  = 1'b0;
+    end_job(0);
   endtask
 
   task automatic test_reset();
-    ring_log2 = 2;
-    load_job(48'h0000_0500_0000, 2000, 1'b0);
-    push_entry(random_buffer(100), 100);
+    ring_log2[0] = 2;
+    load_job(0, 48'h0000_0500_0000, 2000, 1'b0);
+    push_entry(0, random_buffer(0, 100), 100);
     wait_cycles(200 + $urandom % 200);
     rst_n = 1'b0;
-    job_active = 1'b0;
+    end_job(0);
     wait_cycles(3);
     if (rd_req_valid || ref_valid || satb_fault_valid) fail("outputs active in reset");
-    if (satb_cons !== 0) fail("SATB_CONS in reset");
+    if (satb_cons[0] !== 0) fail("SATB_CONS in reset");
     @(negedge clk);
     rst_n = 1'b1;
     // a job in the first cycle after reset
-    load_job(48'h0000_0500_0040, 50, 1'b1);
-    push_entry(random_buffer(30), 30);
-    satb_cfg.closed = 1'b1;
-    wait_drained(20000, "after reset");
-    job_active = 1'b0;
+    load_job(0, 48'h0000_0500_0040, 50, 1'b1);
+    push_entry(0, random_buffer(0, 30), 30);
+    satb_cfg[0].closed = 1'b1;
+    wait_drained(0, 20000, "after reset");
+    end_job(0);
+  endtask
+
+  // ==========================================================================
+  // Tests with both slots
+  // ==========================================================================
+
+  // Both slots take roots and SATB buffers at once, with rings small enough
+  // to wrap, closing at a random point in each.
+  task automatic test_interleaved(input int jobs);
+    for (int job = 0; job < jobs; job++) begin
+      ring_log2[0] = 1 + $urandom % 2;
+      ring_log2[1] = 1 + $urandom % 2;
+      load_job(0, 48'h0000_0600_0000 + addr_t'(($urandom % 64) * 8), 100 + $urandom % 400,
+               job[0]);
+      load_job(1, 48'h0000_0700_0000 + addr_t'(($urandom % 64) * 8), 100 + $urandom % 400,
+               !job[0]);
+      fork
+        fill_ring(0, 8 + $urandom % 8, $urandom % 16);
+        fill_ring(1, 8 + $urandom % 8, $urandom % 16);
+      join
+      wait_drained(0, 100000, $sformatf("interleaved job %0d", job));
+      wait_drained(1, 100000, $sformatf("interleaved job %0d", job));
+      if (satb_cons[0] < (32'd1 << ring_log2[0]) || satb_cons[1] < (32'd1 << ring_log2[1]))
+        fail("a ring did not wrap");
+      end_job(0);
+      end_job(1);
+    end
+  endtask
+
+  // Slot 1 is loaded with work but gets its go only after slot 0 has
+  // drained, and reads and sends nothing before it.
+  task automatic test_late_go();
+    ring_log2[0] = 2;
+    ring_log2[1] = 2;
+    load_job(1, 48'h0000_0800_0008, 500, 1'b0, 1'b1);
+    push_entry(1, random_buffer(1, 50), 50);
+    satb_cfg[1].closed = 1'b1;
+    load_job(0, 48'h0000_0900_0000, 700, 1'b1);
+    push_entry(0, random_buffer(0, 90), 90);
+    satb_cfg[0].closed = 1'b1;
+    req_count[1] = 0;
+    wait_drained(0, 100000, "slot 0 before slot 1 goes");
+    if (idle[1]) fail("slot 1 idle with its work before its go");
+    if (req_count[1] != 0 || received[1] != 0) fail("slot 1 active before its go");
+    wait_cycles(100);
+    go[1] = 1'b1;
+    wait_drained(1, 100000, "slot 1 after a late go");
+    end_job(0);
+    end_job(1);
+  endtask
+
+  // Slot 1 aborts in mid-stream while slot 0 streams on, then slot 1 runs a
+  // clean job beside slot 0. Then the same with the slots swapped, and with a
+  // SATB fault in slot 1.
+  task automatic test_abort_one(input int victim);
+    int other;
+    other = 1 - victim;
+    ring_log2[0] = 3;
+    ring_log2[1] = 3;
+    load_job(other, 48'h0000_0A00_0010, 3000, 1'b1);
+    load_job(victim, 48'h0000_0B00_0010, 3000, 1'b0);
+    push_entry(other, random_buffer(other, 200), 200);
+    push_entry(victim, random_buffer(victim, 200), 200);
+    wait_cycles(600 + $urandom % 600);
+    abort_slot(victim);
+    load_job(victim, 48'h0000_0B00_0010, 300, 1'b1);
+    push_entry(victim, random_buffer(victim, 40), 40);
+    satb_cfg[victim].closed = 1'b1;
+    push_entry(other, random_buffer(other, 100), 100);
+    satb_cfg[other].closed = 1'b1;
+    wait_drained(victim, 100000, "slot after its abort");
+    wait_drained(other, 100000, "slot beside an abort");
+    end_job(0);
+    end_job(1);
+  endtask
+
+  // a poisoned line in slot 1 while slot 0 streams
+  task automatic test_poison_one();
+    ring_log2[0] = 2;
+    ring_log2[1] = 2;
+    load_job(0, 48'h0000_0C00_0000, 800, 1'b0);
+    load_job(1, 48'h0000_0D00_0000, 64, 1'b0);
+    for (int index = 0; index < 8; index++) expected_b.delete(16);
+    poison_slot = 1'b1;
+    poison_next = 3;
+    satb_cfg[0].closed = 1'b1;
+    satb_cfg[1].closed = 1'b1;
+    wait_drained(1, 20000, "poisoned line of slot 1");
+    wait_drained(0, 20000, "slot beside a poisoned line");
+    poison_next = 0;
+    end_job(0);
+    end_job(1);
   endtask
 
   // ==========================================================================
@@ -576,16 +769,23 @@ module tb_ingest;
   // ==========================================================================
 
   initial begin
-    errors     = 0;
-    cycle      = 0;
-    rst_n      = 1'b0;
-    ctx        = '0;
-    ranges     = '0;
-    satb_cfg   = '0;
-    job_load   = 1'b0;
-    job_active = 1'b0;
-    job_abort  = 1'b0;
-    ring_log2  = 2;
+    errors       = 0;
+    cycle        = 0;
+    rst_n        = 1'b0;
+    ctx          = '0;
+    ranges       = '0;
+    satb_cfg     = '0;
+    job_load     = '0;
+    job_active   = '0;
+    job_abort    = '0;
+    go           = '0;
+    ring_log2    = '{2, 2};
+    compressed   = '{1'b0, 1'b0};
+    fault_seen   = '{0, 0};
+    req_count    = '{0, 0};
+    received     = '{0, 0};
+    poison_next  = 0;
+    poison_slot  = 1'b0;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(2);
@@ -603,9 +803,16 @@ module tb_ingest;
     ref_ready_pct = 70;
     rd_ready_pct  = 70;
     max_latency   = 40;
-    test_bad_satb();
+    test_bad_satb(0);
     test_abort_and_poison();
     test_reset();
+
+    test_interleaved(6);
+    test_late_go();
+    test_abort_one(1);
+    test_abort_one(0);
+    test_bad_satb(1);
+    test_poison_one();
 
     $display("cycles %0d, line reads %0d", cycle, line_count);
     if (errors == 0) $display("TEST PASSED");
