@@ -65,7 +65,7 @@ module sbg_livebytes
   localparam int unsigned HalfWidth = CountWidth / 2;
   localparam int unsigned BytesWidth = 36;
   localparam int unsigned GranuleLsb = 4;
-  localparam int unsigned PinWidth = 6;
+  localparam int unsigned PinWidth = 5;
   localparam int unsigned BacklogWidth = PinWidth + IdWidth + 1;
   localparam int unsigned BeatWords = DataWidth / CountWidth;
   localparam int unsigned WordSelWidth = $clog2(BeatWords);
@@ -409,6 +409,7 @@ module sbg_livebytes
   logic                       add_fire;
   logic                       rsp_fire;
   logic                       rsp_bad;
+  logic                       fault_beat;
   logic      [   Entries-1:0] add_match;
   id_t                        add_id;
   id_t                        rsp_id;
@@ -447,6 +448,7 @@ module sbg_livebytes
   assign rd_room_o = 1'b1;
   assign rsp_fire = rd_rsp_valid_i && !clear[rd_rsp_i.slot];
   assign rsp_bad = rd_rsp_i.err || rd_rsp_i.poison;
+  assign fault_beat = rd_rsp_valid_i && rsp_bad;
   assign rsp_id = id_t'(rd_rsp_i.id);
   assign beat_words = rd_rsp_i.data;
   assign rsp_word_sel = word_sel_t'(region_q[rsp_id]);
@@ -535,6 +537,7 @@ module sbg_livebytes
   id_t                                    a_id_q;
   word_sel_t                              a_word_q;
   logic      [RegionWidth-1:WordSelWidth] a_region_q;
+  low_t                                   source_base;
   low_t                                   a_base_q;
   count_t                                 wb_count_q;
   high_t     [              NumSlots-1:0] high_next_q;
@@ -580,6 +583,7 @@ module sbg_livebytes
   assign source_id      = (read_onehot != '0) ? read_id : wb_id;
   assign source_slot    = slot_q[source_id];
   assign source_region  = region_q[source_id];
+  assign source_base    = ctx_i[source_slot].live_base[SumWidth-1:BeatLsb];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -609,7 +613,7 @@ module sbg_livebytes
       a_id_q     <= read_id;
       a_word_q   <= word_sel_t'(source_region);
       a_region_q <= source_region[RegionWidth-1:WordSelWidth];
-      a_base_q   <= ctx_i[source_slot].live_base[SumWidth-1:BeatLsb];
+      a_base_q   <= source_base;
     end
     if (wb_in_valid && a_free) begin
       wb_count_q <= s0_count;
@@ -696,7 +700,7 @@ module sbg_livebytes
                    + (LowWidth + 1)'(region_q[rsp_id][RegionWidth-1:WordSelWidth]);
 
   always_ff @(posedge clk_i) begin
-    if (rd_rsp_valid_i && rsp_bad) begin
+    if (fault_beat) begin
       fault_low_q   <= fault_low[LowWidth-1:0];
       fault_carry_q <= fault_low[LowWidth];
       fault_slot_q  <= rd_rsp_i.slot;
@@ -773,15 +777,13 @@ module sbg_livebytes
         dirty_q[flush_id] <= 1'b0;
       end
 
-      // a clearing slot's entries, ahead of the new region that may reuse one
+      // A clearing slot's entries are freed ahead of the new region that may
+      // reuse one. Only the flags read while an entry is free are cleared,
+      // since an allocation sets all the others.
       for (int i = 0; i < Entries; i++) begin
         if (entry_clear[i]) begin
           valid_q[i]     <= 1'b0;
           need_read_q[i] <= 1'b0;
-          reading_q[i]   <= 1'b0;
-          dirty_q[i]     <= 1'b0;
-          pins_q[i]      <= '0;
-          held_q[i]      <= '0;
         end
       end
 

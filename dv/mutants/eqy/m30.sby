@@ -1,7 +1,7 @@
 # Proves sbg_livebytes unchanged by mutant 30, the reset value of held_q
 # changed from zero to all ones. An entry's held counter is loaded with zero
-# by its allocation and by a clear of its slot, and this proof shows that it
-# is never read before that. The counter is read only by the room check of an
+# by its allocation, and this proof shows that it is never read before
+# that. The counter is read only by the room check of an
 # allocation hit and by an update in stage 1, so its reset value cannot reach
 # any output. Read responses come only for an entry of their slot with its
 # read outstanding, or for a slot that is clearing, as at the unit's ports. An equivalence check with free inputs

@@ -157,23 +157,16 @@ module m30_held
   // Property
   // --------------------------------------------------------------------------
 
-  // An entry's counter is written by its allocation and by a clear of the
-  // slot it belongs to. Until then its reset value must not be read, by the
-  // room check of an allocation hit or by an update in stage 1.
+  // An entry's counter is written by its allocation. Until then its reset
+  // value must not be read, by the room check of an allocation hit or by an
+  // update in stage 1.
   logic [Entries-1:0] written;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written <= '0;
-    end else begin
-      for (int i = 0; i < Entries; i++) begin
-        if (u_dut.entry_clear[i]) begin
-          written[i] <= 1'b1;
-        end
-      end
-      if (u_dut.alloc_miss_fire) begin
-        written[u_dut.victim_id] <= 1'b1;
-      end
+    end else if (u_dut.alloc_miss_fire) begin
+      written[u_dut.victim_id] <= 1'b1;
     end
   end
 
