@@ -18,11 +18,14 @@ cover: mode cover
 depth 16
 
 [engines]
-smtbmc yices
+prove: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL sbg_pkg.sv sbg_fifo.sv sbg_flop_ram.sv sbg_ingest_stream.sv sbg_ingest.sv fv_ingest.sv --top fv_ingest
 prep -top fv_ingest
+memory_map
+opt -fast
 async2sync
 
 [files]
