@@ -85,13 +85,18 @@ module sbg_ingest
   // Roots wait for the slot's go, and so do SATB entries, so no work of a
   // slot enters the filter before its references may be sent. A SATB fault
   // or a faulted entry read stops the slot's entry fetch until its next load.
+  // SATB_CONS is kept as the number of fetched entries not yet done, which
+  // is at most six, behind the fetch index.
   logic [NumSlots-1:0]       root_wait_q;
   logic [NumSlots-1:0]       roots_done_q;
   logic [NumSlots-1:0][31:0] fetch_index_q;
-  logic [NumSlots-1:0][31:0] cons_q;
+  logic [NumSlots-1:0][ 2:0] behind_q;
+  logic [NumSlots-1:0][31:0] cons;
   logic [NumSlots-1:0]       stop_q;
   logic [NumSlots-1:0]       root_done;
   logic [NumSlots-1:0]       satb_done;
+  logic [NumSlots-1:0]       root_done_q;
+  logic [NumSlots-1:0]       satb_done_q;
   logic [NumSlots-1:0]       root_want;
   logic [NumSlots-1:0]       entry_want;
   logic [NumSlots-1:0]       want;
@@ -144,7 +149,7 @@ module sbg_ingest
       root_wait_q   <= '0;
       roots_done_q  <= '1;
       fetch_index_q <= '0;
-      cons_q        <= '0;
+      behind_q      <= '0;
       stop_q        <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
@@ -152,7 +157,7 @@ module sbg_ingest
           root_wait_q[s]   <= (ctx_i[s].root_count != '0);
           roots_done_q[s]  <= (ctx_i[s].root_count == '0);
           fetch_index_q[s] <= '0;
-          cons_q[s]        <= '0;
+          behind_q[s]      <= '0;
           stop_q[s]        <= 1'b0;
         end else if (job_abort_i[s]) begin
           root_wait_q[s] <= 1'b0;
@@ -160,20 +165,32 @@ module sbg_ingest
           if (pick && root_want[s] && (pick_slot == slot_t'(s))) begin
             root_wait_q[s] <= 1'b0;
           end
-          if (root_done[s]) begin
+          if (root_done_q[s]) begin
             roots_done_q[s] <= 1'b1;
-          end
-          if (satb_done[s]) begin
-            cons_q[s] <= cons_q[s] + 32'd1;
           end
           if (fetch_step && (engine_slot_q == slot_t'(s))) begin
             fetch_index_q[s] <= fetch_index_q[s] + 32'd1;
           end
+          behind_q[s] <= behind_q[s] + 3'(fetch_step && (engine_slot_q == slot_t'(s)))
+                         - 3'(satb_done_q[s]);
           if (stop_set[s]) begin
             stop_q[s] <= 1'b1;
           end
         end
       end
+    end
+  end
+
+  // The stream's done pulses are registered, which keeps the clear of a slot
+  // out of the SATB_CONS add. Idle waits for the count, so it still rises
+  // only once the count has moved.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_done_q <= '0;
+      satb_done_q <= '0;
+    end else begin
+      root_done_q <= root_done;
+      satb_done_q <= satb_done;
     end
   end
 
@@ -482,11 +499,13 @@ module sbg_ingest
   // The request is offered straight from the entry state or the line
   // stream, so the memory unit's ready reaches only those registers. A line
   // offered and not taken keeps the port until it is taken, which keeps the
-  // offer stable under a stall.
+  // offer stable under a stall. A clear of the request's slot withdraws it
+  // from the next cycle, as in the single-slot unit, so no port of the unit
+  // reaches the request valid.
   logic line_hold_q;
   logic entry_offer;
 
-  assign entry_offer    = (entry_state_q == EntReq) && !line_hold_q && !clear[engine_slot_q];
+  assign entry_offer    = (entry_state_q == EntReq) && !line_hold_q;
   assign entry_req_take = entry_offer && rd_req_ready_i;
   assign line_ready     = !entry_offer && rd_req_ready_i;
 
@@ -550,9 +569,11 @@ module sbg_ingest
   assign engine_busy = (entry_state_q != EntIdle) || root_inject_q || pipe_busy || pend_valid_q;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_idle
-    assign satb_cons_o[s] = cons_q[s];
-    assign idle_o[s]      = roots_done_q[s] && !root_wait_q[s] && satb_cfg_i[s].closed
-                            && (cons_q[s] == satb_cfg_i[s].prod)
+    assign cons[s]        = fetch_index_q[s] - 32'(behind_q[s]);
+    assign satb_cons_o[s] = cons[s];
+    assign idle_o[s]      = roots_done_q[s] && !root_wait_q[s] && !root_done_q[s]
+                            && !satb_done_q[s] && satb_cfg_i[s].closed
+                            && (cons[s] == satb_cfg_i[s].prod)
                             && !(engine_busy && (engine_slot_q == slot_t'(s)))
                             && !stream_busy[s] && !job_load_i[s];
   end
@@ -573,9 +594,16 @@ module sbg_ingest
                    rd_req_valid_o |-> (rd_req_o.line ? (rd_req_o.addr[5:0] == '0)
                                                      : (rd_req_o.addr[4:0] == '0)));
 
+  // a request may still be offered in the first cycle of its slot's abort
+  logic [NumSlots-1:0] sva_abort_q;
+
+  always_ff @(posedge clk_i) begin
+    sva_abort_q <= job_abort_i;
+  end
+
   a_no_req_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rd_req_valid_o |-> !job_abort_i[rd_req_o.slot]);
+                   rd_req_valid_o |-> !(job_abort_i[rd_req_o.slot] && sva_abort_q[rd_req_o.slot]));
 
   a_no_req_before_go :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -587,8 +615,12 @@ module sbg_ingest
 
   a_cons_behind_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((fetch_index_q[0] - cons_q[0]) <= 32'(Lines + 4))
-                   && ((fetch_index_q[1] - cons_q[1]) <= 32'(Lines + 4)));
+                   (behind_q[0] <= 3'(Lines + 4)) && (behind_q[1] <= 3'(Lines + 4)));
+
+  a_behind_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (satb_done_q[0] |-> (behind_q[0] != '0))
+                   and (satb_done_q[1] |-> (behind_q[1] != '0)));
 
   a_range_slot_is_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -97,7 +97,7 @@ module sbg_ingest_stream
   assign range_ready_o = !active_q && (!empty_range || (busy_q == '0));
   assign range_take    = range_valid_i && range_ready_o && !clear_i[range_slot_i];
 
-  assign line_valid_o  = active_q && !carry_q && !busy_q[issue_ptr_q] && !clear_i[slot_q];
+  assign line_valid_o  = active_q && !carry_q && !busy_q[issue_ptr_q];
   assign line_addr_o   = {line_high_q, line_low_q, 6'd0};
   assign line_slot_o   = slot_q;
   assign line_id_o     = issue_ptr_q;
@@ -105,12 +105,13 @@ module sbg_ingest_stream
   assign issue         = line_valid_o && line_ready_i;
 
   // A wrap of the low address half holds the next line for one cycle while
-  // the high half is incremented. A clear of the range's slot ends it.
+  // the high half is incremented. A clear of the range's slot ends it from
+  // the next cycle, so a line may still issue in the cycle of the clear, and
+  // the issue pointer follows every issue.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q    <= 1'b0;
-      carry_q     <= 1'b0;
-      issue_ptr_q <= '0;
+      active_q <= 1'b0;
+      carry_q  <= 1'b0;
     end else if (range_take && !empty_range) begin
       active_q <= 1'b1;
       carry_q  <= 1'b0;
@@ -120,11 +121,18 @@ module sbg_ingest_stream
     end else if (carry_q) begin
       carry_q <= 1'b0;
     end else if (issue) begin
-      issue_ptr_q <= issue_ptr_q + 1'b1;
-      carry_q     <= &line_low_q;
+      carry_q <= &line_low_q;
       if (lines_left_q == 30'd1) begin
         active_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_ptr_q <= '0;
+    end else if (issue) begin
+      issue_ptr_q <= issue_ptr_q + 1'b1;
     end
   end
 
@@ -367,6 +375,13 @@ module sbg_ingest_stream
   a_rsp_to_open_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_take |-> !got_q[rsp_id_i][rsp_beat_i]);
+
+  a_issue_to_free_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !busy_q[issue_ptr_q]);
+
+  a_cons_behind_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (busy_q != '0) |-> busy_q[cons_ptr_q]);
 
   a_head_in_busy_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q |-> (busy_q != '0));

@@ -351,10 +351,10 @@ module fv_ingest
 
   always_comb begin
     if (rst_ni && past_valid) begin
-      // a slot reads only its own ranges, only after its go and never while
-      // it aborts or loads
+      // a slot reads only its own ranges, only after its go and never after
+      // the first cycle of its abort
       if (rd_req_valid) begin
-        assert (!job_abort[req_slot]);
+        assert (!abort_q[req_slot]);
         if (!load_i[req_slot]) begin
           assert (active_q[req_slot] && go[req_slot]);
           if (rd_req.rng == RngRoot) begin

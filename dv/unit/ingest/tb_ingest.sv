@@ -174,6 +174,11 @@ module tb_ingest;
     fault_check  = 1'b0;
   end
 
+  // a request may still be offered in the first cycle of its slot's abort
+  logic [NumSlots-1:0] abort_seen;
+
+  always @(posedge clk) abort_seen <= job_abort;
+
   always begin
     @(negedge clk);
     rd_rsp_valid = 1'b0;
@@ -194,7 +199,7 @@ module tb_ingest;
         last = rd_req.addr + (rd_req.line ? 63 : 31);
         req_count[s]++;
         if (!go[s]) fail($sformatf("slot %0d read before its go", s));
-        if (job_abort[s]) fail($sformatf("slot %0d read during its abort", s));
+        if (job_abort[s] && abort_seen[s]) fail($sformatf("slot %0d read during its abort", s));
         if (rd_req.addr % (rd_req.line ? 64 : 32) != 0) fail("misaligned read");
         foreach (pending[i])
         if (pending[i].id == rd_req.id && pending[i].slot == rd_req.slot)
