@@ -285,7 +285,9 @@ compare with SATB_PROD to ``idle_o``.
 
 The harness ``fv_ingest`` runs both slots. Each slot loads, goes and aborts
 on its own at any time, an abort stays up once raised, and a load comes only
-while the slot has no read out, as the job unit's drain ensures. The harness
+once the slot's previous job is idle or aborted and has no read out, as the
+job unit's drain ensures. A request may still be offered in the first cycle
+of its slot's abort, as in the single-slot unit. The harness
 answers reads in any order, one beat per cycle, holds them per slot and id,
 and lets filter backpressure, SATB_PROD and the close of each slot change at
 any time. Each proof file has a bounded task (``prove``) and a cover task
@@ -310,7 +312,7 @@ Proof                                 Property
                                       slot's ``idle_o`` is never high before its last one
                                       has left. Up to four roots a slot in either mode.
                                       Depth 21; the cover task finds both slots idle after
-                                      all their roots, four in slot 0, at step 19.
+                                      all their roots, four in slot 0, at step 20.
 ====================================  ======================================================
 
 The order of SATB buffer references and the SATB_CONS rules are left to the

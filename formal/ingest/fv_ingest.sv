@@ -144,12 +144,17 @@ module fv_ingest
     end
   end
 
-  // A load of a slot waits until its reads are back, as a job's drain does.
+  // A load of a slot comes only once its previous job has ended, idle or
+  // aborted, and its reads are back, as the job unit's drain ensures.
   logic [NumSlots-1:0][Ids-1:0] open_q;
+  logic [NumSlots-1:0]          idle;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      if (load_i[s]) assume (open_q[s] == '0);
+      if (load_i[s]) begin
+        assume (open_q[s] == '0);
+        assume (!active_q[s] || abort_q[s] || idle[s]);
+      end
     end
   end
 
@@ -178,7 +183,6 @@ module fv_ingest
   logic                              ref_valid;
   slot_t                             ref_slot;
   ref_t                              ref_value;
-  logic        [NumSlots-1:0]        idle;
   logic                              fault_valid;
   slot_t                             fault_slot;
   addr_t                             fault_addr;

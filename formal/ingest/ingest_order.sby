@@ -4,7 +4,7 @@
 # last one. Up to 4 roots a slot in either mode, loads, goes and aborts of
 # each slot at any time, any response order and any filter backpressure.
 # Bounded proof, depth 21 cycles from reset. The cover task shows both
-# slots idle after all their roots, one with 4, at step 19.
+# slots idle after all their roots, one with 4, at step 20.
 
 [tasks]
 prove
