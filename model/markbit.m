@@ -1,5 +1,5 @@
 -- ============================================================================
--- markbit.m : mark-bit pipeline, cycle by cycle
+-- markbit.m : two-slot mark-bit pipeline, cycle by cycle
 -- ============================================================================
 
 -- ----------------------------------------------------------------------------
@@ -7,28 +7,35 @@
 -- ----------------------------------------------------------------------------
 
 const
+  SLOTS    : 2;
   SETS     : 1;   -- cache sets
-  WAYS     : 2;   -- ways per set
-  LINES    : 3;   -- bitmap lines in the heap (set = line mod SETS)
+  WAYS     : 2;   -- ways per set, WAYS / SLOTS of them per slot while split
+  LPS      : 2;   -- bitmap lines per slot (set = line mod SETS)
   WPL      : 2;   -- RAM words per line
   GPW      : 1;   -- granules per RAM word
   MSHRS    : 2;
-  POOL     : 3;
-  PUSHQ    : 2;   -- push queue in front of the stack
-  MARKS    : 2;   -- mark requests offered by the inputs
-  CLEARS   : 1;   -- clear requests offered by the inputs
+  POOL     : 2;
+  PUSHQ    : 1;   -- push queue in front of the stack
+  MARKS    : 2;   -- mark requests offered to the slot that runs on
+  MARKS_AB : 1;   -- mark requests offered to the slot that may abort
+  AB_SLOT  : 0;   -- the slot that may abort
 
   -- set to 0 to remove a fix; the victim compare alone fails nothing,
   -- because a victim holds stage 2 while stage 1 looks up again
   FIX_VICTIM_CMP : 1;  -- stage 1 compared with the victim of stage 2
   FIX_ALLOC_CMP  : 1;  -- stage 1 compared with the line allocating in stage 2
   FIX_FORWARD    : 1;  -- stage 3 forwarded from the write in stage 4
+  FIX_CLEAR_RULE : 1;  -- a clear checks slot and lock in its own cycle
+  FIX_SPLIT_ADMIT: 1;  -- admission counts the slot's own ways while split
 
-  GPL : WPL * GPW;
-  NG  : LINES * GPL;
-  NLOC: SETS * WAYS;
+  LINES : SLOTS * LPS;
+  HALF  : WAYS / SLOTS;
+  GPL   : WPL * GPW;
+  NG    : LINES * GPL;
+  NLOC  : SETS * WAYS;
 
 type
+  slot_t  : 0 .. SLOTS - 1;
   set_t   : 0 .. SETS - 1;
   way_t   : 0 .. WAYS - 1;
   line_t  : 0 .. LINES - 1;
@@ -61,6 +68,7 @@ type
     mhit   : boolean;     -- stage 2 MSHR match
     midx   : mshr_t;
     resv   : boolean;     -- write-back buffer reserved (flush)
+    fslot  : slot_t;      -- slot of a flush
     data   : word_data_t; -- stages 3 and 4
     write  : boolean;     -- stage 4 writes the RAM
     fresh  : boolean;     -- stage 4 newly set mark
@@ -80,16 +88,17 @@ type
     valid  : boolean;
     mshr   : mshr_t;
     gbit   : gbit_t;
-    is_clr : boolean;
     issued : boolean;
   end;
 
   wb_state_t : enum { WbFree, WbReserved, WbFull };
 
-  flush_state_t : enum { FlIdle, FlWalk, FlDrain, FlDone };
+  job_t : enum { JRun, JFlushWait, JFlush, JDone, JAbort, JEnded };
+
+  walk_t : enum { FlIdle, FlWalk, FlDrain };
 
 var
-  -- tag array
+  -- tag array; a line index names its slot
   tag_valid : array [set_t] of array [way_t] of boolean;
   tag_line  : array [set_t] of array [way_t] of line_t;
   dirty     : array [set_t] of array [way_t] of boolean;
@@ -110,7 +119,7 @@ var
   wb_line  : line_t;
   wb_data  : line_data_t;
 
-  -- memory and its one outstanding write
+  -- memory (each slot's bitmap) and its one outstanding write
   mem      : array [line_t] of line_data_t;
   mw_valid : boolean;
   mw_line  : line_t;
@@ -120,27 +129,34 @@ var
 
   -- input port, held until accepted
   in_valid : boolean;
-  in_clear : boolean;
   in_line  : line_t;
   in_gbit  : gbit_t;
-  marks_left  : 0 .. MARKS;
-  clears_left : 0 .. CLEARS;
+  marks_left : array [slot_t] of 0 .. MARKS;
 
-  flush_state : flush_state_t;
-  flush_ptr   : ptr_t;
+  -- jobs and the flush walker
+  job        : array [slot_t] of job_t;
+  walk       : walk_t;
+  walk_slot  : slot_t;
+  walk_ptr   : ptr_t;
 
   -- ghost state
   ghost       : array [line_t] of array [gbit_t] of boolean;
   ram_has     : array [set_t] of array [way_t] of boolean;
   ram_line    : array [set_t] of array [way_t] of line_t;
-  outstanding : cnt_t;
-  was_cleared : array [line_t] of array [gbit_t] of boolean;
-  remarked    : boolean;
-  evicted_hit : boolean;
+  outstanding : array [slot_t] of cnt_t;
+  met_flush   : boolean;
+  met_abort   : boolean;
+  met_split   : boolean;
+  foreign_hit : boolean;
 
 -- ----------------------------------------------------------------------------
 -- Helpers
 -- ----------------------------------------------------------------------------
+
+function SlotOf(l : line_t) : slot_t;
+begin
+  return l / LPS;
+end;
 
 function SetOf(l : line_t) : set_t;
 begin
@@ -155,6 +171,17 @@ end;
 function BitOf(b : gbit_t) : wbit_t;
 begin
   return b % GPW;
+end;
+
+-- while split, slot s allocates only in its own half of the ways
+function Allowed(w : way_t; s : slot_t; split : boolean) : boolean;
+begin
+  return !split | w / HALF = s;
+end;
+
+function Aborting(s : slot_t) : boolean;
+begin
+  return job[s] = JAbort;
 end;
 
 procedure ClearOp(var o : op_t);
@@ -198,12 +225,12 @@ begin
   return n;
 end;
 
-function UnlockedWays(s : set_t) : cnt_t;
+function UnlockedWays(s : set_t; sl : slot_t; own : boolean) : cnt_t;
 var n : cnt_t;
 begin
   n := 0;
   for w : way_t do
-    if !locked[s][w] then n := n + 1; endif;
+    if !locked[s][w] & (!own | w / HALF = sl) then n := n + 1; endif;
   endfor;
   return n;
 end;
@@ -232,6 +259,37 @@ begin
     if s4.data[BitOf(b)] then return true; endif;
   endif;
   return false;
+end;
+
+-- nothing of slot s is left in the unit
+function SlotEmpty(s : slot_t) : boolean;
+begin
+  for m : mshr_t do
+    if mshr[m].valid & SlotOf(mshr[m].line) = s then return false; endif;
+  endfor;
+  if wb_state != WbFree & SlotOf(wb_line) = s then return false; endif;
+  if s1.valid & s1.kind != OpFlush & SlotOf(s1.line) = s then return false; endif;
+  if s1.valid & s1.kind = OpFlush & s1.fslot = s then return false; endif;
+  if s2.valid & s2.kind = OpFlush & s2.fslot = s then return false; endif;
+  if s2.valid & s2.kind != OpFlush & SlotOf(s2.line) = s then return false; endif;
+  if s3.valid & SlotOf(s3.line) = s then return false; endif;
+  if s4.valid & SlotOf(s4.line) = s then return false; endif;
+  for st : set_t do
+    for w : way_t do
+      if tag_valid[st][w] & SlotOf(tag_line[st][w]) = s then return false; endif;
+    endfor;
+  endfor;
+  return true;
+end;
+
+-- no write-back of slot s between its victim choice and the memory unit
+function WbIdle(s : slot_t) : boolean;
+begin
+  if wb_state != WbFree & SlotOf(wb_line) = s then return false; endif;
+  if s1.valid & s1.kind = OpFlush & s1.fslot = s then return false; endif;
+  if s2.valid & s2.kind = OpFlush & s2.fslot = s then return false; endif;
+  if s2.valid & s2.kind = OpVictim & SlotOf(s2.line) = s then return false; endif;
+  return true;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -263,8 +321,8 @@ end;
 -- One clock cycle
 -- ----------------------------------------------------------------------------
 
-procedure Cycle(req : 0 .. 2 * NG; mem_pick : 0 .. MSHRS; mem_wr_done : boolean;
-                stack_ready : boolean);
+procedure Cycle(req : 0 .. NG; mem_pick : 0 .. MSHRS; mem_wr_done : boolean;
+                stack_ready : boolean; split : boolean);
 var
   o1 : op_t;
   o2 : op_t;
@@ -288,6 +346,8 @@ var
   ev_fill_way   : way_t;
   ev_free       : boolean;
   ev_free_mshr  : mshr_t;
+  -- the abort clear decided on this cycle's flops
+  clr_valid : array [set_t] of array [way_t] of boolean;
   found   : boolean;
   m       : mshr_t;
   p       : pool_t;
@@ -297,9 +357,11 @@ var
   credit  : 0 .. 8;
   ext     : 0 .. 2;
   same    : 0 .. 2;
+  own     : 0 .. 2;
   s1_free : boolean;
   fs      : set_t;
   fw      : way_t;
+  sl      : slot_t;
 begin
   o1 := s1;
   o2 := s2;
@@ -319,6 +381,21 @@ begin
   undefine ev_fill_line;
   undefine ev_fill_way;
   undefine ev_free_mshr;
+  if split then met_split := true; endif;
+
+  -- the abort clear of this cycle, on the flops as they stand
+  for st : set_t do
+    for w : way_t do
+      clr_valid[st][w] := tag_valid[st][w] & Aborting(SlotOf(tag_line[st][w]));
+      if FIX_CLEAR_RULE = 1 & locked[st][w] then
+        clr_valid[st][w] := false;
+      endif;
+    endfor;
+  endfor;
+
+  -- an aborting slot's requests leave stages 1 and 2
+  if IsReq(o1) & Aborting(SlotOf(o1.line)) then ClearOp(o1); endif;
+  if IsReq(o2) & Aborting(SlotOf(o2.line)) then ClearOp(o2); endif;
 
   -- stage 1 lookup on the flops of this cycle
   if IsReq(o1) then
@@ -341,11 +418,13 @@ begin
       if o4.kind = OpFill then
         ram_has[o4.set][o4.way] := true;
         ram_line[o4.set][o4.way] := o4.line;
-      else
+      elsif !Aborting(SlotOf(o4.line)) then
+        assert ram_has[o4.set][o4.way] & ram_line[o4.set][o4.way] = o4.line
+          "a request wrote a way of another line";
         dirty[o4.set][o4.way] := true;
       endif;
     endif;
-    if o4.kind = OpMark & o4.fresh then
+    if o4.kind = OpMark & o4.fresh & !Aborting(SlotOf(o4.line)) then
       assert pushq < PUSHQ "push queue overflow";
       pushq := pushq + 1;
     endif;
@@ -353,14 +432,14 @@ begin
       assert wb_state = WbReserved "victim without a reserved buffer";
       wb_data[o4.beat] := o4.data;
       if o4.beat = WPL - 1 then
-        if dirty[o4.set][o4.way] then
+        if dirty[o4.set][o4.way] & !Aborting(SlotOf(o4.line)) then
           wb_state := WbFull;
-          dirty[o4.set][o4.way] := false;
         else
           wb_state := WbFree;
           undefine wb_line;
           undefine wb_data;
         endif;
+        dirty[o4.set][o4.way] := false;
       endif;
     endif;
   endif;
@@ -375,32 +454,35 @@ begin
     n.fresh := false;
     if n.kind = OpMark | n.kind = OpClear then
       bit := n.data[BitOf(n.gbit)];
-      assert bit = ghost[n.line][n.gbit] "stage 3 read a stale mark bit";
+      sl := SlotOf(n.line);
+      if !Aborting(sl) then
+        assert bit = ghost[n.line][n.gbit] "stage 3 read a stale mark bit";
+      endif;
       if n.kind = OpMark then
         if !bit then
           n.data[BitOf(n.gbit)] := true;
           n.write := true;
           n.fresh := true;
           ghost[n.line][n.gbit] := true;
-          if was_cleared[n.line][n.gbit] then remarked := true; endif;
         endif;
       else
         if bit then
           n.data[BitOf(n.gbit)] := false;
           n.write := true;
           ghost[n.line][n.gbit] := false;
-          was_cleared[n.line][n.gbit] := true;
         endif;
       endif;
-      assert outstanding > 0 "result without a request";
-      outstanding := outstanding - 1;
+      if !Aborting(sl) then
+        assert outstanding[sl] > 0 "result without a request";
+        outstanding[sl] := outstanding[sl] - 1;
+      endif;
     elsif n.kind = OpFill then
       n.write := true;
     endif;
     s4_next := n;
   endif;
 
-  -- ---- stage 2: hit, join, allocate, victim and fill beats
+  -- ---- stage 2: hit, join, allocate, victim, flush and fill beats
   s2_done := true;
   if o2.valid then
     credit := pushq;
@@ -414,13 +496,17 @@ begin
         n := o2;
         n.beat := WordOf(o2.gbit);
         n.data := ram[o2.set][o2.way][n.beat];
+        if SlotOf(o2.line) != SlotOf(tag_line[o2.set][o2.way]) then
+          foreign_hit := true;
+        endif;
+        assert tag_valid[o2.set][o2.way] & tag_line[o2.set][o2.way] = o2.line
+          "a request took another line's way";
         s3_next := n;
         if o2.replay then
           m := pool[o2.pidx].mshr;
           pool[o2.pidx].valid := false;
           undefine pool[o2.pidx].mshr;
           undefine pool[o2.pidx].gbit;
-          undefine pool[o2.pidx].is_clr;
           undefine pool[o2.pidx].issued;
           others := false;
           for i : pool_t do
@@ -439,6 +525,7 @@ begin
     elsif IsReq(o2) & o2.mhit then
       assert !o2.replay "replay missed";
       assert mshr[o2.midx].state != MFilled "join after the fill";
+      assert mshr[o2.midx].line = o2.line "a request joined another line's MSHR";
       found := false;
       for i : pool_t do
         if !found & !pool[i].valid then
@@ -450,15 +537,23 @@ begin
       pool[p].valid := true;
       pool[p].mshr := o2.midx;
       pool[p].gbit := o2.gbit;
-      pool[p].is_clr := (o2.kind = OpClear);
       pool[p].issued := false;
 
     elsif IsReq(o2) then
       assert !o2.replay "replay missed";
-      -- victim: an invalid unlocked way first, else the lowest unlocked way
+      sl := SlotOf(o2.line);
+      -- victim: an invalid unlocked way of the slot's own ways first, then
+      -- the lowest unlocked one of them; a request admitted before the split
+      -- rose may find its own ways locked and takes any unlocked way
       found := false;
       for i : way_t do
-        if !found & !locked[o2.set][i] & !tag_valid[o2.set][i] then
+        if !found & !locked[o2.set][i] & !tag_valid[o2.set][i] & Allowed(i, sl, split) then
+          found := true;
+          vw := i;
+        endif;
+      endfor;
+      for i : way_t do
+        if !found & !locked[o2.set][i] & Allowed(i, sl, split) then
           found := true;
           vw := i;
         endif;
@@ -489,6 +584,10 @@ begin
           endif;
         endfor;
         assert found "pool full at allocation";
+        if job[1 - sl] = JFlush | clr_valid[o2.set][vw] then
+          met_flush := met_flush | job[1 - sl] = JFlush;
+          met_abort := met_abort | clr_valid[o2.set][vw];
+        endif;
         mshr[m].valid := true;
         mshr[m].line := o2.line;
         mshr[m].way := vw;
@@ -500,12 +599,15 @@ begin
         pool[p].valid := true;
         pool[p].mshr := m;
         pool[p].gbit := o2.gbit;
-        pool[p].is_clr := (o2.kind = OpClear);
         pool[p].issued := false;
         locked[o2.set][vw] := true;
         ev_alloc := true;
         ev_alloc_line := o2.line;
         ev_alloc_mshr := m;
+        -- the victim choice wins over a clear of the same way
+        if FIX_CLEAR_RULE = 1 then
+          clr_valid[o2.set][vw] := false;
+        endif;
         if tag_valid[o2.set][vw] then
           -- every victim, clean or dirty, goes down the pipeline
           ClearOp(n);
@@ -525,11 +627,17 @@ begin
           ev_inval_way := vw;
           s2_next := n;
           s2_done := false;
-          if (IsReq(o3) & o3.line = n.line) | (IsReq(o4) & o4.line = n.line) then
-            evicted_hit := true;
-          endif;
         endif;
       endif;
+
+    elsif o2.kind = OpFlush & !o2.resv & !isundefined(o2.line) & FIX_CLEAR_RULE = 1
+          & !(tag_valid[o2.set][o2.way] & !locked[o2.set][o2.way]
+              & SlotOf(tag_line[o2.set][o2.way]) = o2.fslot & dirty[o2.set][o2.way]) then
+      -- the way was taken or cleared since the walker chose it
+      s2_done := true;
+
+    elsif o2.kind = OpFlush & !o2.resv & isundefined(o2.line) then
+      s2_done := true;
 
     elsif o2.kind = OpVictim | o2.kind = OpFlush then
       if !o2.resv & wb_state != WbFree then
@@ -539,9 +647,15 @@ begin
       else
         n := o2;
         if !o2.resv then
+          -- the flush clears the way as it takes it
           wb_state := WbReserved;
           wb_line := o2.line;
           n.resv := true;
+          tag_valid[o2.set][o2.way] := false;
+          undefine tag_line[o2.set][o2.way];
+          if FIX_CLEAR_RULE = 0 then
+            locked[o2.set][o2.way] := false;
+          endif;
         endif;
         n.data := ram[o2.set][o2.way][o2.beat];
         s3_next := n;
@@ -558,6 +672,7 @@ begin
       n.data := mshr[o2.midx].data[o2.beat];
       s3_next := n;
       if o2.beat = 0 then
+        assert locked[o2.set][o2.way] & !tag_valid[o2.set][o2.way] "fill of an unlocked way";
         tag_valid[o2.set][o2.way] := true;
         tag_line[o2.set][o2.way] := o2.line;
         mshr[o2.midx].state := MFilled;
@@ -609,7 +724,11 @@ begin
           error "replay lookup missed";
         endif;
       elsif n.kind = OpFlush then
-        n.line := tag_line[n.set][n.way];
+        if tag_valid[n.set][n.way] then
+          n.line := tag_line[n.set][n.way];
+        else
+          undefine n.line;
+        endif;
       endif;
       s2_next := n;
     else
@@ -642,7 +761,7 @@ begin
           found := true;
           ClearOp(n);
           n.valid := true;
-          if pool[i].is_clr then n.kind := OpClear; else n.kind := OpMark; endif;
+          n.kind := OpMark;
           n.line := mshr[pool[i].mshr].line;
           n.gbit := pool[i].gbit;
           n.replay := true;
@@ -652,10 +771,10 @@ begin
         endif;
       endif;
     endfor;
-    if !found & flush_state = FlWalk & flush_ptr < NLOC then
-      fs := flush_ptr / WAYS;
-      fw := flush_ptr % WAYS;
-      if tag_valid[fs][fw] & dirty[fs][fw] then
+    if !found & walk = FlWalk & walk_ptr < NLOC then
+      fs := walk_ptr / WAYS;
+      fw := walk_ptr % WAYS;
+      if tag_valid[fs][fw] & dirty[fs][fw] & SlotOf(tag_line[fs][fw]) = walk_slot then
         found := true;
         ClearOp(n);
         n.valid := true;
@@ -664,31 +783,41 @@ begin
         n.way := fw;
         n.beat := 0;
         n.resv := false;
+        n.fslot := walk_slot;
         s1_next := n;
       endif;
-      flush_ptr := flush_ptr + 1;
+      walk_ptr := walk_ptr + 1;
     endif;
-    if !found & in_valid & flush_state = FlIdle then
+    if !found & in_valid & !Aborting(SlotOf(in_line)) then
       -- reserve for every request ahead that may still allocate
+      sl := SlotOf(in_line);
       ext := 0;
       if IsExt(o1) then ext := ext + 1; endif;
       if IsExt(o2) then ext := ext + 1; endif;
       same := 0;
-      if IsExt(o1) & SetOf(o1.line) = SetOf(in_line) then same := same + 1; endif;
-      if IsExt(o2) & SetOf(o2.line) = SetOf(in_line) then same := same + 1; endif;
-      if FreeMshrs() >= 1 + ext & FreePool() >= 1 + ext & UnlockedWays(SetOf(in_line)) >= 1 + same then
+      own := 0;
+      if IsExt(o1) & SetOf(o1.line) = SetOf(in_line) then
+        same := same + 1;
+        if SlotOf(o1.line) = sl then own := own + 1; endif;
+      endif;
+      if IsExt(o2) & SetOf(o2.line) = SetOf(in_line) then
+        same := same + 1;
+        if SlotOf(o2.line) = sl then own := own + 1; endif;
+      endif;
+      if FreeMshrs() >= 1 + ext & FreePool() >= 1 + ext
+         & UnlockedWays(SetOf(in_line), sl, false) >= 1 + same
+         & (FIX_SPLIT_ADMIT = 0 | !split | UnlockedWays(SetOf(in_line), sl, true) >= 1 + own) then
         found := true;
         ClearOp(n);
         n.valid := true;
-        if in_clear then n.kind := OpClear; else n.kind := OpMark; endif;
+        n.kind := OpMark;
         n.line := in_line;
         n.gbit := in_gbit;
         n.replay := false;
         in_valid := false;
-        undefine in_clear;
         undefine in_line;
         undefine in_gbit;
-        outstanding := outstanding + 1;
+        outstanding[sl] := outstanding[sl] + 1;
         s1_next := n;
       endif;
     endif;
@@ -698,6 +827,53 @@ begin
   s2 := s2_next;
   s3 := s3_next;
   s4 := s4_next;
+
+  -- ---- abort clear: lines, input, pool, MSHRs and the write-back buffer
+  for st : set_t do
+    for w : way_t do
+      if clr_valid[st][w] then
+        tag_valid[st][w] := false;
+        undefine tag_line[st][w];
+        dirty[st][w] := false;
+        if FIX_CLEAR_RULE = 0 then
+          locked[st][w] := false;
+        endif;
+      endif;
+    endfor;
+  endfor;
+  if in_valid then
+    if Aborting(SlotOf(in_line)) then
+      in_valid := false;
+      undefine in_line;
+      undefine in_gbit;
+    endif;
+  endif;
+  for i : pool_t do
+    if pool[i].valid then
+      if Aborting(SlotOf(mshr[pool[i].mshr].line)) then
+        undefine pool[i];
+        pool[i].valid := false;
+      endif;
+    endif;
+  endfor;
+  for i : mshr_t do
+    if mshr[i].valid then
+      if Aborting(SlotOf(mshr[i].line))
+         & (mshr[i].state = MWaitWb | mshr[i].state = MReady
+            | mshr[i].state = MData | mshr[i].state = MFilled) then
+        locked[SetOf(mshr[i].line)][mshr[i].way] := false;
+        undefine mshr[i];
+        mshr[i].valid := false;
+      endif;
+    endif;
+  endfor;
+  if wb_state = WbFull then
+    if Aborting(SlotOf(wb_line)) then
+      wb_state := WbFree;
+      undefine wb_line;
+      undefine wb_data;
+    endif;
+  endif;
 
   -- ---- memory: write hand-over, write completion, read issue and return
   if mem_wr_done & mw_valid then
@@ -718,8 +894,15 @@ begin
     if mshr[mem_pick].valid & mshr[mem_pick].state = MReq then
       -- a read waits while a write to its line is outstanding
       if !(mw_valid & mw_line = mshr[mem_pick].line) then
-        mshr[mem_pick].data := mem[mshr[mem_pick].line];
-        mshr[mem_pick].state := MData;
+        if Aborting(SlotOf(mshr[mem_pick].line)) then
+          -- a read of an aborting slot is dropped and frees its MSHR
+          locked[SetOf(mshr[mem_pick].line)][mshr[mem_pick].way] := false;
+          undefine mshr[mem_pick];
+          mshr[mem_pick].valid := false;
+        else
+          mshr[mem_pick].data := mem[mshr[mem_pick].line];
+          mshr[mem_pick].state := MData;
+        endif;
       endif;
     endif;
   endif;
@@ -736,30 +919,50 @@ begin
     pushq := pushq - 1;
   endif;
 
-  -- ---- flush control
-  if flush_state = FlIdle & marks_left = 0 & clears_left = 0 & !in_valid & outstanding = 0 then
-    flush_state := FlWalk;
-    flush_ptr := 0;
-  elsif flush_state = FlWalk & flush_ptr = NLOC then
-    flush_state := FlDrain;
-  elsif flush_state = FlDrain & !s1.valid & !s2.valid & !s3.valid & !s4.valid & wb_state = WbFree then
-    flush_state := FlDone;
+  -- ---- jobs: DONE once every request has its result, then the walk
+  for s : slot_t do
+    if job[s] = JRun & marks_left[s] = 0 & outstanding[s] = 0 then
+      if !(in_valid & SlotOf(in_line) = s) then
+        job[s] := JFlushWait;
+      endif;
+    endif;
+    if job[s] = JAbort & SlotEmpty(s) then
+      job[s] := JEnded;
+    endif;
+  endfor;
+  if walk != FlIdle & job[walk_slot] != JFlush then
+    -- an abort stops the walk of its slot
+    walk := FlIdle;
+    walk_ptr := 0;
+    undefine walk_slot;
+  elsif walk = FlWalk & walk_ptr = NLOC then
+    walk := FlDrain;
+  elsif walk = FlDrain & WbIdle(walk_slot) then
+    job[walk_slot] := JDone;
+    walk := FlIdle;
+    walk_ptr := 0;
+    undefine walk_slot;
+  elsif walk = FlIdle then
+    found := false;
+    for s : slot_t do
+      if !found & job[s] = JFlushWait then
+        found := true;
+        job[s] := JFlush;
+        walk := FlWalk;
+        walk_slot := s;
+        walk_ptr := 0;
+      endif;
+    endfor;
   endif;
 
   -- ---- next input request
   if !in_valid & req > 0 then
-    if req <= NG & marks_left > 0 then
+    sl := SlotOf((req - 1) / GPL);
+    if marks_left[sl] > 0 & job[sl] = JRun then
       in_valid := true;
-      in_clear := false;
       in_line := (req - 1) / GPL;
       in_gbit := (req - 1) % GPL;
-      marks_left := marks_left - 1;
-    elsif req > NG & clears_left > 0 then
-      in_valid := true;
-      in_clear := true;
-      in_line := (req - NG - 1) / GPL;
-      in_gbit := (req - NG - 1) % GPL;
-      clears_left := clears_left - 1;
+      marks_left[sl] := marks_left[sl] - 1;
     endif;
   endif;
 end;
@@ -808,7 +1011,6 @@ begin
     endfor;
     for g : gbit_t do
       ghost[l][g] := false;
-      was_cleared[l][g] := false;
     endfor;
   endfor;
   mw_valid := false;
@@ -816,16 +1018,25 @@ begin
   undefine mw_data;
   pushq := 0;
   in_valid := false;
-  undefine in_clear;
   undefine in_line;
   undefine in_gbit;
-  marks_left := MARKS;
-  clears_left := CLEARS;
-  flush_state := FlIdle;
-  flush_ptr := 0;
-  outstanding := 0;
-  remarked := false;
-  evicted_hit := false;
+  for s : slot_t do
+    if s = AB_SLOT then marks_left[s] := MARKS_AB; else marks_left[s] := MARKS; endif;
+    job[s] := JRun;
+    outstanding[s] := 0;
+  endfor;
+  walk := FlIdle;
+  undefine walk_slot;
+  walk_ptr := 0;
+  met_flush := false;
+  met_abort := false;
+  met_split := false;
+  foreign_hit := false;
+end;
+
+function Ended(s : slot_t) : boolean;
+begin
+  return job[s] = JDone | job[s] = JEnded;
 end;
 
 startstate "reset"
@@ -833,24 +1044,34 @@ begin
   Reset();
 end;
 
-ruleset req : 0 .. 2 * NG; mem_pick : 0 .. MSHRS; mem_wr_done : boolean;
-        stack_ready : boolean do
-  -- choices that change nothing are left out to keep the rule count down
+ruleset req : 0 .. NG; mem_pick : 0 .. MSHRS; mem_wr_done : boolean;
+        stack_ready : boolean; split : boolean do
+  -- choices that change nothing are left out to keep the rule count down,
+  -- and the stack takes every push at once
   rule "cycle"
-    (flush_state != FlDone | mw_valid)
-    & (req = 0 | (!in_valid & ((req <= NG & marks_left > 0) | (req > NG & clears_left > 0))))
+    (!(Ended(0) & Ended(1)) | mw_valid)
+    & (req = 0 | (!in_valid & marks_left[SlotOf((req - 1) / GPL)] > 0
+                  & job[SlotOf((req - 1) / GPL)] = JRun))
     & (mem_pick = MSHRS | (mshr[mem_pick].valid & mshr[mem_pick].state = MReq))
     & (!mem_wr_done | mw_valid)
-    & (!stack_ready | pushq > 0)
+    & (stack_ready = (pushq > 0))
   ==>
   begin
-    Cycle(req, mem_pick, mem_wr_done, stack_ready);
+    Cycle(req, mem_pick, mem_wr_done, stack_ready, split);
   end;
 endruleset;
 
--- a finished job starts over, so a state with no way forward is a deadlock
-rule "next job"
-  flush_state = FlDone & !mw_valid
+-- the abort of one slot, held until that slot has nothing left in the unit
+rule "abort"
+  job[AB_SLOT] = JRun | job[AB_SLOT] = JFlushWait | job[AB_SLOT] = JFlush
+==>
+begin
+  job[AB_SLOT] := JAbort;
+end;
+
+-- both jobs over and memory quiet: start over, so a stuck state is a deadlock
+rule "next jobs"
+  Ended(0) & Ended(1) & !mw_valid
 ==>
 begin
   Reset();
@@ -860,23 +1081,42 @@ end;
 -- Properties
 -- ----------------------------------------------------------------------------
 
-invariant "no set bit lost"
+invariant "no set bit lost in a slot that is not aborting"
   forall l : line_t do
     forall b : gbit_t do
-      ghost[l][b] -> Held(l, b)
+      (ghost[l][b] & !Aborting(SlotOf(l)) & job[SlotOf(l)] != JEnded) -> Held(l, b)
     endforall
   endforall;
 
-invariant "memory holds every mark after the flush"
-  (flush_state = FlDone & !mw_valid) ->
-    forall l : line_t do
-      forall b : gbit_t do
-        mem[l][WordOf(b)][BitOf(b)] = ghost[l][b]
+invariant "memory holds every mark of a finished slot"
+  forall s : slot_t do
+    (job[s] = JDone & !(mw_valid & SlotOf(mw_line) = s)) ->
+      forall l : line_t do
+        forall b : gbit_t do
+          SlotOf(l) = s -> mem[l][WordOf(b)][BitOf(b)] = ghost[l][b]
+        endforall
       endforall
-    endforall;
+  endforall;
 
-invariant "every request answered at the end"
-  flush_state = FlDone -> (outstanding = 0 & pushq <= PUSHQ);
+invariant "every request answered at DONE"
+  forall s : slot_t do
+    job[s] = JDone -> outstanding[s] = 0
+  endforall;
+
+invariant "a finished slot keeps no dirty line"
+  forall s : slot_t do
+    job[s] = JDone ->
+      forall st : set_t do
+        forall w : way_t do
+          !(tag_valid[st][w] & dirty[st][w] & SlotOf(tag_line[st][w]) = s)
+        endforall
+      endforall
+  endforall;
+
+invariant "an MSHR holds a locked way"
+  forall m : mshr_t do
+    mshr[m].valid -> locked[SetOf(mshr[m].line)][mshr[m].way]
+  endforall;
 
 invariant "an invalid line is never dirty outside its eviction"
   forall s : set_t do
@@ -887,11 +1127,20 @@ invariant "an invalid line is never dirty outside its eviction"
     endforall
   endforall;
 
-cover "a cleared granule is newly set again"
-  remarked;
+cover "a flush meets an allocation of the other slot"
+  met_flush;
 
-cover "a dirty line is written back"
-  mw_valid;
+cover "an abort clear meets a victim choice of the other slot"
+  met_abort;
 
-cover "a line is evicted with a hit to it in flight"
-  evicted_hit;
+cover "a dirty line of one slot is written back"
+  mw_valid & SlotOf(mw_line) = 0;
+
+cover "a dirty line of the other slot is written back"
+  mw_valid & SlotOf(mw_line) = 1;
+
+cover "an aborting slot is emptied"
+  job[AB_SLOT] = JEnded;
+
+cover "a flush finishes while the other slot runs"
+  (job[0] = JDone & job[1] = JRun) | (job[1] = JDone & job[0] = JRun);
