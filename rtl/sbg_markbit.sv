@@ -11,38 +11,44 @@ module sbg_markbit
     parameter type      rd_rsp_t = mem_rd_rsp_t,
     parameter type      wr_req_t = mem_wr_req_t
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */  // only the bitmap base is used
-    input  job_ctx_t     ctx_i,
+    input  job_ctx_t     [NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         job_load_i,
-    input  logic         job_abort_i,
-    input  logic         flush_i,
-    output logic         flush_done_o,
-    input  logic         ring_valid_i,
-    input  granule_t     ring_granule_i,
-    output logic         ring_ready_o,
-    input  logic         local_valid_i,
-    input  granule_t     local_granule_i,
-    output logic         local_ready_o,
-    input  logic         clear_valid_i,
-    input  granule_t     clear_granule_i,
-    output logic         clear_ready_o,
-    output logic         push_valid_o,
-    output stack_entry_t push_entry_o,
-    input  logic         push_ready_i,
-    output logic         rd_req_valid_o,
-    output rd_req_t      rd_req_o,
-    input  logic         rd_req_ready_i,
-    input  logic         rd_rsp_valid_i,
-    input  rd_rsp_t      rd_rsp_i,
-    output logic         rd_room_o,
-    output logic         wr_req_valid_o,
-    output wr_req_t      wr_req_o,
-    input  logic         wr_req_ready_i,
-    output work_delta_t  work_dec_o,
-    output logic         obs_mark_o
+    input  logic         [NumSlots-1:0] job_load_i,
+    input  logic         [NumSlots-1:0] job_abort_i,
+    input  logic         [NumSlots-1:0] flush_i,
+    output logic         [NumSlots-1:0] flush_done_o,
+    input  logic                        split_i,
+    input  logic                        ring_valid_i,
+    input  slot_t                       ring_slot_i,
+    input  granule_t                    ring_granule_i,
+    output logic                        ring_ready_o,
+    input  logic                        local_valid_i,
+    input  slot_t                       local_slot_i,
+    input  granule_t                    local_granule_i,
+    output logic                        local_ready_o,
+    input  logic                        clear_valid_i,
+    input  slot_t                       clear_slot_i,
+    input  granule_t                    clear_granule_i,
+    output logic                        clear_ready_o,
+    output logic                        push_valid_o,
+    output stack_entry_t                push_entry_o,
+    input  logic                        push_ready_i,
+    output logic                        rd_req_valid_o,
+    output rd_req_t                     rd_req_o,
+    input  logic                        rd_req_ready_i,
+    input  logic                        rd_rsp_valid_i,
+    input  rd_rsp_t                     rd_rsp_i,
+    output logic                        rd_room_o,
+    output addr_t                       rd_fault_addr_o,
+    output logic                        wr_req_valid_o,
+    output wr_req_t                     wr_req_o,
+    input  logic                        wr_req_ready_i,
+    output logic         [NumSlots-1:0] wb_idle_o,
+    output work_delta_t  [NumSlots-1:0] work_dec_o,
+    output logic         [NumSlots-1:0] obs_mark_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -59,7 +65,9 @@ module sbg_markbit
   localparam int unsigned PoolWidth = $clog2(Cfg.PoolEntries);
   localparam int unsigned LineBitWidth = 9;
   localparam int unsigned WordBitWidth = 8;
-  localparam int unsigned LineWidth = GranuleWidth - LineBitWidth;
+  localparam int unsigned IndexWidth = GranuleWidth - LineBitWidth;
+  localparam int unsigned LineWidth = IndexWidth + 1;
+  localparam int unsigned HalfWays = Ways / NumSlots;
   localparam int unsigned LineTagWidth = LineWidth - SetWidth;
   localparam int unsigned OwnerLsb = 7;
   localparam int unsigned OwnerWidth = 2;
@@ -69,6 +77,7 @@ module sbg_markbit
   localparam int unsigned RamAddrWidth = SetWidth + WayWidth + 1;
   localparam int unsigned InFlightWidth = 2;
 
+  // a line is its slot above its index in that slot's bitmap
   typedef logic [LineWidth-1:0] line_t;
   typedef logic [StoredTagWidth-1:0] stored_tag_t;
   typedef logic [OwnerWidth-1:0] owner_t;
@@ -122,8 +131,12 @@ module sbg_markbit
     };
   endfunction
 
-  function automatic line_t line_of(granule_t granule);
-    return granule[GranuleWidth-1:LineBitWidth];
+  function automatic line_t line_of(slot_t slot, granule_t granule);
+    return {slot, granule[GranuleWidth-1:LineBitWidth]};
+  endfunction
+
+  function automatic slot_t slot_of(line_t line);
+    return line[LineWidth-1];
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -150,8 +163,18 @@ module sbg_markbit
     return count;
   endfunction
 
-  logic clear;
-  assign clear = job_load_i || job_abort_i;
+  // a load or an abort clears that slot's lines, requests and write-backs
+  logic [NumSlots-1:0] kill;
+  assign kill = job_load_i | job_abort_i;
+
+  // ways a slot may allocate in
+  function automatic way_vec_t own_ways(logic split, slot_t slot);
+    way_vec_t vec;
+    for (int w = 0; w < Ways; w++) begin
+      vec[w] = !split || ((w / HalfWays) == int'(slot));
+    end
+    return vec;
+  endfunction
 
   // ==========================================================================
   // Declarations
@@ -166,6 +189,8 @@ module sbg_markbit
   owner_t                        owner_q;
   way_vec_t                      s2_valid;
   way_vec_t                      s2_locked;
+  way_vec_t                      s2_dirty;
+  way_vec_t                      s2_slot_vec;
   way_vec_t                      admit_unlocked;
   way_t                          victim_ptr_q;
 
@@ -180,12 +205,13 @@ module sbg_markbit
   mshr_id_t                      s2_mshr_q;
   logic                          s2_beat_q;
   logic                          s2_resv_q;
-  logic                          s34_busy;
+  logic        [   NumSlots-1:0] s34_busy;
   logic                          ram_busy;
   logic                          credit_ok;
   ram_addr_t                     s4_addr;
   word_t                         s4_data;
   granule_t                      s4_granule;
+  slot_t                         s4_slot;
   logic                          s4_dirty;
   logic                          s4_fresh;
   logic                          s4_unmark;
@@ -204,7 +230,7 @@ module sbg_markbit
   way_t                          mshr_way       [Mshrs];
   logic        [    MshrWidth:0] mshr_free;
   logic        [    PoolWidth:0] pool_free;
-  logic                          miss_empty;
+  logic        [   NumSlots-1:0] mshr_busy;
   logic                          replay_valid;
   pool_id_t                      replay_pool;
   line_t                         replay_line;
@@ -225,9 +251,10 @@ module sbg_markbit
   logic                          wb_line_load;
   logic                          wb_beat;
   logic                          wb_beat_dirty;
+  slot_t                         wb_slot;
 
   // ---- flush walk
-  logic                          flush_active;
+  slot_t                         flush_slot;
 
   // ---- RAM port
   logic                          s2_read;
@@ -239,57 +266,69 @@ module sbg_markbit
 
   // Each source passes a one-entry register whose ready is a flop, so no
   // stall of the lookup pipeline reaches the filter, the ring or the scanner.
-  logic                          ring_valid;
-  granule_t                      ring_granule;
-  logic                          local_valid;
-  granule_t                      local_granule;
-  logic                          clear_valid;
-  granule_t                      clear_granule;
-  logic                          ring_take;
-  logic                          local_take;
-  logic                          clear_take;
+  typedef struct packed {
+    slot_t    slot;
+    granule_t granule;
+  } in_item_t;
+
+  in_item_t ring_item;
+  in_item_t local_item;
+  in_item_t clear_item;
+  logic     ring_valid;
+  logic     local_valid;
+  logic     clear_valid;
+  granule_t ring_granule;
+  granule_t local_granule;
+  granule_t clear_granule;
+  logic     ring_take;
+  logic     local_take;
+  logic     clear_take;
 
   sbg_bypass #(
-      .T(granule_t)
+      .T(in_item_t)
   ) u_ring_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear),
+      .clear_i    (1'b0),
       .in_valid_i (ring_valid_i),
-      .in_data_i  (ring_granule_i),
+      .in_data_i  ({ring_slot_i, ring_granule_i}),
       .in_ready_o (ring_ready_o),
       .out_valid_o(ring_valid),
-      .out_data_o (ring_granule),
+      .out_data_o (ring_item),
       .out_ready_i(ring_take)
   );
 
   sbg_bypass #(
-      .T(granule_t)
+      .T(in_item_t)
   ) u_local_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear),
+      .clear_i    (1'b0),
       .in_valid_i (local_valid_i),
-      .in_data_i  (local_granule_i),
+      .in_data_i  ({local_slot_i, local_granule_i}),
       .in_ready_o (local_ready_o),
       .out_valid_o(local_valid),
-      .out_data_o (local_granule),
+      .out_data_o (local_item),
       .out_ready_i(local_take)
   );
 
   sbg_bypass #(
-      .T(granule_t)
+      .T(in_item_t)
   ) u_clear_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear),
+      .clear_i    (1'b0),
       .in_valid_i (clear_valid_i),
-      .in_data_i  (clear_granule_i),
+      .in_data_i  ({clear_slot_i, clear_granule_i}),
       .in_ready_o (clear_ready_o),
       .out_valid_o(clear_valid),
-      .out_data_o (clear_granule),
+      .out_data_o (clear_item),
       .out_ready_i(clear_take)
   );
+
+  assign ring_granule  = ring_item.granule;
+  assign local_granule = local_item.granule;
+  assign clear_granule = clear_item.granule;
 
   // ==========================================================================
   // Stage 0: source selection and admission
@@ -297,7 +336,10 @@ module sbg_markbit
 
   logic       s1_free;
   logic       s1_advance;
-  logic       pipe_empty;
+  logic       s1_kill;
+  logic       s1_live;
+  logic       s2_kill;
+  logic       s2_gone;
   logic       flush_walk;
   set_t       flush_set;
   way_t       flush_way;
@@ -310,8 +352,7 @@ module sbg_markbit
   logic       admit_fits;
   logic       internal_busy;
 
-  assign s1_free = !s1_valid_q || s1_advance;
-  assign pipe_empty = !s1_valid_q && !s2_valid_q && !s34_busy;
+  assign s1_free = !s1_valid_q || s1_advance || s1_kill;
 
 
   assign fill_take = s1_free && fill_valid;
@@ -319,7 +360,7 @@ module sbg_markbit
   assign flush_take = s1_free && !fill_valid && !replay_valid && flush_walk && flush_dirty;
   assign flush_step = flush_walk && (flush_take || !flush_dirty);
 
-  assign internal_busy = fill_valid || replay_valid || flush_active;
+  assign internal_busy = fill_valid || replay_valid || flush_take;
 
   // Requests ahead in stages 1 and 2 may still allocate, so each one keeps
   // an MSHR, a pool entry and, in its own set, a way in reserve.
@@ -329,12 +370,20 @@ module sbg_markbit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic set_fits(granule_t granule, way_vec_t unlocked, logic s1_ext,
-                                    set_t s1_ext_set, logic s2_ext, set_t s2_ext_set);
+  // While split, the slot's own ways must also cover its own requests ahead.
+  function automatic logic set_fits(line_t line, way_vec_t unlocked, logic split, logic s1_ext,
+                                    line_t s1_line, logic s2_ext, line_t s2_line);
     in_flight_t count;
-    count = in_flight_t'(s1_ext && (s1_ext_set == set_of(line_of(granule)))) +
-        in_flight_t'(s2_ext && (s2_ext_set == set_of(line_of(granule))));
-    return way_count(unlocked) > (WayWidth + 1)'(count);
+    in_flight_t own;
+    logic       s1_same;
+    logic       s2_same;
+    s1_same = s1_ext && (set_of(s1_line) == set_of(line));
+    s2_same = s2_ext && (set_of(s2_line) == set_of(line));
+    count = in_flight_t'(s1_same) + in_flight_t'(s2_same);
+    own = in_flight_t'(s1_same && (slot_of(s1_line) == slot_of(line))) +
+        in_flight_t'(s2_same && (slot_of(s2_line) == slot_of(line)));
+    return (way_count(unlocked) > (WayWidth + 1)'(count)) &&
+        (!split || (way_count(unlocked & own_ways(1'b1, slot_of(line))) > (WayWidth + 1)'(own)));
   endfunction
 
   logic s1_ext;
@@ -343,27 +392,51 @@ module sbg_markbit
   assign s1_ext = ext_in(s1_valid_q, s1_op_q);
   assign s2_ext = ext_in(s2_valid_q, s2_op_q);
   assign ext_ahead = in_flight_t'(s1_ext) + in_flight_t'(s2_ext);
-  assign ext_room = s1_free && !internal_busy && !clear &&
+  assign ext_room = s1_free && !internal_busy &&
       (mshr_free > (MshrWidth + 1)'(ext_ahead)) && (pool_free > (PoolWidth + 1)'(ext_ahead));
+
+  // An item of a loading or aborting slot is taken and dropped.
+  logic  ring_ok;
+  logic  local_ok;
+  logic  clear_ok;
+  logic  ring_admit;
+  logic  local_admit;
+  logic  clear_admit;
+  logic  admit;
+  slot_t admit_slot;
+  line_t admit_line;
+
+  assign ring_ok  = ring_valid && !kill[ring_item.slot];
+  assign local_ok = local_valid && !kill[local_item.slot];
+  assign clear_ok = clear_valid && !kill[clear_item.slot];
 
   // ring first, then the filter, then the scanner's clears
   always_comb begin
-    if (ring_valid) begin
+    if (ring_ok) begin
       admit_granule = ring_granule;
-    end else if (local_valid) begin
+      admit_slot    = ring_item.slot;
+    end else if (local_ok) begin
       admit_granule = local_granule;
+      admit_slot    = local_item.slot;
     end else begin
       admit_granule = clear_granule;
+      admit_slot    = clear_item.slot;
     end
   end
 
+  assign admit_line = line_of(admit_slot, admit_granule);
   assign admit_fits = set_fits(
-      admit_granule, admit_unlocked, s1_ext, set_of(s1_op_q.line), s2_ext, set_of(s2_op_q.line)
+      admit_line, admit_unlocked, split_i, s1_ext, s1_op_q.line, s2_ext, s2_op_q.line
   );
 
-  assign ring_take = ext_room && ring_valid && admit_fits;
-  assign local_take = ext_room && !ring_valid && local_valid && admit_fits;
-  assign clear_take = ext_room && !ring_valid && !local_valid && clear_valid && admit_fits;
+  assign ring_admit = ext_room && ring_ok && admit_fits;
+  assign local_admit = ext_room && !ring_ok && local_ok && admit_fits;
+  assign clear_admit = ext_room && !ring_ok && !local_ok && clear_ok && admit_fits;
+  assign admit = ring_admit || local_admit || clear_admit;
+
+  assign ring_take = ring_admit || (ring_valid && kill[ring_item.slot]);
+  assign local_take = local_admit || (local_valid && kill[local_item.slot]);
+  assign clear_take = clear_admit || (clear_valid && kill[clear_item.slot]);
 
   op_t s0_op;
 
@@ -380,39 +453,35 @@ module sbg_markbit
       s0_op.pool      = replay_pool;
       s0_op.line      = replay_line;
       s0_op.bit_index = replay_bit;
-    end else if (flush_walk) begin
+    end else if (flush_take) begin
       s0_op.kind = OpFlush;
-      s0_op.line = line_t'(flush_set);
+      s0_op.line = {flush_slot, (LineWidth - 1)'(flush_set)};
       s0_op.way  = flush_way;
-    end else if (ring_valid) begin
-      s0_op.kind      = OpMark;
-      s0_op.line      = line_of(ring_granule);
-      s0_op.bit_index = ring_granule[LineBitWidth-1:0];
-    end else if (local_valid) begin
-      s0_op.kind      = OpMark;
-      s0_op.line      = line_of(local_granule);
-      s0_op.bit_index = local_granule[LineBitWidth-1:0];
     end else begin
-      s0_op.kind      = OpClear;
-      s0_op.line      = line_of(clear_granule);
-      s0_op.bit_index = clear_granule[LineBitWidth-1:0];
+      s0_op.kind      = (ring_ok || local_ok) ? OpMark : OpClear;
+      s0_op.line      = admit_line;
+      s0_op.bit_index = admit_granule[LineBitWidth-1:0];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-    end else if (clear) begin
-      s1_valid_q <= 1'b0;
     end else if (s1_free) begin
-      s1_valid_q <= fill_take || replay_take || flush_take || ring_take || local_take || clear_take;
+      s1_valid_q <= fill_take || replay_take || flush_take || admit;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_free) s1_op_q <= s0_op;
-    if (ring_take || local_take || clear_take) owner_q <= owner_of(s0_op.line);
+    if (admit) owner_q <= owner_of(s0_op.line);
   end
+
+  // A new request of a loading or aborting slot leaves stage 1 or 2. A
+  // replay goes on to stage 2 and retires there, freeing its pool entry.
+  assign s1_kill = s1_valid_q && is_request(s1_op_q.kind) && !s1_op_q.replay &&
+      kill[slot_of(s1_op_q.line)];
+  assign s1_live = s1_valid_q && !s1_kill;
 
   // ==========================================================================
   // Stage 1: tag and MSHR compare
@@ -476,18 +545,32 @@ module sbg_markbit
   logic     s2_next_beat;
   way_t     s2_ram_way;
   logic     s2_ram_word;
+  slot_t    s2_slot;
+  way_vec_t s2_own;
+  way_vec_t s2_choice;
+  logic     s2_dead_replay;
+  logic     flush_ok;
+  logic     flush_clear;
+  slot_t    victim_slot;
 
   assign s2_set = set_of(s2_op_q.line);
   assign s2_request = is_request(s2_op_q.kind);
   assign s2_is_mark = s2_op_q.kind == OpMark;
+  assign s2_slot = slot_of(s2_op_q.line);
+  assign s2_kill = s2_valid_q && s2_request && !s2_op_q.replay && kill[s2_slot];
+  assign s2_dead_replay = s2_request && s2_op_q.replay && kill[s2_slot];
 
-  // ---- victim choice: an empty way first, else round robin
+  // ---- victim choice: the slot's own ways while split, an empty way
+  // first, else round robin. A request admitted before the split rose may
+  // find its own ways locked, and then takes any unlocked way.
   always_comb begin
     s2_unlocked = ~s2_locked;
-    s2_empty = s2_unlocked & ~s2_valid;
+    s2_own = s2_unlocked & own_ways(split_i, s2_slot);
+    s2_choice = (s2_own != '0) ? s2_own : s2_unlocked;
+    s2_empty = s2_choice & ~s2_valid;
     s2_rotated = '0;
     for (int w = 0; w < Ways; w++) begin
-      s2_rotated[w] = s2_unlocked[way_t'(way_t'(w)+victim_ptr_q)];
+      s2_rotated[w] = s2_choice[way_t'(way_t'(w)+victim_ptr_q)];
     end
     if (s2_empty != '0) begin
       victim_way = way_index(s2_empty);
@@ -497,6 +580,12 @@ module sbg_markbit
   end
 
   assign victim_valid = s2_valid[victim_way];
+  assign victim_slot = s2_slot_vec[victim_way];
+
+  // A flush takes its way only if the way still holds a dirty line of the
+  // flushing slot and is unlocked, checked in the cycle it takes it.
+  assign flush_ok = s2_valid[s2_op_q.way] && !s2_locked[s2_op_q.way] &&
+      s2_dirty[s2_op_q.way] && (s2_slot_vec[s2_op_q.way] == flush_slot);
 
   always_comb begin
     s2_stall     = 1'b0;
@@ -509,8 +598,12 @@ module sbg_markbit
     join_wait    = 1'b0;
     retire       = 1'b0;
     wb_reserve   = 1'b0;
-    if (s2_valid_q) begin
-      if (s2_request && s2_hit_q) begin
+    flush_clear  = 1'b0;
+    if (s2_valid_q && !s2_kill) begin
+      if (s2_dead_replay) begin
+        retire   = 1'b1;
+        s2_leave = 1'b1;
+      end else if (s2_request && s2_hit_q) begin
         s2_stall = ram_busy || (s2_is_mark && !credit_ok);
         s2_read  = !s2_stall;
         s2_leave = !s2_stall;
@@ -528,17 +621,21 @@ module sbg_markbit
         ev_fill      = !s2_beat_q;
         s2_next_beat = !s2_beat_q;
         s2_leave     = s2_beat_q;
+      end else if ((s2_op_q.kind == OpFlush) && !s2_resv_q && !flush_ok) begin
+        s2_leave = 1'b1;
       end else begin
         s2_stall     = ram_busy || (!s2_resv_q && wb_busy);
         s2_read      = !s2_stall;
         wb_reserve   = !s2_stall && !s2_resv_q;
+        flush_clear  = !s2_stall && !s2_resv_q;
         s2_next_beat = !s2_stall && !s2_beat_q;
         s2_leave     = !s2_stall && s2_beat_q;
       end
     end
   end
 
-  assign s1_advance = s1_valid_q && (!s2_valid_q || s2_leave);
+  assign s2_gone = s2_leave || s2_kill;
+  assign s1_advance = s1_live && (!s2_valid_q || s2_gone);
   assign alloc = ev_alloc;
   assign filled = ev_fill;
 
@@ -567,11 +664,9 @@ module sbg_markbit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-    end else if (clear) begin
-      s2_valid_q <= 1'b0;
     end else if (s1_advance) begin
       s2_valid_q <= 1'b1;
-    end else if (s2_leave) begin
+    end else if (s2_gone) begin
       s2_valid_q <= 1'b0;
     end
   end
@@ -621,8 +716,6 @@ module sbg_markbit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_ptr_q <= '0;
-    end else if (clear) begin
-      victim_ptr_q <= '0;
     end else if (ev_alloc) begin
       victim_ptr_q <= victim_ptr_q + 1'b1;
     end
@@ -635,7 +728,7 @@ module sbg_markbit
   ) u_tags (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .clear_i         (clear),
+      .kill_i          (kill),
       .lookup_set_i    (tag_read_set),
       .lookup_tag_i    (tag_of(s1_op_q.line)),
       .lookup_hit_o    (s1_tag_hit),
@@ -643,9 +736,13 @@ module sbg_markbit
       .s2_set_i        (s2_set),
       .s2_valid_o      (s2_valid),
       .s2_locked_o     (s2_locked),
+      .s2_dirty_o      (s2_dirty),
+      .s2_slot_o       (s2_slot_vec),
       .lock_i          (ev_alloc),
       .invalidate_i    (ev_victim),
       .lock_way_i      (victim_way),
+      .take_i          (flush_clear),
+      .take_way_i      (s2_op_q.way),
       .fill_i          (ev_fill),
       .fill_way_i      (s2_op_q.way),
       .fill_tag_i      (tag_of(s2_op_q.line)),
@@ -657,8 +754,9 @@ module sbg_markbit
       .dirty_set_i     (s4_dirty),
       .dirty_clear_i   (wb_beat && s4_last_beat),
       .s4_dirty_o      (wb_beat_dirty),
-      .admit_set_i     (set_of(line_of(admit_granule))),
+      .admit_set_i     (set_of(admit_line)),
       .admit_unlocked_o(admit_unlocked),
+      .flush_slot_i    (flush_slot),
       .flush_set_i     (flush_set),
       .flush_way_i     (flush_way),
       .flush_dirty_o   (flush_dirty)
@@ -674,7 +772,7 @@ module sbg_markbit
   ) u_data (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (clear),
+      .kill_i        (kill),
       .read_i        (s2_read),
       .fill_i        (s2_valid_q && (s2_op_q.kind == OpFill)),
       .addr_i        (s2_addr),
@@ -682,7 +780,8 @@ module sbg_markbit
       .op_clear_i    (s2_op_q.kind == OpClear),
       .op_fill_i     (s2_op_q.kind == OpFill),
       .op_evict_i    ((s2_op_q.kind == OpVictim) || (s2_op_q.kind == OpFlush)),
-      .line_i        (evict_line),
+      .slot_i        (slot_of(evict_line)),
+      .line_i        (evict_line[IndexWidth-1:0]),
       .bit_i         (s2_op_q.bit_index),
       .fill_data_i   (fill_data),
       .ram_busy_o    (ram_busy),
@@ -695,6 +794,7 @@ module sbg_markbit
       .evict_data_o  (s4_data),
       .fresh_o       (s4_fresh),
       .unmark_o      (s4_unmark),
+      .slot_o        (s4_slot),
       .granule_o     (s4_granule),
       .push_valid_o  (push_valid_o),
       .push_entry_o  (push_entry_o),
@@ -702,7 +802,11 @@ module sbg_markbit
       .work_dec_o    (work_dec_o)
   );
 
-  assign obs_mark_o = s4_fresh;
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      obs_mark_o[s] = s4_fresh && (s4_slot == slot_t'(s));
+    end
+  end
 
   // ==========================================================================
   // Miss handling and write-back
@@ -718,9 +822,8 @@ module sbg_markbit
   ) u_miss (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (clear),
-      .abort_i       (job_abort_i),
-      .bitmap_base_i (ctx_i.bitmap_base),
+      .kill_i        (kill),
+      .bitmap_base_i ({ctx_i[1].bitmap_base, ctx_i[0].bitmap_base}),
       .alloc_i       (alloc),
       .alloc_line_i  (s2_op_q.line),
       .alloc_way_i   (victim_way),
@@ -743,7 +846,7 @@ module sbg_markbit
       .mshr_way_o    (mshr_way),
       .mshr_free_o   (mshr_free),
       .pool_free_o   (pool_free),
-      .empty_o       (miss_empty),
+      .busy_o        (mshr_busy),
       .replay_valid_o(replay_valid),
       .replay_pool_o (replay_pool),
       .replay_line_o (replay_line),
@@ -761,7 +864,8 @@ module sbg_markbit
       .rd_req_ready_i(rd_req_ready_i),
       .rd_rsp_valid_i(rd_rsp_valid_i),
       .rd_rsp_i      (rd_rsp_i),
-      .rd_room_o     (rd_room_o)
+      .rd_room_o     (rd_room_o),
+      .rd_fault_addr_o(rd_fault_addr_o)
   );
 
   sbg_markbit_wb #(
@@ -770,9 +874,8 @@ module sbg_markbit
   ) u_wb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (clear),
-      .abort_i       (job_abort_i),
-      .bitmap_base_i (ctx_i.bitmap_base),
+      .kill_i        (kill),
+      .bitmap_base_i ({ctx_i[1].bitmap_base, ctx_i[0].bitmap_base}),
       .reserve_i     (wb_reserve),
       .line_load_i   (wb_line_load),
       .line_i        (evict_line),
@@ -782,6 +885,7 @@ module sbg_markbit
       .beat_dirty_i  (wb_beat_dirty),
       .busy_o        (wb_busy),
       .line_o        (wb_line),
+      .slot_o        (wb_slot),
       .wr_req_valid_o(wr_req_valid_o),
       .wr_req_o      (wr_req_o),
       .wr_req_ready_i(wr_req_ready_i)
@@ -791,19 +895,54 @@ module sbg_markbit
   // Flush
   // ==========================================================================
 
+  // A slot's write-backs are counted from the victim choice or flush pick
+  // until the memory unit takes the write.
+  logic [NumSlots-1:0] flush_in_pipe;
+  logic [NumSlots-1:0] wb_held;
+  logic [NumSlots-1:0] wb_idle_q;
+  logic [NumSlots-1:0] drained;
+  logic                wb_write;
+
+  assign wb_write = wr_req_valid_o && wr_req_ready_i;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      flush_in_pipe[s] = (flush_slot == slot_t'(s)) &&
+          ((s1_valid_q && (s1_op_q.kind == OpFlush)) ||
+           (s2_valid_q && (s2_op_q.kind == OpFlush)));
+      wb_held[s] = flush_in_pipe[s] ||
+          (flush_take && (flush_slot == slot_t'(s))) ||
+          (ev_victim && (victim_slot == slot_t'(s))) ||
+          (wb_busy && (wb_slot == slot_t'(s)) && !wb_write);
+      drained[s] = !mshr_busy[s] && !s34_busy[s] &&
+          !(s1_valid_q && is_request(s1_op_q.kind) && (slot_of(s1_op_q.line) == slot_t'(s))) &&
+          !(s2_valid_q && is_request(s2_op_q.kind) && (s2_slot == slot_t'(s)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_idle_q <= '1;
+    end else begin
+      wb_idle_q <= ~wb_held;
+    end
+  end
+
+  assign wb_idle_o = wb_idle_q;
+
   sbg_markbit_flush #(
       .Sets(Sets),
       .Ways(Ways)
   ) u_flush (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .clear_i  (clear),
+      .kill_i   (kill),
       .flush_i  (flush_i),
-      .drained_i(pipe_empty && miss_empty),
-      .idle_i   (pipe_empty && !wb_busy),
+      .drained_i(drained),
+      .idle_i   (wb_idle_q & ~flush_in_pipe),
       .step_i   (flush_step),
-      .active_o (flush_active),
       .walk_o   (flush_walk),
+      .slot_o   (flush_slot),
       .set_o    (flush_set),
       .way_o    (flush_way),
       .done_o   (flush_done_o)
@@ -816,25 +955,27 @@ module sbg_markbit
 `ifndef SYNTHESIS
   // ---- pipeline invariants
   a_victim_read_holds_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) victim_first |-> !s1_advance);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_first |-> !s1_advance);
 
   a_replay_hits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   (s2_valid_q && s2_request && s2_op_q.replay) |-> s2_hit_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (s2_valid_q && s2_request && s2_op_q.replay && !s2_dead_replay) |-> s2_hit_q);
 
   a_one_hit_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) s1_valid_q |-> $onehot0(
-      s1_hit_vec
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> $onehot0(s1_hit_vec));
 
   a_one_mshr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) s1_valid_q |-> $onehot0(
-      s1_mshr_vec
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> $onehot0(s1_mshr_vec));
 
-  a_flush_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   flush_active |-> !(ring_take || local_take || clear_take));
+  // a request hits and joins only lines of its own slot
+  a_own_slot_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (s2_valid_q && s2_request && s2_hit_q && !s2_kill && !s2_dead_replay) |->
+                   (s2_valid[s2_way_q] && (s2_slot_vec[s2_way_q] == s2_slot)));
+
+  a_own_slot_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   join_wait |-> (slot_of(mshr_line[s2_mshr_q]) == s2_slot));
 
   // every line of a job has the owner bits of the first one taken
   logic owner_known_q;
@@ -842,26 +983,38 @@ module sbg_markbit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_known_q <= 1'b0;
-    end else if (clear) begin
+    end else if (job_load_i != '0) begin
       owner_known_q <= 1'b0;
-    end else if (ring_take || local_take || clear_take) begin
+    end else if (admit) begin
       owner_known_q <= 1'b1;
     end
   end
 
   a_one_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
-                   (owner_known_q && (ring_take || local_take || clear_take)) |->
-                   (owner_of(
-      s0_op.line
-  ) == owner_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (job_load_i != '0))
+                   (owner_known_q && admit) |-> (owner_of(s0_op.line) == owner_q));
 
-  a_flush_done_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (flush_done_o && !job_load_i) |=> flush_done_o);
+  for (genvar g = 0; g < NumSlots; g++) begin : g_slot_checks
+    a_flush_done_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (flush_done_o[g] && !kill[g]) |=> flush_done_o[g]);
+
+    // a write-back is counted from its victim choice to the memory unit
+    a_wb_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (wr_req_valid_o && (wr_req_o.slot == slot_t'(g))) |-> !wb_idle_o[g]);
+
+    a_victim_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (ev_victim && (victim_slot == slot_t'(g))) |=> !wb_idle_o[g]);
+
+    a_done_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flush_done_o[g] |-> wb_idle_o[g]);
+  end
 
   // ---- watched granule: the first one newly set after a load
   logic     watch_valid_q;
+  slot_t    watch_slot_q;
   granule_t watch_q;
   logic     watch_set_q;
   logic     watch_cached_q;
@@ -869,32 +1022,35 @@ module sbg_markbit
   logic     watch_cleared;
   logic     watch_line_beat;
   logic     watch_line_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot bit is compared apart
+  line_t    watch_line;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign watch_fresh = s4_fresh && watch_valid_q && (s4_granule == watch_q);
-  assign watch_cleared = s4_unmark && watch_valid_q && (s4_granule == watch_q);
-  assign watch_line_beat = wb_beat && watch_valid_q && (s4_granule[GranuleWidth-1:LineBitWidth] ==
-      line_of(
-      watch_q
-  )) && (s4_addr[0] == watch_q[WordBitWidth]);
+  assign watch_line = line_of(watch_slot_q, watch_q);
+  assign watch_fresh = s4_fresh && watch_valid_q && (s4_granule == watch_q) &&
+      (s4_slot == watch_slot_q);
+  assign watch_cleared = s4_unmark && watch_valid_q && (s4_granule == watch_q) &&
+      (s4_slot == watch_slot_q);
+  assign watch_line_beat = wb_beat && watch_valid_q &&
+      (line_of(s4_slot, s4_granule) == watch_line) && (s4_addr[0] == watch_q[WordBitWidth]);
   assign watch_line_write = wr_req_valid_o && wr_req_ready_i && watch_valid_q &&
-      (wr_req_o.addr == (ctx_i.bitmap_base + (addr_t'(line_of(
-      watch_q
-  )) << $clog2(
-      LineBytes
-  ))));
+      (wr_req_o.slot == watch_slot_q) &&
+      (wr_req_o.addr == (ctx_i[watch_slot_q].bitmap_base +
+                         (addr_t'(watch_line[IndexWidth-1:0]) << $clog2(LineBytes))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_valid_q  <= 1'b0;
       watch_set_q    <= 1'b0;
       watch_cached_q <= 1'b0;
-    end else if (clear) begin
+    end else if (watch_valid_q && kill[watch_slot_q]) begin
       watch_valid_q  <= 1'b0;
       watch_set_q    <= 1'b0;
       watch_cached_q <= 1'b0;
     end else begin
       if (s4_fresh && !watch_valid_q) begin
         watch_valid_q  <= 1'b1;
+        watch_slot_q   <= s4_slot;
         watch_q        <= s4_granule;
         watch_set_q    <= 1'b1;
         watch_cached_q <= 1'b1;
@@ -909,19 +1065,24 @@ module sbg_markbit
   end
 
   a_never_marked_twice :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) watch_fresh |-> !watch_set_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || kill[watch_slot_q])
+                   watch_fresh |-> !watch_set_q);
 
   // a victim holding the only copy of the watched bit carries it out
   a_victim_keeps_mark :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || kill[watch_slot_q])
                    (watch_line_beat && watch_set_q && watch_cached_q) |->
                    (s4_data[watch_q[WordBitWidth-1:0]] && wb_beat_dirty));
 
   // the flush writes back the line holding the only copy of the watched bit
+  logic watch_done;
+
+  assign watch_done = flush_done_o[watch_slot_q];
+
   a_flush_keeps_mark :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear) $rose(
-      flush_done_o
-  ) |-> !(watch_set_q && watch_cached_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || kill[watch_slot_q])
+                   (watch_valid_q && $rose(watch_done)) |->
+                   !(watch_set_q && watch_cached_q));
 `endif
 
 endmodule

@@ -13,7 +13,7 @@ module sbg_markbit_data
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    input  logic                            clear_i,
+    input  logic         [    NumSlots-1:0] kill_i,
     // operation leaving stage 2
     input  logic                            read_i,
     input  logic                            fill_i,
@@ -22,13 +22,14 @@ module sbg_markbit_data
     input  logic                            op_clear_i,
     input  logic                            op_fill_i,
     input  logic                            op_evict_i,
+    input  slot_t                           slot_i,
     input  logic         [   LineWidth-1:0] line_i,
     input  logic         [LineBitWidth-1:0] bit_i,
     input  logic         [ 2*DataWidth-1:0] fill_data_i,
     // RAM port and pipeline state seen by stage 2
     output logic                            ram_busy_o,
     output logic                            credit_ok_o,
-    output logic                            busy_o,
+    output logic         [    NumSlots-1:0] busy_o,
     output logic                            fill_release_o,
     // stage 4 results
     output logic         [RamAddrWidth-1:0] s4_addr_o,
@@ -37,11 +38,12 @@ module sbg_markbit_data
     output logic         [   DataWidth-1:0] evict_data_o,
     output logic                            fresh_o,
     output logic                            unmark_o,
+    output slot_t                           slot_o,
     output granule_t                        granule_o,
     output logic                            push_valid_o,
     output stack_entry_t                    push_entry_o,
     input  logic                            push_ready_i,
-    output work_delta_t                     work_dec_o
+    output work_delta_t  [    NumSlots-1:0] work_dec_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -58,6 +60,7 @@ module sbg_markbit_data
   logic                           s3_clear_q;
   logic                           s3_fill_q;
   logic                           s3_evict_q;
+  slot_t                          s3_slot_q;
   logic      [     LineWidth-1:0] s3_line_q;
   logic      [  LineBitWidth-1:0] s3_bit_q;
   ram_addr_t                      s3_addr_q;
@@ -69,6 +72,7 @@ module sbg_markbit_data
   logic                           s4_mark_q;
   logic                           s4_clear_q;
   logic                           s4_evict_q;
+  slot_t                          s4_slot_q;
   ram_addr_t                      s4_addr_q;
   word_t                          s4_data_q;
   granule_t                       s4_granule_q;
@@ -103,8 +107,6 @@ module sbg_markbit_data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      s3_valid_q <= 1'b0;
     end else begin
       s3_valid_q <= read_i || fill_i;
     end
@@ -115,6 +117,7 @@ module sbg_markbit_data
     s3_clear_q <= op_clear_i;
     s3_fill_q  <= op_fill_i;
     s3_evict_q <= op_evict_i;
+    s3_slot_q  <= slot_i;
     s3_line_q  <= line_i;
     s3_bit_q   <= bit_i;
     s3_addr_q  <= addr_i;
@@ -160,10 +163,6 @@ module sbg_markbit_data
       s4_valid_q <= 1'b0;
       s4_write_q <= 1'b0;
       s4_fresh_q <= 1'b0;
-    end else if (clear_i) begin
-      s4_valid_q <= 1'b0;
-      s4_write_q <= 1'b0;
-      s4_fresh_q <= 1'b0;
     end else begin
       s4_valid_q <= s3_valid_q;
       s4_write_q <= s3_valid_q && s3_write;
@@ -175,21 +174,36 @@ module sbg_markbit_data
     s4_mark_q    <= s3_mark_q;
     s4_clear_q   <= s3_clear_q;
     s4_evict_q   <= s3_evict_q;
+    s4_slot_q    <= s3_slot_q;
     s4_addr_q    <= s3_addr_q;
     s4_data_q    <= s3_result;
     s4_granule_q <= {s3_line_q, s3_bit_q};
   end
 
+  // A request of a loading or aborting slot still writes its word, which
+  // is harmless, but sets no dirty bit and reports nothing.
+  logic s4_live;
+
+  assign s4_live = s4_valid_q && !kill_i[s4_slot_q];
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      busy_o[s] = (s3_valid_q && (s3_slot_q == slot_t'(s))) ||
+          (s4_valid_q && (s4_slot_q == slot_t'(s)));
+      work_dec_o[s] = work_delta_t'(s4_live && (s4_slot_q == slot_t'(s)) &&
+                                    (s4_mark_q || s4_clear_q) && !s4_fresh_q);
+    end
+  end
+
   assign ram_busy_o = ram_busy;
-  assign busy_o = s3_valid_q || s4_valid_q;
   assign s4_addr_o = s4_addr_q;
-  assign dirty_o = ram_busy && (s4_mark_q || s4_clear_q);
+  assign dirty_o = ram_busy && (s4_mark_q || s4_clear_q) && !kill_i[s4_slot_q];
   assign evict_beat_o = s4_valid_q && s4_evict_q;
   assign evict_data_o = s4_data_q;
-  assign fresh_o = s4_valid_q && s4_fresh_q;
+  assign fresh_o = s4_live && s4_fresh_q;
   assign unmark_o = ram_busy && s4_clear_q;
+  assign slot_o = s4_slot_q;
   assign granule_o = s4_granule_q;
-  assign work_dec_o = work_delta_t'(s4_valid_q && (s4_mark_q || s4_clear_q) && !s4_fresh_q);
 
   // ==========================================================================
   // Push queue
@@ -202,22 +216,27 @@ module sbg_markbit_data
       (PushCountWidth + 1)'(s4_valid_q && s4_mark_q);
   assign credit_ok_o = credit_used < (PushCountWidth + 1)'(PushDepth);
 
-  // Only the granule is queued, the rest of the entry is constant.
-  granule_t push_granule;
+  // Only the slot and granule are queued, the rest of the entry is constant.
+  typedef struct packed {
+    slot_t    slot;
+    granule_t granule;
+  } push_item_t;
+
+  push_item_t push_item;
 
   /* verilator lint_off PINCONNECTEMPTY */  // the queue is sized by credit, never full
   sbg_fifo #(
-      .T    (granule_t),
+      .T    (push_item_t),
       .Depth(PushDepth)
   ) u_push_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
+      .clear_i    (1'b0),
       .in_valid_i (fresh_o),
-      .in_data_i  (s4_granule_q),
+      .in_data_i  ({s4_slot_q, s4_granule_q}),
       .in_ready_o (),
       .out_valid_o(push_valid_o),
-      .out_data_o (push_granule),
+      .out_data_o (push_item),
       .out_ready_i(push_ready_i),
       .count_o    (push_count)
   );
@@ -226,7 +245,8 @@ module sbg_markbit_data
   always_comb begin
     push_entry_o         = '0;
     push_entry_o.kind    = EntryObject;
-    push_entry_o.granule = push_granule;
+    push_entry_o.slot    = push_item.slot;
+    push_entry_o.granule = push_item.granule;
   end
 
   // ==========================================================================
@@ -235,19 +255,19 @@ module sbg_markbit_data
 
 `ifndef SYNTHESIS
   a_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fresh_o |-> (push_count < PushCountWidth'(PushDepth)));
 
   a_no_read_under_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) !(read_i && ram_busy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_i && ram_busy));
 
   a_one_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) s3_valid_q |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot(
       {s3_mark_q, s3_clear_q, s3_fill_q, s3_evict_q}
   ));
 
   a_push_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (push_valid_o && !push_ready_i) |=> (push_valid_o && $stable(
       push_entry_o
   )));

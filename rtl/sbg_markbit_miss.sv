@@ -9,7 +9,7 @@ module sbg_markbit_miss
     parameter  sbg_cfg_t    Cfg          = SbgDefaultCfg,
     parameter  type         rd_req_t     = mem_rd_req_t,
     parameter  type         rd_rsp_t     = mem_rd_rsp_t,
-    parameter  int unsigned LineWidth    = 27,
+    parameter  int unsigned LineWidth    = 28,
     parameter  int unsigned LineBitWidth = 9,
     parameter  int unsigned WayWidth     = 2,
     localparam int unsigned MshrWidth    = $clog2(Cfg.Mshrs),
@@ -17,10 +17,9 @@ module sbg_markbit_miss
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    input  logic                       clear_i,
-    input  logic                       abort_i,
+    input  logic    [    NumSlots-1:0] kill_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the base is line aligned
-    input  addr_t                      bitmap_base_i,
+    input  addr_t   [    NumSlots-1:0] bitmap_base_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // allocation, join and replay retire from lookup stage 2
     input  logic                       alloc_i,
@@ -46,7 +45,7 @@ module sbg_markbit_miss
     output logic    [    WayWidth-1:0] mshr_way_o    [Cfg.Mshrs],
     output logic    [     MshrWidth:0] mshr_free_o,
     output logic    [     PoolWidth:0] pool_free_o,
-    output logic                       empty_o,
+    output logic    [    NumSlots-1:0] busy_o,
     // replay and fill sources for stage 0
     output logic                       replay_valid_o,
     output logic    [   PoolWidth-1:0] replay_pool_o,
@@ -65,10 +64,11 @@ module sbg_markbit_miss
     output rd_req_t                    rd_req_o,
     input  logic                       rd_req_ready_i,
     input  logic                       rd_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // faults are handled by the memory unit
+    /* verilator lint_off UNUSEDSIGNAL */  // the client id is the MSHR
     input  rd_rsp_t                    rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       rd_room_o
+    output logic                       rd_room_o,
+    output addr_t                      rd_fault_addr_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -81,7 +81,8 @@ module sbg_markbit_miss
   localparam int unsigned LineLsb = $clog2(LineBytes);
   localparam int unsigned LowWidth = 21;
   localparam int unsigned HighWidth = AddrWidth - LineLsb - LowWidth;
-  localparam int unsigned LineHighWidth = LineWidth - LowWidth;
+  localparam int unsigned IndexWidth = LineWidth - 1;
+  localparam int unsigned LineHighWidth = IndexWidth - LowWidth;
   localparam int unsigned LineAddrWidth = AddrWidth - LineLsb;
   localparam int unsigned CountWidth = PoolWidth + 1;
 
@@ -96,8 +97,13 @@ module sbg_markbit_miss
     MshrReady = 3'd2,
     MshrRead  = 3'd3,
     MshrFill  = 3'd4,
-    MshrDone  = 3'd5
+    MshrDone  = 3'd5,
+    MshrFault = 3'd6
   } mshr_state_e;
+
+  function automatic slot_t slot_of(line_t line);
+    return line[LineWidth-1];
+  endfunction
 
   // ==========================================================================
   // MSHR table
@@ -118,14 +124,23 @@ module sbg_markbit_miss
   mshr_id_t                   retire_mshr;
   logic                       last_waiter;
   logic                       rsp_fire;
+  logic                       rsp_drop;
   mshr_id_t                   rsp_mshr;
+  logic        [   Mshrs-1:0] mshr_kill;
+  logic                       sel_kill;
+  logic                       pick_kill;
+  logic                       req_kill;
+  mshr_id_t                   sel_mshr_q;
+  mshr_id_t                   pick_mshr_q;
+  mshr_id_t                   req_mshr_q;
 
   always_comb begin
     free_vec  = '0;
     ready_vec = '0;
     for (int m = 0; m < Mshrs; m++) begin
+      mshr_kill[m]    = kill_i[slot_of(line_q[m])];
       free_vec[m]     = state_q[m] == MshrFree;
-      ready_vec[m]    = state_q[m] == MshrReady;
+      ready_vec[m]    = (state_q[m] == MshrReady) && !mshr_kill[m];
       mshr_valid_o[m] = state_q[m] != MshrFree;
       mshr_line_o[m]  = line_q[m];
       mshr_way_o[m]   = way_q[m];
@@ -165,12 +180,6 @@ module sbg_markbit_miss
         waiters_q[m] <= '0;
       end
       mshr_free_q <= (MshrWidth + 1)'(Mshrs);
-    end else if (clear_i) begin
-      for (int m = 0; m < Mshrs; m++) begin
-        state_q[m]   <= MshrFree;
-        waiters_q[m] <= '0;
-      end
-      mshr_free_q <= (MshrWidth + 1)'(Mshrs);
     end else begin
       // held reads leave once the write-back buffer has handed its line over
       if (!wb_busy_i) begin
@@ -178,8 +187,21 @@ module sbg_markbit_miss
           if (waiting_vec[m]) state_q[m] <= MshrReady;
         end
       end
+      // A loading or aborting slot reads nothing more. Its MSHRs go to done
+      // without a fill, and its waiters then retire through stage 2.
+      for (int m = 0; m < Mshrs; m++) begin
+        if (mshr_kill[m] && (state_q[m] inside {MshrWait, MshrReady, MshrFault})) begin
+          state_q[m] <= MshrDone;
+        end
+      end
+      if (sel_kill) state_q[sel_mshr_q] <= MshrDone;
+      if (pick_kill) state_q[pick_mshr_q] <= MshrDone;
+      if (req_kill) state_q[req_mshr_q] <= MshrDone;
       if (read_pick) state_q[ready_id] <= MshrRead;
       if (rsp_fire && rd_rsp_i.last) state_q[rsp_mshr] <= MshrFill;
+      if (rsp_drop && rd_rsp_i.last) begin
+        state_q[rsp_mshr] <= kill_i[rd_rsp_i.slot] ? MshrDone : MshrFault;
+      end
       if (filled_i) state_q[filled_mshr_i] <= MshrDone;
       if (alloc_i) begin
         state_q[free_id]   <= alloc_wait_i ? MshrWait : MshrReady;
@@ -200,7 +222,14 @@ module sbg_markbit_miss
     end
   end
 
-  assign empty_o = free_vec == '1;
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      busy_o[s] = 1'b0;
+      for (int m = 0; m < Mshrs; m++) begin
+        if (!free_vec[m] && (slot_of(line_q[m]) == slot_t'(s))) busy_o[s] = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Replay pool
@@ -244,10 +273,6 @@ module sbg_markbit_miss
       pool_valid_q  <= '0;
       pool_issued_q <= '0;
       pool_free_q   <= (PoolWidth + 1)'(PoolEntries);
-    end else if (clear_i) begin
-      pool_valid_q  <= '0;
-      pool_issued_q <= '0;
-      pool_free_q   <= (PoolWidth + 1)'(PoolEntries);
     end else begin
       if (replay_take_i) pool_issued_q[pool_ready_id] <= 1'b1;
       if (retire_i) pool_valid_q[retire_pool_i] <= 1'b0;
@@ -272,62 +297,88 @@ module sbg_markbit_miss
   // Read requests
   // ==========================================================================
 
-  // The line address is base + line * 64, added in two halves over two
-  // cycles to stay within one clock.
+  // The slot's base is selected into a register of its own, then the line
+  // address base + line * 64 is added in two halves over two cycles.
+  logic                         sel_valid_q;
+  line_t                        sel_line_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the base is line aligned
+  addr_t                        sel_base_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         pick_valid_q;
-  mshr_id_t                     pick_mshr_q;
+  slot_t                        pick_slot_q;
   logic     [       LowWidth:0] pick_low_q;
   logic     [LineHighWidth-1:0] pick_high_line_q;
+  logic     [    HighWidth-1:0] pick_high_base_q;
   logic                         req_valid_q;
-  mshr_id_t                     req_mshr_q;
+  slot_t                        req_slot_q;
   logic     [LineAddrWidth-1:0] req_line_addr_q;
   logic                         req_free;
   logic                         pick_free;
-  line_t                        pick_line;
+  logic                         sel_free;
+  logic                         sel_live;
+  logic                         pick_live;
+  logic                         req_live;
 
-  assign req_free  = !req_valid_q || rd_req_ready_i;
-  assign pick_free = !pick_valid_q || req_free;
-  assign read_pick = pick_free && (ready_vec != '0) && !abort_i;
-  assign pick_line = line_q[ready_id];
+  assign sel_kill  = sel_valid_q && kill_i[slot_of(sel_line_q)];
+  assign pick_kill = pick_valid_q && kill_i[pick_slot_q];
+  assign req_kill  = req_valid_q && kill_i[req_slot_q];
+  assign sel_live  = sel_valid_q && !sel_kill;
+  assign pick_live = pick_valid_q && !pick_kill;
+  assign req_live  = req_valid_q && !req_kill;
+  assign req_free  = !req_live || rd_req_ready_i;
+  assign pick_free = !pick_live || req_free;
+  assign sel_free  = !sel_live || pick_free;
+  assign read_pick = sel_free && (ready_vec != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      req_valid_q  <= 1'b0;
-    end else if (clear_i) begin
+      sel_valid_q  <= 1'b0;
       pick_valid_q <= 1'b0;
       req_valid_q  <= 1'b0;
     end else begin
-      if (pick_free) pick_valid_q <= read_pick;
-      if (req_free) req_valid_q <= pick_valid_q;
+      if (sel_free) sel_valid_q <= read_pick;
+      if (pick_free) pick_valid_q <= sel_live;
+      if (req_free) req_valid_q <= pick_live;
     end
   end
 
+  // per MSHR, the low half of the address as issued, for a fault report
+  logic [LowWidth:0] issued_low_q[Mshrs];
+
   always_ff @(posedge clk_i) begin
     if (read_pick) begin
-      pick_mshr_q <= ready_id;
-      pick_low_q <= {1'b0, bitmap_base_i[LineLsb+:LowWidth]} + {1'b0, pick_line[LowWidth-1:0]};
-      pick_high_line_q <= pick_line[LineWidth-1:LowWidth];
+      sel_mshr_q <= ready_id;
+      sel_line_q <= line_q[ready_id];
+      sel_base_q <= bitmap_base_i[slot_of(line_q[ready_id])];
     end
-    if (req_free && pick_valid_q) begin
+    if (pick_free && sel_live) begin
+      pick_mshr_q <= sel_mshr_q;
+      pick_slot_q <= slot_of(sel_line_q);
+      pick_low_q <= {1'b0, sel_base_q[LineLsb+:LowWidth]} + {1'b0, sel_line_q[LowWidth-1:0]};
+      pick_high_line_q <= sel_line_q[IndexWidth-1:LowWidth];
+      pick_high_base_q <= sel_base_q[AddrWidth-1-:HighWidth];
+    end
+    if (req_free && pick_live) begin
       req_mshr_q <= pick_mshr_q;
+      req_slot_q <= pick_slot_q;
       req_line_addr_q <= {
-        bitmap_base_i[AddrWidth-1-:HighWidth] + HighWidth'(pick_high_line_q) +
-            HighWidth'(pick_low_q[LowWidth]),
+        pick_high_base_q + HighWidth'(pick_high_line_q) + HighWidth'(pick_low_q[LowWidth]),
         pick_low_q[LowWidth-1:0]
       };
+      issued_low_q[pick_mshr_q] <= pick_low_q;
     end
   end
 
   always_comb begin
     rd_req_o      = '0;
+    rd_req_o.slot = req_slot_q;
     rd_req_o.rng  = RngBitmap;
     rd_req_o.addr = {req_line_addr_q, LineLsb'(0)};
     rd_req_o.line = 1'b1;
     rd_req_o.id   = client_id_t'(req_mshr_q);
   end
 
-  assign rd_req_valid_o = req_valid_q && !abort_i;
+  assign rd_req_valid_o = req_live;
 
   // ==========================================================================
   // Fill buffer
@@ -344,17 +395,21 @@ module sbg_markbit_miss
   mshr_id_t                 fill_mshr_q;
   logic     [DataWidth-1:0] fill_data_q   [2];
 
-  assign rsp_fire    = rd_rsp_valid_i && !abort_i;
-  assign rsp_mshr    = mshr_id_t'(rd_rsp_i.id);
-  assign fill_held_d = (fill_held_q && !fill_release_i) || (rsp_fire && !rd_rsp_i.beat);
+  // A faulted beat or a beat of a loading or aborting slot comes without
+  // room and is dropped. A line cut off after its first beat frees the buffer.
+  logic fill_cut;
+
+  assign rsp_drop = rd_rsp_valid_i &&
+      (rd_rsp_i.err || rd_rsp_i.poison || kill_i[rd_rsp_i.slot]);
+  assign rsp_fire = rd_rsp_valid_i && !rsp_drop;
+  assign rsp_mshr = mshr_id_t'(rd_rsp_i.id);
+  assign fill_cut = rsp_drop && rd_rsp_i.last && fill_held_q && !fill_full_q &&
+      (fill_mshr_q == rsp_mshr);
+  assign fill_held_d = (fill_held_q && !fill_release_i && !fill_cut) ||
+      (rsp_fire && !rd_rsp_i.beat);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_held_q   <= 1'b0;
-      fill_full_q   <= 1'b0;
-      fill_issued_q <= 1'b0;
-      fill_room_q   <= 1'b0;
-    end else if (clear_i) begin
       fill_held_q   <= 1'b0;
       fill_full_q   <= 1'b0;
       fill_issued_q <= 1'b0;
@@ -379,6 +434,27 @@ module sbg_markbit_miss
   end
 
   assign rd_room_o    = fill_room_q;
+
+  // ---- fault address, the cycle after the first faulted beat
+  mshr_id_t fault_mshr;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the high index bits are added
+  line_t    fault_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fault_mshr = rsp_mshr;
+  assign fault_line = line_q[fault_mshr];
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_valid_i && (rd_rsp_i.err || rd_rsp_i.poison) && !rd_rsp_i.beat) begin
+      rd_fault_addr_o <= {
+        bitmap_base_i[rd_rsp_i.slot][AddrWidth-1-:HighWidth] +
+            HighWidth'(fault_line[IndexWidth-1:LowWidth]) +
+            HighWidth'(issued_low_q[fault_mshr][LowWidth]),
+        issued_low_q[fault_mshr][LowWidth-1:0],
+        LineLsb'(0)
+      };
+    end
+  end
   assign fill_valid_o = fill_full_q && !fill_issued_q;
   assign fill_mshr_o  = fill_mshr_q;
   assign fill_line_o  = line_q[fill_mshr_q];
@@ -391,22 +467,22 @@ module sbg_markbit_miss
 
 `ifndef SYNTHESIS
   a_alloc_has_mshr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) alloc_i |-> (free_vec != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> (free_vec != '0));
 
   a_wait_has_pool :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pool_take |-> (pool_free_vec != '0));
 
   a_join_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    join_i |-> (state_q[join_mshr_i] inside {MshrWait, MshrReady, MshrRead, MshrFill}));
 
   a_retire_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    retire_i |-> (pool_valid_q[retire_pool_i] && pool_issued_q[retire_pool_i]));
 
   a_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || abort_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    rsp_fire |-> (state_q[rsp_mshr] == MshrRead));
 
   // ---- fill buffer: a beat is overwritten only once stage 3 has read it
@@ -416,9 +492,6 @@ module sbg_markbit_miss
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      filled_q      <= 1'b0;
-      beat_unread_q <= '0;
-    end else if (clear_i) begin
       filled_q      <= 1'b0;
       beat_unread_q <= '0;
     end else begin
@@ -432,23 +505,23 @@ module sbg_markbit_miss
   assign beat_read = rd_rsp_i.beat ? fill_release_i : filled_q;
 
   a_fill_beat_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_fire |-> (!beat_unread_q[rd_rsp_i.beat] || beat_read));
 
   a_fill_first_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (rsp_fire && !rd_rsp_i.beat) |-> (!fill_held_q || fill_release_i));
 
   a_fill_room_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    filled_i |-> (fill_held_q && !rsp_fire));
 
   a_fill_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    filled_i |-> (state_q[filled_mshr_i] == MshrFill));
 
   a_rd_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || abort_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    (rd_req_valid_o && !rd_req_ready_i) |=> (rd_req_valid_o && $stable(
       rd_req_o
   )));

@@ -3,7 +3,9 @@
 // ============================================================================
 
 /* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
-module sbg_markbit_tags #(
+module sbg_markbit_tags
+  import sbg_pkg::*;
+#(
     parameter  int unsigned Sets         = 32,
     parameter  int unsigned Ways         = 4,
     parameter  int unsigned LineTagWidth = 22,
@@ -12,7 +14,7 @@ module sbg_markbit_tags #(
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    clear_i,
+    input  logic [    NumSlots-1:0] kill_i,
     // stage 1 lookup
     input  logic [    SetWidth-1:0] lookup_set_i,
     input  logic [LineTagWidth-1:0] lookup_tag_i,
@@ -22,9 +24,13 @@ module sbg_markbit_tags #(
     input  logic [    SetWidth-1:0] s2_set_i,
     output logic [        Ways-1:0] s2_valid_o,
     output logic [        Ways-1:0] s2_locked_o,
+    output logic [        Ways-1:0] s2_dirty_o,
+    output logic [        Ways-1:0] s2_slot_o,
     input  logic                    lock_i,
     input  logic                    invalidate_i,
     input  logic [    WayWidth-1:0] lock_way_i,
+    input  logic                    take_i,
+    input  logic [    WayWidth-1:0] take_way_i,
     input  logic                    fill_i,
     input  logic [    WayWidth-1:0] fill_way_i,
     input  logic [LineTagWidth-1:0] fill_tag_i,
@@ -40,6 +46,7 @@ module sbg_markbit_tags #(
     // admission and flush walk
     input  logic [    SetWidth-1:0] admit_set_i,
     output logic [        Ways-1:0] admit_unlocked_o,
+    input  logic                    flush_slot_i,
     input  logic [    SetWidth-1:0] flush_set_i,
     input  logic [    WayWidth-1:0] flush_way_i,
     output logic                    flush_dirty_o
@@ -50,9 +57,11 @@ module sbg_markbit_tags #(
   typedef logic [LineTagWidth-1:0] line_tag_t;
 
   line_tag_t way_tag [Ways];
+  way_vec_t  slot_vec[Sets];
   way_vec_t  valid_q [Sets];
   way_vec_t  dirty_q [Sets];
   way_vec_t  locked_q[Sets];
+  way_vec_t  cleared [Sets];
 
   // ==========================================================================
   // Tag flops
@@ -70,6 +79,11 @@ module sbg_markbit_tags #(
     end
 
     assign way_tag[w] = tag_q[lookup_set_i];
+
+    // the slot is the top bit of every tag
+    for (genvar s = 0; s < Sets; s++) begin : g_set
+      assign slot_vec[s][w] = tag_q[s][LineTagWidth-1];
+    end
   end
 
   always_comb begin
@@ -88,9 +102,28 @@ module sbg_markbit_tags #(
 
   assign s2_valid_o       = valid_q[s2_set_i];
   assign s2_locked_o      = locked_q[s2_set_i];
+  assign s2_dirty_o       = dirty_q[s2_set_i];
+  assign s2_slot_o        = slot_vec[s2_set_i];
   assign s4_dirty_o       = dirty_q[s4_set_i][s4_way_i];
   assign admit_unlocked_o = ~locked_q[admit_set_i];
-  assign flush_dirty_o    = valid_q[flush_set_i][flush_way_i] && dirty_q[flush_set_i][flush_way_i];
+  assign flush_dirty_o    = valid_q[flush_set_i][flush_way_i] && dirty_q[flush_set_i][flush_way_i] &&
+      (slot_vec[flush_set_i][flush_way_i] == flush_slot_i);
+
+  // ==========================================================================
+  // Load and abort clear
+  // ==========================================================================
+
+  // A way of a loading or aborting slot is cleared only while its tag names
+  // that slot and it is unlocked, and a victim choice of the same cycle
+  // wins. A stale clear would drop the other slot's new allocation.
+  always_comb begin
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) begin
+        cleared[s][w] = valid_q[s][w] && !locked_q[s][w] && kill_i[slot_vec[s][w]] &&
+            !(lock_i && (s2_set_i == SetWidth'(s)) && (lock_way_i == WayWidth'(w)));
+      end
+    end
+  end
 
   // ==========================================================================
   // Updates
@@ -103,15 +136,14 @@ module sbg_markbit_tags #(
         dirty_q[s]  <= '0;
         locked_q[s] <= '0;
       end
-    end else if (clear_i) begin
-      for (int s = 0; s < Sets; s++) begin
-        valid_q[s]  <= '0;
-        dirty_q[s]  <= '0;
-        locked_q[s] <= '0;
-      end
     end else begin
+      for (int s = 0; s < Sets; s++) begin
+        valid_q[s] <= valid_q[s] & ~cleared[s];
+        dirty_q[s] <= dirty_q[s] & ~cleared[s];
+      end
       if (lock_i) locked_q[s2_set_i][lock_way_i] <= 1'b1;
       if (invalidate_i) valid_q[s2_set_i][lock_way_i] <= 1'b0;
+      if (take_i) valid_q[s2_set_i][take_way_i] <= 1'b0;
       if (fill_i) valid_q[s2_set_i][fill_way_i] <= 1'b1;
       if (unlock_i) locked_q[unlock_set_i][unlock_way_i] <= 1'b0;
       if (dirty_set_i) dirty_q[s4_set_i][s4_way_i] <= 1'b1;
@@ -125,25 +157,29 @@ module sbg_markbit_tags #(
 
 `ifndef SYNTHESIS
   a_lock_unlocked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lock_i |-> !locked_q[s2_set_i][lock_way_i]);
 
   a_fill_locked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fill_i |-> (locked_q[s2_set_i][fill_way_i] && !valid_q[s2_set_i][fill_way_i]));
 
   a_unlock_locked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    unlock_i |-> locked_q[unlock_set_i][unlock_way_i]);
 
+  a_take_own_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_i |-> (valid_q[s2_set_i][take_way_i] && !locked_q[s2_set_i][take_way_i]));
+
   a_dirty_one_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(dirty_set_i && dirty_clear_i));
 
   // a fill never makes a second valid copy of a line in its set
   for (genvar w = 0; w < Ways; w++) begin : g_one_copy
     a_one_copy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (fill_i && (fill_way_i != WayWidth'(w)) && valid_q[s2_set_i][w]) |->
                      (g_way[w].tag_q[s2_set_i] != fill_tag_i));
   end
