@@ -910,7 +910,9 @@ module sbg_markbit
       flush_in_pipe[s] = (flush_slot == slot_t'(s)) &&
           ((s1_valid_q && (s1_op_q.kind == OpFlush)) ||
            (s2_valid_q && (s2_op_q.kind == OpFlush)));
-      wb_held[s] = flush_in_pipe[s] ||
+      // An aborting slot also holds its drain until its MSHRs and pool
+      // entries have retired, so nothing of the job outlives it.
+      wb_held[s] = flush_in_pipe[s] || (job_abort_i[s] && mshr_busy[s]) ||
           (flush_take && (flush_slot == slot_t'(s))) ||
           (ev_victim && (victim_slot == slot_t'(s))) ||
           (wb_busy && (wb_slot == slot_t'(s)) && !wb_write);

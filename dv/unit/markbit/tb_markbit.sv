@@ -53,6 +53,19 @@ module tb_markbit;
   work_delta_t  work_dec;
   logic         obs_mark;
 
+  // the release 1.0 cases run in slot 0, with slot 1 idle
+  job_ctx_t     [NumSlots-1:0] ctx_slots;
+  logic         [NumSlots-1:0] flush_done_slots;
+  logic         [NumSlots-1:0] wb_idle;
+  work_delta_t  [NumSlots-1:0] work_dec_slots;
+  logic         [NumSlots-1:0] obs_mark_slots;
+  addr_t                       rd_fault_addr;
+
+  assign ctx_slots  = {job_ctx_t'('0), ctx};
+  assign flush_done = flush_done_slots[0];
+  assign work_dec   = work_dec_slots[0];
+  assign obs_mark   = obs_mark_slots[0];
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -64,18 +77,22 @@ module tb_markbit;
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .ctx_i          (ctx),
-      .job_load_i     (job_load),
-      .job_abort_i    (job_abort),
-      .flush_i        (flush),
-      .flush_done_o   (flush_done),
+      .ctx_i          (ctx_slots),
+      .job_load_i     ({1'b0, job_load}),
+      .job_abort_i    ({1'b0, job_abort}),
+      .flush_i        ({1'b0, flush}),
+      .flush_done_o   (flush_done_slots),
+      .split_i        (1'b0),
       .ring_valid_i   (ring_valid),
+      .ring_slot_i    (slot_t'(0)),
       .ring_granule_i (ring_granule),
       .ring_ready_o   (ring_ready),
       .local_valid_i  (local_valid),
+      .local_slot_i   (slot_t'(0)),
       .local_granule_i(local_granule),
       .local_ready_o  (local_ready),
       .clear_valid_i  (clear_valid),
+      .clear_slot_i   (slot_t'(0)),
       .clear_granule_i(clear_granule),
       .clear_ready_o  (clear_ready),
       .push_valid_o   (push_valid),
@@ -87,11 +104,13 @@ module tb_markbit;
       .rd_rsp_valid_i (rd_rsp_valid),
       .rd_rsp_i       (rd_rsp),
       .rd_room_o      (rd_room),
+      .rd_fault_addr_o(rd_fault_addr),
       .wr_req_valid_o (wr_req_valid),
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready),
-      .work_dec_o     (work_dec),
-      .obs_mark_o     (obs_mark)
+      .wb_idle_o      (wb_idle),
+      .work_dec_o     (work_dec_slots),
+      .obs_mark_o     (obs_mark_slots)
   );
 
   // ==========================================================================
@@ -374,7 +393,9 @@ module tb_markbit;
 
       // both beats of a line, back to back, in any order across lines, a
       // line started only in a cycle with room
-      if (job_abort || job_load) begin
+      // Reads of an aborting slot are answered without waiting for room, as
+      // the memory unit does.
+      if (job_load) begin
         rd_rsp_valid <= 1'b0;
         rsp_second = 1'b0;
         reads.delete();
@@ -389,7 +410,7 @@ module tb_markbit;
         pick = -1;
         rd_rsp_valid <= 1'b0;
         foreach (reads[i]) begin
-          if (pick < 0 && rd_room && reads[i].due <= cycle && !write_pending(
+          if (pick < 0 && (rd_room || job_abort) && reads[i].due <= cycle && !write_pending(
                   reads[i].line
               ) && $urandom_range(
                   0, 2
@@ -655,6 +676,8 @@ module tb_markbit;
     traffic_on = 1'b0;
     marks_left = 0;
     repeat (50) @(negedge clk);
+    // the job unit's drain: every read answered and no write-back held
+    while (reads.size() != 0 || rsp_second || rd_rsp_valid || !wb_idle[0]) @(negedge clk);
     job_abort = 1'b0;
     new_job(0);
     run_marks(1500);
