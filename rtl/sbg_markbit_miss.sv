@@ -127,6 +127,7 @@ module sbg_markbit_miss
   logic                       rsp_drop;
   mshr_id_t                   rsp_mshr;
   logic        [   Mshrs-1:0] mshr_kill;
+  logic        [   Mshrs-1:0] mshr_slot_q;
   logic                       sel_kill;
   logic                       pick_kill;
   logic                       req_kill;
@@ -138,7 +139,7 @@ module sbg_markbit_miss
     free_vec  = '0;
     ready_vec = '0;
     for (int m = 0; m < Mshrs; m++) begin
-      mshr_kill[m]    = kill_i[slot_of(line_q[m])];
+      mshr_kill[m]    = kill_i[mshr_slot_q[m]];
       free_vec[m]     = state_q[m] == MshrFree;
       ready_vec[m]    = (state_q[m] == MshrReady) && !mshr_kill[m];
       mshr_valid_o[m] = state_q[m] != MshrFree;
@@ -217,8 +218,9 @@ module sbg_markbit_miss
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      line_q[free_id] <= alloc_line_i;
-      way_q[free_id]  <= alloc_way_i;
+      line_q[free_id]      <= alloc_line_i;
+      way_q[free_id]       <= alloc_way_i;
+      mshr_slot_q[free_id] <= slot_of(alloc_line_i);
     end
   end
 
@@ -226,7 +228,7 @@ module sbg_markbit_miss
     for (int s = 0; s < NumSlots; s++) begin
       busy_o[s] = 1'b0;
       for (int m = 0; m < Mshrs; m++) begin
-        if (!free_vec[m] && (slot_of(line_q[m]) == slot_t'(s))) busy_o[s] = 1'b1;
+        if (!free_vec[m] && (mshr_slot_q[m] == slot_t'(s))) busy_o[s] = 1'b1;
       end
     end
   end
@@ -342,14 +344,15 @@ module sbg_markbit_miss
     end
   end
 
-  // per MSHR, the low half of the address as issued, for a fault report
-  logic [LowWidth:0] issued_low_q[Mshrs];
+  // per MSHR, the carry between the address halves as issued, so a fault
+  // report adds both halves side by side
+  logic [Mshrs-1:0] issued_carry_q;
 
   always_ff @(posedge clk_i) begin
     if (read_pick) begin
       sel_mshr_q <= ready_id;
       sel_line_q <= line_q[ready_id];
-      sel_base_q <= bitmap_base_i[slot_of(line_q[ready_id])];
+      sel_base_q <= bitmap_base_i[mshr_slot_q[ready_id]];
     end
     if (pick_free && sel_live) begin
       pick_mshr_q <= sel_mshr_q;
@@ -365,7 +368,7 @@ module sbg_markbit_miss
         pick_high_base_q + HighWidth'(pick_high_line_q) + HighWidth'(pick_low_q[LowWidth]),
         pick_low_q[LowWidth-1:0]
       };
-      issued_low_q[pick_mshr_q] <= pick_low_q;
+      issued_carry_q[pick_mshr_q] <= pick_low_q[LowWidth];
     end
   end
 
@@ -437,20 +440,25 @@ module sbg_markbit_miss
 
   // ---- fault address, the cycle after the first faulted beat
   mshr_id_t fault_mshr;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the high index bits are added
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot bit is kept apart
   line_t    fault_line;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign fault_mshr = rsp_mshr;
   assign fault_line = line_q[fault_mshr];
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the base is line aligned
+  addr_t fault_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fault_base = bitmap_base_i[mshr_slot_q[fault_mshr]];
+
   always_ff @(posedge clk_i) begin
     if (rd_rsp_valid_i && (rd_rsp_i.err || rd_rsp_i.poison) && !rd_rsp_i.beat) begin
       rd_fault_addr_o <= {
-        bitmap_base_i[rd_rsp_i.slot][AddrWidth-1-:HighWidth] +
-            HighWidth'(fault_line[IndexWidth-1:LowWidth]) +
-            HighWidth'(issued_low_q[fault_mshr][LowWidth]),
-        issued_low_q[fault_mshr][LowWidth-1:0],
+        fault_base[AddrWidth-1-:HighWidth] + HighWidth'(fault_line[IndexWidth-1:LowWidth]) +
+            HighWidth'(issued_carry_q[fault_mshr]),
+        fault_base[LineLsb+:LowWidth] + fault_line[LowWidth-1:0],
         LineLsb'(0)
       };
     end
