@@ -286,10 +286,39 @@ end;
 function WbIdle(s : slot_t) : boolean;
 begin
   if wb_state != WbFree & SlotOf(wb_line) = s then return false; endif;
+  if Aborting(s) then
+    for m : mshr_t do
+      if mshr[m].valid & SlotOf(mshr[m].line) = s then return false; endif;
+    endfor;
+  endif;
   if s1.valid & s1.kind = OpFlush & s1.fslot = s then return false; endif;
   if s2.valid & s2.kind = OpFlush & s2.fslot = s then return false; endif;
   if s2.valid & s2.kind = OpVictim & SlotOf(s2.line) = s then return false; endif;
   return true;
+end;
+
+-- a replay leaves the pool, and the last one of an MSHR frees it
+procedure RetireReplay(pidx : pool_t; var ev_free : boolean; var ev_free_mshr : mshr_t);
+var
+  m      : mshr_t;
+  others : boolean;
+begin
+  m := pool[pidx].mshr;
+  pool[pidx].valid := false;
+  undefine pool[pidx].mshr;
+  undefine pool[pidx].gbit;
+  undefine pool[pidx].issued;
+  others := false;
+  for i : pool_t do
+    if pool[i].valid & pool[i].mshr = m then others := true; endif;
+  endfor;
+  if !others then
+    locked[SetOf(mshr[m].line)][mshr[m].way] := false;
+    undefine mshr[m];
+    mshr[m].valid := false;
+    ev_free := true;
+    ev_free_mshr := m;
+  endif;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -393,9 +422,10 @@ begin
     endfor;
   endfor;
 
-  -- an aborting slot's requests leave stages 1 and 2
-  if IsReq(o1) & Aborting(SlotOf(o1.line)) then ClearOp(o1); endif;
-  if IsReq(o2) & Aborting(SlotOf(o2.line)) then ClearOp(o2); endif;
+  -- an aborting slot's new requests leave stages 1 and 2; its replays go
+  -- on to stage 2 and retire there without a read
+  if IsExt(o1) & Aborting(SlotOf(o1.line)) then ClearOp(o1); endif;
+  if IsExt(o2) & Aborting(SlotOf(o2.line)) then ClearOp(o2); endif;
 
   -- stage 1 lookup on the flops of this cycle
   if IsReq(o1) then
@@ -489,7 +519,10 @@ begin
     if o3.valid & o3.kind = OpMark then credit := credit + 1; endif;
     if o4.valid & o4.kind = OpMark then credit := credit + 1; endif;
 
-    if IsReq(o2) & o2.hit then
+    if IsReq(o2) & o2.replay & Aborting(SlotOf(o2.line)) then
+      RetireReplay(o2.pidx, ev_free, ev_free_mshr);
+
+    elsif IsReq(o2) & o2.hit then
       if Writes(o4) | credit + 1 > PUSHQ then
         s2_done := false;
       else
@@ -503,22 +536,7 @@ begin
           "a request took another line's way";
         s3_next := n;
         if o2.replay then
-          m := pool[o2.pidx].mshr;
-          pool[o2.pidx].valid := false;
-          undefine pool[o2.pidx].mshr;
-          undefine pool[o2.pidx].gbit;
-          undefine pool[o2.pidx].issued;
-          others := false;
-          for i : pool_t do
-            if pool[i].valid & pool[i].mshr = m then others := true; endif;
-          endfor;
-          if !others then
-            locked[SetOf(mshr[m].line)][mshr[m].way] := false;
-            undefine mshr[m];
-            mshr[m].valid := false;
-            ev_free := true;
-            ev_free_mshr := m;
-          endif;
+          RetireReplay(o2.pidx, ev_free, ev_free_mshr);
         endif;
       endif;
 
@@ -720,7 +738,7 @@ begin
         endif;
         if !n.hit then undefine n.way; endif;
         if !n.mhit then undefine n.midx; endif;
-        if n.replay & !n.hit then
+        if n.replay & !n.hit & !Aborting(SlotOf(n.line)) then
           error "replay lookup missed";
         endif;
       elsif n.kind = OpFlush then
@@ -848,22 +866,13 @@ begin
       undefine in_gbit;
     endif;
   endif;
-  for i : pool_t do
-    if pool[i].valid then
-      if Aborting(SlotOf(mshr[pool[i].mshr].line)) then
-        undefine pool[i];
-        pool[i].valid := false;
-      endif;
-    endif;
-  endfor;
+  -- an aborting slot's MSHRs that wait to read go to filled without a fill,
+  -- and their replays then retire
   for i : mshr_t do
     if mshr[i].valid then
       if Aborting(SlotOf(mshr[i].line))
-         & (mshr[i].state = MWaitWb | mshr[i].state = MReady
-            | mshr[i].state = MData | mshr[i].state = MFilled) then
-        locked[SetOf(mshr[i].line)][mshr[i].way] := false;
-        undefine mshr[i];
-        mshr[i].valid := false;
+         & (mshr[i].state = MWaitWb | mshr[i].state = MReady) then
+        mshr[i].state := MFilled;
       endif;
     endif;
   endfor;
@@ -895,10 +904,8 @@ begin
       -- a read waits while a write to its line is outstanding
       if !(mw_valid & mw_line = mshr[mem_pick].line) then
         if Aborting(SlotOf(mshr[mem_pick].line)) then
-          -- a read of an aborting slot is dropped and frees its MSHR
-          locked[SetOf(mshr[mem_pick].line)][mshr[mem_pick].way] := false;
-          undefine mshr[mem_pick];
-          mshr[mem_pick].valid := false;
+          -- a read of an aborting slot is dropped
+          mshr[mem_pick].state := MFilled;
         else
           mshr[mem_pick].data := mem[mshr[mem_pick].line];
           mshr[mem_pick].state := MData;
