@@ -1,5 +1,5 @@
 // ============================================================================
-// sbg_ring.sv : forward ring port with credited links
+// sbg_ring.sv : forward ring port with two credited channels
 // ============================================================================
 
 module sbg_ring
@@ -7,51 +7,53 @@ module sbg_ring
 #(
     parameter sbg_cfg_t Cfg = SbgDefaultCfg
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        rst_link_ni,
-    input  inst_t       instance_id_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the job tag is used
-    input  job_ctx_t    ctx_i,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       rst_link_ni,
+    input  inst_t                      instance_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the job tags are used
+    input  job_ctx_t    [NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        job_active_i,
-    input  logic        job_abort_i,
-    input  logic        ref_go_i,
-    input  logic        ring_in_valid_i,
-    input  ring_msg_t   ring_in_msg_i,
-    input  logic        ring_in_up_i,
-    output logic        ring_in_credit_o,
-    output logic        ring_in_link_up_o,
-    output logic        ring_out_valid_o,
-    output ring_msg_t   ring_out_msg_o,
-    output logic        ring_out_up_o,
-    input  logic        ring_out_credit_i,
-    input  logic        ring_out_link_up_i,
-    input  logic        ref_valid_i,
-    input  inst_t       ref_dst_i,
-    input  granule_t    ref_granule_i,
-    output logic        ref_ready_o,
-    output logic        local_valid_o,
-    output granule_t    local_granule_o,
-    input  logic        local_ready_i,
-    input  logic        ctl_out_valid_i,
-    input  ring_msg_t   ctl_out_msg_i,
-    output logic        ctl_out_ready_o,
-    input  logic        abort_out_valid_i,
-    input  inst_t       abort_out_origin_i,
-    input  job_tag_t    abort_out_tag_i,
-    output logic        abort_out_ready_o,
-    output logic        abort_entry_o,
-    output job_tag_t    abort_entry_tag_o,
-    output logic        abort_held_o,
-    output logic        links_up_o,
-    output logic        ctl_in_valid_o,
-    output ring_msg_t   ctl_in_msg_o,
-    output logic        ref_sent_o,
-    output logic        ref_recv_o,
-    output logic        egress_empty_o,
-    output logic        egress_quiet_o,
-    output work_delta_t work_inc_o
+    input  logic        [NumSlots-1:0] job_active_i,
+    input  logic        [NumSlots-1:0] job_abort_i,
+    input  logic        [NumSlots-1:0] ref_go_i,
+    input  logic                       ring_in_valid_i,
+    input  ring_msg_t                  ring_in_msg_i,
+    input  logic                       ring_in_up_i,
+    output logic        [NumSlots-1:0] ring_in_credit_o,
+    output logic                       ring_in_link_up_o,
+    output logic                       ring_out_valid_o,
+    output ring_msg_t                  ring_out_msg_o,
+    output logic                       ring_out_up_o,
+    input  logic        [NumSlots-1:0] ring_out_credit_i,
+    input  logic                       ring_out_link_up_i,
+    input  logic                       ref_valid_i,
+    input  slot_t                      ref_slot_i,
+    input  inst_t                      ref_dst_i,
+    input  granule_t                   ref_granule_i,
+    output logic                       ref_ready_o,
+    output logic                       local_valid_o,
+    output slot_t                      local_slot_o,
+    output granule_t                   local_granule_o,
+    input  logic                       local_ready_i,
+    input  logic        [NumSlots-1:0] ctl_out_valid_i,
+    input  ring_msg_t   [NumSlots-1:0] ctl_out_msg_i,
+    output logic        [NumSlots-1:0] ctl_out_ready_o,
+    input  logic        [NumSlots-1:0] abort_out_valid_i,
+    input  inst_t       [NumSlots-1:0] abort_out_origin_i,
+    input  job_tag_t    [NumSlots-1:0] abort_out_tag_i,
+    output logic        [NumSlots-1:0] abort_out_ready_o,
+    output logic        [NumSlots-1:0] abort_entry_o,
+    output job_tag_t    [NumSlots-1:0] abort_entry_tag_o,
+    output logic        [NumSlots-1:0] abort_held_o,
+    output logic                       links_up_o,
+    output logic        [NumSlots-1:0] ctl_in_valid_o,
+    output ring_msg_t   [NumSlots-1:0] ctl_in_msg_o,
+    output logic        [NumSlots-1:0] ref_sent_o,
+    output logic        [NumSlots-1:0] ref_recv_o,
+    output logic        [NumSlots-1:0] egress_empty_o,
+    output logic        [NumSlots-1:0] egress_quiet_o,
+    output work_delta_t [NumSlots-1:0] work_inc_o
 );
 
   // --------------------------------------------------------------------------
@@ -61,12 +63,13 @@ module sbg_ring
   localparam int unsigned Depth = Cfg.RingDepth;
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
   localparam int unsigned EgressWidth = $clog2(Cfg.EgressDepth + 1);
-  localparam int unsigned BodyWidth = 56;
+  localparam int unsigned BodyWidth = 55;
 
   // the owner instance of a granule is its bits 17:16
   localparam int unsigned OwnerBit = 16;
 
   typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [EgressWidth-1:0] egress_count_t;
 
   // credits each kind of message needs before it is sent
   localparam credit_t AbortCredit = credit_t'(1);
@@ -78,263 +81,388 @@ module sbg_ring
   // Signals
   // --------------------------------------------------------------------------
 
-  logic                               head_valid;
-  ring_msg_t                          head_msg;
-  /* verilator lint_off UNUSEDSIGNAL */  // source and flag do not steer a message
-  ring_msg_fields_t                   head;
+  logic                                   link_up_q;
+  logic                                   out_link_up;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the slot is decoded at entry
+  ring_msg_fields_t                       in_fields;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               head_pop;
-  logic                               head_ref;
-  logic                               head_local;
-  logic                               head_pass;
-  logic                               head_ctl;
-  logic                               local_drop;
 
-  logic                               egress_push;
-  logic                               egress_fifo_ready;
-  logic                               egress_fifo_valid;
-  granule_t                           egress_head;
-  logic             [EgressWidth-1:0] egress_count;
+  logic             [NumSlots-1:0]        head_valid;
+  ring_msg_t        [NumSlots-1:0]        head_msg;
+  /* verilator lint_off UNUSEDSIGNAL */  // source and flag do not steer a message
+  ring_msg_fields_t [NumSlots-1:0]        head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [NumSlots-1:0]        head_pop;
+  logic             [NumSlots-1:0]        head_ref;
+  logic             [NumSlots-1:0]        head_local;
+  logic             [NumSlots-1:0]        head_pass;
+  logic             [NumSlots-1:0]        head_ctl;
+  logic             [NumSlots-1:0]        local_drop;
+  logic             [NumSlots-1:0]        local_want;
+  logic                                   local_turn_q;
+  logic                                   local_hold_q;
+  slot_t                                  local_held_q;
+  logic                                   local_take;
 
-  credit_t                            credit_q;
-  credit_t                            credit_d;
-  logic                               out_link_up;
-  logic                               abort_send;
-  logic                               pass_send;
-  logic                               pass_drop;
-  logic                               ctl_send;
-  logic                               ref_send;
-  logic                               send;
-  ring_msg_fields_t                   ref_msg;
-  ring_msg_t                          send_msg;
-  msg_type_e                          send_type;
-  msg_type_e                          ctl_type;
+  logic             [NumSlots-1:0]        egress_push;
+  logic             [NumSlots-1:0]        egress_fifo_ready;
+  logic             [NumSlots-1:0]        egress_fifo_valid;
+  granule_t         [NumSlots-1:0]        egress_head;
+  egress_count_t    [NumSlots-1:0]        egress_count;
 
-  logic                               ctl_taken_q;
-  logic                               ctl_pending;
-  logic                               ctl_drop;
-  logic                               abort_taken_q;
-  logic                               abort_pending;
-  logic                               abort_drop;
-  ring_msg_fields_t                   abort_msg;
+  credit_t          [NumSlots-1:0]        credit_q;
+  credit_t          [NumSlots-1:0]        credit_d;
+  logic             [NumSlots-1:0]        abort_cand;
+  logic             [NumSlots-1:0]        pass_cand;
+  logic             [NumSlots-1:0]        ctl_cand;
+  logic             [NumSlots-1:0]        ref_cand;
+  logic             [NumSlots-1:0]        chan_cand;
+  logic             [NumSlots-1:0]        chan_grant;
+  logic                                   any_abort;
+  slot_t                                  chan_pick;
+  logic                                   chan_turn_q;
+  logic             [NumSlots-1:0]        abort_send;
+  logic             [NumSlots-1:0]        pass_send;
+  logic             [NumSlots-1:0]        pass_drop;
+  logic             [NumSlots-1:0]        ctl_send;
+  logic             [NumSlots-1:0]        ref_send;
+  logic             [NumSlots-1:0]        slot_send;
+  logic                                   send;
+  ring_msg_fields_t [NumSlots-1:0]        ref_msg;
+  ring_msg_fields_t [NumSlots-1:0]        abort_msg;
+  ring_msg_t        [NumSlots-1:0]        chan_msg;
+  ring_msg_t                              send_msg;
+  /* verilator lint_off UNUSEDSIGNAL */  // checked by the assertions only
+  ring_msg_fields_t                       send_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                               out_valid_q;
-  ring_msg_t                          out_msg_q;
-  logic                               out_up_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // checked by the assertions only
+  ring_msg_fields_t [NumSlots-1:0]        ctl_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [NumSlots-1:0]        ctl_taken_q;
+  logic             [NumSlots-1:0]        ctl_pending;
+  logic             [NumSlots-1:0]        ctl_drop;
+  logic             [NumSlots-1:0]        abort_taken_q;
+  logic             [NumSlots-1:0]        abort_pending;
+  logic             [NumSlots-1:0]        abort_drop;
+
+  logic                                   out_valid_q;
+  ring_msg_t                              out_msg_q;
+  logic                                   out_up_q;
 
   // ==========================================================================
   // Ingress
   // ==========================================================================
 
-  sbg_ring_ingress #(
-      .Cfg(Cfg)
-  ) u_ingress (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .rst_link_ni      (rst_link_ni),
-      .up_i             (out_up_q),
-      .ring_in_valid_i  (ring_in_valid_i),
-      .ring_in_msg_i    (ring_in_msg_i),
-      .ring_in_up_i     (ring_in_up_i),
-      .ring_in_credit_o (ring_in_credit_o),
-      .ring_in_link_up_o(ring_in_link_up_o),
-      .head_valid_o     (head_valid),
-      .head_msg_o       (head_msg),
-      .head_pop_i       (head_pop),
-      .abort_entry_o    (abort_entry_o),
-      .abort_entry_tag_o(abort_entry_tag_o),
-      .abort_held_o     (abort_held_o)
-  );
-
-  assign links_up_o = ring_in_link_up_o && ring_out_link_up_i;
-
   // --------------------------------------------------------------------------
-  // Head dispatch
+  // Link-up, shared by both channels
   // --------------------------------------------------------------------------
 
-  assign head = ring_msg_fields_t'(head_msg);
-  assign head_ref = head.mtype == MsgRef;
-  assign head_local = head_valid && head_ref && (head.dst == instance_id_i);
-  assign head_pass = head_valid && head_ref && (head.dst != instance_id_i);
-  assign head_ctl = head_valid && !head_ref;
-
-  // REF of another job, or of a job being aborted, is dropped
-  assign local_drop = (head.tag != ctx_i.tag) || !job_active_i || job_abort_i;
-
-  assign out_link_up = ring_out_link_up_i;
-  assign pass_send   = head_pass && out_link_up && !job_abort_i && !abort_send
-                       && (credit_q >= PassCredit);
-
-  // A REF passing towards a down link, or through a port whose job is
-  // aborting, is dropped to keep the ingress moving. The job is lost anyway,
-  // and a waiting REF would hold the upstream credits and starve the ABORT
-  // behind pass-through traffic.
-  assign pass_drop = head_pass && (!out_link_up || job_abort_i);
-
-  always_comb begin
-    head_pop = 1'b0;
-    if (head_valid) begin
-      if (head_ctl) begin
-        head_pop = 1'b1;
-      end else if (head_local) begin
-        head_pop = local_drop || local_ready_i;
-      end else begin
-        head_pop = pass_send || pass_drop;
-      end
+  // Reset by the synchronous link reset, so the sender never sees a glitch
+  always_ff @(posedge clk_i or negedge rst_link_ni) begin
+    if (!rst_link_ni) begin
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= out_up_q && ring_in_up_i;
     end
   end
 
-  // every control message goes to the detector, which always takes it
-  assign ctl_in_valid_o  = head_ctl;
-  assign ctl_in_msg_o    = head_msg;
+  assign ring_in_link_up_o = link_up_q;
+  assign links_up_o = link_up_q && ring_out_link_up_i;
+  assign out_link_up = ring_out_link_up_i;
+  assign in_fields = ring_msg_fields_t'(ring_in_msg_i);
 
   // --------------------------------------------------------------------------
-  // REFs for this instance
+  // One buffer per channel, the message's slot picks it
   // --------------------------------------------------------------------------
 
-  // The mark-bit unit takes the buffer head through its own input register,
-  // whose ready is a flop, so no queue sits between them.
-  assign local_valid_o   = head_local && !local_drop;
-  assign local_granule_o = head.body[GranuleWidth-1:0];
-  assign ref_recv_o      = local_valid_o && local_ready_i;
-  assign work_inc_o      = work_delta_t'(ref_recv_o);
+  for (genvar s = 0; s < NumSlots; s++) begin : g_channel
+    sbg_ring_ingress #(
+        .Cfg(Cfg)
+    ) u_ingress (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .rst_link_ni      (rst_link_ni),
+        .link_up_i        (link_up_q),
+        .in_valid_i       (ring_in_valid_i && (in_fields.slot == slot_t'(s))),
+        .in_msg_i         (ring_in_msg_i),
+        .credit_o         (ring_in_credit_o[s]),
+        .head_valid_o     (head_valid[s]),
+        .head_msg_o       (head_msg[s]),
+        .head_pop_i       (head_pop[s]),
+        .abort_entry_o    (abort_entry_o[s]),
+        .abort_entry_tag_o(abort_entry_tag_o[s]),
+        .abort_held_o     (abort_held_o[s])
+    );
+
+    // ------------------------------------------------------------------------
+    // Head dispatch
+    // ------------------------------------------------------------------------
+
+    assign head[s] = ring_msg_fields_t'(head_msg[s]);
+    assign head_ref[s] = head[s].mtype == MsgRef;
+    assign head_local[s] = head_valid[s] && head_ref[s] && (head[s].dst == instance_id_i);
+    assign head_pass[s] = head_valid[s] && head_ref[s] && (head[s].dst != instance_id_i);
+    assign head_ctl[s] = head_valid[s] && !head_ref[s];
+
+    // REF of another job, or of a job being aborted, is dropped
+    assign local_drop[s] = (head[s].tag != ctx_i[s].tag) || !job_active_i[s] || job_abort_i[s];
+    assign local_want[s] = head_local[s] && !local_drop[s];
+
+    // A REF passing towards a down link, or through a port whose job of its
+    // slot is aborting, is dropped to keep the ingress moving. The job is
+    // lost anyway, and a waiting REF would hold the upstream credits and
+    // starve the ABORT behind pass-through traffic.
+    assign pass_drop[s] = head_pass[s] && (!out_link_up || job_abort_i[s]);
+
+    always_comb begin
+      head_pop[s] = 1'b0;
+      if (head_valid[s]) begin
+        if (head_ctl[s]) begin
+          head_pop[s] = 1'b1;
+        end else if (head_local[s]) begin
+          head_pop[s] = local_drop[s] || (local_take && (local_slot_o == slot_t'(s)));
+        end else begin
+          head_pop[s] = pass_send[s] || pass_drop[s];
+        end
+      end
+    end
+
+    // every control message goes to its slot's detector, which always takes it
+    assign ctl_in_valid_o[s] = head_ctl[s];
+    assign ctl_in_msg_o[s] = head_msg[s];
+
+    assign ref_recv_o[s] = local_take && (local_slot_o == slot_t'(s));
+    assign work_inc_o[s] = work_delta_t'(ref_recv_o[s]);
+  end
+
+  // --------------------------------------------------------------------------
+  // REFs for this instance, both channels in turn
+  // --------------------------------------------------------------------------
+
+  // The mark-bit unit takes the REF through its own input register, whose
+  // ready is a flop, so no queue sits in between. A REF offered and not
+  // taken stays offered, so the turn never moves under a waiting REF.
+  always_comb begin
+    if (local_hold_q && local_want[local_held_q]) begin
+      local_slot_o = local_held_q;
+    end else if (local_want[local_turn_q]) begin
+      local_slot_o = local_turn_q;
+    end else begin
+      local_slot_o = !local_turn_q;
+    end
+  end
+
+  assign local_valid_o   = local_want != '0;
+  assign local_granule_o = head[local_slot_o].body[GranuleWidth-1:0];
+  assign local_take      = local_valid_o && local_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_turn_q <= 1'b0;
+      local_hold_q <= 1'b0;
+      local_held_q <= '0;
+    end else begin
+      local_hold_q <= local_valid_o && !local_ready_i;
+      local_held_q <= local_slot_o;
+      if (local_take) begin
+        local_turn_q <= !local_slot_o;
+      end
+    end
+  end
 
   // ==========================================================================
   // Egress
   // ==========================================================================
 
+  for (genvar s = 0; s < NumSlots; s++) begin : g_egress
+
+    // ------------------------------------------------------------------------
+    // Own REF queue of the slot
+    // ------------------------------------------------------------------------
+
+    // During an abort the slot's queue is held clear and the filter drains
+    // into it. The destination is not stored, because it is a field of the
+    // granule.
+    assign egress_push[s] = ref_valid_i && (ref_slot_i == slot_t'(s)) && egress_fifo_ready[s]
+                            && !job_abort_i[s];
+    assign ref_sent_o[s] = egress_push[s];
+
+    sbg_fifo #(
+        .T    (granule_t),
+        .Depth(Cfg.EgressDepth)
+    ) u_egress (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (job_abort_i[s]),
+        .in_valid_i (egress_push[s]),
+        .in_data_i  (ref_granule_i),
+        .in_ready_o (egress_fifo_ready[s]),
+        .out_valid_o(egress_fifo_valid[s]),
+        .out_data_o (egress_head[s]),
+        .out_ready_i(ref_send[s]),
+        .count_o    (egress_count[s])
+    );
+
+    assign egress_empty_o[s] = egress_count[s] == '0;
+
+    // ------------------------------------------------------------------------
+    // Candidates of the channel
+    // ------------------------------------------------------------------------
+
+    // ABORT on the last credit, a passing REF on two, everything else on
+    // three, so each channel keeps an entry for the traffic already on it
+    // and one for ABORT.
+    assign abort_cand[s] = abort_pending[s] && out_link_up && (credit_q[s] >= AbortCredit);
+    assign pass_cand[s]  = head_pass[s] && out_link_up && !job_abort_i[s]
+                           && (credit_q[s] >= PassCredit);
+    assign ctl_cand[s]   = ctl_pending[s] && out_link_up && !head_pass[s]
+                           && (credit_q[s] >= OwnCredit);
+    assign ref_cand[s]   = egress_fifo_valid[s] && out_link_up && !head_pass[s] && !ctl_pending[s]
+                           && ref_go_i[s] && !job_abort_i[s] && (credit_q[s] >= OwnCredit);
+    assign chan_cand[s] = pass_cand[s] || ctl_cand[s] || ref_cand[s];
+
+    assign pass_send[s] = pass_cand[s] && chan_grant[s];
+    assign ctl_send[s] = ctl_cand[s] && chan_grant[s];
+    assign ref_send[s] = ref_cand[s] && chan_grant[s];
+    assign slot_send[s] = abort_send[s] || chan_grant[s];
+
+    // ------------------------------------------------------------------------
+    // Control messages and ABORT from the detector
+    // ------------------------------------------------------------------------
+
+    // The detector holds its message in its output register until the
+    // ready, and the port sends it from there. The ready is a flop raised in
+    // the cycle after the send, so the detector loads its next message one
+    // cycle later. Control messages wait for the link to come up, except
+    // during an abort of their slot. Then they are dropped, so an abort
+    // never waits on a neighbour in reset.
+    assign ctl_pending[s] = ctl_out_valid_i[s] && !ctl_taken_q[s];
+    assign ctl_drop[s] = ctl_pending[s] && !out_link_up && job_abort_i[s];
+    assign ctl_out_ready_o[s] = ctl_taken_q[s];
+    assign ctl_out[s] = ring_msg_fields_t'(ctl_out_msg_i[s]);
+
+    // An ABORT is taken the same way from its own channel. One that faces a
+    // down link is dropped and counts as sent.
+    assign abort_pending[s] = abort_out_valid_i[s] && !abort_taken_q[s];
+    assign abort_drop[s] = abort_pending[s] && !out_link_up;
+    assign abort_out_ready_o[s] = abort_taken_q[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctl_taken_q[s]   <= 1'b0;
+        abort_taken_q[s] <= 1'b0;
+      end else begin
+        ctl_taken_q[s]   <= ctl_send[s] || ctl_drop[s];
+        abort_taken_q[s] <= abort_send[s] || abort_drop[s];
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Messages of the channel
+    // ------------------------------------------------------------------------
+
+    always_comb begin
+      abort_msg[s]       = '0;
+      abort_msg[s].mtype = MsgAbort;
+      abort_msg[s].src   = instance_id_i;
+      abort_msg[s].dst   = abort_out_origin_i[s];
+      abort_msg[s].tag   = abort_out_tag_i[s];
+      abort_msg[s].slot  = slot_t'(s);
+    end
+
+    always_comb begin
+      ref_msg[s]       = '0;
+      ref_msg[s].mtype = MsgRef;
+      ref_msg[s].src   = instance_id_i;
+      ref_msg[s].dst   = egress_head[s][OwnerBit+:InstWidth];
+      ref_msg[s].tag   = ctx_i[s].tag;
+      ref_msg[s].slot  = slot_t'(s);
+      ref_msg[s].body  = BodyWidth'(egress_head[s]);
+    end
+
+    // at most one candidate of a channel is set
+    always_comb begin
+      if (pass_cand[s]) begin
+        chan_msg[s] = head_msg[s];
+      end else if (ctl_cand[s]) begin
+        chan_msg[s] = ctl_out_msg_i[s];
+      end else begin
+        chan_msg[s] = ring_msg_t'(ref_msg[s]);
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Credits of the channel
+    // ------------------------------------------------------------------------
+
+    always_comb begin
+      credit_d[s] = credit_q[s];
+      if (!out_link_up) begin
+        credit_d[s] = '0;
+      end else if (ring_out_credit_i[s] && !slot_send[s]) begin
+        credit_d[s] = credit_q[s] + credit_t'(1);
+      end else if (!ring_out_credit_i[s] && slot_send[s]) begin
+        credit_d[s] = credit_q[s] - credit_t'(1);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[s] <= '0;
+      end else begin
+        credit_q[s] <= credit_d[s];
+      end
+    end
+
+    // a control message or ABORT not yet sent counts as egress traffic
+    assign egress_quiet_o[s] = ((credit_q[s] == FullCredit) || !out_link_up) && !ctl_pending[s]
+                               && !abort_pending[s];
+  end
+
   // --------------------------------------------------------------------------
-  // Own REF queue
+  // Link arbitration
   // --------------------------------------------------------------------------
 
-  // During an abort the queue is held clear and the filter is drained. The
-  // destination is not stored, because it is a field of the granule.
-  assign egress_push     = ref_valid_i && egress_fifo_ready && !job_abort_i;
-  assign ref_ready_o     = egress_fifo_ready || job_abort_i;
-  assign ref_sent_o      = egress_push;
+  // An ABORT of either slot goes first, slot 0 ahead of slot 1. The channels
+  // then take the link in turn, and a channel with nothing to send passes
+  // its turn to the other.
+  assign any_abort = abort_cand != '0;
+  assign abort_send[0] = abort_cand[0];
+  assign abort_send[1] = abort_cand[1] && !abort_cand[0];
 
-  sbg_fifo #(
-      .T    (granule_t),
-      .Depth(Cfg.EgressDepth)
-  ) u_egress (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (job_abort_i),
-      .in_valid_i (egress_push),
-      .in_data_i  (ref_granule_i),
-      .in_ready_o (egress_fifo_ready),
-      .out_valid_o(egress_fifo_valid),
-      .out_data_o (egress_head),
-      .out_ready_i(ref_send),
-      .count_o    (egress_count)
-  );
+  assign chan_pick = chan_cand[chan_turn_q] ? chan_turn_q : !chan_turn_q;
 
-  assign egress_empty_o = egress_count == '0;
+  always_comb begin
+    chan_grant = '0;
+    if (!any_abort) begin
+      chan_grant[chan_pick] = chan_cand[chan_pick];
+    end
+  end
 
-  // --------------------------------------------------------------------------
-  // Arbitration
-  // --------------------------------------------------------------------------
-
-  // ABORT on the last credit, a passing REF on two, everything else on three,
-  // so the ring always keeps a slot for the traffic already on it and one
-  // for ABORT.
-  assign abort_send = abort_pending && out_link_up && (credit_q >= AbortCredit);
-  assign ctl_send        = ctl_pending && out_link_up && (credit_q >= OwnCredit)
-                           && !abort_send && !head_pass;
-  assign ref_send        = egress_fifo_valid && out_link_up && (credit_q >= OwnCredit)
-                           && !abort_send && !head_pass && !ctl_pending
-                           && ref_go_i && !job_abort_i;
-  assign send = abort_send || pass_send || ctl_send || ref_send;
-
-  // --------------------------------------------------------------------------
-  // Control messages
-  // --------------------------------------------------------------------------
-
-  // The detector holds its message in its output register until the ready,
-  // and the port sends it from there. The ready is a flop raised in the cycle
-  // after the send, so the detector loads its next message one cycle later.
-  // Control messages wait for the link to come up, except during an abort.
-  // Then they are dropped, so an abort never waits on a neighbour in reset.
-  assign ctl_pending = ctl_out_valid_i && !ctl_taken_q;
-  assign ctl_drop = ctl_pending && !out_link_up && job_abort_i;
-  assign ctl_out_ready_o = ctl_taken_q;
-
-  // An ABORT is taken the same way from its own channel. One that faces a
-  // down link is dropped and counts as sent.
-  assign abort_pending = abort_out_valid_i && !abort_taken_q;
-  assign abort_drop = abort_pending && !out_link_up;
-  assign abort_out_ready_o = abort_taken_q;
+  assign send = any_abort || (chan_grant != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl_taken_q   <= 1'b0;
-      abort_taken_q <= 1'b0;
-    end else begin
-      ctl_taken_q   <= ctl_send || ctl_drop;
-      abort_taken_q <= abort_send || abort_drop;
+      chan_turn_q <= 1'b0;
+    end else if (chan_grant != '0) begin
+      chan_turn_q <= !chan_pick;
     end
   end
 
   always_comb begin
-    abort_msg       = '0;
-    abort_msg.mtype = MsgAbort;
-    abort_msg.src   = instance_id_i;
-    abort_msg.dst   = abort_out_origin_i;
-    abort_msg.tag   = abort_out_tag_i;
-  end
-
-  always_comb begin
-    ref_msg       = '0;
-    ref_msg.mtype = MsgRef;
-    ref_msg.src   = instance_id_i;
-    ref_msg.dst   = egress_head[OwnerBit+:InstWidth];
-    ref_msg.tag   = ctx_i.tag;
-    ref_msg.body  = BodyWidth'(egress_head);
-  end
-
-  always_comb begin
-    if (abort_send) begin
-      send_msg = ring_msg_t'(abort_msg);
-    end else if (pass_send) begin
-      send_msg = head_msg;
-    end else if (ctl_send) begin
-      send_msg = ctl_out_msg_i;
-    end else if (ref_send) begin
-      send_msg = ring_msg_t'(ref_msg);
+    if (abort_send[0]) begin
+      send_msg = ring_msg_t'(abort_msg[0]);
+    end else if (abort_send[1]) begin
+      send_msg = ring_msg_t'(abort_msg[1]);
+    end else if (chan_grant != '0) begin
+      send_msg = chan_msg[chan_pick];
     end else begin
       send_msg = '0;
     end
   end
 
-  assign send_type = msg_type_e'(send_msg[RingMsgWidth-1-:3]);
-  assign ctl_type  = msg_type_e'(ctl_out_msg_i[RingMsgWidth-1-:3]);
-
-  // --------------------------------------------------------------------------
-  // Credits
-  // --------------------------------------------------------------------------
-
-  always_comb begin
-    credit_d = credit_q;
-    if (!out_link_up) begin
-      credit_d = '0;
-    end else if (ring_out_credit_i && !send) begin
-      credit_d = credit_q + credit_t'(1);
-    end else if (!ring_out_credit_i && send) begin
-      credit_d = credit_q - credit_t'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= '0;
-    end else begin
-      credit_q <= credit_d;
-    end
-  end
-
-  // a control message or ABORT not yet sent counts as egress traffic
-  assign egress_quiet_o = ((credit_q == FullCredit) || !out_link_up) && !ctl_pending
-                          && !abort_pending;
+  assign send_fields = ring_msg_fields_t'(send_msg);
 
   // --------------------------------------------------------------------------
   // Link outputs
@@ -361,116 +489,56 @@ module sbg_ring
   assign ring_out_msg_o   = out_msg_q;
   assign ring_out_up_o    = out_up_q;
 
+  // the filter's slot output is a flop, so this ready runs through one mux
+  assign ref_ready_o      = egress_fifo_ready[ref_slot_i] || job_abort_i[ref_slot_i];
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // credits
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= FullCredit)
-  else $error("ring egress credits above the depth");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(out_link_up && ring_out_credit_i && (credit_q == FullCredit) && !send))
-  else $error("ring egress credit returned beyond the depth");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> out_link_up && (credit_q != '0))
-  else $error("ring message sent without a credit");
-
-  // credit rule of every message kind
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_send |-> credit_q >= AbortCredit)
-  else $error("ABORT sent without a credit");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_send |-> credit_q >= PassCredit)
-  else $error("passing REF sent with fewer than two credits");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_send |-> credit_q >= OwnCredit)
-  else $error("START, TOKEN or DONE sent with fewer than three credits");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_send |-> credit_q >= OwnCredit)
-  else $error("own REF sent with fewer than three credits");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (send && (send_type != MsgAbort)) |-> credit_q >= PassCredit)
-  else $error("message other than ABORT sent on the last credit");
-
+  // one message a cycle, ABORT of either slot first
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {abort_send, pass_send, ctl_send, ref_send}
+      {abort_send, chan_grant}
   ))
   else $error("two ring messages in one cycle");
 
-  // only the ABORT channel carries ABORT
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_abort |-> (abort_send != '0))
+  else $error("ABORT held back while its channel has a credit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> send_fields.slot == (abort_send[1]
+      || (!any_abort && chan_pick))
+  )
+  else $error("message sent with the slot of the other channel");
+
+  // the channels take turns
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctl_out_valid_i |-> ctl_type inside {MsgStart, MsgToken, MsgDone})
-  else $error("ABORT or REF on the control channel");
+    (!any_abort && (chan_cand == '1)) |-> chan_grant[chan_turn_q])
+  else $error("channel passed over in its turn");
 
-  // ABORT first
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (abort_pending && out_link_up && (credit_q != '0)) |-> abort_send)
-  else $error("ABORT held back while a credit is free");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    abort_out_ready_o |-> abort_out_valid_i && $past(
-      abort_send || abort_drop
-  ))
-  else $error("ABORT taken before it was sent");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (abort_out_valid_i && !abort_out_ready_o) |=>
-      abort_out_valid_i && $stable(
-      abort_out_tag_i
-  ) && $stable(
-      abort_out_origin_i
-  ))
-  else $error("ABORT dropped or changed before it was taken");
-
-  // the detector is told a control message is taken only after it has left
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctl_out_ready_o |-> ctl_out_valid_i && $past(
-      ctl_send || ctl_drop
-  ))
-  else $error("control message taken before it was sent");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_out_ready_o |-> !ctl_send)
-  else $error("control message sent twice");
-
-  // only the five message types travel on the ring
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid |-> head.mtype inside {MsgRef, MsgStart, MsgToken, MsgDone, MsgAbort})
-  else $error("ring message of unknown type");
-
-  // own REFs only after the second START pass
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_send |-> ref_go_i)
-  else $error("own REF sent before go");
-
-  // handshakes, where a waiting local REF goes with the job or with the
-  // ingress link
+  // the mark-bit unit's input in turn
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (local_valid_o && !local_ready_i) |=>
       (local_valid_o && $stable(
+      local_slot_o
+  ) && $stable(
       local_granule_o
-  )) || job_abort_i || !job_active_i || !ring_in_link_up_o)
+  )) || (job_abort_i != '0) || (job_active_i != '1) || !ring_in_link_up_o)
   else $error("local REF dropped or changed before it was taken");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ctl_out_valid_i && !ctl_out_ready_o) |=>
-      ctl_out_valid_i && $stable(
-      ctl_out_msg_i
-  ))
-  else $error("control message dropped or changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) local_valid_o |-> local_want[local_slot_o])
+  else $error("local REF offered from a channel with none");
 
-  // an aborting port never holds its upstream credits
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (head_valid && job_abort_i) |-> head_pop)
-  else $error("ring message held at the ingress during an abort");
-
-  // the filter drops a waiting REF when the abort starts
+  // the filter's REF waits while its slot's queue is full, unless it aborts
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ref_valid_i && !ref_ready_o) |=>
       (ref_valid_i && $stable(
+      ref_slot_i
+  ) && $stable(
       ref_dst_i
   ) && $stable(
       ref_granule_i
-  )) || job_abort_i)
+  )) || (job_abort_i != '0))
   else $error("remote REF dropped or changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -481,15 +549,117 @@ module sbg_ring
     ref_valid_i |-> ref_dst_i == ref_granule_i[OwnerBit+:InstWidth])
   else $error("REF destination is not the owner of its granule");
 
-  // nothing goes to the mark-bit unit during an abort, and the own REF
-  // queue is empty one cycle into it
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |-> !local_valid_o)
-  else $error("REF delivered during an abort");
+  for (genvar s = 0; s < NumSlots; s++) begin : g_assert
+    // credits of the channel
+    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[s] <= FullCredit)
+    else $error("ring egress credits above the depth");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (job_abort_i && $past(
-      job_abort_i
-  )) |-> (egress_count == '0))
-  else $error("own REF queue not dropped on abort");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(out_link_up && ring_out_credit_i[s] && (credit_q[s] == FullCredit) && !slot_send[s]))
+    else $error("ring egress credit returned beyond the depth");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_send[s] |-> out_link_up && (credit_q[s] != '0))
+    else $error("ring message sent without a credit");
+
+    // credit rule of every message kind, counted in its own channel
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_send[s] |-> credit_q[s] >= AbortCredit)
+    else $error("ABORT sent without a credit");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_send[s] |-> credit_q[s] >= PassCredit)
+    else $error("passing REF sent with fewer than two credits");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_send[s] |-> credit_q[s] >= OwnCredit)
+    else $error("START, TOKEN or DONE sent with fewer than three credits");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ref_send[s] |-> credit_q[s] >= OwnCredit)
+    else $error("own REF sent with fewer than three credits");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (chan_grant[s]) |-> credit_q[s] >= PassCredit)
+    else $error("message other than ABORT sent on the last credit");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {pass_cand[s], ctl_cand[s], ref_cand[s]}
+    ))
+    else $error("two messages of one channel ready at once");
+
+    // only the ABORT channel carries ABORT, and every message its own slot
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_out_valid_i[s] |-> ctl_out[s].mtype inside {MsgStart, MsgToken,
+          MsgDone})
+    else $error("ABORT or REF on the control channel");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_out_valid_i[s] |-> ctl_out[s].slot == slot_t'(s))
+    else $error("control message of the other slot");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid[s] |-> head[s].slot == slot_t'(s))
+    else $error("message buffered in the other slot's channel");
+
+    // ABORT first
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_out_ready_o[s] |-> abort_out_valid_i[s] && $past(
+        abort_send[s] || abort_drop[s]
+    ))
+    else $error("ABORT taken before it was sent");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (abort_out_valid_i[s] && !abort_out_ready_o[s]) |=>
+        abort_out_valid_i[s] && $stable(
+        abort_out_tag_i[s]
+    ) && $stable(
+        abort_out_origin_i[s]
+    ))
+    else $error("ABORT dropped or changed before it was taken");
+
+    // the detector is told a control message is taken only after it has left
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctl_out_ready_o[s] |-> ctl_out_valid_i[s] && $past(
+        ctl_send[s] || ctl_drop[s]
+    ))
+    else $error("control message taken before it was sent");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_out_ready_o[s] |-> !ctl_send[s])
+    else $error("control message sent twice");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctl_out_valid_i[s] && !ctl_out_ready_o[s]) |=>
+        ctl_out_valid_i[s] && $stable(
+        ctl_out_msg_i[s]
+    ))
+    else $error("control message dropped or changed before it was taken");
+
+    // only the five message types travel on the ring
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid[s] |-> head[s].mtype inside {MsgRef, MsgStart, MsgToken, MsgDone, MsgAbort})
+    else $error("ring message of unknown type");
+
+    // own REFs only after the go START has left
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ref_send[s] |-> ref_go_i[s])
+    else $error("own REF sent before go");
+
+    // an aborting slot never holds its upstream credits
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (head_valid[s] && job_abort_i[s]) |-> head_pop[s])
+    else $error("ring message held at the ingress during an abort");
+
+    // nothing of an aborting slot goes to the mark-bit unit, and its own
+    // REF queue is empty one cycle into the abort
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_abort_i[s] |-> !(local_valid_o && (local_slot_o == slot_t'(s))))
+    else $error("REF delivered during an abort");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (job_abort_i[s] && $past(
+        job_abort_i[s]
+    )) |-> (egress_count[s] == '0))
+    else $error("own REF queue not dropped on abort");
+  end
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// sbg_ring_ingress.sv : ring receiver, buffer and credit return
+// sbg_ring_ingress.sv : one ring channel's buffer and credit return
 // ============================================================================
 
 module sbg_ring_ingress
@@ -10,12 +10,10 @@ module sbg_ring_ingress
     input  logic      clk_i,
     input  logic      rst_ni,
     input  logic      rst_link_ni,
-    input  logic      up_i,
-    input  logic      ring_in_valid_i,
-    input  ring_msg_t ring_in_msg_i,
-    input  logic      ring_in_up_i,
-    output logic      ring_in_credit_o,
-    output logic      ring_in_link_up_o,
+    input  logic      link_up_i,
+    input  logic      in_valid_i,
+    input  ring_msg_t in_msg_i,
+    output logic      credit_o,
     output logic      head_valid_o,
     output ring_msg_t head_msg_o,
     input  logic      head_pop_i,
@@ -36,7 +34,6 @@ module sbg_ring_ingress
   ring_msg_fields_t head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic             link_up_q;
   logic             credit_q;
   logic             in_abort;
   logic             head_abort;
@@ -52,30 +49,28 @@ module sbg_ring_ingress
   logic             pop;
 
   // --------------------------------------------------------------------------
-  // Link outputs
+  // Credit pulse
   // --------------------------------------------------------------------------
 
   // Reset by the synchronous link reset, so the sender never sees a glitch
   always_ff @(posedge clk_i or negedge rst_link_ni) begin
     if (!rst_link_ni) begin
-      link_up_q <= 1'b0;
-      credit_q  <= 1'b0;
+      credit_q <= 1'b0;
     end else begin
-      link_up_q <= up_i && ring_in_up_i;
-      credit_q  <= credit_pulse;
+      credit_q <= credit_pulse;
     end
   end
 
-  assign ring_in_link_up_o = link_up_q;
-  assign ring_in_credit_o = credit_q;
+  assign credit_o = credit_q;
 
   // --------------------------------------------------------------------------
   // Buffer
   // --------------------------------------------------------------------------
 
   // The link comes from the sender's output flop, so a message is written
-  // into the buffer in the cycle it arrives, with no input register.
-  assign push = ring_in_valid_i && link_up_q;
+  // into the buffer in the cycle it arrives, with no input register. The
+  // valid is already qualified by the message's slot.
+  assign push = in_valid_i && link_up_i;
   assign pop = head_valid_o && head_pop_i;
 
   sbg_fifo #(
@@ -84,9 +79,9 @@ module sbg_ring_ingress
   ) u_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (!link_up_q),
+      .clear_i    (!link_up_i),
       .in_valid_i (push),
-      .in_data_i  (ring_in_msg_i),
+      .in_data_i  (in_msg_i),
       .in_ready_o (fifo_ready),
       .out_valid_o(head_valid_o),
       .out_data_o (head_msg_o),
@@ -101,7 +96,7 @@ module sbg_ring_ingress
   // An ABORT is reported as it is written, so the job aborts without waiting
   // for the messages ahead of it. The count of ABORTs still in the buffer
   // keeps the abort open until the last of them has been forwarded.
-  assign in_msg     = ring_msg_fields_t'(ring_in_msg_i);
+  assign in_msg     = ring_msg_fields_t'(in_msg_i);
   assign head       = ring_msg_fields_t'(head_msg_o);
   assign in_abort   = push && (in_msg.mtype == MsgAbort);
   assign head_abort = pop && (head.mtype == MsgAbort);
@@ -116,7 +111,7 @@ module sbg_ring_ingress
       if (in_abort) begin
         entry_tag_q <= in_msg.tag;
       end
-      if (!link_up_q) begin
+      if (!link_up_i) begin
         held_q <= '0;
       end else if (in_abort && !head_abort) begin
         held_q <= held_q + count_t'(1);
@@ -136,11 +131,11 @@ module sbg_ring_ingress
 
   // While the link is down every slot is owed, so the full depth goes back
   // one pulse per cycle as soon as link-up rises.
-  assign credit_pulse      = link_up_q && (owed_q != '0);
+  assign credit_pulse      = link_up_i && (owed_q != '0);
 
   always_comb begin
     owed_d = owed_q;
-    if (!link_up_q) begin
+    if (!link_up_i) begin
       owed_d = FullDepth;
     end else begin
       if (pop && !credit_pulse) begin
@@ -174,10 +169,10 @@ module sbg_ring_ingress
 
   // owed credits and buffered messages fit in the depth
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    link_up_q |-> (32'(owed_q) + 32'(fifo_count)) <= Depth)
+    link_up_i |-> (32'(owed_q) + 32'(fifo_count)) <= Depth)
   else $error("ring ingress credit loop exceeds its depth");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |=> !head_valid_o || link_up_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_i |=> !head_valid_o || link_up_i)
   else $error("ring ingress buffer not emptied while the link is down");
 
   // an ABORT entering the buffer is reported in the next cycle
