@@ -136,7 +136,7 @@ module sbg_ring
   ring_msg_fields_t                       send_fields;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */  // checked by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */  // type and tag steer a drop
   ring_msg_fields_t [NumSlots-1:0]        ctl_out;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [NumSlots-1:0]        ctl_taken_q;
@@ -316,7 +316,7 @@ module sbg_ring
     assign abort_cand[s] = abort_pending[s] && out_link_up && (credit_q[s] >= AbortCredit);
     assign pass_cand[s]  = head_pass[s] && out_link_up && !job_abort_i[s]
                            && (credit_q[s] >= PassCredit);
-    assign ctl_cand[s]   = ctl_pending[s] && out_link_up && !head_pass[s]
+    assign ctl_cand[s]   = ctl_pending[s] && !ctl_drop[s] && out_link_up && !head_pass[s]
                            && (credit_q[s] >= OwnCredit);
     assign ref_cand[s]   = egress_fifo_valid[s] && out_link_up && !head_pass[s] && !ctl_pending[s]
                            && ref_go_i[s] && !job_abort_i[s] && (credit_q[s] >= OwnCredit);
@@ -336,9 +336,13 @@ module sbg_ring
     // the cycle after the send, so the detector loads its next message one
     // cycle later. Control messages wait for the link to come up, except
     // during an abort of their slot. Then they are dropped, so an abort
-    // never waits on a neighbour in reset.
+    // never waits on a neighbour in reset. A START of the aborting job is
+    // dropped as well, because the ABORT went ahead of it and the START
+    // would otherwise follow the ABORT of its own tag.
     assign ctl_pending[s] = ctl_out_valid_i[s] && !ctl_taken_q[s];
-    assign ctl_drop[s] = ctl_pending[s] && !out_link_up && job_abort_i[s];
+    assign ctl_drop[s] = ctl_pending[s] && job_abort_i[s]
+                         && (!out_link_up || ((ctl_out[s].mtype == MsgStart)
+                                              && (ctl_out[s].tag == ctx_i[s].tag)));
     assign ctl_out_ready_o[s] = ctl_taken_q[s];
     assign ctl_out[s] = ring_msg_fields_t'(ctl_out_msg_i[s]);
 

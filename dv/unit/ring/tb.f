@@ -3,6 +3,7 @@ rtl/common/sbg_fifo.sv
 rtl/sbg_ring_ingress.sv
 rtl/sbg_ring.sv
 rtl/sbg_term_work.sv
+rtl/sbg_term_slot.sv
 rtl/sbg_term.sv
 dv/unit/ring/tb_ring_stub.sv
 dv/unit/ring/tb_ring.sv

@@ -6,6 +6,7 @@ module tb_ring;
   import sbg_pkg::*;
 
   localparam int unsigned N = 4;
+  localparam int unsigned S = NumSlots;
   localparam int unsigned LatencyTarget = 200;
   localparam int unsigned JobTimeout = 20000;
   localparam int unsigned AbortTimeout = 2000;
@@ -58,79 +59,88 @@ module tb_ring;
   // Node signals
   // --------------------------------------------------------------------------
 
-  logic        ring_valid       [N];
-  ring_msg_t   ring_msg         [N];
-  logic        ring_up          [N];
-  logic        ring_credit      [N];
-  logic        ring_credit_d    [N];
-  logic        ring_link_up     [N];
+  logic                      ring_valid       [N];
+  ring_msg_t                 ring_msg         [N];
+  logic                      ring_up          [N];
+  logic        [S-1:0]       ring_credit      [N];
+  logic        [S-1:0]       ring_credit_d    [N];
+  logic                      ring_link_up     [N];
 
-  logic        load             [N];
-  logic        active           [N];
-  logic        abort            [N];
-  logic        abort_req        [N];
-  job_ctx_t    ctx              [N];
-  job_tag_t    tag_q            [N];
-  job_tag_t    last_loaded      [N] = '{default: '0};
+  logic        [S-1:0]       load             [N];
+  logic        [S-1:0]       active           [N];
+  logic        [S-1:0]       abort            [N];
+  logic        [S-1:0]       abort_req        [N];
+  job_ctx_t    [S-1:0]       ctx              [N];
+  job_tag_t                  tag_q            [N][S];
+  job_tag_t                  last_loaded      [N][S] = '{default: '0};
 
-  logic        ref_valid        [N];
-  inst_t       ref_dst          [N];
-  granule_t    ref_granule      [N];
-  logic        ref_ready        [N];
-  logic        local_valid      [N];
-  granule_t    local_granule    [N];
-  logic        local_ready      [N];
-  logic        ctl_out_valid    [N];
-  ring_msg_t   ctl_out_msg      [N];
-  logic        ctl_out_ready    [N];
-  logic        ctl_in_valid     [N];
-  ring_msg_t   ctl_in_msg       [N];
-  logic        abort_out_valid  [N];
-  inst_t       abort_out_origin [N];
-  job_tag_t    abort_out_tag    [N];
-  logic        abort_out_ready  [N];
-  logic        abort_entry      [N];
-  job_tag_t    abort_entry_tag  [N];
-  logic        abort_held       [N];
-  logic        links_up         [N];
-  logic        link_abort       [N];
-  logic        ref_sent         [N];
-  logic        ref_recv         [N];
-  logic        egress_empty     [N];
-  logic        egress_quiet     [N];
-  logic        ref_go           [N];
-  logic        done             [N];
-  logic        remote_abort     [N];
-  logic        drained          [N];
-  logic        work_idle        [N];
-  logic        declare          [N];
-  work_delta_t ring_inc         [N];
-  work_delta_t filter_inc       [N];
-  work_delta_t filter_dec       [N];
-  work_delta_t mark_dec         [N];
-  work_delta_t scan_inc         [N];
-  work_delta_t scan_dec         [N];
-  work_delta_t live_dec         [N];
-  logic        ingest_idle      [N];
-  logic        mem_rd_idle      [N];
-  int          live             [N];
-  int          roots_left       [N];
+  logic                      ref_valid        [N];
+  slot_t                     ref_slot         [N];
+  inst_t                     ref_dst          [N];
+  granule_t                  ref_granule      [N];
+  logic                      ref_ready        [N];
+  logic                      local_valid      [N];
+  slot_t                     local_slot       [N];
+  granule_t                  local_granule    [N];
+  logic                      local_ready      [N];
+  logic        [S-1:0]       ctl_out_valid    [N];
+  ring_msg_t   [S-1:0]       ctl_out_msg      [N];
+  logic        [S-1:0]       ctl_out_ready    [N];
+  logic        [S-1:0]       ctl_in_valid     [N];
+  ring_msg_t   [S-1:0]       ctl_in_msg       [N];
+  logic        [S-1:0]       abort_out_valid  [N];
+  inst_t       [S-1:0]       abort_out_origin [N];
+  job_tag_t    [S-1:0]       abort_out_tag    [N];
+  logic        [S-1:0]       abort_out_ready  [N];
+  logic        [S-1:0]       abort_entry      [N];
+  job_tag_t    [S-1:0]       abort_entry_tag  [N];
+  logic        [S-1:0]       abort_held       [N];
+  logic                      links_up         [N];
+  logic        [S-1:0]       link_abort       [N];
+  logic        [S-1:0]       ref_sent         [N];
+  logic        [S-1:0]       ref_recv         [N];
+  logic        [S-1:0]       egress_empty     [N];
+  logic        [S-1:0]       egress_quiet     [N];
+  logic        [S-1:0]       ref_go           [N];
+  logic        [S-1:0]       done             [N];
+  logic        [S-1:0]       remote_abort     [N];
+  logic        [S-1:0]       drained          [N];
+  logic        [S-1:0]       work_idle        [N];
+  logic        [S-1:0]       declare          [N];
+  work_delta_t [S-1:0]       ring_inc         [N];
+  work_delta_t [S-1:0]       filter_inc       [N];
+  work_delta_t [S-1:0]       filter_dec       [N];
+  work_delta_t [S-1:0]       mark_dec         [N];
+  work_delta_t [S-1:0]       scan_inc         [N];
+  work_delta_t [S-1:0]       scan_dec         [N];
+  work_delta_t [S-1:0]       live_dec         [N];
+  logic        [S-1:0]       ingest_idle      [N];
+  logic        [S-1:0]       mem_rd_idle      [N];
+  int                        live             [N][S];
+  int                        roots_left       [N][S];
+
+  // each slot's work source, merged into the port's one REF input
+  logic                      stub_ref_valid   [N][S];
+  inst_t                     stub_ref_dst     [N][S];
+  granule_t                  stub_ref_granule [N][S];
+  logic                      stub_ref_ready   [N][S];
+  logic                      stub_local_ready [N][S];
 
   // host commands, driven by the test sequence
-  logic        cmd_load         [N] = '{default: 1'b0};
-  job_tag_t    cmd_tag          [N] = '{default: '0};
-  logic        cmd_abort        [N] = '{default: 1'b0};
-  logic        cmd_fail         [N] = '{default: 1'b0};
-  logic        cmd_fetch        [N] = '{default: 1'b0};
-  int unsigned job_roots        [N] = '{default: 0};
-  int unsigned job_children     [N] = '{default: 0};
+  logic                      cmd_load         [N][S] = '{default: 1'b0};
+  job_tag_t                  cmd_tag          [N][S] = '{default: '0};
+  logic                      cmd_abort        [N][S] = '{default: 1'b0};
+  logic                      cmd_fail         [N][S] = '{default: 1'b0};
+  logic                      cmd_fetch        [N][S] = '{default: 1'b0};
+  int unsigned               job_roots        [N][S] = '{default: 0};
+  int unsigned               job_children     [N][S] = '{default: 0};
   int unsigned remote_pct = 30;
   int unsigned credit_pct = 100;
   int unsigned ready_pct = 80;
 
-  // every node keeps its last work item while set, so an abort always meets
-  // a job in progress
-  logic        hold_work = 1'b0;
+  // every node keeps its last work item of a slot while set, so an abort
+  // always meets a job in progress
+  logic        [S-1:0]       hold_work = '0;
 
   // --------------------------------------------------------------------------
   // Nodes
@@ -139,99 +149,152 @@ module tb_ring;
   for (genvar k = 0; k < N; k++) begin : g_node
     localparam int unsigned Prev = (k + N - 1) % N;
     localparam int unsigned Next = (k + 1) % N;
-    int unsigned credit_hold;
 
-    // job unit stand-in
-    int unsigned done_wait;
-    int unsigned abort_wait;
-    logic        done_seen;
+    for (genvar s = 0; s < S; s++) begin : g_slot
+      int unsigned credit_hold;
 
-    // a link down while the job runs aborts it, as LINK_DOWN in the job unit
-    assign link_abort[k] = active[k] && !abort[k] && !done_seen && !load[k] && !links_up[k];
+      // job unit stand-in
+      int unsigned done_wait;
+      int unsigned abort_wait;
+      logic        done_seen;
 
-    assign load[k]    = cmd_load[k];
-    assign ctx[k].tag = cmd_load[k] ? cmd_tag[k] : tag_q[k];
+      // a link down while the job runs aborts it, as LINK_DOWN in the job unit
+      assign link_abort[k][s] = active[k][s] && !abort[k][s] && !done_seen && !load[k][s]
+                                && !links_up[k];
 
+      assign load[k][s]    = cmd_load[k][s];
+      assign ctx[k][s]     = '{tag: cmd_load[k][s] ? cmd_tag[k][s] : tag_q[k][s], default: '0};
+
+      always_ff @(posedge clk or negedge rst_int[k]) begin
+        if (!rst_int[k]) begin
+          tag_q[k][s]     <= '0;
+          active[k][s]    <= 1'b0;
+          abort[k][s]     <= 1'b0;
+          abort_req[k][s] <= 1'b0;
+          done_wait       <= 0;
+          abort_wait      <= 0;
+          done_seen       <= 1'b0;
+        end else begin
+          if (cmd_load[k][s]) begin
+            done_seen       <= 1'b0;
+            tag_q[k][s]     <= cmd_tag[k][s];
+            active[k][s]    <= 1'b1;
+            abort[k][s]     <= 1'b0;
+            abort_req[k][s] <= 1'b0;
+            done_wait       <= 0;
+            abort_wait      <= 0;
+          end else begin
+            // the abort request is a one-cycle pulse, as from the job unit
+            abort_req[k][s] <= 1'b0;
+
+            // the context tag moves when the descriptor fetch starts
+            if (cmd_fetch[k][s]) begin
+              tag_q[k][s] <= cmd_tag[k][s];
+            end
+            if (cmd_fail[k][s]) begin
+              tag_q[k][s]     <= cmd_tag[k][s];
+              abort_req[k][s] <= 1'b1;
+            end
+            if (cmd_abort[k][s] && active[k][s] && !abort[k][s]) begin
+              abort[k][s]     <= 1'b1;
+              abort_req[k][s] <= 1'b1;
+            end
+            if (remote_abort[k][s] && active[k][s] && !done_seen) begin
+              abort[k][s] <= 1'b1;
+            end
+            if (link_abort[k][s]) begin
+              abort[k][s]     <= 1'b1;
+              abort_req[k][s] <= 1'b1;
+            end
+            if (done[k][s] && active[k][s] && !abort[k][s]) begin
+              done_wait <= $urandom_range(5, 150);
+              done_seen <= 1'b1;
+            end
+            if (done_wait == 1) begin
+              active[k][s] <= 1'b0;
+            end
+            if (done_wait != 0) begin
+              done_wait <= done_wait - 1;
+            end
+            if (abort[k][s] && active[k][s] && drained[k][s] && (abort_wait == 0)) begin
+              abort_wait <= 3;
+            end
+            if (abort_wait == 1) begin
+              active[k][s] <= 1'b0;
+            end
+            if (abort_wait != 0) begin
+              abort_wait <= abort_wait - 1;
+            end
+          end
+        end
+      end
+
+      // credits of the channel come back after a random delay
+      always_ff @(posedge clk) begin
+        if (!ring_link_up[Next]) begin
+          credit_hold <= 0;
+          ring_credit_d[k][s] <= 1'b0;
+        end else begin
+          automatic int unsigned pending = credit_hold + (ring_credit[Next][s] ? 1 : 0);
+          if ((pending != 0) && ($urandom_range(0, 99) < credit_pct)) begin
+            ring_credit_d[k][s] <= 1'b1;
+            pending--;
+          end else begin
+            ring_credit_d[k][s] <= 1'b0;
+          end
+          credit_hold <= pending;
+        end
+      end
+
+      tb_ring_stub u_stub (
+          .clk_i          (clk),
+          .rst_ni         (rst_int[k]),
+          .instance_id_i  (inst_t'(k)),
+          .load_i         (load[k][s]),
+          .active_i       (active[k][s]),
+          .abort_i        (abort[k][s]),
+          .roots_i        (job_roots[k][s]),
+          .children_i     (job_children[k][s]),
+          .remote_pct_i   (remote_pct),
+          .ready_pct_i    (ready_pct),
+          .hold_i         (hold_work[s]),
+          .ref_valid_o    (stub_ref_valid[k][s]),
+          .ref_dst_o      (stub_ref_dst[k][s]),
+          .ref_granule_o  (stub_ref_granule[k][s]),
+          .ref_ready_i    (stub_ref_ready[k][s]),
+          .local_valid_i  (local_valid[k] && (local_slot[k] == slot_t'(s))),
+          .local_granule_i(local_granule[k]),
+          .local_ready_o  (stub_local_ready[k][s]),
+          .filter_inc_o   (filter_inc[k][s]),
+          .filter_dec_o   (filter_dec[k][s]),
+          .mark_dec_o     (mark_dec[k][s]),
+          .scan_inc_o     (scan_inc[k][s]),
+          .scan_dec_o     (scan_dec[k][s]),
+          .live_dec_o     (live_dec[k][s]),
+          .ingest_idle_o  (ingest_idle[k][s]),
+          .mem_rd_idle_o  (mem_rd_idle[k][s]),
+          .live_o         (live[k][s]),
+          .roots_left_o   (roots_left[k][s])
+      );
+
+      assign stub_ref_ready[k][s] = ref_ready[k] && ref_valid[k] && (ref_slot[k] == slot_t'(s));
+    end
+
+    // the filter stand-in offers one slot's REF at a time and keeps it
+    // offered until taken, unless that slot aborts
+    slot_t ref_pick_q;
     always_ff @(posedge clk or negedge rst_int[k]) begin
       if (!rst_int[k]) begin
-        tag_q[k]     <= '0;
-        active[k]    <= 1'b0;
-        abort[k]     <= 1'b0;
-        abort_req[k] <= 1'b0;
-        done_wait    <= 0;
-        abort_wait   <= 0;
-        done_seen    <= 1'b0;
-      end else begin
-        if (cmd_load[k]) begin
-          done_seen    <= 1'b0;
-          tag_q[k]     <= cmd_tag[k];
-          active[k]    <= 1'b1;
-          abort[k]     <= 1'b0;
-          abort_req[k] <= 1'b0;
-          done_wait    <= 0;
-          abort_wait   <= 0;
-        end else begin
-          // the abort request is a one-cycle pulse, as from the job unit
-          abort_req[k] <= 1'b0;
-
-          // the context tag moves when the descriptor fetch starts
-          if (cmd_fetch[k]) begin
-            tag_q[k] <= cmd_tag[k];
-          end
-          if (cmd_fail[k]) begin
-            tag_q[k]     <= cmd_tag[k];
-            abort_req[k] <= 1'b1;
-          end
-          if (cmd_abort[k] && active[k] && !abort[k]) begin
-            abort[k]     <= 1'b1;
-            abort_req[k] <= 1'b1;
-          end
-          if (remote_abort[k] && active[k] && !done_seen) begin
-            abort[k] <= 1'b1;
-          end
-          if (link_abort[k]) begin
-            abort[k]     <= 1'b1;
-            abort_req[k] <= 1'b1;
-          end
-          if (done[k] && active[k] && !abort[k]) begin
-            done_wait <= $urandom_range(5, 150);
-            done_seen <= 1'b1;
-          end
-          if (done_wait == 1) begin
-            active[k] <= 1'b0;
-          end
-          if (done_wait != 0) begin
-            done_wait <= done_wait - 1;
-          end
-          if (abort[k] && active[k] && drained[k] && (abort_wait == 0)) begin
-            abort_wait <= 3;
-          end
-          if (abort_wait == 1) begin
-            active[k] <= 1'b0;
-          end
-          if (abort_wait != 0) begin
-            abort_wait <= abort_wait - 1;
-          end
-        end
+        ref_pick_q <= '0;
+      end else if (!stub_ref_valid[k][ref_pick_q] || ref_ready[k]) begin
+        ref_pick_q <= stub_ref_valid[k][!ref_pick_q] ? !ref_pick_q : ref_pick_q;
       end
     end
-
-    // credits come back after a random delay
-    always_ff @(posedge clk) begin
-      if (!ring_link_up[Next]) begin
-        credit_hold <= 0;
-        ring_credit_d[k] <= 1'b0;
-      end else begin
-        automatic int unsigned pending = credit_hold + (ring_credit[Next] ? 1 : 0);
-        if ((pending != 0) && ($urandom_range(0, 99) < credit_pct)) begin
-          ring_credit_d[k] <= 1'b1;
-          pending--;
-        end else begin
-          ring_credit_d[k] <= 1'b0;
-        end
-        credit_hold <= pending;
-      end
-    end
+    assign ref_slot[k]    = ref_pick_q;
+    assign ref_valid[k]   = stub_ref_valid[k][ref_pick_q];
+    assign ref_dst[k]     = stub_ref_dst[k][ref_pick_q];
+    assign ref_granule[k] = stub_ref_granule[k][ref_pick_q];
+    assign local_ready[k] = stub_local_ready[k][local_slot[k]];
 
     sbg_ring #(
         .Cfg(SbgDefaultCfg)
@@ -255,10 +318,12 @@ module tb_ring;
         .ring_out_credit_i (ring_credit_d[k]),
         .ring_out_link_up_i(ring_link_up[Next]),
         .ref_valid_i       (ref_valid[k]),
+        .ref_slot_i        (ref_slot[k]),
         .ref_dst_i         (ref_dst[k]),
         .ref_granule_i     (ref_granule[k]),
         .ref_ready_o       (ref_ready[k]),
         .local_valid_o     (local_valid[k]),
+        .local_slot_o      (local_slot[k]),
         .local_granule_o   (local_granule[k]),
         .local_ready_i     (local_ready[k]),
         .ctl_out_valid_i   (ctl_out_valid[k]),
@@ -284,150 +349,132 @@ module tb_ring;
     sbg_term #(
         .Cfg(SbgDefaultCfg)
     ) u_term (
-        .clk_i          (clk),
-        .rst_ni         (rst_int[k]),
-        .instance_id_i  (inst_t'(k)),
-        .ctx_i          (ctx[k]),
-        .job_load_i     (load[k]),
-        .job_active_i   (active[k]),
-        .job_abort_i    (abort[k]),
-        .abort_req_i    (abort_req[k]),
-        .ctl_out_valid_o(ctl_out_valid[k]),
-        .ctl_out_msg_o  (ctl_out_msg[k]),
-        .ctl_out_ready_i(ctl_out_ready[k]),
+        .clk_i             (clk),
+        .rst_ni            (rst_int[k]),
+        .instance_id_i     (inst_t'(k)),
+        .ctx_i             (ctx[k]),
+        .job_load_i        (load[k]),
+        .job_active_i      (active[k]),
+        .job_abort_i       (abort[k]),
+        .abort_req_i       (abort_req[k]),
+        .ctl_out_valid_o   (ctl_out_valid[k]),
+        .ctl_out_msg_o     (ctl_out_msg[k]),
+        .ctl_out_ready_i   (ctl_out_ready[k]),
         .abort_out_valid_o (abort_out_valid[k]),
         .abort_out_origin_o(abort_out_origin[k]),
         .abort_out_tag_o   (abort_out_tag[k]),
         .abort_out_ready_i (abort_out_ready[k]),
-        .ctl_in_valid_i (ctl_in_valid[k]),
-        .ctl_in_msg_i   (ctl_in_msg[k]),
-        .abort_entry_i    (abort_entry[k]),
-        .abort_entry_tag_i(abort_entry_tag[k]),
-        .abort_held_i     (abort_held[k]),
-        .links_up_i       (links_up[k]),
-        .ref_sent_i     (ref_sent[k]),
-        .ref_recv_i     (ref_recv[k]),
-        .egress_empty_i (egress_empty[k]),
-        .egress_quiet_i (egress_quiet[k]),
-        .ingest_idle_i  (ingest_idle[k]),
-        .mem_rd_idle_i  (mem_rd_idle[k]),
-        .filter_inc_i   (filter_inc[k]),
-        .filter_dec_i   (filter_dec[k]),
-        .ring_inc_i     (ring_inc[k]),
-        .mark_dec_i     (mark_dec[k]),
-        .scan_inc_i     (scan_inc[k]),
-        .scan_dec_i     (scan_dec[k]),
-        .live_dec_i     (live_dec[k]),
-        .ref_go_o       (ref_go[k]),
-        .done_o         (done[k]),
-        .remote_abort_o (remote_abort[k]),
-        .abort_drained_o(drained[k]),
-        .work_idle_o    (work_idle[k]),
-        .declare_o      (declare[k])
-    );
-
-    tb_ring_stub u_stub (
-        .clk_i          (clk),
-        .rst_ni         (rst_int[k]),
-        .instance_id_i  (inst_t'(k)),
-        .load_i         (load[k]),
-        .active_i       (active[k]),
-        .abort_i        (abort[k]),
-        .roots_i        (job_roots[k]),
-        .children_i     (job_children[k]),
-        .remote_pct_i   (remote_pct),
-        .ready_pct_i    (ready_pct),
-        .hold_i         (hold_work),
-        .ref_valid_o    (ref_valid[k]),
-        .ref_dst_o      (ref_dst[k]),
-        .ref_granule_o  (ref_granule[k]),
-        .ref_ready_i    (ref_ready[k]),
-        .local_valid_i  (local_valid[k]),
-        .local_granule_i(local_granule[k]),
-        .local_ready_o  (local_ready[k]),
-        .filter_inc_o   (filter_inc[k]),
-        .filter_dec_o   (filter_dec[k]),
-        .mark_dec_o     (mark_dec[k]),
-        .scan_inc_o     (scan_inc[k]),
-        .scan_dec_o     (scan_dec[k]),
-        .live_dec_o     (live_dec[k]),
-        .ingest_idle_o  (ingest_idle[k]),
-        .mem_rd_idle_o  (mem_rd_idle[k]),
-        .live_o         (live[k]),
-        .roots_left_o   (roots_left[k])
+        .ctl_in_valid_i    (ctl_in_valid[k]),
+        .ctl_in_msg_i      (ctl_in_msg[k]),
+        .abort_entry_i     (abort_entry[k]),
+        .abort_entry_tag_i (abort_entry_tag[k]),
+        .abort_held_i      (abort_held[k]),
+        .links_up_i        (links_up[k]),
+        .ref_sent_i        (ref_sent[k]),
+        .ref_recv_i        (ref_recv[k]),
+        .egress_empty_i    (egress_empty[k]),
+        .egress_quiet_i    (egress_quiet[k]),
+        .ingest_idle_i     (ingest_idle[k]),
+        .mem_rd_idle_i     (mem_rd_idle[k]),
+        .filter_inc_i      (filter_inc[k]),
+        .filter_dec_i      (filter_dec[k]),
+        .ring_inc_i        (ring_inc[k]),
+        .mark_dec_i        (mark_dec[k]),
+        .scan_inc_i        (scan_inc[k]),
+        .scan_dec_i        (scan_dec[k]),
+        .live_dec_i        (live_dec[k]),
+        .ref_go_o          (ref_go[k]),
+        .done_o            (done[k]),
+        .remote_abort_o    (remote_abort[k]),
+        .abort_drained_o   (drained[k]),
+        .work_idle_o       (work_idle[k]),
+        .declare_o         (declare[k])
     );
   end
 
   // ==========================================================================
-  // Scoreboard: true work and termination
+  // Scoreboard: true work and termination, per slot
   // ==========================================================================
 
-  int     ring_refs = 0;
-  int     unloaded_roots = 0;
-  int     work_total;
-  longint idle_since = 0;
-  longint last_load = 0;
+  int     ring_refs          [S] = '{default: 0};
+  logic   refs_clear         [S] = '{default: 1'b0};
+  int     unloaded_roots     [S] = '{default: 0};
+  int     work_total         [S];
+  longint idle_since         [S] = '{default: 0};
+  longint last_load          [S] = '{default: 0};
   int     max_latency = 0;
-  int     declares = 0;
-  int     node_declares      [N] = '{default: 0};
-  logic   clean_job = 1'b0;
-  logic   was_busy = 1'b0;
+  int     declares           [S] = '{default: 0};
+  logic   clean_job          [S] = '{default: 1'b0};
+  logic   was_busy           [S] = '{default: 1'b0};
 
-  always_comb begin
-    work_total = ring_refs + unloaded_roots;
-    for (int k = 0; k < N; k++) begin
-      work_total += live[k] + roots_left[k];
-    end
-  end
-
-  always @(posedge clk) begin
-    automatic int delta = 0;
-    for (int k = 0; k < N; k++) begin
-      // outputs are not defined before the first reset takes effect
-      if (ref_sent[k] && rst_int[k]) begin
-        delta++;
-      end
-      if (ref_recv[k] && rst_int[k]) begin
-        delta--;
-      end
-      if (load[k] && rst_int[k]) begin
-        last_load <= cycle;
+  for (genvar s = 0; s < S; s++) begin : g_score
+    always_comb begin
+      work_total[s] = ring_refs[s] + unloaded_roots[s];
+      for (int k = 0; k < N; k++) begin
+        work_total[s] += live[k][s] + roots_left[k][s];
       end
     end
-    ring_refs <= ring_refs + delta;
 
-    if (work_total != 0) begin
-      was_busy <= 1'b1;
-    end else if (was_busy) begin
-      was_busy   <= 1'b0;
-      idle_since <= cycle;
-    end
-
-    for (int k = 0; k < N; k++) begin
-      if (declare[k] && rst_int[k]) begin
-        node_declares[k] <= node_declares[k] + 1;
-        if (clean_job && (live[k] != 0 || roots_left[k] != 0)) begin
-          $error("node %0d told of termination with work left", k);
+    always @(posedge clk) begin
+      automatic int delta = 0;
+      for (int k = 0; k < N; k++) begin
+        // outputs are not defined before the first reset takes effect
+        if (ref_sent[k][s] && rst_int[k]) begin
+          delta++;
+        end
+        if (ref_recv[k][s] && rst_int[k]) begin
+          delta--;
+        end
+        if (load[k][s] && rst_int[k]) begin
+          last_load[s] <= cycle;
         end
       end
-    end
-
-    if (declare[0] && rst_int[0]) begin
-      automatic longint start = (idle_since > last_load) ? idle_since : last_load;
-      declares <= declares + 1;
-      if (!clean_job) begin
-        $error("termination declared in a job that should abort");
-      end else if ((work_total != 0) || was_busy) begin
-        $error("termination declared with %0d work items left", work_total);
+      // a new job's count starts here, so a REF lost in a reset is forgotten
+      if (refs_clear[s]) begin
+        ring_refs[s]  <= delta;
+        refs_clear[s] <= 1'b0;
       end else begin
-        if (cycle - start > longint'(LatencyTarget)) begin
-          $error("termination took %0d cycles after the last retire", cycle - start);
+        ring_refs[s] <= ring_refs[s] + delta;
+      end
+
+      if (work_total[s] != 0) begin
+        was_busy[s] <= 1'b1;
+      end else if (was_busy[s]) begin
+        was_busy[s]   <= 1'b0;
+        idle_since[s] <= cycle;
+      end
+
+      for (int k = 0; k < N; k++) begin
+        if (declare[k][s] && rst_int[k]) begin
+          if (clean_job[s] && (live[k][s] != 0 || roots_left[k][s] != 0)) begin
+            $error("node %0d slot %0d told of termination with work left", k, s);
+          end
         end
-        if (int'(cycle - start) > max_latency) begin
-          max_latency <= int'(cycle - start);
+      end
+
+      if (declare[0][s] && rst_int[0]) begin
+        automatic longint start = (idle_since[s] > last_load[s]) ? idle_since[s] : last_load[s];
+        declares[s] <= declares[s] + 1;
+        if (!clean_job[s]) begin
+          $error("slot %0d: termination declared in a job that should abort", s);
+        end else if ((work_total[s] != 0) || was_busy[s]) begin
+          $error("slot %0d: termination declared with %0d work items left", s, work_total[s]);
+        end else begin
+          if (cycle - start > longint'(LatencyTarget)) begin
+            $error("slot %0d: termination took %0d cycles after the last retire", s,
+                   cycle - start);
+          end
+          if (int'(cycle - start) > max_latency) begin
+            max_latency <= int'(cycle - start);
+          end
         end
       end
     end
+
+    // termination never with work left, and never in a job meant to abort
+    assert property (@(posedge clk) disable iff (!rst_int[0])
+                     declare[0][s] |-> clean_job[s] && (work_total[s] == 0))
+    else $error("termination declared with work left or in an aborting job");
   end
 
   // --------------------------------------------------------------------------
@@ -442,180 +489,235 @@ module tb_ring;
       for (int k = 0; k < N; k++) begin
         if (ring_valid[k]) begin
           automatic ring_msg_fields_t m = ring_msg_fields_t'(ring_msg[k]);
-          $display("%0d: link %0d->%0d %s src %0d dst %0d flag %0d tag %0d body %0h", cycle, k,
-                   (k + 1) % N, m.mtype.name(), m.src, m.dst, m.flag, m.tag, m.body);
+          $display("%0d: link %0d->%0d slot %0d %s src %0d dst %0d flag %0d tag %0d body %0h",
+                   cycle, k, (k + 1) % N, m.slot, m.mtype.name(), m.src, m.dst, m.flag, m.tag,
+                   m.body);
         end
-        if (load[k] || done[k] || declare[k] || remote_abort[k]) begin
-          $display("%0d: node %0d load %0d done %0d declare %0d remote_abort %0d work %0d", cycle,
-                   k, load[k], done[k], declare[k], remote_abort[k], work_total);
+        for (int s = 0; s < S; s++) begin
+          if (load[k][s] || done[k][s] || declare[k][s] || remote_abort[k][s]) begin
+            $display("%0d: node %0d slot %0d load %0d done %0d declare %0d remote_abort %0d", cycle,
+                     k, s, load[k][s], done[k][s], declare[k][s], remote_abort[k][s]);
+          end
         end
       end
     end
   end
-
-  // termination never with work left, and never in a job meant to abort
-  assert property (@(posedge clk) disable iff (!rst_int[0])
-                   declare[0] |-> clean_job && (work_total == 0))
-  else $error("termination declared with work left or in an aborting job");
 
   // --------------------------------------------------------------------------
   // Per-node checks
   // --------------------------------------------------------------------------
 
-  logic     unloaded     [N];
-  logic     ended        [N];
-  logic     own_abort    [N];
-  job_tag_t own_abort_tag[N];
-
   for (genvar k = 0; k < N; k++) begin : g_check
-    always @(posedge clk or negedge rst_int[k]) begin
-      if (!rst_int[k]) begin
-        unloaded[k]  <= 1'b1;
-        ended[k]     <= 1'b0;
-        own_abort[k] <= 1'b0;
-      end else begin
-        automatic ring_msg_fields_t m = ring_msg_fields_t'(ctl_out_msg[k]);
+    for (genvar s = 0; s < S; s++) begin : g_slot
+      logic     unloaded;
+      logic     ended;
+      logic     own_abort;
+      job_tag_t own_abort_tag;
+      logic     go_sent;
 
-        // the work count is zero from reset to the first load
-        if (unloaded[k] && !load[k] && !work_idle[k]) begin
-          $error("node %0d: work count not zero after reset", k);
-        end
+      always @(posedge clk or negedge rst_int[k]) begin
+        if (!rst_int[k]) begin
+          unloaded  <= 1'b1;
+          ended     <= 1'b0;
+          own_abort <= 1'b0;
+          go_sent   <= 1'b0;
+        end else begin
+          automatic ring_msg_fields_t m = ring_msg_fields_t'(ctl_out_msg[k][s]);
+          automatic ring_msg_fields_t out_m = ring_msg_fields_t'(ring_msg[k]);
 
-        // one termination per job at each node
-        if (done[k] && ended[k]) begin
-          $error("node %0d: termination reported twice in one job", k);
-        end
-
-        // no START for a tag after this node sent its own ABORT for it
-        if (ctl_out_valid[k] && ctl_out_ready[k]) begin
-          if ((m.mtype == MsgStart) && own_abort[k] && (m.tag == own_abort_tag[k])) begin
-            $error("node %0d: START %0d sent after its own ABORT", k, m.tag);
+          // the work count is zero from reset to the first load
+          if (unloaded && !load[k][s] && !work_idle[k][s]) begin
+            $error("node %0d slot %0d: work count not zero after reset", k, s);
           end
-        end
-        if (abort_out_valid[k] && abort_out_ready[k] && (abort_out_origin[k] == inst_t'(k))) begin
-          own_abort[k]     <= 1'b1;
-          own_abort_tag[k] <= abort_out_tag[k];
-        end
 
-        if (load[k]) begin
-          unloaded[k]  <= 1'b0;
-          ended[k]     <= 1'b0;
-          own_abort[k] <= 1'b0;
-        end else if (done[k]) begin
-          ended[k] <= 1'b1;
+          // one termination per job at each node
+          if (done[k][s] && ended) begin
+            $error("node %0d slot %0d: termination reported twice in one job", k, s);
+          end
+
+          // no START for a tag after this node sent its own ABORT for it
+          if (ctl_out_valid[k][s] && ctl_out_ready[k][s]) begin
+            if ((m.mtype == MsgStart) && own_abort && (m.tag == own_abort_tag)) begin
+              $error("node %0d slot %0d: START %0d sent after its own ABORT", k, s, m.tag);
+            end
+          end
+          if (abort_out_valid[k][s] && abort_out_ready[k][s]
+              && (abort_out_origin[k][s] == inst_t'(k))) begin
+            own_abort     <= 1'b1;
+            own_abort_tag <= abort_out_tag[k][s];
+          end
+
+          // the go START leaves before the first own REF of the job
+          if (ring_valid[k] && (out_m.slot == slot_t'(s)) && (out_m.mtype == MsgStart)
+              && out_m.flag && (out_m.tag == tag_q[k][s])) begin
+            go_sent <= 1'b1;
+          end
+          if (ring_valid[k] && (out_m.slot == slot_t'(s)) && (out_m.mtype == MsgRef)
+              && (out_m.src == inst_t'(k)) && !go_sent) begin
+            $error("node %0d slot %0d: own REF sent before the go START", k, s);
+          end
+
+          if (load[k][s]) begin
+            unloaded  <= 1'b0;
+            ended     <= 1'b0;
+            own_abort <= 1'b0;
+            go_sent   <= 1'b0;
+          end else if (done[k][s]) begin
+            ended <= 1'b1;
+          end
         end
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Credit rules and abort timing
+  // Credit rules and abort timing, per channel
   // --------------------------------------------------------------------------
 
   int max_abort_latency = 0;
   int max_forward_latency = 0;
   int max_drain = 0;
   int aborts_timed = 0;
+  int both_limited = 0;
+
+  // Both channels of a link credit-limited: neither can take a message that
+  // needs three credits, while each has traffic on the link.
+  for (genvar k = 0; k < N; k++) begin : g_limited
+    logic limited;
+    assign limited = ring_link_up[(k + 1) % N]
+                     && (g_node[k].u_ring.credit_q[0] < 3) && (g_node[k].u_ring.credit_q[1] < 3)
+                     && (g_node[k].u_ring.egress_fifo_valid != '0);
+
+    cover property (@(posedge clk) disable iff (!rst_int[k]) limited);
+
+    always @(posedge clk) begin
+      if (limited && rst_int[k]) begin
+        both_limited <= both_limited + 1;
+      end
+    end
+  end
 
   for (genvar k = 0; k < N; k++) begin : g_timing
     localparam int unsigned Prev = (k + N - 1) % N;
-    int unsigned credit_prev;
-    int          abort_due;
-    int          forward_age [256];
-    logic        sent        [256];
-    int          abort_age;
-    logic        start_seen;
-    job_tag_t    start_tag;
+    int unsigned credit_prev [S];
+    logic        start_seen  [S];
+    job_tag_t    start_tag   [S];
 
     always @(posedge clk) begin
-      automatic ring_msg_fields_t in_m = ring_msg_fields_t'(ring_msg[Prev]);
       automatic ring_msg_fields_t out_m = ring_msg_fields_t'(ring_msg[k]);
-      credit_prev <= g_node[k].u_ring.credit_q;
+      for (int s = 0; s < S; s++) begin
+        credit_prev[s] <= g_node[k].u_ring.credit_q[s];
+      end
 
       if (!rst_int[k]) begin
-        abort_due  <= 0;
-        abort_age  <= -1;
-        start_seen <= 1'b0;
-        for (int t = 0; t < 256; t++) begin
-          forward_age[t] <= -1;
-          sent[t]        <= 1'b0;
+        for (int s = 0; s < S; s++) begin
+          start_seen[s] <= 1'b0;
         end
-      end else begin
-        // credits the sender held when it decided to send
-        if (ring_valid[k]) begin
-          automatic int need = (out_m.mtype == MsgAbort) ? 1
-                             : ((out_m.mtype == MsgRef) && (out_m.src != inst_t'(k))) ? 2 : 3;
-          if (credit_prev < need) begin
-            $error("node %0d: %s sent on %0d credits", k, out_m.mtype.name(), credit_prev);
-          end
+      end else if (ring_valid[k]) begin
+        // credits the sender held in the message's channel when it decided
+        automatic int need = (out_m.mtype == MsgAbort) ? 1
+                           : ((out_m.mtype == MsgRef) && (out_m.src != inst_t'(k))) ? 2 : 3;
+        if (credit_prev[out_m.slot] < need) begin
+          $error("node %0d: %s of slot %0d sent on %0d credits", k, out_m.mtype.name(), out_m.slot,
+                 credit_prev[out_m.slot]);
         end
 
-        // An ABORT never follows a START of a later job on one link, which
-        // would happen if an abort ended before its ABORT left the buffer.
-        if (ring_valid[k] && (out_m.mtype == MsgStart)) begin
-          start_seen <= 1'b1;
-          start_tag  <= out_m.tag;
+        // An ABORT never follows a START of a later job of its slot on one
+        // link, which would happen if an abort ended before its ABORT left
+        // the buffer.
+        if (out_m.mtype == MsgStart) begin
+          start_seen[out_m.slot] <= 1'b1;
+          start_tag[out_m.slot]  <= out_m.tag;
         end
-        if (ring_valid[k] && (out_m.mtype == MsgAbort) && start_seen && (out_m.tag < start_tag)) begin
-          $error("node %0d: ABORT %0d sent after START %0d", k, out_m.tag, start_tag);
+        if ((out_m.mtype == MsgAbort) && start_seen[out_m.slot]
+            && (out_m.tag < start_tag[out_m.slot])) begin
+          $error("node %0d: ABORT %0d of slot %0d sent after START %0d", k, out_m.tag, out_m.slot,
+                 start_tag[out_m.slot]);
         end
+      end
+    end
 
-        // one ABORT per tag from each node
-        if (ring_valid[k] && (out_m.mtype == MsgAbort)) begin
-          if (sent[out_m.tag]) begin
-            $error("node %0d: second ABORT for tag %0d", k, out_m.tag);
+    for (genvar s = 0; s < S; s++) begin : g_slot
+      int   abort_due;
+      int   forward_age [256];
+      logic sent        [256];
+      int   abort_age;
+
+      always @(posedge clk) begin
+        automatic ring_msg_fields_t in_m = ring_msg_fields_t'(ring_msg[Prev]);
+        automatic ring_msg_fields_t out_m = ring_msg_fields_t'(ring_msg[k]);
+        automatic logic out_abort = ring_valid[k] && (out_m.mtype == MsgAbort)
+                                    && (out_m.slot == slot_t'(s));
+        automatic logic in_abort = ring_valid[Prev] && ring_link_up[k] && (in_m.mtype == MsgAbort)
+                                   && (in_m.slot == slot_t'(s));
+
+        if (!rst_int[k]) begin
+          abort_due <= 0;
+          abort_age <= -1;
+          for (int t = 0; t < 256; t++) begin
+            forward_age[t] <= -1;
+            sent[t]        <= 1'b0;
           end
-          sent[out_m.tag] <= 1'b1;
-          if (forward_age[out_m.tag] >= 0) begin
-            if (forward_age[out_m.tag] > max_forward_latency) begin
-              max_forward_latency <= forward_age[out_m.tag];
+        end else begin
+          // one ABORT per tag of the slot from each node
+          if (out_abort) begin
+            if (sent[out_m.tag]) begin
+              $error("node %0d slot %0d: second ABORT for tag %0d", k, s, out_m.tag);
             end
-            forward_age[out_m.tag] <= -1;
+            sent[out_m.tag] <= 1'b1;
+            if (forward_age[out_m.tag] >= 0) begin
+              if (forward_age[out_m.tag] > max_forward_latency) begin
+                max_forward_latency <= forward_age[out_m.tag];
+              end
+              forward_age[out_m.tag] <= -1;
+            end
           end
-        end
 
-        // ABORT arriving for the running job
-        if (ring_valid[Prev] && ring_link_up[k] && (in_m.mtype == MsgAbort)
-            && active[k] && !abort[k] && !load[k] && !g_node[k].done_seen
-            && (tag_q[k] == in_m.tag)) begin
-          abort_due    <= AbortLatency;
-          aborts_timed <= aborts_timed + 1;
-        end else if (abort_due > 0) begin
-          abort_due <= abort_due - 1;
-          if ((abort_due == 1) && !abort[k]) begin
-            $error("node %0d: job not aborting %0d cycles after the ABORT arrived", k,
-                   AbortLatency);
+          // ABORT arriving for the running job of the slot
+          if (in_abort && active[k][s] && !abort[k][s] && !load[k][s]
+              && !g_node[k].g_slot[s].done_seen && (tag_q[k][s] == in_m.tag)) begin
+            abort_due    <= AbortLatency;
+            aborts_timed <= aborts_timed + 1;
+          end else if (abort_due > 0) begin
+            abort_due <= abort_due - 1;
+            if ((abort_due == 1) && !abort[k][s]) begin
+              $error("node %0d slot %0d: job not aborting %0d cycles after the ABORT arrived", k, s,
+                     AbortLatency);
+            end
           end
-        end
-        if (ring_valid[Prev] && ring_link_up[k] && (in_m.mtype == MsgAbort)
-            && !sent[in_m.tag] && (forward_age[in_m.tag] < 0)) begin
-          forward_age[in_m.tag] <= 0;
-        end
+          // an ABORT that arrives as the node sends its own for the tag is
+          // not forwarded, since one per tag leaves a node
+          if (in_abort && !sent[in_m.tag] && (forward_age[in_m.tag] < 0)
+              && !(out_abort && (out_m.tag == in_m.tag))) begin
+            forward_age[in_m.tag] <= 0;
+          end
 
-        for (int t = 0; t < 256; t++) begin
-          if ((forward_age[t] >= 0) && !(ring_valid[k] && (out_m.tag == job_tag_t'(t)))) begin
-            if (!ring_link_up[(k + 1) % N]) begin
-              forward_age[t] <= -1;
-            end else begin
-              forward_age[t] <= forward_age[t] + 1;
-              if (forward_age[t] == int'(ForwardLatency)) begin
-                $error("node %0d: ABORT %0d not forwarded within %0d cycles", k, t, ForwardLatency);
+          for (int t = 0; t < 256; t++) begin
+            if ((forward_age[t] >= 0) && !(out_abort && (out_m.tag == job_tag_t'(t)))) begin
+              if (!ring_link_up[(k + 1) % N]) begin
+                forward_age[t] <= -1;
+              end else begin
+                forward_age[t] <= forward_age[t] + 1;
+                if (forward_age[t] == int'(ForwardLatency)) begin
+                  $error("node %0d slot %0d: ABORT %0d not forwarded within %0d cycles", k, s, t,
+                         ForwardLatency);
+                end
               end
             end
           end
-        end
 
-        // abort start to drained
-        if (abort[k] && active[k]) begin
-          if (abort_age < 0) begin
-            abort_age <= 0;
-          end else if (!drained[k]) begin
-            abort_age <= abort_age + 1;
-          end else if (abort_age > max_drain) begin
-            max_drain <= abort_age;
+          // abort start to drained
+          if (abort[k][s] && active[k][s]) begin
+            if (abort_age < 0) begin
+              abort_age <= 0;
+            end else if (!drained[k][s]) begin
+              abort_age <= abort_age + 1;
+            end else if (abort_age > max_drain) begin
+              max_drain <= abort_age;
+            end
+          end else begin
+            abort_age <= -1;
           end
-        end else begin
-          abort_age <= -1;
         end
       end
     end
@@ -629,58 +731,51 @@ module tb_ring;
     repeat (n) @(posedge clk);
   endtask
 
-  task automatic dump_state();
-    $display(
-        "node 0: active %0d abort %0d start %0d/%0d out %0d credit %0d link_up %0d go %0d tok %0d",
-        active[0], abort[0], g_node[0].u_term.start_q, g_node[0].u_term.start_tag_q,
-        g_node[0].u_term.out_valid_q, g_node[0].u_ring.credit_q, ring_link_up[1],
-        g_node[0].u_term.go_q, g_node[0].u_term.tok_state_q);
-    $display(
-        "node 1: active %0d abort %0d start %0d/%0d out %0d credit %0d link_up %0d go %0d tok %0d",
-        active[1], abort[1], g_node[1].u_term.start_q, g_node[1].u_term.start_tag_q,
-        g_node[1].u_term.out_valid_q, g_node[1].u_ring.credit_q, ring_link_up[2],
-        g_node[1].u_term.go_q, g_node[1].u_term.tok_state_q);
-    $display(
-        "node 2: active %0d abort %0d start %0d/%0d out %0d credit %0d link_up %0d go %0d tok %0d",
-        active[2], abort[2], g_node[2].u_term.start_q, g_node[2].u_term.start_tag_q,
-        g_node[2].u_term.out_valid_q, g_node[2].u_ring.credit_q, ring_link_up[3],
-        g_node[2].u_term.go_q, g_node[2].u_term.tok_state_q);
-    $display(
-        "node 3: active %0d abort %0d start %0d/%0d out %0d credit %0d link_up %0d go %0d tok %0d",
-        active[3], abort[3], g_node[3].u_term.start_q, g_node[3].u_term.start_tag_q,
-        g_node[3].u_term.out_valid_q, g_node[3].u_ring.credit_q, ring_link_up[0],
-        g_node[3].u_term.go_q, g_node[3].u_term.tok_state_q);
+  task automatic dump_state(int s = 0);
+    for (int k = 0; k < N; k++) begin
+      $display("node %0d slot %0d: active %0d abort %0d go %0d link_up %0d", k, s, active[k][s],
+               abort[k][s], ref_go[k][s], ring_link_up[(k+1)%N]);
+    end
   endtask
 
-  task automatic wait_idle(int unsigned timeout);
+  function automatic logic slot_busy(int s);
+    for (int k = 0; k < N; k++) begin
+      if (active[k][s]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_idle(int unsigned timeout, int s = 0);
     int unsigned t = 0;
-    while (active[0] || active[1] || active[2] || active[3]) begin
+    while (slot_busy(s)) begin
       step();
       t++;
       if (t > timeout) begin
-        dump_state();
-        $fatal(1, "jobs did not finish within %0d cycles", timeout);
+        dump_state(s);
+        $fatal(1, "slot %0d: jobs did not finish within %0d cycles", s, timeout);
       end
     end
   endtask
 
   // The job unit moves the context tag to the new job when the descriptor
   // fetch starts, while the previous job's abort is still high.
-  task automatic load_node(int k, job_tag_t tag);
-    cmd_tag[k]   <= tag;
-    cmd_fetch[k] <= 1'b1;
+  task automatic load_node(int k, job_tag_t tag, int s = 0);
+    cmd_tag[k][s]   <= tag;
+    cmd_fetch[k][s] <= 1'b1;
     step();
-    cmd_fetch[k] <= 1'b0;
+    cmd_fetch[k][s] <= 1'b0;
     step($urandom_range(0, 40));
-    cmd_load[k] <= 1'b1;
+    cmd_load[k][s] <= 1'b1;
     step();
-    cmd_load[k] <= 1'b0;
-    last_loaded[k] = tag;
-    unloaded_roots <= unloaded_roots - int'(job_roots[k]);
+    cmd_load[k][s] <= 1'b0;
+    last_loaded[k][s] = tag;
+    unloaded_roots[s] <= unloaded_roots[s] - int'(job_roots[k][s]);
   endtask
 
   // loads every node in a random order with random gaps
-  task automatic load_all(job_tag_t tag, int unsigned max_gap);
+  task automatic load_all(job_tag_t tag, int unsigned max_gap, int s = 0);
     int order[N];
     for (int k = 0; k < N; k++) begin
       order[k] = k;
@@ -688,63 +783,69 @@ module tb_ring;
     order.shuffle();
     foreach (order[i]) begin
       step($urandom_range(0, max_gap));
-      load_node(order[i], tag);
+      load_node(order[i], tag, s);
     end
   endtask
 
-  task automatic setup_work(int unsigned roots, int unsigned children, int unsigned least = 0);
+  task automatic setup_work(int unsigned roots, int unsigned children, int unsigned least = 0,
+                            int s = 0);
     automatic int total = 0;
     for (int k = 0; k < N; k++) begin
-      job_roots[k]    = $urandom_range(least, roots);
-      job_children[k] = $urandom_range(least, children);
-      total += job_roots[k];
+      job_roots[k][s]    = $urandom_range(least, roots);
+      job_children[k][s] = $urandom_range(least, children);
+      total += job_roots[k][s];
     end
-    ring_refs      = 0;
-    unloaded_roots = total;
+    refs_clear[s]     = 1'b1;
+    unloaded_roots[s] = total;
   endtask
 
-  task automatic check_no_declare(int declared_before);
-    if (declares != declared_before) begin
-      $error("an aborted job was declared terminated");
+  task automatic check_no_declare(int declared_before, int s = 0);
+    if (declares[s] != declared_before) begin
+      $error("slot %0d: an aborted job was declared terminated", s);
     end
   endtask
 
-  task automatic clean(job_tag_t tag, int unsigned roots, int unsigned children, int unsigned gap);
-    automatic int declared_before = declares;
-    setup_work(roots, children);
-    clean_job = 1'b1;
-    load_all(tag, gap);
-    wait_idle(JobTimeout);
-    if (declares != declared_before + 1) begin
-      $error("job %0d: %0d terminations declared", tag, declares - declared_before);
+  task automatic check_clean(job_tag_t tag, int declared_before, int s = 0);
+    if (declares[s] != declared_before + 1) begin
+      $error("slot %0d job %0d: %0d terminations declared", s, tag, declares[s] - declared_before);
     end
     for (int k = 0; k < N; k++) begin
-      if (abort[k]) begin
-        $error("job %0d: node %0d aborted", tag, k);
+      if (abort[k][s]) begin
+        $error("slot %0d job %0d: node %0d aborted", s, tag, k);
       end
     end
+  endtask
+
+  task automatic clean(job_tag_t tag, int unsigned roots, int unsigned children, int unsigned gap,
+                       int s = 0);
+    automatic int declared_before = declares[s];
+    setup_work(roots, children, 0, s);
+    clean_job[s] = 1'b1;
+    load_all(tag, gap, s);
+    wait_idle(JobTimeout, s);
+    check_clean(tag, declared_before, s);
     step(10);
   endtask
 
   // the job must still be running everywhere when the abort is raised
-  task automatic check_in_progress(job_tag_t tag, int declared_before);
-    if (declares != declared_before) begin
-      $error("job %0d: declared before its abort", tag);
+  task automatic check_in_progress(job_tag_t tag, int declared_before, int s = 0);
+    if (declares[s] != declared_before) begin
+      $error("slot %0d job %0d: declared before its abort", s, tag);
     end
     for (int k = 0; k < N; k++) begin
-      if (!active[k] || abort[k]) begin
-        $error("job %0d: node %0d not in progress at the abort", tag, k);
+      if (!active[k][s] || abort[k][s]) begin
+        $error("slot %0d job %0d: node %0d not in progress at the abort", s, tag, k);
       end
     end
-    if (work_total == 0) begin
-      $error("job %0d: no work left at the abort", tag);
+    if (work_total[s] == 0) begin
+      $error("slot %0d job %0d: no work left at the abort", s, tag);
     end
   endtask
 
-  task automatic check_aborted(job_tag_t tag);
+  task automatic check_aborted(job_tag_t tag, int s = 0);
     for (int k = 0; k < N; k++) begin
-      if (!abort[k] && (last_loaded[k] == tag)) begin
-        $error("job %0d: node %0d completed without abort", tag, k);
+      if (!abort[k][s] && (last_loaded[k][s] == tag)) begin
+        $error("slot %0d job %0d: node %0d completed without abort", s, tag, k);
       end
     end
   endtask
@@ -753,40 +854,57 @@ module tb_ring;
   // Tests
   // ==========================================================================
 
-  job_tag_t tag = 1;
+  job_tag_t tags [S] = '{default: 1};
 
   // A job held busy until its abort. Its work is kept in flight, and the job
   // must still run everywhere when the abort is raised.
-  int       held_declared;
+  int       held_declared [S];
 
   task automatic start_held(int unsigned children, int unsigned least, int unsigned gap,
-                            int unsigned run);
-    setup_work(10, children, least);
-    clean_job     = 1'b0;
-    held_declared = declares;
-    hold_work     = 1'b1;
-    load_all(tag, gap);
+                            int unsigned run, int s = 0);
+    setup_work(10, children, least, s);
+    clean_job[s]     = 1'b0;
+    held_declared[s] = declares[s];
+    hold_work[s]     = 1'b1;
+    load_all(tags[s], gap, s);
     step(run);
-    check_in_progress(tag, held_declared);
+    check_in_progress(tags[s], held_declared[s], s);
   endtask
 
-  task automatic abort_nodes(logic [N-1:0] nodes);
+  task automatic abort_nodes(logic [N-1:0] nodes, int s = 0);
     for (int k = 0; k < N; k++) begin
-      cmd_abort[k] <= nodes[k];
+      cmd_abort[k][s] <= nodes[k];
     end
     step();
     for (int k = 0; k < N; k++) begin
-      cmd_abort[k] <= 1'b0;
+      cmd_abort[k][s] <= 1'b0;
     end
   endtask
 
-  task automatic end_aborted();
-    wait_idle(AbortTimeout);
-    hold_work = 1'b0;
-    check_aborted(tag);
-    check_no_declare(held_declared);
+  task automatic end_aborted(int s = 0);
+    wait_idle(AbortTimeout, s);
+    hold_work[s] = 1'b0;
+    check_aborted(tags[s], s);
+    check_no_declare(held_declared[s], s);
     step(10);
-    tag++;
+    tags[s]++;
+  endtask
+
+  // A held job in slot 0 and a job in slot 1 that runs to its end, both
+  // loaded together
+  task automatic start_pair(int unsigned children1);
+    automatic int declared_before = declares[1];
+    setup_work(10, 400, 8, 0);
+    clean_job[0]     = 1'b0;
+    held_declared[0] = declares[0];
+    hold_work[0]     = 1'b1;
+    setup_work(8, children1, 2, 1);
+    clean_job[1]      = 1'b1;
+    held_declared[1] = declared_before;
+    fork
+      load_all(tags[0], 5, 0);
+      load_all(tags[1], 5, 1);
+    join
   endtask
 
   initial begin
@@ -799,55 +917,55 @@ module tb_ring;
     // node 0 loads in the first cycle that every link is up
     wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
     setup_work(6, 20);
-    clean_job = 1'b1;
-    cmd_tag[0] = tag;
-    cmd_load[0] = 1'b1;
-    last_loaded[0] = tag;
-    unloaded_roots = unloaded_roots - int'(job_roots[0]);
+    clean_job[0] = 1'b1;
+    cmd_tag[0][0] = tags[0];
+    cmd_load[0][0] = 1'b1;
+    last_loaded[0][0] = tags[0];
+    unloaded_roots[0] = unloaded_roots[0] - int'(job_roots[0][0]);
     step();
-    cmd_load[0] <= 1'b0;
+    cmd_load[0][0] <= 1'b0;
     for (int k = 1; k < N; k++) begin
       step($urandom_range(0, 30));
-      load_node(k, tag);
+      load_node(k, tags[0]);
     end
     wait_idle(JobTimeout);
     step(10);
-    tag++;
+    tags[0]++;
 
     // clean jobs with random work and credit timing
     for (int i = 0; i < 12; i++) begin
       credit_pct = $urandom_range(30, 100);
       remote_pct = $urandom_range(10, 70);
-      clean(tag, 8, 60, 40);
-      tag++;
+      clean(tags[0], 8, 60, 40);
+      tags[0]++;
     end
 
     // a job with no work at all
     for (int k = 0; k < N; k++) begin
-      job_roots[k] = 0;
+      job_roots[k][0] = 0;
     end
-    clean(tag, 0, 0, 5);
-    tag++;
+    clean(tags[0], 0, 0, 5);
+    tags[0]++;
 
     // last object sends a REF to another owner and retires
     credit_pct = 100;
     remote_pct = 100;
     for (int j = 0; j < 4; j++) begin
-      automatic int declared_before_job = declares;
-      ring_refs = 0;
+      automatic int declared_before_job = declares[0];
+      refs_clear[0] = 1'b1;
       for (int k = 0; k < N; k++) begin
-        job_roots[k]    = (k == j) ? 1 : 0;
-        job_children[k] = (k == j) ? 1 : 0;
+        job_roots[k][0]    = (k == j) ? 1 : 0;
+        job_children[k][0] = (k == j) ? 1 : 0;
       end
-      unloaded_roots = 1;
-      clean_job = 1'b1;
-      load_all(tag, 3);
+      unloaded_roots[0] = 1;
+      clean_job[0] = 1'b1;
+      load_all(tags[0], 3);
       wait_idle(JobTimeout);
-      if (declares != declared_before_job + 1) begin
-        $error("cross-owner job %0d not declared once", tag);
+      if (declares[0] != declared_before_job + 1) begin
+        $error("cross-owner job %0d not declared once", tags[0]);
       end
       step(10);
-      tag++;
+      tags[0]++;
     end
     remote_pct = 30;
 
@@ -863,101 +981,101 @@ module tb_ring;
     abort_nodes(N'(4'b1010));
     end_aborted();
 
-    // descriptor failure: node 2 never loads the tag, the others do
+    // descriptor failure: node 2 never loads the tags[0], the others do
     for (int late = 0; late < 2; late++) begin
       setup_work(6, 50, 1);
-      clean_job = 1'b0;
-      declared_before = declares;
+      clean_job[0] = 1'b0;
+      declared_before = declares[0];
       if (late == 0) begin
-        load_node(0, tag);
+        load_node(0, tags[0]);
         step(5);
-        load_node(1, tag);
+        load_node(1, tags[0]);
       end
-      cmd_tag[2]  <= tag;
-      cmd_fail[2] <= 1'b1;
+      cmd_tag[2][0]  <= tags[0];
+      cmd_fail[2][0] <= 1'b1;
       step();
-      cmd_fail[2] <= 1'b0;
+      cmd_fail[2][0] <= 1'b0;
       step(late == 0 ? 10 : 200);
       // in the late case the ABORT has passed declared_before these loads
       if (late != 0) begin
-        load_node(0, tag);
-        load_node(1, tag);
+        load_node(0, tags[0]);
+        load_node(1, tags[0]);
       end
       step(20);
-      load_node(3, tag);
+      load_node(3, tags[0]);
       wait_idle(AbortTimeout);
-      check_aborted(tag);
+      check_aborted(tags[0]);
       check_no_declare(declared_before);
       step(50);
-      tag++;
+      tags[0]++;
     end
-    clean(tag, 6, 40, 20);
-    tag++;
+    clean(tags[0], 6, 40, 20);
+    tags[0]++;
 
     // node 2 reset in mid-traffic, the host aborts the others
     setup_work(10, 300, 5);
-    clean_job = 1'b0;
-    declared_before = declares;
+    clean_job[0] = 1'b0;
+    declared_before = declares[0];
     remote_pct = 60;
-    hold_work = 1'b1;
-    load_all(tag, 10);
+    hold_work[0] = 1'b1;
+    load_all(tags[0], 10);
     step($urandom_range(20, 60));
-    check_in_progress(tag, declared_before);
+    check_in_progress(tags[0], declared_before);
     rst_pin[2] = 1'b0;
     step(4);
     for (int k = 0; k < N; k++) begin
       if (k != 2) begin
-        cmd_abort[k] <= 1'b1;
+        cmd_abort[k][0] <= 1'b1;
       end
     end
     step();
     for (int k = 0; k < N; k++) begin
-      cmd_abort[k] <= 1'b0;
+      cmd_abort[k][0] <= 1'b0;
     end
     wait_idle(AbortTimeout);
-    hold_work = 1'b0;
+    hold_work[0] = 1'b0;
     check_no_declare(declared_before);
     step(30);
     rst_pin[2] = 1'b1;
     wait (ring_link_up[2] && ring_link_up[3]);
     step(20);
-    tag++;
+    tags[0]++;
     remote_pct = 30;
-    clean(tag, 8, 60, 20);
-    tag++;
+    clean(tags[0], 8, 60, 20);
+    tags[0]++;
 
     // Node 1 is held in reset, so node 0's egress link is down. Node 3 fails
-    // the descriptor of a later tag, and its ABORT is dropped at node 0. Node 0
+    // the descriptor of a later tags[0], and its ABORT is dropped at node 0. Node 0
     // then loads a job, which aborts at once with the link down, and its START
     // is dropped.
     rst_pin[1] = 1'b0;
     step(10);
     setup_work(0, 0);
-    clean_job = 1'b0;
-    declared_before = declares;
-    cmd_tag[3]  <= tag + 1;
-    cmd_fail[3] <= 1'b1;
+    clean_job[0] = 1'b0;
+    declared_before = declares[0];
+    cmd_tag[3][0]  <= tags[0] + 1;
+    cmd_fail[3][0] <= 1'b1;
     step();
-    cmd_fail[3] <= 1'b0;
+    cmd_fail[3][0] <= 1'b0;
     step(40);
-    if (g_node[0].u_term.abort_valid_q != '0) begin
+    if (g_node[0].u_term.g_slot[0].u_slot.abort_valid_q != '0) begin
       $error("node 0 kept an ABORT for a down link");
     end
-    load_node(0, tag);
+    load_node(0, tags[0]);
     step(3);
-    if (!abort[0]) begin
+    if (!abort[0][0]) begin
       $error("node 0 loaded a job with its egress link down and did not abort");
     end
     wait_idle(AbortTimeout);
-    check_aborted(tag);
+    check_aborted(tags[0]);
     check_no_declare(declared_before);
     step(30);
     rst_pin[1] = 1'b1;
     wait (ring_link_up[1] && ring_link_up[2]);
     step(20);
-    tag += 2;
-    clean(tag, 8, 60, 20);
-    tag++;
+    tags[0] += 2;
+    clean(tags[0], 8, 60, 20);
+    tags[0]++;
 
     // saturated REF traffic into slow mark-bit units, aborts at each node
     ready_pct  = 5;
@@ -981,30 +1099,30 @@ module tb_ring;
       ready_pct = 2;
       start_held(400, 8, 5, $urandom_range(150, 250));
       abort_nodes(N'(4'b0010));
-      wait (!active[0]);
-      hold_work = 1'b0;
+      wait (!active[0][0]);
+      hold_work[0] = 1'b0;
       ready_pct = 80;
       setup_work(4, 30);
-      clean_job = 1'b1;
-      cmd_tag[0]  <= tag + 1;
-      cmd_load[0] <= 1'b1;
-      last_loaded[0] = tag + 1;
-      unloaded_roots <= unloaded_roots - int'(job_roots[0]);
+      clean_job[0] = 1'b1;
+      cmd_tag[0][0]  <= tags[0] + 1;
+      cmd_load[0][0] <= 1'b1;
+      last_loaded[0][0] = tags[0] + 1;
+      unloaded_roots[0] <= unloaded_roots[0] - int'(job_roots[0][0]);
       step();
-      cmd_load[0] <= 1'b0;
-      wait (!active[1] && !active[2] && !active[3]);
-      check_aborted(tag);
-      check_no_declare(held_declared);
+      cmd_load[0][0] <= 1'b0;
+      wait (!active[1][0] && !active[2][0] && !active[3][0]);
+      check_aborted(tags[0]);
+      check_no_declare(held_declared[0]);
       for (int k = 1; k < N; k++) begin
-        load_node(k, tag + 1);
+        load_node(k, tags[0] + 1);
       end
       wait_idle(JobTimeout);
-      if (declares != held_declared + 1) begin
-        $error("job %0d after a quick reload: %0d terminations declared", tag + 1,
-               declares - held_declared);
+      if (declares[0] != held_declared[0] + 1) begin
+        $error("job %0d after a quick reload: %0d terminations declared", tags[0] + 1,
+               declares[0] - held_declared[0]);
       end
       step(10);
-      tag += 2;
+      tags[0] += 2;
     end
     ready_pct = 5;
 
@@ -1012,22 +1130,22 @@ module tb_ring;
     start_held(400, 8, 5, 200);
     rst_pin[3] = 1'b0;
     wait_idle(AbortTimeout);
-    hold_work = 1'b0;
+    hold_work[0] = 1'b0;
     for (int k = 0; k < 3; k++) begin
-      if (!abort[k]) begin
-        $error("job %0d: node %0d completed without abort after the reset of node 3", tag, k);
+      if (!abort[k][0]) begin
+        $error("job %0d: node %0d completed without abort after the reset of node 3", tags[0], k);
       end
     end
-    check_no_declare(held_declared);
+    check_no_declare(held_declared[0]);
     step(20);
     rst_pin[3] = 1'b1;
     wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
     step(20);
-    tag++;
+    tags[0]++;
     ready_pct  = 80;
     remote_pct = 30;
-    clean(tag, 8, 60, 20);
-    tag++;
+    clean(tags[0], 8, 60, 20);
+    tags[0]++;
 
     // a sender reset alone must get its credits back
     rst_pin[1] = 1'b0;
@@ -1035,10 +1153,129 @@ module tb_ring;
     rst_pin[1] = 1'b1;
     wait (ring_link_up[1] && ring_link_up[2]);
     step(20);
-    clean(tag, 8, 60, 20);
-    tag++;
+    clean(tags[0], 8, 60, 20);
+    tags[0]++;
 
-    $display("max termination latency %0d cycles, %0d jobs declared", max_latency, declares);
+
+    // ------------------------------------------------------------------------
+    // Two slots
+    // ------------------------------------------------------------------------
+
+    // both channels saturated: two clean jobs at once, every reference
+    // remote, into slow mark-bit units
+    ready_pct  = 5;
+    remote_pct = 100;
+    credit_pct = 100;
+    for (int i = 0; i < 3; i++) begin
+      automatic int before0 = declares[0];
+      automatic int before1 = declares[1];
+      setup_work(8, 200, 4, 0);
+      setup_work(8, 200, 4, 1);
+      clean_job[0] = 1'b1;
+      clean_job[1] = 1'b1;
+      fork
+        load_all(tags[0], 10, 0);
+        load_all(tags[1], 10, 1);
+      join
+      wait_idle(JobTimeout, 0);
+      wait_idle(JobTimeout, 1);
+      check_clean(tags[0], before0, 0);
+      check_clean(tags[1], before1, 1);
+      step(10);
+      tags[0]++;
+      tags[1]++;
+    end
+    if (both_limited == 0) begin
+      $error("both channels of a link were never credit-limited at once");
+    end
+
+    // an abort in slot 0 at each node while slot 1's REFs fill its channel;
+    // slot 1 must run to its end
+    for (int j = 0; j < N; j++) begin
+      start_pair(300);
+      step($urandom_range(100, 200));
+      check_in_progress(tags[0], held_declared[0], 0);
+      abort_nodes(N'(1) << j, 0);
+      wait_idle(AbortTimeout, 0);
+      hold_work[0] = 1'b0;
+      check_aborted(tags[0], 0);
+      check_no_declare(held_declared[0], 0);
+      wait_idle(JobTimeout, 1);
+      check_clean(tags[1], held_declared[1], 1);
+      step(10);
+      tags[0]++;
+      tags[1]++;
+    end
+
+    // the aborted slot runs its next job while the other slot keeps running
+    ready_pct = 30;
+    start_pair(400);
+    step(150);
+    abort_nodes(N'(4'b0100), 0);
+    wait_idle(AbortTimeout, 0);
+    hold_work[0] = 1'b0;
+    check_aborted(tags[0], 0);
+    check_no_declare(held_declared[0], 0);
+    tags[0]++;
+    clean(tags[0], 6, 40, 10, 0);
+    tags[0]++;
+    wait_idle(JobTimeout, 1);
+    check_clean(tags[1], held_declared[1], 1);
+    tags[1]++;
+
+    // both slots abort at once, at one node and at two
+    ready_pct = 5;
+    for (int i = 0; i < 2; i++) begin
+      start_held(400, 8, 5, 150, 0);
+      start_held(400, 8, 5, 50, 1);
+      fork
+        abort_nodes((i == 0) ? N'(4'b0010) : N'(4'b1001), 0);
+        abort_nodes((i == 0) ? N'(4'b0010) : N'(4'b0110), 1);
+      join
+      end_aborted(0);
+      end_aborted(1);
+    end
+    ready_pct = 80;
+    remote_pct = 30;
+    clean(tags[0], 6, 40, 10, 0);
+    tags[0]++;
+    clean(tags[1], 6, 40, 10, 1);
+    tags[1]++;
+
+    // a link goes down: node 2 is reset, both slots abort by themselves
+    ready_pct  = 5;
+    remote_pct = 100;
+    start_held(400, 8, 5, 150, 0);
+    start_held(400, 8, 5, 50, 1);
+    rst_pin[2] = 1'b0;
+    wait_idle(AbortTimeout, 0);
+    wait_idle(AbortTimeout, 1);
+    hold_work = '0;
+    for (int s = 0; s < S; s++) begin
+      for (int k = 0; k < N; k++) begin
+        if ((k != 2) && !abort[k][s]) begin
+          $error("slot %0d: node %0d completed without abort after the reset of node 2", s, k);
+        end
+      end
+      check_no_declare(held_declared[s], s);
+    end
+    step(20);
+    rst_pin[2] = 1'b1;
+    wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
+    step(20);
+    tags[0]++;
+    tags[1]++;
+    ready_pct  = 80;
+    remote_pct = 30;
+    fork
+      clean(tags[0], 8, 60, 20, 0);
+      clean(tags[1], 8, 60, 20, 1);
+    join
+    tags[0]++;
+    tags[1]++;
+
+    $display("both channels credit-limited in %0d node cycles", both_limited);
+    $display("max termination latency %0d cycles, %0d and %0d jobs declared", max_latency, declares[0], declares[1]);
     $display("%0d ABORTs met a running job, max forward %0d cycles, max abort to drained %0d cycles",
              aborts_timed, max_forward_latency, max_drain);
     $display("TEST PASSED");
