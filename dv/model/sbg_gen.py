@@ -20,21 +20,54 @@ import sbg_model as sm
 # ----------------------------------------------------------------------------
 
 JOB_RING_BASE  = 0xF000_0000_0000
+CPL_RING_BASE  = 0xF000_0010_0000
 SATB_RING_BASE = 0xF000_0020_0000
 RING_STRIDE    = 0x1_0000
 JOB_SLOTS      = 16
+CPL_SLOTS      = 16
 SATB_SLOTS     = 256
 DEVICE_TOP     = 0xF000_0000_0000
+
+# Host 1 keeps host 0's layout: its data one offset up, its rings another.
+SLOT_DATA_OFFSET = (0, 0xF100_0000_0000)
+SLOT_RING_OFFSET = (0, 0x0F00_0000_0000)
+SLOT_WINDOW      = ((0x0010_0000_0000, 0xF000_0100_0000), (0xF110_0000_0000, 0xFF00_0100_0000))
+WINDOW_ALIGN     = 0x1000
 
 INJECT_KINDS = ("slverr", "decerr", "poison")
 
 
-def desc_addr(inst, seq):
-    return JOB_RING_BASE + inst * RING_STRIDE + 64 * (seq % JOB_SLOTS)
+def desc_addr(slot, inst, seq):
+    return JOB_RING_BASE + SLOT_RING_OFFSET[slot] + inst * RING_STRIDE + 64 * (seq % JOB_SLOTS)
 
 
-def satb_entry_addr(inst, index):
-    return SATB_RING_BASE + inst * RING_STRIDE + 16 * (index % SATB_SLOTS)
+def satb_entry_addr(slot, inst, index):
+    return SATB_RING_BASE + SLOT_RING_OFFSET[slot] + inst * RING_STRIDE + 16 * (index % SATB_SLOTS)
+
+
+def rings(slot, inst):
+    at = SLOT_RING_OFFSET[slot] + inst * RING_STRIDE
+    return sm.Rings(job=(JOB_RING_BASE + at, 64 * JOB_SLOTS), cpl=(CPL_RING_BASE + at, 32 * CPL_SLOTS),
+                    satb=(SATB_RING_BASE + at, 16 * SATB_SLOTS))
+
+
+def relocate(heap, offset):
+    """Moves the heap image to another device base. References are host-virtual,
+    so the image itself does not change."""
+    mem = heap.mem
+    mem.segments = [(base + offset, words) for base, words in mem.segments]
+    mem.loose = {addr + offset: value for addr, value in mem.loose.items()}
+    heap.pa += offset
+
+
+def window_of(spec, slot):
+    window = spec.get("window")
+    if window is None:
+        return SLOT_WINDOW[slot]
+    base, limit = (sh.parse_int(v) for v in window)
+    if base % WINDOW_ALIGN or limit % WINDOW_ALIGN:
+        raise sm.ModelError("window %x to %x is not 4 KiB aligned" % (base, limit))
+    return (base, limit)
 
 
 # ----------------------------------------------------------------------------
@@ -122,18 +155,24 @@ def satb_set(scenario, job_spec):
 # ----------------------------------------------------------------------------
 
 class CaseWriter:
-    def __init__(self, spec, outdir, name):
+    def __init__(self, spec, outdir, name, slot=0):
         self.spec = spec
         self.outdir = outdir
         self.name = name
+        self.slot = slot
+        self.offset = SLOT_DATA_OFFSET[slot]
         self.scenario = build_scenario(spec)
         self.heap = self.scenario.heap
+        relocate(self.heap, self.offset)
         self.mem = self.heap.mem
-        self.lines = ["# case %s" % name]
+        self.satb_base = sh.SATB_WIN_BASE + self.offset
+        self.window = window_of(spec, slot)
+        self.lines = ["# case %s, slot %d" % (name, slot)]
         if "description" in spec:
             self.lines.append("# %s" % spec["description"])
-        self.lines.append("satb_win %s %s" % (h(sh.SATB_WIN_BASE), h(sh.SATB_WIN_SIZE)))
-        self.satb_next = {i: sh.SATB_WIN_BASE + i * sh.SATB_STRIDE for i in range(sh.NUM_INSTANCES)}
+        self.lines.append("window %s %s" % (h(self.window[0]), h(self.window[1])))
+        self.lines.append("satb_win %s %s" % (h(self.satb_base), h(sh.SATB_WIN_SIZE)))
+        self.satb_next = {i: self.satb_base + i * sh.SATB_STRIDE for i in range(sh.NUM_INSTANCES)}
         self.jobs = []
         self.results = []
         self.plans = {}
@@ -153,7 +192,8 @@ class CaseWriter:
     def descriptor(self, inst, seq, job_spec, roots):
         heap = self.heap
         tams = sh.parse_int(job_spec.get("tams", heap.tams))
-        root_base = sh.ROOT_BASE + inst * sh.ROOT_STRIDE + seq * sh.ROOT_JOB + job_spec.get("root_offset", 0)
+        root_base = (sh.ROOT_BASE + self.offset + inst * sh.ROOT_STRIDE + seq * sh.ROOT_JOB
+                     + job_spec.get("root_offset", 0))
         assert len(roots) <= 0xFFFF
         self.place_refs(root_base, roots)
         spill_blocks = job_spec.get("spill_blocks", sh.SPILL_BLOCKS)
@@ -162,9 +202,9 @@ class CaseWriter:
             heap.pa | (int(heap.compressed) << 48),
             heap.limit,
             tams,
-            sh.BITMAP_BASE,
-            sh.LIVE_BASE,
-            (sh.SPILL_BASE + inst * sh.SPILL_STRIDE) | (spill_blocks << 48),
+            sh.BITMAP_BASE + self.offset,
+            sh.LIVE_BASE + self.offset,
+            (sh.SPILL_BASE + self.offset + inst * sh.SPILL_STRIDE) | (spill_blocks << 48),
             root_base | (len(roots) << 48),
         ]
         for change in job_spec.get("bad_desc", []):
@@ -187,9 +227,13 @@ class CaseWriter:
                     addr = self.satb_next[inst]
                     self.place_refs(addr, refs)
                     self.satb_next[inst] = addr + len(refs) * self.heap.slot_bytes
-                    satb[inst].append(sm.SatbBuffer(satb_entry_addr(inst, index), addr, len(refs)))
-            job = sm.Job(descs=descs, desc_addrs=[desc_addr(i, seq) for i in range(sh.NUM_INSTANCES)],
-                         satb=satb, satb_window=self.satb_window(job_spec, satb))
+                    satb[inst].append(sm.SatbBuffer(satb_entry_addr(self.slot, inst, index), addr,
+                                                    len(refs)))
+            job = sm.Job(descs=descs,
+                         desc_addrs=[desc_addr(self.slot, i, seq) for i in range(sh.NUM_INSTANCES)],
+                         satb=satb, satb_window=self.satb_window(job_spec, satb),
+                         window=window_of(job_spec, self.slot) if "window" in job_spec else self.window,
+                         rings=[rings(self.slot, i) for i in range(sh.NUM_INSTANCES)])
             self.jobs.append((seq, job_spec, job))
 
             # mutator program, planned on the snapshot, with its log after the case's buffers
@@ -205,7 +249,7 @@ class CaseWriter:
         given as [instance, buffer index, "start" or "end", bytes added]."""
         spec = job_spec.get("satb_window")
         if spec is None:
-            return (sh.SATB_WIN_BASE, sh.SATB_WIN_SIZE)
+            return (self.satb_base, sh.SATB_WIN_SIZE)
 
         def edge(anchor):
             inst, index, side, delta = anchor
@@ -213,8 +257,8 @@ class CaseWriter:
             at = buf.addr if side == "start" else buf.addr + buf.count * self.heap.slot_bytes
             return at + sh.parse_int(delta)
 
-        base = edge(spec["base"]) if "base" in spec else sh.SATB_WIN_BASE
-        end = edge(spec["end"]) if "end" in spec else sh.SATB_WIN_BASE + sh.SATB_WIN_SIZE
+        base = edge(spec["base"]) if "base" in spec else self.satb_base
+        end = edge(spec["end"]) if "end" in spec else self.satb_base + sh.SATB_WIN_SIZE
         # The window registers hold bytes 47:4 of the base and of the size.
         if base % 16 or end % 16 or end <= base:
             raise sm.ModelError("SATB window %x to %x is empty or not 16-byte aligned" % (base, end))
@@ -239,12 +283,14 @@ class CaseWriter:
         os.makedirs(self.outdir, exist_ok=True)
         self.prepare()
         addrs, values = self.mem.nonzero()
-        assert not len(addrs) or int(addrs[-1]) < DEVICE_TOP
+        assert not len(addrs) or int(addrs[-1]) < DEVICE_TOP + SLOT_RING_OFFSET[self.slot]
+        assert not len(addrs) or int(addrs[0]) >= self.offset
         write_hex(os.path.join(self.outdir, "mem.hex"), "initial memory of case %s" % self.name,
                   addrs, values)
 
         unknown = False
-        window = (sh.SATB_WIN_BASE, sh.SATB_WIN_SIZE)
+        window = (self.satb_base, sh.SATB_WIN_SIZE)
+        slot_window = self.window
         for seq, job_spec, job in self.jobs:
             # host writes use an accepted descriptor's ranges
             descs = [sm.Descriptor.from_words(w) for w in job.descs]
@@ -252,7 +298,11 @@ class CaseWriter:
             if job.satb_window != window:
                 window = job.satb_window
                 self.lines.append("satb_win %s %s" % (h(window[0]), h(window[1])))
+            if job.window != slot_window:
+                slot_window = job.window
+                self.lines.append("window %s %s" % (h(slot_window[0]), h(slot_window[1])))
             self.lines.append("job")
+            self.lines += self.timing_lines(job_spec)
             self.lines += self.host_writes(job_spec, d)
             if unknown and not (job_spec.get("clear_bitmap", True) and job_spec.get("clear_live", True)):
                 raise sm.ModelError("job %d keeps a bitmap or table left by an aborted job" % seq)
@@ -278,6 +328,12 @@ class CaseWriter:
             for cpl in result.completions:
                 if idle and cpl.status == sm.STATUS_REMOTE_ABORT:
                     cpl.exact = True
+            if "doorbells" in job_spec:
+                # The go never comes, and the host aborts the rung instances.
+                for inst, cpl in enumerate(result.completions):
+                    cpl.status = sm.STATUS_HOST_ABORT if inst in job_spec["doorbells"] \
+                        else sm.STATUS_REMOTE_ABORT
+                    cpl.exact, cpl.faults = True, set()
             self.results.append(result)
             overrides = job_spec.get("expect", {})
             statuses = []
@@ -294,7 +350,8 @@ class CaseWriter:
                     self.lines.append("fault %d %s" % (inst, h(value)))
 
             # An expected status may replace the model's, as for a full spill area.
-            ok = all(status == sm.STATUS_OK for status in statuses) and not job_spec.get("inject")
+            ok = all(status == sm.STATUS_OK for status in statuses) and not job_spec.get("inject") \
+                and "doorbells" not in job_spec
             if ok:
                 self.write_check(seq, result)
             unknown = not ok
@@ -302,6 +359,21 @@ class CaseWriter:
 
         with open(os.path.join(self.outdir, "case.txt"), "w") as f:
             f.write("\n".join(self.lines) + "\n")
+
+    def timing_lines(self, job_spec):
+        """Doorbells rung, the other slot's point to start at, and a held record."""
+        lines = []
+        if "doorbells" in job_spec:
+            mask = sum(1 << inst for inst in job_spec["doorbells"])
+            if mask == (1 << sh.NUM_INSTANCES) - 1:
+                raise sm.ModelError("a job without its go leaves out at least one doorbell")
+            lines.append("ring %x" % mask)
+        if "start" in job_spec:
+            start = job_spec["start"]
+            lines.append("wait_other %s %x" % (start["after"], sh.parse_int(start.get("value", 0))))
+        if job_spec.get("hold_record"):
+            lines.append("hold_record")
+        return lines
 
     def mutator_lines(self, plan):
         """mut lines of every thread; the log reaches the model memory, not mem.hex."""
@@ -365,12 +437,40 @@ def main():
     with open(args.spec) as f:
         spec = json.load(f)
     name = os.path.splitext(os.path.basename(args.spec))[0]
-    writer = CaseWriter(spec, args.outdir, name)
-    writer.run()
-    for seq, result in enumerate(writer.results):
-        summary = " ".join("%d:%x/%d/%d" % (i, c.status, c.objects, c.bytes)
-                           for i, c in enumerate(result.completions))
-        print("%s job %d: %s" % (name, seq, summary))
+    for slot, slot_spec in slot_specs(spec).items():
+        outdir = args.outdir if slot == 0 else os.path.join(args.outdir, "slot1")
+        if slot_spec is None:
+            write_empty(outdir, name)
+            continue
+        writer = CaseWriter(slot_spec, outdir, name, slot)
+        writer.run()
+        for seq, result in enumerate(writer.results):
+            summary = " ".join("%d:%x/%d/%d" % (i, c.status, c.objects, c.bytes)
+                               for i, c in enumerate(result.completions))
+            print("%s slot %d job %d: %s" % (name, slot, seq, summary))
+
+
+def slot_specs(spec):
+    """The spec of each slot's host. A case for two hosts gives slot0 and slot1,
+    a case for one gives its slot (0 unless named), and host 0 may have none."""
+    if "slot0" in spec or "slot1" in spec:
+        specs = {0: spec.get("slot0"), 1: spec.get("slot1")}
+    else:
+        specs = {spec.get("slot", 0): spec}
+        specs.setdefault(0, None)
+    for slot_spec in specs.values():
+        if slot_spec is not None and "description" not in slot_spec and "description" in spec:
+            slot_spec["description"] = spec["description"]
+    return specs
+
+
+def write_empty(outdir, name):
+    """Folder of a host that runs no job."""
+    os.makedirs(outdir, exist_ok=True)
+    with open(os.path.join(outdir, "mem.hex"), "w") as f:
+        f.write("# no memory of case %s in this slot\n" % name)
+    with open(os.path.join(outdir, "case.txt"), "w") as f:
+        f.write("# case %s: no job in this slot\n" % name)
 
 
 if __name__ == "__main__":

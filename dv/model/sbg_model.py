@@ -24,6 +24,7 @@ STATUS_BAD_SATB     = 0x07
 STATUS_HOST_ABORT   = 0x08
 STATUS_REMOTE_ABORT = 0x09
 STATUS_LINK_DOWN    = 0x0A
+STATUS_WINDOW       = 0x0B
 
 LIVE_MAX   = MASK32
 DENSE_MAX  = 1 << 30
@@ -95,6 +96,50 @@ class Descriptor:
     def heap_key(self):
         return (self.va, self.pa, self.compressed, self.limit, self.tams, self.bitmap, self.live)
 
+    def ranges(self):
+        """(name, base, bytes) of every memory range of the job."""
+        return [
+            ("heap", self.pa, self.limit),
+            ("bitmap", self.bitmap, self.bitmap_bytes),
+            ("live", self.live, self.live_bytes),
+            ("spill", self.spill, 64 * self.spill_blocks),
+            ("root", self.root, self.ref_bytes * self.root_count),
+        ]
+
+
+# ----------------------------------------------------------------------------
+# Memory window of a slot
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Rings:
+    """Job, completion and SATB rings of one instance, as (base, bytes)."""
+    job: tuple
+    cpl: tuple
+    satb: tuple
+
+
+def inside(window, base, nbytes):
+    """An empty range passes, anything in an empty window fails."""
+    low, high = window
+    if nbytes == 0:
+        return True
+    return low < high and low <= base and base + nbytes <= high
+
+
+def window_status(window, rings, d, satb_window):
+    """Status of one instance's job under its slot's window, None when it passes.
+
+    The rings are checked before the descriptor fetch, the job's ranges only
+    once the descriptor has passed its own check."""
+    if not (inside(window, *rings.job) and inside(window, *rings.cpl)):
+        return STATUS_WINDOW
+    if d.errors():
+        return STATUS_BAD_DESC
+    checks = [inside(window, base, nbytes) for _, base, nbytes in d.ranges()]
+    checks += [inside(window, *rings.satb), inside(window, *satb_window)]
+    return None if all(checks) else STATUS_WINDOW
+
 
 # ----------------------------------------------------------------------------
 # Job input and expected result
@@ -114,6 +159,8 @@ class Job:
     satb: dict = field(default_factory=dict)
     satb_window: tuple = (0, 0)
     mutated: np.ndarray = None
+    window: tuple = None
+    rings: list = None
 
 
 @dataclass
@@ -168,12 +215,14 @@ def abort_statuses(causes=None, resets=(), done=()):
 
 
 def _abort_all(origins, status, fault_of):
+    """origins is a set of instances sharing status, or a map of instance to status."""
+    causes = dict(origins) if isinstance(origins, dict) else {inst: status for inst in origins}
     result = []
-    statuses = abort_statuses({inst: status for inst in origins})
+    statuses = abort_statuses(causes)
     for inst, code in enumerate(statuses):
-        if inst in origins:
+        if inst in causes:
             result.append(Completion(status=code, faults={fault_of(inst)} - {0},
-                                     exact=code == STATUS_BAD_DESC))
+                                     exact=code in (STATUS_BAD_DESC, STATUS_WINDOW)))
         else:
             result.append(Completion(status=code, exact=False))
     return Result(completions=result)
@@ -322,6 +371,12 @@ def run_job(mem, job):
     """Expected completions, bitmap and live-byte table of one job on mem."""
     descs = [Descriptor.from_words(words) for words in job.descs]
 
+    if job.window is not None:
+        failed = {i: window_status(job.window, job.rings[i], d, job.satb_window)
+                  for i, d in enumerate(descs)}
+        failed = {i: code for i, code in failed.items() if code is not None}
+        if failed:
+            return _abort_all(failed, None, lambda i: job.desc_addrs[i])
     rejected = [i for i, d in enumerate(descs) if d.errors()]
     if rejected:
         return _abort_all(rejected, STATUS_BAD_DESC, lambda i: job.desc_addrs[i])

@@ -61,6 +61,7 @@ module sbg_axi_mem
   localparam int unsigned BeatBytes = 32;
 
   typedef struct packed {
+    logic                  slot;
     logic [AxiIdWidth-1:0] id;
     addr_t                 addr;
     logic [7:0]            len;
@@ -71,6 +72,7 @@ module sbg_axi_mem
   } read_t;
 
   typedef struct packed {
+    logic       slot;
     addr_t      addr;
     logic [7:0] len;
     logic [1:0] resp;
@@ -83,6 +85,7 @@ module sbg_axi_mem
   } write_beat_t;
 
   typedef struct packed {
+    logic                      slot;
     addr_t                     addr;
     logic [7:0]                len;
     logic [1:0][DataWidth-1:0] data;
@@ -161,6 +164,19 @@ module sbg_axi_mem
       fail($sformatf("%s: %saddr %012h not aligned to %0d beats", where(), channel, addr, len + 1));
   endfunction
 
+  function automatic int unsigned reads_of(int unsigned slot);
+    int unsigned count = 0;
+    foreach (reads[k]) if (reads[k].slot == slot) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned writes_of(int unsigned slot);
+    int unsigned count = 0;
+    foreach (write_addrs[k]) if (write_addrs[k].slot == slot) count++;
+    foreach (writes[k]) if (writes[k].slot == slot) count++;
+    return count;
+  endfunction
+
   function automatic bit line_written(addr_t addr);
     foreach (write_addrs[k]) begin
       if (write_addrs[k].addr[47:6] == addr[47:6]) return 1'b1;
@@ -171,74 +187,79 @@ module sbg_axi_mem
     return 1'b0;
   endfunction
 
-  function automatic void arm_heap_fault(addr_t addr, logic [7:0] len);
-    if (heap_fault_kind == InjectNone || heap_fault_inst >= 0) return;
-    if (range_of_read(Instance, addr, BeatBytes * (int'(len) + 1)) != int'(RngHeap)) return;
-    if (heap_fault_skip > 0) begin
-      heap_fault_skip--;
+  function automatic void arm_heap_fault(int unsigned slot, addr_t addr, logic [7:0] len);
+    if (heap_fault_kind[slot] == InjectNone || heap_fault_inst[slot] >= 0) return;
+    if (range_of_read(slot, Instance, addr, BeatBytes * (int'(len) + 1)) != int'(RngHeap)) return;
+    if (heap_fault_skip[slot] > 0) begin
+      heap_fault_skip[slot]--;
       return;
     end
-    heap_fault_inst  = int'(Instance);
-    heap_fault_addr  = addr;
-    heap_fault_beats = int'(len) + 1;
+    heap_fault_inst[slot]  = int'(Instance);
+    heap_fault_addr[slot]  = addr;
+    heap_fault_beats[slot] = int'(len) + 1;
     for (int beat = 0; beat <= int'(len); beat++) begin
-      injections[addr+addr_t'(BeatBytes*beat)] = heap_fault_kind;
+      injections[slot][addr+addr_t'(BeatBytes*beat)] = heap_fault_kind[slot];
     end
-    note($sformatf("instance %0d: heap read %012h faulted", Instance, addr));
+    note($sformatf("slot %0d instance %0d: heap read %012h faulted", slot, Instance, addr));
   endfunction
 
   // Faults the beats of the chosen read of one range, and only on this
   // instance, because another may read the same live-byte or heap line.
-  function automatic void arm_read_fault(addr_t addr, logic [7:0] len, output inject_e kind,
-                                         output logic [1:0] beats);
+  function automatic void arm_read_fault(int unsigned slot, addr_t addr, logic [7:0] len,
+                                         output inject_e kind, output logic [1:0] beats);
     kind  = InjectNone;
     beats = 2'b00;
-    if (read_fault_kind == InjectNone || read_fault_inst >= 0 || !block_active) return;
-    if (range_of_read(Instance, addr, BeatBytes * (int'(len) + 1)) != int'(read_fault_range))
+    if (read_fault_kind[slot] == InjectNone || read_fault_inst[slot] >= 0 || !block_active[slot])
       return;
-    if (read_fault_skip > 0) begin
-      read_fault_skip--;
+    if (range_of_read(slot, Instance, addr, BeatBytes * (int'(len) + 1)) !=
+        int'(read_fault_range[slot]))
+      return;
+    if (read_fault_skip[slot] > 0) begin
+      read_fault_skip[slot]--;
       return;
     end
-    kind = read_fault_kind;
+    kind = read_fault_kind[slot];
     beats = len == 8'd0 ? 2'b01 : 2'($urandom_range(3, 1));
-    read_fault_inst = int'(Instance);
-    read_fault_addr = addr;
+    read_fault_inst[slot] = int'(Instance);
+    read_fault_addr[slot] = addr;
     for (int beat = 0; beat <= int'(len); beat++) begin
-      if (beats[beat]) read_fault_beat_addr.push_back(addr + addr_t'(BeatBytes * beat));
+      if (beats[beat]) read_fault_beat_addr[slot].push_back(addr + addr_t'(BeatBytes * beat));
     end
     note($sformatf(
-         "instance %0d: %s read %012h faulted on beats %b",
+         "slot %0d instance %0d: %s read %012h faulted on beats %b",
+         slot,
          Instance,
-         read_fault_range.name(),
+         read_fault_range[slot].name(),
          addr,
          beats
          ));
   endfunction
 
   // The response is chosen when the address is taken.
-  function automatic logic [1:0] write_response(addr_t addr);
-    bit after_done = done_cycle[Instance] != 0;
-    if (write_fault_kind == InjectNone || write_fault_count == 0 || !block_active) return RespOkay;
-    if (write_fault_inst >= 0 && write_fault_inst != int'(Instance)) return RespOkay;
-    if (!in_range(Instance, write_fault_range, addr)) return RespOkay;
-    if ((write_fault_phase == PhaseMark && after_done) ||
-        (write_fault_phase == PhaseDone && !after_done))
+  function automatic logic [1:0] write_response(int unsigned slot, addr_t addr);
+    bit after_done = done_cycle[slot][Instance] != 0;
+    if (write_fault_kind[slot] == InjectNone || write_fault_count[slot] == 0 || !block_active[slot])
       return RespOkay;
-    if (write_fault_skip > 0) begin
-      write_fault_skip--;
+    if (write_fault_inst[slot] >= 0 && write_fault_inst[slot] != int'(Instance)) return RespOkay;
+    if (!in_range(slot, Instance, write_fault_range[slot], addr)) return RespOkay;
+    if ((write_fault_phase[slot] == PhaseMark && after_done) ||
+        (write_fault_phase[slot] == PhaseDone && !after_done))
+      return RespOkay;
+    if (write_fault_skip[slot] > 0) begin
+      write_fault_skip[slot]--;
       return RespOkay;
     end
-    write_fault_inst = int'(Instance);
-    write_fault_count--;
-    write_fault_addr.push_back(addr);
+    write_fault_inst[slot] = int'(Instance);
+    write_fault_count[slot]--;
+    write_fault_addr[slot].push_back(addr);
     note($sformatf(
-         "instance %0d: write %012h answered with %s",
+         "slot %0d instance %0d: write %012h answered with %s",
+         slot,
          Instance,
          addr,
-         write_fault_kind == InjectDecErr ? "DECERR" : "SLVERR"
+         write_fault_kind[slot] == InjectDecErr ? "DECERR" : "SLVERR"
          ));
-    return write_fault_kind == InjectDecErr ? RespDecErr : RespSlvErr;
+    return write_fault_kind[slot] == InjectDecErr ? RespDecErr : RespSlvErr;
   endfunction
 
   // A failed write does not land, so its strobed bytes are left out of the check.
@@ -251,8 +272,8 @@ module sbg_axi_mem
         for (int b = 0; b < 8; b++) if (entry.strb[k][8*w+b]) mask[8*b+:8] = 8'hFF;
         if (mask != 0) begin
           word_addr = entry.addr + addr_t'(BeatBytes * k + 8 * w);
-          if (!compare_skip.exists(word_addr)) compare_skip[word_addr] = '0;
-          compare_skip[word_addr] |= mask;
+          if (!compare_skip[entry.slot].exists(word_addr)) compare_skip[entry.slot][word_addr] = '0;
+          compare_skip[entry.slot][word_addr] |= mask;
         end
       end
     end
@@ -286,15 +307,25 @@ module sbg_axi_mem
     return choices[$urandom_range(choices.size()-1, 0)];
   endfunction
 
+  // The AXI port carries no slot, so each access is checked against the slot
+  // whose memory it hits: inside that slot's window and one of its job's ranges.
+  function automatic void check_access(string what, addr_t addr, int unsigned bytes);
+    int unsigned slot = slot_of(addr);
+    if (!in_window(slot, Instance, addr, bytes))
+      fail($sformatf("%s: %s %012h outside the window of slot %0d", where(), what, addr, slot));
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin : p_read
     int            pick;
+    int unsigned   slot;
+    int unsigned   bytes;
     addr_t         beat_addr;
     inject_e       kind;
     inject_e       fault;
     logic    [1:0] fault_beats;
     if (!rst_ni) begin
       reads.delete();
-      reads_open[Instance] = 0;
+      for (int s = 0; s < NumSlots; s++) reads_open[s][Instance] = 0;
       present = -1;
       present_fault = 1'b0;
       ar_stall = 0;
@@ -308,8 +339,9 @@ module sbg_axi_mem
     end else begin
       // beat taken
       if (s_axi_rvalid_o && s_axi_rready_i) begin
-        last_response[Instance] = cycle;
-        if (present_fault && read_fault_cycle == 0) read_fault_cycle = cycle;
+        slot = reads[present].slot;
+        last_response[slot][Instance] = cycle;
+        if (present_fault && read_fault_cycle[slot] == 0) read_fault_cycle[slot] = cycle;
         if (reads[present].beat == reads[present].len) reads.delete(present);
         else reads[present].beat = reads[present].beat + 8'd1;
         present = -1;
@@ -317,23 +349,28 @@ module sbg_axi_mem
 
       // new read
       if (s_axi_arvalid_i && s_axi_arready_o) begin
+        slot  = slot_of(s_axi_araddr_i);
+        bytes = BeatBytes * (int'(s_axi_arlen_i) + 1);
         if ($isunknown(
                 {s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i}
             ))
           fail($sformatf("%s: unknown bits in a read request", where()));
         check_request("ar", s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i,
                       s_axi_arcache_i, s_axi_arprot_i);
-        if (range_of_read(Instance, s_axi_araddr_i, BeatBytes * (int'(s_axi_arlen_i) + 1)) < 0)
-          fail($sformatf("%s: read %012h outside the job's ranges", where(), s_axi_araddr_i));
+        check_access("read", s_axi_araddr_i, bytes);
+        if (range_of_read(slot, Instance, s_axi_araddr_i, bytes) < 0)
+          fail($sformatf("%s: read %012h outside the ranges of slot %0d's job", where(),
+                         s_axi_araddr_i, slot));
         if (line_written(s_axi_araddr_i))
           fail($sformatf(
                "%s: read %012h while a write to its line is outstanding", where(), s_axi_araddr_i));
-        arm_heap_fault(s_axi_araddr_i, s_axi_arlen_i);
-        arm_read_fault(s_axi_araddr_i, s_axi_arlen_i, fault, fault_beats);
-        if (in_range(Instance, RngJobRing, s_axi_araddr_i)) begin
-          job_reads[Instance]++;
-          job_read_addrs[Instance].push_back(s_axi_araddr_i);
+        arm_heap_fault(slot, s_axi_araddr_i, s_axi_arlen_i);
+        arm_read_fault(slot, s_axi_araddr_i, s_axi_arlen_i, fault, fault_beats);
+        if (in_range(slot, Instance, RngJobRing, s_axi_araddr_i)) begin
+          job_reads[slot][Instance]++;
+          job_read_addrs[slot][Instance].push_back(s_axi_araddr_i);
         end
+        if (in_range(slot, Instance, RngBitmap, s_axi_araddr_i)) bitmap_fills[slot]++;
         if (trace_memory)
           note($sformatf(
                "instance %0d: AR  %012h len %0d id %0d",
@@ -342,40 +379,42 @@ module sbg_axi_mem
                s_axi_arlen_i,
                s_axi_arid_i
                ));
-        reads.push_back('{id: s_axi_arid_i, addr: s_axi_araddr_i, len: s_axi_arlen_i,
-                        beat: 8'd0, due: cycle + read_delay(), fault: fault,
+        reads.push_back('{slot: slot[0], id: s_axi_arid_i, addr: s_axi_araddr_i,
+                        len: s_axi_arlen_i, beat: 8'd0, due: cycle + read_delay(), fault: fault,
                         fault_beats: fault_beats});
       end
       s_axi_arready_o <= ready_next(ar_stall);
 
-      reads_open[Instance] = reads.size();
+      for (int s = 0; s < NumSlots; s++) reads_open[s][Instance] = reads_of(s);
 
       // next beat
       if (present < 0) begin
         pick = pick_read();
         if (pick >= 0 && (fixed_latency || $urandom_range(3, 0) != 0)) begin
           present       = pick;
+          slot          = reads[pick].slot;
           beat_addr     = reads[pick].addr + addr_t'(BeatBytes * int'(reads[pick].beat));
-          kind          = injections.exists(beat_addr) ? injections[beat_addr] : InjectNone;
+          kind          = injections[slot].exists(beat_addr) ? injections[slot][beat_addr] :
+              InjectNone;
           // an armed heap fault answers only the instance that armed it
-          if (heap_fault_kind != InjectNone && heap_fault_inst >= 0 &&
-              heap_fault_inst != int'(Instance) && beat_addr >= heap_fault_addr &&
-              beat_addr < heap_fault_addr + addr_t'(BeatBytes * heap_fault_beats))
+          if (heap_fault_kind[slot] != InjectNone && heap_fault_inst[slot] >= 0 &&
+              heap_fault_inst[slot] != int'(Instance) && beat_addr >= heap_fault_addr[slot] &&
+              beat_addr < heap_fault_addr[slot] + addr_t'(BeatBytes * heap_fault_beats[slot]))
             kind = InjectNone;
           present_fault = reads[pick].fault_beats[reads[pick].beat[0]];
           if (present_fault) kind = reads[pick].fault;
-          if (beat_fault_inst == int'(Instance) && block_active &&
-              !in_range(Instance, RngJobRing, beat_addr)) begin
-            kind             = beat_fault_kind;
-            present_fault    = 1'b1;
-            beat_fault_inst  = -1;
-            read_fault_inst  = int'(Instance);
-            read_fault_addr  = reads[pick].addr;
-            read_fault_cycle = 0;
-            read_fault_beat_addr.delete();
-            read_fault_beat_addr.push_back(beat_addr);
-            note($sformatf("instance %0d: beat %012h of read %012h faulted", Instance, beat_addr,
-                           reads[pick].addr));
+          if (beat_fault_inst[slot] == int'(Instance) && block_active[slot] &&
+              !in_range(slot, Instance, RngJobRing, beat_addr)) begin
+            kind                    = beat_fault_kind[slot];
+            present_fault           = 1'b1;
+            beat_fault_inst[slot]   = -1;
+            read_fault_inst[slot]   = int'(Instance);
+            read_fault_addr[slot]   = reads[pick].addr;
+            read_fault_cycle[slot]  = 0;
+            read_fault_beat_addr[slot].delete();
+            read_fault_beat_addr[slot].push_back(beat_addr);
+            note($sformatf("slot %0d instance %0d: beat %012h of read %012h faulted", slot,
+                           Instance, beat_addr, reads[pick].addr));
           end
           s_axi_rvalid_o <= 1'b1;
           s_axi_rid_o <= reads[pick].id;
@@ -399,6 +438,7 @@ module sbg_axi_mem
     write_t      entry;
     write_beat_t beat;
     addr_t       beat_addr;
+    int unsigned slot;
     if (!rst_ni) begin
       write_addrs.delete();
       write_beats.delete();
@@ -418,15 +458,15 @@ module sbg_axi_mem
           for (int k = 0; k <= int'(entry.len); k++) begin
             mem_write_beat(entry.addr + addr_t'(BeatBytes * k), entry.data[k], entry.strb[k]);
           end
-        end else if (write_fault_b_cycle == 0) begin
-          write_fault_b_cycle = cycle;
+        end else if (write_fault_b_cycle[entry.slot] == 0) begin
+          write_fault_b_cycle[entry.slot] = cycle;
         end
-        last_response[Instance] = cycle;
+        last_response[entry.slot][Instance] = cycle;
         if (trace_memory)
           note($sformatf("instance %0d: B   %012h resp %0d", Instance, entry.addr, entry.resp));
-        if (in_range(Instance, RngCplRing, entry.addr)) begin
-          cpl_writes[Instance]++;
-          cpl_b_cycle[Instance] = cycle;
+        if (in_range(entry.slot, Instance, RngCplRing, entry.addr)) begin
+          cpl_writes[entry.slot][Instance]++;
+          cpl_b_cycle[entry.slot][Instance] = cycle;
         end
       end
 
@@ -441,19 +481,23 @@ module sbg_axi_mem
         if (s_axi_awid_i != '0) fail($sformatf("%s: awid %0d", where(), s_axi_awid_i));
         if (write_addrs.size() + writes.size() >= Cfg.MaxWrites)
           fail($sformatf("%s: more than %0d writes outstanding", where(), Cfg.MaxWrites));
-        if (in_range(Instance, RngSpill, s_axi_awaddr_i)) spill_writes[Instance]++;
-        if (in_range(Instance, RngCplRing, s_axi_awaddr_i)) begin
-          cpl_aw_cycle[Instance] = cycle;
-          if (write_addrs.size() + writes.size() != 0 || reads.size() != 0)
+        slot = slot_of(s_axi_awaddr_i);
+        check_access("write", s_axi_awaddr_i, BeatBytes * (int'(s_axi_awlen_i) + 1));
+        if (in_range(slot, Instance, RngSpill, s_axi_awaddr_i)) spill_writes[slot][Instance]++;
+        // only the record's own slot must be drained, the other job runs on
+        if (in_range(slot, Instance, RngCplRing, s_axi_awaddr_i)) begin
+          cpl_aw_cycle[slot][Instance] = cycle;
+          if (writes_of(slot) != 0 || reads_of(slot) != 0)
             fail($sformatf(
-                 "%s: completion record written with %0d reads and %0d writes open",
+                 "%s: completion record of slot %0d written with %0d reads and %0d writes open",
                  where(),
-                 reads.size(),
-                 write_addrs.size() + writes.size()
+                 slot,
+                 reads_of(slot),
+                 writes_of(slot)
                  ));
         end
-        write_addrs.push_back('{addr: s_axi_awaddr_i, len: s_axi_awlen_i,
-                              resp: write_response(s_axi_awaddr_i)});
+        write_addrs.push_back('{slot: slot[0], addr: s_axi_awaddr_i, len: s_axi_awlen_i,
+                              resp: write_response(slot, s_axi_awaddr_i)});
         if (trace_memory)
           note($sformatf("instance %0d: AW  %012h len %0d", Instance, s_axi_awaddr_i, s_axi_awlen_i
                ));
@@ -471,6 +515,7 @@ module sbg_axi_mem
       // address and data paired in order
       while (write_addrs.size() != 0 && write_beats.size() > int'(write_addrs[0].len)) begin
         entry      = '0;
+        entry.slot = write_addrs[0].slot;
         entry.addr = write_addrs[0].addr;
         entry.len  = write_addrs[0].len;
         entry.resp = write_addrs[0].resp;
@@ -483,12 +528,13 @@ module sbg_axi_mem
           entry.data[k] = beat.data;
           entry.strb[k] = beat.strb;
           beat_addr     = entry.addr + addr_t'(BeatBytes * k);
-          if (range_of_write(Instance, beat_addr, beat.strb) < 0)
+          if (range_of_write(entry.slot, Instance, beat_addr, beat.strb) < 0)
             fail($sformatf(
-                 "%s: write %012h strobe %08h outside the job's ranges",
+                 "%s: write %012h strobe %08h outside the ranges of slot %0d's job",
                  where(),
                  beat_addr,
-                 beat.strb
+                 beat.strb,
+                 entry.slot
                  ));
         end
         void'(write_addrs.pop_front());
@@ -520,23 +566,29 @@ module sbg_axi_mem
   // left out, because an instance that has not loaded the job when its ABORT
   // arrives may still fetch the descriptor.
   always @(posedge clk_i) begin : p_request
+    int unsigned aw_slot;
+    int unsigned ar_slot;
     if (!rst_ni) begin
       ar_waiting <= 1'b0;
       aw_waiting <= 1'b0;
     end else begin
       // The record is issued when its AW is first presented, so the stall of
       // this model's awready does not count against the abort bound.
-      if (s_axi_awvalid_i && !aw_waiting && cpl_aw_first[Instance] == 0 &&
-          in_range(Instance, RngCplRing, s_axi_awaddr_i)) begin
-        cpl_aw_first[Instance]   = cycle;
-        cpl_quiet_from[Instance] = last_response[Instance];
+      aw_slot = slot_of(s_axi_awaddr_i);
+      ar_slot = slot_of(s_axi_araddr_i);
+      if (s_axi_awvalid_i && !aw_waiting && cpl_aw_first[aw_slot][Instance] == 0 &&
+          in_range(aw_slot, Instance, RngCplRing, s_axi_awaddr_i)) begin
+        cpl_aw_first[aw_slot][Instance]   = cycle;
+        cpl_quiet_from[aw_slot][Instance] = last_response[aw_slot][Instance];
       end
-      if (block_active && cpl_aw_cycle[Instance] == 0) begin
-        if (s_axi_arvalid_i && !ar_waiting && !in_range(Instance, RngJobRing, s_axi_araddr_i))
-          request_cycle[Instance] = cycle;
-        if (s_axi_awvalid_i && !aw_waiting && !in_range(Instance, RngCplRing, s_axi_awaddr_i))
-          request_cycle[Instance] = cycle;
-      end
+      if (s_axi_arvalid_i && !ar_waiting && block_active[ar_slot] &&
+          cpl_aw_cycle[ar_slot][Instance] == 0 &&
+          !in_range(ar_slot, Instance, RngJobRing, s_axi_araddr_i))
+        request_cycle[ar_slot][Instance] = cycle;
+      if (s_axi_awvalid_i && !aw_waiting && block_active[aw_slot] &&
+          cpl_aw_cycle[aw_slot][Instance] == 0 &&
+          !in_range(aw_slot, Instance, RngCplRing, s_axi_awaddr_i))
+        request_cycle[aw_slot][Instance] = cycle;
       ar_waiting <= s_axi_arvalid_i && !s_axi_arready_o;
       aw_waiting <= s_axi_awvalid_i && !s_axi_awready_o;
     end

@@ -4,7 +4,9 @@
 
 module sbg_cover_ring
   import sbg_pkg::*;
-(
+#(
+    parameter int unsigned Slot = 0
+) (
     input logic      clk_i,
     input logic      rst_ni,
     input logic      start_valid_i,
@@ -27,10 +29,12 @@ module sbg_cover_ring
 
   // first START pass leaving instance 0
   assign job_start = start_valid_i && (start_msg.mtype == MsgStart) && !start_msg.flag
-                     && (start_msg.src == '0);
+                     && (start_msg.src == '0)
+                     && (start_msg.slot == slot_t'(Slot));
 
   // a token on the link into instance 0 ends one round
-  assign token_back = return_valid_i && (return_msg.mtype == MsgToken);
+  assign token_back = return_valid_i && (return_msg.mtype == MsgToken)
+                      && (return_msg.slot == slot_t'(Slot));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -5,7 +5,10 @@
 module sbg_host
   import sbg_pkg::*;
   import sbg_tb_pkg::*;
-(
+#(
+    parameter sbg_cfg_t    Cfg  = SbgDefaultCfg,
+    parameter int unsigned Slot = 0
+) (
     input  logic                         clk_i,
     output logic           [NumInst-1:0] rst_no,
     input  logic           [NumInst-1:0] irq_i,
@@ -21,7 +24,10 @@ module sbg_host
   localparam logic [31:0] StatusActive = 32'h0000_0001;
   localparam logic [31:0] StatusAborting = 32'h0000_0002;
   localparam int unsigned DescReservedBit = 49;
-  localparam int unsigned LinkCredits = 8;
+  localparam int unsigned LinkCredits = Cfg.RingDepth;
+  localparam int unsigned Other = 1 - Slot;
+  localparam logic [1:0] Page = 2'(Slot);
+  localparam string Prefix = Slot == 0 ? "" : "slot1 ";
   localparam int unsigned ProgressLimit = 200_000;
   localparam int unsigned SpillWaitLimit = 400_000;
   localparam int unsigned SpillWaitMany = 2_000;
@@ -43,8 +49,11 @@ module sbg_host
   addr_t                                win_base;
   logic                   [       63:0] win_bytes;
   bit                                   win_valid;
+  addr_t                                slot_win_base;
+  addr_t                                slot_win_limit;
   bit                                   completed    [NumInst];
   cpl_record_t                          records      [NumInst];
+  int unsigned                          spill_base   [NumInst];
 
   // SATB ring of each instance, shared by the case's buffers and the mutator
   semaphore                             satb_lock    [NumInst];
@@ -55,6 +64,7 @@ module sbg_host
   int unsigned                          mut_logged   [NumInst];
   int unsigned                          mut_unread   [NumInst];
 
+  // Host 0 drives the instance resets, and host 1 follows them.
   logic                   [NumInst-1:0] reset_q = '1;
   assign rst_no = reset_q;
 
@@ -85,21 +95,49 @@ module sbg_host
   // Register access
   // --------------------------------------------------------------------------
 
+  // Registers of the host's own slot sit in its page.
+  task automatic page_write(int unsigned inst, logic [1:0] page, logic [11:0] addr,
+                            logic [31:0] data, bit immediate = 0);
+    int resp;
+    port[inst].write({page, addr}, data, 4'hF, resp, immediate);
+    if (resp != 0 && !(resp < 0 && in_reset[inst]))
+      fail($sformatf("slot %0d instance %0d: register write %0d:%03h response %0d", Slot, inst,
+                     page, addr, resp));
+    host_progress = cycle;
+  endtask
+
+  task automatic page_read(int unsigned inst, logic [1:0] page, logic [11:0] addr,
+                           output logic [31:0] data, input bit immediate = 0);
+    int resp;
+    port[inst].read({page, addr}, data, resp, immediate);
+    if (resp != 0 && !(resp < 0 && in_reset[inst]))
+      fail($sformatf("slot %0d instance %0d: register read %0d:%03h response %0d", Slot, inst,
+                     page, addr, resp));
+    host_progress = cycle;
+  endtask
+
   task automatic reg_write(int unsigned inst, logic [11:0] addr, logic [31:0] data,
                            bit immediate = 0);
-    int resp;
-    port[inst].write(addr, data, 4'hF, resp, immediate);
-    if (resp != 0 && !(resp < 0 && in_reset[inst]))
-      fail($sformatf("instance %0d: register write %03h response %0d", inst, addr, resp));
-    host_progress = cycle;
+    page_write(inst, Page, addr, data, immediate);
   endtask
 
   task automatic reg_read(int unsigned inst, logic [11:0] addr, output logic [31:0] data,
                           input bit immediate = 0);
-    int resp;
-    port[inst].read(addr, data, resp, immediate);
-    if (resp != 0 && !(resp < 0 && in_reset[inst]))
-      fail($sformatf("instance %0d: register read %03h response %0d", inst, addr, resp));
+    page_read(inst, Page, addr, data, immediate);
+  endtask
+
+  // Access that must be refused with SLVERR and change nothing
+  task automatic expect_slverr(int unsigned inst, logic [1:0] page, logic [11:0] addr);
+    int          resp;
+    logic [31:0] data;
+    port[inst].write({page, addr}, 32'hFFFF_FFFF, 4'hF, resp);
+    if (resp != 2)
+      fail($sformatf("instance %0d: write %0d:%03h response %0d, expected SLVERR", inst, page,
+                     addr, resp));
+    port[inst].read({page, addr}, data, resp);
+    if (resp != 2)
+      fail($sformatf("instance %0d: read %0d:%03h response %0d, expected SLVERR", inst, page,
+                     addr, resp));
     host_progress = cycle;
   endtask
 
@@ -109,8 +147,8 @@ module sbg_host
     reg_read(inst, addr, data);
     if ((data & mask) !== (value & mask))
       fail($sformatf(
-           "instance %0d: %s reads %08h, expected %08h (mask %08h)", inst, name, data, value, mask
-           ));
+           "slot %0d instance %0d: %s reads %08h, expected %08h (mask %08h)", Slot, inst, name,
+           data, value, mask));
   endtask
 
   task automatic wait_cycles(int unsigned count);
@@ -124,6 +162,7 @@ module sbg_host
   bit                       lite_aw_taken  [NumInst];
   bit                       lite_w_taken   [NumInst];
   logic            [ 11:0]  lite_addr      [NumInst];
+  logic            [  1:0]  lite_page      [NumInst];
   logic            [ 31:0]  lite_data      [NumInst];
   bit                       cpl_full       [NumInst];
   longint unsigned          lite_ar_cycle  [NumInst];
@@ -132,10 +171,10 @@ module sbg_host
   // completion ring's room are timed from that cycle.
   function automatic void register_taken(int unsigned inst, logic [11:0] addr, logic [31:0] data);
     bit full;
-    if (addr == RegCtrl && data[0] && host_abort_cycle[inst] == 0) host_abort_cycle[inst] = cycle;
+    if (addr == RegCtrl && data[0] && host_abort_cycle[Slot][inst] == 0) host_abort_cycle[Slot][inst] = cycle;
     if (addr == RegCplCons) begin
       full = cpl_cons[inst] - data >= (32'd1 << CplRingLog2);
-      if (cpl_full[inst] && !full) cpl_room_cycle[inst] = cycle;
+      if (cpl_full[inst] && !full) cpl_room_cycle[Slot][inst] = cycle;
       cpl_full[inst] = full;
     end
   endfunction
@@ -149,17 +188,20 @@ module sbg_host
       end else begin
         if (port[i].awvalid && port[i].awready) begin
           lite_aw_taken[i] = 1'b1;
-          lite_addr[i]     = port[i].awaddr;
+          lite_page[i]     = port[i].awaddr[LiteAddrWidth-1:PageLsb];
+          lite_addr[i]     = port[i].awaddr[PageLsb-1:0];
         end
         if (port[i].wvalid && port[i].wready) begin
           lite_w_taken[i] = 1'b1;
           lite_data[i]    = port[i].wdata;
         end
-        if (port[i].arvalid && port[i].arready) lite_ar_cycle[i] = cycle;
+        if (port[i].arvalid && port[i].arready &&
+            port[i].araddr[LiteAddrWidth-1:PageLsb] == Page)
+          lite_ar_cycle[i] = cycle;
         if (lite_aw_taken[i] && lite_w_taken[i]) begin
           lite_aw_taken[i] = 1'b0;
           lite_w_taken[i]  = 1'b0;
-          register_taken(i, lite_addr[i], lite_data[i]);
+          if (lite_page[i] == Page) register_taken(i, lite_addr[i], lite_data[i]);
         end
       end
     end
@@ -170,6 +212,7 @@ module sbg_host
   // --------------------------------------------------------------------------
 
   task automatic hold_reset(int unsigned inst);
+    if (Slot != 0) $fatal(1, "only host 0 drives the instance resets");
     @(posedge clk_i);
     in_reset[inst] = 1'b1;
     reset_q[inst] <= 1'b0;
@@ -182,6 +225,35 @@ module sbg_host
     in_reset[inst] = 1'b0;
     seq[inst]      = 32'h0;
     cpl_cons[inst] = 32'h0;
+    resets_done[inst]++;
+    window_base[0][inst]  = '0;
+    window_limit[0][inst] = '0;
+    window_base[1][inst]  = '0;
+    window_limit[1][inst] = '0;
+  endtask
+
+  // Window of the slot in the management page, read back in its register layout
+  task automatic set_slot_window(int unsigned inst, addr_t base, addr_t limit);
+    logic [11:0] offset = RegWinBaseLo + 12'(WinStride * Slot);
+    page_write(inst, PageMgmt, offset, {base[31:12], 12'h0});
+    page_write(inst, PageMgmt, offset + 4, {16'h0, base[47:32]});
+    page_write(inst, PageMgmt, offset + 8, {limit[31:12], 12'h0});
+    page_write(inst, PageMgmt, offset + 12, {16'h0, limit[47:32]});
+    window_base[Slot][inst]  = {base[47:12], 12'h0};
+    window_limit[Slot][inst] = {limit[47:12], 12'h0};
+    mgmt_expect(inst, offset, {base[31:12], 12'h0}, "WIN_BASE_LO");
+    mgmt_expect(inst, offset + 4, {16'h0, base[47:32]}, "WIN_BASE_HI");
+    mgmt_expect(inst, offset + 8, {limit[31:12], 12'h0}, "WIN_LIMIT_LO");
+    mgmt_expect(inst, offset + 12, {16'h0, limit[47:32]}, "WIN_LIMIT_HI");
+  endtask
+
+  task automatic mgmt_expect(int unsigned inst, logic [11:0] addr, logic [31:0] value,
+                             string name);
+    logic [31:0] data;
+    page_read(inst, PageMgmt, addr, data);
+    if (data !== value)
+      fail($sformatf("instance %0d: management %s of slot %0d reads %08h, expected %08h", inst,
+                     name, Slot, data, value));
   endtask
 
   task automatic set_window(int unsigned inst);
@@ -195,16 +267,19 @@ module sbg_host
     addr_t base;
     reg_expect(inst, RegId, '1, BlockId, "ID");
     reg_expect(inst, RegInstance, 32'h3, inst, "INSTANCE");
-    base = job_ring(inst);
+    mgmt_expect(inst, RegId, BlockId, "ID");
+    mgmt_expect(inst, RegInstance, 32'(inst), "INSTANCE");
+    set_slot_window(inst, slot_win_base, slot_win_limit);
+    base = job_ring(Slot, inst);
     reg_write(inst, RegJobBaseLo, base[31:0]);
     reg_write(inst, RegJobBaseHi, {16'h0, base[47:32]});
     reg_write(inst, RegJobSize, JobRingLog2);
-    base = cpl_ring(inst);
+    base = cpl_ring(Slot, inst);
     reg_write(inst, RegCplBaseLo, base[31:0]);
     reg_write(inst, RegCplBaseHi, {16'h0, base[47:32]});
     reg_write(inst, RegCplSize, CplRingLog2);
     reg_write(inst, RegCplCons, cpl_cons[inst]);
-    base = satb_ring(inst);
+    base = satb_ring(Slot, inst);
     reg_write(inst, RegSatbBaseLo, base[31:0]);
     reg_write(inst, RegSatbBaseHi, {16'h0, base[47:32]});
     reg_write(inst, RegSatbSize, SatbRingLog2);
@@ -215,7 +290,7 @@ module sbg_host
       reg_write(inst, RegJobProd, seq[inst]);
       reg_expect(inst, RegJobCons, '1, seq[inst], "JOB_CONS");
     end
-    reg_expect(inst, RegJobBaseLo, '1, {job_ring(inst) [31:6], 6'h0}, "JOB_BASE_LO");
+    reg_expect(inst, RegJobBaseLo, '1, {job_ring(Slot, inst) [31:6], 6'h0}, "JOB_BASE_LO");
   endtask
 
   task automatic configure_all();
@@ -227,21 +302,27 @@ module sbg_host
     join
   endtask
 
-  // Releases every instance in a random order, a few cycles apart.
+  // Host 0 releases every instance in a random order, a few cycles apart.
   task automatic power_up();
     int unsigned order[$];
-    for (int i = 0; i < NumInst; i++) begin
-      order.push_back(i);
-      in_reset[i] = 1'b1;
+    if (Slot == 0) begin
+      for (int i = 0; i < NumInst; i++) begin
+        order.push_back(i);
+        in_reset[i] = 1'b1;
+      end
+      order.shuffle();
+      wait_cycles(8);
+      foreach (order[k]) begin
+        wait_cycles($urandom_range(12, 0));
+        release_reset(order[k]);
+      end
+      wait_cycles(4);
+      powered = 1'b1;
+    end else begin
+      wait (powered);
+      @(posedge clk_i);
     end
-    order.shuffle();
-    wait_cycles(8);
-    foreach (order[k]) begin
-      wait_cycles($urandom_range(12, 0));
-      release_reset(order[k]);
-    end
-    wait_cycles(4);
-    for (int i = 0; i < NumInst; i++) ring_ranges(i);
+    for (int i = 0; i < NumInst; i++) ring_ranges(Slot, i);
     configure_all();
   endtask
 
@@ -250,7 +331,24 @@ module sbg_host
   // --------------------------------------------------------------------------
 
   function automatic bit desc_rejected(case_block block, int unsigned inst);
-    return block.has_expect[inst] && block.status[inst] inside {StatusBadDesc, StatusDescFault};
+    return block.has_expect[inst] &&
+        block.status[inst] inside {StatusBadDesc, StatusDescFault, StatusWindow};
+  endfunction
+
+  // The completion ring of the instance lies in the slot's window, so a record is written.
+  function automatic bit record_written(int unsigned inst);
+    return in_window(Slot, inst, cpl_ring(Slot, inst), CplSlotBytes << CplRingLog2);
+  endfunction
+
+  // A job that fails the window check reads at most its descriptor and writes
+  // at most its record.
+  function automatic void window_ranges(int unsigned inst);
+    ranges[Slot][inst].delete();
+    if (in_window(Slot, inst, job_ring(Slot, inst), JobSlotBytes << JobRingLog2) &&
+        record_written(inst))
+      add_range(Slot, inst, RngJobRing, job_ring(Slot, inst), 64'(JobSlotBytes) << JobRingLog2);
+    if (record_written(inst))
+      add_range(Slot, inst, RngCplRing, cpl_ring(Slot, inst), 64'(CplSlotBytes) << CplRingLog2);
   endfunction
 
   task automatic prepare(case_block block, int bad_inst = -1);
@@ -259,22 +357,33 @@ module sbg_host
     foreach (block.zero_base[k]) mem_zero(block.zero_base[k], block.zero_bytes[k]);
     foreach (block.poke_addr[k]) mem_write_word(block.poke_addr[k], block.poke_word[k]);
     foreach (block.inject_addr[k]) begin
-      injections[{block.inject_addr[k][47:5], 5'b00000}] = block.inject_kind[k];
+      injections[Slot][{block.inject_addr[k][47:5], 5'b00000}] = block.inject_kind[k];
     end
 
     new_window = !win_valid || block.win_base != win_base || block.win_bytes != win_bytes;
     win_base   = block.win_base;
     win_bytes  = block.win_bytes;
     win_valid  = 1'b1;
+    if (block.slot_base != slot_win_base || block.slot_limit != slot_win_limit) begin
+      slot_win_base  = block.slot_base;
+      slot_win_limit = block.slot_limit;
+      fork
+        set_slot_window(0, slot_win_base, slot_win_limit);
+        set_slot_window(1, slot_win_base, slot_win_limit);
+        set_slot_window(2, slot_win_base, slot_win_limit);
+        set_slot_window(3, slot_win_base, slot_win_limit);
+      join
+    end
 
     for (int i = 0; i < NumInst; i++) begin
       if (!block.has_desc[i])
         fail($sformatf("case line %0d: no descriptor for instance %0d", block.line_number, i));
-      slot = job_slot(i, seq[i]);
+      slot = job_slot(Slot, i, seq[i]);
       for (int w = 0; w < 8; w++) mem_write_word(slot + addr_t'(8 * w), block.desc[i][w]);
-      if (i == bad_inst || desc_rejected(block, i)) ring_ranges(i);
-      else job_ranges(i, block.desc[i], win_base, win_bytes);
-      cpl_base[i]  = cpl_writes[i];
+      if (block.has_expect[i] && block.status[i] == StatusWindow) window_ranges(i);
+      else if (i == bad_inst || desc_rejected(block, i)) ring_ranges(Slot, i);
+      else job_ranges(Slot, i, block.desc[i], win_base, win_bytes);
+      cpl_base[i]  = cpl_writes[Slot][i];
       completed[i] = 1'b0;
     end
 
@@ -284,23 +393,23 @@ module sbg_host
       prepare_satb(2, new_window);
       prepare_satb(3, new_window);
     join
-    line_watch.delete();
-    line_read.delete();
+    line_watch[Slot].delete();
+    line_read[Slot].delete();
     for (int i = 0; i < NumInst; i++) begin
       for (int k = 0; k < block.mut_ops[i].size(); k++)
       if (block.mut_ops[i][k].kind inside {MutWaitRead, MutStore})
-        line_watch[line_of(addr_t'(block.mut_ops[i][k].arg[0]))] = 1'b1;
+        line_watch[Slot][line_of(addr_t'(block.mut_ops[i][k].arg[0]))] = 1'b1;
     end
-    clear_events();
-    current_tag = seq[0][7:0];
-    for (int i = 0; i < NumInst; i++) abort_sent[i].delete(int'(current_tag));
+    clear_events(Slot);
+    current_tag[Slot] = seq[0][7:0];
+    for (int i = 0; i < NumInst; i++) abort_sent[Slot][i].delete(int'(current_tag[Slot]));
   endtask
 
   task automatic prepare_satb(int unsigned inst, bit new_window);
     if (new_window) set_window(inst);
     reg_write(inst, RegSatbCtrl, 32'h0);
     reg_write(inst, RegSatbProd, 32'h0);
-    satb_closed[inst] = 1'b0;
+    satb_closed[Slot][inst] = 1'b0;
     satb_prod[inst]   = 32'h0;
     satb_cons[inst]   = 32'h0;
     close_spill[inst] = 1'b0;
@@ -310,7 +419,7 @@ module sbg_host
   endtask
 
   function automatic addr_t desc_addr(int unsigned inst);
-    return job_slot(inst, seq[inst]);
+    return job_slot(Slot, inst, seq[inst]);
   endfunction
 
   task automatic doorbell(int unsigned inst, bit immediate = 0);
@@ -322,7 +431,7 @@ module sbg_host
   endtask
 
   function automatic bit credits_full();
-    for (int i = 0; i < NumInst; i++) if (link_credits[i] != LinkCredits) return 1'b0;
+    for (int i = 0; i < NumInst; i++) if (link_credits[Slot][i] != LinkCredits) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -334,21 +443,21 @@ module sbg_host
       waited++;
     end
     for (int i = 0; i < NumInst; i++)
-    if (link_credits[i] != LinkCredits)
-      fail($sformatf("link %0d holds %0d credits before the doorbells", i, link_credits[i]));
+    if (link_credits[Slot][i] != LinkCredits)
+      fail($sformatf("link %0d holds %0d credits before the doorbells", i, link_credits[Slot][i]));
   endtask
 
   task automatic start_block(logic [NumInst-1:0] mask, bit immediate = 0);
     wait_credits_full();
-    block_active = 1'b1;
-    block_start  = cycle;
+    block_active[Slot] = 1'b1;
+    block_start[Slot]  = cycle;
     fork
       if (mask[0]) doorbell(0, immediate);
       if (mask[1]) doorbell(1, immediate);
       if (mask[2]) doorbell(2, immediate);
       if (mask[3]) doorbell(3, immediate);
     join
-    doorbell_cycle = cycle;
+    doorbell_cycle[Slot] = cycle;
   endtask
 
   // --------------------------------------------------------------------------
@@ -365,7 +474,7 @@ module sbg_host
       if (satb_prod[inst] - satb_cons[inst] >= (1 << SatbRingLog2)) wait_cycles(16);
     end
     if (!completed[inst]) begin
-      entry = satb_slot(inst, satb_prod[inst]);
+      entry = satb_slot(Slot, inst, satb_prod[inst]);
       mem_write_word(entry, {16'h0, addr});
       mem_write_word(entry + 8, {32'h0, count});
       satb_prod[inst] = satb_prod[inst] + 1;
@@ -413,7 +522,7 @@ module sbg_host
     end
     write_slot(slot, bytes, op.arg[3]);
     mut_stores[inst]++;
-    if (!line_read.exists(line_of(slot))) mut_unread[inst]++;
+    if (!line_read[Slot].exists(line_of(slot))) mut_unread[inst]++;
   endtask
 
   task automatic mutate(case_block block, int unsigned inst);
@@ -428,13 +537,13 @@ module sbg_host
         MutWaitCycles: wait_cycles(int'(op.arg[0]));
         MutWaitRead: begin
           line = line_of(addr_t'(op.arg[0]));
-          while (!line_read.exists(line) && irq_i == '0) @(posedge clk_i);
-          if (line_read.exists(line))
+          while (!line_read[Slot].exists(line) && irq_i == '0) @(posedge clk_i);
+          if (line_read[Slot].exists(line))
             note($sformatf(
                  "instance %0d mutator: line of %012h first read at cycle %0d, %0d stores so far",
                  inst,
                  op.arg[0],
-                 line_read[line],
+                 line_read[Slot][line],
                  mut_stores[inst]
                  ));
         end
@@ -448,7 +557,7 @@ module sbg_host
           quiet = 0;
           while (quiet < op.arg[0] && irq_i == '0) begin
             @(posedge clk_i);
-            quiet = work_idle.and() ? quiet + 1 : 0;
+            quiet = work_idle[Slot].and() ? quiet + 1 : 0;
           end
         end
         MutClose: close_spill[inst] = op.arg[0] == 1;
@@ -466,30 +575,31 @@ module sbg_host
     int unsigned     open_at;
     int unsigned     open_after;
     while (!completed[inst] && cycle - from < SpillWaitLimit &&
-           !(spill_open[inst] >= 2 || (spill_open[inst] != 0 && cycle - from > SpillWaitMany)))
+           !(spill_open[Slot][inst] >= 2 || (spill_open[Slot][inst] != 0 && cycle - from > SpillWaitMany)))
       @(posedge clk_i);
-    if (spill_open[inst] == 0) begin
+    if (spill_open[Slot][inst] == 0) begin
       fail($sformatf(
            "instance %0d: no spill write within %0d cycles to close the ring against",
            inst,
            cycle - from
            ));
       reg_write(inst, RegSatbCtrl, 32'h1);
-      satb_closed[inst] = 1'b1;
+      satb_closed[Slot][inst] = 1'b1;
       return;
     end
     fork
       reg_write(inst, RegSatbCtrl, 32'h1, 1'b1);
       while (!(aw_done && w_done)) begin
         @(posedge clk_i);
-        if (port[inst].awvalid && port[inst].awready && port[inst].awaddr == RegSatbCtrl)
+        if (port[inst].awvalid && port[inst].awready && port[inst].awaddr == {Page, RegSatbCtrl})
           aw_done = 1'b1;
-        if (port[inst].wvalid && port[inst].wready) w_done = 1'b1;
-        open_at = spill_open[inst];
+        if (port[inst].wvalid && port[inst].wready && port[inst].awaddr == {Page, RegSatbCtrl})
+          w_done = 1'b1;
+        open_at = spill_open[Slot][inst];
       end
     join
-    open_after = spill_open[inst];
-    satb_closed[inst] = 1'b1;
+    open_after = spill_open[Slot][inst];
+    satb_closed[Slot][inst] = 1'b1;
     note($sformatf(
          "instance %0d: SATB close accepted at cycle %0d with %0d spill writes outstanding (%0d after)",
          inst,
@@ -521,7 +631,7 @@ module sbg_host
     end else begin
       wait_cycles($urandom_range(80, 0));
       reg_write(inst, RegSatbCtrl, 32'h1);
-      satb_closed[inst] = 1'b1;
+      satb_closed[Slot][inst] = 1'b1;
       if (block.mut_ops[inst].size() != 0)
         note($sformatf("instance %0d: SATB ring closed after %0d marks", inst, marks_total()));
     end
@@ -545,10 +655,14 @@ module sbg_host
     cpl_record_t record;
     while (!irq_i[inst]) @(posedge clk_i);
     completed[inst] = 1'b1;
-    if (cpl_writes[inst] == cpl_base[inst])
+    if (!record_written(inst)) begin
+      collect_unrecorded(inst);
+      return;
+    end
+    if (cpl_writes[Slot][inst] == cpl_base[inst])
       fail($sformatf("instance %0d: interrupt before the completion record's response", inst));
 
-    slot = cpl_slot(inst, cpl_cons[inst]);
+    slot = cpl_slot(Slot, inst, cpl_cons[inst]);
     for (int w = 0; w < 4; w++) record[64*w+:64] = mem_read_word(slot + addr_t'(8 * w));
     records[inst] = record;
     note($sformatf(
@@ -590,6 +704,43 @@ module sbg_host
     seq[inst] = seq[inst] + 1;
   endtask
 
+  // A job whose completion ring lies outside the window leaves its outcome in
+  // the registers alone. CPL_PROD stays, and JOB_CONS advances.
+  task automatic collect_unrecorded(int unsigned inst);
+    cpl_record_t record = '0;
+    logic [31:0] data;
+    if (cpl_writes[Slot][inst] != cpl_base[inst])
+      fail($sformatf("slot %0d instance %0d: record written outside the window", Slot, inst));
+    reg_expect(inst, RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS");
+    reg_expect(inst, RegCplProd, '1, cpl_cons[inst], "CPL_PROD");
+    reg_expect(inst, RegJobCons, '1, seq[inst] + 1, "JOB_CONS");
+    reg_read(inst, RegLastStatus, data);
+    record.status       = job_status_e'(data[7:0]);
+    record.bitmap_valid = data[8];
+    reg_read(inst, RegStatus, data);
+    record.tag = data[15:8];
+    reg_read(inst, RegCntObjects, data);
+    record.objects = data;
+    reg_read(inst, RegCntBytesLo, data);
+    record.bytes[31:0] = data;
+    reg_read(inst, RegCntBytesHi, data);
+    record.bytes[63:32] = data;
+    reg_read(inst, RegCntBadRefs, data);
+    record.bad_refs = data;
+    reg_read(inst, RegFaultLo, data);
+    record.fault_addr[31:0] = data;
+    reg_read(inst, RegFaultHi, data);
+    record.fault_addr[63:32] = data;
+    records[inst] = record;
+    note($sformatf("slot %0d instance %0d: no record, LAST_STATUS %02h tag %02h fault %016h",
+                   Slot, inst, record.status, record.tag, record.fault_addr));
+    reg_write(inst, RegIrqStatus, 32'h1);
+    wait_cycles(2);
+    if (irq_i[inst]) fail($sformatf("slot %0d instance %0d: interrupt still high after W1C", Slot,
+                                    inst));
+    seq[inst] = seq[inst] + 1;
+  endtask
+
   task automatic collect_all(logic [NumInst-1:0] mask = '1);
     fork
       if (mask[0]) collect(0);
@@ -601,7 +752,7 @@ module sbg_host
 
   function automatic void check_record(int unsigned inst, logic [7:0] tag, outcome want);
     cpl_record_t     record = records[inst];
-    string           label = $sformatf("instance %0d tag %02h", inst, tag);
+    string           label = $sformatf("slot %0d instance %0d tag %02h", Slot, inst, tag);
     bit              matched = 1'b0;
     bit              allowed = 1'b0;
 
@@ -639,7 +790,8 @@ module sbg_host
       fail($sformatf("%s: fault address %016h, expected %p", label, record.fault_addr, want.faults
            ));
 
-    if (record.status != StatusOk) check_abort_bound(inst, record.status, label);
+    if (record.status != StatusOk && record_written(inst))
+      check_abort_bound(inst, record.status, label);
   endfunction
 
   // Port event that started an abort of the given status. A fault is a
@@ -647,9 +799,9 @@ module sbg_host
   // so these start from the last response alone.
   function automatic longint unsigned abort_cause(int unsigned inst, logic [7:0] status);
     case (status)
-      StatusHostAbort:   return host_abort_cycle[inst];
-      StatusRemoteAbort: return abort_msg_cycle[inst];
-      StatusLinkDown:    return link_down_cycle[inst];
+      StatusHostAbort:   return host_abort_cycle[Slot][inst];
+      StatusRemoteAbort: return abort_msg_cycle[Slot][inst];
+      StatusLinkDown:    return link_down_cycle[Slot][inst];
       default:           return 0;
     endcase
   endfunction
@@ -661,17 +813,17 @@ module sbg_host
   function automatic void check_abort_bound(int unsigned inst, logic [7:0] status, string label);
     longint unsigned start = abort_cause(inst, status);
     longint unsigned latency;
-    if (cpl_quiet_from[inst] > start) start = cpl_quiet_from[inst];
-    if (cpl_room_cycle[inst] > start) start = cpl_room_cycle[inst];
-    if (cpl_aw_first[inst] == 0) begin
+    if (cpl_quiet_from[Slot][inst] > start) start = cpl_quiet_from[Slot][inst];
+    if (cpl_room_cycle[Slot][inst] > start) start = cpl_room_cycle[Slot][inst];
+    if (cpl_aw_first[Slot][inst] == 0) begin
       fail($sformatf("%s: no AW of the record seen", label));
       return;
     end
-    latency = cpl_aw_first[inst] > start ? cpl_aw_first[inst] - start : 0;
+    latency = cpl_aw_first[Slot][inst] > start ? cpl_aw_first[Slot][inst] - start : 0;
     note($sformatf(
          "%s: record issued %0d cycles after the abort settled at %0d", label, latency, start));
-    if (!abort_latency_seen || latency > abort_latency_worst) abort_latency_worst = latency;
-    abort_latency_seen = 1'b1;
+    if (!abort_latency_seen[Slot] || latency > abort_latency_worst[Slot]) abort_latency_worst[Slot] = latency;
+    abort_latency_seen[Slot] = 1'b1;
     if (latency > longint'(AbortBound))
       fail($sformatf(
            "%s: record issued %0d cycles after the abort settled (bound %0d)",
@@ -719,25 +871,26 @@ module sbg_host
     longint unsigned count;
     real             rate;
     real             lowest = 1.0e9;
-    for (int i = 0; i < NumInst; i++) if (cpl_b_cycle[i] > last) last = cpl_b_cycle[i];
-    first = doorbell_cycle;
+    for (int i = 0; i < NumInst; i++) if (cpl_b_cycle[Slot][i] > last) last = cpl_b_cycle[Slot][i];
+    first = doorbell_cycle[Slot];
     low   = first + (last - first) / 10;
     high  = first + 9 * (last - first) / 10;
     for (int i = 0; i < NumInst; i++) begin
       count = 0;
-      for (int k = 0; k < mark_times[i].size(); k++)
-      if (mark_times[i][k] >= low && mark_times[i][k] < high) count++;
+      for (int k = 0; k < mark_times[Slot][i].size(); k++)
+      if (mark_times[Slot][i][k] >= low && mark_times[Slot][i][k] < high) count++;
       rate = high > low ? 1000.0 * real'(count) / real'(high - low) : 0.0;
       if (rate < lowest) lowest = rate;
-      $display("MEASURE throughput %0d %0.1f", i, rate);
+      $display("MEASURE %sthroughput %0d %0.1f", Prefix, i, rate);
     end
-    $display("MEASURE throughput min %0.1f", lowest);
-    if (terminated) $display("MEASURE term_latency %0d", term_latency);
+    $display("MEASURE %sthroughput min %0.1f", Prefix, lowest);
+    $display("MEASURE %scycles %0d", Prefix, last - first);
+    if (terminated[Slot]) $display("MEASURE %sterm_latency %0d", Prefix, term_latency[Slot]);
     if (!targets) return;
     if (measure_mode != "latency" && lowest < real'(RateTarget))
       fail($sformatf("throughput %0.1f objects per 1000 cycles, target %0d", lowest, RateTarget));
-    if (terminated && term_latency > longint'(TermTarget))
-      fail($sformatf("termination latency %0d cycles, target %0d", term_latency, TermTarget));
+    if (terminated[Slot] && term_latency[Slot] > longint'(TermTarget))
+      fail($sformatf("termination latency %0d cycles, target %0d", term_latency[Slot], TermTarget));
   endtask
 
   // --------------------------------------------------------------------------
@@ -745,28 +898,135 @@ module sbg_host
   // --------------------------------------------------------------------------
 
   task automatic finish_block();
-    block_active = 1'b0;
-    injections.delete();
-    heap_fault_kind = InjectNone;
+    block_active[Slot] = 1'b0;
+    blocks_done[Slot]++;
+    injections[Slot].delete();
+    heap_fault_kind[Slot] = InjectNone;
   endtask
 
   task automatic run_block(case_block block);
     outcome want;
-    note($sformatf("job block from case line %0d, tag %02h", block.line_number, seq[0][7:0]));
+    wait_other(block);
+    note($sformatf("slot %0d: job block from case line %0d, tag %02h", Slot, block.line_number,
+                   seq[0][7:0]));
     prepare(block);
-    for (int i = 0; i < NumInst; i++) mark_times[i].delete();
+    for (int i = 0; i < NumInst; i++) mark_times[Slot][i].delete();
+    if (block.ring_mask != '1) begin
+      run_without_go(block);
+      return;
+    end
+    if (block.hold_record) hold_ring(1'b1);
     start_block('1);
     fork
       feed_all(block);
       collect_all();
+      if (block.hold_record) begin
+        wait (host_finished[Other] || !block_active[Other]);
+        hold_ring(1'b0);
+      end
     join
     for (int i = 0; i < NumInst; i++) begin
       want = case_outcome(block, i);
-      check_record(i, current_tag, want);
+      check_record(i, current_tag[Slot], want);
     end
-    foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+    foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
     if (measure) report_measurements();
     finish_block();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Two hosts: start points, jobs without their go, held records
+  // --------------------------------------------------------------------------
+
+  function automatic int unsigned other_marks();
+    int unsigned total = 0;
+    for (int i = 0; i < NumInst; i++) total += marks[Other][i];
+    return total;
+  endfunction
+
+  function automatic int unsigned other_spills();
+    int unsigned total = 0;
+    for (int i = 0; i < NumInst; i++) total += spill_writes[Other][i] - spill_base[i];
+    return total;
+  endfunction
+
+  // A block may wait for the other slot's job to reach a point first. The
+  // stack and cache point needs a spill of the other slot, which only a stack
+  // past its watermark makes, and more bitmap fills than the cache has lines.
+  task automatic wait_other(case_block block);
+    longint unsigned from = cycle;
+    case (block.wait_kind)
+      "": ;
+      "cycles": wait_cycles(int'(block.wait_value));
+      "marks":
+      while (other_marks() < block.wait_value && !host_finished[Other]) @(posedge clk_i);
+      "blocks":
+      while (blocks_done[Other] < block.wait_value && !host_finished[Other]) @(posedge clk_i);
+      "active": begin
+        while (!block_active[Other] && !host_finished[Other]) @(posedge clk_i);
+        wait_cycles(int'(block.wait_value));
+      end
+      "full": begin
+        for (int i = 0; i < NumInst; i++) spill_base[i] = spill_writes[Other][i];
+        while (!host_finished[Other] &&
+               !(other_spills() != 0 && bitmap_fills[Other] >= block.wait_value))
+          @(posedge clk_i);
+      end
+      default: fail($sformatf("slot %0d: wait_other %s", Slot, block.wait_kind));
+    endcase
+    if (block.wait_kind != "" && host_finished[Other])
+      fail($sformatf("slot %0d: the other slot finished before the start point %s", Slot,
+                     block.wait_kind));
+    else if (block.wait_kind != "")
+      note($sformatf("slot %0d: start point %s %0d reached after %0d cycles", Slot,
+                     block.wait_kind, block.wait_value, cycle - from));
+  endtask
+
+  // Keeps every completion ring full, so the records wait, or frees them again.
+  task automatic hold_ring(bit hold);
+    fork
+      for (int i = 0; i < NumInst; i++) begin
+        automatic int unsigned inst = i;
+        fork
+          reg_write(inst, RegCplCons,
+                    hold ? cpl_cons[inst] - (32'd1 << CplRingLog2) : cpl_cons[inst]);
+        join_none
+      end
+    join
+    wait fork;
+  endtask
+
+  // The host rings only some doorbells, so the job's go never comes. Once the
+  // other slot is done, the rung instances are aborted by CTRL and the rest
+  // rung, and these load a job whose tag they recorded as aborted.
+  task automatic run_without_go(case_block block);
+    logic [NumInst-1:0] rung = block.ring_mask;
+    outcome             want;
+    start_block(rung);
+    fork
+      feed_all(block);
+      begin
+        wait (host_finished[Other]);
+        wait_cycles(64);
+        if ((irq_i & rung) != '0)
+          fail($sformatf("slot %0d: a job completed without the fourth doorbell, irq %b", Slot,
+                         irq_i));
+        for (int i = 0; i < NumInst; i++) if (rung[i]) abort_command(i);
+        for (int i = 0; i < NumInst; i++) if (!rung[i]) doorbell(i);
+      end
+      collect_all();
+    join
+    for (int i = 0; i < NumInst; i++) begin
+      if (rung[i]) begin
+        want = new(StatusHostAbort);
+        want.statuses.push_back(StatusRemoteAbort);
+      end else begin
+        want = new(StatusRemoteAbort);
+      end
+      check_record(i, current_tag[Slot], want);
+    end
+    finish_block();
+    mem_restore(Slot);
   endtask
 
   // --------------------------------------------------------------------------
@@ -787,7 +1047,7 @@ module sbg_host
 
   function automatic int unsigned marks_total();
     int unsigned total = 0;
-    for (int i = 0; i < NumInst; i++) total += marks[i];
+    for (int i = 0; i < NumInst; i++) total += marks[Slot][i];
     return total;
   endfunction
 
@@ -802,8 +1062,8 @@ module sbg_host
     for (int i = 0; i < NumInst; i++) begin
       reg_expect(i, RegStatus, StatusEgressUp | StatusIngressUp,
                  expect_up ? (StatusEgressUp | StatusIngressUp) : 32'h0, "STATUS links");
-      if (expect_up && link_credits[i] != LinkCredits)
-        fail($sformatf("link from instance %0d holds %0d credits when idle", i, link_credits[i]));
+      if (expect_up && link_credits[Slot][i] != LinkCredits)
+        fail($sformatf("link from instance %0d holds %0d credits when idle", i, link_credits[Slot][i]));
     end
   endtask
 
@@ -857,10 +1117,10 @@ module sbg_host
     outcome          own;
     if (done != 0 && done + RaceCycles < reset_at) return case_outcome(block, inst);
     statuses = '{StatusRemoteAbort, StatusHostAbort};
-    cycles   = '{abort_msg_cycle[inst], host_abort_cycle[inst]};
+    cycles   = '{abort_msg_cycle[Slot][inst], host_abort_cycle[Slot][inst]};
     if (neighbour) begin
       statuses.push_back(StatusLinkDown);
-      cycles.push_back(link_down_cycle[inst]);
+      cycles.push_back(link_down_cycle[Slot][inst]);
     end
     want = first_cause(statuses, cycles, neighbour ? StatusLinkDown : StatusRemoteAbort);
     if (done != 0) begin
@@ -875,13 +1135,13 @@ module sbg_host
     int unsigned upstream = (target + NumInst - 1) % NumInst;
     int unsigned downstream = (target + 1) % NumInst;
     int unsigned waited = 0;
-    while ((link_down_cycle[upstream] == 0 || link_down_cycle[downstream] == 0) && waited < 32) begin
+    while ((link_down_cycle[Slot][upstream] == 0 || link_down_cycle[Slot][downstream] == 0) && waited < 32) begin
       @(posedge clk_i);
       waited++;
     end
-    if (link_down_cycle[upstream] == 0)
+    if (link_down_cycle[Slot][upstream] == 0)
       fail($sformatf("instance %0d: egress link not down after the reset of %0d", upstream, target));
-    if (link_down_cycle[downstream] == 0)
+    if (link_down_cycle[Slot][downstream] == 0)
       fail($sformatf("instance %0d: ingress link not down after the reset of %0d", downstream, target));
   endtask
 
@@ -904,7 +1164,7 @@ module sbg_host
     collect_all(others);
     for (int i = 0; i < NumInst; i++) begin
       if (!others[i]) continue;
-      check_record(i, current_tag, reset_outcome(block, target, i, reset_at));
+      check_record(i, current_tag[Slot], reset_outcome(block, target, i, reset_at));
       if (records[i].status == StatusOk && (done_at(i) == 0 || done_at(i) > reset_at))
         fail($sformatf("instance %0d: OK for a job that lost instance %0d before DONE", i, target));
     end
@@ -914,12 +1174,12 @@ module sbg_host
     release_reset(target);
     wait_cycles(4);
     seq[target] = seq[(target+1)%NumInst];
-    ring_ranges(target);
+    ring_ranges(Slot, target);
     configure(target, 1'b0);
     restore_cons[target] = 1'b1;
     wait_cycles(64);
     check_links(1'b1);
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // One instance reset mid-job. The host's CTRL abort to the others then
@@ -964,13 +1224,13 @@ module sbg_host
     int unsigned held = 0;
     while (held < FullCycles && irq_i == '0) begin
       @(posedge clk_i);
-      held = link_credits[link] <= 2 && (!own_refs || own_ref_run[link] >= LinkCredits - 2) ?
+      held = link_credits[Slot][link] <= 2 && (!own_refs || own_ref_run[Slot][link] >= LinkCredits - 2) ?
           held + 1 : 0;
     end
     full = held >= FullCycles;
     if (!full) fail($sformatf("the buffer after instance %0d never filled", link));
     else note($sformatf("buffer after instance %0d full, %0d own REFs last sent", link,
-                        own_ref_run[link]));
+                        own_ref_run[Slot][link]));
   endtask
 
   // Reads STATUS of an instance once its ABORT has arrived, until a read whose
@@ -979,8 +1239,8 @@ module sbg_host
   task automatic watch_abort_entry(int unsigned inst);
     logic [31:0]     data;
     longint unsigned arrival;
-    while (abort_msg_cycle[inst] == 0 && !irq_i[inst]) @(posedge clk_i);
-    arrival = abort_msg_cycle[inst];
+    while (abort_msg_cycle[Slot][inst] == 0 && !irq_i[inst]) @(posedge clk_i);
+    arrival = abort_msg_cycle[Slot][inst];
     if (arrival == 0) return;
     do begin
       reg_read(inst, RegStatus, data, 1'b1);
@@ -1022,7 +1282,7 @@ module sbg_host
                    dual ? $sformatf(" and %0d", second) : ""));
     slow_next(origins, 1'b1);
     disarm_read_fault();
-    read_fault_cycle = 0;
+    read_fault_cycle[Slot] = 0;
     prepare(block);
     clear_requests();
     start_block('1);
@@ -1036,11 +1296,11 @@ module sbg_host
         // The mixed pair takes its CTRL write when the faulted beat is presented.
         if (full && full_second) begin
           if (kind inside {"rfault", "dual_mixed"}) begin
-            beat_fault_kind = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
-            beat_fault_inst = kind == "rfault" ? first : second;
+            beat_fault_kind[Slot] = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
+            beat_fault_inst[Slot] = kind == "rfault" ? first : second;
           end
           if (kind == "dual_mixed")
-            while (read_fault_inst < 0 && irq_i == '0) @(posedge clk_i);
+            while (read_fault_inst[Slot] < 0 && irq_i == '0) @(posedge clk_i);
           fork
             if (kind != "rfault") abort_now(first, accepted_first);
             if (kind == "dual") abort_now(second, accepted_second);
@@ -1051,39 +1311,39 @@ module sbg_host
       if (dual) watch_abort_entry((second + 1) % NumInst);
       collect_all();
     join
-    beat_fault_inst = -1;
+    beat_fault_inst[Slot] = -1;
     slow_next(origins, 1'b0);
-    if (kind inside {"rfault", "dual_mixed"} && read_fault_inst < 0)
+    if (kind inside {"rfault", "dual_mixed"} && read_fault_inst[Slot] < 0)
       fail("abort_busy: no read of the aborting instance was faulted");
 
     for (int i = 0; i < NumInst; i++) begin
       if (origins[i]) begin
         // the other originator's ABORT may come first
-        if (read_fault_inst == i) begin
+        if (read_fault_inst[Slot] == i) begin
           statuses = '{StatusAxiError, StatusRemoteAbort};
-          cycles   = '{read_fault_cycle, abort_msg_cycle[i]};
+          cycles   = '{read_fault_cycle[Slot], abort_msg_cycle[Slot][i]};
         end else begin
           statuses = '{StatusHostAbort, StatusRemoteAbort};
-          cycles   = '{host_abort_cycle[i], abort_msg_cycle[i]};
+          cycles   = '{host_abort_cycle[Slot][i], abort_msg_cycle[Slot][i]};
         end
         if (!dual) void'(statuses.pop_back());
         if (!dual) void'(cycles.pop_back());
         want = first_cause(statuses, cycles, statuses[0]);
-        if (read_fault_inst == i && allows(want, StatusAxiError)) begin
-          want.faults.push_back(64'(read_fault_addr));
-          foreach (read_fault_beat_addr[k]) want.faults.push_back(64'(read_fault_beat_addr[k]));
+        if (read_fault_inst[Slot] == i && allows(want, StatusAxiError)) begin
+          want.faults.push_back(64'(read_fault_addr[Slot]));
+          foreach (read_fault_beat_addr[Slot][k]) want.faults.push_back(64'(read_fault_beat_addr[Slot][k]));
           if (want.statuses.size() > 1) want.faults.push_back(64'h0);
         end
       end else begin
         want = new(StatusRemoteAbort);
-        if (abort_msg_cycle[i] == 0) fail($sformatf("no ABORT reached instance %0d", i));
+        if (abort_msg_cycle[Slot][i] == 0) fail($sformatf("no ABORT reached instance %0d", i));
       end
-      check_record(i, current_tag, want);
-      check_abort_stop(i, abort_start(i, i == read_fault_inst ? read_fault_cycle : 0));
+      check_record(i, current_tag[Slot], want);
+      check_abort_stop(i, abort_start(i, i == read_fault_inst[Slot] ? read_fault_cycle[Slot] : 0));
     end
     disarm_read_fault();
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // Reset of an instance while the next one's buffer is full of its REFs
@@ -1126,14 +1386,14 @@ module sbg_host
       begin
         while (reset_at == 0 && irq_i == '0) begin
           @(negedge clk_i);
-          if (token_out_cycle[target] != 0 && ref_in_cycle[target] > token_out_cycle[target]) begin
+          if (token_out_cycle[Slot][target] != 0 && ref_in_cycle[Slot][target] > token_out_cycle[Slot][target]) begin
             in_reset[target] = 1'b1;
             reset_q[target]  = 1'b0;
             reset_at         = cycle;
             note($sformatf(
                  "reset_token: TOKEN left at %0d, REF arrived at %0d",
-                 token_out_cycle[target],
-                 ref_in_cycle[target]
+                 token_out_cycle[Slot][target],
+                 ref_in_cycle[Slot][target]
                  ));
           end
         end
@@ -1150,7 +1410,7 @@ module sbg_host
     int          target = -1;
     outcome      want;
     prepare(block);
-    for (int i = 0; i < NumInst; i++) spills_before[i] = spill_writes[i];
+    for (int i = 0; i < NumInst; i++) spills_before[i] = spill_writes[Slot][i];
     start_block('1);
     fork
       feed_all(block);
@@ -1158,7 +1418,7 @@ module sbg_host
         while (target < 0 && irq_i == '0) begin
           @(posedge clk_i);
           for (int i = 0; i < NumInst; i++)
-          if (target < 0 && spill_writes[i] != spills_before[i]) target = i;
+          if (target < 0 && spill_writes[Slot][i] != spills_before[i]) target = i;
         end
         if (target < 0) fail("abort_spill: the job completed without a spill write");
         else begin
@@ -1171,11 +1431,11 @@ module sbg_host
     if (target >= 0) begin
       for (int i = 0; i < NumInst; i++) begin
         want = new(i == target ? StatusHostAbort : StatusRemoteAbort);
-        check_record(i, current_tag, want);
+        check_record(i, current_tag[Slot], want);
       end
     end
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // Fault or rejection of one instance's descriptor
@@ -1197,8 +1457,8 @@ module sbg_host
     note($sformatf("%s: instance %0d, rule %0d", kind, target, rule));
     prepare(block, target);
     if (kind != "bad_desc") begin
-      injections[slot]    = kind == "poison_desc" ? InjectPoison : InjectSlvErr;
-      injections[slot+32] = injections[slot];
+      injections[Slot][slot]    = kind == "poison_desc" ? InjectPoison : InjectSlvErr;
+      injections[Slot][slot+32] = injections[Slot][slot];
     end
     start_block('1);
     fork
@@ -1213,41 +1473,41 @@ module sbg_host
       end else begin
         want = new(StatusRemoteAbort);
       end
-      check_record(i, current_tag, want);
+      check_record(i, current_tag[Slot], want);
     end
     for (int w = 0; w < 8; w++) block.desc[target][w] = saved[w];
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // Fault on one heap read
   task automatic test_heap_fault(case_block block, inject_e kind);
     outcome want;
-    heap_fault_kind = kind;
-    heap_fault_skip = $urandom_range(12, 0);
-    heap_fault_inst = -1;
+    heap_fault_kind[Slot] = kind;
+    heap_fault_skip[Slot] = $urandom_range(12, 0);
+    heap_fault_inst[Slot] = -1;
     prepare(block);
     start_block('1);
     fork
       feed_all(block);
       collect_all();
     join
-    if (heap_fault_inst < 0) begin
+    if (heap_fault_inst[Slot] < 0) begin
       fail("heap fault: no heap read was faulted");
     end else begin
       for (int i = 0; i < NumInst; i++) begin
-        if (i == heap_fault_inst) begin
+        if (i == heap_fault_inst[Slot]) begin
           want = new(kind == InjectPoison ? StatusPoison : StatusAxiError);
-          for (int b = 0; b < heap_fault_beats; b++)
-          want.faults.push_back(64'(heap_fault_addr + addr_t'(32 * b)));
+          for (int b = 0; b < heap_fault_beats[Slot]; b++)
+          want.faults.push_back(64'(heap_fault_addr[Slot] + addr_t'(32 * b)));
         end else begin
           want = new(StatusRemoteAbort);
         end
-        check_record(i, current_tag, want);
+        check_record(i, current_tag[Slot], want);
       end
     end
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // A register access and doorbells in the first cycle after a reset ends
@@ -1261,8 +1521,8 @@ module sbg_host
     hold_reset(target);
     wait_cycles($urandom_range(12, 3));
     release_reset(target);
-    block_active = 1'b1;
-    block_start  = cycle;
+    block_active[Slot] = 1'b1;
+    block_start[Slot]  = cycle;
     fork
       reg_read(target, RegId, id, 1'b1);
       reg_write(target, RegJobCons, seq[target], 1'b1);
@@ -1275,16 +1535,16 @@ module sbg_host
     configure(target, 1'b0);
     prepare_satb(target, 1'b1);
     doorbell(target);
-    doorbell_cycle = cycle;
+    doorbell_cycle[Slot] = cycle;
     fork
       feed_all(block);
       collect_all();
     join
     for (int i = 0; i < NumInst; i++) begin
       want = case_outcome(block, i);
-      check_record(i, current_tag, want);
+      check_record(i, current_tag[Slot], want);
     end
-    foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+    foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
     finish_block();
   endtask
 
@@ -1294,7 +1554,7 @@ module sbg_host
 
   // Instance 0 declares termination, the others see DONE on their ingress link.
   function automatic longint unsigned done_at(int unsigned inst);
-    return inst == 0 ? done_cycle[0] : done_msg_cycle[inst];
+    return inst == 0 ? done_cycle[Slot][0] : done_msg_cycle[Slot][inst];
   endfunction
 
   // OK when DONE came ahead of the job's ABORT, REMOTE_ABORT when it came behind.
@@ -1302,7 +1562,7 @@ module sbg_host
   function automatic outcome late_outcome(case_block block, int unsigned inst);
     outcome          want = case_outcome(block, inst);
     longint unsigned done = done_at(inst);
-    longint unsigned abort = abort_msg_cycle[inst];
+    longint unsigned abort = abort_msg_cycle[Slot][inst];
     int unsigned     slack = inst == 0 ? RaceCycles : 0;
     if (abort == 0 || (done != 0 && done + slack < abort)) return want;
     if (done == 0 || abort + slack < done) begin
@@ -1323,12 +1583,12 @@ module sbg_host
     logic  [63:0] regions = round_up(limit, 1 << 20) >> 20;
     addr_t        word_addr;
     for (logic [63:0] k = 0; k < words; k++) begin
-      if (((k << 10) >> 20) % NumInst == inst) compare_skip[bitmap+addr_t'(8*k)] = '1;
+      if (((k << 10) >> 20) % NumInst == inst) compare_skip[Slot][bitmap+addr_t'(8*k)] = '1;
     end
     for (logic [63:0] r = inst; r < regions; r += NumInst) begin
       word_addr = live + addr_t'(8 * (r / 2));
-      if (!compare_skip.exists(word_addr)) compare_skip[word_addr] = '0;
-      compare_skip[word_addr] |= 64'hFFFF_FFFF << (32 * (r % 2));
+      if (!compare_skip[Slot].exists(word_addr)) compare_skip[Slot][word_addr] = '0;
+      compare_skip[Slot][word_addr] |= 64'hFFFF_FFFF << (32 * (r % 2));
     end
   endfunction
 
@@ -1339,27 +1599,27 @@ module sbg_host
       if (records[i].status == StatusOk) ok++;
       else skip_instance(block, i);
     end
-    if (ok != 0) foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
-    compare_skip.delete();
+    if (ok != 0) foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
+    compare_skip[Slot].delete();
   endtask
 
   function automatic void arm_write_fault(mem_range_e rng, write_phase_e phase, int unsigned count,
                                           int inst = -1);
-    write_fault_kind    = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
-    write_fault_range   = rng;
-    write_fault_phase   = phase;
-    write_fault_skip    = phase == PhaseMark ? $urandom_range(6, 0) : $urandom_range(3, 0);
-    write_fault_count   = count;
-    write_fault_inst    = inst;
-    write_fault_b_cycle = 0;
-    write_fault_addr.delete();
-    compare_skip.delete();
+    write_fault_kind[Slot]    = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
+    write_fault_range[Slot]   = rng;
+    write_fault_phase[Slot]   = phase;
+    write_fault_skip[Slot]    = phase == PhaseMark ? $urandom_range(6, 0) : $urandom_range(3, 0);
+    write_fault_count[Slot]   = count;
+    write_fault_inst[Slot]    = inst;
+    write_fault_b_cycle[Slot] = 0;
+    write_fault_addr[Slot].delete();
+    compare_skip[Slot].delete();
   endfunction
 
   function automatic void disarm_write_fault();
-    write_fault_kind  = InjectNone;
-    write_fault_count = 0;
-    compare_skip.delete();
+    write_fault_kind[Slot]  = InjectNone;
+    write_fault_count[Slot] = 0;
+    compare_skip[Slot].delete();
   endfunction
 
   // SLVERR or DECERR on a bitmap, live-byte or spill write during the mark, or on
@@ -1376,59 +1636,59 @@ module sbg_host
       feed_all(block);
       collect_all();
     join
-    target = write_fault_inst;
-    if (write_fault_addr.size() == 0) begin
+    target = write_fault_inst[Slot];
+    if (write_fault_addr[Slot].size() == 0) begin
       fail($sformatf("write fault: no %s write was faulted", rng.name()));
     end else begin
       done = done_at(target);
       note($sformatf(
            "write fault: instance %0d, first at %012h, response at %0d, DONE at %0d",
            target,
-           write_fault_addr[0],
-           write_fault_b_cycle,
+           write_fault_addr[Slot][0],
+           write_fault_b_cycle[Slot],
            done
            ));
       for (int i = 0; i < NumInst; i++) begin
-        if (i == target && done != 0 && done + RaceCycles < write_fault_b_cycle) begin
+        if (i == target && done != 0 && done + RaceCycles < write_fault_b_cycle[Slot]) begin
           // the mark was complete, so the counts are the case's
           want          = case_outcome(block, i);
           want.statuses = '{StatusAxiError};
-          want.faults   = '{64'(write_fault_addr[0])};
+          want.faults   = '{64'(write_fault_addr[Slot][0])};
         end else if (i == target) begin
           want = new(StatusAxiError);
-          want.faults.push_back(64'(write_fault_addr[0]));
+          want.faults.push_back(64'(write_fault_addr[Slot][0]));
         end else begin
           want = phase == PhaseDone ? case_outcome(block, i) : late_outcome(block, i);
         end
-        check_record(i, current_tag, want);
+        check_record(i, current_tag[Slot], want);
       end
       if (phase == PhaseMark) check_write_fault_abort(target, done);
       if (phase == PhaseDone) begin
         for (int i = 0; i < NumInst; i++)
-        if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
+        if (abort_msg_cycle[Slot][i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
         // the target's other flush writes must have landed
-        foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+        foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
       end else begin
         compare_ok(block);
       end
     end
     disarm_write_fault();
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // A write that fails before DONE reached its instance aborts the job, and
   // the ABORT goes round every instance. One that fails after DONE sends none.
   function automatic void check_write_fault_abort(int unsigned target, longint unsigned done);
-    bit early = done == 0 || write_fault_b_cycle + RaceCycles < done;
-    bit late = done != 0 && done + RaceCycles < write_fault_b_cycle;
+    bit early = done == 0 || write_fault_b_cycle[Slot] + RaceCycles < done;
+    bit late = done != 0 && done + RaceCycles < write_fault_b_cycle[Slot];
     for (int i = 0; i < NumInst; i++) begin
-      if (early && i != target && abort_msg_cycle[i] == 0)
+      if (early && i != target && abort_msg_cycle[Slot][i] == 0)
         fail($sformatf("ABORT from instance %0d did not reach instance %0d", target, i));
-      if (late && abort_msg_cycle[i] != 0)
+      if (late && abort_msg_cycle[Slot][i] != 0)
         fail($sformatf("ABORT reached instance %0d after a write fault past DONE", i));
       if (records[i].status != StatusOk && (early || i != target))
-        check_abort_stop(i, abort_start(i, i == target ? write_fault_b_cycle : 0));
+        check_abort_stop(i, abort_start(i, i == target ? write_fault_b_cycle[Slot] : 0));
     end
   endfunction
 
@@ -1436,14 +1696,14 @@ module sbg_host
   task automatic collect_failed_record(case_block block, int unsigned inst, addr_t record);
     while (!irq_i[inst]) @(posedge clk_i);
     completed[inst] = 1'b1;
-    if (cpl_writes[inst] == cpl_base[inst])
+    if (cpl_writes[Slot][inst] == cpl_base[inst])
       fail($sformatf("instance %0d: interrupt before the completion record's response", inst));
-    if (write_fault_addr.size() == 0 || write_fault_addr[0] != record)
+    if (write_fault_addr[Slot].size() == 0 || write_fault_addr[Slot][0] != record)
       fail($sformatf("instance %0d: the record write at %012h was not faulted", inst, record));
     reg_expect(inst, RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS");
     reg_expect(inst, RegCplProd, '1, cpl_cons[inst] + 1, "CPL_PROD");
     reg_expect(inst, RegJobCons, '1, seq[inst] + 1, "JOB_CONS");
-    reg_expect(inst, RegStatus, 32'h0000_FF01, {16'h0, current_tag, 8'h0}, "STATUS");
+    reg_expect(inst, RegStatus, 32'h0000_FF01, {16'h0, current_tag[Slot], 8'h0}, "STATUS");
     reg_expect(inst, RegLastStatus, 32'h1FF, {24'h0, StatusAxiError}, "LAST_STATUS");
     reg_expect(inst, RegFaultLo, '1, record[31:0], "FAULT_LO");
     reg_expect(inst, RegFaultHi, '1, {16'h0, record[47:32]}, "FAULT_HI");
@@ -1461,10 +1721,10 @@ module sbg_host
   task automatic test_record_fault(case_block block);
     int unsigned               target = chosen("fault_inst");
     logic        [NumInst-1:0] others = ~(NumInst'(1) << target);
-    addr_t                     record = cpl_slot(target, cpl_cons[target]);
+    addr_t                     record = cpl_slot(Slot, target, cpl_cons[target]);
     note($sformatf("record fault: instance %0d, record %012h", target, record));
     arm_write_fault(RngCplRing, PhaseAny, 1, target);
-    write_fault_skip = 0;
+    write_fault_skip[Slot] = 0;
     prepare(block);
     start_block('1);
     fork
@@ -1473,13 +1733,13 @@ module sbg_host
       collect_failed_record(block, target, record);
     join
     for (int i = 0; i < NumInst; i++) begin
-      if (others[i]) check_record(i, current_tag, case_outcome(block, i));
-      if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d", i));
+      if (others[i]) check_record(i, current_tag[Slot], case_outcome(block, i));
+      if (abort_msg_cycle[Slot][i] != 0) fail($sformatf("ABORT reached instance %0d", i));
     end
-    foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+    foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
     disarm_write_fault();
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // CTRL abort once DONE has reached the instance: ignored, and no ABORT is sent
@@ -1491,20 +1751,20 @@ module sbg_host
     fork
       feed_all(block);
       begin
-        while (done_cycle[target] == 0 && !irq_i[target]) @(posedge clk_i);
-        if (done_cycle[target] == 0) fail("abort_after_done: no DONE seen before the interrupt");
+        while (done_cycle[Slot][target] == 0 && !irq_i[target]) @(posedge clk_i);
+        if (done_cycle[Slot][target] == 0) fail("abort_after_done: no DONE seen before the interrupt");
         wait_cycles($urandom_range(6, 0));
         abort_command(target, 1'b1);
       end
       collect_all();
     join
     for (int i = 0; i < NumInst; i++) begin
-      check_record(i, current_tag, case_outcome(block, i));
-      if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
+      check_record(i, current_tag[Slot], case_outcome(block, i));
+      if (abort_msg_cycle[Slot][i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
     end
-    foreach (block.checks[k]) void'(mem_compare(check_path(block.checks[k])));
+    foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // CTRL abort on the last instance on DONE's path as instance 0 declares
@@ -1522,14 +1782,14 @@ module sbg_host
     fork
       feed_all(block);
       begin
-        while (done_cycle[0] == 0 && irq_i == '0) @(posedge clk_i);
+        while (done_cycle[Slot][0] == 0 && irq_i == '0) @(posedge clk_i);
         write_start = cycle;
         abort_command(target, 1'b1);
         write_end = cycle;
       end
       collect_all();
     join
-    sent = abort_msg_cycle[(target+1)%NumInst] != 0;
+    sent = abort_msg_cycle[Slot][(target+1)%NumInst] != 0;
     done = done_at(target);
     note($sformatf(
          "abort_msg_after_done: CTRL %0d to %0d, DONE at %0d, ABORT sent %0d",
@@ -1544,19 +1804,19 @@ module sbg_host
       fail($sformatf("instance %0d: CTRL abort before DONE sent no ABORT", target));
     if (sent) want = new(StatusHostAbort);
     else want = case_outcome(block, target);
-    check_record(target, current_tag, want);
+    check_record(target, current_tag[Slot], want);
     for (int i = 0; i < NumInst; i++) begin
       if (i == target) continue;
-      if (sent && abort_msg_cycle[i] == 0)
+      if (sent && abort_msg_cycle[Slot][i] == 0)
         fail($sformatf("ABORT not forwarded to instance %0d", i));
-      if (abort_msg_cycle[i] != 0 && done_at(i) != 0 && done_at(i) < abort_msg_cycle[i])
+      if (abort_msg_cycle[Slot][i] != 0 && done_at(i) != 0 && done_at(i) < abort_msg_cycle[Slot][i])
         reached = 1'b1;
-      check_record(i, current_tag, late_outcome(block, i));
+      check_record(i, current_tag[Slot], late_outcome(block, i));
     end
     if (!reached) fail("abort_msg_after_done: no ABORT arrived after DONE");
     compare_ok(block);
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // One instance reset between two jobs. Before the doorbells of the second job
@@ -1573,7 +1833,7 @@ module sbg_host
     release_reset(target);
     wait_cycles(4);
     seq[target] = seq[(target+1)%NumInst];
-    ring_ranges(target);
+    ring_ranges(Slot, target);
     configure(target, 1'b0);
     wait_cycles(64);
     check_links(1'b1);
@@ -1581,7 +1841,7 @@ module sbg_host
     note($sformatf("job block from case line %0d, tag %02h", next_block.line_number, seq[0][7:0]));
     prepare(next_block);
     slot = desc_addr(target);
-    job_read_addrs[target].delete();
+    job_read_addrs[Slot][target].delete();
     reg_write(target, RegJobCons, seq[target]);
     reg_write(target, RegJobProd, seq[target]);
     reg_expect(target, RegJobProd, '1, seq[target], "JOB_PROD");
@@ -1590,21 +1850,21 @@ module sbg_host
       feed_all(next_block);
       collect_all();
     join
-    if (job_read_addrs[target].size() == 0)
+    if (job_read_addrs[Slot][target].size() == 0)
       fail($sformatf("instance %0d: no descriptor read", target));
-    foreach (job_read_addrs[target][k])
-      if (job_read_addrs[target][k][47:6] != slot[47:6])
+    foreach (job_read_addrs[Slot][target][k])
+      if (job_read_addrs[Slot][target][k][47:6] != slot[47:6])
         fail($sformatf(
              "instance %0d: job ring read %012h, expected slot %012h",
              target,
-             job_read_addrs[target][k],
+             job_read_addrs[Slot][target][k],
              slot
              ));
     for (int i = 0; i < NumInst; i++) begin
       want = case_outcome(next_block, i);
-      check_record(i, current_tag, want);
+      check_record(i, current_tag[Slot], want);
     end
-    foreach (next_block.checks[k]) void'(mem_compare(check_path(next_block.checks[k])));
+    foreach (next_block.checks[k]) void'(mem_compare(Slot, check_path(next_block.checks[k])));
     finish_block();
   endtask
 
@@ -1622,24 +1882,26 @@ module sbg_host
       abort_command(inst, 1'b1);
       while (!(aw_done && w_done)) begin
         @(posedge clk_i);
-        if (port[inst].awvalid && port[inst].awready && port[inst].awaddr == RegCtrl)
+        if (port[inst].awvalid && port[inst].awready && port[inst].awaddr == {Page, RegCtrl})
           aw_done = 1'b1;
-        if (port[inst].wvalid && port[inst].wready && port[inst].wdata == 32'h1) w_done = 1'b1;
+        if (port[inst].wvalid && port[inst].wready && port[inst].wdata == 32'h1 &&
+            port[inst].awaddr == {Page, RegCtrl})
+          w_done = 1'b1;
       end
     join
     accepted = cycle;
   endtask
 
   function automatic bit flush_quiet(int unsigned inst);
-    return cycle - done_at(inst) >= QuietCycles && cycle - last_response[inst] >= QuietCycles &&
-        reads_open[inst] == 0;
+    return cycle - done_at(inst) >= QuietCycles && cycle - last_response[Slot][inst] >= QuietCycles &&
+        reads_open[Slot][inst] == 0;
   endfunction
 
   // Waits for the event that starts a phase, as the host sees it at the ports.
   task automatic wait_phase(string phase, int unsigned inst, int unsigned step);
     case (phase)
-      "fetch_data": while (desc_ar_cycle[inst] == 0 && !irq_i[inst]) @(posedge clk_i);
-      "check":      while (desc_data_cycle[inst] == 0 && !irq_i[inst]) @(posedge clk_i);
+      "fetch_data": while (desc_ar_cycle[Slot][inst] == 0 && !irq_i[inst]) @(posedge clk_i);
+      "check":      while (desc_data_cycle[Slot][inst] == 0 && !irq_i[inst]) @(posedge clk_i);
       "flush":      while (done_at(inst) == 0 && !irq_i[inst]) @(posedge clk_i);
       "record": begin
         if (step % 2 == 0) begin
@@ -1648,7 +1910,7 @@ module sbg_host
           while (done_at(inst) == 0 && !irq_i[inst]) @(posedge clk_i);
           while (!irq_i[inst] && !flush_quiet(inst)) @(posedge clk_i);
         end else begin
-          while (cpl_aw_cycle[inst] == 0 && !irq_i[inst]) @(posedge clk_i);
+          while (cpl_aw_cycle[Slot][inst] == 0 && !irq_i[inst]) @(posedge clk_i);
         end
       end
       default:      ;
@@ -1681,16 +1943,16 @@ module sbg_host
          "abort_%s: instance %0d, offset %0d%s", phase, target, offset, held ? ", ring full" : ""));
     prepare(block);
     for (int i = 0; i < NumInst; i++) begin
-      desc_ar_cycle[i]   = 0;
-      desc_data_cycle[i] = 0;
-      run_read_cycle[i]  = 0;
+      desc_ar_cycle[Slot][i]   = 0;
+      desc_data_cycle[Slot][i] = 0;
+      run_read_cycle[Slot][i]  = 0;
     end
-    mem_save();
+    mem_save(Slot);
     if (held) reg_write(target, RegCplCons, cpl_cons[target] - (32'd1 << CplRingLog2));
-    for (int i = 0; i < NumInst; i++) mark_times[i].delete();
+    for (int i = 0; i < NumInst; i++) mark_times[Slot][i].delete();
 
-    block_active = 1'b1;
-    block_start  = cycle;
+    block_active[Slot] = 1'b1;
+    block_start[Slot]  = cycle;
     fork
       begin
         doorbell(target, phase == "fetch");
@@ -1711,7 +1973,7 @@ module sbg_host
           if (target != 3) doorbell(3);
         join
         wait (rung);
-        doorbell_cycle = cycle;
+        doorbell_cycle[Slot] = cycle;
         fork
           feed_all(block);
           collect_all();
@@ -1722,14 +1984,14 @@ module sbg_host
     // the phase in which CTRL was taken, as far as the ports show it
     done = done_at(target);
     if (accepted == 0) where = "after the completion";
-    else if (desc_ar_cycle[target] == 0 || accepted < desc_ar_cycle[target])
+    else if (desc_ar_cycle[Slot][target] == 0 || accepted < desc_ar_cycle[Slot][target])
       where = "before the descriptor read";
-    else if (desc_data_cycle[target] == 0 || accepted <= desc_data_cycle[target])
+    else if (desc_data_cycle[Slot][target] == 0 || accepted <= desc_data_cycle[Slot][target])
       where = "during the descriptor read";
-    else if (run_read_cycle[target] == 0 || accepted < run_read_cycle[target])
+    else if (run_read_cycle[Slot][target] == 0 || accepted < run_read_cycle[Slot][target])
       where = "before the first read of the job";
     else if (done == 0 || accepted <= done) where = "while marking";
-    else if (cpl_aw_cycle[target] == 0 || accepted < cpl_aw_cycle[target])
+    else if (cpl_aw_cycle[Slot][target] == 0 || accepted < cpl_aw_cycle[Slot][target])
       where = "after DONE, before the record";
     else where = "after the record write";
     note($sformatf(
@@ -1737,11 +1999,11 @@ module sbg_host
          phase,
          accepted,
          where,
-         desc_ar_cycle[target],
-         desc_data_cycle[target],
-         run_read_cycle[target],
+         desc_ar_cycle[Slot][target],
+         desc_data_cycle[Slot][target],
+         run_read_cycle[Slot][target],
          done,
-         cpl_aw_cycle[target]
+         cpl_aw_cycle[Slot][target]
          ));
     if (accepted == 0 && phase != "record")
       fail($sformatf("abort_%s: the job completed before the CTRL write", phase));
@@ -1752,25 +2014,25 @@ module sbg_host
     want = case_outcome(block, target);
     if (accepted == 0 || (done != 0 && done + RaceCycles < accepted)) begin
       for (int i = 0; i < NumInst; i++)
-      if (abort_msg_cycle[i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
+      if (abort_msg_cycle[Slot][i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
     end else if ((done != 0 && accepted <= done + RaceCycles) ||
-                 desc_ar_cycle[target] == 0 || accepted < desc_ar_cycle[target]) begin
+                 desc_ar_cycle[Slot][target] == 0 || accepted < desc_ar_cycle[Slot][target]) begin
       if (records[target].status != StatusOk) want = new(StatusHostAbort);
     end else begin
       want = new(StatusHostAbort);
     end
-    check_record(target, current_tag, want);
+    check_record(target, current_tag[Slot], want);
     for (int i = 0; i < NumInst; i++) begin
       if (records[i].status != StatusOk) all_ok = 1'b0;
       if (i == target) continue;
-      if (records[target].status == StatusOk) check_record(i, current_tag, case_outcome(block, i));
-      else check_record(i, current_tag, late_outcome(block, i));
+      if (records[target].status == StatusOk) check_record(i, current_tag[Slot], case_outcome(block, i));
+      else check_record(i, current_tag[Slot], late_outcome(block, i));
     end
-    if (records[target].status == StatusHostAbort && abort_msg_cycle[(target+1)%NumInst] == 0)
+    if (records[target].status == StatusHostAbort && abort_msg_cycle[Slot][(target+1)%NumInst] == 0)
       fail($sformatf("instance %0d: HOST_ABORT without an ABORT message", target));
     compare_ok(block);
     finish_block();
-    if (!all_ok) mem_restore();
+    if (!all_ok) mem_restore(Slot);
   endtask
 
   // Every even block gets the abort, and every odd one runs as the case expects.
@@ -1802,10 +2064,10 @@ module sbg_host
   // so its arrival does not yet mean that the instance has taken it.
   function automatic longint unsigned abort_start(int unsigned inst, longint unsigned cause);
     longint unsigned start = cause;
-    longint unsigned sent = abort_msg_cycle[(inst+1)%NumInst];
+    longint unsigned sent = abort_msg_cycle[Slot][(inst+1)%NumInst];
     if (sent != 0 && (start == 0 || sent < start)) start = sent;
-    if (host_abort_cycle[inst] != 0 && (start == 0 || host_abort_cycle[inst] < start))
-      start = host_abort_cycle[inst];
+    if (host_abort_cycle[Slot][inst] != 0 && (start == 0 || host_abort_cycle[Slot][inst] < start))
+      start = host_abort_cycle[Slot][inst];
     return start;
   endfunction
 
@@ -1813,24 +2075,24 @@ module sbg_host
   function automatic void check_abort_stop(int unsigned inst, longint unsigned start);
     if (start == 0) return;
     note($sformatf(
-         "instance %0d: abort at %0d, last request at %0d", inst, start, request_cycle[inst]));
-    if (request_cycle[inst] <= start + StopCycles) return;
+         "instance %0d: abort at %0d, last request at %0d", inst, start, request_cycle[Slot][inst]));
+    if (request_cycle[Slot][inst] <= start + StopCycles) return;
     fail($sformatf(
          "instance %0d: request issued at cycle %0d, %0d cycles after the abort at %0d",
          inst,
-         request_cycle[inst],
-         request_cycle[inst] - start,
+         request_cycle[Slot][inst],
+         request_cycle[Slot][inst] - start,
          start
          ));
   endfunction
 
   function automatic void clear_requests();
-    for (int i = 0; i < NumInst; i++) request_cycle[i] = 0;
+    for (int i = 0; i < NumInst; i++) request_cycle[Slot][i] = 0;
   endfunction
 
   function automatic void disarm_read_fault();
-    read_fault_kind = InjectNone;
-    read_fault_inst = -1;
+    read_fault_kind[Slot] = InjectNone;
+    read_fault_inst[Slot] = -1;
   endfunction
 
   // SLVERR or DECERR (rfault) or poison (rpoison) on one read of a range, on
@@ -1840,12 +2102,12 @@ module sbg_host
     int          target;
     int unsigned skip_max = read_fault_skips(rng);
     void'($value$plusargs("fault_skip=%d", skip_max));
-    read_fault_kind  = poison ? InjectPoison : $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
-    read_fault_range = rng;
-    read_fault_skip  = $urandom_range(skip_max, 0);
-    read_fault_inst  = -1;
-    read_fault_cycle = 0;
-    read_fault_beat_addr.delete();
+    read_fault_kind[Slot]  = poison ? InjectPoison : $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
+    read_fault_range[Slot] = rng;
+    read_fault_skip[Slot]  = $urandom_range(skip_max, 0);
+    read_fault_inst[Slot]  = -1;
+    read_fault_cycle[Slot] = 0;
+    read_fault_beat_addr[Slot].delete();
     prepare(block);
     clear_requests();
     start_block('1);
@@ -1853,34 +2115,34 @@ module sbg_host
       feed_all(block);
       collect_all();
     join
-    target = read_fault_inst;
+    target = read_fault_inst[Slot];
     if (target < 0) begin
       fail($sformatf("read fault: no %s read was faulted", rng.name()));
     end else begin
       note($sformatf(
            "read fault: instance %0d, read %012h, first faulted beat taken at %0d",
            target,
-           read_fault_addr,
-           read_fault_cycle
+           read_fault_addr[Slot],
+           read_fault_cycle[Slot]
            ));
-      if (read_fault_cycle == 0) fail("read fault: the faulted beat was never delivered");
+      if (read_fault_cycle[Slot] == 0) fail("read fault: the faulted beat was never delivered");
       for (int i = 0; i < NumInst; i++) begin
         if (i == target) begin
           want = new(poison ? StatusPoison : StatusAxiError);
-          want.faults.push_back(64'(read_fault_addr));
-          foreach (read_fault_beat_addr[k]) want.faults.push_back(64'(read_fault_beat_addr[k]));
+          want.faults.push_back(64'(read_fault_addr[Slot]));
+          foreach (read_fault_beat_addr[Slot][k]) want.faults.push_back(64'(read_fault_beat_addr[Slot][k]));
         end else begin
           want = new(StatusRemoteAbort);
-          if (abort_msg_cycle[i] == 0)
+          if (abort_msg_cycle[Slot][i] == 0)
             fail($sformatf("ABORT from instance %0d did not reach instance %0d", target, i));
         end
-        check_record(i, current_tag, want);
-        check_abort_stop(i, abort_start(i, i == target ? read_fault_cycle : 0));
+        check_record(i, current_tag[Slot], want);
+        check_abort_stop(i, abort_start(i, i == target ? read_fault_cycle[Slot] : 0));
       end
     end
     disarm_read_fault();
     finish_block();
-    mem_restore();
+    mem_restore(Slot);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1896,30 +2158,41 @@ module sbg_host
     port[3] = lite[3];
     for (int i = 0; i < NumInst; i++) satb_lock[i] = new(1);
 
-    if (!$value$plusargs("test=%s", test)) test = "backpressure";
-    measure       = $test$plusargs("measure");
-    targets       = !$value$plusargs("measure=%s", measure_mode) || measure_mode != "report";
-    measuring     = measure;
-    fixed_latency = measure;
+    if (!$value$plusargs(Slot == 0 ? "test=%s" : "slot1_test=%s", test)) test = "backpressure";
+    measure       = $test$plusargs(Slot == 0 ? "measure" : "slot1_measure");
+    targets       = !$value$plusargs(Slot == 0 ? "measure=%s" : "slot1_measure=%s", measure_mode) ||
+        measure_mode != "report";
+    if (measure) measuring = 1'b1;
+    if (measure) fixed_latency = 1'b1;
     interleave    = $test$plusargs("interleave");
     trace_memory  = $test$plusargs("trace_memory");
     trace_ring    = $test$plusargs("trace_ring");
     if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
-    heap_fault_kind = InjectNone;
-    heap_fault_inst = -1;
+    heap_fault_kind[Slot] = InjectNone;
+    heap_fault_inst[Slot] = -1;
     first           = 0;
 
+    // Host 0 takes the case folder itself and host 1 its slot1 folder, which
+    // a case for slot 0 alone does not have.
     cases           = new;
     disarm_write_fault();
     disarm_read_fault();
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=<folder> given");
-    if (!mem_load({case_dir, "/mem.hex"})) $fatal(1, "cannot read %s/mem.hex", case_dir);
-    if (!cases.load(case_dir)) $fatal(1, "cannot read %s/case.txt", case_dir);
-    if (cases.blocks.size() == 0) $fatal(1, "%s/case.txt holds no job", case_dir);
-    note($sformatf("case %s: %0d job blocks, test %s", case_dir, cases.blocks.size(), test));
+    if (Slot != 0) case_dir = {case_dir, "/slot1"};
+    if (mem_load({case_dir, "/mem.hex"})) begin
+      if (!cases.load(case_dir, Slot)) $fatal(1, "cannot read %s/case.txt", case_dir);
+    end else if (Slot == 0) begin
+      $fatal(1, "cannot read %s/mem.hex", case_dir);
+    end
+    note($sformatf("slot %0d case %s: %0d job blocks, test %s", Slot, case_dir,
+                   cases.blocks.size(), test));
+    slot_win_base  = cases.blocks.size() != 0 ? cases.blocks[0].slot_base : WindowBase[Slot];
+    slot_win_limit = cases.blocks.size() != 0 ? cases.blocks[0].slot_limit : WindowLimit[Slot];
+    if (cases.blocks.size() == 0 && test != "backpressure")
+      $fatal(1, "slot %0d: test %s without a job", Slot, test);
 
     power_up();
-    mem_save();
+    mem_save(Slot);
     case (test)
       "backpressure": ;
       "reset_mid": test_reset_mid(cases.blocks[0]);
@@ -1972,10 +2245,9 @@ module sbg_host
     for (int b = first; b < cases.blocks.size(); b++) run_block(cases.blocks[b]);
 
     wait_cycles(16);
-    if (abort_latency_seen) $display("MEASURE abort_latency %0d", abort_latency_worst);
-    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    if (abort_latency_seen[Slot])
+      $display("MEASURE %sabort_latency %0d", Prefix, abort_latency_worst[Slot]);
+    host_finished[Slot] = 1'b1;
   end
 
   // --------------------------------------------------------------------------
@@ -1983,29 +2255,31 @@ module sbg_host
   // --------------------------------------------------------------------------
 
   always @(posedge clk_i) begin
-    if (block_active && cycle - block_start > watchdog_cycles) begin
+    if (block_active[Slot] && cycle - block_start[Slot] > watchdog_cycles) begin
       for (int i = 0; i < NumInst; i++)
       note($sformatf(
-           "instance %0d: marks %0d reads open %0d idle %0d closed %0d",
+           "slot %0d instance %0d: marks %0d reads open %0d idle %0d closed %0d",
+           Slot,
            i,
-           marks[i],
-           reads_open[i],
-           work_idle[i],
-           satb_closed[i]
+           marks[Slot][i],
+           reads_open[Slot][i],
+           work_idle[Slot][i],
+           satb_closed[Slot][i]
            ));
       for (int i = 0; i < NumInst; i++)
       note($sformatf(
            "link %0d: credits %0d, REFs to %0d sent %0d arrived %0d",
            i,
-           link_credits[i],
+           link_credits[Slot][i],
            i,
-           refs_sent[i],
-           refs_arrived[i]
+           refs_sent[Slot][i],
+           refs_arrived[Slot][i]
            ));
     end
-    if (block_active && cycle - block_start > watchdog_cycles)
-      $fatal(1, "watchdog: job block running for %0d cycles, irq %b", cycle - block_start, irq_i);
-    if (!block_active && cycle - host_progress > longint'(ProgressLimit))
+    if (block_active[Slot] && cycle - block_start[Slot] > watchdog_cycles)
+      $fatal(1, "watchdog: job block running for %0d cycles, irq %b", cycle - block_start[Slot], irq_i);
+    if (!block_active[Slot] && !host_finished[Slot] &&
+        cycle - host_progress > longint'(ProgressLimit))
       $fatal(1, "watchdog: no register access completed for %0d cycles", ProgressLimit);
   end
 

@@ -12,10 +12,18 @@ package sbg_tb_pkg;
 
   localparam int unsigned NumInst = 4;
 
+  // Host 1 keeps the layout of host 0 at its own device bases: its data lies
+  // SlotDataOffset above host 0's and its rings in a page of their own.
   localparam addr_t JobRingBase = 48'hF000_0000_0000;
   localparam addr_t CplRingBase = 48'hF000_0010_0000;
   localparam addr_t SatbRingBase = 48'hF000_0020_0000;
   localparam addr_t RingStride = 48'h0000_0001_0000;
+  localparam addr_t SlotRingOffset = 48'h0F00_0000_0000;
+  localparam addr_t SlotDataOffset = 48'hF100_0000_0000;
+
+  // default window of each slot, from its lowest data address to its rings' end
+  localparam addr_t WindowBase[NumSlots] = '{48'h0010_0000_0000, 48'hF110_0000_0000};
+  localparam addr_t WindowLimit[NumSlots] = '{48'hF000_0100_0000, 48'hFF00_0100_0000};
   localparam int unsigned JobRingLog2 = 4;
   localparam int unsigned CplRingLog2 = 4;
   localparam int unsigned SatbRingLog2 = 8;
@@ -27,28 +35,28 @@ package sbg_tb_pkg;
   localparam int unsigned TermTarget = 200;
   localparam int unsigned RateTarget = 60;
 
-  function automatic addr_t job_ring(int unsigned inst);
-    return JobRingBase + RingStride * inst;
+  function automatic addr_t job_ring(int unsigned slot, int unsigned inst);
+    return JobRingBase + SlotRingOffset * slot + RingStride * inst;
   endfunction
 
-  function automatic addr_t cpl_ring(int unsigned inst);
-    return CplRingBase + RingStride * inst;
+  function automatic addr_t cpl_ring(int unsigned slot, int unsigned inst);
+    return CplRingBase + SlotRingOffset * slot + RingStride * inst;
   endfunction
 
-  function automatic addr_t satb_ring(int unsigned inst);
-    return SatbRingBase + RingStride * inst;
+  function automatic addr_t satb_ring(int unsigned slot, int unsigned inst);
+    return SatbRingBase + SlotRingOffset * slot + RingStride * inst;
   endfunction
 
-  function automatic addr_t job_slot(int unsigned inst, logic [31:0] index);
-    return job_ring(inst) + addr_t'(JobSlotBytes) * addr_t'(index[JobRingLog2-1:0]);
+  function automatic addr_t job_slot(int unsigned slot, int unsigned inst, logic [31:0] index);
+    return job_ring(slot, inst) + addr_t'(JobSlotBytes) * addr_t'(index[JobRingLog2-1:0]);
   endfunction
 
-  function automatic addr_t cpl_slot(int unsigned inst, logic [31:0] index);
-    return cpl_ring(inst) + addr_t'(CplSlotBytes) * addr_t'(index[CplRingLog2-1:0]);
+  function automatic addr_t cpl_slot(int unsigned slot, int unsigned inst, logic [31:0] index);
+    return cpl_ring(slot, inst) + addr_t'(CplSlotBytes) * addr_t'(index[CplRingLog2-1:0]);
   endfunction
 
-  function automatic addr_t satb_slot(int unsigned inst, logic [31:0] index);
-    return satb_ring(inst) + addr_t'(SatbSlotBytes) * addr_t'(index[SatbRingLog2-1:0]);
+  function automatic addr_t satb_slot(int unsigned slot, int unsigned inst, logic [31:0] index);
+    return satb_ring(slot, inst) + addr_t'(SatbSlotBytes) * addr_t'(index[SatbRingLog2-1:0]);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -84,15 +92,15 @@ package sbg_tb_pkg;
     InjectPoison = 2'd3
   } inject_e;
 
-  // keyed by 32-byte beat address
-  inject_e injections[addr_t];
+  // keyed by 32-byte beat address, per slot
+  inject_e injections[NumSlots][addr_t];
 
   // next heap read after a number of others fails on every beat
-  inject_e heap_fault_kind;
-  int heap_fault_skip;
-  int heap_fault_inst;
-  addr_t heap_fault_addr;
-  int unsigned heap_fault_beats;
+  inject_e heap_fault_kind[NumSlots];
+  int heap_fault_skip[NumSlots];
+  int heap_fault_inst[NumSlots];
+  addr_t heap_fault_addr[NumSlots];
+  int unsigned heap_fault_beats[NumSlots];
 
   // the writes of one range after a number of others fail, counted on one
   // instance or on the first that matches, before or after DONE reached it
@@ -102,31 +110,31 @@ package sbg_tb_pkg;
     PhaseDone = 2'd2
   } write_phase_e;
 
-  inject_e write_fault_kind;
-  mem_range_e write_fault_range;
-  write_phase_e write_fault_phase;
-  int write_fault_skip;
-  int unsigned write_fault_count;
-  int write_fault_inst;
-  addr_t write_fault_addr[$];
-  longint unsigned write_fault_b_cycle;
+  inject_e write_fault_kind[NumSlots];
+  mem_range_e write_fault_range[NumSlots];
+  write_phase_e write_fault_phase[NumSlots];
+  int write_fault_skip[NumSlots];
+  int unsigned write_fault_count[NumSlots];
+  int write_fault_inst[NumSlots];
+  addr_t write_fault_addr[NumSlots][$];
+  longint unsigned write_fault_b_cycle[NumSlots];
 
   // the reads of one range after a number of others fail, on the first
   // instance that reads that range, on one beat or both
-  inject_e read_fault_kind = InjectNone;
-  mem_range_e read_fault_range;
-  int read_fault_skip;
-  int read_fault_inst;
-  addr_t read_fault_addr;
-  addr_t read_fault_beat_addr[$];
-  longint unsigned read_fault_cycle;
+  inject_e read_fault_kind[NumSlots] = '{InjectNone, InjectNone};
+  mem_range_e read_fault_range[NumSlots];
+  int read_fault_skip[NumSlots];
+  int read_fault_inst[NumSlots];
+  addr_t read_fault_addr[NumSlots];
+  addr_t read_fault_beat_addr[NumSlots][$];
+  longint unsigned read_fault_cycle[NumSlots];
 
   // first cycle of the last new AR or AW of each instance before its record
-  longint unsigned request_cycle[NumInst];
+  longint unsigned request_cycle[NumSlots][NumInst];
 
   // next R beat of one instance that is not a descriptor beat, faulted at once
-  int beat_fault_inst = -1;
-  inject_e beat_fault_kind = InjectNone;
+  int beat_fault_inst[NumSlots] = '{-1, -1};
+  inject_e beat_fault_kind[NumSlots] = '{InjectNone, InjectNone};
 
   // read latency of one instance's memory, zero for the timing mode in force
   int unsigned slow_read_cycles[NumInst];
@@ -136,7 +144,7 @@ package sbg_tb_pkg;
   // --------------------------------------------------------------------------
 
   logic [63:0] memory[addr_t];
-  logic [63:0] snapshot[addr_t];
+  logic [63:0] snapshot[NumSlots][addr_t];
 
   function automatic logic [63:0] mem_read_word(addr_t addr);
     addr_t key = {addr[47:3], 3'b000};
@@ -176,12 +184,22 @@ package sbg_tb_pkg;
     end
   endfunction
 
-  function automatic void mem_save();
-    snapshot = memory;
+  // Host 1's memory starts at its data offset, and everything below is host 0's.
+  function automatic int unsigned slot_of(addr_t addr);
+    return addr >= SlotDataOffset ? 1 : 0;
   endfunction
 
-  function automatic void mem_restore();
-    memory = snapshot;
+  // Each host saves and restores only its own memory, because the other job runs on.
+  function automatic void mem_save(int unsigned slot);
+    snapshot[slot].delete();
+    foreach (memory[addr]) if (slot_of(addr) == slot) snapshot[slot][addr] = memory[addr];
+  endfunction
+
+  function automatic void mem_restore(int unsigned slot);
+    addr_t own[$];
+    foreach (memory[addr]) if (slot_of(addr) == slot) own.push_back(addr);
+    foreach (own[k]) memory.delete(own[k]);
+    foreach (snapshot[slot][addr]) memory[addr] = snapshot[slot][addr];
   endfunction
 
   function automatic bit mem_load(string path);
@@ -211,60 +229,74 @@ package sbg_tb_pkg;
     logic [AddrWidth:0] limit;
   } tb_range_t;
 
-  tb_range_t ranges[NumInst][$];
+  tb_range_t ranges[NumSlots][NumInst][$];
+
+  // window of each slot as the host programmed it on each instance, empty at reset
+  addr_t window_base[NumSlots][NumInst];
+  addr_t window_limit[NumSlots][NumInst];
 
   function automatic bit range_writable(mem_range_e rng);
     return rng inside {RngBitmap, RngLive, RngSpill, RngCplRing};
   endfunction
 
-  function automatic void add_range(int unsigned inst, mem_range_e rng, addr_t base,
-                                    logic [63:0] bytes);
+  function automatic void add_range(int unsigned slot, int unsigned inst, mem_range_e rng,
+                                    addr_t base, logic [63:0] bytes);
     tb_range_t entry;
     if (bytes == 0) return;
     entry.rng   = rng;
     entry.base  = base;
     entry.limit = {1'b0, base} + bytes[AddrWidth:0];
-    ranges[inst].push_back(entry);
+    ranges[slot][inst].push_back(entry);
   endfunction
 
-  function automatic void ring_ranges(int unsigned inst);
-    ranges[inst].delete();
-    add_range(inst, RngJobRing, job_ring(inst), 64'(JobSlotBytes) << JobRingLog2);
-    add_range(inst, RngCplRing, cpl_ring(inst), 64'(CplSlotBytes) << CplRingLog2);
-    add_range(inst, RngSatbRing, satb_ring(inst), 64'(SatbSlotBytes) << SatbRingLog2);
+  function automatic void ring_ranges(int unsigned slot, int unsigned inst);
+    ranges[slot][inst].delete();
+    add_range(slot, inst, RngJobRing, job_ring(slot, inst), 64'(JobSlotBytes) << JobRingLog2);
+    add_range(slot, inst, RngCplRing, cpl_ring(slot, inst), 64'(CplSlotBytes) << CplRingLog2);
+    add_range(slot, inst, RngSatbRing, satb_ring(slot, inst), 64'(SatbSlotBytes) << SatbRingLog2);
+  endfunction
+
+  // A job that fails the window check may touch only its completion record.
+  function automatic void record_range(int unsigned slot, int unsigned inst);
+    ranges[slot][inst].delete();
+    add_range(slot, inst, RngCplRing, cpl_ring(slot, inst), 64'(CplSlotBytes) << CplRingLog2);
   endfunction
 
   function automatic logic [63:0] round_up(logic [63:0] value, logic [63:0] unit_bytes);
     return ((value + unit_bytes - 1) / unit_bytes) * unit_bytes;
   endfunction
 
-  function automatic void job_ranges(int unsigned inst, logic [7:0][63:0] desc, addr_t win_base,
-                                     logic [63:0] win_bytes);
+  function automatic void job_ranges(int unsigned slot, int unsigned inst, logic [7:0][63:0] desc,
+                                     addr_t win_base, logic [63:0] win_bytes);
     logic [63:0] limit = {23'h0, desc[DescWordLimit][40:0]};
     logic [63:0] ref_bytes = desc[DescWordHeapPa][DescFlagCompressed] ? 64'd4 : 64'd8;
-    ring_ranges(inst);
-    add_range(inst, RngHeap, desc[DescWordHeapPa][47:0], limit);
-    add_range(inst, RngBitmap, desc[DescWordBitmap][47:0], round_up(limit, 8192) / 128);
-    add_range(inst, RngLive, desc[DescWordLive][47:0], round_up(
+    ring_ranges(slot, inst);
+    add_range(slot, inst, RngHeap, desc[DescWordHeapPa][47:0], limit);
+    add_range(slot, inst, RngBitmap, desc[DescWordBitmap][47:0], round_up(limit, 8192) / 128);
+    add_range(slot, inst, RngLive, desc[DescWordLive][47:0], round_up(
               round_up(limit, 1 << 20) / 262144, 64));
-    add_range(inst, RngSpill, desc[DescWordSpill][47:0], 64'(desc[DescWordSpill][63:48]) * 64);
-    add_range(inst, RngRoot, desc[DescWordRoot][47:0], 64'(desc[DescWordRoot][63:48]) * ref_bytes);
-    add_range(inst, RngSatbBuf, win_base, win_bytes);
+    add_range(slot, inst, RngSpill, desc[DescWordSpill][47:0],
+              64'(desc[DescWordSpill][63:48]) * 64);
+    add_range(slot, inst, RngRoot, desc[DescWordRoot][47:0],
+              64'(desc[DescWordRoot][63:48]) * ref_bytes);
+    add_range(slot, inst, RngSatbBuf, win_base, win_bytes);
   endfunction
 
   // A read may cover bytes beside its range, because it is aligned to its size.
-  function automatic int range_of_read(int unsigned inst, addr_t addr, int unsigned bytes);
+  function automatic int range_of_read(int unsigned slot, int unsigned inst, addr_t addr,
+                                       int unsigned bytes);
     logic [AddrWidth:0] first = {1'b0, addr};
     logic [AddrWidth:0] last = first + (AddrWidth + 1)'(bytes);
-    for (int k = 0; k < ranges[inst].size(); k++) begin
-      if (ranges[inst][k].rng != RngCplRing && first < ranges[inst][k].limit &&
-          last > {1'b0, ranges[inst][k].base})
-        return int'(ranges[inst][k].rng);
+    for (int k = 0; k < ranges[slot][inst].size(); k++) begin
+      if (ranges[slot][inst][k].rng != RngCplRing && first < ranges[slot][inst][k].limit &&
+          last > {1'b0, ranges[slot][inst][k].base})
+        return int'(ranges[slot][inst][k].rng);
     end
     return -1;
   endfunction
 
-  function automatic int range_of_write(int unsigned inst, addr_t addr, logic [31:0] strb);
+  function automatic int range_of_write(int unsigned slot, int unsigned inst, addr_t addr,
+                                        logic [31:0] strb);
     logic [AddrWidth:0] first = {1'b0, addr};
     logic [AddrWidth:0] low = '1;
     logic [AddrWidth:0] high = '0;
@@ -275,111 +307,127 @@ package sbg_tb_pkg;
         high = first + (AddrWidth + 1)'(b + 1);
       end
     end
-    for (int k = 0; k < ranges[inst].size(); k++) begin
-      if (range_writable(
-              ranges[inst][k].rng
-          ) && low >= {1'b0, ranges[inst][k].base} && high <= ranges[inst][k].limit)
-        return int'(ranges[inst][k].rng);
+    for (int k = 0; k < ranges[slot][inst].size(); k++) begin
+      if (range_writable(ranges[slot][inst][k].rng) &&
+          low >= {1'b0, ranges[slot][inst][k].base} && high <= ranges[slot][inst][k].limit)
+        return int'(ranges[slot][inst][k].rng);
     end
     return -1;
   endfunction
 
-  function automatic bit in_range(int unsigned inst, mem_range_e rng, addr_t addr);
-    for (int k = 0; k < ranges[inst].size(); k++) begin
-      if (ranges[inst][k].rng == rng && {1'b0, addr} >= {1'b0, ranges[inst][k].base} &&
-          {1'b0, addr} < ranges[inst][k].limit)
+  function automatic bit in_range(int unsigned slot, int unsigned inst, mem_range_e rng,
+                                  addr_t addr);
+    for (int k = 0; k < ranges[slot][inst].size(); k++) begin
+      if (ranges[slot][inst][k].rng == rng &&
+          {1'b0, addr} >= {1'b0, ranges[slot][inst][k].base} &&
+          {1'b0, addr} < ranges[slot][inst][k].limit)
         return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // The whole access lies in the slot's window on that instance.
+  function automatic bit in_window(int unsigned slot, int unsigned inst, addr_t addr,
+                                   int unsigned bytes);
+    return window_limit[slot][inst] > window_base[slot][inst] &&
+        addr >= window_base[slot][inst] &&
+        {1'b0, addr} + (AddrWidth + 1)'(bytes) <= {1'b0, window_limit[slot][inst]};
   endfunction
 
   // --------------------------------------------------------------------------
   // Events seen by the memory models and monitors
   // --------------------------------------------------------------------------
 
-  longint unsigned last_response[NumInst];
-  longint unsigned cpl_aw_cycle[NumInst];
-  longint unsigned cpl_aw_first[NumInst];
-  longint unsigned cpl_quiet_from[NumInst];
-  longint unsigned cpl_room_cycle[NumInst];
-  longint unsigned link_down_cycle[NumInst];
-  longint unsigned cpl_b_cycle[NumInst];
-  int unsigned cpl_writes[NumInst];
-  int unsigned spill_writes[NumInst];
-  int unsigned marks[NumInst];
-  longint unsigned abort_msg_cycle[NumInst];
-  longint unsigned host_abort_cycle[NumInst];
-  int unsigned link_credits[NumInst];
-  longint unsigned done_cycle[NumInst];
-  longint unsigned done_msg_cycle[NumInst];
-  int unsigned job_reads[NumInst];
-  addr_t job_read_addrs[NumInst][$];
+  longint unsigned last_response[NumSlots][NumInst];
+  longint unsigned cpl_aw_cycle[NumSlots][NumInst];
+  longint unsigned cpl_aw_first[NumSlots][NumInst];
+  longint unsigned cpl_quiet_from[NumSlots][NumInst];
+  longint unsigned cpl_room_cycle[NumSlots][NumInst];
+  longint unsigned link_down_cycle[NumSlots][NumInst];
+  longint unsigned cpl_b_cycle[NumSlots][NumInst];
+  int unsigned cpl_writes[NumSlots][NumInst];
+  int unsigned spill_writes[NumSlots][NumInst];
+  int unsigned marks[NumSlots][NumInst];
+  longint unsigned abort_msg_cycle[NumSlots][NumInst];
+  longint unsigned host_abort_cycle[NumSlots][NumInst];
+  int unsigned link_credits[NumSlots][NumInst];
+  longint unsigned done_cycle[NumSlots][NumInst];
+  longint unsigned done_msg_cycle[NumSlots][NumInst];
+  int unsigned job_reads[NumSlots][NumInst];
+  addr_t job_read_addrs[NumSlots][NumInst][$];
 
   // ring traffic of the current job
-  longint unsigned token_out_cycle[NumInst];
-  longint unsigned ref_in_cycle[NumInst];
-  int unsigned own_ref_run[NumInst];
-  bit abort_sent[NumInst][int];
-  int unsigned refs_sent[NumInst];
-  int unsigned refs_arrived[NumInst];
-  bit go_seen[NumInst];
-  int unsigned reads_open[NumInst];
-  bit work_idle[NumInst];
+  longint unsigned token_out_cycle[NumSlots][NumInst];
+  longint unsigned ref_in_cycle[NumSlots][NumInst];
+  int unsigned own_ref_run[NumSlots][NumInst];
+  bit abort_sent[NumSlots][NumInst][int];
+  int unsigned refs_sent[NumSlots][NumInst];
+  int unsigned refs_arrived[NumSlots][NumInst];
+  bit go_seen[NumSlots][NumInst];
+  int unsigned reads_open[NumSlots][NumInst];
+  bit work_idle[NumSlots][NumInst];
 
   // termination and measurements
   bit measuring;
-  bit terminated;
-  longint unsigned term_latency;
-  longint unsigned mark_times[NumInst][$];
-  longint unsigned abort_latency_worst;
-  bit abort_latency_seen;
+  bit terminated[NumSlots];
+  longint unsigned term_latency[NumSlots];
+  longint unsigned mark_times[NumSlots][NumInst][$];
+  longint unsigned abort_latency_worst[NumSlots];
+  bit abort_latency_seen[NumSlots];
 
   // host state read by the monitors
   longint unsigned host_progress;
-  bit block_active;
-  bit satb_closed[NumInst];
+  bit block_active[NumSlots];
+  bit satb_closed[NumSlots][NumInst];
   bit in_reset[NumInst];
-  job_tag_t current_tag;
-  longint unsigned block_start;
-  longint unsigned doorbell_cycle;
+  job_tag_t current_tag[NumSlots];
+  longint unsigned block_start[NumSlots];
+  longint unsigned doorbell_cycle[NumSlots];
   longint unsigned watchdog_cycles = 64'd2_000_000;
+
+  // the two hosts' programs, and the job of each slot as the other host sees it
+  bit powered;
+  bit host_finished[NumSlots];
+  int unsigned blocks_done[NumSlots];
+  int unsigned bitmap_fills[NumSlots];
+  int unsigned resets_done[NumInst];
 
   // host mutator: spill writes awaiting their response, and the first read of
   // each watched 64-byte line since the doorbells
-  int unsigned spill_open[NumInst];
-  bit line_watch[addr_t];
-  longint unsigned line_read[addr_t];
+  int unsigned spill_open[NumSlots][NumInst];
+  bit line_watch[NumSlots][addr_t];
+  longint unsigned line_read[NumSlots][addr_t];
 
   // descriptor read, its last beat and the first other read of the job, for
   // aborts timed against the phases of a job
-  longint unsigned desc_ar_cycle[NumInst];
-  longint unsigned desc_data_cycle[NumInst];
-  longint unsigned run_read_cycle[NumInst];
+  longint unsigned desc_ar_cycle[NumSlots][NumInst];
+  longint unsigned desc_data_cycle[NumSlots][NumInst];
+  longint unsigned run_read_cycle[NumSlots][NumInst];
 
   function automatic addr_t line_of(addr_t addr);
     return {addr[47:6], 6'h00};
   endfunction
 
-  function automatic void clear_events();
+  function automatic void clear_events(int unsigned slot);
     for (int i = 0; i < NumInst; i++) begin
-      cpl_aw_cycle[i]     = 0;
-      cpl_aw_first[i]     = 0;
-      cpl_quiet_from[i]   = 0;
-      link_down_cycle[i]  = 0;
-      token_out_cycle[i]  = 0;
-      ref_in_cycle[i]     = 0;
-      cpl_b_cycle[i]      = 0;
-      marks[i]            = 0;
-      abort_msg_cycle[i]  = 0;
-      host_abort_cycle[i] = 0;
-      refs_sent[i]        = 0;
-      refs_arrived[i]     = 0;
-      go_seen[i]          = 0;
-      done_cycle[i]       = 0;
-      done_msg_cycle[i]   = 0;
+      cpl_aw_cycle[slot][i]     = 0;
+      cpl_aw_first[slot][i]     = 0;
+      cpl_quiet_from[slot][i]   = 0;
+      link_down_cycle[slot][i]  = 0;
+      token_out_cycle[slot][i]  = 0;
+      ref_in_cycle[slot][i]     = 0;
+      cpl_b_cycle[slot][i]      = 0;
+      marks[slot][i]            = 0;
+      abort_msg_cycle[slot][i]  = 0;
+      host_abort_cycle[slot][i] = 0;
+      refs_sent[slot][i]        = 0;
+      refs_arrived[slot][i]     = 0;
+      go_seen[slot][i]          = 0;
+      done_cycle[slot][i]       = 0;
+      done_msg_cycle[slot][i]   = 0;
     end
-    terminated   = 1'b0;
-    term_latency = 0;
+    terminated[slot]   = 1'b0;
+    term_latency[slot] = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -450,6 +498,12 @@ package sbg_tb_pkg;
     mut_op_t                  mut_ops     [NumInst] [$];
     addr_t                    win_base;
     logic        [63:0]       win_bytes;
+    addr_t                    slot_base;
+    addr_t                    slot_limit;
+    logic        [NumInst-1:0] ring_mask;
+    string                    wait_kind;
+    longint unsigned          wait_value;
+    bit                       hold_record;
     int unsigned              line_number;
   endclass
 
@@ -457,6 +511,9 @@ package sbg_tb_pkg;
     case_block        blocks    [$];
     addr_t            win_base;
     logic      [63:0] win_bytes;
+    addr_t            slot_base;
+    addr_t            slot_limit;
+    bit               has_window;
 
     function automatic inject_e inject_kind_of(string word);
       case (word)
@@ -467,7 +524,7 @@ package sbg_tb_pkg;
       endcase
     endfunction
 
-    function automatic bit load(string folder);
+    function automatic bit load(string folder, int unsigned slot);
       int               fd;
       int               number = 0;
       string            line;
@@ -480,6 +537,8 @@ package sbg_tb_pkg;
       addr_t            held_addr  [$];
       inject_e          kind;
       mut_op_t          op;
+      slot_base  = WindowBase[slot];
+      slot_limit = WindowLimit[slot];
       fd = $fopen({folder, "/case.txt"}, "r");
       if (fd == 0) return 1'b0;
       while ($fgets(
@@ -495,11 +554,20 @@ package sbg_tb_pkg;
             win_base  = addr_t'(v[0]);
             win_bytes = v[1];
           end
+          "window": begin
+            void'($sscanf(line, "%s %h %h", word, v[0], v[1]));
+            slot_base  = addr_t'(v[0]);
+            slot_limit = addr_t'(v[1]);
+          end
           "job": begin
             block             = new;
             block.line_number = number;
             block.win_base    = win_base;
             block.win_bytes   = win_bytes;
+            block.slot_base   = slot_base;
+            block.slot_limit  = slot_limit;
+            block.ring_mask   = '1;
+            block.wait_kind   = "";
             block.inject_kind = held_kind;
             block.inject_addr = held_addr;
             held_kind.delete();
@@ -610,6 +678,24 @@ package sbg_tb_pkg;
               fail($sformatf("case.txt line %0d: bad fault", number));
             else block.faults[inst].push_back(v[0]);
           end
+          "ring": begin
+            if ($sscanf(line, "%s %h", word, v[0]) != 2 || block == null)
+              fail($sformatf("case.txt line %0d: bad ring", number));
+            else block.ring_mask = v[0][NumInst-1:0];
+          end
+          "wait_other": begin
+            text = "";
+            if ($sscanf(line, "%s %s %h", word, text, v[0]) != 3 || block == null)
+              fail($sformatf("case.txt line %0d: bad wait_other", number));
+            else begin
+              block.wait_kind  = text;
+              block.wait_value = v[0];
+            end
+          end
+          "hold_record": begin
+            if (block == null) fail($sformatf("case.txt line %0d: hold_record outside a job", number));
+            else block.hold_record = 1'b1;
+          end
           "check": begin
             text = "";
             if ($sscanf(line, "%s %s", word, text) != 2 || block == null)
@@ -635,9 +721,9 @@ package sbg_tb_pkg;
   // --------------------------------------------------------------------------
 
   // bits of a word left out of the comparison, keyed by word address
-  logic [63:0] compare_skip[addr_t];
+  logic [63:0] compare_skip[NumSlots][addr_t];
 
-  function automatic int unsigned mem_compare(string path);
+  function automatic int unsigned mem_compare(int unsigned slot, string path);
     int                 fd;
     string              line;
     logic        [63:0] addr;
@@ -655,9 +741,9 @@ package sbg_tb_pkg;
       line = strip_comment(line);
       if ($sscanf(line, "%h %h", addr, word) != 2) continue;
       seen = mem_read_word(addr_t'(addr));
-      if (compare_skip.exists(addr_t'(addr))) begin
-        seen = seen & ~compare_skip[addr_t'(addr)];
-        word = word & ~compare_skip[addr_t'(addr)];
+      if (compare_skip[slot].exists(addr_t'(addr))) begin
+        seen = seen & ~compare_skip[slot][addr_t'(addr)];
+        word = word & ~compare_skip[slot][addr_t'(addr)];
       end
       if (seen !== word) begin
         mismatches++;

@@ -29,30 +29,60 @@ module tb_top;
   // Host
   // --------------------------------------------------------------------------
 
-  logic [NumInst-1:0] rst_n;
-  logic [NumInst-1:0] irq;
-  logic [NumInst-1:0] obs_mark;
-  logic [NumInst-1:0] obs_work_idle;
-  logic [NumInst-1:0] obs_term;
+  // per-slot outputs of each instance, and the same by slot for the hosts
+  logic [NumInst-1:0]               rst_n;
+  logic [NumInst-1:0][NumSlots-1:0] irq;
+  logic [NumInst-1:0][NumSlots-1:0] obs_mark;
+  logic [NumInst-1:0][NumSlots-1:0] obs_work_idle;
+  logic [NumInst-1:0][NumSlots-1:0] obs_term;
+  logic [NumSlots-1:0][NumInst-1:0] slot_irq;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_irq
+    for (genvar i = 0; i < NumInst; i++) begin : g_inst_irq
+      assign slot_irq[s][i] = irq[i][s];
+    end
+  end
 
   sbg_axil_master u_lite[NumInst] (.clk_i(clk));
 
-  sbg_host u_host (
+  // Both hosts share each register port, and only host 0 drives the resets.
+  sbg_host #(
+      .Cfg (Cfg),
+      .Slot(0)
+  ) u_host (
       .clk_i (clk),
       .rst_no(rst_n),
-      .irq_i (irq),
+      .irq_i (slot_irq[0]),
       .lite  (u_lite)
   );
+
+  sbg_host #(
+      .Cfg (Cfg),
+      .Slot(1)
+  ) u_host_1 (
+      .clk_i (clk),
+      .rst_no(),
+      .irq_i (slot_irq[1]),
+      .lite  (u_lite)
+  );
+
+  initial begin
+    wait (host_finished[0] && host_finished[1]);
+    if (blocks_done[0] + blocks_done[1] == 0) fail("no job block ran in either slot");
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
 
   // --------------------------------------------------------------------------
   // Ring links, link i from instance i to the next
   // --------------------------------------------------------------------------
 
-  logic      ring_valid  [NumInst];
-  ring_msg_t ring_msg    [NumInst];
-  logic      ring_up     [NumInst];
-  logic      ring_credit [NumInst];
-  logic      ring_link_up[NumInst];
+  logic                ring_valid  [NumInst];
+  ring_msg_t           ring_msg    [NumInst];
+  logic                ring_up     [NumInst];
+  logic [NumSlots-1:0] ring_credit [NumInst];
+  logic                ring_link_up[NumInst];
 
   // --------------------------------------------------------------------------
   // Instances
@@ -292,27 +322,44 @@ module tb_top;
 `endif
 
     // ------------------------------------------------------------------------
-    // Spill writes in flight and watched heap lines, for the host mutator
+    // Spill writes in flight and watched heap lines, for the host mutators
     // ------------------------------------------------------------------------
 
-    bit spill_queue[$];
+    bit          spill_queue[NumSlots][$];
+    int unsigned write_slots[$];
 
-    // B responses come back in order, because every write carries ID 0.
+    always @(negedge rst_n[i]) write_slots.delete();
+
+    // B responses come back in order, because every write carries ID 0. The
+    // port carries no slot, so each write goes to the slot whose memory it hits.
     always @(posedge clk or negedge rst_n[i]) begin : p_mutator_view
       int unsigned open_count;
       addr_t       line;
+      int unsigned slot;
       if (!rst_n[i]) begin
-        spill_queue.delete();
-        spill_open[i] = 0;
+        for (int s = 0; s < NumSlots; s++) begin
+          spill_queue[s].delete();
+          spill_open[s][i] = 0;
+        end
       end else begin
-        if (bvalid && bready && spill_queue.size() != 0) void'(spill_queue.pop_front());
-        if (awvalid && awready) spill_queue.push_back(in_range(i, RngSpill, awaddr));
-        open_count = 0;
-        foreach (spill_queue[k]) open_count += spill_queue[k];
-        spill_open[i] = open_count;
+        if (bvalid && bready && write_slots.size() != 0) begin
+          slot = write_slots.pop_front();
+          if (spill_queue[slot].size() != 0) void'(spill_queue[slot].pop_front());
+        end
+        if (awvalid && awready) begin
+          slot = slot_of(awaddr);
+          write_slots.push_back(slot);
+          spill_queue[slot].push_back(in_range(slot, i, RngSpill, awaddr));
+        end
+        for (int s = 0; s < NumSlots; s++) begin
+          open_count = 0;
+          foreach (spill_queue[s][k]) open_count += spill_queue[s][k];
+          spill_open[s][i] = open_count;
+        end
         line = line_of(araddr);
-        if (arvalid && arready && line_watch.exists(line) && !line_read.exists(line))
-          line_read[line] = cycle;
+        slot = slot_of(araddr);
+        if (arvalid && arready && line_watch[slot].exists(line) && !line_read[slot].exists(line))
+          line_read[slot][line] = cycle;
       end
     end
 
@@ -320,22 +367,26 @@ module tb_top;
     // Descriptor fetch and first read of the job, seen at the memory port
     // ------------------------------------------------------------------------
 
-    logic [AxiIdWidth-1:0] desc_id;
+    logic [AxiIdWidth-1:0] desc_id[NumSlots];
 
-    // Only the descriptor read is open during a fetch, so its ID names its beats.
+    // Only the descriptor read of a slot is open during its fetch, so its ID
+    // names its beats.
     always @(posedge clk) begin : p_phase_view
+      int unsigned slot;
       if (rst_n[i]) begin
         if (arvalid && arready) begin
-          if (!in_range(i, RngJobRing, araddr)) begin
-            if (run_read_cycle[i] == 0) run_read_cycle[i] = cycle;
-          end else if (desc_ar_cycle[i] == 0) begin
-            desc_ar_cycle[i] = cycle;
-            desc_id = arid;
+          slot = slot_of(araddr);
+          if (!in_range(slot, i, RngJobRing, araddr)) begin
+            if (run_read_cycle[slot][i] == 0) run_read_cycle[slot][i] = cycle;
+          end else if (desc_ar_cycle[slot][i] == 0) begin
+            desc_ar_cycle[slot][i] = cycle;
+            desc_id[slot] = arid;
           end
         end
-        if (rvalid && rready && rlast && rid == desc_id && desc_ar_cycle[i] != 0 &&
-            desc_data_cycle[i] == 0)
-          desc_data_cycle[i] = cycle;
+        for (int s = 0; s < NumSlots; s++)
+        if (rvalid && rready && rlast && rid == desc_id[s] && desc_ar_cycle[s][i] != 0 &&
+            desc_data_cycle[s][i] == 0)
+          desc_data_cycle[s][i] = cycle;
       end
     end
 
@@ -349,16 +400,17 @@ module tb_top;
       if (!rst_n[i]) begin
         if (reset_cycles < 8) reset_cycles <= reset_cycles + 1;
         if (reset_cycles >= 3 &&
-            (ring_valid[i] || ring_up[i] || ring_credit[Prev] || ring_link_up[Prev]))
+            (ring_valid[i] || ring_up[i] || ring_credit[Prev] != '0 || ring_link_up[Prev]))
           fail($sformatf("instance %0d: ring output high in reset", i));
-        if (reset_cycles >= 1 && irq[i]) fail($sformatf("instance %0d: irq high in reset", i));
+        if (reset_cycles >= 1 && irq[i] != '0)
+          fail($sformatf("instance %0d: irq high in reset", i));
       end else begin
         reset_cycles <= 0;
       end
     end
 
     // ------------------------------------------------------------------------
-    // Link from this instance to the next: credits and messages
+    // Link from this instance to the next: credits and messages per channel
     // ------------------------------------------------------------------------
 
     int unsigned      down_cycles = 0;
@@ -366,8 +418,9 @@ module tb_top;
     bit               in_up_q = 1'b0;
     bit               out_link_up_q = 1'b0;
 
-    // REFs that entered this instance for another, per source, in arrival order
-    ring_msg_fields_t passing[NumInst][$];
+    // REFs that entered this instance for another, per channel and source, in
+    // arrival order
+    ring_msg_fields_t passing[NumSlots][NumInst][$];
 
     // Link outputs are defined only from the third cycle of the first reset,
     // which matters from a two-state random start.
@@ -375,56 +428,62 @@ module tb_top;
 
     always @(posedge clk) if (reset_cycles >= 3) link_checked <= 1'b1;
 
-    // Either link of the instance falling while a job block runs
+    // Either link of the instance falling while a job block runs, for both
+    // slots, because the link levels are shared
     always @(posedge clk) begin : p_link_down
-      if (rst_n[i] && block_active && link_down_cycle[i] == 0 &&
-          ((in_up_q && !ring_up[Prev]) || (out_link_up_q && !ring_link_up[i])))
-        link_down_cycle[i] = cycle;
+      if (rst_n[i] && ((in_up_q && !ring_up[Prev]) || (out_link_up_q && !ring_link_up[i]))) begin
+        for (int s = 0; s < NumSlots; s++)
+        if (block_active[s] && link_down_cycle[s][i] == 0) link_down_cycle[s][i] = cycle;
+      end
       in_up_q       <= ring_up[Prev];
       out_link_up_q <= ring_link_up[i];
     end
 
-    // Pass-through REFs of one source leave in the order in which they came in.
-    // A REF may be dropped on the way, by an abort or a stale tag, but never
-    // overtaken or made up.
+    // Pass-through REFs of one source and channel leave in the order in which
+    // they came in. A REF may be dropped on the way, by an abort or a stale
+    // tag, but never overtaken or made up.
     always @(posedge clk) begin : p_link_order
       ring_msg_fields_t msg;
       int               found;
       if (!rst_n[i]) begin
-        for (int s = 0; s < NumInst; s++) passing[s].delete();
+        for (int c = 0; c < NumSlots; c++) for (int s = 0; s < NumInst; s++) passing[c][s].delete();
       end else begin
         if (ring_valid[Prev] && !$isunknown(ring_msg[Prev])) begin
           msg = ring_msg_fields_t'(ring_msg[Prev]);
-          if (msg.mtype == MsgRef && msg.dst != inst_t'(i)) passing[msg.src].push_back(msg);
-          if (msg.mtype == MsgRef && msg.dst == inst_t'(i) && msg.tag == current_tag)
-            ref_in_cycle[i] = cycle;
+          if (msg.mtype == MsgRef && msg.dst != inst_t'(i))
+            passing[msg.slot][msg.src].push_back(msg);
+          if (msg.mtype == MsgRef && msg.dst == inst_t'(i) && msg.tag == current_tag[msg.slot])
+            ref_in_cycle[msg.slot][i] = cycle;
         end
         if (ring_valid[i] && ring_link_up[i] && !$isunknown(ring_msg[i])) begin
           msg = ring_msg_fields_t'(ring_msg[i]);
           if (msg.mtype == MsgRef && msg.src != inst_t'(i)) begin
             found = -1;
-            for (int k = 0; k < passing[msg.src].size() && found < 0; k++)
-              if (passing[msg.src][k] == msg) found = k;
+            for (int k = 0; k < passing[msg.slot][msg.src].size() && found < 0; k++)
+              if (passing[msg.slot][msg.src][k] == msg) found = k;
             if (found < 0)
               fail($sformatf(
-                   "link %0d: REF from %0d to %0d granule %09h never came in, or was overtaken",
+                   "link %0d channel %0d: REF from %0d to %0d granule %09h never came in, or was overtaken",
                    i,
+                   msg.slot,
                    msg.src,
                    msg.dst,
                    msg.body[35:0]
                    ));
-            else for (int k = 0; k <= found; k++) void'(passing[msg.src].pop_front());
+            else for (int k = 0; k <= found; k++) void'(passing[msg.slot][msg.src].pop_front());
           end
         end
       end
     end
 
-    // A sender may take two cycles to see link-up fall, and the message is then dropped.
+    // Credits are counted per channel. A sender may take two cycles to see
+    // link-up fall, and the message is then dropped.
     always @(posedge clk) begin : p_link
       ring_msg_fields_t msg;
-      if (!rst_n[i]) abort_sent[i].delete();
+      int unsigned      ch;
+      if (!rst_n[i]) for (int s = 0; s < NumSlots; s++) abort_sent[s][i].delete();
       if (!ring_link_up[i]) begin
-        link_credits[i] = 0;
+        for (int s = 0; s < NumSlots; s++) link_credits[s][i] = 0;
         if (down_cycles < 4) down_cycles <= down_cycles + 1;
         if (ring_valid[i] && down_cycles >= 2)
           fail($sformatf("link %0d: message sent while the link is down", i));
@@ -432,38 +491,43 @@ module tb_top;
         down_cycles <= 0;
         // A pulse of this cycle is counted before the message, so a sender
         // that adds it in the same cycle is not flagged.
-        if (ring_credit[i]) link_credits[i]++;
-        if (ring_valid[i] && link_checked) begin
-          if (link_credits[i] == 0) begin
-            fail($sformatf("link %0d: message sent without a credit", i));
+        for (int s = 0; s < NumSlots; s++) if (ring_credit[i][s]) link_credits[s][i]++;
+        if (ring_valid[i] && link_checked && !$isunknown(ring_msg[i])) begin
+          msg = ring_msg_fields_t'(ring_msg[i]);
+          ch  = int'(msg.slot);
+          if (link_credits[ch][i] == 0) begin
+            fail($sformatf("link %0d channel %0d: message sent without a credit", i, ch));
           end else begin
-            msg = ring_msg_fields_t'(ring_msg[i]);
             need = msg.mtype == MsgAbort ? 1 : msg.mtype == MsgRef && msg.src != inst_t'(i) ? 2 : 3;
-            if (link_credits[i] < need)
+            if (link_credits[ch][i] < need)
               fail($sformatf(
-                   "link %0d: %s from %0d sent with %0d credits, needs %0d",
+                   "link %0d channel %0d: %s from %0d sent with %0d credits, needs %0d",
                    i,
+                   ch,
                    msg.mtype.name(),
                    msg.src,
-                   link_credits[i],
+                   link_credits[ch][i],
                    need
                    ));
-            link_credits[i]--;
+            link_credits[ch][i]--;
           end
         end
-        if (link_credits[i] > Cfg.RingDepth)
-          fail($sformatf("link %0d: %0d credits returned", i, link_credits[i]));
+        for (int s = 0; s < NumSlots; s++)
+        if (link_credits[s][i] > Cfg.RingDepth)
+          fail($sformatf("link %0d channel %0d: %0d credits returned", i, s, link_credits[s][i]));
       end
 
       if (ring_valid[i] && link_checked) begin
         if ($isunknown(ring_msg[i])) fail($sformatf("link %0d: unknown bits in a message", i));
         msg = ring_msg_fields_t'(ring_msg[i]);
-        own_ref_run[i] = msg.mtype == MsgRef && msg.src == inst_t'(i) ? own_ref_run[i] + 1 : 0;
+        ch  = int'(msg.slot);
+        own_ref_run[ch][i] = msg.mtype == MsgRef && msg.src == inst_t'(i) ? own_ref_run[ch][i] + 1 : 0;
         if (trace_ring)
           note($sformatf(
-               "link %0d: %s src %0d dst %0d flag %0d tag %02h body %014h",
+               "link %0d: %s slot %0d src %0d dst %0d flag %0d tag %02h body %014h",
                i,
                msg.mtype.name(),
+               msg.slot,
                msg.src,
                msg.dst,
                msg.flag,
@@ -474,84 +538,98 @@ module tb_top;
           MsgRef: begin
             if (msg.dst == inst_t'(i) || msg.src == inst_t'(Next))
               fail($sformatf("link %0d: REF from %0d to %0d passed its end", i, msg.src, msg.dst));
-            if (msg.tag == current_tag) begin
+            if (msg.tag == current_tag[ch]) begin
               if (msg.src == inst_t'(i)) begin
-                refs_sent[msg.dst]++;
-                if (!go_seen[i])
-                  fail($sformatf("instance %0d: REF sent before the second START pass", i));
+                refs_sent[ch][msg.dst]++;
+                if (!go_seen[ch][i])
+                  fail($sformatf("slot %0d instance %0d: REF sent before the second START pass",
+                                 ch, i));
               end
-              if (msg.dst == inst_t'(Next)) refs_arrived[msg.dst]++;
+              if (msg.dst == inst_t'(Next)) refs_arrived[ch][msg.dst]++;
             end
           end
           MsgStart: begin
             // Instance 0 may send its own REFs once the first pass is back.
-            if (!msg.flag && msg.tag == current_tag && Next == 0) go_seen[0] = 1'b1;
-            if (msg.flag && msg.tag == current_tag) begin
-              if (i == 0) go_seen[0] = 1'b1;
-              go_seen[Next] = 1'b1;
+            if (!msg.flag && msg.tag == current_tag[ch] && Next == 0) go_seen[ch][0] = 1'b1;
+            if (msg.flag && msg.tag == current_tag[ch]) begin
+              if (i == 0) go_seen[ch][0] = 1'b1;
+              go_seen[ch][Next] = 1'b1;
             end
           end
           MsgAbort: begin
-            if (msg.tag == current_tag && abort_msg_cycle[Next] == 0) abort_msg_cycle[Next] = cycle;
-            if (abort_sent[i].exists(int'(msg.tag)))
-              fail($sformatf("instance %0d: second ABORT for tag %02h", i, msg.tag));
-            abort_sent[i][int'(msg.tag)] = 1'b1;
+            if (msg.tag == current_tag[ch] && abort_msg_cycle[ch][Next] == 0)
+              abort_msg_cycle[ch][Next] = cycle;
+            if (abort_sent[ch][i].exists(int'(msg.tag)))
+              fail($sformatf("slot %0d instance %0d: second ABORT for tag %02h", ch, i, msg.tag));
+            abort_sent[ch][i][int'(msg.tag)] = 1'b1;
           end
           MsgDone: begin
-            if (msg.tag == current_tag && done_msg_cycle[Next] == 0) done_msg_cycle[Next] = cycle;
+            if (msg.tag == current_tag[ch] && done_msg_cycle[ch][Next] == 0)
+              done_msg_cycle[ch][Next] = cycle;
           end
-          MsgToken: if (msg.tag == current_tag) token_out_cycle[i] = cycle;
+          MsgToken: if (msg.tag == current_tag[ch]) token_out_cycle[ch][i] = cycle;
           default:  fail($sformatf("link %0d: message type %0d", i, msg.mtype));
         endcase
       end
     end
   end
 
-  sbg_cover_ring u_cover_ring (
-      .clk_i         (clk),
-      .rst_ni        (rst_n[0]),
-      .start_valid_i (ring_valid[0]),
-      .start_msg_i   (ring_msg[0]),
-      .return_valid_i(ring_valid[NumInst-1]),
-      .return_msg_i  (ring_msg[NumInst-1]),
-      .term_i        (obs_term[0])
-  );
+  for (genvar s = 0; s < NumSlots; s++) begin : g_cover_ring
+    sbg_cover_ring #(
+        .Slot(s)
+    ) u_cover_ring (
+        .clk_i         (clk),
+        .rst_ni        (rst_n[0]),
+        .start_valid_i (ring_valid[0]),
+        .start_msg_i   (ring_msg[0]),
+        .return_valid_i(ring_valid[NumInst-1]),
+        .return_msg_i  (ring_msg[NumInst-1]),
+        .term_i        (obs_term[0][s])
+    );
+  end
 
   // --------------------------------------------------------------------------
-  // Marks, termination and its latency
+  // Marks, termination and its latency, per slot
   // --------------------------------------------------------------------------
 
-  logic [NumInst-1:0] idle_q = '0;
-  longint unsigned    last_idle_rise;
+  logic [NumSlots-1:0][NumInst-1:0] idle_q = '0;
+  longint unsigned                  last_idle_rise[NumSlots];
 
   always @(posedge clk) begin
-    for (int i = 0; i < NumInst; i++) begin
-      if (obs_mark[i]) begin
-        marks[i]++;
-        if (measuring) mark_times[i].push_back(cycle);
-      end
-      if (obs_work_idle[i] && !idle_q[i]) last_idle_rise = cycle;
-      if (obs_term[i] && block_active && done_cycle[i] == 0) done_cycle[i] = cycle;
-      work_idle[i] = obs_work_idle[i];
-    end
-    idle_q <= obs_work_idle;
-
-    if (terminated && obs_mark != '0) fail("granule marked after termination");
-
-    if (obs_term[0] && block_active && !terminated) begin
-      terminated   = 1'b1;
-      term_latency = cycle - last_idle_rise;
-      if (obs_work_idle != '1) fail($sformatf("termination with work, idle %b", obs_work_idle));
+    for (int s = 0; s < NumSlots; s++) begin
       for (int i = 0; i < NumInst; i++) begin
-        if (refs_sent[i] != refs_arrived[i])
-          fail($sformatf(
-               "termination with %0d REFs to instance %0d on the ring",
-               refs_sent[i] - refs_arrived[i],
-               i
-               ));
-        if (!satb_closed[i]) fail($sformatf("termination before SATB ring %0d was closed", i));
-        if (reads_open[i] != 0)
-          fail($sformatf("termination with %0d reads open on instance %0d", reads_open[i], i));
+        if (obs_mark[i][s]) begin
+          marks[s][i]++;
+          if (measuring) mark_times[s][i].push_back(cycle);
+        end
+        if (obs_work_idle[i][s] && !idle_q[s][i]) last_idle_rise[s] = cycle;
+        if (obs_term[i][s] && block_active[s] && done_cycle[s][i] == 0) done_cycle[s][i] = cycle;
+        work_idle[s][i] = obs_work_idle[i][s];
+        idle_q[s][i] <= obs_work_idle[i][s];
+      end
+
+      if (terminated[s] && (obs_mark[0][s] || obs_mark[1][s] || obs_mark[2][s] || obs_mark[3][s]))
+        fail($sformatf("slot %0d: granule marked after termination", s));
+
+      if (obs_term[0][s] && block_active[s] && !terminated[s]) begin
+        terminated[s]   = 1'b1;
+        term_latency[s] = cycle - last_idle_rise[s];
+        for (int i = 0; i < NumInst; i++) begin
+          if (!obs_work_idle[i][s])
+            fail($sformatf("slot %0d: termination with work on instance %0d", s, i));
+          if (refs_sent[s][i] != refs_arrived[s][i])
+            fail($sformatf(
+                 "slot %0d: termination with %0d REFs to instance %0d on the ring",
+                 s,
+                 refs_sent[s][i] - refs_arrived[s][i],
+                 i
+                 ));
+          if (!satb_closed[s][i])
+            fail($sformatf("slot %0d: termination before SATB ring %0d was closed", s, i));
+          if (reads_open[s][i] != 0)
+            fail($sformatf("slot %0d: termination with %0d reads open on instance %0d", s,
+                           reads_open[s][i], i));
+        end
       end
     end
   end
