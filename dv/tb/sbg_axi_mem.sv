@@ -370,7 +370,10 @@ module sbg_axi_mem
           job_reads[slot][Instance]++;
           job_read_addrs[slot][Instance].push_back(s_axi_araddr_i);
         end
-        if (in_range(slot, Instance, RngBitmap, s_axi_araddr_i)) bitmap_fills[slot]++;
+        if (in_range(slot, Instance, RngBitmap, s_axi_araddr_i)) bitmap_fills[slot][Instance]++;
+        if (recorded[slot][Instance])
+          fail($sformatf("%s: read %012h of slot %0d after its completion record", where(),
+                         s_axi_araddr_i, slot));
         if (trace_memory)
           note($sformatf(
                "instance %0d: AR  %012h len %0d id %0d",
@@ -485,8 +488,14 @@ module sbg_axi_mem
         check_access("write", s_axi_awaddr_i, BeatBytes * (int'(s_axi_awlen_i) + 1));
         if (in_range(slot, Instance, RngSpill, s_axi_awaddr_i)) spill_writes[slot][Instance]++;
         // only the record's own slot must be drained, the other job runs on
+        // A write-back of the slot's lines that arrives after its record
+        // would land in the bitmap of the host's next job.
+        if (recorded[slot][Instance] && !in_range(slot, Instance, RngCplRing, s_axi_awaddr_i))
+          fail($sformatf("%s: write %012h of slot %0d after its completion record", where(),
+                         s_axi_awaddr_i, slot));
         if (in_range(slot, Instance, RngCplRing, s_axi_awaddr_i)) begin
           cpl_aw_cycle[slot][Instance] = cycle;
+          recorded[slot][Instance]     = 1'b1;
           if (writes_of(slot) != 0 || reads_of(slot) != 0)
             fail($sformatf(
                  "%s: completion record of slot %0d written with %0d reads and %0d writes open",

@@ -54,6 +54,7 @@ module sbg_host
   bit                                   completed    [NumInst];
   cpl_record_t                          records      [NumInst];
   int unsigned                          spill_base   [NumInst];
+  int unsigned                          fill_base    [NumInst];
 
   // SATB ring of each instance, shared by the case's buffers and the mutator
   semaphore                             satb_lock    [NumInst];
@@ -319,6 +320,10 @@ module sbg_host
       wait_cycles(4);
       powered = 1'b1;
     end else begin
+      for (int i = 0; i < NumInst; i++) begin
+        seq[i]      = 32'h0;
+        cpl_cons[i] = 32'h0;
+      end
       wait (powered);
       @(posedge clk_i);
     end
@@ -921,7 +926,7 @@ module sbg_host
       feed_all(block);
       collect_all();
       if (block.hold_record) begin
-        wait (host_finished[Other] || !block_active[Other]);
+        wait (host_finished[Other]);
         hold_ring(1'b0);
       end
     join
@@ -950,6 +955,14 @@ module sbg_host
     return total;
   endfunction
 
+  // bitmap line fills of the other slot's busiest instance
+  function automatic int unsigned other_fills();
+    int unsigned most = 0;
+    for (int i = 0; i < NumInst; i++)
+    if (bitmap_fills[Other][i] - fill_base[i] > most) most = bitmap_fills[Other][i] - fill_base[i];
+    return most;
+  endfunction
+
   // A block may wait for the other slot's job to reach a point first. The
   // stack and cache point needs a spill of the other slot, which only a stack
   // past its watermark makes, and more bitmap fills than the cache has lines.
@@ -966,10 +979,20 @@ module sbg_host
         while (!block_active[Other] && !host_finished[Other]) @(posedge clk_i);
         wait_cycles(int'(block.wait_value));
       end
+      "done": while (!terminated[Other] && !host_finished[Other]) @(posedge clk_i);
+      "go": begin
+        while (!host_finished[Other] && !(go_seen[Other][0] && go_seen[Other][1] &&
+                                          go_seen[Other][2] && go_seen[Other][3]))
+          @(posedge clk_i);
+        wait_cycles(int'(block.wait_value));
+      end
       "full": begin
-        for (int i = 0; i < NumInst; i++) spill_base[i] = spill_writes[Other][i];
+        for (int i = 0; i < NumInst; i++) begin
+          spill_base[i] = spill_writes[Other][i];
+          fill_base[i]  = bitmap_fills[Other][i];
+        end
         while (!host_finished[Other] &&
-               !(other_spills() != 0 && bitmap_fills[Other] >= block.wait_value))
+               !(other_spills() != 0 && other_fills() >= block.wait_value))
           @(posedge clk_i);
       end
       default: fail($sformatf("slot %0d: wait_other %s", Slot, block.wait_kind));
@@ -1208,6 +1231,92 @@ module sbg_host
     reg_expect((target + 3) % NumInst, RegStatus, StatusEgressUp, 32'h0, "STATUS egress link");
     reg_expect((target + 1) % NumInst, RegStatus, StatusIngressUp, 32'h0, "STATUS ingress link");
     finish_reset(block, target, reset_at);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // The other host's reset of one instance, seen from this slot
+  // --------------------------------------------------------------------------
+
+  // Host 0 resets an instance while both slots run a job. Every instance but
+  // the reset one completes this slot's job with an abort status, the reset
+  // one loses it without a record, and once it is back with its window and
+  // rings set again the next job runs clean.
+  task automatic test_reset_follow(case_block block);
+    int              target = -1;
+    int unsigned     resets_before[NumInst];
+    longint unsigned reset_at = 0;
+    outcome          want;
+    for (int i = 0; i < NumInst; i++) resets_before[i] = resets_done[i];
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        while (target < 0) begin
+          @(posedge clk_i);
+          for (int i = 0; i < NumInst; i++) if (target < 0 && in_reset[i]) target = i;
+        end
+        reset_at = cycle;
+        note($sformatf("slot %0d: instance %0d reset during the job", Slot, target));
+      end
+    join_none
+    wait (target >= 0);
+    collect_all(~(NumInst'(1) << target));
+    disable fork;
+    for (int i = 0; i < NumInst; i++) begin
+      if (i == target) continue;
+      want = reset_outcome(block, target, i, reset_at);
+      check_record(i, current_tag[Slot], want);
+    end
+    finish_block();
+
+    // the reset instance back with this slot's window and rings
+    while (resets_done[target] == resets_before[target] || in_reset[target]) @(posedge clk_i);
+    wait_cycles(8);
+    seq[target]      = seq[(target+1)%NumInst];
+    cpl_cons[target] = 32'h0;
+    ring_ranges(Slot, target);
+    configure(target, 1'b0);
+    restore_cons[target] = 1'b1;
+    wait_cycles(64);
+    check_links(1'b1);
+    mem_restore(Slot);
+  endtask
+
+  // CTRL abort of this slot's job shortly after the other slot's go, so the
+  // other slot's misses have just taken ways that held this slot's dirty lines
+  task automatic test_abort_other_go(case_block block);
+    longint unsigned accepted;
+    outcome          want;
+    int unsigned     delay = $urandom_range(400, 20);
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        while (!(go_seen[Other][0] && go_seen[Other][1] && go_seen[Other][2] &&
+                 go_seen[Other][3]) && irq_i == '0)
+          @(posedge clk_i);
+        wait_cycles(delay);
+        if (irq_i != '0) fail($sformatf("slot %0d: the job ended before the abort", Slot));
+        else begin
+          note($sformatf("slot %0d: abort %0d cycles after the other slot's go", Slot, delay));
+          fork
+            abort_now(0, accepted);
+            abort_now(1, accepted);
+            abort_now(2, accepted);
+            abort_now(3, accepted);
+          join
+        end
+      end
+      collect_all();
+    join
+    for (int i = 0; i < NumInst; i++) begin
+      want = new(StatusHostAbort);
+      want.statuses.push_back(StatusRemoteAbort);
+      check_record(i, current_tag[Slot], want);
+    end
+    finish_block();
   endtask
 
   // --------------------------------------------------------------------------
@@ -2233,6 +2342,15 @@ module sbg_host
       "abort_fetch", "abort_fetch_data", "abort_check", "abort_flush", "abort_record": begin
         test_abort_phase(test.substr(6, test.len() - 1));
         first = cases.blocks.size();
+      end
+      "reset_follow": begin
+        if (cases.blocks.size() < 2) $fatal(1, "reset_follow needs two job blocks");
+        test_reset_follow(cases.blocks[0]);
+        first = 1;
+      end
+      "abort_other_go": begin
+        test_abort_other_go(cases.blocks[0]);
+        first = 1;
       end
       "reset_indices": begin
         if (cases.blocks.size() < 2) $fatal(1, "reset_indices needs two job blocks");

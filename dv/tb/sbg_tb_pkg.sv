@@ -340,6 +340,7 @@ package sbg_tb_pkg;
 
   longint unsigned last_response[NumSlots][NumInst];
   longint unsigned cpl_aw_cycle[NumSlots][NumInst];
+  bit recorded[NumSlots][NumInst];
   longint unsigned cpl_aw_first[NumSlots][NumInst];
   longint unsigned cpl_quiet_from[NumSlots][NumInst];
   longint unsigned cpl_room_cycle[NumSlots][NumInst];
@@ -389,7 +390,7 @@ package sbg_tb_pkg;
   bit powered;
   bit host_finished[NumSlots];
   int unsigned blocks_done[NumSlots];
-  int unsigned bitmap_fills[NumSlots];
+  int unsigned bitmap_fills[NumSlots][NumInst];
   int unsigned resets_done[NumInst];
 
   // host mutator: spill writes awaiting their response, and the first read of
@@ -411,6 +412,7 @@ package sbg_tb_pkg;
   function automatic void clear_events(int unsigned slot);
     for (int i = 0; i < NumInst; i++) begin
       cpl_aw_cycle[slot][i]     = 0;
+      recorded[slot][i]         = 1'b0;
       cpl_aw_first[slot][i]     = 0;
       cpl_quiet_from[slot][i]   = 0;
       link_down_cycle[slot][i]  = 0;
