@@ -763,3 +763,143 @@ def test_shifted_buffers_are_misaligned(tmp_path):
 def test_window_edge_off_sixteen_bytes_refused(tmp_path):
     with pytest.raises(sm.ModelError):
         satb_case(tmp_path, {"satb_window": {"end": [3, 0, "end", 8]}})
+
+
+# ----------------------------------------------------------------------------
+# Two slots: memory windows and the second host's layout
+# ----------------------------------------------------------------------------
+
+WINDOW = (0x0010_0000_0000, 0xF000_0100_0000)
+
+
+def window_job(heap, window, rings=None, patch=None):
+    """The job of run() checked against a slot window, rings at the case layout."""
+    descs = [descriptor(heap, inst, 0) for inst in range(4)]
+    for inst, word, value in patch or []:
+        descs[inst][word] = value
+    job = sm.Job(descs=descs, desc_addrs=[JOBRING + i * 0x1_0000 for i in range(4)],
+                 satb_window=(SATB, 0x10000), window=window,
+                 rings=rings or [sg.rings(0, i) for i in range(4)])
+    return sm.run_job(heap.mem, job)
+
+
+def test_window_around_everything_passes():
+    heap = new_heap()
+    result = window_job(heap, WINDOW)
+    assert [c.status for c in result.completions] == [0, 0, 0, 0]
+
+
+def test_range_outside_window_rejects_that_instance():
+    heap = new_heap()
+    # instance 1's spill area in the other host's memory
+    patch = [(1, 6, 0xF130_0000_0000 | (1 << 48))]
+    result = window_job(heap, WINDOW, patch=patch)
+    assert [c.status for c in result.completions] == [9, 0x0B, 9, 9]
+    assert result.completions[1].faults == {JOBRING + 0x1_0000}
+    assert result.completions[1].exact
+
+
+def test_ranges_and_rings_on_the_window_edges():
+    heap = new_heap()
+    # the heap starts on the base and instance 3's SATB ring ends on the limit
+    edges = (heap.pa, 0xF000_0023_1000)
+    assert [c.status for c in window_job(heap, edges).completions] == [0, 0, 0, 0]
+    result = window_job(heap, (edges[0], edges[1] - 0x1000))
+    assert [c.status for c in result.completions] == [9, 9, 9, 0x0B]
+    result = window_job(heap, (edges[0] + 0x1000, edges[1]))
+    assert [c.status for c in result.completions] == [0x0B] * 4
+
+
+def test_rings_checked_before_the_descriptor():
+    heap = new_heap()
+    # instance 3's completion ring starts on the limit, and the descriptor is bad too
+    limit = 0xF000_0013_0000
+    patch = [(3, 4, BITMAP + 32)]
+    result = window_job(heap, (WINDOW[0], limit), patch=patch)
+    assert result.completions[3].status == 0x0B
+    # the other rings fit, but every SATB ring lies past the limit
+    assert [c.status for c in result.completions[:3]] == [0x0B] * 3
+
+
+def test_bad_descriptor_before_ranges():
+    heap = new_heap()
+    patch = [(2, 4, BITMAP + 32), (0, 6, 0xF130_0000_0000 | (1 << 48))]
+    result = window_job(heap, WINDOW, patch=patch)
+    assert [c.status for c in result.completions] == [0x0B, 9, 1, 9]
+
+
+def test_empty_window_rejects_every_job():
+    heap = new_heap()
+    for window in ((0, 0), (WINDOW[1], WINDOW[0])):
+        result = window_job(heap, window)
+        assert [c.status for c in result.completions] == [0x0B] * 4
+
+
+def test_empty_ranges_pass_anywhere():
+    assert sm.inside((0x1000, 0x2000), 0xFFFF_0000_0000, 0)
+    assert not sm.inside((0, 0), 0x1000, 16)
+    assert sm.inside((0x1000, 0x2000), 0x1000, 0x1000)
+    assert not sm.inside((0x1000, 0x2000), 0x1000, 0x1001)
+
+
+def two_slot_writers(tmp_path, spec):
+    writers = {}
+    for slot, slot_spec in sg.slot_specs(spec).items():
+        if slot_spec is not None:
+            writers[slot] = sg.CaseWriter(slot_spec, str(tmp_path / str(slot)), "two", slot)
+            writers[slot].run()
+    return writers
+
+
+def test_same_layout_at_two_bases_gives_the_same_marks(tmp_path):
+    one = {"mode": 64, "heap": {"recipe": "random", "seed": 5, "regions": 4, "objects": 200},
+           "jobs": [{}]}
+    writers = two_slot_writers(tmp_path, {"slot0": one, "slot1": dict(one)})
+    first, second = writers[0].results[0], writers[1].results[0]
+    assert [c.objects for c in first.completions] == [c.objects for c in second.completions]
+    assert second.bitmap[0] == first.bitmap[0] + sg.SLOT_DATA_OFFSET[1]
+    assert np.array_equal(first.bitmap[1], second.bitmap[1])
+    assert np.array_equal(first.live[1], second.live[1])
+
+
+def test_second_slot_memory_lies_in_its_window(tmp_path):
+    spec = {"slot": 1, "mode": 32, "heap": {"recipe": "satb", "seed": 9, "objects": 200},
+            "jobs": [{}]}
+    writers = two_slot_writers(tmp_path, spec)
+    assert 0 not in writers
+    writer = writers[1]
+    addrs, _ = writer.mem.nonzero()
+    low, high = sg.SLOT_WINDOW[1]
+    assert low <= int(addrs[0]) and int(addrs[-1]) < high
+    job = writer.jobs[0][2]
+    for d in (sm.Descriptor.from_words(w) for w in job.descs):
+        assert all(sm.inside(sg.SLOT_WINDOW[1], base, n) for _, base, n in d.ranges())
+        assert not any(sm.inside(sg.SLOT_WINDOW[0], base, n) for _, base, n in d.ranges() if n)
+    assert (tmp_path / "1" / "case.txt").read_text().count("window f11000000000 ff0001000000") == 1
+
+
+def test_job_without_its_go_expects_aborts(tmp_path):
+    spec = {"mode": 64, "heap": {"recipe": "random", "seed": 5, "regions": 4, "objects": 100},
+            "jobs": [{"doorbells": [0, 1, 2]}, {}]}
+    writer = sg.CaseWriter(spec, str(tmp_path), "go", 0)
+    writer.run()
+    text = (tmp_path / "case.txt").read_text()
+    assert "ring 7" in text
+    assert [c.status for c in writer.results[0].completions] == [8, 8, 8, 9]
+    assert "check check_0.hex" not in text and "check check_1.hex" in text
+
+
+def test_timing_lines(tmp_path):
+    spec = {"mode": 64, "heap": {"recipe": "random", "seed": 5, "regions": 4, "objects": 100},
+            "jobs": [{"start": {"after": "marks", "value": 300}, "hold_record": True}]}
+    writer = sg.CaseWriter(spec, str(tmp_path), "timing", 1)
+    writer.run()
+    text = (tmp_path / "case.txt").read_text()
+    assert "wait_other marks 12c" in text and "hold_record" in text
+
+
+def test_window_not_on_four_kib_refused(tmp_path):
+    spec = {"mode": 64, "heap": {"recipe": "random", "seed": 5, "regions": 4, "objects": 100},
+            "jobs": [{"window": ["0x0010_0000_0800", "0xF000_0100_0000"]}]}
+    with pytest.raises(sm.ModelError):
+        sg.CaseWriter(spec, str(tmp_path), "window", 0).run()
