@@ -12,9 +12,12 @@ Shannonbridge-GC testbench
 The top-level testbench ``tb_top`` runs four ``sbg_top`` instances on the
 ring, each with its instance strap, its own reset, an AXI4 memory model and an
 AXI4-Lite register driver. The four memory models share one sparse memory, so
-the instances see one device memory, as on the chip. A host model programs the
-rings, runs the jobs of a test case and checks every completion. All instances
-share one clock, and the time unit is free.
+the instances see one device memory, as on the chip. Two host models, one per
+job slot, program their slot's window and rings, run the jobs of their part of
+a test case and check every completion of their slot. They share the register
+drivers, and host 0 alone drives the resets. All instances share one clock,
+and the time unit is free. The run passes once both hosts have finished with
+no failed check.
 
 The files of the testbench are listed below, in compile order.
 
@@ -24,9 +27,10 @@ File                     Contents
 sbg_tb_pkg.sv            Shared memory, access ranges, fault injection, case file parser
 sbg_axil_master.sv       Register port driver (an interface with read and write tasks)
 sbg_axi_mem.sv           AXI4 slave memory model and master protocol checks
-sbg_host.sv              Host model, mutator, completion checks, directed tests, measurements
+sbg_host.sv              Host model of one slot, mutator, completion checks, directed tests,
+                         measurements
 sbg_cover_inst.sv        Cover points of one instance, and the range guard assertions
-sbg_cover_ring.sv        Cover points of termination rounds
+sbg_cover_ring.sv        Cover points of termination rounds, one instance per slot
 sbg_perf_inst.sv         Read tag, MSHR, bitmap miss and stack counts of one instance
 tb_top.sv                Instances, ring wiring, ring, termination, spill and descriptor
                          fetch monitors
@@ -39,10 +43,13 @@ simulation build is given ahead of it.
 ================
 
 A case is a folder made by the case generator, holding ``mem.hex`` and
-``case.txt`` in the test case format. The testbench loads the memory image,
-runs every job block of ``case.txt`` in order and prints ``TEST PASSED`` when
-no check failed. Any failed check calls ``$error``, and a hang ends in a
-watchdog ``$fatal``, so the exit code is the verdict.
+``case.txt`` in the test case format for host 0, and for a case with a job in
+slot 1 a subfolder ``slot1`` holding the same for host 1. A case of release 1.0
+has no subfolder, so host 1 only programs its window and stays idle. Each host
+loads its memory image, runs every job block of its ``case.txt`` in order, and
+the testbench prints ``TEST PASSED`` when both have finished and no check
+failed. Any failed check calls ``$error``, and a hang ends in a watchdog
+``$fatal``, so the exit code is the verdict.
 
 The plusargs are listed below.
 
@@ -50,15 +57,18 @@ The plusargs are listed below.
 Plusarg             Effect
 ==================  ========================================================================
 +case=DIR           Case folder (required)
-+test=NAME          Directed test applied to the first job block, or a phase test (section 6)
++test=NAME          Directed test of host 0 on its first job block, or a phase test (section 6)
++slot1_test=NAME    The same for host 1
 +measure            Fixed 120-cycle memory without backpressure, measurements and targets
+                    of slot 0
 +measure=report     The same without the targets
 +measure=latency    The same with the termination latency target only
++slot1_measure=...  The same for slot 1, with the same three forms
 +write_cycles=N     Write response latency of the fixed mode (default 120)
 +watchdog=N         Cycles a job block may run (default 2,000,000)
 +interleave         Read bursts of different IDs may interleave beat by beat
 +reset_inst=N       Instance reset by ``reset_mid``, ``reset_first_cycle``, ``reset_indices``,
-                    ``reset_held`` and ``reset_token``
+                    ``reset_held`` and ``reset_token`` (host 0 only)
 +abort_inst=N       Instance aborted by an ``abort_busy`` test (the first of two)
 +fault_inst=N       Instance whose descriptor or record write fails, or that gets the CTRL
                     abort in ``abort_after_done``
@@ -155,10 +165,19 @@ The memory model checks the following on every request of its instance.
 * No more than 8 writes are outstanding, counted from the AW transfer to the B
   transfer.
 * No read is accepted while a write to the same 64-byte line is outstanding.
-* Every read touches one of the instance's read ranges, and every strobed
-  byte of a write lies in one of its write ranges (table below).
-* The completion record is written with no read or write of its instance
-  outstanding.
+* The port carries no slot, so every access is given to the slot whose memory
+  it hits (section 8.1). The whole access lies in that slot's window as the
+  host programmed it on the instance.
+* Every read touches one of the read ranges of that slot's job, and every
+  strobed byte of a write lies in one of its write ranges (table below). A
+  descriptor of one host that points into the other host's memory therefore
+  fails on its first access, unless the block rejects it first.
+* The completion record of a slot is written with no read or write of that
+  slot outstanding at the instance. The other slot's accesses may go on.
+* After the AW of a slot's completion record, the instance makes no other read
+  or write of that slot until the host prepares the slot's next job. A late
+  write-back of the slot's lines would otherwise land in the bitmap of the
+  host's next job.
 * No valid, ``rready`` or ``bready`` is high while the reset is low, and
   ``rready`` and ``bready`` are high from the fourth cycle after the reset
   rises.
@@ -182,7 +201,9 @@ SATB window      As programmed                                yes     no
 ===============  ===========================================  ======  =====
 
 An instance whose descriptor is expected to be rejected or to fault gets only
-the three ring ranges, because it must make no other access.
+the three ring ranges, because it must make no other access. One expected to
+fail the window check gets its job ring and completion ring only when both
+lie in the window, and no range otherwise.
 
 4 Host model
 ============
@@ -190,11 +211,13 @@ the three ring ranges, because it must make no other access.
 4.1 Start-up
 ------------
 
-The host holds all four resets for eight cycles and releases them one by one
-in a random order, a few cycles apart. It then programs each instance: it
-checks ID and INSTANCE, writes the ring bases and sizes of the fixed memory
-map, the SATB window, IRQ_ENABLE, CPL_CONS, JOB_CONS and JOB_PROD, and reads
-back JOB_CONS and JOB_BASE_LO.
+Host 0 holds all four resets for eight cycles and releases them one by one
+in a random order, a few cycles apart. Each host then programs each instance
+in its own page: it checks ID and INSTANCE in its page and in the management
+page, writes its slot's window in the management page and reads it back, and
+writes the ring bases and sizes of its memory map, the SATB window,
+IRQ_ENABLE, CPL_CONS, JOB_CONS and JOB_PROD, and reads back JOB_CONS and
+JOB_BASE_LO.
 
 The register driver (``sbg_axil_master``) starts the address and data of a
 write each after a random delay of 0 to 2 cycles, so either may come first,
@@ -207,18 +230,24 @@ reset of its instance cuts short.
 
 A job block runs in the steps below, for all four instances in step.
 
-1. Apply the ``zero`` and ``poke`` lines and the ``inject`` lines.
+1. Wait for the block's start point in the other slot (section 8.2), then
+   apply the ``zero`` and ``poke`` lines and the ``inject`` lines, and write
+   the slot's window on every instance if the block changes it.
 2. Write each descriptor into its job ring slot (sequence index mod 16), and
    set the instance's access ranges.
 3. Write SATB_CTRL to 0 and SATB_PROD to 0, and the SATB window if it changed.
-4. Ring the four doorbells together (JOB_PROD = sequence index + 1).
+4. Ring the four doorbells together (JOB_PROD = sequence index + 1), or only
+   those the block names (section 8.2).
 5. Hand over each instance's SATB buffers after random delays of up to 120
    cycles, by writing the ring entry and then SATB_PROD, while the instance's
    mutator thread runs its program (section 4.5). The host waits on SATB_CONS
    when the ring is full. Once both are done it sets SATB_CTRL.closed, after a
    random delay of up to 80 cycles or during a spill.
-6. Wait for each interrupt, read and check the record, clear IRQ_STATUS and
-   advance CPL_CONS.
+6. Wait for each interrupt of the slot, read and check the record, clear
+   IRQ_STATUS and advance CPL_CONS. When the slot's completion ring lies
+   outside its window, no record may be written: the host reads LAST_STATUS,
+   STATUS, the counters and FAULT instead, checks that CPL_PROD stayed and
+   JOB_CONS advanced, and leaves CPL_CONS.
 7. Check the expected outcome and compare memory with each check file.
 
 Step 5 runs alongside step 6. The host keeps the sequence index and
@@ -354,28 +383,36 @@ checks are listed below.
 ===========================  ====================================================================
 Check                        Rule
 ===========================  ====================================================================
-Credits                      A message is sent only with a credit counted from the receiver's
-                             pulses since link-up rose, and no more than 8 are returned
-Last credit                  The sender holds at least 1 credit for ABORT, 2 for a REF passing
-                             through and 3 for any other message. A pulse in the cycle of the
-                             message counts.
-Full credits                 Every sender holds 8 credits before the doorbells of a block, within
-                             256 cycles of the call
+Credits                      Counted per channel, the channel being the message's slot bit. A
+                             message is sent only with a credit of its channel counted from the
+                             receiver's pulses on that channel's line since link-up rose, and no
+                             more than 6 are returned on a channel
+Last credit                  The sender holds at least 1 credit of the channel for ABORT, 2 for a
+                             REF passing through and 3 for any other message. A pulse in the
+                             cycle of the message counts.
+Full credits                 Every sender holds 6 credits of the slot's channel before the
+                             doorbells of the slot's block, within 256 cycles of the call, also
+                             while the other slot runs a job
 Pass-through order           A REF that an instance forwards came in on its ingress link, and
-                             REFs of one source leave in the order in which they came in. A REF
-                             may be dropped on the way.
-One ABORT per tag            No instance sends a second ABORT for one tag until it is reset
+                             REFs of one source and channel leave in the order in which they came
+                             in. A REF may be dropped on the way.
+One ABORT per tag            No instance sends a second ABORT for one tag on one channel until it
+                             is reset
 Link down                    No message two cycles or more after link-up fell
 Unknown bits                 No X or Z in a message
 Message type                 Only REF, START, TOKEN, DONE and ABORT
 REF routing                  A REF never passes its destination or returns to its source
-REF after the barrier        An instance sends its own REF only after START with the second-pass
-                             flag has reached it (instance 0: after the first pass is back)
-Reset                        Ring outputs low from the third cycle of reset, ``irq_o`` low
-Termination                  At the first ``obs_term_o`` pulse of instance 0: every instance
-                             idle, every REF of the job delivered to its owner's link, every
-                             SATB ring closed, and no read outstanding at any instance
-After termination            No ``obs_mark_o`` pulse until the block ends
+REF after the barrier        An instance sends its own REF of a slot only after START of that
+                             slot with the second-pass flag has reached it (instance 0: after
+                             the first pass is back)
+Reset                        Ring outputs and both credit lines low from the third cycle of
+                             reset, both ``irq_o`` bits low
+Termination                  Per slot, at the first pulse of the slot's bit of ``obs_term_o`` at
+                             instance 0: the slot's ``obs_work_idle_o`` bit high at every
+                             instance, every REF of the slot's job delivered to its owner's link,
+                             every SATB ring of the slot closed, and no read of the slot
+                             outstanding at any instance
+After termination            No pulse of the slot's ``obs_mark_o`` bit until its block ends
 ===========================  ====================================================================
 
 6 Directed tests
@@ -396,8 +433,8 @@ reset_mid               Once a third of the expected objects are marked, one ins
                         abort, which must change no status. The neighbours complete with LINK_DOWN and
                         the third with REMOTE_ABORT (section 6.2), fault 0, within the abort bound.
                         After the reset the host programs the instance, waits 64 cycles and checks
-                        all links up with 8 credits idle. For the next job it writes the descriptor,
-                        JOB_CONS and then JOB_PROD.
+                        all links up with 6 credits on its channel idle. For the next job it writes
+                        the descriptor, JOB_CONS and then JOB_PROD.
 abort_spill             At the first spill write of any instance, a CTRL abort to that instance. It
                         completes with HOST_ABORT and the others with REMOTE_ABORT.
 slverr_desc             SLVERR on both beats of one instance's descriptor. It completes with DESC_FAULT,
@@ -567,6 +604,7 @@ Line                                   Meaning
 ``MEASURE throughput <i> <rate>``      ``obs_mark_o`` pulses of instance i per 1,000 cycles in the
                                        middle 80% of the job
 ``MEASURE throughput min <rate>``      Lowest of the four rates
+``MEASURE cycles <cycles>``            Length of the job, from the last doorbell to the last record
 ``MEASURE term_latency <cycles>``      Cycles from the last rise of any ``obs_work_idle_o`` to the
                                        termination pulse of instance 0
 =====================================  ===========================================================
@@ -598,7 +636,27 @@ Line                                          Meaning
 
 Every run with a record that is not OK also prints ``MEASURE abort_latency
 <cycles>``, the largest figure of the abort bound (section 4.4) in the run,
-whatever the timing mode.
+whatever the timing mode. Every line of slot 1's host carries ``slot1`` after
+``MEASURE``, and the counts of both hosts are per slot. The monitors of
+``sbg_perf_inst.sv`` count both slots together.
+
+The performance rows of two hosts are listed below. Their cases are not built
+by the per-landing runs.
+
+============================  =====================================================================
+Row                           Measurement
+============================  =====================================================================
+perf_slot1_bench4m            A lone job in slot 1 on the 4 MiB benchmark heap, with the targets
+perf_bench4m_go_never         Slot 0's benchmark job with the targets, while slot 1 holds a loaded
+                              job whose go never comes
+perf_bench4m_held_record      Slot 0's benchmark job with the targets, started once slot 1's job
+                              has terminated, while slot 1's records wait on full completion rings
+perf_two_bench4m              Two benchmark heaps at once, each job reported, no target
+perf_term_slot0,              Termination latency target of a random job in one slot while a
+perf_term_slot1               benchmark job runs in the other
+perf_abort_slot0,             Abort latency of ``abort_spill`` in one slot while a benchmark job
+perf_abort_slot1              runs in the other
+============================  =====================================================================
 
 The job runs from the last doorbell to the last completion record response,
 and the middle 80% is the span between its 10% and 90% points. A rate below
@@ -607,12 +665,145 @@ and the middle 80% is the span between its 10% and 90% points. A rate below
 ``+measure=latency`` keeps only the latency target, for a small heap whose
 rate means nothing.
 
-8 Limits
+8 Two job slots
+===============
+
+8.1 Memory map and windows
+--------------------------
+
+Host 1 keeps host 0's memory map at its own device bases. Its heap, bitmap,
+live-byte table, spill areas, root arrays and SATB buffers lie 0xF100_0000_0000
+above host 0's, and its job, completion and SATB rings lie 0x0F00_0000_0000
+above host 0's rings. Host-virtual bases are not moved, so one case spec gives
+the same heap image to both slots at different device bases. The default
+windows are listed below, and a case may set another for any job block.
+
+======  ====================  ====================  ======================================
+Slot    Window base           Window limit          Holds
+======  ====================  ====================  ======================================
+0       0x0010_0000_0000      0xF000_0100_0000      Host 0's data and rings
+1       0xF110_0000_0000      0xFF00_0100_0000      Host 1's data and rings
+======  ====================  ====================  ======================================
+
+Every device address at or above 0xF100_0000_0000 belongs to host 1 and every
+address below it to host 0. The memory checks of section 3.3 use this split to
+name the slot of an access, because the AXI port carries none. A host saves and
+restores only its own memory around a disturbed block, because the other job
+runs on.
+
+8.2 Start points, doorbells and held records
+--------------------------------------------
+
+A job block may wait for a point in the other slot's job before its host
+prepares it, as listed below. A start point that the other host passes by
+finishing first fails the run.
+
+=======================  ========================================================================
+Start point              Waits until the other slot
+=======================  ========================================================================
+``active N``             Has a job block running, then N more cycles
+``marks N``              Has marked N granules in its current job
+``blocks N``             Has finished N job blocks
+``done``                 Has had termination declared
+``go N``                 Has had the second START pass reach every instance, then N more cycles
+``full N``               Has written a spill block and, on one instance, read more than N bitmap
+                         lines, so its stack passed the watermark and every way of the cache
+                         holds its lines
+``cycles N``             N cycles, whatever the other slot does
+=======================  ========================================================================
+
+A block may ring only some doorbells. Its job then never reaches its second
+START pass and starts no work. Once the other host has finished, the host
+writes CTRL abort to each instance it rang and then rings the rest. The rung
+instances must complete with HOST_ABORT or REMOTE_ABORT, and the others, which
+load a job whose tag they recorded as aborted, with REMOTE_ABORT. Before that
+the rung instances must raise no interrupt.
+
+A block may hold its records. The host then moves CPL_CONS of every instance a
+full ring behind CPL_PROD before the doorbells and restores it once the other
+host has finished, so the records wait on a full completion ring.
+
+8.3 Directed tests of two hosts
+-------------------------------
+
+Every directed test of section 6 runs in either slot, with the other host
+running its own blocks meanwhile, except the resets, which host 0 drives. The
+two tests below exist for two hosts.
+
+======================  ================================================================================
+Test                    Stimulus and expected outcome
+======================  ================================================================================
+reset_follow            For host 1 while host 0 runs ``reset_mid``. Every instance but the reset one
+                        completes the slot's job as ``reset_mid`` gives (LINK_DOWN at the neighbours,
+                        REMOTE_ABORT or an earlier cause elsewhere). The reset instance writes no
+                        record. Once it is out of reset, host 1 programs its window and rings, checks
+                        every link up with 6 credits on its channel, and the next block of the slot
+                        must run as the case expects.
+abort_other_go          A CTRL abort to every instance of the slot a random 20 to 400 cycles after the
+                        other slot's second START pass reached every instance. Every instance
+                        completes with HOST_ABORT or REMOTE_ABORT, and the next block, on the same
+                        bitmap, must match the check file. With the other slot started once this one
+                        has filled the cache, the other slot's misses evict this slot's dirty lines
+                        just before the abort.
+======================  ================================================================================
+
+8.4 Cases of two hosts
+----------------------
+
+The rows of the test list whose names start with ``top_two_`` or
+``top_slot1_`` run the cases below, on fixed seeds in the random timing mode
+of section 3.1. The other slot's job of each case must complete with OK and
+match its check file bit for bit, and every record that is not OK must meet the
+abort bound of section 4.4.
+
+========================================  ============================================================
+Case                                      Content
+========================================  ============================================================
+``two_random_mixed``                      Random jobs at once, 64-bit references in slot 0 and
+                                          compressed ones in slot 1
+``two_random_64``, ``two_random_32``      Random jobs at once in the same mode
+``two_same_layout``                       One heap layout in both slots at different device bases
+``two_late_start``                        Slot 1 starts once slot 0 has spilled and filled every way
+``two_first_ends``                        A small job in slot 0 ends while slot 1's job runs on, also
+                                          used for the faults of slot 0
+``two_back_to_back``                      Three jobs back to back in slot 0 while slot 1's job runs
+``slot1_<case>``                          A lone job in slot 1 (``small_64``, ``random_1``, ``satb``)
+``two_busy_<heap>``                       A release 1.0 heap in slot 1 and random jobs in slot 0,
+                                          for each fault and abort test of section 6 in slot 1, and
+                                          the cases with a bad SATB buffer and a full spill area
+``two_small_pair``, ``two_spill``         Both slots faulting or aborting at once
+``two_wb_abort``                          ``abort_other_go`` in slot 0 after slot 1 starts on a full
+                                          cache, then a retry on the same bitmap
+``two_wb_done``                           Slot 1 starts after 1,200 of slot 0's 1,500 marks, so its
+                                          misses evict slot 0's lines just before slot 0's DONE
+``two_window``                            Each host's descriptor pointing into the other's memory
+                                          while the other job runs (WINDOW), ranges and rings on the
+                                          window's edges, a completion ring outside the window (no
+                                          record) and an empty window
+``two_go_never``                          Slot 1's host rings three doorbells while slot 0's job
+                                          completes
+``two_reset``                             ``reset_mid`` with ``reset_follow``, then a clean job in
+                                          each slot
+``two_long_array``, ``two_cycles``        Corner cases of the requirements with both slots busy,
+                                          together with ``two_spill``, ``two_satb_wrap`` and
+                                          ``two_satb_close_spill``
+========================================  ============================================================
+
+9 Limits
 ========
 
 Read bursts interleave only with ``+interleave``. A write error is given only
 by a write fault test, on one range per run, and a read fault test faults one
 read per run.
+
+The memory checks name the slot of an access by its address alone, so an
+access of one slot that lands in the other slot's memory is checked against
+the other slot's ranges. One that hits a range of the other slot's job that
+the check allows passes the check, and only the other job's bit-for-bit
+comparison can find what it changed. The window cases therefore point a
+rejected descriptor at the other host's heap, which no write may touch. A
+range fault (RANGE_FAULT) is never provoked, because the ranges come from the
+block's own descriptor and registers.
 
 Only the last job block of a case can carry a mutator, because the generator
 plans every block on the image before the first one and would not see the
@@ -622,8 +813,8 @@ mutator never changes headers, array lengths or descriptors below TAMS, which
 the specification forbids, and two threads never write one slot below TAMS,
 because their order would decide the SATB log.
 
-9 Object scanner unit testbench
-===============================
+10 Object scanner unit testbench
+================================
 
 The unit testbench ``tb_scanner`` (``dv/unit/scanner/tb_scanner.sv``) drives
 one ``sbg_scanner`` in its default configuration. It builds the heap image of
@@ -634,8 +825,8 @@ interface specification (sections 5.2, 6.1 and 6.2). Its rows in
 ``dv/lists/test.list`` are ``unit_scanner`` and ``unit_scanner_more``, and
 every run begins from a random state of the scanner.
 
-9.1 Models
-----------
+10.1 Models
+-----------
 
 The models around the scanner are listed below.
 
@@ -669,8 +860,8 @@ marks that object and pushes it on the stack model, as the filter and the
 mark-bit unit would. With ``bursts`` set, each sink and the request ready also
 close now and then for 20 to 400 cycles.
 
-9.2 Heap contents
------------------
+10.2 Heap contents
+------------------
 
 Every mixed heap holds the directed objects below, then random objects of
 every kind. About two thirds of the instances get a type of their own, so a
@@ -718,8 +909,8 @@ Case  Header
       array is left out)
 ====  ====================================================================================
 
-9.3 Checks
-----------
+10.3 Checks
+-----------
 
 The checks of the testbench are listed below. A failure is reported with
 ``$error``, and the run ends with ``$fatal`` unless every check passed. A
@@ -760,8 +951,8 @@ Header and fill lines can stop while slots are held, once slot reads fill the
 line generator, so that case checks only that the job completes after the
 release.
 
-9.4 Cases
----------
+10.4 Cases
+----------
 
 The cases run in the order below in every seed.
 
@@ -792,8 +983,8 @@ reset, after reset                   A reset 1,200 cycles into a mixed job. A ne
                                      reset and its first entry is offered in the first cycle after it.
 ===================================  ==========================================================================
 
-9.5 Results
------------
+10.5 Results
+------------
 
 The results of ``make test ONLY=unit_scanner`` on seeds 1 to 6 are listed
 below.
