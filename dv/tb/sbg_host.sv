@@ -359,6 +359,7 @@ module sbg_host
   task automatic prepare(case_block block, int bad_inst = -1);
     addr_t slot;
     bit    new_window;
+    wait_other(block);
     foreach (block.zero_base[k]) mem_zero(block.zero_base[k], block.zero_bytes[k]);
     foreach (block.poke_addr[k]) mem_write_word(block.poke_addr[k], block.poke_word[k]);
     foreach (block.inject_addr[k]) begin
@@ -671,7 +672,8 @@ module sbg_host
     for (int w = 0; w < 4; w++) record[64*w+:64] = mem_read_word(slot + addr_t'(8 * w));
     records[inst] = record;
     note($sformatf(
-         "instance %0d: status %02h tag %02h objects %0d bytes %0d",
+         "slot %0d instance %0d: status %02h tag %02h objects %0d bytes %0d",
+         Slot,
          inst,
          record.status,
          record.tag,
@@ -679,7 +681,8 @@ module sbg_host
          record.bytes
          ));
     note($sformatf(
-         "instance %0d: bad %0d spills %0d fault %016h",
+         "slot %0d instance %0d: bad %0d spills %0d fault %016h",
+         Slot,
          inst,
          record.bad_refs,
          record.spills,
@@ -911,7 +914,6 @@ module sbg_host
 
   task automatic run_block(case_block block);
     outcome want;
-    wait_other(block);
     note($sformatf("slot %0d: job block from case line %0d, tag %02h", Slot, block.line_number,
                    seq[0][7:0]));
     prepare(block);
@@ -1007,16 +1009,13 @@ module sbg_host
 
   // Keeps every completion ring full, so the records wait, or frees them again.
   task automatic hold_ring(bit hold);
+    logic [31:0] behind = hold ? 32'd1 << CplRingLog2 : 32'd0;
     fork
-      for (int i = 0; i < NumInst; i++) begin
-        automatic int unsigned inst = i;
-        fork
-          reg_write(inst, RegCplCons,
-                    hold ? cpl_cons[inst] - (32'd1 << CplRingLog2) : cpl_cons[inst]);
-        join_none
-      end
+      reg_write(0, RegCplCons, cpl_cons[0] - behind);
+      reg_write(1, RegCplCons, cpl_cons[1] - behind);
+      reg_write(2, RegCplCons, cpl_cons[2] - behind);
+      reg_write(3, RegCplCons, cpl_cons[3] - behind);
     join
-    wait fork;
   endtask
 
   // The host rings only some doorbells, so the job's go never comes. Once the
@@ -1031,9 +1030,10 @@ module sbg_host
       begin
         wait (host_finished[Other]);
         wait_cycles(64);
-        if ((irq_i & rung) != '0)
-          fail($sformatf("slot %0d: a job completed without the fourth doorbell, irq %b", Slot,
-                         irq_i));
+        for (int i = 0; i < NumInst; i++)
+        if (completed[i])
+          fail($sformatf("slot %0d instance %0d: job completed without the fourth doorbell",
+                         Slot, i));
         for (int i = 0; i < NumInst; i++) if (rung[i]) abort_command(i);
         for (int i = 0; i < NumInst; i++) if (!rung[i]) doorbell(i);
       end
@@ -1251,16 +1251,13 @@ module sbg_host
     start_block('1);
     fork
       feed_all(block);
-      begin
-        while (target < 0) begin
-          @(posedge clk_i);
-          for (int i = 0; i < NumInst; i++) if (target < 0 && in_reset[i]) target = i;
-        end
-        reset_at = cycle;
-        note($sformatf("slot %0d: instance %0d reset during the job", Slot, target));
-      end
     join_none
-    wait (target >= 0);
+    while (target < 0) begin
+      @(posedge clk_i);
+      for (int i = 0; i < NumInst; i++) if (target < 0 && in_reset[i]) target = i;
+    end
+    reset_at = cycle;
+    note($sformatf("slot %0d: instance %0d reset during the job", Slot, target));
     collect_all(~(NumInst'(1) << target));
     disable fork;
     for (int i = 0; i < NumInst; i++) begin
