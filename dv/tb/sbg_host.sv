@@ -1242,6 +1242,7 @@ module sbg_host
   // one loses it without a record, and once it is back with its window and
   // rings set again the next job runs clean.
   task automatic test_reset_follow(case_block block);
+    logic [31:0]     id;
     int              target = -1;
     int unsigned     resets_before[NumInst];
     longint unsigned reset_at = 0;
@@ -1267,9 +1268,15 @@ module sbg_host
     end
     finish_block();
 
-    // the reset instance back with this slot's window and rings
+    // The reset instance is back: a read of this slot's page in the first
+    // cycle after the reset rises, its window cleared, then its window and rings.
     while (resets_done[target] == resets_before[target] || in_reset[target]) @(posedge clk_i);
-    wait_cycles(8);
+    reg_read(target, RegId, id, 1'b1);
+    if (id != BlockId)
+      fail($sformatf("slot %0d instance %0d: ID %08h in the first access after the reset", Slot,
+                     target, id));
+    for (int k = 0; k < 4; k++)
+      mgmt_expect(target, RegWinBaseLo + 12'(WinStride * Slot + 4 * k), 32'h0, "window word");
     seq[target]      = seq[(target+1)%NumInst];
     cpl_cons[target] = 32'h0;
     ring_ranges(Slot, target);
