@@ -706,6 +706,8 @@ Start point              Waits until the other slot
 ``blocks N``             Has finished N job blocks
 ``done``                 Has had termination declared
 ``go N``                 Has had the second START pass reach every instance, then N more cycles
+``lines N``              Has read N bitmap lines on one instance, so with N above 128 every way of
+                         that instance's cache holds its lines
 ``full N``               Has written a spill block and, on one instance, read more than N bitmap
                          lines, so its stack passed the watermark and every way of the cache
                          holds its lines
@@ -772,8 +774,8 @@ Case                                      Content
                                           for each fault and abort test of section 6 in slot 1, and
                                           the cases with a bad SATB buffer and a full spill area
 ``two_small_pair``, ``two_spill``         Both slots faulting or aborting at once
-``two_wb_abort``                          ``abort_other_go`` in slot 0 after slot 1 starts on a full
-                                          cache, then a retry on the same bitmap
+``two_wb_abort``                          ``abort_other_go`` in slot 0 after slot 1 starts once slot 0
+                                          fills its cache, then a retry on the same bitmap
 ``two_wb_done``                           Slot 1 starts after 1,200 of slot 0's 1,500 marks, so its
                                           misses evict slot 0's lines just before slot 0's DONE
 ``two_window``                            Each host's descriptor pointing into the other's memory

@@ -603,8 +603,10 @@ def same_object_heap(seed, compressed=False, per_instance=300):
     return scenario
 
 
-def spill_heap(seed, compressed=False, width=3000, ring_refs=600):
-    """One wide array owned by instance 0, with every other instance sending it references."""
+def spill_heap(seed, compressed=False, width=3000, ring_refs=600, spacing=0):
+    """One wide array owned by instance 0, with every other instance sending it references.
+    A spacing leaves free bytes after each node and its leaves, so they spread
+    over more bitmap lines."""
     rng = np.random.default_rng(seed)
     heap = Heap(8 * REGION_BYTES, compressed=compressed)
     leaf, pair = leaf_type(heap), pair_type(heap)
@@ -615,6 +617,8 @@ def spill_heap(seed, compressed=False, width=3000, ring_refs=600):
         kids = [heap.instance(leaf, 0), heap.instance(leaf, 4)]
         leaves += kids
         nodes.append(heap.instance(pair, 0 if i % 2 else 4, refs=kids))
+        for region in (0, 4) if spacing else ():
+            heap.region_next[region] += spacing
     wide = heap.ref_array(0, refs=nodes)
     scenario.add_roots(0, [wide])
 

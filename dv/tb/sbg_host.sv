@@ -988,6 +988,10 @@ module sbg_host
           @(posedge clk_i);
         wait_cycles(int'(block.wait_value));
       end
+      "lines": begin
+        for (int i = 0; i < NumInst; i++) fill_base[i] = bitmap_fills[Other][i];
+        while (!host_finished[Other] && other_fills() < block.wait_value) @(posedge clk_i);
+      end
       "full": begin
         for (int i = 0; i < NumInst; i++) begin
           spill_base[i] = spill_writes[Other][i];
