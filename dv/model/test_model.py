@@ -903,3 +903,10 @@ def test_window_not_on_four_kib_refused(tmp_path):
             "jobs": [{"window": ["0x0010_0000_0800", "0xF000_0100_0000"]}]}
     with pytest.raises(sm.ModelError):
         sg.CaseWriter(spec, str(tmp_path), "window", 0).run()
+
+
+def test_spill_heap_spacing_spreads_lines():
+    dense = sh.spill_heap(5, width=400, ring_refs=50).heap
+    spread = sh.spill_heap(5, width=400, ring_refs=50, spacing=256).heap
+    for region in (0, 4):
+        assert spread.region_next[region] == dense.region_next[region] + 400 * 256
