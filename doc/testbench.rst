@@ -174,6 +174,10 @@ The memory model checks the following on every request of its instance.
   fails on its first access, unless the block rejects it first.
 * The completion record of a slot is written with no read or write of that
   slot outstanding at the instance. The other slot's accesses may go on.
+* Before the START of a slot's job with the second-pass flag has reached the
+  instance on its ingress link (for instance 0, before the first pass is back),
+  the instance reads nothing of that slot but its descriptor, because a slot's
+  work starts at its go.
 * After the AW of a slot's completion record, the instance makes no other read
   or write of that slot until the host prepares the slot's next job. A late
   write-back of the slot's lines would otherwise land in the bitmap of the

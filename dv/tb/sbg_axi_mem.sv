@@ -374,6 +374,12 @@ module sbg_axi_mem
         if (recorded[slot][Instance])
           fail($sformatf("%s: read %012h of slot %0d after its completion record", where(),
                          s_axi_araddr_i, slot));
+        // A slot's work starts at its go, the second START pass, so no read but
+        // the descriptor's comes earlier.
+        if (block_active[slot] && !go_seen[slot][Instance] &&
+            !in_range(slot, Instance, RngJobRing, s_axi_araddr_i))
+          fail($sformatf("%s: read %012h of slot %0d before its second START pass", where(),
+                         s_axi_araddr_i, slot));
         if (trace_memory)
           note($sformatf(
                "instance %0d: AR  %012h len %0d id %0d",
