@@ -710,11 +710,12 @@ Start point              Waits until the other slot
 ``blocks N``             Has finished N job blocks
 ``done``                 Has had termination declared
 ``go N``                 Has had the second START pass reach every instance, then N more cycles
-``lines N``              Has read N bitmap lines on one instance, so with N above 128 every way of
-                         that instance's cache holds its lines
-``full N``               Has written a spill block and, on one instance, read more than N bitmap
-                         lines, so its stack passed the watermark and every way of the cache
-                         holds its lines
+``lines N``              Has made N bitmap reads on one instance. With N above the cache's 128
+                         lines, some set of that cache has all four ways filled with the slot's
+                         lines.
+``full N``               Has written a spill block and made N bitmap reads on one instance, so its
+                         stack passed the watermark and, with N above 128, some set has all four
+                         ways filled
 ``cycles N``             N cycles, whatever the other slot does
 =======================  ========================================================================
 
