@@ -221,7 +221,11 @@ in its own page: it checks ID and INSTANCE in its page and in the management
 page, writes its slot's window in the management page and reads it back, and
 writes the ring bases and sizes of its memory map, the SATB window,
 IRQ_ENABLE, CPL_CONS, JOB_CONS and JOB_PROD, and reads back JOB_CONS and
-JOB_BASE_LO.
+JOB_BASE_LO. The window's low words are written with bits 11:0 set, which
+must read back as zero. Host 0 also checks that a write and a read of page 3,
+of an unlisted offset of the management page and of one of its own page get
+SLVERR. Before each block a host reads back its ring bases, which the other
+host's writes to its own page must have left alone.
 
 The register driver (``sbg_axil_master``) starts the address and data of a
 write each after a random delay of 0 to 2 cycles, so either may come first,

@@ -236,9 +236,10 @@ module sbg_host
   // Window of the slot in the management page, read back in its register layout
   task automatic set_slot_window(int unsigned inst, addr_t base, addr_t limit);
     logic [11:0] offset = RegWinBaseLo + 12'(WinStride * Slot);
-    page_write(inst, PageMgmt, offset, {base[31:12], 12'h0});
+    // bits 11:0 are written as ones and must read zero
+    page_write(inst, PageMgmt, offset, {base[31:12], 12'hFFF});
     page_write(inst, PageMgmt, offset + 4, {16'h0, base[47:32]});
-    page_write(inst, PageMgmt, offset + 8, {limit[31:12], 12'h0});
+    page_write(inst, PageMgmt, offset + 8, {limit[31:12], 12'hFFF});
     page_write(inst, PageMgmt, offset + 12, {16'h0, limit[47:32]});
     window_base[Slot][inst]  = {base[47:12], 12'h0};
     window_limit[Slot][inst] = {limit[47:12], 12'h0};
@@ -292,6 +293,11 @@ module sbg_host
       reg_expect(inst, RegJobCons, '1, seq[inst], "JOB_CONS");
     end
     reg_expect(inst, RegJobBaseLo, '1, {job_ring(Slot, inst) [31:6], 6'h0}, "JOB_BASE_LO");
+    if (Slot == 0) begin
+      expect_slverr(inst, 2'd3, RegId);
+      expect_slverr(inst, PageMgmt, RegWinBaseLo + 12'(WinStride * NumSlots));
+      expect_slverr(inst, Page, 12'h0A0);
+    end
   endtask
 
   task automatic configure_all();
@@ -412,6 +418,10 @@ module sbg_host
   endtask
 
   task automatic prepare_satb(int unsigned inst, bit new_window);
+    // The other host's page writes must have left this page alone.
+    reg_expect(inst, RegJobBaseLo, '1, {job_ring(Slot, inst) [31:6], 6'h0}, "JOB_BASE_LO");
+    reg_expect(inst, RegCplBaseLo, '1, {cpl_ring(Slot, inst) [31:5], 5'h0}, "CPL_BASE_LO");
+    reg_expect(inst, RegSatbBaseHi, '1, {16'h0, satb_ring(Slot, inst) [47:32]}, "SATB_BASE_HI");
     if (new_window) set_window(inst);
     reg_write(inst, RegSatbCtrl, 32'h0);
     reg_write(inst, RegSatbProd, 32'h0);
