@@ -7,7 +7,9 @@ module sbg_perf_inst
   import sbg_tb_pkg::*;
 #(
     parameter sbg_cfg_t    Cfg      = SbgDefaultCfg,
-    parameter int unsigned Instance = 0
+    parameter int unsigned Instance = 0,
+    // the job whose middle 80% is measured, with both slots' work counted
+    parameter int unsigned Slot     = 0
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -83,14 +85,14 @@ module sbg_perf_inst
     end
 
     if (measuring && job_finished()) begin
-      reported_doorbell = doorbell_cycle;
+      reported_doorbell = doorbell_cycle[Slot];
       report();
     end
   end
 
   function automatic bit job_finished();
-    if (doorbell_cycle == 0 || doorbell_cycle == reported_doorbell) return 1'b0;
-    for (int i = 0; i < NumInst; i++) if (cpl_b_cycle[i] < doorbell_cycle) return 1'b0;
+    if (doorbell_cycle[Slot] == 0 || doorbell_cycle[Slot] == reported_doorbell) return 1'b0;
+    for (int i = 0; i < NumInst; i++) if (cpl_b_cycle[Slot][i] < doorbell_cycle[Slot]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -114,7 +116,7 @@ module sbg_perf_inst
 
   task automatic report();
     longint unsigned last = 0;
-    longint unsigned first = doorbell_cycle;
+    longint unsigned first = doorbell_cycle[Slot];
     int              low;
     int              high;
     longint unsigned cycles;
@@ -130,7 +132,7 @@ module sbg_perf_inst
     real             ring_stall;
     real             pop_wait;
 
-    for (int i = 0; i < NumInst; i++) if (cpl_b_cycle[i] > last) last = cpl_b_cycle[i];
+    for (int i = 0; i < NumInst; i++) if (cpl_b_cycle[Slot][i] > last) last = cpl_b_cycle[Slot][i];
     low         = sample_at(first + (last - first) / 10);
     high        = sample_at(first + 9 * (last - first) / 10);
     cycles      = history[CntCycles][high] - history[CntCycles][low];
