@@ -591,8 +591,8 @@ module sbg_filter
 
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(ingest_ready_o && scan_ready_o) || job_abort_i[ingest_slot_i] ||
-                   job_abort_i[scan_slot_i]);
+                   (ingest_fire && scan_fire) |-> (job_abort_i[ingest_slot_i] ||
+                   job_abort_i[scan_slot_i]));
 `endif
 
 endmodule
