@@ -128,6 +128,9 @@ module sbg_cover_inst
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   record_first && job_status_i == StatusRemoteAbort);
 
+  c_status_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) record_first && job_status_i == StatusWindow);
+
   // --------------------------------------------------------------------------
   // Read and write faults at each client
   // --------------------------------------------------------------------------

@@ -302,6 +302,21 @@ module tb_top;
       );
     end
 
+    sbg_cover_slots u_cover_slots (
+        .clk_i         (clk),
+        .rst_ni        (rst_n[i]),
+        .split_i       (u_top.split),
+        .victim_i      (u_top.u_markbit.ev_victim),
+        .victim_valid_i(u_top.u_markbit.s2_valid[u_top.u_markbit.victim_way]),
+        .victim_slot_i (u_top.u_markbit.victim_slot),
+        .request_slot_i(u_top.u_markbit.s2_slot),
+        .clear_i       (u_top.u_markbit.flush_clear || (u_top.u_markbit.kill != '0)),
+        .array_full_i  (u_top.u_stack.array_full),
+        .both_used_i   ((u_top.u_stack.used_q[0] != '0) && (u_top.u_stack.used_q[1] != '0)),
+        .credit_short_i({u_top.u_ring.credit_q[1] < 3, u_top.u_ring.credit_q[0] < 3}),
+        .waiting_i     (u_top.u_ring.egress_fifo_valid | u_top.u_ring.head_pass | u_top.ctl_out_valid)
+    );
+
     sbg_perf_inst #(
         .Cfg     (Cfg),
         .Instance(i)
