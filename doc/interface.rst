@@ -199,8 +199,10 @@ Bit ``s`` of ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE of
 slot ``s`` is set. Ring indices are free-running 32-bit counters, and the
 entry of index ``i`` is at position ``i mod 2^SIZE``. The host configures the
 rings while no job is pending and must not change a ring's base or size while
-it holds entries. A write to one page never changes a register of the other
-slot.
+it holds entries. JOB_BASE, JOB_SIZE, CPL_BASE, CPL_SIZE, SATB_BASE,
+SATB_SIZE and the SATB window registers ignore writes from the start of a
+descriptor fetch until the job's completion, so a range cannot move after its
+window check. A write to one page never changes a register of the other slot.
 
 4.1 Management page
 -------------------
@@ -211,7 +213,9 @@ addresses that every memory access of the slot's jobs must lie in (section
 granularity, and it is empty when the limit is not above the base. Both
 windows are empty after reset, so a slot runs no job until its window is set.
 A window may be changed only while its slot holds no job, because it is checked
-when a job is fetched and loaded. The registers are listed below, with slot 1's
+when a job is fetched and loaded. The limit register holds address bits 47:12,
+so the highest limit is 0xFFFF_FFFF_F000 and the last 4 KiB below 2^48 lies in
+no window. The registers are listed below, with slot 1's
 window 16 bytes above slot 0's.
 
 ======  ================  ======  ========================================================
