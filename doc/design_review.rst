@@ -534,3 +534,86 @@ enters the buffer.
      - The interface specification counts the bound from the later of the
        last outstanding response and the completion ring having room.
      - The abort bound check of every abort case
+
+8 Review of the two-slot change
+===============================
+
+The change to two job slots per instance, with partitioned caches, a ring
+channel per slot, termination per slot and memory windows, was reviewed in the
+same way before its logic was written. Each finding below held, and the plan
+was changed before the design followed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - S1
+     - Slot 0's DONE flush walker decides to invalidate one of its dirty
+       lines in the cycle that a slot 1 miss allocates that way. The stale
+       invalidate clears slot 1's new tag and lock, a second MSHR takes the
+       way, and its fill overwrites the first without write-back, so marks
+       already reported as new are lost. An abort clear of one slot meets the
+       other slot's allocation in the same way.
+     - High
+     - A flush or abort clear removes a way only if, in the cycle of the
+       clear, its tag still names a line of the finishing slot and the way is
+       unlocked, and a victim choice in the same cycle wins.
+     - ``model_markbit`` (two slots at one set; with the old clear rule it
+       finds a way unlocked under a live MSHR), ``unit_markbit_slots`` (flush
+       and abort clear against the other slot's allocations),
+       ``formal_markbit_two_slots``, cover point ``c_clear_meets_victim``
+   * - S2
+     - Slot 1 evicts slot 0's dirty line, which waits in the write-back
+       buffer behind slot 1's writes. Slot 0 aborts, its record is written,
+       and the host retries with a cleared bitmap. The old line then lands in
+       the retry's bitmap. At DONE the record can likewise be written before
+       the line.
+     - High
+     - Each slot counts its own write-backs of bitmap lines and live-byte
+       entries from victim choice to the memory unit's handshake, and the
+       memory unit its writes to their responses. These counts are part of
+       the slot's drain at DONE and at abort. An abort drops the slot's
+       entries from the write-back buffer.
+     - ``unit_markbit_slots`` (held cross-slot write-backs before an abort and
+       a DONE), ``formal_markbit_two_slots``, ``formal_livebytes_evict``,
+       ``unit_mem`` (per-slot write counts), ``top_two_wb_abort``,
+       ``top_two_wb_done``, cover point ``c_cross_slot_evict``
+   * - S3
+     - With the split from load to completion record, a slot whose record
+       waits on a full completion ring, or whose host never rang the fourth
+       doorbell, halves the other job's caches and stack.
+     - Medium
+     - The split runs from the later slot's second START pass until either
+       slot's DONE flush has finished or either slot aborts.
+     - ``perf_bench4m_go_never``, ``perf_bench4m_held_record``,
+       ``top_two_go_never``, ``unit_job`` (split), cover points
+       ``c_split_enter`` and ``c_split_leave``
+   * - S4
+     - Host B writes a slot 1 descriptor whose bitmap or spill range lies over
+       host A's heap. Every descriptor check passes, the range guard checks
+       only slot 1's own ranges, and slot 1's writes overwrite host A's
+       objects.
+     - High
+     - Each slot has a window in the management page, empty after reset. The
+       job and completion rings are checked before the fetch and every other
+       range at load, and a job outside its window ends with WINDOW.
+     - ``unit_job`` (each range and ring just inside and just outside each
+       window edge, empty window, completion ring outside),
+       ``formal_job_desc_window``, ``formal_job_job_requests``,
+       ``top_two_window``, the window check of every ``top_`` row, cover point
+       ``c_status_window``
+   * - S5
+     - The plan's cell table added too few cells for the per-slot state and
+       booked savings whose designs were not written, so it did not close.
+     - High
+     - The table was rebuilt from each unit's release 1.0 figure and its
+       second-slot state, with only designed savings booked, and shows the
+       instance over 100,000 cells. Each unit's cells were measured after its
+       change.
+     - ``make synth-units`` and ``make synth`` (figures and the miss in the
+       README's known issues)
