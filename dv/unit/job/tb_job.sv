@@ -1167,6 +1167,16 @@ module tb_job;
     end
   endtask
 
+  // The cases are queued and run from one call site, which keeps the
+  // simulator's build time down.
+  desc_t desc_cases[$];
+  string desc_names[$];
+
+  function automatic void queue_desc(input desc_t desc, input string name);
+    desc_cases.push_back(desc);
+    desc_names.push_back(name);
+  endfunction
+
   task automatic test_descriptors();
     desc_t base;
     desc_t desc;
@@ -1175,128 +1185,131 @@ module tb_job;
     two40 = 64'h1 << 40;
     two48 = 64'h1 << 48;
     base  = good_desc();
-    run_desc(base, "good");
+    queue_desc(base, "good");
 
     desc = base;
     desc[1][48] = 1;
     desc[7][2] = 1;
-    run_desc(desc, "compressed root 4-aligned");
+    queue_desc(desc, "compressed root 4-aligned");
     desc = base;
     desc[7][2] = 1;
-    run_desc(desc, "root misaligned 64-bit");
+    queue_desc(desc, "root misaligned 64-bit");
     desc = base;
     desc[7][1] = 1;
     desc[1][48] = 1;
-    run_desc(desc, "root misaligned compressed");
+    queue_desc(desc, "root misaligned compressed");
     desc = base;
     desc[2] = 0;
     desc[3] = 0;
-    run_desc(desc, "limit zero");
+    queue_desc(desc, "limit zero");
     desc = base;
     desc[2] = 16;
     desc[3] = 16;
-    run_desc(desc, "limit 16");
+    queue_desc(desc, "limit 16");
     desc = base;
     desc[2] = 24;
     desc[3] = 0;
-    run_desc(desc, "limit misaligned");
+    queue_desc(desc, "limit misaligned");
     desc = base;
     desc[2] = two40;
     desc[3] = two40;
     desc[1][47:0] = 48'h0000_1000_0000;
-    run_desc(desc, "limit 1 TiB");
+    queue_desc(desc, "limit 1 TiB");
     desc = base;
     desc[2] = two40 + 16;
     desc[3] = 0;
     desc[1][47:0] = 48'h0000_1000_0000;
-    run_desc(desc, "limit past 1 TiB");
+    queue_desc(desc, "limit past 1 TiB");
     desc = base;
     desc[3] = desc[2] + 16;
-    run_desc(desc, "TAMS past limit");
+    queue_desc(desc, "TAMS past limit");
     desc = base;
     desc[3] = desc[2];
-    run_desc(desc, "TAMS at limit");
+    queue_desc(desc, "TAMS at limit");
     desc = base;
     desc[3] = 8;
-    run_desc(desc, "TAMS misaligned");
+    queue_desc(desc, "TAMS misaligned");
     desc = base;
     desc[0][3] = 1;
-    run_desc(desc, "VA misaligned");
+    queue_desc(desc, "VA misaligned");
     desc = base;
     desc[1][2] = 1;
-    run_desc(desc, "PA misaligned");
+    queue_desc(desc, "PA misaligned");
     desc = base;
     desc[1][47:0] = 48'(two48 - desc[2]);
-    run_desc(desc, "heap ends at 2^48");
+    queue_desc(desc, "heap ends at 2^48");
     desc = base;
     desc[1][47:0] = 48'(two48 - desc[2] + 16);
-    run_desc(desc, "heap past 2^48");
+    queue_desc(desc, "heap past 2^48");
     desc = base;
     desc[0] = 64'h0 - desc[2];
-    run_desc(desc, "VA ends at 2^64");
+    queue_desc(desc, "VA ends at 2^64");
     desc = base;
     desc[0] = 64'h0 - desc[2] + 16;
-    run_desc(desc, "VA past 2^64");
+    queue_desc(desc, "VA past 2^64");
     desc = base;
     desc[4] = 64'(two48 - 64'h2_0000);
     desc[2] = 64'h400_0000;
     desc[3] = 0;
-    run_desc(desc, "bitmap ends at 2^48");
+    queue_desc(desc, "bitmap ends at 2^48");
     desc = base;
     desc[4] = 64'(two48 - 64'h1_0000);
     desc[2] = 64'h400_0010;
     desc[3] = 0;
-    run_desc(desc, "bitmap past 2^48");
+    queue_desc(desc, "bitmap past 2^48");
     desc = base;
     desc[4][5] = 1;
-    run_desc(desc, "bitmap misaligned");
+    queue_desc(desc, "bitmap misaligned");
     desc = base;
     desc[4][48] = 1;
-    run_desc(desc, "bitmap reserved");
+    queue_desc(desc, "bitmap reserved");
     desc = base;
     desc[5] = 64'(two48 - 64'h100);
-    run_desc(desc, "live ends at 2^48");
+    queue_desc(desc, "live ends at 2^48");
     desc = base;
     desc[5] = 64'(two48 - 64'hC0);
-    run_desc(desc, "live past 2^48");
+    queue_desc(desc, "live past 2^48");
     desc = base;
     desc[5][63] = 1;
-    run_desc(desc, "live reserved");
+    queue_desc(desc, "live reserved");
     desc = base;
     desc[6][63:48] = 0;
-    run_desc(desc, "spill empty");
+    queue_desc(desc, "spill empty");
     desc = base;
     desc[6] = {16'd4, 48'(two48 - 256)};
-    run_desc(desc, "spill ends at 2^48");
+    queue_desc(desc, "spill ends at 2^48");
     desc = base;
     desc[6] = {16'd5, 48'(two48 - 256)};
-    run_desc(desc, "spill past 2^48");
+    queue_desc(desc, "spill past 2^48");
     desc = base;
     desc[6][3] = 1;
-    run_desc(desc, "spill misaligned");
+    queue_desc(desc, "spill misaligned");
     desc = base;
     desc[7] = {16'd32, 48'(two48 - 256)};
-    run_desc(desc, "root ends at 2^48");
+    queue_desc(desc, "root ends at 2^48");
     desc = base;
     desc[7] = {16'd33, 48'(two48 - 256)};
-    run_desc(desc, "root past 2^48");
+    queue_desc(desc, "root past 2^48");
     desc = base;
     desc[7] = {16'd0, 48'h0000_0023_0008};
-    run_desc(desc, "no roots");
+    queue_desc(desc, "no roots");
     desc = base;
     desc[1][49] = 1;
-    run_desc(desc, "flag reserved");
+    queue_desc(desc, "flag reserved");
     desc = base;
     desc[2][41] = 1;
-    run_desc(desc, "limit reserved");
+    queue_desc(desc, "limit reserved");
     desc = base;
     desc[3][63] = 1;
-    run_desc(desc, "TAMS reserved");
+    queue_desc(desc, "TAMS reserved");
     for (int trial = 0; trial < 30; trial++) begin
       desc = base;
       desc[$urandom%8] ^= 64'h1 << ($urandom % 64);
-      run_desc(desc, $sformatf("random flip %0d", trial));
+      queue_desc(desc, $sformatf("random flip %0d", trial));
     end
+    foreach (desc_cases[i]) run_desc(desc_cases[i], desc_names[i]);
+    desc_cases.delete();
+    desc_names.delete();
   endtask
 
   task automatic test_desc_fault();
@@ -1963,107 +1976,158 @@ module tb_job;
     end
   endtask
 
+  // One edge case: the descriptor, the SATB ring, the SATB buffer window and
+  // the ring bases, all run from one call site
+  typedef struct {
+    desc_t desc;
+    addr_t satb_ring;
+    addr_t satb_buf;
+    addr_t satb_bytes;
+    addr_t job_at;
+    addr_t cpl_at;
+    logic  in_window;
+    string name;
+  } edge_case_t;
+
+  edge_case_t edge_cases[$];
+
+  function automatic void queue_edge(input desc_t desc, input addr_t satb_ring,
+                                     input addr_t satb_buf, input addr_t satb_bytes,
+                                     input logic expect_in, input string name);
+    edge_case_t item;
+    item.desc       = desc;
+    item.satb_ring  = satb_ring;
+    item.satb_buf   = satb_buf;
+    item.satb_bytes = satb_bytes;
+    item.job_at     = WinLo + 48'h1000_0000;
+    item.cpl_at     = WinLo + 48'h1001_0000;
+    item.in_window  = expect_in;
+    item.name       = name;
+    edge_cases.push_back(item);
+  endfunction
+
+  function automatic void queue_rings(input addr_t job_at, input addr_t cpl_at,
+                                      input string name);
+    edge_case_t item;
+    item.desc       = inner_desc();
+    item.satb_ring  = WinLo + 48'h1002_0000;
+    item.satb_buf   = WinLo + 48'h1003_0000;
+    item.satb_bytes = addr_t'(BufBytes);
+    item.job_at     = job_at;
+    item.cpl_at     = cpl_at;
+    item.in_window  = 1'bx;
+    item.name       = name;
+    edge_cases.push_back(item);
+  endfunction
+
   task automatic test_window_edges();
     desc_t desc;
     addr_t lo;
     addr_t hi;
-    lo = WinLo;
-    hi = WinHi;
+    addr_t ring;
+    addr_t buffer;
+    lo     = WinLo;
+    hi     = WinHi;
+    ring   = WinLo + 48'h1002_0000;
+    buffer = WinLo + 48'h1003_0000;
     set_window(cur, WinLo, WinHi);
-    inner_layout();
-    run_desc(inner_desc(), "window: all inside");
+
+    queue_edge(inner_desc(), ring, buffer, BufBytes, 1, "window: all inside");
 
     // heap
     desc = inner_desc();
     desc[1] = 64'(lo);
-    edge_desc(desc, "window: heap at base", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: heap at base");
     desc[1] = 64'(lo - 64);
-    edge_desc(desc, "window: heap below base", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: heap below base");
     desc[1] = 64'(hi - HeapBytes);
-    edge_desc(desc, "window: heap ends at limit", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: heap ends at limit");
     desc[1] = 64'(hi - HeapBytes + 64);
-    edge_desc(desc, "window: heap past limit", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: heap past limit");
 
     // bitmap
     desc = inner_desc();
     desc[4] = 64'(lo);
-    edge_desc(desc, "window: bitmap at base", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: bitmap at base");
     desc[4] = 64'(lo - 64);
-    edge_desc(desc, "window: bitmap below base", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: bitmap below base");
     desc[4] = 64'(hi - BitmapBytes);
-    edge_desc(desc, "window: bitmap ends at limit", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: bitmap ends at limit");
     desc[4] = 64'(hi - BitmapBytes + 64);
-    edge_desc(desc, "window: bitmap past limit", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: bitmap past limit");
 
     // live-byte table
     desc = inner_desc();
     desc[5] = 64'(lo);
-    edge_desc(desc, "window: live table at base", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: live table at base");
     desc[5] = 64'(lo - 64);
-    edge_desc(desc, "window: live table below base", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: live table below base");
     desc[5] = 64'(hi - LiveBytes);
-    edge_desc(desc, "window: live table ends at limit", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: live table ends at limit");
     desc[5] = 64'(hi - LiveBytes + 64);
-    edge_desc(desc, "window: live table past limit", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: live table past limit");
 
     // spill area
     desc = inner_desc();
     desc[6][47:0] = lo;
-    edge_desc(desc, "window: spill at base", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: spill at base");
     desc[6][47:0] = lo - 64;
-    edge_desc(desc, "window: spill below base", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: spill below base");
     desc[6][47:0] = hi - SpillBytes;
-    edge_desc(desc, "window: spill ends at limit", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: spill ends at limit");
     desc[6][47:0] = hi - SpillBytes + 64;
-    edge_desc(desc, "window: spill past limit", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: spill past limit");
 
     // root array, and an empty one outside
     desc = inner_desc();
     desc[7][47:0] = lo;
-    edge_desc(desc, "window: roots at base", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: roots at base");
     desc[7][47:0] = lo - 8;
-    edge_desc(desc, "window: roots below base", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: roots below base");
     desc[7][47:0] = hi - RootBytes;
-    edge_desc(desc, "window: roots end at limit", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: roots end at limit");
     desc[7][47:0] = hi - RootBytes + 8;
-    edge_desc(desc, "window: roots past limit", 0);
+    queue_edge(desc, ring, buffer, BufBytes, 0, "window: roots past limit");
     desc[7] = {16'd0, hi + 48'h1000};
-    edge_desc(desc, "window: no roots, base outside", 1);
+    queue_edge(desc, ring, buffer, BufBytes, 1, "window: no roots, base outside");
 
     // SATB ring
-    place_satb(lo, lo + 48'h1003_0000, addr_t'(BufBytes));
-    edge_desc(inner_desc(), "window: SATB ring at base", 1);
-    place_satb(lo - 16, lo + 48'h1003_0000, addr_t'(BufBytes));
-    edge_desc(inner_desc(), "window: SATB ring below base", 0);
-    place_satb(hi - SatbBytes, lo + 48'h1003_0000, addr_t'(BufBytes));
-    edge_desc(inner_desc(), "window: SATB ring ends at limit", 1);
-    place_satb(hi - SatbBytes + 16, lo + 48'h1003_0000, addr_t'(BufBytes));
-    edge_desc(inner_desc(), "window: SATB ring past limit", 0);
+    desc = inner_desc();
+    queue_edge(desc, lo, buffer, BufBytes, 1, "window: SATB ring at base");
+    queue_edge(desc, lo - 16, buffer, BufBytes, 0, "window: SATB ring below base");
+    queue_edge(desc, hi - SatbBytes, buffer, BufBytes, 1, "window: SATB ring ends at limit");
+    queue_edge(desc, hi - SatbBytes + 16, buffer, BufBytes, 0, "window: SATB ring past limit");
 
     // SATB buffer window, and an empty one outside
-    place_satb(lo + 48'h1002_0000, lo, addr_t'(BufBytes));
-    edge_desc(inner_desc(), "window: SATB buffers at base", 1);
-    place_satb(lo + 48'h1002_0000, lo - 16, addr_t'(BufBytes));
-    edge_desc(inner_desc(), "window: SATB buffers below base", 0);
-    place_satb(lo + 48'h1002_0000, hi - BufBytes, addr_t'(BufBytes));
-    edge_desc(inner_desc(), "window: SATB buffers end at limit", 1);
-    place_satb(lo + 48'h1002_0000, hi - BufBytes, addr_t'(BufBytes + 16));
-    edge_desc(inner_desc(), "window: SATB buffers past limit", 0);
-    place_satb(lo + 48'h1002_0000, hi + 48'h1_0000, 0);
-    edge_desc(inner_desc(), "window: no SATB buffers, base outside", 1);
-    place_satb(lo + 48'h1002_0000, lo + 48'h1003_0000, addr_t'(BufBytes));
+    queue_edge(desc, ring, lo, BufBytes, 1, "window: SATB buffers at base");
+    queue_edge(desc, ring, lo - 16, BufBytes, 0, "window: SATB buffers below base");
+    queue_edge(desc, ring, hi - BufBytes, BufBytes, 1, "window: SATB buffers end at limit");
+    queue_edge(desc, ring, hi - BufBytes, BufBytes + 16, 0, "window: SATB buffers past limit");
+    queue_edge(desc, ring, hi + 48'h1_0000, 0, 1, "window: no SATB buffers, base outside");
 
     // job ring
-    edge_rings(lo, lo + 48'h1001_0000, "window: job ring at base");
-    edge_rings(lo - 64, lo + 48'h1001_0000, "window: job ring below base");
-    edge_rings(hi - RingBytes, lo + 48'h1001_0000, "window: job ring ends at limit");
-    edge_rings(hi - RingBytes + 64, lo + 48'h1001_0000, "window: job ring past limit");
+    queue_rings(lo, lo + 48'h1001_0000, "window: job ring at base");
+    queue_rings(lo - 64, lo + 48'h1001_0000, "window: job ring below base");
+    queue_rings(hi - RingBytes, lo + 48'h1001_0000, "window: job ring ends at limit");
+    queue_rings(hi - RingBytes + 64, lo + 48'h1001_0000, "window: job ring past limit");
 
     // completion ring
-    edge_rings(lo + 48'h1000_0000, lo, "window: completion ring at base");
-    edge_rings(lo + 48'h1000_0000, lo - 32, "window: completion ring below base");
-    edge_rings(lo + 48'h1000_0000, hi - CplBytes, "window: completion ring ends at limit");
-    edge_rings(lo + 48'h1000_0000, hi - CplBytes + 32, "window: completion ring past limit");
+    queue_rings(lo + 48'h1000_0000, lo, "window: completion ring at base");
+    queue_rings(lo + 48'h1000_0000, lo - 32, "window: completion ring below base");
+    queue_rings(lo + 48'h1000_0000, hi - CplBytes, "window: completion ring ends at limit");
+    queue_rings(lo + 48'h1000_0000, hi - CplBytes + 32, "window: completion ring past limit");
+
+    foreach (edge_cases[i]) begin
+      place_satb(edge_cases[i].satb_ring, edge_cases[i].satb_buf, edge_cases[i].satb_bytes);
+      if (edge_cases[i].in_window === 1'bx) begin
+        edge_rings(edge_cases[i].job_at, edge_cases[i].cpl_at, edge_cases[i].name);
+      end else begin
+        place_rings(edge_cases[i].job_at, 3, edge_cases[i].cpl_at, 4);
+        wr(RegCplCons, cpl_index);
+        edge_desc(edge_cases[i].desc, edge_cases[i].name, edge_cases[i].in_window);
+      end
+    end
+    edge_cases.delete();
     inner_layout();
   endtask
 
