@@ -1986,6 +1986,7 @@ module tb_job;
     addr_t job_at;
     addr_t cpl_at;
     logic  in_window;
+    logic  rings;
     string name;
   } edge_case_t;
 
@@ -2002,6 +2003,7 @@ module tb_job;
     item.job_at     = WinLo + 48'h1000_0000;
     item.cpl_at     = WinLo + 48'h1001_0000;
     item.in_window  = expect_in;
+    item.rings      = 1'b0;
     item.name       = name;
     edge_cases.push_back(item);
   endfunction
@@ -2015,7 +2017,8 @@ module tb_job;
     item.satb_bytes = addr_t'(BufBytes);
     item.job_at     = job_at;
     item.cpl_at     = cpl_at;
-    item.in_window  = 1'bx;
+    item.in_window  = 1'b0;
+    item.rings      = 1'b1;
     item.name       = name;
     edge_cases.push_back(item);
   endfunction
@@ -2119,7 +2122,7 @@ module tb_job;
 
     foreach (edge_cases[i]) begin
       place_satb(edge_cases[i].satb_ring, edge_cases[i].satb_buf, edge_cases[i].satb_bytes);
-      if (edge_cases[i].in_window === 1'bx) begin
+      if (edge_cases[i].rings) begin
         edge_rings(edge_cases[i].job_at, edge_cases[i].cpl_at, edge_cases[i].name);
       end else begin
         place_rings(edge_cases[i].job_at, 3, edge_cases[i].cpl_at, 4);
