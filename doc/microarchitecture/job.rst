@@ -437,4 +437,29 @@ First cycle after reset                 A read of page 1, of the management page
 ======================================  ================================================
 
 A read or write outside the slot's window, as the testbench last wrote it,
-fails the test.
+fails the test. The descriptor and window edge cases are queued and run from
+one call site each, because the Verilator build inlines every task at each
+of its call sites.
+
+10.3 Results
+------------
+
+The runs below were made on the current build.
+
+=================================================  ==================================
+Run                                                Result
+=================================================  ==================================
+``make test ONLY=unit_job``                        2 of 2 pass
+``make verilate ONLY=vl_unit_job``                 2 of 2 pass (build about 4 minutes)
+``sby -f formal/job/desc_check.sby``               PASS, depth 10
+``sby -f formal/job/desc_window.sby``              PASS, depth 24, 320 s of processor
+``sby -f formal/job/job_requests.sby``             PASS, depth 24, 1,372 s of processor
+=================================================  ==================================
+
+Faults were planted in copies of the design to see that the checks catch
+them. Dropping the write-back idle level from the abort drain fails the
+two-slot case of the testbench. Passing an end that lies on the limit page
+without being on its boundary fails the window edge cases and
+``desc_window.sby`` (at step 6). Letting the sequencer fetch after a failed
+ring check fails ``job_requests.sby`` with a read outside the window (at step
+13).
