@@ -30,8 +30,8 @@
 # cover_design: as cover, with two object entries and the descriptor cache
 # hit as the design computes it. The first slot of a header line is reached
 # at step 34 and the first slot of a slot line at step 39, because the first
-# hit waits for a descriptor fill. It is not a row of the formal list, to
-# keep CI short.
+# hit waits for a descriptor fill (figures of the one-slot scanner, not run
+# again for two slots). It is not a row of the formal list, to keep CI short.
 
 [tasks]
 bmc: default

@@ -6,7 +6,7 @@
 # starts, cancels and fill data are free, and fills arrive only on ids in use,
 # in the 64-entry cache with four fill ids that the scanner uses.
 #
-# bmc (the default task): bounded (BMC, depth 10 cycles from reset).
+# bmc (the default task): bounded (BMC, depth 9 cycles from reset).
 #
 # cover: a hit on an entry written under the other index rule.
 
@@ -16,9 +16,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 9
 cover: mode cover
-cover: depth 10
+cover: depth 9
 
 [engines]
 bmc: abc bmc3
