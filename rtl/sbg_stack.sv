@@ -63,11 +63,13 @@ module sbg_stack
 
   // Each slot has its own top buffer, so each is half the depth of the lone
   // buffer it replaces, which keeps the second slot inside its cells. Pushes
-  // come at most two a cycle and a drain or refill moves a pair.
+  // come at most two a cycle and a drain or refill moves a pair. A refill
+  // goes only to an empty buffer, because the pop register may hold the
+  // other slot's entry and then takes nothing from this buffer.
   localparam int unsigned TopDepth = 4;
   localparam int unsigned TopCountWidth = $clog2(TopDepth + 1);
   localparam int unsigned DrainMark = 3;
-  localparam int unsigned RefillMark = 1;
+  localparam int unsigned RefillMark = 0;
 
   // Four fills in flight carry 32 entries per round trip, twice the pop rate
   // of the throughput target. The two slots share them.
@@ -107,9 +109,9 @@ module sbg_stack
 
   logic         [NumSlots-1:0]      push_ready;
   logic         [NumSlots-1:0]      cont_ready;
-  logic         [NumSlots-1:0]      top_pop_valid;
-  stack_entry_t [NumSlots-1:0]      top_pop_entry;
-  logic         [NumSlots-1:0]      top_pop_ready;
+  logic         [NumSlots-1:0]      top_valid;
+  stack_entry_t [NumSlots-1:0]      top_entry;
+  logic         [NumSlots-1:0]      take;
   logic         [NumSlots-1:0]      refill_q;
   logic         [NumSlots-1:0]      refill;
   logic         [NumSlots-1:0][1:0] refill_num;
@@ -120,13 +122,13 @@ module sbg_stack
   stack_entry_t [         1:0]      land_entry;
   top_count_t   [NumSlots-1:0]      top_count;
   count_t       [NumSlots-1:0]      top_level;
-  logic                             pop_slot_q;
+  logic                             pop_valid_q;
+  slot_t                            pop_slot_q;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_top
     assign refill_num[s]   = {refill_q[s], 1'b0};
     assign refill_num_d[s] = {refill[s], 1'b0};
     assign drain_num[s]    = {drain[s], 1'b0};
-    assign top_pop_ready[s] = pop_ready_i && (pop_slot_q == slot_t'(s));
 
     sbg_stack_top #(
         .Depth(TopDepth)
@@ -140,9 +142,9 @@ module sbg_stack
         .cont_valid_i   (cont_valid_i && (cont_entry_i.slot == slot_t'(s))),
         .cont_entry_i   (cont_entry_i),
         .cont_ready_o   (cont_ready[s]),
-        .pop_valid_o    (top_pop_valid[s]),
-        .pop_entry_o    (top_pop_entry[s]),
-        .pop_ready_i    (top_pop_ready[s]),
+        .top_valid_o    (top_valid[s]),
+        .top_entry_o    (top_entry[s]),
+        .take_i         (take[s]),
         .reserved_i     (refill_num[s]),
         .reserved_next_i(refill_num_d[s]),
         .count_o        (top_count[s]),
@@ -153,36 +155,73 @@ module sbg_stack
     );
 
     assign top_level[s] = count_t'(top_count[s]) + count_t'(refill_num[s]) +
-                          count_t'(top_pop_valid[s]);
+                          count_t'(pop_valid_q && (pop_slot_q == slot_t'(s)));
   end
 
   assign push_ready_o = push_ready[push_entry_i.slot];
   assign cont_ready_o = cont_ready[cont_entry_i.slot];
 
-  // Pops alternate between the slots. The choice moves only when the held
-  // output has gone, so an entry on offer stays until taken.
-  logic pop_slot_d;
+  // ==========================================================================
+  // Pop register
+  // ==========================================================================
+
+  // One pop register serves both buffers, taking their top entries in turn.
+  // It leaves out the reserved field, which is popped as zero, and holds an
+  // entry on offer until it is taken.
+  typedef struct packed {
+    entry_kind_e kind;
+    logic [23:0] chunk;
+    granule_t    granule;
+  } pop_entry_t;
+
+  pop_entry_t                pop_q;
+  logic                      pop_turn_q;
+  logic                      pop_room;
+  logic       [NumSlots-1:0] pop_ready_slot;
+  slot_t                     pop_pick;
+
+  assign pop_room = !pop_valid_q || pop_ready_i;
+  assign pop_ready_slot = top_valid & ~kill;
+  assign pop_pick = pop_ready_slot[pop_turn_q] ? pop_turn_q : !pop_turn_q;
 
   always_comb begin
-    pop_slot_d = pop_slot_q;
-    if (!(pop_valid_o && !pop_ready_i) && top_pop_valid[!pop_slot_q]) begin
-      pop_slot_d = !pop_slot_q;
-    end
+    take = '0;
+    take[pop_pick] = pop_room && pop_ready_slot[pop_pick];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_slot_q <= 1'b0;
-    end else begin
-      pop_slot_q <= pop_slot_d;
+      pop_valid_q <= 1'b0;
+      pop_slot_q  <= 1'b0;
+      pop_turn_q  <= 1'b0;
+    end else if (take != '0) begin
+      pop_valid_q <= 1'b1;
+      pop_slot_q  <= pop_pick;
+      pop_turn_q  <= !pop_pick;
+    end else if (pop_ready_i || kill[pop_slot_q]) begin
+      pop_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take != '0) begin
+      pop_q <= '{
+          kind: top_entry[pop_pick].kind,
+          chunk: top_entry[pop_pick].chunk,
+          granule: top_entry[pop_pick].granule
+      };
     end
   end
 
   always_comb begin
-    pop_valid_o      = top_pop_valid[pop_slot_q];
-    pop_entry_o      = top_pop_entry[pop_slot_q];
-    pop_entry_o.slot = pop_slot_q;
+    pop_entry_o         = '0;
+    pop_entry_o.kind    = pop_q.kind;
+    pop_entry_o.slot    = pop_slot_q;
+    pop_entry_o.chunk   = pop_q.chunk;
+    pop_entry_o.granule = pop_q.granule;
   end
+
+  assign pop_valid_o = pop_valid_q;
 
   // ==========================================================================
   // Occupancy per slot
@@ -457,7 +496,8 @@ module sbg_stack
     for (int s = 0; s < NumSlots; s++) begin
       refill_wanted[s] = !kill[s] && !broken_q[s] && !spilling[s] && !spill_write_q &&
                          !((spill_commit || fill_issue) && (addr_slot_q == slot_t'(s))) &&
-                         (used_q[s] != '0) && (top_level[s] <= count_t'(RefillMark)) &&
+                         (used_q[s] != '0) &&
+                         (count_t'(top_count[s]) + count_t'(refill_num[s]) <= count_t'(RefillMark)) &&
                          (!fills_out[s] || (used_q[s] > ceiling_q[s]));
       drain_wanted[s] = !kill[s] && !refill_wanted[s] && (refill_num[s] == '0) &&
                         !((spill_commit || fill_issue) && (addr_slot_q == slot_t'(s))) &&
@@ -759,7 +799,8 @@ module sbg_stack
           landing_words[s] += BlockWords;
         end
       end
-      held_entries[s] = 32'(top_count[s]) + 32'(top_pop_valid[s]) + 32'(refill_num[s]) +
+      held_entries[s] = 32'(top_count[s]) + 32'(pop_valid_q && (pop_slot_q == slot_t'(s))) +
+                        32'(refill_num[s]) +
                         2 * (32'(used_q[s]) - landing_words[s]) +
                         ((spill_write_q && (addr_slot_q == slot_t'(s))) ? 32'd2 : 32'd0) +
                         ((spill_active && (addr_slot_q == slot_t'(s))) ?

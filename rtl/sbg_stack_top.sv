@@ -1,5 +1,5 @@
 // ============================================================================
-// sbg_stack_top.sv : mark stack top buffer and pop register
+// sbg_stack_top.sv : mark stack top buffer
 // ============================================================================
 
 /* verilator lint_off SYNCASYNCNET */  // the assertions sample the reset through disable iff
@@ -17,9 +17,9 @@ module sbg_stack_top
     input  logic                               cont_valid_i,
     input  stack_entry_t                       cont_entry_i,
     output logic                               cont_ready_o,
-    output logic                               pop_valid_o,
-    output stack_entry_t                       pop_entry_o,
-    input  logic                               pop_ready_i,
+    output logic                               top_valid_o,
+    output stack_entry_t                       top_entry_o,
+    input  logic                               take_i,
     input  logic         [                1:0] reserved_i,
     input  logic         [                1:0] reserved_next_i,
     output logic         [$clog2(Depth+1)-1:0] count_o,
@@ -37,13 +37,6 @@ module sbg_stack_top
   typedef logic [SlotWidth-2:0] pair_slot_t;
   typedef logic [CountWidth-1:0] count_t;
 
-  // the pop register leaves out the reserved field, which is popped as zero
-  typedef struct packed {
-    entry_kind_e kind;
-    logic [23:0] chunk;
-    granule_t    granule;
-  } pop_entry_t;
-
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
@@ -59,8 +52,6 @@ module sbg_stack_top
   count_t       count_bound;
   logic         push_ready_q;
   logic         cont_ready_q;
-  logic         pop_valid_q;
-  pop_entry_t   pop_q;
 
   count_t       free_slots;
   logic         landing;
@@ -93,15 +84,11 @@ module sbg_stack_top
   assign cont_fire = cont_valid_i && cont_ready_o;
   assign num_pushed = count_t'(push_fire) + count_t'(cont_fire);
 
-  assign pop_valid_o = pop_valid_q;
   assign count_o = count_q;
 
-  always_comb begin
-    pop_entry_o         = '0;
-    pop_entry_o.kind    = pop_q.kind;
-    pop_entry_o.chunk   = pop_q.chunk;
-    pop_entry_o.granule = pop_q.granule;
-  end
+  // the pop register outside takes the top entry
+  assign top_valid_o = (count_q != '0);
+  assign top_entry_o = slot_q[top_slot];
 
   // Drains move pairs, so the bottom is even and the top has the parity of
   // the count. Both pointers keep only their pair index.
@@ -109,7 +96,7 @@ module sbg_stack_top
   assign top = {top_pair_q, count_q[0]};
   assign top_next = top - slot_t'(take) + slot_t'(num_pushed) + slot_t'(land_num_i);
 
-  assign take = (count_q != '0) && (!pop_valid_q || pop_ready_i);
+  assign take = take_i;
   assign top_slot = top - slot_t'(1);
   assign write_slot = top - slot_t'(take);
 
@@ -117,7 +104,7 @@ module sbg_stack_top
   assign drain_entry_o[1] = slot_q[{bottom_pair_q, 1'b1}];
 
   // --------------------------------------------------------------------------
-  // Pointers and pop register
+  // Pointers
   // --------------------------------------------------------------------------
 
   assign count_d = count_q - count_t'(take) - count_t'(drain_num_i) + num_pushed +
@@ -131,35 +118,18 @@ module sbg_stack_top
       count_q       <= '0;
       push_ready_q  <= 1'b1;
       cont_ready_q  <= 1'b1;
-      pop_valid_q   <= 1'b0;
     end else if (clear_i) begin
       bottom_pair_q <= '0;
       top_pair_q    <= '0;
       count_q       <= '0;
       push_ready_q  <= 1'b1;
       cont_ready_q  <= 1'b1;
-      pop_valid_q   <= 1'b0;
     end else begin
       bottom_pair_q <= bottom_pair_q + pair_slot_t'(drain_num_i >> 1);
       top_pair_q    <= pair_slot_t'(top_next >> 1);
       count_q       <= count_d;
       push_ready_q  <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 1));
       cont_ready_q  <= (reserved_next_i == 2'd0) && (count_bound <= count_t'(Depth - 2));
-      if (take) begin
-        pop_valid_q <= 1'b1;
-      end else if (pop_ready_i) begin
-        pop_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      pop_q <= '{
-          kind: slot_q[top_slot].kind,
-          chunk: slot_q[top_slot].chunk,
-          granule: slot_q[top_slot].granule
-      };
     end
   end
 
@@ -221,11 +191,8 @@ module sbg_stack_top
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    landing |-> !(push_fire || cont_fire));
 
-  a_pop_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   (pop_valid_o && !pop_ready_i) |=> (pop_valid_o && $stable(
-      pop_entry_o
-  )));
+  a_take_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) take_i |-> top_valid_o);
 `endif
 
 endmodule

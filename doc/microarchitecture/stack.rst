@@ -18,8 +18,8 @@ the multiset of each slot's entries must be kept.
 
 The storage of a slot is in three levels, listed from the top:
 
-* a top buffer of 4 flop places and a pop register (``sbg_stack_top``), one
-  per slot, where pushes and pops take place;
+* a top buffer of 4 flop places (``sbg_stack_top``) per slot, where pushes
+  take place, and one pop register that both buffers feed;
 * a stack in the shared RAM array of ``Cfg.StackEntries`` entries (512), two
   single-port RAMs of 256 by 64 bits interleaved by entry parity, so the pair
   of entries ``2w`` and ``2w+1`` is word ``w`` of both banks;
@@ -87,16 +87,17 @@ two are free, so both inputs can be taken in one cycle. Both readies are
 flops, loaded from the refill reservation of the next cycle and a bound on
 the next count that counts pushes, refill data and drains and leaves out pops,
 so the scanner's pop ready does not reach them. With drains in the bound the
-buffer takes one entry a cycle while it drains. The pop register is loaded
-from the top place whenever it is empty or being taken, which keeps
-``pop_entry_o`` stable while ``pop_valid_o`` waits for ``pop_ready_i``. It
-holds the kind, chunk and granule of the entry. The slot of ``pop_entry_o``
-is that of the buffer, and its reserved field is zero.
+buffer takes one entry a cycle while it drains.
 
-The pops of the two slots are served in turn. A register names the slot on
-offer. It moves to the other slot when that slot's pop register is full and
-the entry on offer has been taken or is absent, so an entry on offer is never
-withdrawn. With one slot in use it never moves.
+One pop register serves both buffers. It is loaded from the top place of one
+buffer whenever it is empty or being taken, which keeps ``pop_entry_o``
+stable while ``pop_valid_o`` waits for ``pop_ready_i``. It holds the kind,
+chunk and granule of the entry and the slot of the buffer it came from, and
+the reserved field of ``pop_entry_o`` is zero. The pops of the two slots are
+served in turn: a turn flop names the buffer that is taken first when both
+hold entries, and it passes to the other buffer after each take. A buffer
+being cleared is never taken, and an entry of a slot being cleared leaves the
+pop register in the next cycle.
 
 Each buffer is kept between its two marks by its stack in the array. The
 table below gives them.
@@ -105,13 +106,14 @@ table below gives them.
 Mark         Value  Action
 ===========  =====  ==========================================================
 Drain        3      Two places from the bottom are written to the stack top
-Refill       1      A word from the stack top is read onto the buffer top
+Refill       0      A word from the stack top is read onto the buffer top
 ===========  =====  ==========================================================
 
-A refill is issued only while the buffer holds at most one entry, counting the
-pop register and reads in flight, so the data always finds two free places
-one cycle later. A drain leaves at least one entry, so a refill never follows
-a drain of the same entries. Each buffer is half the depth of the release 1.0
+A refill is issued only while the buffer is empty and no refill is in flight,
+so the data finds two free places one cycle later even after two pushes. It
+cannot count on a take in the same cycle, because the pop register may be
+holding the other slot's entry. A drain leaves at least one entry, so a
+refill never follows a drain of the same entries. Each buffer is half the depth of the release 1.0
 buffer, which keeps the cost of the second buffer inside the unit's cells.
 
 3 Array schedule
@@ -314,6 +316,7 @@ Item                Value    Reason
 Array               512      Fixed by the requirements (two 256 by 64 macros)
 Top buffer          4        One per slot, two pushes and a pop per cycle with word
                              transfers
+Pop register        1        Shared by the slots, which take turns
 Fill ids            4        Shared, 32 entries per round trip
 StackHighMark       496      16 entries of headroom for a spill in progress
 StackSplitHighMark  240      Half the array, less the same headroom
@@ -335,15 +338,19 @@ Two slots, top buffers of 8                8,316    1,950      1 ps
 Two slots, top buffers of 4                6,131    1,432      15 ps
 Slot picked in the first sum stage,        5,980    1,318      16 ps
 fault address read behind the id
+Low sum and carry per fill id              5,853    1,270      4 ps
+One pop register for both buffers          5,740    1,208      3 ps
 =========================================  =======  =========  =======
 
-The two-slot budget of the unit is 4,970 cells, and the last build is 1,010
-cells over it. A top buffer of 8 alone measures 2,511 cells and one of 4
-measures 1,428, so the two top buffers take 2,856 cells against 2,511 in
-release 1.0. The rest of the unit grew from about 1,960 to about 3,120 cells,
-mostly in the fill table's block addresses (168 flops), the per-slot counts
-and the array address choice. The latest path runs from ``addr_slot_q``
-through the slot's base into ``block_low_q``.
+The two-slot budget of the unit is 4,970 cells, and the last build is 770
+cells over it. A top buffer of 8 with its pop register measured 2,511 cells
+alone, and one of 4 measured 1,428, so the two buffers of 4 cost about 2,740
+cells once the pop register is shared, against 2,511 in release 1.0. The
+fill table's block addresses, needed for the fault report, cost about 510
+cells (a build that drove no fault address measured 5,342 cells before the
+low sum and carry were kept). The rest grew with the per-slot counts, the
+spill engine's slot choice and the array address choice. The latest path
+runs from ``addr_slot_q`` through the slot's base into ``block_low_q``.
 
 11 Verification
 ===============
@@ -358,7 +365,8 @@ both slots follow each other within a few cycles. One push of a freely chosen
 slot, chosen freely, carries a 1 in bit 0 and every other push a 0. The stack
 never looks at the bits of an entry other than its slot, so this stands for
 every entry. The harness follows the watched entry through the places of each
-slot: its top buffer, its pop register, refill data, the array words inside
+slot: its top buffer, the pop register while it holds an entry of the slot,
+refill data, the array words inside
 its stack that no fill still owes, the RAM outputs during a spill, the pairs
 already written, its abstract spill area and its fills in flight, including
 the high halves held for the array. The RAM wrapper is replaced by
@@ -385,14 +393,17 @@ order.sby       The stacks never overlap, no spill write of a slot is       Unbo
 isolation.sby   With the other slot aborting at any time and its reads      Unbounded
                 faulting, the watched slot still holds its entry exactly
                 once and pops it with its slot, and is never stopped
-reach.sby       Cover: each slot completes a fill after the other has       60
-                spilled (steps 37 and 40), the two stacks meet (step 12),
-                and a fill is outstanding while ``split_i`` changes
-                (step 22)
+reach.sby       Cover: a fill of slot 0 lands and slot 1 spills a block     60
+                in one run (step 37), the same with the slots swapped
+                (step 40), the two stacks meet (step 12), and a fill is
+                outstanding while ``split_i`` changes (step 22)
 ==============  ==========================================================  ==========
 
 The three proofs are by 4-induction, and the cover run shows that their
-harness reaches spills and fills of both slots. The harness asserts, and
+harness reaches spills and fills of both slots. ``formal_stack_multiset``
+ran in about 5 minutes, ``formal_stack_isolation`` in about 7,
+``formal_stack_order`` in about 20 seconds and ``formal_stack_reach`` in
+about 30 seconds. The harness asserts, and
 proves with each, the invariants that make the properties inductive: the top
 buffers' pointers, counts and readies, the stacks' occupancy, the progress of
 a spill, the address pipeline, for each fill id its slot, block, reserved

@@ -438,8 +438,8 @@ module fv_stack
                                     : u_dut.g_top[1].u_top.slot_q[top_slot][0];
         place++;
       end
-      held[s][place]   = u_dut.top_pop_valid[s];
-      marked[s][place] = u_dut.top_pop_entry[s][0];
+      held[s][place]   = u_dut.pop_valid_q && (u_dut.pop_slot_q == slot_t'(s));
+      marked[s][place] = u_dut.pop_q[0];
       place++;
       held[s][place]   = u_dut.refill_num[s] != 2'd0;
       marked[s][place] = u_dut.land_entry[0][0];

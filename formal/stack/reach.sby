@@ -1,7 +1,7 @@
 # Two-slot mark stack, 16 entries, top buffers of 4, three spill blocks per
-# slot. Cover run to depth 60 with the multiset harness: each slot spills a
-# block and later completes a fill while the other slot holds entries, the
-# two stacks meet, and a fill is outstanding while the split input changes.
+# slot. Cover run to depth 60: a fill of one slot lands and the other slot
+# spills a block in one run, for each pair of slots, the two stacks meet,
+# and a fill is outstanding while the split input changes.
 # The proofs are therefore not met vacuously under the delivery assumptions.
 
 [options]
