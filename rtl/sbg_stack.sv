@@ -399,19 +399,19 @@ module sbg_stack
     logic [HalfWidth-1:0] data;
   } fill_half_t;
 
-  fill_half_t [HeldStages-1:0] held_half_q;
-  logic       [HeldStages-1:0] held_valid_q;
-  fill_half_t                  held_out;
-  fill_id_t                    rsp_id;
-  logic                        rsp_fault;
-  logic                        rsp_drop;
-  logic                        beat_write;
-  logic                        held_write;
-  logic                        fill_write;
-  fill_id_t                    write_id;
-  logic       [           1:0] write_quarter;
-  logic                        room_q;
-  fill_id_t                    fault_id_q;
+  fill_half_t  [HeldStages-1:0] held_half_q;
+  logic        [HeldStages-1:0] held_valid_q;
+  fill_half_t                   held_out;
+  fill_id_t                     rsp_id;
+  logic                         rsp_fault;
+  logic                         rsp_drop;
+  logic                         beat_write;
+  logic                         held_write;
+  logic                         fill_write;
+  fill_id_t                     write_id;
+  logic        [           1:0] write_quarter;
+  logic                         room_q;
+  block_addr_t                  fault_addr_q;
 
   assign rsp_id        = fill_id_t'(rd_rsp_i.id);
   assign rsp_fault     = rd_rsp_i.err || rd_rsp_i.poison;
@@ -445,30 +445,30 @@ module sbg_stack
     };
   end
 
-  // The block address of the read, for the memory unit's fault report. The
-  // id is registered and the table read behind it, because a faulted id
-  // stays allocated until its last beat. Each id keeps the low sum and its
-  // carry, and the high bits come from the slot's base or its increment,
-  // which is registered per slot, so no add follows the table.
+  // The block address of each beat's read is registered for the memory
+  // unit's fault report. A faulted id stays allocated until its last beat.
+  // Each id keeps the low sum and its carry, and the high bits come from the
+  // slot's base or its increment, which is registered per slot, so no add
+  // follows the table.
   high_addr_t [NumSlots-1:0] base_high_next_q;
-  slot_t                     fault_slot;
-  high_addr_t                fault_high;
+  slot_t                     rsp_fill_slot;
+  high_addr_t                rsp_high;
+
+  assign rsp_fill_slot = fill_slot_q[rsp_id];
+  assign rsp_high = fill_carry_q[rsp_id] ? base_high_next_q[rsp_fill_slot]
+                                         : ctx_i[rsp_fill_slot].spill_base[AddrWidth-1:SumWidth];
 
   always_ff @(posedge clk_i) begin
     if (rd_rsp_valid_i) begin
-      fault_id_q <= rsp_id;
+      fault_addr_q <= {rsp_high, fill_low_q[rsp_id]};
     end
     for (int s = 0; s < NumSlots; s++) begin
       base_high_next_q[s] <= ctx_i[s].spill_base[AddrWidth-1:SumWidth] + high_addr_t'(1);
     end
   end
 
-  assign fault_slot = fill_slot_q[fault_id_q];
-  assign fault_high = fill_carry_q[fault_id_q] ? base_high_next_q[fault_slot]
-                                               : ctx_i[fault_slot].spill_base[AddrWidth-1:SumWidth];
-
   assign rd_room_o = room_q;
-  assign rd_fault_addr_o = {fault_high, fill_low_q[fault_id_q], BlockLsb'(0)};
+  assign rd_fault_addr_o = {fault_addr_q, BlockLsb'(0)};
 
   // ==========================================================================
   // RAM schedule
@@ -732,8 +732,7 @@ module sbg_stack
     end
   end
 
-  // the retire above needs no write in the same cycle, since four quarters
-  // are the last write of the block
+  // slot and block of each fill, and its address once requested
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < FillSlots; i++) begin
       if (fill_issue && (fill_free_id == fill_id_t'(i))) begin

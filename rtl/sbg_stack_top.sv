@@ -144,10 +144,14 @@ module sbg_stack_top
   assign port_entry[1] = landing ? land_entry_i[1] : cont_entry_i;
   assign port_slot[1]  = write_slot + slot_t'(landing || push_fire);
 
+  // The reserved field is popped as zero and the slot follows from the
+  // buffer, so neither is stored.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 2; p++) begin
       if (port_write[p]) begin
-        slot_q[port_slot[p]] <= port_entry[p];
+        slot_q[port_slot[p]]          <= port_entry[p];
+        slot_q[port_slot[p]].reserved <= 1'b0;
+        slot_q[port_slot[p]].slot     <= '0;
       end
     end
   end

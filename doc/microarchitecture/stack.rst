@@ -340,9 +340,10 @@ Slot picked in the first sum stage,        5,980    1,318      16 ps
 fault address read behind the id
 Low sum and carry per fill id              5,853    1,270      4 ps
 One pop register for both buffers          5,740    1,208      3 ps
+Reserved field and slot not stored         5,712    1,208      2 ps
 =========================================  =======  =========  =======
 
-The two-slot budget of the unit is 4,970 cells, and the last build is 770
+The two-slot budget of the unit is 4,970 cells, and the last build is 742
 cells over it. A top buffer of 8 with its pop register measured 2,511 cells
 alone, and one of 4 measured 1,428, so the two buffers of 4 cost about 2,740
 cells once the pop register is shared, against 2,511 in release 1.0. The
