@@ -228,7 +228,8 @@ Register             Bits   Holds
 ``fill_drop_q``      1      The fill's beats are thrown away
 ``fill_quarters_q``  3      Half beats written, 0 to 4
 ``fill_base_q``      8      Lowest word of the reserved block
-``fill_addr_q``      42     Block address, bits 47:6, saved at the request
+``fill_low_q``       16     Block address bits 21:6, saved at the request
+``fill_carry_q``     1      Carry of that sum into bits 47:22
 ===================  =====  ================================================
 
 An id is freed when its four half beats are written, when the last beat of a
@@ -267,10 +268,12 @@ high, and a beat of a dropped fill are taken at any time without room and
 thrown away. Such a beat marks its fill dropped, and the fill's id is freed
 by its last beat. A faulted beat also stops its slot (``broken_q``): the
 slot's reserved words never land, so its refills, spills and fills stop, and
-the memory unit's fault report ends the slot's job. The id of every beat
-that arrives is registered, and ``rd_fault_addr_o`` is the address that the
-id's entry of the table holds. An id stays in use until its last beat, so in
-the cycle after a faulted first beat the output names that read as issued.
+the memory unit's fault report ends the slot's job. The block address of
+every beat's read is registered and drives ``rd_fault_addr_o``, so in the
+cycle after a faulted first beat the output names that read as issued. The
+address is rebuilt from the id's low sum, and from its carry, which picks
+either the slot's base bits 47:22 or their increment. The increment is a
+register per slot, so no add follows the table.
 
 7 Spill engine and addresses
 ============================
@@ -341,17 +344,19 @@ fault address read behind the id
 Low sum and carry per fill id              5,853    1,270      4 ps
 One pop register for both buffers          5,740    1,208      3 ps
 Reserved field and slot not stored         5,712    1,208      2 ps
+Fault address registered                   5,806    1,248      7 ps
 =========================================  =======  =========  =======
 
-The two-slot budget of the unit is 4,970 cells, and the last build is 742
+The two-slot budget of the unit is 4,970 cells, and the last build is 836
 cells over it. A top buffer of 8 with its pop register measured 2,511 cells
 alone, and one of 4 measured 1,428, so the two buffers of 4 cost about 2,740
 cells once the pop register is shared, against 2,511 in release 1.0. The
-fill table's block addresses, needed for the fault report, cost about 510
-cells (a build that drove no fault address measured 5,342 cells before the
-low sum and carry were kept). The rest grew with the per-slot counts, the
-spill engine's slot choice and the array address choice. The latest path
-runs from ``addr_slot_q`` through the slot's base into ``block_low_q``.
+fault report costs about 600 cells: a build that drove no fault address
+measured 5,342 cells against 5,980, before the low sum and carry were kept
+(127 cells less) and the output was registered (94 cells more). The rest
+grew with the per-slot counts, the spill engine's slot choice and the array
+address choice. The latest path runs from ``job_abort_i[1]`` through the
+array schedule to the address of the RAM macro.
 
 11 Verification
 ===============
@@ -402,9 +407,9 @@ reach.sby       Cover: a fill of slot 0 lands and slot 1 spills a block     60
 
 The three proofs are by 4-induction, and the cover run shows that their
 harness reaches spills and fills of both slots. ``formal_stack_multiset``
-ran in about 5 minutes, ``formal_stack_isolation`` in about 7,
-``formal_stack_order`` in about 20 seconds and ``formal_stack_reach`` in
-about 30 seconds. The harness asserts, and
+ran in about 6 minutes, ``formal_stack_isolation`` in about 10,
+``formal_stack_order`` in about 10 seconds and ``formal_stack_reach`` in
+about a minute. The harness asserts, and
 proves with each, the invariants that make the properties inductive: the top
 buffers' pointers, counts and readies, the stacks' occupancy, the progress of
 a spill, the address pipeline, for each fill id its slot, block, reserved
