@@ -104,10 +104,10 @@ module sbg_ingest
   logic                      fetch_step;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_want
-    assign root_want[s]  = root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s];
+    assign root_want[s] = root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s];
     assign entry_want[s] = !root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s]
                            && !stop_q[s] && (fetch_index_q[s] != satb_cfg_i[s].prod);
-    assign want[s]       = root_want[s] || entry_want[s];
+    assign want[s] = root_want[s] || entry_want[s];
   end
 
   // --------------------------------------------------------------------------
@@ -201,16 +201,16 @@ module sbg_ingest
   // The ring base of the engine's slot is added in two halves, each in a
   // state of its own, so its slot select sits ahead of a 20-bit add only.
   /* verilator lint_off UNUSEDSIGNAL */  // the ring fields only
-  satb_cfg_t                             ring;
+  satb_cfg_t                          ring;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  entry_carry_q;
-  logic         [AddrWidth-1:EntryShift] entry_addr_q;
-  logic                                  entry_req_take;
-  logic                                  entry_rsp;
-  logic                                  entry_bad;
-  logic         [     RingSlotWidth-1:0] entry_slot;
+  logic                               entry_carry_q;
+  logic      [AddrWidth-1:EntryShift] entry_addr_q;
+  logic                               entry_req_take;
+  logic                               entry_rsp;
+  logic                               entry_bad;
+  logic      [     RingSlotWidth-1:0] entry_slot;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved entry bits
-  logic         [                 127:0] entry_words;
+  logic      [                 127:0] entry_words;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ring = satb_cfg_i[engine_slot_q];
@@ -271,8 +271,7 @@ module sbg_ingest
 
   assign window_base = {window_q.base[AddrWidth-1:LineShift], window_q.limit[3:2], 4'd0};
   assign window_end_bits = window_q.limit[1:0];
-  assign window_pad = (window_end_bits == 2'b00) ? 7'd0
-                      : 7'(LineBytes) - {window_end_bits, 4'd0};
+  assign window_pad = (window_end_bits == 2'b00) ? 7'd0 : 7'(LineBytes) - {window_end_bits, 4'd0};
 
   // --------------------------------------------------------------------------
   // Range check
@@ -445,14 +444,14 @@ module sbg_ingest
   // Line stream
   // --------------------------------------------------------------------------
 
-  logic                            line_valid;
-  addr_t                           line_addr;
-  slot_t                           line_slot;
-  logic         [LineIdWidth-1:0]  line_id;
-  logic                            line_root;
-  logic                            line_ready;
-  logic         [  NumSlots-1:0]   stream_busy;
-  logic         [Lines-1:0][AddrWidth-1:6] line_addr_kept;
+  logic                                   line_valid;
+  addr_t                                  line_addr;
+  slot_t                                  line_slot;
+  logic  [LineIdWidth-1:0]                line_id;
+  logic                                   line_root;
+  logic                                   line_ready;
+  logic  [   NumSlots-1:0]                stream_busy;
+  logic  [      Lines-1:0][AddrWidth-1:6] line_addr_kept;
 
   sbg_ingest_stream #(
       .Lines(Lines)
@@ -569,7 +568,7 @@ module sbg_ingest
   assign engine_busy = (entry_state_q != EntIdle) || root_inject_q || pipe_busy || pend_valid_q;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_idle
-    assign cons[s]        = fetch_index_q[s] - 32'(behind_q[s]);
+    assign cons[s] = fetch_index_q[s] - 32'(behind_q[s]);
     assign satb_cons_o[s] = cons[s];
     assign idle_o[s]      = roots_done_q[s] && !root_wait_q[s] && !root_done_q[s]
                             && !satb_done_q[s] && satb_cfg_i[s].closed
@@ -610,8 +609,7 @@ module sbg_ingest
                    rd_req_valid_o |-> go_i[rd_req_o.slot] || clear[rd_req_o.slot]);
 
   a_no_ref_before_go :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ref_valid_o |-> go_i[ref_slot_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_valid_o |-> go_i[ref_slot_o]);
 
   a_cons_behind_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,31 +13,31 @@ module sbg_ingest_stream
     input logic [NumSlots-1:0] clear_i,
 
     // range to read
-    input  logic                 range_valid_i,
-    input  slot_t                range_slot_i,
-    input  logic                 range_compressed_i,
-    input  logic [AddrWidth-1:6] range_line_i,
-    input  logic [          5:0] range_start_i,
-    input  logic [         29:0] range_lines_i,
-    input  logic                 range_empty_i,
-    input  logic [          6:0] range_end_i,
-    input  logic                 range_root_i,
-    output logic                 range_ready_o,
+    input  logic                  range_valid_i,
+    input  slot_t                 range_slot_i,
+    input  logic                  range_compressed_i,
+    input  logic  [AddrWidth-1:6] range_line_i,
+    input  logic  [          5:0] range_start_i,
+    input  logic  [         29:0] range_lines_i,
+    input  logic                  range_empty_i,
+    input  logic  [          6:0] range_end_i,
+    input  logic                  range_root_i,
+    output logic                  range_ready_o,
 
     // line reads
-    output logic                      line_valid_o,
-    output addr_t                     line_addr_o,
-    output slot_t                     line_slot_o,
-    output logic  [$clog2(Lines)-1:0] line_id_o,
-    output logic                      line_root_o,
-    input  logic                      line_ready_i,
-    input  logic                      rsp_valid_i,
-    input  slot_t                     rsp_slot_i,
-    input  logic  [$clog2(Lines)-1:0] rsp_id_i,
-    input  logic                      rsp_beat_i,
-    input  logic                      rsp_bad_i,
-    input  logic  [    DataWidth-1:0] rsp_data_i,
-    output logic  [Lines-1:0][AddrWidth-1:6] line_addr_kept_o,
+    output logic                                     line_valid_o,
+    output addr_t                                    line_addr_o,
+    output slot_t                                    line_slot_o,
+    output logic  [$clog2(Lines)-1:0]                line_id_o,
+    output logic                                     line_root_o,
+    input  logic                                     line_ready_i,
+    input  logic                                     rsp_valid_i,
+    input  slot_t                                    rsp_slot_i,
+    input  logic  [$clog2(Lines)-1:0]                rsp_id_i,
+    input  logic                                     rsp_beat_i,
+    input  logic                                     rsp_bad_i,
+    input  logic  [    DataWidth-1:0]                rsp_data_i,
+    output logic  [        Lines-1:0][AddrWidth-1:6] line_addr_kept_o,
 
     // references
     output logic  ref_valid_o,
@@ -76,22 +76,22 @@ module sbg_ingest_stream
   // Issue side
   // --------------------------------------------------------------------------
 
-  logic                         active_q;
-  logic                         carry_q;
-  logic  [            LowMsb:6] line_low_q;
-  logic  [AddrWidth-1:LowMsb+1] line_high_q;
-  logic  [                29:0] lines_left_q;
-  logic                         first_q;
-  logic  [                 5:0] start_q;
-  logic  [                 6:0] end_q;
-  logic                         root_q;
-  slot_t                        slot_q;
-  logic                         compressed_q;
-  line_id_t                     issue_ptr_q;
-  logic  [           Lines-1:0] busy_q;
-  logic                         issue;
-  logic                         range_take;
-  logic                         empty_range;
+  logic                            active_q;
+  logic                            carry_q;
+  logic     [            LowMsb:6] line_low_q;
+  logic     [AddrWidth-1:LowMsb+1] line_high_q;
+  logic     [                29:0] lines_left_q;
+  logic                            first_q;
+  logic     [                 5:0] start_q;
+  logic     [                 6:0] end_q;
+  logic                            root_q;
+  slot_t                           slot_q;
+  logic                            compressed_q;
+  line_id_t                        issue_ptr_q;
+  logic     [           Lines-1:0] busy_q;
+  logic                            issue;
+  logic                            range_take;
+  logic                            empty_range;
 
   assign empty_range   = range_empty_i;
   assign range_ready_o = !active_q && (!empty_range || (busy_q == '0));
@@ -164,8 +164,8 @@ module sbg_ingest_stream
   // consumer steps over it, and its late beats are dropped by their slot.
   line_meta_t [Lines-1:0]                meta_q;
   logic       [Lines-1:0][AddrWidth-1:6] addr_q;
-  logic       [Lines-1:0][1:0]           got_q;
-  logic       [Lines-1:0][1:0]           bad_q;
+  logic       [Lines-1:0][          1:0] got_q;
+  logic       [Lines-1:0][          1:0] bad_q;
   logic       [Lines-1:0]                line_clear;
   line_id_t                              cons_ptr_q;
   logic                                  cons_beat_q;
@@ -256,8 +256,7 @@ module sbg_ingest_stream
   assign beat_stop = clamp_beat(cur_meta.stop, beat_base);
   assign beat_empty = (beat_stop <= beat_start) || bad_q[cons_ptr_q][cons_beat_q];
 
-  assign first_index = cur_meta.compressed ? index_t'(beat_start[4:2])
-                                           : index_t'(beat_start[4:3]);
+  assign first_index = cur_meta.compressed ? index_t'(beat_start[4:2]) : index_t'(beat_start[4:3]);
   assign final_index = cur_meta.compressed ? index_t'((beat_stop - 7'd4) >> 2)
                                            : index_t'((beat_stop - 7'd8) >> 3);
 
@@ -342,7 +341,7 @@ module sbg_ingest_stream
   end
 
   assign ref_valid_o = head_valid_q && !clear_i[cur_meta.slot];
-  assign ref_slot_o  = cur_meta.slot;
+  assign ref_slot_o = cur_meta.slot;
   assign ref_o = cur_meta.compressed ? ref_t'(beat_data[index_q*32+:32])
                                      : beat_data[index_q[1:0]*64+:64];
 
@@ -363,7 +362,9 @@ module sbg_ingest_stream
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (ref_valid_o && !ref_ready_i) |=> ($stable(
       ref_o
-  ) || clear_i[$past(ref_slot_o)]));
+  ) || clear_i[$past(
+      ref_slot_o
+  )]));
 
   a_open_when_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_open |-> !head_valid_q);
@@ -380,8 +381,7 @@ module sbg_ingest_stream
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !busy_q[issue_ptr_q]);
 
   a_cons_behind_issue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (busy_q != '0) |-> busy_q[cons_ptr_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (busy_q != '0) |-> busy_q[cons_ptr_q]);
 
   a_head_in_busy_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q |-> (busy_q != '0));

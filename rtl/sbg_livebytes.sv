@@ -107,28 +107,28 @@ module sbg_livebytes
     logic                           ok;
   } add_in_t;
 
-  logic    [NumSlots-1:0] admit_q;
-  logic                   admit_split_q;
-  logic                   alloc_push;
-  logic                   alloc_valid;
-  slot_t                  alloc_slot;
-  region_t                alloc_region;
-  logic                   alloc_split;
-  logic                   alloc_take;
-  logic                   add_blocked;
-  logic                   add_push;
-  logic                   add_valid;
-  add_in_t                add_in;
-  logic                   add_take;
+  logic    [  NumSlots-1:0] admit_q;
+  logic                     admit_split_q;
+  logic                     alloc_push;
+  logic                     alloc_valid;
+  slot_t                    alloc_slot;
+  region_t                  alloc_region;
+  logic                     alloc_split;
+  logic                     alloc_take;
+  logic                     add_blocked;
+  logic                     add_push;
+  logic                     add_valid;
+  add_in_t                  add_in;
+  logic                     add_take;
   logic    [BytesWidth-1:0] add_bytes;
 
-  assign add_bytes     = {add_in.granules, GranuleLsb'(0)};
+  assign add_bytes = {add_in.granules, GranuleLsb'(0)};
 
   assign alloc_ready_o = clear[alloc_slot_i] || (!alloc_valid && admit_q[alloc_slot_i]);
   assign alloc_push    = alloc_valid_i && !alloc_valid && admit_q[alloc_slot_i]
                          && !clear[alloc_slot_i];
-  assign add_ready_o   = clear[add_slot_i] || !add_valid;
-  assign add_push      = add_valid_i && !add_valid && !clear[add_slot_i];
+  assign add_ready_o = clear[add_slot_i] || !add_valid;
+  assign add_push = add_valid_i && !add_valid && !clear[add_slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,28 +173,27 @@ module sbg_livebytes
   // Entries
   // ==========================================================================
 
-  logic    [ Entries-1:0] valid_q;
-  slot_t   [ Entries-1:0] slot_q;
-  region_t                region_q        [Entries];
-  count_t                 count_q         [Entries];
-  pin_t                   pins_q          [Entries];
-  pin_t                   held_q          [Entries];
-  logic    [ Entries-1:0] fresh_q;
-  logic    [ Entries-1:0] need_read_q;
-  logic    [ Entries-1:0] reading_q;
-  logic    [ Entries-1:0] dirty_q;
-  logic    [ Entries-1:0] write_pending_q;
-  owned_t  [NumSlots-1:0] owned_q;
+  logic    [ Entries-1:0]              valid_q;
+  slot_t   [ Entries-1:0]              slot_q;
+  region_t                             region_q        [Entries];
+  count_t                              count_q         [Entries];
+  pin_t                                pins_q          [Entries];
+  pin_t                                held_q          [Entries];
+  logic    [ Entries-1:0]              fresh_q;
+  logic    [ Entries-1:0]              need_read_q;
+  logic    [ Entries-1:0]              reading_q;
+  logic    [ Entries-1:0]              dirty_q;
+  logic    [ Entries-1:0]              write_pending_q;
+  owned_t  [NumSlots-1:0]              owned_q;
 
-  logic    [ Entries-1:0] busy;
-  logic    [ Entries-1:0] idle_entry;
-  logic    [ Entries-1:0] entry_clear;
+  logic    [ Entries-1:0]              busy;
+  logic    [ Entries-1:0]              idle_entry;
+  logic    [ Entries-1:0]              entry_clear;
   logic    [NumSlots-1:0][Entries-1:0] own;
 
   for (genvar i = 0; i < Entries; i++) begin : g_state
-    assign busy[i]        = (pins_q[i] != '0) || need_read_q[i] || reading_q[i]
-                            || write_pending_q[i];
-    assign idle_entry[i]  = valid_q[i] && !busy[i];
+    assign busy[i] = (pins_q[i] != '0) || need_read_q[i] || reading_q[i] || write_pending_q[i];
+    assign idle_entry[i] = valid_q[i] && !busy[i];
     assign entry_clear[i] = clear[slot_q[i]];
     for (genvar s = 0; s < NumSlots; s++) begin : g_own
       assign own[s][i] = valid_q[i] && (slot_q[i] == slot_t'(s));
@@ -234,8 +233,7 @@ module sbg_livebytes
   logic [NumSlots-1:0] admit_next;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_admit
-    assign admit_next[s] = !alloc_valid && !alloc_push
-                           && (victim_class(slot_t'(s), split_i) != '0);
+    assign admit_next[s] = !alloc_valid && !alloc_push && (victim_class(slot_t'(s), split_i) != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,30 +250,30 @@ module sbg_livebytes
   // Allocation
   // ==========================================================================
 
-  slot_t              lookup_slot;
-  region_t            lookup_region;
-  logic [Entries-1:0] lookup_match;
-  id_t                lookup_id;
-  logic               alloc_hit;
-  id_t                hit_id;
-  logic               hit_room;
-  logic [Entries-1:0] alloc_class;
-  logic [Entries-1:0] free_onehot;
-  logic [Entries-1:0] rr_grant;
-  logic [Entries-1:0] victim_onehot;
-  id_t                victim_id;
-  logic               victim_found;
-  logic               victim_dirty;
-  logic               alloc_fire;
-  logic               alloc_hit_fire;
-  logic               alloc_miss_fire;
-  logic               wb_in_valid;
-  logic               wb_in_ready;
+  slot_t                 lookup_slot;
+  region_t               lookup_region;
+  logic    [Entries-1:0] lookup_match;
+  id_t                   lookup_id;
+  logic                  alloc_hit;
+  id_t                   hit_id;
+  logic                  hit_room;
+  logic    [Entries-1:0] alloc_class;
+  logic    [Entries-1:0] free_onehot;
+  logic    [Entries-1:0] rr_grant;
+  logic    [Entries-1:0] victim_onehot;
+  id_t                   victim_id;
+  logic                  victim_found;
+  logic                  victim_dirty;
+  logic                  alloc_fire;
+  logic                  alloc_hit_fire;
+  logic                  alloc_miss_fire;
+  logic                  wb_in_valid;
+  logic                  wb_in_ready;
 
   // One region compare serves adds and allocations, taken in turn while both
   // wait.
-  logic lookup_add;
-  logic add_turn_q;
+  logic                  lookup_add;
+  logic                  add_turn_q;
 
   assign lookup_add    = add_valid && !add_blocked && (!alloc_valid || add_turn_q);
   assign lookup_slot   = lookup_add ? add_in.slot : alloc_slot;
@@ -390,8 +388,8 @@ module sbg_livebytes
   id_t   wb_id;
   slot_t wb_slot;
 
-  assign wb_id       = alloc_miss_fire ? victim_id : flush_id;
-  assign wb_slot     = slot_q[wb_id];
+  assign wb_id = alloc_miss_fire ? victim_id : flush_id;
+  assign wb_slot = slot_q[wb_id];
   assign wb_in_valid = ((alloc_miss_fire && victim_dirty) || (flush_take && flush_dirty))
                        && !clear[wb_slot];
 
@@ -503,8 +501,7 @@ module sbg_livebytes
     s1_ok_q    <= add_in.ok;
     s1_slot_q  <= rsp_fire ? rd_rsp_i.slot : add_in.slot;
     s1_id_q    <= s0_id;
-    s1_value_q <= (rsp_fire && !rsp_bad) ? BytesWidth'(rsp_word)
-                  : (rsp_fire ? '0 : add_bytes);
+    s1_value_q <= (rsp_fire && !rsp_bad) ? BytesWidth'(rsp_word) : (rsp_fire ? '0 : add_bytes);
     s1_large_q <= !rsp_fire && (add_bytes[BytesWidth-1:CountWidth] != '0);
     s1_chain_q <= s1_writes && (s1_id_q == s0_id);
     s1_base_q  <= s0_count;
@@ -577,8 +574,7 @@ module sbg_livebytes
   assign b_ready        = b_write_q ? wr_req_ready_i : rd_req_ready_i;
   assign b_free         = !b_keep || b_ready;
   assign a_free         = !a_valid_q;
-  assign read_pick      = a_free && (read_onehot != '0) && !writes_pending
-                          && !entry_clear[read_id];
+  assign read_pick      = a_free && (read_onehot != '0) && !writes_pending && !entry_clear[read_id];
   assign a_load         = wb_in_valid || read_pick;
   assign source_id      = (read_onehot != '0) ? read_id : wb_id;
   assign source_slot    = slot_q[source_id];
@@ -691,8 +687,8 @@ module sbg_livebytes
 
   // The read's address is rebuilt from its entry in the cycle of the faulted
   // beat, low part first, and the high part is chosen on the way out.
-  low_t  fault_low_q;
-  logic  fault_carry_q;
+  low_t fault_low_q;
+  logic fault_carry_q;
   slot_t fault_slot_q;
   logic [LowWidth:0] fault_low;
 
@@ -968,8 +964,9 @@ module sbg_livebytes
                    flush_take |-> flushing_q[slot_q[flush_id]] && !write_pending_q[flush_id]);
 
   a_owned_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   owned_q[0] == owned_t'($countones(own[0])));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owned_q[0] == owned_t'($countones(
+      own[0]
+  )));
 
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -985,8 +982,9 @@ module sbg_livebytes
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_in_valid |-> !writes_pending);
 
   a_wb_idle_low :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wb_in_valid |=> !wb_idle_o[$past(wb_slot)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_in_valid |=> !wb_idle_o[$past(
+      wb_slot
+  )]);
 
   a_wb_idle_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1017,8 +1015,9 @@ module sbg_livebytes
                    (flush_done_o[0] && !job_load_i[0]) |=> flush_done_o[0]);
 
   a_flush_done_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flush_done_o[0] && !$past(job_load_i[0]) |-> wb_idle_o[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_done_o[0] && !$past(
+      job_load_i[0]
+  ) |-> wb_idle_o[0]);
 `endif
 
 endmodule

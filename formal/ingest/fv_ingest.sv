@@ -5,28 +5,28 @@
 module fv_ingest
   import sbg_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic  [NumSlots-1:0]                 load_i,
-    input logic  [NumSlots-1:0]                 abort_i,
-    input logic  [NumSlots-1:0]                 go_i,
-    input addr_t [NumSlots-1:0]                 root_base_i,
-    input logic  [NumSlots-1:0][          15:0] root_count_i,
-    input logic  [NumSlots-1:0]                 compressed_i,
-    input addr_t [NumSlots-1:0]                 ring_base_i,
-    input logic  [NumSlots-1:0][           4:0] ring_log2_i,
-    input logic  [NumSlots-1:0][          31:0] prod_i,
-    input logic  [NumSlots-1:0]                 closed_i,
-    input addr_t [NumSlots-1:0]                 window_base_i,
-    input logic  [NumSlots-1:0][   AddrWidth:0] window_limit_i,
-    input logic                                 req_ready_i,
-    input logic                                 rsp_go_i,
-    input logic                                 rsp_slot_i,
-    input logic  [           1:0]               rsp_id_i,
-    input logic  [ DataWidth-1:0]               entry_data_i,
-    input logic  [ DataWidth-1:0]               line_data_i,
-    input logic                                 rsp_bad_i,
-    input logic                                 ref_ready_i
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic  [ NumSlots-1:0]              load_i,
+    input logic  [ NumSlots-1:0]              abort_i,
+    input logic  [ NumSlots-1:0]              go_i,
+    input addr_t [ NumSlots-1:0]              root_base_i,
+    input logic  [ NumSlots-1:0][       15:0] root_count_i,
+    input logic  [ NumSlots-1:0]              compressed_i,
+    input addr_t [ NumSlots-1:0]              ring_base_i,
+    input logic  [ NumSlots-1:0][        4:0] ring_log2_i,
+    input logic  [ NumSlots-1:0][       31:0] prod_i,
+    input logic  [ NumSlots-1:0]              closed_i,
+    input addr_t [ NumSlots-1:0]              window_base_i,
+    input logic  [ NumSlots-1:0][AddrWidth:0] window_limit_i,
+    input logic                               req_ready_i,
+    input logic                               rsp_go_i,
+    input logic                               rsp_slot_i,
+    input logic  [          1:0]              rsp_id_i,
+    input logic  [DataWidth-1:0]              entry_data_i,
+    input logic  [DataWidth-1:0]              line_data_i,
+    input logic                               rsp_bad_i,
+    input logic                               ref_ready_i
 );
 
   // ==========================================================================
@@ -174,19 +174,19 @@ module fv_ingest
   // Design
   // ==========================================================================
 
-  logic                              rd_req_valid;
-  mem_rd_req_t                       rd_req;
-  logic                              rd_rsp_valid;
-  mem_rd_rsp_t                       rd_rsp;
-  logic                              rd_room;
-  addr_t                             rd_fault_addr;
-  logic                              ref_valid;
-  slot_t                             ref_slot;
-  ref_t                              ref_value;
-  logic                              fault_valid;
-  slot_t                             fault_slot;
-  addr_t                             fault_addr;
-  logic        [NumSlots-1:0][31:0]  satb_cons;
+  logic                             rd_req_valid;
+  mem_rd_req_t                      rd_req;
+  logic                             rd_rsp_valid;
+  mem_rd_rsp_t                      rd_rsp;
+  logic                             rd_room;
+  addr_t                            rd_fault_addr;
+  logic                             ref_valid;
+  slot_t                            ref_slot;
+  ref_t                             ref_value;
+  logic                             fault_valid;
+  slot_t                            fault_slot;
+  addr_t                            fault_addr;
+  logic        [NumSlots-1:0][31:0] satb_cons;
 
   sbg_ingest u_dut (
       .clk_i             (clk_i),
@@ -224,7 +224,7 @@ module fv_ingest
   // be out when the other slot reuses its id. In the order proof lines are
   // tagged with their addresses, and otherwise line and entry data are free.
   logic  [NumSlots-1:0][Ids-1:0] beat_q;
-  addr_t                         addr_q    [NumSlots][Ids];
+  addr_t                         addr_q        [NumSlots][Ids];
   logic  [NumSlots-1:0][Ids-1:0] line_q;
   logic                          rsp_take;
   logic                          rsp_bad;
@@ -250,7 +250,7 @@ module fv_ingest
     return data;
   endfunction
 
-  assign rsp_take  = rsp_go_i && (rsp_id_i < 2'(Ids)) && open_q[rsp_slot_i][rsp_id_i];
+  assign rsp_take = rsp_go_i && (rsp_id_i < 2'(Ids)) && open_q[rsp_slot_i][rsp_id_i];
   assign beat_addr = addr_q[rsp_slot_i][rsp_id_i] + (beat_q[rsp_slot_i][rsp_id_i] ? addr_t'(32)
                                                                                    : addr_t'(0));
 `ifdef ORDER

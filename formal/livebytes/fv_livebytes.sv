@@ -89,30 +89,30 @@ module fv_livebytes
 
   // The watched slot runs to its flush. The other slot may abort at any
   // time, and its abort then stays up.
-  logic                         watch;
-  logic                         other;
-  logic                         aborted_q;
-  logic        [  NumSlots-1:0] job_abort;
-  job_ctx_t    [  NumSlots-1:0] ctx;
-  logic        [          35:0] add_bytes;
-  logic                         watched;
-  logic                         watch_now;
-  logic        [  NumSlots-1:0] flush_done;
-  logic                         alloc_ready;
-  logic                         add_ready;
-  logic                         rd_req_valid;
-  mem_rd_req_t                  rd_req;
-  logic                         rd_rsp_valid;
-  mem_rd_rsp_t                  rd_rsp;
-  logic                         rd_room;
-  addr_t                        rd_fault_addr;
-  logic                         wr_req_valid;
-  mem_wr_req_t                  wr_req;
-  logic        [  NumSlots-1:0] wb_idle;
-  logic                         stat_valid;
-  slot_t                        stat_slot;
-  logic        [          35:0] stat_bytes;
-  work_delta_t [  NumSlots-1:0] work_dec;
+  logic                       watch;
+  logic                       other;
+  logic                       aborted_q;
+  logic        [NumSlots-1:0] job_abort;
+  job_ctx_t    [NumSlots-1:0] ctx;
+  logic        [        35:0] add_bytes;
+  logic                       watched;
+  logic                       watch_now;
+  logic        [NumSlots-1:0] flush_done;
+  logic                       alloc_ready;
+  logic                       add_ready;
+  logic                       rd_req_valid;
+  mem_rd_req_t                rd_req;
+  logic                       rd_rsp_valid;
+  mem_rd_rsp_t                rd_rsp;
+  logic                       rd_room;
+  addr_t                      rd_fault_addr;
+  logic                       wr_req_valid;
+  mem_wr_req_t                wr_req;
+  logic        [NumSlots-1:0] wb_idle;
+  logic                       stat_valid;
+  slot_t                      stat_slot;
+  logic        [        35:0] stat_bytes;
+  work_delta_t [NumSlots-1:0] work_dec;
 
   assign watch = watch_slot_i;
   assign other = !watch_slot_i;
@@ -184,10 +184,10 @@ module fv_livebytes
   assign watch_now = add_watch_i && !watched && (add_slot_i == watch);
   assign add_bytes = watch_now ? add_bytes_i : '0;
 
-  logic [3:0] pins       [NumSlots][Regions];
+  logic [         3:0] pins       [NumSlots][Regions];
   logic [NumSlots-1:0] flushed;
-  logic       alloc_fire;
-  logic       add_fire;
+  logic                alloc_fire;
+  logic                add_fire;
 
   assign alloc_fire = alloc_valid_i && alloc_ready;
   assign add_fire   = add_valid_i && add_ready;
@@ -261,12 +261,12 @@ module fv_livebytes
       assume (!add_valid_i || pins[add_slot_i][add_region_i] != '0);
       assume (pins[alloc_slot_i][alloc_region_i] != '1);
       // valid holds with its payload until taken
-      if (alloc_hold_q) assume (alloc_valid_i && alloc_slot_i == alloc_slot_q
-                                && alloc_region_i == alloc_region_q);
-      if (add_hold_q) assume (add_valid_i && add_slot_i == add_slot_q
-                              && add_region_i == add_region_q);
-      if (add_hold_q) assume (add_watch_i == add_watch_q && add_bytes_i == add_bytes_q
-                              && add_ok_i == add_ok_q);
+      if (alloc_hold_q)
+        assume (alloc_valid_i && alloc_slot_i == alloc_slot_q && alloc_region_i == alloc_region_q);
+      if (add_hold_q)
+        assume (add_valid_i && add_slot_i == add_slot_q && add_region_i == add_region_q);
+      if (add_hold_q)
+        assume (add_watch_i == add_watch_q && add_bytes_i == add_bytes_q && add_ok_i == add_ok_q);
       // the watched slot never aborts, and the other slot sends nothing new
       // once its abort is up
       if (aborted_q) begin
@@ -300,8 +300,8 @@ module fv_livebytes
   // aborted slot's read may still be out when the other slot reuses its
   // entry.
   logic [31:0] table_word  [NumSlots];
-  logic        out_valid   [NumSlots][Entries];
-  logic [31:0] out_word    [NumSlots][Entries];
+  logic        out_valid   [NumSlots] [Entries];
+  logic [31:0] out_word    [NumSlots] [Entries];
   logic        rsp_valid_q;
   logic        rsp_slot_q;
   logic        rsp_id_q;
@@ -330,10 +330,10 @@ module fv_livebytes
       end
       rsp_valid_q <= 1'b0;
       if (rsp_start_i && out_valid[rsp_slot_i][rsp_pick_i] && !rsp_valid_q) begin
-        rsp_valid_q                      <= 1'b1;
-        rsp_slot_q                       <= rsp_slot_i;
-        rsp_id_q                         <= rsp_pick_i;
-        rsp_word_q                       <= out_word[rsp_slot_i][rsp_pick_i];
+        rsp_valid_q                       <= 1'b1;
+        rsp_slot_q                        <= rsp_slot_i;
+        rsp_id_q                          <= rsp_pick_i;
+        rsp_word_q                        <= out_word[rsp_slot_i][rsp_pick_i];
         out_valid[rsp_slot_i][rsp_pick_i] <= 1'b0;
       end
     end
@@ -382,7 +382,7 @@ module fv_livebytes
   // Properties
   // --------------------------------------------------------------------------
 
-  logic [Entries-1:0] victim_busy;
+  logic [ Entries-1:0] victim_busy;
   logic [NumSlots-1:0] wb_in_pipe;
 
   always_comb begin

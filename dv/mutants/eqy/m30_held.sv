@@ -60,7 +60,7 @@ module m30_held
   };
 
   typedef struct packed {
-    logic        [NumSlots-1:0] flush_done;
+    logic [NumSlots-1:0]        flush_done;
     logic                       alloc_ready;
     logic                       add_ready;
     logic                       rd_req_valid;
@@ -69,10 +69,10 @@ module m30_held
     addr_t                      rd_fault_addr;
     logic                       wr_req_valid;
     mem_wr_req_t                wr_req;
-    logic        [NumSlots-1:0] wb_idle;
+    logic [NumSlots-1:0]        wb_idle;
     logic                       stat_valid;
     slot_t                      stat_slot;
-    logic        [        35:0] stat_bytes;
+    logic [35:0]                stat_bytes;
     work_delta_t [NumSlots-1:0] work_dec;
   } outputs_t;
 

@@ -142,23 +142,23 @@ module tb_ingest;
     mem_range_e rng;
   } pending_t;
 
-  pending_t pending           [$];
+  pending_t pending           [       $];
   int       rd_ready_pct = 70;
   int       max_latency = 40;
   int       poison_next;
   slot_t    poison_slot;
-  int       req_count [NumSlots];
+  int       req_count         [NumSlots];
   int       line_count;
   logic     fault_check;
   addr_t    fault_expect;
 
   // request ranges the guard would accept, rounded out to the read size
-  addr_t    root_low   [NumSlots];
-  addr_t    root_high  [NumSlots];
-  addr_t    ring_low   [NumSlots];
-  addr_t    ring_high  [NumSlots];
-  addr_t    window_low [NumSlots];
-  addr_t    window_high[NumSlots];
+  addr_t    root_low          [NumSlots];
+  addr_t    root_high         [NumSlots];
+  addr_t    ring_low          [NumSlots];
+  addr_t    ring_high         [NumSlots];
+  addr_t    window_low        [NumSlots];
+  addr_t    window_high       [NumSlots];
 
   function automatic int pending_of(input int s);
     int count;
@@ -209,19 +209,22 @@ module tb_ingest;
             line_count++;
             if (!rd_req.line || rd_req.addr < root_low[s] || last >= root_high[s])
               fail($sformatf(
-                   "slot %0d root read 0x%012x outside [0x%012x, 0x%012x)", s, rd_req.addr,
-                   root_low[s], root_high[s]));
+                   "slot %0d root read 0x%012x outside [0x%012x, 0x%012x)",
+                   s,
+                   rd_req.addr,
+                   root_low[s],
+                   root_high[s]
+                   ));
           end
           RngSatbRing: begin
             if (rd_req.line || rd_req.addr < ring_low[s] || last >= ring_high[s])
-              fail($sformatf("slot %0d SATB ring read 0x%012x outside its range", s,
-                             rd_req.addr));
+              fail($sformatf("slot %0d SATB ring read 0x%012x outside its range", s, rd_req.addr));
           end
           RngSatbBuf: begin
             line_count++;
             if (!rd_req.line || rd_req.addr < window_low[s] || last >= window_high[s])
-              fail($sformatf("slot %0d SATB buffer read 0x%012x outside the window", s,
-                             rd_req.addr));
+              fail($sformatf("slot %0d SATB buffer read 0x%012x outside the window", s, rd_req.addr
+                   ));
           end
           default: fail("read with a wrong range class");
         endcase
@@ -270,8 +273,9 @@ module tb_ingest;
             fault_expect = pending[pick].addr;
           end
           if (!rd_room) fail("response room low");
-          if (pending[pick].rng == RngSatbBuf && !job_abort[pending[pick].slot]
-              && !buffer_live(pending[pick].slot, pending[pick].addr))
+          if (pending[pick].rng == RngSatbBuf && !job_abort[pending[pick].slot] && !buffer_live(
+                  pending[pick].slot, pending[pick].addr
+              ))
             fail($sformatf("line 0x%012x read after its buffer was released", pending[pick].addr));
           if (rd_rsp.last) begin
             pending.delete(pick);
@@ -291,11 +295,11 @@ module tb_ingest;
   // Reference sink
   // ==========================================================================
 
-  ref_t expected_a[$];
-  ref_t expected_b[$];
-  int   received      [NumSlots];
+  ref_t expected_a         [       $];
+  ref_t expected_b         [       $];
+  int   received           [NumSlots];
   int   ref_ready_pct = 70;
-  int   expected_total[NumSlots];
+  int   expected_total     [NumSlots];
 
   function automatic int owed(input int s);
     return (s == 0) ? expected_a.size() : expected_b.size();
@@ -327,8 +331,10 @@ module tb_ingest;
         ref_t want;
         want = (s == 0) ? expected_a.pop_front() : expected_b.pop_front();
         if (ref_out !== want)
-          fail($sformatf("slot %0d reference %0d: got 0x%016x, expected 0x%016x", s, received[s],
-                         ref_out, want));
+          fail(
+              $sformatf(
+              "slot %0d reference %0d: got 0x%016x, expected 0x%016x", s, received[s], ref_out, want
+              ));
       end
       received[s]++;
     end
@@ -456,17 +462,19 @@ module tb_ingest;
   task automatic wait_drained(input int s, input int limit_cycles, input string name);
     int start;
     start = cycle;
-    while (!(idle[s] && owed(s) == 0)) begin
+    while (!(idle[s] && owed(
+        s
+    ) == 0)) begin
       @(negedge clk);
       if (cycle - start > limit_cycles) begin
-        fail($sformatf("%s: slot %0d not drained, %0d references left, idle %0d", name, s,
-                       owed(s), idle[s]));
+        fail($sformatf(
+             "%s: slot %0d not drained, %0d references left, idle %0d", name, s, owed(s), idle[s]));
         return;
       end
     end
     if (satb_cons[s] !== satb_cfg[s].prod)
-      fail($sformatf("%s: slot %0d SATB_CONS %0d, PROD %0d", name, s, satb_cons[s],
-                     satb_cfg[s].prod));
+      fail($sformatf("%s: slot %0d SATB_CONS %0d, PROD %0d", name, s, satb_cons[s], satb_cfg[s].prod
+           ));
     wait_cycles(5);
     if (!idle[s]) fail($sformatf("%s: slot %0d idle dropped", name, s));
   endtask
@@ -484,7 +492,9 @@ module tb_ingest;
     wait_cycles(2);
     req_count[s] = 0;
     start = cycle;
-    while ((pending_of(s) != 0 || cycle - start < 60) && cycle - start < 5000) begin
+    while ((pending_of(
+        s
+    ) != 0 || cycle - start < 60) && cycle - start < 5000) begin
       @(negedge clk);
       if (ref_valid && ref_slot == slot_t'(s)) fail($sformatf("slot %0d reference in abort", s));
     end
@@ -617,8 +627,13 @@ module tb_ingest;
       if (fault_seen[s] != 1)
         fail($sformatf("slot %0d bad SATB %0d: fault count %0d", s, kind, fault_seen[s]));
       else if (fault_addr[s] !== entry)
-        fail($sformatf("slot %0d bad SATB %0d: fault address 0x%012x, expected 0x%012x", s, kind,
-                       fault_addr[s], entry));
+        fail($sformatf(
+             "slot %0d bad SATB %0d: fault address 0x%012x, expected 0x%012x",
+             s,
+             kind,
+             fault_addr[s],
+             entry
+             ));
       // the job unit aborts; nothing is requested afterwards
       abort_slot(s);
     end
@@ -687,10 +702,8 @@ module tb_ingest;
     for (int job = 0; job < jobs; job++) begin
       ring_log2[0] = 1 + $urandom % 2;
       ring_log2[1] = 1 + $urandom % 2;
-      load_job(0, 48'h0000_0600_0000 + addr_t'(($urandom % 64) * 8), 100 + $urandom % 400,
-               job[0]);
-      load_job(1, 48'h0000_0700_0000 + addr_t'(($urandom % 64) * 8), 100 + $urandom % 400,
-               !job[0]);
+      load_job(0, 48'h0000_0600_0000 + addr_t'(($urandom % 64) * 8), 100 + $urandom % 400, job[0]);
+      load_job(1, 48'h0000_0700_0000 + addr_t'(($urandom % 64) * 8), 100 + $urandom % 400, !job[0]);
       fork
         fill_ring(0, 8 + $urandom % 8, $urandom % 16);
         fill_ring(1, 8 + $urandom % 8, $urandom % 16);
@@ -774,23 +787,23 @@ module tb_ingest;
   // ==========================================================================
 
   initial begin
-    errors       = 0;
-    cycle        = 0;
-    rst_n        = 1'b0;
-    ctx          = '0;
-    ranges       = '0;
-    satb_cfg     = '0;
-    job_load     = '0;
-    job_active   = '0;
-    job_abort    = '0;
-    go           = '0;
-    ring_log2    = '{2, 2};
-    compressed   = '{1'b0, 1'b0};
-    fault_seen   = '{0, 0};
-    req_count    = '{0, 0};
-    received     = '{0, 0};
-    poison_next  = 0;
-    poison_slot  = 1'b0;
+    errors      = 0;
+    cycle       = 0;
+    rst_n       = 1'b0;
+    ctx         = '0;
+    ranges      = '0;
+    satb_cfg    = '0;
+    job_load    = '0;
+    job_active  = '0;
+    job_abort   = '0;
+    go          = '0;
+    ring_log2   = '{2, 2};
+    compressed  = '{1'b0, 1'b0};
+    fault_seen  = '{0, 0};
+    req_count   = '{0, 0};
+    received    = '{0, 0};
+    poison_next = 0;
+    poison_slot = 1'b0;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(2);

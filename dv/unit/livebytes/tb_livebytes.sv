@@ -122,8 +122,8 @@ module tb_livebytes;
   // Region tables and expected counts, one of each per slot
   // ==========================================================================
 
-  logic            [31:0] table_word   [NumSlots][region_t];
-  longint unsigned        expected     [NumSlots][region_t];
+  logic            [31:0] table_word   [NumSlots] [region_t];
+  longint unsigned        expected     [NumSlots] [region_t];
 
   function automatic logic [31:0] table_read(int s, region_t r);
     if (!table_word[s].exists(r)) begin
@@ -156,12 +156,12 @@ module tb_livebytes;
     // region numbers in their own tables
     offset = (s == 0) ? 0 : PoolSize / 2;
     if (span != 0) begin
-      return pool[(offset + $urandom_range(0, span - 1)) % PoolSize];
+      return pool[(offset+$urandom_range(0, span-1))%PoolSize];
     end
     if ($urandom_range(0, 3) == 0) begin
-      return pool[$urandom_range(0, PoolSize - 1)];
+      return pool[$urandom_range(0, PoolSize-1)];
     end
-    return pool[(offset + $urandom_range(0, 5)) % PoolSize];
+    return pool[(offset+$urandom_range(0, 5))%PoolSize];
   endfunction
 
   function automatic int unsigned allocated_size(int s);
@@ -216,8 +216,9 @@ module tb_livebytes;
         if (objects_left[s] == 0 || window_next[s] >= Window || clearing[s]) begin
           s = 1 - s;
         end
-        if (objects_left[s] != 0 && window_next[s] < Window && !clearing[s]
-            && $urandom_range(0, 3) != 0) begin
+        if (objects_left[s] != 0 && window_next[s] < Window && !clearing[s] && $urandom_range(
+                0, 3
+            ) != 0) begin
           alloc_valid     <= 1'b1;
           alloc_slot      <= slot_t'(s);
           alloc_region    <= pick_region(s);
@@ -291,11 +292,11 @@ module tb_livebytes;
     longint unsigned      due;
   } pending_t;
 
-  pending_t        pending[$];
-  logic            fault_beat;
-  logic            fault_check;
-  addr_t           fault_expect;
-  int unsigned     faults_seen;
+  pending_t    pending      [$];
+  logic        fault_beat;
+  logic        fault_check;
+  addr_t       fault_expect;
+  int unsigned faults_seen;
 
   function automatic int unsigned pending_of(int s);
     int unsigned n;
@@ -350,8 +351,8 @@ module tb_livebytes;
         p.addr = rd_req.addr;
         p.err  = ($urandom_range(0, 999) < fault_pct) && (rd_req.slot == 1'b1);
         for (int w = 0; w < 8; w++) begin
-          p.data[32*w+:32] = table_read(rd_req.slot,
-                                        region_t'((rd_req.addr - base) / 4 + addr_t'(w)));
+          p.data[32*w+:32] =
+              table_read(rd_req.slot, region_t'((rd_req.addr - base) / 4 + addr_t'(w)));
         end
         p.due = cycle + longint'($urandom_range(lat_min, lat_max));
         pending.push_back(p);
@@ -479,7 +480,7 @@ module tb_livebytes;
     flush[s] = 1'b1;
     @(negedge clk);
     flush[s] = 1'b0;
-    waited = 0;
+    waited   = 0;
     while (!flush_done[s] && waited < 20_000) begin
       @(posedge clk);
       waited++;
@@ -496,8 +497,7 @@ module tb_livebytes;
     // taken, at the flush
     foreach (expected[s][r]) begin
       if (longint'(table_word[s][r]) != expected[s][r]) begin
-        $error("slot %0d region %h: table %h, expected %h", s, r, table_word[s][r],
-               expected[s][r]);
+        $error("slot %0d region %h: table %h, expected %h", s, r, table_word[s][r], expected[s][r]);
         errors++;
       end
     end
@@ -507,8 +507,8 @@ module tb_livebytes;
       errors++;
     end
     if (stat_count[s] != ok_adds[s] || stat_sum[s] != byte_sum[s]) begin
-      $error("slot %0d statistics %0d objects %0d bytes, expected %0d and %0d", s,
-             stat_count[s], stat_sum[s], ok_adds[s], byte_sum[s]);
+      $error("slot %0d statistics %0d objects %0d bytes, expected %0d and %0d", s, stat_count[s],
+             stat_sum[s], ok_adds[s], byte_sum[s]);
       errors++;
     end
     $display("slot %0d job: %0d regions, %0d counted adds", s, expected[s].size(), ok_adds[s]);
@@ -522,7 +522,9 @@ module tb_livebytes;
     job_abort[s]    = 1'b1;
     run(20);
     waited = 0;
-    while (pending_of(s) != 0 && waited < 10_000) begin
+    while (pending_of(
+        s
+    ) != 0 && waited < 10_000) begin
       @(posedge clk);
       waited++;
     end
@@ -568,26 +570,26 @@ module tb_livebytes;
   end
 
   initial begin
-    cycle        = 0;
-    errors       = 0;
-    flush        = '0;
-    split        = 1'b0;
-    job_load     = '0;
-    job_abort    = '0;
-    objects_left = '{0, 0};
-    ctx          = '0;
+    cycle            = 0;
+    errors           = 0;
+    flush            = '0;
+    split            = 1'b0;
+    job_load         = '0;
+    job_abort        = '0;
+    objects_left     = '{0, 0};
+    ctx              = '0;
     ctx[0].live_base = LiveBase0;
     ctx[1].live_base = LiveBase1;
-    rd_ready_pct = 80;
-    wr_ready_pct = 80;
-    lat_min      = 20;
-    lat_max      = 250;
-    big_pct      = 0;
-    span         = 0;
-    fault_pct    = 0;
-    faults_seen  = 0;
-    split_checks = 0;
-    wb_accepted  = '{0, 0};
+    rd_ready_pct     = 80;
+    wr_ready_pct     = 80;
+    lat_min          = 20;
+    lat_max          = 250;
+    big_pct          = 0;
+    span             = 0;
+    fault_pct        = 0;
+    faults_seen      = 0;
+    split_checks     = 0;
+    wb_accepted      = '{0, 0};
     reset_counts(0);
     reset_counts(1);
 
