@@ -604,12 +604,25 @@ module sbg_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_req_valid_o |-> !(job_abort_i[rd_req_o.slot] && sva_abort_q[rd_req_o.slot]));
 
+  // a slot's work never starts before its go since its load; the go may
+  // drop again as the job ends
+  logic [NumSlots-1:0] sva_gone_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_gone_q <= '0;
+    end else begin
+      sva_gone_q <= (sva_gone_q | go_i) & ~job_load_i;
+    end
+  end
+
   a_no_req_before_go :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rd_req_valid_o |-> go_i[rd_req_o.slot] || clear[rd_req_o.slot]);
+                   rd_req_valid_o |-> go_i[rd_req_o.slot] || sva_gone_q[rd_req_o.slot]);
 
   a_no_ref_before_go :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_valid_o |-> go_i[ref_slot_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ref_valid_o |-> go_i[ref_slot_o] || sva_gone_q[ref_slot_o]);
 
   a_cons_behind_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
