@@ -18,7 +18,13 @@ module fv_markbit
     input logic     rd_req_ready_i,
     input logic     wr_req_ready_i,
     input logic     rsp_pick_i,
-    input logic     rsp_id_i
+    input logic     rsp_id_i,
+    // two-slot runs: item slots, the split and the other slot's flush and clear
+    input logic     ring_slot_i,
+    input logic     clear_slot_i,
+    input logic     split_i,
+    input logic     other_flush_i,
+    input logic     other_kill_i
 );
 
   // --------------------------------------------------------------------------
@@ -34,6 +40,7 @@ module fv_markbit
 
   localparam sbg_cfg_t FvCfg = '{
       NumInstances: 4,
+      NumSlots: 2,
       ReadTags: 32,
       MaxWrites: 8,
       ScanIngestTagCap: 22,
@@ -47,6 +54,8 @@ module fv_markbit
       StackEntries: 512,
       StackHighMark: 496,
       StackLowMark: 16,
+      StackSplitHighMark: 240,
+      LiveSplitShare: 8,
       DescEntries: 64,
       ScanLines: 16,
       ScanHeaderReads: 13,
@@ -66,6 +75,7 @@ module fv_markbit
   granule_t sym;
   line_t    sym_line;
   logic     sym_word;
+  logic     sym_slot;
   logic     mem_init;
 
   // sym_line, sym_word and mem_init have no reset and keep their first value
@@ -73,6 +83,7 @@ module fv_markbit
     past_valid <= 1'b1;
     sym_line   <= sym_line;
     sym_word   <= sym_word;
+    sym_slot   <= sym_slot;
     mem_init   <= mem_init;
   end
 
@@ -97,11 +108,45 @@ module fv_markbit
     return g[GranuleWidth-1:LineBitWidth];
   endfunction
 
+  // Two-slot runs give items a free slot, and the watched granule a free
+  // slot that never loads or aborts. The other slot may flush, load or
+  // abort at any time, and the split may change in any cycle. Release 1.0
+  // runs keep everything in slot 0.
+  logic  ring_slot;
+  logic  clear_slot;
+  logic  split;
+  logic  other_flush;
+  logic  other_kill;
+  slot_t watched;
+
+`ifdef TWO_SLOTS
+  assign ring_slot   = ring_slot_i;
+  assign clear_slot  = clear_slot_i;
+  assign split       = split_i;
+  assign other_flush = other_flush_i;
+  assign other_kill  = other_kill_i;
+  assign watched     = sym_slot;
+`else
+  assign ring_slot   = 1'b0;
+  assign clear_slot  = 1'b0;
+  assign split       = 1'b0;
+  assign other_flush = 1'b0;
+  assign other_kill  = 1'b0;
+  assign watched     = 1'b0;
+`endif
+
   // --------------------------------------------------------------------------
   // DUT
   // --------------------------------------------------------------------------
 
-  job_ctx_t     ctx;
+  job_ctx_t     [NumSlots-1:0] ctx;
+  logic         [NumSlots-1:0] flush_done_slots;
+  logic         [NumSlots-1:0] wb_idle;
+  logic         [NumSlots-1:0] flush_vec;
+  logic         [NumSlots-1:0] kill_vec;
+  work_delta_t  [NumSlots-1:0] work_dec_slots;
+  logic         [NumSlots-1:0] obs_mark_slots;
+  addr_t                       fault_addr;
   logic         flush_done;
   logic         ring_ready;
   logic         local_ready;
@@ -118,9 +163,22 @@ module fv_markbit
   work_delta_t  work_dec;
   logic         obs_mark;
 
+  // slot 1's bitmap sits at 4 GiB, above every line of slot 0
+  localparam int unsigned SlotShift = 32;
+
   always_comb begin
     ctx = '0;
+    ctx[1].bitmap_base = addr_t'(1) << SlotShift;
+    flush_vec = '0;
+    flush_vec[watched] = flush_i;
+    flush_vec[!watched] = other_flush;
+    kill_vec = '0;
+    kill_vec[!watched] = other_kill;
   end
+
+  assign flush_done = flush_done_slots[watched];
+  assign work_dec   = work_dec_slots[0] + work_dec_slots[1];
+  assign obs_mark   = obs_mark_slots != '0;
 
   // ---- requests reach five lines, so the upper granule bits are tied off
   localparam int unsigned UsedWidth = LineBitWidth + 3;
@@ -153,17 +211,21 @@ module fv_markbit
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ctx_i          (ctx),
-      .job_load_i     (1'b0),
-      .job_abort_i    (1'b0),
-      .flush_i        (flush_i),
-      .flush_done_o   (flush_done),
+      .job_load_i     ('0),
+      .job_abort_i    (kill_vec),
+      .flush_i        (flush_vec),
+      .flush_done_o   (flush_done_slots),
+      .split_i        (split),
       .ring_valid_i   (ring_valid_i),
+      .ring_slot_i    (ring_slot),
       .ring_granule_i (ring_granule),
       .ring_ready_o   (ring_ready),
       .local_valid_i  (local_valid_i),
+      .local_slot_i   (1'b0),
       .local_granule_i(local_granule),
       .local_ready_o  (local_ready),
       .clear_valid_i  (clear_valid_i),
+      .clear_slot_i   (clear_slot),
       .clear_granule_i(clear_granule),
       .clear_ready_o  (clear_ready),
       .push_valid_o   (push_valid),
@@ -175,11 +237,13 @@ module fv_markbit
       .rd_rsp_valid_i (rd_rsp_valid),
       .rd_rsp_i       (rd_rsp),
       .rd_room_o      (rd_room),
+      .rd_fault_addr_o(fault_addr),
       .wr_req_valid_o (wr_req_valid),
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready_i),
-      .work_dec_o     (work_dec),
-      .obs_mark_o     (obs_mark)
+      .wb_idle_o      (wb_idle),
+      .work_dec_o     (work_dec_slots),
+      .obs_mark_o     (obs_mark_slots)
   );
 
   // --------------------------------------------------------------------------
@@ -270,7 +334,7 @@ module fv_markbit
       if (clear_hold_q) assume (clear_valid_i && clear_granule == clear_q);
 `ifdef KEEP_SYMBOLIC
       // the symbolic granule is never cleared, so its final value is known
-      assume (!clear_valid_i || clear_granule != sym);
+      assume (!clear_valid_i || clear_granule != sym || clear_slot != watched);
       assume (!local_valid_i);
 `endif
       // flush once every request has its result, and nothing after it
@@ -298,6 +362,7 @@ module fv_markbit
   // only after a cycle with room, and a write lands when it is accepted.
   logic  read_open_q[Mshrs];
   line_t read_line_q[Mshrs];
+  logic  read_slot_q[Mshrs];
   logic  beat_two_q;
   logic  room_q;
   logic  beat_id_q;
@@ -312,8 +377,8 @@ module fv_markbit
 
   assign rd_fire  = rd_req_valid && rd_req_ready_i;
   assign wr_fire  = wr_req_valid && wr_req_ready_i;
-  assign rd_line  = line_t'(rd_req.addr >> 6);
-  assign wr_line  = line_t'(wr_req.addr >> 6);
+  assign rd_line  = line_t'((rd_req.addr - ctx[rd_req.slot].bitmap_base) >> 6);
+  assign wr_line  = line_t'((wr_req.addr - ctx[wr_req.slot].bitmap_base) >> 6);
   assign wr_bit   = sym_word ? wr_req.data[DataWidth+SymBit] : wr_req.data[SymBit];
 
   assign rsp_id   = beat_two_q ? beat_id_q : rsp_id_i;
@@ -322,9 +387,11 @@ module fv_markbit
   always_comb begin
     rd_rsp_valid = beat_two_q || (rsp_pick_i && read_open_q[rsp_id_i] && room_q);
     rd_rsp = '0;
-    if ((rsp_beat == sym_word) && (read_line_q[rsp_id] == line_of(sym))) begin
+    if ((rsp_beat == sym_word) && (read_line_q[rsp_id] == line_of(sym)) &&
+        (read_slot_q[rsp_id] == watched)) begin
       rd_rsp.data[SymBit] = mem_bit_q;
     end
+    rd_rsp.slot = read_slot_q[rsp_id];
     rd_rsp.id   = client_id_t'(rsp_id);
     rd_rsp.beat = rsp_beat;
     rd_rsp.last = rsp_beat;
@@ -350,6 +417,7 @@ module fv_markbit
       if (rd_fire) begin
         read_open_q[rd_req.id[0]] <= 1'b1;
         read_line_q[rd_req.id[0]] <= rd_line;
+        read_slot_q[rd_req.id[0]] <= rd_req.slot;
       end
     end
   end
@@ -358,13 +426,34 @@ module fv_markbit
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mem_bit_q <= mem_init;
-    end else if (wr_fire && wr_line == line_of(sym)) begin
+    end else if (wr_fire && wr_line == line_of(sym) && wr_req.slot == watched) begin
       mem_bit_q <= wr_bit;
+    end
+  end
+
+  // The other slot's abort or load ends only once its reads are answered
+  // and the unit's drain signal is up, as the job unit waits for them.
+  logic other_kill_q;
+  logic other_reads;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_kill_q <= 1'b0;
+    end else begin
+      other_kill_q <= other_kill;
+    end
+  end
+
+  always_comb begin
+    other_reads = beat_two_q || rd_req_valid;
+    for (int i = 0; i < Mshrs; i++) begin
+      if (read_open_q[i] && read_slot_q[i] != watched) other_reads = 1'b1;
     end
   end
 
   always_comb begin
     if (past_valid && rst_ni) begin
+      if (other_kill_q && !other_kill) assume (!other_reads && wb_idle[!watched]);
       if (beat_two_q) assume (rsp_id_i == beat_id_q);
 `ifdef FAST_MEMORY
       // Memory takes every request at once and starts a line as soon as
@@ -392,8 +481,10 @@ module fv_markbit
       reports_q <= '0;
       clears_q  <= '0;
     end else begin
-      if (push_fire && push_entry.granule == sym) reports_q <= reports_q + 1'b1;
-      if (clear_fire && clear_granule == sym) clears_q <= clears_q + 1'b1;
+      if (push_fire && push_entry.granule == sym && push_entry.slot == watched) begin
+        reports_q <= reports_q + 1'b1;
+      end
+      if (clear_fire && clear_granule == sym && clear_slot == watched) clears_q <= clears_q + 1'b1;
     end
   end
 
@@ -412,6 +503,7 @@ module fv_markbit
   logic  s4_fill_q;
   logic  owner_valid_q[Sets][Ways];
   line_t owner_line_q [Sets][Ways];
+  logic  owner_slot_q [Sets][Ways];
   logic  held;
   logic  held_ram;
   logic  held_write;
@@ -435,6 +527,7 @@ module fv_markbit
   always_ff @(posedge clk_i) begin
     if (u_dut.u_data.s4_write_q && s4_fill_q) begin
       owner_line_q[u_dut.s4_set][u_dut.s4_way] <= line_of(u_dut.u_data.s4_granule_q);
+      owner_slot_q[u_dut.s4_set][u_dut.s4_way] <= u_dut.u_data.s4_slot_q;
     end
   end
 
@@ -442,17 +535,18 @@ module fv_markbit
     held_ram = 1'b0;
     for (int st = 0; st < Sets; st++) begin
       for (int w = 0; w < Ways; w++) begin
-        if (owner_valid_q[st][w] && owner_line_q[st][w] == line_of(
-                sym
-            ) && u_dut.u_data.u_ram.storage_q[{1'(st), 1'(w), sym_word}]) begin
+        if (owner_valid_q[st][w] && owner_line_q[st][w] == line_of(sym) &&
+            owner_slot_q[st][w] == watched &&
+            u_dut.u_data.u_ram.storage_q[{1'(st), 1'(w), sym_word}]) begin
           held_ram = 1'b1;
         end
       end
     end
     held_write = u_dut.u_data.s4_write_q && u_dut.u_data.s4_mark_q &&
         line_of(u_dut.u_data.s4_granule_q) == line_of(sym) &&
+        u_dut.u_data.s4_slot_q == watched &&
         u_dut.u_data.s4_addr_q[0] == sym_word && u_dut.u_data.s4_data_q[SymBit];
-    held_wb = 2'(u_dut.u_wb.state_q) == BufferFull && u_dut.u_wb.line_q == line_of(sym) &&
+    held_wb = 2'(u_dut.u_wb.state_q) == BufferFull && u_dut.u_wb.line_q == {watched, line_of(sym)} &&
         u_dut.u_wb.data_q[sym_word][SymBit];
     held = mem_bit_q || held_ram || held_write || held_wb;
   end
@@ -467,6 +561,10 @@ module fv_markbit
   logic       filled_q;
   logic [1:0] unread_q;
   logic       beat_read;
+  logic       rsp_kept;
+
+  // a beat of a loading or aborting slot is dropped and stored nowhere
+  assign rsp_kept = rd_rsp_valid && !kill_vec[rd_rsp.slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,7 +574,8 @@ module fv_markbit
       filled_q <= u_dut.ev_fill;
       if (filled_q) unread_q[0] <= 1'b0;
       if (u_dut.fill_release) unread_q[1] <= 1'b0;
-      if (rd_rsp_valid) unread_q[rsp_beat] <= 1'b1;
+      if (u_dut.u_miss.fill_cut) unread_q <= '0;
+      if (rsp_kept) unread_q[rsp_beat] <= 1'b1;
     end
   end
 
@@ -488,8 +587,8 @@ module fv_markbit
 
   // The line a fill gives each way's tag, recorded when the tag is written
   // in stage 2, which is before the fill's data reaches the RAM.
-  line_t tag_line_q [Sets][Ways];
-  logic  two_copies;
+  logic [LineWidth:0] tag_line_q[Sets][Ways];
+  logic               two_copies;
 
   always_ff @(posedge clk_i) begin
     if (u_dut.ev_fill) tag_line_q[u_dut.s2_set][u_dut.s2_op_q.way] <= u_dut.s2_op_q.line;
@@ -510,7 +609,36 @@ module fv_markbit
 
   logic sym_write;
 
-  assign sym_write = wr_fire && wr_line == line_of(sym);
+  assign sym_write = wr_fire && wr_line == line_of(sym) && wr_req.slot == watched;
+
+  // ---- two-slot checks: own lines only, write-backs counted, own bitmap
+  logic               s4_request_write;
+  logic               foreign_write;
+  logic               foreign_hit;
+  logic               victim_q;
+  logic               victim_slot_q;
+
+  assign s4_request_write = u_dut.u_data.s4_write_q && !s4_fill_q &&
+      (u_dut.u_data.s4_mark_q || u_dut.u_data.s4_clear_q);
+  assign foreign_write = s4_request_write &&
+      (!owner_valid_q[u_dut.s4_set][u_dut.s4_way] ||
+       owner_slot_q[u_dut.s4_set][u_dut.s4_way] != u_dut.u_data.s4_slot_q ||
+       owner_line_q[u_dut.s4_set][u_dut.s4_way] != line_of(u_dut.u_data.s4_granule_q));
+  assign foreign_hit = u_dut.s2_valid_q && u_dut.s2_request && u_dut.s2_hit_q &&
+      !u_dut.s2_kill && !u_dut.s2_dead_replay &&
+      (u_dut.s2_slot_vec[u_dut.s2_way_q] != u_dut.s2_slot || !u_dut.s2_valid[u_dut.s2_way_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q <= 1'b0;
+    end else begin
+      victim_q <= u_dut.ev_victim;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    victim_slot_q <= u_dut.victim_slot;
+  end
 
   // A reachability run checks its one target alone.
 `ifdef REACH_REFILL
@@ -532,8 +660,18 @@ module fv_markbit
       if (rd_req_valid) assert (rd_req.line && rd_req.rng == RngBitmap);
       // one line is valid in one way at most
       assert (!two_copies);
+      // a request reads and writes only a way holding its own slot's line
+      assert (!foreign_hit);
+      assert (!foreign_write);
+      // a write-back is counted from its victim choice to the hand-over, and
+      // goes to its own slot's bitmap
+      if (victim_q) assert (!wb_idle[victim_slot_q]);
+      if (wr_req_valid) assert (!wb_idle[wr_req.slot]);
+      if (wr_req_valid) assert (wr_req.addr[SlotShift+:2] == 2'(wr_req.slot));
+      if (rd_req_valid) assert (rd_req.addr[SlotShift+:2] == 2'(rd_req.slot));
+      if (flush_done) assert (wb_idle[watched]);
       // a returned beat never overwrites one that stage 3 has not read
-      if (rd_rsp_valid) assert (!unread_q[rsp_beat] || beat_read);
+      if (rsp_kept) assert (!unread_q[rsp_beat] || beat_read);
 `ifdef KEEP_SYMBOLIC
       // A set bit, whether the host left it or a mark reported it, is held
       // in memory, the cache, a write or the buffer, and is in memory after
@@ -580,7 +718,10 @@ module fv_markbit
 `ifdef KEEP_SYMBOLIC
       cover (mem_init && held_ram);
       cover (mem_init && held_write);
+`ifndef TWO_SLOTS
+      // past the depth of the two-slot run
       cover (sym_write && set_q && !flushed_q);
+`endif
 `ifdef REACH_REFILL
       // expected to fail: the refilled line holds the bit in a RAM way
       assert (!(refilled_q && set_q && held_ram));
@@ -591,6 +732,11 @@ module fv_markbit
 `endif
 `else
       cover (reports_q != '0);
+`endif
+`ifdef TWO_SLOTS
+      // a victim of the other slot's line, and a clear held off by a lock
+      cover (u_dut.ev_victim && u_dut.victim_slot != u_dut.s2_slot);
+      cover (other_kill && u_dut.u_tags.valid_q[0] != '0 && u_dut.u_tags.locked_q[0] != '0);
 `endif
     end
   end

@@ -5,7 +5,7 @@
 # MSHRs, four pool entries, five lines, up to four requests, any latency,
 # order and backpressure, and the RAM reduced to bit 37 of each word, which
 # holds the symbolic granule. Bounded proof of 24 cycles from reset with the
-# bit-level engine. The first mark can be reported at cycle 19.
+# bit-level engine. The first mark can be reported at cycle 20.
 
 [options]
 mode bmc

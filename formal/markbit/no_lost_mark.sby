@@ -13,16 +13,16 @@
 # or 37 of either word. Set 0 holds lines 0, 2 and 4, so the third of them
 # evicts one of the first two.
 #
-# Bounded proof of 24 cycles from reset with the bit-level engine, about two
-# minutes. The host's bit is filled into a way at cycle 14 and written in
-# stage 4 at cycle 17, and line 0 is evicted dirty and written to memory with
-# the bit at cycle 23 (reach.sby, task evict). The refill of line 0 after that
+# Bounded proof of 26 cycles from reset with the bit-level engine, about ten
+# minutes. The host's bit is filled into a way at cycle 15 and written in
+# stage 4 at cycle 18, and line 0 is evicted dirty and written to memory with
+# the bit at cycle 24 (reach.sby, task evict). The refill of line 0 after that
 # and a dirty flush of it lie deeper, and no_lost_mark_deep.sby checks them
 # with the requests in a fixed order of lines.
 
 [options]
 mode bmc
-depth 24
+depth 26
 
 [engines]
 abc bmc3

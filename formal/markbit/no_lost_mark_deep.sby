@@ -8,8 +8,8 @@
 # allows, in any order, and the stack backpressure stays free.
 #
 # Set 0 holds lines 0, 2 and 4, so the third mark evicts line 0 and the
-# fourth reads it back. A dirty flush of line 0 completes at cycle 29 and a
-# refill of line 0 holding the written-back bit reaches a RAM way at cycle 38
+# fourth reads it back. A dirty flush of line 0 completes at cycle 31 and a
+# refill of line 0 holding the written-back bit reaches a RAM way at cycle 39
 # (reach.sby, tasks flush and refill).
 #
 # Bounded proof of 40 cycles from reset with the bit-level engine.

@@ -1,23 +1,25 @@
 # Reachability within the proofs' depths, so no proof is vacuous.
 #
 # marks: a newly set mark of the symbolic granule, in the configuration of
-# no_double_mark. The first one is reported at cycle 19.
+# no_double_mark. The first one is reported at cycle 20.
 #
 # evict: in the configuration of no_lost_mark, the host's bit held in a RAM
 # way and in the stage 4 write, and a dirty eviction of line 0 written to
 # memory with the set bit.
 #
 # flush_free: in the configuration of no_lost_mark, with free requests and
-# memory, a completed flush that wrote the set bit of line 0 back (cycle 29).
+# memory, a completed flush that wrote the set bit of line 0 back (cycle 31).
 #
 # refill_free: in the configuration of no_lost_mark with a memory that takes
 # every request at once, the refill of line 0 after its dirty eviction
-# (cycle 38). Two runs took 590 s and 1,056 s on the shared machine, so it
-# is not in the formal list.
+# (cycle 38 with the one-slot unit, whose read address had no register for
+# the slot's base; not run since, so its depth of 41 is untried). Two runs
+# took 590 s and 1,056 s on the shared machine, so it is not in the formal
+# list.
 #
 # flush and refill: in the configuration of no_lost_mark_deep, the same
-# flush (cycle 29), and the refill of line 0 after its dirty eviction,
-# holding the bit in a RAM way (cycle 38).
+# flush (cycle 31), and the refill of line 0 after its dirty eviction,
+# holding the bit in a RAM way (cycle 39).
 #
 # Each of the last four is an assertion that the bit-level engine is
 # expected to break, and the trace it finds is the witness. The engine finds
@@ -33,14 +35,14 @@ refill
 
 [options]
 marks: mode cover
-marks: depth 20
+marks: depth 22
 evict: mode cover
-evict: depth 24
+evict: depth 26
 flush_free: mode bmc
-flush_free: depth 30
+flush_free: depth 33
 flush_free: expect fail
 refill_free: mode bmc
-refill_free: depth 40
+refill_free: depth 41
 refill_free: expect fail
 flush: mode bmc
 flush: depth 40
