@@ -504,6 +504,8 @@ module sbg_markbit_miss
       beat_unread_q <= '0;
     end else begin
       filled_q <= filled_i;
+      // a line cut off after its first beat is never read
+      if (fill_cut) beat_unread_q <= '0;
       if (filled_q) beat_unread_q[0] <= 1'b0;
       if (fill_release_i) beat_unread_q[1] <= 1'b0;
       if (rsp_fire) beat_unread_q[rd_rsp_i.beat] <= 1'b1;
