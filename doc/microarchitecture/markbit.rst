@@ -13,9 +13,10 @@ The mark-bit unit (``sbg_markbit``) tests and sets the mark of a granule in a
 write-back cache of the bitmap. Each request carries a 36-bit granule index
 (heap offset bits 39:4) and comes from one of three inputs: ring ingress
 (``ring``), the reference filter (``local``) and the scanner's clears
-(``clear``). A mark found clear is set and pushed onto the mark stack as an
-object entry (kind ``EntryObject``, chunk 0). A mark found set, and every
-completed clear, counts one on ``work_dec_o``.
+(``clear``), each with the job slot it belongs to. A mark found clear is set
+and pushed onto the mark stack as an object entry (kind ``EntryObject``, chunk
+0, the request's slot). A mark found set, and every completed clear, counts
+one on its slot's ``work_dec_o``.
 
 The cache holds 128 lines of 64 bytes, ``Cfg.BitmapWays`` (4) ways by
 ``Cfg.BitmapSets`` (32) sets, so one region of 1 MiB fits exactly. A line
@@ -23,9 +24,12 @@ covers 8 KiB of heap, or 512 granules. The set index is granule bits 13:9
 (heap offset bits 17:13) and the tag is the rest of the line number, granule
 bits 35:14, less granule bits 17:16 (heap offset bits 21:20). Those two bits
 name the owning instance, so they are equal for every granule that reaches one
-unit. The unit keeps them once, in a register loaded by every admitted request,
-and stores 20-bit tags. The line of a granule is stored at ``bitmap_base +
-(granule >> 9) * 64``. The unit is built from the six modules below.
+unit. The unit keeps them once, in a register loaded by every admitted request.
+Inside the unit a line is named by its slot above its 27-bit line number, so
+the stored tag is 21 bits with the slot on top, and every compare of lines,
+tags and MSHRs includes the slot. A lookup therefore hits only a line of its
+own slot. The line of a granule of slot s is stored at ``ctx_i[s].bitmap_base
++ (granule >> 9) * 64``. The unit is built from the six modules below.
 
 ===================  ===============================================================
 Module               Contents
@@ -52,17 +56,19 @@ Array                  Size         Use
 =====================  ===========  ======================================================
 Line data              256 x 256    One ``sbg_ram_sp`` (fakeram7_256x256), two words a
                                     line, address ``{set, way, granule bit 8}``
-Tags                   4 x 32 x 20  Flops, one array per way (2,560 bits), read in
-                                    stage 1 with no register
+Tags                   4 x 32 x 21  Flops, one array per way (2,688 bits), read in
+                                    stage 1 with no register, slot in the top bit
 Owner                  2            Heap offset bits 21:20 of the job's lines
 Valid, dirty, locked   128 x 3      Flops, one bit each per way
-Input registers        3 x 36       One ``sbg_bypass`` per input
-MSHRs                  8 x 38       Line, way, state and waiting count (``Cfg.Mshrs``)
+Input registers        3 x 37       One ``sbg_bypass`` per input, slot and granule
+MSHRs                  8 x 40       Line with slot, slot copy, way, state, waiting
+                                    count (``Cfg.Mshrs``) and address carry
 Replay pool            32 x 15      Waiting requests as MSHR index and bit index
                                     (``Cfg.PoolEntries``)
 Fill buffer            2 x 256      One returned line
 Write-back buffer      512          One victim or flushed line
-Push queue             2 x 36       Granules of newly set marks waiting for the stack
+Push queue             2 x 37       Slot and granule of newly set marks waiting for the
+                                    stack
 =====================  ===========  ======================================================
 
 1.2 Pipeline
@@ -119,10 +125,14 @@ waits for. A request is admitted when all of the following hold:
 * the unlocked ways of its set exceed the input requests in stages 1 and 2
   that fall in the same set.
 
+While ``split_i`` is high, the unlocked ways of the request's own half (ways
+2s and 2s+1 for slot s) must also exceed the requests of its slot in stages 1
+and 2 that fall in the same set.
+
 Among the inputs, ring ingress goes first, then the filter, then the clears.
-Only the first valid input can be taken, so the lock bits are read for its set
-alone.
-``job_abort_i`` and ``job_load_i`` empty the input registers.
+Only the first valid input of a slot that is neither loading nor aborting can
+be taken, so the lock bits are read for its set alone. An input of a loading
+or aborting slot is taken and dropped.
 
 2.2 Lookup
 ----------
@@ -163,10 +173,16 @@ holds only the granule.
 2.3 Misses and replay
 ---------------------
 
-A miss picks an unlocked invalid way if there is one, else the first unlocked
-way after a rotating pointer. The way is locked until the MSHR is freed. The
-MSHR issues a 64-byte read (range ``RngBitmap``, id the MSHR index) through a
-two-cycle address adder. Bitmap lines are 64-byte aligned, so the adder
+A miss picks among the unlocked ways it may use: while ``split_i`` is high the
+two ways of its own slot, otherwise all four. It takes an invalid one if
+there is one, else the first after a rotating pointer. A request admitted
+just before the split rose may find both ways of its slot locked, and then
+takes any unlocked way, which admission guarantees. Lines in the other
+slot's ways stay and hit, so neither edge of the split needs a flush. The way
+is locked until the MSHR is freed. The MSHR issues a 64-byte read (range
+``RngBitmap``, slot and id the MSHR's) through a three-cycle address path:
+the slot's bitmap base is selected into a register of its own, then the low
+and the high half are added. Bitmap lines are 64-byte aligned, so the adders
 and the request register carry address bits 47:6 only, and the high half
 adds the six line bits above the low half. A read waits while the write-back buffer is busy at
 the time of the allocation, because that buffer may hold the same line, and
@@ -187,6 +203,16 @@ after a first beat arrives, and the memory unit starts no second line before
 the last beat of the first, so one line of storage is enough. A new line can
 then start every six cycles while the fills pass stage 0 without waiting.
 
+A beat with ``err`` or ``poison``, and every beat of a loading or aborting
+slot, may arrive without room. Such a beat is dropped, and a line cut off
+after a kept first beat releases the fill buffer. The last dropped beat of a
+faulted read leaves its MSHR waiting for the slot's abort, and one of an
+aborting slot marks it done without a fill. In the cycle after the first
+faulted beat, ``rd_fault_addr_o`` gives the line address of that read. It is
+added again from the MSHR's line and its slot's base, with the carry between
+the halves kept per MSHR when the read was issued, so both halves add side by
+side.
+
 Pool entries of a done MSHR replay one per cycle through the whole pipeline.
 The way stays locked while any entry of its MSHR waits, so a replay always
 hits, and the MSHR is freed in stage 2 by its last replay. Duplicates in the
@@ -199,7 +225,8 @@ The victim's tag is invalidated in the cycle it is chosen, so no later request
 can hit it. Stage 2 keeps the requester's line and records only the victim's
 way. While the victim's first beat is in stage 2, stage 1 cannot advance, so
 the tag read of stage 1 is pointed at the victim's set and the victim's line
-is rebuilt from its way's tag, the owner bits and the set. The write-back
+is rebuilt from its way's tag, the owner bits and the set, so it keeps the
+slot of the line and not of the request that evicted it. The write-back
 buffer takes that line with the first beat, and the second beat takes it back
 from the buffer. The way is locked, so no fill changes its tag before the
 victim has left. Every victim, clean or dirty, then occupies stage 2 for two
@@ -207,27 +234,75 @@ beats and reads both words through the pipeline behind every older request, with
 the same forwarding. Each beat is stored into the write-back buffer in stage
 4. The dirty bit is tested when the second beat is in stage 4, after every
 older write to the line. A dirty line becomes a 64-byte write with full
-strobes, and a clean one releases the buffer. The dirty bit is cleared only
+strobes to its own slot's bitmap, and a clean one releases the buffer. The dirty bit is cleared only
 there, never by the fill that follows. A victim can only start while the
 buffer is free, and the buffer is released when the memory unit accepts the
-write. The buffer takes the line address when the first beat is read in stage
-2 and computes the write address (bits 47:6) over the next two cycles, before the
-second beat can reach stage 4.
+write. The buffer takes the line and its slot's bitmap base when the first beat is read
+in stage 2 and computes the write address (bits 47:6) over the next two
+cycles, before the second beat can reach stage 4.
 
 3 Flush, abort and load
 =======================
 
-``flush_i`` stops input admission. Once the pipeline is empty and every MSHR
-is free, a walk visits all 128 ways and sends each valid dirty way down the
-pipeline like a victim without invalidating it. Its line is taken from the
-tag read in stage 1. ``flush_done_o`` rises when
-the walk is over, the pipeline is empty and the last write has been accepted,
-and it stays high until the next ``job_load_i``.
+3.1 Flush
+---------
 
-``job_abort_i`` and ``job_load_i`` clear the valid, dirty and lock bits, the
-pipeline, MSHRs, pool, fill buffer, write-back buffer, push queue and flush
-state and the input registers. Nothing is written back. During an abort no
-read or write request is raised and the read response ready stays high.
+``flush_i[s]`` (the DONE flush of slot s) queues a walk for that slot, and one
+walk runs at a time, slot 0 first. The walk waits until slot s has no MSHR
+and no request in the pipeline, then visits all 128 ways, one a cycle while
+stage 0 is not needed for a fill or a replay. A way that holds a valid dirty
+line of slot s goes down the pipeline like a victim and shares it with the
+other slot's requests, which are admitted in every cycle the walk does not
+take stage 0. Its line is taken from the tag read in stage 1. In stage 2 the
+flush checks the way again, in the cycle it takes it: the way must still be
+valid, unlocked, dirty and hold a line of slot s. If it does, the tag is
+invalidated and both words are read into the write-back buffer. If not, the
+flush leaves, because the other slot has taken the way since the walk chose
+it. ``flush_done_o[s]`` rises once the walk is over, no flush is left in the
+pipeline and ``wb_idle_o[s]`` is high, and it stays high until the slot's
+next load or abort.
+
+3.2 Abort and load
+------------------
+
+``job_abort_i[s]`` is held until the slot's next load, and ``job_load_i[s]``
+is a one-cycle pulse. Both clear the slot's state in every cycle they are
+high, as listed below, and leave the other slot's alone.
+
+=====================  ======================================================
+State                  Action
+=====================  ======================================================
+Lines                  A way is cleared (valid and dirty) only if its tag
+                       names a line of the slot and the way is unlocked in
+                       that cycle. A victim choice of the same cycle wins.
+Input registers        Items of the slot are taken and dropped
+Stages 1 and 2         New requests of the slot leave the pipeline
+Replays                Go on to stage 2 and retire there without a read,
+                       freeing the pool entry and, with the last one, the
+                       MSHR and its way
+Stages 3 and 4         Requests of the slot set no dirty bit, push nothing
+                       and count nothing
+MSHRs                  Waiting ones, and those whose read is still in the
+                       address path, go to done without a fill. A read in
+                       flight is dropped when it returns.
+Write-back buffer      A line of the slot is dropped instead of written
+Flush walk             A walk of the slot stops and reports no flush
+=====================  ======================================================
+
+An abort keeps ``wb_idle_o[s]`` low until the slot's last MSHR is free, so the
+job unit's drain also waits for the slot's pool entries to retire. A load
+comes after that drain or after a DONE flush, so it finds no MSHR of its
+slot.
+
+3.3 Write-back count
+--------------------
+
+``wb_idle_o[s]`` is a flop that is low while a write-back of a line of slot s
+is between its victim choice or flush pick and the memory unit's acceptance
+of the write, wherever it is (stage 1 or 2, the victim beats, the write-back
+buffer). It falls in the cycle after the victim choice or pick and rises in
+the cycle after the handshake, so together with the memory unit's write count
+it has no gap.
 
 4 Outputs
 =========
@@ -237,10 +312,10 @@ Each operation leaves stage 4 with the results below.
 ======================  =============================  =========================
 Result                  Output                         Count
 ======================  =============================  =========================
-Mark newly set          Push of ``{EntryObject, 0,     ``obs_mark_o`` pulse
-                        granule}``
-Mark already set        None                           ``work_dec_o`` = 1
-Clear (set or not)      None                           ``work_dec_o`` = 1
+Mark newly set          Push of ``{EntryObject, 0,     ``obs_mark_o[slot]`` pulse
+                        slot, granule}``
+Mark already set        None                           ``work_dec_o[slot]`` = 1
+Clear (set or not)      None                           ``work_dec_o[slot]`` = 1
 ======================  =============================  =========================
 
 5 Verification
@@ -250,35 +325,54 @@ Clear (set or not)      None                           ``work_dec_o`` = 1
 ------------------
 
 The Murphi model ``model/markbit.m`` follows the pipeline cycle by cycle with
-the tag array, MSHRs, replay pool, forwarding, victims, fills, the write-back
-buffer, a memory that answers in any order and holds a read behind a write of
-its line, stack backpressure and the flush. Each rule is one clock with the
-environment's choices (a new request, which read returns, whether the
-outstanding write lands, whether the stack takes an entry). A ghost bitmap is
+two slots, the tag array, MSHRs, replay pool, forwarding, victims, fills, the
+write-back buffer, a memory that answers in any order and holds a read behind
+a write of its line, the flush walk and the abort. A line index names its
+slot, and each slot has its own bitmap in memory. Each rule is one clock with
+the environment's choices: a new request of either slot, which read returns,
+whether the outstanding write lands, and whether the split is high in that
+cycle. A separate rule raises the abort of slot 0 at any time before its
+flush is done, and it is held until nothing of the slot is left in the unit.
+A slot whose requests are all answered asks for its DONE flush, and one walk
+runs at a time while the other slot's requests go on. A ghost bitmap is
 updated in stage 3 and checked against every bit stage 3 reads. The model
 checks the properties below.
 
-* Every bit reported newly set is held by memory, a write in flight, the
-  write-back buffer, a RAM way holding its line or the write in stage 4.
-* After the flush, memory equals the ghost bitmap.
+* Every bit reported newly set in a slot that is not aborting is held by
+  memory, a write in flight, the write-back buffer, a RAM way holding its
+  line or the write in stage 4.
+* Once a slot's flush is done and none of its writes is in flight, its
+  memory equals its ghost bitmap, and it keeps no dirty line.
+* A request hits, reads and writes only a way holding its own line, and joins
+  only an MSHR of its own line, so no line takes the other slot's request.
+* Every MSHR holds a locked way, and a fill goes only to a locked invalid way.
 * Every request gets exactly one result, and a mark is reported newly set
   only when the ghost bit is clear.
 * A line that is invalid is dirty only while its eviction is in progress.
-* No state is stuck. A finished job starts over, so a state whose every
-  successor is itself is reported as a deadlock. Livelock is not checked.
+* No state is stuck. When both jobs are over the model starts again, so a
+  state whose every successor is itself is reported as a deadlock. Livelock
+  is not checked.
 
-Covers show that a cleared granule is marked again, dirty lines are written
-back and lines are evicted with a hit to them in flight. The model runs one
-set of two ways, three lines, two granules per line in two words, two MSHRs,
-three pool entries, a two-entry push queue, two marks and one clear. It explores
-443,317 states in under a minute. Three marks without a clear (209,689 states)
-and two sets of one way with three marks and a clear (1,761,439 states) were
-also run with no error. Three marks and a clear in the first configuration, or
-four marks, do not finish in five minutes, and two sets of two ways were not
-run because evicting in one set then takes five lines. The model leaves out
-abort, load, read errors, the address arithmetic, the input registers and the
-input priority (it has one input). Like the unit, it looks the tags up in flops
-in stage 1.
+Covers show a flush of one slot while the other slot allocates, an abort
+clear decided in the same cycle as the other slot's victim choice, dirty
+lines of each slot written back, an aborting slot emptied and a flush that
+finishes while the other slot runs. The model runs one set of two ways, so a
+slot owns one way while split, two lines per slot, two granules per line in
+two words, two MSHRs, two pool entries and a one-entry push queue that the
+stack drains every cycle. Slot 0 (the one that may abort) gets one mark and
+slot 1 two. It explores 1,515,818 states in about 200 seconds on two threads.
+With stack backpressure, two marks for each slot did not finish in five
+minutes (over 2.4 million states with 520,000 still queued), nor did this
+configuration. One mark for each slot finishes, but never brings an abort
+clear and a victim choice together. The figures are from the model before
+its abort path was brought in line with the unit's (replays of an aborting
+slot retire through stage 2). The model leaves out clears, stack backpressure, load,
+reset, a second abort or a retry of a slot, an abort of slot 1 (the rules
+are the same for both slots), read errors, the address arithmetic, the input
+registers and the input priority (it has one input), and four ways. Like the
+unit, it looks the tags up in flops in stage 1. The release 1.0 model, with
+one slot, two marks and a clear, stack backpressure and three lines in one
+set, explored 443,317 states with no error before this change.
 
 5.2 Findings
 ------------
@@ -301,8 +395,20 @@ The points below were found with the model or settled while writing it.
   to the victim timing.
 * Resource stalls in stage 2 can deadlock fills and replays behind a miss, so
   resources are checked at admission instead.
+* A flush or abort clear decided on the flops of an earlier cycle, which also
+  clears the way's lock, removes a way that the other slot's miss has just
+  locked. The model with that rule (``FIX_CLEAR_RULE`` 0) stops on an MSHR
+  whose way is unlocked, after an abort clear of slot 0 met a victim choice of
+  slot 1 in the same set. The clear therefore checks slot and lock in its own
+  cycle, and a victim choice of that cycle wins.
+* A request admitted just before the split rose can find both ways of its slot
+  locked. Stalling it in stage 2 would hold the replays that free those ways,
+  so it takes any unlocked way. Admission while split also counts the slot's
+  own ways. Without that count (``FIX_SPLIT_ADMIT`` 0) the model finds no
+  error, because of the fallback, but requests would often leave their half.
 
-Each counterexample is a directed case in the testbench.
+Each counterexample is a directed case in a testbench, the two-slot ones in
+``tb_markbit_slots.sv``.
 
 5.3 Proofs
 ----------
@@ -340,6 +446,20 @@ Every proof also checks that a returned beat never overwrites a beat of the
 fill buffer that stage 3 has not read, which is the condition that lets the
 fill buffer hold one line.
 
+two_slots runs the configuration of no_lost_mark with both slots (define
+``TWO_SLOTS``). Ring and clear requests carry a free slot, the watched granule
+has a free slot that never loads or aborts, the split may change in any cycle,
+and the other slot may flush, load or abort in any cycle. Its abort or load
+may end only once its reads are answered and ``wb_idle_o`` of that slot is
+high, as the job unit's drain waits. Slot 1's bitmap is placed at 4 GiB, so
+an address names its slot. Besides the properties of no_lost_mark for the
+watched slot, it checks that a request hits only a valid way of its own slot,
+that every request write in stage 4 lands in a way last filled with its own
+slot's line, that ``wb_idle_o`` is low in the cycle after a victim choice of
+the slot and while the slot's write is offered, that every read and write
+goes to its own slot's bitmap, and that the flush is done only with the
+write-back count idle.
+
 The proofs are listed below. ``make formal`` runs each one under its row name
 in ``dv/lists/formal.list``. Times are wall-clock times on the shared build
 machine.
@@ -347,48 +467,63 @@ machine.
 ===================================  =======  ==========  =====  ======  ============================================
 Row                                  Mode     Engine      Depth  Time    Property
 ===================================  =======  ==========  =====  ======  ============================================
-formal_markbit_no_double_mark        bmc      abc bmc3    24     231 s   Reports of the symbolic granule never
+formal_markbit_no_double_mark        bmc      abc bmc3    24     166 s   Reports of the symbolic granule never
                                                                          exceed one plus its clears, no result comes
                                                                          without an open request, memory sees only
                                                                          whole bitmap lines, no line is valid in two
                                                                          ways of a set, no fill beat is overwritten
                                                                          before it is read
-formal_markbit_no_lost_mark          bmc      abc bmc3    24     183 s   A set bit of the watched granule is held in
+formal_markbit_no_lost_mark          bmc      abc bmc3    26     592 s   A set bit of the watched granule is held in
                                                                          memory, a RAM way owning its line, the stage
                                                                          4 write or the full write-back buffer, every
                                                                          write of its line carries it, and after the
                                                                          flush it is in memory, together with the
                                                                          properties above
-formal_markbit_no_lost_mark_deep     bmc      abc bmc3    40     36 s    The properties of no_lost_mark, with the
+formal_markbit_no_lost_mark_deep     bmc      abc bmc3    40     49 s    The properties of no_lost_mark, with the
                                                                          requests in a fixed order of lines
-formal_markbit_reach                 cover    smtbmc      20     28 s    A newly set mark of the symbolic granule (at
-                                              yices                      cycle 19)
-formal_markbit_reach_evict           cover    smtbmc      24     230 s   The host's bit in a RAM way (cycle 14) and in
-                                              yices                      the stage 4 write (cycle 17), a dirty
+formal_markbit_reach                 cover    smtbmc      22     63 s    A newly set mark of the symbolic granule (at
+                                              yices                      cycle 20)
+formal_markbit_reach_evict           cover    smtbmc      26     317 s   The host's bit in a RAM way (cycle 15) and in
+                                              yices                      the stage 4 write (cycle 18), a dirty
                                                                          eviction of line 0 written with the bit
-                                                                         (cycle 23)
-formal_markbit_reach_flush_free      bmc      abc bmc3    30     25 s    A completed flush that wrote the bit of line
-                                                                         0 back (cycle 29), in the configuration of
+                                                                         (cycle 24)
+formal_markbit_reach_flush_free      bmc      abc bmc3    33     93 s    A completed flush that wrote the bit of line
+                                                                         0 back (cycle 31), in the configuration of
                                                                          no_lost_mark
-formal_markbit_reach_flush           bmc      abc bmc3    40     16 s    A completed flush that wrote the bit of line
-                                                                         0 back (cycle 29), in the configuration of
+formal_markbit_reach_flush           bmc      abc bmc3    40     12 s    A completed flush that wrote the bit of line
+                                                                         0 back (cycle 31), in the configuration of
                                                                          no_lost_mark_deep
-formal_markbit_reach_refill          bmc      abc bmc3    40     17 s    The refill of line 0 after its dirty
+formal_markbit_reach_refill          bmc      abc bmc3    40     15 s    The refill of line 0 after its dirty
                                                                          eviction, holding the bit in a RAM way
-                                                                         (cycle 38), in the configuration of
+                                                                         (cycle 39), in the configuration of
                                                                          no_lost_mark_deep
+formal_markbit_two_slots             bmc      abc bmc3    22     436 s   No lost set bit of the watched slot, no
+                                                                         request on the other slot's line, write-backs
+                                                                         counted, own bitmap per slot, with the other
+                                                                         slot's flush, load and abort and the split
+                                                                         free
+formal_markbit_two_slots_cover       cover    smtbmc      22     315 s   An abort clear with a locked way in set 0
+                                              yices                      (cycle 13), the watched bit in a RAM way
+                                                                         (cycle 15), a victim of the other slot's
+                                                                         line (cycle 16), the watched bit in the
+                                                                         stage 4 write (cycle 18)
 ===================================  =======  ==========  =====  ======  ============================================
 
-The proofs are bounded. With free requests and free memory, a dirty eviction
-of line 0 is written to memory at cycle 23 and a dirty flush of it completes
-at cycle 29. The earliest refill of line 0 after its eviction reaches a RAM
-way at cycle 38, with free requests as with the fixed order. The search with
-free requests (task refill_free of ``reach.sby``, with a memory that answers
-at once) finds no refill before cycle 38. It took 590 s and 1,056 s in two
-runs on the shared machine, so it is not in the list, and the listed refill
-witness keeps the fixed order, where the engine finds it in seconds.
-no_lost_mark therefore covers the dirty eviction within its 24 cycles, and
-only no_lost_mark_deep reaches the refill and the dirty flush.
+The proofs are bounded. The register that selects the slot's bitmap base
+ahead of the read address adders added one cycle to every miss, so each
+event below lies one or two cycles later than with the one-slot unit, and the
+depths were raised to match. With free requests and free memory, a dirty
+eviction of line 0 is written to memory at cycle 24 and a dirty flush of it
+completes at cycle 31. The earliest refill of line 0 after its eviction
+reaches a RAM way at cycle 39 with the fixed order. The search with free
+requests (task refill_free of ``reach.sby``, with a memory that answers at
+once) found no refill before cycle 38 with the one-slot unit. It took 590 s
+and 1,056 s in two runs on the shared machine, so it is not in the list, and
+it was not run for the two-slot unit. no_lost_mark covers the dirty eviction
+within its 26 cycles, and only no_lost_mark_deep reaches the refill and the
+dirty flush. two_slots stops at 22 cycles, which reach the other slot's
+victims (cycle 16) and an abort clear against a locked way (cycle 13) but
+not a dirty eviction of the watched line.
 
 Each cycle past 20 roughly doubles the solver's time of no_lost_mark. The
 runs below tried to take it past cycle 38 or to make it unbounded, and none
@@ -433,6 +568,15 @@ a_one_copy                  sbg_markbit_tags    A fill never makes a second vali
                                                 line in the set
 a_fill_beat_read            sbg_markbit_miss    A returned beat never overwrites a beat of the
                                                 fill buffer that stage 3 has not read
+a_own_slot_hit              sbg_markbit         A hit in stage 2 is a valid way of the
+                                                request's own slot
+a_own_slot_join             sbg_markbit         A join is to an MSHR of the request's slot
+a_wb_counted                sbg_markbit         A write of slot s is offered only while
+                                                ``wb_idle_o[s]`` is low
+a_victim_counted            sbg_markbit         ``wb_idle_o[s]`` is low in the cycle after a
+                                                victim choice of a line of slot s
+a_done_idle                 sbg_markbit         ``flush_done_o[s]`` implies ``wb_idle_o[s]``
+a_take_own_line             sbg_markbit_tags    A flush takes only a valid unlocked way
 ==========================  ==================  ===============================================
 
 5.4 Testbench
@@ -451,7 +595,46 @@ marks of the same granules, the same bitmap after a completed job, an abort in
 mid-traffic and a reset in mid-traffic, each followed by a clean job, and a
 ring request waiting in the first cycle after reset. A run fails unless some
 line arrives on the room given while the line before is still in the fill
-buffer.
+buffer. Every case runs in slot 0 with slot 1 idle, and the memory answers
+the reads of an aborting slot without waiting for room, as the memory unit
+does. The abort is held until every read is answered and ``wb_idle_o[0]`` is
+high, as the job unit's drain waits.
+
+The testbench ``dv/unit/markbit/tb_markbit_slots.sv`` runs both slots, with
+each slot's bitmap at its own base and a scoreboard per slot. Its cases are
+listed below. After each DONE flush the slot's memory must hold exactly its
+expected marks, no write of an aborted slot may reach memory once its drain
+is over, every write must come while its slot's ``wb_idle_o`` is low, and
+every read and write must fall in its own slot's bitmap.
+
+===========================  ====================================================
+Case                         Sequence
+===========================  ====================================================
+Flush meets allocation       Slot 0 fills set 3 with dirty lines, then its DONE
+                             flush walks while slot 1's misses allocate in set
+                             3, over several offsets and memory latencies until
+                             a flush finds its way taken since the walk chose it
+Abort meets allocation       Slot 0 aborts in the cycle that a slot 1 miss
+                             chooses a way of slot 0 as its victim, then slot 0
+                             reloads and runs a clean job on the same set
+Split change                 Lines of both slots in all four ways of set 7, then
+                             the split rises, both slots hit and miss, and the
+                             split falls and rises again. While split, every
+                             allocation after the first four cycles must be in
+                             the slot's own two ways.
+Held cross-slot write-backs  Slot 1 evicts slot 0's dirty lines while writes are
+                             held, then slot 0 aborts and retries on a cleared
+                             bitmap. Again before slot 0's DONE, whose flush
+                             must not finish while its write-back is held.
+Faulted fill                 A read of slot 0 returns with ``err``, and
+                             ``rd_fault_addr_o`` must give its line address in
+                             the cycle after the first beat. Slot 0 then aborts
+                             and slot 1 completes.
+===========================  ====================================================
+
+A run fails unless it sees a flush that found its way taken, a victim choice
+that met an abort clear, allocations in the slot's own ways while split,
+victims of the other slot's lines, held write-backs and the fault.
 
 6 Synthesis
 ===========
@@ -475,6 +658,9 @@ One-line fill buffer,       24,328       5,609        1 ps
 two-slot push queue
 Address registers without   24,328       5,609        1 ps
 their zero bits
+One slot, later build of    24,405       5,609        -1 ps
+the synthesis tool
+Two slots                   26,570       5,952        9 ps
 ==========================  ===========  ===========  ===============================
 
 The last build drops the bits that synthesis had already removed: the six zero
@@ -499,6 +685,49 @@ the tags alone take about 7,700 cells before their read multiplexers. The unit
 remains above its budget of 23,000 cells. The next largest array is the
 replay pool, which is sized by ``Cfg.PoolEntries``.
 
+6.2 Two slots
+-------------
+
+The two-slot unit was built once more from the one-slot text with the same
+synthesis build, which gives 24,405 cells, so the second slot costs 2,165
+cells. The budget of 25,400 allows about 1,000, and the unit is 1,170 cells
+over it. The new registers (343) are listed below.
+
+=====================================  =========  =====================================
+Addition                               Registers  Reason
+=====================================  =========  =====================================
+Slot bit in every tag                  128        A lookup hits only its own slot
+Slot base register of the read         73         The slot's base is selected into a
+address, with the line and MSHR index             register ahead of the adders
+Slot base register of the write-back   42         As above, for the write address
+Fault address and carries              50         ``rd_fault_addr_o`` one cycle after
+                                                  the first faulted beat
+Slots of items, pipeline and queues,   about 50
+walk slot, pending and done flags,
+write-back count
+=====================================  =========  =====================================
+
+Builds of variants, each synthesized alone, gave the figures below. The
+synthesis tool trades spare time for area, so differences of about 150 cells
+between builds are within its spread.
+
+===============================================  ======  ===========================================
+Variant                                          Cells   Note
+===============================================  ======  ===========================================
+Without the fault address                        26,209  Required by the memory unit's rules
+Clear without the victim-choice term             26,416  The clear never touches a lock, so the term
+                                                         is redundant; not taken, within the spread
+Flush check without the dirty bit                26,485  Redundant behind the lock check; not taken
+Write-back base selected without a register      26,575  No saving
+``Cfg.PoolEntries`` 16 instead of 32             25,548  Saves about 1,000 cells, halves the waiting
+                                                         requests; the configuration is shared
+===============================================  ======  ===========================================
+
+No saving inside the unit closes the gap on its own. The replay pool is the
+largest array that a configuration change can shrink. Removing the fill
+buffer (512 flops, about 1,500 cells) would need the pipeline to keep stage
+0 free for a line whenever it signals room, which was not designed.
+
 6.1 Timing paths
 ----------------
 
@@ -515,7 +744,10 @@ Stage 2 stall                    ``ring_ready_o``,                n/a     Gone
                                  ``clear_ready_o``
 ===============================  ===============================  ======  ==============
 
-The latest path of the last build runs from the set bits of the stage 2 line
-to the way field of the stage 2 register, through the lock read and the
-victim choice, with 1 ps to spare. Synthesis trades spare time for area, so
+The latest path of the last one-slot build runs from the set bits of the
+stage 2 line to the way field of the stage 2 register, through the lock read
+and the victim choice, with 1 ps to spare. In the two-slot build it runs
+from the stage 2 line to the MSHR index of the stage 2 register, with 9 ps
+to spare. Before the carry of each read was kept per MSHR, the fault address
+path from ``rd_rsp_i`` to ``rd_fault_addr_o`` was the latest, with 7 ps. Synthesis trades spare time for area, so
 the slack of this build says little about the margin of one path.
