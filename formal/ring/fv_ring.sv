@@ -1,5 +1,5 @@
 // ============================================================================
-// fv_ring.sv : one ring port between abstract neighbours
+// fv_ring.sv : one two-channel ring port between abstract neighbours
 // ============================================================================
 
 module fv_ring
@@ -8,13 +8,15 @@ module fv_ring
     input logic       clk_i,
     input logic       rst_ni,
     input logic       in_send_i,
+    input logic       in_slot_i,
     input logic [1:0] in_kind_i,
     input logic       in_up_i,
-    input logic       out_return_i,
+    input logic [1:0] out_return_i,
     input logic       ref_start_i,
+    input logic       ref_slot_i,
     input logic       ref_pick_i,
-    input logic       ctl_start_i,
-    input logic       abort_start_i,
+    input logic [1:0] ctl_start_i,
+    input logic [1:0] abort_start_i,
     input logic       local_ready_i,
     input logic       stop_i
 );
@@ -23,19 +25,21 @@ module fv_ring
   // Small configuration
   // --------------------------------------------------------------------------
 
+  localparam int unsigned S = NumSlots;
   localparam int unsigned Depth = 3;
-  localparam int unsigned SeqBits = 6;
-  localparam int unsigned Drain = 20;
+  localparam int unsigned SeqBits = 5;
+  localparam int unsigned Drain = 24;
   localparam int unsigned StopBy = 8;
   localparam int unsigned OwnerBit = 16;
 
   // job aborting by the third cycle after the ABORT arrived, ABORT handed to
-  // the detector within one cycle a slot after the abort starts
+  // the detector within one cycle an entry after the abort starts
   localparam int unsigned AbortBy = 3;
   localparam int unsigned HeadBy = AbortBy + Depth;
 
   localparam sbg_cfg_t FvCfg = '{
       NumInstances: 4,
+      NumSlots: 2,
       ReadTags: 32,
       MaxWrites: 8,
       ScanIngestTagCap: 22,
@@ -49,6 +53,8 @@ module fv_ring
       StackEntries: 512,
       StackHighMark: 496,
       StackLowMark: 16,
+      StackSplitHighMark: 240,
+      LiveSplitShare: 8,
       DescEntries: 64,
       ScanLines: 16,
       ScanHeaderReads: 13,
@@ -106,39 +112,47 @@ module fv_ring
   // Port under proof
   // --------------------------------------------------------------------------
 
-  job_ctx_t  ctx;
-  logic      in_valid;
-  ring_msg_t in_msg;
-  logic      in_credit;
-  logic      in_link_up;
-  logic      out_valid;
-  ring_msg_t out_msg;
-  logic      out_up;
-  logic      out_credit;
-  logic      ref_ready;
-  logic      local_valid;
-  granule_t  local_granule;
-  logic      local_ready;
-  logic      ctl_ready;
-  logic      ctl_in_valid;
-  ring_msg_t ctl_in_msg;
-  logic      ref_pending_q;
-  logic      ref_far_q;
-  logic      ctl_pending_q;
-  ring_msg_t ctl_msg;
-  granule_t  ref_granule;
-  logic      abort_pending_q;
-  logic      abort_ready;
-  logic      abort_entry;
-  job_tag_t  abort_entry_tag;
-  logic      abort_held;
-  logic      remote_abort_q;
-  logic      job_abort_q;
-  logic      own_abort_done_q;
+  job_ctx_t  [S-1:0] ctx;
+  logic              in_valid;
+  ring_msg_t         in_msg;
+  logic      [S-1:0] in_credit;
+  logic              in_link_up;
+  logic              out_valid;
+  ring_msg_t         out_msg;
+  logic              out_up;
+  logic      [S-1:0] out_credit;
+  logic              ref_ready;
+  logic              local_valid;
+  slot_t             local_slot;
+  granule_t          local_granule;
+  logic              local_ready;
+  logic      [S-1:0] ctl_ready;
+  logic      [S-1:0] ctl_in_valid;
+  ring_msg_t [S-1:0] ctl_in_msg;
+  logic              ref_pending_q;
+  slot_t             ref_slot_q;
+  logic              ref_far_q;
+  logic      [S-1:0] ctl_pending_q;
+  ring_msg_t [S-1:0] ctl_msg;
+  granule_t          ref_granule;
+  logic      [S-1:0] abort_pending_q;
+  logic      [S-1:0] abort_ready;
+  logic      [S-1:0] abort_entry;
+  job_tag_t  [S-1:0] abort_entry_tag;
+  logic      [S-1:0] abort_held;
+  logic      [S-1:0] remote_abort_q;
+  logic      [S-1:0] job_abort_q;
+  logic      [S-1:0] own_abort_done_q;
+  inst_t     [S-1:0] abort_origin;
+  job_tag_t  [S-1:0] abort_tag;
 
   always_comb begin
-    ctx     = '0;
-    ctx.tag = Tag;
+    for (int s = 0; s < S; s++) begin
+      ctx[s]          = '0;
+      ctx[s].tag      = Tag;
+      abort_origin[s] = Self;
+      abort_tag[s]    = Tag;
+    end
   end
 
   assign local_ready = local_ready_i || stop_q;
@@ -151,9 +165,9 @@ module fv_ring
       .rst_link_ni       (rst_ni),
       .instance_id_i     (Self),
       .ctx_i             (ctx),
-      .job_active_i      (1'b1),
+      .job_active_i      ('1),
       .job_abort_i       (job_abort_q),
-      .ref_go_i          (1'b1),
+      .ref_go_i          ('1),
       .ring_in_valid_i   (in_valid),
       .ring_in_msg_i     (in_msg),
       .ring_in_up_i      (in_up_q),
@@ -165,18 +179,20 @@ module fv_ring
       .ring_out_credit_i (out_credit),
       .ring_out_link_up_i(1'b1),
       .ref_valid_i       (ref_pending_q),
+      .ref_slot_i        (ref_slot_q),
       .ref_dst_i         (ref_far_q ? Far : Up),
       .ref_granule_i     (ref_granule),
       .ref_ready_o       (ref_ready),
       .local_valid_o     (local_valid),
+      .local_slot_o      (local_slot),
       .local_granule_o   (local_granule),
       .local_ready_i     (local_ready),
       .ctl_out_valid_i   (ctl_pending_q),
       .ctl_out_msg_i     (ctl_msg),
       .ctl_out_ready_o   (ctl_ready),
       .abort_out_valid_i (abort_pending_q),
-      .abort_out_origin_i(Self),
-      .abort_out_tag_i   (Tag),
+      .abort_out_origin_i(abort_origin),
+      .abort_out_tag_i   (abort_tag),
       .abort_out_ready_o (abort_ready),
       .abort_entry_o     (abort_entry),
       .abort_entry_tag_o (abort_entry_tag),
@@ -192,22 +208,24 @@ module fv_ring
   );
 
   // ==========================================================================
-  // Upstream sender: obeys credits, numbers each stream
+  // Upstream sender: obeys each channel's credits, numbers each stream
   // ==========================================================================
 
-  credit_t in_credits_q;
-  seq_t    in_seq_q [3];
+  credit_t in_credits_q [S];
+  seq_t    in_seq_q     [S][3];
   logic    in_fire;
-  logic    abort_sent_q;
-  logic    abort_in;
+  logic    abort_sent_q [S];
+  logic    abort_in     [S];
 
-  assign abort_in = in_fire && (in_kind_i == KindAbort);
+  for (genvar s = 0; s < S; s++) begin : g_abort_in
+    assign abort_in[s] = in_fire && (in_kind_i == KindAbort) && (in_slot_i == s);
+  end
 
 `ifdef CHECK_ABORT
-  assign in_fire  = in_send_i && !stop_q && in_link_up && (in_credits_q != '0)
-                    && !((in_kind_i == KindAbort) && abort_sent_q);
+  assign in_fire  = in_send_i && !stop_q && in_link_up && (in_credits_q[in_slot_i] != '0)
+                    && !((in_kind_i == KindAbort) && abort_sent_q[in_slot_i]);
 `else
-  assign in_fire  = in_send_i && !stop_q && in_link_up && (in_credits_q != '0)
+  assign in_fire  = in_send_i && !stop_q && in_link_up && (in_credits_q[in_slot_i] != '0)
                     && (in_kind_i != KindAbort);
 `endif
   assign in_valid = in_fire;
@@ -217,7 +235,8 @@ module fv_ring
     m      = '0;
     m.src  = Up;
     m.tag  = Tag;
-    m.body = 56'(in_seq_q[in_kind_i]);
+    m.slot = in_slot_i;
+    m.body = 55'(in_seq_q[in_slot_i][in_kind_i]);
     unique case (in_kind_i)
       KindLocal: begin
         m.mtype = MsgRef;
@@ -242,18 +261,23 @@ module fv_ring
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_credits_q <= '0;
-      abort_sent_q <= 1'b0;
-      for (int i = 0; i < 3; i++) in_seq_q[i] <= '0;
+      for (int s = 0; s < S; s++) begin
+        in_credits_q[s] <= '0;
+        abort_sent_q[s] <= 1'b0;
+        for (int i = 0; i < 3; i++) in_seq_q[s][i] <= '0;
+      end
     end else begin
-      if (abort_in) abort_sent_q <= 1'b1;
-      if (!in_link_up) begin
-        in_credits_q <= '0;
-      end else begin
-        in_credits_q <= in_credits_q + credit_t'(in_credit) - credit_t'(in_fire);
+      for (int s = 0; s < S; s++) begin
+        if (abort_in[s]) abort_sent_q[s] <= 1'b1;
+        if (!in_link_up) begin
+          in_credits_q[s] <= '0;
+        end else begin
+          in_credits_q[s] <= in_credits_q[s] + credit_t'(in_credit[s])
+                             - credit_t'(in_fire && (in_slot_i == s));
+        end
       end
       if (in_fire && (in_kind_i != KindAbort)) begin
-        in_seq_q[in_kind_i] <= in_seq_q[in_kind_i] + seq_t'(1);
+        in_seq_q[in_slot_i][in_kind_i] <= in_seq_q[in_slot_i][in_kind_i] + seq_t'(1);
       end
     end
   end
@@ -262,107 +286,121 @@ module fv_ring
   // Own traffic
   // ==========================================================================
 
-  seq_t own_ref_seq_q;
-  seq_t own_ctl_seq_q;
+  seq_t own_ref_seq_q [S];
+  seq_t own_ctl_seq_q [S];
 
   always_comb begin
-    ref_granule = granule_t'(own_ref_seq_q);
+    ref_granule = granule_t'(own_ref_seq_q[ref_slot_q]);
     ref_granule[OwnerBit+:InstWidth] = ref_far_q ? Far : Up;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_pending_q <= 1'b0;
-      ref_far_q     <= 1'b0;
-      ctl_pending_q <= 1'b0;
-      abort_pending_q <= 1'b0;
-      own_ref_seq_q <= '0;
-      own_ctl_seq_q <= '0;
+      ref_pending_q   <= 1'b0;
+      ref_slot_q      <= '0;
+      ref_far_q       <= 1'b0;
+      ctl_pending_q   <= '0;
+      abort_pending_q <= '0;
+      for (int s = 0; s < S; s++) begin
+        own_ref_seq_q[s] <= '0;
+        own_ctl_seq_q[s] <= '0;
+      end
     end else begin
+      // the filter drops its REF when that slot aborts
       if (!ref_pending_q || ref_ready) begin
         ref_pending_q <= ref_start_i && !stop_q;
+        ref_slot_q    <= ref_slot_i;
         ref_far_q     <= ref_pick_i;
       end
-      if (ref_pending_q && ref_ready) begin
-        own_ref_seq_q <= own_ref_seq_q + seq_t'(1);
+      if (ref_pending_q && ref_ready && !job_abort_q[ref_slot_q]) begin
+        own_ref_seq_q[ref_slot_q] <= own_ref_seq_q[ref_slot_q] + seq_t'(1);
       end
-      if (!ctl_pending_q || ctl_ready) begin
-        ctl_pending_q <= ctl_start_i && !stop_q;
-      end
+      for (int s = 0; s < S; s++) begin
+        if (!ctl_pending_q[s] || ctl_ready[s]) begin
+          ctl_pending_q[s] <= ctl_start_i[s] && !stop_q;
+        end
 `ifdef CHECK_ABORT
-      if (abort_ready) begin
-        abort_pending_q <= 1'b0;
-      end else if (abort_start_i && !stop_q && !own_abort_done_q) begin
-        abort_pending_q <= 1'b1;
-      end
+        if (abort_ready[s]) begin
+          abort_pending_q[s] <= 1'b0;
+        end else if (abort_start_i[s] && !stop_q && !own_abort_done_q[s]) begin
+          abort_pending_q[s] <= 1'b1;
+        end
 `endif
-      if (ctl_pending_q && ctl_ready) begin
-        own_ctl_seq_q <= own_ctl_seq_q + seq_t'(1);
+        if (ctl_pending_q[s] && ctl_ready[s]) begin
+          own_ctl_seq_q[s] <= own_ctl_seq_q[s] + seq_t'(1);
+        end
       end
     end
   end
 
   always_comb begin
-    ring_msg_fields_t m;
-    m       = '0;
-    m.mtype = MsgToken;
-    m.src   = Self;
-    m.tag   = Tag;
-    m.body  = 56'(own_ctl_seq_q);
-    ctl_msg = ring_msg_t'(m);
-  end
-
-  // ==========================================================================
-  // Job stand-in: detector register, then the job unit's abort register
-  // ==========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      remote_abort_q   <= 1'b0;
-      job_abort_q      <= 1'b0;
-      own_abort_done_q <= 1'b0;
-    end else begin
-      remote_abort_q <= abort_entry && (abort_entry_tag == Tag);
-      if (remote_abort_q || (abort_pending_q && !own_abort_done_q)) job_abort_q <= 1'b1;
-      if (abort_ready) own_abort_done_q <= 1'b1;
+    for (int s = 0; s < S; s++) begin
+      ring_msg_fields_t m;
+      m          = '0;
+      m.mtype    = MsgToken;
+      m.src      = Self;
+      m.tag      = Tag;
+      m.slot     = slot_t'(s);
+      m.body     = 55'(own_ctl_seq_q[s]);
+      ctl_msg[s] = ring_msg_t'(m);
     end
   end
 
   // ==========================================================================
-  // Downstream receiver: buffer of the same depth, returns credits freely
+  // Job stand-in per slot: detector register, then the job unit's register
   // ==========================================================================
 
-  credit_t out_owed_q;
-  logic    out_release;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remote_abort_q   <= '0;
+      job_abort_q      <= '0;
+      own_abort_done_q <= '0;
+    end else begin
+      for (int s = 0; s < S; s++) begin
+        remote_abort_q[s] <= abort_entry[s] && (abort_entry_tag[s] == Tag);
+        if (remote_abort_q[s] || (abort_pending_q[s] && !own_abort_done_q[s])) begin
+          job_abort_q[s] <= 1'b1;
+        end
+        if (abort_ready[s]) own_abort_done_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Downstream receiver: a buffer of the same depth per channel
+  // ==========================================================================
+
+  credit_t                  out_owed_q[S];
+  logic             [S-1:0] out_release;
+  ring_msg_fields_t         out_fields;
+  assign out_fields = ring_msg_fields_t'(out_msg);
 
   // link-up is tied high, so the full depth is owed from the first cycle
-  assign out_release = (out_owed_q != '0) && (out_return_i || stop_q);
-  assign out_credit  = out_release;
+  for (genvar s = 0; s < S; s++) begin : g_down
+    assign out_release[s] = (out_owed_q[s] != '0) && (out_return_i[s] || stop_q);
+    assign out_credit[s]  = out_release[s];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_owed_q <= credit_t'(Depth);
-    end else begin
-      // a received message is freed at once and its credit becomes owed
-      out_owed_q <= out_owed_q + credit_t'(out_valid) - credit_t'(out_release);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_owed_q[s] <= credit_t'(Depth);
+      end else begin
+        // a received message is freed at once and its credit becomes owed
+        out_owed_q[s] <= out_owed_q[s] + credit_t'(out_valid && (out_fields.slot == s))
+                         - credit_t'(out_release[s]);
+      end
     end
   end
 
   // ==========================================================================
-  // Scoreboards
+  // Scoreboards per channel
   // ==========================================================================
 
-  seq_t got_local_q;
-  seq_t got_pass_q;
-  seq_t got_ctl_q;
-  seq_t got_own_ref_q;
-  seq_t got_own_ctl_q;
+  seq_t got_local_q   [S];
+  seq_t got_pass_q    [S];
+  seq_t got_ctl_q     [S];
+  seq_t got_own_ref_q [S];
+  seq_t got_own_ctl_q [S];
   logic [4:0] drain_q;
-
-  ring_msg_fields_t out_fields;
-  ring_msg_fields_t ctl_in_fields;
-  assign out_fields    = ring_msg_fields_t'(out_msg);
-  assign ctl_in_fields = ring_msg_fields_t'(ctl_in_msg);
 
   logic out_pass;
   logic out_own_ref;
@@ -371,46 +409,48 @@ module fv_ring
   assign out_own_ref = out_valid && (out_fields.mtype == MsgRef) && (out_fields.src == Self);
   assign out_own_ctl = out_valid && (out_fields.mtype != MsgRef) && (out_fields.mtype != MsgAbort);
 
-  // The sender's credits in the cycle of its decision: the depth less the
-  // owed credits and the message still in the output flop.
-  credit_t credit_prev_q;
-  logic [3:0] abort_age_q;
-  logic abort_seen_q;
-  logic abort_head_q;
-  logic ctl_in_abort;
+  // The sender's credits of each channel in the cycle of its decision: the
+  // depth less the owed credits and the message still in the output flop.
+  credit_t credit_prev_q [S];
+  logic [3:0] abort_age_q [S];
+  logic abort_seen_q [S];
+  logic abort_head_q [S];
+  logic ctl_in_abort [S];
+  ring_msg_fields_t ctl_in_fields [S];
 
-  assign ctl_in_abort = ctl_in_valid && (ctl_in_fields.mtype == MsgAbort);
+  for (genvar s = 0; s < S; s++) begin : g_score
+    assign ctl_in_fields[s] = ring_msg_fields_t'(ctl_in_msg[s]);
+    assign ctl_in_abort[s]  = ctl_in_valid[s] && (ctl_in_fields[s].mtype == MsgAbort);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_prev_q <= '0;
-      abort_age_q   <= '0;
-      abort_seen_q  <= 1'b0;
-      abort_head_q  <= 1'b0;
-    end else begin
-      credit_prev_q <= credit_t'(Depth) - out_owed_q - credit_t'(out_valid);
-      if (abort_in) abort_seen_q <= 1'b1;
-      if (abort_seen_q && (abort_age_q != 4'hF)) abort_age_q <= abort_age_q + 4'd1;
-      if (ctl_in_abort) abort_head_q <= 1'b1;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_prev_q[s] <= '0;
+        abort_age_q[s]   <= '0;
+        abort_seen_q[s]  <= 1'b0;
+        abort_head_q[s]  <= 1'b0;
+        got_local_q[s]   <= '0;
+        got_pass_q[s]    <= '0;
+        got_ctl_q[s]     <= '0;
+        got_own_ref_q[s] <= '0;
+        got_own_ctl_q[s] <= '0;
+      end else begin
+        credit_prev_q[s] <= credit_t'(Depth) - out_owed_q[s]
+                            - credit_t'(out_valid && (out_fields.slot == s));
+        if (abort_in[s]) abort_seen_q[s] <= 1'b1;
+        if (abort_seen_q[s] && (abort_age_q[s] != 4'hF)) abort_age_q[s] <= abort_age_q[s] + 4'd1;
+        if (ctl_in_abort[s]) abort_head_q[s] <= 1'b1;
+        if (local_valid && local_ready && (local_slot == s)) got_local_q[s] <= got_local_q[s] + 1'b1;
+        if (out_pass && (out_fields.slot == s)) got_pass_q[s] <= got_pass_q[s] + seq_t'(1);
+        if (ctl_in_valid[s] && !ctl_in_abort[s]) got_ctl_q[s] <= got_ctl_q[s] + seq_t'(1);
+        if (out_own_ref && (out_fields.slot == s)) got_own_ref_q[s] <= got_own_ref_q[s] + 1'b1;
+        if (out_own_ctl && (out_fields.slot == s)) got_own_ctl_q[s] <= got_own_ctl_q[s] + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      got_local_q   <= '0;
-      got_pass_q    <= '0;
-      got_ctl_q     <= '0;
-      got_own_ref_q <= '0;
-      got_own_ctl_q <= '0;
-      drain_q       <= '0;
-    end else begin
-      if (local_valid && local_ready) got_local_q <= got_local_q + seq_t'(1);
-      if (out_pass) got_pass_q <= got_pass_q + seq_t'(1);
-      if (ctl_in_valid && !ctl_in_abort) got_ctl_q <= got_ctl_q + seq_t'(1);
-      if (out_own_ref) got_own_ref_q <= got_own_ref_q + seq_t'(1);
-      if (out_own_ctl) got_own_ctl_q <= got_own_ctl_q + seq_t'(1);
-      if (stop_q && (drain_q != 5'(Drain))) drain_q <= drain_q + 5'd1;
-    end
+    if (!rst_ni) drain_q <= '0;
+    else if (stop_q && (drain_q != 5'(Drain))) drain_q <= drain_q + 5'd1;
   end
 
   // ==========================================================================
@@ -419,56 +459,70 @@ module fv_ring
 
   always_ff @(posedge clk_i) begin
     if (past_valid && rst_ni) begin
-      // credit rule of every kind: ABORT one, passing REF two, others three
+      // credit rule of every kind in its own channel: ABORT one, passing REF
+      // two, others three
       if (out_valid) begin
-        assert (credit_prev_q >= credit_t'(1));
-        if (out_fields.mtype != MsgAbort) assert (credit_prev_q >= credit_t'(2));
-        if (out_pass && (out_fields.mtype == MsgRef)) assert (credit_prev_q >= credit_t'(2));
-        if ((out_fields.mtype != MsgAbort) && !out_pass) assert (credit_prev_q >= credit_t'(3));
+        assert (credit_prev_q[out_fields.slot] >= credit_t'(1));
+        if (out_fields.mtype != MsgAbort) assert (credit_prev_q[out_fields.slot] >= credit_t'(2));
+        if ((out_fields.mtype != MsgAbort) && !out_pass) begin
+          assert (credit_prev_q[out_fields.slot] >= credit_t'(3));
+        end
       end
     end
   end
 
 `ifdef CHECK_ABORT
-  // An ABORT that arrives starts the job's abort by the third cycle, and then
-  // reaches the detector within one cycle a slot whatever the mark-bit unit
-  // takes. The age counts from the cycle after the arrival.
+  // An ABORT that arrives starts its slot's abort by the third cycle, and
+  // then reaches that slot's detector within one cycle an entry whatever the
+  // mark-bit unit or the other channel takes. The age counts from the cycle
+  // after the arrival.
   always_ff @(posedge clk_i) begin
     if (past_valid && rst_ni) begin
-      if (abort_seen_q && (abort_age_q >= 4'(AbortBy - 1))) assert (job_abort_q);
-      if (abort_seen_q && (abort_age_q >= 4'(HeadBy))) assert (abort_head_q);
-      if (job_abort_q) assert (!local_valid);
+      for (int s = 0; s < S; s++) begin
+        if (abort_seen_q[s] && (abort_age_q[s] >= 4'(AbortBy - 1))) assert (job_abort_q[s]);
+        if (abort_seen_q[s] && (abort_age_q[s] >= 4'(HeadBy))) assert (abort_head_q[s]);
+        if (job_abort_q[s] && local_valid) assert (local_slot != s);
+      end
     end
   end
 `else
   always_ff @(posedge clk_i) begin
     if (past_valid && rst_ni) begin
-      // per-source order, nothing doubled
-      if (local_valid) assert (local_granule[SeqBits-1:0] == got_local_q);
+      // per-channel order, nothing doubled
+      if (local_valid) assert (local_granule[SeqBits-1:0] == got_local_q[local_slot]);
       if (out_pass) begin
-        assert (out_fields.body[SeqBits-1:0] == got_pass_q);
+        assert (out_fields.body[SeqBits-1:0] == got_pass_q[out_fields.slot]);
         assert (out_fields.dst == Far);
       end
-      if (ctl_in_valid) assert (ctl_in_msg[SeqBits-1:0] == got_ctl_q);
+      for (int s = 0; s < S; s++) begin
+        if (ctl_in_valid[s]) begin
+          assert (ctl_in_fields[s].slot == s);
+          assert (ctl_in_msg[s][SeqBits-1:0] == got_ctl_q[s]);
+        end
+      end
       if (out_own_ref) begin
-        assert (out_fields.body[SeqBits-1:0] == got_own_ref_q);
+        assert (out_fields.body[SeqBits-1:0] == got_own_ref_q[out_fields.slot]);
         assert (out_fields.dst == out_fields.body[OwnerBit+:InstWidth]);
       end
-      if (out_own_ctl) assert (out_fields.body[SeqBits-1:0] == got_own_ctl_q);
+      if (out_own_ctl) assert (out_fields.body[SeqBits-1:0] == got_own_ctl_q[out_fields.slot]);
 
       // credits: the sender's count and the receiver's buffer stay in range
-      // more owed than the depth means a message was sent without a credit
-      assert (in_credits_q <= credit_t'(Depth));
-      assert (out_owed_q <= credit_t'(Depth));
+      // per channel; more owed than the depth means a send without a credit
+      for (int s = 0; s < S; s++) begin
+        assert (in_credits_q[s] <= credit_t'(Depth));
+        assert (out_owed_q[s] <= credit_t'(Depth));
+      end
 
       // once injection stops, every message comes out within the bound
       if (drain_q == 5'(Drain)) begin
-        assert (got_local_q == in_seq_q[KindLocal]);
-        assert (got_pass_q == in_seq_q[KindPass]);
-        assert (got_ctl_q == in_seq_q[2]);
-        assert (got_own_ref_q == own_ref_seq_q);
-        assert (got_own_ctl_q == own_ctl_seq_q);
-        assert (in_credits_q == credit_t'(Depth));
+        for (int s = 0; s < S; s++) begin
+          assert (got_local_q[s] == in_seq_q[s][KindLocal]);
+          assert (got_pass_q[s] == in_seq_q[s][KindPass]);
+          assert (got_ctl_q[s] == in_seq_q[s][2]);
+          assert (got_own_ref_q[s] == own_ref_seq_q[s]);
+          assert (got_own_ctl_q[s] == own_ctl_seq_q[s]);
+          assert (in_credits_q[s] == credit_t'(Depth));
+        end
       end
     end
   end

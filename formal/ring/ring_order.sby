@@ -1,20 +1,24 @@
-# One ring port between an abstract upstream sender that obeys credits and
-# an abstract downstream receiver with a buffer of the same depth (3 slots,
-# 2-entry REF queue). Upstream sends REFs for this port, REFs passing
-# through and DONE, each numbered per stream. The port adds its own REFs and
-# control messages, with free backpressure everywhere.
-# order: every stream arrives in order and once only, the sender never sends
-#        without a credit, credits never exceed the depth, and after
-#        injection stops everything arrives and all credits are back within
-#        20 cycles. Injection stops within 8 cycles of reset. Bounded: depth 33.
-# abort: upstream may also send one ABORT for the job, and the port one of its
-#        own. The job stand-in registers the entry report once (the
-#        detector) and once more (the job unit). The job is aborting by the
-#        third cycle after the ABORT arrives, the ABORT reaches the detector
-#        within 6 cycles of its arrival whatever the mark-bit unit takes, and
-#        nothing is delivered during the abort. Bounded: depth 24.
-# Both tasks check the credit rule of every message sent: one for ABORT, two
-# for a passing REF, three for every other message.
+# One two-channel ring port between an abstract upstream sender that obeys
+# the credits of each channel and an abstract downstream receiver with a
+# buffer of the same depth per channel (3 entries, 2-entry REF queue per
+# slot). Upstream sends REFs for this port, REFs passing through and DONE on
+# either channel, each numbered per channel and stream. The port adds its
+# own REFs and control messages of both slots, with free backpressure.
+# order: every stream of every channel arrives in order and once only, the
+#        sender never sends without a credit of the message's channel,
+#        credits never exceed the depth, and after injection stops
+#        everything arrives and all credits are back within 24 cycles.
+#        Injection stops within 8 cycles of reset. Bounded: depth 37.
+# abort: upstream may also send one ABORT per slot, and the port one of its
+#        own per slot. The job stand-in of each slot registers the entry
+#        report once (the detector) and once more (the job unit). The slot's
+#        job is aborting by the third cycle after its ABORT arrives, the
+#        ABORT reaches the slot's detector within 6 cycles of its arrival
+#        whatever the mark-bit unit and the other channel take, and nothing
+#        of the slot is delivered during its abort. Bounded: depth 24.
+# Both tasks check the credit rule of every message sent, counted in its own
+# channel: one for ABORT, two for a passing REF, three for every other
+# message.
 
 [tasks]
 order
@@ -22,7 +26,7 @@ abort
 
 [options]
 mode bmc
-order: depth 33
+order: depth 37
 abort: depth 24
 
 [engines]

@@ -1,5 +1,5 @@
 // ============================================================================
-// fv_term.sv : termination detectors with abstract work
+// fv_term.sv : termination detectors of two slots with abstract work
 // ============================================================================
 
 module fv_term
@@ -7,14 +7,14 @@ module fv_term
 (
     input logic       clk_i,
     input logic       rst_ni,
-    input logic [1:0] root_i,
-    input logic [1:0] retire_i,
-    input logic [1:0] child_i,
-    input logic [1:0] remote_i,
-    input logic [1:0] send_i,
-    input logic [1:0] deliver_i,
-    input logic [1:0] mem_idle_i,
-    input logic [1:0] link_hold_i,
+    input logic [3:0] root_i,
+    input logic [3:0] retire_i,
+    input logic [3:0] child_i,
+    input logic [3:0] remote_i,
+    input logic [3:0] send_i,
+    input logic [3:0] deliver_i,
+    input logic [3:0] mem_idle_i,
+    input logic [3:0] link_hold_i,
     input logic [1:0] links_up_i
 );
 
@@ -22,12 +22,16 @@ module fv_term
   // Small configuration
   // --------------------------------------------------------------------------
 
+  // Inputs are indexed slot * N + node. The two slots run independent jobs
+  // on the same two nodes and share only the nodes' link-up levels.
   localparam int unsigned N = 2;
+  localparam int unsigned S = NumSlots;
   localparam int unsigned Budget = 2;
   localparam int unsigned Deadline = 45;
 
   localparam sbg_cfg_t FvCfg = '{
       NumInstances: N,
+      NumSlots: 2,
       ReadTags: 32,
       MaxWrites: 8,
       ScanIngestTagCap: 22,
@@ -41,6 +45,8 @@ module fv_term
       StackEntries: 512,
       StackHighMark: 496,
       StackLowMark: 16,
+      StackSplitHighMark: 240,
+      LiveSplitShare: 8,
       DescEntries: 64,
       ScanLines: 16,
       ScanHeaderReads: 13,
@@ -55,7 +61,7 @@ module fv_term
   typedef logic [2:0] small_t;
 
   // --------------------------------------------------------------------------
-  // Reset in the first cycle, every node loads in the next
+  // Reset in the first cycle, every node loads both slots in the next
   // --------------------------------------------------------------------------
 
   logic past_valid = 1'b0;
@@ -70,211 +76,260 @@ module fv_term
   end
   assign load = rst_ni && !loaded_q;
 
-  job_ctx_t ctx;
+  job_ctx_t [S-1:0] ctx;
   always_comb begin
-    ctx     = '0;
-    ctx.tag = Tag;
-  end
-
-  // --------------------------------------------------------------------------
-  // Abstract work: items, own REF queue, REFs in flight, one root each
-  // --------------------------------------------------------------------------
-
-  small_t            items      [N];
-  small_t            queued     [N];
-  small_t            flight     [N];
-  logic              root_left  [N];
-  small_t            budget_q;
-  logic              go         [N];
-  logic              declare    [N];
-  logic              done       [N];
-  logic              declared_q;
-  logic      [N-1:0] done_seen_q;
-  logic              ctl_valid  [N];
-  ring_msg_t         ctl_msg    [N];
-  logic              ctl_ready  [N];
-  logic              link_q     [N];
-  ring_msg_t         link_msg   [N];
-
-  logic      [N-1:0] ev_root;
-  logic      [N-1:0] ev_retire;
-  logic      [N-1:0] ev_child;
-  logic      [N-1:0] ev_remote;
-  logic      [N-1:0] ev_send;
-  logic      [N-1:0] ev_deliver;
-
-  // a REF is sent to the next node; its owner does not matter to the counts
-  for (genvar k = 0; k < N; k++) begin : g_events
-    assign ev_root[k] = root_i[k] && root_left[k] && loaded_q;
-    assign ev_retire[k] = retire_i[k] && (items[k] != '0);
-    assign ev_child[k] = child_i[k] && (items[k] != '0) && (budget_q != '0) && !ev_retire[k];
-    assign ev_remote[k]  = remote_i[k] && (items[k] != '0) && (budget_q != '0)
-                           && !ev_child[k] && !ev_retire[k] && (queued[k] != 3'd3);
-    assign ev_send[k] = send_i[k] && (queued[k] != '0) && go[k];
-    assign ev_deliver[k] = deliver_i[k] && (flight[k] != '0);
-  end
-
-  // the budget allows one creation per cycle
-  logic [N-1:0] grant;
-  always_comb begin
-    logic taken;
-    taken = 1'b0;
-    for (int k = 0; k < N; k++) begin
-      grant[k] = (ev_child[k] || ev_remote[k]) && !taken;
-      if (grant[k]) taken = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      budget_q <= small_t'(Budget);
-      for (int k = 0; k < N; k++) begin
-        items[k]     <= '0;
-        queued[k]    <= '0;
-        flight[k]    <= '0;
-        root_left[k] <= 1'b1;
-      end
-    end else begin
-      if (grant != '0) budget_q <= budget_q - small_t'(1);
-      for (int k = 0; k < N; k++) begin
-        automatic int unsigned prev = (k + N - 1) % N;
-        items[k] <= items[k] + small_t'(ev_root[k]) + small_t'(ev_child[k] && grant[k])
-                    + small_t'(ev_deliver[k]) - small_t'(ev_retire[k]);
-        queued[k] <= queued[k] + small_t'(ev_remote[k] && grant[k]) - small_t'(ev_send[k]);
-        flight[k] <= flight[k] + small_t'(ev_send[prev]) - small_t'(ev_deliver[k]);
-        if (ev_root[k]) root_left[k] <= 1'b0;
-      end
+    for (int s = 0; s < S; s++) begin
+      ctx[s]     = '0;
+      ctx[s].tag = Tag;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Detectors joined by one-slot control links
+  // Abstract work per slot: items, own REF queue, REFs in flight, one root
   // --------------------------------------------------------------------------
 
-  for (genvar k = 0; k < N; k++) begin : g_node
-    localparam int unsigned Prev = (k + N - 1) % N;
+  small_t            items      [S][N];
+  small_t            queued     [S][N];
+  small_t            flight     [S][N];
+  logic              root_left  [S][N];
+  small_t            budget_q   [S];
+  logic              declared_q [S];
+  logic      [N-1:0] done_seen_q[S];
+  logic              all_idle   [S];
+  logic              all_go     [S];
+  logic      [6:0]   waited_q   [S];
 
-    logic ref_sent;
-    logic ref_recv;
-    assign ref_sent = ev_remote[k] && grant[k];
-    assign ref_recv = ev_deliver[k];
+  logic      [S-1:0] ev_root    [N];
+  logic      [S-1:0] ev_retire  [N];
+  logic      [S-1:0] ev_child   [N];
+  logic      [S-1:0] ev_remote  [N];
+  logic      [S-1:0] ev_send    [N];
+  logic      [S-1:0] ev_deliver [N];
+  logic      [S-1:0] grant      [N];
+  logic      [S-1:0] abort_q    [N];
 
-    assign ctl_ready[k] = !link_q[k];
+  // detector ports per node
+  logic        [S-1:0] go         [N];
+  logic        [S-1:0] declare    [N];
+  logic        [S-1:0] done       [N];
+  logic        [S-1:0] ctl_valid  [N];
+  ring_msg_t   [S-1:0] ctl_msg    [N];
+  logic        [S-1:0] ctl_ready  [N];
+  logic        [S-1:0] link_q     [N];
+  ring_msg_t   [S-1:0] link_msg   [N];
+  logic        [S-1:0] ref_sent   [N];
+  logic        [S-1:0] ref_recv   [N];
+  logic        [S-1:0] egress_empty [N];
+  logic        [S-1:0] ingest_idle  [N];
+  logic        [S-1:0] mem_rd_idle  [N];
+  logic        [S-1:0] in_valid   [N];
+  ring_msg_t   [S-1:0] in_msg     [N];
+  work_delta_t [S-1:0] filter_inc [N];
+  work_delta_t [S-1:0] filter_dec [N];
+  work_delta_t [S-1:0] ring_inc   [N];
+  work_delta_t [S-1:0] mark_dec   [N];
+  work_delta_t [S-1:0] scan_inc   [N];
+
+  for (genvar s = 0; s < S; s++) begin : g_slot
+    // a REF is sent to the next node; its owner does not matter to the counts
+    for (genvar k = 0; k < N; k++) begin : g_events
+      localparam int unsigned I = s * N + k;
+      assign ev_root[k][s] = root_i[I] && root_left[s][k] && loaded_q;
+      assign ev_retire[k][s] = retire_i[I] && (items[s][k] != '0);
+      assign ev_child[k][s] = child_i[I] && (items[s][k] != '0) && (budget_q[s] != '0)
+                              && !ev_retire[k][s];
+      assign ev_remote[k][s]  = remote_i[I] && (items[s][k] != '0) && (budget_q[s] != '0)
+                                && !ev_child[k][s] && !ev_retire[k][s] && (queued[s][k] != 3'd3);
+      assign ev_send[k][s] = send_i[I] && (queued[s][k] != '0) && go[k][s];
+      assign ev_deliver[k][s] = deliver_i[I] && (flight[s][k] != '0);
+    end
+
+    // the budget allows one creation per cycle
+    always_comb begin
+      logic taken;
+      taken = 1'b0;
+      for (int k = 0; k < N; k++) begin
+        grant[k][s] = (ev_child[k][s] || ev_remote[k][s]) && !taken;
+        if (grant[k][s]) taken = 1'b1;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        link_q[k] <= 1'b0;
-      end else if (ctl_valid[k] && ctl_ready[k]) begin
-        link_q[k] <= 1'b1;
-      end else if (!link_hold_i[k]) begin
-        link_q[k] <= 1'b0;
+        budget_q[s] <= small_t'(Budget);
+        for (int k = 0; k < N; k++) begin
+          items[s][k]     <= '0;
+          queued[s][k]    <= '0;
+          flight[s][k]    <= '0;
+          root_left[s][k] <= 1'b1;
+        end
+      end else begin
+        automatic logic any_grant = 1'b0;
+        for (int k = 0; k < N; k++) begin
+          automatic int unsigned prev = (k + N - 1) % N;
+          if (grant[k][s]) any_grant = 1'b1;
+          items[s][k] <= items[s][k] + small_t'(ev_root[k][s])
+                         + small_t'(ev_child[k][s] && grant[k][s])
+                         + small_t'(ev_deliver[k][s]) - small_t'(ev_retire[k][s]);
+          queued[s][k] <= queued[s][k] + small_t'(ev_remote[k][s] && grant[k][s])
+                          - small_t'(ev_send[k][s]);
+          flight[s][k] <= flight[s][k] + small_t'(ev_send[prev][s]) - small_t'(ev_deliver[k][s]);
+          if (ev_root[k][s]) root_left[s][k] <= 1'b0;
+        end
+        if (any_grant) budget_q[s] <= budget_q[s] - small_t'(1);
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (ctl_valid[k] && ctl_ready[k]) link_msg[k] <= ctl_msg[k];
+    // ------------------------------------------------------------------------
+    // One-entry control links of the slot's channel
+    // ------------------------------------------------------------------------
+
+    for (genvar k = 0; k < N; k++) begin : g_link
+      localparam int unsigned Prev = (k + N - 1) % N;
+      localparam int unsigned I = s * N + k;
+      localparam int unsigned IPrev = s * N + Prev;
+
+      assign ref_sent[k][s] = ev_remote[k][s] && grant[k][s];
+      assign ref_recv[k][s] = ev_deliver[k][s];
+      assign ctl_ready[k][s] = !link_q[k][s];
+      assign in_valid[k][s] = link_q[Prev][s] && !link_hold_i[IPrev];
+      assign in_msg[k][s] = link_msg[Prev][s];
+      assign egress_empty[k][s] = queued[s][k] == '0;
+      assign ingest_idle[k][s] = !root_left[s][k];
+      assign mem_rd_idle[k][s] = mem_idle_i[I] || (items[s][k] == '0);
+      assign filter_inc[k][s] = work_delta_t'(ev_root[k][s]);
+      assign filter_dec[k][s] = work_delta_t'(ref_sent[k][s]);
+      assign ring_inc[k][s] = work_delta_t'(ref_recv[k][s]);
+      assign mark_dec[k][s] = work_delta_t'(ev_retire[k][s]);
+      assign scan_inc[k][s] = work_delta_t'(ev_child[k][s] && grant[k][s])
+                              + work_delta_t'(ref_sent[k][s]);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          link_q[k][s] <= 1'b0;
+        end else if (ctl_valid[k][s] && ctl_ready[k][s]) begin
+          link_q[k][s] <= 1'b1;
+        end else if (!link_hold_i[I]) begin
+          link_q[k][s] <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (ctl_valid[k][s] && ctl_ready[k][s]) link_msg[k][s] <= ctl_msg[k][s];
+      end
+
+      // the job unit aborts each slot with LINK_DOWN while its job runs
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) abort_q[k][s] <= 1'b0;
+        else if (loaded_q && !links_up_i[k] && !declared_q[s] && !done_seen_q[s][k]) begin
+          abort_q[k][s] <= 1'b1;
+        end
+      end
     end
 
-    // the job unit aborts with LINK_DOWN while its job runs
-    logic abort_q;
+    // ------------------------------------------------------------------------
+    // Scoreboard of the slot
+    // ------------------------------------------------------------------------
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) abort_q <= 1'b0;
-      else if (loaded_q && !links_up_i[k] && !declared_q && !done_seen_q[k]) abort_q <= 1'b1;
+      if (!rst_ni) done_seen_q[s] <= '0;
+      else for (int k = 0; k < N; k++) if (done[k][s]) done_seen_q[s][k] <= 1'b1;
     end
 
+    always_comb begin
+      all_idle[s] = 1'b1;
+      all_go[s]   = 1'b1;
+      for (int k = 0; k < N; k++) begin
+        if ((items[s][k] != '0) || (queued[s][k] != '0) || (flight[s][k] != '0)
+            || root_left[s][k]) begin
+          all_idle[s] = 1'b0;
+        end
+        if (!go[k][s]) all_go[s] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        declared_q[s] <= 1'b0;
+        waited_q[s]   <= '0;
+      end else begin
+        if (declare[0][s]) declared_q[s] <= 1'b1;
+        if (!(all_idle[s] && all_go[s]) || declared_q[s]) waited_q[s] <= '0;
+        else if (waited_q[s] != 7'(Deadline)) waited_q[s] <= waited_q[s] + 7'd1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Detectors, one per node with both slots
+  // --------------------------------------------------------------------------
+
+  for (genvar k = 0; k < N; k++) begin : g_node
     sbg_term #(
         .Cfg(FvCfg)
     ) u_term (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .instance_id_i  (inst_t'(k)),
-        .ctx_i          (ctx),
-        .job_load_i     (load),
-        .job_active_i   (loaded_q || load),
-        .job_abort_i    (abort_q),
-        .abort_req_i    (1'b0),
-        .ctl_out_valid_o(ctl_valid[k]),
-        .ctl_out_msg_o  (ctl_msg[k]),
-        .ctl_out_ready_i(ctl_ready[k]),
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .instance_id_i     (inst_t'(k)),
+        .ctx_i             (ctx),
+        .job_load_i        ({S{load}}),
+        .job_active_i      ({S{loaded_q || load}}),
+        .job_abort_i       (abort_q[k]),
+        .abort_req_i       ('0),
+        .ctl_out_valid_o   (ctl_valid[k]),
+        .ctl_out_msg_o     (ctl_msg[k]),
+        .ctl_out_ready_i   (ctl_ready[k]),
         .abort_out_valid_o (),
         .abort_out_origin_o(),
         .abort_out_tag_o   (),
-        .abort_out_ready_i (1'b1),
-        .abort_entry_i     (1'b0),
+        .abort_out_ready_i ('1),
+        .ctl_in_valid_i    (in_valid[k]),
+        .ctl_in_msg_i      (in_msg[k]),
+        .abort_entry_i     ('0),
         .abort_entry_tag_i ('0),
-        .abort_held_i      (1'b0),
+        .abort_held_i      ('0),
         .links_up_i        (links_up_i[k]),
-        .ctl_in_valid_i (link_q[Prev] && !link_hold_i[Prev]),
-        .ctl_in_msg_i   (link_msg[Prev]),
-        .ref_sent_i     (ref_sent),
-        .ref_recv_i     (ref_recv),
-        .egress_empty_i (queued[k] == '0),
-        .egress_quiet_i (1'b1),
-        .ingest_idle_i  (!root_left[k]),
-        .mem_rd_idle_i  (mem_idle_i[k] || (items[k] == '0)),
-        .filter_inc_i   (work_delta_t'(ev_root[k])),
-        .filter_dec_i   (work_delta_t'(ref_sent)),
-        .ring_inc_i     (work_delta_t'(ref_recv)),
-        .mark_dec_i     (work_delta_t'(ev_retire[k])),
-        .scan_inc_i     (work_delta_t'(ev_child[k] && grant[k]) + work_delta_t'(ref_sent)),
-        .scan_dec_i     ('0),
-        .live_dec_i     ('0),
-        .ref_go_o       (go[k]),
-        .done_o         (done[k]),
-        .remote_abort_o (),
-        .abort_drained_o(),
-        .work_idle_o    (),
-        .declare_o      (declare[k])
+        .ref_sent_i        (ref_sent[k]),
+        .ref_recv_i        (ref_recv[k]),
+        .egress_empty_i    (egress_empty[k]),
+        .egress_quiet_i    ('1),
+        .ingest_idle_i     (ingest_idle[k]),
+        .mem_rd_idle_i     (mem_rd_idle[k]),
+        .filter_inc_i      (filter_inc[k]),
+        .filter_dec_i      (filter_dec[k]),
+        .ring_inc_i        (ring_inc[k]),
+        .mark_dec_i        (mark_dec[k]),
+        .scan_inc_i        (scan_inc[k]),
+        .scan_dec_i        ('0),
+        .live_dec_i        ('0),
+        .ref_go_o          (go[k]),
+        .done_o            (done[k]),
+        .remote_abort_o    (),
+        .abort_drained_o   (),
+        .work_idle_o       (),
+        .declare_o         (declare[k])
     );
   end
 
   // ==========================================================================
-  // Properties
+  // Properties, per slot
   // ==========================================================================
-
-  logic       all_idle;
-  logic       all_go;
-  logic [6:0] waited_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) done_seen_q <= '0;
-    else for (int k = 0; k < N; k++) if (done[k]) done_seen_q[k] <= 1'b1;
-  end
-
-  always_comb begin
-    all_idle = 1'b1;
-    all_go   = 1'b1;
-    for (int k = 0; k < N; k++) begin
-      if ((items[k] != '0) || (queued[k] != '0) || (flight[k] != '0) || root_left[k]) begin
-        all_idle = 1'b0;
-      end
-      if (!go[k]) all_go = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      declared_q <= 1'b0;
-      waited_q   <= '0;
-    end else begin
-      if (declare[0]) declared_q <= 1'b1;
-      if (!(all_idle && all_go) || declared_q) waited_q <= '0;
-      else if (waited_q != 7'(Deadline)) waited_q <= waited_q + 7'd1;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (past_valid && rst_ni) begin
+      for (int s = 0; s < S; s++) begin
 `ifdef CHECK_SAFE
-      // never declared with work, a queued REF or a REF in flight
-      for (int k = 0; k < N; k++) begin
-        if (declare[k] || done[k]) assert (all_idle);
-      end
+        // never declared with work, a queued REF or a REF in flight of the
+        // slot, whatever the other slot does
+        for (int k = 0; k < N; k++) begin
+          if (declare[k][s] || done[k][s]) assert (all_idle[s]);
+        end
 `endif
 `ifdef CHECK_LIVE
-      // declared within the deadline once every node is idle after go
-      assert (waited_q != 7'(Deadline));
+        // declared within the deadline once every node is idle after go
+        assert (waited_q[s] != 7'(Deadline));
 `endif
+      end
     end
   end
 

@@ -1,13 +1,17 @@
-# Two termination detectors joined by one-slot control links that may
-# stall. Abstract work per node: one root, items that retire or create a
-# local child or a REF to the other node (two creations in all), a REF
-# queue and REFs in flight, with the work events fed to the real counters.
-# safe: termination (declare or DONE at any node) only when no item, root,
-#       queued REF or REF in flight is left anywhere. Bounded: depth 32,
-#       which passes the earliest possible termination (cycle 24).
-# live: with links that never stall, once every node has passed the second
-#       START pass and all work is gone, termination is declared within 45
-#       cycles. Bounded: depth 62.
+# Two nodes, each with the detectors of both slots, joined per slot by
+# one-entry control links that may stall. Each slot runs its own job with
+# abstract work per node: one root, items that retire or create a local
+# child or a REF to the other node (two creations per slot), a REF queue and
+# REFs in flight, with the work events fed to that slot's counters. The
+# slots share only the nodes' link-up levels, and a link going down aborts
+# both slots' jobs.
+# safe: termination of a slot (declare or DONE at any node) only when no
+#       item, root, queued REF or REF in flight of that slot is left
+#       anywhere, whatever the other slot does. Bounded: depth 32, which
+#       passes the earliest possible termination (cycle 24).
+# live: with links that never stall, once every node has passed a slot's
+#       second START pass and all its work is gone, that slot's termination
+#       is declared within 45 cycles. Bounded: depth 62.
 
 [tasks]
 safe
@@ -22,8 +26,8 @@ live: depth 62
 abc bmc3
 
 [script]
-safe: read_slang -D SYNTHESIS -D CHECK_SAFE sbg_pkg.sv sbg_term_work.sv sbg_term.sv fv_term.sv --top fv_term
-live: read_slang -D SYNTHESIS -D CHECK_LIVE sbg_pkg.sv sbg_term_work.sv sbg_term.sv fv_term.sv --top fv_term
+safe: read_slang -D SYNTHESIS -D CHECK_SAFE sbg_pkg.sv sbg_term_work.sv sbg_term_slot.sv sbg_term.sv fv_term.sv --top fv_term
+live: read_slang -D SYNTHESIS -D CHECK_LIVE sbg_pkg.sv sbg_term_work.sv sbg_term_slot.sv sbg_term.sv fv_term.sv --top fv_term
 prep -top fv_term
 memory_map
 opt -fast
@@ -32,5 +36,6 @@ async2sync
 [files]
 rtl/sbg_pkg.sv
 rtl/sbg_term_work.sv
+rtl/sbg_term_slot.sv
 rtl/sbg_term.sv
 formal/term/fv_term.sv
