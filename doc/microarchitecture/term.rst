@@ -9,23 +9,30 @@ Termination detector
 1 Design
 ========
 
-The termination detector (``sbg_term``) keeps the instance's work count,
-decides when the instance is passive, and runs the job's ring protocol: the
-START barrier, the counting token, DONE and ABORT. Every control message at
-the head of the ring port's buffer is taken at once, so a control message never
-waits there. START, TOKEN and DONE leave through one output register
-(``ctl_out_*``), and ABORT through a channel of its own (``abort_out_*``), so
-the ring port can send an ABORT ahead of a START or token that waits for
-credits. Both readies come from flops in the ring port, so no ready path
-crosses between the two units.
+The termination detector (``sbg_term``) keeps, for each job slot, the slot's
+work count, decides when the instance is passive for that slot, and runs the
+slot's ring protocol: the START barrier, the counting token, DONE and ABORT.
+The state of one slot sits in ``sbg_term_slot``, instantiated once per slot,
+and the two share nothing but the instance number and the link-up level
+(``links_up_i``), so a link that goes down ends passive in both slots at once
+and the job unit aborts both jobs. Every control message at the head of a
+channel of the ring port is taken at once by its slot's detector, so a
+control message never waits there. START, TOKEN and DONE of a slot leave
+through one output register (``ctl_out_*``), and ABORT through a channel of
+its own (``abort_out_*``), so the ring port can send an ABORT ahead of a
+START or token that waits for credits. Both readies come from flops in the
+ring port, so no ready path crosses between the two units. Every message
+that a slot's detector builds carries the slot in bit 55.
 
-The work counter is a separate module (``sbg_term_work``).
+The work counter is a separate module (``sbg_term_work``), one per slot.
 
 1.1 Ports
 ---------
 
-The ports are those of ``u_term`` in ``sbg_top``. The table below lists them
-by group.
+The ports are those of ``u_term`` in ``sbg_top``. Every port except
+``instance_id_i`` and ``links_up_i`` is a vector indexed by slot (work deltas
+``work_delta_t [NumSlots-1:0]``), and its description below holds for each
+slot. The table lists them by group.
 
 ========================  ===  ========================================================
 Port                      Dir  Description
@@ -105,10 +112,14 @@ instance 0 white with a zero sum.
 Instance 0 loads START (tag, first pass) into its START register at job load.
 Every other instance takes START into its START register and sends it on once
 it has loaded the same tag and is running. When the first pass returns,
-instance 0 sets ``ref_go_o`` and sends START again with the flag set. Another
-instance sets ``ref_go_o`` when it sends the second pass on. When the second
-pass returns, instance 0 may start the first token round. Local marking starts
-at load, and own REFs wait in the egress queue until ``ref_go_o``.
+instance 0 sends START again with the flag set. Every instance, instance 0
+included, sets ``ref_go_o`` as it loads the second pass into its output
+register. The ring port holds own REFs while a control message of the slot
+is pending, so the go START leaves before the first own REF of the job, and
+with links in order no REF reaches an instance before that instance's own
+go. When the second pass returns, instance 0 may start the first token
+round. The slot's ingest starts at ``ref_go_o``, so no work of a slot enters
+the shared units before its REFs may be sent.
 
 A START is compared with the loaded tag and with the recorded aborted tag
 (section 6) modulo 256, where a tag 1 to 127 ahead counts as newer. A START
@@ -241,60 +252,70 @@ job's abort does not drop or convert it.
 =====================
 
 The ring protocol was checked with a Murphi model (``model/ring.m``) before
-the RTL. It has three instances, three-slot buffers, credits, link-up and
-sender-up levels, an egress queue of one REF, START in two passes, the
-counting token with colors, DONE, ABORT with one queue entry and one sent flag
-per tag, two job tags, and abstract work (one root at instance 0, one REF per
-job, work retiring at any time). Messages need the credits of the interface
-specification (ABORT one, a passing REF two, every other message three) and
-are served in its order. An ABORT for the running job aborts the receiver as
-it enters the buffer. A message that a state does not expect is an error. The
-model also allows one disturbance per run: a descriptor fault or a fault during
-marking at any instance, or one reset of any instance during the first job.
-A reset takes both links of the instance down, and each neighbour whose job is
-active at once stops being passive and later aborts with LINK_DOWN and sends
-ABORT. The host aborts only an instance that loads the first job after the
-reset, which no link-down abort reaches, and starts the second job once every
-link is up.
+the RTL. The model of the two-slot ring has three instances with two slots
+each, and every link carries two channels with three-entry buffers, their own
+credits and credit returns, and one link-up level. Each slot has its own job
+tag, an egress queue of one REF, START in two passes, the counting token with
+colors, DONE, and ABORT with one queue entry and one sent flag per tag, and
+abstract work (one root at instance 0, one REF per job, work retiring at any
+time). Messages need the credits of the interface specification in their own
+channel (ABORT one, a passing REF two, every other message three). The link
+takes an ABORT of either slot whenever its channel has a credit, ahead of
+every other message, and the two buffer heads are served independently. An
+ABORT for a slot's running job aborts that slot at the receiver as it enters
+the buffer, and a passing REF of an aborted slot is dropped. A message that a
+state does not expect is an error.
+
+Slot 0 may take one fault per run, a descriptor fault or a fault during
+marking at any instance, while slot 1 runs clean, so an abort of one slot
+meets the other slot's REF at its channel's credit limit. Instead of the
+fault, instance 1 may be reset once while every instance runs both jobs. The
+reset takes both its links down, instances 0 and 2 lose passive in both slots
+at once and later abort both jobs with LINK_DOWN, and instance 1 comes out of
+reset once every job has ended, after which both channels of both links
+rebuild their credits.
 
 The properties are listed below.
 
 ===============================  ==============================================================
 Property                         Form
 ===============================  ==============================================================
-Credit loop                      Invariant: credits, returns in flight and buffered messages add
-                                 up to the depth on an up link, a down link is empty
-REF counts                       Invariant: with no fault or reset, the sum of sent minus
+Credit loop                      Invariant per channel: credits, returns in flight and buffered
+                                 messages add up to the depth on an up link, a down link is empty
+Last entry                       Invariant per channel: messages other than ABORT never fill the
+                                 buffer
+REF counts                       Invariant per slot: with no fault or reset, the sum of sent minus
                                  received equals the REFs queued or on a link
-Order                            Assertion at delivery: per source and destination a sequence bit
-                                 matches, so no REF is lost, doubled or reordered, except after
-                                 a REF of the job was dropped while passing an instance that
-                                 had aborted it
+Channel                          Assertion at the head: a message is in its own slot's channel
+Order                            Assertion at delivery: per slot, source and destination a
+                                 sequence bit matches, so no REF is lost, doubled or reordered
 Termination safety               Assertion at the declaration: no work, queued REF or REF on a
-                                 link for the job, and no work of the job lost in a reset
-Termination bound                Assertion: once all is idle, at most two token rounds come back
-                                 without a declaration
-Progress                         No deadlock, and from every state both jobs can finish on every
-                                 instance (liveness), which covers every abort ending
+                                 link for the slot's job, and no work of the job lost in a reset
+Termination bound                Assertion per slot: once all is idle, at most two token rounds
+                                 come back without a declaration
+Progress                         No deadlock (rumur's stuttering check)
+Covers                           An ABORT waiting while the other channel is credit-limited, an
+                                 ABORT in one channel beside a REF in the other, both slots
+                                 aborting at one instance; a cover that is not hit fails the run
 ===============================  ==============================================================
 
-The link-down abort is a separate step in the model, so any message may move
-between the reset and the neighbour's abort. The neighbour's loss of passive
-is taken in the same step as the reset, because in the RTL the link-up level
-drops in the cycle after the reset and a token needs at least three cycles to
-reach the neighbour from the reset instance.
-
 Built as the row ``model_ring`` of ``make model`` builds it, but with
-``rumur --threads 2``, the model explored 1,080,079 states in 72 s, including
-the liveness pass. With two REFs per job the model reached
-2.3 million states, and its liveness pass had not ended after five minutes, so
-the model was cut to one REF per job, one work item and an egress queue of one
-REF. It therefore leaves out REFs that overtake each other's credits, an own
-REF queue that holds more than one REF, and local work items, and it gives
-roots only to instance 0. It returns credits in the same step as the slot is
-freed, except the full depth returned when a link comes up. The ``rumur``
-command is ``rumur --output build/<dir>/ring.c model/ring.m``, compiled with
-``cc -O2 -mcx16 ... -lpthread``.
+``rumur --threads 2``, the model explored 1,561,986 states in 141 s on a
+shared machine. Three cuts keep it within five minutes. Each slot runs one
+job, so back-to-back jobs in one slot (an ABORT of one job still in a buffer
+when the next job's START passes) are not in this model. The reset comes only
+at instance 1 and only while every instance runs both jobs, and the reset
+instance stays down until every job has ended, so a late load after a reset,
+the host aborting it, and an abort that completes while the neighbour comes
+back are left out. The liveness property that every job ends was dropped,
+because its pass over this state space did not end within five minutes, so a
+livelock that still fires rules is caught only by the token bound. As in
+release 1.0 the model has one REF per job, an own REF queue of one REF, roots
+only at instance 0 and credits returned in the step that frees the entry. The
+release 1.0 model of one channel with two jobs, faults and resets (1,080,079
+states) checked those cases before, and the slot logic of each channel is
+unchanged from it. The testbench covers back-to-back jobs, late loads and
+resets in both slots.
 
 8.1 Findings
 ------------
@@ -340,12 +361,11 @@ No.  Counterexample                                                  Rule
      holds the aborted job's START
 ===  ==============================================================  =============================================
 
-The model does not show the need for the credit rules, because one REF per
-job cannot fill every buffer of the ring. It does not show the need for the
-second START pass either, because only instance 0 has roots in it. It also
-lets a reset instance come back at any time, so it does not check that an
-abort completes while a neighbour stays in reset. The testbench covers that
-case.
+The findings above came from the release 1.0 model of one channel. The
+model of two channels found no new fault. It does not show the need for the
+credit rules, because one REF per job cannot fill every buffer of the ring.
+It does not show the need for the second START pass either, because only
+instance 0 has roots in it.
 
 9 Verification
 ==============
@@ -355,17 +375,19 @@ The proofs and the testbench are listed below.
 ===============================  ===============================================================
 Check                            Scope
 ===============================  ===============================================================
-``formal/term/term.sby`` safe    Two detectors on one-slot control links that may stall, abstract
-                                 work (one root each, items that retire, create a local child or
-                                 a REF to the other node, two creations in all). Termination is
+``formal/term/term.sby`` safe    Two nodes with the detectors of both slots on one-entry control
+                                 links per slot that may stall, abstract work per slot (one root
+                                 each, items that retire, create a local child or a REF to the
+                                 other node, two creations per slot). A slot's termination is
                                  never declared, and no DONE is taken, while any item, root,
-                                 queued REF or REF in flight exists. Each node's links may go
-                                 down at any time, which aborts its job with LINK_DOWN as in
-                                 the job unit. Bounded, depth 32, past the earliest termination
-                                 (cycle 24).
-``formal/term/term.sby`` live    Same, links never stall. Once both nodes are past the second
-                                 START pass and all work is gone, termination is declared within
-                                 45 cycles. Links stay up. Bounded, depth 62.
+                                 queued REF or REF in flight of that slot exists, whatever the
+                                 other slot does. Each node's links may go down at any time,
+                                 which aborts both slots' jobs with LINK_DOWN as in the job unit.
+                                 Bounded, depth 32, past the earliest termination (cycle 24).
+``formal/term/term.sby`` live    Same, links never stall. Once both nodes are past a slot's
+                                 second START pass and all its work is gone, that slot's
+                                 termination is declared within 45 cycles. Links stay up.
+                                 Bounded, depth 62.
 ``dv/unit/ring``                 Four ring ports and detectors on a ring, with a work stub per
                                  node and the true work known to the testbench
 Assertions in ``sbg_term``       Stable output handshake, one token per instance, one ABORT per
@@ -419,3 +441,40 @@ also checks the following.
   and instance 0 loading the next job in the cycle after its abort ends, four
   times. No ABORT may follow a START of a later job on a link.
 * Instance 1 reset alone and released, then a clean job.
+
+Every case above runs in slot 0 with slot 1 idle. The cases below run both
+slots, with every check above kept per slot and the credits checked in each
+message's own channel. The testbench also checks that no own REF of a slot
+leaves an instance before that slot's go START, and counts the cycles in
+which both channels of a link are below three credits while own REFs wait
+(a cover point, which must be hit).
+
+* Both channels saturated: clean jobs in both slots at once, every new REF
+  remote, mark-bit units taking a REF in 5% of cycles, three times.
+* An abort in slot 0 at each instance in turn while slot 1's REFs fill its
+  channel. Slot 1 must be declared once and never abort.
+* Slot 0 aborted and then run clean to its end while slot 1 keeps running.
+* Both slots aborting at once, at one instance and at two.
+* Instance 2 reset with both slots marking, after which both slots must abort
+  at every other instance, then clean jobs in both slots at once.
+
+10 Timing and area
+==================
+
+The figures below come from
+``make -f tools/synth.mk build/synth/units/term/summary.txt`` at the slow
+corner with the synthesis wire estimate, against the clock of 1,739 ps. The
+two-slot budget of the detector is 2,200 cells.
+
+=========  ===========  ==========
+Figure     Release 1.0  Two slots
+=========  ===========  ==========
+Cells      1,397        2,794
+Registers  278          556
+Slack      +8 ps        +5 ps
+=========  ===========  ==========
+
+The two slots cost exactly twice the release 1.0 detector, because each keeps
+its own 36-bit work count, REF count and token count. The detector is 594
+cells over its budget. The latest path runs from a slot's REF count through
+the token add to the token count.
