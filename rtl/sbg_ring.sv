@@ -81,74 +81,74 @@ module sbg_ring
   // Signals
   // --------------------------------------------------------------------------
 
-  logic                                   link_up_q;
-  logic                                   out_link_up;
+  logic                            link_up_q;
+  logic                            out_link_up;
   /* verilator lint_off UNUSEDSIGNAL */  // only the slot is decoded at entry
-  ring_msg_fields_t                       in_fields;
+  ring_msg_fields_t                in_fields;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic             [NumSlots-1:0]        head_valid;
-  ring_msg_t        [NumSlots-1:0]        head_msg;
+  logic             [NumSlots-1:0] head_valid;
+  ring_msg_t        [NumSlots-1:0] head_msg;
   /* verilator lint_off UNUSEDSIGNAL */  // source and flag do not steer a message
-  ring_msg_fields_t [NumSlots-1:0]        head;
+  ring_msg_fields_t [NumSlots-1:0] head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [NumSlots-1:0]        head_pop;
-  logic             [NumSlots-1:0]        head_ref;
-  logic             [NumSlots-1:0]        head_local;
-  logic             [NumSlots-1:0]        head_pass;
-  logic             [NumSlots-1:0]        head_ctl;
-  logic             [NumSlots-1:0]        local_drop;
-  logic             [NumSlots-1:0]        local_want;
-  logic                                   local_turn_q;
-  logic                                   local_hold_q;
-  slot_t                                  local_held_q;
-  logic                                   local_take;
+  logic             [NumSlots-1:0] head_pop;
+  logic             [NumSlots-1:0] head_ref;
+  logic             [NumSlots-1:0] head_local;
+  logic             [NumSlots-1:0] head_pass;
+  logic             [NumSlots-1:0] head_ctl;
+  logic             [NumSlots-1:0] local_drop;
+  logic             [NumSlots-1:0] local_want;
+  logic                            local_turn_q;
+  logic                            local_hold_q;
+  slot_t                           local_held_q;
+  logic                            local_take;
 
-  logic             [NumSlots-1:0]        egress_push;
-  logic             [NumSlots-1:0]        egress_fifo_ready;
-  logic             [NumSlots-1:0]        egress_fifo_valid;
-  granule_t         [NumSlots-1:0]        egress_head;
-  egress_count_t    [NumSlots-1:0]        egress_count;
+  logic             [NumSlots-1:0] egress_push;
+  logic             [NumSlots-1:0] egress_fifo_ready;
+  logic             [NumSlots-1:0] egress_fifo_valid;
+  granule_t         [NumSlots-1:0] egress_head;
+  egress_count_t    [NumSlots-1:0] egress_count;
 
-  credit_t          [NumSlots-1:0]        credit_q;
-  credit_t          [NumSlots-1:0]        credit_d;
-  logic             [NumSlots-1:0]        abort_cand;
-  logic             [NumSlots-1:0]        pass_cand;
-  logic             [NumSlots-1:0]        ctl_cand;
-  logic             [NumSlots-1:0]        ref_cand;
-  logic             [NumSlots-1:0]        chan_cand;
-  logic             [NumSlots-1:0]        chan_grant;
-  logic                                   any_abort;
-  slot_t                                  chan_pick;
-  logic                                   chan_turn_q;
-  logic             [NumSlots-1:0]        abort_send;
-  logic             [NumSlots-1:0]        pass_send;
-  logic             [NumSlots-1:0]        pass_drop;
-  logic             [NumSlots-1:0]        ctl_send;
-  logic             [NumSlots-1:0]        ref_send;
-  logic             [NumSlots-1:0]        slot_send;
-  logic                                   send;
-  ring_msg_fields_t [NumSlots-1:0]        ref_msg;
-  ring_msg_fields_t [NumSlots-1:0]        abort_msg;
-  ring_msg_t        [NumSlots-1:0]        chan_msg;
-  ring_msg_t                              send_msg;
+  credit_t          [NumSlots-1:0] credit_q;
+  credit_t          [NumSlots-1:0] credit_d;
+  logic             [NumSlots-1:0] abort_cand;
+  logic             [NumSlots-1:0] pass_cand;
+  logic             [NumSlots-1:0] ctl_cand;
+  logic             [NumSlots-1:0] ref_cand;
+  logic             [NumSlots-1:0] chan_cand;
+  logic             [NumSlots-1:0] chan_grant;
+  logic                            any_abort;
+  slot_t                           chan_pick;
+  logic                            chan_turn_q;
+  logic             [NumSlots-1:0] abort_send;
+  logic             [NumSlots-1:0] pass_send;
+  logic             [NumSlots-1:0] pass_drop;
+  logic             [NumSlots-1:0] ctl_send;
+  logic             [NumSlots-1:0] ref_send;
+  logic             [NumSlots-1:0] slot_send;
+  logic                            send;
+  ring_msg_fields_t [NumSlots-1:0] ref_msg;
+  ring_msg_fields_t [NumSlots-1:0] abort_msg;
+  ring_msg_t        [NumSlots-1:0] chan_msg;
+  ring_msg_t                       send_msg;
   /* verilator lint_off UNUSEDSIGNAL */  // checked by the assertions only
-  ring_msg_fields_t                       send_fields;
+  ring_msg_fields_t                send_fields;
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */  // type and tag steer a drop
-  ring_msg_fields_t [NumSlots-1:0]        ctl_out;
+  ring_msg_fields_t [NumSlots-1:0] ctl_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [NumSlots-1:0]        ctl_taken_q;
-  logic             [NumSlots-1:0]        ctl_pending;
-  logic             [NumSlots-1:0]        ctl_drop;
-  logic             [NumSlots-1:0]        abort_taken_q;
-  logic             [NumSlots-1:0]        abort_pending;
-  logic             [NumSlots-1:0]        abort_drop;
+  logic             [NumSlots-1:0] ctl_taken_q;
+  logic             [NumSlots-1:0] ctl_pending;
+  logic             [NumSlots-1:0] ctl_drop;
+  logic             [NumSlots-1:0] abort_taken_q;
+  logic             [NumSlots-1:0] abort_pending;
+  logic             [NumSlots-1:0] abort_drop;
 
-  logic                                   out_valid_q;
-  ring_msg_t                              out_msg_q;
-  logic                                   out_up_q;
+  logic                            out_valid_q;
+  ring_msg_t                       out_msg_q;
+  logic                            out_up_q;
 
   // ==========================================================================
   // Ingress
@@ -502,9 +502,7 @@ module sbg_ring
 
 `ifndef SYNTHESIS
   // one message a cycle, ABORT of either slot first
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {abort_send, chan_grant}
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({abort_send, chan_grant}))
   else $error("two ring messages in one cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) any_abort |-> (abort_send != '0))
