@@ -65,7 +65,8 @@ module sbg_host
   int unsigned                          mut_logged   [NumInst];
   int unsigned                          mut_unread   [NumInst];
 
-  // Host 0 drives the instance resets, and host 1 follows them.
+  // Host 0 drives the instance resets, and host 1 follows them through the
+  // register ports' reset, because its own reset_q is never released.
   logic                   [NumInst-1:0] reset_q = '1;
   assign rst_no = reset_q;
 
@@ -182,7 +183,7 @@ module sbg_host
 
   always @(posedge clk_i) begin : p_lite_view
     for (int i = 0; i < NumInst; i++) begin
-      if (!reset_q[i] || port[i] == null) begin
+      if (port[i] == null || !port[i].rst_ni) begin
         lite_aw_taken[i] = 1'b0;
         lite_w_taken[i]  = 1'b0;
         cpl_full[i]      = 1'b0;
