@@ -203,6 +203,8 @@ it holds entries. JOB_BASE, JOB_SIZE, CPL_BASE, CPL_SIZE, SATB_BASE,
 SATB_SIZE and the SATB window registers ignore writes from the start of a
 descriptor fetch until the job's completion, so a range cannot move after its
 window check. A write to one page never changes a register of the other slot.
+The link bits of STATUS show the instance's links and read the same in both
+pages.
 
 4.1 Management page
 -------------------
@@ -686,6 +688,8 @@ live-byte table, the spill area, the root array, the SATB ring
 range (a root count or SATB window size of zero) always passes. A job that
 fails either check completes at once with status WINDOW, sends ABORT with its
 tag as a bad descriptor does, and makes no memory access outside the window.
+Like a rejected descriptor, it clears the counters and shows its tag in
+STATUS.
 Its completion record is written only when the completion ring lies in the
 window. Otherwise no record is written, CPL_PROD does not move, LAST_STATUS
 holds WINDOW, FAULT holds the descriptor's address, IRQ_STATUS bit 0 is set and
