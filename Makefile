@@ -63,7 +63,11 @@ model:
 	command -v rumur > /dev/null || apt-get install -y rumur
 	$(RUN) dv/lists/model.list
 
-perf: build/cases/bench4m/case.txt build/cases/bench64m/case.txt build/cases/last_new_region/case.txt
+PERF_CASES = bench4m bench64m last_new_region perf_slot1_bench4m perf_bench4m_go_never \
+             perf_bench4m_held_record perf_two_bench4m perf_term_slot0 perf_term_slot1 \
+             perf_abort_slot0 perf_abort_slot1
+
+perf: $(addprefix build/cases/,$(addsuffix /case.txt,$(PERF_CASES)))
 	$(RUN) dv/lists/perf.list; status=$$?; grep -H '^MEASURE' $(OUT)/perf/*.log; exit $$status
 
 synth:
