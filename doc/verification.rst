@@ -811,74 +811,94 @@ The checks below have not been run on the design.
 ``make formal`` runs the rows of ``dv/lists/formal.list`` with SymbiYosys, and
 CI runs it as part of ``make check``. Each property is also concurrent SVA at
 the end of its module, so it runs in every simulation. A bounded proof holds
-for the stated number of cycles from reset. The proofs that the requirements
-name are listed below with the rows that carry them.
+for the stated number of cycles from reset. Every proof runs with both job
+slots unless its row says otherwise. The proofs that the requirements name are
+listed below with the rows that carry them.
 
 =====================================================  =====================================  ==========================================
 Property                                               Rows                                   Depth
 =====================================================  =====================================  ==========================================
-The ring loses and duplicates nothing and keeps        ``formal_ring_ring_order``             Bounded, 33 cycles
-per-source order, and every message leaves with the
-credits of its kind
-An ABORT entering the ring buffer has the job          ``formal_ring_abort``                  Bounded, 24 cycles
-aborting by the third cycle after its arrival and
-reaches the detector within 6, and every message
-leaves with the credits of its kind
-Spill and fill keep the stack's multiset of entries    ``formal_stack_multiset``,             Unbounded (4-induction)
-                                                       ``formal_stack_order``
-The bitmap cache never loses a set bit through         ``formal_markbit_no_lost_mark``,       Bounded, 24 cycles with free requests
-eviction or flush                                      ``formal_markbit_no_double_mark``,     (dirty eviction reached at cycle 23,
-                                                       ``formal_markbit_reach_evict``,        and with free requests a dirty flush
-                                                       ``formal_markbit_reach_flush_free``,   at cycle 29 and a refill after eviction
-                                                       ``formal_markbit_no_lost_mark_deep``,  at cycle 38, both past the bound);
-                                                       ``formal_markbit_reach_flush``,        bounded, 40 cycles with a fixed request
-                                                       ``formal_markbit_reach_refill``        order and memory always ready, which
-                                                                                              reaches both
-Termination is never declared with work in flight,     ``formal_term_safe``                   Bounded, 32 cycles (earliest possible
-also with links that go down during the job                                                   termination at cycle 24)
-Termination is declared within a stated bound once     ``formal_term_live``                   Bounded, 62 cycles, declared within 45
-all instances are idle                                                                        cycles of the last work
-No address leaves the job's ranges                     ``formal_mem_guard``,                  Unbounded (guard), bounded 8 cycles
-                                                       ``formal_mem_range``                   (range)
+The ring loses and duplicates nothing and keeps        ``formal_ring_ring_order``             Bounded, 37 cycles
+per-source order on each channel, and every message
+leaves with the credits of its kind on its channel
+An ABORT entering a channel's buffer has its slot's    ``formal_ring_abort``                  Bounded, 24 cycles
+job aborting by the third cycle after its arrival,
+and the kept ABORT credit of each channel
+Spill and fill keep each slot's multiset of entries,   ``formal_stack_multiset``,             Unbounded (4-induction)
+with both stacks in one array, no entry in a place     ``formal_stack_order``,
+of the other slot and no overlap                       ``formal_stack_isolation``
+The bitmap cache never loses a set bit through         ``formal_markbit_no_lost_mark``,       Bounded, 26 cycles with free requests;
+eviction or flush                                      ``formal_markbit_no_double_mark``,     24 for no double mark; 40 with a fixed
+                                                       ``formal_markbit_reach_evict``,        request order and memory always ready,
+                                                       ``formal_markbit_reach_flush_free``,   which reaches a dirty flush (cycle 31)
+                                                       ``formal_markbit_no_lost_mark_deep``,  and a refill after eviction (cycle 39)
+                                                       ``formal_markbit_reach_flush``,
+                                                       ``formal_markbit_reach_refill``
+The same per slot, and no line takes the other         ``formal_markbit_two_slots``,          Bounded, 22 cycles, with the other
+slot's request, and a write-back counts from its       ``formal_markbit_two_slots_cover``     slot's flush, load, abort and the split
+victim choice to the memory unit's handshake                                                  free; covers reach an abort clear
+                                                                                              meeting a locked way and a victim of
+                                                                                              the other slot's line
+Termination of each slot is never declared with work   ``formal_term_safe``                   Bounded, 32 cycles
+in flight, also with links that go down
+Termination of each slot is declared within a stated   ``formal_term_live``                   Bounded, 62 cycles
+bound once all instances are idle
+No address leaves its own slot's range for its class   ``formal_mem_guard``,                  Unbounded (4-induction) for the guards,
+                                                       ``formal_mem_guard_reads``,            bounded 12 cycles for the ports
+                                                       ``formal_mem_guard_writes``,
+                                                       ``formal_mem_range``
+A job rejected by its window issues no request         ``formal_job_desc_window``,            Bounded, 24 cycles (a load is at about
+outside it                                             ``formal_job_job_requests``            cycle 38, so load-time range storage is
+                                                                                              checked in simulation)
 =====================================================  =====================================  ==========================================
 
 The other rows check the units' own rules and are listed below.
 
-=================================  ================================================  ========================
-Row                                Property                                          Depth
-=================================  ================================================  ========================
-``formal_filter_filter``           Decoding, checks and owner of every reference     Unbounded (8-induction)
-``formal_ingest_ingest_order``     Roots and SATB entries in order, once each        Bounded, 19
-``formal_ingest_ingest_reads``     Reads inside their ranges and aligned             Bounded, 16
-``formal_job_desc_check``          Descriptor check against the specification        Bounded, 10
-``formal_job_job_requests``        Job requests, no ABORT after DONE                 Bounded, 36
-``formal_livebytes_evict``         No pinned or reading entry is evicted             Unbounded (pdr)
-``formal_livebytes_no_add_lost``   The table holds every add, saturated              Bounded, 16
-``formal_livebytes_work``          Every add retires once                            Bounded, 17
-``formal_markbit_reach``           A newly set mark is reached                       Cover, 20
-``formal_mem_responses``           Each read answered once, only to a class with     Bounded, 14 (four tags,
-                                   room, for every mix of one-line and two-line      two writes)
-                                   clients chosen at reset
-``formal_mem_tags``                Tags never reused while in flight                 Bounded, 14 (four tags)
-``formal_mem_writes``              Writes in order, at most ``MaxWrites``            Bounded, 20 (two writes)
-                                   outstanding
-``formal_scanner_scanner``         Reads in the heap and aligned, ids unique, each   Bounded, 18
-                                   header and slot id requested, read, stored, used
-                                   and released once on its own line, stored lines
-                                   find a free line and buffer room, work count
-                                   never negative and nonzero while the scanner
-                                   holds work
-``formal_scanner_scanner_deep``    The id, line and work count properties above,     Bounded, 33
-                                   with every ready high, the fastest memory, one
-                                   object entry, fixed descriptor contents and a
-                                   free descriptor cache hit
-``formal_scanner_scanner_cover``   On the model of ``formal_scanner_scanner_deep``,  Cover, 33
-                                   a header line, the first dispatch, the first
-                                   slot of a header line and the first slot of a
-                                   slot line are reached (cycles 8, 17, 21 and 31)
-``formal_stack_reach``             A fill after a spill, and a full deque with and   Cover, 40
-                                   without a spill in progress, are reached
-=================================  ================================================  ========================
+=========================================  ================================================  ========================
+Row                                        Property                                          Depth
+=========================================  ================================================  ========================
+``formal_filter_filter``                   Decoding, checks and owner of every reference,    Unbounded (8-induction)
+                                           with each slot's context
+``formal_ingest_ingest_order``             Roots and SATB entries in order, once each, per   Bounded, 21
+                                           slot
+``formal_ingest_ingest_reads``             Reads inside their own slot's ranges, aligned,    Bounded, 16
+                                           and none before the slot's go
+``formal_ingest_ingest_order_cover``,      The two proofs above reach their deep states      Cover, 21 and 16
+``formal_ingest_ingest_reads_cover``
+``formal_job_desc_check``                  Descriptor check against the specification        Bounded, 10
+``formal_livebytes_evict``                 No pinned or reading entry is evicted, the share  Unbounded (pdr)
+                                           rules, write-back idle
+``formal_livebytes_no_add_lost``           The table holds every add of each slot            Bounded, 16
+``formal_livebytes_work``                  Every add retires once                            Bounded, 17
+``formal_livebytes_reach``                 An eviction with two slots is reached             Cover, 16
+``formal_markbit_reach``                   A newly set mark is reached                       Cover, 22
+``formal_mem_responses``                   Each read answered once, with its slot, only to   Bounded, 14 (four tags,
+                                           a class with room unless faulted or of an         two writes)
+                                           aborting slot
+``formal_mem_tags``                        Tags never reused while in flight                 Bounded, 14 (four tags)
+``formal_mem_writes``                      Writes in order, at most ``MaxWrites``            Bounded, 20 (two writes)
+                                           outstanding, one kept for the job unit
+``formal_scanner_scanner``                 Reads in their own slot's heap and aligned, ids   Bounded, 18
+                                           unique, each header and slot id requested,
+                                           read, stored, used and released once on its own
+                                           line, nothing of an aborted slot leaves, the
+                                           fault address, work count per slot never
+                                           negative and nonzero while the scanner holds
+                                           work
+``formal_scanner_scanner_deep``            The id, line and work count properties above in   Bounded, 33
+                                           slot 0, with every ready high, the fastest
+                                           memory, one object entry, fixed descriptor
+                                           contents and a free descriptor cache hit
+``formal_scanner_scanner_cover``           On the model of ``formal_scanner_scanner_deep``,  Cover, 33
+                                           a header line, the first dispatch, the first
+                                           slot of a header line and the first slot of a
+                                           slot line are reached (cycles 8, 17, 21 and 31)
+``formal_scanner_scanner_desc``,           A descriptor cache hit returns the looking        Bounded, 9
+``formal_scanner_scanner_desc_cover``      slot's own descriptor under either index rule,
+                                           and nothing hits after a load before a new fill
+``formal_stack_reach``                     A fill after a spill, and a full array with and   Cover, 60
+                                           without a spill in progress, are reached
+=========================================  ================================================  ========================
 
 The scanner rows trade generality for depth. ``formal_scanner_scanner`` leaves
 every input free but ends at the first dispatch.
@@ -899,25 +919,50 @@ to keep CI short.
 11 Protocol models
 ==================
 
-``make model`` runs the Murphi models of ``dv/lists/model.list`` with Rumur
-outside CI. The ring model (``model_ring``, ``model/ring.m``) covers the
-credit rules, the ABORT at buffer entry, one ABORT per tag, and a reset of one
-instance with the link-down abort, with the scope and findings given in the
-termination detector document (section 8). Its figures, measured with the
-row's commands and ``rumur --threads 2``, are listed below. The row stops the
-run after 300 s.
+``make model`` runs the Murphi models of ``dv/lists/model.list`` with Rumur on
+two threads outside CI. Each row stops its run after 300 s. Their figures are
+listed below.
 
-==============  ==================  =========================================  ===========
-Row             States              Run time                                   Result
-==============  ==================  =========================================  ===========
-``model_ring``  1,080,079           72 s on two threads with the liveness      No error
-                                    pass (68 s of processor time)
-==============  ==================  =========================================  ===========
+=================  ==================  ==================  ===========
+Row                States              Run time            Result
+=================  ==================  ==================  ===========
+``model_ring``     1,561,986           141 s               No error
+``model_markbit``  1,515,818           about 200 s         No error
+=================  ==================  ==================  ===========
 
-The model checks for deadlock, termination with work in flight or with work
-lost in a reset, REFs lost or reordered, messages that a state does not
-expect, and, as liveness, that both jobs end on every instance from every
-state. It was cut to one REF per job to stay under five minutes. The same
-model with two REFs per job reached 2.3 million states, and its liveness pass
-had not ended after five minutes.
+The ring model (``model/ring.m``) has three instances with two job slots each,
+and each link carries two channels with three-entry buffers, their own credits
+and credit returns, and one shared link-up level. Each slot runs one job with
+one REF, the two-pass START barrier, the counting token, DONE and ABORT.
+Messages need the credits of their own channel, the link takes an ABORT of
+either slot first, and an ABORT aborts its slot's job as it enters the buffer.
+Slot 0 may take one fault at any instance while slot 1 runs clean, or
+instance 1 may be reset while both jobs run. The model checks that each
+channel's credit loop stays closed, that only an ABORT takes a channel's last
+entry, that every message travels in its slot's channel, that REF counts
+balance and REFs keep their order per slot, termination safety per slot, a
+bound of two idle token rounds, and the absence of deadlock. Its covers show an
+ABORT waiting while the other channel is credit-limited, an ABORT beside the
+other slot's REF, and both slots aborting at one instance. To stay under five
+minutes it leaves out back-to-back jobs in one slot, resets at other instances
+or times, a reset instance coming back during a neighbour's abort, loads after
+a reset, and the liveness property that every job ends. The one-channel model
+of the first release covered those, and the ring unit testbench runs them in
+both slots. With one REF per job the model does not show the need for the
+credit rules or the second START pass.
 
+The mark-bit pipeline model (``model/markbit.m``) runs two slots at one set of
+two ways, two lines per slot, two MSHRs, two pool entries and a push queue that
+the stack drains every cycle. Slot 0 gets one mark and may abort at any time,
+and slot 1 gets two. The split may change in any cycle, and each slot takes its
+DONE flush once its requests are answered while the other keeps allocating.
+The model checks that no set bit of a slot that is not aborting is lost, that a
+finished slot's memory equals its ghost bitmap with no dirty line kept, that a
+request reads, writes and joins only its own slot's line, that every MSHR holds
+a locked way, that every request is answered once, and that no state is stuck.
+Its covers show a flush and an abort clear each meeting a victim choice of the
+other slot in the same cycle. With the clear rule of the plan before its review
+it finds a way unlocked under a live MSHR, and that counterexample is the abort
+case of ``unit_markbit_slots``. It leaves out clears of invalid headers, stack
+backpressure, load, reset, a retry, an abort of slot 1, read errors, address
+arithmetic, the input registers and four ways.
