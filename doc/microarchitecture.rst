@@ -131,34 +131,37 @@ Total                                                                      16 Ki
 
 The synthesis figures of each unit alone are listed below, from
 ``make synth-units`` against the ASAP7 slow corner with the 1,739 ps clock and
-the wire estimate. The budget is that of the plan. The whole instance is
-synthesized by ``make synth``, which gives 96,177 cells (22,163 registers) and
-meets the clock with 38 ps to spare. It keeps every unit as a module of its
-own, so that each unit can be proved equal to its RTL, and no register bit of
-the RTL is removed or merged. Its total is below the sum of the units, because
-port buffers go when the units are joined.
+the wire estimate, with the figure of the one-slot design and the budget of the
+plan for two slots. The whole instance is synthesized by ``make synth``, which
+gives 115,966 cells (24,962 registers) and meets the clock with 20 ps to spare.
+That is above the 100,000 cells that the requirements allow. It keeps every
+unit as a module of its own, so that each unit can be proved equal to its RTL.
 
-=====================  ========  =========  ======  ================
-Unit                   Cells     Registers  Budget  Slack
-=====================  ========  =========  ======  ================
-Object scanner         23,878    6,030      24,000  +22 ps
-Mark-bit unit          24,426    5,609      23,000  +13 ps
-Memory request unit    15,550    3,150      14,000  +15 ps
-Job and register unit  7,870     1,622      8,000   +43 ps
-Root and SATB ingest   6,010     1,387      6,000   +20 ps
-Live-byte unit         6,904     1,447      5,000   +16 ps
-Mark stack             4,471     980        4,500   +19 ps
-Forward ring port      3,090     836        3,500   +143 ps
-Reference filter       2,131     817        2,500   +167 ps
-Termination detector   1,397     278        2,500   +8 ps
-=====================  ========  =========  ======  ================
+=====================  ========  =========  ========  ========  ================
+Unit                   Cells     Registers  One slot  Budget    Slack
+=====================  ========  =========  ========  ========  ================
+Object scanner         26,050    6,416      23,878    25,100    +26 ps
+Mark-bit unit          26,570    5,952      24,426    25,400    +9 ps
+Job and register unit  17,199    3,449      7,870     13,870    +14 ps
+Memory request unit    12,529    2,085      15,550    12,850    +31 ps
+Live-byte unit         7,930     1,526      6,904     7,300     +5 ps
+Root and SATB ingest   6,900     1,584      6,010     7,010     +1 ps
+Mark stack             5,806     1,248      4,471     4,970     +7 ps
+Forward ring port      5,050     1,305      3,090     5,090     +3 ps
+Termination detector   2,794     556        1,397     2,200     +5 ps
+Reference filter       2,346     837        2,131     2,580     +7 ps
+=====================  ========  =========  ========  ========  ================
 
-Four units stay over their budgets. The mark-bit unit holds 2,560 tag bits
-in flops, the memory unit keeps the address of each of its 32 read tags for
-fault reports (an array below the size placed in macros, with every macro of
-the 16 KiB in use), and the live-byte unit's 16 entries hold most of its
-flops. The ingest unit is 10 cells over, because synthesis maps its narrowed
-entry adder to more cells of a smaller area.
+The memory unit no longer keeps the address of each read tag. Each client
+reports the address of its own faulted read, which saves about 5,400 cells
+against the one-slot design. Every other unit grew by the state of its second
+slot. The job unit holds a second register page and context with its stored
+range ends and the windows, and shares one descriptor check and sequencer
+between the slots. The scanner's growth is mostly the fault address of its
+slot reads, the mark-bit unit's the slot of each tag and the selected bitmap
+bases, and the stack's the second top buffer and the fault address. The
+termination detector is two copies of the one-slot detector, because each slot
+keeps its own 36-bit work, REF and token counts.
 
 The paths below were the latest ones of a unit or of the instance and were
 fixed in the RTL. The slack is that of ``make synth`` for an instance path and
