@@ -1082,7 +1082,9 @@ module sbg_scanner
 
   // Removals may lag by a few cycles without harm, so they are collected
   // per slot and given out at most three a cycle. Adds are never delayed.
-  // Nothing of an aborting slot is counted.
+  // Nothing of an aborting slot is counted. Its adds are already held back
+  // where they arise, so only the removals are gated here, to keep the abort
+  // off the path from the list walker to the adds.
   owed_t [NumSlots-1:0] owed_q;
   owed_t [NumSlots-1:0] owed_new;
   owed_t [NumSlots-1:0] owed_out;
@@ -1095,14 +1097,10 @@ module sbg_scanner
                   + owed_t'(obj_dec && (obj_slot == slot_t'(s)))
                   + owed_t'(list_done && (list_slot == slot_t'(s)));
       owed_out[s] = (owed_q[s] > owed_t'(3)) ? owed_t'(3) : owed_q[s];
-      work_inc_o[s] = '0;
-      work_dec_o[s] = '0;
-      if (!kill[s]) begin
-        work_inc_o[s] = ((obj_slot == slot_t'(s)) ? work_delta_t'(obj_inc) : '0)
-                      + work_delta_t'(slot_issue && (job.slot == slot_t'(s)))
-                      + work_delta_t'(cont_done && (cont_slot == slot_t'(s)));
-        work_dec_o[s] = work_delta_t'(owed_out[s]);
-      end
+      work_inc_o[s] = ((obj_slot == slot_t'(s)) ? work_delta_t'(obj_inc) : '0)
+                    + work_delta_t'(cont_done && (cont_slot == slot_t'(s)))
+                    + work_delta_t'(slot_issue && (job.slot == slot_t'(s)));
+      work_dec_o[s] = kill[s] ? '0 : work_delta_t'(owed_out[s]);
     end
   end
 
