@@ -16,6 +16,13 @@ objects. Every read carries a small record, kept by its read id, of what to do
 with the line when it is delivered. No record of an object is kept while a
 read is in flight, except for an object parked on a descriptor miss.
 
+The scanner serves both job slots at once. Every stack entry, read record,
+read id, stored line, pipeline entry, parked object and queued output carries
+the slot of the job it belongs to, and each output to another unit carries it
+on a ``*_slot_o`` port or in the stack entry or read request. The storage,
+read ids, tags and pipeline are shared by the two slots, and the slot of an
+item selects the job context wherever the item uses it (section 4).
+
 The scanner is built from the modules listed below.
 
 ========================  =======================================================
@@ -63,8 +70,11 @@ and given back with the header read id. ``pop_ready_o`` is a flop and is high
 only while two header ids and two chunk places are free.
 
 Each rank has its own request queue. The queues are served later rank first
-into a two-stage translation (``heap_pa_base`` plus the heap offset, split at
-bit 24) and a three-entry output queue. A request enters the translation only
+into a two-stage translation (``heap_pa_base`` of the read's slot plus the heap
+offset, split at bit 24) and a three-entry output queue. The low half of the
+offset is added to the low halves of both slots' bases and the read's slot
+picks the sum, while the high half of the slot's base is picked into the
+stage register. No slot multiplexer therefore sits in front of an adder. A request enters the translation only
 while the output queue has room for everything already in it, so
 ``rd_req_ready_i`` reaches no further than the output queue.
 
@@ -207,16 +217,31 @@ line.
 2.4 Descriptor cache
 --------------------
 
-The cache has ``Cfg.DescEntries`` (64) direct-mapped entries indexed by
-descriptor offset bits 9:4. The valid bits are flops. The tag (offset bits
-40:10), descriptor word 0 bits 31:0 and word 1 share one 128-bit RAM word, so
-the tag is compared in the stage after the RAM data is registered. A lookup
-that meets the fill write of its own index is treated as a miss.
+The cache has ``Cfg.DescEntries`` (64) direct-mapped entries. The index rule
+depends on ``split_i``, as listed below.
+
+===============  ==============================  =======
+``split_i``      Index                           Entries
+===============  ==============================  =======
+Low (lone job)   Descriptor offset bits 9:4      64
+High (split)     Slot, offset bits 8:4           32 per slot
+===============  ==============================  =======
+
+The tag is offset bits 40:9, so it holds every offset bit above the index of
+a split half. An entry written under one rule and read under the other then
+hits only for the same descriptor. Every entry also holds its slot in a flop
+next to its valid bit, and a lookup hits only an entry of its own slot. The
+cache is read-only, so a change of rule needs no flush. ``job_load_i[s]``
+clears the valid bits of slot s's entries alone. The tag, descriptor word 0
+bits 31:0 and word 1 share one 128-bit RAM word, so the tag is compared in the
+stage after the RAM data is registered. A lookup that meets the fill write of
+its own index is treated as a miss.
 
 A missing object is parked in one of two places. A parked object asks for a
-fill only while no fill of its index is outstanding, and every parked object of
-an index is woken when a fill of that index is written. A woken object goes
-through the pipeline again. Its header line was given back when it parked, so
+fill only while no fill of its index is outstanding. A fill wakes the object
+that asked for it, whatever the index rule has become, and every other parked
+object whose index under the present rule is the one written. A woken object
+goes through the pipeline again. Its header line was given back when it parked, so
 its header line slots are read again as a slot read.
 
 2.5 Line generator
@@ -294,49 +319,135 @@ The header line slots of an object are counted as a job of their own, so the
 object's live add can leave at dispatch while those slots are still being
 extracted.
 
-4 Abort, load and assumptions
-=============================
+Every work event carries the slot of its item, and the items of each slot
+are added and removed on ``work_inc_o[s]`` and ``work_dec_o[s]``, with a
+counter of removals per slot.
 
-``job_load_i`` and ``job_abort_i`` clear every queue, record, line and parked
-object, clear the descriptor valid bits and drop the work counter of
-removals. While ``job_abort_i`` is high ``pop_ready_o`` stays high and every
-beat is taken.
+4 Two job slots
+===============
+
+4.1 Context per slot
+--------------------
+
+The context of slot s is ``ctx_i[s]``. An item's slot never sits in front of
+an adder or comparator of 48 or 41 bits. Where an item compares a heap offset
+with a slot's limit or TAMS, both slots' comparisons are made and the item's
+slot picks the result. The translation is described in section 2.1 and the
+fault address in section 4.4. The reference mode and the host-virtual base of
+the bad reference are picked by the slot directly.
+
+4.2 Abort and load
+------------------
+
+A slot is dropped from ``job_abort_i[s]`` until its next ``job_load_i[s]``.
+Its items are taken out as they reach the head of each queue or stage, and
+the other slot's items move on in order. What happens to each kind of item is
+listed below.
+
+==============================  ===================================================
+Item of a dropped slot          Handling
+==============================  ===================================================
+Stack entry offered             Taken (``pop_ready_o`` high) and dropped
+Read request not yet issued     Dropped at the head of the output queue, its read
+                                id given back
+Read beat                       Taken at any time without room, dropped, the read
+                                id and any line freed at the last beat
+Stored header line              Passes the lookup pipeline without effect, line
+                                and read id given back at stage 5
+Parked object                   Freed
+List line being walked          Released, its read id given back
+Range in the line generator     Dropped
+Slot line or header-line job    Released without extraction
+Queued slot value, clear,       Dropped at the head of its queue
+allocation, add, continuation
+==============================  ===================================================
+
+No output of a dropped slot is valid from the cycle of its abort on, and its
+work deltas are zero. ``pop_ready_o`` is the room flop ORed with the drop of
+the offered entry's slot, so it follows ``pop_entry_i.slot`` within the
+cycle. A load clears the slot's descriptor entries. The slot stays dropped
+after an abort of a single cycle as well. A load is expected only once the
+slot's reads have drained, as the job unit's abort drain ensures, so a load
+finds nothing of the slot's last job in the scanner.
+
+4.3 Faulted reads
+-----------------
+
+A beat with ``err`` or ``poison`` is taken in any cycle, without room, like a
+beat of a dropped slot. The line's fate is set by its first beat, so a read
+whose first beat is dropped stores nothing and frees its read id at its last
+beat. A faulted descriptor fill writes nothing into the cache, and the object
+that asked for it stays parked until its slot is aborted. The work item of a
+faulted read is never removed, because the job unit aborts the slot next.
+
+4.4 Fault address
+-----------------
+
+``rd_fault_addr_o`` is loaded at the first beat of every read and holds the
+device address of that read as it was issued, so it is valid in the cycle
+after the first faulted beat. The heap offset is found from the read id, as
+listed below, and is added to both slots' heap bases. The read's slot picks
+the sum.
+
+======  ===================================================================
+Kind    Offset of the read
+======  ===================================================================
+Header  Line of the header read record's granule
+Fill    Descriptor offset kept in the fill table (bits 40:5), or the line of
+        the offset list record
+Slot    Line kept for each slot read id (eight lines of 35 bits)
+======  ===================================================================
+
+5 Assumptions
+=============
 
 Line reads are aligned in device address space only when the heap device base
 is a multiple of 64. The scanner assumes a 64-byte aligned device base.
 
-5 Verification
+6 Verification
 ==============
 
-5.1 Proof
+6.1 Proof
 ---------
 
 ``formal/scanner/scanner.sby`` runs the harness ``fv_scanner`` with four
-header read ids, two fill and two slot read ids and four-element chunks, which
-give a line RAM of 4 header, 2 list and 2 slot lines. The job context is one
-64 KiB heap in either reference mode. Entries, readies and
-read data are free, and the outputs of the line RAM and of the descriptor RAM
-are cut points, so the proof holds for any memory contents. The harness memory
-starts a line only in a cycle in which its kind has room, presents the first
-beat in the next cycle and the second beat in the cycle after, and starts no
-line while the line presenting its first beat still has a second beat to come.
-Nothing else is assumed of the memory request unit. A read may start as early
-as the cycle in which its request is taken, which brings the first dispatch
-one cycle closer to reset.
+header read ids, two fill and two slot read ids, 64 descriptor entries and
+four-element chunks, which give a line RAM of 4 header, 2 list and 2 slot
+lines. The two job contexts are 64 KiB heaps at different device bases in
+either reference mode. Entries of either slot, readies, read data, faulted
+lines and the split level are free, slot 1 may abort at any time and then
+stays aborted, as the job unit holds an abort until the next load, and the
+outputs of the line RAM and of the descriptor RAM are cut points, so the
+proof holds for any memory contents. The harness memory starts a line only
+in a cycle in which its kind has room, unless the line is faulted or of an
+aborting slot, presents the first beat in the next cycle and the second beat
+in the cycle after, and starts no line while the line presenting its first
+beat still has a second beat to come. Nothing else is assumed of the memory
+request unit. A read may start as early as the cycle in which its request is
+taken, which brings the first dispatch one cycle closer to reset.
 
 The task ``bmc`` (row ``formal_scanner_scanner`` of ``make formal``) checks
 the properties below by bounded model checking to a depth of 18 cycles from
-reset, in 90 s with 46 s of processor time.
+reset, in 7 min 4 s with 6 min 34 s of processor time.
 
 * Every read is in the heap range class, aligned to its size, inside
-  ``[heap_pa_base, heap_pa_base + heap_limit)``, and never uses an id that is
-  still in flight.
+  ``[heap_pa_base, heap_pa_base + heap_limit)`` of its own slot, and never
+  uses an id that is still in flight.
+* Every read goes out under the slot of the record that caused it, and its
+  stored line, lookup, dispatch and extraction keep that slot.
 * Every stored line is a two-beat read, its first beat finds a free line of
   its kind, and no beat arrives while the write buffer holds a whole beat.
-* The work count (pops plus the scanner's adds, less its removals, live adds
-  and clears taken) never falls below zero, is nonzero while the scanner holds
-  a read, a line, a slot, a parked object or any output, and is zero when it
-  holds nothing and owes no removal.
+* No reference, clear, allocation, live add, continuation, read or work
+  delta of slot 1 leaves the scanner from the cycle after its abort, and no
+  bad reference from the cycle after that.
+* ``rd_fault_addr_o`` in the cycle after the first beat of a faulted read is
+  the device address with which that read was issued.
+* Each slot's work count (its pops plus the scanner's adds, less its
+  removals, live adds and clears taken) never falls below zero. One of the
+  counts is nonzero while the scanner holds a read, a line, a slot, a parked
+  object or any output, unless slot 1 is aborting, and both are zero when it
+  holds nothing and owes no removal, unless a read has faulted or slot 1 is
+  aborting.
 
 The harness also follows every header and slot read id from its request
 through the read, storage, one use and one release, on the line it was given,
@@ -344,36 +455,77 @@ and every fill id while it is held.
 
 The free task ends at the first dispatch. The task ``deep`` (row
 ``formal_scanner_scanner_deep``) checks the id, line and work count properties
-to a depth of 33 cycles on a model with one object entry, every ready high,
+to a depth of 33 cycles (10 min 53 s) on a model with one object entry, every ready high,
 the memory starting each read as soon as its kind has room, fixed descriptor
 contents and a free descriptor cache hit. The task ``cover`` (row
 ``formal_scanner_scanner_cover``) runs on the same model and reaches the last
 beat of the first header line at step 8, the first dispatch at step 17, the
 first slot of a header line at step 21 and the first slot of a slot line at
 step 31. The task ``cover_design``, outside the formal list, takes two entries
-and the design's own cache hit and reaches the two extractions at steps 34
-and 39. The verification document (section 10) lists what the deep model
-leaves out. The same properties run in every
+and the design's own cache hit and reached the two extractions at steps 34
+and 39 on the one-slot scanner. It has not been run on the two-slot scanner. The verification document (section 10) lists what the deep model
+leaves out. These three tasks use slot 0 alone, with no abort or fault.
+
+``formal/scanner/scanner_desc.sby`` runs the harness ``fv_scanner_desc`` on
+the descriptor cache alone, with its 64 entries and four fill ids. Loads,
+the split level, lookups, fill starts and cancels and fill data are free. One
+descriptor of one slot is watched, and every fill of it returns the same
+words. The task ``bmc`` (row ``formal_scanner_scanner_desc``) shows to a depth
+of 9 cycles from reset that a hit on the watched descriptor returns its
+words, under either index rule and whatever rule its entry was written under,
+and that no hit follows a load of its slot without a new fill. The task
+``cover`` (row ``formal_scanner_scanner_desc_cover``) reaches a hit on an
+entry written under the other index rule at step 5. The same properties run in every
 simulation as the assertions
 ``a_read_in_heap``, ``a_read_aligned``, ``a_slot_id_free``,
 ``a_header_id_free``, ``a_freed_ids_busy``, ``a_line_two_beats``,
-``a_line_free_on_alloc`` and ``a_buffer_room``, and the room and handshake
-assertions of each module. The assertions ``a_header_id_known``,
+``a_line_free_on_alloc``, ``a_buffer_room``, ``a_header_read_slot``,
+``a_list_read_slot``, ``a_lookup_slot``, ``a_line_slot``,
+``a_extract_slot``, ``a_fault_not_stored``, the ``a_killed_`` assertions and
+``a_fill_own_slot``, and the room and handshake assertions of each module. The assertions ``a_header_id_known``,
 ``a_header_line_kind`` and ``a_list_id_low`` check in simulation that the
-padded selects of section 6 are only read at indices that exist.
+padded selects of section 7 are only read at indices that exist.
 
-5.2 Testbench
+6.2 Testbench
 -------------
 
 The unit testbench ``dv/unit/scanner`` is written from the interface
-specification. It passes on seeds 1 to 6 (``make test ONLY="unit_scanner"``),
-which cover the throughput job, mixed heaps in both modes, each read kind held
-for 4,000 cycles, offset lists, nested and wide arrays, bursts of
-backpressure, aborts and a reset. The throughput job (2,000 instances of 32 to
-64 bytes, twelve types, 120-cycle reads) reaches 81 objects per 1,000 cycles
-against a target of 60.
+specification. It passes on seeds 1 to 6 (``make test ONLY="unit_scanner"``).
+The release 1.0 cases run in slot 0 alone and cover the throughput job, mixed
+heaps in both modes, each read kind held for 4,000 cycles, offset lists,
+nested and wide arrays, bursts of backpressure, aborts and a reset. The
+throughput job (2,000 instances of 32 to 64 bytes, twelve types, 120-cycle
+reads) reaches 81 objects per 1,000 cycles against a target of 60.
 
-5.3 Throughput of the instance
+The two-slot cases run both slots at once, with the entries of both slots
+interleaved on the stack and each slot's results compared on their own. They
+are listed below.
+
+==============================  =========================================================
+Case                            Contents
+==============================  =========================================================
+Two slots, same job             A copy of slot 0's heap at slot 1's device base, with a
+                                new reference bitmap in every bitmap descriptor, so a
+                                descriptor taken for the wrong slot changes the slots
+                                seen. Both reference modes.
+Two slots, own heaps            Each slot a heap of its own, slot 0 in one reference
+                                mode and slot 1 in the other
+Split changing                  24 types sharing cache indexes, ``split_i`` toggled
+                                every 20 to 300 cycles
+One slot aborts                 Each slot aborted 400 to 1,500 cycles in, while the
+                                other slot's reads are in flight. The other slot's
+                                results must be complete, and nothing of the aborted
+                                slot may leave after the abort.
+Faulted read                    One read of each kind (header, fill or list, slot) of
+                                each slot delivered with ``err`` or ``poison``, the slot
+                                aborted three cycles later. ``rd_fault_addr_o`` is
+                                checked against the read as issued.
+==============================  =========================================================
+
+The memory model delivers every read of an aborted slot, and every faulted
+read, without waiting for room, as the memory request unit does.
+
+6.3 Throughput of the instance
 ------------------------------
 
 The four-instance throughput job on the 4 MiB benchmark heap
@@ -381,26 +533,32 @@ The four-instance throughput job on the 4 MiB benchmark heap
 instance (target 60), with a termination latency of 29 cycles. With five slot
 read ids it reached 58.0, because all five were busy in 88 percent of the
 cycles, so ranges waited in the generator, dispatch stopped and header lines
-held their ids.
+held their ids. These figures were measured on the one-slot instance of
+release 1.0, and the two-slot instance has not been run yet.
 
-6 Implementation
+7 Implementation
 ================
 
-The unit synthesis estimate (``make synth-units``, row ``scanner``, ASAP7 slow
-corner, 1,739 ps) is listed below against the scanner's budget.
+The unit synthesis estimate (``make -f tools/synth.mk
+build/synth/units/scanner/summary.txt``, ASAP7 slow corner, 1,739 ps) is
+listed below against the two-slot budget.
 
 ==================================  ===============  ===============
 Measure                             Result           Budget
 ==================================  ===============  ===============
-Cells                               23,832           24,000
-Registers                           6,030
-Slack at 1,739 ps                   43 ps
+Cells                               26,050           25,100
+Registers                           6,416
+Slack at 1,739 ps                   26 ps
 ==================================  ===============  ===============
 
-The largest flop arrays are the header read records (13 entries of 45 bits),
-the range queue (2 entries of 174 bits), the parking table, the header and
-length words of the six header lines, the write buffer (one beat) and the
-offset list records.
+The largest flop arrays are the header read records (13 entries of 46 bits),
+the range queue (2 entries of 119 bits), the parking table, the header and
+length words of the six header lines, the write buffer (one beat), the offset
+list records and the lines of the eight slot reads. The lines of the slot
+reads, and the selects by read id that form the fault address, are kept
+only for ``rd_fault_addr_o``, and they are the largest part of the growth
+over the one-slot scanner (23,902 cells in the same synthesis). The cell
+count is 950 over the budget.
 
 Synthesis of the instance (``make synth``) keeps every scanner register bit,
 so the equivalence check can pair each with one bit of the netlist. No bit is
@@ -417,8 +575,10 @@ Output queue                    Address, line flag and id. The heap class is
                                 added at the output.
 Continuation queue              Granule and chunk. The entry kind is added at
                                 the output.
-Range queue                     Granule of the first slot in its line. The
-                                object's position comes from its granule.
+Range queue                     Position of the object in its line, and one
+                                64-bit field that holds an instance's
+                                reference bitmap or an array's granule (from
+                                bit 2) and next chunk
 Descriptor offsets              Bits from 4 up, with one flag that is set when
                                 bits 3:0 of the header word are not zero
 Sizes, ends, first slots        Bits from 4 up
