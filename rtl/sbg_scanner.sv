@@ -10,51 +10,51 @@ module sbg_scanner
     parameter type      rd_req_t = mem_rd_req_t,
     parameter type      rd_rsp_t = mem_rd_rsp_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // only the heap bases, limits, TAMS and modes are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t     [    NumSlots-1:0]     ctx_i,
+    input  job_ctx_t     [    NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [    NumSlots-1:0]     job_load_i,
-    input  logic         [    NumSlots-1:0]     job_abort_i,
-    input  logic                                split_i,
-    input  logic                                pop_valid_i,
-    input  stack_entry_t                        pop_entry_i,
-    output logic                                pop_ready_o,
-    output logic                                cont_valid_o,
-    output stack_entry_t                        cont_entry_o,
-    input  logic                                cont_ready_i,
-    output logic                                ref_valid_o,
-    output slot_t                               ref_slot_o,
-    output ref_t                                ref_o,
-    input  logic                                ref_ready_i,
-    output logic                                clear_valid_o,
-    output slot_t                               clear_slot_o,
-    output granule_t                            clear_granule_o,
-    input  logic                                clear_ready_i,
-    output logic                                live_alloc_valid_o,
-    output slot_t                               live_alloc_slot_o,
-    output region_t                             live_alloc_region_o,
-    input  logic                                live_alloc_ready_i,
-    output logic                                live_add_valid_o,
-    output slot_t                               live_add_slot_o,
-    output region_t                             live_add_region_o,
-    output logic         [              35:0]   live_add_bytes_o,
-    output logic                                live_add_ok_o,
-    input  logic                                live_add_ready_i,
-    output logic                                rd_req_valid_o,
-    output rd_req_t                             rd_req_o,
-    input  logic                                rd_req_ready_i,
-    input  logic                                rd_rsp_valid_i,
-    input  rd_rsp_t                             rd_rsp_i,
-    output logic         [  NumScanReads-1:0]   rd_room_o,
-    output addr_t                               rd_fault_addr_o,
-    output logic                                bad_valid_o,
-    output slot_t                               bad_slot_o,
-    output ref_t                                bad_ref_o,
-    output work_delta_t  [      NumSlots-1:0]   work_inc_o,
-    output work_delta_t  [      NumSlots-1:0]   work_dec_o
+    input  logic         [    NumSlots-1:0] job_load_i,
+    input  logic         [    NumSlots-1:0] job_abort_i,
+    input  logic                            split_i,
+    input  logic                            pop_valid_i,
+    input  stack_entry_t                    pop_entry_i,
+    output logic                            pop_ready_o,
+    output logic                            cont_valid_o,
+    output stack_entry_t                    cont_entry_o,
+    input  logic                            cont_ready_i,
+    output logic                            ref_valid_o,
+    output slot_t                           ref_slot_o,
+    output ref_t                            ref_o,
+    input  logic                            ref_ready_i,
+    output logic                            clear_valid_o,
+    output slot_t                           clear_slot_o,
+    output granule_t                        clear_granule_o,
+    input  logic                            clear_ready_i,
+    output logic                            live_alloc_valid_o,
+    output slot_t                           live_alloc_slot_o,
+    output region_t                         live_alloc_region_o,
+    input  logic                            live_alloc_ready_i,
+    output logic                            live_add_valid_o,
+    output slot_t                           live_add_slot_o,
+    output region_t                         live_add_region_o,
+    output logic         [            35:0] live_add_bytes_o,
+    output logic                            live_add_ok_o,
+    input  logic                            live_add_ready_i,
+    output logic                            rd_req_valid_o,
+    output rd_req_t                         rd_req_o,
+    input  logic                            rd_req_ready_i,
+    input  logic                            rd_rsp_valid_i,
+    input  rd_rsp_t                         rd_rsp_i,
+    output logic         [NumScanReads-1:0] rd_room_o,
+    output addr_t                           rd_fault_addr_o,
+    output logic                            bad_valid_o,
+    output slot_t                           bad_slot_o,
+    output ref_t                            bad_ref_o,
+    output work_delta_t  [    NumSlots-1:0] work_inc_o,
+    output work_delta_t  [    NumSlots-1:0] work_dec_o
 );
 
   // ==========================================================================
@@ -137,10 +137,10 @@ module sbg_scanner
   logic         [          HeaderReads-1:0] header_stored_free;
   logic         [          HeaderReads-1:0] header_cancel;
   logic         [            SlotReads-1:0] slot_cancel;
-  header_keep_t                             header_keep_q    [HeaderReads];
+  header_keep_t                             header_keep_q      [HeaderReads];
   logic         [            ContReads-1:0] chunk_busy_q;
   logic         [            ContReads-1:0] chunk_free;
-  chunk_t                                   chunk_q          [  ContReads];
+  chunk_t                                   chunk_q            [  ContReads];
   read_idx_t                                header_pick;
   cont_idx_t                                chunk_pick;
   logic         [$clog2(HeaderReads+1)-1:0] header_idle;
@@ -251,16 +251,18 @@ module sbg_scanner
       .T    (alloc_t),
       .Depth(AllocDepth)
   ) u_alloc_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (pop_take && (pop_entry_i.kind == EntryObject)),
-      .in_data_i  ('{slot: pop_entry_i.slot, region: pop_entry_i.granule[GranuleWidth-1-:RegionWidth]}),
-      .in_ready_o (unused_ready_1),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .in_valid_i(pop_take && (pop_entry_i.kind == EntryObject)),
+      .in_data_i(
+      '{slot: pop_entry_i.slot, region: pop_entry_i.granule[GranuleWidth-1-:RegionWidth]}
+      ),
+      .in_ready_o(unused_ready_1),
       .out_valid_o(alloc_head_valid),
-      .out_data_o (alloc_head),
+      .out_data_o(alloc_head),
       .out_ready_i(live_alloc_ready_i || alloc_drop),
-      .count_o    (alloc_count)
+      .count_o(alloc_count)
   );
 
   assign alloc_drop          = alloc_head_valid && kill[alloc_head.slot];
@@ -411,25 +413,25 @@ module sbg_scanner
     client_id_t id;
   } out_req_t;
 
-  scan_req_t                                  pick;
-  logic       [      OffsetWidth-LoWidth-1:0] pick_high;
-  logic                                       pick_valid;
-  logic                                       advance;
-  offset_t                                    pick_addr;
-  logic       [NumSlots-1:0][      LoWidth:0] low_sums;
-  logic                                 low_valid_q;
-  logic       [            LoWidth-1:0] low_sum_q;
-  logic                                 low_carry_q;
-  logic       [OffsetWidth-LoWidth-1:0] low_high_q;
-  logic       [            HiWidth-1:0] low_base_q;
-  logic                                 low_line_q;
-  slot_t                                low_slot_q;
-  client_id_t                           low_id_q;
-  out_req_t                             out_in;
-  out_req_t                             out_head;
-  logic                                 out_valid;
-  logic                                 out_drop;
-  logic       [ $clog2(OutDepth+1)-1:0] out_count;
+  scan_req_t                                       pick;
+  logic       [OffsetWidth-LoWidth-1:0]            pick_high;
+  logic                                            pick_valid;
+  logic                                            advance;
+  offset_t                                         pick_addr;
+  logic       [           NumSlots-1:0][LoWidth:0] low_sums;
+  logic                                            low_valid_q;
+  logic       [            LoWidth-1:0]            low_sum_q;
+  logic                                            low_carry_q;
+  logic       [OffsetWidth-LoWidth-1:0]            low_high_q;
+  logic       [            HiWidth-1:0]            low_base_q;
+  logic                                            low_line_q;
+  slot_t                                           low_slot_q;
+  client_id_t                                      low_id_q;
+  out_req_t                                        out_in;
+  out_req_t                                        out_head;
+  logic                                            out_valid;
+  logic                                            out_drop;
+  logic       [ $clog2(OutDepth+1)-1:0]            out_count;
 
   // later ranks go first, so they never wait behind the reads that caused them
   always_comb begin
@@ -639,7 +641,7 @@ module sbg_scanner
     end
   end
 
-  assign rsp_idx = read_idx_t'(rd_rsp_i.id);
+  assign rsp_idx  = read_idx_t'(rd_rsp_i.id);
 
   // the header granule's place in its line, by the id of the beat
   assign rsp_pos  = keep_padded[read_idx_t'(rd_rsp_i.id)].granule[1:0];
@@ -935,7 +937,7 @@ module sbg_scanner
       .count_o    (list_count)
   );
 
-  assign list_free      = 3'(2) - 3'(list_count);
+  assign list_free = 3'(2) - 3'(list_count);
   assign list_head_drop = list_head_valid && kill[list_head.slot];
 
   // one push a cycle: the next list line, then a fill, then a new list
@@ -1121,10 +1123,10 @@ module sbg_scanner
   // The heap offset of a read is found from its id, and the device address
   // is formed for both slots, the read's slot picking the sum. The output is
   // loaded at the first beat of each read and holds until the next one.
-  offset_t                    fault_offset;
-  addr_t   [NumSlots-1:0]     fault_sum;
-  scan_read_e                 rsp_kind;
-  line_addr_t                 slot_line_padded[2**SlotWidth];
+  offset_t                   fault_offset;
+  addr_t      [NumSlots-1:0] fault_sum;
+  scan_read_e                rsp_kind;
+  line_addr_t                slot_line_padded[2**SlotWidth];
 
   assign rsp_kind = scan_read_e'(rd_rsp_i.id[ScanKindLsb+:2]);
 

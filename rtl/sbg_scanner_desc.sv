@@ -72,9 +72,9 @@ module sbg_scanner_desc
 
   // RAM word: tag above descriptor word 0 bits 31:0 above word 1
   typedef struct packed {
-    tag_t                           tag;
-    logic [31:0]                    word0;
-    logic [63:0]                    word1;
+    tag_t        tag;
+    logic [31:0] word0;
+    logic [63:0] word1;
   } entry_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -152,9 +152,11 @@ module sbg_scanner_desc
   end
 
   // the index below the split bit and the tag keep every offset bit from 4
-  assign fault_offset_o = {fill_tag_q[fault_idx_i], fill_index_q[fault_idx_i][IndexWidth-2:1], 5'd0};
+  assign fault_offset_o = {
+    fill_tag_q[fault_idx_i], fill_index_q[fault_idx_i][IndexWidth-2:1], 5'd0
+  };
 
-  assign wake_o       = fill_take;
+  assign wake_o = fill_take;
   assign wake_index_o = fill_index_q[fill_idx_i];
 
   // ==========================================================================
@@ -189,7 +191,7 @@ module sbg_scanner_desc
       end
       read_valid_q <= lookup_i && valid_q[lookup_index] && !dropped[lookup_index]
                    && (owner_q[lookup_index] == lookup_slot_i);
-      collide_q    <= lookup_i && fill_take && (wake_index_o == lookup_index);
+      collide_q <= lookup_i && fill_take && (wake_index_o == lookup_index);
     end
   end
 
@@ -222,8 +224,7 @@ module sbg_scanner_desc
 
 `ifndef SYNTHESIS
   a_fill_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fill_valid_i |-> fill_busy_q[fill_idx_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid_i |-> fill_busy_q[fill_idx_i]);
 
   a_fill_single_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_take |-> fill_rsp_i.last);

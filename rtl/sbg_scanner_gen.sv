@@ -146,7 +146,7 @@ module sbg_scanner_gen
              && (!last_line || !active_q_range.cont_valid || cont_in_ready);
 
   assign range_load = range_valid && !active_q;
-  assign range_pop  = (step && last_line) || (active_q && killed);
+  assign range_pop = (step && last_line) || (active_q && killed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

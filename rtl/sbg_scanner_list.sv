@@ -8,9 +8,9 @@ module sbg_scanner_list
 #(
     parameter int unsigned ListReads = 2
 ) (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input slot_set_t                 kill_i,
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input slot_set_t                kill_i,
     // only the heap limits and modes are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input job_ctx_t  [NumSlots-1:0] ctx_i,
@@ -106,7 +106,7 @@ module sbg_scanner_list
   entry_t      [            3:0] read_entries;
   logic                          compressed;
   logic                          killed;
-  logic        [  NumSlots-1:0] end_ok;
+  logic        [   NumSlots-1:0] end_ok;
 
   assign compressed = ctx_i[rec_q.slot].compressed;
   assign killed     = kill_i[rec_q.slot] && (state_q != WIdle);

@@ -12,8 +12,8 @@ module sbg_scanner_object
     parameter int unsigned ChunkSlots  = 256,
     parameter int unsigned Parks       = 2
 ) (
-    input logic     clk_i,
-    input logic     rst_ni,
+    input logic                     clk_i,
+    input logic                     rst_ni,
     input slot_set_t                kill_i,
     input slot_set_t                load_i,
     input logic                     split_i,
@@ -265,7 +265,7 @@ module sbg_scanner_object
   logic                     fill_pending;
   logic                     wake;
   logic    [IndexWidth-1:0] wake_index;
-  logic    [ParkWidth-1:0]  need_idx;
+  logic    [ ParkWidth-1:0] need_idx;
 
   logic                     s1_valid_q;
   obj_in_t                  s1_obj_q;
@@ -692,7 +692,7 @@ module sbg_scanner_object
 
   // an object of an aborting slot only gives its line and read id back
   assign dispatch = s5_valid_q && !kill_i[s5_obj_q.entry.slot];
-  assign squash   = s5_valid_q && kill_i[s5_obj_q.entry.slot];
+  assign squash = s5_valid_q && kill_i[s5_obj_q.entry.slot];
   assign s5_object = offset_t'({s5_obj_q.entry.granule, 4'd0});
   assign is_object = !s5_obj_q.entry.continuation;
   assign header_addr = line_addr_t'(s5_obj_q.entry.granule >> 2);
@@ -721,12 +721,12 @@ module sbg_scanner_object
       };
     end
 
-    list_o             = '0;
-    list_o.slot        = s5_obj_q.entry.slot;
-    list_o.granule     = s5_obj_q.entry.granule;
-    list_o.seq         = s5_obj_q.entry.seq;
-    list_o.granules    = s5_size_q[19:4];
-    list_o.line        = s5_word1_q[OffsetWidth-1:6];
+    list_o          = '0;
+    list_o.slot     = s5_obj_q.entry.slot;
+    list_o.granule  = s5_obj_q.entry.granule;
+    list_o.seq      = s5_obj_q.entry.seq;
+    list_o.granules = s5_size_q[19:4];
+    list_o.line     = s5_word1_q[OffsetWidth-1:6];
   end
 
   // the header line slots go straight to the extractor, the rest to the generator
@@ -759,7 +759,7 @@ module sbg_scanner_object
 
   logic [ParkWidth-1:0] park_free_idx;
   logic                 need_any;
-  logic [ParkWidth-1:0] park_fill_q[Parks];
+  logic [ParkWidth-1:0] park_fill_q   [Parks];
 
   always_comb begin
     park_free_idx = '0;
@@ -791,8 +791,9 @@ module sbg_scanner_object
       end
     end else begin
       for (int p = 0; p < Parks; p++) begin
-        if (wake && (park_state_q[p] inside {ParkNeed, ParkWait})
-            && (index_of(split_i, park_obj_q[p].entry.slot, park_obj_q[p].desc) == wake_index)) begin
+        if (wake && (park_state_q[p] inside {ParkNeed, ParkWait}) && (index_of(
+                split_i, park_obj_q[p].entry.slot, park_obj_q[p].desc
+            ) == wake_index)) begin
           park_state_q[p] <= ParkReady;
         end
         if (wake && (park_state_q[p] == ParkWait)
@@ -927,7 +928,7 @@ module sbg_scanner_object
   assign clear_slot_o    = clear_out.slot;
   assign clear_granule_o = clear_out.granule;
 
-  assign clear_free = credit_t'(ClearDepth) - credit_t'(clear_count);
+  assign clear_free      = credit_t'(ClearDepth) - credit_t'(clear_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -970,14 +971,12 @@ module sbg_scanner_object
 
 `ifndef SYNTHESIS
   a_add_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   add_push |-> (add_count < ($bits(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) add_push |-> (add_count < ($bits(
       add_count
   ))'(AddDepth)));
 
   a_clear_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   clear_push |-> (clear_count < ($bits(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_push |-> (clear_count < ($bits(
       clear_count
   ))'(ClearDepth)));
 

@@ -156,10 +156,10 @@ module sbg_scanner_store
   // A line's fate is set by its first beat. A faulted beat, or a beat of an
   // aborting slot, is taken without room and goes no further, and the last
   // beat of such a read frees its id.
-  logic rsp_fault;
-  logic rsp_drop;
-  logic keep_q;
-  logic drop_last;
+  logic             rsp_fault;
+  logic             rsp_drop;
+  logic             keep_q;
+  logic             drop_last;
 
   assign rsp_kind  = scan_read_e'(rsp_i.id[ScanKindLsb+:2]);
   assign rsp_idx   = read_idx_t'(rsp_i.id);
@@ -535,9 +535,9 @@ module sbg_scanner_store
 
   word_mask_t          slot_job_mask;
 
-  logic ex_killed;
-  logic ex_compressed;
-  logic job_killed;
+  logic                ex_killed;
+  logic                ex_compressed;
+  logic                job_killed;
 
   assign slot_job_mask = slot_mask_q[slot_read_t'(line_id_q[slot_job_head])];
   assign slot_job_full = '{slot: line_owner_q[slot_job_head], line: slot_job_head, header: 1'b0};
@@ -574,7 +574,7 @@ module sbg_scanner_store
   end
 
   always_comb begin
-    ref_in.slot  = ex_job_q.slot;
+    ref_in.slot = ex_job_q.slot;
     ref_in.value = ex_compressed ? ref_t'(ex_data_q[32*ex_word+:32])
                                  : ref_t'(ex_data_q[64*ex_word[1]+:64]);
     ref_in.last = (ex_words_after == '0) && (ex_left_q == '0);
@@ -599,7 +599,7 @@ module sbg_scanner_store
       case (ex_state_q)
         ExIdle: begin
           if (header_job_take || slot_job_take) begin
-            ex_job_q   <= header_job_take ? header_job_full : slot_job_full;
+            ex_job_q <= header_job_take ? header_job_full : slot_job_full;
             if (job_killed) begin
               ex_left_q <= '0;
             end else begin
@@ -658,10 +658,10 @@ module sbg_scanner_store
       .count_o    (ref_count)
   );
 
-  assign ref_drop    = ref_head_valid && kill_i[ref_out.slot];
+  assign ref_drop = ref_head_valid && kill_i[ref_out.slot];
   assign ref_valid_o = ref_head_valid && !ref_drop;
-  assign ref_slot_o  = ref_out.slot;
-  assign ref_o       = ref_out.value;
+  assign ref_slot_o = ref_out.slot;
+  assign ref_o = ref_out.value;
   assign slot_done_o = ref_valid_o && ref_ready_i && ref_out.last;
 
   // ==========================================================================
@@ -745,21 +745,16 @@ module sbg_scanner_store
                    list_valid_o |-> ({1'b0, list_id_o} < (ReadIdxWidth + 1)'(ListReads)));
 
   a_buffer_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   buffer_push |-> (buffer_count_q <= 2'd1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_push |-> (buffer_count_q <= 2'd1));
 
   a_room_buffer_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (room_o != '0) |-> $past(
-      buffer_clear
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (room_o != '0) |-> $past(buffer_clear));
 
   a_line_two_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_line_first |-> !rsp_i.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_line_first |-> !rsp_i.last);
 
   a_line_free_on_alloc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_line_first |-> free_q[alloc_line]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_line_first |-> free_q[alloc_line]);
 
   a_release_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (release_set & free_q) == '0);
@@ -777,16 +772,13 @@ module sbg_scanner_store
   )));
 
   a_header_line_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   header_ready_i |-> !free_q[header_head]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_ready_i |-> !free_q[header_head]);
 
   a_job_line_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   job_valid_i |-> !free_q[job_line_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> !free_q[job_line_i]);
 
   a_slot_line_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   slot_job_take |-> !free_q[slot_job_head]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_job_take |-> !free_q[slot_job_head]);
 
   // a line keeps the slot of its read, and its slots leave under that slot
   a_line_slot :

@@ -125,10 +125,10 @@ module fv_scanner
   logic                            bad_valid;
   slot_t                           bad_slot;
   ref_t                            bad_ref;
-  work_delta_t  [      NumSlots-1:0] work_inc;
-  work_delta_t  [      NumSlots-1:0] work_dec;
-  job_ctx_t     [      NumSlots-1:0] ctx_i;
-  logic         [      NumSlots-1:0] job_abort;
+  work_delta_t  [    NumSlots-1:0] work_inc;
+  work_delta_t  [    NumSlots-1:0] work_dec;
+  job_ctx_t     [    NumSlots-1:0] ctx_i;
+  logic         [    NumSlots-1:0] job_abort;
 
   assign ctx_i     = {ctx1_i, ctx0_i};
   assign job_abort = {abort_i, 1'b0};
@@ -186,9 +186,9 @@ module fv_scanner
 
   // Slot 1 may abort at any time, and its abort then lasts, as the job
   // unit holds it until the next load. Slot 0 never aborts.
-  logic                     past_valid = 1'b0;
-  job_ctx_t [NumSlots-1:0]  ctx_q;
-  logic                     abort_q;
+  logic                    past_valid = 1'b0;
+  job_ctx_t [NumSlots-1:0] ctx_q;
+  logic                    abort_q;
 
   always_ff @(posedge clk_i) begin
     past_valid <= 1'b1;
@@ -266,8 +266,8 @@ module fv_scanner
   assign accept = rd_req_valid && rd_req_ready_i;
   assign accept_start = accept && (rd_req.id == deliver_id_i);
   assign deliver_kind = scan_read_e'(deliver_id_i[ScanKindLsb+:2]);
-  assign start_slot   = accept_start ? rd_req.slot : id_slot_q[deliver_id_i];
-  assign start_free   = deliver_err_i || job_abort[start_slot];
+  assign start_slot = accept_start ? rd_req.slot : id_slot_q[deliver_id_i];
+  assign start_free = deliver_err_i || job_abort[start_slot];
   assign start        = deliver_i && (waiting_q[deliver_id_i] || accept_start)
                      && (deliver_id_i[5:4] != 2'd3) && (rd_room[deliver_kind] || start_free)
                      && !(first_q && first_long_q);
@@ -670,9 +670,9 @@ module fv_scanner
 
   localparam int unsigned Kept = 16;
 
-  addr_t      issued_q[Kept];
-  logic       fault_check_q;
-  addr_t      fault_expect_q;
+  addr_t issued_q       [Kept];
+  logic  fault_check_q;
+  addr_t fault_expect_q;
 
   function automatic logic [3:0] kept_index(client_id_t id);
     return {id[ScanKindLsb+:2], id[1:0]};

@@ -6,30 +6,30 @@ module fv_scanner_desc
   import sbg_pkg::*;
   import sbg_scanner_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic  [NumSlots-1:0] load_i,
-    input logic                 split_i,
-    input logic                 lookup_i,
-    input slot_t                lookup_slot_i,
-    input offset_t              lookup_offset_i,
-    input logic                 fill_start_i,
-    input logic  [         1:0] fill_start_idx_i,
-    input slot_t                fill_start_slot_i,
-    input offset_t              fill_start_offset_i,
-    input logic                 fill_cancel_i,
-    input logic  [         1:0] fill_cancel_idx_i,
-    input slot_t                query_slot_i,
-    input offset_t              query_offset_i,
-    input logic                 fill_valid_i,
-    input logic                 fill_ok_i,
-    input logic  [         1:0] fill_idx_i,
-    input mem_rd_rsp_t          fill_rsp_i,
-    input logic  [         1:0] fault_idx_i,
-    input slot_t                watch_slot_i,
-    input offset_t              watch_offset_i,
-    input logic  [        31:0] watch_word0_i,
-    input logic  [        63:0] watch_word1_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic        [NumSlots-1:0] load_i,
+    input logic                       split_i,
+    input logic                       lookup_i,
+    input slot_t                      lookup_slot_i,
+    input offset_t                    lookup_offset_i,
+    input logic                       fill_start_i,
+    input logic        [         1:0] fill_start_idx_i,
+    input slot_t                      fill_start_slot_i,
+    input offset_t                    fill_start_offset_i,
+    input logic                       fill_cancel_i,
+    input logic        [         1:0] fill_cancel_idx_i,
+    input slot_t                      query_slot_i,
+    input offset_t                    query_offset_i,
+    input logic                       fill_valid_i,
+    input logic                       fill_ok_i,
+    input logic        [         1:0] fill_idx_i,
+    input mem_rd_rsp_t                fill_rsp_i,
+    input logic        [         1:0] fault_idx_i,
+    input slot_t                      watch_slot_i,
+    input offset_t                    watch_offset_i,
+    input logic        [        31:0] watch_word0_i,
+    input logic        [        63:0] watch_word1_i
 );
 
   // ==========================================================================
@@ -42,10 +42,10 @@ module fv_scanner_desc
 
   logic            lookup_valid;
   logic            lookup_collide;
-  logic  [  127:0] lookup_data;
+  logic    [127:0] lookup_data;
   logic            query_pending;
   logic            wake;
-  logic  [    5:0] wake_index;
+  logic    [  5:0] wake_index;
   offset_t         fault_offset;
 
   sbg_scanner_desc #(
@@ -122,10 +122,10 @@ module fv_scanner_desc
   // words, as a descriptor in memory does not change during a job.
   // The watched descriptor is taken from free inputs in the first cycle and
   // held from then on.
-  slot_t       watch_slot;
-  offset_t     watch_offset;
-  logic [31:0] watch_word0;
-  logic [63:0] watch_word1;
+  slot_t          watch_slot;
+  offset_t        watch_offset;
+  logic    [31:0] watch_word0;
+  logic    [63:0] watch_word1;
 
   always_ff @(posedge clk_i) begin
     if (!past_valid) begin
@@ -189,7 +189,7 @@ module fv_scanner_desc
       if (fill_valid_i && fill_ok_i && fill_watched) begin
         watch_cached_q <= 1'b1;
       end
-      looked_q        <= lookup_i && (lookup_slot_i == watch_slot) && (lookup_offset_i == watch_offset);
+      looked_q <= lookup_i && (lookup_slot_i == watch_slot) && (lookup_offset_i == watch_offset);
       looked_cached_q <= watch_cached_q && !load_i[watch_slot];
     end
   end
