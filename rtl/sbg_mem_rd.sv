@@ -360,6 +360,7 @@ module sbg_mem_rd
   logic                          ar_push_ready;
   logic                          s2_hold;
   logic                          s2_drop;
+  logic                          s2_cancel;
   logic                          s2_issue;
 
   // A write accepted in the cycle a read leaves stage 1 is in the tracker one
@@ -387,6 +388,7 @@ module sbg_mem_rd
 
   assign s2_hold = ((s2_hazard_q | s2_new_hazard) & track_valid_i) != '0;
   assign s2_drop = s2_valid_q && (job_abort_i[s2_slot_q] || !range_ok);
+  assign s2_cancel = s2_valid_q && job_abort_i[s2_slot_q];
   assign s2_issue = s2_valid_q && !job_abort_i[s2_slot_q] && range_ok && !s2_hold &&
                     ar_push_ready;
   assign s2_leave = s2_drop || s2_issue;
@@ -773,7 +775,10 @@ module sbg_mem_rd
   // Tag table update
   // ==========================================================================
 
-  // at most three tags are freed in a cycle: a delivery and two drops
+  // At most two tags are freed in a cycle, a delivery and a range drop. A read
+  // of an aborting slot that leaves stage 2 or the AR queue unissued keeps its
+  // tag, which is marked complete instead. It is then delivered like a read
+  // that returned, so its client frees whatever the read holds.
   logic        [Tags-1:0] scan_ingest_vec;
   count_t                 scan_ingest_alloc;
   free_count_t            scan_ingest_free;
@@ -788,19 +793,15 @@ module sbg_mem_rd
     if (deliver_free) begin
       free_vec[deliver_tag] = 1'b1;
     end
-    if (s2_drop) begin
+    if (s2_drop && !s2_cancel) begin
       free_vec[s2_tag_q] = 1'b1;
-    end
-    if (ar_drop) begin
-      free_vec[ar_head.tag] = 1'b1;
     end
     for (int i = 0; i < Tags; i++) begin
       scan_ingest_vec[i] = is_scan_ingest(tag_class_q[i]);
     end
     scan_ingest_alloc = count_t'(accept && accept_scan_ingest);
     scan_ingest_free = free_count_t'(deliver_free && is_scan_ingest(deliver_class)) +
-        free_count_t'(s2_drop && scan_ingest_vec[s2_tag_q]) +
-        free_count_t'(ar_drop && scan_ingest_vec[ar_head.tag]);
+        free_count_t'(s2_drop && !s2_cancel && scan_ingest_vec[s2_tag_q]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -827,6 +828,12 @@ module sbg_mem_rd
         if (r_last) begin
           complete_q[r_tag_q] <= 1'b1;
         end
+      end
+      if (s2_cancel) begin
+        complete_q[s2_tag_q] <= 1'b1;
+      end
+      if (ar_drop) begin
+        complete_q[ar_head.tag] <= 1'b1;
       end
       if (pick) begin
         complete_q[sel_tag] <= 1'b0;

@@ -603,7 +603,9 @@ module tb_mem;
         for (int v = open_floor[c][id][rd_rsp.beat]; v < history[r][k].size(); v++) begin
           if (history[r][k][v] == rd_rsp.data) found = 1'b1;
         end
-        if (!found)
+        // A read of an aborting slot dropped before issue is still delivered,
+        // with no data and no flags, and its client drops it.
+        if (!found && !job_abort[rd_rsp.slot])
           fail($sformatf("client %0d id %0d: stale or wrong data at %h", c, id, beat_addr));
         begin
           logic exp_err = 1'b0;
@@ -612,7 +614,8 @@ module tb_mem;
             exp_err |= beat_resp(open_addr[c][id] + 32 * b) != 2'b00;
             exp_poison |= beat_poison(open_addr[c][id] + 32 * b);
           end
-          if (rd_rsp.err != exp_err || rd_rsp.poison != exp_poison)
+          if ((rd_rsp.err != exp_err || rd_rsp.poison != exp_poison) &&
+              !(job_abort[rd_rsp.slot] && !rd_rsp.err && !rd_rsp.poison))
             fail("err or poison flag wrong");
         end
         if (!rd_rsp.beat && (rd_rsp.err || rd_rsp.poison)) begin
