@@ -77,8 +77,8 @@ The scanner and ingest clients together hold at most ``ScanIngestTagCap``
 (22) tags. The remaining tags are then always open to the mark-bit, stack,
 live-byte and job clients, whose reads free other work. The tag is allocated
 at acceptance, so the cap counter is exact. A tag is freed when its last beat
-is read from the buffer, or when its request is dropped. The tag records the
-slot of its read.
+is read from the buffer, or when its request fails the range check. The tag
+records the slot of its read.
 
 2.2 Read buffer and delivery
 ----------------------------
@@ -354,11 +354,13 @@ which is high only while slot s is in its abort state, so the completion
 record and the next descriptor fetch are never dropped. While it is high
 every client request of slot s is taken and dropped. The check stages drop
 requests of slot s, and queued ARs and AWs of slot s that have not yet been
-presented are dropped, freeing their tags and tracker entries. An AR or AW
-already presented stays valid until it is accepted, as AXI requires, and
-every accepted AW gets all its W beats. R beats keep arriving and complete
-their tags, and complete tags of slot s are delivered without room, so that
-their clients drop them and free whatever the reads held. A line write of
+presented are dropped. A dropped AW frees its tracker entry. A dropped read
+keeps its tag, which is marked complete with no data, so the read is
+delivered like one that returned and its client frees whatever the read
+held. An AR or AW already presented stays valid until it is accepted, as AXI
+requires, and every accepted AW gets all its W beats. R beats keep arriving
+and complete their tags, and complete tags of slot s are delivered without
+room, so that their clients drop them and free whatever the reads held. A line write of
 slot s whose AW has been presented but whose upper beat has not yet been
 taken from the client sends that beat with no strobes, because the client may
 withdraw its request once the abort has taken it. The other slot's requests
