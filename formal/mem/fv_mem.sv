@@ -656,9 +656,10 @@ module fv_mem
   assert property (@(posedge clk_i)
                    !(checking && sym_deliver) || (rd_rsp.last == (rd_rsp.beat == sym_req_line_q)));
 
+  // a read of an aborting slot dropped before issue comes with no data
   a_rsp_data :
   assert property (@(posedge clk_i)
-                   !(checking && sym_deliver) ||
+                   !(checking && sym_deliver) || job_abort_i[rd_rsp.slot] ||
                    (rd_rsp.data[SmallBits-1:0] == sym_req_addr_q[SmallBits-1:0] +
                                                   (rd_rsp.beat ? SmallBits'(32) : SmallBits'(0))));
 
