@@ -902,8 +902,25 @@ module sbg_markbit
   logic [NumSlots-1:0] wb_idle_q;
   logic [NumSlots-1:0] drained;
   logic                wb_write;
+  logic                victim_wait_q;
+  slot_t               victim_wait_slot_q;
 
   assign wb_write = wr_req_valid_o && wr_req_ready_i;
+
+  // A victim's line is loaded into the buffer a cycle or more after the
+  // buffer is reserved, and until then the buffer names the slot of the line
+  // before it. The victim's slot is kept here for that gap.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_wait_q      <= 1'b0;
+      victim_wait_slot_q <= '0;
+    end else if (ev_victim) begin
+      victim_wait_q      <= 1'b1;
+      victim_wait_slot_q <= victim_slot;
+    end else if (wb_line_load) begin
+      victim_wait_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -915,7 +932,8 @@ module sbg_markbit
       wb_held[s] = flush_in_pipe[s] || (job_abort_i[s] && mshr_busy[s]) ||
           (flush_take && (flush_slot == slot_t'(s))) ||
           (ev_victim && (victim_slot == slot_t'(s))) ||
-          (wb_busy && (wb_slot == slot_t'(s)) && !wb_write);
+          (victim_wait_q && (victim_wait_slot_q == slot_t'(s))) ||
+          (wb_busy && !victim_wait_q && (wb_slot == slot_t'(s)) && !wb_write);
       drained[s] = !mshr_busy[s] && !s34_busy[s] &&
           !(s1_valid_q && is_request(s1_op_q.kind) && (slot_of(s1_op_q.line) == slot_t'(s))) &&
           !(s2_valid_q && is_request(s2_op_q.kind) && (s2_slot == slot_t'(s)));
@@ -995,6 +1013,10 @@ module sbg_markbit
   a_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (job_load_i != '0))
                    (owner_known_q && admit) |-> (owner_of(s0_op.line) == owner_q));
+
+  // a victim's slot is kept only while the buffer is reserved for it
+  a_victim_wait_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_wait_q |-> wb_busy);
 
   for (genvar g = 0; g < NumSlots; g++) begin : g_slot_checks
     a_flush_done_held :
