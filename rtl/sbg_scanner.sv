@@ -226,6 +226,26 @@ module sbg_scanner
     end
   end
 
+  // A header line can wait in the store behind the other slot's objects for
+  // longer than an abort lasts, so the abort marks every header read of its
+  // slot. A marked header is dropped even once the slot has loaded again.
+  logic [HeaderReads-1:0] header_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_stale_q <= '0;
+    end else begin
+      for (int i = 0; i < HeaderReads; i++) begin
+        if (kill[header_keep_q[i].slot]) begin
+          header_stale_q[i] <= 1'b1;
+        end
+      end
+      if (pop_take) begin
+        header_stale_q[header_pick] <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (pop_take) begin
       header_keep_q[header_pick].slot         <= pop_entry_i.slot;
@@ -634,10 +654,12 @@ module sbg_scanner
   // The records are padded with zeros to every value of a read index, so no
   // read passes the end of the array. Those ids never occur.
   header_keep_t                 keep_padded       [2**ReadIdxWidth];
+  logic         [2**ReadIdxWidth-1:0] stale_padded;
 
   always_comb begin
     for (int i = 0; i < 2 ** ReadIdxWidth; i++) begin
-      keep_padded[i] = (i < HeaderReads) ? header_keep_q[i] : '0;
+      keep_padded[i]  = (i < HeaderReads) ? header_keep_q[i] : '0;
+      stale_padded[i] = (i < HeaderReads) ? header_stale_q[i] : 1'b0;
     end
   end
 
@@ -744,6 +766,7 @@ module sbg_scanner
     header_rec.continuation = hdr_keep.continuation;
     header_rec.granule      = hdr_keep.granule;
     header_rec.seq          = hdr_keep.seq;
+    header_rec.stale        = stale_padded[hdr_id];
     header_rec.chunk        = '0;
     if (hdr_keep.continuation) begin
       header_rec.chunk = chunk_q[hdr_keep.chunk_idx];

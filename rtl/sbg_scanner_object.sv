@@ -489,7 +489,8 @@ module sbg_scanner_object
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q && ((s2_out != OutPark) || kill_i[s2_obj_q.entry.slot]);
+      s3_valid_q <= s2_valid_q && ((s2_out != OutPark) || kill_i[s2_obj_q.entry.slot]
+                                   || s2_obj_q.entry.stale);
     end
   end
 
@@ -690,9 +691,10 @@ module sbg_scanner_object
   logic       park_push;
   offset_t    s5_object;
 
-  // an object of an aborting slot only gives its line and read id back
-  assign dispatch = s5_valid_q && !kill_i[s5_obj_q.entry.slot];
-  assign squash = s5_valid_q && kill_i[s5_obj_q.entry.slot];
+  // an object of an aborting slot, or of a job aborted since its pop, only
+  // gives its line and read id back
+  assign dispatch = s5_valid_q && !kill_i[s5_obj_q.entry.slot] && !s5_obj_q.entry.stale;
+  assign squash = s5_valid_q && (kill_i[s5_obj_q.entry.slot] || s5_obj_q.entry.stale);
   assign s5_object = offset_t'({s5_obj_q.entry.granule, 4'd0});
   assign is_object = !s5_obj_q.entry.continuation;
   assign header_addr = line_addr_t'(s5_obj_q.entry.granule >> 2);
@@ -736,7 +738,8 @@ module sbg_scanner_object
   assign list_push_o = dispatch && (s5_out_q == OutList);
   assign clear_push = dispatch && (s5_out_q inside {OutBad, OutAddBad});
   // a miss parks from stage 2 and goes no further
-  assign park_push = s2_valid_q && !kill_i[s2_obj_q.entry.slot] && (s2_out == OutPark);
+  assign park_push = s2_valid_q && !kill_i[s2_obj_q.entry.slot] && !s2_obj_q.entry.stale
+                     && (s2_out == OutPark);
   assign park_release_o = park_push && s2_obj_q.line_valid;
   assign park_release_line_o = s2_obj_q.line;
   assign park_release_id_o = s2_obj_q.id;

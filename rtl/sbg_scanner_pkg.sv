@@ -36,13 +36,14 @@ package sbg_scanner_pkg;
   // --------------------------------------------------------------------------
 
   // popped entry, kept by its header read id, with the count of object
-  // entries popped before it
+  // entries popped before it, and whether its slot aborted since the pop
   typedef struct packed {
     slot_t    slot;
     logic     continuation;
     granule_t granule;
     chunk_t   chunk;
     seq_t     seq;
+    logic     stale;
   } header_rec_t;
 
   // descriptor offset of a header, kept from bit 4, with a flag for set
