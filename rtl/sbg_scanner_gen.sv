@@ -66,6 +66,50 @@ module sbg_scanner_gen
 
   assign range_free_o = 3'(RangeDepth) - 3'(range_count);
 
+  // A queued range can wait behind the other slot's active range until its
+  // own slot has aborted and loaded again. The abort marks the queued ranges
+  // of its slot, kept here in queue order, and a marked range leaves at once.
+  typedef logic [$clog2(RangeDepth+1)-1:0] range_count_t;
+
+  logic         [RangeDepth-1:0] range_stale_q;
+  logic         [RangeDepth-1:0] range_stale_d;
+  slot_t        [RangeDepth-1:0] range_slot_q;
+  slot_t        [RangeDepth-1:0] range_slot_d;
+  range_count_t                  range_tail;
+
+  assign range_tail = range_count - range_count_t'(range_pop);
+
+  always_comb begin
+    range_stale_d = range_stale_q;
+    range_slot_d  = range_slot_q;
+    for (int i = 0; i < RangeDepth; i++) begin
+      if (kill_i[range_slot_q[i]]) begin
+        range_stale_d[i] = 1'b1;
+      end
+    end
+    if (range_pop) begin
+      for (int i = 0; i < RangeDepth - 1; i++) begin
+        range_stale_d[i] = range_stale_d[i+1];
+        range_slot_d[i]  = range_slot_d[i+1];
+      end
+      range_stale_d[RangeDepth-1] = 1'b0;
+    end
+    if (range_push_i) begin
+      range_stale_d[range_tail] = 1'b0;
+      range_slot_d[range_tail]  = range_i.slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_stale_q <= '0;
+      range_slot_q  <= '0;
+    end else begin
+      range_stale_q <= range_stale_d;
+      range_slot_q  <= range_slot_d;
+    end
+  end
+
   // ==========================================================================
   // Bitmap slots from the header line base
   // ==========================================================================
@@ -79,7 +123,7 @@ module sbg_scanner_gen
 
   assign position   = range_head.position;
   assign compressed = compressed_i[range_head.slot];
-  assign killed     = kill_i[range_head.slot];
+  assign killed     = kill_i[range_head.slot] || range_stale_q[0];
 
   always_comb begin
     if (compressed) begin
