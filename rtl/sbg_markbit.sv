@@ -911,11 +911,13 @@ module sbg_markbit
           ((s1_valid_q && (s1_op_q.kind == OpFlush)) ||
            (s2_valid_q && (s2_op_q.kind == OpFlush)));
       // An aborting slot also holds its drain until its MSHRs and pool
-      // entries have retired, so nothing of the job outlives it.
+      // entries have retired, so nothing of the job outlives it. Once a
+      // slot's flush is done its lines are clean, so the other slot's
+      // requests evict them without a write and they are not counted.
       wb_held[s] = flush_in_pipe[s] || (job_abort_i[s] && mshr_busy[s]) ||
           (flush_take && (flush_slot == slot_t'(s))) ||
-          (ev_victim && (victim_slot == slot_t'(s))) ||
-          (wb_busy && (wb_slot == slot_t'(s)) && !wb_write);
+          (ev_victim && (victim_slot == slot_t'(s)) && !flush_done_o[s]) ||
+          (wb_busy && (wb_slot == slot_t'(s)) && !wb_write && !flush_done_o[s]);
       drained[s] = !mshr_busy[s] && !s34_busy[s] &&
           !(s1_valid_q && is_request(s1_op_q.kind) && (slot_of(s1_op_q.line) == slot_t'(s))) &&
           !(s2_valid_q && is_request(s2_op_q.kind) && (s2_slot == slot_t'(s)));
@@ -1008,7 +1010,8 @@ module sbg_markbit
 
     a_victim_counted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (ev_victim && (victim_slot == slot_t'(g))) |=> !wb_idle_o[g]);
+                     (ev_victim && (victim_slot == slot_t'(g)) && !flush_done_o[g])
+                     |=> !wb_idle_o[g]);
 
     a_done_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni) flush_done_o[g] |-> wb_idle_o[g]);
