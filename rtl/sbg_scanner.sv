@@ -229,7 +229,8 @@ module sbg_scanner
   // A header line can wait in the store behind the other slot's objects for
   // longer than an abort lasts, so the abort marks every header read of its
   // slot. A marked header is dropped even once the slot has loaded again.
-  logic [HeaderReads-1:0] header_stale_q;
+  logic [    HeaderReads-1:0] header_stale_q;
+  logic [2**ReadIdxWidth-1:0] stale_padded;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -654,7 +655,6 @@ module sbg_scanner
   // The records are padded with zeros to every value of a read index, so no
   // read passes the end of the array. Those ids never occur.
   header_keep_t                 keep_padded       [2**ReadIdxWidth];
-  logic         [2**ReadIdxWidth-1:0] stale_padded;
 
   always_comb begin
     for (int i = 0; i < 2 ** ReadIdxWidth; i++) begin
