@@ -70,14 +70,15 @@ module sbg_scanner_gen
   // own slot has aborted and loaded again. The abort marks the queued ranges
   // of its slot, kept here in queue order, and a marked range leaves at once.
   typedef logic [$clog2(RangeDepth+1)-1:0] range_count_t;
+  typedef logic [$clog2(RangeDepth)-1:0] range_idx_t;
 
-  logic         [RangeDepth-1:0] range_stale_q;
-  logic         [RangeDepth-1:0] range_stale_d;
-  slot_t        [RangeDepth-1:0] range_slot_q;
-  slot_t        [RangeDepth-1:0] range_slot_d;
-  range_count_t                  range_tail;
+  logic       [RangeDepth-1:0] range_stale_q;
+  logic       [RangeDepth-1:0] range_stale_d;
+  slot_t      [RangeDepth-1:0] range_slot_q;
+  slot_t      [RangeDepth-1:0] range_slot_d;
+  range_idx_t                  range_tail;
 
-  assign range_tail = range_count - range_count_t'(range_pop);
+  assign range_tail = range_idx_t'(range_count - range_count_t'(range_pop));
 
   always_comb begin
     range_stale_d = range_stale_q;
