@@ -632,7 +632,8 @@ module fv_markbit
     if (!rst_ni) begin
       victim_q <= 1'b0;
     end else begin
-      victim_q <= u_dut.ev_victim;
+      // the clean lines of a slot whose flush is done leave without a write
+      victim_q <= u_dut.ev_victim && !flush_done_slots[u_dut.victim_slot];
     end
   end
 
