@@ -251,6 +251,10 @@ mode             64 or 32 (compressed references)
 heap             ``recipe`` (a generator of section 3.2), ``seed`` and generator parameters
 jobs             List of job blocks, run back to back on the same heap and bitmap
 ci               False for cases that the per-landing tests skip
+slot0, slot1     A full spec for the host of each slot, in place of the fields above, for
+                 two jobs at once
+slot             1 for a lone job in slot 1
+spacing          Distance of the spill heap's objects, so its bitmap spans more lines
 ===============  =============================================================================
 
 Every job block takes the optional fields below.
@@ -274,7 +278,17 @@ satb_window      SATB window of this job, each edge given against the start or e
                  buffer as instance, buffer index, ``start`` or ``end``, and bytes added
 satb_shift       Bytes skipped before an instance's buffers of this job (4 misaligns
                  64-bit buffers)
+window           Memory window of the slot for this job, as base and limit
+doorbells        The instances whose doorbell is rung (fewer than four: the go never comes)
+start            A point in the other slot's job to wait for before the doorbells
+                 (``after`` one of active, marks, blocks, done, go, lines, full, cycles,
+                 with a ``value``)
+hold_record      Keep the slot's completion ring full, so its record waits
 ===============  =============================================================================
+
+A two-slot case reuses the heap image of slot 0 at slot 1's device base, which
+lies 0xF100_0000_0000 above slot 0's, with slot 1's rings 0x0F00_0000_0000
+above slot 0's rings, so the two hosts' memory is disjoint.
 
 4.2 Case folder
 ---------------
@@ -291,6 +305,7 @@ File                Contents
                     check file
 ``check_<n>.hex``   Every word of the bitmap and live-byte ranges after job block n (an OK
                     job only)
+``slot1/``          The same files for the host of slot 1 in a two-slot case
 ==================  ==========================================================================
 
 The commands of ``case.txt`` are listed below.
@@ -310,6 +325,11 @@ Command                                              Meaning
 ``fault <inst> <value>``                             One acceptable fault address (none: zero)
 ``check <file>``                                     Memory compared after the block
 ``end``                                              Runs the block and checks it
+``window <base> <limit>``                            Window of the slot, written in the
+                                                     management page
+``ring <mask>``                                      Instances whose doorbell is rung
+``wait_other <kind> <n>``                            Waits for a point in the other slot's job
+``hold_record``                                      Keeps the completion ring full
 ===================================================  =============================================
 
 The job blocks of a case use sequence indices 0, 1, 2 and so on, so the fault
