@@ -75,22 +75,22 @@ module sbg_top
     input  logic      ring_in_valid_i,
     input  ring_msg_t ring_in_msg_i,
     input  logic      ring_in_up_i,
-    output logic      ring_in_credit_o,
+    output logic [NumSlots-1:0] ring_in_credit_o,
     output logic      ring_in_link_up_o,
 
     // ring link to the next instance
     output logic      ring_out_valid_o,
     output ring_msg_t ring_out_msg_o,
     output logic      ring_out_up_o,
-    input  logic      ring_out_credit_i,
+    input  logic [NumSlots-1:0] ring_out_credit_i,
     input  logic      ring_out_link_up_i,
 
-    output logic irq_o,
+    output logic [NumSlots-1:0] irq_o,
 
     // activity
-    output logic obs_mark_o,
-    output logic obs_work_idle_o,
-    output logic obs_term_o
+    output logic [NumSlots-1:0] obs_mark_o,
+    output logic [NumSlots-1:0] obs_work_idle_o,
+    output logic [NumSlots-1:0] obs_term_o
 );
 
   // ==========================================================================

@@ -55,16 +55,16 @@ module tb_gate_reset;
   logic      [              2:0] m_axi_arprot;
   logic                          m_axi_rready;
 
-  logic                          ring_in_credit;
+  logic      [     NumSlots-1:0] ring_in_credit;
   logic                          ring_in_link_up;
   logic                          ring_out_valid;
   ring_msg_t                     ring_out_msg;
   logic                          ring_out_up;
 
-  logic                          irq;
-  logic                          obs_mark;
-  logic                          obs_work_idle;
-  logic                          obs_term;
+  logic      [     NumSlots-1:0] irq;
+  logic      [     NumSlots-1:0] obs_mark;
+  logic      [     NumSlots-1:0] obs_work_idle;
+  logic      [     NumSlots-1:0] obs_term;
 
   sbg_top u_top (
       .clk_i             (clk),
@@ -131,7 +131,7 @@ module tb_gate_reset;
       .ring_out_valid_o  (ring_out_valid),
       .ring_out_msg_o    (ring_out_msg),
       .ring_out_up_o     (ring_out_up),
-      .ring_out_credit_i (1'b0),
+      .ring_out_credit_i ('0),
       .ring_out_link_up_i(1'b1),
       .irq_o             (irq),
       .obs_mark_o        (obs_mark),
@@ -145,7 +145,7 @@ module tb_gate_reset;
 
   typedef struct {
     string name;
-    logic  value;
+    logic [NumSlots-1:0] value;
   } control_t;
 
   function automatic void check_known(ref int unsigned failures, input int unsigned cycle);
