@@ -14,7 +14,7 @@ OUT    ?= build/results
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr \
+.PHONY: all ci check check-proofs check-runs mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr \
         eq gate verilate coverage clean
 
 all: lint elab test
@@ -90,6 +90,8 @@ pnr: synth
 VL_LIST   ?= dv/lists/verilator.list
 COV_LIST  ?= dv/lists/test.list
 COV_ONLY  ?= unit_ top_
+# two-slot rows run again under Verilator only through coverage.list
+COV_SKIP  ?= top_two_ top_slot1_
 VL_DIR     = $(dir $(OUT))verilator
 COV_DIR    = $(dir $(OUT))coverage
 VL_OPT    ?= -O0
@@ -137,7 +139,7 @@ coverage: cases
 	rm -rf $(COV_DIR)/data $(COV_DIR)/results $(OUT)/coverage_runs.txt
 	mkdir -p $(COV_DIR)/data $(OUT)
 	-SBG_SIM='$(VL_SIM)' SBG_INIT= $(PYTHON) dv/run_tests.py --jobs $(JOBS) \
-	  --out $(COV_DIR)/results $(COV_LIST) --only $(COV_ONLY)
+	  --out $(COV_DIR)/results $(COV_LIST) --only $(COV_ONLY) --skip $(COV_SKIP)
 	-SBG_SIM='$(VL_SIM)' SBG_INIT= $(PYTHON) dv/run_tests.py --jobs $(JOBS) \
 	  --out $(COV_DIR)/results dv/lists/coverage.list
 	sed -E 's/^(PASS|FAIL) /\1 vl_/' $(COV_DIR)/results/test.txt \
@@ -174,12 +176,19 @@ clean:
 # The command that CI runs
 # ----------------------------------------------------------------------------
 
+# The proofs run beside the simulations, so their long single runs fill the
+# cores that the simulations leave idle.
 check:
 	-$(MAKE) lint
 	-$(MAKE) elab
-	-$(MAKE) test
+	-$(MAKE) -j 2 check-proofs check-runs
+	$(PYTHON) dv/summary.py $(OUT) lint elab test formal mutants verilator coverage_runs coverage
+
+check-proofs:
 	-$(MAKE) formal
+
+check-runs:
+	-$(MAKE) test
 	-$(MAKE) mutants
 	-$(MAKE) verilate
 	-$(MAKE) coverage
-	$(PYTHON) dv/summary.py $(OUT) lint elab test formal mutants verilator coverage_runs coverage

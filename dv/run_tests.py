@@ -99,9 +99,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default="build/results")
     parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--skip", nargs="*", default=[])
     options = parser.parse_args()
 
-    rows = parse_list(options.testlist, options.only)
+    rows = [row for row in parse_list(options.testlist, options.only)
+            if not any(row["name"].startswith(prefix) for prefix in options.skip)]
     stem = pathlib.Path(options.testlist).stem
     logdir = pathlib.Path(options.out) / stem
     logdir.mkdir(parents=True, exist_ok=True)
