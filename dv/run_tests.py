@@ -6,7 +6,8 @@
 
 A row is `name top filelists seeds [dut=MODULE] [timeout=S] [+plusarg ...]`,
 where filelists and seeds are comma-separated. A row whose top is `-` is a
-shell check: the rest of the line is the command, and exit 0 passes.
+shell check: the rest of the line is the command, and exit 0 passes. A last
+word `timeout=S` of a shell check sets its limit (600 s unless given).
 
 The simulator command comes from the environment, so this script names no
 tool: SBG_SIM is a template with {files}, {top}, {seed}, {init} and {args},
@@ -36,8 +37,11 @@ def parse_list(path, only):
         if only and not any(name.startswith(prefix) for prefix in only):
             continue
         if words[1] == "-":
+            timeout = 600
+            if words[-1].startswith("timeout="):
+                timeout = int(words.pop()[8:])
             rows.append({"name": name, "shell": " ".join(words[2:]), "seed": None,
-                         "timeout": 600})
+                         "timeout": timeout})
             continue
         row = {"name": name, "top": words[1], "files": words[2].split(","),
                "dut": None, "timeout": 600, "args": []}
