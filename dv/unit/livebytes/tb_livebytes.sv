@@ -606,6 +606,13 @@ module tb_livebytes;
     @(negedge clk);
     rst_n = 1'b1;
 
+    // no flush is done before the first flush
+    run(2);
+    if (flush_done != '0) begin
+      $error("flush done %b out of reset", flush_done);
+      errors++;
+    end
+
     // --------------------------------------------------------------------------
     // One slot, as in release 1.0
     // --------------------------------------------------------------------------
