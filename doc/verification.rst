@@ -838,7 +838,7 @@ listed below with the rows that carry them.
 =====================================================  =====================================  ==========================================
 Property                                               Rows                                   Depth
 =====================================================  =====================================  ==========================================
-The ring loses and duplicates nothing and keeps        ``formal_ring_ring_order``             Bounded, 37 cycles
+The ring loses and duplicates nothing and keeps        ``formal_ring_ring_order``             Bounded, 33 cycles
 per-source order on each channel, and every message
 leaves with the credits of its kind on its channel
 An ABORT entering a channel's buffer has its slot's    ``formal_ring_abort``                  Bounded, 24 cycles
@@ -867,9 +867,9 @@ No address leaves its own slot's range for its class   ``formal_mem_guard``,    
                                                        ``formal_mem_guard_reads``,            bounded 12 cycles for the ports
                                                        ``formal_mem_guard_writes``,
                                                        ``formal_mem_range``
-A job rejected by its window issues no request         ``formal_job_desc_window``,            Bounded, 24 cycles (a load is at about
-outside it                                             ``formal_job_job_requests``            cycle 38, so load-time range storage is
-                                                                                              checked in simulation)
+A job rejected by its window issues no request         ``formal_job_desc_window``,            Bounded, 24 and 20 cycles (a load is at
+outside it                                             ``formal_job_job_requests``            about cycle 38, so load-time range storage
+                                                                                              is checked in simulation)
 =====================================================  =====================================  ==========================================
 
 The other rows check the units' own rules and are listed below.

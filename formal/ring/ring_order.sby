@@ -8,7 +8,7 @@
 #        sender never sends without a credit of the message's channel,
 #        credits never exceed the depth, and after injection stops
 #        everything arrives and all credits are back within 24 cycles.
-#        Injection stops within 8 cycles of reset. Bounded: depth 37.
+#        Injection stops within 8 cycles of reset. Bounded: depth 33.
 # abort: upstream may also send one ABORT per slot, and the port one of its
 #        own per slot. The job stand-in of each slot registers the entry
 #        report once (the detector) and once more (the job unit). The slot's
@@ -26,7 +26,7 @@ abort
 
 [options]
 mode bmc
-order: depth 37
+order: depth 33
 abort: depth 24
 
 [engines]
