@@ -590,6 +590,9 @@ failing run fails ``make check`` unless the known-issues list names it.
 8.3 Results
 -----------
 
+The figures of this section were measured on the one-slot design. Those of
+the two-slot design are in the README.
+
 The figures below were measured by ``make coverage`` over all 171 runs of the
 coverage stage, merged. The top module holds only wiring and has no points of
 its own. The macro models, the testbench and 118 assertion points are not
@@ -661,6 +664,10 @@ configuration, which is the only one synthesized.
 
 9.2 Synthesis and layout
 ------------------------
+
+The figures of this section were measured on the one-slot design. Those of
+the two-slot design are in the README and in the microarchitecture document,
+section 6.
 
 Synthesis keeps each unit and the reset synchronizer as a module with the
 ports of its RTL and builds it in place, with the timing of the whole
