@@ -2,10 +2,12 @@
 
 Shannonbridge-GC is a near-memory heap-marking engine for a CXL-class
 pooled-memory device. Four identical instances sit on the device's memory
-fabric, joined by a credited ring, and trace a managed heap of up to 1 TiB
-together. They leave the mark bitmap and per-region live-byte counts in memory
-and write one completion record each. This repository holds the SystemVerilog
-RTL of one instance, its proofs, models and testbenches.
+fabric, joined by a credited ring, and trace managed heaps of up to 1 TiB
+together. Each instance has two job slots, so two hosts can mark their own
+heaps at the same time. A job leaves the mark bitmap and per-region live-byte
+counts in memory and writes one completion record per instance. This
+repository holds the SystemVerilog RTL of one instance, its proofs, models and
+testbenches.
 
 ## Block diagram
 
@@ -13,9 +15,9 @@ RTL of one instance, its proofs, models and testbenches.
                  AXI4-Lite                                    ring in   ring out
                     |                                            |         ^
                +----v-----+     +-----------+               +----v---------+----+
-  irq <--------| sbg_job  |---->|sbg_ingest |               |     sbg_ring      |
+  irq[1:0] <---| sbg_job  |---->|sbg_ingest |               |     sbg_ring      |
                +----+-----+     +-----+-----+               +--+------^------+--+
-                    | context         | roots, SATB            |REF   |REF   |ctl
+                    | contexts        | roots, SATB            |REF   |REF   |ctl
                     v                 v                        |      |      v
                +---------+      +-----------+   local     +----v----+ |  +--------+
                | sbg_mem |      | sbg_filter|------------>|  sbg_   | |  |sbg_term|
@@ -32,23 +34,29 @@ RTL of one instance, its proofs, models and testbenches.
 
 ## Features
 
+- Two job slots per instance, one per host, each with its own register page,
+  interrupt, job, completion and SATB rings, termination and abort. A
+  management page holds a memory window per slot, and every range of a slot's
+  job must lie in its window, so one host's job never touches the other's
+  memory. A fault or abort of one slot leaves the other job's results exact.
+- While both slots mark, the bitmap cache, descriptor cache, live-byte entries
+  and mark stack are split between them, and a lone job uses all of each.
 - AXI4 master with 48-bit addresses, 256-bit data, 32 read tags returned out
-  of order, 8 writes outstanding, a per-class range guard and a poison bit.
-  Read data waits in a buffer until its client has room, so one client never
-  holds up another.
-- AXI4-Lite register port with job, completion and SATB rings, abort and an
-  interrupt.
+  of order, 8 writes outstanding with one kept for completion records, a range
+  guard per slot and class, and a poison bit. Read data waits in a buffer
+  until its client has room, so one client never holds up another.
 - 64-bit and compressed 32-bit references, one mark bit per 16-byte granule,
   live-byte counts per 1 MiB region.
 - Write-back bitmap cache of 128 lines with 8 MSHRs, a 512-entry mark stack
-  that spills to memory, a 64-entry descriptor cache, 16 live-byte entries.
+  shared by two stacks that spill to memory, a 64-entry descriptor cache, 16
+  live-byte entries.
 - An object scanner that works on line reads, with read kinds ranked so that
   it cannot deadlock on itself.
-- Credited 72-bit ring between four instances with token-based termination.
-  Links keep their order, one credit of each link is kept for ABORT, an ABORT
-  takes effect as it enters the receiver's buffer, and a link that goes down
-  during a job aborts it.
-- Every unit's input ready comes from a flop.
+- Credited 72-bit ring between four instances with a channel per slot on every
+  link and token-based termination per slot. Channels keep their order, one
+  credit of each channel is kept for ABORT, an ABORT takes effect as it enters
+  the receiver's buffer, and a link that goes down aborts the jobs of both
+  slots.
 
 The specification is in `doc/interface.rst`, the design in
 `doc/microarchitecture.rst` and its unit documents, the review of the plan in
@@ -78,62 +86,67 @@ gives their versions.
 
 ## Measured results
 
-The figures below were measured on the design as it stands. Each names the
-make target that measured it.
+The figures below were measured on the two-slot design. Each names the make
+target that measured it. The performance figures were taken on the design
+before its last fixes, which change only the paths of an aborted slot (how its
+reads, queued scanner items and write-back counts are dropped), and were not
+taken again.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance | at least 60 | 70.2 | `make perf` (perf_bench4m) |
-| Termination latency after the last work item retires, 4 MiB benchmark heap | at most 200 cycles | 48 cycles | `make perf` (perf_bench4m) |
+| Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance, lone job in slot 0 | at least 60 | 66.1 | `make perf` (perf_bench4m) |
+| The same, lone job in slot 1 | at least 60 | 66.7 | `make perf` (perf_slot1_bench4m) |
+| The same in slot 0, while slot 1 holds a job that never reaches its go | at least 60 | 66.1 | `make perf` (perf_bench4m_go_never) |
+| The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 66.1 | `make perf` (perf_bench4m_held_record) |
+| Two jobs at once on two benchmark heaps, lowest instance of each | no target | 15.4 and 15.2 (sum 30.6) | `make perf` (perf_two_bench4m) |
+| Termination latency after the last work item retires, lone job | at most 200 cycles | 38 cycles (either slot) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
+| Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 46 cycles (slot 0), 50 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case | at most 256 cycles | 63 cycles at most | `make test` (`MEASURE abort_latency` of each run) |
-| Standard cells of one instance, slow corner | below 100,000 | 96,177 (22,163 registers) | `make synth` |
-| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 38 ps to spare | `make synth` |
-| Setup and hold worst slack after routing, slow and fast corners | not negative | setup +85.3 ps, hold +4.4 ps (worst of both corners) | `make pnr` |
-| Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
-| RTL against the synthesis netlist | equal | proved, each of the ten units and the reset synchronizer from reset, and the top-level glue register by register | `make eq` (eq-rtl) |
-| Routed netlist against the synthesis netlist | equal | proved, register by register | `make eq` (eq-routed) |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 92 cycles at most (65 in slot 0, 92 in slot 1) | `make test` (`MEASURE abort_latency` of each run) |
+| Standard cells of one instance, slow corner | below 100,000 | 114,506 (24,988 registers), missed | `make synth` |
+| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 18 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
-| Line and branch coverage of the RTL | 90% | 98.0% of lines, 99.6% of branches; 55 of 55 cover points hit | `make coverage` |
+| Setup and hold worst slack after routing, slow and fast corners | not negative | setup +49.4 ps, hold -1.9 ps, missed | `make pnr` |
+| Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
+| Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
+| Line and branch coverage of the RTL | 90% | not yet measured on the two-slot design | `make coverage` |
 
-The 64 MiB benchmark heap, which has no target, marks bit for bit at
-18.1 objects per 1,000 cycles per instance with a termination latency of 54
-cycles (`make perf`, perf_bench64m). Its limit is the bitmap cache: each
-instance's share of the bitmap is 16 times the cache, about 3.1 of its 3.3
-test-and-sets per object miss, and all 8 MSHRs are busy in 79% of the cycles
-(`doc/microarchitecture.rst`, section 7). The cell count of each unit against its
-budget is in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
+Two jobs at once mark about a quarter as fast as one job alone on the
+benchmark heap, because each job's share of the bitmap cache is then half of
+the cache while its share of the bitmap fills the whole cache, so most mark
+requests miss, as on the 64 MiB heap of the first release. The requirements
+set no target for this case. The cell count of each unit against its budget is
+in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 169 simulation runs
-(unit tests on fixed seeds, four-instance cases with random latency and
-backpressure, mutation during the mark, read and write faults at every client,
-aborts in every job phase and against a busy next instance, resets of one
-instance, and the model's self-tests), 31 proofs, 30 mutants, 30 Verilator
-runs, and every unit and top-level run again under Verilator for line, branch
-and cover-point coverage (171 runs and 2 coverage figures), 436 checks in all.
-A run that fails under Verilator fails the check like any other, unless the
-known-issues list names it, and none is listed. The testbench checks every
-ring link at the ports (credits of each message kind, order, one ABORT per
-tag) and times the abort bound in every run with an aborted job. The synthesis
-netlist passes the small four-instance case and leaves reset from X with every
-control output known (`make gate`). The protocol models (`make model`) run
-outside CI.
+`make check` runs 2 lint checks, 1 elaboration check, 246 simulation runs (unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0, two jobs at once, lone jobs in slot 1, every fault and abort case in one slot while the other runs, windows, a go that never comes, resets, and cross-slot write-backs), 42 proofs, 30 mutants, the Verilator runs, and the unit and top-level runs again under Verilator for line, branch and cover-point coverage. A run that fails under Verilator fails the check
+like any other, unless the known-issues list names it. The testbench runs two
+hosts, one per slot, with their own heaps, rings, SATB logs and mutators in
+disjoint memory, and checks every access of a slot against its window and its
+job's ranges, every ring channel at the ports (credits of each message kind,
+order, one ABORT per tag) and the abort bound of every aborted job. The
+protocol models (`make model`) run outside CI.
 
 ## Known issues
 
-This is release 1.0. It has every feature of the requirements and meets
-every target of the requirements, and no data corruption, hang or missed bound
-is known. The issues below remain.
+The two-slot design is not a release. Its cell count is above the
+requirements' target, its layout misses hold by 1.9 ps, and the equivalence
+checks and the 64 MiB heap were not run on it. The issues below remain.
 
 | Issue | Reason |
 |---|---|
-| Four units over their own budgets | The mark-bit unit (24,426 against 23,000), the memory unit (15,550 against 14,000), the live-byte unit (6,904 against 5,000) and the ingest unit (6,010 against 6,000), from `make synth-units`. The budgets are the plan's, and the instance is within its target. The memory unit keeps the address of each read tag in flops, because every macro of the 16 KiB allowed is in use. |
-| `formal_markbit_no_lost_mark` with free requests is bounded at 24 cycles | A dirty eviction is reached at that depth. Under free requests a dirty flush is reached at cycle 29 (`formal_markbit_reach_flush_free`) and a refill after eviction at cycle 38, past the bound, and `formal_markbit_no_lost_mark_deep` proves both with the requests in a fixed order and memory always ready. Deeper bounds, k-induction at depths 6 and 12 and a property-directed proof did not decide the property within 20 minutes, because an induction needs invariants that tie the tags, MSHRs, pool, fill buffer, pipeline and write-back buffer to the watched bit. |
-| The scanner's proof reaches slot extraction only on a constrained model | `formal_scanner_scanner` leaves every input free and is bounded at 18 cycles, which ends at the first dispatch. `formal_scanner_scanner_deep` checks the id, line and work count properties to 33 cycles with one object entry, every ready high, the fastest memory, fixed descriptor contents and a free descriptor cache hit, past the first slot of a header line (cycle 21) and of a slot line (cycle 31). Induction did not converge in two attempts (16 minutes, 18 of 67 properties proved). |
-| Other bounded proofs | The depths are stated in each `.sby` and in `doc/verification.rst`, section 10. |
-| The unit proofs of `eq-rtl` relate registers through outputs | Each unit is proved from reset in the mode that relates registers through their outputs, in which every power-up state of the netlist must act as some power-up state of the RTL, and x in the RTL is taken as don't-care. The whole instance in one proof gave no answer within 3,000 s on an earlier build. The top-level glue and `eq-routed` are proved register by register. |
-| Hold slack after routing is small | The fast corner has +4.4 ps of hold slack (`make pnr`), with a hold repair after clock tree synthesis in `syn/layout/cts_hold.tcl`. |
-| Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | eqy gave no answer, because a response for an entry with no read outstanding, which the unit's ports never carry, exposes the value. `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. |
-| The ring protocol model carries one REF per job | With two REFs the model reached 2.3 million states and its liveness pass did not end within five minutes, so it was cut to one REF, one work item and a one-entry REF queue (`doc/verification.rst`). |
+| Cell count above 100,000 | `make synth` gives 114,506 cells. The memory unit's per-tag read addresses were removed (about 5,400 cells), and each unit trimmed its second slot, but the job unit (17,199 against a budget of 13,870), the scanner (26,050 against 25,100), the mark-bit unit (26,570 against 25,400), the live-byte unit, the stack and the termination detector are over the plan's two-slot budgets, whose sum was itself about 7,000 cells over. An area pass over the units has not been done. |
+| Hold slack after routing | `make pnr` on the two-slot design meets setup (+49.4 ps) with no DRC violation and every net routed, but its worst hold slack is -1.9 ps. The hold repair hook was not retuned. |
+| Equivalence and the 64 MiB heap not run on the two-slot design | `make eq` and the 64 MiB run of `make perf` (perf_bench64m) were last run on the one-slot design. |
+| Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). |
+| Scanner context select | The scanner adds offsets to both slots' heap bases and selects the sum by slot, rather than selecting the base in a register stage of its own ahead of the adder. Timing is met. |
+| Stale scanner items after an abort and reload | Six scanner queues (continuations, the store's job queues, references, live-byte adds and clears, allocations) drop an aborted slot's items only when they reach the queue head. An item held behind the other slot's item until its slot loads a new job would then act in that job. No test has shown it. The header and range queues, where it was seen, drop such items wherever they stand. |
+| A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. |
+| Mark-bit misses take one more cycle | The slot's bitmap base is selected into a register of its own ahead of the address adders. |
+| Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch, and its deep model runs slot 0 only. Other depths are in `doc/verification.rst`, section 10. |
+| Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out loads, resets and an abort of slot 1 (`doc/verification.rst`, section 11). |
+| The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
+| Mutant 24 survives | The stack's fill quarter count, cleared when a fill is freed, is read only while its fill id is busy and is cleared again when the id is issued, so the mutant is believed equivalent. It is not proved, and it is listed in `dv/lists/known_issues.txt`. |
+| Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. |
+| CI time | A run of `make check` on eight cores took about 90 minutes in this work, against the half hour aimed at, with the proofs beside the simulations. The proofs of both slots and the two-host cases are the cost. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
