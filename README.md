@@ -147,6 +147,6 @@ checks and the 64 MiB heap were not run on it. The issues below remain.
 | The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
 | Mutant 24 survives | The stack's fill quarter count, cleared when a fill is freed, is read only while its fill id is busy and is cleared again when the id is issued, so the mutant is believed equivalent. It is not proved, and it is listed in `dv/lists/known_issues.txt`. |
 | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. |
-| CI time | A run of `make check` on eight cores, with the proofs beside the simulations, was still in its coverage stage after 85 minutes, against the half hour aimed at. The proofs of both slots and the two-host cases are the cost. Its simulation, mutant and Verilator stages passed apart from mutant 24 and a scanner unit run whose time limit was then raised; its proofs had a 600 s limit then, and with the 3,000 s limit every proof passed in a separate run. |
+| CI time | A run of `make check` on eight cores, with the proofs beside the simulations, was still in its coverage stage after 85 minutes, against the half hour aimed at. The proofs of both slots and the two-host cases are the cost. In that run every simulation and Verilator run passed, mutants 24 and 47 survived (47 is now killed by a unit check, run against the mutant by hand), a scanner unit run timed out in the coverage stage before its limit was raised to 900 s, and 19 proofs hit the 600 s limit of that time. With the 3,000 s limit every proof passed in separate runs, two of them at the depths now set. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
