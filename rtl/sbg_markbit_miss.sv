@@ -127,7 +127,8 @@ module sbg_markbit_miss
   logic                       rsp_drop;
   mshr_id_t                   rsp_mshr;
   logic        [   Mshrs-1:0] mshr_kill;
-  logic        [   Mshrs-1:0] mshr_slot_q;
+  logic        [   Mshrs-1:0] mshr_slot;
+  logic        [   Mshrs-1:0] done_vec;
   logic                       sel_kill;
   logic                       pick_kill;
   logic                       req_kill;
@@ -139,13 +140,15 @@ module sbg_markbit_miss
     free_vec  = '0;
     ready_vec = '0;
     for (int m = 0; m < Mshrs; m++) begin
-      mshr_kill[m]    = kill_i[mshr_slot_q[m]];
+      mshr_slot[m]    = slot_of(line_q[m]);
+      mshr_kill[m]    = kill_i[mshr_slot[m]];
       free_vec[m]     = state_q[m] == MshrFree;
       ready_vec[m]    = (state_q[m] == MshrReady) && !mshr_kill[m];
       mshr_valid_o[m] = state_q[m] != MshrFree;
       mshr_line_o[m]  = line_q[m];
       mshr_way_o[m]   = way_q[m];
       waiting_vec[m]  = state_q[m] == MshrWait;
+      done_vec[m]     = state_q[m] == MshrDone;
     end
   end
 
@@ -218,9 +221,8 @@ module sbg_markbit_miss
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      line_q[free_id]      <= alloc_line_i;
-      way_q[free_id]       <= alloc_way_i;
-      mshr_slot_q[free_id] <= slot_of(alloc_line_i);
+      line_q[free_id] <= alloc_line_i;
+      way_q[free_id]  <= alloc_way_i;
     end
   end
 
@@ -228,7 +230,7 @@ module sbg_markbit_miss
     for (int s = 0; s < NumSlots; s++) begin
       busy_o[s] = 1'b0;
       for (int m = 0; m < Mshrs; m++) begin
-        if (!free_vec[m] && (mshr_slot_q[m] == slot_t'(s))) busy_o[s] = 1'b1;
+        if (!free_vec[m] && (mshr_slot[m] == slot_t'(s))) busy_o[s] = 1'b1;
       end
     end
   end
@@ -247,8 +249,7 @@ module sbg_markbit_miss
   always_comb begin
     for (int p = 0; p < PoolEntries; p++) begin
       pool_free_vec[p] = !pool_valid_q[p];
-      pool_ready_vec[p] = pool_valid_q[p] && !pool_issued_q[p] &&
-          (state_q[pool_mshr_q[p]] == MshrDone);
+      pool_ready_vec[p] = pool_valid_q[p] && !pool_issued_q[p] && done_vec[pool_mshr_q[p]];
     end
   end
 
@@ -299,12 +300,15 @@ module sbg_markbit_miss
   // Read requests
   // ==========================================================================
 
-  // The slot's base is selected into a register of its own, then the line
-  // address base + line * 64 is added in two halves over two cycles.
+  // The line address base + line * 64 is added in two halves over two
+  // cycles. Each half of the slot's base is selected into a register of its
+  // own a cycle ahead of its add, and the line is read from its MSHR, which
+  // holds it unchanged while the read is in these stages.
   logic                         sel_valid_q;
-  line_t                        sel_line_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the base is line aligned
-  addr_t                        sel_base_q;
+  slot_t                        sel_slot;
+  logic     [     LowWidth-1:0] sel_base_low_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot bit is taken apart
+  line_t                        pick_line;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         pick_valid_q;
   slot_t                        pick_slot_q;
@@ -321,7 +325,9 @@ module sbg_markbit_miss
   logic                         pick_live;
   logic                         req_live;
 
-  assign sel_kill  = sel_valid_q && kill_i[slot_of(sel_line_q)];
+  assign sel_slot  = mshr_slot[sel_mshr_q];
+  assign pick_line = line_q[sel_mshr_q];
+  assign sel_kill  = sel_valid_q && kill_i[sel_slot];
   assign pick_kill = pick_valid_q && kill_i[pick_slot_q];
   assign req_kill  = req_valid_q && kill_i[req_slot_q];
   assign sel_live  = sel_valid_q && !sel_kill;
@@ -350,16 +356,15 @@ module sbg_markbit_miss
 
   always_ff @(posedge clk_i) begin
     if (read_pick) begin
-      sel_mshr_q <= ready_id;
-      sel_line_q <= line_q[ready_id];
-      sel_base_q <= bitmap_base_i[mshr_slot_q[ready_id]];
+      sel_mshr_q     <= ready_id;
+      sel_base_low_q <= bitmap_base_i[mshr_slot[ready_id]][LineLsb+:LowWidth];
     end
     if (pick_free && sel_live) begin
       pick_mshr_q <= sel_mshr_q;
-      pick_slot_q <= slot_of(sel_line_q);
-      pick_low_q <= {1'b0, sel_base_q[LineLsb+:LowWidth]} + {1'b0, sel_line_q[LowWidth-1:0]};
-      pick_high_line_q <= sel_line_q[IndexWidth-1:LowWidth];
-      pick_high_base_q <= sel_base_q[AddrWidth-1-:HighWidth];
+      pick_slot_q <= sel_slot;
+      pick_low_q <= {1'b0, sel_base_low_q} + {1'b0, pick_line[LowWidth-1:0]};
+      pick_high_line_q <= pick_line[IndexWidth-1:LowWidth];
+      pick_high_base_q <= bitmap_base_i[sel_slot][AddrWidth-1-:HighWidth];
     end
     if (req_free && pick_live) begin
       req_mshr_q <= pick_mshr_q;
@@ -451,7 +456,7 @@ module sbg_markbit_miss
   addr_t fault_base;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fault_base = bitmap_base_i[mshr_slot_q[fault_mshr]];
+  assign fault_base = bitmap_base_i[mshr_slot[fault_mshr]];
 
   always_ff @(posedge clk_i) begin
     if (rd_rsp_valid_i && (rd_rsp_i.err || rd_rsp_i.poison) && !rd_rsp_i.beat) begin
