@@ -224,7 +224,11 @@ module sbg_markbit
   mshr_id_t                      freed_mshr;
   mshr_id_t                      alloc_mshr;
   logic                          filled;
-  logic                          fill_release;
+  logic                          room_yield;
+  logic                          fill_block;
+  logic                          beat_valid;
+  line_t                         beat_line;
+  way_t                          beat_way;
   logic        [      Mshrs-1:0] mshr_valid;
   line_t                         mshr_line      [Mshrs];
   way_t                          mshr_way       [Mshrs];
@@ -242,7 +246,6 @@ module sbg_markbit
   line_t                         fill_line;
   way_t                          fill_way;
   logic                          fill_take;
-  logic        [2*DataWidth-1:0] fill_data;
 
   // ---- write-back buffer
   logic                          wb_busy;
@@ -530,7 +533,7 @@ module sbg_markbit
   end
 
   // ==========================================================================
-  // Stage 2: hit, join, allocate, victim and fill beats
+  // Stage 2: hit, join, allocate, victim beats and fill tags
   // ==========================================================================
 
   set_t     s2_set;
@@ -604,7 +607,7 @@ module sbg_markbit
         retire   = 1'b1;
         s2_leave = 1'b1;
       end else if (s2_request && s2_hit_q) begin
-        s2_stall = ram_busy || (s2_is_mark && !credit_ok);
+        s2_stall = ram_busy || fill_block || (s2_is_mark && !credit_ok);
         s2_read  = !s2_stall;
         s2_leave = !s2_stall;
         retire   = !s2_stall && s2_op_q.replay;
@@ -618,13 +621,12 @@ module sbg_markbit
         wb_reserve = ev_victim;
         s2_leave   = !s2_stall && !victim_valid;
       end else if (s2_op_q.kind == OpFill) begin
-        ev_fill      = !s2_beat_q;
-        s2_next_beat = !s2_beat_q;
-        s2_leave     = s2_beat_q;
+        ev_fill  = 1'b1;
+        s2_leave = 1'b1;
       end else if ((s2_op_q.kind == OpFlush) && !s2_resv_q && !flush_ok) begin
         s2_leave = 1'b1;
       end else begin
-        s2_stall     = ram_busy || (!s2_resv_q && wb_busy);
+        s2_stall     = ram_busy || fill_block || (!s2_resv_q && wb_busy);
         s2_read      = !s2_stall;
         wb_reserve   = !s2_stall && !s2_resv_q;
         flush_clear  = !s2_stall && !s2_resv_q;
@@ -633,6 +635,12 @@ module sbg_markbit
       end
     end
   end
+
+  // A fill beat may arrive in the cycle after one with room, and the second
+  // beat follows the first, so stage 2 reads nothing in either cycle.
+  assign fill_block = rd_room_o || (beat_valid && !rd_rsp_i.beat);
+  assign room_yield = rd_room_o && s2_valid_q && !s2_kill && !s2_dead_replay &&
+      ((s2_request && s2_hit_q) || (s2_op_q.kind == OpVictim) || (s2_op_q.kind == OpFlush));
 
   assign s2_gone = s2_leave || s2_kill;
   assign s1_advance = s1_live && (!s2_valid_q || s2_gone);
@@ -774,20 +782,20 @@ module sbg_markbit
       .rst_ni        (rst_ni),
       .kill_i        (kill),
       .read_i        (s2_read),
-      .fill_i        (s2_valid_q && (s2_op_q.kind == OpFill)),
       .addr_i        (s2_addr),
       .op_mark_i     (s2_op_q.kind == OpMark),
       .op_clear_i    (s2_op_q.kind == OpClear),
-      .op_fill_i     (s2_op_q.kind == OpFill),
       .op_evict_i    ((s2_op_q.kind == OpVictim) || (s2_op_q.kind == OpFlush)),
       .slot_i        (slot_of(evict_line)),
       .line_i        (evict_line[IndexWidth-1:0]),
       .bit_i         (s2_op_q.bit_index),
-      .fill_data_i   (fill_data),
+      .beat_valid_i  (beat_valid),
+      .beat_addr_i   ({set_of(beat_line), beat_way, rd_rsp_i.beat}),
+      .beat_slot_i   (slot_of(beat_line)),
+      .beat_data_i   (rd_rsp_i.data),
       .ram_busy_o    (ram_busy),
       .credit_ok_o   (credit_ok),
       .busy_o        (s34_busy),
-      .fill_release_o(fill_release),
       .s4_addr_o     (s4_addr),
       .dirty_o       (s4_dirty),
       .evict_beat_o  (wb_beat),
@@ -812,6 +820,8 @@ module sbg_markbit
   // Miss handling and write-back
   // ==========================================================================
 
+  // A miss with a victim holds its read until the victim has left the data
+  // RAM, because the fill's beats are written there as they arrive.
   sbg_markbit_miss #(
       .Cfg         (Cfg),
       .rd_req_t    (rd_req_t),
@@ -827,7 +837,7 @@ module sbg_markbit
       .alloc_i       (alloc),
       .alloc_line_i  (s2_op_q.line),
       .alloc_way_i   (victim_way),
-      .alloc_wait_i  (wb_busy),
+      .alloc_wait_i  (wb_busy || victim_valid),
       .alloc_mshr_o  (alloc_mshr),
       .join_i        (join_wait),
       .join_mshr_i   (s2_mshr_q),
@@ -839,7 +849,7 @@ module sbg_markbit
       .freed_mshr_o  (freed_mshr),
       .filled_i      (filled),
       .filled_mshr_i (s2_op_q.mshr),
-      .fill_release_i(fill_release),
+      .room_yield_i  (room_yield),
       .wb_busy_i     (wb_busy),
       .mshr_valid_o  (mshr_valid),
       .mshr_line_o   (mshr_line),
@@ -858,7 +868,9 @@ module sbg_markbit
       .fill_line_o   (fill_line),
       .fill_way_o    (fill_way),
       .fill_take_i   (fill_take),
-      .fill_data_o   (fill_data),
+      .beat_valid_o  (beat_valid),
+      .beat_line_o   (beat_line),
+      .beat_way_o    (beat_way),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_o      (rd_req_o),
       .rd_req_ready_i(rd_req_ready_i),

@@ -16,21 +16,22 @@ module sbg_markbit_data
     input  logic         [    NumSlots-1:0] kill_i,
     // operation leaving stage 2
     input  logic                            read_i,
-    input  logic                            fill_i,
     input  logic         [RamAddrWidth-1:0] addr_i,
     input  logic                            op_mark_i,
     input  logic                            op_clear_i,
-    input  logic                            op_fill_i,
     input  logic                            op_evict_i,
     input  slot_t                           slot_i,
     input  logic         [   LineWidth-1:0] line_i,
     input  logic         [LineBitWidth-1:0] bit_i,
-    input  logic         [ 2*DataWidth-1:0] fill_data_i,
+    // fill beat from the memory, written as it arrives
+    input  logic                            beat_valid_i,
+    input  logic         [RamAddrWidth-1:0] beat_addr_i,
+    input  slot_t                           beat_slot_i,
+    input  logic         [   DataWidth-1:0] beat_data_i,
     // RAM port and pipeline state seen by stage 2
     output logic                            ram_busy_o,
     output logic                            credit_ok_o,
     output logic         [    NumSlots-1:0] busy_o,
-    output logic                            fill_release_o,
     // stage 4 results
     output logic         [RamAddrWidth-1:0] s4_addr_o,
     output logic                            dirty_o,
@@ -58,7 +59,6 @@ module sbg_markbit_data
   logic                           s3_valid_q;
   logic                           s3_mark_q;
   logic                           s3_clear_q;
-  logic                           s3_fill_q;
   logic                           s3_evict_q;
   slot_t                          s3_slot_q;
   logic      [     LineWidth-1:0] s3_line_q;
@@ -108,14 +108,13 @@ module sbg_markbit_data
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
     end else begin
-      s3_valid_q <= read_i || fill_i;
+      s3_valid_q <= read_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     s3_mark_q  <= op_mark_i;
     s3_clear_q <= op_clear_i;
-    s3_fill_q  <= op_fill_i;
     s3_evict_q <= op_evict_i;
     s3_slot_q  <= slot_i;
     s3_line_q  <= line_i;
@@ -137,46 +136,40 @@ module sbg_markbit_data
   assign s3_mask = word_t'(1) << s3_bit_q[WordBitWidth-1:0];
 
   always_comb begin
-    if (s3_fill_q) begin
-      s3_word = s3_addr_q[0] ? fill_data_i[DataWidth+:DataWidth] : fill_data_i[0+:DataWidth];
-    end else if (s3_forward) begin
-      s3_word = s4_data_q;
-    end else begin
-      s3_word = ram_rdata;
-    end
+    s3_word   = s3_forward ? s4_data_q : ram_rdata;
     s3_bit    = s3_word[s3_bit_q[WordBitWidth-1:0]];
     s3_fresh  = s3_mark_q && !s3_bit;
-    s3_write  = s3_fresh || (s3_clear_q && s3_bit) || s3_fill_q;
+    s3_write  = s3_fresh || (s3_clear_q && s3_bit);
     s3_result = s3_word;
     if (s3_mark_q) s3_result = s3_word | s3_mask;
     if (s3_clear_q) s3_result = s3_word & ~s3_mask;
   end
 
-  assign fill_release_o = s3_valid_q && s3_fill_q && s3_addr_q[0];
-
   // ==========================================================================
   // Stage 4: write, push, count
   // ==========================================================================
 
+  // A fill beat goes straight to stage 4. Stage 2 reads nothing in the cycle
+  // before a beat may arrive, so stage 3 is empty whenever one does.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
       s4_write_q <= 1'b0;
       s4_fresh_q <= 1'b0;
     end else begin
-      s4_valid_q <= s3_valid_q;
-      s4_write_q <= s3_valid_q && s3_write;
+      s4_valid_q <= s3_valid_q || beat_valid_i;
+      s4_write_q <= (s3_valid_q && s3_write) || beat_valid_i;
       s4_fresh_q <= s3_valid_q && s3_fresh;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s4_mark_q    <= s3_mark_q;
-    s4_clear_q   <= s3_clear_q;
-    s4_evict_q   <= s3_evict_q;
-    s4_slot_q    <= s3_slot_q;
-    s4_addr_q    <= s3_addr_q;
-    s4_data_q    <= s3_result;
+    s4_mark_q    <= s3_mark_q && !beat_valid_i;
+    s4_clear_q   <= s3_clear_q && !beat_valid_i;
+    s4_evict_q   <= s3_evict_q && !beat_valid_i;
+    s4_slot_q    <= beat_valid_i ? beat_slot_i : s3_slot_q;
+    s4_addr_q    <= beat_valid_i ? beat_addr_i : s3_addr_q;
+    s4_data_q    <= beat_valid_i ? beat_data_i : s3_result;
     s4_granule_q <= {s3_line_q, s3_bit_q};
   end
 
@@ -261,9 +254,12 @@ module sbg_markbit_data
   a_no_read_under_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_i && ram_busy));
 
+  a_beat_meets_empty_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> !s3_valid_q);
+
   a_one_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot(
-      {s3_mark_q, s3_clear_q, s3_fill_q, s3_evict_q}
+      {s3_mark_q, s3_clear_q, s3_evict_q}
   ));
 
   a_push_stable :

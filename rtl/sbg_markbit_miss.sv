@@ -37,7 +37,7 @@ module sbg_markbit_miss
     output logic    [   MshrWidth-1:0] freed_mshr_o,
     input  logic                       filled_i,
     input  logic    [   MshrWidth-1:0] filled_mshr_i,
-    input  logic                       fill_release_i,
+    input  logic                       room_yield_i,
     input  logic                       wb_busy_i,
     // state seen by lookup stage 1 and admission
     output logic    [   Cfg.Mshrs-1:0] mshr_valid_o,
@@ -58,7 +58,10 @@ module sbg_markbit_miss
     output logic    [   LineWidth-1:0] fill_line_o,
     output logic    [    WayWidth-1:0] fill_way_o,
     input  logic                       fill_take_i,
-    output logic    [ 2*DataWidth-1:0] fill_data_o,
+    // fill beats, written to the data RAM as they arrive
+    output logic                       beat_valid_o,
+    output logic    [   LineWidth-1:0] beat_line_o,
+    output logic    [    WayWidth-1:0] beat_way_o,
     // memory reads
     output logic                       rd_req_valid_o,
     output rd_req_t                    rd_req_o,
@@ -389,22 +392,24 @@ module sbg_markbit_miss
   assign rd_req_valid_o = req_live;
 
   // ==========================================================================
-  // Fill buffer
+  // Fill beats
   // ==========================================================================
 
-  // One line. Room returns in the cycle after the fill's first beat has been
-  // in stage 2. A fill never stalls past stage 1, and stage 3 has read each
-  // beat by the cycle in which a line started on that room overwrites it.
-  logic                     fill_held_q;
-  logic                     fill_held_d;
-  logic                     fill_full_q;
-  logic                     fill_issued_q;
-  logic                     fill_room_q;
-  mshr_id_t                 fill_mshr_q;
-  logic     [DataWidth-1:0] fill_data_q   [2];
+  // The beats of a line go to the data RAM as they arrive, so only the
+  // line's MSHR is held until its tags are written in stage 2. Room is given
+  // only while a read is open and no line is held, and stage 2 reads nothing
+  // in a cycle with room, so a beat always finds stage 3 empty. Room is
+  // taken back for a cycle whenever it held off a read in stage 2.
+  logic     fill_held_q;
+  logic     fill_held_d;
+  logic     fill_full_q;
+  logic     fill_issued_q;
+  logic     fill_room_q;
+  logic     reads_open;
+  mshr_id_t fill_mshr_q;
 
   // A faulted beat or a beat of a loading or aborting slot comes without
-  // room and is dropped. A line cut off after its first beat frees the buffer.
+  // room and is dropped. A line cut off after its first beat frees the fill slot.
   logic fill_cut;
 
   assign rsp_drop = rd_rsp_valid_i &&
@@ -413,8 +418,15 @@ module sbg_markbit_miss
   assign rsp_mshr = mshr_id_t'(rd_rsp_i.id);
   assign fill_cut = rsp_drop && rd_rsp_i.last && fill_held_q && !fill_full_q &&
       (fill_mshr_q == rsp_mshr);
-  assign fill_held_d = (fill_held_q && !fill_release_i && !fill_cut) ||
+  assign fill_held_d = (fill_held_q && !filled_i && !fill_cut) ||
       (rsp_fire && !rd_rsp_i.beat);
+
+  always_comb begin
+    reads_open = 1'b0;
+    for (int m = 0; m < Mshrs; m++) begin
+      if (state_q[m] == MshrRead) reads_open = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,22 +436,23 @@ module sbg_markbit_miss
       fill_room_q   <= 1'b0;
     end else begin
       if (fill_take_i) fill_issued_q <= 1'b1;
-      if (fill_release_i) begin
+      if (filled_i) begin
         fill_full_q   <= 1'b0;
         fill_issued_q <= 1'b0;
       end
       if (rsp_fire && rd_rsp_i.last) fill_full_q <= 1'b1;
       fill_held_q <= fill_held_d;
-      fill_room_q <= !fill_held_d || filled_i;
+      fill_room_q <= !fill_held_d && reads_open && !(fill_room_q && room_yield_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_fire) begin
-      fill_data_q[rd_rsp_i.beat] <= rd_rsp_i.data;
-      fill_mshr_q                <= rsp_mshr;
-    end
+    if (rsp_fire) fill_mshr_q <= rsp_mshr;
   end
+
+  assign beat_valid_o = rsp_fire;
+  assign beat_line_o  = line_q[rsp_mshr];
+  assign beat_way_o   = way_q[rsp_mshr];
 
   assign rd_room_o    = fill_room_q;
 
@@ -472,7 +485,6 @@ module sbg_markbit_miss
   assign fill_mshr_o  = fill_mshr_q;
   assign fill_line_o  = line_q[fill_mshr_q];
   assign fill_way_o   = way_q[fill_mshr_q];
-  assign fill_data_o  = {fill_data_q[1], fill_data_q[0]};
 
   // ==========================================================================
   // Assertions
@@ -498,34 +510,14 @@ module sbg_markbit_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    rsp_fire |-> (state_q[rsp_mshr] == MshrRead));
 
-  // ---- fill buffer: a beat is overwritten only once stage 3 has read it
-  logic       filled_q;
-  logic [1:0] beat_unread_q;
-  logic       beat_read;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      filled_q      <= 1'b0;
-      beat_unread_q <= '0;
-    end else begin
-      filled_q <= filled_i;
-      // a line cut off after its first beat is never read
-      if (fill_cut) beat_unread_q <= '0;
-      if (filled_q) beat_unread_q[0] <= 1'b0;
-      if (fill_release_i) beat_unread_q[1] <= 1'b0;
-      if (rsp_fire) beat_unread_q[rd_rsp_i.beat] <= 1'b1;
-    end
-  end
-
-  assign beat_read = rd_rsp_i.beat ? fill_release_i : filled_q;
-
-  a_fill_beat_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_fire |-> (!beat_unread_q[rd_rsp_i.beat] || beat_read));
-
+  // ---- fill slot: a line arrives only once the line before has its tags
   a_fill_first_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (rsp_fire && !rd_rsp_i.beat) |-> (!fill_held_q || fill_release_i));
+                   (rsp_fire && !rd_rsp_i.beat) |-> !fill_held_q);
+
+  a_fill_second_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
+                   (rsp_fire && rd_rsp_i.beat) |-> (fill_held_q && (fill_mshr_q == rsp_mshr)));
 
   a_fill_room_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -501,6 +501,7 @@ module fv_markbit
   localparam logic [1:0] BufferFull = 2'd2;
 
   logic  s4_fill_q;
+  line_t s4_fill_line_q;
   logic  owner_valid_q[Sets][Ways];
   line_t owner_line_q [Sets][Ways];
   logic  owner_slot_q [Sets][Ways];
@@ -509,9 +510,10 @@ module fv_markbit
   logic  held_write;
   logic  held_wb;
 
-  // the unit does not keep the kind of a stage 4 write
+  // the unit keeps neither the kind nor the line of a fill beat in stage 4
   always_ff @(posedge clk_i) begin
-    s4_fill_q <= u_dut.u_data.s3_fill_q;
+    s4_fill_q      <= u_dut.beat_valid;
+    s4_fill_line_q <= line_t'(u_dut.beat_line);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -526,7 +528,7 @@ module fv_markbit
 
   always_ff @(posedge clk_i) begin
     if (u_dut.u_data.s4_write_q && s4_fill_q) begin
-      owner_line_q[u_dut.s4_set][u_dut.s4_way] <= line_of(u_dut.u_data.s4_granule_q);
+      owner_line_q[u_dut.s4_set][u_dut.s4_way] <= s4_fill_line_q;
       owner_slot_q[u_dut.s4_set][u_dut.s4_way] <= u_dut.u_data.s4_slot_q;
     end
   end
@@ -552,34 +554,14 @@ module fv_markbit
   end
 
   // --------------------------------------------------------------------------
-  // Fill buffer
+  // Fill beats
   // --------------------------------------------------------------------------
 
-  // Stage 3 reads beat 0 in the cycle after the fill's first beat leaves
-  // stage 2, and beat 1 when it releases the buffer. A returned beat must
-  // not overwrite a beat that is still unread.
-  logic       filled_q;
-  logic [1:0] unread_q;
-  logic       beat_read;
-  logic       rsp_kept;
+  // A kept beat goes straight to stage 4, so it must find stage 3 empty.
+  logic rsp_kept;
 
   // a beat of a loading or aborting slot is dropped and stored nowhere
   assign rsp_kept = rd_rsp_valid && !kill_vec[rd_rsp.slot];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      filled_q <= 1'b0;
-      unread_q <= '0;
-    end else begin
-      filled_q <= u_dut.ev_fill;
-      if (filled_q) unread_q[0] <= 1'b0;
-      if (u_dut.fill_release) unread_q[1] <= 1'b0;
-      if (u_dut.u_miss.fill_cut) unread_q <= '0;
-      if (rsp_kept) unread_q[rsp_beat] <= 1'b1;
-    end
-  end
-
-  assign beat_read = rsp_beat ? u_dut.fill_release : filled_q;
 
   // --------------------------------------------------------------------------
   // Copies of a line
@@ -671,8 +653,8 @@ module fv_markbit
       if (wr_req_valid) assert (wr_req.addr[SlotShift+:2] == 2'(wr_req.slot));
       if (rd_req_valid) assert (rd_req.addr[SlotShift+:2] == 2'(rd_req.slot));
       if (flush_done) assert (wb_idle[watched]);
-      // a returned beat never overwrites one that stage 3 has not read
-      if (rsp_kept) assert (!unread_q[rsp_beat] || beat_read);
+      // a returned beat never meets an operation in stage 3
+      if (rsp_kept) assert (u_dut.beat_valid && !u_dut.u_data.s3_valid_q);
 `ifdef KEEP_SYMBOLIC
       // A set bit, whether the host left it or a mark reported it, is held
       // in memory, the cache, a write or the buffer, and is in memory after
@@ -698,7 +680,7 @@ module fv_markbit
   logic  refilled_q;
   logic  flush_wrote_q;
 
-  assign s4_line = line_of(u_dut.u_data.s4_granule_q);
+  assign s4_line = s4_fill_line_q;
   assign watched_line = line_of(sym);
   assign refill = evicted_q && u_dut.u_data.s4_write_q && s4_fill_q && s4_line == watched_line;
 

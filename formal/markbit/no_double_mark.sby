@@ -1,11 +1,11 @@
 # A granule is never reported newly set twice unless it was cleared in
 # between, every request is answered once, memory sees only whole bitmap
-# lines, no line is valid in two ways of a set, and no beat of the fill
-# buffer is overwritten before stage 3 reads it. Two sets of two ways, two
+# lines, no line is valid in two ways of a set, and every returned beat
+# finds stage 3 empty on its way to the RAM. Two sets of two ways, two
 # MSHRs, four pool entries, five lines, up to four requests, any latency,
 # order and backpressure, and the RAM reduced to bit 37 of each word, which
 # holds the symbolic granule. Bounded proof of 24 cycles from reset with the
-# bit-level engine. The first mark can be reported at cycle 20.
+# bit-level engine. The first mark can be reported at cycle 17.
 
 [options]
 mode bmc

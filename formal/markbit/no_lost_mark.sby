@@ -3,8 +3,8 @@
 # host left set or that a mark reported newly set is held every cycle in
 # memory, a RAM way owning its line, the stage 4 write or the full
 # write-back buffer. Every write of its line carries it, and after the flush
-# it is in memory. No line is valid in two ways of a set, and no beat of the
-# fill buffer is overwritten before stage 3 reads it.
+# it is in memory. No line is valid in two ways of a set, and every returned
+# beat finds stage 3 empty on its way to the RAM.
 #
 # Configuration: two sets of two ways, two MSHRs, four pool entries, five
 # lines, up to four requests on the ring and clear inputs, any stack
@@ -13,9 +13,9 @@
 # or 37 of either word. Set 0 holds lines 0, 2 and 4, so the third of them
 # evicts one of the first two.
 #
-# Bounded proof of 26 cycles from reset with the bit-level engine, about ten
-# minutes. The host's bit is filled into a way at cycle 15 and written in
-# stage 4 at cycle 18, and line 0 is evicted dirty and written to memory with
+# Bounded proof of 26 cycles from reset with the bit-level engine, about 13
+# minutes. The host's bit is filled into a way at cycle 10 and written in
+# stage 4 at cycle 15, and line 0 is evicted dirty and written to memory with
 # the bit at cycle 24 (reach.sby, task evict). The refill of line 0 after that
 # and a dirty flush of it lie deeper, and no_lost_mark_deep.sby checks them
 # with the requests in a fixed order of lines.

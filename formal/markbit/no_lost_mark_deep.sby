@@ -8,7 +8,7 @@
 # allows, in any order, and the stack backpressure stays free.
 #
 # Set 0 holds lines 0, 2 and 4, so the third mark evicts line 0 and the
-# fourth reads it back. A dirty flush of line 0 completes at cycle 31 and a
+# fourth reads it back. A dirty flush of line 0 completes at cycle 30 and a
 # refill of line 0 holding the written-back bit reaches a RAM way at cycle 39
 # (reach.sby, tasks flush and refill).
 #

@@ -1,14 +1,14 @@
 # Reachability within the proofs' depths, so no proof is vacuous.
 #
 # marks: a newly set mark of the symbolic granule, in the configuration of
-# no_double_mark. The first one is reported at cycle 20.
+# no_double_mark. The first one is reported at cycle 17.
 #
 # evict: in the configuration of no_lost_mark, the host's bit held in a RAM
 # way and in the stage 4 write, and a dirty eviction of line 0 written to
 # memory with the set bit.
 #
 # flush_free: in the configuration of no_lost_mark, with free requests and
-# memory, a completed flush that wrote the set bit of line 0 back (cycle 31).
+# memory, a completed flush that wrote the set bit of line 0 back (cycle 29).
 #
 # refill_free: in the configuration of no_lost_mark with a memory that takes
 # every request at once, the refill of line 0 after its dirty eviction
@@ -18,7 +18,7 @@
 # list.
 #
 # flush and refill: in the configuration of no_lost_mark_deep, the same
-# flush (cycle 31), and the refill of line 0 after its dirty eviction,
+# flush (cycle 30), and the refill of line 0 after its dirty eviction,
 # holding the bit in a RAM way (cycle 39).
 #
 # Each of the last four is an assertion that the bit-level engine is

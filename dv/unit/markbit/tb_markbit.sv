@@ -132,7 +132,7 @@ module tb_markbit;
   longint unsigned remarks;
   longint unsigned line_reads;
   longint unsigned line_writes;
-  longint unsigned early_lines;
+  longint unsigned yield_lines;
   int unsigned     marks_left;
   bit              traffic_on;
 
@@ -340,9 +340,12 @@ module tb_markbit;
     return 1'b0;
   endfunction
 
-  // lines that arrive while the line before is still in the fill buffer
+  // lines that arrive on room that held back a read in stage 2
+  logic room_yield_q;
+
   always @(posedge clk) begin
-    if (rst_n && rd_rsp_valid && !rd_rsp.beat && u_dut.u_miss.fill_held_q) early_lines++;
+    room_yield_q <= u_dut.room_yield;
+    if (rst_n && rd_rsp_valid && !rd_rsp.beat && room_yield_q) yield_lines++;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -601,7 +604,7 @@ module tb_markbit;
     remarks         = 0;
     line_reads      = 0;
     line_writes     = 0;
-    early_lines     = 0;
+    yield_lines     = 0;
     marks_left      = 0;
     traffic_on      = 1'b0;
     ctx             = '0;
@@ -698,9 +701,9 @@ module tb_markbit;
     run_marks(1500);
     flush_and_check();
 
-    $display("%0d lines arrived while the line before was in the fill buffer", early_lines);
-    if (early_lines == 0) begin
-      $error("no line arrived on the room given during a fill");
+    $display("%0d lines arrived on room that held back a read", yield_lines);
+    if (yield_lines == 0) begin
+      $error("no line arrived on room that held back a read");
       errors++;
     end
 
