@@ -124,6 +124,7 @@ module tb_markbit;
   int unsigned     mark_pct;
   int unsigned     repeat_pct;
   int unsigned     errors;
+  int unsigned     abort_wait;
   longint unsigned cycle;
   longint unsigned accepted;
   longint unsigned pushes;
@@ -530,7 +531,15 @@ module tb_markbit;
       $error("flush did not finish");
       errors++;
     end
-    while (writes.size() != 0) @(negedge clk);
+    waited = 0;
+    while (writes.size() != 0 && waited < DrainLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (writes.size() != 0) begin
+      $error("%0d writes still open after the flush", writes.size());
+      errors++;
+    end
     bad = 0;
     foreach (expect_bit[g]) begin
       if (mem_bit(g) != expect_bit[g]) begin
@@ -680,7 +689,16 @@ module tb_markbit;
     marks_left = 0;
     repeat (50) @(negedge clk);
     // the job unit's drain: every read answered and no write-back held
-    while (reads.size() != 0 || rsp_second || rd_rsp_valid || !wb_idle[0]) @(negedge clk);
+    abort_wait = 0;
+    while ((reads.size() != 0 || rsp_second || rd_rsp_valid || !wb_idle[0]) &&
+           abort_wait < DrainLimit) begin
+      @(negedge clk);
+      abort_wait++;
+    end
+    if (abort_wait == DrainLimit) begin
+      $error("abort did not drain");
+      errors++;
+    end
     job_abort = 1'b0;
     new_job(0);
     run_marks(1500);
