@@ -65,9 +65,14 @@ module sbg_term_slot
   localparam int unsigned HoldCycles = WorkLatency + 1;
   localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
 
-  // REF counts are kept modulo 2^WorkWidth. A white token's sum equals the
-  // REFs in flight, far fewer than that, so the zero test is exact.
-  localparam int unsigned CountWidth = Cfg.WorkWidth;
+  // REF counts are kept modulo 2^CountWidth. A white token's sum equals the
+  // slot's REFs in flight, at most an egress queue, a link register and a
+  // channel buffer per instance, so the zero test is exact while that bound
+  // stays below half the modulus. The token body is the count sign-extended.
+  localparam int unsigned RefsInFlight = Cfg.NumInstances * (Cfg.EgressDepth + 1 + Cfg.RingDepth);
+  localparam int unsigned RefCountWidth = $clog2(RefsInFlight + 1) + 1;
+  localparam int unsigned CountWidth = (RefCountWidth < Cfg.WorkWidth) ? RefCountWidth
+                                                                      : Cfg.WorkWidth;
   localparam int unsigned BodyWidth = 55;
   localparam int unsigned AbortSlots = 2;
 
