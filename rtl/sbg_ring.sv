@@ -178,7 +178,8 @@ module sbg_ring
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_channel
     sbg_ring_ingress #(
-        .Cfg(Cfg)
+        .Cfg (Cfg),
+        .Slot(slot_t'(s))
     ) u_ingress (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),

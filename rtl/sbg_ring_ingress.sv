@@ -5,7 +5,8 @@
 module sbg_ring_ingress
   import sbg_pkg::*;
 #(
-    parameter sbg_cfg_t Cfg = SbgDefaultCfg
+    parameter sbg_cfg_t Cfg  = SbgDefaultCfg,
+    parameter slot_t    Slot = '0
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
@@ -25,14 +26,30 @@ module sbg_ring_ingress
   localparam int unsigned Depth = Cfg.RingDepth;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
 
+  localparam int unsigned BodyWidth = 55;
+
   typedef logic [CountWidth-1:0] count_t;
+
+  // Buffered form of a message. The slot is the channel's, and no body
+  // field is wider than a REF granule, because a TOKEN count is a sign
+  // extension of a count far narrower than that.
+  typedef struct packed {
+    msg_type_e   mtype;
+    inst_t       src;
+    inst_t       dst;
+    logic        flag;
+    job_tag_t    tag;
+    granule_t    body;
+  } kept_msg_t;
 
   localparam count_t FullDepth = count_t'(Depth);
 
-  /* verilator lint_off UNUSEDSIGNAL */  // only type and tag are decoded at entry
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot and the high body bits are not kept
   ring_msg_fields_t in_msg;
-  ring_msg_fields_t head;
   /* verilator lint_on UNUSEDSIGNAL */
+  ring_msg_fields_t head;
+  kept_msg_t        in_kept;
+  kept_msg_t        head_kept;
 
   logic             credit_q;
   logic             in_abort;
@@ -73,21 +90,48 @@ module sbg_ring_ingress
   assign push = in_valid_i && link_up_i;
   assign pop = head_valid_o && head_pop_i;
 
+  assign in_kept = '{
+          mtype: in_msg.mtype,
+          src: in_msg.src,
+          dst: in_msg.dst,
+          flag: in_msg.flag,
+          tag: in_msg.tag,
+          body: in_msg.body[GranuleWidth-1:0]
+      };
+
   sbg_fifo #(
-      .T    (ring_msg_t),
+      .T    (kept_msg_t),
       .Depth(Depth)
   ) u_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (!link_up_i),
       .in_valid_i (push),
-      .in_data_i  (in_msg_i),
+      .in_data_i  (in_kept),
       .in_ready_o (fifo_ready),
       .out_valid_o(head_valid_o),
-      .out_data_o (head_msg_o),
+      .out_data_o (head_kept),
       .out_ready_i(head_pop_i),
       .count_o    (fifo_count)
   );
+
+  // TOKEN bodies are sign-extended again, every other body zero-extended
+  always_comb begin
+    head       = '0;
+    head.mtype = head_kept.mtype;
+    head.src   = head_kept.src;
+    head.dst   = head_kept.dst;
+    head.flag  = head_kept.flag;
+    head.tag   = head_kept.tag;
+    head.slot  = Slot;
+    if (head_kept.mtype == MsgToken) begin
+      head.body = BodyWidth'(signed'(head_kept.body));
+    end else begin
+      head.body = BodyWidth'(head_kept.body);
+    end
+  end
+
+  assign head_msg_o = ring_msg_t'(head);
 
   // --------------------------------------------------------------------------
   // ABORT at entry
@@ -97,7 +141,6 @@ module sbg_ring_ingress
   // for the messages ahead of it. The count of ABORTs still in the buffer
   // keeps the abort open until the last of them has been forwarded.
   assign in_msg     = ring_msg_fields_t'(in_msg_i);
-  assign head       = ring_msg_fields_t'(head_msg_o);
   assign in_abort   = push && (in_msg.mtype == MsgAbort);
   assign head_abort = pop && (head.mtype == MsgAbort);
 
