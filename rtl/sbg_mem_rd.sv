@@ -93,6 +93,13 @@ module sbg_mem_rd
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [1:0] free_count_t;
   typedef logic [AddrWidth-LineLsb-1:0] line_addr_t;
+
+  // Write hazards compare the low bits of the line address only. A write to
+  // another line with the same low bits holds a read as well, which is rare
+  // and costs that write's round trip, and the compares stay short.
+  localparam int unsigned HazardWidth = 16;
+
+  typedef logic [HazardWidth-1:0] hazard_line_t;
   typedef logic [AddrWidth-BeatLsb-1:0] beat_addr_t;
 
   typedef struct packed {
@@ -330,7 +337,8 @@ module sbg_mem_rd
 
   always_comb begin
     for (int e = 0; e < TrackEntries; e++) begin
-      s1_hazard[e] = track_valid_i[e] && (track_line_i[e] == line_addr_t'(s1_addr_q >> LineLsb));
+      s1_hazard[e] = track_valid_i[e] &&
+                     (hazard_line_t'(track_line_i[e]) == hazard_line_t'(s1_addr_q >> LineLsb));
     end
   end
 
@@ -383,7 +391,7 @@ module sbg_mem_rd
   end
 
   assign wr_head_line = line_addr_t'(wr_head_addr_i >> LineLsb);
-  assign s2_head_match = wr_head_line == line_addr_t'(s2_addr_q >> LineLsb);
+  assign s2_head_match = hazard_line_t'(wr_head_line) == hazard_line_t'(s2_addr_q >> LineLsb);
   assign s2_new_hazard = track_valid_i & ~track_seen_q & {TrackEntries{s2_head_match}};
 
   assign s2_hold = ((s2_hazard_q | s2_new_hazard) & track_valid_i) != '0;
@@ -489,8 +497,8 @@ module sbg_mem_rd
 
   always_comb begin
     for (int e = 0; e < ArDepth; e++) begin
-      ar_line_match[e] = ar_valid_q[e] &&
-                         (line_addr_t'(ar_q[e].addr >> (LineLsb - BeatLsb)) == wr_head_line);
+      ar_line_match[e] = ar_valid_q[e] && (hazard_line_t'(ar_q[e].addr >> (LineLsb - BeatLsb)) ==
+                                           hazard_line_t'(wr_head_line));
     end
   end
 
@@ -591,9 +599,7 @@ module sbg_mem_rd
   //
   // A faulted line and every line of an aborting slot go without room,
   // because the client drops them and a fault must not wait for a client
-  // that may itself be waiting on the job. A complete tag of a loading slot
-  // is freed unread.
-  logic       [Tags-1:0] tag_sweep;
+  // that may itself be waiting on the job.
   logic       [Tags-1:0] tag_urgent;
   logic       [Tags-1:0] tag_req;
   logic       [Tags-1:0] tag_gnt;
@@ -607,7 +613,6 @@ module sbg_mem_rd
   logic                  sel_err;
   logic                  sel_decerr;
   logic                  sel_poison;
-  logic                  sel_sweep;
   logic                  deliver_free;
   tag_t                  deliver_tag;
   class_t                deliver_class;
@@ -633,10 +638,9 @@ module sbg_mem_rd
 
   always_comb begin
     for (int i = 0; i < Tags; i++) begin
-      tag_sweep[i]  = job_load_i[tag_slot_q[i]];
       tag_urgent[i] = job_abort_i[tag_slot_q[i]] || tag_err_q[i] || tag_poison_q[i];
       tag_req[i]    = complete_q[i] && !pending_q &&
-                      (tag_sweep[i] || tag_urgent[i] || rd_room_i[tag_class_q[i]]);
+                      (tag_urgent[i] || rd_room_i[tag_class_q[i]]);
     end
   end
 
@@ -659,7 +663,6 @@ module sbg_mem_rd
     sel_err    = 1'b0;
     sel_decerr = 1'b0;
     sel_poison = 1'b0;
-    sel_sweep  = 1'b0;
     for (int i = 0; i < Tags; i++) begin
       sel_class  = sel_class | (tag_class_q[i] & {ClassWidth{tag_gnt[i]}});
       sel_id     = sel_id | (tag_id_q[i] & {ClientIdWidth{tag_gnt[i]}});
@@ -668,7 +671,6 @@ module sbg_mem_rd
       sel_err    = sel_err | (tag_err_q[i] && tag_gnt[i]);
       sel_decerr = sel_decerr | (tag_decerr_q[i] && tag_gnt[i]);
       sel_poison = sel_poison | (tag_poison_q[i] && tag_gnt[i]);
-      sel_sweep  = sel_sweep | (tag_sweep[i] && tag_gnt[i]);
     end
   end
 
@@ -676,10 +678,10 @@ module sbg_mem_rd
   assign sel_tag       = tag_index(tag_gnt);
   assign second        = pending_q;
 
-  assign buffer_read   = second || (pick && !sel_sweep);
+  assign buffer_read   = second || pick;
   assign buffer_raddr  = second ? {pending_tag_q, 1'b1} : {sel_tag, 1'b0};
 
-  assign deliver_free  = second || (pick && (sel_sweep || !sel_line));
+  assign deliver_free  = second || (pick && !sel_line);
   assign deliver_tag   = second ? pending_tag_q : sel_tag;
   assign deliver_class = second ? pending_class_q : sel_class;
   assign deliver_slot  = second ? pending_slot_q : sel_slot;
@@ -689,7 +691,7 @@ module sbg_mem_rd
       pending_q  <= 1'b0;
       d1_valid_q <= 1'b0;
     end else begin
-      pending_q  <= pick && !sel_sweep && sel_line;
+      pending_q  <= pick && sel_line;
       d1_valid_q <= buffer_read;
     end
   end
@@ -1033,11 +1035,10 @@ module sbg_mem_rd
       in_use_q & scan_ingest_vec
   ) + 32'(scan_ingest_free_q));
 
-  // Delivery rules. A line starts with a pick that is not a sweep. It starts
-  // only with room for its class unless it is faulted or its slot aborts, its
-  // first beat is presented in the next cycle and its second beat in the
-  // cycle after, and at most one line of any class is between its start and
-  // its first beat.
+  // Delivery rules. A line starts only with room for its class unless it is
+  // faulted or its slot aborts, its first beat is presented in the next cycle
+  // and its second beat in the cycle after, and at most one line of any class
+  // is between its start and its first beat.
   logic             start;
   logic             start_q;
   logic             start_line_q;
@@ -1047,7 +1048,7 @@ module sbg_mem_rd
   logic       [1:0] lines_started_q;
   class_t           d1_class_check_q;
 
-  assign start      = pick && !sel_sweep;
+  assign start      = pick;
   assign first_beat = d1_valid_q && !d1_beat_q;
 
   always_ff @(posedge clk_i) begin
@@ -1158,6 +1159,11 @@ module sbg_mem_rd
 
   a_idle_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (idle_o & slot_busy) == '0);
+
+  // A slot loads only once its reads are done, so no line of the old job
+  // can reach the new one's clients.
+  a_load_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (job_load_i & slot_busy) == '0);
 
 `endif
 
