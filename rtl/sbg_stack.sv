@@ -334,8 +334,9 @@ module sbg_stack
   // The 48-bit sum is split over two registers, so a request waits two
   // cycles after the engine's slot or that slot's block count moves. The
   // slot is picked in the first stage, where only the low 16 bits are added.
+  // The high bits are read from the context again in the second stage,
+  // because it does not change during the job.
   logic        [ SumWidth-BlockLsb:0] block_low_q;
-  logic        [AddrWidth-1:SumWidth] block_high_q;
   block_addr_t                        block_addr_q;
   logic        [                 1:0] settle_q;
   logic                               spill_done;
@@ -351,9 +352,8 @@ module sbg_stack
   always_ff @(posedge clk_i) begin
     blocks_room_q <= engine_blocks < ctx_i[addr_slot_q].spill_blocks;
     block_low_q   <= {1'b0, engine_base[SumWidth-1:BlockLsb]} + (SumWidth - BlockLsb + 1)'(engine_blocks);
-    block_high_q <= engine_base[AddrWidth-1:SumWidth];
     block_addr_q <= {
-      block_high_q + (AddrWidth - SumWidth)'(block_low_q[SumWidth-BlockLsb]),
+      engine_base[AddrWidth-1:SumWidth] + (AddrWidth - SumWidth)'(block_low_q[SumWidth-BlockLsb]),
       block_low_q[SumWidth-BlockLsb-1:0]
     };
   end
@@ -447,23 +447,18 @@ module sbg_stack
 
   // The block address of each beat's read is registered for the memory
   // unit's fault report. A faulted id stays allocated until its last beat.
-  // Each id keeps the low sum and its carry, and the high bits come from the
-  // slot's base or its increment, which is registered per slot, so no add
-  // follows the table.
-  high_addr_t [NumSlots-1:0] base_high_next_q;
-  slot_t                     rsp_fill_slot;
-  high_addr_t                rsp_high;
+  // Each id keeps the low sum and its carry, and the carry goes into the
+  // high bits of its slot's base in the cycle of the beat.
+  slot_t      rsp_fill_slot;
+  high_addr_t rsp_high;
 
   assign rsp_fill_slot = fill_slot_q[rsp_id];
-  assign rsp_high = fill_carry_q[rsp_id] ? base_high_next_q[rsp_fill_slot]
-                                         : ctx_i[rsp_fill_slot].spill_base[AddrWidth-1:SumWidth];
+  assign rsp_high = ctx_i[rsp_fill_slot].spill_base[AddrWidth-1:SumWidth] +
+                    high_addr_t'(fill_carry_q[rsp_id]);
 
   always_ff @(posedge clk_i) begin
     if (rd_rsp_valid_i) begin
       fault_addr_q <= {rsp_high, fill_low_q[rsp_id]};
-    end
-    for (int s = 0; s < NumSlots; s++) begin
-      base_high_next_q[s] <= ctx_i[s].spill_base[AddrWidth-1:SumWidth] + high_addr_t'(1);
     end
   end
 
@@ -704,23 +699,21 @@ module sbg_stack
           fill_drop_q[i] <= 1'b1;
         end
 
-        // freeing
+        // Freeing. The quarter count is read only while its id is busy and
+        // is cleared at the next issue, so it is left as it is here.
         if (fill_busy_q[i] && !fill_drop_q[i] &&
             (fill_quarters_q[i] == QuarterWidth'(BlockWords))) begin
-          fill_busy_q[i]     <= 1'b0;
-          fill_quarters_q[i] <= '0;
+          fill_busy_q[i] <= 1'b0;
         end
         if (rd_rsp_valid_i && rsp_drop && rd_rsp_i.last && (rsp_id == fill_id_t'(i))) begin
-          fill_busy_q[i]     <= 1'b0;
-          fill_drop_q[i]     <= 1'b0;
-          fill_quarters_q[i] <= '0;
+          fill_busy_q[i] <= 1'b0;
+          fill_drop_q[i] <= 1'b0;
         end
         if (kill[fill_slot_q[i]] && fill_busy_q[i] &&
             ((fill_quarters_q[i] >= QuarterWidth'(2)) ||
              (fill_valid_q && (fill_id_q == fill_id_t'(i))))) begin
-          fill_busy_q[i]     <= 1'b0;
-          fill_drop_q[i]     <= 1'b0;
-          fill_quarters_q[i] <= '0;
+          fill_busy_q[i] <= 1'b0;
+          fill_drop_q[i] <= 1'b0;
         end
 
         if (fill_issue && (fill_free_id == fill_id_t'(i))) begin

@@ -37,11 +37,28 @@ module sbg_stack_top
   typedef logic [SlotWidth-2:0] pair_slot_t;
   typedef logic [CountWidth-1:0] count_t;
 
+  // The reserved field is popped as zero and the slot follows from the
+  // buffer, so neither is stored.
+  typedef struct packed {
+    entry_kind_e kind;
+    logic [23:0] chunk;
+    granule_t    granule;
+  } kept_entry_t;
+
+  function automatic stack_entry_t entry_of(kept_entry_t kept);
+    stack_entry_t entry;
+    entry         = '0;
+    entry.kind    = kept.kind;
+    entry.chunk   = kept.chunk;
+    entry.granule = kept.granule;
+    return entry;
+  endfunction
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
 
-  stack_entry_t slot_q        [Depth];
+  kept_entry_t  slot_q        [Depth];
   pair_slot_t   bottom_pair_q;
   pair_slot_t   top_pair_q;
   slot_t        bottom;
@@ -88,7 +105,7 @@ module sbg_stack_top
 
   // the pop register outside takes the top entry
   assign top_valid_o = (count_q != '0);
-  assign top_entry_o = slot_q[top_slot];
+  assign top_entry_o = entry_of(slot_q[top_slot]);
 
   // Drains move pairs, so the bottom is even and the top has the parity of
   // the count. Both pointers keep only their pair index.
@@ -100,8 +117,8 @@ module sbg_stack_top
   assign top_slot = top - slot_t'(1);
   assign write_slot = top - slot_t'(take);
 
-  assign drain_entry_o[0] = slot_q[{bottom_pair_q, 1'b0}];
-  assign drain_entry_o[1] = slot_q[{bottom_pair_q, 1'b1}];
+  assign drain_entry_o[0] = entry_of(slot_q[{bottom_pair_q, 1'b0}]);
+  assign drain_entry_o[1] = entry_of(slot_q[{bottom_pair_q, 1'b1}]);
 
   // --------------------------------------------------------------------------
   // Pointers
@@ -144,14 +161,14 @@ module sbg_stack_top
   assign port_entry[1] = landing ? land_entry_i[1] : cont_entry_i;
   assign port_slot[1]  = write_slot + slot_t'(landing || push_fire);
 
-  // The reserved field is popped as zero and the slot follows from the
-  // buffer, so neither is stored.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 2; p++) begin
       if (port_write[p]) begin
-        slot_q[port_slot[p]]          <= port_entry[p];
-        slot_q[port_slot[p]].reserved <= 1'b0;
-        slot_q[port_slot[p]].slot     <= '0;
+        slot_q[port_slot[p]] <= '{
+            kind: port_entry[p].kind,
+            chunk: port_entry[p].chunk,
+            granule: port_entry[p].granule
+        };
       end
     end
   end
