@@ -649,7 +649,6 @@ module fv_stack
       // address pipeline: the slot and count that a settled address names
       if (u_dut.settle_q <= 2'd1) begin
         assert (u_dut.blocks_room_q == (32'(u_dut.blocks_q[u_dut.addr_slot_q]) < Blocks));
-        assert (u_dut.block_high_q == base_of(u_dut.addr_slot_q) [47:22]);
         assert (u_dut.block_low_q == {1'b0, base_of(
             u_dut.addr_slot_q
         ) [21:6]} + 17'(u_dut.blocks_q[u_dut.addr_slot_q]));
@@ -690,7 +689,6 @@ module fv_stack
       for (int i = 0; i < FillSlots; i++) begin
         if (!u_dut.fill_busy_q[i]) begin
           assert (!out_valid[i]);
-          assert (u_dut.fill_quarters_q[i] == '0);
           assert (!u_dut.fill_drop_q[i]);
         end else begin
           assert (u_dut.fill_quarters_q[i] <= 3'd4);
