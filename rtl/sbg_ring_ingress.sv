@@ -34,12 +34,12 @@ module sbg_ring_ingress
   // field is wider than a REF granule, because a TOKEN count is a sign
   // extension of a count far narrower than that.
   typedef struct packed {
-    msg_type_e   mtype;
-    inst_t       src;
-    inst_t       dst;
-    logic        flag;
-    job_tag_t    tag;
-    granule_t    body;
+    msg_type_e mtype;
+    inst_t     src;
+    inst_t     dst;
+    logic      flag;
+    job_tag_t  tag;
+    granule_t  body;
   } kept_msg_t;
 
   localparam count_t FullDepth = count_t'(Depth);

@@ -336,12 +336,12 @@ module sbg_stack
   // slot is picked in the first stage, where only the low 16 bits are added.
   // The high bits are read from the context again in the second stage,
   // because it does not change during the job.
-  logic        [ SumWidth-BlockLsb:0] block_low_q;
-  block_addr_t                        block_addr_q;
-  logic        [                 1:0] settle_q;
-  logic                               spill_done;
-  block_addr_t                        engine_base;
-  block_t                             engine_blocks;
+  logic        [SumWidth-BlockLsb:0] block_low_q;
+  block_addr_t                       block_addr_q;
+  logic        [                1:0] settle_q;
+  logic                              spill_done;
+  block_addr_t                       engine_base;
+  block_t                            engine_blocks;
 
   assign address_ready = (settle_q == '0);
   assign engine_base   = ctx_i[addr_slot_q].spill_base[AddrWidth-1:BlockLsb];
