@@ -110,6 +110,7 @@ module sbg_job
   localparam int unsigned WinWidth = AddrWidth - WinAlignLog2;
   localparam int unsigned DescWords = 8;
   localparam int unsigned BeatWords = DataWidth / 64;
+  localparam int unsigned SlotWidth = 15;
 
   typedef logic [AddrWidth:LineShift] line_end_t;
 
@@ -176,7 +177,7 @@ module sbg_job
 
   logic        [NumSlots-1:0]                              fetch_want;
   logic        [NumSlots-1:0][AddrWidth-1:LineShift]       job_ring_base;
-  logic        [NumSlots-1:0][                 14:0]       job_slot;
+  logic        [NumSlots-1:0][        SlotWidth-1:0]       job_slot;
   logic        [NumSlots-1:0][                  7:0][63:0] slot_desc;
   logic        [NumSlots-1:0]                              satb_win_empty;
   logic        [NumSlots-1:0]                              grant;
@@ -304,6 +305,7 @@ module sbg_job
 
   sbg_job_add #(
       .Width    (JobWidth),
+      .LowWidth (SlotWidth),
       .HighFlops(1'b0)
   ) u_desc_addr (
       .clk_i  (clk_i),

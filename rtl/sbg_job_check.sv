@@ -30,6 +30,7 @@ module sbg_job_check
   localparam int unsigned BlockShift = 6;
   localparam int unsigned TamsSplit = 20;
   localparam int unsigned RootSpanWidth = 20;
+  localparam int unsigned BlocksWidth = 16;
   localparam int unsigned LimitMsb = OffsetWidth - 1;
   localparam int unsigned LineWidth = AddrWidth - BlockShift;
   localparam int unsigned SettleCycles = 3;
@@ -46,7 +47,7 @@ module sbg_job_check
   addr_t                       bitmap_base;
   addr_t                       live_base;
   addr_t                       spill_base;
-  logic    [             15:0] spill_blocks;
+  logic    [  BlocksWidth-1:0] spill_blocks;
   addr_t                       root_base;
   logic    [             15:0] root_count;
   logic    [RootSpanWidth-1:0] root_bytes;
@@ -113,7 +114,8 @@ module sbg_job_check
   // Each end has its own adder, which follows the descriptor register. The
   // table and block ends are added in 64-byte units with the rounding as the
   // carry in. Bits 5:0 of those bases pass through, and they are zero in any
-  // descriptor that passes.
+  // descriptor that passes. Where the low half spans the added term, the high
+  // half is only an increment of the base.
   logic [AddrWidth:0] heap_sum;
   logic [LineWidth:0] bitmap_sum;
   logic [LineWidth:0] live_sum;
@@ -173,6 +175,7 @@ module sbg_job_check
 
   sbg_job_add #(
       .Width    (LineWidth),
+      .LowWidth (OffsetWidth - LiveShift),
       .HighFlops(1'b0)
   ) u_live_end (
       .clk_i  (clk_i),
@@ -185,6 +188,7 @@ module sbg_job_check
 
   sbg_job_add #(
       .Width    (LineWidth),
+      .LowWidth (BlocksWidth),
       .HighFlops(1'b0)
   ) u_spill_end (
       .clk_i  (clk_i),
@@ -197,6 +201,7 @@ module sbg_job_check
 
   sbg_job_add #(
       .Width    (LineWidth),
+      .LowWidth (RootSpanWidth - BlockShift),
       .HighFlops(1'b0)
   ) u_root_end (
       .clk_i  (clk_i),

@@ -265,7 +265,8 @@ module sbg_job_slot
   // Completion slots and ring ends are added in their own units. The ring
   // registers and CPL_PROD move only while idle or at the completion, and
   // the fetch waits for the settle count, so these sums hold still from the
-  // fetch to the completion.
+  // fetch to the completion. Each low half spans the added term, so each
+  // high half is only an increment of the base.
 
   /* verilator lint_off UNUSEDSIGNAL */  // a slot address never carries past 2^48
   logic  [ CplWidth:0] cpl_slot_sum;
@@ -278,6 +279,7 @@ module sbg_job_slot
 
   sbg_job_add #(
       .Width    (CplWidth),
+      .LowWidth (SlotWidth),
       .HighFlops(1'b0)
   ) u_cpl_slot (
       .clk_i  (clk_i),
@@ -290,6 +292,7 @@ module sbg_job_slot
 
   sbg_job_add #(
       .Width    (JobWidth),
+      .LowWidth (SlotWidth + 1),
       .HighFlops(1'b0)
   ) u_job_ring_end (
       .clk_i  (clk_i),
@@ -302,6 +305,7 @@ module sbg_job_slot
 
   sbg_job_add #(
       .Width    (CplWidth),
+      .LowWidth (SlotWidth + 1),
       .HighFlops(1'b0)
   ) u_cpl_ring_end (
       .clk_i  (clk_i),
@@ -334,6 +338,7 @@ module sbg_job_slot
 
   sbg_job_add #(
       .Width    (SatbWidth),
+      .LowWidth (SlotWidth),
       .HighFlops(1'b0)
   ) u_satb_ring_end (
       .clk_i  (clk_i),

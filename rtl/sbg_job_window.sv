@@ -105,35 +105,34 @@ module sbg_job_window
   // Range select
   // --------------------------------------------------------------------------
 
+  // Only the index is staged. Every range holds still from the start to the
+  // end of the check, so the next stage selects the range itself.
   logic                  a_valid_q;
   logic                  a_last_q;
   index_t                a_index_q;
-  logic                  a_empty_q;
-  logic   [WinWidth-1:0] a_base_q;
-  logic   [EndWidth-1:0] a_end_q;
-  logic                  a_end_whole_q;
+  logic                  a_empty;
+  logic   [WinWidth-1:0] a_base;
+  logic   [EndWidth-1:0] a_end;
+  logic                  a_end_whole;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q     <= 1'b0;
-      a_last_q      <= 1'b0;
-      a_index_q     <= '0;
-      a_empty_q     <= 1'b0;
-      a_base_q      <= '0;
-      a_end_q       <= '0;
-      a_end_whole_q <= 1'b0;
+      a_valid_q <= 1'b0;
+      a_last_q  <= 1'b0;
+      a_index_q <= '0;
     end else begin
       a_valid_q <= running_q;
       a_last_q  <= running_q && (index_q == last_q);
       if (running_q) begin
-        a_index_q     <= index_q;
-        a_empty_q     <= empty[index_q];
-        a_base_q      <= ranges[index_q].base[AddrWidth-1:WinAlignLog2];
-        a_end_q       <= ranges[index_q].limit[AddrWidth:WinAlignLog2];
-        a_end_whole_q <= (ranges[index_q].limit[WinAlignLog2-1:4] == '0);
+        a_index_q <= index_q;
       end
     end
   end
+
+  assign a_empty     = empty[a_index_q];
+  assign a_base      = ranges[a_index_q].base[AddrWidth-1:WinAlignLog2];
+  assign a_end       = ranges[a_index_q].limit[AddrWidth:WinAlignLog2];
+  assign a_end_whole = (ranges[a_index_q].limit[WinAlignLog2-1:4] == '0);
 
   // --------------------------------------------------------------------------
   // Compare halves
@@ -174,15 +173,15 @@ module sbg_job_window
       b_valid_q      <= a_valid_q;
       b_last_q       <= a_last_q;
       b_index_q      <= a_index_q;
-      b_empty_q      <= a_empty_q;
-      b_end_whole_q  <= a_end_whole_q;
-      base_high_gt_q <= a_base_q[WinWidth-1:LowWidth] > win_base_i[WinWidth-1:LowWidth];
-      base_high_eq_q <= a_base_q[WinWidth-1:LowWidth] == win_base_i[WinWidth-1:LowWidth];
-      base_low_ge_q  <= a_base_q[LowWidth-1:0] >= win_base_i[LowWidth-1:0];
-      end_high_lt_q  <= a_end_q[EndWidth-1:LowWidth] < limit_wide[EndWidth-1:LowWidth];
-      end_high_eq_q  <= a_end_q[EndWidth-1:LowWidth] == limit_wide[EndWidth-1:LowWidth];
-      end_low_lt_q   <= a_end_q[LowWidth-1:0] < limit_wide[LowWidth-1:0];
-      end_low_eq_q   <= a_end_q[LowWidth-1:0] == limit_wide[LowWidth-1:0];
+      b_empty_q      <= a_empty;
+      b_end_whole_q  <= a_end_whole;
+      base_high_gt_q <= a_base[WinWidth-1:LowWidth] > win_base_i[WinWidth-1:LowWidth];
+      base_high_eq_q <= a_base[WinWidth-1:LowWidth] == win_base_i[WinWidth-1:LowWidth];
+      base_low_ge_q  <= a_base[LowWidth-1:0] >= win_base_i[LowWidth-1:0];
+      end_high_lt_q  <= a_end[EndWidth-1:LowWidth] < limit_wide[EndWidth-1:LowWidth];
+      end_high_eq_q  <= a_end[EndWidth-1:LowWidth] == limit_wide[EndWidth-1:LowWidth];
+      end_low_lt_q   <= a_end[LowWidth-1:0] < limit_wide[LowWidth-1:0];
+      end_low_eq_q   <= a_end[LowWidth-1:0] == limit_wide[LowWidth-1:0];
     end
   end
 
