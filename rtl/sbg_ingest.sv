@@ -99,14 +99,17 @@ module sbg_ingest
   logic [NumSlots-1:0]       satb_done_q;
   logic [NumSlots-1:0]       root_want;
   logic [NumSlots-1:0]       entry_want;
+  logic [NumSlots-1:0]       fetch_done;
+  logic [        31:0]       fetch_next;
   logic [NumSlots-1:0]       want;
   logic [NumSlots-1:0]       stop_set;
   logic                      fetch_step;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_want
     assign root_want[s] = root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s];
+    assign fetch_done[s] = (fetch_index_q[s] == satb_cfg_i[s].prod);
     assign entry_want[s] = !root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s]
-                           && !stop_q[s] && (fetch_index_q[s] != satb_cfg_i[s].prod);
+                           && !stop_q[s] && !fetch_done[s];
     assign want[s] = root_want[s] || entry_want[s];
   end
 
@@ -169,7 +172,7 @@ module sbg_ingest
             roots_done_q[s] <= 1'b1;
           end
           if (fetch_step && (engine_slot_q == slot_t'(s))) begin
-            fetch_index_q[s] <= fetch_index_q[s] + 32'd1;
+            fetch_index_q[s] <= fetch_next;
           end
           behind_q[s] <= behind_q[s] + 3'(fetch_step && (engine_slot_q == slot_t'(s)))
                          - 3'(satb_done_q[s]);
@@ -214,6 +217,8 @@ module sbg_ingest
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ring = satb_cfg_i[engine_slot_q];
+  // only the engine's slot fetches, so one increment serves both
+  assign fetch_next = fetch_index_q[engine_slot_q] + 32'd1;
   assign entry_slot = fetch_index_q[engine_slot_q][RingSlotWidth-1:0]
                       & ~({RingSlotWidth{1'b1}} << ring.ring_log2);
 
@@ -567,12 +572,14 @@ module sbg_ingest
 
   assign engine_busy = (entry_state_q != EntIdle) || root_inject_q || pipe_busy || pend_valid_q;
 
+  // SATB_CONS trails the fetch index by the entries still behind, so it
+  // equals SATB_PROD once the fetch index does and nothing is behind.
   for (genvar s = 0; s < NumSlots; s++) begin : g_idle
     assign cons[s] = fetch_index_q[s] - 32'(behind_q[s]);
     assign satb_cons_o[s] = cons[s];
     assign idle_o[s]      = roots_done_q[s] && !root_wait_q[s] && !root_done_q[s]
                             && !satb_done_q[s] && satb_cfg_i[s].closed
-                            && (cons[s] == satb_cfg_i[s].prod)
+                            && fetch_done[s] && (behind_q[s] == '0)
                             && !(engine_busy && (engine_slot_q == slot_t'(s)))
                             && !stream_busy[s] && !job_load_i[s];
   end
