@@ -224,6 +224,20 @@ module sbg_job_window
 
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+
+  // the range compared is the one the index stage named
+  mem_range_t sva_range_q;
+  logic       sva_empty_q;
+
+  always_ff @(posedge clk_i) begin
+    sva_range_q <= ranges[index_q];
+    sva_empty_q <= empty[index_q];
+  end
+
+  a_range_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   running_q |=> (ranges[a_index_q] == sva_range_q)
+                   && (empty[a_index_q] == sva_empty_q));
 `endif
 
 endmodule
