@@ -1,4 +1,5 @@
 rtl/sbg_scanner_pkg.sv
+rtl/sbg_scanner_queue.sv
 rtl/sbg_scanner_desc.sv
 rtl/sbg_scanner_store.sv
 rtl/sbg_scanner_object.sv

@@ -86,9 +86,11 @@ module sbg_scanner
   typedef logic [ListWidth-1:0] list_idx_t;
   typedef logic [OwedWidth-1:0] owed_t;
 
-  // A slot is dropped from its abort to its next load. Its items are taken
-  // out as they reach the head of each queue, so the other slot's items move
-  // on in order, and every read id and line they hold is given back.
+  // A slot is dropped from its abort to its next load. Its abort marks every
+  // item it has queued as dead wherever the item stands, and a dead item is
+  // taken out at the head of its queue, even once its slot has loaded again.
+  // So the other slot's items move on in order, the abort never waits on
+  // them, and every read id and line a dead item holds is given back.
   slot_set_t kill;
   slot_set_t dead_q;
   slot_set_t compressed;
@@ -202,7 +204,6 @@ module sbg_scanner
   // both slots' objects are numbered together, and a dropped allocation
   // counts as taken
   logic alloc_drop;
-  logic alloc_head_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,35 +262,31 @@ module sbg_scanner
   end
 
 
-  typedef struct packed {
-    slot_t   slot;
-    region_t region;
-  } alloc_t;
+  region_t alloc_head;
+  slot_t   alloc_slot;
 
-  alloc_t alloc_head;
-
-  sbg_fifo #(
-      .T    (alloc_t),
+  sbg_scanner_queue #(
+      .T    (region_t),
       .Depth(AllocDepth)
   ) u_alloc_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .clear_i(1'b0),
-      .in_valid_i(pop_take && (pop_entry_i.kind == EntryObject)),
-      .in_data_i(
-      '{slot: pop_entry_i.slot, region: pop_entry_i.granule[GranuleWidth-1-:RegionWidth]}
-      ),
-      .in_ready_o(unused_ready_1),
-      .out_valid_o(alloc_head_valid),
-      .out_data_o(alloc_head),
-      .out_ready_i(live_alloc_ready_i || alloc_drop),
-      .count_o(alloc_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kill_i     (kill),
+      .in_valid_i (pop_take && (pop_entry_i.kind == EntryObject)),
+      .in_slot_i  (pop_entry_i.slot),
+      .in_live_i  (1'b1),
+      .in_data_i  (pop_entry_i.granule[GranuleWidth-1-:RegionWidth]),
+      .in_ready_o (unused_ready_1),
+      .out_valid_o(live_alloc_valid_o),
+      .out_dead_o (alloc_drop),
+      .out_slot_o (alloc_slot),
+      .out_data_o (alloc_head),
+      .out_ready_i(live_alloc_ready_i),
+      .count_o    (alloc_count)
   );
 
-  assign alloc_drop          = alloc_head_valid && kill[alloc_head.slot];
-  assign live_alloc_valid_o  = alloc_head_valid && !alloc_drop;
-  assign live_alloc_slot_o   = alloc_head.slot;
-  assign live_alloc_region_o = alloc_head.region;
+  assign live_alloc_slot_o   = alloc_slot;
+  assign live_alloc_region_o = alloc_head;
 
   // ==========================================================================
   // Read request queues, one per rank
@@ -297,14 +294,14 @@ module sbg_scanner
 
   // Each queue keeps only what varies within its rank. The kind, the line
   // flag and the zero low address bits are put back at the pick.
+  // A queued read of an aborted slot goes on to the output queue, which
+  // drops it there and gives its read id back.
   typedef struct packed {
-    slot_t                   slot;
     logic [GranuleWidth-3:0] addr;
     read_idx_t               index;
   } header_req_t;
 
   typedef struct packed {
-    slot_t      slot;
     line_addr_t addr;
     logic       half;
     logic       line;
@@ -312,33 +309,35 @@ module sbg_scanner
   } fill_req_t;
 
   typedef struct packed {
-    slot_t      slot;
     line_addr_t addr;
     slot_idx_t  index;
   } slot_req_t;
 
   header_req_t header_req_in;
   header_req_t header_req;
+  slot_t       header_req_slot;
+  logic        header_req_dead;
   logic        header_req_valid;
   logic        header_req_take;
 
-  assign header_req_in = '{
-          slot: pop_entry_i.slot,
-          addr: pop_entry_i.granule[GranuleWidth-1:2],
-          index: header_pick
-      };
+  assign header_req_in = '{addr: pop_entry_i.granule[GranuleWidth-1:2], index: header_pick};
 
-  sbg_fifo #(
-      .T    (header_req_t),
-      .Depth(ReqDepth)
+  sbg_scanner_queue #(
+      .T       (header_req_t),
+      .Depth   (ReqDepth),
+      .DropDead(1'b0)
   ) u_header_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill),
       .in_valid_i (pop_take),
+      .in_slot_i  (pop_entry_i.slot),
+      .in_live_i  (1'b1),
       .in_data_i  (header_req_in),
       .in_ready_o (header_req_ready),
       .out_valid_o(header_req_valid),
+      .out_dead_o (header_req_dead),
+      .out_slot_o (header_req_slot),
       .out_data_o (header_req),
       .out_ready_i(header_req_take),
       .count_o    (header_req_count)
@@ -347,13 +346,16 @@ module sbg_scanner
   // descriptor fills and list lines share one rank, one id kept for fills
   logic      [          FillReads-1:0] fill_busy_q;
   logic      [          ListReads-1:0] fill_list_q;
-  list_rec_t                           list_rec_q     [ListReads];
+  list_rec_t                           list_rec_q         [ListReads];
   fill_idx_t                           list_pick;
   logic                                list_id_free;
   fill_idx_t                           fill_pick;
   logic      [$clog2(FillReads+1)-1:0] fill_idle;
   fill_req_t                           fill_req_in;
+  slot_t                               fill_req_in_slot;
   fill_req_t                           fill_req_head;
+  slot_t                               fill_req_head_slot;
+  logic                                fill_req_dead;
   logic                                fill_req_push;
   logic                                fill_req_ready;
   logic                                fill_req_valid;
@@ -379,41 +381,54 @@ module sbg_scanner
     end
   end
 
-  sbg_fifo #(
-      .T    (fill_req_t),
-      .Depth(ReqDepth)
+  sbg_scanner_queue #(
+      .T       (fill_req_t),
+      .Depth   (ReqDepth),
+      .DropDead(1'b0)
   ) u_fill_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill),
       .in_valid_i (fill_req_push),
+      .in_slot_i  (fill_req_in_slot),
+      .in_live_i  (1'b1),
       .in_data_i  (fill_req_in),
       .in_ready_o (fill_req_ready),
       .out_valid_o(fill_req_valid),
+      .out_dead_o (fill_req_dead),
+      .out_slot_o (fill_req_head_slot),
       .out_data_o (fill_req_head),
       .out_ready_i(fill_req_take),
       .count_o    (fill_req_count)
   );
 
   slot_req_t                          slot_req_in;
+  slot_t                              slot_req_in_slot;
   slot_req_t                          slot_req_head;
+  slot_t                              slot_req_head_slot;
+  logic                               slot_req_dead;
   logic                               slot_req_push;
   logic                               slot_req_ready;
   logic                               slot_req_valid;
   logic                               slot_req_take;
   logic      [$clog2(ReqDepth+1)-1:0] slot_req_count;
 
-  sbg_fifo #(
-      .T    (slot_req_t),
-      .Depth(ReqDepth)
+  sbg_scanner_queue #(
+      .T       (slot_req_t),
+      .Depth   (ReqDepth),
+      .DropDead(1'b0)
   ) u_slot_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill),
       .in_valid_i (slot_req_push),
+      .in_slot_i  (slot_req_in_slot),
+      .in_live_i  (1'b1),
       .in_data_i  (slot_req_in),
       .in_ready_o (slot_req_ready),
       .out_valid_o(slot_req_valid),
+      .out_dead_o (slot_req_dead),
+      .out_slot_o (slot_req_head_slot),
       .out_data_o (slot_req_head),
       .out_ready_i(slot_req_take),
       .count_o    (slot_req_count)
@@ -423,36 +438,38 @@ module sbg_scanner
   // Translation to device addresses
   // ==========================================================================
 
-  localparam int unsigned LoWidth = 24;
-  localparam int unsigned HiWidth = AddrWidth - LoWidth;
+  // Every scanner read is in the heap class, so the class is not queued. The
+  // heap base is a multiple of 64, so bits 4:0 of every address are zero and
+  // are not kept.
+  localparam int unsigned DevWidth = AddrWidth - 5;
+  localparam int unsigned BaseWidth = AddrWidth - 6;
+  localparam int unsigned PickWidth = LineAddrWidth + 1;
 
-  // every scanner read is in the heap class, so the class is not queued
+  typedef logic [DevWidth-1:0] dev_addr_t;
+
   typedef struct packed {
-    slot_t      slot;
-    addr_t      addr;
+    dev_addr_t  addr;
     logic       line;
     client_id_t id;
   } out_req_t;
 
-  scan_req_t                                       pick;
-  logic       [OffsetWidth-LoWidth-1:0]            pick_high;
-  logic                                            pick_valid;
-  logic                                            advance;
-  offset_t                                         pick_addr;
-  logic       [           NumSlots-1:0][LoWidth:0] low_sums;
-  logic                                            low_valid_q;
-  logic       [            LoWidth-1:0]            low_sum_q;
-  logic                                            low_carry_q;
-  logic       [OffsetWidth-LoWidth-1:0]            low_high_q;
-  logic       [            HiWidth-1:0]            low_base_q;
-  logic                                            low_line_q;
-  slot_t                                           low_slot_q;
-  client_id_t                                      low_id_q;
-  out_req_t                                        out_in;
-  out_req_t                                        out_head;
-  logic                                            out_valid;
-  logic                                            out_drop;
-  logic       [ $clog2(OutDepth+1)-1:0]            out_count;
+  scan_req_t                           pick;
+  logic                                pick_valid;
+  logic                                pick_live;
+  logic                                advance;
+  logic                                issue_valid_q;
+  logic                                issue_live_q;
+  slot_t                               issue_slot_q;
+  logic       [         PickWidth-1:0] issue_offset_q;
+  logic       [         BaseWidth-1:0] issue_base_q;
+  logic                                issue_line_q;
+  client_id_t                          issue_id_q;
+  out_req_t                            out_in;
+  out_req_t                            out_head;
+  slot_t                               out_slot;
+  logic                                out_valid;
+  logic                                out_drop;
+  logic       [$clog2(OutDepth+1)-1:0] out_count;
 
   // later ranks go first, so they never wait behind the reads that caused them
   always_comb begin
@@ -460,29 +477,32 @@ module sbg_scanner
     fill_req_take = 1'b0;
     header_req_take = 1'b0;
     pick = '{
-        slot: header_req.slot,
+        slot: header_req_slot,
         addr: line_addr_t'(header_req.addr),
         half: 1'b0,
         line: 1'b1,
         id: read_id(ScanReadHeader, header_req.index)
     };
+    pick_live = !header_req_dead;
     if (slot_req_valid) begin
       pick = '{
-          slot: slot_req_head.slot,
+          slot: slot_req_head_slot,
           addr: slot_req_head.addr,
           half: 1'b0,
           line: 1'b1,
           id: read_id(ScanReadSlot, read_idx_t'(slot_req_head.index))
       };
+      pick_live = !slot_req_dead;
       slot_req_take = advance;
     end else if (fill_req_valid) begin
       pick = '{
-          slot: fill_req_head.slot,
+          slot: fill_req_head_slot,
           addr: fill_req_head.addr,
           half: fill_req_head.half,
           line: fill_req_head.line,
           id: read_id(ScanReadFill, read_idx_t'(fill_req_head.index))
       };
+      pick_live = !fill_req_dead;
       fill_req_take = advance;
     end else begin
       header_req_take = advance;
@@ -500,9 +520,9 @@ module sbg_scanner
   flight_t flight_q;
   flight_t flight_ahead;
 
-  assign flight_ahead = flight_q + flight_t'(out_count) + flight_t'(low_valid_q);
+  assign flight_ahead = flight_q + flight_t'(out_count) + flight_t'(issue_valid_q);
   assign advance      = pick_valid && (flight_ahead < flight_t'(Cfg.ScanIngestTagCap))
-                     && ((flight_t'(out_count) + flight_t'(low_valid_q)) < flight_t'(OutDepth));
+                     && ((flight_t'(out_count) + flight_t'(issue_valid_q)) < flight_t'(OutDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,70 +533,59 @@ module sbg_scanner
     end
   end
 
-  // The low half is added to both slots' bases and the slot picks the sum.
-  // The high half of the slot's base is picked into a register, so no
-  // multiplexer sits in front of an adder.
-  assign pick_addr = {pick.addr, pick.half, 5'd0};
-  assign pick_high = pick_addr[OffsetWidth-1:LoWidth];
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      low_sums[s] = {1'b0, pick_addr[LoWidth-1:0]} + {1'b0, ctx_i[s].heap_pa_base[LoWidth-1:0]};
-    end
-  end
-
+  // the slot's base is picked into a register ahead of the one adder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_valid_q <= 1'b0;
+      issue_valid_q <= 1'b0;
     end else begin
-      low_valid_q <= advance;
+      issue_valid_q <= advance;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      low_sum_q   <= low_sums[pick.slot][LoWidth-1:0];
-      low_carry_q <= low_sums[pick.slot][LoWidth];
-      low_high_q  <= pick_high;
-      low_base_q  <= ctx_i[pick.slot].heap_pa_base[AddrWidth-1:LoWidth];
-      low_line_q  <= pick.line;
-      low_slot_q  <= pick.slot;
-      low_id_q    <= pick.id;
+      issue_live_q   <= pick_live;
+      issue_slot_q   <= pick.slot;
+      issue_offset_q <= {pick.addr, pick.half};
+      issue_base_q   <= ctx_i[pick.slot].heap_pa_base[AddrWidth-1:6];
+      issue_line_q   <= pick.line;
+      issue_id_q     <= pick.id;
     end
   end
 
-  always_comb begin
-    out_in = '0;
-    out_in.addr = {HiWidth'(low_high_q) + low_base_q + HiWidth'(low_carry_q), low_sum_q};
-    out_in.line = low_line_q;
-    out_in.slot = low_slot_q;
-    out_in.id = low_id_q;
-  end
+  assign out_in = '{
+          addr: {issue_base_q, 1'b0} + dev_addr_t'(issue_offset_q),
+          line: issue_line_q,
+          id: issue_id_q
+      };
 
-  sbg_fifo #(
+  // A read of an aborted slot is dropped here, before it is issued, and its
+  // read id is given back.
+  sbg_scanner_queue #(
       .T    (out_req_t),
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (low_valid_q),
+      .kill_i     (kill),
+      .in_valid_i (issue_valid_q),
+      .in_slot_i  (issue_slot_q),
+      .in_live_i  (issue_live_q),
       .in_data_i  (out_in),
       .in_ready_o (unused_ready_2),
       .out_valid_o(out_valid),
+      .out_dead_o (out_drop),
+      .out_slot_o (out_slot),
       .out_data_o (out_head),
-      .out_ready_i(rd_req_ready_i || out_drop),
+      .out_ready_i(rd_req_ready_i),
       .count_o    (out_count)
   );
 
-  // A read of an aborting slot is dropped here, before it is issued, and
-  // its read id is given back.
   scan_read_e out_kind;
   read_idx_t  out_idx;
   logic       fill_cancel;
 
-  assign out_drop       = out_valid && kill[out_head.slot];
-  assign rd_req_valid_o = out_valid && !out_drop;
+  assign rd_req_valid_o = out_valid;
   assign out_kind       = scan_read_e'(out_head.id[ScanKindLsb+:2]);
   assign out_idx        = read_idx_t'(out_head.id);
   assign fill_cancel    = out_drop && (out_kind == ScanReadFill);
@@ -594,9 +603,9 @@ module sbg_scanner
 
   always_comb begin
     rd_req_o      = '0;
-    rd_req_o.slot = out_head.slot;
+    rd_req_o.slot = out_slot;
     rd_req_o.rng  = RngHeap;
-    rd_req_o.addr = out_head.addr;
+    rd_req_o.addr = {out_head.addr, 5'd0};
     rd_req_o.line = out_head.line;
     rd_req_o.id   = out_head.id;
   end
@@ -622,6 +631,7 @@ module sbg_scanner
   logic         [         31:0] hdr_length;
   logic                         hdr_ready;
   logic                         list_line_valid;
+  logic                         list_line_dead;
   line_slot_t                   list_line;
   read_idx_t                    list_line_id;
   logic                         list_line_ready;
@@ -639,6 +649,7 @@ module sbg_scanner
   line_slot_t                   park_release_line;
   read_idx_t                    park_release_id;
   logic                         hjob_valid;
+  slot_t                        hjob_slot;
   word_mask_t                   hjob_mask;
   logic         [          2:0] hjob_free;
   logic         [SlotReads-1:0] slot_free;
@@ -702,6 +713,7 @@ module sbg_scanner
       .header_length_o      (hdr_length),
       .header_ready_i       (hdr_ready),
       .list_valid_o         (list_line_valid),
+      .list_dead_o          (list_line_dead),
       .list_line_o          (list_line),
       .list_id_o            (list_line_id),
       .list_ready_i         (list_line_ready),
@@ -719,6 +731,7 @@ module sbg_scanner
       .list_release_i       (list_release),
       .list_release_line_i  (list_release_line),
       .job_valid_i          (hjob_valid),
+      .job_slot_i           (hjob_slot),
       .job_line_i           (obj_release_line),
       .job_mask_i           (hjob_mask),
       .job_free_o           (hjob_free),
@@ -849,6 +862,8 @@ module sbg_scanner
       .busy_o             (obj_busy)
   );
 
+  assign hjob_slot = obj_slot;
+
   // ==========================================================================
   // Line generator
   // ==========================================================================
@@ -892,6 +907,7 @@ module sbg_scanner
   list_idx_t next_id;
   logic      next_ready;
   logic      list_done;
+  logic      list_counted;
   slot_t     list_slot;
   logic      list_busy;
 
@@ -903,6 +919,7 @@ module sbg_scanner
       .kill_i            (kill),
       .ctx_i             (ctx_i),
       .line_valid_i      (list_line_valid),
+      .line_dead_i       (list_line_dead),
       .line_i            (list_line),
       .line_id_i         (list_idx_t'(list_line_id)),
       .line_rec_i        (list_rec_q[list_idx_t'(list_line_id)]),
@@ -929,6 +946,7 @@ module sbg_scanner
       .release_o         (list_release),
       .release_line_o    (list_release_line),
       .done_o            (list_done),
+      .counted_o         (list_counted),
       .slot_o            (list_slot),
       .busy_o            (list_busy)
   );
@@ -940,61 +958,56 @@ module sbg_scanner
   // list starts wait in a small queue until an id is free
   list_start_t                   list_head;
   logic                          list_head_valid;
-  logic                          list_head_drop;
   logic                          list_issue;
   logic        [$clog2(2+1)-1:0] list_count;
 
-  sbg_fifo #(
+  slot_t                         unused_list_slot;
+  logic                          unused_list_dead;
+
+  sbg_scanner_queue #(
       .T    (list_start_t),
       .Depth(2)
   ) u_list_start (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill),
       .in_valid_i (list_push),
+      .in_slot_i  (list_start.slot),
+      .in_live_i  (1'b1),
       .in_data_i  (list_start),
       .in_ready_o (unused_ready_3),
       .out_valid_o(list_head_valid),
+      .out_dead_o (unused_list_dead),
+      .out_slot_o (unused_list_slot),
       .out_data_o (list_head),
-      .out_ready_i(list_issue || list_head_drop),
+      .out_ready_i(list_issue),
       .count_o    (list_count)
   );
 
   assign list_free = 3'(2) - 3'(list_count);
-  assign list_head_drop = list_head_valid && kill[list_head.slot];
 
   // one push a cycle: the next list line, then a fill, then a new list
   assign next_ready = fill_req_ready;
   assign fill_grant = fill_req && fill_req_ready && (fill_idle != '0) && !next_valid;
-  assign list_issue = list_head_valid && !list_head_drop && fill_req_ready && (fill_idle >= 2)
+  assign list_issue = list_head_valid && fill_req_ready && (fill_idle >= 2)
                    && list_id_free && !next_valid && !fill_grant;
   assign fill_req_push = next_ready && next_valid || fill_grant || list_issue;
 
   always_comb begin
     if (next_valid) begin
-      fill_req_in = '{
-          slot: next_rec.slot,
-          addr: next_rec.line,
-          half: 1'b0,
-          line: 1'b1,
-          index: fill_idx_t'(next_id)
-      };
+      fill_req_in_slot = next_rec.slot;
+      fill_req_in = '{addr: next_rec.line, half: 1'b0, line: 1'b1, index: fill_idx_t'(next_id)};
     end else if (fill_grant) begin
+      fill_req_in_slot = fill_req_slot;
       fill_req_in = '{
-          slot: fill_req_slot,
           addr: fill_req_offset[OffsetWidth-1:6],
           half: fill_req_offset[5],
           line: 1'b0,
           index: fill_pick
       };
     end else begin
-      fill_req_in = '{
-          slot: list_head.slot,
-          addr: list_head.line,
-          half: 1'b0,
-          line: 1'b1,
-          index: list_pick
-      };
+      fill_req_in_slot = list_head.slot;
+      fill_req_in = '{addr: list_head.line, half: 1'b0, line: 1'b1, index: list_pick};
     end
   end
 
@@ -1082,7 +1095,8 @@ module sbg_scanner
   assign slot_issue = (walk_valid || gen_valid) && count_room;
   assign issue_mask = job.mask;
   assign slot_req_push = slot_issue;
-  assign slot_req_in = '{slot: job.slot, addr: job.line, index: slot_pick};
+  assign slot_req_in = '{addr: job.line, index: slot_pick};
+  assign slot_req_in_slot = job.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1120,7 +1134,7 @@ module sbg_scanner
                   + owed_t'(range_done && (range_slot == slot_t'(s)))
                   + owed_t'(cont_done && (cont_slot == slot_t'(s)))
                   + owed_t'(obj_dec && (obj_slot == slot_t'(s)))
-                  + owed_t'(list_done && (list_slot == slot_t'(s)));
+                  + owed_t'(list_done && list_counted && (list_slot == slot_t'(s)));
       owed_out[s] = (owed_q[s] > owed_t'(3)) ? owed_t'(3) : owed_q[s];
       work_inc_o[s] = ((obj_slot == slot_t'(s)) ? work_delta_t'(obj_inc) : '0)
                     + work_delta_t'(cont_done && (cont_slot == slot_t'(s)))
@@ -1189,7 +1203,8 @@ module sbg_scanner
                          unused_ready_1, unused_ready_2, unused_ready_3,
                          gen_busy, list_busy, slot_req_count, fill_req_count,
                          list_line_id[ReadIdxWidth-1:ListWidth], fill_rsp_idx,
-                         fill_req_offset[4:0], list_drop_idx};
+                         fill_req_offset[4:0], list_drop_idx, unused_list_slot,
+                         unused_list_dead};
 
   // ==========================================================================
   // Assertions

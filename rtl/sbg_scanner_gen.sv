@@ -41,75 +41,40 @@ module sbg_scanner_gen
   // Range queue
   // ==========================================================================
 
-  range_t range_head;
-  logic range_valid;
-  logic range_load;
-  logic unused_range_ready;
-  logic range_pop;
-  logic [$clog2(RangeDepth+1)-1:0] range_count;
+  // A queued range can wait behind the other slot's active range until its
+  // own slot has aborted and loaded again, so the queue marks the ranges of
+  // an aborted slot dead, and a dead range leaves at once.
+  range_t                            range_head;
+  slot_t                             unused_range_slot;
+  logic                              range_dead;
+  logic                              range_valid;
+  logic                              range_load;
+  logic                              unused_range_ready;
+  logic                              range_pop;
+  logic   [$clog2(RangeDepth+1)-1:0] range_count;
 
-  sbg_fifo #(
-      .T    (range_t),
-      .Depth(RangeDepth)
+  sbg_scanner_queue #(
+      .T       (range_t),
+      .Depth   (RangeDepth),
+      .DropDead(1'b0)
   ) u_range_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (range_push_i),
+      .in_slot_i  (range_i.slot),
+      .in_live_i  (1'b1),
       .in_data_i  (range_i),
       .in_ready_o (unused_range_ready),
       .out_valid_o(range_valid),
+      .out_dead_o (range_dead),
+      .out_slot_o (unused_range_slot),
       .out_data_o (range_head),
       .out_ready_i(range_pop),
       .count_o    (range_count)
   );
 
   assign range_free_o = 3'(RangeDepth) - 3'(range_count);
-
-  // A queued range can wait behind the other slot's active range until its
-  // own slot has aborted and loaded again. The abort marks the queued ranges
-  // of its slot, kept here in queue order, and a marked range leaves at once.
-  typedef logic [$clog2(RangeDepth+1)-1:0] range_count_t;
-  typedef logic [$clog2(RangeDepth)-1:0] range_idx_t;
-
-  logic       [RangeDepth-1:0] range_stale_q;
-  logic       [RangeDepth-1:0] range_stale_d;
-  slot_t      [RangeDepth-1:0] range_slot_q;
-  slot_t      [RangeDepth-1:0] range_slot_d;
-  range_idx_t                  range_tail;
-
-  assign range_tail = range_idx_t'(range_count - range_count_t'(range_pop));
-
-  always_comb begin
-    range_stale_d = range_stale_q;
-    range_slot_d  = range_slot_q;
-    for (int i = 0; i < RangeDepth; i++) begin
-      if (kill_i[range_slot_q[i]]) begin
-        range_stale_d[i] = 1'b1;
-      end
-    end
-    if (range_pop) begin
-      for (int i = 0; i < RangeDepth - 1; i++) begin
-        range_stale_d[i] = range_stale_d[i+1];
-        range_slot_d[i]  = range_slot_d[i+1];
-      end
-      range_stale_d[RangeDepth-1] = 1'b0;
-    end
-    if (range_push_i) begin
-      range_stale_d[range_tail] = 1'b0;
-      range_slot_d[range_tail]  = range_i.slot;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      range_stale_q <= '0;
-      range_slot_q  <= '0;
-    end else begin
-      range_stale_q <= range_stale_d;
-      range_slot_q  <= range_slot_d;
-    end
-  end
 
   // ==========================================================================
   // Bitmap slots from the header line base
@@ -124,7 +89,7 @@ module sbg_scanner_gen
 
   assign position   = range_head.position;
   assign compressed = compressed_i[range_head.slot];
-  assign killed     = kill_i[range_head.slot] || range_stale_q[0];
+  assign killed     = range_dead;
 
   always_comb begin
     if (compressed) begin
@@ -240,55 +205,55 @@ module sbg_scanner_gen
 
   // the kind of every queued entry is a continuation, so it is not kept
   typedef struct packed {
-    slot_t    slot;
     chunk_t   chunk;
     granule_t granule;
   } cont_t;
 
   cont_t                           cont_in;
   cont_t                           cont_head;
-  logic                            cont_head_valid;
+  slot_t                           cont_slot;
   logic                            cont_drop;
   logic  [$clog2(ContDepth+1)-1:0] cont_count;
 
   assign cont_in = '{
-          slot: active_q_range.slot,
           chunk: active_q_range.payload.array.cont.next_chunk,
           granule: {active_q_range.payload.array.cont.granule, active_q_range.position}
       };
-  assign cont_drop = cont_head_valid && kill_i[cont_head.slot];
 
-  sbg_fifo #(
+  sbg_scanner_queue #(
       .T    (cont_t),
       .Depth(ContDepth)
   ) u_cont_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (step && last_line && active_q_range.cont_valid),
+      .in_slot_i  (active_q_range.slot),
+      .in_live_i  (1'b1),
       .in_data_i  (cont_in),
       .in_ready_o (cont_in_ready),
-      .out_valid_o(cont_head_valid),
+      .out_valid_o(cont_valid_o),
+      .out_dead_o (cont_drop),
+      .out_slot_o (cont_slot),
       .out_data_o (cont_head),
-      .out_ready_i(cont_ready_i || cont_drop),
+      .out_ready_i(cont_ready_i),
       .count_o    (cont_count)
   );
 
   always_comb begin
     cont_entry_o         = '0;
     cont_entry_o.kind    = EntryContinuation;
-    cont_entry_o.slot    = cont_head.slot;
+    cont_entry_o.slot    = cont_slot;
     cont_entry_o.chunk   = cont_head.chunk;
     cont_entry_o.granule = cont_head.granule;
   end
 
-  assign cont_valid_o = cont_head_valid && !cont_drop;
-  assign cont_done_o  = cont_valid_o && cont_ready_i;
-  assign cont_slot_o  = cont_head.slot;
-  assign busy_o       = range_valid || cont_head_valid;
+  assign cont_done_o = cont_valid_o && cont_ready_i;
+  assign cont_slot_o = cont_slot;
+  assign busy_o      = range_valid || cont_valid_o || cont_drop;
 
   logic unused_bits;
-  assign unused_bits = ^{cont_count, bits_q[BitmapSlots-1:WordsPerLine], unused_range_ready,
+  assign unused_bits = ^{cont_count, unused_range_slot, bits_q[BitmapSlots-1:WordsPerLine], unused_range_ready,
                          active_q_range.first, active_q_range.lines, active_q_range.payload.array.unused,
                          active_q_range.skip};
 

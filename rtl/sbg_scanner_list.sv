@@ -18,6 +18,7 @@ module sbg_scanner_list
 
     // list line written, with the record of its read
     input  logic                               line_valid_i,
+    input  logic                               line_dead_i,
     input  line_slot_t                         line_i,
     input  logic       [$clog2(ListReads)-1:0] line_id_i,
     input  list_rec_t                          line_rec_i,
@@ -54,6 +55,7 @@ module sbg_scanner_list
     output logic       release_o,
     output line_slot_t release_line_o,
     output logic       done_o,
+    output logic       counted_o,
     output slot_t      slot_o,
     output logic       busy_o
 );
@@ -108,8 +110,12 @@ module sbg_scanner_list
   logic                          killed;
   logic        [   NumSlots-1:0] end_ok;
 
+  // A line of an aborted slot, or one whose walk an abort has cut, is
+  // given back uncounted, also once its slot has loaded again.
+  logic                          stale_q;
+
   assign compressed = ctx_i[rec_q.slot].compressed;
-  assign killed     = kill_i[rec_q.slot] && (state_q != WIdle);
+  assign killed     = (kill_i[rec_q.slot] || stale_q) && (state_q != WIdle);
 
   // both slots' limits are compared and the slot picks the result
   always_comb begin
@@ -157,14 +163,17 @@ module sbg_scanner_list
       granule_q <= '0;
       word_q    <= '0;
       ok_q      <= 1'b0;
+      stale_q   <= 1'b0;
     end else if (killed && (state_q != WRelease)) begin
       // the line of an aborting slot goes back without its walk
       state_q <= WRelease;
       group_q <= 1'b0;
+      stale_q <= 1'b1;
     end else begin
       case (state_q)
         WIdle: begin
           if (line_valid_i) begin
+            stale_q   <= line_dead_i;
             left_q    <= line_rec_i.count;
             granule_q <= '0;
             word_q    <= line_rec_i.first ? 2'd1 : 2'd0;
@@ -301,6 +310,7 @@ module sbg_scanner_list
   assign release_o = (!killed && (state_q == WNext) && next_ready_i) || (state_q == WRelease);
   assign release_line_o = line_q;
   assign done_o = (state_q == WRelease);
+  assign counted_o = !stale_q;
   assign slot_o = rec_q.slot;
   assign busy_o = (state_q != WIdle);
 

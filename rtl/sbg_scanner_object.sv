@@ -837,8 +837,9 @@ module sbg_scanner_object
   // Clears, live adds and bad references
   // ==========================================================================
 
+  // the queues keep each item's slot, so an abort marks its items dead
+  // wherever they stand
   typedef struct packed {
-    slot_t                slot;
     region_t              region;
     logic [SizeWidth-1:4] bytes;
     logic                 ok;
@@ -846,6 +847,8 @@ module sbg_scanner_object
   } add_item_t;
 
   add_item_t                            add_out;
+  slot_t                                add_slot;
+  logic                                 add_valid;
   logic                                 add_head_valid;
   logic                                 add_shown_q;
   logic                                 add_allowed;
@@ -856,17 +859,18 @@ module sbg_scanner_object
   logic      [  $clog2(AddDepth+1)-1:0] add_count;
   logic      [$clog2(ClearDepth+1)-1:0] clear_count;
 
-  sbg_fifo #(
+  sbg_scanner_queue #(
       .T    (add_item_t),
       .Depth(AddDepth)
   ) u_add_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clear_i(1'b0),
+      .kill_i(kill_i),
       .in_valid_i(add_push),
+      .in_slot_i(s5_obj_q.entry.slot),
+      .in_live_i(1'b1),
       .in_data_i(
       '{
-          slot: s5_obj_q.entry.slot,
           region: s5_obj_q.entry.granule[GranuleWidth-1-:RegionWidth],
           bytes: add_ok ? s5_size_q : '0,
           ok: add_ok,
@@ -874,18 +878,21 @@ module sbg_scanner_object
       }
       ),
       .in_ready_o(unused_ready_1),
-      .out_valid_o(add_head_valid),
+      .out_valid_o(add_valid),
+      .out_dead_o(add_drop),
+      .out_slot_o(add_slot),
       .out_data_o(add_out),
-      .out_ready_i(live_add_valid_o && live_add_ready_i || add_drop),
+      .out_ready_i(live_add_valid_o && live_add_ready_i),
       .count_o(add_count)
   );
+
+  assign add_head_valid   = add_valid || add_drop;
 
   // An add waits while the live-byte allocation of its own object is still
   // queued: the queued allocations are the objects numbered from alloc_seq_i
   // on. A number that has wrapped can only delay an add. Once shown it is held.
   assign add_allowed      = (seq_t'(add_out.seq - alloc_seq_i) >= seq_t'(alloc_pending_i));
-  assign add_drop         = add_head_valid && kill_i[add_out.slot];
-  assign live_add_valid_o = add_head_valid && (add_shown_q || add_allowed) && !add_drop;
+  assign live_add_valid_o = add_valid && (add_shown_q || add_allowed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -895,43 +902,38 @@ module sbg_scanner_object
     end
   end
 
-  assign live_add_slot_o   = add_out.slot;
+  assign live_add_slot_o   = add_slot;
   assign live_add_region_o = add_out.region;
   assign live_add_bytes_o  = {add_out.bytes, 4'd0};
   assign live_add_ok_o     = add_out.ok;
   assign add_free          = credit_t'(AddDepth) - credit_t'(add_count);
 
-  typedef struct packed {
-    slot_t    slot;
-    granule_t granule;
-  } clear_item_t;
+  logic clear_head_valid;
+  logic clear_drop;
 
-  clear_item_t clear_out;
-  logic        clear_head_valid;
-  logic        clear_drop;
-
-  sbg_fifo #(
-      .T    (clear_item_t),
+  sbg_scanner_queue #(
+      .T    (granule_t),
       .Depth(ClearDepth)
   ) u_clear_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (clear_push),
-      .in_data_i  ('{slot: s5_obj_q.entry.slot, granule: s5_obj_q.entry.granule}),
+      .in_slot_i  (s5_obj_q.entry.slot),
+      .in_live_i  (1'b1),
+      .in_data_i  (s5_obj_q.entry.granule),
       .in_ready_o (unused_ready_2),
-      .out_valid_o(clear_head_valid),
-      .out_data_o (clear_out),
-      .out_ready_i(clear_ready_i || clear_drop),
+      .out_valid_o(clear_valid_o),
+      .out_dead_o (clear_drop),
+      .out_slot_o (clear_slot_o),
+      .out_data_o (clear_granule_o),
+      .out_ready_i(clear_ready_i),
       .count_o    (clear_count)
   );
 
-  assign clear_drop      = clear_head_valid && kill_i[clear_out.slot];
-  assign clear_valid_o   = clear_head_valid && !clear_drop;
-  assign clear_slot_o    = clear_out.slot;
-  assign clear_granule_o = clear_out.granule;
+  assign clear_head_valid = clear_valid_o || clear_drop;
 
-  assign clear_free      = credit_t'(ClearDepth) - credit_t'(clear_count);
+  assign clear_free       = credit_t'(ClearDepth) - credit_t'(clear_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

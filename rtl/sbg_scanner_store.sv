@@ -48,8 +48,9 @@ module sbg_scanner_store
     output logic       [31:0] header_length_o,
     input  logic              header_ready_i,
 
-    // list lines written
+    // list lines written, dead once their slot has aborted
     output logic       list_valid_o,
+    output logic       list_dead_o,
     output line_slot_t list_line_o,
     output read_idx_t  list_id_o,
     input  logic       list_ready_i,
@@ -73,6 +74,7 @@ module sbg_scanner_store
 
     // header line slots from dispatch
     input  logic             job_valid_i,
+    input  slot_t            job_slot_i,
     input  line_slot_t       job_line_i,
     input  word_mask_t       job_mask_i,
     output logic       [2:0] job_free_o,
@@ -418,20 +420,32 @@ module sbg_scanner_store
   assign header_desc_o   = desc_padded[header_head];
   assign header_length_o = len_padded[header_head];
 
+  // Each queue of stored lines below keeps its lines' slot, so an abort
+  // marks their entries dead wherever they stand. A dead entry still goes
+  // to its user, which gives its line and read id back.
   line_slot_t                           list_head;
+  slot_t                                list_slot;
   logic       [$clog2(ListLines+1)-1:0] list_count;
+  slot_t                                written_owner;
 
-  sbg_fifo #(
-      .T    (line_slot_t),
-      .Depth(ListLines)
+  assign written_owner = line_owner_q[written_line_q];
+
+  sbg_scanner_queue #(
+      .T       (line_slot_t),
+      .Depth   (ListLines),
+      .DropDead(1'b0)
   ) u_list_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (written_q && (written_kind == ScanReadFill)),
+      .in_slot_i  (written_owner),
+      .in_live_i  (1'b1),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_2),
       .out_valid_o(list_valid_o),
+      .out_dead_o (list_dead_o),
+      .out_slot_o (list_slot),
       .out_data_o (list_head),
       .out_ready_i(list_ready_i),
       .count_o    (list_count)
@@ -450,42 +464,56 @@ module sbg_scanner_store
   end
 
   line_slot_t                           slot_job_head;
+  slot_t                                slot_job_slot;
+  logic                                 slot_job_dead;
   logic                                 slot_job_valid;
   logic                                 slot_job_take;
   logic       [$clog2(SlotLines+1)-1:0] slot_job_count;
 
-  sbg_fifo #(
-      .T    (line_slot_t),
-      .Depth(SlotLines)
+  sbg_scanner_queue #(
+      .T       (line_slot_t),
+      .Depth   (SlotLines),
+      .DropDead(1'b0)
   ) u_slot_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (written_q && (written_kind == ScanReadSlot)),
+      .in_slot_i  (written_owner),
+      .in_live_i  (1'b1),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_3),
       .out_valid_o(slot_job_valid),
+      .out_dead_o (slot_job_dead),
+      .out_slot_o (slot_job_slot),
       .out_data_o (slot_job_head),
       .out_ready_i(slot_job_take),
       .count_o    (slot_job_count)
   );
 
   header_job_t                          header_job_head;
+  slot_t                                header_job_slot;
+  logic                                 header_job_dead;
   logic                                 header_job_valid;
   logic                                 header_job_take;
   logic        [$clog2(JobDepth+1)-1:0] header_job_count;
 
-  sbg_fifo #(
-      .T    (header_job_t),
-      .Depth(JobDepth)
+  sbg_scanner_queue #(
+      .T       (header_job_t),
+      .Depth   (JobDepth),
+      .DropDead(1'b0)
   ) u_header_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (job_valid_i),
+      .in_slot_i  (job_slot_i),
+      .in_live_i  (1'b1),
       .in_data_i  ('{line: job_line_i, mask: job_mask_i}),
       .in_ready_o (unused_ready_4),
       .out_valid_o(header_job_valid),
+      .out_dead_o (header_job_dead),
+      .out_slot_o (header_job_slot),
       .out_data_o (header_job_head),
       .out_ready_i(header_job_take),
       .count_o    (header_job_count)
@@ -505,9 +533,8 @@ module sbg_scanner_store
   } extract_e;
 
   typedef struct packed {
-    slot_t slot;
-    ref_t  value;
-    logic  last;
+    ref_t value;
+    logic last;
   } ref_item_t;
 
   extract_e            ex_state_q;
@@ -540,12 +567,8 @@ module sbg_scanner_store
   logic                job_killed;
 
   assign slot_job_mask = slot_mask_q[slot_read_t'(line_id_q[slot_job_head])];
-  assign slot_job_full = '{slot: line_owner_q[slot_job_head], line: slot_job_head, header: 1'b0};
-  assign header_job_full = '{
-          slot: line_owner_q[header_job_head.line],
-          line: header_job_head.line,
-          header: 1'b1
-      };
+  assign slot_job_full = '{slot: slot_job_slot, line: slot_job_head, header: 1'b0};
+  assign header_job_full = '{slot: header_job_slot, line: header_job_head.line, header: 1'b1};
   assign ex_id = line_id_q[ex_job_q.line];
   assign ex_killed = kill_i[ex_job_q.slot] && (ex_state_q != ExIdle);
   assign ex_compressed = compressed_i[ex_job_q.slot];
@@ -553,8 +576,8 @@ module sbg_scanner_store
   assign ex_pick_header = header_job_valid && (!slot_job_valid || ex_turn_q);
   assign header_job_take = (ex_state_q == ExIdle) && ex_pick_header;
   assign slot_job_take = (ex_state_q == ExIdle) && !ex_pick_header && slot_job_valid;
-  // a job of an aborting slot only gives its line back
-  assign job_killed = header_job_take ? kill_i[header_job_full.slot] : kill_i[slot_job_full.slot];
+  // a job of an aborted slot only gives its line back
+  assign job_killed = header_job_take ? header_job_dead : slot_job_dead;
 
   always_comb begin
     ex_granule = 2'd3;
@@ -574,7 +597,6 @@ module sbg_scanner_store
   end
 
   always_comb begin
-    ref_in.slot = ex_job_q.slot;
     ref_in.value = ex_compressed ? ref_t'(ex_data_q[32*ex_word+:32])
                                  : ref_t'(ex_data_q[64*ex_word[1]+:64]);
     ref_in.last = (ex_words_after == '0) && (ex_left_q == '0);
@@ -642,25 +664,27 @@ module sbg_scanner_store
   logic ref_head_valid;
   logic ref_drop;
 
-  sbg_fifo #(
+  sbg_scanner_queue #(
       .T    (ref_item_t),
       .Depth(2)
   ) u_ref_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (ex_emit),
+      .in_slot_i  (ex_job_q.slot),
+      .in_live_i  (1'b1),
       .in_data_i  (ref_in),
       .in_ready_o (ref_in_ready),
-      .out_valid_o(ref_head_valid),
+      .out_valid_o(ref_valid_o),
+      .out_dead_o (ref_drop),
+      .out_slot_o (ref_slot_o),
       .out_data_o (ref_out),
-      .out_ready_i(ref_ready_i || ref_drop),
+      .out_ready_i(ref_ready_i),
       .count_o    (ref_count)
   );
 
-  assign ref_drop = ref_head_valid && kill_i[ref_out.slot];
-  assign ref_valid_o = ref_head_valid && !ref_drop;
-  assign ref_slot_o = ref_out.slot;
+  assign ref_head_valid = ref_valid_o || ref_drop;
   assign ref_o = ref_out.value;
   assign slot_done_o = ref_valid_o && ref_ready_i && ref_out.last;
 
@@ -727,7 +751,7 @@ module sbg_scanner_store
                || (ex_state_q != ExIdle);
 
   logic unused_bits;
-  assign unused_bits = ^{header_count, list_count, slot_job_count,
+  assign unused_bits = ^{header_count, list_count, slot_job_count, list_slot,
                          ref_count, slot_issue_idx_i,
                          unused_ready_1, unused_ready_2, unused_ready_3, unused_ready_4};
 
@@ -787,7 +811,7 @@ module sbg_scanner_store
 
   a_extract_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ex_emit |-> (ref_in.slot == line_owner_q[ex_job_q.line]));
+                   ex_emit |-> (ex_job_q.slot == line_owner_q[ex_job_q.line]));
 
   // a faulted line, or one of an aborting slot, takes no storage
   a_fault_not_stored :

@@ -11,6 +11,7 @@ module fv_scanner
     input job_ctx_t             ctx0_i,
     input job_ctx_t             ctx1_i,
     input logic                 abort_i,
+    input logic                 load_i,
     input logic                 split_i,
     input logic                 deliver_err_i,
     input logic                 pop_valid_i,
@@ -129,9 +130,11 @@ module fv_scanner
   work_delta_t  [    NumSlots-1:0] work_dec;
   job_ctx_t     [    NumSlots-1:0] ctx_i;
   logic         [    NumSlots-1:0] job_abort;
+  logic         [    NumSlots-1:0] job_load;
 
   assign ctx_i     = {ctx1_i, ctx0_i};
   assign job_abort = {abort_i, 1'b0};
+  assign job_load  = {load_i, 1'b0};
 
   sbg_scanner #(
       .Cfg(FvCfg)
@@ -139,7 +142,7 @@ module fv_scanner
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .ctx_i              (ctx_i),
-      .job_load_i         ('0),
+      .job_load_i         (job_load),
       .job_abort_i        (job_abort),
       .split_i            (split_i),
       .pop_valid_i        (pop_valid_i),
@@ -185,16 +188,24 @@ module fv_scanner
   // ==========================================================================
 
   // Slot 1 may abort at any time, and its abort then lasts, as the job
-  // unit holds it until the next load. Slot 0 never aborts.
+  // unit holds it until the next load. That load may follow at once, with
+  // the slot's old items still queued, and the new job gets no entries, so
+  // whatever slot 1 gives out after its abort came from the old job. Slot 0
+  // never aborts.
   logic                    past_valid = 1'b0;
   job_ctx_t [NumSlots-1:0] ctx_q;
   logic                    abort_q;
+  logic                    gone_q;
+  logic                    gone;
 
   always_ff @(posedge clk_i) begin
     past_valid <= 1'b1;
     ctx_q      <= ctx_i;
     abort_q    <= abort_i && rst_ni;
+    gone_q     <= (gone_q || abort_i) && rst_ni;
   end
+
+  assign gone = abort_i || gone_q;
 
   logic [NumSlots-1:0][48:0] heap_end;
 
@@ -210,8 +221,14 @@ module fv_scanner
     end else begin
       assume (ctx_i == ctx_q);
     end
-    if (abort_q) begin
+    if (abort_q && !load_i) begin
       assume (abort_i);
+    end
+    if (load_i) begin
+      assume (abort_q && !abort_i);
+    end
+    if (gone && pop_valid_i) begin
+      assume (pop_entry_i.slot == 1'b0);
     end
     assume (ctx0_i.heap_pa_base == FvBase);
     assume (ctx1_i.heap_pa_base == FvBase1);
@@ -387,6 +404,15 @@ module fv_scanner
   assign unused_deliver = ^{deliver_desc_i, deliver_length_i};
 `endif
 
+  // as the job unit's drain, the load waits for the slot's reads in flight
+  always_comb begin
+    for (int i = 0; i < Ids; i++) begin
+      if (load_i && busy_q[i]) begin
+        assume (id_slot_q[i] == 1'b0);
+      end
+    end
+  end
+
   // ==========================================================================
   // Work count as the termination detector sees it
   // ==========================================================================
@@ -418,7 +444,7 @@ module fv_scanner
   logic holds;
   assign holds = u_dut.store_busy || u_dut.obj_busy || u_dut.gen_busy || u_dut.list_busy
               || (busy_q != '0) || (u_dut.header_busy_q != '0) || (u_dut.fill_busy_q != '0)
-              || (u_dut.slot_busy_q != '0) || u_dut.low_valid_q || u_dut.pick_valid
+              || (u_dut.slot_busy_q != '0) || u_dut.issue_valid_q || u_dut.pick_valid
               || rd_req_valid || ref_valid || cont_valid || clear_valid || add_valid
               || bad_valid || alloc_valid || u_dut.list_head_valid;
 
@@ -709,20 +735,22 @@ module fv_scanner
       // anything is held. With no abort, a count at zero means nothing of its
       // slot is held or owed.
       assert (work_q[0] >= 0);
-      assert (abort_i || (work_q[1] >= 0));
-      assert (!holds || (work_q[0] > 0) || (work_q[1] > 0) || abort_i);
-      assert (holds || (u_dut.owed_q != '0) || abort_i || faulted_q
+      assert (gone || (work_q[1] >= 0));
+      assert (!holds || (work_q[0] > 0) || (work_q[1] > 0) || gone);
+      assert (holds || (u_dut.owed_q != '0) || gone || faulted_q
               || ((work_q[0] == 0) && (work_q[1] == 0)));
 
-      // nothing of an aborting slot leaves the scanner or is counted
-      assert (!(abort_i && ref_valid && ref_slot));
-      assert (!(abort_i && clear_valid && clear_slot));
-      assert (!(abort_i && alloc_valid && alloc_slot));
-      assert (!(abort_i && add_valid && add_slot));
-      assert (!(abort_i && bad_valid && bad_slot && abort_q));
-      assert (!(abort_i && cont_valid && cont_entry.slot));
-      assert (!(abort_i && rd_req_valid && rd_req.slot));
-      assert (!abort_i || ((work_inc[1] == '0) && (work_dec[1] == '0)));
+      // Nothing of an aborted slot leaves the scanner or is counted after
+      // its abort, also once the slot has loaded again, whatever was queued
+      // ahead of it.
+      assert (!(gone && ref_valid && ref_slot));
+      assert (!(gone && clear_valid && clear_slot));
+      assert (!(gone && alloc_valid && alloc_slot));
+      assert (!(gone && add_valid && add_slot));
+      assert (!(gone_q && bad_valid && bad_slot));
+      assert (!(gone && cont_valid && cont_entry.slot));
+      assert (!(gone && rd_req_valid && rd_req.slot));
+      assert (!gone || ((work_inc[1] == '0) && (work_dec[1] == '0)));
 
       // the fault address is that of the faulted read as issued
       if (fault_check_q) begin

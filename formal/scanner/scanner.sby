@@ -5,8 +5,9 @@
 # record that caused it. Stored lines always find a free line and room in the
 # write buffer. Each slot's work count never falls below zero, and one of them
 # stays above zero while the scanner holds anything. Nothing of an aborted
-# slot leaves the scanner or is counted, and the fault address is that of the
-# faulted read as issued. Four header ids, two fill and two slot ids, 64
+# slot leaves the scanner or is counted after its abort, also once the slot
+# has loaded again with old items still queued behind the other slot's, and
+# the fault address is that of the faulted read as issued. Four header ids, two fill and two slot ids, 64
 # descriptor entries, four-element chunks and two job contexts (64 KiB heaps
 # at different device bases) in either reference mode. The memory starts a
 # line only into room, from the cycle its request is taken, unless the line
@@ -15,7 +16,9 @@
 #
 # bmc (the default task): any entries of either slot, readies, memory order,
 # faults and contents, the split level free, and slot 1 aborting at any time
-# and staying aborted. Bounded (BMC, depth 18 cycles from reset).
+# and staying aborted until a load, which may come once its reads have
+# returned and after which it gets no entries. Bounded (BMC, depth 18 cycles
+# from reset).
 #
 # deep: every ready high, the memory starting a waiting read whenever its
 # kind has room, one object entry of slot 0 in 1 KiB of the heap, no abort or
@@ -56,10 +59,10 @@ cover: smtbmc yices
 cover_design: smtbmc yices
 
 [script]
-bmc: read_slang -DSYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
-deep: read_slang -DSYNTHESIS -DFV_DEEP sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
-cover: read_slang -DSYNTHESIS -DFV_DEEP -DFV_COVER sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
-cover_design: read_slang -DSYNTHESIS -DFV_DEEP -DFV_COVER -DFV_TWO_ENTRIES sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
+bmc: read_slang -DSYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_queue.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
+deep: read_slang -DSYNTHESIS -DFV_DEEP sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_queue.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
+cover: read_slang -DSYNTHESIS -DFV_DEEP -DFV_COVER sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_queue.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
+cover_design: read_slang -DSYNTHESIS -DFV_DEEP -DFV_COVER -DFV_TWO_ENTRIES sbg_pkg.sv sbg_fifo.sv sbg_ram_1r1w.sv fakeregfile_64x64.sv sbg_scanner_pkg.sv sbg_scanner_queue.sv sbg_scanner_desc.sv sbg_scanner_store.sv sbg_scanner_object.sv sbg_scanner_gen.sv sbg_scanner_list.sv sbg_scanner.sv fv_scanner.sv --top fv_scanner
 prep -top fv_scanner
 async2sync
 flatten
@@ -85,6 +88,7 @@ rtl/common/sbg_fifo.sv
 rtl/common/sbg_ram_1r1w.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/sbg_scanner_pkg.sv
+rtl/sbg_scanner_queue.sv
 rtl/sbg_scanner_desc.sv
 rtl/sbg_scanner_store.sv
 rtl/sbg_scanner_object.sv

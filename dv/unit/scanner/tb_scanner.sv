@@ -33,6 +33,7 @@ module tb_scanner;
   localparam int unsigned HoldStart        = 1_000;
   localparam int unsigned HoldCycles       = 4_000;
   localparam int unsigned HoldGrace        = 1_000;
+  localparam int unsigned ReloadClosed     = 5_000;
   localparam int unsigned ThroughputTarget = 60;
   localparam int unsigned ErrorLimit       = 200;
 
@@ -1829,6 +1830,29 @@ module tb_scanner;
       repeat ($urandom_range(400, 1500)) @(negedge clk);
       if (slot_flight[1 - slot] == 0) $display("%s: no read of the other slot in flight at the abort", case_name);
       drop_slot(slot);
+      finish_job();
+    end
+
+    // Slot 1 aborts and loads again while every output is closed, so its
+    // items wait behind slot 0's in the scanner's queues. Its new job gets
+    // no entries, and nothing of the old one may leave or be counted.
+    for (int unsigned round = 0; round < 3; round++) begin
+      set_timing(80, 70, 80, 20, 200, 25);
+      build_mixed(round[0], 150);
+      copy_heap_to_slot1();
+      load_job($sformatf("slot 1 loads again behind slot 0, round %0d", round));
+      repeat ($urandom_range(300, 900)) @(negedge clk);
+      for (int side = 0; side < 6; side++) closed[side] = ReloadClosed;
+      repeat ($urandom_range(100, 300)) @(negedge clk);
+      drop_slot(1);
+      repeat (2) @(negedge clk);
+      while (slot_flight[1] != 0) @(negedge clk);
+      abort1 = 1'b0;
+      load1  = 1'b1;
+      @(negedge clk);
+      load1 = 1'b0;
+      repeat ($urandom_range(1, 20)) @(negedge clk);
+      for (int side = 0; side < 6; side++) closed[side] = 0;
       finish_job();
     end
 
