@@ -208,7 +208,7 @@ module sbg_scanner_desc
       .wdata_i(fill_entry)
   );
 
-  // the tag compare is left to the next stage, after the data is registered
+  // the tag is compared by the lookup stage that takes the registered data
   assign lookup_valid_o   = read_valid_q;
   assign lookup_collide_o = collide_q;
   assign lookup_data_o    = read_entry;

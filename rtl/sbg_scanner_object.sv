@@ -111,7 +111,6 @@ module sbg_scanner_object
   localparam int unsigned AddDepth = 2;
   localparam int unsigned ClearDepth = 2;
   localparam int unsigned HalfWidth = 32;
-  localparam int unsigned QuarterWidth = 16;
 
   localparam int unsigned DescKindLsb = 8;
   localparam int unsigned DescListBit = 10;
@@ -122,20 +121,28 @@ module sbg_scanner_object
 
   typedef logic [ElemWidth-1:0] elem_t;
 
-  // descriptor fields that the checks read
+  // descriptor fields that the checks read, the tag compared already
   typedef struct packed {
-    logic [TagBits-1:0] tag;
-    logic [7:0]         code;
-    logic [1:0]         kind;
-    logic               list;
-    logic [1:0]         elem_log2;
-    logic [15:0]        granules;
-    logic [63:0]        word1;
+    logic        code_ok;
+    logic [1:0]  kind;
+    logic        list;
+    logic [1:0]  elem_log2;
+    logic [15:0] granules;
+    logic [63:0] word1;
   } desc_fields_t;
 
-  // what the stages after the lookup keep of an object
+  // What the stages after the lookup keep of an object. An array's next
+  // chunk goes on in the word-one field, so the chunk is not kept.
   typedef struct packed {
-    header_rec_t entry;
+    slot_t    slot;
+    logic     continuation;
+    granule_t granule;
+    seq_t     seq;
+    logic     stale;
+  } late_entry_t;
+
+  typedef struct packed {
+    late_entry_t entry;
     logic        line_valid;
     line_slot_t  line;
     read_idx_t   id;
@@ -333,8 +340,7 @@ module sbg_scanner_object
   desc_fields_t s1_fields;
 
   assign s1_fields = '{
-          tag: desc_data[DescTagLsb+:TagBits],
-          code: desc_data[64+:8],
+          code_ok: (desc_data[64+:8] == TypeDescCode),
           kind: desc_data[64+DescKindLsb+:2],
           list: desc_data[64+DescListBit],
           elem_log2: desc_data[64+DescElemLsb+:2],
@@ -362,14 +368,14 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_obj_q <= s1_obj_q;
-      s2_found_q <= desc_valid && !desc_collide;
+      s2_found_q <= desc_valid && !desc_collide
+                    && (desc_data[DescTagLsb+:TagBits] == s1_obj_q.desc.offset[TagLsb+:TagBits]);
       s2_desc_ok_q <= !s1_obj_q.desc.misaligned && s1_in_heap[s1_obj_q.entry.slot];
       s2_data_q <= s1_fields;
     end
   end
 
   logic             hit;
-  logic      [ 7:0] code;
   obj_kind_e        kind;
   logic             list_flag;
   logic      [ 1:0] elem_log2;
@@ -380,6 +386,7 @@ module sbg_scanner_object
   size_t            size;
   elem_t            elem_first;
   elem_t            elem_next;
+  elem_t            next_chunk;
   elem_t            length;
   logic             cont_needed;
   elem_t            elem_end;
@@ -389,14 +396,13 @@ module sbg_scanner_object
   assign slot_log2 = compressed[s2_obj_q.entry.slot] ? 2'd2 : 2'd3;
 
   always_comb begin
-    hit = s2_found_q && (s2_data_q.tag == s2_obj_q.desc.offset[TagLsb+:TagBits]);
-    code = s2_data_q.code;
+    hit = s2_found_q;
     kind = obj_kind_e'(s2_data_q.kind);
     list_flag = s2_data_q.list;
     elem_log2 = s2_data_q.elem_log2;
     granules = s2_data_q.granules;
     word1 = s2_data_q.word1;
-    type_ok   = (code == TypeDescCode) && (kind != KindInvalid)
+    type_ok   = s2_data_q.code_ok && (kind != KindInvalid)
              && ((kind != KindInstance) || (granules != '0));
 
     length = elem_t'(s2_obj_q.length);
@@ -411,7 +417,8 @@ module sbg_scanner_object
 
     // the chunk after the last one of a 2^32-element array needs bit 32
     elem_first  = elem_t'(s2_obj_q.entry.chunk) << ChunkLog2;
-    elem_next   = (elem_t'(s2_obj_q.entry.chunk) + elem_t'(1)) << ChunkLog2;
+    next_chunk  = elem_t'(s2_obj_q.entry.chunk) + elem_t'(1);
+    elem_next   = next_chunk << ChunkLog2;
     cont_needed = (kind == KindRefArray) && (length > elem_next);
     elem_end    = cont_needed ? elem_next : length;
     chunk_empty = (kind == KindRefArray) && (length <= elem_first);
@@ -443,8 +450,6 @@ module sbg_scanner_object
   logic                        s3_cont_q;
   logic                        s3_bitmap_q;
   logic      [           63:0] s3_word1_q;
-  logic      [ QuarterWidth:0] s3_bad_low_q;
-  logic      [ QuarterWidth:0] s3_bad_mid_q;
 
   outcome_e                    s2_out;
   size_t                       bitmap_span;
@@ -497,7 +502,13 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       s3_obj_q <= '{
-          entry: s2_obj_q.entry,
+          entry: '{
+              slot: s2_obj_q.entry.slot,
+              continuation: s2_obj_q.entry.continuation,
+              granule: s2_obj_q.entry.granule,
+              seq: s2_obj_q.entry.seq,
+              stale: s2_obj_q.entry.stale
+          },
           line_valid: s2_obj_q.line_valid,
           line: s2_obj_q.line,
           id: s2_obj_q.id
@@ -507,11 +518,7 @@ module sbg_scanner_object
       s3_end_q <= s2_end[OffsetWidth-1:4];
       s3_cont_q <= cont_needed;
       s3_bitmap_q <= (kind == KindInstance);
-      s3_word1_q <= word1;
-      s3_bad_low_q <= {1'b0, ctx_i[s2_obj_q.entry.slot].heap_va_base[QuarterWidth-1:0]}
-                    + {1'b0, s2_object[QuarterWidth-1:0]};
-      s3_bad_mid_q <= {1'b0, ctx_i[s2_obj_q.entry.slot].heap_va_base[HalfWidth-1:QuarterWidth]}
-                    + {1'b0, s2_object[HalfWidth-1:QuarterWidth]};
+      s3_word1_q <= (kind == KindInstance) ? word1 : 64'(chunk_t'(next_chunk));
       s3_rel_end_q <= rel_end[SizeWidth-1:2];
       // the first slot of a chunk, in units of 2^ChunkShift bytes
       if (kind == KindInstance) begin
@@ -537,7 +544,6 @@ module sbg_scanner_object
   logic                        s4_cont_q;
   logic                        s4_bitmap_q;
   logic      [           63:0] s4_word1_q;
-  logic      [    HalfWidth:0] s4_bad_lo_q;
 
   offset_t                     s3_object;
   offset_t                     s3_first;
@@ -595,10 +601,6 @@ module sbg_scanner_object
       s4_cont_q <= s3_cont_q;
       s4_bitmap_q <= s3_bitmap_q;
       s4_word1_q <= s3_word1_q;
-      s4_bad_lo_q <= {
-        s3_bad_mid_q + (QuarterWidth + 1)'(s3_bad_low_q[QuarterWidth]),
-        s3_bad_low_q[QuarterWidth-1:0]
-      };
     end
   end
 
@@ -628,6 +630,11 @@ module sbg_scanner_object
   assign s4_position = s4_obj_q.entry.granule[1:0];
   assign s4_word_high = (s4_last_q[OffsetWidth-1:6] == s4_first_q[OffsetWidth-1:6])
                       ? s4_last_q[5:2] : 4'd15;
+
+  // the low half of a bad reference's host-virtual address, for dispatch
+  logic [HalfWidth-1:0] s4_object;
+
+  assign s4_object = {s4_obj_q.entry.granule[HalfWidth-5:0], 4'd0};
 
   logic s4_compressed;
   assign s4_compressed = compressed[s4_obj_q.entry.slot];
@@ -663,15 +670,16 @@ module sbg_scanner_object
 
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
-      s5_obj_q       <= s4_obj_q;
-      s5_out_q       <= s4_out_q;
-      s5_size_q      <= s4_size_q;
-      s5_first_q     <= s4_first_q;
-      s5_last_q      <= s4_last_q;
-      s5_cont_q      <= s4_cont_q;
-      s5_bitmap_q    <= s4_bitmap_q;
-      s5_word1_q     <= s4_word1_q;
-      s5_bad_lo_q    <= s4_bad_lo_q;
+      s5_obj_q <= s4_obj_q;
+      s5_out_q <= s4_out_q;
+      s5_size_q <= s4_size_q;
+      s5_first_q <= s4_first_q;
+      s5_last_q <= s4_last_q;
+      s5_cont_q <= s4_cont_q;
+      s5_bitmap_q <= s4_bitmap_q;
+      s5_word1_q <= s4_word1_q;
+      s5_bad_lo_q    <= {1'b0, ctx_i[s4_obj_q.entry.slot].heap_va_base[HalfWidth-1:0]}
+                      + {1'b0, s4_object};
       s5_head_mask_q <= s4_head_mask;
     end
   end
@@ -719,7 +727,7 @@ module sbg_scanner_object
     end else begin
       range_o.payload.array.cont = '{
           granule: s5_obj_q.entry.granule[GranuleWidth-1:2],
-          next_chunk: s5_obj_q.entry.chunk + chunk_t'(1)
+          next_chunk: s5_word1_q[ChunkWidth-1:0]
       };
     end
 

@@ -287,25 +287,16 @@ module sbg_scanner_store
   end
 
   // ==========================================================================
-  // Header words
+  // Header granule place
   // ==========================================================================
 
-  desc_ref_t        capture_desc_q[HeaderLines];
-  offset_t          capture_word;
-  logic      [31:0] capture_len_q [HeaderLines];
-  logic             capture;
-
-  assign capture = rsp_take && (rsp_kind == ScanReadHeader) && (rsp_i.beat == header_pos_i[1]);
-  assign capture_word = header_pos_i[0] ? rsp_i.data[128+:OffsetWidth] : rsp_i.data[0+:OffsetWidth];
+  // the place of the header granule in its line, read back at the lookup
+  logic [1:0] header_pos_q[HeaderLines];
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < HeaderLines; l++) begin
-      if (capture && (beat_line == line_slot_t'(l))) begin
-        capture_desc_q[l] <= '{
-            offset: capture_word[OffsetWidth-1:4],
-            misaligned: (capture_word[3:0] != '0)
-        };
-        capture_len_q[l] <= header_pos_i[0] ? rsp_i.data[192+:32] : rsp_i.data[64+:32];
+      if (rsp_line_first && (alloc_line == line_slot_t'(l))) begin
+        header_pos_q[l] <= header_pos_i;
       end
     end
   end
@@ -385,6 +376,8 @@ module sbg_scanner_store
 
   logic       [$clog2(HeaderQueue+1)-1:0] header_count;
   line_slot_t                             header_head;
+  logic                                   header_head_valid;
+  logic                                   header_read;
 
   sbg_fifo #(
       .T    (line_slot_t),
@@ -396,33 +389,73 @@ module sbg_scanner_store
       .in_valid_i (written_q && (written_kind == ScanReadHeader)),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_1),
-      .out_valid_o(header_valid_o),
+      .out_valid_o(header_head_valid),
       .out_data_o (header_head),
-      .out_ready_i(header_ready_i),
+      .out_ready_i(header_read),
       .count_o    (header_count)
   );
 
-  assign header_line_o = header_head;
-  assign header_id_o   = line_id_q[header_head];
-
-  // The header words are padded with zeros to every line, so no read passes
-  // the end of the arrays. Only header lines are ever read.
-  desc_ref_t        desc_padded[Lines];
-  logic      [31:0] len_padded [Lines];
+  // The header and length words of the head line are read from the line
+  // RAM into one stage ahead of the lookup. Only the header granule is read,
+  // which holds both words.
+  granule_data_t        ram_rdata;
+  logic                 ram_re;
+  ram_addr_t            ram_raddr;
+  logic                 header_read_q;
+  line_slot_t           header_read_line_q;
+  logic                 header_stage_q;
+  line_slot_t           header_stage_line_q;
+  desc_ref_t            header_desc_q;
+  logic          [31:0] header_length_q;
+  logic                 header_port;
+  logic          [ 1:0] header_pos_padded   [Lines];
+  offset_t              header_word;
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
-      desc_padded[l] = (l < HeaderLines) ? capture_desc_q[l] : '0;
-      len_padded[l]  = (l < HeaderLines) ? capture_len_q[l] : '0;
+      header_pos_padded[l] = (l < HeaderLines) ? header_pos_q[l] : '0;
     end
   end
 
-  assign header_desc_o   = desc_padded[header_head];
-  assign header_length_o = len_padded[header_head];
+  assign header_read = header_head_valid && header_port && !header_read_q
+                    && (!header_stage_q || header_ready_i);
 
-  // Each queue of stored lines below keeps its lines' slot, so an abort
-  // marks their entries dead wherever they stand. A dead entry still goes
-  // to its user, which gives its line and read id back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_read_q  <= 1'b0;
+      header_stage_q <= 1'b0;
+    end else begin
+      header_read_q <= header_read;
+      if (header_read_q) begin
+        header_stage_q <= 1'b1;
+      end else if (header_ready_i) begin
+        header_stage_q <= 1'b0;
+      end
+    end
+  end
+
+  assign header_word = ram_rdata[0+:OffsetWidth];
+
+  always_ff @(posedge clk_i) begin
+    if (header_read) begin
+      header_read_line_q <= header_head;
+    end
+    if (header_read_q) begin
+      header_stage_line_q <= header_read_line_q;
+      header_desc_q <= '{
+          offset: header_word[OffsetWidth-1:4],
+          misaligned: (header_word[3:0] != '0)
+      };
+      header_length_q <= ram_rdata[64+:32];
+    end
+  end
+
+  assign header_valid_o  = header_stage_q;
+  assign header_line_o   = header_stage_line_q;
+  assign header_id_o     = line_id_q[header_stage_line_q];
+  assign header_desc_o   = header_desc_q;
+  assign header_length_o = header_length_q;
+
   line_slot_t                           list_head;
   slot_t                                list_slot;
   logic       [$clog2(ListLines+1)-1:0] list_count;
@@ -552,9 +585,6 @@ module sbg_scanner_store
   logic                ref_in_ready;
   ref_item_t           ref_in;
   ref_item_t           ref_out;
-  granule_data_t       ram_rdata;
-  logic                ram_re;
-  ram_addr_t           ram_raddr;
 
   extract_job_t        slot_job_full;
   extract_job_t        header_job_full;
@@ -692,10 +722,23 @@ module sbg_scanner_store
   // Line RAM, extractor ahead of the list walker
   // ==========================================================================
 
-  assign ram_re = ((ex_state_q == ExFetch) && (ex_left_q != '0)) || list_read_grant_o;
-  assign list_read_grant_o = list_read_i && !((ex_state_q == ExFetch) && (ex_left_q != '0));
-  assign ram_raddr         = list_read_grant_o ? ram_addr_t'({list_read_line_i, list_read_granule_i})
-                                               : ram_addr_t'({ex_job_q.line, ex_granule});
+  // the extractor goes first, then the list walker, then the header words
+  logic ex_read;
+
+  assign ex_read = (ex_state_q == ExFetch) && (ex_left_q != '0);
+  assign list_read_grant_o = list_read_i && !ex_read;
+  assign header_port = !ex_read && !list_read_i;
+  assign ram_re = ex_read || list_read_grant_o || header_read;
+
+  always_comb begin
+    if (list_read_grant_o) begin
+      ram_raddr = ram_addr_t'({list_read_line_i, list_read_granule_i});
+    end else if (header_read) begin
+      ram_raddr = ram_addr_t'({header_head, header_pos_padded[header_head]});
+    end else begin
+      ram_raddr = ram_addr_t'({ex_job_q.line, ex_granule});
+    end
+  end
 
   assign list_data_o = ram_rdata;
 
@@ -762,7 +805,7 @@ module sbg_scanner_store
 `ifndef SYNTHESIS
   a_header_line_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   header_valid_o |-> (header_head < line_slot_t'(HeaderLines)));
+                   header_read |-> (header_head < line_slot_t'(HeaderLines)));
 
   a_list_id_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -796,7 +839,8 @@ module sbg_scanner_store
   )));
 
   a_header_line_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) header_ready_i |-> !free_q[header_head]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   header_ready_i |-> (header_stage_q && !free_q[header_stage_line_q]));
 
   a_job_line_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> !free_q[job_line_i]);
