@@ -75,7 +75,7 @@ module sbg_scanner
   localparam int unsigned SlotWidth = $clog2(SlotReads);
   localparam int unsigned ListWidth = $clog2(ListReads);
   localparam int unsigned ReqDepth = 2;
-  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutDepth = 2;
   localparam int unsigned AllocDepth = 4;
   localparam int unsigned OwedWidth = 4;
   localparam int unsigned ContReads = 4;
@@ -645,9 +645,10 @@ module sbg_scanner
   read_idx_t                    obj_release_id;
   logic                         list_release;
   line_slot_t                   list_release_line;
-  logic                         park_release;
-  line_slot_t                   park_release_line;
-  read_idx_t                    park_release_id;
+  logic                         wake_valid;
+  line_slot_t                   wake_line;
+  logic                         wake_taken;
+  logic                         hdr_woken;
   logic                         hjob_valid;
   slot_t                        hjob_slot;
   word_mask_t                   hjob_mask;
@@ -712,6 +713,10 @@ module sbg_scanner
       .header_desc_o        (hdr_desc),
       .header_length_o      (hdr_length),
       .header_ready_i       (hdr_ready),
+      .wake_valid_i         (wake_valid),
+      .wake_line_i          (wake_line),
+      .wake_taken_o         (wake_taken),
+      .header_woken_o       (hdr_woken),
       .list_valid_o         (list_line_valid),
       .list_dead_o          (list_line_dead),
       .list_line_o          (list_line),
@@ -725,9 +730,6 @@ module sbg_scanner
       .header_release_i     (obj_release),
       .header_release_line_i(obj_release_line),
       .header_release_id_i  (obj_release_id),
-      .park_release_i       (park_release),
-      .park_release_line_i  (park_release_line),
-      .park_release_id_i    (park_release_id),
       .list_release_i       (list_release),
       .list_release_line_i  (list_release_line),
       .job_valid_i          (hjob_valid),
@@ -793,73 +795,74 @@ module sbg_scanner
       .ChunkSlots (Cfg.ChunkSlots),
       .Parks      (Parks)
   ) u_object (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .kill_i             (kill),
-      .load_i             (job_load_i),
-      .split_i            (split_i),
-      .ctx_i              (ctx_i),
-      .header_valid_i     (hdr_valid),
-      .header_line_i      (hdr_line),
-      .header_id_i        (hdr_id),
-      .header_rec_i       (header_rec),
-      .header_desc_i      (hdr_desc),
-      .header_length_i    (hdr_length),
-      .header_ready_o     (hdr_ready),
-      .verdict_valid_i    (verdict_valid),
-      .verdict_slot_i     (verdict_slot),
-      .verdict_granule_i  (verdict_granule),
-      .verdict_granules_i (verdict_granules),
-      .verdict_seq_i      (verdict_seq),
-      .verdict_ok_i       (verdict_ok),
-      .verdict_ready_o    (verdict_ready),
-      .range_free_i       (range_free),
-      .list_free_i        (list_free),
-      .job_free_i         (hjob_free),
-      .fill_req_o         (fill_req),
-      .fill_req_slot_o    (fill_req_slot),
-      .fill_req_offset_o  (fill_req_offset),
-      .fill_grant_i       (fill_grant),
-      .fill_grant_idx_i   (fill_pick),
-      .fill_cancel_i      (fill_cancel),
-      .fill_cancel_idx_i  (fill_idx_t'(out_idx)),
-      .fill_valid_i       (fill_rsp_valid),
-      .fill_ok_i          (fill_rsp_ok),
-      .fault_idx_i        (fill_idx_t'(rsp_idx)),
-      .fault_offset_o     (fill_offset),
-      .fill_idx_i         (fill_idx_t'(fill_rsp_idx)),
-      .fill_rsp_i         (rd_rsp_i),
-      .release_o          (obj_release),
-      .release_line_o     (obj_release_line),
-      .release_id_o       (obj_release_id),
-      .park_release_o     (park_release),
-      .park_release_line_o(park_release_line),
-      .park_release_id_o  (park_release_id),
-      .job_push_o         (hjob_valid),
-      .job_mask_o         (hjob_mask),
-      .range_push_o       (range_push),
-      .range_o            (range),
-      .list_push_o        (list_push),
-      .list_o             (list_start),
-      .work_inc_o         (obj_inc),
-      .work_dec_o         (obj_dec),
-      .work_slot_o        (obj_slot),
-      .clear_valid_o      (clear_valid_o),
-      .clear_slot_o       (clear_slot_o),
-      .clear_granule_o    (clear_granule_o),
-      .clear_ready_i      (clear_ready_i),
-      .live_add_valid_o   (live_add_valid_o),
-      .live_add_slot_o    (live_add_slot_o),
-      .live_add_region_o  (live_add_region_o),
-      .live_add_bytes_o   (live_add_bytes_o),
-      .live_add_ok_o      (live_add_ok_o),
-      .live_add_ready_i   (live_add_ready_i),
-      .alloc_seq_i        (alloc_seq_q),
-      .alloc_pending_i    (3'(alloc_count)),
-      .bad_valid_o        (bad_valid_o),
-      .bad_slot_o         (bad_slot_o),
-      .bad_ref_o          (bad_ref_o),
-      .busy_o             (obj_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .kill_i            (kill),
+      .load_i            (job_load_i),
+      .split_i           (split_i),
+      .ctx_i             (ctx_i),
+      .header_valid_i    (hdr_valid),
+      .header_line_i     (hdr_line),
+      .header_id_i       (hdr_id),
+      .header_rec_i      (header_rec),
+      .header_desc_i     (hdr_desc),
+      .header_length_i   (hdr_length),
+      .header_ready_o    (hdr_ready),
+      .verdict_valid_i   (verdict_valid),
+      .verdict_slot_i    (verdict_slot),
+      .verdict_granule_i (verdict_granule),
+      .verdict_granules_i(verdict_granules),
+      .verdict_seq_i     (verdict_seq),
+      .verdict_ok_i      (verdict_ok),
+      .verdict_ready_o   (verdict_ready),
+      .range_free_i      (range_free),
+      .list_free_i       (list_free),
+      .job_free_i        (hjob_free),
+      .fill_req_o        (fill_req),
+      .fill_req_slot_o   (fill_req_slot),
+      .fill_req_offset_o (fill_req_offset),
+      .fill_grant_i      (fill_grant),
+      .fill_grant_idx_i  (fill_pick),
+      .fill_cancel_i     (fill_cancel),
+      .fill_cancel_idx_i (fill_idx_t'(out_idx)),
+      .fill_valid_i      (fill_rsp_valid),
+      .fill_ok_i         (fill_rsp_ok),
+      .fault_idx_i       (fill_idx_t'(rsp_idx)),
+      .fault_offset_o    (fill_offset),
+      .fill_idx_i        (fill_idx_t'(fill_rsp_idx)),
+      .fill_rsp_i        (rd_rsp_i),
+      .release_o         (obj_release),
+      .release_line_o    (obj_release_line),
+      .release_id_o      (obj_release_id),
+      .wake_valid_o      (wake_valid),
+      .wake_line_o       (wake_line),
+      .wake_taken_i      (wake_taken),
+      .header_woken_i    (hdr_woken),
+      .job_push_o        (hjob_valid),
+      .job_mask_o        (hjob_mask),
+      .range_push_o      (range_push),
+      .range_o           (range),
+      .list_push_o       (list_push),
+      .list_o            (list_start),
+      .work_inc_o        (obj_inc),
+      .work_dec_o        (obj_dec),
+      .work_slot_o       (obj_slot),
+      .clear_valid_o     (clear_valid_o),
+      .clear_slot_o      (clear_slot_o),
+      .clear_granule_o   (clear_granule_o),
+      .clear_ready_i     (clear_ready_i),
+      .live_add_valid_o  (live_add_valid_o),
+      .live_add_slot_o   (live_add_slot_o),
+      .live_add_region_o (live_add_region_o),
+      .live_add_bytes_o  (live_add_bytes_o),
+      .live_add_ok_o     (live_add_ok_o),
+      .live_add_ready_i  (live_add_ready_i),
+      .alloc_seq_i       (alloc_seq_q),
+      .alloc_pending_i   (3'(alloc_count)),
+      .bad_valid_o       (bad_valid_o),
+      .bad_slot_o        (bad_slot_o),
+      .bad_ref_o         (bad_ref_o),
+      .busy_o            (obj_busy)
   );
 
   assign hjob_slot = obj_slot;
@@ -961,11 +964,15 @@ module sbg_scanner
   logic                          list_issue;
   logic        [$clog2(2+1)-1:0] list_count;
 
-  slot_t                         unused_list_slot;
-  logic                          unused_list_dead;
+  // the queue keeps the slot, the start's top field, on its own
+  typedef logic [$bits(list_start_t)-2:0] list_rest_t;
+
+  list_rest_t list_rest;
+  slot_t      list_head_slot;
+  logic       unused_list_dead;
 
   sbg_scanner_queue #(
-      .T    (list_start_t),
+      .T    (list_rest_t),
       .Depth(2)
   ) u_list_start (
       .clk_i      (clk_i),
@@ -974,16 +981,17 @@ module sbg_scanner
       .in_valid_i (list_push),
       .in_slot_i  (list_start.slot),
       .in_live_i  (1'b1),
-      .in_data_i  (list_start),
+      .in_data_i  (list_rest_t'(list_start)),
       .in_ready_o (unused_ready_3),
       .out_valid_o(list_head_valid),
       .out_dead_o (unused_list_dead),
-      .out_slot_o (unused_list_slot),
-      .out_data_o (list_head),
+      .out_slot_o (list_head_slot),
+      .out_data_o (list_rest),
       .out_ready_i(list_issue),
       .count_o    (list_count)
   );
 
+  assign list_head = list_start_t'({list_head_slot, list_rest});
   assign list_free = 3'(2) - 3'(list_count);
 
   // one push a cycle: the next list line, then a fill, then a new list
@@ -1159,9 +1167,11 @@ module sbg_scanner
 
   // The heap offset of a read is found from its id, and the device address
   // is formed for both slots, the read's slot picking the sum. The output is
-  // loaded at the first beat of each read and holds until the next one.
+  // loaded in every cycle, as only its value after a first beat is used.
+  // Every read and heap base is aligned to 32 bytes or more, so the low
+  // address bits are left out of the sums.
   offset_t                   fault_offset;
-  addr_t      [NumSlots-1:0] fault_sum;
+  dev_addr_t  [NumSlots-1:0] fault_sum;
   scan_read_e                rsp_kind;
   line_addr_t                slot_line_padded[2**SlotWidth];
 
@@ -1188,23 +1198,26 @@ module sbg_scanner
       end
     endcase
     for (int s = 0; s < NumSlots; s++) begin
-      fault_sum[s] = ctx_i[s].heap_pa_base + addr_t'(fault_offset);
+      fault_sum[s] = {ctx_i[s].heap_pa_base[AddrWidth-1:6], 1'b0}
+                   + dev_addr_t'(fault_offset[OffsetWidth-1:5]);
     end
   end
 
+  dev_addr_t fault_addr_q;
+
   always_ff @(posedge clk_i) begin
-    if (rd_rsp_valid_i && !rd_rsp_i.beat) begin
-      rd_fault_addr_o <= fault_sum[rd_rsp_i.slot];
-    end
+    fault_addr_q <= fault_sum[rd_rsp_i.slot];
   end
+
+  assign rd_fault_addr_o = {fault_addr_q, 5'd0};
 
   logic unused_bits;
   assign unused_bits = ^{pop_entry_i.reserved, header_req_ready, store_busy, obj_busy,
                          unused_ready_1, unused_ready_2, unused_ready_3,
                          gen_busy, list_busy, slot_req_count, fill_req_count,
                          list_line_id[ReadIdxWidth-1:ListWidth], fill_rsp_idx,
-                         fill_req_offset[4:0], list_drop_idx, unused_list_slot,
-                         unused_list_dead};
+                         fill_req_offset[4:0], list_drop_idx,
+                         unused_list_dead, fault_offset[4:0]};
 
   // ==========================================================================
   // Assertions

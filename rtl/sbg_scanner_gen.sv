@@ -44,17 +44,21 @@ module sbg_scanner_gen
   // A queued range can wait behind the other slot's active range until its
   // own slot has aborted and loaded again, so the queue marks the ranges of
   // an aborted slot dead, and a dead range leaves at once.
-  range_t                            range_head;
-  slot_t                             unused_range_slot;
-  logic                              range_dead;
-  logic                              range_valid;
-  logic                              range_load;
-  logic                              unused_range_ready;
-  logic                              range_pop;
-  logic   [$clog2(RangeDepth+1)-1:0] range_count;
+  // the queue keeps the slot, the range's top field, on its own
+  typedef logic [$bits(range_t)-2:0] range_rest_t;
+
+  range_t                                 range_head;
+  range_rest_t                            range_rest;
+  slot_t                                  range_slot;
+  logic                                   range_dead;
+  logic                                   range_valid;
+  logic                                   range_load;
+  logic                                   unused_range_ready;
+  logic                                   range_pop;
+  logic        [$clog2(RangeDepth+1)-1:0] range_count;
 
   sbg_scanner_queue #(
-      .T       (range_t),
+      .T       (range_rest_t),
       .Depth   (RangeDepth),
       .DropDead(1'b0)
   ) u_range_fifo (
@@ -64,16 +68,17 @@ module sbg_scanner_gen
       .in_valid_i (range_push_i),
       .in_slot_i  (range_i.slot),
       .in_live_i  (1'b1),
-      .in_data_i  (range_i),
+      .in_data_i  (range_rest_t'(range_i)),
       .in_ready_o (unused_range_ready),
       .out_valid_o(range_valid),
       .out_dead_o (range_dead),
-      .out_slot_o (unused_range_slot),
-      .out_data_o (range_head),
+      .out_slot_o (range_slot),
+      .out_data_o (range_rest),
       .out_ready_i(range_pop),
       .count_o    (range_count)
   );
 
+  assign range_head   = range_t'({range_slot, range_rest});
   assign range_free_o = 3'(RangeDepth) - 3'(range_count);
 
   // ==========================================================================
@@ -253,7 +258,7 @@ module sbg_scanner_gen
   assign busy_o      = range_valid || cont_valid_o || cont_drop;
 
   logic unused_bits;
-  assign unused_bits = ^{cont_count, unused_range_slot, bits_q[BitmapSlots-1:WordsPerLine], unused_range_ready,
+  assign unused_bits = ^{cont_count, bits_q[BitmapSlots-1:WordsPerLine], unused_range_ready,
                          active_q_range.first, active_q_range.lines, active_q_range.payload.array.unused,
                          active_q_range.skip};
 

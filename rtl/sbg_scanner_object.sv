@@ -64,9 +64,10 @@ module sbg_scanner_object
     output logic              release_o,
     output line_slot_t        release_line_o,
     output read_idx_t         release_id_o,
-    output logic              park_release_o,
-    output line_slot_t        park_release_line_o,
-    output read_idx_t         park_release_id_o,
+    output logic              wake_valid_o,
+    output line_slot_t        wake_line_o,
+    input  logic              wake_taken_i,
+    input  logic              header_woken_i,
     output logic              job_push_o,
     output word_mask_t        job_mask_o,
     output logic              range_push_o,
@@ -149,30 +150,32 @@ module sbg_scanner_object
   } obj_core_t;
   typedef logic [2:0] credit_t;
 
-  // a parked object gave its header line back, so only its words are kept
+  // A parked object keeps its header line and read id. Once woken it is
+  // read again from its line, so only what asks for its fill is kept.
   typedef struct packed {
-    header_rec_t entry;
-    desc_ref_t   desc;
-    logic [31:0] length;
+    slot_t                  slot;
+    logic [OffsetWidth-1:4] desc;
+    line_slot_t             line;
   } park_rec_t;
 
   typedef logic [IndexWidth-1:0] index_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // cache index of a descriptor under the present rule, as the cache forms it
-  function automatic index_t index_of(logic split, slot_t slot, desc_ref_t desc);
+  function automatic index_t index_of(logic split, slot_t slot, logic [OffsetWidth-1:4] desc);
     if (split) begin
-      return {slot, desc.offset[4+:IndexWidth-1]};
+      return {slot, desc[4+:IndexWidth-1]};
     end
-    return desc.offset[4+:IndexWidth];
+    return desc[4+:IndexWidth];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  typedef enum logic [1:0] {
-    ParkFree  = 2'd0,
-    ParkNeed  = 2'd1,
-    ParkWait  = 2'd2,
-    ParkReady = 2'd3
+  typedef enum logic [2:0] {
+    ParkFree   = 3'd0,
+    ParkNeed   = 3'd1,
+    ParkWait   = 3'd2,
+    ParkReady  = 3'd3,
+    ParkStaged = 3'd4
   } park_e;
 
   slot_set_t compressed;
@@ -198,7 +201,6 @@ module sbg_scanner_object
   credit_t                   may_park;
   logic                      admit_ok;
   logic                      admit_common;
-  logic                      take_park;
   logic                      take_verdict;
   logic                      take_header;
   logic                      s0_valid;
@@ -230,38 +232,36 @@ module sbg_scanner_object
   // otherwise wait on parked objects whose fills wait for that line's storage.
   assign may_park = credit_t'(stage_valid[0]) + credit_t'(stage_valid[1]);
   assign admit_common = (add_free > in_flight) && (clear_free > in_flight);
-  assign admit_ok     = admit_common && ((park_free + credit_t'(park_ready_any)) > may_park)
+  assign admit_ok     = admit_common
+                     && ((park_free + credit_t'(header_valid_i && header_woken_i)) > may_park)
                      && (range_free_i > in_flight) && (list_free_i > in_flight)
                      && (job_free_i > in_flight);
 
-  assign take_park = admit_ok && park_ready_any;
-  assign take_verdict = admit_common && !take_park && verdict_valid_i;
-  assign take_header = admit_ok && !park_ready_any && !take_verdict && header_valid_i;
+  assign take_verdict = admit_common && verdict_valid_i;
+  assign take_header = admit_ok && !take_verdict && header_valid_i;
   assign header_ready_o = take_header;
   assign verdict_ready_o = take_verdict;
-  assign s0_valid = take_park || take_verdict || take_header;
+  assign s0_valid = take_verdict || take_header;
+
+  // a woken object is read again from its line ahead of new header lines
+  assign wake_valid_o = park_ready_any;
+  assign wake_line_o = park_obj_q[park_ready_idx].line;
 
   always_comb begin
     s0_obj = '0;
-    if (take_park) begin
-      s0_obj.source = ObjWoken;
-      s0_obj.entry  = park_obj_q[park_ready_idx].entry;
-      s0_obj.desc   = park_obj_q[park_ready_idx].desc;
-      s0_obj.length = park_obj_q[park_ready_idx].length;
-    end else if (take_verdict) begin
+    if (take_verdict) begin
       s0_obj.source        = verdict_ok_i ? ObjListOk : ObjListBad;
       s0_obj.entry.slot    = verdict_slot_i;
       s0_obj.entry.granule = verdict_granule_i;
       s0_obj.length[15:0]  = verdict_granules_i;
       s0_obj.entry.seq     = verdict_seq_i;
     end else begin
-      s0_obj.source     = ObjHeader;
-      s0_obj.entry      = header_rec_i;
-      s0_obj.desc       = header_desc_i;
-      s0_obj.length     = header_length_i;
-      s0_obj.line_valid = 1'b1;
-      s0_obj.line       = header_line_i;
-      s0_obj.id         = header_id_i;
+      s0_obj.source = ObjHeader;
+      s0_obj.entry  = header_rec_i;
+      s0_obj.desc   = header_desc_i.offset;
+      s0_obj.length = header_length_i;
+      s0_obj.line   = header_line_i;
+      s0_obj.id     = header_id_i;
     end
   end
 
@@ -275,6 +275,7 @@ module sbg_scanner_object
   logic    [ ParkWidth-1:0] need_idx;
 
   logic                     s1_valid_q;
+  logic                     s1_misaligned_q;
   obj_in_t                  s1_obj_q;
   logic                     desc_valid;
   logic                     desc_collide;
@@ -289,9 +290,9 @@ module sbg_scanner_object
       .rst_ni             (rst_ni),
       .load_i             (load_i),
       .split_i            (split_i),
-      .lookup_i           (s0_valid && (s0_obj.source inside {ObjHeader, ObjWoken})),
+      .lookup_i           (s0_valid && (s0_obj.source == ObjHeader)),
       .lookup_slot_i      (s0_obj.entry.slot),
-      .lookup_offset_i    (offset_t'({s0_obj.desc.offset, 4'd0})),
+      .lookup_offset_i    (offset_t'({s0_obj.desc, 4'd0})),
       .lookup_valid_o     (desc_valid),
       .lookup_collide_o   (desc_collide),
       .lookup_data_o      (desc_data),
@@ -322,9 +323,13 @@ module sbg_scanner_object
     end
   end
 
+  // An abort marks the objects in the stages of its slot as stale, so the
+  // slot may load again before they reach dispatch.
   always_ff @(posedge clk_i) begin
     if (s0_valid) begin
       s1_obj_q <= s0_obj;
+      s1_misaligned_q <= take_header && header_desc_i.misaligned;
+      s1_obj_q.entry.stale <= s0_obj.entry.stale || kill_i[s0_obj.entry.slot];
     end
   end
 
@@ -353,7 +358,7 @@ module sbg_scanner_object
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      s1_in_heap[s] = ({s1_obj_q.desc.offset, 4'd0} < ctx_i[s].heap_limit);
+      s1_in_heap[s] = ({s1_obj_q.desc, 4'd0} < ctx_i[s].heap_limit);
     end
   end
 
@@ -368,9 +373,10 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_obj_q <= s1_obj_q;
+      s2_obj_q.entry.stale <= s1_obj_q.entry.stale || kill_i[s1_obj_q.entry.slot];
       s2_found_q <= desc_valid && !desc_collide
-                    && (desc_data[DescTagLsb+:TagBits] == s1_obj_q.desc.offset[TagLsb+:TagBits]);
-      s2_desc_ok_q <= !s1_obj_q.desc.misaligned && s1_in_heap[s1_obj_q.entry.slot];
+                    && (desc_data[DescTagLsb+:TagBits] == s1_obj_q.desc[TagLsb+:TagBits]);
+      s2_desc_ok_q <= !s1_misaligned_q && s1_in_heap[s1_obj_q.entry.slot];
       s2_data_q <= s1_fields;
     end
   end
@@ -507,9 +513,9 @@ module sbg_scanner_object
               continuation: s2_obj_q.entry.continuation,
               granule: s2_obj_q.entry.granule,
               seq: s2_obj_q.entry.seq,
-              stale: s2_obj_q.entry.stale
+              stale: s2_obj_q.entry.stale || kill_i[s2_obj_q.entry.slot]
           },
-          line_valid: s2_obj_q.line_valid,
+          line_valid: (s2_obj_q.source == ObjHeader),
           line: s2_obj_q.line,
           id: s2_obj_q.id
       };
@@ -594,6 +600,7 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
       s4_obj_q <= s3_obj_q;
+      s4_obj_q.entry.stale <= s3_obj_q.entry.stale || kill_i[s3_obj_q.entry.slot];
       s4_out_q <= s3_out;
       s4_size_q <= s3_size_q;
       s4_first_q <= s3_first[OffsetWidth-1:4];
@@ -671,6 +678,7 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
       s5_obj_q <= s4_obj_q;
+      s5_obj_q.entry.stale <= s4_obj_q.entry.stale || kill_i[s4_obj_q.entry.slot];
       s5_out_q <= s4_out_q;
       s5_size_q <= s4_size_q;
       s5_first_q <= s4_first_q;
@@ -748,9 +756,6 @@ module sbg_scanner_object
   // a miss parks from stage 2 and goes no further
   assign park_push = s2_valid_q && !kill_i[s2_obj_q.entry.slot] && !s2_obj_q.entry.stale
                      && (s2_out == OutPark);
-  assign park_release_o = park_push && s2_obj_q.line_valid;
-  assign park_release_line_o = s2_obj_q.line;
-  assign park_release_id_o = s2_obj_q.id;
   assign add_push     = dispatch && is_object && (s5_out_q inside {OutScan, OutNone, OutBad,
                                                                    OutAddOk, OutAddBad});
   assign add_ok = s5_out_q inside {OutScan, OutNone, OutAddOk};
@@ -780,7 +785,7 @@ module sbg_scanner_object
       if (park_state_q[p] == ParkFree) begin
         park_free_idx = ParkWidth'(p);
       end
-      if ((park_state_q[p] == ParkNeed) && !kill_i[park_obj_q[p].entry.slot]) begin
+      if ((park_state_q[p] == ParkNeed) && !kill_i[park_obj_q[p].slot]) begin
         need_any = 1'b1;
         need_idx = ParkWidth'(p);
       end
@@ -790,8 +795,8 @@ module sbg_scanner_object
   // A fill is asked for only while no fill of the same index is out. A fill
   // wakes the object that asked for it, whatever the index rule has become,
   // and every object waiting on the index that it wrote.
-  assign fill_req_offset_o = {park_obj_q[need_idx].desc.offset, 4'd0};
-  assign fill_req_slot_o   = park_obj_q[need_idx].entry.slot;
+  assign fill_req_offset_o = {park_obj_q[need_idx].desc, 4'd0};
+  assign fill_req_slot_o   = park_obj_q[need_idx].slot;
   assign fill_req_o        = need_any && !fill_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -803,7 +808,7 @@ module sbg_scanner_object
     end else begin
       for (int p = 0; p < Parks; p++) begin
         if (wake && (park_state_q[p] inside {ParkNeed, ParkWait}) && (index_of(
-                split_i, park_obj_q[p].entry.slot, park_obj_q[p].desc
+                split_i, park_obj_q[p].slot, park_obj_q[p].desc
             ) == wake_index)) begin
           park_state_q[p] <= ParkReady;
         end
@@ -816,17 +821,23 @@ module sbg_scanner_object
         park_state_q[need_idx] <= ParkWait;
         park_fill_q[need_idx]  <= ParkWidth'(fill_grant_idx_i);
       end
-      if (take_park) begin
-        park_state_q[park_ready_idx] <= ParkFree;
+      // An object of an aborted slot is woken at once, so that it gives its
+      // line and read id back as it is squashed at dispatch.
+      for (int p = 0; p < Parks; p++) begin
+        if (kill_i[park_obj_q[p].slot] && (park_state_q[p] inside {ParkNeed, ParkWait})) begin
+          park_state_q[p] <= ParkReady;
+        end
+      end
+      if (wake_taken_i) begin
+        park_state_q[park_ready_idx] <= ParkStaged;
+      end
+      for (int p = 0; p < Parks; p++) begin
+        if (take_header && header_woken_i && (park_state_q[p] == ParkStaged)) begin
+          park_state_q[p] <= ParkFree;
+        end
       end
       if (park_push) begin
         park_state_q[park_free_idx] <= ParkNeed;
-      end
-      for (int p = 0; p < Parks; p++) begin
-        if (kill_i[park_obj_q[p].entry.slot] && (park_state_q[p] != ParkFree)
-            && !(take_park && (park_ready_idx == ParkWidth'(p)))) begin
-          park_state_q[p] <= ParkFree;
-        end
       end
     end
   end
@@ -834,9 +845,9 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (park_push) begin
       park_obj_q[park_free_idx] <= '{
-          entry: s2_obj_q.entry,
+          slot: s2_obj_q.entry.slot,
           desc: s2_obj_q.desc,
-          length: s2_obj_q.length
+          line: s2_obj_q.line
       };
     end
   end
@@ -998,9 +1009,7 @@ module sbg_scanner_object
                    park_push |-> (park_state_q[park_free_idx] == ParkFree));
 
   a_one_input :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {take_park, take_verdict, take_header}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_verdict, take_header}));
 
   a_range_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -53,22 +53,21 @@ package sbg_scanner_pkg;
     logic                   misaligned;
   } desc_ref_t;
 
-  // object entering the lookup pipeline
+  // Object entering the lookup pipeline. Only a header holds a line and a
+  // read id, and its misaligned flag is kept apart, as only stage 1 reads it.
   typedef enum logic [1:0] {
     ObjHeader  = 2'd0,
-    ObjWoken   = 2'd1,
     ObjListOk  = 2'd2,
     ObjListBad = 2'd3
   } obj_source_e;
 
   typedef struct packed {
-    obj_source_e source;
-    header_rec_t entry;
-    desc_ref_t   desc;
-    logic [31:0] length;
-    logic        line_valid;
-    line_slot_t  line;
-    read_idx_t   id;
+    obj_source_e            source;
+    header_rec_t            entry;
+    logic [OffsetWidth-1:4] desc;
+    logic [31:0]            length;
+    line_slot_t             line;
+    read_idx_t              id;
   } obj_in_t;
 
   // An instance's reference bitmap and an array's continuation never occur

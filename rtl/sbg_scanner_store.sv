@@ -48,6 +48,12 @@ module sbg_scanner_store
     output logic       [31:0] header_length_o,
     input  logic              header_ready_i,
 
+    // lines of parked objects read again once woken
+    input  logic       wake_valid_i,
+    input  line_slot_t wake_line_i,
+    output logic       wake_taken_o,
+    output logic       header_woken_o,
+
     // list lines written, dead once their slot has aborted
     output logic       list_valid_o,
     output logic       list_dead_o,
@@ -66,9 +72,6 @@ module sbg_scanner_store
     input logic       header_release_i,
     input line_slot_t header_release_line_i,
     input read_idx_t  header_release_id_i,
-    input logic       park_release_i,
-    input line_slot_t park_release_line_i,
-    input read_idx_t  park_release_id_i,
     input logic       list_release_i,
     input line_slot_t list_release_line_i,
 
@@ -209,8 +212,27 @@ module sbg_scanner_store
   end
 
   // the read id and slot of every stored line, the id also giving its kind
-  read_idx_t line_id_q   [Lines];
-  slot_t     line_owner_q[Lines];
+  read_idx_t line_id_q    [Lines];
+  slot_t     line_owner_q [Lines];
+
+  // A line whose slot aborts while it is written goes to its queue as dead,
+  // as the slot may load again before the line is written.
+  line_set_t line_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_stale_q <= '0;
+    end else begin
+      for (int l = 0; l < Lines; l++) begin
+        if (kill_i[line_owner_q[l]]) begin
+          line_stale_q[l] <= 1'b1;
+        end
+      end
+      if (rsp_line_first) begin
+        line_stale_q[alloc_line] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (rsp_line_first) begin
@@ -378,6 +400,7 @@ module sbg_scanner_store
   line_slot_t                             header_head;
   logic                                   header_head_valid;
   logic                                   header_read;
+  logic                                   header_take_head;
 
   sbg_fifo #(
       .T    (line_slot_t),
@@ -391,13 +414,14 @@ module sbg_scanner_store
       .in_ready_o (unused_ready_1),
       .out_valid_o(header_head_valid),
       .out_data_o (header_head),
-      .out_ready_i(header_read),
+      .out_ready_i(header_take_head),
       .count_o    (header_count)
   );
 
-  // The header and length words of the head line are read from the line
-  // RAM into one stage ahead of the lookup. Only the header granule is read,
-  // which holds both words.
+  // The header and length words of a line are read from the line RAM into
+  // one stage ahead of the lookup. Only the header granule is read, which
+  // holds both words. The line of a woken parked object goes first, then a
+  // line that made way for one, then the head of the queue.
   granule_data_t        ram_rdata;
   logic                 ram_re;
   ram_addr_t            ram_raddr;
@@ -408,8 +432,16 @@ module sbg_scanner_store
   desc_ref_t            header_desc_q;
   logic          [31:0] header_length_q;
   logic                 header_port;
-  logic          [ 1:0] header_pos_padded   [Lines];
+  logic          [ 1:0] header_pos_padded    [Lines];
   offset_t              header_word;
+  logic                 header_held_q;
+  line_slot_t           header_held_line_q;
+  logic                 header_read_woken_q;
+  logic                 header_stage_woken_q;
+  logic                 header_displace;
+  logic                 header_read_any;
+  logic                 header_take_held;
+  line_slot_t           header_read_line;
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
@@ -417,19 +449,44 @@ module sbg_scanner_store
     end
   end
 
-  assign header_read = header_head_valid && header_port && !header_read_q
-                    && (!header_stage_q || header_ready_i);
+  // A new header line in the stage makes way for a woken object, because
+  // with every parking place taken the woken object may be all that can
+  // enter the lookup. The line waits aside and is read again after it.
+  assign header_displace = header_stage_q && !header_stage_woken_q && !header_ready_i
+                        && wake_valid_i;
+  assign header_read_any = header_port && !header_read_q
+                        && (!header_stage_q || header_ready_i || header_displace);
+  assign wake_taken_o = header_read_any && wake_valid_i;
+  assign header_take_held = header_read_any && !wake_valid_i && header_held_q;
+  assign header_take_head = header_read_any && !wake_valid_i && !header_held_q && header_head_valid;
+  assign header_read = wake_taken_o || header_take_held || header_take_head;
+
+  always_comb begin
+    if (wake_valid_i) begin
+      header_read_line = wake_line_i;
+    end else if (header_held_q) begin
+      header_read_line = header_held_line_q;
+    end else begin
+      header_read_line = header_head;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_read_q  <= 1'b0;
       header_stage_q <= 1'b0;
+      header_held_q  <= 1'b0;
     end else begin
       header_read_q <= header_read;
       if (header_read_q) begin
         header_stage_q <= 1'b1;
-      end else if (header_ready_i) begin
+      end else if (header_ready_i || header_displace) begin
         header_stage_q <= 1'b0;
+      end
+      if (header_displace) begin
+        header_held_q <= 1'b1;
+      end else if (header_take_held) begin
+        header_held_q <= 1'b0;
       end
     end
   end
@@ -438,10 +495,15 @@ module sbg_scanner_store
 
   always_ff @(posedge clk_i) begin
     if (header_read) begin
-      header_read_line_q <= header_head;
+      header_read_line_q  <= header_read_line;
+      header_read_woken_q <= wake_valid_i;
+    end
+    if (header_displace) begin
+      header_held_line_q <= header_stage_line_q;
     end
     if (header_read_q) begin
       header_stage_line_q <= header_read_line_q;
+      header_stage_woken_q <= header_read_woken_q;
       header_desc_q <= '{
           offset: header_word[OffsetWidth-1:4],
           misaligned: (header_word[3:0] != '0)
@@ -451,6 +513,7 @@ module sbg_scanner_store
   end
 
   assign header_valid_o  = header_stage_q;
+  assign header_woken_o  = header_stage_woken_q;
   assign header_line_o   = header_stage_line_q;
   assign header_id_o     = line_id_q[header_stage_line_q];
   assign header_desc_o   = header_desc_q;
@@ -473,7 +536,7 @@ module sbg_scanner_store
       .kill_i     (kill_i),
       .in_valid_i (written_q && (written_kind == ScanReadFill)),
       .in_slot_i  (written_owner),
-      .in_live_i  (1'b1),
+      .in_live_i  (!line_stale_q[written_line_q]),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_2),
       .out_valid_o(list_valid_o),
@@ -513,7 +576,7 @@ module sbg_scanner_store
       .kill_i     (kill_i),
       .in_valid_i (written_q && (written_kind == ScanReadSlot)),
       .in_slot_i  (written_owner),
-      .in_live_i  (1'b1),
+      .in_live_i  (!line_stale_q[written_line_q]),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_3),
       .out_valid_o(slot_job_valid),
@@ -734,7 +797,7 @@ module sbg_scanner_store
     if (list_read_grant_o) begin
       ram_raddr = ram_addr_t'({list_read_line_i, list_read_granule_i});
     end else if (header_read) begin
-      ram_raddr = ram_addr_t'({header_head, header_pos_padded[header_head]});
+      ram_raddr = ram_addr_t'({header_read_line, header_pos_padded[header_read_line]});
     end else begin
       ram_raddr = ram_addr_t'({ex_job_q.line, ex_granule});
     end
@@ -766,10 +829,6 @@ module sbg_scanner_store
     if (header_release_i) begin
       release_set[header_release_line_i] = 1'b1;
       header_free_o[header_release_id_i] = 1'b1;
-    end
-    if (park_release_i) begin
-      release_set[park_release_line_i] = 1'b1;
-      header_free_o[park_release_id_i] = 1'b1;
     end
     if (list_release_i) begin
       release_set[list_release_line_i] = 1'b1;
@@ -805,7 +864,7 @@ module sbg_scanner_store
 `ifndef SYNTHESIS
   a_header_line_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   header_read |-> (header_head < line_slot_t'(HeaderLines)));
+                   header_read |-> (header_read_line < line_slot_t'(HeaderLines)));
 
   a_list_id_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

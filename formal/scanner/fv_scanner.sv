@@ -508,7 +508,7 @@ module fv_scanner
   line_slot_t dispatch_line;
   logic       job_push;
   read_idx_t  job_idx;
-  logic       park_release;
+  logic       park;
   read_idx_t  park_idx;
   line_slot_t park_line;
   logic       slot_issue;
@@ -539,9 +539,9 @@ module fv_scanner
   assign dispatch_line     = u_dut.obj_release_line;
   assign job_push          = u_dut.hjob_valid;
   assign job_idx           = u_dut.u_object.s5_obj_q.id;
-  assign park_release      = u_dut.park_release;
-  assign park_idx          = u_dut.park_release_id;
-  assign park_line         = u_dut.park_release_line;
+  assign park              = u_dut.u_object.park_push;
+  assign park_idx          = u_dut.u_object.s2_obj_q.id;
+  assign park_line         = u_dut.u_object.s2_obj_q.line;
   assign slot_issue        = u_dut.slot_issue;
   assign slot_issue_idx    = read_idx_t'(u_dut.slot_pick);
   assign extract_take      = u_dut.u_store.slot_job_take;
@@ -606,11 +606,14 @@ module fv_scanner
         if (lookup && (lookup_idx == read_idx_t'(i))) begin
           header_used_q[i] <= 1'b1;
         end
+        // a parked object keeps its line and is looked up again once woken
+        if (park && (park_idx == read_idx_t'(i))) begin
+          header_used_q[i] <= 1'b0;
+        end
         if (job_push && (job_idx == read_idx_t'(i))) begin
           header_job_q[i] <= 1'b1;
         end
         if ((dispatch_release && (dispatch_idx == read_idx_t'(i)))
-            || (park_release && (park_idx == read_idx_t'(i)))
             || (extract_done && extract_header && (extract_done_idx == read_idx_t'(i)))
             || (cancel && (cancel_kind == ScanReadHeader) && (cancel_idx == read_idx_t'(i)))
             || (drop && (drop_kind == ScanReadHeader) && (drop_idx == read_idx_t'(i)))) begin
@@ -860,7 +863,7 @@ module fv_scanner
         assert (header_used_q[dispatch_idx] && !header_job_q[dispatch_idx]);
         assert (header_line_q[dispatch_idx] == dispatch_line);
       end
-      if (park_release) begin
+      if (park) begin
         assert (header_used_q[park_idx] && !header_job_q[park_idx]);
         assert (header_line_q[park_idx] == park_line);
       end
