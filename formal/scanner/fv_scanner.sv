@@ -351,7 +351,7 @@ module fv_scanner
   logic    [95:0] desc_content;
   offset_t        desc_lookup;
 
-  assign desc_lookup = offset_t'({u_dut.u_object.s1_obj_q.desc.offset, 4'd0});
+  assign desc_lookup = offset_t'({u_dut.u_object.s1_obj_q.desc, 4'd0});
 
   always_comb begin
     case (deliver_desc_i)
