@@ -27,8 +27,9 @@
 # reset).
 #
 # cover: the model of deep. The last beat of a header line is reached at step
-# 8, the first dispatch at step 17, the first slot of a header line at step 21
-# and the first slot of a slot line at step 31.
+# 8, the first dispatch at step 19, the first slot of a header line at step 23
+# and the first slot of a slot line at step 33, two steps later than before
+# the header words were read from the line RAM.
 #
 # cover_design: as cover, with two object entries and the descriptor cache
 # hit as the design computes it. The first slot of a header line is reached
@@ -48,7 +49,7 @@ bmc: depth 18
 deep: mode bmc
 deep: depth 33
 cover: mode cover
-cover: depth 33
+cover: depth 35
 cover_design: mode cover
 cover_design: depth 40
 
