@@ -161,21 +161,54 @@ class CaseWriter:
         self.name = name
         self.slot = slot
         self.offset = SLOT_DATA_OFFSET[slot]
+        self.data_base = None
+        if "data_base" in spec:
+            # the slot's lowest address, its heap, moved to a given device address
+            if slot != 1:
+                raise sm.ModelError("only slot 1 may move its data base")
+            self.data_base = sh.parse_int(spec["data_base"])
+            self.offset = self.data_base - sh.HEAP_PA
         self.scenario = build_scenario(spec)
         self.heap = self.scenario.heap
         relocate(self.heap, self.offset)
         self.mem = self.heap.mem
+        self.scenarios = [self.job_scenario(job_spec) for job_spec in spec.get("jobs", [{}])]
         self.satb_base = sh.SATB_WIN_BASE + self.offset
         self.window = window_of(spec, slot)
         self.lines = ["# case %s, slot %d" % (name, slot)]
         if "description" in spec:
             self.lines.append("# %s" % spec["description"])
+        if self.data_base is not None:
+            self.lines.append("data_base %s" % h(self.data_base))
         self.lines.append("window %s %s" % (h(self.window[0]), h(self.window[1])))
         self.lines.append("satb_win %s %s" % (h(self.satb_base), h(sh.SATB_WIN_SIZE)))
         self.satb_next = {i: self.satb_base + i * sh.SATB_STRIDE for i in range(sh.NUM_INSTANCES)}
         self.jobs = []
         self.results = []
         self.plans = {}
+
+    def job_scenario(self, job_spec):
+        """The slot's heap, or a heap of the job's own placed heap_shift above it
+        in the same memory image."""
+        if "heap" not in job_spec:
+            return self.scenario
+        if "mutate" in job_spec:
+            raise sm.ModelError("a job on a heap of its own carries no mutator")
+        spec = dict(self.spec, heap=job_spec["heap"])
+        scenario = build_scenario(spec)
+        if scenario.heap.compressed != self.heap.compressed:
+            raise sm.ModelError("a job's own heap keeps the slot's reference size")
+        shift = sh.parse_int(job_spec.get("heap_shift", "0x1_0000_0000"))
+        relocate(scenario.heap, self.offset + shift)
+        other = scenario.heap.mem
+        for base, words in other.segments:
+            for seg_base, seg in self.mem.segments:
+                if base < seg_base + 8 * len(seg) and seg_base < base + 8 * len(words):
+                    raise sm.ModelError("a job's own heap overlaps the slot's memory")
+        self.mem.segments += other.segments
+        self.mem.loose.update(other.loose)
+        scenario.heap.mem = self.mem
+        return scenario
 
     def place_refs(self, addr, refs):
         ref_bytes = self.heap.slot_bytes
@@ -190,7 +223,7 @@ class CaseWriter:
                 self.mem.write32(addr + 4 * i, value)
 
     def descriptor(self, inst, seq, job_spec, roots):
-        heap = self.heap
+        heap = self.scenarios[seq].heap
         tams = sh.parse_int(job_spec.get("tams", heap.tams))
         root_base = (sh.ROOT_BASE + self.offset + inst * sh.ROOT_STRIDE + seq * sh.ROOT_JOB
                      + job_spec.get("root_offset", 0))
@@ -216,11 +249,12 @@ class CaseWriter:
         """Places roots and SATB buffers of every job, so mem.hex holds them all."""
         for seq, job_spec in enumerate(self.spec.get("jobs", [{}])):
             assert seq < sh.ROOT_STRIDE // sh.ROOT_JOB, "too many job blocks"
-            roots = root_set(self.scenario, job_spec)
+            scenario = self.scenarios[seq]
+            roots = root_set(scenario, job_spec)
             descs = [self.descriptor(i, seq, job_spec, roots[i]) for i in range(sh.NUM_INSTANCES)]
             satb = {}
             shifts = job_spec.get("satb_shift", {})
-            for inst, buffers in satb_set(self.scenario, job_spec).items():
+            for inst, buffers in satb_set(scenario, job_spec).items():
                 satb[inst] = []
                 self.satb_next[inst] += sh.parse_int(shifts.get(str(inst), 0))
                 for index, refs in enumerate(buffers):
@@ -284,7 +318,7 @@ class CaseWriter:
         self.prepare()
         addrs, values = self.mem.nonzero()
         assert not len(addrs) or int(addrs[-1]) < DEVICE_TOP + SLOT_RING_OFFSET[self.slot]
-        assert not len(addrs) or int(addrs[0]) >= self.offset
+        assert not len(addrs) or int(addrs[0]) >= max(self.offset, self.data_base or 0)
         write_hex(os.path.join(self.outdir, "mem.hex"), "initial memory of case %s" % self.name,
                   addrs, values)
 

@@ -116,9 +116,11 @@ module sbg_axi_mem
   // Random timing
   // --------------------------------------------------------------------------
 
-  function automatic longint unsigned read_delay();
+  function automatic longint unsigned read_delay(int unsigned slot);
     if (slow_read_cycles[Instance] != 0)
       return longint'(slow_read_cycles[Instance]) + longint'($urandom_range(40, 0));
+    if (slow_slot_cycles[slot] != 0)
+      return longint'(slow_slot_cycles[slot]) + longint'($urandom_range(40, 0));
     if (fixed_latency) return longint'(fixed_cycles) - 1;
     if ($urandom_range(19, 0) == 0) return longint'($urandom_range(400, 160));
     return longint'($urandom_range(150, 6));
@@ -389,7 +391,7 @@ module sbg_axi_mem
                s_axi_arid_i
                ));
         reads.push_back('{slot: slot[0], id: s_axi_arid_i, addr: s_axi_araddr_i,
-                        len: s_axi_arlen_i, beat: 8'd0, due: cycle + read_delay(), fault: fault,
+                        len: s_axi_arlen_i, beat: 8'd0, due: cycle + read_delay(slot), fault: fault,
                         fault_beats: fault_beats});
       end
       s_axi_arready_o <= ready_next(ar_stall);

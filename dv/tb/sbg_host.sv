@@ -1391,9 +1391,28 @@ module sbg_host
     if (origins[i]) slow_read_cycles[(i+1)%NumInst] = on ? SlowReadCycles : 0;
   endfunction
 
+  // Lets the other slot's reads run at the usual latency again once this
+  // slot's next job has passed its go on every instance.
+  task automatic release_other_reads();
+    fork
+      begin
+        while (!host_finished[Slot] &&
+               !(block_active[Slot] && go_seen[Slot][0] && go_seen[Slot][1] && go_seen[Slot][2] &&
+                 go_seen[Slot][3]))
+          @(posedge clk_i);
+        wait_cycles($urandom_range(1500, 100));
+        slow_slot_cycles[Other] = 0;
+        note($sformatf("slot %0d: reads of slot %0d at the usual latency again", Slot, Other));
+      end
+    join_none
+  endtask
+
   // CTRL or a read fault on one or two instances whose next instance has a
-  // full ingress buffer and slow memory
-  task automatic test_abort_busy(case_block block, string kind);
+  // full ingress buffer and slow memory. With reload, the other slot's reads
+  // are slowed first, so that its items hold up the shared queues with this
+  // slot's items behind them, and stay slow until this slot's next job is
+  // under way.
+  task automatic test_abort_busy(case_block block, string kind, bit reload = 1'b0);
     int unsigned        first = chosen("abort_inst");
     int unsigned        second = (first + 2) % NumInst;
     bit                 dual = kind inside {"dual", "dual_mixed"};
@@ -1421,6 +1440,14 @@ module sbg_host
           wait_link_full(first, 1'b1, full);
           if (dual) wait_link_full(second, 1'b1, full_second);
         join
+        if (reload && full && full_second) begin
+          if (!block_active[Other] || host_finished[Other])
+            fail($sformatf("abort_reload: slot %0d is not running", Other));
+          slow_slot_cycles[Other] = SlowReadCycles;
+          wait_cycles($urandom_range(600, 200));
+          note($sformatf("abort_reload: reads of slot %0d slowed before the abort", Other));
+          if (irq_i != '0) fail("abort_reload: the job ended before the abort");
+        end
         // The mixed pair takes its CTRL write when the faulted beat is presented.
         if (full && full_second) begin
           if (kind inside {"rfault", "dual_mixed"}) begin
@@ -1472,6 +1499,7 @@ module sbg_host
     disarm_read_fault();
     finish_block();
     mem_restore(Slot);
+    if (reload) release_other_reads();
   endtask
 
   // Reset of an instance while the next one's buffer is full of its REFs
@@ -1551,6 +1579,47 @@ module sbg_host
         if (target < 0) fail("abort_spill: the job completed without a spill write");
         else begin
           note($sformatf("abort_spill: instance %0d", target));
+          abort_command(target, 1'b1);
+        end
+      end
+      collect_all();
+    join
+    if (target >= 0) begin
+      for (int i = 0; i < NumInst; i++) begin
+        want = new(i == target ? StatusHostAbort : StatusRemoteAbort);
+        check_record(i, current_tag[Slot], want);
+      end
+    end
+    finish_block();
+    mem_restore(Slot);
+  endtask
+
+  // Host abort of both slots in one cycle while each has spill writes in
+  // flight. Both hosts sample the same flags on the same falling edge, so they
+  // write CTRL together, each to an instance of its own slot that spills.
+  task automatic test_abort_spill_both(case_block block);
+    int     target = -1;
+    int     other_target;
+    outcome want;
+    prepare(block);
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        while (target < 0 && irq_i == '0 && !host_finished[Other]) begin
+          @(negedge clk_i);
+          other_target = -1;
+          for (int i = NumInst - 1; i >= 0; i--) begin
+            if (spill_open[Slot][i] != 0) target = i;
+            if (spill_open[Other][i] != 0) other_target = i;
+          end
+          if (other_target < 0) target = -1;
+        end
+        if (target < 0) begin
+          fail("abort_spill_both: no cycle with spill writes of both slots in flight");
+        end else begin
+          note($sformatf("abort_spill_both: instance %0d, slot %0d spilling on instance %0d",
+                         target, Other, other_target));
           abort_command(target, 1'b1);
         end
       end
@@ -2331,6 +2400,12 @@ module sbg_host
       "abort_busy_dual": test_abort_busy(cases.blocks[0], "dual");
       "abort_busy_dual_mixed": test_abort_busy(cases.blocks[0], "dual_mixed");
       "abort_spill": test_abort_spill(cases.blocks[0]);
+      "abort_spill_both": test_abort_spill_both(cases.blocks[0]);
+      "abort_reload_ctrl", "abort_reload_rfault": begin
+        if (cases.blocks.size() < 2) $fatal(1, "%s needs two job blocks", test);
+        test_abort_busy(cases.blocks[0], test.substr(13, test.len() - 1), 1'b1);
+        first = 1;
+      end
       "slverr_desc", "poison_desc", "bad_desc": test_descriptor(cases.blocks[0], test);
       "slverr_heap": test_heap_fault(cases.blocks[0], InjectSlvErr);
       "poison_heap": test_heap_fault(cases.blocks[0], InjectPoison);

@@ -139,6 +139,9 @@ package sbg_tb_pkg;
   // read latency of one instance's memory, zero for the timing mode in force
   int unsigned slow_read_cycles[NumInst];
 
+  // read latency of one slot's reads on every instance, zero likewise
+  int unsigned slow_slot_cycles[NumSlots];
+
   // --------------------------------------------------------------------------
   // Shared sparse memory, 64-bit words keyed by byte address
   // --------------------------------------------------------------------------
@@ -185,8 +188,11 @@ package sbg_tb_pkg;
   endfunction
 
   // Host 1's memory starts at its data offset, and everything below is host 0's.
+  // A case may move that boundary down to host 0's last ring (data_base).
+  addr_t slot_data_base = SlotDataOffset;
+
   function automatic int unsigned slot_of(addr_t addr);
-    return addr >= SlotDataOffset ? 1 : 0;
+    return addr >= slot_data_base ? 1 : 0;
   endfunction
 
   // Each host saves and restores only its own memory, because the other job runs on.
@@ -560,6 +566,11 @@ package sbg_tb_pkg;
             void'($sscanf(line, "%s %h %h", word, v[0], v[1]));
             slot_base  = addr_t'(v[0]);
             slot_limit = addr_t'(v[1]);
+          end
+          "data_base": begin
+            if ($sscanf(line, "%s %h", word, v[0]) != 2 || slot != 1)
+              fail($sformatf("case.txt line %0d: bad data_base", number));
+            else slot_data_base = addr_t'(v[0]);
           end
           "job": begin
             block             = new;
