@@ -11,11 +11,12 @@ include tools/tools.mk
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 OUT    ?= build/results
-RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT)
+TIMES  ?= build/row_times.txt
+RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT) --times $(TIMES)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check check-proofs check-runs mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr \
-        eq gate verilate coverage clean
+.PHONY: all ci check check-pool mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr \
+        eq gate verilate coverage coverage-clean coverage-report clean
 
 all: lint elab test
 
@@ -40,8 +41,10 @@ test: cases
 formal:
 	$(RUN) dv/lists/formal.list
 
+MUTANTS = $(PYTHON) dv/mutants/run_mutants.py --out $(OUT)
+
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --out $(OUT)
+	$(MUTANTS) --jobs $(JOBS)
 
 ci:
 	bash .ci/run
@@ -86,7 +89,8 @@ pnr: synth
 # ----------------------------------------------------------------------------
 
 # Every Verilator build is instrumented, so a run under `verilate` also leaves
-# coverage data. A top is built once and shared by every row that names it.
+# coverage data. A top is built once, by the run pool, ahead of the rows that
+# name it.
 VL_LIST   ?= dv/lists/verilator.list
 COV_LIST  ?= dv/lists/test.list
 COV_ONLY  ?= unit_ top_
@@ -95,21 +99,15 @@ COV_SKIP  ?= top_two_ top_slot1_
 VL_DIR     = $(dir $(OUT))verilator
 COV_DIR    = $(dir $(OUT))coverage
 VL_OPT    ?= -O0
-VL_FLAGS   = --binary --timing --assert -j 2 -CFLAGS $(VL_OPT) \
+VL_JOBS   ?= 2
+VL_FLAGS   = --binary --timing --assert -j $(VL_JOBS) -CFLAGS $(VL_OPT) \
              --x-initial unique --x-assign unique \
              --coverage-line --coverage-user \
              -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
 
-# tops of a list, keeping the rows that ONLY selects: $(call vl_tops,LIST,ONLY)
-vl_tops = $(shell awk -v only="$(2)" 'BEGIN { n = split(only, prefix, " ") } \
-            !/^ *\#/ && NF > 3 && $$2 != "-" { \
-              keep = (n == 0); \
-              for (k = 1; k <= n; k++) if (index($$1, prefix[k]) == 1) keep = 1; \
-              if (keep) print $$2 }' $(1) | sort -u)
-
 # file lists of a top as its rows give them, and every file they name
 vl_lists = $(shell awk '$$2 == "$(1)" { gsub(",", " ", $$3); print $$3; exit }' \
-             dv/lists/test.list dv/lists/verilator.list)
+             dv/lists/test.list dv/lists/verilator.list dv/lists/coverage.list)
 vl_deps  = $(shell awk 'function expand(list,  line) { \
              while ((getline line < list) > 0) { \
                if (line ~ /^-f /) expand(substr(line, 4)); else if (line ~ /\.sv$$/) print line } \
@@ -117,10 +115,14 @@ vl_deps  = $(shell awk 'function expand(list,  line) { \
              BEGIN { n = split("$(1)", lists, " "); \
                      for (k = 1; k <= n; k++) { print lists[k]; expand(lists[k]) } }')
 
-# Each run writes its own coverage file, because many rows share a top and seed.
-VL_SIM = $(abspath $(VL_DIR))/{top}/sim +verilator+seed+{seed} +verilator+rand+reset+2 \
-         +verilator+coverage+file+$$(mktemp -p $(abspath $(COV_DIR))/data {top}.s{seed}.XXXXXX) \
+# Each run writes its own coverage file, because many rows share a top and
+# seed: $(call vl_sim,DATA_DIR). Runs of `verilate` keep their data apart from
+# the coverage runs, so the coverage figures count the coverage rows only.
+vl_sim = $(abspath $(VL_DIR))/{top}/sim +verilator+seed+{seed} +verilator+rand+reset+2 \
+         +verilator+coverage+file+$$(mktemp -p $(1) {top}.s{seed}.XXXXXX) \
          {args}
+VL_RUN_DATA = $(abspath $(VL_DIR))/data
+COV_DATA    = $(abspath $(COV_DIR))/data
 
 .SECONDEXPANSION:
 $(VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
@@ -128,24 +130,33 @@ $(VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
 	verilator $(VL_FLAGS) --top $* $(addprefix -f ,$(call vl_lists,$*)) --Mdir $(@D) -o sim \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-verilate: cases
-	$(MAKE) -j $(JOBS) $(foreach top,$(call vl_tops,$(VL_LIST),$(ONLY)),$(VL_DIR)/$(top)/sim)
-	mkdir -p $(COV_DIR)/data
-	SBG_SIM='$(VL_SIM)' SBG_INIT= $(RUN) $(VL_LIST) $(if $(ONLY),--only $(ONLY))
+# pool stages: a top's build waits on make, with one job per slot it is given
+VL_BUILD  = build="$(MAKE) --no-print-directory VL_JOBS={slots} $(VL_DIR)/{top}/sim" build_slots=4
+VL_STAGE  = --stage 'list=$(VL_LIST) sim=SBG_VL_RUN $(VL_BUILD) $(if $(ONLY),only=$(subst $(space),$(comma),$(ONLY)))'
+COV_STAGES = --stage 'name=coverage_test list=$(COV_LIST) out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD) \
+               only=$(subst $(space),$(comma),$(COV_ONLY)) skip=$(subst $(space),$(comma),$(COV_SKIP))' \
+             --stage 'list=dv/lists/coverage.list out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD)'
+VL_ENV     = SBG_VL_RUN='$(call vl_sim,$(VL_RUN_DATA))' SBG_VL_COV='$(call vl_sim,$(COV_DATA))'
+comma := ,
+space := $(subst ,, )
 
-coverage: cases
-	$(MAKE) -j $(JOBS) $(foreach top,$(call vl_tops,$(COV_LIST),$(COV_ONLY)) \
-	  $(call vl_tops,dv/lists/coverage.list),$(VL_DIR)/$(top)/sim)
+verilate: cases
+	mkdir -p $(VL_RUN_DATA)
+	$(VL_ENV) $(RUN) $(VL_STAGE)
+
+coverage-clean:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/results $(OUT)/coverage_runs.txt
 	mkdir -p $(COV_DIR)/data $(OUT)
-	-SBG_SIM='$(VL_SIM)' SBG_INIT= $(PYTHON) dv/run_tests.py --jobs $(JOBS) \
-	  --out $(COV_DIR)/results $(COV_LIST) --only $(COV_ONLY) --skip $(COV_SKIP)
-	-SBG_SIM='$(VL_SIM)' SBG_INIT= $(PYTHON) dv/run_tests.py --jobs $(JOBS) \
-	  --out $(COV_DIR)/results dv/lists/coverage.list
+
+coverage-report:
 	sed -E 's/^(PASS|FAIL) /\1 vl_/' $(COV_DIR)/results/test.txt \
 	  $(COV_DIR)/results/coverage.txt > $(OUT)/coverage_runs.txt
-	$(PYTHON) dv/coverage.py --data $(COV_DIR)/data --out $(COV_DIR) \
+	$(PYTHON) dv/coverage.py --data $(COV_DATA) --out $(COV_DIR) \
 	  --exclude dv/coverage/exclusions.txt --result $(OUT)/coverage.txt
+
+coverage: cases coverage-clean
+	-$(VL_ENV) $(RUN) $(COV_STAGES)
+	$(MAKE) coverage-report
 
 # routed netlist against the RTL, after a layout run if there is none
 LAYOUT_FINAL = build/layout/sbg_top/results/asap7/sbg_top/base/6_final.v
@@ -176,19 +187,19 @@ clean:
 # The command that CI runs
 # ----------------------------------------------------------------------------
 
-# The proofs run beside the simulations, so their long single runs fill the
-# cores that the simulations leave idle.
+# Every check runs in one pool, so that the long proofs and the Verilator
+# build start at once and the short rows fill the gaps.
 check:
-	-$(MAKE) lint
-	-$(MAKE) elab
-	-$(MAKE) -j 2 check-proofs check-runs
+	-$(MAKE) check-pool
 	$(PYTHON) dv/summary.py $(OUT) lint elab test formal mutants verilator coverage_runs coverage
 
-check-proofs:
-	-$(MAKE) formal
-
-check-runs:
-	-$(MAKE) test
-	-$(MAKE) mutants
-	-$(MAKE) verilate
-	-$(MAKE) coverage
+check-pool: cases coverage-clean
+	mkdir -p $(VL_RUN_DATA)
+	-$(VL_ENV) $(RUN) \
+	  --stage 'list=dv/lists/lint.list' \
+	  --stage 'list=dv/lists/elab.list' \
+	  --stage 'list=dv/lists/test.list' \
+	  --stage 'list=dv/lists/formal.list' \
+	  $(VL_STAGE) $(COV_STAGES) \
+	  --task 'name=mutants slots=2 weight=900 command="SBG_SIM_CACHE= $(MUTANTS) --jobs 2"'
+	-$(MAKE) coverage-report
