@@ -6,8 +6,13 @@
 # Simulation
 # ----------------------------------------------------------------------------
 
+# One thread a run, because the pool already fills every core. A run keeps
+# the compiled design in the cache folder for the next run of the same top.
+# SBG_SIM_CACHE is set empty for the mutants, each of which is compiled once.
+export SBG_SIM_CACHE = --cache $(abspath build/sim_cache)
+export SBG_SIM  = poppy sim {files} --top {top} --seed {seed} --threads 1 $$SBG_SIM_CACHE {init} {args}
+
 # random start state of the named module, then a four-state comparison
-export SBG_SIM  = poppy sim {files} --top {top} --seed {seed} {init} {args}
 export SBG_INIT = --two-state=random:{seed} --two-state-module {dut}
 
 # netlist with the kit's cell models, timing checks and path delays off
