@@ -52,9 +52,12 @@ refill: depth 40
 refill: expect fail
 vcd_sim on
 
+# The evict task runs on boolector. Run both ways on the shared machine, it
+# took 163 s of CPU time against 276 s with yices, and both reached the same
+# cover statements at steps 15, 18 and 24.
 [engines]
 marks: smtbmc yices
-evict: smtbmc yices
+evict: smtbmc boolector
 flush_free: abc bmc3
 refill_free: abc bmc3
 flush: abc bmc3
