@@ -270,7 +270,8 @@ def run_stages(options):
                 builds[top].dependents += 1
 
     # The build that most rows wait for starts first, with one slot for every
-    # eight of its rows. Other builds start just ahead of their longest row.
+    # eight of its rows. Another build is weighed as its own time (600 s if
+    # none is recorded) added to that of its longest row.
     largest = max(builds.values(), key=lambda build: build.dependents, default=None)
     for top, build in builds.items():
         build.slots = max(1, min(build.slots, (build.dependents + 7) // 8))
@@ -310,7 +311,8 @@ def run_stages(options):
 
     for task in tasks:
         if task.after is not None and task.after is not largest:
-            task.after.weight = max(task.after.weight, task.weight + 1)
+            own = times.get(task.after.key, 600.0)
+            task.after.weight = max(task.after.weight, own + task.weight)
 
     # whole commands, each writing its own results
     whole = []
