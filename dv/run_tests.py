@@ -149,8 +149,8 @@ class Stage:
         self.stem = pathlib.Path(self.list).stem
         self.only = [p for p in fields.get("only", "").split(",") if p]
         self.skip = [p for p in fields.get("skip", "").split(",") if p]
-        self.sim = os.environ.get(fields["sim"], "") if "sim" in fields else None
-        self.init = "" if "sim" in fields else None
+        self.sim_variable = fields.get("sim")
+        self.init = "" if self.sim_variable else None
         self.build = fields.get("build")
         self.build_slots = int(fields.get("build_slots", "1"))
         self.name = fields.get("name", self.stem)
@@ -288,11 +288,14 @@ def run_stages(options):
 
             def row_action(task, stage=stage, row=row, logdir=logdir, key=key):
                 label = label_of(row)
+                sim = os.environ.get(stage.sim_variable) if stage.sim_variable else None
                 if task.after is not None and task.after.reason:
                     reason, seconds = task.after.reason, 0.0
+                elif stage.sim_variable and sim is None:
+                    reason, seconds = f"no {stage.sim_variable} in the environment", 0.0
                 else:
                     try:
-                        label, reason, seconds = run(row, logdir, stage.sim, stage.init)
+                        label, reason, seconds = run(row, logdir, sim, stage.init)
                     except Exception as error:  # noqa: BLE001
                         reason, seconds = f"runner error: {error}", 0.0
                 with record_lock:
