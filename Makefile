@@ -100,7 +100,11 @@ VL_DIR     = $(dir $(OUT))verilator
 COV_DIR    = $(dir $(OUT))coverage
 VL_OPT    ?= -O0
 VL_JOBS   ?= 2
-VL_FLAGS   = --binary --timing --assert -j $(VL_JOBS) -CFLAGS $(VL_OPT) \
+# The scanner testbench is built at -O2, because its nine runs outweigh the
+# longer build: a seed took 190 s of CPU time at -O0 and 25 s at -O2, with
+# the same coverage data, and the build 490 s against 1,000 s.
+VL_OPT_tb_scanner ?= -O2
+VL_FLAGS   = --binary --timing --assert -j $(VL_JOBS) -CFLAGS $(or $(VL_OPT_$*),$(VL_OPT)) \
              --x-initial unique --x-assign unique \
              --coverage-line --coverage-user \
              -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
