@@ -90,7 +90,8 @@ The figures below were measured on the two-slot design. Each names the make
 target that measured it. The performance figures were taken on the design
 before its last fixes, which change only the paths of an aborted slot (how its
 reads, queued scanner items and write-back counts are dropped), and were not
-taken again.
+taken again. The area cuts that followed also change how bitmap fills pass the
+mark-bit pipeline, and the figures have not been taken on them.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -118,7 +119,7 @@ requests miss, as on the 64 MiB heap of the first release. The requirements
 set no target for this case. The cell count of each unit against its budget is
 in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 246 simulation runs (unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0, two jobs at once, lone jobs in slot 1, every fault and abort case in one slot while the other runs, windows, a go that never comes, resets, and cross-slot write-backs), 42 proofs, 30 mutants, the Verilator runs, and the unit and top-level runs again under Verilator for line, branch and cover-point coverage. A run that fails under Verilator fails the check
+`make check` runs 2 lint checks, 1 elaboration check, 268 simulation runs (unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0, two jobs at once, lone jobs in slot 1, every fault and abort case in one slot while the other runs, a new job right after an abort, windows, a go that never comes, resets, and cross-slot write-backs), 42 proofs, 28 mutants, the Verilator runs, and the unit and top-level runs again under Verilator for line, branch and cover-point coverage. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
 like any other, unless the known-issues list names it. The testbench runs two
 hosts, one per slot, with their own heaps, rings, SATB logs and mutators in
 disjoint memory, and checks every access of a slot against its window and its
@@ -134,19 +135,19 @@ checks and the 64 MiB heap were not run on it. The issues below remain.
 
 | Issue | Reason |
 |---|---|
-| Cell count above 100,000 | `make synth` gives 114,506 cells. The memory unit's per-tag read addresses were removed (about 5,400 cells), and each unit trimmed its second slot, but the job unit (17,199 against a budget of 13,870), the scanner (26,050 against 25,100), the mark-bit unit (26,570 against 25,400), the live-byte unit, the stack and the termination detector are over the plan's two-slot budgets, whose sum was itself about 7,000 cells over. An area pass over the units has not been done. |
-| Hold slack after routing | `make pnr` on the two-slot design meets setup (+49.4 ps) with no DRC violation and every net routed, but its worst hold slack is -1.9 ps. The hold repair hook was not retuned. |
+| Cell count above 100,000 | `make synth` gives 114,506 cells. The memory unit's per-tag read addresses were removed (about 5,400 cells), and each unit trimmed its second slot, but the job unit (17,199 against a budget of 13,870), the scanner (26,050 against 25,100), the mark-bit unit (26,570 against 25,400), the live-byte unit, the stack and the termination detector are over the plan's two-slot budgets, whose sum was itself about 7,000 cells over. Area cuts have since been made in every unit but the filter and the live-byte unit, and `make synth` has not been run on them. |
+| Hold slack after routing | `make pnr` on the two-slot design meets setup (+49.4 ps) with no DRC violation and every net routed, but its worst hold slack is -1.9 ps. Hold is now repaired once more after global route with a 20 ps margin (`syn/layout/grt_hold.tcl`), and `make pnr` has not been run with it. |
 | Equivalence and the 64 MiB heap not run on the two-slot design | `make eq` and the 64 MiB run of `make perf` (perf_bench64m) were last run on the one-slot design. |
 | Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). |
-| Scanner context select | The scanner adds offsets to both slots' heap bases and selects the sum by slot, rather than selecting the base in a register stage of its own ahead of the adder. Timing is met. |
-| Stale scanner items after an abort and reload | Six scanner queues (continuations, the store's job queues, references, live-byte adds and clears, allocations) drop an aborted slot's items only when they reach the queue head. An item held behind the other slot's item until its slot loads a new job would then act in that job. No test has shown it. The header and range queues, where it was seen, drop such items wherever they stand. |
+| Scanner context select | The scanner's fault address adds the read's offset to both slots' heap bases and selects the sum by slot, rather than selecting the base in a register stage of its own ahead of the adder. The read translation selects the base into a register ahead of its one adder. |
 | A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. |
 | Mark-bit misses take one more cycle | The slot's bitmap base is selected into a register of its own ahead of the address adders. |
 | Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch, and its deep model runs slot 0 only. Other depths are in `doc/verification.rst`, section 10. |
 | Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out loads, resets and an abort of slot 1 (`doc/verification.rst`, section 11). Both took 141 s and about 200 s on two threads, but under the full load of a CI run both passed the 300 s limit of `make model`. |
 | The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
-| Mutant 24 survives | The stack's fill quarter count, cleared when a fill is freed, is read only while its fill id is busy and is cleared again when the id is issued, so the mutant is believed equivalent. It is not proved, and it is listed in `dv/lists/known_issues.txt`. |
+| Ring messages with high body bits set | A ring ingress buffer keeps body bits 35:0 of a message. A REF that breaks the message format with any of body bits 54:36 set is forwarded with them cleared, and a TOKEN body is forwarded sign-extended from bit 35, instead of either being refused. Every instance sends these bits as the format requires. |
+| REF and token counts checked at 7 bits in simulation only | The termination proofs run with a work width of 6, so their REF and token counts are 6 bits wide. The 7-bit counts of the design, bound by at most 44 REFs in flight per slot, are checked only by simulation. |
 | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. |
-| CI time | A run of `make check` on eight cores, with the proofs beside the simulations, was still in its coverage stage after 85 minutes, against the half hour aimed at. The proofs of both slots and the two-host cases are the cost. In that run every simulation and Verilator run passed, mutants 24 and 47 survived (47 is now killed by a unit check, run against the mutant by hand), a scanner unit run timed out in the coverage stage before its limit was raised to 900 s, and 19 proofs hit the 600 s limit of that time. With the 3,000 s limit every proof passed in separate runs, two of them at the depths now set. |
+| CI time | A run of `make check` on eight cores, with the proofs beside the simulations, was still in its coverage stage after 85 minutes, against the half hour aimed at. The proofs of both slots and the two-host cases are the cost. In that run every simulation and Verilator run passed, mutants 24 and 47 survived (47 is now killed by a unit check, run against the mutant by hand), a scanner unit run timed out in the coverage stage before its limit was raised to 900 s, and 19 proofs hit the 600 s limit of that time. With the 3,000 s limit every proof passed in separate runs, two of them at the depths now set. The checks now share one pool instead of stages, and a whole `make check` has not been timed since. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
