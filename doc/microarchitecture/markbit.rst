@@ -37,7 +37,7 @@ Module               Contents
 sbg_markbit          Input registers, selection, admission, lookup and stage 2
 sbg_markbit_tags     Tag flops with the stage 1 read, valid, dirty and lock flops
 sbg_markbit_data     Data RAM, stages 3 and 4, push queue
-sbg_markbit_miss     MSHRs, replay pool, read requests, fill buffer
+sbg_markbit_miss     MSHRs, replay pool, read requests, fill beats
 sbg_markbit_wb       Write-back buffer and 64-byte line writes
 sbg_markbit_flush    Flush walk
 ===================  ===============================================================
@@ -61,11 +61,10 @@ Tags                   4 x 32 x 21  Flops, one array per way (2,688 bits), read 
 Owner                  2            Heap offset bits 21:20 of the job's lines
 Valid, dirty, locked   128 x 3      Flops, one bit each per way
 Input registers        3 x 37       One ``sbg_bypass`` per input, slot and granule
-MSHRs                  8 x 40       Line with slot, slot copy, way, state, waiting
-                                    count (``Cfg.Mshrs``) and address carry
+MSHRs                  8 x 39       Line with slot, way, state, waiting count
+                                    (``Cfg.Mshrs``) and address carry
 Replay pool            32 x 15      Waiting requests as MSHR index and bit index
                                     (``Cfg.PoolEntries``)
-Fill buffer            2 x 256      One returned line
 Write-back buffer      512          One victim or flushed line
 Push queue             2 x 37       Slot and granule of newly set marks waiting for the
                                     stack
@@ -83,11 +82,11 @@ Stage  Work
 0      Select one source: fill, replay, flush walk, then ring, local, clear
 1      Read the four tags of the set from flops, compare them and every MSHR
        with the line
-2      Hit: read the word. Miss: join or allocate an MSHR. Victim, flush and
-       fill beats
+2      Hit: read the word. Miss: join or allocate an MSHR. Victim and flush
+       beats, fill tags
 3      Test the bit in the word read (or forwarded), set or clear it
-4      Write the word back, set the dirty bit, push, count, fill the
-       write-back buffer
+4      Write the word or a returned fill beat, set the dirty bit, push,
+       count, fill the write-back buffer
 =====  =====================================================================
 
 The RAM has one port, and a write in stage 4 takes it before a read in stage
@@ -99,6 +98,11 @@ request sees every older set bit and two requests for one granule produce one
 newly set mark. Marks found already set and clears of a clear bit write
 nothing, so a stream of them runs at one per cycle. A stream of newly set
 marks on hits runs at one every two cycles.
+
+A returned fill beat goes straight into stage 4 and is written in the next
+cycle, so it must find stage 3 empty. Stage 2 therefore reads nothing in a
+cycle in which ``rd_room_o`` is high or a first beat arrives. While a read is
+open, hits may lose every other cycle to the room (section 2.3).
 
 2 Requests
 ==========
@@ -180,32 +184,37 @@ just before the split rose may find both ways of its slot locked, and then
 takes any unlocked way, which admission guarantees. Lines in the other
 slot's ways stay and hit, so neither edge of the split needs a flush. The way
 is locked until the MSHR is freed. The MSHR issues a 64-byte read (range
-``RngBitmap``, slot and id the MSHR's) through a three-cycle address path:
-the slot's bitmap base is selected into a register of its own, then the low
-and the high half are added. Bitmap lines are 64-byte aligned, so the adders
+``RngBitmap``, slot and id the MSHR's) through a three-cycle address path.
+Each half of the slot's bitmap base is selected into a register of its own a
+cycle ahead of its add, the low half first, and the line is read from the
+MSHR, which holds it unchanged while the read is in the path. The slot of an
+MSHR is the top bit of its line. Bitmap lines are 64-byte aligned, so the adders
 and the request register carry address bits 47:6 only, and the high half
-adds the six line bits above the low half. A read waits while the write-back buffer is busy at
-the time of the allocation, because that buffer may hold the same line, and
+adds the six line bits above the low half. A read waits while the write-back buffer is busy at the
+time of the allocation, because that buffer may hold the same line, and
 the memory unit orders a read behind a write only once the write has been
-handed to it.
+handed to it. A miss that evicts a valid line also waits until the
+write-back buffer has released that line, because the fill's beats are
+written into the victim's way as they arrive.
 
-The two beats of the response fill the one-line fill buffer. The fill goes
-down the pipeline ahead of all other sources. Its first beat sets the tag
-valid and marks the MSHR done in stage 2, and both beats are written in stage
-4. A request can join an MSHR until that moment, and later ones hit.
+Each kept beat of the response goes straight into stage 4 and is written
+into the way of its MSHR in the next cycle. Only the MSHR of the line is held, until its tags are written in stage 2. The fill then goes down the pipeline
+ahead of all other sources and passes stage 2 once, which sets the tag valid
+and marks the MSHR done. A request can join an MSHR until that moment, and
+later ones hit.
 
-``rd_room_o`` is a flop. It is high while the buffer is free, and it is also
-raised in the cycle after the fill's first beat has been in stage 2. A fill
-never stalls after stage 1, so stage 3 reads beat 0 and beat 1 in the two
-cycles after that, and a line started on that room presents each beat only
-after stage 3 has read the beat it replaces. The room falls in the cycle
-after a first beat arrives, and the memory unit starts no second line before
-the last beat of the first, so one line of storage is enough. A new line can
-then start every six cycles while the fills pass stage 0 without waiting.
+``rd_room_o`` is a flop. It is high only while a read is open (an MSHR whose
+read has been issued) and no line is held, and it falls in the cycle after a
+first beat arrives. The memory unit starts a line only on room and presents
+its first beat in the next cycle and its second beat in the cycle after, so
+stage 2 reads nothing in a cycle with room or with a first beat arriving, and
+every beat finds stage 3 empty. When the room held off a read in stage 2 (a
+hit, a victim beat or a flush beat), the room is taken back for the next
+cycle, so a hit stream loses at most every other cycle while a read is open.
 
 A beat with ``err`` or ``poison``, and every beat of a loading or aborting
 slot, may arrive without room. Such a beat is dropped, and a line cut off
-after a kept first beat releases the fill buffer. The last dropped beat of a
+after a kept first beat releases its hold. The last dropped beat of a
 faulted read leaves its MSHR waiting for the slot's abort, and one of an
 aborting slot marks it done without a fill. In the cycle after the first
 faulted beat, ``rd_fault_addr_o`` gives the line address of that read. It is
@@ -419,9 +428,7 @@ stack backpressure, reads answered after any delay and in any order, and
 writes accepted after any delay. A symbolic granule is watched. The RAM
 wrapper is replaced by ``fv_ram_sp.sv``, which keeps bit 37 of each word, and
 the symbolic granule is bit 37 of either word of its line. The bit position is
-a constant of the harness rather than an assumption, so the other bits of the
-stage 3 and 4 words, the fill buffer and the write-back buffer drop out of the
-proofs. Memory answers with zeros except for the symbolic bit, which starts at
+a constant of the harness rather than an assumption, so the other bits of the stage 3 and 4 words and the write-back buffer drop out of the proofs. Memory answers with zeros except for the symbolic bit, which starts at
 a free value, and a write lands when it is accepted. The tags are the same
 flops as in the full configuration.
 
@@ -442,9 +449,8 @@ allows, in any order among the open reads, and the stack backpressure stays
 free. The third mark evicts line 0 and the fourth reads it back, so the proof
 spans a dirty eviction, the refill of the same line and a dirty flush.
 
-Every proof also checks that a returned beat never overwrites a beat of the
-fill buffer that stage 3 has not read, which is the condition that lets the
-fill buffer hold one line.
+Every proof also checks that every returned beat finds stage 3 empty, which
+is the condition that lets a beat go straight to stage 4.
 
 two_slots runs the configuration of no_lost_mark with both slots (define
 ``TWO_SLOTS``). Ring and clear requests carry a free slot, the watched granule
@@ -471,8 +477,8 @@ formal_markbit_no_double_mark        bmc      abc bmc3    24     166 s   Reports
                                                                          exceed one plus its clears, no result comes
                                                                          without an open request, memory sees only
                                                                          whole bitmap lines, no line is valid in two
-                                                                         ways of a set, no fill beat is overwritten
-                                                                         before it is read
+                                                                         ways of a set, every returned beat finds
+                                                                         stage 3 empty
 formal_markbit_no_lost_mark          bmc      abc bmc3    26     592 s   A set bit of the watched granule is held in
                                                                          memory, a RAM way owning its line, the stage
                                                                          4 write or the full write-back buffer, every
@@ -482,16 +488,16 @@ formal_markbit_no_lost_mark          bmc      abc bmc3    26     592 s   A set b
 formal_markbit_no_lost_mark_deep     bmc      abc bmc3    40     49 s    The properties of no_lost_mark, with the
                                                                          requests in a fixed order of lines
 formal_markbit_reach                 cover    smtbmc      22     63 s    A newly set mark of the symbolic granule (at
-                                              yices                      cycle 20)
+                                              yices                      cycle 17)
 formal_markbit_reach_evict           cover    smtbmc      26     317 s   The host's bit in a RAM way (cycle 15) and in
                                               yices                      the stage 4 write (cycle 18), a dirty
                                                                          eviction of line 0 written with the bit
                                                                          (cycle 24)
 formal_markbit_reach_flush_free      bmc      abc bmc3    33     93 s    A completed flush that wrote the bit of line
-                                                                         0 back (cycle 31), in the configuration of
+                                                                         0 back (cycle 29), in the configuration of
                                                                          no_lost_mark
 formal_markbit_reach_flush           bmc      abc bmc3    40     12 s    A completed flush that wrote the bit of line
-                                                                         0 back (cycle 31), in the configuration of
+                                                                         0 back (cycle 30), in the configuration of
                                                                          no_lost_mark_deep
 formal_markbit_reach_refill          bmc      abc bmc3    40     15 s    The refill of line 0 after its dirty
                                                                          eviction, holding the bit in a RAM way
@@ -514,7 +520,9 @@ ahead of the read address adders added one cycle to every miss, so each
 event below lies one or two cycles later than with the one-slot unit, and the
 depths were raised to match. With free requests and free memory, a dirty
 eviction of line 0 is written to memory at cycle 24 and a dirty flush of it
-completes at cycle 31. The earliest refill of line 0 after its eviction
+completes at cycle 29 (cycle 30 with the fixed order). Writing fill beats
+straight into the data RAM brought the first newly set mark from cycle 20 to
+cycle 17. The earliest refill of line 0 after its eviction
 reaches a RAM way at cycle 39 with the fixed order. The search with free
 requests (task refill_free of ``reach.sby``, with a memory that answers at
 once) found no refill before cycle 38 with the one-slot unit. It took 590 s
@@ -546,8 +554,7 @@ and the stack always ready
 abc bmc3, two requests                      The same doubling, cycle 20 in 18 s
 ==========================================  =================================================
 
-An unbounded proof needs invariants that tie the tags, the MSHRs, the pool,
-the fill buffer, the pipeline and the write-back buffer to the watched bit,
+An unbounded proof needs invariants that tie the tags, the MSHRs, the pool, the pipeline and the write-back buffer to the watched bit,
 so that the induction step starts only from states that reset can reach.
 
 The same properties run in simulation as assertions at the end of the modules
@@ -566,8 +573,9 @@ a_flush_keeps_mark          sbg_markbit         When the flush is done, no set w
                                                 left only in the cache
 a_one_copy                  sbg_markbit_tags    A fill never makes a second valid way of its
                                                 line in the set
-a_fill_beat_read            sbg_markbit_miss    A returned beat never overwrites a beat of the
-                                                fill buffer that stage 3 has not read
+a_beat_meets_empty_stage    sbg_markbit_data    A returned fill beat finds stage 3 empty
+a_fill_second_beat          sbg_markbit_miss    A second beat belongs to the line whose first
+                                                beat is held
 a_own_slot_hit              sbg_markbit         A hit in stage 2 is a valid way of the
                                                 request's own slot
 a_own_slot_join             sbg_markbit         A join is to an MSHR of the request's slot
@@ -594,8 +602,9 @@ model, random traffic with the stack held off, slow memory, clears followed by
 marks of the same granules, the same bitmap after a completed job, an abort in
 mid-traffic and a reset in mid-traffic, each followed by a clean job, and a
 ring request waiting in the first cycle after reset. A run fails unless some
-line arrives on the room given while the line before is still in the fill
-buffer. Every case runs in slot 0 with slot 1 idle, and the memory answers
+line arrives on room that held back a read in stage 2. The waits for the
+writes after a flush and for the abort drain give up after the drain limit
+and count an error. Every case runs in slot 0 with slot 1 idle, and the memory answers
 the reads of an aborting slot without waiting for room, as the memory unit
 does. The abort is held until every read is answered and ``wb_idle_o[0]`` is
 high, as the job unit's drain waits.
@@ -661,6 +670,9 @@ their zero bits
 One slot, later build of    24,405       5,609        -1 ps
 the synthesis tool
 Two slots                   26,570       5,952        9 ps
+Fill beats straight to the  24,420       5,392        5 ps
+data RAM, miss line read
+from the MSHR table
 ==========================  ===========  ===========  ===============================
 
 The last build drops the bits that synthesis had already removed: the six zero
@@ -677,9 +689,8 @@ as listed below.
 * Admission reads the lock bits of one set, the set of the first valid input,
   instead of one read for each input.
 
-The tags (2,560 bits), the fill buffer and the write-back buffer (512 bits
-each), the replay pool (480 bits) and the stage 4 word (256 bits) now hold
-most of the registers. A flop of an array with a write enable synthesizes to
+The tags (2,560 bits), the write-back buffer (512 bits), the replay pool
+(480 bits) and the stage 4 word (256 bits) now hold most of the registers. A flop of an array with a write enable synthesizes to
 three cells, the flop, an inverter on its output and the hold multiplexer, so
 the tags alone take about 7,700 cells before their read multiplexers. The unit
 remains above its budget of 23,000 cells. The next largest array is the
@@ -723,10 +734,13 @@ Write-back base selected without a register      26,575  No saving
                                                          requests; the configuration is shared
 ===============================================  ======  ===========================================
 
-No saving inside the unit closes the gap on its own. The replay pool is the
-largest array that a configuration change can shrink. Removing the fill
-buffer (512 flops, about 1,500 cells) would need the pipeline to keep stage
-0 free for a line whenever it signals room, which was not designed.
+The last build removes the fill buffer. Fill beats are written into the
+data RAM as they arrive, and stage 2 keeps its read port free in every cycle
+in which a beat may arrive. The read path no longer copies the line and the
+whole bitmap base into its select stage, and the slot of an MSHR is taken
+from its line. The unit is now 980 cells below its budget of 25,400. The
+replay pool remains the largest array that a configuration change can
+shrink.
 
 6.1 Timing paths
 ----------------
@@ -748,6 +762,7 @@ The latest path of the last one-slot build runs from the set bits of the
 stage 2 line to the way field of the stage 2 register, through the lock read
 and the victim choice, with 1 ps to spare. In the two-slot build it runs
 from the stage 2 line to the MSHR index of the stage 2 register, with 9 ps
-to spare. Before the carry of each read was kept per MSHR, the fault address
+to spare, and in the build without the fill buffer from the stage 2
+operation to the stage 1 register, with 5 ps. Before the carry of each read was kept per MSHR, the fault address
 path from ``rd_rsp_i`` to ``rd_fault_addr_o`` was the latest, with 7 ps. Synthesis trades spare time for area, so
 the slack of this build says little about the margin of one path.

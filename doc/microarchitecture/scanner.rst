@@ -37,6 +37,7 @@ Module                    Contents
 ``sbg_scanner_desc``      Descriptor cache valid bits, data RAM and fill table
 ``sbg_scanner_gen``       Line generator and continuations
 ``sbg_scanner_list``      Offset list walker
+``sbg_scanner_queue``     Queue with the slot and a live flag of each entry
 ``sbg_scanner_pkg``       Records and sizes
 ========================  =======================================================
 
@@ -70,11 +71,10 @@ and given back with the header read id. ``pop_ready_o`` is a flop and is high
 only while two header ids and two chunk places are free.
 
 Each rank has its own request queue. The queues are served later rank first
-into a two-stage translation (``heap_pa_base`` of the read's slot plus the heap
-offset, split at bit 24) and a three-entry output queue. The low half of the
-offset is added to the low halves of both slots' bases and the read's slot
-picks the sum, while the high half of the slot's base is picked into the
-stage register. No slot multiplexer therefore sits in front of an adder. A request enters the translation only
+into a translation stage, which registers the heap offset and the
+``heap_pa_base`` of the read's slot, and one adder of address bits 47:5 into
+a two-entry output queue. The slot multiplexer therefore sits in front of the
+register and not of the adder. A request enters the translation only
 while the output queue has room for everything already in it, so
 ``rd_req_ready_i`` reaches no further than the output queue.
 
@@ -149,27 +149,32 @@ waiting, which is written in that cycle, so the buffer never holds more than
 one beat. The write port allows one stored line every five cycles.
 
 A header line is handed to the lookup pipeline only when all its granules are
-in the RAM. The header and length words of the object are taken from the beat
-on the way in and kept with the line.
+in the RAM. Its header and length words are then read from the line RAM into
+a stage ahead of the lookup, in a cycle in which neither the extractor nor the
+list walker reads the RAM. The line of a woken parked object is read first,
+then a line that made way for one, then the head of the header line queue. A
+parked object keeps its header line, so the line is held until the object is
+dispatched.
 
 2.3 Lookup and dispatch
 -----------------------
 
-The lookup pipeline takes one object a cycle from three sources, in order of
-priority: a parked object whose fill has arrived, a list verdict, and a
-delivered header line. It has six stages, listed below.
+The lookup pipeline takes one object a cycle from two sources, in order of
+priority: a list verdict and a header line. A parked object whose fill has
+arrived comes back as its header line, read again from the line RAM. The
+pipeline has six stages, listed below.
 
 =====  ============================================================================
 Stage  Work
 =====  ============================================================================
 0      Select, admit, read the descriptor RAM and valid bit
-1      Descriptor offset alignment and limit check, RAM data registered
-2      Tag compare, descriptor fields, size, chunk bounds, continuation flag,
-       a miss parks here
-3      Object end, slot range from the object start, low half of the bad
-       reference
+1      Tag and descriptor code compare on the registered RAM data, offset
+       alignment and limit check
+2      Descriptor fields, size, chunk bounds, continuation flag, a miss
+       parks here
+3      Object end, slot range from the object start
 4      End against TAMS, list offset checks, absolute range, slot words of the
-       first line
+       first line, low half of the bad reference
 5      Dispatch, high half of the bad reference
 =====  ============================================================================
 
@@ -194,8 +199,8 @@ Offset list                        List start queued, header line released, live
                                    waits for the list verdict
 Invalid header                     Clear, bad reference, live add (ok = 0), header
                                    line released
-Descriptor miss (stage 2)          Parked with its header and length words, header
-                                   line released
+Descriptor miss (stage 2)          Parked with its slot, descriptor offset and
+                                   header line, which keeps its read id
 =================================  ===================================================
 
 Every object entry is numbered, modulo 64, by the object entries popped before
@@ -233,16 +238,20 @@ hits only for the same descriptor. Every entry also holds its slot in a flop
 next to its valid bit, and a lookup hits only an entry of its own slot. The
 cache is read-only, so a change of rule needs no flush. ``job_load_i[s]``
 clears the valid bits of slot s's entries alone. The tag, descriptor word 0
-bits 31:0 and word 1 share one 128-bit RAM word, so the tag is compared in the
-stage after the RAM data is registered. A lookup that meets the fill write of
+bits 31:0 and word 1 share one 128-bit RAM word, so the tag and the
+descriptor code are compared in stage 1, which takes the registered RAM data,
+and stage 2 keeps only the results. A lookup that meets the fill write of
 its own index is treated as a miss.
 
 A missing object is parked in one of two places. A parked object asks for a
 fill only while no fill of its index is outstanding. A fill wakes the object
 that asked for it, whatever the index rule has become, and every other parked
 object whose index under the present rule is the one written. A woken object
-goes through the pipeline again. Its header line was given back when it parked, so
-its header line slots are read again as a slot read.
+goes through the pipeline again from its header line, which is read again from
+the line RAM ahead of new header lines. A new header line waiting in the stage
+ahead of the lookup makes way for a woken object, because with every parking
+place taken the woken object may be all that can enter the lookup. The
+displaced line waits aside and is read again after the woken one.
 
 2.5 Line generator
 ------------------
@@ -340,26 +349,36 @@ the bad reference are picked by the slot directly.
 ------------------
 
 A slot is dropped from ``job_abort_i[s]`` until its next ``job_load_i[s]``.
-Its items are taken out as they reach the head of each queue or stage, and
-the other slot's items move on in order. What happens to each kind of item is
-listed below.
+Every queue keeps the slot of each entry and a live flag, which the slot's
+abort clears wherever the entry stands. Objects in the lookup stages and
+lines being written are marked stale in the same way. A dead entry is taken
+out when it reaches the head of its queue, also once its slot has loaded
+again, so an item held behind the other slot's item through a quick reload
+never acts in the new job. The other slot's items move on in order. What
+happens to each kind of item is listed below.
 
 ==============================  ===================================================
 Item of a dropped slot          Handling
 ==============================  ===================================================
 Stack entry offered             Taken (``pop_ready_o`` high) and dropped
-Read request not yet issued     Dropped at the head of the output queue, its read
-                                id given back
+Read request not yet issued     Marked dead in its request queue, dropped at the
+                                head of the output queue, its read id given back
 Read beat                       Taken at any time without room, dropped, the read
                                 id and any line freed at the last beat
-Stored header line              Passes the lookup pipeline without effect, line
-                                and read id given back at stage 5
-Parked object                   Freed
-List line being walked          Released, its read id given back
-Range in the line generator     Dropped
+Line being written              Marked stale, and queued as dead when written
+Stored header line              Its header read marked stale. It passes the lookup
+                                pipeline without effect, and its line and read id
+                                are given back at stage 5.
+Object in the lookup stages     Marked stale, squashed at dispatch
+Parked object                   Woken at once, so that it passes the pipeline from
+                                its header line and gives the line and read id
+                                back at dispatch
+List line being walked          Released uncounted, its read id given back
+Range in the line generator     Marked dead, dropped at the head of the range queue
 Slot line or header-line job    Released without extraction
-Queued slot value, clear,       Dropped at the head of its queue
-allocation, add, continuation
+Queued slot value, clear,       Marked dead, dropped at the head of its queue
+allocation, add, continuation,
+list start
 ==============================  ===================================================
 
 No output of a dropped slot is valid from the cycle of its abort on, and its
@@ -367,8 +386,9 @@ work deltas are zero. ``pop_ready_o`` is the room flop ORed with the drop of
 the offered entry's slot, so it follows ``pop_entry_i.slot`` within the
 cycle. A load clears the slot's descriptor entries. The slot stays dropped
 after an abort of a single cycle as well. A load is expected only once the
-slot's reads have drained, as the job unit's abort drain ensures, so a load
-finds nothing of the slot's last job in the scanner.
+slot's reads have drained, as the job unit's abort drain ensures. Items of
+the last job that still wait behind the other slot's items at the load are
+dead and are dropped when they reach the head of their queue.
 
 4.3 Faulted reads
 -----------------
@@ -416,7 +436,8 @@ four-element chunks, which give a line RAM of 4 header, 2 list and 2 slot
 lines. The two job contexts are 64 KiB heaps at different device bases in
 either reference mode. Entries of either slot, readies, read data, faulted
 lines and the split level are free, slot 1 may abort at any time and then
-stays aborted, as the job unit holds an abort until the next load, and the
+stays aborted until a load, which may come once its reads have returned and
+after which it gets no entries, and the
 outputs of the line RAM and of the descriptor RAM are cut points, so the
 proof holds for any memory contents. The harness memory starts a line only
 in a cycle in which its kind has room, unless the line is faulted or of an
@@ -439,7 +460,8 @@ reset, in 7 min 4 s with 6 min 34 s of processor time.
   its kind, and no beat arrives while the write buffer holds a whole beat.
 * No reference, clear, allocation, live add, continuation, read or work
   delta of slot 1 leaves the scanner from the cycle after its abort, and no
-  bad reference from the cycle after that.
+  bad reference from the cycle after that. This holds also once slot 1 has
+  loaded again with old items still queued behind slot 0's.
 * ``rd_fault_addr_o`` in the cycle after the first beat of a faulted read is
   the device address with which that read was issued.
 * Each slot's work count (its pops plus the scanner's adds, less its
@@ -459,9 +481,10 @@ to a depth of 33 cycles (10 min 53 s) on a model with one object entry, every re
 the memory starting each read as soon as its kind has room, fixed descriptor
 contents and a free descriptor cache hit. The task ``cover`` (row
 ``formal_scanner_scanner_cover``) runs on the same model and reaches the last
-beat of the first header line at step 8, the first dispatch at step 17, the
-first slot of a header line at step 21 and the first slot of a slot line at
-step 31. The task ``cover_design``, outside the formal list, takes two entries
+beat of the first header line at step 8, the first dispatch at step 19, the
+first slot of a header line at step 23 and the first slot of a slot line at
+step 33, two steps later than before the header words were read from the
+line RAM. Its depth is 35. The task ``cover_design``, outside the formal list, takes two entries
 and the design's own cache hit and reached the two extractions at steps 34
 and 39 on the one-slot scanner. It has not been run on the two-slot scanner. The verification document (section 10) lists what the deep model
 leaves out. These three tasks use slot 0 alone, with no abort or fault.
@@ -520,6 +543,10 @@ Faulted read                    One read of each kind (header, fill or list, slo
                                 each slot delivered with ``err`` or ``poison``, the slot
                                 aborted three cycles later. ``rd_fault_addr_o`` is
                                 checked against the read as issued.
+Abort and reload                Every output closed, slot 1 aborted and loaded again
+                                while its items wait behind slot 0's, then the
+                                outputs opened. Nothing of slot 1's old job may
+                                leave or be counted.
 ==============================  =========================================================
 
 The memory model delivers every read of an aborted slot, and every faulted
@@ -541,24 +568,25 @@ release 1.0, and the two-slot instance has not been run yet.
 
 The unit synthesis estimate (``make -f tools/synth.mk
 build/synth/units/scanner/summary.txt``, ASAP7 slow corner, 1,739 ps) is
-listed below against the two-slot budget.
+listed below against the two-slot budget, before and after the area cuts
+(header words read from the line RAM, parked objects kept on their header
+lines, one adder in the read translation, a two-entry output queue).
 
-==================================  ===============  ===============
-Measure                             Result           Budget
-==================================  ===============  ===============
-Cells                               26,050           25,100
-Registers                           6,416
-Slack at 1,739 ps                   26 ps
-==================================  ===============  ===============
+==================================  ===============  ===============  ===============
+Measure                             Before the cuts  After the cuts   Budget
+==================================  ===============  ===============  ===============
+Cells                               26,050           23,757           25,100
+Registers                           6,416            5,746
+Slack at 1,739 ps                   26 ps            39 ps
+==================================  ===============  ===============  ===============
 
-The largest flop arrays are the header read records (13 entries of 46 bits),
-the range queue (2 entries of 119 bits), the parking table, the header and
-length words of the six header lines, the write buffer (one beat), the offset
-list records and the lines of the eight slot reads. The lines of the slot
-reads, and the selects by read id that form the fault address, are kept
-only for ``rd_fault_addr_o``, and they are the largest part of the growth
-over the one-slot scanner (23,902 cells in the same synthesis). The cell
-count is 950 over the budget.
+The latest path runs from the translation stage's offset through the read
+address adder into the output queue. The largest flop arrays are the header
+read records (13 entries of 46 bits), the range queue (2 entries), the
+parking table, the write buffer (one beat), the offset list records and the
+lines of the eight slot reads. The lines of the slot reads, and the selects
+by read id that form the fault address, are kept only for
+``rd_fault_addr_o``. The cell count is 1,343 below the budget.
 
 Synthesis of the instance (``make synth``) keeps every scanner register bit,
 so the equivalence check can pair each with one bit of the netlist. No bit is
@@ -571,11 +599,12 @@ Register                        Bits kept
 Read request queues             Line address and read index of their own rank.
                                 The kind, line flag and low address bits are
                                 added at the pick.
-Output queue                    Address, line flag and id. The heap class is
-                                added at the output.
+Output queue                    Address bits 47:5, line flag and id, with the
+                                slot and live flag in the queue. The heap class
+                                and the low address bits are added at the output.
 Continuation queue              Granule and chunk. The entry kind is added at
                                 the output.
-Range queue                     Position of the object in its line, and one
+Range queue                     Slot once, position of the object in its line, and one
                                 64-bit field that holds an instance's
                                 reference bitmap or an array's granule (from
                                 bit 2) and next chunk
