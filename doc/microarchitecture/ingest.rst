@@ -185,7 +185,8 @@ already aborting, the buffer may have been reissued, and the address is then
 not that of the read.
 
 ``idle_o[s]`` is high when the slot's roots are done and not waiting for its
-go, its SATB ring is closed, its SATB_CONS equals its SATB_PROD, the engine is
+go, its SATB ring is closed, its fetch index equals its SATB_PROD with no
+fetched entry still behind it (so SATB_CONS equals SATB_PROD), the engine is
 not busy with it, and no range, line buffer or open beat of it is held. It is
 low in the cycle of the slot's ``job_load_i``. A SATB_PROD advance after the close lowers it
 again until the new entries have been read.
@@ -276,6 +277,12 @@ listed below.
 
 The latest path now runs from that count through the subtraction and the
 compare with SATB_PROD to ``idle_o``.
+
+A later build takes the idle flag from the fetch index and the count of
+entries behind it, and the two slots share one fetch increment, because only
+the engine's slot fetches. It gives 6,784 cells and 1,584 registers with
+15 ps to spare, and its latest path runs from the fetch index to
+``satb_cons_o``.
 
 7 Verification
 ==============

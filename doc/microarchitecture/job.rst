@@ -233,9 +233,12 @@ register, and at the load the chosen slot stores them in 64-byte units.
 ==============
 
 ``sbg_job_window`` checks one range a cycle against the chosen slot's window
-in three stages: the range is selected and its page numbers registered, the
-base and end are compared with the window in registered halves, and the
-result is stored in a bit per range class. A range passes when it is empty,
+in three stages: the index of the range is registered, the range is then
+selected by that index and its base and end are compared with the window in
+registered halves, and the result is stored in a bit per range class. No
+register follows the select, because every range holds still from the start
+to the end of the check. The assertion ``a_range_held`` checks that the range
+compared is the one the index stage named. A range passes when it is empty,
 or when its base is at or above the window base and its end at or below the
 window limit. Every range end is a multiple of 16, so bits 11:4 of the end
 tell an end inside the limit page from one on it. The ranges are listed
@@ -357,12 +360,18 @@ Build                                     Cells   Registers  Slack at 1,739 ps
 Release 1.0, one slot                     7,859   1,626      21 ps
 Two slots, first build                    18,155  3,767      35 ps
 Two slots, current build                  17,199  3,449      14 ps
+Window range selected after the index     16,886  3,308      14 ps
+stage, low halves of the sums sized to
+their added terms
 ========================================  ======  =========  =================
 
 A slot (``sbg_job_slot`` alone) is 7,342 cells in the first build, of which
 the page is 1,842 and the counters 1,107. The current build removed the ring
 snapshot (the ring registers hold during a job instead), the alignment bits
 of the descriptor register and the high flops of the SATB window sum. The
+last build drops the window check's range register, and each sum whose low
+half spans its added term keeps only an increment of the base in its high
+half. The
 unit stays over the budget of 13,870 cells. Most of the difference lies in
 per-slot state that the register map and the context require (registers,
 descriptor, counters), in the stored range ends that let the check be

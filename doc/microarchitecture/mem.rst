@@ -263,8 +263,11 @@ one, so a code past the last entry selects nothing.
 
 AXI orders nothing between reads and writes of different IDs, so a read of a
 64-byte line is held while a write to that line is tracked. Stage S1 compares
-the read's line address with all 9 tracker entries and registers the match
-vector. Stage S2 holds while any matched entry is still valid. An entry freed
+the low 16 bits of the read's line address (address bits 21:6) with all 9
+tracker entries and registers the match vector. Every hazard compare of the
+unit takes these 16 bits only, so the compares stay short. A write to another
+line with the same low bits holds a read as well, which is rare and costs
+that write's round trip. Stage S2 holds while any matched entry is still valid. An entry freed
 in a later cycle clears its bit. At most one entry becomes valid in a cycle,
 and it holds the write that was loaded into the write buffer in the cycle
 before. Stage S2 compares its read with the buffer address and adds that entry
@@ -373,8 +376,10 @@ buffer, no W beat of it is pending and no B of it is outstanding. Both are
 flops taken from the next state, so a request accepted in cycle t makes its
 slot busy from cycle t+1, and a flag rises in the cycle after the last free.
 
-In the cycle of ``job_load_i[s]`` the select stage frees complete tags of
-slot s without a buffer read, and the fault kept for slot s is cleared.
+``job_load_i[s]`` clears the fault kept for slot s and frees no tag. A slot
+loads only once its reads are done, after the job unit's abort drain or at
+the end of a completed job, so no line of the old job can reach the new
+job's clients. The assertion ``a_load_idle`` checks this in simulation.
 Transactions that are on AXI are never cleared, since their responses must
 still be taken. In normal operation slot s is idle at its load, since a job
 completes only after its reads and writes have finished. ``rready`` and
@@ -417,6 +422,8 @@ Build                      Cells   Registers  Slack at 1,739 ps
 One slot                   15,550  3,150      15 ps
 Two slots                  12,927  2,102      16 ps
 Two slots, guard classes   12,529  2,085      31 ps
+No load sweep, hazards on  11,819  2,085      56 ps
+16 line bits
 =========================  ======  =========  =================
 
 The read address array of the one-slot unit (32 by 43 bits of flops, with its
@@ -426,7 +433,10 @@ the slot of every tag, the per-slot idle flags and the two kept faults.
 Admitting only the classes each path uses halves the write guard's
 multiplexer. The synthesis trades spare time for area, so the slack stays
 small at any size. The latest path runs from ``rd_room_i`` through the tag
-arbiter of the select stage to the idle flags.
+arbiter of the select stage to the idle flags. The last build removes the
+load-time delivery sweep and shortens the hazard compares, and is 1,031
+cells below the budget. Its latest path runs from ``job_abort_i`` to the idle
+flags.
 
 10 Verification
 ===============

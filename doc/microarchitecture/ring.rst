@@ -131,6 +131,14 @@ follows.
 3 Ingress
 =========
 
+Each buffer entry is 52 bits: the type, source, destination, flag, tag and
+body bits 35:0 of a message. The slot is implied by the channel, and no field
+of a compliant body is wider than a REF granule, because a TOKEN body is the
+sign extension of a 7-bit count. At the head a TOKEN body is sign-extended
+again from bit 35 and every other body is zero-extended. A REF that breaks
+the message format with any of body bits 54:36 set is therefore forwarded
+with them cleared, rather than refused.
+
 The head of each channel's buffer is decoded and leaves the buffer in the
 cycle its destination takes it. Both heads are served in the same cycle,
 independently. The table below gives what happens to each message.
@@ -249,13 +257,13 @@ The figures below come from
 corner with the synthesis wire estimate. The two-slot budget of the port is
 5,090 cells and the clock 1,739 ps.
 
-=========  ===========  ==========
-Figure     Release 1.0  Two slots
-=========  ===========  ==========
-Cells      3,090        5,008
-Registers  836          1,305
-Slack      +143 ps      +6 ps
-=========  ===========  ==========
+=========  ===========  ==========  ================
+Figure     Release 1.0  Two slots   52-bit entries
+=========  ===========  ==========  ================
+Cells      3,090        5,008       4,257
+Registers  836          1,305       1,065
+Slack      +143 ps      +6 ps       0 ps
+=========  ===========  ==========  ================
 
 The latest path runs from a buffer's head pointer through the destination
 decode and the choice between the two heads to ``ref_recv_o``. The flops are
@@ -264,7 +272,7 @@ listed below.
 ==========================  =====  ==================================================
 Array                       Bits   Holds
 ==========================  =====  ==================================================
-Ingress buffers             864    2 channels of 6 messages of 72 bits
+Ingress buffers             624    2 channels of 6 entries of 52 bits
 Own REF queues              288    2 slots of ``Cfg.EgressDepth`` (4) granules
 Output register             72     One message
 ==========================  =====  ==================================================

@@ -78,7 +78,9 @@ bit.
 
 Each top buffer is a circular buffer of 4 places with a bottom pointer, a top
 pointer and a count. Pushes, refill data and the pop register use its top end,
-and drains use its bottom end. The places have two write ports. In the cycle in
+and drains use its bottom end. A place holds the kind, chunk and granule of
+an entry. The slot follows from the buffer and the reserved field is zero, so
+neither is stored. The places have two write ports. In the cycle in
 which refill data arrives, it takes both ports and the push inputs of that
 slot are not ready.
 
@@ -271,9 +273,9 @@ slot's reserved words never land, so its refills, spills and fills stop, and
 the memory unit's fault report ends the slot's job. The block address of
 every beat's read is registered and drives ``rd_fault_addr_o``, so in the
 cycle after a faulted first beat the output names that read as issued. The
-address is rebuilt from the id's low sum, and from its carry, which picks
-either the slot's base bits 47:22 or their increment. The increment is a
-register per slot, so no add follows the table.
+address is rebuilt from the id's low sum, and from its carry, which is added
+to the slot's base bits 47:22 in the cycle of the beat. The two slots share
+that one increment.
 
 7 Spill engine and addresses
 ============================
@@ -289,7 +291,9 @@ request waits.
 
 The sum is split over two registers (bits 21:6 with the slot's block count,
 then the carry into bits 47:22), and the slot's base is picked into the first
-of them, where only the low 16 bits are added. A request waits two cycles
+of them, where only the low 16 bits are added. The second stage reads bits
+47:22 of the base from the context again rather than from a copy, because
+the context does not change during a job. A request waits two cycles
 after the engine's slot or that slot's block count moves. The spill room test
 (``blocks_q < spill_blocks`` of the slot) is a flop loaded in the same stage.
 
@@ -345,9 +349,11 @@ Low sum and carry per fill id              5,853    1,270      4 ps
 One pop register for both buffers          5,740    1,208      3 ps
 Reserved field and slot not stored         5,712    1,208      2 ps
 Fault address registered                   5,806    1,248      7 ps
+Shared fault address increment, no copy    5,588    1,154      1 ps
+of the spill base
 =========================================  =======  =========  =======
 
-The two-slot budget of the unit is 4,970 cells, and the last build is 836
+The two-slot budget of the unit is 4,970 cells, and the last build is 618
 cells over it. A top buffer of 8 with its pop register measured 2,511 cells
 alone, and one of 4 measured 1,428, so the two buffers of 4 cost about 2,740
 cells once the pop register is shared, against 2,511 in release 1.0. The
@@ -355,8 +361,9 @@ fault report costs about 600 cells: a build that drove no fault address
 measured 5,342 cells against 5,980, before the low sum and carry were kept
 (127 cells less) and the output was registered (94 cells more). The rest
 grew with the per-slot counts, the spill engine's slot choice and the array
-address choice. The latest path runs from ``job_abort_i[1]`` through the
-array schedule to the address of the RAM macro.
+address choice. The latest path of the build before the last runs from ``job_abort_i[1]``
+through the array schedule to the address of the RAM macro, and that of the
+last build through the used count of slot 0, with 1 ps to spare.
 
 11 Verification
 ===============

@@ -134,10 +134,15 @@ aborted tag.
 
 Every instance counts REFs sent (entering its egress queue) minus REFs
 received (delivered to its mark-bit unit) and turns black on each REF
-received. The count is kept modulo 2^36 (``Cfg.WorkWidth`` bits). The sum of a
-white token equals the REFs in flight at the cut it describes, far fewer than
-2^35, so a zero test modulo 2^36 is exact. The token carries the count
-sign-extended into body bits 47:0.
+received. The count and the token's sum are kept modulo 128 (7 bits). The sum of a
+white token equals the slot's REFs in flight at the cut it describes. These
+are at most an egress queue, a link register and a channel buffer per
+instance, 4 x (4 + 1 + 6) = 44, below half the modulus, so a zero test
+modulo 128 is exact. The width follows from ``Cfg.NumInstances``,
+``Cfg.EgressDepth`` and ``Cfg.RingDepth``, and it is never wider than
+``Cfg.WorkWidth``. The token carries the count sign-extended into the body.
+The termination proofs run with a work width of 6, so the 7-bit counts are
+checked in simulation only.
 
 The token register goes through the states below.
 
@@ -475,6 +480,8 @@ Slack      +8 ps        +5 ps
 =========  ===========  ==========
 
 The two slots cost exactly twice the release 1.0 detector, because each keeps
-its own 36-bit work count, REF count and token count. The detector is 594
-cells over its budget. The latest path runs from a slot's REF count through
-the token add to the token count.
+its own 36-bit work count, REF count and token count. With the REF and token
+counts cut to 7 bits the detector synthesizes to 2,067 cells and 382
+registers with 24 ps to spare, 133 cells below its budget. Its latest path
+then runs through a slot's work count. Before the cut it ran from a slot's
+REF count through the token add to the token count.
