@@ -12,7 +12,8 @@ Shannonbridge-GC microarchitecture
 An instance is one top module, ``sbg_top``, built from ten units and a few
 common parts. All logic runs on ``clk_i`` at 575 MHz (1,739 ps). Every 48-bit
 add or compare takes two pipeline stages, and so does the 64-bit subtraction in
-the filter. No path goes through a RAM read and a compare in the same cycle.
+the filter. The scanner's read translation is the exception: it adds address
+bits 47:5 in one stage, behind a register that holds both operands. No path goes through a RAM read and a compare in the same cycle.
 
 The units are listed below with the files that hold them.
 
@@ -132,23 +133,25 @@ Total                                                                      16 Ki
 The synthesis figures of each unit alone are listed below, from
 ``make synth-units`` against the ASAP7 slow corner with the 1,739 ps clock and
 the wire estimate, with the figure of the one-slot design and the budget of the
-plan for two slots. The whole instance is synthesized by ``make synth``, which
-gives 115,966 cells (24,962 registers) and meets the clock with 20 ps to spare.
+plan for two slots. The unit figures were taken after the area cuts of every
+unit but the filter and the live-byte unit. The whole instance is synthesized by ``make synth``, which
+gave 115,966 cells (24,962 registers) before the area cuts and met the clock
+with 20 ps to spare.
 That is above the 100,000 cells that the requirements allow. It keeps every
 unit as a module of its own, so that each unit can be proved equal to its RTL.
 
 =====================  ========  =========  ========  ========  ================
 Unit                   Cells     Registers  One slot  Budget    Slack
 =====================  ========  =========  ========  ========  ================
-Object scanner         26,050    6,416      23,878    25,100    +26 ps
-Mark-bit unit          26,570    5,952      24,426    25,400    +9 ps
-Job and register unit  17,199    3,449      7,870     13,870    +14 ps
-Memory request unit    12,529    2,085      15,550    12,850    +31 ps
+Object scanner         23,757    5,746      23,878    25,100    +39 ps
+Mark-bit unit          24,420    5,392      24,426    25,400    +5 ps
+Job and register unit  16,886    3,308      7,870     13,870    +14 ps
+Memory request unit    11,819    2,085      15,550    12,850    +56 ps
 Live-byte unit         7,930     1,526      6,904     7,300     +5 ps
-Root and SATB ingest   6,900     1,584      6,010     7,010     +1 ps
-Mark stack             5,806     1,248      4,471     4,970     +7 ps
-Forward ring port      5,050     1,305      3,090     5,090     +3 ps
-Termination detector   2,794     556        1,397     2,200     +5 ps
+Root and SATB ingest   6,784     1,584      6,010     7,010     +15 ps
+Mark stack             5,588     1,154      4,471     4,970     +1 ps
+Forward ring port      4,257     1,065      3,090     5,090     0 ps
+Termination detector   2,067     382        1,397     2,200     +24 ps
 Reference filter       2,346     837        2,131     2,580     +7 ps
 =====================  ========  =========  ========  ========  ================
 
@@ -160,8 +163,10 @@ range ends and the windows, and shares one descriptor check and sequencer
 between the slots. The scanner's growth is mostly the fault address of its
 slot reads, the mark-bit unit's the slot of each tag and the selected bitmap
 bases, and the stack's the second top buffer and the fault address. The
-termination detector is two copies of the one-slot detector, because each slot
-keeps its own 36-bit work, REF and token counts.
+termination detector is two copies of the one-slot detector, each with its own
+36-bit work count and 7-bit REF and token counts. The units together come to
+105,854 cells, so the instance remains above the requirements' 100,000 cells.
+The job unit, the live-byte unit and the mark stack are over their budgets.
 
 The paths below were the latest ones of a unit or of the instance and were
 fixed in the RTL. The slack is that of ``make synth`` for an instance path and
@@ -188,9 +193,12 @@ Scanner    ``u_job.desc_q`` (instance)     ``u_object.s3_bad_lo_q``        -12 p
 =========  ==============================  ==============================  ==========  ==========
 
 The filter now subtracts the heap base in four 16-bit chunks and applies the
-borrows in the next stage, and the scanner's bad-address sum is split over two
-stages in the same way. A whole-instance synthesis built both 32-bit sums as
-ripple chains, although each unit alone met the clock.
+borrows in the next stage. A whole-instance synthesis built both 32-bit sums as
+ripple chains, although each unit alone met the clock. The scanner's
+bad-address low half was split over two stages in the same way, but it is
+again one 32-bit add, in stage 4 of the lookup, since the scanner's area cut.
+The unit meets the clock with it, and a whole-instance synthesis has not been
+run on it.
 
 
 7 Performance
