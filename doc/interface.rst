@@ -563,6 +563,12 @@ Bits     Field
          complement)
 =======  =======================================================================
 
+An instance buffers body bits 35:0 of a received message and forwards a TOKEN
+body sign-extended from bit 35 and every other body zero-extended from it.
+Every body that an instance sends fits this form, because its TOKEN count is
+kept modulo 128 and sent sign-extended from bit 6. A REF from another source with any of body bits
+54:36 set is forwarded with those bits cleared.
+
 The sender keeps the last credit of each channel for ABORT. The table below
 gives the credits of its channel that a message needs before it is sent, in the
 order in which the sender serves the messages of one channel when several wait.
