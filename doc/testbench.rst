@@ -571,6 +571,16 @@ Test                       Disturbance and expected outcome
                            HOST_ABORT, or REMOTE_ABORT when the other's ABORT came first.
 ``abort_busy_dual_mixed``  A read fault on the second originator, and the CTRL abort of the
                            first written as the faulted beat is presented
+``abort_reload_ctrl``,     As ``abort_busy_ctrl`` and ``abort_busy_rfault`` in one slot, with
+``abort_reload_rfault``    every read of the other slot slowed to 1,200 to 1,240 cycles on
+                           every instance for 200 to 600 cycles before the abort, so its
+                           items hold the shared queues with this slot's items behind them.
+                           The next job block of this slot follows at once, and the other
+                           slot's reads run at the usual latency again 100 to 1,500 cycles
+                           after that job has passed its go on every instance.
+``abort_spill_both``       CTRL aborts of both slots written in one cycle, each to an
+                           instance with spill writes of its slot in flight. Both complete
+                           with HOST_ABORT there and REMOTE_ABORT elsewhere.
 ``reset_held``             Reset of the instance while the next one's buffer holds its REFs
 ``reset_token``            On ``hop_chain``: reset of the instance in the falling edge after a
                            REF to it came in on its ingress link, once the job's TOKEN has
@@ -798,6 +808,20 @@ Case                                      Content
 ``two_long_array``, ``two_cycles``        Corner cases of the requirements with both slots busy,
                                           together with ``two_spill``, ``two_satb_wrap`` and
                                           ``two_satb_close_spill``
+``two_abort_reload``,                      ``abort_reload_ctrl`` and ``abort_reload_rfault`` on the
+``two_abort_reload_s0``                   ``next_fan`` heap beside a long random job, in slot 1 at
+                                          each instance (in slot 0 at instances 1 and 2 for the
+                                          second case), then the same job again on the same heap
+                                          and bitmap
+``two_abort_reload_heap``                 The same, with the second job on another heap 4 GiB
+                                          above the first, with the same bitmap and live-byte
+                                          table bases
+``two_touch_windows``                     Slot 0's window ends at the end of its last SATB ring,
+                                          where slot 1's window and heap begin, both jobs running
+``two_spill`` with ``abort_spill_both``   Both slots aborted in one cycle while both spill, then
+                                          both jobs again
+``two_tag_pool``                          Two random heaps over 48 regions with gaps, at a fixed
+                                          120-cycle latency in the coverage list only
 ========================================  ============================================================
 
 9 Limits

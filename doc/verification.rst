@@ -254,6 +254,8 @@ ci               False for cases that the per-landing tests skip
 slot0, slot1     A full spec for the host of each slot, in place of the fields above, for
                  two jobs at once
 slot             1 for a lone job in slot 1
+data_base        Device address of slot 1's heap and data, in place of the usual offset
+                 (slot 1 only)
 spacing          Distance of the spill heap's objects, so its bitmap spans more lines
 ===============  =============================================================================
 
@@ -284,6 +286,8 @@ start            A point in the other slot's job to wait for before the doorbell
                  (``after`` one of active, marks, blocks, done, go, lines, full, cycles,
                  with a ``value``)
 hold_record      Keep the slot's completion ring full, so its record waits
+heap             A heap of this job's own, placed ``heap_shift`` (default 4 GiB) above the
+                 slot's heap in the same image, with the same reference size and no mutator
 ===============  =============================================================================
 
 A two-slot case reuses the heap image of slot 0 at slot 1's device base, which
@@ -330,6 +334,8 @@ Command                                              Meaning
 ``ring <mask>``                                      Instances whose doorbell is rung
 ``wait_other <kind> <n>``                            Waits for a point in the other slot's job
 ``hold_record``                                      Keeps the completion ring full
+``data_base <addr>``                                 Lowest address of slot 1's memory, for the
+                                                     testbench's slot of an access
 ===================================================  =============================================
 
 The job blocks of a case use sequence indices 0, 1, 2 and so on, so the fault
@@ -455,19 +461,24 @@ mark and count.
 ================
 
 Every testbench also builds and runs under Verilator 5.052, which measures
-line, branch and cover-point coverage. A top is built once per result folder
-with the options below and shared by every row that names it, and each run
-writes its own coverage file.
+line, branch and cover-point coverage. A top is built once, by the run pool
+ahead of the rows that name it, with the options below, and each run writes
+its own coverage file. The runs of ``make verilate`` keep their coverage files
+apart from those of the coverage rows, so the coverage figures count the
+coverage rows only.
 
 ==========================================  ======================================================
 Option                                      Purpose
 ==========================================  ======================================================
-``--binary --timing --assert -j 2``         Executable with delays, events and concurrent
-                                            assertions
+``--binary --timing --assert -j N``         Executable with delays, events and concurrent
+                                            assertions, built on the pool slots it is given
 ``--x-initial unique --x-assign unique``    Random start state, with ``+verilator+rand+reset+2``
                                             and the row's seed in ``+verilator+seed``
 ``--coverage-line --coverage-user``         Line and branch points, cover properties
-``-CFLAGS -O0`` (``VL_OPT``)                Unoptimized C++, which builds several times faster
+``-CFLAGS -O0`` (``VL_OPT``)                Unoptimized C++, which builds several times faster.
+                                            The scanner testbench is built at ``-O2``
+                                            (``VL_OPT_tb_scanner``), because its nine runs
+                                            outweigh the longer build.
                                             than the default and still runs a small case in
                                             about 6 s
 ==========================================  ======================================================
@@ -578,10 +589,13 @@ case that plants a range fault may turn them off with ``+range_fault``. No
 case does so.
 
 The misses are printed with the hits by ``make coverage``, which runs the test
-list and ``dv/lists/coverage.list``. The second list repeats three cases with
-the memory at a fixed 120-cycle latency, to load the read tags.
+list and ``dv/lists/coverage.list``. The second list runs five cases with
+the memory at a fixed 120-cycle latency, to load the read tags. One of them
+(``cov_latency_two_tag_pool``) fills the read tag pool with two sparse heaps
+at once, one per slot, so that the split bitmap cache misses, the split
+live-byte entries read the table and the scanner holds its tags together.
 
-Every run of the coverage stage is also a check in its own right, because
+Every coverage run is also a check in its own right, because
 Verilator starts each run from a different random state and its random streams
 differ from the simulator's. The results are written to
 ``build/results/coverage_runs.txt``, each name prefixed with ``vl_``, and a
@@ -857,7 +871,7 @@ of the other slot and no overlap                       ``formal_stack_isolation`
 The bitmap cache never loses a set bit through         ``formal_markbit_no_lost_mark``,       Bounded, 26 cycles with free requests;
 eviction or flush                                      ``formal_markbit_no_double_mark``,     24 for no double mark; 40 with a fixed
                                                        ``formal_markbit_reach_evict``,        request order and memory always ready,
-                                                       ``formal_markbit_reach_flush_free``,   which reaches a dirty flush (cycle 31)
+                                                       ``formal_markbit_reach_flush_free``,   which reaches a dirty flush (cycle 30)
                                                        ``formal_markbit_no_lost_mark_deep``,  and a refill after eviction (cycle 39)
                                                        ``formal_markbit_reach_flush``,
                                                        ``formal_markbit_reach_refill``
@@ -908,18 +922,19 @@ Row                                        Property                             
 ``formal_scanner_scanner``                 Reads in their own slot's heap and aligned, ids   Bounded, 18
                                            unique, each header and slot id requested,
                                            read, stored, used and released once on its own
-                                           line, nothing of an aborted slot leaves, the
-                                           fault address, work count per slot never
-                                           negative and nonzero while the scanner holds
-                                           work
+                                           line, nothing of an aborted slot leaves, also
+                                           once it has loaded again with old items
+                                           queued, the fault address, work count per slot
+                                           never negative and nonzero while the scanner
+                                           holds work
 ``formal_scanner_scanner_deep``            The id, line and work count properties above in   Bounded, 33
                                            slot 0, with every ready high, the fastest
                                            memory, one object entry, fixed descriptor
                                            contents and a free descriptor cache hit
-``formal_scanner_scanner_cover``           On the model of ``formal_scanner_scanner_deep``,  Cover, 33
+``formal_scanner_scanner_cover``           On the model of ``formal_scanner_scanner_deep``,  Cover, 35
                                            a header line, the first dispatch, the first
                                            slot of a header line and the first slot of a
-                                           slot line are reached (cycles 8, 17, 21 and 31)
+                                           slot line are reached (cycles 8, 19, 23 and 33)
 ``formal_scanner_scanner_desc``,           A descriptor cache hit returns the looking        Bounded, 9
 ``formal_scanner_scanner_desc_cover``      slot's own descriptor under either index rule,
                                            and nothing hits after a load before a new fill
