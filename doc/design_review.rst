@@ -617,3 +617,76 @@ was changed before the design followed it.
        change.
      - ``make synth-units`` and ``make synth`` (figures and the miss in the
        README's known issues)
+
+9 Rules behind the area cuts
+============================
+
+The area cuts that followed the two-slot change each removed state that a
+rule of the design already made redundant. The rule that each cut relies on,
+and what checks it, are listed below. A cut whose rule is a weakness rather
+than a guarantee is also listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 36 30
+
+   * - No.
+     - Cut
+     - Rule relied on
+     - Checked by
+   * - A1
+     - Mark-bit fill buffer removed. Fill beats are written into the data RAM
+       as they arrive.
+     - A beat finds stage 3 empty, because stage 2 reads nothing in a cycle
+       with room or with a first beat arriving. A miss that evicts a valid
+       line holds its read until the write-back buffer has released the
+       victim, because the fill now writes the victim's way directly.
+     - ``a_beat_meets_empty_stage``, every mark-bit proof (each returned beat
+       finds stage 3 empty), ``unit_markbit`` (lines arriving on room that
+       held back a read)
+   * - A2
+     - REF and token counts cut from 36 to 7 bits.
+     - A white token's sum equals the slot's REFs in flight, at most 44 with
+       four instances, egress queues of 4 and channel buffers of 6, which is
+       below half of 128.
+     - Simulation only. The termination proofs run with a work width of 6.
+   * - A3
+     - Ring ingress entries cut to 52 bits, the slot taken from the channel.
+     - Every instance sends REF bodies within bits 35:0 and TOKEN bodies as
+       sign-extended 7-bit counts. A REF from another source with body bits
+       54:36 set is forwarded with them cleared.
+     - ``unit_ring``, ``formal_ring_ring_order``. The non-compliant REF is a
+       known issue.
+   * - A4
+     - Memory unit's read delivery sweep at load removed.
+     - A slot loads only once its reads are done.
+     - ``a_load_idle`` in simulation
+   * - A5
+     - Memory unit's write hazards compared on the low 16 line bits.
+     - A false match only holds a read until the write's response, and every
+       true match is still found.
+     - The memory model of the top-level testbench, which fails a read
+       presented while a write to its line is outstanding, and ``unit_mem``
+   * - A6
+     - Job unit's window check selects the range after its index stage.
+     - Every range holds still from the start to the end of the check.
+     - ``a_range_held``, ``formal_job_desc_window``, ``top_two_touch_windows``
+   * - A7
+     - Ingest idle taken from the fetch index and the entries behind it.
+     - SATB_CONS trails the fetch index by the entries still behind it.
+     - ``unit_ingest`` and every top-level case, in which ingest idle is a
+       term of passive
+   * - A8
+     - Scanner queues mark the entries of an aborted slot dead wherever they
+       stand, in place of dropping them at the head.
+     - A dead entry stays dead after its slot loads again, so an item held
+       behind the other slot's item never acts in the new job.
+     - ``formal_scanner_scanner`` (slot 1 loads again after its abort),
+       ``unit_scanner`` (abort and reload behind slot 0's items),
+       ``top_two_abort_reload_*``
+   * - A9
+     - Parked scanner objects keep their header line and are read again from
+       it once woken.
+     - With every parking place taken, a new header line in the stage ahead of
+       the lookup makes way for a woken object.
+     - ``formal_scanner_scanner``, ``unit_scanner``

@@ -489,8 +489,8 @@ formal_markbit_no_lost_mark_deep     bmc      abc bmc3    40     49 s    The pro
                                                                          requests in a fixed order of lines
 formal_markbit_reach                 cover    smtbmc      22     63 s    A newly set mark of the symbolic granule (at
                                               yices                      cycle 17)
-formal_markbit_reach_evict           cover    smtbmc      26     317 s   The host's bit in a RAM way (cycle 15) and in
-                                              yices                      the stage 4 write (cycle 18), a dirty
+formal_markbit_reach_evict           cover    smtbmc      26     211 s   The host's bit in a RAM way (cycle 10) and in
+                                              boolector                  the stage 4 write (cycle 15), a dirty
                                                                          eviction of line 0 written with the bit
                                                                          (cycle 24)
 formal_markbit_reach_flush_free      bmc      abc bmc3    33     93 s    A completed flush that wrote the bit of line
@@ -522,7 +522,10 @@ depths were raised to match. With free requests and free memory, a dirty
 eviction of line 0 is written to memory at cycle 24 and a dirty flush of it
 completes at cycle 29 (cycle 30 with the fixed order). Writing fill beats
 straight into the data RAM brought the first newly set mark from cycle 20 to
-cycle 17. The earliest refill of line 0 after its eviction
+cycle 17, and the host's bit reaches a RAM way at cycle 10 instead of 15. The
+eviction cover runs on boolector. Run both ways on the unit before this
+change, it took 163 s of processor time on boolector against 276 s on yices
+for the same cover statements. The earliest refill of line 0 after its eviction
 reaches a RAM way at cycle 39 with the fixed order. The search with free
 requests (task refill_free of ``reach.sby``, with a memory that answers at
 once) found no refill before cycle 38 with the one-slot unit. It took 590 s
