@@ -694,7 +694,15 @@ instance strap are the only false paths. Clock tree synthesis leaves about
 it stops at its default cap of 20% of the instances in buffers while RAM read
 data is still up to 100 ps short at the fast corner. The hook
 ``syn/layout/cts_hold.tcl`` repairs hold once more with a cap of 40%, so
-routing starts from a layout that meets hold. The results on the design as it
+routing starts from a layout that meets hold. The repair after global route
+meets hold on estimated wires, and the extracted routing then took about
+10 ps of hold at the fast corner. The hook ``syn/layout/grt_hold.tcl``
+therefore gives that repair a margin of 20 ps, and the repair after clock
+tree synthesis keeps none, because it already finds the rows packed where its
+buffers are wanted. After the final report, ``syn/layout/corner_slack.tcl``
+writes the worst setup and hold slack of each corner to ``6_corners.txt``,
+and ``syn/layout/check_layout.py`` fails unless all four are not negative or
+when the file is missing. The flow has not been run with these two hooks. The results on the design as it
 stands are listed below. The first three rows are from ``make synth`` and the
 others from ``make pnr``. The slacks are the worst over both corners, and the
 corner named is where each occurs.
