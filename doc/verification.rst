@@ -702,8 +702,8 @@ tree synthesis keeps none, because it already finds the rows packed where its
 buffers are wanted. After the final report, ``syn/layout/corner_slack.tcl``
 writes the worst setup and hold slack of each corner to ``6_corners.txt``,
 and ``syn/layout/check_layout.py`` fails unless all four are not negative or
-when the file is missing. The flow has not been run with these two hooks. The results on the design as it
-stands are listed below. The first three rows are from ``make synth`` and the
+when the file is missing. The results below were measured on the one-slot design, before these two
+hooks. The first three rows are from ``make synth`` and the
 others from ``make pnr``. The slacks are the worst over both corners, and the
 corner named is where each occurs.
 
