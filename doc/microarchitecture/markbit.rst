@@ -468,7 +468,8 @@ write-back count idle.
 
 The proofs are listed below. ``make formal`` runs each one under its row name
 in ``dv/lists/formal.list``. Times are wall-clock times on the shared build
-machine.
+machine. Those of the three cover rows were taken after the fill buffer was
+removed, and the others before.
 
 ===================================  =======  ==========  =====  ======  ============================================
 Row                                  Mode     Engine      Depth  Time    Property
@@ -487,7 +488,7 @@ formal_markbit_no_lost_mark          bmc      abc bmc3    26     592 s   A set b
                                                                          properties above
 formal_markbit_no_lost_mark_deep     bmc      abc bmc3    40     49 s    The properties of no_lost_mark, with the
                                                                          requests in a fixed order of lines
-formal_markbit_reach                 cover    smtbmc      22     63 s    A newly set mark of the symbolic granule (at
+formal_markbit_reach                 cover    smtbmc      22     19 s    A newly set mark of the symbolic granule (at
                                               yices                      cycle 17)
 formal_markbit_reach_evict           cover    smtbmc      26     211 s   The host's bit in a RAM way (cycle 10) and in
                                               boolector                  the stage 4 write (cycle 15), a dirty
@@ -508,11 +509,11 @@ formal_markbit_two_slots             bmc      abc bmc3    22     436 s   No lost
                                                                          counted, own bitmap per slot, with the other
                                                                          slot's flush, load and abort and the split
                                                                          free
-formal_markbit_two_slots_cover       cover    smtbmc      22     315 s   An abort clear with a locked way in set 0
+formal_markbit_two_slots_cover       cover    smtbmc      22     165 s   An abort clear with a locked way in set 0
                                               yices                      (cycle 13), the watched bit in a RAM way
-                                                                         (cycle 15), a victim of the other slot's
+                                                                         (cycle 10), a victim of the other slot's
                                                                          line (cycle 16), the watched bit in the
-                                                                         stage 4 write (cycle 18)
+                                                                         stage 4 write (cycle 15)
 ===================================  =======  ==========  =====  ======  ============================================
 
 The proofs are bounded. The register that selects the slot's bitmap base
