@@ -11,7 +11,7 @@ const
   SETS     : 1;   -- cache sets
   WAYS     : 2;   -- ways per set, WAYS / SLOTS of them per slot while split
   LPS      : 2;   -- bitmap lines per slot (set = line mod SETS)
-  WPL      : 2;   -- RAM words per line
+  WPL      : 2;   -- RAM words per line, one read beat each
   GPW      : 1;   -- granules per RAM word
   MSHRS    : 2;
   POOL     : 2;
@@ -22,11 +22,13 @@ const
 
   -- set to 0 to remove a fix; the victim compare alone fails nothing,
   -- because a victim holds stage 2 while stage 1 looks up again
-  FIX_VICTIM_CMP : 1;  -- stage 1 compared with the victim of stage 2
-  FIX_ALLOC_CMP  : 1;  -- stage 1 compared with the line allocating in stage 2
-  FIX_FORWARD    : 1;  -- stage 3 forwarded from the write in stage 4
-  FIX_CLEAR_RULE : 1;  -- a clear checks slot and lock in its own cycle
-  FIX_SPLIT_ADMIT: 1;  -- admission counts the slot's own ways while split
+  FIX_VICTIM_CMP  : 1;  -- stage 1 compared with the victim of stage 2
+  FIX_ALLOC_CMP   : 1;  -- stage 1 compared with the line allocating in stage 2
+  FIX_FORWARD     : 1;  -- stage 3 forwarded from the write in stage 4
+  FIX_CLEAR_RULE  : 1;  -- a clear checks slot and lock in its own cycle
+  FIX_SPLIT_ADMIT : 1;  -- admission counts the slot's own ways while split
+  FIX_FILL_BLOCK  : 1;  -- stage 2 reads nothing with room or a first beat
+  FIX_VICTIM_WAIT : 1;  -- a miss with a victim reads after the buffer's release
 
   LINES : SLOTS * LPS;
   HALF  : WAYS / SLOTS;
@@ -50,10 +52,11 @@ type
 
   word_data_t : array [wbit_t] of boolean;
   line_data_t : array [word_t] of word_data_t;
+  word_has_t  : array [word_t] of boolean;
 
   op_kind_t : enum { OpMark, OpClear, OpFill, OpVictim, OpFlush };
 
-  -- one pipeline stage register
+  -- one pipeline stage register; a fill beat in stage 4 is an OpFill
   op_t : record
     valid  : boolean;
     kind   : op_kind_t;
@@ -63,7 +66,7 @@ type
     pidx   : pool_t;      -- replays
     set    : set_t;
     way    : way_t;       -- hit way, fill way, victim way
-    beat   : word_t;      -- multi-beat operations
+    beat   : word_t;      -- victim and flush beats, fill beat in stage 4
     hit    : boolean;     -- stage 2 lookup result
     mhit   : boolean;     -- stage 2 MSHR match
     midx   : mshr_t;
@@ -74,15 +77,18 @@ type
     fresh  : boolean;     -- stage 4 newly set mark
   end;
 
-  mshr_state_t : enum { MWaitWb, MReady, MReq, MData, MFillIssued, MFilled };
+  -- MRead from the read pick until the last beat, MFill until the fill's
+  -- pass through stage 2
+  mshr_state_t : enum { MWaitWb, MReady, MRead, MFill, MDone };
 
   mshr_entry_t : record
     valid : boolean;
     line  : line_t;
     way   : way_t;
     state : mshr_state_t;
-    data  : line_data_t;
   end;
+
+  mshr_table_t : array [mshr_t] of mshr_entry_t;
 
   pool_entry_t : record
     valid  : boolean;
@@ -91,18 +97,23 @@ type
     issued : boolean;
   end;
 
+  pool_table_t : array [pool_t] of pool_entry_t;
+
+  way_flags_t : array [set_t] of array [way_t] of boolean;
+  way_lines_t : array [set_t] of array [way_t] of line_t;
+
   wb_state_t : enum { WbFree, WbReserved, WbFull };
 
   job_t : enum { JRun, JFlushWait, JFlush, JDone, JAbort, JEnded };
 
-  walk_t : enum { FlIdle, FlWalk, FlDrain };
+  walk_t : enum { FlIdle, FlStart, FlWalk, FlDrain };
 
 var
   -- tag array; a line index names its slot
-  tag_valid : array [set_t] of array [way_t] of boolean;
-  tag_line  : array [set_t] of array [way_t] of line_t;
-  dirty     : array [set_t] of array [way_t] of boolean;
-  locked    : array [set_t] of array [way_t] of boolean;
+  tag_valid : way_flags_t;
+  tag_line  : way_lines_t;
+  dirty     : way_flags_t;
+  locked    : way_flags_t;
   ram       : array [set_t] of array [way_t] of line_data_t;
 
   -- pipeline
@@ -111,8 +122,21 @@ var
   s3 : op_t;
   s4 : op_t;
 
-  mshr : array [mshr_t] of mshr_entry_t;
-  pool : array [pool_t] of pool_entry_t;
+  mshr : mshr_table_t;
+  pool : pool_table_t;
+
+  -- fill slot: the line between its first beat and its tag write
+  room        : boolean;
+  fill_held   : boolean;
+  fill_full   : boolean;
+  fill_issued : boolean;
+  fill_mshr   : mshr_t;
+
+  -- memory delivery register: the beat presented in this cycle
+  del_valid : boolean;
+  del_mshr  : mshr_t;
+  del_beat  : word_t;
+  del_data  : line_data_t;
 
   -- write-back buffer
   wb_state : wb_state_t;
@@ -141,13 +165,11 @@ var
 
   -- ghost state
   ghost       : array [line_t] of array [gbit_t] of boolean;
-  ram_has     : array [set_t] of array [way_t] of boolean;
+  ram_has     : array [set_t] of array [way_t] of word_has_t;
   ram_line    : array [set_t] of array [way_t] of line_t;
   outstanding : array [slot_t] of cnt_t;
   met_flush   : boolean;
   met_abort   : boolean;
-  met_split   : boolean;
-  foreign_hit : boolean;
 
 -- ----------------------------------------------------------------------------
 -- Helpers
@@ -205,38 +227,46 @@ begin
   return o.valid & o.write;
 end;
 
-function FreeMshrs() : cnt_t;
+function FreeMshrs(t : mshr_table_t) : cnt_t;
 var n : cnt_t;
 begin
   n := 0;
   for m : mshr_t do
-    if !mshr[m].valid then n := n + 1; endif;
+    if !t[m].valid then n := n + 1; endif;
   endfor;
   return n;
 end;
 
-function FreePool() : cnt_t;
+function FreePool(t : pool_table_t) : cnt_t;
 var n : cnt_t;
 begin
   n := 0;
   for p : pool_t do
-    if !pool[p].valid then n := n + 1; endif;
+    if !t[p].valid then n := n + 1; endif;
   endfor;
   return n;
 end;
 
-function UnlockedWays(s : set_t; sl : slot_t; own : boolean) : cnt_t;
+function UnlockedWays(lk : way_flags_t; s : set_t; sl : slot_t; own : boolean) : cnt_t;
 var n : cnt_t;
 begin
   n := 0;
   for w : way_t do
-    if !locked[s][w] & (!own | w / HALF = sl) then n := n + 1; endif;
+    if !lk[s][w] & (!own | w / HALF = sl) then n := n + 1; endif;
   endfor;
   return n;
 end;
 
+function ReadsOpen(t : mshr_table_t) : boolean;
+begin
+  for m : mshr_t do
+    if t[m].valid & t[m].state = MRead then return true; endif;
+  endfor;
+  return false;
+end;
+
 -- a set bit is held by memory, a write in flight, the write-back buffer,
--- a RAM way holding the line, or the write in stage 4
+-- a RAM word holding the line, or the write in stage 4
 function Held(l : line_t; b : gbit_t) : boolean;
 begin
   if mem[l][WordOf(b)][BitOf(b)] then return true; endif;
@@ -250,7 +280,7 @@ begin
   endif;
   for s : set_t do
     for w : way_t do
-      if ram_has[s][w] & ram_line[s][w] = l then
+      if ram_has[s][w][WordOf(b)] & ram_line[s][w] = l then
         if ram[s][w][WordOf(b)][BitOf(b)] then return true; endif;
       endif;
     endfor;
@@ -274,11 +304,25 @@ begin
   if s2.valid & s2.kind != OpFlush & SlotOf(s2.line) = s then return false; endif;
   if s3.valid & SlotOf(s3.line) = s then return false; endif;
   if s4.valid & SlotOf(s4.line) = s then return false; endif;
+  if del_valid & SlotOf(mshr[del_mshr].line) = s then return false; endif;
   for st : set_t do
     for w : way_t do
       if tag_valid[st][w] & SlotOf(tag_line[st][w]) = s then return false; endif;
     endfor;
   endfor;
+  return true;
+end;
+
+-- slot s has no MSHR and no request or result in the pipeline
+function Drained(s : slot_t) : boolean;
+begin
+  for m : mshr_t do
+    if mshr[m].valid & SlotOf(mshr[m].line) = s then return false; endif;
+  endfor;
+  if IsReq(s1) & SlotOf(s1.line) = s then return false; endif;
+  if IsReq(s2) & SlotOf(s2.line) = s then return false; endif;
+  if s3.valid & SlotOf(s3.line) = s then return false; endif;
+  if s4.valid & SlotOf(s4.line) = s then return false; endif;
   return true;
 end;
 
@@ -350,6 +394,9 @@ end;
 -- One clock cycle
 -- ----------------------------------------------------------------------------
 
+-- Every decision reads the flops as they stood at the start of the cycle:
+-- the stage registers o1 to o4 and the copies ending in 0. The live
+-- variables take the updates.
 procedure Cycle(req : 0 .. NG; mem_pick : 0 .. MSHRS; mem_wr_done : boolean;
                 stack_ready : boolean; split : boolean);
 var
@@ -363,6 +410,19 @@ var
   s3_next : op_t;
   s4_next : op_t;
   s2_done : boolean;
+  -- flops at the start of the cycle
+  mshr0        : mshr_table_t;
+  pool0        : pool_table_t;
+  locked0      : way_flags_t;
+  valid0       : way_flags_t;
+  dirty0       : way_flags_t;
+  lines0       : way_lines_t;
+  wb_state0    : wb_state_t;
+  room0        : boolean;
+  fill_held0   : boolean;
+  fill_full0   : boolean;
+  fill_issued0 : boolean;
+  fill_mshr0   : mshr_t;
   -- stage 2 events seen by stage 1
   ev_alloc      : boolean;
   ev_alloc_line : line_t;
@@ -375,13 +435,21 @@ var
   ev_fill_way   : way_t;
   ev_free       : boolean;
   ev_free_mshr  : mshr_t;
+  -- the returned beat of this cycle
+  rsp_fire   : boolean;
+  rsp_first  : boolean;
+  fill_cut   : boolean;
+  fill_block : boolean;
+  room_yield : boolean;
+  held_next  : boolean;
+  beat_op    : op_t;
   -- the abort clear decided on this cycle's flops
-  clr_valid : array [set_t] of array [way_t] of boolean;
+  clr_valid : way_flags_t;
   found   : boolean;
+  stepped : boolean;
   m       : mshr_t;
   p       : pool_t;
   vw      : way_t;
-  others  : boolean;
   bit     : boolean;
   credit  : 0 .. 8;
   ext     : 0 .. 2;
@@ -396,9 +464,26 @@ begin
   o2 := s2;
   o3 := s3;
   o4 := s4;
+  mshr0 := mshr;
+  pool0 := pool;
+  locked0 := locked;
+  valid0 := tag_valid;
+  dirty0 := dirty;
+  lines0 := tag_line;
+  wb_state0 := wb_state;
+  room0 := room;
+  fill_held0 := fill_held;
+  fill_full0 := fill_full;
+  fill_issued0 := fill_issued;
+  if isundefined(fill_mshr) then
+    undefine fill_mshr0;
+  else
+    fill_mshr0 := fill_mshr;
+  endif;
   ClearOp(s2_next);
   ClearOp(s3_next);
   ClearOp(s4_next);
+  ClearOp(beat_op);
   ev_alloc := false;
   ev_inval := false;
   ev_fill := false;
@@ -410,13 +495,16 @@ begin
   undefine ev_fill_line;
   undefine ev_fill_way;
   undefine ev_free_mshr;
-  if split then met_split := true; endif;
+  rsp_fire := false;
+  rsp_first := false;
+  fill_cut := false;
+  room_yield := false;
 
-  -- the abort clear of this cycle, on the flops as they stand
+  -- ---- abort clear of this cycle
   for st : set_t do
     for w : way_t do
-      clr_valid[st][w] := tag_valid[st][w] & Aborting(SlotOf(tag_line[st][w]));
-      if FIX_CLEAR_RULE = 1 & locked[st][w] then
+      clr_valid[st][w] := valid0[st][w] & Aborting(SlotOf(lines0[st][w]));
+      if FIX_CLEAR_RULE = 1 & locked0[st][w] then
         clr_valid[st][w] := false;
       endif;
     endfor;
@@ -427,29 +515,82 @@ begin
   if IsExt(o1) & Aborting(SlotOf(o1.line)) then ClearOp(o1); endif;
   if IsExt(o2) & Aborting(SlotOf(o2.line)) then ClearOp(o2); endif;
 
-  -- stage 1 lookup on the flops of this cycle
   if IsReq(o1) then
     Lookup(o1);
   endif;
 
-  -- MSHRs held behind a write-back wake up once the buffer is free
-  if wb_state = WbFree then
+  -- ---- MSHRs held behind a write-back wake once the buffer is free
+  if wb_state0 = WbFree then
     for i : mshr_t do
-      if mshr[i].valid & mshr[i].state = MWaitWb then
+      if mshr0[i].valid & mshr0[i].state = MWaitWb then
         mshr[i].state := MReady;
       endif;
     endfor;
   endif;
+
+  -- ---- returned beat
+  -- A kept beat goes straight to stage 4. A beat of an aborting slot is
+  -- dropped, and a line cut off after its first beat frees the fill slot.
+  if del_valid then
+    m := del_mshr;
+    if !Aborting(SlotOf(mshr0[m].line)) then
+      assert mshr0[m].valid & mshr0[m].state = MRead "beat for an MSHR without a read";
+      rsp_fire := true;
+      if del_beat = 0 then
+        assert !fill_held0 "a line arrived before the line ahead wrote its tags";
+        rsp_first := true;
+      else
+        assert fill_held0 & fill_mshr0 = m "second beat without its first";
+      endif;
+      beat_op.valid := true;
+      beat_op.kind := OpFill;
+      beat_op.line := mshr0[m].line;
+      beat_op.set := SetOf(mshr0[m].line);
+      beat_op.way := mshr0[m].way;
+      beat_op.midx := m;
+      beat_op.beat := del_beat;
+      beat_op.data := del_data[del_beat];
+      beat_op.write := true;
+      fill_mshr := m;
+      if del_beat = WPL - 1 then
+        mshr[m].state := MFill;
+        fill_full := true;
+      endif;
+    elsif del_beat = WPL - 1 then
+      mshr[m].state := MDone;
+      if fill_held0 & !fill_full0 & fill_mshr0 = m then
+        fill_cut := true;
+      endif;
+    endif;
+    if del_beat < WPL - 1 then
+      del_beat := del_beat + 1;
+    else
+      del_valid := false;
+      undefine del_mshr;
+      undefine del_beat;
+      undefine del_data;
+    endif;
+  endif;
+
+  fill_block := FIX_FILL_BLOCK = 1 & (room0 | rsp_first);
 
   -- ---- stage 4: RAM write, dirty, write-back buffer, push
   if o4.valid then
     if o4.write then
       ram[o4.set][o4.way][o4.beat] := o4.data;
       if o4.kind = OpFill then
-        ram_has[o4.set][o4.way] := true;
+        assert !(o2.valid & (o2.kind = OpVictim | (o2.kind = OpFlush & o2.resv))
+                 & o2.set = o4.set & o2.way = o4.way)
+          "a fill beat overwrote a word that its victim has not read";
+        if isundefined(ram_line[o4.set][o4.way]) | ram_line[o4.set][o4.way] != o4.line then
+          for d : word_t do
+            ram_has[o4.set][o4.way][d] := false;
+          endfor;
+        endif;
+        ram_has[o4.set][o4.way][o4.beat] := true;
         ram_line[o4.set][o4.way] := o4.line;
       elsif !Aborting(SlotOf(o4.line)) then
-        assert ram_has[o4.set][o4.way] & ram_line[o4.set][o4.way] = o4.line
+        assert ram_has[o4.set][o4.way][o4.beat] & ram_line[o4.set][o4.way] = o4.line
           "a request wrote a way of another line";
         dirty[o4.set][o4.way] := true;
       endif;
@@ -462,7 +603,7 @@ begin
       assert wb_state = WbReserved "victim without a reserved buffer";
       wb_data[o4.beat] := o4.data;
       if o4.beat = WPL - 1 then
-        if dirty[o4.set][o4.way] & !Aborting(SlotOf(o4.line)) then
+        if dirty0[o4.set][o4.way] & !Aborting(SlotOf(o4.line)) then
           wb_state := WbFull;
         else
           wb_state := WbFree;
@@ -506,13 +647,15 @@ begin
         assert outstanding[sl] > 0 "result without a request";
         outstanding[sl] := outstanding[sl] - 1;
       endif;
-    elsif n.kind = OpFill then
-      n.write := true;
     endif;
     s4_next := n;
   endif;
+  if rsp_fire then
+    assert !o3.valid "a fill beat met an operation in stage 3";
+    s4_next := beat_op;
+  endif;
 
-  -- ---- stage 2: hit, join, allocate, victim, flush and fill beats
+  -- ---- stage 2: hit, join, allocate, victim and flush beats, fill tags
   s2_done := true;
   if o2.valid then
     credit := pushq;
@@ -523,16 +666,14 @@ begin
       RetireReplay(o2.pidx, ev_free, ev_free_mshr);
 
     elsif IsReq(o2) & o2.hit then
-      if Writes(o4) | credit + 1 > PUSHQ then
+      room_yield := room0;
+      if Writes(o4) | fill_block | credit + 1 > PUSHQ then
         s2_done := false;
       else
         n := o2;
         n.beat := WordOf(o2.gbit);
         n.data := ram[o2.set][o2.way][n.beat];
-        if SlotOf(o2.line) != SlotOf(tag_line[o2.set][o2.way]) then
-          foreign_hit := true;
-        endif;
-        assert tag_valid[o2.set][o2.way] & tag_line[o2.set][o2.way] = o2.line
+        assert valid0[o2.set][o2.way] & lines0[o2.set][o2.way] = o2.line
           "a request took another line's way";
         s3_next := n;
         if o2.replay then
@@ -542,8 +683,8 @@ begin
 
     elsif IsReq(o2) & o2.mhit then
       assert !o2.replay "replay missed";
-      assert mshr[o2.midx].state != MFilled "join after the fill";
-      assert mshr[o2.midx].line = o2.line "a request joined another line's MSHR";
+      assert mshr0[o2.midx].valid & mshr0[o2.midx].state != MDone "join after the fill";
+      assert mshr0[o2.midx].line = o2.line "a request joined another line's MSHR";
       found := false;
       for i : pool_t do
         if !found & !pool[i].valid then
@@ -565,25 +706,25 @@ begin
       -- rose may find its own ways locked and takes any unlocked way
       found := false;
       for i : way_t do
-        if !found & !locked[o2.set][i] & !tag_valid[o2.set][i] & Allowed(i, sl, split) then
+        if !found & !locked0[o2.set][i] & !valid0[o2.set][i] & Allowed(i, sl, split) then
           found := true;
           vw := i;
         endif;
       endfor;
       for i : way_t do
-        if !found & !locked[o2.set][i] & Allowed(i, sl, split) then
+        if !found & !locked0[o2.set][i] & Allowed(i, sl, split) then
           found := true;
           vw := i;
         endif;
       endfor;
       for i : way_t do
-        if !found & !locked[o2.set][i] then
+        if !found & !locked0[o2.set][i] then
           found := true;
           vw := i;
         endif;
       endfor;
       assert found "no unlocked way at allocation";
-      if tag_valid[o2.set][vw] & wb_state != WbFree then
+      if valid0[o2.set][vw] & wb_state0 != WbFree then
         s2_done := false;
       else
         found := false;
@@ -609,10 +750,10 @@ begin
         mshr[m].valid := true;
         mshr[m].line := o2.line;
         mshr[m].way := vw;
-        if wb_state = WbFree then
-          mshr[m].state := MReady;
-        else
+        if wb_state0 != WbFree | (FIX_VICTIM_WAIT = 1 & valid0[o2.set][vw]) then
           mshr[m].state := MWaitWb;
+        else
+          mshr[m].state := MReady;
         endif;
         pool[p].valid := true;
         pool[p].mshr := m;
@@ -626,12 +767,12 @@ begin
         if FIX_CLEAR_RULE = 1 then
           clr_valid[o2.set][vw] := false;
         endif;
-        if tag_valid[o2.set][vw] then
+        if valid0[o2.set][vw] then
           -- every victim, clean or dirty, goes down the pipeline
           ClearOp(n);
           n.valid := true;
           n.kind := OpVictim;
-          n.line := tag_line[o2.set][vw];
+          n.line := lines0[o2.set][vw];
           n.set := o2.set;
           n.way := vw;
           n.beat := 0;
@@ -648,19 +789,34 @@ begin
         endif;
       endif;
 
+    elsif o2.kind = OpFill then
+      -- one pass: write the tag and mark the MSHR done
+      assert locked0[o2.set][o2.way] & !valid0[o2.set][o2.way] "fill of an unlocked way";
+      assert fill_held0 & !rsp_fire "fill pass without its line";
+      assert mshr0[o2.midx].state = MFill "fill pass twice";
+      tag_valid[o2.set][o2.way] := true;
+      tag_line[o2.set][o2.way] := o2.line;
+      mshr[o2.midx].state := MDone;
+      fill_full := false;
+      fill_issued := false;
+      ev_fill := true;
+      ev_fill_line := o2.line;
+      ev_fill_way := o2.way;
+
     elsif o2.kind = OpFlush & !o2.resv & !isundefined(o2.line) & FIX_CLEAR_RULE = 1
-          & !(tag_valid[o2.set][o2.way] & !locked[o2.set][o2.way]
-              & SlotOf(tag_line[o2.set][o2.way]) = o2.fslot & dirty[o2.set][o2.way]) then
+          & !(valid0[o2.set][o2.way] & !locked0[o2.set][o2.way]
+              & SlotOf(lines0[o2.set][o2.way]) = o2.fslot & dirty0[o2.set][o2.way]) then
       -- the way was taken or cleared since the walker chose it
-      s2_done := true;
+      room_yield := room0;
 
     elsif o2.kind = OpFlush & !o2.resv & isundefined(o2.line) then
-      s2_done := true;
+      room_yield := room0;
 
     elsif o2.kind = OpVictim | o2.kind = OpFlush then
-      if !o2.resv & wb_state != WbFree then
+      room_yield := room0;
+      if !o2.resv & wb_state0 != WbFree then
         s2_done := false;
-      elsif Writes(o4) then
+      elsif Writes(o4) | fill_block then
         s2_done := false;
       else
         n := o2;
@@ -683,28 +839,6 @@ begin
           s2_next := n;
           s2_done := false;
         endif;
-      endif;
-
-    elsif o2.kind = OpFill then
-      n := o2;
-      n.data := mshr[o2.midx].data[o2.beat];
-      s3_next := n;
-      if o2.beat = 0 then
-        assert locked[o2.set][o2.way] & !tag_valid[o2.set][o2.way] "fill of an unlocked way";
-        tag_valid[o2.set][o2.way] := true;
-        tag_line[o2.set][o2.way] := o2.line;
-        mshr[o2.midx].state := MFilled;
-        ev_fill := true;
-        ev_fill_line := o2.line;
-        ev_fill_way := o2.way;
-      endif;
-      if o2.beat < WPL - 1 then
-        n.beat := o2.beat + 1;
-        undefine n.data;
-        s2_next := n;
-        s2_done := false;
-      else
-        undefine mshr[o2.midx].data;
       endif;
     endif;
 
@@ -742,8 +876,8 @@ begin
           error "replay lookup missed";
         endif;
       elsif n.kind = OpFlush then
-        if tag_valid[n.set][n.way] then
-          n.line := tag_line[n.set][n.way];
+        if valid0[n.set][n.way] then
+          n.line := lines0[n.set][n.way];
         else
           undefine n.line;
         endif;
@@ -756,32 +890,30 @@ begin
   endif;
 
   -- ---- stage 0: fill, replay, flush walk, input
-  if s1_free then
-    found := false;
-    for i : mshr_t do
-      if !found & mshr[i].valid & mshr[i].state = MData then
-        found := true;
-        ClearOp(n);
-        n.valid := true;
-        n.kind := OpFill;
-        n.line := mshr[i].line;
-        n.set := SetOf(mshr[i].line);
-        n.way := mshr[i].way;
-        n.midx := i;
-        n.beat := 0;
-        mshr[i].state := MFillIssued;
-        s1_next := n;
-      endif;
-    endfor;
+  found := false;
+  stepped := false;
+  if s1_free & fill_full0 & !fill_issued0 then
+    found := true;
+    ClearOp(n);
+    n.valid := true;
+    n.kind := OpFill;
+    n.line := mshr0[fill_mshr0].line;
+    n.set := SetOf(mshr0[fill_mshr0].line);
+    n.way := mshr0[fill_mshr0].way;
+    n.midx := fill_mshr0;
+    fill_issued := true;
+    s1_next := n;
+  endif;
+  if s1_free & !found then
     for i : pool_t do
-      if !found & pool[i].valid & !pool[i].issued then
-        if mshr[pool[i].mshr].state = MFilled then
+      if !found & pool0[i].valid & !pool0[i].issued then
+        if mshr0[pool0[i].mshr].state = MDone then
           found := true;
           ClearOp(n);
           n.valid := true;
           n.kind := OpMark;
-          n.line := mshr[pool[i].mshr].line;
-          n.gbit := pool[i].gbit;
+          n.line := mshr0[pool0[i].mshr].line;
+          n.gbit := pool0[i].gbit;
           n.replay := true;
           n.pidx := i;
           pool[i].issued := true;
@@ -789,11 +921,15 @@ begin
         endif;
       endif;
     endfor;
-    if !found & walk = FlWalk & walk_ptr < NLOC then
-      fs := walk_ptr / WAYS;
-      fw := walk_ptr % WAYS;
-      if tag_valid[fs][fw] & dirty[fs][fw] & SlotOf(tag_line[fs][fw]) = walk_slot then
+  endif;
+  -- the walk steps past a clean way even while stage 0 is taken
+  if walk = FlWalk & walk_ptr < NLOC then
+    fs := walk_ptr / WAYS;
+    fw := walk_ptr % WAYS;
+    if valid0[fs][fw] & dirty0[fs][fw] & SlotOf(lines0[fs][fw]) = walk_slot then
+      if s1_free & !found then
         found := true;
+        stepped := true;
         ClearOp(n);
         n.valid := true;
         n.kind := OpFlush;
@@ -804,40 +940,45 @@ begin
         n.fslot := walk_slot;
         s1_next := n;
       endif;
+    else
+      stepped := true;
+    endif;
+    if stepped then
       walk_ptr := walk_ptr + 1;
     endif;
-    if !found & in_valid & !Aborting(SlotOf(in_line)) then
-      -- reserve for every request ahead that may still allocate
-      sl := SlotOf(in_line);
-      ext := 0;
-      if IsExt(o1) then ext := ext + 1; endif;
-      if IsExt(o2) then ext := ext + 1; endif;
-      same := 0;
-      own := 0;
-      if IsExt(o1) & SetOf(o1.line) = SetOf(in_line) then
-        same := same + 1;
-        if SlotOf(o1.line) = sl then own := own + 1; endif;
-      endif;
-      if IsExt(o2) & SetOf(o2.line) = SetOf(in_line) then
-        same := same + 1;
-        if SlotOf(o2.line) = sl then own := own + 1; endif;
-      endif;
-      if FreeMshrs() >= 1 + ext & FreePool() >= 1 + ext
-         & UnlockedWays(SetOf(in_line), sl, false) >= 1 + same
-         & (FIX_SPLIT_ADMIT = 0 | !split | UnlockedWays(SetOf(in_line), sl, true) >= 1 + own) then
-        found := true;
-        ClearOp(n);
-        n.valid := true;
-        n.kind := OpMark;
-        n.line := in_line;
-        n.gbit := in_gbit;
-        n.replay := false;
-        in_valid := false;
-        undefine in_line;
-        undefine in_gbit;
-        outstanding[sl] := outstanding[sl] + 1;
-        s1_next := n;
-      endif;
+  endif;
+  if s1_free & !found & in_valid & !Aborting(SlotOf(in_line)) then
+    -- reserve for every request ahead that may still allocate
+    sl := SlotOf(in_line);
+    ext := 0;
+    if IsExt(s1) then ext := ext + 1; endif;
+    if IsExt(s2) then ext := ext + 1; endif;
+    same := 0;
+    own := 0;
+    if IsExt(s1) & SetOf(s1.line) = SetOf(in_line) then
+      same := same + 1;
+      if SlotOf(s1.line) = sl then own := own + 1; endif;
+    endif;
+    if IsExt(s2) & SetOf(s2.line) = SetOf(in_line) then
+      same := same + 1;
+      if SlotOf(s2.line) = sl then own := own + 1; endif;
+    endif;
+    if FreeMshrs(mshr0) >= 1 + ext & FreePool(pool0) >= 1 + ext
+       & UnlockedWays(locked0, SetOf(in_line), sl, false) >= 1 + same
+       & (FIX_SPLIT_ADMIT = 0 | !split
+          | UnlockedWays(locked0, SetOf(in_line), sl, true) >= 1 + own) then
+      found := true;
+      ClearOp(n);
+      n.valid := true;
+      n.kind := OpMark;
+      n.line := in_line;
+      n.gbit := in_gbit;
+      n.replay := false;
+      in_valid := false;
+      undefine in_line;
+      undefine in_gbit;
+      outstanding[sl] := outstanding[sl] + 1;
+      s1_next := n;
     endif;
   endif;
 
@@ -846,7 +987,7 @@ begin
   s3 := s3_next;
   s4 := s4_next;
 
-  -- ---- abort clear: lines, input, pool, MSHRs and the write-back buffer
+  -- ---- abort clear: lines, input, MSHRs and the write-back buffer
   for st : set_t do
     for w : way_t do
       if clr_valid[st][w] then
@@ -866,17 +1007,17 @@ begin
       undefine in_gbit;
     endif;
   endif;
-  -- an aborting slot's MSHRs that wait to read go to filled without a fill,
+  -- an aborting slot's MSHRs that wait to read go to done without a fill,
   -- and their replays then retire
   for i : mshr_t do
-    if mshr[i].valid then
-      if Aborting(SlotOf(mshr[i].line))
-         & (mshr[i].state = MWaitWb | mshr[i].state = MReady) then
-        mshr[i].state := MFilled;
+    if mshr0[i].valid & mshr[i].valid then
+      if Aborting(SlotOf(mshr0[i].line))
+         & (mshr0[i].state = MWaitWb | mshr0[i].state = MReady) then
+        mshr[i].state := MDone;
       endif;
     endif;
   endfor;
-  if wb_state = WbFull then
+  if wb_state0 = WbFull & wb_state = WbFull then
     if Aborting(SlotOf(wb_line)) then
       wb_state := WbFree;
       undefine wb_line;
@@ -884,14 +1025,14 @@ begin
     endif;
   endif;
 
-  -- ---- memory: write hand-over, write completion, read issue and return
+  -- ---- memory: write hand-over and completion, read pick, line start
   if mem_wr_done & mw_valid then
     mem[mw_line] := mw_data;
     mw_valid := false;
     undefine mw_line;
     undefine mw_data;
   endif;
-  if wb_state = WbFull & !mw_valid then
+  if wb_state0 = WbFull & wb_state = WbFull & !mw_valid then
     mw_valid := true;
     mw_line := wb_line;
     mw_data := wb_data;
@@ -899,27 +1040,35 @@ begin
     undefine wb_line;
     undefine wb_data;
   endif;
-  if mem_pick < MSHRS then
-    if mshr[mem_pick].valid & mshr[mem_pick].state = MReq then
-      -- a read waits while a write to its line is outstanding
-      if !(mw_valid & mw_line = mshr[mem_pick].line) then
-        if Aborting(SlotOf(mshr[mem_pick].line)) then
-          -- a read of an aborting slot is dropped
-          mshr[mem_pick].state := MFilled;
-        else
-          mshr[mem_pick].data := mem[mshr[mem_pick].line];
-          mshr[mem_pick].state := MData;
-        endif;
-      endif;
-    endif;
-  endif;
   found := false;
   for i : mshr_t do
-    if !found & mshr[i].valid & mshr[i].state = MReady then
-      found := true;
-      mshr[i].state := MReq;
+    if !found & mshr0[i].valid & mshr0[i].state = MReady then
+      if !Aborting(SlotOf(mshr0[i].line)) then
+        found := true;
+        mshr[i].state := MRead;
+      endif;
     endif;
   endfor;
+  -- a line starts on room, or without it for an aborting slot, and its
+  -- beats follow in the next two cycles
+  if mem_pick < MSHRS then
+    del_valid := true;
+    del_mshr := mem_pick;
+    del_beat := 0;
+    if Aborting(SlotOf(mshr0[mem_pick].line)) then
+      undefine del_data;
+    else
+      del_data := mem[mshr0[mem_pick].line];
+    endif;
+  endif;
+
+  -- ---- room flop
+  held_next := (fill_held0 & !ev_fill & !fill_cut) | rsp_first;
+  room := !held_next & ReadsOpen(mshr0) & !(room0 & room_yield);
+  fill_held := held_next;
+  if !fill_held & !fill_full then
+    undefine fill_mshr;
+  endif;
 
   -- ---- stack drain
   if stack_ready & pushq > 0 then
@@ -942,6 +1091,8 @@ begin
     walk := FlIdle;
     walk_ptr := 0;
     undefine walk_slot;
+  elsif walk = FlStart & Drained(walk_slot) then
+    walk := FlWalk;
   elsif walk = FlWalk & walk_ptr = NLOC then
     walk := FlDrain;
   elsif walk = FlDrain & WbIdle(walk_slot) then
@@ -955,7 +1106,7 @@ begin
       if !found & job[s] = JFlushWait then
         found := true;
         job[s] := JFlush;
-        walk := FlWalk;
+        walk := FlStart;
         walk_slot := s;
         walk_ptr := 0;
       endif;
@@ -990,8 +1141,8 @@ begin
         for b : wbit_t do
           ram[s][w][d][b] := false;
         endfor;
+        ram_has[s][w][d] := false;
       endfor;
-      ram_has[s][w] := false;
       undefine ram_line[s][w];
     endfor;
   endfor;
@@ -1007,6 +1158,15 @@ begin
     undefine pool[p];
     pool[p].valid := false;
   endfor;
+  room := false;
+  fill_held := false;
+  fill_full := false;
+  fill_issued := false;
+  undefine fill_mshr;
+  del_valid := false;
+  undefine del_mshr;
+  undefine del_beat;
+  undefine del_data;
   wb_state := WbFree;
   undefine wb_line;
   undefine wb_data;
@@ -1037,13 +1197,22 @@ begin
   walk_ptr := 0;
   met_flush := false;
   met_abort := false;
-  met_split := false;
-  foreign_hit := false;
 end;
 
 function Ended(s : slot_t) : boolean;
 begin
   return job[s] = JDone | job[s] = JEnded;
+end;
+
+-- the memory may start a line of an open read on room, and a line of an
+-- aborting slot at any time, but never in the cycle of a first beat
+function CanStart(m : mshr_t) : boolean;
+begin
+  if !mshr[m].valid | mshr[m].state != MRead then return false; endif;
+  if del_valid & del_beat = 0 then return false; endif;
+  if Aborting(SlotOf(mshr[m].line)) then return true; endif;
+  -- a read waits behind a write of its line handed to the memory unit
+  return room & !(mw_valid & mw_line = mshr[m].line);
 end;
 
 startstate "reset"
@@ -1059,7 +1228,7 @@ ruleset req : 0 .. NG; mem_pick : 0 .. MSHRS; mem_wr_done : boolean;
     (!(Ended(0) & Ended(1)) | mw_valid)
     & (req = 0 | (!in_valid & marks_left[SlotOf((req - 1) / GPL)] > 0
                   & job[SlotOf((req - 1) / GPL)] = JRun))
-    & (mem_pick = MSHRS | (mshr[mem_pick].valid & mshr[mem_pick].state = MReq))
+    & (mem_pick = MSHRS | CanStart(mem_pick))
     & (!mem_wr_done | mw_valid)
     & (stack_ready = (pushq > 0))
   ==>
@@ -1134,6 +1303,14 @@ invariant "an invalid line is never dirty outside its eviction"
     endforall
   endforall;
 
+invariant "the fill slot names a read or a filled MSHR"
+  (fill_held | fill_full) ->
+    (mshr[fill_mshr].valid & (mshr[fill_mshr].state = MRead | mshr[fill_mshr].state = MFill
+                              | (mshr[fill_mshr].state = MDone & Aborting(SlotOf(mshr[fill_mshr].line)))));
+
+invariant "no room while a line waits for its tags"
+  fill_held -> !room;
+
 cover "a flush meets an allocation of the other slot"
   met_flush;
 
@@ -1151,3 +1328,16 @@ cover "an aborting slot is emptied"
 
 cover "a flush finishes while the other slot runs"
   (job[0] = JDone & job[1] = JRun) | (job[1] = JDone & job[0] = JRun);
+
+cover "a hit waits in stage 2 on room"
+  room & IsReq(s2) & s2.hit;
+
+cover "a fill beat is written while a hit waits in stage 2"
+  s4.valid & s4.kind = OpFill & IsReq(s2) & s2.hit;
+
+cover "a miss waits for its victim's release"
+  (exists m : mshr_t do mshr[m].valid & mshr[m].state = MWaitWb endexists)
+  & wb_state = WbReserved;
+
+cover "a line of an aborting slot is dropped"
+  del_valid & Aborting(SlotOf(mshr[del_mshr].line));
