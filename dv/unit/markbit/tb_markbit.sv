@@ -134,6 +134,7 @@ module tb_markbit;
   longint unsigned line_reads;
   longint unsigned line_writes;
   longint unsigned yield_lines;
+  longint unsigned victim_lines;
   int unsigned     marks_left;
   bit              traffic_on;
 
@@ -347,6 +348,17 @@ module tb_markbit;
   always @(posedge clk) begin
     room_yield_q <= u_dut.room_yield;
     if (rst_n && rd_rsp_valid && !rd_rsp.beat && room_yield_q) yield_lines++;
+  end
+
+  // Lines that arrive while a victim still has words to read in stage 2.
+  // The kind is compared by value because the enum is local to the unit.
+  localparam logic [2:0] VictimKind = 3'd3;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_rsp_valid && !rd_rsp.beat && u_dut.s2_valid_q &&
+        (3'(u_dut.s2_op_q.kind) == VictimKind)) begin
+      victim_lines++;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -590,6 +602,12 @@ module tb_markbit;
     // a clean victim with a hit in flight: read-only hits, then a miss
     for (int k = 0; k < 4; k++) ring_list.push_back(hot(2, 20 + k, 0));
     drain();
+    // dirty victims behind an open read, so a line arrives while a victim
+    // still has words in the way that its own line will take
+    for (int k = 0; k < 4; k++) ring_list.push_back(hot(5, k, 30 + k));
+    drain();
+    for (int k = 4; k < 12; k++) ring_list.push_back(hot(5, k, 30 + k));
+    drain();
     flush_and_check();
   endtask
 
@@ -614,6 +632,7 @@ module tb_markbit;
     line_reads      = 0;
     line_writes     = 0;
     yield_lines     = 0;
+    victim_lines    = 0;
     marks_left      = 0;
     traffic_on      = 1'b0;
     ctx             = '0;
@@ -640,6 +659,11 @@ module tb_markbit;
     new_job(0);
     set_knobs(100, 100, 100, 4, 0, 0);
     directed_cases();
+    $display("%0d lines arrived while a victim was in stage 2", victim_lines);
+    if (victim_lines == 0) begin
+      $error("no line arrived while a victim was in stage 2");
+      errors++;
+    end
 
     // ---- random traffic, collisions and evictions
     set_knobs(80, 80, 80, 40, 60, 30);
