@@ -977,7 +977,7 @@ listed below.
 Row                States              Run time            Result
 =================  ==================  ==================  ===========
 ``model_ring``     1,561,986           141 s               No error
-``model_markbit``  1,515,818           about 200 s         No error
+``model_markbit``  977,197             169 s               No error
 =================  ==================  ==================  ===========
 
 The ring model (``model/ring.m``) has three instances with two job slots each,
@@ -1004,15 +1004,23 @@ credit rules or the second START pass.
 The mark-bit pipeline model (``model/markbit.m``) runs two slots at one set of
 two ways, two lines per slot, two MSHRs, two pool entries and a push queue that
 the stack drains every cycle. Slot 0 gets one mark and may abort at any time,
-and slot 1 gets two. The split may change in any cycle, and each slot takes its
-DONE flush once its requests are answered while the other keeps allocating.
-The model checks that no set bit of a slot that is not aborting is lost, that a
-finished slot's memory equals its ghost bitmap with no dirty line kept, that a
-request reads, writes and joins only its own slot's line, that every MSHR holds
-a locked way, that every request is answered once, and that no state is stuck.
-Its covers show a flush and an abort clear each meeting a victim choice of the
-other slot in the same cycle. With the clear rule of the plan before its review
-it finds a way unlocked under a live MSHR, and that counterexample is the abort
-case of ``unit_markbit_slots``. It leaves out clears of invalid headers, stack
-backpressure, load, reset, a retry, an abort of slot 1, read errors, address
-arithmetic, the input registers and four ways.
+and slot 1 gets two. Returned beats are written to the data RAM from stage 4
+as they arrive. The memory starts a line only on room, or at any time for an
+aborting slot, and presents its two beats in the next two cycles. The split
+may change in any cycle, and each slot takes its DONE flush once its requests
+are answered while the other keeps allocating. The model checks that no set
+bit of a slot that is not aborting is lost, that a finished slot's memory
+equals its ghost bitmap with no dirty line kept, that a request reads, writes
+and joins only its own slot's line, that every MSHR holds a locked way, that
+every returned beat finds stage 3 empty and never overwrites a word that a
+victim has not yet read, that every request is answered once, and that no
+state is stuck. Its covers show a flush and an abort clear each meeting a
+victim choice of the other slot in the same cycle. With the clear rule of the
+plan before its review it finds a way unlocked under a live MSHR, and that
+counterexample is the abort case of ``unit_markbit_slots``. Without the stage
+2 block on room, a hit read on room meets the second beat in stage 3. Without
+the victim wait, a line's beats overwrite its victim's second word, and that
+counterexample is the set 5 case of ``unit_markbit``. The model leaves out
+clears, stack backpressure, load, reset, a retry, an abort of slot 1, read
+errors and poison, the three-cycle read address path, the write-back address
+delay, the input registers, four ways and the rotating victim pointer.

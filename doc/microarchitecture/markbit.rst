@@ -334,8 +334,9 @@ Clear (set or not)      None                           ``work_dec_o[slot]`` = 1
 ------------------
 
 The Murphi model ``model/markbit.m`` follows the pipeline cycle by cycle with
-two slots, the tag array, MSHRs, replay pool, forwarding, victims, fills, the
-write-back buffer, a memory that answers in any order and holds a read behind
+two slots, the tag array, MSHRs, replay pool, forwarding, victims, fill beats
+written from stage 4 as they arrive, the room flop with its one-cycle yield,
+the victim wait before a read, the write-back buffer, a memory that answers in any order and holds a read behind
 a write of its line, the flush walk and the abort. A line index names its
 slot, and each slot has its own bitmap in memory. Each rule is one clock with
 the environment's choices: a new request of either slot, which read returns,
@@ -369,13 +370,11 @@ finishes while the other slot runs. The model runs one set of two ways, so a
 slot owns one way while split, two lines per slot, two granules per line in
 two words, two MSHRs, two pool entries and a one-entry push queue that the
 stack drains every cycle. Slot 0 (the one that may abort) gets one mark and
-slot 1 two. It explores 1,515,818 states in about 200 seconds on two threads.
+slot 1 two. It explores 977,197 states in 169 seconds on two threads.
 With stack backpressure, two marks for each slot did not finish in five
 minutes (over 2.4 million states with 520,000 still queued), nor did this
 configuration. One mark for each slot finishes, but never brings an abort
-clear and a victim choice together. The figures are from the model before
-its abort path was brought in line with the unit's (replays of an aborting
-slot retire through stage 2). The model leaves out clears, stack backpressure, load,
+clear and a victim choice together. The model leaves out clears, stack backpressure, load,
 reset, a second abort or a retry of a slot, an abort of slot 1 (the rules
 are the same for both slots), read errors, the address arithmetic, the input
 registers and the input priority (it has one input), and four ways. Like the
@@ -398,6 +397,12 @@ The points below were found with the model or settled while writing it.
   reads a stale bit.
 * Without forwarding from stage 4, two replays of one granule in consecutive
   cycles both report it newly set.
+* Without the stage 2 block on room, a hit read in a cycle with room is still
+  in stage 3 when the second beat of the line started on that room arrives.
+* A miss with a valid victim that reads at once lets its own line's beats
+  overwrite the victim's second word while room holds that word's read in
+  stage 2. The read therefore waits for the write-back buffer's release, and
+  the set 5 case of ``unit_markbit`` drives it.
 * Removing the stage 1 compare against the victim changes nothing, because a
   victim holds stage 2 for its two beats and the request in stage 1 looks up
   again. The compare is kept because it is cheap and guards a later change

@@ -143,7 +143,7 @@ checks and the 64 MiB heap were not run on it. The issues below remain.
 | A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. |
 | Mark-bit misses take one more cycle | The slot's bitmap base is selected into a register of its own ahead of the address adders. |
 | Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch, and its deep model runs slot 0 only. Other depths are in `doc/verification.rst`, section 10. |
-| Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out loads, resets and an abort of slot 1 (`doc/verification.rst`, section 11). Both took 141 s and about 200 s on two threads, but under the full load of a CI run both passed the 300 s limit of `make model`. |
+| Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out clears, stack backpressure, loads, resets, read errors and an abort of slot 1 (`doc/verification.rst`, section 11). Alone on two threads the ring model took 141 s and the mark-bit model 169 s. On a fully loaded machine the mark-bit model reached 830,000 of its 977,197 states in the 300 s limit of `make model`, and the ring model did not finish compiling. |
 | The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
 | Ring messages with high body bits set | A ring ingress buffer keeps body bits 35:0 of a message. A REF that breaks the message format with any of body bits 54:36 set is forwarded with them cleared, and a TOKEN body is forwarded sign-extended from bit 35, instead of either being refused. Every instance sends these bits as the format requires. |
 | REF and token counts checked at 7 bits in simulation only | The termination proofs run with a work width of 6, so their REF and token counts are 6 bits wide. The 7-bit counts of the design, bound by at most 44 REFs in flight per slot, are checked only by simulation. |
