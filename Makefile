@@ -137,6 +137,10 @@ $(VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
 # pool stages: a top's build waits on make, with one job per slot it is given
 VL_BUILD  = build="$(MAKE) --no-print-directory VL_JOBS={slots} $(VL_DIR)/{top}/sim" build_slots=4
 VL_STAGE  = --stage 'list=$(VL_LIST) sim=SBG_VL_RUN $(VL_BUILD) $(if $(ONLY),only=$(subst $(space),$(comma),$(ONLY)))'
+# The coverage stage runs these rows again with the same build, seeds and
+# arguments, so the check leaves them to it.
+VL_CHECK_SKIP ?= vl_unit_ vl_top_small_
+VL_CHECK_STAGE = --stage 'list=$(VL_LIST) sim=SBG_VL_RUN $(VL_BUILD) skip=$(subst $(space),$(comma),$(VL_CHECK_SKIP))'
 COV_STAGES = --stage 'name=coverage_test list=$(COV_LIST) out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD) \
                only=$(subst $(space),$(comma),$(COV_ONLY)) skip=$(subst $(space),$(comma),$(COV_SKIP))' \
              --stage 'list=dv/lists/coverage.list out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD)'
@@ -204,6 +208,6 @@ check-pool: cases coverage-clean
 	  --stage 'list=dv/lists/elab.list' \
 	  --stage 'list=dv/lists/test.list' \
 	  --stage 'list=dv/lists/formal.list' \
-	  $(VL_STAGE) $(COV_STAGES) \
+	  $(VL_CHECK_STAGE) $(COV_STAGES) \
 	  --task 'name=mutants slots=2 weight=900 command="SBG_SIM_CACHE= $(MUTANTS) --jobs 2"'
 	-$(MAKE) coverage-report

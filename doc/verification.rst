@@ -490,6 +490,11 @@ Target                             Runs
                                    and summary of section 8
 =================================  ===============================================================
 
+Within ``make check`` the Verilator list runs only its two-slot rows. Its unit
+rows and small one-slot rows (``VL_CHECK_SKIP``) are the same runs as rows of
+the coverage stage, with the same build, seed and arguments, so a second run
+would repeat the first exactly. They still run under ``make verilate``.
+
 The two simulators start differently. Verilator gives every variable a random
 two-state value, where the simulator starts from X, so the testbench takes
 care of the points below.
