@@ -667,9 +667,15 @@ module sbg_host
   // Completion
   // --------------------------------------------------------------------------
 
+  localparam int unsigned RecordRegs = 12;
+
   task automatic collect(int unsigned inst);
-    addr_t       slot;
-    cpl_record_t record;
+    addr_t              slot;
+    cpl_record_t        record;
+    logic        [11:0] expect_addr [RecordRegs];
+    logic        [31:0] expect_mask [RecordRegs];
+    logic        [31:0] expect_value[RecordRegs];
+    string              expect_name [RecordRegs];
     while (!irq_i[inst]) @(posedge clk_i);
     completed[inst] = 1'b1;
     if (!record_written(inst)) begin
@@ -700,19 +706,53 @@ module sbg_host
          record.fault_addr
          ));
 
-    reg_expect(inst, RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS");
-    reg_expect(inst, RegCplProd, '1, cpl_cons[inst] + 1, "CPL_PROD");
-    reg_expect(inst, RegJobCons, '1, seq[inst] + 1, "JOB_CONS");
-    reg_expect(inst, RegStatus, 32'h0000_FF01, {16'h0, record.tag, 8'h0}, "STATUS");
-    reg_expect(inst, RegLastStatus, 32'h1FF, {23'h0, record.bitmap_valid, record.status},
-               "LAST_STATUS");
-    reg_expect(inst, RegCntObjects, '1, record.objects, "CNT_OBJECTS");
-    reg_expect(inst, RegCntBytesLo, '1, record.bytes[31:0], "CNT_BYTES_LO");
-    reg_expect(inst, RegCntBytesHi, '1, record.bytes[63:32], "CNT_BYTES_HI");
-    reg_expect(inst, RegCntSpills, '1, record.spills, "CNT_SPILLS");
-    reg_expect(inst, RegCntBadRefs, '1, record.bad_refs, "CNT_BAD_REFS");
-    reg_expect(inst, RegFaultLo, '1, record.fault_addr[31:0], "FAULT_LO");
-    reg_expect(inst, RegFaultHi, '1, record.fault_addr[63:32], "FAULT_HI");
+    // registers that repeat the record, read in one loop so that Verilator
+    // builds one copy of the read
+    expect_addr = '{
+        RegIrqStatus,
+        RegCplProd,
+        RegJobCons,
+        RegStatus,
+        RegLastStatus,
+        RegCntObjects,
+        RegCntBytesLo,
+        RegCntBytesHi,
+        RegCntSpills,
+        RegCntBadRefs,
+        RegFaultLo,
+        RegFaultHi
+    };
+    expect_mask = '{32'h1, '1, '1, 32'h0000_FF01, 32'h1FF, '1, '1, '1, '1, '1, '1, '1};
+    expect_value = '{
+        32'h1,
+        cpl_cons[inst] + 1,
+        seq[inst] + 1,
+        {16'h0, record.tag, 8'h0},
+        {23'h0, record.bitmap_valid, record.status},
+        record.objects,
+        record.bytes[31:0],
+        record.bytes[63:32],
+        record.spills,
+        record.bad_refs,
+        record.fault_addr[31:0],
+        record.fault_addr[63:32]
+    };
+    expect_name = '{
+        "IRQ_STATUS",
+        "CPL_PROD",
+        "JOB_CONS",
+        "STATUS",
+        "LAST_STATUS",
+        "CNT_OBJECTS",
+        "CNT_BYTES_LO",
+        "CNT_BYTES_HI",
+        "CNT_SPILLS",
+        "CNT_BAD_REFS",
+        "FAULT_LO",
+        "FAULT_HI"
+    };
+    for (int k = 0; k < RecordRegs; k++)
+      reg_expect(inst, expect_addr[k], expect_mask[k], expect_value[k], expect_name[k]);
 
     // clear the interrupt and free the slot
     reg_write(inst, RegIrqStatus, 32'h1);
@@ -2346,6 +2386,26 @@ module sbg_host
   // Main program
   // --------------------------------------------------------------------------
 
+  // Tests that differ only in their arguments share one call of their task,
+  // because Verilator builds a copy of a task for every call.
+  function automatic mem_range_e fault_range(string name);
+    case (name)
+      "rfault_root", "rpoison_root": return RngRoot;
+      "rfault_satb", "rpoison_satb": return RngSatbBuf;
+      "rfault_satb_ring", "rpoison_satb_ring": return RngSatbRing;
+      "rfault_bitmap", "rpoison_bitmap", "wfault_bitmap_mark", "wfault_bitmap_flush":
+      return RngBitmap;
+      "rfault_spill", "rpoison_spill", "wfault_spill": return RngSpill;
+      "rfault_live", "rpoison_live", "wfault_live_mark", "wfault_live_flush": return RngLive;
+      default: $fatal(1, "no fault range for test %s", name);
+    endcase
+    return RngLive;
+  endfunction
+
+  function automatic write_phase_e fault_phase(string name);
+    return name inside {"wfault_bitmap_flush", "wfault_live_flush"} ? PhaseDone : PhaseMark;
+  endfunction
+
   initial begin
     int unsigned     first;
     longint unsigned limit;
@@ -2395,10 +2455,8 @@ module sbg_host
       "reset_mid": test_reset_mid(cases.blocks[0]);
       "reset_held": test_reset_held(cases.blocks[0]);
       "reset_token": test_reset_token(cases.blocks[0]);
-      "abort_busy_ctrl": test_abort_busy(cases.blocks[0], "ctrl");
-      "abort_busy_rfault": test_abort_busy(cases.blocks[0], "rfault");
-      "abort_busy_dual": test_abort_busy(cases.blocks[0], "dual");
-      "abort_busy_dual_mixed": test_abort_busy(cases.blocks[0], "dual_mixed");
+      "abort_busy_ctrl", "abort_busy_rfault", "abort_busy_dual", "abort_busy_dual_mixed":
+      test_abort_busy(cases.blocks[0], test.substr(11, test.len() - 1));
       "abort_spill": test_abort_spill(cases.blocks[0]);
       "abort_spill_both": test_abort_spill_both(cases.blocks[0]);
       "abort_reload_ctrl", "abort_reload_rfault": begin
@@ -2407,30 +2465,20 @@ module sbg_host
         first = 1;
       end
       "slverr_desc", "poison_desc", "bad_desc": test_descriptor(cases.blocks[0], test);
-      "slverr_heap": test_heap_fault(cases.blocks[0], InjectSlvErr);
-      "poison_heap": test_heap_fault(cases.blocks[0], InjectPoison);
+      "slverr_heap", "poison_heap":
+      test_heap_fault(cases.blocks[0], test == "poison_heap" ? InjectPoison : InjectSlvErr);
       "reset_first_cycle": begin
         test_reset_first_cycle(cases.blocks[0]);
         first = 1;
       end
-      "wfault_bitmap_mark": test_write_fault(cases.blocks[0], RngBitmap, PhaseMark);
-      "wfault_live_mark": test_write_fault(cases.blocks[0], RngLive, PhaseMark);
-      "wfault_spill": test_write_fault(cases.blocks[0], RngSpill, PhaseMark);
-      "wfault_bitmap_flush": test_write_fault(cases.blocks[0], RngBitmap, PhaseDone);
-      "wfault_live_flush": test_write_fault(cases.blocks[0], RngLive, PhaseDone);
+      "wfault_bitmap_mark", "wfault_live_mark", "wfault_spill", "wfault_bitmap_flush",
+          "wfault_live_flush":
+      test_write_fault(cases.blocks[0], fault_range(test), fault_phase(test));
       "wfault_record": test_record_fault(cases.blocks[0]);
-      "rfault_root": test_read_fault(cases.blocks[0], RngRoot, 1'b0);
-      "rfault_satb": test_read_fault(cases.blocks[0], RngSatbBuf, 1'b0);
-      "rfault_satb_ring": test_read_fault(cases.blocks[0], RngSatbRing, 1'b0);
-      "rfault_bitmap": test_read_fault(cases.blocks[0], RngBitmap, 1'b0);
-      "rfault_spill": test_read_fault(cases.blocks[0], RngSpill, 1'b0);
-      "rfault_live": test_read_fault(cases.blocks[0], RngLive, 1'b0);
-      "rpoison_root": test_read_fault(cases.blocks[0], RngRoot, 1'b1);
-      "rpoison_satb": test_read_fault(cases.blocks[0], RngSatbBuf, 1'b1);
-      "rpoison_satb_ring": test_read_fault(cases.blocks[0], RngSatbRing, 1'b1);
-      "rpoison_bitmap": test_read_fault(cases.blocks[0], RngBitmap, 1'b1);
-      "rpoison_spill": test_read_fault(cases.blocks[0], RngSpill, 1'b1);
-      "rpoison_live": test_read_fault(cases.blocks[0], RngLive, 1'b1);
+      "rfault_root", "rfault_satb", "rfault_satb_ring", "rfault_bitmap", "rfault_spill",
+          "rfault_live", "rpoison_root", "rpoison_satb", "rpoison_satb_ring", "rpoison_bitmap",
+          "rpoison_spill", "rpoison_live":
+      test_read_fault(cases.blocks[0], fault_range(test), test.substr(0, 6) == "rpoison");
       "abort_after_done": test_abort_after_done(cases.blocks[0]);
       "abort_msg_after_done": test_abort_msg_after_done(cases.blocks[0]);
       "abort_fetch", "abort_fetch_data", "abort_check", "abort_flush", "abort_record": begin
