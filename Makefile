@@ -70,8 +70,17 @@ PERF_CASES = bench4m bench64m last_new_region perf_slot1_bench4m perf_bench4m_go
              perf_bench4m_held_record perf_two_bench4m perf_term_slot0 perf_term_slot1 \
              perf_abort_slot0 perf_abort_slot1
 
+# The 64 MiB row runs under Verilator at -O2 (perf_verilator.list) in the same
+# pool as the simulator's rows. In the simulator it fell back to slower modes
+# after internal faults and had not ended after an hour.
+PERF_VL_DIR  = $(dir $(OUT))verilator_perf
+PERF_VL_SIM  = $(abspath $(PERF_VL_DIR))/{top}/sim +verilator+seed+{seed} +verilator+rand+reset+2 {args}
+PERF_VL_STAGE = --stage 'list=dv/lists/perf_verilator.list sim=SBG_VL_PERF \
+                  build="$(MAKE) --no-print-directory VL_JOBS={slots} $(PERF_VL_DIR)/{top}/sim"'
+
 perf: $(addprefix build/cases/,$(addsuffix /case.txt,$(PERF_CASES)))
-	$(RUN) dv/lists/perf.list; status=$$?; grep -H '^MEASURE' $(OUT)/perf/*.log; exit $$status
+	SBG_VL_PERF='$(PERF_VL_SIM)' $(RUN) --build-timeout 7200 --stage 'list=dv/lists/perf.list' $(PERF_VL_STAGE); \
+	  status=$$?; grep -H '^MEASURE' $(OUT)/perf/*.log $(OUT)/perf_verilator/*.log; exit $$status
 
 synth:
 	$(MAKE) -f tools/synth.mk synth
@@ -132,6 +141,16 @@ COV_DATA    = $(abspath $(COV_DIR))/data
 $(VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
 	@mkdir -p $(@D)
 	verilator $(VL_FLAGS) --top $* $(addprefix -f ,$(call vl_lists,$*)) --Mdir $(@D) -o sim \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# performance build: no coverage counters, -O2
+PERF_VL_FLAGS = --binary --timing --assert -j $(VL_JOBS) -CFLAGS -O2 \
+                --x-initial unique --x-assign unique \
+                -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
+
+$(PERF_VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
+	@mkdir -p $(@D)
+	verilator $(PERF_VL_FLAGS) --top $* $(addprefix -f ,$(call vl_lists,$*)) --Mdir $(@D) -o sim \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # pool stages: a top's build waits on make, with one job per slot it is given
