@@ -75,7 +75,7 @@ module sbg_scanner
   localparam int unsigned SlotWidth = $clog2(SlotReads);
   localparam int unsigned ListWidth = $clog2(ListReads);
   localparam int unsigned ReqDepth = 2;
-  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned AllocDepth = 4;
   localparam int unsigned OwedWidth = 4;
   localparam int unsigned ContReads = 4;
@@ -442,10 +442,15 @@ module sbg_scanner
   // heap base is a multiple of 64, so bits 4:0 of every address are zero and
   // are not kept.
   localparam int unsigned DevWidth = AddrWidth - 5;
-  localparam int unsigned BaseWidth = AddrWidth - 6;
   localparam int unsigned PickWidth = LineAddrWidth + 1;
+  localparam int unsigned LowWidth = (DevWidth + 1) / 2;
+  localparam int unsigned HighWidth = DevWidth - LowWidth;
+  localparam int unsigned HighLsb = LowWidth + 5;
+  localparam int unsigned HighOffsetWidth = PickWidth - LowWidth;
 
   typedef logic [DevWidth-1:0] dev_addr_t;
+  typedef logic [LowWidth-1:0] low_addr_t;
+  typedef logic [HighWidth-1:0] high_addr_t;
 
   typedef struct packed {
     dev_addr_t  addr;
@@ -461,9 +466,18 @@ module sbg_scanner
   logic                                issue_live_q;
   slot_t                               issue_slot_q;
   logic       [         PickWidth-1:0] issue_offset_q;
-  logic       [         BaseWidth-1:0] issue_base_q;
+  logic       [          LowWidth-2:0] issue_base_q;
   logic                                issue_line_q;
   client_id_t                          issue_id_q;
+  logic       [            LowWidth:0] issue_low;
+  logic                                sum_valid_q;
+  logic                                sum_live_q;
+  slot_t                               sum_slot_q;
+  logic       [            LowWidth:0] sum_low_q;
+  logic       [   HighOffsetWidth-1:0] sum_offset_q;
+  high_addr_t                          sum_base_q;
+  logic                                sum_line_q;
+  client_id_t                          sum_id_q;
   out_req_t                            out_in;
   out_req_t                            out_head;
   slot_t                               out_slot;
@@ -520,9 +534,13 @@ module sbg_scanner
   flight_t flight_q;
   flight_t flight_ahead;
 
-  assign flight_ahead = flight_q + flight_t'(out_count) + flight_t'(issue_valid_q);
+  // both address stages count against the output queue's room
+  flight_t out_ahead;
+
+  assign out_ahead    = flight_t'(out_count) + flight_t'(issue_valid_q) + flight_t'(sum_valid_q);
+  assign flight_ahead = flight_q + out_ahead;
   assign advance      = pick_valid && (flight_ahead < flight_t'(Cfg.ScanIngestTagCap))
-                     && ((flight_t'(out_count) + flight_t'(issue_valid_q)) < flight_t'(OutDepth));
+                     && (out_ahead < flight_t'(OutDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -533,12 +551,14 @@ module sbg_scanner
     end
   end
 
-  // the slot's base is picked into a register ahead of the one adder
+  // ---- address stage 1, low half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_q <= 1'b0;
+      sum_valid_q   <= 1'b0;
     end else begin
       issue_valid_q <= advance;
+      sum_valid_q   <= issue_valid_q;
     end
   end
 
@@ -547,16 +567,34 @@ module sbg_scanner
       issue_live_q   <= pick_live;
       issue_slot_q   <= pick.slot;
       issue_offset_q <= {pick.addr, pick.half};
-      issue_base_q   <= ctx_i[pick.slot].heap_pa_base[AddrWidth-1:6];
+      issue_base_q   <= ctx_i[pick.slot].heap_pa_base[6+:LowWidth-1];
       issue_line_q   <= pick.line;
       issue_id_q     <= pick.id;
     end
   end
 
+  assign issue_low = {1'b0, issue_base_q, 1'b0} + {1'b0, issue_offset_q[LowWidth-1:0]};
+
+  // ---- address stage 2, high half and carry
+  always_ff @(posedge clk_i) begin
+    if (issue_valid_q) begin
+      sum_live_q   <= issue_live_q && !kill[issue_slot_q];
+      sum_slot_q   <= issue_slot_q;
+      sum_low_q    <= issue_low;
+      sum_offset_q <= issue_offset_q[PickWidth-1:LowWidth];
+      sum_base_q   <= ctx_i[issue_slot_q].heap_pa_base[AddrWidth-1:HighLsb];
+      sum_line_q   <= issue_line_q;
+      sum_id_q     <= issue_id_q;
+    end
+  end
+
   assign out_in = '{
-          addr: {issue_base_q, 1'b0} + dev_addr_t'(issue_offset_q),
-          line: issue_line_q,
-          id: issue_id_q
+          addr: {
+            sum_base_q + high_addr_t'(sum_offset_q) + high_addr_t'(sum_low_q[LowWidth]),
+            sum_low_q[LowWidth-1:0]
+          },
+          line: sum_line_q,
+          id: sum_id_q
       };
 
   // A read of an aborted slot is dropped here, before it is issued, and its
@@ -568,9 +606,9 @@ module sbg_scanner
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .kill_i     (kill),
-      .in_valid_i (issue_valid_q),
-      .in_slot_i  (issue_slot_q),
-      .in_live_i  (issue_live_q),
+      .in_valid_i (sum_valid_q),
+      .in_slot_i  (sum_slot_q),
+      .in_live_i  (sum_live_q),
       .in_data_i  (out_in),
       .in_ready_o (unused_ready_2),
       .out_valid_o(out_valid),
@@ -1165,25 +1203,65 @@ module sbg_scanner
   // Fault address
   // ==========================================================================
 
-  // The heap offset of a read is found from its id, and the device address
-  // is formed for both slots, the read's slot picking the sum. The output is
-  // loaded in every cycle, as only its value after a first beat is used.
-  // Every read and heap base is aligned to 32 bytes or more, so the low
-  // address bits are left out of the sums.
-  offset_t                   fault_offset;
-  dev_addr_t  [NumSlots-1:0] fault_sum;
-  scan_read_e                rsp_kind;
-  line_addr_t                slot_line_padded[2**SlotWidth];
+  // The heap offset of a read is found from its id and added to the base of
+  // the read's slot in two halves side by side, with the carry between them
+  // kept per read id when the read was translated. The output is loaded in
+  // every cycle, as only its value after a first beat is used. Every read and
+  // heap base is aligned to 32 bytes or more, so the low address bits are left
+  // out of the sums.
+  logic       [HeaderReads-1:0] header_carry_q;
+  logic       [  FillReads-1:0] fill_carry_q;
+  logic       [  SlotReads-1:0] slot_carry_q;
+  scan_read_e                   issue_kind;
+  read_idx_t                    issue_idx;
+  offset_t                      fault_offset;
+  logic                         fault_carry;
+  addr_t                        fault_base;
+  low_addr_t                    fault_low;
+  high_addr_t                   fault_high;
+  scan_read_e                   rsp_kind;
+  line_addr_t                   slot_line_padded[2**SlotWidth];
 
+  assign issue_kind = scan_read_e'(issue_id_q[ScanKindLsb+:2]);
+  assign issue_idx  = read_idx_t'(issue_id_q);
+
+  // ---- carries as translated
+  always_ff @(posedge clk_i) begin
+    if (issue_valid_q) begin
+      for (int i = 0; i < HeaderReads; i++) begin
+        if ((issue_kind == ScanReadHeader) && (issue_idx == read_idx_t'(i))) begin
+          header_carry_q[i] <= issue_low[LowWidth];
+        end
+      end
+      for (int i = 0; i < FillReads; i++) begin
+        if ((issue_kind == ScanReadFill) && (issue_idx == read_idx_t'(i))) begin
+          fill_carry_q[i] <= issue_low[LowWidth];
+        end
+      end
+      for (int i = 0; i < SlotReads; i++) begin
+        if ((issue_kind == ScanReadSlot) && (issue_idx == read_idx_t'(i))) begin
+          slot_carry_q[i] <= issue_low[LowWidth];
+        end
+      end
+    end
+  end
+
+  // ---- offset and carry of the response
   assign rsp_kind = scan_read_e'(rd_rsp_i.id[ScanKindLsb+:2]);
 
   always_comb begin
     for (int i = 0; i < 2 ** SlotWidth; i++) begin
       slot_line_padded[i] = (i < SlotReads) ? slot_line_q[i] : '0;
     end
+    fault_carry = 1'b0;
     case (rsp_kind)
       ScanReadHeader: begin
         fault_offset = line_offset(line_addr_t'(keep_padded[rsp_idx].granule >> 2));
+        for (int i = 0; i < HeaderReads; i++) begin
+          if (rsp_idx == read_idx_t'(i)) begin
+            fault_carry = header_carry_q[i];
+          end
+        end
       end
       ScanReadFill: begin
         fault_offset = fill_offset;
@@ -1192,21 +1270,33 @@ module sbg_scanner
             fault_offset = line_offset(list_rec_q[i].line);
           end
         end
+        for (int i = 0; i < FillReads; i++) begin
+          if (rsp_idx == read_idx_t'(i)) begin
+            fault_carry = fill_carry_q[i];
+          end
+        end
       end
       default: begin
         fault_offset = line_offset(slot_line_padded[slot_idx_t'(rsp_idx)]);
+        for (int i = 0; i < SlotReads; i++) begin
+          if (rsp_idx == read_idx_t'(i)) begin
+            fault_carry = slot_carry_q[i];
+          end
+        end
       end
     endcase
-    for (int s = 0; s < NumSlots; s++) begin
-      fault_sum[s] = {ctx_i[s].heap_pa_base[AddrWidth-1:6], 1'b0}
-                   + dev_addr_t'(fault_offset[OffsetWidth-1:5]);
-    end
   end
+
+  // ---- both halves side by side
+  assign fault_base = ctx_i[rd_rsp_i.slot].heap_pa_base;
+  assign fault_low  = {fault_base[HighLsb-1:6], 1'b0} + fault_offset[HighLsb-1:5];
+  assign fault_high = fault_base[AddrWidth-1:HighLsb] + high_addr_t'(fault_offset[OffsetWidth-1:HighLsb])
+                    + high_addr_t'(fault_carry);
 
   dev_addr_t fault_addr_q;
 
   always_ff @(posedge clk_i) begin
-    fault_addr_q <= fault_sum[rd_rsp_i.slot];
+    fault_addr_q <= {fault_high, fault_low};
   end
 
   assign rd_fault_addr_o = {fault_addr_q, 5'd0};
@@ -1217,7 +1307,7 @@ module sbg_scanner
                          gen_busy, list_busy, slot_req_count, fill_req_count,
                          list_line_id[ReadIdxWidth-1:ListWidth], fill_rsp_idx,
                          fill_req_offset[4:0], list_drop_idx,
-                         unused_list_dead, fault_offset[4:0]};
+                         unused_list_dead, fault_offset[4:0], fault_base[5:0]};
 
   // ==========================================================================
   // Assertions
