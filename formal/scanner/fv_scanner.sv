@@ -444,7 +444,8 @@ module fv_scanner
   logic holds;
   assign holds = u_dut.store_busy || u_dut.obj_busy || u_dut.gen_busy || u_dut.list_busy
               || (busy_q != '0) || (u_dut.header_busy_q != '0) || (u_dut.fill_busy_q != '0)
-              || (u_dut.slot_busy_q != '0) || u_dut.issue_valid_q || u_dut.pick_valid
+              || (u_dut.slot_busy_q != '0) || u_dut.issue_valid_q || u_dut.sum_valid_q
+              || u_dut.pick_valid
               || rd_req_valid || ref_valid || cont_valid || clear_valid || add_valid
               || bad_valid || alloc_valid || u_dut.list_head_valid;
 

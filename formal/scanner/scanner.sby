@@ -17,19 +17,20 @@
 # bmc (the default task): any entries of either slot, readies, memory order,
 # faults and contents, the split level free, and slot 1 aborting at any time
 # and staying aborted until a load, which may come once its reads have
-# returned and after which it gets no entries. Bounded (BMC, depth 18 cycles
+# returned and after which it gets no entries. Bounded (BMC, depth 19 cycles
 # from reset).
 #
 # deep: every ready high, the memory starting a waiting read whenever its
 # kind has room, one object entry of slot 0 in 1 KiB of the heap, no abort or
 # fault, four descriptor words of fixed content and a free descriptor cache
-# hit. The address checks are left to bmc. Bounded (BMC, depth 33 cycles from
+# hit. The address checks are left to bmc. Bounded (BMC, depth 34 cycles from
 # reset).
 #
 # cover: the model of deep. The last beat of a header line is reached at step
 # 8, the first dispatch at step 19, the first slot of a header line at step 23
 # and the first slot of a slot line at step 33, two steps later than before
-# the header words were read from the line RAM.
+# the header words were read from the line RAM. These steps were taken before
+# the read translation took a second stage.
 #
 # cover_design: as cover, with two object entries and the descriptor cache
 # hit as the design computes it. The first slot of a header line is reached
@@ -45,9 +46,9 @@ cover_design
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 19
 deep: mode bmc
-deep: depth 33
+deep: depth 34
 cover: mode cover
 cover: depth 35
 cover_design: mode cover
