@@ -12,8 +12,7 @@ Shannonbridge-GC microarchitecture
 An instance is one top module, ``sbg_top``, built from ten units and a few
 common parts. All logic runs on ``clk_i`` at 575 MHz (1,739 ps). Every 48-bit
 add or compare takes two pipeline stages, and so does the 64-bit subtraction in
-the filter. The scanner's read translation is the exception: it adds address
-bits 47:5 in one stage, behind a register that holds both operands. No path goes through a RAM read and a compare in the same cycle.
+the filter. No path goes through a RAM read and a compare in the same cycle.
 
 The units are listed below with the files that hold them.
 
@@ -143,7 +142,7 @@ unit as a module of its own, so that each unit can be proved equal to its RTL.
 =====================  ========  =========  ========  ========  ================
 Unit                   Cells     Registers  One slot  Budget    Slack
 =====================  ========  =========  ========  ========  ================
-Object scanner         23,757    5,746      23,878    25,100    +39 ps
+Object scanner         24,106    5,872      23,878    25,100    +21 ps
 Mark-bit unit          24,420    5,392      24,426    25,400    +5 ps
 Job and register unit  16,886    3,308      7,870     13,870    +14 ps
 Memory request unit    11,819    2,085      15,550    12,850    +56 ps
@@ -165,7 +164,7 @@ slot reads, the mark-bit unit's the slot of each tag and the selected bitmap
 bases, and the stack's the second top buffer and the fault address. The
 termination detector is two copies of the one-slot detector, each with its own
 36-bit work count and 7-bit REF and token counts. The units together come to
-105,854 cells, so the instance remains above the requirements' 100,000 cells.
+106,203 cells, so the instance remains above the requirements' 100,000 cells.
 The job unit, the live-byte unit and the mark stack are over their budgets.
 
 The paths below were the latest ones of a unit or of the instance and were

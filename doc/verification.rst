@@ -927,7 +927,7 @@ Row                                        Property                             
 ``formal_mem_tags``                        Tags never reused while in flight                 Bounded, 14 (four tags)
 ``formal_mem_writes``                      Writes in order, at most ``MaxWrites``            Bounded, 20 (two writes)
                                            outstanding, one kept for the job unit
-``formal_scanner_scanner``                 Reads in their own slot's heap and aligned, ids   Bounded, 18
+``formal_scanner_scanner``                 Reads in their own slot's heap and aligned, ids   Bounded, 19
                                            unique, each header and slot id requested,
                                            read, stored, used and released once on its own
                                            line, nothing of an aborted slot leaves, also
@@ -935,7 +935,7 @@ Row                                        Property                             
                                            queued, the fault address, work count per slot
                                            never negative and nonzero while the scanner
                                            holds work
-``formal_scanner_scanner_deep``            The id, line and work count properties above in   Bounded, 33
+``formal_scanner_scanner_deep``            The id, line and work count properties above in   Bounded, 34
                                            slot 0, with every ready high, the fastest
                                            memory, one object entry, fixed descriptor
                                            contents and a free descriptor cache hit

@@ -71,15 +71,20 @@ and given back with the header read id. ``pop_ready_o`` is a flop and is high
 only while two header ids and two chunk places are free.
 
 Each rank has its own request queue. The queues are served later rank first
-into a translation stage, which registers the heap offset and the
-``heap_pa_base`` of the read's slot, and one adder of address bits 47:5 into
-a two-entry output queue. The slot multiplexer therefore sits in front of the
-register and not of the adder. A request enters the translation only
-while the output queue has room for everything already in it, so
-``rd_req_ready_i`` reaches no further than the output queue.
+into a translation of two stages ahead of a three-entry output queue. The
+first stage registers the heap offset and the low bits of the
+``heap_pa_base`` of the read's slot, and adds address bits 26:5. The second
+registers that sum with its carry and the high bits of the slot's base, and
+adds address bits 47:27 with the carry. Each slot multiplexer therefore sits
+in front of a register and not of an adder. A request enters the translation
+only while the output queue has room for everything already in it and in
+both stages, so ``rd_req_ready_i`` reaches no further than the output queue.
+Because the queue's count is a flop, an entry's place is given back in the
+cycle after it leaves, and at most three requests are taken in four cycles
+(two in three with the earlier single stage and two entries).
 
 The ids add up to 25, but a request also enters the translation only while
-the reads in flight, in translation and in the output queue number fewer than
+the reads in flight, in both translation stages and in the output queue number fewer than
 ``Cfg.ScanIngestTagCap`` (22), the tags that the scanner shares with ingest.
 Header and fill reads hold at most 17 of them, so slot reads always have five,
 and they use the spare ones when there are fewer header reads. A read counts
@@ -406,8 +411,10 @@ faulted read is never removed, because the job unit aborts the slot next.
 ``rd_fault_addr_o`` is loaded at the first beat of every read and holds the
 device address of that read as it was issued, so it is valid in the cycle
 after the first faulted beat. The heap offset is found from the read id, as
-listed below, and is added to both slots' heap bases. The read's slot picks
-the sum.
+listed below. The base of the response's slot is selected ahead of the
+adders, and the two halves of the address are added side by side. The carry
+between them is the one that the translation's first stage produced for the
+read, kept per read id (25 flops), so neither half waits for the other.
 
 ======  ===================================================================
 Kind    Offset of the read
@@ -448,8 +455,10 @@ request unit. A read may start as early as the cycle in which its request is
 taken, which brings the first dispatch one cycle closer to reset.
 
 The task ``bmc`` (row ``formal_scanner_scanner`` of ``make formal``) checks
-the properties below by bounded model checking to a depth of 18 cycles from
-reset, in 7 min 4 s with 6 min 34 s of processor time.
+the properties below by bounded model checking to a depth of 19 cycles from
+reset, in 8 min 18 s of processor time. The depth was raised from 18 when the
+read translation took a second stage, so that the first dispatch stays within
+it.
 
 * Every read is in the heap range class, aligned to its size, inside
   ``[heap_pa_base, heap_pa_base + heap_limit)`` of its own slot, and never
@@ -477,14 +486,15 @@ and every fill id while it is held.
 
 The free task ends at the first dispatch. The task ``deep`` (row
 ``formal_scanner_scanner_deep``) checks the id, line and work count properties
-to a depth of 33 cycles (10 min 53 s) on a model with one object entry, every ready high,
+to a depth of 34 cycles on a model with one object entry, every ready high,
 the memory starting each read as soon as its kind has room, fixed descriptor
 contents and a free descriptor cache hit. The task ``cover`` (row
 ``formal_scanner_scanner_cover``) runs on the same model and reaches the last
 beat of the first header line at step 8, the first dispatch at step 19, the
 first slot of a header line at step 23 and the first slot of a slot line at
 step 33, two steps later than before the header words were read from the
-line RAM. Its depth is 35. The task ``cover_design``, outside the formal list, takes two entries
+line RAM. These steps were taken before the read translation took a second
+stage and have not been taken again. Its depth is 35. The task ``cover_design``, outside the formal list, takes two entries
 and the design's own cache hit and reached the two extractions at steps 34
 and 39 on the one-slot scanner. It has not been run on the two-slot scanner. The verification document (section 10) lists what the deep model
 leaves out. These three tasks use slot 0 alone, with no abort or fault.
@@ -568,25 +578,30 @@ release 1.0, and the two-slot instance has not been run yet.
 
 The unit synthesis estimate (``make -f tools/synth.mk
 build/synth/units/scanner/summary.txt``, ASAP7 slow corner, 1,739 ps) is
-listed below against the two-slot budget, before and after the area cuts
-(header words read from the line RAM, parked objects kept on their header
-lines, one adder in the read translation, a two-entry output queue).
+listed below against the two-slot budget. The area cuts read header words
+from the line RAM, keep parked objects on their header lines and use one
+adder in the read translation with a two-entry output queue. The address
+split that followed them adds each address in two halves, registers the
+second stage of the translation and a third output queue entry, and keeps
+the carry of each read id.
 
-==================================  ===============  ===============  ===============
-Measure                             Before the cuts  After the cuts   Budget
-==================================  ===============  ===============  ===============
-Cells                               26,050           23,757           25,100
-Registers                           6,416            5,746
-Slack at 1,739 ps                   26 ps            39 ps
-==================================  ===============  ===============  ===============
+==================================  ===============  ===============  ===============  ===============
+Measure                             Before the cuts  After the cuts   Address split    Budget
+==================================  ===============  ===============  ===============  ===============
+Cells                               26,050           23,757           24,106           25,100
+Registers                           6,416            5,746            5,872
+Slack at 1,739 ps                   26 ps            39 ps            21 ps
+==================================  ===============  ===============  ===============  ===============
 
-The latest path runs from the translation stage's offset through the read
-address adder into the output queue. The largest flop arrays are the header
+Before the split, the latest path ran from the translation stage's offset
+through the read address adder into the output queue. It now runs from the
+list walker's word register to ``work_inc_o``, a path that the split does not
+touch. The largest flop arrays are the header
 read records (13 entries of 46 bits), the range queue (2 entries), the
 parking table, the write buffer (one beat), the offset list records and the
-lines of the eight slot reads. The lines of the slot reads, and the selects
-by read id that form the fault address, are kept only for
-``rd_fault_addr_o``. The cell count is 1,343 below the budget.
+lines of the eight slot reads. The lines of the slot reads, the carries kept
+per read id, and the selects by read id that form the fault address, are kept
+only for ``rd_fault_addr_o``. The cell count is 994 below the budget.
 
 Synthesis of the instance (``make synth``) keeps every scanner register bit,
 so the equivalence check can pair each with one bit of the netlist. No bit is

@@ -139,7 +139,6 @@ checks and the 64 MiB heap were not run on it. The issues below remain.
 | Hold slack after routing | `make pnr` on the two-slot design meets setup (+49.4 ps) with no DRC violation and every net routed, but its worst hold slack is -1.9 ps. Hold is now repaired once more after global route with a 20 ps margin (`syn/layout/grt_hold.tcl`), and `make pnr` has not been run with it. |
 | Equivalence and the 64 MiB heap not run on the two-slot design | `make eq` and the 64 MiB run of `make perf` (perf_bench64m) were last run on the one-slot design. |
 | Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). |
-| Scanner context select | The scanner's fault address adds the read's offset to both slots' heap bases and selects the sum by slot, rather than selecting the base in a register stage of its own ahead of the adder. The read translation selects the base into a register ahead of its one adder. |
 | A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. |
 | Mark-bit misses take one more cycle | The slot's bitmap base is selected into a register of its own ahead of the address adders. |
 | Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch, and its deep model runs slot 0 only. Other depths are in `doc/verification.rst`, section 10. |
