@@ -23,14 +23,14 @@
 # deep: every ready high, the memory starting a waiting read whenever its
 # kind has room, one object entry of slot 0 in 1 KiB of the heap, no abort or
 # fault, four descriptor words of fixed content and a free descriptor cache
-# hit. The address checks are left to bmc. Bounded (BMC, depth 34 cycles from
+# hit. The address checks are left to bmc. Bounded (BMC, depth 35 cycles from
 # reset).
 #
 # cover: the model of deep. The last beat of a header line is reached at step
-# 8, the first dispatch at step 19, the first slot of a header line at step 23
-# and the first slot of a slot line at step 33, two steps later than before
-# the header words were read from the line RAM. These steps were taken before
-# the read translation took a second stage.
+# 9, the first dispatch at step 20, the first slot of a header line at step 24
+# and the first slot of a slot line at step 35. The second stage of the read
+# translation delays the header read by one cycle and the slot read by one
+# more.
 #
 # cover_design: as cover, with two object entries and the descriptor cache
 # hit as the design computes it. The first slot of a header line is reached
@@ -48,9 +48,9 @@ cover_design
 bmc: mode bmc
 bmc: depth 19
 deep: mode bmc
-deep: depth 34
+deep: depth 35
 cover: mode cover
-cover: depth 35
+cover: depth 36
 cover_design: mode cover
 cover_design: depth 40
 
