@@ -935,14 +935,14 @@ Row                                        Property                             
                                            queued, the fault address, work count per slot
                                            never negative and nonzero while the scanner
                                            holds work
-``formal_scanner_scanner_deep``            The id, line and work count properties above in   Bounded, 34
+``formal_scanner_scanner_deep``            The id, line and work count properties above in   Bounded, 35
                                            slot 0, with every ready high, the fastest
                                            memory, one object entry, fixed descriptor
                                            contents and a free descriptor cache hit
-``formal_scanner_scanner_cover``           On the model of ``formal_scanner_scanner_deep``,  Cover, 35
+``formal_scanner_scanner_cover``           On the model of ``formal_scanner_scanner_deep``,  Cover, 36
                                            a header line, the first dispatch, the first
                                            slot of a header line and the first slot of a
-                                           slot line are reached (cycles 8, 19, 23 and 33)
+                                           slot line are reached (cycles 9, 20, 24 and 35)
 ``formal_scanner_scanner_desc``,           A descriptor cache hit returns the looking        Bounded, 9
 ``formal_scanner_scanner_desc_cover``      slot's own descriptor under either index rule,
                                            and nothing hits after a load before a new fill

@@ -486,15 +486,15 @@ and every fill id while it is held.
 
 The free task ends at the first dispatch. The task ``deep`` (row
 ``formal_scanner_scanner_deep``) checks the id, line and work count properties
-to a depth of 34 cycles on a model with one object entry, every ready high,
+to a depth of 35 cycles on a model with one object entry, every ready high,
 the memory starting each read as soon as its kind has room, fixed descriptor
 contents and a free descriptor cache hit. The task ``cover`` (row
 ``formal_scanner_scanner_cover``) runs on the same model and reaches the last
-beat of the first header line at step 8, the first dispatch at step 19, the
-first slot of a header line at step 23 and the first slot of a slot line at
-step 33, two steps later than before the header words were read from the
-line RAM. These steps were taken before the read translation took a second
-stage and have not been taken again. Its depth is 35. The task ``cover_design``, outside the formal list, takes two entries
+beat of the first header line at step 9, the first dispatch at step 20, the
+first slot of a header line at step 24 and the first slot of a slot line at
+step 35, in 5 min 52 s of processor time. The second stage of the read
+translation delays the header read by one cycle and the slot read by one
+more. Its depth is 36. The task ``cover_design``, outside the formal list, takes two entries
 and the design's own cache hit and reached the two extractions at steps 34
 and 39 on the one-slot scanner. It has not been run on the two-slot scanner. The verification document (section 10) lists what the deep model
 leaves out. These three tasks use slot 0 alone, with no abort or fault.
