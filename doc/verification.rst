@@ -932,7 +932,7 @@ Row                                        Property                             
 ``formal_mem_tags``                        Tags never reused while in flight                 Bounded, 14 (four tags)
 ``formal_mem_writes``                      Writes in order, at most ``MaxWrites``            Bounded, 20 (two writes)
                                            outstanding, one kept for the job unit
-``formal_scanner_scanner``                 Reads in their own slot's heap and aligned, ids   Bounded, 18
+``formal_scanner_scanner``                 Reads in their own slot's heap and aligned, ids   Bounded, 19
                                            unique, each header and slot id requested,
                                            read, stored, used and released once on its own
                                            line, nothing of an aborted slot leaves, also
@@ -940,14 +940,14 @@ Row                                        Property                             
                                            queued, the fault address, work count per slot
                                            never negative and nonzero while the scanner
                                            holds work
-``formal_scanner_scanner_deep``            The id, line and work count properties above in   Bounded, 33
+``formal_scanner_scanner_deep``            The id, line and work count properties above in   Bounded, 35
                                            slot 0, with every ready high, the fastest
                                            memory, one object entry, fixed descriptor
                                            contents and a free descriptor cache hit
-``formal_scanner_scanner_cover``           On the model of ``formal_scanner_scanner_deep``,  Cover, 35
+``formal_scanner_scanner_cover``           On the model of ``formal_scanner_scanner_deep``,  Cover, 36
                                            a header line, the first dispatch, the first
                                            slot of a header line and the first slot of a
-                                           slot line are reached (cycles 8, 19, 23 and 33)
+                                           slot line are reached (cycles 9, 20, 24 and 35)
 ``formal_scanner_scanner_desc``,           A descriptor cache hit returns the looking        Bounded, 9
 ``formal_scanner_scanner_desc_cover``      slot's own descriptor under either index rule,
                                            and nothing hits after a load before a new fill
