@@ -612,15 +612,19 @@ module tb_top;
 
   logic [NumSlots-1:0][NumInst-1:0] idle_q = '0;
   longint unsigned                  last_idle_rise[NumSlots];
+  longint unsigned                  last_mark[NumSlots][NumInst];
+  longint unsigned                  last_idle_change[NumSlots][NumInst];
 
   always @(posedge clk) begin
     for (int s = 0; s < NumSlots; s++) begin
       for (int i = 0; i < NumInst; i++) begin
         if (obs_mark[i][s]) begin
           marks[s][i]++;
+          last_mark[s][i] = cycle;
           if (measuring) mark_times[s][i].push_back(cycle);
         end
         if (obs_work_idle[i][s] && !idle_q[s][i]) last_idle_rise[s] = cycle;
+        if (obs_work_idle[i][s] != idle_q[s][i]) last_idle_change[s][i] = cycle;
         if (obs_term[i][s] && block_active[s] && done_cycle[s][i] == 0) done_cycle[s][i] = cycle;
         work_idle[s][i] = obs_work_idle[i][s];
         idle_q[s][i] <= obs_work_idle[i][s];
@@ -649,6 +653,22 @@ module tb_top;
                            reads_open[s][i], i));
         end
       end
+    end
+  end
+
+  // where a job that never terminated stopped
+  final begin
+    for (int s = 0; s < NumSlots; s++) begin
+      if (!block_active[s] || terminated[s]) continue;
+      for (int i = 0; i < NumInst; i++)
+      note($sformatf(
+           "slot %0d instance %0d: last mark at %0d, work idle %0d since %0d",
+           s,
+           i,
+           last_mark[s][i],
+           idle_q[s][i],
+           last_idle_change[s][i]
+           ));
     end
   end
 
