@@ -1802,10 +1802,12 @@ module sbg_host
 
   function automatic void arm_write_fault(mem_range_e rng, write_phase_e phase, int unsigned count,
                                           int inst = -1);
+    int unsigned skip_max = phase == PhaseMark ? 6 : 3;
+    if (phase == PhaseMark) void'($value$plusargs("wfault_skip=%d", skip_max));
     write_fault_kind[Slot]    = $urandom_range(1, 0) ? InjectSlvErr : InjectDecErr;
     write_fault_range[Slot]   = rng;
     write_fault_phase[Slot]   = phase;
-    write_fault_skip[Slot]    = phase == PhaseMark ? $urandom_range(6, 0) : $urandom_range(3, 0);
+    write_fault_skip[Slot]    = $urandom_range(skip_max, 0);
     write_fault_count[Slot]   = count;
     write_fault_inst[Slot]    = inst;
     write_fault_b_cycle[Slot] = 0;
