@@ -23,6 +23,7 @@ import argparse
 import os
 import pathlib
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -100,24 +101,29 @@ def read_known():
 
 def execute(command, timeout, log, pass_mark):
     """Runs a shell command into its log and returns the reason it failed."""
+    # The command runs in a session of its own, so that a time-out ends the
+    # simulator or solver below the shell as well as the shell.
+    proc = subprocess.Popen(command, shell=True, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, errors="replace",
+                            start_new_session=True)
     try:
-        proc = subprocess.run(command, shell=True, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, timeout=timeout, text=True,
-                              errors="replace")
-        output, code = proc.stdout, proc.returncode
+        output, _ = proc.communicate(timeout=timeout)
+        code = proc.returncode
         if code != 0:
             reason = f"exit {code}"
         elif pass_mark and pass_mark not in output:
             reason = "no pass line"
         else:
             reason = ""
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
+    except subprocess.TimeoutExpired:
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+        output, _ = proc.communicate()
         reason = f"timeout after {timeout} s"
     log.parent.mkdir(parents=True, exist_ok=True)
-    log.write_text(output)
+    log.write_text(output or "")
     return reason
 
 
