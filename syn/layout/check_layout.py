@@ -37,6 +37,18 @@ def unrouted_nets(def_path):
     return missing
 
 
+# 6_corners.txt holds "corner NAME setup SLACK hold SLACK" per corner
+def corner_slacks(path):
+    if not path.exists():
+        raise SystemExit(f"FAIL missing report {path}")
+    slacks = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 6 and words[0] == "corner":
+            slacks[words[1]] = {"setup": float(words[3]), "hold": float(words[5])}
+    return slacks
+
+
 def main():
     work, design = pathlib.Path(sys.argv[1]), sys.argv[2]
     logs = work / "logs" / "asap7" / design / "base"
@@ -48,6 +60,7 @@ def main():
     finish_text = (reports / "6_finish.rpt").read_text()
     corners = sorted(set(re.findall(r"^Corner: (\w+)", finish_text, re.M)))
     missing = unrouted_nets(results / "6_final.def")
+    slacks = corner_slacks(reports / "6_corners.txt")
 
     checks = [
         ("corners analysed", " ".join(corners), corners == ["BC", "WC"]),
@@ -55,6 +68,13 @@ def main():
          finish["finish__timing__setup__ws"] >= 0),
         ("hold worst slack (ps)", finish["finish__timing__hold__ws"],
          finish["finish__timing__hold__ws"] >= 0),
+    ]
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            slack = slacks.get(corner, {}).get(check)
+            checks.append((f"{check} worst slack at {corner} (ps)", slack,
+                           slack is not None and slack >= 0))
+    checks += [
         ("router DRC violations", route["detailedroute__route__drc_errors"],
          route["detailedroute__route__drc_errors"] == 0),
         ("nets without routing", len(missing), not missing),

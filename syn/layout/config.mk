@@ -42,5 +42,6 @@ export TNS_END_PERCENT    = 100
 # Hooks
 # ----------------------------------------------------------------------------
 
-export POST_CTS_TCL         = $(LAYOUT_ROOT)/syn/layout/cts_hold.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_ROOT)/syn/layout/grt_hold.tcl
+export POST_CTS_TCL          = $(LAYOUT_ROOT)/syn/layout/cts_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(LAYOUT_ROOT)/syn/layout/grt_hold.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/layout/corner_slack.tcl
