@@ -20,8 +20,10 @@ KEPT          = $(UNITS) rst_sync
 SYNTH_THREADS ?= 2
 SYNTH_OPTS    = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
              --sdc syn/sbg_top.sdc \
-             --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-             --same-polarity
+             --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' \
+             --same-polarity \
+             --clock-gating --clock-gate-bits $(CLOCK_GATE_BITS)
+CLOCK_GATE_BITS ?= 4:0
 
 # Macro Liberty goes last, because the first file sets the time unit. Each
 # unit and the reset synchronizer are kept as modules with the ports of their
@@ -35,6 +37,7 @@ synth:
 	rm -rf $(SYNTH_DIR)/hints $(SYNTH_DIR)/removed.txt
 	gatesyn --top sbg_top $(SYNTH_OPTS) --threads $(SYNTH_THREADS) \
 	  $(addprefix --keep sbg_,$(KEPT)) --in-place \
+	  --hints $(SYNTH_DIR)/hints \
 	  --removed $(SYNTH_DIR)/removed.txt \
 	  -o $(SYNTH_DIR)/sbg_top.v -f rtl/sbg_top.f \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E 'ERROR' $(SYNTH_DIR)/synth.log; exit 1; }
