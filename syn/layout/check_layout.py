@@ -49,6 +49,28 @@ def corner_slacks(path):
     return slacks
 
 
+# 6_gates.txt holds "gates N", "enable CORNER CHECK timed N worst SLACK"
+# and "unclocked N"
+def gate_figures(path):
+    if not path.exists():
+        raise SystemExit(f"FAIL missing report {path}")
+    figures = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] in ("gates", "unclocked"):
+            figures[words[0]] = int(words[1])
+        elif len(words) == 7 and words[0] == "enable":
+            worst = None if words[6] == "none" else float(words[6])
+            figures[(words[1], words[2])] = (int(words[4]), worst)
+    return figures
+
+
+def netlist_gates(path):
+    if not path.exists():
+        raise SystemExit(f"FAIL missing netlist {path}")
+    return len(re.findall(r"^\s*ICG\w+\s", path.read_text(), re.M))
+
+
 def main():
     work, design = pathlib.Path(sys.argv[1]), sys.argv[2]
     logs = work / "logs" / "asap7" / design / "base"
@@ -74,6 +96,19 @@ def main():
             slack = slacks.get(corner, {}).get(check)
             checks.append((f"{check} worst slack at {corner} (ps)", slack,
                            slack is not None and slack >= 0))
+    gates = gate_figures(reports / "6_gates.txt")
+    synthesis_gates = netlist_gates(results / "1_2_yosys.v")
+    checks.append(("clock gates, synthesis and layout",
+                   f"{synthesis_gates} {gates.get('gates')}",
+                   gates.get("gates") == synthesis_gates))
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            timed, worst = gates.get((corner, check), (0, None))
+            checks.append((f"gate enable {check} at {corner}, timed and worst (ps)",
+                           f"{timed} {worst}",
+                           timed == synthesis_gates and worst is not None and worst >= 0))
+    checks.append(("registers without a clock", gates.get("unclocked"),
+                   gates.get("unclocked") == 0))
     checks += [
         ("router DRC violations", route["detailedroute__route__drc_errors"],
          route["detailedroute__route__drc_errors"] == 0),
