@@ -41,6 +41,17 @@ $(EQ_IN)/routed.v: $(LAYOUT_RESULTS)/6_final.v
 	mkdir -p $(EQ_IN)
 	python3 syn/layout/lec_netlist.py $< $@ | tee $(EQ_DIR)/removed.txt
 
+# The hints of the same synthesis run guide the search through the clock
+# gates. Their head line asks for clock_gates: as_enables, which lets a gate
+# stand for the enable of its flip-flops. The unit jobs leave that key out,
+# so each gate is read as its library cell and the claim stays the stronger
+# one.
+$(EQ_IN)/hints/hints.lec: build/synth/sbg_top.v
+	test -f build/synth/hints/hints.lec || { echo "FAIL synthesis wrote no hints"; exit 1; }
+	rm -rf $(EQ_IN)/hints
+	mkdir -p $(EQ_IN)
+	cp -r build/synth/hints $(EQ_IN)/hints
+
 # Liberty files are copied unpacked beside the netlists.
 $(EQ_IN)/libs.txt: $(SLOW_LIBS) $(MACRO_LIBS)
 	mkdir -p $(EQ_IN)/lib
@@ -75,7 +86,7 @@ $(EQ_IN)/unit_%.v: build/synth/sbg_top.v
 # kept for a later run and for review, although nothing else names them
 .SECONDARY: $(foreach unit,$(KEPT),$(EQ_IN)/unit_$(unit).v)
 
-$(EQ_DIR)/unit_%.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/unit_%.v $(EQ_IN)/synth.v
+$(EQ_DIR)/unit_%.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/unit_%.v $(EQ_IN)/synth.v $(EQ_IN)/hints/hints.lec
 	{ echo "input_paths:"; \
 	  echo "  - ['in/unit_$*.v', 'in/unit_$*.v.boxes']"; \
 	  echo "  - ['in/synth.v', 'in/unit_$*.v.boxes']"; \
@@ -87,6 +98,7 @@ $(EQ_DIR)/unit_%.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/unit_%.v $(EQ_IN)/synth.v
 	  echo "coarse_cells: true"; \
 	  echo "reset: $(or $(EQ_RESET_$*),$(EQ_RESET))"; \
 	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
+	  echo "hints: ['in/hints']"; \
 	  echo "report_json: 'unit_$*.json'"; \
 	  echo "log_file: 'unit_$*.log'"; \
 	} > $@

@@ -18,11 +18,17 @@ LAYOUT_FLOW   = $(MAKE) -f $(FLOW_HOME)/Makefile \
                 SYNTH_NETLIST_FILES=$(CURDIR)/$(LAYOUT_NET) \
                 NUM_CORES=$(LAYOUT_CORES)
 
-.PHONY: pnr
+.PHONY: pnr pnr-gates
 
 pnr: $(LAYOUT_NET)
 	mkdir -p $(LAYOUT_DIR)
 	$(LAYOUT_FLOW) > $(LAYOUT_DIR)/flow.log 2>&1 || { tail -n 30 $(LAYOUT_DIR)/flow.log; exit 1; }
+	$(MAKE) -f tools/pnr.mk pnr-gates
+
+# clock gate enables and unclocked registers of the routed layout
+pnr-gates:
+	$(LAYOUT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout/gate_enable.tcl RUN_LOG_NAME_STEM=6_gates \
+	  > $(LAYOUT_DIR)/gates.log 2>&1 || { tail -n 30 $(LAYOUT_DIR)/gates.log; exit 1; }
 
 build/synth/sbg_top.v:
 	$(MAKE) -f tools/synth.mk synth

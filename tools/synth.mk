@@ -41,21 +41,35 @@ synth:
 	  --removed $(SYNTH_DIR)/removed.txt \
 	  -o $(SYNTH_DIR)/sbg_top.v -f rtl/sbg_top.f \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E 'ERROR' $(SYNTH_DIR)/synth.log; exit 1; }
-	grep -E 'FLOW-040|FLOW-046' $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.txt
+	grep -E 'FLOW-040|FLOW-046|SEQ-011' $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.txt
+	$(call gate_cells,$(SYNTH_DIR)/sbg_top.v) >> $(SYNTH_DIR)/summary.txt
+	tail -n 1 $(SYNTH_DIR)/summary.txt
 	awk '!/^#/ && $$2 != "kept"' $(SYNTH_DIR)/removed.txt > $(SYNTH_DIR)/removed_bits.txt
 	echo "$$(wc -l < $(SYNTH_DIR)/removed_bits.txt) register bits of the text have no flip-flop" \
 	  | tee -a $(SYNTH_DIR)/summary.txt
 
-# one synthesis per unit, then a table of cells and registers
+# Every clock gate must be a library gate cell. The count of gate cells in
+# the netlist has to match the count of gate instances that synthesis made.
+gate_cells = made=$$(grep -cE '^ *[A-Za-z0-9_]+ clockgate' $(1)); \
+  cells=$$(grep -cE '^ *ICGx[0-9A-Za-z]*_ASAP7_75t_[RLS] ' $(1)); \
+  echo "$$cells clock gate cells of the library, $$made gates made"; \
+  test "$$cells" -eq "$$made" || { echo "FAIL a clock gate is not a library gate cell" >&2; exit 1; }
+
+# one synthesis per unit, then a table of cells, registers, slack and gates
 synth-units: $(foreach unit,$(UNITS),$(SYNTH_DIR)/units/$(unit)/summary.txt)
-	@for unit in $(UNITS); do \
-	  sed -n "s/.*FLOW-040\] \([0-9]*\) cells, \([0-9]*\) of them registers.*clock of [0-9]* ps is \([^,]*\),.*/$$unit \1 \2 \3/p" \
-	    $(SYNTH_DIR)/units/$$unit/summary.txt | grep . || { echo "$$unit: no figure"; exit 1; }; \
-	done | tee $(SYNTH_DIR)/units.txt
+	@( for unit in $(UNITS); do \
+	  figures=$$(sed -n "s/.*FLOW-040\] \([0-9]*\) cells, \([0-9]*\) of them registers.*clock of [0-9]* ps is \([^,]*\),.*/\1 \2 \3/p" \
+	    $(SYNTH_DIR)/units/$$unit/summary.txt); \
+	  test -n "$$figures" || { echo "$$unit: no figure"; exit 1; }; \
+	  gates=$$(sed -n 's/.*clock gate cells of the library, \([0-9]*\) gates made.*/\1/p' $(SYNTH_DIR)/units/$$unit/summary.txt); \
+	  test -n "$$gates" || { echo "$$unit: no gate count"; exit 1; }; \
+	  echo "$$unit $$figures $$gates gates"; \
+	done ) > $(SYNTH_DIR)/units.txt; status=$$?; cat $(SYNTH_DIR)/units.txt; exit $$status
 
 $(SYNTH_DIR)/units/%/summary.txt: FORCE
 	mkdir -p $(dir $@)
 	gatesyn --top sbg_$* $(SYNTH_OPTS) --threads 2 -o $(dir $@)sbg_$*.v \
 	  rtl/sbg_pkg.sv -f rtl/common.f -f rtl/sbg_$*.f \
 	  > $(dir $@)synth.log 2>&1 || { grep -E 'ERROR' $(dir $@)synth.log; exit 1; }
-	grep -E 'FLOW-040|FLOW-046' $(dir $@)synth.log > $@
+	grep -E 'FLOW-040|FLOW-046|SEQ-011' $(dir $@)synth.log > $@
+	$(call gate_cells,$(dir $@)sbg_$*.v) >> $@
