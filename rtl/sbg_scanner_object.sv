@@ -64,9 +64,10 @@ module sbg_scanner_object
     output logic              release_o,
     output line_slot_t        release_line_o,
     output read_idx_t         release_id_o,
-    output logic              park_release_o,
-    output line_slot_t        park_release_line_o,
-    output read_idx_t         park_release_id_o,
+    output logic              wake_valid_o,
+    output line_slot_t        wake_line_o,
+    input  logic              wake_taken_i,
+    input  logic              header_woken_i,
     output logic              job_push_o,
     output word_mask_t        job_mask_o,
     output logic              range_push_o,
@@ -111,7 +112,6 @@ module sbg_scanner_object
   localparam int unsigned AddDepth = 2;
   localparam int unsigned ClearDepth = 2;
   localparam int unsigned HalfWidth = 32;
-  localparam int unsigned QuarterWidth = 16;
 
   localparam int unsigned DescKindLsb = 8;
   localparam int unsigned DescListBit = 10;
@@ -122,50 +122,60 @@ module sbg_scanner_object
 
   typedef logic [ElemWidth-1:0] elem_t;
 
-  // descriptor fields that the checks read
+  // descriptor fields that the checks read, the tag compared already
   typedef struct packed {
-    logic [TagBits-1:0] tag;
-    logic [7:0]         code;
-    logic [1:0]         kind;
-    logic               list;
-    logic [1:0]         elem_log2;
-    logic [15:0]        granules;
-    logic [63:0]        word1;
+    logic        code_ok;
+    logic [1:0]  kind;
+    logic        list;
+    logic [1:0]  elem_log2;
+    logic [15:0] granules;
+    logic [63:0] word1;
   } desc_fields_t;
 
-  // what the stages after the lookup keep of an object
+  // What the stages after the lookup keep of an object. An array's next
+  // chunk goes on in the word-one field, so the chunk is not kept.
   typedef struct packed {
-    header_rec_t entry;
+    slot_t    slot;
+    logic     continuation;
+    granule_t granule;
+    seq_t     seq;
+    logic     stale;
+  } late_entry_t;
+
+  typedef struct packed {
+    late_entry_t entry;
     logic        line_valid;
     line_slot_t  line;
     read_idx_t   id;
   } obj_core_t;
   typedef logic [2:0] credit_t;
 
-  // a parked object gave its header line back, so only its words are kept
+  // A parked object keeps its header line and read id. Once woken it is
+  // read again from its line, so only what asks for its fill is kept.
   typedef struct packed {
-    header_rec_t entry;
-    desc_ref_t   desc;
-    logic [31:0] length;
+    slot_t                  slot;
+    logic [OffsetWidth-1:4] desc;
+    line_slot_t             line;
   } park_rec_t;
 
   typedef logic [IndexWidth-1:0] index_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // cache index of a descriptor under the present rule, as the cache forms it
-  function automatic index_t index_of(logic split, slot_t slot, desc_ref_t desc);
+  function automatic index_t index_of(logic split, slot_t slot, logic [OffsetWidth-1:4] desc);
     if (split) begin
-      return {slot, desc.offset[4+:IndexWidth-1]};
+      return {slot, desc[4+:IndexWidth-1]};
     end
-    return desc.offset[4+:IndexWidth];
+    return desc[4+:IndexWidth];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  typedef enum logic [1:0] {
-    ParkFree  = 2'd0,
-    ParkNeed  = 2'd1,
-    ParkWait  = 2'd2,
-    ParkReady = 2'd3
+  typedef enum logic [2:0] {
+    ParkFree   = 3'd0,
+    ParkNeed   = 3'd1,
+    ParkWait   = 3'd2,
+    ParkReady  = 3'd3,
+    ParkStaged = 3'd4
   } park_e;
 
   slot_set_t compressed;
@@ -191,7 +201,6 @@ module sbg_scanner_object
   credit_t                   may_park;
   logic                      admit_ok;
   logic                      admit_common;
-  logic                      take_park;
   logic                      take_verdict;
   logic                      take_header;
   logic                      s0_valid;
@@ -223,38 +232,36 @@ module sbg_scanner_object
   // otherwise wait on parked objects whose fills wait for that line's storage.
   assign may_park = credit_t'(stage_valid[0]) + credit_t'(stage_valid[1]);
   assign admit_common = (add_free > in_flight) && (clear_free > in_flight);
-  assign admit_ok     = admit_common && ((park_free + credit_t'(park_ready_any)) > may_park)
+  assign admit_ok     = admit_common
+                     && ((park_free + credit_t'(header_valid_i && header_woken_i)) > may_park)
                      && (range_free_i > in_flight) && (list_free_i > in_flight)
                      && (job_free_i > in_flight);
 
-  assign take_park = admit_ok && park_ready_any;
-  assign take_verdict = admit_common && !take_park && verdict_valid_i;
-  assign take_header = admit_ok && !park_ready_any && !take_verdict && header_valid_i;
+  assign take_verdict = admit_common && verdict_valid_i;
+  assign take_header = admit_ok && !take_verdict && header_valid_i;
   assign header_ready_o = take_header;
   assign verdict_ready_o = take_verdict;
-  assign s0_valid = take_park || take_verdict || take_header;
+  assign s0_valid = take_verdict || take_header;
+
+  // a woken object is read again from its line ahead of new header lines
+  assign wake_valid_o = park_ready_any;
+  assign wake_line_o = park_obj_q[park_ready_idx].line;
 
   always_comb begin
     s0_obj = '0;
-    if (take_park) begin
-      s0_obj.source = ObjWoken;
-      s0_obj.entry  = park_obj_q[park_ready_idx].entry;
-      s0_obj.desc   = park_obj_q[park_ready_idx].desc;
-      s0_obj.length = park_obj_q[park_ready_idx].length;
-    end else if (take_verdict) begin
+    if (take_verdict) begin
       s0_obj.source        = verdict_ok_i ? ObjListOk : ObjListBad;
       s0_obj.entry.slot    = verdict_slot_i;
       s0_obj.entry.granule = verdict_granule_i;
       s0_obj.length[15:0]  = verdict_granules_i;
       s0_obj.entry.seq     = verdict_seq_i;
     end else begin
-      s0_obj.source     = ObjHeader;
-      s0_obj.entry      = header_rec_i;
-      s0_obj.desc       = header_desc_i;
-      s0_obj.length     = header_length_i;
-      s0_obj.line_valid = 1'b1;
-      s0_obj.line       = header_line_i;
-      s0_obj.id         = header_id_i;
+      s0_obj.source = ObjHeader;
+      s0_obj.entry  = header_rec_i;
+      s0_obj.desc   = header_desc_i.offset;
+      s0_obj.length = header_length_i;
+      s0_obj.line   = header_line_i;
+      s0_obj.id     = header_id_i;
     end
   end
 
@@ -268,6 +275,7 @@ module sbg_scanner_object
   logic    [ ParkWidth-1:0] need_idx;
 
   logic                     s1_valid_q;
+  logic                     s1_misaligned_q;
   obj_in_t                  s1_obj_q;
   logic                     desc_valid;
   logic                     desc_collide;
@@ -282,9 +290,9 @@ module sbg_scanner_object
       .rst_ni             (rst_ni),
       .load_i             (load_i),
       .split_i            (split_i),
-      .lookup_i           (s0_valid && (s0_obj.source inside {ObjHeader, ObjWoken})),
+      .lookup_i           (s0_valid && (s0_obj.source == ObjHeader)),
       .lookup_slot_i      (s0_obj.entry.slot),
-      .lookup_offset_i    (offset_t'({s0_obj.desc.offset, 4'd0})),
+      .lookup_offset_i    (offset_t'({s0_obj.desc, 4'd0})),
       .lookup_valid_o     (desc_valid),
       .lookup_collide_o   (desc_collide),
       .lookup_data_o      (desc_data),
@@ -315,9 +323,13 @@ module sbg_scanner_object
     end
   end
 
+  // An abort marks the objects in the stages of its slot as stale, so the
+  // slot may load again before they reach dispatch.
   always_ff @(posedge clk_i) begin
     if (s0_valid) begin
       s1_obj_q <= s0_obj;
+      s1_misaligned_q <= take_header && header_desc_i.misaligned;
+      s1_obj_q.entry.stale <= s0_obj.entry.stale || kill_i[s0_obj.entry.slot];
     end
   end
 
@@ -333,8 +345,7 @@ module sbg_scanner_object
   desc_fields_t s1_fields;
 
   assign s1_fields = '{
-          tag: desc_data[DescTagLsb+:TagBits],
-          code: desc_data[64+:8],
+          code_ok: (desc_data[64+:8] == TypeDescCode),
           kind: desc_data[64+DescKindLsb+:2],
           list: desc_data[64+DescListBit],
           elem_log2: desc_data[64+DescElemLsb+:2],
@@ -347,7 +358,7 @@ module sbg_scanner_object
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      s1_in_heap[s] = ({s1_obj_q.desc.offset, 4'd0} < ctx_i[s].heap_limit);
+      s1_in_heap[s] = ({s1_obj_q.desc, 4'd0} < ctx_i[s].heap_limit);
     end
   end
 
@@ -362,14 +373,15 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_obj_q <= s1_obj_q;
-      s2_found_q <= desc_valid && !desc_collide;
-      s2_desc_ok_q <= !s1_obj_q.desc.misaligned && s1_in_heap[s1_obj_q.entry.slot];
+      s2_obj_q.entry.stale <= s1_obj_q.entry.stale || kill_i[s1_obj_q.entry.slot];
+      s2_found_q <= desc_valid && !desc_collide
+                    && (desc_data[DescTagLsb+:TagBits] == s1_obj_q.desc[TagLsb+:TagBits]);
+      s2_desc_ok_q <= !s1_misaligned_q && s1_in_heap[s1_obj_q.entry.slot];
       s2_data_q <= s1_fields;
     end
   end
 
   logic             hit;
-  logic      [ 7:0] code;
   obj_kind_e        kind;
   logic             list_flag;
   logic      [ 1:0] elem_log2;
@@ -380,6 +392,7 @@ module sbg_scanner_object
   size_t            size;
   elem_t            elem_first;
   elem_t            elem_next;
+  elem_t            next_chunk;
   elem_t            length;
   logic             cont_needed;
   elem_t            elem_end;
@@ -389,14 +402,13 @@ module sbg_scanner_object
   assign slot_log2 = compressed[s2_obj_q.entry.slot] ? 2'd2 : 2'd3;
 
   always_comb begin
-    hit = s2_found_q && (s2_data_q.tag == s2_obj_q.desc.offset[TagLsb+:TagBits]);
-    code = s2_data_q.code;
+    hit = s2_found_q;
     kind = obj_kind_e'(s2_data_q.kind);
     list_flag = s2_data_q.list;
     elem_log2 = s2_data_q.elem_log2;
     granules = s2_data_q.granules;
     word1 = s2_data_q.word1;
-    type_ok   = (code == TypeDescCode) && (kind != KindInvalid)
+    type_ok   = s2_data_q.code_ok && (kind != KindInvalid)
              && ((kind != KindInstance) || (granules != '0));
 
     length = elem_t'(s2_obj_q.length);
@@ -411,7 +423,8 @@ module sbg_scanner_object
 
     // the chunk after the last one of a 2^32-element array needs bit 32
     elem_first  = elem_t'(s2_obj_q.entry.chunk) << ChunkLog2;
-    elem_next   = (elem_t'(s2_obj_q.entry.chunk) + elem_t'(1)) << ChunkLog2;
+    next_chunk  = elem_t'(s2_obj_q.entry.chunk) + elem_t'(1);
+    elem_next   = next_chunk << ChunkLog2;
     cont_needed = (kind == KindRefArray) && (length > elem_next);
     elem_end    = cont_needed ? elem_next : length;
     chunk_empty = (kind == KindRefArray) && (length <= elem_first);
@@ -443,8 +456,6 @@ module sbg_scanner_object
   logic                        s3_cont_q;
   logic                        s3_bitmap_q;
   logic      [           63:0] s3_word1_q;
-  logic      [ QuarterWidth:0] s3_bad_low_q;
-  logic      [ QuarterWidth:0] s3_bad_mid_q;
 
   outcome_e                    s2_out;
   size_t                       bitmap_span;
@@ -497,8 +508,14 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       s3_obj_q <= '{
-          entry: s2_obj_q.entry,
-          line_valid: s2_obj_q.line_valid,
+          entry: '{
+              slot: s2_obj_q.entry.slot,
+              continuation: s2_obj_q.entry.continuation,
+              granule: s2_obj_q.entry.granule,
+              seq: s2_obj_q.entry.seq,
+              stale: s2_obj_q.entry.stale || kill_i[s2_obj_q.entry.slot]
+          },
+          line_valid: (s2_obj_q.source == ObjHeader),
           line: s2_obj_q.line,
           id: s2_obj_q.id
       };
@@ -507,11 +524,7 @@ module sbg_scanner_object
       s3_end_q <= s2_end[OffsetWidth-1:4];
       s3_cont_q <= cont_needed;
       s3_bitmap_q <= (kind == KindInstance);
-      s3_word1_q <= word1;
-      s3_bad_low_q <= {1'b0, ctx_i[s2_obj_q.entry.slot].heap_va_base[QuarterWidth-1:0]}
-                    + {1'b0, s2_object[QuarterWidth-1:0]};
-      s3_bad_mid_q <= {1'b0, ctx_i[s2_obj_q.entry.slot].heap_va_base[HalfWidth-1:QuarterWidth]}
-                    + {1'b0, s2_object[HalfWidth-1:QuarterWidth]};
+      s3_word1_q <= (kind == KindInstance) ? word1 : 64'(chunk_t'(next_chunk));
       s3_rel_end_q <= rel_end[SizeWidth-1:2];
       // the first slot of a chunk, in units of 2^ChunkShift bytes
       if (kind == KindInstance) begin
@@ -537,7 +550,6 @@ module sbg_scanner_object
   logic                        s4_cont_q;
   logic                        s4_bitmap_q;
   logic      [           63:0] s4_word1_q;
-  logic      [    HalfWidth:0] s4_bad_lo_q;
 
   offset_t                     s3_object;
   offset_t                     s3_first;
@@ -588,6 +600,7 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
       s4_obj_q <= s3_obj_q;
+      s4_obj_q.entry.stale <= s3_obj_q.entry.stale || kill_i[s3_obj_q.entry.slot];
       s4_out_q <= s3_out;
       s4_size_q <= s3_size_q;
       s4_first_q <= s3_first[OffsetWidth-1:4];
@@ -595,10 +608,6 @@ module sbg_scanner_object
       s4_cont_q <= s3_cont_q;
       s4_bitmap_q <= s3_bitmap_q;
       s4_word1_q <= s3_word1_q;
-      s4_bad_lo_q <= {
-        s3_bad_mid_q + (QuarterWidth + 1)'(s3_bad_low_q[QuarterWidth]),
-        s3_bad_low_q[QuarterWidth-1:0]
-      };
     end
   end
 
@@ -628,6 +637,11 @@ module sbg_scanner_object
   assign s4_position = s4_obj_q.entry.granule[1:0];
   assign s4_word_high = (s4_last_q[OffsetWidth-1:6] == s4_first_q[OffsetWidth-1:6])
                       ? s4_last_q[5:2] : 4'd15;
+
+  // the low half of a bad reference's host-virtual address, for dispatch
+  logic [HalfWidth-1:0] s4_object;
+
+  assign s4_object = {s4_obj_q.entry.granule[HalfWidth-5:0], 4'd0};
 
   logic s4_compressed;
   assign s4_compressed = compressed[s4_obj_q.entry.slot];
@@ -663,15 +677,17 @@ module sbg_scanner_object
 
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
-      s5_obj_q       <= s4_obj_q;
-      s5_out_q       <= s4_out_q;
-      s5_size_q      <= s4_size_q;
-      s5_first_q     <= s4_first_q;
-      s5_last_q      <= s4_last_q;
-      s5_cont_q      <= s4_cont_q;
-      s5_bitmap_q    <= s4_bitmap_q;
-      s5_word1_q     <= s4_word1_q;
-      s5_bad_lo_q    <= s4_bad_lo_q;
+      s5_obj_q <= s4_obj_q;
+      s5_obj_q.entry.stale <= s4_obj_q.entry.stale || kill_i[s4_obj_q.entry.slot];
+      s5_out_q <= s4_out_q;
+      s5_size_q <= s4_size_q;
+      s5_first_q <= s4_first_q;
+      s5_last_q <= s4_last_q;
+      s5_cont_q <= s4_cont_q;
+      s5_bitmap_q <= s4_bitmap_q;
+      s5_word1_q <= s4_word1_q;
+      s5_bad_lo_q    <= {1'b0, ctx_i[s4_obj_q.entry.slot].heap_va_base[HalfWidth-1:0]}
+                      + {1'b0, s4_object};
       s5_head_mask_q <= s4_head_mask;
     end
   end
@@ -719,7 +735,7 @@ module sbg_scanner_object
     end else begin
       range_o.payload.array.cont = '{
           granule: s5_obj_q.entry.granule[GranuleWidth-1:2],
-          next_chunk: s5_obj_q.entry.chunk + chunk_t'(1)
+          next_chunk: s5_word1_q[ChunkWidth-1:0]
       };
     end
 
@@ -740,9 +756,6 @@ module sbg_scanner_object
   // a miss parks from stage 2 and goes no further
   assign park_push = s2_valid_q && !kill_i[s2_obj_q.entry.slot] && !s2_obj_q.entry.stale
                      && (s2_out == OutPark);
-  assign park_release_o = park_push && s2_obj_q.line_valid;
-  assign park_release_line_o = s2_obj_q.line;
-  assign park_release_id_o = s2_obj_q.id;
   assign add_push     = dispatch && is_object && (s5_out_q inside {OutScan, OutNone, OutBad,
                                                                    OutAddOk, OutAddBad});
   assign add_ok = s5_out_q inside {OutScan, OutNone, OutAddOk};
@@ -772,7 +785,7 @@ module sbg_scanner_object
       if (park_state_q[p] == ParkFree) begin
         park_free_idx = ParkWidth'(p);
       end
-      if ((park_state_q[p] == ParkNeed) && !kill_i[park_obj_q[p].entry.slot]) begin
+      if ((park_state_q[p] == ParkNeed) && !kill_i[park_obj_q[p].slot]) begin
         need_any = 1'b1;
         need_idx = ParkWidth'(p);
       end
@@ -782,8 +795,8 @@ module sbg_scanner_object
   // A fill is asked for only while no fill of the same index is out. A fill
   // wakes the object that asked for it, whatever the index rule has become,
   // and every object waiting on the index that it wrote.
-  assign fill_req_offset_o = {park_obj_q[need_idx].desc.offset, 4'd0};
-  assign fill_req_slot_o   = park_obj_q[need_idx].entry.slot;
+  assign fill_req_offset_o = {park_obj_q[need_idx].desc, 4'd0};
+  assign fill_req_slot_o   = park_obj_q[need_idx].slot;
   assign fill_req_o        = need_any && !fill_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -795,7 +808,7 @@ module sbg_scanner_object
     end else begin
       for (int p = 0; p < Parks; p++) begin
         if (wake && (park_state_q[p] inside {ParkNeed, ParkWait}) && (index_of(
-                split_i, park_obj_q[p].entry.slot, park_obj_q[p].desc
+                split_i, park_obj_q[p].slot, park_obj_q[p].desc
             ) == wake_index)) begin
           park_state_q[p] <= ParkReady;
         end
@@ -808,17 +821,23 @@ module sbg_scanner_object
         park_state_q[need_idx] <= ParkWait;
         park_fill_q[need_idx]  <= ParkWidth'(fill_grant_idx_i);
       end
-      if (take_park) begin
-        park_state_q[park_ready_idx] <= ParkFree;
+      // An object of an aborted slot is woken at once, so that it gives its
+      // line and read id back as it is squashed at dispatch.
+      for (int p = 0; p < Parks; p++) begin
+        if (kill_i[park_obj_q[p].slot] && (park_state_q[p] inside {ParkNeed, ParkWait})) begin
+          park_state_q[p] <= ParkReady;
+        end
+      end
+      if (wake_taken_i) begin
+        park_state_q[park_ready_idx] <= ParkStaged;
+      end
+      for (int p = 0; p < Parks; p++) begin
+        if (take_header && header_woken_i && (park_state_q[p] == ParkStaged)) begin
+          park_state_q[p] <= ParkFree;
+        end
       end
       if (park_push) begin
         park_state_q[park_free_idx] <= ParkNeed;
-      end
-      for (int p = 0; p < Parks; p++) begin
-        if (kill_i[park_obj_q[p].entry.slot] && (park_state_q[p] != ParkFree)
-            && !(take_park && (park_ready_idx == ParkWidth'(p)))) begin
-          park_state_q[p] <= ParkFree;
-        end
       end
     end
   end
@@ -826,9 +845,9 @@ module sbg_scanner_object
   always_ff @(posedge clk_i) begin
     if (park_push) begin
       park_obj_q[park_free_idx] <= '{
-          entry: s2_obj_q.entry,
+          slot: s2_obj_q.entry.slot,
           desc: s2_obj_q.desc,
-          length: s2_obj_q.length
+          line: s2_obj_q.line
       };
     end
   end
@@ -837,8 +856,9 @@ module sbg_scanner_object
   // Clears, live adds and bad references
   // ==========================================================================
 
+  // the queues keep each item's slot, so an abort marks its items dead
+  // wherever they stand
   typedef struct packed {
-    slot_t                slot;
     region_t              region;
     logic [SizeWidth-1:4] bytes;
     logic                 ok;
@@ -846,6 +866,8 @@ module sbg_scanner_object
   } add_item_t;
 
   add_item_t                            add_out;
+  slot_t                                add_slot;
+  logic                                 add_valid;
   logic                                 add_head_valid;
   logic                                 add_shown_q;
   logic                                 add_allowed;
@@ -856,17 +878,18 @@ module sbg_scanner_object
   logic      [  $clog2(AddDepth+1)-1:0] add_count;
   logic      [$clog2(ClearDepth+1)-1:0] clear_count;
 
-  sbg_fifo #(
+  sbg_scanner_queue #(
       .T    (add_item_t),
       .Depth(AddDepth)
   ) u_add_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clear_i(1'b0),
+      .kill_i(kill_i),
       .in_valid_i(add_push),
+      .in_slot_i(s5_obj_q.entry.slot),
+      .in_live_i(1'b1),
       .in_data_i(
       '{
-          slot: s5_obj_q.entry.slot,
           region: s5_obj_q.entry.granule[GranuleWidth-1-:RegionWidth],
           bytes: add_ok ? s5_size_q : '0,
           ok: add_ok,
@@ -874,18 +897,21 @@ module sbg_scanner_object
       }
       ),
       .in_ready_o(unused_ready_1),
-      .out_valid_o(add_head_valid),
+      .out_valid_o(add_valid),
+      .out_dead_o(add_drop),
+      .out_slot_o(add_slot),
       .out_data_o(add_out),
-      .out_ready_i(live_add_valid_o && live_add_ready_i || add_drop),
+      .out_ready_i(live_add_valid_o && live_add_ready_i),
       .count_o(add_count)
   );
+
+  assign add_head_valid   = add_valid || add_drop;
 
   // An add waits while the live-byte allocation of its own object is still
   // queued: the queued allocations are the objects numbered from alloc_seq_i
   // on. A number that has wrapped can only delay an add. Once shown it is held.
   assign add_allowed      = (seq_t'(add_out.seq - alloc_seq_i) >= seq_t'(alloc_pending_i));
-  assign add_drop         = add_head_valid && kill_i[add_out.slot];
-  assign live_add_valid_o = add_head_valid && (add_shown_q || add_allowed) && !add_drop;
+  assign live_add_valid_o = add_valid && (add_shown_q || add_allowed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -895,43 +921,38 @@ module sbg_scanner_object
     end
   end
 
-  assign live_add_slot_o   = add_out.slot;
+  assign live_add_slot_o   = add_slot;
   assign live_add_region_o = add_out.region;
   assign live_add_bytes_o  = {add_out.bytes, 4'd0};
   assign live_add_ok_o     = add_out.ok;
   assign add_free          = credit_t'(AddDepth) - credit_t'(add_count);
 
-  typedef struct packed {
-    slot_t    slot;
-    granule_t granule;
-  } clear_item_t;
+  logic clear_head_valid;
+  logic clear_drop;
 
-  clear_item_t clear_out;
-  logic        clear_head_valid;
-  logic        clear_drop;
-
-  sbg_fifo #(
-      .T    (clear_item_t),
+  sbg_scanner_queue #(
+      .T    (granule_t),
       .Depth(ClearDepth)
   ) u_clear_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (clear_push),
-      .in_data_i  ('{slot: s5_obj_q.entry.slot, granule: s5_obj_q.entry.granule}),
+      .in_slot_i  (s5_obj_q.entry.slot),
+      .in_live_i  (1'b1),
+      .in_data_i  (s5_obj_q.entry.granule),
       .in_ready_o (unused_ready_2),
-      .out_valid_o(clear_head_valid),
-      .out_data_o (clear_out),
-      .out_ready_i(clear_ready_i || clear_drop),
+      .out_valid_o(clear_valid_o),
+      .out_dead_o (clear_drop),
+      .out_slot_o (clear_slot_o),
+      .out_data_o (clear_granule_o),
+      .out_ready_i(clear_ready_i),
       .count_o    (clear_count)
   );
 
-  assign clear_drop      = clear_head_valid && kill_i[clear_out.slot];
-  assign clear_valid_o   = clear_head_valid && !clear_drop;
-  assign clear_slot_o    = clear_out.slot;
-  assign clear_granule_o = clear_out.granule;
+  assign clear_head_valid = clear_valid_o || clear_drop;
 
-  assign clear_free      = credit_t'(ClearDepth) - credit_t'(clear_count);
+  assign clear_free       = credit_t'(ClearDepth) - credit_t'(clear_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -988,9 +1009,7 @@ module sbg_scanner_object
                    park_push |-> (park_state_q[park_free_idx] == ParkFree));
 
   a_one_input :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {take_park, take_verdict, take_header}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_verdict, take_header}));
 
   a_range_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

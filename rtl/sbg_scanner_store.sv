@@ -48,8 +48,15 @@ module sbg_scanner_store
     output logic       [31:0] header_length_o,
     input  logic              header_ready_i,
 
-    // list lines written
+    // lines of parked objects read again once woken
+    input  logic       wake_valid_i,
+    input  line_slot_t wake_line_i,
+    output logic       wake_taken_o,
+    output logic       header_woken_o,
+
+    // list lines written, dead once their slot has aborted
     output logic       list_valid_o,
+    output logic       list_dead_o,
     output line_slot_t list_line_o,
     output read_idx_t  list_id_o,
     input  logic       list_ready_i,
@@ -65,14 +72,12 @@ module sbg_scanner_store
     input logic       header_release_i,
     input line_slot_t header_release_line_i,
     input read_idx_t  header_release_id_i,
-    input logic       park_release_i,
-    input line_slot_t park_release_line_i,
-    input read_idx_t  park_release_id_i,
     input logic       list_release_i,
     input line_slot_t list_release_line_i,
 
     // header line slots from dispatch
     input  logic             job_valid_i,
+    input  slot_t            job_slot_i,
     input  line_slot_t       job_line_i,
     input  word_mask_t       job_mask_i,
     output logic       [2:0] job_free_o,
@@ -207,8 +212,27 @@ module sbg_scanner_store
   end
 
   // the read id and slot of every stored line, the id also giving its kind
-  read_idx_t line_id_q   [Lines];
-  slot_t     line_owner_q[Lines];
+  read_idx_t line_id_q    [Lines];
+  slot_t     line_owner_q [Lines];
+
+  // A line whose slot aborts while it is written goes to its queue as dead,
+  // as the slot may load again before the line is written.
+  line_set_t line_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_stale_q <= '0;
+    end else begin
+      for (int l = 0; l < Lines; l++) begin
+        if (kill_i[line_owner_q[l]]) begin
+          line_stale_q[l] <= 1'b1;
+        end
+      end
+      if (rsp_line_first) begin
+        line_stale_q[alloc_line] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (rsp_line_first) begin
@@ -285,25 +309,16 @@ module sbg_scanner_store
   end
 
   // ==========================================================================
-  // Header words
+  // Header granule place
   // ==========================================================================
 
-  desc_ref_t        capture_desc_q[HeaderLines];
-  offset_t          capture_word;
-  logic      [31:0] capture_len_q [HeaderLines];
-  logic             capture;
-
-  assign capture = rsp_take && (rsp_kind == ScanReadHeader) && (rsp_i.beat == header_pos_i[1]);
-  assign capture_word = header_pos_i[0] ? rsp_i.data[128+:OffsetWidth] : rsp_i.data[0+:OffsetWidth];
+  // the place of the header granule in its line, read back at the lookup
+  logic [1:0] header_pos_q[HeaderLines];
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < HeaderLines; l++) begin
-      if (capture && (beat_line == line_slot_t'(l))) begin
-        capture_desc_q[l] <= '{
-            offset: capture_word[OffsetWidth-1:4],
-            misaligned: (capture_word[3:0] != '0)
-        };
-        capture_len_q[l] <= header_pos_i[0] ? rsp_i.data[192+:32] : rsp_i.data[64+:32];
+      if (rsp_line_first && (alloc_line == line_slot_t'(l))) begin
+        header_pos_q[l] <= header_pos_i;
       end
     end
   end
@@ -383,6 +398,9 @@ module sbg_scanner_store
 
   logic       [$clog2(HeaderQueue+1)-1:0] header_count;
   line_slot_t                             header_head;
+  logic                                   header_head_valid;
+  logic                                   header_read;
+  logic                                   header_take_head;
 
   sbg_fifo #(
       .T    (line_slot_t),
@@ -394,44 +412,136 @@ module sbg_scanner_store
       .in_valid_i (written_q && (written_kind == ScanReadHeader)),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_1),
-      .out_valid_o(header_valid_o),
+      .out_valid_o(header_head_valid),
       .out_data_o (header_head),
-      .out_ready_i(header_ready_i),
+      .out_ready_i(header_take_head),
       .count_o    (header_count)
   );
 
-  assign header_line_o = header_head;
-  assign header_id_o   = line_id_q[header_head];
-
-  // The header words are padded with zeros to every line, so no read passes
-  // the end of the arrays. Only header lines are ever read.
-  desc_ref_t        desc_padded[Lines];
-  logic      [31:0] len_padded [Lines];
+  // The header and length words of a line are read from the line RAM into
+  // one stage ahead of the lookup. Only the header granule is read, which
+  // holds both words. The line of a woken parked object goes first, then a
+  // line that made way for one, then the head of the queue.
+  granule_data_t        ram_rdata;
+  logic                 ram_re;
+  ram_addr_t            ram_raddr;
+  logic                 header_read_q;
+  line_slot_t           header_read_line_q;
+  logic                 header_stage_q;
+  line_slot_t           header_stage_line_q;
+  desc_ref_t            header_desc_q;
+  logic          [31:0] header_length_q;
+  logic                 header_port;
+  logic          [ 1:0] header_pos_padded    [Lines];
+  offset_t              header_word;
+  logic                 header_held_q;
+  line_slot_t           header_held_line_q;
+  logic                 header_read_woken_q;
+  logic                 header_stage_woken_q;
+  logic                 header_displace;
+  logic                 header_read_any;
+  logic                 header_take_held;
+  line_slot_t           header_read_line;
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
-      desc_padded[l] = (l < HeaderLines) ? capture_desc_q[l] : '0;
-      len_padded[l]  = (l < HeaderLines) ? capture_len_q[l] : '0;
+      header_pos_padded[l] = (l < HeaderLines) ? header_pos_q[l] : '0;
     end
   end
 
-  assign header_desc_o   = desc_padded[header_head];
-  assign header_length_o = len_padded[header_head];
+  // A new header line in the stage makes way for a woken object, because
+  // with every parking place taken the woken object may be all that can
+  // enter the lookup. The line waits aside and is read again after it.
+  assign header_displace = header_stage_q && !header_stage_woken_q && !header_ready_i
+                        && wake_valid_i;
+  assign header_read_any = header_port && !header_read_q
+                        && (!header_stage_q || header_ready_i || header_displace);
+  assign wake_taken_o = header_read_any && wake_valid_i;
+  assign header_take_held = header_read_any && !wake_valid_i && header_held_q;
+  assign header_take_head = header_read_any && !wake_valid_i && !header_held_q && header_head_valid;
+  assign header_read = wake_taken_o || header_take_held || header_take_head;
+
+  always_comb begin
+    if (wake_valid_i) begin
+      header_read_line = wake_line_i;
+    end else if (header_held_q) begin
+      header_read_line = header_held_line_q;
+    end else begin
+      header_read_line = header_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_read_q  <= 1'b0;
+      header_stage_q <= 1'b0;
+      header_held_q  <= 1'b0;
+    end else begin
+      header_read_q <= header_read;
+      if (header_read_q) begin
+        header_stage_q <= 1'b1;
+      end else if (header_ready_i || header_displace) begin
+        header_stage_q <= 1'b0;
+      end
+      if (header_displace) begin
+        header_held_q <= 1'b1;
+      end else if (header_take_held) begin
+        header_held_q <= 1'b0;
+      end
+    end
+  end
+
+  assign header_word = ram_rdata[0+:OffsetWidth];
+
+  always_ff @(posedge clk_i) begin
+    if (header_read) begin
+      header_read_line_q  <= header_read_line;
+      header_read_woken_q <= wake_valid_i;
+    end
+    if (header_displace) begin
+      header_held_line_q <= header_stage_line_q;
+    end
+    if (header_read_q) begin
+      header_stage_line_q <= header_read_line_q;
+      header_stage_woken_q <= header_read_woken_q;
+      header_desc_q <= '{
+          offset: header_word[OffsetWidth-1:4],
+          misaligned: (header_word[3:0] != '0)
+      };
+      header_length_q <= ram_rdata[64+:32];
+    end
+  end
+
+  assign header_valid_o  = header_stage_q;
+  assign header_woken_o  = header_stage_woken_q;
+  assign header_line_o   = header_stage_line_q;
+  assign header_id_o     = line_id_q[header_stage_line_q];
+  assign header_desc_o   = header_desc_q;
+  assign header_length_o = header_length_q;
 
   line_slot_t                           list_head;
+  slot_t                                list_slot;
   logic       [$clog2(ListLines+1)-1:0] list_count;
+  slot_t                                written_owner;
 
-  sbg_fifo #(
-      .T    (line_slot_t),
-      .Depth(ListLines)
+  assign written_owner = line_owner_q[written_line_q];
+
+  sbg_scanner_queue #(
+      .T       (line_slot_t),
+      .Depth   (ListLines),
+      .DropDead(1'b0)
   ) u_list_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (written_q && (written_kind == ScanReadFill)),
+      .in_slot_i  (written_owner),
+      .in_live_i  (!line_stale_q[written_line_q]),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_2),
       .out_valid_o(list_valid_o),
+      .out_dead_o (list_dead_o),
+      .out_slot_o (list_slot),
       .out_data_o (list_head),
       .out_ready_i(list_ready_i),
       .count_o    (list_count)
@@ -450,42 +560,56 @@ module sbg_scanner_store
   end
 
   line_slot_t                           slot_job_head;
+  slot_t                                slot_job_slot;
+  logic                                 slot_job_dead;
   logic                                 slot_job_valid;
   logic                                 slot_job_take;
   logic       [$clog2(SlotLines+1)-1:0] slot_job_count;
 
-  sbg_fifo #(
-      .T    (line_slot_t),
-      .Depth(SlotLines)
+  sbg_scanner_queue #(
+      .T       (line_slot_t),
+      .Depth   (SlotLines),
+      .DropDead(1'b0)
   ) u_slot_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (written_q && (written_kind == ScanReadSlot)),
+      .in_slot_i  (written_owner),
+      .in_live_i  (!line_stale_q[written_line_q]),
       .in_data_i  (written_line_q),
       .in_ready_o (unused_ready_3),
       .out_valid_o(slot_job_valid),
+      .out_dead_o (slot_job_dead),
+      .out_slot_o (slot_job_slot),
       .out_data_o (slot_job_head),
       .out_ready_i(slot_job_take),
       .count_o    (slot_job_count)
   );
 
   header_job_t                          header_job_head;
+  slot_t                                header_job_slot;
+  logic                                 header_job_dead;
   logic                                 header_job_valid;
   logic                                 header_job_take;
   logic        [$clog2(JobDepth+1)-1:0] header_job_count;
 
-  sbg_fifo #(
-      .T    (header_job_t),
-      .Depth(JobDepth)
+  sbg_scanner_queue #(
+      .T       (header_job_t),
+      .Depth   (JobDepth),
+      .DropDead(1'b0)
   ) u_header_jobs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (job_valid_i),
+      .in_slot_i  (job_slot_i),
+      .in_live_i  (1'b1),
       .in_data_i  ('{line: job_line_i, mask: job_mask_i}),
       .in_ready_o (unused_ready_4),
       .out_valid_o(header_job_valid),
+      .out_dead_o (header_job_dead),
+      .out_slot_o (header_job_slot),
       .out_data_o (header_job_head),
       .out_ready_i(header_job_take),
       .count_o    (header_job_count)
@@ -505,9 +629,8 @@ module sbg_scanner_store
   } extract_e;
 
   typedef struct packed {
-    slot_t slot;
-    ref_t  value;
-    logic  last;
+    ref_t value;
+    logic last;
   } ref_item_t;
 
   extract_e            ex_state_q;
@@ -525,9 +648,6 @@ module sbg_scanner_store
   logic                ref_in_ready;
   ref_item_t           ref_in;
   ref_item_t           ref_out;
-  granule_data_t       ram_rdata;
-  logic                ram_re;
-  ram_addr_t           ram_raddr;
 
   extract_job_t        slot_job_full;
   extract_job_t        header_job_full;
@@ -540,12 +660,8 @@ module sbg_scanner_store
   logic                job_killed;
 
   assign slot_job_mask = slot_mask_q[slot_read_t'(line_id_q[slot_job_head])];
-  assign slot_job_full = '{slot: line_owner_q[slot_job_head], line: slot_job_head, header: 1'b0};
-  assign header_job_full = '{
-          slot: line_owner_q[header_job_head.line],
-          line: header_job_head.line,
-          header: 1'b1
-      };
+  assign slot_job_full = '{slot: slot_job_slot, line: slot_job_head, header: 1'b0};
+  assign header_job_full = '{slot: header_job_slot, line: header_job_head.line, header: 1'b1};
   assign ex_id = line_id_q[ex_job_q.line];
   assign ex_killed = kill_i[ex_job_q.slot] && (ex_state_q != ExIdle);
   assign ex_compressed = compressed_i[ex_job_q.slot];
@@ -553,8 +669,8 @@ module sbg_scanner_store
   assign ex_pick_header = header_job_valid && (!slot_job_valid || ex_turn_q);
   assign header_job_take = (ex_state_q == ExIdle) && ex_pick_header;
   assign slot_job_take = (ex_state_q == ExIdle) && !ex_pick_header && slot_job_valid;
-  // a job of an aborting slot only gives its line back
-  assign job_killed = header_job_take ? kill_i[header_job_full.slot] : kill_i[slot_job_full.slot];
+  // a job of an aborted slot only gives its line back
+  assign job_killed = header_job_take ? header_job_dead : slot_job_dead;
 
   always_comb begin
     ex_granule = 2'd3;
@@ -574,7 +690,6 @@ module sbg_scanner_store
   end
 
   always_comb begin
-    ref_in.slot = ex_job_q.slot;
     ref_in.value = ex_compressed ? ref_t'(ex_data_q[32*ex_word+:32])
                                  : ref_t'(ex_data_q[64*ex_word[1]+:64]);
     ref_in.last = (ex_words_after == '0) && (ex_left_q == '0);
@@ -642,25 +757,27 @@ module sbg_scanner_store
   logic ref_head_valid;
   logic ref_drop;
 
-  sbg_fifo #(
+  sbg_scanner_queue #(
       .T    (ref_item_t),
       .Depth(2)
   ) u_ref_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .kill_i     (kill_i),
       .in_valid_i (ex_emit),
+      .in_slot_i  (ex_job_q.slot),
+      .in_live_i  (1'b1),
       .in_data_i  (ref_in),
       .in_ready_o (ref_in_ready),
-      .out_valid_o(ref_head_valid),
+      .out_valid_o(ref_valid_o),
+      .out_dead_o (ref_drop),
+      .out_slot_o (ref_slot_o),
       .out_data_o (ref_out),
-      .out_ready_i(ref_ready_i || ref_drop),
+      .out_ready_i(ref_ready_i),
       .count_o    (ref_count)
   );
 
-  assign ref_drop = ref_head_valid && kill_i[ref_out.slot];
-  assign ref_valid_o = ref_head_valid && !ref_drop;
-  assign ref_slot_o = ref_out.slot;
+  assign ref_head_valid = ref_valid_o || ref_drop;
   assign ref_o = ref_out.value;
   assign slot_done_o = ref_valid_o && ref_ready_i && ref_out.last;
 
@@ -668,10 +785,23 @@ module sbg_scanner_store
   // Line RAM, extractor ahead of the list walker
   // ==========================================================================
 
-  assign ram_re = ((ex_state_q == ExFetch) && (ex_left_q != '0)) || list_read_grant_o;
-  assign list_read_grant_o = list_read_i && !((ex_state_q == ExFetch) && (ex_left_q != '0));
-  assign ram_raddr         = list_read_grant_o ? ram_addr_t'({list_read_line_i, list_read_granule_i})
-                                               : ram_addr_t'({ex_job_q.line, ex_granule});
+  // the extractor goes first, then the list walker, then the header words
+  logic ex_read;
+
+  assign ex_read = (ex_state_q == ExFetch) && (ex_left_q != '0);
+  assign list_read_grant_o = list_read_i && !ex_read;
+  assign header_port = !ex_read && !list_read_i;
+  assign ram_re = ex_read || list_read_grant_o || header_read;
+
+  always_comb begin
+    if (list_read_grant_o) begin
+      ram_raddr = ram_addr_t'({list_read_line_i, list_read_granule_i});
+    end else if (header_read) begin
+      ram_raddr = ram_addr_t'({header_read_line, header_pos_padded[header_read_line]});
+    end else begin
+      ram_raddr = ram_addr_t'({ex_job_q.line, ex_granule});
+    end
+  end
 
   assign list_data_o = ram_rdata;
 
@@ -700,10 +830,6 @@ module sbg_scanner_store
       release_set[header_release_line_i] = 1'b1;
       header_free_o[header_release_id_i] = 1'b1;
     end
-    if (park_release_i) begin
-      release_set[park_release_line_i] = 1'b1;
-      header_free_o[park_release_id_i] = 1'b1;
-    end
     if (list_release_i) begin
       release_set[list_release_line_i] = 1'b1;
     end
@@ -727,7 +853,7 @@ module sbg_scanner_store
                || (ex_state_q != ExIdle);
 
   logic unused_bits;
-  assign unused_bits = ^{header_count, list_count, slot_job_count,
+  assign unused_bits = ^{header_count, list_count, slot_job_count, list_slot,
                          ref_count, slot_issue_idx_i,
                          unused_ready_1, unused_ready_2, unused_ready_3, unused_ready_4};
 
@@ -738,7 +864,7 @@ module sbg_scanner_store
 `ifndef SYNTHESIS
   a_header_line_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   header_valid_o |-> (header_head < line_slot_t'(HeaderLines)));
+                   header_read |-> (header_read_line < line_slot_t'(HeaderLines)));
 
   a_list_id_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -772,7 +898,8 @@ module sbg_scanner_store
   )));
 
   a_header_line_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) header_ready_i |-> !free_q[header_head]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   header_ready_i |-> (header_stage_q && !free_q[header_stage_line_q]));
 
   a_job_line_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> !free_q[job_line_i]);
@@ -787,7 +914,7 @@ module sbg_scanner_store
 
   a_extract_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ex_emit |-> (ref_in.slot == line_owner_q[ex_job_q.line]));
+                   ex_emit |-> (ex_job_q.slot == line_owner_q[ex_job_q.line]));
 
   // a faulted line, or one of an aborting slot, takes no storage
   a_fault_not_stored :
