@@ -50,10 +50,12 @@ synth:
 
 # Every clock gate must be a library gate cell. The count of gate cells in
 # the netlist has to match the count of gate instances that synthesis made.
-gate_cells = made=$$(grep -cE '^ *[A-Za-z0-9_]+ clockgate' $(1)); \
+# The count runs in a subshell, so that a redirection after the call takes
+# its whole output.
+gate_cells = ( made=$$(grep -cE '^ *[A-Za-z0-9_]+ clockgate' $(1)); \
   cells=$$(grep -cE '^ *ICGx[0-9A-Za-z]*_ASAP7_75t_[RLS] ' $(1)); \
   echo "$$cells clock gate cells of the library, $$made gates made"; \
-  test "$$cells" -eq "$$made" || { echo "FAIL a clock gate is not a library gate cell" >&2; exit 1; }
+  test "$$cells" -eq "$$made" || { echo "FAIL a clock gate is not a library gate cell" >&2; exit 1; } )
 
 # one synthesis per unit, then a table of cells, registers, slack and gates
 synth-units: $(foreach unit,$(UNITS),$(SYNTH_DIR)/units/$(unit)/summary.txt)
