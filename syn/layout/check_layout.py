@@ -58,7 +58,7 @@ def gate_figures(path):
     for line in path.read_text().splitlines():
         words = line.split()
         if len(words) == 2 and words[0] in ("gates", "unclocked"):
-            figures[words[0]] = int(words[1])
+            figures[words[0]] = int(words[1]) if words[1].isdigit() else words[1]
         elif len(words) == 7 and words[0] == "enable":
             worst = None if words[6] == "none" else float(words[6])
             figures[(words[1], words[2])] = (int(words[4]), worst)

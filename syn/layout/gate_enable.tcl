@@ -67,18 +67,21 @@ foreach corner_name $::env(CORNERS) {
 # Registers without a clock
 # ----------------------------------------------------------------------------
 
-# check_setup counts the clock pins that no clock reaches, so a gate that
-# breaks the tree shows here. It prints nothing when there are none.
+# check_setup counts the clock pins that no clock reaches or that are held
+# constant, so a gate that breaks the tree shows here. It prints nothing when
+# there are none. Any other text is written as unread, which fails the check.
 set setup_file $::env(REPORTS_DIR)/6_gate_unclocked.rpt
 sta::redirect_file_begin $setup_file
-check_setup -unclocked -verbose
+check_setup -no_clock -verbose
 sta::redirect_file_end
 
 set channel [open $setup_file r]
-set setup_text [read $channel]
+set setup_text [string trim [read $channel]]
 close $channel
-if { ![regexp {(\d+) unclocked} $setup_text -> unclocked] } {
+if { $setup_text eq "" } {
   set unclocked 0
+} elseif { ![regexp {(\d+) unclocked} $setup_text -> unclocked] } {
+  set unclocked unread
 }
 lappend lines "unclocked $unclocked"
 
