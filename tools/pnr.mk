@@ -25,10 +25,16 @@ pnr: $(LAYOUT_NET)
 	$(LAYOUT_FLOW) > $(LAYOUT_DIR)/flow.log 2>&1 || { tail -n 30 $(LAYOUT_DIR)/flow.log; exit 1; }
 	$(MAKE) -f tools/pnr.mk pnr-gates
 
-# clock gate enables and unclocked registers of the routed layout
+# Clock gate enables and unclocked registers of the routed layout. The flow's
+# run target pipes the tool into tee and so always exits 0, which is why the
+# old report is removed first and the new one must exist afterwards.
+GATE_REPORT = $(LAYOUT_DIR)/reports/asap7/$(LAYOUT_TOP)/base/6_gates.txt
+
 pnr-gates:
+	rm -f $(GATE_REPORT)
 	$(LAYOUT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout/gate_enable.tcl RUN_LOG_NAME_STEM=6_gates \
 	  > $(LAYOUT_DIR)/gates.log 2>&1 || { tail -n 30 $(LAYOUT_DIR)/gates.log; exit 1; }
+	test -s $(GATE_REPORT) || { tail -n 30 $(LAYOUT_DIR)/gates.log; echo "FAIL no gate report"; exit 1; }
 
 build/synth/sbg_top.v:
 	$(MAKE) -f tools/synth.mk synth
