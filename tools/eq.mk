@@ -41,11 +41,12 @@ $(EQ_IN)/routed.v: $(LAYOUT_RESULTS)/6_final.v
 	mkdir -p $(EQ_IN)
 	python3 syn/layout/lec_netlist.py $< $@ | tee $(EQ_DIR)/removed.txt
 
-# The hints of the same synthesis run guide the search through the clock
-# gates. Their head line asks for clock_gates: as_enables, which lets a gate
-# stand for the enable of its flip-flops. The unit jobs leave that key out,
-# so each gate is read as its library cell and the claim stays the stronger
-# one.
+# The hints of the same synthesis run are copied beside the netlists and
+# named by the unit jobs. Their stages are netlists of the whole instance, so
+# eqcheck leaves them out of a unit job ("ladder left out" in its run log).
+# Their head line asks for clock_gates: as_enables. The unit jobs leave that
+# key out, so each gate is read as its library cell and the claim stays the
+# stronger one.
 $(EQ_IN)/hints/hints.lec: build/synth/sbg_top.v
 	test -f build/synth/hints/hints.lec || { echo "FAIL synthesis wrote no hints"; exit 1; }
 	rm -rf $(EQ_IN)/hints
