@@ -14,6 +14,10 @@ module tb_markbit;
   localparam int unsigned LinesPerSet = 9;
   localparam int unsigned History = 4;
   localparam int unsigned DrainLimit = 20_000;
+  localparam int unsigned StreamLength = 32;
+  localparam int unsigned StreamSets = 4;
+  localparam int unsigned StreamFirstSet = 8;
+  localparam int unsigned AnswerLimit = 8;
 
   typedef logic [LineWidth-1:0] line_t;
   typedef logic [LineBits-1:0] line_data_t;
@@ -137,6 +141,7 @@ module tb_markbit;
   longint unsigned victim_lines;
   int unsigned     marks_left;
   bit              traffic_on;
+  bit              clear_burst;
 
   // memory image of the current job's bitmap, by line
   line_data_t      mem_img      [   line_t];
@@ -259,7 +264,7 @@ module tb_markbit;
       end
       if (!clear_valid || clear_ready) begin
         clear_valid <= 1'b0;
-        if (clear_list.size() != 0 && $urandom_range(0, 3) == 0) begin
+        if (clear_list.size() != 0 && (clear_burst || $urandom_range(0, 3) == 0)) begin
           clear_valid   <= 1'b1;
           clear_granule <= clear_list.pop_front();
         end
@@ -611,6 +616,73 @@ module tb_markbit;
     flush_and_check();
   endtask
 
+  // Clears of clear bits on resident lines write nothing, and room can hold
+  // stage 2 only while a read is open, so they must be taken one per cycle.
+  task automatic clear_stream();
+    granule_t        clears        [$];
+    longint unsigned decs_before;
+    longint unsigned pushes_before;
+    int unsigned     taken;
+    int unsigned     cycles;
+    int unsigned     memory_busy;
+    int unsigned     waited;
+
+    // warm one line in each of four sets
+    for (int k = 0; k < StreamSets; k++) ring_list.push_back(hot(StreamFirstSet + k, 0, 0));
+    drain();
+    repeat (4) @(negedge clk);
+    if (reads.size() != 0 || rsp_second || rd_rsp_valid || rd_req_valid) begin
+      $error("clear stream: a read is still open after the warm-up");
+      errors++;
+    end
+
+    // clear bits never set, back to back
+    for (int k = 0; k < StreamLength; k++) begin
+      granule_t g;
+      g = hot(StreamFirstSet + k % StreamSets, 0, 16 * k + 1);
+      expect_bit[g] = 1'b0;
+      clears.push_back(g);
+    end
+    decs_before   = decs;
+    pushes_before = pushes;
+    clear_list    = clears;
+    clear_burst   = 1'b1;
+    @(negedge clk);
+    taken       = 0;
+    cycles      = 0;
+    memory_busy = 0;
+    while (taken < StreamLength && cycles < 4 * StreamLength) begin
+      if (clear_valid && clear_ready) taken++;
+      if (rd_req_valid || rd_rsp_valid) memory_busy++;
+      cycles++;
+      @(negedge clk);
+    end
+    clear_burst = 1'b0;
+
+    // answers leave stage 4 a few cycles after the last take
+    waited = 0;
+    while (decs - decs_before < StreamLength && waited < AnswerLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("clear stream: %0d clears taken in %0d cycles, %0d answered", taken, cycles,
+             decs - decs_before);
+    if (memory_busy != 0) begin
+      $error("clear stream: memory was used in %0d cycles with every line present", memory_busy);
+      errors++;
+    end
+    if (taken != StreamLength || cycles != StreamLength) begin
+      $error("clear stream: %0d of %0d clears taken in %0d cycles, expected one per cycle", taken,
+             StreamLength, cycles);
+      errors++;
+    end
+    if (decs - decs_before != StreamLength || pushes != pushes_before) begin
+      $error("clear stream: %0d answered and %0d pushed of %0d, %0d cycles after the last take",
+             decs - decs_before, pushes - pushes_before, StreamLength, waited);
+      errors++;
+    end
+  endtask
+
   task automatic set_knobs(int unsigned push, int unsigned rd, int unsigned wr, int unsigned lat,
                            int unsigned mark, int unsigned rep);
     push_pct     = push;
@@ -635,6 +707,7 @@ module tb_markbit;
     victim_lines    = 0;
     marks_left      = 0;
     traffic_on      = 1'b0;
+    clear_burst     = 1'b0;
     ctx             = '0;
     ctx.bitmap_base = 48'h0000_4000_0000;
     job_load        = 1'b0;
@@ -664,6 +737,12 @@ module tb_markbit;
       $error("no line arrived while a victim was in stage 2");
       errors++;
     end
+
+    // ---- clears on hits with no read open, one per cycle
+    new_job(0);
+    set_knobs(100, 100, 100, 4, 0, 0);
+    clear_stream();
+    flush_and_check();
 
     // ---- random traffic, collisions and evictions
     set_knobs(80, 80, 80, 40, 60, 30);
