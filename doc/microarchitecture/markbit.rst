@@ -95,9 +95,11 @@ only older request that can still write its word after the read is the one in
 stage 3. Stage 3 compares its word address with the write in stage 4 and takes
 the written word when they match. This is the whole forwarding window, so a
 request sees every older set bit and two requests for one granule produce one
-newly set mark. Marks found already set and clears of a clear bit write
-nothing, so a stream of them runs at one per cycle. A stream of newly set
-marks on hits runs at one every two cycles.
+newly set mark. Clears of a clear bit write nothing and need no push
+credit, so a stream of them runs at one per cycle. Marks found already set
+write nothing either, but the push credit counts every mark in stages 3 and 4
+whether or not it will push, so a stream of them runs at two in three cycles.
+A stream of newly set marks on hits runs at one every two cycles.
 
 A returned fill beat goes straight into stage 4 and is written in the next
 cycle, so it must find stage 3 empty. Stage 2 therefore reads nothing in a
