@@ -613,7 +613,11 @@ model, random traffic with the stack held off, slow memory, clears followed by
 marks of the same granules, the same bitmap after a completed job, an abort in
 mid-traffic and a reset in mid-traffic, each followed by a clean job, and a
 ring request waiting in the first cycle after reset. A run fails unless some
-line arrives on room that held back a read in stage 2. The waits for the
+line arrives on room that held back a read in stage 2, and unless a line
+arrives while a dirty victim of set 5 is still in stage 2. With four lines
+resident and no read open, 32 back-to-back clears of clear bits must be taken
+in 32 cycles and all answered, since room holds stage 2 only while a read is
+open. The waits for the
 writes after a flush and for the abort drain give up after the drain limit
 and count an error. Every case runs in slot 0 with slot 1 idle, and the memory answers
 the reads of an aborting slot without waiting for room, as the memory unit
