@@ -1101,29 +1101,39 @@ module sbg_mem_rd
       d1_id_q
   ))));
 
-  // requests open per client and id, for the response check
-  logic [NumRdClients-1:0][(1<<ClientIdWidth)-1:0][15:0] open_count_q;
-  logic                                                  rsp_fire;
+  // Requests open per client, slot and id, for the response check. A client
+  // may give the id of an aborting slot's read to the other slot while that
+  // read is still outstanding, and the old read's last beat can be presented
+  // in the cycle the new read is taken.
+  logic [NumRdClients-1:0][NumSlots-1:0][(1<<ClientIdWidth)-1:0][15:0] open_count_q;
+  logic                                                                rsp_fire;
+  logic                                                                rsp_close;
+  logic                                                                same_open;
 
-  assign rsp_fire = d1_valid_q;
+  assign rsp_fire  = d1_valid_q;
+  assign rsp_close = rsp_fire && d1_last_q;
+  assign same_open = accept && rsp_close && (accept_client == d1_client_q) &&
+                     (accept_req.slot == d1_slot_q) && (accept_req.id == d1_id_q);
 
+  // a take and a last beat of one key in one cycle leave its count unchanged
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_count_q <= '0;
-    end else begin
+    end else if (!same_open) begin
       if (accept) begin
-        open_count_q[accept_client][accept_req.id] <=
-            open_count_q[accept_client][accept_req.id] + 1'b1;
+        open_count_q[accept_client][accept_req.slot][accept_req.id] <=
+            open_count_q[accept_client][accept_req.slot][accept_req.id] + 1'b1;
       end
-      if (rsp_fire && d1_last_q) begin
-        open_count_q[d1_client_q][d1_id_q] <= open_count_q[d1_client_q][d1_id_q] - 1'b1;
+      if (rsp_close) begin
+        open_count_q[d1_client_q][d1_slot_q][d1_id_q] <=
+            open_count_q[d1_client_q][d1_slot_q][d1_id_q] - 1'b1;
       end
     end
   end
 
   a_rsp_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_fire |-> (open_count_q[d1_client_q][d1_id_q] != '0));
+                   rsp_fire |-> (open_count_q[d1_client_q][d1_slot_q][d1_id_q] != '0));
 
   a_rsp_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
