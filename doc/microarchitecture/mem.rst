@@ -467,11 +467,11 @@ Proof               Property                                                  Me
                     presented
 ``tags.sby``        No tag is issued while it is outstanding, and AR IDs      BMC, 14 cycles
                     are tags
-``responses.sby``   A response to a client and id is delivered only while     BMC, 14 cycles
-                    a request of that client and id is open, to one client,
-                    beat 0 then beat 1 on consecutive cycles with no other
-                    beat between and the same fault flags, with the data
-                    and slot of that request. A first beat of a line that
+``responses.sby``   A response to a client, slot and id is delivered only     BMC, 14 cycles
+                    while a request of that client, slot and id is open, to
+                    one client, beat 0 then beat 1 on consecutive cycles
+                    with no other beat between and the same fault flags,
+                    with the data and slot of that request. A first beat of a line that
                     is not faulted and not of an aborting slot follows a
                     cycle with room for its class, and no line overflows a
                     client of one or two lines that raises room by rule 3
@@ -485,8 +485,10 @@ The environment returns R beats only for outstanding IDs, in beat order with
 a correct ``rlast``, with the beat address in the low data bits, and B only
 after the last W beat of a write. Write clients hold valid, slot, class,
 address and size until their request is taken, and a read client does not
-reuse an id while it is open. A slot's abort ends only while its reads are
-idle, as the job unit's drain ensures. In the write proof the job unit writes
+reuse an id of a slot while it is open in that slot. The other slot may take
+the same id at any time, as the live-byte unit does after an abort. A slot's
+abort ends only while its reads are idle, as the job unit's drain ensures.
+In the write proof the job unit writes
 only its completion ring and the other client never does, so an AW is known
 to be shared by its address. Each delivery class is a client that stores one line or two
 lines, a free choice per class that is made at reset and then held, so one

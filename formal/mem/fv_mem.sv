@@ -32,7 +32,8 @@ module fv_mem
     input addr_t                            sym_addr_in,
     input logic                             sym_line_i,
     input logic        [               2:0] sym_client_i,
-    input client_id_t                       sym_id_in
+    input client_id_t                       sym_id_in,
+    input slot_t                            sym_slot_i
 );
 
   // Four tags and two writes keep the state space small. The properties do
@@ -183,12 +184,14 @@ module fv_mem
   logic             sym_line_q;
   logic       [2:0] sym_client_q;
   client_id_t       sym_id_q;
+  slot_t            sym_slot_q;
 
   always_ff @(posedge clk_i) begin
     sym_addr_q   <= sym_addr_in;
     sym_line_q   <= sym_line_i;
     sym_client_q <= sym_client_i;
     sym_id_q     <= sym_id_in;
+    sym_slot_q   <= sym_slot_i;
   end
 
   always_comb begin
@@ -197,6 +200,7 @@ module fv_mem
       assume (sym_line_i == sym_line_q);
       assume (sym_client_i == sym_client_q);
       assume (sym_id_in == sym_id_q);
+      assume (sym_slot_i == sym_slot_q);
     end
     assume (sym_client_i < 3'(ReadDriven));
   end
@@ -532,8 +536,10 @@ module fv_mem
   // Property 2: tags, responses and outstanding writes
   // ==========================================================================
 
-  // The symbolic client and id has at most one read open, as clients never
-  // reuse an id in flight. Its beats are checked for order, length and data.
+  // The symbolic client, slot and id has at most one read open. A client
+  // never reuses an id in flight within a slot, but the other slot may take
+  // the same id at any time, as the live-byte unit does after an abort. The
+  // symbolic read's beats are checked for order, length and data.
   count_t sym_open_q;
   logic   sym_accept;
   logic   sym_deliver;
@@ -551,18 +557,20 @@ module fv_mem
     for (int c = 0; c < NumRdClients; c++) begin
       if ((3'(c) == sym_client_i) && rd_req_valid_i[c] && rd_req_ready[c] &&
           !job_abort_i[rd_req_i[c].slot] &&
-          (rd_req_i[c].id == sym_id_i)) begin
+          (rd_req_i[c].slot == sym_slot_i) && (rd_req_i[c].id == sym_id_i)) begin
         sym_accept = 1'b1;
       end
     end
-    sym_deliver = rd_rsp_valid[sym_client_i] && (rd_rsp.id == sym_id_i);
+    sym_deliver = rd_rsp_valid[sym_client_i] && (rd_rsp.slot == sym_slot_i) &&
+                  (rd_rsp.id == sym_id_i);
   end
 
   always_comb begin
     if (past_valid && rst_ni && (sym_open_q != '0)) begin
       for (int c = 0; c < NumRdClients; c++) begin
         if (3'(c) == sym_client_i) begin
-          assume (!(rd_req_valid_i[c] && (rd_req_i[c].id == sym_id_i)));
+          assume (!(rd_req_valid_i[c] && (rd_req_i[c].slot == sym_slot_i) &&
+                    (rd_req_i[c].id == sym_id_i)));
         end
       end
     end

@@ -2,13 +2,13 @@
 # responses.sby : responses match open requests
 # ============================================================================
 
-# A response to a client and id is delivered only while a request of that
-# client and id is open, to one client at a time, beat 0 then beat 1 on
-# consecutive cycles with the same fault flags, with the data and slot of
+# A response to a client, slot and id is delivered only while a request of
+# that client, slot and id is open, to one client at a time, beat 0 then beat
+# 1 on consecutive cycles with the same fault flags, with the data and slot of
 # that request. A line that is not faulted and not of an aborting slot starts
-# only after a cycle in which its class had room, and never overflows a
-# client that keeps one or two lines, chosen at reset, and raises room by the
-# room rule. A slot's abort ends only while its reads are idle.
+# only after a cycle in which its class had room, and never overflows a client
+# that keeps one or two lines, chosen at reset, and raises room by the room
+# rule. A slot's abort ends only while its reads are idle.
 # Bounded model check, depth 14 cycles from reset (four tags, two writes).
 # SYNTHESIS leaves out the concurrent assertions of the RTL, which are
 # checked in simulation.
