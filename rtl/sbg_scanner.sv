@@ -178,13 +178,55 @@ module sbg_scanner
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Objects of each slot between pop and live add
+  // --------------------------------------------------------------------------
+
+  // A slot at its live-byte share allocates only over an idle entry of its
+  // own, and an entry stays pinned from its allocation to its add. Objects
+  // finish out of order, so with Share entries pinned the allocation at the
+  // head could wait on adds held behind a younger add that waits on it. A
+  // slot therefore keeps at most Share objects between pop and add, which
+  // leaves every waiting allocation an entry that goes idle without the
+  // scanner.
+  localparam int unsigned ObjectLimit = Cfg.LiveSplitShare;
+  localparam int unsigned ObjectWidth = $clog2(ObjectLimit + 1);
+
+  typedef logic [ObjectWidth-1:0] object_count_t;
+
+  object_count_t [NumSlots-1:0] object_count_q;
+  object_count_t [NumSlots-1:0] object_next;
+  logic          [NumSlots-1:0] object_room_q;
+  logic          [NumSlots-1:0] object_pop;
+  logic          [NumSlots-1:0] object_add;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_objects
+    assign object_pop[s]  = pop_take && (pop_entry_i.kind == EntryObject)
+                            && (pop_entry_i.slot == slot_t'(s));
+    assign object_add[s]  = live_add_valid_o && live_add_ready_i
+                            && (live_add_slot_o == slot_t'(s));
+    assign object_next[s] = kill[s] ? '0 : object_count_q[s] + object_count_t'(object_pop[s])
+                                           - object_count_t'(object_add[s]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        object_count_q[s] <= '0;
+        object_room_q[s]  <= 1'b1;
+      end else begin
+        object_count_q[s] <= object_next[s];
+        object_room_q[s]  <= object_next[s] < object_count_t'(ObjectLimit);
+      end
+    end
+  end
+
   // An entry of an aborting slot is taken and dropped at once.
   logic pop_room_q;
   logic pop_drop;
 
   assign header_free = header_stored_free | header_cancel;
   assign pop_drop    = kill[pop_entry_i.slot];
-  assign pop_ready_o = pop_room_q || pop_drop;
+  assign pop_ready_o = (pop_room_q && ((pop_entry_i.kind != EntryObject)
+                                       || object_room_q[pop_entry_i.slot])) || pop_drop;
   assign pop_take    = pop_valid_i && pop_ready_o && !pop_drop;
 
   // room is a flop, so it leaves room for the pop taken in this cycle
@@ -1357,6 +1399,21 @@ module sbg_scanner
   a_freed_ids_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))
                    ((header_free & ~header_busy_q) == '0) && ((slot_free & ~slot_busy_q) == '0));
+
+  a_object_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (object_count_q[0] <= object_count_t'(ObjectLimit))
+                   && (object_count_q[NumSlots-1] <= object_count_t'(ObjectLimit)));
+
+  a_object_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   object_room_q == {(object_count_q[NumSlots-1] < object_count_t'(ObjectLimit)),
+                                     (object_count_q[0] < object_count_t'(ObjectLimit))});
+
+  // every live add belongs to an object counted at its pop
+  a_object_add_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   live_add_valid_o |-> (object_count_q[live_add_slot_o] != '0));
 
   a_owed_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill != '0))

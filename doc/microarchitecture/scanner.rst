@@ -216,6 +216,15 @@ wrapped can only delay an add. An add never waits for allocations behind its
 own, because the live-byte unit can hold an allocation until an add frees an
 entry.
 
+A slot at its live-byte share allocates only over an idle entry of its own,
+and objects finish out of order. A younger object's add can therefore wait at
+the head of the add queue for an allocation that waits in turn for the adds of
+older objects behind it. To avoid this, each slot keeps at most
+``Cfg.LiveSplitShare`` (8) object entries between their pop and their live
+add, and an object entry of a slot at that count is not popped. Fewer than
+``Cfg.LiveSplitShare`` entries of a slot are then pinned while one of its
+allocations waits, so one of its entries goes idle without the scanner.
+
 A continuation entry never sends a live add. It retires on ``work_dec_o`` at
 dispatch, and a continuation whose array now ends above TAMS scans nothing.
 
