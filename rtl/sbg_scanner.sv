@@ -186,10 +186,11 @@ module sbg_scanner
   // own, and an entry stays pinned from its allocation to its add. Objects
   // finish out of order, so with Share entries pinned the allocation at the
   // head could wait on adds held behind a younger add that waits on it. A
-  // slot therefore keeps at most Share objects between pop and add, which
-  // leaves every waiting allocation an entry that goes idle without the
-  // scanner.
-  localparam int unsigned ObjectLimit = Cfg.LiveSplitShare;
+  // slot therefore keeps at most Share objects between pop and add while
+  // split, and at most Entries otherwise, which leaves every waiting
+  // allocation an entry that goes idle without the scanner.
+  localparam int unsigned ObjectShare = Cfg.LiveSplitShare;
+  localparam int unsigned ObjectLimit = Cfg.LiveEntries;
   localparam int unsigned ObjectWidth = $clog2(ObjectLimit + 1);
 
   typedef logic [ObjectWidth-1:0] object_count_t;
@@ -214,7 +215,7 @@ module sbg_scanner
         object_room_q[s]  <= 1'b1;
       end else begin
         object_count_q[s] <= object_next[s];
-        object_room_q[s]  <= object_next[s] < object_count_t'(ObjectLimit);
+        object_room_q[s]  <= object_next[s] < object_count_t'(split_i ? ObjectShare : ObjectLimit);
       end
     end
   end
@@ -1407,8 +1408,15 @@ module sbg_scanner
 
   a_object_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   object_room_q == {(object_count_q[NumSlots-1] < object_count_t'(ObjectLimit)),
-                                     (object_count_q[0] < object_count_t'(ObjectLimit))});
+                   (object_room_q[0] -> (object_count_q[0] < object_count_t'(ObjectLimit)))
+                   && (object_room_q[NumSlots-1]
+                       -> (object_count_q[NumSlots-1] < object_count_t'(ObjectLimit))));
+
+  // while split, an object is popped only below its slot's share
+  a_object_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (object_pop != '0) && $past(split_i)
+                   |-> (object_count_q[pop_entry_i.slot] < object_count_t'(ObjectShare)));
 
   // every live add belongs to an object counted at its pop
   a_object_add_counted :

@@ -221,9 +221,10 @@ and objects finish out of order. A younger object's add can therefore wait at
 the head of the add queue for an allocation that waits in turn for the adds of
 older objects behind it. To avoid this, each slot keeps at most
 ``Cfg.LiveSplitShare`` (8) object entries between their pop and their live
-add, and an object entry of a slot at that count is not popped. Fewer than
-``Cfg.LiveSplitShare`` entries of a slot are then pinned while one of its
-allocations waits, so one of its entries goes idle without the scanner.
+add while ``split_i`` is high, and at most ``Cfg.LiveEntries`` (16)
+otherwise. An object entry of a slot at its limit is not popped. While one of
+a slot's allocations waits, fewer entries are pinned than the victim rule
+needs, so an entry it may take goes idle without the scanner.
 
 A continuation entry never sends a live add. It retires on ``work_dec_o`` at
 dispatch, and a continuation whose array now ends above TAMS scans nothing.
