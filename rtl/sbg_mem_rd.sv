@@ -1105,10 +1105,10 @@ module sbg_mem_rd
   // may give the id of an aborting slot's read to the other slot while that
   // read is still outstanding, and the old read's last beat can be presented
   // in the cycle the new read is taken.
-  logic [NumRdClients-1:0][NumSlots-1:0][(1<<ClientIdWidth)-1:0][15:0] open_count_q;
-  logic                                                                rsp_fire;
-  logic                                                                rsp_close;
-  logic                                                                same_open;
+  logic [NumRdClients-1:0][NumSlots-1:0][(1<<ClientIdWidth)-1:0][3:0] open_count_q;
+  logic                                                               rsp_fire;
+  logic                                                               rsp_close;
+  logic                                                               same_open;
 
   assign rsp_fire  = d1_valid_q;
   assign rsp_close = rsp_fire && d1_last_q;
