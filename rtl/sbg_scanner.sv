@@ -33,6 +33,7 @@ module sbg_scanner
     output slot_t                           clear_slot_o,
     output granule_t                        clear_granule_o,
     input  logic                            clear_ready_i,
+    output logic                            live_split_o,
     output logic                            live_alloc_valid_o,
     output slot_t                           live_alloc_slot_o,
     output region_t                         live_alloc_region_o,
@@ -184,22 +185,28 @@ module sbg_scanner
 
   // A slot at its live-byte share allocates only over an idle entry of its
   // own, and an entry stays pinned from its allocation to its add. Objects
-  // finish out of order, so with Share entries pinned the allocation at the
-  // head could wait on adds held behind a younger add that waits on it. A
-  // slot therefore keeps at most Share objects between pop and add while
-  // split, and at most Entries otherwise, which leaves every waiting
-  // allocation an entry that goes idle without the scanner.
+  // finish out of order, so with every entry it may take pinned, the
+  // allocation at the head could wait on adds held behind a younger add that
+  // waits on it. The scanner therefore keeps the objects between pop and add
+  // at or below the entries that their slots may take: Entries for both
+  // slots together, and Share for each slot while split. The live-byte unit
+  // enters its split only once each slot is within its share, because a slot
+  // may hold more objects than its share when the split rises.
   localparam int unsigned ObjectShare = Cfg.LiveSplitShare;
   localparam int unsigned ObjectLimit = Cfg.LiveEntries;
   localparam int unsigned ObjectWidth = $clog2(ObjectLimit + 1);
 
   typedef logic [ObjectWidth-1:0] object_count_t;
+  typedef logic [ObjectWidth:0] object_total_t;
 
   object_count_t [NumSlots-1:0] object_count_q;
   object_count_t [NumSlots-1:0] object_next;
+  object_total_t                object_total_next;
   logic          [NumSlots-1:0] object_room_q;
   logic          [NumSlots-1:0] object_pop;
   logic          [NumSlots-1:0] object_add;
+  logic                         objects_in_share;
+  logic                         live_split_q;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_objects
     assign object_pop[s]  = pop_take && (pop_entry_i.kind == EntryObject)
@@ -208,17 +215,29 @@ module sbg_scanner
                             && (live_add_slot_o == slot_t'(s));
     assign object_next[s] = kill[s] ? '0 : object_count_q[s] + object_count_t'(object_pop[s])
                                            - object_count_t'(object_add[s]);
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        object_count_q[s] <= '0;
-        object_room_q[s]  <= 1'b1;
-      end else begin
-        object_count_q[s] <= object_next[s];
-        object_room_q[s]  <= object_next[s] < object_count_t'(split_i ? ObjectShare : ObjectLimit);
+  assign object_total_next = object_total_t'(object_next[0])
+                           + object_total_t'(object_next[NumSlots-1]);
+  assign objects_in_share  = (object_next[0] <= object_count_t'(ObjectShare))
+                           && (object_next[NumSlots-1] <= object_count_t'(ObjectShare));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      object_count_q <= '0;
+      object_room_q  <= '1;
+      live_split_q   <= 1'b0;
+    end else begin
+      object_count_q <= object_next;
+      for (int s = 0; s < NumSlots; s++) begin
+        object_room_q[s] <= (object_total_next < object_total_t'(ObjectLimit))
+                            && (!split_i || (object_next[s] < object_count_t'(ObjectShare)));
       end
+      live_split_q <= split_i && (live_split_q || objects_in_share);
     end
   end
+
+  assign live_split_o = live_split_q && split_i;
 
   // An entry of an aborting slot is taken and dropped at once.
   logic pop_room_q;
@@ -1403,20 +1422,17 @@ module sbg_scanner
 
   a_object_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (object_count_q[0] <= object_count_t'(ObjectLimit))
-                   && (object_count_q[NumSlots-1] <= object_count_t'(ObjectLimit)));
+                   (object_total_t'(object_count_q[0]) + object_total_t'(object_count_q[NumSlots-1]))
+                   <= object_total_t'(ObjectLimit));
 
-  a_object_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (object_room_q[0] -> (object_count_q[0] < object_count_t'(ObjectLimit)))
-                   && (object_room_q[NumSlots-1]
-                       -> (object_count_q[NumSlots-1] < object_count_t'(ObjectLimit))));
-
-  // while split, an object is popped only below its slot's share
+  // while the live-byte unit is split, no slot holds more than its share
   a_object_share :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (object_pop != '0) && $past(split_i)
-                   |-> (object_count_q[pop_entry_i.slot] < object_count_t'(ObjectShare)));
+                   live_split_o |-> ((object_count_q[0] <= object_count_t'(ObjectShare))
+                                     && (object_count_q[NumSlots-1] <= object_count_t'(ObjectShare))));
+
+  a_live_split_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_split_o |-> split_i);
 
   // every live add belongs to an object counted at its pop
   a_object_add_counted :

@@ -124,6 +124,7 @@ module sbg_top
   logic         [NumSlots-1:0] mem_abort;
   logic         [NumSlots-1:0] job_flush;
   logic                        split;
+  logic                        live_split;
 
   // ==========================================================================
   // Memory clients
@@ -531,6 +532,7 @@ module sbg_top
     .clear_slot_o        (clear_slot),
     .clear_granule_o     (clear_granule),
     .clear_ready_i       (clear_ready),
+    .live_split_o        (live_split),
     .live_alloc_valid_o  (live_alloc_valid),
     .live_alloc_slot_o   (live_alloc_slot),
     .live_alloc_region_o (live_alloc_region),
@@ -572,7 +574,7 @@ module sbg_top
     .job_abort_i     (job_abort),
     .flush_i         (job_flush),
     .flush_done_o    (live_flush_done),
-    .split_i         (split),
+    .split_i         (live_split),
     .alloc_valid_i   (live_alloc_valid),
     .alloc_slot_i    (live_alloc_slot),
     .alloc_region_i  (live_alloc_region),

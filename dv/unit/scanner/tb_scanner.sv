@@ -64,6 +64,7 @@ module tb_scanner;
   slot_t                          clear_slot;
   granule_t                       clear_granule;
   logic                           clear_ready;
+  logic                           live_split;
   logic                           alloc_valid;
   slot_t                          alloc_slot;
   region_t                        alloc_region;
@@ -110,6 +111,7 @@ module tb_scanner;
       .clear_slot_o       (clear_slot),
       .clear_granule_o    (clear_granule),
       .clear_ready_i      (clear_ready),
+      .live_split_o       (live_split),
       .live_alloc_valid_o (alloc_valid),
       .live_alloc_slot_o  (alloc_slot),
       .live_alloc_region_o(alloc_region),
