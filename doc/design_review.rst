@@ -690,3 +690,54 @@ than a guarantee is also listed in the README's known issues.
      - With every parking place taken, a new header line in the stage ahead of
        the lookup makes way for a woken object.
      - ``formal_scanner_scanner``, ``unit_scanner``
+
+10 Faults found by the two-slot tests
+=====================================
+
+The faults below were found by the two-slot top-level rows and the protocol
+models after the area cuts, and fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - After slot 1's live-byte read fault, slot 1's next job pins every
+       live-byte entry of its share. The allocation at the head of the
+       scanner's queue waits for an entry, and the adds that would free one
+       belong to older objects held behind that allocation's own add, so both
+       slots stop with their work counts above zero.
+     - High
+     - The scanner keeps the objects between pop and live add at or below the
+       entries their slots may take (16 for both slots together, 8 for each
+       slot while split), and the live-byte unit enters its split only once
+       each slot is within its share.
+     - ``top_two_late_rfault_live_random_regions_64`` (seeds 2, 7, 8 and 12),
+       ``a_object_bound``, ``a_object_share``, ``unit_scanner``
+   * - T2
+     - After slot 0's live-byte read fault, slot 1 takes the aborted entry and
+       its read id while the old read is outstanding, and its read is taken in
+       the cycle that the old line is delivered. The read unit's open-read
+       count lost the increment and ``a_rsp_open`` then failed on later reads
+       of that id.
+     - Low
+     - The check counts open reads per client, slot and id, and a take and a
+       close of one key in one cycle leave its count unchanged. The design
+       was correct.
+     - ``formal_mem_responses``, ``top_two_s0_late_rfault_live_tag_pool``
+       (seeds 2 and 3)
+   * - T3
+     - A bitmap miss whose victim is dirty issues its read at once. Room holds
+       the victim's second word in stage 2, and the new line's beats are
+       written into that way first, over the word the victim has not read.
+     - High
+     - A miss with a valid victim issues its read only after the write-back
+       buffer's release. Found by the mark-bit pipeline model while it was
+       brought up to the fill path without a fill buffer, and already held by
+       the unit.
+     - ``make model`` (``model_markbit``), the set 5 case of ``unit_markbit``
