@@ -91,7 +91,10 @@ cannot take the write-back.
 --------------------
 
 While ``split_i`` is high, each slot's share is ``Cfg.LiveSplitShare`` (8)
-entries, and otherwise a lone job may use all 16. The number of valid entries
+entries, and otherwise a lone job may use all 16. In the instance,
+``split_i`` is the scanner's ``live_split_o``, which follows the split of the
+mark-bit unit but rises only once neither slot has more than its share of
+objects between pop and live add (scanner page, section 2.3). The number of valid entries
 of each slot is kept in a counter (``owned_q``) that follows every
 allocation, eviction, flush and clear, so the class of a slot is decided from
 flops. The classes are given in the table below.

@@ -219,12 +219,16 @@ entry.
 A slot at its live-byte share allocates only over an idle entry of its own,
 and objects finish out of order. A younger object's add can therefore wait at
 the head of the add queue for an allocation that waits in turn for the adds of
-older objects behind it. To avoid this, each slot keeps at most
-``Cfg.LiveSplitShare`` (8) object entries between their pop and their live
-add while ``split_i`` is high, and at most ``Cfg.LiveEntries`` (16)
-otherwise. An object entry of a slot at its limit is not popped. While one of
-a slot's allocations waits, fewer entries are pinned than the victim rule
-needs, so an entry it may take goes idle without the scanner.
+older objects behind it. To avoid this, the scanner keeps the object entries
+between their pop and their live add at or below the entries that their slots
+may take. Both slots together hold at most ``Cfg.LiveEntries`` (16), and each
+slot at most ``Cfg.LiveSplitShare`` (8) while ``split_i`` is high. An object
+entry that would pass its limit is not popped. A slot may hold more than its
+share in the cycle that the split rises, so the live-byte unit's split
+(``live_split_o``) rises only once each slot is within its share, and falls
+with ``split_i``. While one of a slot's allocations waits, fewer entries are
+pinned than the victim rule needs, so an entry it may take goes idle without
+the scanner.
 
 A continuation entry never sends a live add. It retires on ``work_dec_o`` at
 dispatch, and a continuation whose array now ends above TAMS scans nothing.
