@@ -41,6 +41,7 @@ module sbg_job_window
   localparam int unsigned EndWidth = WinWidth + 1;
   localparam int unsigned LowWidth = WinWidth / 2;
   localparam int unsigned IndexWidth = $bits(mem_range_e);
+  localparam int unsigned NumIndexes = 2 ** IndexWidth;
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -52,13 +53,17 @@ module sbg_job_window
   // descriptor and the check's ends. The rings are checked alone before the
   // fetch, and with the rest once the descriptor check has passed. A job with
   // no roots or an empty SATB buffer window has nothing to check there.
-  mem_range_t [NumRanges-1:0] ranges;
-  logic       [NumRanges-1:0] empty;
-  mem_range_e                 first;
-  mem_range_e                 last;
+  // Both arrays are padded to every value of the index with constant empty
+  // entries. The index never gets past the SATB buffer, but an unpadded read
+  // is an x to synthesis and the equivalence check.
+  mem_range_t [NumIndexes-1:0] ranges;
+  logic       [NumIndexes-1:0] empty;
+  mem_range_e                  first;
+  mem_range_e                  last;
 
   always_comb begin
-    ranges                  = slot_ranges_i;
+    ranges                  = '0;
+    ranges[NumRanges-1:0]   = slot_ranges_i;
     ranges[RngHeap].base    = desc_i[DescWordHeapPa][AddrWidth-1:0];
     ranges[RngHeap].limit   = heap_end_i;
     ranges[RngBitmap].base  = desc_i[DescWordBitmap][AddrWidth-1:0];
@@ -70,7 +75,8 @@ module sbg_job_window
     ranges[RngRoot].base    = desc_i[DescWordRoot][AddrWidth-1:0];
     ranges[RngRoot].limit   = root_end_i;
 
-    empty                   = '0;
+    empty                   = '1;
+    empty[NumRanges-1:0]    = '0;
     empty[RngRoot]          = (desc_i[DescWordRoot][63:AddrWidth] == '0);
     empty[RngSatbBuf]       = satb_buf_empty_i;
   end
