@@ -129,43 +129,53 @@ Total                                                                      16 Ki
 6 Area and timing
 =================
 
-The synthesis figures of each unit alone are listed below, from
-``make synth-units`` against the ASAP7 slow corner with the 1,739 ps clock and
-the wire estimate, with the figure of the one-slot design and the budget of the
-plan for two slots. The unit figures were taken after the area cuts of every
-unit but the filter and the live-byte unit. The whole instance is synthesized by ``make synth``, which
-gave 115,966 cells (24,962 registers) before the area cuts and met the clock
-with 20 ps to spare.
-That is above the 100,000 cells that the requirements allow. It keeps every
-unit as a module of its own, so that each unit can be proved equal to its RTL.
+Synthesis replaces the enable multiplexer of a group of registers by an
+integrated clock gate of the library (ICGx4_ASAP7_75t_R) where at least four
+register bits share one enable. An enable that is late, untimed or shared by
+fewer bits keeps its multiplexer. The gates are library cells placed by
+synthesis, not RTL instances, so no wrapper is placed around them. The whole
+instance (``make synth``) has 83,199 cells, 23,222 of them registers, with
+1,458 gates for 18,587 register bits, and meets the 1,739 ps clock at the
+ASAP7 slow corner with 38 ps to spare. Without clock gating, a revision
+shortly before this one gave about 112,000 cells. Every unit stays a module of its own, so that each
+unit can be proved equal to its RTL. The equivalence check reads each gate as
+its library cell, so a gated register is proved against its RTL enable
+through the gate's function, and the routed netlist is compared with the
+synthesis netlist register by register. The layout builds the clock tree
+through the gates and reports the setup and hold checks of every gate enable
+at both corners.
 
-=====================  ========  =========  ========  ========  ================
-Unit                   Cells     Registers  One slot  Budget    Slack
-=====================  ========  =========  ========  ========  ================
-Object scanner         24,106    5,872      23,878    25,100    +21 ps
-Mark-bit unit          24,420    5,392      24,426    25,400    +5 ps
-Job and register unit  16,886    3,308      7,870     13,870    +14 ps
-Memory request unit    11,819    2,085      15,550    12,850    +56 ps
-Live-byte unit         7,930     1,526      6,904     7,300     +5 ps
-Root and SATB ingest   6,784     1,584      6,010     7,010     +15 ps
-Mark stack             5,588     1,154      4,471     4,970     +1 ps
-Forward ring port      4,257     1,065      3,090     5,090     0 ps
-Termination detector   2,067     382        1,397     2,200     +24 ps
-Reference filter       2,346     837        2,131     2,580     +7 ps
-=====================  ========  =========  ========  ========  ================
+The figures of each unit alone are listed below, from ``make synth-units``
+against the slow corner with the 1,739 ps clock, the wire estimate and clock
+gating. The one-slot figures and the plan's two-slot budgets were taken
+without clock gating, so they bound each unit's logic only loosely.
+
+=====================  ========  =========  ======  ========  ========  ========
+Unit                   Cells     Registers  Gates   One slot  Budget    Slack
+=====================  ========  =========  ======  ========  ========  ========
+Object scanner         17,191    5,884      414     23,878    25,100    +23 ps
+Mark-bit unit          16,563    5,392      388     24,426    25,400    +18 ps
+Job and register unit  15,050    3,308      203     7,870     13,870    +19 ps
+Memory request unit    12,684    2,085      133     15,550    12,850    +26 ps
+Live-byte unit         6,358     1,526      112     6,904     7,300     +14 ps
+Root and SATB ingest   4,737     1,584      93      6,010     7,010     +8 ps
+Mark stack             4,789     1,154      55      4,471     4,970     +4 ps
+Forward ring port      2,442     1,065      74      3,090     5,090     0 ps
+Termination detector   1,996     382        10      1,397     2,200     +31 ps
+Reference filter       2,179     837        18      2,131     2,580     +4 ps
+=====================  ========  =========  ======  ========  ========  ========
 
 The memory unit no longer keeps the address of each read tag. Each client
 reports the address of its own faulted read, which saves about 5,400 cells
 against the one-slot design. Every other unit grew by the state of its second
 slot. The job unit holds a second register page and context with its stored
 range ends and the windows, and shares one descriptor check and sequencer
-between the slots. The scanner's growth is mostly the fault address of its
-slot reads, the mark-bit unit's the slot of each tag and the selected bitmap
-bases, and the stack's the second top buffer and the fault address. The
-termination detector is two copies of the one-slot detector, each with its own
-36-bit work count and 7-bit REF and token counts. The units together come to
-106,203 cells, so the instance remains above the requirements' 100,000 cells.
-The job unit, the live-byte unit and the mark stack are over their budgets.
+between the slots. The mark-bit unit's growth is the slot of each tag and the
+selected bitmap bases, and the stack's the second top buffer and the fault
+address. The termination detector is two copies of the one-slot detector,
+each with its own 36-bit work count and 7-bit REF and token counts. The units
+together come to 83,989 cells. The job unit is the only unit over its budget,
+by its second page and context.
 
 The paths below were the latest ones of a unit or of the instance and were
 fixed in the RTL. The slack is that of ``make synth`` for an instance path and
@@ -196,8 +206,9 @@ borrows in the next stage. A whole-instance synthesis built both 32-bit sums as
 ripple chains, although each unit alone met the clock. The scanner's
 bad-address low half was split over two stages in the same way, but it is
 again one 32-bit add, in stage 4 of the lookup, since the scanner's area cut.
-The unit meets the clock with it, and a whole-instance synthesis has not been
-run on it.
+The instance meets the clock with it. The latest path of ``make synth`` runs
+from the job unit's sequencer slot (``seq_slot_q``) to the descriptor check's
+``va_zero_q``.
 
 
 7 Performance
