@@ -73,6 +73,7 @@ Plusarg             Effect
 +fault_inst=N       Instance whose descriptor or record write fails, or that gets the CTRL
                     abort in ``abort_after_done``
 +fault_skip=N       Most reads of the range passed over by a read fault test (section 3.2)
++wfault_skip=N      Most writes passed over by a write fault test of the mark phase
 +trace_memory       Print every AR, AW and B transfer
 +trace_ring         Print every ring message
 ==================  ========================================================================

@@ -684,70 +684,56 @@ configuration, which is the only one synthesized.
 9.2 Synthesis and layout
 ------------------------
 
-The figures of this section were measured on the one-slot design. Those of
-the two-slot design are in the README and in the microarchitecture document,
-section 6.
-
 Synthesis keeps each unit and the reset synchronizer as a module with the
 ports of its RTL and builds it in place, with the timing of the whole
 instance. Nothing is optimised across a unit border, so that the equivalence
-check can take the netlist unit by unit, and the layout takes this netlist. The whole instance goes through the flow in
-one run. The constraints give every data port a maximum delay of 30% of the
-1,739 ps period and a minimum of 20 ps on both sides. The reset and the
-instance strap are the only false paths. Clock tree synthesis leaves about
-200 ps of skew between the flops and the RAM clock pins, and hold repair after
-it stops at its default cap of 20% of the instances in buffers while RAM read
-data is still up to 100 ps short at the fast corner. The hook
-``syn/layout/cts_hold.tcl`` repairs hold once more with a cap of 40%, so
-routing starts from a layout that meets hold. The repair after global route
-meets hold on estimated wires, and the extracted routing then took about
-10 ps of hold at the fast corner. The hook ``syn/layout/grt_hold.tcl``
-therefore gives that repair a margin of 20 ps, and the repair after clock
-tree synthesis keeps none, because it already finds the rows packed where its
-buffers are wanted. After the final report, ``syn/layout/corner_slack.tcl``
-writes the worst setup and hold slack of each corner to ``6_corners.txt``,
-and ``syn/layout/check_layout.py`` fails unless all four are not negative or
-when the file is missing. The results below were measured on the one-slot design, before these two
-hooks. The first three rows are from ``make synth`` and the
-others from ``make pnr``. The slacks are the worst over both corners, and the
-corner named is where each occurs.
+check can take the netlist unit by unit, and the layout takes this netlist.
+Synthesis also replaces the enable multiplexers of registers by the library's
+clock gate where at least four bits share an enable. The whole instance goes
+through the flow in one run. The constraints give every data port a maximum
+delay of 30% of the 1,739 ps period and a minimum of 20 ps on both sides. The
+reset and the instance strap are the only false paths.
 
-====================================  =====================  ====================
-Figure                                Result                 Target
-====================================  =====================  ====================
-Standard cells from synthesis         96,177                 below 100,000
-Registers from synthesis              22,163
-Clock, synthesis estimate             met, +38 ps            1,739 ps (575 MHz)
-Standard cells after layout           136,736 and 11 macros
-Core area, utilization                39,877 um², 58.0%
-Setup worst slack, WC and BC          +85.3 ps (WC)          not negative
-Hold worst slack, WC and BC           +4.4 ps (BC)           not negative
-Clock skew (setup)                    168 ps
-Router DRC violations                 0                      none
-Nets without routing                  0                      none
-Run time on two cores                 8 minutes
-====================================  =====================  ====================
+Clock tree synthesis builds the tree through the clock gates and leaves about
+200 ps of skew between the flops and the RAM clock pins. Hold repair after it
+stops at its default cap of 20% of the instances in buffers while RAM read
+data is still up to 100 ps short at the fast corner, so the hook
+``syn/layout/cts_hold.tcl`` repairs hold once more with a cap of 40%. The
+repair after global route meets hold on estimated wires, and the extracted
+routing then took about 10 ps of hold at the fast corner. The hook
+``syn/layout/grt_hold.tcl`` therefore gives that repair a margin of 20 ps,
+and the repair after clock tree synthesis keeps none, because it already
+finds the rows packed where its buffers are wanted. After the final report,
+``syn/layout/corner_slack.tcl`` writes the worst setup and hold slack of each
+corner, and ``syn/layout/gate_enable.tcl`` the count of clock gates, the
+worst setup and hold slack at their enables at each corner and the registers
+that no clock reaches. ``syn/layout/check_layout.py`` fails when a report is
+missing or any figure misses.
 
-The units synthesized alone are listed below (``make synth-units``, slow
-corner, synthesis wire estimate).
+The results of the two-slot design are listed below. The first four rows are
+from ``make synth`` and the others from ``make pnr``.
 
-=====================  ======  =========  ======  =======
-Unit                   Cells   Registers  Budget  Slack
-=====================  ======  =========  ======  =======
-Object scanner         23,878  6,030      24,000  +22 ps
-Mark-bit unit          24,426  5,609      23,000  +13 ps
-Memory request unit    15,550  3,150      14,000  +15 ps
-Job and register unit  7,870   1,622      8,000   +43 ps
-Root and SATB ingest   6,010   1,387      6,000   +20 ps
-Live-byte unit         6,904   1,447      5,000   +16 ps
-Mark stack             4,471   980        4,500   +19 ps
-Forward ring port      3,090   836        3,500   +143 ps
-Reference filter       2,131   817        2,500   +167 ps
-Termination detector   1,397   278        2,500   +8 ps
-=====================  ======  =========  ======  =======
+====================================  ================================  ====================
+Figure                                Result                            Target
+====================================  ================================  ====================
+Standard cells from synthesis         83,199                            below 100,000
+Registers from synthesis              23,222
+Clock gates from synthesis            1,458 for 18,587 bits
+Clock, synthesis estimate             met, +38 ps                       1,739 ps (575 MHz)
+Standard cells after layout           120,050 and 11 macros
+Utilization                           57.6%
+Setup worst slack, WC and BC          +12.3 ps (WC), +641.3 ps (BC)     not negative
+Hold worst slack, WC and BC           +43.5 ps (WC), +14.9 ps (BC)      not negative
+Clock gate enables timed              1,458 of 1,458                    every gate
+Gate enable setup and hold            +125.5 ps (WC), +28.9 ps (BC)     not negative
+Registers without a clock             0                                 none
+Router DRC violations                 0                                 none
+Nets without routing                  0                                 none
+Run time on eight cores               14 minutes, under load
+====================================  ================================  ====================
 
-The mark-bit unit, the memory request unit, the live-byte unit and the root
-and SATB ingest unit are over the budgets of the plan. Every unit meets the 1,739 ps clock.
+The units synthesized alone, against their budgets, are listed in the
+microarchitecture document, section 6 (``make synth-units``).
 
 9.3 Equivalence
 ---------------

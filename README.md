@@ -86,31 +86,33 @@ gives their versions.
 
 ## Measured results
 
-The figures below were measured on the two-slot design. Each names the make
-target that measured it. The performance figures were taken on the design
-before its last fixes, which change only the paths of an aborted slot (how its
-reads, queued scanner items and write-back counts are dropped), and were not
-taken again. The area cuts that followed also change how bitmap fills pass the
-mark-bit pipeline, and the figures have not been taken on them.
+The figures below were measured on the two-slot design as it stands. Each
+names the make target that measured it. Synthesis inserts the library's
+clock gates (see `tools/`), and the cell counts include them.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance, lone job in slot 0 | at least 60 | 66.1 | `make perf` (perf_bench4m) |
-| The same, lone job in slot 1 | at least 60 | 66.7 | `make perf` (perf_slot1_bench4m) |
-| The same in slot 0, while slot 1 holds a job that never reaches its go | at least 60 | 66.1 | `make perf` (perf_bench4m_go_never) |
-| The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 66.1 | `make perf` (perf_bench4m_held_record) |
-| Two jobs at once on two benchmark heaps, lowest instance of each | no target | 15.4 and 15.2 (sum 30.6) | `make perf` (perf_two_bench4m) |
-| Termination latency after the last work item retires, lone job | at most 200 cycles | 38 cycles (either slot) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
-| Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 46 cycles (slot 0), 50 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
+| Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance, lone job in slot 0 | at least 60 | 64.8 | `make perf` (perf_bench4m) |
+| The same, lone job in slot 1 | at least 60 | 64.7 | `make perf` (perf_slot1_bench4m) |
+| The same in slot 0, while slot 1 holds a job that never reaches its go | at least 60 | 64.8 | `make perf` (perf_bench4m_go_never) |
+| The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.8 | `make perf` (perf_bench4m_held_record) |
+| Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.1 and 14.1 (sum 28.2) | `make perf` (perf_two_bench4m) |
+| The 64 MiB benchmark heap, lone job in slot 0 | no target | not measured (see the known issues) | `make perf` (perf_bench64m, under Verilator) |
+| Termination latency after the last work item retires, lone job | at most 200 cycles | 50 cycles (slot 0), 38 cycles (slot 1) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
+| Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 49 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 92 cycles at most (65 in slot 0, 92 in slot 1) | `make test` (`MEASURE abort_latency` of each run) |
-| Standard cells of one instance, slow corner | below 100,000 | 114,506 (24,988 registers), missed | `make synth` |
-| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 18 ps to spare | `make synth` |
+| Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 14 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | ABORT_RESULT | `make test` (`MEASURE abort_latency` of each run) |
+| Standard cells of one instance, slow corner | below 100,000 | 83,199 (23,222 registers, 1,458 clock gates) | `make synth` |
+| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 38 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
-| Setup and hold worst slack after routing, slow and fast corners | not negative | setup +49.4 ps, hold -1.9 ps, missed | `make pnr` |
+| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +12.3 ps (WC), +641.3 ps (BC); hold +43.5 ps (WC), +14.9 ps (BC) | `make pnr` |
+| Clock gate enables after routing, both corners | every gate timed, not negative | 1,458 of 1,458 timed, setup +125.5 ps, hold +28.9 ps, no register without a clock | `make pnr` |
 | Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
-| Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
-| Line and branch coverage of the RTL | 90% | not yet measured on the two-slot design | `make coverage` |
+| Cells after routing, with hold and clock buffers | no target | 120,050 at 57.6% utilization | `make pnr` |
+| Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 13 of 13 jobs proved | `make eq` |
+| Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | GATE_RESULT | `make gate` |
+| Line and branch coverage of the RTL, cover points | 90%, every cover point | COV_RESULT | `make coverage` (in `make check`) |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
 benchmark heap, because each job's share of the bitmap cache is then half of
@@ -119,7 +121,7 @@ requests miss, as on the 64 MiB heap of the first release. The requirements
 set no target for this case. The cell count of each unit against its budget is
 in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 268 simulation runs (unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0, two jobs at once, lone jobs in slot 1, every fault and abort case in one slot while the other runs, a new job right after an abort, windows, a go that never comes, resets, and cross-slot write-backs), 42 proofs, 28 mutants, the Verilator runs, and the unit and top-level runs again under Verilator for line, branch and cover-point coverage. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
+`make check` runs 2 lint checks, 1 elaboration check, 277 simulation runs (unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0, two jobs at once, lone jobs in slot 1, every fault and abort case in one slot while the other runs, a new job right after an abort, windows, a go that never comes, resets, and cross-slot write-backs), 42 proofs, 30 mutants, the Verilator runs, and the unit and top-level runs again under Verilator for line, branch and cover-point coverage. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
 like any other, unless the known-issues list names it. The testbench runs two
 hosts, one per slot, with their own heaps, rings, SATB logs and mutators in
 disjoint memory, and checks every access of a slot against its window and its
@@ -129,24 +131,24 @@ protocol models (`make model`) run outside CI.
 
 ## Known issues
 
-The two-slot design is not a release. Its cell count is above the
-requirements' target, its layout misses hold by 1.9 ps, and the equivalence
-checks and the 64 MiB heap were not run on it. The issues below remain.
+RELEASE_STATEMENT
 
 | Issue | Reason |
 |---|---|
-| Cell count above 100,000 | `make synth` gives 114,506 cells. The memory unit's per-tag read addresses were removed (about 5,400 cells), and each unit trimmed its second slot, but the job unit (17,199 against a budget of 13,870), the scanner (26,050 against 25,100), the mark-bit unit (26,570 against 25,400), the live-byte unit, the stack and the termination detector are over the plan's two-slot budgets, whose sum was itself about 7,000 cells over. Area cuts have since been made in every unit but the filter and the live-byte unit, and `make synth` has not been run on them. |
-| Hold slack after routing | `make pnr` on the two-slot design meets setup (+49.4 ps) with no DRC violation and every net routed, but its worst hold slack is -1.9 ps. Hold is now repaired once more after global route with a 20 ps margin (`syn/layout/grt_hold.tcl`), and `make pnr` has not been run with it. |
-| Equivalence and the 64 MiB heap not run on the two-slot design | `make eq` and the 64 MiB run of `make perf` (perf_bench64m) were last run on the one-slot design. |
-| Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). |
-| A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. |
+| The 64 MiB heap not measured | `perf_bench64m` runs under Verilator at -O2, because the simulator restarted it after internal faults and had not ended it after an hour. PERF64_STATE |
+| CI time | CI_TIME |
+| Scanner fault address in one stage | The scanner's fault address adds a read's heap offset to the base of the response's slot in the cycle after the faulted beat, in two half-width adders side by side with a carry kept per read id, because the memory unit takes the address from a flop in the next cycle. Every other 48-bit add and compare takes two stages. Timing is met. |
+| Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). The scanner's pop ready also follows the entry's kind and slot through the object bound. |
+| A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. The read unit's response check then keeps that key's open count one high, which can hide a later stray response on it. |
+| Read id reuse across slots tested by proof only | The memory unit's testbench never gives an aborted read's id to the other slot while the read is outstanding. `formal_mem_responses` and `top_two_s0_late_rfault_live_tag_pool` cover the case. |
 | Mark-bit misses take one more cycle | The slot's bitmap base is selected into a register of its own ahead of the address adders. |
-| Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch, and its deep model runs slot 0 only. Other depths are in `doc/verification.rst`, section 10. |
+| Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch, and its deep model runs slot 0 only. The scanner's object bound and the live-byte unit's later split are checked by assertions in simulation only. Other depths are in `doc/verification.rst`, section 10. |
 | Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out clears, stack backpressure, loads, resets, read errors and an abort of slot 1 (`doc/verification.rst`, section 11). Alone on two threads the ring model took 141 s and the mark-bit model 169 s. On a fully loaded machine the mark-bit model reached 830,000 of its 977,197 states in the 300 s limit of `make model`, and the ring model did not finish compiling. |
 | The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
 | Ring messages with high body bits set | A ring ingress buffer keeps body bits 35:0 of a message. A REF that breaks the message format with any of body bits 54:36 set is forwarded with them cleared, and a TOKEN body is forwarded sign-extended from bit 35, instead of either being refused. Every instance sends these bits as the format requires. |
 | REF and token counts checked at 7 bits in simulation only | The termination proofs run with a work width of 6, so their REF and token counts are 6 bits wide. The 7-bit counts of the design, bound by at most 44 REFs in flight per slot, are checked only by simulation. |
-| Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. |
-| CI time | A run of `make check` on eight cores, with the proofs beside the simulations, was still in its coverage stage after 85 minutes, against the half hour aimed at. The proofs of both slots and the two-host cases are the cost. In that run every simulation and Verilator run passed, mutants 24 and 47 survived (47 is now killed by a unit check, run against the mutant by hand), a scanner unit run timed out in the coverage stage before its limit was raised to 900 s, and 19 proofs hit the 600 s limit of that time. With the 3,000 s limit every proof passed in separate runs, two of them at the depths now set. The checks now share one pool instead of stages, and a whole `make check` has not been timed since. |
+| Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. Mutant 54, which raises the mark-bit unit's room with no read open, is caught only by the unit's throughput check. |
+| Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew (about 190 ps) also brings about 24,000 hold buffers. Neither affects a target. |
+| Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
