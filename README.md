@@ -111,7 +111,7 @@ clock gates (see `tools/`), and the cell counts include them.
 | Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
 | Cells after routing, with hold and clock buffers | no target | 120,050 at 57.6% utilization | `make pnr` |
 | Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 13 of 13 jobs proved | `make eq` |
-| Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | GATE_RESULT | `make gate` |
+| Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
 | Line and branch coverage of the RTL, cover points | 90%, every cover point | COV_RESULT | `make coverage` (in `make check`) |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
