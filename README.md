@@ -72,11 +72,14 @@ make check
 ```
 
 It runs `lint`, `elab`, `test` (simulator), `formal` (proofs), `mutants`,
-`verilate` (the unit testbenches and small cases under Verilator) and
+`verilate` (the two-slot rows of the Verilator list, whose unit and small
+one-slot rows the coverage stage already runs with the same binary and seed)
+and
 `coverage` (every unit and top-level test under Verilator, with line, branch
 and cover-point figures), and ends with a count of passed and failed checks.
 Other targets are `make model` (protocol models), `make perf` (throughput and
-termination latency), `make synth` and `make synth-units` (synthesis and
+termination latency, in the simulator except the 64 MiB heap, which runs under
+Verilator at -O2), `make synth` and `make synth-units` (synthesis and
 timing), `make pnr` (layout of the whole instance at both corners), `make eq`
 (the RTL against the synthesis netlist, and that against the routed netlist),
 `make gate` (synthesis netlist in the
