@@ -138,7 +138,7 @@ RELEASE_STATEMENT
 
 | Issue | Reason |
 |---|---|
-| The 64 MiB heap not measured | `perf_bench64m` runs under Verilator at -O2, because the simulator restarted it after internal faults and had not ended it after an hour. PERF64_STATE |
+| The 64 MiB heap not measured | `perf_bench64m` runs under Verilator at -O2, because the simulator restarted it after internal faults and had not ended it after an hour. In the last `make perf` its -O2 build had not finished after 41 minutes on a loaded machine and was stopped, so the row failed and has no figure. The other ten rows passed. On the one-slot design this heap was marked at about 18 objects per 1,000 cycles, and a shortened run of an earlier two-slot revision marked at 41.5. |
 | CI time | CI_TIME |
 | Scanner fault address in one stage | The scanner's fault address adds a read's heap offset to the base of the response's slot in the cycle after the faulted beat, in two half-width adders side by side with a carry kept per read id, because the memory unit takes the address from a flop in the next cycle. Every other 48-bit add and compare takes two stages. Timing is met. |
 | Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). The scanner's pop ready also follows the entry's kind and slot through the object bound. |
