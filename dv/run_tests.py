@@ -101,7 +101,7 @@ def read_known():
 
 def execute(command, timeout, log, pass_mark):
     """Runs a shell command into its log and returns the reason it failed."""
-    # The command runs in a session of its own, so that a time-out ends the
+    # The command leads a process group of its own, so that a time-out ends the
     # simulator or solver below the shell as well as the shell.
     proc = subprocess.Popen(command, shell=True, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, errors="replace",
