@@ -105,7 +105,7 @@ clock gates (see `tools/`), and the cell counts include them.
 | Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 49 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
 | Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 14 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 53 cycles at most (37 in slot 1) over the 91 aborted jobs of the finished runs of this revision's `make check`. The last finished run of an earlier revision gave 92 at most | `make test` (`MEASURE abort_latency` of each run) |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 86 cycles at most (37 in slot 1) over the 168 aborted jobs of `make test` | `make test` (`MEASURE abort_latency` of each run) |
 | Standard cells of one instance, slow corner | below 100,000 | 83,199 (23,222 registers, 1,458 clock gates) | `make synth` |
 | Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 38 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
@@ -115,7 +115,7 @@ clock gates (see `tools/`), and the cell counts include them.
 | Cells after routing, with hold and clock buffers | no target | 120,050 at 57.6% utilization | `make pnr` |
 | Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 13 of 13 jobs proved | `make eq` |
 | Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
-| Line and branch coverage of the RTL, cover points | 90%, every cover point | not measured on this revision, whose `make check` had not finished. The last finished run, of an earlier two-slot revision, gave 97.3% of 933 lines, 99.1% of 1,478 branches and 65 of 66 cover points | `make coverage` (in `make check`) |
+| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.4% of 953 lines, 99.2% of 1,530 branches, 64 of 66 cover points (see the known issues) | `make coverage` (in `make check`) |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
 benchmark heap, because each job's share of the bitmap cache is then half of
@@ -138,14 +138,14 @@ The two-slot design has every feature of the two-slot change built, and the
 requirements' targets for area, clock, throughput and termination were met in
 the runs above. It is not named a release, because the scanner's fault
 address is added in one stage where the requirements ask for two, the 64 MiB
-heap has no figure, and no full `make check` of this revision had finished
-when these figures were written. No data corruption, hang, isolation breach
-or missed bound is known.
+heap has no figure, and two cover points of the test plan are not hit. No
+data corruption, hang, isolation breach or missed bound is known.
 
 | Issue | Reason |
 |---|---|
 | The 64 MiB heap not measured | `perf_bench64m` runs under Verilator at -O2, because the simulator restarted it after internal faults and had not ended it after an hour. In the last `make perf` its -O2 build had not finished after 41 minutes on a loaded machine and was stopped, so the row failed and has no figure. The other ten rows passed. On the one-slot design this heap was marked at about 18 objects per 1,000 cycles, and a shortened run of an earlier two-slot revision marked at 41.5. |
-| CI time | A `make check` of this revision on eight cores had finished about 200 of its runs after 50 minutes, on a machine that also ran the sign-off targets for its first half hour, against the half hour aimed at. The two-slot rows take 1 to 4 minutes each in the simulator, and the Verilator build of `tb_top` took 11 minutes. The last finished run, of an earlier revision, took 80 minutes. The Verilator stage now leaves out the unit and small one-slot rows that the coverage stage runs with the same binary and seed, and the host's tests are each called from one place, which halves the C++ of the host. |
+| CI time | A `make check` of this revision on eight cores took 75 minutes and passed 549 checks with none failed, on a machine that also ran the sign-off targets for its first 35 minutes, against the half hour aimed at. The two-slot rows take 1 to 4 minutes each in the simulator, and the Verilator build of `tb_top` took 11 minutes. The Verilator stage now leaves out the unit and small one-slot rows that the coverage stage runs with the same binary and seed, and the host's tests are each called from one place, which halves the C++ of the host. |
+| Two cover points not hit | `sbg_cover_inst.c_tag_pool_full` (every read tag of the pool taken) is hit by no run, although `cov_latency_two_tag_pool` fills the pool with two sparse heaps at a fixed latency for it. `sbg_cover_slots.c_clear_meets_victim` (a flush or abort clear meeting the other slot's victim choice in one cycle), hit in an earlier revision's run, is missed since the scanner's timing changed. The clear rule itself is covered by `unit_markbit_slots` and the mark-bit model. |
 | Scanner fault address in one stage | The scanner's fault address adds a read's heap offset to the base of the response's slot in the cycle after the faulted beat, in two half-width adders side by side with a carry kept per read id, because the memory unit takes the address from a flop in the next cycle. Every other 48-bit add and compare takes two stages. Timing is met. |
 | Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). The scanner's pop ready also follows the entry's kind and slot through the object bound. |
 | A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. The read unit's response check then keeps that key's open count one high, which can hide a later stray response on it. |
