@@ -157,7 +157,7 @@ returns SLVERR and has no effect.
 ======  ================  ======  ========================================================
 Offset  Name              Access  Fields
 ======  ================  ======  ========================================================
-0x000   ID                RO      Block identifier 0x5B6C0200
+0x000   ID                RO      Block identifier 0x5B6C0300
 0x004   INSTANCE          RO      [1:0] instance_id_i
 0x008   STATUS            RO      [0] job active, [1] aborting, [2] egress link up,
                                   [3] ingress link up, [4] completion pending,
@@ -193,6 +193,11 @@ Offset  Name              Access  Fields
 0x094   FAULT_LO          RO      First fault address [31:0]
 0x098   FAULT_HI          RO      First fault address [63:32]
 0x09C   LAST_STATUS       RO      [7:0] status of the last completed job, [8] bitmap valid
+0x0A0   DISC_BASE_LO      RW      Discovery area base [31:6] (bits 5:0 read zero)
+0x0A4   DISC_BASE_HI      RW      Discovery area base [47:32] in bits 15:0
+0x0A8   DISC_SIZE         RW      [15:0] length of each discovery list in 64-byte blocks
+0x0B0   SOFT_CLOCK_LO     RW      Soft clock [31:0]
+0x0B4   SOFT_CLOCK_HI     RW      Soft clock [63:32]
 ======  ================  ======  ========================================================
 
 Bit ``s`` of ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE of
@@ -200,9 +205,11 @@ slot ``s`` is set. Ring indices are free-running 32-bit counters, and the
 entry of index ``i`` is at position ``i mod 2^SIZE``. The host configures the
 rings while no job is pending and must not change a ring's base or size while
 it holds entries. JOB_BASE, JOB_SIZE, CPL_BASE, CPL_SIZE, SATB_BASE,
-SATB_SIZE and the SATB window registers ignore writes from the start of a
-descriptor fetch until the job's completion, so a range cannot move after its
-window check. A write to one page never changes a register of the other slot.
+SATB_SIZE, the SATB window registers, DISC_BASE, DISC_SIZE and SOFT_CLOCK
+ignore writes from the start of a descriptor fetch until the job's
+completion, so a range cannot move after its window check. The discovery
+registers are read only by a job whose descriptor asks for discovery
+(section 6.5). A write to one page never changes a register of the other slot.
 The link bits of STATUS show the instance's links and read the same in both
 pages.
 
@@ -223,7 +230,7 @@ window 16 bytes above slot 0's.
 ======  ================  ======  ========================================================
 Offset  Name              Access  Fields
 ======  ================  ======  ========================================================
-0x000   ID                RO      Block identifier 0x5B6C0200
+0x000   ID                RO      Block identifier 0x5B6C0300
 0x004   INSTANCE          RO      [1:0] instance_id_i
 0x010   WIN0_BASE_LO      RW      Slot 0 window base [31:12] (bits 11:0 read zero)
 0x014   WIN0_BASE_HI      RW      Slot 0 window base [47:32] in bits 15:0
@@ -254,7 +261,8 @@ Word   Bits      Field
 0      63:0      Heap host-virtual base
 1      47:0      Heap device base
 1      48        Compressed references (1) or 64-bit references (0)
-1      63:49     Reserved, must be zero
+1      49        Discover weak and soft references (section 6.5)
+1      63:50     Reserved, must be zero
 2      40:0      Heap limit in bytes (heap size), bits 63:41 must be zero
 3      40:0      TAMS as a heap offset, bits 63:41 must be zero
 4      47:0      Bitmap device base, bits 63:48 must be zero
@@ -279,6 +287,7 @@ A descriptor is rejected with status BAD_DESC when any of these rules fails:
   area ends at or below 2^48;
 * the root base is a multiple of the reference size, and the root array ends
   at or below 2^48;
+* with bit 49 set, the discovery area (section 5.9) ends at or below 2^48;
 * every reserved bit is zero.
 
 A job may have a root count of zero. A larger root set than 65,535 entries can
@@ -305,8 +314,15 @@ Bits   Field
 10     Instance only: word 1 is an offset list offset (1) or a reference bitmap (0)
 13:12  Primitive array only: log2 of the element size in bytes
 31:16  Instance only: object size in 16-byte granules, nonzero
-63:32  Reserved, ignored (bits 11, 14 and 15 are ignored too)
+33:32  Instance in a discovering job only: reference type, 0 none, 1 soft, 2 weak,
+       3 invalid
+38:34  Instance in a discovering job only: referent granule ``g`` of a soft or
+       weak reference
+63:39  Reserved, ignored (bits 11, 14 and 15 are ignored too)
 =====  ===========================================================================
+
+In a job that does not discover, and for both array kinds, bits 63:32 are
+ignored.
 
 The size of an object in bytes is:
 
@@ -332,6 +348,13 @@ below the heap limit, when the code is not 0xC5 or the kind is 3, when an
 instance has a granule count of zero, or an offset list that is not 64-byte
 aligned, has a count above 4,095, or does not lie wholly below the heap limit
 (count word and entries), or when the object does not end at or below TAMS.
+In a discovering job, the header of an instance is also invalid when its
+reference type is 3, and the header of a soft or weak reference is invalid
+when its type uses an offset list, when ``g`` is zero, when ``g`` is not
+below the granule count, or when its reference bitmap does not name the slot
+at byte ``16 g`` (bit ``2 g`` with 64-bit references, bit ``4 g`` with
+compressed references, so ``g`` above 15 is invalid with compressed
+references).
 A mark already set in the bitmap when the job starts counts as marked, so a
 reference to that granule ends there.
 
@@ -433,6 +456,41 @@ The fault address of AXI_ERROR is the device address of the failing read or
 write. During the flush after DONE it is the address of the first write that
 fails, and for the completion record's own write it is the record's address.
 
+5.9 Discovery area
+------------------
+
+A discovering job writes its reference lists into the discovery area at
+DISC_BASE, which is ``64 * (1 + 2 * DISC_SIZE)`` bytes long. Each instance has
+its own area. The area holds a header block of 64 bytes, then the soft list,
+then the weak list, each DISC_SIZE blocks of eight 8-byte entries, so each
+list has room for ``8 * DISC_SIZE`` entries. Entry ``i`` of the soft list is at
+``DISC_BASE + 64 + 8 i`` and entry ``i`` of the weak list at
+``DISC_BASE + 64 + 64 * DISC_SIZE + 8 i``. An entry is the host-virtual address
+of a listed reference object (the heap host-virtual base plus the object's heap
+offset). A list's entries take the indices from 0 up without a gap, in any
+order of objects. Entries are written in 32-byte beats, so a beat holds four
+entries. A list's last beat, written at the flush after DONE, carries only the
+strobes of its entries, and no other byte of the lists is written.
+
+The header block is written at the flush after DONE, after the lists, as one
+64-byte write. Its words are listed below.
+
+=====  ======  ===============================================================
+Word   Bits    Field
+=====  ======  ===============================================================
+0      63:0    Entries in the soft list
+1      63:0    Entries in the weak list
+2      63:0    Soft candidates not listed because the soft list was full
+3      63:0    Weak candidates not listed because the weak list was full
+4      7:0     Job tag
+4      63:8    Zero
+5 to 7 63:0    Zero
+=====  ======  ===============================================================
+
+The overflow counts saturate at 0xFFFFFFFF. A job that does not discover, or
+that aborts, writes no header block, and an aborted job may have written some
+list beats.
+
 6 Marking rules
 ===============
 
@@ -497,6 +555,10 @@ keeps the rules below.
 * A slot is written with one naturally aligned store of the slot size.
 * Headers, array lengths, type descriptors and offset lists below TAMS do not
   change during the job.
+* In a discovering job, before its program gets the referent of a soft or
+  weak reference, the host writes the referent into a SATB buffer, as it
+  does for an overwritten slot. A referent slot is a slot, so the rules above
+  hold for it too, and a timestamp is written with one aligned 8-byte store.
 
 The block never writes the heap, and it reads each slot of an object once while
 it scans the object. That read returns the value at the snapshot or any value
@@ -523,10 +585,66 @@ CNT_BAD_REFS of a slot's owner           A bad value that a slot held at the sna
 FAULT                                    One of the bad references counted, zero when the
                                          count is zero
 CNT_SPILLS                               Not fixed
+Discovery lists and header block         As for the snapshot, except for a reference object
+                                         whose referent or timestamp was stored during the
+                                         job (below)
 =======================================  ==================================================
+
+The block reads the referent and the timestamp of a reference object once,
+together, when it scans the object, and each read returns the snapshot value
+or any value stored before the read. The outcome of such an object (section
+6.5) follows the values read, so it may or may not be listed. Every result of
+the job, the bitmap included, is then the result for the snapshot with that
+object's outcome taken from its snapshot values or from the values it held
+after a store, each object on its own.
 
 References to invalid headers follow section 6.2 over the references actually
 read, the logged values included.
+
+6.5 Reference discovery
+-----------------------
+
+A job whose descriptor sets word 1 bit 49 discovers weak and soft references.
+A reference object is an instance whose type has reference type 1 (soft) or 2
+(weak). Its referent is the slot at byte ``16 g`` of the object, and the 64-bit
+word at byte ``16 g + 8`` is its timestamp. When the owner scans a weak
+reference, or a soft reference whose timestamp is below SOFT_CLOCK (compared
+unsigned), the referent is tagged for the object's list. A soft reference
+whose timestamp is at or above SOFT_CLOCK is kept, and its referent is an
+ordinary slot, as is every other slot of a reference object. The timestamp of
+a weak reference is not used.
+
+A tagged referent is decoded as in section 6.1, and its outcome is one of
+those below.
+
+============================  ===================================================
+Tagged referent               Outcome
+============================  ===================================================
+Null                          Dropped, nothing listed
+Bad reference                 Counted and recorded as in section 6.1, nothing
+                              listed
+At or above TAMS              Dropped, nothing listed
+Any other, list has room      A candidate. The reference object is listed, and the
+                              referent is neither marked nor forwarded
+Any other, list full          A candidate. One overflow is counted, and the
+                              referent is decoded on as an ordinary slot
+============================  ===================================================
+
+The instance that scans the reference object lists it, whichever instance
+owns the referent. A reference object is scanned once, so it is listed at most
+once per job. Which candidates of a list overflow depends on the order in which
+they are found, and is free. Per instance and list, the entries plus the
+overflows equal the candidates, and an overflow is counted only when the list
+holds ``8 * DISC_SIZE`` entries. A DISC_SIZE of zero is allowed, and every
+candidate then overflows.
+
+A discovering job marks exactly the objects below TAMS that are reachable from
+the roots and the SATB entries when the referent of every listed object is
+not followed. A referent that is also reachable another way, through a
+strong slot or a reference object that overflowed or was kept, is marked.
+CNT_OBJECTS, CNT_BYTES and the live-byte table count the marked objects as in
+section 6.3. A job that does not discover marks as if no type had a reference
+type.
 
 7 Ring protocol
 ===============
@@ -690,7 +808,8 @@ whole completion ring (``32 * 2^CPL_SIZE`` bytes from CPL_BASE) must lie in the
 window. After the descriptor passes its own check (section 5.1), every range
 of the job must lie in the window: the heap's device range, the bitmap, the
 live-byte table, the spill area, the root array, the SATB ring
-(``16 * 2^SATB_SIZE`` bytes from SATB_BASE) and the SATB buffer window. An empty
+(``16 * 2^SATB_SIZE`` bytes from SATB_BASE), the SATB buffer window and, in a
+discovering job, the discovery area (section 5.9). An empty
 range (a root count or SATB window size of zero) always passes. A job that
 fails either check completes at once with status WINDOW, sends ABORT with its
 tag as a bad descriptor does, and makes no memory access outside the window.
@@ -704,14 +823,17 @@ JOB_CONS advances. A slot whose window is empty therefore runs no job.
 8.2 Completion
 --------------
 
-After termination the completion record is written only when every write-back
-write has its response and no read is outstanding, and IRQ_STATUS bit 0 is set
+After termination the instance writes back its dirty bitmap lines and
+live-byte words and, in a discovering job, the last beat of each list and the
+header block (section 5.9). This is the flush. The completion record is written
+only when every write of the flush has its response and no read is
+outstanding, and IRQ_STATUS bit 0 is set
 only after the record's own write response. Once the instance has taken DONE
 it sends no ABORT. A memory fault then still sets the status and the fault
 address, as described below for writes, and the job runs on to its record.
 
-A bitmap or live-byte write-back that fails with SLVERR or DECERR during the
-flush sets the status to AXI_ERROR, with the first failing write's address as
+A bitmap or live-byte write-back, list beat or header block write that fails
+with SLVERR or DECERR during the flush sets the status to AXI_ERROR, with the first failing write's address as
 the fault address and the bitmap valid bit clear. The rest of the flush and
 every outstanding response are still waited for, and the record is then
 written. The other instances are not affected and complete with OK.
@@ -740,7 +862,8 @@ Bitmap line write-back while marking     AXI_ERROR, the job aborts    The write'
                                                                                                    with REMOTE_ABORT
 Spill block write                        AXI_ERROR, the job aborts    The write's device address   REMOTE_ABORT
 Live-byte word write-back while marking  AXI_ERROR, the job aborts    The write's device address   REMOTE_ABORT
-Write-back during the flush after DONE   AXI_ERROR, then the rest of  The first failing write's    Not affected, because no
+Discovery list beat while marking        AXI_ERROR, the job aborts    The write's device address   REMOTE_ABORT
+Any write of the flush after DONE        AXI_ERROR, then the rest of  The first failing write's    Not affected, because no
                                          the flush, every response    device address               ABORT is sent after DONE,
                                          and the record                                            complete with OK
 Completion record write                  AXI_ERROR in LAST_STATUS     The record's address         Not affected
@@ -748,15 +871,16 @@ Completion record write                  AXI_ERROR in LAST_STATUS     The record
 =======================================  ===========================  ===========================  ==========================
 
 The write-backs while marking are evictions from the bitmap cache and the
-live-byte entries. Those during the flush are the bitmap lines and live-byte
-words written back after DONE.
+live-byte entries. The writes of the flush are the bitmap lines and live-byte
+words written back after DONE and, in a discovering job, the last list beats
+and the header block.
 
 8.4 Abort
 ---------
 
 On an abort the instance stops issuing requests, sends every W beat of writes
-already accepted, discards dirty bitmap lines, live-byte entries, its stack and
-queued ring traffic, returns ring credits as buffers empty, and waits for every
+already accepted, discards dirty bitmap lines, live-byte entries, list entries
+not yet written, its stack and queued ring traffic, returns ring credits as buffers empty, and waits for every
 outstanding read and write response and for its egress credits to return (or
 its egress link to go down). It then writes its completion record. The record
 is written within 256 cycles after the later of two points: the arrival of the
@@ -817,6 +941,10 @@ Both slots' messages on one link            Each channel keeps its order, an ABO
                                             slot goes first (section 7.2)
 Abort or fault of one slot                  The other slot's job runs on unchanged (section 10)
 Window changed while its slot holds a job   Not allowed (section 4.1)
+Two reference objects with one referent     Each is a candidate on its own, and either may be
+                                            listed or overflow (section 6.5)
+More candidates than a list's room          Which of them overflow is free (section 6.5)
+Order of the entries in a list              Free, indices from 0 without a gap (section 5.9)
 ==========================================  =====================================================
 
 10 Two job slots
@@ -844,6 +972,10 @@ watermark of half the array. A lone job is given all of them. A slot's job that
 waits for its barrier, or whose completion record waits for room in its
 completion ring, therefore does not halve the other job's share. This affects
 only performance and CNT_SPILLS.
+
+Reference discovery is set for each job, with each slot's own discovery
+registers, area, lists and counts, so a slot that discovers and one that does
+not run side by side.
 
 A slot's memory accesses are checked against the ranges of its own job, which
 all lie in its window, so one host's job never reads or writes the other host's

@@ -109,10 +109,11 @@ package sbg_pkg;
     RngJobRing  = 4'd5,
     RngCplRing  = 4'd6,
     RngSatbRing = 4'd7,
-    RngSatbBuf  = 4'd8
+    RngSatbBuf  = 4'd8,
+    RngDisc     = 4'd9
   } mem_range_e;
 
-  localparam int unsigned NumRanges = 9;
+  localparam int unsigned NumRanges = 10;
 
   typedef struct packed {
     addr_t               base;
@@ -156,7 +157,8 @@ package sbg_pkg;
   localparam int unsigned WrMark  = 1;
   localparam int unsigned WrStack = 2;
   localparam int unsigned WrLive  = 3;
-  localparam int unsigned NumWrClients = 4;
+  localparam int unsigned WrList  = 4;
+  localparam int unsigned NumWrClients = 5;
 
   // One read: a 32-byte beat or a 64-byte line, aligned to its size
   typedef struct packed {
@@ -234,6 +236,7 @@ package sbg_pkg;
   localparam int unsigned DescWordRoot    = 7;
 
   localparam int unsigned DescFlagCompressed = 48;
+  localparam int unsigned DescFlagDiscover   = 49;
   localparam logic [63:0] HeapLimitMax = 64'h100_0000_0000;
 
   typedef struct packed {
@@ -250,6 +253,10 @@ package sbg_pkg;
     logic [15:0]         spill_blocks;
     addr_t               root_base;
     logic [15:0]         root_count;
+    logic                discover;
+    addr_t               disc_base;
+    logic [15:0]         disc_blocks;
+    logic [63:0]         soft_clock;
   } job_ctx_t;
 
   // --------------------------------------------------------------------------
@@ -273,9 +280,19 @@ package sbg_pkg;
     KindInvalid   = 2'd3
   } obj_kind_e;
 
+  // reference type of an instance, read only in a discovering job
+  typedef enum logic [1:0] {
+    RefNone    = 2'd0,
+    RefSoft    = 2'd1,
+    RefWeak    = 2'd2,
+    RefInvalid = 2'd3
+  } ref_type_e;
+
   // type descriptor word 0; word 1 is the reference bitmap or list offset
   typedef struct packed {
-    logic [31:0] reserved;
+    logic [24:0] reserved;
+    logic [4:0]  referent;
+    ref_type_e   ref_type;
     logic [15:0] granules;
     logic [1:0]  reserved_hi;
     logic [1:0]  elem_log2;
@@ -287,6 +304,53 @@ package sbg_pkg;
 
   // offset list: 64-byte aligned, first 32-bit word the count, then offsets
   localparam int unsigned OffsetListMax = 4095;
+
+  // --------------------------------------------------------------------------
+  // Reference discovery
+  // --------------------------------------------------------------------------
+
+  typedef enum logic {
+    ListSoft = 1'b0,
+    ListWeak = 1'b1
+  } ref_list_e;
+
+  localparam int unsigned NumLists        = 2;
+  localparam int unsigned ListEntryBytes  = 8;
+  localparam int unsigned ListBlockLog2   = 3;
+  localparam int unsigned ListIndexWidth  = 19;
+  localparam int unsigned OverflowWidth   = 32;
+  localparam int unsigned DiscHeaderBytes = 64;
+
+  // header block words: entries and overflows of each list, then the tag
+  localparam int unsigned DiscWordSoftEntries   = 0;
+  localparam int unsigned DiscWordWeakEntries   = 1;
+  localparam int unsigned DiscWordSoftOverflows = 2;
+  localparam int unsigned DiscWordWeakOverflows = 3;
+  localparam int unsigned DiscWordTag           = 4;
+
+  typedef logic [ListIndexWidth-1:0] list_index_t;
+  typedef logic [OverflowWidth-1:0]  list_overflow_t;
+
+  // tag of a slot value that is the referent of a reference to discover
+  typedef struct packed {
+    logic      valid;
+    ref_list_e list;
+    granule_t  holder;
+  } referent_tag_t;
+
+  // one list entry: the holder's granule at its index in the slot's list
+  typedef struct packed {
+    slot_t       slot;
+    ref_list_e   list;
+    list_index_t index;
+    granule_t    holder;
+  } list_entry_t;
+
+  // a slot's list counts, kept by the filter and written in the header block
+  typedef struct packed {
+    list_index_t    [NumLists-1:0] entries;
+    list_overflow_t [NumLists-1:0] overflows;
+  } disc_count_t;
 
   // --------------------------------------------------------------------------
   // Mark stack entry
@@ -411,6 +475,11 @@ package sbg_pkg;
   localparam logic [11:0] RegFaultLo      = 12'h094;
   localparam logic [11:0] RegFaultHi      = 12'h098;
   localparam logic [11:0] RegLastStatus   = 12'h09C;
+  localparam logic [11:0] RegDiscBaseLo   = 12'h0A0;
+  localparam logic [11:0] RegDiscBaseHi   = 12'h0A4;
+  localparam logic [11:0] RegDiscSize     = 12'h0A8;
+  localparam logic [11:0] RegSoftClockLo  = 12'h0B0;
+  localparam logic [11:0] RegSoftClockHi  = 12'h0B4;
 
   // register pages: slot 0, slot 1, management
   localparam int unsigned PageLsb  = 12;
@@ -424,7 +493,7 @@ package sbg_pkg;
   localparam int unsigned WinStride       = 16;
   localparam int unsigned WinAlignLog2    = 12;
 
-  localparam logic [31:0] BlockId = 32'h5B6C_0200;
+  localparam logic [31:0] BlockId = 32'h5B6C_0300;
 
   // --------------------------------------------------------------------------
   // Work accounting

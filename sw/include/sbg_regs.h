@@ -63,8 +63,13 @@
 #define SBG_REG_FAULT_LO         0x094u
 #define SBG_REG_FAULT_HI         0x098u
 #define SBG_REG_LAST_STATUS      0x09Cu
+#define SBG_REG_DISC_BASE_LO     0x0A0u
+#define SBG_REG_DISC_BASE_HI     0x0A4u
+#define SBG_REG_DISC_SIZE        0x0A8u
+#define SBG_REG_SOFT_CLOCK_LO    0x0B0u
+#define SBG_REG_SOFT_CLOCK_HI    0x0B4u
 
-#define SBG_BLOCK_ID             0x5B6C0200u
+#define SBG_BLOCK_ID             0x5B6C0300u
 
 /* ----------------------------------------------------------------------------
  * Management page
@@ -120,6 +125,12 @@
 /* JOB_SIZE, CPL_SIZE, SATB_SIZE: log2 of the slot count */
 #define SBG_RING_SIZE_MASK            0x0000000Fu
 
+/* DISC_BASE_LO holds address bits 31:6, DISC_SIZE the length of each list
+ * in 64-byte blocks. Like the ring bases, the discovery registers and the
+ * soft clock take writes only while the slot has no job. */
+#define SBG_DISC_BASE_LO_MASK         0xFFFFFFC0u
+#define SBG_DISC_SIZE_MASK            0x0000FFFFu
+
 /* SATB_CTRL */
 #define SBG_SATB_CTRL_CLOSED          (1u << 0)
 
@@ -160,19 +171,58 @@
 #define SBG_DESC_BYTES                64u
 #define SBG_DESC_ADDR_MASK            0x0000FFFFFFFFFFFFull
 #define SBG_DESC_COMPRESSED           (1ull << 48)
+#define SBG_DESC_DISCOVER             (1ull << 49)
 #define SBG_DESC_COUNT_SHIFT          48u
 #define SBG_DESC_OFFSET_MASK          0x000001FFFFFFFFFFull
 #define SBG_HEAP_LIMIT_MAX            (1ull << 40)
 
 struct sbg_desc {
   uint64_t heap_va_base;   /* word 0: heap host-virtual base */
-  uint64_t heap_pa_base;   /* word 1: device base [47:0], compressed [48] */
+  uint64_t heap_pa_base;   /* word 1: device base [47:0], compressed [48], discover [49] */
   uint64_t heap_limit;     /* word 2: heap size in bytes [40:0] */
   uint64_t tams;           /* word 3: TAMS as a heap offset [40:0] */
   uint64_t bitmap_base;    /* word 4: bitmap device base [47:0] */
   uint64_t live_base;      /* word 5: live-byte table device base [47:0] */
   uint64_t spill;          /* word 6: base [47:0], size in 64-byte blocks [63:48] */
   uint64_t roots;          /* word 7: base [47:0], root count [63:48] */
+};
+
+/* ----------------------------------------------------------------------------
+ * Type descriptor word 0: reference type, in a discovering job only
+ * ----------------------------------------------------------------------------
+ */
+
+#define SBG_TYPE_REF_SHIFT            32u
+#define SBG_TYPE_REF_MASK             0x0000000300000000ull
+#define SBG_TYPE_REF_NONE             0u
+#define SBG_TYPE_REF_SOFT             1u
+#define SBG_TYPE_REF_WEAK             2u
+#define SBG_TYPE_REFERENT_SHIFT       34u
+#define SBG_TYPE_REFERENT_MASK        0x0000007C00000000ull
+
+/* ----------------------------------------------------------------------------
+ * Discovery area: a header block, then the soft list, then the weak list,
+ * each DISC_SIZE blocks of eight entries. An entry is the host-virtual
+ * address of a listed reference object.
+ * ----------------------------------------------------------------------------
+ */
+
+#define SBG_DISC_BLOCK_BYTES          64u
+#define SBG_DISC_ENTRY_BYTES          8u
+#define SBG_DISC_ENTRIES_PER_BLOCK    8u
+#define SBG_DISC_SOFT_LIST(base, size) ((base) + SBG_DISC_BLOCK_BYTES)
+#define SBG_DISC_WEAK_LIST(base, size) \
+  ((base) + SBG_DISC_BLOCK_BYTES + SBG_DISC_BLOCK_BYTES * (uint64_t)(size))
+#define SBG_DISC_AREA_BYTES(size) \
+  (SBG_DISC_BLOCK_BYTES * (1u + 2u * (uint64_t)(size)))
+
+struct sbg_disc_header {
+  uint64_t soft_entries;   /* entries written to the soft list */
+  uint64_t weak_entries;   /* entries written to the weak list */
+  uint64_t soft_overflows; /* soft candidates traced because the list was full */
+  uint64_t weak_overflows; /* weak candidates traced because the list was full */
+  uint64_t tag;            /* job tag [7:0] */
+  uint64_t reserved[3];    /* zero */
 };
 
 /* ----------------------------------------------------------------------------
