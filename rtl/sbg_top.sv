@@ -326,6 +326,7 @@ module sbg_top
     .abort_req_o        (abort_req),
     .mark_flush_done_i  (mark_flush_done),
     .live_flush_done_i  (live_flush_done),
+    .list_flush_done_i  ('1),
     .filter_bad_valid_i (filter_bad_valid),
     .filter_bad_slot_i  (filter_bad_slot),
     .filter_bad_ref_i   (filter_bad_ref),
