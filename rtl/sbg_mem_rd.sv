@@ -85,7 +85,9 @@ module sbg_mem_rd
   localparam logic [3:0] CacheBufferable = 4'b0011;
   localparam logic [1:0] RespDecErr = 2'b11;
 
-  localparam logic [NumRanges-1:0] ReadClasses = ~(NumRanges'(1) << RngCplRing);
+  // Nothing reads the completion ring or the discovery area.
+  localparam logic [NumRanges-1:0] ReadClasses = ~((NumRanges'(1) << RngCplRing) |
+                                                   (NumRanges'(1) << RngDisc));
 
   typedef logic [TagIndexWidth-1:0] tag_t;
   typedef logic [ClientWidth-1:0] client_t;

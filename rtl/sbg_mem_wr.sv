@@ -73,12 +73,14 @@ module sbg_mem_wr
   localparam int unsigned WordBytes = 4;
   localparam int unsigned WordStrbWidth = StrbWidth / WordBytes;
 
-  // Writes go only to the bitmap, the live-byte table, the spill area and the
-  // completion ring. The guard refuses the other classes.
+  // Writes go only to the bitmap, the live-byte table, the spill area, the
+  // completion ring and the discovery area. The guard refuses the other
+  // classes.
   localparam logic [NumRanges-1:0] WriteClasses = (NumRanges'(1) << RngBitmap) |
                                                   (NumRanges'(1) << RngLive) |
                                                   (NumRanges'(1) << RngSpill) |
-                                                  (NumRanges'(1) << RngCplRing);
+                                                  (NumRanges'(1) << RngCplRing) |
+                                                  (NumRanges'(1) << RngDisc);
 
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -659,7 +661,7 @@ module sbg_mem_wr
 
   assign s2_req = wr_req_i[s2_client_q];
 
-  // clients send only the nine range classes
+  // clients send only the known range classes
   a_client_class_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pick |-> (pick_req.rng < mem_range_e'(NumRanges)));
