@@ -78,6 +78,7 @@ module sbg_job
     output logic [NumSlots-1:0] abort_req_o,
     input  logic [NumSlots-1:0] mark_flush_done_i,
     input  logic [NumSlots-1:0] live_flush_done_i,
+    input  logic [NumSlots-1:0] list_flush_done_i,
 
     // events, each with its slot
     input logic                 filter_bad_valid_i,
@@ -179,6 +180,8 @@ module sbg_job
   logic        [NumSlots-1:0][AddrWidth-1:LineShift]       job_ring_base;
   logic        [NumSlots-1:0][        SlotWidth-1:0]       job_slot;
   logic        [NumSlots-1:0][                  7:0][63:0] slot_desc;
+  addr_t       [NumSlots-1:0]                              slot_disc_base;
+  logic        [NumSlots-1:0][                 15:0]       slot_disc_blocks;
   logic        [NumSlots-1:0]                              satb_win_empty;
   logic        [NumSlots-1:0]                              grant;
   logic        [NumSlots-1:0]                              seq_here;
@@ -200,6 +203,7 @@ module sbg_job
   logic        [ AddrWidth:0]                              live_end;
   logic        [ AddrWidth:0]                              spill_end;
   logic        [ AddrWidth:0]                              root_end;
+  logic        [ AddrWidth:0]                              disc_end;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     assign seq_here[slot] = (seq_slot_q == slot_t'(slot));
@@ -234,7 +238,10 @@ module sbg_job
         .live_end_i        (line_end_t'(live_end[AddrWidth:LineShift])),
         .spill_end_i       (line_end_t'(spill_end[AddrWidth:LineShift])),
         .root_end_i        (line_end_t'(root_end[AddrWidth:LineShift])),
+        .disc_end_i        (line_end_t'(disc_end[AddrWidth:LineShift])),
         .desc_o            (slot_desc[slot]),
+        .disc_base_o       (slot_disc_base[slot]),
+        .disc_blocks_o     (slot_disc_blocks[slot]),
         .satb_win_empty_o  (satb_win_empty[slot]),
         .ctx_o             (ctx_o[slot]),
         .ranges_o          (ranges_o[slot]),
@@ -258,6 +265,7 @@ module sbg_job
         .live_wb_idle_i    (live_wb_idle_i[slot]),
         .mark_flush_done_i (mark_flush_done_i[slot]),
         .live_flush_done_i (live_flush_done_i[slot]),
+        .list_flush_done_i (list_flush_done_i[slot]),
         .fault_valid_i     (mem_fault_valid_i && (mem_fault_i.slot == slot_t'(slot))),
         .fault_i           (mem_fault_i),
         .term_done_i       (term_done_i[slot]),
@@ -323,6 +331,8 @@ module sbg_job
   // --------------------------------------------------------------------------
 
   logic [DescWords-1:0][63:0] desc;
+  addr_t                      disc_base;
+  logic [              15:0]  disc_blocks;
   logic                       fetch_fault_q;
   logic                       fields_ok_q;
   logic                       beat_fields_ok;
@@ -332,7 +342,11 @@ module sbg_job
   logic                       check_done;
   logic                       check_ok;
 
-  assign desc = slot_desc[seq_slot_q];
+  // The discovery registers of the chosen slot hold still from its grant to
+  // its completion, so they settle in the shared check like the descriptor.
+  assign desc        = slot_desc[seq_slot_q];
+  assign disc_base   = slot_disc_base[seq_slot_q];
+  assign disc_blocks = slot_disc_blocks[seq_slot_q];
 
   assign beat_write = (seq_q == SqData) && rd_rsp_valid_i;
   assign beat_fault = rd_rsp_i.err || rd_rsp_i.poison;
@@ -354,7 +368,7 @@ module sbg_job
       DescWordHeapPa
   ) [5:0] == '0) && (beat_word(
       DescWordHeapPa
-  ) [63:DescFlagCompressed+1] == '0) && (beat_word(
+  ) [63:DescFlagDiscover+1] == '0) && (beat_word(
       DescWordLimit
   ) [5:0] == '0) && (beat_word(
       DescWordLimit
@@ -408,6 +422,8 @@ module sbg_job
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .desc_i       (desc),
+      .disc_base_i  (disc_base),
+      .disc_blocks_i(disc_blocks),
       .reserved_ok_i(fields_ok_q),
       .start_i      (check_start_q),
       .done_o       (check_done),
@@ -416,7 +432,8 @@ module sbg_job
       .bitmap_end_o (bitmap_end),
       .live_end_o   (live_end),
       .spill_end_o  (spill_end),
-      .root_end_o   (root_end)
+      .root_end_o   (root_end),
+      .disc_end_o   (disc_end)
   );
 
   // --------------------------------------------------------------------------
@@ -441,6 +458,8 @@ module sbg_job
       .live_end_i      (live_end),
       .spill_end_i     (spill_end),
       .root_end_i      (root_end),
+      .disc_base_i     (disc_base),
+      .disc_end_i      (disc_end),
       .slot_ranges_i   (ranges_o[seq_slot_q]),
       .satb_buf_empty_i(satb_win_empty[seq_slot_q]),
       .win_base_i      (win_base[seq_slot_q]),

@@ -9,6 +9,10 @@ module sbg_job_check
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic [        7:0][63:0] desc_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the area is 64-byte aligned
+    input  addr_t                    disc_base_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [             15:0] disc_blocks_i,
     input  logic                     reserved_ok_i,
     input  logic                     start_i,
     output logic                     done_o,
@@ -17,7 +21,8 @@ module sbg_job_check
     output logic [AddrWidth:0]       bitmap_end_o,
     output logic [AddrWidth:0]       live_end_o,
     output logic [AddrWidth:0]       spill_end_o,
-    output logic [AddrWidth:0]       root_end_o
+    output logic [AddrWidth:0]       root_end_o,
+    output logic [AddrWidth:0]       disc_end_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -50,6 +55,7 @@ module sbg_job_check
   logic    [  BlocksWidth-1:0] spill_blocks;
   addr_t                       root_base;
   logic    [             15:0] root_count;
+  logic                        discover;
   logic    [RootSpanWidth-1:0] root_bytes;
   /* verilator lint_off UNUSEDSIGNAL */  // only whole lines are kept
   logic    [RootSpanWidth-1:0] root_span;
@@ -66,6 +72,7 @@ module sbg_job_check
   assign spill_blocks = desc_i[DescWordSpill][63:AddrWidth];
   assign root_base = desc_i[DescWordRoot][AddrWidth-1:0];
   assign root_count = desc_i[DescWordRoot][63:AddrWidth];
+  assign discover = desc_i[DescWordHeapPa][DescFlagDiscover];
 
   // root array span from its first line, rounded up to whole lines
   assign root_bytes = compressed ? {2'b00, root_count, 2'b00} : {1'b0, root_count, 3'b000};
@@ -121,6 +128,7 @@ module sbg_job_check
   logic [LineWidth:0] live_sum;
   logic [LineWidth:0] spill_sum;
   logic [LineWidth:0] root_sum;
+  logic [LineWidth:0] disc_sum;
 
   sbg_job_add #(
       .Width(AddrWidth)
@@ -212,11 +220,28 @@ module sbg_job_check
       .sum_o  (root_sum)
   );
 
+  // The discovery area is a header block and two lists of the same length,
+  // so its length in blocks is twice the size plus one, the one as the carry.
+  // The base register keeps bits 47:6 only.
+  sbg_job_add #(
+      .Width    (LineWidth),
+      .LowWidth (BlocksWidth + 1),
+      .HighFlops(1'b0)
+  ) u_disc_end (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (disc_base_i[AddrWidth-1:BlockShift]),
+      .b_i    (LineWidth'({disc_blocks_i, 1'b0})),
+      .carry_i(1'b1),
+      .sum_o  (disc_sum)
+  );
+
   assign heap_end_o   = heap_sum;
   assign bitmap_end_o = {bitmap_sum, bitmap_base[BlockShift-1:0]};
   assign live_end_o   = {live_sum, live_base[BlockShift-1:0]};
   assign spill_end_o  = {spill_sum, spill_base[BlockShift-1:0]};
   assign root_end_o   = {root_sum, BlockShift'(0)};
+  assign disc_end_o   = {disc_sum, BlockShift'(0)};
 
   // --------------------------------------------------------------------------
   // Result
@@ -245,7 +270,8 @@ module sbg_job_check
         ok_q <= reserved_ok_i && align_ok_q && limit_ok_q && blocks_ok_q
                 && (tams_high_lt_q || (tams_high_eq_q && tams_low_le_q))
                 && fits_space(heap_end_o) && fits_space(bitmap_end_o) && fits_space(live_end_o) &&
-            fits_space(spill_end_o) && fits_space(root_end_o) && va_fits;
+            fits_space(spill_end_o) && fits_space(root_end_o) && va_fits
+                && (!discover || fits_space(disc_end_o));
       end
     end
   end
@@ -263,7 +289,8 @@ module sbg_job_check
 `ifndef SYNTHESIS
   // the descriptor must hold still while the check runs
   a_desc_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> $stable(desc_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> $stable(desc_i)
+                   && $stable(disc_base_i) && $stable(disc_blocks_i));
 
   a_one_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy && !done_q);
@@ -294,6 +321,9 @@ module sbg_job_check
       && (wide_t'(spill_base) + wide_t'(spill_blocks) * 64 <= (wide_t'(1) << 48))
       && (compressed ? (root_base[1:0] == 0) : (root_base[2:0] == 0))
       && (wide_t'(root_base) + wide_t'(root_count) * sva_ref_bytes <= (wide_t'(1) << 48))
+      && (!discover || (wide_t'({disc_base_i[AddrWidth-1:BlockShift], BlockShift'(0)})
+                        + (wide_t'(1) + wide_t'(2) * wide_t'(disc_blocks_i)) * 64
+                        <= (wide_t'(1) << 48)))
       && reserved_ok_i;
 
   a_rule_list :

@@ -51,6 +51,9 @@ module sbg_job_page
     output satb_cfg_t        satb_cfg_o,
     output addr_t            satb_win_base_o,
     output addr_t            satb_win_size_o,
+    output addr_t            disc_base_o,
+    output logic      [15:0] disc_blocks_o,
+    output logic      [63:0] soft_clock_o,
     output logic             ring_write_o,
     output logic             doorbell_o,
     output logic             host_abort_o,
@@ -68,6 +71,7 @@ module sbg_job_page
   localparam int unsigned HighWidth = AddrWidth - LiteDataWidth;
   localparam int unsigned SizeWidth = 4;
   localparam int unsigned StatusWidth = 4;
+  localparam int unsigned BlocksWidth = 16;
 
   // --------------------------------------------------------------------------
   // Write decode
@@ -114,6 +118,11 @@ module sbg_job_page
   logic [  HighWidth-1:0] satb_win_hi_q;
   logic [           31:4] satb_winsz_lo_q;
   logic [  HighWidth-1:0] satb_winsz_hi_q;
+  logic [           31:6] disc_base_lo_q;
+  logic [  HighWidth-1:0] disc_base_hi_q;
+  logic [BlocksWidth-1:0] disc_size_q;
+  logic [           31:0] soft_clock_lo_q;
+  logic [           31:0] soft_clock_hi_q;
   logic                   irq_status_q;
   logic                   irq_enable_q;
   logic                   last_valid_q;
@@ -142,6 +151,11 @@ module sbg_job_page
       satb_win_hi_q   <= '0;
       satb_winsz_lo_q <= '0;
       satb_winsz_hi_q <= '0;
+      disc_base_lo_q  <= '0;
+      disc_base_hi_q  <= '0;
+      disc_size_q     <= '0;
+      soft_clock_lo_q <= '0;
+      soft_clock_hi_q <= '0;
       irq_status_q    <= 1'b0;
       irq_enable_q    <= 1'b0;
       last_valid_q    <= 1'b0;
@@ -225,6 +239,23 @@ module sbg_job_page
         satb_winsz_hi_q <= update(32'(satb_winsz_hi_q)) [HighWidth-1:0];
       end
 
+      // discovery area and soft clock
+      if (hit(RegDiscBaseLo) && config_open_i) begin
+        disc_base_lo_q <= update({disc_base_lo_q, 6'd0}) [31:6];
+      end
+      if (hit(RegDiscBaseHi) && config_open_i) begin
+        disc_base_hi_q <= update(32'(disc_base_hi_q)) [HighWidth-1:0];
+      end
+      if (hit(RegDiscSize) && config_open_i) begin
+        disc_size_q <= update(32'(disc_size_q)) [BlocksWidth-1:0];
+      end
+      if (hit(RegSoftClockLo) && config_open_i) begin
+        soft_clock_lo_q <= update(soft_clock_lo_q);
+      end
+      if (hit(RegSoftClockHi) && config_open_i) begin
+        soft_clock_hi_q <= update(soft_clock_hi_q);
+      end
+
       // interrupt; a completion in the same cycle as the clear wins
       if (finish_i) begin
         irq_status_q <= 1'b1;
@@ -287,6 +318,11 @@ module sbg_job_page
       RegFaultLo: read_value_o = fault_addr_i[31:0];
       RegFaultHi: read_value_o = fault_addr_i[63:32];
       RegLastStatus: read_value_o = 32'({last_valid_q, 8'(last_status_q)});
+      RegDiscBaseLo: read_value_o = {disc_base_lo_q, 6'd0};
+      RegDiscBaseHi: read_value_o = 32'(disc_base_hi_q);
+      RegDiscSize: read_value_o = 32'(disc_size_q);
+      RegSoftClockLo: read_value_o = soft_clock_lo_q;
+      RegSoftClockHi: read_value_o = soft_clock_hi_q;
       default: read_value_o = '0;
     endcase
   end
@@ -307,6 +343,9 @@ module sbg_job_page
   assign cpl_cons_o = cpl_cons_q;
   assign satb_win_base_o = {satb_win_hi_q, satb_win_lo_q, 4'd0};
   assign satb_win_size_o = {satb_winsz_hi_q, satb_winsz_lo_q, 4'd0};
+  assign disc_base_o     = {disc_base_hi_q, disc_base_lo_q, 6'd0};
+  assign disc_blocks_o   = disc_size_q;
+  assign soft_clock_o    = {soft_clock_hi_q, soft_clock_lo_q};
   assign ring_write_o    = write_i && (write_offset_i >= RegJobBaseLo)
                            && (write_offset_i <= RegSatbWinSzHi);
   assign host_abort_o = host_abort_q;
@@ -341,6 +380,12 @@ module sbg_job_page
   ) |-> $past(
       finish_i && finish_record_i
   ));
+
+  // the discovery registers hold from the fetch to the completion
+  a_disc_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !$past(config_open_i) |-> $stable(disc_base_o) && $stable(disc_blocks_o)
+                   && $stable(soft_clock_o));
 
   a_irq_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == (irq_status_q && irq_enable_q));

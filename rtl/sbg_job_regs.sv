@@ -95,7 +95,8 @@ module sbg_job_regs
       RegCplCons, RegSatbBaseLo, RegSatbBaseHi, RegSatbSize, RegSatbProd, RegSatbCons,
       RegSatbCtrl, RegSatbWinLo, RegSatbWinHi, RegSatbWinSzLo, RegSatbWinSzHi,
       RegIrqStatus, RegIrqEnable, RegCntObjects, RegCntBytesLo, RegCntBytesHi,
-      RegCntSpills, RegCntBadRefs, RegFaultLo, RegFaultHi, RegLastStatus:
+      RegCntSpills, RegCntBadRefs, RegFaultLo, RegFaultHi, RegLastStatus, RegDiscBaseLo,
+      RegDiscBaseHi, RegDiscSize, RegSoftClockLo, RegSoftClockHi:
       return 1'b1;
       default: return 1'b0;
     endcase

@@ -42,7 +42,10 @@ module sbg_job_slot
     input  logic        [  AddrWidth:LineShift]       live_end_i,
     input  logic        [  AddrWidth:LineShift]       spill_end_i,
     input  logic        [  AddrWidth:LineShift]       root_end_i,
+    input  logic        [  AddrWidth:LineShift]       disc_end_i,
     output logic        [                  7:0][63:0] desc_o,
+    output addr_t                                     disc_base_o,
+    output logic        [                 15:0]       disc_blocks_o,
     output logic                                      satb_win_empty_o,
 
     // job context
@@ -72,6 +75,7 @@ module sbg_job_slot
     input logic       live_wb_idle_i,
     input logic       mark_flush_done_i,
     input logic       live_flush_done_i,
+    input logic       list_flush_done_i,
     input logic       fault_valid_i,
     input mem_fault_t fault_i,
     input logic       term_done_i,
@@ -162,6 +166,9 @@ module sbg_job_slot
   addr_t               satb_win_base;
   addr_t               satb_win_size;
   /* verilator lint_on UNUSEDSIGNAL */
+  addr_t               disc_base;
+  logic         [15:0] disc_blocks;
+  logic         [63:0] soft_clock;
   logic                ring_write;
   logic                doorbell;
   logic                host_abort;
@@ -219,13 +226,18 @@ module sbg_job_slot
       .satb_cfg_o           (satb_cfg),
       .satb_win_base_o      (satb_win_base),
       .satb_win_size_o      (satb_win_size),
+      .disc_base_o          (disc_base),
+      .disc_blocks_o        (disc_blocks),
+      .soft_clock_o         (soft_clock),
       .ring_write_o         (ring_write),
       .doorbell_o           (doorbell),
       .host_abort_o         (host_abort),
       .irq_o                (irq_o)
   );
 
-  assign satb_cfg_o = satb_cfg;
+  assign satb_cfg_o    = satb_cfg;
+  assign disc_base_o   = disc_base;
+  assign disc_blocks_o = disc_blocks;
 
   // --------------------------------------------------------------------------
   // Ring sums and slot addresses
@@ -414,7 +426,7 @@ module sbg_job_slot
   // they read as zero here.
   function automatic int unsigned desc_used(input int unsigned word);
     case (word)
-      DescWordHeapPa:               return DescFlagCompressed + 1;
+      DescWordHeapPa:               return DescFlagDiscover + 1;
       DescWordLimit, DescWordTams:  return OffsetWidth;
       DescWordBitmap, DescWordLive: return AddrWidth;
       default:                      return 64;
@@ -455,7 +467,10 @@ module sbg_job_slot
   logic [AddrWidth:LineShift] live_end_q;
   logic [AddrWidth:LineShift] spill_end_q;
   logic [AddrWidth:LineShift] root_end_q;
+  logic [AddrWidth:LineShift] disc_end_q;
 
+  // A job that does not discover gets an empty discovery range, so the guard
+  // refuses every access to it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       heap_end_q   <= '0;
@@ -463,12 +478,14 @@ module sbg_job_slot
       live_end_q   <= '0;
       spill_end_q  <= '0;
       root_end_q   <= '0;
+      disc_end_q   <= '0;
     end else if (load_i) begin
       heap_end_q   <= heap_end_i;
       bitmap_end_q <= bitmap_end_i;
       live_end_q   <= live_end_i;
       spill_end_q  <= spill_end_i;
       root_end_q   <= root_end_i;
+      disc_end_q   <= desc[DescWordHeapPa][DescFlagDiscover] ? disc_end_i : '0;
     end
   end
 
@@ -532,7 +549,8 @@ module sbg_job_slot
   logic record_wait_q;
   logic record_idle_q;
 
-  assign flush_ready = mark_flush_done_i && live_flush_done_i && mem_wr_idle_i && mem_rd_idle_i;
+  assign flush_ready = mark_flush_done_i && live_flush_done_i && list_flush_done_i
+                       && mem_wr_idle_i && mem_rd_idle_i;
   assign drain_ready = mem_rd_idle_i && mem_wr_idle_i && mark_wb_idle_i && live_wb_idle_i
                        && abort_drained_i;
 
@@ -570,7 +588,7 @@ module sbg_job_slot
                        || ((state_d == StFlush)
                            && ((state_q == StRun)
                                || (marking_q && !(mark_flush_done_i && live_flush_done_i
-                                                  && !flush_q)))));
+                                                  && list_flush_done_i && !flush_q)))));
 
   assign fetch_want_o = (state_q == StIdle) && doorbell && (job_cons != job_prod)
                         && (settle_q == '0) && !ring_write;
@@ -758,8 +776,10 @@ module sbg_job_slot
   // --------------------------------------------------------------------------
 
   // The context is read straight from the descriptor register, which is
-  // written only by this slot's fetch between jobs. No unit uses the context
-  // while no job is active. JOB_CONS holds the sequence number from the fetch
+  // written only by this slot's fetch between jobs, and from the discovery
+  // registers, which ignore writes from the fetch to the completion. No unit
+  // uses the context while no job is active, and none reads the discovery
+  // fields of a job that does not discover. JOB_CONS holds the sequence number from the fetch
   // to the completion, so only the tag is kept past it, for STATUS.
   job_tag_t tag_q;
 
@@ -786,6 +806,10 @@ module sbg_job_slot
     ctx.spill_blocks = desc[DescWordSpill][63:AddrWidth];
     ctx.root_base    = desc[DescWordRoot][AddrWidth-1:0];
     ctx.root_count   = desc[DescWordRoot][63:AddrWidth];
+    ctx.discover     = desc[DescWordHeapPa][DescFlagDiscover];
+    ctx.disc_base    = disc_base;
+    ctx.disc_blocks  = disc_blocks;
+    ctx.soft_clock   = soft_clock;
   end
 
   assign ctx_o = ctx;
@@ -823,6 +847,8 @@ module sbg_job_slot
     ranges_o[RngSatbRing].limit = satb_ring_end;
     ranges_o[RngSatbBuf].base   = line_of(satb_win_base);
     ranges_o[RngSatbBuf].limit  = satb_win_limit;
+    ranges_o[RngDisc].base      = line_of(disc_base);
+    ranges_o[RngDisc].limit     = end_of(disc_end_q);
   end
 
   // --------------------------------------------------------------------------
@@ -865,7 +891,8 @@ module sbg_job_slot
   a_record_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    record_valid_o && status == StatusOk && !abort_q
-                   |-> mark_flush_done_i && live_flush_done_i && mem_wr_idle_i);
+                   |-> mark_flush_done_i && live_flush_done_i && list_flush_done_i
+                   && mem_wr_idle_i);
 
   a_record_after_abort_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -904,6 +931,10 @@ module sbg_job_slot
 
   a_no_record_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) no_record_q |-> !record_valid_o);
+
+  a_disc_empty_unless_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (job_active_o && !ctx.discover) |-> (ranges_o[RngDisc].limit == '0));
 
   a_no_marking_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StAbort) |-> !marking_o);

@@ -19,6 +19,8 @@ module sbg_job_window
     input  logic       [  AddrWidth:0]       live_end_i,
     input  logic       [  AddrWidth:0]       spill_end_i,
     input  logic       [  AddrWidth:0]       root_end_i,
+    input  addr_t                            disc_base_i,
+    input  logic       [  AddrWidth:0]       disc_end_i,
     input  mem_range_t [NumRanges-1:0]       slot_ranges_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             satb_buf_empty_i,
@@ -52,9 +54,10 @@ module sbg_job_window
   // The rings come from the slot, the rest of the job's ranges from its
   // descriptor and the check's ends. The rings are checked alone before the
   // fetch, and with the rest once the descriptor check has passed. A job with
-  // no roots or an empty SATB buffer window has nothing to check there.
+  // no roots or an empty SATB buffer window has nothing to check there, and
+  // a job that does not discover has no discovery area.
   // Both arrays are padded to every value of the index with constant empty
-  // entries. The index never gets past the SATB buffer, but an unpadded read
+  // entries. The index never gets past the discovery area, but an unpadded read
   // is an x to synthesis and the equivalence check.
   mem_range_t [NumIndexes-1:0] ranges;
   logic       [NumIndexes-1:0] empty;
@@ -74,15 +77,18 @@ module sbg_job_window
     ranges[RngSpill].limit  = spill_end_i;
     ranges[RngRoot].base    = desc_i[DescWordRoot][AddrWidth-1:0];
     ranges[RngRoot].limit   = root_end_i;
+    ranges[RngDisc].base    = disc_base_i;
+    ranges[RngDisc].limit   = disc_end_i;
 
     empty                   = '1;
     empty[NumRanges-1:0]    = '0;
     empty[RngRoot]          = (desc_i[DescWordRoot][63:AddrWidth] == '0);
     empty[RngSatbBuf]       = satb_buf_empty_i;
+    empty[RngDisc]          = !desc_i[DescWordHeapPa][DescFlagDiscover];
   end
 
   assign first = rings_i ? RngJobRing : RngHeap;
-  assign last  = rings_i ? RngCplRing : RngSatbBuf;
+  assign last  = rings_i ? RngCplRing : RngDisc;
 
   // --------------------------------------------------------------------------
   // Sequence
