@@ -1,10 +1,11 @@
 # The window check of the rings before a fetch passes each ring exactly when
 # it lies inside the slot's window, and the window check at load passes
 # exactly when every range of a descriptor that passed the descriptor check
-# lies inside the window (full-width sums from the descriptor itself, an
-# empty root array and an empty SATB buffer window passing). Each phase ends
-# within a fixed number of cycles. Bounded at 24 cycles, which covers a
-# five-cycle check and the twelve-cycle window check of the job started in
+# lies inside the window (full-width sums from the descriptor itself and the
+# discovery registers, an empty root array, an empty SATB buffer window and
+# the discovery area of a job that does not discover passing). Each phase
+# ends within a fixed number of cycles. Bounded at 24 cycles, which covers a
+# five-cycle check and the thirteen-cycle window check of the job started in
 # any of the first five cycles after reset.
 
 [options]

@@ -31,6 +31,7 @@ module fv_job
     input logic        [     NumSlots-1:0] abort_drained_i,
     input logic        [     NumSlots-1:0] mark_flush_done_i,
     input logic        [     NumSlots-1:0] live_flush_done_i,
+    input logic        [     NumSlots-1:0] list_flush_done_i,
     input logic        [     NumSlots-1:0] go_i,
     input logic        [     NumSlots-1:0] stack_overflow_i,
     input logic                            satb_fault_valid_i,
@@ -139,6 +140,7 @@ module fv_job
       .abort_req_o       (abort_req),
       .mark_flush_done_i (mark_flush_done_i),
       .live_flush_done_i (live_flush_done_i),
+      .list_flush_done_i (list_flush_done_i),
       .filter_bad_valid_i(1'b0),
       .filter_bad_slot_i (1'b0),
       .filter_bad_ref_i  ('0),
@@ -207,7 +209,8 @@ module fv_job
   // ==========================================================================
 
   // allowed_q: the record may be written. It is set once the flush has been
-  // reported complete with the slot's writes idle for two cycles, or once an
+  // reported complete by the bitmap, live-byte and list units with the slot's
+  // writes idle for two cycles, or once an
   // abort has drained for two cycles, or when the job never loaded.
   logic [NumSlots-1:0] loaded_q;
   logic [NumSlots-1:0] flushing_q;
@@ -222,7 +225,8 @@ module fv_job
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_ref
     assign fetch_start[slot] = u_dut.grant[slot];
     assign flush_run[slot] = flushing_q[slot] && mark_flush_done_i[slot]
-                             && live_flush_done_i[slot] && mem_wr_idle_i[slot];
+                             && live_flush_done_i[slot] && list_flush_done_i[slot]
+                             && mem_wr_idle_i[slot];
     assign drain_run[slot] = job_abort[slot] && mem_rd_idle_i[slot] && mem_wr_idle_i[slot]
                              && mark_wb_idle_i[slot] && live_wb_idle_i[slot]
                              && abort_drained_i[slot];

@@ -10,6 +10,8 @@ module fv_job_window
     input logic                           rings_start_i,
     input logic                           check_start_i,
     input logic       [        7:0][63:0] desc_i,
+    input addr_t                          disc_base_i,
+    input logic       [         15:0]     disc_blocks_i,
     input mem_range_t [NumRanges-1:0]     slot_ranges_i,
     input logic                           satb_buf_empty_i,
     input logic       [         35:0]     win_base_i,
@@ -31,6 +33,8 @@ module fv_job_window
   // The descriptor, the slot's ranges and the window are taken at a start and
   // held until the check ends, as the sequencer holds its slot's values.
   logic [7:0][63:0]           desc_q;
+  addr_t                      disc_base_q;
+  logic [15:0]                disc_blocks_q;
   mem_range_t [NumRanges-1:0] slot_ranges_q;
   logic                       satb_buf_empty_q;
   logic [35:0]                win_base_q;
@@ -49,6 +53,7 @@ module fv_job_window
   logic [48:0]                live_end;
   logic [48:0]                spill_end;
   logic [48:0]                root_end;
+  logic [48:0]                disc_end;
 
   always_comb begin
     if (busy_q) assume (!rings_start_i && !check_start_i);
@@ -75,6 +80,8 @@ module fv_job_window
   always_ff @(posedge clk_i) begin
     if (!busy_q) begin
       desc_q           <= desc_i;
+      disc_base_q      <= {disc_base_i[47:6], 6'd0};
+      disc_blocks_q    <= disc_blocks_i;
       slot_ranges_q    <= slot_ranges_i;
       satb_buf_empty_q <= satb_buf_empty_i;
       win_base_q       <= win_base_i;
@@ -83,6 +90,8 @@ module fv_job_window
   end
 
   logic [7:0][63:0]           desc_in;
+  addr_t                      disc_base_in;
+  logic [15:0]                disc_blocks_in;
   mem_range_t [NumRanges-1:0] slot_ranges_in;
   logic                       satb_buf_empty_in;
   logic [35:0]                win_base_in;
@@ -90,11 +99,13 @@ module fv_job_window
   logic                       reserved_ok;
 
   assign desc_in           = busy_q ? desc_q : desc_i;
+  assign disc_base_in      = busy_q ? disc_base_q : {disc_base_i[47:6], 6'd0};
+  assign disc_blocks_in    = busy_q ? disc_blocks_q : disc_blocks_i;
   assign slot_ranges_in    = busy_q ? slot_ranges_q : slot_ranges_i;
   assign satb_buf_empty_in = busy_q ? satb_buf_empty_q : satb_buf_empty_i;
   assign win_base_in       = busy_q ? win_base_q : win_base_i;
   assign win_limit_in      = busy_q ? win_limit_q : win_limit_i;
-  assign reserved_ok = (desc_in[1][63:49] == '0) && (desc_in[2][63:41] == '0)
+  assign reserved_ok = (desc_in[1][63:50] == '0) && (desc_in[2][63:41] == '0)
                        && (desc_in[3][63:41] == '0) && (desc_in[4][63:48] == '0)
                        && (desc_in[5][63:48] == '0);
 
@@ -106,6 +117,8 @@ module fv_job_window
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .desc_i       (desc_in),
+      .disc_base_i  (disc_base_in),
+      .disc_blocks_i(disc_blocks_in),
       .reserved_ok_i(reserved_ok),
       .start_i      (check_start_i),
       .done_o       (check_done),
@@ -114,7 +127,8 @@ module fv_job_window
       .bitmap_end_o (bitmap_end),
       .live_end_o   (live_end),
       .spill_end_o  (spill_end),
-      .root_end_o   (root_end)
+      .root_end_o   (root_end),
+      .disc_end_o   (disc_end)
   );
 
   sbg_job_window u_window (
@@ -128,6 +142,8 @@ module fv_job_window
       .live_end_i      (live_end),
       .spill_end_i     (spill_end),
       .root_end_i      (root_end),
+      .disc_base_i     (disc_base_in),
+      .disc_end_i      (disc_end),
       .slot_ranges_i   (slot_ranges_in),
       .satb_buf_empty_i(satb_buf_empty_in),
       .win_base_i      (win_base_in),
@@ -171,6 +187,7 @@ module fv_job_window
   logic        ref_cpl_ring;
   logic        ref_satb_ring;
   logic        ref_satb_buf;
+  logic        ref_disc;
 
   assign limit         = desc_q[2];
   assign compressed    = desc_q[1][48];
@@ -190,6 +207,10 @@ module fv_job_window
   assign ref_cpl_ring  = slot_range_inside(slot_ranges_q[RngCplRing]);
   assign ref_satb_ring = slot_range_inside(slot_ranges_q[RngSatbRing]);
   assign ref_satb_buf  = satb_buf_empty_q || slot_range_inside(slot_ranges_q[RngSatbBuf]);
+  // a header block and two lists of disc_blocks blocks, only in a discovering job
+  assign ref_disc      = !desc_q[1][49]
+                         || inside_window(wide(64'(disc_base_q)),
+                                          (96'd1 + 96'd2 * wide(64'(disc_blocks_q))) << 6);
 
   // ==========================================================================
   // Properties
@@ -210,9 +231,10 @@ module fv_job_window
         assert (window_ok[RngRoot] == ref_root);
         assert (window_ok[RngSatbRing] == ref_satb_ring);
         assert (window_ok[RngSatbBuf] == ref_satb_buf);
+        assert (window_ok[RngDisc] == ref_disc);
         assert ((&window_ok) == (ref_heap && ref_bitmap && ref_live && ref_spill && ref_root
                                  && ref_job_ring && ref_cpl_ring && ref_satb_ring
-                                 && ref_satb_buf));
+                                 && ref_satb_buf && ref_disc));
       end
     end
   end
@@ -232,7 +254,7 @@ module fv_job_window
 
   always_comb begin
     if (rst_ni && past_valid && busy_q) begin
-      assert (age_q <= (rings_q ? 5'd5 : 5'd18));
+      assert (age_q <= (rings_q ? 5'd5 : 5'd19));
     end
   end
 
