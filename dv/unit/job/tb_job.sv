@@ -89,6 +89,7 @@ module tb_job;
   logic        [Slots-1:0]                   abort_req;
   logic        [Slots-1:0]                   mark_flush_done;
   logic        [Slots-1:0]                   live_flush_done;
+  logic        [Slots-1:0]                   list_flush_done;
   logic                                      filter_bad_valid;
   slot_t                                     filter_bad_slot;
   ref_t                                      filter_bad_ref;
@@ -173,6 +174,7 @@ module tb_job;
       .abort_req_o       (abort_req),
       .mark_flush_done_i (mark_flush_done),
       .live_flush_done_i (live_flush_done),
+      .list_flush_done_i (list_flush_done),
       .filter_bad_valid_i(filter_bad_valid),
       .filter_bad_slot_i (filter_bad_slot),
       .filter_bad_ref_i  (filter_bad_ref),
@@ -318,6 +320,11 @@ module tb_job;
   addr_t       satb_win_base[Slots];
   addr_t       satb_win_size[Slots];
 
+  // discovery registers of each slot as last written
+  addr_t       disc_base[Slots];
+  logic [15:0] disc_size[Slots];
+  logic [63:0] soft_clock[Slots];
+
   task automatic wr(input logic [11:0] addr, input logic [31:0] data);
     logic [1:0] resp;
     if (slot_state(cur) == "StIdle") begin
@@ -329,6 +336,11 @@ module tb_job;
         RegSatbWinHi:   satb_win_base[cur][47:32] = data[15:0];
         RegSatbWinSzLo: satb_win_size[cur][31:0] = data & 32'hFFFF_FFF0;
         RegSatbWinSzHi: satb_win_size[cur][47:32] = data[15:0];
+        RegDiscBaseLo:  disc_base[cur][31:0] = data & 32'hFFFF_FFC0;
+        RegDiscBaseHi:  disc_base[cur][47:32] = data[15:0];
+        RegDiscSize:    disc_size[cur] = data[15:0];
+        RegSoftClockLo: soft_clock[cur][31:0] = data;
+        RegSoftClockHi: soft_clock[cur][63:32] = data;
         default: ;
       endcase
     end
@@ -495,6 +507,7 @@ module tb_job;
   int flush_delay = 10;
   int drain_delay = 10;
   bit flush_hold = 0;
+  bit list_flush_hold = 0;
 
   initial begin
     awvalid = 0;
@@ -513,6 +526,7 @@ module tb_job;
     abort_drained = 0;
     mark_flush_done = 0;
     live_flush_done = 0;
+    list_flush_done = 0;
     go = 0;
     filter_bad_valid = 0;
     filter_bad_slot = 0;
@@ -538,6 +552,7 @@ module tb_job;
       if (job_load[slot]) begin
         mark_flush_done[slot] <= 1'b0;
         live_flush_done[slot] <= 1'b0;
+        list_flush_done[slot] <= 1'b0;
       end else if (job_flush[slot]) begin
         fork
           begin
@@ -549,6 +564,11 @@ module tb_job;
             repeat (1 + $urandom % flush_delay) @(posedge clk);
             while (flush_hold) @(posedge clk);
             live_flush_done[slot] <= 1'b1;
+          end
+          begin
+            repeat (1 + $urandom % flush_delay) @(posedge clk);
+            while (flush_hold || list_flush_hold) @(posedge clk);
+            list_flush_done[slot] <= 1'b1;
           end
         join_none
       end
@@ -573,7 +593,8 @@ module tb_job;
       end
       if (rst_n && wr_req_valid && wr_req.slot == slot && job_active_all[slot]
           && !job_abort_all[slot]) begin
-        if (!(mark_flush_done[slot] && live_flush_done[slot] && mem_wr_idle[slot]))
+        if (!(mark_flush_done[slot] && live_flush_done[slot] && list_flush_done[slot]
+              && mem_wr_idle[slot]))
           fail("record offered before the flush is done");
       end
       if (rst_n && wr_req_valid && wr_req.slot == slot && job_abort_all[slot]
@@ -610,6 +631,11 @@ module tb_job;
 
   typedef logic [7:0][63:0] desc_t;
 
+  // a header block and two lists of DISC_SIZE blocks each
+  function automatic logic [64:0] disc_bytes(input int slot);
+    return 65'(64) * (65'(1) + 65'(2) * 65'(disc_size[slot]));
+  endfunction
+
   function automatic logic desc_ok(input desc_t desc);
     logic [64:0] va_end;
     logic [64:0] pa_end;
@@ -617,6 +643,7 @@ module tb_job;
     logic [64:0] live_end;
     logic [64:0] spill_end;
     logic [64:0] root_end;
+    logic [64:0] disc_end;
     logic [63:0] limit;
     logic [63:0] tams;
     logic        compressed;
@@ -631,6 +658,7 @@ module tb_job;
     live_end   = 65'(desc[5][47:0]) + 65'(((limit + 64'hFFFFF) / 64'h100000 * 4 + 63) / 64 * 64);
     spill_end  = 65'(desc[6][47:0]) + 65'(desc[6][63:48]) * 64;
     root_end   = 65'(desc[7][47:0]) + 65'(desc[7][63:48]) * (compressed ? 4 : 8);
+    disc_end   = 65'(disc_base[cur]) + disc_bytes(cur);
     if (limit == 0 || limit > (64'h1 << 40) || limit % 64 != 0) return 0;
     if (tams > limit || tams % 16 != 0) return 0;
     if (desc[0] % 16 != 0 || desc[1][47:0] % 64 != 0) return 0;
@@ -639,7 +667,8 @@ module tb_job;
     if (bitmap_end > 65'(two48) || live_end > 65'(two48)) return 0;
     if (desc[6][47:0] % 64 != 0 || desc[6][63:48] == 0 || spill_end > 65'(two48)) return 0;
     if (desc[7][47:0] % (compressed ? 4 : 8) != 0 || root_end > 65'(two48)) return 0;
-    if (desc[1][63:49] != 0 || desc[2][63:41] != 0 || desc[3][63:41] != 0
+    if (desc[1][DescFlagDiscover] && disc_end > 65'(two48)) return 0;
+    if (desc[1][63:50] != 0 || desc[2][63:41] != 0 || desc[3][63:41] != 0
         || desc[4][63:48] != 0 || desc[5][63:48] != 0)
       return 0;
     return 1;
@@ -665,7 +694,9 @@ module tb_job;
            && range_in(slot, 65'(desc[6][47:0]), 65'(desc[6][63:48]) * 64)
            && range_in(slot, 65'(desc[7][47:0]), 65'(desc[7][63:48]) * (compressed ? 4 : 8))
            && range_in(slot, 65'(satb_base[slot]), 65'(16) << satb_log2[slot])
-           && range_in(slot, 65'(satb_win_base[slot]), 65'(satb_win_size[slot]));
+           && range_in(slot, 65'(satb_win_base[slot]), 65'(satb_win_size[slot]))
+           && (!desc[1][DescFlagDiscover]
+               || range_in(slot, 65'(disc_base[slot]), disc_bytes(slot)));
   endfunction
 
   function automatic desc_t good_desc();
@@ -740,6 +771,9 @@ module tb_job;
       satb_log2[slot]     = 0;
       satb_win_base[slot] = '0;
       satb_win_size[slot] = '0;
+      disc_base[slot]     = '0;
+      disc_size[slot]     = '0;
+      soft_clock[slot]    = '0;
     end
   endtask
 
@@ -929,7 +963,7 @@ module tb_job;
     // follow run with both links up.
     egress_up  = 1'b1;
     ingress_up = 1'b1;
-    for (int offset = 12'h010; offset <= 12'h09C; offset += 4) begin
+    for (int offset = 12'h010; offset <= 12'h0B4; offset += 4) begin
       logic [1:0] resp;
       lite_read(pa(12'(offset)), data, resp);
       if (offset == RegSatbCons) begin
@@ -1012,7 +1046,7 @@ module tb_job;
         12'h068,
         12'h06C,
         12'h078,
-        12'h0A0,
+        12'h0AC,
         12'hFFC,
         12'h012
     };
@@ -1132,6 +1166,18 @@ module tb_job;
         fail($sformatf("%s: bitmap range", name));
       if (ranges[RngSpill].limit !== 49'(desc[6][47:0]) + 49'(desc[6][63:48]) * 64)
         fail($sformatf("%s: spill range", name));
+      if (ctx.discover !== desc[1][DescFlagDiscover])
+        fail($sformatf("%s: context discover flag", name));
+      if (desc[1][DescFlagDiscover]) begin
+        if (ctx.disc_base !== disc_base[cur] || ctx.disc_blocks !== disc_size[cur]
+            || ctx.soft_clock !== soft_clock[cur])
+          fail($sformatf("%s: context discovery fields", name));
+        if (ranges[RngDisc].base !== disc_base[cur]
+            || ranges[RngDisc].limit !== 49'(disc_base[cur]) + 49'(disc_bytes(cur)))
+          fail($sformatf("%s: discovery range %p", name, ranges[RngDisc]));
+      end else if (ranges[RngDisc].limit !== '0) begin
+        fail($sformatf("%s: discovery range of a job that does not discover", name));
+      end
       exp_bad = 0;
       exp_objects = 0;
       exp_bytes = 0;
@@ -1293,9 +1339,11 @@ module tb_job;
     desc = base;
     desc[7] = {16'd0, 48'h0000_0023_0008};
     queue_desc(desc, "no roots");
-    desc = base;
-    desc[1][49] = 1;
-    queue_desc(desc, "flag reserved");
+    for (int bit_index = 50; bit_index < 64; bit_index++) begin
+      desc = base;
+      desc[1][bit_index] = 1;
+      queue_desc(desc, $sformatf("word 1 bit %0d reserved", bit_index));
+    end
     desc = base;
     desc[2][41] = 1;
     queue_desc(desc, "limit reserved");
@@ -2321,6 +2369,272 @@ module tb_job;
   endtask
 
   // ==========================================================================
+  // Reference discovery
+  // ==========================================================================
+
+  localparam int unsigned DiscRegs = 5;
+
+  function automatic logic [11:0] disc_offset(input int index);
+    case (index)
+      0:       return RegDiscBaseLo;
+      1:       return RegDiscBaseHi;
+      2:       return RegDiscSize;
+      3:       return RegSoftClockLo;
+      default: return RegSoftClockHi;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] disc_mask(input int index);
+    case (index)
+      0:       return 32'hFFFF_FFC0;
+      1:       return 32'h0000_FFFF;
+      2:       return 32'h0000_FFFF;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  task automatic set_disc(input addr_t base, input logic [15:0] blocks, input logic [63:0] clock);
+    wr(RegDiscBaseLo, base[31:0]);
+    wr(RegDiscBaseHi, 32'(base[47:32]));
+    wr(RegDiscSize, 32'(blocks));
+    wr(RegSoftClockLo, clock[31:0]);
+    wr(RegSoftClockHi, clock[63:32]);
+  endtask
+
+  function automatic logic [31:0] disc_model(input int slot, input int index);
+    case (index)
+      0:       return disc_base[slot][31:0];
+      1:       return 32'(disc_base[slot][47:32]);
+      2:       return 32'(disc_size[slot]);
+      3:       return soft_clock[slot][31:0];
+      default: return soft_clock[slot][63:32];
+    endcase
+  endfunction
+
+  task automatic expect_disc_regs(input int slot, input string name);
+    int saved;
+    saved = cur;
+    select_slot(slot);
+    for (int i = 0; i < DiscRegs; i++) begin
+      logic [31:0] data;
+      rd(disc_offset(i), data);
+      if (data !== disc_model(slot, i))
+        fail($sformatf("%s: slot %0d register 0x%03x is 0x%08x, expected 0x%08x", name, slot,
+                       disc_offset(i), data, disc_model(slot, i)));
+    end
+    select_slot(saved);
+  endtask
+
+  // Read-back masks and byte strobes of each page, with the other page
+  // checked after every change.
+  task automatic test_disc_registers();
+    logic [1:0] resp;
+    for (int slot = 0; slot < Slots; slot++) begin
+      select_slot(slot);
+      for (int i = 0; i < DiscRegs; i++) begin
+        logic [31:0] value;
+        logic [31:0] merged;
+        value = $urandom;
+        wr(disc_offset(i), value);
+        expect_reg(disc_offset(i), value & disc_mask(i));
+        lite_write(pa(disc_offset(i)), ~value, 4'b1010, resp);
+        if (resp != 2'b00) fail("discovery register strobe write");
+        merged = ((value & 32'h00FF_00FF) | (~value & 32'hFF00_FF00)) & disc_mask(i);
+        expect_reg(disc_offset(i), merged);
+        wr(disc_offset(i), merged);
+        expect_disc_regs(1 - slot, "discovery registers of the other page");
+      end
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      select_slot(slot);
+      set_disc(48'h0, 16'd0, 64'd0);
+      expect_disc_regs(0, "discovery registers cleared");
+      expect_disc_regs(1, "discovery registers cleared");
+    end
+    select_slot(0);
+  endtask
+
+  // A discovering job: the registers of its own page ignore writes from the
+  // fetch to the completion, those of the other page do not, and the context
+  // keeps the values taken at load.
+  task automatic test_disc_held(input desc_t job_desc, input addr_t area);
+    logic        loaded;
+    logic  [7:0] tag;
+    desc_t       desc;
+    int          other;
+    other = 1 - cur;
+    set_disc(area, 16'd8, 64'h0123_4567_89AB_CDEF);
+    desc = job_desc;
+    desc[1][DescFlagDiscover] = 1;
+    tag = job_index[7:0];
+    post_job(desc);
+    wait_load(loaded);
+    if (!loaded) begin
+      fail("discovery held: job did not load");
+      return;
+    end
+    for (int i = 0; i < DiscRegs; i++) begin
+      logic [1:0] resp;
+      lite_write(pa(disc_offset(i)), 32'hA5A5_5A5A, 4'hF, resp);
+      if (resp != 2'b00) fail("discovery held: write response");
+      expect_disc_regs(cur, $sformatf("discovery held: write to 0x%03x", disc_offset(i)));
+      if (ctx.disc_base !== disc_base[cur] || ctx.disc_blocks !== disc_size[cur]
+          || ctx.soft_clock !== soft_clock[cur] || !ctx.discover)
+        fail("discovery held: context moved");
+    end
+    // the other slot's page takes its writes while this job runs
+    select_slot(other);
+    set_disc(48'h0000_0040_0040, 16'hFFFF, 64'hFFFF_0000_FFFF_0000);
+    expect_disc_regs(other, "discovery held: other page");
+    select_slot(1 - other);
+    expect_disc_regs(cur, "discovery held: own page after the other's writes");
+    if (ranges[RngDisc].base !== area || ranges[RngDisc].limit !== 49'(area) + 49'd1088)
+      fail($sformatf("discovery held: range %p", ranges[RngDisc]));
+    pulse_slot(term_done);
+    wait_idle_record(2000);
+    check_record(StatusOk, tag, 64'h0, 0);
+    // open again after the completion
+    set_disc(area + 48'h1000, 16'd2, 64'd5);
+    expect_disc_regs(cur, "discovery registers after the completion");
+    select_slot(other);
+    set_disc(48'h0, 16'd0, 64'd0);
+    select_slot(1 - other);
+  endtask
+
+  // The area check of the descriptor, against the reference. An area that
+  // ends at 2^48 passes the descriptor check and then fails the window check,
+  // because the last 4 KiB below 2^48 lie in no window.
+  task automatic run_disc_desc(input addr_t base, input logic [15:0] blocks, input logic discover,
+                               input job_status_e expect_status, input string name);
+    desc_t       desc;
+    logic [31:0] data;
+    set_disc(base, blocks, 64'd77);
+    desc = good_desc();
+    desc[1][DescFlagDiscover] = discover;
+    run_desc(desc, name);
+    rd(RegLastStatus, data);
+    if (data[7:0] !== expect_status)
+      fail($sformatf("%s: status 0x%02x, expected 0x%02x", name, data[7:0], expect_status));
+  endtask
+
+  task automatic test_disc_descriptors();
+    logic [48:0] two48;
+    two48 = 49'h1 << 48;
+    run_disc_desc(48'h0000_0030_0000, 16'd0, 1, StatusOk, "discover, size zero");
+    run_disc_desc(48'h0000_0030_0000, 16'd100, 1, StatusOk, "discover, 100 blocks");
+    run_disc_desc(48'(two48 - 49'd576), 16'd4, 1, StatusWindow, "discovery area ends at 2^48");
+    run_disc_desc(48'(two48 - 49'd512), 16'd4, 1, StatusBadDesc,
+                  "discovery area one block past 2^48");
+    run_disc_desc(48'(two48 - 49'd64 * 49'd131071), 16'hFFFF, 1, StatusWindow,
+                  "largest discovery area ends at 2^48");
+    run_disc_desc(48'(two48 - 49'd64 * 49'd131070), 16'hFFFF, 1, StatusBadDesc,
+                  "largest discovery area one block past 2^48");
+    run_disc_desc(48'(two48 - 49'd512), 16'd4, 0, StatusOk,
+                  "no discovery, area past 2^48 unchecked");
+    set_disc(48'h0, 16'd0, 64'd0);
+  endtask
+
+  // The area in the window check, at each edge, and outside it with
+  // discovery off.
+  task automatic test_disc_window();
+    desc_t desc;
+    addr_t lo;
+    addr_t hi;
+    lo = WinLo;
+    hi = WinHi;
+    set_window(cur, WinLo, WinHi);
+    inner_layout();
+    desc = inner_desc();
+    desc[1][DescFlagDiscover] = 1;
+    set_disc(lo + 48'h3400_0000, 16'd16, 64'd9);
+    edge_desc(desc, "window: discovery area inside", 1);
+    set_disc(lo, 16'd16, 64'd9);
+    edge_desc(desc, "window: discovery area at base", 1);
+    set_disc(lo - 64, 16'd16, 64'd9);
+    edge_desc(desc, "window: discovery area below base", 0);
+    set_disc(hi - 48'd64 * 48'd33, 16'd16, 64'd9);
+    edge_desc(desc, "window: discovery area ends at limit", 1);
+    set_disc(hi - 48'd64 * 48'd32, 16'd16, 64'd9);
+    edge_desc(desc, "window: discovery area one block past limit", 0);
+    set_disc(hi - 64, 16'd0, 64'd9);
+    edge_desc(desc, "window: header block alone ends at limit", 1);
+    set_disc(hi, 16'd0, 64'd9);
+    edge_desc(desc, "window: header block alone at limit", 0);
+    desc[1][DescFlagDiscover] = 0;
+    set_disc(hi + 48'h10_0000, 16'd16, 64'd9);
+    edge_desc(desc, "window: no discovery, area outside", 1);
+    set_disc(48'h0, 16'd0, 64'd0);
+  endtask
+
+  // The list writer's flush holds the record back like the other units'
+  // flushes. A list beat or header block write that fails after DONE ends
+  // the job with AXI_ERROR and sends no ABORT.
+  task automatic test_list_flush();
+    logic        loaded;
+    logic  [7:0] tag;
+    desc_t       desc;
+    int          aborts_before;
+    int          mem_aborts_before;
+    addr_t       area;
+    addr_t       beat_addr;
+    addr_t       header_addr;
+    area = 48'h0000_0030_0000;
+    set_disc(area, 16'd4, 64'd1);
+    desc = good_desc();
+    desc[1][DescFlagDiscover] = 1;
+    for (int trial = 0; trial < 3; trial++) begin
+      tag = job_index[7:0];
+      post_job(desc);
+      wait_load(loaded);
+      if (!loaded) begin
+        fail("list flush: job did not load");
+        return;
+      end
+      aborts_before     = abort_req_count;
+      mem_aborts_before = mem_abort_cycles;
+      list_flush_hold   = 1;
+      pulse_slot(term_done);
+      wait_cycles(3 * flush_delay + 10);
+      if (!mark_flush_done[cur] || !live_flush_done[cur]) fail("list flush: other flushes held");
+      if (slot_state(cur) != "StFlush" || wr_req_valid)
+        fail("list flush: record offered before the lists are flushed");
+      // a weak list beat, then the header block, both after DONE
+      beat_addr   = area + 48'd64 + 48'd64 * 48'd4 + 48'd32;
+      header_addr = area;
+      if (trial == 1) begin
+        mem_wr_idle[cur] = 0;
+        fault_pulse(beat_addr, FaultSlvErr);
+        wait_cycles(3);
+        fault_pulse(header_addr, FaultDecErr);
+        wait_cycles(5);
+        mem_wr_idle[cur] = 1;
+      end else if (trial == 2) begin
+        mem_wr_idle[cur] = 0;
+        fault_pulse(header_addr, FaultDecErr);
+        wait_cycles(5);
+        mem_wr_idle[cur] = 1;
+      end
+      if (job_abort) fail("list flush: job aborted after DONE");
+      list_flush_hold = 0;
+      wait_idle_record(2000);
+      if (abort_req_count != aborts_before) fail("list flush: ABORT sent after DONE");
+      if (mem_abort_cycles != mem_aborts_before) fail("list flush: memory abort raised");
+      case (trial)
+        0: check_record(StatusOk, tag, 64'h0, 0);
+        1: begin
+          check_record(StatusAxiError, tag, 64'(beat_addr), 1);
+          expect_fault_reg(64'(beat_addr));
+        end
+        default: begin
+          check_record(StatusAxiError, tag, 64'(header_addr), 1);
+          expect_fault_reg(64'(header_addr));
+        end
+      endcase
+    end
+    set_disc(48'h0, 16'd0, 64'd0);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -2336,6 +2650,7 @@ module tb_job;
       saved_job_base[slot]  = JobBase;
       saved_cpl_base[slot]  = CplBase;
     end
+    forget_registers();
     rst_n     = 0;
     wait_cycles(5);
     rst_n = 1;
@@ -2357,6 +2672,10 @@ module tb_job;
     test_flush_fault();
     test_record_fault();
     test_late_aborts();
+    test_disc_registers();
+    test_disc_held(good_desc(), 48'h0000_0030_0000);
+    test_disc_descriptors();
+    test_list_flush();
     lite_stall   = 1;
     rd_ready_pct = 100;
     wr_ready_pct = 100;
@@ -2369,9 +2688,12 @@ module tb_job;
     test_pages();
     setup_rings(3, 4);
     test_window_edges();
+    test_disc_window();
     test_empty_window();
     select_slot(1);
     test_window_edges();
+    test_disc_window();
+    test_disc_held(inner_desc(), WinLo + 48'h3400_0000);
     test_empty_window();
     test_two_slots();
     test_split_flush();
