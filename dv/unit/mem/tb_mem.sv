@@ -23,6 +23,7 @@ module tb_mem;
   localparam int unsigned NumWindows = NumSlots * NumRanges;
   localparam int unsigned KeptWriteWait = 200;
   localparam int unsigned AbortHoldCycles = 600;
+  localparam int unsigned ShareCycles = 2000;
 
   // client classes
   localparam mem_range_e RdRange[NumRdClients] = '{
@@ -33,7 +34,13 @@ module tb_mem;
       RngSpill,
       RngLive
   };
-  localparam mem_range_e WrRange[NumWrClients] = '{RngCplRing, RngBitmap, RngSpill, RngLive};
+  localparam mem_range_e WrRange[NumWrClients] = '{
+      RngCplRing,
+      RngBitmap,
+      RngSpill,
+      RngLive,
+      RngDisc
+  };
   localparam int unsigned WithheldClasses[2] = '{RoomMark, RoomScanSlot};
 
   typedef logic [DataWidth-1:0] beat_t;
@@ -46,6 +53,7 @@ module tb_mem;
     PhaseSlots,
     PhaseSlotAbort,
     PhaseKeptWrite,
+    PhaseShare,
     PhaseDrain
   } phase_e;
 
@@ -363,6 +371,7 @@ module tb_mem;
   int unsigned cap_hits;
   int unsigned ar_count;
   int unsigned beat_count;
+  int unsigned wr_taken[NumWrClients];
 
   function automatic void fail(string text);
     errors++;
@@ -748,6 +757,7 @@ module tb_mem;
                                     ));
           end
           writes_done++;
+          wr_taken[c]++;
         end
         wr_req_valid[c] <= 1'b0;
       end else if (wr_req_valid[c] && job_abort[wr_req[c].slot]) begin
@@ -1345,6 +1355,64 @@ module tb_mem;
     ready_percent   = 70;
     latency_min     = 8;
     latency_span    = 80;
+
+    // Every write client, the list writer included, writes at every chance
+    // while AW and W are held back, and each one gets its turn. Then a list
+    // write past the discovery area and a read of the area, which nothing
+    // reads, are refused as range faults.
+    phase         = PhaseShare;
+    read_mask     = '0;
+    write_mask    = '1;
+    write_rate    = 100;
+    outside_rate  = 0;
+    ready_percent = 25;
+    latency_min   = 8;
+    latency_span  = 40;
+    slot1_rate    = 50;
+    traffic       = 1'b1;
+    wait_cycles(100);
+    begin
+      int unsigned total;
+      int unsigned taken_before[NumWrClients];
+      total = 0;
+      for (int c = 0; c < NumWrClients; c++) taken_before[c] = wr_taken[c];
+      wait_cycles(ShareCycles);
+      for (int c = 0; c < NumWrClients; c++) total += wr_taken[c] - taken_before[c];
+      $display("shared writes under backpressure: %0d in %0d cycles, list writer %0d", total,
+               ShareCycles, wr_taken[WrList] - taken_before[WrList]);
+      for (int c = 0; c < NumWrClients; c++) begin
+        if ((wr_taken[c] - taken_before[c]) * 2 * NumWrClients < total)
+          fail($sformatf("share: write client %0d took %0d of %0d writes", c,
+                         wr_taken[c] - taken_before[c], total));
+      end
+    end
+    wait_quiet("share");
+    begin
+      int unsigned range_before;
+      range_before = fault_seen[FaultRange];
+      @(negedge clk);
+      wr_req[WrList]       = '0;
+      wr_req[WrList].slot  = 1'b1;
+      wr_req[WrList].rng   = RngDisc;
+      wr_req[WrList].addr  = range_limit(RngDisc, 1) + 32;
+      wr_req[WrList].strb  = {32'h0, 32'hFFFF_FFFF};
+      wr_req_valid[WrList] = 1'b1;
+      wait_quiet("list write past its area");
+      if (fault_seen[FaultRange] != range_before + 1)
+        fail("list write past its area: no range fault");
+      @(negedge clk);
+      rd_req[RdJob]       = '{slot: 1'b0, rng: RngDisc, addr: range_base(RngDisc), line: 1'b1,
+                              id: 6'(IdOutside)};
+      rd_req_valid[RdJob] = 1'b1;
+      wait_quiet("read of the discovery area");
+      if (fault_seen[FaultRange] != range_before + 2)
+        fail("read of the discovery area: no range fault");
+    end
+    read_mask     = '1;
+    ready_percent = 70;
+    latency_min   = 8;
+    latency_span  = 80;
+    slot1_rate    = 0;
 
     phase = PhaseDrain;
     wait_quiet("drain");
