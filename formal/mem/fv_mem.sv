@@ -67,7 +67,9 @@ module fv_mem
 
   localparam int unsigned SmallBits = 16;
   localparam int unsigned ReadDriven = 3;
-  localparam int unsigned WriteDriven = 2;
+  localparam logic [NumWrClients-1:0] WriteDriven = (NumWrClients'(1) << WrJob)
+                                                   | (NumWrClients'(1) << WrMark)
+                                                   | (NumWrClients'(1) << WrList);
   localparam int unsigned IdBits = 2;
   localparam int unsigned Tags = FvCfg.ReadTags;
   localparam int unsigned CountWidth = 5;
@@ -218,8 +220,8 @@ module fv_mem
 
   // Request addresses are cut to 16 bits, which covers every range and
   // addresses above and below each one. Three read clients (job, ingest and
-  // scanner, so the tag cap is in play) and two write clients are driven,
-  // with ids of two bits.
+  // scanner, so the tag cap is in play) and three write clients (job,
+  // mark-bit and list writer) are driven, with ids of two bits.
 
   // Scanner ids carry the read kind in bits 5:4, so all three scanner
   // classes are in play.
@@ -249,7 +251,7 @@ module fv_mem
     end
     for (int c = 0; c < NumWrClients; c++) begin
       wr_req_i[c].addr  = addr_t'(wr_req_in[c].addr[SmallBits-1:0]);
-      wr_req_valid_i[c] = wr_req_valid_in[c] && (c < WriteDriven);
+      wr_req_valid_i[c] = wr_req_valid_in[c] && WriteDriven[c];
     end
   end
 

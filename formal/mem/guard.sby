@@ -21,8 +21,8 @@ smtbmc bitwuzla
 
 [script]
 all: read_slang --top fv_mem_guard sbg_pkg.sv sbg_mem_guard.sv fv_mem_guard.sv
-reads: read_slang --top fv_mem_guard -G ClassMask=9'h1BF sbg_pkg.sv sbg_mem_guard.sv fv_mem_guard.sv
-writes: read_slang --top fv_mem_guard -G ClassMask=9'h04E sbg_pkg.sv sbg_mem_guard.sv fv_mem_guard.sv
+reads: read_slang --top fv_mem_guard -G ClassMask=10'h1BF sbg_pkg.sv sbg_mem_guard.sv fv_mem_guard.sv
+writes: read_slang --top fv_mem_guard -G ClassMask=10'h24E sbg_pkg.sv sbg_mem_guard.sv fv_mem_guard.sv
 prep -top fv_mem_guard
 async2sync
 dffunmap
