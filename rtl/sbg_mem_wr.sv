@@ -117,6 +117,17 @@ module sbg_mem_wr
   // record never waits on another slot's writes.
   localparam count_t MaxShared = count_t'(Cfg.MaxWrites - 1);
 
+  // The payload of the client in a stage is taken by AND-OR over its one-hot
+  // grant, because a binary index over five clients costs a wider mux.
+  function automatic wr_req_t held_req(logic [NumWrClients-1:0] onehot,
+                                       wr_req_t [NumWrClients-1:0] requests);
+    wr_req_t req = '0;
+    for (int c = 0; c < NumWrClients; c++) begin
+      req = req | (requests[c] & {$bits(wr_req_t){onehot[c]}});
+    end
+    return req;
+  endfunction
+
   function automatic client_t client_index(logic [NumWrClients-1:0] onehot);
     client_t index = '0;
     for (int i = 0; i < NumWrClients; i++) begin
@@ -180,6 +191,7 @@ module sbg_mem_wr
 
   logic                            s1_valid_q;
   client_t                         s1_client_q;
+  logic         [NumWrClients-1:0] s1_gnt_q;
   slot_t                           s1_slot_q;
   beat_addr_t                      s1_addr_q;
   logic                            s1_line_q;
@@ -188,6 +200,7 @@ module sbg_mem_wr
 
   logic                            s2_valid_q;
   client_t                         s2_client_q;
+  logic         [NumWrClients-1:0] s2_gnt_q;
   slot_t                           s2_slot_q;
   logic                            s2_line_q;
   logic                            s2_kill;
@@ -196,6 +209,7 @@ module sbg_mem_wr
   logic         [NumWrClients-1:0] ready_q;
   logic                            load_q;
   client_t                         load_client_q;
+  logic         [NumWrClients-1:0] load_gnt_q;
   slot_t                           load_slot_q;
   logic                            upper_due_q;
 
@@ -274,6 +288,7 @@ module sbg_mem_wr
   always_ff @(posedge clk_i) begin
     if (pick) begin
       s1_client_q <= client_index(pick_gnt);
+      s1_gnt_q    <= pick_gnt;
       s1_slot_q   <= pick_req.slot;
       s1_addr_q   <= beat_addr_t'(pick_req.addr >> BeatLsb) | beat_addr_t'(pick_refused);
       s1_line_q   <= pick_req.line || pick_refused;
@@ -326,6 +341,7 @@ module sbg_mem_wr
   always_ff @(posedge clk_i) begin
     if (s1_advance) begin
       s2_client_q <= s1_client_q;
+      s2_gnt_q    <= s1_gnt_q;
       s2_slot_q   <= s1_slot_q;
       s2_line_q   <= s1_line_q;
     end
@@ -361,7 +377,7 @@ module sbg_mem_wr
   // The client still holds the request, so the fault address is its own.
   assign range_fault_o      = s2_drop;
   assign range_fault_slot_o = s2_slot_q;
-  assign range_fault_addr_o = wr_req_i[s2_client_q].addr;
+  assign range_fault_addr_o = held_req(s2_gnt_q, wr_req_i).addr;
 
   // ==========================================================================
   // Write buffer
@@ -382,7 +398,7 @@ module sbg_mem_wr
   logic                       w_fire;
   logic                       w_beat_q;
 
-  assign load_req    = wr_req_i[load_client_q];
+  assign load_req    = held_req(load_gnt_q, wr_req_i);
   assign buffer_load = load_q && !job_abort_i[load_slot_q];
   assign upper_load  = w_fire && !w_beat_q && buffer_line_q;
 
@@ -414,6 +430,7 @@ module sbg_mem_wr
   always_ff @(posedge clk_i) begin
     if (s2_accept) begin
       load_client_q <= s2_client_q;
+      load_gnt_q    <= s2_gnt_q;
       load_slot_q   <= s2_slot_q;
     end
     if (buffer_load) begin
@@ -725,6 +742,14 @@ module sbg_mem_wr
   a_upper_due_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    upper_due_q |-> (buffer_valid_q && buffer_line_q && !w_beat_q));
+
+  // each stage's one-hot grant names the client of its index
+  a_grant_matches_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!s1_valid_q || (s1_gnt_q == (NumWrClients'(1) << s1_client_q)))
+                   && (!s2_valid_q || (s2_gnt_q == (NumWrClients'(1) << s2_client_q)))
+                   && (!(load_q || upper_due_q)
+                       || (load_gnt_q == (NumWrClients'(1) << load_client_q))));
 
   a_load_has_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_load |-> any_entry);
