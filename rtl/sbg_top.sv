@@ -142,6 +142,10 @@ module sbg_top
   wr_req_t [NumWrClients-1:0] wr_req;
   logic    [NumWrClients-1:0] wr_req_ready;
 
+  // list writer port held idle until the list writer is connected
+  assign wr_req_valid[WrList] = 1'b0;
+  assign wr_req[WrList]       = '0;
+
   logic [NumSlots-1:0] mem_rd_idle;
   logic [NumSlots-1:0] mem_wr_idle;
   logic                mem_fault_valid;
