@@ -330,17 +330,17 @@ module sbg_job
   // Descriptor beats
   // --------------------------------------------------------------------------
 
-  logic [DescWords-1:0][63:0] desc;
-  addr_t                      disc_base;
-  logic [              15:0]  disc_blocks;
-  logic                       fetch_fault_q;
-  logic                       fields_ok_q;
-  logic                       beat_fields_ok;
-  logic                       beat_fault;
-  logic                       last_beat;
-  logic                       check_start_q;
-  logic                       check_done;
-  logic                       check_ok;
+  logic  [DescWords-1:0][63:0] desc;
+  addr_t                       disc_base;
+  logic  [         15:0]       disc_blocks;
+  logic                        fetch_fault_q;
+  logic                        fields_ok_q;
+  logic                        beat_fields_ok;
+  logic                        beat_fault;
+  logic                        last_beat;
+  logic                        check_start_q;
+  logic                        check_done;
+  logic                        check_ok;
 
   // The discovery registers of the chosen slot hold still from its grant to
   // its completion, so they settle in the shared check like the descriptor.
@@ -348,9 +348,9 @@ module sbg_job
   assign disc_base   = slot_disc_base[seq_slot_q];
   assign disc_blocks = slot_disc_blocks[seq_slot_q];
 
-  assign beat_write = (seq_q == SqData) && rd_rsp_valid_i;
-  assign beat_fault = rd_rsp_i.err || rd_rsp_i.poison;
-  assign last_beat = beat_write && rd_rsp_i.last;
+  assign beat_write  = (seq_q == SqData) && rd_rsp_valid_i;
+  assign beat_fault  = rd_rsp_i.err || rd_rsp_i.poison;
+  assign last_beat   = beat_write && rd_rsp_i.last;
 
   // Reserved bits and alignments are tested as each beat arrives, and the
   // slots store neither. Beat 0 arrives first, so the compressed flag that

@@ -6,23 +6,23 @@
 module sbg_job_check
   import sbg_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic [        7:0][63:0] desc_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic  [        7:0][63:0] desc_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the area is 64-byte aligned
-    input  addr_t                    disc_base_i,
+    input  addr_t                     disc_base_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [             15:0] disc_blocks_i,
-    input  logic                     reserved_ok_i,
-    input  logic                     start_i,
-    output logic                     done_o,
-    output logic                     ok_o,
-    output logic [AddrWidth:0]       heap_end_o,
-    output logic [AddrWidth:0]       bitmap_end_o,
-    output logic [AddrWidth:0]       live_end_o,
-    output logic [AddrWidth:0]       spill_end_o,
-    output logic [AddrWidth:0]       root_end_o,
-    output logic [AddrWidth:0]       disc_end_o
+    input  logic  [       15:0]       disc_blocks_i,
+    input  logic                      reserved_ok_i,
+    input  logic                      start_i,
+    output logic                      done_o,
+    output logic                      ok_o,
+    output logic  [AddrWidth:0]       heap_end_o,
+    output logic  [AddrWidth:0]       bitmap_end_o,
+    output logic  [AddrWidth:0]       live_end_o,
+    output logic  [AddrWidth:0]       spill_end_o,
+    output logic  [AddrWidth:0]       root_end_o,
+    output logic  [AddrWidth:0]       disc_end_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -270,8 +270,8 @@ module sbg_job_check
         ok_q <= reserved_ok_i && align_ok_q && limit_ok_q && blocks_ok_q
                 && (tams_high_lt_q || (tams_high_eq_q && tams_low_le_q))
                 && fits_space(heap_end_o) && fits_space(bitmap_end_o) && fits_space(live_end_o) &&
-            fits_space(spill_end_o) && fits_space(root_end_o) && va_fits
-                && (!discover || fits_space(disc_end_o));
+            fits_space(spill_end_o) && fits_space(root_end_o) && va_fits &&
+            (!discover || fits_space(disc_end_o));
       end
     end
   end
@@ -289,8 +289,13 @@ module sbg_job_check
 `ifndef SYNTHESIS
   // the descriptor must hold still while the check runs
   a_desc_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> $stable(desc_i)
-                   && $stable(disc_base_i) && $stable(disc_blocks_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> $stable(
+      desc_i
+  ) && $stable(
+      disc_base_i
+  ) && $stable(
+      disc_blocks_i
+  ));
 
   a_one_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy && !done_q);

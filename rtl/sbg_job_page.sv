@@ -343,9 +343,9 @@ module sbg_job_page
   assign cpl_cons_o = cpl_cons_q;
   assign satb_win_base_o = {satb_win_hi_q, satb_win_lo_q, 4'd0};
   assign satb_win_size_o = {satb_winsz_hi_q, satb_winsz_lo_q, 4'd0};
-  assign disc_base_o     = {disc_base_hi_q, disc_base_lo_q, 6'd0};
-  assign disc_blocks_o   = disc_size_q;
-  assign soft_clock_o    = {soft_clock_hi_q, soft_clock_lo_q};
+  assign disc_base_o = {disc_base_hi_q, disc_base_lo_q, 6'd0};
+  assign disc_blocks_o = disc_size_q;
+  assign soft_clock_o = {soft_clock_hi_q, soft_clock_lo_q};
   assign ring_write_o    = write_i && (write_offset_i >= RegJobBaseLo)
                            && (write_offset_i <= RegSatbWinSzHi);
   assign host_abort_o = host_abort_q;
@@ -383,9 +383,15 @@ module sbg_job_page
 
   // the discovery registers hold from the fetch to the completion
   a_disc_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !$past(config_open_i) |-> $stable(disc_base_o) && $stable(disc_blocks_o)
-                   && $stable(soft_clock_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      config_open_i
+  ) |-> $stable(
+      disc_base_o
+  ) && $stable(
+      disc_blocks_o
+  ) && $stable(
+      soft_clock_o
+  ));
 
   a_irq_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == (irq_status_q && irq_enable_q));
