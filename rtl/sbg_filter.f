@@ -1,1 +1,2 @@
+rtl/sbg_filter_list.sv
 rtl/sbg_filter.sv

@@ -11,37 +11,42 @@ module sbg_filter
     parameter sbg_cfg_t Cfg = SbgDefaultCfg
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  inst_t                      instance_id_i,
-    // only the heap base, limit, TAMS and mode are used here
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  inst_t                        instance_id_i,
+    // only the heap base, limit, TAMS, mode and discovery fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t    [NumSlots-1:0] ctx_i,
+    input  job_ctx_t      [NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [NumSlots-1:0] job_load_i,
-    input  logic        [NumSlots-1:0] job_abort_i,
-    input  logic                       ingest_valid_i,
-    input  slot_t                      ingest_slot_i,
-    input  ref_t                       ingest_ref_i,
-    output logic                       ingest_ready_o,
-    input  logic                       scan_valid_i,
-    input  slot_t                      scan_slot_i,
-    input  ref_t                       scan_ref_i,
-    output logic                       scan_ready_o,
-    output logic                       local_valid_o,
-    output slot_t                      local_slot_o,
-    output granule_t                   local_granule_o,
-    input  logic                       local_ready_i,
-    output logic                       remote_valid_o,
-    output slot_t                      remote_slot_o,
-    output inst_t                      remote_dst_o,
-    output granule_t                   remote_granule_o,
-    input  logic                       remote_ready_i,
-    output logic                       bad_valid_o,
-    output slot_t                      bad_slot_o,
-    output ref_t                       bad_ref_o,
-    output work_delta_t [NumSlots-1:0] work_inc_o,
-    output work_delta_t [NumSlots-1:0] work_dec_o
+    input  logic          [NumSlots-1:0] job_load_i,
+    input  logic          [NumSlots-1:0] job_abort_i,
+    input  logic                         ingest_valid_i,
+    input  slot_t                        ingest_slot_i,
+    input  ref_t                         ingest_ref_i,
+    output logic                         ingest_ready_o,
+    input  logic                         scan_valid_i,
+    input  slot_t                        scan_slot_i,
+    input  ref_t                         scan_ref_i,
+    input  referent_tag_t                scan_tag_i,
+    output logic                         scan_ready_o,
+    output logic                         local_valid_o,
+    output slot_t                        local_slot_o,
+    output granule_t                     local_granule_o,
+    input  logic                         local_ready_i,
+    output logic                         remote_valid_o,
+    output slot_t                        remote_slot_o,
+    output inst_t                        remote_dst_o,
+    output granule_t                     remote_granule_o,
+    input  logic                         remote_ready_i,
+    output logic                         bad_valid_o,
+    output slot_t                        bad_slot_o,
+    output ref_t                         bad_ref_o,
+    output logic                         list_valid_o,
+    output list_entry_t                  list_entry_o,
+    input  logic                         list_ready_i,
+    output disc_count_t   [NumSlots-1:0] list_count_o,
+    output work_delta_t   [NumSlots-1:0] work_inc_o,
+    output work_delta_t   [NumSlots-1:0] work_dec_o
 );
   /* verilator lint_on SYNCASYNCNET */
 
@@ -370,40 +375,77 @@ module sbg_filter
   assign bad_ref_o   = s4_ref_q;
 
   // ==========================================================================
+  // Discovery lists
+  // ==========================================================================
+
+  // A tagged candidate with room in its list takes an index and enters the
+  // output queue as a list entry in place of its referent, so it keeps the
+  // queue place that admission reserved for it.
+  logic        s4_tagged;
+  logic        s4_entry;
+  ref_list_e   s4_list;
+  list_index_t s4_index;
+  granule_t    s4_holder;
+
+  sbg_filter_list u_list (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctx_i           (ctx_i),
+      .job_load_i      (job_load_i),
+      .scan_turn_i     (scan_turn_q),
+      .scan_slot_i     (scan_slot_i),
+      .scan_tag_i      (scan_tag_i),
+      .candidate_i     (s4_push),
+      .candidate_slot_i(s4_slot_q),
+      .tagged_o        (s4_tagged),
+      .entry_o         (s4_entry),
+      .entry_list_o    (s4_list),
+      .entry_index_o   (s4_index),
+      .entry_holder_o  (s4_holder),
+      .list_count_o    (list_count_o)
+  );
+
+  // ==========================================================================
   // Output queue
   // ==========================================================================
 
   // The owner is bits 17:16 of the granule, so the queue holds the granule
-  // alone and each output tests it at the head. A killed entry stays in its
-  // place and is removed at the head without an output.
+  // alone and each output tests it at the head. A list entry holds its
+  // holder's granule there instead. A killed entry stays in its place and is
+  // removed at the head without an output.
   localparam int unsigned PtrWidth = $clog2(OutDepth);
 
   typedef logic [PtrWidth-1:0] ptr_t;
 
   localparam ptr_t LastPlace = ptr_t'(OutDepth - 1);
 
-  granule_t                  out_granule_q[OutDepth];
-  slot_t                     out_slot_q   [OutDepth];
-  logic       [OutDepth-1:0] out_live_q;
-  ptr_t                      out_head_q;
-  ptr_t                      out_tail_q;
-  out_count_t                out_count_q;
+  granule_t                   out_granule_q[OutDepth];
+  slot_t                      out_slot_q   [OutDepth];
+  ref_list_e                  out_list_q   [OutDepth];
+  list_index_t                out_index_q  [OutDepth];
+  logic        [OutDepth-1:0] out_entry_q;
+  logic        [OutDepth-1:0] out_live_q;
+  ptr_t                       out_head_q;
+  ptr_t                       out_tail_q;
+  out_count_t                 out_count_q;
 
-  logic                      out_valid;
-  logic                      out_live;
-  granule_t                  out_granule;
-  slot_t                     out_slot;
-  inst_t                     out_owner;
-  logic                      out_local;
-  logic                      out_ready;
+  logic                       out_valid;
+  logic                       out_live;
+  granule_t                   out_granule;
+  slot_t                      out_slot;
+  logic                       out_entry;
+  inst_t                      out_owner;
+  logic                       out_local;
+  logic                       out_ready;
 
   assign out_valid   = (out_count_q != '0);
   assign out_granule = out_granule_q[out_head_q];
   assign out_slot    = out_slot_q[out_head_q];
   assign out_live    = out_live_q[out_head_q] && !kill[out_slot];
+  assign out_entry   = out_entry_q[out_head_q];
   assign out_owner   = out_granule[OwnerLsb-AlignBits+:InstWidth];
   assign out_local   = out_owner == instance_id_i;
-  assign out_ready   = out_local ? local_ready_i : remote_ready_i;
+  assign out_ready   = out_entry ? list_ready_i : out_local ? local_ready_i : remote_ready_i;
   assign out_pop     = out_valid && (!out_live || out_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,30 +473,45 @@ module sbg_filter
 
   always_ff @(posedge clk_i) begin
     if (s4_push) begin
-      out_granule_q[out_tail_q] <= s4_granule_q;
+      out_granule_q[out_tail_q] <= s4_entry ? s4_holder : s4_granule_q;
       out_slot_q[out_tail_q]    <= s4_slot_q;
+      out_list_q[out_tail_q]    <= s4_list;
+      out_index_q[out_tail_q]   <= s4_index;
+      out_entry_q[out_tail_q]   <= s4_entry;
     end
   end
 
-  assign local_valid_o    = out_valid && out_live && out_local;
-  assign local_slot_o     = out_slot;
-  assign local_granule_o  = out_granule;
-  assign remote_valid_o   = out_valid && out_live && !out_local;
-  assign remote_slot_o    = out_slot;
-  assign remote_dst_o     = out_owner;
-  assign remote_granule_o = out_granule;
+  assign local_valid_o       = out_valid && out_live && !out_entry && out_local;
+  assign local_slot_o        = out_slot;
+  assign local_granule_o     = out_granule;
+  assign remote_valid_o      = out_valid && out_live && !out_entry && !out_local;
+  assign remote_slot_o       = out_slot;
+  assign remote_dst_o        = out_owner;
+  assign remote_granule_o    = out_granule;
+
+  assign list_valid_o        = out_valid && out_live && out_entry;
+  assign list_entry_o.slot   = out_slot;
+  assign list_entry_o.list   = out_list_q[out_head_q];
+  assign list_entry_o.index  = out_index_q[out_head_q];
+  assign list_entry_o.holder = out_granule;
 
   // ==========================================================================
   // Work events
   // ==========================================================================
 
   // A local reference hands its work item to the mark-bit unit. A dropped one
-  // retires here, and a remote one retires as it enters the ring egress queue.
+  // retires here, a remote one as it enters the ring egress queue and a list
+  // entry as the list writer takes it. The head holds one of the last two, so
+  // a slot still retires at most two a cycle.
+  logic out_retire;
+
+  assign out_retire = (remote_valid_o && remote_ready_i) || (list_valid_o && list_ready_i);
+
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       work_inc_o[s] = work_delta_t'(accept && (input_slot == slot_t'(s)));
       work_dec_o[s] = work_delta_t'(retire_drop && (s4_slot_q == slot_t'(s))) +
-                      work_delta_t'(remote_valid_o && remote_ready_i && (out_slot == slot_t'(s)));
+                      work_delta_t'(out_retire && (out_slot == slot_t'(s)));
     end
   end
 
@@ -558,7 +615,7 @@ module sbg_filter
 
   a_one_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {local_valid_o, remote_valid_o}
+      {local_valid_o, remote_valid_o, list_valid_o}
   ));
 
   a_local_hold :
@@ -588,6 +645,81 @@ module sbg_filter
   a_scan_no_loss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (scan_valid_i && scan_ready_o) |-> (accept || kill[scan_slot_i]));
+
+  a_list_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (list_valid_o && !list_ready_i)
+                   |=> (kill[list_entry_o.slot] || (list_valid_o && $stable(
+      list_entry_o
+  ))));
+
+  // list entries given per slot and list: taken by the list writer and
+  // waiting in the queue, checked while the slot's job has not aborted
+  logic        [NumSlots-1:0]               aborted_q;
+  list_index_t [NumSlots-1:0][NumLists-1:0] taken_q;
+  list_index_t [NumSlots-1:0][NumLists-1:0] waiting;
+  logic                                     list_take;
+  logic        [NumSlots-1:0]               entry_room;
+
+  assign list_take = list_valid_o && list_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_q <= '0;
+      taken_q   <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (job_load_i[s]) begin
+          aborted_q[s] <= 1'b0;
+          taken_q[s]   <= '0;
+        end else begin
+          if (job_abort_i[s]) begin
+            aborted_q[s] <= 1'b1;
+          end
+          if (list_take && (list_entry_o.slot == slot_t'(s))) begin
+            taken_q[s][list_entry_o.list] <= taken_q[s][list_entry_o.list] + list_index_t'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      entry_room[s] = 32'(list_entry_o.index) < 32'({ctx_i[s].disc_blocks, 3'b000});
+      for (int l = 0; l < NumLists; l++) begin
+        waiting[s][l] = '0;
+        for (int i = 0; i < OutDepth; i++) begin
+          if (((32'(i) + OutDepth - 32'(out_head_q)) % OutDepth < 32'(out_count_q)) &&
+              out_live_q[i] && out_entry_q[i] && (out_slot_q[i] == slot_t'(s)) &&
+              (out_list_q[i] == ref_list_e'(l))) begin
+            waiting[s][l] = waiting[s][l] + list_index_t'(1);
+          end
+        end
+      end
+    end
+  end
+
+  a_list_index_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   list_valid_o |-> entry_room[list_entry_o.slot]);
+
+  a_list_index_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (list_valid_o && !aborted_q[list_entry_o.slot])
+                   |-> (list_entry_o.index == taken_q[list_entry_o.slot][list_entry_o.list]));
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_check
+    for (genvar l = 0; l < NumLists; l++) begin : g_list_check
+      a_list_entries :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       (!aborted_q[s] && !kill[s])
+                       |-> (list_count_o[s].entries[l] == (taken_q[s][l] + waiting[s][l])));
+    end
+  end
+
+  a_entry_tagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_entry |-> (s4_push && s4_tagged));
 
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
