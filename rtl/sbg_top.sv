@@ -178,6 +178,18 @@ module sbg_top
   slot_t               filter_bad_slot;
   ref_t                filter_bad_ref;
 
+  // discovery path tied off until the scanner's tag and the list writer are wired
+  referent_tag_t              scan_ref_tag;
+  logic                       filter_list_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       filter_list_valid;
+  list_entry_t                filter_list_entry;
+  disc_count_t [NumSlots-1:0] filter_list_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scan_ref_tag      = '0;
+  assign filter_list_ready = 1'b1;
+
   logic                ring_local_valid;
   slot_t               ring_local_slot;
   granule_t            ring_local_granule;
@@ -399,6 +411,7 @@ module sbg_top
     .scan_valid_i     (scan_ref_valid),
     .scan_slot_i      (scan_ref_slot),
     .scan_ref_i       (scan_ref),
+    .scan_tag_i       (scan_ref_tag),
     .scan_ready_o     (scan_ref_ready),
     .local_valid_o    (filter_local_valid),
     .local_slot_o     (filter_local_slot),
@@ -412,6 +425,10 @@ module sbg_top
     .bad_valid_o      (filter_bad_valid),
     .bad_slot_o       (filter_bad_slot),
     .bad_ref_o        (filter_bad_ref),
+    .list_valid_o     (filter_list_valid),
+    .list_entry_o     (filter_list_entry),
+    .list_ready_i     (filter_list_ready),
+    .list_count_o     (filter_list_count),
     .work_inc_o       (filter_work_inc),
     .work_dec_o       (filter_work_dec)
   );
