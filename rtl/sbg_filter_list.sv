@@ -54,10 +54,6 @@ module sbg_filter_list
   // Decision
   // ==========================================================================
 
-  localparam int unsigned RoomWidth = ListIndexWidth;
-
-  typedef logic [RoomWidth-1:0] room_t;
-
   list_index_t    [NumSlots-1:0][NumLists-1:0] entries_q;
   list_overflow_t [NumSlots-1:0][NumLists-1:0] overflows_q;
   logic           [NumSlots-1:0][NumLists-1:0] full_q;
@@ -83,17 +79,19 @@ module sbg_filter_list
   // The full flag is worked out again every cycle from the slot's list size,
   // so a size that settles after the load is still followed. Both compares
   // run on flops beside the decision, which only picks one of them.
-  room_t       [NumSlots-1:0]               room;
+  list_index_t [NumSlots-1:0]               room;
+  logic        [NumSlots-1:0][NumLists-1:0] pick;
   logic        [NumSlots-1:0][NumLists-1:0] take;
-  logic        [NumSlots-1:0][NumLists-1:0] spill;
+  logic        [NumSlots-1:0][NumLists-1:0] overflowed;
   list_index_t [NumSlots-1:0][NumLists-1:0] entries_next;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      room[s] = room_t'({ctx_i[s].disc_blocks, {ListBlockLog2{1'b0}}});
+      room[s] = list_index_t'({ctx_i[s].disc_blocks, {ListBlockLog2{1'b0}}});
       for (int l = 0; l < NumLists; l++) begin
-        take[s][l] = listed && (candidate_slot_i == slot_t'(s)) && (stage_list == ref_list_e'(l));
-        spill[s][l]        = overflow && (candidate_slot_i == slot_t'(s)) && (stage_list == ref_list_e'(l));
+        pick[s][l]         = (candidate_slot_i == slot_t'(s)) && (stage_list == ref_list_e'(l));
+        take[s][l]         = listed && pick[s][l];
+        overflowed[s][l]   = overflow && pick[s][l];
         entries_next[s][l] = entries_q[s][l] + list_index_t'(1);
       end
     end
@@ -115,10 +113,14 @@ module sbg_filter_list
             if (take[s][l]) begin
               entries_q[s][l] <= entries_next[s][l];
             end
-            if (spill[s][l] && (overflows_q[s][l] != '1)) begin
+            if (overflowed[s][l] && (overflows_q[s][l] != '1)) begin
               overflows_q[s][l] <= overflows_q[s][l] + list_overflow_t'(1);
             end
-            full_q[s][l] <= take[s][l] ? (entries_next[s][l] == room[s]) : (entries_q[s][l] == room[s]);
+            if (take[s][l]) begin
+              full_q[s][l] <= entries_next[s][l] == room[s];
+            end else begin
+              full_q[s][l] <= entries_q[s][l] == room[s];
+            end
           end
         end
       end
@@ -159,8 +161,8 @@ module sbg_filter_list
     end
   end
 
-  logic  stage_below_room;
-  room_t stage_room;
+  logic        stage_below_room;
+  list_index_t stage_room;
 
   assign stage_room       = room[candidate_slot_i];
   assign stage_below_room = 32'(entry_index_o) < 32'(stage_room);
