@@ -165,6 +165,11 @@ module sbg_top
   ref_t                scan_ref;
   logic                scan_ref_ready;
 
+  // The referent tag has no reader until the filter takes it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  referent_tag_t       scan_ref_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic                filter_local_valid;
   slot_t               filter_local_slot;
   granule_t            filter_local_granule;
@@ -527,6 +532,7 @@ module sbg_top
     .ref_valid_o         (scan_ref_valid),
     .ref_slot_o          (scan_ref_slot),
     .ref_o               (scan_ref),
+    .ref_tag_o           (scan_ref_tag),
     .ref_ready_i         (scan_ref_ready),
     .clear_valid_o       (clear_valid),
     .clear_slot_o        (clear_slot),
