@@ -12,7 +12,7 @@ module sbg_scanner
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // only the heap bases, limits, TAMS and modes are used here
+    // only the heap bases, limits, TAMS, modes and discovery fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_ctx_t     [    NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,6 +28,7 @@ module sbg_scanner
     output logic                            ref_valid_o,
     output slot_t                           ref_slot_o,
     output ref_t                            ref_o,
+    output referent_tag_t                   ref_tag_o,
     input  logic                            ref_ready_i,
     output logic                            clear_valid_o,
     output slot_t                           clear_slot_o,
@@ -95,6 +96,7 @@ module sbg_scanner
   slot_set_t kill;
   slot_set_t dead_q;
   slot_set_t compressed;
+  logic      [NumSlots-1:0][63:0] soft_clock;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,6 +111,7 @@ module sbg_scanner
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       compressed[s] = ctx_i[s].compressed;
+      soft_clock[s] = ctx_i[s].soft_clock;
     end
   end
 
@@ -511,7 +514,6 @@ module sbg_scanner
   localparam int unsigned HighOffsetWidth = PickWidth - LowWidth;
 
   typedef logic [DevWidth-1:0] dev_addr_t;
-  typedef logic [LowWidth-1:0] low_addr_t;
   typedef logic [HighWidth-1:0] high_addr_t;
 
   typedef struct packed {
@@ -752,6 +754,10 @@ module sbg_scanner
   logic                         hjob_valid;
   slot_t                        hjob_slot;
   word_mask_t                   hjob_mask;
+  line_referent_t               hjob_referent;
+  granule_t                     hjob_holder;
+  read_idx_t                    slot_job_id;
+  line_addr_t                   slot_job_line;
   logic         [          2:0] hjob_free;
   logic         [SlotReads-1:0] slot_free;
   logic         [SlotReads-1:0] slot_stored_free;
@@ -763,6 +769,7 @@ module sbg_scanner
   logic                         slot_issue;
   slot_idx_t                    slot_pick;
   word_mask_t                   issue_mask;
+  line_referent_t               issue_referent;
 
   // The records are padded with zeros to every value of a read index, so no
   // read passes the end of the array. Those ids never occur.
@@ -794,6 +801,7 @@ module sbg_scanner
       .rst_ni               (rst_ni),
       .kill_i               (kill),
       .compressed_i         (compressed),
+      .soft_clock_i         (soft_clock),
       .rsp_valid_i          (rd_rsp_valid_i),
       .rsp_i                (rd_rsp_i),
       .fill_is_list_i       (fill_list_q),
@@ -802,6 +810,9 @@ module sbg_scanner
       .slot_issue_i         (slot_issue),
       .slot_issue_idx_i     (read_idx_t'(slot_pick)),
       .slot_issue_mask_i    (issue_mask),
+      .slot_issue_referent_i(issue_referent),
+      .slot_job_id_o        (slot_job_id),
+      .slot_job_line_i      (slot_job_line),
       .fill_valid_o         (fill_rsp_valid),
       .fill_ok_o            (fill_rsp_ok),
       .fill_idx_o           (fill_rsp_idx),
@@ -836,12 +847,15 @@ module sbg_scanner
       .job_slot_i           (hjob_slot),
       .job_line_i           (obj_release_line),
       .job_mask_i           (hjob_mask),
+      .job_referent_i       (hjob_referent),
+      .job_holder_i         (hjob_holder),
       .job_free_o           (hjob_free),
       .header_free_o        (header_stored_free),
       .slot_free_o          (slot_stored_free),
       .ref_valid_o          (ref_valid_o),
       .ref_slot_o           (ref_slot),
       .ref_o                (ref_o),
+      .ref_tag_o            (ref_tag_o),
       .ref_ready_i          (ref_ready_i),
       .slot_done_o          (slot_done),
       .busy_o               (store_busy)
@@ -940,6 +954,8 @@ module sbg_scanner
       .header_woken_i    (hdr_woken),
       .job_push_o        (hjob_valid),
       .job_mask_o        (hjob_mask),
+      .job_referent_o    (hjob_referent),
+      .job_holder_o      (hjob_holder),
       .range_push_o      (range_push),
       .range_o           (range),
       .list_push_o       (list_push),
@@ -1202,6 +1218,7 @@ module sbg_scanner
 
   assign slot_issue = (walk_valid || gen_valid) && count_room;
   assign issue_mask = job.mask;
+  assign issue_referent = job.referent;
   assign slot_req_push = slot_issue;
   assign slot_req_in = '{addr: job.line, index: slot_pick};
   assign slot_req_in_slot = job.slot;
@@ -1214,7 +1231,8 @@ module sbg_scanner
     end
   end
 
-  // the line of each slot read, kept only for its fault address
+  // the line of each slot read, for its fault address and the holder of a
+  // referent in it
   line_addr_t slot_line_q[SlotReads];
 
   always_ff @(posedge clk_i) begin
@@ -1266,64 +1284,33 @@ module sbg_scanner
   // ==========================================================================
 
   // The heap offset of a read is found from its id and added to the base of
-  // the read's slot in two halves side by side, with the carry between them
-  // kept per read id when the read was translated. The output is loaded in
-  // every cycle, as only its value after a first beat is used. Every read and
-  // heap base is aligned to 32 bytes or more, so the low address bits are left
-  // out of the sums.
-  logic       [HeaderReads-1:0] header_carry_q;
-  logic       [  FillReads-1:0] fill_carry_q;
-  logic       [  SlotReads-1:0] slot_carry_q;
-  scan_read_e                   issue_kind;
-  read_idx_t                    issue_idx;
-  offset_t                      fault_offset;
-  logic                         fault_carry;
-  addr_t                        fault_base;
-  low_addr_t                    fault_low;
-  high_addr_t                   fault_high;
-  scan_read_e                   rsp_kind;
-  line_addr_t                   slot_line_padded[2**SlotWidth];
+  // the read's slot in two registered stages, the low half in the cycle of
+  // the beat and the high half with its carry in the next. The output is
+  // loaded in every cycle and is valid two cycles after the first faulted
+  // beat, the cycle in which the memory unit takes it. Every read and heap
+  // base is aligned to 32 bytes or more, so the low address bits are left out
+  // of the sums.
+  localparam int unsigned FaultHighWidth = OffsetWidth - HighLsb;
 
-  assign issue_kind = scan_read_e'(issue_id_q[ScanKindLsb+:2]);
-  assign issue_idx  = read_idx_t'(issue_id_q);
+  offset_t                          fault_offset;
+  scan_read_e                       rsp_kind;
+  line_addr_t                       slot_line_padded[2**SlotWidth];
+  logic       [         LowWidth:0] fault_low;
+  logic       [         LowWidth:0] fault_low_q;
+  logic       [FaultHighWidth-1:0]  fault_offset_q;
+  slot_t                            fault_slot_q;
+  high_addr_t                       fault_high;
+  dev_addr_t                        fault_addr_q;
 
-  // ---- carries as translated
-  always_ff @(posedge clk_i) begin
-    if (issue_valid_q) begin
-      for (int i = 0; i < HeaderReads; i++) begin
-        if ((issue_kind == ScanReadHeader) && (issue_idx == read_idx_t'(i))) begin
-          header_carry_q[i] <= issue_low[LowWidth];
-        end
-      end
-      for (int i = 0; i < FillReads; i++) begin
-        if ((issue_kind == ScanReadFill) && (issue_idx == read_idx_t'(i))) begin
-          fill_carry_q[i] <= issue_low[LowWidth];
-        end
-      end
-      for (int i = 0; i < SlotReads; i++) begin
-        if ((issue_kind == ScanReadSlot) && (issue_idx == read_idx_t'(i))) begin
-          slot_carry_q[i] <= issue_low[LowWidth];
-        end
-      end
-    end
-  end
-
-  // ---- offset and carry of the response
   assign rsp_kind = scan_read_e'(rd_rsp_i.id[ScanKindLsb+:2]);
 
   always_comb begin
     for (int i = 0; i < 2 ** SlotWidth; i++) begin
       slot_line_padded[i] = (i < SlotReads) ? slot_line_q[i] : '0;
     end
-    fault_carry = 1'b0;
     case (rsp_kind)
       ScanReadHeader: begin
         fault_offset = line_offset(line_addr_t'(keep_padded[rsp_idx].granule >> 2));
-        for (int i = 0; i < HeaderReads; i++) begin
-          if (rsp_idx == read_idx_t'(i)) begin
-            fault_carry = header_carry_q[i];
-          end
-        end
       end
       ScanReadFill: begin
         fault_offset = fill_offset;
@@ -1332,33 +1319,31 @@ module sbg_scanner
             fault_offset = line_offset(list_rec_q[i].line);
           end
         end
-        for (int i = 0; i < FillReads; i++) begin
-          if (rsp_idx == read_idx_t'(i)) begin
-            fault_carry = fill_carry_q[i];
-          end
-        end
       end
       default: begin
         fault_offset = line_offset(slot_line_padded[slot_idx_t'(rsp_idx)]);
-        for (int i = 0; i < SlotReads; i++) begin
-          if (rsp_idx == read_idx_t'(i)) begin
-            fault_carry = slot_carry_q[i];
-          end
-        end
       end
     endcase
   end
 
-  // ---- both halves side by side
-  assign fault_base = ctx_i[rd_rsp_i.slot].heap_pa_base;
-  assign fault_low  = {fault_base[HighLsb-1:6], 1'b0} + fault_offset[HighLsb-1:5];
-  assign fault_high = fault_base[AddrWidth-1:HighLsb] + high_addr_t'(fault_offset[OffsetWidth-1:HighLsb])
-                    + high_addr_t'(fault_carry);
+  assign slot_job_line = slot_line_padded[slot_idx_t'(slot_job_id)];
 
-  dev_addr_t fault_addr_q;
+  // ---- stage 1, low half
+  assign fault_low = {1'b0, ctx_i[rd_rsp_i.slot].heap_pa_base[HighLsb-1:6], 1'b0}
+                   + {1'b0, fault_offset[HighLsb-1:5]};
 
   always_ff @(posedge clk_i) begin
-    fault_addr_q <= {fault_high, fault_low};
+    fault_low_q    <= fault_low;
+    fault_offset_q <= fault_offset[OffsetWidth-1:HighLsb];
+    fault_slot_q   <= rd_rsp_i.slot;
+  end
+
+  // ---- stage 2, high half and carry
+  assign fault_high = ctx_i[fault_slot_q].heap_pa_base[AddrWidth-1:HighLsb]
+                    + high_addr_t'(fault_offset_q) + high_addr_t'(fault_low_q[LowWidth]);
+
+  always_ff @(posedge clk_i) begin
+    fault_addr_q <= {fault_high, fault_low_q[LowWidth-1:0]};
   end
 
   assign rd_fault_addr_o = {fault_addr_q, 5'd0};
@@ -1369,7 +1354,7 @@ module sbg_scanner
                          gen_busy, list_busy, slot_req_count, fill_req_count,
                          list_line_id[ReadIdxWidth-1:ListWidth], fill_rsp_idx,
                          fill_req_offset[4:0], list_drop_idx,
-                         unused_list_dead, fault_offset[4:0], fault_base[5:0]};
+                         unused_list_dead, fault_offset[4:0], slot_job_id[ReadIdxWidth-1:SlotWidth]};
 
   // ==========================================================================
   // Assertions

@@ -123,6 +123,7 @@ module sbg_scanner_gen
   line_addr_t                   line_q;
   span_t                        left_q;
   logic                         first_q;
+  referent_line_t               referent_left_q;
   logic                         cont_in_ready;
   word_mask_t                   range_mask;
   word_mask_t                   pattern;
@@ -185,19 +186,26 @@ module sbg_scanner_gen
 
   always_ff @(posedge clk_i) begin
     if (range_load) begin
-      bits_q <= placed;
-      line_q <= range_head.first;
+      bits_q          <= placed;
+      line_q          <= range_head.first;
+      referent_left_q <= range_head.referent_line;
     end else if (step) begin
-      bits_q <= compressed ? (bits_q >> 16) : (bits_q >> 8);
-      line_q <= line_q + line_addr_t'(1);
+      bits_q          <= compressed ? (bits_q >> 16) : (bits_q >> 8);
+      line_q          <= line_q + line_addr_t'(1);
+      referent_left_q <= referent_left_q - referent_line_t'(1);
     end
   end
 
+  // The referent's line is counted down from the first line. A range with a
+  // referent is an instance of at most nine lines, so the count never wraps
+  // back to zero.
   always_comb begin
-    job_o      = '0;
-    job_o.slot = active_q_range.slot;
-    job_o.line = line_q;
-    job_o.mask = mask;
+    job_o                = '0;
+    job_o.slot           = active_q_range.slot;
+    job_o.line           = line_q;
+    job_o.mask           = mask;
+    job_o.referent       = active_q_range.referent;
+    job_o.referent.valid = active_q_range.referent.valid && (referent_left_q == '0);
   end
 
   assign job_valid_o  = emit;
@@ -260,7 +268,7 @@ module sbg_scanner_gen
   logic unused_bits;
   assign unused_bits = ^{cont_count, bits_q[BitmapSlots-1:WordsPerLine], unused_range_ready,
                          active_q_range.first, active_q_range.lines, active_q_range.payload.array.unused,
-                         active_q_range.skip};
+                         active_q_range.skip, active_q_range.referent_line};
 
   // ==========================================================================
   // Assertions
@@ -278,6 +286,17 @@ module sbg_scanner_gen
                    (job_valid_o && !job_ready_i) |=> (job_valid_o && $stable(
       job_o
   )));
+
+  // the referent's line is walked, and its slot is in the line's mask
+  a_referent_line_walked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
+                   (range_load && range_head.referent.valid)
+                   |-> (span_t'(range_head.referent_line) <= range_head.lines));
+
+  a_referent_in_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
+                   (active_q && !killed && active_q_range.referent.valid && (referent_left_q == '0))
+                   |-> (job_valid_o && mask[{job_o.referent.word, 2'd0}]));
 
   a_cont_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))

@@ -70,6 +70,8 @@ module sbg_scanner_object
     input  logic              header_woken_i,
     output logic              job_push_o,
     output word_mask_t        job_mask_o,
+    output line_referent_t    job_referent_o,
+    output granule_t          job_holder_o,
     output logic              range_push_o,
     output range_t            range_o,
     output logic              list_push_o,
@@ -117,6 +119,8 @@ module sbg_scanner_object
   localparam int unsigned DescListBit = 10;
   localparam int unsigned DescElemLsb = 12;
   localparam int unsigned DescGranulesLsb = 16;
+  localparam int unsigned DescRefTypeLsb = 32;
+  localparam int unsigned DescReferentLsb = 34;
   localparam int unsigned DescTagLsb = 96;
   localparam int unsigned ChunkShift = ChunkLog2 + 2;
 
@@ -129,6 +133,8 @@ module sbg_scanner_object
     logic        list;
     logic [1:0]  elem_log2;
     logic [15:0] granules;
+    ref_type_e   ref_type;
+    referent_g_t referent;
     logic [63:0] word1;
   } desc_fields_t;
 
@@ -350,6 +356,8 @@ module sbg_scanner_object
           list: desc_data[64+DescListBit],
           elem_log2: desc_data[64+DescElemLsb+:2],
           granules: desc_data[64+DescGranulesLsb+:16],
+          ref_type: ref_type_e'(desc_data[64+DescRefTypeLsb+:2]),
+          referent: desc_data[64+DescReferentLsb+:ReferentWidth],
           word1: desc_data[63:0]
       };
 
@@ -401,6 +409,33 @@ module sbg_scanner_object
 
   assign slot_log2 = compressed[s2_obj_q.entry.slot] ? 2'd2 : 2'd3;
 
+  // reference type of an instance in a discovering job
+  logic        discovering;
+  logic        is_reference;
+  logic        referent_named;
+  logic        reference_ok;
+  referent_g_t referent_g;
+
+  assign discovering = ctx_i[s2_obj_q.entry.slot].discover && (kind == KindInstance);
+  assign referent_g  = s2_data_q.referent;
+  assign is_reference = discovering && (s2_data_q.ref_type inside {RefSoft, RefWeak});
+
+  // The referent slot at byte 16g is bitmap bit 2g, or 4g in the compressed
+  // mode, where a g above 15 names no slot of the bitmap.
+  always_comb begin
+    if (compressed[s2_obj_q.entry.slot]) begin
+      referent_named = !referent_g[ReferentWidth-1] && word1[{referent_g[ReferentWidth-2:0], 2'd0}];
+    end else begin
+      referent_named = word1[{referent_g, 1'b0}];
+    end
+  end
+
+  assign reference_ok = !discovering
+                     || ((s2_data_q.ref_type != RefInvalid)
+                         && (!is_reference
+                             || (!list_flag && (referent_g != '0)
+                                 && (16'(referent_g) < granules) && referent_named)));
+
   always_comb begin
     hit = s2_found_q;
     kind = obj_kind_e'(s2_data_q.kind);
@@ -409,7 +444,7 @@ module sbg_scanner_object
     granules = s2_data_q.granules;
     word1 = s2_data_q.word1;
     type_ok   = s2_data_q.code_ok && (kind != KindInvalid)
-             && ((kind != KindInstance) || (granules != '0));
+             && ((kind != KindInstance) || (granules != '0)) && reference_ok;
 
     length = elem_t'(s2_obj_q.length);
     shifted = size_t'(s2_obj_q.length) << ((kind == KindPrimArray) ? elem_log2 : slot_log2);
@@ -456,6 +491,7 @@ module sbg_scanner_object
   logic                        s3_cont_q;
   logic                        s3_bitmap_q;
   logic      [           63:0] s3_word1_q;
+  line_referent_t              s3_referent_q;
 
   outcome_e                    s2_out;
   size_t                       bitmap_span;
@@ -525,6 +561,12 @@ module sbg_scanner_object
       s3_cont_q <= cont_needed;
       s3_bitmap_q <= (kind == KindInstance);
       s3_word1_q <= (kind == KindInstance) ? word1 : 64'(chunk_t'(next_chunk));
+      s3_referent_q <= '{
+          valid: is_reference,
+          list: (s2_data_q.ref_type == RefWeak) ? ListWeak : ListSoft,
+          word: '0,
+          g: referent_g
+      };
       s3_rel_end_q <= rel_end[SizeWidth-1:2];
       // the first slot of a chunk, in units of 2^ChunkShift bytes
       if (kind == KindInstance) begin
@@ -550,6 +592,7 @@ module sbg_scanner_object
   logic                        s4_cont_q;
   logic                        s4_bitmap_q;
   logic      [           63:0] s4_word1_q;
+  line_referent_t              s4_referent_q;
 
   offset_t                     s3_object;
   offset_t                     s3_first;
@@ -608,6 +651,7 @@ module sbg_scanner_object
       s4_cont_q <= s3_cont_q;
       s4_bitmap_q <= s3_bitmap_q;
       s4_word1_q <= s3_word1_q;
+      s4_referent_q <= s3_referent_q;
     end
   end
 
@@ -624,6 +668,7 @@ module sbg_scanner_object
   logic    s5_cont_q;
   logic    s5_bitmap_q;
   logic [63:0] s5_word1_q;
+  line_referent_t s5_referent_q;
   logic [HalfWidth:0] s5_bad_lo_q;
   word_mask_t s5_head_mask_q;
 
@@ -686,6 +731,7 @@ module sbg_scanner_object
       s5_cont_q <= s4_cont_q;
       s5_bitmap_q <= s4_bitmap_q;
       s5_word1_q <= s4_word1_q;
+      s5_referent_q <= s4_referent_q;
       s5_bad_lo_q    <= {1'b0, ctx_i[s4_obj_q.entry.slot].heap_va_base[HalfWidth-1:0]}
                       + {1'b0, s4_object};
       s5_head_mask_q <= s4_head_mask;
@@ -719,6 +765,20 @@ module sbg_scanner_object
                     && (s5_head_mask_q != '0);
   assign more_lines = !header_used || (s5_last_q[OffsetWidth-1:6] != first_addr);
 
+  // line of the referent from the header line, and its granule there
+  logic [ReferentWidth:0] referent_place;
+  logic                   referent_in_header;
+  line_referent_t         referent;
+
+  assign referent_place     = {{(ReferentWidth - 1) {1'b0}}, s5_obj_q.entry.granule[1:0]}
+                            + {1'b0, s5_referent_q.g};
+  assign referent_in_header = header_used && (referent_place[ReferentWidth:2] == '0);
+
+  always_comb begin
+    referent      = s5_referent_q;
+    referent.word = referent_place[1:0];
+  end
+
   always_comb begin
     range_o            = '0;
     range_o.slot       = s5_obj_q.entry.slot;
@@ -730,6 +790,10 @@ module sbg_scanner_object
     range_o.position   = s5_obj_q.entry.granule[1:0];
     range_o.skip       = header_used;
     range_o.cont_valid = s5_cont_q;
+    range_o.referent   = referent;
+    range_o.referent.valid = referent.valid && !referent_in_header;
+    range_o.referent_line  = referent_line_t'(referent_place[ReferentWidth:2])
+                           - referent_line_t'(header_used);
     if (s5_bitmap_q) begin
       range_o.payload.bitmap = s5_word1_q;
     end else begin
@@ -750,6 +814,12 @@ module sbg_scanner_object
   // the header line slots go straight to the extractor, the rest to the generator
   assign job_push_o = dispatch && header_used;
   assign job_mask_o = s5_head_mask_q;
+  assign job_holder_o = s5_obj_q.entry.granule;
+
+  always_comb begin
+    job_referent_o       = referent;
+    job_referent_o.valid = referent.valid && referent_in_header;
+  end
   assign range_push_o = dispatch && (s5_out_q == OutScan) && more_lines;
   assign list_push_o = dispatch && (s5_out_q == OutList);
   assign clear_push = dispatch && (s5_out_q inside {OutBad, OutAddBad});

@@ -19,6 +19,8 @@ package sbg_scanner_pkg;
   localparam int unsigned BitmapSlots = 64 + 12;
   localparam int unsigned ListCountWidth = 12;
   localparam int unsigned SeqWidth = 6;
+  localparam int unsigned ReferentWidth = 5;
+  localparam int unsigned ReferentLineWidth = 4;
 
   typedef logic [LineAddrWidth-1:0] line_addr_t;
   typedef logic [ChunkWidth-1:0] chunk_t;
@@ -30,6 +32,8 @@ package sbg_scanner_pkg;
   typedef logic [ListCountWidth-1:0] list_count_t;
   typedef logic [SeqWidth-1:0] seq_t;
   typedef logic [NumSlots-1:0] slot_set_t;
+  typedef logic [ReferentWidth-1:0] referent_g_t;
+  typedef logic [ReferentLineWidth-1:0] referent_line_t;
 
   // --------------------------------------------------------------------------
   // Records
@@ -85,9 +89,22 @@ package sbg_scanner_pkg;
     } array;
   } range_payload_t;
 
-  // slot range handed to the line generator
+  // Referent of a reference object to tag, as a line's record carries it.
+  // The word is the referent's granule in its line, and g its granule in
+  // the object, so the holder is the line's granule plus word less g.
+  typedef struct packed {
+    logic        valid;
+    ref_list_e   list;
+    logic [1:0]  word;
+    referent_g_t g;
+  } line_referent_t;
+
+  // slot range handed to the line generator, with the referent's line
+  // counted from the first line of the range
   typedef struct packed {
     slot_t          slot;
+    line_referent_t referent;
+    referent_line_t referent_line;
     line_addr_t     first;
     span_t          lines;
     logic [3:2]     word_first;
@@ -121,9 +138,10 @@ package sbg_scanner_pkg;
 
   // one line of slots to read
   typedef struct packed {
-    slot_t      slot;
-    line_addr_t line;
-    word_mask_t mask;
+    slot_t          slot;
+    line_addr_t     line;
+    word_mask_t     mask;
+    line_referent_t referent;
   } slot_job_t;
 
   // read request before translation, a line or the half line in bit 5

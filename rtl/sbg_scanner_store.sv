@@ -18,6 +18,7 @@ module sbg_scanner_store
     input logic rst_ni,
     input slot_set_t kill_i,
     input slot_set_t compressed_i,
+    input logic [NumSlots-1:0][63:0] soft_clock_i,
 
     // read data and room per read kind
     input  logic                       rsp_valid_i,
@@ -27,9 +28,14 @@ module sbg_scanner_store
     output logic    [NumScanReads-1:0] room_o,
 
     // slot masks written when a read is issued
-    input logic       slot_issue_i,
-    input read_idx_t  slot_issue_idx_i,
-    input word_mask_t slot_issue_mask_i,
+    input logic           slot_issue_i,
+    input read_idx_t      slot_issue_idx_i,
+    input word_mask_t     slot_issue_mask_i,
+    input line_referent_t slot_issue_referent_i,
+
+    // line address of the slot read at the head of the slot lines
+    output read_idx_t  slot_job_id_o,
+    input  line_addr_t slot_job_line_i,
 
     // descriptor fill beats, ok unless faulted or of an aborting slot
     output logic      fill_valid_o,
@@ -80,6 +86,8 @@ module sbg_scanner_store
     input  slot_t            job_slot_i,
     input  line_slot_t       job_line_i,
     input  word_mask_t       job_mask_i,
+    input  line_referent_t   job_referent_i,
+    input  granule_t         job_holder_i,
     output logic       [2:0] job_free_o,
 
     // read ids whose lines left storage
@@ -89,8 +97,9 @@ module sbg_scanner_store
     // slot values
     output logic  ref_valid_o,
     output slot_t ref_slot_o,
-    output ref_t  ref_o,
-    input  logic  ref_ready_i,
+    output ref_t          ref_o,
+    output referent_tag_t ref_tag_o,
+    input  logic          ref_ready_i,
     output logic  slot_done_o,
 
     // lines and jobs held, for work accounting
@@ -125,9 +134,14 @@ module sbg_scanner_store
     logic       last;
   } beat_tag_t;
 
+  // the holder of a header line's referent is the object itself
   typedef struct packed {
     line_slot_t line;
     word_mask_t mask;
+    logic       referent;
+    ref_list_e  list;
+    logic [1:0] word;
+    granule_t   holder;
   } header_job_t;
 
   typedef struct packed {
@@ -550,12 +564,14 @@ module sbg_scanner_store
   assign list_line_o = list_head;
   assign list_id_o   = line_id_q[list_head];
 
-  // slot lines go to the extractor with the mask of their read
-  word_mask_t slot_mask_q[SlotReads];
+  // slot lines go to the extractor with the mask and referent of their read
+  word_mask_t     slot_mask_q    [SlotReads];
+  line_referent_t slot_referent_q[SlotReads];
 
   always_ff @(posedge clk_i) begin
     if (slot_issue_i) begin
-      slot_mask_q[slot_read_t'(slot_issue_idx_i)] <= slot_issue_mask_i;
+      slot_mask_q[slot_read_t'(slot_issue_idx_i)]     <= slot_issue_mask_i;
+      slot_referent_q[slot_read_t'(slot_issue_idx_i)] <= slot_issue_referent_i;
     end
   end
 
@@ -587,12 +603,22 @@ module sbg_scanner_store
       .count_o    (slot_job_count)
   );
 
+  header_job_t                          header_job_in;
   header_job_t                          header_job_head;
   slot_t                                header_job_slot;
   logic                                 header_job_dead;
   logic                                 header_job_valid;
   logic                                 header_job_take;
   logic        [$clog2(JobDepth+1)-1:0] header_job_count;
+
+  assign header_job_in = '{
+          line: job_line_i,
+          mask: job_mask_i,
+          referent: job_referent_i.valid,
+          list: job_referent_i.list,
+          word: job_referent_i.word,
+          holder: job_holder_i
+      };
 
   sbg_scanner_queue #(
       .T       (header_job_t),
@@ -605,7 +631,7 @@ module sbg_scanner_store
       .in_valid_i (job_valid_i),
       .in_slot_i  (job_slot_i),
       .in_live_i  (1'b1),
-      .in_data_i  ('{line: job_line_i, mask: job_mask_i}),
+      .in_data_i  (header_job_in),
       .in_ready_o (unused_ready_4),
       .out_valid_o(header_job_valid),
       .out_dead_o (header_job_dead),
@@ -629,8 +655,9 @@ module sbg_scanner_store
   } extract_e;
 
   typedef struct packed {
-    ref_t value;
-    logic last;
+    ref_t          value;
+    referent_tag_t tag;
+    logic          last;
   } ref_item_t;
 
   extract_e            ex_state_q;
@@ -654,12 +681,17 @@ module sbg_scanner_store
   read_idx_t           ex_id;
 
   word_mask_t          slot_job_mask;
+  line_referent_t      slot_job_referent;
+  read_idx_t           slot_job_id;
 
   logic                ex_killed;
   logic                ex_compressed;
   logic                job_killed;
 
-  assign slot_job_mask = slot_mask_q[slot_read_t'(line_id_q[slot_job_head])];
+  assign slot_job_id = line_id_q[slot_job_head];
+  assign slot_job_id_o = slot_job_id;
+  assign slot_job_mask = slot_mask_q[slot_read_t'(slot_job_id)];
+  assign slot_job_referent = slot_referent_q[slot_read_t'(slot_job_id)];
   assign slot_job_full = '{slot: slot_job_slot, line: slot_job_head, header: 1'b0};
   assign header_job_full = '{slot: header_job_slot, line: header_job_head.line, header: 1'b1};
   assign ex_id = line_id_q[ex_job_q.line];
@@ -689,10 +721,82 @@ module sbg_scanner_store
     ex_words_after[ex_word] = 1'b0;
   end
 
+  // --------------------------------------------------------------------------
+  // Referent tag
+  // --------------------------------------------------------------------------
+
+  // The referent is word 0 of its granule and the timestamp the upper half of
+  // the same RAM word. The timestamp is compared with the soft clock in two
+  // stages: the halves as the word is read, and their results as the
+  // referent leaves.
+  localparam int unsigned ClockHalf = 32;
+  localparam int unsigned HolderLowWidth = ReferentWidth + 1;
+
+  logic           ex_referent_q;
+  ref_list_e      ex_list_q;
+  logic    [ 1:0] ex_referent_word_q;
+  granule_t       ex_holder_q;
+  logic           ex_borrow_q;
+  logic           ex_here_q;
+  logic           ex_high_below_q;
+  logic           ex_high_equal_q;
+  logic           ex_low_below_q;
+  logic    [63:0] ex_stamp;
+  logic    [63:0] ex_clock;
+  logic    [HolderLowWidth:0] slot_job_low;
+  logic           ex_tagged;
+
+  assign ex_stamp = ram_rdata[64+:64];
+  assign ex_clock = soft_clock_i[ex_job_q.slot];
+
+  // The holder of a slot line's referent is its line's granule plus the
+  // referent's word less g. The low bits and the borrow are found as the job
+  // is taken, and the borrow is taken from the high bits in the next cycle,
+  // well before the referent can leave.
+  assign slot_job_low = {1'b0, slot_job_line_i[HolderLowWidth-3:0], slot_job_referent.word}
+                      - (HolderLowWidth + 1)'(slot_job_referent.g);
+
+  always_ff @(posedge clk_i) begin
+    if (header_job_take || slot_job_take) begin
+      if (header_job_take) begin
+        ex_referent_q      <= header_job_head.referent;
+        ex_list_q          <= header_job_head.list;
+        ex_referent_word_q <= header_job_head.word;
+        ex_holder_q        <= header_job_head.holder;
+        ex_borrow_q        <= 1'b0;
+      end else begin
+        ex_referent_q      <= slot_job_referent.valid;
+        ex_list_q          <= slot_job_referent.list;
+        ex_referent_word_q <= slot_job_referent.word;
+        ex_holder_q        <= {slot_job_line_i[GranuleWidth-3:HolderLowWidth-2],
+                               slot_job_low[HolderLowWidth-1:0]};
+        ex_borrow_q        <= slot_job_low[HolderLowWidth];
+      end
+    end else if (ex_borrow_q) begin
+      ex_holder_q[GranuleWidth-1:HolderLowWidth] <= ex_holder_q[GranuleWidth-1:HolderLowWidth]
+                                                  - (GranuleWidth - HolderLowWidth)'(1);
+      ex_borrow_q                                <= 1'b0;
+    end
+    if (ex_state_q == ExFetch) begin
+      ex_here_q <= ex_referent_q && (ex_granule == ex_referent_word_q);
+    end
+    if (ex_state_q == ExWait) begin
+      ex_high_below_q <= ex_stamp[ClockHalf+:ClockHalf] < ex_clock[ClockHalf+:ClockHalf];
+      ex_high_equal_q <= ex_stamp[ClockHalf+:ClockHalf] == ex_clock[ClockHalf+:ClockHalf];
+      ex_low_below_q  <= ex_stamp[0+:ClockHalf] < ex_clock[0+:ClockHalf];
+    end
+  end
+
+  // a weak referent is always tagged, a soft one while its timestamp is below
+  assign ex_tagged = ex_here_q && (ex_word == 2'd0)
+                  && ((ex_list_q == ListWeak) || ex_high_below_q
+                      || (ex_high_equal_q && ex_low_below_q));
+
   always_comb begin
     ref_in.value = ex_compressed ? ref_t'(ex_data_q[32*ex_word+:32])
                                  : ref_t'(ex_data_q[64*ex_word[1]+:64]);
-    ref_in.last = (ex_words_after == '0) && (ex_left_q == '0);
+    ref_in.tag   = '{valid: ex_tagged, list: ex_list_q, holder: ex_holder_q};
+    ref_in.last  = (ex_words_after == '0) && (ex_left_q == '0);
   end
 
   assign ex_emit = (ex_state_q == ExEmit) && ref_in_ready && !ex_killed;
@@ -779,6 +883,7 @@ module sbg_scanner_store
 
   assign ref_head_valid = ref_valid_o || ref_drop;
   assign ref_o = ref_out.value;
+  assign ref_tag_o = ref_out.tag;
   assign slot_done_o = ref_valid_o && ref_ready_i && ref_out.last;
 
   // ==========================================================================
@@ -854,7 +959,8 @@ module sbg_scanner_store
 
   logic unused_bits;
   assign unused_bits = ^{header_count, list_count, slot_job_count, list_slot,
-                         ref_count, slot_issue_idx_i,
+                         ref_count, slot_issue_idx_i, slot_job_line_i[LineAddrWidth-1],
+                         job_referent_i.g,
                          unused_ready_1, unused_ready_2, unused_ready_3, unused_ready_4};
 
   // ==========================================================================
