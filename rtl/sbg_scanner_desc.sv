@@ -70,12 +70,31 @@ module sbg_scanner_desc
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [TagBits-1:0] tag_t;
 
-  // RAM word: tag above descriptor word 0 bits 31:0 above word 1
+  // RAM word: tag above the kept fields of descriptor word 0 above word 1
   typedef struct packed {
     tag_t        tag;
-    logic [31:0] word0;
+    desc_kept_t  word0;
     logic [63:0] word1;
   } entry_t;
+
+  // Word 0 is kept with the code checked already, so that the reference
+  // type and referent granule fit in the code's place.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic desc_kept_t keep_word0(logic [63:0] word0);
+    type_desc_t desc;
+    desc_kept_t kept;
+    desc               = type_desc_t'(word0);
+    kept               = '0;
+    kept.granules      = desc.granules;
+    kept.elem_log2     = desc.elem_log2;
+    kept.offset_list   = desc.offset_list;
+    kept.kind          = desc.kind;
+    kept.referent      = desc.referent;
+    kept.ref_type      = desc.ref_type;
+    kept.code_ok       = (desc.code == TypeDescCode);
+    return kept;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic index_t index_of(logic split, slot_t slot, offset_t offset);
@@ -143,10 +162,10 @@ module sbg_scanner_desc
     fill_entry     = '0;
     fill_entry.tag = fill_tag_q[fill_idx_i];
     if (fill_half_q[fill_idx_i]) begin
-      fill_entry.word0 = fill_rsp_i.data[DescBits+:32];
+      fill_entry.word0 = keep_word0(fill_rsp_i.data[DescBits+:64]);
       fill_entry.word1 = fill_rsp_i.data[DescBits+64+:64];
     end else begin
-      fill_entry.word0 = fill_rsp_i.data[0+:32];
+      fill_entry.word0 = keep_word0(fill_rsp_i.data[0+:64]);
       fill_entry.word1 = fill_rsp_i.data[64+:64];
     end
   end

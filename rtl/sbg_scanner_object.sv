@@ -115,12 +115,6 @@ module sbg_scanner_object
   localparam int unsigned ClearDepth = 2;
   localparam int unsigned HalfWidth = 32;
 
-  localparam int unsigned DescKindLsb = 8;
-  localparam int unsigned DescListBit = 10;
-  localparam int unsigned DescElemLsb = 12;
-  localparam int unsigned DescGranulesLsb = 16;
-  localparam int unsigned DescRefTypeLsb = 32;
-  localparam int unsigned DescReferentLsb = 34;
   localparam int unsigned DescTagLsb = 96;
   localparam int unsigned ChunkShift = ChunkLog2 + 2;
 
@@ -349,15 +343,18 @@ module sbg_scanner_object
   logic         s2_desc_ok_q;
   desc_fields_t s2_data_q;
   desc_fields_t s1_fields;
+  desc_kept_t   desc_kept;
+
+  assign desc_kept = desc_kept_t'(desc_data[64+:32]);
 
   assign s1_fields = '{
-          code_ok: (desc_data[64+:8] == TypeDescCode),
-          kind: desc_data[64+DescKindLsb+:2],
-          list: desc_data[64+DescListBit],
-          elem_log2: desc_data[64+DescElemLsb+:2],
-          granules: desc_data[64+DescGranulesLsb+:16],
-          ref_type: ref_type_e'(desc_data[64+DescRefTypeLsb+:2]),
-          referent: desc_data[64+DescReferentLsb+:ReferentWidth],
+          code_ok: desc_kept.code_ok,
+          kind: desc_kept.kind,
+          list: desc_kept.offset_list,
+          elem_log2: desc_kept.elem_log2,
+          granules: desc_kept.granules,
+          ref_type: desc_kept.ref_type,
+          referent: desc_kept.referent,
           word1: desc_data[63:0]
       };
 
@@ -1056,7 +1053,7 @@ module sbg_scanner_object
   end
 
   logic unused_bits;
-  assign unused_bits = ^{rel_end[1:0], s2_end[3:0], s3_first[3:0], s3_last[1:0],
+  assign unused_bits = ^{rel_end[1:0], desc_kept.unused_hi, desc_kept.unused_lo, s2_end[3:0], s3_first[3:0], s3_last[1:0],
                          unused_ready_1, unused_ready_2};
 
   // ==========================================================================

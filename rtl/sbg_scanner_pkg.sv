@@ -50,6 +50,21 @@ package sbg_scanner_pkg;
     logic     stale;
   } header_rec_t;
 
+  // Type descriptor word 0 as the descriptor cache keeps it, in 32 bits: the
+  // code's byte holds the result of its check, the reference type and the
+  // referent granule, and the other fields keep their places.
+  typedef struct packed {
+    logic [15:0] granules;
+    logic [1:0]  unused_hi;
+    logic [1:0]  elem_log2;
+    logic        unused_lo;
+    logic        offset_list;
+    obj_kind_e   kind;
+    referent_g_t referent;
+    ref_type_e   ref_type;
+    logic        code_ok;
+  } desc_kept_t;
+
   // descriptor offset of a header, kept from bit 4, with a flag for set
   // bits 3:0, which make the header invalid
   typedef struct packed {
