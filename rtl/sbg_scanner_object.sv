@@ -1083,6 +1083,27 @@ module sbg_scanner_object
                    range_push_o |-> ({s5_last_q, 2'd3} >= {s5_first_q, 4'd0})
                                     && ((s5_last_q[OffsetWidth-1:6] - first_addr) < 34));
 
+  // a referent is handed on only in a discovering job, to one place
+  a_referent_discover :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((job_push_o && job_referent_o.valid) || (range_push_o && range_o.referent.valid))
+                   |-> ctx_i[s5_obj_q.entry.slot].discover);
+
+  a_referent_one_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(job_push_o && job_referent_o.valid && range_push_o && range_o.referent.valid));
+
+  // a scanned reference object hands its referent on
+  a_referent_handed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (dispatch && (s5_out_q == OutScan) && s5_referent_q.valid)
+                   |-> ((job_push_o && job_referent_o.valid)
+                        || (range_push_o && range_o.referent.valid)));
+
+  a_referent_in_header_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (job_push_o && job_referent_o.valid) |-> job_mask_o[{job_referent_o.word, 2'd0}]);
+
   a_clear_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    (clear_valid_o && !clear_ready_i) |=> (clear_valid_o && $stable(
