@@ -26,7 +26,9 @@ module fv_scanner
     input client_id_t           deliver_id_i,
     input logic         [255:0] deliver_data_i,
     input logic         [  1:0] deliver_desc_i,
-    input logic         [  4:0] deliver_length_i
+    input logic         [  4:0] deliver_length_i,
+    input ref_type_e            deliver_type_i,
+    input referent_g_t          deliver_referent_i
 );
 
   // ==========================================================================
@@ -87,12 +89,15 @@ module fv_scanner
   localparam offset_t DescAlias = 41'h0300;
   localparam offset_t DescMisaligned = 41'h0108;
 
-  // Each descriptor has one content: an instance of 128 bytes with slots in
-  // its first and second line in either mode, a reference array, and an
-  // instance with an offset list. Only the tag is left free.
-  localparam logic [95:0] ContentFirst = {32'h0008_00c5, 64'h0000_0000_0100_1014};
-  localparam logic [95:0] ContentSecond = {32'h0000_01c5, 64'h0};
-  localparam logic [95:0] ContentAlias = {32'h0004_04c5, 64'h0000_0000_0000_0400};
+  // Each descriptor has one content, in the form that the cache keeps: an
+  // instance of 128 bytes with slots in its first and second line in either
+  // mode, a reference array, and an instance with an offset list. Only the
+  // tag is left free, and the reference type and referent granule of the
+  // first, which names a referent in the header line at g = 1 and in a later
+  // line at g = 6 in either mode.
+  localparam logic [63:0] BitmapFirst = 64'h0000_0000_0100_1014;
+  localparam logic [95:0] ContentSecond = {32'h0000_0101, 64'h0};
+  localparam logic [95:0] ContentAlias = {32'h0004_0401, 64'h0000_0000_0000_0400};
 
   typedef logic signed [CountWidth-1:0] count_t;
 
@@ -106,6 +111,7 @@ module fv_scanner
   logic                            ref_valid;
   slot_t                           ref_slot;
   ref_t                            ref_value;
+  referent_tag_t                   ref_tag;
   logic                            clear_valid;
   slot_t                           clear_slot;
   granule_t                        clear_granule;
@@ -155,6 +161,7 @@ module fv_scanner
       .ref_valid_o        (ref_valid),
       .ref_slot_o         (ref_slot),
       .ref_o              (ref_value),
+      .ref_tag_o          (ref_tag),
       .ref_ready_i        (ref_ready_i),
       .clear_valid_o      (clear_valid),
       .clear_slot_o       (clear_slot),
@@ -363,7 +370,7 @@ module fv_scanner
       default: deliver_desc = DescMisaligned;
     endcase
     if (desc_lookup == DescFirst) begin
-      desc_content = ContentFirst;
+      desc_content = {16'h0008, 8'h00, deliver_referent_i, deliver_type_i, 1'b1, BitmapFirst};
     end else if (desc_lookup == DescSecond) begin
       desc_content = ContentSecond;
     end else begin
@@ -403,7 +410,7 @@ module fv_scanner
   end
 `else
   logic unused_deliver;
-  assign unused_deliver = ^{deliver_desc_i, deliver_length_i};
+  assign unused_deliver = ^{deliver_desc_i, deliver_length_i, deliver_type_i, deliver_referent_i};
 `endif
 
   // as the job unit's drain, the load waits for the slot's reads in flight
@@ -705,6 +712,8 @@ module fv_scanner
   addr_t issued_q       [Kept];
   logic  fault_check_q;
   addr_t fault_expect_q;
+  logic  fault_late_q;
+  addr_t fault_late_expect_q;
 
   function automatic logic [3:0] kept_index(client_id_t id);
     return {id[ScanKindLsb+:2], id[1:0]};
@@ -714,7 +723,8 @@ module fv_scanner
     if (accept) begin
       issued_q[kept_index(rd_req.id)] <= rd_req.addr;
     end
-    fault_expect_q <= issued_q[kept_index(rd_rsp.id)];
+    fault_expect_q      <= issued_q[kept_index(rd_rsp.id)];
+    fault_late_expect_q <= fault_expect_q;
   end
 
   // A faulted read never retires its work item, because its slot is
@@ -724,12 +734,62 @@ module fv_scanner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_check_q <= 1'b0;
+      fault_late_q  <= 1'b0;
       faulted_q     <= 1'b0;
     end else begin
       fault_check_q <= rd_rsp_valid && !rd_rsp.beat && rd_rsp.err;
+      fault_late_q  <= fault_check_q;
       faulted_q     <= faulted_q || (rd_rsp_valid && rd_rsp.err);
     end
   end
+
+  // ==========================================================================
+  // Referents
+  // ==========================================================================
+
+  // whether the range being walked has given its referent to a line
+  logic referent_given_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      referent_given_q <= 1'b0;
+    end else if (u_dut.u_gen.range_load) begin
+      referent_given_q <= 1'b0;
+    end else if (u_dut.u_gen.job_valid_o && u_dut.u_gen.job_ready_i
+                 && u_dut.u_gen.job_o.referent.valid) begin
+      referent_given_q <= 1'b1;
+    end
+  end
+
+`ifdef FV_DEEP
+`ifndef FV_TWO_ENTRIES
+  // With one object entry, every tagged value belongs to the popped object,
+  // and at most one is tagged.
+  granule_t popped_q;
+  logic     tagged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q <= '0;
+      tagged_q <= 1'b0;
+    end else begin
+      if (pop_valid_i && pop_ready) begin
+        popped_q <= pop_entry_i.granule;
+      end
+      if (ref_valid && ref_ready_i && ref_tag.valid) begin
+        tagged_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (past_valid && rst_ni && ref_valid && ref_tag.valid) begin
+      assert (ref_tag.holder == popped_q);
+      assert (!tagged_q);
+    end
+  end
+`endif
+`endif
 
   // ==========================================================================
   // Properties
@@ -758,9 +818,57 @@ module fv_scanner
       assert (!(gone && rd_req_valid && rd_req.slot));
       assert (!gone || ((work_inc[1] == '0) && (work_dec[1] == '0)));
 
-      // the fault address is that of the faulted read as issued
-      if (fault_check_q) begin
-        assert (fault_addr == fault_expect_q);
+      // the fault address, two cycles after the first faulted beat, is that
+      // of the faulted read as issued
+      if (fault_late_q) begin
+        assert (fault_addr == fault_late_expect_q);
+      end
+
+      // No referent is tagged in a job that does not discover, and an
+      // object's referent goes to its header line or to its range, not both.
+      if (ref_valid && ref_tag.valid) begin
+        assert (ctx_i[ref_slot].discover);
+      end
+      if (u_dut.hjob_valid && u_dut.hjob_referent.valid) begin
+        assert (ctx_i[u_dut.hjob_slot].discover);
+      end
+      if (u_dut.range_push && u_dut.range.referent.valid) begin
+        assert (ctx_i[u_dut.range.slot].discover);
+        assert (!(u_dut.hjob_valid && u_dut.hjob_referent.valid));
+        assert (u_dut.range.referent_line <= referent_line_t'(u_dut.range.lines));
+      end
+
+      // a scanned reference object hands its referent on, and the line
+      // given it names the referent's slot
+      if (u_dut.u_object.dispatch && (u_dut.u_object.s5_out_q == 3'd0)
+          && u_dut.u_object.s5_referent_q.valid) begin
+        assert ((u_dut.hjob_valid && u_dut.hjob_referent.valid)
+                || (u_dut.range_push && u_dut.range.referent.valid));
+      end
+      if (u_dut.hjob_valid && u_dut.hjob_referent.valid) begin
+        assert (u_dut.hjob_mask[{u_dut.hjob_referent.word, 2'd0}]);
+      end
+      if (u_dut.u_gen.active_q && !u_dut.u_gen.killed && u_dut.u_gen.active_q_range.referent.valid
+          && (u_dut.u_gen.referent_left_q == '0)) begin
+        assert (u_dut.u_gen.job_valid_o);
+        assert (u_dut.u_gen.mask[{u_dut.u_gen.job_o.referent.word, 2'd0}]);
+      end
+
+      // a range gives its referent to one line at most
+      if (referent_given_q && u_dut.u_gen.job_valid_o) begin
+        assert (!u_dut.u_gen.job_o.referent.valid);
+      end
+
+      // A soft referent is tagged exactly when its timestamp, the upper half
+      // of its granule, is below its slot's clock, and a weak one always.
+      if (u_dut.u_store.ex_emit && u_dut.u_store.ex_here_q && (u_dut.u_store.ex_word == 2'd0)) begin
+        assert (u_dut.u_store.ref_in.tag.valid
+                == ((u_dut.u_store.ex_list_q == ListWeak)
+                    || (u_dut.u_store.ex_data_q[64+:64]
+                        < ctx_i[u_dut.u_store.ex_job_q.slot].soft_clock)));
+      end
+      if (u_dut.u_store.ex_emit && u_dut.u_store.ref_in.tag.valid) begin
+        assert (u_dut.u_store.ex_here_q && (u_dut.u_store.ex_word == 2'd0));
       end
 
       // one beat a cycle, and every stored line finds a free line and buffer room
@@ -932,12 +1040,14 @@ module fv_scanner
       cover (u_dut.u_object.dispatch);
       cover (u_dut.u_store.ex_emit && u_dut.u_store.ex_job_q.header);
       cover (u_dut.u_store.ex_emit && !u_dut.u_store.ex_job_q.header);
+      cover (u_dut.u_store.ex_emit && u_dut.u_store.ref_in.tag.valid && u_dut.u_store.ex_job_q.header);
+      cover (u_dut.u_store.ex_emit && u_dut.u_store.ref_in.tag.valid && !u_dut.u_store.ex_job_q.header);
     end
   end
 `endif
 
   logic unused_bits;
-  assign unused_bits = ^{cont_entry, ref_value, clear_granule, alloc_region, add_region,
+  assign unused_bits = ^{cont_entry, ref_value, ref_tag.list, clear_granule, alloc_region, add_region,
                          add_bytes, add_ok, bad_ref, live_alloc_ready_i, ctx_q};
 
 endmodule

@@ -28,7 +28,7 @@ module fv_scanner_desc
     input logic        [         1:0] fault_idx_i,
     input slot_t                      watch_slot_i,
     input offset_t                    watch_offset_i,
-    input logic        [        31:0] watch_word0_i,
+    input logic        [        38:0] watch_word0_i,
     input logic        [        63:0] watch_word1_i
 );
 
@@ -124,7 +124,7 @@ module fv_scanner_desc
   // held from then on.
   slot_t          watch_slot;
   offset_t        watch_offset;
-  logic    [31:0] watch_word0;
+  logic    [38:0] watch_word0;
   logic    [63:0] watch_word1;
 
   always_ff @(posedge clk_i) begin
@@ -159,10 +159,10 @@ module fv_scanner_desc
       assume (fill_rsp_i.slot == fill_slot_q[fill_idx_i]);
       if (fill_ok_i && fill_watched) begin
         if (fill_offset_q[fill_idx_i][4]) begin
-          assume (fill_rsp_i.data[128+:32] == watch_word0);
+          assume (fill_rsp_i.data[128+:39] == watch_word0);
           assume (fill_rsp_i.data[192+:64] == watch_word1);
         end else begin
-          assume (fill_rsp_i.data[0+:32] == watch_word0);
+          assume (fill_rsp_i.data[0+:39] == watch_word0);
           assume (fill_rsp_i.data[64+:64] == watch_word1);
         end
       end
@@ -209,7 +209,14 @@ module fv_scanner_desc
     if (past_valid && rst_ni) begin
       if (hit) begin
         assert (looked_cached_q);
-        assert (lookup_data[64+:32] == watch_word0);
+        // word 0 as kept: granules, element size, list flag and kind in
+        // place, and the code's check, reference type and referent below
+        assert (lookup_data[64+16+:16] == watch_word0[31:16]);
+        assert (lookup_data[64+12+:2] == watch_word0[13:12]);
+        assert (lookup_data[64+8+:3] == watch_word0[10:8]);
+        assert (lookup_data[64+3+:5] == watch_word0[38:34]);
+        assert (lookup_data[64+1+:2] == watch_word0[33:32]);
+        assert (lookup_data[64] == (watch_word0[7:0] == 8'hc5));
         assert (lookup_data[0+:64] == watch_word1);
       end
       if (fill_start_i) begin
