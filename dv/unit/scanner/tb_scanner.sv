@@ -59,6 +59,7 @@ module tb_scanner;
   logic                           ref_valid;
   slot_t                          ref_slot;
   ref_t                           ref_value;
+  referent_tag_t                  ref_tag;
   logic                           ref_ready;
   logic                           clear_valid;
   slot_t                          clear_slot;
@@ -106,6 +107,7 @@ module tb_scanner;
       .ref_valid_o        (ref_valid),
       .ref_slot_o         (ref_slot),
       .ref_o              (ref_value),
+      .ref_tag_o          (ref_tag),
       .ref_ready_i        (ref_ready),
       .clear_valid_o      (clear_valid),
       .clear_slot_o       (clear_slot),
@@ -650,6 +652,171 @@ module tb_scanner;
   endfunction
 
   // ==========================================================================
+  // Reference objects
+  // ==========================================================================
+
+  // kinds of reference object built, by header place, referent line and timestamp
+  int unsigned built_kinds[string];
+
+  // word 0 of an instance type with a reference type and referent granule
+  function automatic logic [63:0] reference_word(ref_type_e kind, int unsigned g,
+                                                 logic [15:0] granules, logic list = 1'b0);
+    logic [63:0] word;
+    word        = desc_word(TypeDescCode, KindInstance, list, 2'($urandom), granules);
+    word[33:32] = kind;
+    word[38:34] = 5'(g);
+    return word;
+  endfunction
+
+  // bitmap bit of the slot at byte 16 g
+  function automatic int unsigned referent_bit(int unsigned g);
+    return (slot_bytes == 8) ? 2 * g : 4 * g;
+  endfunction
+
+  // A timestamp on one side of the soft clock: below, equal and above, and
+  // with the upper halves equal or apart while the lower halves go the
+  // other way.
+  localparam int unsigned StampKinds = 9;
+
+  function automatic logic [63:0] make_stamp(int unsigned pick, output string side);
+    logic [63:0] clock;
+    clock = ctx.soft_clock;
+    case (pick)
+      0: begin
+        side = "below";
+        return {$urandom, $urandom} % clock;
+      end
+      1: begin
+        side = "below";
+        return clock - 1;
+      end
+      2: begin
+        side = "equal";
+        return clock;
+      end
+      3: begin
+        side = "above";
+        return clock + 1;
+      end
+      4: begin
+        side = "below";
+        return {clock[63:32], clock[31:0] - 32'($urandom_range(1, 1000))};
+      end
+      5: begin
+        side = "below";
+        return {clock[63:32] - 32'd1, 32'hFFFF_FFFF};
+      end
+      6: begin
+        side = "above";
+        return {clock[63:32], 32'hFFFF_FFFF};
+      end
+      7: begin
+        side = "above";
+        return {clock[63:32] + 32'd1, 32'd0};
+      end
+      default: begin
+        side = "above";
+        return clock + 1 + ({$urandom, $urandom} % (~clock));
+      end
+    endcase
+  endfunction
+
+  // a reference object whose header is granule pos of its line
+  function automatic longint unsigned make_reference(ref_type_e kind, int unsigned pos, int unsigned g,
+                                                     int unsigned stamp);
+    logic            [15:0] granules;
+    logic            [63:0] bitmap;
+    longint unsigned        desc;
+    longint unsigned        at;
+    string                  side;
+    granules = 16'(g + 1 + $urandom_range(0, 6));
+    bitmap   = random_bitmap();
+    bitmap[referent_bit(g)] = 1'b1;
+    desc = new_desc(reference_word(kind, g, granules), bitmap);
+    object_next = ((object_next + 63) & ~64'd63) + 16 * longint'(pos);
+    at = place(desc, $urandom, 16 * longint'(granules));
+    fill_slots(at, 8, 16 * longint'(granules));
+    write64(at + 16 * g + 8, make_stamp(stamp, side));
+    if (kind == RefWeak) side = "weak";
+    built_kinds[$sformatf("%s, header at granule %0d, referent in line %0d", side, pos,
+                          (pos + g) / 4)]++;
+    return at;
+  endfunction
+
+  // a reference type whose header is invalid in a discovering job
+  function automatic void make_bad_reference(int unsigned which);
+    logic            [15:0] granules;
+    logic            [63:0] bitmap;
+    logic            [63:0] word0;
+    longint unsigned        desc;
+    longint unsigned        at;
+    ref_type_e              kind;
+    int unsigned            g;
+    kind     = ($urandom_range(0, 1) != 0) ? RefWeak : RefSoft;
+    g        = $urandom_range(2, (slot_bytes == 8) ? 20 : 12);
+    granules = 16'(g + 1 + $urandom_range(0, 4));
+    bitmap   = random_bitmap();
+    bitmap[referent_bit(g)] = 1'b1;
+    case (which)
+      0: word0 = reference_word(RefInvalid, g, granules);
+      1: word0 = reference_word(kind, g, granules, 1'b1);
+      2: word0 = reference_word(kind, 0, granules);
+      3: word0 = reference_word(kind, g, 16'(g));
+      4: word0 = reference_word(kind, g, 16'($urandom_range(1, g - 1)));
+      5: begin
+        bitmap[referent_bit(g)] = 1'b0;
+        word0 = reference_word(kind, g, granules);
+      end
+      default: begin
+        // g of 16 or more, which the compressed bitmap cannot name
+        g        = $urandom_range(16, 31);
+        granules = 16'(g + 1 + $urandom_range(0, 4));
+        bitmap   = {$urandom, $urandom} | 64'h5555_5555_5555_5554;
+        word0    = reference_word(kind, g, granules);
+      end
+    endcase
+    if (which == 1) desc = new_desc(word0, new_list(3, 16 * longint'(granules)));
+    else desc = new_desc(word0, bitmap);
+    granules = read64(desc) [31:16];
+    at = place(desc, $urandom, 16 * longint'(granules));
+    fill_slots(at, 8, 16 * longint'(granules));
+  endfunction
+
+  // Reference objects of both kinds at every header place and referent line,
+  // timestamps on every side of the clock, every invalid reference header,
+  // and other objects between them, whose types carry random reference
+  // fields.
+  function automatic void build_references(logic compressed, int unsigned rounds, int unsigned others);
+    int unsigned most;
+    reset_heap(compressed);
+    built_kinds.delete();
+    ctx.soft_clock = {$urandom_range(2, 32'hFFFF_FFFD), $urandom_range(1001, 32'hFFFF_FFFD)};
+    most = compressed ? 15 : 31;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      for (int unsigned pos = 0; pos < 4; pos++) begin
+        for (int unsigned line = 0; line < 3; line++) begin
+          int unsigned g;
+          // the referent in the header line, the next line, or further on
+          if (line == 0 && pos == 3) continue;
+          case (line)
+            0:       g = $urandom_range(1, 3 - pos);
+            1:       g = $urandom_range(4 - pos, 7 - pos);
+            default: g = $urandom_range(8 - pos, most);
+          endcase
+          void'(make_reference(RefWeak, pos, g, $urandom_range(0, StampKinds - 1)));
+          void'(make_reference(RefSoft, pos, g, (r * 12 + pos * 3 + line) % StampKinds));
+        end
+      end
+    end
+    for (int unsigned which = 0; which < 7; which++) begin
+      for (int unsigned k = 0; k < 3; k++) make_bad_reference(which);
+    end
+    add_random(others);
+    objects.shuffle();
+    close_heap(1'b0);
+  endfunction
+
+  // ==========================================================================
   // Expected results
   // ==========================================================================
 
@@ -665,6 +832,9 @@ module tb_scanner;
   int unsigned got_adds      [string];
   int unsigned got_conts     [logic [63:0]];
   int unsigned got_allocs    [logic [63:0]];
+  int unsigned expect_tags   [string];
+  int unsigned got_tags      [string];
+  int unsigned tag_count;
   int unsigned adds_seen     [logic [63:0]];
   int unsigned header_lines  [longint unsigned];
   int unsigned object_pops;
@@ -680,6 +850,25 @@ module tb_scanner;
 
   function automatic logic [63:0] cont_key(int unsigned slot, logic [23:0] chunk, granule_t granule);
     return key(slot, {4'd0, chunk, granule});
+  endfunction
+
+  function automatic string tag_key(int unsigned slot, logic [63:0] value, ref_list_e list,
+                                    granule_t holder);
+    return $sformatf("slot %0d value %h, %s list, holder %h", slot, value,
+                     (list == ListWeak) ? "weak" : "soft", holder);
+  endfunction
+
+  // The referent of a weak reference is tagged, and that of a soft one while
+  // its timestamp is below the soft clock. Otherwise it is an ordinary slot.
+  function automatic void expect_referent(longint unsigned offset, int unsigned g, ref_type_e kind);
+    logic [63:0] stamp;
+    stamp = read64(offset + 16 * g + 8);
+    if (kind == RefWeak || stamp < ctx_of(cur).soft_clock) begin
+      expect_tags[tag_key(cur, read_slot(offset + 16 * g), (kind == RefWeak) ? ListWeak : ListSoft,
+                          granule_t'(offset >> 4))]++;
+    end else begin
+      expect_slot(offset + 16 * g);
+    end
   endfunction
 
   function automatic void expect_slot(longint unsigned offset);
@@ -711,6 +900,8 @@ module tb_scanner;
     logic                   bad;
     obj_kind_e              kind;
     region_t                region;
+    ref_type_e              ref_kind;
+    int unsigned            g;
 
     limit  = longint'(ctx_of(cur).heap_limit);
     region = region_t'(offset >> 20);
@@ -721,12 +912,21 @@ module tb_scanner;
     word0  = bad ? '0 : read64(desc);
     word1  = bad ? '0 : read64(desc + 8);
     kind   = obj_kind_e'(word0[9:8]);
+    // reference fields count only for an instance in a discovering job
+    ref_kind = RefNone;
+    g        = int'(word0[38:34]);
+    if (ctx_of(cur).discover && kind == KindInstance) ref_kind = ref_type_e'(word0[33:32]);
     count  = '0;
     size   = 0;
     expect_allocs[key(cur, 64'(region))]++;
     if (!bad) begin
       bad = (word0[7:0] != TypeDescCode) || (kind == KindInvalid)
             || (kind == KindInstance && word0[31:16] == '0);
+    end
+    if (!bad && ref_kind == RefInvalid) bad = 1'b1;
+    if (!bad && ref_kind inside {RefSoft, RefWeak}) begin
+      bad = word0[10] || (g == 0) || (g >= int'(word0[31:16]))
+            || ((slot_bytes == 4) ? ((g > 15) || !word1[4*g]) : !word1[2*g]);
     end
     if (!bad && kind == KindInstance && word0[10]) begin
       bad = (word1[5:0] != '0) || (word1 + 4 > limit);
@@ -753,7 +953,13 @@ module tb_scanner;
     expect_adds[add_key(cur, region, 36'(size), 1'b1)]++;
     if (kind == KindInstance && !word0[10]) begin
       for (int unsigned i = 0; i < 64; i++) begin
-        if (word1[i] && longint'(i) * slot_bytes < size) expect_slot(offset + i * slot_bytes);
+        if (word1[i] && longint'(i) * slot_bytes < size) begin
+          if (ref_kind inside {RefSoft, RefWeak} && i * slot_bytes == 16 * g) begin
+            expect_referent(offset, g, ref_kind);
+          end else begin
+            expect_slot(offset + i * slot_bytes);
+          end
+        end
       end
     end else if (kind == KindInstance) begin
       for (longint unsigned j = 1; j <= longint'(count); j++) begin
@@ -798,6 +1004,9 @@ module tb_scanner;
     got_adds.delete();
     got_conts.delete();
     got_allocs.delete();
+    expect_tags.delete();
+    got_tags.delete();
+    tag_count = 0;
     adds_seen.delete();
     header_lines.delete();
     object_pops   = 0;
@@ -845,8 +1054,9 @@ module tb_scanner;
   int unsigned fault_rate;
   int unsigned faults;
   longint      fault_at;
-  logic        fault_check  [2];
-  addr_t       fault_expect [2];
+  int          fault_poison;
+  logic        fault_check  [3];
+  addr_t       fault_expect [3];
 
   function automatic void memory_clear();
     stored.delete();
@@ -966,7 +1176,7 @@ module tb_scanner;
     current = '{req: stored[i].req, start: cycle, err: stored[i].err};
     stored.delete(i);
     delivered[current.req.id[5:4]]++;
-    poison = current.err && ($urandom_range(0, 1) != 0);
+    poison = current.err && ((fault_poison < 0) ? ($urandom_range(0, 1) != 0) : (fault_poison != 0));
     rd_rsp_valid  <= 1'b1;
     rd_rsp.id     <= current.req.id;
     rd_rsp.slot   <= current.req.slot;
@@ -1186,7 +1396,13 @@ module tb_scanner;
       if (ctx_of(ref_slot).compressed && ref_value[63:32] != '0) begin
         fail($sformatf("compressed reference %h", ref_value));
       end
-      if (ref_value != '0) got_refs[key(ref_slot, ref_value)]++;
+      if (ref_tag.valid) begin
+        if (!ctx_of(ref_slot).discover) fail($sformatf("referent %h tagged in a job that does not discover", ref_value));
+        got_tags[tag_key(ref_slot, ref_value, ref_tag.list, ref_tag.holder)]++;
+        tag_count++;
+      end else if (ref_value != '0) begin
+        got_refs[key(ref_slot, ref_value)]++;
+      end
       ref_count++;
       if (follow) follow_ref(ref_value);
     end
@@ -1251,12 +1467,16 @@ module tb_scanner;
     end
   endfunction
 
-  // the fault address of a faulted read, two cycles after its first beat is driven
+  // The fault address of a faulted read is taken three cycles after its first
+  // beat is driven, as the memory unit takes it in the cycle after it
+  // reports the fault.
   function automatic void check_fault();
-    if (fault_check[1] && fault_addr != fault_expect[1]) begin
-      fail($sformatf("fault address %h, read issued at %h", fault_addr, fault_expect[1]));
+    if (fault_check[2] && fault_addr != fault_expect[2]) begin
+      fail($sformatf("fault address %h, read issued at %h", fault_addr, fault_expect[2]));
     end
-    if (fault_check[1]) fault_seen++;
+    if (fault_check[2]) fault_seen++;
+    fault_check[2]  = fault_check[1];
+    fault_expect[2] = fault_expect[1];
     fault_check[1]  = fault_check[0];
     fault_expect[1] = fault_expect[0];
     fault_check[0]  = 1'b0;
@@ -1372,6 +1592,21 @@ module tb_scanner;
     end
   endfunction
 
+  function automatic void compare_tags();
+    int unsigned shown;
+    shown = 0;
+    foreach (expect_tags[k]) begin
+      if (!got_tags.exists(k) || got_tags[k] != expect_tags[k]) begin
+        if (shown++ < 4) fail($sformatf("tagged %s: %0d expected, %0d seen", k, expect_tags[k], got_tags.exists(k) ? got_tags[k] : 0));
+      end
+    end
+    foreach (got_tags[k]) begin
+      if (!expect_tags.exists(k)) begin
+        if (shown++ < 4) fail($sformatf("tagged %s: none expected, %0d seen", k, got_tags[k]));
+      end
+    end
+  endfunction
+
   // the present heap becomes slot 1's own job, at its own device base
   function automatic void move_heap_to_slot1();
     ctx1              = ctx;
@@ -1408,6 +1643,13 @@ module tb_scanner;
           expect_adds.delete(names[i]);
           got_adds.delete(names[i]);
         end
+        names.delete();
+        foreach (expect_tags[k]) if (k.substr(0, 6) == $sformatf("slot %0d ", s)) names.push_back(k);
+        foreach (got_tags[k]) if (k.substr(0, 6) == $sformatf("slot %0d ", s)) names.push_back(k);
+        foreach (names[i]) begin
+          expect_tags.delete(names[i]);
+          got_tags.delete(names[i]);
+        end
       end
     end
     compare("slot reference", expect_refs, got_refs);
@@ -1416,6 +1658,7 @@ module tb_scanner;
     compare("bad reference", expect_bad, got_bad);
     compare("live allocation", expect_allocs, got_allocs);
     compare_adds();
+    compare_tags();
     if (work != 0) fail($sformatf("work count %0d at idle", work));
     if (in_flight != 0) fail($sformatf("%0d reads in flight at idle", in_flight));
   endfunction
@@ -1604,6 +1847,69 @@ module tb_scanner;
     repeat (300) @(negedge clk);
   endtask
 
+  // One job of reference objects in one mode, discovering and then not on
+  // the same heap, and with the soft clock at both ends.
+  task automatic run_references(logic compressed);
+    string mode;
+    mode = compressed ? "compressed" : "64-bit";
+    set_timing(70, 70, 80, 2, 200, 25);
+    build_references(compressed, 3, 80);
+    foreach (built_kinds[k]) $display("references %s: %0d built, %s", mode, built_kinds[k], k);
+    ctx.discover = 1'b1;
+    load_job($sformatf("references %s", mode));
+    finish_job();
+    if (expect_tags.size() == 0) fail("no referent to tag");
+    $display("%s: %0d referents tagged", case_name, tag_count);
+    ctx.discover = 1'b0;
+    load_job($sformatf("references %s, not discovering", mode));
+    finish_job();
+    ctx.discover   = 1'b1;
+    ctx.soft_clock = '0;
+    load_job($sformatf("references %s, soft clock zero", mode));
+    finish_job();
+    ctx.soft_clock = '1;
+    load_job($sformatf("references %s, soft clock at the top", mode));
+    finish_job();
+  endtask
+
+  // a faulted slot line of each slot, delivered with poison and with an error
+  task automatic run_slot_faults();
+    two_slot = 1'b1;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      for (int unsigned poison = 0; poison < 2; poison++) begin
+        set_timing(80, 80, 80, 20, 150, 10);
+        build_mixed(slot[0], 100);
+        copy_heap_to_slot1();
+        fault_kind   = int'(ScanReadSlot);
+        fault_slot   = slot;
+        fault_rate   = 20;
+        faults       = 1;
+        fault_poison = int'(poison);
+        load_job($sformatf("two slots, slot line of slot %0d %s", slot, (poison != 0) ? "poisoned" : "with an error"));
+        finish_job();
+        if (fault_seen == 0) fail("no faulted read was delivered");
+        fault_kind   = -1;
+        faults       = 0;
+        fault_poison = -1;
+      end
+    end
+    two_slot = 1'b0;
+  endtask
+
+  // slot 0 not discovering on a heap of its own while slot 1 discovers
+  task automatic run_references_two_slots();
+    two_slot = 1'b1;
+    set_timing(70, 70, 80, 2, 200, 25);
+    build_references(1'b1, 2, 40);
+    ctx.discover = 1'b1;
+    move_heap_to_slot1();
+    build_mixed(1'b0, 120);
+    load_job("two slots, slot 1 discovers");
+    finish_job();
+    if (expect_tags.size() == 0) fail("no referent to tag");
+    two_slot = 1'b0;
+  endtask
+
   int unsigned throughput;
 
   initial begin
@@ -1627,7 +1933,8 @@ module tb_scanner;
     fault_at     = -1;
     fault_seen   = 0;
     cur          = 0;
-    for (int k = 0; k < 2; k++) fault_check[k] = 1'b0;
+    fault_poison = -1;
+    for (int k = 0; k < 3; k++) fault_check[k] = 1'b0;
     for (int k = 0; k < NumSlots; k++) begin
       dropped[k]   = 1'b0;
       drop_age[k]  = 0;
@@ -1662,6 +1969,17 @@ module tb_scanner;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
+
+    // with +references, only the discovery and slot line fault cases run
+    if ($test$plusargs("references")) begin
+      run_references(1'b0);
+      run_references(1'b1);
+      run_references_two_slots();
+      run_slot_faults();
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED with %0d errors", errors);
+      $finish;
+    end
 
     // throughput: small instances, fixed latency, no backpressure
     build_throughput(2000);
@@ -1877,6 +2195,12 @@ module tb_scanner;
       end
     end
     two_slot = 1'b0;
+
+    // weak and soft references, and a faulted slot line of each slot
+    run_references(1'b0);
+    run_references(1'b1);
+    run_references_two_slots();
+    run_slot_faults();
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
