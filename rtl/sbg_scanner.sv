@@ -10,53 +10,53 @@ module sbg_scanner
     parameter type      rd_req_t = mem_rd_req_t,
     parameter type      rd_rsp_t = mem_rd_rsp_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // only the heap bases, limits, TAMS, modes and discovery fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t     [    NumSlots-1:0] ctx_i,
+    input  job_ctx_t      [    NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [    NumSlots-1:0] job_load_i,
-    input  logic         [    NumSlots-1:0] job_abort_i,
-    input  logic                            split_i,
-    input  logic                            pop_valid_i,
-    input  stack_entry_t                    pop_entry_i,
-    output logic                            pop_ready_o,
-    output logic                            cont_valid_o,
-    output stack_entry_t                    cont_entry_o,
-    input  logic                            cont_ready_i,
-    output logic                            ref_valid_o,
-    output slot_t                           ref_slot_o,
-    output ref_t                            ref_o,
-    output referent_tag_t                   ref_tag_o,
-    input  logic                            ref_ready_i,
-    output logic                            clear_valid_o,
-    output slot_t                           clear_slot_o,
-    output granule_t                        clear_granule_o,
-    input  logic                            clear_ready_i,
-    output logic                            live_split_o,
-    output logic                            live_alloc_valid_o,
-    output slot_t                           live_alloc_slot_o,
-    output region_t                         live_alloc_region_o,
-    input  logic                            live_alloc_ready_i,
-    output logic                            live_add_valid_o,
-    output slot_t                           live_add_slot_o,
-    output region_t                         live_add_region_o,
-    output logic         [            35:0] live_add_bytes_o,
-    output logic                            live_add_ok_o,
-    input  logic                            live_add_ready_i,
-    output logic                            rd_req_valid_o,
-    output rd_req_t                         rd_req_o,
-    input  logic                            rd_req_ready_i,
-    input  logic                            rd_rsp_valid_i,
-    input  rd_rsp_t                         rd_rsp_i,
-    output logic         [NumScanReads-1:0] rd_room_o,
-    output addr_t                           rd_fault_addr_o,
-    output logic                            bad_valid_o,
-    output slot_t                           bad_slot_o,
-    output ref_t                            bad_ref_o,
-    output work_delta_t  [    NumSlots-1:0] work_inc_o,
-    output work_delta_t  [    NumSlots-1:0] work_dec_o
+    input  logic          [    NumSlots-1:0] job_load_i,
+    input  logic          [    NumSlots-1:0] job_abort_i,
+    input  logic                             split_i,
+    input  logic                             pop_valid_i,
+    input  stack_entry_t                     pop_entry_i,
+    output logic                             pop_ready_o,
+    output logic                             cont_valid_o,
+    output stack_entry_t                     cont_entry_o,
+    input  logic                             cont_ready_i,
+    output logic                             ref_valid_o,
+    output slot_t                            ref_slot_o,
+    output ref_t                             ref_o,
+    output referent_tag_t                    ref_tag_o,
+    input  logic                             ref_ready_i,
+    output logic                             clear_valid_o,
+    output slot_t                            clear_slot_o,
+    output granule_t                         clear_granule_o,
+    input  logic                             clear_ready_i,
+    output logic                             live_split_o,
+    output logic                             live_alloc_valid_o,
+    output slot_t                            live_alloc_slot_o,
+    output region_t                          live_alloc_region_o,
+    input  logic                             live_alloc_ready_i,
+    output logic                             live_add_valid_o,
+    output slot_t                            live_add_slot_o,
+    output region_t                          live_add_region_o,
+    output logic          [            35:0] live_add_bytes_o,
+    output logic                             live_add_ok_o,
+    input  logic                             live_add_ready_i,
+    output logic                             rd_req_valid_o,
+    output rd_req_t                          rd_req_o,
+    input  logic                             rd_req_ready_i,
+    input  logic                             rd_rsp_valid_i,
+    input  rd_rsp_t                          rd_rsp_i,
+    output logic          [NumScanReads-1:0] rd_room_o,
+    output addr_t                            rd_fault_addr_o,
+    output logic                             bad_valid_o,
+    output slot_t                            bad_slot_o,
+    output ref_t                             bad_ref_o,
+    output work_delta_t   [    NumSlots-1:0] work_inc_o,
+    output work_delta_t   [    NumSlots-1:0] work_dec_o
 );
 
   // ==========================================================================
@@ -93,9 +93,9 @@ module sbg_scanner
   // taken out at the head of its queue, even once its slot has loaded again.
   // So the other slot's items move on in order, the abort never waits on
   // them, and every read id and line a dead item holds is given back.
-  slot_set_t kill;
-  slot_set_t dead_q;
-  slot_set_t compressed;
+  slot_set_t                      kill;
+  slot_set_t                      dead_q;
+  slot_set_t                      compressed;
   logic      [NumSlots-1:0][63:0] soft_clock;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,8 +214,7 @@ module sbg_scanner
   for (genvar s = 0; s < NumSlots; s++) begin : g_objects
     assign object_pop[s]  = pop_take && (pop_entry_i.kind == EntryObject)
                             && (pop_entry_i.slot == slot_t'(s));
-    assign object_add[s]  = live_add_valid_o && live_add_ready_i
-                            && (live_add_slot_o == slot_t'(s));
+    assign object_add[s] = live_add_valid_o && live_add_ready_i && (live_add_slot_o == slot_t'(s));
     assign object_next[s] = kill[s] ? '0 : object_count_q[s] + object_count_t'(object_pop[s])
                                            - object_count_t'(object_add[s]);
   end
@@ -247,10 +246,10 @@ module sbg_scanner
   logic pop_drop;
 
   assign header_free = header_stored_free | header_cancel;
-  assign pop_drop    = kill[pop_entry_i.slot];
+  assign pop_drop = kill[pop_entry_i.slot];
   assign pop_ready_o = (pop_room_q && ((pop_entry_i.kind != EntryObject)
                                        || object_room_q[pop_entry_i.slot])) || pop_drop;
-  assign pop_take    = pop_valid_i && pop_ready_o && !pop_drop;
+  assign pop_take = pop_valid_i && pop_ready_o && !pop_drop;
 
   // room is a flop, so it leaves room for the pop taken in this cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,7 +600,7 @@ module sbg_scanner
   // both address stages count against the output queue's room
   flight_t out_ahead;
 
-  assign out_ahead    = flight_t'(out_count) + flight_t'(issue_valid_q) + flight_t'(sum_valid_q);
+  assign out_ahead = flight_t'(out_count) + flight_t'(issue_valid_q) + flight_t'(sum_valid_q);
   assign flight_ahead = flight_q + out_ahead;
   assign advance      = pick_valid && (flight_ahead < flight_t'(Cfg.ScanIngestTagCap))
                      && (out_ahead < flight_t'(OutDepth));
@@ -716,64 +715,64 @@ module sbg_scanner
   // Line storage and extractor
   // ==========================================================================
 
-  logic                         gen_valid;
-  slot_job_t                    gen_job;
-  logic                         gen_ready;
-  logic                         fill_rsp_valid;
-  logic                         fill_rsp_ok;
-  read_idx_t                    fill_rsp_idx;
-  logic                         list_drop;
-  read_idx_t                    list_drop_idx;
-  read_idx_t                    rsp_idx;
-  offset_t                      fill_offset;
-  logic                         hdr_valid;
-  line_slot_t                   hdr_line;
-  read_idx_t                    hdr_id;
-  desc_ref_t                    hdr_desc;
-  logic         [         31:0] hdr_length;
-  logic                         hdr_ready;
-  logic                         list_line_valid;
-  logic                         list_line_dead;
-  line_slot_t                   list_line;
-  read_idx_t                    list_line_id;
-  logic                         list_line_ready;
-  logic                         list_read;
-  line_slot_t                   list_read_line;
-  logic         [          1:0] list_read_granule;
-  logic                         list_read_grant;
-  logic         [        127:0] list_data;
-  logic                         obj_release;
-  line_slot_t                   obj_release_line;
-  read_idx_t                    obj_release_id;
-  logic                         list_release;
-  line_slot_t                   list_release_line;
-  logic                         wake_valid;
-  line_slot_t                   wake_line;
-  logic                         wake_taken;
-  logic                         hdr_woken;
-  logic                         hjob_valid;
-  slot_t                        hjob_slot;
-  word_mask_t                   hjob_mask;
-  line_referent_t               hjob_referent;
-  granule_t                     hjob_holder;
-  read_idx_t                    slot_job_id;
-  line_addr_t                   slot_job_line;
-  logic         [          2:0] hjob_free;
-  logic         [SlotReads-1:0] slot_free;
-  logic         [SlotReads-1:0] slot_stored_free;
-  slot_t                        ref_slot;
-  logic         [          1:0] rsp_pos;
-  header_keep_t                 hdr_keep;
-  logic                         slot_done;
-  logic                         store_busy;
-  logic                         slot_issue;
-  slot_idx_t                    slot_pick;
-  word_mask_t                   issue_mask;
-  line_referent_t               issue_referent;
+  logic                           gen_valid;
+  slot_job_t                      gen_job;
+  logic                           gen_ready;
+  logic                           fill_rsp_valid;
+  logic                           fill_rsp_ok;
+  read_idx_t                      fill_rsp_idx;
+  logic                           list_drop;
+  read_idx_t                      list_drop_idx;
+  read_idx_t                      rsp_idx;
+  offset_t                        fill_offset;
+  logic                           hdr_valid;
+  line_slot_t                     hdr_line;
+  read_idx_t                      hdr_id;
+  desc_ref_t                      hdr_desc;
+  logic           [         31:0] hdr_length;
+  logic                           hdr_ready;
+  logic                           list_line_valid;
+  logic                           list_line_dead;
+  line_slot_t                     list_line;
+  read_idx_t                      list_line_id;
+  logic                           list_line_ready;
+  logic                           list_read;
+  line_slot_t                     list_read_line;
+  logic           [          1:0] list_read_granule;
+  logic                           list_read_grant;
+  logic           [        127:0] list_data;
+  logic                           obj_release;
+  line_slot_t                     obj_release_line;
+  read_idx_t                      obj_release_id;
+  logic                           list_release;
+  line_slot_t                     list_release_line;
+  logic                           wake_valid;
+  line_slot_t                     wake_line;
+  logic                           wake_taken;
+  logic                           hdr_woken;
+  logic                           hjob_valid;
+  slot_t                          hjob_slot;
+  word_mask_t                     hjob_mask;
+  line_referent_t                 hjob_referent;
+  granule_t                       hjob_holder;
+  read_idx_t                      slot_job_id;
+  line_addr_t                     slot_job_line;
+  logic           [          2:0] hjob_free;
+  logic           [SlotReads-1:0] slot_free;
+  logic           [SlotReads-1:0] slot_stored_free;
+  slot_t                          ref_slot;
+  logic           [          1:0] rsp_pos;
+  header_keep_t                   hdr_keep;
+  logic                           slot_done;
+  logic                           store_busy;
+  logic                           slot_issue;
+  slot_idx_t                      slot_pick;
+  word_mask_t                     issue_mask;
+  line_referent_t                 issue_referent;
 
   // The records are padded with zeros to every value of a read index, so no
   // read passes the end of the array. Those ids never occur.
-  header_keep_t                 keep_padded       [2**ReadIdxWidth];
+  header_keep_t                   keep_padded       [2**ReadIdxWidth];
 
   always_comb begin
     for (int i = 0; i < 2 ** ReadIdxWidth; i++) begin
@@ -1292,15 +1291,15 @@ module sbg_scanner
   // of the sums.
   localparam int unsigned FaultHighWidth = OffsetWidth - HighLsb;
 
-  offset_t                          fault_offset;
-  scan_read_e                       rsp_kind;
-  line_addr_t                       slot_line_padded[2**SlotWidth];
-  logic       [         LowWidth:0] fault_low;
-  logic       [         LowWidth:0] fault_low_q;
-  logic       [FaultHighWidth-1:0]  fault_offset_q;
-  slot_t                            fault_slot_q;
-  high_addr_t                       fault_high;
-  dev_addr_t                        fault_addr_q;
+  offset_t                         fault_offset;
+  scan_read_e                      rsp_kind;
+  line_addr_t                      slot_line_padded[2**SlotWidth];
+  logic       [        LowWidth:0] fault_low;
+  logic       [        LowWidth:0] fault_low_q;
+  logic       [FaultHighWidth-1:0] fault_offset_q;
+  slot_t                           fault_slot_q;
+  high_addr_t                      fault_high;
+  dev_addr_t                       fault_addr_q;
 
   assign rsp_kind = scan_read_e'(rd_rsp_i.id[ScanKindLsb+:2]);
 
@@ -1482,6 +1481,17 @@ module sbg_scanner
   a_lookup_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hdr_ready |-> (header_rec.slot == u_store.line_owner_q[hdr_line]));
+
+  // no referent is tagged in a job that does not discover
+  a_tag_discover :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (ref_valid_o && ref_tag_o.valid) |-> ctx_i[ref_slot_o].discover);
+
+  // a referent of a header line is tagged with the granule popped for that line
+  a_tag_header_holder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (u_store.ex_emit && u_store.ref_in.tag.valid && u_store.ex_job_q.header)
+                   |-> (u_store.ref_in.tag.holder == keep_padded[u_store.ex_id].granule));
 `endif
 
 endmodule

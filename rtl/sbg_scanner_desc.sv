@@ -83,15 +83,15 @@ module sbg_scanner_desc
   function automatic desc_kept_t keep_word0(logic [63:0] word0);
     type_desc_t desc;
     desc_kept_t kept;
-    desc               = type_desc_t'(word0);
-    kept               = '0;
-    kept.granules      = desc.granules;
-    kept.elem_log2     = desc.elem_log2;
-    kept.offset_list   = desc.offset_list;
-    kept.kind          = desc.kind;
-    kept.referent      = desc.referent;
-    kept.ref_type      = desc.ref_type;
-    kept.code_ok       = (desc.code == TypeDescCode);
+    desc             = type_desc_t'(word0);
+    kept             = '0;
+    kept.granules    = desc.granules;
+    kept.elem_log2   = desc.elem_log2;
+    kept.offset_list = desc.offset_list;
+    kept.kind        = desc.kind;
+    kept.referent    = desc.referent;
+    kept.ref_type    = desc.ref_type;
+    kept.code_ok     = (desc.code == TypeDescCode);
     return kept;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -119,20 +119,20 @@ module sbg_scanner_gen
 
   // the range at the head of the queue is the one being walked
   assign active_q_range = range_head;
-  logic       [BitmapSlots-1:0] bits_q;
-  line_addr_t                   line_q;
-  span_t                        left_q;
-  logic                         first_q;
-  referent_line_t               referent_left_q;
-  logic                         cont_in_ready;
-  word_mask_t                   range_mask;
-  word_mask_t                   pattern;
-  word_mask_t                   mask;
-  logic       [            3:0] word_low;
-  logic       [            3:0] word_high;
-  logic                         emit;
-  logic                         last_line;
-  logic                         step;
+  logic           [BitmapSlots-1:0] bits_q;
+  line_addr_t                       line_q;
+  span_t                            left_q;
+  logic                             first_q;
+  referent_line_t                   referent_left_q;
+  logic                             cont_in_ready;
+  word_mask_t                       range_mask;
+  word_mask_t                       pattern;
+  word_mask_t                       mask;
+  logic           [            3:0] word_low;
+  logic           [            3:0] word_high;
+  logic                             emit;
+  logic                             last_line;
+  logic                             step;
 
   always_comb begin
     word_low  = first_q ? {active_q_range.word_first, 2'd0} : 4'd0;
@@ -297,6 +297,23 @@ module sbg_scanner_gen
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
                    (active_q && !killed && active_q_range.referent.valid && (referent_left_q == '0))
                    |-> (job_valid_o && mask[{job_o.referent.word, 2'd0}]));
+
+  // a range gives its referent to one line at most
+  logic referent_given_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      referent_given_q <= 1'b0;
+    end else if (range_load) begin
+      referent_given_q <= 1'b0;
+    end else if (job_valid_o && job_ready_i && job_o.referent.valid) begin
+      referent_given_q <= 1'b1;
+    end
+  end
+
+  a_referent_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (referent_given_q && job_valid_o) |-> !job_o.referent.valid);
 
   a_cont_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))

@@ -61,24 +61,24 @@ module sbg_scanner_object
     output offset_t                         fault_offset_o,
 
     // dispatch
-    output logic              release_o,
-    output line_slot_t        release_line_o,
-    output read_idx_t         release_id_o,
-    output logic              wake_valid_o,
-    output line_slot_t        wake_line_o,
-    input  logic              wake_taken_i,
-    input  logic              header_woken_i,
-    output logic              job_push_o,
-    output word_mask_t        job_mask_o,
-    output line_referent_t    job_referent_o,
-    output granule_t          job_holder_o,
-    output logic              range_push_o,
-    output range_t            range_o,
-    output logic              list_push_o,
-    output list_start_t       list_o,
-    output logic        [1:0] work_inc_o,
-    output logic              work_dec_o,
-    output slot_t             work_slot_o,
+    output logic                 release_o,
+    output line_slot_t           release_line_o,
+    output read_idx_t            release_id_o,
+    output logic                 wake_valid_o,
+    output line_slot_t           wake_line_o,
+    input  logic                 wake_taken_i,
+    input  logic                 header_woken_i,
+    output logic                 job_push_o,
+    output word_mask_t           job_mask_o,
+    output line_referent_t       job_referent_o,
+    output granule_t             job_holder_o,
+    output logic                 range_push_o,
+    output range_t               range_o,
+    output logic                 list_push_o,
+    output list_start_t          list_o,
+    output logic           [1:0] work_inc_o,
+    output logic                 work_dec_o,
+    output slot_t                work_slot_o,
 
     // clears, live adds and bad references
     output logic            clear_valid_o,
@@ -413,8 +413,8 @@ module sbg_scanner_object
   logic        reference_ok;
   referent_g_t referent_g;
 
-  assign discovering = ctx_i[s2_obj_q.entry.slot].discover && (kind == KindInstance);
-  assign referent_g  = s2_data_q.referent;
+  assign discovering  = ctx_i[s2_obj_q.entry.slot].discover && (kind == KindInstance);
+  assign referent_g   = s2_data_q.referent;
   assign is_reference = discovering && (s2_data_q.ref_type inside {RefSoft, RefWeak});
 
   // The referent slot at byte 16g is bitmap bit 2g, or 4g in the compressed
@@ -478,23 +478,23 @@ module sbg_scanner_object
 
   // Sizes, ends and slot offsets are multiples of 16 or 4 bytes, so the
   // registers below start at their lowest bit that can vary.
-  logic                        s3_valid_q;
-  obj_core_t                   s3_obj_q;
-  outcome_e                    s3_out_q;
-  logic      [  SizeWidth-1:4] s3_size_q;
-  logic      [OffsetWidth-1:4] s3_end_q;
-  logic      [   ChunkWidth:0] s3_rel_first_q;
-  logic      [  SizeWidth-1:2] s3_rel_end_q;
-  logic                        s3_cont_q;
-  logic                        s3_bitmap_q;
-  logic      [           63:0] s3_word1_q;
-  line_referent_t              s3_referent_q;
+  logic                             s3_valid_q;
+  obj_core_t                        s3_obj_q;
+  outcome_e                         s3_out_q;
+  logic           [  SizeWidth-1:4] s3_size_q;
+  logic           [OffsetWidth-1:4] s3_end_q;
+  logic           [   ChunkWidth:0] s3_rel_first_q;
+  logic           [  SizeWidth-1:2] s3_rel_end_q;
+  logic                             s3_cont_q;
+  logic                             s3_bitmap_q;
+  logic           [           63:0] s3_word1_q;
+  line_referent_t                   s3_referent_q;
 
-  outcome_e                    s2_out;
-  size_t                       bitmap_span;
-  size_t                       rel_end;
-  offset_t                     s2_object;
-  offset_t                     s2_end;
+  outcome_e                         s2_out;
+  size_t                            bitmap_span;
+  size_t                            rel_end;
+  offset_t                          s2_object;
+  offset_t                          s2_end;
 
   assign s2_object   = offset_t'({s2_obj_q.entry.granule, 4'd0});
   assign s2_end      = s2_object + offset_t'(size);
@@ -580,23 +580,23 @@ module sbg_scanner_object
   // Stage 4: top-at-mark-start, list checks, absolute range
   // ==========================================================================
 
-  logic                        s4_valid_q;
-  obj_core_t                   s4_obj_q;
-  outcome_e                    s4_out_q;
-  logic      [  SizeWidth-1:4] s4_size_q;
-  logic      [OffsetWidth-1:4] s4_first_q;
-  logic      [OffsetWidth-1:2] s4_last_q;
-  logic                        s4_cont_q;
-  logic                        s4_bitmap_q;
-  logic      [           63:0] s4_word1_q;
-  line_referent_t              s4_referent_q;
+  logic                             s4_valid_q;
+  obj_core_t                        s4_obj_q;
+  outcome_e                         s4_out_q;
+  logic           [  SizeWidth-1:4] s4_size_q;
+  logic           [OffsetWidth-1:4] s4_first_q;
+  logic           [OffsetWidth-1:2] s4_last_q;
+  logic                             s4_cont_q;
+  logic                             s4_bitmap_q;
+  logic           [           63:0] s4_word1_q;
+  line_referent_t                   s4_referent_q;
 
-  offset_t                     s3_object;
-  offset_t                     s3_first;
-  offset_t                     s3_last;
-  logic                        above_tams;
-  logic                        list_ok;
-  outcome_e                    s3_out;
+  offset_t                          s3_object;
+  offset_t                          s3_first;
+  offset_t                          s3_last;
+  logic                             above_tams;
+  logic                             list_ok;
+  outcome_e                         s3_out;
 
   assign s3_object = offset_t'({s3_obj_q.entry.granule, 4'd0});
   assign s3_first  = s3_object + offset_t'({s3_rel_first_q, ChunkShift'(0)})
@@ -763,9 +763,9 @@ module sbg_scanner_object
   assign more_lines = !header_used || (s5_last_q[OffsetWidth-1:6] != first_addr);
 
   // line of the referent from the header line, and its granule there
-  logic [ReferentWidth:0] referent_place;
-  logic                   referent_in_header;
-  line_referent_t         referent;
+  logic           [ReferentWidth:0] referent_place;
+  logic                             referent_in_header;
+  line_referent_t                   referent;
 
   assign referent_place     = {{(ReferentWidth - 1) {1'b0}}, s5_obj_q.entry.granule[1:0]}
                             + {1'b0, s5_referent_q.g};
@@ -777,17 +777,17 @@ module sbg_scanner_object
   end
 
   always_comb begin
-    range_o            = '0;
-    range_o.slot       = s5_obj_q.entry.slot;
-    range_o.first      = header_used ? first_addr + line_addr_t'(1) : first_addr;
-    range_o.lines      = span_t'(s5_last_q[OffsetWidth-1:6] - range_o.first);
+    range_o = '0;
+    range_o.slot = s5_obj_q.entry.slot;
+    range_o.first = header_used ? first_addr + line_addr_t'(1) : first_addr;
+    range_o.lines = span_t'(s5_last_q[OffsetWidth-1:6] - range_o.first);
     range_o.word_first = header_used ? 2'd0 : s5_first_q[5:4];
-    range_o.word_last  = s5_last_q[5:2];
+    range_o.word_last = s5_last_q[5:2];
     range_o.use_bitmap = s5_bitmap_q;
-    range_o.position   = s5_obj_q.entry.granule[1:0];
-    range_o.skip       = header_used;
+    range_o.position = s5_obj_q.entry.granule[1:0];
+    range_o.skip = header_used;
     range_o.cont_valid = s5_cont_q;
-    range_o.referent   = referent;
+    range_o.referent = referent;
     range_o.referent.valid = referent.valid && !referent_in_header;
     range_o.referent_line  = referent_line_t'(referent_place[ReferentWidth:2])
                            - referent_line_t'(header_used);
@@ -809,8 +809,8 @@ module sbg_scanner_object
   end
 
   // the header line slots go straight to the extractor, the rest to the generator
-  assign job_push_o = dispatch && header_used;
-  assign job_mask_o = s5_head_mask_q;
+  assign job_push_o   = dispatch && header_used;
+  assign job_mask_o   = s5_head_mask_q;
   assign job_holder_o = s5_obj_q.entry.granule;
 
   always_comb begin
@@ -1102,7 +1102,9 @@ module sbg_scanner_object
 
   a_referent_in_header_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (job_push_o && job_referent_o.valid) |-> job_mask_o[{job_referent_o.word, 2'd0}]);
+                   (job_push_o && job_referent_o.valid) |-> job_mask_o[{
+    job_referent_o.word, 2'd0
+  }]);
 
   a_clear_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))

@@ -82,25 +82,25 @@ module sbg_scanner_store
     input line_slot_t list_release_line_i,
 
     // header line slots from dispatch
-    input  logic             job_valid_i,
-    input  slot_t            job_slot_i,
-    input  line_slot_t       job_line_i,
-    input  word_mask_t       job_mask_i,
-    input  line_referent_t   job_referent_i,
-    input  granule_t         job_holder_i,
-    output logic       [2:0] job_free_o,
+    input  logic                 job_valid_i,
+    input  slot_t                job_slot_i,
+    input  line_slot_t           job_line_i,
+    input  word_mask_t           job_mask_i,
+    input  line_referent_t       job_referent_i,
+    input  granule_t             job_holder_i,
+    output logic           [2:0] job_free_o,
 
     // read ids whose lines left storage
     output logic [HeaderReads-1:0] header_free_o,
     output logic [  SlotReads-1:0] slot_free_o,
 
     // slot values
-    output logic  ref_valid_o,
-    output slot_t ref_slot_o,
+    output logic          ref_valid_o,
+    output slot_t         ref_slot_o,
     output ref_t          ref_o,
     output referent_tag_t ref_tag_o,
     input  logic          ref_ready_i,
-    output logic  slot_done_o,
+    output logic          slot_done_o,
 
     // lines and jobs held, for work accounting
     output logic busy_o
@@ -660,33 +660,33 @@ module sbg_scanner_store
     logic          last;
   } ref_item_t;
 
-  extract_e            ex_state_q;
-  extract_job_t        ex_job_q;
-  word_mask_t          ex_left_q;
-  logic          [3:0] ex_words_q;
-  granule_data_t       ex_data_q;
-  logic                ex_turn_q;
-  logic                ex_pick_header;
-  logic          [1:0] ex_granule;
-  logic          [1:0] ex_word;
-  logic          [3:0] ex_words_after;
-  logic                ex_emit;
-  logic                ex_done;
-  logic                ref_in_ready;
-  ref_item_t           ref_in;
-  ref_item_t           ref_out;
+  extract_e             ex_state_q;
+  extract_job_t         ex_job_q;
+  word_mask_t           ex_left_q;
+  logic           [3:0] ex_words_q;
+  granule_data_t        ex_data_q;
+  logic                 ex_turn_q;
+  logic                 ex_pick_header;
+  logic           [1:0] ex_granule;
+  logic           [1:0] ex_word;
+  logic           [3:0] ex_words_after;
+  logic                 ex_emit;
+  logic                 ex_done;
+  logic                 ref_in_ready;
+  ref_item_t            ref_in;
+  ref_item_t            ref_out;
 
-  extract_job_t        slot_job_full;
-  extract_job_t        header_job_full;
-  read_idx_t           ex_id;
+  extract_job_t         slot_job_full;
+  extract_job_t         header_job_full;
+  read_idx_t            ex_id;
 
-  word_mask_t          slot_job_mask;
-  line_referent_t      slot_job_referent;
-  read_idx_t           slot_job_id;
+  word_mask_t           slot_job_mask;
+  line_referent_t       slot_job_referent;
+  read_idx_t            slot_job_id;
 
-  logic                ex_killed;
-  logic                ex_compressed;
-  logic                job_killed;
+  logic                 ex_killed;
+  logic                 ex_compressed;
+  logic                 job_killed;
 
   assign slot_job_id = line_id_q[slot_job_head];
   assign slot_job_id_o = slot_job_id;
@@ -732,19 +732,19 @@ module sbg_scanner_store
   localparam int unsigned ClockHalf = 32;
   localparam int unsigned HolderLowWidth = ReferentWidth + 1;
 
-  logic           ex_referent_q;
-  ref_list_e      ex_list_q;
-  logic    [ 1:0] ex_referent_word_q;
-  granule_t       ex_holder_q;
-  logic           ex_borrow_q;
-  logic           ex_here_q;
-  logic           ex_high_below_q;
-  logic           ex_high_equal_q;
-  logic           ex_low_below_q;
-  logic    [63:0] ex_stamp;
-  logic    [63:0] ex_clock;
-  logic    [HolderLowWidth:0] slot_job_low;
-  logic           ex_tagged;
+  logic                         ex_referent_q;
+  ref_list_e                    ex_list_q;
+  logic      [             1:0] ex_referent_word_q;
+  granule_t                     ex_holder_q;
+  logic                         ex_borrow_q;
+  logic                         ex_here_q;
+  logic                         ex_high_below_q;
+  logic                         ex_high_equal_q;
+  logic                         ex_low_below_q;
+  logic      [            63:0] ex_stamp;
+  logic      [            63:0] ex_clock;
+  logic      [HolderLowWidth:0] slot_job_low;
+  logic                         ex_tagged;
 
   assign ex_stamp = ram_rdata[64+:64];
   assign ex_clock = soft_clock_i[ex_job_q.slot];
@@ -765,17 +765,18 @@ module sbg_scanner_store
         ex_holder_q        <= header_job_head.holder;
         ex_borrow_q        <= 1'b0;
       end else begin
-        ex_referent_q      <= slot_job_referent.valid;
-        ex_list_q          <= slot_job_referent.list;
+        ex_referent_q <= slot_job_referent.valid;
+        ex_list_q <= slot_job_referent.list;
         ex_referent_word_q <= slot_job_referent.word;
-        ex_holder_q        <= {slot_job_line_i[GranuleWidth-3:HolderLowWidth-2],
-                               slot_job_low[HolderLowWidth-1:0]};
-        ex_borrow_q        <= slot_job_low[HolderLowWidth];
+        ex_holder_q <= {
+          slot_job_line_i[GranuleWidth-3:HolderLowWidth-2], slot_job_low[HolderLowWidth-1:0]
+        };
+        ex_borrow_q <= slot_job_low[HolderLowWidth];
       end
     end else if (ex_borrow_q) begin
       ex_holder_q[GranuleWidth-1:HolderLowWidth] <= ex_holder_q[GranuleWidth-1:HolderLowWidth]
                                                   - (GranuleWidth - HolderLowWidth)'(1);
-      ex_borrow_q                                <= 1'b0;
+      ex_borrow_q <= 1'b0;
     end
     if (ex_state_q == ExFetch) begin
       ex_here_q <= ex_referent_q && (ex_granule == ex_referent_word_q);
@@ -795,8 +796,8 @@ module sbg_scanner_store
   always_comb begin
     ref_in.value = ex_compressed ? ref_t'(ex_data_q[32*ex_word+:32])
                                  : ref_t'(ex_data_q[64*ex_word[1]+:64]);
-    ref_in.tag   = '{valid: ex_tagged, list: ex_list_q, holder: ex_holder_q};
-    ref_in.last  = (ex_words_after == '0) && (ex_left_q == '0);
+    ref_in.tag = '{valid: ex_tagged, list: ex_list_q, holder: ex_holder_q};
+    ref_in.last = (ex_words_after == '0) && (ex_left_q == '0);
   end
 
   assign ex_emit = (ex_state_q == ExEmit) && ref_in_ready && !ex_killed;
@@ -1002,6 +1003,17 @@ module sbg_scanner_store
                    (ref_valid_o && !ref_ready_i) |=> (ref_valid_o && $stable(
       ref_o
   )));
+
+  // a soft referent is tagged exactly while its timestamp is below the clock
+  a_tag_soft_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (ex_emit && ex_here_q && (ex_word == 2'd0))
+                   |-> (ref_in.tag.valid == ((ex_list_q == ListWeak)
+                                             || (ex_data_q[64+:64] < soft_clock_i[ex_job_q.slot]))));
+
+  a_tag_at_referent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (ex_emit && ref_in.tag.valid) |-> (ex_here_q && (ex_word == 2'd0)));
 
   a_header_line_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

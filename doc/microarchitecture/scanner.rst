@@ -14,7 +14,9 @@ object's header line and type descriptor, checks the object, and hands every
 reference slot to the reference filter. It works on lines rather than on
 objects. Every read carries a small record, kept by its read id, of what to do
 with the line when it is delivered. No record of an object is kept while a
-read is in flight, except for an object parked on a descriptor miss.
+read is in flight, except for an object parked on a descriptor miss. In a job
+that discovers weak and soft references, the scanner also tags the referent
+slot of each reference object it scans (section 2.8).
 
 The scanner serves both job slots at once. Every stack entry, read record,
 read id, stored line, pipeline entry, parked object and queued output carries
@@ -58,7 +60,8 @@ Header  64-byte header line             13   Entry kind, granule, place of the c
                                              number
 Fill    32-byte descriptor, or 64-byte  4    Descriptor index, tag and half (in the cache),
         offset list line                     or list position, object, size and count left
-Slot    64-byte line                    8    16-bit word mask
+Slot    64-byte line                    8    16-bit word mask, and the referent fields of
+                                             section 2.8 when the line holds a referent
 ======  ==============================  ===  ================================================
 
 The id counts are ``Cfg.ScanHeaderReads``, ``Cfg.ScanFillReads`` and
@@ -173,10 +176,10 @@ pipeline has six stages, listed below.
 Stage  Work
 =====  ============================================================================
 0      Select, admit, read the descriptor RAM and valid bit
-1      Tag and descriptor code compare on the registered RAM data, offset
-       alignment and limit check
-2      Descriptor fields, size, chunk bounds, continuation flag, a miss
-       parks here
+1      Tag compare on the registered RAM data, offset alignment and limit
+       check
+2      Descriptor fields, reference type checks, size, chunk bounds,
+       continuation flag, a miss parks here
 3      Object end, slot range from the object start
 4      End against TAMS, list offset checks, absolute range, slot words of the
        first line, low half of the bad reference
@@ -256,11 +259,29 @@ a split half. An entry written under one rule and read under the other then
 hits only for the same descriptor. Every entry also holds its slot in a flop
 next to its valid bit, and a lookup hits only an entry of its own slot. The
 cache is read-only, so a change of rule needs no flush. ``job_load_i[s]``
-clears the valid bits of slot s's entries alone. The tag, descriptor word 0
-bits 31:0 and word 1 share one 128-bit RAM word, so the tag and the
-descriptor code are compared in stage 1, which takes the registered RAM data,
-and stage 2 keeps only the results. A lookup that meets the fill write of
-its own index is treated as a miss.
+clears the valid bits of slot s's entries alone. The tag, 32 bits kept of
+descriptor word 0 and word 1 share one 128-bit RAM word. The tag is
+compared in stage 1, which takes the registered RAM data, and stage 2 keeps
+only the result.
+
+Word 0 is kept in the form listed below. The code is checked as the fill is
+written, so its byte holds the result of the check, the reference type and
+the referent granule, and the other fields keep their places in word 0.
+
+==========  =============================================================
+Kept bits   Field
+==========  =============================================================
+31:16       Granule count (word 0 bits 31:16)
+13:12       Log2 of the element size (word 0 bits 13:12)
+10          Offset list flag (word 0 bit 10)
+9:8         Kind (word 0 bits 9:8)
+7:3         Referent granule g (word 0 bits 38:34)
+2:1         Reference type (word 0 bits 33:32)
+0           Code is 0xC5
+15:14, 11   Zero
+==========  =============================================================
+
+A lookup that meets the fill write of its own index is treated as a miss.
 
 A missing object is parked in one of two places. A parked object asks for a
 fill only while no fill of its index is outstanding. A fill wakes the object
@@ -308,6 +329,86 @@ The extractor takes completed slot lines and header-line jobs in turn, reads
 one granule at a time and sends one slot a cycle into a two-entry reference
 queue. Null slots are sent. The list walker reads the RAM in cycles in which
 the extractor does not.
+
+2.8 Referents of weak and soft references
+-----------------------------------------
+
+In a job whose context has ``discover`` set, the reference type and the
+referent granule g of an instance are read from its type descriptor (word 0
+bits 33:32 and 38:34). Stage 2 of the lookup checks them with the other
+header checks, and an invalid header takes the path of every other invalid
+header (clear, bad reference, live add with ``ok = 0``). The headers made
+invalid by the reference fields are listed below. Array kinds, and every
+object of a job that does not discover, ignore word 0 bits 63:32.
+
+====================================================  =======================
+Reference fields                                      Header
+====================================================  =======================
+Type 3                                                Invalid
+Soft or weak, with an offset list                     Invalid
+Soft or weak, g zero or not below the granule count   Invalid
+Soft or weak, bitmap bit 2g (64-bit) or 4g            Invalid
+(compressed) clear, or g above 15 (compressed)
+Soft or weak, otherwise                               Valid, referent tagged
+                                                      as below
+Type 0                                                Valid, no referent
+====================================================  =======================
+
+The referent is the slot at object byte 16g, and the timestamp the 64-bit
+word at 16g + 8, in the same granule. A valid reference object carries its
+list and g from stage 3 to dispatch. At dispatch the referent's place from
+the start of the header line is the object's granule in its line plus g, at
+most 34 granules. A referent in the header line goes with the header-line
+job. Any other goes with the range, together with the number of its line
+counted from the first line of the range. The line generator counts that
+number down as it walks the range and hands the referent to the slot read of
+that line, which keeps it by its read id beside the word mask. The bitmap
+names the referent, so the line that holds it always has a slot read. The
+fields that a record covering a referent holds are listed below.
+
+===========================  ====  ==========================================
+Field                        Bits  Meaning
+===========================  ====  ==========================================
+``valid``                    1     The line holds a referent
+``list``                     1     Soft (0) or weak (1) list
+``word``                     2     Granule of the referent in its line
+``g``                        5     Referent granule in the object
+``referent_line`` (range)    4     Line of the referent from the range's
+                                   first line
+Holder (header-line job)     36    Granule of the object
+===========================  ====  ==========================================
+
+At extraction the referent is word 0 of its granule. The extractor marks the
+granule when it fetches it and compares the timestamp, the upper 64 bits of
+the same RAM word, with the ``soft_clock`` of the line's slot in two stages.
+The upper and lower 32-bit halves are compared as the word leaves the RAM,
+and the three results (upper below, upper equal, lower below) are combined
+as the referent enters the reference queue. A weak referent is always
+tagged, and a soft one only while its timestamp is below the clock
+(unsigned). Any other slot, and a soft referent whose timestamp is at or
+above the clock, leaves untagged.
+
+The holder granule of a header line's referent is the object's granule,
+carried by the job. For a slot line it is the line's granule plus the
+referent's word less g. Its low six bits and the borrow are formed as the
+line is taken, from the line address kept for the slot read, and the borrow
+is taken from the upper 30 bits in the next cycle. The referent leaves at
+least two cycles after the line is taken, so the holder is ready. The tag
+travels with the value through the reference queue to the port listed below.
+
+===============  ===  ==================  ===================================================
+Port             Dir  Type                Meaning
+===============  ===  ==================  ===================================================
+``ref_tag_o``    out  ``referent_tag_t``  Tag of the value on ``ref_o``, valid with
+                                          ``ref_valid_o``. ``valid`` is 1 only for a tagged
+                                          referent, and never in a job that does not
+                                          discover. ``holder`` is the reference object's
+                                          granule.
+===============  ===  ==================  ===================================================
+
+A tagged referent is one slot value like any other. It adds no read, no work
+item and no change to the read ranks, and the filter accounts for it once it
+is taken.
 
 3 Work accounting
 =================
@@ -422,13 +523,17 @@ faulted read is never removed, because the job unit aborts the slot next.
 4.4 Fault address
 -----------------
 
-``rd_fault_addr_o`` is loaded at the first beat of every read and holds the
-device address of that read as it was issued, so it is valid in the cycle
-after the first faulted beat. The heap offset is found from the read id, as
-listed below. The base of the response's slot is selected ahead of the
-adders, and the two halves of the address are added side by side. The carry
-between them is the one that the translation's first stage produced for the
-read, kept per read id (25 flops), so neither half waits for the other.
+``rd_fault_addr_o`` gives the device address with which a read was issued,
+two cycles after the read's first beat. The heap offset is found from the
+read id in the cycle of the beat, as listed below, and added to the device
+base of the response's slot in two registered stages. The first stage adds
+address bits 26:5 and registers the sum with its carry, the upper offset
+bits and the slot. The second adds bits 47:27 of that slot's base, the upper
+offset bits and the carry. The output is loaded in every cycle, and only its
+value two cycles after a faulted first beat is used. The memory request
+unit reports the fault in the cycle after the beat and takes the scanner's
+address one cycle later. Keeping each read's device address ready instead
+would take 25 registers of 43 bits.
 
 ======  ===================================================================
 Kind    Offset of the read
@@ -566,7 +671,10 @@ One slot aborts                 Each slot aborted 400 to 1,500 cycles in, while 
 Faulted read                    One read of each kind (header, fill or list, slot) of
                                 each slot delivered with ``err`` or ``poison``, the slot
                                 aborted three cycles later. ``rd_fault_addr_o`` is
-                                checked against the read as issued.
+                                checked, two cycles after the first faulted beat,
+                                against the read as issued.
+Faulted slot line               A slot line of each slot delivered with ``poison``, and
+                                one with ``err``, each checked as above
 Abort and reload                Every output closed, slot 1 aborted and loaded again
                                 while its items wait behind slot 0's, then the
                                 outputs opened. Nothing of slot 1's old job may
@@ -575,6 +683,30 @@ Abort and reload                Every output closed, slot 1 aborted and loaded a
 
 The memory model delivers every read of an aborted slot, and every faulted
 read, without waiting for room, as the memory request unit does.
+
+The discovery cases run reference objects of both kinds with the header at
+each granule of its line and the referent in the header line, the next line
+and lines further on, in both modes. Soft references take timestamps below,
+equal to and above the soft clock, and with equal upper halves and lower
+halves on either side. Three headers of each invalid reference kind of
+section 2.8 are added, and other objects whose types carry random reference
+fields. The expected tags (list, holder and value) and slots are worked out
+from the object format of the interface specification. The cases are listed
+below. With ``+references`` the testbench runs only these and the faulted
+slot line case.
+
+=================================  =========================================================
+Case                               Contents
+=================================  =========================================================
+References, 64-bit and compressed  The heap above, discovering, with a soft clock whose
+                                   halves are both inside their range
+The same, not discovering          The same heap and stack, so every referent is an
+                                   ordinary slot and every type is valid
+The same, soft clock zero and      Discovering, so no soft referent, or every soft
+at the top                         referent whose timestamp is not all ones, is tagged
+Two slots, slot 1 discovers        A compressed reference heap in slot 1 beside a 64-bit
+                                   mixed heap in slot 0, which does not discover
+=================================  =========================================================
 
 6.3 Throughput of the instance
 ------------------------------
