@@ -826,9 +826,6 @@ module fv_scanner
 
       // No referent is tagged in a job that does not discover, and an
       // object's referent goes to its header line or to its range, not both.
-      if (ref_valid && ref_tag.valid) begin
-        assert (ctx_i[ref_slot].discover);
-      end
       if (u_dut.hjob_valid && u_dut.hjob_referent.valid) begin
         assert (ctx_i[u_dut.hjob_slot].discover);
       end
@@ -838,8 +835,8 @@ module fv_scanner
         assert (u_dut.range.referent_line <= referent_line_t'(u_dut.range.lines));
       end
 
-      // a scanned reference object hands its referent on, and the line
-      // given it names the referent's slot
+      // A scanned reference object (outcome 0, scan) hands its referent on,
+      // and the line given it names the referent's slot.
       if (u_dut.u_object.dispatch && (u_dut.u_object.s5_out_q == 3'd0)
           && u_dut.u_object.s5_referent_q.valid) begin
         assert ((u_dut.hjob_valid && u_dut.hjob_referent.valid)
@@ -847,6 +844,13 @@ module fv_scanner
       end
       if (u_dut.hjob_valid && u_dut.hjob_referent.valid) begin
         assert (u_dut.hjob_mask[{u_dut.hjob_referent.word, 2'd0}]);
+      end
+`ifdef FV_DEEP
+      // Past the first dispatch, in the deep model only: no tag leaves in a
+      // job that does not discover, the generator hands a range's referent
+      // to its line and to that line alone, and the tag follows the clock.
+      if (ref_valid && ref_tag.valid) begin
+        assert (ctx_i[ref_slot].discover);
       end
       if (u_dut.u_gen.active_q && !u_dut.u_gen.killed && u_dut.u_gen.active_q_range.referent.valid
           && (u_dut.u_gen.referent_left_q == '0)) begin
@@ -870,6 +874,7 @@ module fv_scanner
       if (u_dut.u_store.ex_emit && u_dut.u_store.ref_in.tag.valid) begin
         assert (u_dut.u_store.ex_here_q && (u_dut.u_store.ex_word == 2'd0));
       end
+`endif
 
       // one beat a cycle, and every stored line finds a free line and buffer room
       assert (!(first_q && second_q));
