@@ -10,52 +10,53 @@ module sbg_scanner
     parameter type      rd_req_t = mem_rd_req_t,
     parameter type      rd_rsp_t = mem_rd_rsp_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    // only the heap bases, limits, TAMS and modes are used here
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // only the heap bases, limits, TAMS, modes and discovery fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_ctx_t     [    NumSlots-1:0] ctx_i,
+    input  job_ctx_t      [    NumSlots-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [    NumSlots-1:0] job_load_i,
-    input  logic         [    NumSlots-1:0] job_abort_i,
-    input  logic                            split_i,
-    input  logic                            pop_valid_i,
-    input  stack_entry_t                    pop_entry_i,
-    output logic                            pop_ready_o,
-    output logic                            cont_valid_o,
-    output stack_entry_t                    cont_entry_o,
-    input  logic                            cont_ready_i,
-    output logic                            ref_valid_o,
-    output slot_t                           ref_slot_o,
-    output ref_t                            ref_o,
-    input  logic                            ref_ready_i,
-    output logic                            clear_valid_o,
-    output slot_t                           clear_slot_o,
-    output granule_t                        clear_granule_o,
-    input  logic                            clear_ready_i,
-    output logic                            live_split_o,
-    output logic                            live_alloc_valid_o,
-    output slot_t                           live_alloc_slot_o,
-    output region_t                         live_alloc_region_o,
-    input  logic                            live_alloc_ready_i,
-    output logic                            live_add_valid_o,
-    output slot_t                           live_add_slot_o,
-    output region_t                         live_add_region_o,
-    output logic         [            35:0] live_add_bytes_o,
-    output logic                            live_add_ok_o,
-    input  logic                            live_add_ready_i,
-    output logic                            rd_req_valid_o,
-    output rd_req_t                         rd_req_o,
-    input  logic                            rd_req_ready_i,
-    input  logic                            rd_rsp_valid_i,
-    input  rd_rsp_t                         rd_rsp_i,
-    output logic         [NumScanReads-1:0] rd_room_o,
-    output addr_t                           rd_fault_addr_o,
-    output logic                            bad_valid_o,
-    output slot_t                           bad_slot_o,
-    output ref_t                            bad_ref_o,
-    output work_delta_t  [    NumSlots-1:0] work_inc_o,
-    output work_delta_t  [    NumSlots-1:0] work_dec_o
+    input  logic          [    NumSlots-1:0] job_load_i,
+    input  logic          [    NumSlots-1:0] job_abort_i,
+    input  logic                             split_i,
+    input  logic                             pop_valid_i,
+    input  stack_entry_t                     pop_entry_i,
+    output logic                             pop_ready_o,
+    output logic                             cont_valid_o,
+    output stack_entry_t                     cont_entry_o,
+    input  logic                             cont_ready_i,
+    output logic                             ref_valid_o,
+    output slot_t                            ref_slot_o,
+    output ref_t                             ref_o,
+    output referent_tag_t                    ref_tag_o,
+    input  logic                             ref_ready_i,
+    output logic                             clear_valid_o,
+    output slot_t                            clear_slot_o,
+    output granule_t                         clear_granule_o,
+    input  logic                             clear_ready_i,
+    output logic                             live_split_o,
+    output logic                             live_alloc_valid_o,
+    output slot_t                            live_alloc_slot_o,
+    output region_t                          live_alloc_region_o,
+    input  logic                             live_alloc_ready_i,
+    output logic                             live_add_valid_o,
+    output slot_t                            live_add_slot_o,
+    output region_t                          live_add_region_o,
+    output logic          [            35:0] live_add_bytes_o,
+    output logic                             live_add_ok_o,
+    input  logic                             live_add_ready_i,
+    output logic                             rd_req_valid_o,
+    output rd_req_t                          rd_req_o,
+    input  logic                             rd_req_ready_i,
+    input  logic                             rd_rsp_valid_i,
+    input  rd_rsp_t                          rd_rsp_i,
+    output logic          [NumScanReads-1:0] rd_room_o,
+    output addr_t                            rd_fault_addr_o,
+    output logic                             bad_valid_o,
+    output slot_t                            bad_slot_o,
+    output ref_t                             bad_ref_o,
+    output work_delta_t   [    NumSlots-1:0] work_inc_o,
+    output work_delta_t   [    NumSlots-1:0] work_dec_o
 );
 
   // ==========================================================================
@@ -92,9 +93,10 @@ module sbg_scanner
   // taken out at the head of its queue, even once its slot has loaded again.
   // So the other slot's items move on in order, the abort never waits on
   // them, and every read id and line a dead item holds is given back.
-  slot_set_t kill;
-  slot_set_t dead_q;
-  slot_set_t compressed;
+  slot_set_t                      kill;
+  slot_set_t                      dead_q;
+  slot_set_t                      compressed;
+  logic      [NumSlots-1:0][63:0] soft_clock;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,6 +111,7 @@ module sbg_scanner
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       compressed[s] = ctx_i[s].compressed;
+      soft_clock[s] = ctx_i[s].soft_clock;
     end
   end
 
@@ -211,8 +214,7 @@ module sbg_scanner
   for (genvar s = 0; s < NumSlots; s++) begin : g_objects
     assign object_pop[s]  = pop_take && (pop_entry_i.kind == EntryObject)
                             && (pop_entry_i.slot == slot_t'(s));
-    assign object_add[s]  = live_add_valid_o && live_add_ready_i
-                            && (live_add_slot_o == slot_t'(s));
+    assign object_add[s] = live_add_valid_o && live_add_ready_i && (live_add_slot_o == slot_t'(s));
     assign object_next[s] = kill[s] ? '0 : object_count_q[s] + object_count_t'(object_pop[s])
                                            - object_count_t'(object_add[s]);
   end
@@ -244,10 +246,10 @@ module sbg_scanner
   logic pop_drop;
 
   assign header_free = header_stored_free | header_cancel;
-  assign pop_drop    = kill[pop_entry_i.slot];
+  assign pop_drop = kill[pop_entry_i.slot];
   assign pop_ready_o = (pop_room_q && ((pop_entry_i.kind != EntryObject)
                                        || object_room_q[pop_entry_i.slot])) || pop_drop;
-  assign pop_take    = pop_valid_i && pop_ready_o && !pop_drop;
+  assign pop_take = pop_valid_i && pop_ready_o && !pop_drop;
 
   // room is a flop, so it leaves room for the pop taken in this cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -511,7 +513,6 @@ module sbg_scanner
   localparam int unsigned HighOffsetWidth = PickWidth - LowWidth;
 
   typedef logic [DevWidth-1:0] dev_addr_t;
-  typedef logic [LowWidth-1:0] low_addr_t;
   typedef logic [HighWidth-1:0] high_addr_t;
 
   typedef struct packed {
@@ -599,7 +600,7 @@ module sbg_scanner
   // both address stages count against the output queue's room
   flight_t out_ahead;
 
-  assign out_ahead    = flight_t'(out_count) + flight_t'(issue_valid_q) + flight_t'(sum_valid_q);
+  assign out_ahead = flight_t'(out_count) + flight_t'(issue_valid_q) + flight_t'(sum_valid_q);
   assign flight_ahead = flight_q + out_ahead;
   assign advance      = pick_valid && (flight_ahead < flight_t'(Cfg.ScanIngestTagCap))
                      && (out_ahead < flight_t'(OutDepth));
@@ -714,59 +715,64 @@ module sbg_scanner
   // Line storage and extractor
   // ==========================================================================
 
-  logic                         gen_valid;
-  slot_job_t                    gen_job;
-  logic                         gen_ready;
-  logic                         fill_rsp_valid;
-  logic                         fill_rsp_ok;
-  read_idx_t                    fill_rsp_idx;
-  logic                         list_drop;
-  read_idx_t                    list_drop_idx;
-  read_idx_t                    rsp_idx;
-  offset_t                      fill_offset;
-  logic                         hdr_valid;
-  line_slot_t                   hdr_line;
-  read_idx_t                    hdr_id;
-  desc_ref_t                    hdr_desc;
-  logic         [         31:0] hdr_length;
-  logic                         hdr_ready;
-  logic                         list_line_valid;
-  logic                         list_line_dead;
-  line_slot_t                   list_line;
-  read_idx_t                    list_line_id;
-  logic                         list_line_ready;
-  logic                         list_read;
-  line_slot_t                   list_read_line;
-  logic         [          1:0] list_read_granule;
-  logic                         list_read_grant;
-  logic         [        127:0] list_data;
-  logic                         obj_release;
-  line_slot_t                   obj_release_line;
-  read_idx_t                    obj_release_id;
-  logic                         list_release;
-  line_slot_t                   list_release_line;
-  logic                         wake_valid;
-  line_slot_t                   wake_line;
-  logic                         wake_taken;
-  logic                         hdr_woken;
-  logic                         hjob_valid;
-  slot_t                        hjob_slot;
-  word_mask_t                   hjob_mask;
-  logic         [          2:0] hjob_free;
-  logic         [SlotReads-1:0] slot_free;
-  logic         [SlotReads-1:0] slot_stored_free;
-  slot_t                        ref_slot;
-  logic         [          1:0] rsp_pos;
-  header_keep_t                 hdr_keep;
-  logic                         slot_done;
-  logic                         store_busy;
-  logic                         slot_issue;
-  slot_idx_t                    slot_pick;
-  word_mask_t                   issue_mask;
+  logic                           gen_valid;
+  slot_job_t                      gen_job;
+  logic                           gen_ready;
+  logic                           fill_rsp_valid;
+  logic                           fill_rsp_ok;
+  read_idx_t                      fill_rsp_idx;
+  logic                           list_drop;
+  read_idx_t                      list_drop_idx;
+  read_idx_t                      rsp_idx;
+  offset_t                        fill_offset;
+  logic                           hdr_valid;
+  line_slot_t                     hdr_line;
+  read_idx_t                      hdr_id;
+  desc_ref_t                      hdr_desc;
+  logic           [         31:0] hdr_length;
+  logic                           hdr_ready;
+  logic                           list_line_valid;
+  logic                           list_line_dead;
+  line_slot_t                     list_line;
+  read_idx_t                      list_line_id;
+  logic                           list_line_ready;
+  logic                           list_read;
+  line_slot_t                     list_read_line;
+  logic           [          1:0] list_read_granule;
+  logic                           list_read_grant;
+  logic           [        127:0] list_data;
+  logic                           obj_release;
+  line_slot_t                     obj_release_line;
+  read_idx_t                      obj_release_id;
+  logic                           list_release;
+  line_slot_t                     list_release_line;
+  logic                           wake_valid;
+  line_slot_t                     wake_line;
+  logic                           wake_taken;
+  logic                           hdr_woken;
+  logic                           hjob_valid;
+  slot_t                          hjob_slot;
+  word_mask_t                     hjob_mask;
+  line_referent_t                 hjob_referent;
+  granule_t                       hjob_holder;
+  read_idx_t                      slot_job_id;
+  line_addr_t                     slot_job_line;
+  logic           [          2:0] hjob_free;
+  logic           [SlotReads-1:0] slot_free;
+  logic           [SlotReads-1:0] slot_stored_free;
+  slot_t                          ref_slot;
+  logic           [          1:0] rsp_pos;
+  header_keep_t                   hdr_keep;
+  logic                           slot_done;
+  logic                           store_busy;
+  logic                           slot_issue;
+  slot_idx_t                      slot_pick;
+  word_mask_t                     issue_mask;
+  line_referent_t                 issue_referent;
 
   // The records are padded with zeros to every value of a read index, so no
   // read passes the end of the array. Those ids never occur.
-  header_keep_t                 keep_padded       [2**ReadIdxWidth];
+  header_keep_t                   keep_padded       [2**ReadIdxWidth];
 
   always_comb begin
     for (int i = 0; i < 2 ** ReadIdxWidth; i++) begin
@@ -794,6 +800,7 @@ module sbg_scanner
       .rst_ni               (rst_ni),
       .kill_i               (kill),
       .compressed_i         (compressed),
+      .soft_clock_i         (soft_clock),
       .rsp_valid_i          (rd_rsp_valid_i),
       .rsp_i                (rd_rsp_i),
       .fill_is_list_i       (fill_list_q),
@@ -802,6 +809,9 @@ module sbg_scanner
       .slot_issue_i         (slot_issue),
       .slot_issue_idx_i     (read_idx_t'(slot_pick)),
       .slot_issue_mask_i    (issue_mask),
+      .slot_issue_referent_i(issue_referent),
+      .slot_job_id_o        (slot_job_id),
+      .slot_job_line_i      (slot_job_line),
       .fill_valid_o         (fill_rsp_valid),
       .fill_ok_o            (fill_rsp_ok),
       .fill_idx_o           (fill_rsp_idx),
@@ -836,12 +846,15 @@ module sbg_scanner
       .job_slot_i           (hjob_slot),
       .job_line_i           (obj_release_line),
       .job_mask_i           (hjob_mask),
+      .job_referent_i       (hjob_referent),
+      .job_holder_i         (hjob_holder),
       .job_free_o           (hjob_free),
       .header_free_o        (header_stored_free),
       .slot_free_o          (slot_stored_free),
       .ref_valid_o          (ref_valid_o),
       .ref_slot_o           (ref_slot),
       .ref_o                (ref_o),
+      .ref_tag_o            (ref_tag_o),
       .ref_ready_i          (ref_ready_i),
       .slot_done_o          (slot_done),
       .busy_o               (store_busy)
@@ -940,6 +953,8 @@ module sbg_scanner
       .header_woken_i    (hdr_woken),
       .job_push_o        (hjob_valid),
       .job_mask_o        (hjob_mask),
+      .job_referent_o    (hjob_referent),
+      .job_holder_o      (hjob_holder),
       .range_push_o      (range_push),
       .range_o           (range),
       .list_push_o       (list_push),
@@ -1202,6 +1217,7 @@ module sbg_scanner
 
   assign slot_issue = (walk_valid || gen_valid) && count_room;
   assign issue_mask = job.mask;
+  assign issue_referent = job.referent;
   assign slot_req_push = slot_issue;
   assign slot_req_in = '{addr: job.line, index: slot_pick};
   assign slot_req_in_slot = job.slot;
@@ -1214,7 +1230,8 @@ module sbg_scanner
     end
   end
 
-  // the line of each slot read, kept only for its fault address
+  // the line of each slot read, for its fault address and the holder of a
+  // referent in it
   line_addr_t slot_line_q[SlotReads];
 
   always_ff @(posedge clk_i) begin
@@ -1266,64 +1283,33 @@ module sbg_scanner
   // ==========================================================================
 
   // The heap offset of a read is found from its id and added to the base of
-  // the read's slot in two halves side by side, with the carry between them
-  // kept per read id when the read was translated. The output is loaded in
-  // every cycle, as only its value after a first beat is used. Every read and
-  // heap base is aligned to 32 bytes or more, so the low address bits are left
-  // out of the sums.
-  logic       [HeaderReads-1:0] header_carry_q;
-  logic       [  FillReads-1:0] fill_carry_q;
-  logic       [  SlotReads-1:0] slot_carry_q;
-  scan_read_e                   issue_kind;
-  read_idx_t                    issue_idx;
-  offset_t                      fault_offset;
-  logic                         fault_carry;
-  addr_t                        fault_base;
-  low_addr_t                    fault_low;
-  high_addr_t                   fault_high;
-  scan_read_e                   rsp_kind;
-  line_addr_t                   slot_line_padded[2**SlotWidth];
+  // the read's slot in two registered stages, the low half in the cycle of
+  // the beat and the high half with its carry in the next. The output is
+  // loaded in every cycle and is valid two cycles after the first faulted
+  // beat, the cycle in which the memory unit takes it. Every read and heap
+  // base is aligned to 32 bytes or more, so the low address bits are left out
+  // of the sums.
+  localparam int unsigned FaultHighWidth = OffsetWidth - HighLsb;
 
-  assign issue_kind = scan_read_e'(issue_id_q[ScanKindLsb+:2]);
-  assign issue_idx  = read_idx_t'(issue_id_q);
+  offset_t                         fault_offset;
+  scan_read_e                      rsp_kind;
+  line_addr_t                      slot_line_padded[2**SlotWidth];
+  logic       [        LowWidth:0] fault_low;
+  logic       [        LowWidth:0] fault_low_q;
+  logic       [FaultHighWidth-1:0] fault_offset_q;
+  slot_t                           fault_slot_q;
+  high_addr_t                      fault_high;
+  dev_addr_t                       fault_addr_q;
 
-  // ---- carries as translated
-  always_ff @(posedge clk_i) begin
-    if (issue_valid_q) begin
-      for (int i = 0; i < HeaderReads; i++) begin
-        if ((issue_kind == ScanReadHeader) && (issue_idx == read_idx_t'(i))) begin
-          header_carry_q[i] <= issue_low[LowWidth];
-        end
-      end
-      for (int i = 0; i < FillReads; i++) begin
-        if ((issue_kind == ScanReadFill) && (issue_idx == read_idx_t'(i))) begin
-          fill_carry_q[i] <= issue_low[LowWidth];
-        end
-      end
-      for (int i = 0; i < SlotReads; i++) begin
-        if ((issue_kind == ScanReadSlot) && (issue_idx == read_idx_t'(i))) begin
-          slot_carry_q[i] <= issue_low[LowWidth];
-        end
-      end
-    end
-  end
-
-  // ---- offset and carry of the response
   assign rsp_kind = scan_read_e'(rd_rsp_i.id[ScanKindLsb+:2]);
 
   always_comb begin
     for (int i = 0; i < 2 ** SlotWidth; i++) begin
       slot_line_padded[i] = (i < SlotReads) ? slot_line_q[i] : '0;
     end
-    fault_carry = 1'b0;
     case (rsp_kind)
       ScanReadHeader: begin
         fault_offset = line_offset(line_addr_t'(keep_padded[rsp_idx].granule >> 2));
-        for (int i = 0; i < HeaderReads; i++) begin
-          if (rsp_idx == read_idx_t'(i)) begin
-            fault_carry = header_carry_q[i];
-          end
-        end
       end
       ScanReadFill: begin
         fault_offset = fill_offset;
@@ -1332,33 +1318,31 @@ module sbg_scanner
             fault_offset = line_offset(list_rec_q[i].line);
           end
         end
-        for (int i = 0; i < FillReads; i++) begin
-          if (rsp_idx == read_idx_t'(i)) begin
-            fault_carry = fill_carry_q[i];
-          end
-        end
       end
       default: begin
         fault_offset = line_offset(slot_line_padded[slot_idx_t'(rsp_idx)]);
-        for (int i = 0; i < SlotReads; i++) begin
-          if (rsp_idx == read_idx_t'(i)) begin
-            fault_carry = slot_carry_q[i];
-          end
-        end
       end
     endcase
   end
 
-  // ---- both halves side by side
-  assign fault_base = ctx_i[rd_rsp_i.slot].heap_pa_base;
-  assign fault_low  = {fault_base[HighLsb-1:6], 1'b0} + fault_offset[HighLsb-1:5];
-  assign fault_high = fault_base[AddrWidth-1:HighLsb] + high_addr_t'(fault_offset[OffsetWidth-1:HighLsb])
-                    + high_addr_t'(fault_carry);
+  assign slot_job_line = slot_line_padded[slot_idx_t'(slot_job_id)];
 
-  dev_addr_t fault_addr_q;
+  // ---- stage 1, low half
+  assign fault_low = {1'b0, ctx_i[rd_rsp_i.slot].heap_pa_base[HighLsb-1:6], 1'b0}
+                   + {1'b0, fault_offset[HighLsb-1:5]};
 
   always_ff @(posedge clk_i) begin
-    fault_addr_q <= {fault_high, fault_low};
+    fault_low_q    <= fault_low;
+    fault_offset_q <= fault_offset[OffsetWidth-1:HighLsb];
+    fault_slot_q   <= rd_rsp_i.slot;
+  end
+
+  // ---- stage 2, high half and carry
+  assign fault_high = ctx_i[fault_slot_q].heap_pa_base[AddrWidth-1:HighLsb]
+                    + high_addr_t'(fault_offset_q) + high_addr_t'(fault_low_q[LowWidth]);
+
+  always_ff @(posedge clk_i) begin
+    fault_addr_q <= {fault_high, fault_low_q[LowWidth-1:0]};
   end
 
   assign rd_fault_addr_o = {fault_addr_q, 5'd0};
@@ -1369,7 +1353,7 @@ module sbg_scanner
                          gen_busy, list_busy, slot_req_count, fill_req_count,
                          list_line_id[ReadIdxWidth-1:ListWidth], fill_rsp_idx,
                          fill_req_offset[4:0], list_drop_idx,
-                         unused_list_dead, fault_offset[4:0], fault_base[5:0]};
+                         unused_list_dead, fault_offset[4:0], slot_job_id[ReadIdxWidth-1:SlotWidth]};
 
   // ==========================================================================
   // Assertions
@@ -1497,6 +1481,17 @@ module sbg_scanner
   a_lookup_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hdr_ready |-> (header_rec.slot == u_store.line_owner_q[hdr_line]));
+
+  // no referent is tagged in a job that does not discover
+  a_tag_discover :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (ref_valid_o && ref_tag_o.valid) |-> ctx_i[ref_slot_o].discover);
+
+  // a referent of a header line is tagged with the granule popped for that line
+  a_tag_header_holder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (u_store.ex_emit && u_store.ref_in.tag.valid && u_store.ex_job_q.header)
+                   |-> (u_store.ref_in.tag.holder == keep_padded[u_store.ex_id].granule));
 `endif
 
 endmodule

@@ -61,22 +61,24 @@ module sbg_scanner_object
     output offset_t                         fault_offset_o,
 
     // dispatch
-    output logic              release_o,
-    output line_slot_t        release_line_o,
-    output read_idx_t         release_id_o,
-    output logic              wake_valid_o,
-    output line_slot_t        wake_line_o,
-    input  logic              wake_taken_i,
-    input  logic              header_woken_i,
-    output logic              job_push_o,
-    output word_mask_t        job_mask_o,
-    output logic              range_push_o,
-    output range_t            range_o,
-    output logic              list_push_o,
-    output list_start_t       list_o,
-    output logic        [1:0] work_inc_o,
-    output logic              work_dec_o,
-    output slot_t             work_slot_o,
+    output logic                 release_o,
+    output line_slot_t           release_line_o,
+    output read_idx_t            release_id_o,
+    output logic                 wake_valid_o,
+    output line_slot_t           wake_line_o,
+    input  logic                 wake_taken_i,
+    input  logic                 header_woken_i,
+    output logic                 job_push_o,
+    output word_mask_t           job_mask_o,
+    output line_referent_t       job_referent_o,
+    output granule_t             job_holder_o,
+    output logic                 range_push_o,
+    output range_t               range_o,
+    output logic                 list_push_o,
+    output list_start_t          list_o,
+    output logic           [1:0] work_inc_o,
+    output logic                 work_dec_o,
+    output slot_t                work_slot_o,
 
     // clears, live adds and bad references
     output logic            clear_valid_o,
@@ -113,10 +115,6 @@ module sbg_scanner_object
   localparam int unsigned ClearDepth = 2;
   localparam int unsigned HalfWidth = 32;
 
-  localparam int unsigned DescKindLsb = 8;
-  localparam int unsigned DescListBit = 10;
-  localparam int unsigned DescElemLsb = 12;
-  localparam int unsigned DescGranulesLsb = 16;
   localparam int unsigned DescTagLsb = 96;
   localparam int unsigned ChunkShift = ChunkLog2 + 2;
 
@@ -129,6 +127,8 @@ module sbg_scanner_object
     logic        list;
     logic [1:0]  elem_log2;
     logic [15:0] granules;
+    ref_type_e   ref_type;
+    referent_g_t referent;
     logic [63:0] word1;
   } desc_fields_t;
 
@@ -343,13 +343,18 @@ module sbg_scanner_object
   logic         s2_desc_ok_q;
   desc_fields_t s2_data_q;
   desc_fields_t s1_fields;
+  desc_kept_t   desc_kept;
+
+  assign desc_kept = desc_kept_t'(desc_data[64+:32]);
 
   assign s1_fields = '{
-          code_ok: (desc_data[64+:8] == TypeDescCode),
-          kind: desc_data[64+DescKindLsb+:2],
-          list: desc_data[64+DescListBit],
-          elem_log2: desc_data[64+DescElemLsb+:2],
-          granules: desc_data[64+DescGranulesLsb+:16],
+          code_ok: desc_kept.code_ok,
+          kind: desc_kept.kind,
+          list: desc_kept.offset_list,
+          elem_log2: desc_kept.elem_log2,
+          granules: desc_kept.granules,
+          ref_type: desc_kept.ref_type,
+          referent: desc_kept.referent,
           word1: desc_data[63:0]
       };
 
@@ -401,6 +406,33 @@ module sbg_scanner_object
 
   assign slot_log2 = compressed[s2_obj_q.entry.slot] ? 2'd2 : 2'd3;
 
+  // reference type of an instance in a discovering job
+  logic        discovering;
+  logic        is_reference;
+  logic        referent_named;
+  logic        reference_ok;
+  referent_g_t referent_g;
+
+  assign discovering  = ctx_i[s2_obj_q.entry.slot].discover && (kind == KindInstance);
+  assign referent_g   = s2_data_q.referent;
+  assign is_reference = discovering && (s2_data_q.ref_type inside {RefSoft, RefWeak});
+
+  // The referent slot at byte 16g is bitmap bit 2g, or 4g in the compressed
+  // mode, where a g above 15 names no slot of the bitmap.
+  always_comb begin
+    if (compressed[s2_obj_q.entry.slot]) begin
+      referent_named = !referent_g[ReferentWidth-1] && word1[{referent_g[ReferentWidth-2:0], 2'd0}];
+    end else begin
+      referent_named = word1[{referent_g, 1'b0}];
+    end
+  end
+
+  assign reference_ok = !discovering
+                     || ((s2_data_q.ref_type != RefInvalid)
+                         && (!is_reference
+                             || (!list_flag && (referent_g != '0)
+                                 && (16'(referent_g) < granules) && referent_named)));
+
   always_comb begin
     hit = s2_found_q;
     kind = obj_kind_e'(s2_data_q.kind);
@@ -409,7 +441,7 @@ module sbg_scanner_object
     granules = s2_data_q.granules;
     word1 = s2_data_q.word1;
     type_ok   = s2_data_q.code_ok && (kind != KindInvalid)
-             && ((kind != KindInstance) || (granules != '0));
+             && ((kind != KindInstance) || (granules != '0)) && reference_ok;
 
     length = elem_t'(s2_obj_q.length);
     shifted = size_t'(s2_obj_q.length) << ((kind == KindPrimArray) ? elem_log2 : slot_log2);
@@ -446,22 +478,23 @@ module sbg_scanner_object
 
   // Sizes, ends and slot offsets are multiples of 16 or 4 bytes, so the
   // registers below start at their lowest bit that can vary.
-  logic                        s3_valid_q;
-  obj_core_t                   s3_obj_q;
-  outcome_e                    s3_out_q;
-  logic      [  SizeWidth-1:4] s3_size_q;
-  logic      [OffsetWidth-1:4] s3_end_q;
-  logic      [   ChunkWidth:0] s3_rel_first_q;
-  logic      [  SizeWidth-1:2] s3_rel_end_q;
-  logic                        s3_cont_q;
-  logic                        s3_bitmap_q;
-  logic      [           63:0] s3_word1_q;
+  logic                             s3_valid_q;
+  obj_core_t                        s3_obj_q;
+  outcome_e                         s3_out_q;
+  logic           [  SizeWidth-1:4] s3_size_q;
+  logic           [OffsetWidth-1:4] s3_end_q;
+  logic           [   ChunkWidth:0] s3_rel_first_q;
+  logic           [  SizeWidth-1:2] s3_rel_end_q;
+  logic                             s3_cont_q;
+  logic                             s3_bitmap_q;
+  logic           [           63:0] s3_word1_q;
+  line_referent_t                   s3_referent_q;
 
-  outcome_e                    s2_out;
-  size_t                       bitmap_span;
-  size_t                       rel_end;
-  offset_t                     s2_object;
-  offset_t                     s2_end;
+  outcome_e                         s2_out;
+  size_t                            bitmap_span;
+  size_t                            rel_end;
+  offset_t                          s2_object;
+  offset_t                          s2_end;
 
   assign s2_object   = offset_t'({s2_obj_q.entry.granule, 4'd0});
   assign s2_end      = s2_object + offset_t'(size);
@@ -525,6 +558,12 @@ module sbg_scanner_object
       s3_cont_q <= cont_needed;
       s3_bitmap_q <= (kind == KindInstance);
       s3_word1_q <= (kind == KindInstance) ? word1 : 64'(chunk_t'(next_chunk));
+      s3_referent_q <= '{
+          valid: is_reference,
+          list: (s2_data_q.ref_type == RefWeak) ? ListWeak : ListSoft,
+          word: '0,
+          g: referent_g
+      };
       s3_rel_end_q <= rel_end[SizeWidth-1:2];
       // the first slot of a chunk, in units of 2^ChunkShift bytes
       if (kind == KindInstance) begin
@@ -541,22 +580,23 @@ module sbg_scanner_object
   // Stage 4: top-at-mark-start, list checks, absolute range
   // ==========================================================================
 
-  logic                        s4_valid_q;
-  obj_core_t                   s4_obj_q;
-  outcome_e                    s4_out_q;
-  logic      [  SizeWidth-1:4] s4_size_q;
-  logic      [OffsetWidth-1:4] s4_first_q;
-  logic      [OffsetWidth-1:2] s4_last_q;
-  logic                        s4_cont_q;
-  logic                        s4_bitmap_q;
-  logic      [           63:0] s4_word1_q;
+  logic                             s4_valid_q;
+  obj_core_t                        s4_obj_q;
+  outcome_e                         s4_out_q;
+  logic           [  SizeWidth-1:4] s4_size_q;
+  logic           [OffsetWidth-1:4] s4_first_q;
+  logic           [OffsetWidth-1:2] s4_last_q;
+  logic                             s4_cont_q;
+  logic                             s4_bitmap_q;
+  logic           [           63:0] s4_word1_q;
+  line_referent_t                   s4_referent_q;
 
-  offset_t                     s3_object;
-  offset_t                     s3_first;
-  offset_t                     s3_last;
-  logic                        above_tams;
-  logic                        list_ok;
-  outcome_e                    s3_out;
+  offset_t                          s3_object;
+  offset_t                          s3_first;
+  offset_t                          s3_last;
+  logic                             above_tams;
+  logic                             list_ok;
+  outcome_e                         s3_out;
 
   assign s3_object = offset_t'({s3_obj_q.entry.granule, 4'd0});
   assign s3_first  = s3_object + offset_t'({s3_rel_first_q, ChunkShift'(0)})
@@ -608,6 +648,7 @@ module sbg_scanner_object
       s4_cont_q <= s3_cont_q;
       s4_bitmap_q <= s3_bitmap_q;
       s4_word1_q <= s3_word1_q;
+      s4_referent_q <= s3_referent_q;
     end
   end
 
@@ -624,6 +665,7 @@ module sbg_scanner_object
   logic    s5_cont_q;
   logic    s5_bitmap_q;
   logic [63:0] s5_word1_q;
+  line_referent_t s5_referent_q;
   logic [HalfWidth:0] s5_bad_lo_q;
   word_mask_t s5_head_mask_q;
 
@@ -686,6 +728,7 @@ module sbg_scanner_object
       s5_cont_q <= s4_cont_q;
       s5_bitmap_q <= s4_bitmap_q;
       s5_word1_q <= s4_word1_q;
+      s5_referent_q <= s4_referent_q;
       s5_bad_lo_q    <= {1'b0, ctx_i[s4_obj_q.entry.slot].heap_va_base[HalfWidth-1:0]}
                       + {1'b0, s4_object};
       s5_head_mask_q <= s4_head_mask;
@@ -719,17 +762,35 @@ module sbg_scanner_object
                     && (s5_head_mask_q != '0);
   assign more_lines = !header_used || (s5_last_q[OffsetWidth-1:6] != first_addr);
 
+  // line of the referent from the header line, and its granule there
+  logic           [ReferentWidth:0] referent_place;
+  logic                             referent_in_header;
+  line_referent_t                   referent;
+
+  assign referent_place     = {{(ReferentWidth - 1) {1'b0}}, s5_obj_q.entry.granule[1:0]}
+                            + {1'b0, s5_referent_q.g};
+  assign referent_in_header = header_used && (referent_place[ReferentWidth:2] == '0);
+
   always_comb begin
-    range_o            = '0;
-    range_o.slot       = s5_obj_q.entry.slot;
-    range_o.first      = header_used ? first_addr + line_addr_t'(1) : first_addr;
-    range_o.lines      = span_t'(s5_last_q[OffsetWidth-1:6] - range_o.first);
+    referent      = s5_referent_q;
+    referent.word = referent_place[1:0];
+  end
+
+  always_comb begin
+    range_o = '0;
+    range_o.slot = s5_obj_q.entry.slot;
+    range_o.first = header_used ? first_addr + line_addr_t'(1) : first_addr;
+    range_o.lines = span_t'(s5_last_q[OffsetWidth-1:6] - range_o.first);
     range_o.word_first = header_used ? 2'd0 : s5_first_q[5:4];
-    range_o.word_last  = s5_last_q[5:2];
+    range_o.word_last = s5_last_q[5:2];
     range_o.use_bitmap = s5_bitmap_q;
-    range_o.position   = s5_obj_q.entry.granule[1:0];
-    range_o.skip       = header_used;
+    range_o.position = s5_obj_q.entry.granule[1:0];
+    range_o.skip = header_used;
     range_o.cont_valid = s5_cont_q;
+    range_o.referent = referent;
+    range_o.referent.valid = referent.valid && !referent_in_header;
+    range_o.referent_line  = referent_line_t'(referent_place[ReferentWidth:2])
+                           - referent_line_t'(header_used);
     if (s5_bitmap_q) begin
       range_o.payload.bitmap = s5_word1_q;
     end else begin
@@ -748,8 +809,14 @@ module sbg_scanner_object
   end
 
   // the header line slots go straight to the extractor, the rest to the generator
-  assign job_push_o = dispatch && header_used;
-  assign job_mask_o = s5_head_mask_q;
+  assign job_push_o   = dispatch && header_used;
+  assign job_mask_o   = s5_head_mask_q;
+  assign job_holder_o = s5_obj_q.entry.granule;
+
+  always_comb begin
+    job_referent_o       = referent;
+    job_referent_o.valid = referent.valid && referent_in_header;
+  end
   assign range_push_o = dispatch && (s5_out_q == OutScan) && more_lines;
   assign list_push_o = dispatch && (s5_out_q == OutList);
   assign clear_push = dispatch && (s5_out_q inside {OutBad, OutAddBad});
@@ -986,7 +1053,7 @@ module sbg_scanner_object
   end
 
   logic unused_bits;
-  assign unused_bits = ^{rel_end[1:0], s2_end[3:0], s3_first[3:0], s3_last[1:0],
+  assign unused_bits = ^{rel_end[1:0], desc_kept.unused_hi, desc_kept.unused_lo, s2_end[3:0], s3_first[3:0], s3_last[1:0],
                          unused_ready_1, unused_ready_2};
 
   // ==========================================================================
@@ -1015,6 +1082,29 @@ module sbg_scanner_object
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    range_push_o |-> ({s5_last_q, 2'd3} >= {s5_first_q, 4'd0})
                                     && ((s5_last_q[OffsetWidth-1:6] - first_addr) < 34));
+
+  // a referent is handed on only in a discovering job, to one place
+  a_referent_discover :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((job_push_o && job_referent_o.valid) || (range_push_o && range_o.referent.valid))
+                   |-> ctx_i[s5_obj_q.entry.slot].discover);
+
+  a_referent_one_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(job_push_o && job_referent_o.valid && range_push_o && range_o.referent.valid));
+
+  // a scanned reference object hands its referent on
+  a_referent_handed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (dispatch && (s5_out_q == OutScan) && s5_referent_q.valid)
+                   |-> ((job_push_o && job_referent_o.valid)
+                        || (range_push_o && range_o.referent.valid)));
+
+  a_referent_in_header_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (job_push_o && job_referent_o.valid) |-> job_mask_o[{
+    job_referent_o.word, 2'd0
+  }]);
 
   a_clear_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || (kill_i != '0))
