@@ -1,0 +1,1 @@
+rtl/sbg_reflist.sv
