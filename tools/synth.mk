@@ -15,7 +15,7 @@ MACRO_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
              $(LIB_DIR)/fakeram_256x64.lib \
              $(LIB_DIR)/fakeregfile_64x64.lib
 
-UNITS         = mem job ingest filter markbit stack scanner livebytes ring term
+UNITS         = mem job ingest filter markbit stack scanner livebytes reflist ring term
 KEPT          = $(UNITS) rst_sync
 SYNTH_THREADS ?= 2
 SYNTH_OPTS    = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
