@@ -8,6 +8,7 @@ rtl/sbg_pkg.sv
 -f rtl/sbg_stack.f
 -f rtl/sbg_scanner.f
 -f rtl/sbg_livebytes.f
+-f rtl/sbg_reflist.f
 -f rtl/sbg_ring.f
 -f rtl/sbg_term.f
 rtl/sbg_top.sv

@@ -163,6 +163,7 @@ module sbg_top
   logic                scan_ref_valid;
   slot_t               scan_ref_slot;
   ref_t                scan_ref;
+  referent_tag_t       scan_ref_tag;
   logic                scan_ref_ready;
 
   logic                filter_local_valid;
@@ -177,6 +178,12 @@ module sbg_top
   logic                filter_bad_valid;
   slot_t               filter_bad_slot;
   ref_t                filter_bad_ref;
+
+  logic                        list_valid;
+  list_entry_t                 list_entry;
+  logic                        list_ready;
+  disc_count_t [NumSlots-1:0]  list_count;
+  logic        [NumSlots-1:0]  list_flush_done;
 
   logic                ring_local_valid;
   slot_t               ring_local_slot;
@@ -326,6 +333,7 @@ module sbg_top
     .abort_req_o        (abort_req),
     .mark_flush_done_i  (mark_flush_done),
     .live_flush_done_i  (live_flush_done),
+    .list_flush_done_i  (list_flush_done),
     .filter_bad_valid_i (filter_bad_valid),
     .filter_bad_slot_i  (filter_bad_slot),
     .filter_bad_ref_i   (filter_bad_ref),
@@ -399,6 +407,7 @@ module sbg_top
     .scan_valid_i     (scan_ref_valid),
     .scan_slot_i      (scan_ref_slot),
     .scan_ref_i       (scan_ref),
+    .scan_tag_i       (scan_ref_tag),
     .scan_ready_o     (scan_ref_ready),
     .local_valid_o    (filter_local_valid),
     .local_slot_o     (filter_local_slot),
@@ -412,6 +421,10 @@ module sbg_top
     .bad_valid_o      (filter_bad_valid),
     .bad_slot_o       (filter_bad_slot),
     .bad_ref_o        (filter_bad_ref),
+    .list_valid_o     (list_valid),
+    .list_entry_o     (list_entry),
+    .list_ready_i     (list_ready),
+    .list_count_o     (list_count),
     .work_inc_o       (filter_work_inc),
     .work_dec_o       (filter_work_dec)
   );
@@ -527,6 +540,7 @@ module sbg_top
     .ref_valid_o         (scan_ref_valid),
     .ref_slot_o          (scan_ref_slot),
     .ref_o               (scan_ref),
+    .ref_tag_o           (scan_ref_tag),
     .ref_ready_i         (scan_ref_ready),
     .clear_valid_o       (clear_valid),
     .clear_slot_o        (clear_slot),
@@ -600,6 +614,30 @@ module sbg_top
     .stat_slot_o     (live_stat_slot),
     .stat_bytes_o    (live_stat_bytes),
     .work_dec_o      (live_work_dec)
+  );
+
+  // ==========================================================================
+  // Reference list writer
+  // ==========================================================================
+
+  sbg_reflist #(
+    .Cfg      (Cfg),
+    .wr_req_t (wr_req_t)
+  ) u_reflist (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .ctx_i          (job_ctx),
+    .job_load_i     (job_load),
+    .job_abort_i    (job_abort),
+    .flush_i        (job_flush),
+    .flush_done_o   (list_flush_done),
+    .entry_valid_i  (list_valid),
+    .entry_i        (list_entry),
+    .entry_ready_o  (list_ready),
+    .count_i        (list_count),
+    .wr_req_valid_o (wr_req_valid[WrList]),
+    .wr_req_o       (wr_req[WrList]),
+    .wr_req_ready_i (wr_req_ready[WrList])
   );
 
   // ==========================================================================
