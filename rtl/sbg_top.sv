@@ -142,10 +142,6 @@ module sbg_top
   wr_req_t [NumWrClients-1:0] wr_req;
   logic    [NumWrClients-1:0] wr_req_ready;
 
-  // list writer port held idle until the list writer is connected
-  assign wr_req_valid[WrList] = 1'b0;
-  assign wr_req[WrList]       = '0;
-
   logic [NumSlots-1:0] mem_rd_idle;
   logic [NumSlots-1:0] mem_wr_idle;
   logic                mem_fault_valid;
@@ -167,12 +163,8 @@ module sbg_top
   logic                scan_ref_valid;
   slot_t               scan_ref_slot;
   ref_t                scan_ref;
-  logic                scan_ref_ready;
-
-  // The referent tag has no reader until the filter takes it.
-  /* verilator lint_off UNUSEDSIGNAL */
   referent_tag_t       scan_ref_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                scan_ref_ready;
 
   logic                filter_local_valid;
   slot_t               filter_local_slot;
@@ -187,17 +179,11 @@ module sbg_top
   slot_t               filter_bad_slot;
   ref_t                filter_bad_ref;
 
-  // discovery path tied off until the scanner's tag and the list writer are wired
-  referent_tag_t              scan_ref_tag;
-  logic                       filter_list_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       filter_list_valid;
-  list_entry_t                filter_list_entry;
-  disc_count_t [NumSlots-1:0] filter_list_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign scan_ref_tag      = '0;
-  assign filter_list_ready = 1'b1;
+  logic                        list_valid;
+  list_entry_t                 list_entry;
+  logic                        list_ready;
+  disc_count_t [NumSlots-1:0]  list_count;
+  logic        [NumSlots-1:0]  list_flush_done;
 
   logic                ring_local_valid;
   slot_t               ring_local_slot;
@@ -347,7 +333,7 @@ module sbg_top
     .abort_req_o        (abort_req),
     .mark_flush_done_i  (mark_flush_done),
     .live_flush_done_i  (live_flush_done),
-    .list_flush_done_i  ('1),
+    .list_flush_done_i  (list_flush_done),
     .filter_bad_valid_i (filter_bad_valid),
     .filter_bad_slot_i  (filter_bad_slot),
     .filter_bad_ref_i   (filter_bad_ref),
@@ -435,10 +421,10 @@ module sbg_top
     .bad_valid_o      (filter_bad_valid),
     .bad_slot_o       (filter_bad_slot),
     .bad_ref_o        (filter_bad_ref),
-    .list_valid_o     (filter_list_valid),
-    .list_entry_o     (filter_list_entry),
-    .list_ready_i     (filter_list_ready),
-    .list_count_o     (filter_list_count),
+    .list_valid_o     (list_valid),
+    .list_entry_o     (list_entry),
+    .list_ready_i     (list_ready),
+    .list_count_o     (list_count),
     .work_inc_o       (filter_work_inc),
     .work_dec_o       (filter_work_dec)
   );
@@ -628,6 +614,30 @@ module sbg_top
     .stat_slot_o     (live_stat_slot),
     .stat_bytes_o    (live_stat_bytes),
     .work_dec_o      (live_work_dec)
+  );
+
+  // ==========================================================================
+  // Reference list writer
+  // ==========================================================================
+
+  sbg_reflist #(
+    .Cfg      (Cfg),
+    .wr_req_t (wr_req_t)
+  ) u_reflist (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .ctx_i          (job_ctx),
+    .job_load_i     (job_load),
+    .job_abort_i    (job_abort),
+    .flush_i        (job_flush),
+    .flush_done_o   (list_flush_done),
+    .entry_valid_i  (list_valid),
+    .entry_i        (list_entry),
+    .entry_ready_o  (list_ready),
+    .count_i        (list_count),
+    .wr_req_valid_o (wr_req_valid[WrList]),
+    .wr_req_o       (wr_req[WrList]),
+    .wr_req_ready_i (wr_req_ready[WrList])
   );
 
   // ==========================================================================
