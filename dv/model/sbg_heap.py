@@ -28,6 +28,11 @@ KIND_INVALID    = 3
 FLAG_OFFSET_LIST = 1 << 10
 OFFSET_LIST_MAX  = 4095
 
+REF_SOFT       = 1
+REF_WEAK       = 2
+REF_TYPE_SHIFT = 32
+REFERENT_SHIFT = 34
+
 # ----------------------------------------------------------------------------
 # Case memory map
 # ----------------------------------------------------------------------------
@@ -240,6 +245,34 @@ class Heap:
         self.types[desc] = (KIND_INSTANCE, size, [b for b in slot_bytes if b < size])
         self.type_cache[key] = desc
         return desc
+
+    def add_reference_type(self, granules, reftype, referent, slots=()):
+        """Soft or weak reference type whose referent is the slot at byte 16 g.
+        The referent comes first among the type's slots."""
+        key = ("reference", granules, reftype, referent, tuple(slots))
+        if key in self.type_cache:
+            return self.type_cache[key]
+        per_granule = GRANULE_BYTES // self.slot_bytes
+        indices = [referent * per_granule] + [i for i in slots if i != referent * per_granule]
+        bitmap = 0
+        for index in indices:
+            bitmap |= 1 << index
+        word0 = (TYPE_CODE | (KIND_INSTANCE << 8) | (granules << 16) | (reftype << REF_TYPE_SHIFT)
+                 | (referent << REFERENT_SHIFT))
+        desc = self.add_type_raw(word0, bitmap)
+        size = GRANULE_BYTES * granules
+        self.types[desc] = (KIND_INSTANCE, size, [i * self.slot_bytes for i in indices
+                                                  if i * self.slot_bytes < size])
+        self.type_cache[key] = desc
+        return desc
+
+    def referent_of(self, obj):
+        """Byte offset of the referent slot of a reference object."""
+        word0 = self.read64(self.read64(obj) & MASK41)
+        return obj + GRANULE_BYTES * ((word0 >> REFERENT_SHIFT) & 31)
+
+    def set_stamp(self, obj, value):
+        self.write64(self.referent_of(obj) + 8, value)
 
     def add_offset_list(self, offsets):
         assert len(offsets) <= OFFSET_LIST_MAX

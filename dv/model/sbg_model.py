@@ -30,6 +30,18 @@ LIVE_MAX   = MASK32
 DENSE_MAX  = 1 << 30
 U64        = np.uint64
 
+# reference types and lists
+REF_NONE      = 0
+REF_SOFT      = 1
+REF_WEAK      = 2
+REF_INVALID   = 3
+LIST_SOFT     = 0
+LIST_WEAK     = 1
+LIST_NAMES    = ("soft", "weak")
+DISC_HEADER   = 64
+BLOCK_ENTRIES = 8
+OVERFLOW_MAX  = MASK32
+
 
 class ModelError(Exception):
     """Input outside what the specification defines."""
@@ -53,15 +65,17 @@ class Descriptor:
     root: int
     root_count: int
     reserved: int
+    discover: bool = False
 
     @classmethod
     def from_words(cls, words):
         w = [int(x) & MASK64 for x in words]
-        reserved = ((w[1] >> 49) | (w[2] >> 41) | (w[3] >> 41) | (w[4] >> 48) | (w[5] >> 48))
+        reserved = ((w[1] >> 50) | (w[2] >> 41) | (w[3] >> 41) | (w[4] >> 48) | (w[5] >> 48))
         return cls(va=w[0], pa=w[1] & MASK48, compressed=bool((w[1] >> 48) & 1),
                    limit=w[2] & MASK41, tams=w[3] & MASK41, bitmap=w[4] & MASK48,
                    live=w[5] & MASK48, spill=w[6] & MASK48, spill_blocks=w[6] >> 48,
-                   root=w[7] & MASK48, root_count=w[7] >> 48, reserved=reserved)
+                   root=w[7] & MASK48, root_count=w[7] >> 48, reserved=reserved,
+                   discover=bool((w[1] >> 49) & 1))
 
     @property
     def ref_bytes(self):
@@ -75,9 +89,10 @@ class Descriptor:
     def live_bytes(self):
         return round_up(-(-self.limit // (1 << REGION_SHIFT)) * 4, LINE_BYTES)
 
-    def errors(self):
+    def errors(self, disc=None):
         """Every descriptor rule that fails, empty when the descriptor is accepted."""
         top = 1 << 48
+        disc = disc or DiscRegs()
         rules = [
             (0 < self.limit <= 1 << 40 and self.limit % 64 == 0, "heap limit"),
             (self.tams <= self.limit and self.tams % 16 == 0, "tams"),
@@ -89,22 +104,50 @@ class Descriptor:
              and self.spill + 64 * self.spill_blocks <= top, "spill range"),
             (self.root % self.ref_bytes == 0
              and self.root + self.ref_bytes * self.root_count <= top, "root range"),
+            (not self.discover or disc.base + disc.area_bytes <= top, "discovery area"),
             (self.reserved == 0, "reserved bits"),
         ]
         return [name for ok, name in rules if not ok]
 
     def heap_key(self):
-        return (self.va, self.pa, self.compressed, self.limit, self.tams, self.bitmap, self.live)
+        return (self.va, self.pa, self.compressed, self.limit, self.tams, self.bitmap, self.live,
+                self.discover)
 
-    def ranges(self):
+    def ranges(self, disc=None):
         """(name, base, bytes) of every memory range of the job."""
-        return [
+        ranges = [
             ("heap", self.pa, self.limit),
             ("bitmap", self.bitmap, self.bitmap_bytes),
             ("live", self.live, self.live_bytes),
             ("spill", self.spill, 64 * self.spill_blocks),
             ("root", self.root, self.ref_bytes * self.root_count),
         ]
+        if self.discover:
+            disc = disc or DiscRegs()
+            ranges.append(("disc", disc.base, disc.area_bytes))
+        return ranges
+
+
+# ----------------------------------------------------------------------------
+# Discovery registers of one instance's slot
+# ----------------------------------------------------------------------------
+
+@dataclass
+class DiscRegs:
+    base: int = 0
+    size: int = 0
+    clock: int = 0
+
+    @property
+    def area_bytes(self):
+        return 64 * (1 + 2 * self.size)
+
+    @property
+    def room(self):
+        return BLOCK_ENTRIES * self.size
+
+    def entry_addr(self, which, index):
+        return self.base + DISC_HEADER + 64 * self.size * which + 8 * index
 
 
 # ----------------------------------------------------------------------------
@@ -127,16 +170,16 @@ def inside(window, base, nbytes):
     return low < high and low <= base and base + nbytes <= high
 
 
-def window_status(window, rings, d, satb_window):
+def window_status(window, rings, d, satb_window, disc=None):
     """Status of one instance's job under its slot's window, None when it passes.
 
     The rings are checked before the descriptor fetch, the job's ranges only
     once the descriptor has passed its own check."""
     if not (inside(window, *rings.job) and inside(window, *rings.cpl)):
         return STATUS_WINDOW
-    if d.errors():
+    if d.errors(disc):
         return STATUS_BAD_DESC
-    checks = [inside(window, base, nbytes) for _, base, nbytes in d.ranges()]
+    checks = [inside(window, base, nbytes) for _, base, nbytes in d.ranges(disc)]
     checks += [inside(window, *rings.satb), inside(window, *satb_window)]
     return None if all(checks) else STATUS_WINDOW
 
@@ -161,6 +204,10 @@ class Job:
     mutated: np.ndarray = None
     window: tuple = None
     rings: list = None
+    disc: list = None
+
+    def disc_of(self, inst):
+        return self.disc[inst] if self.disc else DiscRegs()
 
 
 @dataclass
@@ -175,11 +222,21 @@ class Completion:
 
 
 @dataclass
+class ListOutcome:
+    """Candidates, entries and overflows of one instance's list."""
+    candidates: set = field(default_factory=set)
+    optional: set = field(default_factory=set)
+    entries: list = field(default_factory=list)
+    overflows: int = 0
+
+
+@dataclass
 class Result:
     completions: list
     bitmap: tuple = None
     live: tuple = None
     marked: np.ndarray = None
+    lists: list = None
 
 
 def abort_statuses(causes=None, resets=(), done=()):
@@ -267,7 +324,7 @@ class HeapView:
         self.u32 = self.words.view(np.uint32)
         self.d = d
 
-    def check(self, objs):
+    def check(self, objs, discover=False):
         """Validity and size in bytes of the objects at heap offsets objs."""
         d, words = self.d, self.words
         n = len(objs)
@@ -300,10 +357,31 @@ class HeapView:
         size = np.where(instance, granules * U64(16), array_size)
         ok &= objs + size <= U64(d.tams)
 
+        # reference types, read only in a discovering job
+        if discover:
+            reftype, referent = self.ref_fields(word0)
+            holder = instance & ((reftype == REF_SOFT) | (reftype == REF_WEAK))
+            bit = referent * U64(GRANULE_BYTES // self.d.ref_bytes)
+            named = (bit < U64(64)) & (((word1 >> np.minimum(bit, U64(63))) & U64(1)) == 1)
+            ok &= ~(instance & (reftype == REF_INVALID))
+            ok &= ~(holder & (listed | (referent == 0) | (referent >= granules) | ~named))
+
         bad_count = ok & listed & (count > U64(OFFSET_LIST_MAX))
         if bad_count.any():
             raise ModelError("offset list count above %d" % OFFSET_LIST_MAX)
         return ok, size, kind, listed, word1, length
+
+    @staticmethod
+    def ref_fields(word0):
+        """Reference type and referent granule of type descriptor words."""
+        return (word0 >> U64(32)) & U64(3), (word0 >> U64(34)) & U64(31)
+
+    def holders(self, objs, kind):
+        """Reference type and referent granule of each object, type 0 for arrays."""
+        desc = self.words[objs >> U64(3)] & U64(MASK41)
+        reftype, referent = self.ref_fields(self.words[desc >> U64(3)])
+        reftype = np.where(kind == KIND_INSTANCE, reftype, U64(REF_NONE))
+        return reftype, referent
 
     def slots(self, objs, size, kind, listed, word1, length):
         """Heap offsets of every slot of valid objects, with the object index."""
@@ -367,17 +445,24 @@ def read_refs(mem, addr, count, ref_bytes):
 # Job
 # ----------------------------------------------------------------------------
 
-def run_job(mem, job):
-    """Expected completions, bitmap and live-byte table of one job on mem."""
+CUT_ALL = "all"
+
+
+def run_job(mem, job, cut=None):
+    """Expected completions, bitmap and live-byte table of one job on mem.
+
+    In a discovering job, cut decides which candidates are listed: None fills
+    each list in the order of discovery, a set of holder heap offsets lists
+    exactly those holders, and CUT_ALL lists every candidate."""
     descs = [Descriptor.from_words(words) for words in job.descs]
 
     if job.window is not None:
-        failed = {i: window_status(job.window, job.rings[i], d, job.satb_window)
+        failed = {i: window_status(job.window, job.rings[i], d, job.satb_window, job.disc_of(i))
                   for i, d in enumerate(descs)}
         failed = {i: code for i, code in failed.items() if code is not None}
         if failed:
             return _abort_all(failed, None, lambda i: job.desc_addrs[i])
-    rejected = [i for i, d in enumerate(descs) if d.errors()]
+    rejected = [i for i, d in enumerate(descs) if d.errors(job.disc_of(i))]
     if rejected:
         return _abort_all(rejected, STATUS_BAD_DESC, lambda i: job.desc_addrs[i])
     d = descs[0]
@@ -434,6 +519,9 @@ def run_job(mem, job):
     soft = np.zeros(len(refs), dtype=bool)
     soft_bad = [0] * NUM_INSTANCES
     newly_marked = []
+    clocks = np.array([job.disc_of(i).clock for i in range(NUM_INSTANCES)], dtype=U64)
+    lists = [[ListOutcome(), ListOutcome()] for _ in range(NUM_INSTANCES)]
+    cut_holders = np.array(sorted(cut), dtype=U64) if isinstance(cut, (set, frozenset)) else None
 
     while len(refs):
         offsets, is_bad, good = decode(refs, d)
@@ -452,7 +540,7 @@ def run_job(mem, job):
         np.add.at(invalid_hits, target[known], 1)
         target, hits = np.unique(target[~known], return_counts=True)
         objs = target.astype(U64) << U64(4)
-        ok, size, kind, listed, word1, length = heap.check(objs)
+        ok, size, kind, listed, word1, length = heap.check(objs, d.discover)
         invalid[target[~ok]] = True
         invalid_hits[target[~ok]] += hits[~ok]
 
@@ -472,6 +560,9 @@ def run_job(mem, job):
         refs = heap.read_slots(positions)
         decoders = owner[index]
         soft = np.isin(positions, mutated)
+        if d.discover:
+            refs, decoders, soft = discover(heap, job, objs, kind, owner, positions, refs, decoders,
+                                            soft, mutated, clocks, lists, cut, cut_holders)
 
     # references to invalid headers, counted by the owner of the header
     bad_min = [bad[i] - soft_bad[i] for i in range(NUM_INSTANCES)]
@@ -500,7 +591,163 @@ def run_job(mem, job):
     return Result(completions=completions,
                   bitmap=(d.bitmap, final_bytes.view(U64).copy()),
                   live=(d.live, live_final.view(U64).copy()),
-                  marked=marked_objs)
+                  marked=marked_objs,
+                  lists=lists if d.discover else None)
+
+
+# ----------------------------------------------------------------------------
+# Reference discovery
+# ----------------------------------------------------------------------------
+
+def discover(heap, job, objs, kind, owner, positions, refs, decoders, soft, mutated, clocks, lists,
+             cut, cut_holders):
+    """Takes the tagged referents of the scanned reference objects out of the
+    ordinary slots, lists the candidates and returns the references to decode
+    next: ordinary slots, bad referents and the referents of overflows."""
+    d = heap.d
+    reftype, referent = heap.holders(objs, kind)
+    sel = np.nonzero((reftype == REF_SOFT) | (reftype == REF_WEAK))[0]
+    if not len(sel):
+        return refs, decoders, soft
+    holder = objs[sel]
+    where = holder + referent[sel] * U64(GRANULE_BYTES)
+    stamp = heap.words[(where + U64(8)) >> U64(3)]
+    holder_owner = owner[sel]
+    weak = reftype[sel] == REF_WEAK
+    tagged = weak | (stamp < clocks[holder_owner])
+    optional = np.isin(where, mutated) | np.isin(where + U64(8), mutated)
+    if cut_holders is not None:
+        tagged |= np.isin(holder, cut_holders)
+
+    # tagged referents leave the ordinary slots
+    keep = ~np.isin(positions, where[tagged])
+    holder, where, holder_owner = holder[tagged], where[tagged], holder_owner[tagged]
+    which = np.where(weak[tagged], LIST_WEAK, LIST_SOFT)
+    optional = optional[tagged]
+    values = heap.read_slots(where)
+    offsets, bad, good = decode(values, d)
+
+    # candidates, in the order of their holders
+    follow = bad.copy()
+    for k in np.nonzero(good)[0].tolist():
+        inst, index, obj = int(holder_owner[k]), int(which[k]), int(holder[k])
+        outcome = lists[inst][index]
+        (outcome.optional if optional[k] else outcome.candidates).add(obj)
+        if cut == CUT_ALL:
+            listed = True
+        elif cut is not None:
+            listed = obj in cut
+        else:
+            listed = len(outcome.entries) < job.disc_of(inst).room
+        if listed:
+            outcome.entries.append(obj)
+        else:
+            outcome.overflows += 1
+            follow[k] = True
+
+    return (np.concatenate([refs[keep], values[follow]]),
+            np.concatenate([decoders[keep], holder_owner[follow]]),
+            np.concatenate([soft[keep], np.isin(where[follow], mutated)]))
+
+
+def potential_holders(mem, job):
+    """Per instance and list, the candidates of the job when no referent is
+    cut, which bounds the candidates of any outcome."""
+    result = run_job(mem, job, cut=set())
+    return [[len(o.candidates) + len(o.optional) for o in inst] for inst in result.lists]
+
+
+def lists_fixed(mem, job):
+    """True when no list can overflow or every list is empty, so that the
+    lists, the bitmap and the counts have one outcome only."""
+    bounds = potential_holders(mem, job)
+    return all(job.disc_of(i).size == 0 or job.disc_of(i).room >= bound
+               for i in range(NUM_INSTANCES) for bound in bounds[i])
+
+
+# ----------------------------------------------------------------------------
+# Check of the written lists
+# ----------------------------------------------------------------------------
+
+@dataclass
+class Written:
+    """Header block and list entries that one instance left in its area."""
+    header: list
+    entries: list
+
+
+def read_written(mem, disc):
+    """Header and list words of one area, as found in mem."""
+    header = [mem.read(disc.base + 8 * w) for w in range(8)]
+    entries = [[mem.read(disc.entry_addr(which, i)) for i in range(disc.room)] for which in (0, 1)]
+    return Written(header=header, entries=entries)
+
+
+def check_lists(mem, job, written, tag, fixed=False):
+    """Checks the areas written by a discovering job.
+
+    written maps each instance whose job completed OK to its Written. The
+    entries are checked as a set: each is a candidate of its list, none is
+    listed twice, the entries plus the overflow count equal the candidates,
+    and an overflow is counted only in a full list. The returned result is
+    the job marked with exactly the listed holders cut, against which the
+    bitmap, live-byte table and counts are then compared. With fixed set, the
+    lists must also hold exactly the model's single outcome."""
+    errors = []
+    d = Descriptor.from_words(job.descs[0])
+    listed = {}
+    for inst, area in sorted(written.items()):
+        disc = job.disc_of(inst)
+        header = area.header
+        counts, overflows = header[0:2], header[2:4]
+        if header[4] & 0xFF != tag or header[4] >> 8 or any(header[5:8]):
+            errors.append("instance %d: header words 4 to 7 are %s, expected tag %02x and zeros"
+                          % (inst, " ".join("%x" % w for w in header[4:8]), tag))
+        for which in (LIST_SOFT, LIST_WEAK):
+            name = "instance %d %s list" % (inst, LIST_NAMES[which])
+            if counts[which] > disc.room:
+                errors.append("%s: %d entries in a list of %d" % (name, counts[which], disc.room))
+                continue
+            for index, value in enumerate(area.entries[which][:counts[which]]):
+                offset = (value - d.va) & MASK64
+                if value < d.va or offset >= d.limit or offset % GRANULE_BYTES:
+                    errors.append("%s: entry %d is %016x, not a heap object" % (name, index, value))
+                    continue
+                if offset in listed:
+                    errors.append("%s: entry %d (%016x) is listed twice" % (name, index, value))
+                listed[offset] = (inst, which, index)
+    if errors:
+        return errors, None
+
+    result = run_job(mem, job, cut=set(listed))
+    single = run_job(mem, job).lists if fixed else None
+    for offset, (inst, which, index) in sorted(listed.items()):
+        outcome = result.lists[inst][which]
+        if offset not in outcome.candidates and offset not in outcome.optional:
+            errors.append("instance %d %s list: entry %d (%016x) is not a candidate of the list"
+                          % (inst, LIST_NAMES[which], index, d.va + offset))
+    for inst, area in sorted(written.items()):
+        disc = job.disc_of(inst)
+        for which in (LIST_SOFT, LIST_WEAK):
+            name = "instance %d %s list" % (inst, LIST_NAMES[which])
+            outcome = result.lists[inst][which]
+            entries, overflows = area.header[which], area.header[2 + which]
+            listed_optional = {o for o in outcome.optional if listed.get(o, (None, None))[:2] == (inst, which)}
+            low = len(outcome.candidates) + len(listed_optional)
+            high = len(outcome.candidates) + len(outcome.optional)
+            if not low <= entries + overflows <= high:
+                errors.append("%s: %d entries and %d overflows, %d candidates%s"
+                              % (name, entries, overflows, low,
+                                 "" if low == high else " to %d" % high))
+            if overflows and entries != disc.room:
+                errors.append("%s: %d overflows counted with %d of %d entries"
+                              % (name, overflows, entries, disc.room))
+            if fixed:
+                expected = single[inst][which]
+                if sorted(expected.entries) != sorted(o for o, w in listed.items() if w[:2] == (inst, which)):
+                    errors.append("%s: the entries differ from the single outcome of %d entries"
+                                  % (name, len(expected.entries)))
+    return errors, result
 
 
 # ----------------------------------------------------------------------------
@@ -548,7 +795,7 @@ class Mutator:
         self.news = {t: [] for t in self.threads}
         self.stores = 0
 
-        reach = run_job(mem, job).marked
+        reach = run_job(mem, job, cut=CUT_ALL).marked
         ok, size, kind, listed, word1, length = self.view.check(reach)
         positions, index = self.view.slots(reach, size, kind, listed, word1, length)
         self.reach = reach

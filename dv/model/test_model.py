@@ -374,7 +374,7 @@ BAD_DESCRIPTORS = {
     "tams reserved bit":       [(3, (1 << 63) | 0x200000)],
     "va misaligned":           [(0, VA + 8)],
     "pa misaligned":           [(1, PA + 8)],
-    "word 1 reserved bit":     [(1, PA | (1 << 49))],
+    "word 1 reserved bit":     [(1, PA | (1 << 50))],
     "pa end past 2^48":        [(1, 0xFFFF_FFE0_0000)],
     "va end past 2^64":        [(0, 0xFFFF_FFFF_FFE0_0000)],
     "bitmap misaligned":       [(4, BITMAP + 32)],
@@ -910,3 +910,271 @@ def test_spill_heap_spacing_spreads_lines():
     spread = sh.spill_heap(5, width=400, ring_refs=50, spacing=256).heap
     for region in (0, 4):
         assert spread.region_next[region] == dense.region_next[region] + 400 * 256
+
+
+# ----------------------------------------------------------------------------
+# Reference discovery
+# ----------------------------------------------------------------------------
+
+DISC = 0x0000_0060_0000_0000
+
+
+def disc_job(heap, roots, size=1, clock=0, discover=True):
+    descs = []
+    for inst in range(4):
+        refs = [heap.ref(r) if isinstance(r, int) and r < heap.limit else r for r in roots.get(inst, [])]
+        write_refs(heap, ROOTS + inst * 0x1000, refs)
+        words = descriptor(heap, inst, len(refs))
+        words[1] |= int(discover) << 49
+        descs.append(words)
+    disc = [sm.DiscRegs(base=DISC + inst * 0x10000, size=size, clock=clock) for inst in range(4)]
+    return sm.Job(descs=descs, desc_addrs=[JOBRING + i * 0x1_0000 for i in range(4)],
+                  satb={}, satb_window=(SATB, 0x10000), disc=disc)
+
+
+def ref_heap(compressed=False, tams=None):
+    heap = sh.Heap(4 * MIB, compressed=compressed)
+    if tams is not None:
+        heap.tams = tams
+    return heap
+
+
+def weak_ref(heap, region, target, g=1, granules=2):
+    return heap.instance(heap.add_reference_type(granules, sh.REF_WEAK, g), region, [target])
+
+
+def soft_ref(heap, region, target, stamp, g=1, granules=2):
+    obj = heap.instance(heap.add_reference_type(granules, sh.REF_SOFT, g), region, [target])
+    heap.set_stamp(obj, stamp)
+    return obj
+
+
+def plain(heap, region):
+    return heap.instance(heap.add_instance_type(1), region)
+
+
+def written_of(result, job, tag=0):
+    """Areas as a design that follows the model's own outcome writes them."""
+    areas = {}
+    for inst in range(4):
+        lists = result.lists[inst]
+        header = [len(lists[0].entries), len(lists[1].entries), lists[0].overflows,
+                  lists[1].overflows, tag, 0, 0, 0]
+        entries = [[sh.HEAP_VA + o for o in outcome.entries] for outcome in lists]
+        areas[inst] = sm.Written(header=header, entries=entries)
+    return areas
+
+
+def test_weak_referent_listed_not_marked():
+    heap = ref_heap()
+    target = plain(heap, 1)
+    holder = weak_ref(heap, 0, target)
+    job = disc_job(heap, {0: [holder]})
+    result = sm.run_job(heap.mem, job)
+    assert result.lists[0][sm.LIST_WEAK].entries == [holder]
+    assert holder in marks(result) and target not in marks(result)
+    assert result.completions[0].objects == 1 and result.completions[1].objects == 0
+
+
+def test_no_discovery_traces_referent():
+    heap = ref_heap()
+    target = plain(heap, 1)
+    holder = weak_ref(heap, 0, target)
+    result = sm.run_job(heap.mem, disc_job(heap, {0: [holder]}, discover=False))
+    assert result.lists is None
+    assert target in marks(result)
+
+
+@pytest.mark.parametrize("stamp, listed", [(99, True), (100, False), (101, False)])
+def test_soft_policy(stamp, listed):
+    heap = ref_heap()
+    target = plain(heap, 0)
+    holder = soft_ref(heap, 0, target, stamp)
+    result = sm.run_job(heap.mem, disc_job(heap, {0: [holder]}, clock=100))
+    assert (result.lists[0][sm.LIST_SOFT].entries == [holder]) == listed
+    assert (target in marks(result)) != listed
+
+
+def test_soft_clock_unsigned():
+    heap = ref_heap()
+    target = plain(heap, 0)
+    holder = soft_ref(heap, 0, target, 1 << 63)
+    result = sm.run_job(heap.mem, disc_job(heap, {0: [holder]}, clock=(1 << 64) - 1))
+    assert result.lists[0][sm.LIST_SOFT].entries == [holder]
+
+
+def test_tagged_null_bad_and_above_tams():
+    heap = ref_heap(tams=3 * MIB)
+    above = 3 * MIB + 0x100
+    null_holder = weak_ref(heap, 0, None)
+    bad_holder = weak_ref(heap, 0, 0)
+    heap.set_slot(bad_holder, 16, sh.HEAP_VA + 8)
+    top_holder = weak_ref(heap, 1, above)
+    job = disc_job(heap, {0: [null_holder, bad_holder], 1: [top_holder]})
+    result = sm.run_job(heap.mem, job)
+    for inst in range(4):
+        for outcome in result.lists[inst]:
+            assert not outcome.candidates and not outcome.entries and not outcome.overflows
+    assert result.completions[0].bad_min == 1 and result.completions[0].faults == {sh.HEAP_VA + 8}
+    assert result.completions[1].bad_max == 0
+
+
+def test_remote_referent_listed_by_holder_owner():
+    heap = ref_heap()
+    target = plain(heap, 2)
+    holder = weak_ref(heap, 1, target)
+    result = sm.run_job(heap.mem, disc_job(heap, {3: [holder]}))
+    assert result.lists[1][sm.LIST_WEAK].entries == [holder]
+    assert not result.lists[2][sm.LIST_WEAK].candidates
+
+
+def test_strong_path_keeps_referent_marked():
+    heap = ref_heap()
+    target = plain(heap, 0)
+    holder = weak_ref(heap, 0, target)
+    strong = heap.instance(heap.add_instance_type(2, slots=[2]), 3, [target])
+    result = sm.run_job(heap.mem, disc_job(heap, {0: [holder, strong]}))
+    assert result.lists[0][sm.LIST_WEAK].entries == [holder]
+    assert target in marks(result)
+
+
+def test_chain_of_references():
+    heap = ref_heap()
+    target = plain(heap, 0)
+    inner = weak_ref(heap, 0, target)
+    outer = weak_ref(heap, 0, inner)
+    result = sm.run_job(heap.mem, disc_job(heap, {0: [outer]}))
+    assert result.lists[0][sm.LIST_WEAK].entries == [outer]
+    assert inner not in marks(result) and target not in marks(result)
+    full = sm.run_job(heap.mem, disc_job(heap, {0: [outer]}, size=0))
+    assert full.lists[0][sm.LIST_WEAK].overflows == 2
+    assert inner in marks(full) and target in marks(full)
+
+
+def test_zero_size_every_candidate_overflows():
+    heap = ref_heap()
+    target = plain(heap, 0)
+    holder = soft_ref(heap, 0, target, 0)
+    result = sm.run_job(heap.mem, disc_job(heap, {0: [holder]}, size=0, clock=1))
+    assert result.lists[0][sm.LIST_SOFT].entries == []
+    assert result.lists[0][sm.LIST_SOFT].overflows == 1
+    assert target in marks(result)
+
+
+@pytest.mark.parametrize("compressed", [False, True])
+def test_referent_granules(compressed):
+    heap = ref_heap(compressed)
+    holders, targets = [], []
+    for g in range(1, 8):
+        target = plain(heap, 0)
+        holders.append(weak_ref(heap, 0, target, g=g, granules=g + 1))
+        targets.append(target)
+    result = sm.run_job(heap.mem, disc_job(heap, {0: holders}))
+    assert sorted(result.lists[0][sm.LIST_WEAK].entries) == sorted(holders)
+    assert not set(targets) & set(marks(result))
+
+
+def invalid_type(heap, word0, word1):
+    desc = heap.add_type_raw(word0, word1)
+    heap.types[desc] = (sh.KIND_INSTANCE, 16 * ((word0 >> 16) & 0xFFFF), [])
+    return desc
+
+
+@pytest.mark.parametrize("compressed, reftype, g, granules, bitmap, offsets", [
+    (False, 3, 1, 2, 1 << 2, False),     # reference type 3
+    (False, 2, 0, 2, 1 << 1, False),     # referent granule zero
+    (False, 2, 2, 2, 1 << 4, False),     # referent past the object
+    (False, 1, 1, 2, 1 << 3, False),     # bitmap does not name the referent
+    (False, 2, 1, 2, 0, True),           # offset list
+    (True, 2, 16, 17, 0, False),         # granule 16 with compressed references
+])
+def test_invalid_reference_headers(compressed, reftype, g, granules, bitmap, offsets):
+    heap = ref_heap(compressed)
+    table = heap.add_offset_list([16]) if offsets else 0
+    word0 = (sh.TYPE_CODE | (granules << 16) | (reftype << 32) | (g << 34)
+             | (sh.FLAG_OFFSET_LIST if offsets else 0))
+    desc = invalid_type(heap, word0, table if offsets else bitmap)
+    obj = heap.instance(desc, 0)
+    on = sm.run_job(heap.mem, disc_job(heap, {0: [obj]}))
+    off = sm.run_job(heap.mem, disc_job(heap, {0: [obj]}, discover=False))
+    assert on.completions[0].bad_min == 1 and on.completions[0].objects == 0
+    assert off.completions[0].bad_max == 0 and off.completions[0].objects == 1
+
+
+def test_area_past_top_is_bad_desc():
+    heap = ref_heap()
+    job = disc_job(heap, {0: [plain(heap, 0)]}, size=2)
+    job.disc[2] = sm.DiscRegs(base=(1 << 48) - 64 * 5 + 64, size=2)
+    result = sm.run_job(heap.mem, job)
+    assert result.completions[2].status == sm.STATUS_BAD_DESC
+    job.disc[2] = sm.DiscRegs(base=(1 << 48) - 64 * 5, size=2)
+    assert sm.run_job(heap.mem, job).completions[2].status == sm.STATUS_OK
+
+
+def overflow_heap():
+    """Nine weak holders in instance 0's list of eight, two of them on one referent."""
+    heap = ref_heap()
+    shared = plain(heap, 1)
+    first = weak_ref(heap, 0, shared)
+    second = weak_ref(heap, 0, shared)
+    others = [weak_ref(heap, 0, plain(heap, 0)) for _ in range(7)]
+    return heap, shared, first, second, others
+
+
+def test_check_accepts_one_listed_one_overflowing():
+    heap, shared, first, second, others = overflow_heap()
+    job = disc_job(heap, {0: [first, second] + others}, size=1)
+    result = sm.run_job(heap.mem, job, cut=set(others + [first]))
+    areas = written_of(result, job)
+    assert areas[0].header[1] == 8 and areas[0].header[3] == 1
+    errors, checked = sm.check_lists(heap.mem, job, areas, 0)
+    assert errors == []
+    assert shared in marks(checked)
+    assert checked.lists[0][sm.LIST_WEAK].overflows == 1
+
+
+def test_check_fails_design_that_never_tags():
+    heap, shared, first, second, others = overflow_heap()
+    job = disc_job(heap, {0: [first, second] + others}, size=1)
+    empty = {inst: sm.Written(header=[0] * 8, entries=[[0] * 8, [0] * 8]) for inst in range(4)}
+    errors, _ = sm.check_lists(heap.mem, job, empty, 0)
+    assert any("candidates" in e for e in errors)
+
+
+def test_check_fails_overflow_in_open_list():
+    heap, shared, first, second, others = overflow_heap()
+    job = disc_job(heap, {0: [first, second] + others}, size=2)
+    result = sm.run_job(heap.mem, job, cut=set(others))
+    areas = written_of(result, job)
+    errors, _ = sm.check_lists(heap.mem, job, areas, 0)
+    assert any("overflows counted" in e for e in errors)
+
+
+def test_check_fails_duplicate_foreign_and_tag():
+    heap, shared, first, second, others = overflow_heap()
+    job = disc_job(heap, {0: [first, second] + others}, size=2)
+    result = sm.run_job(heap.mem, job)
+    good = written_of(result, job, tag=5)
+    assert sm.check_lists(heap.mem, job, good, 5)[0] == []
+    assert sm.check_lists(heap.mem, job, good, 6)[0] != []
+
+    twice = written_of(result, job, tag=5)
+    twice[0].entries[1][1] = twice[0].entries[1][0]
+    assert any("twice" in e for e in sm.check_lists(heap.mem, job, twice, 5)[0])
+
+    foreign = written_of(result, job, tag=5)
+    foreign[0].entries[1][0] = sh.HEAP_VA + shared
+    assert any("not a candidate" in e for e in sm.check_lists(heap.mem, job, foreign, 5)[0])
+
+    moved = written_of(result, job, tag=5)
+    moved[0].entries[0] = list(moved[0].entries[1])
+    moved[0].header[0], moved[0].header[1] = moved[0].header[1], 0
+    assert sm.check_lists(heap.mem, job, moved, 5)[0] != []
+
+
+def test_fixed_outcome():
+    heap, shared, first, second, others = overflow_heap()
+    roots = {0: [first, second] + others}
+    assert sm.lists_fixed(heap.mem, disc_job(heap, roots, size=2))
+    assert sm.lists_fixed(heap.mem, disc_job(heap, roots, size=0))
+    assert not sm.lists_fixed(heap.mem, disc_job(heap, roots, size=1))
