@@ -4,8 +4,10 @@
 # ============================================================================
 """Runs the rows of test lists and writes one result line per run.
 
-A row is `name top filelists seeds [dut=MODULE] [timeout=S] [+plusarg ...]`,
-where filelists and seeds are comma-separated. A row whose top is `-` is a
+A row is `name top filelists seeds [dut=MODULE] [timeout=S] [post=SCRIPT]
+[+plusarg ...]`, where filelists and seeds are comma-separated. A row with
+post=SCRIPT gets `+disc_dump=FILE`, a file of its own beside its log, and
+passes only when `SCRIPT CASE FILE` also exits 0 after the simulation. A row whose top is `-` is a
 shell check: the rest of the line is the command, and exit 0 passes. A last
 word `timeout=S` of a shell check sets its limit (600 s unless given).
 
@@ -54,12 +56,14 @@ def parse_list(path, only):
                          "timeout": timeout})
             continue
         row = {"name": name, "top": words[1], "files": words[2].split(","),
-               "dut": None, "timeout": 600, "args": []}
+               "dut": None, "timeout": 600, "args": [], "post": None}
         for word in words[4:]:
             if word.startswith("dut="):
                 row["dut"] = word[4:]
             elif word.startswith("timeout="):
                 row["timeout"] = int(word[8:])
+            elif word.startswith("post="):
+                row["post"] = word[5:]
             else:
                 row["args"].append(word)
         for seed in words[3].split(","):
@@ -137,8 +141,27 @@ def run(row, logdir, sim=None, init=None):
         log.parent.mkdir(parents=True, exist_ok=True)
         log.write_text(f"environment variable {missing} is not set\n")
         return label, f"no {missing} in the environment", 0.0
+    if row.get("post"):
+        dump = logdir / f"{label}.disc"
+        dump.unlink(missing_ok=True)
+        command += f" +disc_dump={shlex.quote(str(dump))}"
     reason = execute(command, row["timeout"], log, "" if "shell" in row else PASS_MARK)
+    if not reason and row.get("post"):
+        reason = post_check(row, dump, log)
     return label, reason, time.monotonic() - start
+
+
+def post_check(row, dump, log):
+    """Runs the row's check on the file its simulation left, after its log."""
+    case = next((a[6:] for a in row["args"] if a.startswith("+case=")), None)
+    if case is None:
+        return "post check without +case"
+    check = log.with_suffix(".post.log")
+    command = " ".join(shlex.quote(word) for word in (sys.executable, row["post"], case, str(dump)))
+    reason = execute(command, row["timeout"], check, "")
+    with log.open("a") as out:
+        out.write(check.read_text() if check.exists() else "")
+    return f"post check: {reason}, log {check}" if reason else ""
 
 
 # ----------------------------------------------------------------------------

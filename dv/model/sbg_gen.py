@@ -6,6 +6,7 @@
 import argparse
 import json
 import os
+import pickle
 import sys
 
 import numpy as np
@@ -35,6 +36,9 @@ SLOT_WINDOW      = ((0x0010_0000_0000, 0xF000_0100_0000), (0xF110_0000_0000, 0xF
 WINDOW_ALIGN     = 0x1000
 
 INJECT_KINDS = ("slverr", "decerr", "poison")
+
+# Header words left before a discovering job, which an aborted job must not overwrite
+DISC_SENTINEL = 0x5EED_0000_0000_0000
 
 
 def desc_addr(slot, inst, seq):
@@ -116,6 +120,11 @@ def build_scenario(spec):
         return sh.random_heap(seed, compressed=compressed, **heap_spec)
     if recipe == "bench":
         return sh.bench_heap(seed, heap_spec.pop("heap_mib") << 20, compressed=compressed, **heap_spec)
+    if recipe == "bench_references":
+        return sh.bench_reference_heap(seed, heap_spec.pop("heap_mib") << 20, compressed=compressed,
+                                       **heap_spec)
+    if recipe == "references":
+        return sh.reference_heap(seed, compressed=compressed, **heap_spec)
     builders = {
         "cycles":        lambda: sh.cycles_heap(compressed),
         "long_array":    lambda: sh.long_array_heap(seed, compressed, **heap_spec),
@@ -129,6 +138,7 @@ def build_scenario(spec):
         "list_uncached": lambda: sh.list_uncached_heap(seed, compressed, **heap_spec),
         "nested_arrays": lambda: sh.nested_arrays_heap(seed, compressed, **heap_spec),
         "new_region":    lambda: sh.new_region_heap(compressed, **heap_spec),
+        "reference_grid": lambda: sh.reference_grid_heap(compressed, **heap_spec),
     }
     return builders[recipe]()
 
@@ -240,6 +250,8 @@ class CaseWriter:
             (sh.SPILL_BASE + self.offset + inst * sh.SPILL_STRIDE) | (spill_blocks << 48),
             root_base | (len(roots) << 48),
         ]
+        if job_spec.get("discover", {}).get("descriptor", "discover" in job_spec):
+            words[1] |= 1 << 49
         for change in job_spec.get("bad_desc", []):
             if change["instance"] == inst:
                 words[change["word"]] = sh.parse_int(change["value"]) & sh.MASK64
@@ -267,7 +279,8 @@ class CaseWriter:
                          desc_addrs=[desc_addr(self.slot, i, seq) for i in range(sh.NUM_INSTANCES)],
                          satb=satb, satb_window=self.satb_window(job_spec, satb),
                          window=window_of(job_spec, self.slot) if "window" in job_spec else self.window,
-                         rings=[rings(self.slot, i) for i in range(sh.NUM_INSTANCES)])
+                         rings=[rings(self.slot, i) for i in range(sh.NUM_INSTANCES)],
+                         disc=self.disc_regs(job_spec))
             self.jobs.append((seq, job_spec, job))
 
             # mutator program, planned on the snapshot, with its log after the case's buffers
@@ -277,6 +290,40 @@ class CaseWriter:
                 mutator = sm.Mutator(self.mem, job, job_spec["mutate"], self.heap, self.satb_next)
                 self.plans[seq] = mutator.plan()
                 self.satb_next.update(mutator.log_next)
+
+    def disc_regs(self, job_spec):
+        """Discovery registers of each instance: the area in the slot's data, a
+        size in blocks and a soft clock, each given once or per instance."""
+        spec = job_spec.get("discover")
+        if spec is None:
+            return None
+
+        def per_instance(key, default):
+            value = spec.get(key, default)
+            if isinstance(value, dict):
+                return [sh.parse_int(value.get(str(i), default)) for i in range(sh.NUM_INSTANCES)]
+            return [sh.parse_int(value)] * sh.NUM_INSTANCES
+
+        sizes = per_instance("size", 4)
+        clocks = per_instance("clock", 0)
+        bases = per_instance("base", -1)
+        regs = []
+        for inst in range(sh.NUM_INSTANCES):
+            base = bases[inst] if bases[inst] >= 0 else sh.DISC_BASE + self.offset + inst * sh.DISC_STRIDE
+            if base % 64 or base >> 48 or not 0 <= sizes[inst] <= 0xFFFF:
+                raise sm.ModelError("discovery area %x of %d blocks cannot be programmed" % (base, sizes[inst]))
+            regs.append(sm.DiscRegs(base=base, size=sizes[inst], clock=clocks[inst] & sh.MASK64))
+        return regs
+
+    def disc_lines(self, job):
+        """Register values, and a header block the job must overwrite or leave."""
+        lines = []
+        for inst, regs in enumerate(job.disc):
+            lines.append("disc %d %s %s %s" % (inst, h(regs.base), h(regs.size), h(regs.clock)))
+            if regs.base + 64 <= 1 << 48:
+                for word in range(8):
+                    lines.append("poke %s %s" % (h(regs.base + 8 * word), h(DISC_SENTINEL | inst << 8 | word)))
+        return lines
 
     def satb_window(self, job_spec, satb):
         """SATB window of one job. Each edge can be set against a buffer edge,
@@ -338,6 +385,8 @@ class CaseWriter:
             self.lines.append("job")
             self.lines += self.timing_lines(job_spec)
             self.lines += self.host_writes(job_spec, d)
+            if job.disc is not None:
+                self.lines += self.disc_lines(job)
             if unknown and not (job_spec.get("clear_bitmap", True) and job_spec.get("clear_live", True)):
                 raise sm.ModelError("job %d keeps a bitmap or table left by an aborted job" % seq)
 
@@ -386,9 +435,13 @@ class CaseWriter:
             # An expected status may replace the model's, as for a full spill area.
             ok = all(status == sm.STATUS_OK for status in statuses) and not job_spec.get("inject") \
                 and "doorbells" not in job_spec
-            if ok:
+            fixed = True
+            if job.disc is not None:
+                fixed = not d.discover or result.lists is None or sm.lists_fixed(self.mem, job)
+                self.write_discovery(seq, job, fixed)
+            if ok and fixed:
                 self.write_check(seq, result)
-            unknown = not ok
+            unknown = not (ok and fixed)
             self.lines.append("end")
 
         with open(os.path.join(self.outdir, "case.txt"), "w") as f:
@@ -422,6 +475,14 @@ class CaseWriter:
                 self.lines.append("mut %d %s %s" % (inst, op[0], " ".join(h(a) for a in args)))
         print("%s: %d stores, %d logged, %d log buffers" % (
             self.name, plan.stores, len(plan.log), sum(len(b) for b in plan.buffers.values())))
+
+    def write_discovery(self, seq, job, fixed):
+        """Job and memory for the check of the written lists after the run. With
+        one outcome only, the host also compares the counts and the bitmap."""
+        name = "disc_%d.pkl" % seq
+        with open(os.path.join(self.outdir, name), "wb") as f:
+            pickle.dump({"mem": self.mem, "job": job, "fixed": fixed}, f, protocol=4)
+        self.lines.append("dump %d %d" % (seq, int(fixed)))
 
     def write_check(self, seq, result):
         name = "check_%d.hex" % seq

@@ -50,6 +50,8 @@ ROOT_JOB      = 0x0000_0000_0010_0000
 SATB_WIN_BASE = 0x0000_0050_0000_0000
 SATB_WIN_SIZE = 0x0000_0000_1000_0000
 SATB_STRIDE   = 0x0000_0000_0100_0000
+DISC_BASE     = 0x0000_0060_0000_0000
+DISC_STRIDE   = 0x0000_0000_0100_0000
 META_BYTES    = 0x4000
 
 
@@ -834,6 +836,194 @@ def new_region_heap(compressed=False, regions=80, order=(64, 72, 76) + tuple(ran
     for obj, following in zip(chain, chain[1:]):
         heap.point(obj, pair_slot(heap, 0), following)
     scenario.add_roots(0, [chain[0]])
+    return scenario
+
+
+# ----------------------------------------------------------------------------
+# Heaps with weak and soft references
+# ----------------------------------------------------------------------------
+
+REFERENT_KINDS = ("plain", "strong", "null", "bad", "above", "remote", "chain", "shared")
+
+
+def reference_grid_heap(compressed=False, clock=0x1000, granules_max=6, extra_granules=(0, 2)):
+    """One reference object for every reference kind, line offset and referent
+    granule: weak, soft below the clock and soft at it, at byte 0, 16, 32 and 48
+    of a line, with g from 1 to granules_max - 1, so the referent lies in the
+    header line or a later one. Each referent is a leaf of its own, owned by
+    the next instance, and each object also has one strong slot."""
+    clock = parse_int(clock)
+    heap = Heap(4 * REGION_BYTES, compressed=compressed)
+    heap.tams = 4 * REGION_BYTES - 0x10000
+    scenario = Scenario(heap)
+    leaf = leaf_type(heap)
+    per_granule = GRANULE_BYTES // heap.slot_bytes
+    stamps = ((REF_WEAK, 0), (REF_SOFT, clock - 1), (REF_SOFT, clock))
+    holders = []
+    for inst in range(NUM_INSTANCES):
+        for reftype, stamp in stamps:
+            for line_offset in range(0, LINE_BYTES, GRANULE_BYTES):
+                for g in range(1, granules_max):
+                    extra = extra_granules[(g + line_offset // 16) % len(extra_granules)]
+                    granules = g + 1 + extra
+                    strong = (g + 1) * per_granule if extra else 8 // heap.slot_bytes
+                    desc = heap.add_reference_type(granules, reftype, g, slots=[strong])
+                    referent = heap.instance(leaf, (inst + 1) % NUM_INSTANCES)
+                    other = heap.instance(leaf, inst)
+                    start = round_up(heap.region_next[inst], LINE_BYTES)
+                    heap.region_next[inst] = start + line_offset
+                    obj = heap.instance(desc, inst, [referent, other])
+                    assert obj % LINE_BYTES == line_offset
+                    heap.set_stamp(obj, stamp)
+                    holders.append(obj)
+    for k, obj in enumerate(holders):
+        scenario.add_roots(k % NUM_INSTANCES, [obj])
+    scenario.objects = np.array(holders, dtype=np.int64)
+    return scenario
+
+
+def reference_heap(seed, compressed=False, regions=4, objects=1200, references=0.35, soft=0.5,
+                   clock=0x10000, stamp_spread=64, kinds=None, roots_per_instance=12,
+                   granules_max=6, tams_gap=0x10000):
+    """Random heap in which a share of the instances are weak or soft
+    references. kinds weighs the referent of each reference object:
+
+    plain   a leaf reached only through references
+    strong  any object, which may also be reached through a strong slot
+    null    a null referent
+    bad     a misaligned reference
+    above   an offset at or above TAMS
+    remote  a leaf reached only through references, owned by another instance
+    chain   another reference object
+    shared  the referent of an earlier reference object
+    """
+    rng = np.random.default_rng(seed)
+    clock = parse_int(clock)
+    weights = dict(kinds or {"plain": 3, "strong": 3, "null": 1, "bad": 1, "above": 1,
+                             "remote": 2, "chain": 2, "shared": 2})
+    names = [k for k in REFERENT_KINDS if weights.get(k)]
+    mix = np.array([weights[k] for k in names], dtype=float)
+    heap = Heap(regions * REGION_BYTES, compressed=compressed)
+    heap.tams = regions * REGION_BYTES - tams_gap
+    scenario = Scenario(heap)
+    slot = heap.slot_bytes
+    per_granule = GRANULE_BYTES // slot
+    leaf = leaf_type(heap)
+
+    first = 8 // slot
+    plain_types = []
+    for granules in (1, 2, 3, 4):
+        capacity = granules * GRANULE_BYTES // slot
+        picks = sorted(set(int(x) for x in rng.integers(first, capacity, 2)))
+        plain_types.append(heap.add_instance_type(granules, slots=picks))
+    ref_types = []
+    for reftype in (REF_SOFT, REF_WEAK):
+        for g in range(1, granules_max):
+            granules = g + 1 + int(rng.integers(0, 3))
+            capacity = granules * GRANULE_BYTES // slot
+            free = [i for i in range(first, capacity) if not g * per_granule <= i < (g + 1) * per_granule]
+            strong = [int(rng.choice(free))] if rng.random() < 0.7 else []
+            ref_types.append((reftype, heap.add_reference_type(granules, reftype, g, slots=strong)))
+
+    # objects in random regions, some with a gap before them so every line offset occurs
+    objs, holders, pending = [], [], []
+    for _ in range(objects):
+        region = int(rng.integers(0, regions))
+        if rng.random() < 0.5:
+            start = heap.region_next.get(region, max(region * REGION_BYTES, heap.meta_end))
+            heap.region_next[region] = start + GRANULE_BYTES * int(rng.integers(0, 4))
+        if rng.random() < references:
+            reftype, desc = ref_types[int(rng.integers(0, len(ref_types)))]
+            if (reftype == REF_SOFT) != (rng.random() < soft):
+                reftype, desc = ref_types[(ref_types.index((reftype, desc)) + len(ref_types) // 2)
+                                          % len(ref_types)]
+            obj = heap.instance(desc, region)
+            heap.set_stamp(obj, (clock + int(rng.integers(-stamp_spread, stamp_spread + 1))) & MASK64)
+            holders.append(obj)
+            pending += [(obj, b) for b in heap.types[desc][2][1:]]
+        else:
+            desc = plain_types[int(rng.integers(0, len(plain_types)))]
+            obj = heap.instance(desc, region)
+            pending += [(obj, b) for b in heap.types[desc][2]]
+        objs.append(obj)
+    objs = np.array(objs, dtype=np.int64)
+
+    # strong slots point at ordinary objects and reference objects alike
+    for obj, byte in pending:
+        if rng.random() < 0.15:
+            continue
+        heap.point(obj, byte, int(objs[rng.integers(0, len(objs))]))
+
+    # referents
+    given = []
+    for obj in holders:
+        kind = names[int(rng.choice(len(names), p=mix / mix.sum()))]
+        where = heap.referent_of(obj)
+        owner = (obj >> REGION_SHIFT) % NUM_INSTANCES
+        if kind == "shared" and not given:
+            kind = "plain"
+        if kind in ("plain", "remote"):
+            choices = [r for r in range(regions) if (r % NUM_INSTANCES == owner) == (kind == "plain")]
+            target = heap.instance(leaf, int(choices[int(rng.integers(0, len(choices)))]))
+            value = heap.ref(target)
+        elif kind == "strong":
+            value = heap.ref(int(objs[rng.integers(0, len(objs))]))
+        elif kind == "null":
+            value = 0
+        elif kind == "bad":
+            value = heap.ref(int(objs[rng.integers(0, len(objs))])) + (1 if compressed else 8)
+        elif kind == "above":
+            value = heap.ref(heap.tams + GRANULE_BYTES * int(rng.integers(0, tams_gap // GRANULE_BYTES)))
+        elif kind == "chain":
+            value = heap.ref(int(holders[int(rng.integers(0, len(holders)))]))
+        else:
+            value = given[int(rng.integers(0, len(given)))]
+        heap.set_slot(where, 0, value & (MASK32 if compressed else MASK64))
+        if value:
+            given.append(value)
+
+    for inst in range(NUM_INSTANCES):
+        picks = np.concatenate([np.array(holders, dtype=np.int64)[rng.integers(0, len(holders), roots_per_instance)],
+                                objs[rng.integers(0, len(objs), roots_per_instance)]])
+        scenario.add_roots(inst, picks)
+    scenario.objects = objs
+    return scenario
+
+
+def bench_reference_heap(seed, heap_bytes, compressed=False, share=8, clock=0x10000, **options):
+    """The benchmark heap with one object in share a weak or soft reference.
+    Each such object's referent is its first reference slot, and its
+    timestamp the word after it, below the clock for half the soft ones."""
+    scenario = bench_heap(seed, heap_bytes, compressed=compressed, **options)
+    heap = scenario.heap
+    rng = np.random.default_rng(seed + 1)
+    slot = heap.slot_bytes
+
+    # objects whose type has a slot on a granule boundary past the header
+    referent_of, eligible = {}, []
+    for obj in scenario.objects.tolist():
+        desc = heap.read64(obj)
+        if desc not in referent_of:
+            kind, size, slot_bytes = heap.types[desc]
+            referent_of[desc] = next((b for b in slot_bytes if b % GRANULE_BYTES == 0
+                                      and GRANULE_BYTES <= b < size), None)
+        if referent_of[desc] is not None:
+            eligible.append(obj)
+    eligible = np.array(eligible, dtype=np.int64)
+    chosen = eligible[rng.random(len(eligible)) < len(scenario.objects) / (share * max(len(eligible), 1))]
+
+    retyped = {}
+    for obj in chosen.tolist():
+        desc = heap.read64(obj)
+        kind, size, slot_bytes = heap.types[desc]
+        referent = referent_of[desc]
+        reftype = REF_WEAK if rng.random() < 0.5 else REF_SOFT
+        if (desc, reftype) not in retyped:
+            slots = [b // slot for b in slot_bytes if not referent + 8 <= b < referent + 16]
+            retyped[(desc, reftype)] = heap.add_reference_type(size // GRANULE_BYTES, reftype,
+                                                               referent // GRANULE_BYTES, slots=slots)
+        heap.write64(obj, retyped[(desc, reftype)])
+        heap.write64(obj + referent + 8, clock - 1 if rng.random() < 0.5 else clock)
     return scenario
 
 

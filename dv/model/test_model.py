@@ -1178,3 +1178,98 @@ def test_fixed_outcome():
     assert sm.lists_fixed(heap.mem, disc_job(heap, roots, size=2))
     assert sm.lists_fixed(heap.mem, disc_job(heap, roots, size=0))
     assert not sm.lists_fixed(heap.mem, disc_job(heap, roots, size=1))
+
+
+# ----------------------------------------------------------------------------
+# Check after the run, on a dump written as the testbench writes it
+# ----------------------------------------------------------------------------
+
+def fake_dump(path, folder, seq, cut=None, tag=0, statuses=None, skip_header=()):
+    """Dump of a design that follows the model, with the given holders listed."""
+    import pickle
+    with open(os.path.join(folder, "disc_%d.pkl" % seq), "rb") as f:
+        saved = pickle.load(f)
+    mem, job = saved["mem"], saved["job"]
+    result = sm.run_job(mem, job, cut=cut)
+    d = sm.Descriptor.from_words(job.descs[0])
+    lines = ["block 0 %d %02x" % (seq, tag)]
+    for inst, cpl in enumerate(result.completions):
+        status = (statuses or {}).get(inst, 0)
+        lines.append("record %d %02x %x %x %x %016x" % (inst, status, cpl.objects, cpl.bytes, cpl.bad_min,
+                                                         min(cpl.faults) if cpl.bad_min else 0))
+    for base, words in (result.bitmap, result.live):
+        lines += ["word %012x %016x" % (base + 8 * k, int(w)) for k, w in enumerate(words)]
+    for inst in range(4):
+        regs = job.disc_of(inst)
+        words = [0] * (regs.area_bytes // 8)
+        if result.lists is not None and inst not in skip_header:
+            outcome = result.lists[inst]
+            words[0:5] = [len(outcome[0].entries), len(outcome[1].entries), outcome[0].overflows,
+                          outcome[1].overflows, tag]
+            for which in (0, 1):
+                for index, obj in enumerate(outcome[which].entries):
+                    words[8 + 8 * regs.size * which + index] = d.va + obj
+        else:
+            words[0:8] = [0x5EED_0000_0000_0000 | inst << 8 | w for w in range(8)]
+        lines += ["word %012x %016x" % (regs.base + 8 * k, w) for k, w in enumerate(words)]
+    lines.append("end")
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
+    return result
+
+
+def build_case(tmp_path, spec):
+    import json
+    import subprocess
+    spec_path = tmp_path / "case.json"
+    spec_path.write_text(json.dumps(spec))
+    folder = tmp_path / "case"
+    subprocess.run([sys.executable, os.path.join(os.path.dirname(__file__), "sbg_gen.py"), str(spec_path),
+                    str(folder)], check=True, capture_output=True)
+    return str(folder)
+
+
+def test_post_check_on_dump(tmp_path):
+    import sbg_disc_check as dc
+    folder = build_case(tmp_path, {"mode": 64, "heap": {"recipe": "references", "seed": 7, "objects": 600,
+                                                         "references": 0.5},
+                                   "jobs": [{"discover": {"size": 1, "clock": "0x10000"}}]})
+    dump = str(tmp_path / "run.disc")
+    greedy = fake_dump(dump, folder, 0)
+    assert [dc.check_block(folder, b) for b in dc.read_dump(dump)] == [[]]
+
+    # another order of discovery: the last candidates listed instead of the first
+    lists = greedy.lists
+    overflowing = [inst for inst in range(4) if lists[inst][1].overflows]
+    assert overflowing
+    inst = overflowing[0]
+    chosen = set()
+    for i in range(4):
+        for which in (0, 1):
+            entries = lists[i][which].entries
+            chosen |= set(entries)
+    first = lists[inst][1].entries[0]
+    spare = sorted(lists[inst][1].candidates - set(lists[inst][1].entries))
+    swapped = (chosen - {first}) | {spare[0]}
+    fake_dump(dump, folder, 0, cut=swapped)
+    errors = [dc.check_block(folder, b) for b in dc.read_dump(dump)][0]
+    reached = sm.run_job(*load_saved(folder), cut=swapped).lists[inst][1]
+    if len(reached.candidates) == len(lists[inst][1].candidates):
+        assert errors == []
+
+    # a design that never tags
+    fake_dump(dump, folder, 0, cut=set())
+    assert [dc.check_block(folder, b) for b in dc.read_dump(dump)] != [[]]
+
+    # an aborted job leaves the header, and one that wrote it fails
+    fake_dump(dump, folder, 0, statuses={i: sm.STATUS_REMOTE_ABORT for i in range(4)}, skip_header=range(4))
+    assert [dc.check_block(folder, b) for b in dc.read_dump(dump)] == [[]]
+    fake_dump(dump, folder, 0, statuses={i: sm.STATUS_REMOTE_ABORT for i in range(4)})
+    assert [dc.check_block(folder, b) for b in dc.read_dump(dump)] != [[]]
+
+
+def load_saved(folder):
+    import pickle
+    with open(os.path.join(folder, "disc_0.pkl"), "rb") as f:
+        saved = pickle.load(f)
+    return saved["mem"], saved["job"]

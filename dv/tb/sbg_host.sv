@@ -23,7 +23,7 @@ module sbg_host
   localparam logic [31:0] StatusIngressUp = 32'h0000_0008;
   localparam logic [31:0] StatusActive = 32'h0000_0001;
   localparam logic [31:0] StatusAborting = 32'h0000_0002;
-  localparam int unsigned DescReservedBit = 49;
+  localparam int unsigned DescReservedBit = 50;
   localparam int unsigned LinkCredits = Cfg.RingDepth;
   localparam int unsigned Other = 1 - Slot;
   localparam logic [1:0] Page = 2'(Slot);
@@ -55,6 +55,8 @@ module sbg_host
   cpl_record_t                          records      [NumInst];
   int unsigned                          spill_base   [NumInst];
   int unsigned                          fill_base    [NumInst];
+  case_block                            current_block;
+  string                                dump_path;
 
   // SATB ring of each instance, shared by the case's buffers and the mutator
   semaphore                             satb_lock    [NumInst];
@@ -83,6 +85,7 @@ module sbg_host
     logic [31:0] bad_min;
     logic [31:0] bad_max;
     logic [63:0] faults  [$];
+    bit          any_fault;
 
     function new(logic [7:0] status);
       statuses.push_back(status);
@@ -395,7 +398,10 @@ module sbg_host
       for (int w = 0; w < 8; w++) mem_write_word(slot + addr_t'(8 * w), block.desc[i][w]);
       if (block.has_expect[i] && block.status[i] == StatusWindow) window_ranges(i);
       else if (i == bad_inst || desc_rejected(block, i)) ring_ranges(Slot, i);
-      else job_ranges(Slot, i, block.desc[i], win_base, win_bytes);
+      else begin
+        job_ranges(Slot, i, block.desc[i], win_base, win_bytes);
+        disc_range(block, i);
+      end
       cpl_base[i]  = cpl_writes[Slot][i];
       completed[i] = 1'b0;
     end
@@ -405,7 +411,9 @@ module sbg_host
       prepare_satb(1, new_window);
       prepare_satb(2, new_window);
       prepare_satb(3, new_window);
+      program_disc(block);
     join
+    current_block = block;
     line_watch[Slot].delete();
     line_read[Slot].delete();
     for (int i = 0; i < NumInst; i++) begin
@@ -437,6 +445,78 @@ module sbg_host
 
   function automatic addr_t desc_addr(int unsigned inst);
     return job_slot(Slot, inst, seq[inst]);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reference discovery
+  // --------------------------------------------------------------------------
+
+  function automatic logic [63:0] disc_bytes(case_block block, int unsigned inst);
+    return 64 * (1 + 2 * 64'(block.disc_size[inst]));
+  endfunction
+
+  function automatic void disc_range(case_block block, int unsigned inst);
+    if (block.has_disc[inst] && block.desc[inst][DescWordHeapPa][DescFlagDiscover])
+      add_range(Slot, inst, RngDisc, block.disc_base[inst], disc_bytes(block, inst));
+  endfunction
+
+  task automatic program_disc(case_block block);
+    for (int i = 0; i < NumInst; i++) begin
+      if (!block.has_disc[i]) continue;
+      reg_write(i, RegDiscBaseLo, {block.disc_base[i][31:6], 6'h0});
+      reg_write(i, RegDiscBaseHi, {16'h0, block.disc_base[i][47:32]});
+      reg_write(i, RegDiscSize, {16'h0, block.disc_size[i]});
+      reg_write(i, RegSoftClockLo, block.disc_clock[i][31:0]);
+      reg_write(i, RegSoftClockHi, block.disc_clock[i][63:32]);
+      reg_expect(i, RegDiscBaseLo, '1, {block.disc_base[i][31:6], 6'h0}, "DISC_BASE_LO");
+      reg_expect(i, RegDiscSize, '1, {16'h0, block.disc_size[i]}, "DISC_SIZE");
+      reg_expect(i, RegSoftClockHi, '1, block.disc_clock[i][63:32], "SOFT_CLOCK_HI");
+    end
+  endtask
+
+  // The records, bitmap, live-byte table and areas of a block go to the dump
+  // file, whose lists are checked against the model after the run.
+  function automatic void dump_block(case_block block);
+    int           fd;
+    logic  [63:0] limit;
+    addr_t        base;
+    logic  [63:0] bytes;
+    if (block == null || !block.dump) return;
+    if (dump_path == "") begin
+      fail("a discovering job needs +disc_dump=<file> for the check of its lists");
+      return;
+    end
+    fd = $fopen(dump_path, "a");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", dump_path));
+      return;
+    end
+    limit = {23'h0, block.desc[0][DescWordLimit][40:0]};
+    $fdisplay(fd, "block %0d %0d %02h", Slot, block.dump_seq, current_tag[Slot]);
+    for (int i = 0; i < NumInst; i++)
+    $fdisplay(fd, "record %0d %02h %0h %0h %0h %016h", i, records[i].status, records[i].objects,
+              records[i].bytes, records[i].bad_refs, records[i].fault_addr);
+    for (int r = 0; r < 3; r++) begin
+      for (int i = 0; i < NumInst; i++) begin
+        if (r == 0 && i == 0) begin
+          base  = block.desc[0][DescWordBitmap][47:0];
+          bytes = round_up(limit, 8192) / 128;
+        end else if (r == 1 && i == 0) begin
+          base  = block.desc[0][DescWordLive][47:0];
+          bytes = round_up(round_up(limit, 1 << 20) / 262144, 64);
+        end else if (r == 2 && block.has_disc[i] && {1'b0, block.disc_base[i]} +
+                     (AddrWidth + 1)'(disc_bytes(block, i)) <= {1'b1, {AddrWidth{1'b0}}}) begin
+          base  = block.disc_base[i];
+          bytes = disc_bytes(block, i);
+        end else begin
+          continue;
+        end
+        for (logic [63:0] k = 0; k < bytes; k += 8)
+        $fdisplay(fd, "word %012h %016h", base + addr_t'(k), mem_read_word(base + addr_t'(k)));
+      end
+    end
+    $fdisplay(fd, "end");
+    $fclose(fd);
   endfunction
 
   task automatic doorbell(int unsigned inst, bit immediate = 0);
@@ -844,6 +924,7 @@ module sbg_host
            record.fault_addr
            ));
     if (want.faults.size() == 0) matched = record.fault_addr == 64'h0;
+    if (want.any_fault) matched = 1'b1;
     foreach (want.faults[k]) if (record.fault_addr == want.faults[k]) matched = 1'b1;
     if (!matched)
       fail($sformatf("%s: fault address %016h, expected %p", label, record.fault_addr, want.faults
@@ -906,6 +987,12 @@ module sbg_host
     want.bad_min = block.bad_min[inst];
     want.bad_max = block.bad_max[inst];
     want.faults  = block.faults[inst];
+    // The counts of a discovering job depend on which candidates overflowed,
+    // so the check after the run compares them with the lists written.
+    if (block.dump && !block.dump_fixed) begin
+      want.counts    = 1'b0;
+      want.any_fault = 1'b1;
+    end
     return want;
   endfunction
 
@@ -957,6 +1044,8 @@ module sbg_host
   // --------------------------------------------------------------------------
 
   task automatic finish_block();
+    dump_block(current_block);
+    current_block      = null;
     block_active[Slot] = 1'b0;
     blocks_done[Slot]++;
     injections[Slot].delete();
@@ -2427,6 +2516,7 @@ module sbg_host
     trace_memory  = $test$plusargs("trace_memory");
     trace_ring    = $test$plusargs("trace_ring");
     if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
+    if (!$value$plusargs("disc_dump=%s", dump_path)) dump_path = "";
     heap_fault_kind[Slot] = InjectNone;
     heap_fault_inst[Slot] = -1;
     first           = 0;

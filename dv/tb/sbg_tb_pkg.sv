@@ -242,7 +242,7 @@ package sbg_tb_pkg;
   addr_t window_limit[NumSlots][NumInst];
 
   function automatic bit range_writable(mem_range_e rng);
-    return rng inside {RngBitmap, RngLive, RngSpill, RngCplRing};
+    return rng inside {RngBitmap, RngLive, RngSpill, RngCplRing, RngDisc};
   endfunction
 
   function automatic void add_range(int unsigned slot, int unsigned inst, mem_range_e rng,
@@ -294,7 +294,8 @@ package sbg_tb_pkg;
     logic [AddrWidth:0] first = {1'b0, addr};
     logic [AddrWidth:0] last = first + (AddrWidth + 1)'(bytes);
     for (int k = 0; k < ranges[slot][inst].size(); k++) begin
-      if (ranges[slot][inst][k].rng != RngCplRing && first < ranges[slot][inst][k].limit &&
+      if (!(ranges[slot][inst][k].rng inside {RngCplRing, RngDisc}) &&
+          first < ranges[slot][inst][k].limit &&
           last > {1'b0, ranges[slot][inst][k].base})
         return int'(ranges[slot][inst][k].rng);
     end
@@ -513,6 +514,13 @@ package sbg_tb_pkg;
     longint unsigned          wait_value;
     bit                       hold_record;
     int unsigned              line_number;
+    bit                       has_disc    [NumInst];
+    addr_t                    disc_base   [NumInst];
+    logic        [15:0]       disc_size   [NumInst];
+    logic        [63:0]       disc_clock  [NumInst];
+    bit                       dump;
+    int unsigned              dump_seq;
+    bit                       dump_fixed;
   endclass
 
   class case_program;
@@ -708,6 +716,25 @@ package sbg_tb_pkg;
           "hold_record": begin
             if (block == null) fail($sformatf("case.txt line %0d: hold_record outside a job", number));
             else block.hold_record = 1'b1;
+          end
+          "disc": begin
+            if ($sscanf(line, "%s %h %h %h %h", word, inst, v[0], v[1], v[2]) != 5 || block == null)
+              fail($sformatf("case.txt line %0d: bad disc", number));
+            else begin
+              block.has_disc[inst]   = 1'b1;
+              block.disc_base[inst]  = addr_t'(v[0]);
+              block.disc_size[inst]  = v[1][15:0];
+              block.disc_clock[inst] = v[2];
+            end
+          end
+          "dump": begin
+            if ($sscanf(line, "%s %h %h", word, v[0], v[1]) != 3 || block == null)
+              fail($sformatf("case.txt line %0d: bad dump", number));
+            else begin
+              block.dump       = 1'b1;
+              block.dump_seq   = int'(v[0]);
+              block.dump_fixed = v[1][0];
+            end
           end
           "check": begin
             text = "";
