@@ -68,7 +68,7 @@ model:
 
 PERF_CASES = bench4m bench64m last_new_region perf_slot1_bench4m perf_bench4m_go_never \
              perf_bench4m_held_record perf_two_bench4m perf_term_slot0 perf_term_slot1 \
-             perf_abort_slot0 perf_abort_slot1
+             perf_abort_slot0 perf_abort_slot1 disc_bench4m
 
 # The 64 MiB row runs under Verilator at -O2 (perf_verilator.list) in the same
 # pool as the simulator's rows. In the simulator it fell back to slower modes

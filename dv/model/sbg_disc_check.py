@@ -94,7 +94,7 @@ def check_block(case, block):
     # A job that does not discover, or that aborts, leaves the header as it was.
     for inst in range(sh.NUM_INSTANCES):
         disc = job.disc_of(inst)
-        if disc.base + 64 > 1 << 48:
+        if disc.base + disc.area_bytes > 1 << 48:
             continue
         header = [block.mem.read(disc.base + 8 * w) for w in range(8)]
         untouched = header == [sentinel(inst, w) for w in range(8)]
@@ -129,7 +129,24 @@ def check_block(case, block):
             errors.append("%s: fault address %016x with %d bad references" % (label, fault, bad))
     compare_words(errors, "bitmap", block, *result.bitmap)
     compare_words(errors, "live-byte table", block, *result.live)
+    print_cover(block, job, result)
     return errors
+
+
+def print_cover(block, job, result):
+    """Outcomes of the tagged referents of the run, as the lists give them."""
+    for which in (sm.LIST_SOFT, sm.LIST_WEAK):
+        outcomes = [result.lists[inst][which] for inst in range(sh.NUM_INSTANCES)]
+        counts = {
+            "listed": sum(len(o.entries) for o in outcomes),
+            "overflow": sum(o.overflows for o in outcomes),
+            "later_line": sum(o.later_line for o in outcomes),
+            "zero_size": sum(job.disc_of(i).size == 0 and bool(o.overflows) for i, o in enumerate(outcomes)),
+        }
+        for name in ("null", "bad", "above", "kept"):
+            counts[name] = sum(o.dropped[name] for o in outcomes)
+        print("COVER slot %d job %d %s list: %s" % (block.slot, block.seq, sm.LIST_NAMES[which],
+                                                      " ".join("%s %d" % item for item in counts.items())))
 
 
 def main():

@@ -228,6 +228,8 @@ class ListOutcome:
     optional: set = field(default_factory=set)
     entries: list = field(default_factory=list)
     overflows: int = 0
+    dropped: dict = field(default_factory=lambda: {"null": 0, "bad": 0, "above": 0, "kept": 0})
+    later_line: int = 0
 
 
 @dataclass
@@ -619,6 +621,9 @@ def discover(heap, job, objs, kind, owner, positions, refs, decoders, soft, muta
     if cut_holders is not None:
         tagged |= np.isin(holder, cut_holders)
 
+    for k in np.nonzero(~tagged)[0].tolist():
+        lists[int(holder_owner[k])][LIST_SOFT].dropped["kept"] += 1
+
     # tagged referents leave the ordinary slots
     keep = ~np.isin(positions, where[tagged])
     holder, where, holder_owner = holder[tagged], where[tagged], holder_owner[tagged]
@@ -629,6 +634,10 @@ def discover(heap, job, objs, kind, owner, positions, refs, decoders, soft, muta
 
     # candidates, in the order of their holders
     follow = bad.copy()
+    above = ~bad & (values != 0) & ~good
+    for name, sel in (("null", values == 0), ("bad", bad), ("above", above)):
+        for k in np.nonzero(sel)[0].tolist():
+            lists[int(holder_owner[k])][int(which[k])].dropped[name] += 1
     for k in np.nonzero(good)[0].tolist():
         inst, index, obj = int(holder_owner[k]), int(which[k]), int(holder[k])
         outcome = lists[inst][index]
@@ -641,6 +650,7 @@ def discover(heap, job, objs, kind, owner, positions, refs, decoders, soft, muta
             listed = len(outcome.entries) < job.disc_of(inst).room
         if listed:
             outcome.entries.append(obj)
+            outcome.later_line += int(where[k]) // LINE_BYTES != obj // LINE_BYTES
         else:
             outcome.overflows += 1
             follow[k] = True
@@ -650,19 +660,15 @@ def discover(heap, job, objs, kind, owner, positions, refs, decoders, soft, muta
             np.concatenate([soft[keep], np.isin(where[follow], mutated)]))
 
 
-def potential_holders(mem, job):
-    """Per instance and list, the candidates of the job when no referent is
-    cut, which bounds the candidates of any outcome."""
-    result = run_job(mem, job, cut=set())
-    return [[len(o.candidates) + len(o.optional) for o in inst] for inst in result.lists]
-
-
 def lists_fixed(mem, job):
-    """True when no list can overflow or every list is empty, so that the
-    lists, the bitmap and the counts have one outcome only."""
-    bounds = potential_holders(mem, job)
-    return all(job.disc_of(i).size == 0 or job.disc_of(i).room >= bound
-               for i in range(NUM_INSTANCES) for bound in bounds[i])
+    """True when no list can overflow or every list is empty, and no holder's
+    referent or timestamp is stored during the job, so that the lists, the
+    bitmap and the counts have one outcome only."""
+    result = run_job(mem, job, cut=set())
+    if any(outcome.optional for inst in result.lists for outcome in inst):
+        return False
+    return all(job.disc_of(i).size == 0 or job.disc_of(i).room >= len(outcome.candidates)
+               for i in range(NUM_INSTANCES) for outcome in result.lists[i])
 
 
 # ----------------------------------------------------------------------------
@@ -792,6 +798,7 @@ class Mutator:
         self.log = []
         self.current = {}
         self.owner_thread = {}
+        self.stored = set()
         self.news = {t: [] for t in self.threads}
         self.stores = 0
 
@@ -804,6 +811,14 @@ class Mutator:
         arrays = np.nonzero(kind == KIND_REF_ARRAY)[0]
         self.longest = int(reach[arrays[np.argmax(length[arrays])]]) if len(arrays) else None
         self.free = self.new_space()
+
+        # reference objects, whose referent the program may get or whose stamp it may store
+        self.referents = []
+        self.stamped = []
+        if self.d.discover:
+            reftype, referent = self.view.holders(reach, kind)
+            holder = ok & ((reftype == REF_SOFT) | (reftype == REF_WEAK))
+            self.referents = (reach[holder] + referent[holder] * U64(GRANULE_BYTES)).tolist()
 
     # new objects: reference arrays of four slots, 64-byte aligned above TAMS
     def new_space(self):
@@ -852,9 +867,31 @@ class Mutator:
             self.pending[thread].append(log)
         self.ops[thread].append(("store", self.d.pa + slot, self.d.ref_bytes, old, value, log))
         self.current[slot] = value
+        self.stored.add(slot)
         self.stores += 1
         if len(self.pending[thread]) == self.buffer:
             self.hand(thread)
+
+    def get(self, thread, slot):
+        """The program reads a referent, which the host logs first."""
+        value = self.read_slot(slot)
+        if value == 0:
+            return
+        log = self.log_next[thread]
+        self.log_next[thread] += self.d.ref_bytes
+        self.log.append((log, value))
+        self.pending[thread].append(log)
+        self.ops[thread].append(("get", self.d.pa + slot, self.d.ref_bytes, value, log))
+        if len(self.pending[thread]) == self.buffer:
+            self.hand(thread)
+
+    def stamp(self, thread, word):
+        """An aligned 8-byte store of a soft reference's timestamp."""
+        old = self.current.get(word, int(self.view.words[word >> 3]))
+        new = int(self.rng.integers(0, 1 << 63)) if self.rng.random() < 0.5 else old ^ 1
+        self.ops[thread].append(("stamp", self.d.pa + word, old, new))
+        self.current[word] = new
+        self.stamped.append(word)
 
     def hand(self, thread):
         if self.pending[thread]:
@@ -919,6 +956,16 @@ class Mutator:
             self.wait(thread, "wait_read", self.d.pa + int(elements.max()))
 
         for k, thread in enumerate(self.threads):
+            for _ in range(int(self.spec.get("gets", 0)) // len(self.threads) if self.referents else 0):
+                slot = self.old_slot(thread, np.array(self.referents, dtype=U64))
+                if slot is not None:
+                    self.get(thread, slot)
+                self.gap(thread)
+            for _ in range(int(self.spec.get("stamps", 0)) // len(self.threads) if self.referents else 0):
+                word = self.old_slot(thread, np.array(self.referents, dtype=U64) + U64(8))
+                if word is not None:
+                    self.stamp(thread, word)
+                self.gap(thread)
             for _ in range(int(per_thread[k])):
                 news = self.news[thread]
                 if news and self.rng.random() < self.spec.get("new_stores", 0.2):
@@ -943,6 +990,8 @@ class Mutator:
                 program.append(("wait_idle", int(close.get("cycles", 64))))
                 when = "now"
             program.append(("close", when))
-        mutated = np.array(sorted(s for s in self.owner_thread), dtype=U64)
+        referents = set(self.referents)
+        mutated = np.array(sorted(set(s for s in self.owner_thread if s not in referents
+                                      or s in self.stored) | set(self.stamped)), dtype=U64)
         return Mutation(threads=self.ops, buffers=self.buffers, log=self.log, mutated=mutated,
                         stores=self.stores)

@@ -418,7 +418,7 @@ module sbg_host
     line_read[Slot].delete();
     for (int i = 0; i < NumInst; i++) begin
       for (int k = 0; k < block.mut_ops[i].size(); k++)
-      if (block.mut_ops[i][k].kind inside {MutWaitRead, MutStore})
+      if (block.mut_ops[i][k].kind inside {MutWaitRead, MutStore, MutGet, MutStamp})
         line_watch[Slot][line_of(addr_t'(block.mut_ops[i][k].arg[0]))] = 1'b1;
     end
     clear_events(Slot);
@@ -622,6 +622,24 @@ module sbg_host
     if (!line_read[Slot].exists(line_of(slot))) mut_unread[inst]++;
   endtask
 
+  // The program gets a referent, which is logged first, or stores a timestamp.
+  task automatic referent_access(int unsigned inst, mut_op_t op);
+    addr_t        slot = addr_t'(op.arg[0]);
+    logic  [63:0] bytes = op.kind == MutGet ? op.arg[1] : 64'd8;
+    logic  [63:0] planned = op.kind == MutGet ? op.arg[2] : op.arg[1];
+    logic  [63:0] seen = read_slot(slot, bytes);
+    if (seen != planned)
+      fail($sformatf(
+           "instance %0d mutator: word %012h holds %0h, planned %0h", inst, slot, seen, planned));
+    if (op.kind == MutGet) begin
+      write_slot(addr_t'(op.arg[3]), bytes, seen);
+      mut_logged[inst]++;
+    end else begin
+      write_slot(slot, bytes, op.arg[2]);
+      mut_stores[inst]++;
+    end
+  endtask
+
   task automatic mutate(case_block block, int unsigned inst);
     mut_op_t     op;
     addr_t       line;
@@ -649,6 +667,7 @@ module sbg_host
           mem_write_word(addr_t'(op.arg[0]) + 8, op.arg[2]);
         end
         MutStore: barrier_store(inst, op);
+        MutGet, MutStamp: referent_access(inst, op);
         MutHand: hand_over(inst, addr_t'(op.arg[0]), op.arg[1][31:0]);
         MutWaitIdle: begin
           quiet = 0;
@@ -1957,6 +1976,12 @@ module sbg_host
     int              target;
     longint unsigned done;
     arm_write_fault(rng, phase, phase == PhaseDone ? 2 : 1);
+    // The flush of an instance writes its partial list beats, then its header
+    // block, so the first two writes of its area after DONE are faulted.
+    if (rng == RngDisc && phase == PhaseDone) begin
+      write_fault_skip[Slot] = 0;
+      write_fault_inst[Slot] = int'(chosen("fault_inst"));
+    end
     prepare(block);
     clear_requests();
     start_block('1);
@@ -2488,13 +2513,15 @@ module sbg_host
       return RngBitmap;
       "rfault_spill", "rpoison_spill", "wfault_spill": return RngSpill;
       "rfault_live", "rpoison_live", "wfault_live_mark", "wfault_live_flush": return RngLive;
+      "wfault_disc_mark", "wfault_disc_flush": return RngDisc;
       default: $fatal(1, "no fault range for test %s", name);
     endcase
     return RngLive;
   endfunction
 
   function automatic write_phase_e fault_phase(string name);
-    return name inside {"wfault_bitmap_flush", "wfault_live_flush"} ? PhaseDone : PhaseMark;
+    return name inside {"wfault_bitmap_flush", "wfault_live_flush", "wfault_disc_flush"} ?
+        PhaseDone : PhaseMark;
   endfunction
 
   initial begin
@@ -2564,7 +2591,7 @@ module sbg_host
         first = 1;
       end
       "wfault_bitmap_mark", "wfault_live_mark", "wfault_spill", "wfault_bitmap_flush",
-          "wfault_live_flush":
+          "wfault_live_flush", "wfault_disc_mark", "wfault_disc_flush":
       test_write_fault(cases.blocks[0], fault_range(test), fault_phase(test));
       "wfault_record": test_record_fault(cases.blocks[0]);
       "rfault_root", "rfault_satb", "rfault_satb_ring", "rfault_bitmap", "rfault_spill",

@@ -454,15 +454,17 @@ package sbg_tb_pkg;
   // Mutator programs
   // --------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    MutWaitMarks  = 3'd0,
-    MutWaitCycles = 3'd1,
-    MutWaitRead   = 3'd2,
-    MutAlloc      = 3'd3,
-    MutStore      = 3'd4,
-    MutHand       = 3'd5,
-    MutClose      = 3'd6,
-    MutWaitIdle   = 3'd7
+  typedef enum logic [3:0] {
+    MutWaitMarks  = 4'd0,
+    MutWaitCycles = 4'd1,
+    MutWaitRead   = 4'd2,
+    MutAlloc      = 4'd3,
+    MutStore      = 4'd4,
+    MutHand       = 4'd5,
+    MutClose      = 4'd6,
+    MutWaitIdle   = 4'd7,
+    MutGet        = 4'd8,
+    MutStamp      = 4'd9
   } mut_kind_e;
 
   typedef struct packed {
@@ -480,6 +482,8 @@ package sbg_tb_pkg;
       "hand":        kind = MutHand;
       "close":       kind = MutClose;
       "wait_idle":   kind = MutWaitIdle;
+      "get":         kind = MutGet;
+      "stamp":       kind = MutStamp;
       default:       return 1'b0;
     endcase
     return 1'b1;

@@ -246,6 +246,22 @@ module tb_top;
         .s_axi_ruser_o  (ruser)
     );
 
+    // discovery list and header writes, seen at the ports
+    sbg_cover_disc #(
+        .Instance(i)
+    ) u_cover_disc (
+        .clk_i    (clk),
+        .rst_ni   (rst_n[i]),
+        .awvalid_i(awvalid),
+        .awready_i(awready),
+        .awaddr_i (awaddr),
+        .wvalid_i (wvalid),
+        .wready_i (wready),
+        .wdata_i  (wdata),
+        .wstrb_i  (wstrb),
+        .wlast_i  (wlast)
+    );
+
     // ------------------------------------------------------------------------
     // Cover points, on internal signals by hierarchical reference
     // ------------------------------------------------------------------------
