@@ -31,6 +31,7 @@ sbg_host.sv              Host model of one slot, mutator, completion checks, dir
                          measurements
 sbg_cover_inst.sv        Cover points of one instance, and the range guard assertions
 sbg_cover_ring.sv        Cover points of termination rounds, one instance per slot
+sbg_cover_disc.sv        Cover points of discovery list and header writes, at the ports
 sbg_perf_inst.sv         Read tag, MSHR, bitmap miss and stack counts of one instance
 tb_top.sv                Instances, ring wiring, ring, termination, spill and descriptor
                          fetch monitors
@@ -74,6 +75,8 @@ Plusarg             Effect
                     abort in ``abort_after_done``
 +fault_skip=N       Most reads of the range passed over by a read fault test (section 3.2)
 +wfault_skip=N      Most writes passed over by a write fault test of the mark phase
++disc_dump=FILE     File to which the host appends the results of each discovering job
+                    (section 11.2)
 +trace_memory       Print every AR, AW and B transfer
 +trace_ring         Print every ring message
 ==================  ========================================================================
@@ -346,6 +349,11 @@ Command                                      Action
 ``mut <i> hand <addr> <count>``              Hand over a log buffer on the instance's ring
 ``mut <i> close <when>``                     Close the ring in a spill (1) instead of after a
                                              random delay (0)
+``mut <i> get <addr> <size> <value> <log>``  The program gets a referent: the thread reads the
+                                             slot, fails on a value other than the planned one,
+                                             and writes it into the log entry at log
+``mut <i> stamp <addr> <old> <new>``         An aligned 8-byte store of a timestamp, checked
+                                             against the planned old value and not logged
 ===========================================  ==================================================
 
 A close in a spill waits until at least two spill writes of the instance await
@@ -1034,3 +1042,90 @@ Reads per object (throughput case)          1.44 to 1.47
 Reads in flight at most                     21 (limit 22)
 Wall time per seed                          8 to 19 s
 ==========================================  ===============================
+
+11 Reference discovery
+======================
+
+11.1 Registers and ranges
+-------------------------
+
+A job block with ``disc`` lines has the host write DISC_BASE, DISC_SIZE and
+SOFT_CLOCK on each named instance before the doorbells, and read back the base,
+the size and the upper word of the clock. Before that it writes the header
+block of each area with a pattern (``poke`` lines), which a job that aborts or
+does not discover must leave in place. When the descriptor sets bit 49, the
+instance's area (``64 * (1 + 2 * DISC_SIZE)`` bytes from DISC_BASE) is added to
+its write ranges, so every strobed byte of a list beat or header write must lie
+in it. The area is not a read range, because the block never reads it.
+
+11.2 Check after the run
+------------------------
+
+The lists of a discovering job may hold any candidates that fit, so the host
+does not hold their expected values. A block with a ``dump`` line instead has
+its records, the bitmap, the live-byte table and every area appended to the
+file named by ``+disc_dump`` when the block ends, whatever its status. A block
+with a single outcome (``dump <n> 1``) is also checked by the host as any other
+block. For other blocks the host checks the status and bitmap valid bit only,
+and leaves the counts and fault address to the check after the run. A
+discovering block without ``+disc_dump`` fails the run.
+
+A row of the test list with ``post=dv/model/sbg_disc_check.py`` gets a dump
+file of its own beside its log, so runs of one case in several simulators and
+seeds do not meet. Once the simulation has passed, ``dv/run_tests.py`` runs the
+script on the case folder and the dump, appends its output to the run's log, and
+fails the row when the script fails or the dump is missing. The script loads the
+model's job from ``disc_<n>.pkl`` and applies the list check of the
+verification document, section 12.2, to each dumped block. The dump lines are
+listed below.
+
+============================================================  ==================================
+Line                                                          Content
+============================================================  ==================================
+``block <slot> <n> <tag>``                                    Start of job block n of the slot
+``record <inst> <status> <objects> <bytes> <bad> <fault>``    One instance's completion record
+``word <addr> <value>``                                       One 64-bit word of the bitmap, the
+                                                              live-byte table or an area
+``end``                                                       End of the block
+============================================================  ==================================
+
+11.3 Fault and abort tests
+--------------------------
+
+Two write fault tests of section 6 take the discovery area as their range, and
+the other directed tests run on discovery cases unchanged. The two tests are
+listed below.
+
+======================  ================================================================================
+Test                    Stimulus and expected outcome
+======================  ================================================================================
+wfault_disc_mark        As wfault_bitmap_mark, on a list beat written before DONE.
+wfault_disc_flush       A write error on the first two writes to the area of the instance given by
+                        ``+fault_inst`` after DONE: its partial list beats and then its header block.
+                        It completes with AXI_ERROR, the first one's address as fault and the
+                        counts of the case. The others complete with OK, no ABORT crosses any link,
+                        and their lists are checked against the job's single outcome.
+======================  ================================================================================
+
+11.4 Cover points
+-----------------
+
+``sbg_cover_disc`` sorts each write of an instance by the area it hits, from
+the testbench's ranges, and follows its W beats. Its cover points are listed
+below.
+
+==========================  ====================================================================
+Cover point                 Condition
+==========================  ====================================================================
+``c_list_beat_full``        A list beat with every strobe set
+``c_list_beat_partial``     A list beat with some strobes clear (the last beat at the flush)
+``c_header_write``          A header block write
+``c_header_overflow``       A header block with a nonzero overflow count
+``c_header_zero_size``      A header block of an area with zero-size lists
+``c_both_slots_discover``   A list or header write while both slots run discovering jobs
+==========================  ====================================================================
+
+The outcomes of tagged referents cannot be seen at the ports. The check after
+the run prints one ``COVER`` line per block and list, with the referents
+listed, overflowed, null, bad, above TAMS and kept, the listed ones whose
+referent lies in a later line, and the overflows in zero-size lists.

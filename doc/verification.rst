@@ -1015,3 +1015,262 @@ counterexample is the set 5 case of ``unit_markbit``. The model leaves out
 clears, stack backpressure, load, reset, a retry, an abort of slot 1, read
 errors and poison, the three-cycle read address path, the write-back address
 delay, the input registers, four ways and the rotating victim pointer.
+
+12 Reference discovery
+======================
+
+12.1 Model rules
+----------------
+
+A job whose descriptor sets word 1 bit 49 discovers weak and soft references
+(the interface specification, section 6.5). The model takes each instance's
+discovery registers (area base, list size in blocks, soft clock) with the job,
+adds the area to the descriptor and window checks, and applies the rules below
+to every instance it scans in such a job. Bit 49 is no longer a reserved bit of
+the descriptor check.
+
+==================  ============================================================================
+Case                Model
+==================  ============================================================================
+Area past 2^48      BAD_DESC on that instance, the descriptor address as fault
+Area outside        WINDOW on that instance, when the area leaves the slot's window
+Invalid type        The header is invalid (a bad reference to it, no mark) for reference type
+                    3, and for a soft or weak type with an offset list, g of zero, g not below
+                    the granule count, or a bitmap without bit 2g (64-bit) or 4g (compressed)
+Weak                The referent (the slot at byte 16g) is tagged
+Soft, below         Tagged when the timestamp (the 64-bit word at byte 16g + 8) is below the
+                    scanning instance's clock, compared unsigned
+Soft, at or above   Kept, the referent is an ordinary slot
+Null, above TAMS    A tagged null referent, or one at or above TAMS, is dropped
+Bad                 A tagged bad referent is counted and recorded by the scanning instance
+Candidate           Any other tagged referent, in the scanning instance's list of its type
+Room                A candidate is listed while its list has room, and its referent is not
+                    followed
+Full                One overflow is counted, and the referent is decoded as a slot
+No bit 49           Reference types are ignored, and referents are slots
+==================  ============================================================================
+
+The order in which candidates take a list's room is free, so the model can run
+a job three ways. By default it lists candidates in the order of its worklist,
+which gives one correct outcome. Given a set of listed holders, it cuts exactly
+the referent edges of those holders and traces every other candidate as an
+overflow. Given ``CUT_ALL``, it lists every candidate, which gives the smallest
+set of marked objects and is the set that the mutator stores from. Each run
+records, per instance and list, the candidates, the entries, the overflows, the
+tagged referents that were dropped (null, bad, above TAMS, soft ones kept) and
+the listed holders whose referent lies in a later line than the header.
+
+A job has one outcome only when every list can hold every candidate the job
+can find (the candidates with no referent cut), or every list has zero blocks,
+and no referent or timestamp is stored during the job. Such a job's counts,
+bitmap and lists are fixed, and the generator writes them as for any other
+job. Every other discovering job has its results checked against the lists
+that the design wrote (section 12.2).
+
+12.2 List check
+---------------
+
+``check_lists`` of the model takes the header block and entries that each
+instance wrote and checks them as a set. The checks are listed below.
+
+=================================  ===========================================================
+Check                              Rule
+=================================  ===========================================================
+Header                             Word 4 holds the job tag in bits 7:0 and zero above, and
+                                   words 5 to 7 are zero
+Entry count                        At most 8 x DISC_SIZE in each list
+Entries                            Each is the host-virtual address of a 16-byte aligned heap
+                                   offset below the limit, and no object is listed twice in
+                                   the job
+Candidate                          Every entry is a candidate of the list and instance that
+                                   holds it, in the run that cuts exactly the listed holders
+Count                              Entries plus the header's overflow count equal the
+                                   candidates of that run
+Full list                          An overflow is counted only when the list holds
+                                   8 x DISC_SIZE entries
+Single outcome                     When the job has one outcome only, the entries equal it
+Records, bitmap, live-byte table   Equal to the run that cuts exactly the listed holders
+=================================  ===========================================================
+
+The candidates are taken from the run with the written cut, so a referent that
+is reached another way (a strong slot, a kept soft reference or an overflowing
+holder) is marked and its own reference objects are candidates. A design that
+never tags fails the count check, because its lists are empty while the
+candidates are not. Two holders of one referent, one listed and one
+overflowing, pass, and the referent is expected marked through the second.
+
+Under mutation, a holder whose referent slot or timestamp the host stores
+during the job is optional. It may be listed or not, and it counts towards the
+candidates or not, so the count check takes a range from the fixed candidates
+plus the listed optional holders to the fixed candidates plus every optional
+holder. The snapshot referent of such a holder is in the SATB log whenever the
+slot was overwritten, so the bitmap check needs no other change.
+
+An aborted job, and a job that does not discover, must leave the header block
+as the host left it. The generator has each header poked with a pattern before
+the job for this check. An instance that completes with AXI_ERROR after DONE
+may or may not have written its header, and its lists are not checked. The
+other instances' lists are then checked against the single outcome, which such
+a case must have.
+
+12.3 Generators and case specs
+------------------------------
+
+Three generators build heaps with reference objects. Their types come from
+``Heap.add_reference_type``, which puts the referent slot first in the type's
+bitmap.
+
+==================== ==========================================================================
+Generator            Heap
+==================== ==========================================================================
+``reference_grid``   For each instance, one weak, one soft below the clock and one soft at the
+                     clock reference object at each 16-byte offset of a line (0, 16, 32, 48)
+                     and each g from 1 to ``granules_max`` - 1, so referents lie in the header
+                     line and in each later one. Each referent is a leaf of the next instance,
+                     and each object has one strong slot to a leaf of its own instance. Every
+                     object is a root.
+``references``       Random instances in four regions, a share of them (``references``) weak
+                     or soft with g from 1 to 5, gaps that give every line offset, strong
+                     slots to any object, and timestamps spread around the clock. Each
+                     referent is drawn from ``kinds``: a leaf reached only through references,
+                     a remote leaf, any object (often also reached strongly), null, bad
+                     (misaligned), at or above TAMS, another reference object (chains) or
+                     the referent of an earlier reference object (shared).
+``bench_references`` The ``bench`` heap with one object in eight (``share``) retyped as a weak
+                     or soft reference whose referent is its first slot on a granule
+                     boundary; half of the soft timestamps are below the clock.
+==================== ==========================================================================
+
+A job block takes a ``discover`` field with the keys below. Each of ``size``,
+``clock`` and ``base`` is given once or per instance.
+
+=============  ================================================================================
+Key            Meaning
+=============  ================================================================================
+size           DISC_SIZE in 64-byte blocks (default 4)
+clock          SOFT_CLOCK (default 0)
+base           Device address of the area (default 0x0060_0000_0000 plus 16 MiB per
+               instance, in the slot's data)
+descriptor     False programs the registers but leaves bit 49 clear
+=============  ================================================================================
+
+The ``mutate`` field takes ``gets``, the number of referents the program gets
+(each logged in the SATB log first, without a store), and ``stamps``, the
+number of timestamps stored during the job. Both are spread over the threads
+and use the reference objects of the smallest marked set.
+
+The case folder of a discovering job holds ``disc_<n>.pkl``, the model's memory
+and job for job block n, and ``case.txt`` gains the commands below.
+
+===================================================  ==========================================
+Command                                              Meaning
+===================================================  ==========================================
+``disc <inst> <base> <size> <clock>``                Discovery registers of one instance,
+                                                     written before the doorbells
+``dump <n> <fixed>``                                 The block's results go to the dump file
+                                                     for the check after the run. With fixed
+                                                     0 the host leaves the counts and fault
+                                                     address to that check.
+``mut <i> get <addr> <size> <value> <log>``          The program gets a referent, logged first
+``mut <i> stamp <addr> <old> <new>``                 An 8-byte timestamp store
+===================================================  ==========================================
+
+12.4 Cases
+----------
+
+The discovery cases are listed below. Each top-level row runs the check after
+the run (section 12.2).
+
+======================  ====  ==================================================================
+Case                    Mode  Covers
+======================  ====  ==================================================================
+disc_grid_64            64    The grid heap: each outcome of a weak, tagged soft and kept soft
+                              reference at every line offset with g from 1 to 5, remote
+                              referents, 20 entries in each list of 24 (a list ending on a
+                              beat)
+disc_grid_32            32    The same with compressed references and g from 1 to 9
+disc_grid_full_64       64    The grid with 16 entries a list, so every list fills on a beat
+                              boundary and four candidates of each overflow
+disc_random_64          64    Random reference heap with every referent kind, lists with room
+                              for all (partial beats), interleaved read bursts
+disc_random_32          32    The same with compressed references
+disc_overflow_64        64    Half the instances are references, lists of one block, so most
+                              lists overflow and the lists are checked as a set
+disc_overflow_32        32    The same with one to three blocks per instance
+disc_shared_64          64    Nine weak references to one referent in a list of eight, and two
+                              soft references of two instances to one referent, one of them in
+                              a list of zero blocks
+disc_zero_64            64    Lists of zero blocks: every candidate overflows
+disc_off_64             64    A job without bit 49 on a heap with reference types (referents
+                              traced as slots, no header written), then one with it
+disc_window_64          64    An area ending at the window's limit, one 64 bytes past it
+                              (WINDOW), one ending past 2^48 (BAD_DESC), then a clean job
+disc_mut_64             64    Stores, referent gets and timestamp stores during the mark, with
+                              overflowing lists
+disc_mut_32             32    The same with compressed references and room for every candidate
+disc_two_64             64    Both slots discover at once, slot 1 with compressed references and
+                              overflowing lists
+disc_two_one_64         64    Slot 0 discovers while slot 1 marks a reference heap without
+                              discovery, then the other way round
+disc_bench4m            64    Benchmark heap with one object in eight a reference (``make perf``)
+======================  ====  ==================================================================
+
+The directed tests of the testbench run on these cases as listed in the test
+plan below.
+
+12.5 Test plan
+--------------
+
+The behaviours of the feature and the rows that check them are listed below.
+The rows are in ``dv/lists/test.list`` (``top_disc_*``) and
+``dv/lists/perf.list`` (``perf_disc_bench4m``).
+
+=================================  ===========================================================
+Behaviour                          Rows
+=================================  ===========================================================
+Tagging and each outcome           top_disc_grid_64, top_disc_grid_32, top_disc_random_64,
+                                   top_disc_random_32: each outcome of a tagged referent in
+                                   both lists, soft clocks below, at and above a timestamp
+Referents in later lines (R1)      top_disc_grid_64, top_disc_grid_32: the header line and
+                                   later lines at every 16-byte offset, in both modes
+Beat boundary                      top_disc_grid_64, top_disc_grid_full_64: a list ending on
+                                   a beat, and a list filling on one
+Partial last beat                  top_disc_random_64, top_disc_random_32
+Overflow                           top_disc_overflow_64, top_disc_overflow_32,
+                                   top_disc_grid_full_64, checked as a set
+One referent, two holders (R2)     top_disc_shared_64, and the self-test
+                                   ``test_check_accepts_one_listed_one_overflowing``
+A design that never tags (R2)      The self-tests ``test_check_fails_design_that_never_tags``
+                                   and ``test_post_check_on_dump``
+Zero-size list                     top_disc_zero_64, top_disc_shared_64
+Referent kinds                     top_disc_random_64, top_disc_overflow_64: remote, chained,
+                                   shared, also reached strongly
+No discovery                       top_disc_off_64, top_disc_two_one_64: a heap with
+                                   reference types marked without bit 49
+Area placement                     top_disc_window_64: at the window's edge, outside it, and
+                                   past 2^48
+Two slots                          top_disc_two_64 (both discover), top_disc_two_one_64 (one)
+Mutation                           top_disc_mut_64, top_disc_mut_32: stores, gets logged by
+                                   the host and timestamp stores during the mark
+Abort                              top_disc_abort_busy_ctrl (CTRL abort with list writes in
+                                   flight), top_disc_abort_flush (CTRL abort in the flush,
+                                   ignored), top_disc_bad_desc (rejected descriptor)
+Write error while marking          top_disc_wfault_mark: a list beat fails, the job aborts
+Write errors after DONE (R5)       top_disc_wfault_header (header block),
+                                   top_disc_wfault_beat_header (partial beat and header), at
+                                   one instance, the others OK, no ABORT, and the same job
+                                   run again clean
+Throughput                         perf_disc_bench4m, reported with no target
+Cell budget (R6)                   ``make synth`` and ``make synth-units``, outside this plan
+=================================  ===========================================================
+
+The review items R1, R2, R5 and R6 named above are those of the discovery
+plan's review.
+
+The model's own rules are checked by the self-tests in ``dv/model/test_model.py``:
+tagging, the soft policy on both sides of the clock and unsigned, each dropped
+outcome, the holder's owner listing a remote referent, a strong path, a chain
+of references, zero-size lists, referent granules 1 to 7 in both modes, each
+invalid-header rule with discovery on and off, an area past 2^48, and the list
+check on good and broken areas and on a dump written as the testbench writes
+it.
