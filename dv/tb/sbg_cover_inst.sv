@@ -236,6 +236,8 @@ module sbg_cover_inst
   cover property (@(posedge clk_i) disable iff (!rst_ni) write_fault && fault_in(RngSpill));
   c_write_error_record :
   cover property (@(posedge clk_i) disable iff (!rst_ni) write_fault && fault_in(RngCplRing));
+  c_write_error_disc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_fault && fault_in(RngDisc));
 
   // --------------------------------------------------------------------------
   // Memory unit limits
