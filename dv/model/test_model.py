@@ -1273,3 +1273,36 @@ def load_saved(folder):
     with open(os.path.join(folder, "disc_0.pkl"), "rb") as f:
         saved = pickle.load(f)
     return saved["mem"], saved["job"]
+
+
+@pytest.mark.parametrize("compressed", [False, True])
+def test_reference_grid_lists_every_offset(compressed):
+    scenario = sh.reference_grid_heap(compressed, clock=0x1000)
+    heap = scenario.heap
+    roots = {inst: [heap.ref(int(o)) for o in scenario.objects[inst::4]] for inst in range(4)}
+    job = disc_job(heap, {}, size=16, clock=0x1000)
+    for inst in range(4):
+        write_refs(heap, ROOTS + inst * 0x1000, roots[inst])
+        job.descs[inst][7] = (ROOTS + inst * 0x1000) | (len(roots[inst]) << 48)
+    result = sm.run_job(heap.mem, job)
+    for which in (sm.LIST_SOFT, sm.LIST_WEAK):
+        listed = [o for inst in range(4) for o in result.lists[inst][which].entries]
+        placed = {(o % 64, (heap.referent_of(o) - o) // 16) for o in listed}
+        assert placed == {(offset, g) for offset in (0, 16, 32, 48) for g in range(1, 6)}
+        assert sum(result.lists[inst][which].later_line for inst in range(4)) > 0
+    assert sum(result.lists[inst][sm.LIST_SOFT].dropped["kept"] for inst in range(4)) == 80
+
+
+def test_reference_heap_has_every_outcome():
+    scenario = sh.reference_heap(501, objects=1200)
+    heap = scenario.heap
+    job = disc_job(heap, {}, size=64, clock=0x10000)
+    for inst in range(4):
+        write_refs(heap, ROOTS + inst * 0x1000, scenario.roots[inst])
+        job.descs[inst][7] = (ROOTS + inst * 0x1000) | (len(scenario.roots[inst]) << 48)
+    result = sm.run_job(heap.mem, job)
+    for which in (sm.LIST_SOFT, sm.LIST_WEAK):
+        outcomes = [result.lists[inst][which] for inst in range(4)]
+        assert sum(len(o.entries) for o in outcomes)
+        for name in ("null", "bad", "above"):
+            assert sum(o.dropped[name] for o in outcomes), name
