@@ -316,10 +316,13 @@ class CaseWriter:
         return regs
 
     def disc_lines(self, job):
-        """Register values, and a header block the job must overwrite or leave."""
+        """Register values, lists cleared, and a header block the job must
+        overwrite or leave."""
         lines = []
         for inst, regs in enumerate(job.disc):
             lines.append("disc %d %s %s %s" % (inst, h(regs.base), h(regs.size), h(regs.clock)))
+            if regs.size and regs.base + regs.area_bytes <= 1 << 48:
+                lines.append("zero %s %s" % (h(regs.base + sm.DISC_HEADER), h(regs.area_bytes - sm.DISC_HEADER)))
             if regs.base + 64 <= 1 << 48:
                 for word in range(8):
                     lines.append("poke %s %s" % (h(regs.base + 8 * word), h(DISC_SENTINEL | inst << 8 | word)))

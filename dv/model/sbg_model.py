@@ -697,8 +697,10 @@ def check_lists(mem, job, written, tag, fixed=False):
     listed twice, the entries plus the overflow count equal the candidates,
     and an overflow is counted only in a full list. The returned result is
     the job marked with exactly the listed holders cut, against which the
-    bitmap, live-byte table and counts are then compared. With fixed set, the
-    lists must also hold exactly the model's single outcome."""
+    bitmap, live-byte table and counts are then compared. The host clears the
+    lists before the job, so every word past a list's entries must still be
+    zero. With fixed set, the lists must also hold exactly the model's single
+    outcome."""
     errors = []
     d = Descriptor.from_words(job.descs[0])
     listed = {}
@@ -714,6 +716,10 @@ def check_lists(mem, job, written, tag, fixed=False):
             if counts[which] > disc.room:
                 errors.append("%s: %d entries in a list of %d" % (name, counts[which], disc.room))
                 continue
+            stray = [i for i, value in enumerate(area.entries[which]) if i >= counts[which] and value]
+            if stray:
+                errors.append("%s: %d words past the %d entries written, the first at index %d"
+                              % (name, len(stray), counts[which], stray[0]))
             for index, value in enumerate(area.entries[which][:counts[which]]):
                 offset = (value - d.va) & MASK64
                 if value < d.va or offset >= d.limit or offset % GRANULE_BYTES:

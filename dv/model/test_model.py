@@ -1166,6 +1166,10 @@ def test_check_fails_duplicate_foreign_and_tag():
     foreign[0].entries[1][0] = sh.HEAP_VA + shared
     assert any("not a candidate" in e for e in sm.check_lists(heap.mem, job, foreign, 5)[0])
 
+    stray = written_of(result, job, tag=5)
+    stray[0].entries[1] = stray[0].entries[1] + [0] * 5 + [sh.HEAP_VA + first]
+    assert any("past the" in e for e in sm.check_lists(heap.mem, job, stray, 5)[0])
+
     moved = written_of(result, job, tag=5)
     moved[0].entries[0] = list(moved[0].entries[1])
     moved[0].header[0], moved[0].header[1] = moved[0].header[1], 0
