@@ -1051,9 +1051,10 @@ Wall time per seed                          8 to 19 s
 
 A job block with ``disc`` lines has the host write DISC_BASE, DISC_SIZE and
 SOFT_CLOCK on each named instance before the doorbells, and read back the base,
-the size and the upper word of the clock. Before that it writes the header
-block of each area with a pattern (``poke`` lines), which a job that aborts or
-does not discover must leave in place. When the descriptor sets bit 49, the
+the size and the upper word of the clock. Before that it clears the lists of
+each area and writes its header block with a pattern (``zero`` and ``poke``
+lines). A job that aborts or does not discover must leave the pattern in place,
+and a list beat must not write past the list's entries. When the descriptor sets bit 49, the
 instance's area (``64 * (1 + 2 * DISC_SIZE)`` bytes from DISC_BASE) is added to
 its write ranges, so every strobed byte of a list beat or header write must lie
 in it. The area is not a read range, because the block never reads it.

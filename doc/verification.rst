@@ -1079,6 +1079,8 @@ Check                              Rule
 Header                             Word 4 holds the job tag in bits 7:0 and zero above, and
                                    words 5 to 7 are zero
 Entry count                        At most 8 x DISC_SIZE in each list
+Past the entries                   Every list word past the entries is still zero, as the
+                                   host cleared it before the job
 Entries                            Each is the host-virtual address of a 16-byte aligned heap
                                    offset below the limit, and no object is listed twice in
                                    the job
