@@ -96,6 +96,9 @@ def check_block(case, block):
         disc = job.disc_of(inst)
         if disc.base + disc.area_bytes > 1 << 48:
             continue
+        if disc.base not in block.words:
+            errors.append("instance %d: area at %012x not dumped" % (inst, disc.base))
+            continue
         header = [block.mem.read(disc.base + 8 * w) for w in range(8)]
         untouched = header == [sentinel(inst, w) for w in range(8)]
         if (not d.discover or status[inst] not in (sm.STATUS_OK, sm.STATUS_AXI_ERROR)) and not untouched:
