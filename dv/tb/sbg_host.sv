@@ -460,10 +460,11 @@ module sbg_host
       add_range(Slot, inst, RngDisc, block.disc_base[inst], disc_bytes(block, inst));
   endfunction
 
+  // The base's low word is written with bits 5:0 set, which must read back as zero.
   task automatic program_disc(case_block block);
     for (int i = 0; i < NumInst; i++) begin
       if (!block.has_disc[i]) continue;
-      reg_write(i, RegDiscBaseLo, {block.disc_base[i][31:6], 6'h0});
+      reg_write(i, RegDiscBaseLo, {block.disc_base[i][31:6], 6'h3F});
       reg_write(i, RegDiscBaseHi, {16'h0, block.disc_base[i][47:32]});
       reg_write(i, RegDiscSize, {16'h0, block.disc_size[i]});
       reg_write(i, RegSoftClockLo, block.disc_clock[i][31:0]);
