@@ -300,7 +300,7 @@ module sbg_host
     if (Slot == 0) begin
       expect_slverr(inst, 2'd3, RegId);
       expect_slverr(inst, PageMgmt, RegWinBaseLo + 12'(WinStride * NumSlots));
-      expect_slverr(inst, Page, 12'h0A0);
+      expect_slverr(inst, Page, 12'h0AC);
     end
   endtask
 
