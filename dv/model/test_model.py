@@ -1310,3 +1310,19 @@ def test_reference_heap_has_every_outcome():
         assert sum(len(o.entries) for o in outcomes)
         for name in ("null", "bad", "above"):
             assert sum(o.dropped[name] for o in outcomes), name
+
+
+def test_stored_timestamp_takes_either_outcome():
+    heap = ref_heap()
+    target = plain(heap, 1)
+    holder = soft_ref(heap, 0, target, 5)
+    job = disc_job(heap, {0: [holder]}, size=1, clock=10)
+    job.mutated = np.array([heap.referent_of(holder) + 8], dtype=np.uint64)
+    listed = sm.run_job(heap.mem, job)
+    assert listed.lists[0][sm.LIST_SOFT].entries == [holder]
+    assert sm.check_lists(heap.mem, job, written_of(listed, job), 0)[0] == []
+    kept = written_of(listed, job)
+    kept[0].header[0], kept[0].entries[0] = 0, []
+    errors, result = sm.check_lists(heap.mem, job, kept, 0)
+    assert errors == [] and target in marks(result)
+    assert not sm.lists_fixed(heap.mem, job)
