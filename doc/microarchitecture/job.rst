@@ -104,13 +104,31 @@ always fails the window check.
 ------------------
 
 JOB_CONS takes a host write only while its slot's sequence is idle. The job
-and completion ring bases and sizes, the SATB ring base and size and the SATB
-buffer window likewise take writes only while the slot is idle, and ignore
-them from the grant of its fetch to its completion. These registers are
-therefore their own snapshot: the requests, the ranges that the memory unit
-checks them against and the window check at load all see the same values. A
-completion and a host clear of IRQ_STATUS in the same cycle leave the bit
-set.
+and completion ring bases and sizes, the SATB ring base and size, the SATB
+buffer window and the discovery registers likewise take writes only while the
+slot is idle, and ignore them from the grant of its fetch to its completion.
+These registers are therefore their own snapshot: the requests, the ranges
+that the memory unit checks them against, the window check at load and the
+context all see the same values. A completion and a host clear of IRQ_STATUS
+in the same cycle leave the bit set.
+
+The discovery registers of a page are listed below. They reset to zero, and
+a job reads them only when its descriptor sets word 1 bit 49.
+
+=======  ===============  ======================================================
+Offset   Register         Stored bits
+=======  ===============  ======================================================
+0x0A0    DISC_BASE_LO     Base bits 31:6, bits 5:0 read zero
+0x0A4    DISC_BASE_HI     Base bits 47:32 in bits 15:0
+0x0A8    DISC_SIZE        List length in 64-byte blocks, bits 15:0
+0x0B0    SOFT_CLOCK_LO    Soft clock bits 31:0
+0x0B4    SOFT_CLOCK_HI    Soft clock bits 63:32
+=======  ===============  ======================================================
+
+Offset 0x0AC is not mapped and answers SLVERR. The discovery registers are not
+ring registers for the settle count of section 6, because no slot sums them.
+The area end is summed in the shared check, long after the grant has frozen
+them.
 
 A doorbell flag gates the fetch. A JOB_PROD write sets it, and a JOB_CONS
 write taken while idle and reset clear it, so the host can set JOB_CONS and
@@ -139,8 +157,8 @@ State             Action
                   A pass loads the job, a failure ends it with BAD_DESC or
                   WINDOW.
 ``StRun``         Waits for DONE or an abort cause.
-``StFlush``       After the flush pulse, waits for both flush-done levels and
-                  the slot's idle reads and writes, two cycles in a row.
+``StFlush``       After the flush pulse, waits for the three flush-done levels
+                  and the slot's idle reads and writes, two cycles in a row.
 ``StAbort``       Waits for the slot's idle reads and writes, both write-back
                   idle levels and the abort drain, two cycles in a row.
 ``StRecord``      Offers the record write once the completion ring has room.
@@ -152,16 +170,35 @@ State             Action
 
 Every drain condition counts the slot's own items only (``mem_rd_idle_i[s]``,
 ``mem_wr_idle_i[s]``, ``mark_wb_idle_i[s]``, ``live_wb_idle_i[s]``,
-``mark_flush_done_i[s]``, ``live_flush_done_i[s]``, ``abort_drained_i[s]``),
-so a slot never waits for the other slot's traffic. The write-back idle levels
-are part of the abort drain. At DONE the flush-done levels already include
-them.
+``mark_flush_done_i[s]``, ``live_flush_done_i[s]``, ``list_flush_done_i[s]``,
+``abort_drained_i[s]``), so a slot never waits for the other slot's traffic.
+The write-back idle levels are part of the abort drain. At DONE the
+flush-done levels already include them. The list writer raises
+``list_flush_done_i[s]`` once the last beats and the header block of a
+discovering job have been handed to the memory unit, and holds it high for a
+job that does not discover. Its writes then count in ``mem_wr_idle_i[s]``
+until their responses, so the record of a discovering job follows the header
+block's response.
 
 The tag is registered at the grant, so ``ctx_o[s].tag`` names the new job
 when ``abort_req_o[s]`` pulses for a rejected descriptor. ``ctx_o[s].seq`` is
 JOB_CONS, which holds still from the grant to the completion. The other
 context fields are read straight from the slot's descriptor register, which
-only that slot's fetch writes. ``job_active_o[s]`` rises with
+only that slot's fetch writes, and from its discovery registers. The context
+fields are listed below.
+
+================  ==========================================================
+Field             Source
+================  ==========================================================
+``discover``      Descriptor word 1 bit 49
+``disc_base``     DISC_BASE, bits 5:0 zero
+``disc_blocks``   DISC_SIZE
+``soft_clock``    SOFT_CLOCK
+================  ==========================================================
+
+``disc_base``, ``disc_blocks`` and ``soft_clock`` follow the registers
+whatever ``discover`` says, and no unit reads them while ``discover`` is
+clear. ``job_active_o[s]`` rises with
 ``job_load_o[s]``. ``job_abort_o[s]`` stays high from an abort cause to the
 next load.
 
@@ -207,25 +244,31 @@ alignments of each beat are tested as the beat arrives, and the check
 receives the result as one flag. Beat 0 arrives first, so the compressed flag
 that the root alignment needs is already stored when beat 1 arrives. The
 descriptor register therefore stores neither the reserved bits nor the low
-bits of the aligned fields, and the check reads both as zero. The steps are
-listed below.
+bits of the aligned fields, and the check reads both as zero. Word 1 bits
+63:50 are reserved, and bit 49 (discover) is stored beside the compressed
+flag. The check also takes the chosen slot's DISC_BASE and DISC_SIZE through
+the same slot multiplexer as the descriptor. The steps are listed below.
 
 =====  ========================================================================
 Cycle  Work
 =====  ========================================================================
 1      Alignments, limit nonzero and at most 2^40, spill size nonzero, TAMS
        against the limit in halves, root array line count, low halves of the
-       range ends
+       range ends, the discovery end included
 2      High halves of the heap and bitmap ends, host-virtual carry and zero
        test, low half of the root end
 3      High half of the root end
-4      Every end at or below 2^48, the host-virtual end at or below 2^64, rules
-       combined with the beat flag
+4      Every end at or below 2^48 (the discovery end only when bit 49 is set),
+       the host-virtual end at or below 2^64, rules combined with the beat flag
 5      ``done_o`` and ``ok_o``
 =====  ========================================================================
 
 The bitmap size is ``ceil(limit / 8192) * 64`` bytes and the live-byte table
-size ``ceil(limit / 2^24) * 64`` bytes. The root array end is taken from its
+size ``ceil(limit / 2^24) * 64`` bytes. The discovery area is ``1 + 2 *
+DISC_SIZE`` blocks of 64 bytes, summed in 64-byte units with twice the size
+as the added term and the one as the carry in. Its low half spans the
+17-bit term, so its high half is an increment of the base, as for the spill
+and live-byte ends. A DISC_SIZE of zero gives the header block alone. The root array end is taken from its
 first line and rounded up to a whole line. The ends follow the descriptor
 register, and at the load the chosen slot stores them in 64-byte units.
 
@@ -244,21 +287,23 @@ window limit. Every range end is a multiple of 16, so bits 11:4 of the end
 tell an end inside the limit page from one on it. The ranges are listed
 below.
 
-====================  ===================================  ===================
-Range                 Bounds                               Checked
-====================  ===================================  ===================
-Job ring              ``RngJobRing`` of the slot           Before the fetch
-Completion ring       ``RngCplRing`` of the slot           Before the fetch
-Heap                  Device base, plus the heap limit     At load
-Bitmap                Base, plus the bitmap size           At load
-Live-byte table       Base, plus the table size            At load
-Spill area            Base, plus 64 times the blocks       At load
-Root array            Base, root end (empty with no roots) At load
-SATB ring             ``RngSatbRing`` of the slot          At load
-SATB buffer window    ``RngSatbBuf`` (empty with size 0)   At load
-====================  ===================================  ===================
+====================  ======================================  ================
+Range                 Bounds                                  Checked
+====================  ======================================  ================
+Job ring              ``RngJobRing`` of the slot              Before the fetch
+Completion ring       ``RngCplRing`` of the slot              Before the fetch
+Heap                  Device base, plus the heap limit        At load
+Bitmap                Base, plus the bitmap size              At load
+Live-byte table       Base, plus the table size               At load
+Spill area            Base, plus 64 times the blocks          At load
+Root array            Base, root end (empty with no roots)    At load
+SATB ring             ``RngSatbRing`` of the slot             At load
+SATB buffer window    ``RngSatbBuf`` (empty with size 0)      At load
+Discovery area        DISC_BASE, discovery end (empty when    At load
+                      bit 49 is clear)
+====================  ======================================  ================
 
-At load all nine are checked, the rings again among them, which takes 12
+At load all ten are checked, the rings again among them, which takes 13
 cycles. The rings alone take 5. The guard's widened ranges (the root array
 and SATB window to lines, the SATB ring to 32 bytes) give the same result as
 the exact ones, because the window is 4 KiB aligned. An empty window fails
@@ -284,9 +329,13 @@ Class             Base                               Limit
 ``RngSatbRing``   SATB_BASE rounded down to 32       Ring end rounded up to 32
 ``RngSatbBuf``    Window base rounded down to 64     Window end rounded up to 64, with the
                                                      exact edge bits in bits 3:0
+``RngDisc``       DISC_BASE                          Stored discovery end, zero for a job that
+                                                     does not discover
 ================  =================================  ==========================================
 
-The five job ranges are kept at the alignment of their class: their bases
+A stored limit of zero is an empty range, so the guard refuses every access
+to the discovery area of a job that does not discover. The six job ranges
+are kept at the alignment of their class: their bases
 drop bits 5:0 and their ends are stored in 64-byte units when the job loads,
 so the check can serve the other slot. The ring and SATB ranges are summed in
 each slot from its registers, which hold still during the job. The SATB
@@ -321,10 +370,12 @@ Rank  Cause                              Status          Fault address
 Every cause except a remote abort pulses ``abort_req_o[s]``. A CTRL abort
 written during the fetch or the check is kept and applied in the first cycle
 of the job. Once DONE is taken, no cause aborts the job. A memory fault of
-the slot during the flush sets its status, and a write fault during
-``StRecordWait`` belongs to the record and gives AXI_ERROR in LAST_STATUS.
-``mem_abort_o[s]`` is high only in ``StAbort``, so the record and the next
-fetch pass through the memory unit afterwards.
+the slot during the flush sets its status, whichever write of the flush it
+belongs to (a bitmap line, a live-byte word, a list beat or the header
+block), and a write fault during ``StRecordWait`` belongs to the record and
+gives AXI_ERROR in LAST_STATUS. ``mem_abort_o[s]`` is high only in
+``StAbort``, so the record and the next fetch pass through the memory unit
+afterwards.
 
 8 Counters, record and split
 ============================
@@ -342,8 +393,8 @@ turns. The completion ring is full when CPL_PROD and CPL_CONS differ and
 agree in their low CPL_SIZE bits.
 
 ``split_o`` is a flop set while both slots are marking. A slot marks from its
-``go_i`` until its DONE flush has finished (both flush-done levels) and stops
-at once on an abort. The marking level is formed from each slot's next state,
+``go_i`` until its DONE flush has finished (all three flush-done levels) and
+stops at once on an abort. The marking level is formed from each slot's next state,
 so ``split_o`` falls in the same cycle as ``job_abort_o`` of an aborting slot,
 and in the cycle after the flush-done levels of a finishing slot.
 
@@ -352,7 +403,8 @@ and in the cycle after the flush-done levels of a finishing slot.
 
 The figures below are from a synthesis of ``sbg_job`` alone with the unit
 synthesis settings (ASAP7 slow corner, synthesis wire estimate, 30% of the
-clock at the ports).
+clock at the ports). The last two rows are from ``make synth-units``, with
+clock gating.
 
 ========================================  ======  =========  =================
 Build                                     Cells   Registers  Slack at 1,739 ps
@@ -363,21 +415,30 @@ Two slots, current build                  17,199  3,449      14 ps
 Window range selected after the index     16,886  3,308      14 ps
 stage, low halves of the sums sized to
 their added terms
+Two slots, with clock gating              15,050  3,308      19 ps
+Reference discovery                       16,357  3,659      26 ps
 ========================================  ======  =========  =================
 
 A slot (``sbg_job_slot`` alone) is 7,342 cells in the first build, of which
 the page is 1,842 and the counters 1,107. The current build removed the ring
 snapshot (the ring registers hold during a job instead), the alignment bits
 of the descriptor register and the high flops of the SATB window sum. The
-last build drops the window check's range register, and each sum whose low
-half spans its added term keeps only an increment of the base in its high
-half. The
-unit stays over the budget of 13,870 cells. Most of the difference lies in
+build after it drops the window check's range register, and each sum whose
+low half spans its added term keeps only an increment of the base in its high
+half. The unit stays over the budget of 13,870 cells. Most of the difference lies in
 per-slot state that the register map and the context require (registers,
 descriptor, counters), in the stored range ends that let the check be
 shared, and in the multiplexers in front of the shared check, the window
 check and the record port. The latest path runs from the sequencer's slot
 register through the descriptor address sum to ``rd_req_o``.
+
+Reference discovery adds 1,307 cells against a budget of 1,500, 351 of them
+registers. Each page holds 122 bits of discovery registers, each slot stores
+its 43-bit discovery end and the discover bit of its descriptor, and the
+shared check and window check take one more adder and one more range. The
+unit stays over its two-slot budget with the change's 1,500 added (15,370),
+by 987 cells against 1,180 before the change. With clock gating the latest path runs from a completion ring base register
+to ``ranges_o``.
 
 10 Verification
 ===============
@@ -393,21 +454,25 @@ properties are also concurrent assertions in ``sbg_job``, ``sbg_job_slot``,
 Proof                             Property
 ================================  =========================================================
 ``formal/job/desc_check.sby``     The check accepts a descriptor exactly when a full-width
-                                  reference does, and every range end equals the reference
-                                  sum. Depth 10.
+                                  reference does, with any discovery registers and the
+                                  discover flag either way, and every range end, the
+                                  discovery end included, equals the reference sum.
+                                  Depth 10.
 ``formal/job/desc_window.sby``    The check and the window check together: each ring
                                   passes exactly when it lies in the window, and at load
                                   each range of a descriptor that passed the check passes
                                   exactly when it lies in the window, by full-width sums
-                                  from the descriptor. Each phase ends in bounded time.
-                                  Depth 24.
+                                  from the descriptor and the discovery registers. The
+                                  discovery area of a job that does not discover always
+                                  passes. Each phase ends in bounded time. Depth 24.
 ``formal/job/job_requests.sby``   Both slots: every read lies in its slot's job ring and
                                   window, every write in its slot's completion ring and
-                                  window, a slot's record only after its own flush or
-                                  drain, no abort after DONE, and the fault address of the
-                                  descriptor read. Windows are assumed to move only while
-                                  both slots are idle. Depth 24, which reaches a rejection
-                                  at the rings and the descriptor read but not a load.
+                                  window, a slot's record only after its own flush (the
+                                  list flush included) or drain, no abort after DONE, and
+                                  the fault address of the descriptor read. Windows are
+                                  assumed to move only while both slots are idle. Depth
+                                  20, which reaches a rejection at the rings and the
+                                  descriptor read but not a load.
 ================================  =========================================================
 
 10.2 Testbench
@@ -443,6 +508,34 @@ Both slots at once                      Split from the later go, a CTRL abort of
 Split and the DONE flush                Split held until the flush has finished
 First cycle after reset                 A read of page 1, of the management page and of
                                         page 0
+Discovery registers                     Reset values, read-back masks and byte strobes
+                                        of the five registers in each page, with the
+                                        other page unchanged after every write, and
+                                        0x0AC answering SLVERR
+Discovery registers during a job        A write to each of the five ignored in the page
+                                        of a running discovering job, in each slot, the
+                                        context and ``RngDisc`` unchanged, the other
+                                        page taking its writes, and every register
+                                        open again after the completion
+Discover flag in the descriptor check   Areas of 0, 100 and 65,535 blocks, an area
+                                        ending at 2^48 (passes the check, then WINDOW)
+                                        and one block past it (BAD_DESC), the same area
+                                        with the flag clear (OK), and each of word 1
+                                        bits 63:50 set alone (BAD_DESC)
+Discovery area at the window edges      Inside, at the base, one block below it, ending
+                                        at the limit, one block past it, a header
+                                        block alone at the limit and just inside it,
+                                        and an area outside with the flag clear
+                                        (passes), in each slot
+Context at load                         ``discover``, ``disc_base``, ``disc_blocks``,
+                                        ``soft_clock`` and ``RngDisc`` of every job
+                                        that loads, and an empty ``RngDisc`` for a job
+                                        that does not discover
+List flush                              The record held while ``list_flush_done_i``
+                                        alone is low, and a list beat or header block
+                                        write fault after DONE ending the job with
+                                        AXI_ERROR, its address in FAULT, no ABORT and
+                                        no memory abort
 ======================================  ================================================
 
 A read or write outside the slot's window, as the testbench last wrote it,
@@ -453,17 +546,22 @@ of its call sites.
 10.3 Results
 ------------
 
-The runs below were made on the current build.
+The runs below were made on the build with reference discovery.
 
 =================================================  ==================================
 Run                                                Result
 =================================================  ==================================
-``make test ONLY=unit_job``                        2 of 2 pass
-``make verilate ONLY=vl_unit_job``                 2 of 2 pass (build about 4 minutes)
+``make test ONLY=unit_job``                        2 of 2 pass, and seeds 3 to 8
+                                                   by hand
 ``sby -f formal/job/desc_check.sby``               PASS, depth 10
-``sby -f formal/job/desc_window.sby``              PASS, depth 24, 320 s of processor
-``sby -f formal/job/job_requests.sby``             PASS, depth 24, 1,372 s of processor
+``sby -f formal/job/desc_window.sby``              PASS, depth 24
+``sby -f formal/job/job_requests.sby``             PASS, depth 20
+``make synth-units`` (``sbg_job``)                 16,357 cells, 3,659 registers,
+                                                   +26 ps
 =================================================  ==================================
+
+The Verilator build of the testbench (``make verilate ONLY=vl_unit_job``) was
+not run for this change.
 
 Faults were planted in copies of the design to see that the checks catch
 them. Dropping the write-back idle level from the abort drain fails the
@@ -471,4 +569,6 @@ two-slot case of the testbench. Passing an end that lies on the limit page
 without being on its boundary fails the window edge cases and
 ``desc_window.sby`` (at step 6). Letting the sequencer fetch after a failed
 ring check fails ``job_requests.sby`` with a read outside the window (at step
-13).
+13). Dropping ``list_flush_done_i`` from the flush condition fails the list
+flush case, and dropping the discovery end from the descriptor rules fails
+the cases one block past 2^48.

@@ -10,7 +10,7 @@ Memory request unit
 ========
 
 The memory request unit (``sbg_mem``) is the only AXI4 master of an instance.
-It takes read requests from six clients and write requests from four, checks
+It takes read requests from six clients and write requests from five, checks
 each one against the range of its own job slot for its class, and issues it
 on AXI with 48-bit addresses and 256-bit beats. Reads carry one of 32 tags as
 their AXI ID and may return in any order. Returned beats are written into a
@@ -204,8 +204,9 @@ Scanner           Flop per read kind, high while one line of that kind is free
 
 A write is range checked while its client still holds it, because a client
 keeps valid and payload stable until the transfer. Stage S1 picks a client by
-round robin and registers only its index, its slot, address bits 47:5 and its
-size, while the guard registers the range of the request's slot and class. A
+round robin and registers only its index and one-hot grant, its slot, address
+bits 47:5 and its size, while the guard registers the range of the request's
+slot and class. A
 request with any of address bits 4:0 set is registered as a line at an odd
 beat, a shape that the guard refuses, so no stage holds a flag for it. Stage
 S2 takes the range result. A request that fails is dropped, and its fault
@@ -214,7 +215,10 @@ request that passes is accepted once the write buffer is empty or empties in
 the same cycle, and no other request is being loaded. In the next cycle an
 accepted request is loaded into the write buffer and the tracker, with its
 address and its lower beat of data and strobes taken straight from the client
-port.
+port. The payload and the fault address are taken from the client ports by an
+AND-OR over the one-hot grant of the stage, not by its index. With five
+clients an index select of the 630-bit request cost about 4,800 cells more in
+synthesis (section 9).
 
 The buffer holds address bits 47:5 of one write, its slot and the W beat
 being sent (256 data bits and one strobe bit per 32-bit word). Clients strobe
@@ -228,10 +232,27 @@ four cycles each. The entry index of every issued write is pushed into an
 order queue, which the in-order B responses pop, and the entry names the slot
 of the response.
 
+The write clients are listed below. Stage S1 serves them by one round robin,
+so a client that requests is picked within five picks, and no client can
+keep another from its turn.
+
+=========  =====  ==========================  ====================================
+Client     Index  Unit                        Classes written
+=========  =====  ==========================  ====================================
+WrJob      0      Job and register unit       Completion ring
+WrMark     1      Mark-bit unit               Bitmap
+WrStack    2      Mark stack                  Spill area
+WrLive     3      Live-byte unit              Live-byte table
+WrList     4      Reference list writer       Discovery area
+=========  =====  ==========================  ====================================
+
 One of the ``MaxWrites`` writes is kept for the job unit (``WrJob``), which
-writes the completion records. The other three clients together hold at most
+writes the completion records. The other four clients together hold at most
 ``MaxWrites - 1`` writes, counted from the pick in S1 to the B response, so a
-client of theirs is not picked while they hold seven. A completion record
+client of theirs is not picked while they hold seven. The list writer's beats
+and header blocks count among these writes and among its slot's writes in
+``wr_idle_o`` like every other write, so a slot's record follows the
+responses of its lists. A completion record
 therefore never waits behind the other slot's writes in the check stages or
 the buffer. A slot's record is written only after its own writes have their
 responses, so at most the other slot's record can hold the kept write, and
@@ -303,14 +324,15 @@ base only through a flag that they are not zero, so the range register holds
 base bits 47:5, that flag and limit bits 48:5.
 
 Each path admits only the classes listed below. A class outside them, or a
-code past the ninth, selects an empty range and fails the check. Clients send
-only the nine classes, and both paths assert this at acceptance.
+code past the tenth, selects an empty range and fails the check. Clients send
+only the ten classes, and both paths assert this at acceptance.
 
 =======  ============================================================
 Path     Classes
 =======  ============================================================
-Read     Every class but the completion ring
-Write    Bitmap, live-byte table, spill area and completion ring
+Read     Every class but the completion ring and the discovery area
+Write    Bitmap, live-byte table, spill area, completion ring and
+         discovery area
 =======  ============================================================
 
 A request that fails is not issued, and a range fault is raised for its slot
@@ -414,7 +436,9 @@ its address, which it keeps anyway to use the data.
 
 The unit synthesis estimate (ASAP7 slow corner, clock constraint only, the
 unit synthesized alone, ``make synth-units``) is given below. The budget of
-the unit with two slots is 12,850 cells.
+the unit with two slots is 12,850 cells. The rerun is the last two-slot build
+synthesized again with clock gating. The two rows after it add the discovery
+class and the list writer (section 3).
 
 =========================  ======  =========  =================
 Build                      Cells   Registers  Slack at 1,739 ps
@@ -424,6 +448,9 @@ Two slots                  12,927  2,102      16 ps
 Two slots, guard classes   12,529  2,085      31 ps
 No load sweep, hazards on  11,819  2,085      56 ps
 16 line bits
+Two slots, rerun           12,684  2,085      26 ps
+Five write clients         14,829  2,090      9 ps
+One-hot payload select     10,013  2,105      16 ps
 =========================  ======  =========  =================
 
 The read address array of the one-slot unit (32 by 43 bits of flops, with its
@@ -438,6 +465,15 @@ load-time delivery sweep and shortens the hazard compares, and is 1,031
 cells below the budget. Its latest path runs from ``job_abort_i`` to the idle
 flags.
 
+Reference discovery adds the discovery area class and the list writer as a
+fifth write client, with a budget of 700 cells. The package change alone
+(ten classes and five write clients, with the RTL of the unit unchanged) gave
+14,752 cells, and admitting the discovery area to the write guard 77 more.
+Almost all of that growth was the five-way index select of the write payload
+in the load and upper beat stages and of the fault address. Selecting by the
+one-hot grant instead brings the unit to 10,013 cells, 2,671 below the figure
+before the change, with six more register bits for the grants.
+
 10 Verification
 ===============
 
@@ -448,7 +484,7 @@ The proofs below are run with SymbiYosys. The unit proofs use four tags, two
 outstanding writes, fixed ranges for both slots, 16-bit request addresses,
 2-bit client ids (scanner ids also carry the read kind in bits 5:4), three
 read clients (job, ingest and scanner, so five delivery classes and the tag
-cap are in play) and two write clients. The slot 1 range of each class
+cap are in play) and three write clients (job, mark-bit and list writer). The slot 1 range of each class
 overlaps the slot 0 range by half, so a request checked against the wrong
 slot's range is found. The range check itself is proven for any ranges of
 both slots at full width. A bounded proof starts from reset.
@@ -471,8 +507,9 @@ Proof               Property                                                  Me
                     while a request of that client, slot and id is open, to
                     one client, beat 0 then beat 1 on consecutive cycles
                     with no other beat between and the same fault flags,
-                    with the data and slot of that request. A first beat of a line that
-                    is not faulted and not of an aborting slot follows a
+                    with the data and slot of that request. A first beat
+                    of a line that is not faulted and not of an aborting
+                    slot follows a
                     cycle with room for its class, and no line overflows a
                     client of one or two lines that raises room by rule 3
                     of section 2.3
@@ -489,7 +526,7 @@ reuse an id of a slot while it is open in that slot. The other slot may take
 the same id at any time, as the live-byte unit does after an abort. A slot's
 abort ends only while its reads are idle, as the job unit's drain ensures.
 In the write proof the job unit writes
-only its completion ring and the other client never does, so an AW is known
+only its completion ring and the other clients never do, so an AW is known
 to be shared by its address. Each delivery class is a client that stores one line or two
 lines, a free choice per class that is made at reset and then held, so one
 run of the proof covers every mix of client sizes. A one-line class is sent
@@ -509,7 +546,7 @@ directly: a line starts only with room for its class unless it is faulted or
 its slot aborts, its first beat is presented in the next cycle and its second
 beat in the cycle after with the same flags and slot, and at most one line is
 between its start and its first beat. It further checks that every delivered
-class matches its client and id, that clients send only the nine range
+class matches its client and id, that clients send only the ten range
 classes, that write strobes cover whole 32-bit words, that every tracker
 entry index is below 9, that the tracker entry that has just become valid
 holds the buffer address, that a read fault with no kept fault ahead is
@@ -522,7 +559,7 @@ fairness or progress. The testbench covers these.
 10.2 Testbench
 --------------
 
-``tb_mem`` drives six read clients and four write clients at random against
+``tb_mem`` drives six read clients and five write clients at random against
 an AXI slave model with random latency, out-of-order returns, random ready on
 AR, AW and W, and fixed addresses that return SLVERR, DECERR or poison. Each
 slot has its own window for each class. The phases of the one-slot unit run
@@ -600,7 +637,34 @@ Slot abort      Every class withholds room while both slots read, then slot 1
                 aborts. Its lines are delivered and dropped and its reads go
                 idle, while slot 0's lines that are not faulted keep waiting
                 and slot 0 stays busy. Slot 1 is then loaded.
-Kept write      The three shared clients write in slot 1 while B responses are
+Kept write      The four shared clients write in slot 1 while B responses are
                 held, and must stop at seven writes on AXI. A job unit write in
                 slot 0 must then be issued as the eighth.
+Share           Every write client, the list writer included, requests at every
+                chance in both slots for 2,000 cycles with AW and W ready a
+                quarter of the time. Each client must take at least a tenth of
+                the writes. A list write past the end of its area and a job
+                read of the discovery area then each give one range fault.
 ==============  ================================================================
+
+10.3 Results
+------------
+
+The runs below were made on the build with the discovery class, the list
+writer as a fifth write client and the payload taken by one-hot grant.
+
+=====================================  ===========================================
+Run                                    Result
+=====================================  ===========================================
+``make test ONLY=unit_mem``            3 of 3 pass, and seeds 4 to 6 by hand
+``guard.sby`` all, reads, writes       PASS, k-induction depth 4
+``range.sby``                          PASS, depth 12
+``writes.sby``                         PASS, depth 20
+``tags.sby``                           PASS, depth 14
+``responses.sby``                      PASS, depth 14
+``make synth-units`` (``sbg_mem``)     10,013 cells, 2,105 registers, +16 ps
+=====================================  ===========================================
+
+A fault planted in a copy of the design, with the list writer's payload left
+out of the one-hot select, fails the testbench at once, with writes outside
+every range and failed assertions in the write path.
