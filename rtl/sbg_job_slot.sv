@@ -779,8 +779,9 @@ module sbg_job_slot
   // written only by this slot's fetch between jobs, and from the discovery
   // registers, which ignore writes from the fetch to the completion. No unit
   // uses the context while no job is active, and none reads the discovery
-  // fields of a job that does not discover. JOB_CONS holds the sequence number from the fetch
-  // to the completion, so only the tag is kept past it, for STATUS.
+  // fields of a job that does not discover. JOB_CONS holds the sequence
+  // number from the fetch to the completion, so only the tag is kept past
+  // it, for STATUS.
   job_tag_t tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
