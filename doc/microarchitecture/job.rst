@@ -558,10 +558,11 @@ Run                                                Result
 ``sby -f formal/job/job_requests.sby``             PASS, depth 20
 ``make synth-units`` (``sbg_job``)                 16,357 cells, 3,659 registers,
                                                    +26 ps
+Verilator build of ``tb_job``, seeds 1 and 2       2 of 2 pass
 =================================================  ==================================
 
-The Verilator build of the testbench (``make verilate ONLY=vl_unit_job``) was
-not run for this change.
+The Verilator runs used the build rule of ``make verilate`` and were started
+by hand, outside the run pool.
 
 Faults were planted in copies of the design to see that the checks catch
 them. Dropping the write-back idle level from the abort drain fails the

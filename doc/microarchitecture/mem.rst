@@ -663,7 +663,11 @@ Run                                    Result
 ``tags.sby``                           PASS, depth 14
 ``responses.sby``                      PASS, depth 14
 ``make synth-units`` (``sbg_mem``)     10,013 cells, 2,105 registers, +16 ps
+Verilator build of ``tb_mem``          Seeds 1 to 3 pass
 =====================================  ===========================================
+
+The Verilator runs used the build rule of ``make verilate`` and were started
+by hand, outside the run pool.
 
 A fault planted in a copy of the design, with the list writer's payload left
 out of the one-hot select, fails the testbench at once, with writes outside
