@@ -190,6 +190,10 @@ module sbg_top
   assign scan_ref_tag      = '0;
   assign filter_list_ready = 1'b1;
 
+  // no list writes until the list writer is wired
+  assign wr_req_valid[WrList] = 1'b0;
+  assign wr_req[WrList]       = '0;
+
   logic                ring_local_valid;
   slot_t               ring_local_slot;
   granule_t            ring_local_granule;
