@@ -263,7 +263,8 @@ Without discovery          2,175     837        18      Met by 18 ps
 With discovery             3,986     1,323      40      Met by 26 ps
 =========================  ========  =========  ======  ========================
 
-The change costs 1,811 cells against its budget of 2,000. The latest path
+``make synth-units`` gave the same figures for the unit. The change costs
+1,811 cells against its budget of 2,000. The latest path
 now runs from the queue head pointer (``out_head_q``) through the head's
 entry flag and owner to ``work_dec_o``. The 32-bit overflow increment and the
 19-bit index increment each take one stage, and no 48-bit or 64-bit add or
