@@ -590,8 +590,12 @@ it.
   delta of slot 1 leaves the scanner from the cycle after its abort, and no
   bad reference from the cycle after that. This holds also once slot 1 has
   loaded again with old items still queued behind slot 0's.
-* ``rd_fault_addr_o`` in the cycle after the first beat of a faulted read is
+* ``rd_fault_addr_o`` two cycles after the first beat of a faulted read is
   the device address with which that read was issued.
+* A referent reaches a header-line job or a range only in a job that
+  discovers, never both for one object, and every reference object scanned
+  hands its referent to one of them. A header-line job's mask names its
+  referent's slot, and a range's referent line lies within the range.
 * Each slot's work count (its pops plus the scanner's adds, less its
   removals, live adds and clears taken) never falls below zero. One of the
   counts is nonzero while the scanner holds a read, a line, a slot, a parked
@@ -607,7 +611,21 @@ The free task ends at the first dispatch. The task ``deep`` (row
 ``formal_scanner_scanner_deep``) checks the id, line and work count properties
 to a depth of 35 cycles on a model with one object entry, every ready high,
 the memory starting each read as soon as its kind has room, fixed descriptor
-contents and a free descriptor cache hit. The task ``cover`` (row
+contents and a free descriptor cache hit. The first descriptor of the model
+has a free reference type and referent granule, and the contexts a free
+``discover`` and ``soft_clock``. On this model the task also checks the tags
+past the first dispatch, listed below.
+
+* No value is tagged in a job that does not discover.
+* The generator hands a range's referent to the line that holds it, whose
+  mask names the referent's slot, and to no other line of the range.
+* A tagged value is word 0 of the referent's granule. A soft referent is
+  tagged exactly when the upper 64 bits of its granule are below its slot's
+  ``soft_clock``, and a weak one always.
+* Every tagged value carries the popped object's granule as its holder, and
+  at most one value of the object is tagged.
+
+The task ``cover`` (row
 ``formal_scanner_scanner_cover``) runs on the same model and reaches the last
 beat of the first header line at step 9, the first dispatch at step 20, the
 first slot of a header line at step 24 and the first slot of a slot line at
@@ -625,7 +643,9 @@ descriptor of one slot is watched, and every fill of it returns the same
 words. The task ``bmc`` (row ``formal_scanner_scanner_desc``) shows to a depth
 of 9 cycles from reset that a hit on the watched descriptor returns its
 words, under either index rule and whatever rule its entry was written under,
-and that no hit follows a load of its slot without a new fill. The task
+and that no hit follows a load of its slot without a new fill. The words
+returned are word 1 and the kept form of word 0 of section 2.4, each field
+checked against the watched descriptor's word 0 bits 38:0. The task
 ``cover`` (row ``formal_scanner_scanner_desc_cover``) reaches a hit on an
 entry written under the other index rule at step 5. The same properties run in every
 simulation as the assertions
@@ -634,7 +654,12 @@ simulation as the assertions
 ``a_line_free_on_alloc``, ``a_buffer_room``, ``a_header_read_slot``,
 ``a_list_read_slot``, ``a_lookup_slot``, ``a_line_slot``,
 ``a_extract_slot``, ``a_fault_not_stored``, the ``a_killed_`` assertions and
-``a_fill_own_slot``, and the room and handshake assertions of each module. The assertions ``a_header_id_known``,
+``a_fill_own_slot``, the referent assertions ``a_tag_discover``,
+``a_tag_header_holder``, ``a_referent_discover``, ``a_referent_one_place``,
+``a_referent_handed``, ``a_referent_in_header_mask``,
+``a_referent_line_walked``, ``a_referent_in_mask``, ``a_referent_once``,
+``a_tag_soft_clock`` and ``a_tag_at_referent``, and the room and handshake
+assertions of each module. The assertions ``a_header_id_known``,
 ``a_header_line_kind`` and ``a_list_id_low`` check in simulation that the
 padded selects of section 7 are only read at indices that exist.
 

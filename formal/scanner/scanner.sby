@@ -7,7 +7,10 @@
 # stays above zero while the scanner holds anything. Nothing of an aborted
 # slot leaves the scanner or is counted after its abort, also once the slot
 # has loaded again with old items still queued behind the other slot's, and
-# the fault address is that of the faulted read as issued. Four header ids, two fill and two slot ids, 64
+# the fault address, two cycles after the faulted beat, is that of the read
+# as issued. A referent reaches a header-line job or a range only in a job
+# that discovers, in one place, named by the line's mask. Four header ids,
+# two fill and two slot ids, 64
 # descriptor entries, four-element chunks and two job contexts (64 KiB heaps
 # at different device bases) in either reference mode. The memory starts a
 # line only into room, from the cycle its request is taken, unless the line
@@ -22,9 +25,12 @@
 #
 # deep: every ready high, the memory starting a waiting read whenever its
 # kind has room, one object entry of slot 0 in 1 KiB of the heap, no abort or
-# fault, four descriptor words of fixed content and a free descriptor cache
-# hit. The address checks are left to bmc. Bounded (BMC, depth 35 cycles from
-# reset).
+# fault, four descriptor words of fixed content (the first with a free
+# reference type and referent granule) and a free descriptor cache hit. The
+# address checks are left to bmc. The tags are checked here: none without
+# discovery, the referent given to its own line only, the soft clock
+# compare, and the popped object as the holder of at most one tag. Bounded
+# (BMC, depth 35 cycles from reset).
 #
 # cover: the model of deep. The last beat of a header line is reached at step
 # 9, the first dispatch at step 20, the first slot of a header line at step 24

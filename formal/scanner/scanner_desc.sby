@@ -2,9 +2,11 @@
 # descriptor, whichever index rule the entry was written under and however
 # often the rule changes, and no entry of a slot hits after that slot's load
 # until it is filled again. One descriptor of one slot is watched, and every
-# fill of it returns the same words. Loads, the split level, lookups, fill
-# starts, cancels and fill data are free, and fills arrive only on ids in use,
-# in the 64-entry cache with four fill ids that the scanner uses.
+# fill of it returns the same words, word 0 in the form the cache keeps it
+# (the code checked, the reference type and referent granule in its place).
+# Loads, the split level, lookups, fill starts, cancels and fill data are
+# free, and fills arrive only on ids in use, in the 64-entry cache with four
+# fill ids that the scanner uses.
 #
 # bmc (the default task): bounded (BMC, depth 9 cycles from reset).
 #
