@@ -160,6 +160,13 @@ module sbg_scanner_object
 
   typedef logic [IndexWidth-1:0] index_t;
 
+  // referent of an object in the lookup stages, placed in its line at dispatch
+  typedef struct packed {
+    logic        valid;
+    ref_list_e   list;
+    referent_g_t g;
+  } stage_referent_t;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // cache index of a descriptor under the present rule, as the cache forms it
   function automatic index_t index_of(logic split, slot_t slot, logic [OffsetWidth-1:4] desc);
@@ -478,23 +485,23 @@ module sbg_scanner_object
 
   // Sizes, ends and slot offsets are multiples of 16 or 4 bytes, so the
   // registers below start at their lowest bit that can vary.
-  logic                             s3_valid_q;
-  obj_core_t                        s3_obj_q;
-  outcome_e                         s3_out_q;
-  logic           [  SizeWidth-1:4] s3_size_q;
-  logic           [OffsetWidth-1:4] s3_end_q;
-  logic           [   ChunkWidth:0] s3_rel_first_q;
-  logic           [  SizeWidth-1:2] s3_rel_end_q;
-  logic                             s3_cont_q;
-  logic                             s3_bitmap_q;
-  logic           [           63:0] s3_word1_q;
-  line_referent_t                   s3_referent_q;
+  logic                              s3_valid_q;
+  obj_core_t                         s3_obj_q;
+  outcome_e                          s3_out_q;
+  logic            [  SizeWidth-1:4] s3_size_q;
+  logic            [OffsetWidth-1:4] s3_end_q;
+  logic            [   ChunkWidth:0] s3_rel_first_q;
+  logic            [  SizeWidth-1:2] s3_rel_end_q;
+  logic                              s3_cont_q;
+  logic                              s3_bitmap_q;
+  logic            [           63:0] s3_word1_q;
+  stage_referent_t                   s3_referent_q;
 
-  outcome_e                         s2_out;
-  size_t                            bitmap_span;
-  size_t                            rel_end;
-  offset_t                          s2_object;
-  offset_t                          s2_end;
+  outcome_e                          s2_out;
+  size_t                             bitmap_span;
+  size_t                             rel_end;
+  offset_t                           s2_object;
+  offset_t                           s2_end;
 
   assign s2_object   = offset_t'({s2_obj_q.entry.granule, 4'd0});
   assign s2_end      = s2_object + offset_t'(size);
@@ -561,7 +568,6 @@ module sbg_scanner_object
       s3_referent_q <= '{
           valid: is_reference,
           list: (s2_data_q.ref_type == RefWeak) ? ListWeak : ListSoft,
-          word: '0,
           g: referent_g
       };
       s3_rel_end_q <= rel_end[SizeWidth-1:2];
@@ -580,23 +586,23 @@ module sbg_scanner_object
   // Stage 4: top-at-mark-start, list checks, absolute range
   // ==========================================================================
 
-  logic                             s4_valid_q;
-  obj_core_t                        s4_obj_q;
-  outcome_e                         s4_out_q;
-  logic           [  SizeWidth-1:4] s4_size_q;
-  logic           [OffsetWidth-1:4] s4_first_q;
-  logic           [OffsetWidth-1:2] s4_last_q;
-  logic                             s4_cont_q;
-  logic                             s4_bitmap_q;
-  logic           [           63:0] s4_word1_q;
-  line_referent_t                   s4_referent_q;
+  logic                              s4_valid_q;
+  obj_core_t                         s4_obj_q;
+  outcome_e                          s4_out_q;
+  logic            [  SizeWidth-1:4] s4_size_q;
+  logic            [OffsetWidth-1:4] s4_first_q;
+  logic            [OffsetWidth-1:2] s4_last_q;
+  logic                              s4_cont_q;
+  logic                              s4_bitmap_q;
+  logic            [           63:0] s4_word1_q;
+  stage_referent_t                   s4_referent_q;
 
-  offset_t                          s3_object;
-  offset_t                          s3_first;
-  offset_t                          s3_last;
-  logic                             above_tams;
-  logic                             list_ok;
-  outcome_e                         s3_out;
+  offset_t                           s3_object;
+  offset_t                           s3_first;
+  offset_t                           s3_last;
+  logic                              above_tams;
+  logic                              list_ok;
+  outcome_e                          s3_out;
 
   assign s3_object = offset_t'({s3_obj_q.entry.granule, 4'd0});
   assign s3_first  = s3_object + offset_t'({s3_rel_first_q, ChunkShift'(0)})
@@ -665,7 +671,7 @@ module sbg_scanner_object
   logic    s5_cont_q;
   logic    s5_bitmap_q;
   logic [63:0] s5_word1_q;
-  line_referent_t s5_referent_q;
+  stage_referent_t s5_referent_q;
   logic [HalfWidth:0] s5_bad_lo_q;
   word_mask_t s5_head_mask_q;
 
@@ -772,8 +778,12 @@ module sbg_scanner_object
   assign referent_in_header = header_used && (referent_place[ReferentWidth:2] == '0);
 
   always_comb begin
-    referent      = s5_referent_q;
-    referent.word = referent_place[1:0];
+    referent = '{
+        valid: s5_referent_q.valid,
+        list: s5_referent_q.list,
+        word: referent_place[1:0],
+        g: s5_referent_q.g
+    };
   end
 
   always_comb begin

@@ -748,13 +748,38 @@ release 1.0, and the two-slot instance has not been run yet.
 ================
 
 The unit synthesis estimate (``make -f tools/synth.mk
-build/synth/units/scanner/summary.txt``, ASAP7 slow corner, 1,739 ps) is
-listed below against the two-slot budget. The area cuts read header words
-from the line RAM, keep parked objects on their header lines and use one
-adder in the read translation with a two-entry output queue. The address
-split that followed them adds each address in two halves, registers the
-second stage of the translation and a third output queue entry, and keeps
-the carry of each read id.
+build/synth/units/scanner/summary.txt``, ASAP7 slow corner, 1,739 ps, with
+clock gating) is listed below for the scanner of the two-slot release and for
+the scanner with referent tagging and the two-stage fault address, both
+synthesized on the same day with the same settings.
+
+==================  ==============  ===============  =========  ====================
+Measure             Two slots       With referents   Change     Budget of the change
+==================  ==============  ===============  =========  ====================
+Cells               17,151          18,496           +1,345     +2,300
+Registers           5,884           6,228            +344
+Clock gates         414             431              +17
+Slack at 1,739 ps   +22 ps          +16 ps
+==================  ==============  ===============  =========  ====================
+
+The registers added are the referent fields of the lookup stages (stages 3
+to 5), of the two range queue entries, the two header-line jobs (with the
+holder granule) and the eight slot read records, the extractor's referent,
+holder and compare registers, the tag in the two reference queue entries,
+and the two fault address stages, less the 25 carries per read id that the
+single-stage fault address kept. The latest path still runs from the list
+walker's word register to ``work_inc_o``. The wide steps of the change are
+split over two cycles each: the timestamp compare into 32-bit halves and a
+combine, the holder into a 6-bit difference and a decrement of the upper
+bits, and the fault address into two halves.
+
+The earlier figures below were taken without clock gating, against the
+two-slot budget of 25,100 cells. The area cuts read header words from the
+line RAM, keep parked objects on their header lines and use one adder in the
+read translation with a two-entry output queue. The address split that
+followed them adds each address in two halves, registers the second stage of
+the translation and a third output queue entry, and keeps the carry of each
+read id.
 
 ==================================  ===============  ===============  ===============  ===============
 Measure                             Before the cuts  After the cuts   Address split    Budget
@@ -764,15 +789,11 @@ Registers                           6,416            5,746            5,872
 Slack at 1,739 ps                   26 ps            39 ps            21 ps
 ==================================  ===============  ===============  ===============  ===============
 
-Before the split, the latest path ran from the translation stage's offset
-through the read address adder into the output queue. It now runs from the
-list walker's word register to ``work_inc_o``, a path that the split does not
-touch. The largest flop arrays are the header
-read records (13 entries of 46 bits), the range queue (2 entries), the
-parking table, the write buffer (one beat), the offset list records and the
-lines of the eight slot reads. The lines of the slot reads, the carries kept
-per read id, and the selects by read id that form the fault address, are kept
-only for ``rd_fault_addr_o``. The cell count is 994 below the budget.
+The largest flop arrays are the header read records (13 entries of 46
+bits), the range queue (2 entries), the parking table, the write buffer (one
+beat), the offset list records and the lines of the eight slot reads. The
+lines of the slot reads serve the fault address and the holder of a
+referent in a slot line.
 
 Synthesis of the instance (``make synth``) keeps every scanner register bit,
 so the equivalence check can pair each with one bit of the netlist. No bit is
@@ -793,7 +814,9 @@ Continuation queue              Granule and chunk. The entry kind is added at
 Range queue                     Slot once, position of the object in its line, and one
                                 64-bit field that holds an instance's
                                 reference bitmap or an array's granule (from
-                                bit 2) and next chunk
+                                bit 2) and next chunk, and the referent fields
+Lookup stages 3 to 5            The referent's valid flag, list and g. Its
+                                word in the line is formed at dispatch.
 Descriptor offsets              Bits from 4 up, with one flag that is set when
                                 bits 3:0 of the header word are not zero
 Sizes, ends, first slots        Bits from 4 up
