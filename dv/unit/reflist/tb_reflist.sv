@@ -422,10 +422,12 @@ module tb_reflist;
 
     // Abort with a full beat waiting: writes are held, slot 1 fills a weak
     // beat, then aborts while slot 0 runs on. Slot 1 then loads a new job.
+    // Slot 1 goes first, because the filter model offers one entry at a
+    // time, and a held entry of slot 0's full beat would keep slot 1's back.
     wr_ready_pct = 0;
-    load_job(0, 1'b1, 48'h0000_0100_0000, 16'd4, 64'h0000_0000_1000_0000, 9, 6);
     load_job(1, 1'b1, 48'h0000_0300_0000, 16'd4, 64'h0000_0000_2000_0000, 0, 4);
     while (next_index[1][1] != 4) @(posedge clk);
+    load_job(0, 1'b1, 48'h0000_0100_0000, 16'd4, 64'h0000_0000_1000_0000, 9, 6);
     run(12);
     if (u_dut.pending_q[3] !== 1'b1) begin
       $error("slot 1's full weak beat is not waiting");
