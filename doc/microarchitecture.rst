@@ -9,7 +9,7 @@ Shannonbridge-GC microarchitecture
 1 Design
 ========
 
-An instance is one top module, ``sbg_top``, built from ten units and a few
+An instance is one top module, ``sbg_top``, built from eleven units and a few
 common parts. All logic runs on ``clk_i`` at 575 MHz (1,739 ps). Every 48-bit
 add or compare takes two pipeline stages, and so does the 64-bit subtraction in
 the filter. No path goes through a RAM read and a compare in the same cycle.
@@ -25,6 +25,7 @@ Root and SATB ingest     ``sbg_ingest``     Root array and SATB buffers into the
 Reference filter         ``sbg_filter``     Decoding, checks, owner selection
 Mark-bit unit            ``sbg_markbit``    Write-back bitmap cache, MSHRs, test-and-set
 Live-byte accumulator    ``sbg_livebytes``  Write-combining region counts
+Reference list writer    ``sbg_reflist``    Discovery list beats and header block of each slot
 Mark stack               ``sbg_stack``      512-entry stack with spill and fill
 Object scanner           ``sbg_scanner``    Header and descriptor fetch, slot extraction, chunking
 Memory request unit      ``sbg_mem``        AXI4 master, read tags, write queue, range guard
@@ -94,20 +95,21 @@ Each unit is described in a document of its own in ``doc/microarchitecture``,
 which gives its pipeline, storage, ordering rules, proofs and unit synthesis
 estimate. The documents are listed below.
 
-====================  ==========================================
-Unit                  Document
-====================  ==========================================
-Memory request unit   ``doc/microarchitecture/mem.rst``
-Job and register      ``doc/microarchitecture/job.rst``
-Root and SATB ingest  ``doc/microarchitecture/ingest.rst``
-Reference filter      ``doc/microarchitecture/filter.rst``
-Mark-bit unit         ``doc/microarchitecture/markbit.rst``
-Mark stack            ``doc/microarchitecture/stack.rst``
-Object scanner        ``doc/microarchitecture/scanner.rst``
-Live-byte unit        ``doc/microarchitecture/livebytes.rst``
-Forward ring port     ``doc/microarchitecture/ring.rst``
-Termination detector  ``doc/microarchitecture/term.rst``
-====================  ==========================================
+=====================  ==========================================
+Unit                   Document
+=====================  ==========================================
+Memory request unit    ``doc/microarchitecture/mem.rst``
+Job and register       ``doc/microarchitecture/job.rst``
+Root and SATB ingest   ``doc/microarchitecture/ingest.rst``
+Reference filter       ``doc/microarchitecture/filter.rst``
+Mark-bit unit          ``doc/microarchitecture/markbit.rst``
+Mark stack             ``doc/microarchitecture/stack.rst``
+Object scanner         ``doc/microarchitecture/scanner.rst``
+Live-byte unit         ``doc/microarchitecture/livebytes.rst``
+Reference list writer  ``doc/microarchitecture/reflist.rst``
+Forward ring port      ``doc/microarchitecture/ring.rst``
+Termination detector   ``doc/microarchitecture/term.rst``
+=====================  ==========================================
 
 5 Memories
 ==========
@@ -163,6 +165,7 @@ Mark stack             4,789     1,154      55      4,471     4,970     +4 ps
 Forward ring port      2,442     1,065      74      3,090     5,090     0 ps
 Termination detector   1,996     382        10      1,397     2,200     +31 ps
 Reference filter       2,179     837        18      2,131     2,580     +4 ps
+Reference list writer  4,107     1,670      106     new       5,500     +22 ps
 =====================  ========  =========  ======  ========  ========  ========
 
 The memory unit no longer keeps the address of each read tag. Each client
@@ -174,7 +177,8 @@ between the slots. The mark-bit unit's growth is the slot of each tag and the
 selected bitmap bases, and the stack's the second top buffer and the fault
 address. The termination detector is two copies of the one-slot detector,
 each with its own 36-bit work count and 7-bit REF and token counts. The units
-together come to 83,989 cells. The job unit is the only unit over its budget,
+together come to 83,989 cells. The reference list writer came with reference discovery
+and is not counted in that sum. The job unit is the only unit over its budget,
 by its second page and context.
 
 The paths below were the latest ones of a unit or of the instance and were
