@@ -397,7 +397,15 @@ module fv_reflist
   // Address pipeline
   // --------------------------------------------------------------------------
 
+  // The end-to-end proofs take the datapath proof's result as an
+  // assumption, which is sound because it holds from any state.
 `ifdef CHECK_DATAPATH
+  `define DATAPATH_RULE assert
+`elsif ASSUME_DATAPATH
+  `define DATAPATH_RULE assume
+`endif
+
+`ifdef DATAPATH_RULE
   // The stages never stall, so an entry taken in cycle t is in S2 in cycle
   // t + 3. A shadow of the taken entries follows them, and the holder
   // address and beat address in S2 are checked against the entry. The
@@ -448,21 +456,21 @@ module fv_reflist
 
   always_comb begin
     if (past_valid && rst_ni) begin
-      assert (u_dut.s0_valid_q == shadow_valid_q[0]);
-      assert (u_dut.s1_valid_q == shadow_valid_q[1]);
-      assert (u_dut.s2_valid_q == shadow_valid_q[2]);
+      `DATAPATH_RULE (u_dut.s0_valid_q == shadow_valid_q[0]);
+      `DATAPATH_RULE (u_dut.s1_valid_q == shadow_valid_q[1]);
+      `DATAPATH_RULE (u_dut.s2_valid_q == shadow_valid_q[2]);
       if (shadow_valid_q[0]) begin
-        assert (u_dut.s0_slot_q == shadow_slot_q[0]);
+        `DATAPATH_RULE (u_dut.s0_slot_q == shadow_slot_q[0]);
       end
       if (shadow_valid_q[1]) begin
-        assert (u_dut.s1_slot_q == shadow_slot_q[1]);
+        `DATAPATH_RULE (u_dut.s1_slot_q == shadow_slot_q[1]);
       end
       if (shadow_valid_q[2]) begin
-        assert (u_dut.s2_slot_q == shadow_slot_q[2]);
-        assert (u_dut.s2_list_q == ref_list_e'(shadow_list_q[2]));
-        assert (u_dut.s2_pos_q == shadow_index_q[2][1:0]);
-        assert (u_dut.s2_holder_va_q == s2_expected_va);
-        assert (s2_beat == s2_expected_beat);
+        `DATAPATH_RULE (u_dut.s2_slot_q == shadow_slot_q[2]);
+        `DATAPATH_RULE (u_dut.s2_list_q == ref_list_e'(shadow_list_q[2]));
+        `DATAPATH_RULE (u_dut.s2_pos_q == shadow_index_q[2][1:0]);
+        `DATAPATH_RULE (u_dut.s2_holder_va_q == s2_expected_va);
+        `DATAPATH_RULE (s2_beat == s2_expected_beat);
       end
     end
   end

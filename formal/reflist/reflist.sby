@@ -17,7 +17,9 @@
 #           the watched entry's full beat waits.
 # once, area and header are bounded proofs with lists below 16 blocks and
 # fixed bases (FIXED_BASES in the harness): depth 12 cycles from reset for
-# once, 10 for area and 14 for header. Cover, depth 12.
+# once and area, 24 for header. Cover, depth 12. once and area assume the
+# datapath property (ASSUME_DATAPATH), which the datapath task proves for
+# free bases and sizes from any state.
 
 [tasks]
 datapath
@@ -32,9 +34,9 @@ datapath: depth 5
 once: mode bmc
 once: depth 12
 area: mode bmc
-area: depth 10
+area: depth 12
 header: mode bmc
-header: depth 14
+header: depth 24
 cover: mode cover
 cover: depth 12
 
@@ -43,8 +45,8 @@ smtbmc yices
 
 [script]
 datapath: read_slang -D SYNTHESIS -D CHECK_DATAPATH sbg_pkg.sv sbg_rr_arb.sv sbg_reflist.sv fv_reflist.sv --top fv_reflist
-once: read_slang -D SYNTHESIS -D SMALL_LISTS -D FIXED_BASES -D CHECK_ONCE sbg_pkg.sv sbg_rr_arb.sv sbg_reflist.sv fv_reflist.sv --top fv_reflist
-area: read_slang -D SYNTHESIS -D SMALL_LISTS -D FIXED_BASES -D CHECK_AREA sbg_pkg.sv sbg_rr_arb.sv sbg_reflist.sv fv_reflist.sv --top fv_reflist
+once: read_slang -D SYNTHESIS -D SMALL_LISTS -D FIXED_BASES -D ASSUME_DATAPATH -D CHECK_ONCE sbg_pkg.sv sbg_rr_arb.sv sbg_reflist.sv fv_reflist.sv --top fv_reflist
+area: read_slang -D SYNTHESIS -D SMALL_LISTS -D FIXED_BASES -D ASSUME_DATAPATH -D CHECK_AREA sbg_pkg.sv sbg_rr_arb.sv sbg_reflist.sv fv_reflist.sv --top fv_reflist
 header: read_slang -D SYNTHESIS -D SMALL_LISTS -D FIXED_BASES -D CHECK_HEADER sbg_pkg.sv sbg_rr_arb.sv sbg_reflist.sv fv_reflist.sv --top fv_reflist
 cover: read_slang -D SYNTHESIS -D SMALL_LISTS -D FIXED_BASES -D CHECK_COVER sbg_pkg.sv sbg_rr_arb.sv sbg_reflist.sv fv_reflist.sv --top fv_reflist
 prep -top fv_reflist
