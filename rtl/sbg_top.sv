@@ -179,11 +179,11 @@ module sbg_top
   slot_t               filter_bad_slot;
   ref_t                filter_bad_ref;
 
-  logic                        list_valid;
-  list_entry_t                 list_entry;
-  logic                        list_ready;
-  disc_count_t [NumSlots-1:0]  list_count;
-  logic        [NumSlots-1:0]  list_flush_done;
+  logic                list_valid;
+  list_entry_t         list_entry;
+  logic                list_ready;
+  disc_count_t [NumSlots-1:0] list_count;
+  logic [NumSlots-1:0] list_flush_done;
 
   logic                ring_local_valid;
   slot_t               ring_local_slot;
