@@ -179,11 +179,11 @@ module sbg_top
   slot_t               filter_bad_slot;
   ref_t                filter_bad_ref;
 
-  logic                        list_valid;
-  list_entry_t                 list_entry;
-  logic                        list_ready;
-  disc_count_t [NumSlots-1:0]  list_count;
-  logic        [NumSlots-1:0]  list_flush_done;
+  logic                list_valid;
+  list_entry_t         list_entry;
+  logic                list_ready;
+  disc_count_t [NumSlots-1:0] list_count;
+  logic [NumSlots-1:0] list_flush_done;
 
   // no list writes until the list writer is wired
   assign wr_req_valid[WrList] = 1'b0;
