@@ -1080,15 +1080,19 @@ model's job from ``disc_<n>.pkl`` and applies the list check of the
 verification document, section 12.2, to each dumped block. The dump lines are
 listed below.
 
-============================================================  ==================================
-Line                                                          Content
-============================================================  ==================================
-``block <slot> <n> <tag>``                                    Start of job block n of the slot
-``record <inst> <status> <objects> <bytes> <bad> <fault>``    One instance's completion record
-``word <addr> <value>``                                       One 64-bit word of the bitmap, the
-                                                              live-byte table or an area
-``end``                                                       End of the block
-============================================================  ==================================
+===================================================================  ========================
+Line                                                                 Content
+===================================================================  ========================
+``block <slot> <n> <tag>``                                           Start of job block n of
+                                                                     the slot
+``record <inst> <status> <objects> <bytes> <bad> <fault> <done>``    One instance's record,
+                                                                     and 1 when DONE had
+                                                                     reached it
+``word <addr> <value>``                                              One 64-bit word of the
+                                                                     bitmap, the live-byte
+                                                                     table or an area
+``end``                                                              End of the block
+===================================================================  ========================
 
 11.3 Fault and abort tests
 --------------------------

@@ -1111,9 +1111,9 @@ slot was overwritten, so the bitmap check needs no other change.
 An aborted job, and a job that does not discover, must leave the header block
 as the host left it. The generator has each header poked with a pattern before
 the job for this check. An instance that completes with AXI_ERROR after DONE
-may or may not have written its header, and its lists are not checked. The
-other instances' lists are then checked against the single outcome, which such
-a case must have.
+reached it may or may not have written its header, and its lists are not
+checked. The other instances' lists are then checked against the single
+outcome, which such a case must have.
 
 12.3 Generators and case specs
 ------------------------------

@@ -38,7 +38,7 @@ def read_dump(path):
                 continue
             if words[0] == "block" and len(words) == 4 and block is None:
                 block = Block(int(words[1]), int(words[2]), int(words[3], 16))
-            elif words[0] == "record" and len(words) == 7 and block is not None:
+            elif words[0] == "record" and len(words) == 8 and block is not None:
                 inst = int(words[1])
                 block.records[inst] = [int(w, 16) for w in words[2:]]
             elif words[0] == "word" and len(words) == 3 and block is not None:
@@ -101,7 +101,9 @@ def check_block(case, block):
             continue
         header = [block.mem.read(disc.base + 8 * w) for w in range(8)]
         untouched = header == [sentinel(inst, w) for w in range(8)]
-        if (not d.discover or status[inst] not in (sm.STATUS_OK, sm.STATUS_AXI_ERROR)) and not untouched:
+        done = block.records[inst][5]
+        aborted = status[inst] != sm.STATUS_OK and not (status[inst] == sm.STATUS_AXI_ERROR and done)
+        if (not d.discover or aborted) and not untouched:
             errors.append("instance %d: header block written by a job %s (status %02x)"
                           % (inst, "that aborted" if d.discover else "that does not discover", status[inst]))
     if not d.discover or not ok:
@@ -120,7 +122,7 @@ def check_block(case, block):
     # counts, bitmap and live-byte table of the outcome the lists give
     for inst in ok:
         expected = result.completions[inst]
-        _, objects, nbytes, bad, fault = block.records[inst]
+        _, objects, nbytes, bad, fault, _ = block.records[inst]
         label = "instance %d" % inst
         if objects != expected.objects or nbytes != expected.bytes:
             errors.append("%s: %d objects and %d bytes, expected %d and %d"

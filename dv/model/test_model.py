@@ -1199,8 +1199,8 @@ def fake_dump(path, folder, seq, cut=None, tag=0, statuses=None, skip_header=())
     lines = ["block 0 %d %02x" % (seq, tag)]
     for inst, cpl in enumerate(result.completions):
         status = (statuses or {}).get(inst, 0)
-        lines.append("record %d %02x %x %x %x %016x" % (inst, status, cpl.objects, cpl.bytes, cpl.bad_min,
-                                                         min(cpl.faults) if cpl.bad_min else 0))
+        lines.append("record %d %02x %x %x %x %016x 1" % (inst, status, cpl.objects, cpl.bytes, cpl.bad_min,
+                                                           min(cpl.faults) if cpl.bad_min else 0))
     for base, words in (result.bitmap, result.live):
         lines += ["word %012x %016x" % (base + 8 * k, int(w)) for k, w in enumerate(words)]
     for inst in range(4):

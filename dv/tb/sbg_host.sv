@@ -495,8 +495,8 @@ module sbg_host
     limit = {23'h0, block.desc[0][DescWordLimit][40:0]};
     $fdisplay(fd, "block %0d %0d %02h", Slot, block.dump_seq, current_tag[Slot]);
     for (int i = 0; i < NumInst; i++)
-    $fdisplay(fd, "record %0d %02h %0h %0h %0h %016h", i, records[i].status, records[i].objects,
-              records[i].bytes, records[i].bad_refs, records[i].fault_addr);
+    $fdisplay(fd, "record %0d %02h %0h %0h %0h %016h %0d", i, records[i].status, records[i].objects,
+              records[i].bytes, records[i].bad_refs, records[i].fault_addr, done_at(i) != 0);
     for (int r = 0; r < 3; r++) begin
       for (int i = 0; i < NumInst; i++) begin
         if (r == 0 && i == 0) begin
