@@ -492,6 +492,99 @@ module tb_stack;
     $display("%s: stack %0d of %0d, %0d entries held", name, ram_entries(0), Capacity, held[0]);
   endtask
 
+  // ==========================================================================
+  // Array counts set one push at a time
+  // ==========================================================================
+
+  task automatic push_one(int slot);
+    slot1_pct = (slot == 1) ? 100 : 0;
+    @(negedge clk);
+    push_pct = 100;
+    @(negedge clk);
+    push_pct = 0;
+    run(6);
+  endtask
+
+  // Pushes until the slot's array holds the given words and its top buffer
+  // the given entries. Pops and continuations stay off.
+  task automatic fill_to(string name, int slot, int unsigned words, int unsigned top);
+    int unsigned tries;
+    set_traffic(0, 0, 0);
+    run(10);
+    tries = 0;
+    while (!((u_dut.used_q[slot] == words) && (u_dut.top_count[slot] == top)) &&
+           (tries < 2 * Capacity)) begin
+      push_one(slot);
+      tries++;
+    end
+    if ((u_dut.used_q[slot] != words) || (u_dut.top_count[slot] != top)) begin
+      $error("%s: slot %0d reached %0d words and %0d top entries, wanted %0d and %0d", name,
+             slot, u_dut.used_q[slot], u_dut.top_count[slot], words, top);
+      errors++;
+    end
+  endtask
+
+  // Pushes of one slot until the array is full, then waits for a spill of a
+  // slot in the wanted mask and for pushes to be taken again. A slot in the
+  // never mask must not spill.
+  task automatic fill_array(string name, int slot, logic [NumSlots-1:0] want,
+                            logic [NumSlots-1:0] never);
+    int unsigned start_spills[NumSlots];
+    int unsigned waited;
+    logic        full_seen;
+    logic        spilled;
+    for (int s = 0; s < NumSlots; s++) start_spills[s] = spills[s];
+    full_seen = 1'b0;
+    waited = 0;
+    while (!full_seen && (waited < Capacity)) begin
+      push_one(slot);
+      full_seen = (int'(u_dut.used_q[0]) + int'(u_dut.used_q[1]) == Capacity / 2) ||
+          (spills[0] != start_spills[0]) || (spills[1] != start_spills[1]);
+      waited++;
+    end
+    if (!full_seen) begin
+      $error("%s: the array never filled (%0d and %0d words)", name, u_dut.used_q[0],
+             u_dut.used_q[1]);
+      errors++;
+    end
+
+    spilled = 1'b0;
+    waited = 0;
+    while (!spilled && (waited < 4000)) begin
+      @(posedge clk);
+      waited++;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (want[s] && (spills[s] != start_spills[s])) spilled = 1'b1;
+      end
+    end
+    if (!spilled) begin
+      $error("%s: no spill from a full array (%0d and %0d words)", name, u_dut.used_q[0],
+             u_dut.used_q[1]);
+      errors++;
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (never[s] && (spills[s] != start_spills[s])) begin
+        $error("%s: slot %0d spilled below the split mark (%0d words)", name, s, u_dut.used_q[s]);
+        errors++;
+      end
+    end
+
+    slot1_pct = (slot == 1) ? 100 : 0;
+    @(negedge clk);
+    push_pct = 100;
+    waited = 0;
+    while (!push_ready && (waited < 4000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!push_ready) begin
+      $error("%s: pushes held for %0d cycles after the array filled", name, waited);
+      errors++;
+    end
+    $display("%s: spills %0d and %0d, %0d and %0d words", name, spills[0] - start_spills[0],
+             spills[1] - start_spills[1], u_dut.used_q[0], u_dut.used_q[1]);
+  endtask
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) begin
@@ -820,6 +913,61 @@ module tb_stack;
     set_traffic(70, 30, 50);
     run(3000);
     drain(100_000);
+
+    // ---- both stacks near a full array at and around the split mark
+
+    // Not split, slot 0 at 256 entries and slot 1 at 255, then slot 1
+    // pushes. The full array lowers the mark to 240 and both stacks are
+    // above it.
+    split = 1'b0;
+    wr_ready_pct = 80;
+    fill_to("half and half", 0, Capacity / 4, 1);
+    fill_to("half and half", 1, Capacity / 4 - 1, 1);
+    fill_array("half and half", 1, 2'b11, 2'b00);
+    drain(100_000);
+
+    // slot 0 exactly at the split mark, slot 1 fills the array
+    fill_to("at the mark", 0, Cfg.StackSplitHighMark / 2, 1);
+    fill_array("at the mark", 1, 2'b11, 2'b00);
+    drain(100_000);
+
+    // slot 0 one word below the mark, so only slot 1 may spill
+    fill_to("below the mark", 0, Cfg.StackSplitHighMark / 2 - 1, 1);
+    fill_array("below the mark", 1, 2'b10, 2'b01);
+    drain(100_000);
+
+    // the same with the roles swapped, slot 0 filling the array
+    fill_to("below the mark, slot 0 fills", 1, Cfg.StackSplitHighMark / 2 - 1, 1);
+    fill_array("below the mark, slot 0 fills", 0, 2'b01, 2'b10);
+    drain(100_000);
+
+    // split, both stacks one word below the mark, then slot 0 reaches it
+    split = 1'b1;
+    fill_to("split at the mark", 0, Cfg.StackSplitHighMark / 2 - 1, 1);
+    fill_to("split at the mark", 1, Cfg.StackSplitHighMark / 2 - 1, 1);
+    begin
+      int unsigned start_spills;
+      int unsigned waited;
+      start_spills = spills[0];
+      waited = 0;
+      while ((spills[0] == start_spills) && (waited < 64)) begin
+        push_one(0);
+        waited++;
+      end
+      if (spills[0] == start_spills) begin
+        $error("split at the mark: slot 0 never spilled (%0d words)", u_dut.used_q[0]);
+        errors++;
+      end
+      if (2 * int'(u_dut.used_q[1]) >= int'(Cfg.StackSplitHighMark)) begin
+        $error("split at the mark: slot 1 at %0d words", u_dut.used_q[1]);
+        errors++;
+      end
+      $display("split at the mark: slot 0 spilled after %0d pushes, %0d and %0d words", waited,
+               u_dut.used_q[0], u_dut.used_q[1]);
+    end
+    drain(100_000);
+    split = 1'b0;
+    slot1_pct = 50;
 
     if (overflows[0] != 0 || overflows[1] != 0) begin
       $error("spill area overflow in the two-slot cases (%0d, %0d)", overflows[0], overflows[1]);
