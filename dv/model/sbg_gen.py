@@ -352,11 +352,17 @@ class CaseWriter:
                 for inst, buffers in plan.buffers.items():
                     job.satb.setdefault(inst, []).extend(buffers)
                 job.mutated = plan.mutated
+            result = sm.run_job(self.mem, job)
             for inject in job_spec.get("inject", []):
                 assert inject["kind"] in INJECT_KINDS
-                self.lines.append("inject %s %s" % (inject["kind"], h(self.inject_addr(inject))))
+                if "slot_line" in inject:
+                    addr = self.slot_line(int(inject["slot_line"]), job, result)
+                    fault_completions(result, int(inject["slot_line"]), inject["kind"], addr)
+                else:
+                    addr = self.inject_addr(inject)
+                self.lines.append("inject %s %s" % (inject["kind"], h(addr)))
+            predicted = all("slot_line" in inject for inject in job_spec.get("inject", []))
 
-            result = sm.run_job(self.mem, job)
             idle = not any(sm.Descriptor.from_words(w).root_count for w in job.descs) \
                 and not any(job.satb.values())
             for cpl in result.completions:
@@ -374,7 +380,7 @@ class CaseWriter:
             for inst, cpl in enumerate(result.completions):
                 if str(inst) in overrides:
                     cpl = override(cpl, overrides[str(inst)])
-                elif not cpl.exact or job_spec.get("inject"):
+                elif not cpl.exact or not predicted:
                     raise sm.ModelError("job %d instance %d: counts are not predictable, "
                                         "give them under expect" % (seq, inst))
                 statuses.append(cpl.status)
@@ -440,11 +446,46 @@ class CaseWriter:
         for i in index.tolist():
             self.mem.write(base + 8 * i, int(words[i]))
 
+    def slot_line(self, inst, job, result):
+        """Device address of a line holding slots of an object that inst marks.
+
+        Only slot reads may touch the line, so it holds no object header, and
+        its first beat holds a slot, so a read of that beat is certain.
+        """
+        d = sm.Descriptor.from_words(job.descs[inst])
+        view = sm.HeapView(self.mem, d)
+        objs = result.marked
+        ok, size, kind, listed, word1, length = view.check(objs)
+        objs = objs[ok]
+        positions, index = view.slots(objs, size[ok], kind[ok], listed[ok], word1[ok], length[ok])
+        owner = (objs[index] >> np.uint64(sh.REGION_SHIFT)) & np.uint64(3)
+        line_mask = ~np.uint64(sh.LINE_BYTES - 1)
+        starts = [objs, np.asarray(getattr(self.scenario, "objects", []), dtype=np.uint64),
+                  np.asarray(list(getattr(self.scenario, "names", {}).values()), dtype=np.uint64)]
+        headers = np.unique(np.concatenate(starts) & line_mask)
+        chosen = (owner == np.uint64(inst)) & ((positions & np.uint64(sh.LINE_BYTES - 1)) < 32)
+        lines = np.unique(positions[chosen] & line_mask)
+        lines = lines[~np.isin(lines, headers)]
+        if not len(lines):
+            raise sm.ModelError("instance %d marks no object with a slot line of its own" % inst)
+        return d.pa + int(lines[len(lines) // 2])
+
     def inject_addr(self, inject):
         if "addr" in inject:
             return sh.parse_int(inject["addr"]) & ~31
         offset = self.scenario.names[inject["object"]] + sh.parse_int(inject.get("byte", 0))
         return (self.heap.pa + offset) & ~31
+
+
+def fault_completions(result, inst, kind, addr):
+    """A read fault at inst aborts the job there, and ABORT reaches the others."""
+    for i, cpl in enumerate(result.completions):
+        if i == inst:
+            cpl.status = sm.STATUS_POISON if kind == "poison" else sm.STATUS_AXI_ERROR
+            cpl.faults = {addr}
+        else:
+            cpl.status, cpl.faults = sm.STATUS_REMOTE_ABORT, set()
+        cpl.exact = True
 
 
 def override(cpl, fields):
