@@ -14,6 +14,7 @@ module fv_term
     input logic [3:0] send_i,
     input logic [3:0] deliver_i,
     input logic [3:0] mem_idle_i,
+    input logic [3:0] ingest_idle_i,
     input logic [3:0] link_hold_i,
     input logic [1:0] links_up_i
 );
@@ -122,6 +123,7 @@ module fv_term
   logic        [S-1:0] egress_empty [N];
   logic        [S-1:0] ingest_idle  [N];
   logic        [S-1:0] mem_rd_idle  [N];
+  logic        [S-1:0] work_idle    [N];
   logic        [S-1:0] in_valid   [N];
   ring_msg_t   [S-1:0] in_msg     [N];
   work_delta_t [S-1:0] filter_inc [N];
@@ -195,7 +197,14 @@ module fv_term
       assign in_valid[k][s] = link_q[Prev][s] && !link_hold_i[IPrev];
       assign in_msg[k][s] = link_msg[Prev][s];
       assign egress_empty[k][s] = queued[s][k] == '0;
+`ifdef FREE_IDLE
+      // The ingest may report idle from the cycle its last root enters the
+      // filter, so the root's count is still on its way to the zero flag.
+      assign ingest_idle[k][s] = ingest_idle_i[I];
+      always_comb assume (!ingest_idle_i[I] || !root_left[s][k] || ev_root[k][s]);
+`else
       assign ingest_idle[k][s] = !root_left[s][k];
+`endif
       assign mem_rd_idle[k][s] = mem_idle_i[I] || (items[s][k] == '0);
       assign filter_inc[k][s] = work_delta_t'(ev_root[k][s]);
       assign filter_dec[k][s] = work_delta_t'(ref_sent[k][s]);
@@ -306,7 +315,7 @@ module fv_term
         .done_o            (done[k]),
         .remote_abort_o    (),
         .abort_drained_o   (),
-        .work_idle_o       (),
+        .work_idle_o       (work_idle[k]),
         .declare_o         (declare[k])
     );
   end
@@ -328,6 +337,15 @@ module fv_term
 `ifdef CHECK_LIVE
         // declared within the deadline once every node is idle after go
         assert (waited_q[s] != 7'(Deadline));
+`endif
+`ifdef CHECK_COVER
+        // Slot 0's last root enters the filter at node 1 as a token
+        // arrives there, with the ingest already idle and the zero flag set.
+        if (s == 0) begin
+          cover (ev_root[1][s] && ingest_idle[1][s] && in_valid[1][s] &&
+                 (ring_msg_fields_t'(in_msg[1][s]).mtype == MsgToken) && work_idle[1][s] &&
+                 !root_left[s][0]);
+        end
 `endif
       end
     end

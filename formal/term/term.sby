@@ -12,22 +12,40 @@
 # live: with links that never stall, once every node has passed a slot's
 #       second START pass and all its work is gone, that slot's termination
 #       is declared within 45 cycles. Bounded: depth 62.
+# safe_idle: safe with the ingest's idle a free input that may rise in the
+#       cycle its last root enters the filter, while the work counter's
+#       zero flag is four cycles behind. Bounded: depth 32.
+# cover_idle: slot 0's last root enters the filter at node 1 as the token
+#       arrives there, with the ingest idle and the zero flag still set.
+#       Depth 32.
 
 [tasks]
 safe
 live
+safe_idle
+cover_idle
 
 [options]
-mode bmc
+safe: mode bmc
+live: mode bmc
+safe_idle: mode bmc
+cover_idle: mode cover
 safe: depth 32
 live: depth 62
+safe_idle: depth 32
+cover_idle: depth 32
 
 [engines]
-abc bmc3
+safe: abc bmc3
+live: abc bmc3
+safe_idle: abc bmc3
+cover_idle: smtbmc
 
 [script]
 safe: read_slang -D SYNTHESIS -D CHECK_SAFE sbg_pkg.sv sbg_term_work.sv sbg_term_slot.sv sbg_term.sv fv_term.sv --top fv_term
 live: read_slang -D SYNTHESIS -D CHECK_LIVE sbg_pkg.sv sbg_term_work.sv sbg_term_slot.sv sbg_term.sv fv_term.sv --top fv_term
+safe_idle: read_slang -D SYNTHESIS -D CHECK_SAFE -D FREE_IDLE sbg_pkg.sv sbg_term_work.sv sbg_term_slot.sv sbg_term.sv fv_term.sv --top fv_term
+cover_idle: read_slang -D SYNTHESIS -D CHECK_COVER -D FREE_IDLE sbg_pkg.sv sbg_term_work.sv sbg_term_slot.sv sbg_term.sv fv_term.sv --top fv_term
 prep -top fv_term
 memory_map
 opt -fast
