@@ -741,3 +741,49 @@ models after the area cuts, and fixed.
        brought up to the fill path without a fill buffer, and already held by
        the unit.
      - ``make model`` (``model_markbit``), the set 5 case of ``unit_markbit``
+
+11 Review of the reference discovery change
+===========================================
+
+The plan's reference discovery change was reviewed in the same way, and each
+case was also checked against the two-slot design as built. The cases below
+hold against the plan's text only, because the design already behaves as the
+fixed text states. Their numbers are those of that review, not those of
+section 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R3
+     - The last root's line arrives in the cycle a token arrives, and the root
+       enters the filter a cycle later. The ingest already reports idle while
+       the work counter's registered zero flag does not yet show the root, so
+       the token leaves white and termination is declared with the root
+       unscanned.
+     - High (plan text)
+     - The plan states that every other passive term must have held for
+       longer than the counter's delay. The termination unit holds them for
+       five cycles against the counter's four.
+     - ``formal_term_safe_idle`` (the ingest's idle a free input that may rise
+       as its last root enters the filter), ``formal_term_cover_idle`` (that
+       root entering as a token arrives, with the zero flag still set),
+       ``formal_term_safe``
+   * - R4
+     - Both slots mark, slot 0's stack holds 256 entries and slot 1's 255.
+       Slot 1's push fills the array, and with a watermark of exactly half
+       neither stack is above it, so neither spills and both jobs hang.
+     - High (plan text)
+     - The plan gives a split mark of 240 entries, used while split and
+       whenever the array is full.
+     - ``unit_stack`` (256 entries of slot 0 and 254 of slot 1 in the array,
+       one more of slot 1 in its top buffer, then slot 1's pushes; slot 0 at
+       the mark and one pair below it with either slot filling the array;
+       both one pair below the mark while split; each with a spill, pushes
+       taken again and a full drain under the cycle watchdog),
+       ``formal_stack_reach``

@@ -271,7 +271,8 @@ clear_bitmap     Zero the bitmap range before the job (default true)
 clear_live       Zero the live-byte range before the job (default true)
 live_seed        Region to initial live-byte value, poked before the job
 bad_desc         List of descriptor word overrides: instance, word and value
-inject           List of read faults: kind and device address or object name and byte
+inject           List of read faults: kind and device address or object name and byte, or
+                 kind and ``slot_line`` with an instance (section 4.3)
 expect           Per instance, completion values that replace the model's (inject cases,
                  aborted jobs with roots or SATB buffers, a full spill area)
 spill_blocks     Spill area size in blocks
@@ -341,6 +342,28 @@ Command                                              Meaning
 The job blocks of a case use sequence indices 0, 1, 2 and so on, so the fault
 address of a rejected descriptor is its job ring slot for that index. The host
 closes every SATB ring after the block's buffers have been handed over.
+
+4.3 Slot line faults
+--------------------
+
+An inject with ``slot_line`` faults the first beat of a line that the named
+instance reads for the slots of an object, not for a header. The generator
+picks it from the model's result of the job: a line that holds a slot of an
+object marked and owned by that instance in its first 32 bytes, and no header
+of any object. Only slot reads can touch such a line, and a read of its first
+beat is certain, so the fault address is the line's device address whether
+the scanner reads the line whole or by beats. The expected records follow from
+section 5.8 of the interface specification, as listed below.
+
+=================  ===========================================================
+Instance           Expected record
+=================  ===========================================================
+The named one      POISON for ``poison``, AXI_ERROR for ``slverr`` and
+                   ``decerr``, with the line's device address as fault address
+Every other        REMOTE_ABORT, fault address 0
+=================  ===========================================================
+
+Counts are not compared for these records. A job may hold one such inject.
 
 5 Cases
 =======
@@ -438,6 +461,27 @@ The aborted jobs of bad_desc have no roots, because the work that the other
 instances do before the ABORT reaches them is not predictable. bench4m and
 bench64m are not part of the per-landing tests. Building bench64m takes about
 7 s and writes a 160 MB ``mem.hex``.
+
+The two-slot cases below were added for cover points and read faults. Their
+rows are ``top_two_clear_victim`` and ``top_two_slot_line_faults`` of the test
+list and ``cov_two_clear_victim`` and ``cov_two_slot_line_faults`` of the
+coverage list.
+
+======================  ==================================================================
+Case                    Covers
+======================  ==================================================================
+two_clear_victim        Slot 0 marks 2,400 objects over 16 regions with up to 8 KiB of
+                        free space after each, so about 300 bitmap lines per instance
+                        pass through its 128-line cache. Once slot 0 has filled 140
+                        lines at its busiest instance, slot 1 starts a job without
+                        roots whose descriptor instance 2 rejects. The other three
+                        instances abort slot 1 and hold its abort clear until the end
+                        of the case, while slot 0 goes on choosing victims.
+two_slot_line_faults    In each slot, a job with a poisoned slot line, a job with an
+                        SLVERR slot line (section 4.3), then a clean job. Slot 0 uses
+                        64-bit references (faults at instances 1 and 2), slot 1
+                        compressed ones (instances 3 and 0).
+======================  ==================================================================
 
 6 Model self-tests
 ==================
@@ -599,6 +643,42 @@ the memory at a fixed 120-cycle latency, to load the read tags. One of them
 (``cov_latency_two_tag_pool``) fills the read tag pool with two sparse heaps
 at once, one per slot, so that the split bitmap cache misses, the split
 live-byte entries read the table and the scanner holds its tags together.
+It does not hit ``c_tag_pool_full``, and no top-level case is built to.
+
+Two cover points are reached by construction rather than by timing, as listed
+below.
+
+===========================================  =================================================
+Cover point                                  Run that reaches it
+===========================================  =================================================
+``sbg_cover_inst.c_tag_pool_full``           ``unit_mem_tags`` (both seeds)
+``sbg_cover_slots.c_clear_meets_victim``     ``cov_two_clear_victim``
+===========================================  =================================================
+
+The scanner and ingest together hold at most 22 read tags, so the pool is
+full only while the job unit, the mark-bit unit, the stack and the live-byte
+unit hold the other 10 at once. A top-level heap cannot set that up for a
+fixed number of cycles, so ``tb_mem_tags`` (``dv/unit/mem/tb_tags.sv``) drives
+the memory unit alone with an instance of ``sbg_cover_inst`` on it. Its
+clients ask for 34 line reads (2 job, 11 ingest, 12 scanner, 5 mark-bit, 2
+stack and 2 live-byte), the last mark-bit read only once the pool is full, and
+its memory takes every read but answers none until the pool has been full for
+200 cycles. The run checks that the scanner and ingest stop at their cap of
+22, that no read leaves and the late read is not taken while every tag is in
+use, and that every read is then answered once with its own data.
+
+``c_clear_meets_victim`` is the condition ``ev_victim && (flush_clear ||
+kill != 0)`` of the mark-bit unit. Its flush half cannot be met. A victim is
+chosen only for a request in stage 2 and a flush clears its way only for a
+flush operation in stage 2, and stage 2 holds one operation at a time. The
+abort half holds in every cycle of a load or abort of a slot, and a slot's
+abort holds from the abort until its next load, during which the tag flops
+clear every unlocked way of that slot, including ways whose lines come in
+later. ``two_clear_victim`` keeps slot 1 aborted at three instances while
+slot 0 evicts its own lines there, so every victim choice of slot 0 after the
+abort hits the point. The point does not show that a clear removes a line of
+the victim's own set in that cycle. That case is shown by the covers of the
+mark-bit pipeline model (section 11) and driven by ``unit_markbit_slots``.
 
 Every coverage run is also a check in its own right, because
 Verilator starts each run from a different random state and its random streams
@@ -939,7 +1019,20 @@ Row                                        Property                             
                                            and nothing hits after a load before a new fill
 ``formal_stack_reach``                     A fill after a spill, and a full array with and   Cover, 60
                                            without a spill in progress, are reached
+``formal_term_safe_idle``                  As ``formal_term_safe``, with the ingest's idle   Bounded, 32
+                                           a free input that may rise in the cycle its
+                                           last root enters the filter
+``formal_term_cover_idle``                 On that model, slot 0's last root enters the      Cover, 32
+                                           filter at node 1 as a token arrives there, with
+                                           the ingest idle and the zero flag still set
 =========================================  ================================================  ========================
+
+In ``formal_term_safe`` the ingest's idle rises the cycle after its root
+enters the filter. ``formal_term_safe_idle`` lets it rise in that same cycle,
+which leaves the work counter's zero flag four cycles behind the idle, and
+lets it fall again at any time. The termination unit holds every other
+passive term for five cycles, one more than the counter's delay, and the
+cover shows that the case occurs within the depth (at step 18).
 
 The scanner rows trade generality for depth. ``formal_scanner_scanner`` leaves
 every input free but ends at the first dispatch.
