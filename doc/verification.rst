@@ -658,7 +658,7 @@ Cover point                                  Run that reaches it
 The scanner and ingest together hold at most 22 read tags, so the pool is
 full only while the job unit, the mark-bit unit, the stack and the live-byte
 unit hold the other 10 at once. A top-level heap cannot set that up for a
-fixed number of cycles, so ``tb_mem_tags`` (``dv/unit/mem/tb_tags.sv``) drives
+fixed number of cycles, so ``tb_mem_tags`` (``dv/unit/mem/tb_mem_tags.sv``) drives
 the memory unit alone with an instance of ``sbg_cover_inst`` on it. Its
 clients ask for 34 line reads (2 job, 11 ingest, 12 scanner, 5 mark-bit, 2
 stack and 2 live-byte), the last mark-bit read only once the pool is full, and

@@ -12,4 +12,4 @@ rtl/sbg_mem_rd.sv
 rtl/sbg_mem_wr.sv
 rtl/sbg_mem.sv
 dv/tb/sbg_cover_inst.sv
-dv/unit/mem/tb_tags.sv
+dv/unit/mem/tb_mem_tags.sv

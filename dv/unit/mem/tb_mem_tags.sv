@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_tags.sv : memory request unit with every read tag taken
+// tb_mem_tags.sv : memory request unit with every read tag taken
 // ============================================================================
 
 module tb_mem_tags;
