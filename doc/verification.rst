@@ -680,6 +680,13 @@ abort hits the point. The point does not show that a clear removes a line of
 the victim's own set in that cycle. That case is shown by the covers of the
 mark-bit pipeline model (section 11) and driven by ``unit_markbit_slots``.
 
+Both points were hit when these runs alone were merged by ``dv/coverage.py``:
+``c_tag_pool_full`` 415 times over the two seeds of ``unit_mem_tags``, and
+``c_clear_meets_victim`` 9,487 times in ``cov_two_clear_victim``. A full
+``make coverage`` with these rows has not been run. The top-level runs were
+made with the package as it was before the reference discovery fields, whose
+fifth write client the top level does not drive yet.
+
 Every coverage run is also a check in its own right, because
 Verilator starts each run from a different random state and its random streams
 differ from the simulator's. The results are written to
