@@ -657,9 +657,9 @@ Cover point                                  Run that reaches it
 
 The scanner and ingest together hold at most 22 read tags, so the pool is
 full only while the job unit, the mark-bit unit, the stack and the live-byte
-unit hold the other 10 at once. A top-level heap cannot set that up for a
-fixed number of cycles, so ``tb_mem_tags`` (``dv/unit/mem/tb_mem_tags.sv``) drives
-the memory unit alone with an instance of ``sbg_cover_inst`` on it. Its
+unit hold the other 10 at once. No top-level case sets that up by
+construction, so ``tb_mem_tags`` (``dv/unit/mem/tb_mem_tags.sv``) drives the
+memory unit alone with an instance of ``sbg_cover_inst`` on it. Its
 clients ask for 34 line reads (2 job, 11 ingest, 12 scanner, 5 mark-bit, 2
 stack and 2 live-byte), the last mark-bit read only once the pool is full, and
 its memory takes every read but answers none until the pool has been full for
@@ -671,12 +671,11 @@ use, and that every read is then answered once with its own data.
 kill != 0)`` of the mark-bit unit. Its flush half cannot be met. A victim is
 chosen only for a request in stage 2 and a flush clears its way only for a
 flush operation in stage 2, and stage 2 holds one operation at a time. The
-abort half holds in every cycle of a load or abort of a slot, and a slot's
-abort holds from the abort until its next load, during which the tag flops
-clear every unlocked way of that slot, including ways whose lines come in
-later. ``two_clear_victim`` keeps slot 1 aborted at three instances while
-slot 0 evicts its own lines there, so every victim choice of slot 0 after the
-abort hits the point. The point does not show that a clear removes a line of
+kill term is high in the cycle of a slot's load and from its abort until its
+next load, and in each of those cycles the tag flops clear every unlocked way
+that holds a line of that slot. ``two_clear_victim`` keeps slot 1 aborted at
+three instances while slot 0 evicts its own lines there, so every victim
+choice of slot 0 after the abort hits the point. The point does not show that a clear removes a line of
 the victim's own set in that cycle. That case is shown by the covers of the
 mark-bit pipeline model (section 11) and driven by ``unit_markbit_slots``.
 
