@@ -9,6 +9,10 @@ A point is counted once per source location, summed over every instance and
 every testbench. The exclusion file has one `<glob>[:<lines>] <reason>` per
 line, where lines is `first-last`, a single line, or `sim-only` for the
 blocks under `ifndef SYNTHESIS`.
+
+Every cover point is a check of its own. A missed point fails unless the
+known-issues list names it (as `module.point`), and then it is reported as a
+known miss.
 """
 
 import argparse
@@ -20,6 +24,7 @@ import subprocess
 import sys
 
 SHIPPED_LIST = "rtl/sbg_top.f"
+KNOWN_LIST = "dv/lists/known_issues.txt"
 TARGET = 90.0
 
 
@@ -95,6 +100,16 @@ def excluded(rules, name, number, sim_only):
     return False
 
 
+def read_known(path):
+    known = set()
+    if pathlib.Path(path).exists():
+        for raw in pathlib.Path(path).read_text().splitlines():
+            words = raw.split("#", 1)[0].split()
+            if words:
+                known.add(words[0])
+    return known
+
+
 def parse(path):
     points = []
     pattern = re.compile(r"^C '(.*)' (\d+)$")
@@ -120,6 +135,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclude")
     parser.add_argument("--result")
+    parser.add_argument("--known", default=KNOWN_LIST)
     options = parser.parse_args()
 
     out = pathlib.Path(options.out)
@@ -151,7 +167,7 @@ def main():
         if kind == "user":
             module = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
             label = module + "." + fields.get("o", "")
-            cover[(label, name, int(fields.get("l", 0)))] += count
+            cover[label] += count
         elif kind in ("line", "branch") and name in shipped:
             key = (name, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
             code[key] += count
@@ -185,11 +201,22 @@ def main():
     report.append(f"{skipped} points excluded, {len(runs)} runs merged")
     report.append("")
     report.append("Cover points")
-    hits = 0
-    for (label, name, number), count in sorted(cover.items()):
-        hits += count > 0
-        report.append(f"  {'HIT ' if count else 'MISS'} {count:>9}  {label}")
+    known = read_known(options.known)
+    cover_lines = []
+    for label, count in sorted(cover.items()):
+        if count:
+            mark = "HIT "
+            cover_lines.append(f"PASS {label} ({count} hits)")
+        else:
+            mark = "MISS"
+            cover_lines.append(f"FAIL {label} (cover point missed)")
+        note = "  (known issue)" if label in known and not count else ""
+        report.append(f"  {mark} {count:>9}  {label}{note}")
+    hits = sum(count > 0 for count in cover.values())
     report.append(f"{hits} of {len(cover)} cover points hit")
+    for label in sorted(known):
+        if cover.get(label):
+            report.append(f"{label} is hit: take it off the known-issues list")
     text = "\n".join(report) + "\n"
     print(text, end="")
     (out / "summary.txt").write_text(text)
@@ -202,11 +229,16 @@ def main():
         f"{'PASS' if percent(bhit, ball) >= TARGET else 'FAIL'} coverage_branch "
         f"({percent(bhit, ball):.1f}% of {ball})",
     ]
+    if not cover:
+        lines.append("FAIL coverage_cover (no cover point in the data)")
+    lines += cover_lines
     if options.result:
         pathlib.Path(options.result).parent.mkdir(parents=True, exist_ok=True)
         pathlib.Path(options.result).write_text("\n".join(lines) + "\n")
-    print("\n".join(lines))
-    sys.exit(0 if all(line.startswith("PASS") for line in lines) else 1)
+    print("\n".join(lines[:2] + [line for line in lines[2:] if line.startswith("FAIL")]))
+    failed = [line for line in lines
+              if line.startswith("FAIL") and line.split()[1] not in known]
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":
