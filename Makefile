@@ -15,7 +15,7 @@ TIMES  ?= build/row_times.txt
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT) --times $(TIMES)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check check-pool mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr \
+.PHONY: all ci check check-pool regress mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr \
         eq gate verilate coverage coverage-clean coverage-report clean
 
 all: lint elab test
@@ -211,15 +211,22 @@ clean:
 	rm -rf build
 
 # ----------------------------------------------------------------------------
-# The command that CI runs
+# The command that CI runs, and the full regression
 # ----------------------------------------------------------------------------
+
+CHECK_RESULTS = lint elab test formal mutants verilator coverage_runs coverage
+
+check:
+	-$(MAKE) check-pool
+	$(PYTHON) dv/summary.py $(OUT) $(CHECK_RESULTS)
+
+# The regression adds the rows of regress.list to the same pool.
+regress:
+	-$(MAKE) check-pool EXTRA_LISTS=dv/lists/regress.list
+	$(PYTHON) dv/summary.py $(OUT) $(CHECK_RESULTS) regress
 
 # Every check runs in one pool, so that the long proofs and the Verilator
 # build start at once and the short rows fill the gaps.
-check:
-	-$(MAKE) check-pool
-	$(PYTHON) dv/summary.py $(OUT) lint elab test formal mutants verilator coverage_runs coverage
-
 check-pool: cases coverage-clean
 	mkdir -p $(VL_RUN_DATA)
 	-$(VL_ENV) $(RUN) \
@@ -227,6 +234,7 @@ check-pool: cases coverage-clean
 	  --stage 'list=dv/lists/elab.list' \
 	  --stage 'list=dv/lists/test.list' \
 	  --stage 'list=dv/lists/formal.list' \
+	  $(foreach list,$(EXTRA_LISTS),--stage 'list=$(list)') \
 	  $(VL_CHECK_STAGE) $(COV_STAGES) \
 	  --task 'name=mutants slots=2 weight=900 command="SBG_SIM_CACHE= $(MUTANTS) --jobs 2"'
 	-$(MAKE) coverage-report

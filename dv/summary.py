@@ -21,7 +21,9 @@ for stage in stages:
     if not (results / f"{stage}.txt").exists():
         failed += 1
         print(f"FAIL {stage}: no results written")
-for path in sorted(results.glob("*.txt")):
+# only the named result files count, so results of other targets are left out
+paths = [results / f"{stage}.txt" for stage in stages] if stages else results.glob("*.txt")
+for path in sorted(path for path in paths if path.exists()):
     for line in path.read_text().splitlines():
         words = line.split()
         if not words or words[0] not in ("PASS", "FAIL"):
