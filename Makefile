@@ -103,7 +103,9 @@ pnr: synth
 VL_LIST   ?= dv/lists/verilator.list
 COV_LIST  ?= dv/lists/test.list
 COV_ONLY  ?= unit_ top_
-# two-slot rows run again under Verilator only through coverage.list
+# Two-slot rows run again under Verilator only through coverage.list. The
+# one-slot rows of regress.list (the seeds after the first) also run here, so
+# the coverage figures do not depend on which list holds a seed.
 COV_SKIP  ?= top_two_ top_slot1_
 VL_DIR     = $(dir $(OUT))verilator
 COV_DIR    = $(dir $(OUT))coverage
@@ -162,7 +164,9 @@ VL_CHECK_SKIP ?= vl_unit_ vl_top_small_
 VL_CHECK_STAGE = --stage 'list=$(VL_LIST) sim=SBG_VL_RUN $(VL_BUILD) skip=$(subst $(space),$(comma),$(VL_CHECK_SKIP))'
 COV_STAGES = --stage 'name=coverage_test list=$(COV_LIST) out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD) \
                only=$(subst $(space),$(comma),$(COV_ONLY)) skip=$(subst $(space),$(comma),$(COV_SKIP))' \
-             --stage 'list=dv/lists/coverage.list out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD)'
+             --stage 'list=dv/lists/coverage.list out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD)' \
+             --stage 'name=coverage_regress list=dv/lists/regress.list out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD) \
+               only=top_ skip=$(subst $(space),$(comma),$(COV_SKIP))'
 VL_ENV     = SBG_VL_RUN='$(call vl_sim,$(VL_RUN_DATA))' SBG_VL_COV='$(call vl_sim,$(COV_DATA))'
 comma := ,
 space := $(subst ,, )
@@ -177,7 +181,7 @@ coverage-clean:
 
 coverage-report:
 	sed -E 's/^(PASS|FAIL) /\1 vl_/' $(COV_DIR)/results/test.txt \
-	  $(COV_DIR)/results/coverage.txt > $(OUT)/coverage_runs.txt
+	  $(COV_DIR)/results/coverage.txt $(COV_DIR)/results/regress.txt > $(OUT)/coverage_runs.txt
 	$(PYTHON) dv/coverage.py --data $(COV_DATA) --out $(COV_DIR) \
 	  --exclude dv/coverage/exclusions.txt --result $(OUT)/coverage.txt
 
