@@ -74,9 +74,29 @@ make check
 It runs `lint`, `elab`, `test` (simulator), `formal` (proofs), `mutants`,
 `verilate` (the two-slot rows of the Verilator list, whose unit and small
 one-slot rows the coverage stage already runs with the same binary and seed)
-and
-`coverage` (every unit and top-level test under Verilator, with line, branch
-and cover-point figures), and ends with a count of passed and failed checks.
+and `coverage` (every unit and one-slot top-level row of `dv/lists/test.list`
+and `dv/lists/regress.list`, and the rows of `dv/lists/coverage.list`, under
+Verilator, with line, branch and cover-point figures), and ends with a count
+of passed and failed checks. The coverage check fails below 90% of lines or
+branches and on any missed cover point that `dv/lists/known_issues.txt` does
+not name.
+
+In the simulator, `make check` runs the rows of `dv/lists/test.list`: every
+unit test, the first seed of every one-slot top-level case, and a few rows of
+each two-slot group, among them every two-slot row that the design review
+names. The two-slot corner cases (spill, long arrays, cycles, SATB close and
+wrap) have no row there, and three of them run under Verilator in
+`dv/lists/coverage.list`. The full regression is:
+
+```
+make regress
+```
+
+It runs all of `make check` and, in the same pool, the rows of
+`dv/lists/regress.list`: the later seeds of the one-slot cases and the other
+two-slot rows and seeds. A row moves between the two lists without other
+changes, and each list's comments say which rows it holds.
+
 Other targets are `make model` (protocol models), `make perf` (throughput and
 termination latency, in the simulator except the 64 MiB heap, which runs under
 Verilator at -O2), `make synth` and `make synth-units` (synthesis and
@@ -124,7 +144,7 @@ requests miss, as on the 64 MiB heap of the first release. The requirements
 set no target for this case. The cell count of each unit against its budget is
 in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 277 simulation runs (unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0, two jobs at once, lone jobs in slot 1, every fault and abort case in one slot while the other runs, a new job right after an abort, windows, a go that never comes, resets, and cross-slot write-backs), 42 proofs, 30 mutants, the Verilator runs, and the unit and top-level runs again under Verilator for line, branch and cover-point coverage. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
+`make check` runs 2 lint checks, 1 elaboration check, 165 simulation runs (unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review), 42 proofs, 30 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. `make regress` adds 112 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
 like any other, unless the known-issues list names it. The testbench runs two
 hosts, one per slot, with their own heaps, rings, SATB logs and mutators in
 disjoint memory, and checks every access of a slot against its window and its
@@ -144,8 +164,8 @@ data corruption, hang, isolation breach or missed bound is known.
 | Issue | Reason |
 |---|---|
 | The 64 MiB heap not measured | `perf_bench64m` runs under Verilator at -O2, because the simulator restarted it after internal faults and had not ended it after an hour. In the last `make perf` its -O2 build had not finished after 41 minutes on a loaded machine and was stopped, so the row failed and has no figure. The other ten rows passed. On the one-slot design this heap was marked at about 18 objects per 1,000 cycles, and a shortened run of an earlier two-slot revision marked at 41.5. |
-| CI time | A `make check` of this revision on eight cores took 75 minutes and passed 549 checks with none failed, on a machine that also ran the sign-off targets for its first 35 minutes, against the half hour aimed at. The two-slot rows take 1 to 4 minutes each in the simulator, and the Verilator build of `tb_top` took 11 minutes. The Verilator stage now leaves out the unit and small one-slot rows that the coverage stage runs with the same binary and seed, and the host's tests are each called from one place, which halves the C++ of the host. |
-| Two cover points not hit | `sbg_cover_inst.c_tag_pool_full` (every read tag of the pool taken) is hit by no run, although `cov_latency_two_tag_pool` fills the pool with two sparse heaps at a fixed latency for it. `sbg_cover_slots.c_clear_meets_victim` (a flush or abort clear meeting the other slot's victim choice in one cycle), hit in an earlier revision's run, is missed since the scanner's timing changed. The clear rule itself is covered by `unit_markbit_slots` and the mark-bit model. |
+| CI time | Before most two-slot rows and the later seeds of the one-slot cases moved to `make regress`, a `make check` took 38 minutes on an idle eight-core machine, and 75 minutes (549 checks passed, none failed) beside the sign-off targets, against the half hour aimed at. The check has not been timed since the move, because the shared machine was loaded several times over while it was made. Whether it now takes about half an hour on eight cores, and under 100 minutes on two, is therefore not known. The proofs and the Verilator build of `tb_top` (11 minutes) stay in the check and set its shortest time. |
+| Two cover points not hit | `sbg_cover_inst.c_tag_pool_full` (every read tag of the pool taken) is hit by no run, although `cov_latency_two_tag_pool` fills the pool with two sparse heaps at a fixed latency for it. `sbg_cover_slots.c_clear_meets_victim` (a flush or abort clear meeting the other slot's victim choice in one cycle), hit in an earlier revision's run, is missed since the scanner's timing changed. The clear rule itself is covered by `unit_markbit_slots` and the mark-bit model. Both points are named in `dv/lists/known_issues.txt`, so `make coverage` reports them as known misses and does not fail on them. |
 | Scanner fault address in one stage | The scanner's fault address adds a read's heap offset to the base of the response's slot in the cycle after the faulted beat, in two half-width adders side by side with a carry kept per read id, because the memory unit takes the address from a flop in the next cycle. Every other 48-bit add and compare takes two stages. Timing is met. |
 | Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). The scanner's pop ready also follows the entry's kind and slot through the object bound. |
 | A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. The read unit's response check then keeps that key's open count one high, which can hide a later stray response on it. |
