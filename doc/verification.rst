@@ -497,14 +497,47 @@ Target                             Runs
                                    and the small top-level cases (per-landing)
 ``make verilate VL_LIST=<list>``   Every row of another list with a top, for example the test
                                    list, which holds every top-level case
-``make coverage``                  The unit and top-level rows of the test list, then the merge
-                                   and summary of section 8
+``make coverage``                  The unit and one-slot rows of the test and regression lists and
+                                   the coverage list, then the merge and summary of section 8
 =================================  ===============================================================
 
 Within ``make check`` the Verilator list runs only its two-slot rows. Its unit
 rows and small one-slot rows (``VL_CHECK_SKIP``) are the same runs as rows of
 the coverage stage, with the same build, seed and arguments, so a second run
 would repeat the first exactly. They still run under ``make verilate``.
+
+CI runs ``make check``, and ``make regress`` is the full regression. Both run
+every list in one pool of ``dv/run_tests.py``. The lists and the targets that
+run them are listed below.
+
+=================================  ==================================  ============================================
+List                               Rows                                Targets
+=================================  ==================================  ============================================
+``dv/lists/lint.list``             Lint of the shipped build           check, regress
+``dv/lists/elab.list``             Elaboration of the instance         check, regress
+``dv/lists/test.list``             Unit tests, the first seed of each  check, regress; the unit and one-slot rows
+                                   one-slot case, a few rows of each   again under Verilator in the coverage stage
+                                   two-slot group
+``dv/lists/regress.list``          The later seeds of the one-slot     regress; the one-slot rows under Verilator
+                                   cases, the other two-slot rows and  in the coverage stage of check and regress
+                                   seeds
+``dv/lists/formal.list``           Proofs                              check, regress
+``dv/lists/verilator.list``        Units and small cases               ``make verilate``; the two-slot rows in
+                                                                       check and regress
+``dv/lists/coverage.list``         Fixed-latency and two-slot          The coverage stage of check and regress,
+                                   coverage rows                       ``make coverage``
+``dv/lists/model.list``            Protocol models                     ``make model``
+``dv/lists/perf.list``,            Throughput and latency              ``make perf``
+``dv/lists/perf_verilator.list``
+``dv/lists/signoff.list``          Synthesis netlist                   ``make gate``
+=================================  ==================================  ============================================
+
+The mutants (``make mutants``) run in both pools too, each against the unit
+test that ``dv/mutants/mutants.tsv`` names, which stays in ``test.list``. A row
+moves between ``test.list`` and ``regress.list`` unchanged. The coverage stage
+takes the one-slot rows of both lists, so its figures do not depend on which
+list holds a seed. Two-slot rows run under Verilator only through
+``coverage.list`` and ``verilator.list``.
 
 The two simulators start differently. Verilator gives every variable a random
 two-state value, where the simulator starts from X, so the testbench takes
@@ -593,8 +626,12 @@ RANGE_FAULT. They are active in every top-level run of the RTL, and only a
 case that plants a range fault may turn them off with ``+range_fault``. No
 case does so.
 
-The misses are printed with the hits by ``make coverage``, which runs the test
-list and ``dv/lists/coverage.list``. The second list runs five cases with
+``make coverage`` prints every cover point with its count, and each point is
+a check of its own. A missed point fails the check unless
+``dv/lists/known_issues.txt`` names it (as ``sbg_cover_inst.c_tag_pool_full``),
+and a listed miss is reported as a known issue. ``make coverage`` runs the
+unit and one-slot rows of ``dv/lists/test.list`` and ``dv/lists/regress.list``
+and the rows of ``dv/lists/coverage.list``. The second list runs five cases with
 the memory at a fixed 120-cycle latency, to load the read tags. One of them
 (``cov_latency_two_tag_pool``) fills the read tag pool with two sparse heaps
 at once, one per slot, so that the split bitmap cache misses, the split
