@@ -683,7 +683,8 @@ than a guarantee is also listed in the README's known issues.
        behind the other slot's item never acts in the new job.
      - ``formal_scanner_scanner`` (slot 1 loads again after its abort),
        ``unit_scanner`` (abort and reload behind slot 0's items),
-       ``top_two_abort_reload_*``
+       ``top_two_abort_reload_ctrl_1``,
+       ``top_two_abort_reload_heap_rfault_2``
    * - A9
      - Parked scanner objects keep their header line and are read again from
        it once woken.
