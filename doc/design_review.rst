@@ -291,7 +291,7 @@ reworked, and fixed.
      - High
      - A write to JOB_CONS starts no fetch. The next fetch waits for a write
        to JOB_PROD.
-     - ``unit_job``, ``top_reset_indices``
+     - ``unit_job``, ``top_reset_indices_back_to_back``
    * - W2
      - A bitmap or live-byte write-back fails during the flush after DONE. The
        instance aborts, sends ABORT after DONE and leaves the rest of its
