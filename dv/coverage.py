@@ -223,10 +223,11 @@ def main():
     (out / "uncovered.txt").write_text("\n".join(missed) + "\n")
 
     lhit, lall, bhit, ball = totals["total"]
+    # no point at all means the data did not reach the shipped RTL
     lines = [
-        f"{'PASS' if percent(lhit, lall) >= TARGET else 'FAIL'} coverage_line "
+        f"{'PASS' if lall and percent(lhit, lall) >= TARGET else 'FAIL'} coverage_line "
         f"({percent(lhit, lall):.1f}% of {lall})",
-        f"{'PASS' if percent(bhit, ball) >= TARGET else 'FAIL'} coverage_branch "
+        f"{'PASS' if ball and percent(bhit, ball) >= TARGET else 'FAIL'} coverage_branch "
         f"({percent(bhit, ball):.1f}% of {ball})",
     ]
     if not cover:
