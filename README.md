@@ -125,7 +125,7 @@ clock gates (see `tools/`), and the cell counts include them.
 | Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 49 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
 | Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 14 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 86 cycles at most (37 in slot 1) over the 168 aborted jobs of `make test` | `make test` (`MEASURE abort_latency` of each run) |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 86 cycles at most (37 in slot 1) over the 168 aborted jobs of `make test` | `make test` (`MEASURE abort_latency` of each run), while the test list still held the rows now in `dv/lists/regress.list` |
 | Standard cells of one instance, slow corner | below 100,000 | 83,199 (23,222 registers, 1,458 clock gates) | `make synth` |
 | Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 38 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
