@@ -631,8 +631,8 @@ a check of its own. A missed point fails the check unless
 ``dv/lists/known_issues.txt`` names it (as ``sbg_cover_inst.c_tag_pool_full``),
 and a listed miss is reported as a known issue. ``make coverage`` runs the
 unit and one-slot rows of ``dv/lists/test.list`` and ``dv/lists/regress.list``
-and the rows of ``dv/lists/coverage.list``. The second list runs five cases with
-the memory at a fixed 120-cycle latency, to load the read tags. One of them
+and the rows of ``dv/lists/coverage.list``. The coverage list runs five cases
+with the memory at a fixed 120-cycle latency, to load the read tags. One of them
 (``cov_latency_two_tag_pool``) fills the read tag pool with two sparse heaps
 at once, one per slot, so that the split bitmap cache misses, the split
 live-byte entries read the table and the scanner holds its tags together.
