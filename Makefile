@@ -15,7 +15,7 @@ TIMES  ?= build/row_times.txt
 RUN     = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(OUT) --times $(TIMES)
 CASES   = $(basename $(notdir $(shell grep -L '"ci": false' dv/tests/cases/*.json)))
 
-.PHONY: all ci check check-pool mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr \
+.PHONY: all ci check check-pool regress mutant-proofs lint elab test cases model formal mutants perf synth synth-units pnr \
         eq gate verilate coverage coverage-clean coverage-report clean
 
 all: lint elab test
@@ -103,7 +103,9 @@ pnr: synth
 VL_LIST   ?= dv/lists/verilator.list
 COV_LIST  ?= dv/lists/test.list
 COV_ONLY  ?= unit_ top_
-# two-slot rows run again under Verilator only through coverage.list
+# Two-slot rows run again under Verilator only through coverage.list. The
+# one-slot rows of regress.list (the seeds after the first) also run here, so
+# the coverage figures do not depend on which list holds a seed.
 COV_SKIP  ?= top_two_ top_slot1_
 VL_DIR     = $(dir $(OUT))verilator
 COV_DIR    = $(dir $(OUT))coverage
@@ -162,7 +164,9 @@ VL_CHECK_SKIP ?= vl_unit_ vl_top_small_
 VL_CHECK_STAGE = --stage 'list=$(VL_LIST) sim=SBG_VL_RUN $(VL_BUILD) skip=$(subst $(space),$(comma),$(VL_CHECK_SKIP))'
 COV_STAGES = --stage 'name=coverage_test list=$(COV_LIST) out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD) \
                only=$(subst $(space),$(comma),$(COV_ONLY)) skip=$(subst $(space),$(comma),$(COV_SKIP))' \
-             --stage 'list=dv/lists/coverage.list out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD)'
+             --stage 'list=dv/lists/coverage.list out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD)' \
+             --stage 'name=coverage_regress list=dv/lists/regress.list out=$(COV_DIR)/results sim=SBG_VL_COV $(VL_BUILD) \
+               only=top_ skip=$(subst $(space),$(comma),$(COV_SKIP))'
 VL_ENV     = SBG_VL_RUN='$(call vl_sim,$(VL_RUN_DATA))' SBG_VL_COV='$(call vl_sim,$(COV_DATA))'
 comma := ,
 space := $(subst ,, )
@@ -177,7 +181,7 @@ coverage-clean:
 
 coverage-report:
 	sed -E 's/^(PASS|FAIL) /\1 vl_/' $(COV_DIR)/results/test.txt \
-	  $(COV_DIR)/results/coverage.txt > $(OUT)/coverage_runs.txt
+	  $(COV_DIR)/results/coverage.txt $(COV_DIR)/results/regress.txt > $(OUT)/coverage_runs.txt
 	$(PYTHON) dv/coverage.py --data $(COV_DATA) --out $(COV_DIR) \
 	  --exclude dv/coverage/exclusions.txt --result $(OUT)/coverage.txt
 
@@ -211,15 +215,22 @@ clean:
 	rm -rf build
 
 # ----------------------------------------------------------------------------
-# The command that CI runs
+# The command that CI runs, and the full regression
 # ----------------------------------------------------------------------------
+
+CHECK_RESULTS = lint elab test formal mutants verilator coverage_runs coverage
+
+check:
+	-$(MAKE) check-pool
+	$(PYTHON) dv/summary.py $(OUT) $(CHECK_RESULTS)
+
+# The regression adds the rows of regress.list to the same pool.
+regress:
+	-$(MAKE) check-pool EXTRA_LISTS=dv/lists/regress.list
+	$(PYTHON) dv/summary.py $(OUT) $(CHECK_RESULTS) regress
 
 # Every check runs in one pool, so that the long proofs and the Verilator
 # build start at once and the short rows fill the gaps.
-check:
-	-$(MAKE) check-pool
-	$(PYTHON) dv/summary.py $(OUT) lint elab test formal mutants verilator coverage_runs coverage
-
 check-pool: cases coverage-clean
 	mkdir -p $(VL_RUN_DATA)
 	-$(VL_ENV) $(RUN) \
@@ -227,6 +238,7 @@ check-pool: cases coverage-clean
 	  --stage 'list=dv/lists/elab.list' \
 	  --stage 'list=dv/lists/test.list' \
 	  --stage 'list=dv/lists/formal.list' \
+	  $(foreach list,$(EXTRA_LISTS),--stage 'list=$(list)') \
 	  $(VL_CHECK_STAGE) $(COV_STAGES) \
 	  --task 'name=mutants slots=2 weight=900 command="SBG_SIM_CACHE= $(MUTANTS) --jobs 2"'
 	-$(MAKE) coverage-report
