@@ -76,7 +76,7 @@ PERF_CASES = bench4m bench64m last_new_region perf_slot1_bench4m perf_bench4m_go
 PERF_VL_DIR  = $(dir $(OUT))verilator_perf
 PERF_VL_SIM  = $(abspath $(PERF_VL_DIR))/{top}/sim +verilator+seed+{seed} +verilator+rand+reset+2 {args}
 PERF_VL_STAGE = --stage 'list=dv/lists/perf_verilator.list sim=SBG_VL_PERF \
-                  build="$(MAKE) --no-print-directory VL_JOBS={slots} $(PERF_VL_DIR)/{top}/sim"'
+                  build="$(MAKE) --no-print-directory $(PERF_VL_DIR)/{top}/sim"'
 
 perf: $(addprefix build/cases/,$(addsuffix /case.txt,$(PERF_CASES)))
 	SBG_VL_PERF='$(PERF_VL_SIM)' $(RUN) --build-timeout 7200 --stage 'list=dv/lists/perf.list' $(PERF_VL_STAGE); \
@@ -143,14 +143,34 @@ $(VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
 	verilator $(VL_FLAGS) --top $* $(addprefix -f ,$(call vl_lists,$*)) --Mdir $(@D) -o sim \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# performance build: no coverage counters, -O2
-PERF_VL_FLAGS = --binary --timing --assert -j $(VL_JOBS) -CFLAGS -O2 \
+# performance build: no coverage counters
+#
+# Verilator inlines a host task at every call, so each host's initial block
+# becomes one coroutine of about 164,000 lines, and the two hosts make three
+# quarters of the C++. The design is compiled at -O2 and the host files at -O0,
+# each file on its own (no output groups), on PERF_VL_JOBS cores. The pool
+# would give this build one slot, because it has one row.
+PERF_VL_JOBS     ?= 3
+PERF_VL_OPT      ?= -O2
+PERF_VL_OPT_HOST ?= -O0
+PERF_VL_FLAGS = --cc --exe --main --timing --assert -j $(PERF_VL_JOBS) --output-groups 0 \
                 --x-initial unique --x-assign unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
+# The host files read the plain header, because the precompiled one is built
+# with the design's flags and GCC refuses it at -O0.
+perf_vl_make = --eval='override OPT_FAST = $(PERF_VL_OPT)' \
+               --eval='override OPT_GLOBAL = $(PERF_VL_OPT)' \
+               --eval='override OPT_SLOW = -O0' \
+               --eval='V$(1)_sbg_host%.o: private override OPT_FAST = $(PERF_VL_OPT_HOST)' \
+               --eval='V$(1)_sbg_host%.o: private override VK_PCH_I_FAST = -include V$(1)__pch.h'
 
 $(PERF_VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
 	@mkdir -p $(@D)
-	verilator $(PERF_VL_FLAGS) --top $* $(addprefix -f ,$(call vl_lists,$*)) --Mdir $(@D) -o sim \
+	{ start=$$(date +%s); \
+	  verilator $(PERF_VL_FLAGS) --top $* $(addprefix -f ,$(call vl_lists,$*)) --Mdir $(@D) -o sim && \
+	  echo "verilated in $$(( $$(date +%s) - start )) s" && start=$$(date +%s) && \
+	  $(MAKE) --no-print-directory -C $(@D) -f V$*.mk -j $(PERF_VL_JOBS) $(call perf_vl_make,$*) sim && \
+	  echo "compiled in $$(( $$(date +%s) - start )) s"; } \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # pool stages: a top's build waits on make, with one job per slot it is given
