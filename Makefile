@@ -156,13 +156,16 @@ PERF_VL_OPT_HOST ?= -O0
 PERF_VL_FLAGS = --cc --exe --main --timing --assert -j $(PERF_VL_JOBS) --output-groups 0 \
                 --x-initial unique --x-assign unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT
-# The host files read the plain header, because the precompiled one is built
-# with the design's flags and GCC refuses it at -O0.
+# The host files get a precompiled header of their own, because GCC refuses
+# one built with other optimization flags.
 perf_vl_make = --eval='override OPT_FAST = $(PERF_VL_OPT)' \
                --eval='override OPT_GLOBAL = $(PERF_VL_OPT)' \
                --eval='override OPT_SLOW = -O0' \
                --eval='V$(1)_sbg_host%.o: private override OPT_FAST = $(PERF_VL_OPT_HOST)' \
-               --eval='V$(1)_sbg_host%.o: private override VK_PCH_I_FAST = -include V$(1)__pch.h'
+               --eval='V$(1)_sbg_host%.o: private override VK_PCH_I_FAST = -include V$(1)__pch.h.host' \
+               --eval='V$(1)__pch.h.fast.gch: | V$(1)__pch.h.host.gch' \
+               --eval='V$(1)__pch.h.host.gch: V$(1)__pch.h ; \
+                       $$(CXX) $(PERF_VL_OPT_HOST) $$(CXXFLAGS) $$(CPPFLAGS) $$(CFG_CXXFLAGS_PCH) $$< -o $$@'
 
 $(PERF_VL_DIR)/%/sim: $$(call vl_deps,$$(call vl_lists,$$*))
 	@mkdir -p $(@D)
