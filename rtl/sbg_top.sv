@@ -185,10 +185,6 @@ module sbg_top
   disc_count_t [NumSlots-1:0] list_count;
   logic [NumSlots-1:0] list_flush_done;
 
-  // no list writes until the list writer is wired
-  assign wr_req_valid[WrList] = 1'b0;
-  assign wr_req[WrList]       = '0;
-
   logic                ring_local_valid;
   slot_t               ring_local_slot;
   granule_t            ring_local_granule;
