@@ -1039,8 +1039,9 @@ which leaves the work counter's zero flag four cycles behind the idle, and
 lets it fall again at any time. The termination unit holds every other
 passive term for five cycles, one more than the counter's delay, and the
 cover shows that the case occurs within the depth (at step 18). The proof
-passed in 45 minutes on a machine loaded about five times over its eight
-cores, so its row is given an hour, and the cover in about one minute.
+passed in 9 minutes, as long as ``formal_term_safe`` took in the same
+conditions, and the cover in about one minute. On a machine loaded about
+five times over its eight cores the proof took 45 minutes.
 
 The scanner rows trade generality for depth. ``formal_scanner_scanner`` leaves
 every input free but ends at the first dispatch.
