@@ -353,6 +353,8 @@ class CaseWriter:
                     job.satb.setdefault(inst, []).extend(buffers)
                 job.mutated = plan.mutated
             result = sm.run_job(self.mem, job)
+            if sum("slot_line" in inject for inject in job_spec.get("inject", [])) > 1:
+                raise sm.ModelError("job %d: more than one slot line fault" % seq)
             for inject in job_spec.get("inject", []):
                 assert inject["kind"] in INJECT_KINDS
                 if "slot_line" in inject:
