@@ -208,7 +208,7 @@ once        A write that strobes the watched entry comes only     12 cycles
             after the entry was taken, carries the holder's
             address with full strobes on that word, and comes
             once and before the slot's flush done
-area        Every beat write is a beat of one of its slot's       10 cycles
+area        Every beat write is a beat of one of its slot's       12 cycles
             lists that lies inside the list, the header block
             is at the area base, and no write of an aborted
             slot is offered
@@ -224,11 +224,12 @@ cover       The watched entry in a full beat (step 9) and in a    Cover, 12
 ==========  ====================================================  ================
 
 The datapath proof checks the stages against a shadow of the entries taken,
-so the arithmetic holds for every base, size and index. The other proofs
-check the unit at its ports and reach the first flush done of a slot with
-entries at step 11, but not a second beat of one list, a beat that waits
-behind another slot's write, or the flush of both slots with entries. These
-are left to the testbench.
+so the arithmetic holds for every base, size and index. It holds from any
+state, so the once and area proofs take it as an assumption, which keeps the
+solver off the adders there. The bounded proofs reach the first flush done
+of a slot with entries at step 11, but not a second beat of one list, which
+needs about 15 cycles. That case and longer sequences are left to the
+testbench.
 
 The testbench ``dv/unit/reflist/tb_reflist.sv`` runs the full unit with a
 filter model that holds each entry until it is taken and a memory model with
