@@ -208,7 +208,7 @@ once        A write that strobes the watched entry comes only     12 cycles
             after the entry was taken, carries the holder's
             address with full strobes on that word, and comes
             once and before the slot's flush done
-area        Every beat write is a beat of one of its slot's       12 cycles
+area        Every beat write is a beat of one of its slot's       14 cycles
             lists that lies inside the list, the header block
             is at the area base, and no write of an aborted
             slot is offered

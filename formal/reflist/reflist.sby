@@ -17,7 +17,7 @@
 #           the watched entry's full beat waits.
 # once, area and header are bounded proofs with lists below 16 blocks and
 # fixed bases (FIXED_BASES in the harness): depth 12 cycles from reset for
-# once and area, 24 for header. Cover, depth 12. once and area assume the
+# once, 14 for area and 24 for header. Cover, depth 12. once and area assume the
 # datapath property (ASSUME_DATAPATH), which the datapath task proves for
 # free bases and sizes from any state.
 
@@ -34,7 +34,7 @@ datapath: depth 5
 once: mode bmc
 once: depth 12
 area: mode bmc
-area: depth 12
+area: depth 14
 header: mode bmc
 header: depth 24
 cover: mode cover
