@@ -575,9 +575,9 @@ taken, which brings the first dispatch one cycle closer to reset.
 
 The task ``bmc`` (row ``formal_scanner_scanner`` of ``make formal``) checks
 the properties below by bounded model checking to a depth of 19 cycles from
-reset, in 8 min 18 s of processor time. The depth was raised from 18 when the
-read translation took a second stage, so that the first dispatch stays within
-it.
+reset, in 8 min 59 s of processor time (23 min 11 s elapsed on a loaded
+machine). The depth was raised from 18 when the read translation took a
+second stage, so that the first dispatch stays within it.
 
 * Every read is in the heap range class, aligned to its size, inside
   ``[heap_pa_base, heap_pa_base + heap_limit)`` of its own slot, and never
@@ -641,7 +641,7 @@ the descriptor cache alone, with its 64 entries and four fill ids. Loads,
 the split level, lookups, fill starts and cancels and fill data are free. One
 descriptor of one slot is watched, and every fill of it returns the same
 words. The task ``bmc`` (row ``formal_scanner_scanner_desc``) shows to a depth
-of 9 cycles from reset that a hit on the watched descriptor returns its
+of 9 cycles from reset (16 min 53 s elapsed) that a hit on the watched descriptor returns its
 words, under either index rule and whatever rule its entry was written under,
 and that no hit follows a load of its slot without a new fill. The words
 returned are word 1 and the kept form of word 0 of section 2.4, each field
@@ -672,7 +672,8 @@ The release 1.0 cases run in slot 0 alone and cover the throughput job, mixed
 heaps in both modes, each read kind held for 4,000 cycles, offset lists,
 nested and wide arrays, bursts of backpressure, aborts and a reset. The
 throughput job (2,000 instances of 32 to 64 bytes, twelve types, 120-cycle
-reads) reaches 81 objects per 1,000 cycles against a target of 60.
+reads) reaches 79 objects per 1,000 cycles against a target of 60, with and
+without referent tagging.
 
 The two-slot cases run both slots at once, with the entries of both slots
 interleaved on the stack and each slot's results compared on their own. They

@@ -862,10 +862,12 @@ module tb_scanner;
   // its timestamp is below the soft clock. Otherwise it is an ordinary slot.
   function automatic void expect_referent(longint unsigned offset, int unsigned g, ref_type_e kind);
     logic [63:0] stamp;
+    string       name;
     stamp = read64(offset + 16 * g + 8);
     if (kind == RefWeak || stamp < ctx_of(cur).soft_clock) begin
-      expect_tags[tag_key(cur, read_slot(offset + 16 * g), (kind == RefWeak) ? ListWeak : ListSoft,
-                          granule_t'(offset >> 4))]++;
+      name = tag_key(cur, read_slot(offset + 16 * g), (kind == RefWeak) ? ListWeak : ListSoft,
+                     granule_t'(offset >> 4));
+      expect_tags[name]++;
     end else begin
       expect_slot(offset + 16 * g);
     end
@@ -1397,8 +1399,10 @@ module tb_scanner;
         fail($sformatf("compressed reference %h", ref_value));
       end
       if (ref_tag.valid) begin
+        string name;
         if (!ctx_of(ref_slot).discover) fail($sformatf("referent %h tagged in a job that does not discover", ref_value));
-        got_tags[tag_key(ref_slot, ref_value, ref_tag.list, ref_tag.holder)]++;
+        name = tag_key(ref_slot, ref_value, ref_tag.list, ref_tag.holder);
+        got_tags[name]++;
         tag_count++;
       end else if (ref_value != '0) begin
         got_refs[key(ref_slot, ref_value)]++;
