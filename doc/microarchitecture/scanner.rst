@@ -625,11 +625,16 @@ past the first dispatch, listed below.
 * Every tagged value carries the popped object's granule as its holder, and
   at most one value of the object is tagged.
 
+The deep task passed at its depth of 35 cycles in 21 min 9 s of processor
+time (35 min 13 s elapsed on a loaded machine, against the row's limit of
+50 min).
+
 The task ``cover`` (row
 ``formal_scanner_scanner_cover``) runs on the same model and reaches the last
 beat of the first header line at step 9, the first dispatch at step 20, the
 first slot of a header line at step 24 and the first slot of a slot line at
-step 35, in 5 min 52 s of processor time. The second stage of the read
+step 35, and a tagged referent of a header line at step 24 and of a slot
+line at step 35, in 9 min 51 s of processor time. The second stage of the read
 translation delays the header read by one cycle and the slot read by one
 more. Its depth is 36. The task ``cover_design``, outside the formal list, takes two entries
 and the design's own cache hit and reached the two extractions at steps 34

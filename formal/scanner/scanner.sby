@@ -34,7 +34,8 @@
 #
 # cover: the model of deep. The last beat of a header line is reached at step
 # 9, the first dispatch at step 20, the first slot of a header line at step 24
-# and the first slot of a slot line at step 35. The second stage of the read
+# and the first slot of a slot line at step 35, and a tagged referent of a
+# header line at step 24 and of a slot line at step 35. The second stage of the read
 # translation delays the header read by one cycle and the slot read by one
 # more.
 #
