@@ -575,8 +575,7 @@ taken, which brings the first dispatch one cycle closer to reset.
 
 The task ``bmc`` (row ``formal_scanner_scanner`` of ``make formal``) checks
 the properties below by bounded model checking to a depth of 19 cycles from
-reset, in 8 min 59 s of processor time (23 min 11 s elapsed on a loaded
-machine). The depth was raised from 18 when the read translation took a
+reset, in 8 min 25 s of processor time (9 min 35 s elapsed). The depth was raised from 18 when the read translation took a
 second stage, so that the first dispatch stays within it.
 
 * Every read is in the heap range class, aligned to its size, inside
