@@ -349,9 +349,11 @@ Soft or weak, with an offset list                     Invalid
 Soft or weak, g zero or not below the granule count   Invalid
 Soft or weak, bitmap bit 2g (64-bit) or 4g            Invalid
 (compressed) clear, or g above 15 (compressed)
-Soft or weak, otherwise                               Valid, referent tagged
+Soft or weak, otherwise                               Checked as before, and
+                                                      the referent handled
                                                       as below
-Type 0                                                Valid, no referent
+Type 0 (none)                                         Checked as before, no
+                                                      referent
 ====================================================  =======================
 
 The referent is the slot at object byte 16g, and the timestamp the 64-bit
