@@ -349,9 +349,11 @@ Soft or weak, with an offset list                     Invalid
 Soft or weak, g zero or not below the granule count   Invalid
 Soft or weak, bitmap bit 2g (64-bit) or 4g            Invalid
 (compressed) clear, or g above 15 (compressed)
-Soft or weak, otherwise                               Valid, referent tagged
+Soft or weak, otherwise                               Checked as before, and
+                                                      the referent handled
                                                       as below
-Type 0                                                Valid, no referent
+Type 0 (none)                                         Checked as before, no
+                                                      referent
 ====================================================  =======================
 
 The referent is the slot at object byte 16g, and the timestamp the 64-bit
@@ -575,9 +577,8 @@ taken, which brings the first dispatch one cycle closer to reset.
 
 The task ``bmc`` (row ``formal_scanner_scanner`` of ``make formal``) checks
 the properties below by bounded model checking to a depth of 19 cycles from
-reset, in 8 min 18 s of processor time. The depth was raised from 18 when the
-read translation took a second stage, so that the first dispatch stays within
-it.
+reset, in 8 min 25 s of processor time (9 min 35 s elapsed). The depth was raised from 18 when the read translation took a
+second stage, so that the first dispatch stays within it.
 
 * Every read is in the heap range class, aligned to its size, inside
   ``[heap_pa_base, heap_pa_base + heap_limit)`` of its own slot, and never
@@ -625,11 +626,16 @@ past the first dispatch, listed below.
 * Every tagged value carries the popped object's granule as its holder, and
   at most one value of the object is tagged.
 
+The deep task passed at its depth of 35 cycles in 21 min 9 s of processor
+time (35 min 13 s elapsed on a loaded machine, against the row's limit of
+50 min).
+
 The task ``cover`` (row
 ``formal_scanner_scanner_cover``) runs on the same model and reaches the last
 beat of the first header line at step 9, the first dispatch at step 20, the
 first slot of a header line at step 24 and the first slot of a slot line at
-step 35, in 5 min 52 s of processor time. The second stage of the read
+step 35, and a tagged referent of a header line at step 24 and of a slot
+line at step 35, in 9 min 51 s of processor time. The second stage of the read
 translation delays the header read by one cycle and the slot read by one
 more. Its depth is 36. The task ``cover_design``, outside the formal list, takes two entries
 and the design's own cache hit and reached the two extractions at steps 34
@@ -641,7 +647,7 @@ the descriptor cache alone, with its 64 entries and four fill ids. Loads,
 the split level, lookups, fill starts and cancels and fill data are free. One
 descriptor of one slot is watched, and every fill of it returns the same
 words. The task ``bmc`` (row ``formal_scanner_scanner_desc``) shows to a depth
-of 9 cycles from reset that a hit on the watched descriptor returns its
+of 9 cycles from reset (16 min 53 s elapsed) that a hit on the watched descriptor returns its
 words, under either index rule and whatever rule its entry was written under,
 and that no hit follows a load of its slot without a new fill. The words
 returned are word 1 and the kept form of word 0 of section 2.4, each field
@@ -672,7 +678,8 @@ The release 1.0 cases run in slot 0 alone and cover the throughput job, mixed
 heaps in both modes, each read kind held for 4,000 cycles, offset lists,
 nested and wide arrays, bursts of backpressure, aborts and a reset. The
 throughput job (2,000 instances of 32 to 64 bytes, twelve types, 120-cycle
-reads) reaches 81 objects per 1,000 cycles against a target of 60.
+reads) reaches 79 objects per 1,000 cycles against a target of 60, with and
+without referent tagging.
 
 The two-slot cases run both slots at once, with the entries of both slots
 interleaved on the stack and each slot's results compared on their own. They
