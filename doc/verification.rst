@@ -1362,7 +1362,8 @@ plan below.
 --------------
 
 The behaviours of the feature and the rows that check them are listed below.
-The rows are in ``dv/lists/test.list`` (``top_disc_*``) and
+The rows are in ``dv/lists/test.list`` (``top_disc_*``, first seeds), ``dv/lists/regress.list``
+(second seeds) and
 ``dv/lists/perf.list`` (``perf_disc_bench4m``).
 
 =================================  ===========================================================
