@@ -114,7 +114,13 @@ def check_block(case, block):
     if len(ok) < sh.NUM_INSTANCES and not fixed:
         return errors + ["instances %s failed in a job whose lists have several outcomes"
                          % sorted(set(range(sh.NUM_INSTANCES)) - set(ok))]
-    list_errors, result = sm.check_lists(mem, job, written, block.tag, fixed)
+    # The lists of a failed instance are taken from the job's single outcome.
+    others = set()
+    if len(ok) < sh.NUM_INSTANCES:
+        single = sm.run_job(mem, job).lists
+        others = {obj for inst in range(sh.NUM_INSTANCES) if inst not in ok
+                  for outcome in single[inst] for obj in outcome.entries}
+    list_errors, result = sm.check_lists(mem, job, written, block.tag, fixed, others)
     errors += list_errors
     if result is None or len(ok) < sh.NUM_INSTANCES:
         return errors

@@ -624,6 +624,11 @@ def discover(heap, job, objs, kind, owner, positions, refs, decoders, soft, muta
     for k in np.nonzero(~tagged)[0].tolist():
         lists[int(holder_owner[k])][LIST_SOFT].dropped["kept"] += 1
 
+    # A holder whose referent or timestamp is stored during the job may be read
+    # with either value, so it may be a candidate whatever its snapshot gives.
+    for k in np.nonzero(optional)[0].tolist():
+        lists[int(holder_owner[k])][LIST_WEAK if weak[k] else LIST_SOFT].optional.add(int(holder[k]))
+
     # tagged referents leave the ordinary slots
     keep = ~np.isin(positions, where[tagged])
     holder, where, holder_owner = holder[tagged], where[tagged], holder_owner[tagged]
@@ -689,7 +694,7 @@ def read_written(mem, disc):
     return Written(header=header, entries=entries)
 
 
-def check_lists(mem, job, written, tag, fixed=False):
+def check_lists(mem, job, written, tag, fixed=False, others=()):
     """Checks the areas written by a discovering job.
 
     written maps each instance whose job completed OK to its Written. The
@@ -700,7 +705,8 @@ def check_lists(mem, job, written, tag, fixed=False):
     bitmap, live-byte table and counts are then compared. The host clears the
     lists before the job, so every word past a list's entries must still be
     zero. With fixed set, the lists must also hold exactly the model's single
-    outcome."""
+    outcome. others holds the listed holders of the instances whose areas are
+    not given, which only a job with one outcome can supply."""
     errors = []
     d = Descriptor.from_words(job.descs[0])
     listed = {}
@@ -731,7 +737,7 @@ def check_lists(mem, job, written, tag, fixed=False):
     if errors:
         return errors, None
 
-    result = run_job(mem, job, cut=set(listed))
+    result = run_job(mem, job, cut=set(listed) | set(others))
     single = run_job(mem, job).lists if fixed else None
     for offset, (inst, which, index) in sorted(listed.items()):
         outcome = result.lists[inst][which]
