@@ -475,12 +475,11 @@ Option                                      Purpose
 ``--x-initial unique --x-assign unique``    Random start state, with ``+verilator+rand+reset+2``
                                             and the row's seed in ``+verilator+seed``
 ``--coverage-line --coverage-user``         Line and branch points, cover properties
-``-CFLAGS -O0`` (``VL_OPT``)                Unoptimized C++, which builds several times faster.
-                                            The scanner testbench is built at ``-O2``
-                                            (``VL_OPT_tb_scanner``), because its nine runs
-                                            outweigh the longer build.
+``-CFLAGS -O0`` (``VL_OPT``)                Unoptimized C++, which builds several times faster
                                             than the default and still runs a small case in
-                                            about 6 s
+                                            about 6 s. The scanner testbench is built at
+                                            ``-O2`` (``VL_OPT_tb_scanner``), because its nine
+                                            runs outweigh the longer build.
 ==========================================  ======================================================
 
 The rows run through the same runner as the simulator, which gets the
@@ -521,6 +520,38 @@ care of the points below.
 * ``$sscanf`` returns -1 in Verilator when the line ends before the format
   does, so a ``mut`` line of ``case.txt`` is padded with zeros before it is
   read.
+
+The 64 MiB performance row (``perf_bench64m`` in
+``dv/lists/perf_verilator.list``) runs under ``make perf`` in a build of its
+own, without coverage counters. Verilator inlines a task or function at every
+call, and the host's tests call one another several levels deep, so the
+initial block of each host becomes one coroutine of about 164,000 lines
+(11 MB of C++). Verilator reports 48,609 inlined calls, and the two hosts make
+84 MB of the model's 113 MB of C++. GCC at -O2 spent more than 290 s of CPU
+time on one of these files without finishing it, where -O0 took 91 s. The
+build therefore compiles the design at -O2 and the hosts at -O0, with the
+settings below.
+
+======================  ======  ==================================================================
+Setting                 Value   Purpose
+======================  ======  ==================================================================
+``PERF_VL_JOBS``        3       Verilator threads and compile jobs. The pool gives a build one slot
+                                for every eight of its rows, which for this lone row meant one
+                                job and one output group holding the whole model.
+``--output-groups 0``           Every generated file is compiled on its own, so the host files
+                                can take flags of their own.
+``PERF_VL_OPT``         -O2     Design, memory model, monitors and Verilator's runtime
+                                (``OPT_FAST``, ``OPT_GLOBAL``)
+``PERF_VL_OPT_HOST``    -O0     Files of ``sbg_host``, with a precompiled header built at the same
+                                level, because GCC refuses one built at another
+``OPT_SLOW``            -O0     Constructors and the initial settle, which run once
+======================  ======  ==================================================================
+
+On the shared eight-core machine, with a load of 9 to 30, the build verilated
+in 121 s and compiled in 678 s on three jobs (1,262 s of CPU time). The
+earlier build, at -O2 throughout in one job, had not finished after 41 minutes.
+The coverage build (``VL_FLAGS``) already compiles everything at -O0 and is
+unchanged.
 
 8 Coverage
 ==========
