@@ -551,7 +551,7 @@ On the shared eight-core machine, with a load of 9 to 30, the build verilated
 in 121 s and compiled in 678 s on three jobs (1,262 s of CPU time). The
 earlier build, at -O2 throughout in one job, had not finished after 41 minutes.
 The coverage build (``VL_FLAGS``) already compiles everything at -O0 and is
-unchanged. It took 313 s on three jobs in the same conditions (95 s to
+unchanged. It took 313 s on three jobs at a load of 7 to 11 (95 s to
 verilate, 208 s to compile, 679 s of CPU time).
 
 8 Coverage
