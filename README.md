@@ -99,7 +99,7 @@ changes, and each list's comments say which rows it holds.
 
 Other targets are `make model` (protocol models), `make perf` (throughput and
 termination latency, in the simulator except the 64 MiB heap, which runs under
-Verilator at -O2), `make synth` and `make synth-units` (synthesis and
+Verilator with the design's C++ at -O2), `make synth` and `make synth-units` (synthesis and
 timing), `make pnr` (layout of the whole instance at both corners), `make eq`
 (the RTL against the synthesis netlist, and that against the routed netlist),
 `make gate` (synthesis netlist in the
