@@ -763,10 +763,10 @@ synthesized on the same day with the same settings.
 ==================  ==============  ===============  =========  ====================
 Measure             Two slots       With referents   Change     Budget of the change
 ==================  ==============  ===============  =========  ====================
-Cells               17,151          18,496           +1,345     +2,300
+Cells               17,151          18,505           +1,354     +2,300
 Registers           5,884           6,228            +344
 Clock gates         414             431              +17
-Slack at 1,739 ps   +22 ps          +16 ps
+Slack at 1,739 ps   +22 ps          +11 ps
 ==================  ==============  ===============  =========  ====================
 
 The registers added are the referent fields of the lookup stages (stages 3
