@@ -626,9 +626,9 @@ past the first dispatch, listed below.
 * Every tagged value carries the popped object's granule as its holder, and
   at most one value of the object is tagged.
 
-The deep task passed at its depth of 35 cycles in 21 min 9 s of processor
-time (35 min 13 s elapsed on a loaded machine, against the row's limit of
-50 min).
+The deep task passed at its depth of 35 cycles in 15 min 57 s of processor
+time. On a loaded machine it took 35 min elapsed, against the row's limit of
+50 min.
 
 The task ``cover`` (row
 ``formal_scanner_scanner_cover``) runs on the same model and reaches the last
