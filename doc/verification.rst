@@ -1415,3 +1415,30 @@ of references, zero-size lists, referent granules 1 to 7 in both modes, each
 invalid-header rule with discovery on and off, an area past 2^48, and the list
 check on good and broken areas and on a dump written as the testbench writes
 it.
+
+12.6 Results
+------------
+
+The discovery rows were run in the simulator on the first RTL with the list
+writer and the discovery units in place. Their results are listed below.
+
+===================================  =======  =========================================================
+Row                                  Seeds    Result
+===================================  =======  =========================================================
+top_disc_* of the test list          1        20 of 21 passed
+top_disc_* of the regression list    2        7 of 7 passed
+top_disc_abort_busy_ctrl             1        Failed: disc_random_64 never fills the ingress buffer
+                                              of the instance after the aborting one, so the test
+                                              does not abort the job. The row is a fault of the
+                                              case, not of the design, and no CTRL abort with list
+                                              writes in flight has been run.
+perf_disc_bench4m                    1        Passed, 66.2 objects per 1,000 cycles at the lowest
+                                              instance, 7,498 entries listed, termination 50 cycles
+model_selftest                       -        114 self-tests passed
+===================================  =======  =========================================================
+
+Two failures seen in the first runs were faults of the check, not of the
+design, and were fixed before the results above: a holder whose timestamp was
+stored was not counted as a possible candidate when its snapshot kept it, and
+the lists of instances that completed OK beside a failed one were checked
+against a cut that left out the failed instance's entries.
