@@ -222,8 +222,8 @@ module sbg_mem
   // Each slot keeps one fault until it is reported, so that a fault of one
   // slot never hides the other's. A later fault of a slot that still keeps one
   // is dropped, because the first already ends its job. A read fault is
-  // reported in the cycle its client presents the address, unless a kept
-  // fault goes first, in which case it is kept with that address.
+  // reported two cycles after its first beat, unless a kept fault goes first,
+  // in which case it is kept with that address.
   typedef struct packed {
     logic       valid;
     mem_fault_e kind;
@@ -233,6 +233,7 @@ module sbg_mem
 
   kept_fault_t [NumSlots-1:0] kept_q;
   kept_fault_t [NumSlots-1:0] fresh;
+  addr_t                      client_addr;
   kept_fault_t                read_fault;
   logic        [NumSlots-1:0] kept_valid;
   logic                       report_kept;
@@ -241,13 +242,45 @@ module sbg_mem
 
   // client address of the read fault
   always_comb begin
-    read_fault = '{valid: rd_data_fault, kind: rd_data_fault_kind, addr: '0, write: 1'b0};
+    client_addr = '0;
     for (int c = 0; c < NumRdClients; c++) begin
       if (rd_data_fault_client == ($clog2(NumRdClients))'(c)) begin
-        read_fault.addr = rd_fault_addr_i[c];
+        client_addr = rd_fault_addr_i[c];
       end
     end
   end
+
+  // The scanner adds its fault address in two stages, so every read fault
+  // waits a cycle here. The other clients present their address in the cycle
+  // after the first beat, and it is taken then. The scanner's is taken a
+  // cycle later, straight from its port.
+  logic       late_fault_q;
+  slot_t      late_slot_q;
+  mem_fault_e late_kind_q;
+  logic       late_scan_q;
+  addr_t      late_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_fault_q <= 1'b0;
+    end else begin
+      late_fault_q <= rd_data_fault;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    late_slot_q <= rd_data_fault_slot;
+    late_kind_q <= rd_data_fault_kind;
+    late_scan_q <= rd_data_fault_client == ($clog2(NumRdClients))'(RdScan);
+    late_addr_q <= client_addr;
+  end
+
+  assign read_fault = '{
+      valid: late_fault_q,
+      kind: late_kind_q,
+      addr: late_scan_q ? rd_fault_addr_i[RdScan] : late_addr_q,
+      write: 1'b0
+  };
 
   // new faults of each slot, the write response first
   always_comb begin
@@ -292,7 +325,7 @@ module sbg_mem
         if (job_load_i[s]) begin
           kept_q[s].valid <= 1'b0;
         end else if (!kept_q[s].valid || (report_kept && (report_slot == slot_t'(s)))) begin
-          if (rd_data_fault && report_kept && (rd_data_fault_slot == slot_t'(s))) begin
+          if (late_fault_q && report_kept && (late_slot_q == slot_t'(s))) begin
             kept_q[s] <= read_fault;
           end else begin
             kept_q[s] <= fresh[s];
@@ -303,7 +336,7 @@ module sbg_mem
   end
 
   always_comb begin
-    fault_valid_o = report_kept || rd_data_fault;
+    fault_valid_o = report_kept || late_fault_q;
     if (report_kept) begin
       fault_o = '{
           slot: report_slot,
@@ -312,7 +345,7 @@ module sbg_mem
           write: kept_q[report_slot].write
       };
     end else begin
-      fault_o = '{slot: rd_data_fault_slot, kind: read_fault.kind, addr: read_fault.addr, write: 1'b0};
+      fault_o = '{slot: late_slot_q, kind: read_fault.kind, addr: read_fault.addr, write: 1'b0};
     end
   end
 
@@ -331,8 +364,8 @@ module sbg_mem
   // a read fault with no kept fault ahead is reported at once
   a_read_fault_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (rd_data_fault && !report_kept) |-> (fault_valid_o && !fault_o.write &&
-                                                        (fault_o.slot == rd_data_fault_slot)));
+                   (late_fault_q && !report_kept) |-> (fault_valid_o && !fault_o.write &&
+                                                       (fault_o.slot == late_slot_q)));
 `endif
 
 endmodule

@@ -170,8 +170,9 @@ keeps rules 1 and 2 below, and a client may size its buffers to them.
    tag. It never holds up a line of another class. A client may withhold
    room for any length of time.
 5. In the cycle after a faulted first beat, the client presents the address
-   of that read as it issued it on ``rd_fault_addr_i``. The port is not read
-   in other cycles.
+   of that read as it issued it on ``rd_fault_addr_i``. The scanner presents
+   it one cycle later, because it adds the address in two stages. The port is
+   not read in other cycles.
 
 Rules 1 and 2 are concurrent assertions in ``sbg_mem_rd`` and properties of
 the response proof (section 10.1). The proof and the unit testbench model each
@@ -357,8 +358,10 @@ Write range check       Range                     1      Address of the request,
                                                          client port
 ======================  ========================  =====  ================================
 
-A read is reported once, in the cycle after its first beat is delivered,
-which is the cycle in which its client presents the read's address. An error
+A read fault is reported once, two cycles after its first beat is
+delivered. The address of every client but the scanner is taken into a
+register in the cycle after the beat, when the client presents it, and the
+scanner's is taken from its port in the cycle of the report. An error
 on any beat ranks above poison, and DecErr above SlvErr. The tag keeps three
 flag bits (error, DECERR, poison) set by its beats. The other sources are
 registered and reported in the next cycle.
@@ -579,7 +582,8 @@ random as well, and every beat presented is taken. A faulted line and a line
 of an aborting slot are dropped and not counted against room. A client keeps
 at most 8 reads open per class, as the units do with their own buffers. In
 the cycle after a faulted first beat a client presents the read's address on
-``rd_fault_addr_i``, and noise in every other cycle.
+``rd_fault_addr_i`` (the scanner a cycle later), and noise in every other
+cycle.
 
 The sizes change only while no read is open. They are listed below by phase.
 
@@ -597,8 +601,8 @@ Write clients strobe whole 32-bit words. The testbench fails when a line
 arrives past the room of its class, when the second beat of a line does not
 follow the first, when a beat is lost, repeated or delivered to the wrong
 client or with the wrong slot, when a fault is reported that is not expected
-or with the wrong slot, kind or address, when a read fault is not reported in
-the cycle after its first beat while no other fault is, when an idle flag is
+or with the wrong slot, kind or address, when a read fault is not reported
+two cycles after its first beat while no other fault is, when an idle flag is
 high while the testbench has a read or write of that slot open, or when the
 shared clients hold more than seven writes on AXI.
 

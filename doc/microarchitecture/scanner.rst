@@ -533,8 +533,8 @@ address bits 26:5 and registers the sum with its carry, the upper offset
 bits and the slot. The second adds bits 47:27 of that slot's base, the upper
 offset bits and the carry. The output is loaded in every cycle, and only its
 value two cycles after a faulted first beat is used. The memory request
-unit reports the fault in the cycle after the beat and takes the scanner's
-address one cycle later. Keeping each read's device address ready instead
+unit reports every read fault two cycles after the beat and takes the
+scanner's address in that cycle. Keeping each read's device address ready instead
 would take 25 registers of 43 bits.
 
 ======  ===================================================================

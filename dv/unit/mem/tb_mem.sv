@@ -355,6 +355,10 @@ module tb_mem;
   // is faulted, presented in the next cycle
   logic        read_fault_due;
   fault_key_t  read_fault_key;
+  logic        read_fault_next;
+  fault_key_t  read_fault_next_key;
+  logic        scan_addr_next;
+  addr_t       scan_addr;
   int unsigned read_faults_at_once;
   int unsigned client_faults     [NumRdClients];
   int unsigned roomless_lines;
@@ -430,6 +434,8 @@ module tb_mem;
     writes_open = 0;
     shared_open = 0;
     read_fault_due = 1'b0;
+    read_fault_next = 1'b0;
+    scan_addr_next = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       rd_open_slot[s] = 0;
       wr_open_slot[s] = 0;
@@ -550,17 +556,21 @@ module tb_mem;
 
   task automatic step_read_clients();
     // Clients present their read fault address in the cycle after a faulted
-    // first beat and noise at other times.
+    // first beat, the scanner a cycle later, and noise at other times.
     for (int c = 0; c < NumRdClients; c++) begin
       rd_fault_addr[c] <= {$urandom, $urandom};
     end
+    if (scan_addr_next) rd_fault_addr[RdScan] <= scan_addr;
+    scan_addr_next = 1'b0;
 
-    // the read fault of the first beat delivered last cycle
+    // the read fault of the first beat delivered two cycles ago
     if (read_fault_due) begin
-      if (!fault_valid) fail("read fault not reported in the cycle after its first beat");
+      if (!fault_valid) fail("read fault not reported two cycles after its first beat");
       else if (fault == mem_fault_t'(read_fault_key)) read_faults_at_once++;
     end
-    read_fault_due = 1'b0;
+    read_fault_due  = read_fault_next;
+    read_fault_key  = read_fault_next_key;
+    read_fault_next = 1'b0;
 
     // responses delivered in the cycle that ends now, all taken
     if (second_due && !(rd_rsp_valid[second_client] && rd_rsp.beat &&
@@ -629,17 +639,22 @@ module tb_mem;
         end
         if (!rd_rsp.beat && (rd_rsp.err || rd_rsp.poison)) begin
           mem_fault_e fault_kind = read_kind(open_addr[c][id], open_line[c][id]);
-          read_fault_due = 1'b1;
-          read_fault_key = '{
+          read_fault_next     = 1'b1;
+          read_fault_next_key = '{
               slot: open_slot[c][id],
               kind: fault_kind,
               addr: open_addr[c][id],
               write: 1'b0
           };
-          expected_faults.push_back(read_fault_key);
+          expected_faults.push_back(read_fault_next_key);
           fault_expected[fault_kind]++;
           client_faults[c]++;
-          rd_fault_addr[c] <= open_addr[c][id];
+          if (c == RdScan) begin
+            scan_addr_next = 1'b1;
+            scan_addr      = open_addr[c][id];
+          end else begin
+            rd_fault_addr[c] <= open_addr[c][id];
+          end
         end
         open_beat[c][id] = 1'b1;
         if (rd_rsp.last) begin
@@ -1432,7 +1447,7 @@ module tb_mem;
     for (int c = 0; c < NumRdClients; c++) begin
       if (client_faults[c] == 0) fail($sformatf("client %0d never saw a faulted line", c));
     end
-    if (read_faults_at_once == 0) fail("no read fault reported in the cycle after its beat");
+    if (read_faults_at_once == 0) fail("no read fault reported two cycles after its beat");
     if (roomless_lines == 0) fail("no line delivered without room");
     if (cap_hits == 0) fail("scan and ingest cap never reached");
     if (errors == 0) $display("TEST PASSED");
