@@ -746,11 +746,12 @@ models after the area cuts, and fixed.
 11 Review of the reference discovery change
 ===========================================
 
-The plan's reference discovery change was reviewed in the same way, and each
-case was also checked against the two-slot design as built. The cases below
-hold against the plan's text only, because the design already behaves as the
-fixed text states. Their numbers are those of that review, not those of
-section 3.
+The change that adds weak and soft reference discovery lists, with the
+reference list writer, was reviewed in the same way before its logic was
+written, and each case that touched built units was also checked against the
+two-slot design. R1, R2, R5 and R6 changed the plan. R3, R4 and R5 hold
+against the plan's text only, because the design already behaves as the fixed
+text states. The numbers are those of that review, not those of section 3.
 
 .. list-table::
    :header-rows: 1
@@ -761,7 +762,33 @@ section 3.
      - Severity
      - Fix or reason for none
      - Covered by
-   * - R3
+   * - R1
+     - A 32-byte weak reference with g = 1 sits at line offset 48 in 64-bit
+       mode. Its referent lies in the next line and reaches the scanner
+       through a slot read whose record holds only the line address, word mask
+       and mode, so it leaves untagged, is traced as a strong slot, and the
+       holder is never listed. About a quarter of reference objects fail this
+       way.
+     - High
+     - Every slot-read record and line-generator range record that covers a
+       referent carries its list, word and g. The holder's granule is worked
+       out at extraction, where the soft compare also runs.
+     - ``top_disc_grid_64`` and ``top_disc_grid_32`` (reference objects at
+       every 16-byte offset in a line, both modes), ``unit_scanner``
+       (``+references``), ``formal_scanner_scanner`` (deep task, a tag in a
+       slot line)
+   * - R2
+     - The list check accepted a design that never tags, because it checked
+       only that entries are candidates, and its per-object closure failed a
+       correct design: W1 and W2 both point at R, W1 takes the last entry and
+       W2 overflows, so R is rightly marked through W2, but the check expected
+       R unmarked.
+     - Medium
+     - Per instance and list, entries plus overflows equal the candidates, and
+       the closure cuts only the referent edge of each listed holder.
+     - ``top_disc_shared_64``, the model self-tests
+       ``test_check_fails_design_that_never_tags`` and
+       ``test_check_accepts_one_listed_one_overflowing``
      - The last root's line arrives in the cycle a token arrives, and the root
        enters the filter a cycle later. The ingest already reports idle while
        the work counter's registered zero flag does not yet show the root, so
@@ -788,3 +815,23 @@ section 3.
        both one pair below the mark while split; each with a spill, pushes
        taken again and a full drain under the cycle watchdog),
        ``formal_stack_reach``
+   * - R5
+     - One instance's header block write returns SLVERR long after DONE, while
+       the others have completed and loaded the next job. An ABORT for the
+       finished tag would be recorded as a job not yet loaded and kill a later
+       job with the same tag.
+     - Medium (plan text)
+     - A list or header write that fails after DONE ends that instance's job
+       with AXI_ERROR and sends no ABORT, as every write of the flush does.
+     - ``top_disc_wfault_header`` (header block), ``top_disc_wfault_beat_header``
+       (partial beat and header), each at one instance with the others OK and
+       the same job run again clean, ``unit_job`` (faults on a list beat and
+       the header block in the flush)
+   * - R6
+     - The four beat buffers alone cost about 3,100 cells at three cells a
+       bit, so the change's 10,000-cell budget did not close.
+     - Low
+     - The change is budgeted at 12,000 cells, about 95,200 in all, still
+       below 100,000.
+     - ``make synth`` and ``make synth-units`` (figures in the README and in
+       the microarchitecture document, section 6)
