@@ -789,6 +789,7 @@ text states. The numbers are those of that review, not those of section 3.
      - ``top_disc_shared_64``, the model self-tests
        ``test_check_fails_design_that_never_tags`` and
        ``test_check_accepts_one_listed_one_overflowing``
+   * - R3
      - The last root's line arrives in the cycle a token arrives, and the root
        enters the filter a cycle later. The ingest already reports idle while
        the work counter's registered zero flag does not yet show the root, so
