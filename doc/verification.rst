@@ -527,9 +527,9 @@ own, without coverage counters. Verilator inlines a task or function at every
 call, and the host's tests call one another several levels deep, so the
 initial block of each host becomes one coroutine of about 164,000 lines
 (11 MB of C++). Verilator reports 48,609 inlined calls, and the two hosts make
-84 MB of the model's 113 MB of C++. GCC at -O2 spent more than 290 s of CPU
-time on one of these files without finishing it, where -O0 took 91 s. The
-build therefore compiles the design at -O2 and the hosts at -O0, with the
+84 MB of the model's 113 MB of C++. GCC took 1,536 s of CPU time to compile
+one of these files at -O2 and 91 s at -O0, against about 35 s for the largest
+design file at -O2. The build therefore compiles the design at -O2 and the hosts at -O0, with the
 settings below.
 
 ======================  ======  ==================================================================
