@@ -143,7 +143,7 @@ data corruption, hang, isolation breach or missed bound is known.
 
 | Issue | Reason |
 |---|---|
-| The 64 MiB heap not measured | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one coroutine of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of CPU time at -O2 and 91 s at -O0. The build now takes 13 minutes (`doc/verification.rst`, section 7). At this revision every `tb_top` run under Verilator, in the coverage build as well, stops at the range guard assertion within 43,000 cycles, because `rtl/sbg_pkg.sv` declares a fifth write client (`WrList`) that `sbg_top` does not drive, so its request carries the random start state. With the previous revision's package (83e9dd1) the build gives perf_bench4m the simulator's figures (64.8, 286,779 cycles, 50-cycle termination) at about 4,200 cycles a second, and perf_bench64m had not ended after 34 minutes (34 minutes of CPU time), when it was stopped, so the row has no figure. At that rate the job of the one-slot design, about 16.8 million cycles, would take about 67 minutes. |
+| The 64 MiB heap not measured | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one coroutine of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of CPU time at -O2 and 91 s at -O0. The build now takes 13 minutes (`doc/verification.rst`, section 7). At this revision each `tb_top` run tried under Verilator (small_64, bench4m and bench64m, seeds 1 to 3), in the coverage build as well, stops at the range guard assertion within 43,000 cycles, because `rtl/sbg_pkg.sv` declares a fifth write client (`WrList`) that `sbg_top` does not drive, so its request carries the random start state. With the previous revision's package (83e9dd1) the build gives perf_bench4m the simulator's figures (64.8, 286,779 cycles, 50-cycle termination) at about 4,200 cycles a second, and perf_bench64m had not ended after 34 minutes (34 minutes of CPU time), when it was stopped, so the row has no figure. At that rate the job of the one-slot design, about 16.8 million cycles, would take about 67 minutes. |
 | CI time | A `make check` of this revision on eight cores took 75 minutes and passed 549 checks with none failed, on a machine that also ran the sign-off targets for its first 35 minutes, against the half hour aimed at. The two-slot rows take 1 to 4 minutes each in the simulator, and the Verilator build of `tb_top` took 11 minutes. The Verilator stage now leaves out the unit and small one-slot rows that the coverage stage runs with the same binary and seed, and the host's tests are each called from one place, which halves the C++ of the host. |
 | Two cover points not hit | `sbg_cover_inst.c_tag_pool_full` (every read tag of the pool taken) is hit by no run, although `cov_latency_two_tag_pool` fills the pool with two sparse heaps at a fixed latency for it. `sbg_cover_slots.c_clear_meets_victim` (a flush or abort clear meeting the other slot's victim choice in one cycle), hit in an earlier revision's run, is missed since the scanner's timing changed. The clear rule itself is covered by `unit_markbit_slots` and the mark-bit model. |
 | Scanner fault address in one stage | The scanner's fault address adds a read's heap offset to the base of the response's slot in the cycle after the faulted beat, in two half-width adders side by side with a carry kept per read id, because the memory unit takes the address from a flop in the next cycle. Every other 48-bit add and compare takes two stages. Timing is met. |
