@@ -136,10 +136,11 @@ integrated clock gate of the library (ICGx4_ASAP7_75t_R) where at least four
 register bits share one enable. An enable that is late, untimed or shared by
 fewer bits keeps its multiplexer. The gates are library cells placed by
 synthesis, not RTL instances, so no wrapper is placed around them. The whole
-instance (``make synth``) has 83,199 cells, 23,222 of them registers, with
-1,458 gates for 18,587 register bits, and meets the 1,739 ps clock at the
-ASAP7 slow corner with 38 ps to spare. Without clock gating, a revision
-shortly before this one gave about 112,000 cells. Every unit stays a module of its own, so that each
+instance (``make synth``) has 91,721 cells, 26,146 of them registers, with
+1,627 gates for 21,237 register bits, and meets the 1,739 ps clock at the
+ASAP7 slow corner with 53 ps to spare. Before reference discovery it had
+83,199 cells, and the change was budgeted at 12,000 cells, about 95,200 in
+all. Every unit stays a module of its own, so that each
 unit can be proved equal to its RTL. The equivalence check reads each gate as
 its library cell, so a gated register is proved against its RTL enable
 through the gate's function, and the routed netlist is compared with the
@@ -149,37 +150,33 @@ at both corners.
 
 The figures of each unit alone are listed below, from ``make synth-units``
 against the slow corner with the 1,739 ps clock, the wire estimate and clock
-gating. The one-slot figures and the plan's two-slot budgets were taken
-without clock gating, so they bound each unit's logic only loosely.
+gating. The two-slot column gives each unit before reference discovery, and
+the budget column the cells that the discovery change was given in each unit.
 
 =====================  ========  =========  ======  ========  ========  ========
-Unit                   Cells     Registers  Gates   One slot  Budget    Slack
+Unit                   Cells     Registers  Gates   Two-slot  Budget    Slack
 =====================  ========  =========  ======  ========  ========  ========
-Object scanner         17,191    5,884      414     23,878    25,100    +23 ps
-Mark-bit unit          16,563    5,392      388     24,426    25,400    +18 ps
-Job and register unit  15,050    3,308      203     7,870     13,870    +19 ps
-Memory request unit    12,684    2,085      133     15,550    12,850    +26 ps
-Live-byte unit         6,358     1,526      112     6,904     7,300     +14 ps
-Root and SATB ingest   4,737     1,584      93      6,010     7,010     +8 ps
-Mark stack             4,789     1,154      55      4,471     4,970     +4 ps
-Forward ring port      2,442     1,065      74      3,090     5,090     0 ps
-Termination detector   1,996     382        10      1,397     2,200     +31 ps
-Reference filter       2,179     837        18      2,131     2,580     +4 ps
+Object scanner         18,505    6,228      431     17,191    +2,300    +11 ps
+Mark-bit unit          16,445    5,392      388     16,563              +16 ps
+Job and register unit  16,357    3,659      233     15,050    +1,500    +26 ps
+Memory request unit    10,155    2,158      140     12,684    +700      +15 ps
+Live-byte unit         6,336     1,526      112     6,358               +34 ps
+Root and SATB ingest   4,720     1,584      93      4,737               +1 ps
+Mark stack             4,867     1,154      55      4,789               +19 ps
+Forward ring port      2,438     1,065      74      2,442               +19 ps
+Termination detector   1,988     382        10      1,996               +25 ps
+Reference filter       3,986     1,323      40      2,179     +2,000    +26 ps
 Reference list writer  4,107     1,670      106     new       5,500     +22 ps
 =====================  ========  =========  ======  ========  ========  ========
 
-The memory unit no longer keeps the address of each read tag. Each client
-reports the address of its own faulted read, which saves about 5,400 cells
-against the one-slot design. Every other unit grew by the state of its second
-slot. The job unit holds a second register page and context with its stored
-range ends and the windows, and shares one descriptor check and sequencer
-between the slots. The mark-bit unit's growth is the slot of each tag and the
-selected bitmap bases, and the stack's the second top buffer and the fault
-address. The termination detector is two copies of the one-slot detector,
-each with its own 36-bit work count and 7-bit REF and token counts. The units
-together come to 83,989 cells. The reference list writer came with reference discovery
-and is not counted in that sum. The job unit is the only unit over its budget,
-by its second page and context.
+The units together come to 89,904 cells. Every unit that the change touched
+stayed inside its share: the scanner grew by 1,314 cells, the job unit by
+1,307 and the filter by 1,807, and the list writer has 4,107. The memory unit
+shrank by 2,529 cells, because the change of its write clients from four to
+five was taken as the occasion to select the write request by the one-hot
+grant instead of a five-way index. The scanner also dropped its per-read fault
+carries when its fault address moved to two stages. The job unit stays over
+its two-slot budget of 13,870 cells, by its second page and context.
 
 The paths below were the latest ones of a unit or of the instance and were
 fixed in the RTL. The slack is that of ``make synth`` for an instance path and
@@ -211,8 +208,8 @@ ripple chains, although each unit alone met the clock. The scanner's
 bad-address low half was split over two stages in the same way, but it is
 again one 32-bit add, in stage 4 of the lookup, since the scanner's area cut.
 The instance meets the clock with it. The latest path of ``make synth`` runs
-from the job unit's sequencer slot (``seq_slot_q``) to the descriptor check's
-``va_zero_q``.
+from the memory unit's delivery id (``u_rd.d1_id_q``) to the low half of the
+scanner's fault address (``fault_low_q``).
 
 
 7 Performance
