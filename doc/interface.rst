@@ -470,7 +470,8 @@ of a listed reference object (the heap host-virtual base plus the object's heap
 offset). A list's entries take the indices from 0 up without a gap, in any
 order of objects. Entries are written in 32-byte beats, so a beat holds four
 entries. A list's last beat, written at the flush after DONE, carries only the
-strobes of its entries, and no other byte of the lists is written.
+strobes of its entries, and no other byte of the lists is written. The
+block never reads the discovery area.
 
 The header block is written at the flush after DONE, after the lists, as one
 64-byte write. Its words are listed below.

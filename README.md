@@ -5,7 +5,10 @@ pooled-memory device. Four identical instances sit on the device's memory
 fabric, joined by a credited ring, and trace managed heaps of up to 1 TiB
 together. Each instance has two job slots, so two hosts can mark their own
 heaps at the same time. A job leaves the mark bitmap and per-region live-byte
-counts in memory and writes one completion record per instance. This
+counts in memory and writes one completion record per instance. A job may
+also discover weak and soft references: each instance then lists the
+reference objects it scans whose referents the host is to process, instead of
+tracing those referents. This
 repository holds the SystemVerilog RTL of one instance, its proofs, models and
 testbenches.
 
@@ -27,9 +30,11 @@ testbenches.
                     |           | sbg_scanner|<-----------|sbg_stack|<-- spill/fill
        all units' --+           +-----+------+ continue-->+---------+
        reads and writes               | size
-                                +-----v--------+
-                                | sbg_livebytes|
-                                +--------------+
+                                +-----v--------+          +-------------+
+                                | sbg_livebytes|          | sbg_reflist |<-- list
+                                +--------------+          +-------------+    entries
+                                                           list and header   from
+                                                           writes            sbg_filter
 ```
 
 ## Features
@@ -52,6 +57,14 @@ testbenches.
   live-byte entries.
 - An object scanner that works on line reads, with read kinds ranked so that
   it cannot deadlock on itself.
+- Weak and soft reference discovery, asked for by a descriptor bit. A type
+  descriptor names an instance's reference type and referent granule. The
+  referent of a weak reference, and of a soft reference whose timestamp is
+  below the slot's soft clock, is not traced while its list has room, and
+  the reference object's host-virtual address is written to the instance's
+  soft or weak list in device memory instead. A header block gives each list's
+  entries and overflows. A full list traces its further referents as ordinary
+  slots and counts them. A job that does not discover marks as before.
 - Credited 72-bit ring between four instances with a channel per slot on every
   link and token-based termination per slot. Channels keep their order, one
   credit of each channel is kept for ABORT, an ABORT takes effect as it enters
