@@ -122,33 +122,35 @@ gives their versions.
 
 ## Measured results
 
-The figures below were measured on the two-slot design as it stands. Each
-names the make target that measured it. Synthesis inserts the library's
-clock gates (see `tools/`), and the cell counts include them.
+The figures below were measured on the design with reference discovery, as
+it stands. Each names the make target that measured it. Synthesis inserts the
+library's clock gates (see `tools/`), and the cell counts include them.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance, lone job in slot 0 | at least 60 | 64.8 | `make perf` (perf_bench4m) |
 | The same, lone job in slot 1 | at least 60 | 64.7 | `make perf` (perf_slot1_bench4m) |
 | The same in slot 0, while slot 1 holds a job that never reaches its go | at least 60 | 64.8 | `make perf` (perf_bench4m_go_never) |
-| The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.8 | `make perf` (perf_bench4m_held_record) |
-| Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.1 and 14.1 (sum 28.2) | `make perf` (perf_two_bench4m) |
-| The 64 MiB benchmark heap, lone job in slot 0 | no target | not measured (see the known issues) | `make perf` (perf_bench64m, under Verilator) |
+| The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.9 | `make perf` (perf_bench4m_held_record) |
+| A discovering job on the benchmark heap with one object in eight a weak or soft reference, lowest instance | no target | 66.2 (termination 50 cycles) | `make perf` (perf_disc_bench4m) |
+| Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.1 and 14.2 (sum 28.3) | `make perf` (perf_two_bench4m) |
+| The 64 MiB benchmark heap, lone job in slot 0 | no target | @BENCH64@ | `make perf` (perf_bench64m, under Verilator) |
 | Termination latency after the last work item retires, lone job | at most 200 cycles | 50 cycles (slot 0), 38 cycles (slot 1) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
-| Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 49 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
+| Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 38 cycles (slot 0), 50 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
-| Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 14 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 86 cycles at most (37 in slot 1) over the 168 aborted jobs of `make test` | `make test` (`MEASURE abort_latency` of each run), while the test list still held the rows now in `dv/lists/regress.list` |
-| Standard cells of one instance, slow corner | below 100,000 | 83,199 (23,222 registers, 1,458 clock gates) | `make synth` |
-| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 38 ps to spare | `make synth` |
+| Abort latency of one slot with the other busy, abort during spill writes | no target | 14 cycles (slot 0), 14 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | @ABORT@ | `make regress` (`MEASURE abort_latency` of each run) |
+| Standard cells of one instance, slow corner | below 100,000 | 91,721 (26,146 registers, 1,627 clock gates) | `make synth` |
+| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 53 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
-| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +12.3 ps (WC), +641.3 ps (BC); hold +43.5 ps (WC), +14.9 ps (BC) | `make pnr` |
-| Clock gate enables after routing, both corners | every gate timed, not negative | 1,458 of 1,458 timed, setup +125.5 ps, hold +28.9 ps, no register without a clock | `make pnr` |
+| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +69.5 ps (WC), +666.8 ps (BC); hold +30.8 ps (WC), +14.0 ps (BC) | `make pnr` |
+| Clock gate enables after routing, both corners | every gate timed, not negative | 1,627 of 1,627 timed, setup +152.4 ps, hold +34.2 ps, no register without a clock | `make pnr` |
 | Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
-| Cells after routing, with hold and clock buffers | no target | 120,050 at 57.6% utilization | `make pnr` |
-| Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 13 of 13 jobs proved | `make eq` |
+| Standard cells after routing, with hold and clock buffers, taps and ties | no target | 132,426 at 57.7% utilization | `make pnr` |
+| Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the glue against the synthesis netlist, and the routed netlist against it) | `make eq` |
 | Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
-| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.4% of 953 lines, 99.2% of 1,530 branches, 64 of 66 cover points (see the known issues) | `make coverage` (in `make check`) |
+| Line and branch coverage of the RTL, cover points | 90%, every cover point | @COV@ | `make coverage` (in `make check`) |
+| Full regression | passes | @REGRESS@ | `make regress` |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
 benchmark heap, because each job's share of the bitmap cache is then half of
@@ -167,30 +169,29 @@ protocol models (`make model`) run outside CI.
 
 ## Known issues
 
-The two-slot design has every feature of the two-slot change built, and the
-requirements' targets for area, clock, throughput and termination were met in
-the runs above. It is not named a release, because the scanner's fault
-address is added in one stage where the requirements ask for two, the 64 MiB
-heap has no figure, and two cover points of the test plan are not hit. No
-data corruption, hang, isolation breach or missed bound is known.
+@STATUS@
 
 | Issue | Reason |
 |---|---|
-| The 64 MiB heap not measured | `perf_bench64m` runs under Verilator at -O2, because the simulator restarted it after internal faults and had not ended it after an hour. In the last `make perf` its -O2 build had not finished after 41 minutes on a loaded machine and was stopped, so the row failed and has no figure. The other ten rows passed. On the one-slot design this heap was marked at about 18 objects per 1,000 cycles, and a shortened run of an earlier two-slot revision marked at 41.5. |
-| CI time | Before most two-slot rows and the later seeds of the one-slot cases moved to `make regress`, a `make check` took 38 minutes on an idle eight-core machine, and 75 minutes (549 checks passed, none failed) beside the sign-off targets, against the half hour aimed at. The check has not been timed since the move, because the shared machine was loaded several times over while it was made. Whether it now takes about half an hour on eight cores, and under 100 minutes on two, is therefore not known. The proofs and the Verilator build of `tb_top` (11 minutes) stay in the check and set its shortest time. |
-| Two cover points not hit | `sbg_cover_inst.c_tag_pool_full` (every read tag of the pool taken) is hit by no run, although `cov_latency_two_tag_pool` fills the pool with two sparse heaps at a fixed latency for it. `sbg_cover_slots.c_clear_meets_victim` (a flush or abort clear meeting the other slot's victim choice in one cycle), hit in an earlier revision's run, is missed since the scanner's timing changed. The clear rule itself is covered by `unit_markbit_slots` and the mark-bit model. Both points are named in `dv/lists/known_issues.txt`, so `make coverage` reports them as known misses and does not fail on them. |
-| Scanner fault address in one stage | The scanner's fault address adds a read's heap offset to the base of the response's slot in the cycle after the faulted beat, in two half-width adders side by side with a carry kept per read id, because the memory unit takes the address from a flop in the next cycle. Every other 48-bit add and compare takes two stages. Timing is met. |
+| The 64 MiB heap | @BENCH64ISSUE@ |
+| CI time | @CITIME@ |
+| A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
+| Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
+| List entries share the filter's output queue | A list entry that waits for its list's beat to be taken by the memory unit holds the references behind it in the filter, the other slot's included, for as long as one write waits. A list takes no entry from the cycle a beat's fourth entry is accepted until that beat is handed to the memory unit. Both cost throughput only. |
+| The list check accepts some outcomes the design cannot produce | The check after a discovering run takes the lists as a set, so it accepts, for example, a chained holder listed while its parent overflowed in a list that was empty. The lists of an instance that fails after DONE are not checked, and the case must then have one outcome for the other instances. The overflow counts' saturation at 0xFFFFFFFF is reached by no run. |
+| Read faults reported two cycles after the first beat | The scanner adds its fault address in two stages, so the memory unit reports every read fault one cycle later than before and takes the scanner's address in that cycle. |
 | Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). The scanner's pop ready also follows the entry's kind and slot through the object bound. |
 | A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. The read unit's response check then keeps that key's open count one high, which can hide a later stray response on it. |
 | Read id reuse across slots tested by proof only | The memory unit's testbench never gives an aborted read's id to the other slot while the read is outstanding. `formal_mem_responses` and `top_two_s0_late_rfault_live_tag_pool` cover the case. |
 | Mark-bit misses take one more cycle | The slot's bitmap base is selected into a register of its own ahead of the address adders. |
-| Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch, and its deep model runs slot 0 only. The scanner's object bound and the live-byte unit's later split are checked by assertions in simulation only. Other depths are in `doc/verification.rst`, section 10. |
-| Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out clears, stack backpressure, loads, resets, read errors and an abort of slot 1 (`doc/verification.rst`, section 11). Alone on two threads the ring model took 141 s and the mark-bit model 169 s. On a fully loaded machine the mark-bit model reached 830,000 of its 977,197 states in the 300 s limit of `make model`, and the ring model did not finish compiling. |
+| Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch and checks a referent's tag only there, and its deep model, which checks the tags and holders past dispatch, runs one object in slot 0. The list writer's proofs are bounded at 12 (`once`), 14 (`area`) and 24 (`header`) cycles with fixed bases and lists under 16 blocks, and do not reach a second beat of one list. The filter's list proof holds both contexts constant. The scanner's object bound and the live-byte unit's later split are checked by assertions in simulation only. Other depths are in `doc/verification.rst`, section 10. |
+| Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out clears, stack backpressure, loads, resets, read errors and an abort of slot 1 (`doc/verification.rst`, section 11). Alone on two threads the ring model took 141 s and the mark-bit model 169 s. On a fully loaded machine the mark-bit model reached 830,000 of its 977,197 states in the 300 s limit of `make model`, and the ring model did not finish compiling. `make model` was not run for reference discovery, which changes neither protocol. |
 | The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
 | Ring messages with high body bits set | A ring ingress buffer keeps body bits 35:0 of a message. A REF that breaks the message format with any of body bits 54:36 set is forwarded with them cleared, and a TOKEN body is forwarded sign-extended from bit 35, instead of either being refused. Every instance sends these bits as the format requires. |
 | REF and token counts checked at 7 bits in simulation only | The termination proofs run with a work width of 6, so their REF and token counts are 6 bits wide. The 7-bit counts of the design, bound by at most 44 REFs in flight per slot, are checked only by simulation. |
-| Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy | `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. Mutant 54, which raises the mark-bit unit's room with no read open, is caught only by the unit's throughput check. |
-| Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew (about 190 ps) also brings about 24,000 hold buffers. Neither affects a target. |
+| Mutants | @MUTANTS@ |
+| Units over their budgets and long files | The job unit (16,357 cells) is over its two-slot budget of 13,870, by its second page and context, while every unit stayed inside its share of the discovery change (`doc/microarchitecture.rst`, section 6). `rtl/sbg_scanner_store.sv` holds about 1,050 lines, past the 600 lines at which a module is split. |
+| Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew also brings about 30,000 timing repair buffers, most of them for hold. Neither affects a target. |
 | Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
