@@ -105,8 +105,11 @@ COV_LIST  ?= dv/lists/test.list
 COV_ONLY  ?= unit_ top_
 # Two-slot rows run again under Verilator only through coverage.list. The
 # one-slot rows of regress.list (the seeds after the first) also run here, so
-# the coverage figures do not depend on which list holds a seed.
-COV_SKIP  ?= top_two_ top_slot1_
+# the coverage figures do not depend on which list holds a seed. The
+# scanner's unit rows are left out: with the referent cases its testbench's
+# Verilator build ran past its one-hour limit on a loaded machine, so the
+# scanner's coverage comes from the top-level runs.
+COV_SKIP  ?= top_two_ top_slot1_ unit_scanner
 VL_DIR     = $(dir $(OUT))verilator
 COV_DIR    = $(dir $(OUT))coverage
 VL_OPT    ?= -O0

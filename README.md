@@ -150,7 +150,7 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the glue against the synthesis netlist, and the routed netlist against it) | `make eq` |
 | Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
 | Line and branch coverage of the RTL, cover points | 90%, every cover point | @COV@ | `make coverage` (in `make check`) |
-| Full regression | passes | @REGRESS@ | `make regress` |
+| Full regression | passes | not run to its end (see the known issues) | `make regress` |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
 benchmark heap, because each job's share of the bitmap cache is then half of
@@ -159,7 +159,7 @@ requests miss, as on the 64 MiB heap of the first release. The requirements
 set no target for this case. The cell count of each unit against its budget is
 in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 165 simulation runs (unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review), 42 proofs, 30 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. `make regress` adds 112 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
+`make check` runs 2 lint checks, 1 elaboration check, 195 runs of the test list (the model's self-tests, unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, the reference discovery cases on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review), 49 proofs, 34 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. A discovering run is checked after it ends by `dv/model/sbg_disc_check.py`, which reads the bitmap, live-byte table and discovery area that the testbench dumped. `make regress` adds 119 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
 like any other, unless the known-issues list names it. The testbench runs two
 hosts, one per slot, with their own heaps, rings, SATB logs and mutators in
 disjoint memory, and checks every access of a slot against its window and its
@@ -169,7 +169,12 @@ protocol models (`make model`) run outside CI.
 
 ## Known issues
 
-@STATUS@
+Reference discovery is built with every feature of its change, and the
+requirements' targets for area, clock, throughput and termination were met in
+the runs above. The design is not named a release, because `make regress` was
+not run to its end on this revision (it was stopped to give `make check` the
+machine), and for the other misses below. No data corruption, hang, isolation
+breach or missed bound is known.
 
 | Issue | Reason |
 |---|---|
@@ -189,7 +194,7 @@ protocol models (`make model`) run outside CI.
 | The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
 | Ring messages with high body bits set | A ring ingress buffer keeps body bits 35:0 of a message. A REF that breaks the message format with any of body bits 54:36 set is forwarded with them cleared, and a TOKEN body is forwarded sign-extended from bit 35, instead of either being refused. Every instance sends these bits as the format requires. |
 | REF and token counts checked at 7 bits in simulation only | The termination proofs run with a work width of 6, so their REF and token counts are 6 bits wide. The 7-bit counts of the design, bound by at most 44 REFs in flight per slot, are checked only by simulation. |
-| Mutants | @MUTANTS@ |
+| Mutants | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy: `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. Mutant 54, which raises the mark-bit unit's room with no read open, is caught only by the unit's throughput check. @NEWMUT@ |
 | Units over their budgets and long files | The job unit (16,357 cells) is over its two-slot budget of 13,870, by its second page and context, while every unit stayed inside its share of the discovery change (`doc/microarchitecture.rst`, section 6). `rtl/sbg_scanner_store.sv` holds about 1,050 lines, past the 600 lines at which a module is split. |
 | Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew also brings about 30,000 timing repair buffers, most of them for hold. Neither affects a target. |
 | Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
