@@ -87,7 +87,7 @@ make check
 It runs `lint`, `elab`, `test` (simulator), `formal` (proofs), `mutants`,
 `verilate` (the two-slot rows of the Verilator list, whose unit and small
 one-slot rows the coverage stage already runs with the same binary and seed)
-and `coverage` (every unit and one-slot top-level row of `dv/lists/test.list`
+and `coverage` (every unit row but the scanner's, and every one-slot top-level row, of `dv/lists/test.list`
 and `dv/lists/regress.list`, and the rows of `dv/lists/coverage.list`, under
 Verilator, with line, branch and cover-point figures), and ends with a count
 of passed and failed checks. The coverage check fails below 90% of lines or
@@ -134,12 +134,12 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.9 | `make perf` (perf_bench4m_held_record) |
 | A discovering job on the benchmark heap with one object in eight a weak or soft reference, lowest instance | no target | 66.2 (termination 50 cycles) | `make perf` (perf_disc_bench4m) |
 | Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.1 and 14.2 (sum 28.3) | `make perf` (perf_two_bench4m) |
-| The 64 MiB benchmark heap, lone job in slot 0 | no target | @BENCH64@ | `make perf` (perf_bench64m, under Verilator) |
+| The 64 MiB benchmark heap, lone job in slot 0 | no target | not measured (see the known issues) | `make perf` (perf_bench64m, under Verilator) |
 | Termination latency after the last work item retires, lone job | at most 200 cycles | 50 cycles (slot 0), 38 cycles (slot 1) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
 | Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 38 cycles (slot 0), 50 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
 | Abort latency of one slot with the other busy, abort during spill writes | no target | 14 cycles (slot 0), 14 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | @ABORT@ | `make regress` (`MEASURE abort_latency` of each run) |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 72 cycles at most (32 in slot 1) over the 93 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
 | Standard cells of one instance, slow corner | below 100,000 | 91,721 (26,146 registers, 1,627 clock gates) | `make synth` |
 | Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 53 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
@@ -149,7 +149,7 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | Standard cells after routing, with hold and clock buffers, taps and ties | no target | 132,426 at 57.7% utilization | `make pnr` |
 | Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the glue against the synthesis netlist, and the routed netlist against it) | `make eq` |
 | Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
-| Line and branch coverage of the RTL, cover points | 90%, every cover point | @COV@ | `make coverage` (in `make check`) |
+| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.3% of 1,003 lines, 98.6% of 1,594 branches, 69 of 69 cover points | `make coverage` (in `make check`) |
 | Full regression | passes | not run to its end (see the known issues) | `make regress` |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
@@ -178,8 +178,8 @@ breach or missed bound is known.
 
 | Issue | Reason |
 |---|---|
-| The 64 MiB heap | @BENCH64ISSUE@ |
-| CI time | @CITIME@ |
+| The 64 MiB heap | Not measured. `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one function of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of processor time at -O2 and 91 s at -O0. The performance build now compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 13 minutes on a loaded machine. The run itself goes at about 4,200 cycles a second, and the job of the one-slot design took about 16.8 million cycles, so it needs about 67 minutes. One run was stopped after 34 minutes, and the run of `make perf` on this revision had not ended after 75 minutes on a loaded machine when these figures were written. The requirements set no target for this heap. On the one-slot design it was marked at about 18 objects per 1,000 cycles. |
+| CI time | `.ci/run` on a fresh clone of this revision took 121 minutes on eight cores and 620 minutes of processor time, while `make pnr`, `make eq`, `make gate`, `make perf` and the start of `make regress` ran beside it for its first 45 minutes. It passed 574 checks and failed 11: the discovery abort row below in both simulators, a late spill read fault whose random skip no longer fell inside the job, and eight runs that ran out of time under that load (the scanner testbench's Verilator build and its six coverage runs, and the two large one-slot rows under Verilator at 15 minutes). After it, the fault's skip was bounded at 200 reads (passes on its seed), the scanner's unit rows left the Verilator coverage stage (they still run in the simulator, and the scanner's coverage above comes from the top-level runs), and the two large rows were given 30 minutes. The check was not timed again on an idle machine, so whether it takes about half an hour on eight cores is not known, and its processor time puts two cores well above the 100 minutes aimed at. |
 | A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
 | Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
 | List entries share the filter's output queue | A list entry that waits for its list's beat to be taken by the memory unit holds the references behind it in the filter, the other slot's included, for as long as one write waits. A list takes no entry from the cycle a beat's fourth entry is accepted until that beat is handed to the memory unit. Both cost throughput only. |
@@ -194,7 +194,7 @@ breach or missed bound is known.
 | The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
 | Ring messages with high body bits set | A ring ingress buffer keeps body bits 35:0 of a message. A REF that breaks the message format with any of body bits 54:36 set is forwarded with them cleared, and a TOKEN body is forwarded sign-extended from bit 35, instead of either being refused. Every instance sends these bits as the format requires. |
 | REF and token counts checked at 7 bits in simulation only | The termination proofs run with a work width of 6, so their REF and token counts are 6 bits wide. The 7-bit counts of the design, bound by at most 44 REFs in flight per slot, are checked only by simulation. |
-| Mutants | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy: `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. Mutant 54, which raises the mark-bit unit's room with no read open, is caught only by the unit's throughput check. @NEWMUT@ |
+| Mutants | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy: `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. Mutant 54, which raises the mark-bit unit's room with no read open, is caught only by the unit's throughput check. Mutants 55 to 58, drawn for the list writer and the filter, are killed by `unit_reflist` and `unit_filter`. |
 | Units over their budgets and long files | The job unit (16,357 cells) is over its two-slot budget of 13,870, by its second page and context, while every unit stayed inside its share of the discovery change (`doc/microarchitecture.rst`, section 6). `rtl/sbg_scanner_store.sv` holds about 1,050 lines, past the 600 lines at which a module is split. |
 | Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew also brings about 30,000 timing repair buffers, most of them for hold. Neither affects a target. |
 | Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
