@@ -138,7 +138,9 @@ so a neighbour never samples a partly cleared message. The clock must run while
 While an instance is in reset, none of its ports accepts a transfer:
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready`` and
 ``m_axi_bready`` are low, no valid is driven, and both ring link-up and sender-up
-levels are low. The AXI4 fabric port of the instance shares its reset. A reset
+levels are low. The AXI4 fabric port of the instance shares its reset. The
+register port's interconnect shares the instance's reset as well, and an
+access in flight when ``rst_ni`` falls ends with it. A reset
 of one instance does not reset its neighbours. Section 8.5 gives its effect on
 a job in progress.
 
@@ -159,7 +161,8 @@ Offset  Name              Access  Fields
 ======  ================  ======  ========================================================
 0x000   ID                RO      Block identifier 0x5B6C0300
 0x004   INSTANCE          RO      [1:0] instance_id_i
-0x008   STATUS            RO      [0] job active, [1] aborting, [2] egress link up,
+0x008   STATUS            RO      [0] job active, from the load until the completion
+                                  record is written, [1] aborting, [2] egress link up,
                                   [3] ingress link up, [4] completion pending,
                                   [15:8] tag of the current or last job
 0x00C   CTRL              WO      [0] abort the current job (write 1)
@@ -339,8 +342,10 @@ beyond the object's size are ignored. An offset list is 64-byte aligned. Its
 first 32-bit word is the entry count (0 to 4,095), and each following 32-bit
 word is the byte offset of a slot from the object start, a multiple of the
 slot size (low bits are ignored). Entries at or beyond the object's size are
-ignored. Bit 0 of a reference bitmap names the header word itself, so a type
-must leave it clear. Every element of a reference array is a slot.
+ignored. A type must name no slot inside the header word (bitmap bit 0, bit 1
+with compressed references, or a list offset below 8), no slot twice, and, for
+a soft or weak reference, not its timestamp word. Every element of a reference
+array is a slot.
 
 A header is invalid, and the reference to it is a bad reference, when the
 descriptor offset is not a multiple of 16 or its descriptor does not lie wholly
@@ -385,8 +390,8 @@ bytes each). The SATB ring holds 16-byte entries at
 ``SATB_BASE + 16 * (index mod 2^SATB_SIZE)``. Word 0 bits 47:0 give the device
 address of a buffer, and word 1 bits 31:0 its reference count. A buffer must
 be aligned to the reference size and lie wholly inside the SATB window, or the
-job aborts with BAD_SATB. References in roots and SATB buffers are treated
-alike.
+job aborts with BAD_SATB. An entry with a reference count of zero is checked in
+the same way. References in roots and SATB buffers are treated alike.
 
 The host hands over a buffer by writing the entry and then advancing
 SATB_PROD. At the remark pause it sets SATB_CTRL.closed. The instance is
@@ -678,7 +683,7 @@ Bits     Field
 64       Flag: START second pass, TOKEN black
 63:56    Job tag
 55       Slot, which names the channel
-54:0     Body: REF granule in bits 35:0, TOKEN count in bits 47:0 (two's
+54:0     Body: REF granule in bits 35:0, TOKEN count in bits 54:0 (two's
          complement)
 =======  =======================================================================
 
@@ -721,8 +726,9 @@ START when it has loaded the job, each other instance forwards it once it has
 loaded the same tag, and when START returns, instance 0 sends it round once
 more with the flag set. An instance starts the job's work (reading its roots
 and SATB ring) and sends REF messages only after the second pass, and it
-forwards the second pass before its first REF, so no REF reaches an instance
-before its own second pass.
+forwards the second pass before its first REF. A REF of the loaded job can
+still reach an instance before its own second pass, and is marked like any
+other.
 
 Every instance counts REF messages sent (when one enters its egress queue)
 minus those received. Instance 0 starts a token when it is passive. An instance
@@ -904,8 +910,10 @@ of both slots. Its two neighbours see a link go down and abort the jobs of both
 slots with LINK_DOWN (section 7.4), and the ABORT of
 the instance after it carries the abort to the rest of the ring, which
 completes with REMOTE_ABORT. No instance completes such a job with OK unless
-it had taken DONE before the reset. A CTRL abort that the host writes to the
-other instances then finds the job ended or ending. Once the instance leaves
+termination was declared by a token that had passed the reset instance before
+the reset. An instance that loads the job after its links are up again is not
+aborted by them, so the host writes CTRL abort to every other instance once its
+STATUS shows the job's tag or its record is written. Once the instance leaves
 reset, its links come up again with full credits on both sides, the host
 programs its rings and JOB_CONS, and the next job runs normally on all four.
 The host starts that job only once every link is up (STATUS bits 2 and 3 of
