@@ -36,7 +36,9 @@ Termination detector     ``sbg_term``       Work count, start barrier, token, DO
 The common parts are ``sbg_fifo``, the two-entry skid buffer ``sbg_skid``,
 the one-entry input register ``sbg_bypass``, ``sbg_rr_arb``, the RAM wrappers
 ``sbg_ram_sp`` and ``sbg_ram_1r1w``, the flop array ``sbg_flop_ram`` and the
-reset synchronizer ``sbg_rst_sync``. Every size is a field of ``sbg_cfg_t`` in ``sbg_pkg``, and
+reset synchronizer ``sbg_rst_sync``. The spare outputs of ``sbg_skid`` show the
+entry behind the head, and ``clear_i`` empties both entries and drops an input
+offered in the same cycle. Every size is a field of ``sbg_cfg_t`` in ``sbg_pkg``, and
 the memory request and response structs are type parameters of the units that
 use them.
 

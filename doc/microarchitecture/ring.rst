@@ -226,7 +226,7 @@ or dropped. An ABORT is taken from the detector's ABORT queue in the same way
 and slot. The detector takes the go (``ref_go_i``) as it loads the go START
 into its output register, and own REFs wait while a control message is
 pending, so the go START leaves on the link ahead of the first own REF of the
-job and no REF reaches an instance before its own go.
+job, and no own REF reaches the next instance ahead of the sender's go START.
 
 An ABORT that faces a down egress link is dropped and counts as sent. Another
 control message waits while the egress link is down, except during an abort

@@ -116,8 +116,8 @@ instance 0 sends START again with the flag set. Every instance, instance 0
 included, sets ``ref_go_o`` as it loads the second pass into its output
 register. The ring port holds own REFs while a control message of the slot
 is pending, so the go START leaves before the first own REF of the job, and
-with links in order no REF reaches an instance before that instance's own
-go. When the second pass returns, instance 0 may start the first token
+with links in order no own REF reaches the next instance ahead of the sender's
+go START. When the second pass returns, instance 0 may start the first token
 round. The slot's ingest starts at ``ref_go_o``, so no work of a slot enters
 the shared units before its REFs may be sent.
 
