@@ -911,9 +911,11 @@ slots with LINK_DOWN (section 7.4), and the ABORT of
 the instance after it carries the abort to the rest of the ring, which
 completes with REMOTE_ABORT. No instance completes such a job with OK unless
 termination was declared by a token that had passed the reset instance before
-the reset. An instance that loads the job after its links are up again is not
-aborted by them, so the host writes CTRL abort to every other instance once its
-STATUS shows the job's tag or its record is written. Once the instance leaves
+the reset. An instance whose descriptor fetch was in flight while its link
+was down loads the job with both links up again. It is not aborted, sends no
+ABORT, and waits at its START barrier with the instances after it, so the host
+writes CTRL abort to every other instance once its STATUS shows the job's tag
+or its record is written. Once the instance leaves
 reset, its links come up again with full credits on both sides, the host
 programs its rings and JOB_CONS, and the next job runs normally on all four.
 The host starts that job only once every link is up (STATUS bits 2 and 3 of
