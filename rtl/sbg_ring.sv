@@ -9,7 +9,6 @@ module sbg_ring
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    input  logic                       rst_link_ni,
     input  inst_t                      instance_id_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the job tags are used
     input  job_ctx_t    [NumSlots-1:0] ctx_i,
@@ -158,9 +157,8 @@ module sbg_ring
   // Link-up, shared by both channels
   // --------------------------------------------------------------------------
 
-  // Reset by the synchronous link reset, so the sender never sees a glitch
-  always_ff @(posedge clk_i or negedge rst_link_ni) begin
-    if (!rst_link_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       link_up_q <= 1'b0;
     end else begin
       link_up_q <= out_up_q && ring_in_up_i;
@@ -183,7 +181,6 @@ module sbg_ring
     ) u_ingress (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .rst_link_ni      (rst_link_ni),
         .link_up_i        (link_up_q),
         .in_valid_i       (ring_in_valid_i && (in_fields.slot == slot_t'(s))),
         .in_msg_i         (ring_in_msg_i),
@@ -473,21 +470,25 @@ module sbg_ring
   // Link outputs
   // --------------------------------------------------------------------------
 
-  // Reset by the synchronous link reset. The logic behind them is reset two
-  // cycles earlier, so the last message ends cleanly before the link drops.
-  // The message flop loads every cycle without an enable. The message is
-  // zero when nothing is sent, so the unreset queue storage never reaches the
-  // link before it is written.
-  always_ff @(posedge clk_i or negedge rst_link_ni) begin
-    if (!rst_link_ni) begin
+  // Valid and sender-up are cleared with the logic behind them, and the
+  // message flop has no reset. When the reset falls just before an edge the
+  // message flop may load a message that is being cleared, but the valid is
+  // already low and stays low until the first edge after the release.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      out_msg_q   <= '0;
       out_up_q    <= 1'b0;
     end else begin
       out_valid_q <= send;
       out_up_q    <= 1'b1;
-      out_msg_q   <= send_msg;
     end
+  end
+
+  // The message loads every cycle without an enable. It is zero when
+  // nothing is sent, so the unreset queue storage never reaches the link
+  // before it is written.
+  always_ff @(posedge clk_i) begin
+    out_msg_q <= send_msg;
   end
 
   assign ring_out_valid_o = out_valid_q;
@@ -502,6 +503,14 @@ module sbg_ring
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Link outputs low in every cycle of reset. A two-state simulator clears
+  // flops whose reset is low from the start only at the first edge, so the
+  // check starts one edge later.
+  assert property (@(posedge clk_i)
+    1'b1 ##1 !rst_ni |-> !ring_out_valid_o && !ring_out_up_o && !ring_in_link_up_o
+                         && (ring_in_credit_o == '0))
+  else $error("ring link output high in reset");
+
   // one message a cycle, ABORT of either slot first
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({abort_send, chan_grant}))
   else $error("two ring messages in one cycle");

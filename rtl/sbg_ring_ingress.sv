@@ -10,7 +10,6 @@ module sbg_ring_ingress
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
-    input  logic      rst_link_ni,
     input  logic      link_up_i,
     input  logic      in_valid_i,
     input  ring_msg_t in_msg_i,
@@ -69,9 +68,8 @@ module sbg_ring_ingress
   // Credit pulse
   // --------------------------------------------------------------------------
 
-  // Reset by the synchronous link reset, so the sender never sees a glitch
-  always_ff @(posedge clk_i or negedge rst_link_ni) begin
-    if (!rst_link_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       credit_q <= 1'b0;
     end else begin
       credit_q <= credit_pulse;
@@ -189,10 +187,8 @@ module sbg_ring_ingress
     end
   end
 
-  // Nothing is owed in reset. The link outputs drop two cycles after the
-  // logic, and a full count in those cycles would return credits that the
-  // sender still holds. The full depth is owed from the first cycle the link
-  // is down after the reset ends.
+  // Nothing is owed in reset. Link-up is low in the first cycle after it, so
+  // the full depth is owed before any credit can go back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;

@@ -99,13 +99,11 @@ module sbg_top
   // ==========================================================================
 
   logic rst_n;
-  logic rst_link_n;
 
   sbg_rst_sync u_rst_sync (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .rst_no      (rst_n),
-    .rst_link_no (rst_link_n)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
   );
 
   // ==========================================================================
@@ -714,7 +712,6 @@ module sbg_top
   ) u_ring (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
-    .rst_link_ni        (rst_link_n),
     .instance_id_i      (instance_id_i),
     .ctx_i              (job_ctx),
     .job_active_i       (job_active),

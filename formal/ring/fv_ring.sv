@@ -162,7 +162,6 @@ module fv_ring
   ) u_ring (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .rst_link_ni       (rst_ni),
       .instance_id_i     (Self),
       .ctx_i             (ctx),
       .job_active_i      ('1),

@@ -16,18 +16,27 @@
 #        ABORT reaches the slot's detector within 6 cycles of its arrival
 #        whatever the mark-bit unit and the other channel take, and nothing
 #        of the slot is delivered during its abort. Bounded: depth 24.
-# Both tasks check the credit rule of every message sent, counted in its own
-# channel: one for ABORT, two for a passing REF, three for every other
-# message.
+# reset: two ports drive each other, with free resets after the first
+#        cycle and TOKENs of both slots from each. A port in reset holds
+#        every link output low, a message leaves only from a send decided
+#        out of reset, the next port's link-up is low in the cycle after a
+#        reset of the previous one, and 12 cycles after the last reset and
+#        the end of traffic both links are up with full credits in every
+#        channel. Bounded: depth 30.
+# The order and abort tasks check the credit rule of every message sent,
+# counted in its own channel: one for ABORT, two for a passing REF, three
+# for every other message.
 
 [tasks]
 order
 abort
+reset
 
 [options]
 mode bmc
 order: depth 33
 abort: depth 24
+reset: depth 30
 
 [engines]
 abc bmc3
@@ -35,7 +44,10 @@ abc bmc3
 [script]
 order: read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_ring_ingress.sv sbg_ring.sv fv_ring.sv --top fv_ring
 abort: read_slang -D SYNTHESIS -D CHECK_ABORT sbg_pkg.sv sbg_fifo.sv sbg_ring_ingress.sv sbg_ring.sv fv_ring.sv --top fv_ring
-prep -top fv_ring
+reset: read_slang -D SYNTHESIS sbg_pkg.sv sbg_fifo.sv sbg_ring_ingress.sv sbg_ring.sv fv_ring_reset.sv --top fv_ring_reset
+order: prep -top fv_ring
+abort: prep -top fv_ring
+reset: prep -top fv_ring_reset
 memory_map
 opt -fast
 async2sync
@@ -46,3 +58,4 @@ rtl/common/sbg_fifo.sv
 rtl/sbg_ring_ingress.sv
 rtl/sbg_ring.sv
 formal/ring/fv_ring.sv
+formal/ring/fv_ring_reset.sv

@@ -1,5 +1,6 @@
 rtl/sbg_pkg.sv
 rtl/common/sbg_fifo.sv
+rtl/common/sbg_rst_sync.sv
 rtl/sbg_ring_ingress.sv
 rtl/sbg_ring.sv
 rtl/sbg_term_work.sv

@@ -25,11 +25,8 @@ module tb_ring;
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic   [N-1:0] rst_pin;
+  logic   [N-1:0] rst_pin = '1;
   logic   [N-1:0] rst_int;
-  logic   [N-1:0] rst_link;
-  logic   [  1:0] rst_sync  [N] = '{default: 2'b00};
-  logic   [  1:0] link_sync [N] = '{default: 2'b00};
   longint         cycle = 0;
 
   always @(posedge clk) begin
@@ -39,20 +36,12 @@ module tb_ring;
     end
   end
 
-  // asynchronous assert, release through two flops; link reset fully synchronous
   for (genvar k = 0; k < N; k++) begin : g_rst
-    always @(posedge clk or negedge rst_pin[k]) begin
-      if (!rst_pin[k]) begin
-        rst_sync[k] <= 2'b00;
-      end else begin
-        rst_sync[k] <= {rst_sync[k][0], 1'b1};
-      end
-    end
-    always @(posedge clk) begin
-      link_sync[k] <= {link_sync[k][0], rst_pin[k]};
-    end
-    assign rst_int[k]  = rst_sync[k][1];
-    assign rst_link[k] = link_sync[k][1];
+    sbg_rst_sync u_rst_sync (
+        .clk_i (clk),
+        .rst_ni(rst_pin[k]),
+        .rst_no(rst_int[k])
+    );
   end
 
   // --------------------------------------------------------------------------
@@ -301,7 +290,6 @@ module tb_ring;
     ) u_ring (
         .clk_i             (clk),
         .rst_ni            (rst_int[k]),
-        .rst_link_ni       (rst_link[k]),
         .instance_id_i     (inst_t'(k)),
         .ctx_i             (ctx[k]),
         .job_active_i      (active[k]),
@@ -659,6 +647,11 @@ module tb_ring;
             sent[t]        <= 1'b0;
           end
         end else begin
+          // an ABORT dropped at a down egress link counts as sent
+          if (g_node[k].u_ring.abort_drop[s]) begin
+            sent[abort_out_tag[k][s]] <= 1'b1;
+          end
+
           // one ABORT per tag of the slot from each node
           if (out_abort) begin
             if (sent[out_m.tag]) begin
@@ -905,6 +898,123 @@ module tb_ring;
       load_all(tags[0], 5, 0);
       load_all(tags[1], 5, 1);
     join
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset pulses
+  // --------------------------------------------------------------------------
+
+  // the shortest reset that the interface specification allows, in cycles
+  localparam int unsigned MinResetCycles = 1;
+  localparam int unsigned LinkTimeout = 100;
+  localparam int unsigned CreditSettle = 40;
+
+  logic [S-1:0] credits_full [N];
+
+  for (genvar k = 0; k < N; k++) begin : g_full
+    for (genvar s = 0; s < S; s++) begin : g_slot
+      assign credits_full[k][s] = int'(g_node[k].u_ring.credit_q[s]) == SbgDefaultCfg.RingDepth;
+    end
+  end
+
+  function automatic logic ring_up_all();
+    for (int k = 0; k < N; k++) begin
+      if (!ring_link_up[k] || !ring_up[k]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A width of zero raises rst_ni again in the same low phase of the clock,
+  // once the node's reset has taken effect, so no rising edge sees the pulse.
+  task automatic pulse_reset(int k, int unsigned width);
+    @(negedge clk);
+    rst_pin[k] = 1'b0;
+    if (width == 0) begin
+      wait (!rst_int[k]);
+    end else begin
+      repeat (width) @(negedge clk);
+    end
+    rst_pin[k] = 1'b1;
+  endtask
+
+  // both links of the node go down, then every link of the ring is up again
+  task automatic check_relink(int k, int unsigned width);
+    automatic logic        ingress_down = 1'b0;
+    automatic logic        egress_down = 1'b0;
+    automatic int unsigned t = 0;
+    while (!(ingress_down && egress_down && ring_up_all())) begin
+      if (!ring_link_up[k]) begin
+        ingress_down = 1'b1;
+      end
+      if (!ring_link_up[(k+1)%N]) begin
+        egress_down = 1'b1;
+      end
+      if (t == LinkTimeout) begin
+        $error("node %0d, reset of %0d cycles: ingress down %0d, egress down %0d, ring up %0d",
+               k, width, ingress_down, egress_down, ring_up_all());
+        break;
+      end
+      @(negedge clk);
+      t++;
+    end
+  endtask
+
+  // every channel of every link holds its full credits at the sender
+  task automatic check_credits(int k, int unsigned width);
+    step(CreditSettle);
+    for (int n = 0; n < N; n++) begin
+      if (credits_full[n] != '1) begin
+        $error("node %0d, reset of %0d cycles: node %0d egress credits not full", k, width, n);
+      end
+    end
+  endtask
+
+  task automatic next_jobs();
+    ready_pct  = 80;
+    remote_pct = 30;
+    fork
+      clean(tags[0], 8, 60, 20, 0);
+      clean(tags[1], 8, 60, 20, 1);
+    join
+    tags[0]++;
+    tags[1]++;
+  endtask
+
+  // reset of an idle node, then a job in each slot
+  task automatic reset_idle(int k, int unsigned width);
+    credit_pct = 100;
+    pulse_reset(k, width);
+    check_relink(k, width);
+    check_credits(k, width);
+    next_jobs();
+  endtask
+
+  // reset of a node while both slots run, which the others abort by themselves
+  task automatic reset_busy(int k, int unsigned width);
+    credit_pct = 100;
+    ready_pct  = 5;
+    remote_pct = 100;
+    start_held(400, 8, 5, 150, 0);
+    start_held(400, 8, 5, 50, 1);
+    pulse_reset(k, width);
+    check_relink(k, width);
+    wait_idle(AbortTimeout, 0);
+    wait_idle(AbortTimeout, 1);
+    hold_work = '0;
+    for (int s = 0; s < S; s++) begin
+      for (int n = 0; n < N; n++) begin
+        if ((n != k) && !abort[n][s]) begin
+          $error("slot %0d: node %0d completed without abort after a reset of node %0d", s, n, k);
+        end
+      end
+      check_no_declare(held_declared[s], s);
+    end
+    check_credits(k, width);
+    tags[0]++;
+    tags[1]++;
+    next_jobs();
   endtask
 
   initial begin
@@ -1273,6 +1383,12 @@ module tb_ring;
     join
     tags[0]++;
     tags[1]++;
+
+    // reset pulses that no rising edge sees, and of the shortest width
+    reset_idle(1, 0);
+    reset_busy(3, 0);
+    reset_idle(2, MinResetCycles);
+    reset_busy(0, MinResetCycles);
 
     $display("both channels credit-limited in %0d node cycles", both_limited);
     $display("max termination latency %0d cycles, %0d and %0d jobs declared", max_latency, declares[0], declares[1]);
