@@ -128,19 +128,29 @@ obs_term_o         out  2      Pulse when instance 0 declares termination of the
 3 Clock and reset
 =================
 
-Every flop of an instance resets asynchronously when ``rst_ni`` falls. The
-release is synchronized to ``clk_i`` through two flops, so the instance leaves
-reset two to three cycles after ``rst_ni`` rises. The ring outputs are driven by
-flops whose reset is applied synchronously two cycles after ``rst_ni`` falls,
-so a neighbour never samples a partly cleared message. The clock must run while
+Every control flop of an instance, the ring link outputs included, resets
+asynchronously when ``rst_ni`` falls. Only the two flops of the reset
+synchronizer sample ``rst_ni``, and their output resets every other flop, so the
+core and both ring links are always reset together. The release is
+synchronized to ``clk_i`` through the same two flops, and the instance leaves
+reset two to three cycles after ``rst_ni`` rises. The clock must run while
 ``rst_ni`` is low.
+
+``rst_ni`` must be held low for at least one cycle of ``clk_i``, so that both
+synchronizer flops are cleared. The neighbours then see ``ring_out_up`` and
+``ring_in_link_up`` of the instance low on at least three rising edges of
+``clk_i``, and each neighbour takes its link down by the second of them
+(section 7.1).
 
 While an instance is in reset, none of its ports accepts a transfer:
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready`` and
-``m_axi_bready`` are low, no valid is driven, and both ring link-up and sender-up
-levels are low. The AXI4 fabric port of the instance shares its reset. A reset
-of one instance does not reset its neighbours. Section 8.5 gives its effect on
-a job in progress.
+``m_axi_bready`` are low, no valid or ring credit is driven, and both ring
+link-up and sender-up levels are low. ``ring_out_msg`` is not reset and is
+defined only while ``ring_out_valid`` is high. A neighbour that samples the link
+at the edge at which the reset falls therefore takes either the whole last
+message with its valid, or no message. The AXI4 fabric port of the instance
+shares its reset. A reset of one instance does not reset its neighbours.
+Section 8.5 gives its effect on a job in progress.
 
 4 Registers
 ===========

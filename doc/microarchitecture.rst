@@ -40,6 +40,11 @@ reset synchronizer ``sbg_rst_sync``. Every size is a field of ``sbg_cfg_t`` in `
 the memory request and response structs are type parameters of the units that
 use them.
 
+The synchronizer's two flops are the only ones that sample ``rst_ni``. Its
+output clears every control flop of the instance asynchronously, the ring
+link outputs included, and is released two edges after ``rst_ni`` rises, so
+the core and both ring links always go through one reset together.
+
 2 Reference path
 ================
 

@@ -74,14 +74,28 @@ work_inc_o             out  yes       One work item per delivered REF
 2 Link and channel depth
 ========================
 
-Every flop that drives a link output (valid, message, credit pulses, link-up
-and sender-up) is reset by ``rst_link_ni``, which is asserted two cycles after
-the instance reset. The logic behind those flops is already in reset by then,
-so the last message ends cleanly and a neighbour never samples a half-cleared
-message. Every other flop is reset by ``rst_ni``.
+The port has one reset, ``rst_ni``, the output of the instance's reset
+synchronizer. It clears the valid, credit pulse, link-up and sender-up flops
+of the links asynchronously, together with the credit counts and queues
+behind them and the rest of the instance, so a reset that clears the core
+always takes both links down. The message flop (``out_msg_q``) has no reset and
+loads the send multiplexer every cycle, which gives zero when nothing is
+sent.
+
+When the reset falls shortly before a rising edge, the message flop may load
+a message from logic that is being cleared. Its valid is then already held
+low, and it loads again only at the first edge after the release, together
+with a new message, so that message never leaves with a valid. At the edge at
+which the reset falls, a neighbour samples either the whole previous message
+with its valid, or no valid. A credit pulse and the link-up level are single
+flops, so a neighbour sees either the last pulse or none, and sees link-up fall
+at that edge or the next. Because these outputs fall at any time in the cycle,
+a neighbour's flops that sample one of them at that edge may take either
+value. The neighbour's link is down from the next edge in any case, which
+clears its input buffer and its credit counts.
 
 The sender-up flop (``ring_out_up_o``) loads a constant one, so it rises in
-the first cycle after the link reset ends. The receiver raises
+the first cycle after the reset ends. The receiver raises
 ``ring_in_link_up_o`` one cycle after both its own sender-up and the
 sender's (``ring_in_up_i``) are high, and drops it as soon as either goes
 down, so a reset on either side takes the link down for both channels.
@@ -308,6 +322,13 @@ abort                                own per slot, a mark-bit unit that may neve
 ``dv/unit/ring``                     Four ring ports and the detectors of both slots on a ring with
                                      abstract work per slot, random credit delay and random
                                      backpressure (section 9 of the termination detector document).
+``formal/ring/ring_order.sby``       Two ports driving each other, with free resets after the first
+reset                                cycle and TOKENs of both slots. A port in reset holds every link
+                                     output low, a message leaves only from a send decided out of
+                                     reset, the next port's link-up is low in the cycle after a reset
+                                     and the previous port's credit counts are zero, and 12 cycles
+                                     after the last reset and the end of traffic both links are up
+                                     with full credits in every channel. Bounded, depth 30.
 Assertions in ``sbg_ring``           Per channel: credits within the depth, never a send without a
                                      credit, the credits of every message kind, no message other
                                      than ABORT on the last credit, one candidate per channel, known
@@ -317,11 +338,15 @@ Assertions in ``sbg_ring``           Per channel: credits within the depth, neve
                                      delivered and its own REF queue empty. For the link: one
                                      message per cycle, ABORT first whenever its channel has a
                                      credit, the channels in turn, a stable local REF, the REF
-                                     destination equal to the granule's owner.
+                                     destination equal to the granule's owner, every link output
+                                     low in every cycle of reset.
 Assertions in ``sbg_ring_ingress``   No overflow, credits and buffer within the depth, buffer empty
                                      while the link is down, ABORT count within the buffer fill and
                                      set while an ABORT is at the head.
 ===================================  ===============================================================
 
-The proofs cover one port with the link up from reset. Resets in traffic and
-link-down drops are covered by the model and the testbench.
+The order and abort proofs cover one port with the link up from reset. The
+reset proof covers resets in any cycle, without REFs or ABORTs. Resets in
+traffic and link-down drops are covered by the model and the testbench, which
+also resets a node by a pulse that no rising edge sees and by one of the
+shortest width allowed, both idle and with jobs running in both slots.
