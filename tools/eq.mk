@@ -13,12 +13,9 @@ EQ_WALL_S     ?= 1800
 EQ_THREADS    ?= 2
 REF_LIBS       = $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS))
 
-# Each unit is held in reset for two clocks, which also flushes the unreset
-# link stages of the reset synchronizer. The ring unit has its own link reset
-# beside the core reset.
+# Each unit, the reset synchronizer included, is held in reset for two clocks.
 EQ_RESET_CYCLES = 2
 EQ_RESET        = {rst_ni: 0}
-EQ_RESET_ring   = {rst_ni: 0, rst_link_ni: 0}
 
 # ----------------------------------------------------------------------------
 # Inputs
