@@ -498,9 +498,20 @@ module sbg_markbit_miss
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pool_take |-> (pool_free_vec != '0));
 
+  // A faulted MSHR still matches its line until the slot's abort, so a join
+  // may reach it. The abort then retires the join as a dead replay.
   a_join_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   join_i |-> (state_q[join_mshr_i] inside {MshrWait, MshrReady, MshrRead, MshrFill}));
+                   join_i |-> (state_q[join_mshr_i] inside {
+                       MshrWait, MshrReady, MshrRead, MshrFill, MshrFault
+                   }));
+
+  for (genvar m = 0; m < Mshrs; m++) begin : g_fault_held
+    a_fault_until_kill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (state_q[m] == MshrFault) |=> ((state_q[m] == MshrFault) ||
+                                                    ($past(mshr_kill[m]) && (state_q[m] == MshrDone))));
+  end
 
   a_retire_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -218,7 +218,10 @@ A beat with ``err`` or ``poison``, and every beat of a loading or aborting
 slot, may arrive without room. Such a beat is dropped, and a line cut off
 after a kept first beat releases its hold. The last dropped beat of a
 faulted read leaves its MSHR waiting for the slot's abort, and one of an
-aborting slot marks it done without a fill. In the cycle after the first
+aborting slot marks it done without a fill. Until the abort arrives, stage 1
+still matches the faulted MSHR's line, so a later request to that line joins
+it. The abort marks the MSHR done, and every request waiting on it replays
+as a dead replay that retires in stage 2 with no read, mark or push. In the cycle after the first
 faulted beat, ``rd_fault_addr_o`` gives the line address of that read. It is
 added again from the MSHR's line and its slot's base, with the carry between
 the halves kept per MSHR when the read was issued, so both halves add side by
@@ -654,11 +657,17 @@ Faulted fill                 A read of slot 0 returns with ``err``, and
                              ``rd_fault_addr_o`` must give its line address in
                              the cycle after the first beat. Slot 0 then aborts
                              and slot 1 completes.
+Join to a faulted fill       A read of slot 0 returns with ``err``, and two
+                             more requests to its line arrive 30 cycles before
+                             the abort. They must join the faulted MSHR, and
+                             slot 0 must push nothing and set no mark until its
+                             abort is over. Slot 1 completes.
 ===========================  ====================================================
 
 A run fails unless it sees a flush that found its way taken, a victim choice
 that met an abort clear, allocations in the slot's own ways while split,
-victims of the other slot's lines, held write-backs and the fault.
+victims of the other slot's lines, held write-backs, the fault and a join to
+a faulted MSHR.
 
 6 Synthesis
 ===========

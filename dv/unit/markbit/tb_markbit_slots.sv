@@ -381,6 +381,26 @@ module tb_markbit_slots;
     end
   end
 
+  // ---- joins to a faulted MSHR, and nothing of the faulted slot after them
+  bit              watch_faulted;
+  longint unsigned late_joins;
+  longint unsigned late_joins_before;
+  longint unsigned faulted_before;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_faulted) begin
+      if (u_dut.join_wait && (u_dut.u_miss.state_q[u_dut.s2_mshr_q] == 3'd6)) late_joins++;
+      if (push_valid && (push_entry.slot == slot_t'(0))) begin
+        $error("slot 0 pushed granule %h after its fill faulted", push_entry.granule);
+        errors++;
+      end
+      if (obs_mark[0]) begin
+        $error("slot 0 set a mark after its fill faulted");
+        errors++;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
@@ -629,6 +649,31 @@ module tb_markbit_slots;
     check_flush(1);
   endtask
 
+  // A request of slot 0 joins the MSHR of a faulted fill before the slot's
+  // abort arrives. The abort discards it: no push and no mark of the slot.
+  task automatic case_join_faulted_fill();
+    load(0);
+    load(1);
+    for (int k = 0; k < 8; k++) local_list.push_back(item(1, 13, 600 + k, 61));
+    fault_next[0] = 1'b1;
+    ring_list.push_back(item(0, 13, 700, 62));
+    while (faults_seen == faulted_before) @(negedge clk);
+    late_joins_before = late_joins;
+    watch_faulted = 1'b1;
+    ring_list.push_back(item(0, 13, 700, 63));
+    ring_list.push_back(item(0, 13, 700, 64));
+    repeat (30) @(negedge clk);
+    abort(0);
+    watch_faulted = 1'b0;
+    if (late_joins == late_joins_before) begin
+      $error("no request joined the faulted MSHR");
+      errors++;
+    end
+    drain(1);
+    start_flush(1);
+    check_flush(1);
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -642,6 +687,8 @@ module tb_markbit_slots;
     clear_meets_alloc  = 0;
     held_writes    = 0;
     faults_seen    = 0;
+    watch_faulted  = 1'b0;
+    late_joins     = 0;
     wr_ready_pct   = 70;
     lat_max        = 40;
     wr_hold        = 1'b0;
@@ -671,14 +718,17 @@ module tb_markbit_slots;
     case_split_change();
     case_cross_evictions();
     case_faulted_fill();
+    faulted_before = faults_seen;
+    case_join_faulted_fill();
 
     $display("%0d allocations in own ways while split, %0d victims of the other slot", own_way_misses,
              cross_victims);
-    $display("%0d cycles of held write-backs, %0d faults", held_writes, faults_seen);
+    $display("%0d cycles of held write-backs, %0d faults, %0d joins to a faulted MSHR", held_writes,
+             faults_seen, late_joins);
     $display("%0d flushes found their way taken, %0d victim choices and %0d allocations met a clear",
              flush_skips, clear_meets_victim, clear_meets_alloc);
     if (own_way_misses == 0 || cross_victims == 0 || held_writes == 0 || faults_seen == 0 ||
-        clear_meets_victim == 0 || flush_skips == 0) begin
+        clear_meets_victim == 0 || flush_skips == 0 || late_joins == 0) begin
       $error("a case did not reach its condition");
       errors++;
     end
