@@ -159,8 +159,9 @@ Offset  Name              Access  Fields
 ======  ================  ======  ========================================================
 0x000   ID                RO      Block identifier 0x5B6C0300
 0x004   INSTANCE          RO      [1:0] instance_id_i
-0x008   STATUS            RO      [0] job active, [1] aborting, [2] egress link up,
-                                  [3] ingress link up, [4] completion pending,
+0x008   STATUS            RO      [0] job active, [1] aborting, from the abort until
+                                  the completion record is written, [2] egress link
+                                  up, [3] ingress link up, [4] completion pending,
                                   [15:8] tag of the current or last job
 0x00C   CTRL              WO      [0] abort the current job (write 1)
 0x010   JOB_BASE_LO       RW      Job ring base [31:6] (bits 5:0 read zero)
@@ -924,7 +925,8 @@ Two references to one granule at once       Exactly one newly set mark, one scan
 Local and ring request in the same cycle    Order free, same outcome
 Several bad references in one job           Any one of them may be the first recorded
 Register write while a job is active        Takes effect at once, except JOB_CONS (section 8.1)
-Abort command and termination together      The first to reach the job unit decides the status
+Abort command and termination together      The first to reach the job unit decides the status,
+                                            and an abort in the same cycle as DONE wins
 ABORT message or CTRL abort after DONE      Ignored, the job completes with its own outcome
                                             (section 8.4)
 Two instances abort one job at once         Every instance aborts once, each ABORT stops at

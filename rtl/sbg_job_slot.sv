@@ -186,7 +186,12 @@ module sbg_job_slot
   job_ctx_t            ctx;
   logic                active_q;
   logic                abort_q;
+  logic                aborting;
   logic                cpl_full_q;
+
+  // STATUS shows the abort only while the job is active, so it clears with
+  // the completion. The level to the units stays up until the next load.
+  assign aborting = abort_q && active_q;
 
   sbg_job_page u_page (
       .clk_i                (clk_i),
@@ -200,7 +205,7 @@ module sbg_job_slot
       .job_idle_i           (state_q == StIdle),
       .config_open_i        (state_q == StIdle),
       .job_active_i         (active_q),
-      .job_abort_i          (abort_q),
+      .job_abort_i          (aborting),
       .cpl_pending_i        (state_q inside {StFlush, StAbort, StRecord, StRecordWait}),
       .tag_i                (ctx.tag),
       .egress_up_i          (egress_up_i),
@@ -936,6 +941,9 @@ module sbg_job_slot
   a_disc_empty_unless_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (job_active_o && !ctx.discover) |-> (ranges_o[RngDisc].limit == '0));
+
+  a_abort_ends_with_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish |=> !aborting && !active_q);
 
   a_no_marking_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StAbort) |-> !marking_o);

@@ -200,7 +200,8 @@ Field             Source
 whatever ``discover`` says, and no unit reads them while ``discover`` is
 clear. ``job_active_o[s]`` rises with
 ``job_load_o[s]``. ``job_abort_o[s]`` stays high from an abort cause to the
-next load.
+next load. STATUS bit 1 is that level while the job is active, so it clears
+when the completion advances JOB_CONS.
 
 3.2 Sequencer
 -------------
@@ -369,7 +370,8 @@ Rank  Cause                              Status          Fault address
 
 Every cause except a remote abort pulses ``abort_req_o[s]``. A CTRL abort
 written during the fetch or the check is kept and applied in the first cycle
-of the job. Once DONE is taken, no cause aborts the job. A memory fault of
+of the job. A cause in the cycle of DONE aborts the job, and DONE is dropped.
+Once DONE is taken, no cause aborts the job. A memory fault of
 the slot during the flush sets its status, whichever write of the flush it
 belongs to (a bitmap line, a live-byte word, a list beat or the header
 block), and a write fault during ``StRecordWait`` belongs to the record and
@@ -468,8 +470,9 @@ Proof                             Property
 ``formal/job/job_requests.sby``   Both slots: every read lies in its slot's job ring and
                                   window, every write in its slot's completion ring and
                                   window, a slot's record only after its own flush (the
-                                  list flush included) or drain, no abort after DONE, and
-                                  the fault address of the descriptor read. Windows are
+                                  list flush included) or drain, no abort after DONE,
+                                  STATUS bit 1 clear from a completion to the next load,
+                                  and the fault address of the descriptor read. Windows are
                                   assumed to move only while both slots are idle. Depth
                                   20, which reaches a rejection at the rings and the
                                   descriptor read but not a load.
@@ -531,6 +534,12 @@ Context at load                         ``discover``, ``disc_base``, ``disc_bloc
                                         ``soft_clock`` and ``RngDisc`` of every job
                                         that loads, and an empty ``RngDisc`` for a job
                                         that does not discover
+Abort causes                            Each cause of section 7 and a link going down,
+                                        then DONE in the same cycle as a remote abort,
+                                        a read fault or a link going down: one record
+                                        with the abort's status, CPL_PROD advanced
+                                        once, and STATUS bits 0, 1 and 4 clear after
+                                        the record
 List flush                              The record held while ``list_flush_done_i``
                                         alone is low, and a list beat or header block
                                         write fault after DONE ending the job with

@@ -307,4 +307,25 @@ module fv_job
     end
   end
 
+  // STATUS bit 1 is clear from a job's completion to the next load
+  logic [NumSlots-1:0] ended_q;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_status
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        ended_q[slot] <= 1'b0;
+      end else if (u_dut.g_slot[slot].u_slot.finish) begin
+        ended_q[slot] <= 1'b1;
+      end else if (job_load[slot]) begin
+        ended_q[slot] <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      if (rst_ni && past_valid && ended_q[slot]) begin
+        assert (!u_dut.g_slot[slot].u_slot.u_page.job_abort_i);
+      end
+    end
+  end
+
 endmodule

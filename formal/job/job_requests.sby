@@ -1,14 +1,16 @@
 # Every job unit read lies in its slot's job ring and window, every write in
 # its slot's completion ring and window, the completion record of a slot is
 # offered only after that slot's flush (bitmap lines, live bytes and lists)
-# is reported done with its writes idle, or after its abort drain, and no
-# abort is requested or raised once DONE is taken. The management side is
+# is reported done with its writes idle, or after its abort drain, no
+# abort is requested or raised once DONE is taken, and STATUS shows no abort
+# from a job's completion to the next load. The management side is
 # assumed to move a window only while both slots are idle. Bounded at 20
 # cycles, which CI finishes within its limit: enough for a window write, a
 # ring base write and a doorbell, the window check of the rings (a fetch
 # after a failed check is caught at cycle 13) and a rejection. A job's load
 # comes at about cycle 38, past this depth, so the ranges checked at load are
-# proved by desc_window.sby.
+# proved by desc_window.sby, and the STATUS property meets no aborted job here
+# (tb_job checks STATUS after every kind of abort).
 
 [options]
 mode bmc

@@ -1427,6 +1427,11 @@ module tb_job;
         status = StatusSpillFull;
         fault  = 64'(desc[6][47:0]);
       end
+      8: begin
+        @(negedge clk);
+        egress_up = 1'b0;
+        status    = StatusLinkDown;
+      end
       default: begin
         satb_fault_addr = {$urandom, $urandom};
         satb_fault_slot = slot_t'(cur);
@@ -1443,12 +1448,72 @@ module tb_job;
     wait_idle_record(5000);
     if (abort_req_count != aborts_before + ((cause == 1) ? 0 : 1))
       fail($sformatf("abort cause %0d: abort request count", cause));
-    check_record(status, tag, fault, 1);
+    egress_up = 1'b1;
+    check_record(status, tag, fault, cause != 8);
     if (!job_abort) fail("job_abort dropped before the next load");
+    expect_ended(tag, $sformatf("abort cause %0d", cause));
+  endtask
+
+  // Once the record is written, STATUS shows neither the job nor its abort.
+  task automatic expect_ended(input logic [7:0] tag, input string name);
+    logic [31:0] data;
+    rd(RegStatus, data);
+    if (data[1:0] != 2'b00 || data[4] || data[15:8] !== tag)
+      fail($sformatf("%s: STATUS 0x%04x after the record", name, data[15:0]));
+  endtask
+
+  // DONE and an abort cause in one cycle: the abort decides the status, and
+  // the job writes one record.
+  task automatic run_abort_with_done(input int cause);
+    logic        loaded;
+    logic [ 7:0] tag;
+    job_status_e status;
+    tag = job_index[7:0];
+    post_job(good_desc());
+    wait_load(loaded);
+    if (!loaded) begin
+      fail("abort with DONE: job did not load");
+      return;
+    end
+    exp_bad = 0;
+    exp_objects = 0;
+    exp_bytes = 0;
+    exp_spills = 0;
+    drive_events(3);
+    @(negedge clk);
+    term_done[cur] = 1'b1;
+    case (cause)
+      0: begin
+        term_abort[cur] = 1'b1;
+        status = StatusRemoteAbort;
+      end
+      1: begin
+        mem_fault_valid = 1;
+        mem_fault.slot  = slot_t'(cur);
+        mem_fault.kind  = FaultSlvErr;
+        mem_fault.addr  = {$urandom, $urandom};
+        mem_fault.write = 1'b0;
+        status = StatusAxiError;
+      end
+      default: begin
+        egress_up = 1'b0;
+        status    = StatusLinkDown;
+      end
+    endcase
+    @(negedge clk);
+    term_done[cur]  = 1'b0;
+    term_abort[cur] = 1'b0;
+    mem_fault_valid = 0;
+    wait_idle_record(5000);
+    egress_up = 1'b1;
+    check_record(status, tag, 0, 0);
+    expect_reg(RegCplProd, cpl_index);
+    expect_ended(tag, $sformatf("abort cause %0d with DONE", cause));
   endtask
 
   task automatic test_aborts();
-    for (int cause = 0; cause < 8; cause++) run_abort(cause);
+    for (int cause = 0; cause < 9; cause++) run_abort(cause);
+    for (int cause = 0; cause < 3; cause++) run_abort_with_done(cause);
     // the next job clears the abort level
     run_desc(good_desc(), "after abort");
   endtask
