@@ -562,7 +562,7 @@ module sbg_filter
 
   // independent decode of the reference in the last stage
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [2:0] ref_class(ref_t value, job_ctx_t ctx);
+  function automatic logic [2:0] ref_class(ref_t value, job_ctx_t ctx, inst_t instance_id);
     logic    [64:0] diff;
     offset_t        offset;
     logic           wild;
@@ -578,7 +578,7 @@ module sbg_filter
     if (value == '0) return 3'd0;
     if (wild || offset >= ctx.heap_limit || offset[3:0] != '0) return 3'd1;
     if (offset >= ctx.tams) return 3'd2;
-    return (offset[21:20] == instance_id_i) ? 3'd3 : 3'd4;
+    return (offset[21:20] == instance_id) ? 3'd3 : 3'd4;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -592,7 +592,7 @@ module sbg_filter
   a_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (s4_valid_q && s4_live) |-> (s4_class == ref_class(
-      s4_ref_q, ctx_i[s4_slot_q]
+      s4_ref_q, ctx_i[s4_slot_q], instance_id_i
   )));
 
   a_balance :

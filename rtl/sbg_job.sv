@@ -355,43 +355,44 @@ module sbg_job
   // Reserved bits and alignments are tested as each beat arrives, and the
   // slots store neither. Beat 0 arrives first, so the compressed flag that
   // the root alignment of beat 1 needs is already in the slot's descriptor.
-  function automatic logic [63:0] beat_word(input int unsigned word);
-    return rd_rsp_i.data[(word%BeatWords)*64+:64];
-  endfunction
+  logic [BeatWords-1:0][63:0] beat_words;
+  /* verilator lint_off UNUSEDSIGNAL */  // only reserved and alignment bits are tested
+  logic [         63:0]       heap_va_word;
+  logic [         63:0]       heap_pa_word;
+  logic [         63:0]       limit_word;
+  logic [         63:0]       tams_word;
+  logic [         63:0]       bitmap_word;
+  logic [         63:0]       live_word;
+  logic [         63:0]       spill_word;
+  logic [         63:0]       root_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       beat0_ok;
+  logic                       beat1_ok;
 
-  logic beat0_ok;
-  logic beat1_ok;
+  assign beat_words = rd_rsp_i.data;
+  assign heap_va_word = beat_words[DescWordHeapVa%BeatWords];
+  assign heap_pa_word = beat_words[DescWordHeapPa%BeatWords];
+  assign limit_word = beat_words[DescWordLimit%BeatWords];
+  assign tams_word = beat_words[DescWordTams%BeatWords];
+  assign bitmap_word = beat_words[DescWordBitmap%BeatWords];
+  assign live_word = beat_words[DescWordLive%BeatWords];
+  assign spill_word = beat_words[DescWordSpill%BeatWords];
+  assign root_word = beat_words[DescWordRoot%BeatWords];
 
-  assign beat0_ok = (beat_word(
-      DescWordHeapVa
-  ) [3:0] == '0) && (beat_word(
-      DescWordHeapPa
-  ) [5:0] == '0) && (beat_word(
-      DescWordHeapPa
-  ) [63:DescFlagDiscover+1] == '0) && (beat_word(
-      DescWordLimit
-  ) [5:0] == '0) && (beat_word(
-      DescWordLimit
-  ) [63:OffsetWidth] == '0) && (beat_word(
-      DescWordTams
-  ) [3:0] == '0) && (beat_word(
-      DescWordTams
-  ) [63:OffsetWidth] == '0);
-  assign beat1_ok = (beat_word(
-      DescWordBitmap
-  ) [5:0] == '0) && (beat_word(
-      DescWordBitmap
-  ) [63:AddrWidth] == '0) && (beat_word(
-      DescWordLive
-  ) [5:0] == '0) && (beat_word(
-      DescWordLive
-  ) [63:AddrWidth] == '0) && (beat_word(
-      DescWordSpill
-  ) [5:0] == '0) && (beat_word(
-      DescWordRoot
-  ) [1:0] == '0) && (desc[DescWordHeapPa][DescFlagCompressed] || !beat_word(
-      DescWordRoot
-  ) [2]);
+  assign beat0_ok = (heap_va_word[3:0] == '0)
+                    && (heap_pa_word[5:0] == '0)
+                    && (heap_pa_word[63:DescFlagDiscover+1] == '0)
+                    && (limit_word[5:0] == '0)
+                    && (limit_word[63:OffsetWidth] == '0)
+                    && (tams_word[3:0] == '0)
+                    && (tams_word[63:OffsetWidth] == '0);
+  assign beat1_ok = (bitmap_word[5:0] == '0)
+                    && (bitmap_word[63:AddrWidth] == '0)
+                    && (live_word[5:0] == '0)
+                    && (live_word[63:AddrWidth] == '0)
+                    && (spill_word[5:0] == '0)
+                    && (root_word[1:0] == '0)
+                    && (desc[DescWordHeapPa][DescFlagCompressed] || !root_word[2]);
   assign beat_fields_ok = rd_rsp_i.beat ? beat1_ok : beat0_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -87,12 +87,14 @@ module sbg_job_page
   assign wd = write_data_i;
 
   // Byte strobes merge the new data into the register's own value.
-  function automatic reg_data_t update(input reg_data_t old_value);
-    return (old_value & ~strobe_mask) | (wd & strobe_mask);
+  function automatic reg_data_t update(input reg_data_t old_value, input reg_data_t new_value,
+                                       input reg_data_t mask);
+    return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  function automatic logic hit(input reg_offset_t target);
-    return write_i && (write_offset_i == target);
+  function automatic logic hit(input logic write, input reg_offset_t offset,
+                               input reg_offset_t target);
+    return write && (offset == target);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -167,102 +169,102 @@ module sbg_job_page
       // requests, the guard's ranges and the window check agree.
 
       // job ring
-      if (hit(RegJobBaseLo) && config_open_i) begin
-        job_base_lo_q <= update({job_base_lo_q, 6'd0}) [31:6];
+      if (hit(write_i, write_offset_i, RegJobBaseLo) && config_open_i) begin
+        job_base_lo_q <= update({job_base_lo_q, 6'd0}, wd, strobe_mask) [31:6];
       end
-      if (hit(RegJobBaseHi) && config_open_i) begin
-        job_base_hi_q <= update(32'(job_base_hi_q)) [HighWidth-1:0];
+      if (hit(write_i, write_offset_i, RegJobBaseHi) && config_open_i) begin
+        job_base_hi_q <= update(32'(job_base_hi_q), wd, strobe_mask) [HighWidth-1:0];
       end
-      if (hit(RegJobSize) && config_open_i) begin
-        job_size_q <= update(32'(job_size_q)) [SizeWidth-1:0];
+      if (hit(write_i, write_offset_i, RegJobSize) && config_open_i) begin
+        job_size_q <= update(32'(job_size_q), wd, strobe_mask) [SizeWidth-1:0];
       end
-      if (hit(RegJobProd)) begin
-        job_prod_q <= update(job_prod_q);
+      if (hit(write_i, write_offset_i, RegJobProd)) begin
+        job_prod_q <= update(job_prod_q, wd, strobe_mask);
       end
       if (finish_i) begin
         job_cons_q <= job_cons_q + 32'd1;
-      end else if (hit(RegJobCons) && job_idle_i) begin
-        job_cons_q <= update(job_cons_q);
+      end else if (hit(write_i, write_offset_i, RegJobCons) && job_idle_i) begin
+        job_cons_q <= update(job_cons_q, wd, strobe_mask);
       end
 
       // A JOB_CONS write holds the fetch back until the next JOB_PROD write,
       // so the two can be set in either order without a fetch between them.
-      if (hit(RegJobProd)) begin
+      if (hit(write_i, write_offset_i, RegJobProd)) begin
         doorbell_q <= 1'b1;
-      end else if (hit(RegJobCons) && job_idle_i) begin
+      end else if (hit(write_i, write_offset_i, RegJobCons) && job_idle_i) begin
         doorbell_q <= 1'b0;
       end
 
       // completion ring, whose producer stays put when no record is written
-      if (hit(RegCplBaseLo) && config_open_i) begin
-        cpl_base_lo_q <= update({cpl_base_lo_q, 5'd0}) [31:5];
+      if (hit(write_i, write_offset_i, RegCplBaseLo) && config_open_i) begin
+        cpl_base_lo_q <= update({cpl_base_lo_q, 5'd0}, wd, strobe_mask) [31:5];
       end
-      if (hit(RegCplBaseHi) && config_open_i) begin
-        cpl_base_hi_q <= update(32'(cpl_base_hi_q)) [HighWidth-1:0];
+      if (hit(write_i, write_offset_i, RegCplBaseHi) && config_open_i) begin
+        cpl_base_hi_q <= update(32'(cpl_base_hi_q), wd, strobe_mask) [HighWidth-1:0];
       end
-      if (hit(RegCplSize) && config_open_i) begin
-        cpl_size_q <= update(32'(cpl_size_q)) [SizeWidth-1:0];
+      if (hit(write_i, write_offset_i, RegCplSize) && config_open_i) begin
+        cpl_size_q <= update(32'(cpl_size_q), wd, strobe_mask) [SizeWidth-1:0];
       end
       if (finish_i && finish_record_i) begin
         cpl_prod_q <= cpl_prod_q + 32'd1;
       end
-      if (hit(RegCplCons)) begin
-        cpl_cons_q <= update(cpl_cons_q);
+      if (hit(write_i, write_offset_i, RegCplCons)) begin
+        cpl_cons_q <= update(cpl_cons_q, wd, strobe_mask);
       end
 
       // SATB ring and window
-      if (hit(RegSatbBaseLo) && config_open_i) begin
-        satb_base_lo_q <= update({satb_base_lo_q, 4'd0}) [31:4];
+      if (hit(write_i, write_offset_i, RegSatbBaseLo) && config_open_i) begin
+        satb_base_lo_q <= update({satb_base_lo_q, 4'd0}, wd, strobe_mask) [31:4];
       end
-      if (hit(RegSatbBaseHi) && config_open_i) begin
-        satb_base_hi_q <= update(32'(satb_base_hi_q)) [HighWidth-1:0];
+      if (hit(write_i, write_offset_i, RegSatbBaseHi) && config_open_i) begin
+        satb_base_hi_q <= update(32'(satb_base_hi_q), wd, strobe_mask) [HighWidth-1:0];
       end
-      if (hit(RegSatbSize) && config_open_i) begin
-        satb_size_q <= update(32'(satb_size_q)) [SizeWidth-1:0];
+      if (hit(write_i, write_offset_i, RegSatbSize) && config_open_i) begin
+        satb_size_q <= update(32'(satb_size_q), wd, strobe_mask) [SizeWidth-1:0];
       end
-      if (hit(RegSatbProd)) begin
-        satb_prod_q <= update(satb_prod_q);
+      if (hit(write_i, write_offset_i, RegSatbProd)) begin
+        satb_prod_q <= update(satb_prod_q, wd, strobe_mask);
       end
-      if (hit(RegSatbCtrl) && write_strb_i[0]) begin
+      if (hit(write_i, write_offset_i, RegSatbCtrl) && write_strb_i[0]) begin
         satb_closed_q <= wd[0];
       end
-      if (hit(RegSatbWinLo) && config_open_i) begin
-        satb_win_lo_q <= update({satb_win_lo_q, 4'd0}) [31:4];
+      if (hit(write_i, write_offset_i, RegSatbWinLo) && config_open_i) begin
+        satb_win_lo_q <= update({satb_win_lo_q, 4'd0}, wd, strobe_mask) [31:4];
       end
-      if (hit(RegSatbWinHi) && config_open_i) begin
-        satb_win_hi_q <= update(32'(satb_win_hi_q)) [HighWidth-1:0];
+      if (hit(write_i, write_offset_i, RegSatbWinHi) && config_open_i) begin
+        satb_win_hi_q <= update(32'(satb_win_hi_q), wd, strobe_mask) [HighWidth-1:0];
       end
-      if (hit(RegSatbWinSzLo) && config_open_i) begin
-        satb_winsz_lo_q <= update({satb_winsz_lo_q, 4'd0}) [31:4];
+      if (hit(write_i, write_offset_i, RegSatbWinSzLo) && config_open_i) begin
+        satb_winsz_lo_q <= update({satb_winsz_lo_q, 4'd0}, wd, strobe_mask) [31:4];
       end
-      if (hit(RegSatbWinSzHi) && config_open_i) begin
-        satb_winsz_hi_q <= update(32'(satb_winsz_hi_q)) [HighWidth-1:0];
+      if (hit(write_i, write_offset_i, RegSatbWinSzHi) && config_open_i) begin
+        satb_winsz_hi_q <= update(32'(satb_winsz_hi_q), wd, strobe_mask) [HighWidth-1:0];
       end
 
       // discovery area and soft clock
-      if (hit(RegDiscBaseLo) && config_open_i) begin
-        disc_base_lo_q <= update({disc_base_lo_q, 6'd0}) [31:6];
+      if (hit(write_i, write_offset_i, RegDiscBaseLo) && config_open_i) begin
+        disc_base_lo_q <= update({disc_base_lo_q, 6'd0}, wd, strobe_mask) [31:6];
       end
-      if (hit(RegDiscBaseHi) && config_open_i) begin
-        disc_base_hi_q <= update(32'(disc_base_hi_q)) [HighWidth-1:0];
+      if (hit(write_i, write_offset_i, RegDiscBaseHi) && config_open_i) begin
+        disc_base_hi_q <= update(32'(disc_base_hi_q), wd, strobe_mask) [HighWidth-1:0];
       end
-      if (hit(RegDiscSize) && config_open_i) begin
-        disc_size_q <= update(32'(disc_size_q)) [BlocksWidth-1:0];
+      if (hit(write_i, write_offset_i, RegDiscSize) && config_open_i) begin
+        disc_size_q <= update(32'(disc_size_q), wd, strobe_mask) [BlocksWidth-1:0];
       end
-      if (hit(RegSoftClockLo) && config_open_i) begin
-        soft_clock_lo_q <= update(soft_clock_lo_q);
+      if (hit(write_i, write_offset_i, RegSoftClockLo) && config_open_i) begin
+        soft_clock_lo_q <= update(soft_clock_lo_q, wd, strobe_mask);
       end
-      if (hit(RegSoftClockHi) && config_open_i) begin
-        soft_clock_hi_q <= update(soft_clock_hi_q);
+      if (hit(write_i, write_offset_i, RegSoftClockHi) && config_open_i) begin
+        soft_clock_hi_q <= update(soft_clock_hi_q, wd, strobe_mask);
       end
 
       // interrupt; a completion in the same cycle as the clear wins
       if (finish_i) begin
         irq_status_q <= 1'b1;
-      end else if (hit(RegIrqStatus) && write_strb_i[0] && wd[0]) begin
+      end else if (hit(write_i, write_offset_i, RegIrqStatus) && write_strb_i[0] && wd[0]) begin
         irq_status_q <= 1'b0;
       end
-      if (hit(RegIrqEnable) && write_strb_i[0]) begin
+      if (hit(write_i, write_offset_i, RegIrqEnable) && write_strb_i[0]) begin
         irq_enable_q <= wd[0];
       end
 
@@ -273,7 +275,7 @@ module sbg_job_page
       end
 
       // commands
-      host_abort_q <= hit(RegCtrl) && write_strb_i[0] && wd[0];
+      host_abort_q <= hit(write_i, write_offset_i, RegCtrl) && write_strb_i[0] && wd[0];
     end
   end
 

@@ -190,13 +190,16 @@ module sbg_job_regs
     assign strobe_mask[lane*8+:8] = {8{w_strb_q[lane]}};
   end
 
-  function automatic reg_data_t update(input reg_data_t old_value);
-    return (old_value & ~strobe_mask) | (w_data_q & strobe_mask);
+  function automatic reg_data_t update(input reg_data_t old_value, input reg_data_t new_value,
+                                       input reg_data_t mask);
+    return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  logic mgmt_write;
+  logic        mgmt_write;
+  reg_offset_t mgmt_offset;
 
-  assign mgmt_write = write_enable && (page_of(aw_addr_q) == PageMgmt);
+  assign mgmt_write  = write_enable && (page_of(aw_addr_q) == PageMgmt);
+  assign mgmt_offset = offset_of(aw_addr_q);
 
   logic [NumSlots-1:0][ LowBits-1:0] win_base_lo_q;
   logic [NumSlots-1:0][HighBits-1:0] win_base_hi_q;
@@ -206,8 +209,9 @@ module sbg_job_regs
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_window
     localparam reg_offset_t Stride = reg_offset_t'(slot * WinStride);
 
-    function automatic logic win_hit(input reg_offset_t target);
-      return mgmt_write && (offset_of(aw_addr_q) == target + Stride);
+    function automatic logic win_hit(input logic write, input reg_offset_t offset,
+                                     input reg_offset_t target);
+      return write && (offset == target + Stride);
     endfunction
 
     // cleared to an empty window at reset
@@ -218,18 +222,21 @@ module sbg_job_regs
         win_limit_lo_q[slot] <= '0;
         win_limit_hi_q[slot] <= '0;
       end else begin
-        if (win_hit(RegWinBaseLo)) begin
-          win_base_lo_q[slot] <= update({win_base_lo_q[slot], WinAlignLog2'(0)}) [31:WinAlignLog2];
+        if (win_hit(mgmt_write, mgmt_offset, RegWinBaseLo)) begin
+          win_base_lo_q[slot] <= update({win_base_lo_q[slot], WinAlignLog2'(0)}, w_data_q,
+                                        strobe_mask) [31:WinAlignLog2];
         end
-        if (win_hit(RegWinBaseHi)) begin
-          win_base_hi_q[slot] <= update(32'(win_base_hi_q[slot])) [HighBits-1:0];
+        if (win_hit(mgmt_write, mgmt_offset, RegWinBaseHi)) begin
+          win_base_hi_q[slot] <=
+              update(32'(win_base_hi_q[slot]), w_data_q, strobe_mask) [HighBits-1:0];
         end
-        if (win_hit(RegWinLimitLo)) begin
-          win_limit_lo_q[slot] <=
-              update({win_limit_lo_q[slot], WinAlignLog2'(0)}) [31:WinAlignLog2];
+        if (win_hit(mgmt_write, mgmt_offset, RegWinLimitLo)) begin
+          win_limit_lo_q[slot] <= update({win_limit_lo_q[slot], WinAlignLog2'(0)}, w_data_q,
+                                         strobe_mask) [31:WinAlignLog2];
         end
-        if (win_hit(RegWinLimitHi)) begin
-          win_limit_hi_q[slot] <= update(32'(win_limit_hi_q[slot])) [HighBits-1:0];
+        if (win_hit(mgmt_write, mgmt_offset, RegWinLimitHi)) begin
+          win_limit_hi_q[slot] <=
+              update(32'(win_limit_hi_q[slot]), w_data_q, strobe_mask) [HighBits-1:0];
         end
       end
     end

@@ -207,19 +207,21 @@ module sbg_livebytes
   // While split, a slot at its share replaces one of its own idle entries,
   // and a slot below it takes a free entry or an idle entry of a slot above
   // its share. Otherwise any free or idle entry will do.
-  function automatic logic [Entries-1:0] victim_class(input slot_t slot, input logic split);
-    logic [Entries-1:0] mask;
-    if (!split) begin
-      mask = ~valid_q | idle_entry;
-    end else if (owned_q[slot] >= owned_t'(Share)) begin
-      mask = idle_entry & own[slot];
-    end else if (owned_q[!slot] > owned_t'(Share)) begin
-      mask = ~valid_q | (idle_entry & own[!slot]);
-    end else begin
-      mask = ~valid_q;
+  logic [ Entries-1:0]              shared_class;
+  logic [NumSlots-1:0][Entries-1:0] split_class;
+
+  always_comb begin
+    shared_class = ~valid_q | idle_entry;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (owned_q[s] >= owned_t'(Share)) begin
+        split_class[s] = idle_entry & own[s];
+      end else if (owned_q[NumSlots-1-s] > owned_t'(Share)) begin
+        split_class[s] = ~valid_q | (idle_entry & own[NumSlots-1-s]);
+      end else begin
+        split_class[s] = ~valid_q;
+      end
     end
-    return mask;
-  endfunction
+  end
 
   // --------------------------------------------------------------------------
   // Allocation admission
@@ -233,7 +235,8 @@ module sbg_livebytes
   logic [NumSlots-1:0] admit_next;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_admit
-    assign admit_next[s] = !alloc_valid && !alloc_push && (victim_class(slot_t'(s), split_i) != '0);
+    assign admit_next[s] = !alloc_valid && !alloc_push
+                           && ((split_i ? split_class[s] : shared_class) != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -301,7 +304,7 @@ module sbg_livebytes
   assign hit_id      = lookup_id;
   assign alloc_hit   = (lookup_match != '0);
   assign hit_room    = (pins_q[hit_id] + held_q[hit_id]) != PinMax;
-  assign alloc_class = victim_class(alloc_slot, alloc_split);
+  assign alloc_class = alloc_split ? split_class[alloc_slot] : shared_class;
 
   always_comb begin
     free_onehot = '0;

@@ -10,7 +10,7 @@ prep -top sbg_livebytes
 async2sync
 
 [gate]
-! sed -e "563s/read_onehot    = '0;/read_onehot    = '1;/" rtl/sbg_livebytes.sv > build/mutants_eqy/m29_livebytes.sv
+! sed -e "566s/read_onehot    = '0;/read_onehot    = '1;/" rtl/sbg_livebytes.sv > build/mutants_eqy/m29_livebytes.sv
 read_slang -D SYNTHESIS rtl/sbg_pkg.sv rtl/common/sbg_fifo.sv rtl/common/sbg_rr_arb.sv rtl/common/sbg_skid.sv build/mutants_eqy/m29_livebytes.sv --top sbg_livebytes
 prep -top sbg_livebytes
 async2sync
