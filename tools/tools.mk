@@ -22,8 +22,12 @@ GATE_SIM_OPTS = -nospecify
 # Elaboration checks
 # ----------------------------------------------------------------------------
 
-# macro models are trusted and not judged
-export SBG_ELAB = gatesyn lint --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS))
+# Macro models are trusted and not judged. --no-guess makes SV-222 (a signal
+# read inside a function, not through an argument) an error, because a
+# continuous assignment that calls such a function is not evaluated again when
+# the signal changes. --allow GUESS keeps the GUESS-* findings as warnings.
+export SBG_ELAB = gatesyn --no-guess --allow GUESS lint --rules chip --no-latches \
+                  $(addprefix --ours ,$(MACRO_MODELS))
 
 # ----------------------------------------------------------------------------
 # Synthesis
