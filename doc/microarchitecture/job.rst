@@ -534,12 +534,11 @@ Context at load                         ``discover``, ``disc_base``, ``disc_bloc
                                         ``soft_clock`` and ``RngDisc`` of every job
                                         that loads, and an empty ``RngDisc`` for a job
                                         that does not discover
-Abort causes                            Each cause of section 7 and a link going down,
-                                        then DONE in the same cycle as a remote abort,
-                                        a read fault or a link going down: one record
-                                        with the abort's status, CPL_PROD advanced
-                                        once, and STATUS bits 0, 1 and 4 clear after
-                                        the record
+Abort causes                            Each cause of section 7, then DONE in the same
+                                        cycle as a remote abort, a read fault, a link
+                                        going down or a CTRL abort: one record with the
+                                        abort's status, CPL_PROD advanced once, and
+                                        STATUS bits 0, 1 and 4 clear after the record
 List flush                              The record held while ``list_flush_done_i``
                                         alone is low, and a list beat or header block
                                         write fault after DONE ending the job with
@@ -555,16 +554,18 @@ of its call sites.
 10.3 Results
 ------------
 
-The runs below were made on the build with reference discovery.
+The test and the three proofs below were run on the current design. Seeds 3
+to 8 of the test, the synthesis figure and the Verilator runs were made on
+the build with reference discovery, before the STATUS and function repairs.
 
 =================================================  ==================================
 Run                                                Result
 =================================================  ==================================
 ``make test ONLY=unit_job``                        2 of 2 pass, and seeds 3 to 8
                                                    by hand
-``sby -f formal/job/desc_check.sby``               PASS, depth 10
-``sby -f formal/job/desc_window.sby``              PASS, depth 24
-``sby -f formal/job/job_requests.sby``             PASS, depth 20
+``sby -f formal/job/desc_check.sby``               PASS, depth 10, 99 s
+``sby -f formal/job/desc_window.sby``              PASS, depth 24, 402 s
+``sby -f formal/job/job_requests.sby``             PASS, depth 20, 228 s
 ``make synth-units`` (``sbg_job``)                 16,357 cells, 3,659 registers,
                                                    +26 ps
 Verilator build of ``tb_job``, seeds 1 and 2       2 of 2 pass

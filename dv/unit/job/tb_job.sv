@@ -215,6 +215,18 @@ module tb_job;
                        : u_dut.g_slot[1].u_slot.state_q.name();
   endfunction
 
+  // an abort cause taken in the cycle that DONE arrives
+  int abort_with_done_count;
+
+  always @(posedge clk) begin
+    if (rst_n && term_done[0] && u_dut.g_slot[0].u_slot.abort_enter) abort_with_done_count++;
+    if (rst_n && term_done[1] && u_dut.g_slot[1].u_slot.abort_enter) abort_with_done_count++;
+  end
+
+  function automatic logic slot_host_abort(input int slot);
+    return (slot == 0) ? u_dut.g_slot[0].u_slot.host_abort : u_dut.g_slot[1].u_slot.host_abort;
+  endfunction
+
   function automatic logic [31:0] slot_cons(input int slot);
     return (slot == 0) ? u_dut.g_slot[0].u_slot.job_cons : u_dut.g_slot[1].u_slot.job_cons;
   endfunction
@@ -1468,7 +1480,9 @@ module tb_job;
     logic        loaded;
     logic [ 7:0] tag;
     job_status_e status;
-    tag = job_index[7:0];
+    int          met_before;
+    tag        = job_index[7:0];
+    met_before = abort_with_done_count;
     post_job(good_desc());
     wait_load(loaded);
     if (!loaded) begin
@@ -1481,23 +1495,36 @@ module tb_job;
     exp_spills = 0;
     drive_events(3);
     @(negedge clk);
-    term_done[cur] = 1'b1;
     case (cause)
       0: begin
+        term_done[cur]  = 1'b1;
         term_abort[cur] = 1'b1;
-        status = StatusRemoteAbort;
+        status          = StatusRemoteAbort;
       end
       1: begin
+        term_done[cur]  = 1'b1;
         mem_fault_valid = 1;
         mem_fault.slot  = slot_t'(cur);
         mem_fault.kind  = FaultSlvErr;
         mem_fault.addr  = {$urandom, $urandom};
         mem_fault.write = 1'b0;
-        status = StatusAxiError;
+        status          = StatusAxiError;
+      end
+      2: begin
+        term_done[cur] = 1'b1;
+        egress_up      = 1'b0;
+        status         = StatusLinkDown;
       end
       default: begin
-        egress_up = 1'b0;
-        status    = StatusLinkDown;
+        // DONE in the cycle that the CTRL write reaches the slot
+        fork
+          wr(RegCtrl, 1);
+          begin
+            while (!slot_host_abort(cur)) @(negedge clk);
+            term_done[cur] = 1'b1;
+          end
+        join
+        status = StatusHostAbort;
       end
     endcase
     @(negedge clk);
@@ -1506,6 +1533,8 @@ module tb_job;
     mem_fault_valid = 0;
     wait_idle_record(5000);
     egress_up = 1'b1;
+    if (abort_with_done_count != met_before + 1)
+      fail($sformatf("abort cause %0d: not taken in the cycle of DONE", cause));
     check_record(status, tag, 0, 0);
     expect_reg(RegCplProd, cpl_index);
     expect_ended(tag, $sformatf("abort cause %0d with DONE", cause));
@@ -1513,7 +1542,7 @@ module tb_job;
 
   task automatic test_aborts();
     for (int cause = 0; cause < 9; cause++) run_abort(cause);
-    for (int cause = 0; cause < 3; cause++) run_abort_with_done(cause);
+    for (int cause = 0; cause < 4; cause++) run_abort_with_done(cause);
     // the next job clears the abort level
     run_desc(good_desc(), "after abort");
   endtask
