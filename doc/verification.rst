@@ -1135,12 +1135,13 @@ to keep CI short.
 two threads outside CI. Each row stops its run after 300 s. Their figures are
 listed below.
 
-=================  ==================  ==================  ===========
-Row                States              Run time            Result
-=================  ==================  ==================  ===========
-``model_ring``     1,561,986           141 s               No error
-``model_markbit``  977,197             169 s               No error
-=================  ==================  ==================  ===========
+===================  ==================  ==================  ===========
+Row                  States              Run time            Result
+===================  ==================  ==================  ===========
+``model_ring``       1,561,986           141 s               No error
+``model_markbit``    977,197             169 s               No error
+``model_ring_tags``  1,315,124           87 s                No error
+===================  ==================  ==================  ===========
 
 The ring model (``model/ring.m``) has three instances with two job slots each,
 and each link carries two channels with three-entry buffers, their own credits
@@ -1156,12 +1157,86 @@ balance and REFs keep their order per slot, termination safety per slot, a
 bound of two idle token rounds, and the absence of deadlock. Its covers show an
 ABORT waiting while the other channel is credit-limited, an ABORT beside the
 other slot's REF, and both slots aborting at one instance. To stay under five
-minutes it leaves out back-to-back jobs in one slot, resets at other instances
-or times, a reset instance coming back during a neighbour's abort, loads after
-a reset, and the liveness property that every job ends. The one-channel model
+minutes it leaves out back-to-back jobs in one slot (the tag model below runs
+them), resets at other instances or times, a reset instance coming back
+during a neighbour's abort, loads after a reset, and the liveness property
+that every job ends. The one-channel model
 of the first release covered those, and the ring unit testbench runs them in
 both slots. With one REF per job the model does not show the need for the
 credit rules or the second START pass.
+
+The tag model (``model/ring_tags.m``) runs the back-to-back jobs of one slot
+at three instances with a two-bit tag, so a tag returns every four jobs. A
+tag ahead by 1 stands for the RTL's 1 to 127, and a tag behind by 2 or 3 for
+its 128 to 255. The host rings each job at every instance once every
+instance has written its record of the job before (the interface
+specification, section 8.1). Each instance then loads the job at any time,
+or its descriptor fails, and a CTRL abort may be written at any instance
+before DONE, so an instance can load a job after the job's ABORT has passed
+it. Each instance keeps the held START, the control output register, the
+two-entry ABORT queue, the recorded tag and the tags of the last two ABORTs
+sent, as the RTL does. A ghost age follows every message and register back
+to the job it belongs to. The model checks that a START, TOKEN, DONE or
+ABORT acts on its own job only, that a START, TOKEN or DONE of a job that was
+not aborted is never dropped or turned into ABORT, that an instance sends at
+most one ABORT per job, that the ABORT queue never overflows, and that no
+state is stuck. A liveness pass checks that from every state all records of
+the current job can still be written. Its covers show an ABORT that reaches an instance before its load,
+an ABORT of one job meeting the next job, and two sent tags kept at once. The
+run above took 87 s on two threads on a loaded machine, liveness pass
+included.
+
+The model found three faults in the tag rules of the interface
+specification, section 7.3, and carries each fix as a constant that can be
+set to 0. They are listed below with the first
+counterexample found without each.
+
+================  ===========================================================
+Constant          Counterexample without it
+================  ===========================================================
+``FIX_FAIL_TAG``  A failed descriptor leaves the loaded tag of the last job
+                  that loaded. Instance 1 loads job 0 and fails job 1 (127
+                  jobs in a row in the RTL). The START of job 2 is then two
+                  tags ahead of the loaded one (128 in the RTL), is taken as
+                  behind it and dropped, so job 2 never ends (29 steps). An
+                  ABORT of job 2 that arrives before the load is not recorded
+                  either. A failed descriptor must set the loaded tag and
+                  count as an aborted job.
+``FIX_SENT``      A sent tag ends only at a load of the same tag, so the tag
+                  of an older job keeps its entry. Instance 2 aborts job 0
+                  after instance 0 has taken DONE, so its ABORT is still
+                  forwarded once every record is written. Job 1 fails at
+                  every instance, and instance 1 sends its own ABORT(1) and
+                  forwards ABORT(0). Job 2 fails at instance 1, whose
+                  ABORT(2) pushes out tag 1 while instance 0's ABORT(1) is
+                  still on its way, and instance 1 forwards a second ABORT(1)
+                  (67 steps). At each load and each failed descriptor of tag
+                  t, only a sent tag of t - 1, and t itself when t is
+                  recorded, may be kept.
+``FIX_FREE``      With the sent tags cleared as above but shifted on every
+                  send, the same run clears the stale tag 0 at job 2, and the
+                  shift then pushes out the kept tag 1. A new sent tag must
+                  take a free entry first.
+================  ===========================================================
+
+With tags kept until reset (``END_RECORDED`` and ``END_SENT`` at 0) and no
+fix, the first counterexample is that of ``FIX_FAIL_TAG`` (28 steps). With
+the loaded tag fixed, it has 29 steps. Job 0 fails at instance 1, which
+records tag 0. Job 1 fails at instances 0 and 2 and is aborted at instance 1.
+Job 2 loads at instance 0, and its START reaches instance 1, whose recorded
+tag 0 lies two tags before it, so the START is taken as behind the recorded
+tag and dropped. This is the hang of a job 128 tags after a recorded one in
+the RTL.
+
+The tag model leaves out REFs and the token count, so the token goes round
+once and returns white, and every instance is passive from its go. It also
+leaves out the second slot, link down and resets, delayed credit returns,
+and the fault while marking. A failed descriptor writes its record
+only once its ABORT has left the instance, and the host rings a job only once
+no message of the job before the last one is left on the ring. The RTL
+meets both by time alone, because a descriptor fetch takes longer than an
+ABORT needs to cross the ring. Without the first, three failed descriptors in
+a row at one instance overflow its ABORT queue.
 
 The mark-bit pipeline model (``model/markbit.m``) runs two slots at one set of
 two ways, two lines per slot, two MSHRs, two pool entries and a push queue that
