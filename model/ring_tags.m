@@ -763,6 +763,24 @@ invariant "messages of the last two jobs only"
     endforall
   endforall;
 
+-- Some rule other than a doorbell or a host abort can fire. A CTRL abort
+-- can end any job, so the deadlock check alone would pass a job that waits
+-- for a message that never comes.
+function ring_moves() : boolean;
+begin
+  return exists n : node_t do
+    link[n].fill > 0 | node[n].queue_n > 0 | node[n].out_v | node[n].done_v
+    | start_ready(n) | node[n].tok != TokNone
+    | (node[n].barrier & !node[n].round & running(n))
+    | node[n].aborting | node[n].failed
+  endexists;
+end;
+
+invariant "no job waits on a still ring"
+  ring_moves()
+  | (exists n : node_t do node[n].rung endexists)
+  | (forall n : node_t do node[n].written endforall);
+
 -- every job ends at every instance
 liveness "every record written"
   forall n : node_t do node[n].written endforall;
