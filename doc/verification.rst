@@ -1140,7 +1140,7 @@ Row                  States              Run time            Result
 ===================  ==================  ==================  ===========
 ``model_ring``       1,561,986           141 s               No error
 ``model_markbit``    977,197             169 s               No error
-``model_ring_tags``  1,315,124           87 s                No error
+``model_ring_tags``  1,315,124           72 s                No error
 ===================  ==================  ==================  ===========
 
 The ring model (``model/ring.m``) has three instances with two job slots each,
@@ -1180,63 +1180,70 @@ to the job it belongs to. The model checks that a START, TOKEN, DONE or
 ABORT acts on its own job only, that a START, TOKEN or DONE of a job that was
 not aborted is never dropped or turned into ABORT, that an instance sends at
 most one ABORT per job, that the ABORT queue never overflows, and that no
-state is stuck. A liveness pass checks that from every state all records of
-the current job can still be written. Its covers show an ABORT that reaches an instance before its load,
-an ABORT of one job meeting the next job, and two sent tags kept at once. The
-run above took 87 s on two threads on a loaded machine, liveness pass
-included.
+state is stuck. Because a CTRL abort can end any job, an invariant also
+checks that some rule other than a load or a CTRL abort can fire while a
+job is active, and a liveness pass checks that from every state all records
+of the current job can still be written. Its covers show an ABORT that
+reaches an instance before its load, an ABORT of one job meeting the next
+job, and two sent tags kept at once. The run above took 72 s on two threads,
+liveness pass included, and 90 s with its build, on a machine with a load of
+about 29.
 
 The model found three faults in the tag rules of the interface
 specification, section 7.3, and carries each fix as a constant that can be
-set to 0. They are listed below with the first
-counterexample found without each.
+set to 0. Each is listed below with a counterexample found without it. The
+run on two threads does not always report the shortest one.
 
 ================  ===========================================================
 Constant          Counterexample without it
 ================  ===========================================================
 ``FIX_FAIL_TAG``  A failed descriptor leaves the loaded tag of the last job
-                  that loaded. Instance 1 loads job 0 and fails job 1 (127
-                  jobs in a row in the RTL). The START of job 2 is then two
-                  tags ahead of the loaded one (128 in the RTL), is taken as
-                  behind it and dropped, so job 2 never ends (29 steps). An
-                  ABORT of job 2 that arrives before the load is not recorded
-                  either. A failed descriptor must set the loaded tag and
-                  count as an aborted job.
-``FIX_SENT``      A sent tag ends only at a load of the same tag, so the tag
-                  of an older job keeps its entry. Instance 2 aborts job 0
-                  after instance 0 has taken DONE, so its ABORT is still
-                  forwarded once every record is written. Job 1 fails at
-                  every instance, and instance 1 sends its own ABORT(1) and
-                  forwards ABORT(0). Job 2 fails at instance 1, whose
-                  ABORT(2) pushes out tag 1 while instance 0's ABORT(1) is
-                  still on its way, and instance 1 forwards a second ABORT(1)
-                  (67 steps). At each load and each failed descriptor of tag
-                  t, only a sent tag of t - 1, and t itself when t is
-                  recorded, may be kept.
+                  that loaded. Instance 0 loads job 0 and fails job 1 (127
+                  jobs in a row in the RTL). An ABORT of job 2 that reaches
+                  it before its load is two tags ahead of the loaded one (128
+                  in the RTL), is taken as behind it and not recorded, so
+                  instance 0 runs the aborted job, and a CTRL abort there
+                  sends a second ABORT(2) (32 steps). A START of job 2 is
+                  dropped in the same way, and job 2 never ends. A failed
+                  descriptor must set the loaded tag and count as an aborted
+                  job.
+``FIX_SENT``      A sent tag ends only at a load of the same tag, so an ABORT
+                  that arrives before that load finds the tag of the job four
+                  earlier (256 in the RTL). Instance 1 sends ABORT(0) of job
+                  0 and the ABORTs of jobs 1 and 2, job 3 ends OK, and job 4
+                  is aborted at instance 0 before instance 1 loads it.
+                  Instance 1 records tag 0 but drops the ABORT as sent, so
+                  instance 2 waits for good (140 steps with CTRL aborts
+                  only). With failed descriptors, an ABORT of the job before
+                  that is still on the ring is forwarded twice (67 steps). At
+                  each load and each failed descriptor of tag t, only a sent
+                  tag of t - 1, and t itself when t is recorded, may be kept.
 ``FIX_FREE``      With the sent tags cleared as above but shifted on every
-                  send, the same run clears the stale tag 0 at job 2, and the
-                  shift then pushes out the kept tag 1. A new sent tag must
-                  take a free entry first.
+                  send, an ABORT of a failed descriptor clears a stale tag
+                  and then pushes out the kept tag t - 1, whose ABORT is
+                  still on the ring and is forwarded twice (67 steps). A new
+                  sent tag must take a free entry first.
 ================  ===========================================================
 
 With tags kept until reset (``END_RECORDED`` and ``END_SENT`` at 0) and no
-fix, the first counterexample is that of ``FIX_FAIL_TAG`` (28 steps). With
-the loaded tag fixed, it has 29 steps. Job 0 fails at instance 1, which
-records tag 0. Job 1 fails at instances 0 and 2 and is aborted at instance 1.
-Job 2 loads at instance 0, and its START reaches instance 1, whose recorded
-tag 0 lies two tags before it, so the START is taken as behind the recorded
-tag and dropped. This is the hang of a job 128 tags after a recorded one in
-the RTL.
+fix, the model drops the START of a live job after 28 steps, by the loaded
+tag of ``FIX_FAIL_TAG``. With that fix alone it does so after 37 steps by the
+recorded tag. Job 0 is aborted at instance 1, and instance 2 fails its
+descriptor and records tag 0. Job 1 fails at instance 1 and is aborted at
+the others. Job 2 loads at instances 0 and 1, and its START reaches instance
+2, whose recorded tag 0 lies two tags before it, so the START is taken as
+behind the recorded tag and dropped. This is the hang of a job 128 tags
+after a recorded one in the RTL.
 
 The tag model leaves out REFs and the token count, so the token goes round
 once and returns white, and every instance is passive from its go. It also
 leaves out the second slot, link down and resets, delayed credit returns,
-and the fault while marking. A failed descriptor writes its record
-only once its ABORT has left the instance, and the host rings a job only once
-no message of the job before the last one is left on the ring. The RTL
-meets both by time alone, because a descriptor fetch takes longer than an
-ABORT needs to cross the ring. Without the first, three failed descriptors in
-a row at one instance overflow its ABORT queue.
+and the fault while marking. A failed descriptor writes its record only once
+its ABORT has left the instance, and the host rings a job only once no
+message of the job before the last one is left on the ring. The RTL meets
+both by time alone, because a descriptor fetch takes longer than an ABORT
+needs to cross the ring. Without the first, three failed descriptors in a
+row at one instance overflow its ABORT queue.
 
 The mark-bit pipeline model (``model/markbit.m``) runs two slots at one set of
 two ways, two lines per slot, two MSHRs, two pool entries and a push queue that
