@@ -69,12 +69,25 @@ Plusarg             Effect
 +watchdog=N         Cycles a job block may run (default 2,000,000)
 +interleave         Read bursts of different IDs may interleave beat by beat
 +reset_inst=N       Instance reset by ``reset_mid``, ``reset_first_cycle``, ``reset_indices``,
-                    ``reset_held`` and ``reset_token`` (host 0 only)
+                    ``reset_held``, ``reset_token``, ``reset_between_edges`` and
+                    ``reset_short`` (host 0 only)
++reset_width=N      Clock periods that ``reset_short`` holds the reset low (default 1)
 +abort_inst=N       Instance aborted by an ``abort_busy`` test (the first of two)
 +fault_inst=N       Instance whose descriptor or record write fails, or that gets the CTRL
                     abort in ``abort_after_done``
 +fault_skip=N       Most reads of the range passed over by a read fault test (section 3.2)
 +wfault_skip=N      Most writes passed over by a write fault test of the mark phase
++rfault_inst=N      Read fault tests fault only a read of instance N, and count only its
+                    reads as passed over
++rfault_first_beat  A faulted two-beat read is faulted on its first beat alone
++late_write_slot=S  Writes to slot S's memory answered 1,500 to 2,500 cycles after their
+                    data, and AW and W ready always high (section 3.1)
++late_write_min=N,  Bounds of those late responses
++late_write_max=N
++read_min=N,        Read latency of the random mode drawn from N to M cycles instead
++read_max=M
++bitmap_read_min=N, The same for reads of a bitmap range, ahead of ``+read_min``
++bitmap_read_max=M
 +disc_dump=FILE     File to which the host appends the results of each discovering job
                     (section 11.2)
 +trace_memory       Print every AR, AW and B transfer
@@ -112,7 +125,10 @@ Read order           Random among the reads that are due, in       Oldest first
 ===================  ============================================  ==================
 
 A two-beat read is sent without other beats between its two, unless
-``+interleave`` is given. The ``abort_busy`` and ``reset_held`` tests slow the
+``+interleave`` is given. The latency plusargs of section 2 replace the read
+latency of the random mode, for bitmap reads or for all reads, and answer the
+writes of one slot late. Write responses stay in order, so a write of the
+other slot waits behind a late one. The ``abort_busy`` and ``reset_held`` tests slow the
 reads of one instance to 1,200 to 1,240 cycles for the disturbed job, whatever
 the mode.
 
@@ -129,9 +145,9 @@ The ``abort_busy`` tests with a read fault fault the next beat delivered to the
 aborting instance, other than a descriptor beat, once the test asks for it.
 
 The read fault tests fault one read of a chosen range, the first one after a
-random count of other reads of that range, on whichever instance makes it. Only
-that instance's read is faulted, because another instance may read the same
-live-byte or heap line. A two-beat read is faulted on its first beat, its
+random count of other reads of that range, on whichever instance makes it, or
+on the instance given by ``+rfault_inst``. Only that instance's read is
+faulted, because another instance may read the same live-byte or heap line. A two-beat read is faulted on its first beat, its
 second or both, and SLVERR or DECERR is drawn from the seed. Poison sets
 ``ruser`` with an OKAY response. The ranges and the counts, which
 ``+fault_skip`` can change, are listed below.
@@ -503,6 +519,15 @@ reset_indices           The first block runs, then one instance is reset and pro
                         second block's doorbells the host writes its descriptor, JOB_CONS and then
                         JOB_PROD, both to the block's sequence index. The instance must read no job
                         ring slot but that one, and the block must complete as the case expects.
+reset_between_edges     The first block runs, then ``rst_ni`` of one instance falls an eighth of a
+                        period after a falling clock edge and rises an eighth later, so no rising
+                        edge sees it low. Both links of the instance must go down at one end or the
+                        other within 32 cycles (``ring_out_up`` or ``ring_out_link_up`` low at a
+                        rising edge). The host then programs the instance as in reset_indices,
+                        checks every link up with 6 credits on its channel after 64 cycles, and the
+                        second block must complete as the case expects on all four instances.
+reset_short             As reset_between_edges, with the reset held low for ``+reset_width`` clock
+                        periods, so exactly that many rising edges see it.
 ======================  ================================================================================
 
 The read and write fault tests also check that an aborted instance issues no
@@ -758,7 +783,7 @@ host has finished, so the records wait on a full completion ring.
 
 Every directed test of section 6 runs in either slot, with the other host
 running its own blocks meanwhile, except the resets, which host 0 drives. The
-two tests below exist for two hosts.
+three tests below exist for two hosts.
 
 ======================  ================================================================================
 Test                    Stimulus and expected outcome
@@ -769,6 +794,13 @@ reset_follow            For host 1 while host 0 runs ``reset_mid``. Every instan
                         record. Once it is out of reset, host 1 programs its window and rings, checks
                         every link up with 6 credits on its channel, and the next block of the slot
                         must run as the case expects.
+abort_other_writes      Every block of the slot gets a CTRL abort on ``+abort_inst`` once that instance
+                        has marked for the slot, holds 7 writes of the other slot outstanding and none
+                        of this slot, after a further 0 to 20 cycles on even blocks and 200 to 400 on
+                        odd ones. The instance completes with HOST_ABORT and the others with
+                        REMOTE_ABORT, or OK when DONE came first, and each record must meet the
+                        abort bound (section 4.4). The run fails when the condition never holds
+                        before the job's record.
 abort_other_go          A CTRL abort to every instance of the slot a random 20 to 400 cycles after the
                         other slot's second START pass reached every instance. Every instance
                         completes with HOST_ABORT or REMOTE_ABORT, and the next block, on the same
@@ -831,6 +863,11 @@ Case                                      Content
                                           both jobs again
 ``two_tag_pool``                          Two random heaps over 48 regions with gaps, at a fixed
                                           120-cycle latency in the coverage list only
+``two_abort_late_writes``                 Slot 0 marks 1,500 objects over 32 regions with up to
+                                          8 KiB of free space after each, so its bitmap lines
+                                          are evicted and read again, while slot 1 runs eight
+                                          jobs on a 4 MiB heap, for
+                                          ``abort_other_writes`` with slot 0's writes late
 ========================================  ============================================================
 
 9 Limits

@@ -233,6 +233,8 @@ Generator           Heap
 ``next_fan``        Reference arrays on every instance naming leaves of the next instance only,
                     one leaf per 8 KiB, so every reference misses the next instance's bitmap
                     cache
+``packed``          Objects of two granules packed at the start of one instance's region, each
+                    naming two of them, and an array on every instance naming them at random
 ==================  ==========================================================================
 
 4 Case specs and case folders
@@ -481,6 +483,20 @@ two_slot_line_faults    In each slot, a job with a poisoned slot line, a job wit
                         SLVERR slot line (section 4.3), then a clean job. Slot 0 uses
                         64-bit references (faults at instances 1 and 2), slot 1
                         compressed ones (instances 3 and 0).
+======================  ==================================================================
+
+The cases of section 13 are listed below.
+
+======================  ==================================================================
+Case                    Covers
+======================  ==================================================================
+packed_lines            The 400 objects of instance 3 lie in its first two bitmap lines,
+                        with its own array, and 300 references to them from each
+                        instance's array meet there as local and ring requests.
+two_abort_late_writes   Slot 0 marks 1,500 objects over 32 regions with up to 8 KiB of
+                        free space after each, so its bitmap lines are evicted and
+                        read again. Slot 1 runs eight jobs on a 4 MiB heap,
+                        the first once slot 0 has made 160 bitmap reads on one instance.
 ======================  ==================================================================
 
 6 Model self-tests
@@ -1475,3 +1491,50 @@ design, and were fixed before the results above: a holder whose timestamp was
 stored was not counted as a possible candidate when its snapshot kept it, and
 the lists of instances that completed OK beside a failed one were checked
 against a cut that left out the failed instance's entries.
+
+13 Abort bound, faulted fills and short resets
+==============================================
+
+13.1 Test plan
+--------------
+
+The rows below check the abort bound of a slot while the other slot's writes
+wait, a bitmap fill that faults while mark requests merge on its line, and a
+reset that no clock edge or only one sees. They are in ``dv/lists/test.list``,
+and the plusargs and tests are those of the testbench document (sections 2, 6
+and 8.3).
+
+======================================  ================================================================
+Row                                     Stimulus and expected outcome
+======================================  ================================================================
+top_two_abort_late_writes_1             ``abort_other_writes`` on two_abort_late_writes at instance 1.
+                                        Slot 0's writes are answered 1,500 to 2,500 cycles late with
+                                        AW and W always ready, every read in 20 to 80 cycles. Each of
+                                        slot 1's eight records must be issued within 256 cycles of the
+                                        later of its last response and the CTRL write (interface
+                                        specification, sections 8.4 and 10), and slot 0's job must
+                                        complete exact.
+top_rfault_bitmap_packed_lines          rfault_bitmap on packed_lines at instance 3, its first or second
+                                        bitmap fill faulted with SLVERR or DECERR on the first beat,
+                                        bitmap fills answered in 150 to 440 cycles, seeds 1 and 2.
+                                        Instance 3 completes with AXI_ERROR and the others with
+                                        REMOTE_ABORT (sections 2.3 and 8.3), with no assertion failed.
+top_rpoison_bitmap_packed_lines         The same with poison, and POISON at instance 3
+top_reset_between_edges_back_to_back_1  reset_between_edges at instance 1 after the first job of
+                                        back_to_back. Both links must go down, and the second job must
+                                        complete with its expected records and bitmap (sections 3 and
+                                        8.5). The watchdog is 100,000 cycles.
+top_reset_short_back_to_back_2          reset_short at instance 2 with ``+reset_width=1``, one clock
+                                        period, the same checks
+======================================  ================================================================
+
+The reset width of ``top_reset_short_back_to_back_2`` is one clock period
+until the interface specification gives a minimum width, which then replaces
+it in the row.
+
+A reset that falls shortly before a rising edge, while the asynchronous clear
+is still on its way through the logic that feeds the ring output flops, cannot
+be shown by these rows. The simulation has no delays, so every flop is cleared
+in the instant that ``rst_ni`` falls, and a ring output flop never loads a
+partly cleared message. That case is left to a review of the reset sequence
+and to timing-annotated simulation, which is not run.

@@ -129,6 +129,7 @@ def build_scenario(spec):
         "cycles":        lambda: sh.cycles_heap(compressed),
         "long_array":    lambda: sh.long_array_heap(seed, compressed, **heap_spec),
         "same_object":   lambda: sh.same_object_heap(seed, compressed, **heap_spec),
+        "packed":        lambda: sh.packed_heap(seed, compressed, **heap_spec),
         "spill":         lambda: sh.spill_heap(seed, compressed, **heap_spec),
         "next_fan":      lambda: sh.next_fan_heap(seed, compressed, **heap_spec),
         "last_remote":   lambda: sh.last_remote_heap(compressed, **heap_spec),

@@ -638,6 +638,31 @@ def same_object_heap(seed, compressed=False, per_instance=300):
     return scenario
 
 
+def packed_heap(seed, compressed=False, owner=3, objects=400, refs=300, owner_refs=0):
+    """The objects of one instance packed at the start of its region, so that
+    they lie in one or two bitmap lines, each pointing at two others and named
+    from an array on each other instance, so mark requests meet on those lines.
+    With owner_refs the owner names them from an array of its own, placed two
+    bitmap lines further on, as local requests."""
+    rng = np.random.default_rng(seed)
+    heap = Heap(4 * REGION_BYTES, compressed=compressed)
+    pair = pair_type(heap)
+    scenario = Scenario(heap)
+
+    packed = [heap.instance(pair, owner) for _ in range(objects)]
+    for obj in packed:
+        for index in range(2):
+            heap.point(obj, pair_slot(heap, index), packed[int(rng.integers(0, objects))])
+    # the owner's array two lines further on, so its own fill comes first
+    heap.region_next[owner] += 2 * 8192
+    for inst in range(NUM_INSTANCES):
+        count = owner_refs if inst == owner else refs
+        if count:
+            named = [packed[int(rng.integers(0, objects))] for _ in range(count)]
+            scenario.add_roots(inst, [heap.ref_array(inst, refs=named)])
+    return scenario
+
+
 def spill_heap(seed, compressed=False, width=3000, ring_refs=600, spacing=0):
     """One wide array owned by instance 0, with every other instance sending it references.
     A spacing leaves free bytes after each node and its leaves, so they spread

@@ -108,25 +108,51 @@ module sbg_axi_mem
   int unsigned w_stall;
   int unsigned write_cycles;
 
+  // latency ranges of the random mode set by plusargs, zero when not given
+  int          late_write_slot;
+  int unsigned late_write_min;
+  int unsigned late_write_max;
+  int unsigned read_min;
+  int unsigned read_max;
+  int unsigned bitmap_read_min;
+  int unsigned bitmap_read_max;
+  int          rfault_inst;
+  bit          rfault_first_beat;
+
   initial begin
     if (!$value$plusargs("write_cycles=%d", write_cycles)) write_cycles = fixed_cycles;
+    if (!$value$plusargs("late_write_slot=%d", late_write_slot)) late_write_slot = -1;
+    if (!$value$plusargs("late_write_min=%d", late_write_min)) late_write_min = 1500;
+    if (!$value$plusargs("late_write_max=%d", late_write_max)) late_write_max = 2500;
+    if (!$value$plusargs("read_min=%d", read_min)) read_min = 0;
+    if (!$value$plusargs("read_max=%d", read_max)) read_max = read_min;
+    if (!$value$plusargs("bitmap_read_min=%d", bitmap_read_min)) bitmap_read_min = 0;
+    if (!$value$plusargs("bitmap_read_max=%d", bitmap_read_max)) bitmap_read_max = bitmap_read_min;
+    if (!$value$plusargs("rfault_inst=%d", rfault_inst)) rfault_inst = -1;
+    rfault_first_beat = $test$plusargs("rfault_first_beat");
   end
 
   // --------------------------------------------------------------------------
   // Random timing
   // --------------------------------------------------------------------------
 
-  function automatic longint unsigned read_delay(int unsigned slot);
+  function automatic longint unsigned read_delay(int unsigned slot, addr_t addr);
     if (slow_read_cycles[Instance] != 0)
       return longint'(slow_read_cycles[Instance]) + longint'($urandom_range(40, 0));
     if (slow_slot_cycles[slot] != 0)
       return longint'(slow_slot_cycles[slot]) + longint'($urandom_range(40, 0));
     if (fixed_latency) return longint'(fixed_cycles) - 1;
+    if (bitmap_read_min != 0 && in_range(slot, Instance, RngBitmap, addr))
+      return longint'($urandom_range(bitmap_read_max, bitmap_read_min)) - 1;
+    if (read_min != 0) return longint'($urandom_range(read_max, read_min)) - 1;
     if ($urandom_range(19, 0) == 0) return longint'($urandom_range(400, 160));
     return longint'($urandom_range(150, 6));
   endfunction
 
-  function automatic longint unsigned write_delay();
+  // Late writes are keyed by the slot whose memory they hit.
+  function automatic longint unsigned write_delay(int unsigned slot);
+    if (late_write_slot == int'(slot))
+      return longint'($urandom_range(late_write_max, late_write_min)) - 1;
     if (fixed_latency) return longint'(write_cycles) - 1;
     if ($urandom_range(15, 0) == 0) return longint'($urandom_range(200, 60));
     return longint'($urandom_range(40, 1));
@@ -216,12 +242,13 @@ module sbg_axi_mem
     if (range_of_read(slot, Instance, addr, BeatBytes * (int'(len) + 1)) !=
         int'(read_fault_range[slot]))
       return;
+    if (rfault_inst >= 0 && rfault_inst != int'(Instance)) return;
     if (read_fault_skip[slot] > 0) begin
       read_fault_skip[slot]--;
       return;
     end
     kind = read_fault_kind[slot];
-    beats = len == 8'd0 ? 2'b01 : 2'($urandom_range(3, 1));
+    beats = len == 8'd0 || rfault_first_beat ? 2'b01 : 2'($urandom_range(3, 1));
     read_fault_inst[slot] = int'(Instance);
     read_fault_addr[slot] = addr;
     for (int beat = 0; beat <= int'(len); beat++) begin
@@ -391,7 +418,8 @@ module sbg_axi_mem
                s_axi_arid_i
                ));
         reads.push_back('{slot: slot[0], id: s_axi_arid_i, addr: s_axi_araddr_i,
-                        len: s_axi_arlen_i, beat: 8'd0, due: cycle + read_delay(slot), fault: fault,
+                        len: s_axi_arlen_i, beat: 8'd0,
+                        due: cycle + read_delay(slot, s_axi_araddr_i), fault: fault,
                         fault_beats: fault_beats});
       end
       s_axi_arready_o <= ready_next(ar_stall);
@@ -454,6 +482,7 @@ module sbg_axi_mem
       write_addrs.delete();
       write_beats.delete();
       writes.delete();
+      for (int s = 0; s < NumSlots; s++) writes_open[s][Instance] = 0;
       aw_stall = 0;
       w_stall  = 0;
       s_axi_awready_o <= 1'b0;
@@ -519,7 +548,7 @@ module sbg_axi_mem
           note($sformatf("instance %0d: AW  %012h len %0d", Instance, s_axi_awaddr_i, s_axi_awlen_i
                ));
       end
-      s_axi_awready_o <= ready_next(aw_stall);
+      s_axi_awready_o <= late_write_slot >= 0 || ready_next(aw_stall);
 
       // data beat
       if (s_axi_wvalid_i && s_axi_wready_o) begin
@@ -527,7 +556,7 @@ module sbg_axi_mem
           fail($sformatf("%s: unknown strobe or wlast", where()));
         write_beats.push_back('{data: s_axi_wdata_i, strb: s_axi_wstrb_i, last: s_axi_wlast_i});
       end
-      s_axi_wready_o <= ready_next(w_stall);
+      s_axi_wready_o <= late_write_slot >= 0 || ready_next(w_stall);
 
       // address and data paired in order
       while (write_addrs.size() != 0 && write_beats.size() > int'(write_addrs[0].len)) begin
@@ -536,7 +565,7 @@ module sbg_axi_mem
         entry.addr = write_addrs[0].addr;
         entry.len  = write_addrs[0].len;
         entry.resp = write_addrs[0].resp;
-        entry.due  = cycle + write_delay();
+        entry.due  = cycle + write_delay(entry.slot);
         for (int k = 0; k <= int'(entry.len); k++) begin
           beat = write_beats.pop_front();
           if (beat.last != (k == int'(entry.len)))
@@ -558,6 +587,8 @@ module sbg_axi_mem
         if (entry.resp != RespOkay) skip_compare(entry);
         writes.push_back(entry);
       end
+
+      for (int s = 0; s < NumSlots; s++) writes_open[s][Instance] = writes_of(s);
 
       // next response, in order
       if (!(s_axi_bvalid_o && !s_axi_bready_i)) begin
@@ -616,6 +647,10 @@ module sbg_axi_mem
   // --------------------------------------------------------------------------
 
   int unsigned up_cycles;
+
+  // A pulse that no rising edge sees still restarts the count, because the
+  // instance synchronizes the release of its reset.
+  always @(negedge rst_ni) up_cycles <= 0;
 
   // From a two-state random start the internal reset may already be low
   // when rst_ni falls, so flops clear only at the first edge, which is skipped.

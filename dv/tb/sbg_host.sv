@@ -2500,6 +2500,180 @@ module sbg_host
   endtask
 
   // --------------------------------------------------------------------------
+  // Short resets of one instance between jobs
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned LinkFallCycles = 32;
+
+  // The pulse starts an eighth of a period after a falling edge. Between edges
+  // it ends an eighth later, before any rising edge, else it is held for
+  // +reset_width periods (default 1), so exactly that many rising edges see it.
+  task automatic reset_pulse(int unsigned inst, bit between_edges);
+    realtime     start;
+    realtime     period;
+    realtime     fell;
+    int unsigned width = 1;
+    if (Slot != 0) $fatal(1, "only host 0 drives the instance resets");
+    void'($value$plusargs("reset_width=%d", width));
+    @(posedge clk_i);
+    start = $realtime;
+    @(posedge clk_i);
+    period = $realtime - start;
+    @(negedge clk_i);
+    #(period / 8);
+    in_reset[inst] = 1'b1;
+    reset_q[inst]  = 1'b0;
+    fell           = $realtime;
+    if (between_edges) #(period / 8);
+    else #(period * width);
+    reset_q[inst]  = 1'b1;
+    in_reset[inst] = 1'b0;
+    note($sformatf("instance %0d: reset low from time %0.0f to %0.0f, clock period %0.0f", inst,
+                   fell, $realtime, period));
+    seq[inst]             = 32'h0;
+    cpl_cons[inst]        = 32'h0;
+    resets_done[inst]++;
+    window_base[0][inst]  = '0;
+    window_limit[0][inst] = '0;
+    window_base[1][inst]  = '0;
+    window_limit[1][inst] = '0;
+  endtask
+
+  // Each link of the instance must go down at one end or the other.
+  task automatic wait_links_fall(int unsigned target, longint unsigned since);
+    int unsigned upstream = (target + NumInst - 1) % NumInst;
+    int unsigned waited = 0;
+    bit          egress_fell = 1'b0;
+    bit          ingress_fell = 1'b0;
+    while (!(egress_fell && ingress_fell) && waited < LinkFallCycles) begin
+      @(posedge clk_i);
+      egress_fell  = sender_down_cycle[target] >= since || receiver_down_cycle[target] >= since;
+      ingress_fell = sender_down_cycle[upstream] >= since || receiver_down_cycle[upstream] >= since;
+      waited++;
+    end
+    if (!egress_fell)
+      fail($sformatf("instance %0d: egress link not down within %0d cycles of its reset", target,
+                     LinkFallCycles));
+    if (!ingress_fell)
+      fail($sformatf("instance %0d: ingress link not down within %0d cycles of its reset",
+                     target, LinkFallCycles));
+  endtask
+
+  // The first block runs, one instance gets a short reset pulse, and once the
+  // host has programmed it as after any reset the next block must complete as
+  // the case expects on all four.
+  task automatic test_reset_short(case_block first_block, case_block next_block,
+                                  bit between_edges);
+    int unsigned     target = chosen("reset_inst");
+    longint unsigned since;
+    outcome          want;
+    run_block(first_block);
+    note($sformatf("reset_%s: instance %0d", between_edges ? "between_edges" : "short", target));
+    since = cycle;
+    reset_pulse(target, between_edges);
+    wait_links_fall(target, since);
+    wait_cycles($urandom_range(20, 4));
+    seq[target] = seq[(target+1)%NumInst];
+    ring_ranges(Slot, target);
+    configure(target, 1'b0);
+    wait_cycles(64);
+    check_links(1'b1);
+
+    note($sformatf("job block from case line %0d, tag %02h", next_block.line_number, seq[0][7:0]));
+    prepare(next_block);
+    reg_write(target, RegJobCons, seq[target]);
+    reg_write(target, RegJobProd, seq[target]);
+    reg_expect(target, RegJobProd, '1, seq[target], "JOB_PROD");
+    start_block('1);
+    fork
+      feed_all(next_block);
+      collect_all();
+    join
+    for (int i = 0; i < NumInst; i++) begin
+      want = case_outcome(next_block, i);
+      check_record(i, current_tag[Slot], want);
+    end
+    foreach (next_block.checks[k]) void'(mem_compare(Slot, check_path(next_block.checks[k])));
+    finish_block();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // CTRL aborts while the other slot's writes are outstanding
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned OtherWritesOpen = 7;
+
+  // Every block of the slot gets a CTRL abort on +abort_inst once that
+  // instance holds seven writes of the other slot and none of this one, at
+  // once on even blocks and 200 to 400 cycles later on odd ones. The record
+  // must then meet the abort bound, whatever the other slot's writes wait for.
+  task automatic abort_during_writes(case_block block, int unsigned step);
+    int unsigned     target = chosen("abort_inst");
+    int unsigned     delay = step % 2 == 0 ? $urandom_range(20, 0) : $urandom_range(400, 200);
+    longint unsigned seen = 0;
+    longint unsigned accepted = 0;
+    longint unsigned done;
+    outcome          want;
+    bit              all_ok = 1'b1;
+
+    note($sformatf("abort_other_writes: block %0d, instance %0d, delay %0d", step, target, delay));
+    prepare(block);
+    mem_save(Slot);
+    for (int i = 0; i < NumInst; i++) mark_times[Slot][i].delete();
+    start_block('1);
+    fork
+      feed_all(block);
+      collect_all();
+      begin
+        while (cpl_aw_cycle[Slot][target] == 0 &&
+               !(go_seen[Slot][target] && marks[Slot][target] != 0 &&
+                 writes_open[Other][target] >= OtherWritesOpen && writes_open[Slot][target] == 0))
+          @(posedge clk_i);
+        if (cpl_aw_cycle[Slot][target] == 0) begin
+          seen = cycle;
+          wait_cycles(delay);
+        end
+        if (cpl_aw_cycle[Slot][target] == 0) abort_now(target, accepted);
+      end
+    join
+
+    done = done_at(target);
+    note($sformatf(
+         "abort_other_writes: %0d writes of slot %0d open at %0d, CTRL taken at %0d, DONE %0d, record %0d",
+         OtherWritesOpen,
+         Other,
+         seen,
+         accepted,
+         done,
+         cpl_aw_cycle[Slot][target]
+         ));
+    if (seen == 0)
+      fail($sformatf("abort_other_writes: never %0d writes of slot %0d open without one of slot %0d",
+                     OtherWritesOpen, Other, Slot));
+    else if (accepted == 0) fail("abort_other_writes: the job completed before the CTRL write");
+
+    want = case_outcome(block, target);
+    if (accepted == 0 || (done != 0 && done + RaceCycles < accepted)) begin
+      for (int i = 0; i < NumInst; i++)
+      if (abort_msg_cycle[Slot][i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
+    end else if (done != 0 && accepted <= done + RaceCycles) begin
+      if (records[target].status != StatusOk) want = new(StatusHostAbort);
+    end else begin
+      want = new(StatusHostAbort);
+    end
+    check_record(target, current_tag[Slot], want);
+    for (int i = 0; i < NumInst; i++) begin
+      if (records[i].status != StatusOk) all_ok = 1'b0;
+      if (i == target) continue;
+      if (records[target].status == StatusOk) check_record(i, current_tag[Slot], case_outcome(block, i));
+      else check_record(i, current_tag[Slot], late_outcome(block, i));
+    end
+    compare_ok(block);
+    finish_block();
+    if (!all_ok) mem_restore(Slot);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main program
   // --------------------------------------------------------------------------
 
@@ -2618,6 +2792,15 @@ module sbg_host
         if (cases.blocks.size() < 2) $fatal(1, "reset_indices needs two job blocks");
         test_reset_indices(cases.blocks[0], cases.blocks[1]);
         first = 2;
+      end
+      "reset_between_edges", "reset_short": begin
+        if (cases.blocks.size() < 2) $fatal(1, "%s needs two job blocks", test);
+        test_reset_short(cases.blocks[0], cases.blocks[1], test == "reset_between_edges");
+        first = 2;
+      end
+      "abort_other_writes": begin
+        for (int b = 0; b < cases.blocks.size(); b++) abort_during_writes(cases.blocks[b], b);
+        first = cases.blocks.size();
       end
       default: $fatal(1, "unknown test %s", test);
     endcase

@@ -375,6 +375,12 @@ package sbg_tb_pkg;
   int unsigned reads_open[NumSlots][NumInst];
   bit work_idle[NumSlots][NumInst];
 
+  // writes from AW to B, and the last cycle in which each link was down at
+  // either end, for resets that no job block sees
+  int unsigned writes_open[NumSlots][NumInst];
+  longint unsigned sender_down_cycle[NumInst];
+  longint unsigned receiver_down_cycle[NumInst];
+
   // termination and measurements
   bit measuring;
   bit terminated[NumSlots];

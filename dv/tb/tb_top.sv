@@ -443,6 +443,12 @@ module tb_top;
       end
     end
 
+    // link down at the sender or the receiver, job or none
+    always @(posedge clk) begin
+      if (!ring_up[i]) sender_down_cycle[i] = cycle;
+      if (!ring_link_up[i]) receiver_down_cycle[i] = cycle;
+    end
+
     // ------------------------------------------------------------------------
     // Link from this instance to the next: credits and messages per channel
     // ------------------------------------------------------------------------
