@@ -234,7 +234,8 @@ Generator           Heap
                     one leaf per 8 KiB, so every reference misses the next instance's bitmap
                     cache
 ``packed``          Objects of two granules packed at the start of one instance's region, each
-                    naming two of them, and an array on every instance naming them at random
+                    naming two of them, and an array on each other instance naming them at
+                    random (on the owner too, two lines further on, when asked)
 ==================  ==========================================================================
 
 4 Case specs and case folders
@@ -490,9 +491,10 @@ The cases of section 13 are listed below.
 ======================  ==================================================================
 Case                    Covers
 ======================  ==================================================================
-packed_lines            The 400 objects of instance 3 lie in its first two bitmap lines,
-                        with its own array, and 300 references to them from each
-                        instance's array meet there as local and ring requests.
+packed_lines            The 400 objects of instance 3 lie in its first two bitmap lines
+                        and name each other, and 600 references to them from an array
+                        on each other instance meet there as ring requests, so the
+                        first two bitmap fills of instance 3 are those two lines.
 two_abort_late_writes   Slot 0 marks 1,500 objects over 32 regions with up to 8 KiB of
                         free space after each, so its bitmap lines are evicted and
                         read again. Slot 1 runs eight jobs on a 4 MiB heap,
