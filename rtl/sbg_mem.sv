@@ -83,12 +83,13 @@ module sbg_mem
   logic                                                 axi_ready_q;
   logic       [TrackEntries-1:0]                        track_valid;
   addr_t                                                wr_head_addr;
+  slot_t                                                wr_head_slot;
   logic                                                 wr_head_wait;
   logic       [TrackEntries-1:0][AddrWidth-LineLsb-1:0] track_line;
+  slot_t      [TrackEntries-1:0]                        track_slot;
 
-  logic                                                 rd_range_fault;
-  slot_t                                                rd_range_fault_slot;
-  addr_t                                                rd_range_fault_addr;
+  logic       [NumSlots-1:0]                            rd_range_fault;
+  addr_t      [NumSlots-1:0]                            rd_range_fault_addr;
   logic                                                 rd_data_fault;
   slot_t                                                rd_data_fault_slot;
   mem_fault_e                                           rd_data_fault_kind;
@@ -137,7 +138,9 @@ module sbg_mem
       .rd_room_i         (rd_room_i),
       .track_valid_i     (track_valid),
       .track_line_i      (track_line),
+      .track_slot_i      (track_slot),
       .wr_head_addr_i    (wr_head_addr),
+      .wr_head_slot_i    (wr_head_slot),
       .wr_head_wait_o    (wr_head_wait),
       .axi_ready_i       (axi_ready_q),
       .m_axi_arvalid_o   (m_axi_arvalid_o),
@@ -158,7 +161,6 @@ module sbg_mem
       .m_axi_ruser_i     (m_axi_ruser_i),
       .idle_o             (rd_idle_o),
       .range_fault_o      (rd_range_fault),
-      .range_fault_slot_o (rd_range_fault_slot),
       .range_fault_addr_o (rd_range_fault_addr),
       .data_fault_o       (rd_data_fault),
       .data_fault_slot_o  (rd_data_fault_slot),
@@ -184,7 +186,9 @@ module sbg_mem
       .wr_req_ready_o    (wr_req_ready_o),
       .track_valid_o     (track_valid),
       .track_line_o      (track_line),
+      .track_slot_o      (track_slot),
       .head_addr_o       (wr_head_addr),
+      .head_slot_o       (wr_head_slot),
       .head_wait_i       (wr_head_wait),
       .axi_ready_i       (axi_ready_q),
       .m_axi_awvalid_o   (m_axi_awvalid_o),
@@ -289,8 +293,8 @@ module sbg_mem
       if (wr_range_fault && (wr_range_fault_slot == slot_t'(s))) begin
         fresh[s] = '{valid: 1'b1, kind: FaultRange, addr: wr_range_fault_addr, write: 1'b1};
       end
-      if (rd_range_fault && (rd_range_fault_slot == slot_t'(s))) begin
-        fresh[s] = '{valid: 1'b1, kind: FaultRange, addr: rd_range_fault_addr, write: 1'b0};
+      if (rd_range_fault[s]) begin
+        fresh[s] = '{valid: 1'b1, kind: FaultRange, addr: rd_range_fault_addr[s], write: 1'b0};
       end
       if (wr_resp_fault && (wr_resp_fault_slot == slot_t'(s))) begin
         fresh[s] = '{valid: 1'b1, kind: wr_resp_fault_kind, addr: wr_resp_fault_addr, write: 1'b1};

@@ -26,12 +26,14 @@ module sbg_mem_rd
     input  logic    [NumRoomClasses-1:0] rd_room_i,
 
     // writes in flight, for the read-after-write hold
-    input logic [TrackEntries-1:0]                track_valid_i,
-    input logic [TrackEntries-1:0][AddrWidth-7:0] track_line_i,
+    input logic  [TrackEntries-1:0]                track_valid_i,
+    input logic  [TrackEntries-1:0][AddrWidth-7:0] track_line_i,
+    input slot_t [TrackEntries-1:0]                track_slot_i,
 
-    // write about to be presented on AW, held while an older read of its line
-    // still waits for the AR channel
+    // write about to be presented on AW, held while an older read of its slot
+    // and line still waits for the AR channel
     input  addr_t wr_head_addr_i,
+    input  slot_t wr_head_slot_i,
     output logic  wr_head_wait_o,
 
     // AXI read channels, rready from the unit's ready flop
@@ -55,9 +57,8 @@ module sbg_mem_rd
 
     // status and faults
     output logic       [NumSlots-1:0] idle_o,
-    output logic                      range_fault_o,
-    output slot_t                     range_fault_slot_o,
-    output addr_t                     range_fault_addr_o,
+    output logic       [NumSlots-1:0] range_fault_o,
+    output addr_t      [NumSlots-1:0] range_fault_addr_o,
     output logic                      data_fault_o,
     output slot_t                     data_fault_slot_o,
     output mem_fault_e                data_fault_kind_o,
@@ -106,7 +107,6 @@ module sbg_mem_rd
 
   typedef struct packed {
     tag_t       tag;
-    slot_t      slot;
     mem_range_e rng;
     addr_t      addr;
     logic       line;
@@ -198,8 +198,8 @@ module sbg_mem_rd
 
   // A client is granted one cycle before its request is taken, so the ready
   // it sees is a flop. The grant reserves a tag, a place under the scanner
-  // and ingest cap and a place in stage 1, counting the request taken in the
-  // same cycle.
+  // and ingest cap and a place in the lane of the request's slot, counting
+  // the request taken in the same cycle.
   logic    [NumRdClients-1:0] eligible;
   logic    [NumRdClients-1:0] grant;
   logic    [NumRdClients-1:0] grant_q;
@@ -211,11 +211,12 @@ module sbg_mem_rd
   logic                       accept_scan_ingest;
   logic                       tag_room;
   logic                       cap_room;
-  logic                       stage_room;
 
-  logic                       s1_valid_q;
-  logic                       skid_valid_q;
-  logic                       s1_advance;
+  logic    [    NumSlots-1:0] lane_accept;
+  logic    [    NumSlots-1:0] stage_room;
+  logic    [    NumSlots-1:0] s1_valid_q;
+  logic    [    NumSlots-1:0] skid_valid_q;
+  logic    [    NumSlots-1:0] s1_advance;
 
   always_comb begin
     accept_req = '0;
@@ -233,16 +234,20 @@ module sbg_mem_rd
   assign tag_room = accept ? two_free : any_free;
   assign cap_room   = scan_ingest_count_q < ((accept && accept_scan_ingest) ? ScanIngestLast :
                                                                               ScanIngestCap);
-  assign stage_room = (2'(s1_valid_q) + 2'(skid_valid_q) + 2'(accept) - 2'(s1_advance)) <= 2'd1;
 
   always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      lane_accept[s] = accept && (accept_req.slot == slot_t'(s));
+      stage_room[s]  = (2'(s1_valid_q[s]) + 2'(skid_valid_q[s]) + 2'(lane_accept[s]) -
+                        2'(s1_advance[s])) <= 2'd1;
+    end
     for (int c = 0; c < NumRdClients; c++) begin
       eligible[c] = rd_req_valid_i[c] && !grant_q[c] && !job_abort_i[rd_req_i[c].slot] &&
-          ((c != RdScan && c != RdIngest) || cap_room);
+          stage_room[rd_req_i[c].slot] && ((c != RdScan && c != RdIngest) || cap_room);
     end
   end
 
-  assign admit = tag_room && stage_room && (eligible != '0);
+  assign admit = tag_room && (eligible != '0);
 
   sbg_rr_arb #(
       .N(NumRdClients)
@@ -274,115 +279,130 @@ module sbg_mem_rd
   // Stage 1: range and write compare
   // ==========================================================================
 
-  entry_t                        accept_entry;
-  entry_t                        skid_q;
-  logic                          s1_take;
-  logic                          s1_load;
+  // Each slot has its own lane of stage 1, skid entry and stage 2, so a read
+  // held for a write of one slot never stands in front of the other slot's
+  // reads. Only a write of the lane's own slot can hold a read, because the
+  // windows of the two slots are disjoint.
+  entry_t                                  accept_entry;
+  entry_t [NumSlots-1:0]                   skid_q;
+  logic   [NumSlots-1:0]                   s1_take;
+  logic   [NumSlots-1:0]                   s1_load;
 
-  entry_t                        s1_entry;
-  tag_t                          s1_tag_q;
-  slot_t                         s1_slot_q;
-  addr_t                         s1_addr_q;
-  logic                          s1_line_q;
+  entry_t [NumSlots-1:0]                   s1_entry;
+  tag_t   [NumSlots-1:0]                   s1_tag_q;
+  addr_t  [NumSlots-1:0]                   s1_addr_q;
+  logic   [NumSlots-1:0]                   s1_line_q;
 
-  logic                          s2_valid_q;
-  tag_t                          s2_tag_q;
-  slot_t                         s2_slot_q;
-  addr_t                         s2_addr_q;
-  logic                          s2_line_q;
-  logic       [TrackEntries-1:0] s2_hazard_q;
-  logic                          s2_leave;
+  logic   [NumSlots-1:0]                   s2_valid_q;
+  tag_t   [NumSlots-1:0]                   s2_tag_q;
+  addr_t  [NumSlots-1:0]                   s2_addr_q;
+  logic   [NumSlots-1:0]                   s2_line_q;
+  logic   [NumSlots-1:0][TrackEntries-1:0] s2_hazard_q;
+  logic   [NumSlots-1:0]                   s2_leave;
+
+  logic   [NumSlots-1:0][TrackEntries-1:0] track_own;
+  logic   [NumSlots-1:0][TrackEntries-1:0] s1_hazard;
+  logic   [NumSlots-1:0]                   range_ok;
 
   assign accept_entry = '{
           tag: free_tag,
-          slot: accept_req.slot,
           rng: accept_req.rng,
           addr: accept_req.addr,
           line: accept_req.line
       };
 
-  // A request that finds stage 1 busy waits in the skid entry, which is older
-  // and so goes first.
-  assign s1_advance = s1_valid_q && (!s2_valid_q || s2_leave);
-  assign s1_take = !s1_valid_q || s1_advance;
-  assign s1_load = s1_take && (skid_valid_q || accept);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q   <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else begin
-      if (s1_load) begin
-        s1_valid_q <= 1'b1;
-      end else if (s1_advance) begin
-        s1_valid_q <= 1'b0;
-      end
-      skid_valid_q <= skid_valid_q ? (!s1_take || accept) : (accept && !s1_take);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept && (skid_valid_q == s1_take)) begin
-      skid_q <= accept_entry;
-    end
-    if (s1_load) begin
-      s1_tag_q  <= s1_entry.tag;
-      s1_slot_q <= s1_entry.slot;
-      s1_addr_q <= s1_entry.addr;
-      s1_line_q <= s1_entry.line;
-    end
-  end
-
-  assign s1_entry = skid_valid_q ? skid_q : accept_entry;
-
-  logic [TrackEntries-1:0] s1_hazard;
-
   always_comb begin
-    for (int e = 0; e < TrackEntries; e++) begin
-      s1_hazard[e] = track_valid_i[e] &&
-                     (hazard_line_t'(track_line_i[e]) == hazard_line_t'(s1_addr_q >> LineLsb));
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int e = 0; e < TrackEntries; e++) begin
+        track_own[s][e] = track_valid_i[e] && (track_slot_i[e] == slot_t'(s));
+      end
     end
   end
 
-  logic range_ok;
+  for (genvar s = 0; s < NumSlots; s++) begin : g_lane
+    // A request that finds stage 1 busy waits in the skid entry, which is
+    // older and so goes first.
+    assign s1_advance[s] = s1_valid_q[s] && (!s2_valid_q[s] || s2_leave[s]);
+    assign s1_take[s]    = !s1_valid_q[s] || s1_advance[s];
+    assign s1_load[s]    = s1_take[s] && (skid_valid_q[s] || lane_accept[s]);
+    assign s1_entry[s]   = skid_valid_q[s] ? skid_q[s] : accept_entry;
 
-  // The guard selects the range as the request enters stage 1. Reads use
-  // every class but the completion ring, which is only written.
-  sbg_mem_guard #(
-      .ClassMask(ReadClasses)
-  ) u_guard (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .ranges_i(ranges_i),
-      .select_i(s1_load),
-      .slot_i  (s1_entry.slot),
-      .rng_i   (s1_entry.rng),
-      .load_i  (s1_advance),
-      .addr_i  (s1_addr_q),
-      .line_i  (s1_line_q),
-      .ok_o    (range_ok)
-  );
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        s1_valid_q[s]   <= 1'b0;
+        skid_valid_q[s] <= 1'b0;
+      end else begin
+        if (s1_load[s]) begin
+          s1_valid_q[s] <= 1'b1;
+        end else if (s1_advance[s]) begin
+          s1_valid_q[s] <= 1'b0;
+        end
+        skid_valid_q[s] <= skid_valid_q[s] ? (!s1_take[s] || lane_accept[s]) :
+                                             (lane_accept[s] && !s1_take[s]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (lane_accept[s] && (skid_valid_q[s] == s1_take[s])) begin
+        skid_q[s] <= accept_entry;
+      end
+      if (s1_load[s]) begin
+        s1_tag_q[s]  <= s1_entry[s].tag;
+        s1_addr_q[s] <= s1_entry[s].addr;
+        s1_line_q[s] <= s1_entry[s].line;
+      end
+    end
+
+    always_comb begin
+      for (int e = 0; e < TrackEntries; e++) begin
+        s1_hazard[s][e] = track_own[s][e] && (hazard_line_t'(track_line_i[e]) ==
+                                              hazard_line_t'(s1_addr_q[s] >> LineLsb));
+      end
+    end
+
+    // The guard selects the range as the request enters stage 1. Reads use
+    // every class but the completion ring and the discovery area.
+    sbg_mem_guard #(
+        .ClassMask(ReadClasses)
+    ) u_guard (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .ranges_i(ranges_i),
+        .select_i(s1_load[s]),
+        .slot_i  (slot_t'(s)),
+        .rng_i   (s1_entry[s].rng),
+        .load_i  (s1_advance[s]),
+        .addr_i  (s1_addr_q[s]),
+        .line_i  (s1_line_q[s]),
+        .ok_o    (range_ok[s])
+    );
+  end
 
   // ==========================================================================
   // Stage 2: hold, drop or issue
   // ==========================================================================
 
-  logic                          ar_push_ready;
-  logic                          s2_hold;
-  logic                          s2_drop;
-  logic                          s2_cancel;
-  logic                          s2_issue;
+  logic                  ar_push_ready;
+  logic   [NumSlots-1:0] s2_hold;
+  logic   [NumSlots-1:0] s2_drop;
+  logic   [NumSlots-1:0] s2_cancel;
+  logic   [NumSlots-1:0] s2_ready;
+  logic   [NumSlots-1:0] s2_issue;
+  logic                  push;
+  slot_t                 push_slot;
+  slot_t                 push_turn_q;
 
   // A write accepted in the cycle a read leaves stage 1 is in the tracker one
   // cycle later, so entries that have just become valid are compared with the
-  // read in stage 2 as well. A read then never issues while a write to its line
-  // is outstanding, whichever was requested first. At most one entry becomes
-  // valid in a cycle, and it holds the write just loaded into the write buffer,
-  // so one compare with the buffer address serves every entry.
-  logic       [TrackEntries-1:0] track_seen_q;
-  logic       [TrackEntries-1:0] s2_new_hazard;
-  logic                          s2_head_match;
-  line_addr_t                    wr_head_line;
+  // read in stage 2 as well. A read then never issues while a write of its
+  // slot to its line is outstanding, whichever was requested first. At most
+  // one entry becomes valid in a cycle, and it holds the write just loaded
+  // into the write buffer, so one compare with the buffer address serves every
+  // entry.
+  logic       [TrackEntries-1:0]                   track_seen_q;
+  logic       [    NumSlots-1:0][TrackEntries-1:0] s2_new_hazard;
+  logic       [    NumSlots-1:0]                   s2_head_match;
+  line_addr_t                                      wr_head_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,42 +413,67 @@ module sbg_mem_rd
   end
 
   assign wr_head_line = line_addr_t'(wr_head_addr_i >> LineLsb);
-  assign s2_head_match = hazard_line_t'(wr_head_line) == hazard_line_t'(s2_addr_q >> LineLsb);
-  assign s2_new_hazard = track_valid_i & ~track_seen_q & {TrackEntries{s2_head_match}};
 
-  assign s2_hold = ((s2_hazard_q | s2_new_hazard) & track_valid_i) != '0;
-  assign s2_drop = s2_valid_q && (job_abort_i[s2_slot_q] || !range_ok);
-  assign s2_cancel = s2_valid_q && job_abort_i[s2_slot_q];
-  assign s2_issue = s2_valid_q && !job_abort_i[s2_slot_q] && range_ok && !s2_hold &&
-                    ar_push_ready;
-  assign s2_leave = s2_drop || s2_issue;
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      s2_head_match[s] = (wr_head_slot_i == slot_t'(s)) &&
+                         (hazard_line_t'(wr_head_line) == hazard_line_t'(s2_addr_q[s] >> LineLsb));
+      s2_new_hazard[s] = track_own[s] & ~track_seen_q & {TrackEntries{s2_head_match[s]}};
+      s2_hold[s] = ((s2_hazard_q[s] | s2_new_hazard[s]) & track_valid_i) != '0;
+      s2_drop[s] = s2_valid_q[s] && (job_abort_i[s] || !range_ok[s]);
+      s2_cancel[s] = s2_valid_q[s] && job_abort_i[s];
+      s2_ready[s] = s2_valid_q[s] && !job_abort_i[s] && range_ok[s] && !s2_hold[s];
+    end
+  end
+
+  // The lanes take turns at the AR queue when both are ready.
+  assign push_slot = s2_ready[push_turn_q] ? push_turn_q : ~push_turn_q;
+  assign push      = (s2_ready != '0) && ar_push_ready;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      s2_issue[s] = push && (push_slot == slot_t'(s));
+      s2_leave[s] = s2_drop[s] || s2_issue[s];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q  <= 1'b0;
+      push_turn_q <= '0;
+      s2_valid_q  <= '0;
       s2_hazard_q <= '0;
     end else begin
-      if (s1_advance) begin
-        s2_valid_q <= 1'b1;
-      end else if (s2_leave) begin
-        s2_valid_q <= 1'b0;
+      if (push) begin
+        push_turn_q <= ~push_slot;
       end
-      s2_hazard_q <= s1_advance ? s1_hazard : ((s2_hazard_q | s2_new_hazard) & track_valid_i);
+      for (int s = 0; s < NumSlots; s++) begin
+        if (s1_advance[s]) begin
+          s2_valid_q[s] <= 1'b1;
+        end else if (s2_leave[s]) begin
+          s2_valid_q[s] <= 1'b0;
+        end
+        s2_hazard_q[s] <= s1_advance[s] ? s1_hazard[s] :
+                                          ((s2_hazard_q[s] | s2_new_hazard[s]) & track_valid_i);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_advance) begin
-      s2_tag_q  <= s1_tag_q;
-      s2_slot_q <= s1_slot_q;
-      s2_addr_q <= s1_addr_q;
-      s2_line_q <= s1_line_q;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (s1_advance[s]) begin
+        s2_tag_q[s]  <= s1_tag_q[s];
+        s2_addr_q[s] <= s1_addr_q[s];
+        s2_line_q[s] <= s1_line_q[s];
+      end
     end
   end
 
-  assign range_fault_o      = s2_valid_q && !job_abort_i[s2_slot_q] && !range_ok;
-  assign range_fault_slot_o = s2_slot_q;
-  assign range_fault_addr_o = s2_addr_q;
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      range_fault_o[s]      = s2_valid_q[s] && !job_abort_i[s] && !range_ok[s];
+      range_fault_addr_o[s] = s2_addr_q[s];
+    end
+  end
 
   // ==========================================================================
   // AR queue
@@ -450,10 +495,10 @@ module sbg_mem_rd
   logic                    ar_hold_q;
 
   assign ar_push       = '{
-          tag: s2_tag_q,
-          slot: s2_slot_q,
-          addr: beat_addr_t'(s2_addr_q >> BeatLsb),
-          line: s2_line_q
+          tag: s2_tag_q[push_slot],
+          slot: push_slot,
+          addr: beat_addr_t'(s2_addr_q[push_slot] >> BeatLsb),
+          line: s2_line_q[push_slot]
       };
   assign ar_push_ready = !ar_valid_q[1];
   assign ar_head       = ar_q[0];
@@ -464,7 +509,7 @@ module sbg_mem_rd
       ar_valid_q <= '0;
     end else begin
       unique case ({
-        s2_issue, ar_pop
+        push, ar_pop
       })
         2'b10: begin
           ar_valid_q <= {ar_valid_q[0], 1'b1};
@@ -481,7 +526,7 @@ module sbg_mem_rd
   // A push always finds entry 1 free, so a push with a pop lands in entry 0.
   always_ff @(posedge clk_i) begin
     unique case ({
-      s2_issue, ar_pop
+      push, ar_pop
     })
       2'b10: begin
         ar_q[ar_valid_q[0]] <= ar_push;
@@ -499,8 +544,9 @@ module sbg_mem_rd
 
   always_comb begin
     for (int e = 0; e < ArDepth; e++) begin
-      ar_line_match[e] = ar_valid_q[e] && (hazard_line_t'(ar_q[e].addr >> (LineLsb - BeatLsb)) ==
-                                           hazard_line_t'(wr_head_line));
+      ar_line_match[e] = ar_valid_q[e] && (ar_q[e].slot == wr_head_slot_i) &&
+                         (hazard_line_t'(ar_q[e].addr >> (LineLsb - BeatLsb)) ==
+                          hazard_line_t'(wr_head_line));
     end
   end
 
@@ -779,9 +825,9 @@ module sbg_mem_rd
   // Tag table update
   // ==========================================================================
 
-  // At most two tags are freed in a cycle, a delivery and a range drop. A read
-  // of an aborting slot that leaves stage 2 or the AR queue unissued keeps its
-  // tag, which is marked complete instead. It is then delivered like a read
+  // At most three tags are freed in a cycle, a delivery and a range drop in
+  // each lane. A read of an aborting slot that leaves stage 2 or the AR queue
+  // unissued keeps its tag, which is marked complete instead. It is then delivered like a read
   // that returned, so its client frees whatever the read holds.
   logic        [Tags-1:0] scan_ingest_vec;
   count_t                 scan_ingest_alloc;
@@ -797,15 +843,17 @@ module sbg_mem_rd
     if (deliver_free) begin
       free_vec[deliver_tag] = 1'b1;
     end
-    if (s2_drop && !s2_cancel) begin
-      free_vec[s2_tag_q] = 1'b1;
-    end
     for (int i = 0; i < Tags; i++) begin
       scan_ingest_vec[i] = is_scan_ingest(tag_class_q[i]);
     end
     scan_ingest_alloc = count_t'(accept && accept_scan_ingest);
-    scan_ingest_free = free_count_t'(deliver_free && is_scan_ingest(deliver_class)) +
-        free_count_t'(s2_drop && !s2_cancel && scan_ingest_vec[s2_tag_q]);
+    scan_ingest_free  = free_count_t'(deliver_free && is_scan_ingest(deliver_class));
+    for (int s = 0; s < NumSlots; s++) begin
+      if (s2_drop[s] && !s2_cancel[s]) begin
+        free_vec[s2_tag_q[s]] = 1'b1;
+        scan_ingest_free = scan_ingest_free + free_count_t'(scan_ingest_vec[s2_tag_q[s]]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -833,8 +881,10 @@ module sbg_mem_rd
           complete_q[r_tag_q] <= 1'b1;
         end
       end
-      if (s2_cancel) begin
-        complete_q[s2_tag_q] <= 1'b1;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (s2_cancel[s]) begin
+          complete_q[s2_tag_q[s]] <= 1'b1;
+        end
       end
       if (ar_drop) begin
         complete_q[ar_head.tag] <= 1'b1;
@@ -910,30 +960,36 @@ module sbg_mem_rd
 
 `ifndef SYNTHESIS
   // range class of the requests in stages 1 and 2, for the checks only
-  mem_range_e               s1_rng_check_q;
-  mem_range_e               s2_rng_check_q;
-  mem_range_t               s2_range_check;
-  logic       [AddrWidth:0] s2_end_check;
+  mem_range_e [NumSlots-1:0] s1_rng_check_q;
+  mem_range_e [NumSlots-1:0] s2_rng_check_q;
+  mem_range_e                push_rng_check;
+  mem_range_t                push_range_check;
+  logic       [ AddrWidth:0] push_end_check;
+  addr_t                     push_addr_check;
 
   always_ff @(posedge clk_i) begin
-    if (s1_load) begin
-      s1_rng_check_q <= s1_entry.rng;
-    end
-    if (s1_advance) begin
-      s2_rng_check_q <= s1_rng_check_q;
-    end
-  end
-
-  always_comb begin
-    s2_range_check = '0;
-    for (int r = 0; r < NumRanges; r++) begin
-      if (s2_rng_check_q == mem_range_e'(r)) begin
-        s2_range_check = ranges_i[s2_slot_q][r];
+    for (int s = 0; s < NumSlots; s++) begin
+      if (s1_load[s]) begin
+        s1_rng_check_q[s] <= s1_entry[s].rng;
+      end
+      if (s1_advance[s]) begin
+        s2_rng_check_q[s] <= s1_rng_check_q[s];
       end
     end
   end
 
-  assign s2_end_check = {1'b0, s2_addr_q} + (s2_line_q ? 49'd64 : 49'd32);
+  always_comb begin
+    push_rng_check   = s2_rng_check_q[push_slot];
+    push_addr_check  = s2_addr_q[push_slot];
+    push_range_check = '0;
+    for (int r = 0; r < NumRanges; r++) begin
+      if (push_rng_check == mem_range_e'(r)) begin
+        push_range_check = ranges_i[push_slot][r];
+      end
+    end
+  end
+
+  assign push_end_check = {1'b0, push_addr_check} + (s2_line_q[push_slot] ? 49'd64 : 49'd32);
 
   // clients send only the nine range classes
   a_client_class_known :
@@ -943,10 +999,60 @@ module sbg_mem_rd
   // every read is issued inside its own slot's range for its class
   a_issue_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_issue |-> ((s2_rng_check_q < mem_range_e'(NumRanges)) &&
-                                ReadClasses[s2_rng_check_q] &&
-                                (s2_range_check.base <= s2_addr_q) &&
-                                (s2_end_check <= s2_range_check.limit)));
+                   push |-> ((push_rng_check < mem_range_e'(NumRanges)) &&
+                             ReadClasses[push_rng_check] &&
+                             (push_range_check.base <= push_addr_check) &&
+                             (push_end_check <= push_range_check.limit)));
+
+  // A read is held only by a tracked write of its own slot whose line matches
+  // in the compared bits.
+  logic [NumSlots-1:0] hold_by_own;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      hold_by_own[s] = 1'b0;
+      for (int e = 0; e < TrackEntries; e++) begin
+        if (track_valid_i[e] && (track_slot_i[e] == slot_t'(s)) &&
+            (hazard_line_t'(track_line_i[e]) == hazard_line_t'(s2_addr_q[s] >> LineLsb))) begin
+          hold_by_own[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_hold_own_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((s2_valid_q & s2_hold & ~hold_by_own) == '0));
+
+  // A lane of an aborting slot is empty after three cycles of the abort,
+  // whatever the other lane holds.
+  logic [NumSlots-1:0][1:0] abort_age_q;
+  logic [NumSlots-1:0]      lane_busy;
+  logic [NumSlots-1:0]      lane_aborted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_age_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (!job_abort_i[s]) begin
+          abort_age_q[s] <= '0;
+        end else if (abort_age_q[s] != 2'd3) begin
+          abort_age_q[s] <= abort_age_q[s] + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      lane_busy[s]    = s1_valid_q[s] || skid_valid_q[s] || s2_valid_q[s];
+      lane_aborted[s] = abort_age_q[s] == 2'd3;
+    end
+  end
+
+  a_abort_lane_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((lane_aborted & lane_busy) == '0));
 
   // the write loaded last cycle is the only entry that has just become valid
   logic [TrackEntries-1:0] new_entry_is_head;
@@ -998,7 +1104,7 @@ module sbg_mem_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ar_valid_q[1] || ar_valid_q[0]);
 
   a_ar_queue_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q[1] |-> !s2_issue);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_q[1] |-> !push);
 
   a_ar_pop_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_pop |-> ar_head_valid);
@@ -1024,7 +1130,8 @@ module sbg_mem_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> any_free);
 
   a_accept_has_stage :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (!skid_valid_q || s1_take));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((lane_accept & skid_valid_q & ~s1_take) == '0));
 
   a_ready_is_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_q));

@@ -21,11 +21,14 @@ module sbg_mem_wr
     output logic    [NumWrClients-1:0] wr_req_ready_o,
 
     // writes in flight, for the read-after-write hold
-    output logic [TrackEntries-1:0]                track_valid_o,
-    output logic [TrackEntries-1:0][AddrWidth-7:0] track_line_o,
+    output logic  [TrackEntries-1:0]                track_valid_o,
+    output logic  [TrackEntries-1:0][AddrWidth-7:0] track_line_o,
+    output slot_t [TrackEntries-1:0]                track_slot_o,
 
-    // the write at the head, and an older read of its line still queued
+    // the write at the head, and an older read of its slot and line still
+    // queued
     output addr_t head_addr_o,
+    output slot_t head_slot_o,
     input  logic  head_wait_i,
 
     // AXI write channels, bready from the unit's ready flop
@@ -172,6 +175,7 @@ module sbg_mem_wr
   end
 
   assign track_valid_o = track_valid_q;
+  assign track_slot_o  = track_slot_q;
 
   // ==========================================================================
   // Stage 1: pick a client
@@ -466,6 +470,7 @@ module sbg_mem_wr
                            (aw_hold_q || (!job_abort_i[buffer_slot_q] &&
                                           (outstanding_q < MaxOutstanding) && !head_wait_i));
   assign head_addr_o = {buffer_addr_q, BeatLsb'(0)};
+  assign head_slot_o = buffer_slot_q;
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
   assign buffer_drop = buffer_valid_q && !aw_done_q && !aw_hold_q && job_abort_i[buffer_slot_q];
 

@@ -701,6 +701,67 @@ module fv_mem
   assert property (@(posedge clk_i) !checking || (start_past_store == '0));
 `endif
 
+`ifdef FV_LANES
+  // A read that has passed its range check leaves its lane unless a write of
+  // its own slot to its line is tracked, whatever the other slot's writes
+  // and responses do. The line is compared in the bits of the hold, so a
+  // write of the same slot to an aliased line may hold it as well.
+  localparam int unsigned TrackEntries = FvCfg.MaxWrites + 1;
+  localparam int unsigned HazardBits = 16;
+
+  logic [NumSlots-1:0] own_write;
+  logic [NumSlots-1:0] lane_stays;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      own_write[s] = 1'b0;
+      for (int e = 0; e < TrackEntries; e++) begin
+        if (u_dut.u_wr.track_valid_q[e] && (u_dut.u_wr.track_slot_q[e] == slot_t'(s)) &&
+            (u_dut.u_wr.track_addr_q[e][HazardBits:1] ==
+             u_dut.u_rd.s2_addr_q[s][HazardBits+5:6])) begin
+          own_write[s] = 1'b1;
+        end
+      end
+      lane_stays[s] = u_dut.u_rd.s2_valid_q[s] && !job_abort_i[s] && u_dut.u_rd.range_ok[s] &&
+                      u_dut.u_rd.ar_push_ready && !u_dut.u_rd.push;
+    end
+  end
+
+  // Three cycles into an abort, stage 1, the skid entry and stage 2 of the
+  // slot's lane are empty.
+  logic [NumSlots-1:0][1:0] abort_age_q;
+  logic [NumSlots-1:0]      lane_busy;
+  logic [NumSlots-1:0]      lane_aborted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_age_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (!job_abort_i[s]) begin
+          abort_age_q[s] <= '0;
+        end else if (abort_age_q[s] != 2'd3) begin
+          abort_age_q[s] <= abort_age_q[s] + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      lane_busy[s]    = u_dut.u_rd.s1_valid_q[s] || u_dut.u_rd.skid_valid_q[s] ||
+                        u_dut.u_rd.s2_valid_q[s];
+      lane_aborted[s] = abort_age_q[s] == 2'd3;
+    end
+  end
+
+  a_held_by_own_write :
+  assert property (@(posedge clk_i) !checking || ((lane_stays & ~own_write) == '0));
+
+  a_abort_lane_empty :
+  assert property (@(posedge clk_i) !checking || ((lane_aborted & lane_busy) == '0));
+`endif
+
 `ifdef FV_WRITES
   // The job unit writes only its completion ring class and the other client
   // never does, so an AW outside those windows is a shared write.

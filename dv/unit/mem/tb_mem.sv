@@ -24,6 +24,11 @@ module tb_mem;
   localparam int unsigned KeptWriteWait = 200;
   localparam int unsigned AbortHoldCycles = 600;
   localparam int unsigned ShareCycles = 2000;
+  localparam int unsigned SlowWriteMin = 1500;
+  localparam int unsigned SlowWriteSpan = 1000;
+  localparam int unsigned HeldWrites = 7;
+  localparam int unsigned OtherSlotBound = 40;
+  localparam int unsigned OtherIdleBound = 100;
 
   // client classes
   localparam mem_range_e RdRange[NumRdClients] = '{
@@ -54,6 +59,7 @@ module tb_mem;
     PhaseSlotAbort,
     PhaseKeptWrite,
     PhaseShare,
+    PhaseOtherSlot,
     PhaseDrain
   } phase_e;
 
@@ -414,6 +420,8 @@ module tb_mem;
   int unsigned shared_open;
   int unsigned latency_min;
   int unsigned latency_span;
+  int unsigned write_delay_min;
+  int unsigned write_delay_span;
   int unsigned ready_percent;
 
   // ==========================================================================
@@ -923,7 +931,8 @@ module tb_mem;
         if (wlast != (aw_queue[0].beats == int'(aw_queue[0].line))) fail("wlast wrong");
         if (wlast) begin
           write_txn_t txn = aw_queue.pop_front();
-          txn.ready_at = cycle + latency_min / 2 + ($urandom % latency_span);
+          txn.ready_at = cycle + latency_min / 2 + ($urandom % latency_span) + write_delay_min +
+                         (write_delay_span != 0 ? $urandom % write_delay_span : 0);
           b_queue.push_back(txn);
         end else begin
           aw_queue[0].beats++;
@@ -977,7 +986,7 @@ module tb_mem;
     if (u_dut.u_rd.scan_ingest_count_q > SbgDefaultCfg.ScanIngestTagCap)
       fail("scan and ingest over cap");
     if (u_dut.u_rd.scan_ingest_count_q == SbgDefaultCfg.ScanIngestTagCap) cap_hits++;
-    if (u_dut.u_rd.s2_valid_q && u_dut.u_rd.s2_hold) raw_holds++;
+    if ((u_dut.u_rd.s2_valid_q & u_dut.u_rd.s2_hold) != '0) raw_holds++;
     for (int c = 0; c < NumRdClients; c++) begin
       for (int i = 0; i < 64; i++) begin
         if (open_valid[c][i] && (withheld != '0) && !withheld[room_class(
@@ -1134,6 +1143,8 @@ module tb_mem;
     outside_rate  = 2;
     latency_min   = 8;
     latency_span  = 80;
+    write_delay_min  = 0;
+    write_delay_span = 0;
     ready_percent = 70;
     consume_rate  = 40;
     withheld      = '0;
@@ -1428,6 +1439,80 @@ module tb_mem;
     latency_min   = 8;
     latency_span  = 80;
     slot1_rate    = 0;
+
+    // Slot 0 writes seven bitmap lines whose responses take 1,500 to 2,500
+    // cycles and reads the first of them, which must wait. Slot 1 then reads
+    // on four clients. Its reads must issue while slot 0's read waits, and in
+    // a second round slot 1 aborts and must go read idle within the bound.
+    phase            = PhaseOtherSlot;
+    traffic          = 1'b0;
+    ready_percent    = 100;
+    latency_min      = 20;
+    latency_span     = 60;
+    write_delay_min  = SlowWriteMin;
+    write_delay_span = SlowWriteSpan;
+    size_clients(unit_sizes());
+    for (int round = 0; round < 2; round++) begin
+      int unsigned ar_before;
+      int unsigned limit;
+      int          other_clients[4] = '{RdJob, RdIngest, RdStack, RdLive};
+      for (int i = 0; i < HeldWrites; i++) begin
+        @(negedge clk);
+        wr_req[WrMark]       = '0;
+        wr_req[WrMark].slot  = 1'b0;
+        wr_req[WrMark].rng   = RngBitmap;
+        wr_req[WrMark].addr  = range_base(RngBitmap, 0) + addr_t'(64 * i);
+        wr_req[WrMark].line  = 1'b1;
+        wr_req[WrMark].data  = {16{$urandom}};
+        wr_req[WrMark].strb  = '1;
+        wr_req_valid[WrMark] = 1'b1;
+        while (wr_req_valid[WrMark]) @(posedge clk);
+      end
+      limit = cycle + 100;
+      while (writes_open < HeldWrites && cycle < limit) @(posedge clk);
+      if (writes_open != HeldWrites) fail("other slot: slot 0 writes not all issued");
+      @(negedge clk);
+      rd_req[RdMark]       = '{slot: 1'b0, rng: RngBitmap, addr: range_base(RngBitmap, 0),
+                               line: 1'b1, id: 6'd5};
+      rd_req_valid[RdMark] = 1'b1;
+      wait_cycles(6);
+      ar_before = ar_count;
+      @(negedge clk);
+      foreach (other_clients[i]) begin
+        int c = other_clients[i];
+        rd_req[c]       = '{slot: 1'b1, rng: RdRange[c],
+                            addr: range_base(RdRange[c], 1) + addr_t'(64 * i), line: 1'b1,
+                            id: 6'(8 + i)};
+        rd_req_valid[c] = 1'b1;
+      end
+      if (round == 0) begin
+        limit = cycle + OtherSlotBound;
+        while ((ar_count - ar_before) < 4 && cycle < limit) @(posedge clk);
+        $display("other slot: %0d slot 1 reads issued in %0d cycles while slot 0 waits",
+                 ar_count - ar_before, OtherSlotBound - (limit - cycle));
+        if ((ar_count - ar_before) < 4)
+          fail("other slot: slot 1 reads wait behind slot 0's held read");
+        if (rd_open_slot[0] == 0) fail("other slot: slot 0 read not held by its write");
+      end else begin
+        wait_cycles(3);
+        @(negedge clk);
+        job_abort[1] = 1'b1;
+        limit = cycle + OtherIdleBound;
+        while (!rd_idle[1] && cycle < limit) @(posedge clk);
+        $display("other slot: slot 1 read idle %0d cycles after its abort",
+                 OtherIdleBound - (limit - cycle));
+        if (!rd_idle[1]) fail("other slot: aborting slot 1 waits on slot 0's writes");
+        if (rd_open_slot[0] == 0) fail("other slot: slot 0 read not held by its write");
+        wait_slot_drained(1, "other slot");
+        load_slot(1);
+      end
+      wait_quiet("other slot");
+    end
+    write_delay_min  = 0;
+    write_delay_span = 0;
+    ready_percent    = 70;
+    latency_min      = 8;
+    latency_span     = 80;
 
     phase = PhaseDrain;
     wait_quiet("drain");
