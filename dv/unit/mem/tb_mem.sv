@@ -1455,7 +1455,8 @@ module tb_mem;
     for (int round = 0; round < 2; round++) begin
       int unsigned ar_before;
       int unsigned limit;
-      int          other_clients[4] = '{RdJob, RdIngest, RdStack, RdLive};
+      int          other_clients[4];
+      other_clients = '{RdJob, RdIngest, RdStack, RdLive};
       for (int i = 0; i < HeldWrites; i++) begin
         @(negedge clk);
         wr_req[WrMark]       = '0;
@@ -1479,11 +1480,10 @@ module tb_mem;
       ar_before = ar_count;
       @(negedge clk);
       foreach (other_clients[i]) begin
-        int c = other_clients[i];
-        rd_req[c]       = '{slot: 1'b1, rng: RdRange[c],
-                            addr: range_base(RdRange[c], 1) + addr_t'(64 * i), line: 1'b1,
-                            id: 6'(8 + i)};
-        rd_req_valid[c] = 1'b1;
+        rd_req[other_clients[i]]       = '{slot: 1'b1, rng: RdRange[other_clients[i]],
+                                           addr: range_base(RdRange[other_clients[i]], 1) +
+                                                 addr_t'(64 * i), line: 1'b1, id: 6'(8 + i)};
+        rd_req_valid[other_clients[i]] = 1'b1;
       end
       if (round == 0) begin
         limit = cycle + OtherSlotBound;
