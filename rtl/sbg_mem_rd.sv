@@ -281,8 +281,8 @@ module sbg_mem_rd
 
   // Each slot has its own lane of stage 1, skid entry and stage 2, so a read
   // held for a write of one slot never stands in front of the other slot's
-  // reads. Only a write of the lane's own slot can hold a read, because the
-  // windows of the two slots are disjoint.
+  // reads. Only a write of the lane's own slot can hold a read, because a
+  // read is ordered only after the writes of its own slot.
   entry_t                                  accept_entry;
   entry_t [NumSlots-1:0]                   skid_q;
   logic   [NumSlots-1:0]                   s1_take;
