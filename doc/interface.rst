@@ -87,8 +87,9 @@ m_axi_b*               in   Write responses. ``bready`` is high outside reset.
 =====================  ===  ======================================================
 
 ``awcache`` and ``arcache`` are 0011 (normal, bufferable), and ``awprot`` and
-``arprot`` are 000. A read is not issued while a write to the same 64-byte line
-is outstanding, so a read always sees every earlier write of the same instance.
+``arprot`` are 000. A read is not issued while a write of its slot to the same
+64-byte line is outstanding, so a read always sees every earlier write of its
+slot at the same instance.
 An R beat with ``rresp`` SLVERR (10) or DECERR (11), or with ``ruser`` set, is a
 read fault. A B response with SLVERR or DECERR is a write fault.
 

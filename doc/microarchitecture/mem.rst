@@ -22,8 +22,9 @@ order, and at most 8 are outstanding, one of which is kept for the job unit.
 Every request carries its slot (``slot`` of ``mem_rd_req_t`` and
 ``mem_wr_req_t``), and every tag and tracked write keeps it. The tags, the
 read buffer, the write buffer and the AXI port are shared by the two slots.
-The abort, load, idle flags and fault report are per slot, so that one slot's
-job never waits on the other's traffic. With only slot 0 in use the unit
+The read lanes (section 2.1), the abort, load, idle flags and fault report are
+per slot, so that one slot's reads and completion record never wait on the
+other slot's write responses. With only slot 0 in use the unit
 behaves as the one-slot unit did, apart from the fault address path, the
 delivery of faulted lines without room, the kept write and the classes that
 each guard admits.
@@ -36,7 +37,7 @@ Module              Contents
 ``sbg_mem``         Sub-module instances and the per-slot fault registers
 ``sbg_mem_rd``      Read arbitration, tag table, AR queue, read buffer, delivery
 ``sbg_mem_wr``      Write arbitration, write tracker, write buffer, AW, W and B
-``sbg_mem_guard``   Three-stage range check, one instance in each path
+``sbg_mem_guard``   Three-stage range check, one per read lane and one for writes
 ==================  ===========================================================
 
 2 Read path
@@ -45,17 +46,22 @@ Module              Contents
 2.1 Pipeline
 ------------
 
-A read moves through the stages below. With AR ready and a free tag, one
+A read moves through the stages below. S1, its skid entry and S2 form a
+lane, and each slot has its own lane, so a read held in S2 for a write never
+stands in front of the other slot's reads. With AR ready and a free tag, one
 request enters every cycle and one AR leaves every cycle.
 
 =========  ====================================================================
 Stage      Work
 =========  ====================================================================
 Grant      Round-robin grant among eligible clients, registered as the ready
-Accept     Request taken from the granted client, first free tag allocated, range of
-           its slot and class selected into the guard's range register
+Accept     Request taken from the granted client, first free tag allocated,
+           request passed to the lane of its slot, range of its class
+           selected into the lane guard's range register
 S1         Half-width range compares, line compare against every tracked write
-S2         Range result, then drop, hold for a write, or push to the AR queue
+           of the lane's slot
+S2         Range result, then drop, hold for a write of its slot, or push to
+           the AR queue. The lanes take turns when both push
 AR queue   Two entries, drives the AR channel from flops
 R          Beat written to the buffer at (tag, beat) as it arrives, flags registered
 Select     Round-robin among complete tags whose class has room
@@ -64,14 +70,15 @@ Output     Buffer output register and response fields drive ``rd_rsp_o``
 =========  ====================================================================
 
 ``rd_req_ready_o`` is a flop, or is high while the slot of the client's
-request aborts. A client with a valid request is granted in one
-cycle and its request is taken in the next, while the client still holds it.
-The grant is given only when the accept will find a free tag, a place under
-the scanner and ingest cap, and a place in S1, each counted with the request
-taken in the same cycle. S1 has one skid entry behind it, so the place check
-uses the S1 advance of the current cycle and the stream still accepts one
-request per cycle. A client is not granted in the cycle its request is taken,
-so a single client gets at most one request every two cycles.
+request aborts. A client with a valid request is granted in one cycle and its
+request is taken in the next, while the client still holds it. The grant is
+given only when the accept will find a free tag, a place under the scanner and
+ingest cap, and a place in S1 of the lane of the request's slot, each counted
+with the request taken in the same cycle. Each S1 has one skid entry behind
+it, so the place check uses the S1 advance of the current cycle and the stream
+still accepts one request per cycle. A client is not granted in the cycle its
+request is taken, so a single client gets at most one request every two
+cycles.
 
 The scanner and ingest clients together hold at most ``ScanIngestTagCap``
 (22) tags. The remaining tags are then always open to the mark-bit, stack,
@@ -253,11 +260,17 @@ writes the completion records. The other four clients together hold at most
 client of theirs is not picked while they hold seven. The list writer's beats
 and header blocks count among these writes and among its slot's writes in
 ``wr_idle_o`` like every other write, so a slot's record follows the
-responses of its lists. A completion record
-therefore never waits behind the other slot's writes in the check stages or
-the buffer. A slot's record is written only after its own writes have their
-responses, so at most the other slot's record can hold the kept write, and
-the other slot then has no other write outstanding.
+responses of its lists. A slot's record is written only after its own writes
+have their responses, so at most the other slot's record can hold the kept
+write, and the other slot then has no other write outstanding.
+
+The check stages and the buffer are shared and keep their order, so a record
+can wait there behind a write of the other slot. That write waits only for
+AXI readiness and for a queued read of its own slot and line (section 4),
+never for a B response. A shared write in the buffer reaches the
+``MaxWrites`` limit only while two job unit writes are outstanding, because
+the shared clients hold at most seven writes with the one in the buffer. Those
+are the records of both slots, so no record is then waiting.
 
 The client sees ``wr_req_ready_o`` from a flop, so no AXI ready reaches it.
 The handshake comes at the times listed below, and until then the client holds
@@ -284,23 +297,27 @@ one, so a code past the last entry selects nothing.
 ==========
 
 AXI orders nothing between reads and writes of different IDs, so a read of a
-64-byte line is held while a write to that line is tracked. Stage S1 compares
-the low 16 bits of the read's line address (address bits 21:6) with all 9
-tracker entries and registers the match vector. Every hazard compare of the
-unit takes these 16 bits only, so the compares stay short. A write to another
-line with the same low bits holds a read as well, which is rare and costs
-that write's round trip. Stage S2 holds while any matched entry is still valid. An entry freed
-in a later cycle clears its bit. At most one entry becomes valid in a cycle,
-and it holds the write that was loaded into the write buffer in the cycle
-before. Stage S2 compares its read with the buffer address and adds that entry
-to its hold, so a write accepted while the read waits in S2 holds it as well.
+64-byte line is held while a write of its slot to that line is tracked. The
+interface specification orders a read only after the writes of its own slot,
+so every hazard compare of the unit matches the slot first. Stage S1 compares
+the low 16 bits of the read's line address (address bits 21:6) with the 9
+tracker entries of its slot and registers the match vector. Every hazard
+compare takes these 16 bits only, so the compares stay short. A write of the
+same slot to another line with the same low bits holds a read as well, which
+is rare and costs that write's round trip. Stage S2 holds while any matched
+entry is still valid. An entry freed in a later cycle clears its bit. At most
+one entry becomes valid in a cycle, and it holds the write that was loaded
+into the write buffer in the cycle before. Stage S2 compares its read with the
+buffer address and slot and adds that entry to its hold, so a write accepted
+while the read waits in S2 holds it as well.
 
 A read that has left S2 waits in the two-entry AR queue, where a write
 accepted later could overtake it on the AW channel. Both entries of the queue
 are compared with the write at the head of the write buffer, which is not
-presented on AW while a queued read has its line. So no read is ever
-presented on AR while a write to its line is outstanding, whichever was
-requested first, as the interface specification requires at the memory port.
+presented on AW while a queued read of its slot has its line. So no read is
+ever presented on AR while a write of its slot to its line is outstanding,
+whichever was requested first, as the interface specification requires at
+the memory port.
 The wait cannot close a loop, because a queued read waits only for
 ``arready``.
 
@@ -379,20 +396,21 @@ response. ``job_load_i[s]`` clears the fault kept for slot s.
 
 At the top level ``job_abort_i[s]`` is the job unit's ``mem_abort_o[s]``,
 which is high only while slot s is in its abort state, so the completion
-record and the next descriptor fetch are never dropped. While it is high
-every client request of slot s is taken and dropped. The check stages drop
-requests of slot s, and queued ARs and AWs of slot s that have not yet been
-presented are dropped. A dropped AW frees its tracker entry. A dropped read
-keeps its tag, which is marked complete with no data, so the read is
-delivered like one that returned and its client frees whatever the read
-held. An AR or AW already presented stays valid until it is accepted, as AXI
+record and the next descriptor fetch are never dropped. While it is high every
+client request of slot s is taken and dropped. The check stages drop requests
+of slot s, and the read lane of slot s is empty three cycles into the abort
+whatever the other lane holds. Queued ARs and AWs of slot s that have not yet
+been presented are dropped. A dropped AW frees its tracker entry. A dropped
+read keeps its tag, which is marked complete with no data, so the read is
+delivered like one that returned and its client frees whatever the read held.
+An AR or AW already presented stays valid until it is accepted, as AXI
 requires, and every accepted AW gets all its W beats. R beats keep arriving
 and complete their tags, and complete tags of slot s are delivered without
-room, so that their clients drop them and free whatever the reads held. A line write of
-slot s whose AW has been presented but whose upper beat has not yet been
-taken from the client sends that beat with no strobes, because the client may
-withdraw its request once the abort has taken it. The other slot's requests
-and lines are not touched.
+room, so that their clients drop them and free whatever the reads held. A line
+write of slot s whose AW has been presented but whose upper beat has not yet
+been taken from the client sends that beat with no strobes, because the client
+may withdraw its request once the abort has taken it. The other slot's
+requests and lines are not touched.
 
 ``rd_idle_o[s]`` is high when no tag of slot s is in use and no beat of slot
 s is in the output stage. ``wr_idle_o[s]`` is high when no tracker entry
@@ -422,8 +440,10 @@ Array             Organization      Implementation    Reason
 Read buffer       64 x 256, 1R1W    4 fakeregfile     32 tags, 2 beats each
 Tag table         32 entries        Flops             Class, id, slot, length, beat,
                                                       fault flags
-S1 skid entry     1 x 59 bits       Flops             Keeps the read ready a flop
-Guard ranges      2 x 89 bits       Flops             Range of the slot and class
+Read lanes        2 x 120 bits      Flops             S1, S2 and the S2 hazard vector
+                                                      of each slot
+S1 skid entries   2 x 58 bits       Flops             Keep the read ready a flop
+Guard ranges      3 x 89 bits       Flops             Range of the slot and class
 AR queue          2 x 50 bits       Flops             Breaks the ready path from AXI
 Write tracker     9 x 45 bits       Flops             8 issued, 1 in the buffer
 Write buffer      1 x 313 bits      Flops             Address and the W beat being sent
@@ -477,6 +497,15 @@ in the load and upper beat stages and of the fault address. Selecting by the
 one-hot grant instead brings the unit to 10,013 cells, 2,671 below the figure
 before the change, with six more register bits for the grants.
 
+The read lane of the second slot adds a stage 1, a skid entry, a stage 2 and a
+read guard, about 270 register bits. Because each lane's guard serves one
+slot, its range multiplexer selects among the classes of that slot only, so
+the two multiplexers together are about the size of the one they replace.
+The hazard compares gain the slot of each entry, and S2 gains the choice of
+the lane that pushes, which lies on the path from the hold through the S1
+advance to the grant. The build with the lanes has not been through
+synthesis.
+
 10 Verification
 ===============
 
@@ -519,25 +548,31 @@ Proof               Property                                                  Me
 ``writes.sby``      Outstanding writes never exceed ``MaxWrites``, and        BMC, 20 cycles
                     those of clients other than the job unit never exceed
                     ``MaxWrites - 1``
+``lanes.sby``       A read in S2 that passed its range check stays there,     BMC, 16 cycles
+                    while the AR queue has room and no lane pushes, only
+                    if a tracked write of its own slot matches its line in
+                    the 16 compared bits, and the lane of a slot is empty
+                    three cycles into its abort, whatever the other slot's
+                    writes and responses do
 ==================  ========================================================  ================
 
-The environment returns R beats only for outstanding IDs, in beat order with
-a correct ``rlast``, with the beat address in the low data bits, and B only
+The environment returns R beats only for outstanding IDs, in beat order with a
+correct ``rlast``, with the beat address in the low data bits, and B only
 after the last W beat of a write. Write clients hold valid, slot, class,
 address and size until their request is taken, and a read client does not
 reuse an id of a slot while it is open in that slot. The other slot may take
 the same id at any time, as the live-byte unit does after an abort. A slot's
-abort ends only while its reads are idle, as the job unit's drain ensures.
-In the write proof the job unit writes
-only its completion ring and the other clients never do, so an AW is known
-to be shared by its address. Each delivery class is a client that stores one line or two
-lines, a free choice per class that is made at reset and then held, so one
-run of the proof covers every mix of client sizes. A one-line class is sent
-only 64-byte reads. Each client empties its lines at random and raises room
-from a flop by rule 3 of section 2.3, with no margin beyond it, and it may
-also withhold room for any number of cycles. Each proof took under a minute
-here. The response proof reached step 15 of a depth of 18 in about four
-minutes and had not finished after fifteen.
+abort ends only while its reads are idle, as the job unit's drain ensures. In
+the write proof the job unit writes only its completion ring and the other
+clients never do, so an AW is known to be shared by its address. Each delivery
+class is a client that stores one line or two lines, a free choice per class
+that is made at reset and then held, so one run of the proof covers every mix
+of client sizes. A one-line class is sent only 64-byte reads. Each client
+empties its lines at random and raises room from a flop by rule 3 of section
+2.3, with no margin beyond it, and it may also withhold room for any number of
+cycles. Each proof but the response proof takes about a minute or less. The
+response proof took 840 s at depth 14 with the two read lanes, against 146 s
+with one lane on the same machine, so it was not run deeper.
 
 The harness properties are clocked assertions of one expression each. The
 same properties are concurrent assertions in the RTL and are checked by every
@@ -556,8 +591,10 @@ holds the buffer address, that a read fault with no kept fault ahead is
 reported at once, and that with both slots keeping a fault the other is
 reported next.
 
-The proofs do not cover the read-after-write hold, the fault reports,
-fairness or progress. The testbench covers these.
+The RTL further asserts that a read in S2 is held only by a tracked write of
+its own slot with a matching line, and that a slot's lane is empty three
+cycles into its abort. The proofs do not cover the read-after-write hold
+itself, the fault reports, fairness or progress. The testbench covers these.
 
 10.2 Testbench
 --------------
@@ -649,29 +686,41 @@ Share           Every write client, the list writer included, requests at every
                 quarter of the time. Each client must take at least a tenth of
                 the writes. A list write past the end of its area and a job
                 read of the discovery area then each give one range fault.
+Other slot      Slot 0 writes seven bitmap lines whose B responses take 1,500
+                to 2,500 cycles and reads the first, which must wait for its
+                write. Slot 1 then reads on four clients. In the first round
+                all four must be issued on AR within 40 cycles, in the second
+                slot 1 aborts three cycles after its reads are presented and
+                must be read idle within 100 cycles, while slot 0's read
+                still waits in both rounds.
 ==============  ================================================================
 
 10.3 Results
 ------------
 
-The runs below were made on the build with the discovery class, the list
-writer as a fifth write client and the payload taken by one-hot grant.
+The runs below were made on the build with a read lane per slot. Synthesis
+was not run on it, and the last figure is that of the build before the lanes.
 
 =====================================  ===========================================
 Run                                    Result
 =====================================  ===========================================
-``make test ONLY=unit_mem``            3 of 3 pass, and seeds 4 to 6 by hand
+``make test ONLY=unit_mem``            5 of 5 pass (``tb_mem`` seeds 1 to 3,
+                                       ``tb_mem_tags`` seeds 1 and 2), and
+                                       ``tb_mem`` seeds 4 to 6 by hand
 ``guard.sby`` all, reads, writes       PASS, k-induction depth 4
 ``range.sby``                          PASS, depth 12
 ``writes.sby``                         PASS, depth 20
 ``tags.sby``                           PASS, depth 14
 ``responses.sby``                      PASS, depth 14
-``make synth-units`` (``sbg_mem``)     10,013 cells, 2,105 registers, +16 ps
+``lanes.sby``                          PASS, depth 16
 Verilator build of ``tb_mem``          Seeds 1 to 3 pass
+``make synth-units`` (``sbg_mem``)     Not run; 10,013 cells, 2,105 registers and
+                                       +16 ps before the lanes
 =====================================  ===========================================
 
-The Verilator runs used the build rule of ``make verilate`` and were started
-by hand, outside the run pool.
+Copies of the design with a hazard compare that ignores the slot, and with a
+stage 1 that waits while the other lane's stage 2 is held, each fail
+``lanes.sby``.
 
 A fault planted in a copy of the design, with the list writer's payload left
 out of the one-hot select, fails the testbench at once, with writes outside
