@@ -141,6 +141,8 @@ module sbg_term_slot
   logic                              recorded_q;
   job_tag_t                          recorded_tag_q;
   logic                              record_new;
+  logic                              record_fresh;
+  logic                              load_recorded;
 
   count_t                            count_q;
   logic                              black_q;
@@ -164,6 +166,7 @@ module sbg_term_slot
   job_tag_t         [AbortSlots-1:0] abort_tag_q;
   logic             [AbortSlots-1:0] sent_valid_q;
   job_tag_t         [AbortSlots-1:0] sent_tag_q;
+  logic             [AbortSlots-1:0] sent_live;
   logic                              abort_pop;
   logic                              abort_known;
   logic                              abort_take;
@@ -239,12 +242,14 @@ module sbg_term_slot
   // Work counter and passive
   // ==========================================================================
 
+  // An abort discards the slot's work without counting it down, so the
+  // counter is held at zero from the abort to the next load.
   sbg_term_work #(
       .Cfg(Cfg)
   ) u_work (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (job_load_i),
+      .clear_i     (job_load_i || job_abort_i),
       .filter_inc_i(filter_inc_i),
       .filter_dec_i(filter_dec_i),
       .ring_inc_i  (ring_inc_i),
@@ -286,7 +291,7 @@ module sbg_term_slot
     end else if (job_load_i) begin
       loaded_q     <= 1'b1;
       loaded_tag_q <= ctx_i.tag;
-      aborted_q    <= 1'b0;
+      aborted_q    <= load_recorded;
       ended_q      <= 1'b0;
     end else begin
       if (job_abort_i) begin
@@ -383,7 +388,7 @@ module sbg_term_slot
       if (job_load_i) begin
         go_q      <= 1'b0;
         barrier_q <= 1'b0;
-        if (leader && !(recorded_q && (recorded_tag_q == job_tag))) begin
+        if (leader && !load_recorded) begin
           start_q      <= 1'b1;
           start_tag_q  <= job_tag;
           start_pass_q <= 1'b0;
@@ -550,6 +555,8 @@ module sbg_term_slot
       in_msg.tag, recorded_tag_q
   ))) || (own_req_push && own_req_record_q);
 
+  // A record covers one job and ends at the slot's next load. The loaded
+  // job then carries it on in aborted_q if the tags match.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recorded_q     <= 1'b0;
@@ -557,8 +564,16 @@ module sbg_term_slot
     end else if (record_new) begin
       recorded_q     <= 1'b1;
       recorded_tag_q <= abort_push_tag;
+    end else if (job_load_i) begin
+      recorded_q <= 1'b0;
     end
   end
+
+  // a record of a tag not yet recorded starts a new job's ABORT
+  assign record_fresh  = record_new && !(recorded_q && (recorded_tag_q == abort_push_tag));
+
+  // a job loaded with the recorded tag aborts at once
+  assign load_recorded = job_load_i && recorded_q && (recorded_tag_q == ctx_i.tag);
 
   // --------------------------------------------------------------------------
   // ABORT queue and the tags already sent
@@ -566,11 +581,24 @@ module sbg_term_slot
 
   // An instance sends at most one ABORT per tag. A tag that waits or was
   // sent (or dropped on a down link) in the last two is not queued again.
+  // A sent tag covers one job. It ends at a load of its tag that is not
+  // recorded, and when an ABORT or a failed descriptor records its tag
+  // afresh, because the tag then names a job 256 sequence indexes later.
+  // The tag is freed in that same cycle, so an ABORT of the new job that
+  // arrives with the load or the record is still queued.
+  always_comb begin
+    for (int i = 0; i < AbortSlots; i++) begin
+      sent_live[i] = sent_valid_q[i]
+                     && !(job_load_i && !load_recorded && (sent_tag_q[i] == ctx_i.tag))
+                     && !(record_fresh && (sent_tag_q[i] == abort_push_tag));
+    end
+  end
+
   always_comb begin
     abort_known = 1'b0;
     for (int i = 0; i < AbortSlots; i++) begin
       if ((abort_valid_q[i] && (abort_tag_q[i] == abort_push_tag))
-          || (sent_valid_q[i] && (sent_tag_q[i] == abort_push_tag))) begin
+          || (sent_live[i] && (sent_tag_q[i] == abort_push_tag))) begin
         abort_known = 1'b1;
       end
     end
@@ -618,8 +646,10 @@ module sbg_term_slot
       abort_origin_q <= abort_origin_d;
       abort_tag_q    <= abort_tag_d;
       if (abort_pop) begin
-        sent_valid_q <= {sent_valid_q[0], 1'b1};
+        sent_valid_q <= {sent_live[0], 1'b1};
         sent_tag_q   <= {sent_tag_q[0], abort_tag_q[0]};
+      end else begin
+        sent_valid_q <= sent_live;
       end
     end
   end
@@ -640,7 +670,7 @@ module sbg_term_slot
 
   assign remote_abort_d = ((entry_current || (in_abort && !in_own && in_current))
                            && (job_active_i || job_load_i) && !aborting)
-                          || (job_load_i && recorded_q && (recorded_tag_q == job_tag));
+                          || load_recorded;
 
   // ==========================================================================
   // Output register
@@ -794,8 +824,26 @@ module sbg_term_slot
   assert property (@(posedge clk_i) disable iff (!rst_ni) (tok_state_q == TokReady) |-> go_q)
   else $error("token before the second START pass");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) declare_o |-> !job_abort_i)
+  // An abort that reaches the job unit in the cycle the DONE is taken rises
+  // with the pulse. The job unit then takes the abort and ignores the pulse.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) declare_o |-> !$past(job_abort_i))
   else $error("termination declared during an abort");
+
+  // records and sent tags
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (job_load_i && !record_new) |=> !recorded_q)
+  else $error("recorded tag kept past a load");
+
+  for (genvar i = 0; i < AbortSlots; i++) begin : g_sent_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (job_load_i && !load_recorded && !(abort_pop && (abort_tag_q[0] == ctx_i.tag)))
+      |=> !(sent_valid_q[i] && (sent_tag_q[i] == loaded_tag_q)))
+    else $error("sent tag kept past a load of its tag");
+  end
+
+  // discarded work is not counted
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |=> work_idle_o)
+  else $error("work count not zero in an abort");
 `endif
 
 endmodule

@@ -89,7 +89,10 @@ and the upper bits of the filter, ring and mark-bit events are always zero,
 which an assertion checks.
 
 The count never goes below zero, because every unit counts a child before its
-parent retires, and an assertion checks this. A job load clears every stage.
+parent retires, and an assertion checks this. A job load clears every stage,
+and so does every cycle of ``job_abort_i``, because an abort discards the
+slot's stack and queued traffic without counting them down. The zero flag is
+therefore set from the cycle after an abort starts until the next load.
 
 The instance is passive when the zero flag is set and these terms have all
 been high for the last five cycles, one more than the counter's latency: job
@@ -193,6 +196,12 @@ with itself as originator. Another instance pulses both outputs when a DONE
 for its running job arrives, and sends every DONE on. Instance 0 removes its
 own DONE when it returns.
 
+The pulse is registered, so it reaches the job unit one cycle after the DONE
+was taken. An abort cause that reaches the job unit in the cycle the DONE is
+taken raises ``job_abort_i`` together with the pulse. The job unit is then
+already aborting and ignores the pulse, so the abort decides the status, as
+the interface specification, section 9, requires.
+
 6 ABORT
 =======
 
@@ -203,6 +212,12 @@ from another originator is queued to be sent on. When its tag is newer than
 both the loaded and the recorded tag, it becomes the recorded tag, and
 ``remote_abort_o`` pulses when that tag is loaded. An older ABORT is only
 forwarded, which keeps a stale ABORT from erasing a recorded newer one.
+
+A record covers one job, and the slot's next load ends it. A load of the
+recorded tag aborts with ``remote_abort_o`` and sets the loaded job's aborted
+flag in the same cycle, so a START for the tag that arrives before the job
+unit raises ``job_abort_i`` still turns into ABORT. A load of any other tag
+runs normally.
 
 The ring port reports every ABORT in the cycle after it enters its buffer
 (``abort_entry_*``). When the tag is the running job's, ``remote_abort_o``
@@ -219,6 +234,14 @@ it returns, and when two instances abort one job at once each ABORT stops at
 the other. A START for a recorded or aborted tag is turned into ABORT by the
 same path, and is therefore dropped when the ABORT for that tag has already
 left. An assertion fires if a third tag arrives while two wait.
+
+Tags return every 256 jobs, so a sent tag covers one job as well. It ends at a
+load of its tag that is not recorded, and when an ABORT or a failed
+descriptor records its tag afresh (a tag not recorded before). Either event
+names a job 256 sequence indexes after the one the tag was sent for. A load of
+the recorded tag keeps it, because the ABORT left for the job being loaded.
+The sent tag is already ignored in the cycle of the load or the record, so an
+ABORT of the new job that arrives in that cycle is queued.
 
 ``abort_drained_o`` is high during ``job_abort_i`` once no own ABORT is
 requested, no ABORT waits in the queue, no ABORT is left in the ring port's
@@ -389,6 +412,14 @@ Check                            Scope
                                  other slot does. Each node's links may go down at any time,
                                  which aborts both slots' jobs with LINK_DOWN as in the job unit.
                                  Bounded, depth 32, past the earliest termination (cycle 24).
+                                 The same task (and safe_idle) also runs one detector of a
+                                 non-leader slot with free control messages, local requests,
+                                 loads of any tag, aborts and work events. A record never
+                                 outlives the next load, a sent tag ends at a load of its tag
+                                 that is not recorded, an ABORT that records a tag afresh is
+                                 queued unless it already waits, the work count reads zero
+                                 from the cycle after an abort starts, and no DONE pulse
+                                 follows the first cycle of an abort.
 ``formal/term/term.sby`` live    Same, links never stall. Once both nodes are past a slot's
                                  second START pass and all its work is gone, that slot's
                                  termination is declared within 45 cycles. Links stay up.
@@ -398,9 +429,11 @@ Check                            Scope
 Assertions in ``sbg_term``       Stable output handshake, one token per instance, one ABORT per
                                  tag, an ABORT entering the buffer for the running job pulses
                                  ``remote_abort_o`` in the next cycle, ABORT queue
-                                 overflow, one DONE at a time, token only after go, no
-                                 declaration during an abort, context tag unchanged while
-                                 running
+                                 overflow, one DONE at a time, token only after go, no DONE
+                                 pulse after the first cycle of an abort, context tag
+                                 unchanged while running, a record ends at the next load, a
+                                 sent tag ends at a load of its tag that is not recorded, work
+                                 count zero in an abort
 Assertions in ``sbg_term_work``  Count never below zero
 ===============================  ===============================================================
 
@@ -421,7 +454,9 @@ also checks the following.
 * No instance sends a START for a tag after it has sent its own ABORT for it,
   or an ABORT for a tag after a START of a later one.
 * Every message left with the credits its kind needs, and no instance sent two
-  ABORTs for one tag.
+  ABORTs for one job. An instance's ABORT for a tag stops counting at its
+  next load of the tag, unless it left since the previous load, and at an
+  ABORT for the tag that arrives before the tag is loaded again.
 * A job that an ABORT reaches is aborting three cycles after the ABORT arrived
   on the link, and the ABORT leaves the instance within 24 cycles of its
   arrival unless the instance had already sent one for that tag.
@@ -446,6 +481,18 @@ also checks the following.
   and instance 0 loading the next job in the cycle after its abort ends, four
   times. No ABORT may follow a START of a later job on a link.
 * Instance 1 reset alone and released, then a clean job.
+* A job without work run once with all four instances loaded in one cycle, to
+  find the cycle at which instance 1 (then 2) takes DONE, and again with a
+  CTRL abort at that instance from 6 cycles before to 10 cycles after it.
+  Every instance must end each job.
+* A CTRL abort at an instance whose work count is not zero, at each instance
+  in turn. Every work count must read zero 2,000 cycles after the job ended.
+* A job loaded at instances 0, 2 and 3 and aborted by instance 0, and loaded
+  at instance 1 only after the ABORT has passed it, so instance 1 records the
+  tag and aborts at the load. The 128 jobs after it must end cleanly, the last
+  with the recorded tag plus 128.
+* A job aborted by instance 2, 255 clean jobs, and the job with the same tag
+  aborted by instance 2 again. Every instance must end it by abort.
 
 Every case above runs in slot 0 with slot 1 idle. The cases below run both
 slots, with every check above kept per slot and the credits checked in each

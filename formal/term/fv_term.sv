@@ -16,7 +16,24 @@ module fv_term
     input logic [3:0] mem_idle_i,
     input logic [3:0] ingest_idle_i,
     input logic [3:0] link_hold_i,
-    input logic [1:0] links_up_i
+    input logic [1:0] links_up_i,
+
+    // free detector
+    input logic       free_load_i,
+    input job_tag_t   free_tag_i,
+    input logic       free_active_i,
+    input logic       free_abort_i,
+    input logic       free_req_i,
+    input logic       free_in_valid_i,
+    input logic [2:0] free_in_type_i,
+    input inst_t      free_in_dst_i,
+    input logic       free_in_flag_i,
+    input job_tag_t   free_in_tag_i,
+    input logic       free_entry_i,
+    input job_tag_t   free_entry_tag_i,
+    input logic       free_out_ready_i,
+    input logic       free_abort_ready_i,
+    input logic [3:0] free_work_i
 );
 
   // --------------------------------------------------------------------------
@@ -350,6 +367,155 @@ module fv_term
       end
     end
   end
+
+`ifdef CHECK_SAFE
+  // ==========================================================================
+  // Free detector: kept tags and the work count
+  // ==========================================================================
+
+  // One non-leader slot detector with free control messages, loads of any
+  // tag, local requests, job aborts and work events. The job unit's abort
+  // holds from its rise to the next load, and a load comes only with no job
+  // active, as in the job unit.
+  logic             free_abort_q;
+  logic             free_active_q;
+  job_tag_t         free_loaded_q;
+  logic             free_abort;
+  logic             free_active;
+  job_ctx_t         free_ctx;
+  ring_msg_fields_t free_in_fields;
+  logic             free_work_idle;
+  logic             free_declare;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_abort_q  <= 1'b0;
+      free_active_q <= 1'b0;
+      free_loaded_q <= '0;
+    end else if (free_load_i) begin
+      free_abort_q  <= 1'b0;
+      free_active_q <= 1'b1;
+      free_loaded_q <= free_tag_i;
+    end else begin
+      if (free_abort_i && free_active_q) free_abort_q <= 1'b1;
+      if (!free_active_i) free_active_q <= 1'b0;
+    end
+  end
+
+  assign free_abort  = free_abort_q || (free_abort_i && free_active_q && !free_load_i);
+  assign free_active = free_active_q || free_load_i;
+
+  always_comb begin
+    free_ctx     = '0;
+    free_ctx.tag = free_tag_i;
+    if (free_load_i) assume (!free_active_q || free_abort_q);
+    if (free_active_q && !free_load_i) assume (free_tag_i == free_loaded_q);
+  end
+
+  always_comb begin
+    free_in_fields       = '0;
+    free_in_fields.mtype = msg_type_e'(free_in_type_i);
+    free_in_fields.src   = inst_t'(0);
+    free_in_fields.dst   = free_in_dst_i;
+    free_in_fields.flag  = free_in_flag_i;
+    free_in_fields.tag   = free_in_tag_i;
+    assume (free_in_type_i inside {MsgStart, MsgToken, MsgDone, MsgAbort});
+  end
+
+  sbg_term_slot #(
+      .Cfg (FvCfg),
+      .Slot(slot_t'(0))
+  ) u_free (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .instance_id_i     (inst_t'(1)),
+      .ctx_i             (free_ctx),
+      .job_load_i        (free_load_i),
+      .job_active_i      (free_active),
+      .job_abort_i       (free_abort),
+      .abort_req_i       (free_req_i),
+      .ctl_out_valid_o   (),
+      .ctl_out_msg_o     (),
+      .ctl_out_ready_i   (free_out_ready_i),
+      .abort_out_valid_o (),
+      .abort_out_origin_o(),
+      .abort_out_tag_o   (),
+      .abort_out_ready_i (free_abort_ready_i),
+      .ctl_in_valid_i    (free_in_valid_i),
+      .ctl_in_msg_i      (ring_msg_t'(free_in_fields)),
+      .abort_entry_i     (free_entry_i),
+      .abort_entry_tag_i (free_entry_tag_i),
+      .abort_held_i      (1'b0),
+      .links_up_i        (1'b1),
+      .ref_sent_i        (1'b0),
+      .ref_recv_i        (1'b0),
+      .egress_empty_i    (1'b1),
+      .egress_quiet_i    (1'b1),
+      .ingest_idle_i     (1'b1),
+      .mem_rd_idle_i     (1'b1),
+      .filter_inc_i      (work_delta_t'(free_work_i[0])),
+      .filter_dec_i      (work_delta_t'(free_work_i[1])),
+      .ring_inc_i        (work_delta_t'(free_work_i[2])),
+      .mark_dec_i        ('0),
+      .scan_inc_i        (work_delta_t'(free_work_i[3])),
+      .scan_dec_i        ('0),
+      .live_dec_i        ('0),
+      .ref_go_o          (),
+      .done_o            (),
+      .remote_abort_o    (),
+      .abort_drained_o   (),
+      .work_idle_o       (free_work_idle),
+      .declare_o         (free_declare)
+  );
+
+  // checks one cycle after their cause
+  logic     chk_load_q;
+  logic     chk_sent_q;
+  job_tag_t chk_tag_q;
+  logic     chk_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_load_q  <= 1'b0;
+      chk_sent_q  <= 1'b0;
+      chk_tag_q   <= '0;
+      chk_abort_q <= 1'b0;
+    end else begin
+      chk_load_q  <= free_load_i && !u_free.record_new;
+      chk_sent_q  <= free_load_i && !u_free.load_recorded
+                     && !(u_free.abort_pop && (u_free.abort_tag_q[0] == free_tag_i));
+      chk_tag_q   <= free_tag_i;
+      chk_abort_q <= free_abort;
+    end
+  end
+
+  always_comb begin
+    if (past_valid && rst_ni) begin
+      // a recorded tag never outlives the next load
+      if (chk_load_q) assert (!u_free.recorded_q);
+
+      // a sent tag ends at a load of its tag that is not recorded
+      if (chk_sent_q) begin
+        for (int i = 0; i < 2; i++) begin
+          assert (!(u_free.sent_valid_q[i] && (u_free.sent_tag_q[i] == chk_tag_q)));
+        end
+      end
+
+      // an ABORT that records a tag afresh is queued unless already waiting
+      if (u_free.record_fresh
+          && !(u_free.abort_valid_q[0] && (u_free.abort_tag_q[0] == u_free.abort_push_tag))
+          && !(u_free.abort_valid_q[1] && (u_free.abort_tag_q[1] == u_free.abort_push_tag))) begin
+        assert (u_free.abort_take);
+      end
+
+      // the work count is zero from the cycle after an abort to the next load
+      if (chk_abort_q) assert (free_work_idle);
+
+      // a DONE pulse never follows the first cycle of an abort
+      if (free_declare) assert (!chk_abort_q);
+    end
+  end
+`endif
 
 `ifdef CHECK_LIVE
   // links move every cycle and memory reads end with the work

@@ -8,7 +8,13 @@
 # safe: termination of a slot (declare or DONE at any node) only when no
 #       item, root, queued REF or REF in flight of that slot is left
 #       anywhere, whatever the other slot does. Bounded: depth 32, which
-#       passes the earliest possible termination (cycle 24).
+#       passes the earliest possible termination (cycle 24). safe and
+#       safe_idle also run one non-leader detector with free messages,
+#       requests, loads of any tag, aborts and work events: a recorded tag
+#       never outlives the next load, a sent tag ends at a load of its tag
+#       that is not recorded, an ABORT that records a tag afresh is queued,
+#       the work count is zero from the cycle after an abort starts, and no
+#       DONE pulse follows the first cycle of an abort.
 # live: with links that never stall, once every node has passed a slot's
 #       second START pass and all its work is gone, that slot's termination
 #       is declared within 45 cycles. Bounded: depth 62.

@@ -643,6 +643,12 @@ module tb_ring;
       logic sent        [256];
       int   abort_age;
 
+      // A sent tag covers one job: loads counts the node's loads, and
+      // sent_load the loads before each tag's ABORT left.
+      int       loads;
+      int       sent_load  [256];
+      job_tag_t loaded_tag;
+
       always @(posedge clk) begin
         automatic ring_msg_fields_t in_m = ring_msg_fields_t'(ring_msg[Prev]);
         automatic ring_msg_fields_t out_m = ring_msg_fields_t'(ring_msg[k]);
@@ -654,6 +660,7 @@ module tb_ring;
         if (!rst_int[k]) begin
           abort_due <= 0;
           abort_age <= -1;
+          loads     <= 0;
           for (int t = 0; t < 256; t++) begin
             forward_age[t] <= -1;
             sent[t]        <= 1'b0;
@@ -661,15 +668,29 @@ module tb_ring;
         end else begin
           // one ABORT per tag of the slot from each node
           if (out_abort) begin
-            if (sent[out_m.tag]) begin
+            if (sent[out_m.tag]
+                && !((sent_load[out_m.tag] != loads) && (out_m.tag != loaded_tag))) begin
               $error("node %0d slot %0d: second ABORT for tag %0d", k, s, out_m.tag);
             end
-            sent[out_m.tag] <= 1'b1;
+            sent[out_m.tag]      <= 1'b1;
+            sent_load[out_m.tag] <= loads;
             if (forward_age[out_m.tag] >= 0) begin
               if (forward_age[out_m.tag] > max_forward_latency) begin
                 max_forward_latency <= forward_age[out_m.tag];
               end
               forward_age[out_m.tag] <= -1;
+            end
+          end
+
+          // A load keeps its tag's sent ABORT only if it left since the
+          // previous load, for the job being loaded.
+          if (load[k][s]) begin
+            loads      <= loads + 1;
+            loaded_tag <= ctx[k][s].tag;
+            if (sent[ctx[k][s].tag] && (sent_load[ctx[k][s].tag] == loads)) begin
+              sent_load[ctx[k][s].tag] <= loads + 1;
+            end else begin
+              sent[ctx[k][s].tag] <= 1'b0;
             end
           end
 
@@ -680,7 +701,8 @@ module tb_ring;
             aborts_timed <= aborts_timed + 1;
           end else if (abort_due > 0) begin
             abort_due <= abort_due - 1;
-            if ((abort_due == 1) && !abort[k][s]) begin
+            // a DONE taken as the ABORT arrived ends the job first
+            if ((abort_due == 1) && !abort[k][s] && !g_node[k].g_slot[s].done_seen) begin
               $error("node %0d slot %0d: job not aborting %0d cycles after the ABORT arrived", k, s,
                      AbortLatency);
             end
@@ -905,6 +927,146 @@ module tb_ring;
       load_all(tags[0], 5, 0);
       load_all(tags[1], 5, 1);
     join
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Kept ABORT tags, abort at DONE, work count after an abort
+  // --------------------------------------------------------------------------
+
+  // Node 1 loads a job only after its ABORT has passed, so it records the
+  // tag and aborts at the load. The 128 jobs after it, the last of which has
+  // the tag 128 ahead, must run.
+  task automatic test_recorded_tag(int s = 0);
+    automatic job_tag_t tag = tags[s];
+    automatic int declared_before = declares[s];
+    setup_work(0, 0, 0, s);
+    clean_job[s] = 1'b0;
+    load_node(0, tag, s);
+    load_node(2, tag, s);
+    load_node(3, tag, s);
+    step(20);
+    abort_nodes(N'(4'b0001), s);
+    step(300);
+    load_node(1, tag, s);
+    wait_idle(AbortTimeout, s);
+    check_aborted(tag, s);
+    check_no_declare(declared_before, s);
+    step(10);
+    tags[s]++;
+    for (int i = 0; i < 128; i++) begin
+      clean(tags[s], 2, 4, 5, s);
+      tags[s]++;
+    end
+  endtask
+
+  // One tag aborted at node 2 twice, 256 sequence indexes apart
+  task automatic test_sent_tag(int s = 0);
+    for (int round = 0; round < 2; round++) begin
+      start_held(100, 2, 5, 40, s);
+      abort_nodes(N'(4'b0100), s);
+      end_aborted(s);
+      if (round == 0) begin
+        for (int i = 0; i < 255; i++) begin
+          clean(tags[s], 2, 4, 5, s);
+          tags[s]++;
+        end
+      end
+    end
+  endtask
+
+  // DONE taken by the job unit stand-in of each node
+  logic done_taken [N][S];
+
+  for (genvar k = 0; k < N; k++) begin : g_done_taken
+    for (genvar s = 0; s < S; s++) begin : g_slot
+      assign done_taken[k][s] = g_node[k].g_slot[s].done_seen;
+    end
+  end
+
+  // all four nodes loaded in one cycle, so a job without work ends on the
+  // same cycle every time
+  task automatic load_together(job_tag_t tag, int s = 0);
+    for (int k = 0; k < N; k++) begin
+      cmd_tag[k][s]   <= tag;
+      cmd_fetch[k][s] <= 1'b1;
+    end
+    step();
+    for (int k = 0; k < N; k++) begin
+      cmd_fetch[k][s] <= 1'b0;
+    end
+    step(2);
+    for (int k = 0; k < N; k++) begin
+      cmd_load[k][s]    <= 1'b1;
+      last_loaded[k][s] = tag;
+    end
+    step();
+    for (int k = 0; k < N; k++) begin
+      cmd_load[k][s] <= 1'b0;
+    end
+  endtask
+
+  // A job without work is run once to find the cycle at which node 1 or 2
+  // takes DONE, then again with a CTRL abort at that node from 6 cycles
+  // before to 10 cycles after it. Every node must end the job.
+  task automatic test_abort_at_done(int s = 0);
+    credit_pct = 100;
+    for (int node = 1; node <= 2; node++) begin
+      int taken = -1;
+      for (int offset = -7; offset <= 10; offset++) begin
+        automatic logic measure = (offset == -7);
+        automatic int   c = 0;
+        setup_work(0, 0, 0, s);
+        clean_job[s] = 1'b1;
+        load_together(tags[s], s);
+        do begin
+          @(negedge clk);
+          if (measure && done[node][s] && (taken < 0)) begin
+            taken = c - 1;
+          end
+          // a CTRL abort after DONE is ignored by the job unit
+          cmd_abort[node][s] = !measure && (c == taken + offset)
+                               && !done_taken[node][s];
+          c++;
+          if (c > int'(JobTimeout)) begin
+            dump_state(s);
+            $fatal(1, "slot %0d: abort %0d cycles from DONE at node %0d did not end", s, offset,
+                   node);
+          end
+        end while (slot_busy(s));
+        cmd_abort[node][s] = 1'b0;
+        if (taken < 0) begin
+          $error("slot %0d: node %0d never took DONE", s, node);
+        end
+        step(10);
+        tags[s]++;
+      end
+    end
+  endtask
+
+  // A node is aborted while its work count is not zero. Every node's count
+  // must read zero once the aborted job has ended.
+  task automatic test_idle_after_abort(int s = 0);
+    for (int j = 0; j < N; j++) begin
+      automatic int busy_node = -1;
+      start_held(300, 5, 10, $urandom_range(40, 80), s);
+      for (int i = N - 1; i >= 0; i--) begin
+        if (!work_idle[(i + j) % N][s]) begin
+          busy_node = (i + j) % N;
+        end
+      end
+      if (busy_node < 0) begin
+        $error("slot %0d: no node with work at the abort", s);
+        busy_node = j;
+      end
+      abort_nodes(N'(1) << busy_node, s);
+      end_aborted(s);
+      step(2000);
+      for (int k = 0; k < N; k++) begin
+        if (!work_idle[k][s]) begin
+          $error("slot %0d: node %0d work count not zero 2000 cycles after its abort", s, k);
+        end
+      end
+    end
   endtask
 
   initial begin
@@ -1273,6 +1435,15 @@ module tb_ring;
     join
     tags[0]++;
     tags[1]++;
+
+    // kept ABORT tags, abort at DONE, work count after an abort
+    ready_pct  = 80;
+    remote_pct = 30;
+    credit_pct = 100;
+    test_abort_at_done();
+    test_idle_after_abort();
+    test_recorded_tag();
+    test_sent_tag();
 
     $display("both channels credit-limited in %0d node cycles", both_limited);
     $display("max termination latency %0d cycles, %0d and %0d jobs declared", max_latency, declares[0], declares[1]);
