@@ -87,12 +87,20 @@ module sbg_ingest
   // or a faulted entry read stops the slot's entry fetch until its next load.
   // SATB_CONS is kept as the number of fetched entries not yet done, which
   // is at most six, behind the fetch index.
+  //
+  // The ring is drained from the first cycle in which it is closed, the
+  // fetch index equals SATB_PROD and no entry is being read or behind. From
+  // then to the next load no entry is fetched, whatever SATB_PROD does,
+  // because the slot may already have passed the token.
   logic [NumSlots-1:0]       root_wait_q;
   logic [NumSlots-1:0]       roots_done_q;
   logic [NumSlots-1:0][31:0] fetch_index_q;
   logic [NumSlots-1:0][ 2:0] behind_q;
   logic [NumSlots-1:0][31:0] cons;
   logic [NumSlots-1:0]       stop_q;
+  logic [NumSlots-1:0]       drained_q;
+  logic [NumSlots-1:0]       drain_now;
+  logic [NumSlots-1:0]       entry_busy;
   logic [NumSlots-1:0]       root_done;
   logic [NumSlots-1:0]       satb_done;
   logic [NumSlots-1:0]       root_done_q;
@@ -108,8 +116,10 @@ module sbg_ingest
   for (genvar s = 0; s < NumSlots; s++) begin : g_want
     assign root_want[s] = root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s];
     assign fetch_done[s] = (fetch_index_q[s] == satb_cfg_i[s].prod);
+    assign drain_now[s] = satb_cfg_i[s].closed && fetch_done[s] && (behind_q[s] == '0)
+                          && !entry_busy[s];
     assign entry_want[s] = !root_wait_q[s] && go_i[s] && job_active_i[s] && !clear[s]
-                           && !stop_q[s] && !fetch_done[s];
+                           && !stop_q[s] && !drained_q[s] && !fetch_done[s];
     assign want[s] = root_want[s] || entry_want[s];
   end
 
@@ -133,6 +143,10 @@ module sbg_ingest
   assign pick_slot   = want[turn_q] ? turn_q : !turn_q;
   assign pick        = engine_idle && (want != '0);
 
+  for (genvar s = 0; s < NumSlots; s++) begin : g_entry_busy
+    assign entry_busy[s] = (entry_state_q != EntIdle) && (engine_slot_q == slot_t'(s));
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       engine_slot_q <= '0;
@@ -154,6 +168,7 @@ module sbg_ingest
       fetch_index_q <= '0;
       behind_q      <= '0;
       stop_q        <= '0;
+      drained_q     <= '0;
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
         if (job_load_i[s]) begin
@@ -162,6 +177,7 @@ module sbg_ingest
           fetch_index_q[s] <= '0;
           behind_q[s]      <= '0;
           stop_q[s]        <= 1'b0;
+          drained_q[s]     <= 1'b0;
         end else if (job_abort_i[s]) begin
           root_wait_q[s] <= 1'b0;
         end else begin
@@ -178,6 +194,9 @@ module sbg_ingest
                          - 3'(satb_done_q[s]);
           if (stop_set[s]) begin
             stop_q[s] <= 1'b1;
+          end
+          if (drain_now[s]) begin
+            drained_q[s] <= 1'b1;
           end
         end
       end
@@ -578,8 +597,7 @@ module sbg_ingest
     assign cons[s] = fetch_index_q[s] - 32'(behind_q[s]);
     assign satb_cons_o[s] = cons[s];
     assign idle_o[s]      = roots_done_q[s] && !root_wait_q[s] && !root_done_q[s]
-                            && !satb_done_q[s] && satb_cfg_i[s].closed
-                            && fetch_done[s] && (behind_q[s] == '0)
+                            && !satb_done_q[s] && drained_q[s] && (behind_q[s] == '0)
                             && !(engine_busy && (engine_slot_q == slot_t'(s)))
                             && !stream_busy[s] && !job_load_i[s];
   end
@@ -630,6 +648,18 @@ module sbg_ingest
   a_no_ref_before_go :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ref_valid_o |-> go_i[ref_slot_o] || sva_gone_q[ref_slot_o]);
+
+  // no entry is read once the slot's ring has drained, until its next load
+  a_no_entry_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rd_req_valid_o && (rd_req_o.rng == RngSatbRing) && !job_load_i[rd_req_o.slot])
+                   |-> !drained_q[rd_req_o.slot]);
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_sva_drain
+    a_idle_no_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     idle_o[s] |-> !entry_busy[s] && (behind_q[s] == '0));
+  end
 
   a_cons_behind_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

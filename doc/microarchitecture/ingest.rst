@@ -97,8 +97,8 @@ it.
 ==============
 
 One entry is fetched at a time, for the engine's slot, when that slot has
-gone, is active and not stopped, its fetch index differs from its SATB_PROD,
-and no range is being checked or waiting for the stream. The entry address is
+gone, is active, not stopped and not drained, its fetch index differs from
+its SATB_PROD, and no range is being checked or waiting for the stream. The entry address is
 ``SATB_BASE + 16 * (index mod 2^SATB_SIZE)`` of the slot, computed in halves
 over two cycles into the entry address register, so the slot select sits
 ahead of a 20-bit add only, and the entry is read as the aligned 32-byte beat
@@ -119,6 +119,16 @@ entries fetched and not yet done. A buffer with a count of
 zero advances it only when no line of an earlier range is outstanding, so
 SATB_CONS still counts buffers in ring order. A slot's fetch index and
 SATB_CONS clear at its load.
+
+A slot's ring is drained from the first cycle in which its SATB_CTRL.closed
+is set, its fetch index equals its SATB_PROD, no fetched entry is behind it
+and the engine is not reading an entry of the slot. The drained flag is then
+set in the next cycle and holds until the slot's next load, and no further
+entry of the slot is fetched while it is set, whatever SATB_PROD does. The
+slot's go stays high from its second START pass through DONE and the flush,
+so without the flag an entry handed over after the slot had passed the
+token would be fetched, and its references would reach the filter and the
+ring after termination.
 
 4 Line stream
 =============
@@ -185,11 +195,11 @@ already aborting, the buffer may have been reissued, and the address is then
 not that of the read.
 
 ``idle_o[s]`` is high when the slot's roots are done and not waiting for its
-go, its SATB ring is closed, its fetch index equals its SATB_PROD with no
-fetched entry still behind it (so SATB_CONS equals SATB_PROD), the engine is
-not busy with it, and no range, line buffer or open beat of it is held. It is
-low in the cycle of the slot's ``job_load_i``. A SATB_PROD advance after the close lowers it
-again until the new entries have been read.
+go, its SATB ring is drained (section 3) with no fetched entry behind the
+fetch index, the engine is not busy with it, and no range, line buffer or
+open beat of it is held. It is low in the cycle of the slot's
+``job_load_i``. Because the drained flag holds to the next load, a slot
+that has been idle takes no further SATB work in that job.
 
 6 Area and timing
 =================
@@ -310,7 +320,12 @@ Proof                                 Property
                                       load. References leave only after their slot's go.
                                       A faulted beat of a slot that is not aborting gives
                                       its read's address in the next cycle, and a SATB
-                                      fault names a slot that has gone. Any line and entry
+                                      fault names a slot that has gone. No entry is read
+                                      once the slot's ring has drained, until its next
+                                      load, the drain is taken only with the ring closed,
+                                      SATB_CONS equal to SATB_PROD and no entry read open,
+                                      and a slot is never idle with an entry read open or
+                                      an entry's buffer unread. Any line and entry
                                       contents and faulted beats. Depth 16; the cover task
                                       requests a SATB buffer line of slot 1 at step 11.
 ``formal/ingest/ingest_order.sby``    With the roots alone and each line word tagged with
@@ -356,6 +371,12 @@ The two-slot cases are listed below.
   job beside slot 0, and the same with the slots swapped.
 * The bad-entry cases in slot 1.
 * A poisoned line of slot 1 while slot 0 streams.
+* In each slot, two entries handed over and read, the ring closed, and a
+  third entry handed over 0 to 60 cycles after the close and drain, while the
+  other slot streams. The third entry must never be read, SATB_CONS must stay
+  at two, and the next job of the slot must read its own buffer. The slot
+  must not be idle while an entry of the slot is being read or is behind the
+  fetch index.
 
 Every reference is compared with its slot's expected sequence, each
 ``idle_o[s]`` is checked every cycle, every read is checked against its

@@ -382,6 +382,28 @@ module fv_ingest
       // a SATB fault names a slot that has gone
       if (fault_valid) assert (go[fault_slot] || load_i[fault_slot]);
 
+`ifndef ORDER
+      // no SATB entry is read once the slot's ring has drained, until its
+      // next load
+      if (rd_req_valid && rd_req.rng == RngSatbRing && !load_i[req_slot]) begin
+        assert (!u_dut.drained_q[req_slot]);
+      end
+
+      for (int s = 0; s < NumSlots; s++) begin
+        // the drain is taken with the ring closed, every handed-over entry
+        // fetched and done, and no entry read open
+        if (u_dut.drain_now[s] && active_q[s] && !job_abort[s] && !load_i[s]) begin
+          assert (closed_i[s] && satb_cons[s] == prod_i[s] && !open_q[s][Ids-1]);
+        end
+
+        // a slot is never idle with an entry read open or an entry's
+        // buffer unread
+        if (idle[s] && active_q[s] && !job_abort[s] && !load_i[s]) begin
+          assert (!open_q[s][Ids-1] && satb_cons[s] == u_dut.fetch_index_q[s]);
+        end
+      end
+`endif
+
       // reachability, checked in cover mode
 `ifdef ORDER
       cover (idle[0] && idle[1] && active_q == '1 && root_count_q[0] == 16'(MaxRoots)

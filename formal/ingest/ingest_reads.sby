@@ -4,7 +4,10 @@
 # their slot's go, a faulted beat gives its read's address in the next
 # cycle, and a SATB fault names a slot that has gone. Any line or entry
 # contents, faulted beats, any response order, and loads, goes, aborts and
-# SATB_PROD moves of each slot at any time. Bounded proof, depth 16
+# SATB_PROD moves of each slot at any time. No entry is read once a
+# slot's ring has drained, until its next load, the drain needs the ring
+# closed, SATB_CONS equal to SATB_PROD and no entry read open, and a slot
+# is never idle with an entry read open or behind. Bounded proof, depth 16
 # cycles from reset. The cover task shows a SATB buffer line of slot 1
 # requested at step 11.
 

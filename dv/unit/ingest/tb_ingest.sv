@@ -517,6 +517,57 @@ module tb_ingest;
     end
   end
 
+  // The ring drains at the first clock edge that sees it closed with
+  // SATB_CONS equal to SATB_PROD. From then to the next load no entry of the
+  // slot may be read. Entry reads are counted per job.
+  logic [NumSlots-1:0] drained_seen;
+  int                  entry_reads  [NumSlots];
+
+  initial begin
+    drained_seen = '0;
+    entry_reads  = '{0, 0};
+  end
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NumSlots; s++) begin
+      if (!rst_n || job_load[s]) begin
+        drained_seen[s] <= 1'b0;
+        entry_reads[s]  <= 0;
+      end else begin
+        if (job_active[s] && !job_abort[s] && satb_cfg[s].closed
+            && satb_cons[s] == satb_cfg[s].prod) begin
+          drained_seen[s] <= 1'b1;
+        end
+        if (rd_req_valid && rd_req_ready && rd_req.rng == RngSatbRing
+            && rd_req.slot == slot_t'(s)) begin
+          entry_reads[s] <= entry_reads[s] + 1;
+          if (drained_seen[s]) fail($sformatf("slot %0d SATB entry read after the drain", s));
+        end
+      end
+    end
+  end
+
+  // never idle with an entry read open or a fetched entry's buffer unread
+  always @(negedge clk) begin
+    #200ps;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (rst_n && job_active[s] && !job_abort[s] && !job_load[s] && idle[s]
+          && fault_seen[s] == 0) begin
+        foreach (pending[i]) begin
+          if (pending[i].slot == slot_t'(s) && pending[i].rng == RngSatbRing)
+            fail($sformatf("slot %0d idle with a SATB entry read open", s));
+        end
+        if (satb_cons[s] != 32'(entry_reads[s]))
+          fail($sformatf(
+               "slot %0d idle with %0d entries read and SATB_CONS %0d",
+               s,
+               entry_reads[s],
+               satb_cons[s]
+               ));
+      end
+    end
+  end
+
   // ==========================================================================
   // Tests in slot 0, as in release 1.0
   // ==========================================================================
@@ -562,6 +613,7 @@ module tb_ingest;
         default: count = $urandom % 300;
       endcase
       if (entry == close_after) satb_cfg[s].closed = 1'b1;
+      if (drained_seen[s]) break;
       push_entry(s, random_buffer(s, count), count);
       wait_cycles($urandom % 60);
     end
@@ -782,6 +834,56 @@ module tb_ingest;
     end_job(1);
   endtask
 
+  // Two entries are handed over and read, the ring is closed and drains,
+  // and a third entry is handed over 2 to 60 cycles later, while the other
+  // slot streams. The third entry must not be read, and the next job of the
+  // slot must read its own buffer.
+  task automatic test_late_entry(input int s);
+    int    other;
+    int    reads;
+    addr_t entry;
+    int    start;
+    other = 1 - s;
+    ring_log2[0] = 2;
+    ring_log2[1] = 2;
+    load_job(other, 48'h0000_0E00_0000, 2000, 1'b0);
+    push_entry(other, random_buffer(other, 200), 200);
+    load_job(s, 48'h0000_0F00_0000, 40, 1'b1);
+    push_entry(s, random_buffer(s, 30), 30);
+    push_entry(s, random_buffer(s, 11), 11);
+    start = cycle;
+    while (satb_cons[s] != 2 && cycle - start < 20000) @(negedge clk);
+    satb_cfg[s].closed = 1'b1;
+    wait_cycles(2 + $urandom % 59);
+    if (!drained_seen[s]) fail($sformatf("slot %0d ring not drained after its close", s));
+    reads = entry_reads[s];
+    entry = ring_base(s) + addr_t'((satb_cfg[s].prod % (32'd1 << ring_log2[s])) * 16);
+    ring_mem[entry] = 64'(random_buffer(s, 11));
+    ring_mem[entry+8] = 64'(11);
+    satb_cfg[s].prod = satb_cfg[s].prod + 1;
+    wait_cycles(400);
+    if (entry_reads[s] != reads || satb_cons[s] != 2)
+      fail($sformatf(
+           "slot %0d late entry read: %0d entry reads, SATB_CONS %0d",
+           s,
+           entry_reads[s] - reads,
+           satb_cons[s]
+           ));
+    if (owed(s) != 0 || !idle[s])
+      fail($sformatf("slot %0d not idle after the close, %0d references owed", s, owed(s)));
+    end_job(s);
+
+    // the next job reads its own entry
+    load_job(s, 48'h0000_0F00_0000, 10, 1'b1);
+    push_entry(s, random_buffer(s, 20), 20);
+    satb_cfg[s].closed = 1'b1;
+    wait_drained(s, 20000, "job after a late entry");
+    end_job(s);
+    satb_cfg[other].closed = 1'b1;
+    wait_drained(other, 100000, "slot beside a late entry");
+    end_job(other);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -831,6 +933,8 @@ module tb_ingest;
     test_abort_one(0);
     test_bad_satb(1);
     test_poison_one();
+    test_late_entry(0);
+    test_late_entry(1);
 
     $display("cycles %0d, line reads %0d", cycle, line_count);
     if (errors == 0) $display("TEST PASSED");
