@@ -389,11 +389,13 @@ job aborts with BAD_SATB. References in roots and SATB buffers are treated
 alike.
 
 The host hands over a buffer by writing the entry and then advancing
-SATB_PROD. At the remark pause it sets SATB_CTRL.closed. The instance is
-drained of SATB work once the ring is closed and SATB_CONS equals SATB_PROD
-with every buffer read. The host clears ``closed`` and sets SATB_PROD equal to
-the new job's start (zero, since SATB_CONS is cleared at job load) before it
-rings the doorbell.
+SATB_PROD. At the remark pause it sets SATB_CTRL.closed. The ring is drained
+from the first cycle in which ``closed`` is set, every entry up to SATB_PROD
+has been fetched and no entry's buffer read is outstanding (SATB_CONS then
+equals SATB_PROD). From that cycle to the next job load the instance fetches
+no further entry, whatever SATB_PROD does. The host clears ``closed`` and sets
+SATB_PROD equal to the new job's start (zero, since SATB_CONS is cleared at
+job load) before it rings the doorbell.
 
 5.6 Spill area
 --------------
@@ -742,9 +744,12 @@ not send is dropped. So the originator removes its ABORT when it returns, and
 when two instances abort one job at once each ABORT stops at the other
 originator, after every instance has received one of them. An ABORT that
 cannot be sent because the egress link is down is dropped, and counts as sent.
-An instance keeps the tags of the last two ABORTs it sent, which cover the
-current job and a later job whose descriptor failed. It also drops an ABORT
-that it originated itself.
+An instance keeps the tags of the last two ABORTs it sent. A tag returns
+every 256 jobs, so a kept tag covers one job. It ends at a load of its tag
+that is not recorded (see below), and when an ABORT or a failed descriptor
+records its tag anew. A load of a recorded tag keeps it, because that ABORT
+was sent for the job being loaded. An instance also drops an ABORT that it
+originated itself.
 
 An ABORT for the current job takes effect when it enters the receiver's input
 buffer, not when it reaches the buffer's head. The job is aborting (STATUS
@@ -756,10 +761,12 @@ ABORT that reaches the head of the buffer also aborts the current job, which
 matters only for a job loaded while the ABORT waited in the buffer. The
 instance ends its abort only once every ABORT in its input buffer has been
 forwarded or dropped, so the next job's START never overtakes the ABORT. An
-ABORT for a job that the instance has not loaded records the tag and is
-forwarded. A START for a recorded tag is turned into ABORT, or dropped if the
-instance has already sent an ABORT for that tag, and a job whose tag is
-recorded aborts with REMOTE_ABORT when it is loaded.
+ABORT for a job that the instance has not loaded (a tag ahead of the loaded
+one) records the tag and is forwarded, and the instance's own failed
+descriptor records its tag too. A START for a recorded tag is turned into
+ABORT, or dropped if the instance has already sent an ABORT for that tag. The
+record ends at the slot's next job load. A job loaded with the recorded tag
+aborts with REMOTE_ABORT, and a job loaded with any other tag runs normally.
 
 A control message other than ABORT waits while the egress link is down, except
 that an instance that is aborting drops it. A REF passing through an instance
@@ -934,7 +941,8 @@ Write fault after DONE                      AXI_ERROR, no ABORT, the flush compl
 JOB_CONS and JOB_PROD after a reset         JOB_CONS first, then JOB_PROD, then the doorbell
                                             (section 8.1)
 Read of a line with a write outstanding     The read waits for the write response
-SATB_PROD advanced after close              Entries up to SATB_PROD at drain time are read
+SATB_PROD advanced after close              Entries handed over before the drain are read,
+                                            later ones are not (section 5.5)
 Bad reference and an abort fault            The fault address is the abort's
 Jobs of both slots on one cache set,        Each slot hits only its own lines, and either may
 the stack array or the write path           wait for the other, with results exact for each
