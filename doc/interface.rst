@@ -389,9 +389,13 @@ job aborts with BAD_SATB. References in roots and SATB buffers are treated
 alike.
 
 The host hands over a buffer by writing the entry and then advancing
-SATB_PROD. At the remark pause it sets SATB_CTRL.closed. The instance is
-drained of SATB work once the ring is closed and SATB_CONS equals SATB_PROD
-with every buffer read. The host clears ``closed`` and sets SATB_PROD equal to
+SATB_PROD. At the remark pause it sets SATB_CTRL.closed. The ring is drained in
+the first cycle in which SATB_CTRL.closed is set, the instance has fetched
+every entry up to SATB_PROD and no buffer read of an entry is outstanding. From
+that cycle to the next job load the instance fetches no further entry,
+whatever SATB_PROD does, so an entry handed over after the drain is not read
+by the job and SATB_CONS stays. An entry handed over after the close but
+before the drain is read like any other. The host clears ``closed`` and sets SATB_PROD equal to
 the new job's start (zero, since SATB_CONS is cleared at job load) before it
 rings the doorbell.
 
@@ -742,9 +746,7 @@ not send is dropped. So the originator removes its ABORT when it returns, and
 when two instances abort one job at once each ABORT stops at the other
 originator, after every instance has received one of them. An ABORT that
 cannot be sent because the egress link is down is dropped, and counts as sent.
-An instance keeps the tags of the last two ABORTs it sent, which cover the
-current job and a later job whose descriptor failed. It also drops an ABORT
-that it originated itself.
+It also drops an ABORT that it originated itself.
 
 An ABORT for the current job takes effect when it enters the receiver's input
 buffer, not when it reaches the buffer's head. The job is aborting (STATUS
@@ -758,8 +760,29 @@ instance ends its abort only once every ABORT in its input buffer has been
 forwarded or dropped, so the next job's START never overtakes the ABORT. An
 ABORT for a job that the instance has not loaded records the tag and is
 forwarded. A START for a recorded tag is turned into ABORT, or dropped if the
-instance has already sent an ABORT for that tag, and a job whose tag is
-recorded aborts with REMOTE_ABORT when it is loaded.
+instance has already sent an ABORT for that tag.
+
+Each tag that an instance keeps covers one job. The tags kept are listed
+below.
+
+=============  ===================================================  ==========================
+Tag            Set by                                               Ends at
+=============  ===================================================  ==========================
+Recorded       An ABORT for a job that the instance has not loaded  The slot's next job load
+               (a tag ahead of the loaded one), or the instance's
+               own failed descriptor (a local abort with no job
+               active)
+Sent           Each of the last two ABORTs that the instance sent   A job load with the same
+               or dropped on a down link                            tag that is not recorded
+=============  ===================================================  ==========================
+
+A job loaded with the recorded tag aborts with REMOTE_ABORT, and a job loaded
+with any other tag runs normally. The record ends with the load either way.
+The host rings the next job only after the records of the last one (section
+8.1), so no ABORT for a later job arrives before the current job is loaded. A
+load whose tag is recorded keeps the sent tag, because that ABORT was sent
+for the job being loaded, and any other load of the tag starts a new job 256
+sequence indexes later.
 
 A control message other than ABORT waits while the egress link is down, except
 that an instance that is aborting drops it. A REF passing through an instance
@@ -883,8 +906,10 @@ On an abort the instance stops issuing requests, sends every W beat of writes
 already accepted, discards dirty bitmap lines, live-byte entries, list entries
 not yet written, its stack and queued ring traffic, returns ring credits as buffers empty, and waits for every
 outstanding read and write response and for its egress credits to return (or
-its egress link to go down). It then writes its completion record. The record
-is written within 256 cycles after the later of two points: the arrival of the
+its egress link to go down). It then writes its completion record, which ends
+the job, so STATUS bits 0 and 1 then read zero and the slot's work count is
+zero (``obs_work_idle_o`` high) until the next load. The record is written
+within 256 cycles after the later of two points: the arrival of the
 last outstanding response, and the completion ring having room for the
 record.
 
@@ -934,7 +959,8 @@ Write fault after DONE                      AXI_ERROR, no ABORT, the flush compl
 JOB_CONS and JOB_PROD after a reset         JOB_CONS first, then JOB_PROD, then the doorbell
                                             (section 8.1)
 Read of a line with a write outstanding     The read waits for the write response
-SATB_PROD advanced after close              Entries up to SATB_PROD at drain time are read
+SATB_PROD advanced after close              Read when handed over before the drain, never
+                                            read after it (section 5.5)
 Bad reference and an abort fault            The fault address is the abort's
 Jobs of both slots on one cache set,        Each slot hits only its own lines, and either may
 the stack array or the write path           wait for the other, with results exact for each
