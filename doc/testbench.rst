@@ -70,9 +70,14 @@ Plusarg             Effect
 +interleave         Read bursts of different IDs may interleave beat by beat
 +reset_inst=N       Instance reset by ``reset_mid``, ``reset_first_cycle``, ``reset_indices``,
                     ``reset_held`` and ``reset_token`` (host 0 only)
-+abort_inst=N       Instance aborted by an ``abort_busy`` test (the first of two)
-+fault_inst=N       Instance whose descriptor or record write fails, or that gets the CTRL
-                    abort in ``abort_after_done``
++abort_inst=N       Instance aborted by an ``abort_busy`` test (the first of two) or by
+                    ``abort_done``
++fault_inst=N       Instance whose descriptor or record write fails, that gets the CTRL
+                    abort in ``abort_after_done``, or whose SATB entry comes late in
+                    ``satb_after_close``
++late_cycles=N      Cycles from the close to the late SATB entry of ``satb_after_close``
+                    (default 0)
++fixed_timing       Fixed 120-cycle memory without backpressure, with no measurement
 +fault_skip=N       Most reads of the range passed over by a read fault test (section 3.2)
 +wfault_skip=N      Most writes passed over by a write fault test of the mark phase
 +disc_dump=FILE     File to which the host appends the results of each discovering job
@@ -182,6 +187,9 @@ The memory model checks the following on every request of its instance.
   instance on its ingress link (for instance 0, before the first pass is back),
   the instance reads nothing of that slot but its descriptor, because a slot's
   work starts at its go.
+* Once DONE of a slot's job has reached the instance (its ``obs_term_o``
+  pulse), it reads no SATB ring entry and no SATB buffer of that slot, because
+  the ring is drained before the instance can be passive.
 * After the AW of a slot's completion record, the instance makes no other read
   or write of that slot until the host prepares the slot's next job. A late
   write-back of the slot's lines would otherwise land in the bitmap of the
@@ -266,6 +274,13 @@ Step 5 runs alongside step 6. The host keeps the sequence index and
 completion consumer index of each instance itself, so ring wrap is exercised
 by any case with more than 16 blocks.
 
+A block may give its sequence index (``seq``). The host then writes JOB_CONS
+before JOB_PROD with the doorbells, as a host may between jobs, and the later
+blocks count on from that index. The cases jump forward by fewer than 128
+tags at a time, so each new tag lies ahead of the one last loaded. A block may
+also be run several times in a row (``repeat``), so a case can reach a tag
+again after 256 jobs.
+
 4.3 Completion checks
 ---------------------
 
@@ -283,8 +298,10 @@ Bad references              Within the expected range (status OK)
 Fault address               One of the listed values, else 0, and 0 exactly when the
                             bad-reference count is 0 (status OK)
 Spill count                 Not checked against the case, equal to CNT_SPILLS
-Registers                   CNT_*, FAULT, LAST_STATUS equal the record, STATUS shows no job
-                            and the record's tag, CPL_PROD and JOB_CONS have advanced
+Registers                   CNT_*, FAULT, LAST_STATUS equal the record, STATUS shows no job,
+                            no abort and the record's tag, CPL_PROD and JOB_CONS have advanced
+Work count                  ``obs_work_idle_o`` of the slot high within 8 cycles of the
+                            interrupt's rise, whatever the status
 Interrupt clear             Low two cycles after the IRQ_STATUS write response
 Abort bound                 Record issued within 256 cycles (section 4.4)
 Memory                      Every word of each check file, bit for bit
@@ -448,7 +465,7 @@ reset_mid               Once a third of the expected objects are marked, one ins
                         neighbours must see a link fall within 32 cycles. After 64 more cycles the
                         other three must show no job or an aborting one in STATUS, and then get a CTRL
                         abort, which must change no status. The neighbours complete with LINK_DOWN and
-                        the third with REMOTE_ABORT (section 6.2), fault 0, within the abort bound.
+                        the third with REMOTE_ABORT (section 6.3), fault 0, within the abort bound.
                         After the reset the host programs the instance, waits 64 cycles and checks
                         all links up with 6 credits on its channel idle. For the next job it writes
                         the descriptor, JOB_CONS and then JOB_PROD.
@@ -495,6 +512,21 @@ wfault_record           A write error on one instance's completion record. The i
                         crosses any link.
 abort_after_done        A CTRL abort to one instance a few cycles after DONE reached it. Every
                         instance completes with OK and no ABORT crosses any link.
+abort_done              The block runs once with every doorbell and SATB close written in one
+                        cycle under fixed timing, which gives the cycle at which the instance
+                        named by ``+abort_inst`` (1 to 3) sees DONE. It then runs 17 times more
+                        with a CTRL abort to that instance taken from 6 cycles before to 10
+                        cycles after that cycle. Taken more than 4 cycles before DONE, the abort
+                        gives HOST_ABORT. Taken more than 4 cycles after it, every instance
+                        completes with OK and no ABORT crosses a link. In between either is
+                        accepted, and the others follow the rule below for DONE and ABORT.
+satb_after_close        The instance named by ``+fault_inst`` hands over its buffers, waits until
+                        SATB_CONS has caught up and every instance has been idle for 64 cycles,
+                        and closes its ring. ``+late_cycles`` later it hands over its last buffer
+                        again as a new entry. Its references are marked anyway, so every
+                        instance completes with the case's outcome whether the entry is read or
+                        not, and the next block must run as the case expects. A read of the
+                        entry after the record fails the checks of section 3.3.
 abort_msg_after_done    A CTRL abort to instance 3 as instance 0 declares termination. When its ABORT
                         is sent, it must be forwarded round the ring, and an instance that held DONE
                         before the ABORT arrived completes with OK. The run fails when no instance
@@ -520,7 +552,25 @@ by their order on its ingress link. For instance 0, which declares termination
 itself, the two may be up to 4 cycles apart in either order and either outcome
 is accepted.
 
-6.1 Aborts in each job phase
+6.1 Aborts named by the case
+----------------------------
+
+A block with an ``abort`` line has one instance aborted by CTRL. When every
+doorbell is rung, the write is taken once the second START pass has reached
+every instance, the block's delay has passed and the instance's
+``obs_work_idle_o`` is low, so the job is aborted with work in hand. When the
+block also has a ``ring`` line, the named instance is aborted 32 cycles after
+the last descriptor beat of the rung instances. The others are rung once the
+ABORT has reached each of them and the delay since the CTRL write has run
+out, so they load a tag that they recorded from an ABORT.
+
+The named instance completes with HOST_ABORT and every other with
+REMOTE_ABORT, and its ABORT must reach every other instance. 2,000 cycles
+after the last record, STATUS must show neither a job nor an abort at every
+instance, and ``obs_work_idle_o`` of the slot must be high. The memory is then
+restored for the next block.
+
+6.2 Aborts in each job phase
 ----------------------------
 
 The phase tests disturb every even job block of the case, and the odd blocks
@@ -557,7 +607,7 @@ own outcome, no ABORT may cross any link. The host prints the cycle at which
 both channels of the CTRL write were taken, with the events above, the DONE
 and the record's AW.
 
-6.2 Aborts and resets against a busy ring
+6.3 Aborts and resets against a busy ring
 -----------------------------------------
 
 These tests run on the ``next_fan`` case, whose instances each send 640

@@ -422,7 +422,13 @@ class CaseWriter:
             for cpl in result.completions:
                 if idle and cpl.status == sm.STATUS_REMOTE_ABORT:
                     cpl.exact = True
-            if "doorbells" in job_spec:
+            if "abort" in job_spec:
+                # A CTRL abort of one instance, whose ABORT reaches the others.
+                target = int(job_spec["abort"]["instance"])
+                for inst, cpl in enumerate(result.completions):
+                    cpl.status = sm.STATUS_HOST_ABORT if inst == target else sm.STATUS_REMOTE_ABORT
+                    cpl.exact, cpl.faults = True, set()
+            elif "doorbells" in job_spec:
                 # The go never comes, and the host aborts the rung instances.
                 for inst, cpl in enumerate(result.completions):
                     cpl.status = sm.STATUS_HOST_ABORT if inst in job_spec["doorbells"] \
@@ -445,7 +451,7 @@ class CaseWriter:
 
             # An expected status may replace the model's, as for a full spill area.
             ok = all(status == sm.STATUS_OK for status in statuses) and not job_spec.get("inject") \
-                and "doorbells" not in job_spec
+                and "doorbells" not in job_spec and "abort" not in job_spec
             fixed = True
             if job.disc is not None:
                 fixed = not d.discover or result.lists is None or sm.lists_fixed(self.mem, job)
@@ -459,8 +465,18 @@ class CaseWriter:
             f.write("\n".join(self.lines) + "\n")
 
     def timing_lines(self, job_spec):
-        """Doorbells rung, the other slot's point to start at, and a held record."""
+        """Sequence index, doorbells rung, a CTRL abort, repeats, the other slot's
+        point to start at, and a held record."""
         lines = []
+        if "seq" in job_spec:
+            lines.append("seq %x" % (sh.parse_int(job_spec["seq"]) & sh.MASK32))
+        if "abort" in job_spec:
+            abort = job_spec["abort"]
+            lines.append("abort %x %x" % (int(abort["instance"]), sh.parse_int(abort.get("delay", 0))))
+        if "repeat" in job_spec:
+            if "abort" in job_spec or "doorbells" in job_spec or "mutate" in job_spec:
+                raise sm.ModelError("only a plain job block repeats")
+            lines.append("repeat %x" % sh.parse_int(job_spec["repeat"]))
         if "doorbells" in job_spec:
             mask = sum(1 << inst for inst in job_spec["doorbells"])
             if mask == (1 << sh.NUM_INSTANCES) - 1:

@@ -898,6 +898,26 @@ def test_timing_lines(tmp_path):
     assert "wait_other marks 12c" in text and "hold_record" in text
 
 
+def test_abort_seq_and_repeat_lines(tmp_path):
+    spec = {"mode": 64, "heap": {"recipe": "random", "seed": 5, "regions": 4, "objects": 100},
+            "jobs": [{"seq": "0xFFFFFFFC", "doorbells": [0, 2, 3], "abort": {"instance": 2, "delay": 300}},
+                     {"repeat": 3}]}
+    writer = sg.CaseWriter(spec, str(tmp_path), "abort", 0)
+    writer.run()
+    text = (tmp_path / "case.txt").read_text()
+    assert "seq fffffffc" in text and "abort 2 12c" in text and "ring d" in text
+    assert "repeat 3" in text
+    assert [c.status for c in writer.results[0].completions] == [9, 9, 8, 9]
+    assert "check check_0.hex" not in text and "check check_1.hex" in text
+
+
+def test_repeat_of_aborted_job_refused(tmp_path):
+    spec = {"mode": 64, "heap": {"recipe": "random", "seed": 5, "regions": 4, "objects": 100},
+            "jobs": [{"abort": {"instance": 1}, "repeat": 2}]}
+    with pytest.raises(sm.ModelError):
+        sg.CaseWriter(spec, str(tmp_path), "abort", 0).run()
+
+
 def test_window_not_on_four_kib_refused(tmp_path):
     spec = {"mode": 64, "heap": {"recipe": "random", "seed": 5, "regions": 4, "objects": 100},
             "jobs": [{"window": ["0x0010_0000_0800", "0xF000_0100_0000"]}]}

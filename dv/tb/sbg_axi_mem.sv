@@ -376,6 +376,14 @@ module sbg_axi_mem
         if (recorded[slot][Instance])
           fail($sformatf("%s: read %012h of slot %0d after its completion record", where(),
                          s_axi_araddr_i, slot));
+        // The SATB ring is drained before the instance can be passive, so it
+        // reads no entry or buffer once DONE has reached it.
+        if (block_active[slot] && done_cycle[slot][Instance] != 0 &&
+            (in_range(slot, Instance, RngSatbRing, s_axi_araddr_i) ||
+             (in_range(slot, Instance, RngSatbBuf, s_axi_araddr_i) &&
+              !in_range(slot, Instance, RngHeap, s_axi_araddr_i))))
+          fail($sformatf("%s: SATB read %012h of slot %0d after DONE", where(), s_axi_araddr_i,
+                         slot));
         // A slot's work starts at its go, the second START pass, so no read but
         // the descriptor's comes earlier.
         if (block_active[slot] && !go_seen[slot][Instance] &&

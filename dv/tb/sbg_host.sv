@@ -57,6 +57,7 @@ module sbg_host
   int unsigned                          fill_base    [NumInst];
   case_block                            current_block;
   string                                dump_path;
+  int unsigned                          repeat_index;
 
   // SATB ring of each instance, shared by the case's buffers and the mutator
   semaphore                             satb_lock    [NumInst];
@@ -389,6 +390,15 @@ module sbg_host
         set_slot_window(2, slot_win_base, slot_win_limit);
         set_slot_window(3, slot_win_base, slot_win_limit);
       join
+    end
+
+    // The host may jump to another sequence index between jobs (section 8.1),
+    // so the doorbell writes JOB_CONS and then JOB_PROD.
+    if (block.has_seq && repeat_index == 0) begin
+      for (int i = 0; i < NumInst; i++) begin
+        seq[i]          = block.seq_index;
+        restore_cons[i] = 1'b1;
+      end
     end
 
     for (int i = 0; i < NumInst; i++) begin
@@ -822,7 +832,7 @@ module sbg_host
         RegFaultLo,
         RegFaultHi
     };
-    expect_mask = '{32'h1, '1, '1, 32'h0000_FF01, 32'h1FF, '1, '1, '1, '1, '1, '1, '1};
+    expect_mask = '{32'h1, '1, '1, 32'h0000_FF03, 32'h1FF, '1, '1, '1, '1, '1, '1, '1};
     expect_value = '{
         32'h1,
         cpl_cons[inst] + 1,
@@ -878,6 +888,9 @@ module sbg_host
     record.bitmap_valid = data[8];
     reg_read(inst, RegStatus, data);
     record.tag = data[15:8];
+    if (data[1:0] != 2'b00)
+      fail($sformatf("slot %0d instance %0d: STATUS reads %08h after the job ended", Slot, inst,
+                     data));
     reg_read(inst, RegCntObjects, data);
     record.objects = data;
     reg_read(inst, RegCntBytesLo, data);
@@ -1075,11 +1088,15 @@ module sbg_host
   task automatic run_block(case_block block);
     outcome want;
     note($sformatf("slot %0d: job block from case line %0d, tag %02h", Slot, block.line_number,
-                   seq[0][7:0]));
+                   block.has_seq && repeat_index == 0 ? block.seq_index[7:0] : seq[0][7:0]));
     prepare(block);
     for (int i = 0; i < NumInst; i++) mark_times[Slot][i].delete();
     if (block.ring_mask != '1) begin
       run_without_go(block);
+      return;
+    end
+    if (block.abort_inst >= 0) begin
+      run_with_abort(block);
       return;
     end
     if (block.hold_record) hold_ring(1'b1);
@@ -1188,6 +1205,10 @@ module sbg_host
   task automatic run_without_go(case_block block);
     logic [NumInst-1:0] rung = block.ring_mask;
     outcome             want;
+    if (block.abort_inst >= 0) begin
+      run_abort_before_load(block);
+      return;
+    end
     start_block(rung);
     fork
       feed_all(block);
@@ -1214,6 +1235,99 @@ module sbg_host
     end
     finish_block();
     mem_restore(Slot);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Blocks aborted by a CTRL write of the case
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned LoadCycles = 32;
+  localparam int unsigned IdleCycles = 2_000;
+
+  // Every instance must show no job and no abort, and its work count zero,
+  // long after an aborted job has ended.
+  task automatic check_ended(string label);
+    wait_cycles(IdleCycles);
+    for (int i = 0; i < NumInst; i++) begin
+      reg_expect(i, RegStatus, StatusActive | StatusAborting, 32'h0, {label, " STATUS"});
+      if (!work_idle[Slot][i])
+        fail($sformatf("%s: slot %0d instance %0d work not idle %0d cycles after its record",
+                       label, Slot, i, IdleCycles));
+    end
+  endtask
+
+  function automatic outcome abort_outcome(case_block block, int unsigned inst);
+    outcome want = new(inst == block.abort_inst ? StatusHostAbort : StatusRemoteAbort);
+    return want;
+  endfunction
+
+  // The instance's own ABORT must leave it and reach every other instance.
+  function automatic void check_abort_reached(int unsigned target, string label);
+    for (int i = 0; i < NumInst; i++)
+    if (i != target && abort_msg_cycle[Slot][i] == 0)
+      fail($sformatf("%s: the ABORT of instance %0d never reached instance %0d", label, target, i));
+  endfunction
+
+  // CTRL abort once the go has reached every instance, the given delay has
+  // passed and the target holds work.
+  task automatic run_with_abort(case_block block);
+    int unsigned     target = block.abort_inst;
+    longint unsigned accepted = 0;
+    string           label = $sformatf("abort of tag %02h", seq[0][7:0]);
+    start_block('1);
+    fork
+      feed_all(block);
+      begin
+        while (!(go_seen[Slot][0] && go_seen[Slot][1] && go_seen[Slot][2] && go_seen[Slot][3]) &&
+               irq_i == '0)
+          @(posedge clk_i);
+        wait_cycles(block.abort_delay);
+        while (work_idle[Slot][target] && irq_i == '0) @(posedge clk_i);
+        if (irq_i != '0) fail($sformatf("%s: a record came before the CTRL write", label));
+        else abort_now(target, accepted);
+        note($sformatf("%s: CTRL taken by instance %0d at %0d", label, target, accepted));
+      end
+      collect_all();
+    join
+    for (int i = 0; i < NumInst; i++) check_record(i, current_tag[Slot], abort_outcome(block, i));
+    check_abort_reached(target, label);
+    finish_block();
+    mem_restore(Slot);
+    check_ended(label);
+  endtask
+
+  // Some instances load the job and one of them is aborted by CTRL. The rest
+  // are rung once the ABORT has passed them and the delay after the CTRL
+  // write has run out, so they load a tag that they recorded as aborted.
+  task automatic run_abort_before_load(case_block block);
+    logic [NumInst-1:0] rung = block.ring_mask;
+    int unsigned        target = block.abort_inst;
+    longint unsigned    accepted = 0;
+    string              label = $sformatf("abort of tag %02h before its load", seq[0][7:0]);
+    if (!rung[target]) fail($sformatf("%s: instance %0d is not rung", label, target));
+    for (int i = 0; i < NumInst; i++) desc_data_cycle[Slot][i] = 0;
+    start_block(rung);
+    fork
+      feed_all(block);
+      begin
+        for (int i = 0; i < NumInst; i++)
+        if (rung[i]) while (desc_data_cycle[Slot][i] == 0) @(posedge clk_i);
+        wait_cycles(LoadCycles);
+        abort_now(target, accepted);
+        for (int i = 0; i < NumInst; i++)
+        if (!rung[i]) while (abort_msg_cycle[Slot][i] == 0) @(posedge clk_i);
+        while (cycle < accepted + block.abort_delay) @(posedge clk_i);
+        note($sformatf("%s: CTRL taken by instance %0d at %0d, last doorbells at %0d", label,
+                       target, accepted, cycle));
+        for (int i = 0; i < NumInst; i++) if (!rung[i]) doorbell(i);
+      end
+      collect_all();
+    join
+    for (int i = 0; i < NumInst; i++) check_record(i, current_tag[Slot], abort_outcome(block, i));
+    check_abort_reached(target, label);
+    finish_block();
+    mem_restore(Slot);
+    check_ended(label);
   endtask
 
   // --------------------------------------------------------------------------
@@ -2398,6 +2512,154 @@ module sbg_host
   endtask
 
   // --------------------------------------------------------------------------
+  // A SATB entry handed over after the close
+  // --------------------------------------------------------------------------
+
+  localparam int LateQuietCycles = 64;
+
+  // The ring is closed once SATB_CONS has caught up and every instance has
+  // been idle for a while, so that termination follows the close. The last
+  // buffer is then handed over again, and its references are marked anyway,
+  // so the case's outcome holds whether the late entry is read or not.
+  task automatic late_satb(case_block block, int unsigned inst, int unsigned delay);
+    int unsigned     last = block.satb_addr[inst].size() - 1;
+    longint unsigned closed;
+    feed_satb(block, inst);
+    while (satb_cons[inst] != satb_prod[inst] && !completed[inst]) begin
+      reg_read(inst, RegSatbCons, satb_cons[inst], 1'b1);
+    end
+    for (int quiet = 0; quiet < LateQuietCycles && !completed[inst]; quiet++) begin
+      @(posedge clk_i);
+      if (!(work_idle[Slot][0] && work_idle[Slot][1] && work_idle[Slot][2] && work_idle[Slot][3]))
+        quiet = -1;
+    end
+    reg_write(inst, RegSatbCtrl, 32'h1, 1'b1);
+    satb_closed[Slot][inst] = 1'b1;
+    closed = cycle;
+    wait_cycles(delay);
+    if (completed[inst]) fail("satb_after_close: the job completed before the late entry");
+    hand_over(inst, block.satb_addr[inst][last], block.satb_count[inst][last]);
+    note($sformatf("satb_after_close: instance %0d closed at %0d, entry %0d handed over at %0d",
+                   inst, closed, satb_prod[inst] - 1, cycle));
+  endtask
+
+  task automatic test_satb_after_close(case_block block);
+    int unsigned target = chosen("fault_inst");
+    int unsigned delay;
+    if (!$value$plusargs("late_cycles=%d", delay)) delay = 0;
+    if (block.satb_addr[target].size() == 0)
+      fail($sformatf("satb_after_close: instance %0d has no SATB buffer", target));
+    note($sformatf("satb_after_close: instance %0d, %0d cycles after the close", target, delay));
+    prepare(block);
+    start_block('1);
+    fork
+      for (int i = 0; i < NumInst; i++) begin
+        fork
+          automatic int unsigned inst = i;
+          if (inst == target) late_satb(block, inst, delay);
+          else host_instance(block, inst);
+        join_none
+      end
+      collect_all();
+    join
+    wait fork;
+    for (int i = 0; i < NumInst; i++) check_record(i, current_tag[Slot], case_outcome(block, i));
+    foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
+    finish_block();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // CTRL abort around the cycle of DONE
+  // --------------------------------------------------------------------------
+
+  localparam int AbortDoneFirst = -6;
+  localparam int AbortDoneLast = 10;
+
+  // One run of the block with every doorbell and close written at once, so
+  // that under fixed timing each run repeats the last. The CTRL write starts
+  // at the given cycle after the doorbells, or never when it is zero.
+  task automatic run_timed(case_block block, int unsigned target, longint unsigned abort_at,
+                           output longint unsigned accepted);
+    if (block.satb_addr[0].size() + block.satb_addr[1].size() + block.satb_addr[2].size() +
+        block.satb_addr[3].size() != 0 || block.mut_ops[target].size() != 0)
+      fail("abort_done: a case without SATB buffers or mutator is needed");
+    accepted = 0;
+    prepare(block);
+    for (int i = 0; i < NumInst; i++) mark_times[Slot][i].delete();
+    start_block('1, 1'b1);
+    fork
+      for (int i = 0; i < NumInst; i++) begin
+        fork
+          automatic int unsigned inst = i;
+          begin
+            reg_write(inst, RegSatbCtrl, 32'h1, 1'b1);
+            satb_closed[Slot][inst] = 1'b1;
+          end
+        join_none
+      end
+      if (abort_at != 0) begin
+        while (cycle < doorbell_cycle[Slot] + abort_at && !irq_i[target]) @(posedge clk_i);
+        if (!irq_i[target]) abort_now(target, accepted);
+      end
+      collect_all();
+    join
+    wait fork;
+  endtask
+
+  task automatic test_abort_done(case_block block);
+    int unsigned     target = chosen("abort_inst");
+    longint unsigned accepted;
+    longint unsigned after;
+    longint          lag = 1;
+    longint unsigned done;
+    longint          offset;
+    outcome          want;
+    bit              all_ok;
+    if (target == 0) fail("abort_done: instance 0 declares termination, give 1, 2 or 3");
+
+    run_timed(block, target, 0, accepted);
+    for (int i = 0; i < NumInst; i++) check_record(i, current_tag[Slot], case_outcome(block, i));
+    foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
+    if (done_at(target) == 0) fail("abort_done: no DONE seen at the instance");
+    after = done_at(target) - doorbell_cycle[Slot];
+    note($sformatf("abort_done: instance %0d took DONE %0d cycles after the doorbells", target,
+                   after));
+    finish_block();
+
+    for (int step = AbortDoneFirst; step <= AbortDoneLast; step++) begin
+      run_timed(block, target, longint'(after) + step - lag, accepted);
+      done   = done_at(target);
+      offset = longint'(accepted) - longint'(done);
+      if (accepted != 0 && done != 0) lag += offset - longint'(step);
+      note($sformatf("abort_done: step %0d, CTRL taken at %0d, DONE at %0d (offset %0d), status %02h",
+                     step, accepted, done, offset, records[target].status));
+      if (accepted == 0) fail("abort_done: the job completed before the CTRL write");
+
+      // Within the race either status may win. Well before DONE the CTRL
+      // abort decides, and well after it the abort is ignored.
+      all_ok = 1'b1;
+      want   = case_outcome(block, target);
+      if (done != 0 && done + RaceCycles < accepted) begin
+        for (int i = 0; i < NumInst; i++)
+        if (abort_msg_cycle[Slot][i] != 0) fail($sformatf("ABORT reached instance %0d after DONE", i));
+      end else if (done == 0 || accepted + RaceCycles < done || records[target].status != StatusOk) begin
+        want = new(StatusHostAbort);
+      end
+      check_record(target, current_tag[Slot], want);
+      for (int i = 0; i < NumInst; i++) begin
+        if (records[i].status != StatusOk) all_ok = 1'b0;
+        if (i == target) continue;
+        if (records[target].status == StatusOk) check_record(i, current_tag[Slot], case_outcome(block, i));
+        else check_record(i, current_tag[Slot], late_outcome(block, i));
+      end
+      if (records[target].status == StatusHostAbort) check_abort_reached(target, "abort_done");
+      compare_ok(block);
+      finish_block();
+      if (!all_ok) mem_restore(Slot);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Read faults on one range
   // --------------------------------------------------------------------------
 
@@ -2539,7 +2801,7 @@ module sbg_host
     targets       = !$value$plusargs(Slot == 0 ? "measure=%s" : "slot1_measure=%s", measure_mode) ||
         measure_mode != "report";
     if (measure) measuring = 1'b1;
-    if (measure) fixed_latency = 1'b1;
+    if (measure || $test$plusargs("fixed_timing")) fixed_latency = 1'b1;
     interleave    = $test$plusargs("interleave");
     trace_memory  = $test$plusargs("trace_memory");
     trace_ring    = $test$plusargs("trace_ring");
@@ -2600,6 +2862,14 @@ module sbg_host
           "rpoison_spill", "rpoison_live":
       test_read_fault(cases.blocks[0], fault_range(test), test.substr(0, 6) == "rpoison");
       "abort_after_done": test_abort_after_done(cases.blocks[0]);
+      "abort_done": begin
+        test_abort_done(cases.blocks[0]);
+        first = 1;
+      end
+      "satb_after_close": begin
+        test_satb_after_close(cases.blocks[0]);
+        first = 1;
+      end
       "abort_msg_after_done": test_abort_msg_after_done(cases.blocks[0]);
       "abort_fetch", "abort_fetch_data", "abort_check", "abort_flush", "abort_record": begin
         test_abort_phase(test.substr(6, test.len() - 1));
@@ -2622,12 +2892,47 @@ module sbg_host
       default: $fatal(1, "unknown test %s", test);
     endcase
 
-    for (int b = first; b < cases.blocks.size(); b++) run_block(cases.blocks[b]);
+    for (int b = first; b < cases.blocks.size(); b++) begin
+      for (repeat_index = 0; repeat_index < cases.blocks[b].repeats; repeat_index++)
+        run_block(cases.blocks[b]);
+      repeat_index = 0;
+    end
 
     wait_cycles(16);
     if (abort_latency_seen[Slot])
       $display("MEASURE %sabort_latency %0d", Prefix, abort_latency_worst[Slot]);
     host_finished[Slot] = 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Work count after each record
+  // --------------------------------------------------------------------------
+
+  // The interrupt rises after the record's response, when the job has ended,
+  // aborted or not, so the slot's work count must read zero soon after.
+  localparam int unsigned IdleAfterIrq = 8;
+
+  logic        [NumInst-1:0] irq_q = '0;
+  bit                        idle_due     [NumInst];
+  int unsigned               idle_waited  [NumInst];
+
+  always @(posedge clk_i) begin : p_idle_after_irq
+    for (int i = 0; i < NumInst; i++) begin
+      if (irq_i[i] === 1'b1 && irq_q[i] !== 1'b1) begin
+        idle_due[i]    = 1'b1;
+        idle_waited[i] = 0;
+      end
+      if (idle_due[i] && !in_reset[i]) begin
+        if (work_idle[Slot][i]) idle_due[i] = 1'b0;
+        else if (idle_waited[i] >= IdleAfterIrq) begin
+          fail($sformatf("slot %0d instance %0d: work not idle %0d cycles after the interrupt",
+                         Slot, i, IdleAfterIrq));
+          idle_due[i] = 1'b0;
+        end else idle_waited[i]++;
+      end
+      if (in_reset[i]) idle_due[i] = 1'b0;
+    end
+    irq_q <= irq_i;
   end
 
   // --------------------------------------------------------------------------

@@ -525,6 +525,11 @@ package sbg_tb_pkg;
     bit                       dump;
     int unsigned              dump_seq;
     bit                       dump_fixed;
+    bit                       has_seq;
+    logic        [31:0]       seq_index;
+    int                       abort_inst;
+    int unsigned              abort_delay;
+    int unsigned              repeats;
   endclass
 
   class case_program;
@@ -595,6 +600,8 @@ package sbg_tb_pkg;
             block.wait_kind   = "";
             block.inject_kind = held_kind;
             block.inject_addr = held_addr;
+            block.abort_inst  = -1;
+            block.repeats     = 1;
             held_kind.delete();
             held_addr.delete();
           end
@@ -716,6 +723,28 @@ package sbg_tb_pkg;
               block.wait_kind  = text;
               block.wait_value = v[0];
             end
+          end
+          "seq": begin
+            if ($sscanf(line, "%s %h", word, v[0]) != 2 || block == null)
+              fail($sformatf("case.txt line %0d: bad seq", number));
+            else begin
+              block.has_seq   = 1'b1;
+              block.seq_index = v[0][31:0];
+            end
+          end
+          "abort": begin
+            if ($sscanf(line, "%s %h %h", word, v[0], v[1]) != 3 || block == null ||
+                v[0] >= NumInst)
+              fail($sformatf("case.txt line %0d: bad abort", number));
+            else begin
+              block.abort_inst  = int'(v[0]);
+              block.abort_delay = int'(v[1]);
+            end
+          end
+          "repeat": begin
+            if ($sscanf(line, "%s %h", word, v[0]) != 2 || block == null || v[0] == 0)
+              fail($sformatf("case.txt line %0d: bad repeat", number));
+            else block.repeats = int'(v[0]);
           end
           "hold_record": begin
             if (block == null) fail($sformatf("case.txt line %0d: hold_record outside a job", number));
