@@ -283,6 +283,11 @@ satb_shift       Bytes skipped before an instance's buffers of this job (4 misal
                  64-bit buffers)
 window           Memory window of the slot for this job, as base and limit
 doorbells        The instances whose doorbell is rung (fewer than four: the go never comes)
+seq              Sequence index of this job, which the later jobs count on from
+abort            A CTRL abort of one ``instance`` after a ``delay`` in cycles, HOST_ABORT
+                 there and REMOTE_ABORT elsewhere (with ``doorbells``: the delay from the
+                 CTRL write to the other doorbells)
+repeat           Times the job runs in a row (a plain job only)
 start            A point in the other slot's job to wait for before the doorbells
                  (``after`` one of active, marks, blocks, done, go, lines, full, cycles,
                  with a ``value``)
@@ -335,12 +340,17 @@ Command                                              Meaning
 ``ring <mask>``                                      Instances whose doorbell is rung
 ``wait_other <kind> <n>``                            Waits for a point in the other slot's job
 ``hold_record``                                      Keeps the completion ring full
+``seq <index>``                                      Sequence index of the block
+``abort <inst> <delay>``                             CTRL abort of one instance (testbench
+                                                     document, section 6.1)
+``repeat <n>``                                       Runs the block n times in a row
 ``data_base <addr>``                                 Lowest address of slot 1's memory, for the
                                                      testbench's slot of an access
 ===================================================  =============================================
 
-The job blocks of a case use sequence indices 0, 1, 2 and so on, so the fault
-address of a rejected descriptor is its job ring slot for that index. The host
+The job blocks of a case use sequence indices 0, 1, 2 and so on, or from the
+index of a ``seq`` line on, so the fault address of a rejected descriptor is
+its job ring slot for that index. The host
 closes every SATB ring after the block's buffers have been handed over.
 
 4.3 Slot line faults
@@ -455,6 +465,20 @@ next_fan              64    640 references from each instance to leaves of the n
                             aborts and resets against a busy next instance. With the next
                             instance's reads slowed, its ingress buffer fills with REFs of the
                             instance before it.
+abort_tag_recorded    64    The small_64 heap with two roots per instance. Tag 252 (index
+                            0xFFFF_FFFC) is rung at instances 0, 2 and 3 and aborted by CTRL at
+                            instance 2, and instance 1 is rung 300 cycles later, after the ABORT
+                            has passed it. Clean jobs of tags 253, 124, 251, 252 and 253 follow,
+                            reached by forward jumps of the sequence index.
+abort_tag_sent        64    The same heap. Tag 0 aborted by CTRL at instance 2, clean jobs of tags
+                            1, 128 and 255, tag 0 again (index 256) aborted at instance 2, and a
+                            clean job.
+abort_tag_*_full      64    The same two cases with every job in between, 257 jobs after the
+                            recorded tag and 255 between the two aborts of tag 0
+abort_idle            64    The random_1 heap with a CTRL abort of instance 1 while it holds work,
+                            then the same job clean
+satb_late             64    A heap of 40 objects over four regions and two SATB buffers on
+                            instance 1, in two jobs, for an entry handed over after the close
 ====================  ====  ====================================================================
 
 The aborted jobs of bad_desc have no roots, because the work that the other
@@ -1475,3 +1499,70 @@ design, and were fixed before the results above: a holder whose timestamp was
 stored was not counted as a possible candidate when its snapshot kept it, and
 the lists of instances that completed OK beside a failed one were checked
 against a cut that left out the failed instance's entries.
+
+13 Kept ABORT tags, aborts at DONE and late SATB entries
+========================================================
+
+13.1 Test plan
+--------------
+
+The rules below, of the interface specification's sections 5.5, 7.3, 8.4 and
+9, are checked by the rows listed with them. The rows are in
+``dv/lists/test.list``, except the two ``_full`` rows of
+``dv/lists/regress.list``.
+
+=================================  ===========================================================
+Behaviour                          Rows
+=================================  ===========================================================
+A recorded tag ends at the next    top_abort_tag_recorded, top_abort_tag_recorded_full: the
+load                               jobs 128 and 256 tags after a recorded one run
+A sent tag ends at a new job of    top_abort_tag_sent, top_abort_tag_sent_full: the second
+its tag                            CTRL abort of tag 0 sends its ABORT, and every instance
+                                   completes
+CTRL abort at the cycle of DONE    top_abort_done_1_small_64, top_abort_done_2_small_64: no
+                                   assertion fails, and each status is one that section 9
+                                   allows
+SATB entry after the drain         Every run (no SATB read after DONE), and
+                                   top_satb_after_close_24, top_satb_after_close_60: no read
+                                   after the record, and the next job completes
+SATB entry soon after the close    top_satb_after_close_8: read and traced before
+                                   termination, or not read, either passes
+Abort ended at the record          Every run (STATUS bits 0 and 1 clear at each record,
+                                   ``obs_work_idle_o`` high within 8 cycles of each
+                                   interrupt), and top_abort_idle and the tag rows, which
+                                   check both 2,000 cycles after an aborted job
+No access after the record         Every run (testbench document, section 3.3)
+=================================  ===========================================================
+
+13.2 Results
+------------
+
+The rows were run in the simulator on the RTL before the repairs of these
+rules. Their results are listed below.
+
+===============================  ===============================================================
+Row                              Result
+===============================  ===============================================================
+top_abort_tag_recorded           Failed: the job of tag 124 never gets its go, because its
+                                 START stops at instance 1, and the watchdog ends the run. The
+                                 aborted job's records show STATUS bit 1 set.
+top_abort_tag_sent               Failed: the second abort of tag 0 ends HOST_ABORT at instance
+                                 2, no ABORT leaves it, and the other three wait for good.
+top_abort_tag_recorded_full      Failed: the 128 jobs after the recorded tag end OK, and the
+                                 job of tag 124 hangs as above
+top_abort_tag_sent_full          Failed: the 255 jobs between the aborts end OK, and the second
+                                 abort of tag 0 hangs as above
+top_abort_done_1_small_64,       Failed: the assertion "termination declared during an abort"
+top_abort_done_2_small_64        fires with the CTRL write taken 2, 1 and 0 cycles before DONE
+top_satb_after_close_24          Failed: instance 1 reads the late entry's buffer after DONE,
+                                 termination is declared with that read open, three instances
+                                 read bitmap lines after their records, and two show work 8
+                                 cycles after their interrupts
+top_satb_after_close_60          Failed: the buffer is read after DONE and after the record, and
+                                 the next job fails assertions of the mark-bit, read, live-byte
+                                 and work count units and hangs
+top_satb_after_close_8           Passed, the entry is read and traced before termination
+top_abort_idle                   Failed: STATUS reads 0x0E and ``obs_work_idle_o`` is low
+                                 2,000 cycles after the aborted job's records
+===============================  ===============================================================
+

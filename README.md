@@ -159,7 +159,7 @@ requests miss, as on the 64 MiB heap of the first release. The requirements
 set no target for this case. The cell count of each unit against its budget is
 in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 195 runs of the test list (the model's self-tests, unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, the reference discovery cases on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review), 49 proofs, 34 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. A discovering run is checked after it ends by `dv/model/sbg_disc_check.py`, which reads the bitmap, live-byte table and discovery area that the testbench dumped. `make regress` adds 119 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
+`make check` runs 2 lint checks, 1 elaboration check, 203 runs of the test list (the model's self-tests, unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, the reference discovery cases on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review), 49 proofs, 34 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. A discovering run is checked after it ends by `dv/model/sbg_disc_check.py`, which reads the bitmap, live-byte table and discovery area that the testbench dumped. `make regress` adds 121 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
 like any other, unless the known-issues list names it. The testbench runs two
 hosts, one per slot, with their own heaps, rings, SATB logs and mutators in
 disjoint memory, and checks every access of a slot against its window and its
@@ -174,11 +174,12 @@ requirements' targets for area, clock, throughput and termination were met in
 the runs above. The design is not named a release, because `make regress` was
 not run to its end on this revision (it was stopped to give `make check` the
 machine), and the time of the check on two cores is above the 100 minutes
-aimed at. No data corruption, hang, isolation
-breach or missed bound is known.
+aimed at. The hangs and the abort state listed first below are known, and
+no data corruption, isolation breach or missed bound is known.
 
 | Issue | Reason |
 |---|---|
+| Kept ABORT tags, late SATB entries, a CTRL abort at DONE and the end of an abort | The RTL does not yet follow the interface specification's sections 5.5, 7.3 and 8.4 as restated for these rules. `top_abort_tag_recorded`, `top_abort_tag_sent` and their `_full` rows of the regression hang, `top_satb_after_close_24` and `_60` read SATB buffers after DONE and after the record, `top_abort_done_1_small_64` and `_2_` fail the assertion "termination declared during an abort", and every row with an aborted job fails the record checks, because STATUS keeps bit 1 and `obs_work_idle_o` stays low after the record. |
 | The 64 MiB heap takes over an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one function of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of processor time at -O2 and 91 s at -O0. The performance build now compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 13 minutes on a loaded machine. The run then took 79 minutes (3,976 s of processor time). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
 | CI time | `.ci/run` on a fresh clone of this revision took 121 minutes on eight cores and 620 minutes of processor time, while `make pnr`, `make eq`, `make gate`, `make perf` and the start of `make regress` ran beside it for its first 45 minutes. It passed 574 checks and failed 11: the discovery abort row below in both simulators, a late spill read fault whose random skip no longer fell inside the job, and eight runs that ran out of time under that load (the scanner testbench's Verilator build and its six coverage runs, and the two large one-slot rows under Verilator at 15 minutes). After it, the fault's skip was bounded at 200 reads (passes on its seed), the scanner's unit rows left the Verilator coverage stage (they still run in the simulator, and the scanner's coverage above comes from the top-level runs), and the two large rows were given 30 minutes. The check was not timed again on an idle machine, so whether it takes about half an hour on eight cores is not known, and its processor time puts two cores well above the 100 minutes aimed at. |
 | A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
