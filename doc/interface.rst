@@ -908,8 +908,10 @@ On an abort the instance stops issuing requests, sends every W beat of writes
 already accepted, discards dirty bitmap lines, live-byte entries, list entries
 not yet written, its stack and queued ring traffic, returns ring credits as buffers empty, and waits for every
 outstanding read and write response and for its egress credits to return (or
-its egress link to go down). It then writes its completion record. The record
-is written within 256 cycles after the later of two points: the arrival of the
+its egress link to go down). It then writes its completion record, which ends
+the job, so STATUS bits 0 and 1 then read zero and the slot's work count is
+zero (``obs_work_idle_o`` high) until the next load. The record is written
+within 256 cycles after the later of two points: the arrival of the
 last outstanding response, and the completion ring having room for the
 record.
 
