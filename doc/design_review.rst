@@ -836,3 +836,112 @@ text states. The numbers are those of that review, not those of section 3.
        below 100,000.
      - ``make synth`` and ``make synth-units`` (figures in the README and in
        the microarchitecture document, section 6)
+
+12 Faults found in the built instance
+=====================================
+
+The faults below were found in the built instance after the discovery
+change, by cases worked through the design and its specification, and fixed.
+Each fix comes with a test that failed before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Instance 1 is rung 300 cycles after the ABORT of tag 252 has passed
+       it, records the tag, loads the job and ends REMOTE_ABORT. The record
+       never ends, so the START of the job 128 tags later is dropped as
+       behind it and that job never ends. A run of 127 failed descriptors at
+       one instance leaves its loaded tag as far behind, with the same
+       effect.
+     - High
+     - The record ends at the slot's next load, and a failed descriptor
+       takes its tag as the loaded tag (interface specification, section
+       7.3).
+     - ``top_abort_tag_recorded``, ``top_abort_tag_recorded_full``,
+       ``unit_ring``, ``model_ring_tags``
+   * - F2
+     - Tag 0 is aborted at instance 2, 255 clean jobs follow, and tag 0 is
+       aborted there again. The tag was still kept as sent, so no ABORT
+       leaves instance 2 and the other three instances wait for good.
+     - High
+     - An instance keeps a sent tag only for the job it was sent for, as
+       section 7.3 states, and a new sent tag never pushes out one still
+       kept.
+     - ``top_abort_tag_sent``, ``top_abort_tag_sent_full``, ``unit_ring``,
+       ``model_ring_tags``
+   * - F3
+     - The host hands over a SATB entry after the close, once the ring has
+       drained. The instance reads it after the token has passed, the record
+       is written with its reads open, and the REFs it makes are counted by
+       the next job, which never terminates.
+     - High
+     - From the cycle the closed ring is drained to the next load, no entry
+       is fetched, and the ingest's idle holds that state (section 5.5).
+     - ``top_satb_after_close_24``, ``top_satb_after_close_60``,
+       ``top_satb_after_close_8``, ``unit_ingest``,
+       ``formal_ingest_ingest_reads``, the check of every top-level run that
+       no SATB read follows DONE
+   * - F4
+     - While slot 0's writes wait 1,500 cycles for their responses, slot 1
+       is aborted. A slot 0 read held by a write to its line blocks slot 1's
+       reads behind it in the read path, and slot 1's record comes 1,984
+       cycles late.
+     - Medium
+     - Each slot has its own read lane, and a read waits only for a write of
+       its own slot to its line (section 2.3).
+     - ``top_two_abort_late_writes_1``, ``unit_mem``, ``formal_mem_lanes``
+   * - F5
+     - A bitmap fill faults while mark requests merge on its line. A later
+       request joins the faulted MSHR, which waits for the slot's abort, and
+       the join assertion fires on this legal input.
+     - Low
+     - The assertion allows a join to a faulted MSHR, and a second assertion
+       holds that such an MSHR leaves its fault state only at the abort.
+     - ``unit_markbit_slots``, ``top_rfault_bitmap_packed_lines``,
+       ``top_rpoison_bitmap_packed_lines`` (these two did not reach the
+       join before the fix)
+   * - F6
+     - A CTRL abort reaches the job unit in the cycle of the termination
+       unit's DONE pulse, and the assertion that no termination is declared
+       during an abort fires. The abort wins, as section 9 states.
+     - Low
+     - The assertion checks the abort of the cycle before the pulse.
+     - ``top_abort_done_1_small_64``, ``top_abort_done_2_small_64``,
+       ``unit_ring``, ``unit_job``
+   * - F7
+     - After an aborted job's record, STATUS bit 1 stays set until the next
+       load, and the slot's work count stays above zero, so
+       ``obs_work_idle_o`` stays low.
+     - Low
+     - STATUS bit 1 clears with the record, and the work count is cleared
+       while the slot aborts (section 8.4).
+     - ``top_abort_idle``, ``unit_job``, ``unit_ring``, the check of every
+       top-level run at each record
+   * - F8
+     - ``rst_ni`` of one instance falls and rises while the clock is low. The
+       core is cleared, but the link reset flops never see the pulse, so the
+       links stay up, the instance holds no egress credit, and the next job
+       hangs. A reset falling just before an edge could also let a
+       neighbour take a partly cleared ABORT as DONE.
+     - High
+     - One synchronizer resets the core and the ring links together,
+       asynchronously. The message flops are not reset and are shown only
+       with a valid, and the minimum reset width is one cycle (section 3).
+     - ``unit_ring`` (reset pulses no edge sees, and of one cycle),
+       ``top_reset_between_edges_back_to_back_1``,
+       ``top_reset_short_back_to_back_2``, ``formal_ring_reset``
+   * - F9
+     - Functions of the job and live-byte units read module signals outside
+       their arguments and are called from continuous assignments, which a
+       simulator that follows the standard evaluates only when an argument
+       changes.
+     - Medium
+     - Every function of the RTL takes its inputs as arguments.
+     - ``elab_top``, which fails on such a read
