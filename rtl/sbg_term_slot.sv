@@ -141,8 +141,11 @@ module sbg_term_slot
   logic                              recorded_q;
   job_tag_t                          recorded_tag_q;
   logic                              record_new;
-  logic                              record_fresh;
   logic                              load_recorded;
+  logic                              desc_failed;
+  logic                              keep_event;
+  job_tag_t                          keep_tag;
+  logic                              keep_hit;
 
   count_t                            count_q;
   logic                              black_q;
@@ -293,6 +296,10 @@ module sbg_term_slot
       loaded_tag_q <= ctx_i.tag;
       aborted_q    <= load_recorded;
       ended_q      <= 1'b0;
+    end else if (desc_failed) begin
+      loaded_q     <= 1'b1;
+      loaded_tag_q <= own_req_tag_q;
+      aborted_q    <= 1'b1;
     end else begin
       if (job_abort_i) begin
         aborted_q <= 1'b1;
@@ -512,7 +519,9 @@ module sbg_term_slot
   assign req_rise = abort_req_i && !req_q;
 
   // A request without an active job is a failed descriptor. Its tag is
-  // recorded so that the START for it turns into ABORT here.
+  // recorded so that the START for it turns into ABORT here, and it takes
+  // the place of the loaded job as an aborted one. Otherwise a run of 128
+  // failures would leave the loaded tag behind the next job's.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       own_req_q        <= 1'b0;
@@ -532,6 +541,7 @@ module sbg_term_slot
   // --------------------------------------------------------------------------
 
   assign own_req_push = own_req_q && !convert_push && !(in_abort && !in_own);
+  assign desc_failed  = own_req_push && own_req_record_q;
 
   always_comb begin
     abort_push     = 1'b0;
@@ -553,7 +563,7 @@ module sbg_term_slot
       in_msg.tag, job_tag
   )) && (!recorded_q || tag_ahead(
       in_msg.tag, recorded_tag_q
-  ))) || (own_req_push && own_req_record_q);
+  ))) || desc_failed;
 
   // A record covers one job and ends at the slot's next load. The loaded
   // job then carries it on in aborted_q if the tags match.
@@ -569,28 +579,28 @@ module sbg_term_slot
     end
   end
 
-  // a record of a tag not yet recorded starts a new job's ABORT
-  assign record_fresh  = record_new && !(recorded_q && (recorded_tag_q == abort_push_tag));
-
   // a job loaded with the recorded tag aborts at once
-  assign load_recorded = job_load_i && recorded_q && (recorded_tag_q == ctx_i.tag);
+  assign load_recorded = job_load_i && keep_hit;
 
   // --------------------------------------------------------------------------
   // ABORT queue and the tags already sent
   // --------------------------------------------------------------------------
 
-  // An instance sends at most one ABORT per tag. A tag that waits or was
-  // sent (or dropped on a down link) in the last two is not queued again.
-  // A sent tag covers one job. It ends at a load of its tag that is not
-  // recorded, and when an ABORT or a failed descriptor records its tag
-  // afresh, because the tag then names a job 256 sequence indexes later.
-  // The tag is freed in that same cycle, so an ABORT of the new job that
-  // arrives with the load or the record is still queued.
+  // An instance sends at most one ABORT per tag and job. A tag that waits
+  // or was sent (or dropped on a down link) is not queued again. At a load
+  // or a failed descriptor of tag t only a sent t - 1 is kept, whose ABORT
+  // may still be on the ring, and t itself if recorded, since that ABORT
+  // was for this job. Entries are freed in the same cycle, so an ABORT that
+  // arrives then is checked against the kept tags only.
+  assign keep_event = job_load_i || desc_failed;
+  assign keep_tag = job_load_i ? ctx_i.tag : own_req_tag_q;
+  assign keep_hit = recorded_q && (recorded_tag_q == keep_tag);
+
   always_comb begin
     for (int i = 0; i < AbortSlots; i++) begin
       sent_live[i] = sent_valid_q[i]
-                     && !(job_load_i && !load_recorded && (sent_tag_q[i] == ctx_i.tag))
-                     && !(record_fresh && (sent_tag_q[i] == abort_push_tag));
+                     && !(keep_event && (sent_tag_q[i] != keep_tag - job_tag_t'(1))
+                          && !(keep_hit && (sent_tag_q[i] == keep_tag)));
     end
   end
 
@@ -645,11 +655,18 @@ module sbg_term_slot
       abort_valid_q  <= abort_valid_d;
       abort_origin_q <= abort_origin_d;
       abort_tag_q    <= abort_tag_d;
+      sent_valid_q <= sent_live;
+
+      // A sent tag goes to entry 0. The older one moves on only from a
+      // valid entry 0, so a kept t - 1 in entry 1 is never pushed out by a
+      // free entry.
       if (abort_pop) begin
-        sent_valid_q <= {sent_live[0], 1'b1};
-        sent_tag_q   <= {sent_tag_q[0], abort_tag_q[0]};
-      end else begin
-        sent_valid_q <= sent_live;
+        sent_valid_q[0] <= 1'b1;
+        sent_tag_q[0]   <= abort_tag_q[0];
+        if (sent_live[0]) begin
+          sent_valid_q[1] <= 1'b1;
+          sent_tag_q[1]   <= sent_tag_q[0];
+        end
       end
     end
   end
@@ -765,9 +782,11 @@ module sbg_term_slot
   assign ref_go_o = go_q;
 
   // The abort also waits for every ABORT still in the ring port's buffer, so
-  // the next job's START cannot overtake the ABORT that ended this one.
+  // the next job's START cannot overtake the ABORT that ended this one. With
+  // no job active the level serves a failed descriptor, whose record waits
+  // for its ABORT so that the next failure cannot find the queue full.
   assign own_abort_pending = req_rise || own_req_q || (abort_valid_q != '0) || abort_held_i;
-  assign abort_drained_o = job_abort_i && !own_abort_pending && egress_quiet_i;
+  assign abort_drained_o = (job_abort_i || !job_active_i) && !own_abort_pending && egress_quiet_i;
 
   // ==========================================================================
   // Assertions
@@ -834,12 +853,40 @@ module sbg_term_slot
     (job_load_i && !record_new) |=> !recorded_q)
   else $error("recorded tag kept past a load");
 
+  // kept tags of the cycle before
+  job_tag_t keep_tag_q;
+  logic     keep_hit_q;
+  logic     pop_q;
+  job_tag_t pop_tag_q;
+  job_tag_t entry_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    keep_tag_q  <= keep_tag;
+    keep_hit_q  <= keep_hit;
+    pop_q       <= abort_pop;
+    pop_tag_q   <= abort_tag_q[0];
+    entry_tag_q <= sent_tag_q[1];
+  end
+
+  // a failed descriptor takes the place of the loaded job
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (desc_failed && !job_load_i) |=> loaded_q && aborted_q && (loaded_tag_q == keep_tag_q))
+  else $error("failed descriptor did not set the loaded tag");
+
+  // A load or failure of tag t keeps a sent t - 1, a recorded t and the tag
+  // sent in that cycle.
   for (genvar i = 0; i < AbortSlots; i++) begin : g_sent_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (job_load_i && !load_recorded && !(abort_pop && (abort_tag_q[0] == ctx_i.tag)))
-      |=> !(sent_valid_q[i] && (sent_tag_q[i] == loaded_tag_q)))
-    else $error("sent tag kept past a load of its tag");
+      keep_event |=> !sent_valid_q[i] || (sent_tag_q[i] == keep_tag_q - job_tag_t'(1))
+                     || (keep_hit_q && (sent_tag_q[i] == keep_tag_q))
+                     || (pop_q && (sent_tag_q[i] == pop_tag_q)))
+    else $error("sent tag kept past a load or failure");
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (abort_pop && !sent_live[0] && sent_live[1])
+    |=> sent_valid_q[1] && (sent_tag_q[1] == entry_tag_q))
+  else $error("sent tag pushed out of entry 1 by a free entry 0");
 
   // discarded work is not counted
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_abort_i |=> work_idle_o)

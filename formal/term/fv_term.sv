@@ -405,10 +405,13 @@ module fv_term
   assign free_abort  = free_abort_q || (free_abort_i && free_active_q && !free_load_i);
   assign free_active = free_active_q || free_load_i;
 
+  // A failed descriptor's request and its queueing come long before the
+  // next load.
   always_comb begin
     free_ctx     = '0;
     free_ctx.tag = free_tag_i;
     if (free_load_i) assume (!free_active_q || free_abort_q);
+    if (free_load_i) assume (!u_free.req_rise && !u_free.own_req_q);
     if (free_active_q && !free_load_i) assume (free_tag_i == free_loaded_q);
   end
 
@@ -470,22 +473,41 @@ module fv_term
 
   // checks one cycle after their cause
   logic     chk_load_q;
-  logic     chk_sent_q;
+  logic     chk_keep_q;
   job_tag_t chk_tag_q;
+  logic     chk_hit_q;
+  logic     chk_pop_q;
+  job_tag_t chk_pop_tag_q;
+  logic     chk_fail_q;
+  logic     chk_hold_q;
+  job_tag_t chk_hold_tag_q;
   logic     chk_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chk_load_q  <= 1'b0;
-      chk_sent_q  <= 1'b0;
-      chk_tag_q   <= '0;
-      chk_abort_q <= 1'b0;
+      chk_load_q     <= 1'b0;
+      chk_keep_q     <= 1'b0;
+      chk_tag_q      <= '0;
+      chk_hit_q      <= 1'b0;
+      chk_pop_q      <= 1'b0;
+      chk_pop_tag_q  <= '0;
+      chk_fail_q     <= 1'b0;
+      chk_hold_q     <= 1'b0;
+      chk_hold_tag_q <= '0;
+      chk_abort_q    <= 1'b0;
     end else begin
-      chk_load_q  <= free_load_i && !u_free.record_new;
-      chk_sent_q  <= free_load_i && !u_free.load_recorded
-                     && !(u_free.abort_pop && (u_free.abort_tag_q[0] == free_tag_i));
-      chk_tag_q   <= free_tag_i;
-      chk_abort_q <= free_abort;
+      chk_load_q     <= free_load_i && !u_free.record_new;
+      chk_keep_q     <= free_load_i || u_free.desc_failed;
+      chk_tag_q      <= free_load_i ? free_tag_i : u_free.own_req_tag_q;
+      chk_hit_q      <= u_free.recorded_q
+                        && (u_free.recorded_tag_q == (free_load_i ? free_tag_i
+                                                                  : u_free.own_req_tag_q));
+      chk_pop_q      <= u_free.abort_pop;
+      chk_pop_tag_q  <= u_free.abort_tag_q[0];
+      chk_fail_q     <= u_free.desc_failed;
+      chk_hold_q     <= u_free.abort_pop && !u_free.sent_live[0] && u_free.sent_live[1];
+      chk_hold_tag_q <= u_free.sent_tag_q[1];
+      chk_abort_q    <= free_abort;
     end
   end
 
@@ -494,18 +516,25 @@ module fv_term
       // a recorded tag never outlives the next load
       if (chk_load_q) assert (!u_free.recorded_q);
 
-      // a sent tag ends at a load of its tag that is not recorded
-      if (chk_sent_q) begin
+      // after a load or failure of tag t only t - 1, a recorded t and the
+      // tag sent in that cycle are kept as sent
+      if (chk_keep_q) begin
         for (int i = 0; i < 2; i++) begin
-          assert (!(u_free.sent_valid_q[i] && (u_free.sent_tag_q[i] == chk_tag_q)));
+          assert (!u_free.sent_valid_q[i]
+                  || (u_free.sent_tag_q[i] == chk_tag_q - job_tag_t'(1))
+                  || (chk_hit_q && (u_free.sent_tag_q[i] == chk_tag_q))
+                  || (chk_pop_q && (u_free.sent_tag_q[i] == chk_pop_tag_q)));
         end
       end
 
-      // an ABORT that records a tag afresh is queued unless already waiting
-      if (u_free.record_fresh
-          && !(u_free.abort_valid_q[0] && (u_free.abort_tag_q[0] == u_free.abort_push_tag))
-          && !(u_free.abort_valid_q[1] && (u_free.abort_tag_q[1] == u_free.abort_push_tag))) begin
-        assert (u_free.abort_take);
+      // a failed descriptor becomes the loaded, aborted job
+      if (chk_fail_q) begin
+        assert (u_free.loaded_q && u_free.aborted_q && (u_free.loaded_tag_q == chk_tag_q));
+      end
+
+      // a send into a free entry 0 leaves entry 1 in place
+      if (chk_hold_q) begin
+        assert (u_free.sent_valid_q[1] && (u_free.sent_tag_q[1] == chk_hold_tag_q));
       end
 
       // the work count is zero from the cycle after an abort to the next load

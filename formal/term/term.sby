@@ -11,10 +11,12 @@
 #       passes the earliest possible termination (cycle 24). safe and
 #       safe_idle also run one non-leader detector with free messages,
 #       requests, loads of any tag, aborts and work events: a recorded tag
-#       never outlives the next load, a sent tag ends at a load of its tag
-#       that is not recorded, an ABORT that records a tag afresh is queued,
-#       the work count is zero from the cycle after an abort starts, and no
-#       DONE pulse follows the first cycle of an abort.
+#       never outlives the next load, a load or failed descriptor of tag t
+#       keeps as sent only t - 1, a recorded t and the tag sent in that
+#       cycle, a failed descriptor becomes the loaded and aborted job, a
+#       send into a free entry 0 leaves entry 1 in place, the work count is
+#       zero from the cycle after an abort starts, and no DONE pulse follows
+#       the first cycle of an abort.
 # live: with links that never stall, once every node has passed a slot's
 #       second START pass and all its work is gone, that slot's termination
 #       is declared within 45 cycles. Bounded: depth 62.

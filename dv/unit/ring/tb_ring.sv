@@ -605,6 +605,7 @@ module tb_ring;
         // credits the sender held in the message's channel when it decided
         automatic int need = (out_m.mtype == MsgAbort) ? 1
                            : ((out_m.mtype == MsgRef) && (out_m.src != inst_t'(k))) ? 2 : 3;
+        automatic job_tag_t lag = out_m.tag - start_tag[out_m.slot];
         if (credit_prev[out_m.slot] < need) begin
           $error("node %0d: %s of slot %0d sent on %0d credits", k, out_m.mtype.name(), out_m.slot,
                  credit_prev[out_m.slot]);
@@ -618,7 +619,7 @@ module tb_ring;
           start_tag[out_m.slot]  <= out_m.tag;
         end
         if ((out_m.mtype == MsgAbort) && start_seen[out_m.slot]
-            && (out_m.tag < start_tag[out_m.slot])) begin
+            && lag[TagWidth-1]) begin
           $error("node %0d: ABORT %0d of slot %0d sent after START %0d", k, out_m.tag, out_m.slot,
                  start_tag[out_m.slot]);
         end
@@ -631,11 +632,15 @@ module tb_ring;
       logic sent        [256];
       int   abort_age;
 
-      // A sent tag covers one job: loads counts the node's loads, and
-      // sent_load the loads before each tag's ABORT left.
+      // A sent tag covers one job. A load or a failed descriptor of tag t
+      // keeps only t - 1, and t itself if its ABORT left since the previous
+      // one. loads counts these events, and sent_load the events before each
+      // tag's ABORT left.
       int       loads;
       int       sent_load  [256];
-      job_tag_t loaded_tag;
+      logic     fail_take;
+
+      assign fail_take = abort_req[k][s] && !active[k][s];
 
       always @(posedge clk) begin
         automatic ring_msg_fields_t in_m = ring_msg_fields_t'(ring_msg[Prev]);
@@ -644,6 +649,7 @@ module tb_ring;
                                     && (out_m.slot == slot_t'(s));
         automatic logic in_abort = ring_valid[Prev] && ring_link_up[k] && (in_m.mtype == MsgAbort)
                                    && (in_m.slot == slot_t'(s));
+        automatic job_tag_t new_tag = load[k][s] ? ctx[k][s].tag : tag_q[k][s];
 
         if (!rst_int[k]) begin
           abort_due <= 0;
@@ -654,36 +660,39 @@ module tb_ring;
             sent[t]        <= 1'b0;
           end
         end else begin
+          // kept sent tags at a load or a failed descriptor
+          if (load[k][s] || fail_take) begin
+            loads <= loads + 1;
+            for (int t = 0; t < 256; t++) begin
+              if (job_tag_t'(t) == new_tag) begin
+                if (sent[t] && (sent_load[t] == loads)) begin
+                  sent_load[t] <= loads + 1;
+                end else begin
+                  sent[t] <= 1'b0;
+                end
+              end else if (job_tag_t'(t) != job_tag_t'(new_tag - 1)) begin
+                sent[t] <= 1'b0;
+              end
+            end
+          end
+
           // an ABORT dropped at a down egress link counts as sent
           if (g_node[k].u_ring.abort_drop[s]) begin
             sent[abort_out_tag[k][s]] <= 1'b1;
           end
 
-          // one ABORT per tag of the slot from each node
+          // one ABORT per tag and job of the slot from each node
           if (out_abort) begin
-            if (sent[out_m.tag]
-                && !((sent_load[out_m.tag] != loads) && (out_m.tag != loaded_tag))) begin
+            if (sent[out_m.tag]) begin
               $error("node %0d slot %0d: second ABORT for tag %0d", k, s, out_m.tag);
             end
             sent[out_m.tag]      <= 1'b1;
-            sent_load[out_m.tag] <= loads;
+            sent_load[out_m.tag] <= (load[k][s] || fail_take) ? loads + 1 : loads;
             if (forward_age[out_m.tag] >= 0) begin
               if (forward_age[out_m.tag] > max_forward_latency) begin
                 max_forward_latency <= forward_age[out_m.tag];
               end
               forward_age[out_m.tag] <= -1;
-            end
-          end
-
-          // A load keeps its tag's sent ABORT only if it left since the
-          // previous load, for the job being loaded.
-          if (load[k][s]) begin
-            loads      <= loads + 1;
-            loaded_tag <= ctx[k][s].tag;
-            if (sent[ctx[k][s].tag] && (sent_load[ctx[k][s].tag] == loads)) begin
-              sent_load[ctx[k][s].tag] <= loads + 1;
-            end else begin
-              sent[ctx[k][s].tag] <= 1'b0;
             end
           end
 
@@ -1082,6 +1091,84 @@ module tb_ring;
         end
       end
     end
+  endtask
+
+  // Case B with node 1 loading late: the repeated tag is aborted at node 0,
+  // and node 1 loads it 300 cycles later, after its ABORT has passed.
+  task automatic test_sent_tag_late(int s = 0);
+    automatic job_tag_t tag;
+    automatic int declared_before;
+    start_held(100, 2, 5, 40, s);
+    abort_nodes(N'(4'b0100), s);
+    end_aborted(s);
+    for (int i = 0; i < 255; i++) begin
+      clean(tags[s], 2, 4, 5, s);
+      tags[s]++;
+    end
+
+    tag = tags[s];
+    declared_before = declares[s];
+    setup_work(0, 0, 0, s);
+    clean_job[s] = 1'b0;
+    load_node(0, tag, s);
+    load_node(2, tag, s);
+    load_node(3, tag, s);
+    step(20);
+    abort_nodes(N'(4'b0001), s);
+    step(300);
+    load_node(1, tag, s);
+    step(2);
+    wait_idle(AbortTimeout, s);
+    check_aborted(tag, s);
+    check_no_declare(declared_before, s);
+    step(10);
+    tags[s]++;
+    clean(tags[s], 2, 4, 5, s);
+    tags[s]++;
+  endtask
+
+  // Node 3 fails 127 descriptors in a row while the others load each job
+  // and abort it. The good job after them lies 128 tags past node 3's last
+  // load.
+  task automatic test_failed_run(int s = 0);
+    automatic int declared_before;
+    for (int i = 0; i < 127; i++) begin
+      declared_before = declares[s];
+      setup_work(0, 0, 0, s);
+      clean_job[s] = 1'b0;
+      cmd_tag[3][s]  <= tags[s];
+      cmd_fail[3][s] <= 1'b1;
+      step();
+      cmd_fail[3][s] <= 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        step($urandom_range(0, 20));
+        load_node(k, tags[s], s);
+      end
+      step(2);
+      wait_idle(AbortTimeout, s);
+      for (int k = 0; k < 3; k++) begin
+        if (!abort[k][s]) begin
+          $error("slot %0d job %0d: node %0d completed after a failed descriptor", s, tags[s], k);
+        end
+      end
+      check_no_declare(declared_before, s);
+      step(10);
+      tags[s]++;
+    end
+
+    // node 3 loads last, once the START waits there
+    declared_before = declares[s];
+    setup_work(2, 4, 0, s);
+    clean_job[s] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      load_node(k, tags[s], s);
+    end
+    step(100);
+    load_node(3, tags[s], s);
+    wait_idle(JobTimeout, s);
+    check_clean(tags[s], declared_before, s);
+    step(10);
+    tags[s]++;
   endtask
 
   // DONE taken by the job unit stand-in of each node
@@ -1560,6 +1647,8 @@ module tb_ring;
     test_idle_after_abort();
     test_recorded_tag();
     test_sent_tag();
+    test_sent_tag_late();
+    test_failed_run();
 
     $display("both channels credit-limited in %0d node cycles", both_limited);
     $display("max termination latency %0d cycles, %0d and %0d jobs declared", max_latency, declares[0], declares[1]);
