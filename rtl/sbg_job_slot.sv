@@ -553,11 +553,17 @@ module sbg_job_slot
   logic drain_ready_q;
   logic record_wait_q;
   logic record_idle_q;
+  logic fail_wait;
 
   assign flush_ready = mark_flush_done_i && live_flush_done_i && list_flush_done_i
                        && mem_wr_idle_i && mem_rd_idle_i;
   assign drain_ready = mem_rd_idle_i && mem_wr_idle_i && mark_wb_idle_i && live_wb_idle_i
                        && abort_drained_i;
+
+  // A failed descriptor loads no job. Its record, or its end if it writes
+  // none, waits until its ABORT has left the termination unit, so that the
+  // next failure never finds the two-entry ABORT queue full.
+  assign fail_wait = !active_q && !abort_drained_i;
 
   // --------------------------------------------------------------------------
   // Job state
@@ -584,7 +590,7 @@ module sbg_job_slot
   // awaited. The fault comes with the response, and the completion waits a
   // second idle cycle so that a fault a cycle late is still counted.
   assign record_fault = fault_valid_i && fault_i.write && (state_q == StRecordWait);
-  assign finish = (state_q == StRecordWait) && record_idle_q && mem_wr_idle_i;
+  assign finish = (state_q == StRecordWait) && record_idle_q && mem_wr_idle_i && !fail_wait;
 
   // Marking runs from the go to the end of the DONE flush, and stops at
   // once on an abort. It is given a cycle ahead for the registered split.
@@ -676,7 +682,7 @@ module sbg_job_slot
       // held while the ring is full, then offered until taken
       if (record_fire) begin
         record_valid_q <= 1'b0;
-      end else if ((state_q == StRecord) && !cpl_full_q) begin
+      end else if ((state_q == StRecord) && !cpl_full_q && !fail_wait) begin
         record_valid_q <= 1'b1;
       end
 

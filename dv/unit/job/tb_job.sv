@@ -86,6 +86,7 @@ module tb_job;
   logic        [Slots-1:0]                   term_done;
   logic        [Slots-1:0]                   term_abort;
   logic        [Slots-1:0]                   abort_drained;
+  logic        [Slots-1:0]                   drained_q;
   logic        [Slots-1:0]                   abort_req;
   logic        [Slots-1:0]                   mark_flush_done;
   logic        [Slots-1:0]                   live_flush_done;
@@ -535,7 +536,7 @@ module tb_job;
     satb_cons[1] = 32'h5678_0000;
     term_done = 0;
     term_abort = 0;
-    abort_drained = 0;
+    drained_q = 0;
     mark_flush_done = 0;
     live_flush_done = 0;
     list_flush_done = 0;
@@ -586,10 +587,16 @@ module tb_job;
       end
     end
 
+    // Drained rises some time after an abort, or after the request of a
+    // failed descriptor. It falls with the request, as in the termination
+    // unit.
     always @(posedge clk) begin
-      if (!job_abort_all[slot]) abort_drained[slot] <= 1'b0;
-      else if (($urandom % drain_delay) == 0) abort_drained[slot] <= 1'b1;
+      if ((job_active_all[slot] && !job_abort_all[slot]) || abort_req[slot])
+        drained_q[slot] <= 1'b0;
+      else if (($urandom % drain_delay) == 0) drained_q[slot] <= 1'b1;
     end
+
+    assign abort_drained[slot] = drained_q[slot] && !abort_req[slot];
 
     // the job ends and the interrupt rises only once the record's response is in
     logic irq_prev;
@@ -609,6 +616,9 @@ module tb_job;
               && mem_wr_idle[slot]))
           fail("record offered before the flush is done");
       end
+      if (rst_n && wr_req_valid && wr_req.slot == slot && !job_active_all[slot]
+          && !abort_drained[slot])
+        fail("record of a failed descriptor offered before its ABORT drained");
       if (rst_n && wr_req_valid && wr_req.slot == slot && job_abort_all[slot]
           && !(mem_rd_idle[slot] && mem_wr_idle[slot] && mark_wb_idle[slot] && live_wb_idle[slot]
                && abort_drained[slot]))
@@ -1955,9 +1965,10 @@ module tb_job;
     expect_reg(RegJobProd, job_index);
     rd(RegStatus, data);
     if (data[4:0] != 5'h0C) fail($sformatf("slot 0 STATUS 0x%08x after slot 1 commands", data));
-    // slot 1's window is empty, so each of its jobs ends at once
+    // Slot 1's window is empty, so each of its jobs ends without a load,
+    // once the stand-in reports its ABORT drained.
     select_slot(1);
-    wait_cycles(200);
+    wait_cycles(600);
     expect_reg(RegJobCons, 32'h0000_0011);
     expect_reg(RegLastStatus, 32'(StatusWindow));
     expect_reg(RegCplProd, 0);
