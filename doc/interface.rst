@@ -757,17 +757,12 @@ bitmap lines and live-byte entries, waits for every write response, and writes
 its completion record.
 
 An instance that aborts a job sends ABORT with the tag. An instance sends at
-most one ABORT for a tag, its own or a forwarded one, and an ABORT that it may
-not send is dropped. So the originator removes its ABORT when it returns, and
-when two instances abort one job at once each ABORT stops at the other
-originator, after every instance has received one of them. An ABORT that
-cannot be sent because the egress link is down is dropped, and counts as sent.
-An instance keeps the tags of the last two ABORTs it sent. A tag returns
-every 256 jobs, so a kept tag covers one job. It ends at a load of its tag
-that is not recorded (see below), and when an ABORT or a failed descriptor
-records its tag anew. A load of a recorded tag keeps it, because that ABORT
-was sent for the job being loaded. An instance also drops an ABORT that it
-originated itself.
+most one ABORT per tag and job, its own or a forwarded one, and an ABORT that
+it may not send is dropped. So the originator removes its ABORT when it
+returns, and when two instances abort one job at once each ABORT stops at the
+other originator, after every instance has received one of them. An ABORT
+that cannot be sent because the egress link is down is dropped, and counts as
+sent. An instance also drops an ABORT that it originated itself.
 
 An ABORT for the current job takes effect when it enters the receiver's input
 buffer, not when it reaches the buffer's head. The job is aborting (STATUS
@@ -778,13 +773,39 @@ cycles set by the buffer depth, whatever the load on the mark-bit unit. An
 ABORT that reaches the head of the buffer also aborts the current job, which
 matters only for a job loaded while the ABORT waited in the buffer. The
 instance ends its abort only once every ABORT in its input buffer has been
-forwarded or dropped, so the next job's START never overtakes the ABORT. An
-ABORT for a job that the instance has not loaded (a tag ahead of the loaded
-one) records the tag and is forwarded, and the instance's own failed
-descriptor records its tag too. A START for a recorded tag is turned into
-ABORT, or dropped if the instance has already sent an ABORT for that tag. The
-record ends at the slot's next job load. A job loaded with the recorded tag
-aborts with REMOTE_ABORT, and a job loaded with any other tag runs normally.
+forwarded or dropped, so the next job's START never overtakes the ABORT.
+
+Each slot of an instance keeps the job tags listed below. A tag returns every
+256 jobs, so each kept tag covers one job. A failed descriptor counts as the
+load of an aborted job with its tag, and t below is the tag of a load or of a
+failed descriptor.
+
+==========  ==========================================  ==========================================
+Kept tag    Set by                                      Ends at
+==========  ==========================================  ==========================================
+Loaded      A load or a failed descriptor               The next load or failed descriptor
+Recorded    A failed descriptor, or an ABORT whose tag  The next load. A load of the recorded tag
+            is 1 to 127 ahead of the loaded and the     aborts with REMOTE_ABORT.
+            recorded tag
+Sent (2)    An ABORT sent, or dropped at a down link.   A load or failed descriptor of t, unless
+            It takes a free entry before it replaces    it is t - 1, or t while t is recorded
+            the older tag.
+==========  ==========================================  ==========================================
+
+A START whose tag is 1 to 128 behind the loaded or the recorded tag is
+dropped. A START for the recorded tag, or for the loaded tag of an aborted
+job, is turned into ABORT, or dropped if that tag is kept as sent. An ABORT
+of the previous job can still arrive after the next job loads, because
+instances that have taken DONE still forward it. It is then forwarded or
+dropped by the kept tags like any other, and a checker must accept it.
+
+The kept tags rely on two orders. The completion record of a failed
+descriptor is written only after its ABORT has been sent, so at most two
+ABORTs wait at an instance. A message of a job must have left the ring before
+the job two later is loaded anywhere. This holds when the host rings a job of
+a slot only after every instance has written its record of the job before,
+because a message crosses the ring in less time than a record write and a
+descriptor fetch take.
 
 A control message other than ABORT waits while the egress link is down, except
 that an instance that is aborting drops it. A REF passing through an instance
@@ -837,7 +858,7 @@ live-byte table, the spill area, the root array, the SATB ring
 (``16 * 2^SATB_SIZE`` bytes from SATB_BASE), the SATB buffer window and, in a
 discovering job, the discovery area (section 5.9). An empty
 range (a root count or SATB window size of zero) always passes. A job that
-fails either check completes at once with status WINDOW, sends ABORT with its
+fails either check completes without a load, with status WINDOW, sends ABORT with its
 tag as a bad descriptor does, and makes no memory access outside the window.
 Like a rejected descriptor, it clears the counters and shows its tag in
 STATUS.

@@ -1182,7 +1182,7 @@ Row                  States              Run time            Result
 ===================  ==================  ==================  ===========
 ``model_ring``       1,561,986           141 s               No error
 ``model_markbit``    977,197             169 s               No error
-``model_ring_tags``  1,315,124           72 s                No error
+``model_ring_tags``  1,315,124           85 s                No error
 ===================  ==================  ==================  ===========
 
 The ring model (``model/ring.m``) has three instances with two job slots each,
@@ -1227,14 +1227,15 @@ checks that some rule other than a load or a CTRL abort can fire while a
 job is active, and a liveness pass checks that from every state all records
 of the current job can still be written. Its covers show an ABORT that
 reaches an instance before its load, an ABORT of one job meeting the next
-job, and two sent tags kept at once. The run above took 72 s on two threads,
-liveness pass included, and 90 s with its build, on a machine with a load of
-about 29.
+job, and two sent tags kept at once. The run above took 85 s on two threads,
+liveness pass included, and 107 s with its build, on a machine with a load of
+about 40.
 
 The model found three faults in the tag rules of the interface
 specification, section 7.3, and carries each fix as a constant that can be
 set to 0. Each is listed below with a counterexample found without it. The
-run on two threads does not always report the shortest one.
+run on two threads does not always report the shortest one. The tag rules of
+the RTL are those of the model with every constant at 1.
 
 ================  ===========================================================
 Constant          Counterexample without it
@@ -1282,10 +1283,12 @@ once and returns white, and every instance is passive from its go. It also
 leaves out the second slot, link down and resets, delayed credit returns,
 and the fault while marking. A failed descriptor writes its record only once
 its ABORT has left the instance, and the host rings a job only once no
-message of the job before the last one is left on the ring. The RTL meets
-both by time alone, because a descriptor fetch takes longer than an ABORT
-needs to cross the ring. Without the first, three failed descriptors in a
-row at one instance overflow its ABORT queue.
+message of the job before the last one is left on the ring. The job unit
+meets the first by holding the record until ``abort_drained_o`` of the
+termination unit is high. The RTL meets the second by time alone, because a
+record write and a descriptor fetch take longer than a message needs to
+cross the ring. Without the first, three failed descriptors in a row at one
+instance overflow its ABORT queue.
 
 The mark-bit pipeline model (``model/markbit.m``) runs two slots at one set of
 two ways, two lines per slot, two MSHRs, two pool entries and a push queue that
@@ -1663,8 +1666,8 @@ Behaviour                          Rows
 =================================  ===========================================================
 A recorded tag ends at the next    top_abort_tag_recorded, top_abort_tag_recorded_full: the
 load                               jobs 128 and 256 tags after a recorded one run
-A sent tag ends at a new job of    top_abort_tag_sent, top_abort_tag_sent_full: the second
-its tag                            CTRL abort of tag 0 sends its ABORT, and every instance
+A sent tag ends at a later load   top_abort_tag_sent, top_abort_tag_sent_full: the second
+                                   CTRL abort of tag 0 sends its ABORT, and every instance
                                    completes
 CTRL abort at the cycle of DONE    top_abort_done_1_small_64, top_abort_done_2_small_64: no
                                    assertion fails, and each status is one that section 9

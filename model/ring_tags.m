@@ -568,9 +568,8 @@ ruleset n : node_t do
     record_tag(n, host_tag, 0);
   end;
 
-  -- The record of a failed descriptor waits for the ABORT queue to empty.
-  -- The RTL writes it at once and relies on the ABORT leaving before the
-  -- host's next descriptor arrives.
+  -- The record of a failed descriptor waits for the ABORT queue to empty,
+  -- as the job unit waits for abort_drained_o.
   rule "descriptor record"
     node[n].failed & node[n].queue_n = 0
   ==>

@@ -62,7 +62,7 @@ remote_abort_o            out  Pulse when an ABORT for the current job enters th
                                buffer or reaches its head, or when a tag recorded as
                                aborted is loaded
 abort_drained_o           out  No ABORT waiting or in the ring buffer, and egress quiet,
-                               in abort
+                               in abort or with no job active
 work_idle_o               out  Registered zero flag of the work count
 ========================  ===  ========================================================
 
@@ -207,9 +207,12 @@ the interface specification, section 9, requires.
 
 A rising ``abort_req_i`` queues ABORT (``ctx_i.tag``) with this instance as
 originator. When no job is active (a failed or rejected descriptor), the tag
-is also recorded, so that a later START for it turns into ABORT here. An ABORT
-from another originator is queued to be sent on. When its tag is newer than
-both the loaded and the recorded tag, it becomes the recorded tag, and
+is also recorded, so that a later START for it turns into ABORT here, and it
+becomes the loaded tag of an aborted job. Otherwise 128 failed descriptors in
+a row would leave the loaded tag 128 behind the next job, whose START would
+then be dropped as old. An ABORT from another originator is queued to be sent
+on. When its tag is newer than both the loaded and the recorded tag, it
+becomes the recorded tag, and
 ``remote_abort_o`` pulses when that tag is loaded. An older ABORT is only
 forwarded, which keeps a stale ABORT from erasing a recorded newer one.
 
@@ -227,27 +230,33 @@ the link. The ABORT is still handed over again when it reaches the head. That
 second report also aborts a job that was loaded while the ABORT waited in the
 buffer.
 
-The instance sends at most one ABORT per tag. ABORTs wait in a queue of two,
-and a tag is not queued when it already waits or is one of the last two tags
-sent (or dropped on a down link). So the originator removes its own ABORT when
+The instance sends at most one ABORT per tag and job. ABORTs wait in a queue
+of two, and a tag is not queued when it already waits or is kept as sent
+(sent or dropped on a down link, as below). So the originator removes its own ABORT when
 it returns, and when two instances abort one job at once each ABORT stops at
 the other. A START for a recorded or aborted tag is turned into ABORT by the
 same path, and is therefore dropped when the ABORT for that tag has already
 left. An assertion fires if a third tag arrives while two wait.
 
-Tags return every 256 jobs, so a sent tag covers one job as well. It ends at a
-load of its tag that is not recorded, and when an ABORT or a failed
-descriptor records its tag afresh (a tag not recorded before). Either event
-names a job 256 sequence indexes after the one the tag was sent for. A load of
-the recorded tag keeps it, because the ABORT left for the job being loaded.
-The sent tag is already ignored in the cycle of the load or the record, so an
-ABORT of the new job that arrives in that cycle is queued.
+Tags return every 256 jobs, so a sent tag covers one job as well. A load or a
+failed descriptor of tag t clears every sent entry except t - 1, and t itself
+when t is recorded. An ABORT of the job before may still be on the ring when
+the next job loads, and the kept t - 1 stops it at its second pass here. A
+recorded t was sent for the job being loaded. Any other tag names a job at
+least 256 sequence indexes back. The entries are cleared in the cycle of the
+load or failure, so an ABORT that arrives in that cycle is checked against the
+kept tags only. A sent tag is written to entry 0, and the old entry 0 moves to
+entry 1 only when it is valid. Shifting a free entry 0 would push out a kept
+t - 1 in entry 1, and its ABORT would be forwarded twice.
 
-``abort_drained_o`` is high during ``job_abort_i`` once no own ABORT is
-requested, no ABORT waits in the queue, no ABORT is left in the ring port's
-buffer (``abort_held_i``), and ``egress_quiet_i`` is high. The buffer term
-keeps the abort open until the ABORT that ended the job has been forwarded, so
-the next job's START cannot overtake it on the egress link.
+``abort_drained_o`` is high during ``job_abort_i``, or while no job is active,
+once no own ABORT is requested, no ABORT waits in the queue, no ABORT is left
+in the ring port's buffer (``abort_held_i``), and ``egress_quiet_i`` is high.
+The buffer term keeps the abort open until the ABORT that ended the job has
+been forwarded, so the next job's START cannot overtake it on the egress link.
+The job unit holds the record of a failed descriptor until the level is high.
+Otherwise the host could ring the next job before the ABORT left, and a third
+failure in a row would find two ABORTs queued.
 
 While the job aborts the ring port drops every REF at its buffer head, so the
 buffer empties at one message a cycle and returns its credits. The aborting
@@ -267,7 +276,8 @@ descriptor fetch, before the load, while ``job_abort_i`` of an aborted job is
 still high. The detector therefore keeps the loaded tag in its own register
 (``loaded_tag_q``) and compares every message with it. It reads
 ``ctx_i.tag`` directly only in the load cycle and when a local abort request
-arrives, which for a failed descriptor names a job that is never loaded. A
+arrives, which for a failed descriptor names a job that is never loaded and
+becomes the loaded tag when the request is queued. A
 START for the next job that arrives during the fetch is newer than the loaded
 tag and is held until the load, and an ABORT for it is recorded.
 
@@ -415,11 +425,12 @@ Check                            Scope
                                  The same task (and safe_idle) also runs one detector of a
                                  non-leader slot with free control messages, local requests,
                                  loads of any tag, aborts and work events. A record never
-                                 outlives the next load, a sent tag ends at a load of its tag
-                                 that is not recorded, an ABORT that records a tag afresh is
-                                 queued unless it already waits, the work count reads zero
-                                 from the cycle after an abort starts, and no DONE pulse
-                                 follows the first cycle of an abort.
+                                 outlives the next load, a load or failure of tag t keeps as
+                                 sent only t - 1, a recorded t and a tag sent in that cycle, a
+                                 failed descriptor becomes the loaded and aborted job, a send
+                                 into a free entry 0 leaves entry 1 in place, the work count
+                                 reads zero from the cycle after an abort starts, and no DONE
+                                 pulse follows the first cycle of an abort.
 ``formal/term/term.sby`` live    Same, links never stall. Once both nodes are past a slot's
                                  second START pass and all its work is gone, that slot's
                                  termination is declared within 45 cycles. Links stay up.
@@ -431,9 +442,10 @@ Assertions in ``sbg_term``       Stable output handshake, one token per instance
                                  ``remote_abort_o`` in the next cycle, ABORT queue
                                  overflow, one DONE at a time, token only after go, no DONE
                                  pulse after the first cycle of an abort, context tag
-                                 unchanged while running, a record ends at the next load, a
-                                 sent tag ends at a load of its tag that is not recorded, work
-                                 count zero in an abort
+                                 unchanged while running, a record ends at the next load, the
+                                 sent tags kept at a load or failure, the loaded tag of a
+                                 failed descriptor, no shift from a free entry 0, work count
+                                 zero in an abort
 Assertions in ``sbg_term_work``  Count never below zero
 ===============================  ===============================================================
 
@@ -454,9 +466,9 @@ also checks the following.
 * No instance sends a START for a tag after it has sent its own ABORT for it,
   or an ABORT for a tag after a START of a later one.
 * Every message left with the credits its kind needs, and no instance sent two
-  ABORTs for one job. An instance's ABORT for a tag stops counting at its
-  next load of the tag, unless it left since the previous load, and at an
-  ABORT for the tag that arrives before the tag is loaded again.
+  ABORTs for one job. At a load or failed descriptor of tag t, an instance's
+  sent ABORTs stop counting except for t - 1, and for t if it left since the
+  previous load or failure.
 * A job that an ABORT reaches is aborting three cycles after the ABORT arrived
   on the link, and the ABORT leaves the instance within 24 cycles of its
   arrival unless the instance had already sent one for that tag.
@@ -493,6 +505,12 @@ also checks the following.
   with the recorded tag plus 128.
 * A job aborted by instance 2, 255 clean jobs, and the job with the same tag
   aborted by instance 2 again. Every instance must end it by abort.
+* The same with the repeated tag loaded at instances 0, 2 and 3, aborted by
+  instance 0, and loaded at instance 1 300 cycles later. Instance 1 must
+  forward the ABORT and end the job by abort.
+* 127 failed descriptors in a row at instance 3, each loaded and aborted at
+  the others, then a clean job that instance 3 loads 100 cycles after the
+  others, so that its START waits there.
 
 Every case above runs in slot 0 with slot 1 idle. The cases below run both
 slots, with every check above kept per slot and the credits checked in each
