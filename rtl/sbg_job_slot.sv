@@ -72,6 +72,7 @@ module sbg_job_slot
     input logic       mem_rd_idle_i,
     input logic       mem_wr_idle_i,
     input logic       mark_wb_idle_i,
+    input logic       mark_mshr_idle_i,
     input logic       live_wb_idle_i,
     input logic       mark_flush_done_i,
     input logic       live_flush_done_i,
@@ -601,8 +602,10 @@ module sbg_job_slot
                                || (marking_q && !(mark_flush_done_i && live_flush_done_i
                                                   && list_flush_done_i && !flush_q)))));
 
+  // An aborted job's MSHRs may still retire after its record, behind the
+  // other slot's write-back, so the next fetch waits for them.
   assign fetch_want_o = (state_q == StIdle) && doorbell && (job_cons != job_prod)
-                        && (settle_q == '0) && !ring_write;
+                        && (settle_q == '0) && !ring_write && mark_mshr_idle_i;
 
   always_comb begin
     state_d = state_q;

@@ -47,6 +47,7 @@ module sbg_markbit
     output wr_req_t                     wr_req_o,
     input  logic                        wr_req_ready_i,
     output logic         [NumSlots-1:0] wb_idle_o,
+    output logic         [NumSlots-1:0] mshr_idle_o,
     output work_delta_t  [NumSlots-1:0] work_dec_o,
     output logic         [NumSlots-1:0] obs_mark_o
 );
@@ -939,11 +940,9 @@ module sbg_markbit
       flush_in_pipe[s] = (flush_slot == slot_t'(s)) &&
           ((s1_valid_q && (s1_op_q.kind == OpFlush)) ||
            (s2_valid_q && (s2_op_q.kind == OpFlush)));
-      // An aborting slot also holds its drain until its MSHRs and pool
-      // entries have retired, so nothing of the job outlives it. Once a
-      // slot's flush is done its lines are clean, so the other slot's
-      // requests evict them without a write and they are not counted.
-      wb_held[s] = flush_in_pipe[s] || (job_abort_i[s] && mshr_busy[s]) ||
+      // Once a slot's flush is done its lines are clean, so the other
+      // slot's requests evict them without a write and they are not counted.
+      wb_held[s] = flush_in_pipe[s] ||
           (flush_take && (flush_slot == slot_t'(s))) ||
           (ev_victim && (victim_slot == slot_t'(s)) && !flush_done_o[s]) ||
           (victim_wait_q && (victim_wait_slot_q == slot_t'(s)) && !flush_done_o[s]) ||
@@ -964,6 +963,22 @@ module sbg_markbit
   end
 
   assign wb_idle_o = wb_idle_q;
+
+  // An aborted slot's MSHRs and pool entries retire through stages 1 and 2,
+  // which may wait for the other slot's write-back. The record does not wait
+  // for them, and the job unit holds the slot's next fetch until they have
+  // retired, so nothing of the aborted job meets the next one.
+  logic [NumSlots-1:0] mshr_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_idle_q <= '1;
+    end else begin
+      mshr_idle_q <= ~mshr_busy;
+    end
+  end
+
+  assign mshr_idle_o = mshr_idle_q;
 
   sbg_markbit_flush #(
       .Sets(Sets),

@@ -198,6 +198,7 @@ module sbg_top
   logic                mark_push_ready;
   logic [NumSlots-1:0] mark_flush_done;
   logic [NumSlots-1:0] mark_wb_idle;
+  logic [NumSlots-1:0] mark_mshr_idle;
 
   logic                cont_valid;
   stack_entry_t        cont_entry;
@@ -322,6 +323,7 @@ module sbg_top
     .mem_rd_idle_i      (mem_rd_idle),
     .mem_wr_idle_i      (mem_wr_idle),
     .mark_wb_idle_i     (mark_wb_idle),
+    .mark_mshr_idle_i   (mark_mshr_idle),
     .live_wb_idle_i     (live_wb_idle),
     .mem_fault_valid_i  (mem_fault_valid),
     .mem_fault_i        (mem_fault),
@@ -471,6 +473,7 @@ module sbg_top
     .wr_req_o        (wr_req[WrMark]),
     .wr_req_ready_i  (wr_req_ready[WrMark]),
     .wb_idle_o       (mark_wb_idle),
+    .mshr_idle_o     (mark_mshr_idle),
     .work_dec_o      (mark_work_dec),
     .obs_mark_o      (obs_mark_o)
   );

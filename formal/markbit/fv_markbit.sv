@@ -242,6 +242,7 @@ module fv_markbit
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready_i),
       .wb_idle_o      (wb_idle),
+      .mshr_idle_o    (),
       .work_dec_o     (work_dec_slots),
       .obs_mark_o     (obs_mark_slots)
   );

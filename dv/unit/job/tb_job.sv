@@ -79,6 +79,7 @@ module tb_job;
   logic        [Slots-1:0]                   mem_rd_idle;
   logic        [Slots-1:0]                   mem_wr_idle;
   logic        [Slots-1:0]                   mark_wb_idle;
+  logic        [Slots-1:0]                   mark_mshr_idle;
   logic        [Slots-1:0]                   live_wb_idle;
   logic                                      mem_fault_valid;
   mem_fault_t                                mem_fault;
@@ -166,6 +167,7 @@ module tb_job;
       .mem_rd_idle_i     (mem_rd_idle),
       .mem_wr_idle_i     (mem_wr_idle),
       .mark_wb_idle_i    (mark_wb_idle),
+      .mark_mshr_idle_i  (mark_mshr_idle),
       .live_wb_idle_i    (live_wb_idle),
       .mem_fault_valid_i (mem_fault_valid),
       .mem_fault_i       (mem_fault),
@@ -412,6 +414,7 @@ module tb_job;
     mem_rd_idle  = '1;
     mem_wr_idle  = '1;
     mark_wb_idle = '1;
+    mark_mshr_idle = '1;
     live_wb_idle = '1;
     foreach (win_lo[slot]) begin
       win_lo[slot] = '0;

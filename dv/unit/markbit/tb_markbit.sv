@@ -113,6 +113,7 @@ module tb_markbit;
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready),
       .wb_idle_o      (wb_idle),
+      .mshr_idle_o    (),
       .work_dec_o     (work_dec_slots),
       .obs_mark_o     (obs_mark_slots)
   );
