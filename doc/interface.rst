@@ -1034,8 +1034,13 @@ not run side by side.
 
 A slot's memory accesses are checked against the ranges of its own job, which
 all lie in its window, so one host's job never reads or writes the other host's
-memory. A slot's completion record never waits on the other slot's writes, and
+memory. A slot's completion record is written through a write kept for
+records, so the record write never waits behind the other slot's writes, and
 the abort bound of section 8.4 holds for each slot while the other is busy.
+The writes of a DONE flush share the other writes with the other slot, so a
+flush, and the record after it, can wait for the other slot's write
+responses. After an aborted job, the slot's next descriptor fetch can wait in
+the same way.
 Termination is declared for each slot's job within 200 cycles of its last work
 item retiring at any instance, whatever the other slot's job is doing.
 

@@ -133,6 +133,8 @@ them.
 A doorbell flag gates the fetch. A JOB_PROD write sets it, and a JOB_CONS
 write taken while idle and reset clear it, so the host can set JOB_CONS and
 JOB_PROD to the same index after a reset without a fetch between the writes.
+The fetch also waits for ``mark_mshr_idle_i[s]``, because an aborted job's
+MSHRs in the mark-bit unit may still retire after its record.
 
 3 Job sequence
 ==============

@@ -303,10 +303,14 @@ Write-back buffer      A line of the slot is dropped instead of written
 Flush walk             A walk of the slot stops and reports no flush
 =====================  ======================================================
 
-An abort keeps ``wb_idle_o[s]`` low until the slot's last MSHR is free, so the
-job unit's drain also waits for the slot's pool entries to retire. A load
-comes after that drain or after a DONE flush, so it finds no MSHR of its
-slot.
+An aborted slot's MSHRs and pool entries retire through stages 1 and 2, and a
+miss of the other slot can hold stage 2 while its victim waits for the
+write-back buffer, whose line may wait for that slot's write responses. The
+abort drain therefore does not wait for them: ``wb_idle_o[s]`` counts only
+write-backs, and ``mshr_idle_o[s]`` (registered, low while an MSHR or pool
+entry of the slot is busy) holds the slot's next descriptor fetch in the job
+unit instead. ``job_abort_i[s]`` stays high until that load, so the dead
+replays still see the abort, and a load finds no MSHR of its slot.
 
 3.3 Write-back count
 --------------------
