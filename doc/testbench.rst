@@ -447,7 +447,7 @@ Pass-through order           A REF that an instance forwards came in on its ingr
                              REFs of one source and channel leave in the order in which they came
                              in. A REF may be dropped on the way.
 One ABORT per tag            No instance sends a second ABORT for one tag on one channel until it
-                             is reset
+                             is reset or the host starts the tag's next job
 Link down                    No message two cycles or more after link-up fell
 Unknown bits                 No X or Z in a message
 Message type                 Only REF, START, TOKEN, DONE and ABORT
