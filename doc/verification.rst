@@ -1615,13 +1615,7 @@ reset that no clock edge or only one sees. They are in ``dv/lists/test.list``,
 and the plusargs and tests are those of the testbench document (sections 2, 6
 and 8.3).
 
-======================================  =========================================================
-14 Kept ABORT tags, aborts at DONE and late SATB entries
-========================================================
-
-14.1 Test plan
---------------
-
+======================================  ================================================================
 Row                                     Stimulus and expected outcome
 ======================================  ================================================================
 top_two_abort_late_writes_1             ``abort_other_writes`` on two_abort_late_writes at instance 1.
@@ -1655,7 +1649,13 @@ be shown by these rows. The simulation has no delays, so every flop is cleared
 in the instant that ``rst_ni`` falls, and a ring output flop never loads a
 partly cleared message. That case is left to a review of the reset sequence
 and to timing-annotated simulation, which is not run.
-=======
+
+14 Kept ABORT tags, aborts at DONE and late SATB entries
+========================================================
+
+14.1 Test plan
+--------------
+
 The rules below, of the interface specification's sections 5.5, 7.3, 8.4 and
 9, are checked by the rows listed with them. The rows are in
 ``dv/lists/test.list``, except the two ``_full`` rows of
@@ -1666,8 +1666,8 @@ Behaviour                          Rows
 =================================  ===========================================================
 A recorded tag ends at the next    top_abort_tag_recorded, top_abort_tag_recorded_full: the
 load                               jobs 128 and 256 tags after a recorded one run
-A sent tag ends at a later load   top_abort_tag_sent, top_abort_tag_sent_full: the second
-                                   CTRL abort of tag 0 sends its ABORT, and every instance
+A sent tag ends at a new job of    top_abort_tag_sent, top_abort_tag_sent_full: the second
+its tag                            CTRL abort of tag 0 sends its ABORT, and every instance
                                    completes
 CTRL abort at the cycle of DONE    top_abort_done_1_small_64, top_abort_done_2_small_64: no
                                    assertion fails, and each status is one that section 9
