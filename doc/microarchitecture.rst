@@ -19,18 +19,18 @@ The units are listed below with the files that hold them.
 =======================  =================  ========================================================
 Unit                     Module             Function
 =======================  =================  ========================================================
-Job and register unit    ``sbg_job``        Registers, job ring fetch and descriptor check, context,
+Job and register unit  16,392    3,659      233     s, job ring fetch an+38 ps
                                             completion ring, abort, interrupt
-Root and SATB ingest     ``sbg_ingest``     Root array and SATB buffers into the filter
-Reference filter         ``sbg_filter``     Decoding, checks, owner selection
-Mark-bit unit            ``sbg_markbit``    Write-back bitmap cache, MSHRs, test-and-set
+Root and SATB ingest   4,754     1,586      93      ay and SATB buffers +14 ps
+Reference filter       3,986     1,323      40      , checks, owner sele+26 ps
+Mark-bit unit          16,722    5,394      388     ck bitmap cache, MSH+8 ps
 Live-byte accumulator    ``sbg_livebytes``  Write-combining region counts
-Reference list writer    ``sbg_reflist``    Discovery list beats and header block of each slot
-Mark stack               ``sbg_stack``      512-entry stack with spill and fill
-Object scanner           ``sbg_scanner``    Header and descriptor fetch, slot extraction, chunking
-Memory request unit      ``sbg_mem``        AXI4 master, read tags, write queue, range guard
-Forward ring port        ``sbg_ring``       Credited ring ingress, egress and pass-through
-Termination detector     ``sbg_term``       Work count, start barrier, token, DONE and ABORT
+Reference list writer  4,107     1,670      106     y list beats and hea+22 ps
+Mark stack             4,867     1,154      55      y stack with spill a+19 ps
+Object scanner         18,505    6,228      431     nd descriptor fetch,+11 ps
+Memory request unit    11,470    2,430      157     ter, read tags, writ+18 ps
+Forward ring port      2,476     1,065      74      ring ingr ess, egres+8 ps
+Termination detector   2,189     382        7       nt, start barrier, t+26 ps
 =======================  =================  ========================================================
 
 The common parts are ``sbg_fifo``, the two-entry skid buffer ``sbg_skid``,
@@ -79,10 +79,10 @@ Unit               Adds                                              Removes
 =================  ================================================  =============================================
 Filter             A reference accepted from either input            A reference dropped, or handed to ring egress
 Ring               A REF delivered to the mark-bit unit              None
-Mark-bit unit      None                                              A mark found set, a clear completed
+Mark-bit unit          16,722    5,394      388               A m       +8 ps
 Scanner            Ranges, header-line slots, slot and list reads,   The same items when done, and a popped
                    clears and continuations pushed                   continuation when dispatched
-Live-byte unit     None                                              An object's add (valid or invalid header)
+Live-byte unit         6,407     1,526      112               An        +23 ps
                                                                      applied to an entry whose count was read
 =================  ================================================  =============================================
 
@@ -105,17 +105,17 @@ estimate. The documents are listed below.
 =====================  ==========================================
 Unit                   Document
 =====================  ==========================================
-Memory request unit    ``doc/microarchitecture/mem.rst``
+Memory request unit    11,470    2,430      157     st``                +18 ps
 Job and register       ``doc/microarchitecture/job.rst``
-Root and SATB ingest   ``doc/microarchitecture/ingest.rst``
-Reference filter       ``doc/microarchitecture/filter.rst``
-Mark-bit unit          ``doc/microarchitecture/markbit.rst``
-Mark stack             ``doc/microarchitecture/stack.rst``
-Object scanner         ``doc/microarchitecture/scanner.rst``
-Live-byte unit         ``doc/microarchitecture/livebytes.rst``
-Reference list writer  ``doc/microarchitecture/reflist.rst``
-Forward ring port      ``doc/microarchitecture/ring.rst``
-Termination detector   ``doc/microarchitecture/term.rst``
+Root and SATB ingest   4,754     1,586      93      t.rst``             +14 ps
+Reference filter       3,986     1,323      40      r.rst``             +26 ps
+Mark-bit unit          16,722    5,394      388     it.rst``            +8 ps
+Mark stack             4,867     1,154      55      .rst``              +19 ps
+Object scanner         18,505    6,228      431     er.rst``            +11 ps
+Live-byte unit         6,407     1,526      112     ytes.rst``          +23 ps
+Reference list writer  4,107     1,670      106     st.rst``            +22 ps
+Forward ring port      2,476     1,065      74      rst``               +8 ps
+Termination detector   2,189     382        7       rst``               +26 ps
 =====================  ==========================================
 
 5 Memories
@@ -128,7 +128,7 @@ flops.
 Array                  Organization                Macro                   Size
 =====================  ==========================  ======================  ======
 Bitmap cache data      256 x 256, single-port      fakeram7_256x256        8 KiB
-Mark stack             two 256 x 64, single-port   fakeram_256x64          4 KiB
+Mark stack             4,867     1,154      55      akeram_256x64       +19 ps
 Read data buffer       64 x 256, 1R1W              four fakeregfile_64x64  2 KiB
 Descriptor cache data  64 x 128, 1R1W              two fakeregfile_64x64   1 KiB
 Scanner line storage   64 x 128, 1R1W              two fakeregfile_64x64   1 KiB
@@ -143,9 +143,9 @@ integrated clock gate of the library (ICGx4_ASAP7_75t_R) where at least four
 register bits share one enable. An enable that is late, untimed or shared by
 fewer bits keeps its multiplexer. The gates are library cells placed by
 synthesis, not RTL instances, so no wrapper is placed around them. The whole
-instance (``make synth``) has 91,721 cells, 26,146 of them registers, with
-1,627 gates for 21,237 register bits, and meets the 1,739 ps clock at the
-ASAP7 slow corner with 53 ps to spare. Before reference discovery it had
+instance (``make synth``) has 93,087 cells, 26,420 of them registers, with
+1,642 gates for 21,492 register bits, and meets the 1,739 ps clock at the
+ASAP7 slow corner with 45 ps to spare. Before reference discovery it had
 83,199 cells, and the change was budgeted at 12,000 cells, about 95,200 in
 all. Every unit stays a module of its own, so that each
 unit can be proved equal to its RTL. The equivalence check reads each gate as
@@ -164,19 +164,19 @@ the budget column the cells that the discovery change was given in each unit.
 Unit                   Cells     Registers  Gates   Two-slot  Budget    Slack
 =====================  ========  =========  ======  ========  ========  ========
 Object scanner         18,505    6,228      431     17,191    +2,300    +11 ps
-Mark-bit unit          16,445    5,392      388     16,563              +16 ps
-Job and register unit  16,357    3,659      233     15,050    +1,500    +26 ps
-Memory request unit    10,155    2,158      140     12,684    +700      +15 ps
-Live-byte unit         6,336     1,526      112     6,358               +34 ps
-Root and SATB ingest   4,720     1,584      93      4,737               +1 ps
+Mark-bit unit          16,722    5,394      388     16,563              +8 ps
+Job and register unit  16,392    3,659      233     15,050    +1,500    +38 ps
+Memory request unit    11,470    2,430      157     12,684    +700      +18 ps
+Live-byte unit         6,407     1,526      112     6,358               +23 ps
+Root and SATB ingest   4,754     1,586      93      4,737               +14 ps
 Mark stack             4,867     1,154      55      4,789               +19 ps
-Forward ring port      2,438     1,065      74      2,442               +19 ps
-Termination detector   1,988     382        10      1,996               +25 ps
+Forward ring port      2,476     1,065      74      2,442               +8 ps
+Termination detector   2,189     382        7       1,996               +26 ps
 Reference filter       3,986     1,323      40      2,179     +2,000    +26 ps
 Reference list writer  4,107     1,670      106     new       5,500     +22 ps
 =====================  ========  =========  ======  ========  ========  ========
 
-The units together come to 89,904 cells. Every unit that the change touched
+The units together come to 91,875 cells. Every unit that the change touched
 stayed inside its share: the scanner grew by 1,314 cells, the job unit by
 1,307 and the filter by 1,807, and the list writer has 4,107. The memory unit
 shrank by 2,529 cells, because the change of its write clients from four to
@@ -184,6 +184,11 @@ five was taken as the occasion to select the write request by the one-hot
 grant instead of a five-way index. The scanner also dropped its per-read fault
 carries when its fault address moved to two stages. The job unit stays over
 its two-slot budget of 13,870 cells, by its second page and context.
+
+The later repairs added 1,315 cells to the memory unit for a read lane per
+slot, and 656 cells in all to the other units for the single reset, the kept
+tags, the SATB drain and the aborted record's drain. Before them the units
+came to 89,904 cells.
 
 The paths below were the latest ones of a unit or of the instance and were
 fixed in the RTL. The slack is that of ``make synth`` for an instance path and
