@@ -1639,9 +1639,8 @@ top_reset_short_back_to_back_2          reset_short at instance 2 with ``+reset_
                                         period, the same checks
 ======================================  ================================================================
 
-The reset width of ``top_reset_short_back_to_back_2`` is one clock period
-until the interface specification gives a minimum width, which then replaces
-it in the row.
+The reset width of ``top_reset_short_back_to_back_2`` is one clock period,
+the minimum width of the interface specification, section 3.
 
 A reset that falls shortly before a rising edge, while the asynchronous clear
 is still on its way through the logic that feeds the ring output flops, cannot
@@ -1649,6 +1648,27 @@ be shown by these rows. The simulation has no delays, so every flop is cleared
 in the instant that ``rst_ni`` falls, and a ring output flop never loads a
 partly cleared message. That case is left to a review of the reset sequence
 and to timing-annotated simulation, which is not run.
+
+13.2 Results
+------------
+
+The rows were run in the simulator before and after the repairs. Their
+results are listed below.
+
+======================================  ==============================================================
+Row                                     Result
+======================================  ==============================================================
+top_two_abort_late_writes_1             Before: 5 of slot 1's 32 records late by 947 to 1,523 cycles.
+                                        With the read lanes alone, one record 652 cycles late, held by
+                                        the aborted slot's MSHRs behind the other slot's miss in the
+                                        mark-bit unit. After both repairs every record within 20
+                                        cycles.
+top_rfault_bitmap_packed_lines,         Passed before and after. No run was shown to join a request
+top_rpoison_bitmap_packed_lines         to the faulted fill, which ``unit_markbit_slots`` does.
+top_reset_between_edges_back_to_back_1  Before: both links stayed up and the second job hung until the
+                                        watchdog. After: passes.
+top_reset_short_back_to_back_2          Passed before and after.
+======================================  ==============================================================
 
 14 Kept ABORT tags, aborts at DONE and late SATB entries
 ========================================================
@@ -1688,7 +1708,8 @@ No access after the record         Every run (testbench document, section 3.3)
 ------------
 
 The rows were run in the simulator on the RTL before the repairs of these
-rules. Their results are listed below.
+rules, with the results listed below. After the repairs every row passes,
+the two ``_full`` rows included.
 
 ===============================  ===============================================================
 Row                              Result

@@ -122,8 +122,9 @@ gives their versions.
 
 ## Measured results
 
-The figures below were measured on the design with reference discovery, as
-it stands. Each names the make target that measured it. Synthesis inserts the
+The figures below were measured on the design as it stands, with reference
+discovery and the repairs of the reset, the kept ABORT tags, the SATB drain,
+the read lanes and the aborted record's drain. Each names the make target that measured it. Synthesis inserts the
 library's clock gates (see `tools/`), and the cell counts include them.
 
 | Figure | Target | Measured | Target that measured it |
@@ -131,22 +132,22 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | Objects marked per 1,000 cycles per instance, middle 80% of the 4 MiB benchmark heap, lowest instance, lone job in slot 0 | at least 60 | 64.8 | `make perf` (perf_bench4m) |
 | The same, lone job in slot 1 | at least 60 | 64.7 | `make perf` (perf_slot1_bench4m) |
 | The same in slot 0, while slot 1 holds a job that never reaches its go | at least 60 | 64.8 | `make perf` (perf_bench4m_go_never) |
-| The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.9 | `make perf` (perf_bench4m_held_record) |
+| The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.8 | `make perf` (perf_bench4m_held_record) |
 | A discovering job on the benchmark heap with one object in eight a weak or soft reference, lowest instance | no target | 66.2 (termination 50 cycles) | `make perf` (perf_disc_bench4m) |
-| Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.1 and 14.2 (sum 28.3) | `make perf` (perf_two_bench4m) |
+| Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.4 and 14.3 (sum 28.7) | `make perf` (perf_two_bench4m) |
 | The 64 MiB benchmark heap, lone job in slot 0 | no target | 16.7 (18,432,713 cycles, termination 38 cycles, 79 minutes of run time on a loaded machine) | `make perf` (perf_bench64m, under Verilator; the row's command was run again alone after the pool had been stopped) |
 | Termination latency after the last work item retires, lone job | at most 200 cycles | 50 cycles (slot 0), 38 cycles (slot 1) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
-| Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 38 cycles (slot 0), 50 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
+| Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 33 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
-| Abort latency of one slot with the other busy, abort during spill writes | no target | 14 cycles (slot 0), 14 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
+| Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 18 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
 | Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 72 cycles at most (32 in slot 1) over the 93 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
-| Standard cells of one instance, slow corner | below 100,000 | 91,721 (26,146 registers, 1,627 clock gates) | `make synth` |
-| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 53 ps to spare | `make synth` |
+| Standard cells of one instance, slow corner | below 100,000 | 93,087 (26,420 registers, 1,642 clock gates) | `make synth` |
+| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 45 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
-| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +69.5 ps (WC), +666.8 ps (BC); hold +30.8 ps (WC), +14.0 ps (BC) | `make pnr` |
-| Clock gate enables after routing, both corners | every gate timed, not negative | 1,627 of 1,627 timed, setup +152.4 ps, hold +34.2 ps, no register without a clock | `make pnr` |
+| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +62.5 ps (WC), +666.3 ps (BC); hold +21.5 ps (WC), +12.9 ps (BC) | `make pnr` |
+| Clock gate enables after routing, both corners | every gate timed, not negative | 1,642 of 1,642 timed, setup +113.7 ps, hold +28.2 ps, no register without a clock | `make pnr` |
 | Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
-| Standard cells after routing, with hold and clock buffers, taps and ties | no target | 132,426 at 57.7% utilization | `make pnr` |
+| Standard cells after routing, with hold and clock buffers, taps and ties | no target | 134,095 at 57.5% utilization | `make pnr` |
 | Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the glue against the synthesis netlist, and the routed netlist against it) | `make eq` |
 | Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
 | Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.3% of 1,003 lines, 98.6% of 1,594 branches, 69 of 69 cover points | `make coverage` (in `make check`) |
@@ -159,7 +160,7 @@ requests miss, as on the 64 MiB heap of the first release. The requirements
 set no target for this case. The cell count of each unit against its budget is
 in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 203 runs of the test list (the model's self-tests, unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, the reference discovery cases on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review), 49 proofs, 34 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. A discovering run is checked after it ends by `dv/model/sbg_disc_check.py`, which reads the bitmap, live-byte table and discovery area that the testbench dumped. `make regress` adds 121 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
+`make check` runs 2 lint checks, 1 elaboration check, 209 runs of the test list (the model's self-tests, unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, the reference discovery cases on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review, and the cases of the faults found in the built instance), 51 proofs, 33 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. A discovering run is checked after it ends by `dv/model/sbg_disc_check.py`, which reads the bitmap, live-byte table and discovery area that the testbench dumped. `make regress` adds 121 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
 like any other, unless the known-issues list names it. The testbench runs two
 hosts, one per slot, with their own heaps, rings, SATB logs and mutators in
 disjoint memory, and checks every access of a slot against its window and its
@@ -169,35 +170,40 @@ protocol models (`make model`) run outside CI.
 
 ## Known issues
 
-Reference discovery is built with every feature of its change, and the
-requirements' targets for area, clock, throughput and termination were met in
-the runs above. The design is not named a release, because `make regress` was
-not run to its end on this revision (it was stopped to give `make check` the
-machine), and the time of the check on two cores is above the 100 minutes
-aimed at. The hangs and the abort state listed first below are known, and
-no data corruption, isolation breach or missed bound is known.
+Reference discovery is built with every feature of its change, and the faults
+of the built instance listed in the design review (section 12) are repaired.
+The requirements' targets for area, clock, throughput and termination were met
+in the runs above. The design is not named a release, because `make regress`
+was not run to its end on this revision (it was stopped after its proofs to
+give `.ci/run` the machine), and the time of the check on two cores is above
+the 100 minutes aimed at. No data corruption, hang, isolation breach or missed
+bound is known.
 
 | Issue | Reason |
 |---|---|
-| Kept ABORT tags, late SATB entries, a CTRL abort at DONE and the end of an abort | The RTL does not yet follow the interface specification's sections 5.5, 7.3 and 8.4 as restated for these rules. `top_abort_tag_recorded`, `top_abort_tag_sent` and their `_full` rows of the regression hang, `top_satb_after_close_24` and `_60` read SATB buffers after DONE and after the record, `top_abort_done_1_small_64` and `_2_` fail the assertion "termination declared during an abort", and every row with an aborted job fails the record checks, because STATUS keeps bit 1 and `obs_work_idle_o` stays low after the record. |
 | The 64 MiB heap takes over an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one function of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of processor time at -O2 and 91 s at -O0. The performance build now compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 13 minutes on a loaded machine. The run then took 79 minutes (3,976 s of processor time). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
 | CI time | `.ci/run` on a fresh clone of this revision took 121 minutes on eight cores and 620 minutes of processor time, while `make pnr`, `make eq`, `make gate`, `make perf` and the start of `make regress` ran beside it for its first 45 minutes. It passed 574 checks and failed 11: the discovery abort row below in both simulators, a late spill read fault whose random skip no longer fell inside the job, and eight runs that ran out of time under that load (the scanner testbench's Verilator build and its six coverage runs, and the two large one-slot rows under Verilator at 15 minutes). After it, the fault's skip was bounded at 200 reads (passes on its seed), the scanner's unit rows left the Verilator coverage stage (they still run in the simulator, and the scanner's coverage above comes from the top-level runs), and the two large rows were given 30 minutes. The check was not timed again on an idle machine, so whether it takes about half an hour on eight cores is not known, and its processor time puts two cores well above the 100 minutes aimed at. |
 | A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
 | Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
 | List entries share the filter's output queue | A list entry that waits for its list's beat to be taken by the memory unit holds the references behind it in the filter, the other slot's included, for as long as one write waits. A list takes no entry from the cycle a beat's fourth entry is accepted until that beat is handed to the memory unit. Both cost throughput only. |
 | The list check accepts some outcomes the design cannot produce | The check after a discovering run takes the lists as a set, so it accepts, for example, a chained holder listed while its parent overflowed in a list that was empty. The lists of an instance that fails after DONE are not checked, and the case must then have one outcome for the other instances. The overflow counts' saturation at 0xFFFFFFFF is reached by no run. |
+| A neighbour samples a link as its sender's reset falls | The ring outputs' valid, credit, link-up and sender-up flops are cleared by the instance's asynchronous reset, and the message flops hold their last message, so a neighbour takes a whole message or none. A fall inside the neighbour's setup window can still leave the flops that sample one input (a buffer pointer and its count) apart for a cycle, until the link goes down at the next edge. Neither the simulation, which has no delays, nor the proofs show this, and no change of the ingress buffer (such as Gray-coded pointers) was made for it. |
+| A slot's flush and next fetch can wait for the other slot's writes | The record write has its own kept write, so the abort bound holds, but the writes of a DONE flush share the other seven writes, and the mark-bit unit's stage 2 and write-back buffer, with the other slot. A flush, and the record behind it, can therefore wait for the other slot's write responses, as can a slot's next descriptor fetch after an abort, while the aborted job's MSHRs retire. The interface specification (section 10) states this. No run measured how long. |
+| A faulted bitmap fill joined by a later request is tested in the unit only | `unit_markbit_slots` joins a request to a faulted fill. `top_rfault_bitmap_packed_lines` and `top_rpoison_bitmap_packed_lines` fault the first or second bitmap fill while mark requests merge on packed lines, but no run of them was shown to reach the join. |
+| A failed descriptor's record waits for the whole abort drain | The record of a failed descriptor or window check waits until its ABORT has left, through the same drained level as an abort, which also waits for a quiet egress link. Only the ABORT's departure is needed, so under ring traffic the completion can come later than it must. Not measured. |
+| The work idle bound after a record is the testbench's | Every top-level run checks that `obs_work_idle_o` is high within 8 cycles of each completion interrupt. The interface specification gives no number. |
 | Read faults reported two cycles after the first beat | The scanner adds its fault address in two stages, so the memory unit reports every read fault one cycle later than before and takes the scanner's address in that cycle. |
 | Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). The scanner's pop ready also follows the entry's kind and slot through the object bound. |
 | A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. The read unit's response check then keeps that key's open count one high, which can hide a later stray response on it. |
 | Read id reuse across slots tested by proof only | The memory unit's testbench never gives an aborted read's id to the other slot while the read is outstanding. `formal_mem_responses` and `top_two_s0_late_rfault_live_tag_pool` cover the case. |
 | Mark-bit misses take one more cycle | The slot's bitmap base is selected into a register of its own ahead of the address adders. |
-| Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch and checks a referent's tag only there, and its deep model, which checks the tags and holders past dispatch, runs one object in slot 0. The list writer's proofs are bounded at 12 (`once`), 14 (`area`) and 24 (`header`) cycles with fixed bases and lists under 16 blocks, and do not reach a second beat of one list. The filter's list proof holds both contexts constant. The scanner's object bound and the live-byte unit's later split are checked by assertions in simulation only. Other depths are in `doc/verification.rst`, section 10. |
-| Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out clears, stack backpressure, loads, resets, read errors and an abort of slot 1 (`doc/verification.rst`, section 11). Alone on two threads the ring model took 141 s and the mark-bit model 169 s. On a fully loaded machine the mark-bit model reached 830,000 of its 977,197 states in the 300 s limit of `make model`, and the ring model did not finish compiling. `make model` was not run for reference discovery, which changes neither protocol. |
+| Proof depths | `formal_job_job_requests` is bounded at 20 cycles and `formal_ring_ring_order` at 33, so that CI finishes them within their 3,000 s limit beside the simulations. The job proof stops before a job's load (about cycle 38), so the storing of a job's ranges at load is checked in simulation only. `formal_markbit_two_slots` is bounded at 22 cycles and does not reach a dirty eviction of the watched line. `formal_markbit_no_lost_mark` with free requests is bounded at 26 cycles. The scanner's proof with free inputs ends at the first dispatch and checks a referent's tag only there, and its deep model, which checks the tags and holders past dispatch, runs one object in slot 0. The list writer's proofs are bounded at 12 (`once`), 14 (`area`) and 24 (`header`) cycles with fixed bases and lists under 16 blocks, and do not reach a second beat of one list. The filter's list proof holds both contexts constant. The scanner's object bound and the live-byte unit's later split are checked by assertions in simulation only. `formal_ring_reset` runs two ports with free resets and no REF or ABORT traffic to 30 cycles. The termination proofs check the kept tags on one non-leader slot with free inputs to 32 cycles, and the job proof's property that STATUS bit 1 is clear after a record sees only rejected jobs within its 20 cycles, so an aborted job's record is checked in `unit_job` only. Other depths are in `doc/verification.rst`, section 10. |
+| Protocol models cut down | The ring model carries one REF per job and one job per slot, resets only instance 1 while both jobs run, and has no liveness pass. The mark-bit model has one set of two ways and leaves out clears, stack backpressure, loads, resets, read errors and an abort of slot 1 (`doc/verification.rst`, section 11). Alone on two threads the ring model took 141 s and the mark-bit model 169 s. On a fully loaded machine the mark-bit model reached 830,000 of its 977,197 states in the 300 s limit of `make model`, and the ring model did not finish compiling. `make model` was not run for reference discovery, which changes neither protocol. The tag model runs one slot at three instances with a two-bit tag, a token of one round and no REFs, links going down or resets, and took 85 s alone on two threads. It assumes, as the interface specification (section 7.3) does, that a message of a job has left the ring before the job two later is loaded, which holds by the time a record write and a descriptor fetch take, not by construction. `make model` was not run as a whole on this revision. |
 | The last 4 KiB below 2^48 lies in no window | The window limit holds address bits 47:12. |
 | Ring messages with high body bits set | A ring ingress buffer keeps body bits 35:0 of a message. A REF that breaks the message format with any of body bits 54:36 set is forwarded with them cleared, and a TOKEN body is forwarded sign-extended from bit 35, instead of either being refused. Every instance sends these bits as the format requires. |
 | REF and token counts checked at 7 bits in simulation only | The termination proofs run with a work width of 6, so their REF and token counts are 6 bits wide. The 7-bit counts of the design, bound by at most 44 REFs in flight per slot, are checked only by simulation. |
-| Mutants | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy: `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. Mutant 54, which raises the mark-bit unit's room with no read open, is caught only by the unit's throughput check. Mutants 55 to 58, drawn for the list writer and the filter, are killed by `unit_reflist` and `unit_filter`. |
-| Units over their budgets and long files | The job unit (16,357 cells) is over its two-slot budget of 13,870, by its second page and context, while every unit stayed inside its share of the discovery change (`doc/microarchitecture.rst`, section 6). `rtl/sbg_scanner_store.sv` holds about 1,050 lines, past the 600 lines at which a module is split. |
+| Mutants | Mutant 30 (live-byte `held_q` reset value) is proved harmless by a property proof, not by eqy: `dv/mutants/eqy/m30.sby` proves that the value is never read before it is written (`make mutant-proofs`). Mutants 5 and 32 are waived with reasons in `dv/mutants/waivers.txt`, and mutant 29 is proved equivalent. Mutant 54, which raises the mark-bit unit's room with no read open, is caught only by the unit's throughput check. Mutants 55 to 58, drawn for the list writer and the filter, are killed by `unit_reflist` and `unit_filter`. Mutant 50's line went with the ring's separate link reset, so the table holds 33 rows. |
+| Units over their budgets and long files | The job unit (16,392 cells) is over its two-slot budget of 13,870, by its second page and context, while every unit stayed inside its share of the discovery change (`doc/microarchitecture.rst`, section 6). `rtl/sbg_scanner_store.sv` holds about 1,050 lines, past the 600 lines at which a module is split. |
 | Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew also brings about 30,000 timing repair buffers, most of them for hold. Neither affects a target. |
 | Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
