@@ -135,7 +135,7 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.8 | `make perf` (perf_bench4m_held_record) |
 | A discovering job on the benchmark heap with one object in eight a weak or soft reference, lowest instance | no target | 66.2 (termination 50 cycles) | `make perf` (perf_disc_bench4m) |
 | Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.4 and 14.3 (sum 28.7) | `make perf` (perf_two_bench4m) |
-| The 64 MiB benchmark heap, lone job in slot 0 | no target | 16.7 (18,432,713 cycles, termination 38 cycles, 79 minutes of run time on a loaded machine) | `make perf` (perf_bench64m, under Verilator; the row's command was run again alone after the pool had been stopped) |
+| The 64 MiB benchmark heap, lone job in slot 0 | no target | 16.7 (18,432,713 cycles, termination 38 cycles, 71 minutes of run time on a loaded machine) | `make perf` (perf_bench64m, under Verilator; the row's build and command were run on their own beside the rest of the sign-off) |
 | Termination latency after the last work item retires, lone job | at most 200 cycles | 50 cycles (slot 0), 38 cycles (slot 1) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
 | Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 33 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
@@ -181,7 +181,7 @@ bound is known.
 
 | Issue | Reason |
 |---|---|
-| The 64 MiB heap takes over an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one function of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of processor time at -O2 and 91 s at -O0. The performance build now compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 13 minutes on a loaded machine. The run then took 79 minutes (3,976 s of processor time). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
+| The 64 MiB heap takes over an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one function of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of processor time at -O2 and 91 s at -O0. The performance build now compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 16 minutes on a loaded machine. The run then took 71 minutes (3,484 s of processor time). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
 | CI time | `.ci/run` on a fresh clone of this revision took 121 minutes on eight cores and 620 minutes of processor time, while `make pnr`, `make eq`, `make gate`, `make perf` and the start of `make regress` ran beside it for its first 45 minutes. It passed 574 checks and failed 11: the discovery abort row below in both simulators, a late spill read fault whose random skip no longer fell inside the job, and eight runs that ran out of time under that load (the scanner testbench's Verilator build and its six coverage runs, and the two large one-slot rows under Verilator at 15 minutes). After it, the fault's skip was bounded at 200 reads (passes on its seed), the scanner's unit rows left the Verilator coverage stage (they still run in the simulator, and the scanner's coverage above comes from the top-level runs), and the two large rows were given 30 minutes. The check was not timed again on an idle machine, so whether it takes about half an hour on eight cores is not known, and its processor time puts two cores well above the 100 minutes aimed at. |
 | A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
 | Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
