@@ -61,6 +61,7 @@ module tb_markbit;
   job_ctx_t     [NumSlots-1:0] ctx_slots;
   logic         [NumSlots-1:0] flush_done_slots;
   logic         [NumSlots-1:0] wb_idle;
+  logic         [NumSlots-1:0] mshr_idle;
   work_delta_t  [NumSlots-1:0] work_dec_slots;
   logic         [NumSlots-1:0] obs_mark_slots;
   addr_t                       rd_fault_addr;
@@ -113,7 +114,7 @@ module tb_markbit;
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready),
       .wb_idle_o      (wb_idle),
-      .mshr_idle_o    (),
+      .mshr_idle_o    (mshr_idle),
       .work_dec_o     (work_dec_slots),
       .obs_mark_o     (obs_mark_slots)
   );
@@ -792,9 +793,10 @@ module tb_markbit;
     traffic_on = 1'b0;
     marks_left = 0;
     repeat (50) @(negedge clk);
-    // the job unit's drain: every read answered and no write-back held
+    // the job unit's drain and its next fetch: every read answered, no
+    // write-back held and every MSHR retired
     abort_wait = 0;
-    while ((reads.size() != 0 || rsp_second || rd_rsp_valid || !wb_idle[0]) &&
+    while ((reads.size() != 0 || rsp_second || rd_rsp_valid || !wb_idle[0] || !mshr_idle[0]) &&
            abort_wait < DrainLimit) begin
       @(negedge clk);
       abort_wait++;

@@ -55,6 +55,7 @@ module tb_markbit_slots;
   mem_wr_req_t                 wr_req;
   logic                        wr_req_ready;
   logic         [NumSlots-1:0] wb_idle;
+  logic         [NumSlots-1:0] mshr_idle;
   work_delta_t  [NumSlots-1:0] work_dec;
   logic         [NumSlots-1:0] obs_mark;
 
@@ -101,7 +102,7 @@ module tb_markbit_slots;
       .wr_req_o       (wr_req),
       .wr_req_ready_i (wr_req_ready),
       .wb_idle_o      (wb_idle),
-      .mshr_idle_o    (),
+      .mshr_idle_o    (mshr_idle),
       .work_dec_o     (work_dec),
       .obs_mark_o     (obs_mark)
   );
@@ -498,6 +499,8 @@ module tb_markbit_slots;
     while (open_reads[slot] != 0 || !wb_idle[slot]) @(negedge clk);
     closed[slot] = 1'b1;
     repeat (200) @(negedge clk);
+    // the job unit loads the slot's next job only once its MSHRs retired
+    while (!mshr_idle[slot]) @(negedge clk);
     job_abort[slot] = 1'b0;
   endtask
 
