@@ -2553,16 +2553,16 @@ module sbg_host
     prepare(block);
     start_block('1);
     fork
-      for (int i = 0; i < NumInst; i++) begin
-        fork
-          automatic int unsigned inst = i;
-          if (inst == target) late_satb(block, inst, delay);
-          else host_instance(block, inst);
-        join_none
-      end
+      if (target == 0) late_satb(block, 0, delay);
+      else host_instance(block, 0);
+      if (target == 1) late_satb(block, 1, delay);
+      else host_instance(block, 1);
+      if (target == 2) late_satb(block, 2, delay);
+      else host_instance(block, 2);
+      if (target == 3) late_satb(block, 3, delay);
+      else host_instance(block, 3);
       collect_all();
     join
-    wait fork;
     for (int i = 0; i < NumInst; i++) check_record(i, current_tag[Slot], case_outcome(block, i));
     foreach (block.checks[k]) void'(mem_compare(Slot, check_path(block.checks[k])));
     finish_block();
