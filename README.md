@@ -140,7 +140,7 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 33 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
 | Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 18 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 72 cycles at most (32 in slot 1) over the 93 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 72 cycles at most (35 in slot 1) over the 103 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
 | Standard cells of one instance, slow corner | below 100,000 | 93,087 (26,420 registers, 1,642 clock gates) | `make synth` |
 | Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 45 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
@@ -150,8 +150,8 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | Standard cells after routing, with hold and clock buffers, taps and ties | no target | 134,095 at 57.5% utilization | `make pnr` |
 | Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the glue against the synthesis netlist, and the routed netlist against it) | `make eq` |
 | Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
-| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.3% of 1,003 lines, 98.6% of 1,594 branches, 69 of 69 cover points | `make coverage` (in `make check`) |
-| Full regression | passes | not run to its end (see the known issues) | `make regress` |
+| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.4% of 1,021 lines, 98.6% of 1,608 branches, 73 of 73 cover points | `make coverage` (in `make check`) |
+| Full regression | passes | not run to its end: its 40 proofs that finished passed, and it was then stopped (see the known issues) | `make regress` |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
 benchmark heap, because each job's share of the bitmap cache is then half of
@@ -182,7 +182,7 @@ bound is known.
 | Issue | Reason |
 |---|---|
 | The 64 MiB heap takes over an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one function of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of processor time at -O2 and 91 s at -O0. The performance build now compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 16 minutes on a loaded machine. The run then took 71 minutes (3,484 s of processor time). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
-| CI time | `.ci/run` on a fresh clone of this revision took 121 minutes on eight cores and 620 minutes of processor time, while `make pnr`, `make eq`, `make gate`, `make perf` and the start of `make regress` ran beside it for its first 45 minutes. It passed 574 checks and failed 11: the discovery abort row below in both simulators, a late spill read fault whose random skip no longer fell inside the job, and eight runs that ran out of time under that load (the scanner testbench's Verilator build and its six coverage runs, and the two large one-slot rows under Verilator at 15 minutes). After it, the fault's skip was bounded at 200 reads (passes on its seed), the scanner's unit rows left the Verilator coverage stage (they still run in the simulator, and the scanner's coverage above comes from the top-level runs), and the two large rows were given 30 minutes. The check was not timed again on an idle machine, so whether it takes about half an hour on eight cores is not known, and its processor time puts two cores well above the 100 minutes aimed at. |
+| CI time | `.ci/run` on a fresh clone of this revision's RTL took 76 minutes on eight cores and 520 minutes of processor time, with the 64 MiB performance row and `make mutant-proofs` running beside it. It passed 600 checks and failed 7: the discovery abort row below in both simulators (listed), mutants 21 and 44, whose lines had moved, `vl_unit_markbit.s2`, whose testbench loaded the next job before the aborted slot's MSHRs had retired, `vl_unit_markbit_slots.s2` (listed below), and the three `top_satb_after_close` rows under Verilator, whose hosts were started by a loop of forks that left two rings unclosed there. The mutant rows, the mark-bit testbenches and the test's forks were then mended. The mark-bit unit rows then passed under Verilator on seeds 1 to 3 but for the listed one, and the three SATB rows passed under Verilator on their own. `.ci/run` was not run again as a whole. Its processor time puts two cores well above the 100 minutes aimed at. |
 | A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
 | Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
 | List entries share the filter's output queue | A list entry that waits for its list's beat to be taken by the memory unit holds the references behind it in the filter, the other slot's included, for as long as one write waits. A list takes no entry from the cycle a beat's fourth entry is accepted until that beat is handed to the memory unit. Both cost throughput only. |
@@ -192,6 +192,7 @@ bound is known.
 | A faulted bitmap fill joined by a later request is tested in the unit only | `unit_markbit_slots` joins a request to a faulted fill. `top_rfault_bitmap_packed_lines` and `top_rpoison_bitmap_packed_lines` fault the first or second bitmap fill while mark requests merge on packed lines, but no run of them was shown to reach the join. |
 | A failed descriptor's record waits for the whole abort drain | The record of a failed descriptor or window check waits until its ABORT has left, through the same drained level as an abort, which also waits for a quiet egress link. Only the ABORT's departure is needed, so under ring traffic the completion can come later than it must. Not measured. |
 | The work idle bound after a record is the testbench's | Every top-level run checks that `obs_work_idle_o` is high within 8 cycles of each completion interrupt. The interface specification gives no number. |
+| A join to a faulted fill not reached under Verilator | `unit_markbit_slots` joins a request to a faulted bitmap fill in the simulator, but under Verilator seed 2 no request arrives in time to join, so the case fails its own precondition. `vl_unit_markbit_slots` is named in `dv/lists/known_issues.txt`. |
 | Read faults reported two cycles after the first beat | The scanner adds its fault address in two stages, so the memory unit reports every read fault one cycle later than before and takes the scanner's address in that cycle. |
 | Ready signals that follow a request's slot | The memory unit's request readys, the filter's input readys and the scanner's pop ready are raised for an item of an aborting slot, so each ready follows the slot field of the request within the cycle (a select between flops, not a path through a second unit). The scanner's pop ready also follows the entry's kind and slot through the object bound. |
 | A read refused by the range guard is freed without a response | Its MSHR or scanner read id then waits until the job's abort, which the range fault causes. No client sends such a read, and no test has shown a leak. The read unit's response check then keeps that key's open count one high, which can hide a later stray response on it. |
