@@ -1,5 +1,5 @@
 // ============================================================================
-// sbg_rst_sync.sv : reset release synchronizer
+// sbg_rst_sync.sv : reset synchronizer, asserted and released at clock edges
 // ============================================================================
 
 /* verilator lint_off SYNCASYNCNET */  // the assertions of every unit sample the reset
@@ -9,19 +9,40 @@ module sbg_rst_sync (
     output logic rst_no
 );
 
+  logic       catch_q;
   logic [1:0] sync_q;
 
-  // Only these two flops see rst_ni. Every other flop of the instance is
-  // cleared by rst_no, so the core and the ring links are reset together.
+  // Only the catch flop sees rst_ni, so a pulse that no edge sees still
+  // clears it. Both edges of the reset then pass the two synchronizer flops,
+  // and rst_no changes only just after a rising edge. The ring links of the
+  // neighbours, which are not reset, never see an output change between edges.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_q <= '0;
+      catch_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      catch_q <= 1'b1;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    sync_q <= {sync_q[0], catch_q};
+  end
+
   assign rst_no = sync_q[1];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // reset seen at an edge is passed on by the second edge after it
+  assert property (@(posedge clk_i) !rst_ni |-> ##2 !rst_no)
+  else $error("reset not passed on");
+
+  // release only after three edges with rst_ni high
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, 2) && $past(rst_ni, 3))
+  else $error("reset released early");
+`endif
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
