@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_common.sv : FIFO, skid buffer and arbiter unit test
+// tb_common.sv : FIFO, skid buffer, arbiter and reset synchronizer unit test
 // ============================================================================
 
 module tb_common;
@@ -91,6 +91,28 @@ module tb_common;
       .req_i (req),
       .ack_i (ack),
       .gnt_o (gnt)
+  );
+
+  // ==========================================================================
+  // Reset synchronizer
+  // ==========================================================================
+
+  // Runs on a slower clock of its own, so that a reset edge can be placed at
+  // any of SyncPeriod time steps of a cycle.
+  localparam int unsigned SyncHalf = 8;
+  localparam int unsigned SyncPeriod = 2 * SyncHalf;
+  localparam int unsigned SyncPulses = 300;
+
+  logic sync_clk = 1'b0;
+  logic pin_rst_n = 1'b1;
+  logic internal_rst_n;
+
+  always #SyncHalf sync_clk = ~sync_clk;
+
+  sbg_rst_sync u_rst_sync (
+      .clk_i (sync_clk),
+      .rst_ni(pin_rst_n),
+      .rst_no(internal_rst_n)
   );
 
   // ==========================================================================
@@ -186,6 +208,170 @@ module tb_common;
     end
   end
 
+  // ==========================================================================
+  // Reset synchronizer cases
+  // ==========================================================================
+
+  // Rising edge n of sync_clk is at SyncHalf + n * SyncPeriod. The pin reset
+  // is driven with nonblocking assignments, so a change in the time step of
+  // an edge comes after the edge, as from a flop on the same clock. A fall in
+  // the time step of edge E0 then counts as a fall between E0 and E1 and
+  // asserts the internal reset just after E2, and a rise in the time step of
+  // an edge is first seen high by the next edge.
+  typedef enum int unsigned {
+    PulseBetweenEdges,
+    PulseShort,
+    PulseFallAtEdge,
+    PulseRiseAtEdge,
+    PulseOneCycle,
+    PulseLong,
+    PulseKinds
+  } pulse_kind_e;
+
+  bit          low_at          [int unsigned];
+  bit          pulse_open;
+  int unsigned open_from;
+  bit          sync_done;
+  int unsigned sync_checks;
+  int unsigned sync_low_checks;
+  int unsigned pulse_count     [PulseKinds];
+  int unsigned unseen_pulses;
+  int unsigned back_to_back;
+
+  // first rising edge after time t
+  function automatic int unsigned edge_after(time t);
+    return (t < SyncHalf) ? 0 : int'((t - SyncHalf) / SyncPeriod) + 1;
+  endfunction
+
+  function automatic bit at_edge(time t);
+    return t >= SyncHalf && (t - SyncHalf) % SyncPeriod == 0;
+  endfunction
+
+  // internal reset low just after the second edge after a fall, and high
+  // again just after the third edge after the rise
+  task automatic drive_pin(logic value, time at);
+    while ($time < at) #1;
+    pin_rst_n <= value;
+    if (!value) begin
+      open_from  = edge_after($time) + 1;
+      pulse_open = 1'b1;
+    end else begin
+      for (int unsigned n = open_from; n <= edge_after($time) + 1; n++) low_at[n] = 1'b1;
+      pulse_open = 1'b0;
+    end
+  endtask
+
+  // first time at or after t that lies offset steps past a rising edge
+  function automatic time place(time t, int unsigned offset);
+    return t + (2 * SyncPeriod + SyncHalf + offset - t % SyncPeriod) % SyncPeriod;
+  endfunction
+
+  // changes only with a rising edge
+  always @(internal_rst_n) begin
+    if ($time != 0 && !at_edge($time)) begin
+      fail($sformatf("internal reset changed between edges at time %0t", $time));
+    end
+  end
+
+  // value after each edge against the model
+  always @(negedge sync_clk) begin
+    automatic int unsigned edge_index = edge_after($time) - 1;
+    automatic bit expect_low = low_at.exists(edge_index) || (pulse_open && edge_index >= open_from);
+    if (edge_index >= 1) begin
+      if (internal_rst_n !== !expect_low) begin
+        fail($sformatf("internal reset %b after edge %0d", internal_rst_n, edge_index));
+      end
+      sync_checks++;
+      if (expect_low) sync_low_checks++;
+    end
+    if (low_at.exists(edge_index)) low_at.delete(edge_index);
+  end
+
+  // Synchronizer flops start unknown, so its assertions wait for the first reset
+  initial begin
+    $assertoff(0, u_rst_sync);
+    repeat (3) @(posedge sync_clk);
+    $asserton(0, u_rst_sync);
+  end
+
+  initial begin
+    pulse_kind_e kind;
+    time         fall;
+    time         rise;
+    time         earliest;
+    int unsigned offset;
+
+    sync_done       = 1'b0;
+    pulse_open      = 1'b0;
+    open_from       = 0;
+    sync_checks     = 0;
+    sync_low_checks = 0;
+    unseen_pulses   = 0;
+    back_to_back    = 0;
+    for (int k = 0; k < PulseKinds; k++) pulse_count[k] = 0;
+
+    // power-up reset, low at four edges
+    drive_pin(1'b0, 1);
+    drive_pin(1'b1, place(4 * SyncPeriod, $urandom % SyncPeriod));
+
+    for (int p = 0; p < SyncPulses; p++) begin
+      // high time: short enough to fall again before the release, or long
+      // enough to see it
+      if ($urandom % 3 == 0) begin
+        earliest = $time + 1 + $urandom % (3 * SyncPeriod);
+        back_to_back++;
+      end else begin
+        earliest = $time + 4 * SyncPeriod + $urandom % (4 * SyncPeriod);
+      end
+
+      kind = pulse_kind_e'($urandom % PulseKinds);
+      pulse_count[kind]++;
+      case (kind)
+        PulseBetweenEdges: begin
+          offset = 1 + $urandom % (SyncPeriod - 2);
+          fall   = place(earliest, offset);
+          rise   = fall + 1 + $urandom % (SyncPeriod - 1 - offset);
+        end
+        PulseShort: begin
+          fall = place(earliest, $urandom % SyncPeriod);
+          rise = fall + 1 + $urandom % (SyncPeriod / 4);
+        end
+        PulseFallAtEdge: begin
+          fall = place(earliest, 0);
+          rise = fall + 1 + $urandom % (3 * SyncPeriod);
+        end
+        PulseRiseAtEdge: begin
+          offset = 1 + $urandom % (SyncPeriod - 1);
+          fall   = place(earliest, offset);
+          rise   = fall + (1 + $urandom % 3) * SyncPeriod - offset;
+        end
+        PulseOneCycle: begin
+          fall = place(earliest, $urandom % SyncPeriod);
+          rise = fall + SyncPeriod;
+        end
+        default: begin
+          fall = place(earliest, $urandom % SyncPeriod);
+          rise = fall + (2 + $urandom % 23) * SyncPeriod + $urandom % SyncPeriod;
+        end
+      endcase
+      if (edge_after(fall) == edge_after(rise)) unseen_pulses++;
+
+      drive_pin(1'b0, fall);
+      drive_pin(1'b1, rise);
+    end
+
+    // last release
+    #(5 * SyncPeriod);
+    $display("sync pulses %0d, unseen by an edge %0d, back to back %0d, edges %0d, low %0d",
+             SyncPulses, unseen_pulses, back_to_back, sync_checks, sync_low_checks);
+    for (int k = 0; k < PulseKinds; k++) begin
+      kind = pulse_kind_e'(k);
+      if (pulse_count[k] == 0) fail($sformatf("no pulse of kind %s", kind.name()));
+    end
+    if (unseen_pulses == 0) fail("no pulse between edges");
+    sync_done = 1'b1;
+  end
+
   initial begin
     cycle           = 0;
     errors          = 0;
@@ -231,6 +417,7 @@ module tb_common;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     repeat (Cycles / 2) @(negedge clk);
+    wait (sync_done);
 
     $display("fifo pushes %0d pops %0d, grants %0d %0d %0d %0d %0d", pushes, pops, grants[0],
              grants[1], grants[2], grants[3], grants[4]);
