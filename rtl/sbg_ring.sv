@@ -154,10 +154,10 @@ module sbg_ring
   // ==========================================================================
 
   // --------------------------------------------------------------------------
-  // Link-up, shared by both channels
+  // Link-up, shared by both channels, reset at an edge
   // --------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       link_up_q <= 1'b0;
     end else begin
@@ -470,11 +470,14 @@ module sbg_ring
   // Link outputs
   // --------------------------------------------------------------------------
 
-  // Valid and sender-up are cleared with the logic behind them, and the
-  // message flop has no reset. When the reset falls just before an edge the
-  // message flop may load a message that is being cleared, but the valid is
-  // already low and stays low until the first edge after the release.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The neighbours are not reset with this instance, so every flop that
+  // drives them (valid, sender-up, link-up and the credit pulses) has a
+  // synchronous reset. Its reset is then an ordinary timed path, and the
+  // neighbours see the link go down one edge after the core enters reset,
+  // whereas a clear pin fed by the reset tree would let the level change
+  // late in the cycle. The message flop has no reset and is read only with
+  // the valid.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_up_q    <= 1'b0;
@@ -503,11 +506,9 @@ module sbg_ring
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Link outputs low in every cycle of reset. A two-state simulator clears
-  // flops whose reset is low from the start only at the first edge, so the
-  // check starts one edge later.
+  // link outputs low from the first edge of reset on
   assert property (@(posedge clk_i)
-    1'b1 ##1 !rst_ni |-> !ring_out_valid_o && !ring_out_up_o && !ring_in_link_up_o
+    1'b1 ##1 !$past(rst_ni) |-> !ring_out_valid_o && !ring_out_up_o && !ring_in_link_up_o
                          && (ring_in_credit_o == '0))
   else $error("ring link output high in reset");
 

@@ -65,10 +65,10 @@ module sbg_ring_ingress
   logic             pop;
 
   // --------------------------------------------------------------------------
-  // Credit pulse
+  // Credit pulse, reset at an edge (see the link outputs of sbg_ring)
   // --------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       credit_q <= 1'b0;
     end else begin
