@@ -65,6 +65,75 @@ def gate_figures(path):
     return figures
 
 
+def number(text, kind):
+    try:
+        return kind(text)
+    except ValueError:
+        return None
+
+
+# 6_reset.txt holds the recovery and removal figures of the clear pins, the
+# setup and hold figures from the synchronizer to the data pins of the ring
+# link flops, the paths through clear pins to the ring ports and the setup
+# slack through clear pins to each other group of outputs. A line of any other
+# form is kept as unread.
+def reset_figures(path):
+    if not path.exists():
+        raise SystemExit(f"FAIL missing report {path}")
+    figures = {"unread": [], "other": {}}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[:2] == ["reset", "flops"] and len(words) == 3:
+            figures["flops"] = number(words[2], int)
+        elif (words[:2] == ["reset", "flops"] and len(words) == 8
+              and words[4] == "timed" and words[6] == "worst"):
+            figures[("flops", words[2], words[3])] = (number(words[5], int),
+                                                      number(words[7], float))
+        elif words[:3] == ["reset", "ring", "ports"] and len(words) == 4:
+            figures["ring ports"] = number(words[3], int)
+        elif (words[:2] == ["reset", "ring"] and len(words) == 5
+              and words[3] == "clear_paths"):
+            figures[("ring", words[2])] = number(words[4], int)
+        elif words[:3] == ["reset", "other", "groups"] and len(words) == 4:
+            figures["other groups"] = number(words[3], int)
+        elif other_figure(words) is not None:
+            figures["other"].setdefault(words[2], {})[words[3]] = other_figure(words)
+        elif (len(words) == 12 and words[0] == "clear"
+              and words[2:4] == ["recovery", "timed"] and words[5] == "worst"
+              and words[7:9] == ["removal", "timed"] and words[10] == "worst"):
+            figures[("clear", words[1], "recovery")] = (number(words[4], int),
+                                                        number(words[6], float))
+            figures[("clear", words[1], "removal")] = (number(words[9], int),
+                                                       number(words[11], float))
+        else:
+            figures["unread"].append(line)
+    return figures
+
+
+# "reset other CORNER GROUP setup timed N worst SLACK port NAME", where a
+# group that no path reaches has the slack and the port "none"
+def other_figure(words):
+    if (len(words) != 11 or words[:2] != ["reset", "other"]
+            or words[4:6] != ["setup", "timed"] or words[7] != "worst"
+            or words[9] != "port"):
+        return None
+    timed, worst, port = number(words[6], int), words[8], words[10]
+    if timed is None:
+        return None
+    if timed == 0:
+        return (0, None, None) if (worst, port) == ("none", "none") else None
+    worst = number(worst, float)
+    return None if worst is None or port == "none" else (timed, worst, port)
+
+
+def timed_and_met(figure, least):
+    timed, worst = figure
+    return (timed is not None and timed >= max(least, 1)
+            and worst is not None and worst >= 0)
+
+
 def netlist_gates(path):
     if not path.exists():
         raise SystemExit(f"FAIL missing netlist {path}")
@@ -109,16 +178,56 @@ def main():
                            timed == synthesis_gates and worst is not None and worst >= 0))
     checks.append(("registers without a clock", gates.get("unclocked"),
                    gates.get("unclocked") == 0))
+    resets = reset_figures(reports / "6_reset.txt")
+    flops = resets.get("flops")
+    checks.append(("ring link flops under the reset check", flops,
+                   flops is not None and flops > 0))
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            figure = resets.get(("flops", corner, check), (None, None))
+            checks.append((f"reset to ring link flops {check} at {corner}, timed and worst (ps)",
+                           f"{figure[0]} {figure[1]}",
+                           timed_and_met(figure, flops or 0)))
+    ring_ports = resets.get("ring ports")
+    checks.append(("ring link ports under the reset check", ring_ports,
+                   ring_ports is not None and ring_ports > 0))
+    for corner in ("WC", "BC"):
+        paths = resets.get(("ring", corner))
+        checks.append((f"paths through clear pins to ring ports at {corner}", paths,
+                       paths == 0))
+    groups = resets.get("other groups")
+    for corner in ("WC", "BC"):
+        figures = resets["other"].get(corner, {})
+        for group, (timed, worst, port) in sorted(figures.items()):
+            checks.append((f"reset through clear pins to {group} at {corner}, "
+                           "timed, worst (ps) and port", f"{timed} {worst} {port}", None))
+        reached = sum(timed for timed, _, _ in figures.values())
+        checks.append((f"output groups reached through clear pins at {corner}",
+                       f"{len(figures)} of {groups}, {reached} paths",
+                       groups is not None and len(figures) == groups and reached > 0))
+    for corner in ("WC", "BC"):
+        for check in ("recovery", "removal"):
+            figure = resets.get(("clear", corner, check), (None, None))
+            checks.append((f"clear pin {check} at {corner}, timed and worst (ps)",
+                           f"{figure[0]} {figure[1]}",
+                           timed_and_met(figure, 1)))
+    checks.append(("reset report lines unread", len(resets["unread"]),
+                   not resets["unread"]))
     checks += [
         ("router DRC violations", route["detailedroute__route__drc_errors"],
          route["detailedroute__route__drc_errors"] == 0),
         ("nets without routing", len(missing), not missing),
     ]
-    failed = 0
+    # A result of None is printed for information and is not counted.
+    passed = failed = 0
     for name, value, ok in checks:
+        if ok is None:
+            print(f"INFO {name}: {value}")
+            continue
         print(f"{'PASS' if ok else 'FAIL'} {name}: {value}")
+        passed += bool(ok)
         failed += not ok
-    print(f"{len(checks) - failed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
 

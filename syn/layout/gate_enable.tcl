@@ -5,7 +5,8 @@
 # Runs on the routed layout with the parasitics of the final report. It
 # writes 6_gates.txt: the number of clock gates, the worst setup and hold
 # slack at their enables for each corner, and the registers that no clock
-# reaches. check_layout.py reads that file and fails without it.
+# reaches. check_layout.py reads that file and fails without it. The reset
+# paths are reported last, by reset_paths.tcl on the same design.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -88,3 +89,9 @@ lappend lines "unclocked $unclocked"
 set channel [open $gate_file w]
 puts $channel [join $lines "\n"]
 close $channel
+
+# ----------------------------------------------------------------------------
+# Reset paths
+# ----------------------------------------------------------------------------
+
+source [file join [file dirname [info script]] reset_paths.tcl]
