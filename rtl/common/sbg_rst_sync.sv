@@ -39,7 +39,13 @@ module sbg_rst_sync (
   assert property (@(posedge clk_i) !rst_ni |-> ##2 !rst_no)
   else $error("reset not passed on");
 
-  // release only after three edges with rst_ni high
+  // same for a low seen only at a falling edge
+  assert property (@(negedge clk_i) !rst_ni |-> ##2 !rst_no)
+  else $error("reset between edges not passed on");
+
+  // Release only after three edges with rst_ni high. A release in the time
+  // step of a rising edge may reach the catch flop at that edge and fail
+  // this check, so testbenches raise rst_ni between edges.
   assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, 2) && $past(rst_ni, 3))
   else $error("reset released early");
 `endif
