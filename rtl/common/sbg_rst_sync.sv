@@ -9,23 +9,24 @@ module sbg_rst_sync (
     output logic rst_no
 );
 
-  logic       catch_q;
+  logic [1:0] catch_q;
   logic [1:0] sync_q;
 
-  // Only the catch flop sees rst_ni, so a pulse that no edge sees still
-  // clears it. Both edges of the reset then pass the two synchronizer flops,
-  // and rst_no changes only just after a rising edge. The ring links of the
-  // neighbours, which are not reset, never see an output change between edges.
+  // Only the catch flops see rst_ni, so a pulse that no edge sees still
+  // clears them. The second catch flop makes every internal reset last at
+  // least two cycles, so each unit and each neighbour sees it at two edges.
+  // Both edges of the reset then pass the two synchronizer flops, and rst_no
+  // changes only just after a rising edge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      catch_q <= 1'b0;
+      catch_q <= '0;
     end else begin
-      catch_q <= 1'b1;
+      catch_q <= {catch_q[0], 1'b1};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sync_q <= {sync_q[0], catch_q};
+    sync_q <= {sync_q[0], catch_q[1]};
   end
 
   assign rst_no = sync_q[1];
@@ -36,17 +37,25 @@ module sbg_rst_sync (
 
 `ifndef SYNTHESIS
   // reset seen at an edge is passed on by the second edge after it
+  a_reset_passed :
   assert property (@(posedge clk_i) !rst_ni |-> ##2 !rst_no)
   else $error("reset not passed on");
 
   // same for a low seen only at a falling edge
+  a_pulse_passed :
   assert property (@(negedge clk_i) !rst_ni |-> ##2 !rst_no)
   else $error("reset between edges not passed on");
 
-  // Release only after three edges with rst_ni high. A release in the time
-  // step of a rising edge may reach the catch flop at that edge and fail
+  a_two_cycles :
+  assert property (@(posedge clk_i) $fell(rst_no) |=> !rst_no)
+  else $error("internal reset shorter than two cycles");
+
+  // Release only after four edges with rst_ni high. A release in the time
+  // step of a rising edge may reach the catch flops at that edge and fail
   // this check, so testbenches raise rst_ni between edges.
-  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, 2) && $past(rst_ni, 3))
+  a_release :
+  assert property (@(posedge clk_i)
+    $rose(rst_no) |-> $past(rst_ni, 2) && $past(rst_ni, 3) && $past(rst_ni, 4))
   else $error("reset released early");
 `endif
 
