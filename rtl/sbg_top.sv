@@ -100,6 +100,15 @@ module sbg_top
 
   logic rst_n;
 
+  logic [NumSlots-1:0] irq;
+  logic [NumSlots-1:0] obs_mark;
+  logic [NumSlots-1:0] obs_work_idle;
+  logic [NumSlots-1:0] obs_term;
+  logic [NumSlots-1:0] irq_q;
+  logic [NumSlots-1:0] obs_mark_q;
+  logic [NumSlots-1:0] obs_work_idle_q;
+  logic [NumSlots-1:0] obs_term_q;
+
   sbg_rst_sync u_rst_sync (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -348,7 +357,7 @@ module sbg_top
     .satb_fault_valid_i (satb_fault_valid),
     .satb_fault_slot_i  (satb_fault_slot),
     .satb_fault_addr_i  (satb_fault_addr),
-    .irq_o              (irq_o)
+    .irq_o              (irq)
   );
 
   // ==========================================================================
@@ -475,7 +484,7 @@ module sbg_top
     .wb_idle_o       (mark_wb_idle),
     .mshr_idle_o     (mark_mshr_idle),
     .work_dec_o      (mark_work_dec),
-    .obs_mark_o      (obs_mark_o)
+    .obs_mark_o      (obs_mark)
   );
 
   // ==========================================================================
@@ -804,9 +813,35 @@ module sbg_top
     .done_o             (term_done),
     .remote_abort_o     (term_remote_abort),
     .abort_drained_o    (term_abort_drained),
-    .work_idle_o        (obs_work_idle_o),
-    .declare_o          (obs_term_o)
+    .work_idle_o        (obs_work_idle),
+    .declare_o          (obs_term)
   );
+
+  // ==========================================================================
+  // Interrupt and activity outputs
+  // ==========================================================================
+
+  // The interrupt controller and an activity monitor are not reset with the
+  // instance. These outputs leave through flops with a synchronous reset, as
+  // the ring link levels do, so a reset changes them only at an edge.
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      irq_q           <= '0;
+      obs_mark_q      <= '0;
+      obs_work_idle_q <= '1;
+      obs_term_q      <= '0;
+    end else begin
+      irq_q           <= irq;
+      obs_mark_q      <= obs_mark;
+      obs_work_idle_q <= obs_work_idle;
+      obs_term_q      <= obs_term;
+    end
+  end
+
+  assign irq_o           = irq_q;
+  assign obs_mark_o      = obs_mark_q;
+  assign obs_work_idle_o = obs_work_idle_q;
+  assign obs_term_o      = obs_term_q;
 
   // ==========================================================================
   // Assertions
