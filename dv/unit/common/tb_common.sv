@@ -228,15 +228,25 @@ module tb_common;
     PulseKinds
   } pulse_kind_e;
 
+  typedef struct {
+    int unsigned fall;
+    int unsigned rise;
+    bit          closed;
+    int unsigned low;
+  } pulse_low_t;
+
   bit          low_at          [int unsigned];
   bit          pulse_open;
   int unsigned open_from;
+  pulse_low_t  pulse_lows      [         $];
+  int unsigned low_run;
   bit          sync_done;
   int unsigned sync_checks;
   int unsigned sync_low_checks;
   int unsigned pulse_count     [PulseKinds];
   int unsigned unseen_pulses;
   int unsigned back_to_back;
+  int unsigned shortest_low;
 
   // first rising edge after time t
   function automatic int unsigned edge_after(time t);
@@ -247,17 +257,23 @@ module tb_common;
     return t >= SyncHalf && (t - SyncHalf) % SyncPeriod == 0;
   endfunction
 
-  // internal reset low just after the second edge after a fall, and high
-  // again just after the third edge after the rise
+  // Internal reset low just after the second edge after a fall, and high
+  // again just after the fourth edge after the rise. A fall between E0 and E1
+  // therefore keeps it low after E2 and E3 at least, whatever the width.
   task automatic drive_pin(logic value, time at);
     while ($time < at) #1;
     pin_rst_n <= value;
     if (!value) begin
       open_from  = edge_after($time) + 1;
       pulse_open = 1'b1;
+      pulse_lows.push_back('{fall: edge_after($time), rise: 0, closed: 1'b0, low: 0});
     end else begin
-      for (int unsigned n = open_from; n <= edge_after($time) + 1; n++) low_at[n] = 1'b1;
+      for (int unsigned n = open_from; n <= edge_after($time) + 2; n++) low_at[n] = 1'b1;
       pulse_open = 1'b0;
+      if (pulse_lows.size() != 0 && !pulse_lows[$].closed) begin
+        pulse_lows[$].rise   = edge_after($time);
+        pulse_lows[$].closed = 1'b1;
+      end
     end
   endtask
 
@@ -287,7 +303,43 @@ module tb_common;
     if (low_at.exists(edge_index)) low_at.delete(edge_index);
   end
 
-  // Synchronizer flops start unknown, so its assertions wait for the first reset
+  // every internal reset lasts two cycles at least
+  always @(negedge sync_clk) begin
+    automatic int unsigned edge_index = edge_after($time) - 1;
+    if (internal_rst_n === 1'b0) begin
+      low_run++;
+    end else if (internal_rst_n === 1'b1) begin
+      if (low_run == 1) fail($sformatf("internal reset low one cycle before edge %0d", edge_index));
+      low_run = 0;
+    end
+  end
+
+  // Each pulse counts the cycles of internal reset from the second edge after
+  // its fall until the release, so a pulse that is missed or cut short fails.
+  // The release must also come no sooner than just after the fourth edge
+  // after the fall and after the rise.
+  always @(negedge sync_clk) begin
+    automatic int unsigned edge_index = edge_after($time) - 1;
+    pulse_low_t pulse;
+    while (internal_rst_n === 1'b1 && pulse_lows.size() != 0 && pulse_lows[0].fall < edge_index)
+    begin
+      pulse = pulse_lows.pop_front();
+      if (pulse.low < 2) begin
+        fail($sformatf("pulse before edge %0d gave %0d cycles of reset", pulse.fall, pulse.low));
+      end
+      if (!pulse.closed) begin
+        fail($sformatf("internal reset released at edge %0d with the pin low", edge_index));
+      end else if (edge_index < pulse.rise + 3 || edge_index < pulse.fall + 3) begin
+        fail($sformatf("release at %0d, pulse %0d to %0d", edge_index, pulse.fall, pulse.rise));
+      end
+      if (pulse.low < shortest_low) shortest_low = pulse.low;
+    end
+    foreach (pulse_lows[p]) begin
+      if (pulse_lows[p].fall < edge_index && internal_rst_n === 1'b0) pulse_lows[p].low++;
+    end
+  end
+
+  // Synchronizer flops start unknown, so its assertions wait for the third edge of the first reset
   initial begin
     $assertoff(0, u_rst_sync);
     repeat (3) @(posedge sync_clk);
@@ -308,6 +360,8 @@ module tb_common;
     sync_low_checks = 0;
     unseen_pulses   = 0;
     back_to_back    = 0;
+    low_run         = 0;
+    shortest_low    = '1;
     for (int k = 0; k < PulseKinds; k++) pulse_count[k] = 0;
 
     // power-up reset, low at four edges
@@ -321,7 +375,7 @@ module tb_common;
         earliest = $time + 1 + $urandom % (3 * SyncPeriod);
         back_to_back++;
       end else begin
-        earliest = $time + 4 * SyncPeriod + $urandom % (4 * SyncPeriod);
+        earliest = $time + 5 * SyncPeriod + $urandom % (4 * SyncPeriod);
       end
 
       kind = pulse_kind_e'($urandom % PulseKinds);
@@ -351,7 +405,7 @@ module tb_common;
         end
         default: begin
           fall = place(earliest, $urandom % SyncPeriod);
-          rise = fall + (2 + $urandom % 23) * SyncPeriod + $urandom % SyncPeriod;
+          rise = fall + (2 + $urandom % 11) * SyncPeriod + $urandom % SyncPeriod;
         end
       endcase
       if (edge_after(fall) == edge_after(rise)) unseen_pulses++;
@@ -361,9 +415,11 @@ module tb_common;
     end
 
     // last release
-    #(5 * SyncPeriod);
+    #(6 * SyncPeriod);
     $display("sync pulses %0d, unseen by an edge %0d, back to back %0d, edges %0d, low %0d",
              SyncPulses, unseen_pulses, back_to_back, sync_checks, sync_low_checks);
+    $display("sync shortest pulse response %0d cycles, done at cycle %0d", shortest_low, cycle);
+    if (pulse_lows.size() != 0 || low_run != 0) fail("internal reset held after the last pulse");
     for (int k = 0; k < PulseKinds; k++) begin
       kind = pulse_kind_e'(k);
       if (pulse_count[k] == 0) fail($sformatf("no pulse of kind %s", kind.name()));
