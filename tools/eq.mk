@@ -103,8 +103,9 @@ $(EQ_DIR)/unit_%.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/unit_%.v $(EQ_IN)/synth.v $(EQ
 
 # The top-level glue. Its golden is the RTL top level around wrappers that
 # hold the units of the netlist, and the candidate is the netlist with the
-# same wrapper level, so the units are the same on both sides and every
-# register pairs with its own copy by name.
+# same wrapper level, so the units are the same on both sides. The glue's
+# own output flops do not pair by name (the reference writes them as one
+# word-level cell), so they are compared in mode replace, as in the unit jobs.
 $(EQ_IN)/glue.v: $(EQ_IN)/synth.v
 	python3 syn/eq/split_units.py $< rtl $(EQ_IN)/split $(KEPT)
 	gatesyn ref --top sbg_top $(REF_LIBS) --all-boxes --findings $(EQ_DIR)/glue.findings -o $@ \
@@ -117,7 +118,7 @@ $(EQ_DIR)/glue.yaml: $(EQ_IN)/libs.txt $(EQ_IN)/glue.v $(EQ_IN)/synth.v
 	  echo "verilog_design1_top: 'sbg_top'"; \
 	  echo "verilog_design2_top: 'sbg_top'"; \
 	  $(eq_common); \
-	  echo "registers: paired"; \
+	  echo "mode: replace"; \
 	  echo "golden_x: $(call golden_x,$(EQ_DIR)/glue.findings)"; \
 	  echo "coarse_cells: true"; \
 	  echo "report_json: 'glue.json'"; \
