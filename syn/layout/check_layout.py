@@ -73,10 +73,10 @@ def number(text, kind):
 
 
 # 6_reset.txt holds the recovery and removal figures of the clear pins, the
-# setup and hold figures from the synchronizer to the data pins of the ring
-# link flops, the paths through clear pins to the ring ports and the setup
-# slack through clear pins to each other group of outputs. A line of any other
-# form is kept as unread.
+# setup and hold figures from the synchronizer to the data pins of the edge
+# flops, the paths through clear pins to the edge ports and the setup slack
+# through clear pins to the AXI4 and register ports. A line of any other form
+# is kept as unread.
 def reset_figures(path):
     if not path.exists():
         raise SystemExit(f"FAIL missing report {path}")
@@ -85,17 +85,17 @@ def reset_figures(path):
         words = line.split()
         if not words:
             continue
-        if words[:2] == ["reset", "flops"] and len(words) == 3:
-            figures["flops"] = number(words[2], int)
-        elif (words[:2] == ["reset", "flops"] and len(words) == 8
-              and words[4] == "timed" and words[6] == "worst"):
-            figures[("flops", words[2], words[3])] = (number(words[5], int),
-                                                      number(words[7], float))
-        elif words[:3] == ["reset", "ring", "ports"] and len(words) == 4:
-            figures["ring ports"] = number(words[3], int)
-        elif (words[:2] == ["reset", "ring"] and len(words) == 5
+        if words[:3] == ["reset", "edge", "flops"] and len(words) == 4:
+            figures["flops"] = number(words[3], int)
+        elif (words[:3] == ["reset", "edge", "flops"] and len(words) == 9
+              and words[5] == "timed" and words[7] == "worst"):
+            figures[("flops", words[3], words[4])] = (number(words[6], int),
+                                                      number(words[8], float))
+        elif words[:3] == ["reset", "edge", "ports"] and len(words) == 4:
+            figures["edge ports"] = number(words[3], int)
+        elif (words[:2] == ["reset", "edge"] and len(words) == 5
               and words[3] == "clear_paths"):
-            figures[("ring", words[2])] = number(words[4], int)
+            figures[("edge", words[2])] = number(words[4], int)
         elif words[:3] == ["reset", "other", "groups"] and len(words) == 4:
             figures["other groups"] = number(words[3], int)
         elif other_figure(words) is not None:
@@ -112,10 +112,12 @@ def reset_figures(path):
     return figures
 
 
-# "reset other CORNER GROUP setup timed N worst SLACK port NAME", where a
-# group that no path reaches has the slack and the port "none"
+# "reset other CORNER GROUP setup timed N worst SLACK port NAME", where GROUP
+# is m_axi or s_axil and a group that no path reaches has the slack and the
+# port "none"
 def other_figure(words):
     if (len(words) != 11 or words[:2] != ["reset", "other"]
+            or words[3] not in ("m_axi", "s_axil")
             or words[4:6] != ["setup", "timed"] or words[7] != "worst"
             or words[9] != "port"):
         return None
@@ -180,20 +182,20 @@ def main():
                    gates.get("unclocked") == 0))
     resets = reset_figures(reports / "6_reset.txt")
     flops = resets.get("flops")
-    checks.append(("ring link flops under the reset check", flops,
+    checks.append(("edge flops under the reset check", flops,
                    flops is not None and flops > 0))
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
             figure = resets.get(("flops", corner, check), (None, None))
-            checks.append((f"reset to ring link flops {check} at {corner}, timed and worst (ps)",
+            checks.append((f"reset to edge flops {check} at {corner}, timed and worst (ps)",
                            f"{figure[0]} {figure[1]}",
                            timed_and_met(figure, flops or 0)))
-    ring_ports = resets.get("ring ports")
-    checks.append(("ring link ports under the reset check", ring_ports,
-                   ring_ports is not None and ring_ports > 0))
+    edge_ports = resets.get("edge ports")
+    checks.append(("edge ports under the reset check", edge_ports,
+                   edge_ports is not None and edge_ports > 0))
     for corner in ("WC", "BC"):
-        paths = resets.get(("ring", corner))
-        checks.append((f"paths through clear pins to ring ports at {corner}", paths,
+        paths = resets.get(("edge", corner))
+        checks.append((f"paths through clear pins to edge ports at {corner}", paths,
                        paths == 0))
     groups = resets.get("other groups")
     for corner in ("WC", "BC"):

@@ -86,7 +86,7 @@ foreach corner_name $::env(CORNERS) {
 }
 
 # ----------------------------------------------------------------------------
-# Synchronizer and ring link flops
+# Synchronizer and edge flops
 # ----------------------------------------------------------------------------
 
 proc register_cells { pattern } {
@@ -105,51 +105,56 @@ if { [llength $sync_cells] != 1 } {
 }
 set sync_clock_pins [get_pins -of_objects $sync_cells -filter "is_register_clock"]
 
-# These flops drive the link levels and take the internal reset at D.
-set link_cells {}
+# The edge flops drive the outputs that face logic outside the instance's
+# reset. They take the internal reset at D, so they change only at an edge.
+set edge_cells {}
 foreach pattern {
   {u_ring/out_valid_q$*}
   {u_ring/out_up_q$*}
   {u_ring/link_up_q$*}
   {u_ring/g_channel\[*\].u_ingress.credit_q$*}
+  {irq_q\[*\]$*}
+  {obs_mark_q\[*\]$*}
+  {obs_work_idle_q\[*\]$*}
+  {obs_term_q\[*\]$*}
 } {
   set cells [register_cells $pattern]
   if { [llength $cells] == 0 } {
     error "reset_paths.tcl: no register matches $pattern"
   }
-  lappend link_cells {*}$cells
+  lappend edge_cells {*}$cells
 }
 
-set link_data_pins {}
-foreach cell $link_cells {
+set edge_data_pins {}
+foreach cell $edge_cells {
   foreach pin [get_pins -of_objects $cell] {
     if { [get_property $pin direction] eq "input"
          && ![get_property $pin is_register_clock]
          && ![dict exists $async_full_names [get_full_name $pin]] } {
-      lappend link_data_pins $pin
+      lappend edge_data_pins $pin
     }
   }
 }
-if { [llength $link_data_pins] != [llength $link_cells] } {
-  error "reset_paths.tcl: [llength $link_data_pins] data pins on [llength $link_cells] ring link flops"
+if { [llength $edge_data_pins] != [llength $edge_cells] } {
+  error "reset_paths.tcl: [llength $edge_data_pins] data pins on [llength $edge_cells] edge flops"
 }
-lappend lines "reset flops [llength $link_cells]"
+lappend lines "reset edge flops [llength $edge_cells]"
 
 # ----------------------------------------------------------------------------
-# Synchronizer to the data pins of the ring link flops
+# Synchronizer to the data pins of the edge flops
 # ----------------------------------------------------------------------------
 
-set link_count [llength $link_data_pins]
+set edge_count [llength $edge_data_pins]
 foreach corner_name $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -from $sync_clock_pins -to $link_data_pins \
+    set paths [find_timing_paths -from $sync_clock_pins -to $edge_data_pins \
       -path_delay $delay -corner $corner_name \
-      -group_path_count $link_count -endpoint_path_count 1]
+      -group_path_count $edge_count -endpoint_path_count 1]
     lassign [worst_of $paths $check 0 $async_full_names] timed worst
-    lappend lines "reset flops $corner_name $check timed $timed worst $worst"
+    lappend lines "reset edge flops $corner_name $check timed $timed worst $worst"
   }
-  report_checks -from $sync_clock_pins -to $link_data_pins -path_delay min_max \
-    -corner $corner_name -group_path_count $link_count -endpoint_path_count 1 \
+  report_checks -from $sync_clock_pins -to $edge_data_pins -path_delay min_max \
+    -corner $corner_name -group_path_count $edge_count -endpoint_path_count 1 \
     > $::env(REPORTS_DIR)/6_reset_flops_$corner_name.rpt
 }
 
@@ -157,50 +162,61 @@ foreach corner_name $::env(CORNERS) {
 # Output ports by group
 # ----------------------------------------------------------------------------
 
-# Every output of the ring link is one group. The rest are grouped by
-# interface (s_axil, m_axi) or by the first word of the name.
+# Edge ports face logic that is not reset with the instance (the ring
+# neighbours, the interrupt controller and the activity monitor). The AXI4
+# and register ports face interconnect that shares the reset. Any other
+# output stops the script, because its group must be chosen first.
+set edge_patterns {ring_* irq_o obs_mark_o obs_work_idle_o obs_term_o}
+set edge_found [dict create]
 set port_groups [dict create]
 foreach port [all_outputs] {
   set port_name [get_full_name $port]
-  if { [string match ring_* $port_name] } {
-    set group_name ring
-  } elseif { ![regexp {^(s_axil|m_axi|[a-z]+)_} $port_name -> group_name] } {
-    set group_name $port_name
+  regsub {\[[0-9]+\]$} $port_name {} base_name
+  set group_name none
+  foreach pattern $edge_patterns {
+    if { [string match $pattern $base_name] } {
+      set group_name edge
+      dict set edge_found $pattern 1
+    }
+  }
+  if { $group_name eq "none"
+       && ![regexp {^(s_axil|m_axi)_} $port_name -> group_name] } {
+    error "reset_paths.tcl: output $port_name is in no reset group"
   }
   dict lappend port_groups $group_name $port
 }
-if { ![dict exists $port_groups ring] } {
-  error "reset_paths.tcl: no ring link ports"
+foreach pattern $edge_patterns {
+  if { ![dict exists $edge_found $pattern] } {
+    error "reset_paths.tcl: no output port matches $pattern"
+  }
 }
-set ring_ports [dict get $port_groups ring]
-set other_groups [lsort [lsearch -all -inline -not -exact [dict keys $port_groups] ring]]
-lappend lines "reset ring ports [llength $ring_ports]"
+set edge_ports [dict get $port_groups edge]
+set other_groups [lsort [lsearch -all -inline -not -exact [dict keys $port_groups] edge]]
+lappend lines "reset edge ports [llength $edge_ports]"
 lappend lines "reset other groups [llength $other_groups]"
 
 # ----------------------------------------------------------------------------
 # Synchronizer through clear pins to the output ports
 # ----------------------------------------------------------------------------
 
-# The clear-to-output arcs are not timed by default. No ring link port may
-# be reached through one, because the neighbours sample those levels at
-# every edge. Unconstrained paths are counted as well, so a port without an
-# output delay cannot hide a path. The other ports face the fabric and the
-# register interconnect, which are reset with the instance, and their slack
-# is reported only.
+# The clear-to-output arcs are not timed by default. No edge port may be
+# reached through one. Unconstrained paths are counted as well, so a port
+# without an output delay cannot hide a path. For the AXI4 and register
+# ports the slack is reported only.
 set arcs_enabled $::sta_preset_clear_arcs_enabled
 set ::sta_preset_clear_arcs_enabled 1
 set failed [catch {
   foreach corner_name $::env(CORNERS) {
     set paths [find_timing_paths -from $sync_clock_pins -through $async_pins \
-      -to $ring_ports -path_delay max -corner $corner_name -unconstrained \
-      -group_path_count [llength $ring_ports] -endpoint_path_count 1]
+      -to $edge_ports -path_delay max -corner $corner_name -unconstrained \
+      -group_path_count [llength $edge_ports] -endpoint_path_count 1]
     lassign [worst_of $paths "" 1 $async_full_names] timed
-    lappend lines "reset ring $corner_name clear_paths $timed"
+    lappend lines "reset edge $corner_name clear_paths $timed"
 
     sta::redirect_file_begin $::env(REPORTS_DIR)/6_reset_$corner_name.rpt
-    report_checks -from $sync_clock_pins -through $async_pins -to $ring_ports \
+    report_checks -from $sync_clock_pins -through $async_pins -to $edge_ports \
       -path_delay max -corner $corner_name -unconstrained \
-      -group_path_count [llength $ring_ports] -endpoint_path_count 1
+      -group_path_count [llength $edge_ports] -endpoint_path_count 1
     foreach group_name $other_groups {
       set ports [dict get $port_groups $group_name]
       set paths [find_timing_paths -from $sync_clock_pins -through $async_pins \
