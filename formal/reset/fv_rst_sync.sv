@@ -47,28 +47,42 @@ module fv_rst_sync (
 
   // Bit k is set while some step with rst_ni low has exactly k rising edges
   // after it, counting the current step but not the low step itself.
-  logic [2:0] low_q = 3'b000;
-  logic [2:0] low;
+  logic [3:0] low_q = 4'b0000;
+  logic [3:0] low;
 
   assign low[0] = !rst_ni || (!rise && low_q[0]);
   assign low[1] = rise ? low_q[0] : low_q[1];
   assign low[2] = rise ? low_q[1] : low_q[2];
+  assign low[3] = rise ? low_q[2] : low_q[3];
 
   always @($global_clock) begin
     low_q <= low;
   end
 
   // --------------------------------------------------------------------------
-  // Release history
+  // Edge count and release history
   // --------------------------------------------------------------------------
 
-  // high: rst_ni high at every step since the last rising edge, that edge
-  // included. cycle_ok: at the last rising edge, the whole cycle before it
-  // was high in the same way. The synchronizer flops start unknown, so a
-  // release is judged only after two edges.
-  logic       high_q = 1'b0;
-  logic       cycle_ok_q = 1'b0;
+  // Every flop of the synchronizer starts unknown, and rst_no follows
+  // rst_ni alone from the fourth rising edge on. A fall or a rise of rst_no
+  // is judged only from then, because the start state can make either one
+  // earlier.
   logic [1:0] edges_q = 2'd0;
+  logic       judged;
+
+  assign judged = rise && (edges_q == 2'd3);
+
+  always @($global_clock) begin
+    if (rise && (edges_q != 2'd3)) begin
+      edges_q <= edges_q + 2'd1;
+    end
+  end
+
+  // high: rst_ni high at every step since the last rising edge, that edge
+  // included. cycles_ok: bit 0 for the cycle that ended at the last rising
+  // edge, bit 1 for the cycle before it.
+  logic       high_q = 1'b0;
+  logic [1:0] cycles_ok_q = 2'b00;
   logic       high;
 
   assign high = rise ? rst_ni : (high_q && rst_ni);
@@ -76,10 +90,16 @@ module fv_rst_sync (
   always @($global_clock) begin
     high_q <= high;
     if (rise) begin
-      cycle_ok_q <= high_q;
-      if (edges_q != 2'd2) begin
-        edges_q <= edges_q + 2'd1;
-      end
+      cycles_ok_q <= {cycles_ok_q[0], high_q};
+    end
+  end
+
+  // a judged fall of rst_no, until the next rising edge
+  logic fell_q = 1'b0;
+
+  always @($global_clock) begin
+    if (rise) begin
+      fell_q <= judged && !rst_no && rst_no_q;
     end
   end
 
@@ -91,17 +111,22 @@ module fv_rst_sync (
     if (past_valid) begin
       // changes only in the step of a rising edge
       if (rst_no != rst_no_q) begin
-        assert (rise);
+        a_edge_only : assert (rise);
       end
 
-      // low from the second rising edge after any low step to the third
-      if (low[2]) begin
-        assert (!rst_no);
+      // low from the second rising edge after any low step to the fourth
+      if (low[2] || low[3]) begin
+        a_low : assert (!rst_no);
       end
 
-      // released at the third edge of a clean high cycle
-      if (rst_no && !rst_no_q && (edges_q == 2'd2)) begin
-        assert (cycle_ok_q);
+      // a fall lasts two cycles at least
+      if (rise && fell_q) begin
+        a_two_cycles : assert (!rst_no);
+      end
+
+      // released at the fourth edge of two clean high cycles
+      if (judged && rst_no && !rst_no_q) begin
+        a_release : assert (cycles_ok_q == 2'b11);
       end
     end
   end

@@ -3,14 +3,22 @@
 # change in any step, so a low of one step between two rising edges is
 # included. In the step of a rising edge a flop clocked by clk_i takes the
 # value its input had in the step before, while an asynchronous clear acts
-# in its own step. rst_no changes only in the step of a rising edge. After
-# any step with rst_ni low, rst_no is low from the second rising edge after
-# that step until the third. rst_no rises only at the third edge of a
-# release, with rst_ni high from the first of the three edges, that step
-# included, until the second, and no low step in between. The flops start
-# unknown, so a release is judged only once two edges have passed. A low at
-# or after the second edge does not stop the release at the third, and
-# rst_no then falls again one cycle later. Unbounded proof by PDR.
+# in its own step. Proved:
+# edge_only:  rst_no changes only in the step of a rising edge.
+# low:        after any step with rst_ni low, rst_no is low from the step of
+#             the second rising edge after it until the step of the fourth,
+#             so it is sampled low at the third and fourth edges.
+# two_cycles: once rst_no falls, it is still low in the step of the next
+#             rising edge, so every internal reset lasts two cycles at least.
+# release:    rst_no rises only at the fourth edge of a release, with rst_ni
+#             high from the first of the four edges, that step included,
+#             until the third.
+# The flops start unknown, and the start state alone can make rst_no fall
+# or rise at any of the first three edges, so two_cycles and release judge
+# an edge of rst_no only from the fourth rising edge on. A low at or after
+# the third edge of a release does not stop the release at the fourth, and
+# rst_no then falls again one cycle later at the earliest. Unbounded proof
+# by PDR.
 
 [options]
 mode prove

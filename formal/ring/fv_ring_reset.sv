@@ -55,7 +55,9 @@ module fv_ring_reset
   // --------------------------------------------------------------------------
 
   logic past_valid = 1'b0;
+  logic past_two = 1'b0;
   always_ff @(posedge clk_i) past_valid <= 1'b1;
+  always_ff @(posedge clk_i) past_two <= past_valid;
   always_comb if (!past_valid) assume (rst_ni == '0);
 
   // own traffic stops within the first cycles to keep the bound short
@@ -189,20 +191,19 @@ module fv_ring_reset
 
     always_ff @(posedge clk_i) begin
       if (past_valid) begin
-        // every link output low in a cycle of reset
-        if (!rst_ni[k]) begin
+        // The link flops reset at the edge that samples the reset, so every
+        // link output is low in each cycle after a cycle of reset, while in
+        // the first cycle of a reset they still hold what the port decided
+        // out of reset.
+        if (!$past(rst_ni[k])) begin
           assert (!valid[k] && !up[k] && !link_up[k] && (credit[k] == '0));
+        end else begin
+          assert (up[k]);
+          assert (link_up[k] == $past(up[k] && up[Prev]));
         end
 
         // a message leaves only from a send decided out of reset
         if (valid[k]) assert ($past(rst_ni[k]));
-
-        // the neighbours see the reset: the next port's link-up is low in
-        // the following cycle, and the previous port's credits are cleared
-        if (!$past(rst_ni[k])) begin
-          assert (!link_up[Next]);
-          assert (g_port[Prev].u_ring.credit_q == '0);
-        end
 
         // both links up again with full credits, and the own traffic sent
         if ((quiet_q == 5'(Settle)) && (rst_ni == '1)) begin
@@ -212,6 +213,14 @@ module fv_ring_reset
           end
           assert (ctl_pending[k] == '0);
         end
+      end
+
+      // the neighbours see the reset one cycle later: the next port's
+      // link-up is low two cycles after a cycle of reset, and the previous
+      // port's credits are cleared then
+      if (past_two && !$past(rst_ni[k], 2)) begin
+        assert (!link_up[Next]);
+        assert (g_port[Prev].u_ring.credit_q == '0);
       end
     end
   end

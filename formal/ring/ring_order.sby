@@ -17,12 +17,16 @@
 #        whatever the mark-bit unit and the other channel take, and nothing
 #        of the slot is delivered during its abort. Bounded: depth 24.
 # reset: two ports drive each other, with free resets after the first
-#        cycle and TOKENs of both slots from each. A port in reset holds
-#        every link output low, a message leaves only from a send decided
-#        out of reset, the next port's link-up is low in the cycle after a
-#        reset of the previous one, and 12 cycles after the last reset and
-#        the end of traffic both links are up with full credits in every
-#        channel. Bounded: depth 30.
+#        cycle (one-cycle resets included) and TOKENs of both slots from
+#        each. The link flops reset at the edge that samples the reset, so
+#        every link output of a port is low in each cycle after a cycle of
+#        reset, while after a cycle out of reset sender-up is high and
+#        link-up follows both senders' up of that cycle, also in the first
+#        cycle of a reset. A message leaves only from a send decided out of
+#        reset. Two cycles after a cycle of reset the next port's link-up is
+#        low and the previous port's credits are cleared, and 12 cycles
+#        after the last reset and the end of traffic both links are up with
+#        full credits in every channel. Bounded: depth 30.
 # The order and abort tasks check the credit rule of every message sent,
 # counted in its own channel: one for ABORT, two for a passing REF, three
 # for every other message.

@@ -7,6 +7,7 @@ module tb_ring;
 
   localparam int unsigned N = 4;
   localparam int unsigned S = NumSlots;
+  localparam int unsigned ClockPeriod = 10;
   localparam int unsigned LatencyTarget = 200;
   localparam int unsigned JobTimeout = 20000;
   localparam int unsigned AbortTimeout = 2000;
@@ -23,11 +24,18 @@ module tb_ring;
   // --------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  always #1 clk = ~clk;
+  always #(ClockPeriod / 2) clk = ~clk;
 
   logic   [N-1:0] rst_pin = '1;
   logic   [N-1:0] rst_int;
   longint         cycle = 0;
+
+  // The checks start once every node's first reset has taken effect, and
+  // node_on marks a node out of reset from then on.
+  logic           checks_on = 1'b0;
+  logic   [N-1:0] node_on;
+
+  assign node_on = checks_on ? rst_int : '0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -407,13 +415,13 @@ module tb_ring;
       automatic int delta = 0;
       for (int k = 0; k < N; k++) begin
         // outputs are not defined before the first reset takes effect
-        if (ref_sent[k][s] && rst_int[k]) begin
+        if (ref_sent[k][s] && node_on[k]) begin
           delta++;
         end
-        if (ref_recv[k][s] && rst_int[k]) begin
+        if (ref_recv[k][s] && node_on[k]) begin
           delta--;
         end
-        if (load[k][s] && rst_int[k]) begin
+        if (load[k][s] && node_on[k]) begin
           last_load[s] <= cycle;
         end
       end
@@ -433,14 +441,14 @@ module tb_ring;
       end
 
       for (int k = 0; k < N; k++) begin
-        if (declare[k][s] && rst_int[k]) begin
+        if (declare[k][s] && node_on[k]) begin
           if (clean_job[s] && (live[k][s] != 0 || roots_left[k][s] != 0)) begin
             $error("node %0d slot %0d told of termination with work left", k, s);
           end
         end
       end
 
-      if (declare[0][s] && rst_int[0]) begin
+      if (declare[0][s] && node_on[0]) begin
         automatic longint start = (idle_since[s] > last_load[s]) ? idle_since[s] : last_load[s];
         declares[s] <= declares[s] + 1;
         if (!clean_job[s]) begin
@@ -503,8 +511,8 @@ module tb_ring;
       job_tag_t own_abort_tag;
       logic     go_sent;
 
-      always @(posedge clk or negedge rst_int[k]) begin
-        if (!rst_int[k]) begin
+      always @(posedge clk or negedge node_on[k]) begin
+        if (!node_on[k]) begin
           unloaded  <= 1'b1;
           ended     <= 1'b0;
           own_abort <= 1'b0;
@@ -559,6 +567,58 @@ module tb_ring;
   end
 
   // --------------------------------------------------------------------------
+  // Link levels at clock edges
+  // --------------------------------------------------------------------------
+
+  time last_rise = 0;
+
+  always @(posedge clk) begin
+    last_rise = $time;
+  end
+
+  logic [S-1:0] link_push[N];
+
+  for (genvar k = 0; k < N; k++) begin : g_link
+    localparam int unsigned Next = (k + 1) % N;
+
+    logic      valid_mid;
+    ring_msg_t msg_mid;
+
+    for (genvar s = 0; s < S; s++) begin : g_slot
+      assign link_push[k][s] = g_node[k].u_ring.g_channel[s].u_ingress.push;
+    end
+
+    // edge check: the link outputs of a node change only in the time step
+    // of a rising edge, also when its rst_ni falls between edges
+    always @(ring_valid[k] or ring_msg[k] or ring_up[k] or ring_credit[k] or ring_link_up[k]) begin
+      if (checks_on && ($time != last_rise)) begin
+        $error("node %0d: link output changed at time %0t, between rising edges", k, $time);
+      end
+    end
+
+    // At each edge the next node takes exactly the message that was on the
+    // link in the middle of the cycle before it, whole, or none if there
+    // was none.
+    always @(negedge clk) begin
+      valid_mid <= ring_valid[k] && ring_link_up[Next];
+      msg_mid   <= ring_msg[k];
+    end
+
+    always @(posedge clk) begin
+      if (checks_on) begin
+        automatic ring_msg_fields_t m = ring_msg_fields_t'(msg_mid);
+        if (valid_mid && !link_push[Next][m.slot]) begin
+          $error("node %0d: message on the link in mid-cycle not taken by node %0d", k, Next);
+        end else if (valid_mid && (ring_msg[k] !== msg_mid)) begin
+          $error("node %0d: message changed between mid-cycle and the edge", k);
+        end else if (!valid_mid && (link_push[Next] != '0)) begin
+          $error("node %0d: node %0d took a message not on the link in mid-cycle", k, Next);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Credit rules and abort timing, per channel
   // --------------------------------------------------------------------------
 
@@ -579,7 +639,7 @@ module tb_ring;
     cover property (@(posedge clk) disable iff (!rst_int[k]) limited);
 
     always @(posedge clk) begin
-      if (limited && rst_int[k]) begin
+      if (limited && node_on[k]) begin
         both_limited <= both_limited + 1;
       end
     end
@@ -597,7 +657,7 @@ module tb_ring;
         credit_prev[s] <= g_node[k].u_ring.credit_q[s];
       end
 
-      if (!rst_int[k]) begin
+      if (!node_on[k]) begin
         for (int s = 0; s < S; s++) begin
           start_seen[s] <= 1'b0;
         end
@@ -651,7 +711,7 @@ module tb_ring;
                                    && (in_m.slot == slot_t'(s));
         automatic job_tag_t new_tag = load[k][s] ? ctx[k][s].tag : tag_q[k][s];
 
-        if (!rst_int[k]) begin
+        if (!node_on[k]) begin
           abort_due <= 0;
           abort_age <= -1;
           loads     <= 0;
@@ -937,14 +997,19 @@ module tb_ring;
 
   // the shortest reset that the interface specification allows, in cycles
   localparam int unsigned MinResetCycles = 1;
-  localparam int unsigned LinkTimeout = 100;
   localparam int unsigned CreditSettle = 40;
+  localparam int unsigned SendTimeout = 2000;
+
+  // rising edges from a release of rst_ni to both links of the node up
+  localparam int unsigned RelinkEdges = 6;
 
   logic [S-1:0] credits_full [N];
+  logic [S-1:0] credits_empty[N];
 
   for (genvar k = 0; k < N; k++) begin : g_full
     for (genvar s = 0; s < S; s++) begin : g_slot
-      assign credits_full[k][s] = int'(g_node[k].u_ring.credit_q[s]) == SbgDefaultCfg.RingDepth;
+      assign credits_full[k][s]  = int'(g_node[k].u_ring.credit_q[s]) == SbgDefaultCfg.RingDepth;
+      assign credits_empty[k][s] = g_node[k].u_ring.credit_q[s] == '0;
     end
   end
 
@@ -957,38 +1022,120 @@ module tb_ring;
     return 1'b1;
   endfunction
 
-  // A width of zero raises rst_ni again in the same low phase of the clock,
-  // once the node's reset has taken effect, so no rising edge sees the pulse.
-  task automatic pulse_reset(int k, int unsigned width);
-    @(negedge clk);
-    rst_pin[k] = 1'b0;
-    if (width == 0) begin
-      wait (!rst_int[k]);
-    end else begin
-      repeat (width) @(negedge clk);
+  // Link levels after each rising edge that follows a fall of rst_ni
+  // between edges, read at the falling edge after it. The node runs on at
+  // the first two edges and its core is cleared just after the second. Its
+  // link flops reset at the third, so the next node takes its egress link
+  // down and the previous node drops its credits at the fourth.
+  task automatic check_fall(int k);
+    automatic int next = (k + 1) % N;
+    automatic int prev = (k + N - 1) % N;
+    if (!rst_int[k] || !ring_up[k] || !ring_link_up[k] || !ring_link_up[next]) begin
+      $error("node %0d: links not up when its reset falls", k);
     end
-    rst_pin[k] = 1'b1;
+
+    @(posedge clk);
+    @(negedge clk);
+    if (!rst_int[k] || !ring_up[k] || !ring_link_up[k] || !ring_link_up[next]) begin
+      $error("node %0d: reset taken at the first edge after rst_ni fell", k);
+    end
+
+    @(negedge clk);
+    if (rst_int[k] || !ring_up[k] || !ring_link_up[k] || !ring_link_up[next]) begin
+      $error("node %0d: links not as expected after the second edge of its reset", k);
+    end
+
+    @(negedge clk);
+    if (rst_int[k] || ring_up[k] || ring_link_up[k] || !ring_link_up[next] || ring_valid[k]
+        || (ring_credit[k] != '0)) begin
+      $error("node %0d: links not as expected after the third edge of its reset", k);
+    end
+
+    @(negedge clk);
+    if (ring_up[k] || ring_link_up[k] || ring_link_up[next] || ring_valid[k]
+        || (ring_credit[k] != '0) || (credits_empty[prev] != '1)) begin
+      $error("node %0d: links not as expected after the fourth edge of its reset", k);
+    end
   endtask
 
-  // both links of the node go down, then every link of the ring is up again
-  task automatic check_relink(int k, int unsigned width);
-    automatic logic        ingress_down = 1'b0;
-    automatic logic        egress_down = 1'b0;
-    automatic int unsigned t = 0;
-    while (!(ingress_down && egress_down && ring_up_all())) begin
-      if (!ring_link_up[k]) begin
-        ingress_down = 1'b1;
+  // Link levels after the rising edges that follow a release between
+  // edges. The internal reset rises at the fourth edge, sender-up at the
+  // fifth and link-up on both sides at the sixth. A pulse that no edge sees
+  // counts as a release before the first edge after its fall.
+  task automatic check_rise(int k);
+    automatic int next = (k + 1) % N;
+    @(posedge clk);
+    @(negedge clk);
+
+    @(negedge clk);
+    if (rst_int[k]) begin
+      $error("node %0d: reset released at the second edge of its release", k);
+    end
+
+    @(negedge clk);
+    if (rst_int[k] || ring_up[k] || ring_link_up[k] || ring_valid[k] || (ring_credit[k] != '0)) begin
+      $error("node %0d: links not as expected after the third edge of its release", k);
+    end
+
+    @(negedge clk);
+    if (!rst_int[k] || ring_up[k] || ring_link_up[k] || ring_link_up[next] || ring_valid[k]
+        || (ring_credit[k] != '0)) begin
+      $error("node %0d: links not as expected after the fourth edge of its release", k);
+    end
+
+    @(negedge clk);
+    if (!ring_up[k] || ring_link_up[k] || ring_link_up[next] || ring_valid[k]
+        || (ring_credit[k] != '0)) begin
+      $error("node %0d: links not as expected after the fifth edge of its release", k);
+    end
+
+    @(negedge clk);
+    if (!ring_up[k] || !ring_link_up[k] || !ring_link_up[next] || ring_valid[k]
+        || (ring_credit[k] != '0)) begin
+      $error("node %0d: links not up after the sixth edge of its release", k);
+    end
+  endtask
+
+  // sets rst_ni of a node now, which must lie between rising edges
+  task automatic set_reset(int k, logic level);
+    rst_pin[k] = level;
+    fork
+      if (level) begin
+        check_rise(k);
+      end else begin
+        check_fall(k);
       end
-      if (!ring_link_up[(k+1)%N]) begin
-        egress_down = 1'b1;
-      end
-      if (t == LinkTimeout) begin
-        $error("node %0d, reset of %0d cycles: ingress down %0d, egress down %0d, ring up %0d",
-               k, width, ingress_down, egress_down, ring_up_all());
-        break;
-      end
-      @(negedge clk);
-      t++;
+    join_none
+  endtask
+
+  task automatic drop_reset(int k);
+    @(negedge clk);
+    set_reset(k, 1'b0);
+  endtask
+
+  task automatic raise_reset(int k);
+    @(negedge clk);
+    set_reset(k, 1'b1);
+  endtask
+
+  // rst_ni falls a quarter cycle after the next rising edge, or at once with
+  // now set, and rises three quarters of a cycle after the rising edge that
+  // comes width cycles later. A width of zero is a pulse over a falling edge
+  // that no rising edge sees. Returns once every link of the ring is up.
+  task automatic pulse_reset(int k, int unsigned width, logic now = 1'b0);
+    automatic time up_at;
+    if (!now) begin
+      @(posedge clk);
+      #(ClockPeriod / 4);
+    end
+    up_at = last_rise + width * ClockPeriod + 3 * ClockPeriod / 4;
+    set_reset(k, 1'b0);
+    #(up_at - $time);
+    set_reset(k, 1'b1);
+    repeat (RelinkEdges) @(posedge clk);
+    @(negedge clk);
+    if (!ring_up_all()) begin
+      $error("node %0d, reset of %0d cycles: ring not up again", k, width);
     end
   endtask
 
@@ -1017,20 +1164,35 @@ module tb_ring;
   task automatic reset_idle(int k, int unsigned width);
     credit_pct = 100;
     pulse_reset(k, width);
-    check_relink(k, width);
     check_credits(k, width);
     next_jobs();
   endtask
 
-  // reset of a node while both slots run, which the others abort by themselves
-  task automatic reset_busy(int k, int unsigned width);
+  // waits for a falling edge in a cycle in which the node both sends a
+  // message and returns a credit
+  task automatic wait_send_credit(int k);
+    for (int t = 0; t < SendTimeout; t++) begin
+      @(negedge clk);
+      if (ring_valid[k] && (ring_credit[k] != '0)) begin
+        return;
+      end
+    end
+    $error("node %0d: no cycle with a message sent and a credit returned", k);
+  endtask
+
+  // Reset of a node while both slots run, which the others abort by
+  // themselves. With sending set, rst_ni falls in a cycle in which the node
+  // sends a message and returns a credit.
+  task automatic reset_busy(int k, int unsigned width, logic sending = 1'b0);
     credit_pct = 100;
     ready_pct  = 5;
     remote_pct = 100;
     start_held(400, 8, 5, 150, 0);
     start_held(400, 8, 5, 50, 1);
-    pulse_reset(k, width);
-    check_relink(k, width);
+    if (sending) begin
+      wait_send_credit(k);
+    end
+    pulse_reset(k, width, sending);
     wait_idle(AbortTimeout, 0);
     wait_idle(AbortTimeout, 1);
     hold_work = '0;
@@ -1269,9 +1431,19 @@ module tb_ring;
   initial begin
     int               declared_before;
     ring_msg_fields_t held_msg;
+
+    // every node is unknown until its first reset has passed the synchronizer
+    $assertoff;
     rst_pin = '0;
-    step(5);
-    rst_pin = '1;
+    step(3);
+    @(negedge clk);
+    $asserton;
+    checks_on = 1'b1;
+    step(2);
+    @(negedge clk);
+    for (int k = 0; k < N; k++) begin
+      set_reset(k, 1'b1);
+    end
 
     // node 0 loads in the first cycle that every link is up
     wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
@@ -1380,7 +1552,7 @@ module tb_ring;
     load_all(tags[0], 10);
     step($urandom_range(20, 60));
     check_in_progress(tags[0], declared_before);
-    rst_pin[2] = 1'b0;
+    drop_reset(2);
     step(4);
     for (int k = 0; k < N; k++) begin
       if (k != 2) begin
@@ -1395,7 +1567,7 @@ module tb_ring;
     hold_work[0] = 1'b0;
     check_no_declare(declared_before);
     step(30);
-    rst_pin[2] = 1'b1;
+    raise_reset(2);
     wait (ring_link_up[2] && ring_link_up[3]);
     step(20);
     tags[0]++;
@@ -1407,7 +1579,7 @@ module tb_ring;
     // the descriptor of a later tags[0], and its ABORT is dropped at node 0. Node 0
     // then loads a job, which aborts at once with the link down, and its START
     // is dropped.
-    rst_pin[1] = 1'b0;
+    drop_reset(1);
     step(10);
     setup_work(0, 0);
     clean_job[0] = 1'b0;
@@ -1429,7 +1601,7 @@ module tb_ring;
     check_aborted(tags[0]);
     check_no_declare(declared_before);
     step(30);
-    rst_pin[1] = 1'b1;
+    raise_reset(1);
     wait (ring_link_up[1] && ring_link_up[2]);
     step(20);
     tags[0] += 2;
@@ -1487,7 +1659,7 @@ module tb_ring;
 
     // a link goes down mid-job: node 3 is reset, the others abort by themselves
     start_held(400, 8, 5, 200);
-    rst_pin[3] = 1'b0;
+    drop_reset(3);
     wait_idle(AbortTimeout);
     hold_work[0] = 1'b0;
     for (int k = 0; k < 3; k++) begin
@@ -1497,7 +1669,7 @@ module tb_ring;
     end
     check_no_declare(held_declared[0]);
     step(20);
-    rst_pin[3] = 1'b1;
+    raise_reset(3);
     wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
     step(20);
     tags[0]++;
@@ -1507,10 +1679,7 @@ module tb_ring;
     tags[0]++;
 
     // a sender reset alone must get its credits back
-    rst_pin[1] = 1'b0;
-    step(3);
-    rst_pin[1] = 1'b1;
-    wait (ring_link_up[1] && ring_link_up[2]);
+    pulse_reset(1, 3);
     step(20);
     clean(tags[0], 8, 60, 20);
     tags[0]++;
@@ -1606,7 +1775,7 @@ module tb_ring;
     remote_pct = 100;
     start_held(400, 8, 5, 150, 0);
     start_held(400, 8, 5, 50, 1);
-    rst_pin[2] = 1'b0;
+    drop_reset(2);
     wait_idle(AbortTimeout, 0);
     wait_idle(AbortTimeout, 1);
     hold_work = '0;
@@ -1619,7 +1788,7 @@ module tb_ring;
       check_no_declare(held_declared[s], s);
     end
     step(20);
-    rst_pin[2] = 1'b1;
+    raise_reset(2);
     wait (links_up[0] && links_up[1] && links_up[2] && links_up[3]);
     step(20);
     tags[0]++;
@@ -1638,6 +1807,11 @@ module tb_ring;
     reset_busy(3, 0);
     reset_idle(2, MinResetCycles);
     reset_busy(0, MinResetCycles);
+
+    // reset dropped between edges while sending and returning credits
+    for (int k = 0; k < N; k++) begin
+      reset_busy(k, k % 2, 1'b1);
+    end
 
     // kept ABORT tags, abort at DONE, work count after an abort
     ready_pct  = 80;
