@@ -655,23 +655,29 @@ module sbg_axi_mem
   // --------------------------------------------------------------------------
 
   int unsigned up_cycles;
+  int unsigned down_edges = 0;
 
   // A pulse that no rising edge sees still restarts the count, because the
   // instance synchronizes the release of its reset.
   always @(negedge rst_ni) up_cycles <= 0;
 
-  // From a two-state random start the internal reset may already be low
-  // when rst_ni falls, so flops clear only at the first edge, which is skipped.
+  // The instance may still make transfers at the first two edges with rst_ni
+  // low, which the fabric in reset ignores. This also covers power-up, where
+  // the instance is unknown until its reset takes effect. After the release,
+  // rready and bready are set at the first edge at which the logic acts, so
+  // they are checked from the edge after it.
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       up_cycles <= 0;
-      if (cycle != 0 && (s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i))
+      if (down_edges < 8) down_edges <= down_edges + 1;
+      if (down_edges >= ResetRunEdges && (s_axi_arvalid_i || s_axi_awvalid_i || s_axi_wvalid_i))
         fail($sformatf("%s: AXI valid driven in reset", where()));
-      if (cycle != 0 && (s_axi_rready_i || s_axi_bready_i))
+      if (down_edges >= ResetRunEdges && (s_axi_rready_i || s_axi_bready_i))
         fail($sformatf("%s: rready or bready high in reset", where()));
     end else begin
+      down_edges <= 0;
       if (up_cycles < 8) up_cycles <= up_cycles + 1;
-      if (up_cycles >= 4 && !(s_axi_rready_i && s_axi_bready_i))
+      if (up_cycles >= ResetReleaseEdges + 1 && !(s_axi_rready_i && s_axi_bready_i))
         fail($sformatf("%s: rready or bready low outside reset", where()));
     end
   end

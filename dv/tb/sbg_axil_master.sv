@@ -132,10 +132,19 @@ interface sbg_axil_master
     end
   end
 
+  int unsigned down_edges = 0;
+
+  // The instance may still make transfers at the first edges with rst_ni low,
+  // as in the memory model.
   always @(posedge clk_i) begin
-    // the first edge is skipped, as in the memory model
-    if (!rst_ni && sbg_tb_pkg::cycle != 0 && (awready || wready || arready || bvalid || rvalid))
-      sbg_tb_pkg::fail("register port: handshake signal high in reset");
+    if (!rst_ni) begin
+      if (down_edges < 8) down_edges <= down_edges + 1;
+      if (down_edges >= sbg_tb_pkg::ResetRunEdges &&
+          (awready || wready || arready || bvalid || rvalid))
+        sbg_tb_pkg::fail("register port: handshake signal high in reset");
+    end else begin
+      down_edges <= 0;
+    end
   end
 
   a_b_hold :

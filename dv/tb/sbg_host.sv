@@ -161,6 +161,14 @@ module sbg_host
     repeat (count) @(posedge clk_i);
   endtask
 
+  task automatic measure_period(output realtime period);
+    realtime start;
+    @(posedge clk_i);
+    start = $realtime;
+    @(posedge clk_i);
+    period = $realtime - start;
+  endtask
+
   // --------------------------------------------------------------------------
   // Register writes as the block takes them
   // --------------------------------------------------------------------------
@@ -217,14 +225,18 @@ module sbg_host
   // Reset and ring set-up
   // --------------------------------------------------------------------------
 
+  // rst_ni falls just after an edge, and the instance still runs at the next
+  // ResetRunEdges edges.
   task automatic hold_reset(int unsigned inst);
     if (Slot != 0) $fatal(1, "only host 0 drives the instance resets");
     @(posedge clk_i);
     in_reset[inst] = 1'b1;
     reset_q[inst] <= 1'b0;
+    reset_last_run[inst] = cycle + ResetRunEdges;
   endtask
 
-  // Takes effect at the current edge, so the caller may start an access at once.
+  // rst_ni rises just after the current edge. The instance acts from the
+  // fifth edge after it, and an access started at once waits for it.
   task automatic release_reset(int unsigned inst);
     @(posedge clk_i);
     reset_q[inst] <= 1'b1;
@@ -1483,20 +1495,57 @@ module sbg_host
     mem_restore(Slot);
   endtask
 
-  // One instance reset mid-job. The host's CTRL abort to the others then
-  // finds their job ending, and changes no status.
-  task automatic test_reset_mid(case_block block);
+  localparam int unsigned SendWaitLimit = 20_000;
+  localparam real ResetFallPoint = 0.6;
+
+  // Drops rst_ni of an instance between the edges of a cycle in which it sends
+  // a message and returns a credit, so that a reset acting between edges would
+  // cut both short at the neighbours.
+  task automatic reset_while_sending(int unsigned inst);
+    realtime         period;
+    longint unsigned edge_cycle;
+    int unsigned     waited = 0;
+    bit              found = 1'b0;
+    if (Slot != 0) $fatal(1, "only host 0 drives the instance resets");
+    measure_period(period);
+    while (!found && irq_i == '0 && waited < SendWaitLimit) begin
+      @(posedge clk_i);
+      edge_cycle = cycle;
+      #(period * ResetFallPoint);
+      found = ring_out_valid_now[inst] && ring_in_credit_now[inst] != '0;
+      waited++;
+    end
+    if (!found)
+      $fatal(
+          1, "instance %0d sent no message while returning a credit in %0d cycles", inst, waited
+      );
+    in_reset[inst]       = 1'b1;
+    reset_q[inst]        = 1'b0;
+    reset_last_run[inst] = edge_cycle + ResetRunEdges;
+    note($sformatf(
+         "instance %0d: reset falls at time %0.0f while sending, credits %b",
+         inst,
+         $realtime,
+         ring_in_credit_now[inst]
+         ));
+  endtask
+
+  // One instance reset mid-job, at an edge or between the edges of a cycle in
+  // which it sends. The host's CTRL abort to the others then finds their job
+  // ending, and changes no status.
+  task automatic test_reset_mid(case_block block, bit mid_cycle);
     int unsigned        target = chosen("reset_inst");
     logic [NumInst-1:0] others = ~(NumInst'(1) << target);
     longint unsigned    reset_at;
-    note($sformatf("reset_mid: instance %0d", target));
+    note($sformatf("reset_mid%s: instance %0d", mid_cycle ? "_cycle" : "", target));
     prepare(block);
     start_block('1);
     feed_all(block);
     wait_mid_job(block);
 
-    hold_reset(target);
-    reset_at = cycle;
+    if (mid_cycle) reset_while_sending(target);
+    else hold_reset(target);
+    reset_at = reset_last_run[target];
     wait_links_down(target);
     wait_cycles(64);
     expect_ending(others, "64 cycles after the links fell");
@@ -1535,7 +1584,7 @@ module sbg_host
       @(posedge clk_i);
       for (int i = 0; i < NumInst; i++) if (target < 0 && in_reset[i]) target = i;
     end
-    reset_at = cycle;
+    reset_at = reset_last_run[target];
     note($sformatf("slot %0d: instance %0d reset during the job", Slot, target));
     collect_all(~(NumInst'(1) << target));
     disable fork;
@@ -1781,7 +1830,7 @@ module sbg_host
         wait_link_full(target, 1'b1, full);
         if (full) begin
           hold_reset(target);
-          reset_at = cycle;
+          reset_at = reset_last_run[target];
         end
       end
     join
@@ -1793,10 +1842,12 @@ module sbg_host
 
   // Reset of an instance as a REF to it arrives after the token has left it.
   // The reset is applied on the falling edge after the REF was taken into the
-  // ingress buffer, so the REF is lost with the buffer.
+  // ingress buffer. The instance runs on for two more edges, far too few for
+  // the REF to leave it in any form, so the REF is lost with the reset.
   task automatic test_reset_token(case_block block);
     int unsigned     target = chosen("reset_inst");
     longint unsigned reset_at = 0;
+    int unsigned     marks_at_ref = 0;
     note($sformatf("reset_token: instance %0d", target));
     prepare(block);
     start_block('1);
@@ -1806,9 +1857,11 @@ module sbg_host
         while (reset_at == 0 && irq_i == '0) begin
           @(negedge clk_i);
           if (token_out_cycle[Slot][target] != 0 && ref_in_cycle[Slot][target] > token_out_cycle[Slot][target]) begin
-            in_reset[target] = 1'b1;
-            reset_q[target]  = 1'b0;
-            reset_at         = cycle;
+            in_reset[target]       = 1'b1;
+            reset_q[target]        = 1'b0;
+            reset_last_run[target] = ref_in_cycle[Slot][target] + ResetRunEdges;
+            reset_at               = reset_last_run[target];
+            marks_at_ref           = marks[Slot][target];
             note($sformatf(
                  "reset_token: TOKEN left at %0d, REF arrived at %0d",
                  token_out_cycle[Slot][target],
@@ -1820,6 +1873,14 @@ module sbg_host
     join
     if (reset_at == 0) $fatal(1, "reset_token: no REF reached instance %0d after the token", target);
     wait_links_down(target);
+    // The instance was passive when it passed the token, so a mark in the
+    // edges at which it still ran would come from the REF.
+    if (marks[Slot][target] != marks_at_ref)
+      fail($sformatf(
+           "reset_token: instance %0d marked %0d granules before its reset took effect",
+           target,
+           marks[Slot][target] - marks_at_ref
+           ));
     finish_reset(block, target, reset_at);
   endtask
 
@@ -2771,16 +2832,12 @@ module sbg_host
   // it ends an eighth later, before any rising edge, else it is held for
   // +reset_width periods (default 1), so exactly that many rising edges see it.
   task automatic reset_pulse(int unsigned inst, bit between_edges);
-    realtime     start;
     realtime     period;
     realtime     fell;
     int unsigned width = 1;
     if (Slot != 0) $fatal(1, "only host 0 drives the instance resets");
     void'($value$plusargs("reset_width=%d", width));
-    @(posedge clk_i);
-    start = $realtime;
-    @(posedge clk_i);
-    period = $realtime - start;
+    measure_period(period);
     @(negedge clk_i);
     #(period / 8);
     in_reset[inst] = 1'b1;
@@ -3008,7 +3065,7 @@ module sbg_host
     mem_save(Slot);
     case (test)
       "backpressure": ;
-      "reset_mid": test_reset_mid(cases.blocks[0]);
+      "reset_mid", "reset_mid_cycle": test_reset_mid(cases.blocks[0], test == "reset_mid_cycle");
       "reset_held": test_reset_held(cases.blocks[0]);
       "reset_token": test_reset_token(cases.blocks[0]);
       "abort_busy_ctrl", "abort_busy_rfault", "abort_busy_dual", "abort_busy_dual_mixed":

@@ -31,6 +31,16 @@ package sbg_tb_pkg;
   localparam int unsigned CplSlotBytes = 32;
   localparam int unsigned SatbSlotBytes = 16;
 
+  // Through its reset synchronizer an instance runs on at the first two rising
+  // edges after rst_ni falls and shows its reset values from the third. Its
+  // ring link, interrupt and activity flops are reset synchronously, so they
+  // take their reset values at the third edge and are sampled from the
+  // fourth. After rst_ni rises
+  // its logic first acts at the fifth edge.
+  localparam int unsigned ResetRunEdges = 2;
+  localparam int unsigned ResetLinkEdges = ResetRunEdges + 1;
+  localparam int unsigned ResetReleaseEdges = 4;
+
   localparam int unsigned AbortBound = 256;
   localparam int unsigned TermTarget = 200;
   localparam int unsigned RateTarget = 60;
@@ -380,6 +390,12 @@ package sbg_tb_pkg;
   int unsigned writes_open[NumSlots][NumInst];
   longint unsigned sender_down_cycle[NumInst];
   longint unsigned receiver_down_cycle[NumInst];
+
+  // link outputs of each instance as driven now, for tests that act between
+  // edges, and the last edge at which each reset instance still ran
+  bit ring_out_valid_now[NumInst];
+  logic [NumSlots-1:0] ring_in_credit_now[NumInst];
+  longint unsigned reset_last_run[NumInst];
 
   // termination and measurements
   bit measuring;

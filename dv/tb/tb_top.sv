@@ -16,9 +16,11 @@ module tb_top;
   // --------------------------------------------------------------------------
 
   logic clk = 1'b0;
+  time  rise_time = 0;
 
   always begin
-    #(ClockLow) clk = 1'b1;
+    #(ClockLow) rise_time = $time;
+    clk = 1'b1;
     #(ClockHigh) clk = 1'b0;
   end
 
@@ -65,6 +67,40 @@ module tb_top;
       .irq_i (slot_irq[1]),
       .lite  (u_lite)
   );
+
+  // --------------------------------------------------------------------------
+  // Power-up
+  // --------------------------------------------------------------------------
+
+  // set once the first reset of each instance has taken effect
+  bit reset_known[NumInst];
+
+  // The reset synchronizer has no reset, so every instance is unknown until
+  // its first reset takes effect, and the design's assertions are held off
+  // until then.
+  initial begin
+    $assertoff;
+    for (int i = 0; i < NumInst; i++) wait (reset_known[i]);
+    $asserton;
+  end
+
+  // --------------------------------------------------------------------------
+  // Edge check
+  // --------------------------------------------------------------------------
+
+  // A running neighbour or fabric samples every output, so none may change
+  // between clock edges, also when rst_ni falls. Changes before the first
+  // reset has taken effect are from the unknown power-up state.
+  function automatic void edge_check(int unsigned inst, string port);
+    if (reset_known[inst] && $time != rise_time)
+      fail($sformatf(
+           "edge check: instance %0d %s changed at time %0t, %0t after the rising edge",
+           inst,
+           port,
+           $time,
+           $time - rise_time
+           ));
+  endfunction
 
   initial begin
     wait (host_finished[0] && host_finished[1]);
@@ -430,17 +466,74 @@ module tb_top;
 
     int unsigned reset_cycles = 0;
 
+    // Rising edges with rst_ni low are counted before this one, so the reset
+    // values are checked from the third, and those of the link, the
+    // interrupts and the activity outputs from the fourth.
     always @(posedge clk) begin
       if (!rst_n[i]) begin
         if (reset_cycles < 8) reset_cycles <= reset_cycles + 1;
-        if (reset_cycles >= 3 &&
+        if (reset_cycles >= ResetRunEdges) reset_known[i] = 1'b1;
+        if (reset_cycles >= ResetLinkEdges &&
             (ring_valid[i] || ring_up[i] || ring_credit[Prev] != '0 || ring_link_up[Prev]))
           fail($sformatf("instance %0d: ring output high in reset", i));
-        if (reset_cycles >= 1 && irq[i] != '0)
+        if (reset_cycles >= ResetLinkEdges && irq[i] != '0)
           fail($sformatf("instance %0d: irq high in reset", i));
+        if (reset_cycles >= ResetLinkEdges &&
+            (obs_mark[i] != '0 || obs_term[i] != '0 || obs_work_idle[i] != '1))
+          fail($sformatf("instance %0d: activity outputs not at their reset values", i));
       end else begin
         reset_cycles <= 0;
       end
+    end
+
+    // ------------------------------------------------------------------------
+    // Outputs change only at rising edges
+    // ------------------------------------------------------------------------
+
+    always @(u_top.s_axil_awready_o) edge_check(i, "s_axil_awready_o");
+    always @(u_top.s_axil_wready_o) edge_check(i, "s_axil_wready_o");
+    always @(u_top.s_axil_bvalid_o) edge_check(i, "s_axil_bvalid_o");
+    always @(u_top.s_axil_bresp_o) edge_check(i, "s_axil_bresp_o");
+    always @(u_top.s_axil_arready_o) edge_check(i, "s_axil_arready_o");
+    always @(u_top.s_axil_rvalid_o) edge_check(i, "s_axil_rvalid_o");
+    always @(u_top.s_axil_rdata_o) edge_check(i, "s_axil_rdata_o");
+    always @(u_top.s_axil_rresp_o) edge_check(i, "s_axil_rresp_o");
+    always @(u_top.m_axi_awvalid_o) edge_check(i, "m_axi_awvalid_o");
+    always @(u_top.m_axi_awid_o) edge_check(i, "m_axi_awid_o");
+    always @(u_top.m_axi_awaddr_o) edge_check(i, "m_axi_awaddr_o");
+    always @(u_top.m_axi_awlen_o) edge_check(i, "m_axi_awlen_o");
+    always @(u_top.m_axi_awsize_o) edge_check(i, "m_axi_awsize_o");
+    always @(u_top.m_axi_awburst_o) edge_check(i, "m_axi_awburst_o");
+    always @(u_top.m_axi_awcache_o) edge_check(i, "m_axi_awcache_o");
+    always @(u_top.m_axi_awprot_o) edge_check(i, "m_axi_awprot_o");
+    always @(u_top.m_axi_wvalid_o) edge_check(i, "m_axi_wvalid_o");
+    always @(u_top.m_axi_wdata_o) edge_check(i, "m_axi_wdata_o");
+    always @(u_top.m_axi_wstrb_o) edge_check(i, "m_axi_wstrb_o");
+    always @(u_top.m_axi_wlast_o) edge_check(i, "m_axi_wlast_o");
+    always @(u_top.m_axi_bready_o) edge_check(i, "m_axi_bready_o");
+    always @(u_top.m_axi_arvalid_o) edge_check(i, "m_axi_arvalid_o");
+    always @(u_top.m_axi_arid_o) edge_check(i, "m_axi_arid_o");
+    always @(u_top.m_axi_araddr_o) edge_check(i, "m_axi_araddr_o");
+    always @(u_top.m_axi_arlen_o) edge_check(i, "m_axi_arlen_o");
+    always @(u_top.m_axi_arsize_o) edge_check(i, "m_axi_arsize_o");
+    always @(u_top.m_axi_arburst_o) edge_check(i, "m_axi_arburst_o");
+    always @(u_top.m_axi_arcache_o) edge_check(i, "m_axi_arcache_o");
+    always @(u_top.m_axi_arprot_o) edge_check(i, "m_axi_arprot_o");
+    always @(u_top.m_axi_rready_o) edge_check(i, "m_axi_rready_o");
+    always @(u_top.ring_in_credit_o) edge_check(i, "ring_in_credit_o");
+    always @(u_top.ring_in_link_up_o) edge_check(i, "ring_in_link_up_o");
+    always @(u_top.ring_out_valid_o) edge_check(i, "ring_out_valid_o");
+    always @(u_top.ring_out_msg_o) edge_check(i, "ring_out_msg_o");
+    always @(u_top.ring_out_up_o) edge_check(i, "ring_out_up_o");
+    always @(u_top.irq_o) edge_check(i, "irq_o");
+    always @(u_top.obs_mark_o) edge_check(i, "obs_mark_o");
+    always @(u_top.obs_work_idle_o) edge_check(i, "obs_work_idle_o");
+    always @(u_top.obs_term_o) edge_check(i, "obs_term_o");
+
+    // link levels for the host
+    always_comb begin
+      ring_out_valid_now[i] = ring_valid[i];
+      ring_in_credit_now[i] = ring_credit[Prev];
     end
 
     // link down at the sender or the receiver, job or none
@@ -462,11 +555,11 @@ module tb_top;
     // arrival order
     ring_msg_fields_t passing[NumSlots][NumInst][$];
 
-    // Link outputs are defined only from the third cycle of the first reset,
+    // Link outputs are defined only from the fourth edge of the first reset,
     // which matters from a two-state random start.
     bit          link_checked = 1'b0;
 
-    always @(posedge clk) if (reset_cycles >= 3) link_checked <= 1'b1;
+    always @(posedge clk) if (reset_known[i]) link_checked <= 1'b1;
 
     // Either link of the instance falling while a job block runs, for both
     // slots, because the link levels are shared
