@@ -190,9 +190,13 @@ The cases of the second review are listed below.
      - An asynchronous reset of one instance clears its ring outputs at an
        arbitrary point in the cycle, and its release is not synchronized.
      - Medium
-     - The reset is released through a two-flop synchronizer, and the ring
-       output flops use a reset that is asserted and released synchronously.
-     - ``unit_ring`` (reset in mid-traffic), ``top_reset_mid_*``
+     - The reset is taken at clock edges through one synchronizer, which
+       stretches it to two cycles, and the ring link flops have a
+       synchronous reset, so the ring outputs change only at edges
+       (interface specification, section 3).
+     - ``unit_ring`` (reset in mid-traffic and between edges),
+       ``top_reset_mid_cycle_1``, ``top_reset_mid_cycle_2``, the edge check
+       of every top-level run, ``formal_rst_sync``
    * - R6
      - A slot points into the middle of a live object at a word that decodes
        as a header with an invalid descriptor. The granule stays marked in a
@@ -931,9 +935,11 @@ Each fix comes with a test that failed before it.
        hangs. A reset falling just before an edge could also let a
        neighbour take a partly cleared ABORT as DONE.
      - High
-     - One synchronizer resets the core and the ring links together,
-       asynchronously. The message flops are not reset and are shown only
-       with a valid, and the minimum reset width is one cycle (section 3).
+     - One synchronizer resets the core and the ring links together at
+       clock edges. Its catch flops keep a pulse that no edge sees and
+       stretch it to two cycles of internal reset (interface specification,
+       section 3). The message flops are not reset and are shown only with
+       a valid.
      - ``unit_ring`` (reset pulses no edge sees, and of one cycle),
        ``top_reset_between_edges_back_to_back_1``,
        ``top_reset_short_back_to_back_2``, ``formal_ring_reset``
@@ -945,3 +951,22 @@ Each fix comes with a test that failed before it.
      - Medium
      - Every function of the RTL takes its inputs as arguments.
      - ``elab_top``, which fails on such a read
+   * - F10
+     - ``rst_ni`` of one instance falls late in a cycle in which it sends a
+       message to the next instance. Its ``ring_out_valid_o`` and
+       ``ring_out_up_o`` fall within the setup time of the neighbour's flops,
+       whose buffer count, write pointer and link-up flop can take different
+       levels or go metastable, so a stale entry can be taken as a message of
+       the current job.
+     - High
+     - The reset is taken at clock edges through one synchronizer, which
+       stretches it to two cycles, and the ring link flops have a
+       synchronous reset, so every ring output changes only just after a
+       rising edge and within the output delay. The neighbour sees the link
+       go down at an edge and takes the last message whole with its valid,
+       or none (interface specification, section 3).
+     - ``top_reset_mid_cycle_1``, ``top_reset_mid_cycle_2``, the edge check
+       of every top-level run, ``unit_ring`` (reset between edges while
+       sending and returning credits), ``unit_common`` (synchronizer cases),
+       ``formal_rst_sync``, and the layout check that no clear pin reaches a
+       ring port

@@ -43,7 +43,7 @@ them with the strap and the interrupt.
 Port               Dir  Width  Description
 =================  ===  =====  ==================================================
 clk_i              in   1      Clock, 575 MHz
-rst_ni             in   1      Asynchronous reset, active low
+rst_ni             in   1      Reset, active low, taken at clock edges
 instance_id_i      in   2      Instance number, static while out of reset
 irq_o              out  2      Interrupt of each slot, active high, level
 =================  ===  =====  ==================================================
@@ -126,34 +126,110 @@ obs_term_o         out  2      Pulse when instance 0 declares termination of the
                                its DONE
 =================  ===  =====  =================================================
 
+Each activity output is registered once more at the top level, as ``irq_o``
+is, so a pulse or level appears one cycle after the internal event. The reset
+values of these flops are given in section 3.
+
 3 Clock and reset
 =================
 
-Every control flop of an instance, the ring link outputs included, resets
-asynchronously when ``rst_ni`` falls. Only the two flops of the reset
-synchronizer sample ``rst_ni``, and their output resets every other flop, so the
-core and both ring links are always reset together. The release is
-synchronized to ``clk_i`` through the same two flops, and the instance leaves
-reset two to three cycles after ``rst_ni`` rises. The clock must run while
-``rst_ni`` is low.
+The instance has one clock, ``clk_i``, and one reset input, ``rst_ni``, which
+only the reset synchronizer sees. Its two catch flops are cleared by
+``rst_ni`` and pass a one along at each rising edge while ``rst_ni`` is high,
+and two synchronizer flops without reset carry the level of the second catch
+flop on as the internal reset. The internal reset therefore changes only just
+after a rising edge of ``clk_i``, and it lasts two cycles at least.
+It clears every other control flop of the instance through its asynchronous
+clear, except the edge flops described below, so the core and both ring links
+are always reset together.
 
-``rst_ni`` must be held low for at least one cycle of ``clk_i``, so that both
-synchronizer flops are cleared. The neighbours then see ``ring_out_up`` and
-``ring_in_link_up`` of the instance low on at least three rising edges of
-``clk_i``, and each neighbour takes its link down by the second of them
-(section 7.1).
+The edge flops drive the outputs that face logic outside the instance's reset.
+They have a synchronous reset instead, and load their reset values at the
+first rising edge that samples the internal reset low. They are the only
+exception to the asynchronous reset of the design, and are listed below.
 
-While an instance is in reset, none of its ports accepts a transfer:
+=========================================  =====  ===========  ===========================
+Outputs                                    Flops  Reset value  Sampled by
+=========================================  =====  ===========  ===========================
+``ring_out_valid``, ``ring_out_up``        2      0            Next instance
+``ring_in_link_up``, ``ring_in_credit``    3      0            Previous instance
+``irq_o``                                  2      0            Interrupt controller
+``obs_mark_o``, ``obs_term_o``             4      0            Activity monitor
+``obs_work_idle_o``                        2      1            Activity monitor
+=========================================  =====  ===========  ===========================
+
+``obs_work_idle_o`` resets to 1 because the work count is zero in reset. The
+logic that samples these outputs is not reset with the instance and samples
+them at every edge, so the levels must settle within the output delay in a
+reset as at any other time, which a clear pin fed by the reset tree does not
+achieve at the slow corner. A neighbour therefore sees a link go down at an edge, and takes
+either a whole message with its valid or none.
+
+The internal reset is asserted just after the second rising edge after
+``rst_ni`` falls. It is released just after the fourth rising edge after
+``rst_ni`` rises, and never before just after the fourth edge after the fall,
+so the first edge at which the logic acts is the fifth after the rise. The
+table below gives the rising edges at which the far side of each port takes
+the outputs of the instance before and in a reset. Edges
+are counted from the change of ``rst_ni``, the first being the first rising
+edge after it, and a change in the time step of an edge counts as one after
+that edge.
+
+=================================  =====================  ==========================
+Outputs                            AXI4, register port    Ring links, interrupts
+                                                          and activity outputs
+=================================  =====================  ==========================
+Last values before reset taken at  Second after the fall  Third after the fall
+Reset values taken from            Third after the fall   Fourth after the fall
+Reset values taken until at least  Fifth after the rise   Fifth after the rise
+=================================  =====================  ==========================
+
+Until the internal reset is asserted the instance runs on, and every port makes
+transfers at the first and second edges after the fall as outside reset. The
+AXI4 master keeps its valids and readies, the register port completes
+accesses, and the ring links carry messages. A neighbour takes the last of
+them at the third edge, as a whole message with its valid or as a credit
+pulse decided at the second edge. The interrupt and activity flops likewise
+load the core's last values at the second edge, which the far side takes at
+the third. An input sampled at the first two edges reaches the ring link flops
+only through at least one other flop, so it can decide at most the last
+message, sent at the second edge.
+
+The clock must run while ``rst_ni`` is low and for at least four rising edges
+after it falls, so that the edge flops take their reset and the internal reset
+is sampled low at two edges. A fall within the setup time of the first edge,
+or a rise within the recovery time of the catch flops before it, can be seen
+one edge later, which moves every later edge of this section by one.
+
+``rst_ni`` needs no minimum width in cycles of ``clk_i``. A pulse that no
+rising edge sees still clears the catch flops and gives two cycles of internal
+reset, from just after the second edge after the fall to just after the
+fourth. The neighbours then sample ``ring_out_up`` of the instance low at the
+fourth and fifth edges and ``ring_in_link_up`` low at the fourth to the sixth,
+and each neighbour takes its link down at the first of them (section 7.1).
+
+At power-up the synchronizer flops hold no defined level. The internal reset,
+and with it the outputs of the AXI4 and register ports, is undefined until just
+after the second rising edge with ``rst_ni`` low, and the outputs of the edge
+flops until just after the third.
+
+While the logic behind a port is in reset, the port accepts no transfer:
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready`` and
 ``m_axi_bready`` are low, no valid or ring credit is driven, and both ring
 link-up and sender-up levels are low. ``ring_out_msg`` is not reset and is
-defined only while ``ring_out_valid`` is high. A neighbour that samples the link
-at the edge at which the reset falls therefore takes either the whole last
-message with its valid, or no message. The AXI4 fabric port of the instance
-shares its reset. The register port's interconnect shares the instance's reset
-as well, and an access in flight when ``rst_ni`` falls ends with it. A reset
-of one instance does not reset its neighbours. Section 8.5 gives its effect on
-a job in progress.
+defined only while ``ring_out_valid`` is high. An access in flight when the
+internal reset is asserted ends with it.
+
+The AXI4 fabric port of the instance and the register port's interconnect
+share ``rst_ni``. They are in reset at the first two edges after the fall and
+must ignore what the instance drives then. Their own levels may fall at any
+time after ``rst_ni`` falls, and the instance may sample them at those edges.
+The outputs of both ports are cleared through clear pins, so in the cycle
+after the internal reset is asserted they can change later than the output
+delay allows, while the fabric and the interconnect are in reset.
+
+A reset of one instance does not reset its neighbours. Section 8.5 gives its
+effect on a job in progress.
 
 4 Registers
 ===========
@@ -215,11 +291,12 @@ Offset  Name              Access  Fields
 0x0B4   SOFT_CLOCK_HI     RW      Soft clock [63:32]
 ======  ================  ======  ========================================================
 
-Bit ``s`` of ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE of
-slot ``s`` is set. Ring indices are free-running 32-bit counters, and the
-entry of index ``i`` is at position ``i mod 2^SIZE``. The host configures the
-rings while no job is pending and must not change a ring's base or size while
-it holds entries. JOB_BASE, JOB_SIZE, CPL_BASE, CPL_SIZE, SATB_BASE,
+Bit ``s`` of ``irq_o`` is registered once more after IRQ_STATUS AND IRQ_ENABLE
+of slot ``s``, so it is high from the cycle after any bit of the AND is set
+until the cycle after the last one clears. Ring indices are free-running
+32-bit counters, and the entry of index ``i`` is at position ``i mod 2^SIZE``.
+The host configures the rings while no job is pending and must not change a
+ring's base or size while it holds entries. JOB_BASE, JOB_SIZE, CPL_BASE, CPL_SIZE, SATB_BASE,
 SATB_SIZE, the SATB window registers, DISC_BASE, DISC_SIZE and SOFT_CLOCK
 ignore writes from the start of a descriptor fetch until the job's
 completion, so a range cannot move after its window check. The discovery
@@ -673,15 +750,17 @@ type.
 --------
 
 A receiver holds ``link_up`` low while it is in reset or while the sender's
-``up`` is low. While ``link_up`` is low it empties its input buffer, and the
-sender clears its credit counts. A link carries two channels, one per job slot,
-and each channel has its own input buffer of 6 entries at the receiver, its
-own credit count at the sender and its own credit line. When both sides are
-up, the receiver raises ``link_up`` and returns one credit pulse on each
-channel's line for each entry of that channel's buffer. The sender sends a
-message of a channel only when it holds a credit of that channel. At most one
-message crosses a link per cycle, and each channel delivers its messages in
-order.
+``up`` is low. Both levels, like the valid and the credit lines, come from
+flops with a synchronous reset, so they change only just after a rising edge of
+``clk_i`` and within the output delay, in a reset as at any other time
+(section 3). While ``link_up`` is low it empties its input buffer, and the
+sender clears its credit counts. A link carries two channels, one per job slot, and each
+channel has its own input buffer of 6 entries at the receiver, its own credit
+count at the sender and its own credit line. When both sides are up, the
+receiver raises ``link_up`` and returns one credit pulse on each channel's line
+for each entry of that channel's buffer. The sender sends a message of a
+channel only when it holds a credit of that channel. At most one message
+crosses a link per cycle, and each channel delivers its messages in order.
 
 7.2 Messages
 ------------

@@ -19,18 +19,18 @@ The units are listed below with the files that hold them.
 =======================  =================  ========================================================
 Unit                     Module             Function
 =======================  =================  ========================================================
-Job and register unit  16,392    3,659      233     s, job ring fetch an+38 ps
+Job and register unit    ``sbg_job``        Registers, job ring fetch and descriptor check, context,
                                             completion ring, abort, interrupt
-Root and SATB ingest   4,754     1,586      93      ay and SATB buffers +14 ps
-Reference filter       3,986     1,323      40      , checks, owner sele+26 ps
-Mark-bit unit          16,722    5,394      388     ck bitmap cache, MSH+8 ps
+Root and SATB ingest     ``sbg_ingest``     Root array and SATB buffers into the filter
+Reference filter         ``sbg_filter``     Decoding, checks, owner selection
+Mark-bit unit            ``sbg_markbit``    Write-back bitmap cache, MSHRs, test-and-set
 Live-byte accumulator    ``sbg_livebytes``  Write-combining region counts
-Reference list writer  4,107     1,670      106     y list beats and hea+22 ps
-Mark stack             4,867     1,154      55      y stack with spill a+19 ps
-Object scanner         18,505    6,228      431     nd descriptor fetch,+11 ps
-Memory request unit    11,470    2,430      157     ter, read tags, writ+18 ps
-Forward ring port      2,476     1,065      74      ring ingr ess, egres+8 ps
-Termination detector   2,189     382        7       nt, start barrier, t+26 ps
+Reference list writer    ``sbg_reflist``    Discovery list beats and header block of each slot
+Mark stack               ``sbg_stack``      512-entry stack with spill and fill
+Object scanner           ``sbg_scanner``    Header and descriptor fetch, slot extraction, chunking
+Memory request unit      ``sbg_mem``        AXI4 master, read tags, write queue, range guard
+Forward ring port        ``sbg_ring``       Credited ring ingress, egress and pass-through
+Termination detector     ``sbg_term``       Work count, start barrier, token, DONE and ABORT
 =======================  =================  ========================================================
 
 The common parts are ``sbg_fifo``, the two-entry skid buffer ``sbg_skid``,
@@ -42,10 +42,27 @@ offered in the same cycle. Every size is a field of ``sbg_cfg_t`` in ``sbg_pkg``
 the memory request and response structs are type parameters of the units that
 use them.
 
-The synchronizer's two flops are the only ones that sample ``rst_ni``. Its
-output clears every control flop of the instance asynchronously, the ring
-link outputs included, and is released two edges after ``rst_ni`` rises, so
-the core and both ring links always go through one reset together.
+Only the synchronizer's two catch flops see ``rst_ni``. They are cleared by
+``rst_ni`` and pass a one along at every rising edge while ``rst_ni`` is high.
+A pulse that no edge sees still clears them, and the second catch flop
+stretches every reset to two cycles at least. Two flops without reset carry its
+level on, and the last of them is the internal reset. It is asserted just after
+the second rising edge after ``rst_ni`` falls and released just after the
+fourth after it rises. The internal reset clears every control flop of the
+instance through its asynchronous clear, except the edge flops, which have a
+synchronous reset and load their reset values at the next edge. These are the
+five ring link flops (forward ring port document, section 2) and the eight
+flops in ``sbg_top`` that register ``irq_o`` and the activity outputs once
+more. The core and both ring links therefore go through one reset together,
+and every output changes only as a result of a rising edge (interface
+specification, section 3).
+
+At power-up the two synchronizer flops start at no defined level, so the
+internal reset is unknown until the second rising edge with ``rst_ni`` low,
+and the logic may run from random state for those edges. The memory fabric
+and the register interconnect, which share ``rst_ni``, are in reset
+meanwhile. The neighbours are held in reset at power-up as well, and their
+own internal resets clear whatever the instance sent them in those edges.
 
 2 Reference path
 ================
@@ -79,10 +96,10 @@ Unit               Adds                                              Removes
 =================  ================================================  =============================================
 Filter             A reference accepted from either input            A reference dropped, or handed to ring egress
 Ring               A REF delivered to the mark-bit unit              None
-Mark-bit unit          16,722    5,394      388               A m       +8 ps
+Mark-bit unit      None                                              A mark found set, a clear completed
 Scanner            Ranges, header-line slots, slot and list reads,   The same items when done, and a popped
                    clears and continuations pushed                   continuation when dispatched
-Live-byte unit         6,407     1,526      112               An        +23 ps
+Live-byte unit     None                                              An object's add (valid or invalid header)
                                                                      applied to an entry whose count was read
 =================  ================================================  =============================================
 
@@ -105,17 +122,17 @@ estimate. The documents are listed below.
 =====================  ==========================================
 Unit                   Document
 =====================  ==========================================
-Memory request unit    11,470    2,430      157     st``                +18 ps
+Memory request unit    ``doc/microarchitecture/mem.rst``
 Job and register       ``doc/microarchitecture/job.rst``
-Root and SATB ingest   4,754     1,586      93      t.rst``             +14 ps
-Reference filter       3,986     1,323      40      r.rst``             +26 ps
-Mark-bit unit          16,722    5,394      388     it.rst``            +8 ps
-Mark stack             4,867     1,154      55      .rst``              +19 ps
-Object scanner         18,505    6,228      431     er.rst``            +11 ps
-Live-byte unit         6,407     1,526      112     ytes.rst``          +23 ps
-Reference list writer  4,107     1,670      106     st.rst``            +22 ps
-Forward ring port      2,476     1,065      74      rst``               +8 ps
-Termination detector   2,189     382        7       rst``               +26 ps
+Root and SATB ingest   ``doc/microarchitecture/ingest.rst``
+Reference filter       ``doc/microarchitecture/filter.rst``
+Mark-bit unit          ``doc/microarchitecture/markbit.rst``
+Mark stack             ``doc/microarchitecture/stack.rst``
+Object scanner         ``doc/microarchitecture/scanner.rst``
+Live-byte unit         ``doc/microarchitecture/livebytes.rst``
+Reference list writer  ``doc/microarchitecture/reflist.rst``
+Forward ring port      ``doc/microarchitecture/ring.rst``
+Termination detector   ``doc/microarchitecture/term.rst``
 =====================  ==========================================
 
 5 Memories
@@ -128,7 +145,7 @@ flops.
 Array                  Organization                Macro                   Size
 =====================  ==========================  ======================  ======
 Bitmap cache data      256 x 256, single-port      fakeram7_256x256        8 KiB
-Mark stack             4,867     1,154      55      akeram_256x64       +19 ps
+Mark stack             two 256 x 64, single-port   fakeram_256x64          4 KiB
 Read data buffer       64 x 256, 1R1W              four fakeregfile_64x64  2 KiB
 Descriptor cache data  64 x 128, 1R1W              two fakeregfile_64x64   1 KiB
 Scanner line storage   64 x 128, 1R1W              two fakeregfile_64x64   1 KiB

@@ -68,9 +68,9 @@ Plusarg             Effect
 +write_cycles=N     Write response latency of the fixed mode (default 120)
 +watchdog=N         Cycles a job block may run (default 2,000,000)
 +interleave         Read bursts of different IDs may interleave beat by beat
-+reset_inst=N       Instance reset by ``reset_mid``, ``reset_first_cycle``, ``reset_indices``,
-                    ``reset_held``, ``reset_token``, ``reset_between_edges`` and
-                    ``reset_short`` (host 0 only)
++reset_inst=N       Instance reset by ``reset_mid``, ``reset_mid_cycle``, ``reset_first_cycle``,
+                    ``reset_indices``, ``reset_held``, ``reset_token``,
+                    ``reset_between_edges`` and ``reset_short`` (host 0 only)
 +reset_width=N      Clock periods that ``reset_short`` holds the reset low (default 1)
 +abort_inst=N       Instance aborted by an ``abort_busy`` test (the first of two) or by
                     ``abort_done``
@@ -210,9 +210,11 @@ The memory model checks the following on every request of its instance.
   or write of that slot until the host prepares the slot's next job. A late
   write-back of the slot's lines would otherwise land in the bitmap of the
   host's next job.
-* No valid, ``rready`` or ``bready`` is high while the reset is low, and
-  ``rready`` and ``bready`` are high from the fourth cycle after the reset
-  rises.
+* No valid, ``rready`` or ``bready`` is high at a rising edge from the third
+  after the reset falls for as long as it stays low, and ``rready`` and
+  ``bready`` are high at every rising edge from the sixth after the reset
+  rises. The model is in reset at the first two edges after the fall and takes
+  nothing that the instance drives then.
 
 A read may cover bytes beside its range because it is aligned to its size, so
 a read passes when it overlaps a range. The ranges of an instance are set by
@@ -255,11 +257,20 @@ of an unlisted offset of the management page and of one of its own page get
 SLVERR. Before each block a host reads back its ring bases, which the other
 host's writes to its own page must have left alone.
 
+The two synchronizer flops of the reset synchronizer have no reset, so the
+internal reset of each instance is unknown until the second rising edge with
+its reset low, and the assertions of the RTL would fire at the first edges.
+``tb_top`` therefore turns assertions off at time 0 and on again after three
+rising edges with every reset low, once the first reset has taken effect in
+every instance.
+
 The register driver (``sbg_axil_master``) starts the address and data of a
 write each after a random delay of 0 to 2 cycles, so either may come first,
 and delays ``bready`` and ``rready`` the same way. The protection fields carry
 random values, which the block ignores. The driver gives up an access that a
-reset of its instance cuts short.
+reset of its instance cuts short, and fails the run if a ready or response
+valid of the port is high at a rising edge from the third after the reset
+falls for as long as it stays low.
 
 4.2 Job block
 -------------
@@ -427,8 +438,8 @@ live-byte table are compared exactly.
 5 Ring and termination monitors
 ===============================
 
-The monitors of ``tb_top`` watch the four links and the activity outputs. The
-checks are listed below.
+The monitors of ``tb_top`` watch the four links, the activity outputs and the
+timing of every output. The checks are listed below.
 
 ===========================  ====================================================================
 Check                        Rule
@@ -455,8 +466,12 @@ REF routing                  A REF never passes its destination or returns to it
 REF after the barrier        An instance sends its own REF of a slot only after START of that
                              slot with the second-pass flag has reached it (instance 0: after
                              the first pass is back)
-Reset                        Ring outputs and both credit lines low from the third cycle of
-                             reset, both ``irq_o`` bits low
+Reset                        From the fourth rising edge after the reset falls for as long as it
+                             stays low: the ring outputs and both credit lines low, both
+                             ``irq_o`` bits low, and the activity outputs at their reset values
+                             (``obs_work_idle_o`` high, the others low)
+Output edges                 From the first reset on, every output of every instance changes only
+                             in the time step of a rising edge of the clock (the edge check)
 Termination                  Per slot, at the first pulse of the slot's bit of ``obs_term_o`` at
                              instance 0: the slot's ``obs_work_idle_o`` bit high at every
                              instance, every REF of the slot's job delivered to its owner's link,
@@ -485,6 +500,10 @@ reset_mid               Once a third of the expected objects are marked, one ins
                         After the reset the host programs the instance, waits 64 cycles and checks
                         all links up with 6 credits on its channel idle. For the next job it writes
                         the descriptor, JOB_CONS and then JOB_PROD.
+reset_mid_cycle         As reset_mid, with ``rst_ni`` of the instance falling late in a cycle in which
+                        it sends a message on its egress link, shortly before the next rising edge.
+                        The outcomes are those of reset_mid, and no output of the instance may
+                        change before that edge (section 5).
 abort_spill             At the first spill write of any instance, a CTRL abort to that instance. It
                         completes with HOST_ABORT and the others with REMOTE_ABORT.
 slverr_desc             SLVERR on both beats of one instance's descriptor. It completes with DESC_FAULT,

@@ -629,13 +629,17 @@ two-state value, where the simulator starts from X, so the testbench takes
 care of the points below.
 
 * The host drives reset high at time 0 and low at time 1, so every
-  asynchronous clear sees a falling edge.
-* An instance whose reset synchronizer starts low sees no edge on its internal
-  reset, and its flops clear at the first clock edge instead. The memory model
-  and the register driver skip their in-reset checks at that first edge, and
-  the ring monitors of ``tb_top`` and ``tb_ring`` start once the first reset
-  has taken effect (the link outputs are defined from the third cycle of
-  reset).
+  asynchronous clear, the catch flops of each reset synchronizer included,
+  sees a falling edge.
+* The two synchronizer flops of the reset synchronizer have no reset, so the
+  internal reset is X in the simulator and random in Verilator until the
+  second rising edge with the reset low, and so is the instance. An internal reset that
+  starts low sees no falling edge, and its flops clear at the first clock edge
+  instead. ``tb_top`` and ``tb_ring`` turn assertions off at time 0 and on
+  again after three rising edges with every reset low, once the first reset
+  has taken effect in every instance, because the assertions of the RTL are
+  disabled only by the internal reset. The memory model, the register driver
+  and the ring monitors start their checks at the same point.
 * ``$sscanf`` returns -1 in Verilator when the line ends before the format
   does, so a ``mut`` line of ``case.txt`` is padded with zeros before it is
   read.
@@ -863,10 +867,11 @@ Target                 Checks
 ``make pnr``           Synthesis, then the whole instance through the stock OpenROAD flow on
                        ASAP7 with ``syn/layout/config.mk`` and ``syn/sbg_top.sdc``. The checks
                        read from the flow's reports are: both corners (WC and BC) analysed, no
-                       negative setup or hold slack, no router DRC violation and every net with
-                       two or more pins routed.
-``make eq``            The RTL proved equal to the synthesis netlist unit by unit
-                       (``eq-rtl``), and the synthesis netlist proved equal to the routed
+                       negative setup or hold slack, no router DRC violation, every net with
+                       two or more pins routed, and the clock gate and reset checks of
+                       section 9.2.
+``make eq``            The RTL proved equal to the synthesis netlist unit by unit and then
+                       the top-level glue (``eq-rtl``), and the synthesis netlist proved equal to the routed
                        netlist (``eq-routed``), with the macros compared at their pins
                        (section 9.3)
 ``make gate``          The synthesis netlist with the ASAP7 cell models and the macro models:
@@ -904,8 +909,17 @@ finds the rows packed where its buffers are wanted. After the final report,
 ``syn/layout/corner_slack.tcl`` writes the worst setup and hold slack of each
 corner, and ``syn/layout/gate_enable.tcl`` the count of clock gates, the
 worst setup and hold slack at their enables at each corner and the registers
-that no clock reaches. ``syn/layout/check_layout.py`` fails when a report is
-missing or any figure misses.
+that no clock reaches. ``syn/layout/reset_paths.tcl`` then times the internal
+reset at both corners. It checks recovery and removal at every clear pin, and
+setup and hold from the last synchronizer flop to the D pins of the edge flops
+(the five ring link flops and the eight interrupt and activity flops of
+``sbg_top``). It also follows every path from that flop through a clear pin
+to an output port, for which the clear arcs are switched on in that step
+only. The output ports fall into two groups. The edge group holds every ring
+port, ``irq_o`` and the activity outputs, and the other group the AXI4 and
+register ports. ``syn/layout/check_layout.py`` fails when a report is missing
+or any figure misses, and in particular when any path through a clear pin
+reaches a port of the edge group at either corner.
 
 The results of the two-slot design are listed below. The first four rows are
 from ``make synth`` and the others from ``make pnr``.
@@ -929,6 +943,25 @@ Nets without routing                  0                                 none
 Run time on eight cores               14 minutes, under load
 ====================================  ================================  ====================
 
+The reset figures of the last layout are listed below.
+
+==========================================  ==========================  =================
+Figure                                      Result                      Target
+==========================================  ==========================  =================
+Edge flops with a timed reset path          13                          every edge flop
+Reset to edge flops, setup                  +450.35 ps (WC)             not negative
+Reset to edge flops, hold                   +88.03 ps (BC)              not negative
+Paths through clear pins to edge ports      0 (WC and BC)               none
+Clear pins, recovery and removal            6,245 met, worst removal    not negative
+                                            +43.49 ps (BC)
+==========================================  ==========================  =================
+
+The paths through clear pins to the AXI4 and register ports are reported only,
+because the fabric and the interconnect share ``rst_ni`` and are in reset in
+that cycle (interface specification, section 3). Through their clear arcs at
+the slow corner, ``m_axi_awvalid_o`` changes 279 ps and ``s_axil_rdata_o[3]``
+17 ps later than the output delay allows.
+
 The units synthesized alone, against their budgets, are listed in the
 microarchitecture document, section 6 (``make synth-units``).
 
@@ -946,14 +979,17 @@ started from the synthesis netlist byte for byte. The proofs are listed below.
 Proof               Claim
 ==================  ============================================================================
 Each unit           The RTL unit (each of the ten units and the reset synchronizer) against
-                    its module of the synthesis netlist, from a reset held for 2 cycles (core
-                    reset, and the link reset of the ring unit). Registers are related through
-                    their outputs rather than one to one, so a register bit that synthesis
-                    removed would need no partner, and every power-up state of the netlist
-                    must act as some power-up state of the RTL.
+                    its module of the synthesis netlist, from a reset held for 2 cycles.
+                    Registers are related through their outputs rather than one to one, so
+                    a register bit that synthesis removed would need no partner, and every
+                    power-up state of the netlist must act as some power-up state of the
+                    RTL.
 Top-level glue      The RTL top level against the synthesis netlist, with the units on both
-                    sides taken from the netlist, register by register. It covers the wiring
-                    between the units and the ports, and holds no register of its own.
+                    sides taken from the netlist. It covers the wiring between the units and
+                    the ports and the eight interrupt and activity flops of the top level.
+                    Registers are related through their outputs, as in the unit proofs,
+                    because the reference writes these flops as word-level cells that do
+                    not pair with the netlist's flops by name.
 Routed netlist      The synthesis netlist against the routed netlist, register by register
 ==================  ============================================================================
 
@@ -962,9 +998,9 @@ every unit but the reset synchronizer lists an x constant in its findings,
 where the RTL leaves a choice open, and the glue reference lists none, so the
 glue is checked against every value of an x. Each unit proof assumes only its reset, so
 its inputs are free and the proof also holds outside the instance. The units
-see the core reset from the reset synchronizer, which holds it for two cycles
-after the pin is released, so the reset of the unit proofs is one that the
-instance applies.
+see the internal reset from the reset synchronizer, which holds every reset
+for two cycles at least, so every reset of the pin gives the units the two
+cycles of reset of their proofs.
 
 The whole instance in one proof from reset gave no answer within 3,000 s on
 an earlier build. A register-by-register proof of the whole RTL against the
@@ -987,7 +1023,7 @@ Job                 Exit    Time     Proof
 ``unit_ring``       0       2 s      Forward ring port from reset
 ``unit_term``       0       2 s      Termination detector from reset
 ``unit_rst_sync``   0       2 s      Reset synchronizer from reset
-``glue``            0       9 s      Top-level glue, register by register
+``glue``            0       9 s      Top-level glue, through its outputs
 ``routed``          0       13 s     Synthesis against routed netlist, register by
                                      register
 ==================  ======  =======  ====================================================
@@ -1142,6 +1178,12 @@ Row                                        Property                             
 ``formal_term_cover_idle``                 On that model, slot 0's last root enters the      Cover, 32
                                            filter at node 1 as a token arrives there, with
                                            the ingest idle and the zero flag still set
+``formal_rst_sync``                        The internal reset of the reset synchronizer      Unbounded (PDR),
+                                           changes only at rising edges of ``clk_i``,        multiclock
+                                           falls by the second rising edge after any low of
+                                           ``rst_ni``, the pulses that no edge sees
+                                           included, and rises only after ``rst_ni`` has
+                                           been high for a whole cycle
 =========================================  ================================================  ========================
 
 In ``formal_term_safe`` the ingest's idle rises the cycle after its root
@@ -1639,15 +1681,9 @@ top_reset_short_back_to_back_2          reset_short at instance 2 with ``+reset_
                                         period, the same checks
 ======================================  ================================================================
 
-The reset width of ``top_reset_short_back_to_back_2`` is one clock period,
-the minimum width of the interface specification, section 3.
-
-A reset that falls shortly before a rising edge, while the asynchronous clear
-is still on its way through the logic that feeds the ring output flops, cannot
-be shown by these rows. The simulation has no delays, so every flop is cleared
-in the instant that ``rst_ni`` falls, and a ring output flop never loads a
-partly cleared message. That case is left to a review of the reset sequence
-and to timing-annotated simulation, which is not run.
+The reset of ``top_reset_short_back_to_back_2`` is seen by exactly one
+rising edge and that of ``top_reset_between_edges_back_to_back_1`` by none.
+The interface specification (section 3) sets no minimum width.
 
 13.2 Results
 ------------
@@ -1737,3 +1773,51 @@ top_abort_idle                   Failed: STATUS reads 0x0E and ``obs_work_idle_o
                                  2,000 cycles after the aborted job's records
 ===============================  ===============================================================
 
+15 Reset at clock edges
+=======================
+
+15.1 Test plan
+--------------
+
+The rules of the interface specification's section 3 are checked by the rows
+and checks listed below. The two top-level rows run seed 1 in ``dv/lists/test.list`` and
+seed 2 in ``dv/lists/regress.list``, and the proofs are in
+``dv/lists/formal.list``.
+
+====================================  ========================================================
+Behaviour                             Rows
+====================================  ========================================================
+Every output changes only just        Every top-level run, from the first reset on (the edge
+after a rising edge                   check of the testbench document, section 5)
+A reset that falls late in a cycle    top_reset_mid_cycle_1, top_reset_mid_cycle_2:
+in which the instance sends a         ``reset_mid_cycle`` at instance 1 and at instance 2
+message                               (``+reset_inst``). The outcomes are those of reset_mid.
+A reset dropped between edges while   unit_ring
+a node sends messages and returns
+credits
+Internal reset against the pin for    unit_common: pulses that no edge sees, pulses of one
+every placement of a reset edge       cycle and longer, and falls and rises in the time step
+in the cycle                          of an edge, placed at every time step of the cycle.
+                                      After every edge the internal reset is compared with a
+                                      model of its edges, which holds it low for two cycles
+                                      at least and releases it at the fourth edge after the
+                                      rise, and a change between edges fails the run.
+Assertion and release of the          formal_rst_sync
+internal reset, for any pin
+timing
+Link outputs low from the edge after  formal_ring_reset, and the assertions of ``sbg_ring``
+the first that samples the reset      in every simulation
+Ports at their reset values from the  Every top-level run (the reset check of the testbench
+third edge after the fall (AXI4 and   document, section 5, and the in-reset checks of the
+register ports) and from the fourth   memory model and the register driver)
+(ring, interrupts, activity outputs)
+No clear pin reaches an edge port,    The layout check (section 9.2), at both corners
+and the reset of the edge flops is
+timed
+====================================  ========================================================
+
+In the simulation, which has no delays, a fall of ``rst_ni`` is always seen
+by the first edge after it, so the late case of the interface specification's
+section 3 is not reached there. In hardware that case can only move the
+internal reset by one edge, because only the catch flops see ``rst_ni`` and
+their level passes two more flops before it is used.

@@ -75,24 +75,45 @@ work_inc_o             out  yes       One work item per delivered REF
 ========================
 
 The port has one reset, ``rst_ni``, the output of the instance's reset
-synchronizer. It clears the valid, credit pulse, link-up and sender-up flops
-of the links asynchronously, together with the credit counts and queues
-behind them and the rest of the instance, so a reset that clears the core
-always takes both links down. The message flop (``out_msg_q``) has no reset and
-loads the send multiplexer every cycle, which gives zero when nothing is
-sent.
+synchronizer, which changes only just after a rising edge (microarchitecture
+document, section 1). It clears the credit counts, queues and buffers through
+their asynchronous clear, together with the rest of the instance, so a reset
+that clears the core always takes both links down. The message flop
+(``out_msg_q``) has no reset and loads the send multiplexer every cycle, which
+gives zero when nothing is sent.
 
-When the reset falls shortly before a rising edge, the message flop may load
-a message from logic that is being cleared. Its valid is then already held
-low, and it loads again only at the first edge after the release, together
-with a new message, so that message never leaves with a valid. At the edge at
-which the reset falls, a neighbour samples either the whole previous message
-with its valid, or no valid. A credit pulse and the link-up level are single
-flops, so a neighbour sees either the last pulse or none, and sees link-up fall
-at that edge or the next. Because these outputs fall at any time in the cycle,
-a neighbour's flops that sample one of them at that edge may take either
-value. The neighbour's link is down from the next edge in any case, which
-clears its input buffer and its credit counts.
+The five flops that drive the neighbours have a synchronous reset instead,
+like the interrupt and activity flops of ``sbg_top`` (microarchitecture
+document, section 1). They are listed below, and each loads its reset value at
+the first rising edge that samples ``rst_ni`` low.
+
+===============  ======================  ==========================================
+Flop             Module                  Output
+===============  ======================  ==========================================
+``out_valid_q``  ``sbg_ring``            ``ring_out_valid_o``
+``out_up_q``     ``sbg_ring``            ``ring_out_up_o``
+``link_up_q``    ``sbg_ring``            ``ring_in_link_up_o``
+``credit_q``     ``sbg_ring_ingress``    ``ring_in_credit_o``, one bit per channel
+===============  ======================  ==========================================
+
+The neighbours are not reset with the instance and sample these levels at every
+edge, so a level must settle within the output delay in a reset as well. The
+reset tree takes about 530 ps at the slow corner, and a path through it and a
+clear pin to a link port misses the output delay there. A synchronous reset is
+an ordinary timed path from the synchronizer to the D pins, which the layout
+repairs like any other. The layout check of the verification document
+(section 9.2) fails if any path through a clear pin reaches a ring link port.
+
+The core is cleared just after the second edge after the instance's
+``rst_ni`` falls, and the link flops take their reset at the third. At the
+third edge a neighbour therefore samples the link levels decided at the
+second, that is, the last message whole with its valid or no valid, and the
+last credit pulses. A message chosen at the third edge, from the cleared core,
+never leaves with a valid. The buffers are held clear from just after the
+second edge, so a message that arrives at the third is dropped. From the
+fourth edge the neighbour samples every link output low, so its link goes down
+there, which clears its input buffer and its credit counts, the credit of a
+dropped message included.
 
 The sender-up flop (``ring_out_up_o``) loads a constant one, so it rises in
 the first cycle after the reset ends. The receiver raises
@@ -323,10 +344,11 @@ abort                                own per slot, a mark-bit unit that may neve
                                      abstract work per slot, random credit delay and random
                                      backpressure (section 9 of the termination detector document).
 ``formal/ring/ring_order.sby``       Two ports driving each other, with free resets after the first
-reset                                cycle and TOKENs of both slots. A port in reset holds every link
-                                     output low, a message leaves only from a send decided out of
-                                     reset, the next port's link-up is low in the cycle after a reset
-                                     and the previous port's credit counts are zero, and 12 cycles
+reset                                cycle and TOKENs of both slots. A port holds every link output
+                                     low at each edge after one that sampled its reset low, a message
+                                     leaves only from a send decided out of reset, the next port's
+                                     link-up falls and the previous port's credit counts clear one
+                                     edge after the link outputs, and 12 cycles
                                      after the last reset and the end of traffic both links are up
                                      with full credits in every channel. Bounded, depth 30.
 Assertions in ``sbg_ring``           Per channel: credits within the depth, never a send without a
@@ -339,7 +361,7 @@ Assertions in ``sbg_ring``           Per channel: credits within the depth, neve
                                      message per cycle, ABORT first whenever its channel has a
                                      credit, the channels in turn, a stable local REF, the REF
                                      destination equal to the granule's owner, every link output
-                                     low in every cycle of reset.
+                                     low at each edge after one that sampled the reset low.
 Assertions in ``sbg_ring_ingress``   No overflow, credits and buffer within the depth, buffer empty
                                      while the link is down, ABORT count within the buffer fill and
                                      set while an ABORT is at the head.
@@ -348,5 +370,7 @@ Assertions in ``sbg_ring_ingress``   No overflow, credits and buffer within the 
 The order and abort proofs cover one port with the link up from reset. The
 reset proof covers resets in any cycle, without REFs or ABORTs. Resets in
 traffic and link-down drops are covered by the model and the testbench, which
-also resets a node by a pulse that no rising edge sees and by one of the
-shortest width allowed, both idle and with jobs running in both slots.
+also resets a node by a pulse that no rising edge sees and by one of a
+single cycle, both idle and with jobs running in both slots, and drops the
+reset of a node between two edges while it sends messages and returns
+credits.

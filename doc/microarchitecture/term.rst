@@ -527,6 +527,8 @@ which both channels of a link are below three credits while own REFs wait
 * Both slots aborting at once, at one instance and at two.
 * Instance 2 reset with both slots marking, after which both slots must abort
   at every other instance, then clean jobs in both slots at once.
+* The reset of a node dropped between two edges while it sends messages and
+  returns credits in both slots.
 
 10 Timing and area
 ==================

@@ -187,7 +187,6 @@ bound is known.
 | Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
 | List entries share the filter's output queue | A list entry that waits for its list's beat to be taken by the memory unit holds the references behind it in the filter, the other slot's included, for as long as one write waits. A list takes no entry from the cycle a beat's fourth entry is accepted until that beat is handed to the memory unit. Both cost throughput only. |
 | The list check accepts some outcomes the design cannot produce | The check after a discovering run takes the lists as a set, so it accepts, for example, a chained holder listed while its parent overflowed in a list that was empty. The lists of an instance that fails after DONE are not checked, and the case must then have one outcome for the other instances. The overflow counts' saturation at 0xFFFFFFFF is reached by no run. |
-| A neighbour samples a link as its sender's reset falls | The ring outputs' valid, credit, link-up and sender-up flops are cleared by the instance's asynchronous reset, and the message flops hold their last message, so a neighbour takes a whole message or none. A fall inside the neighbour's setup window can still leave the flops that sample one input (a buffer pointer and its count) apart for a cycle, until the link goes down at the next edge. Neither the simulation, which has no delays, nor the proofs show this, and no change of the ingress buffer (such as Gray-coded pointers) was made for it. |
 | A slot's flush and next fetch can wait for the other slot's writes | The record write has its own kept write, so the abort bound holds, but the writes of a DONE flush share the other seven writes, and the mark-bit unit's stage 2 and write-back buffer, with the other slot. A flush, and the record behind it, can therefore wait for the other slot's write responses, as can a slot's next descriptor fetch after an abort, while the aborted job's MSHRs retire. The interface specification (section 10) states this. No run measured how long. |
 | A faulted bitmap fill joined by a later request is tested in the unit only | `unit_markbit_slots` joins a request to a faulted fill. `top_rfault_bitmap_packed_lines` and `top_rpoison_bitmap_packed_lines` fault the first or second bitmap fill while mark requests merge on packed lines, but no run of them was shown to reach the join. |
 | A failed descriptor's record waits for the whole abort drain | The record of a failed descriptor or window check waits until its ABORT has left, through the same drained level as an abort, which also waits for a quiet egress link. Only the ABORT's departure is needed, so under ring traffic the completion can come later than it must. Not measured. |
@@ -208,4 +207,6 @@ bound is known.
 | Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew also brings about 30,000 timing repair buffers, most of them for hold. Neither affects a target. |
 | Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
+| Fabric levels sampled while the instance runs into reset | For two edges after `rst_ni` falls the instance runs on, while the memory fabric and the register interconnect, which share `rst_ni`, enter reset and may change their levels at any time. A level caught changing at the first or second edge reaches the ring link flops only through at least one other flop, so it can decide the last message that the instance sends, at the second edge. Not measured. |
+| AXI4 and register port outputs change late in the first cycle of reset | These outputs are cleared through clear pins, so in the cycle after the internal reset is asserted they can change later than the output delay allows. After routing, at the slow corner, `m_axi_awvalid_o` changes 279 ps and `s_axil_rdata_o[3]` 17 ps late (`doc/verification.rst`, section 9.2). The memory fabric and the register interconnect share `rst_ni` and are in reset in that cycle. The ring links, the interrupts and the activity outputs change only at an edge, and the layout check fails if a clear pin reaches them. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
