@@ -51,6 +51,10 @@ interface sbg_axil_master
     bit lost = 1'b0;
     while (write_busy) @(posedge clk_i);
     write_busy = 1'b1;
+    // levels left by an access cut short, so that no response passes unseen
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
     fork
       begin
         repeat (gap(immediate)) @(posedge clk_i);
@@ -90,6 +94,8 @@ interface sbg_axil_master
                       output int resp, input bit immediate = 0);
     while (read_busy) @(posedge clk_i);
     read_busy = 1'b1;
+    arvalid <= 1'b0;
+    rready  <= 1'b0;
     resp = RespLost;
     data = '0;
     repeat (gap(immediate)) @(posedge clk_i);

@@ -101,11 +101,17 @@ module sbg_host
   // Register access
   // --------------------------------------------------------------------------
 
+  // Accesses of this host still in a port, so that a fork is only disabled
+  // between accesses and never leaves a port held
+  int unsigned accesses_open = 0;
+
   // Registers of the host's own slot sit in its page.
   task automatic page_write(int unsigned inst, logic [1:0] page, logic [11:0] addr,
                             logic [31:0] data, bit immediate = 0);
     int resp;
+    accesses_open++;
     port[inst].write({page, addr}, data, 4'hF, resp, immediate);
+    accesses_open--;
     if (resp != 0 && !(resp < 0 && in_reset[inst]))
       fail($sformatf("slot %0d instance %0d: register write %0d:%03h response %0d", Slot, inst,
                      page, addr, resp));
@@ -115,7 +121,9 @@ module sbg_host
   task automatic page_read(int unsigned inst, logic [1:0] page, logic [11:0] addr,
                            output logic [31:0] data, input bit immediate = 0);
     int resp;
+    accesses_open++;
     port[inst].read({page, addr}, data, resp, immediate);
+    accesses_open--;
     if (resp != 0 && !(resp < 0 && in_reset[inst]))
       fail($sformatf("slot %0d instance %0d: register read %0d:%03h response %0d", Slot, inst,
                      page, addr, resp));
@@ -1587,6 +1595,7 @@ module sbg_host
     reset_at = reset_last_run[target];
     note($sformatf("slot %0d: instance %0d reset during the job", Slot, target));
     collect_all(~(NumInst'(1) << target));
+    wait (accesses_open == 0);
     disable fork;
     for (int i = 0; i < NumInst; i++) begin
       if (i == target) continue;
