@@ -160,9 +160,9 @@ integrated clock gate of the library (ICGx4_ASAP7_75t_R) where at least four
 register bits share one enable. An enable that is late, untimed or shared by
 fewer bits keeps its multiplexer. The gates are library cells placed by
 synthesis, not RTL instances, so no wrapper is placed around them. The whole
-instance (``make synth``) has 93,087 cells, 26,420 of them registers, with
+instance (``make synth``) has 93,336 cells, 26,430 of them registers, with
 1,642 gates for 21,492 register bits, and meets the 1,739 ps clock at the
-ASAP7 slow corner with 45 ps to spare. Before reference discovery it had
+ASAP7 slow corner with 42 ps to spare. Before reference discovery it had
 83,199 cells, and the change was budgeted at 12,000 cells, about 95,200 in
 all. Every unit stays a module of its own, so that each
 unit can be proved equal to its RTL. The equivalence check reads each gate as
@@ -187,13 +187,13 @@ Memory request unit    11,470    2,430      157     12,684    +700      +18 ps
 Live-byte unit         6,407     1,526      112     6,358               +23 ps
 Root and SATB ingest   4,754     1,586      93      4,737               +14 ps
 Mark stack             4,867     1,154      55      4,789               +19 ps
-Forward ring port      2,476     1,065      74      2,442               +8 ps
+Forward ring port      2,471     1,065      74      2,442               +1 ps
 Termination detector   2,189     382        7       1,996               +26 ps
 Reference filter       3,986     1,323      40      2,179     +2,000    +26 ps
 Reference list writer  4,107     1,670      106     new       5,500     +22 ps
 =====================  ========  =========  ======  ========  ========  ========
 
-The units together come to 91,875 cells. Every unit that the change touched
+The units together come to 91,870 cells. Every unit that the change touched
 stayed inside its share: the scanner grew by 1,314 cells, the job unit by
 1,307 and the filter by 1,807, and the list writer has 4,107. The memory unit
 shrank by 2,529 cells, because the change of its write clients from four to
@@ -205,7 +205,8 @@ its two-slot budget of 13,870 cells, by its second page and context.
 The later repairs added 1,315 cells to the memory unit for a read lane per
 slot, and 656 cells in all to the other units for the single reset, the kept
 tags, the SATB drain and the aborted record's drain. Before them the units
-came to 89,904 cells.
+came to 89,904 cells. The synchronous reset of the ring link flops saved 5
+cells in the ring port.
 
 The paths below were the latest ones of a unit or of the instance and were
 fixed in the RTL. The slack is that of ``make synth`` for an instance path and

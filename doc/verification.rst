@@ -1012,24 +1012,25 @@ results of ``make eq`` are listed below.
 ==================  ======  =======  ====================================================
 Job                 Exit    Time     Proof
 ==================  ======  =======  ====================================================
-``unit_mem``        0       7 s      Memory request unit from reset
-``unit_job``        0       4 s      Job and register unit from reset
-``unit_ingest``     0       3 s      Root and SATB ingest from reset
-``unit_filter``     0       2 s      Reference filter from reset
-``unit_markbit``    0       7 s      Mark-bit unit from reset
-``unit_stack``      0       2 s      Mark stack from reset
-``unit_scanner``    0       9 s      Object scanner from reset
-``unit_livebytes``  0       5 s      Live-byte unit from reset
-``unit_ring``       0       2 s      Forward ring port from reset
+``unit_mem``        0       8 s      Memory request unit from reset
+``unit_job``        0       23 s     Job and register unit from reset
+``unit_ingest``     0       5 s      Root and SATB ingest from reset
+``unit_filter``     0       17 s     Reference filter from reset
+``unit_markbit``    0       8 s      Mark-bit unit from reset
+``unit_stack``      0       4 s      Mark stack from reset
+``unit_scanner``    0       10 s     Object scanner from reset
+``unit_livebytes``  0       6 s      Live-byte unit from reset
+``unit_reflist``    0       3 s      Reference list writer from reset
+``unit_ring``       0       4 s      Forward ring port from reset
 ``unit_term``       0       2 s      Termination detector from reset
-``unit_rst_sync``   0       2 s      Reset synchronizer from reset
-``glue``            0       9 s      Top-level glue, through its outputs
-``routed``          0       13 s     Synthesis against routed netlist, register by
+``unit_rst_sync``   0       3 s      Reset synchronizer from reset
+``glue``            0       4 s      Top-level glue, through its outputs
+``routed``          0       8 s      Synthesis against routed netlist, register by
                                      register
 ==================  ======  =======  ====================================================
 
-``make eq`` passed both steps in 1 minute 16 seconds on the design as it
-stands, including the references and the job files.
+``make eq`` passed both steps on the design as it stands, with the times
+above for the proofs alone.
 
 ``make synth`` writes a line for each register bit of the RTL with its fate
 and reason (``build/synth/removed.txt``), and copies the bits that have no

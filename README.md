@@ -123,8 +123,8 @@ gives their versions.
 ## Measured results
 
 The figures below were measured on the design as it stands, with reference
-discovery and the repairs of the reset, the kept ABORT tags, the SATB drain,
-the read lanes and the aborted record's drain. Each names the make target that measured it. Synthesis inserts the
+discovery, the repairs of the kept ABORT tags, the SATB drain, the read lanes
+and the aborted record's drain, and the reset taken at clock edges. Each names the make target that measured it. Synthesis inserts the
 library's clock gates (see `tools/`), and the cell counts include them.
 
 | Figure | Target | Measured | Target that measured it |
@@ -135,22 +135,23 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.8 | `make perf` (perf_bench4m_held_record) |
 | A discovering job on the benchmark heap with one object in eight a weak or soft reference, lowest instance | no target | 66.2 (termination 50 cycles) | `make perf` (perf_disc_bench4m) |
 | Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.4 and 14.3 (sum 28.7) | `make perf` (perf_two_bench4m) |
-| The 64 MiB benchmark heap, lone job in slot 0 | no target | 16.7 (18,432,713 cycles, termination 38 cycles, 71 minutes of run time on a loaded machine) | `make perf` (perf_bench64m, under Verilator; the row's build and command were run on their own beside the rest of the sign-off) |
+| The 64 MiB benchmark heap, lone job in slot 0 | no target | 16.7 (18,432,713 cycles, termination 38 cycles, 37 minutes of run time on a loaded machine) | `make perf` (perf_bench64m, under Verilator, in the same `make perf` run as the rows above) |
 | Termination latency after the last work item retires, lone job | at most 200 cycles | 50 cycles (slot 0), 38 cycles (slot 1) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
 | Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 33 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
 | Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 18 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 72 cycles at most (35 in slot 1) over the 103 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
-| Standard cells of one instance, slow corner | below 100,000 | 93,087 (26,420 registers, 1,642 clock gates) | `make synth` |
-| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 45 ps to spare | `make synth` |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 47 cycles at most (43 in slot 0, 47 in slot 1) over the 105 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
+| Standard cells of one instance, slow corner | below 100,000 | 93,336 (26,430 registers, 1,642 clock gates) | `make synth` |
+| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 42 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
-| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +62.5 ps (WC), +666.3 ps (BC); hold +21.5 ps (WC), +12.9 ps (BC) | `make pnr` |
-| Clock gate enables after routing, both corners | every gate timed, not negative | 1,642 of 1,642 timed, setup +113.7 ps, hold +28.2 ps, no register without a clock | `make pnr` |
+| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +18.1 ps (WC), +650.2 ps (BC); hold +55.9 ps (WC), +11.6 ps (BC) | `make pnr` |
+| Clock gate enables after routing, both corners | every gate timed, not negative | 1,642 of 1,642 timed, setup +86.2 ps, hold +33.8 ps, no register without a clock | `make pnr` |
+| Reset paths after routing, both corners: outputs that change only at an edge (ring links, interrupts, activity outputs, 85 ports) | no path through a clear pin, every reset path met | no path through a clear pin at either corner; the reset to the 13 flops that drive them met (setup +450.4 ps, hold +88.0 ps); recovery and removal at 6,245 clear pins met (recovery +975.1 ps, removal +43.5 ps) | `make pnr` (`check_layout.py`, report `6_reset.txt`) |
 | Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
-| Standard cells after routing, with hold and clock buffers, taps and ties | no target | 134,095 at 57.5% utilization | `make pnr` |
-| Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the glue against the synthesis netlist, and the routed netlist against it) | `make eq` |
+| Standard cells after routing, with hold and clock buffers, taps and ties | no target | 133,958 at 57.6% utilization (without fill cells and macros) | `make pnr` |
+| Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the top-level glue against the synthesis netlist, the glue in mode replace because it holds the interrupt and activity flops, and the routed netlist against it) | `make eq` |
 | Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
-| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.4% of 1,021 lines, 98.6% of 1,608 branches, 73 of 73 cover points | `make coverage` (in `make check`) |
+| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.6% of 1,023 lines, 99.0% of 1,610 branches, 73 of 73 cover points | `make coverage` (in `make check`) |
 | Full regression | passes | not run to its end: its 40 proofs that finished passed, and it was then stopped (see the known issues) | `make regress` |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
@@ -181,7 +182,7 @@ bound is known.
 
 | Issue | Reason |
 |---|---|
-| The 64 MiB heap takes over an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Its build had not finished after 41 minutes, because it compiled the whole model at -O2 in one job, and each host's initial block is one function of about 164,000 lines (Verilator inlines every task at every call), which alone took 1,536 s of processor time at -O2 and 91 s at -O0. The performance build now compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 16 minutes on a loaded machine. The run then took 71 minutes (3,484 s of processor time). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
+| The 64 MiB heap takes most of an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Verilator inlines every host task at every call, so each host's initial block is one function of about 164,000 lines. The performance build therefore compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 10 minutes (79 s to translate, 496 s to compile) beside the other sign-off runs. The run then took 37 minutes (2,010 s of processor time). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
 | CI time | `.ci/run` on a fresh clone of this revision's RTL took 76 minutes on eight cores and 520 minutes of processor time, with the 64 MiB performance row and `make mutant-proofs` running beside it. It passed 600 checks and failed 7: the discovery abort row below in both simulators (listed), mutants 21 and 44, whose lines had moved, `vl_unit_markbit.s2`, whose testbench loaded the next job before the aborted slot's MSHRs had retired, `vl_unit_markbit_slots.s2` (listed below), and the three `top_satb_after_close` rows under Verilator, whose hosts were started by a loop of forks that left two rings unclosed there. The mutant rows, the mark-bit testbenches and the test's forks were then mended. The mark-bit unit rows then passed under Verilator on seeds 1 to 3 but for the listed one, and the three SATB rows passed under Verilator on their own. `.ci/run` was not run again as a whole. Its processor time puts two cores well above the 100 minutes aimed at. |
 | A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
 | Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
