@@ -960,13 +960,14 @@ Each fix comes with a test that failed before it.
        the current job.
      - High
      - The reset is taken at clock edges through one synchronizer, which
-       stretches it to two cycles, and the ring link flops have a
-       synchronous reset, so every ring output changes only just after a
-       rising edge and within the output delay. The neighbour sees the link
+       stretches it to two cycles, and the flops of the ring links, the
+       interrupts and the activity outputs have a synchronous reset, so each
+       of these outputs changes only just after a rising edge and within the
+       output delay. The neighbour sees the link
        go down at an edge and takes the last message whole with its valid,
        or none (interface specification, section 3).
      - ``top_reset_mid_cycle_1``, ``top_reset_mid_cycle_2``, the edge check
        of every top-level run, ``unit_ring`` (reset between edges while
        sending and returning credits), ``unit_common`` (synchronizer cases),
        ``formal_rst_sync``, and the layout check that no clear pin reaches a
-       ring port
+       ring, interrupt or activity port

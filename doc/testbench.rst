@@ -270,7 +270,12 @@ and delays ``bready`` and ``rready`` the same way. The protection fields carry
 random values, which the block ignores. The driver gives up an access that a
 reset of its instance cuts short, and fails the run if a ready or response
 valid of the port is high at a rising edge from the third after the reset
-falls for as long as it stays low.
+falls for as long as it stays low. Both hosts share the driver of each port,
+one access of each direction at a time, and each access first drives every
+valid and ready of its direction low, because a host process disabled in the
+middle of an access leaves its levels behind (a ``bready`` left high let the
+next write's one-cycle response pass unseen). A host disables its processes
+only between its accesses.
 
 4.2 Job block
 -------------
