@@ -99,6 +99,13 @@ module sbg_top
   // ==========================================================================
 
   logic rst_n;
+  logic valid_en;
+
+  logic lite_bvalid;
+  logic lite_rvalid;
+  logic mem_awvalid;
+  logic mem_wvalid;
+  logic mem_arvalid;
 
   logic [NumSlots-1:0] irq;
   logic [NumSlots-1:0] obs_mark;
@@ -110,9 +117,10 @@ module sbg_top
   logic [NumSlots-1:0] obs_term_q;
 
   sbg_rst_sync u_rst_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rst_no     (rst_n),
+    .valid_en_o (valid_en)
   );
 
   // ==========================================================================
@@ -297,14 +305,14 @@ module sbg_top
     .s_axil_wready_o    (s_axil_wready_o),
     .s_axil_wdata_i     (s_axil_wdata_i),
     .s_axil_wstrb_i     (s_axil_wstrb_i),
-    .s_axil_bvalid_o    (s_axil_bvalid_o),
+    .s_axil_bvalid_o    (lite_bvalid),
     .s_axil_bready_i    (s_axil_bready_i),
     .s_axil_bresp_o     (s_axil_bresp_o),
     .s_axil_arvalid_i   (s_axil_arvalid_i),
     .s_axil_arready_o   (s_axil_arready_o),
     .s_axil_araddr_i    (s_axil_araddr_i),
     .s_axil_arprot_i    (s_axil_arprot_i),
-    .s_axil_rvalid_o    (s_axil_rvalid_o),
+    .s_axil_rvalid_o    (lite_rvalid),
     .s_axil_rready_i    (s_axil_rready_i),
     .s_axil_rdata_o     (s_axil_rdata_o),
     .s_axil_rresp_o     (s_axil_rresp_o),
@@ -679,7 +687,7 @@ module sbg_top
     .wr_idle_o       (mem_wr_idle),
     .fault_valid_o   (mem_fault_valid),
     .fault_o         (mem_fault),
-    .m_axi_awvalid_o (m_axi_awvalid_o),
+    .m_axi_awvalid_o (mem_awvalid),
     .m_axi_awready_i (m_axi_awready_i),
     .m_axi_awid_o    (m_axi_awid_o),
     .m_axi_awaddr_o  (m_axi_awaddr_o),
@@ -688,7 +696,7 @@ module sbg_top
     .m_axi_awburst_o (m_axi_awburst_o),
     .m_axi_awcache_o (m_axi_awcache_o),
     .m_axi_awprot_o  (m_axi_awprot_o),
-    .m_axi_wvalid_o  (m_axi_wvalid_o),
+    .m_axi_wvalid_o  (mem_wvalid),
     .m_axi_wready_i  (m_axi_wready_i),
     .m_axi_wdata_o   (m_axi_wdata_o),
     .m_axi_wstrb_o   (m_axi_wstrb_o),
@@ -697,7 +705,7 @@ module sbg_top
     .m_axi_bready_o  (m_axi_bready_o),
     .m_axi_bid_i     (m_axi_bid_i),
     .m_axi_bresp_i   (m_axi_bresp_i),
-    .m_axi_arvalid_o (m_axi_arvalid_o),
+    .m_axi_arvalid_o (mem_arvalid),
     .m_axi_arready_i (m_axi_arready_i),
     .m_axi_arid_o    (m_axi_arid_o),
     .m_axi_araddr_o  (m_axi_araddr_o),
@@ -816,6 +824,18 @@ module sbg_top
     .work_idle_o        (obs_work_idle),
     .declare_o          (obs_term)
   );
+
+  // ==========================================================================
+  // AXI4 and register port valids
+  // ==========================================================================
+
+  // The fabric and the interconnect are reset by rst_ni itself, so these
+  // valids fall with it, two edges before the internal reset clears them.
+  assign s_axil_bvalid_o = lite_bvalid && valid_en;
+  assign s_axil_rvalid_o = lite_rvalid && valid_en;
+  assign m_axi_awvalid_o = mem_awvalid && valid_en;
+  assign m_axi_wvalid_o  = mem_wvalid && valid_en;
+  assign m_axi_arvalid_o = mem_arvalid && valid_en;
 
   // ==========================================================================
   // Interrupt and activity outputs
