@@ -917,9 +917,16 @@ setup and hold from the last synchronizer flop to the D pins of the edge flops
 to an output port, for which the clear arcs are switched on in that step
 only. The output ports fall into two groups. The edge group holds every ring
 port, ``irq_o`` and the activity outputs, and the other group the AXI4 and
-register ports. ``syn/layout/check_layout.py`` fails when a report is missing
-or any figure misses, and in particular when any path through a clear pin
-reaches a port of the edge group at either corner.
+register ports. The valid enable flop of the synchronizer is cleared by
+``rst_ni`` itself, so the script also follows every path from ``rst_ni``
+through a clear pin to an output port, with the false path on ``rst_ni``
+lifted in that step only. ``syn/layout/check_layout.py`` fails when a report
+is missing or any figure misses, and in particular when any path through a
+clear pin reaches a port of the edge group at either corner, or when the
+ports that ``rst_ni`` reaches through a clear pin are other than the five
+valids of the AXI4 and register ports (``m_axi_arvalid_o``,
+``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``s_axil_bvalid_o`` and
+``s_axil_rvalid_o``).
 
 The results of the two-slot design are listed below. The first four rows are
 from ``make synth`` and the others from ``make pnr``.

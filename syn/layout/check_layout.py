@@ -12,6 +12,10 @@ import pathlib
 import re
 import sys
 
+# outputs that rst_ni may reach through the clear pin of the valid enable flop
+VALID_PORTS = ("m_axi_arvalid_o", "m_axi_awvalid_o", "m_axi_wvalid_o",
+               "s_axil_bvalid_o", "s_axil_rvalid_o")
+
 
 def metrics(path):
     if not path.exists():
@@ -75,12 +79,12 @@ def number(text, kind):
 # 6_reset.txt holds the recovery and removal figures of the clear pins, the
 # setup and hold figures from the synchronizer to the data pins of the edge
 # flops, the paths through clear pins to the edge ports and the setup slack
-# through clear pins to the AXI4 and register ports. A line of any other form
-# is kept as unread.
+# through clear pins to the AXI4 and register ports, from the synchronizer
+# and from rst_ni. A line of any other form is kept as unread.
 def reset_figures(path):
     if not path.exists():
         raise SystemExit(f"FAIL missing report {path}")
-    figures = {"unread": [], "other": {}}
+    figures = {"unread": [], "other": {}, "input": {}}
     for line in path.read_text().splitlines():
         words = line.split()
         if not words:
@@ -100,6 +104,11 @@ def reset_figures(path):
             figures["other groups"] = number(words[3], int)
         elif other_figure(words) is not None:
             figures["other"].setdefault(words[2], {})[words[3]] = other_figure(words)
+        elif (len(words) == 6 and words[:2] == ["reset", "input"]
+              and words[3:5] == ["edge", "clear_paths"]):
+            figures[("input edge", words[2])] = number(words[5], int)
+        elif input_figure(words) is not None:
+            figures["input"][words[2]] = input_figure(words)
         elif (len(words) == 12 and words[0] == "clear"
               and words[2:4] == ["recovery", "timed"] and words[5] == "worst"
               and words[7:9] == ["removal", "timed"] and words[10] == "worst"):
@@ -128,6 +137,23 @@ def other_figure(words):
         return (0, None, None) if (worst, port) == ("none", "none") else None
     worst = number(worst, float)
     return None if worst is None or port == "none" else (timed, worst, port)
+
+
+# "reset input CORNER other timed N worst SLACK ports NAME,NAME,...", with
+# the slack and the ports "none" where no path is found
+def input_figure(words):
+    if (len(words) != 10 or words[:2] != ["reset", "input"]
+            or words[3:5] != ["other", "timed"] or words[6] != "worst"
+            or words[8] != "ports"):
+        return None
+    timed, worst, ports = number(words[5], int), words[7], words[9]
+    if timed is None:
+        return None
+    if timed == 0:
+        return (0, None, ()) if (worst, ports) == ("none", "none") else None
+    worst = number(worst, float)
+    ports = tuple(ports.split(","))
+    return None if worst is None or len(ports) != timed else (timed, worst, ports)
 
 
 def timed_and_met(figure, least):
@@ -207,6 +233,17 @@ def main():
         checks.append((f"output groups reached through clear pins at {corner}",
                        f"{len(figures)} of {groups}, {reached} paths",
                        groups is not None and len(figures) == groups and reached > 0))
+    for corner in ("WC", "BC"):
+        paths = resets.get(("input edge", corner))
+        checks.append((f"paths from rst_ni through clear pins to edge ports at {corner}",
+                       paths, paths == 0))
+    for corner in ("WC", "BC"):
+        timed, worst, ports = resets["input"].get(corner, (None, None, ()))
+        checks.append((f"reset from rst_ni through clear pins at {corner}, "
+                       "timed and worst (ps)", f"{timed} {worst}", None))
+        checks.append((f"outputs reached from rst_ni through clear pins at {corner}",
+                       " ".join(ports) or "none",
+                       sorted(ports) == sorted(VALID_PORTS)))
     for corner in ("WC", "BC"):
         for check in ("recovery", "removal"):
             figure = resets.get(("clear", corner, check), (None, None))

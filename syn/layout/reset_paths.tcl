@@ -236,6 +236,55 @@ if { $failed } {
   error "reset_paths.tcl: $message"
 }
 
+# ----------------------------------------------------------------------------
+# Reset input through clear pins to the output ports
+# ----------------------------------------------------------------------------
+
+# The valid enable flop of the synchronizer is cleared by rst_ni itself, so
+# the AXI4 and register valids are reached from the port through its clear
+# pin. The false path on rst_ni hides such paths even when unconstrained ones
+# are asked for, so it is lifted for this section and set again after it.
+set reset_port [get_ports rst_ni]
+set other_ports {}
+foreach group_name $other_groups {
+  lappend other_ports {*}[dict get $port_groups $group_name]
+}
+
+set ::sta_preset_clear_arcs_enabled 1
+unset_path_exceptions -from $reset_port
+set failed [catch {
+  foreach corner_name $::env(CORNERS) {
+    set paths [find_timing_paths -from $reset_port -through $async_pins \
+      -to $edge_ports -path_delay max -corner $corner_name -unconstrained \
+      -group_path_count [llength $edge_ports] -endpoint_path_count 1]
+    lassign [worst_of $paths "" 1 $async_full_names] timed
+    lappend lines "reset input $corner_name edge clear_paths $timed"
+
+    set paths [find_timing_paths -from $reset_port -through $async_pins \
+      -to $other_ports -path_delay max -corner $corner_name -unconstrained \
+      -group_path_count [llength $other_ports] -endpoint_path_count 1]
+    set reached {}
+    foreach path $paths {
+      if { [passes_async_arc $path $async_full_names] } {
+        lappend reached [get_full_name [get_property $path endpoint]]
+      }
+    }
+    lassign [worst_of $paths "" 1 $async_full_names] timed worst
+    set reached [expr {[llength $reached] ? [join [lsort $reached] ,] : "none"}]
+    lappend lines "reset input $corner_name other timed $timed worst $worst ports $reached"
+
+    report_checks -from $reset_port -through $async_pins -to [concat $edge_ports $other_ports] \
+      -path_delay max -corner $corner_name -unconstrained \
+      -group_path_count [llength $other_ports] -endpoint_path_count 1 \
+      > $::env(REPORTS_DIR)/6_reset_input_$corner_name.rpt
+  }
+} message]
+set_false_path -from $reset_port
+set ::sta_preset_clear_arcs_enabled $arcs_enabled
+if { $failed } {
+  error "reset_paths.tcl: $message"
+}
+
 set channel [open $reset_file w]
 puts $channel [join $lines "\n"]
 close $channel
