@@ -42,7 +42,7 @@ offered in the same cycle. Every size is a field of ``sbg_cfg_t`` in ``sbg_pkg``
 the memory request and response structs are type parameters of the units that
 use them.
 
-Only the synchronizer's two catch flops see ``rst_ni``. They are cleared by
+Only the synchronizer sees ``rst_ni``. Its two catch flops are cleared by
 ``rst_ni`` and pass a one along at every rising edge while ``rst_ni`` is high.
 A pulse that no edge sees still clears them, and the second catch flop
 stretches every reset to two cycles at least. Two flops without reset carry its
@@ -53,15 +53,29 @@ instance through its asynchronous clear, except the edge flops, which have a
 synchronous reset and load their reset values at the next edge. These are the
 five ring link flops (forward ring port document, section 2) and the eight
 flops in ``sbg_top`` that register ``irq_o`` and the activity outputs once
-more. The core and both ring links therefore go through one reset together,
-and every output changes only as a result of a rising edge (interface
-specification, section 3).
+more. The core and both ring links therefore go through one reset together.
+
+The memory fabric and the register interconnect are reset by ``rst_ni``
+itself, and the rule that a master's and a slave's valids are low in reset
+(AMBA AXI and ACE Protocol Specification, section A3.1.2) holds at every edge
+with ``rst_ni`` low, so the synchronizer also has a valid enable. This flop is cleared by ``rst_ni``
+and loads the second catch flop ANDed with the first synchronizer flop at
+every rising edge. It falls with ``rst_ni``, between edges included, and rises
+at the edge that releases the internal reset. It therefore equals the second
+catch flop ANDed with the internal reset, without the glitch that a gate would
+give at the end of a short pulse. Five AND gates in ``sbg_top`` gate the
+units' valids with it to drive ``m_axi_arvalid_o``, ``m_axi_awvalid_o``,
+``m_axi_wvalid_o``, ``s_axil_bvalid_o`` and ``s_axil_rvalid_o``. These five
+outputs change at a rising edge or when ``rst_ni`` falls, and every other
+output changes only as a result of a rising edge (interface specification,
+section 3).
 
 At power-up the two synchronizer flops start at no defined level, so the
 internal reset is unknown until the second rising edge with ``rst_ni`` low,
-and the logic may run from random state for those edges. The memory fabric
-and the register interconnect, which share ``rst_ni``, are in reset
-meanwhile. The neighbours are held in reset at power-up as well, and their
+and the logic may run from random state for those edges. The five port valids
+are low all the while, because the valid enable is cleared by ``rst_ni``. The
+memory fabric and the register interconnect, which share ``rst_ni``, are in
+reset meanwhile. The neighbours are held in reset at power-up as well, and their
 own internal resets clear whatever the instance sent them in those edges.
 
 2 Reference path
