@@ -190,8 +190,8 @@ The cases of the second review are listed below.
      - An asynchronous reset of one instance clears its ring outputs at an
        arbitrary point in the cycle, and its release is not synchronized.
      - Medium
-     - The reset is taken at clock edges through one synchronizer, which
-       stretches it to two cycles, and the ring link flops have a
+     - The internal reset is taken at clock edges through one synchronizer,
+       which stretches it to two cycles, and the ring link flops have a
        synchronous reset, so the ring outputs change only at edges
        (interface specification, section 3).
      - ``unit_ring`` (reset in mid-traffic and between edges),
@@ -959,8 +959,8 @@ Each fix comes with a test that failed before it.
        levels or go metastable, so a stale entry can be taken as a message of
        the current job.
      - High
-     - The reset is taken at clock edges through one synchronizer, which
-       stretches it to two cycles, and the flops of the ring links, the
+     - The internal reset is taken at clock edges through one synchronizer,
+       which stretches it to two cycles, and the flops of the ring links, the
        interrupts and the activity outputs have a synchronous reset, so each
        of these outputs changes only just after a rising edge and within the
        output delay. The neighbour sees the link
@@ -971,3 +971,21 @@ Each fix comes with a test that failed before it.
        sending and returning credits), ``unit_common`` (synchronizer cases),
        ``formal_rst_sync``, and the layout check that no clear pin reaches a
        ring, interrupt or activity port
+   * - F11
+     - ``rst_ni`` of one instance falls between edges while its AXI4 master
+       holds ARVALID, AWVALID or WVALID high under backpressure, or while its
+       register port has a write or read response pending. The valid is still
+       high at the first and second edges with ``rst_ni`` low, against the
+       AMBA AXI and ACE Protocol Specification, section A3.1.2. At power-up
+       these outputs are undefined until just after the second edge with
+       ``rst_ni`` low.
+     - High
+     - A valid enable in the synchronizer, cleared by ``rst_ni`` and set at
+       the edge that releases the internal reset, gates the three AXI4 valids
+       and the two register port response valids. They are low from the fall
+       of ``rst_ni`` until the internal reset is released (interface
+       specification, section 3).
+     - ``top_reset_valid_axi_1``, ``top_reset_valid_axi_2``,
+       ``top_reset_valid_lite_1``, ``top_reset_valid_lite_2``, the reset
+       valid check of every top-level run, ``formal_rst_sync``,
+       ``unit_common``, and the reset from X of ``make gate``
