@@ -633,7 +633,10 @@ care of the points below.
   sees a falling edge.
 * The two synchronizer flops of the reset synchronizer have no reset, so the
   internal reset is X in the simulator and random in Verilator until the
-  second rising edge with the reset low, and so is the instance. An internal reset that
+  second rising edge with the reset low, and so is the rest of the instance.
+  The five valids of the AXI4 and register ports are low from the fall at
+  time 1, because the synchronizer's valid enable is cleared by the reset
+  itself. An internal reset that
   starts low sees no falling edge, and its flops clear at the first clock edge
   instead. ``tb_top`` and ``tb_ring`` turn assertions off at time 0 and on
   again after three rising edges with every reset low, once the first reset
@@ -876,8 +879,9 @@ Target                 Checks
                        (section 9.3)
 ``make gate``          The synthesis netlist with the ASAP7 cell models and the macro models:
                        ``gate_top_small_64`` runs the small_64 case on four instances and must
-                       match bit for bit, and ``gate_reset_x`` starts one instance from X and
-                       checks every control output for X after reset
+                       match bit for bit, and ``gate_reset_x`` starts one instance from X,
+                       checks the five port valids low in reset and every control output
+                       for X after reset
 =====================  =======================================================================
 
 The layout and the simulations of the synthesis netlist take the default
@@ -917,7 +921,9 @@ setup and hold from the last synchronizer flop to the D pins of the edge flops
 to an output port, for which the clear arcs are switched on in that step
 only. The output ports fall into two groups. The edge group holds every ring
 port, ``irq_o`` and the activity outputs, and the other group the AXI4 and
-register ports. ``syn/layout/check_layout.py`` fails when a report is missing
+register ports. The path from ``rst_ni`` through the clear pin of the valid
+enable to the five port valids is not timed, because the reset is a false
+path. ``syn/layout/check_layout.py`` fails when a report is missing
 or any figure misses, and in particular when any path through a clear pin
 reaches a port of the edge group at either corner.
 
@@ -958,9 +964,12 @@ Clear pins, recovery and removal            6,245 met, worst removal    not nega
 
 The paths through clear pins to the AXI4 and register ports are reported only,
 because the fabric and the interconnect share ``rst_ni`` and are in reset in
-that cycle (interface specification, section 3). Through their clear arcs at
-the slow corner, ``m_axi_awvalid_o`` changes 279 ps and ``s_axil_rdata_o[3]``
-17 ps later than the output delay allows.
+that cycle (interface specification, section 3). Static timing also reports
+paths through the clear pins of the units' valid flops to the five port
+valids, but these outputs do not change then, because the valid enable has
+been low since ``rst_ni`` fell. Of the readies and the data, address and ID
+fields, @@FIG@@ changes latest through its clear arc at the slow corner,
+@@FIG@@ ps later than the output delay allows.
 
 The units synthesized alone, against their budgets, are listed in the
 microarchitecture document, section 6 (``make synth-units``).
@@ -1049,7 +1058,10 @@ instance netlist is wrapped by ``dv/gate/sbg_top.sv``, which gives it the
 parameters of the RTL module, so the top-level testbench runs on it unchanged.
 ``gate_reset_x`` holds the reset for 8 cycles with every input known and idle,
 waits 4 cycles for the reset synchronizer, and then checks the outputs below
-for 64 cycles.
+for X for 64 cycles. From the first rising edge, power-up included, to the
+fifth after the release, it also checks that the five port valids are 0 at
+every edge, and it fails on any change of them to another value between
+those edges.
 
 ==========================  ======================================================================
 Group                       Outputs
@@ -1184,7 +1196,10 @@ Row                                        Property                             
                                            falls by the second rising edge after any low of
                                            ``rst_ni``, the pulses that no edge sees
                                            included, and rises only after ``rst_ni`` has
-                                           been high for a whole cycle
+                                           been high for a whole cycle. The valid enable
+                                           is low at every rising edge with ``rst_ni``
+                                           low and equals the second catch flop ANDed
+                                           with the internal reset.
 =========================================  ================================================  ========================
 
 In ``formal_term_safe`` the ingest's idle rises the cycle after its root
@@ -1774,22 +1789,31 @@ top_abort_idle                   Failed: STATUS reads 0x0E and ``obs_work_idle_o
                                  2,000 cycles after the aborted job's records
 ===============================  ===============================================================
 
-15 Reset at clock edges
-=======================
+15 Reset at clock edges and port valids in reset
+================================================
 
 15.1 Test plan
 --------------
 
 The rules of the interface specification's section 3 are checked by the rows
-and checks listed below. The two top-level rows run seed 1 in ``dv/lists/test.list`` and
-seed 2 in ``dv/lists/regress.list``, and the proofs are in
+and checks listed below. The top-level rows run seed 1 in ``dv/lists/test.list``
+and seed 2 in ``dv/lists/regress.list``, and the proofs are in
 ``dv/lists/formal.list``.
 
 ====================================  ========================================================
 Behaviour                             Rows
 ====================================  ========================================================
 Every output changes only just        Every top-level run, from the first reset on (the edge
-after a rising edge                   check of the testbench document, section 5)
+after a rising edge, except a fall    check of the testbench document, section 5)
+of a port valid with ``rst_ni``
+Five port valids low at every edge    Every top-level run, from the first reset on (the reset
+with ``rst_ni`` low and until the     valid check)
+fifth edge after the rise
+A reset that falls between edges      top_reset_valid_axi_1, top_reset_valid_axi_2
+while the AXI4 master holds a valid
+under backpressure
+A reset that falls while register     top_reset_valid_lite_1, top_reset_valid_lite_2
+writes and reads are in flight
 A reset that falls late in a cycle    top_reset_mid_cycle_1, top_reset_mid_cycle_2:
 in which the instance sends a         ``reset_mid_cycle`` at instance 1 and at instance 2
 message                               (``+reset_inst``). The outcomes are those of reset_mid.
@@ -1806,11 +1830,19 @@ in the cycle                          of an edge, placed at every time step of t
 Assertion and release of the          formal_rst_sync
 internal reset, for any pin
 timing
+Valid enable low at every edge with   formal_rst_sync, unit_common, and the assertions of
+``rst_ni`` low, and equal to the      ``sbg_rst_sync`` in every simulation
+second catch flop ANDed with the
+internal reset
+Port valids low from the first edge   gate_reset_x (``make gate``, section 9.4)
+at power-up, while the rest of the
+instance is unknown
 Link outputs low from the edge after  formal_ring_reset, and the assertions of ``sbg_ring``
 the first that samples the reset      in every simulation
-Ports at their reset values from the  Every top-level run (the reset check of the testbench
-third edge after the fall (AXI4 and   document, section 5, and the in-reset checks of the
-register ports) and from the fourth   memory model and the register driver)
+Readies and fields at their reset     Every top-level run (the reset check of the testbench
+values from the third edge after the  document, section 5, and the in-reset checks of the
+fall (AXI4 and register ports), and   memory model and the register driver)
+the other outputs from the fourth
 (ring, interrupts, activity outputs)
 No clear pin reaches an edge port,    The layout check (section 9.2), at both corners
 and the reset of the edge flops is
@@ -1821,4 +1853,8 @@ In the simulation, which has no delays, a fall of ``rst_ni`` is always seen
 by the first edge after it, so the late case of the interface specification's
 section 3 is not reached there. In hardware that case can only move the
 internal reset by one edge, because only the catch flops see ``rst_ni`` and
-their level passes two more flops before it is used.
+their level passes two more flops before it is used. The five port valids
+fall in the time step of the fall in the simulation. In hardware they follow
+it through the clear pin of the valid enable and one gate, a path that is not
+timed (section 9.2), so how close to an edge a fall may come with the valids
+still low at that edge is not measured.
