@@ -208,6 +208,6 @@ breach or missed bound is known.
 | Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew also brings about 30,000 timing repair buffers, most of them for hold. Neither affects a target. |
 | Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
-| Fabric levels sampled while the instance runs into reset | For two edges after `rst_ni` falls the instance runs on, while the memory fabric and the register interconnect, which share `rst_ni`, enter reset and may change their levels at any time. A level caught changing at the first or second edge reaches the ring link flops only through at least one other flop, so it can decide the last message that the instance sends, at the second edge. Not measured. |
-| AXI4 and register port outputs change late in the first cycle of reset | These outputs are cleared through clear pins, so in the cycle after the internal reset is asserted they can change later than the output delay allows. After routing, at the slow corner, `m_axi_awvalid_o` changes 279 ps and `s_axil_rdata_o[3]` 17 ps late (`doc/verification.rst`, section 9.2). The memory fabric and the register interconnect share `rst_ni` and are in reset in that cycle. The ring links, the interrupts and the activity outputs change only at an edge, and the layout check fails if a clear pin reaches them. |
+| Fabric levels sampled while the instance runs into reset | For two edges after `rst_ni` falls the instance still samples the levels of the memory fabric and the register interconnect, which share `rst_ni` and are in reset then. Their valids are low, as the AMBA AXI and ACE Protocol Specification (section A3.1.2) requires, but their readies may take any value, and a unit can count a handshake whose valid the port held low. The internal reset, asserted just after the second edge, clears it. A level sampled at the first or second edge reaches the ring link flops only through at least one other flop, so it can decide at most the last message that the instance sends, at the second edge. Whether one can is not measured. |
+| AXI4 and register port readies and fields change late in the first cycle of reset | The readies and the data, address and ID fields of these ports are cleared through clear pins, so in the cycle after the internal reset is asserted they can change later than the output delay allows. After routing, at the slow corner, @@FIG@@ changes latest, @@FIG@@ ps late (verification document, section 9.2). The five valids have been low since `rst_ni` fell, because the synchronizer's valid enable is cleared by `rst_ni`, and the memory fabric and the register interconnect share `rst_ni` and are in reset in that cycle. The path from `rst_ni` to the valids is not timed, so how close to an edge a fall may come with the valids still low at that edge is not measured. The ring links, the interrupts and the activity outputs change only at an edge, and the layout check fails if a clear pin reaches them. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
