@@ -599,17 +599,17 @@ block never reads the discovery area.
 The header block is written at the flush after DONE, after the lists, as one
 64-byte write. Its words are listed below.
 
-=====  ======  ===============================================================
-Word   Bits    Field
-=====  ======  ===============================================================
-0      63:0    Entries in the soft list
-1      63:0    Entries in the weak list
-2      63:0    Soft candidates not listed because the soft list was full
-3      63:0    Weak candidates not listed because the weak list was full
-4      7:0     Job tag
-4      63:8    Zero
-5 to 7 63:0    Zero
-=====  ======  ===============================================================
+======  ======  ===============================================================
+Word    Bits    Field
+======  ======  ===============================================================
+0       63:0    Entries in the soft list
+1       63:0    Entries in the weak list
+2       63:0    Soft candidates not listed because the soft list was full
+3       63:0    Weak candidates not listed because the weak list was full
+4       7:0     Job tag
+4       63:8    Zero
+5 to 7  63:0    Zero
+======  ======  ===============================================================
 
 The overflow counts saturate at 0xFFFFFFFF. A job that does not discover, or
 that aborts, writes no header block, and an aborted job may have written some
