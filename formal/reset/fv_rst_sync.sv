@@ -8,11 +8,15 @@ module fv_rst_sync (
 );
 
   logic rst_no;
+  logic valid_en;
+  logic catch;
 
-  sbg_rst_sync u_dut (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_no)
+  fv_rst_sync_tap u_tap (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rst_no    (rst_no),
+      .valid_en_o(valid_en),
+      .catch_o   (catch)
   );
 
   // --------------------------------------------------------------------------
@@ -23,6 +27,7 @@ module fv_rst_sync (
   logic clk_q = 1'b0;
   logic held_q = 1'b0;
   logic rst_no_q = 1'b0;
+  logic valid_en_q = 1'b0;
   logic rise;
 
   always @($global_clock) begin
@@ -30,6 +35,7 @@ module fv_rst_sync (
     clk_q      <= clk_i;
     held_q     <= past_valid && (clk_i == clk_q);
     rst_no_q   <= rst_no;
+    valid_en_q <= valid_en;
   end
 
   assign rise = past_valid && !clk_q && clk_i;
@@ -104,10 +110,35 @@ module fv_rst_sync (
   end
 
   // --------------------------------------------------------------------------
+  // Start state of the valid enable
+  // --------------------------------------------------------------------------
+
+  // From the start the valid enable may be high with rst_no low until the
+  // first rising edge, and apart from the catch flop and rst_no until the
+  // third. A step with rst_ni low ends both windows at once.
+  logic low_seen_q = 1'b0;
+  logic low_seen;
+  logic started;
+  logic settled;
+
+  assign low_seen = low_seen_q || !rst_ni;
+  assign started  = low_seen || rise || (edges_q != 2'd0);
+  assign settled  = low_seen || (rise && edges_q == 2'd2) || (edges_q == 2'd3);
+
+  always @($global_clock) begin
+    low_seen_q <= low_seen;
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
 
   always @* begin
+    // valid enable low in every step with rst_ni low, the first included
+    if (!rst_ni) begin
+      a_valid_en_low : assert (!valid_en);
+    end
+
     if (past_valid) begin
       // changes only in the step of a rising edge
       if (rst_no != rst_no_q) begin
@@ -128,6 +159,24 @@ module fv_rst_sync (
       if (judged && rst_no && !rst_no_q) begin
         a_release : assert (cycles_ok_q == 2'b11);
       end
+
+      // valid enable rises only at an edge, and only with rst_no
+      if (valid_en && !valid_en_q) begin
+        a_valid_en_edge : assert (rise);
+      end
+      if (settled && valid_en && !valid_en_q) begin
+        a_valid_en_release : assert (rst_no && !rst_no_q);
+      end
+    end
+
+    // valid enable low while rst_no is low
+    if (started && !rst_no) begin
+      a_valid_en_reset : assert (!valid_en);
+    end
+
+    // valid enable equal to the catch flop and rst_no
+    if (settled) begin
+      a_valid_en : assert (valid_en == (catch && rst_no));
     end
   end
 
