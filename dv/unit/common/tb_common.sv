@@ -106,13 +106,15 @@ module tb_common;
   logic sync_clk = 1'b0;
   logic pin_rst_n = 1'b1;
   logic internal_rst_n;
+  logic valid_en;
 
   always #SyncHalf sync_clk = ~sync_clk;
 
   sbg_rst_sync u_rst_sync (
-      .clk_i (sync_clk),
-      .rst_ni(pin_rst_n),
-      .rst_no(internal_rst_n)
+      .clk_i     (sync_clk),
+      .rst_ni    (pin_rst_n),
+      .rst_no    (internal_rst_n),
+      .valid_en_o(valid_en)
   );
 
   // ==========================================================================
@@ -235,18 +237,25 @@ module tb_common;
     int unsigned low;
   } pulse_low_t;
 
-  bit          low_at          [int unsigned];
+  bit          low_at            [int unsigned];
   bit          pulse_open;
   int unsigned open_from;
-  pulse_low_t  pulse_lows      [         $];
+  pulse_low_t  pulse_lows        [         $];
   int unsigned low_run;
   bit          sync_done;
   int unsigned sync_checks;
   int unsigned sync_low_checks;
-  int unsigned pulse_count     [PulseKinds];
+  int unsigned pulse_count       [PulseKinds];
   int unsigned unseen_pulses;
   int unsigned back_to_back;
   int unsigned shortest_low;
+
+  bit          fall_before       [int unsigned];
+  bit          release_low;
+  bit          valid_en_model;
+  int unsigned valid_en_checks;
+  int unsigned valid_en_rises;
+  int unsigned valid_en_withheld;
 
   // first rising edge after time t
   function automatic int unsigned edge_after(time t);
@@ -255,6 +264,11 @@ module tb_common;
 
   function automatic bit at_edge(time t);
     return t >= SyncHalf && (t - SyncHalf) % SyncPeriod == 0;
+  endfunction
+
+  // internal reset expected low after edge n
+  function automatic bit expect_low_after(int unsigned n);
+    return low_at.exists(n) || (pulse_open && n >= open_from);
   endfunction
 
   // Internal reset low just after the second edge after a fall, and high
@@ -267,6 +281,7 @@ module tb_common;
       open_from  = edge_after($time) + 1;
       pulse_open = 1'b1;
       pulse_lows.push_back('{fall: edge_after($time), rise: 0, closed: 1'b0, low: 0});
+      fall_before[edge_after($time)] = 1'b1;
     end else begin
       for (int unsigned n = open_from; n <= edge_after($time) + 2; n++) low_at[n] = 1'b1;
       pulse_open = 1'b0;
@@ -292,7 +307,7 @@ module tb_common;
   // value after each edge against the model
   always @(negedge sync_clk) begin
     automatic int unsigned edge_index = edge_after($time) - 1;
-    automatic bit expect_low = low_at.exists(edge_index) || (pulse_open && edge_index >= open_from);
+    automatic bit expect_low = expect_low_after(edge_index);
     if (edge_index >= 1) begin
       if (internal_rst_n !== !expect_low) begin
         fail($sformatf("internal reset %b after edge %0d", internal_rst_n, edge_index));
@@ -339,6 +354,49 @@ module tb_common;
     end
   end
 
+  // Valid enable at the end of every time step from the first fall of the pin
+  //
+  // The step clock gives one clocking event a step, and its samples are the
+  // settled values of the step before, so the order of events inside a step
+  // does not matter. The valid enable rises at the edge that releases the
+  // internal reset and falls in the step in which the pin falls. A fall of
+  // the pin after the edge before the release keeps it low, although the
+  // internal reset is still released for one cycle.
+  bit step_clk = 1'b0;
+
+  always #1 step_clk = ~step_clk;
+
+  clocking step_cb @(step_clk);
+    input pin_rst_n;
+    input valid_en;
+  endclocking
+
+  always @(step_cb) begin
+    automatic time step = $time - 1;
+    automatic int unsigned edge_index = edge_after(step) - 1;
+    automatic bit released;
+
+    if (at_edge(step)) begin
+      released    = release_low && !expect_low_after(edge_index);
+      release_low = expect_low_after(edge_index);
+      if (released && fall_before.exists(edge_index)) begin
+        valid_en_withheld++;
+      end else if (released && step_cb.pin_rst_n === 1'b1) begin
+        valid_en_model = 1'b1;
+        valid_en_rises++;
+      end
+      if (fall_before.exists(edge_index)) fall_before.delete(edge_index);
+    end
+    if (step_cb.pin_rst_n !== 1'b1) valid_en_model = 1'b0;
+
+    if (step >= 1) begin
+      if (step_cb.valid_en !== valid_en_model) begin
+        fail($sformatf("valid enable %b at time %0t", step_cb.valid_en, step));
+      end
+      valid_en_checks++;
+    end
+  end
+
   // Synchronizer flops start unknown, so its assertions wait for the third edge of the first reset
   initial begin
     $assertoff(0, u_rst_sync);
@@ -353,15 +411,21 @@ module tb_common;
     time         earliest;
     int unsigned offset;
 
-    sync_done       = 1'b0;
-    pulse_open      = 1'b0;
-    open_from       = 0;
-    sync_checks     = 0;
-    sync_low_checks = 0;
-    unseen_pulses   = 0;
-    back_to_back    = 0;
-    low_run         = 0;
-    shortest_low    = '1;
+    sync_done         = 1'b0;
+    pulse_open        = 1'b0;
+    open_from         = 0;
+    sync_checks       = 0;
+    sync_low_checks   = 0;
+    unseen_pulses     = 0;
+    back_to_back      = 0;
+    low_run           = 0;
+    shortest_low      = '1;
+
+    release_low       = 1'b0;
+    valid_en_model    = 1'b0;
+    valid_en_checks   = 0;
+    valid_en_rises    = 0;
+    valid_en_withheld = 0;
     for (int k = 0; k < PulseKinds; k++) pulse_count[k] = 0;
 
     // power-up reset, low at four edges
@@ -419,12 +483,15 @@ module tb_common;
     $display("sync pulses %0d, unseen by an edge %0d, back to back %0d, edges %0d, low %0d",
              SyncPulses, unseen_pulses, back_to_back, sync_checks, sync_low_checks);
     $display("sync shortest pulse response %0d cycles, done at cycle %0d", shortest_low, cycle);
+    $display("valid enable steps %0d, rises %0d, withheld at a release %0d", valid_en_checks,
+             valid_en_rises, valid_en_withheld);
     if (pulse_lows.size() != 0 || low_run != 0) fail("internal reset held after the last pulse");
     for (int k = 0; k < PulseKinds; k++) begin
       kind = pulse_kind_e'(k);
       if (pulse_count[k] == 0) fail($sformatf("no pulse of kind %s", kind.name()));
     end
     if (unseen_pulses == 0) fail("no pulse between edges");
+    if (valid_en_rises == 0) fail("valid enable never released");
     sync_done = 1'b1;
   end
 
