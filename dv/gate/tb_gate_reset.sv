@@ -9,6 +9,7 @@ module tb_gate_reset;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned SyncCycles = 4;
   localparam int unsigned CheckCycles = 64;
+  localparam int unsigned ReleaseEdges = 5;
 
   // --------------------------------------------------------------------------
   // Clock and reset
@@ -179,6 +180,58 @@ module tb_gate_reset;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Port valids in reset
+  // --------------------------------------------------------------------------
+
+  logic        [4:0] valids;
+  logic              valids_held = 1'b0;
+  bit                valids_done = 1'b0;
+  int unsigned       valid_failures = 0;
+
+  assign valids = {m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, s_axil_bvalid, s_axil_rvalid};
+
+  clocking edge_cb @(posedge clk);
+    input valids;
+    input rst_n;
+  endclocking
+
+  // The valids are judged at every rising edge from the first, power-up
+  // included, up to the fifth edge after rst_n rises. Between those edges a
+  // level monitor also catches a pulse that no edge sees.
+  initial begin : valids_at_edges
+    int unsigned edge_count;
+    int unsigned high_edges;
+
+    edge_count = 0;
+    high_edges = 0;
+    while (high_edges < ReleaseEdges) begin
+      @(edge_cb);
+      edge_count++;
+      high_edges = edge_cb.rst_n === 1'b1 ? high_edges + 1 : 0;
+      if (edge_cb.valids !== '0) begin
+        valid_failures++;
+        $display("edge %0d (%0d after the release): valids %b (ar aw w b r), rst_n %b", edge_count,
+                 high_edges, edge_cb.valids, edge_cb.rst_n);
+      end
+
+      // leave the last half cycle to the fifth edge's check
+      if (high_edges < ReleaseEdges - 1) begin
+        valids_held = 1'b1;
+      end else if (high_edges == ReleaseEdges - 1) begin
+        @(negedge clk) valids_held = 1'b0;
+      end
+    end
+    valids_done = 1'b1;
+  end
+
+  always @(valids) begin
+    if (valids_held && valids !== '0) begin
+      valid_failures++;
+      $display("time %0t: valids %b (ar aw w b r) between edges in reset", $time, valids);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
 
@@ -195,9 +248,16 @@ module tb_gate_reset;
       check_known(failures, cycle);
     end
 
+    if (!valids_done) begin
+      $error("valids not judged up to the fifth edge after the release");
+    end
+    if (valid_failures != 0) begin
+      $error("%0d port valids not 0 in reset", valid_failures);
+    end
     if (failures != 0) begin
       $error("%0d unknown control outputs after reset", failures);
-    end else begin
+    end
+    if (valids_done && valid_failures == 0 && failures == 0) begin
       $display("TEST PASSED");
     end
     $finish;
