@@ -877,6 +877,12 @@ module sbg_top
   a_mem_abort_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_n) (mem_abort & ~job_abort) == '0);
 
+  // Not disabled by the internal reset, which falls two edges after rst_ni.
+  a_valids_low_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !(m_axi_arvalid_o || m_axi_awvalid_o ||
+                                                  m_axi_wvalid_o || s_axil_bvalid_o ||
+                                                  s_axil_rvalid_o));
+
 `endif
 
 endmodule
