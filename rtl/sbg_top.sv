@@ -99,13 +99,18 @@ module sbg_top
   // ==========================================================================
 
   logic rst_n;
-  logic valid_en;
+  logic port_en;
 
+  logic lite_awready;
+  logic lite_wready;
   logic lite_bvalid;
+  logic lite_arready;
   logic lite_rvalid;
   logic mem_awvalid;
   logic mem_wvalid;
+  logic mem_bready;
   logic mem_arvalid;
+  logic mem_rready;
 
   logic [NumSlots-1:0] irq;
   logic [NumSlots-1:0] obs_mark;
@@ -117,10 +122,10 @@ module sbg_top
   logic [NumSlots-1:0] obs_term_q;
 
   sbg_rst_sync u_rst_sync (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .rst_no     (rst_n),
-    .valid_en_o (valid_en)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rst_no    (rst_n),
+    .port_en_o (port_en)
   );
 
   // ==========================================================================
@@ -298,18 +303,18 @@ module sbg_top
     .egress_up_i        (ring_out_link_up_i),
     .ingress_up_i       (ring_in_link_up_o),
     .s_axil_awvalid_i   (s_axil_awvalid_i),
-    .s_axil_awready_o   (s_axil_awready_o),
+    .s_axil_awready_o   (lite_awready),
     .s_axil_awaddr_i    (s_axil_awaddr_i),
     .s_axil_awprot_i    (s_axil_awprot_i),
     .s_axil_wvalid_i    (s_axil_wvalid_i),
-    .s_axil_wready_o    (s_axil_wready_o),
+    .s_axil_wready_o    (lite_wready),
     .s_axil_wdata_i     (s_axil_wdata_i),
     .s_axil_wstrb_i     (s_axil_wstrb_i),
     .s_axil_bvalid_o    (lite_bvalid),
     .s_axil_bready_i    (s_axil_bready_i),
     .s_axil_bresp_o     (s_axil_bresp_o),
     .s_axil_arvalid_i   (s_axil_arvalid_i),
-    .s_axil_arready_o   (s_axil_arready_o),
+    .s_axil_arready_o   (lite_arready),
     .s_axil_araddr_i    (s_axil_araddr_i),
     .s_axil_arprot_i    (s_axil_arprot_i),
     .s_axil_rvalid_o    (lite_rvalid),
@@ -702,7 +707,7 @@ module sbg_top
     .m_axi_wstrb_o   (m_axi_wstrb_o),
     .m_axi_wlast_o   (m_axi_wlast_o),
     .m_axi_bvalid_i  (m_axi_bvalid_i),
-    .m_axi_bready_o  (m_axi_bready_o),
+    .m_axi_bready_o  (mem_bready),
     .m_axi_bid_i     (m_axi_bid_i),
     .m_axi_bresp_i   (m_axi_bresp_i),
     .m_axi_arvalid_o (mem_arvalid),
@@ -715,7 +720,7 @@ module sbg_top
     .m_axi_arcache_o (m_axi_arcache_o),
     .m_axi_arprot_o  (m_axi_arprot_o),
     .m_axi_rvalid_i  (m_axi_rvalid_i),
-    .m_axi_rready_o  (m_axi_rready_o),
+    .m_axi_rready_o  (mem_rready),
     .m_axi_rid_i     (m_axi_rid_i),
     .m_axi_rdata_i   (m_axi_rdata_i),
     .m_axi_rresp_i   (m_axi_rresp_i),
@@ -826,16 +831,23 @@ module sbg_top
   );
 
   // ==========================================================================
-  // AXI4 and register port valids
+  // AXI4 and register port handshakes
   // ==========================================================================
 
   // The fabric and the interconnect are reset by rst_ni itself, so these
-  // valids fall with it, two edges before the internal reset clears them.
-  assign s_axil_bvalid_o = lite_bvalid && valid_en;
-  assign s_axil_rvalid_o = lite_rvalid && valid_en;
-  assign m_axi_awvalid_o = mem_awvalid && valid_en;
-  assign m_axi_wvalid_o  = mem_wvalid && valid_en;
-  assign m_axi_arvalid_o = mem_arvalid && valid_en;
+  // valids and readies fall with it, two edges before the internal reset
+  // clears the units. A transfer that a far side starts after a short reset
+  // then waits for the release instead of being lost in the internal reset.
+  assign s_axil_awready_o = lite_awready && port_en;
+  assign s_axil_wready_o  = lite_wready && port_en;
+  assign s_axil_bvalid_o  = lite_bvalid && port_en;
+  assign s_axil_arready_o = lite_arready && port_en;
+  assign s_axil_rvalid_o  = lite_rvalid && port_en;
+  assign m_axi_awvalid_o  = mem_awvalid && port_en;
+  assign m_axi_wvalid_o   = mem_wvalid && port_en;
+  assign m_axi_bready_o   = mem_bready && port_en;
+  assign m_axi_arvalid_o  = mem_arvalid && port_en;
+  assign m_axi_rready_o   = mem_rready && port_en;
 
   // ==========================================================================
   // Interrupt and activity outputs
@@ -878,10 +890,12 @@ module sbg_top
   assert property (@(posedge clk_i) disable iff (!rst_n) (mem_abort & ~job_abort) == '0);
 
   // Not disabled by the internal reset, which falls two edges after rst_ni.
-  a_valids_low_in_reset :
+  a_ports_idle_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !(m_axi_arvalid_o || m_axi_awvalid_o ||
                                                   m_axi_wvalid_o || s_axil_bvalid_o ||
-                                                  s_axil_rvalid_o));
+                                                  s_axil_rvalid_o || m_axi_rready_o ||
+                                                  m_axi_bready_o || s_axil_awready_o ||
+                                                  s_axil_wready_o || s_axil_arready_o));
 
 `endif
 

@@ -180,25 +180,36 @@ module tb_gate_reset;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Port valids in reset
+  // Port handshakes in reset
   // --------------------------------------------------------------------------
 
-  logic        [4:0] valids;
-  logic              valids_held = 1'b0;
-  bit                valids_done = 1'b0;
-  int unsigned       valid_failures = 0;
+  logic        [9:0] handshakes;
+  logic              handshakes_held = 1'b0;
+  bit                handshakes_done = 1'b0;
+  int unsigned       handshake_failures = 0;
 
-  assign valids = {m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, s_axil_bvalid, s_axil_rvalid};
+  assign handshakes = {
+      m_axi_arvalid,
+      m_axi_awvalid,
+      m_axi_wvalid,
+      s_axil_bvalid,
+      s_axil_rvalid,
+      m_axi_rready,
+      m_axi_bready,
+      s_axil_awready,
+      s_axil_wready,
+      s_axil_arready
+  };
 
   clocking edge_cb @(posedge clk);
-    input valids;
+    input handshakes;
     input rst_n;
   endclocking
 
-  // The valids are judged at every rising edge from the first, power-up
+  // The valids and readies are judged at every rising edge from the first, power-up
   // included, up to the fifth edge after rst_n rises. Between those edges a
   // level monitor also catches a pulse that no edge sees.
-  initial begin : valids_at_edges
+  initial begin : handshakes_at_edges
     int unsigned edge_count;
     int unsigned high_edges;
 
@@ -208,26 +219,26 @@ module tb_gate_reset;
       @(edge_cb);
       edge_count++;
       high_edges = edge_cb.rst_n === 1'b1 ? high_edges + 1 : 0;
-      if (edge_cb.valids !== '0) begin
-        valid_failures++;
-        $display("edge %0d (%0d after the release): valids %b (ar aw w b r), rst_n %b", edge_count,
-                 high_edges, edge_cb.valids, edge_cb.rst_n);
+      if (edge_cb.handshakes !== '0) begin
+        handshake_failures++;
+        $display("edge %0d (%0d after the release): handshakes %b (ar aw w b r, r b aw w ar ready), rst_n %b", edge_count,
+                 high_edges, edge_cb.handshakes, edge_cb.rst_n);
       end
 
       // leave the last half cycle to the fifth edge's check
       if (high_edges < ReleaseEdges - 1) begin
-        valids_held = 1'b1;
+        handshakes_held = 1'b1;
       end else if (high_edges == ReleaseEdges - 1) begin
-        @(negedge clk) valids_held = 1'b0;
+        @(negedge clk) handshakes_held = 1'b0;
       end
     end
-    valids_done = 1'b1;
+    handshakes_done = 1'b1;
   end
 
-  always @(valids) begin
-    if (valids_held && valids !== '0) begin
-      valid_failures++;
-      $display("time %0t: valids %b (ar aw w b r) between edges in reset", $time, valids);
+  always @(handshakes) begin
+    if (handshakes_held && handshakes !== '0) begin
+      handshake_failures++;
+      $display("time %0t: handshakes %b between edges in reset", $time, handshakes);
     end
   end
 
@@ -248,16 +259,16 @@ module tb_gate_reset;
       check_known(failures, cycle);
     end
 
-    if (!valids_done) begin
-      $error("valids not judged up to the fifth edge after the release");
+    if (!handshakes_done) begin
+      $error("handshakes not judged up to the fifth edge after the release");
     end
-    if (valid_failures != 0) begin
-      $error("%0d port valids not 0 in reset", valid_failures);
+    if (handshake_failures != 0) begin
+      $error("%0d port valids or readies not 0 in reset", handshake_failures);
     end
     if (failures != 0) begin
       $error("%0d unknown control outputs after reset", failures);
     end
-    if (valids_done && valid_failures == 0 && failures == 0) begin
+    if (handshakes_done && handshake_failures == 0 && failures == 0) begin
       $display("TEST PASSED");
     end
     $finish;

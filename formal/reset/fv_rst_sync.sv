@@ -8,14 +8,14 @@ module fv_rst_sync (
 );
 
   logic rst_no;
-  logic valid_en;
+  logic port_en;
   logic catch;
 
   fv_rst_sync_tap u_tap (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rst_no    (rst_no),
-      .valid_en_o(valid_en),
+      .port_en_o(port_en),
       .catch_o   (catch)
   );
 
@@ -27,7 +27,7 @@ module fv_rst_sync (
   logic clk_q = 1'b0;
   logic held_q = 1'b0;
   logic rst_no_q = 1'b0;
-  logic valid_en_q = 1'b0;
+  logic port_en_q = 1'b0;
   logic rise;
 
   always @($global_clock) begin
@@ -35,7 +35,7 @@ module fv_rst_sync (
     clk_q      <= clk_i;
     held_q     <= past_valid && (clk_i == clk_q);
     rst_no_q   <= rst_no;
-    valid_en_q <= valid_en;
+    port_en_q <= port_en;
   end
 
   assign rise = past_valid && !clk_q && clk_i;
@@ -110,10 +110,10 @@ module fv_rst_sync (
   end
 
   // --------------------------------------------------------------------------
-  // Start state of the valid enable
+  // Start state of the port enable
   // --------------------------------------------------------------------------
 
-  // From the start the valid enable may be high with rst_no low until the
+  // From the start the port enable may be high with rst_no low until the
   // first rising edge, and apart from the catch flop and rst_no until the
   // third. A step with rst_ni low ends both windows at once.
   logic low_seen_q = 1'b0;
@@ -134,9 +134,9 @@ module fv_rst_sync (
   // --------------------------------------------------------------------------
 
   always @* begin
-    // valid enable low in every step with rst_ni low, the first included
+    // port enable low in every step with rst_ni low, the first included
     if (!rst_ni) begin
-      a_valid_en_low : assert (!valid_en);
+      a_port_en_low : assert (!port_en);
     end
 
     if (past_valid) begin
@@ -160,23 +160,23 @@ module fv_rst_sync (
         a_release : assert (cycles_ok_q == 2'b11);
       end
 
-      // valid enable rises only at an edge, and only with rst_no
-      if (valid_en && !valid_en_q) begin
-        a_valid_en_edge : assert (rise);
+      // port enable rises only at an edge, and only with rst_no
+      if (port_en && !port_en_q) begin
+        a_port_en_edge : assert (rise);
       end
-      if (settled && valid_en && !valid_en_q) begin
-        a_valid_en_release : assert (rst_no && !rst_no_q);
+      if (settled && port_en && !port_en_q) begin
+        a_port_en_release : assert (rst_no && !rst_no_q);
       end
     end
 
-    // valid enable low while rst_no is low
+    // port enable low while rst_no is low
     if (started && !rst_no) begin
-      a_valid_en_reset : assert (!valid_en);
+      a_port_en_reset : assert (!port_en);
     end
 
-    // valid enable equal to the catch flop and rst_no
+    // port enable equal to the catch flop and rst_no
     if (settled) begin
-      a_valid_en : assert (valid_en == (catch && rst_no));
+      a_port_en : assert (port_en == (catch && rst_no));
     end
   end
 

@@ -6,7 +6,7 @@ module fv_rst_sync_tap (
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no,
-    output logic valid_en_o,
+    output logic port_en_o,
     output logic catch_o
 );
 
@@ -14,7 +14,7 @@ module fv_rst_sync_tap (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rst_no    (rst_no),
-      .valid_en_o(valid_en_o)
+      .port_en_o(port_en_o)
   );
 
   // The harness on the global clock is read by the Verilog front end, which

@@ -13,23 +13,23 @@
 # release:    rst_no rises only at the fourth edge of a release, with rst_ni
 #             high from the first of the four edges, that step included,
 #             until the third.
-# valid_en_low:     valid_en_o is low in every step with rst_ni low, the
+# port_en_low:     port_en_o is low in every step with rst_ni low, the
 #                   first step included, so it falls in the step in which
 #                   rst_ni falls and not at the next edge.
-# valid_en_edge:    valid_en_o rises only in the step of a rising edge.
-# valid_en_release: valid_en_o rises only in the step in which rst_no rises.
-# valid_en_reset:   valid_en_o is low in every step with rst_no low.
-# valid_en:         valid_en_o equals the second catch flop ANDed with
+# port_en_edge:    port_en_o rises only in the step of a rising edge.
+# port_en_release: port_en_o rises only in the step in which rst_no rises.
+# port_en_reset:   port_en_o is low in every step with rst_no low.
+# port_en:         port_en_o equals the second catch flop ANDed with
 #                   rst_no in every step.
 # The flops start unknown, and the start state alone can make rst_no fall
 # or rise at any of the first three edges, so two_cycles and release judge
 # an edge of rst_no only from the fourth rising edge on. A low at or after
 # the third edge of a release does not stop the release at the fourth, and
 # rst_no then falls again one cycle later at the earliest. The start state
-# can also hold valid_en_o high with rst_no low until the first rising edge,
-# and apart from the catch flop and rst_no until the third. valid_en_reset
+# can also hold port_en_o high with rst_no low until the first rising edge,
+# and apart from the catch flop and rst_no until the third. port_en_reset
 # therefore holds from the step of the first rising edge, and
-# valid_en_release and valid_en from the step of the third, or each from the
+# port_en_release and port_en from the step of the third, or each from the
 # first step with rst_ni low where that comes earlier. The catch flop
 # reaches the harness through a wrapper read by read_slang, because the
 # Verilog front end takes no hierarchical names. Unbounded proof by PDR.

@@ -1,5 +1,5 @@
 // ============================================================================
-// sbg_rst_sync.sv : reset synchronizer, asserted and released at clock edges
+// sbg_rst_sync.sv : reset synchronizer and port enable
 // ============================================================================
 
 /* verilator lint_off SYNCASYNCNET */  // the assertions of every unit sample the reset
@@ -7,12 +7,12 @@ module sbg_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no,
-    output logic valid_en_o
+    output logic port_en_o
 );
 
   logic [1:0] catch_q;
   logic [1:0] sync_q;
-  logic       valid_en_q;
+  logic       port_en_q;
 
   // Only the catch flops see rst_ni, so a pulse that no edge sees still
   // clears them. The second catch flop makes every internal reset last at
@@ -33,21 +33,22 @@ module sbg_rst_sync (
 
   assign rst_no = sync_q[1];
 
-  // Valid enable of the AXI4 and register ports
+  // Port enable of the AXI4 and register ports
   //
   // The far side of these ports is reset by rst_ni itself, so their valids
-  // fall with rst_ni and stay low until the internal reset is released. The
-  // flop equals catch_q[1] && rst_no, without the glitch that an AND would
-  // have where a pulse's catch flop rises at the edge at which rst_no falls.
+  // and readies fall with rst_ni and stay low until the internal reset is
+  // released. The flop equals catch_q[1] && rst_no, without the glitch that
+  // an AND would have where a pulse's catch flop rises at the edge at which
+  // rst_no falls.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_en_q <= 1'b0;
+      port_en_q <= 1'b0;
     end else begin
-      valid_en_q <= catch_q[1] && sync_q[0];
+      port_en_q <= catch_q[1] && sync_q[0];
     end
   end
 
-  assign valid_en_o = valid_en_q;
+  assign port_en_o = port_en_q;
 
   // ==========================================================================
   // Assertions
@@ -68,13 +69,13 @@ module sbg_rst_sync (
   assert property (@(posedge clk_i) $fell(rst_no) |=> !rst_no)
   else $error("internal reset shorter than two cycles");
 
-  a_valid_en_low :
-  assert property (@(posedge clk_i) !rst_ni |-> !valid_en_o)
-  else $error("valid enable high at an edge with rst_ni low");
+  a_port_en_low :
+  assert property (@(posedge clk_i) !rst_ni |-> !port_en_o)
+  else $error("port enable high at an edge with rst_ni low");
 
-  a_valid_en :
-  assert property (@(posedge clk_i) valid_en_o == (catch_q[1] && rst_no))
-  else $error("valid enable differs from the second catch flop and the reset");
+  a_port_en :
+  assert property (@(posedge clk_i) port_en_o == (catch_q[1] && rst_no))
+  else $error("port enable differs from the second catch flop and the reset");
 
   // Release only after four edges with rst_ni high. A release in the time
   // step of a rising edge may reach the catch flops at that edge and fail

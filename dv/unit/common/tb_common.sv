@@ -106,7 +106,7 @@ module tb_common;
   logic sync_clk = 1'b0;
   logic pin_rst_n = 1'b1;
   logic internal_rst_n;
-  logic valid_en;
+  logic port_en;
 
   always #SyncHalf sync_clk = ~sync_clk;
 
@@ -114,7 +114,7 @@ module tb_common;
       .clk_i     (sync_clk),
       .rst_ni    (pin_rst_n),
       .rst_no    (internal_rst_n),
-      .valid_en_o(valid_en)
+      .port_en_o(port_en)
   );
 
   // ==========================================================================
@@ -252,10 +252,10 @@ module tb_common;
 
   bit          fall_before       [int unsigned];
   bit          release_low;
-  bit          valid_en_model;
-  int unsigned valid_en_checks;
-  int unsigned valid_en_rises;
-  int unsigned valid_en_withheld;
+  bit          port_en_model;
+  int unsigned port_en_checks;
+  int unsigned port_en_rises;
+  int unsigned port_en_withheld;
 
   // first rising edge after time t
   function automatic int unsigned edge_after(time t);
@@ -354,11 +354,11 @@ module tb_common;
     end
   end
 
-  // Valid enable at the end of every time step from the first fall of the pin
+  // Port enable at the end of every time step from the first fall of the pin
   //
   // The step clock gives one clocking event a step, and its samples are the
   // settled values of the step before, so the order of events inside a step
-  // does not matter. The valid enable rises at the edge that releases the
+  // does not matter. The port enable rises at the edge that releases the
   // internal reset and falls in the step in which the pin falls. A fall of
   // the pin after the edge before the release keeps it low, although the
   // internal reset is still released for one cycle.
@@ -368,7 +368,7 @@ module tb_common;
 
   clocking step_cb @(step_clk);
     input pin_rst_n;
-    input valid_en;
+    input port_en;
   endclocking
 
   always @(step_cb) begin
@@ -380,20 +380,20 @@ module tb_common;
       released    = release_low && !expect_low_after(edge_index);
       release_low = expect_low_after(edge_index);
       if (released && fall_before.exists(edge_index)) begin
-        valid_en_withheld++;
+        port_en_withheld++;
       end else if (released && step_cb.pin_rst_n === 1'b1) begin
-        valid_en_model = 1'b1;
-        valid_en_rises++;
+        port_en_model = 1'b1;
+        port_en_rises++;
       end
       if (fall_before.exists(edge_index)) fall_before.delete(edge_index);
     end
-    if (step_cb.pin_rst_n !== 1'b1) valid_en_model = 1'b0;
+    if (step_cb.pin_rst_n !== 1'b1) port_en_model = 1'b0;
 
     if (step >= 1) begin
-      if (step_cb.valid_en !== valid_en_model) begin
-        fail($sformatf("valid enable %b at time %0t", step_cb.valid_en, step));
+      if (step_cb.port_en !== port_en_model) begin
+        fail($sformatf("port enable %b at time %0t", step_cb.port_en, step));
       end
-      valid_en_checks++;
+      port_en_checks++;
     end
   end
 
@@ -422,10 +422,10 @@ module tb_common;
     shortest_low      = '1;
 
     release_low       = 1'b0;
-    valid_en_model    = 1'b0;
-    valid_en_checks   = 0;
-    valid_en_rises    = 0;
-    valid_en_withheld = 0;
+    port_en_model    = 1'b0;
+    port_en_checks   = 0;
+    port_en_rises    = 0;
+    port_en_withheld = 0;
     for (int k = 0; k < PulseKinds; k++) pulse_count[k] = 0;
 
     // power-up reset, low at four edges
@@ -483,15 +483,15 @@ module tb_common;
     $display("sync pulses %0d, unseen by an edge %0d, back to back %0d, edges %0d, low %0d",
              SyncPulses, unseen_pulses, back_to_back, sync_checks, sync_low_checks);
     $display("sync shortest pulse response %0d cycles, done at cycle %0d", shortest_low, cycle);
-    $display("valid enable steps %0d, rises %0d, withheld at a release %0d", valid_en_checks,
-             valid_en_rises, valid_en_withheld);
+    $display("port enable steps %0d, rises %0d, withheld at a release %0d", port_en_checks,
+             port_en_rises, port_en_withheld);
     if (pulse_lows.size() != 0 || low_run != 0) fail("internal reset held after the last pulse");
     for (int k = 0; k < PulseKinds; k++) begin
       kind = pulse_kind_e'(k);
       if (pulse_count[k] == 0) fail($sformatf("no pulse of kind %s", kind.name()));
     end
     if (unseen_pulses == 0) fail("no pulse between edges");
-    if (valid_en_rises == 0) fail("valid enable never released");
+    if (port_en_rises == 0) fail("port enable never released");
     sync_done = 1'b1;
   end
 
