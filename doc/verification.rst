@@ -921,16 +921,26 @@ setup and hold from the last synchronizer flop to the D pins of the edge flops
 to an output port, for which the clear arcs are switched on in that step
 only. The output ports fall into two groups. The edge group holds every ring
 port, ``irq_o`` and the activity outputs, and the other group the AXI4 and
-register ports. The valid enable flop of the synchronizer is cleared by
-``rst_ni`` itself, so the script also follows every path from ``rst_ni``
-through a clear pin to an output port, with the false path on ``rst_ni``
-lifted in that step only. ``syn/layout/check_layout.py`` fails when a report
-is missing or any figure misses, and in particular when any path through a
-clear pin reaches a port of the edge group at either corner, or when the
-ports that ``rst_ni`` reaches through a clear pin are other than the five
-valids of the AXI4 and register ports (``m_axi_arvalid_o``,
-``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``s_axil_bvalid_o`` and
-``s_axil_rvalid_o``).
+register ports. Ten of the AXI4 and register ports are handshake ports, each
+the AND of a unit output with the port enable of the synchronizer. These are
+the valids ``m_axi_arvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
+``s_axil_bvalid_o`` and ``s_axil_rvalid_o`` and the readies
+``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``,
+``m_axi_bready_o`` and ``m_axi_rready_o``. The proof of the reset
+synchronizer shows that the port enable is low whenever the internal reset
+is asserted, so the port enable is held low by case analysis on the output
+of its flop while the paths from the internal reset to the AXI4 and register
+ports are followed, and released afterwards. The port enable flop
+is cleared by ``rst_ni`` itself, so the script also follows every path from
+``rst_ni`` through a clear pin to an output port, with the false path on
+``rst_ni`` lifted in that step only. ``syn/layout/check_layout.py`` fails
+when a report is missing or any figure misses, and in particular when any
+path through a clear pin reaches a port of the edge group at either corner,
+when a path from the internal reset through a clear pin reaches a handshake
+port while the port enable is held low, or when the ports that ``rst_ni``
+reaches through a clear pin are other than the ten handshake ports. The
+worst setup slack through a clear pin to the other AXI4 and register outputs
+(data, address, ID and response fields) is reported only.
 
 The results of the two-slot design are listed below. The first four rows are
 from ``make synth`` and the others from ``make pnr``.

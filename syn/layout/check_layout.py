@@ -12,9 +12,11 @@ import pathlib
 import re
 import sys
 
-# outputs that rst_ni may reach through the clear pin of the valid enable flop
-VALID_PORTS = ("m_axi_arvalid_o", "m_axi_awvalid_o", "m_axi_wvalid_o",
-               "s_axil_bvalid_o", "s_axil_rvalid_o")
+# outputs that rst_ni may reach through the clear pin of the port enable flop
+HANDSHAKE_PORTS = ("m_axi_arvalid_o", "m_axi_awvalid_o", "m_axi_wvalid_o",
+                   "m_axi_bready_o", "m_axi_rready_o",
+                   "s_axil_awready_o", "s_axil_wready_o", "s_axil_arready_o",
+                   "s_axil_bvalid_o", "s_axil_rvalid_o")
 
 
 def metrics(path):
@@ -78,9 +80,10 @@ def number(text, kind):
 
 # 6_reset.txt holds the recovery and removal figures of the clear pins, the
 # setup and hold figures from the synchronizer to the data pins of the edge
-# flops, the paths through clear pins to the edge ports and the setup slack
-# through clear pins to the AXI4 and register ports, from the synchronizer
-# and from rst_ni. A line of any other form is kept as unread.
+# flops, the paths through clear pins to the edge ports, the paths from the
+# synchronizer to the handshake ports with the port enable held low, and the
+# setup slack through clear pins to the AXI4 and register ports, from the
+# synchronizer and from rst_ni. A line of any other form is kept as unread.
 def reset_figures(path):
     if not path.exists():
         raise SystemExit(f"FAIL missing report {path}")
@@ -102,6 +105,11 @@ def reset_figures(path):
             figures[("edge", words[2])] = number(words[4], int)
         elif words[:3] == ["reset", "other", "groups"] and len(words) == 4:
             figures["other groups"] = number(words[3], int)
+        elif words[:3] == ["reset", "handshake", "ports"] and len(words) == 4:
+            figures["handshake ports"] = tuple(words[3].split(","))
+        elif (words[:2] == ["reset", "handshake"] and len(words) == 5
+              and words[3] == "clear_paths"):
+            figures[("handshake", words[2])] = number(words[4], int)
         elif other_figure(words) is not None:
             figures["other"].setdefault(words[2], {})[words[3]] = other_figure(words)
         elif (len(words) == 6 and words[:2] == ["reset", "input"]
@@ -223,12 +231,20 @@ def main():
         paths = resets.get(("edge", corner))
         checks.append((f"paths through clear pins to edge ports at {corner}", paths,
                        paths == 0))
+    handshakes = resets.get("handshake ports", ())
+    checks.append(("handshake ports under the reset check", " ".join(handshakes) or "none",
+                   sorted(handshakes) == sorted(HANDSHAKE_PORTS)))
+    for corner in ("WC", "BC"):
+        paths = resets.get(("handshake", corner))
+        checks.append((f"paths through clear pins to handshake ports at {corner}, "
+                       "port enable low", paths, paths == 0))
     groups = resets.get("other groups")
     for corner in ("WC", "BC"):
         figures = resets["other"].get(corner, {})
         for group, (timed, worst, port) in sorted(figures.items()):
-            checks.append((f"reset through clear pins to {group} at {corner}, "
-                           "timed, worst (ps) and port", f"{timed} {worst} {port}", None))
+            checks.append((f"reset through clear pins to {group} outputs other than "
+                           f"handshakes at {corner}, timed, worst (ps) and port",
+                           f"{timed} {worst} {port}", None))
         reached = sum(timed for timed, _, _ in figures.values())
         checks.append((f"output groups reached through clear pins at {corner}",
                        f"{len(figures)} of {groups}, {reached} paths",
@@ -243,7 +259,7 @@ def main():
                        "timed and worst (ps)", f"{timed} {worst}", None))
         checks.append((f"outputs reached from rst_ni through clear pins at {corner}",
                        " ".join(ports) or "none",
-                       sorted(ports) == sorted(VALID_PORTS)))
+                       sorted(ports) == sorted(HANDSHAKE_PORTS)))
     for corner in ("WC", "BC"):
         for check in ("recovery", "removal"):
             figure = resets.get(("clear", corner, check), (None, None))

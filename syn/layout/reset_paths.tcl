@@ -195,16 +195,57 @@ set other_groups [lsort [lsearch -all -inline -not -exact [dict keys $port_group
 lappend lines "reset edge ports [llength $edge_ports]"
 lappend lines "reset other groups [llength $other_groups]"
 
+# Handshake ports gated by the port enable
+set handshake_names [lsort {
+  m_axi_arvalid_o
+  m_axi_awvalid_o
+  m_axi_wvalid_o
+  m_axi_bready_o
+  m_axi_rready_o
+  s_axil_awready_o
+  s_axil_wready_o
+  s_axil_arready_o
+  s_axil_bvalid_o
+  s_axil_rvalid_o
+}]
+set handshake_ports {}
+foreach port_name $handshake_names {
+  set port [get_ports -quiet $port_name]
+  if { [llength $port] != 1 || [get_property $port direction] ne "output" } {
+    error "reset_paths.tcl: no output port $port_name"
+  }
+  lappend handshake_ports $port
+}
+lappend lines "reset handshake ports [join $handshake_names ,]"
+
+set port_enable_cells [register_cells {u_rst_sync/port_en_q$*}]
+if { [llength $port_enable_cells] != 1 } {
+  error "reset_paths.tcl: no single register for the port enable"
+}
+set port_enable_pins [get_pins -of_objects $port_enable_cells -filter "direction == output"]
+if { [llength $port_enable_pins] != 1 } {
+  error "reset_paths.tcl: no single output on the port enable register"
+}
+# The register may keep only an inverted output, which is then held at 1.
+set port_enable_pin_name [get_property $port_enable_pins lib_pin_name]
+switch -- $port_enable_pin_name {
+  Q { set port_enable_low 0 }
+  QN { set port_enable_low 1 }
+  default { error "reset_paths.tcl: port enable output $port_enable_pin_name is not Q or QN" }
+}
+
 # ----------------------------------------------------------------------------
 # Synchronizer through clear pins to the output ports
 # ----------------------------------------------------------------------------
 
 # The clear-to-output arcs are not timed by default. No edge port may be
-# reached through one. Unconstrained paths are counted as well, so a port
-# without an output delay cannot hide a path. For the AXI4 and register
-# ports the slack is reported only.
+# reached through one, nor any handshake port while the port enable is held
+# low. Unconstrained paths are counted as well, so a port without an output
+# delay cannot hide a path. For the other AXI4 and register ports the slack
+# is reported only.
 set arcs_enabled $::sta_preset_clear_arcs_enabled
 set ::sta_preset_clear_arcs_enabled 1
+set port_enable_held 0
 set failed [catch {
   foreach corner_name $::env(CORNERS) {
     set paths [find_timing_paths -from $sync_clock_pins -through $async_pins \
@@ -213,12 +254,33 @@ set failed [catch {
     lassign [worst_of $paths "" 1 $async_full_names] timed
     lappend lines "reset edge $corner_name clear_paths $timed"
 
-    sta::redirect_file_begin $::env(REPORTS_DIR)/6_reset_$corner_name.rpt
     report_checks -from $sync_clock_pins -through $async_pins -to $edge_ports \
       -path_delay max -corner $corner_name -unconstrained \
-      -group_path_count [llength $edge_ports] -endpoint_path_count 1
+      -group_path_count [llength $edge_ports] -endpoint_path_count 1 \
+      > $::env(REPORTS_DIR)/6_reset_$corner_name.rpt
+  }
+
+  # The synchronizer proof shows the port enable low while rst_no is asserted.
+  set_case_analysis $port_enable_low $port_enable_pins
+  set port_enable_held 1
+  foreach corner_name $::env(CORNERS) {
+    set paths [find_timing_paths -from $sync_clock_pins -through $async_pins \
+      -to $handshake_ports -path_delay max -corner $corner_name -unconstrained \
+      -group_path_count [llength $handshake_ports] -endpoint_path_count 1]
+    lassign [worst_of $paths "" 1 $async_full_names] timed
+    lappend lines "reset handshake $corner_name clear_paths $timed"
+
+    sta::redirect_file_append_begin $::env(REPORTS_DIR)/6_reset_$corner_name.rpt
+    report_checks -from $sync_clock_pins -through $async_pins -to $handshake_ports \
+      -path_delay max -corner $corner_name -unconstrained \
+      -group_path_count [llength $handshake_ports] -endpoint_path_count 1
     foreach group_name $other_groups {
-      set ports [dict get $port_groups $group_name]
+      set ports {}
+      foreach port [dict get $port_groups $group_name] {
+        if { [lsearch -exact $handshake_names [get_full_name $port]] < 0 } {
+          lappend ports $port
+        }
+      }
       set paths [find_timing_paths -from $sync_clock_pins -through $async_pins \
         -to $ports -path_delay max -corner $corner_name \
         -group_path_count [llength $ports] -endpoint_path_count 1]
@@ -230,6 +292,9 @@ set failed [catch {
     sta::redirect_file_end
   }
 } message]
+if { $port_enable_held } {
+  unset_case_analysis $port_enable_pins
+}
 set ::sta_preset_clear_arcs_enabled $arcs_enabled
 if { $failed } {
   catch { sta::redirect_file_end }
@@ -240,10 +305,10 @@ if { $failed } {
 # Reset input through clear pins to the output ports
 # ----------------------------------------------------------------------------
 
-# The valid enable flop of the synchronizer is cleared by rst_ni itself, so
-# the AXI4 and register valids are reached from the port through its clear
-# pin. The false path on rst_ni hides such paths even when unconstrained ones
-# are asked for, so it is lifted for this section and set again after it.
+# The port enable flop of the synchronizer is cleared by rst_ni itself, so
+# the handshake ports are reached from the input through its clear pin. The
+# false path on rst_ni hides such paths even when unconstrained ones are
+# asked for, so it is lifted for this section and set again after it.
 set reset_port [get_ports rst_ni]
 set other_ports {}
 foreach group_name $other_groups {
