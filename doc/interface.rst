@@ -148,16 +148,20 @@ share ``rst_ni``, which is therefore the reset of both interfaces. The AMBA AXI
 and ACE Protocol Specification, section A3.1.2 (Reset), requires a master to
 drive ARVALID, AWVALID and WVALID low and a slave to drive RVALID and BVALID low
 during reset, and allows the reset to be asserted asynchronously. The rule
-applies at every rising edge at which ``rst_ni`` is low, and a valid enable in
-the synchronizer meets it. This flop is cleared by ``rst_ni`` and loads the
-AND of the second catch flop and the first synchronizer flop at each rising
-edge. It falls as soon as ``rst_ni`` falls, between edges included, and rises
-at the edge that releases the internal reset. It equals the second catch flop
-ANDed with the internal reset, without the glitch that such a gate would have
-where the second catch flop of a short pulse rises at the edge at which the
-internal reset falls. The five port valids (``m_axi_arvalid_o``,
-``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``s_axil_bvalid_o`` and
-``s_axil_rvalid_o``) are the valids of the units ANDed with the valid enable.
+applies at every rising edge at which ``rst_ni`` is low. A port enable in the
+synchronizer meets it, and also keeps both ports from accepting a transfer
+until the logic behind them has left reset. This flop is cleared by
+``rst_ni`` and loads the AND of the second catch flop and the first
+synchronizer flop at each rising edge. It falls as soon as ``rst_ni`` falls,
+between edges included, and rises at the edge that releases the internal
+reset. It equals the second catch flop ANDed with the internal reset, without
+the glitch that such a gate would have where the second catch flop of a short
+pulse rises at the edge at which the internal reset falls. The ten handshake
+outputs of the two ports are the levels of the units ANDed with the port
+enable. They are the valids ``m_axi_arvalid_o``, ``m_axi_awvalid_o``,
+``m_axi_wvalid_o``, ``s_axil_bvalid_o`` and ``s_axil_rvalid_o``, and the
+readies ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``,
+``m_axi_bready_o`` and ``m_axi_rready_o``.
 
 The edge flops drive the outputs that face logic outside the instance's reset.
 They have a synchronous reset instead, and load their reset values at the
@@ -192,23 +196,25 @@ edge after it, and a change in the time step of an edge counts as one after
 that edge.
 
 =================================  =====================  =====================  ======================
-Outputs                            Five port valids       Other AXI4 and         Ring links, interrupts
-                                                          register port outputs  and activity outputs
+Outputs                            AXI4 and register      AXI4 and register      Ring links, interrupts
+                                   port valids and        port data, address,    and activity outputs
+                                   readies                ID and response fields
 =================================  =====================  =====================  ======================
 Last values before reset taken at  Last before the fall   Second after the fall  Third after the fall
 Reset values taken from            First after the fall   Third after the fall   Fourth after the fall
 Reset values taken until at least  Fifth after the rise   Fifth after the rise   Fifth after the rise
 =================================  =====================  =====================  ======================
 
-The other AXI4 and register port outputs are the readies and the data, address
-and ID fields. Until the internal reset is asserted the core runs on for the
-first and second edges after the fall. The AXI4 master and the register port
-make no transfer at an edge with ``rst_ni`` low, because their valids are held
-low from the fall. The readies of both ports can still be high at those edges,
-on either side, as the standard allows in reset. A unit whose valid the port
-holds low can then count a handshake that did not take place, and the internal
-reset, asserted just after the second edge, clears it. The ring links still
-carry messages at those edges. A neighbour takes the last of them at the third
+Until the internal reset is asserted the core runs on for the first and
+second edges after the fall. The AXI4 master and the register port make no
+transfer from the fall until the release, because their valids and readies
+are held low. A unit can still count a handshake at those two edges that the
+port did not make, its own valid against a ready of the far side or a valid
+of the far side against its own ready, and the internal reset, asserted just
+after the second edge, clears it. A far side that leaves reset after a short
+low of ``rst_ni`` holds its valid until the ready of the instance rises after
+the release, as AXI requires, so its transfer waits and is not lost. The ring
+links still carry messages at the two edges. A neighbour takes the last of them at the third
 edge, as a whole message with its valid or as a credit pulse decided at the
 second edge. The interrupt and activity flops likewise load the core's last
 values at the second edge, which the far side takes at the third. An input
@@ -220,29 +226,29 @@ The clock must run while ``rst_ni`` is low and for at least four rising edges
 after it falls, so that the edge flops take their reset and the internal reset
 is sampled low at two edges. A fall within the setup time of the first edge,
 or a rise within the recovery time of the catch flops before it, can be seen
-one edge later, which moves every later edge of this section by one. The five
-port valids follow a fall of ``rst_ni`` through the clear pin of the valid
-enable and one gate, so a fall closer to an edge than that delay can leave
-them high at that edge.
+one edge later, which moves every later edge of this section by one. The ten
+handshake outputs follow a fall of ``rst_ni`` through the clear pin of the
+port enable and one gate, so a fall closer to an edge than that delay can
+leave them high at that edge.
 
 ``rst_ni`` needs no minimum width in cycles of ``clk_i``. A pulse that no
 rising edge sees still clears the catch flops and gives two cycles of internal
 reset, from just after the second edge after the fall to just after the
-fourth, and the five port valids are low from the fall until that release. The
+fourth, and the ten handshake outputs are low from the fall until that release. The
 neighbours then sample ``ring_out_up`` of the instance low at the fourth and
 fifth edges and ``ring_in_link_up`` low at the fourth to the sixth, and each
 neighbour takes its link down at the first of them (section 7.1).
 
-At power-up the synchronizer flops hold no defined level. The five port valids
-are low from the moment ``rst_ni`` is low, because the valid enable is cleared
-by ``rst_ni`` itself. The internal reset, and with it the other outputs of the
-AXI4 and register ports, is undefined until just after the second rising edge
-with ``rst_ni`` low, and the outputs of the edge flops until just after the
-third.
+At power-up the synchronizer flops hold no defined level. The ten handshake
+outputs are low from the moment ``rst_ni`` is low, because the port enable is
+cleared by ``rst_ni`` itself. The internal reset, and with it the data,
+address, ID and response fields of the AXI4 and register ports, is undefined
+until just after the second rising edge with ``rst_ni`` low, and the outputs
+of the edge flops until just after the third.
 
-While the logic behind a port is in reset, the port accepts no transfer:
-``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready`` and
-``m_axi_bready`` are low, no valid or ring credit is driven, and both ring
+While the logic behind a port is in reset, the port accepts no transfer. The
+ten handshake outputs are low from the fall of ``rst_ni``, and while the
+internal reset is asserted no ring valid or credit is driven and both ring
 link-up and sender-up levels are low. ``ring_out_msg`` is not reset and is
 defined only while ``ring_out_valid`` is high. An access in flight when the
 internal reset is asserted ends with it.
@@ -250,10 +256,10 @@ internal reset is asserted ends with it.
 The fabric and the interconnect drive their own valids low at every edge with
 ``rst_ni`` low, by the same rule, and their other levels may change at any time
 after ``rst_ni`` falls. The instance may sample them at the first two edges.
-The readies and the data, address and ID fields of both ports are cleared
-through clear pins, so in the cycle after the internal reset is asserted they
-can change later than the output delay allows. The fabric and the interconnect
-are in reset then, and the five port valids are already low.
+The data, address, ID and response fields of both ports are cleared through
+clear pins, so in the cycle after the internal reset is asserted they can
+change later than the output delay allows. Every valid of both ports is low
+then.
 
 A reset of one instance does not reset its neighbours. Section 8.5 gives its
 effect on a job in progress.
