@@ -58,22 +58,24 @@ more. The core and both ring links therefore go through one reset together.
 The memory fabric and the register interconnect are reset by ``rst_ni``
 itself, and the rule that a master's and a slave's valids are low in reset
 (AMBA AXI and ACE Protocol Specification, section A3.1.2) holds at every edge
-with ``rst_ni`` low, so the synchronizer also has a valid enable. This flop is cleared by ``rst_ni``
-and loads the second catch flop ANDed with the first synchronizer flop at
-every rising edge. It falls with ``rst_ni``, between edges included, and rises
-at the edge that releases the internal reset. It therefore equals the second
-catch flop ANDed with the internal reset, without the glitch that a gate would
-give at the end of a short pulse. Five AND gates in ``sbg_top`` gate the
-units' valids with it to drive ``m_axi_arvalid_o``, ``m_axi_awvalid_o``,
-``m_axi_wvalid_o``, ``s_axil_bvalid_o`` and ``s_axil_rvalid_o``. These five
-outputs change at a rising edge or when ``rst_ni`` falls, and every other
-output changes only as a result of a rising edge (interface specification,
-section 3).
+with ``rst_ni`` low, so the synchronizer also has a port enable. This flop
+is cleared by ``rst_ni`` and loads the second catch flop ANDed with the first
+synchronizer flop at every rising edge. It falls with ``rst_ni``, between
+edges included, and rises at the edge that releases the internal reset. It
+therefore equals the second catch flop ANDed with the internal reset, without
+the glitch that a gate would give at the end of a short pulse. Ten AND gates
+in ``sbg_top`` gate the units' valids and readies of both ports with it. A far
+side that leaves reset after a short low of ``rst_ni`` therefore finds no
+ready until the units have been through their reset, and its transfer waits
+instead of being lost. The ten handshake outputs change at a rising edge or
+when ``rst_ni`` falls, and every other output changes only as a result of a
+rising edge (interface specification, section 3).
 
 At power-up the two synchronizer flops start at no defined level, so the
 internal reset is unknown until the second rising edge with ``rst_ni`` low,
-and the logic may run from random state for those edges. The five port valids
-are low all the while, because the valid enable is cleared by ``rst_ni``. The
+and the logic may run from random state for those edges. The ten handshake
+outputs are low all the while, because the port enable is cleared by
+``rst_ni``. The
 memory fabric and the register interconnect, which share ``rst_ni``, are in
 reset meanwhile. The neighbours are held in reset at power-up as well, and their
 own internal resets clear whatever the instance sent them in those edges.
