@@ -980,7 +980,7 @@ Each fix comes with a test that failed before it.
        these outputs are undefined until just after the second edge with
        ``rst_ni`` low.
      - High
-     - A valid enable in the synchronizer, cleared by ``rst_ni`` and set at
+     - A port enable in the synchronizer, cleared by ``rst_ni`` and set at
        the edge that releases the internal reset, gates the three AXI4 valids
        and the two register port response valids. They are low from the fall
        of ``rst_ni`` until the internal reset is released (interface
@@ -989,3 +989,17 @@ Each fix comes with a test that failed before it.
        ``top_reset_valid_lite_1``, ``top_reset_valid_lite_2``, the reset
        valid check of every top-level run, ``formal_rst_sync``,
        ``unit_common``, and the reset from X of ``make gate``
+   * - F12
+     - ``rst_ni`` of one instance is low for less than a cycle, and the
+       register interconnect, which shares ``rst_ni``, leaves reset and
+       starts a write and a read at once. The instance's readies are still
+       high at the first and second edges after the fall, so the port takes
+       both, and the internal reset asserted just after the second edge
+       drops them. No response ever comes and the host hangs.
+     - High
+     - The port enable also gates the five readies of both ports, so no
+       port takes a transfer from the fall of ``rst_ni`` until the release,
+       and the far side's transfer waits for it.
+     - ``top_reset_pulse_access_1``, ``top_reset_pulse_access_2``, the
+       reset valid check of every top-level run, and the reset from X of
+       ``make gate``
