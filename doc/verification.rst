@@ -634,9 +634,9 @@ care of the points below.
 * The two synchronizer flops of the reset synchronizer have no reset, so the
   internal reset is X in the simulator and random in Verilator until the
   second rising edge with the reset low, and so is the rest of the instance.
-  The five valids of the AXI4 and register ports are low from the fall at
-  time 1, because the synchronizer's valid enable is cleared by the reset
-  itself. An internal reset that
+  The valids and readies of the AXI4 and register ports are low from the
+  fall at time 1, because the synchronizer's port enable is cleared by the
+  reset itself. An internal reset that
   starts low sees no falling edge, and its flops clear at the first clock edge
   instead. ``tb_top`` and ``tb_ring`` turn assertions off at time 0 and on
   again after three rising edges with every reset low, once the first reset
@@ -880,8 +880,8 @@ Target                 Checks
 ``make gate``          The synthesis netlist with the ASAP7 cell models and the macro models:
                        ``gate_top_small_64`` runs the small_64 case on four instances and must
                        match bit for bit, and ``gate_reset_x`` starts one instance from X,
-                       checks the five port valids low in reset and every control output
-                       for X after reset
+                       checks the port valids and readies low in reset and every control
+                       output for X after reset
 =====================  =======================================================================
 
 The layout and the simulations of the synthesis netlist take the default
@@ -970,21 +970,28 @@ The reset figures of the last layout are listed below.
 Figure                                      Result                      Target
 ==========================================  ==========================  =================
 Edge flops with a timed reset path          13                          every edge flop
-Reset to edge flops, setup                  +450.35 ps (WC)             not negative
-Reset to edge flops, hold                   +88.03 ps (BC)              not negative
+Reset to edge flops, setup                  +422.64 ps (WC)             not negative
+Reset to edge flops, hold                   +71.07 ps (BC)              not negative
 Paths through clear pins to edge ports      0 (WC and BC)               none
+Paths from the internal reset through       0 (WC and BC)               none
+clear pins to handshake ports, port
+enable held low
+Ports that ``rst_ni`` reaches through a     the ten handshake ports,    the ten handshake
+clear pin                                   +229.78 ps (WC),            ports
+                                            +438.84 ps (BC)
 Clear pins, recovery and removal            6,245 met, worst removal    not negative
-                                            +43.49 ps (BC)
+                                            +40.37 ps (BC)
+Other AXI4 and register outputs through     +66.65 ps (WC,              reported only
+clear pins, worst                           ``s_axil_rresp_o[1]``)
 ==========================================  ==========================  =================
 
-The paths through clear pins to the AXI4 and register ports are reported only,
-because the fabric and the interconnect share ``rst_ni`` and are in reset in
-that cycle (interface specification, section 3). Static timing also reports
-paths through the clear pins of the units' valid flops to the five port
-valids, but these outputs do not change then, because the valid enable has
-been low since ``rst_ni`` fell. Of the readies and the data, address and ID
-fields, @@FIG@@ changes latest through its clear arc at the slow corner,
-@@FIG@@ ps later than the output delay allows.
+The slack from ``rst_ni`` to the handshake ports is taken with the input and
+output delays of the ports, so a fall of ``rst_ni`` that arrives within the
+input delay after an edge has reached these ports by the output delay before
+the next edge. The paths
+through clear pins to the data, address, ID and response fields are reported
+only, because every valid of both ports is low when they change (interface
+specification, section 3).
 
 The units synthesized alone, against their budgets, are listed in the
 microarchitecture document, section 6 (``make synth-units``).
@@ -1074,9 +1081,9 @@ parameters of the RTL module, so the top-level testbench runs on it unchanged.
 ``gate_reset_x`` holds the reset for 8 cycles with every input known and idle,
 waits 4 cycles for the reset synchronizer, and then checks the outputs below
 for X for 64 cycles. From the first rising edge, power-up included, to the
-fifth after the release, it also checks that the five port valids are 0 at
-every edge, and it fails on any change of them to another value between
-those edges.
+fifth after the release, it also checks that the ten valids and readies of
+the AXI4 and register ports are 0 at every edge, and it fails on any change of
+them to another value between those edges.
 
 ==========================  ======================================================================
 Group                       Outputs
@@ -1211,10 +1218,12 @@ Row                                        Property                             
                                            falls by the second rising edge after any low of
                                            ``rst_ni``, the pulses that no edge sees
                                            included, and rises only after ``rst_ni`` has
-                                           been high for a whole cycle. The valid enable
-                                           is low at every rising edge with ``rst_ni``
-                                           low and equals the second catch flop ANDed
-                                           with the internal reset.
+                                           been high for a whole cycle. The port enable
+                                           is low in every step with ``rst_ni`` low and
+                                           in every step with the internal reset low,
+                                           rises only at the edge that releases the
+                                           internal reset, and equals the second catch
+                                           flop ANDed with the internal reset.
 =========================================  ================================================  ========================
 
 In ``formal_term_safe`` the ingest's idle rises the cycle after its root
@@ -1820,15 +1829,19 @@ Behaviour                             Rows
 ====================================  ========================================================
 Every output changes only just        Every top-level run, from the first reset on (the edge
 after a rising edge, except a fall    check of the testbench document, section 5)
-of a port valid with ``rst_ni``
-Five port valids low at every edge    Every top-level run, from the first reset on (the reset
-with ``rst_ni`` low and until the     valid check)
-fifth edge after the rise
+of a port valid or ready with
+``rst_ni``
+Port valids and readies low at every  Every top-level run, from time 0 (the reset valid check
+edge with ``rst_ni`` low and until    of the testbench document, section 5)
+the fifth edge after the rise
 A reset that falls between edges      top_reset_valid_axi_1, top_reset_valid_axi_2
 while the AXI4 master holds a valid
 under backpressure
 A reset that falls while register     top_reset_valid_lite_1, top_reset_valid_lite_2
 writes and reads are in flight
+A reset shorter than a cycle, after   top_reset_pulse_access_1, top_reset_pulse_access_2
+which the host starts register
+accesses at once
 A reset that falls late in a cycle    top_reset_mid_cycle_1, top_reset_mid_cycle_2:
 in which the instance sends a         ``reset_mid_cycle`` at instance 1 and at instance 2
 message                               (``+reset_inst``). The outcomes are those of reset_mid.
@@ -1845,31 +1858,32 @@ in the cycle                          of an edge, placed at every time step of t
 Assertion and release of the          formal_rst_sync
 internal reset, for any pin
 timing
-Valid enable low at every edge with   formal_rst_sync, unit_common, and the assertions of
-``rst_ni`` low, and equal to the      ``sbg_rst_sync`` in every simulation
-second catch flop ANDed with the
-internal reset
-Port valids low from the first edge   gate_reset_x (``make gate``, section 9.4)
-at power-up, while the rest of the
-instance is unknown
+Port enable low whenever ``rst_ni``   formal_rst_sync, unit_common, and the assertions of
+or the internal reset is low, and     ``sbg_rst_sync`` and ``sbg_top`` in every simulation
+equal to the second catch flop
+ANDed with the internal reset
+Port valids and readies low from the  gate_reset_x (``make gate``, section 9.4)
+first edge at power-up, while the
+rest of the instance is unknown
 Link outputs low from the edge after  formal_ring_reset, and the assertions of ``sbg_ring``
 the first that samples the reset      in every simulation
-Readies and fields at their reset     Every top-level run (the reset check of the testbench
-values from the third edge after the  document, section 5, and the in-reset checks of the
-fall (AXI4 and register ports), and   memory model and the register driver)
+Data, address, ID and response       Every top-level run (the reset check of the testbench
+fields at their reset values from     document, section 5, and the in-reset checks of the
+the third edge after the fall, and    memory model and the register driver)
 the other outputs from the fourth
 (ring, interrupts, activity outputs)
 No clear pin reaches an edge port,    The layout check (section 9.2), at both corners
-and the reset of the edge flops is
-timed
+the reset of the edge flops is
+timed, and ``rst_ni`` reaches the
+handshake ports only through the
+port enable
 ====================================  ========================================================
 
 In the simulation, which has no delays, a fall of ``rst_ni`` is always seen
 by the first edge after it, so the late case of the interface specification's
 section 3 is not reached there. In hardware that case can only move the
 internal reset by one edge, because only the catch flops see ``rst_ni`` and
-their level passes two more flops before it is used. The five port valids
-fall in the time step of the fall in the simulation. In hardware they follow
-it through the clear pin of the valid enable and one gate, a path that is not
-timed (section 9.2), so how close to an edge a fall may come with the valids
-still low at that edge is not measured.
+their level passes two more flops before it is used. The port valids and
+readies fall in the time step of the fall in the simulation. In hardware they
+follow it through the clear pin of the port enable and one gate, whose delay
+the layout check reports (section 9.2).
