@@ -352,13 +352,15 @@ module sbg_axi_mem
     inject_e       kind;
     inject_e       fault;
     logic    [1:0] fault_beats;
+    // In reset the readies are random, which AXI allows, so the instance also
+    // meets a ready high while its port holds the valid low.
     if (!rst_ni) begin
       reads.delete();
       for (int s = 0; s < NumSlots; s++) reads_open[s][Instance] = 0;
       present = -1;
       present_fault = 1'b0;
       ar_stall = 0;
-      s_axi_arready_o <= 1'b0;
+      s_axi_arready_o <= 1'($urandom);
       s_axi_rvalid_o  <= 1'b0;
       s_axi_rid_o     <= '0;
       s_axi_rdata_o   <= '0;
@@ -430,7 +432,7 @@ module sbg_axi_mem
                         due: cycle + read_delay(slot, s_axi_araddr_i), fault: fault,
                         fault_beats: fault_beats});
       end
-      s_axi_arready_o <= ready_next(ar_stall);
+      s_axi_arready_o <= !ready_hold[Instance][ChanAr] && ready_next(ar_stall);
 
       for (int s = 0; s < NumSlots; s++) reads_open[s][Instance] = reads_of(s);
 
@@ -493,8 +495,9 @@ module sbg_axi_mem
       for (int s = 0; s < NumSlots; s++) writes_open[s][Instance] = 0;
       aw_stall = 0;
       w_stall  = 0;
-      s_axi_awready_o <= 1'b0;
-      s_axi_wready_o  <= 1'b0;
+      write_burst_open[Instance] = 1'b0;
+      s_axi_awready_o <= 1'($urandom);
+      s_axi_wready_o  <= 1'($urandom);
       s_axi_bvalid_o  <= 1'b0;
       s_axi_bid_o     <= '0;
       s_axi_bresp_o   <= RespOkay;
@@ -556,15 +559,21 @@ module sbg_axi_mem
           note($sformatf("instance %0d: AW  %012h len %0d", Instance, s_axi_awaddr_i, s_axi_awlen_i
                ));
       end
-      s_axi_awready_o <= late_write_slot >= 0 || ready_next(aw_stall);
+      s_axi_awready_o <= !ready_hold[Instance][ChanAw] &&
+          (late_write_slot >= 0 || ready_next(aw_stall));
 
       // data beat
       if (s_axi_wvalid_i && s_axi_wready_o) begin
         if ($isunknown({s_axi_wstrb_i, s_axi_wlast_i}))
           fail($sformatf("%s: unknown strobe or wlast", where()));
         write_beats.push_back('{data: s_axi_wdata_i, strb: s_axi_wstrb_i, last: s_axi_wlast_i});
+        write_burst_open[Instance] = !s_axi_wlast_i;
       end
-      s_axi_wready_o <= late_write_slot >= 0 || ready_next(w_stall);
+
+      // A held W channel takes beats until one opens a burst, and then holds
+      // the next beat of that burst.
+      if (ready_hold[Instance][ChanW]) s_axi_wready_o <= !write_burst_open[Instance];
+      else s_axi_wready_o <= late_write_slot >= 0 || ready_next(w_stall);
 
       // address and data paired in order
       while (write_addrs.size() != 0 && write_beats.size() > int'(write_addrs[0].len)) begin
@@ -661,9 +670,9 @@ module sbg_axi_mem
   // instance synchronizes the release of its reset.
   always @(negedge rst_ni) up_cycles <= 0;
 
-  // The instance may still make transfers at the first two edges with rst_ni
-  // low, which the fabric in reset ignores. This also covers power-up, where
-  // the instance is unknown until its reset takes effect. After the release,
+  // The instance may still drive rready and bready high at the first two edges
+  // with rst_ni low, which the fabric in reset ignores. Its valids are low at
+  // every such edge, which tb_top checks from power-up on. After the release,
   // rready and bready are set at the first edge at which the logic acts, so
   // they are checked from the edge after it.
   always @(posedge clk_i) begin

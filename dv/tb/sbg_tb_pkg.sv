@@ -397,6 +397,23 @@ package sbg_tb_pkg;
   logic [NumSlots-1:0] ring_in_credit_now[NumInst];
   longint unsigned reset_last_run[NumInst];
 
+  // memory port request channels, indexing the levels and holds below
+  typedef enum int unsigned {
+    ChanAr = 0,
+    ChanAw = 1,
+    ChanW  = 2
+  } axi_chan_e;
+
+  localparam int unsigned NumReqChans = 3;
+
+  // Request valids and readies of each memory port as driven now, the readies
+  // that a reset test makes the memory model hold low, and a write burst with
+  // a beat taken and its last beat still to come
+  logic [NumReqChans-1:0] axi_valid_now[NumInst];
+  logic [NumReqChans-1:0] axi_ready_now[NumInst];
+  bit ready_hold[NumInst][NumReqChans];
+  bit write_burst_open[NumInst];
+
   // termination and measurements
   bit measuring;
   bit terminated[NumSlots];
