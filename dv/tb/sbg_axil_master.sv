@@ -11,18 +11,18 @@ interface sbg_axil_master
   // driven by the testbench with the instance reset
   logic                     rst_ni;
 
-  logic                     awvalid = 1'b0;
+  logic                     awvalid;
   logic                     awready;
   logic [LiteAddrWidth-1:0] awaddr = '0;
   logic [              2:0] awprot = '0;
-  logic                     wvalid = 1'b0;
+  logic                     wvalid;
   logic                     wready;
   logic [LiteDataWidth-1:0] wdata = '0;
   logic [              3:0] wstrb = '0;
   logic                     bvalid;
   logic                     bready = 1'b0;
   logic [              1:0] bresp;
-  logic                     arvalid = 1'b0;
+  logic                     arvalid;
   logic                     arready;
   logic [LiteAddrWidth-1:0] araddr = '0;
   logic [              2:0] arprot = '0;
@@ -38,6 +38,19 @@ interface sbg_axil_master
   bit read_busy;
   int unsigned max_gap = 2;
 
+  // a test holds the response readies low until the reset
+  bit hold_responses = 1'b0;
+
+  // Valids as the accesses drive them. The port's valids fall with rst_ni,
+  // also between edges, because the interconnect shares the instance reset.
+  logic awvalid_level = 1'b0;
+  logic wvalid_level = 1'b0;
+  logic arvalid_level = 1'b0;
+
+  assign awvalid = awvalid_level && rst_ni;
+  assign wvalid  = wvalid_level && rst_ni;
+  assign arvalid = arvalid_level && rst_ni;
+
   function automatic int unsigned gap(bit immediate);
     return immediate ? 0 : $urandom_range(max_gap, 0);
   endfunction
@@ -51,37 +64,43 @@ interface sbg_axil_master
     bit lost = 1'b0;
     while (write_busy) @(posedge clk_i);
     write_busy = 1'b1;
-    // levels left by an access cut short, so that no response passes unseen
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    bready  <= 1'b0;
+    // Levels left by an access cut short are cleared, so that no response
+    // passes unseen. In reset the readies are left to the reset process.
+    awvalid_level <= 1'b0;
+    wvalid_level  <= 1'b0;
+    if (rst_ni) bready <= 1'b0;
     fork
       begin
         repeat (gap(immediate)) @(posedge clk_i);
-        awvalid <= 1'b1;
-        awaddr  <= addr;
-        awprot  <= 3'($urandom);
+        awvalid_level <= 1'b1;
+        awaddr        <= addr;
+        awprot        <= 3'($urandom);
         do @(posedge clk_i); while (!awready && rst_ni);
         if (!rst_ni) lost = 1'b1;
-        awvalid <= 1'b0;
+        awvalid_level <= 1'b0;
       end
       begin
         repeat (gap(immediate)) @(posedge clk_i);
-        wvalid <= 1'b1;
-        wdata  <= data;
-        wstrb  <= strb;
+        wvalid_level <= 1'b1;
+        wdata        <= data;
+        wstrb        <= strb;
         do @(posedge clk_i); while (!wready && rst_ni);
         if (!rst_ni) lost = 1'b1;
-        wvalid <= 1'b0;
+        wvalid_level <= 1'b0;
       end
     join
     resp = RespLost;
     if (!lost) begin
       repeat (gap(immediate)) @(posedge clk_i);
+      while (hold_responses && rst_ni) @(posedge clk_i);
+    end
+    if (!lost && rst_ni) begin
       bready <= 1'b1;
       do @(posedge clk_i); while (!bvalid && rst_ni);
-      bready <= 1'b0;
-      if (rst_ni) resp = int'(bresp);
+      if (rst_ni) begin
+        bready <= 1'b0;
+        resp = int'(bresp);
+      end
     end
     write_busy = 1'b0;
   endtask
@@ -94,22 +113,25 @@ interface sbg_axil_master
                       output int resp, input bit immediate = 0);
     while (read_busy) @(posedge clk_i);
     read_busy = 1'b1;
-    arvalid <= 1'b0;
-    rready  <= 1'b0;
+    arvalid_level <= 1'b0;
+    if (rst_ni) rready <= 1'b0;
     resp = RespLost;
     data = '0;
     repeat (gap(immediate)) @(posedge clk_i);
-    arvalid <= 1'b1;
-    araddr  <= addr;
-    arprot  <= 3'($urandom);
+    arvalid_level <= 1'b1;
+    araddr        <= addr;
+    arprot        <= 3'($urandom);
     do @(posedge clk_i); while (!arready && rst_ni);
-    arvalid <= 1'b0;
+    arvalid_level <= 1'b0;
     if (rst_ni) begin
       repeat (gap(immediate)) @(posedge clk_i);
+      while (hold_responses && rst_ni) @(posedge clk_i);
+    end
+    if (rst_ni) begin
       rready <= 1'b1;
       do @(posedge clk_i); while (!rvalid && rst_ni);
-      rready <= 1'b0;
       if (rst_ni) begin
+        rready <= 1'b0;
         data = rdata;
         resp = int'(rresp);
       end
@@ -139,9 +161,10 @@ interface sbg_axil_master
   end
 
   int unsigned down_edges = 0;
+  bit          readies_drawn = 1'b0;
 
-  // The instance may still make transfers at the first edges with rst_ni low,
-  // as in the memory model.
+  // The instance's readies may still be high at the first edges with rst_ni
+  // low, as in the memory model.
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       if (down_edges < 8) down_edges <= down_edges + 1;
@@ -150,6 +173,21 @@ interface sbg_axil_master
         sbg_tb_pkg::fail("register port: handshake signal high in reset");
     end else begin
       down_edges <= 0;
+    end
+  end
+
+  // The driver's readies are random from the fall of rst_ni and at every edge
+  // in reset, which AXI allows, and cleared at the first edge after it, where
+  // no access can be waiting for a response yet.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready        <= 1'($urandom);
+      rready        <= 1'($urandom);
+      readies_drawn <= 1'b1;
+    end else if (readies_drawn) begin
+      bready        <= 1'b0;
+      rready        <= 1'b0;
+      readies_drawn <= 1'b0;
     end
   end
 
