@@ -1538,21 +1538,177 @@ module sbg_host
          ));
   endtask
 
+  localparam int unsigned HoldWaitLimit = 20_000;
+  localparam int unsigned HoldEdgesMax = 6;
+
+  // Channel held by reset_valid_axi, from +hold_channel or else the seed
+  function automatic axi_chan_e hold_channel();
+    string name;
+    if (!$value$plusargs("hold_channel=%s", name))
+      return axi_chan_e'($urandom_range(NumReqChans - 1, 0));
+    case (name)
+      "ar": return ChanAr;
+      "aw": return ChanAw;
+      "w": return ChanW;
+      default: $fatal(1, "+hold_channel=%s: expected ar, aw or w", name);
+    endcase
+    return ChanAr;
+  endfunction
+
+  // The memory model holds one request ready of the instance low. Once the
+  // instance has presented the valid against it for one to six edges, rst_ni
+  // falls between edges. On W the held beat is the second of a burst.
+  task automatic reset_under_backpressure(int unsigned inst, axi_chan_e chan);
+    string           name = chan == ChanAr ? "ARVALID" : chan == ChanAw ? "AWVALID" : "WVALID";
+    int unsigned     want = $urandom_range(HoldEdgesMax, 1);
+    int unsigned     held = 0;
+    int unsigned     waited = 0;
+    realtime         period;
+    longint unsigned edge_cycle;
+    bit              pending;
+    if (Slot != 0) $fatal(1, "only host 0 drives the instance resets");
+    measure_period(period);
+    ready_hold[inst][chan] = 1'b1;
+    while (held < want && irq_i == '0 && waited < HoldWaitLimit) begin
+      @(posedge clk_i);
+      edge_cycle = cycle;
+      waited++;
+      if (axi_valid_now[inst][chan] === 1'b1 && axi_ready_now[inst][chan] === 1'b0 &&
+          (chan != ChanW || write_burst_open[inst]))
+        held++;
+    end
+    if (held < want)
+      $fatal(1, "reset_valid_axi: instance %0d held %s against a low ready for %0d of %0d edges in %0d cycles",
+             inst, name, held, want, waited);
+
+    #(period * ResetFallPoint);
+    pending = axi_valid_now[inst][chan] === 1'b1 && axi_ready_now[inst][chan] === 1'b0 &&
+        (chan != ChanW || write_burst_open[inst]);
+    ready_hold[inst][chan] = 1'b0;
+    in_reset[inst]         = 1'b1;
+    reset_q[inst]          = 1'b0;
+    reset_last_run[inst]   = edge_cycle + ResetRunEdges;
+    if (!pending)
+      $fatal(1, "reset_valid_axi: instance %0d %s not high against a low ready when rst_ni fell",
+             inst, name);
+    note($sformatf(
+         "instance %0d: reset falls at time %0.0f with %s held against its ready for %0d edges",
+         inst,
+         $realtime,
+         chan == ChanW ? "WVALID on the second beat of a burst" : name,
+         held
+         ));
+
+    // the fabric's ready at the two edges at which the instance still runs
+    for (int k = 1; k <= ResetRunEdges; k++) begin
+      @(posedge clk_i);
+      note($sformatf("instance %0d: edge %0d in reset, %s %b, ready %b", inst, k, name,
+                     axi_valid_now[inst][chan], axi_ready_now[inst][chan]));
+    end
+  endtask
+
+  localparam int unsigned LiteLeadMin = 2;
+  localparam int unsigned LiteLeadMax = 5;
+
+  // Three register writes and three reads are started on the instance two to
+  // five cycles before rst_ni falls between edges, with the response readies
+  // held low. The driver carries one access of each direction at a time, so
+  // the first write and read reach the port and their responses wait there.
+  task automatic reset_during_accesses(int unsigned inst);
+    int unsigned     write_lead[3];
+    int unsigned     read_lead [3];
+    logic     [31:0] data      [3];
+    realtime         period;
+    longint unsigned edge_cycle;
+    bit              b_pending;
+    bit              r_pending;
+    if (Slot != 0) $fatal(1, "only host 0 drives the instance resets");
+    for (int k = 0; k < 3; k++) begin
+      write_lead[k] = k == 0 ? LiteLeadMax : $urandom_range(LiteLeadMax, LiteLeadMin);
+      read_lead[k]  = k == 0 ? LiteLeadMax : $urandom_range(LiteLeadMax, LiteLeadMin);
+    end
+    measure_period(period);
+    port[inst].hold_responses = 1'b1;
+    fork
+      begin
+        wait_cycles(LiteLeadMax - write_lead[0]);
+        reg_write(inst, RegIrqEnable, 32'h1, 1'b1);
+      end
+      begin
+        wait_cycles(LiteLeadMax - write_lead[1]);
+        reg_write(inst, RegCplCons, cpl_cons[inst], 1'b1);
+      end
+      begin
+        wait_cycles(LiteLeadMax - write_lead[2]);
+        reg_write(inst, RegIrqEnable, 32'h1, 1'b1);
+      end
+      begin
+        wait_cycles(LiteLeadMax - read_lead[0]);
+        reg_read(inst, RegId, data[0], 1'b1);
+      end
+      begin
+        wait_cycles(LiteLeadMax - read_lead[1]);
+        reg_read(inst, RegInstance, data[1], 1'b1);
+      end
+      begin
+        wait_cycles(LiteLeadMax - read_lead[2]);
+        reg_read(inst, RegStatus, data[2], 1'b1);
+      end
+      begin
+        wait_cycles(LiteLeadMax);
+        edge_cycle = cycle;
+        #(period * ResetFallPoint);
+        b_pending            = port[inst].bvalid === 1'b1 && port[inst].bready === 1'b0;
+        r_pending            = port[inst].rvalid === 1'b1 && port[inst].rready === 1'b0;
+        in_reset[inst]       = 1'b1;
+        reset_q[inst]        = 1'b0;
+        reset_last_run[inst] = edge_cycle + ResetRunEdges;
+        note($sformatf(
+             "instance %0d: reset falls %0d, %0d, %0d cycles after its writes and %0d, %0d, %0d after its reads, BVALID %s, RVALID %s",
+             inst,
+             write_lead[0],
+             write_lead[1],
+             write_lead[2],
+             read_lead[0],
+             read_lead[1],
+             read_lead[2],
+             b_pending ? "pending" : "not pending",
+             r_pending ? "pending" : "not pending"
+             ));
+        if (!b_pending && !r_pending)
+          $fatal(1, "reset_valid_lite: instance %0d had no register response pending when rst_ni fell",
+                 inst);
+        for (int k = 1; k <= ResetRunEdges; k++) begin
+          @(posedge clk_i);
+          note($sformatf("instance %0d: edge %0d in reset, BVALID %b BREADY %b, RVALID %b RREADY %b",
+                         inst, k, port[inst].bvalid, port[inst].bready, port[inst].rvalid,
+                         port[inst].rready));
+        end
+      end
+    join
+    port[inst].hold_responses = 1'b0;
+  endtask
+
   // One instance reset mid-job, at an edge or between the edges of a cycle in
-  // which it sends. The host's CTRL abort to the others then finds their job
-  // ending, and changes no status.
-  task automatic test_reset_mid(case_block block, bit mid_cycle);
+  // which it sends, presents a memory request against a low ready, or has
+  // register responses waiting. The host's CTRL abort to the others then finds
+  // their job ending, and changes no status.
+  task automatic test_reset_mid(case_block block, string kind);
     int unsigned        target = chosen("reset_inst");
     logic [NumInst-1:0] others = ~(NumInst'(1) << target);
     longint unsigned    reset_at;
-    note($sformatf("reset_mid%s: instance %0d", mid_cycle ? "_cycle" : "", target));
+    note($sformatf("%s: instance %0d", kind, target));
     prepare(block);
     start_block('1);
     feed_all(block);
     wait_mid_job(block);
 
-    if (mid_cycle) reset_while_sending(target);
-    else hold_reset(target);
+    case (kind)
+      "reset_mid_cycle": reset_while_sending(target);
+      "reset_valid_axi": reset_under_backpressure(target, hold_channel());
+      "reset_valid_lite": reset_during_accesses(target);
+      default: hold_reset(target);
+    endcase
     reset_at = reset_last_run[target];
     wait_links_down(target);
     wait_cycles(64);
@@ -3074,7 +3230,8 @@ module sbg_host
     mem_save(Slot);
     case (test)
       "backpressure": ;
-      "reset_mid", "reset_mid_cycle": test_reset_mid(cases.blocks[0], test == "reset_mid_cycle");
+      "reset_mid", "reset_mid_cycle", "reset_valid_axi", "reset_valid_lite":
+      test_reset_mid(cases.blocks[0], test);
       "reset_held": test_reset_held(cases.blocks[0]);
       "reset_token": test_reset_token(cases.blocks[0]);
       "abort_busy_ctrl", "abort_busy_rfault", "abort_busy_dual", "abort_busy_dual_mixed":
