@@ -70,8 +70,11 @@ Plusarg             Effect
 +interleave         Read bursts of different IDs may interleave beat by beat
 +reset_inst=N       Instance reset by ``reset_mid``, ``reset_mid_cycle``, ``reset_first_cycle``,
                     ``reset_indices``, ``reset_held``, ``reset_token``,
-                    ``reset_between_edges`` and ``reset_short`` (host 0 only)
+                    ``reset_between_edges``, ``reset_short``, ``reset_valid_axi`` and
+                    ``reset_valid_lite`` (host 0 only)
 +reset_width=N      Clock periods that ``reset_short`` holds the reset low (default 1)
++hold_channel=NAME  Request channel whose ready ``reset_valid_axi`` holds low: ``ar``, ``aw``
+                    or ``w`` (drawn from the seed when not given)
 +abort_inst=N       Instance aborted by an ``abort_busy`` test (the first of two) or by
                     ``abort_done``
 +fault_inst=N       Instance whose descriptor or record write fails, that gets the CTRL
@@ -111,7 +114,11 @@ drawn from the simulator's seed.
 Each instance has its own slave model (``sbg_axi_mem``) on the shared memory.
 Read data is taken from memory when its beat is presented. A write lands in
 memory when its B response is taken, so a read issued too early would miss it.
-The model resets with its instance and drops every request it holds.
+The model resets with its instance and drops every request it holds. From the
+fall of the reset it drives ``rvalid`` and ``bvalid`` low and draws its AR, AW
+and W readies at random at every edge, which AXI allows in reset, so the
+instance also meets a ready high against a valid that its port holds low. It
+takes no transfer at an edge with the reset low.
 
 The two timing modes are listed below.
 
@@ -213,8 +220,9 @@ The memory model checks the following on every request of its instance.
 * No valid, ``rready`` or ``bready`` is high at a rising edge from the third
   after the reset falls for as long as it stays low, and ``rready`` and
   ``bready`` are high at every rising edge from the sixth after the reset
-  rises. The model is in reset at the first two edges after the fall and takes
-  nothing that the instance drives then.
+  rises. The model is in reset from the fall and takes nothing that the
+  instance drives then. The valids are also checked at every edge with the
+  reset low by the reset valid check (section 5).
 
 A read may cover bytes beside its range because it is aligned to its size, so
 a read passes when it overlaps a range. The ranges of an instance are set by
@@ -270,12 +278,16 @@ and delays ``bready`` and ``rready`` the same way. The protection fields carry
 random values, which the block ignores. The driver gives up an access that a
 reset of its instance cuts short, and fails the run if a ready or response
 valid of the port is high at a rising edge from the third after the reset
-falls for as long as it stays low. Both hosts share the driver of each port,
-one access of each direction at a time, and each access first drives every
-valid and ready of its direction low, because a host process disabled in the
-middle of an access leaves its levels behind (a ``bready`` left high let the
-next write's one-cycle response pass unseen). A host disables its processes
-only between its accesses.
+falls for as long as it stays low. Its valids fall with the reset, also
+between edges, and its ``bready`` and ``rready`` are drawn at random at the
+fall and at every edge in reset and are low again from the first edge after
+it. A test can hold both readies low until the next reset. Both hosts share
+the driver of each port, one access of each direction at a time, and each
+access first drives every valid of its direction low, and its ready too when
+the reset is high, because a host process disabled in the middle of an access
+leaves its levels behind (a ``bready`` left high let the next write's
+one-cycle response pass unseen). A host disables its processes only between
+its accesses.
 
 4.2 Job block
 -------------
@@ -475,8 +487,16 @@ Reset                        From the fourth rising edge after the reset falls f
                              stays low: the ring outputs and both credit lines low, both
                              ``irq_o`` bits low, and the activity outputs at their reset values
                              (``obs_work_idle_o`` high, the others low)
+Reset valid                  ``m_axi_arvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
+                             ``s_axil_bvalid_o`` and ``s_axil_rvalid_o`` are 0, not X, at every
+                             rising edge with the reset low, from time 0 on and so also at
+                             power-up, and at the first four rising edges after the reset rises.
+                             A pulse that no edge sees is followed by the same four edges
+                             (the reset valid check).
 Output edges                 From the first reset on, every output of every instance changes only
-                             in the time step of a rising edge of the clock (the edge check)
+                             in the time step of a rising edge of the clock (the edge check). The
+                             five valids of the reset valid check may also fall to 0 in the time
+                             step in which the reset falls.
 Termination                  Per slot, at the first pulse of the slot's bit of ``obs_term_o`` at
                              instance 0: the slot's ``obs_work_idle_o`` bit high at every
                              instance, every REF of the slot's job delivered to its owner's link,
@@ -509,6 +529,21 @@ reset_mid_cycle         As reset_mid, with ``rst_ni`` of the instance falling la
                         it sends a message on its egress link, shortly before the next rising edge.
                         The outcomes are those of reset_mid, and no output of the instance may
                         change before that edge (section 5).
+reset_valid_axi         As reset_mid, with the memory model holding one request ready of the instance
+                        low once a third of the objects are marked: AR, AW, or W from the second beat
+                        of a burst, as ``+hold_channel`` selects. After the instance has presented the
+                        valid against it at 1 to 6 rising edges, ``rst_ni`` falls 0.6 of a period
+                        after the last of them. The run fails unless the valid is still high and its
+                        ready low at the fall. The test runs on ``random_regions_64``, whose instances
+                        write bitmap lines back as two-beat bursts while they mark.
+reset_valid_lite        As reset_mid, with the register driver's ``bready`` and ``rready`` held low and
+                        three writes (IRQ_ENABLE and CPL_CONS with their values) and three reads (ID,
+                        INSTANCE and STATUS) started on the instance 2 to 5 cycles before ``rst_ni``
+                        falls, 0.6 of a period after an edge. The driver carries one access of each
+                        direction at a time, so the first write and read reach the port and the others
+                        wait in the driver. The run fails unless ``s_axil_bvalid_o`` or
+                        ``s_axil_rvalid_o`` is high at the fall. Every access ends without a
+                        response.
 abort_spill             At the first spill write of any instance, a CTRL abort to that instance. It
                         completes with HOST_ABORT and the others with REMOTE_ABORT.
 slverr_desc             SLVERR on both beats of one instance's descriptor. It completes with DESC_FAULT,
