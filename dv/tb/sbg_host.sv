@@ -1664,7 +1664,7 @@ module sbg_host
         reset_q[inst]        = 1'b0;
         reset_last_run[inst] = edge_cycle + ResetRunEdges;
         note($sformatf(
-             "instance %0d: reset falls %0d, %0d, %0d cycles after its writes and %0d, %0d, %0d after its reads, BVALID %s, RVALID %s",
+             "instance %0d: reset falls %0d, %0d, %0d cycles after its writes and %0d, %0d, %0d after its reads, BVALID and RVALID pending %b%b",
              inst,
              write_lead[0],
              write_lead[1],
@@ -1672,8 +1672,8 @@ module sbg_host
              read_lead[0],
              read_lead[1],
              read_lead[2],
-             b_pending ? "pending" : "not pending",
-             r_pending ? "pending" : "not pending"
+             b_pending,
+             r_pending
              ));
         if (!b_pending && !r_pending)
           $fatal(1, "reset_valid_lite: instance %0d had no register response pending when rst_ni fell",
