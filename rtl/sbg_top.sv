@@ -897,6 +897,20 @@ module sbg_top
                                                   m_axi_bready_o || s_axil_awready_o ||
                                                   s_axil_wready_o || s_axil_arready_o));
 
+  // A transfer taken just before the internal reset would be dropped by it,
+  // also after a low of rst_ni that no edge sees.
+  a_no_transfer_into_reset :
+  assert property (@(posedge clk_i) (s_axil_awvalid_i && s_axil_awready_o ||
+                                     s_axil_wvalid_i && s_axil_wready_o ||
+                                     s_axil_arvalid_i && s_axil_arready_o ||
+                                     s_axil_bvalid_o && s_axil_bready_i ||
+                                     s_axil_rvalid_o && s_axil_rready_i ||
+                                     m_axi_awvalid_o && m_axi_awready_i ||
+                                     m_axi_wvalid_o && m_axi_wready_i ||
+                                     m_axi_arvalid_o && m_axi_arready_i ||
+                                     m_axi_bvalid_i && m_axi_bready_o ||
+                                     m_axi_rvalid_i && m_axi_rready_o) |=> rst_n);
+
 `endif
 
 endmodule
