@@ -980,8 +980,8 @@ Each fix comes with a test that failed before it.
        these outputs are undefined until just after the second edge with
        ``rst_ni`` low.
      - High
-     - A port enable in the synchronizer, cleared by ``rst_ni`` and set at
-       the edge that releases the internal reset, gates the three AXI4 valids
+     - A port enable in the synchronizer, cleared by ``rst_ni`` and set
+       with the release of the internal reset, gates the three AXI4 valids
        and the two register port response valids. They are low from the fall
        of ``rst_ni`` until the internal reset is released (interface
        specification, section 3).

@@ -149,14 +149,13 @@ and ACE Protocol Specification, section A3.1.2 (Reset), requires a master to
 drive ARVALID, AWVALID and WVALID low and a slave to drive RVALID and BVALID low
 during reset, and allows the reset to be asserted asynchronously. The rule
 applies at every rising edge at which ``rst_ni`` is low. A port enable in the
-synchronizer meets it, and also keeps both ports from accepting a transfer
+synchronizer meets it, and also keeps both ports from taking a transfer
 until the logic behind them has left reset. This flop is cleared by
 ``rst_ni`` and loads the AND of the second catch flop and the first
-synchronizer flop at each rising edge. It falls as soon as ``rst_ni`` falls,
-between edges included, and rises at the edge that releases the internal
-reset. It equals the second catch flop ANDed with the internal reset, without
-the glitch that such a gate would have where the second catch flop of a short
-pulse rises at the edge at which the internal reset falls. The ten handshake
+synchronizer flop at each rising edge. It equals the second catch flop ANDed
+with the internal reset, without the glitch that such a gate would have
+where the second catch flop of a short pulse rises at the edge at which the
+internal reset falls. The ten handshake
 outputs of the two ports are the levels of the units ANDed with the port
 enable. They are the valids ``m_axi_arvalid_o``, ``m_axi_awvalid_o``,
 ``m_axi_wvalid_o``, ``s_axil_bvalid_o`` and ``s_axil_rvalid_o``, and the
@@ -187,34 +186,44 @@ either a whole message with its valid or none.
 
 The internal reset is asserted just after the second rising edge after
 ``rst_ni`` falls. It is released just after the fourth rising edge after
-``rst_ni`` rises, and never before just after the fourth edge after the fall,
-so the first edge at which the logic acts is the fifth after the rise. The
-table below gives the rising edges at which the far side of each port takes
-the outputs of the instance before and in a reset. Edges
-are counted from the change of ``rst_ni``, the first being the first rising
-edge after it, and a change in the time step of an edge counts as one after
-that edge.
+``rst_ni`` rises, so the first edge at which the logic acts is the fifth
+after the rise. The port enable falls as soon as ``rst_ni`` falls, between
+edges included, and rises with that release, so the ten handshake outputs
+are low from the fall until the release. A new fall of ``rst_ni`` between the
+third and fourth edges after a rise cannot stop the release at the fourth
+edge. The internal reset is then released for one cycle and asserted again
+just after the fifth edge, the second after the new fall, while the port
+enable stays low. In that cycle the ring link flops load their first levels,
+so a neighbour can sample ``ring_out_up`` high at one edge between the two
+resets. Apart from that case the internal reset is never released before
+just after the fourth edge after a fall.
 
-=================================  =====================  =====================  ======================
-Outputs                            AXI4 and register      AXI4 and register      Ring links, interrupts
-                                   port valids and        port data, address,    and activity outputs
-                                   readies                ID and response fields
-=================================  =====================  =====================  ======================
-Last values before reset taken at  Last before the fall   Second after the fall  Third after the fall
-Reset values taken from            First after the fall   Third after the fall   Fourth after the fall
-Reset values taken until at least  Fifth after the rise   Fifth after the rise   Fifth after the rise
-=================================  =====================  =====================  ======================
+The table below gives the rising edges at which the far side of each port
+takes the outputs of the instance before and in a reset. Edges are counted
+from the change of ``rst_ni``, the first being the first rising edge after
+it, and a change in the time step of an edge counts as one after that edge.
+
+=================================  ======================  ========================  ======================
+Outputs                            AXI4 and register       AXI4 and register         Ring links, interrupts
+                                   port valids and         port data, address,       and activity outputs
+                                   readies                 ID and response fields
+=================================  ======================  ========================  ======================
+Last values before reset taken at  Last before the fall    Second after the fall     Third after the fall
+Reset values taken from            First after the fall    Third after the fall      Fourth after the fall
+Reset values taken until at least  Fifth after the rise    Fifth after the rise      Fifth after the rise
+=================================  ======================  ========================  ======================
 
 Until the internal reset is asserted the core runs on for the first and
 second edges after the fall. The AXI4 master and the register port make no
-transfer from the fall until the release, because their valids and readies
-are held low. A unit can still count a handshake at those two edges that the
-port did not make, its own valid against a ready of the far side or a valid
-of the far side against its own ready, and the internal reset, asserted just
-after the second edge, clears it. A far side that leaves reset after a short
-low of ``rst_ni`` holds its valid until the ready of the instance rises after
-the release, as AXI requires, so its transfer waits and is not lost. The ring
-links still carry messages at the two edges. A neighbour takes the last of them at the third
+transfer then, because their valids and readies are low. A unit can still
+count a handshake at those two edges that the port did not make, its own
+valid against a ready of the far side or a valid of the far side against its
+own ready, and the internal reset, asserted just after the second edge,
+clears it. After a low of ``rst_ni`` shorter than a cycle the far side has
+left reset by the first edge and may start a transfer at once. As AXI
+requires, it holds the valid until the ready of the instance rises after the
+release, so the transfer waits and is not lost. The ring links still carry
+messages at the two edges. A neighbour takes the last of them at the third
 edge, as a whole message with its valid or as a credit pulse decided at the
 second edge. The interrupt and activity flops likewise load the core's last
 values at the second edge, which the far side takes at the third. An input
@@ -234,10 +243,9 @@ leave them high at that edge.
 ``rst_ni`` needs no minimum width in cycles of ``clk_i``. A pulse that no
 rising edge sees still clears the catch flops and gives two cycles of internal
 reset, from just after the second edge after the fall to just after the
-fourth, and the ten handshake outputs are low from the fall until that release. The
-neighbours then sample ``ring_out_up`` of the instance low at the fourth and
-fifth edges and ``ring_in_link_up`` low at the fourth to the sixth, and each
-neighbour takes its link down at the first of them (section 7.1).
+fourth. The neighbours then sample ``ring_out_up`` of the instance low at the
+fourth and fifth edges and ``ring_in_link_up`` low at the fourth to the sixth,
+and each neighbour takes its link down at the first of them (section 7.1).
 
 At power-up the synchronizer flops hold no defined level. The ten handshake
 outputs are low from the moment ``rst_ni`` is low, because the port enable is
@@ -246,20 +254,21 @@ address, ID and response fields of the AXI4 and register ports, is undefined
 until just after the second rising edge with ``rst_ni`` low, and the outputs
 of the edge flops until just after the third.
 
-While the logic behind a port is in reset, the port accepts no transfer. The
-ten handshake outputs are low from the fall of ``rst_ni``, and while the
-internal reset is asserted no ring valid or credit is driven and both ring
-link-up and sender-up levels are low. ``ring_out_msg`` is not reset and is
-defined only while ``ring_out_valid`` is high. An access in flight when the
+While the internal reset is asserted no ring valid or credit is driven, and
+both ring link-up and sender-up levels are low. ``ring_out_msg`` is not reset
+and is defined only while ``ring_out_valid`` is high. An access in flight when the
 internal reset is asserted ends with it.
 
 The fabric and the interconnect drive their own valids low at every edge with
-``rst_ni`` low, by the same rule, and their other levels may change at any time
-after ``rst_ni`` falls. The instance may sample them at the first two edges.
-The data, address, ID and response fields of both ports are cleared through
-clear pins, so in the cycle after the internal reset is asserted they can
-change later than the output delay allows. Every valid of both ports is low
-then.
+``rst_ni`` low, by the same rule. They must take every low of ``rst_ni`` as a
+reset, one that no edge sees included, as an asynchronous reset does, because
+the instance forgets every transfer in flight and a far side that missed the
+low could keep a response or wait for a write beat that no longer comes.
+Their other levels may change at any time after ``rst_ni`` falls, and the
+instance may sample them at the first two edges. The data, address, ID and
+response fields of both ports are cleared through clear pins, so in the cycle
+after the internal reset is asserted they can change later than the output
+delay allows. Every valid of both ports is low then.
 
 A reset of one instance does not reset its neighbours. Section 8.5 gives its
 effect on a job in progress.

@@ -61,7 +61,8 @@ itself, and the rule that a master's and a slave's valids are low in reset
 with ``rst_ni`` low, so the synchronizer also has a port enable. This flop
 is cleared by ``rst_ni`` and loads the second catch flop ANDed with the first
 synchronizer flop at every rising edge. It falls with ``rst_ni``, between
-edges included, and rises at the edge that releases the internal reset. It
+edges included, and rises with the release of the internal reset, unless
+``rst_ni`` has fallen again after the third edge of that release. It
 therefore equals the second catch flop ANDed with the internal reset, without
 the glitch that a gate would give at the end of a short pulse. Ten AND gates
 in ``sbg_top`` gate the units' valids and readies of both ports with it. A far

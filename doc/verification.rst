@@ -1867,7 +1867,7 @@ first edge at power-up, while the
 rest of the instance is unknown
 Link outputs low from the edge after  formal_ring_reset, and the assertions of ``sbg_ring``
 the first that samples the reset      in every simulation
-Data, address, ID and response       Every top-level run (the reset check of the testbench
+Data, address, ID and response        Every top-level run (the reset check of the testbench
 fields at their reset values from     document, section 5, and the in-reset checks of the
 the third edge after the fall, and    memory model and the register driver)
 the other outputs from the fourth
