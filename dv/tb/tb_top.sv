@@ -89,9 +89,9 @@ module tb_top;
   // --------------------------------------------------------------------------
 
   // A running neighbour or fabric samples every output, so none may change
-  // between clock edges, also when rst_ni falls, except the valids below.
-  // Changes before the first reset has taken effect are from the unknown
-  // power-up state.
+  // between clock edges, also when rst_ni falls, except the port handshakes
+  // below. Changes before the first reset has taken effect are from the
+  // unknown power-up state.
   function automatic void edge_check(int unsigned inst, string port);
     if (reset_known[inst] && $time != rise_time)
       fail($sformatf(
@@ -103,11 +103,11 @@ module tb_top;
            ));
   endfunction
 
-  // The AXI4 valids and the register port's response valids may also fall in
+  // The valids and readies of the AXI4 and register ports may also fall in
   // the time step in which rst_ni of their instance falls, because the fabric
   // and the interconnect are in reset from then on.
-  function automatic void valid_edge_check(int unsigned inst, string port, logic value,
-                                           time fall_time);
+  function automatic void handshake_edge_check(int unsigned inst, string port, logic value,
+                                               time fall_time);
     if ($time == fall_time && value === 1'b0) return;
     edge_check(inst, port);
   endfunction
@@ -500,46 +500,64 @@ module tb_top;
     // Reset valid check
     // ------------------------------------------------------------------------
 
-    // The five valids must be low at every rising edge with rst_ni low and at
-    // the first ResetReleaseEdges edges after it rises. The check is armed
-    // from time 0, so it covers power-up before any reset has taken effect,
-    // and a pulse that no edge sees arms it too.
-    bit          valids_held = 1'b1;
+    // The ten port handshakes must be low at every rising edge with rst_ni
+    // low and at the first ResetReleaseEdges edges after it rises. The check
+    // is armed from time 0, so it covers power-up before any reset has taken
+    // effect, and a pulse that no edge sees arms it too.
+    localparam int unsigned NumHandshakes = 10;
+
+    bit          handshakes_held = 1'b1;
     int unsigned edges_since_rise = 0;
     time         reset_fall_time = 0;
 
     always @(negedge rst_n[i]) begin
-      valids_held      = 1'b1;
+      handshakes_held  = 1'b1;
       edges_since_rise = 0;
       reset_fall_time  = $time;
     end
 
     always @(posedge clk) begin : p_reset_valid
-      logic [4:0] valids;
-      string      names  [5];
-      if (valids_held) begin
+      logic  [NumHandshakes-1:0] levels;
+      string                     names  [NumHandshakes];
+      if (handshakes_held) begin
         if (rst_n[i] === 1'b1) edges_since_rise++;
-        valids = {arvalid, awvalid, wvalid, u_lite[i].bvalid, u_lite[i].rvalid};
+        levels = {
+          rready,
+          bready,
+          u_lite[i].arready,
+          u_lite[i].wready,
+          u_lite[i].awready,
+          arvalid,
+          awvalid,
+          wvalid,
+          u_lite[i].bvalid,
+          u_lite[i].rvalid
+        };
         names = '{
             "s_axil_rvalid_o",
             "s_axil_bvalid_o",
             "m_axi_wvalid_o",
             "m_axi_awvalid_o",
-            "m_axi_arvalid_o"
+            "m_axi_arvalid_o",
+            "s_axil_awready_o",
+            "s_axil_wready_o",
+            "s_axil_arready_o",
+            "m_axi_bready_o",
+            "m_axi_rready_o"
         };
-        for (int k = 0; k < 5; k++) begin
-          if (valids[k] !== 1'b0)
+        for (int k = 0; k < NumHandshakes; k++) begin
+          if (levels[k] !== 1'b0)
             fail($sformatf(
                  "reset valid check: instance %0d %s is %b at time %0t, %s",
                  i,
                  names[k],
-                 valids[k],
+                 levels[k],
                  $time,
                  edges_since_rise == 0 ? "an edge with rst_ni low" :
                      $sformatf("edge %0d after rst_ni rose", edges_since_rise)
                  ));
         end
-        if (edges_since_rise >= ResetReleaseEdges) valids_held = 1'b0;
+        if (edges_since_rise >= ResetReleaseEdges) handshakes_held = 1'b0;
       end
     end
 
@@ -547,18 +565,21 @@ module tb_top;
     // Outputs change only at rising edges
     // ------------------------------------------------------------------------
 
-    always @(u_top.s_axil_awready_o) edge_check(i, "s_axil_awready_o");
-    always @(u_top.s_axil_wready_o) edge_check(i, "s_axil_wready_o");
+    always @(u_top.s_axil_awready_o)
+      handshake_edge_check(i, "s_axil_awready_o", u_top.s_axil_awready_o, reset_fall_time);
+    always @(u_top.s_axil_wready_o)
+      handshake_edge_check(i, "s_axil_wready_o", u_top.s_axil_wready_o, reset_fall_time);
     always @(u_top.s_axil_bvalid_o)
-      valid_edge_check(i, "s_axil_bvalid_o", u_top.s_axil_bvalid_o, reset_fall_time);
+      handshake_edge_check(i, "s_axil_bvalid_o", u_top.s_axil_bvalid_o, reset_fall_time);
     always @(u_top.s_axil_bresp_o) edge_check(i, "s_axil_bresp_o");
-    always @(u_top.s_axil_arready_o) edge_check(i, "s_axil_arready_o");
+    always @(u_top.s_axil_arready_o)
+      handshake_edge_check(i, "s_axil_arready_o", u_top.s_axil_arready_o, reset_fall_time);
     always @(u_top.s_axil_rvalid_o)
-      valid_edge_check(i, "s_axil_rvalid_o", u_top.s_axil_rvalid_o, reset_fall_time);
+      handshake_edge_check(i, "s_axil_rvalid_o", u_top.s_axil_rvalid_o, reset_fall_time);
     always @(u_top.s_axil_rdata_o) edge_check(i, "s_axil_rdata_o");
     always @(u_top.s_axil_rresp_o) edge_check(i, "s_axil_rresp_o");
     always @(u_top.m_axi_awvalid_o)
-      valid_edge_check(i, "m_axi_awvalid_o", u_top.m_axi_awvalid_o, reset_fall_time);
+      handshake_edge_check(i, "m_axi_awvalid_o", u_top.m_axi_awvalid_o, reset_fall_time);
     always @(u_top.m_axi_awid_o) edge_check(i, "m_axi_awid_o");
     always @(u_top.m_axi_awaddr_o) edge_check(i, "m_axi_awaddr_o");
     always @(u_top.m_axi_awlen_o) edge_check(i, "m_axi_awlen_o");
@@ -567,13 +588,14 @@ module tb_top;
     always @(u_top.m_axi_awcache_o) edge_check(i, "m_axi_awcache_o");
     always @(u_top.m_axi_awprot_o) edge_check(i, "m_axi_awprot_o");
     always @(u_top.m_axi_wvalid_o)
-      valid_edge_check(i, "m_axi_wvalid_o", u_top.m_axi_wvalid_o, reset_fall_time);
+      handshake_edge_check(i, "m_axi_wvalid_o", u_top.m_axi_wvalid_o, reset_fall_time);
     always @(u_top.m_axi_wdata_o) edge_check(i, "m_axi_wdata_o");
     always @(u_top.m_axi_wstrb_o) edge_check(i, "m_axi_wstrb_o");
     always @(u_top.m_axi_wlast_o) edge_check(i, "m_axi_wlast_o");
-    always @(u_top.m_axi_bready_o) edge_check(i, "m_axi_bready_o");
+    always @(u_top.m_axi_bready_o)
+      handshake_edge_check(i, "m_axi_bready_o", u_top.m_axi_bready_o, reset_fall_time);
     always @(u_top.m_axi_arvalid_o)
-      valid_edge_check(i, "m_axi_arvalid_o", u_top.m_axi_arvalid_o, reset_fall_time);
+      handshake_edge_check(i, "m_axi_arvalid_o", u_top.m_axi_arvalid_o, reset_fall_time);
     always @(u_top.m_axi_arid_o) edge_check(i, "m_axi_arid_o");
     always @(u_top.m_axi_araddr_o) edge_check(i, "m_axi_araddr_o");
     always @(u_top.m_axi_arlen_o) edge_check(i, "m_axi_arlen_o");
@@ -581,7 +603,8 @@ module tb_top;
     always @(u_top.m_axi_arburst_o) edge_check(i, "m_axi_arburst_o");
     always @(u_top.m_axi_arcache_o) edge_check(i, "m_axi_arcache_o");
     always @(u_top.m_axi_arprot_o) edge_check(i, "m_axi_arprot_o");
-    always @(u_top.m_axi_rready_o) edge_check(i, "m_axi_rready_o");
+    always @(u_top.m_axi_rready_o)
+      handshake_edge_check(i, "m_axi_rready_o", u_top.m_axi_rready_o, reset_fall_time);
     always @(u_top.ring_in_credit_o) edge_check(i, "ring_in_credit_o");
     always @(u_top.ring_in_link_up_o) edge_check(i, "ring_in_link_up_o");
     always @(u_top.ring_out_valid_o) edge_check(i, "ring_out_valid_o");
