@@ -2993,22 +2993,20 @@ module sbg_host
 
   localparam int unsigned LinkFallCycles = 32;
 
-  // The pulse starts an eighth of a period after a falling edge. Between edges
-  // it ends an eighth later, before any rising edge, else it is held for
-  // +reset_width periods (default 1), so exactly that many rising edges see it.
-  task automatic reset_pulse(int unsigned inst, bit between_edges);
-    realtime     period;
-    realtime     fell;
-    int unsigned width = 1;
+  // The pulse starts an eighth of a period after a falling edge. A width of
+  // zero ends it an eighth later, before any rising edge, and a width of N
+  // holds it for N periods, so exactly N rising edges see it.
+  task automatic reset_pulse(int unsigned inst, int unsigned width);
+    realtime period;
+    realtime fell;
     if (Slot != 0) $fatal(1, "only host 0 drives the instance resets");
-    void'($value$plusargs("reset_width=%d", width));
     measure_period(period);
     @(negedge clk_i);
     #(period / 8);
     in_reset[inst] = 1'b1;
     reset_q[inst]  = 1'b0;
     fell           = $realtime;
-    if (between_edges) #(period / 8);
+    if (width == 0) #(period / 8);
     else #(period * width);
     reset_q[inst]  = 1'b1;
     in_reset[inst] = 1'b0;
@@ -3043,19 +3041,132 @@ module sbg_host
                      target, LinkFallCycles));
   endtask
 
+  localparam int unsigned PulseAccessLimit = 32;
+  localparam int unsigned PulseReads = 4;
+  localparam int unsigned PulseWrites = 2;
+
+  // The access of each direction that reset_pulse_access is waiting on, and
+  // the cycle it started at. A transfer taken just before the internal reset
+  // is asserted is never answered, and the driver would wait for it with
+  // rst_ni high, so the bound below ends the run instead.
+  string           pulse_access_name [2] = '{"", ""};
+  longint unsigned pulse_access_start[2];
+  longint unsigned pulse_rise_cycle;
+
+  always @(posedge clk_i) begin : p_pulse_access_bound
+    for (int d = 0; d < 2; d++)
+    if (pulse_access_name[d] != "" && cycle - pulse_access_start[d] > PulseAccessLimit)
+      $fatal(1, "reset_pulse_access: %s never answered, started at edge %0d after rst_ni rose and waiting for %0d cycles",
+             pulse_access_name[d], pulse_access_start[d] - pulse_rise_cycle + 1, PulseAccessLimit);
+  end
+
+  // At the first rising edge after a short reset pulse, as an interconnect
+  // that left reset with rst_ni would, the host starts a write of SOFT_CLOCK_LO
+  // and a read of ID, with a write of SOFT_CLOCK_HI and a read of INSTANCE in
+  // the management page right behind them. Once both writes are answered, both
+  // soft clock words are read back. Every access must be answered OKAY with
+  // the right data within PulseAccessLimit cycles.
+  task automatic access_after_pulse(int unsigned inst);
+    logic [ 1:0] write_page [PulseWrites];
+    logic [11:0] write_addr [PulseWrites];
+    logic [31:0] write_data [PulseWrites];
+    string       write_name [PulseWrites];
+    logic [ 1:0] read_page  [PulseReads];
+    logic [11:0] read_addr  [PulseReads];
+    logic [31:0] read_expect[PulseReads];
+    string       read_name  [PulseReads];
+    logic [31:0] data;
+    bit          writes_done = 1'b0;
+    int          first_aw = -1;
+    int          first_w = -1;
+    int          first_ar = -1;
+
+    for (int k = 0; k < PulseWrites; k++) begin
+      write_page[k] = Page;
+      write_addr[k] = k == 0 ? RegSoftClockLo : RegSoftClockHi;
+      write_name[k] = k == 0 ? "write of SOFT_CLOCK_LO" : "write of SOFT_CLOCK_HI";
+      do write_data[k] = $urandom; while (write_data[k] == '0);
+    end
+    read_page   = '{Page, PageMgmt, Page, Page};
+    read_addr   = '{RegId, RegInstance, RegSoftClockLo, RegSoftClockHi};
+    read_expect = '{BlockId, 32'(inst), write_data[0], write_data[1]};
+    read_name   = '{
+        "read of ID",
+        "read of the management INSTANCE",
+        "read back of SOFT_CLOCK_LO",
+        "read back of SOFT_CLOCK_HI"
+    };
+
+    @(posedge clk_i);
+    pulse_rise_cycle = cycle;
+    if (port[inst].write_busy || port[inst].read_busy)
+      $fatal(1, "reset_pulse_access: register port of instance %0d busy after the pulse", inst);
+    fork
+      begin
+        for (int k = 0; k < PulseWrites; k++) begin
+          pulse_access_name[0]  = write_name[k];
+          pulse_access_start[0] = cycle;
+          page_write(inst, write_page[k], write_addr[k], write_data[k], 1'b1);
+          note($sformatf("reset_pulse_access: %s answered at edge %0d after rst_ni rose",
+                         write_name[k], cycle - pulse_rise_cycle + 1));
+        end
+        pulse_access_name[0] = "";
+        writes_done = 1'b1;
+      end
+      begin
+        for (int k = 0; k < PulseReads; k++) begin
+          if (k == 2) wait (writes_done);
+          pulse_access_name[1]  = read_name[k];
+          pulse_access_start[1] = cycle;
+          page_read(inst, read_page[k], read_addr[k], data, 1'b1);
+          note($sformatf("reset_pulse_access: %s answered %08h at edge %0d after rst_ni rose",
+                         read_name[k], data, cycle - pulse_rise_cycle + 1));
+          if ((read_addr[k] == RegInstance ? data & 32'h3 : data) !== read_expect[k])
+            fail($sformatf("reset_pulse_access: instance %0d %s gave %08h, expected %08h", inst,
+                           read_name[k], data, read_expect[k]));
+        end
+        pulse_access_name[1] = "";
+      end
+      begin
+        // the first edge after the rise starts both accesses
+        @(posedge clk_i);
+        if (port[inst].awvalid !== 1'b1 || port[inst].wvalid !== 1'b1 ||
+            port[inst].arvalid !== 1'b1)
+          $fatal(1, "reset_pulse_access: the first write and read not started at the first edge after the pulse");
+        while (first_aw < 0 || first_w < 0 || first_ar < 0) begin
+          if (first_aw < 0 && port[inst].awvalid && port[inst].awready)
+            first_aw = int'(cycle - pulse_rise_cycle + 1);
+          if (first_w < 0 && port[inst].wvalid && port[inst].wready)
+            first_w = int'(cycle - pulse_rise_cycle + 1);
+          if (first_ar < 0 && port[inst].arvalid && port[inst].arready)
+            first_ar = int'(cycle - pulse_rise_cycle + 1);
+          @(posedge clk_i);
+        end
+        note($sformatf("reset_pulse_access: first AW, W and AR transfers at edges %0d, %0d and %0d after rst_ni rose",
+                       first_aw, first_w, first_ar));
+      end
+    join
+  endtask
+
   // The first block runs, one instance gets a short reset pulse, and once the
   // host has programmed it as after any reset the next block must complete as
-  // the case expects on all four.
-  task automatic test_reset_short(case_block first_block, case_block next_block,
-                                  bit between_edges);
+  // the case expects on all four. The pulse is held for +reset_width periods,
+  // by default none in reset_between_edges and reset_pulse_access and one in
+  // reset_short.
+  task automatic test_reset_short(case_block first_block, case_block next_block, string kind);
     int unsigned     target = chosen("reset_inst");
+    int unsigned     width = kind == "reset_short" ? 1 : 0;
     longint unsigned since;
     outcome          want;
+    if (kind != "reset_between_edges") void'($value$plusargs("reset_width=%d", width));
     run_block(first_block);
-    note($sformatf("reset_%s: instance %0d", between_edges ? "between_edges" : "short", target));
+    note($sformatf("%s: instance %0d, reset width %0d", kind, target, width));
     since = cycle;
-    reset_pulse(target, between_edges);
-    wait_links_fall(target, since);
+    reset_pulse(target, width);
+    fork
+      if (kind == "reset_pulse_access") access_after_pulse(target);
+      wait_links_fall(target, since);
+    join
     wait_cycles($urandom_range(20, 4));
     seq[target] = seq[(target+1)%NumInst];
     ring_ranges(Slot, target);
@@ -3286,9 +3397,9 @@ module sbg_host
         test_reset_indices(cases.blocks[0], cases.blocks[1]);
         first = 2;
       end
-      "reset_between_edges", "reset_short": begin
+      "reset_between_edges", "reset_short", "reset_pulse_access": begin
         if (cases.blocks.size() < 2) $fatal(1, "%s needs two job blocks", test);
-        test_reset_short(cases.blocks[0], cases.blocks[1], test == "reset_between_edges");
+        test_reset_short(cases.blocks[0], cases.blocks[1], test);
         first = 2;
       end
       "abort_other_writes": begin
