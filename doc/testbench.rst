@@ -54,53 +54,53 @@ failed. Any failed check calls ``$error``, and a hang ends in a watchdog
 
 The plusargs are listed below.
 
-==================  ========================================================================
-Plusarg             Effect
-==================  ========================================================================
-+case=DIR           Case folder (required)
-+test=NAME          Directed test of host 0 on its first job block, or a phase test (section 6)
-+slot1_test=NAME    The same for host 1
-+measure            Fixed 120-cycle memory without backpressure, measurements and targets
-                    of slot 0
-+measure=report     The same without the targets
-+measure=latency    The same with the termination latency target only
-+slot1_measure=...  The same for slot 1, with the same three forms
-+write_cycles=N     Write response latency of the fixed mode (default 120)
-+watchdog=N         Cycles a job block may run (default 2,000,000)
-+interleave         Read bursts of different IDs may interleave beat by beat
-+reset_inst=N       Instance reset by ``reset_mid``, ``reset_mid_cycle``, ``reset_first_cycle``,
-                    ``reset_indices``, ``reset_held``, ``reset_token``,
-                    ``reset_between_edges``, ``reset_short``, ``reset_valid_axi`` and
-                    ``reset_valid_lite`` (host 0 only)
-+reset_width=N      Clock periods that ``reset_short`` holds the reset low (default 1)
-+hold_channel=NAME  Request channel whose ready ``reset_valid_axi`` holds low: ``ar``, ``aw``
-                    or ``w`` (drawn from the seed when not given)
-+abort_inst=N       Instance aborted by an ``abort_busy`` test (the first of two) or by
-                    ``abort_done``
-+fault_inst=N       Instance whose descriptor or record write fails, that gets the CTRL
-                    abort in ``abort_after_done``, or whose SATB entry comes late in
-                    ``satb_after_close``
-+late_cycles=N      Cycles from the close to the late SATB entry of ``satb_after_close``
-                    (default 0)
-+fixed_timing       Fixed 120-cycle memory without backpressure, with no measurement
-+fault_skip=N       Most reads of the range passed over by a read fault test (section 3.2)
-+wfault_skip=N      Most writes passed over by a write fault test of the mark phase
-+rfault_inst=N      Read fault tests fault only a read of instance N, and count only its
-                    reads as passed over
-+rfault_first_beat  A faulted two-beat read is faulted on its first beat alone
-+late_write_slot=S  Writes to slot S's memory answered 1,500 to 2,500 cycles after their
-                    data, and AW and W ready always high (section 3.1)
-+late_write_min=N,  Bounds of those late responses
+===================  ========================================================================
+Plusarg              Effect
+===================  ========================================================================
++case=DIR            Case folder (required)
++test=NAME           Directed test of host 0 on its first job block, or a phase test (section 6)
++slot1_test=NAME     The same for host 1
++measure             Fixed 120-cycle memory without backpressure, measurements and targets
+                     of slot 0
++measure=report      The same without the targets
++measure=latency     The same with the termination latency target only
++slot1_measure=...   The same for slot 1, with the same three forms
++write_cycles=N      Write response latency of the fixed mode (default 120)
++watchdog=N          Cycles a job block may run (default 2,000,000)
++interleave          Read bursts of different IDs may interleave beat by beat
++reset_inst=N        Instance reset by ``reset_mid``, ``reset_mid_cycle``, ``reset_first_cycle``,
+                     ``reset_indices``, ``reset_held``, ``reset_token``,
+                     ``reset_between_edges``, ``reset_short``, ``reset_valid_axi`` and
+                     ``reset_valid_lite`` (host 0 only)
++reset_width=N       Clock periods that ``reset_short`` holds the reset low (default 1)
++hold_channel=NAME   Request channel whose ready ``reset_valid_axi`` holds low: ``ar``, ``aw``
+                     or ``w`` (drawn from the seed when not given)
++abort_inst=N        Instance aborted by an ``abort_busy`` test (the first of two) or by
+                     ``abort_done``
++fault_inst=N        Instance whose descriptor or record write fails, that gets the CTRL
+                     abort in ``abort_after_done``, or whose SATB entry comes late in
+                     ``satb_after_close``
++late_cycles=N       Cycles from the close to the late SATB entry of ``satb_after_close``
+                     (default 0)
++fixed_timing        Fixed 120-cycle memory without backpressure, with no measurement
++fault_skip=N        Most reads of the range passed over by a read fault test (section 3.2)
++wfault_skip=N       Most writes passed over by a write fault test of the mark phase
++rfault_inst=N       Read fault tests fault only a read of instance N, and count only its
+                     reads as passed over
++rfault_first_beat   A faulted two-beat read is faulted on its first beat alone
++late_write_slot=S   Writes to slot S's memory answered 1,500 to 2,500 cycles after their
+                     data, and AW and W ready always high (section 3.1)
++late_write_min=N,   Bounds of those late responses
 +late_write_max=N
-+read_min=N,        Read latency of the random mode drawn from N to M cycles instead
++read_min=N,         Read latency of the random mode drawn from N to M cycles instead
 +read_max=M
-+bitmap_read_min=N, The same for reads of a bitmap range, ahead of ``+read_min``
++bitmap_read_min=N,  The same for reads of a bitmap range, ahead of ``+read_min``
 +bitmap_read_max=M
-+disc_dump=FILE     File to which the host appends the results of each discovering job
-                    (section 11.2)
-+trace_memory       Print every AR, AW and B transfer
-+trace_ring         Print every ring message
-==================  ========================================================================
++disc_dump=FILE      File to which the host appends the results of each discovering job
+                     (section 11.2)
++trace_memory        Print every AR, AW and B transfer
++trace_ring          Print every ring message
+===================  ========================================================================
 
 Without ``+reset_inst``, ``+abort_inst`` or ``+fault_inst`` the instance is
 drawn from the simulator's seed.
