@@ -70,9 +70,10 @@ Plusarg              Effect
 +interleave          Read bursts of different IDs may interleave beat by beat
 +reset_inst=N        Instance reset by ``reset_mid``, ``reset_mid_cycle``, ``reset_first_cycle``,
                      ``reset_indices``, ``reset_held``, ``reset_token``,
-                     ``reset_between_edges``, ``reset_short``, ``reset_valid_axi`` and
-                     ``reset_valid_lite`` (host 0 only)
-+reset_width=N       Clock periods that ``reset_short`` holds the reset low (default 1)
+                     ``reset_between_edges``, ``reset_short``, ``reset_pulse_access``,
+                     ``reset_valid_axi`` and ``reset_valid_lite`` (host 0 only)
++reset_width=N       Clock periods that ``reset_short`` (default 1) and ``reset_pulse_access``
+                     (default 0, a pulse that no edge sees) hold the reset low
 +hold_channel=NAME   Request channel whose ready ``reset_valid_axi`` holds low: ``ar``, ``aw``
                      or ``w`` (drawn from the seed when not given)
 +abort_inst=N        Instance aborted by an ``abort_busy`` test (the first of two) or by
@@ -221,8 +222,8 @@ The memory model checks the following on every request of its instance.
   after the reset falls for as long as it stays low, and ``rready`` and
   ``bready`` are high at every rising edge from the sixth after the reset
   rises. The model is in reset from the fall and takes nothing that the
-  instance drives then. The valids are also checked at every edge with the
-  reset low by the reset valid check (section 5).
+  instance drives then. The valids and readies are also checked at every edge
+  with the reset low by the reset valid check (section 5).
 
 A read may cover bytes beside its range because it is aligned to its size, so
 a read passes when it overlaps a range. The ranges of an instance are set by
@@ -487,16 +488,19 @@ Reset                        From the fourth rising edge after the reset falls f
                              stays low: the ring outputs and both credit lines low, both
                              ``irq_o`` bits low, and the activity outputs at their reset values
                              (``obs_work_idle_o`` high, the others low)
-Reset valid                  ``m_axi_arvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
-                             ``s_axil_bvalid_o`` and ``s_axil_rvalid_o`` are 0, not X, at every
-                             rising edge with the reset low, from time 0 on and so also at
+Reset valid                  The ten handshakes of the AXI4 and register ports are 0, not X, at
+                             every rising edge with the reset low, from time 0 on and so also at
                              power-up, and at the first four rising edges after the reset rises.
-                             A pulse that no edge sees is followed by the same four edges
-                             (the reset valid check).
+                             A pulse that no edge sees is followed by the same four edges (the
+                             reset valid check). They are the valids ``m_axi_arvalid_o``,
+                             ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``s_axil_bvalid_o`` and
+                             ``s_axil_rvalid_o``, and the readies ``s_axil_awready_o``,
+                             ``s_axil_wready_o``, ``s_axil_arready_o``, ``m_axi_bready_o`` and
+                             ``m_axi_rready_o``.
 Output edges                 From the first reset on, every output of every instance changes only
                              in the time step of a rising edge of the clock (the edge check). The
-                             five valids of the reset valid check may also fall to 0 in the time
-                             step in which the reset falls.
+                             ten handshakes of the reset valid check may also fall to 0 in the
+                             time step in which the reset of their instance falls.
 Termination                  Per slot, at the first pulse of the slot's bit of ``obs_term_o`` at
                              instance 0: the slot's ``obs_work_idle_o`` bit high at every
                              instance, every REF of the slot's job delivered to its owner's link,
@@ -619,6 +623,19 @@ reset_between_edges     The first block runs, then ``rst_ni`` of one instance fa
                         second block must complete as the case expects on all four instances.
 reset_short             As reset_between_edges, with the reset held low for ``+reset_width`` clock
                         periods, so exactly that many rising edges see it.
+reset_pulse_access      As reset_between_edges, with the reset held low for ``+reset_width`` clock
+                        periods (default 0, a pulse that no edge sees). At the first rising edge
+                        after the reset rises, as an interconnect that shares the reset would, the
+                        host starts a write of SOFT_CLOCK_LO and a read of ID on the instance, and
+                        right behind them a write of SOFT_CLOCK_HI and a read of INSTANCE in the
+                        management page. Once both writes are answered, it reads both soft clock
+                        words back. The written values are random and nonzero. Every access must be
+                        answered OKAY with the expected data within 32 cycles of its start, or the
+                        run ends with a fatal error that names the access. A port that takes the
+                        first write and read before the internal reset is asserted never answers
+                        them. The run also fails unless the valids of the first write and read are
+                        high at the second edge after the rise. The log gives the edges after the
+                        rise of the first AW, W and AR transfers and of each response.
 ======================  ================================================================================
 
 The read and write fault tests also check that an aborted instance issues no
