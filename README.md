@@ -124,7 +124,7 @@ gives their versions.
 
 The figures below were measured on the design as it stands, with reference
 discovery, the repairs of the kept ABORT tags, the SATB drain, the read lanes
-and the aborted record's drain, and the reset taken at clock edges. Each names the make target that measured it. Synthesis inserts the
+and the aborted record's drain, the reset taken at clock edges, and the port enable of the AXI4 and register ports. Each names the make target that measured it. Synthesis inserts the
 library's clock gates (see `tools/`), and the cell counts include them.
 
 | Figure | Target | Measured | Target that measured it |
@@ -141,16 +141,16 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
 | Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 18 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
 | Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 47 cycles at most (43 in slot 0, 47 in slot 1) over the 105 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
-| Standard cells of one instance, slow corner | below 100,000 | 93,336 (26,430 registers, 1,642 clock gates) | `make synth` |
-| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 42 ps to spare | `make synth` |
+| Standard cells of one instance, slow corner | below 100,000 | 93,651 (26,431 registers, 1,642 clock gates) | `make synth` |
+| Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 72 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
-| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +18.1 ps (WC), +650.2 ps (BC); hold +55.9 ps (WC), +11.6 ps (BC) | `make pnr` |
-| Clock gate enables after routing, both corners | every gate timed, not negative | 1,642 of 1,642 timed, setup +86.2 ps, hold +33.8 ps, no register without a clock | `make pnr` |
-| Reset paths after routing, both corners: outputs that change only at an edge (ring links, interrupts, activity outputs, 85 ports) | no path through a clear pin, every reset path met | no path through a clear pin at either corner; the reset to the 13 flops that drive them met (setup +450.4 ps, hold +88.0 ps); recovery and removal at 6,245 clear pins met (recovery +975.1 ps, removal +43.5 ps) | `make pnr` (`check_layout.py`, report `6_reset.txt`) |
+| Setup and hold worst slack after routing, slow (WC) and fast (BC) corners | not negative | setup +75.2 ps (WC), +665.6 ps (BC); hold +20.9 ps (WC), +13.7 ps (BC) | `make pnr` |
+| Clock gate enables after routing, both corners | every gate timed, not negative | 1,642 of 1,642 timed, setup +106.2 ps, hold +34.1 ps, no register without a clock | `make pnr` |
+| Reset paths after routing, both corners: outputs that change only at an edge (ring links, interrupts, activity outputs, 85 ports), and the ten valids and readies of the AXI4 and register ports | no path through a clear pin to an edge port, every reset path met, `rst_ni` reaching the ten handshake ports only through the port enable | no path through a clear pin to an edge port at either corner; the reset to the 13 flops that drive them met (setup +422.6 ps, hold +71.1 ps); recovery and removal at 6,245 clear pins met (recovery +1,066.8 ps, removal +40.4 ps); `rst_ni` reaches exactly the ten handshake ports, through the port enable, met with +229.8 ps; no path from the internal reset through a clear pin to them with the port enable low | `make pnr` (`check_layout.py`, report `6_reset.txt`) |
 | Router DRC violations, nets without routing | none | 0 and 0 | `make pnr` |
-| Standard cells after routing, with hold and clock buffers, taps and ties | no target | 133,958 at 57.6% utilization (without fill cells and macros) | `make pnr` |
+| Standard cells after routing, with hold and clock buffers, taps and ties | no target | 134,545 at 57.7% utilization (without fill cells and macros) | `make pnr` |
 | Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the top-level glue against the synthesis netlist, the glue in mode replace because it holds the interrupt and activity flops, and the routed netlist against it) | `make eq` |
-| Synthesis netlist: one four-instance case, and reset from X with every control output known | passes | passes | `make gate` |
+| Synthesis netlist: one four-instance case, and reset from X with every control output known and the port valids and readies low at every edge in reset | passes | passes | `make gate` |
 | Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.6% of 1,023 lines, 99.0% of 1,610 branches, 73 of 73 cover points | `make coverage` (in `make check`) |
 | Full regression | passes | every row passes but the three rows that the known-issues list names: `.ci/run` (the rows of `make check`) 613 checks passed and 0 failed, and the 123 rows of `dv/lists/regress.list`, run afterwards in the same clone by the same runner, passed | `make regress` (as two runs: `.ci/run`, then the runner on `dv/lists/regress.list`) |
 
@@ -208,6 +208,6 @@ breach or missed bound is known.
 | Cells of the layout outside the dont-use list | The layout flow applies its dont-use list from global placement on, after the floorplan's timing repair, so the routed netlist holds xp33 and xp67 cells that synthesis never uses. The clock tree's skew also brings about 30,000 timing repair buffers, most of them for hold. Neither affects a target. |
 | Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
-| Fabric levels sampled while the instance runs into reset | For two edges after `rst_ni` falls the instance still samples the levels of the memory fabric and the register interconnect, which share `rst_ni` and are in reset then. Their valids are low, as the AMBA AXI and ACE Protocol Specification (section A3.1.2) requires, but their readies may take any value, and a unit can count a handshake whose valid the port held low. The internal reset, asserted just after the second edge, clears it. A level sampled at the first or second edge reaches the ring link flops only through at least one other flop, so it can decide at most the last message that the instance sends, at the second edge. Whether one can is not measured. |
-| AXI4 and register port readies and fields change late in the first cycle of reset | The readies and the data, address and ID fields of these ports are cleared through clear pins, so in the cycle after the internal reset is asserted they can change later than the output delay allows. After routing, at the slow corner, @@FIG@@ changes latest, @@FIG@@ ps late (verification document, section 9.2). The five valids have been low since `rst_ni` fell, because the synchronizer's valid enable is cleared by `rst_ni`, and the memory fabric and the register interconnect share `rst_ni` and are in reset in that cycle. The path from `rst_ni` to the valids is not timed, so how close to an edge a fall may come with the valids still low at that edge is not measured. The ring links, the interrupts and the activity outputs change only at an edge, and the layout check fails if a clear pin reaches them. |
+| Fabric levels sampled while the instance runs into reset | For two edges after `rst_ni` falls the core still samples the levels of the memory fabric and the register interconnect. The valids and readies of both ports are low then, so no transfer takes place, but a unit can count a handshake that the port did not make, and the internal reset, asserted just after the second edge, clears it. After a low of `rst_ni` shorter than a cycle, a far side that has left reset can already hold a valid high at those edges, for a transfer that then waits for the release. A level sampled at the first or second edge reaches the ring link flops only through at least one other flop, so it can decide at most the last message that the instance sends, at the second edge. Whether one can is not measured. |
+| A low late in a release gives one cycle out of reset | A new fall of `rst_ni` between the third and fourth edges after a rise cannot stop the release of the internal reset, which is then released for one cycle and asserted again, while the AXI4 and register ports stay disabled (interface specification, section 3). In that cycle the ring link flops load their first levels, so a neighbour can see `ring_out_up_o` high at one edge between the two resets. `unit_common` places lows there, but no top-level run does, so the neighbour's handling of that edge is not checked. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
