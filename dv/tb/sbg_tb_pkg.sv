@@ -395,7 +395,12 @@ package sbg_tb_pkg;
   // edges, and the last edge at which each reset instance still ran
   bit ring_out_valid_now[NumInst];
   logic [NumSlots-1:0] ring_in_credit_now[NumInst];
+  logic ring_out_up_now[NumInst];
+  logic ring_in_link_up_now[NumInst];
   longint unsigned reset_last_run[NumInst];
+
+  // rising edges at which the reset valid check of each instance was armed
+  int unsigned reset_valid_edges[NumInst];
 
   // memory port request channels, indexing the levels and holds below
   typedef enum int unsigned {

@@ -520,6 +520,7 @@ module tb_top;
       logic  [NumHandshakes-1:0] levels;
       string                     names  [NumHandshakes];
       if (handshakes_held) begin
+        reset_valid_edges[i]++;
         if (rst_n[i] === 1'b1) edges_since_rise++;
         levels = {
           rready,
@@ -617,10 +618,12 @@ module tb_top;
 
     // link and memory port levels for the host
     always_comb begin
-      ring_out_valid_now[i] = ring_valid[i];
-      ring_in_credit_now[i] = ring_credit[Prev];
-      axi_valid_now[i]      = {wvalid, awvalid, arvalid};
-      axi_ready_now[i]      = {wready, awready, arready};
+      ring_out_valid_now[i]  = ring_valid[i];
+      ring_in_credit_now[i]  = ring_credit[Prev];
+      ring_out_up_now[i]     = ring_up[i];
+      ring_in_link_up_now[i] = ring_link_up[Prev];
+      axi_valid_now[i]       = {wvalid, awvalid, arvalid};
+      axi_ready_now[i]       = {wready, awready, arready};
     end
 
     // link down at the sender or the receiver, job or none
