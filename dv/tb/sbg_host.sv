@@ -243,12 +243,8 @@ module sbg_host
     reset_last_run[inst] = cycle + ResetRunEdges;
   endtask
 
-  // rst_ni rises just after the current edge. The instance acts from the
-  // fifth edge after it, and an access started at once waits for it.
-  task automatic release_reset(int unsigned inst);
-    @(posedge clk_i);
-    reset_q[inst] <= 1'b1;
-    in_reset[inst] = 1'b0;
+  // A reset clears the indices and both windows of the instance.
+  function automatic void reset_taken(int unsigned inst);
     seq[inst]      = 32'h0;
     cpl_cons[inst] = 32'h0;
     resets_done[inst]++;
@@ -256,6 +252,15 @@ module sbg_host
     window_limit[0][inst] = '0;
     window_base[1][inst]  = '0;
     window_limit[1][inst] = '0;
+  endfunction
+
+  // rst_ni rises just after the current edge. The instance acts from the
+  // fifth edge after it, and an access started at once waits for it.
+  task automatic release_reset(int unsigned inst);
+    @(posedge clk_i);
+    reset_q[inst] <= 1'b1;
+    in_reset[inst] = 1'b0;
+    reset_taken(inst);
   endtask
 
   // Window of the slot in the management page, read back in its register layout
@@ -1479,8 +1484,10 @@ module sbg_host
   endtask
 
   // The records of the other three after a reset, then the instance back on
-  // the ring with full credits
-  task automatic finish_reset(case_block block, int unsigned target, longint unsigned reset_at);
+  // the ring with full credits. An instance that has already left reset is
+  // not released again.
+  task automatic finish_reset(case_block block, int unsigned target, longint unsigned reset_at,
+                              bit held = 1'b1);
     logic [NumInst-1:0] others = ~(NumInst'(1) << target);
     collect_all(others);
     for (int i = 0; i < NumInst; i++) begin
@@ -1491,8 +1498,10 @@ module sbg_host
     end
     finish_block();
 
-    wait_cycles($urandom_range(40, 1));
-    release_reset(target);
+    if (held) begin
+      wait_cycles($urandom_range(40, 1));
+      release_reset(target);
+    end
     wait_cycles(4);
     seq[target] = seq[(target+1)%NumInst];
     ring_ranges(Slot, target);
@@ -3012,13 +3021,7 @@ module sbg_host
     in_reset[inst] = 1'b0;
     note($sformatf("instance %0d: reset low from time %0.0f to %0.0f, clock period %0.0f", inst,
                    fell, $realtime, period));
-    seq[inst]             = 32'h0;
-    cpl_cons[inst]        = 32'h0;
-    resets_done[inst]++;
-    window_base[0][inst]  = '0;
-    window_limit[0][inst] = '0;
-    window_base[1][inst]  = '0;
-    window_limit[1][inst] = '0;
+    reset_taken(inst);
   endtask
 
   // Each link of the instance must go down at one end or the other.
