@@ -3196,6 +3196,278 @@ module sbg_host
   endtask
 
   // --------------------------------------------------------------------------
+  // A second low of the reset late in its release
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned LateHoldMin = 3;
+  localparam int unsigned LateHoldMax = 6;
+  localparam int unsigned LateFallEdge = 3;
+  localparam int unsigned LateActEdge = ResetReleaseEdges + 1;
+  localparam int unsigned LateWatchLimit = 64;
+  localparam int unsigned LateTailEdges = 4;
+
+  // Changes of rst_ni in reset_late_low, for the edge watch
+  realtime     late_fall_time;
+  realtime     late_rise_time;
+  realtime     late_fall2_time;
+  realtime     late_rise2_time;
+  bit          late_rose;
+  bit          late_fell2;
+  bit          late_rose2;
+  int unsigned late_valid_edges;
+
+  function automatic int unsigned edges_between(realtime edges[$], realtime from, realtime to);
+    int unsigned count = 0;
+    foreach (edges[k]) if (edges[k] > from && edges[k] < to) count++;
+    return count;
+  endfunction
+
+  function automatic bit edge_at(realtime edges[$], realtime at);
+    foreach (edges[k]) if (edges[k] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // rst_ni falls just after an edge, is held for a few edges and rises between
+  // edges. It falls again between the third and fourth edges after the rise,
+  // where the release at the fourth edge can no longer be stopped. A width of
+  // zero ends the second low before the fourth edge, and a width of N holds it
+  // for N periods, so exactly N rising edges see it.
+  task automatic late_low(int unsigned inst, int unsigned width);
+    int unsigned hold = $urandom_range(LateHoldMax, LateHoldMin);
+    int unsigned rise_pct = $urandom_range(80, 20);
+    int unsigned fall_pct = $urandom_range(60, 20);
+    int unsigned low_pct = $urandom_range(90 - fall_pct, 5);
+    realtime     period;
+    measure_period(period);
+
+    // first low
+    hold_reset(inst);
+    late_fall_time = $realtime;
+    wait_cycles(hold);
+    #(period * rise_pct / 100.0);
+    reset_q[inst]  = 1'b1;
+    in_reset[inst] = 1'b0;
+    late_rose      = 1'b1;
+    late_rise_time = $realtime;
+
+    // second low
+    wait_cycles(LateFallEdge);
+    #(period * fall_pct / 100.0);
+    in_reset[inst]   = 1'b1;
+    reset_q[inst]    = 1'b0;
+    late_fell2       = 1'b1;
+    late_fall2_time  = $realtime;
+    late_valid_edges = reset_valid_edges[inst];
+    if (width == 0) #(period * low_pct / 100.0);
+    else #(period * width);
+    reset_q[inst]   = 1'b1;
+    in_reset[inst]  = 1'b0;
+    late_rose2      = 1'b1;
+    late_rise2_time = $realtime;
+    reset_taken(inst);
+    note($sformatf(
+         "reset_late_low: instance %0d low from %0.0f to %0.0f and from %0.0f to %0.0f, clock period %0.0f",
+         inst,
+         late_fall_time,
+         late_rise_time,
+         late_fall2_time,
+         late_rise2_time,
+         period
+         ));
+  endtask
+
+  // Logs both links of the reset instance at every rising edge from the first
+  // rise until a few edges after both are up again. The ring outputs of the
+  // instance must hold their reset values at every edge up to the fifth after
+  // the second rise, except the third after the second fall, which samples the
+  // first levels of the one-cycle release. The edges that place each change
+  // of rst_ni are confirmed as they pass.
+  task automatic watch_late_low(int unsigned inst, int unsigned width);
+    int unsigned upstream = (inst + NumInst - 1) % NumInst;
+    int unsigned downstream = (inst + 1) % NumInst;
+    realtime     edges[$];
+    int unsigned after_rise = 0;
+    int unsigned after_fall = 0;
+    int unsigned after_release = 0;
+    int unsigned count;
+    bit          links_up = 1'b0;
+    int unsigned up_edge = 0;
+    bit          downstream_fell = 1'b0;
+    bit          flicker_edge;
+    string       place;
+    string       up_high = "";
+    string       downstream_high = "";
+    string       own_high = "";
+    logic [4:0]  outputs;
+
+    while (!links_up || after_release < up_edge + LateTailEdges) begin
+      @(posedge clk_i);
+      edges.push_back($realtime);
+      if (late_rose) after_rise++;
+      if (late_fell2) after_fall++;
+      if (late_rose2) after_release++;
+      if (after_rise == 0) continue;
+
+      // stimulus
+      if (after_rise == 1) begin
+        count = edges_between(edges, late_fall_time, late_rise_time);
+        if (count == 0 || edge_at(edges, late_rise_time))
+          $fatal(1, "reset_late_low: the first low of instance %0d was seen by %0d edges%s", inst,
+                 count, edge_at(edges, late_rise_time) ? " and rose at an edge" : "");
+      end
+      if (after_fall == 1) begin
+        count = edges_between(edges, late_rise_time, late_fall2_time);
+        if (count != LateFallEdge || edge_at(edges, late_fall2_time))
+          $fatal(1, "reset_late_low: rst_ni of instance %0d fell again %0d edges after the rise%s, not between the third and fourth",
+                 inst, count, edge_at(edges, late_fall2_time) ? " at an edge" : "");
+      end
+      if (after_release == 1) begin
+        count = edges_between(edges, late_fall2_time, late_rise2_time);
+        if (count != width || edge_at(edges, late_rise2_time))
+          $fatal(1, "reset_late_low: the second low of instance %0d was seen by %0d edges%s, expected %0d",
+                 inst, count, edge_at(edges, late_rise2_time) ? " and rose at an edge" : "", width);
+      end
+
+      place = $sformatf("edge %0d after the rise", after_rise);
+      if (late_fell2) place = {place, $sformatf(", %0d after the second fall", after_fall)};
+      if (late_rose2) place = {place, $sformatf(", %0d after the second rise", after_release)};
+      note($sformatf(
+           "reset_late_low: %s, rst_ni %b: egress up %b valid %b link_up %b credit %b, ingress up %b valid %b link_up %b credit %b",
+           place,
+           reset_q[inst],
+           ring_out_up_now[inst],
+           ring_out_valid_now[inst],
+           ring_in_link_up_now[downstream],
+           ring_in_credit_now[downstream],
+           ring_out_up_now[upstream],
+           ring_out_valid_now[upstream],
+           ring_in_link_up_now[inst],
+           ring_in_credit_now[inst]
+           ));
+
+      // reset values of the ring outputs
+      flicker_edge = late_fell2 && after_fall == ResetLinkEdges;
+      outputs = {
+        ring_out_up_now[inst],
+        ring_out_valid_now[inst],
+        ring_in_link_up_now[inst],
+        ring_in_credit_now[inst]
+      };
+      if (!late_rose2 || after_release <= LateActEdge) begin
+        if (ring_out_up_now[inst] !== 1'b0) up_high = {up_high, $sformatf(" %0d", after_rise)};
+        if (ring_in_link_up_now[downstream] !== 1'b0)
+          downstream_high = {downstream_high, $sformatf(" %0d", after_rise)};
+        if (ring_in_link_up_now[inst] !== 1'b0)
+          own_high = {own_high, $sformatf(" %0d", after_rise)};
+        if (!flicker_edge && outputs !== '0)
+          fail($sformatf(
+               "reset_late_low: instance %0d ring outputs up, valid, link_up and credit %b at %s, expected reset values",
+               inst,
+               outputs,
+               place
+               ));
+        if (flicker_edge)
+          note($sformatf(
+               "reset_late_low: job of instance %0d %s, of instance %0d %s",
+               upstream,
+               cpl_aw_first[Slot][upstream] == 0 ? "open" : "recorded",
+               downstream,
+               cpl_aw_first[Slot][downstream] == 0 ? "open" : "recorded"
+               ));
+      end
+      if (!links_up && late_fell2 && after_fall > ResetLinkEdges &&
+          ring_in_link_up_now[downstream] === 1'b0)
+        downstream_fell = 1'b1;
+
+      // reset valid check armed at every edge from the second fall to the
+      // fourth after the second rise
+      if (late_rose2 && after_release == LateActEdge) begin
+        count = reset_valid_edges[inst] - late_valid_edges;
+        if (count != width + ResetReleaseEdges)
+          fail($sformatf(
+               "reset_late_low: reset valid check of instance %0d armed at %0d edges from the second fall, expected %0d",
+               inst,
+               count,
+               width + ResetReleaseEdges
+               ));
+      end
+
+      // both links up again at both ends, and staying up
+      if (links_up && !(ring_out_up_now[inst] === 1'b1 && ring_in_link_up_now[downstream] === 1'b1 &&
+                        ring_out_up_now[upstream] === 1'b1 && ring_in_link_up_now[inst] === 1'b1))
+        fail($sformatf("reset_late_low: a link of instance %0d fell again at %s", inst, place));
+      if (!links_up && late_rose2 && after_release > LateActEdge) begin
+        links_up = ring_out_up_now[inst] === 1'b1 && ring_in_link_up_now[downstream] === 1'b1 &&
+            ring_out_up_now[upstream] === 1'b1 && ring_in_link_up_now[inst] === 1'b1;
+        if (links_up) up_edge = after_release;
+      end
+      if (!links_up && late_rose2 && after_release >= LateWatchLimit) begin
+        fail($sformatf("reset_late_low: links of instance %0d not up %0d edges after the second rise",
+                       inst, LateWatchLimit));
+        break;
+      end
+    end
+
+    if (!downstream_fell)
+      fail($sformatf(
+           "reset_late_low: instance %0d kept link_up high from the fourth edge after the second fall until the links came up",
+           downstream));
+    note($sformatf(
+         "reset_late_low: sampled high up to the fifth edge after the second rise: instance %0d up at edges%s, instance %0d link_up at edges%s, instance %0d link_up at edges%s (edges after the first rise)",
+         inst,
+         up_high == "" ? " none" : up_high,
+         downstream,
+         downstream_high == "" ? " none" : downstream_high,
+         inst,
+         own_high == "" ? " none" : own_high
+         ));
+    if (links_up)
+      note($sformatf("reset_late_low: both links of instance %0d up at edge %0d after the second rise",
+                     inst, up_edge));
+  endtask
+
+  // One instance is reset mid-job for a few edges, and rst_ni falls again
+  // between the third and fourth edges after it rises, so the neighbours see
+  // the one-cycle release while their jobs still run. The others complete as
+  // in reset_mid, and once the instance is programmed again the next block
+  // runs on all four.
+  task automatic test_reset_late_low(case_block block);
+    int unsigned        target = chosen("reset_inst");
+    int unsigned        width = 0;
+    logic [NumInst-1:0] others = ~(NumInst'(1) << target);
+    longint unsigned    reset_at;
+    void'($value$plusargs("reset_width=%d", width));
+    note($sformatf("reset_late_low: instance %0d, second low width %0d", target, width));
+    prepare(block);
+    start_block('1);
+    feed_all(block);
+    wait_mid_job(block);
+
+    late_rose  = 1'b0;
+    late_fell2 = 1'b0;
+    late_rose2 = 1'b0;
+    fork
+      late_low(target, width);
+      watch_late_low(target, width);
+      begin
+        wait (in_reset[target]);
+        wait_links_down(target);
+      end
+    join
+    reset_at = reset_last_run[target];
+
+    wait_cycles(64);
+    expect_ending(others, "64 cycles after the links came up again");
+    fork
+      if (others[0]) abort_command(0);
+      if (others[1]) abort_command(1);
+      if (others[2]) abort_command(2);
+      if (others[3]) abort_command(3);
+    join
+    finish_reset(block, target, reset_at, 1'b0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // CTRL aborts while the other slot's writes are outstanding
   // --------------------------------------------------------------------------
 
@@ -3400,6 +3672,7 @@ module sbg_host
         test_reset_indices(cases.blocks[0], cases.blocks[1]);
         first = 2;
       end
+      "reset_late_low": test_reset_late_low(cases.blocks[0]);
       "reset_between_edges", "reset_short", "reset_pulse_access": begin
         if (cases.blocks.size() < 2) $fatal(1, "%s needs two job blocks", test);
         test_reset_short(cases.blocks[0], cases.blocks[1], test);
