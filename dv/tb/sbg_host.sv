@@ -3281,7 +3281,8 @@ module sbg_host
   // instance must hold their reset values at every edge up to the fifth after
   // the second rise, except the third after the second fall, which samples the
   // first levels of the one-cycle release. The edges that place each change
-  // of rst_ni are confirmed as they pass.
+  // of rst_ni are confirmed as they pass, and so is a neighbour's job still
+  // open at that release.
   task automatic watch_late_low(int unsigned inst, int unsigned width);
     int unsigned upstream = (inst + NumInst - 1) % NumInst;
     int unsigned downstream = (inst + 1) % NumInst;
@@ -3366,7 +3367,7 @@ module sbg_host
                outputs,
                place
                ));
-        if (flicker_edge)
+        if (flicker_edge) begin
           note($sformatf(
                "reset_late_low: job of instance %0d %s, of instance %0d %s",
                upstream,
@@ -3374,6 +3375,10 @@ module sbg_host
                downstream,
                cpl_aw_first[Slot][downstream] == 0 ? "open" : "recorded"
                ));
+          if (cpl_aw_first[Slot][upstream] != 0 && cpl_aw_first[Slot][downstream] != 0)
+            $fatal(1, "reset_late_low: both neighbours of instance %0d had written their records before the one-cycle release",
+                   inst);
+        end
       end
       if (!links_up && late_fell2 && after_fall > ResetLinkEdges &&
           ring_in_link_up_now[downstream] === 1'b0)
