@@ -71,9 +71,12 @@ Plusarg              Effect
 +reset_inst=N        Instance reset by ``reset_mid``, ``reset_mid_cycle``, ``reset_first_cycle``,
                      ``reset_indices``, ``reset_held``, ``reset_token``,
                      ``reset_between_edges``, ``reset_short``, ``reset_pulse_access``,
-                     ``reset_valid_axi`` and ``reset_valid_lite`` (host 0 only)
+                     ``reset_late_low``, ``reset_valid_axi`` and ``reset_valid_lite`` (host 0
+                     only)
 +reset_width=N       Clock periods that ``reset_short`` (default 1) and ``reset_pulse_access``
-                     (default 0, a pulse that no edge sees) hold the reset low
+                     (default 0, a pulse that no edge sees) hold the reset low, and that
+                     ``reset_late_low`` holds its second low (default 0, a low that ends
+                     before the next rising edge)
 +hold_channel=NAME   Request channel whose ready ``reset_valid_axi`` holds low: ``ar``, ``aw``
                      or ``w`` (drawn from the seed when not given)
 +abort_inst=N        Instance aborted by an ``abort_busy`` test (the first of two) or by
@@ -636,6 +639,23 @@ reset_pulse_access      As reset_between_edges, with the reset held low for ``+r
                         them. The run also fails unless the valids of the first write and read are
                         high at the second edge after the rise. The log gives the edges after the
                         rise of the first AW, W and AR transfers and of each response.
+reset_late_low          As reset_mid, with ``rst_ni`` of the instance held low for 3 to 6 rising edges
+                        and raised between edges. It falls again 0.2 to 0.6 of a period after the
+                        third rising edge after the rise and is held low for ``+reset_width``
+                        periods, so the internal reset is released for one cycle while the
+                        neighbours run their jobs. The run ends with a fatal error unless
+                        the rising edges seen between the changes of ``rst_ni`` confirm this placing
+                        and a neighbour has not yet started its record at the third edge after the
+                        second fall. The ring outputs of the instance must be at their reset values
+                        at every rising edge from the first rise to the fifth after the second rise,
+                        except that third edge. The reset valid check must be armed at every rising
+                        edge from the second fall to the fourth after the second rise. The next
+                        instance's ``ring_in_link_up`` must be low at a rising edge after that third
+                        edge and before both links are up again at both ends, which must happen
+                        within 64 edges of the second rise and last four edges. The other three
+                        complete as in reset_mid, and the instance is then programmed as in
+                        reset_mid. The log gives the levels of both links at every rising edge from
+                        the first rise until four edges after both are up.
 ======================  ================================================================================
 
 The read and write fault tests also check that an aborted instance issues no
