@@ -209,5 +209,5 @@ breach or missed bound is known.
 | Simulator restarts under load | On a machine loaded several times over, the simulator restarts some runs after an internal fault (`tools/README.rst`), and a two-slot row can then reach its time limit. |
 | Only the last job block of a case can carry a mutator | The generator plans every block on the heap image before the first one. |
 | Fabric levels sampled while the instance runs into reset | For two edges after `rst_ni` falls the core still samples the levels of the memory fabric and the register interconnect. The valids and readies of both ports are low then, so no transfer takes place, but a unit can count a handshake that the port did not make, and the internal reset, asserted just after the second edge, clears it. After a low of `rst_ni` shorter than a cycle, a far side that has left reset can already hold a valid high at those edges, for a transfer that then waits for the release. A level sampled at the first or second edge reaches the ring link flops only through at least one other flop, so it can decide at most the last message that the instance sends, at the second edge. Whether one can is not measured. |
-| A low late in a release gives one cycle out of reset | A new fall of `rst_ni` between the third and fourth edges after a rise cannot stop the release of the internal reset, which is then released for one cycle and asserted again, while the AXI4 and register ports stay disabled (interface specification, section 3). In that cycle the ring link flops load their first levels, so a neighbour can see `ring_out_up_o` high at one edge between the two resets. `unit_common` places lows there, but no top-level run does, so the neighbour's handling of that edge is not checked. |
+| A low late in a release gives one cycle out of reset | A new fall of `rst_ni` between the third and fourth edges after a rise cannot stop the release of the internal reset, which is then released for one cycle and asserted again, while the AXI4 and register ports stay disabled (interface specification, section 3). In that cycle the ring link flops load their first levels, and the next instance samples `ring_out_up_o` high at one edge between the two resets. `top_reset_late_low_1` and `_2` place the new fall there in mid-job and check that both links go down and come back and that every job ends as in the other reset tests. In those runs the neighbours were already aborting for the first link-down, so a one-edge link-up against a job still marking, and a one-edge `ring_in_link_up_o` at the previous instance, are not exercised. |
 | Not run | Simulation of the routed netlist, timing-annotated simulation, and DRC and LVS outside the router. |
