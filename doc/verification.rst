@@ -1842,6 +1842,9 @@ writes and reads are in flight
 A reset shorter than a cycle, after   top_reset_pulse_access_1, top_reset_pulse_access_2
 which the host starts register
 accesses at once
+A new low between the third and       top_reset_late_low_1, top_reset_late_low_2: the
+fourth edges after a rise, in mid-    ports stay disabled, both links go down and come back,
+job                                   and every job ends as in reset_mid
 A reset that falls late in a cycle    top_reset_mid_cycle_1, top_reset_mid_cycle_2:
 in which the instance sends a         ``reset_mid_cycle`` at instance 1 and at instance 2
 message                               (``+reset_inst``). The outcomes are those of reset_mid.
