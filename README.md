@@ -135,11 +135,11 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | The same in slot 0, while slot 1's record waits on a full completion ring | at least 60 | 64.8 | `make perf` (perf_bench4m_held_record) |
 | A discovering job on the benchmark heap with one object in eight a weak or soft reference, lowest instance | no target | 66.2 (termination 50 cycles) | `make perf` (perf_disc_bench4m) |
 | Two jobs at once on two benchmark heaps, lowest instance of each | no target | 14.4 and 14.3 (sum 28.7) | `make perf` (perf_two_bench4m) |
-| The 64 MiB benchmark heap, lone job in slot 0 | no target | 16.7 (18,432,713 cycles, termination 38 cycles, 37 minutes of run time on a loaded machine) | `make perf` (perf_bench64m, under Verilator, in the same `make perf` run as the rows above) |
+| The 64 MiB benchmark heap, lone job in slot 0 | no target | 16.7 (18,432,714 cycles, termination 38 cycles, 35 minutes of run time on a loaded machine) | `make perf` (perf_bench64m, under Verilator, in the same `make perf` run as the rows above) |
 | Termination latency after the last work item retires, lone job | at most 200 cycles | 50 cycles (slot 0), 38 cycles (slot 1) | `make perf` (perf_bench4m, perf_slot1_bench4m) |
 | Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 33 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
-| Abort latency of one slot with the other busy, abort during spill writes | no target | 15 cycles (slot 0), 18 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
+| Abort latency of one slot with the other busy, abort during spill writes | no target | 14 cycles (slot 0), 18 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
 | Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 47 cycles at most (43 in slot 0, 47 in slot 1) over the 105 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
 | Standard cells of one instance, slow corner | below 100,000 | 93,651 (26,431 registers, 1,642 clock gates) | `make synth` |
 | Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 72 ps to spare | `make synth` |
@@ -182,7 +182,7 @@ breach or missed bound is known.
 
 | Issue | Reason |
 |---|---|
-| The 64 MiB heap takes most of an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Verilator inlines every host task at every call, so each host's initial block is one function of about 164,000 lines. The performance build therefore compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 10 minutes (79 s to translate, 496 s to compile) beside the other sign-off runs. The run then took 37 minutes (2,010 s of processor time). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
+| The 64 MiB heap takes most of an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Verilator inlines every host task at every call, so each host's initial block is one function of about 164,000 lines. The performance build therefore compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 5 minutes beside other runs in the last `make perf`. The run then took 35 minutes (2,113 s). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
 | CI time | `.ci/run` on a fresh clone of this revision took 33 minutes on eight cores (`make check` 32 min 56 s) and passed 613 checks, with the three listed rows counted as known issues. Its rows took about 236 minutes in all (the sum of their run times, without the Verilator builds), so two cores would take about two hours, above the 100 minutes aimed at. An earlier `.ci/run` of this revision's RTL failed `vl_cov_two_reset_1`: under Verilator a register-master level left high by an access that a disabled fork had cut short let a write response pass unseen, and the host hung. The testbench was mended (`doc/testbench.rst`) before the run above. |
 | A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
 | Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
