@@ -376,7 +376,8 @@ module tb_common;
     automatic int unsigned edge_index = edge_after(step) - 1;
     automatic bit released;
 
-    if (at_edge(step)) begin
+    // The clocking event can also fire at time 0, before any step
+    if ($time >= 1 && at_edge(step)) begin
       released    = release_low && !expect_low_after(edge_index);
       release_low = expect_low_after(edge_index);
       if (released && fall_before.exists(edge_index)) begin
@@ -389,7 +390,7 @@ module tb_common;
     end
     if (step_cb.pin_rst_n !== 1'b1) port_en_model = 1'b0;
 
-    if (step >= 1) begin
+    if ($time >= 2) begin
       if (step_cb.port_en !== port_en_model) begin
         fail($sformatf("port enable %b at time %0t", step_cb.port_en, step));
       end
