@@ -3,8 +3,9 @@
 # ============================================================================
 
 # Sourced at the end of gate_enable.tcl, on the design it has loaded. Clear
-# and preset arcs are switched on only for the last section, so every other
-# figure here and in 6_gates.txt is taken with the default settings.
+# and preset arcs are switched on only for the two sections that follow paths
+# through them, so every other figure here and in 6_gates.txt is taken with
+# the default settings.
 set reset_file $::env(REPORTS_DIR)/6_reset.txt
 file delete -force $reset_file
 set lines {}
