@@ -140,7 +140,7 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | Termination latency of one slot's job while the other slot runs a benchmark job | at most 200 cycles | 49 cycles (slot 0), 33 cycles (slot 1) | `make perf` (perf_term_slot0, perf_term_slot1) |
 | Termination latency, last object opens a new region, 400-cycle write responses | at most 200 cycles | 22 cycles | `make perf` (perf_last_new_region) |
 | Abort latency of one slot with the other busy, abort during spill writes | no target | 14 cycles (slot 0), 18 cycles (slot 1) | `make perf` (perf_abort_slot0, perf_abort_slot1) |
-| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 47 cycles at most (43 in slot 0, 47 in slot 1) over the 105 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
+| Abort record after the later of the last response and the completion ring having room, every abort, fault and reset case of either slot | at most 256 cycles | 77 cycles at most (77 in slot 0, in `top_disc_wfault_header`, and 35 in slot 1) over the 112 aborted jobs of the test list | `make check` (`MEASURE abort_latency` of each run of `make test`) |
 | Standard cells of one instance, slow corner | below 100,000 | 93,651 (26,431 registers, 1,642 clock gates) | `make synth` |
 | Clock, slow corner, synthesis estimate with wires | 1,739 ps (575 MHz) | met with 72 ps to spare | `make synth` |
 | SRAM macros | at most 16 KiB | 16 KiB | `make synth` (macro list in `doc/microarchitecture.rst`) |
@@ -151,8 +151,8 @@ library's clock gates (see `tools/`), and the cell counts include them.
 | Standard cells after routing, with hold and clock buffers, taps and ties | no target | 134,545 at 57.7% utilization (without fill cells and macros) | `make pnr` |
 | Equivalence of each unit's RTL with the synthesis netlist, and of the routed netlist with it | every job proved | 14 of 14 jobs proved (the eleven units, the reset synchronizer and the top-level glue against the synthesis netlist, the glue in mode replace because it holds the interrupt and activity flops, and the routed netlist against it) | `make eq` |
 | Synthesis netlist: one four-instance case, and reset from X with every control output known and the port valids and readies low at every edge in reset | passes | passes | `make gate` |
-| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.6% of 1,023 lines, 99.0% of 1,610 branches, 73 of 73 cover points | `make coverage` (in `make check`) |
-| Full regression | passes | every row passes but the three rows that the known-issues list names: `.ci/run` (the rows of `make check`) 613 checks passed and 0 failed, and the 123 rows of `dv/lists/regress.list`, run afterwards in the same clone by the same runner, passed | `make regress` (as two runs: `.ci/run`, then the runner on `dv/lists/regress.list`) |
+| Line and branch coverage of the RTL, cover points | 90%, every cover point | 97.6% of 1,024 lines, 99.0% of 1,612 branches, 73 of 73 cover points | `make coverage` (in `make check`) |
+| Full regression | passes | every row passes but the two Verilator rows that the known-issues list names: `.ci/run` (the rows of `make check`) 638 checks passed and 0 failed, and the 131 rows of `dv/lists/regress.list`, run afterwards in the same clone by the same runner, passed | `make regress` (as two runs: `.ci/run`, then the runner on `dv/lists/regress.list`) |
 
 Two jobs at once mark about a quarter as fast as one job alone on the
 benchmark heap, because each job's share of the bitmap cache is then half of
@@ -161,7 +161,7 @@ requests miss, as on the 64 MiB heap of the first release. The requirements
 set no target for this case. The cell count of each unit against its budget is
 in `doc/microarchitecture.rst`, section 6 (`make synth-units`).
 
-`make check` runs 2 lint checks, 1 elaboration check, 211 runs of the test list (the model's self-tests, unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, the reference discovery cases on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review, and the cases of the faults found in the built instance), 52 proofs, 33 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. A discovering run is checked after it ends by `dv/model/sbg_disc_check.py`, which reads the bitmap, live-byte table and discovery area that the testbench dumped. `make regress` adds 123 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
+`make check` runs 2 lint checks, 1 elaboration check, 219 runs of the test list (the model's self-tests, unit tests on fixed seeds, and four-instance cases with random latency and backpressure: the release-1.0 cases in slot 0 on their first seed, the reference discovery cases on their first seed, and of the two-slot cases two jobs at once, a lone job in slot 1, faults and aborts in one slot while the other runs, a new job right after an abort, windows, a go that never comes, a reset, cross-slot write-backs and the late faults of the design review, and the cases of the faults found in the built instance), 52 proofs, 33 mutants, the Verilator runs, and the unit and one-slot top-level runs again under Verilator for line, branch and cover-point coverage. A discovering run is checked after it ends by `dv/model/sbg_disc_check.py`, which reads the bitmap, live-byte table and discovery area that the testbench dumped. `make regress` adds 131 simulation runs. Every check runs in one pool of `dv/run_tests.py`, longest first by the time it took last (kept in `build/row_times.txt`), so the long proofs and the Verilator builds start at once and the short rows fill the gaps. A run with no recorded time is placed by its time limit. The simulator keeps each top's compiled design between runs and uses one thread a run, except for the mutants, each of which is compiled once. A run that fails under Verilator fails the check
 like any other, unless the known-issues list names it. The testbench runs two
 hosts, one per slot, with their own heaps, rings, SATB logs and mutators in
 disjoint memory, and checks every access of a slot against its window and its
@@ -174,7 +174,7 @@ protocol models (`make model`) run outside CI.
 Reference discovery is built with every feature of its change, and the faults
 of the built instance listed in the design review (section 12) are repaired.
 The requirements' targets for area, clock, throughput and termination were met
-in the runs above. The design is not named a release, because three rows of
+in the runs above. The design is not named a release, because two rows of
 the check fail for the reasons listed below (a wrong test case and a
 precondition that Verilator does not reach), and the time of the check on two
 cores is above the 100 minutes aimed at. No data corruption, hang, isolation
@@ -183,8 +183,8 @@ breach or missed bound is known.
 | Issue | Reason |
 |---|---|
 | The 64 MiB heap takes most of an hour | `perf_bench64m` runs under Verilator, because the simulator restarted it after internal faults. Verilator inlines every host task at every call, so each host's initial block is one function of about 164,000 lines. The performance build therefore compiles each file on its own, the design at -O2 and the host at -O0 (`doc/verification.rst`, section 7), and took about 5 minutes beside other runs in the last `make perf`. The run then took 35 minutes (2,113 s). The job is limited by the 8 MSHRs, busy 7.8 on average with 3.0 bitmap misses per object, as expected of a heap far larger than the bitmap cache. |
-| CI time | `.ci/run` on a fresh clone of this revision took 33 minutes on eight cores (`make check` 32 min 56 s) and passed 613 checks, with the three listed rows counted as known issues. Its rows took about 236 minutes in all (the sum of their run times, without the Verilator builds), so two cores would take about two hours, above the 100 minutes aimed at. An earlier `.ci/run` of this revision's RTL failed `vl_cov_two_reset_1`: under Verilator a register-master level left high by an access that a disabled fork had cut short let a write response pass unseen, and the host hung. The testbench was mended (`doc/testbench.rst`) before the run above. |
-| A CTRL abort with list writes in flight not run | `top_disc_abort_busy_ctrl` fails because its case is wrong, not the design: the abort test waits for the next instance's ingress buffer to fill with REFs, and no discovery heap of the testbench fills it. The row stays in the check and is named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
+| CI time | `.ci/run` on a fresh clone of this revision took 36 minutes on eight cores (`make check` 36 min 8 s) and passed 638 checks, with the two listed Verilator rows counted as known issues. Its rows took about 258 minutes in all (the sum of their run times, without the Verilator builds), so two cores would take over two hours, above the 100 minutes aimed at. An earlier `.ci/run` of this revision's RTL failed `vl_unit_common`: under Verilator the clocking event of the synchronizer cases fired at time 0, where the port enable still held its random start value, and the check compared it. The check now starts after time 0. |
+| A CTRL abort with list writes in flight run only in the simulator | `top_disc_abort_busy_ctrl` waits for the next instance's ingress buffer to fill with REFs before its abort, and no discovery heap of the testbench is built to fill it. Since the memory model draws its readies at random in reset, the simulator's run of seed 1 reaches the fill and passes, but the same row under Verilator (`vl_top_disc_abort_busy_ctrl`) does not and fails, so the case still depends on its draws. Both stay in the check and are named in `dv/lists/known_issues.txt`. An abort by a write fault with list beats in flight (`top_disc_wfault_mark`) and a CTRL abort in the flush (`top_disc_abort_flush`) pass. |
 | Cover points reached by construction in one place each | `sbg_cover_inst.c_tag_pool_full` is hit only by the memory unit's own testbench (`unit_mem_tags`), and no top-level case is shown to fill the tag pool. `sbg_cover_slots.c_clear_meets_victim` counts a victim choice while the other slot's abort clear is pending (`cov_two_clear_victim`). The flush half of that point cannot be met, because a victim choice and a flush clear both use stage 2 of the mark-bit pipeline (`doc/verification.rst`). |
 | List entries share the filter's output queue | A list entry that waits for its list's beat to be taken by the memory unit holds the references behind it in the filter, the other slot's included, for as long as one write waits. A list takes no entry from the cycle a beat's fourth entry is accepted until that beat is handed to the memory unit. Both cost throughput only. |
 | The list check accepts some outcomes the design cannot produce | The check after a discovering run takes the lists as a set, so it accepts, for example, a chained holder listed while its parent overflowed in a list that was empty. The lists of an instance that fails after DONE are not checked, and the case must then have one outcome for the other instances. The overflow counts' saturation at 0xFFFFFFFF is reached by no run. |
